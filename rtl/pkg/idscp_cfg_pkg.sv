@@ -114,7 +114,7 @@ package idscp_cfg_pkg;
     return ok;
   endfunction
 
-  // Number of harts in interrupt control and debug: the control core (hart 0) and the compute harts.
+  // Harts in interrupt control and debug: the control core (hart 0) and the compute harts.
   function automatic int unsigned num_harts(cfg_t cfg);
     return cfg.num_cmp_harts + 1;
   endfunction

@@ -61,10 +61,10 @@ package idscp_regmap_pkg;
   // Run controller.
   localparam logic [11:0] RC_RUN = 12'h000;            // bit h: hart h fetch enable
   localparam logic [11:0] RC_RESTART = 12'h004;        // write bit h: restart hart h (W1S)
-  localparam logic [11:0] RC_STATUS = 12'h008;         // per-hart running, sleeping, quiesced
   localparam logic [11:0] RC_QUIESCE_TIMEOUT = 12'h00C;
   localparam logic [11:0] RC_EVENT = 12'h010;          // restart done, timeout (W1C)
   localparam logic [11:0] RC_RESTART_PC = 12'h040;     // + 4 * hart
+  localparam logic [11:0] RC_STATUS = 12'h080;         // + 4 * hart: status and restarting
 
   // Watchdog (its registers live in the always-on domain, reached through a handshake).
   localparam logic [11:0] WDT_CTRL = 12'h000;          // enable, lock

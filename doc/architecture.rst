@@ -1,0 +1,302 @@
+==========================
+Idaho-SCP architecture
+==========================
+
+Idaho-SCP is a heterogeneous RISC-V system control core complex for the management island of a
+server SoC. A small, fully protected control core (hart 0) supervises a fast compute core whose
+harts (1..N) are protected only at their arrays. The control core hands contexts to the compute
+harts through a triplicated context transfer queue, polices them with a watchdog in the always-on
+domain, and restarts a misbehaving hart from a known-good context. This is the full/partial
+heterogeneous protection scheme of the paper *RISC-V fault-tolerant soft processor with full and
+partial heterogeneous dual-core protection*, turned into a product.
+
+This chapter is the specification that the unit chapters, the register map and the tests are
+written against. Unit internals are in ``doc/units/``; registers in ``doc/registers.rst``.
+
+Block diagram
+=============
+
+::
+
+                     +---------------------------- idscp_top ----------------------------+
+   straps ---------->|  +--------------------+        +-------------------------------+  |
+   APB debug ------->|  | control core (TMR) |        | compute core (idscp_cmp_core) |  |
+   irq[63:0] ------->|  | RV32EMC, M/U, PMP  |        | 4 harts, RV32IMAC, 6 stages   |  |
+                     |  | 4-stage interlocked|        | front end | pipeline          |  |
+                     |  +--+-----+---+---+---+        | I-cache   | LSU + D-cache     |  |
+                     |     |     |   |   |            +--+----+---+----+----+---+-----+  |
+                     |   fetch data  rb rbp              |    |        |    |   |        |
+                     |     |     |   |   |               |    |        |    |   | fast   |
+                     |  +--v-----v---|---|---------------v----|--------v--+ |   | page   |
+                     |  | TCM subsystem: ITCM 64 KB, DTCM 2 x 64 KB     | |   |        |
+                     |  | SECDED, arbiters, firewall, AMO unit, scrubber| |   |        |
+                     |  +-----------------^-----------------------------+ |   |        |
+                     |                    |ext                             |   |        |
+                     |  +---------------+ |   +--------------------------+ |   |        |
+   AXI4 sub 32b ---->|  | AXI subordinate|+   | register bus fabric       |<+   |        |
+                     |  +-------+-------+    | shared | private segment  |     |        |
+                     |          +----------->+--+--+--+--+--+--+--+--+--+     |        |
+                     |                          |  |  |  |  |  |  |  |        |        |
+                     |               intc timer emu status runctl wdt ctq seg |        |
+                     |  +---------------------------------------------+       v        |
+   AXI4 mgr 64b <----|  | AXI manager: 7 sources, 8 outstanding,      |  CTQ, heartbeat |
+                     |  | segment table, timeout, poison              |                 |
+                     |  +---------------------------------------------+                 |
+   clk_aon domain    |  watchdog (always on) <== handshake ==> private register port    |
+                     +-------------------------------------------------------------------+
+
+Configurations
+==============
+
+One top level, ``idscp_top``, takes one parameter ``Cfg`` of type ``idscp_cfg_pkg::cfg_t``.
+Every size and count in the RTL is derived from it; ``cfg_check()`` rejects illegal values at
+elaboration. Two values are shipped:
+
+=========================== ================ ===============
+parameter                   server-main      bringup-min
+=========================== ================ ===============
+compute harts               4                2
+ITCM                        64 KB            4 KB
+DTCM (two banks)            128 KB           4 KB
+I-cache                     16 KB, 2-way     1 KB, direct
+D-cache                     16 KB, 2-way     1 KB, direct
+cache line                  32 bytes         32 bytes
+gshare counters             512              128
+BTB entries                 32               8
+return stack per hart       4                4
+fetch buffer per hart       2 x 64 bits      2 x 64 bits
+context queue entries       16               4
+MSHRs                       4                2
+store buffer entries        8                8
+error record banks          8                2
+interrupt sources           64               16
+priority levels             7                7
+control-core PMP regions    4                4
+AXI outstanding             8                8
+=========================== ================ ===============
+
+Clocks and resets
+=================
+
+* ``clk_core``: 400 MHz (2.5 ns) for everything but the watchdog. ``clk_aon``: 100 MHz for the
+  watchdog. The two clocks are asynchronous.
+* Every crossing uses a common cell: ``idscp_sync`` (two-flop synchronizer, single bits and
+  interrupt inputs), ``idscp_cdc_handshake`` (request/acknowledge with data held stable: watchdog
+  register port, kick, heartbeat, timeout events) and ``idscp_reset_sync``.
+* ``rst_core_ni`` and ``rst_aon_ni`` are active low, asserted asynchronously and released
+  synchronously inside the block through ``idscp_reset_sync``.
+* A compute-hart restart is a synchronous soft reset of that hart driven by the run controller,
+  never a derived asynchronous reset.
+
+Harts
+=====
+
+Hart 0 is the control core. Harts 1..N are the compute harts (``mhartid`` = index). "Per hart" in
+the interrupt controller and the debug module means all N+1 harts. Inside the compute core,
+per-hart arrays are indexed by ``h = hart_id - 1``.
+
+Units and interfaces
+====================
+
+================ ======================= =====================================================
+folder           top module              unit
+================ ======================= =====================================================
+rtl/pkg          (packages)              configuration, RISC-V encodings, interfaces, AXI,
+                                         register map
+rtl/common       ``idscp_*``             TMR register and voter, synchronizers, handshake CDC,
+                                         FIFO, arbiters, RAM and clock-gate wrappers, SECDED,
+                                         parity, assertion macros
+rtl/ctrl_core    ``idscp_cc_core``       control core, RV32EMC, fully triplicated
+rtl/cmp_frontend ``idscp_fe_top``        compute front end
+rtl/cmp_pipeline ``idscp_cp_top``        compute decode, issue, execute, commit
+rtl/icache       ``idscp_ic_top``        instruction cache
+rtl/dcache       ``idscp_dc_top``        load-store unit, store buffer and data cache
+rtl/tcm          ``idscp_tcm_top``       ITCM and DTCM controllers
+rtl/axi          ``idscp_axim_top``,     AXI4 manager (64-bit) and subordinate (32-bit)
+                 ``idscp_axis_top``
+rtl/regbus       ``idscp_rb_fabric``     register bus: shared and private segments
+rtl/runctl       ``idscp_rc_top``        hart run controller
+rtl/top          ``idscp_top``,          the complex; the compute core with its caches
+                 ``idscp_cmp_core``
+================ ======================= =====================================================
+
+All internal interfaces are packed structs of ``idscp_pkg`` (and ``idscp_cmp_pkg`` inside the
+compute core). A request is a valid/ready pair around the request struct; a response is valid
+only and is never back-pressured.
+
+TCM port
+  master class (control core, external, compute, scrubber), hart, address, operation (read,
+  write, AMO, LR, SC), AMO function, byte enables, write data, tag; response: read data, poison,
+  error, SC result, tag. The port is 64 bits wide and lane aligned: byte *i* of the data belongs
+  to address ``{addr[31:3], i}``. The response is valid exactly ``TcmRspLatency`` = 2 cycles after
+  the grant cycle, from a flop, for every master.
+
+Memory port (into the AXI manager)
+  source (control-core fetch, control-core data, I-cache, D-cache fill and prefetch, store
+  buffer, compute uncached load, debug), hart, epoch, tag, 32-bit address, burst (single beat or
+  4-beat wrapping line refill, critical doubleword first), size, privilege and instruction
+  attributes, write data and strobes. Response beats carry the same identification, read data,
+  last, error and poison. The AXI ID is ``{source, hart, epoch, tag}``.
+
+Register bus
+  master, hart, address, write, strobes, data; response: data, error. Each accepted request gets
+  exactly one response, in order. The shared segment is reachable by all masters; the private
+  segment is wired only to the control core's data port and, read only, to the AXI subordinate
+  and the debug system bus.
+
+Error event
+  source, severity, hart, address, syndrome; at most one event per source per cycle into the
+  error management unit.
+
+Retire interface
+  per retired instruction or taken trap: hart, PC, instruction, destination register and value,
+  memory address, data and byte enables, trap flag and cause. Testbenches read it; the trace
+  encoder of a later release will consume it.
+
+Debug access
+  per hart: halt request, resume, step, halted status and cause, an abstract register and CSR
+  access that works only on a halted hart, and four triggers (execute, load, store address match
+  with mask; action halt or breakpoint).
+
+Run control
+  per compute hart: run (fetch enable; wake on the next cycle), quiesce request, restart pulse
+  with restart PC, epoch; status: running, sleeping, parked, quiesced, halted.
+
+Address map
+===========
+
+The map is 32 bits and identical for both cores.
+
+============ ======================= =========== ============== ===================== ============
+region       address range           control     compute harts  AXI subordinate,      contents
+                                     core                       debug
+============ ======================= =========== ============== ===================== ============
+ITCM         0x0000_0000 (1 MB win.) RWX         RX (writes:    RW                    64-bit rows,
+                                                 access fault)                        2 SECDED lanes
+DTCM         0x0010_0000 (1 MB win.) RW          RW except the  RW                    two banks
+                                                 private window
+shared regs  0x0020_0000 - 0x0020_FFFF RW        RW per register RW                   intc, timer,
+                                                                                      EMU, status,
+                                                                                      heartbeat
+private regs 0x0021_0000 - 0x0021_FFFF RW        access fault   read only             run control,
+                                                                                      watchdog, CTQ,
+                                                                                      TCM config,
+                                                                                      segments,
+                                                                                      injection
+AXIS block   0x0022_0000 - 0x0022_0FFF -         -              RW                    boot release
+hole         rest of 0x0000_0000 -   fault       fault          DECERR
+             0x003F_FFFF
+fast page    0xFFFF_F800 - 0xFFFF_FFFF fault     RW             -                     CTQ pop,
+                                                                                      heartbeat
+external     everything else         RWX         RWX if the     -                     AXI manager
+                                     uncached    segment allows
+============ ======================= =========== ============== ===================== ============
+
+* An access inside a TCM window past the configured size is an access fault.
+* External memory is 16 segments of 256 MB (address bits [31:28]). The segment table, programmed
+  by the control core, maps each to AXI address bits [39:28] and holds its attributes: cacheable,
+  device, and compute-access enable. After reset every segment maps to itself, is device memory and
+  is closed to the compute harts.
+* Compute code runs from the ITCM (through the TCM arbiter) or from cacheable external memory
+  through the I-cache. TCMs are never cached.
+* The fast page at the top of the map is reachable with x0-relative addressing
+  (``lw a0, -2048(x0)`` pops the context queue).
+* The control core fetches from the ITCM and, uncached, from external memory (boot ROM). Its reset
+  vector is the ``boot_addr`` strap; with the ``boot_hold`` strap set it waits until the SoC
+  writes the boot release register through the AXI subordinate.
+
+Memory ordering
+===============
+
+Both cores follow RVWMO; the implementation is stronger:
+
+* The control core has one data access outstanding and performs accesses in program order.
+* A compute hart's loads and stores to normal memory are performed in program order per hart
+  except that loads may bypass that hart's buffered stores to other doublewords. A hart's own
+  loads see its buffered stores (forwarding, or waiting on partial overlap).
+* A compute store becomes visible to the other harts when its write response returns OKAY
+  (external memory) or when the TCM write is performed. Other harts' loads that overlap a buffered
+  store wait until it is visible.
+* ``FENCE`` on a compute hart completes when all of the hart's earlier stores are acknowledged.
+  ``FENCE.I`` additionally invalidates the I-cache and refetches. On the control core ``FENCE.I``
+  flushes its fetch buffer.
+* Device (non-cacheable) accesses are issued only when the instruction is non-speculative (oldest
+  of its hart), stay in order, and device stores are never merged.
+* Atomics (AMO, LR/SC) are supported on the DTCM only, executed by the TCM subsystem's AMO unit,
+  which orders every DTCM write and holds one reservation per compute hart. Elsewhere they take a
+  store/AMO access fault.
+
+Error model
+===========
+
+Severities: *corrected*, *deferred* (poison: data marked bad, the consumer decides),
+*uncorrected* (contained), *fatal*.
+
+===================== ======================== ============ ==========================================
+structure or bus      detection                severity     action and logging
+===================== ======================== ============ ==========================================
+ITCM, DTCM            SECDED (39,32) at read   corrected /  single: corrected on the fly, logged,
+                                               uncorrected  queued for scrub write-back; double:
+                                                            data returned poisoned, logged
+I-cache tags, data    parity at lookup (F2)    corrected    line invalidated, refetched, logged
+D-cache data          SECDED per word (W)      corrected /  single: corrected, logged; double:
+                                               uncorrected  line invalidated, access replayed as a
+                                                            miss, logged
+D-cache tags          parity at lookup (M)     corrected    line invalidated, access replayed
+compute register file word parity at read (D)  uncorrected  hart stopped before the instruction
+                                                            commits, logged with the hart
+control-core flops    TMR voter disagreement   corrected    scrubbed on the next edge, counted,
+                                                            logged
+context queue flops   TMR voter disagreement   corrected    scrubbed, logged
+AXI read response     SLVERR, DECERR, RUSER    uncorrected  data poisoned; precise access fault for a
+                      poison, timeout                       load or fetch that commits; logged
+AXI write response    SLVERR, DECERR, timeout  uncorrected  imprecise: logged, bus-error local
+                                                            interrupt to the hart
+firewall              compute write to ITCM or uncorrected  not performed, precise store access fault,
+                      private DTCM window                   logged
+watchdog              stage-1, stage-2 expiry  uncorrected, timeout interrupt per hart; system reset
+                                               fatal        request at stage 2
+quiesce               timeout                  uncorrected  completion forced, logged
+===================== ======================== ============ ==========================================
+
+Poison: a poisoned fill is not allocated in a cache; a poisoned load takes a precise load access
+fault on its hart only and only if it commits. An error is logged where it is detected, whether or
+not a consumer uses the data: poison arriving for a load that a mispredict is flushing causes no
+fault, the error is still logged and nothing is left allocated.
+
+Performance targets
+===================
+
+The targets are the customer's figures at server-main. Each is measured by a test that prints the
+figure and compares it with the target.
+
+======================================== =========== =============================================
+target                                   figure      measurement
+======================================== =========== =============================================
+4 harts, independent CRC32 loops from    >= 0.85     instructions retired by the 4 harts divided by
+cache                                    aggregate   cycles over a steady-state window, code and
+                                         IPC         data resident
+1 hart alone on the same loop            >= 0.55 IPC same, other harts held
+32-word context broadcast to 4 harts     <= 200      from the cycle the context queue accepts the
+                                         cycles      configuration write to the cycle the last hart
+                                                     fetches its restart PC
+uncorrectable TCM error to control core  <= 6 cycles from the RAM read cycle of the bad word to the
+                                                     record valid and mip pending
+streaming loads, 20-cycle AXI latency    >= 4 bytes  four harts each streaming unrolled word loads
+                                         per cycle   over its own cold buffer; bytes loaded by
+                                                     retired loads / cycles from first issue to
+                                                     last retire; AXI model: 20 cycles from AR
+                                                     handshake to first R beat, no back-pressure;
+                                                     the one-hart figure is reported too
+======================================== =========== =============================================
+
+The measured figures, and the make target that measured each, are in the README.
+
+Timing
+======
+
+At 400 MHz on ASAP7 at the slow corner a 32-bit add takes 1.1 ns and a 16x16 multiply 1.5 ns of
+the 2.5 ns cycle. The RTL therefore keeps one adder per stage, at most about 1 ns of logic after a
+RAM macro output, SECDED correction and load alignment after the tag compare (not with it), the
+interrupt priority search and the 64-source gateway pipelined, and the BTB compare and gshare read
+in F1 with only the next-PC mux after them.
