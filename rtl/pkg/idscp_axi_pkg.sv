@@ -27,8 +27,8 @@ package idscp_axi_pkg;
   } axi_resp_e;
 
   // AxCACHE encodings used by the manager.
-  localparam logic [3:0] AXI_CACHE_DEVICE = 4'b0000;     // device non-bufferable
-  localparam logic [3:0] AXI_CACHE_NORMAL = 4'b1111;     // write-back read/write-allocate
+  localparam logic [3:0] AXI_CACHE_DEVICE = 4'b0000;  // device non-bufferable
+  localparam logic [3:0] AXI_CACHE_NORMAL = 4'b1111;  // write-back read/write-allocate
 
   // ------------------------------- manager port ------------------------------------------------
   typedef struct packed {
@@ -55,11 +55,11 @@ package idscp_axi_pkg;
   } axim_b_t;
 
   typedef struct packed {
-    logic [AxiMIdW-1:0] id;
+    logic [AxiMIdW-1:0]   id;
     logic [AxiMDataW-1:0] data;
-    axi_resp_e resp;
-    logic last;
-    logic user;                   // poison
+    axi_resp_e            resp;
+    logic                 last;
+    logic                 user;  // poison
   } axim_r_t;
 
   // ------------------------------- subordinate port --------------------------------------------

@@ -7,81 +7,81 @@
 package idscp_cfg_pkg;
 
   // Upper bounds of the configurable counts. Interface structs in idscp_pkg are sized by these.
-  localparam int unsigned MaxCmpHarts = 7;   // compute harts (hart ids 1..7)
-  localparam int unsigned MaxIrqSrcs = 64;   // external interrupt sources
-  localparam int unsigned MaxEmuBanks = 8;   // error record banks
-  localparam int unsigned MaxMshrs = 4;      // D-cache miss status holding registers
+  localparam int unsigned MaxCmpHarts = 7;  // compute harts (hart ids 1..7)
+  localparam int unsigned MaxIrqSrcs = 64;  // external interrupt sources
+  localparam int unsigned MaxEmuBanks = 8;  // error record banks
+  localparam int unsigned MaxMshrs = 4;  // D-cache miss status holding registers
   localparam int unsigned MaxGshareEntries = 512;
   localparam int unsigned MaxRasEntries = 8;
 
   // Fixed geometry shared by both configurations.
-  localparam int unsigned LineBytes = 32;    // cache line size
-  localparam int unsigned FetchBytes = 8;    // fetch block size (64 bits)
+  localparam int unsigned LineBytes = 32;  // cache line size
+  localparam int unsigned FetchBytes = 8;  // fetch block size (64 bits)
 
   typedef struct packed {
-    int unsigned num_cmp_harts;     // compute harts, 1..MaxCmpHarts
-    int unsigned itcm_bytes;        // ITCM size, power of two
-    int unsigned dtcm_bytes;        // DTCM size, power of two, split into two banks
-    int unsigned ic_bytes;          // I-cache size
-    int unsigned ic_ways;           // I-cache associativity, 1 or 2
-    int unsigned dc_bytes;          // D-cache size
-    int unsigned dc_ways;           // D-cache associativity, 1 or 2
-    int unsigned gshare_entries;    // two-bit counters of the gshare predictor
-    int unsigned btb_entries;       // branch target buffer entries (fully associative)
-    int unsigned ras_entries;       // return stack entries per hart
-    int unsigned fetch_buf_entries; // fetch buffer entries (64-bit blocks) per hart
-    int unsigned ctq_entries;       // context transfer queue entries
-    int unsigned mshrs;             // D-cache MSHRs (each with a line fill buffer)
-    int unsigned sb_entries;        // store buffer entries (aligned doublewords)
-    int unsigned emu_banks;         // error record banks
-    int unsigned irq_sources;       // external interrupt sources
-    int unsigned irq_prio_levels;   // interrupt priority levels (1..levels, 0 = off)
-    int unsigned pmp_regions;       // control-core PMP regions
-    int unsigned axi_outstanding;   // AXI manager outstanding transactions
+    int unsigned num_cmp_harts;      // compute harts, 1..MaxCmpHarts
+    int unsigned itcm_bytes;         // ITCM size, power of two
+    int unsigned dtcm_bytes;         // DTCM size, power of two, split into two banks
+    int unsigned ic_bytes;           // I-cache size
+    int unsigned ic_ways;            // I-cache associativity, 1 or 2
+    int unsigned dc_bytes;           // D-cache size
+    int unsigned dc_ways;            // D-cache associativity, 1 or 2
+    int unsigned gshare_entries;     // two-bit counters of the gshare predictor
+    int unsigned btb_entries;        // branch target buffer entries (fully associative)
+    int unsigned ras_entries;        // return stack entries per hart
+    int unsigned fetch_buf_entries;  // fetch buffer entries (64-bit blocks) per hart
+    int unsigned ctq_entries;        // context transfer queue entries
+    int unsigned mshrs;              // D-cache MSHRs (each with a line fill buffer)
+    int unsigned sb_entries;         // store buffer entries (aligned doublewords)
+    int unsigned emu_banks;          // error record banks
+    int unsigned irq_sources;        // external interrupt sources
+    int unsigned irq_prio_levels;    // interrupt priority levels (1..levels, 0 = off)
+    int unsigned pmp_regions;        // control-core PMP regions
+    int unsigned axi_outstanding;    // AXI manager outstanding transactions
   } cfg_t;
 
   localparam cfg_t CfgServerMain = '{
-    num_cmp_harts:     4,
-    itcm_bytes:        64 * 1024,
-    dtcm_bytes:        128 * 1024,
-    ic_bytes:          16 * 1024,
-    ic_ways:           2,
-    dc_bytes:          16 * 1024,
-    dc_ways:           2,
-    gshare_entries:    512,
-    btb_entries:       32,
-    ras_entries:       4,
-    fetch_buf_entries: 2,
-    ctq_entries:       16,
-    mshrs:             4,
-    sb_entries:        8,
-    emu_banks:         8,
-    irq_sources:       64,
-    irq_prio_levels:   7,
-    pmp_regions:       4,
-    axi_outstanding:   8
+      num_cmp_harts: 4,
+      itcm_bytes: 64 * 1024,
+      dtcm_bytes: 128 * 1024,
+      ic_bytes: 16 * 1024,
+      ic_ways: 2,
+      dc_bytes: 16 * 1024,
+      dc_ways: 2,
+      gshare_entries: 512,
+      btb_entries: 32,
+      ras_entries: 4,
+      fetch_buf_entries: 2,
+      ctq_entries: 16,
+      mshrs: 4,
+      sb_entries: 8,
+      emu_banks: 8,
+      irq_sources: 64,
+      irq_prio_levels: 7,
+      pmp_regions: 4,
+      axi_outstanding: 8
   };
 
   localparam cfg_t CfgBringupMin = '{
-    num_cmp_harts:     2,
-    itcm_bytes:        4 * 1024,
-    dtcm_bytes:        4 * 1024,
-    ic_bytes:          1024,
-    ic_ways:           1,
-    dc_bytes:          1024,
-    dc_ways:           1,
-    gshare_entries:    128,
-    btb_entries:       8,
-    ras_entries:       4,
-    fetch_buf_entries: 2,
-    ctq_entries:       4,
-    mshrs:             2,
-    sb_entries:        8,
-    emu_banks:         2,
-    irq_sources:       16,
-    irq_prio_levels:   7,
-    pmp_regions:       4,
-    axi_outstanding:   8
+      num_cmp_harts: 2,
+      itcm_bytes: 4 * 1024,
+      dtcm_bytes: 4 * 1024,
+      ic_bytes: 1024,
+      ic_ways: 1,
+      dc_bytes: 1024,
+      dc_ways: 1,
+      gshare_entries: 128,
+      btb_entries: 8,
+      ras_entries: 4,
+      fetch_buf_entries: 2,
+      ctq_entries: 4,
+      mshrs: 2,
+      sb_entries: 8,
+      emu_banks: 2,
+      irq_sources: 16,
+      irq_prio_levels: 7,
+      pmp_regions: 4,
+      axi_outstanding: 8
   };
 
   function automatic bit is_pow2(int unsigned value);

@@ -16,29 +16,29 @@ package idscp_cmp_pkg;
   import idscp_cfg_pkg::MaxGshareEntries;
   import idscp_cfg_pkg::MaxRasEntries;
 
-  localparam int unsigned GhrW = $clog2(MaxGshareEntries);   // global history bits per hart
+  localparam int unsigned GhrW = $clog2(MaxGshareEntries);  // global history bits per hart
   localparam int unsigned RasPtrW = $clog2(MaxRasEntries);
 
   // ------------------------------- front end -> pipeline ---------------------------------------
   typedef enum logic [2:0] {
     CF_NONE   = 3'd0,
-    CF_BRANCH = 3'd1,     // conditional branch
-    CF_JAL    = 3'd2,     // direct jump without link
-    CF_JALR   = 3'd3,     // indirect jump without link
-    CF_CALL   = 3'd4,     // JAL or JALR with rd = x1/x5: pushes the return stack
-    CF_RET    = 3'd5      // JALR rs1 = x1/x5, rd = x0: pops the return stack
+    CF_BRANCH = 3'd1,  // conditional branch
+    CF_JAL    = 3'd2,  // direct jump without link
+    CF_JALR   = 3'd3,  // indirect jump without link
+    CF_CALL   = 3'd4,  // JAL or JALR with rd = x1/x5: pushes the return stack
+    CF_RET    = 3'd5   // JALR rs1 = x1/x5, rd = x0: pops the return stack
   } cf_kind_e;
 
   // Head of one hart's instruction queue, as presented to issue select in D.
   typedef struct packed {
-    addr_t pc;
-    word_t insn;                  // 32-bit instruction, or a compressed one in bits [15:0]
-    logic compressed;
-    logic pred_taken;             // front end redirected fetch after this instruction
-    addr_t pred_target;
-    logic [GhrW-1:0] ghr;         // hart's global history before this instruction's prediction
-    logic [RasPtrW-1:0] ras_ptr;  // hart's return-stack pointer before this instruction
-    logic fetch_error;            // instruction access fault (bus error, denied, poisoned ITCM)
+    addr_t              pc;
+    word_t              insn;         // 32-bit instruction, or a compressed one in bits [15:0]
+    logic               compressed;
+    logic               pred_taken;   // front end redirected fetch after this instruction
+    addr_t              pred_target;
+    logic [GhrW-1:0]    ghr;          // hart's global history before this instruction's prediction
+    logic [RasPtrW-1:0] ras_ptr;      // hart's return-stack pointer before this instruction
+    logic               fetch_error;  // instruction access fault (bus error, denied, poisoned ITCM)
   } fe_insn_t;
 
   // ------------------------------- pipeline -> front end ---------------------------------------
@@ -78,9 +78,9 @@ package idscp_cmp_pkg;
   } ic_req_t;
 
   typedef struct packed {
-    logic hit;
+    logic   hit;
     dword_t data;
-    logic error;                  // refill completed with a bus error: instruction access fault
+    logic   error;  // refill completed with a bus error: instruction access fault
   } ic_rsp_t;
 
   // ------------------------------- pipeline <-> load-store unit --------------------------------
@@ -90,43 +90,43 @@ package idscp_cmp_pkg;
     LSU_AMO     = 4'd2,
     LSU_LR      = 4'd3,
     LSU_SC      = 4'd4,
-    LSU_FENCE   = 4'd5,     // completes when the hart's stores are acknowledged
-    LSU_FENCE_I = 4'd6      // FENCE and I-cache invalidation
+    LSU_FENCE   = 4'd5,  // completes when the hart's stores are acknowledged
+    LSU_FENCE_I = 4'd6   // FENCE and I-cache invalidation
   } lsu_op_e;
 
   typedef struct packed {
-    hart_id_t hart;
-    lsu_op_e op;
-    logic [1:0] size;             // log2 of bytes
-    logic is_unsigned;            // zero-extend a narrow load
-    addr_t addr;
-    word_t wdata;                 // store data aligned to bit 0
-    amo_op_e amo;
+    hart_id_t   hart;
+    lsu_op_e    op;
+    logic [1:0] size;         // log2 of bytes
+    logic       is_unsigned;  // zero-extend a narrow load
+    addr_t      addr;
+    word_t      wdata;        // store data aligned to bit 0
+    amo_op_e    amo;
   } lsu_req_t;
 
   typedef enum logic [1:0] {
-    LSU_DONE   = 2'd0,            // finished; load data valid
-    LSU_PARKED = 2'd1,            // completes later through lsu_cpl (after commit if required)
-    LSU_FAULT  = 2'd2             // precise exception with cause
+    LSU_DONE   = 2'd0,  // finished; load data valid
+    LSU_PARKED = 2'd1,  // completes later through lsu_cpl (after commit if required)
+    LSU_FAULT  = 2'd2   // precise exception with cause
   } lsu_status_e;
 
   typedef struct packed {
-    hart_id_t hart;
-    lsu_status_e status;
-    word_t rdata;                 // aligned and extended load data
+    hart_id_t                    hart;
+    lsu_status_e                 status;
+    word_t                       rdata;   // aligned and extended load data
     idscp_riscv_pkg::exc_cause_e cause;
   } lsu_rsp_t;
 
   typedef struct packed {
     hart_id_t hart;
-    logic commit;                 // 1: retire (or wait parked), 0: discard
+    logic     commit;  // 1: retire (or wait parked), 0: discard
   } lsu_commit_t;
 
   typedef struct packed {
     hart_id_t hart;
     logic fault;
     idscp_riscv_pkg::exc_cause_e cause;
-    word_t rdata;                 // load, LR, AMO old value; SC result (0 success, 1 failure)
+    word_t rdata;  // load, LR, AMO old value; SC result (0 success, 1 failure)
   } lsu_cpl_t;
 
 endpackage

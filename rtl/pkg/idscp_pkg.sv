@@ -14,10 +14,10 @@ package idscp_pkg;
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned XLen = 32;
   localparam int unsigned AddrW = 32;
-  localparam int unsigned HartIdW = 3;           // hart 0: control core, 1..7: compute harts
-  localparam int unsigned EpochW = 2;            // per-hart restart epoch
-  localparam int unsigned MemTagW = 2;           // per-source tag on the memory port
-  localparam int unsigned TcmTagW = 4;           // requester tag echoed by the TCM port
+  localparam int unsigned HartIdW = 3;  // hart 0: control core, 1..7: compute harts
+  localparam int unsigned EpochW = 2;  // per-hart restart epoch
+  localparam int unsigned MemTagW = 2;  // per-source tag on the memory port
+  localparam int unsigned TcmTagW = 4;  // requester tag echoed by the TCM port
 
   typedef logic [XLen-1:0] word_t;
   typedef logic [AddrW-1:0] addr_t;
@@ -34,14 +34,14 @@ package idscp_pkg;
   localparam addr_t ItcmBase = 32'h0000_0000;
   localparam addr_t DtcmBase = 32'h0010_0000;
   localparam int unsigned TcmWindowBits = 20;
-  localparam addr_t SharedRegBase = 32'h0020_0000;   // shared register segment, 64 KB
-  localparam addr_t PrivRegBase = 32'h0021_0000;     // control-core private segment, 64 KB
-  localparam addr_t AxisRegBase = 32'h0022_0000;     // AXI subordinate's own registers, 4 KB
+  localparam addr_t SharedRegBase = 32'h0020_0000;  // shared register segment, 64 KB
+  localparam addr_t PrivRegBase = 32'h0021_0000;  // control-core private segment, 64 KB
+  localparam addr_t AxisRegBase = 32'h0022_0000;  // AXI subordinate's own registers, 4 KB
   localparam int unsigned RegSegmentBits = 16;
-  localparam int unsigned RegBlockBits = 12;         // each register block is 4 KB
-  localparam addr_t FastPageBase = 32'hFFFF_F800;    // hart fast page, top 2 KB
+  localparam int unsigned RegBlockBits = 12;  // each register block is 4 KB
+  localparam addr_t FastPageBase = 32'hFFFF_F800;  // hart fast page, top 2 KB
   localparam int unsigned FastPageBits = 11;
-  localparam int unsigned SegmentBits = 28;          // external segments of 256 MB
+  localparam int unsigned SegmentBits = 28;  // external segments of 256 MB
   localparam int unsigned NumSegments = 16;
 
   typedef enum logic [2:0] {
@@ -117,21 +117,21 @@ package idscp_pkg;
   } amo_op_e;
 
   typedef struct packed {
-    tcm_master_e master;
-    hart_id_t hart;
-    addr_t addr;
-    tcm_op_e op;
-    amo_op_e amo;                 // AMO function, with op == TCM_OP_AMO (32-bit only)
-    logic [7:0] be;               // byte enables, lane-aligned; reads may use all ones
-    dword_t wdata;                // lane-aligned write data
-    logic [TcmTagW-1:0] tag;      // echoed in the response
+    tcm_master_e        master;
+    hart_id_t           hart;
+    addr_t              addr;
+    tcm_op_e            op;
+    amo_op_e            amo;     // AMO function, with op == TCM_OP_AMO (32-bit only)
+    logic [7:0]         be;      // byte enables, lane-aligned; reads may use all ones
+    dword_t             wdata;   // lane-aligned write data
+    logic [TcmTagW-1:0] tag;     // echoed in the response
   } tcm_req_t;
 
   typedef struct packed {
-    dword_t rdata;                // lane-aligned, corrected; AMO and LR return the old word
-    logic poison;                 // uncorrectable data (double-bit error)
-    logic error;                  // access denied (firewall), out of range, or AMO misuse
-    logic sc_fail;                // SC did not write (reservation lost)
+    dword_t             rdata;    // lane-aligned, corrected; AMO and LR return the old word
+    logic               poison;   // uncorrectable data (double-bit error)
+    logic               error;    // access denied (firewall), out of range, or AMO misuse
+    logic               sc_fail;  // SC did not write (reservation lost)
     logic [TcmTagW-1:0] tag;
   } tcm_rsp_t;
 
@@ -141,43 +141,43 @@ package idscp_pkg;
   // ID is {src, hart, epoch, tag}. Responses are routed back by src to the requester's port.
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    MEM_SRC_CC_I = 3'd0,    // control-core instruction fetch (uncached)
-    MEM_SRC_CC_D = 3'd1,    // control-core data (uncached)
-    MEM_SRC_IC   = 3'd2,    // I-cache refill
-    MEM_SRC_DC   = 3'd3,    // D-cache fill and prefetch
-    MEM_SRC_SB   = 3'd4,    // compute store buffer
-    MEM_SRC_UNC  = 3'd5,    // compute uncached (device) load
-    MEM_SRC_DBG  = 3'd6     // debug system bus
+    MEM_SRC_CC_I = 3'd0,  // control-core instruction fetch (uncached)
+    MEM_SRC_CC_D = 3'd1,  // control-core data (uncached)
+    MEM_SRC_IC   = 3'd2,  // I-cache refill
+    MEM_SRC_DC   = 3'd3,  // D-cache fill and prefetch
+    MEM_SRC_SB   = 3'd4,  // compute store buffer
+    MEM_SRC_UNC  = 3'd5,  // compute uncached (device) load
+    MEM_SRC_DBG  = 3'd6   // debug system bus
   } mem_src_e;
 
   localparam int unsigned NumMemSrcs = 7;
   localparam int unsigned AxiIdW = 3 + HartIdW + EpochW + MemTagW;
 
   typedef struct packed {
-    mem_src_e src;
-    hart_id_t hart;
-    epoch_t epoch;
-    logic [MemTagW-1:0] tag;      // requester's own index (MSHR, fetch slot)
-    addr_t addr;                  // 32-bit internal address; the segment table maps bits [31:28]
-    logic write;
-    logic burst;                  // 1: 4-beat wrapping line refill, 0: single beat
-    logic [1:0] size;             // log2 of bytes of a single beat: 0..3
-    logic privileged;             // machine mode (AxPROT[0])
-    logic instr;                  // instruction access (AxPROT[2])
-    dword_t wdata;                // lane-aligned by addr[2:0]
-    logic [7:0] wstrb;
+    mem_src_e           src;
+    hart_id_t           hart;
+    epoch_t             epoch;
+    logic [MemTagW-1:0] tag;         // requester's own index (MSHR, fetch slot)
+    addr_t              addr;        // 32-bit internal address; the segment table maps bits [31:28]
+    logic               write;
+    logic               burst;       // 1: 4-beat wrapping line refill, 0: single beat
+    logic [1:0]         size;        // log2 of bytes of a single beat: 0..3
+    logic               privileged;  // machine mode (AxPROT[0])
+    logic               instr;       // instruction access (AxPROT[2])
+    dword_t             wdata;       // lane-aligned by addr[2:0]
+    logic [7:0]         wstrb;
   } mem_req_t;
 
   typedef struct packed {
-    mem_src_e src;
-    hart_id_t hart;
-    epoch_t epoch;
+    mem_src_e           src;
+    hart_id_t           hart;
+    epoch_t             epoch;
     logic [MemTagW-1:0] tag;
-    logic write;                  // 1: write acknowledge, 0: read data beat
-    dword_t rdata;
-    logic last;                   // last beat of a read, always 1 for a write acknowledge
-    logic error;                  // SLVERR, DECERR, segment denied or response timeout
-    logic poison;                 // RUSER poison or read error
+    logic               write;   // 1: write acknowledge, 0: read data beat
+    dword_t             rdata;
+    logic               last;    // last beat of a read, always 1 for a write acknowledge
+    logic               error;   // SLVERR, DECERR, segment denied or response timeout
+    logic               poison;  // RUSER poison or read error
   } mem_rsp_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -185,10 +185,10 @@ package idscp_pkg;
   // in order, one or more cycles later. Addresses are full 32-bit addresses.
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    RB_MST_CC  = 2'd0,    // control core data port
-    RB_MST_CMP = 2'd1,    // compute core load-store unit (hart in the request)
-    RB_MST_EXT = 2'd2,    // AXI subordinate
-    RB_MST_DBG = 2'd3     // debug system bus
+    RB_MST_CC  = 2'd0,  // control core data port
+    RB_MST_CMP = 2'd1,  // compute core load-store unit (hart in the request)
+    RB_MST_EXT = 2'd2,  // AXI subordinate
+    RB_MST_DBG = 2'd3   // debug system bus
   } rb_master_e;
 
   typedef struct packed {
@@ -202,16 +202,16 @@ package idscp_pkg;
 
   typedef struct packed {
     word_t rdata;
-    logic error;                  // decode hole, denied access or read of a write-only field
+    logic  error;  // decode hole, denied access or read of a write-only field
   } rb_rsp_t;
 
   // Segment table entry (control-core programmed, private segment). Exported to the compute core
   // (cacheability, access check) and used by the AXI manager (address extension, AxCACHE).
   typedef struct packed {
-    logic [11:0] axi_base;        // AXI address bits [39:28] of the segment
-    logic cacheable;              // compute accesses go through the caches
-    logic device;                 // device memory: non-speculative, in order, never merged
-    logic cmp_enable;             // compute harts may access the segment
+    logic [11:0] axi_base;    // AXI address bits [39:28] of the segment
+    logic        cacheable;   // compute accesses go through the caches
+    logic        device;      // device memory: non-speculative, in order, never merged
+    logic        cmp_enable;  // compute harts may access the segment
   } seg_attr_t;
 
   // Firewall window of the control core's private DTCM area, as byte offsets inside the DTCM.
@@ -243,8 +243,8 @@ package idscp_pkg;
 
   typedef enum logic [1:0] {
     SEV_CORRECTED   = 2'd0,
-    SEV_DEFERRED    = 2'd1,   // poison: data marked bad, consumer decides
-    SEV_UNCORRECTED = 2'd2,   // uncorrected, contained
+    SEV_DEFERRED    = 2'd1,  // poison: data marked bad, consumer decides
+    SEV_UNCORRECTED = 2'd2,  // uncorrected, contained
     SEV_FATAL       = 2'd3
   } err_sev_e;
 
@@ -271,7 +271,7 @@ package idscp_pkg;
       ERR_SRC_CTQ_VOTER: group = 5;
       ERR_SRC_AXI:       group = 6;
       ERR_SRC_AXIS:      group = 6;
-      default:           group = 7;   // firewall, watchdog, quiesce
+      default:           group = 7;  // firewall, watchdog, quiesce
     endcase
     return (cfg.emu_banks >= MaxEmuBanks) ? group : (group % cfg.emu_banks);
   endfunction
@@ -280,20 +280,20 @@ package idscp_pkg;
   // Retire interface: one record per retired instruction or taken trap, per core.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic valid;
-    hart_id_t hart;
-    addr_t pc;
-    word_t insn;                  // raw instruction; a compressed one in bits [15:0]
-    logic rd_we;
+    logic       valid;
+    hart_id_t   hart;
+    addr_t      pc;
+    word_t      insn;       // raw instruction; a compressed one in bits [15:0]
+    logic       rd_we;
     logic [4:0] rd;
-    word_t rd_wdata;
-    logic mem_valid;
-    logic mem_write;
-    addr_t mem_addr;
-    word_t mem_wdata;             // store data, aligned to bit 0
-    logic [3:0] mem_be;           // bytes accessed, aligned to bit 0
-    logic trap;                   // the instruction did not retire; a trap was taken instead
-    word_t cause;                 // mcause value when trap is set
+    word_t      rd_wdata;
+    logic       mem_valid;
+    logic       mem_write;
+    addr_t      mem_addr;
+    word_t      mem_wdata;  // store data, aligned to bit 0
+    logic [3:0] mem_be;     // bytes accessed, aligned to bit 0
+    logic       trap;       // the instruction did not retire; a trap was taken instead
+    word_t      cause;      // mcause value when trap is set
   } retire_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -303,31 +303,31 @@ package idscp_pkg;
   localparam int unsigned NumTriggers = 4;
 
   typedef struct packed {
-    logic halt_req;               // level: halt at the next instruction boundary
-    logic resume_req;             // pulse: leave debug halt
-    logic step;                   // level: after resume, retire one instruction and halt again
-    logic acc_valid;              // pulse: start an abstract access
-    logic acc_write;
-    logic acc_csr;                // 0: GPR (acc_addr[4:0]), 1: CSR (acc_addr[11:0]); 0x7B1 = DPC
+    logic        halt_req;    // level: halt at the next instruction boundary
+    logic        resume_req;  // pulse: leave debug halt
+    logic        step;        // level: after resume, retire one instruction and halt again
+    logic        acc_valid;   // pulse: start an abstract access
+    logic        acc_write;
+    logic        acc_csr;     // 0: GPR (acc_addr[4:0]), 1: CSR (acc_addr[11:0]); 0x7B1 = DPC
     logic [11:0] acc_addr;
-    word_t acc_wdata;
+    word_t       acc_wdata;
   } dbg_req_t;
 
   typedef struct packed {
-    logic halted;
-    logic acc_done;               // pulse: access finished
-    logic acc_error;
-    word_t acc_rdata;
-    logic [2:0] halt_cause;       // debug cause: 1 ebreak, 2 trigger, 3 halt request, 4 step
+    logic       halted;
+    logic       acc_done;    // pulse: access finished
+    logic       acc_error;
+    word_t      acc_rdata;
+    logic [2:0] halt_cause;  // debug cause: 1 ebreak, 2 trigger, 3 halt request, 4 step
   } dbg_rsp_t;
 
   typedef struct packed {
-    logic exec;                   // match instruction fetch address
-    logic load;                   // match load address
-    logic store;                  // match store address
-    logic action_halt;            // 1: enter debug halt, 0: breakpoint exception
+    logic  exec;         // match instruction fetch address
+    logic  load;         // match load address
+    logic  store;        // match store address
+    logic  action_halt;  // 1: enter debug halt, 0: breakpoint exception
     addr_t addr;
-    addr_t mask;                  // bits set in mask are ignored in the compare
+    addr_t mask;         // bits set in mask are ignored in the compare
   } dbg_trigger_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -338,40 +338,40 @@ package idscp_pkg;
   // core clears the hart's CSRs and registers and starts at restart_pc when run is set.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic run;                    // fetch enable; a set bit wakes the hart on the next cycle
-    logic quiesce_req;
-    logic restart;                // one-cycle pulse while quiesced
-    addr_t restart_pc;
+    logic   run;          // fetch enable; a set bit wakes the hart on the next cycle
+    logic   quiesce_req;
+    logic   restart;      // one-cycle pulse while quiesced
+    addr_t  restart_pc;
     epoch_t epoch;
   } rc_ctrl_t;
 
   typedef struct packed {
-    logic running;                // fetching or executing
-    logic sleeping;               // in WFI
-    logic parked;                 // waiting on a parked load
-    logic quiesced;               // no instruction in flight, no request outstanding
-    logic halted;                 // debug halt
+    logic running;   // fetching or executing
+    logic sleeping;  // in WFI
+    logic parked;    // waiting on a parked load
+    logic quiesced;  // no instruction in flight, no request outstanding
+    logic halted;    // debug halt
   } rc_status_t;
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt lines to one hart. Local interrupts occupy mip/mie bits 16 and up.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic meip;
-    logic mtip;
-    logic msip;
-    logic [15:0] local_irq;       // bit i drives mip[16+i]
+    logic        meip;
+    logic        mtip;
+    logic        msip;
+    logic [15:0] local_irq;  // bit i drives mip[16+i]
   } hart_irq_t;
 
   // Local interrupt bits of the control core (index into local_irq).
-  localparam int unsigned CcLocalEmu = 0;          // error record or threshold (firmware first)
-  localparam int unsigned CcLocalCtqDone = 1;      // context transfer complete
-  localparam int unsigned CcLocalBusErr = 2;       // store bus error of the control core
-  localparam int unsigned CcLocalRunctl = 3;       // restart complete or quiesce timeout
-  localparam int unsigned CcLocalWdtBase = 4;      // watchdog timeout of hart h at bit 3 + h
+  localparam int unsigned CcLocalEmu = 0;  // error record or threshold (firmware first)
+  localparam int unsigned CcLocalCtqDone = 1;  // context transfer complete
+  localparam int unsigned CcLocalBusErr = 2;  // store bus error of the control core
+  localparam int unsigned CcLocalRunctl = 3;  // restart complete or quiesce timeout
+  localparam int unsigned CcLocalWdtBase = 4;  // watchdog timeout of hart h at bit 3 + h
 
   // Local interrupt bits of a compute hart.
-  localparam int unsigned CmpLocalCtq = 0;         // context hand-over: first word valid
-  localparam int unsigned CmpLocalBusErr = 1;      // store bus error (imprecise)
+  localparam int unsigned CmpLocalCtq = 0;  // context hand-over: first word valid
+  localparam int unsigned CmpLocalBusErr = 1;  // store bus error (imprecise)
 
 endpackage

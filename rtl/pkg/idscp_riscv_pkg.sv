@@ -60,7 +60,7 @@ package idscp_riscv_pkg;
   localparam logic [2:0] F3_FENCE = 3'b000;
   localparam logic [2:0] F3_FENCE_I = 3'b001;
   localparam logic [6:0] F7_MULDIV = 7'b0000001;
-  localparam logic [6:0] F7_ALT = 7'b0100000;      // SUB, SRA
+  localparam logic [6:0] F7_ALT = 7'b0100000;  // SUB, SRA
 
   // funct5 of the A extension (instr[31:27]).
   localparam logic [4:0] F5_LR = 5'b00010;
@@ -154,8 +154,8 @@ package idscp_riscv_pkg;
   } exc_cause_e;
 
   // misa values: MXL = 1 (32-bit) with the extension letters of each core.
-  localparam logic [31:0] MISA_CTRL = 32'h4010_1014;   // RV32E + C + M + U (bits 2, 4, 12, 20)
-  localparam logic [31:0] MISA_CMP = 32'h4000_1105;    // RV32I + A + C + M (bits 0, 2, 8, 12)
+  localparam logic [31:0] MISA_CTRL = 32'h4010_1014;  // RV32E + C + M + U (bits 2, 4, 12, 20)
+  localparam logic [31:0] MISA_CMP = 32'h4000_1105;  // RV32I + A + C + M (bits 0, 2, 8, 12)
 
   // PMP configuration byte fields.
   localparam int unsigned PMPCFG_R = 0;

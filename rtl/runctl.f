@@ -1,0 +1,1 @@
+rtl/runctl/idscp_rc_top.sv

@@ -1,0 +1,313 @@
+// idscp_rc_top: hart run controller.
+// Holds the per-hart run bits (fetch gating), restart PCs and the restart sequence of each
+// compute hart, behind the RUNCTL register block of the private segment.
+// Restart of hart h: the epoch of h is bumped and quiesce_req raised (the compute core gates fetch,
+// flushes the hart, cancels its ungranted requests and drains its committed stores; responses of
+// the old epoch are dropped); when the core reports quiesced, or the programmable quiesce timeout
+// expires (logged as an error), restart is pulsed for one cycle with restart_pc, the hart's LR/SC
+// reservation is cleared and the EVENT bit of h is set. The hart then runs from restart_pc if its
+// RUN bit is set.
+// Register block: request always accepted, response one cycle later from flops.
+// Latency: restart command to restart pulse = quiesce time + 2 cycles.
+`include "idscp_assert.svh"
+
+module idscp_rc_top #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // Register block (RUNCTL, addr[11:0])
+    input  logic                                          rb_req_valid_i,
+    output logic                                          rb_req_ready_o,
+    input  idscp_pkg::rb_req_t                            rb_req_i,
+    output logic                                          rb_rsp_valid_o,
+    output idscp_pkg::rb_rsp_t                            rb_rsp_o,
+    // Run control of the compute harts (index h = hart id - 1)
+    output idscp_pkg::rc_ctrl_t   [Cfg.num_cmp_harts-1:0] rc_ctrl_o,
+    input  idscp_pkg::rc_status_t [Cfg.num_cmp_harts-1:0] rc_status_i,
+    output logic                  [Cfg.num_cmp_harts-1:0] resv_clear_o,
+    // Events: control-core local interrupt (any EVENT bit set) and quiesce-timeout error
+    output logic                                          irq_o,
+    output idscp_pkg::err_event_t                         err_o
+);
+
+  import idscp_pkg::*;
+  import idscp_regmap_pkg::*;
+
+  localparam int unsigned NumHarts = Cfg.num_cmp_harts;
+  localparam int unsigned HartBits = 8;  // register fields are sized for 7 harts
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+
+  typedef enum logic [1:0] {
+    ST_IDLE    = 2'd0,
+    ST_QUIESCE = 2'd1,
+    ST_RESTART = 2'd2
+  } rc_state_e;
+
+  // ------------------------------- registers -----------------------------------------------
+  logic [HartBits-1:0] run_d, run_q;
+  logic [HartBits-1:0] event_done_d, event_done_q;
+  logic [HartBits-1:0] event_timeout_d, event_timeout_q;
+  word_t quiesce_timeout_d, quiesce_timeout_q;
+  addr_t [NumHarts-1:0] restart_pc_q;
+  logic  [NumHarts-1:0] restart_pc_en;
+  rc_state_e [NumHarts-1:0] state_d, state_q;
+  word_t [NumHarts-1:0] wait_cnt_d, wait_cnt_q;
+  epoch_t [NumHarts-1:0] epoch_d, epoch_q;
+  logic rsp_valid_q;
+  rb_rsp_t rsp_d, rsp_q;
+
+  // ------------------------------- register access decode ----------------------------------
+  logic [11:0] reg_offset;
+  logic wr_en;
+  logic rd_en;
+  word_t wdata_masked_run;
+  logic [HartBits-1:0] restart_cmd;
+  logic [NumHarts-1:0] timeout_hit;
+  logic [NumHarts-1:0] restart_done;
+
+  assign rb_req_ready_o = 1'b1;
+  assign reg_offset = rb_req_i.addr[11:0];
+  assign wr_en = rb_req_valid_i && rb_req_i.write;
+  assign rd_en = rb_req_valid_i && !rb_req_i.write;
+
+  // Byte strobes applied to a register's old value.
+  function automatic word_t apply_strb(word_t old_value, word_t new_value, logic [3:0] strb);
+    word_t result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  assign wdata_masked_run = apply_strb({24'h0, run_q}, rb_req_i.wdata, rb_req_i.strb);
+
+  // Requester identity is not used: the fabric admits only permitted masters to this block.
+  logic unused_req_fields;
+  assign unused_req_fields = ^{rb_req_i.master, rb_req_i.hart, wdata_masked_run[31:HartBits]};
+
+  always_comb begin : p_restart_cmd
+    restart_cmd = '0;
+    if (wr_en && reg_offset == RC_RESTART && rb_req_i.strb[0]) begin
+      restart_cmd = rb_req_i.wdata[HartBits-1:0];
+    end
+  end
+
+  always_comb begin : p_run
+    run_d = run_q;
+    if (wr_en && reg_offset == RC_RUN) begin
+      run_d = wdata_masked_run[HartBits-1:0];
+    end
+    run_d[0] = 1'b0;  // hart 0 is the control core
+    for (int h = NumHarts + 1; h < HartBits; h++) begin
+      run_d[h] = 1'b0;
+    end
+  end
+
+  always_comb begin : p_quiesce_timeout
+    quiesce_timeout_d = quiesce_timeout_q;
+    if (wr_en && reg_offset == RC_QUIESCE_TIMEOUT) begin
+      quiesce_timeout_d = apply_strb(quiesce_timeout_q, rb_req_i.wdata, rb_req_i.strb);
+    end
+  end
+
+  // ------------------------------- per-hart restart sequence -------------------------------
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
+    localparam int unsigned HartId = h + 1;
+    localparam logic [11:0] PcOffset = RC_RESTART_PC + 12'(4 * HartId);
+    word_t restart_pc_d;
+
+    assign restart_pc_en[h] = wr_en && reg_offset == PcOffset;
+    assign restart_pc_d = apply_strb(restart_pc_q[h], rb_req_i.wdata, rb_req_i.strb);
+
+    // Bit 0 of a PC is always zero.
+    logic unused_pc_bit;
+    assign unused_pc_bit = restart_pc_d[0];
+
+    // Restart PC: datapath register, written only by the control core.
+    always_ff @(posedge clk_i or negedge rst_ni) begin : p_restart_pc_q
+      if (!rst_ni) begin
+        restart_pc_q[h] <= '0;
+      end else if (restart_pc_en[h]) begin
+        restart_pc_q[h] <= {restart_pc_d[AddrW-1:1], 1'b0};
+      end
+    end
+
+    assign timeout_hit[h] = (quiesce_timeout_q != '0) && (wait_cnt_q[h] >= quiesce_timeout_q);
+
+    // A restart command during a running sequence is ignored: the hart is restarted once.
+    always_comb begin : p_state
+      state_d[h] = state_q[h];
+      wait_cnt_d[h] = wait_cnt_q[h];
+      epoch_d[h] = epoch_q[h];
+      case (state_q[h])
+        ST_IDLE: begin
+          if (restart_cmd[HartId]) begin
+            // Bump the epoch first: every response still in flight for the hart is now stale.
+            epoch_d[h] = epoch_q[h] + 1'b1;
+            wait_cnt_d[h] = '0;
+            state_d[h] = ST_QUIESCE;
+          end
+        end
+        ST_QUIESCE: begin
+          wait_cnt_d[h] = wait_cnt_q[h] + 1'b1;
+          if (rc_status_i[h].quiesced || timeout_hit[h]) begin
+            state_d[h] = ST_RESTART;
+          end
+        end
+        ST_RESTART: begin
+          state_d[h] = ST_IDLE;
+        end
+        default: begin
+          state_d[h] = ST_IDLE;
+        end
+      endcase
+    end
+
+    assign restart_done[h] = (state_q[h] == ST_RESTART);
+
+    always_comb begin : p_ctrl
+      rc_ctrl_o[h].run = run_q[HartId];
+      rc_ctrl_o[h].quiesce_req = (state_q[h] != ST_IDLE);
+      rc_ctrl_o[h].restart = restart_done[h];
+      rc_ctrl_o[h].restart_pc = restart_pc_q[h];
+      rc_ctrl_o[h].epoch = epoch_q[h];
+    end
+
+    assign resv_clear_o[h] = restart_done[h];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : p_hart_q
+      if (!rst_ni) begin
+        state_q[h] <= ST_IDLE;
+        wait_cnt_q[h] <= '0;
+        epoch_q[h] <= '0;
+      end else begin
+        state_q[h] <= state_d[h];
+        wait_cnt_q[h] <= wait_cnt_d[h];
+        epoch_q[h] <= epoch_d[h];
+      end
+    end
+
+    `IDSCP_ASSERT(a_restart_one_cycle, restart_done[h] |=> !restart_done[h], clk_i, rst_ni)
+  end
+
+  // ------------------------------- events --------------------------------------------------
+  logic [NumHarts-1:0] timeout_event;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_timeout_event
+    assign timeout_event[h] = (state_q[h] == ST_QUIESCE) && timeout_hit[h]
+                              && !rc_status_i[h].quiesced;
+  end
+
+  always_comb begin : p_events
+    event_done_d = event_done_q;
+    event_timeout_d = event_timeout_q;
+    if (wr_en && reg_offset == RC_EVENT) begin
+      if (rb_req_i.strb[0]) begin
+        event_done_d = event_done_q & ~rb_req_i.wdata[0+:HartBits];
+      end
+      if (rb_req_i.strb[1]) begin
+        event_timeout_d = event_timeout_q & ~rb_req_i.wdata[8+:HartBits];
+      end
+    end
+    for (int h = 0; h < NumHarts; h++) begin
+      if (restart_done[h]) begin
+        event_done_d[h+1] = 1'b1;
+      end
+      if (timeout_event[h]) begin
+        event_timeout_d[h+1] = 1'b1;
+      end
+    end
+  end
+
+  assign irq_o = (event_done_q != '0) || (event_timeout_q != '0);
+
+  // Quiesce timeout error: lowest-numbered hart first; simultaneous timeouts of several harts in
+  // one cycle log the first (the EVENT register keeps every hart's bit).
+  always_comb begin : p_err
+    err_o = '0;
+    for (int h = NumHarts - 1; h >= 0; h--) begin
+      if (timeout_event[h]) begin
+        err_o.valid = 1'b1;
+        err_o.src = ERR_SRC_QUIESCE;
+        err_o.sev = SEV_UNCORRECTED;
+        err_o.hart = hart_id_t'(h + 1);
+        err_o.addr = restart_pc_q[h];
+        err_o.syndrome = '0;
+      end
+    end
+  end
+
+  // ------------------------------- read data -----------------------------------------------
+  always_comb begin : p_read
+    rsp_d = '0;
+    if (rd_en) begin
+      case (reg_offset)
+        RC_RUN:             rsp_d.rdata = {24'h0, run_q};
+        RC_RESTART:         rsp_d.rdata = '0;
+        RC_QUIESCE_TIMEOUT: rsp_d.rdata = quiesce_timeout_q;
+        RC_EVENT:           rsp_d.rdata = {16'h0, event_timeout_q, event_done_q};
+        default: begin
+          rsp_d.rdata = '0;
+          for (int h = 0; h < NumHarts; h++) begin
+            if (reg_offset == RC_RESTART_PC + 12'(4 * (h + 1))) begin
+              rsp_d.rdata = restart_pc_q[h];
+            end
+            if (reg_offset == RC_STATUS + 12'(4 * (h + 1))) begin
+              rsp_d.rdata = {
+                26'h0,
+                state_q[h] != ST_IDLE,
+                rc_status_i[h].halted,
+                rc_status_i[h].quiesced,
+                rc_status_i[h].parked,
+                rc_status_i[h].sleeping,
+                rc_status_i[h].running
+              };
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Offsets that exist; anything else answers with an error.
+  logic offset_valid;
+
+  always_comb begin : p_offset_valid
+    offset_valid = (reg_offset == RC_RUN) || (reg_offset == RC_RESTART)
+                   || (reg_offset == RC_QUIESCE_TIMEOUT) || (reg_offset == RC_EVENT);
+    for (int h = 0; h < NumHarts; h++) begin
+      if ((reg_offset == RC_RESTART_PC + 12'(4 * (h + 1)))
+          || (reg_offset == RC_STATUS + 12'(4 * (h + 1)))) begin
+        offset_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs_q
+    if (!rst_ni) begin
+      run_q <= '0;
+      event_done_q <= '0;
+      event_timeout_q <= '0;
+      quiesce_timeout_q <= 32'h0000_0400;
+      rsp_valid_q <= 1'b0;
+      rsp_q <= '0;
+    end else begin
+      run_q <= run_d;
+      event_done_q <= event_done_d;
+      event_timeout_q <= event_timeout_d;
+      quiesce_timeout_q <= quiesce_timeout_d;
+      rsp_valid_q <= rb_req_valid_i;
+      rsp_q <= rsp_d;
+      rsp_q.error <= rb_req_valid_i && !offset_valid;
+    end
+  end
+
+  assign rb_rsp_valid_o = rsp_valid_q;
+  assign rb_rsp_o = rsp_q;
+
+  `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_ctrl_known, rc_ctrl_o, clk_i, rst_ni)
+
+endmodule
