@@ -1,0 +1,78 @@
+============
+Integration
+============
+
+This chapter is for the SoC integrator: the ports of ``idscp_top``, the straps, the boot flow,
+clocking and reset, and the timing constraints.
+
+Configuration
+=============
+
+``idscp_top`` has one parameter, ``Cfg`` of type ``idscp_cfg_pkg::cfg_t``. Instantiate it with
+``idscp_cfg_pkg::CfgServerMain`` or ``idscp_cfg_pkg::CfgBringupMin``. Other values are accepted if
+``idscp_cfg_pkg::cfg_check()`` holds; elaboration stops otherwise.
+
+Source files: ``rtl/pkg.f``, ``rtl/common.f``, then the unit lists (``rtl/ctrl_core.f``,
+``rtl/cmp_frontend.f``, ``rtl/cmp_pipeline.f``, ``rtl/icache.f``, ``rtl/dcache.f``,
+``rtl/tcm.f``, ``rtl/axi.f``, ``rtl/regbus.f``, ``rtl/runctl.f``) and ``rtl/top.f``. Paths are
+relative to the repository root. Define ``SYNTHESIS`` for synthesis (it removes the simulation
+assertions) and ``IDSCP_ASAP7_MACROS`` to map RAM wrappers onto the ASAP7 macros.
+
+Ports
+=====
+
+==================== ========= ======== ===========================================================
+port group           direction clock    description
+==================== ========= ======== ===========================================================
+clk_core_i           in        -        400 MHz core clock
+rst_core_ni          in        async    core reset, active low
+clk_aon_i            in        -        100 MHz always-on clock (watchdog)
+rst_aon_ni           in        async    always-on reset, active low
+test_en_i            in        static   scan test: clock gates open, reset synchronizers bypassed
+boot_addr_i          in        static   control-core reset vector (strap)
+boot_hold_i          in        static   1: the control core waits for BOOT_CTRL.release (strap)
+m_aw/w/b/ar/r        out/in    core     AXI4 manager, 64-bit data, 40-bit address, ID width
+                                        ``idscp_pkg::AxiIdW``, RUSER[0] = poison
+s_aw/w/b/ar/r        in/out    core     AXI4 subordinate, 32-bit data and address, ID width 4
+apb_*                in/out    core     APB4 debug port (12-bit address)
+irq_i                in        async    external interrupt sources (synchronized inside)
+err_uncorrected_o    out       core     to the SoC error aggregator: uncorrected error recorded
+err_fatal_o          out       core     to the SoC error aggregator: fatal error recorded
+wdt_reset_req_o      out       aon      watchdog stage-2 expiry: system reset request
+cc_retire_o          out       core     control-core retire records (trace, testbench)
+cmp_retire_o         out       core     compute-core retire records (trace, testbench)
+==================== ========= ======== ===========================================================
+
+AXI channels are a payload struct from ``idscp_axi_pkg`` with separate valid and ready.
+
+Manager AXI ID: ``{source[2:0], hart[2:0], epoch[1:0], tag[1:0]}``; sources are the values of
+``idscp_pkg::mem_src_e``. The manager drives RREADY and BREADY high at all times.
+
+Boot flow
+=========
+
+1. The SoC holds ``rst_core_ni`` and ``rst_aon_ni`` low, sets the straps, and releases the resets.
+2. The TCM init engine writes every TCM word with valid check bits; TCM accesses wait until it is
+   done (a few thousand cycles: one word per cycle per RAM).
+3. With ``boot_hold_i`` = 1 the SoC loads the ITCM and DTCM through the AXI subordinate and writes
+   BOOT_CTRL.release (``0x0022_0000`` bit 0). With ``boot_hold_i`` = 0 the control core starts at
+   once (boot ROM in external memory at ``boot_addr_i``).
+4. The control core starts at ``boot_addr_i``, programs the segment table, the firewall and the
+   restart PCs, and starts compute harts by setting their RUN bits. Compute harts are held after
+   reset until then.
+
+Clocks and resets
+=================
+
+* ``clk_core_i`` and ``clk_aon_i`` are asynchronous; every crossing inside uses the common
+  synchronizer, handshake and reset-synchronizer cells.
+* Each reset is asserted asynchronously and released synchronously to its clock inside the block.
+* ``test_en_i`` is static in functional mode (0).
+
+Timing constraints
+==================
+
+``syn/`` holds the SDC. The two clocks are declared asynchronous (``set_clock_groups
+-asynchronous``). Inputs and outputs have delays relative to their clock (30 % of the period);
+straps and ``test_en_i`` are static and constrained as false paths; ``irq_i`` is asynchronous and
+enters through synchronizers (false path to the first flop).

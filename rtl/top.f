@@ -1,0 +1,3 @@
+rtl/top/idscp_tcm_port_mux.sv
+rtl/top/idscp_cmp_core.sv
+rtl/top/idscp_top.sv

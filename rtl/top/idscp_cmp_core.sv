@@ -1,0 +1,292 @@
+// idscp_cmp_core: the compute core: front end, pipeline, instruction cache and load-store unit
+// with the data cache, for Cfg.num_cmp_harts fine-grained multithreaded harts.
+// Pipeline F1 F2 (front end, I-cache) D X M W (pipeline, load-store unit). The run controller's
+// per-hart epoch goes to every unit that issues memory requests, so that responses of a
+// restarted hart are dropped. Outward ports: two TCM ports (fetch, data), four memory ports
+// (I-cache refill, D-cache fill, store buffer, uncached loads), the shared register segment, the
+// hart fast page, and per-hart run control, interrupts, debug, retire and error events.
+`include "idscp_assert.svh"
+
+module idscp_cmp_core #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
+) (
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    // Run control (index h = hart id - 1)
+    input  idscp_pkg::rc_ctrl_t     [Cfg.num_cmp_harts-1:0]           rc_ctrl_i,
+    output idscp_pkg::rc_status_t   [Cfg.num_cmp_harts-1:0]           rc_status_o,
+    // Interrupts and time
+    input  idscp_pkg::hart_irq_t    [Cfg.num_cmp_harts-1:0]           irq_i,
+    input  logic                    [63:0]                            mtime_i,
+    output logic                    [Cfg.num_cmp_harts-1:0]           bus_err_o,
+    // Debug access
+    input  idscp_pkg::dbg_req_t     [Cfg.num_cmp_harts-1:0]           dbg_req_i,
+    output idscp_pkg::dbg_rsp_t     [Cfg.num_cmp_harts-1:0]           dbg_rsp_o,
+    input  idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0]
+                                    [Cfg.num_cmp_harts-1:0]           dbg_trig_i,
+    // Retire and error events
+    output idscp_pkg::retire_t                                        retire_o,
+    output idscp_pkg::err_event_t                                     err_ic_o,
+    output idscp_pkg::err_event_t                                     err_dc_o,
+    output idscp_pkg::err_event_t                                     err_rf_o,
+    input  logic                    [Cfg.num_cmp_harts-1:0]           rf_inject_i,
+    // Configuration
+    input  idscp_pkg::seg_attr_t    [idscp_pkg::NumSegments-1:0]      seg_attr_i,
+    input  idscp_pkg::fw_window_t                                     fw_window_i,
+    input  logic                                                      ic_enable_i,
+    input  logic                                                      ic_invalidate_i,
+    input  logic                                                      dc_enable_i,
+    input  logic                                                      dc_invalidate_i,
+    input  logic                                                      prefetch_enable_i,
+    // TCM port: instruction fetch (ITCM)
+    output logic                                                      tcmi_req_valid_o,
+    input  logic                                                      tcmi_req_ready_i,
+    output idscp_pkg::tcm_req_t                                       tcmi_req_o,
+    input  logic                                                      tcmi_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t                                       tcmi_rsp_i,
+    // TCM port: data (ITCM read, DTCM, atomics)
+    output logic                                                      tcmd_req_valid_o,
+    input  logic                                                      tcmd_req_ready_i,
+    output idscp_pkg::tcm_req_t                                       tcmd_req_o,
+    input  logic                                                      tcmd_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t                                       tcmd_rsp_i,
+    // Memory port: I-cache refill
+    output logic                                                      icm_req_valid_o,
+    input  logic                                                      icm_req_ready_i,
+    output idscp_pkg::mem_req_t                                       icm_req_o,
+    input  logic                                                      icm_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                                       icm_rsp_i,
+    // Memory port: D-cache fill and prefetch
+    output logic                                                      fill_req_valid_o,
+    input  logic                                                      fill_req_ready_i,
+    output idscp_pkg::mem_req_t                                       fill_req_o,
+    input  logic                                                      fill_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                                       fill_rsp_i,
+    // Memory port: store buffer
+    output logic                                                      sb_req_valid_o,
+    input  logic                                                      sb_req_ready_i,
+    output idscp_pkg::mem_req_t                                       sb_req_o,
+    input  logic                                                      sb_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                                       sb_rsp_i,
+    // Memory port: uncached (device) loads
+    output logic                                                      unc_req_valid_o,
+    input  logic                                                      unc_req_ready_i,
+    output idscp_pkg::mem_req_t                                       unc_req_o,
+    input  logic                                                      unc_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                                       unc_rsp_i,
+    // Register bus: shared segment
+    output logic                                                      rb_req_valid_o,
+    input  logic                                                      rb_req_ready_i,
+    output idscp_pkg::rb_req_t                                        rb_req_o,
+    input  logic                                                      rb_rsp_valid_i,
+    input  idscp_pkg::rb_rsp_t                                        rb_rsp_i,
+    // Hart fast page
+    output logic                                                      fp_req_valid_o,
+    input  logic                                                      fp_req_ready_i,
+    output idscp_pkg::rb_req_t                                        fp_req_o,
+    input  logic                                                      fp_rsp_valid_i,
+    input  idscp_pkg::rb_rsp_t                                        fp_rsp_i
+);
+
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+
+  localparam int unsigned NumHarts = Cfg.num_cmp_harts;
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+
+  // ------------------------------- front end <-> pipeline ----------------------------------
+  logic [NumHarts-1:0] insn_valid;
+  fe_insn_t [NumHarts-1:0] insn;
+  logic [NumHarts-1:0] insn_pop;
+  logic [NumHarts-1:0] fetch_en;
+  fe_redirect_t redirect_x;
+  fe_redirect_t redirect_w;
+  fe_update_t update;
+  logic [NumHarts-1:0] fe_idle;
+  epoch_t [NumHarts-1:0] epoch;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_epoch
+    assign epoch[h] = rc_ctrl_i[h].epoch;
+  end
+
+  // ------------------------------- front end <-> I-cache -----------------------------------
+  logic ic_req_valid;
+  logic ic_req_ready;
+  ic_req_t ic_req;
+  logic ic_rsp_valid;
+  ic_rsp_t ic_rsp;
+  logic [NumHarts-1:0] ic_refill_done;
+  logic ic_invalidate;
+  logic ic_invalidate_busy;
+  logic fence_i_invalidate;
+
+  // ------------------------------- pipeline <-> load-store unit ----------------------------
+  logic lsu_req_valid;
+  logic lsu_req_ready;
+  lsu_req_t lsu_req;
+  logic lsu_rsp_valid;
+  lsu_rsp_t lsu_rsp;
+  logic lsu_commit_valid;
+  lsu_commit_t lsu_commit;
+  logic lsu_cpl_valid;
+  logic lsu_cpl_ready;
+  lsu_cpl_t lsu_cpl;
+  logic [NumHarts-1:0] lsu_flush;
+  logic [NumHarts-1:0] lsu_idle;
+
+  idscp_fe_top #(
+      .Cfg(Cfg)
+  ) u_fe (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fetch_en_i      (fetch_en),
+      .redirect_x_i    (redirect_x),
+      .redirect_w_i    (redirect_w),
+      .update_i        (update),
+      .insn_valid_o    (insn_valid),
+      .insn_o          (insn),
+      .insn_pop_i      (insn_pop),
+      .ic_req_valid_o  (ic_req_valid),
+      .ic_req_ready_i  (ic_req_ready),
+      .ic_req_o        (ic_req),
+      .ic_rsp_valid_i  (ic_rsp_valid),
+      .ic_rsp_i        (ic_rsp),
+      .ic_refill_done_i(ic_refill_done),
+      .tcm_req_valid_o (tcmi_req_valid_o),
+      .tcm_req_ready_i (tcmi_req_ready_i),
+      .tcm_req_o       (tcmi_req_o),
+      .tcm_rsp_valid_i (tcmi_rsp_valid_i),
+      .tcm_rsp_i       (tcmi_rsp_i),
+      .seg_attr_i      (seg_attr_i),
+      .epoch_i         (epoch),
+      .idle_o          (fe_idle)
+  );
+
+  // FENCE.I from any hart and the control register's invalidate command share the I-cache's
+  // invalidate input; the busy flag holds both requesters until the walk is done.
+  assign ic_invalidate = ic_invalidate_i || fence_i_invalidate;
+
+  idscp_ic_top #(
+      .Cfg(Cfg)
+  ) u_ic (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (ic_req_valid),
+      .req_ready_o      (ic_req_ready),
+      .req_i            (ic_req),
+      .rsp_valid_o      (ic_rsp_valid),
+      .rsp_o            (ic_rsp),
+      .refill_done_o    (ic_refill_done),
+      .invalidate_i     (ic_invalidate),
+      .invalidate_busy_o(ic_invalidate_busy),
+      .enable_i         (ic_enable_i),
+      .epoch_i          (epoch),
+      .mem_req_valid_o  (icm_req_valid_o),
+      .mem_req_ready_i  (icm_req_ready_i),
+      .mem_req_o        (icm_req_o),
+      .mem_rsp_valid_i  (icm_rsp_valid_i),
+      .mem_rsp_i        (icm_rsp_i),
+      .err_o            (err_ic_o)
+  );
+
+  idscp_cp_top #(
+      .Cfg(Cfg)
+  ) u_cp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .insn_valid_i      (insn_valid),
+      .insn_i            (insn),
+      .insn_pop_o        (insn_pop),
+      .fetch_en_o        (fetch_en),
+      .redirect_x_o      (redirect_x),
+      .redirect_w_o      (redirect_w),
+      .update_o          (update),
+      .fe_idle_i         (fe_idle),
+      .lsu_req_valid_o   (lsu_req_valid),
+      .lsu_req_ready_i   (lsu_req_ready),
+      .lsu_req_o         (lsu_req),
+      .lsu_rsp_valid_i   (lsu_rsp_valid),
+      .lsu_rsp_i         (lsu_rsp),
+      .lsu_commit_valid_o(lsu_commit_valid),
+      .lsu_commit_o      (lsu_commit),
+      .lsu_cpl_valid_i   (lsu_cpl_valid),
+      .lsu_cpl_ready_o   (lsu_cpl_ready),
+      .lsu_cpl_i         (lsu_cpl),
+      .lsu_flush_o       (lsu_flush),
+      .lsu_idle_i        (lsu_idle),
+      .rc_ctrl_i         (rc_ctrl_i),
+      .rc_status_o       (rc_status_o),
+      .irq_i             (irq_i),
+      .mtime_i           (mtime_i),
+      .dbg_req_i         (dbg_req_i),
+      .dbg_rsp_o         (dbg_rsp_o),
+      .dbg_trig_i        (dbg_trig_i),
+      .retire_o          (retire_o),
+      .err_o             (err_rf_o),
+      .rf_inject_i       (rf_inject_i)
+  );
+
+  idscp_dc_top #(
+      .Cfg(Cfg)
+  ) u_dc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lsu_req_valid_i     (lsu_req_valid),
+      .lsu_req_ready_o     (lsu_req_ready),
+      .lsu_req_i           (lsu_req),
+      .lsu_rsp_valid_o     (lsu_rsp_valid),
+      .lsu_rsp_o           (lsu_rsp),
+      .lsu_commit_valid_i  (lsu_commit_valid),
+      .lsu_commit_i        (lsu_commit),
+      .lsu_cpl_valid_o     (lsu_cpl_valid),
+      .lsu_cpl_ready_i     (lsu_cpl_ready),
+      .lsu_cpl_o           (lsu_cpl),
+      .hart_flush_i        (lsu_flush),
+      .idle_o              (lsu_idle),
+      .epoch_i             (epoch),
+      .seg_attr_i          (seg_attr_i),
+      .fw_window_i         (fw_window_i),
+      .dc_enable_i         (dc_enable_i),
+      .prefetch_enable_i   (prefetch_enable_i),
+      .dc_invalidate_i     (dc_invalidate_i),
+      .ic_invalidate_o     (fence_i_invalidate),
+      .ic_invalidate_busy_i(ic_invalidate_busy),
+      .tcm_req_valid_o     (tcmd_req_valid_o),
+      .tcm_req_ready_i     (tcmd_req_ready_i),
+      .tcm_req_o           (tcmd_req_o),
+      .tcm_rsp_valid_i     (tcmd_rsp_valid_i),
+      .tcm_rsp_i           (tcmd_rsp_i),
+      .fill_req_valid_o    (fill_req_valid_o),
+      .fill_req_ready_i    (fill_req_ready_i),
+      .fill_req_o          (fill_req_o),
+      .fill_rsp_valid_i    (fill_rsp_valid_i),
+      .fill_rsp_i          (fill_rsp_i),
+      .sb_req_valid_o      (sb_req_valid_o),
+      .sb_req_ready_i      (sb_req_ready_i),
+      .sb_req_o            (sb_req_o),
+      .sb_rsp_valid_i      (sb_rsp_valid_i),
+      .sb_rsp_i            (sb_rsp_i),
+      .unc_req_valid_o     (unc_req_valid_o),
+      .unc_req_ready_i     (unc_req_ready_i),
+      .unc_req_o           (unc_req_o),
+      .unc_rsp_valid_i     (unc_rsp_valid_i),
+      .unc_rsp_i           (unc_rsp_i),
+      .rb_req_valid_o      (rb_req_valid_o),
+      .rb_req_ready_i      (rb_req_ready_i),
+      .rb_req_o            (rb_req_o),
+      .rb_rsp_valid_i      (rb_rsp_valid_i),
+      .rb_rsp_i            (rb_rsp_i),
+      .fp_req_valid_o      (fp_req_valid_o),
+      .fp_req_ready_i      (fp_req_ready_i),
+      .fp_req_o            (fp_req_o),
+      .fp_rsp_valid_i      (fp_rsp_valid_i),
+      .fp_rsp_i            (fp_rsp_i),
+      .bus_err_irq_o       (bus_err_o),
+      .err_o               (err_dc_o)
+  );
+
+  `IDSCP_ASSERT_ONEHOT0(a_insn_pop_onehot, insn_pop, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_pop_valid, (insn_pop & ~insn_valid) == '0, clk_i, rst_ni)
+
+endmodule
