@@ -29,6 +29,7 @@ package idscp_axi_pkg;
   // AxCACHE encodings used by the manager.
   localparam logic [3:0] AXI_CACHE_DEVICE = 4'b0000;  // device non-bufferable
   localparam logic [3:0] AXI_CACHE_NORMAL = 4'b1111;  // write-back read/write-allocate
+  localparam logic [3:0] AXI_CACHE_NORMAL_NC = 4'b0011;  // normal non-cacheable bufferable
 
   // ------------------------------- manager port ------------------------------------------------
   typedef struct packed {

@@ -95,6 +95,7 @@ package idscp_regmap_pkg;
   localparam int unsigned SEG_CACHEABLE = 16;
   localparam int unsigned SEG_DEVICE = 17;
   localparam int unsigned SEG_CMP_ENABLE = 18;  // compute harts may access the segment
+  localparam logic [11:0] SEG_TIMEOUT = 12'h100;  // AXI response timeout [23:0], 0 = off
 
   // Error injection: + 4 * protected array.
   localparam logic [11:0] INJ_ENTRY = 12'h000;
@@ -109,6 +110,8 @@ package idscp_regmap_pkg;
 
   // ------------------------------- AXI subordinate block ---------------------------------------
   localparam logic [11:0] AXIS_BOOT_CTRL = 12'h000;  // bit 0: release the control core
+  localparam int unsigned AXIS_BOOT_RELEASE = 0;
+  localparam int unsigned AXIS_BOOT_HOLD = 1;
 
   // ------------------------------- hart fast page ----------------------------------------------
   localparam logic [10:0] FP_CTQ_POP = 11'h000;  // read: pop one context word

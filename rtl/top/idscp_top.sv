@@ -445,6 +445,7 @@ module idscp_top #(
       .rbr_req_o      (extr_req),
       .rbr_rsp_valid_i(extr_rsp_valid),
       .rbr_rsp_i      (extr_rsp),
+      .boot_hold_i    (boot_hold_i),
       .boot_release_o (boot_release)
   );
 

@@ -1,0 +1,299 @@
+===================================
+AXI manager and AXI subordinate
+===================================
+
+The folder ``rtl/axi`` holds the two bus ports of the complex towards the SoC:
+
+* ``idscp_axim_top``: AXI4 manager, 64-bit data, 40-bit address, shared by the seven memory-port
+  sources (control-core fetch and data, I-cache, D-cache, store buffer, compute uncached access,
+  debug system bus), with the segment-table register block.
+* ``idscp_axis_top``: AXI4 subordinate, 32-bit data, 32-bit address, used by the SoC for boot
+  loading of the TCMs and for register access, with its own register block (boot release).
+
+Both take ``parameter idscp_cfg_pkg::cfg_t Cfg`` and check ``cfg_check(Cfg)`` at elaboration. Both
+run in ``clk_core`` and reset with ``rst_ni`` (active low, asynchronous). Channel structs are those
+of ``idscp_axi_pkg``; memory-port, TCM-port, register-bus and error-event structs are those of
+``idscp_pkg``.
+
+AXI manager: interface
+======================
+
+======================= ====== ======================== =========================================
+port                    dir    type                     function
+======================= ====== ======================== =========================================
+``clk_i``, ``rst_ni``   in     logic                    clock, asynchronous active-low reset
+``req_valid_i``         in     ``[NumMemSrcs-1:0]``     request valid, index = ``mem_src_e`` value
+``req_ready_o``         out    ``[NumMemSrcs-1:0]``     request accepted (valid and ready high)
+``req_i``               in     ``mem_req_t [7-1:0]``    request of each source
+``rsp_valid_o``         out    ``[NumMemSrcs-1:0]``     response valid (one cycle per beat)
+``rsp_o``               out    ``mem_rsp_t [7-1:0]``    response to each source
+``rb_req_valid_i`` ...  in/out register-bus responder   segment-table block (``SegmentBase``),
+``rb_rsp_o``                                            addr[11:0] used
+``seg_attr_o``          out    ``seg_attr_t [15:0]``    segment table, to the compute core
+``m_aw_*`` ... ``m_r_*``        AXI4 manager channels    ``axim_ax_t``, ``axim_w_t``,
+                                                        ``axim_b_t``, ``axim_r_t``
+``err_o``               out    ``err_event_t``          bus error event to the EMU
+======================= ====== ======================== =========================================
+
+The register-bus port is ``rb_req_valid_i``, ``rb_req_ready_o``, ``rb_req_i``, ``rb_rsp_valid_o``,
+``rb_rsp_o``. The AXI port is ``m_aw_valid_o``, ``m_aw_ready_i``, ``m_aw_o``, ``m_w_valid_o``,
+``m_w_ready_i``, ``m_w_o``, ``m_b_valid_i``, ``m_b_ready_o``, ``m_b_i``, ``m_ar_valid_o``,
+``m_ar_ready_i``, ``m_ar_o``, ``m_r_valid_i``, ``m_r_ready_o``, ``m_r_i``.
+
+Memory-port handshake
+---------------------
+
+* A request is accepted in the cycle ``req_valid_i[s]`` and ``req_ready_o[s]`` are both high. A
+  source keeps valid and the request stable until it is accepted.
+* ``req_ready_o[s]`` may depend combinationally on ``req_valid_i`` and ``req_i`` of all sources
+  (arbitration and the same-ID check below), never on an AXI ``*ready`` or ``*valid`` input.
+* Responses are never back-pressured: a source accepts ``rsp_valid_o[s]`` in any cycle. Several
+  sources may receive a response in the same cycle; one source receives at most one per cycle.
+* Every accepted request receives exactly one completion: a read receives one beat (single) or
+  four beats (burst) with ``last`` on the final one, or a shortened completion on error (below);
+  a write receives one acknowledge with ``write = 1`` and ``last = 1``. The response carries the
+  request's ``src``, ``hart``, ``epoch`` and ``tag``.
+* Responses of different requests of one source may return in any order (they are told apart by
+  ``tag``); the beats of one burst return in AXI order (critical doubleword first).
+* The manager delivers responses regardless of epoch; a source drops responses whose epoch is
+  stale.
+
+AXI manager: behaviour
+======================
+
+Transactions
+------------
+
+* Address: ``{seg_attr[addr[31:28]].axi_base, addr[27:0]}`` (40 bits).
+* ID: ``{src, hart, epoch, tag}`` (``AxiIdW`` = 10 bits, ``src`` in the top 3 bits).
+* Reads with ``burst = 1``: ``len = 3``, ``size = 3``, ``burst = WRAP``, address aligned down to
+  8 bytes (the critical doubleword). Reads with ``burst = 0``: ``len = 0``, ``size`` = the
+  request's size, ``burst = INCR``, the request's address unchanged.
+* Writes: ``len = 0``, ``size`` = the request's size, ``INCR``, the request's address; one W beat
+  with ``data = wdata``, ``strb = wstrb``, ``last = 1``. AW and W enter their channels in the
+  same cycle and are then handshaken independently: W may be presented before, with or after AW
+  on the bus (AXI4 allows either order; the manager never waits for one before presenting the
+  other, so no deadlock with a subordinate that waits for AW first).
+* ``AxCACHE``: device segment ``4'b0000``; otherwise cacheable segment ``4'b1111``; otherwise
+  ``4'b0011`` (normal non-cacheable bufferable). Device takes precedence when both bits are set.
+* ``AxPROT = {instr, 1'b0, privileged}`` (secure). ``AxLOCK = 0``, ``AxQOS = 0``.
+* ``m_r_ready_o`` and ``m_b_ready_o`` are constantly 1: every response is consumed in the cycle
+  it arrives (sources never back-pressure, and write acknowledges are held in the transaction
+  table, which has room for every outstanding write).
+
+Outstanding transactions and ordering
+-------------------------------------
+
+* At most ``Cfg.axi_outstanding`` (8) transactions are outstanding, reads and writes together.
+  Each accepted request occupies one slot of the transaction table from acceptance until its
+  completion is delivered and its AXI response (if any) has arrived; no request is accepted
+  while all slots are busy (the free-slot mask is the credit counter).
+* Same-ID rule: a request whose ID equals the ID of a busy slot is not accepted until that slot
+  frees (AXI returns same-ID responses in order, and the table is looked up by ID). Other sources
+  are not blocked by such a request. Sources use distinct tags for concurrent requests, so this
+  rule normally never stalls.
+* Arbitration: ``idscp_starve_arb`` over three requesters, control-core fetch (highest), control-
+  core data, and the group of the other five sources; inside the group round-robin
+  (``idscp_rr_arb``). A group that waited ``StarveLimit`` (8) cycles wins the next grant, so no
+  source is starved.
+
+Errors, poison and denial
+-------------------------
+
+* ``RRESP`` SLVERR or DECERR: the beat is delivered with ``error = 1`` and ``poison = 1``.
+  ``RUSER = 1`` (poison) with OKAY: the beat is delivered with ``poison = 1``, ``error = 0``, and
+  no error event is raised (the poison was logged where it was detected).
+* ``BRESP`` SLVERR or DECERR: the acknowledge carries ``error = 1``.
+* Compute sources (IC, DC, SB, UNC) addressing a segment whose ``cmp_enable`` is 0: no AXI
+  transaction; the request is completed locally with ``error = 1`` (reads: one beat with
+  ``last = 1``, ``poison = 1``, ``rdata = 0``). Control core and debug are not checked.
+* Error event ``err_o`` (one cycle, ``valid = 1``): ``src = ERR_SRC_AXI``,
+  ``sev = SEV_UNCORRECTED``, ``hart`` and ``addr`` (32-bit internal address) of the request,
+  ``syndrome[2:0]`` cause (1 SLVERR, 2 DECERR, 3 response timeout, 4 segment denied),
+  ``syndrome[3]`` write, ``syndrome[6:4]`` source, other bits 0. At most one event per
+  transaction (a burst with several error beats logs once). Events are serialised; when two
+  occur in the same cycle one waits (a delayed event is never lost).
+
+Response timeout
+----------------
+
+* Register ``TIMEOUT`` (offset 0x100 of the segment-table block), bits [23:0], reset
+  ``0x0000_1000``; 0 disables the timeout.
+* Each slot counts cycles from the acceptance of its request. When the count reaches
+  ``TIMEOUT`` before the transaction's final AXI response (last R beat, or B) arrives, the
+  request is completed with ``error = 1``: a read receives one beat with ``last = 1``,
+  ``error = 1``, ``poison = 1``, ``rdata = 0`` (after any beats already delivered), a write an
+  acknowledge with ``error = 1``; an error event with cause 3 is raised. The completion reaches
+  the source between ``TIMEOUT`` and ``TIMEOUT + 4`` cycles after acceptance.
+* The slot then stays busy until the late response arrives; every late R beat and the late B
+  are consumed and discarded (whether or not the epoch changed). A same-ID request waits for
+  that slot (same-ID rule). A subordinate that never answers therefore keeps its slot.
+* A response arriving in the same cycle as the timeout wins (normal completion).
+
+Segment-table register block
+----------------------------
+
+============ ============ ================ ==================================================
+register     offset       reset            fields
+============ ============ ================ ==================================================
+SEG[i]       0x000 + 4i   ``i | 1 << 17``  [11:0] AXI address bits [39:28], [16] cacheable,
+                                           [17] device, [18] compute access enable
+TIMEOUT      0x100        ``0x0000_1000``  [23:0] response timeout in cycles, 0 = off
+============ ============ ================ ==================================================
+
+* Byte strobes are honoured; bits outside the fields read 0 and ignore writes.
+* Any other offset answers ``error = 1``, ``rdata = 0``; a write there changes nothing.
+* ``rb_req_ready_o`` is constantly 1; the response is valid in the cycle after acceptance.
+* ``seg_attr_o`` shows the table; a write accepted in cycle t shows on ``seg_attr_o`` at t+1.
+  The compute-enable check uses the table at a request's acceptance, the address extension and
+  AxCACHE use it one cycle later (issue register); software changes a segment's mapping only
+  while no request to it is in flight (a ``FENCE`` and a read back of the entry suffice).
+
+Latency (no back-pressure): a request accepted in cycle t presents AR or AW/W at cycle t+2; an R
+beat or B arriving at cycle u is delivered on ``rsp_*`` at cycle u+2 (B: u+2 at the earliest).
+
+AXI subordinate: interface
+==========================
+
+======================= ====== ======================== =========================================
+port                    dir    type                     function
+======================= ====== ======================== =========================================
+``clk_i``, ``rst_ni``   in     logic                    clock, asynchronous active-low reset
+``s_aw_*`` ... ``s_r_*``       AXI4 subordinate         ``axis_ax_t``, ``axis_w_t``, ``axis_b_t``,
+                               channels                 ``axis_r_t``
+``tcmw_req_*``          out/in TCM requester (write)    ``tcm_req_t`` / ``tcm_rsp_t``
+``tcmw_rsp_*``
+``tcmr_req_*``          out/in TCM requester (read)     ``tcm_req_t`` / ``tcm_rsp_t``
+``tcmr_rsp_*``
+``rbw_req_*``           out/in register-bus requester   ``rb_req_t`` / ``rb_rsp_t``
+``rbw_rsp_*``                  (write)
+``rbr_req_*``           out/in register-bus requester   ``rb_req_t`` / ``rb_rsp_t``
+``rbr_rsp_*``                  (read)
+``boot_hold_i``         in     logic                    boot-hold strap (read in BOOT_CTRL[1])
+``boot_release_o``      out    logic                    BOOT_CTRL[0]: release the control core
+======================= ====== ======================== =========================================
+
+AXI port names: ``s_aw_valid_i``, ``s_aw_ready_o``, ``s_aw_i``, ``s_w_valid_i``, ``s_w_ready_o``,
+``s_w_i``, ``s_b_valid_o``, ``s_b_ready_i``, ``s_b_o``, ``s_ar_valid_i``, ``s_ar_ready_o``,
+``s_ar_i``, ``s_r_valid_o``, ``s_r_ready_i``, ``s_r_o``. Requester ports follow
+``<p>_req_valid_o``, ``<p>_req_ready_i``, ``<p>_req_o``, ``<p>_rsp_valid_i``, ``<p>_rsp_i``.
+
+AXI subordinate: behaviour
+==========================
+
+* Bursts: INCR (1..256 beats), WRAP (2, 4, 8, 16 beats, start aligned to the size), FIXED
+  (1..16 beats); sizes 0..2 (1, 2, 4 bytes); any write strobes; unaligned INCR/FIXED start
+  addresses (the first beat uses the given address, later INCR beats the next size-aligned
+  addresses, as AXI4 defines). A burst stays inside one 4 KB page (AXI4 rule), so it decodes
+  to one region, decoded once from its start address with ``decode_region``.
+* Each beat is one access:
+
+  ================== ==============================================================
+  region             access per beat
+  ================== ==============================================================
+  ITCM, DTCM         TCM port (``tcmw`` for writes, ``tcmr`` for reads):
+                     ``master = TCM_MST_EXT``, ``hart = 0``, ``addr`` = beat address
+                     with ``addr[1:0] = 0``, writes ``op = TCM_OP_WRITE``,
+                     ``wdata = {WDATA, WDATA}``, ``be = WSTRB << 4 * addr[2]``;
+                     reads ``op = TCM_OP_READ``, ``be = 4'hF << 4 * addr[2]``;
+                     read data is the half selected by ``addr[2]``
+  SHARED, PRIVATE    register bus (``rbw`` / ``rbr``): ``master = RB_MST_EXT``,
+                     ``hart = 0``, ``addr`` = beat address with ``addr[1:0] = 0``,
+                     ``strb = WSTRB`` (reads ``4'hF``), ``wdata = WDATA``
+  AXIS block         own registers (BOOT_CTRL), no external access
+  anything else      DECERR, no access
+  ================== ==============================================================
+
+* Responses: SLVERR when a TCM response has ``error`` or ``poison``, a register-bus response has
+  ``error`` (the fabric denies writes to the private segment and answers holes inside a segment
+  with an error), or an AXIS-block offset other than BOOT_CTRL is accessed; DECERR for the
+  regions above; else OKAY. Read data of an errored beat is 0 for DECERR and as returned
+  otherwise. A write burst's B carries the worst response over its beats (DECERR > SLVERR >
+  OKAY) and is sent after the response of its last beat. Every beat of a burst is performed,
+  also after an error.
+* BOOT_CTRL (``AxisRegBase + 0x000``): bit 0 release (reset 0, writing 1 with ``WSTRB[0]`` sets
+  it, writing 0 has no effect, cleared only by reset), bit 1 the ``boot_hold_i`` strap (read
+  only); other bits read 0.
+* Reads and writes proceed independently and concurrently (separate engines and ports); no
+  ordering is kept between the read and the write channel. Beats of one channel are performed
+  and answered in order; R beats return in AR order (all IDs in order), B in AW order.
+* Throughput: one beat per cycle for TCM bursts on either channel when the TCM grants every
+  cycle and the host does not back-pressure; register-bus beats are limited by the fabric.
+  Before switching between the TCM, the register bus and local (AXIS/DECERR) beats an engine
+  waits until the beats in flight have answered, so responses stay in order.
+* Protocol assumptions, checked by assertions: size <= 2, WRAP length 2/4/8/16 with an aligned
+  start, no burst crossing 4 KB, WLAST on the last beat only.
+
+Latency: AR accepted at cycle t, first TCM read request at t+2 at the earliest (later while the
+previous burst is still issuing); an R beat is valid three cycles after its TCM grant; B is valid
+three cycles after the grant of the burst's last TCM beat.
+
+AXI manager: microarchitecture
+==============================
+
+Files: ``idscp_axim_top`` (arbitration, issue register, AXI request formation, register slices),
+``idscp_axim_txn`` (transaction table, response path, timeouts, error events),
+``idscp_axim_segtab`` (register block).
+
+* Acceptance (cycle t): per source the ID is formed and compared with the IDs of all busy slots
+  (7 x 8 comparators of 10 bits), the compute-enable bit is read from the segment table, then
+  ``idscp_starve_arb`` (3 requesters) and ``idscp_rr_arb`` (5) pick one source. The request goes
+  into the issue register and takes the lowest free slot (priority encoder on the registered busy
+  mask). ``req_ready_o`` therefore depends on the requests and on flops only.
+* Issue (t+1): segment lookup (16:1 mux), AR or AW/W formation, push into ``idscp_fifo`` slices of
+  depth 2 (ready from flops; one push and one pop per cycle). AXI outputs come from the slices.
+* Responses: R and B are registered on arrival; the table is looked up by ID (8 comparators),
+  the beat is delivered from a register one cycle later. B results, timeouts and denials are
+  queued in the slot (``pend``) and delivered by ``idscp_rr_arb`` over slots; a queued completion
+  waits while an R beat goes to the same source or while the R beat raises an error event.
+  ``rsp_o[s]`` is a 2:1 mux of the two response registers with a registered select.
+* Per slot state: ``busy``, ``owed`` (AXI response expected), ``pend`` (completion queued),
+  ``expired`` (timed out; late responses discarded), ``logged``, a 24-bit timer, ID, address and
+  the queued completion's error and cause. A slot frees when neither ``owed`` nor ``pend``.
+
+Timing: the longest paths are the acceptance path (request ID compare, arbitration, ready,
+about 15 gate levels) and the timer compare (24-bit increment and compare per slot). No AXI input
+reaches ``req_ready_o``.
+
+AXI subordinate: microarchitecture
+==================================
+
+Files: ``idscp_axis_top`` (engines, BOOT_CTRL), ``idscp_axis_rd`` (read engine),
+``idscp_axis_wr`` (write engine), ``idscp_axis_pkg`` (target decode, next-beat address).
+
+* Each engine: a depth-2 ``idscp_fifo`` on AR (AW and W), an active-burst register (address,
+  size, burst, remaining beats, ID, target), and the next-beat address with a 12-bit adder
+  (AXI bursts stay in a 4 KB page). A new burst loads in the cycle the last beat of the previous
+  one issues.
+* Read: a 4-entry R buffer; a beat reserves an entry at issue (``room``), the response fills the
+  next entry in order (the TCM tag carries the entry index and is checked by an assertion), R is
+  driven from the head entry (mux of flops). Four entries sustain one beat per cycle with the
+  TCM's latency of 2.
+* Write: a 4-entry in-flight queue of ``{last, id}`` popped by the responses, an accumulator of
+  the worst response, and a 2-entry B queue whose places are reserved when a burst's last beat
+  issues.
+* Target switches and local beats wait until the unanswered beats answered (TCM and register
+  bus responses could otherwise come back out of order).
+
+Timing: TCM and register-bus request outputs are driven from the burst registers and W slice
+through a few gates (valid also depends on the target's ready only through the fire signals).
+
+Verification status
+===================
+
+Run by the designer (scratch benches, not the tests of record), Verilator 5 with assertions:
+
+* Manager: 7 random sources with distinct tags, AXI memory model with random latency and
+  back-pressure, out-of-order responses across IDs, SLVERR/DECERR/RUSER-poison regions, a region
+  that answers after 400 cycles with TIMEOUT = 300, segment-denied requests, segment mapping and
+  AxCACHE; checks data of WRAP refills beat by beat, one completion per request, 8 outstanding
+  reached and never exceeded, error events counted. 4 seeds, about 5,000 requests each: pass.
+* Subordinate: TCM model with latency 2 and random grant, register-bus model with random
+  latency; 600 random write/read-back pairs of INCR/WRAP/FIXED bursts of sizes 1/2/4 with random
+  strobes and unaligned starts over ITCM, DTCM (error and poison windows), shared and private
+  segments, the own block and holes; concurrent reads and writes; BOOT_CTRL; a 64-beat TCM read
+  takes 64 cycles from first to last beat. 3 seeds: pass. Write throughput was not measured.
+* Lint: Verilator ``-Wall`` and slang clean for both configurations; Yosys ``check -assert``
+  clean; Verible format.
+
+Not run: reset under traffic, formal proofs of the slot table.

@@ -1,0 +1,361 @@
+// idscp_axim_top: AXI4 manager (64-bit data, 40-bit address) of the memory-port sources.
+// Arbitration: control-core fetch, control-core data, then the other five sources as a
+// round-robin group, with an anti-starvation counter so that the group is never starved. A
+// request is accepted when a transaction slot is free, no busy slot has the same AXI ID and the
+// issue register is free (a denied compute request needs no issue register: it is completed
+// locally with an error). The issue register maps the address through the segment table, forms
+// AR or AW+W (ID {src, hart, epoch, tag}; AxCACHE and AxPROT from the segment and the request;
+// refills are 4-beat WRAP bursts at the critical doubleword) and pushes them into two-entry
+// register slices that drive the AXI channels. R and B are taken every cycle (rready = bready = 1)
+// and completed through the transaction table (idscp_axim_txn), which also times out requests.
+// Latency: request accepted at t, AR or AW/W valid at t+2; response at the pins at u, rsp at u+2.
+// Handshakes: valid/ready on the memory port and the AXI request channels; responses to the
+// sources are valid-only and never back-pressured.
+`include "idscp_assert.svh"
+
+module idscp_axim_top #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Memory-port requests and responses, index = mem_src_e value
+    input  logic                [idscp_pkg::NumMemSrcs-1:0] req_valid_i,
+    output logic                [idscp_pkg::NumMemSrcs-1:0] req_ready_o,
+    input  idscp_pkg::mem_req_t [idscp_pkg::NumMemSrcs-1:0] req_i,
+    output logic                [idscp_pkg::NumMemSrcs-1:0] rsp_valid_o,
+    output idscp_pkg::mem_rsp_t [idscp_pkg::NumMemSrcs-1:0] rsp_o,
+
+    // Segment-table register block (responder)
+    input  logic                                              rb_req_valid_i,
+    output logic                                              rb_req_ready_o,
+    input  idscp_pkg::rb_req_t                                rb_req_i,
+    output logic                                              rb_rsp_valid_o,
+    output idscp_pkg::rb_rsp_t                                rb_rsp_o,
+    output idscp_pkg::seg_attr_t [idscp_pkg::NumSegments-1:0] seg_attr_o,
+
+    // AXI4 manager port
+    output logic                    m_aw_valid_o,
+    input  logic                    m_aw_ready_i,
+    output idscp_axi_pkg::axim_ax_t m_aw_o,
+    output logic                    m_w_valid_o,
+    input  logic                    m_w_ready_i,
+    output idscp_axi_pkg::axim_w_t  m_w_o,
+    input  logic                    m_b_valid_i,
+    output logic                    m_b_ready_o,
+    input  idscp_axi_pkg::axim_b_t  m_b_i,
+    output logic                    m_ar_valid_o,
+    input  logic                    m_ar_ready_i,
+    output idscp_axi_pkg::axim_ax_t m_ar_o,
+    input  logic                    m_r_valid_i,
+    output logic                    m_r_ready_o,
+    input  idscp_axi_pkg::axim_r_t  m_r_i,
+
+    // Bus error events to the error management unit
+    output idscp_pkg::err_event_t err_o
+);
+
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+  `IDSCP_STATIC_ASSERT(gen_src_count, NumMemSrcs == 7, "arbitration groups assume 7 sources")
+
+  localparam int unsigned TimeoutW = 24;
+  localparam int unsigned StarveCntW = 4;
+  localparam logic [StarveCntW-1:0] StarveLimit = StarveCntW'(8);
+  localparam int unsigned NumCcSrcs = 2;  // CC_I and CC_D: fixed priority
+  localparam int unsigned NumGrpSrcs = NumMemSrcs - NumCcSrcs;
+  localparam int unsigned GrpIdxW = $clog2(NumGrpSrcs);
+  localparam int unsigned SrcIdxW = $clog2(NumMemSrcs);
+  localparam int unsigned TopLevelReqs = NumCcSrcs + 1;  // CC_I, CC_D, the group
+  localparam int unsigned TopIdxW = $clog2(TopLevelReqs);
+  localparam logic [7:0] RefillLen = 8'd3;  // 4 beats
+  localparam logic [2:0] RefillSize = 3'd3;  // 8 bytes
+  localparam int unsigned AxWidth = $bits(axim_ax_t);
+  localparam int unsigned WWidth = $bits(axim_w_t);
+
+  typedef logic [AxiIdW-1:0] axi_id_t;
+
+  function automatic logic is_cmp_src(int unsigned src);
+    return (src == int'(MEM_SRC_IC)) || (src == int'(MEM_SRC_DC)) ||
+           (src == int'(MEM_SRC_SB)) || (src == int'(MEM_SRC_UNC));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Segment table
+  // ---------------------------------------------------------------------------------------------
+  seg_attr_t [NumSegments-1:0] seg_attr;
+  logic      [   TimeoutW-1:0] timeout;
+
+  idscp_axim_segtab #(
+      .Cfg     (Cfg),
+      .TimeoutW(TimeoutW)
+  ) u_segtab (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rb_req_valid_i(rb_req_valid_i),
+      .rb_req_ready_o(rb_req_ready_o),
+      .rb_req_i      (rb_req_i),
+      .rb_rsp_valid_o(rb_rsp_valid_o),
+      .rb_rsp_o      (rb_rsp_o),
+      .seg_attr_o    (seg_attr),
+      .timeout_o     (timeout)
+  );
+
+  assign seg_attr_o = seg_attr;
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-source request checks: ID, same-ID stall, segment denial
+  // ---------------------------------------------------------------------------------------------
+  logic [NumMemSrcs-1:0][AxiIdW-1:0] src_id;
+  logic [NumMemSrcs-1:0]             same_id;
+  logic [NumMemSrcs-1:0]             deny;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumMemSrcs; s++) begin
+      src_id[s] = {3'(s), req_i[s].hart, req_i[s].epoch, req_i[s].tag};
+      deny[s]   = is_cmp_src(s) && !seg_attr[req_i[s].addr[AddrW-1:SegmentBits]].cmp_enable;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue register and arbitration
+  // ---------------------------------------------------------------------------------------------
+  logic     iss_valid_q;
+  mem_req_t iss_q;
+  logic     iss_fire;
+  logic     iss_free;
+  logic     slot_avail;
+  logic     ar_in_ready;
+  logic     aw_in_ready;
+  logic     w_in_ready;
+
+  assign iss_fire = iss_valid_q && (iss_q.write ? (aw_in_ready && w_in_ready) : ar_in_ready);
+  assign iss_free = !iss_valid_q || iss_fire;
+
+  logic [  NumMemSrcs-1:0] cand;
+  logic [TopLevelReqs-1:0] top_req;
+  logic [TopLevelReqs-1:0] top_gnt;
+  logic [     TopIdxW-1:0] top_gnt_idx;
+  logic [  NumGrpSrcs-1:0] grp_gnt;
+  logic [     GrpIdxW-1:0] grp_gnt_idx;
+  logic                    accept;
+  logic [     SrcIdxW-1:0] acc_src;
+  logic [  NumMemSrcs-1:0] gnt;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumMemSrcs; s++) begin
+      cand[s] = req_valid_i[s] && !same_id[s] && slot_avail && (deny[s] || iss_free);
+    end
+  end
+
+  assign top_req = {|cand[NumMemSrcs-1:NumCcSrcs], cand[NumCcSrcs-1:0]};
+  assign accept  = (top_req != '0);
+
+  idscp_starve_arb #(
+      .N   (TopLevelReqs),
+      .CntW(StarveCntW)
+  ) u_top_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (top_req),
+      .limit_i  (StarveLimit),
+      .advance_i(accept),
+      .gnt_o    (top_gnt),
+      .gnt_idx_o(top_gnt_idx)
+  );
+
+  idscp_rr_arb #(
+      .N(NumGrpSrcs)
+  ) u_grp_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (cand[NumMemSrcs-1:NumCcSrcs]),
+      .advance_i(top_gnt[NumCcSrcs]),
+      .gnt_o    (grp_gnt),
+      .gnt_idx_o(grp_gnt_idx)
+  );
+
+  assign gnt = {top_gnt[NumCcSrcs] ? grp_gnt : '0, top_gnt[NumCcSrcs-1:0]};
+  assign acc_src = top_gnt[NumCcSrcs] ? SrcIdxW'(grp_gnt_idx) + SrcIdxW'(NumCcSrcs) :
+                                        SrcIdxW'(top_gnt_idx);
+  assign req_ready_o = gnt;
+
+  logic     acc_deny;
+  mem_req_t acc_req;
+
+  assign acc_req  = req_i[acc_src];
+  assign acc_deny = deny[acc_src];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_valid_q <= 1'b0;
+    end else if (accept && !acc_deny) begin
+      iss_valid_q <= 1'b1;
+    end else if (iss_fire) begin
+      iss_valid_q <= 1'b0;
+    end
+  end
+
+  // The issue register carries the source index in src (not the source's own field).
+  always_ff @(posedge clk_i) begin
+    if (accept && !acc_deny) begin
+      iss_q <= acc_req;
+      iss_q.src <= mem_src_e'(acc_src);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Transaction table
+  // ---------------------------------------------------------------------------------------------
+  idscp_axim_txn #(
+      .Cfg     (Cfg),
+      .TimeoutW(TimeoutW)
+  ) u_txn (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .src_id_i     (src_id),
+      .same_id_o    (same_id),
+      .slot_avail_o (slot_avail),
+      .alloc_i      (accept),
+      .alloc_id_i   (src_id[acc_src]),
+      .alloc_addr_i (acc_req.addr),
+      .alloc_write_i(acc_req.write),
+      .alloc_deny_i (acc_deny),
+      .timeout_i    (timeout),
+      .m_b_valid_i  (m_b_valid_i),
+      .m_b_ready_o  (m_b_ready_o),
+      .m_b_i        (m_b_i),
+      .m_r_valid_i  (m_r_valid_i),
+      .m_r_ready_o  (m_r_ready_o),
+      .m_r_i        (m_r_i),
+      .rsp_valid_o  (rsp_valid_o),
+      .rsp_o        (rsp_o),
+      .err_o        (err_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI request formation from the issue register
+  // ---------------------------------------------------------------------------------------------
+  seg_attr_t iss_seg;
+  axim_ax_t  iss_ax;
+  axim_w_t   iss_w;
+
+  assign iss_seg = seg_attr[iss_q.addr[AddrW-1:SegmentBits]];
+
+  always_comb begin
+    iss_ax = '0;
+    iss_ax.id = {iss_q.src, iss_q.hart, iss_q.epoch, iss_q.tag};
+    iss_ax.addr = {iss_seg.axi_base, iss_q.addr[SegmentBits-1:0]};
+    iss_ax.len = '0;
+    iss_ax.size = {1'b0, iss_q.size};
+    iss_ax.burst = AXI_BURST_INCR;
+    if (iss_q.burst) begin
+      iss_ax.addr[2:0] = '0;
+      iss_ax.len = RefillLen;
+      iss_ax.size = RefillSize;
+      iss_ax.burst = AXI_BURST_WRAP;
+    end
+    iss_ax.lock = 1'b0;
+    if (iss_seg.device) begin
+      iss_ax.cache = AXI_CACHE_DEVICE;
+    end else if (iss_seg.cacheable) begin
+      iss_ax.cache = AXI_CACHE_NORMAL;
+    end else begin
+      iss_ax.cache = idscp_axi_pkg::AXI_CACHE_NORMAL_NC;
+    end
+    iss_ax.prot = {iss_q.instr, 1'b0, iss_q.privileged};
+    iss_ax.qos  = '0;
+  end
+
+  assign iss_w = '{data: iss_q.wdata, strb: iss_q.wstrb, last: 1'b1};
+
+  // ---------------------------------------------------------------------------------------------
+  // Register slices on AR, AW and W (two entries: full throughput, ready from flops)
+  // ---------------------------------------------------------------------------------------------
+  logic       ar_push;
+  logic       aw_push;
+  logic [1:0] ar_slice_count;
+  logic [1:0] aw_slice_count;
+  logic [1:0] w_slice_count;
+
+  assign ar_push = iss_fire && !iss_q.write;
+  assign aw_push = iss_fire && iss_q.write;
+
+  idscp_fifo #(
+      .Width(AxWidth),
+      .Depth(2)
+  ) u_ar_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ar_push),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (iss_ax),
+      .out_valid_o(m_ar_valid_o),
+      .out_ready_i(m_ar_ready_i),
+      .out_data_o (m_ar_o),
+      .count_o    (ar_slice_count)
+  );
+
+  idscp_fifo #(
+      .Width(AxWidth),
+      .Depth(2)
+  ) u_aw_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_push),
+      .in_ready_o (aw_in_ready),
+      .in_data_i  (iss_ax),
+      .out_valid_o(m_aw_valid_o),
+      .out_ready_i(m_aw_ready_i),
+      .out_data_o (m_aw_o),
+      .count_o    (aw_slice_count)
+  );
+
+  idscp_fifo #(
+      .Width(WWidth),
+      .Depth(2)
+  ) u_w_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_push),
+      .in_ready_o (w_in_ready),
+      .in_data_i  (iss_w),
+      .out_valid_o(m_w_valid_o),
+      .out_ready_i(m_w_ready_i),
+      .out_data_o (m_w_o),
+      .count_o    (w_slice_count)
+  );
+
+  // The compute-enable bit is checked at acceptance, not at issue; the slice levels are not needed
+  // (their ready is the flow control).
+  logic unused_iss;
+  assign unused_iss = ^{iss_seg.cmp_enable, ar_slice_count, aw_slice_count, w_slice_count};
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_gnt_valid, accept, req_valid_i[acc_src], clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_aw_hs, m_aw_valid_o, m_aw_ready_i, m_aw_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_w_hs, m_w_valid_o, m_w_ready_i, m_w_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_ar_hs, m_ar_valid_o, m_ar_ready_i, m_ar_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_ar_valid_known, m_ar_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_aw_valid_known, m_aw_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_w_valid_known, m_w_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_req_ready_known, req_ready_o, clk_i, rst_ni)
+  // Both write slices move together: AW and W are pushed in the same cycle.
+  `IDSCP_ASSERT_IMPLY(a_aw_w_ready, aw_push, aw_in_ready && w_in_ready, clk_i, rst_ni)
+
+  for (genvar s = 0; s < NumMemSrcs; s++) begin : gen_src_checks
+    `IDSCP_ASSERT_HANDSHAKE(a_req_hs, req_valid_i[s], req_ready_o[s], req_i[s], clk_i, rst_ni)
+    `IDSCP_ASSERT_IMPLY(a_req_src, req_valid_i[s], req_i[s].src == mem_src_e'(s), clk_i, rst_ni)
+    `IDSCP_ASSERT_IMPLY(a_burst_read, req_valid_i[s] && req_i[s].burst, !req_i[s].write, clk_i,
+                        rst_ni)
+  end
+
+endmodule

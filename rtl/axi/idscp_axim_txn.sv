@@ -1,0 +1,478 @@
+// idscp_axim_txn: transaction table and response path of the AXI manager.
+// One slot per outstanding transaction (Cfg.axi_outstanding): a request takes the lowest free
+// slot when accepted (alloc_i) and keeps it until its completion is delivered and its AXI
+// response, if any, has arrived; the free mask is the manager's credit pool. Slots are looked up
+// by AXI ID (IDs of busy slots are unique: same_id_o blocks a duplicate at acceptance).
+// R and B are registered on arrival (rready = bready = 1); R beats are delivered in the next
+// cycle; B results, response timeouts and locally denied requests are queued in their slot and
+// delivered by a round-robin pick, at most one per cycle and never to the source an R beat is
+// delivered to in the same cycle. A timed-out slot discards its late R beats and B.
+// Error events (SLVERR, DECERR, timeout, denial) are logged once per transaction; an R-beat
+// event wins over a queued one, which waits.
+// Latency: R or B at the pins in cycle u -> rsp_* at u+2 (queued completions later when blocked).
+`include "idscp_assert.svh"
+
+module idscp_axim_txn #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    parameter int unsigned TimeoutW = 24
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Same-ID check of the presented requests, one ID per source
+    input  logic [idscp_pkg::NumMemSrcs-1:0][idscp_pkg::AxiIdW-1:0] src_id_i,
+    output logic [idscp_pkg::NumMemSrcs-1:0]                        same_id_o,
+
+    // Slot allocation (one per cycle); slot_avail_o comes from flops
+    output logic                                     slot_avail_o,
+    input  logic                                     alloc_i,
+    input  logic             [idscp_pkg::AxiIdW-1:0] alloc_id_i,
+    input  idscp_pkg::addr_t                         alloc_addr_i,
+    input  logic                                     alloc_write_i,
+    input  logic                                     alloc_deny_i,
+
+    // Response timeout in cycles (0 = off)
+    input logic [TimeoutW-1:0] timeout_i,
+
+    // AXI response channels
+    input  logic                   m_b_valid_i,
+    output logic                   m_b_ready_o,
+    input  idscp_axi_pkg::axim_b_t m_b_i,
+    input  logic                   m_r_valid_i,
+    output logic                   m_r_ready_o,
+    input  idscp_axi_pkg::axim_r_t m_r_i,
+
+    // Responses to the sources
+    output logic                [idscp_pkg::NumMemSrcs-1:0] rsp_valid_o,
+    output idscp_pkg::mem_rsp_t [idscp_pkg::NumMemSrcs-1:0] rsp_o,
+
+    // Bus error events
+    output idscp_pkg::err_event_t err_o
+);
+
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+
+  localparam int unsigned NumSlots = Cfg.axi_outstanding;
+  localparam int unsigned SlotIdxW = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+
+  // Fields of the AXI ID {src, hart, epoch, tag}.
+  localparam int unsigned IdTagLo = 0;
+  localparam int unsigned IdEpochLo = MemTagW;
+  localparam int unsigned IdHartLo = MemTagW + EpochW;
+  localparam int unsigned IdSrcLo = MemTagW + EpochW + HartIdW;
+  typedef logic [AxiIdW-1:0] axi_id_t;
+
+  // Error causes in syndrome[2:0].
+  typedef enum logic [2:0] {
+    CAUSE_NONE    = 3'd0,
+    CAUSE_SLVERR  = 3'd1,
+    CAUSE_DECERR  = 3'd2,
+    CAUSE_TIMEOUT = 3'd3,
+    CAUSE_DENIED  = 3'd4
+  } cause_e;
+
+  // Source field of an ID.
+  function automatic mem_src_e id_src(axi_id_t id);
+    mem_src_e src;
+    src = mem_src_e'(id >> IdSrcLo);
+    return src;
+  endfunction
+
+  function automatic cause_e resp_cause(axi_resp_e resp);
+    return (resp == AXI_RESP_DECERR) ? CAUSE_DECERR : CAUSE_SLVERR;
+  endfunction
+
+  // Response fields that come from the ID.
+  function automatic mem_rsp_t rsp_from_id(axi_id_t id);
+    mem_rsp_t rsp;
+    rsp = '0;
+    rsp.src = id_src(id);
+    rsp.hart = id[IdHartLo+:HartIdW];
+    rsp.epoch = id[IdEpochLo+:EpochW];
+    rsp.tag = id[IdTagLo+:MemTagW];
+    return rsp;
+  endfunction
+
+  function automatic err_event_t make_err(mem_src_e src, hart_id_t hart, addr_t addr, logic write,
+                                          cause_e cause);
+    err_event_t ev;
+    ev = '0;
+    ev.valid = 1'b1;
+    ev.src = ERR_SRC_AXI;
+    ev.sev = SEV_UNCORRECTED;
+    ev.hart = hart;
+    ev.addr = addr;
+    ev.syndrome[2:0] = cause;
+    ev.syndrome[3] = write;
+    ev.syndrome[6:4] = src;
+    return ev;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot state. Control bits are reset; ID, address and completion data are written on events.
+  // ---------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0] busy_q;  // slot holds a transaction
+  logic [NumSlots-1:0] owed_q;  // AXI response (last R beat or B) still expected
+  logic [NumSlots-1:0] pend_q;  // completion queued for delivery from the slot
+  logic [NumSlots-1:0] expired_q;  // timed out: late R beats and B are discarded
+  logic [NumSlots-1:0] logged_q;  // error event already raised for this transaction
+  axi_id_t [NumSlots-1:0] id_q;
+  addr_t [NumSlots-1:0] addr_q;
+  logic [NumSlots-1:0] write_q;
+  logic [NumSlots-1:0] pend_err_q;  // queued completion carries an error
+  cause_e [NumSlots-1:0] pend_cause_q;
+  logic [NumSlots-1:0][TimeoutW-1:0] timer_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation and same-ID check
+  // ---------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0] alloc_oh;  // lowest free slot, one-hot
+
+  always_comb begin
+    alloc_oh = '0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      if (!busy_q[k] && (alloc_oh == '0)) begin
+        alloc_oh[k] = 1'b1;
+      end
+    end
+  end
+
+  assign slot_avail_o = !(&busy_q);
+
+  always_comb begin
+    same_id_o = '0;
+    for (int unsigned s = 0; s < NumMemSrcs; s++) begin
+      for (int unsigned k = 0; k < NumSlots; k++) begin
+        if (busy_q[k] && (id_q[k] == src_id_i[s])) begin
+          same_id_o[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response input registers (never back-pressured)
+  // ---------------------------------------------------------------------------------------------
+  logic    r_valid_q;
+  axim_r_t r_q;
+  logic    b_valid_q;
+  axim_b_t b_q;
+
+  assign m_r_ready_o = 1'b1;
+  assign m_b_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= m_r_valid_i;
+      b_valid_q <= m_b_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_r_valid_i) begin
+      r_q <= m_r_i;
+    end
+    if (m_b_valid_i) begin
+      b_q <= m_b_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // R beat: lookup, discard of expired slots, delivery and error event
+  // ---------------------------------------------------------------------------------------------
+  logic     [NumSlots-1:0] r_hit;
+  logic                    r_drop;
+  logic                    r_deliver;
+  logic                    r_log;
+  addr_t                   r_addr;
+  mem_src_e                r_src;
+
+  always_comb begin
+    r_hit = '0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      r_hit[k] = r_valid_q && busy_q[k] && owed_q[k] && !write_q[k] && (id_q[k] == r_q.id);
+    end
+  end
+
+  always_comb begin
+    r_addr = '0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      if (r_hit[k]) begin
+        r_addr = r_addr | addr_q[k];
+      end
+    end
+  end
+
+  assign r_src = id_src(r_q.id);
+  assign r_drop = |(r_hit & expired_q);
+  assign r_deliver = (r_hit != '0) && !r_drop;
+  assign r_log = r_deliver && r_q.resp[1] && !(|(r_hit & logged_q));
+
+  // ---------------------------------------------------------------------------------------------
+  // B: lookup; the result is queued in the slot (or discarded when expired)
+  // ---------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0] b_hit;
+
+  always_comb begin
+    b_hit = '0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      b_hit[k] = b_valid_q && busy_q[k] && owed_q[k] && write_q[k] && (id_q[k] == b_q.id);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response timeout: counts cycles from acceptance while the AXI response is owed. A response
+  // in the same cycle as the expiry wins.
+  // ---------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0] expire;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      expire[k] = busy_q[k] && owed_q[k] && !expired_q[k] && (timeout_i != '0) &&
+                  (timer_q[k] >= timeout_i) && !b_hit[k] && !(r_hit[k] && r_q.last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Delivery of queued completions: round-robin over pending slots that do not collide with the
+  // R beat's source or, when they log an error, with the R beat's error event.
+  // ---------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0] dlv_cand;
+  logic [NumSlots-1:0] dlv_gnt;
+  logic [SlotIdxW-1:0] dlv_idx;
+  logic                dlv_valid;
+  logic                dlv_log;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      dlv_cand[k] = pend_q[k] && !(r_deliver && (id_src(id_q[k]) == r_src)) &&
+          !(r_log && pend_err_q[k]);
+    end
+  end
+
+  idscp_rr_arb #(
+      .N(NumSlots)
+  ) u_dlv_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (dlv_cand),
+      .advance_i(dlv_valid),
+      .gnt_o    (dlv_gnt),
+      .gnt_idx_o(dlv_idx)
+  );
+
+  assign dlv_valid = (dlv_cand != '0);
+  assign dlv_log   = dlv_valid && pend_err_q[dlv_idx];
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot next state
+  // ---------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0] owed_d;
+  logic [NumSlots-1:0] pend_d;
+  logic [NumSlots-1:0] expired_d;
+  logic [NumSlots-1:0] logged_d;
+  logic [NumSlots-1:0] busy_d;
+  logic [NumSlots-1:0] alloc_en;
+
+  assign alloc_en = alloc_i ? alloc_oh : '0;
+
+  always_comb begin
+    owed_d = owed_q;
+    pend_d = pend_q;
+    expired_d = expired_q;
+    logged_d = logged_q;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      if ((r_hit[k] && r_q.last) || b_hit[k]) begin
+        owed_d[k] = 1'b0;
+      end
+      if (r_hit[k] && r_log) begin
+        logged_d[k] = 1'b1;
+      end
+      if ((b_hit[k] && !expired_q[k]) || expire[k]) begin
+        pend_d[k] = 1'b1;
+      end
+      if (expire[k]) begin
+        expired_d[k] = 1'b1;
+      end
+      if (dlv_valid && dlv_gnt[k]) begin
+        pend_d[k] = 1'b0;
+      end
+      if (alloc_en[k]) begin
+        owed_d[k] = !alloc_deny_i;
+        pend_d[k] = alloc_deny_i;
+        expired_d[k] = 1'b0;
+        logged_d[k] = 1'b0;
+      end
+    end
+  end
+
+  assign busy_d = alloc_en | (busy_q & (owed_d | pend_d));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      owed_q <= '0;
+      pend_q <= '0;
+      expired_q <= '0;
+      logged_q <= '0;
+      timer_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      owed_q <= owed_d;
+      pend_q <= pend_d;
+      expired_q <= expired_d;
+      logged_q <= logged_d;
+      for (int unsigned k = 0; k < NumSlots; k++) begin
+        if (alloc_en[k]) begin
+          timer_q[k] <= '0;
+        end else if (busy_q[k] && owed_q[k] && !expired_q[k] && (timer_q[k] != '1)) begin
+          timer_q[k] <= timer_q[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slot payload and queued-completion data.
+  for (genvar k = 0; k < NumSlots; k++) begin : gen_slot_data
+    always_ff @(posedge clk_i) begin
+      if (alloc_en[k]) begin
+        id_q[k] <= alloc_id_i;
+        addr_q[k] <= alloc_addr_i;
+        write_q[k] <= alloc_write_i;
+        pend_err_q[k] <= 1'b1;
+        pend_cause_q[k] <= CAUSE_DENIED;
+      end else if (expire[k]) begin
+        pend_err_q[k]   <= 1'b1;
+        pend_cause_q[k] <= CAUSE_TIMEOUT;
+      end else if (b_hit[k] && !expired_q[k]) begin
+        pend_err_q[k]   <= b_q.resp[1];
+        pend_cause_q[k] <= b_q.resp[1] ? resp_cause(b_q.resp) : CAUSE_NONE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Output registers: one for R beats, one for queued completions; each source sees at most one
+  // of them per cycle.
+  // ---------------------------------------------------------------------------------------------
+  logic     [NumMemSrcs-1:0] rsp_r_valid_q;
+  mem_rsp_t                  rsp_r_q;
+  logic     [NumMemSrcs-1:0] rsp_c_valid_q;
+  mem_rsp_t                  rsp_c_q;
+  mem_rsp_t                  rsp_r_d;
+  mem_rsp_t                  rsp_c_d;
+  axi_id_t                   dlv_id;
+
+  assign dlv_id = id_q[dlv_idx];
+
+  always_comb begin
+    rsp_r_d = rsp_from_id(r_q.id);
+    rsp_r_d.write = 1'b0;
+    rsp_r_d.rdata = r_q.data;
+    rsp_r_d.last = r_q.last;
+    rsp_r_d.error = r_q.resp[1];
+    rsp_r_d.poison = r_q.resp[1] || r_q.user;
+  end
+
+  always_comb begin
+    rsp_c_d = rsp_from_id(dlv_id);
+    rsp_c_d.write = write_q[dlv_idx];
+    rsp_c_d.rdata = '0;
+    rsp_c_d.last = 1'b1;
+    rsp_c_d.error = pend_err_q[dlv_idx];
+    rsp_c_d.poison = pend_err_q[dlv_idx] && !write_q[dlv_idx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_r_valid_q <= '0;
+      rsp_c_valid_q <= '0;
+    end else begin
+      rsp_r_valid_q <= '0;
+      rsp_c_valid_q <= '0;
+      if (r_deliver) begin
+        rsp_r_valid_q[r_src] <= 1'b1;
+      end
+      if (dlv_valid) begin
+        rsp_c_valid_q[id_src(dlv_id)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_deliver) begin
+      rsp_r_q <= rsp_r_d;
+    end
+    if (dlv_valid) begin
+      rsp_c_q <= rsp_c_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumMemSrcs; s++) begin
+      rsp_valid_o[s] = rsp_r_valid_q[s] || rsp_c_valid_q[s];
+      rsp_o[s] = rsp_r_valid_q[s] ? rsp_r_q : rsp_c_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Error event register
+  // ---------------------------------------------------------------------------------------------
+  err_event_t err_q;
+  err_event_t err_d;
+
+  always_comb begin
+    err_d = '0;
+    if (r_log) begin
+      err_d = make_err(rsp_r_d.src, rsp_r_d.hart, r_addr, 1'b0, resp_cause(r_q.resp));
+    end else if (dlv_log) begin
+      err_d = make_err(rsp_c_d.src, rsp_c_d.hart, addr_q[dlv_idx], write_q[dlv_idx],
+                       pend_cause_q[dlv_idx]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  // IDs of busy slots are unique, so a response hits at most one slot.
+  `IDSCP_ASSERT_ONEHOT0(a_r_hit_onehot, r_hit, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_b_hit_onehot, b_hit, clk_i, rst_ni)
+  // Every response belongs to an outstanding transaction.
+  `IDSCP_ASSERT_IMPLY(a_r_expected, r_valid_q, r_hit != '0, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_b_expected, b_valid_q, b_hit != '0, clk_i, rst_ni)
+  // Allocation only into a free slot (credit check).
+  `IDSCP_ASSERT_IMPLY(a_alloc_credit, alloc_i, slot_avail_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh, clk_i, rst_ni)
+  // A source never receives two responses in one cycle.
+  `IDSCP_ASSERT(a_rsp_one_per_src, (rsp_r_valid_q & rsp_c_valid_q) == '0, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_rsp_r_onehot, rsp_r_valid_q, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_rsp_c_onehot, rsp_c_valid_q, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_pend_busy, pend_q != '0, (pend_q & ~busy_q) == '0, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_owed_busy, owed_q != '0, (owed_q & ~busy_q) == '0, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_err_valid_known, err_o.valid, clk_i, rst_ni)
+
+  // Busy IDs are unique.
+  for (genvar k = 0; k < NumSlots; k++) begin : gen_id_unique
+    for (genvar j = k + 1; j < NumSlots; j++) begin : gen_pair
+      `IDSCP_ASSERT(a_id_unique, !(busy_q[k] && busy_q[j] && (id_q[k] == id_q[j])), clk_i, rst_ni)
+    end
+  end
+
+endmodule
