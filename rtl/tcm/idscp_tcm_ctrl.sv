@@ -1,0 +1,344 @@
+// idscp_tcm_ctrl: controller of one TCM RAM (the ITCM with two lanes, or one DTCM bank).
+// Arbitrates the decoded port requests (idscp_tcm_arb), drives one idscp_ram_1p of 39 bits per
+// 32-bit lane, encodes and decodes the (39,32) SECDED code, and sequences read-modify-writes,
+// AMOs and the init engine.
+// Cycle g: grant, RAM enable/address, full-lane writes with their encoded data.
+// Cycle g+1: RAM output, decode and correction; rsp_o and err_o (combinational) for the port and
+//   the error-event flops; a read-modify-write lane is merged, re-encoded and written.
+// Cycle g+2: an AMO writes f(old, operand) from the registered old word.
+// Busy: no grant in g+1 after a read-modify-write, none in g+1 and g+2 after an AMO.
+// Init: after reset every row is written with zero data and valid check bits, one row per cycle;
+// no grant until init_done_i (all RAMs initialised).
+`include "idscp_assert.svh"
+
+module idscp_tcm_ctrl #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    parameter int unsigned Lanes = 1,
+    parameter int unsigned Depth = 1024,
+    parameter bit AmoEn = 1'b0,
+    parameter idscp_pkg::addr_t ErrBase = '0,
+    parameter int unsigned RowBytesLog2 = 2,
+    parameter idscp_pkg::err_src_e ErrSrc = idscp_pkg::ERR_SRC_DTCM
+) (
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    // Decoded requests of the ports, one per arbiter requester
+    input  logic                        [ idscp_tcm_pkg::NumReq-1:0] req_valid_i,
+    input  idscp_tcm_pkg::tcm_dreq_t    [ idscp_tcm_pkg::NumReq-1:0] req_i,
+    output logic                        [ idscp_tcm_pkg::NumReq-1:0] gnt_o,
+    // Arbitration control
+    input  logic                        [idscp_tcm_pkg::StarveW-1:0] starve_limit_i,
+    input  logic                                                     init_done_i,
+    // Granted request (grant cycle), for the reservations
+    output logic                                                     gnt_valid_o,
+    output idscp_tcm_pkg::tcm_dreq_t                                 gnt_req_o,
+    // Response of the request granted in the previous cycle
+    output idscp_tcm_pkg::tcm_ram_rsp_t                              rsp_o,
+    // SECDED event of the request granted in the previous cycle (combinational)
+    output idscp_pkg::err_event_t                                    err_o,
+    // This RAM's init engine is done
+    output logic                                                     init_done_o
+);
+
+  import idscp_pkg::*;
+  import idscp_tcm_pkg::*;
+
+  localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1;
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+  `IDSCP_STATIC_ASSERT(gen_lanes_check, (Lanes == 1) || (Lanes == MaxLanes), "one or two lanes")
+  `IDSCP_STATIC_ASSERT(gen_depth_check, idscp_cfg_pkg::is_pow2(Depth) && (AddrBits <= IdxW),
+                       "RAM depth must be a power of two within the TCM window")
+  `IDSCP_STATIC_ASSERT(gen_amo_check, !AmoEn || (Lanes == 1), "AMOs only on one-lane RAMs")
+  `IDSCP_STATIC_ASSERT(gen_row_check, RowBytesLog2 == $clog2(Lanes * LaneBytes),
+                       "row size must match the lanes")
+
+  // ---------------------------------------------------------------------------------------------
+  // Init engine
+  // ---------------------------------------------------------------------------------------------
+  logic init_busy_q;
+  logic init_busy_d;
+  logic [AddrBits-1:0] init_cnt_q;
+  logic [AddrBits-1:0] init_cnt_d;
+
+  always_comb begin
+    init_busy_d = init_busy_q;
+    init_cnt_d  = init_cnt_q;
+    if (init_busy_q) begin
+      init_cnt_d = init_cnt_q + 1'b1;
+      if (init_cnt_q == AddrBits'(Depth - 1)) begin
+        init_busy_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_cnt_q  <= '0;
+    end else begin
+      init_busy_q <= init_busy_d;
+      init_cnt_q  <= init_cnt_d;
+    end
+  end
+
+  assign init_done_o = !init_busy_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Arbitration and grant mux
+  // ---------------------------------------------------------------------------------------------
+  logic s1_valid_q;
+  tcm_dreq_t s1_q;
+  logic s2_amo_q;
+  logic rmw_cycle;
+  logic busy;
+  logic gnt_valid;
+  tcm_dreq_t gnt_req;
+
+  // Busy cycles come from flops only: the RMW write-back cycle and the two AMO cycles.
+  assign rmw_cycle = s1_valid_q && (s1_q.lane_rmw[Lanes-1:0] != '0);
+  assign busy = rmw_cycle || (s1_valid_q && s1_q.amo) || s2_amo_q;
+
+  idscp_tcm_arb #(
+      .N      (NumReq),
+      .CntMask(StarveMask),
+      .CntW   (StarveW)
+  ) u_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (req_valid_i),
+      .block_i(busy || !init_done_i),
+      .gnt_o  (gnt_o),
+      .limit_i(starve_limit_i)
+  );
+
+  // AND-OR mux of the granted request (the grant is one-hot).
+  always_comb begin
+    gnt_req = '0;
+    for (int unsigned i = 0; i < NumReq; i++) begin
+      if (gnt_o[i]) begin
+        gnt_req = tcm_dreq_t'(gnt_req | req_i[i]);
+      end
+    end
+  end
+
+  assign gnt_valid   = |gnt_o;
+  assign gnt_valid_o = gnt_valid;
+  assign gnt_req_o   = gnt_req;
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 1: request granted in the previous cycle
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= gnt_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gnt_valid) begin
+      s1_q <= gnt_req;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Lanes: RAM, encoder, decoder, read-modify-write merge
+  // ---------------------------------------------------------------------------------------------
+  logic [Lanes-1:0][LaneW-1:0] dec_word;
+  logic [Lanes-1:0][SyndW-1:0] dec_syndrome;
+  logic [Lanes-1:0] lane_single;
+  logic [Lanes-1:0] lane_double;
+  logic [Lanes-1:0] rmw_we;
+  logic amo_we;
+  logic [AddrBits-1:0] amo_idx;
+  logic [LaneW-1:0] amo_result;
+
+  for (genvar l = 0; l < Lanes; l++) begin : gen_lane
+    logic ram_req;
+    logic ram_we;
+    logic [AddrBits-1:0] ram_addr;
+    logic [LaneW-1:0] wr_word;
+    logic [CodeW-1:0] wr_code;
+    logic [CodeW-1:0] rd_code;
+    logic [LaneW-1:0] merged;
+    logic dec_single;
+    logic dec_double;
+    logic lane_read;
+
+    // The lane was read in the grant cycle: only then is the RAM output current.
+    assign lane_read = s1_valid_q && s1_q.lane_rd[l];
+    assign lane_single[l] = lane_read && dec_single;
+    assign lane_double[l] = lane_read && dec_double;
+    assign rmw_we[l] = s1_valid_q && s1_q.lane_rmw[l] && !lane_double[l];
+
+    // Read-modify-write merge of the corrected old word with the enabled write bytes.
+    always_comb begin
+      merged = dec_word[l];
+      for (int unsigned b = 0; b < LaneBytes; b++) begin
+        if (s1_q.be[l][b]) begin
+          merged[8*b+:8] = s1_q.wdata[l][8*b+:8];
+        end
+      end
+    end
+
+    // RAM port: init engine, RMW write-back, AMO write-back and grant are mutually exclusive
+    // (the arbiter is blocked in the cycles of the first three); the selects are flops.
+    always_comb begin
+      ram_req  = gnt_valid && (gnt_req.lane_rd[l] || gnt_req.lane_wr[l]);
+      ram_we   = gnt_valid && gnt_req.lane_wr[l];
+      ram_addr = gnt_req.idx[AddrBits-1:0];
+      wr_word  = gnt_req.wdata[l];
+      if (init_busy_q) begin
+        ram_req  = 1'b1;
+        ram_we   = 1'b1;
+        ram_addr = init_cnt_q;
+        wr_word  = '0;
+      end else if (rmw_cycle) begin
+        ram_req  = rmw_we[l];
+        ram_we   = rmw_we[l];
+        ram_addr = s1_q.idx[AddrBits-1:0];
+        wr_word  = merged;
+      end else if (s2_amo_q) begin
+        ram_req  = amo_we;
+        ram_we   = amo_we;
+        ram_addr = amo_idx;
+        wr_word  = amo_result;
+      end
+    end
+
+    // Check-bit encoder of the lane's write data (the hook for error injection).
+    idscp_secded_39_32_enc u_enc (
+        .data_i(wr_word),
+        .code_o(wr_code)
+    );
+
+    idscp_ram_1p #(
+        .Width(CodeW),
+        .Depth(Depth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req),
+        .we_i   (ram_we),
+        .addr_i (ram_addr),
+        .wdata_i(wr_code),
+        .rdata_o(rd_code)
+    );
+
+    idscp_secded_39_32_dec u_dec (
+        .code_i      (rd_code),
+        .data_o      (dec_word[l]),
+        .syndrome_o  (dec_syndrome[l]),
+        .single_err_o(dec_single),
+        .double_err_o(dec_double)
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AMO write-back stage (cycle g+2)
+  // ---------------------------------------------------------------------------------------------
+  if (AmoEn) begin : gen_amo
+    logic s2_ok_q;
+    logic [AddrBits-1:0] s2_idx_q;
+    amo_op_e s2_op_q;
+    logic [LaneW-1:0] s2_old_q;
+    logic [LaneW-1:0] s2_operand_q;
+    logic amo_cycle1;
+
+    assign amo_cycle1 = s1_valid_q && s1_q.amo;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        s2_amo_q <= 1'b0;
+      end else begin
+        s2_amo_q <= amo_cycle1;
+      end
+    end
+
+    // An uncorrectable old word is not written back.
+    always_ff @(posedge clk_i) begin
+      if (amo_cycle1) begin
+        s2_ok_q <= !lane_double[0];
+        s2_idx_q <= s1_q.idx[AddrBits-1:0];
+        s2_op_q <= s1_q.amo_op;
+        s2_old_q <= dec_word[0];
+        s2_operand_q <= s1_q.wdata[0];
+      end
+    end
+
+    idscp_tcm_amo_alu #(
+        .Width(LaneW)
+    ) u_alu (
+        .op_i     (s2_op_q),
+        .old_i    (s2_old_q),
+        .operand_i(s2_operand_q),
+        .result_o (amo_result)
+    );
+
+    assign amo_we  = s2_amo_q && s2_ok_q;
+    assign amo_idx = s2_idx_q;
+  end else begin : gen_no_amo
+    assign s2_amo_q = 1'b0;
+    assign amo_we = 1'b0;
+    assign amo_idx = '0;
+    assign amo_result = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response and error event of the request granted in the previous cycle
+  // ---------------------------------------------------------------------------------------------
+  logic [Lanes-1:0] write_lanes;
+
+  // Lanes whose uncorrectable error cancels a write: RMW lanes and the AMO word.
+  always_comb begin
+    write_lanes = s1_q.lane_rmw[Lanes-1:0];
+    write_lanes[0] = write_lanes[0] || s1_q.amo;
+  end
+
+  always_comb begin
+    rsp_o = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      rsp_o.rdata[l] = s1_q.fw ? '0 : dec_word[l];
+    end
+    rsp_o.poison  = |(lane_double & s1_q.lane_en[Lanes-1:0]);
+    rsp_o.error   = s1_q.fw || (|(lane_double & write_lanes));
+    rsp_o.sc_fail = s1_q.sc && !s1_q.sc_ok;
+  end
+
+  always_comb begin
+    err_o = '0;
+    err_o.valid = |(lane_single | lane_double);
+    err_o.src = ErrSrc;
+    err_o.sev = (|lane_double) ? SEV_UNCORRECTED : SEV_CORRECTED;
+    err_o.hart = s1_q.hart;
+    err_o.addr = ErrBase | (addr_t'(s1_q.idx[AddrBits-1:0]) << RowBytesLog2);
+    // A two-lane row: the address names lane 1 when lane 0 is error-free.
+    if ((Lanes > 1) && !(lane_single[0] || lane_double[0])) begin
+      err_o.addr[2] = 1'b1;
+    end
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (lane_single[l] || lane_double[l]) begin
+        err_o.syndrome[8*l+:SyndW] = dec_syndrome[l];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT_ONEHOT0(a_gnt_onehot0, gnt_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_gnt_requested, (gnt_o & ~req_valid_i) == '0, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_no_gnt_busy, busy || !init_done_i, !gnt_valid, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_no_gnt_init, init_busy_q, !init_done_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_amo_enabled, AmoEn || !(gnt_valid && gnt_req.amo), clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_lanes_used, gnt_valid,
+                      (gnt_req.lane_rd | gnt_req.lane_wr | gnt_req.lane_rmw) < (1 << Lanes), clk_i,
+                      rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_wr_rmw_exclusive, gnt_valid, (gnt_req.lane_wr & gnt_req.lane_rmw) == '0,
+                      clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_idx_range, gnt_valid, 32'(gnt_req.idx) < Depth, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_gnt_known, gnt_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_err_known, err_o.valid, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,204 @@
+// idscp_tcm_regs: TCM configuration register block (TCMCFG, private register segment).
+// Private DTCM window base and size (lockable until reset), anti-starvation limit and the
+// scrubber settings word. Register-bus responder: every request is accepted (ready = 1) and
+// answered in the next cycle from flops. Writes from any master other than the control core, to a
+// locked window register or to an unmapped offset are ignored and answered with an error.
+// The window limit (base + size) is computed at the register write, so the firewall compare at the
+// TCM arbiters needs no adder; new values are in effect from the cycle after the write.
+`include "idscp_assert.svh"
+
+module idscp_tcm_regs #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    localparam int unsigned DtcmOffW = $clog2(Cfg.dtcm_bytes)
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // Register bus
+    input  logic                                               rb_req_valid_i,
+    output logic                                               rb_req_ready_o,
+    input  idscp_pkg::rb_req_t                                 rb_req_i,
+    output logic                                               rb_rsp_valid_o,
+    output idscp_pkg::rb_rsp_t                                 rb_rsp_o,
+    // Configuration
+    output logic                  [              DtcmOffW-1:0] priv_base_o,
+    output logic                  [                DtcmOffW:0] priv_limit_o,
+    output logic                  [idscp_tcm_pkg::StarveW-1:0] starve_limit_o,
+    output idscp_pkg::fw_window_t                              fw_window_o
+);
+
+  import idscp_pkg::*;
+  import idscp_regmap_pkg::*;
+  import idscp_tcm_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+
+  // Default window: the top eighth of the DTCM (inside bank 1).
+  localparam logic [DtcmOffW:0] WindowSizeReset = (DtcmOffW + 1)'(Cfg.dtcm_bytes / 8);
+  localparam logic [DtcmOffW-1:0] WindowBaseReset = DtcmOffW'(Cfg.dtcm_bytes - Cfg.dtcm_bytes / 8);
+  localparam int unsigned LockBit = 0;
+
+  logic [DtcmOffW-1:0] base_q;
+  logic [DtcmOffW-1:0] base_d;
+  logic [DtcmOffW:0] size_q;
+  logic [DtcmOffW:0] size_d;
+  logic [DtcmOffW:0] limit_q;
+  logic [DtcmOffW:0] limit_d;
+  logic lock_q;
+  logic lock_d;
+  logic [StarveW-1:0] starve_q;
+  logic [StarveW-1:0] starve_d;
+  word_t scrub_q;
+  word_t scrub_d;
+  logic rsp_valid_q;
+  rb_rsp_t rsp_q;
+  rb_rsp_t rsp_d;
+
+  logic wr;
+  logic rd;
+  logic wr_allowed;
+  logic sel_base;
+  logic sel_size;
+  logic sel_lock;
+  logic sel_starve;
+  logic sel_scrub;
+  logic sel_any;
+  word_t base_word;
+  word_t size_word;
+  word_t starve_word;
+
+  // Byte-strobe merge of a register write.
+  function automatic word_t merge(word_t old, word_t wdata, logic [3:0] strb);
+    word_t result;
+    result = old;
+    for (int unsigned b = 0; b < 4; b++) begin
+      if (strb[b]) begin
+        result[8*b+:8] = wdata[8*b+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  assign rb_req_ready_o = 1'b1;
+  assign wr = rb_req_valid_i && rb_req_i.write;
+  assign rd = rb_req_valid_i && !rb_req_i.write;
+  assign wr_allowed = rb_req_i.master == RB_MST_CC;
+
+  // Offset decode.
+  always_comb begin
+    sel_base = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_PRIV_BASE;
+    sel_size = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_PRIV_SIZE;
+    sel_lock = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_LOCK;
+    sel_starve = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_STARVE;
+    sel_scrub = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_SCRUB;
+    sel_any = sel_base || sel_size || sel_lock || sel_starve || sel_scrub;
+  end
+
+  // Read views of the fields (other bits read 0).
+  always_comb begin
+    base_word = '0;
+    base_word[DtcmOffW-1:2] = base_q[DtcmOffW-1:2];
+    size_word = '0;
+    size_word[DtcmOffW:2] = size_q[DtcmOffW:2];
+    starve_word = '0;
+    starve_word[StarveW-1:0] = starve_q;
+  end
+
+  // Window registers and their precomputed limit: one adder, operands selected by the write.
+  always_comb begin
+    word_t merged;
+    merged = '0;
+    base_d = base_q;
+    size_d = size_q;
+    if (wr && wr_allowed && !lock_q && sel_base) begin
+      merged = merge(base_word, rb_req_i.wdata, rb_req_i.strb);
+      base_d = {merged[DtcmOffW-1:2], 2'b00};
+    end
+    if (wr && wr_allowed && !lock_q && sel_size) begin
+      merged = merge(size_word, rb_req_i.wdata, rb_req_i.strb);
+      size_d = {merged[DtcmOffW:2], 2'b00};
+    end
+    limit_d = {1'b0, base_d} + size_d;
+  end
+
+  // Lock, anti-starvation limit (clamped to its minimum) and scrubber settings.
+  always_comb begin
+    word_t merged;
+    lock_d   = lock_q;
+    starve_d = starve_q;
+    scrub_d  = scrub_q;
+    merged   = '0;
+    if (wr && wr_allowed && sel_lock) begin
+      merged = merge(word_t'(lock_q), rb_req_i.wdata, rb_req_i.strb);
+      lock_d = lock_q || merged[LockBit];
+    end
+    if (wr && wr_allowed && sel_starve) begin
+      merged   = merge(starve_word, rb_req_i.wdata, rb_req_i.strb);
+      starve_d = (merged[StarveW-1:0] < StarveMin) ? StarveMin : merged[StarveW-1:0];
+    end
+    if (wr && wr_allowed && sel_scrub) begin
+      scrub_d = merge(scrub_q, rb_req_i.wdata, rb_req_i.strb);
+    end
+  end
+
+  // Response: read data and error.
+  always_comb begin
+    rsp_d = '0;
+    if (rd) begin
+      unique case (1'b1)
+        sel_base:   rsp_d.rdata = base_word;
+        sel_size:   rsp_d.rdata = size_word;
+        sel_lock:   rsp_d.rdata = word_t'(lock_q);
+        sel_starve: rsp_d.rdata = starve_word;
+        sel_scrub:  rsp_d.rdata = scrub_q;
+        default:    rsp_d.rdata = '0;
+      endcase
+    end
+    rsp_d.error = !sel_any || (wr && !wr_allowed) || (wr && lock_q && (sel_base || sel_size));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= WindowBaseReset;
+      size_q <= WindowSizeReset;
+      limit_q <= {1'b0, WindowBaseReset} + WindowSizeReset;
+      lock_q <= 1'b0;
+      starve_q <= StarveReset;
+      scrub_q <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_q <= '0;
+    end else begin
+      base_q <= base_d;
+      size_q <= size_d;
+      limit_q <= limit_d;
+      lock_q <= lock_d;
+      starve_q <= starve_d;
+      scrub_q <= scrub_d;
+      rsp_valid_q <= rb_req_valid_i;
+      if (rb_req_valid_i) begin
+        rsp_q <= rsp_d;
+      end
+    end
+  end
+
+  assign rb_rsp_valid_o = rsp_valid_q;
+  assign rb_rsp_o = rsp_q;
+  assign priv_base_o = base_q;
+  assign priv_limit_o = limit_q;
+  assign starve_limit_o = starve_q;
+
+  always_comb begin
+    fw_window_o = '0;
+    fw_window_o.base[DtcmOffW-1:0] = base_q;
+    fw_window_o.size[DtcmOffW:0] = size_q;
+  end
+
+  `IDSCP_STATIC_ASSERT(gen_window_check, WindowBaseReset >= DtcmOffW'(Cfg.dtcm_bytes / 2),
+                       "default window inside bank 1")
+  `IDSCP_ASSERT_ONEHOT0(a_sel_onehot0, {sel_base, sel_size, sel_lock, sel_starve, sel_scrub},
+                        clk_i, rst_ni)
+  `IDSCP_ASSERT(a_starve_min, starve_q >= StarveMin, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_limit, limit_q == ({1'b0, base_q} + size_q), clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_lock_sticky, lock_q, ##1 lock_q, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
+
+endmodule
