@@ -8,6 +8,9 @@
 //   cycle t+2 (W): lsu_rsp valid for that request: DONE with load data, PARKED, or FAULT.
 //   cycle t+2 (W): the pipeline answers every lsu_rsp in the same cycle with lsu_commit: commit
 //                  (the instruction retires or waits parked) or kill (flushed or trapped).
+//   lsu_flush[h] in cycle t: requests of hart h accepted in cycles t-1 and t will be answered
+//                  with commit = 0; the LSU may cancel them and may omit their responses.
+//   A request not accepted (lsu_req_ready low) is not held: the pipeline replays it later.
 // Stores, AMOs, SC, device and fast-page accesses take effect only after commit. A PARKED
 // request completes later through lsu_cpl (valid/ready), which carries load data or a fault.
 package idscp_cmp_pkg;

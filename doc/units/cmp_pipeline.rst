@@ -1,0 +1,296 @@
+Compute pipeline
+================
+
+The compute pipeline (``idscp_cp_top``, folder ``rtl/cmp_pipeline``) implements stages D, X, M and
+W of the six-stage fine-grained multithreaded compute core. The front end (F1, F2) delivers the
+head instruction of every hart; the pipeline selects one hart per cycle, decodes, executes and
+commits its instruction. It implements RV32IMAC, Zicsr and Zifencei in machine mode only, for
+N = ``num_cmp_harts`` harts (hart ids 1..N; every per-hart array is indexed by h = hart id - 1).
+
+.. contents::
+   :local:
+
+Interface
+---------
+
+All signals are synchronous to ``clk_i``; ``rst_ni`` is the active-low asynchronous reset. The
+module takes one parameter ``Cfg`` of type ``idscp_cfg_pkg::cfg_t`` (default ``CfgServerMain``).
+
+================================  =====  ============================================================
+Port                              Dir    Meaning
+================================  =====  ============================================================
+``insn_valid_i[N-1:0]``           in     hart h's fetch-buffer head ``insn_i[h]`` is valid
+``insn_i[N-1:0]`` (fe_insn_t)     in     head instruction of each hart
+``insn_pop_o[N-1:0]``             out    one-hot0: the head of that hart was issued this cycle
+``fetch_en_o[N-1:0]``             out    hart may fetch (running, not sleeping, halted, quiescing)
+``redirect_x_o`` (fe_redirect_t)  out    mispredict or replay redirect, from a flop (see below)
+``redirect_w_o`` (fe_redirect_t)  out    trap, mret, park, WFI, FENCE.I, start/restart/resume
+``update_o`` (fe_update_t)        out    predictor update, from a flop, one per resolved CF insn
+``fe_idle_i[N-1:0]``              in     the front end has no fetch outstanding for the hart
+``lsu_req_valid_o/ready_i``       out/in request in X; accepted when both are high
+``lsu_req_o`` (lsu_req_t)         out    request payload
+``lsu_rsp_valid_i/lsu_rsp_i``     in     response in W, two cycles after acceptance
+``lsu_commit_valid_o/commit_o``   out    answer to every response in the same cycle
+``lsu_cpl_valid_i/ready_o/cpl_i`` in/out completion of a parked request
+``lsu_flush_o[N-1:0]``            out    hart h's younger instructions are flushed this cycle
+``lsu_idle_i[N-1:0]``             in     the LSU holds nothing (queued, parked, store) of hart h
+``rc_ctrl_i[N-1:0]``              in     run control per hart (run, quiesce_req, restart, pc)
+``rc_status_o[N-1:0]``            out    status per hart
+``irq_i[N-1:0]`` (hart_irq_t)     in     interrupt lines per hart (meip, mtip, msip, local[15:0])
+``mtime_i[63:0]``                 in     machine timer, read through ``time``/``timeh``
+``dbg_req_i/dbg_rsp_o[N-1:0]``    in/out debug access per hart
+``dbg_trig_i[T-1:0][N-1:0]``      in     trigger t of hart h is ``dbg_trig_i[t][h]``, T = 4
+``retire_o`` (retire_t)           out    one record per cycle: retired instruction or taken trap
+``err_o`` (err_event_t)           out    register-file parity error event
+``rf_inject_i[N-1:0]``            in     pulse: flip the parity bit of hart h's next register write
+================================  =====  ============================================================
+
+Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o`` and ``err_o`` are driven
+from flops: they are valid in the cycle after the event at X or W. The front end must drop the
+redirected hart's fetched instructions at the edge that ends the cycle in which it sees the
+redirect. When both redirects name the same hart in the same cycle, ``redirect_w_o`` wins (the
+pipeline already suppresses a redirect from X when W flushes the same hart in the same cycle, so
+this does not happen; the front end may still give W priority). ``insn_pop_o``,
+``lsu_req_valid_o``, ``lsu_commit_valid_o``, ``lsu_cpl_ready_o`` and ``lsu_flush_o`` are
+combinational.
+
+Issue and hazards (stage D)
+---------------------------
+
+* Every cycle at most one hart issues. Candidates are harts whose head is valid, that are started
+  and running (run = 1), not sleeping, parked, halted, quiescing, stopped by an error, waiting
+  on a divide, or in the cycle in which a registered redirect of that hart is presented, and whose
+  head has no hazard. Among candidates a round-robin arbiter picks one; a hart that cannot issue is
+  skipped without a bubble. A hart alone with no hazard issues every cycle.
+* A completion (a parked request's ``lsu_cpl`` or the divider's result) is injected at D in place
+  of an issue; in that cycle no hart issues. The divider's completion has priority over
+  ``lsu_cpl``; ``lsu_cpl_ready_o`` is high when no divider completion is injected.
+* Hazards of the head of hart h (only between instructions of the same hart):
+
+  - a source register (rs1/rs2 used, not x0) equals the destination of a load, LR, SC or AMO of
+    hart h in X or M, or of a multiply of hart h in X;
+  - a CSR instruction (CSRRW/S/C and immediate forms) issues only when hart h has no instruction
+    in X, M or W (CSR instructions are serializing; they read the CSRs in X with every older
+    instruction committed);
+  - a memory instruction (load, store, AMO, LR, SC, FENCE, FENCE.I) issues only while
+    ``lsu_req_ready_i`` is high in D;
+  - a divide or remainder issues only when the divider is free and no divide is in X.
+
+* Result distances, in issue slots of one hart (1 = back-to-back): ALU, shift, compare, LUI,
+  AUIPC, JAL/JALR link, CSR read and completions: 1; multiply: 2; load/LR/SC/AMO data: 3 (the load
+  is in W when the dependent instruction is in D; the value is written through to the register
+  read). After a divide the hart issues nothing until the quotient or remainder is injected.
+  Forwarding: X takes operands from M and W results; D takes the value being written in W.
+
+Execute (stage X)
+-----------------
+
+* ALU, shifts, compares, branch compare and target, JAL/JALR, AGU (rs1 + imm), misaligned check,
+  multiplier stage 1 (four 17x17 signed partial products), CSR read, divider start.
+* Branch resolution: every branch, JAL and JALR that is not killed produces ``update_o`` in the
+  next cycle with the kind (CF_BRANCH, CF_JAL, CF_JALR, CF_CALL when rd is x1/x5, CF_RET when JALR
+  has rs1 x1/x5 and rd x0), taken, target, ``mispredict`` and the instruction's ``ghr`` and
+  ``ras_ptr``. mispredict = (taken != pred_taken) or (taken and target != pred_target). A
+  non-control-flow instruction with pred_taken = 1 is a mispredict too: ``update_o`` with kind
+  CF_NONE, taken 0. A mispredict produces ``redirect_x_o`` of that hart only (to the target or pc
+  + length) in the next cycle.
+* Memory instructions: the address is rs1 + imm (AMO, LR, SC: rs1). A misaligned access (halfword
+  at an odd address, word not 4-byte aligned; AMO/LR/SC not 4-byte aligned) is detected in X and
+  is not sent: it traps at W with cause 4 (load, LR) or 6 (store, SC, AMO) and mtval = address.
+  Otherwise ``lsu_req_valid_o`` is raised. If ``lsu_req_ready_i`` is low in that cycle, the
+  instruction is killed and replayed: ``redirect_x_o`` names its own PC in the next cycle and the
+  hart's younger instructions are dropped.
+
+Commit (stage W)
+----------------
+
+In priority order, for the instruction of hart h in W (not killed):
+
+#. interrupt: if (mip & mie) != 0 with mstatus.MIE = 1 (not while single-stepping), the
+   instruction does not execute; the interrupt is taken with mepc = its PC;
+#. register-file parity error on a source operand read from the array: the hart stops in an error
+   state (``rc_status_o.running`` = 0, nothing retires, no trap), ``err_o`` reports it; only a
+   restart clears it;
+#. exceptions of the instruction: instruction access fault (1, fetch_error), illegal instruction
+   (2), breakpoint (3: EBREAK without dcsr.ebreakm, or a trigger with action exception), ECALL (11),
+   misaligned (4, 6), LSU fault (cause from ``lsu_rsp``, mtval = address);
+#. debug entry: EBREAK with dcsr.ebreakm = 1 (cause 1) or a trigger with action halt (cause 2):
+   the instruction does not execute, dpc = its PC;
+#. memory instruction: ``lsu_rsp`` DONE: commits (load data written, retired); PARKED: commits to
+   the LSU, the hart parks, its younger instructions are killed and the front end is redirected to
+   pc + length; the instruction retires when its completion arrives;
+#. otherwise the instruction retires: register write, CSR write, MRET (redirect to mepc,
+   MIE = MPIE, MPIE = 1), WFI (sleep; younger killed; redirect to pc + length), FENCE.I DONE
+   (redirect to pc + length), divide (commits; retires at its completion).
+
+A trap writes mepc, mcause (interrupts with bit 31 set), mtval (0 where not listed), MPIE = MIE,
+MIE = 0, and redirects hart h to mtvec: direct mode BASE, vectored mode {BASE[31:7], cause, 00} for
+interrupts (in vectored mode mtvec bits [6:2] read as zero). Only hart h's younger instructions
+are flushed; other harts are not affected. Interrupt priority: MEI (11), MSI (3), MTI (7), then
+local interrupts 16..31, lower number first.
+
+``lsu_commit`` is driven for every ``lsu_rsp``: commit = 1 if the instruction commits (DONE or
+PARKED, no trap, no interrupt, no parity error, no debug entry), else 0. ``lsu_flush_o[h]`` is high
+in a cycle in which W kills hart h's younger instructions (trap, park, WFI, MRET, FENCE.I, debug
+entry, parity stop). Requests of hart h accepted in that cycle or the one before are answered with
+commit = 0 when their responses arrive; the LSU may drop them earlier (cancel misses) and may omit
+their responses. Every other accepted request must be answered by ``lsu_rsp`` two cycles later.
+
+Parked completion: ``lsu_cpl`` for a parked hart is accepted (``lsu_cpl_ready_o``) when no divider
+completion is injected. It writes rd (load, LR, AMO old value, SC result) three cycles later at W
+and produces the retire record then, or traps with ``lsu_cpl.cause`` (mtval = address) if
+``fault``. A completion of a FENCE.I redirects the hart to pc + length. The hart issues again from
+the cycle after the completion is accepted.
+
+Divider: one radix-4 unit shared by all harts. The divide's X stage starts it (owner = hart);
+the hart issues nothing younger; the divide commits at W and the result is injected at D when the
+unit finishes (about 20 cycles after start); the unit is free again then. A flush of the owner at
+W (trap or interrupt of an older or the divide itself) kills it and frees the unit.
+
+Retire record
+-------------
+
+``retire_o`` is valid in the cycle after W for each retired instruction (or completion) and each
+taken trap: hart, PC, raw instruction (compressed in [15:0]), rd_we/rd/rd_wdata (x0 writes are not
+reported as writes), mem_valid/mem_write/mem_addr/mem_wdata/mem_be for loads, stores, AMO, LR and
+SC, trap = 1 and cause = mcause value for a trap (the PC is that of the trapping instruction).
+minstret counts retired instructions, not traps.
+
+CSRs
+----
+
+mstatus (MIE, MPIE writable; MPP reads 11), mstatush (0), misa (MISA_CMP, writes ignored),
+mvendorid, marchid, mimpid (0), mhartid (1..N), mtvec (MODE bit 0: 0 direct, 1 vectored), mepc
+(bit 0 reads 0), mcause, mtval, mscratch, mie (bits 3, 7, 11, 16..31), mip (read-only: MSIP,
+MTIP, MEIP and local bits 16..31 from ``irq_i``, one flop delay), mcycle(h), minstret(h),
+cycle(h), time(h) (from ``mtime_i``), instret(h). Writes to read-only CSRs (address bits
+[11:10] = 11) and accesses to any other address are illegal instructions; dcsr (0x7B0) and dpc
+(0x7B1) are reachable only through the debug access port. All CSRs except the counters reset to
+0 (mstatus.MPP reads 11); mcycle counts every cycle of the hart while it is not held in reset.
+
+Run control
+-----------
+
+* After reset every hart is held. When ``run`` is 1 and the hart has not been started since reset
+  or restart, the pipeline presents ``redirect_w_o`` to ``restart_pc`` and the hart starts.
+* ``run`` = 0: fetch gated (``fetch_en_o`` = 0) and issue stops at an instruction boundary;
+  instructions in flight complete. Setting ``run`` resumes issue in the next cycle.
+* ``quiesce_req``: fetch gated, issue stopped; the hart's in-flight instructions drain (at most
+  three cycles; a younger instruction killed by an older one's trap is dropped), a committed
+  parked request or divide completes; when additionally ``fe_idle_i[h]`` and ``lsu_idle_i[h]``,
+  ``quiesced`` = 1. Dropping ``quiesce_req`` without a restart resumes the hart where it stopped.
+* ``restart`` pulse while quiesced: CSRs take their reset values, the error and sleep states
+  clear, and a 31-cycle walk writes zero into x1..x31 through the hart's write port (``quiesced``
+  stays 0 during the walk); then the hart is started at ``restart_pc`` when ``run`` is 1.
+
+Status: ``running`` = started, run, not halted, not sleeping, no error; ``sleeping`` (WFI),
+``parked`` (waiting on ``lsu_cpl``), ``quiesced``, ``halted`` (debug halt).
+
+WFI and interrupts
+------------------
+
+WFI retires at W, kills the hart's younger instructions, redirects to pc + length and sleeps: the
+hart is not issued and fetch is gated until (mip & mie) != 0 (regardless of mstatus.MIE), a halt
+request, a quiesce request or a restart. Interrupt lines are registered once; the pending decision
+is registered again (interrupts are taken two cycles after a line rises, at the next instruction
+of the hart that reaches W).
+
+Debug
+-----
+
+* ``halt_req`` (level): the hart stops issuing, drains, waits for a committed parked request or
+  divide, then halts (``halted`` = 1, cause 3, dpc = PC of the next instruction).
+* EBREAK with dcsr.ebreakm, trigger with action halt: halt at W as above with dpc = the
+  instruction's PC (not executed).
+* ``resume_req`` pulse on a halted hart: leaves halt and redirects to dpc. If ``step`` is 1 the
+  hart issues exactly one instruction (interrupts disabled) and halts again with cause 4 after it
+  retires or traps (dpc = next PC, the handler's entry after a trap).
+* Abstract access (``acc_valid`` pulse) on a halted hart: GPR (``acc_csr`` = 0, ``acc_addr[4:0]``,
+  x0 reads 0 and ignores writes) or CSR (``acc_csr`` = 1, any CSR of the list above plus dcsr and
+  dpc; read-only CSRs ignore writes). ``acc_done`` pulses two cycles later with ``acc_rdata`` (the
+  old value for a write). On a running hart or an unknown CSR: ``acc_done`` with ``acc_error``.
+  dcsr: xdebugver 4, ebreakm (bit 15), cause (bits 8:6), step (bit 2), prv 3.
+* Triggers: ``exec`` matches the PC of an instruction in X, ``load``/``store`` the effective
+  address of a load/store (AMO, LR, SC count as both); a match is ((addr ^ trig.addr) & ~mask) ==
+  0. A matching instruction does not execute: breakpoint exception (cause 3, mtval = PC for exec,
+  address for load/store) or debug halt (cause 2).
+
+Register file and errors
+------------------------
+
+31 x 32 bits plus one even-parity bit per word per hart, in flops, written only at W (one port).
+A parity mismatch on a used source operand read from the array stops the hart at W before the
+instruction commits and raises ``err_o`` (src ERR_SRC_CMP_RF, sev SEV_UNCORRECTED, hart id, addr =
+PC, syndrome = register number) in the next cycle. ``rf_inject_i[h]`` arms a one-shot that flips the
+parity bit of hart h's next register write.
+
+Additional rules
+----------------
+
+* The register zero walk also runs for 31 cycles after reset; a hart cannot start before it has
+  finished (``running`` and ``quiesced`` stay 0 during the walk).
+* A ``restart`` pulse that arrives while the hart is not quiesced is ignored.
+* An ``lsu_cpl`` for a hart that is not parked is accepted and dropped (an assertion flags it).
+* ``lsu_req_o`` is not held when ``lsu_req_ready_i`` is low: the instruction is replayed from the
+  front end instead (it is not a valid/ready request that waits).
+
+Microarchitecture
+-----------------
+
+Files (all in ``rtl/cmp_pipeline``):
+
+==========================  =================================================================
+Module                      Function
+==========================  =================================================================
+idscp_cp_pkg                decoded instruction and pipeline register types
+idscp_cp_top                pipeline registers, kills, redirect/update/retire registers, harts
+idscp_cp_issue              D: per-hart RVC expand and decode, hazards, round-robin, operands
+idscp_cp_rvc_expand         RV32C to RV32 expansion
+idscp_cp_decode             RV32IMA, Zicsr, Zifencei decoder with CSR legality
+idscp_cp_regfile            31 x 33-bit flop register file, two read ports, one write port
+idscp_cp_xstage             X: forwarding, ALU, branch, AGU, LSU request, CSR value, triggers
+idscp_cp_mul                two-stage multiplier (17x17 partial products, carry-select sum)
+idscp_cp_div                shared radix-4 divider with ownership and kill
+idscp_cp_csr                per-hart CSRs, counters, interrupt pending and priority
+idscp_cp_wstage             W: event priority, commit, traps, LSU commit answer, records
+idscp_cp_cpl                parked and divide records, completion injection
+idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-walk state
+==========================  =================================================================
+
+* Pipeline registers: D/X (``dx_t``), X/M and M/W (``ex_t``). Only ``valid`` and ``lsu_wait``
+  are reset; payloads are written when their stage receives an instruction. A kill clears
+  ``valid`` at the stage boundary; ``lsu_wait`` survives so that W can answer the LSU response
+  of a killed memory instruction with commit = 0.
+* Kills of hart h: a W flush kills h's instructions moving into X (this cycle's issue), M and
+  W; an X redirect kills this cycle's issue of h. In the following cycle the registered redirect
+  is presented and h is not issued, so the front end's stale head is never issued.
+* Timing paths at 2.5 ns: D: fetch-buffer flop, RVC expand, decode, hazard compare, arbiter,
+  head mux, D/X flop; the register read (31:1 mux per hart, then hart mux, parity tree, W
+  write-through mux) runs in parallel. X: forwarding mux (3:1), then one 32-bit adder on each
+  path (ALU sum; branch target; pc + length; branch compare) and the redirect/flop logic; the AGU
+  sum drives ``lsu_req_o.addr`` directly. The multiplier puts the 17x17 products after the
+  forwarding mux in X and two carry-save layers plus three parallel 32-bit adders in M. W: the
+  LSU response status drives commit, the register write enable, ``lsu_commit`` and the flush;
+  load data goes to the register file and the D write-through mux. The W write-through into D
+  (LSU data, then a mux into the D/X flop) and ``lsu_rsp`` to ``lsu_commit`` are the paths to
+  watch in synthesis.
+
+Verification status
+-------------------
+
+Run by the designer (scratch testbench, not part of the test suite): a model front end (two
+entries per hart, one instruction per cycle, no prediction, honours both redirects) and a model
+LSU (DONE at W or PARKED at random, PARKED for AMO/LR/SC/FENCE/FENCE.I and a device region,
+FAULT for a fault region, random ``lsu_req_ready``, completions after 2 to 12 cycles) running a
+self-checking RV32IMAC program on 1, 2, 3 and 4 harts (server-main) and 1 and 2 harts
+(bringup-min): ALU and forwarding, loops, JAL/JALR, byte/half/word loads and stores, load-use,
+MUL/MULH/MULHSU/MULHU, DIV/DIVU/REM/REMU with zero divisor and overflow and four harts
+contending for the divider, CSR read/set/clear, minstret, ECALL, illegal instruction, misaligned
+load, write to a read-only CSR, load access fault, AMOADD, LR/SC, device load and store, FENCE,
+FENCE.I, WFI wake-up with interrupts masked, and a taken software interrupt. All passed. A
+straight-line ALU block with back-to-back dependencies retires at IPC 1.0 on one hart (1200
+instructions in 1200 cycles) and 1.0 aggregate on four harts.
+
+Not run yet: debug halt, resume, single step, abstract access and triggers; quiesce and restart;
+parity error injection; predicted-taken front-end input (mispredict updates for predicted
+branches); backpressure on ``lsu_cpl``.

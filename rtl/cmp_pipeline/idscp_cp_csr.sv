@@ -1,0 +1,213 @@
+// idscp_cp_csr: machine-mode CSRs of one compute hart, with interrupt pending logic.
+// Function: one read port (the X stage's CSR read, or the debug access port on a halted hart),
+// one write port (CSR instructions at W, or the debug access port), trap entry and MRET from W,
+// counters (mcycle every cycle, minstret per retired instruction), time from mtime. mip holds the
+// interrupt lines registered once; irq_pending_o/irq_cause_o are the highest-priority enabled
+// interrupt (MEI, MSI, MTI, then local 16..31) from the flops, wake_o = (mip & mie) != 0.
+// clear_i (restart) returns every register to its reset value.
+// Latency: read combinational; writes, trap and MRET take effect at the edge.
+`include "idscp_assert.svh"
+
+module idscp_cp_csr
+  import idscp_pkg::*;
+  import idscp_riscv_pkg::*;
+#(
+    parameter hart_id_t HartId = hart_id_t'(1)
+) (
+    // Clock and reset
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             clear_i,
+    // Inputs
+    input  hart_irq_t        irq_i,
+    input  logic      [63:0] mtime_i,
+    // Read port
+    input  logic      [11:0] raddr_i,
+    output word_t            rdata_o,
+    output logic             known_o,
+    // Write port
+    input  logic             we_i,
+    input  logic      [11:0] waddr_i,
+    input  word_t            wdata_i,
+    // Trap entry and return (W)
+    input  logic             trap_i,
+    input  logic             trap_irq_i,
+    input  logic      [ 4:0] trap_cause_i,
+    input  addr_t            trap_epc_i,
+    input  word_t            trap_tval_i,
+    input  logic             mret_i,
+    input  logic             instret_i,
+    // State for W and the hart control
+    output addr_t            mtvec_o,
+    output addr_t            mepc_o,
+    output logic             irq_pending_o,
+    output logic      [ 4:0] irq_cause_o,
+    output logic             wake_o
+);
+
+  localparam int unsigned NumLocal = 16;
+  localparam word_t MieMask = {{NumLocal{1'b1}}, 4'b0000, 1'b1, 3'b000, 1'b1, 3'b000, 1'b1, 3'b000};
+  localparam logic [6:0] VectorAlignMask = 7'h7C;
+
+  logic mie_bit_q;
+  logic mpie_q;
+  word_t mie_q;
+  word_t mip_q;
+  word_t mip_d;
+  addr_t mtvec_q;
+  addr_t mepc_q;
+  word_t mcause_q;
+  word_t mtval_q;
+  word_t mscratch_q;
+  logic [63:0] mcycle_q;
+  logic [63:0] minstret_q;
+  word_t mstatus;
+  word_t pending;
+
+  assign mstatus = {19'd0, 2'b11, 3'b000, mpie_q, 3'b000, mie_bit_q, 3'b000};
+
+  // ------------------------------------------------------------------ read
+  always_comb begin
+    rdata_o = '0;
+    known_o = 1'b1;
+    unique case (raddr_i)
+      CSR_MSTATUS: rdata_o = mstatus;
+      CSR_MSTATUSH: rdata_o = '0;
+      CSR_MISA: rdata_o = MISA_CMP;
+      CSR_MIE: rdata_o = mie_q;
+      CSR_MTVEC: rdata_o = mtvec_q;
+      CSR_MSCRATCH: rdata_o = mscratch_q;
+      CSR_MEPC: rdata_o = mepc_q;
+      CSR_MCAUSE: rdata_o = mcause_q;
+      CSR_MTVAL: rdata_o = mtval_q;
+      CSR_MIP: rdata_o = mip_q;
+      CSR_MCYCLE, CSR_CYCLE: rdata_o = mcycle_q[31:0];
+      CSR_MCYCLEH, CSR_CYCLEH: rdata_o = mcycle_q[63:32];
+      CSR_MINSTRET, CSR_INSTRET: rdata_o = minstret_q[31:0];
+      CSR_MINSTRETH, CSR_INSTRETH: rdata_o = minstret_q[63:32];
+      CSR_TIME: rdata_o = mtime_i[31:0];
+      CSR_TIMEH: rdata_o = mtime_i[63:32];
+      CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID: rdata_o = '0;
+      CSR_MHARTID: rdata_o = word_t'(HartId);
+      default: known_o = 1'b0;
+    endcase
+  end
+
+  // ------------------------------------------------------------------ interrupts
+  assign mip_d = {
+    irq_i.local_irq, 4'b0000, irq_i.meip, 3'b000, irq_i.mtip, 3'b000, irq_i.msip, 3'b000
+  };
+  assign pending = mip_q & mie_q;
+  assign wake_o = (pending != '0);
+  assign irq_pending_o = mie_bit_q && (pending != '0);
+
+  always_comb begin
+    irq_cause_o = 5'(IRQ_MEI);
+    if (pending[IRQ_MEI]) begin
+      irq_cause_o = 5'(IRQ_MEI);
+    end else if (pending[IRQ_MSI]) begin
+      irq_cause_o = 5'(IRQ_MSI);
+    end else if (pending[IRQ_MTI]) begin
+      irq_cause_o = 5'(IRQ_MTI);
+    end else begin
+      for (int i = XLen - 1; i >= int'(IRQ_LOCAL_BASE); i--) begin
+        if (pending[i]) begin
+          irq_cause_o = 5'(i);
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mip_q <= '0;
+    end else begin
+      mip_q <= mip_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mie_bit_q <= 1'b0;
+      mpie_q <= 1'b0;
+      mie_q <= '0;
+      mtvec_q <= '0;
+      mepc_q <= '0;
+      mcause_q <= '0;
+      mtval_q <= '0;
+      mscratch_q <= '0;
+    end else if (clear_i) begin
+      mie_bit_q <= 1'b0;
+      mpie_q <= 1'b0;
+      mie_q <= '0;
+      mtvec_q <= '0;
+      mepc_q <= '0;
+      mcause_q <= '0;
+      mtval_q <= '0;
+      mscratch_q <= '0;
+    end else if (trap_i) begin
+      mpie_q <= mie_bit_q;
+      mie_bit_q <= 1'b0;
+      mepc_q <= {trap_epc_i[XLen-1:1], 1'b0};
+      mcause_q <= {trap_irq_i, 26'd0, trap_cause_i};
+      mtval_q <= trap_tval_i;
+    end else if (mret_i) begin
+      mie_bit_q <= mpie_q;
+      mpie_q <= 1'b1;
+    end else if (we_i) begin
+      unique case (waddr_i)
+        CSR_MSTATUS: begin
+          mie_bit_q <= wdata_i[MSTATUS_MIE];
+          mpie_q <= wdata_i[MSTATUS_MPIE];
+        end
+        CSR_MIE: mie_q <= wdata_i & MieMask;
+        // Vectored mode: BASE is aligned to 128 bytes so that BASE + 4 * cause is a bit merge.
+        CSR_MTVEC:
+        mtvec_q <= wdata_i[0] ? {wdata_i[XLen-1:7], 7'b0000001} : {wdata_i[XLen-1:2], 2'b00};
+        CSR_MSCRATCH: mscratch_q <= wdata_i;
+        CSR_MEPC: mepc_q <= {wdata_i[XLen-1:1], 1'b0};
+        CSR_MCAUSE: mcause_q <= wdata_i;
+        CSR_MTVAL: mtval_q <= wdata_i;
+        default: ;
+      endcase
+    end
+  end
+
+  // Counters: a CSR write wins over the increment of the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mcycle_q   <= '0;
+      minstret_q <= '0;
+    end else if (clear_i) begin
+      mcycle_q   <= '0;
+      minstret_q <= '0;
+    end else begin
+      mcycle_q <= mcycle_q + 64'd1;
+      if (instret_i) begin
+        minstret_q <= minstret_q + 64'd1;
+      end
+      if (we_i && (waddr_i == CSR_MCYCLE)) begin
+        mcycle_q[31:0] <= wdata_i;
+      end
+      if (we_i && (waddr_i == CSR_MCYCLEH)) begin
+        mcycle_q[63:32] <= wdata_i;
+      end
+      if (we_i && (waddr_i == CSR_MINSTRET)) begin
+        minstret_q[31:0] <= wdata_i;
+      end
+      if (we_i && (waddr_i == CSR_MINSTRETH)) begin
+        minstret_q[63:32] <= wdata_i;
+      end
+    end
+  end
+
+  assign mtvec_o = mtvec_q;
+  assign mepc_o  = mepc_q;
+
+  `IDSCP_ASSERT(TrapNotMret, !(trap_i && mret_i), clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(IrqKnown, irq_pending_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(VectorBaseAligned, mtvec_q[0] |-> ((mtvec_q[6:0] & VectorAlignMask) == '0), clk_i,
+                rst_ni)
+
+endmodule

@@ -1,0 +1,293 @@
+// idscp_cp_decode: RV32IMA + Zicsr + Zifencei decoder of the compute pipeline (machine mode).
+// Function: combinational decode of one expanded 32-bit instruction into the control fields of
+// idscp_cp_pkg::dec_t: operands, ALU function, immediate, control-flow kind, load-store unit
+// operation, multiply/divide, CSR access (with the CSR legality check), system instructions.
+// Unknown encodings, unknown CSRs and writes to read-only CSRs set illegal.
+// Latency: combinational, used in D (one instance per hart head).
+`include "idscp_assert.svh"
+
+module idscp_cp_decode
+  import idscp_pkg::*;
+  import idscp_riscv_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_cp_pkg::*;
+(
+    // Expanded instruction and the expander's verdict
+    input  logic [31:0] insn_i,
+    input  logic        rvc_illegal_i,
+    // Decoded fields
+    output dec_t        dec_o
+);
+
+  localparam logic [4:0] RegRa = 5'd1;
+  localparam logic [4:0] RegT0 = 5'd5;
+
+  logic [6:0] opcode;
+  logic [2:0] funct3;
+  logic [6:0] funct7;
+  logic [4:0] funct5;
+  reg_idx_t rs1;
+  reg_idx_t rs2;
+  reg_idx_t rd;
+  word_t imm_i;
+  word_t imm_s;
+  word_t imm_b;
+  word_t imm_u;
+  word_t imm_j;
+  logic csr_known;
+  logic csr_read_only;
+  logic rs1_link;
+  logic rd_link;
+
+  assign opcode = insn_i[6:0];
+  assign funct3 = insn_i[14:12];
+  assign funct7 = insn_i[31:25];
+  assign funct5 = insn_i[31:27];
+  assign rs1 = insn_i[19:15];
+  assign rs2 = insn_i[24:20];
+  assign rd = insn_i[11:7];
+  assign imm_i = {{20{insn_i[31]}}, insn_i[31:20]};
+  assign imm_s = {{20{insn_i[31]}}, insn_i[31:25], insn_i[11:7]};
+  assign imm_b = {{19{insn_i[31]}}, insn_i[31], insn_i[7], insn_i[30:25], insn_i[11:8], 1'b0};
+  assign imm_u = {insn_i[31:12], 12'd0};
+  assign imm_j = {{11{insn_i[31]}}, insn_i[31], insn_i[19:12], insn_i[20], insn_i[30:21], 1'b0};
+  assign rs1_link = (rs1 == RegRa) || (rs1 == RegT0);
+  assign rd_link = (rd == RegRa) || (rd == RegT0);
+
+  // CSRs implemented for instruction access; dcsr and dpc are reachable only in debug mode.
+  always_comb begin
+    csr_known = 1'b0;
+    unique case (insn_i[31:20])
+      CSR_MSTATUS, CSR_MISA, CSR_MIE, CSR_MTVEC, CSR_MSTATUSH, CSR_MSCRATCH, CSR_MEPC,
+      CSR_MCAUSE, CSR_MTVAL, CSR_MIP, CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH,
+      CSR_CYCLE, CSR_TIME, CSR_INSTRET, CSR_CYCLEH, CSR_TIMEH, CSR_INSTRETH, CSR_MVENDORID,
+      CSR_MARCHID, CSR_MIMPID, CSR_MHARTID:
+      csr_known = 1'b1;
+      default: csr_known = 1'b0;
+    endcase
+  end
+
+  assign csr_read_only = (insn_i[31:30] == 2'b11);
+
+  always_comb begin
+    dec_o = '0;
+    dec_o.rs1 = rs1;
+    dec_o.rs2 = rs2;
+    dec_o.rd = rd;
+    dec_o.funct3 = funct3;
+    dec_o.alu_op = ALU_ADD;
+    dec_o.opa_sel = OPA_RS1;
+    dec_o.res_sel = RES_ALU;
+    dec_o.lsu_op = LSU_LOAD;
+    dec_o.amo = AMO_ADD;
+    dec_o.mul_op = MUL_MUL;
+    dec_o.div_op = DIV_DIV;
+    dec_o.csr_op = CSR_OP_WRITE;
+    dec_o.cf_kind = CF_NONE;
+    dec_o.csr_addr = insn_i[31:20];
+    dec_o.mem_size = funct3[1:0];
+    dec_o.mem_unsigned = funct3[2];
+    dec_o.illegal = 1'b0;
+    unique case (opcode)
+      OPC_LUI: begin
+        dec_o.rd_we = 1'b1;
+        dec_o.opa_sel = OPA_ZERO;
+        dec_o.opb_imm = 1'b1;
+        dec_o.imm = imm_u;
+      end
+      OPC_AUIPC: begin
+        dec_o.rd_we = 1'b1;
+        dec_o.opa_sel = OPA_PC;
+        dec_o.opb_imm = 1'b1;
+        dec_o.imm = imm_u;
+      end
+      OPC_JAL: begin
+        dec_o.rd_we = 1'b1;
+        dec_o.is_jal = 1'b1;
+        dec_o.res_sel = RES_LINK;
+        dec_o.imm = imm_j;
+        dec_o.cf_kind = rd_link ? CF_CALL : CF_JAL;
+      end
+      OPC_JALR: begin
+        dec_o.rd_we = 1'b1;
+        dec_o.rs1_en = 1'b1;
+        dec_o.is_jalr = 1'b1;
+        dec_o.opb_imm = 1'b1;
+        dec_o.res_sel = RES_LINK;
+        dec_o.imm = imm_i;
+        dec_o.illegal = (funct3 != 3'b000);
+        if (rd_link) begin
+          dec_o.cf_kind = CF_CALL;
+        end else if (rs1_link && (rd == '0)) begin
+          dec_o.cf_kind = CF_RET;
+        end else begin
+          dec_o.cf_kind = CF_JALR;
+        end
+      end
+      OPC_BRANCH: begin
+        dec_o.rs1_en = 1'b1;
+        dec_o.rs2_en = 1'b1;
+        dec_o.is_branch = 1'b1;
+        dec_o.imm = imm_b;
+        dec_o.cf_kind = CF_BRANCH;
+        dec_o.illegal = (funct3 == 3'b010) || (funct3 == 3'b011);
+      end
+      OPC_LOAD: begin
+        dec_o.rd_we = 1'b1;
+        dec_o.rs1_en = 1'b1;
+        dec_o.opb_imm = 1'b1;
+        dec_o.imm = imm_i;
+        dec_o.is_mem = 1'b1;
+        dec_o.lsu_op = LSU_LOAD;
+        dec_o.illegal = (funct3 == 3'b011) || (funct3 == 3'b110) || (funct3 == 3'b111);
+      end
+      OPC_STORE: begin
+        dec_o.rs1_en = 1'b1;
+        dec_o.rs2_en = 1'b1;
+        dec_o.opb_imm = 1'b1;
+        dec_o.imm = imm_s;
+        dec_o.is_mem = 1'b1;
+        dec_o.lsu_op = LSU_STORE;
+        dec_o.illegal = (funct3[2] == 1'b1) || (funct3[1:0] == 2'b11);
+      end
+      OPC_OP_IMM: begin
+        dec_o.rd_we = 1'b1;
+        dec_o.rs1_en = 1'b1;
+        dec_o.opb_imm = 1'b1;
+        dec_o.imm = imm_i;
+        unique case (funct3)
+          F3_ADD_SUB: dec_o.alu_op = ALU_ADD;
+          F3_SLT: dec_o.alu_op = ALU_SLT;
+          F3_SLTU: dec_o.alu_op = ALU_SLTU;
+          F3_XOR: dec_o.alu_op = ALU_XOR;
+          F3_OR: dec_o.alu_op = ALU_OR;
+          F3_AND: dec_o.alu_op = ALU_AND;
+          F3_SLL: begin
+            dec_o.alu_op  = ALU_SLL;
+            dec_o.illegal = (funct7 != 7'b0000000);
+          end
+          default: begin
+            dec_o.alu_op  = funct7[5] ? ALU_SRA : ALU_SRL;
+            dec_o.illegal = (funct7 != 7'b0000000) && (funct7 != F7_ALT);
+          end
+        endcase
+      end
+      OPC_OP: begin
+        dec_o.rd_we  = 1'b1;
+        dec_o.rs1_en = 1'b1;
+        dec_o.rs2_en = 1'b1;
+        if (funct7 == F7_MULDIV) begin
+          dec_o.is_mul = !funct3[2];
+          dec_o.is_div = funct3[2];
+          dec_o.mul_op = mul_op_e'(funct3[1:0]);
+          dec_o.div_op = div_op_e'({funct3[1], funct3[0]});
+        end else begin
+          dec_o.illegal = (funct7 != 7'b0000000) &&
+                          !((funct7 == F7_ALT) && ((funct3 == F3_ADD_SUB) ||
+                                                   (funct3 == F3_SRL_SRA)));
+          unique case (funct3)
+            F3_ADD_SUB: dec_o.alu_op = funct7[5] ? ALU_SUB : ALU_ADD;
+            F3_SLL: dec_o.alu_op = ALU_SLL;
+            F3_SLT: dec_o.alu_op = ALU_SLT;
+            F3_SLTU: dec_o.alu_op = ALU_SLTU;
+            F3_XOR: dec_o.alu_op = ALU_XOR;
+            F3_SRL_SRA: dec_o.alu_op = funct7[5] ? ALU_SRA : ALU_SRL;
+            F3_OR: dec_o.alu_op = ALU_OR;
+            default: dec_o.alu_op = ALU_AND;
+          endcase
+        end
+      end
+      OPC_AMO: begin
+        dec_o.rd_we    = 1'b1;
+        dec_o.rs1_en   = 1'b1;
+        dec_o.rs2_en   = 1'b1;
+        dec_o.opb_imm  = 1'b1;  // address is rs1 + 0; rs2 is the store data
+        dec_o.is_mem   = 1'b1;
+        dec_o.mem_size = 2'b10;
+        dec_o.lsu_op   = LSU_AMO;
+        dec_o.illegal  = (funct3 != F3_LW);
+        unique case (funct5)
+          F5_LR: begin
+            dec_o.lsu_op  = LSU_LR;
+            dec_o.rs2_en  = 1'b0;
+            dec_o.illegal = (funct3 != F3_LW) || (rs2 != '0);
+          end
+          F5_SC: dec_o.lsu_op = LSU_SC;
+          F5_AMOSWAP: dec_o.amo = AMO_SWAP;
+          F5_AMOADD: dec_o.amo = AMO_ADD;
+          F5_AMOXOR: dec_o.amo = AMO_XOR;
+          F5_AMOAND: dec_o.amo = AMO_AND;
+          F5_AMOOR: dec_o.amo = AMO_OR;
+          F5_AMOMIN: dec_o.amo = AMO_MIN;
+          F5_AMOMAX: dec_o.amo = AMO_MAX;
+          F5_AMOMINU: dec_o.amo = AMO_MINU;
+          F5_AMOMAXU: dec_o.amo = AMO_MAXU;
+          default: dec_o.illegal = 1'b1;
+        endcase
+      end
+      OPC_MISC_MEM: begin
+        // FENCE ignores its fm/pred/succ fields (all orderings are treated as full fences).
+        dec_o.is_mem   = 1'b1;
+        dec_o.lsu_op   = (funct3 == F3_FENCE_I) ? LSU_FENCE_I : LSU_FENCE;
+        dec_o.mem_size = 2'b10;
+        dec_o.illegal  = (funct3 != F3_FENCE) && (funct3 != F3_FENCE_I);
+      end
+      OPC_SYSTEM: begin
+        if (funct3 == F3_PRIV) begin
+          dec_o.is_ecall = (insn_i == INSN_ECALL);
+          dec_o.is_ebreak = (insn_i == INSN_EBREAK);
+          dec_o.is_mret = (insn_i == INSN_MRET);
+          dec_o.is_wfi = (insn_i == INSN_WFI);
+          dec_o.illegal = !((insn_i == INSN_ECALL) || (insn_i == INSN_EBREAK) ||
+                            (insn_i == INSN_MRET) || (insn_i == INSN_WFI));
+        end else begin
+          dec_o.is_csr = 1'b1;
+          dec_o.rd_we = 1'b1;
+          dec_o.res_sel = RES_CSR;
+          dec_o.csr_imm = funct3[2];
+          dec_o.rs1_en = !funct3[2];
+          dec_o.csr_op = (funct3[1:0] == 2'b01) ? CSR_OP_WRITE :
+                         (funct3[1:0] == 2'b10) ? CSR_OP_SET : CSR_OP_CLEAR;
+          // CSRRW always writes; set and clear write only with a non-zero source field.
+          dec_o.csr_we = (funct3[1:0] == 2'b01) || (rs1 != '0);
+          dec_o.imm = {27'd0, rs1};
+          dec_o.illegal = (funct3[1:0] == 2'b00) || !csr_known ||
+                          (csr_read_only && ((funct3[1:0] == 2'b01) || (rs1 != '0)));
+        end
+      end
+      default: dec_o.illegal = 1'b1;
+    endcase
+    if (rvc_illegal_i) begin
+      dec_o.illegal = 1'b1;
+    end
+    // x0 is never a hazard nor written; an illegal instruction reads and writes nothing.
+    if (dec_o.illegal) begin
+      dec_o.rs1_en = 1'b0;
+      dec_o.rs2_en = 1'b0;
+      dec_o.rd_we = 1'b0;
+      dec_o.is_mem = 1'b0;
+      dec_o.is_mul = 1'b0;
+      dec_o.is_div = 1'b0;
+      dec_o.is_csr = 1'b0;
+      dec_o.csr_we = 1'b0;
+      dec_o.is_branch = 1'b0;
+      dec_o.is_jal = 1'b0;
+      dec_o.is_jalr = 1'b0;
+      dec_o.cf_kind = CF_NONE;
+      dec_o.is_ecall = 1'b0;
+      dec_o.is_ebreak = 1'b0;
+      dec_o.is_mret = 1'b0;
+      dec_o.is_wfi = 1'b0;
+    end
+    if (dec_o.rs1 == '0) begin
+      dec_o.rs1_en = 1'b0;
+    end
+    if (dec_o.rs2 == '0) begin
+      dec_o.rs2_en = 1'b0;
+    end
+    if (dec_o.rd == '0) begin
+      dec_o.rd_we = 1'b0;
+    end
+  end
+
+endmodule

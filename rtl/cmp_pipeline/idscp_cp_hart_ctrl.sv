@@ -1,0 +1,306 @@
+// idscp_cp_hart_ctrl: run, sleep, park, error and debug state of one compute hart.
+// Function: decides whether the hart may issue and fetch; starts the hart at restart_pc when run
+// is first set after reset or restart; reports quiesced when drained and idle; on a restart
+// clears the CSRs and walks x1..x31 to zero through the register write port (31 cycles, also
+// after reset); enters debug halt on a halt request (after draining), on EBREAK/trigger at W and
+// after a single step; resumes at dpc; performs abstract GPR/CSR accesses on a halted hart
+// (request in cycle t, access in t + 1, acc_done in t + 2). Holds dcsr and dpc.
+// Latency: state changes at the edge; start and resume redirects wait for a free W redirect slot.
+`include "idscp_assert.svh"
+
+module idscp_cp_hart_ctrl
+  import idscp_pkg::*;
+  import idscp_riscv_pkg::*;
+  import idscp_cp_pkg::*;
+(
+    // Clock and reset
+    input logic clk_i,
+    input logic rst_ni,
+    // Run control and debug request
+    input rc_ctrl_t rc_ctrl_i,
+    output rc_status_t rc_status_o,
+    input dbg_req_t dbg_req_i,
+    output dbg_rsp_t dbg_rsp_o,
+    // Pipeline state of this hart
+    input logic inflight_i,  // a live instruction of the hart in X, M or W
+    input logic div_busy_i,  // the divider works for this hart, or its divide is in flight
+    input logic fe_idle_i,
+    input logic lsu_idle_i,
+    input logic wake_i,  // (mip & mie) != 0
+    input logic issued_i,
+    // W events of this hart
+    input logic w_park_i,
+    input logic w_sleep_i,
+    input logic w_error_i,
+    input logic w_dbg_halt_i,
+    input logic [2:0] w_dbg_cause_i,
+    input addr_t w_pc_i,
+    input logic w_done_i,
+    input addr_t w_next_pc_i,
+    input logic unpark_i,  // the parked completion was injected
+    // Issue and fetch permission
+    output logic can_issue_o,
+    output logic fetch_en_o,
+    output logic stepping_o,
+    output logic ebreakm_o,
+    // Start and resume redirect
+    output logic redir_req_o,
+    output addr_t redir_pc_o,
+    input logic redir_gnt_i,
+    // Reset walk and CSR clear
+    output logic csr_clear_o,
+    output logic walk_we_o,
+    output reg_idx_t walk_addr_o,
+    // Abstract access datapath
+    output logic acc_active_o,
+    output logic [11:0] acc_addr_o,
+    output logic acc_gpr_we_o,
+    output logic acc_csr_we_o,
+    output word_t acc_wdata_o,
+    input word_t acc_gpr_rdata_i,
+    input word_t acc_csr_rdata_i,
+    input logic acc_csr_known_i
+);
+
+  localparam reg_idx_t LastReg = 5'd31;
+  localparam logic [3:0] DebugVersion = 4'd4;
+  localparam int unsigned DcsrEbreakm = 15;
+  localparam int unsigned DcsrStep = 2;
+
+  logic started_q;
+  logic walking_q;
+  reg_idx_t walk_q;
+  logic sleep_q;
+  logic park_q;
+  logic err_q;
+  logic halted_q;
+  logic step_q;
+  logic step_used_q;
+  logic resume_pend_q;
+  logic ebreakm_q;
+  logic dcsr_step_q;
+  logic [2:0] cause_q;
+  addr_t dpc_q;
+  addr_t next_pc_q;
+  logic acc_q;
+  logic acc_write_q;
+  logic acc_csr_q;
+  logic [11:0] acc_addr_q;
+  word_t acc_wdata_q;
+  logic acc_done_q;
+  logic acc_err_q;
+  word_t acc_rdata_q;
+  logic restart;
+  logic drained;
+  logic start_req;
+  logic halt_now;
+  logic acc_is_dcsr;
+  logic acc_is_dpc;
+  logic acc_ok;
+  word_t dcsr;
+  word_t acc_rdata;
+
+  assign drained = !inflight_i && !park_q && !div_busy_i;
+  assign restart = rc_ctrl_i.restart && rc_status_o.quiesced;
+  assign start_req = rc_ctrl_i.run && !started_q && !walking_q;
+  assign halt_now = !halted_q && drained && !walking_q &&
+                    (dbg_req_i.halt_req || (step_q && step_used_q));
+  assign dcsr = {DebugVersion, 12'd0, ebreakm_q, 6'd0, cause_q, 3'd0, dcsr_step_q, 2'b11};
+
+  // ------------------------------------------------------------------ start, restart, walk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      walking_q <= 1'b1;
+      walk_q <= 5'd1;
+    end else if (restart) begin
+      started_q <= 1'b0;
+      walking_q <= 1'b1;
+      walk_q <= 5'd1;
+    end else begin
+      if (walking_q) begin
+        walk_q <= walk_q + 5'd1;
+        walking_q <= (walk_q != LastReg);
+      end
+      if ((start_req || resume_pend_q) && redir_gnt_i) begin
+        started_q <= 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ sleep, park, error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sleep_q <= 1'b0;
+      park_q  <= 1'b0;
+      err_q   <= 1'b0;
+    end else if (restart) begin
+      sleep_q <= 1'b0;
+      park_q  <= 1'b0;
+      err_q   <= 1'b0;
+    end else begin
+      if (w_sleep_i) begin
+        sleep_q <= 1'b1;
+      end else if (wake_i || dbg_req_i.halt_req || rc_ctrl_i.quiesce_req) begin
+        sleep_q <= 1'b0;
+      end
+      if (w_park_i) begin
+        park_q <= 1'b1;
+      end else if (unpark_i) begin
+        park_q <= 1'b0;
+      end
+      if (w_error_i) begin
+        err_q <= 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ debug halt and resume
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q <= 1'b0;
+      step_q <= 1'b0;
+      step_used_q <= 1'b0;
+      resume_pend_q <= 1'b0;
+      cause_q <= '0;
+      dpc_q <= '0;
+      next_pc_q <= '0;
+    end else if (restart) begin
+      halted_q <= 1'b0;
+      step_q <= 1'b0;
+      step_used_q <= 1'b0;
+      resume_pend_q <= 1'b0;
+      cause_q <= '0;
+    end else begin
+      if (w_done_i || w_park_i) begin
+        next_pc_q <= w_next_pc_i;
+      end
+      if (start_req && redir_gnt_i) begin
+        next_pc_q <= rc_ctrl_i.restart_pc;
+      end
+      if (issued_i && step_q) begin
+        step_used_q <= 1'b1;
+      end
+      if (w_dbg_halt_i) begin
+        halted_q <= 1'b1;
+        cause_q <= w_dbg_cause_i;
+        dpc_q <= w_pc_i;
+      end else if (halt_now) begin
+        halted_q <= 1'b1;
+        cause_q <= dbg_req_i.halt_req ? DBG_CAUSE_HALTREQ : DBG_CAUSE_STEP;
+        dpc_q <= next_pc_q;
+      end else if (halted_q && dbg_req_i.resume_req) begin
+        halted_q <= 1'b0;
+        resume_pend_q <= 1'b1;
+        step_q <= dbg_req_i.step || dcsr_step_q;
+        step_used_q <= 1'b0;
+      end
+      if (resume_pend_q && redir_gnt_i && !start_req) begin
+        resume_pend_q <= 1'b0;
+        next_pc_q <= dpc_q;
+      end
+      if (acc_q && acc_ok && acc_write_q && acc_is_dpc) begin
+        dpc_q <= {acc_wdata_q[XLen-1:1], 1'b0};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ebreakm_q   <= 1'b0;
+      dcsr_step_q <= 1'b0;
+    end else if (restart) begin
+      ebreakm_q   <= 1'b0;
+      dcsr_step_q <= 1'b0;
+    end else if (acc_q && acc_ok && acc_write_q && acc_is_dcsr) begin
+      ebreakm_q   <= acc_wdata_q[DcsrEbreakm];
+      dcsr_step_q <= acc_wdata_q[DcsrStep];
+    end
+  end
+
+  // ------------------------------------------------------------------ abstract access
+  assign acc_is_dcsr = acc_csr_q && (acc_addr_q == CSR_DCSR);
+  assign acc_is_dpc = acc_csr_q && (acc_addr_q == CSR_DPC);
+  assign acc_ok = halted_q && (!acc_csr_q || acc_is_dcsr || acc_is_dpc || acc_csr_known_i);
+
+  always_comb begin
+    acc_rdata = acc_gpr_rdata_i;
+    if (acc_is_dcsr) begin
+      acc_rdata = dcsr;
+    end else if (acc_is_dpc) begin
+      acc_rdata = dpc_q;
+    end else if (acc_csr_q) begin
+      acc_rdata = acc_csr_rdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= 1'b0;
+      acc_done_q <= 1'b0;
+      acc_err_q <= 1'b0;
+    end else begin
+      acc_q <= dbg_req_i.acc_valid && !acc_q;
+      acc_done_q <= acc_q;
+      acc_err_q <= acc_q && !acc_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dbg_req_i.acc_valid && !acc_q) begin
+      acc_write_q <= dbg_req_i.acc_write;
+      acc_csr_q   <= dbg_req_i.acc_csr;
+      acc_addr_q  <= dbg_req_i.acc_addr;
+      acc_wdata_q <= dbg_req_i.acc_wdata;
+    end
+    if (acc_q) begin
+      acc_rdata_q <= acc_ok ? acc_rdata : '0;
+    end
+  end
+
+  assign acc_active_o = acc_q && halted_q;
+  assign acc_addr_o   = acc_addr_q;
+  assign acc_wdata_o  = acc_wdata_q;
+  assign acc_gpr_we_o = acc_q && acc_ok && acc_write_q && !acc_csr_q && (acc_addr_q[4:0] != '0);
+  assign acc_csr_we_o = acc_q && acc_ok && acc_write_q && acc_csr_q && !acc_is_dcsr && !acc_is_dpc;
+
+  always_comb begin
+    dbg_rsp_o = '0;
+    dbg_rsp_o.halted = halted_q;
+    dbg_rsp_o.acc_done = acc_done_q;
+    dbg_rsp_o.acc_error = acc_err_q;
+    dbg_rsp_o.acc_rdata = acc_rdata_q;
+    dbg_rsp_o.halt_cause = cause_q;
+  end
+
+  // ------------------------------------------------------------------ permissions and status
+  assign can_issue_o = started_q && rc_ctrl_i.run && !rc_ctrl_i.quiesce_req && !halted_q &&
+                       !dbg_req_i.halt_req && !sleep_q && !park_q && !err_q && !walking_q &&
+                       !resume_pend_q && !(step_q && step_used_q) && !div_busy_i;
+  assign fetch_en_o = started_q && rc_ctrl_i.run && !rc_ctrl_i.quiesce_req && !halted_q &&
+                      !sleep_q && !err_q && !walking_q;
+  assign stepping_o = step_q;
+  assign ebreakm_o = ebreakm_q;
+  assign redir_req_o = start_req || resume_pend_q;
+  assign redir_pc_o = start_req ? rc_ctrl_i.restart_pc : dpc_q;
+  assign csr_clear_o = restart;
+  assign walk_we_o = walking_q;
+  assign walk_addr_o = walk_q;
+
+  always_comb begin
+    rc_status_o = '0;
+    rc_status_o.running = started_q && rc_ctrl_i.run && !halted_q && !sleep_q && !err_q &&
+                          !walking_q;
+    rc_status_o.sleeping = sleep_q;
+    rc_status_o.parked = park_q;
+    rc_status_o.quiesced = rc_ctrl_i.quiesce_req && drained && !walking_q && fe_idle_i &&
+                           lsu_idle_i;
+    rc_status_o.halted = halted_q;
+  end
+
+  `IDSCP_ASSERT(ParkOnlyWhenRunning, w_park_i |-> !park_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(UnparkOnlyParked, unpark_i |-> park_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(IssueAllowed, issued_i |-> can_issue_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(NoEventsWhileWalking, walking_q |-> !(w_done_i || w_park_i), clk_i, rst_ni)
+
+endmodule

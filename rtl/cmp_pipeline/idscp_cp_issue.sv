@@ -1,0 +1,188 @@
+// idscp_cp_issue: stage D of the compute pipeline: decode of every hart's head, hazard check,
+// round-robin issue select and operand read.
+// Function: each hart head is RVC-expanded and decoded in parallel; a hart is a candidate when its
+// head is valid, the hart may issue (run/debug/park state, from the caller) and the head has no
+// hazard (load or multiply destination in flight, serializing CSR access, LSU not ready, divider
+// busy). The round-robin arbiter grants one candidate; its head is popped and its operands,
+// read from the hart's register file with write-through of the W write, enter the D/X register.
+// A completion (inject_i) takes the slot instead: no hart issues in that cycle.
+// Latency: combinational select; the D/X register is written by the caller at the edge.
+`include "idscp_assert.svh"
+
+module idscp_cp_issue
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_cp_pkg::*;
+#(
+    parameter int unsigned NumHarts = 4
+) (
+    // Clock and reset (arbiter pointer)
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // Fetch-buffer heads
+    input  logic      [NumHarts-1:0] insn_valid_i,
+    input  fe_insn_t  [NumHarts-1:0] insn_i,
+    output logic      [NumHarts-1:0] insn_pop_o,
+    // Issue permission per hart and kill of this cycle's issue per hart
+    input  logic      [NumHarts-1:0] can_issue_i,
+    input  logic      [NumHarts-1:0] kill_i,
+    // Hazard sources
+    input  dx_t                      x_i,
+    input  ex_t                      m_i,
+    input  ex_t                      w_i,
+    input  logic                     lsu_ready_i,
+    input  logic                     div_busy_i,
+    // Register files: read addresses and data per hart
+    output reg_idx_t  [NumHarts-1:0] rs1_addr_o,
+    output reg_idx_t  [NumHarts-1:0] rs2_addr_o,
+    input  word_t     [NumHarts-1:0] rs1_data_i,
+    input  word_t     [NumHarts-1:0] rs2_data_i,
+    input  logic      [NumHarts-1:0] rs1_perr_i,
+    input  logic      [NumHarts-1:0] rs2_perr_i,
+    // Register write of this cycle (write-through)
+    input  logic                     wb_we_i,
+    input  hart_idx_t                wb_hidx_i,
+    input  reg_idx_t                 wb_rd_i,
+    input  word_t                    wb_data_i,
+    // Completion injection
+    input  logic                     inject_i,
+    input  dx_t                      inject_dx_i,
+    // D/X register next value
+    output dx_t                      x_o
+);
+
+  localparam int unsigned IdxW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+
+  word_t [NumHarts-1:0] expanded;
+  logic [NumHarts-1:0] rvc_illegal;
+  dec_t [NumHarts-1:0] dec;
+  logic [NumHarts-1:0] hazard;
+  logic [NumHarts-1:0] req;
+  logic [NumHarts-1:0] gnt;
+  logic [IdxW-1:0] gnt_idx;
+  logic issue;
+  fe_insn_t head;
+  dec_t head_dec;
+  logic bypass_a;
+  logic bypass_b;
+  logic x_load;
+  logic x_live;
+
+  // ------------------------------------------------------------------ per-hart decode
+  for (genvar h = 0; h < NumHarts; h++) begin : g_dec
+    idscp_cp_rvc_expand u_rvc (
+        .insn_i      (insn_i[h].insn),
+        .compressed_i(insn_i[h].compressed),
+        .insn_o      (expanded[h]),
+        .illegal_o   (rvc_illegal[h])
+    );
+
+    idscp_cp_decode u_dec (
+        .insn_i       (expanded[h]),
+        .rvc_illegal_i(rvc_illegal[h]),
+        .dec_o        (dec[h])
+    );
+
+    assign rs1_addr_o[h] = dec[h].rs1;
+    assign rs2_addr_o[h] = dec[h].rs2;
+  end
+
+  // ------------------------------------------------------------------ hazards (same hart only)
+  // Load data reaches W, where D reads it through the write-through path: a load in X or M
+  // blocks a dependent head. A multiply result is ready after M: a multiply in X blocks.
+  assign x_live = x_i.valid && !x_i.cpl;
+  assign x_load = x_i.dec.is_mem && (x_i.dec.lsu_op != LSU_STORE) &&
+                  (x_i.dec.lsu_op != LSU_FENCE) && (x_i.dec.lsu_op != LSU_FENCE_I);
+
+  always_comb begin
+    hazard = '0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      logic x_same;
+      logic m_same;
+      logic w_same;
+      logic x_rd_hit;
+      logic m_rd_hit;
+      x_same = x_live && (x_i.hidx == hart_idx_t'(h));
+      m_same = m_i.valid && (m_i.hidx == hart_idx_t'(h));
+      w_same = w_i.valid && (w_i.hidx == hart_idx_t'(h));
+      x_rd_hit = x_i.dec.rd_we && ((dec[h].rs1_en && (dec[h].rs1 == x_i.dec.rd)) ||
+                                   (dec[h].rs2_en && (dec[h].rs2 == x_i.dec.rd)));
+      m_rd_hit = m_i.rd_we && ((dec[h].rs1_en && (dec[h].rs1 == m_i.rd)) ||
+                               (dec[h].rs2_en && (dec[h].rs2 == m_i.rd)));
+      if (x_same && x_rd_hit && (x_load || x_i.dec.is_mul)) begin
+        hazard[h] = 1'b1;
+      end
+      if (m_same && m_rd_hit && m_i.is_load) begin
+        hazard[h] = 1'b1;
+      end
+      // CSR instructions read the CSRs in X: every older instruction must have left W.
+      if (dec[h].is_csr && ((x_i.valid && (x_i.hidx == hart_idx_t'(h))) || m_same || w_same)) begin
+        hazard[h] = 1'b1;
+      end
+      if (dec[h].is_mem && !lsu_ready_i) begin
+        hazard[h] = 1'b1;
+      end
+      if (dec[h].is_div && (div_busy_i || (x_live && x_i.dec.is_div))) begin
+        hazard[h] = 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ select
+  assign req = insn_valid_i & can_issue_i & ~hazard & {NumHarts{!inject_i}};
+
+  idscp_rr_arb #(
+      .N(NumHarts)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req),
+      .advance_i(issue),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx)
+  );
+
+  assign issue = (req != '0);
+  assign insn_pop_o = gnt;
+  assign head = insn_i[gnt_idx];
+  assign head_dec = dec[gnt_idx];
+  assign bypass_a = wb_we_i && (wb_hidx_i == hart_idx_t'(gnt_idx)) && (wb_rd_i == head_dec.rs1);
+  assign bypass_b = wb_we_i && (wb_hidx_i == hart_idx_t'(gnt_idx)) && (wb_rd_i == head_dec.rs2);
+
+  // ------------------------------------------------------------------ D/X register value
+  always_comb begin
+    if (inject_i) begin
+      x_o = inject_dx_i;
+    end else begin
+      x_o = '0;
+      x_o.valid = issue && !kill_i[gnt_idx];
+      x_o.hidx = hart_idx_t'(gnt_idx);
+      x_o.pc = head.pc;
+      x_o.insn = head.insn;
+      x_o.compressed = head.compressed;
+      x_o.pred_taken = head.pred_taken;
+      x_o.pred_target = head.pred_target;
+      x_o.ghr = head.ghr;
+      x_o.ras_ptr = head.ras_ptr;
+      x_o.fetch_error = head.fetch_error;
+      x_o.dec = head_dec;
+      x_o.rs1_val = bypass_a ? wb_data_i : rs1_data_i[gnt_idx];
+      x_o.rs2_val = bypass_b ? wb_data_i : rs2_data_i[gnt_idx];
+      // A head with a fetch error has no meaningful operands: it traps without a parity check.
+      if (head.fetch_error) begin
+        x_o.par_err = 1'b0;
+      end else if (head_dec.rs1_en && !bypass_a && rs1_perr_i[gnt_idx]) begin
+        x_o.par_err = 1'b1;
+        x_o.par_reg = head_dec.rs1;
+      end else if (head_dec.rs2_en && !bypass_b && rs2_perr_i[gnt_idx]) begin
+        x_o.par_err = 1'b1;
+        x_o.par_reg = head_dec.rs2;
+      end
+    end
+  end
+
+  `IDSCP_ASSERT_ONEHOT0(PopOneHot0, insn_pop_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(PopOnlyValid, (insn_pop_o & ~insn_valid_i) == '0, clk_i, rst_ni)
+  `IDSCP_ASSERT(NoPopOnInject, inject_i |-> (insn_pop_o == '0), clk_i, rst_ni)
+
+endmodule

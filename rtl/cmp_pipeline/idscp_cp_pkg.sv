@@ -1,0 +1,158 @@
+// idscp_cp_pkg: types private to the compute pipeline (stages D, X, M, W).
+// Decoded instruction, the D/X pipeline register and the X/M and M/W pipeline registers. Hart
+// indices inside the pipeline are h = hart id - 1, sized for the largest configuration.
+package idscp_cp_pkg;
+
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+
+  localparam int unsigned HartIdxW = $clog2(idscp_cfg_pkg::MaxCmpHarts);
+  typedef logic [HartIdxW-1:0] hart_idx_t;
+  typedef logic [4:0] reg_idx_t;
+
+  typedef enum logic [3:0] {
+    ALU_ADD  = 4'd0,
+    ALU_SUB  = 4'd1,
+    ALU_SLL  = 4'd2,
+    ALU_SLT  = 4'd3,
+    ALU_SLTU = 4'd4,
+    ALU_XOR  = 4'd5,
+    ALU_SRL  = 4'd6,
+    ALU_SRA  = 4'd7,
+    ALU_OR   = 4'd8,
+    ALU_AND  = 4'd9
+  } alu_op_e;
+
+  typedef enum logic [1:0] {
+    OPA_RS1  = 2'd0,
+    OPA_PC   = 2'd1,
+    OPA_ZERO = 2'd2
+  } opa_sel_e;
+
+  // Result of an X-stage instruction.
+  typedef enum logic [1:0] {
+    RES_ALU  = 2'd0,
+    RES_LINK = 2'd1,  // pc + length (JAL, JALR)
+    RES_CSR  = 2'd2,  // old CSR value
+    RES_OPA  = 2'd3   // operand A unchanged (completions)
+  } res_sel_e;
+
+  typedef enum logic [1:0] {
+    MUL_MUL    = 2'd0,
+    MUL_MULH   = 2'd1,
+    MUL_MULHSU = 2'd2,
+    MUL_MULHU  = 2'd3
+  } mul_op_e;
+
+  typedef enum logic [1:0] {
+    DIV_DIV  = 2'd0,
+    DIV_DIVU = 2'd1,
+    DIV_REM  = 2'd2,
+    DIV_REMU = 2'd3
+  } div_op_e;
+
+  typedef enum logic [1:0] {
+    CSR_OP_WRITE = 2'd0,
+    CSR_OP_SET   = 2'd1,
+    CSR_OP_CLEAR = 2'd2
+  } csr_op_e;
+
+  typedef struct packed {
+    logic        illegal;
+    reg_idx_t    rs1;
+    reg_idx_t    rs2;
+    reg_idx_t    rd;
+    logic        rs1_en;        // rs1 is read (and not x0)
+    logic        rs2_en;
+    logic        rd_we;         // rd is written (and not x0)
+    alu_op_e     alu_op;
+    opa_sel_e    opa_sel;
+    logic        opb_imm;       // operand B is the immediate
+    res_sel_e    res_sel;
+    word_t       imm;
+    logic        is_branch;
+    logic        is_jal;
+    logic        is_jalr;
+    cf_kind_e    cf_kind;
+    logic [2:0]  funct3;
+    logic        is_mem;        // goes to the load-store unit
+    lsu_op_e     lsu_op;
+    logic [1:0]  mem_size;
+    logic        mem_unsigned;
+    amo_op_e     amo;
+    logic        is_mul;
+    mul_op_e     mul_op;
+    logic        is_div;
+    div_op_e     div_op;
+    logic        is_csr;
+    csr_op_e     csr_op;
+    logic        csr_imm;       // source is the 5-bit immediate in the rs1 field
+    logic        csr_we;        // the CSR is written
+    logic [11:0] csr_addr;
+    logic        is_ecall;
+    logic        is_ebreak;
+    logic        is_mret;
+    logic        is_wfi;
+  } dec_t;
+
+  // D/X register. A completion (cpl = 1) carries its value in rs1_val, the store data in rs2_val
+  // and the parked access's address in dec.imm.
+  typedef struct packed {
+    logic                        valid;
+    logic                        cpl;
+    logic                        cpl_fault;
+    idscp_riscv_pkg::exc_cause_e cpl_cause;
+    hart_idx_t                   hidx;
+    addr_t                       pc;
+    word_t                       insn;
+    logic                        compressed;
+    logic                        pred_taken;
+    addr_t                       pred_target;
+    logic [GhrW-1:0]             ghr;
+    logic [RasPtrW-1:0]          ras_ptr;
+    logic                        fetch_error;
+    dec_t                        dec;
+    word_t                       rs1_val;
+    word_t                       rs2_val;
+    logic                        par_err;      // parity error on a source read from the array
+    reg_idx_t                    par_reg;
+  } dx_t;
+
+  // X/M and M/W registers.
+  typedef struct packed {
+    logic                        valid;       // live instruction or completion
+    logic                        lsu_wait;    // a request was accepted: its response arrives in W
+    logic                        cpl;
+    hart_idx_t                   hidx;
+    addr_t                       pc;
+    word_t                       insn;
+    logic                        compressed;
+    addr_t                       npc;         // architectural next PC (branch resolved)
+    reg_idx_t                    rd;
+    logic                        rd_we;
+    word_t                       result;
+    logic                        is_load;     // result comes from the LSU response in W
+    logic                        is_mem;
+    lsu_op_e                     lsu_op;
+    addr_t                       mem_addr;
+    word_t                       mem_wdata;
+    logic [3:0]                  mem_be;
+    logic                        exc;
+    idscp_riscv_pkg::exc_cause_e cause;
+    word_t                       tval;
+    logic                        trig_halt;   // trigger with action halt
+    logic                        is_ebreak;
+    logic                        par_err;
+    reg_idx_t                    par_reg;
+    logic                        is_mul;
+    logic                        is_div;
+    logic                        is_csr;
+    logic                        csr_we;
+    logic [11:0]                 csr_addr;
+    word_t                       csr_wdata;
+    logic                        is_mret;
+    logic                        is_wfi;
+    logic                        is_fence_i;
+  } ex_t;
+
+endpackage

@@ -1,0 +1,600 @@
+// idscp_cp_top: compute pipeline stages D, X, M, W for Cfg.num_cmp_harts fine-grained harts.
+// Function: D issues one hart per cycle (round-robin over hazard-free heads), X executes and sends
+// memory requests to the load-store unit, M finishes multiplies, W commits or traps precisely per
+// hart. Per hart: register file with parity, CSRs, run/debug control. Parked loads and divides
+// complete by injection at D. Redirects, predictor updates, retire records and error events are
+// registered (valid in the cycle after the event).
+// Handshakes: insn_pop_o pops a head in the cycle it is issued; lsu_req valid/ready in X (not
+// ready: the instruction is replayed); every lsu_rsp (two cycles after acceptance) is answered by
+// lsu_commit in the same cycle; lsu_cpl valid/ready. Run control and debug per hart as in the
+// compute pipeline chapter of the documentation.
+`include "idscp_assert.svh"
+
+module idscp_cp_top
+  import idscp_pkg::*;
+  import idscp_riscv_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_cp_pkg::*;
+#(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    localparam int unsigned N = Cfg.num_cmp_harts
+) (
+    // Clock and reset
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    // Front end
+    input  logic         [          N-1:0]        insn_valid_i,
+    input  fe_insn_t     [          N-1:0]        insn_i,
+    output logic         [          N-1:0]        insn_pop_o,
+    output logic         [          N-1:0]        fetch_en_o,
+    output fe_redirect_t                          redirect_x_o,
+    output fe_redirect_t                          redirect_w_o,
+    output fe_update_t                            update_o,
+    input  logic         [          N-1:0]        fe_idle_i,
+    // Load-store unit
+    output logic                                  lsu_req_valid_o,
+    input  logic                                  lsu_req_ready_i,
+    output lsu_req_t                              lsu_req_o,
+    input  logic                                  lsu_rsp_valid_i,
+    input  lsu_rsp_t                              lsu_rsp_i,
+    output logic                                  lsu_commit_valid_o,
+    output lsu_commit_t                           lsu_commit_o,
+    input  logic                                  lsu_cpl_valid_i,
+    output logic                                  lsu_cpl_ready_o,
+    input  lsu_cpl_t                              lsu_cpl_i,
+    output logic         [          N-1:0]        lsu_flush_o,
+    input  logic         [          N-1:0]        lsu_idle_i,
+    // Run control
+    input  rc_ctrl_t     [          N-1:0]        rc_ctrl_i,
+    output rc_status_t   [          N-1:0]        rc_status_o,
+    // Interrupts and time
+    input  hart_irq_t    [          N-1:0]        irq_i,
+    input  logic         [           63:0]        mtime_i,
+    // Debug
+    input  dbg_req_t     [          N-1:0]        dbg_req_i,
+    output dbg_rsp_t     [          N-1:0]        dbg_rsp_o,
+    input  dbg_trigger_t [NumTriggers-1:0][N-1:0] dbg_trig_i,
+    // Retire, errors, error injection
+    output retire_t                               retire_o,
+    output err_event_t                            err_o,
+    input  logic         [          N-1:0]        rf_inject_i
+);
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cp_top: illegal Cfg")
+  `IDSCP_STATIC_ASSERT(g_harts_check, N <= (1 << HartIdxW), "idscp_cp_top: too many harts")
+
+  // ------------------------------------------------------------------ pipeline registers
+  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+
+  dx_t x_q;
+  dx_t x_d;
+  dx_t x_pl_q;
+  logic x_valid_q;
+  ex_t m_q;
+  ex_t m_d;
+  ex_t m_pl_q;
+  logic m_valid_q;
+  logic m_wait_q;
+  ex_t w_q;
+  ex_t w_d;
+  ex_t w_pl_q;
+  logic w_valid_q;
+  logic w_wait_q;
+  logic [IdxW-1:0] x_h;
+  logic [IdxW-1:0] m_h;
+  logic [IdxW-1:0] w_h;
+
+  // ------------------------------------------------------------------ per-hart wiring
+  reg_idx_t [N-1:0] rs1_addr;
+  reg_idx_t [N-1:0] rs2_addr;
+  reg_idx_t [N-1:0] rf_raddr_a;
+  word_t [N-1:0] rs1_data;
+  word_t [N-1:0] rs2_data;
+  logic [N-1:0] rs1_perr;
+  logic [N-1:0] rs2_perr;
+  logic [N-1:0] rf_we;
+  reg_idx_t [N-1:0] rf_waddr;
+  word_t [N-1:0] rf_wdata;
+  logic [N-1:0] inject_pend_q;
+  logic [N-1:0] can_issue;
+  logic [N-1:0] issue_ok;
+  logic [N-1:0] kill_issue;
+  logic [N-1:0] w_flush;
+  logic [N-1:0] inflight;
+  logic [N-1:0] div_busy_h;
+  logic [N-1:0] parked;
+  logic [N-1:0] unpark;
+  logic [N-1:0] stepping;
+  logic [N-1:0] ebreakm;
+  logic [N-1:0] wake;
+  logic [N-1:0] irq_pending;
+  logic [4:0] irq_cause[N];
+  addr_t [N-1:0] mtvec;
+  addr_t [N-1:0] mepc;
+  word_t [N-1:0] csr_rdata;
+  logic [N-1:0] csr_known;
+  logic [N-1:0] redir_req;
+  addr_t [N-1:0] redir_pc;
+  logic [N-1:0] redir_gnt;
+  logic [N-1:0] csr_clear;
+  logic [N-1:0] walk_we;
+  reg_idx_t [N-1:0] walk_addr;
+  logic [N-1:0] acc_active;
+  logic [11:0] acc_addr[N];
+  logic [N-1:0] acc_gpr_we;
+  logic [N-1:0] acc_csr_we;
+  word_t [N-1:0] acc_wdata;
+
+  // ------------------------------------------------------------------ X, M, W wiring
+  logic x_redirect;
+  addr_t x_redirect_pc;
+  fe_update_t x_update;
+  word_t op_a;
+  word_t op_b;
+  logic div_start;
+  logic div_busy;
+  hart_idx_t div_owner;
+  logic div_done;
+  word_t div_result;
+  logic div_take;
+  word_t mul_result;
+  dbg_trigger_t [NumTriggers-1:0] x_trig;
+  logic inject;
+  dx_t inject_dx;
+  logic w_rf_we;
+  word_t w_rf_wdata;
+  logic w_csr_we;
+  logic w_trap;
+  logic w_trap_irq;
+  logic [4:0] w_trap_cause;
+  word_t w_trap_tval;
+  logic w_mret;
+  logic w_instret;
+  logic w_flush_any;
+  logic w_redirect;
+  addr_t w_redirect_pc;
+  logic w_park;
+  logic w_sleep;
+  logic w_error;
+  logic w_dbg_halt;
+  logic [2:0] w_dbg_cause;
+  logic w_done;
+  addr_t w_next_pc;
+  logic w_div_commit;
+  retire_t w_retire;
+  err_event_t w_err;
+  fe_redirect_t redirect_x_d;
+  fe_redirect_t redirect_w_d;
+  fe_update_t update_d;
+
+  // ------------------------------------------------------------------ flush and kill
+  always_comb begin
+    w_flush = '0;
+    if (w_flush_any) begin
+      w_flush[w_h] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    kill_issue = w_flush;
+    if (x_redirect && !w_flush[x_h]) begin
+      kill_issue[x_h] = 1'b1;
+    end
+  end
+
+  assign lsu_flush_o = w_flush;
+
+  // A hart is not issued in the cycle its registered redirect is presented: the front end drops
+  // that hart's fetched instructions at the end of that cycle.
+  always_comb begin
+    issue_ok = can_issue;
+    for (int unsigned h = 0; h < N; h++) begin
+      if ((redirect_x_o.valid && (redirect_x_o.hart == hart_id_t'(h + 1))) ||
+          (redirect_w_o.valid && (redirect_w_o.hart == hart_id_t'(h + 1)))) begin
+        issue_ok[h] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned h = 0; h < N; h++) begin
+      inflight[h] = (x_q.valid && (x_q.hidx == hart_idx_t'(h))) ||
+                    (m_q.valid && (m_q.hidx == hart_idx_t'(h))) ||
+                    (w_q.valid && (w_q.hidx == hart_idx_t'(h)));
+      div_busy_h[h] = (div_busy && (div_owner == hart_idx_t'(h))) ||
+                      (x_q.valid && !x_q.cpl && x_q.dec.is_div &&
+                       (x_q.hidx == hart_idx_t'(h))) ||
+                      (m_q.valid && m_q.is_div && (m_q.hidx == hart_idx_t'(h))) ||
+                      (w_q.valid && w_q.is_div && (w_q.hidx == hart_idx_t'(h)));
+    end
+  end
+
+  // ------------------------------------------------------------------ D
+  idscp_cp_issue #(
+      .NumHarts(N)
+  ) u_issue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .insn_valid_i(insn_valid_i),
+      .insn_i      (insn_i),
+      .insn_pop_o  (insn_pop_o),
+      .can_issue_i (issue_ok),
+      .kill_i      (kill_issue),
+      .x_i         (x_q),
+      .m_i         (m_q),
+      .w_i         (w_q),
+      .lsu_ready_i (lsu_req_ready_i),
+      .div_busy_i  (div_busy),
+      .rs1_addr_o  (rs1_addr),
+      .rs2_addr_o  (rs2_addr),
+      .rs1_data_i  (rs1_data),
+      .rs2_data_i  (rs2_data),
+      .rs1_perr_i  (rs1_perr),
+      .rs2_perr_i  (rs2_perr),
+      .wb_we_i     (w_rf_we),
+      .wb_hidx_i   (w_q.hidx),
+      .wb_rd_i     (w_q.rd),
+      .wb_data_i   (w_rf_wdata),
+      .inject_i    (inject),
+      .inject_dx_i (inject_dx),
+      .x_o         (x_d)
+  );
+
+  // ------------------------------------------------------------------ X
+  always_comb begin
+    for (int unsigned t = 0; t < NumTriggers; t++) begin
+      x_trig[t] = dbg_trig_i[t][x_h];
+    end
+  end
+
+  idscp_cp_xstage u_xstage (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .x_i            (x_q),
+      .m_i            (m_q),
+      .w_i            (w_q),
+      .kill_i         (w_flush[x_h]),
+      .csr_rdata_i    (csr_rdata[x_h]),
+      .trig_i         (x_trig),
+      .lsu_req_valid_o(lsu_req_valid_o),
+      .lsu_req_ready_i(lsu_req_ready_i),
+      .lsu_req_o      (lsu_req_o),
+      .redirect_o     (x_redirect),
+      .redirect_pc_o  (x_redirect_pc),
+      .update_o       (x_update),
+      .op_a_o         (op_a),
+      .op_b_o         (op_b),
+      .div_start_o    (div_start),
+      .m_o            (m_d)
+  );
+
+  idscp_cp_mul u_mul (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (x_q.valid && x_q.dec.is_mul),
+      .op_i    (x_q.dec.mul_op),
+      .a_i     (op_a),
+      .b_i     (op_b),
+      .result_o(mul_result)
+  );
+
+  idscp_cp_div #(
+      .NumHarts(N)
+  ) u_div (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (div_start),
+      .start_hidx_i(x_q.hidx),
+      .op_i        (x_q.dec.div_op),
+      .a_i         (op_a),
+      .b_i         (op_b),
+      .kill_i      (w_flush),
+      .busy_o      (div_busy),
+      .owner_o     (div_owner),
+      .done_o      (div_done),
+      .result_o    (div_result),
+      .take_i      (div_take)
+  );
+
+  // ------------------------------------------------------------------ M
+  always_comb begin
+    w_d = m_q;
+    w_d.valid = m_q.valid && !w_flush[m_h];
+    if (m_q.is_mul) begin
+      w_d.result = mul_result;
+    end
+  end
+
+  // ------------------------------------------------------------------ W
+  idscp_cp_wstage u_wstage (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .w_i               (w_q),
+      .irq_pending_i     (irq_pending[w_h] && !stepping[w_h]),
+      .irq_cause_i       (irq_cause[w_h]),
+      .ebreakm_i         (ebreakm[w_h]),
+      .mtvec_i           (mtvec[w_h]),
+      .mepc_i            (mepc[w_h]),
+      .lsu_rsp_valid_i   (lsu_rsp_valid_i),
+      .lsu_rsp_i         (lsu_rsp_i),
+      .lsu_commit_valid_o(lsu_commit_valid_o),
+      .lsu_commit_o      (lsu_commit_o),
+      .rf_we_o           (w_rf_we),
+      .rf_wdata_o        (w_rf_wdata),
+      .csr_we_o          (w_csr_we),
+      .trap_o            (w_trap),
+      .trap_irq_o        (w_trap_irq),
+      .trap_cause_o      (w_trap_cause),
+      .trap_tval_o       (w_trap_tval),
+      .mret_o            (w_mret),
+      .instret_o         (w_instret),
+      .flush_o           (w_flush_any),
+      .redirect_o        (w_redirect),
+      .redirect_pc_o     (w_redirect_pc),
+      .park_o            (w_park),
+      .sleep_o           (w_sleep),
+      .error_o           (w_error),
+      .dbg_halt_o        (w_dbg_halt),
+      .dbg_cause_o       (w_dbg_cause),
+      .done_o            (w_done),
+      .next_pc_o         (w_next_pc),
+      .div_commit_o      (w_div_commit),
+      .retire_o          (w_retire),
+      .err_o             (w_err)
+  );
+
+  idscp_cp_cpl #(
+      .NumHarts(N)
+  ) u_cpl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .park_i         (w_park),
+      .w_i            (w_q),
+      .parked_i       (parked),
+      .div_start_i    (div_start),
+      .x_i            (x_q),
+      .div_commit_i   (w_div_commit),
+      .div_busy_i     (div_busy),
+      .div_done_i     (div_done),
+      .div_result_i   (div_result),
+      .div_take_o     (div_take),
+      .lsu_cpl_valid_i(lsu_cpl_valid_i),
+      .lsu_cpl_ready_o(lsu_cpl_ready_o),
+      .lsu_cpl_i      (lsu_cpl_i),
+      .inject_o       (inject),
+      .inject_dx_o    (inject_dx),
+      .unpark_o       (unpark)
+  );
+
+  // ------------------------------------------------------------------ W redirect port
+  // A W event owns the port; start and resume redirects of idle harts take free cycles, lowest
+  // hart first.
+  always_comb begin
+    redir_gnt = '0;
+    redirect_w_d = '0;
+    if (w_redirect) begin
+      redirect_w_d.valid = 1'b1;
+      redirect_w_d.hart = hart_id_t'(w_q.hidx) + hart_id_t'(1);
+      redirect_w_d.pc = w_redirect_pc;
+    end else begin
+      for (int unsigned h = 0; h < N; h++) begin
+        if (redir_req[h] && (redir_gnt == '0)) begin
+          redir_gnt[h] = 1'b1;
+          redirect_w_d.valid = 1'b1;
+          redirect_w_d.hart = hart_id_t'(h + 1);
+          redirect_w_d.pc = redir_pc[h];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    redirect_x_d = '0;
+    redirect_x_d.valid = x_redirect && !w_flush[x_h];
+    redirect_x_d.hart = hart_id_t'(x_q.hidx) + hart_id_t'(1);
+    redirect_x_d.pc = x_redirect_pc;
+    update_d = x_update;
+    update_d.valid = x_update.valid && !w_flush[x_h];
+  end
+
+  // ------------------------------------------------------------------ registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_valid_q <= 1'b0;
+      m_valid_q <= 1'b0;
+      m_wait_q <= 1'b0;
+      w_valid_q <= 1'b0;
+      w_wait_q <= 1'b0;
+      redirect_x_o <= '0;
+      redirect_w_o <= '0;
+      update_o <= '0;
+      retire_o <= '0;
+      err_o <= '0;
+    end else begin
+      x_valid_q <= x_d.valid;
+      m_valid_q <= m_d.valid;
+      m_wait_q <= m_d.lsu_wait;
+      w_valid_q <= w_d.valid;
+      w_wait_q <= w_d.lsu_wait;
+      redirect_x_o <= redirect_x_d;
+      redirect_w_o <= redirect_w_d;
+      update_o <= update_d;
+      retire_o <= w_retire;
+      err_o <= w_err;
+    end
+  end
+
+  // Stage payloads: datapath, written when the stage receives an instruction or a pending LSU
+  // response.
+  always_ff @(posedge clk_i) begin
+    if (x_d.valid) begin
+      x_pl_q <= x_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_d.valid || m_d.lsu_wait) begin
+      m_pl_q <= m_d;
+    end
+    if (w_d.valid || w_d.lsu_wait) begin
+      w_pl_q <= w_d;
+    end
+  end
+
+  always_comb begin
+    x_q = x_pl_q;
+    x_q.valid = x_valid_q;
+    m_q = m_pl_q;
+    m_q.valid = m_valid_q;
+    m_q.lsu_wait = m_wait_q;
+    w_q = w_pl_q;
+    w_q.valid = w_valid_q;
+    w_q.lsu_wait = w_wait_q;
+  end
+
+  assign x_h = x_q.hidx[IdxW-1:0];
+  assign m_h = m_q.hidx[IdxW-1:0];
+  assign w_h = w_q.hidx[IdxW-1:0];
+
+  // ------------------------------------------------------------------ per-hart units
+  for (genvar h = 0; h < N; h++) begin : g_hart
+    localparam hart_id_t HartId = hart_id_t'(h + 1);
+    logic w_here;
+    logic csr_we;
+    logic [11:0] csr_raddr;
+
+    assign w_here = (w_q.hidx == hart_idx_t'(h));
+    assign rf_raddr_a[h] = acc_active[h] ? acc_addr[h][4:0] : rs1_addr[h];
+
+    // Write port: reset walk, then W, then the debug access port (never at the same time).
+    always_comb begin
+      rf_we[h] = 1'b0;
+      rf_waddr[h] = '0;
+      rf_wdata[h] = '0;
+      if (walk_we[h]) begin
+        rf_we[h] = 1'b1;
+        rf_waddr[h] = walk_addr[h];
+      end else if (w_rf_we && w_here) begin
+        rf_we[h] = 1'b1;
+        rf_waddr[h] = w_q.rd;
+        rf_wdata[h] = w_rf_wdata;
+      end else if (acc_gpr_we[h]) begin
+        rf_we[h] = 1'b1;
+        rf_waddr[h] = acc_addr[h][4:0];
+        rf_wdata[h] = acc_wdata[h];
+      end
+    end
+
+    // Error injection: armed by a pulse, consumed by the next write of the hart.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inject_pend_q[h] <= 1'b0;
+      end else if (rf_inject_i[h]) begin
+        inject_pend_q[h] <= 1'b1;
+      end else if (rf_we[h]) begin
+        inject_pend_q[h] <= 1'b0;
+      end
+    end
+
+    idscp_cp_regfile u_rf (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .raddr_a_i(rf_raddr_a[h]),
+        .rdata_a_o(rs1_data[h]),
+        .perr_a_o (rs1_perr[h]),
+        .raddr_b_i(rs2_addr[h]),
+        .rdata_b_o(rs2_data[h]),
+        .perr_b_o (rs2_perr[h]),
+        .we_i     (rf_we[h]),
+        .waddr_i  (rf_waddr[h]),
+        .wdata_i  (rf_wdata[h]),
+        .inject_i (inject_pend_q[h] && !walk_we[h])
+    );
+
+    assign csr_we = (w_csr_we && w_here) || acc_csr_we[h];
+    assign csr_raddr = acc_active[h] ? acc_addr[h] : x_q.dec.csr_addr;
+
+    idscp_cp_csr #(
+        .HartId(HartId)
+    ) u_csr (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .clear_i      (csr_clear[h]),
+        .irq_i        (irq_i[h]),
+        .mtime_i      (mtime_i),
+        .raddr_i      (csr_raddr),
+        .rdata_o      (csr_rdata[h]),
+        .known_o      (csr_known[h]),
+        .we_i         (csr_we),
+        .waddr_i      (acc_csr_we[h] ? acc_addr[h] : w_q.csr_addr),
+        .wdata_i      (acc_csr_we[h] ? acc_wdata[h] : w_q.csr_wdata),
+        .trap_i       (w_trap && w_here),
+        .trap_irq_i   (w_trap_irq),
+        .trap_cause_i (w_trap_cause),
+        .trap_epc_i   (w_q.pc),
+        .trap_tval_i  (w_trap_tval),
+        .mret_i       (w_mret && w_here),
+        .instret_i    (w_instret && w_here),
+        .mtvec_o      (mtvec[h]),
+        .mepc_o       (mepc[h]),
+        .irq_pending_o(irq_pending[h]),
+        .irq_cause_o  (irq_cause[h]),
+        .wake_o       (wake[h])
+    );
+
+    idscp_cp_hart_ctrl u_ctrl (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .rc_ctrl_i      (rc_ctrl_i[h]),
+        .rc_status_o    (rc_status_o[h]),
+        .dbg_req_i      (dbg_req_i[h]),
+        .dbg_rsp_o      (dbg_rsp_o[h]),
+        .inflight_i     (inflight[h]),
+        .div_busy_i     (div_busy_h[h]),
+        .fe_idle_i      (fe_idle_i[h]),
+        .lsu_idle_i     (lsu_idle_i[h]),
+        .wake_i         (wake[h]),
+        .issued_i       (insn_pop_o[h]),
+        .w_park_i       (w_park && w_here),
+        .w_sleep_i      (w_sleep && w_here),
+        .w_error_i      (w_error && w_here),
+        .w_dbg_halt_i   (w_dbg_halt && w_here),
+        .w_dbg_cause_i  (w_dbg_cause),
+        .w_pc_i         (w_q.pc),
+        .w_done_i       (w_done && w_here),
+        .w_next_pc_i    (w_next_pc),
+        .unpark_i       (unpark[h]),
+        .can_issue_o    (can_issue[h]),
+        .fetch_en_o     (fetch_en_o[h]),
+        .stepping_o     (stepping[h]),
+        .ebreakm_o      (ebreakm[h]),
+        .redir_req_o    (redir_req[h]),
+        .redir_pc_o     (redir_pc[h]),
+        .redir_gnt_i    (redir_gnt[h]),
+        .csr_clear_o    (csr_clear[h]),
+        .walk_we_o      (walk_we[h]),
+        .walk_addr_o    (walk_addr[h]),
+        .acc_active_o   (acc_active[h]),
+        .acc_addr_o     (acc_addr[h]),
+        .acc_gpr_we_o   (acc_gpr_we[h]),
+        .acc_csr_we_o   (acc_csr_we[h]),
+        .acc_wdata_o    (acc_wdata[h]),
+        .acc_gpr_rdata_i(rs1_data[h]),
+        .acc_csr_rdata_i(csr_rdata[h]),
+        .acc_csr_known_i(csr_known[h])
+    );
+
+    assign parked[h] = rc_status_o[h].parked;
+  end
+
+  // ------------------------------------------------------------------ assertions
+  `IDSCP_ASSERT_ONEHOT0(RedirGntOneHot0, redir_gnt, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(FlushOneHot0, w_flush, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(XValidKnown, x_q.valid, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(OutputsKnown, {insn_pop_o, fetch_en_o, lsu_req_valid_o, lsu_cpl_ready_o,
+                                     redirect_x_o.valid, redirect_w_o.valid, retire_o.valid},
+                      clk_i, rst_ni)
+  `IDSCP_ASSERT(CommitAnswersRsp, lsu_commit_valid_o == lsu_rsp_valid_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(OneWritePerHart, !(walk_we != '0 && w_rf_we && walk_we[w_h]), clk_i, rst_ni)
+
+endmodule

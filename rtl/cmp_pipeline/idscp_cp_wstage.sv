@@ -1,0 +1,170 @@
+// idscp_cp_wstage: commit stage W of the compute pipeline.
+// Function: decides, for the instruction (or completion) in W, in priority order: interrupt,
+// register-file parity stop, debug entry, exception (including an LSU fault), park (LSU PARKED),
+// or retirement. Produces the register write, the CSR commit (write, trap entry, MRET, retire
+// count), the lsu_commit answer for the LSU response of this cycle, the flush of the hart's
+// younger instructions, the W redirect, the hart events (park, sleep, error, debug halt), the
+// retire record and the error event (both registered by the caller).
+// Timing: the LSU response is combinational into the commit decision, the register write data
+// and the flush; all outputs to other units are registered by the caller except lsu_commit.
+`include "idscp_assert.svh"
+
+module idscp_cp_wstage
+  import idscp_pkg::*;
+  import idscp_riscv_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_cp_pkg::*;
+(
+    // Clock (assertions only)
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    // Stage register and the W hart's state
+    input  ex_t               w_i,
+    input  logic              irq_pending_i,
+    input  logic        [4:0] irq_cause_i,
+    input  logic              ebreakm_i,
+    input  addr_t             mtvec_i,
+    input  addr_t             mepc_i,
+    // Load-store unit response and commit answer
+    input  logic              lsu_rsp_valid_i,
+    input  lsu_rsp_t          lsu_rsp_i,
+    output logic              lsu_commit_valid_o,
+    output lsu_commit_t       lsu_commit_o,
+    // Register write
+    output logic              rf_we_o,
+    output word_t             rf_wdata_o,
+    // CSR commit
+    output logic              csr_we_o,
+    output logic              trap_o,
+    output logic              trap_irq_o,
+    output logic        [4:0] trap_cause_o,
+    output word_t             trap_tval_o,
+    output logic              mret_o,
+    output logic              instret_o,
+    // Hart events
+    output logic              flush_o,
+    output logic              redirect_o,
+    output addr_t             redirect_pc_o,
+    output logic              park_o,
+    output logic              sleep_o,
+    output logic              error_o,
+    output logic              dbg_halt_o,
+    output logic        [2:0] dbg_cause_o,
+    output logic              done_o,              // the instruction left W (retired or trapped)
+    output addr_t             next_pc_o,
+    output logic              div_commit_o,
+    // Records (registered by the caller)
+    output retire_t           retire_o,
+    output err_event_t        err_o
+);
+
+  logic live;
+  logic rsp_here;
+  logic lsu_fault;
+  logic lsu_parked;
+  logic take_irq;
+  logic take_perr;
+  logic take_dbg;
+  logic dbg_ebreak;
+  logic take_exc;
+  logic commit;
+  logic retire;
+  exc_cause_e exc_cause;
+  word_t exc_tval;
+  addr_t trap_target;
+  hart_id_t hart_id;
+
+  assign live = w_i.valid;
+  assign hart_id = hart_id_t'(w_i.hidx) + hart_id_t'(1);
+  assign rsp_here = lsu_rsp_valid_i && w_i.lsu_wait;
+  assign lsu_fault = live && rsp_here && (lsu_rsp_i.status == LSU_FAULT);
+  assign lsu_parked = live && rsp_here && (lsu_rsp_i.status == LSU_PARKED);
+
+  // ------------------------------------------------------------------ event priority
+  assign take_irq = live && !w_i.cpl && irq_pending_i;
+  assign take_perr = live && !take_irq && w_i.par_err;
+  assign dbg_ebreak = w_i.exc && w_i.is_ebreak && (w_i.cause == EXC_BREAKPOINT) && ebreakm_i;
+  assign take_dbg = live && !take_irq && !take_perr && (w_i.trig_halt || dbg_ebreak);
+  assign take_exc = live && !take_irq && !take_perr && !take_dbg && (w_i.exc || lsu_fault);
+  assign commit = live && !take_irq && !take_perr && !take_dbg && !take_exc;
+  assign retire = commit && !lsu_parked && !w_i.is_div;
+
+  always_comb begin
+    exc_cause = w_i.cause;
+    exc_tval  = w_i.tval;
+    if (!w_i.exc) begin
+      exc_cause = lsu_rsp_i.cause;
+      exc_tval  = w_i.mem_addr;
+    end
+  end
+
+  assign trap_o = take_irq || take_exc;
+  assign trap_irq_o = take_irq;
+  assign trap_cause_o = take_irq ? irq_cause_i : 5'(exc_cause);
+  assign trap_tval_o = take_irq ? '0 : exc_tval;
+  assign trap_target = (take_irq && mtvec_i[0]) ? {mtvec_i[XLen-1:7], irq_cause_i, 2'b00} :
+                       {mtvec_i[XLen-1:2], 2'b00};
+
+  // ------------------------------------------------------------------ commit effects
+  assign rf_we_o = retire && w_i.rd_we;
+  assign rf_wdata_o = w_i.is_load ? lsu_rsp_i.rdata : w_i.result;
+  assign csr_we_o = retire && w_i.is_csr && w_i.csr_we;
+  assign mret_o = retire && w_i.is_mret;
+  assign instret_o = retire;
+  assign div_commit_o = commit && w_i.is_div;
+
+  assign lsu_commit_valid_o = lsu_rsp_valid_i;
+  always_comb begin
+    lsu_commit_o = '0;
+    lsu_commit_o.hart = lsu_rsp_i.hart;
+    lsu_commit_o.commit = commit && w_i.lsu_wait;
+  end
+
+  // ------------------------------------------------------------------ flush and redirect
+  assign park_o = commit && lsu_parked;
+  assign sleep_o = retire && w_i.is_wfi;
+  assign error_o = take_perr;
+  assign dbg_halt_o = take_dbg;
+  assign dbg_cause_o = w_i.trig_halt ? DBG_CAUSE_TRIGGER : DBG_CAUSE_EBREAK;
+  assign flush_o = trap_o || take_perr || take_dbg || park_o ||
+                   (retire && (w_i.is_wfi || w_i.is_mret || w_i.is_fence_i));
+  assign redirect_o = trap_o || park_o || (retire && (w_i.is_wfi || w_i.is_mret || w_i.is_fence_i));
+  assign redirect_pc_o = trap_o ? trap_target : ((retire && w_i.is_mret) ? mepc_i : w_i.npc);
+  assign done_o = trap_o || retire;
+  assign next_pc_o = redirect_pc_o;
+
+  // ------------------------------------------------------------------ records
+  always_comb begin
+    retire_o = '0;
+    retire_o.valid = trap_o || retire;
+    retire_o.hart = hart_id;
+    retire_o.pc = w_i.pc;
+    retire_o.insn = w_i.insn;
+    retire_o.rd_we = retire && w_i.rd_we;
+    retire_o.rd = w_i.rd;
+    retire_o.rd_wdata = rf_wdata_o;
+    retire_o.mem_valid = retire && w_i.is_mem;
+    retire_o.mem_write = (w_i.lsu_op != LSU_LOAD) && (w_i.lsu_op != LSU_LR);
+    retire_o.mem_addr = w_i.mem_addr;
+    retire_o.mem_wdata = w_i.mem_wdata;
+    retire_o.mem_be = w_i.mem_be;
+    retire_o.trap = trap_o;
+    retire_o.cause = {take_irq, 26'd0, trap_cause_o};
+  end
+
+  always_comb begin
+    err_o = '0;
+    err_o.valid = take_perr;
+    err_o.src = ERR_SRC_CMP_RF;
+    err_o.sev = SEV_UNCORRECTED;
+    err_o.hart = hart_id;
+    err_o.addr = w_i.pc;
+    err_o.syndrome = 16'(w_i.par_reg);
+  end
+
+  `IDSCP_ASSERT(RspForLiveRequest, live && w_i.lsu_wait |-> lsu_rsp_valid_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(RspOnlyWhenWaiting, lsu_rsp_valid_i |-> w_i.lsu_wait, clk_i, rst_ni)
+  `IDSCP_ASSERT(RspHartMatches, lsu_rsp_valid_i |-> (lsu_rsp_i.hart == hart_id), clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(CommitKnown, {lsu_commit_valid_o, flush_o, rf_we_o}, clk_i, rst_ni)
+
+endmodule
