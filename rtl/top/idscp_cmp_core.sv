@@ -29,6 +29,7 @@ module idscp_cmp_core #(
     output idscp_pkg::err_event_t                                     err_ic_o,
     output idscp_pkg::err_event_t                                     err_dc_o,
     output idscp_pkg::err_event_t                                     err_rf_o,
+    output idscp_pkg::err_event_t                                     err_fw_o,
     input  logic                    [Cfg.num_cmp_harts-1:0]           rf_inject_i,
     // Configuration
     input  idscp_pkg::seg_attr_t    [idscp_pkg::NumSegments-1:0]      seg_attr_i,
@@ -283,6 +284,7 @@ module idscp_cmp_core #(
       .fp_rsp_valid_i      (fp_rsp_valid_i),
       .fp_rsp_i            (fp_rsp_i),
       .bus_err_irq_o       (bus_err_o),
+      .fw_err_o            (err_fw_o),
       .err_o               (err_dc_o)
   );
 

@@ -183,7 +183,7 @@ module idscp_top #(
   hart_irq_t cc_irq;
   hart_irq_t [NumHarts-1:0] cmp_irq;
   logic [63:0] mtime;
-  err_event_t err_cc, err_ic, err_dc, err_rf, err_itcm, err_dtcm, err_fw, err_axi, err_rc;
+  err_event_t err_cc, err_cmp_fw, err_ic, err_dc, err_rf, err_itcm, err_dtcm, err_fw, err_axi, err_rc;
 
   // ------------------------------- control core ---------------------------------------------
   // The boot-hold strap holds the control core until the SoC writes BOOT_CTRL.release.
@@ -254,6 +254,7 @@ module idscp_top #(
       .err_ic_o         (err_ic),
       .err_dc_o         (err_dc),
       .err_rf_o         (err_rf),
+      .err_fw_o         (err_cmp_fw),
       .rf_inject_i      ('0),
       .seg_attr_i       (seg_attr),
       .fw_window_i      (fw_window),
@@ -619,7 +620,7 @@ module idscp_top #(
   logic unused_signals;
   assign unused_signals = ^{rst_aon_n, irq_i, apb_pwrite_i, apb_paddr_i, apb_pwdata_i,
                             apb_pstrb_i, cmp_bus_err, voter_count, tcm_init_done,
-                            err_cc, err_ic, err_dc, err_rf, err_itcm, err_dtcm, err_fw, err_axi,
+                            err_cc, err_cmp_fw, err_ic, err_dc, err_rf, err_itcm, err_dtcm, err_fw, err_axi,
                             err_rc};
 
 endmodule

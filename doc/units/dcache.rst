@@ -1,0 +1,257 @@
+================================
+Load-store unit and data cache
+================================
+
+The folder ``rtl/dcache`` holds the compute core's load-store unit (LSU): address decode, the
+data cache, the miss status holding registers (MSHRs) with their line fill buffers, the next-line
+prefetcher, the merging store buffer, the parked-request slots (one per compute hart) and the
+ports towards the TCM subsystem, the AXI manager, the register bus and the hart fast page. The
+top module is ``idscp_dc_top``; every module takes
+``parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain``.
+
+N is ``Cfg.num_cmp_harts``; per-hart vectors are indexed by h = hart id - 1.
+
+Interface
+=========
+
+============================== ===== ====================== =========================================
+signal                         dir   type                   meaning
+============================== ===== ====================== =========================================
+``clk_i``, ``rst_ni``          in    logic                  ``clk_core``, asynchronous active-low reset
+``lsu_req_valid_i``            in    logic                  request in stage X
+``lsu_req_ready_o``            out   logic                  accept (driven from flops only)
+``lsu_req_i``                  in    ``lsu_req_t``          request payload (address computed in X)
+``lsu_rsp_valid_o``            out   logic                  response in W, acceptance + 2
+``lsu_rsp_o``                  out   ``lsu_rsp_t``          DONE / PARKED / FAULT
+``lsu_commit_valid_i``         in    logic                  answer to ``lsu_rsp``, same cycle
+``lsu_commit_i``               in    ``lsu_commit_t``       commit = 1 retire or park, 0 discard
+``lsu_cpl_valid_o``            out   logic                  completion of a parked request
+``lsu_cpl_ready_i``            in    logic                  completion accepted
+``lsu_cpl_o``                  out   ``lsu_cpl_t``          data or fault of the completion
+``hart_flush_i``               in    logic [N-1:0]          hart h's younger instructions are killed
+``idle_o``                     out   logic [N-1:0]          nothing of hart h held in the LSU
+``epoch_i``                    in    ``epoch_t [N-1:0]``    restart epoch of each hart
+``seg_attr_i``                 in    ``seg_attr_t [15:0]``  segment table (AXI manager)
+``fw_window_i``                in    ``fw_window_t``        private DTCM window (TCM subsystem)
+``dc_enable_i``                in    logic                  data cache enable
+``prefetch_enable_i``          in    logic                  next-line prefetcher enable
+``dc_invalidate_i``            in    logic                  pulse: invalidate the whole cache
+``ic_invalidate_o``            out   logic                  pulse: invalidate the I-cache (FENCE.I)
+``ic_invalidate_busy_i``       in    logic                  I-cache invalidation in progress
+``tcm_req_*``, ``tcm_rsp_*``   out   ``tcm_req_t/rsp_t``    compute data port of the TCM subsystem
+``fill_req_*``, ``fill_rsp_*`` out   ``mem_req_t/rsp_t``    line fills and prefetches (``MEM_SRC_DC``)
+``sb_req_*``, ``sb_rsp_*``     out   ``mem_req_t/rsp_t``    store-buffer writes (``MEM_SRC_SB``)
+``unc_req_*``, ``unc_rsp_*``   out   ``mem_req_t/rsp_t``    uncached loads (``MEM_SRC_UNC``)
+``rb_req_*``, ``rb_rsp_*``     out   ``rb_req_t/rsp_t``     shared register segment (``RB_MST_CMP``)
+``fp_req_*``, ``fp_rsp_*``     out   ``rb_req_t/rsp_t``     hart fast page (``RB_MST_CMP``)
+``bus_err_irq_o``              out   logic [N-1:0]          one-cycle pulse per store write error
+``err_o``                      out   ``err_event_t``        D-cache error events (``ERR_SRC_DC``)
+``fw_err_o``                   out   ``err_event_t``        firewall events (``ERR_SRC_FIREWALL``)
+============================== ===== ====================== =========================================
+
+Every request port (``*_req_valid_o``) keeps valid and payload stable until accepted (asserted).
+Responses are never back-pressured.
+
+Pipeline handshake and timing
+-----------------------------
+
+* A request is accepted in cycle t (X) when ``lsu_req_valid_i`` and ``lsu_req_ready_o`` are both
+  high. ``lsu_req_ready_o`` depends only on LSU flops, never on ``lsu_req_valid_i`` or
+  ``lsu_req_i``. It is low when (a) the store buffer has no free entry beyond one for each store
+  already accepted and not yet past W, or (b) for one cycle, when an internal user of the cache
+  arrays (fill-buffer write, replay of a parked load) has found no free array cycle for three
+  cycles (starvation guard). It is never low for more than one cycle for reason (b).
+* Every accepted request is answered by exactly one ``lsu_rsp`` in cycle t+2 (W), except a
+  request of hart h while ``hart_flush_i[h]`` is high in cycle t or t+1: it is dropped (no
+  response, no effect, no miss started).
+* The pipeline answers every ``lsu_rsp`` in the same cycle with ``lsu_commit_valid_i`` and the
+  same hart. Commit 1 with DONE: the instruction retires; with PARKED: the instruction waits for
+  its completion; with FAULT: the trap is taken (a firewall event is then reported). Commit 0:
+  the request has no architectural effect (a started line fill still completes into the cache).
+* Stores, AMO, LR, SC, FENCE, FENCE.I and every register, fast-page and uncached access take
+  effect only after commit 1.
+* A hart has at most one parked request. The pipeline does not commit any other request of that
+  hart until the completion is accepted (asserted).
+* ``lsu_cpl``: one completion per committed PARKED response, in any order between harts. Valid
+  and payload are held until ``lsu_cpl_ready_i``; ``lsu_cpl_o`` is driven from flops. ``rdata``
+  is the aligned and extended load data, the old word of an AMO or LR, 0 / 1 for SC success /
+  failure, 0 for FENCE and FENCE.I. A completion with ``fault = 1`` carries ``cause`` (the
+  pipeline uses the request address as mtval).
+* ``epoch_i[h]`` change: a parked request of hart h that has not been issued is cancelled (no
+  completion); responses that belong to the old epoch are discarded. Committed stores of hart h
+  in the store buffer still drain.
+* ``idle_o[h]`` is high when hart h has no request in M or W, no parked request, no issued
+  register, fast-page, uncached or TCM request without its response, and no store-buffer entry
+  whose write is not yet acknowledged. Line fills are not counted (they complete on their own).
+
+Response status
+---------------
+
+================================================== ========= ================================
+request                                            status    completion / cause
+================================================== ========= ================================
+load, cacheable segment, cache or fill-buffer hit  DONE      data in W
+load, cacheable, miss (or ECC / tag-parity error)  PARKED    data through ``lsu_cpl``
+load, fill-buffer hit on a poisoned doubleword     FAULT     5 (load access)
+load, ITCM / DTCM, TCM port granted in X           DONE      data in W; poison / error: FAULT 5
+load, ITCM / DTCM, TCM port not granted            PARKED    read again from the parked slot
+load overlapping an own store-buffer entry         DONE      forwarded, if one entry covers it
+load overlapping other entries (any hart)          PARKED    replayed after the entry's ack
+load or store, shared register segment             PARKED    register bus after commit
+load or store, hart fast page                      PARKED    fast-page bus after commit
+load, external non-cacheable or device segment     PARKED    ``unc`` port after commit
+store, DTCM or external segment                    DONE      enters the store buffer at commit
+store to the ITCM                                  FAULT     7 (store/AMO access), firewall event
+store to the private DTCM window                   FAULT     7, firewall event
+AMO, LR, SC to the DTCM                            PARKED    TCM port after commit and drain
+AMO, LR, SC elsewhere                              FAULT     7
+FENCE, no unacknowledged store of the hart         DONE
+FENCE otherwise                                    PARKED    when the hart's stores are acked
+FENCE.I                                            PARKED    after stores, I-cache invalidation
+private segment, AXI subordinate block, hole       FAULT     5 (load) / 7 (store)
+TCM window past the configured TCM size            FAULT     5 / 7
+external segment with ``cmp_enable`` = 0           FAULT     5 / 7
+================================================== ========= ================================
+
+A parked load or register access that receives an error or poisoned data completes with
+``fault = 1``, cause 5 (loads, LR) or 7 (stores, AMO, SC). With ``dc_enable_i`` = 0 cacheable
+segments are treated as non-cacheable (loads through the ``unc`` port after commit).
+Misaligned requests are not sent by the pipeline (it traps them in X); the LSU asserts this.
+
+Ordering rules
+--------------
+
+* Stores enter the store buffer at commit (W, ``lsu_commit.commit`` = 1) and are visible to other
+  harts when their write is acknowledged: the TCM response (DTCM) or the memory-port write
+  acknowledge (external). A hart's own later loads see its stores at once: a load covered by a
+  single overlapping entry of its hart is forwarded (DONE); any other overlap, and a load of the
+  same hart right behind an overlapping store still in W, parks and replays after the next
+  acknowledge. Loads of other harts that overlap an unacknowledged entry park the same way.
+* A store of a hart merges into a queued entry of the same hart and doubleword (DTCM: the same
+  32-bit word) until the entry is presented on its port. Device stores never merge. Entries issue
+  in age order; device stores use one AXI tag per hart and therefore stay in order.
+* On the acknowledge of a cacheable store the set holding its line is invalidated (both ways), so
+  later loads refetch the written data; a line fill in flight for that line is not allocated, and
+  its fill buffer takes no new hits.
+* FENCE completes when every store of the hart is acknowledged. FENCE.I does the same, then
+  pulses ``ic_invalidate_o`` for one cycle (one invalidation at a time across harts) and completes
+  at the first cycle, from the second cycle after the pulse on, with ``ic_invalidate_busy_i`` low;
+  the I-cache must raise busy by the cycle after the pulse if it needs more than one cycle.
+* Register-bus, fast-page and uncached accesses, AMO, LR and SC issue after commit and after every
+  store of their hart is acknowledged. One such access per hart is outstanding.
+
+Memory, TCM and register-bus ports
+----------------------------------
+
+* ``fill_req``: ``src`` ``MEM_SRC_DC``, ``tag`` = MSHR index, ``hart``/``epoch`` of the
+  requesting hart, ``addr`` = critical doubleword, ``burst`` = 1, ``size`` = 3, ``privileged`` =
+  1. Beats arrive critical doubleword first; a shortened completion (``last`` early, with
+  ``error``) marks the missing beats bad. Fill responses are used whatever their epoch.
+* ``sb_req``: ``src`` ``MEM_SRC_SB``, ``write`` = 1, single beat, ``wdata``/``wstrb`` lane aligned;
+  an unmerged entry keeps the store's exact address and size, a merged one is sent with
+  ``size`` = 3 at the doubleword address. ``tag`` is the entry index (mod 4), 0 for device
+  stores. Acknowledges are matched by hart, epoch and tag to the oldest issued entry.
+* ``unc_req``: ``src`` ``MEM_SRC_UNC``, ``tag`` 0, single beat with the load's address and size.
+  The response is delivered when hart and epoch match the waiting slot.
+* ``tcm_req``: ``master`` ``TCM_MST_CMP``. Loads to the ITCM/DTCM windows are presented in X
+  (``op`` READ, ``be`` all ones, ``tag`` 7) so that the data arrives in W. If the TCM does not grant
+  such a read, it stays presented until granted and its data is discarded; the load parks and
+  replays. Store-buffer writes use ``tag`` = 8 + entry, AMO/LR/SC ``tag`` = hart index
+  (``be`` = the word's lanes, ``wdata`` the operand in its lane). An internal requester that
+  loses to X loads three times in a row wins over them.
+* ``rb_req`` / ``fp_req``: ``master`` ``RB_MST_CMP``, hart, full address, ``strb`` and ``wdata``
+  in the word lane of the address. Responses are taken in request order.
+
+Errors
+------
+
+``err_o`` (``src`` = ``ERR_SRC_DC``) carries, one per cycle from flops, in priority order:
+
+========================================= ================= ========================================
+event                                     severity          action
+========================================= ================= ========================================
+double-bit error in a data word           SEV_UNCORRECTED   way invalidated, load replayed as a miss
+poisoned or error fill beat (first)       SEV_DEFERRED      line not allocated; loads fault
+tag parity error (valid way)              SEV_CORRECTED     way invalidated, lookup is a miss
+single-bit error in a data word           SEV_CORRECTED     corrected data delivered
+========================================= ================= ========================================
+
+``syndrome[6:0]`` is the SECDED syndrome for data errors; ``addr`` the load address (fill: the
+beat's doubleword). Each kind has one pending record; an event of a kind already pending is
+dropped. Errors are logged whether or not the load commits. Store write errors are not logged
+here (the AXI manager logs bus errors): they pulse ``bus_err_irq_o[h]`` for one cycle (unless the
+entry's epoch is stale); the interrupt side latches it. ``fw_err_o`` (``ERR_SRC_FIREWALL``,
+``SEV_UNCORRECTED``, hart, address) is raised in the cycle after a committed store, AMO or SC that
+faults on the firewall (ITCM, private DTCM window), because such a store never reaches the TCM.
+
+Microarchitecture
+=================
+
+Stages
+------
+
+* X: the request address (from the pipeline's address adder) selects the set of both ways' tag
+  and data RAMs (``idscp_ram_1p``). A data RAM row is a whole line, eight (39,32) words, so that a
+  fill is written in a single cycle. TCM loads are presented to the TCM port. In cycles without an
+  accepted request the array port serves, in this order, a fill-buffer write, a replay of a
+  parked load, a prefetch probe.
+* M: address decode (``idscp_dc_decode``), tag compare with parity, way and word select (39 bits
+  registered), fill-buffer lookup, store-buffer lookup and the same-hart store-in-W check.
+* W: SECDED decode of the one word, data source select (cache, fill buffer, store buffer, TCM
+  response), alignment and extension, status; then MSHR match or allocation, slot write,
+  store-buffer write on commit.
+
+Structures
+----------
+
+* Valid bits are flops (reset, invalidate-all and set invalidation in one cycle); tag parity
+  covers the tag bits. Victim: an invalid way, else a round-robin bit.
+* MSHRs (``idscp_dc_mshr``): line address, hart, epoch, critical doubleword, beat counter,
+  per-beat valid and bad bits, the line already SECDED-encoded (encoded on arrival), stale bit.
+  Fill requests leave in allocation order through a FIFO. A complete clean line is written in one
+  free array cycle, then the entry frees; a bad or stale line frees without writing.
+* Parked slots (``idscp_dc_park``): one per hart; states replay, need-MSHR, wait-store-buffer,
+  wait-fill (beat broadcast captured with alignment), issue and wait-response per port, FENCE,
+  FENCE.I, done. Completions are chosen round-robin into a registered ``lsu_cpl``.
+* Store buffer (``idscp_dc_sb``): circular, head (retire), issue pointer, tail; per-entry
+  valid/issued/acknowledged bits; merge, forwarding and acknowledge matching by parallel
+  compares over the entries.
+* Prefetcher (``idscp_dc_prefetch``): per-hart pending probe and last prefetched line.
+* Back-pressure: ``lsu_req_ready_o`` = free store-buffer entries > stores in M and W, and not
+  forced low by the starvation guard of internal array users.
+
+Timing notes
+------------
+
+* X: adder output to RAM address (set index) and to the TCM request (a 11-bit compare for the TCM
+  window) and the TCM arbiter; no other logic after the adder.
+* M: RAM output, tag compare (19 bits), way and word multiplexers (16:1 + 2:1) into flops;
+  decode and store-buffer compares run from flops in parallel.
+* W: SECDED decode (about 0.6 ns), a 4:1 source multiplexer and the aligner drive
+  ``lsu_rsp_o``; the pipeline should register it before using it further.
+* The MSHR allocation, store-buffer merge and slot write in W depend on ``lsu_commit_i`` (late
+  in the cycle from the pipeline's trap logic): only enables of flops.
+
+Status (what was run)
+=====================
+
+* Lint: Verilator ``-Wall`` with ``lint/verilator.vlt`` clean for ``rtl/dcache`` on server-main and
+  on a bringup-min instance; slang clean; Verible format verified; Yosys ``proc; check -assert``
+  passes.
+* A designer's scratch simulation (not part of the test suite) with a 20-cycle memory model and a
+  TCM model, on both configurations: load miss and hit, hit-under-miss across harts, byte and
+  halfword loads, store merging (three stores into one doubleword), forwarding, FENCE, device
+  stores and loads, DTCM store and load, register-bus load, AMO add, LR, SC success and failure,
+  FENCE.I. All checks passed with assertions on.
+* Streaming loads (4 harts, word loads over a cold 2 KB buffer each, one request per cycle
+  offered, 20-cycle memory latency): 2.64 bytes/cycle at server-main (one hart: 1.23); at
+  bringup-min 1.35 (two harts). The target of 4 bytes/cycle is not met; see known limitations.
+
+Known limitations
+=================
+
+* Streaming bandwidth: prefetch probes use free array cycles only and need two free MSHRs, so in a
+  fully loaded pipeline the prefetcher rarely runs; each demand miss parks the hart for the full
+  latency.
+* A cacheable store acknowledge invalidates the whole set instead of updating the line.
+* Store write errors are not retried; the entry is retired.

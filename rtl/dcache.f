@@ -1,0 +1,10 @@
++incdir+rtl/common
+rtl/dcache/idscp_dc_pkg.sv
+rtl/dcache/idscp_dc_decode.sv
+rtl/dcache/idscp_dc_array.sv
+rtl/dcache/idscp_dc_mshr.sv
+rtl/dcache/idscp_dc_sb.sv
+rtl/dcache/idscp_dc_park.sv
+rtl/dcache/idscp_dc_prefetch.sv
+rtl/dcache/idscp_dc_errlog.sv
+rtl/dcache/idscp_dc_top.sv

@@ -1,0 +1,129 @@
+// idscp_dc_decode: address decode of a load-store request (stage M).
+// Function: classifies the request by operation, address region, segment attributes and the
+// firewall window into an access class (idscp_dc_pkg::acc_class_e); a faulting request gets its
+// cause and, for a compute write to the ITCM or to the private DTCM window, a firewall flag.
+// Store-class requests also report their target (DTCM or external) and the segment's device and
+// cacheable attributes for the store buffer.
+// Latency: combinational; it runs on the M-stage request register, next to the tag compare.
+`include "idscp_assert.svh"
+
+module idscp_dc_decode #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
+) (
+    // Request and configuration
+    input  idscp_cmp_pkg::lsu_req_t                                  req_i,
+    input  idscp_pkg::seg_attr_t        [idscp_pkg::NumSegments-1:0] seg_attr_i,
+    input  idscp_pkg::fw_window_t                                    fw_window_i,
+    input  logic                                                     dc_enable_i,
+    // Decode result
+    output idscp_dc_pkg::acc_class_e                                 cls_o,
+    output idscp_riscv_pkg::exc_cause_e                              cause_o,
+    output logic                                                     firewall_o,
+    output logic                                                     to_tcm_o,
+    output logic                                                     device_o,
+    output logic                                                     cacheable_o
+);
+
+  import idscp_pkg::*;
+  import idscp_dc_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_riscv_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_decode: bad Cfg")
+
+  localparam logic [TcmWindowBits-1:0] ItcmLast = TcmWindowBits'(Cfg.itcm_bytes - 1);
+  localparam logic [TcmWindowBits-1:0] DtcmLast = TcmWindowBits'(Cfg.dtcm_bytes - 1);
+
+  region_e   region;
+  seg_attr_t seg;
+  logic      is_read;  // LOAD or LR: faults are load access faults
+  logic      is_write;  // STORE
+  logic      is_atomic;  // AMO, LR, SC
+  logic      itcm_in_range;
+  logic      dtcm_in_range;
+  logic      in_fw_window;
+  addr_t     dtcm_offset;
+  addr_t     fw_rel;
+
+  assign region = decode_region(req_i.addr);
+  assign seg = seg_attr_i[req_i.addr[AddrW-1:SegmentBits]];
+  assign is_read = (req_i.op == LSU_LOAD) || (req_i.op == LSU_LR);
+  assign is_write = (req_i.op == LSU_STORE);
+  assign is_atomic = (req_i.op == LSU_AMO) || (req_i.op == LSU_LR) || (req_i.op == LSU_SC);
+  assign itcm_in_range = (req_i.addr[TcmWindowBits-1:0] <= ItcmLast);
+  assign dtcm_in_range = (req_i.addr[TcmWindowBits-1:0] <= DtcmLast);
+
+  // Private window: offset - base < size (unsigned), so an empty window matches nothing.
+  assign dtcm_offset = {{(AddrW - TcmWindowBits) {1'b0}}, req_i.addr[TcmWindowBits-1:0]};
+  assign fw_rel = dtcm_offset - fw_window_i.base;
+  assign in_fw_window = (fw_rel < fw_window_i.size);
+
+  assign cause_o = is_read ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+  assign to_tcm_o = (region == REGION_DTCM);
+  assign device_o = seg.device;
+  assign cacheable_o = seg.cacheable && !seg.device;
+
+  always_comb begin
+    cls_o = CLS_FAULT;
+    firewall_o = 1'b0;
+    if (req_i.op == LSU_FENCE) begin
+      cls_o = CLS_FENCE;
+    end else if (req_i.op == LSU_FENCE_I) begin
+      cls_o = CLS_FENCE_I;
+    end else if (is_atomic) begin
+      // The TCM AMO unit is the only place that executes atomics in this release.
+      if ((region == REGION_DTCM) && dtcm_in_range) begin
+        if ((req_i.op != LSU_LR) && in_fw_window) begin
+          firewall_o = 1'b1;
+        end else begin
+          cls_o = CLS_ATOMIC;
+        end
+      end
+    end else begin
+      case (region)
+        REGION_ITCM: begin
+          if (!is_write && itcm_in_range) begin
+            cls_o = CLS_TCM_LOAD;
+          end else if (is_write) begin
+            firewall_o = 1'b1;
+          end
+        end
+        REGION_DTCM: begin
+          if (dtcm_in_range) begin
+            if (!is_write) begin
+              cls_o = CLS_TCM_LOAD;
+            end else if (in_fw_window) begin
+              firewall_o = 1'b1;
+            end else begin
+              cls_o = CLS_STORE;
+            end
+          end
+        end
+        REGION_SHARED:    cls_o = CLS_RB;
+        REGION_FAST_PAGE: cls_o = CLS_FP;
+        REGION_EXTERNAL: begin
+          if (seg.cmp_enable) begin
+            if (is_write) begin
+              cls_o = CLS_STORE;
+            end else if (seg.cacheable && !seg.device && dc_enable_i) begin
+              cls_o = CLS_CACHE;
+            end else begin
+              cls_o = CLS_UNC_LOAD;
+            end
+          end
+        end
+        default: cls_o = CLS_FAULT;   // private segment, AXI subordinate block, holes
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  // A firewall violation is always reported as a fault.
+  always_comb begin
+    if (firewall_o) begin
+      assert (cls_o == CLS_FAULT);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,325 @@
+// idscp_dc_mshr: miss status holding registers with their line fill buffers.
+// Function: Cfg.mshrs entries, each tracking one line refill (4-beat wrapping burst, critical
+// doubleword first) and holding the received beats, already SECDED-encoded. Fill requests leave in
+// allocation order. Loads look up the fill buffers in M (hit when their doubleword has arrived);
+// the W stage matches a miss against the entries (secondary miss) or allocates a free one. Each
+// arriving beat is broadcast to the parked slots (early restart). A complete, clean line is written
+// into the cache in one array cycle (wr_valid_o until wr_gnt_i). A line with a poisoned or error
+// beat, or one made stale by a store acknowledge or an invalidate-all while it was outstanding, is
+// not allocated. Stale entries take no new hits or secondary misses.
+// Latency: fill request the cycle after allocation; fill-buffer hit data in the M stage.
+`include "idscp_assert.svh"
+
+module idscp_dc_mshr #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    localparam int unsigned MshrIdxW = (Cfg.mshrs > 1) ? $clog2(Cfg.mshrs) : 1
+) (
+    // Clock and reset
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    // M: fill-buffer lookup
+    input  idscp_dc_pkg::line_addr_t                               m_line_i,
+    input  idscp_dc_pkg::dword_sel_t                               m_dword_i,
+    output logic                                                   m_fb_hit_o,
+    output logic                                                   m_fb_bad_o,
+    output idscp_pkg::dword_t                                      m_fb_data_o,
+    // W: secondary-miss match and allocation
+    input  idscp_dc_pkg::line_addr_t                               w_line_i,
+    input  idscp_dc_pkg::dword_sel_t                               w_dword_i,
+    output logic                                                   w_match_o,
+    output logic                     [               MshrIdxW-1:0] w_match_idx_o,
+    output logic                                                   w_beat_ready_o,
+    output logic                                                   free_o,
+    output logic                                                   free2_o,
+    output logic                     [               MshrIdxW-1:0] free_idx_o,
+    input  logic                                                   alloc_i,
+    input  idscp_dc_pkg::line_addr_t                               alloc_line_i,
+    input  idscp_dc_pkg::dword_sel_t                               alloc_dword_i,
+    input  idscp_pkg::hart_id_t                                    alloc_hart_i,
+    input  idscp_pkg::epoch_t                                      alloc_epoch_i,
+    // Fill port into the AXI manager
+    output logic                                                   fill_req_valid_o,
+    input  logic                                                   fill_req_ready_i,
+    output idscp_pkg::mem_req_t                                    fill_req_o,
+    input  logic                                                   fill_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                                    fill_rsp_i,
+    // Beat broadcast to the parked slots; abort: every beat not yet received is bad
+    output logic                                                   beat_valid_o,
+    output logic                     [               MshrIdxW-1:0] beat_mshr_o,
+    output idscp_dc_pkg::dword_sel_t                               beat_dword_o,
+    output idscp_pkg::dword_t                                      beat_data_o,
+    output logic                                                   beat_bad_o,
+    output logic                                                   beat_abort_o,
+    // Line write into the cache arrays
+    output logic                                                   wr_valid_o,
+    output idscp_dc_pkg::line_addr_t                               wr_line_o,
+    output logic                     [idscp_dc_pkg::LineCodeW-1:0] wr_data_o,
+    input  logic                                                   wr_gnt_i,
+    // Stale marking: store acknowledge of a line, invalidate-all
+    input  logic                                                   stale_valid_i,
+    input  idscp_dc_pkg::line_addr_t                               stale_line_i,
+    input  logic                                                   inv_all_i,
+    // Poisoned or error fill beat (error event)
+    output logic                                                   poison_o,
+    output idscp_pkg::addr_t                                       poison_addr_o,
+    output idscp_pkg::hart_id_t                                    poison_hart_o
+);
+
+  import idscp_pkg::*;
+  import idscp_dc_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_mshr: bad Cfg")
+
+  localparam int unsigned M = Cfg.mshrs;
+  localparam int unsigned DwordCodeW = 2 * CodeW;
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------------------------
+  logic [M-1:0] valid_q;
+  logic [M-1:0] done_q;  // last beat received
+  logic [M-1:0] bad_q;  // a beat was poisoned or in error
+  logic [M-1:0] stale_q;
+  logic [M-1:0] sent_q;
+  line_addr_t line_q[M];
+  hart_id_t hart_q[M];
+  epoch_t epoch_q[M];
+  dword_sel_t crit_q[M];
+  dword_sel_t cnt_q[M];  // beats received so far (mod 4)
+  logic [DwordsPerLine-1:0] beat_valid_q[M];
+  logic [DwordsPerLine-1:0] beat_bad_q[M];
+  logic [LineCodeW-1:0] code_q[M];
+
+  // ---------------------------------------------------------------------------------------------
+  // Lookups
+  // ---------------------------------------------------------------------------------------------
+  logic [M-1:0] m_match;
+  logic [M-1:0] w_match;
+  logic [M-1:0] wr_cand;
+  logic [M-1:0] stale_hit;
+
+  for (genvar i = 0; i < M; i++) begin : g_match
+    assign m_match[i]   = valid_q[i] && !stale_q[i] && (line_q[i] == m_line_i);
+    assign w_match[i]   = valid_q[i] && !stale_q[i] && (line_q[i] == w_line_i);
+    assign stale_hit[i] = stale_valid_i && valid_q[i] && (line_q[i] == stale_line_i);
+    assign wr_cand[i]   = valid_q[i] && done_q[i] && !bad_q[i] && !stale_q[i] && !stale_hit[i];
+  end
+
+  always_comb begin
+    m_fb_hit_o  = 1'b0;
+    m_fb_bad_o  = 1'b0;
+    m_fb_data_o = '0;
+    for (int unsigned i = 0; i < M; i++) begin
+      if (m_match[i] && beat_valid_q[i][m_dword_i]) begin
+        m_fb_hit_o  = 1'b1;
+        m_fb_bad_o  = beat_bad_q[i][m_dword_i];
+        m_fb_data_o = {code_q[i][(2*m_dword_i+1)*CodeW+:32], code_q[i][2*m_dword_i*CodeW+:32]};
+      end
+    end
+  end
+
+  always_comb begin
+    w_match_o = 1'b0;
+    w_match_idx_o = '0;
+    w_beat_ready_o = 1'b0;
+    for (int unsigned i = 0; i < M; i++) begin
+      if (w_match[i]) begin
+        w_match_o = 1'b1;
+        w_match_idx_o = MshrIdxW'(i);
+        w_beat_ready_o = beat_valid_q[i][w_dword_i] || done_q[i];
+      end
+    end
+  end
+
+  // Free entries: the lowest free index, and whether at least two are free (prefetch rule).
+  logic [$clog2(M+1)-1:0] free_cnt;
+  always_comb begin
+    free_o = 1'b0;
+    free_idx_o = '0;
+    free_cnt = '0;
+    for (int i = M - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_o = 1'b1;
+        free_idx_o = MshrIdxW'(i);
+        free_cnt = free_cnt + 1'b1;
+      end
+    end
+  end
+  assign free2_o = (free_cnt >= 2);
+
+  // Line write: the lowest complete, clean entry.
+  logic [MshrIdxW-1:0] wr_idx;
+  always_comb begin
+    wr_valid_o = 1'b0;
+    wr_idx = '0;
+    for (int i = M - 1; i >= 0; i--) begin
+      if (wr_cand[i]) begin
+        wr_valid_o = 1'b1;
+        wr_idx = MshrIdxW'(i);
+      end
+    end
+  end
+  assign wr_line_o = line_q[wr_idx];
+  assign wr_data_o = code_q[wr_idx];
+
+  // ---------------------------------------------------------------------------------------------
+  // Fill requests in allocation order
+  // ---------------------------------------------------------------------------------------------
+  logic                rq_valid;
+  logic [MshrIdxW-1:0] rq_idx;
+  logic                rq_in_ready;
+
+  idscp_fifo #(
+      .Width(MshrIdxW),
+      .Depth(M)
+  ) u_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (alloc_i),
+      .in_ready_o (rq_in_ready),
+      .in_data_i  (free_idx_o),
+      .out_valid_o(rq_valid),
+      .out_ready_i(fill_req_ready_i),
+      .out_data_o (rq_idx),
+      .count_o    ()
+  );
+
+  always_comb begin
+    fill_req_o = '0;
+    fill_req_o.src = MEM_SRC_DC;
+    fill_req_o.hart = hart_q[rq_idx];
+    fill_req_o.epoch = epoch_q[rq_idx];
+    fill_req_o.tag = MemTagW'(rq_idx);
+    fill_req_o.addr = {line_q[rq_idx], crit_q[rq_idx], 3'b000};
+    fill_req_o.write = 1'b0;
+    fill_req_o.burst = 1'b1;
+    fill_req_o.size = 2'd3;
+    fill_req_o.privileged = 1'b1;
+    fill_req_o.instr = 1'b0;
+  end
+  assign fill_req_valid_o = rq_valid;
+
+  // ---------------------------------------------------------------------------------------------
+  // Fill responses
+  // ---------------------------------------------------------------------------------------------
+  logic       [  MshrIdxW-1:0] rsp_idx;
+  dword_sel_t                  rsp_dword;
+  logic                        rsp_bad;
+  logic       [DwordCodeW-1:0] rsp_code;
+
+  assign rsp_idx   = fill_rsp_i.tag[MshrIdxW-1:0];
+  assign rsp_dword = crit_q[rsp_idx] + cnt_q[rsp_idx];
+  assign rsp_bad   = fill_rsp_i.poison || fill_rsp_i.error;
+
+  logic rsp_expected;
+  assign rsp_expected = valid_q[rsp_idx] && sent_q[rsp_idx] && !done_q[rsp_idx]
+                        && !fill_rsp_i.write;
+
+  idscp_secded_39_32_enc u_enc_lo (
+      .data_i(fill_rsp_i.rdata[31:0]),
+      .code_o(rsp_code[CodeW-1:0])
+  );
+  idscp_secded_39_32_enc u_enc_hi (
+      .data_i(fill_rsp_i.rdata[63:32]),
+      .code_o(rsp_code[DwordCodeW-1:CodeW])
+  );
+
+  assign beat_valid_o = fill_rsp_valid_i;
+  assign beat_mshr_o = rsp_idx;
+  assign beat_dword_o = rsp_dword;
+  assign beat_data_o = fill_rsp_i.rdata;
+  assign beat_bad_o = rsp_bad;
+  assign beat_abort_o = fill_rsp_valid_i && fill_rsp_i.last && (cnt_q[rsp_idx] != 2'd3);
+
+  assign poison_o = fill_rsp_valid_i && rsp_bad && !bad_q[rsp_idx];
+  assign poison_addr_o = {line_q[rsp_idx], rsp_dword, 3'b000};
+  assign poison_hart_o = hart_q[rsp_idx];
+
+  // ---------------------------------------------------------------------------------------------
+  // Entry registers
+  // ---------------------------------------------------------------------------------------------
+  for (genvar i = 0; i < M; i++) begin : g_entry
+    logic alloc_here;
+    logic rsp_here;
+    logic free_here;
+
+    assign alloc_here = alloc_i && (free_idx_o == MshrIdxW'(i));
+    assign rsp_here = fill_rsp_valid_i && (rsp_idx == MshrIdxW'(i));
+    // A finished entry frees when written, or at once when it must not be allocated.
+    assign free_here = valid_q[i] && done_q[i]
+                       && ((wr_gnt_i && (wr_idx == MshrIdxW'(i))) || bad_q[i] || stale_q[i]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[i] <= 1'b0;
+        done_q[i] <= 1'b0;
+        bad_q[i] <= 1'b0;
+        stale_q[i] <= 1'b0;
+        sent_q[i] <= 1'b0;
+        cnt_q[i] <= '0;
+        beat_valid_q[i] <= '0;
+        beat_bad_q[i] <= '0;
+      end else begin
+        if (alloc_here) begin
+          valid_q[i] <= 1'b1;
+          done_q[i] <= 1'b0;
+          bad_q[i] <= 1'b0;
+          stale_q[i] <= 1'b0;
+          sent_q[i] <= 1'b0;
+          cnt_q[i] <= '0;
+          beat_valid_q[i] <= '0;
+          beat_bad_q[i] <= '0;
+        end else begin
+          if (free_here) begin
+            valid_q[i] <= 1'b0;
+          end
+          if (fill_req_valid_o && fill_req_ready_i && (rq_idx == MshrIdxW'(i))) begin
+            sent_q[i] <= 1'b1;
+          end
+          if (stale_hit[i] || (inv_all_i && valid_q[i])) begin
+            stale_q[i] <= 1'b1;
+          end
+          if (rsp_here) begin
+            cnt_q[i] <= cnt_q[i] + 1'b1;
+            beat_valid_q[i][rsp_dword] <= 1'b1;
+            beat_bad_q[i][rsp_dword] <= rsp_bad;
+            if (rsp_bad) begin
+              bad_q[i] <= 1'b1;
+            end
+            if (fill_rsp_i.last) begin
+              done_q[i] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_here) begin
+        line_q[i]  <= alloc_line_i;
+        hart_q[i]  <= alloc_hart_i;
+        epoch_q[i] <= alloc_epoch_i;
+        crit_q[i]  <= alloc_dword_i;
+      end
+      if (rsp_here) begin
+        code_q[i][2*rsp_dword*CodeW+:DwordCodeW] <= rsp_code;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(a_alloc_free, alloc_i |-> (free_o && rq_in_ready), clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_w_match_onehot, w_match, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_m_match_onehot, m_match, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rsp_owner, fill_rsp_valid_i |-> rsp_expected, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rsp_src, fill_rsp_valid_i |-> (fill_rsp_i.src == MEM_SRC_DC), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_last_beat, (fill_rsp_valid_i && (cnt_q[rsp_idx] == 2'd3)) |-> fill_rsp_i.last,
+                clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_fill_req_hs, fill_req_valid_o, fill_req_ready_i, fill_req_o, clk_i,
+                          rst_ni)
+  `IDSCP_ASSERT(a_wr_gnt, wr_gnt_i |-> wr_valid_o, clk_i, rst_ni)
+
+endmodule

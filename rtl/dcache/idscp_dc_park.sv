@@ -1,0 +1,558 @@
+// idscp_dc_park: parked-request slots (one per compute hart) and their ports.
+// Function: a committed PARKED request of hart h is written into slot h by the W stage, which
+// gives its first state. Loads wait for their fill-buffer doubleword (captured from the beat
+// broadcast: early restart), for a free MSHR, or for a store-buffer acknowledge, and replay through
+// the cache pipeline (rp_*). Non-speculative accesses wait until the hart's stores are
+// acknowledged (ordering), then issue once on their port: TCM (AMO, LR, SC), register bus, fast
+// page, or uncached load port; one request per hart is outstanding. FENCE waits for the stores;
+// FENCE.I then pulses ic_invalidate_o and waits for the I-cache. Results are completed through
+// lsu_cpl (round-robin over harts, registered). An epoch change cancels the hart's slot; a late
+// response only clears the hart's outstanding flag.
+// Latency: a response is written into the slot in its arrival cycle; lsu_cpl follows one cycle
+// later. Port requests are held stable until accepted.
+`include "idscp_assert.svh"
+
+module idscp_dc_park #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    localparam int unsigned N = Cfg.num_cmp_harts,
+    localparam int unsigned HIdxW = (N > 1) ? $clog2(N) : 1,
+    localparam int unsigned MshrIdxW = (Cfg.mshrs > 1) ? $clog2(Cfg.mshrs) : 1
+) (
+    // Clock and reset
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // W: slot write (pipeline commit of a PARKED request, or the result of a replay)
+    input  logic                                       wr_valid_i,
+    input  logic                        [   HIdxW-1:0] wr_idx_i,
+    input  idscp_dc_pkg::slot_state_e                  wr_state_i,
+    input  idscp_dc_pkg::slot_port_e                   wr_port_i,
+    input  idscp_cmp_pkg::lsu_req_t                    wr_req_i,
+    input  logic                        [MshrIdxW-1:0] wr_mshr_i,
+    input  idscp_pkg::word_t                           wr_rdata_i,
+    input  logic                                       wr_fault_i,
+    input  idscp_riscv_pkg::exc_cause_e                wr_cause_i,
+    // Status
+    input  idscp_pkg::epoch_t           [       N-1:0] epoch_i,
+    output logic                        [       N-1:0] slot_idle_o,
+    output logic                        [       N-1:0] outstanding_o,
+    input  logic                        [       N-1:0] sb_hart_busy_i,
+    input  logic                                       sb_ack_i,
+    input  logic                                       mshr_free_i,
+    // Replay lookups
+    output logic                                       rp_valid_o,
+    output idscp_cmp_pkg::lsu_req_t                    rp_req_o,
+    input  logic                                       rp_gnt_i,
+    // Fill-buffer beat broadcast
+    input  logic                                       beat_valid_i,
+    input  logic                        [MshrIdxW-1:0] beat_mshr_i,
+    input  idscp_dc_pkg::dword_sel_t                   beat_dword_i,
+    input  idscp_pkg::dword_t                          beat_data_i,
+    input  logic                                       beat_bad_i,
+    input  logic                                       beat_abort_i,
+    // TCM port (atomics) and the responses tagged for a slot
+    output logic                                       tcm_valid_o,
+    output idscp_pkg::tcm_req_t                        tcm_req_o,
+    input  logic                                       tcm_gnt_i,
+    input  logic                                       tcm_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t                        tcm_rsp_i,
+    // Uncached load port
+    output logic                                       unc_req_valid_o,
+    input  logic                                       unc_req_ready_i,
+    output idscp_pkg::mem_req_t                        unc_req_o,
+    input  logic                                       unc_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                        unc_rsp_i,
+    // Register bus and hart fast page
+    output logic                                       rb_req_valid_o,
+    input  logic                                       rb_req_ready_i,
+    output idscp_pkg::rb_req_t                         rb_req_o,
+    input  logic                                       rb_rsp_valid_i,
+    input  idscp_pkg::rb_rsp_t                         rb_rsp_i,
+    output logic                                       fp_req_valid_o,
+    input  logic                                       fp_req_ready_i,
+    output idscp_pkg::rb_req_t                         fp_req_o,
+    input  logic                                       fp_rsp_valid_i,
+    input  idscp_pkg::rb_rsp_t                         fp_rsp_i,
+    // I-cache invalidation (FENCE.I)
+    output logic                                       ic_invalidate_o,
+    input  logic                                       ic_invalidate_busy_i,
+    // Completions
+    output logic                                       cpl_valid_o,
+    input  logic                                       cpl_ready_i,
+    output idscp_cmp_pkg::lsu_cpl_t                    cpl_o
+);
+
+  import idscp_pkg::*;
+  import idscp_dc_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_riscv_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_park: bad Cfg")
+  `IDSCP_STATIC_ASSERT(g_tag_check, N < 8, "idscp_dc_park: slot tags need N < 8")
+
+  localparam int unsigned NumPorts = 4;
+
+  slot_state_e                state_q    [       N];
+  slot_state_e                state_d    [       N];
+  slot_port_e                 port_q     [       N];
+  lsu_req_t                   req_q      [       N];
+  epoch_t                     epoch_q    [       N];
+  logic        [MshrIdxW-1:0] mshr_q     [       N];
+  word_t                      rdata_q    [       N];
+  logic                       fault_q    [       N];
+  exc_cause_e                 cause_q    [       N];
+  logic        [       N-1:0] outst_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Port requests: fixed priority over harts, the choice locked until accepted
+  // ---------------------------------------------------------------------------------------------
+  logic        [       N-1:0] port_req   [NumPorts];
+  logic        [NumPorts-1:0] port_valid;
+  logic        [NumPorts-1:0] port_fire;
+  logic        [NumPorts-1:0] lock_q;
+  logic        [   HIdxW-1:0] lock_idx_q [NumPorts];
+  logic        [   HIdxW-1:0] port_sel   [NumPorts];
+  logic        [NumPorts-1:0] port_ready;
+
+  for (genvar h = 0; h < N; h++) begin : g_port_req
+    for (genvar p = 0; p < NumPorts; p++) begin : g_p
+      assign port_req[p][h] = (state_q[h] == SLOT_ISSUE) && (port_q[h] == slot_port_e'(p))
+                              && !sb_hart_busy_i[h] && !outst_q[h];
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_sel
+    always_comb begin
+      port_sel[p] = '0;
+      for (int h = N - 1; h >= 0; h--) begin
+        if (port_req[p][h]) begin
+          port_sel[p] = HIdxW'(h);
+        end
+      end
+      if (lock_q[p]) begin
+        port_sel[p] = lock_idx_q[p];
+      end
+    end
+    assign port_valid[p] = |port_req[p];
+    assign port_fire[p]  = port_valid[p] && port_ready[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_q[p] <= 1'b0;
+        lock_idx_q[p] <= '0;
+      end else begin
+        lock_q[p] <= port_valid[p] && !port_ready[p];
+        lock_idx_q[p] <= port_sel[p];
+      end
+    end
+  end
+
+  assign port_ready[PORT_TCM] = tcm_gnt_i;
+  assign port_ready[PORT_RB]  = rb_req_ready_i;
+  assign port_ready[PORT_FP]  = fp_req_ready_i;
+  assign port_ready[PORT_UNC] = unc_req_ready_i;
+
+  // Request payloads
+  lsu_req_t tcm_src;
+  lsu_req_t rb_src;
+  lsu_req_t fp_src;
+  lsu_req_t unc_src;
+  assign tcm_src = req_q[port_sel[PORT_TCM]];
+  assign rb_src  = req_q[port_sel[PORT_RB]];
+  assign fp_src  = req_q[port_sel[PORT_FP]];
+  assign unc_src = req_q[port_sel[PORT_UNC]];
+
+  always_comb begin
+    tcm_req_o = '0;
+    tcm_req_o.master = TCM_MST_CMP;
+    tcm_req_o.hart = tcm_src.hart;
+    tcm_req_o.addr = tcm_src.addr;
+    tcm_req_o.op = (tcm_src.op == LSU_LR) ? TCM_OP_LR
+                 : (tcm_src.op == LSU_SC) ? TCM_OP_SC : TCM_OP_AMO;
+    tcm_req_o.amo = tcm_src.amo;
+    tcm_req_o.be = lane_be(tcm_src.addr[2:0], 2'd2);
+    tcm_req_o.wdata = lane_data(tcm_src.wdata, tcm_src.addr[2:0]);
+    tcm_req_o.tag = TcmTagW'(port_sel[PORT_TCM]);
+  end
+  assign tcm_valid_o = port_valid[PORT_TCM];
+
+  function automatic rb_req_t make_rb(lsu_req_t r);
+    rb_req_t q;
+    logic [7:0] be;
+    q = '0;
+    be = lane_be({1'b0, r.addr[1:0]}, r.size);
+    q.master = RB_MST_CMP;
+    q.hart = r.hart;
+    q.addr = r.addr;
+    q.write = (r.op == LSU_STORE);
+    q.strb = be[3:0];
+    q.wdata = r.wdata << {r.addr[1:0], 3'b000};
+    return q;
+  endfunction
+
+  assign rb_req_o = make_rb(rb_src);
+  assign fp_req_o = make_rb(fp_src);
+  assign rb_req_valid_o = port_valid[PORT_RB];
+  assign fp_req_valid_o = port_valid[PORT_FP];
+
+  always_comb begin
+    unc_req_o = '0;
+    unc_req_o.src = MEM_SRC_UNC;
+    unc_req_o.hart = unc_src.hart;
+    unc_req_o.epoch = epoch_q[port_sel[PORT_UNC]];
+    unc_req_o.tag = '0;
+    unc_req_o.addr = unc_src.addr;
+    unc_req_o.write = 1'b0;
+    unc_req_o.burst = 1'b0;
+    unc_req_o.size = unc_src.size;
+    unc_req_o.privileged = 1'b1;
+    unc_req_o.instr = 1'b0;
+  end
+  assign unc_req_valid_o = port_valid[PORT_UNC];
+
+  // ---------------------------------------------------------------------------------------------
+  // Responses: register bus and fast page answer in order (hart FIFO); TCM by tag; uncached by
+  // hart and epoch
+  // ---------------------------------------------------------------------------------------------
+  logic             rb_head_valid;
+  logic [HIdxW-1:0] rb_head;
+  logic             fp_head_valid;
+  logic [HIdxW-1:0] fp_head;
+  logic             rb_fifo_ready;
+  logic             fp_fifo_ready;
+
+  idscp_fifo #(
+      .Width(HIdxW),
+      .Depth(N)
+  ) u_rb_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (port_fire[PORT_RB]),
+      .in_ready_o (rb_fifo_ready),
+      .in_data_i  (port_sel[PORT_RB]),
+      .out_valid_o(rb_head_valid),
+      .out_ready_i(rb_rsp_valid_i),
+      .out_data_o (rb_head),
+      .count_o    ()
+  );
+
+  idscp_fifo #(
+      .Width(HIdxW),
+      .Depth(N)
+  ) u_fp_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (port_fire[PORT_FP]),
+      .in_ready_o (fp_fifo_ready),
+      .in_data_i  (port_sel[PORT_FP]),
+      .out_valid_o(fp_head_valid),
+      .out_ready_i(fp_rsp_valid_i),
+      .out_data_o (fp_head),
+      .count_o    ()
+  );
+
+  logic   [N-1:0] rsp_here;
+  dword_t         rsp_data    [N];
+  logic   [N-1:0] rsp_bad;
+  logic   [N-1:0] rsp_sc_fail;
+
+  always_comb begin
+    for (int unsigned h = 0; h < N; h++) begin
+      rsp_here[h] = 1'b0;
+      rsp_data[h] = '0;
+      rsp_bad[h] = 1'b0;
+      rsp_sc_fail[h] = 1'b0;
+      if (tcm_rsp_valid_i && (tcm_rsp_i.tag == TcmTagW'(h))) begin
+        rsp_here[h] = 1'b1;
+        rsp_data[h] = tcm_rsp_i.rdata;
+        rsp_bad[h] = tcm_rsp_i.poison || tcm_rsp_i.error;
+        rsp_sc_fail[h] = tcm_rsp_i.sc_fail;
+      end
+      if (unc_rsp_valid_i && (unc_rsp_i.hart == hart_id_t'(h + 1))) begin
+        rsp_here[h] = 1'b1;
+        rsp_data[h] = unc_rsp_i.rdata;
+        rsp_bad[h]  = unc_rsp_i.poison || unc_rsp_i.error;
+      end
+      if (rb_rsp_valid_i && (rb_head == HIdxW'(h))) begin
+        rsp_here[h] = 1'b1;
+        rsp_data[h] = {rb_rsp_i.rdata, rb_rsp_i.rdata};
+        rsp_bad[h]  = rb_rsp_i.error;
+      end
+      if (fp_rsp_valid_i && (fp_head == HIdxW'(h))) begin
+        rsp_here[h] = 1'b1;
+        rsp_data[h] = {fp_rsp_i.rdata, fp_rsp_i.rdata};
+        rsp_bad[h]  = fp_rsp_i.error;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // FENCE.I: one invalidation at a time; busy is sampled from the second cycle after the pulse
+  // ---------------------------------------------------------------------------------------------
+  logic             fi_active_q;
+  logic [HIdxW-1:0] fi_owner_q;
+  logic [      1:0] fi_age_q;
+  logic             fi_pulse_q;
+  logic [    N-1:0] fi_req;
+  logic             fi_start;
+  logic [HIdxW-1:0] fi_start_idx;
+  logic             fi_done;
+
+  for (genvar h = 0; h < N; h++) begin : g_fi_req
+    assign fi_req[h] = (state_q[h] == SLOT_FENCE_I) && !sb_hart_busy_i[h];
+  end
+
+  always_comb begin
+    fi_start_idx = '0;
+    for (int h = N - 1; h >= 0; h--) begin
+      if (fi_req[h]) begin
+        fi_start_idx = HIdxW'(h);
+      end
+    end
+  end
+  assign fi_start = !fi_active_q && (|fi_req);
+  assign fi_done = fi_active_q && (fi_age_q == 2'd2) && !ic_invalidate_busy_i;
+  assign ic_invalidate_o = fi_pulse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fi_active_q <= 1'b0;
+      fi_owner_q <= '0;
+      fi_age_q <= '0;
+      fi_pulse_q <= 1'b0;
+    end else begin
+      fi_pulse_q <= fi_start;
+      if (fi_start) begin
+        fi_active_q <= 1'b1;
+        fi_owner_q <= fi_start_idx;
+        fi_age_q <= '0;
+      end else if (fi_active_q) begin
+        if (fi_age_q != 2'd2) begin
+          fi_age_q <= fi_age_q + 1'b1;
+        end
+        if (fi_done) begin
+          fi_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Replay and completion selection
+  // ---------------------------------------------------------------------------------------------
+  logic [    N-1:0] rp_req;
+  logic [HIdxW-1:0] rp_idx;
+  logic [    N-1:0] done_req;
+  logic [    N-1:0] cpl_gnt;
+  logic [HIdxW-1:0] cpl_idx;
+  logic             cpl_load;
+
+  for (genvar h = 0; h < N; h++) begin : g_sel_req
+    assign rp_req[h]   = (state_q[h] == SLOT_REPLAY);
+    assign done_req[h] = (state_q[h] == SLOT_DONE);
+  end
+
+  always_comb begin
+    rp_idx = '0;
+    for (int h = N - 1; h >= 0; h--) begin
+      if (rp_req[h]) begin
+        rp_idx = HIdxW'(h);
+      end
+    end
+  end
+  assign rp_valid_o = |rp_req;
+  assign rp_req_o   = req_q[rp_idx];
+
+  idscp_rr_arb #(
+      .N(N)
+  ) u_cpl_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (done_req),
+      .advance_i(cpl_load),
+      .gnt_o    (cpl_gnt),
+      .gnt_idx_o(cpl_idx)
+  );
+
+  assign cpl_load = (|done_req) && (!cpl_valid_o || cpl_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_o <= 1'b0;
+    end else if (cpl_load) begin
+      cpl_valid_o <= 1'b1;
+    end else if (cpl_ready_i) begin
+      cpl_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_load) begin
+      cpl_o.hart  <= req_q[cpl_idx].hart;
+      cpl_o.fault <= fault_q[cpl_idx];
+      cpl_o.cause <= cause_q[cpl_idx];
+      cpl_o.rdata <= rdata_q[cpl_idx];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot state machines
+  // ---------------------------------------------------------------------------------------------
+  for (genvar h = 0; h < N; h++) begin : g_slot
+    logic       wr_here;
+    logic       cancel;
+    logic       issued;
+    logic       beat_mine;
+    logic       take_rsp;
+    logic       set_result;
+    word_t      res_rdata;
+    logic       res_fault;
+    exc_cause_e res_cause;
+    lsu_req_t   r;
+
+    assign r = req_q[h];
+    assign wr_here = wr_valid_i && (wr_idx_i == HIdxW'(h));
+    assign cancel = (state_q[h] != SLOT_IDLE) && (epoch_i[h] != epoch_q[h]);
+    assign issued = port_fire[port_q[h]] && (port_sel[port_q[h]] == HIdxW'(h))
+                    && port_req[port_q[h]][h];
+    assign beat_mine = beat_valid_i && (beat_mshr_i == mshr_q[h]);
+    assign take_rsp = rsp_here[h] && (state_q[h] == SLOT_WAIT_RSP);
+
+    // Next state
+    always_comb begin
+      state_d[h] = state_q[h];
+      set_result = 1'b0;
+      res_rdata  = '0;
+      res_fault  = 1'b0;
+      res_cause  = (r.op == LSU_LOAD || r.op == LSU_LR) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+      case (state_q[h])
+        SLOT_REPLAY: begin
+          if (rp_gnt_i && (rp_idx == HIdxW'(h))) begin
+            state_d[h] = SLOT_LOOKUP;
+          end
+        end
+        SLOT_NEED_MSHR: begin
+          if (mshr_free_i) begin
+            state_d[h] = SLOT_REPLAY;
+          end
+        end
+        SLOT_WAIT_SB: begin
+          if (sb_ack_i) begin
+            state_d[h] = SLOT_REPLAY;
+          end
+        end
+        SLOT_WAIT_FILL: begin
+          if (beat_mine && (beat_dword_i == r.addr[4:3])) begin
+            state_d[h] = SLOT_DONE;
+            set_result = 1'b1;
+            res_fault  = beat_bad_i;
+            res_rdata  = load_align(beat_data_i, r.addr[2:0], r.size, r.is_unsigned);
+          end else if (beat_mine && beat_abort_i) begin
+            state_d[h] = SLOT_DONE;
+            set_result = 1'b1;
+            res_fault  = 1'b1;
+          end
+        end
+        SLOT_ISSUE: begin
+          if (issued) begin
+            state_d[h] = SLOT_WAIT_RSP;
+          end
+        end
+        SLOT_WAIT_RSP: begin
+          if (take_rsp) begin
+            state_d[h] = SLOT_DONE;
+            set_result = 1'b1;
+            res_fault  = rsp_bad[h];
+            if (r.op == LSU_SC) begin
+              res_rdata = {31'h0, rsp_sc_fail[h]};
+            end else if (r.op == LSU_STORE) begin
+              res_rdata = '0;
+            end else begin
+              res_rdata = load_align(rsp_data[h], r.addr[2:0], (r.op == LSU_LOAD) ? r.size : 2'd2,
+                                     r.is_unsigned);
+            end
+          end
+        end
+        SLOT_FENCE: begin
+          if (!sb_hart_busy_i[h]) begin
+            state_d[h] = SLOT_DONE;
+            set_result = 1'b1;
+          end
+        end
+        SLOT_FENCE_I: begin
+          if (fi_done && (fi_owner_q == HIdxW'(h))) begin
+            state_d[h] = SLOT_DONE;
+            set_result = 1'b1;
+          end
+        end
+        SLOT_DONE: begin
+          if (cpl_load && cpl_gnt[h]) begin
+            state_d[h] = SLOT_IDLE;
+          end
+        end
+        default: ;
+      endcase
+      if (wr_here) begin
+        state_d[h] = wr_state_i;
+      end
+      if (cancel) begin
+        state_d[h] = SLOT_IDLE;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[h] <= SLOT_IDLE;
+        outst_q[h] <= 1'b0;
+      end else begin
+        state_q[h] <= state_d[h];
+        if (issued) begin
+          outst_q[h] <= 1'b1;
+        end else if (rsp_here[h]) begin
+          outst_q[h] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_here) begin
+        port_q[h]  <= wr_port_i;
+        req_q[h]   <= wr_req_i;
+        mshr_q[h]  <= wr_mshr_i;
+        rdata_q[h] <= wr_rdata_i;
+        fault_q[h] <= wr_fault_i;
+        cause_q[h] <= wr_cause_i;
+        if (state_q[h] == SLOT_IDLE) begin
+          epoch_q[h] <= epoch_i[h];
+        end
+      end else if (set_result) begin
+        rdata_q[h] <= res_rdata;
+        fault_q[h] <= res_fault;
+        cause_q[h] <= res_cause;
+      end
+    end
+
+    assign slot_idle_o[h]   = (state_q[h] == SLOT_IDLE);
+    assign outstanding_o[h] = outst_q[h];
+
+    // A slot is written by the pipeline only while idle, by a replay only while in lookup.
+    `IDSCP_ASSERT(a_wr_state,
+                  wr_here |-> ((state_q[h] == SLOT_IDLE) || (state_q[h] == SLOT_LOOKUP)), clk_i,
+                  rst_ni)
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(a_rb_order_room, port_fire[PORT_RB] |-> rb_fifo_ready, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_fp_order_room, port_fire[PORT_FP] |-> fp_fifo_ready, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rb_rsp_expected, rb_rsp_valid_i |-> rb_head_valid, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_fp_rsp_expected, fp_rsp_valid_i |-> fp_head_valid, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_cpl_gnt_onehot, cpl_gnt, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_cpl_hs, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_rb_hs, rb_req_valid_o, rb_req_ready_i, rb_req_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_fp_hs, fp_req_valid_o, fp_req_ready_i, fp_req_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_unc_hs, unc_req_valid_o, unc_req_ready_i, unc_req_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,112 @@
+// idscp_dc_pkg: private types and helper functions of the load-store unit and data cache.
+// Access classes from the address decode, parked-slot states, the kinds of operation that use the
+// cache-array port in stage X, and the byte-lane helpers shared by the store buffer, the fill
+// buffers and the load aligners.
+package idscp_dc_pkg;
+
+  import idscp_pkg::*;
+
+  localparam int unsigned LineOffW = $clog2(idscp_cfg_pkg::LineBytes);  // 5
+  localparam int unsigned LineAddrW = AddrW - LineOffW;  // line address bits
+  localparam int unsigned DwordsPerLine = idscp_cfg_pkg::LineBytes / 8;  // 4
+  localparam int unsigned WordsPerLine = idscp_cfg_pkg::LineBytes / 4;  // 8
+  localparam int unsigned CodeW = 39;  // SECDED (39,32) word
+  localparam int unsigned LineCodeW = WordsPerLine * CodeW;  // 312
+  localparam int unsigned DwordAddrW = AddrW - 3;
+
+  typedef logic [LineAddrW-1:0] line_addr_t;
+  typedef logic [DwordAddrW-1:0] dword_addr_t;
+  typedef logic [1:0] dword_sel_t;  // doubleword in a line
+
+  // Tag of a TCM request issued by the LSU: X-stage load, parked slot h, or store-buffer entry.
+  localparam logic [TcmTagW-1:0] TcmTagXLoad = 4'b0111;
+  localparam int unsigned TcmTagSbBit = 3;
+
+  // Access class of a request, from the address decode in M.
+  typedef enum logic [3:0] {
+    CLS_FAULT    = 4'd0,  // precise fault (cause in the decode result)
+    CLS_CACHE    = 4'd1,  // cacheable load through the data cache
+    CLS_TCM_LOAD = 4'd2,  // ITCM or DTCM load
+    CLS_STORE    = 4'd3,  // store through the store buffer (DTCM or external)
+    CLS_RB       = 4'd4,  // shared register segment, after commit
+    CLS_FP       = 4'd5,  // hart fast page, after commit
+    CLS_UNC_LOAD = 4'd6,  // non-cacheable or device external load, after commit
+    CLS_ATOMIC   = 4'd7,  // AMO, LR or SC to the DTCM, after commit and store drain
+    CLS_FENCE    = 4'd8,
+    CLS_FENCE_I  = 4'd9
+  } acc_class_e;
+
+  // Parked-slot state of one hart.
+  typedef enum logic [3:0] {
+    SLOT_IDLE      = 4'd0,
+    SLOT_REPLAY    = 4'd1,  // wants an array lookup (replay of a load)
+    SLOT_NEED_MSHR = 4'd2,  // miss without a free MSHR: replays when one frees
+    SLOT_WAIT_SB   = 4'd3,  // overlaps a store-buffer entry: replays after the next ack
+    SLOT_WAIT_FILL = 4'd4,  // waits for its doubleword in a fill buffer
+    SLOT_ISSUE     = 4'd5,  // non-speculative access waiting for drain and its port
+    SLOT_WAIT_RSP  = 4'd6,  // issued, waiting for the response
+    SLOT_FENCE     = 4'd7,  // waits until the hart's stores are acknowledged
+    SLOT_FENCE_I   = 4'd8,  // waits for stores, then the I-cache invalidation
+    SLOT_DONE      = 4'd9,  // result held for lsu_cpl
+    SLOT_LOOKUP    = 4'd10  // replay lookup in flight through X, M and W
+  } slot_state_e;
+
+  // Port used by a non-speculative access of a parked slot.
+  typedef enum logic [1:0] {
+    PORT_TCM = 2'd0,
+    PORT_RB  = 2'd1,
+    PORT_FP  = 2'd2,
+    PORT_UNC = 2'd3
+  } slot_port_e;
+
+  // User of the cache-array port in X.
+  typedef enum logic [1:0] {
+    XOP_PIPE   = 2'd0,  // pipeline request
+    XOP_REPLAY = 2'd1,  // replay of a parked load
+    XOP_PROBE  = 2'd2   // prefetch probe
+  } xop_kind_e;
+
+  // Source of a load's data in W.
+  typedef enum logic [2:0] {
+    SRC_NONE  = 3'd0,  // no data: miss, wait, or not a load
+    SRC_CACHE = 3'd1,  // cache data array (SECDED decoded in W)
+    SRC_FB    = 3'd2,  // line fill buffer
+    SRC_SB    = 3'd3,  // forwarded from the hart's store-buffer entry
+    SRC_TCM   = 3'd4   // TCM response granted in X
+  } data_src_e;
+
+  // Byte enables of an access of 2**size bytes at byte offset off inside a doubleword.
+  function automatic logic [7:0] lane_be(logic [2:0] off, logic [1:0] size);
+    logic [7:0] mask;
+    case (size)
+      2'd0:    mask = 8'h01;
+      2'd1:    mask = 8'h03;
+      2'd2:    mask = 8'h0F;
+      default: mask = 8'hFF;
+    endcase
+    return mask << off;
+  endfunction
+
+  // Store data aligned to bit 0, replicated onto its doubleword lanes.
+  function automatic dword_t lane_data(word_t wdata, logic [2:0] off);
+    dword_t data;
+    data = {32'h0, wdata} << {off, 3'b000};
+    return data;
+  endfunction
+
+  // Load data of 2**size bytes at byte offset off of a doubleword, aligned and extended.
+  function automatic word_t load_align(dword_t data, logic [2:0] off, logic [1:0] size,
+                                       logic is_unsigned);
+    word_t word;
+    word_t result;
+    word = off[2] ? data[63:32] : data[31:0];
+    word = word >> {off[1:0], 3'b000};
+    case (size)
+      2'd0:    result = is_unsigned ? {24'h0, word[7:0]} : {{24{word[7]}}, word[7:0]};
+      2'd1:    result = is_unsigned ? {16'h0, word[15:0]} : {{16{word[15]}}, word[15:0]};
+      default: result = word;
+    endcase
+    return result;
+  endfunction
+
+endpackage

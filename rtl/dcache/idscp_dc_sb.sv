@@ -1,0 +1,348 @@
+// idscp_dc_sb: merging store buffer of the compute harts.
+// Function: Cfg.sb_entries entries in age order, each an aligned doubleword with byte enables,
+// written by committed stores in W. A store merges into a queued (not yet presented) entry of the
+// same hart and doubleword unless either is a device store; a DTCM entry stays within one 32-bit
+// word (the DTCM port writes one word). Entries issue in age order, one per cycle, to the TCM port
+// (DTCM) or the memory port (single-beat write with strobes). An entry is acknowledged by the TCM
+// response (tag = entry) or the write acknowledge (hart, epoch, tag); it then stops taking part in
+// forwarding and ordering and is retired at the head. M-stage lookup for loads: overlap with any
+// unacknowledged entry, and forwarding when exactly one entry overlaps, of the load's hart, and it
+// covers every byte of the load.
+// Latency: an entry can issue the cycle after it is written; acknowledges free it one cycle later.
+`include "idscp_assert.svh"
+
+module idscp_dc_sb #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    localparam int unsigned N = Cfg.num_cmp_harts,
+    localparam int unsigned CntW = $clog2(Cfg.sb_entries + 1)
+) (
+    // Clock and reset
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // W: committed store
+    input  logic                                st_valid_i,
+    input  idscp_pkg::hart_id_t                 st_hart_i,
+    input  idscp_pkg::epoch_t                   st_epoch_i,
+    input  idscp_pkg::addr_t                    st_addr_i,
+    input  logic                     [     1:0] st_size_i,
+    input  idscp_pkg::word_t                    st_wdata_i,
+    input  logic                                st_to_tcm_i,
+    input  logic                                st_device_i,
+    input  logic                                st_cacheable_i,
+    // M: load lookup
+    input  idscp_pkg::hart_id_t                 ld_hart_i,
+    input  idscp_pkg::addr_t                    ld_addr_i,
+    input  logic                     [     1:0] ld_size_i,
+    output logic                                ld_overlap_o,
+    output logic                                ld_fwd_o,
+    output idscp_pkg::dword_t                   ld_fwd_data_o,
+    // Occupancy
+    output logic                     [CntW-1:0] free_cnt_o,
+    output logic                     [   N-1:0] hart_busy_o,
+    // Memory port (MEM_SRC_SB)
+    output logic                                sb_req_valid_o,
+    input  logic                                sb_req_ready_i,
+    output idscp_pkg::mem_req_t                 sb_req_o,
+    input  logic                                sb_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                 sb_rsp_i,
+    // TCM port (DTCM writes) and the responses tagged for the store buffer
+    output logic                                tcm_valid_o,
+    output idscp_pkg::tcm_req_t                 tcm_req_o,
+    input  logic                                tcm_gnt_i,
+    input  logic                                tcm_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t                 tcm_rsp_i,
+    // Acknowledge events
+    output logic                                ack_any_o,
+    output logic                                ack_mem_cacheable_o,
+    output idscp_dc_pkg::line_addr_t            ack_line_o,
+    output logic                                wr_err_o,
+    output idscp_pkg::hart_id_t                 wr_err_hart_o,
+    output idscp_pkg::epoch_t                   wr_err_epoch_o
+);
+
+  import idscp_pkg::*;
+  import idscp_dc_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_sb: bad Cfg")
+
+  localparam int unsigned E = Cfg.sb_entries;
+  localparam int unsigned IdxW = $clog2(E);
+
+  typedef logic [IdxW-1:0] idx_t;
+
+  typedef struct packed {
+    hart_id_t    hart;
+    epoch_t      epoch;
+    dword_addr_t dword;
+    logic [7:0]  be;
+    dword_t      data;
+    logic        to_tcm;
+    logic        device;
+    logic        cacheable;
+    logic [1:0]  size;       // single store: its size; merged: 3
+    logic [2:0]  off;        // single store: its byte offset; merged: 0
+  } entry_t;
+
+  logic   [E-1:0] valid_q;
+  logic   [E-1:0] issued_q;
+  logic   [E-1:0] acked_q;
+  entry_t         ent_q     [E];
+  idx_t           head_q;
+  idx_t           iss_q;
+  idx_t           tail_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue: the entry at the issue pointer, in age order
+  // ---------------------------------------------------------------------------------------------
+  logic           iss_valid;
+  logic           iss_fire;
+  entry_t         iss_ent;
+
+  assign iss_ent = ent_q[iss_q];
+  assign iss_valid = valid_q[iss_q] && !issued_q[iss_q];
+  assign tcm_valid_o = iss_valid && iss_ent.to_tcm;
+  assign sb_req_valid_o = iss_valid && !iss_ent.to_tcm;
+  assign iss_fire = (tcm_valid_o && tcm_gnt_i) || (sb_req_valid_o && sb_req_ready_i);
+
+  always_comb begin
+    tcm_req_o = '0;
+    tcm_req_o.master = TCM_MST_CMP;
+    tcm_req_o.hart = iss_ent.hart;
+    tcm_req_o.addr = {iss_ent.dword, (iss_ent.be[3:0] == 4'h0), 2'b00};
+    tcm_req_o.op = TCM_OP_WRITE;
+    tcm_req_o.amo = AMO_SWAP;
+    tcm_req_o.be = iss_ent.be;
+    tcm_req_o.wdata = iss_ent.data;
+    tcm_req_o.tag = {1'b1, (TcmTagW - 1)'(iss_q)};
+  end
+
+  // Device stores all use tag 0: one AXI ID per hart keeps them in order. Others use the entry.
+  always_comb begin
+    sb_req_o = '0;
+    sb_req_o.src = MEM_SRC_SB;
+    sb_req_o.hart = iss_ent.hart;
+    sb_req_o.epoch = iss_ent.epoch;
+    sb_req_o.tag = iss_ent.device ? '0 : MemTagW'(iss_q);
+    sb_req_o.addr = {iss_ent.dword, iss_ent.off};
+    sb_req_o.write = 1'b1;
+    sb_req_o.burst = 1'b0;
+    sb_req_o.size = iss_ent.size;
+    sb_req_o.privileged = 1'b1;
+    sb_req_o.instr = 1'b0;
+    sb_req_o.wdata = iss_ent.data;
+    sb_req_o.wstrb = iss_ent.be;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Acknowledges
+  // ---------------------------------------------------------------------------------------------
+  logic tcm_ack;
+  idx_t tcm_ack_idx;
+  logic mem_ack;
+  idx_t mem_ack_idx;
+
+  assign tcm_ack = tcm_rsp_valid_i && tcm_rsp_i.tag[TcmTagSbBit];
+  assign tcm_ack_idx = tcm_rsp_i.tag[IdxW-1:0];
+
+  logic tcm_ack_expected;
+  assign tcm_ack_expected = valid_q[tcm_ack_idx] && issued_q[tcm_ack_idx]
+                            && !acked_q[tcm_ack_idx] && ent_q[tcm_ack_idx].to_tcm;
+
+  // The write acknowledge belongs to the oldest issued, unacknowledged memory entry with the
+  // same hart, epoch and tag (same-ID writes complete in order).
+  always_comb begin
+    mem_ack = 1'b0;
+    mem_ack_idx = '0;
+    for (int i = E - 1; i >= 0; i--) begin
+      idx_t   k;
+      entry_t e;
+      logic   tag_ok;
+      k = head_q + idx_t'(i);
+      e = ent_q[k];
+      tag_ok = e.device ? (sb_rsp_i.tag == '0) : (sb_rsp_i.tag == MemTagW'(k));
+      if (sb_rsp_valid_i && valid_q[k] && issued_q[k] && !acked_q[k] && !e.to_tcm
+          && (e.hart == sb_rsp_i.hart) && (e.epoch == sb_rsp_i.epoch) && tag_ok) begin
+        mem_ack = 1'b1;
+        mem_ack_idx = k;
+      end
+    end
+  end
+
+  assign ack_any_o = tcm_ack || mem_ack;
+  assign ack_mem_cacheable_o = mem_ack && ent_q[mem_ack_idx].cacheable;
+  assign ack_line_o = ent_q[mem_ack_idx].dword[DwordAddrW-1:2];
+
+  // Write errors (imprecise): a memory write error wins over a TCM one in the same cycle.
+  always_comb begin
+    wr_err_o = 1'b0;
+    wr_err_hart_o = ent_q[mem_ack_idx].hart;
+    wr_err_epoch_o = ent_q[mem_ack_idx].epoch;
+    if (mem_ack && sb_rsp_i.error) begin
+      wr_err_o = 1'b1;
+    end else if (tcm_ack && tcm_rsp_i.error) begin
+      wr_err_o = 1'b1;
+      wr_err_hart_o = ent_q[tcm_ack_idx].hart;
+      wr_err_epoch_o = ent_q[tcm_ack_idx].epoch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // W: merge or allocate
+  // ---------------------------------------------------------------------------------------------
+  dword_addr_t         st_dword;
+  logic        [  7:0] st_be;
+  dword_t              st_data;
+  logic        [E-1:0] merge_hit;
+  logic                merge;
+  idx_t                merge_idx;
+
+  assign st_dword = st_addr_i[AddrW-1:3];
+  assign st_be = lane_be(st_addr_i[2:0], st_size_i);
+  assign st_data = lane_data(st_wdata_i, st_addr_i[2:0]);
+
+  for (genvar i = 0; i < E; i++) begin : g_merge
+    logic same_word;
+    assign same_word = !ent_q[i].to_tcm || ((ent_q[i].be[3:0] == 4'h0) == (st_be[3:0] == 4'h0));
+    // The entry at the issue pointer may be presented on a port: it no longer merges.
+    assign merge_hit[i] = valid_q[i] && !issued_q[i] && !(iss_valid && (iss_q == idx_t'(i)))
+                          && !ent_q[i].device && !st_device_i && (ent_q[i].hart == st_hart_i)
+                          && (ent_q[i].dword == st_dword) && same_word;
+  end
+
+  always_comb begin
+    merge = 1'b0;
+    merge_idx = '0;
+    for (int i = E - 1; i >= 0; i--) begin
+      if (merge_hit[i]) begin
+        merge = 1'b1;
+        merge_idx = idx_t'(i);
+      end
+    end
+  end
+
+  logic alloc;
+  assign alloc = st_valid_i && !merge;
+
+  // ---------------------------------------------------------------------------------------------
+  // M: load lookup
+  // ---------------------------------------------------------------------------------------------
+  logic [  7:0] ld_be;
+  logic [E-1:0] ld_hit;
+  assign ld_be = lane_be(ld_addr_i[2:0], ld_size_i);
+
+  for (genvar i = 0; i < E; i++) begin : g_lookup
+    assign ld_hit[i] = valid_q[i] && !acked_q[i] && (ent_q[i].dword == ld_addr_i[AddrW-1:3])
+                       && ((ent_q[i].be & ld_be) != 8'h00);
+  end
+
+  always_comb begin
+    ld_fwd_o = 1'b0;
+    ld_fwd_data_o = '0;
+    for (int unsigned i = 0; i < E; i++) begin
+      if (ld_hit[i]) begin
+        ld_fwd_data_o = ent_q[i].data;
+        ld_fwd_o = (ent_q[i].hart == ld_hart_i) && ((ent_q[i].be & ld_be) == ld_be);
+      end
+    end
+    // Forwarding needs a single overlapping entry (the bytes of older entries are not merged).
+    if ((ld_hit & (ld_hit - 1'b1)) != '0) begin
+      ld_fwd_o = 1'b0;
+    end
+  end
+  assign ld_overlap_o = |ld_hit;
+
+  // ---------------------------------------------------------------------------------------------
+  // Occupancy
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    free_cnt_o  = CntW'(E);
+    hart_busy_o = '0;
+    for (int unsigned i = 0; i < E; i++) begin
+      if (valid_q[i]) begin
+        free_cnt_o = free_cnt_o - 1'b1;
+      end
+      if (valid_q[i] && !acked_q[i]) begin
+        for (int unsigned h = 0; h < N; h++) begin
+          if (ent_q[i].hart == hart_id_t'(h + 1)) begin
+            hart_busy_o[h] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  logic retire;
+  assign retire = valid_q[head_q] && acked_q[head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      issued_q <= '0;
+      acked_q <= '0;
+      head_q <= '0;
+      iss_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (alloc) begin
+        valid_q[tail_q] <= 1'b1;
+        issued_q[tail_q] <= 1'b0;
+        acked_q[tail_q] <= 1'b0;
+        tail_q <= tail_q + 1'b1;
+      end
+      if (iss_fire) begin
+        issued_q[iss_q] <= 1'b1;
+        iss_q <= iss_q + 1'b1;
+      end
+      if (tcm_ack) begin
+        acked_q[tcm_ack_idx] <= 1'b1;
+      end
+      if (mem_ack) begin
+        acked_q[mem_ack_idx] <= 1'b1;
+      end
+      if (retire) begin
+        valid_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      ent_q[tail_q].hart <= st_hart_i;
+      ent_q[tail_q].epoch <= st_epoch_i;
+      ent_q[tail_q].dword <= st_dword;
+      ent_q[tail_q].be <= st_be;
+      ent_q[tail_q].data <= st_data;
+      ent_q[tail_q].to_tcm <= st_to_tcm_i;
+      ent_q[tail_q].device <= st_device_i;
+      ent_q[tail_q].cacheable <= st_cacheable_i;
+      ent_q[tail_q].size <= st_size_i;
+      ent_q[tail_q].off <= st_addr_i[2:0];
+    end
+    if (st_valid_i && merge) begin
+      ent_q[merge_idx].be   <= ent_q[merge_idx].be | st_be;
+      ent_q[merge_idx].size <= 2'd3;
+      ent_q[merge_idx].off  <= 3'd0;
+      for (int unsigned b = 0; b < 8; b++) begin
+        if (st_be[b]) begin
+          ent_q[merge_idx].data[8*b+:8] <= st_data[8*b+:8];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(a_no_overflow, alloc |-> !valid_q[tail_q], clk_i, rst_ni)
+  `IDSCP_ASSERT(a_tcm_ack_owner, tcm_ack |-> tcm_ack_expected, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_mem_ack_owner, (sb_rsp_valid_i && sb_rsp_i.write) |-> mem_ack, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rsp_is_write, sb_rsp_valid_i |-> sb_rsp_i.write, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_merge_onehot, $onehot0(merge_hit), clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_sb_req_hs, sb_req_valid_o, sb_req_ready_i, sb_req_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_tcm_req_hs, tcm_valid_o, tcm_gnt_i, tcm_req_o, clk_i, rst_ni)
+
+endmodule
