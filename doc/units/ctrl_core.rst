@@ -1,0 +1,522 @@
+Control core (idscp_cc_core)
+============================
+
+The control core is hart 0 of the complex: an RV32EMC processor with Zicsr and Zifencei, machine
+and user modes, four PMP regions, a debug access port with triggers, and every flop triplicated.
+Folder ``rtl/ctrl_core``, module prefix ``idscp_cc_``, file list ``rtl/ctrl_core.f``.
+
+Interface and behaviour
+-----------------------
+
+Parameter
+~~~~~~~~~
+
+``Cfg`` (``idscp_cfg_pkg::cfg_t``, default ``CfgServerMain``). The core uses ``itcm_bytes`` and
+``dtcm_bytes`` (range checks) and ``pmp_regions`` (must be 4). ``cfg_check(Cfg)`` is asserted at
+elaboration.
+
+Ports
+~~~~~
+
+All types come from ``idscp_pkg``. Every request is a valid/ready pair: once valid is high the
+payload is stable until the grant (valid and ready in the same cycle). Responses are valid-only
+and never back-pressured. All request valids and payloads are driven from flops (no
+combinational path from any input to any request output).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Behaviour
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock; asynchronous active-low reset.
+   * - ``boot_addr_i`` (addr_t)
+     - in
+     - Reset vector strap, sampled in every cycle until the release (see Reset).
+   * - ``fetch_enable_i``
+     - in
+     - Boot release. The core does not fetch until it has seen this high once; the release
+       is sticky until reset.
+   * - ``itcm_req_valid_o/_ready_i/_o`` (tcm_req_t), ``itcm_rsp_valid_i/_i`` (tcm_rsp_t)
+     - out/in
+     - Instruction fetch from the ITCM: master ``TCM_MST_CC``, hart 0, op ``TCM_OP_READ``,
+       ``be`` all ones, tag 0, 8-byte aligned address. Response exactly ``TcmRspLatency`` (2)
+       cycles after the grant; ``error`` or ``poison`` marks the whole block as faulted. Up
+       to seven requests outstanding (four in practice with the 2-cycle latency).
+   * - ``imem_req_valid_o/_ready_i/_o`` (mem_req_t), ``imem_rsp_valid_i/_i`` (mem_rsp_t)
+     - out/in
+     - Uncached external fetch (boot ROM): src ``MEM_SRC_CC_I``, hart 0, epoch 0, tag 0,
+       single beat (``burst`` 0), ``size`` 3, 8-byte aligned address, ``instr`` 1,
+       ``privileged`` = current mode is M. Variable latency, responses in request order; up
+       to seven outstanding. ``error``/``poison`` faults the block.
+   * - ``dtcm_req_valid_o/_ready_i/_o``, ``dtcm_rsp_valid_i/_i``
+     - out/in
+     - Data access to ITCM and DTCM (the TCM subsystem routes by address): master
+       ``TCM_MST_CC``, hart 0, op ``TCM_OP_READ`` or ``TCM_OP_WRITE``, exact byte address,
+       ``be`` = the accessed bytes at lane ``addr[2:0]``, ``wdata`` = the store value
+       replicated over all lanes (byte x8, halfword x4, word x2), tag 0. Same timing as the
+       instruction TCM port. Response data is lane-aligned; the word is taken from
+       ``rdata[32*addr[2] +: 32]``.
+   * - ``dmem_req_*``, ``dmem_rsp_*``
+     - out/in
+     - External uncached data: src ``MEM_SRC_CC_D``, hart 0, epoch 0, tag 0, exact address,
+       single beat, ``size`` = log2 bytes (0..2), ``write``, ``wdata`` replicated as above,
+       ``wstrb`` = byte enables at ``addr[2:0]`` (0 for reads), ``privileged`` = effective
+       data privilege is M, ``instr`` 0. A store waits for its write acknowledge.
+   * - ``rbs_req_*``, ``rbs_rsp_*`` (rb_req_t/rb_rsp_t); ``rbp_req_*``, ``rbp_rsp_*``
+     - out/in
+     - Shared and private register segments: master ``RB_MST_CC``, hart 0, exact address,
+       ``write``, ``strb`` = accessed bytes at ``addr[1:0]``, ``wdata`` replicated. Response
+       one or more cycles after the grant; ``rdata`` is the 32-bit word containing the access.
+   * - ``irq_i`` (hart_irq_t)
+     - in
+     - Level interrupt lines, registered once inside (mip follows one cycle later):
+       ``meip`` -> mip[11], ``mtip`` -> mip[7], ``msip`` -> mip[3], ``local_irq[i]`` ->
+       mip[16+i].
+   * - ``mtime_i`` (64 bit)
+     - in
+     - Value returned by ``time``/``timeh`` (combinational).
+   * - ``dbg_req_i`` (dbg_req_t), ``dbg_rsp_o`` (dbg_rsp_t), ``dbg_trig_i`` (dbg_trigger_t x4)
+     - in/out
+     - Debug access port and triggers, see Debug.
+   * - ``retire_o`` (retire_t)
+     - out
+     - One record per retired instruction or taken trap, see Retire record.
+   * - ``err_o`` (err_event_t)
+     - out
+     - Voter disagreement event: ``valid`` in the cycle after any triplicated register
+       disagreed (registered one cycle), ``src`` ``ERR_SRC_CC_VOTER``, ``sev``
+       ``SEV_CORRECTED``, hart 0, ``addr`` 0, ``syndrome`` 0.
+   * - ``voter_count_o`` (32 bit)
+     - out
+     - Saturating count of cycles with ``err_o.valid`` (increments one cycle after the event,
+       i.e. two cycles after the disagreement); also CSR ``mvoterr`` (0xFC0).
+
+Address decode
+~~~~~~~~~~~~~~
+
+Data accesses (``idscp_pkg::decode_region`` of the byte address): ITCM with offset below
+``itcm_bytes`` and DTCM with offset below ``dtcm_bytes`` -> data TCM port; SHARED -> ``rbs``;
+PRIVATE -> ``rbp``; EXTERNAL -> ``dmem``; AXI subordinate registers, fast page, hole and TCM
+offsets past the configured size -> load access fault (cause 5) or store access fault (cause 7),
+no request. Fetch: ITCM (within ``itcm_bytes``) -> ``itcm``; EXTERNAL -> ``imem``; anything else ->
+instruction access fault (cause 1), no request.
+
+Reset and boot
+~~~~~~~~~~~~~~
+
+After reset the core is in M mode, all CSRs at their reset values, the pipeline empty and no
+request valid. While ``fetch_enable_i`` has not been high since reset the core samples
+``boot_addr_i`` every cycle and does nothing else. In the first cycle with ``fetch_enable_i``
+high the last sampled value is the start pc (bit 0 ignored); fetch requests start in the next
+cycle. A debug halt request is honoured only once instructions reach writeback.
+
+Instruction set
+~~~~~~~~~~~~~~~
+
+RV32E (x0..x15): any encoding that names x16..x31 in a used register field is an illegal
+instruction. M (all eight operations, iterative, RISC-V results for division by zero: quotient
+all ones, remainder = dividend; signed overflow: quotient -2^31, remainder 0). C: every RV32C
+encoding valid without F/D; reserved encodings (all-zero, ``c.addi4spn`` with zero immediate,
+``c.addi16sp``/``c.lui`` with zero immediate, ``c.lwsp`` with rd=0, ``c.jr`` with rs1=0, shift
+amounts with bit 5 set, RV64 ``c.subw``/``c.addw`` and the reserved quadrant-1 codes) and all
+floating-point compressed loads/stores are illegal. HINT encodings execute as no-ops. Zicsr;
+Zifencei (``FENCE.I`` flushes the fetch queue and refetches the next instruction). ``FENCE``
+(any pred/succ) is a no-op: each data access completes before the next one issues. The A
+extension opcode is illegal. ``ECALL``, ``EBREAK``, ``MRET``, ``WFI`` must match their exact
+encodings (``SRET``, ``DRET`` and others are illegal). ``mtval`` of an illegal instruction is the
+instruction as fetched (a compressed one zero-extended from 16 bits).
+
+Privilege and CSRs
+~~~~~~~~~~~~~~~~~~
+
+Modes M (3) and U (0). A CSR instruction is illegal when the CSR does not exist, when
+``addr[9:8]`` is above the current mode (U mode reaches only the user counters), when a user
+counter is read in U mode with its ``mcounteren`` bit clear, or when it writes a CSR with
+``addr[11:10] == 3`` (read-only). CSRRS/CSRRC with rs1 = x0 and CSRRSI/CSRRCI with uimm = 0 do
+not write (so they may read read-only CSRs); CSRRW/CSRRWI always write. ``dcsr`` and ``dpc`` are
+not accessible to instructions (illegal). Every CSR instruction that writes is followed by a
+refetch of the next instruction, so the new value applies to all later instructions including
+their fetch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CSR
+     - Reset
+     - Behaviour (WARL: written value legalized as stated)
+   * - mstatus 0x300
+     - 0
+     - MIE[3], MPIE[7], MPP[12:11], MPRV[17] writable, other bits 0. MPP: writing 3 gives M,
+       any other value gives U.
+   * - misa 0x301
+     - 0x40101014
+     - Writes ignored (RV32 E C M U).
+   * - mie 0x304
+     - 0
+     - Bits 3, 7, 11, 16..31 writable, others 0.
+   * - mtvec 0x305
+     - 0
+     - BASE[31:2] writable; MODE bit 0 writable (0 direct, 1 vectored), bit 1 reads 0 (mode 2
+       becomes 0, mode 3 becomes 1). Vectored: interrupts go to BASE + 4 x cause.
+   * - mcounteren 0x306
+     - 0
+     - Bits CY[0], TM[1], IR[2] writable, others 0.
+   * - mstatush 0x310
+     - 0
+     - Reads 0, writes ignored.
+   * - mscratch 0x340, mcause 0x342, mtval 0x343
+     - 0
+     - All 32 bits writable.
+   * - mepc 0x341
+     - 0
+     - Bit 0 reads 0.
+   * - mip 0x344
+     - 0
+     - Read-only bits, writes ignored: MSIP[3], MTIP[7], MEIP[11], local[31:16] from ``irq_i``
+       (registered one cycle).
+   * - pmpcfg0 0x3A0
+     - 0
+     - Four 8-bit entries (entry i in bits 8i+7..8i): R[0], W[1], X[2], A[4:3], L[7]; bits 5,
+       6 read 0; W is cleared when R is 0 (reserved combination). A locked entry (L=1) ignores
+       writes until reset.
+   * - pmpaddr0..3 0x3B0..0x3B3
+     - 0
+     - 32 bits (address bits [33:2]). Not writable when its entry is locked, or when the next
+       entry is locked and in TOR mode.
+   * - mcycle/mcycleh 0xB00/0xB80
+     - 0
+     - 64-bit, increments every cycle. A write replaces the named half; that cycle does not
+       increment.
+   * - minstret/minstreth 0xB02/0xB82
+     - 0
+     - 64-bit, increments per retired instruction (not for traps). A read returns the count of
+       instructions retired before the reading one. A write replaces the named half and the
+       writing instruction does not increment it.
+   * - cycle/time/instret 0xC00-0xC02, cycleh/timeh/instreth 0xC80-0xC82
+     - -
+     - Read-only views of mcycle, ``mtime_i``, minstret; U mode needs mcounteren CY/TM/IR.
+   * - mvendorid, marchid, mimpid, mhartid 0xF11-0xF14
+     - 0
+     - Read-only 0.
+   * - mvoterr 0xFC0
+     - 0
+     - Read-only: the saturating voter disagreement count (``voter_count_o``).
+   * - dcsr 0x7B0 (debug port only)
+     - 0x40000003
+     - xdebugver[31:28] = 4; ebreakm[15], ebreaku[12], step[2] writable; prv[1:0] writable
+       (3 gives M, other values U); cause[8:6] read-only (last halt cause).
+   * - dpc 0x7B1 (debug port only)
+     - 0
+     - Bit 0 reads 0. Written with the resume pc at every halt.
+
+Traps and interrupts
+~~~~~~~~~~~~~~~~~~~~
+
+Traps are precise and taken in the writeback stage. Trap entry: ``mepc`` = pc of the trapping
+instruction, ``mcause``, ``mtval``, ``mstatus.MPIE`` = MIE, MIE = 0, MPP = current mode, mode =
+M, fetch redirected to ``mtvec`` BASE (plus 4 x cause for interrupts in vectored mode). MRET
+(illegal in U mode): mode = MPP, MIE = MPIE, MPIE = 1, MPP = U, MPRV cleared when the new mode
+is U; fetch continues at ``mepc``.
+
+Checks of one instruction, highest priority first (the first that applies wins):
+
+1. debug halt request (``dbg_req_i.halt_req``): halt before the instruction;
+2. interrupt (not while single-stepping);
+3. execute trigger: debug halt (cause trigger) or breakpoint exception (cause 3, mtval = pc);
+4. instruction access fault (cause 1, mtval = pc, or pc + 2 when only the upper half of a
+   32-bit instruction is in a faulting granule or block);
+5. illegal instruction (cause 2, mtval = instruction bits), including CSR checks and MRET in U;
+6. ECALL (cause 8 from U, 11 from M, mtval 0); EBREAK (debug halt with cause ebreak when
+   ``dcsr.ebreakm`` (M mode) or ``dcsr.ebreaku`` (U mode) is set, else cause 3, mtval = pc);
+7. load/store trigger: debug halt (cause trigger) or breakpoint exception (mtval = address);
+8. misaligned load (4) / store (6), mtval = address (halfword at odd address, word not
+   4-aligned);
+9. access fault from the address decode or PMP: load (5) / store (7), mtval = address;
+10. in the response cycle: ``error`` (or ``poison`` on TCM/memory ports) -> load access fault
+    (5) or store access fault (7), mtval = address; a load does not write rd.
+
+Interrupts: an interrupt i is pending when mip[i] and mie[i] are set; it is taken when the mode
+is U, or the mode is M and ``mstatus.MIE`` is set. Priority among pending interrupts: MEI (11) >
+MSI (3) > MTI (7) > local 16, 17, ..., 31 (lowest index first). ``mcause`` = 0x80000000 | code,
+``mtval`` = 0, ``mepc`` = pc of the instruction in writeback that did not execute. An interrupt is
+only taken on an instruction that has reached writeback; with an empty pipeline it waits for the
+next instruction. From the input pin: irq_i registered (1 cycle), then taken on the next
+instruction in writeback.
+
+WFI (allowed in U mode, TW is 0) retires when any interrupt is pending and enabled in mie
+(``mip & mie != 0``), regardless of ``mstatus.MIE``, or when a debug halt request is present, or
+when single-stepping. It stays in writeback until then; an enabled interrupt is then taken on
+the following instruction (``mepc`` = pc of the instruction after WFI).
+
+PMP
+~~~
+
+Four entries, granularity 4 bytes. Modes OFF, TOR (entry 0 uses 0 as its lower bound: match when
+``pmpaddr[i-1] <= addr[33:2] < pmpaddr[i]``), NA4 (``addr[33:2] == pmpaddr``), NAPOT (the
+trailing ones of pmpaddr and the next bit select the size, 8 bytes and up). The lowest-numbered
+matching entry decides: if the access is in U mode or the entry is locked, R (loads), W (stores)
+or X (fetch) must be set; an unlocked entry allows any M-mode access. No match: U mode denied,
+M mode allowed. Data accesses use the effective privilege: MPP when in M mode with MPRV set,
+else the current mode. Fetch uses the current mode. A data access never crosses a granule
+(misaligned accesses trap first), so one check per access. Fetch checks both granules of each
+8-byte block when it is requested; the block is read even if denied and the denied halves
+fault when executed. PMP violations are access faults (1, 5, 7) with mtval as above.
+
+Debug
+~~~~~
+
+* ``halt_req`` (level): the next instruction that reaches writeback is not executed; the core
+  halts with ``dpc`` = its pc, ``dcsr.cause`` = 3 (halt request), ``dcsr.prv`` = current mode.
+  ``dbg_rsp_o.halted`` is high from the next cycle; ``halt_cause`` = ``dcsr.cause``.
+* ``resume_req`` (pulse, only while halted): the core leaves halt, mode = ``dcsr.prv``,
+  fetch restarts at ``dpc``. ``halted`` falls in the next cycle. If ``dbg_req_i.step`` or
+  ``dcsr.step`` is set at the resume, exactly one instruction then retires (or traps) with
+  interrupts disabled, and the core halts again with cause 4 (step) and ``dpc`` = the next pc
+  (branch target, ``mepc`` after MRET, trap vector after a trap).
+* EBREAK with ``dcsr.ebreakm``/``ebreaku`` set for the current mode: halt with cause 1 and
+  ``dpc`` = pc of the EBREAK; no trap and no retire record.
+* Triggers ``dbg_trig_i[i]``: an execute trigger compares the instruction pc, a load/store
+  trigger the data byte address: match when ``((x ^ addr) & ~mask) == 0``. The lowest-numbered
+  matching trigger selects the action: ``action_halt`` = 1 halts before the instruction
+  executes (cause 2, ``dpc`` = its pc), else breakpoint exception (cause 3). Triggers are active
+  in both modes.
+* Abstract access (``acc_valid`` pulse): only while halted. GPR access uses ``acc_addr[4:0]``
+  (x0 reads 0, writes to x0 are ignored, x16..x31 -> error); CSR access uses ``acc_addr[11:0]``
+  with machine privilege and reaches ``dcsr``/``dpc`` as well; a nonexistent CSR or a write to a
+  read-only CSR -> error. ``acc_done`` pulses in the cycle after ``acc_valid``, with
+  ``acc_rdata`` (0 on error) and ``acc_error``; a write takes effect at the same time. While
+  running, every access completes the same way with ``acc_error`` = 1.
+* A halt entry is not a trap: no retire record, no CSR other than ``dpc``/``dcsr`` changes.
+
+Retire record
+~~~~~~~~~~~~~
+
+``retire_o.valid`` is high (combinationally, in the cycle the instruction writes rd) once per
+retired instruction and once per taken trap, in program order, hart 0.
+
+* Retired instruction: ``pc``, ``insn`` (as fetched; compressed in bits [15:0], upper 0),
+  ``rd_we`` (1 when rd != x0 is written), ``rd``, ``rd_wdata``, ``mem_valid`` (load or store),
+  ``mem_write``, ``mem_addr`` (byte address), ``mem_wdata`` (store value masked to its size,
+  bit 0 aligned, 0 for loads), ``mem_be`` (0001/0011/1111), ``trap`` 0, ``cause`` 0.
+* Taken trap (exception or interrupt): ``pc`` = ``mepc``, ``insn`` = the instruction bits (0 for
+  an instruction access fault on the first half), ``trap`` 1, ``cause`` = ``mcause``, no register
+  or memory fields.
+* Debug halt entry: no record.
+
+Voter disagreement counter
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In every cycle the disagreement flags of all triplicated registers are ORed; the result is
+registered (``err_o.valid`` one cycle later) and, when that registered event is set, the 32-bit
+counter increments (saturating at 0xFFFFFFFF). One single-copy upset forced for one cycle
+therefore gives exactly one ``err_o.valid`` cycle and one count, and does not change any
+architectural result (it is scrubbed at the next edge).
+
+Triplicated registers (upset injection)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There is no flop in ``rtl/ctrl_core`` other than ``idscp_tmr_reg`` instances. Each instance is
+named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q``. A test forces
+``<path>.copy_b_q[bit]`` for one cycle. Instances (path below ``idscp_cc_core``, width):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Width
+     - Contents
+   * - ``u_fetch.u_released_q``
+     - 1
+     - boot release seen
+   * - ``u_fetch.u_fetch_blk_q``
+     - 29
+     - next fetch block address [31:3]
+   * - ``u_fetch.u_dec_pc_q``
+     - 31
+     - pc of the next instruction to align [31:1]
+   * - ``u_fetch.u_defer_q``
+     - 1
+     - a redirect waits for a presented request
+   * - ``u_fetch.u_rd_ptr_q``, ``u_alloc_ptr_q``, ``u_fill_ptr_q``
+     - 2 each
+     - fetch queue pointers
+   * - ``u_fetch.u_n_alloc_q``, ``u_n_fill_q``
+     - 3 each
+     - fetch queue counts
+   * - ``u_fetch.u_out_itcm_q``, ``u_drop_itcm_q``, ``u_out_imem_q``, ``u_drop_imem_q``
+     - 3 each
+     - outstanding and to-be-dropped fetches per port
+   * - ``u_fetch.u_ir_valid_q``, ``u_fetch.u_ir_q``
+     - 1, 100
+     - instruction register
+   * - ``u_fetch.gen_fq[i].u_fq_data_q``, ``u_fetch.gen_fq[i].u_fq_fault_q`` (i = 0..3)
+     - 64, 2
+     - fetch queue entries
+   * - ``u_regfile.gen_rf[i].u_rf_q`` (i = 1..15)
+     - 32
+     - x1..x15
+   * - ``u_id.u_idex_valid_q``, ``u_id.u_idex_q``
+     - 1, see ``$bits(idscp_cc_pkg::idex_t)``
+     - decode/execute register
+   * - ``u_ex.u_redirected_q``, ``u_ex.u_exwb_valid_q``, ``u_ex.u_exwb_q``
+     - 1, 1, ``$bits(idscp_cc_pkg::exwb_t)``
+     - execute state and execute/writeback register
+   * - ``u_ex.u_muldiv.u_state_q``, ``u_cnt_q``, ``u_hi_q``, ``u_lo_q``, ``u_opnd_q``
+     - 2, 5, 32, 32, 34
+     - multiply/divide unit
+   * - ``u_wb.u_state_q``, ``u_port_q``, ``u_halted_q``, ``u_step_q``
+     - 2, 2, 1, 1
+     - writeback and debug state
+   * - ``u_wb.u_acc_done_q``, ``u_acc_error_q``, ``u_acc_rdata_q``
+     - 1, 1, 32
+     - debug access response
+   * - ``u_csr.u_priv_q``, ``u_mstatus_q``, ``u_dcsr_q``
+     - 2, 5, 8
+     - mode, mstatus fields {MPRV, MPP, MPIE, MIE}, dcsr fields
+   * - ``u_csr.u_mtvec_q``, ``u_mepc_q``, ``u_mcause_q``, ``u_mtval_q``, ``u_mscratch_q``,
+       ``u_mie_q``, ``u_dpc_q``
+     - 32 each
+     - machine CSRs
+   * - ``u_csr.u_mcounteren_q``, ``u_pmpcfg_q``, ``u_irq_q``
+     - 3, 32, 19
+     - counter enables, PMP configuration, registered interrupt lines
+   * - ``u_csr.gen_pmp[i].u_pmpaddr_q`` (i = 0..3)
+     - 32
+     - PMP addresses
+   * - ``u_csr.u_mcycle_q``, ``u_csr.u_minstret_q``
+     - 64 each
+     - counters
+   * - ``u_err_event_q``, ``u_voter_count_q``
+     - 1, 32
+     - disagreement event and counter
+
+Performance
+~~~~~~~~~~~
+
+ALU code from ITCM: one instruction per cycle (32-bit and compressed). Taken branch or jump: the
+target is fetched in the cycle after the branch reaches execute; the first target instruction
+reaches execute 5 cycles after the branch. Load/store: the instruction occupies writeback for
+1 (checks) + 1 (request, more under back-pressure) + response latency cycles; a TCM access is
+4 cycles. Multiply/divide: 35 cycles in execute. CSR write, FENCE.I, MRET and traps: refetch.
+
+Microarchitecture
+-----------------
+
+Modules
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``idscp_cc_core``
+     - Top: stage interconnect, redirect priority (writeback over execute), disagreement
+       event and counter.
+   * - ``idscp_cc_fetch``
+     - IF: fetch address, port selection, 4-entry fetch queue, drop counters, aligner,
+       instruction register. Two ``idscp_cc_pmp`` instances check both granules of the block
+       being requested; ``idscp_cc_rvc`` expands compressed instructions.
+   * - ``idscp_cc_id``
+     - ID: ``idscp_cc_decoder``, register read, interlock and bypass, pc + imm and pc +
+       length adders, execute-trigger compare, decode/execute register.
+   * - ``idscp_cc_regfile``
+     - x1..x15 as ``gen_rf[i].u_rf_q``; two decode read ports, one debug read port, one write
+       port.
+   * - ``idscp_cc_ex``
+     - EX: ``idscp_cc_alu``, branch condition, jump targets, ``idscp_cc_muldiv``,
+       execute/writeback register.
+   * - ``idscp_cc_wb``
+     - MEM/WB: exception/interrupt/debug decision, data access state machine, register
+       write, CSR access, retire record, debug halt/resume/step and abstract access.
+   * - ``idscp_cc_lsu``
+     - Data port formatting, routing and load alignment (combinational).
+   * - ``idscp_cc_csr``
+     - CSR state, access check, counters, interrupt pending and priority.
+   * - ``idscp_cc_pkg``
+     - Decoded-instruction and pipeline-register structs, ALU/result/CSR/port encodings.
+
+Pipeline and hazards
+~~~~~~~~~~~~~~~~~~~~
+
+* IF: a block request is presented from the fetch address flop when the queue has room and
+  the other port has no live request (so responses of both ports return in program order).
+  The entry is allocated at the grant with its two PMP fault bits; the response fills it.
+  A redirect resets the queue and sets the drop count of each port to its outstanding count;
+  a request presented but not granted at a redirect stays presented (``u_defer_q``) and is
+  counted as dropped when granted, after which fetch continues at the redirect target. The
+  aligner reads the head (and next) entry and loads the IR when decode takes the previous
+  instruction.
+* ID: an instruction that reads a register written by the instruction in execute takes the
+  execute result when it is final there (ALU, link, AUIPC, finished multiply/divide) and
+  otherwise waits; a register written by the instruction in writeback is taken from the
+  writeback data in the cycle it is written, otherwise it waits. Loads and CSR reads thus
+  cost no extra cycle once their writeback completes.
+* EX: a taken branch or jump redirects fetch in its first cycle in execute, once
+  (``u_redirected_q``); the instruction in decode is dropped in that cycle only.
+* WB: the first cycle performs every check; a data access then presents its request in the
+  next cycle from flops (``u_state_q`` = request), waits for the response, and completes in
+  the response cycle. CSR instructions read and write the CSR file in writeback, so no CSR
+  hazard exists with older instructions; a CSR write refetches, so none exists with younger
+  ones either. Traps, MRET, FENCE.I, debug entry and resume flush decode and execute.
+* Multiply/divide: radix-2, one shared 33-bit adder, magnitudes and a final sign cycle.
+
+Timing
+~~~~~~
+
+Every request output and every stage boundary is a flop (voted). Paths that deserve attention
+at 400 MHz:
+
+* Execute-to-decode bypass: ALU adder, result mux, bypass mux into the decode/execute
+  register (one adder plus about 4 gate levels, plus the voter of the source flops).
+* Writeback completion: data response valid -> ``wb_ready`` -> execute advance -> decode
+  fire -> IR load / queue pop / decode pc. A control chain of roughly 15 gate levels.
+* Load data: response flop (in the TCM subsystem) -> word/byte select and extension ->
+  register write data and decode bypass -> decode/execute register.
+* First writeback cycle: address flop -> PMP compares (no adder) and region decode -> trap
+  decision -> trap vector adder (``mtvec`` + 4 x cause for vectored interrupts) -> fetch
+  address register.
+* Branch redirect: 32-bit comparator on execute operands -> fetch address mux and queue
+  control.
+
+Verification status
+-------------------
+
+Run by the designer (scratch testbench with TCM, external memory and register-segment
+models, not part of the repository): lint (Verilator ``-Wall`` in both configurations, slang),
+Verible format check, Yosys elaboration check (``proc; check -assert``) all clean; the
+following programs pass, also with random request back-pressure, external latency up to 12
+cycles, random initial state and periodic single-copy upsets (each counted exactly once by
+``mvoterr`` with no change of results):
+
+* C program (gcc ``-march=rv32emc_zicsr -mabi=ilp32e -O2``): 160 operand pairs through all
+  eight M operations against values from an independent model (including division by zero
+  and overflow), CRC32, recursion, sorting, byte/halfword sign extension, shifts, external
+  memory, shared and private register segments, counters.
+* Assembly trap test: illegal (all-zero, RV32E x16, ``dcsr`` access, write to ``mhartid``),
+  ECALL, EBREAK, misaligned load, access faults (hole, AXI subordinate region, response
+  error), mtvec/mepc WARL, software/timer/local interrupts and their priority, WFI wake with
+  MIE clear, vectored mode, U mode with PMP (NAPOT and TOR, denied load, counter enable),
+  ECALL from U, PMP lock of an entry and of its TOR predecessor address, FENCE.I on code
+  written through the data port, compressed arithmetic.
+* ALU loop from ITCM: CPI 1.03 (including the loop branch); the same loop fetched from
+  external memory.
+* Debug: abstract access refused while running, halt request, dcsr/dpc read, GPR/CSR write
+  and read-back, x16 and nonexistent CSR errors, five single steps, resume.
+
+Not run: the unit testbench of record and the comparison against an instruction-set
+simulator, triggers, MPRV, NA4, locked-entry checks in M mode against permissions, step over
+a trapping instruction, halt during WFI, ``imem`` response errors.
+
+Known limitations
+-----------------
+
+* A debug halt request, like an interrupt, takes effect only when an instruction reaches
+  writeback (a core stalled on a fetch that never returns cannot be halted).
+* Fetch requests are not gated by PMP: a denied block is read and discarded, and the
+  instruction faults when it reaches writeback.
+* A data access occupies writeback for at least four cycles on the TCM port (check, request,
+  two cycles of latency).

@@ -1,0 +1,472 @@
+// idscp_cc_core: control core of Idaho-SCP (hart 0), RV32EMC + Zicsr + Zifencei, M and U modes,
+// 4 PMP regions, debug halt/step/abstract access and triggers, fully triplicated.
+// Pipeline: IF (block fetch, fetch queue, RVC aligner) -> ID (decode, register read, interlock)
+// -> EX (ALU, branch, address, iterative multiply/divide) -> MEM/WB (data access, CSR, traps,
+// writeback, retire). Every flop of the unit is an idscp_tmr_reg; their disagreement flags are
+// ORed into one event per cycle, registered, counted by a saturating 32-bit counter (CSR mvoterr)
+// and reported to the error management unit as a corrected voter error one cycle later.
+// Handshakes: valid/ready requests on all ports, responses never back-pressured; one data access
+// and up to seven fetches per port outstanding. Reset: fetch starts at boot_addr_i once
+// fetch_enable_i has been seen high (sticky until reset).
+`include "idscp_assert.svh"
+
+module idscp_cc_core #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    // Boot strap and release
+    input  idscp_pkg::addr_t                                     boot_addr_i,
+    input  logic                                                 fetch_enable_i,
+    // Instruction TCM port (ITCM)
+    output logic                                                 itcm_req_valid_o,
+    input  logic                                                 itcm_req_ready_i,
+    output idscp_pkg::tcm_req_t                                  itcm_req_o,
+    input  logic                                                 itcm_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t                                  itcm_rsp_i,
+    // Instruction memory port (uncached external fetch)
+    output logic                                                 imem_req_valid_o,
+    input  logic                                                 imem_req_ready_i,
+    output idscp_pkg::mem_req_t                                  imem_req_o,
+    input  logic                                                 imem_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                                  imem_rsp_i,
+    // Data TCM port (ITCM and DTCM)
+    output logic                                                 dtcm_req_valid_o,
+    input  logic                                                 dtcm_req_ready_i,
+    output idscp_pkg::tcm_req_t                                  dtcm_req_o,
+    input  logic                                                 dtcm_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t                                  dtcm_rsp_i,
+    // Data memory port (uncached external)
+    output logic                                                 dmem_req_valid_o,
+    input  logic                                                 dmem_req_ready_i,
+    output idscp_pkg::mem_req_t                                  dmem_req_o,
+    input  logic                                                 dmem_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                                  dmem_rsp_i,
+    // Shared register segment
+    output logic                                                 rbs_req_valid_o,
+    input  logic                                                 rbs_req_ready_i,
+    output idscp_pkg::rb_req_t                                   rbs_req_o,
+    input  logic                                                 rbs_rsp_valid_i,
+    input  idscp_pkg::rb_rsp_t                                   rbs_rsp_i,
+    // Private register segment
+    output logic                                                 rbp_req_valid_o,
+    input  logic                                                 rbp_req_ready_i,
+    output idscp_pkg::rb_req_t                                   rbp_req_o,
+    input  logic                                                 rbp_rsp_valid_i,
+    input  idscp_pkg::rb_rsp_t                                   rbp_rsp_i,
+    // Interrupts and timer
+    input  idscp_pkg::hart_irq_t                                 irq_i,
+    input  logic                    [                      63:0] mtime_i,
+    // Debug access port and triggers
+    input  idscp_pkg::dbg_req_t                                  dbg_req_i,
+    output idscp_pkg::dbg_rsp_t                                  dbg_rsp_o,
+    input  idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0] dbg_trig_i,
+    // Retire record
+    output idscp_pkg::retire_t                                   retire_o,
+    // Voter disagreement event and count
+    output idscp_pkg::err_event_t                                err_o,
+    output logic                    [                      31:0] voter_count_o
+);
+
+  import idscp_pkg::*;
+  import idscp_riscv_pkg::*;
+  import idscp_cc_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cc_core: illegal Cfg")
+  `IDSCP_STATIC_ASSERT(g_pmp_check, Cfg.pmp_regions == 4, "idscp_cc_core: four PMP regions")
+
+  // ------------------------------------------------------------------------------------------
+  // Interconnect
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned NumUnitErr = 8;
+
+  logic [NumUnitErr-1:0] unit_err;
+
+  // Fetch and decode
+  logic ir_valid;
+  ir_t ir;
+  logic ir_taken;
+  reg_idx_t rf_raddr_a;
+  reg_idx_t rf_raddr_b;
+  word_t rf_rdata_a;
+  word_t rf_rdata_b;
+  logic idex_valid;
+  idex_t idex;
+
+  // Execute
+  logic ex_ready;
+  logic ex_fwd_ok;
+  word_t ex_fwd_data;
+  logic ex_redirect_valid;
+  addr_t ex_redirect_pc;
+  logic exwb_valid;
+  exwb_t exwb;
+
+  // Writeback
+  logic wb_ready;
+  logic wb_valid;
+  logic wb_write;
+  word_t wb_wdata;
+  logic wb_redirect_valid;
+  addr_t wb_redirect_pc;
+  logic halted;
+  logic rf_we;
+  reg_idx_t rf_waddr;
+  word_t rf_wdata;
+  reg_idx_t rf_dbg_raddr;
+  word_t rf_dbg_rdata;
+  dbg_rsp_t wb_dbg_rsp;
+
+  // CSR access and state
+  logic [11:0] csr_addr;
+  csr_op_e csr_op;
+  logic csr_we;
+  word_t csr_wdata;
+  logic csr_dbg;
+  logic csr_commit;
+  word_t csr_rdata;
+  logic csr_illegal;
+  logic trap;
+  word_t trap_cause;
+  word_t trap_tval;
+  addr_t trap_epc;
+  logic mret;
+  logic retire;
+  logic dbg_halt;
+  addr_t dbg_dpc;
+  logic [2:0] dbg_cause;
+  logic dbg_resume;
+  priv_e priv;
+  logic data_priv_m;
+  addr_t mtvec;
+  addr_t mepc;
+  addr_t dpc;
+  logic dcsr_step;
+  logic dcsr_ebreakm;
+  logic dcsr_ebreaku;
+  logic [2:0] dcsr_cause;
+  logic [Cfg.pmp_regions-1:0][7:0] pmp_cfg;
+  logic [Cfg.pmp_regions-1:0][31:0] pmp_addr;
+  logic irq_pending;
+  logic irq_take;
+  word_t irq_cause;
+
+  // Data access
+  logic lsu_req_valid;
+  logic lsu_rsp_wait;
+  dport_e lsu_port;
+  logic lsu_grant;
+  logic lsu_rsp_valid;
+  logic lsu_rsp_err;
+  word_t lsu_load_data;
+
+  // Disagreement counter
+  logic err_event_q;
+  logic [31:0] voter_count_d;
+  logic [31:0] voter_count_q;
+
+  // Redirects: writeback (older) wins over execute.
+  logic fetch_redirect_valid;
+  addr_t fetch_redirect_pc;
+
+  assign fetch_redirect_valid = wb_redirect_valid || ex_redirect_valid;
+  assign fetch_redirect_pc = wb_redirect_valid ? wb_redirect_pc : ex_redirect_pc;
+
+  // ------------------------------------------------------------------------------------------
+  // Stages
+  // ------------------------------------------------------------------------------------------
+  idscp_cc_fetch #(
+      .Cfg(Cfg)
+  ) u_fetch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boot_addr_i     (boot_addr_i),
+      .fetch_enable_i  (fetch_enable_i),
+      .redirect_valid_i(fetch_redirect_valid),
+      .redirect_pc_i   (fetch_redirect_pc),
+      .hold_i          (halted),
+      .priv_m_i        (priv == PRIV_M),
+      .pmp_cfg_i       (pmp_cfg),
+      .pmp_addr_i      (pmp_addr),
+      .itcm_req_valid_o(itcm_req_valid_o),
+      .itcm_req_ready_i(itcm_req_ready_i),
+      .itcm_req_o      (itcm_req_o),
+      .itcm_rsp_valid_i(itcm_rsp_valid_i),
+      .itcm_rsp_i      (itcm_rsp_i),
+      .imem_req_valid_o(imem_req_valid_o),
+      .imem_req_ready_i(imem_req_ready_i),
+      .imem_req_o      (imem_req_o),
+      .imem_rsp_valid_i(imem_rsp_valid_i),
+      .imem_rsp_i      (imem_rsp_i),
+      .ir_valid_o      (ir_valid),
+      .ir_o            (ir),
+      .ir_taken_i      (ir_taken),
+      .tmr_err_o       (unit_err[0])
+  );
+
+  idscp_cc_regfile #(
+      .Cfg(Cfg)
+  ) u_regfile (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .raddr_a_i(rf_raddr_a),
+      .rdata_a_o(rf_rdata_a),
+      .raddr_b_i(rf_raddr_b),
+      .rdata_b_o(rf_rdata_b),
+      .raddr_d_i(rf_dbg_raddr),
+      .rdata_d_o(rf_dbg_rdata),
+      .we_i     (rf_we),
+      .waddr_i  (rf_waddr),
+      .wdata_i  (rf_wdata),
+      .tmr_err_o(unit_err[1])
+  );
+
+  idscp_cc_id #(
+      .Cfg(Cfg)
+  ) u_id (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ir_valid_i   (ir_valid),
+      .ir_i         (ir),
+      .ir_taken_o   (ir_taken),
+      .rf_raddr_a_o (rf_raddr_a),
+      .rf_rdata_a_i (rf_rdata_a),
+      .rf_raddr_b_o (rf_raddr_b),
+      .rf_rdata_b_i (rf_rdata_b),
+      .ex_valid_i   (idex_valid),
+      .ex_rd_we_i   (idex.dec.rd_we),
+      .ex_rd_i      (idex.dec.rd),
+      .ex_fwd_ok_i  (ex_fwd_ok),
+      .ex_fwd_data_i(ex_fwd_data),
+      .ex_ready_i   (ex_ready),
+      .wb_valid_i   (wb_valid),
+      .wb_rd_we_i   (exwb.rd_we),
+      .wb_rd_i      (exwb.rd),
+      .wb_write_i   (wb_write),
+      .wb_wdata_i   (wb_wdata),
+      .flush_i      (fetch_redirect_valid),
+      .wb_flush_i   (wb_redirect_valid),
+      .trig_i       (dbg_trig_i),
+      .idex_valid_o (idex_valid),
+      .idex_o       (idex),
+      .tmr_err_o    (unit_err[2])
+  );
+
+  idscp_cc_ex #(
+      .Cfg(Cfg)
+  ) u_ex (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .idex_valid_i    (idex_valid),
+      .idex_i          (idex),
+      .ex_ready_o      (ex_ready),
+      .fwd_ok_o        (ex_fwd_ok),
+      .fwd_data_o      (ex_fwd_data),
+      .redirect_valid_o(ex_redirect_valid),
+      .redirect_pc_o   (ex_redirect_pc),
+      .wb_ready_i      (wb_ready),
+      .flush_i         (wb_redirect_valid),
+      .exwb_valid_o    (exwb_valid),
+      .exwb_o          (exwb),
+      .tmr_err_o       (unit_err[3])
+  );
+
+  idscp_cc_wb #(
+      .Cfg(Cfg)
+  ) u_wb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .exwb_valid_i    (exwb_valid),
+      .exwb_i          (exwb),
+      .wb_ready_o      (wb_ready),
+      .wb_valid_o      (wb_valid),
+      .wb_write_o      (wb_write),
+      .wb_wdata_o      (wb_wdata),
+      .redirect_valid_o(wb_redirect_valid),
+      .redirect_pc_o   (wb_redirect_pc),
+      .halted_o        (halted),
+      .rf_we_o         (rf_we),
+      .rf_waddr_o      (rf_waddr),
+      .rf_wdata_o      (rf_wdata),
+      .rf_dbg_raddr_o  (rf_dbg_raddr),
+      .rf_dbg_rdata_i  (rf_dbg_rdata),
+      .csr_addr_o      (csr_addr),
+      .csr_op_o        (csr_op),
+      .csr_we_o        (csr_we),
+      .csr_wdata_o     (csr_wdata),
+      .csr_dbg_o       (csr_dbg),
+      .csr_commit_o    (csr_commit),
+      .csr_rdata_i     (csr_rdata),
+      .csr_illegal_i   (csr_illegal),
+      .trap_o          (trap),
+      .trap_cause_o    (trap_cause),
+      .trap_tval_o     (trap_tval),
+      .trap_epc_o      (trap_epc),
+      .mret_o          (mret),
+      .retire_o        (retire),
+      .dbg_halt_o      (dbg_halt),
+      .dbg_dpc_o       (dbg_dpc),
+      .dbg_cause_o     (dbg_cause),
+      .dbg_resume_o    (dbg_resume),
+      .priv_i          (priv),
+      .data_priv_m_i   (data_priv_m),
+      .mtvec_i         (mtvec),
+      .mepc_i          (mepc),
+      .dpc_i           (dpc),
+      .dcsr_step_i     (dcsr_step),
+      .dcsr_ebreakm_i  (dcsr_ebreakm),
+      .dcsr_ebreaku_i  (dcsr_ebreaku),
+      .pmp_cfg_i       (pmp_cfg),
+      .pmp_addr_i      (pmp_addr),
+      .irq_pending_i   (irq_pending),
+      .irq_take_i      (irq_take),
+      .irq_cause_i     (irq_cause),
+      .lsu_req_valid_o (lsu_req_valid),
+      .lsu_rsp_wait_o  (lsu_rsp_wait),
+      .lsu_port_o      (lsu_port),
+      .lsu_grant_i     (lsu_grant),
+      .lsu_rsp_valid_i (lsu_rsp_valid),
+      .lsu_rsp_err_i   (lsu_rsp_err),
+      .lsu_load_data_i (lsu_load_data),
+      .dbg_req_i       (dbg_req_i),
+      .dbg_rsp_o       (wb_dbg_rsp),
+      .dbg_trig_i      (dbg_trig_i),
+      .retire_rec_o    (retire_o),
+      .tmr_err_o       (unit_err[4])
+  );
+
+  idscp_cc_lsu #(
+      .Cfg(Cfg)
+  ) u_lsu (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (lsu_req_valid),
+      .rsp_wait_i      (lsu_rsp_wait),
+      .port_i          (lsu_port),
+      .addr_i          (exwb.result),
+      .size_i          (exwb.mem_size),
+      .unsigned_i      (exwb.mem_unsigned),
+      .write_i         (exwb.store),
+      .wdata_i         (exwb.sdata),
+      .priv_m_i        (data_priv_m),
+      .grant_o         (lsu_grant),
+      .rsp_valid_o     (lsu_rsp_valid),
+      .rsp_err_o       (lsu_rsp_err),
+      .load_data_o     (lsu_load_data),
+      .dtcm_req_valid_o(dtcm_req_valid_o),
+      .dtcm_req_ready_i(dtcm_req_ready_i),
+      .dtcm_req_o      (dtcm_req_o),
+      .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
+      .dtcm_rsp_i      (dtcm_rsp_i),
+      .dmem_req_valid_o(dmem_req_valid_o),
+      .dmem_req_ready_i(dmem_req_ready_i),
+      .dmem_req_o      (dmem_req_o),
+      .dmem_rsp_valid_i(dmem_rsp_valid_i),
+      .dmem_rsp_i      (dmem_rsp_i),
+      .rbs_req_valid_o (rbs_req_valid_o),
+      .rbs_req_ready_i (rbs_req_ready_i),
+      .rbs_req_o       (rbs_req_o),
+      .rbs_rsp_valid_i (rbs_rsp_valid_i),
+      .rbs_rsp_i       (rbs_rsp_i),
+      .rbp_req_valid_o (rbp_req_valid_o),
+      .rbp_req_ready_i (rbp_req_ready_i),
+      .rbp_req_o       (rbp_req_o),
+      .rbp_rsp_valid_i (rbp_rsp_valid_i),
+      .rbp_rsp_i       (rbp_rsp_i)
+  );
+
+  idscp_cc_csr #(
+      .Cfg(Cfg)
+  ) u_csr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .addr_i        (csr_addr),
+      .op_i          (csr_op),
+      .we_i          (csr_we),
+      .wdata_i       (csr_wdata),
+      .dbg_i         (csr_dbg),
+      .commit_i      (csr_commit),
+      .rdata_o       (csr_rdata),
+      .illegal_o     (csr_illegal),
+      .trap_i        (trap),
+      .trap_cause_i  (trap_cause),
+      .trap_tval_i   (trap_tval),
+      .trap_epc_i    (trap_epc),
+      .mret_i        (mret),
+      .retire_i      (retire),
+      .dbg_halt_i    (dbg_halt),
+      .dbg_dpc_i     (dbg_dpc),
+      .dbg_cause_i   (dbg_cause),
+      .dbg_resume_i  (dbg_resume),
+      .irq_i         (irq_i),
+      .mtime_i       (mtime_i),
+      .voter_count_i (voter_count_q),
+      .priv_o        (priv),
+      .data_priv_m_o (data_priv_m),
+      .mtvec_o       (mtvec),
+      .mepc_o        (mepc),
+      .dpc_o         (dpc),
+      .dcsr_step_o   (dcsr_step),
+      .dcsr_ebreakm_o(dcsr_ebreakm),
+      .dcsr_ebreaku_o(dcsr_ebreaku),
+      .dcsr_cause_o  (dcsr_cause),
+      .pmp_cfg_o     (pmp_cfg),
+      .pmp_addr_o    (pmp_addr),
+      .irq_pending_o (irq_pending),
+      .irq_take_o    (irq_take),
+      .irq_cause_o   (irq_cause),
+      .tmr_err_o     (unit_err[5])
+  );
+
+  always_comb begin
+    dbg_rsp_o = wb_dbg_rsp;
+    dbg_rsp_o.halt_cause = dcsr_cause;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Voter disagreement: registered event and saturating counter (both triplicated themselves)
+  // ------------------------------------------------------------------------------------------
+  logic err_any;
+
+  assign err_any = |unit_err;
+  assign voter_count_d = (voter_count_q == '1) ? voter_count_q : voter_count_q + 1'b1;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_err_event_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (err_any),
+      .q_o   (err_event_q),
+      .err_o (unit_err[6])
+  );
+
+  idscp_tmr_reg #(
+      .Width(32)
+  ) u_voter_count_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (err_event_q),
+      .d_i   (voter_count_d),
+      .q_o   (voter_count_q),
+      .err_o (unit_err[7])
+  );
+
+  always_comb begin
+    err_o = '0;
+    err_o.valid = err_event_q;
+    err_o.src = ERR_SRC_CC_VOTER;
+    err_o.sev = SEV_CORRECTED;
+    err_o.hart = CtrlHartId;
+  end
+
+  assign voter_count_o = voter_count_q;
+
+  `IDSCP_ASSERT(CountSaturates, (voter_count_q == '1) |=> (voter_count_q == '1), clk_i, rst_ni)
+  `IDSCP_ASSERT(CountOnEvent, !err_event_q |=> $stable(voter_count_q), clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(OneDataPort, {dtcm_req_valid_o, dmem_req_valid_o, rbs_req_valid_o,
+                                      rbp_req_valid_o}, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(RetireValidKnown, retire_o.valid, clk_i, rst_ni)
+
+endmodule

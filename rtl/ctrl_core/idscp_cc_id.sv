@@ -1,0 +1,211 @@
+// idscp_cc_id: decode stage of the control core (ID) and the decode/execute pipeline register.
+// Function: decodes the instruction register, reads two source registers, detects hazards and
+// interlocks, and computes pc + imm (branch/JAL target, AUIPC) and pc + length. Sources are
+// bypassed from execute when its result is ready there (ALU, link, AUIPC, finished multiply/
+// divide) and from writeback in the cycle it writes; any other dependency on an older
+// instruction (load, CSR read, unfinished multiply/divide, writeback still waiting) stalls.
+// Execute triggers are compared against the pc here (32-bit masked compares).
+// Latency: one cycle (IR to the idex register); stalls hold the IR.
+`include "idscp_assert.svh"
+
+module idscp_cc_id #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Instruction register
+    input logic ir_valid_i,
+    input idscp_cc_pkg::ir_t ir_i,
+    output logic ir_taken_o,
+    // Register file read ports
+    output idscp_cc_pkg::reg_idx_t rf_raddr_a_o,
+    input idscp_pkg::word_t rf_rdata_a_i,
+    output idscp_cc_pkg::reg_idx_t rf_raddr_b_o,
+    input idscp_pkg::word_t rf_rdata_b_i,
+    // Execute stage state (hazards, bypass) and acceptance
+    input logic ex_valid_i,
+    input logic ex_rd_we_i,
+    input idscp_cc_pkg::reg_idx_t ex_rd_i,
+    input logic ex_fwd_ok_i,
+    input idscp_pkg::word_t ex_fwd_data_i,
+    input logic ex_ready_i,
+    // Writeback stage state
+    input logic wb_valid_i,
+    input logic wb_rd_we_i,
+    input idscp_cc_pkg::reg_idx_t wb_rd_i,
+    input logic wb_write_i,  // writes rd this cycle
+    input idscp_pkg::word_t wb_wdata_i,
+    // Redirects: any redirect drops the IR; a writeback redirect also kills execute
+    input logic flush_i,
+    input logic wb_flush_i,
+    // Debug triggers
+    input idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0] trig_i,
+    // Decode/execute register
+    output logic idex_valid_o,
+    output idscp_cc_pkg::idex_t idex_o,
+    // Voter disagreement
+    output logic tmr_err_o
+);
+
+  import idscp_pkg::*;
+  import idscp_cc_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cc_id: illegal Cfg")
+
+  dec_t dec_raw;
+  dec_t dec;
+
+  idscp_cc_decoder #(
+      .Cfg(Cfg)
+  ) u_decoder (
+      .insn_i(ir_i.insn),
+      .dec_o (dec_raw)
+  );
+
+  // A fetch fault carries no instruction; a reserved compressed encoding is illegal.
+  always_comb begin
+    dec = dec_raw;
+    if (ir_i.fetch_fault) begin
+      dec = '0;
+    end else if (ir_i.rvc_illegal) begin
+      dec = '0;
+      dec.illegal = 1'b1;
+    end
+  end
+
+  // Operand read with bypass and interlock.
+  logic  ex_match_a;
+  logic  ex_match_b;
+  logic  wb_match_a;
+  logic  wb_match_b;
+  logic  stall_a;
+  logic  stall_b;
+  logic  stall;
+  word_t rs1_val;
+  word_t rs2_val;
+
+  assign rf_raddr_a_o = dec.rs1;
+  assign rf_raddr_b_o = dec.rs2;
+  assign ex_match_a = ex_valid_i && ex_rd_we_i && (ex_rd_i == dec.rs1);
+  assign ex_match_b = ex_valid_i && ex_rd_we_i && (ex_rd_i == dec.rs2);
+  assign wb_match_a = wb_valid_i && wb_rd_we_i && (wb_rd_i == dec.rs1);
+  assign wb_match_b = wb_valid_i && wb_rd_we_i && (wb_rd_i == dec.rs2);
+  assign stall_a = dec.rs1_re && (dec.rs1 != '0) &&
+                   (ex_match_a ? !ex_fwd_ok_i : (wb_match_a && !wb_write_i));
+  assign stall_b = dec.rs2_re && (dec.rs2 != '0) &&
+                   (ex_match_b ? !ex_fwd_ok_i : (wb_match_b && !wb_write_i));
+  assign stall = stall_a || stall_b;
+
+  always_comb begin
+    rs1_val = rf_rdata_a_i;
+    if (!dec.rs1_re || (dec.rs1 == '0)) begin
+      rs1_val = '0;
+    end else if (ex_match_a) begin
+      rs1_val = ex_fwd_data_i;
+    end else if (wb_match_a) begin
+      rs1_val = wb_wdata_i;
+    end
+  end
+
+  always_comb begin
+    rs2_val = rf_rdata_b_i;
+    if (!dec.rs2_re || (dec.rs2 == '0)) begin
+      rs2_val = '0;
+    end else if (ex_match_b) begin
+      rs2_val = ex_fwd_data_i;
+    end else if (wb_match_b) begin
+      rs2_val = wb_wdata_i;
+    end
+  end
+
+  // pc-relative adders. For a fetch fault pc_imm carries the faulting address.
+  word_t pc_offset;
+  addr_t pc_imm;
+  addr_t pc_next;
+
+  assign pc_offset = ir_i.fetch_fault ? (ir_i.fault_hi ? word_t'(2) : '0) : dec.imm;
+  assign pc_imm = ir_i.pc + pc_offset;
+  assign pc_next = ir_i.pc + (ir_i.compressed ? addr_t'(2) : addr_t'(4));
+
+  // Execute triggers: the lowest-numbered matching trigger selects the action.
+  logic [NumTriggers-1:0] trig_hit;
+  logic trig_halt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTriggers; i++) begin
+      trig_hit[i] = trig_i[i].exec && (((ir_i.pc ^ trig_i[i].addr) & ~trig_i[i].mask) == '0);
+    end
+  end
+
+  always_comb begin
+    trig_halt = 1'b0;
+    for (int i = NumTriggers - 1; i >= 0; i--) begin
+      if (trig_hit[i]) begin
+        trig_halt = trig_i[i].action_halt;
+      end
+    end
+  end
+
+  // Pipeline register.
+  logic id_fire;
+  logic idex_valid_d, idex_valid_q;
+  idex_t idex_d, idex_q;
+  logic [1:0] err;
+
+  assign id_fire = ir_valid_i && !stall && ex_ready_i && !flush_i;
+  assign ir_taken_o = id_fire;
+
+  always_comb begin
+    idex_valid_d = idex_valid_q && !ex_ready_i;
+    if (id_fire) begin
+      idex_valid_d = 1'b1;
+    end
+    // An execute redirect keeps its own instruction in execute; a writeback redirect kills it.
+    if (wb_flush_i) begin
+      idex_valid_d = 1'b0;
+    end
+  end
+
+  always_comb begin
+    idex_d.pc = ir_i.pc;
+    idex_d.raw = ir_i.raw;
+    idex_d.compressed = ir_i.compressed;
+    idex_d.dec = dec;
+    idex_d.rs1_val = rs1_val;
+    idex_d.rs2_val = rs2_val;
+    idex_d.pc_imm = pc_imm;
+    idex_d.pc_next = pc_next;
+    idex_d.fetch_fault = ir_i.fetch_fault;
+    idex_d.trig_exec = |trig_hit;
+    idex_d.trig_exec_halt = trig_halt;
+  end
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_idex_valid_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(idex_valid_d),
+      .q_o(idex_valid_q),
+      .err_o(err[0])
+  );
+  idscp_tmr_reg #(
+      .Width($bits(idex_t))
+  ) u_idex_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(id_fire),
+      .d_i(idex_d),
+      .q_o(idex_q),
+      .err_o(err[1])
+  );
+
+  assign idex_valid_o = idex_valid_q;
+  assign idex_o = idex_q;
+  assign tmr_err_o = |err;
+
+  `IDSCP_ASSERT(NoFireOnStall, id_fire |-> !stall, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(IdexKnown, idex_valid_q ? idex_q : '0, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,154 @@
+// idscp_cc_pkg: unit-private types of the control core (idscp_cc_core).
+// Decoded instruction, pipeline register contents between the stages (fetch -> decode ->
+// execute -> memory/writeback), ALU and result selections, data port selection and the
+// multiply/divide operation codes. The shared interfaces come from idscp_pkg.
+package idscp_cc_pkg;
+
+  import idscp_pkg::*;
+
+  // Architectural register index of RV32E (x0..x15).
+  localparam int unsigned RegIdxW = 4;
+  localparam int unsigned NumRegs = 16;
+  typedef logic [RegIdxW-1:0] reg_idx_t;
+
+  // Fetch queue geometry: 64-bit blocks, four entries so that three TCM fetches can be in flight
+  // while the aligner drains the head block (one instruction per cycle for 32-bit code).
+  localparam int unsigned FetchQueueDepth = 4;
+  localparam int unsigned FetchPtrW = 2;
+  localparam int unsigned FetchCntW = 3;  // 0..FetchQueueDepth
+  localparam int unsigned FetchOutW = 3;  // outstanding fetches per port, 0..7
+  localparam int unsigned BlockOffW = 3;  // byte offset inside a 64-bit block
+
+  // ALU function.
+  typedef enum logic [3:0] {
+    ALU_ADD  = 4'd0,
+    ALU_SUB  = 4'd1,
+    ALU_SLL  = 4'd2,
+    ALU_SLT  = 4'd3,
+    ALU_SLTU = 4'd4,
+    ALU_XOR  = 4'd5,
+    ALU_SRL  = 4'd6,
+    ALU_SRA  = 4'd7,
+    ALU_OR   = 4'd8,
+    ALU_AND  = 4'd9
+  } alu_op_e;
+
+  // Source of the value an instruction writes to rd.
+  typedef enum logic [2:0] {
+    RES_ALU    = 3'd0,    // ALU result (also LUI as x0 + imm)
+    RES_PC_IMM = 3'd1,    // AUIPC: pc + imm, computed in decode
+    RES_LINK   = 3'd2,    // JAL/JALR: pc + instruction length, computed in decode
+    RES_MULDIV = 3'd3,    // iterative multiply/divide unit
+    RES_LOAD   = 3'd4,    // load data in the memory/writeback stage
+    RES_CSR    = 3'd5     // CSR read data in the memory/writeback stage
+  } res_sel_e;
+
+  // CSR access operation (funct3[1:0] of the CSR instructions).
+  typedef enum logic [1:0] {
+    CSR_OP_NONE = 2'd0,
+    CSR_OP_RW   = 2'd1,
+    CSR_OP_RS   = 2'd2,
+    CSR_OP_RC   = 2'd3
+  } csr_op_e;
+
+  // Memory access size (log2 of bytes).
+  typedef enum logic [1:0] {
+    MEM_SIZE_B = 2'd0,
+    MEM_SIZE_H = 2'd1,
+    MEM_SIZE_W = 2'd2
+  } mem_size_e;
+
+  // Data port selected by the address decode.
+  typedef enum logic [1:0] {
+    DPORT_TCM = 2'd0,  // ITCM and DTCM through the data TCM port
+    DPORT_RBS = 2'd1,  // shared register segment
+    DPORT_RBP = 2'd2,  // private register segment
+    DPORT_MEM = 2'd3   // external memory, uncached
+  } dport_e;
+
+  // Decoded instruction. Every action flag is clear when illegal is set.
+  typedef struct packed {
+    logic       illegal;
+    logic       rd_we;
+    reg_idx_t   rd;
+    logic       rs1_re;
+    reg_idx_t   rs1;
+    logic       rs2_re;
+    reg_idx_t   rs2;
+    word_t      imm;
+    logic       use_imm;  // ALU operand b is imm, else rs2
+    alu_op_e    alu_op;
+    res_sel_e   res_sel;
+    logic       branch;
+    logic [2:0] funct3;   // branch condition, load/store size, mul/div function
+    logic       jal;
+    logic       jalr;
+    logic       load;
+    logic       store;
+    logic       muldiv;
+    csr_op_e    csr_op;
+    logic       csr_imm;  // CSR operand is the zero-extended rs1 field (in imm)
+    logic       csr_we;   // the CSR instruction writes (RW, or RS/RC with rs1/uimm != 0)
+    logic       ecall;
+    logic       ebreak;
+    logic       mret;
+    logic       wfi;
+    logic       fence_i;
+  } dec_t;
+
+  // Fetch -> decode: instruction register.
+  typedef struct packed {
+    addr_t pc;
+    word_t raw;          // as fetched; a compressed instruction in bits [15:0]
+    word_t insn;         // expanded 32-bit form
+    logic  compressed;
+    logic  rvc_illegal;  // reserved or unsupported compressed encoding
+    logic  fetch_fault;  // instruction access fault (region, PMP or response error)
+    logic  fault_hi;     // the fault is in the upper half (mtval = pc + 2)
+  } ir_t;
+
+  // Decode -> execute.
+  typedef struct packed {
+    addr_t pc;
+    word_t raw;
+    logic  compressed;
+    dec_t  dec;
+    word_t rs1_val;
+    word_t rs2_val;
+    addr_t pc_imm;          // pc + imm (branch/JAL target, AUIPC result), or fault address
+    addr_t pc_next;         // pc + 2 or pc + 4
+    logic  fetch_fault;
+    logic  trig_exec;       // an execute trigger matched this pc
+    logic  trig_exec_halt;  // the first matching execute trigger halts (else breakpoint)
+  } idex_t;
+
+  // Execute -> memory/writeback.
+  typedef struct packed {
+    addr_t     pc;
+    word_t     raw;
+    logic      compressed;
+    addr_t     npc;             // pc of the next instruction in program order
+    logic      illegal;
+    logic      fetch_fault;
+    addr_t     fault_addr;      // instruction access fault address
+    logic      trig_exec;
+    logic      trig_exec_halt;
+    logic      rd_we;
+    reg_idx_t  rd;
+    res_sel_e  res_sel;
+    word_t     result;          // ALU/link/muldiv result, or the data address of a load/store
+    word_t     sdata;           // store data (rs2) or CSR operand
+    logic      load;
+    logic      store;
+    mem_size_e mem_size;
+    logic      mem_unsigned;
+    csr_op_e   csr_op;
+    logic      csr_we;
+    logic      ecall;
+    logic      ebreak;
+    logic      mret;
+    logic      wfi;
+    logic      fence_i;
+  } exwb_t;
+
+endpackage

@@ -1,0 +1,575 @@
+// idscp_cc_wb: memory/writeback stage of the control core (MEM/WB): commit, traps and debug.
+// Function: in the first cycle of an instruction in writeback it decides, in priority order:
+// debug halt request, interrupt, execute trigger, fetch fault, illegal instruction (decoder,
+// CSR check, MRET in U mode), ECALL/EBREAK, load/store trigger, misaligned address, access
+// fault (region or PMP). A data access then presents its request from flops (state REQ), waits
+// for the one response (state RSP) and completes or takes a precise access fault in the
+// response cycle. Other instructions complete in the first cycle; WFI waits for a pending
+// interrupt. Completion writes rd, performs the CSR access, and emits the retire record. Traps,
+// MRET, FENCE.I and CSR writes redirect fetch and flush the younger stages. Debug: halt entry,
+// resume, single step and the abstract register/CSR access while halted.
+// Latency: one cycle for non-memory instructions; a data access takes request + response time.
+`include "idscp_assert.svh"
+
+module idscp_cc_wb #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
+) (
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    // Execute/writeback register
+    input  logic                                                       exwb_valid_i,
+    input  idscp_cc_pkg::exwb_t                                        exwb_i,
+    output logic                                                       wb_ready_o,
+    // Hazard and bypass information for decode
+    output logic                                                       wb_valid_o,
+    output logic                                                       wb_write_o,
+    output idscp_pkg::word_t                                           wb_wdata_o,
+    // Redirect and flush of the younger stages, fetch hold while halted
+    output logic                                                       redirect_valid_o,
+    output idscp_pkg::addr_t                                           redirect_pc_o,
+    output logic                                                       halted_o,
+    // Register file write port and debug read port
+    output logic                                                       rf_we_o,
+    output idscp_cc_pkg::reg_idx_t                                     rf_waddr_o,
+    output idscp_pkg::word_t                                           rf_wdata_o,
+    output idscp_cc_pkg::reg_idx_t                                     rf_dbg_raddr_o,
+    input  idscp_pkg::word_t                                           rf_dbg_rdata_i,
+    // CSR file access
+    output logic                    [                      11:0]       csr_addr_o,
+    output idscp_cc_pkg::csr_op_e                                      csr_op_o,
+    output logic                                                       csr_we_o,
+    output idscp_pkg::word_t                                           csr_wdata_o,
+    output logic                                                       csr_dbg_o,
+    output logic                                                       csr_commit_o,
+    input  idscp_pkg::word_t                                           csr_rdata_i,
+    input  logic                                                       csr_illegal_i,
+    // CSR state updates
+    output logic                                                       trap_o,
+    output idscp_pkg::word_t                                           trap_cause_o,
+    output idscp_pkg::word_t                                           trap_tval_o,
+    output idscp_pkg::addr_t                                           trap_epc_o,
+    output logic                                                       mret_o,
+    output logic                                                       retire_o,
+    output logic                                                       dbg_halt_o,
+    output idscp_pkg::addr_t                                           dbg_dpc_o,
+    output logic                    [                       2:0]       dbg_cause_o,
+    output logic                                                       dbg_resume_o,
+    // CSR state
+    input  idscp_riscv_pkg::priv_e                                     priv_i,
+    input  logic                                                       data_priv_m_i,
+    input  idscp_pkg::addr_t                                           mtvec_i,
+    input  idscp_pkg::addr_t                                           mepc_i,
+    input  idscp_pkg::addr_t                                           dpc_i,
+    input  logic                                                       dcsr_step_i,
+    input  logic                                                       dcsr_ebreakm_i,
+    input  logic                                                       dcsr_ebreaku_i,
+    input  logic                    [       Cfg.pmp_regions-1:0][ 7:0] pmp_cfg_i,
+    input  logic                    [       Cfg.pmp_regions-1:0][31:0] pmp_addr_i,
+    input  logic                                                       irq_pending_i,
+    input  logic                                                       irq_take_i,
+    input  idscp_pkg::word_t                                           irq_cause_i,
+    // Data access through the LSU
+    output logic                                                       lsu_req_valid_o,
+    output logic                                                       lsu_rsp_wait_o,
+    output idscp_cc_pkg::dport_e                                       lsu_port_o,
+    input  logic                                                       lsu_grant_i,
+    input  logic                                                       lsu_rsp_valid_i,
+    input  logic                                                       lsu_rsp_err_i,
+    input  idscp_pkg::word_t                                           lsu_load_data_i,
+    // Debug access port and triggers
+    input  idscp_pkg::dbg_req_t                                        dbg_req_i,
+    output idscp_pkg::dbg_rsp_t                                        dbg_rsp_o,
+    input  idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0]       dbg_trig_i,
+    // Retire record
+    output idscp_pkg::retire_t                                         retire_rec_o,
+    // Voter disagreement
+    output logic                                                       tmr_err_o
+);
+
+  import idscp_pkg::*;
+  import idscp_riscv_pkg::*;
+  import idscp_cc_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cc_wb: illegal Cfg")
+
+  localparam logic [TcmWindowBits:0] ItcmLimit = (TcmWindowBits + 1)'(Cfg.itcm_bytes);
+  localparam logic [TcmWindowBits:0] DtcmLimit = (TcmWindowBits + 1)'(Cfg.dtcm_bytes);
+  localparam int unsigned NumGpr = 16;
+
+  typedef enum logic [1:0] {
+    WB_IDLE = 2'd0,  // first cycle of the instruction in writeback
+    WB_REQ  = 2'd1,  // data request presented
+    WB_RSP  = 2'd2,  // waiting for the data response
+    WB_WFI  = 2'd3   // WFI waiting for an interrupt
+  } wb_state_e;
+
+  wb_state_e state_d, state_q;
+  logic [1:0] state_bits;
+  logic [1:0] port_bits;
+  dport_e port_d, port_q;
+  logic halted_d, halted_q;
+  logic step_d, step_q;
+  logic acc_done_d, acc_done_q;
+  logic acc_error_d, acc_error_q;
+  word_t acc_rdata_d, acc_rdata_q;
+  logic [6:0] err;
+
+  idscp_tmr_reg #(
+      .Width(2),
+      .ResetValue(WB_IDLE)
+  ) u_state_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(state_d),
+      .q_o(state_bits),
+      .err_o(err[0])
+  );
+  assign state_q = wb_state_e'(state_bits);
+  idscp_tmr_reg #(
+      .Width(2)
+  ) u_port_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(port_d),
+      .q_o(port_bits),
+      .err_o(err[1])
+  );
+  assign port_q = dport_e'(port_bits);
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_halted_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(halted_d),
+      .q_o(halted_q),
+      .err_o(err[2])
+  );
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_step_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(step_d),
+      .q_o(step_q),
+      .err_o(err[3])
+  );
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_acc_done_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(acc_done_d),
+      .q_o(acc_done_q),
+      .err_o(err[4])
+  );
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_acc_error_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(acc_error_d),
+      .q_o(acc_error_q),
+      .err_o(err[5])
+  );
+  idscp_tmr_reg #(
+      .Width(XLen)
+  ) u_acc_rdata_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(acc_rdata_d),
+      .q_o(acc_rdata_q),
+      .err_o(err[6])
+  );
+
+  assign tmr_err_o = |err;
+
+  // ------------------------------------------------------------------------------------------
+  // Checks of the instruction in its first writeback cycle
+  // ------------------------------------------------------------------------------------------
+  logic first;
+  logic is_mem;
+  addr_t addr;
+  region_e region;
+  logic misaligned;
+  logic region_fault;
+  dport_e port_sel;
+  logic pmp_deny;
+  logic [NumTriggers-1:0] trig_ls_hit;
+  logic trig_ls;
+  logic trig_ls_halt;
+  logic ebreak_dbg;
+  logic is_csr;
+  logic illegal;
+
+  assign first  = exwb_valid_i && (state_q == WB_IDLE) && !halted_q;
+  assign is_mem = exwb_i.load || exwb_i.store;
+  assign addr   = exwb_i.result;
+  assign region = decode_region(addr);
+  assign is_csr = (exwb_i.csr_op != CSR_OP_NONE);
+
+  always_comb begin
+    unique case (exwb_i.mem_size)
+      MEM_SIZE_B: misaligned = 1'b0;
+      MEM_SIZE_H: misaligned = addr[0];
+      default:    misaligned = (addr[1:0] != 2'b00);
+    endcase
+  end
+
+  always_comb begin
+    port_sel = DPORT_MEM;
+    region_fault = 1'b0;
+    unique case (region)
+      REGION_ITCM: begin
+        port_sel = DPORT_TCM;
+        region_fault = ({1'b0, addr[TcmWindowBits-1:0]} >= ItcmLimit);
+      end
+      REGION_DTCM: begin
+        port_sel = DPORT_TCM;
+        region_fault = ({1'b0, addr[TcmWindowBits-1:0]} >= DtcmLimit);
+      end
+      REGION_SHARED:   port_sel = DPORT_RBS;
+      REGION_PRIVATE:  port_sel = DPORT_RBP;
+      REGION_EXTERNAL: port_sel = DPORT_MEM;
+      default:         region_fault = 1'b1;  // AXI subordinate registers, fast page, hole
+    endcase
+  end
+
+  idscp_cc_pmp #(
+      .Cfg(Cfg)
+  ) u_pmp (
+      .cfg_i        (pmp_cfg_i),
+      .addr_i       (pmp_addr_i),
+      .access_addr_i(addr),
+      .priv_m_i     (data_priv_m_i),
+      .read_i       (exwb_i.load),
+      .write_i      (exwb_i.store),
+      .exec_i       (1'b0),
+      .deny_o       (pmp_deny)
+  );
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTriggers; i++) begin
+      trig_ls_hit[i] = ((exwb_i.load && dbg_trig_i[i].load) ||
+                        (exwb_i.store && dbg_trig_i[i].store)) &&
+                       (((addr ^ dbg_trig_i[i].addr) & ~dbg_trig_i[i].mask) == '0);
+    end
+  end
+
+  always_comb begin
+    trig_ls_halt = 1'b0;
+    for (int i = NumTriggers - 1; i >= 0; i--) begin
+      if (trig_ls_hit[i]) begin
+        trig_ls_halt = dbg_trig_i[i].action_halt;
+      end
+    end
+  end
+
+  assign trig_ls = |trig_ls_hit;
+  assign ebreak_dbg = exwb_i.ebreak && ((priv_i == PRIV_M) ? dcsr_ebreakm_i : dcsr_ebreaku_i);
+  assign illegal = exwb_i.illegal || (is_csr && csr_illegal_i) ||
+                   (exwb_i.mret && (priv_i == PRIV_U));
+
+  // Decision of the first cycle, highest priority first.
+  logic        pre_halt;  // enter debug before the instruction
+  logic  [2:0] pre_halt_cause;
+  logic        pre_trap;  // take a trap instead of the instruction
+  word_t       pre_cause;
+  word_t       pre_tval;
+
+  always_comb begin
+    pre_halt = 1'b0;
+    pre_halt_cause = DBG_CAUSE_HALTREQ;
+    pre_trap = 1'b0;
+    pre_cause = '0;
+    pre_tval = '0;
+    if (dbg_req_i.halt_req) begin
+      pre_halt = 1'b1;
+    end else if (irq_take_i && !step_q) begin
+      pre_trap  = 1'b1;
+      pre_cause = irq_cause_i;
+    end else if (exwb_i.trig_exec) begin
+      pre_halt = exwb_i.trig_exec_halt;
+      pre_halt_cause = DBG_CAUSE_TRIGGER;
+      pre_trap = !exwb_i.trig_exec_halt;
+      pre_cause = word_t'(EXC_BREAKPOINT);
+      pre_tval = exwb_i.pc;
+    end else if (exwb_i.fetch_fault) begin
+      pre_trap  = 1'b1;
+      pre_cause = word_t'(EXC_INSN_ACCESS);
+      pre_tval  = exwb_i.fault_addr;
+    end else if (illegal) begin
+      pre_trap  = 1'b1;
+      pre_cause = word_t'(EXC_ILLEGAL_INSN);
+      pre_tval  = exwb_i.raw;
+    end else if (exwb_i.ecall) begin
+      pre_trap  = 1'b1;
+      pre_cause = (priv_i == PRIV_M) ? word_t'(EXC_ECALL_M) : word_t'(EXC_ECALL_U);
+    end else if (exwb_i.ebreak) begin
+      pre_halt = ebreak_dbg;
+      pre_halt_cause = DBG_CAUSE_EBREAK;
+      pre_trap = !ebreak_dbg;
+      pre_cause = word_t'(EXC_BREAKPOINT);
+      pre_tval = exwb_i.pc;
+    end else if (is_mem && trig_ls) begin
+      pre_halt = trig_ls_halt;
+      pre_halt_cause = DBG_CAUSE_TRIGGER;
+      pre_trap = !trig_ls_halt;
+      pre_cause = word_t'(EXC_BREAKPOINT);
+      pre_tval = addr;
+    end else if (is_mem && misaligned) begin
+      pre_trap  = 1'b1;
+      pre_cause = exwb_i.store ? word_t'(EXC_STORE_MISALIGNED) : word_t'(EXC_LOAD_MISALIGNED);
+      pre_tval  = addr;
+    end else if (is_mem && (region_fault || pmp_deny)) begin
+      pre_trap  = 1'b1;
+      pre_cause = exwb_i.store ? word_t'(EXC_STORE_ACCESS) : word_t'(EXC_LOAD_ACCESS);
+      pre_tval  = addr;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Completion, trap and debug events of this cycle
+  // ------------------------------------------------------------------------------------------
+  logic  wfi_wake;
+  logic  rsp_done;
+  logic  complete;  // the instruction retires this cycle
+  logic  rsp_trap;
+  logic  trap;
+  word_t cause;
+  word_t tval;
+  logic  step_halt;  // single step finished: halt after this instruction or trap
+  logic  resume;
+  addr_t trap_vector;
+  addr_t next_pc;
+
+  assign wfi_wake = irq_pending_i || dbg_req_i.halt_req || step_q;
+  assign rsp_done = (state_q == WB_RSP) && lsu_rsp_valid_i;
+  assign rsp_trap = rsp_done && lsu_rsp_err_i;
+  assign complete = (first && !pre_halt && !pre_trap && !is_mem && (!exwb_i.wfi || wfi_wake)) ||
+                    (rsp_done && !lsu_rsp_err_i) ||
+                    ((state_q == WB_WFI) && wfi_wake);
+  assign trap = (first && pre_trap && !pre_halt) || rsp_trap;
+  assign cause = rsp_trap ? (exwb_i.store ? word_t'(EXC_STORE_ACCESS) :
+                             word_t'(EXC_LOAD_ACCESS)) : pre_cause;
+  assign tval = rsp_trap ? addr : pre_tval;
+  assign step_halt = step_q && (complete || trap);
+  assign resume = halted_q && dbg_req_i.resume_req;
+
+  // Vectored mode adds 4 * cause for interrupts.
+  assign trap_vector = (mtvec_i[0] && cause[XLen-1]) ?
+                       ({mtvec_i[XLen-1:2], 2'b00} + {cause[XLen-3:0], 2'b00}) :
+                       {mtvec_i[XLen-1:2], 2'b00};
+  assign next_pc = exwb_i.mret ? mepc_i : exwb_i.npc;
+
+  always_comb begin
+    redirect_valid_o = 1'b0;
+    redirect_pc_o = next_pc;
+    if (resume) begin
+      redirect_valid_o = 1'b1;
+      redirect_pc_o = dpc_i;
+    end else if (first && pre_halt) begin
+      redirect_valid_o = 1'b1;
+      redirect_pc_o = exwb_i.pc;
+    end else if (trap) begin
+      redirect_valid_o = 1'b1;
+      redirect_pc_o = trap_vector;
+    end else if (complete) begin
+      redirect_valid_o = exwb_i.mret || exwb_i.fence_i || (is_csr && exwb_i.csr_we) || step_q;
+      redirect_pc_o = next_pc;
+    end
+  end
+
+  assign dbg_halt_o = (first && pre_halt) || step_halt;
+  assign dbg_cause_o = step_halt ? DBG_CAUSE_STEP : pre_halt_cause;
+  assign dbg_dpc_o = (first && pre_halt) ? exwb_i.pc : trap ? trap_vector : next_pc;
+  assign dbg_resume_o = resume;
+
+  assign trap_o = trap;
+  assign trap_cause_o = cause;
+  assign trap_tval_o = tval;
+  assign trap_epc_o = exwb_i.pc;
+  assign mret_o = complete && exwb_i.mret;
+  assign retire_o = complete;
+
+  assign wb_ready_o = !exwb_valid_i || complete || trap || (first && pre_halt);
+  assign wb_valid_o = exwb_valid_i && !halted_q;
+  assign halted_o = halted_q;
+
+  // ------------------------------------------------------------------------------------------
+  // State
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    state_d = state_q;
+    port_d  = port_q;
+    unique case (state_q)
+      WB_IDLE: begin
+        if (first && !pre_halt && !pre_trap) begin
+          if (is_mem) begin
+            state_d = WB_REQ;
+            port_d  = port_sel;
+          end else if (exwb_i.wfi && !wfi_wake) begin
+            state_d = WB_WFI;
+          end
+        end
+      end
+      WB_REQ: begin
+        if (lsu_grant_i) begin
+          state_d = WB_RSP;
+        end
+      end
+      WB_RSP: begin
+        if (lsu_rsp_valid_i) begin
+          state_d = WB_IDLE;
+        end
+      end
+      default: begin  // WB_WFI
+        if (wfi_wake) begin
+          state_d = WB_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    halted_d = halted_q;
+    step_d   = step_q;
+    if (dbg_halt_o) begin
+      halted_d = 1'b1;
+      step_d   = 1'b0;
+    end else if (resume) begin
+      halted_d = 1'b0;
+      step_d   = dcsr_step_i || dbg_req_i.step;
+    end
+  end
+
+  assign lsu_req_valid_o = (state_q == WB_REQ);
+  assign lsu_rsp_wait_o = (state_q == WB_RSP);
+  assign lsu_port_o = port_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Register write, CSR access and debug abstract access
+  // ------------------------------------------------------------------------------------------
+  word_t wb_wdata;
+  logic  acc_gpr;
+  logic  acc_csr;
+  logic  acc_gpr_bad;
+
+  always_comb begin
+    unique case (exwb_i.res_sel)
+      RES_LOAD: wb_wdata = lsu_load_data_i;
+      RES_CSR:  wb_wdata = csr_rdata_i;
+      default:  wb_wdata = exwb_i.result;
+    endcase
+  end
+
+  assign wb_write_o = complete && exwb_i.rd_we;
+  assign wb_wdata_o = wb_wdata;
+
+  assign acc_gpr = halted_q && dbg_req_i.acc_valid && !dbg_req_i.acc_csr;
+  assign acc_csr = halted_q && dbg_req_i.acc_valid && dbg_req_i.acc_csr;
+  assign acc_gpr_bad = (dbg_req_i.acc_addr[4:0] >= 5'(NumGpr));
+
+  always_comb begin
+    rf_we_o = wb_write_o;
+    rf_waddr_o = exwb_i.rd;
+    rf_wdata_o = wb_wdata;
+    if (halted_q) begin
+      rf_we_o = acc_gpr && dbg_req_i.acc_write && !acc_gpr_bad;
+      rf_waddr_o = dbg_req_i.acc_addr[RegIdxW-1:0];
+      rf_wdata_o = dbg_req_i.acc_wdata;
+    end
+  end
+
+  assign rf_dbg_raddr_o = dbg_req_i.acc_addr[RegIdxW-1:0];
+
+  always_comb begin
+    csr_addr_o = exwb_i.raw[31:20];
+    csr_op_o = exwb_i.csr_op;
+    csr_we_o = exwb_i.csr_we;
+    csr_wdata_o = exwb_i.sdata;
+    csr_dbg_o = 1'b0;
+    csr_commit_o = complete && is_csr;
+    if (halted_q) begin
+      csr_addr_o = dbg_req_i.acc_addr;
+      csr_op_o = CSR_OP_RW;
+      csr_we_o = dbg_req_i.acc_write;
+      csr_wdata_o = dbg_req_i.acc_wdata;
+      csr_dbg_o = 1'b1;
+      csr_commit_o = acc_csr;
+    end
+  end
+
+  always_comb begin
+    acc_done_d  = dbg_req_i.acc_valid;
+    acc_error_d = !halted_q || (acc_gpr && acc_gpr_bad) || (acc_csr && csr_illegal_i);
+    acc_rdata_d = acc_csr ? csr_rdata_i : rf_dbg_rdata_i;
+    if (!dbg_req_i.acc_valid) begin
+      acc_error_d = 1'b0;
+      acc_rdata_d = acc_rdata_q;
+    end else if (acc_error_d) begin
+      acc_rdata_d = '0;
+    end
+  end
+
+  always_comb begin
+    dbg_rsp_o = '0;
+    dbg_rsp_o.halted = halted_q;
+    dbg_rsp_o.acc_done = acc_done_q;
+    dbg_rsp_o.acc_error = acc_error_q;
+    dbg_rsp_o.acc_rdata = acc_rdata_q;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Retire record
+  // ------------------------------------------------------------------------------------------
+  logic [3:0] be_bits;
+
+  always_comb begin
+    unique case (exwb_i.mem_size)
+      MEM_SIZE_B: be_bits = 4'b0001;
+      MEM_SIZE_H: be_bits = 4'b0011;
+      default:    be_bits = 4'b1111;
+    endcase
+  end
+
+  always_comb begin
+    retire_rec_o = '0;
+    retire_rec_o.valid = complete || trap;
+    retire_rec_o.hart = CtrlHartId;
+    retire_rec_o.pc = exwb_i.pc;
+    retire_rec_o.insn = exwb_i.raw;
+    retire_rec_o.trap = trap;
+    retire_rec_o.cause = trap ? cause : '0;
+    if (complete) begin
+      retire_rec_o.rd_we = exwb_i.rd_we;
+      retire_rec_o.rd = exwb_i.rd_we ? 5'(exwb_i.rd) : '0;
+      retire_rec_o.rd_wdata = exwb_i.rd_we ? wb_wdata : '0;
+      retire_rec_o.mem_valid = is_mem;
+      retire_rec_o.mem_write = exwb_i.store;
+      retire_rec_o.mem_addr = is_mem ? addr : '0;
+      retire_rec_o.mem_be = is_mem ? be_bits : '0;
+      retire_rec_o.mem_wdata = exwb_i.store ?
+                               (exwb_i.sdata & {{8{be_bits[3]}}, {8{be_bits[2]}},
+                                                {8{be_bits[1]}}, {8{be_bits[0]}}}) : '0;
+    end
+  end
+
+  // Length and load extension are handled by execute and the LSU; mtvec bit 1 reads zero.
+  logic unused_wb;
+  assign unused_wb = ^{exwb_i.compressed, exwb_i.mem_unsigned, mtvec_i[1]};
+
+  `IDSCP_ASSERT(LoadOrStore, exwb_valid_i |-> !(exwb_i.load && exwb_i.store), clk_i, rst_ni)
+  `IDSCP_ASSERT(NoCompleteAndTrap, !(complete && trap), clk_i, rst_ni)
+  `IDSCP_ASSERT(RspOnlyWhenWaiting, lsu_rsp_valid_i |-> (state_q == WB_RSP), clk_i, rst_ni)
+  `IDSCP_ASSERT(NoInsnWhileHalted, halted_q |-> !exwb_valid_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(IdleWhileHalted, halted_q |-> (state_q == WB_IDLE), clk_i, rst_ni)
+  `IDSCP_ASSERT(RetireKnown, !$isunknown(retire_rec_o.valid), clk_i, rst_ni)
+
+endmodule
