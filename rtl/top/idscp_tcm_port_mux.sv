@@ -9,20 +9,20 @@
 module idscp_tcm_port_mux #(
     parameter int unsigned NumPorts = 2
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // Requester side
-    input  logic                [NumPorts-1:0]   req_valid_i,
-    output logic                [NumPorts-1:0]   req_ready_o,
-    input  idscp_pkg::tcm_req_t [NumPorts-1:0]   req_i,
-    output logic                [NumPorts-1:0]   rsp_valid_o,
-    output idscp_pkg::tcm_rsp_t                  rsp_o,
+    input  logic                [NumPorts-1:0] req_valid_i,
+    output logic                [NumPorts-1:0] req_ready_o,
+    input  idscp_pkg::tcm_req_t [NumPorts-1:0] req_i,
+    output logic                [NumPorts-1:0] rsp_valid_o,
+    output idscp_pkg::tcm_rsp_t                rsp_o,
     // Merged port towards the TCM subsystem
-    output logic                                 out_req_valid_o,
-    input  logic                                 out_req_ready_i,
-    output idscp_pkg::tcm_req_t                  out_req_o,
-    input  logic                                 out_rsp_valid_i,
-    input  idscp_pkg::tcm_rsp_t                  out_rsp_i
+    output logic                               out_req_valid_o,
+    input  logic                               out_req_ready_i,
+    output idscp_pkg::tcm_req_t                out_req_o,
+    input  logic                               out_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t                out_rsp_i
 );
 
   import idscp_pkg::*;
@@ -58,13 +58,13 @@ module idscp_tcm_port_mux #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_pipe_q
     if (!rst_ni) begin
       pipe_valid_q <= '0;
-      pipe_idx_q <= '0;
+      pipe_idx_q   <= '0;
     end else begin
       pipe_valid_q[0] <= granted;
-      pipe_idx_q[0] <= gnt_idx;
+      pipe_idx_q[0]   <= gnt_idx;
       for (int s = 1; s < TcmRspLatency; s++) begin
         pipe_valid_q[s] <= pipe_valid_q[s-1];
-        pipe_idx_q[s] <= pipe_idx_q[s-1];
+        pipe_idx_q[s]   <= pipe_idx_q[s-1];
       end
     end
   end
