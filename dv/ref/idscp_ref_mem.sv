@@ -1,0 +1,136 @@
+// idscp_ref_mem: sparse byte memory with the address map of the complex.
+// Backs the whole 32-bit space (unwritten bytes read as fill_byte). region_ok() applies the
+// address map of idscp_pkg for a given core and access kind (ITCM and DTCM limited to the
+// configured sizes, holes fault); error ranges (bus error or poison, by kind) are injected by
+// the testbench identically into this model and into the responders of the design.
+class idscp_ref_mem;
+
+  typedef logic [31:0] word_t;
+  typedef enum int {
+    ACC_FETCH,
+    ACC_LOAD,
+    ACC_STORE
+  } acc_kind_e;
+
+  typedef struct {
+    word_t base;
+    word_t size;
+    bit on_fetch;
+    bit on_load;
+    bit on_store;
+  } err_range_t;
+
+  idscp_cfg_pkg::cfg_t cfg;
+  bit [7:0] bytes[word_t];
+  bit [7:0] fill_byte = 8'h00;
+  err_range_t err_ranges[$];
+
+  function new(idscp_cfg_pkg::cfg_t cfg);
+    this.cfg = cfg;
+  endfunction
+
+  function void clear();
+    bytes.delete();
+    err_ranges.delete();
+  endfunction
+
+  // ------------------------------------------------------------------------------ backing store
+  function bit [7:0] read8(word_t addr);
+    if (bytes.exists(addr)) return bytes[addr];
+    return fill_byte;
+  endfunction
+
+  function void write8(word_t addr, bit [7:0] data);
+    bytes[addr] = data;
+  endfunction
+
+  // Little-endian read of nbytes (1, 2 or 4) at addr.
+  function word_t read(word_t addr, int unsigned nbytes);
+    word_t v = '0;
+    for (int unsigned i = 0; i < nbytes; i++) v[8*i+:8] = read8(addr + i);
+    return v;
+  endfunction
+
+  function void write(word_t addr, word_t data, int unsigned nbytes);
+    for (int unsigned i = 0; i < nbytes; i++) write8(addr + i, data[8*i+:8]);
+  endfunction
+
+  // Byte-enable write of a lane-aligned doubleword (TCM and memory ports).
+  function void write_dword(word_t addr, logic [63:0] data, logic [7:0] be);
+    word_t a = {addr[31:3], 3'b000};
+    for (int unsigned i = 0; i < 8; i++) if (be[i]) write8(a + i, data[8*i+:8]);
+  endfunction
+
+  function logic [63:0] read_dword(word_t addr);
+    word_t a = {addr[31:3], 3'b000};
+    logic [63:0] v;
+    for (int unsigned i = 0; i < 8; i++) v[8*i+:8] = read8(a + i);
+    return v;
+  endfunction
+
+  function void load_bytes(word_t base, byte unsigned data[$]);
+    foreach (data[i]) write8(base + i, data[i]);
+  endfunction
+
+  // Copies the contents (not the error ranges) of another memory.
+  function void copy_from(idscp_ref_mem other);
+    bytes = other.bytes;
+    fill_byte = other.fill_byte;
+  endfunction
+
+  // ------------------------------------------------------------------------------ address map
+  function idscp_pkg::region_e region_of(word_t addr);
+    return idscp_pkg::decode_region(addr);
+  endfunction
+
+  // Address-map check of one access of a core: 1 when the region exists for that core and kind.
+  // Control core: ITCM RWX, DTCM RW, shared and private registers RW, external RWX. Compute
+  // harts: ITCM RX, DTCM RW, shared registers RW, fast page RW, external RWX. Other regions and
+  // TCM addresses past the configured size fault.
+  function bit region_ok(word_t addr, acc_kind_e kind, bit ctrl_core);
+    idscp_pkg::region_e r = region_of(addr);
+    case (r)
+      idscp_pkg::REGION_ITCM: begin
+        if (addr - idscp_pkg::ItcmBase >= cfg.itcm_bytes) return 1'b0;
+        if (!ctrl_core && kind == ACC_STORE) return 1'b0;
+        return 1'b1;
+      end
+      idscp_pkg::REGION_DTCM: begin
+        if (addr - idscp_pkg::DtcmBase >= cfg.dtcm_bytes) return 1'b0;
+        return kind != ACC_FETCH;
+      end
+      idscp_pkg::REGION_SHARED: return kind != ACC_FETCH;
+      idscp_pkg::REGION_PRIVATE: return ctrl_core && kind != ACC_FETCH;
+      idscp_pkg::REGION_FAST_PAGE: return !ctrl_core && kind != ACC_FETCH;
+      idscp_pkg::REGION_EXTERNAL: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // ------------------------------------------------------------------------------ error injection
+  function void add_error(word_t base, word_t size, bit on_fetch, bit on_load, bit on_store);
+    err_range_t e;
+    e.base = base;
+    e.size = size;
+    e.on_fetch = on_fetch;
+    e.on_load = on_load;
+    e.on_store = on_store;
+    err_ranges.push_back(e);
+  endfunction
+
+  // 1 when any byte of [addr, addr + nbytes) lies in an error range for this kind.
+  function bit has_error(word_t addr, int unsigned nbytes, acc_kind_e kind);
+    foreach (err_ranges[i]) begin
+      for (int unsigned b = 0; b < nbytes; b++) begin
+        word_t a = addr + b;
+        if (a - err_ranges[i].base < err_ranges[i].size) begin
+          if (kind == ACC_FETCH && err_ranges[i].on_fetch) return 1'b1;
+          if (kind == ACC_LOAD && err_ranges[i].on_load) return 1'b1;
+          if (kind == ACC_STORE && err_ranges[i].on_store) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+endclass

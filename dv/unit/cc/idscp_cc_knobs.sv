@@ -1,0 +1,31 @@
+// idscp_cc_knobs: traffic settings of the control-core testbench responders: grant probability
+// (back-pressure) of each port and the latency range of the memory and register-bus ports.
+class idscp_cc_knobs;
+  int unsigned tcm_ready_pct = 100;  // probability (percent) that a TCM port grants in a cycle
+  int unsigned mem_ready_pct = 100;
+  int unsigned mem_lat_min   = 1;  // cycles from acceptance to the response
+  int unsigned mem_lat_max   = 1;
+  int unsigned rb_ready_pct  = 100;
+  int unsigned rb_lat_min    = 1;
+  int unsigned rb_lat_max    = 1;
+
+  function void set_random_traffic();
+    tcm_ready_pct = 60;
+    mem_ready_pct = 50;
+    mem_lat_min = 1;
+    mem_lat_max = 12;
+    rb_ready_pct = 50;
+    rb_lat_min = 1;
+    rb_lat_max = 6;
+  endfunction
+
+  function void set_ideal();
+    tcm_ready_pct = 100;
+    mem_ready_pct = 100;
+    mem_lat_min = 1;
+    mem_lat_max = 1;
+    rb_ready_pct = 100;
+    rb_lat_min = 1;
+    rb_lat_max = 1;
+  endfunction
+endclass

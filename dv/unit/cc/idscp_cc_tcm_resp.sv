@@ -1,0 +1,135 @@
+// idscp_cc_tcm_resp: responder of one TCM port (fetch or data) of the control core.
+// Grants with a random ready (back-pressure), serves the request from the memory image at the
+// grant and answers exactly TcmRspLatency (2) cycles after it, never back-pressured. DTCM
+// accesses use the 32-bit half selected by addr[2] and return the word in both halves. Addresses
+// past the configured TCM size and error ranges of the image answer error; a load in an error
+// range of an odd doubleword answers poison instead. Checks the request protocol and routing.
+class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
+
+  virtual idscp_cc_tcm_if vif;
+  virtual idscp_cc_ctrl_if cvif;
+  idscp_ref_pkg::idscp_ref_mem img;
+  idscp_cc_knobs knobs;
+  bit fetch_port;
+  idscp_pkg::tcm_rsp_t pipe_rsp[2];
+  bit pipe_valid[2];
+  bit prev_wait;
+  idscp_pkg::tcm_req_t prev_req;
+  int unsigned num_grants = 0;
+  int unsigned num_errors = 0;
+
+  function new(string name, virtual idscp_cc_tcm_if vif, virtual idscp_cc_ctrl_if cvif,
+               idscp_ref_pkg::idscp_ref_mem img, idscp_cc_knobs knobs, bit fetch_port);
+    super.new(name);
+    this.vif = vif;
+    this.cvif = cvif;
+    this.img = img;
+    this.knobs = knobs;
+    this.fetch_port = fetch_port;
+    reset();
+  endfunction
+
+  virtual function void reset();
+    pipe_valid[0] = 0;
+    pipe_valid[1] = 0;
+    prev_wait = 0;
+  endfunction
+
+  function idscp_pkg::tcm_rsp_t serve(idscp_pkg::tcm_req_t req);
+    idscp_pkg::tcm_rsp_t rsp;
+    idscp_pkg::region_e region = idscp_pkg::decode_region(req.addr);
+    logic [7:0] be = req.be;
+    bit is_write = (req.op == idscp_pkg::TCM_OP_WRITE);
+    idscp_ref_mem::acc_kind_e kind;
+    logic [31:0] offset;
+    rsp = '0;
+    rsp.tag = req.tag;
+    kind = fetch_port ? idscp_ref_mem::ACC_FETCH :
+        (is_write ? idscp_ref_mem::ACC_STORE : idscp_ref_mem::ACC_LOAD);
+    num_grants++;
+    if (region != idscp_pkg::REGION_ITCM && region != idscp_pkg::REGION_DTCM) begin
+      idscp_dv_pkg::idscp_report::error(name, $sformatf(
+                                        "request to non-TCM address 0x%08h", req.addr));
+      rsp.error = 1'b1;
+      return rsp;
+    end
+    if (req.master != idscp_pkg::TCM_MST_CC || req.hart != idscp_pkg::CtrlHartId) begin
+      idscp_dv_pkg::idscp_report::error(name, "request master or hart is not the control core");
+    end
+    if (req.op != idscp_pkg::TCM_OP_READ && (fetch_port || !is_write)) begin
+      idscp_dv_pkg::idscp_report::error(name, $sformatf("unexpected op %0d", req.op));
+      rsp.error = 1'b1;
+      return rsp;
+    end
+    offset = req.addr - ((region == idscp_pkg::REGION_ITCM) ? idscp_pkg::ItcmBase :
+                         idscp_pkg::DtcmBase);
+    if (offset >= ((region == idscp_pkg::REGION_ITCM) ? img.cfg.itcm_bytes : img.cfg.dtcm_bytes))
+        begin
+      rsp.error = 1'b1;
+      num_errors++;
+      return rsp;
+    end
+    if (region == idscp_pkg::REGION_DTCM) be = req.addr[2] ? (be & 8'hF0) : (be & 8'h0F);
+    if (img.has_error({req.addr[31:3], 3'b000}, 8, kind)) begin
+      num_errors++;
+      if (!is_write && req.addr[3] && !fetch_port) rsp.poison = 1'b1;
+      else rsp.error = 1'b1;
+      if (rsp.poison) rsp.rdata = img.read_dword(req.addr);
+      return rsp;
+    end
+    if (is_write) begin
+      img.write_dword(req.addr, req.wdata, be);
+    end else begin
+      rsp.rdata = img.read_dword(req.addr);
+      if (region == idscp_pkg::REGION_DTCM) begin
+        rsp.rdata = req.addr[2] ? {rsp.rdata[63:32], rsp.rdata[63:32]} :
+            {rsp.rdata[31:0], rsp.rdata[31:0]};
+      end
+    end
+    return rsp;
+  endfunction
+
+  virtual task run();
+    vif.req_ready = 1'b0;
+    vif.rsp_valid = 1'b0;
+    vif.rsp = '0;
+    forever begin
+      bit ready;
+      @(negedge vif.clk_i);
+      if (!cvif.rst_n) begin
+        reset();
+        vif.req_ready = 1'b0;
+        vif.rsp_valid = 1'b0;
+        continue;
+      end
+      // Response of the request granted two cycles ago.
+      vif.rsp_valid = pipe_valid[1];
+      vif.rsp = pipe_valid[1] ? pipe_rsp[1] : '0;
+      pipe_valid[1] = pipe_valid[0];
+      pipe_rsp[1] = pipe_rsp[0];
+      pipe_valid[0] = 1'b0;
+      if (prev_wait && (!vif.req_valid || vif.req !== prev_req)) begin
+        idscp_dv_pkg::idscp_report::error(name, "request withdrawn or changed before the grant");
+      end
+      ready = ($urandom_range(99) < knobs.tcm_ready_pct);
+      vif.req_ready = ready;
+      prev_wait = vif.req_valid && !ready;
+      prev_req = vif.req;
+      if (vif.req_valid === 1'b1 && ready) begin
+        if ($test$plusargs("cc_raw"))
+          $display(
+              "[%0t] RAW %s grant addr 0x%08h op %0d be %b wdata 0x%016h",
+              $time,
+              name,
+              vif.req.addr,
+              vif.req.op,
+              vif.req.be,
+              vif.req.wdata
+          );
+        pipe_rsp[0]   = serve(vif.req);
+        pipe_valid[0] = 1'b1;
+      end
+    end
+  endtask
+
+endclass
