@@ -56,6 +56,8 @@ package idscp_cmp_pkg;
   // Predictor update from resolution in X (every control-flow instruction). On a mispredict the
   // front end restores the hart's history to {ghr, taken} and its return-stack pointer from
   // ras_ptr adjusted by the instruction's own push or pop.
+  // The pipeline also sends an update (kind CF_NONE, mispredict = 1) for a non-control-flow
+  // instruction delivered with pred_taken = 1; the front end removes the BTB entry.
   typedef struct packed {
     logic valid;
     hart_id_t hart;

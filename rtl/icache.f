@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/icache/idscp_ic_pkg.sv
+rtl/icache/idscp_ic_refill.sv
+rtl/icache/idscp_ic_top.sv
