@@ -4,7 +4,10 @@ rtl/dcache/idscp_dc_decode.sv
 rtl/dcache/idscp_dc_array.sv
 rtl/dcache/idscp_dc_mshr.sv
 rtl/dcache/idscp_dc_sb.sv
+rtl/dcache/idscp_dc_stupd.sv
 rtl/dcache/idscp_dc_park.sv
 rtl/dcache/idscp_dc_prefetch.sv
+rtl/dcache/idscp_dc_wstage.sv
+rtl/dcache/idscp_dc_tcm_arb.sv
 rtl/dcache/idscp_dc_errlog.sv
 rtl/dcache/idscp_dc_top.sv

@@ -4,8 +4,9 @@ Load-store unit and data cache
 
 The folder ``rtl/dcache`` holds the compute core's load-store unit (LSU): address decode, the
 data cache, the miss status holding registers (MSHRs) with their line fill buffers, the next-line
-prefetcher, the merging store buffer, the parked-request slots (one per compute hart) and the
-ports towards the TCM subsystem, the AXI manager, the register bus and the hart fast page. The
+prefetcher, the merging store buffer with the store update of cached lines, the parked-request
+slots (one per compute hart) and the ports towards the TCM subsystem, the AXI manager, the
+register bus and the hart fast page. The
 top module is ``idscp_dc_top``; every module takes
 ``parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain``.
 
@@ -59,8 +60,10 @@ Pipeline handshake and timing
   high. ``lsu_req_ready_o`` depends only on LSU flops, never on ``lsu_req_valid_i`` or
   ``lsu_req_i``. It is low when (a) the store buffer has no free entry beyond one for each store
   already accepted and not yet past W, or (b) for one cycle, when an internal user of the cache
-  arrays (fill-buffer write, replay of a parked load) has found no free array cycle for three
-  cycles (starvation guard). It is never low for more than one cycle for reason (b).
+  arrays has waited while requests were accepted: a replay of a parked load or a store update
+  lookup for three cycles, or a fill-buffer or store update write (which needs only its bank, see
+  the microarchitecture) for four cycles (starvation guard). It is never low for more than one
+  cycle in a row for reason (b).
 * Every accepted request is answered by exactly one ``lsu_rsp`` in cycle t+2 (W), except a
   request of hart h while ``hart_flush_i[h]`` is high in cycle t or t+1: it is dropped (no
   response, no effect, no miss started).
@@ -82,7 +85,9 @@ Pipeline handshake and timing
   in the store buffer still drain.
 * ``idle_o[h]`` is high when hart h has no request in M or W, no parked request, no issued
   register, fast-page, uncached or TCM request without its response, and no store-buffer entry
-  whose write is not yet acknowledged. Line fills are not counted (they complete on their own).
+  whose write is not yet acknowledged (for a cacheable store: acknowledged and its cache line
+  updated, see the ordering rules). Line fills and prefetches are not counted (they complete on
+  their own).
 
 Response status
 ---------------
@@ -123,16 +128,22 @@ Ordering rules
 
 * Stores enter the store buffer at commit (W, ``lsu_commit.commit`` = 1) and are visible to other
   harts when their write is acknowledged: the TCM response (DTCM) or the memory-port write
-  acknowledge (external). A hart's own later loads see its stores at once: a load covered by a
+  acknowledge (external); for a cacheable segment with an OKAY acknowledge, when the store's
+  bytes have also been written into the cache line (next bullet). A hart's own later loads see its stores at once: a load covered by a
   single overlapping entry of its hart is forwarded (DONE); any other overlap, and a load of the
   same hart right behind an overlapping store still in W, parks and replays after the next
   acknowledge. Loads of other harts that overlap an unacknowledged entry park the same way.
 * A store of a hart merges into a queued entry of the same hart and doubleword (DTCM: the same
   32-bit word) until the entry is presented on its port. Device stores never merge. Entries issue
   in age order; device stores use one AXI tag per hart and therefore stay in order.
-* On the acknowledge of a cacheable store the set holding its line is invalidated (both ways), so
-  later loads refetch the written data; a line fill in flight for that line is not allocated, and
-  its fill buffer takes no new hits.
+* On the OKAY acknowledge of a cacheable store the entry's bytes update the cache line if it is
+  present (the two SECDED words of the doubleword are corrected, merged and re-encoded; the line
+  stays valid, no refill). Until that update is done the entry still counts as unacknowledged:
+  loads overlapping it forward or wait as above, FENCE waits, ``idle_o`` stays low. Updates are
+  done one at a time, oldest acknowledged entry first, in a few cycles (more while the pipeline
+  issues every cycle). A line fill in flight for that line at the acknowledge is not allocated
+  (its data may predate the write), and its fill buffer takes no new hits; a fill requested after
+  the acknowledge is allocated normally. An acknowledge with an error updates nothing.
 * FENCE completes when every store of the hart is acknowledged. FENCE.I does the same, then
   pulses ``ic_invalidate_o`` for one cycle (one invalidation at a time across harts) and completes
   at the first cycle, from the second cycle after the pulse on, with ``ic_invalidate_busy_i`` low;
@@ -171,13 +182,15 @@ Errors
 event                                     severity          action
 ========================================= ================= ========================================
 double-bit error in a data word           SEV_UNCORRECTED   way invalidated, load replayed as a miss
+double-bit error found by a store update  SEV_UNCORRECTED   way invalidated (update dropped)
 poisoned or error fill beat (first)       SEV_DEFERRED      line not allocated; loads fault
 tag parity error (valid way)              SEV_CORRECTED     way invalidated, lookup is a miss
 single-bit error in a data word           SEV_CORRECTED     corrected data delivered
 ========================================= ================= ========================================
 
 ``syndrome[6:0]`` is the SECDED syndrome for data errors; ``addr`` the load address (fill: the
-beat's doubleword). Each kind has one pending record; an event of a kind already pending is
+beat's doubleword; store update: the line address, ``hart`` the store's hart). Both double-bit
+kinds share one record (a load's error wins in the same cycle). Each kind has one pending record; an event of a kind already pending is
 dropped. Errors are logged whether or not the load commits. Store write errors are not logged
 here (the AXI manager logs bus errors): they pulse ``bus_err_irq_o[h]`` for one cycle (unless the
 entry's epoch is stale); the interrupt side latches it. ``fw_err_o`` (``ERR_SRC_FIREWALL``,
@@ -190,43 +203,66 @@ Microarchitecture
 Stages
 ------
 
-* X: the request address (from the pipeline's address adder) selects the set of both ways' tag
-  and data RAMs (``idscp_ram_1p``). A data RAM row is a whole line, eight (39,32) words, so that a
-  fill is written in a single cycle. TCM loads are presented to the TCM port. In cycles without an
-  accepted request the array port serves, in this order, a fill-buffer write, a replay of a
-  parked load, a prefetch probe.
+* X: the arrays (``idscp_dc_array``) are split by set parity into an even and an odd bank; each
+  bank has per way a tag RAM and a data RAM (``idscp_ram_1p``, Sets/2 rows). A data RAM row is a
+  whole line, eight (39,32) words, so that a fill is written in a single cycle. The primary lookup
+  (the pipeline request; in cycles without one a replay of a parked load, then a store update
+  lookup) reads tag and data of its bank. The other bank serves, in this order, a store update
+  row write, a fill-buffer write (tag and data of the victim way), or the next-line check: the
+  tags of line + 1 (line + 1 of an even set is in the same row of the odd bank, of an odd set in
+  the next row of the even bank). A write whose bank the primary lookup uses waits (starvation
+  guard above). TCM loads are presented to the TCM port (``idscp_dc_tcm_arb``).
 * M: address decode (``idscp_dc_decode``), tag compare with parity, way and word select (39 bits
-  registered), fill-buffer lookup, store-buffer lookup and the same-hart store-in-W check.
-* W: SECDED decode of the one word, data source select (cache, fill buffer, store buffer, TCM
-  response), alignment and extension, status; then MSHR match or allocation, slot write,
-  store-buffer write on commit.
+  registered), fill-buffer lookup, store-buffer lookup and the same-hart store-in-W check; the
+  next-line tag compare and the MSHR match of line + 1. A store update lookup ends here: the hit
+  way's whole row goes to the store update.
+* W (``idscp_dc_wstage``): SECDED decode of the one word, data source select (cache, fill buffer,
+  store buffer, TCM response), alignment and extension, status; then MSHR match or allocation
+  (demand miss, else prefetch), slot write, store-buffer write on commit.
 
 Structures
 ----------
 
-* Valid bits are flops (reset, invalidate-all and set invalidation in one cycle); tag parity
+* Valid bits are flops (reset and invalidate-all in one cycle); tag parity
   covers the tag bits. Victim: an invalid way, else a round-robin bit.
 * MSHRs (``idscp_dc_mshr``): line address, hart, epoch, critical doubleword, beat counter,
   per-beat valid and bad bits, the line already SECDED-encoded (encoded on arrival), stale bit.
   Fill requests leave in allocation order through a FIFO. A complete clean line is written in one
-  free array cycle, then the entry frees; a bad or stale line frees without writing.
+  cycle in which its bank is free, then the entry frees; a bad or stale line frees without writing.
 * Parked slots (``idscp_dc_park``): one per hart; states replay, need-MSHR, wait-store-buffer,
   wait-fill (beat broadcast captured with alignment), issue and wait-response per port, FENCE,
   FENCE.I, done. Completions are chosen round-robin into a registered ``lsu_cpl``.
 * Store buffer (``idscp_dc_sb``): circular, head (retire), issue pointer, tail; per-entry
-  valid/issued/acknowledged bits; merge, forwarding and acknowledge matching by parallel
+  valid/issued/update-pending/acknowledged bits; merge, forwarding and acknowledge matching by parallel
   compares over the entries.
-* Prefetcher (``idscp_dc_prefetch``): per-hart pending probe and last prefetched line.
+* Prefetcher (``idscp_dc_prefetch``): every cacheable demand load (pipeline or replay) of line L
+  in W triggers line L + 1 in the same 4 KB page. It allocates an MSHR (critical doubleword 0)
+  when the load's next-line check was made and found L + 1 neither cached (a tag with bad parity
+  counts as present) nor in an MSHR (in M and again in W), an MSHR is free, the W request does
+  not allocate in the same cycle and no parked load waits for an MSHR or replays. A check that
+  lost its bank to a write is dropped; the next load of the line triggers again. No probe cycles
+  and no per-hart state: each stream runs one line ahead of its loads.
+* Store update (``idscp_dc_stupd``): takes the oldest store-buffer entry acknowledged OKAY and
+  cacheable, looks its line up (primary port), holds the hit way's row, merges the doubleword
+  (correct, insert bytes, re-encode) and writes the row back into that way through the other-bank
+  write path; a miss ends the update. From the lookup to the write, fills to that set wait, so the
+  held way cannot be replaced. A double-bit error in the doubleword invalidates the way.
 * Back-pressure: ``lsu_req_ready_o`` = free store-buffer entries > stores in M and W, and not
-  forced low by the starvation guard of internal array users.
+  forced low by the starvation guards of internal array users (a forced cycle with a write
+  waiting leaves the primary port idle so that both banks can be written).
 
 Timing notes
 ------------
 
 * X: adder output to RAM address (set index) and to the TCM request (a 11-bit compare for the TCM
-  window) and the TCM arbiter; no other logic after the adder.
-* M: RAM output, tag compare (19 bits), way and word multiplexers (16:1 + 2:1) into flops;
-  decode and store-buffer compares run from flops in parallel.
+  window) and the TCM arbiter; after the adder only the bank select (address bit 5) of the RAM
+  address multiplexers and, for the next-line row, a (log2(Sets) - 1)-bit increment.
+* M: RAM output, tag compare (19 bits), way and word multiplexers (bank 2:1, 16:1 + 2:1) into
+  flops; decode and store-buffer compares run from flops in parallel. The next line (27-bit
+  increment) is computed from the M flops in parallel with the RAM access; its tag compare and
+  the MSHR compares end in a flop.
+* Store update: SECDED decode, byte merge and encode of one doubleword run from the held row
+  (flops) to the RAM write data.
 * W: SECDED decode (about 0.6 ns), a 4:1 source multiplexer and the aligner drive
   ``lsu_rsp_o``; the pipeline should register it before using it further.
 * The MSHR allocation, store-buffer merge and slot write in W depend on ``lsu_commit_i`` (late
@@ -236,22 +272,41 @@ Status (what was run)
 =====================
 
 * Lint: Verilator ``-Wall`` with ``lint/verilator.vlt`` clean for ``rtl/dcache`` on server-main and
-  on a bringup-min instance; slang clean; Verible format verified; Yosys ``proc; check -assert``
-  passes.
+  on a bringup-min instance (the only remaining warning is inside the common RAM model); slang
+  clean on both; Verible format verified per file; Yosys ``read_slang -D SYNTHESIS``,
+  ``hierarchy``, ``proc``, ``check -assert`` passes on both configurations.
 * A designer's scratch simulation (not part of the test suite) with a 20-cycle memory model and a
-  TCM model, on both configurations: load miss and hit, hit-under-miss across harts, byte and
-  halfword loads, store merging (three stores into one doubleword), forwarding, FENCE, device
-  stores and loads, DTCM store and load, register-bus load, AMO add, LR, SC success and failure,
-  FENCE.I. All checks passed with assertions on.
-* Streaming loads (4 harts, word loads over a cold 2 KB buffer each, one request per cycle
-  offered, 20-cycle memory latency): 2.64 bytes/cycle at server-main (one hart: 1.23); at
-  bringup-min 1.35 (two harts). The target of 4 bytes/cycle is not met; see known limitations.
+  TCM model, on both configurations and with two pipeline models (one request in flight per hart;
+  back-to-back issue per hart, where a park flushes the hart's two younger requests and the hart
+  resumes two cycles after its completion): load miss and hit, hit-under-miss across harts, byte
+  and halfword loads, store merging, forwarding, FENCE, device stores and loads, DTCM store and
+  load, register-bus load, AMO add, LR, SC success and failure, FENCE.I; store update of cached
+  lines (byte, halfword and word stores, then loads of another hart hit the updated line without
+  a refill); stores of one hart racing line fills and loads of two other harts over 24 lines, then
+  checked by loads of all harts. All checks passed with assertions on.
+* Streaming loads (each hart word loads over its own cold buffer, buffers contiguous, 20-cycle
+  memory latency, bytes of retired loads / cycles from first issue to last retire):
+
+  ============================= ============= ============= =============
+  configuration, pipeline model 2 KB / hart   8 KB / hart   one hart, 2 KB
+  ============================= ============= ============= =============
+  server-main, back-to-back     3.94          3.98          1.78
+  server-main, one in flight    3.92          3.96          1.31
+  bringup-min (2 harts), b-t-b  2.07          n/a           1.78
+  bringup-min, one in flight    2.12          n/a           1.31
+  ============================= ============= ============= =============
+
+  With buffers 64 KB apart (every hart on the same sets of the 2-way cache) server-main reaches
+  3.69 (lines of one hart are evicted by the fills of the others before they are read).
 
 Known limitations
 =================
 
-* Streaming bandwidth: prefetch probes use free array cycles only and need two free MSHRs, so in a
-  fully loaded pipeline the prefetcher rarely runs; each demand miss parks the hart for the full
-  latency.
-* A cacheable store acknowledge invalidates the whole set instead of updating the line.
+* Streaming bandwidth: a single-issue pipeline retires at most one 4-byte load per cycle, so the
+  4-hart figure is bounded by 4 x (loads) / (loads + cold-start latency) and approaches 4 bytes
+  per cycle only with long buffers (3.98 with 8 KB per hart); 4.00 is not reached. A single hart
+  issuing every cycle consumes a line in 8 cycles, faster than one line of prefetch look-ahead
+  covers the 24-cycle fill: it parks once per line (1.78). A deeper look-ahead needs a check of
+  line + 2, which is in the bank of the load's own line (a prefetch copy of the tags would allow
+  it).
 * Store write errors are not retried; the entry is retired.

@@ -1,12 +1,15 @@
-// idscp_dc_array: tag and data arrays of the data cache with the M-stage tag compare.
-// Function: per way one tag RAM (tag + even parity) and one data RAM holding a whole line as
-// eight SECDED (39,32) words, so that a line fill writes in one cycle. Valid bits are flops (reset
-// and invalidate-all in one cycle). In X either a lookup reads both ways at the set of rd_addr_i or
-// a fill writes one line (never both; the caller arbitrates). In M the tags are compared: hit,
-// way, and the addressed 39-bit word of the hit way. A tag with bad parity never hits; its way is
-// invalidated and m_tag_err_o reports it. Victim of a fill: an invalid way, else round-robin.
-// Latency: lookup result in the cycle after the read (M), from the RAM outputs through the tag
-// compare and the way/word multiplexers.
+// idscp_dc_array: tag and data arrays of the data cache, banked by set parity, with the M-stage
+// tag compare and the next-line check.
+// Function: per way and per bank (even and odd sets) one tag RAM (tag + even parity) and one data
+// RAM holding a whole line as eight SECDED (39,32) words. Valid bits are flops; up_inv_i clears
+// the store update's way (double-bit error found by the update). In X the primary
+// lookup (rd_*) reads tag and data of its bank; the other bank serves, in this order, a store
+// update write (data row of one way), a line fill write (tag and data of the victim way), or the
+// next-line check (tags of line + 1). A write to the primary lookup's bank waits (gnt low).
+// In M: hit, way, the addressed 39-bit word and the whole row of the hit way; a tag with bad
+// parity never hits, its way is invalidated and m_tag_err_o reports it; m_next_present_o says
+// whether line + 1 is cached (or has a tag parity error), valid when m_next_valid_o.
+// Latency: lookup result in the cycle after the read (M); writes take effect at the clock edge.
 `include "idscp_assert.svh"
 
 module idscp_dc_array #(
@@ -15,22 +18,31 @@ module idscp_dc_array #(
     // Clock and reset
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
-    // X: lookup read
+    // X: primary lookup read
     input  logic                                                   rd_valid_i,
     input  idscp_pkg::addr_t                                       rd_addr_i,
-    // X: line fill write
+    // X: line fill write (victim way)
     input  logic                                                   wr_valid_i,
     input  idscp_dc_pkg::line_addr_t                               wr_line_i,
     input  logic                     [idscp_dc_pkg::LineCodeW-1:0] wr_data_i,
+    output logic                                                   wr_gnt_o,
+    // X: store update write (data row of a given way)
+    input  logic                                                   up_valid_i,
+    input  idscp_dc_pkg::line_addr_t                               up_line_i,
+    input  logic                                                   up_way_i,
+    input  logic                     [idscp_dc_pkg::LineCodeW-1:0] up_data_i,
+    output logic                                                   up_gnt_o,
+    input  logic                                                   up_inv_i,
     // M: lookup result of the previous cycle's read
     output logic                                                   m_hit_o,
     output logic                                                   m_way_o,
     output logic                     [    idscp_dc_pkg::CodeW-1:0] m_word_o,
+    output logic                     [idscp_dc_pkg::LineCodeW-1:0] m_row_o,
     output logic                                                   m_tag_err_o,
-    // Invalidation: whole cache, one set (all ways), one line in a given way
+    output logic                                                   m_next_valid_o,
+    output logic                                                   m_next_present_o,
+    // Invalidation: whole cache, one line in a given way
     input  logic                                                   inv_all_i,
-    input  logic                                                   inv_set_valid_i,
-    input  idscp_dc_pkg::line_addr_t                               inv_set_line_i,
     input  logic                                                   inv_way_valid_i,
     input  idscp_dc_pkg::line_addr_t                               inv_way_line_i,
     input  logic                                                   inv_way_i
@@ -44,31 +56,54 @@ module idscp_dc_array #(
   localparam int unsigned Ways = Cfg.dc_ways;
   localparam int unsigned Sets = Cfg.dc_bytes / (Ways * idscp_cfg_pkg::LineBytes);
   localparam int unsigned IdxW = $clog2(Sets);
+  localparam int unsigned Banks = 2;  // even and odd sets
+  localparam int unsigned Rows = Sets / Banks;
+  localparam int unsigned RowW = IdxW - 1;
   localparam int unsigned TagW = LineAddrW - IdxW;
   localparam int unsigned TagRamW = TagW + 1;  // tag and its parity bit
 
   typedef logic [IdxW-1:0] idx_t;
+  typedef logic [RowW-1:0] row_t;
   typedef logic [TagW-1:0] tag_t;
 
   // ---------------------------------------------------------------------------------------------
-  // X: RAM access
+  // X: bank arbitration
   // ---------------------------------------------------------------------------------------------
-  idx_t                 rd_idx;
-  idx_t                 wr_idx;
-  tag_t                 wr_tag;
-  logic                 wr_tag_par;
-  logic [     Ways-1:0] valid_q    [Sets];
-  logic [     Ways-1:0] valid_d    [Sets];
-  logic                 rr_way_q;
-  logic                 victim;
-  logic [     Ways-1:0] ram_req;
-  logic [     Ways-1:0] ram_we;
-  logic [  TagRamW-1:0] tag_rdata  [Ways];
-  logic [LineCodeW-1:0] data_rdata [Ways];
+  idx_t            rd_idx;
+  row_t            rd_row;
+  logic            rd_bank;
+  row_t            nx_row;  // row of line + 1 in the other bank
+  idx_t            wr_idx;
+  logic            wr_bank;
+  tag_t            wr_tag;
+  logic            wr_tag_par;
+  idx_t            up_idx;
+  logic            up_bank;
+  logic            nx_chk;
+  logic [Ways-1:0] valid_q                                      [Sets];
+  logic [Ways-1:0] valid_d                                      [Sets];
+  logic            rr_way_q;
+  logic            victim;
 
   assign rd_idx = rd_addr_i[LineOffW+:IdxW];
+  assign rd_bank = rd_idx[0];
+  assign rd_row = rd_idx[IdxW-1:1];
+  // Line + 1 of an even set is in the same row of the odd bank; of an odd set, in the next row of
+  // the even bank (the last set wraps to row 0). A RowW-bit increment after the address adder.
+  assign nx_row = rd_bank ? (rd_row + 1'b1) : rd_row;
   assign wr_idx = wr_line_i[IdxW-1:0];
+  assign wr_bank = wr_idx[0];
   assign wr_tag = wr_line_i[LineAddrW-1:IdxW];
+  assign up_idx = up_line_i[IdxW-1:0];
+  assign up_bank = up_idx[0];
+
+  // A write waits while the primary lookup uses its bank; the store update write goes first.
+  assign up_gnt_o = up_valid_i && !(rd_valid_i && (rd_bank == up_bank));
+  assign wr_gnt_o = wr_valid_i && !(rd_valid_i && (rd_bank == wr_bank))
+                    && !(up_gnt_o && (up_bank == wr_bank));
+  // The next-line check uses the other bank only if no write takes it.
+  assign nx_chk = rd_valid_i && !(up_gnt_o && (up_bank != rd_bank))
+                  && !(wr_gnt_o && (wr_bank != rd_bank));
 
   idscp_parity #(
       .Width(TagW)
@@ -91,109 +126,177 @@ module idscp_dc_array #(
     end
   end
 
-  for (genvar w = 0; w < Ways; w++) begin : g_way
-    logic sel;
-    assign sel = (Ways == 1) || (victim == w[0]);
-    assign ram_req[w] = rd_valid_i || (wr_valid_i && sel);
-    assign ram_we[w] = wr_valid_i && sel;
+  logic [  TagRamW-1:0] tag_rdata [Banks][Ways];
+  logic [LineCodeW-1:0] data_rdata[Banks][Ways];
 
-    idscp_ram_1p #(
-        .Width(TagRamW),
-        .Depth(Sets)
-    ) u_tag_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[w]),
-        .we_i   (ram_we[w]),
-        .addr_i (wr_valid_i ? wr_idx : rd_idx),
-        .wdata_i({wr_tag_par, wr_tag}),
-        .rdata_o(tag_rdata[w])
-    );
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic prim;  // primary lookup in this bank
+    logic fill;  // fill write in this bank
+    logic upd;  // store update write in this bank
+    logic chk;  // next-line check in this bank
+    row_t row;
 
-    idscp_ram_1p #(
-        .Width(LineCodeW),
-        .Depth(Sets)
-    ) u_data_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[w]),
-        .we_i   (ram_we[w]),
-        .addr_i (wr_valid_i ? wr_idx : rd_idx),
-        .wdata_i(wr_data_i),
-        .rdata_o(data_rdata[w])
-    );
+    assign prim = rd_valid_i && (rd_bank == b[0]);
+    assign fill = wr_gnt_o && (wr_bank == b[0]);
+    assign upd  = up_gnt_o && (up_bank == b[0]);
+    assign chk  = nx_chk && (rd_bank != b[0]);
+
+    always_comb begin
+      row = rd_row;
+      if (upd) begin
+        row = up_idx[IdxW-1:1];
+      end else if (fill) begin
+        row = wr_idx[IdxW-1:1];
+      end else if (chk) begin
+        row = nx_row;
+      end
+    end
+
+    for (genvar w = 0; w < Ways; w++) begin : g_way
+      logic vsel;  // victim way of the fill
+      logic usel;  // way of the store update
+      logic tag_req;
+      logic tag_we;
+      logic data_req;
+      logic data_we;
+
+      assign vsel = (Ways == 1) || (victim == w[0]);
+      assign usel = (Ways == 1) || (up_way_i == w[0]);
+      assign tag_we = fill && vsel;
+      assign tag_req = prim || chk || tag_we;
+      assign data_we = (fill && vsel) || (upd && usel);
+      assign data_req = prim || data_we;
+
+      idscp_ram_1p #(
+          .Width(TagRamW),
+          .Depth(Rows)
+      ) u_tag_ram (
+          .clk_i  (clk_i),
+          .req_i  (tag_req),
+          .we_i   (tag_we),
+          .addr_i (row),
+          .wdata_i({wr_tag_par, wr_tag}),
+          .rdata_o(tag_rdata[b][w])
+      );
+
+      idscp_ram_1p #(
+          .Width(LineCodeW),
+          .Depth(Rows)
+      ) u_data_ram (
+          .clk_i  (clk_i),
+          .req_i  (data_req),
+          .we_i   (data_we),
+          .addr_i (row),
+          .wdata_i(upd ? up_data_i : wr_data_i),
+          .rdata_o(data_rdata[b][w])
+      );
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // M: tag compare and word select
+  // M: tag compare, word select, next-line check
   // ---------------------------------------------------------------------------------------------
-  logic             m_lookup_q;
-  idx_t             m_idx_q;
-  tag_t             m_tag_q;
-  logic [      2:0] m_word_sel_q;
-  logic [ Ways-1:0] way_hit;
-  logic [ Ways-1:0] way_perr;
-  logic [CodeW-1:0] way_word     [Ways];
+  logic                  m_lookup_q;
+  logic                  m_next_q;
+  line_addr_t            m_line_q;
+  logic       [     2:0] m_word_sel_q;
+  line_addr_t            m_next_line;
+  idx_t                  m_idx;
+  idx_t                  m_next_idx;
+  logic                  m_bank;
+  logic       [Ways-1:0] way_hit;
+  logic       [Ways-1:0] way_perr;
+  logic       [Ways-1:0] next_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_lookup_q <= 1'b0;
+      m_next_q   <= 1'b0;
     end else begin
       m_lookup_q <= rd_valid_i;
+      m_next_q   <= nx_chk;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
-      m_idx_q <= rd_idx;
-      m_tag_q <= rd_addr_i[AddrW-1:LineOffW+IdxW];
+      m_line_q <= rd_addr_i[AddrW-1:LineOffW];
       m_word_sel_q <= rd_addr_i[4:2];
     end
   end
 
+  // The incremented line runs from flops, in parallel with the RAM access.
+  assign m_next_line = m_line_q + 1'b1;
+  assign m_idx = m_line_q[IdxW-1:0];
+  assign m_next_idx = m_next_line[IdxW-1:0];
+  assign m_bank = m_idx[0];
+
   for (genvar w = 0; w < Ways; w++) begin : g_cmp
-    logic par;
+    logic [TagRamW-1:0] prim_tag;
+    logic [TagRamW-1:0] next_tag;
+    logic               par;
+    logic               next_par;
+
+    assign prim_tag = m_bank ? tag_rdata[1][w] : tag_rdata[0][w];
+    assign next_tag = m_bank ? tag_rdata[0][w] : tag_rdata[1][w];
+
     idscp_parity #(
         .Width(TagRamW)
     ) u_rd_parity (
-        .data_i  (tag_rdata[w]),
+        .data_i  (prim_tag),
         .parity_o(par)
     );
-    assign way_perr[w] = m_lookup_q && valid_q[m_idx_q][w] && par;
-    assign way_hit[w] = m_lookup_q && valid_q[m_idx_q][w] && !par
-                        && (tag_rdata[w][TagW-1:0] == m_tag_q);
-    assign way_word[w] = data_rdata[w][m_word_sel_q*CodeW+:CodeW];
+    idscp_parity #(
+        .Width(TagRamW)
+    ) u_nx_parity (
+        .data_i  (next_tag),
+        .parity_o(next_par)
+    );
+    assign way_perr[w] = m_lookup_q && valid_q[m_idx][w] && par;
+    assign way_hit[w] = m_lookup_q && valid_q[m_idx][w] && !par
+                        && (prim_tag[TagW-1:0] == m_line_q[LineAddrW-1:IdxW]);
+    // A bad tag counts as present: no prefetch next to a line that the next lookup repairs.
+    assign next_hit[w] = m_next_q && valid_q[m_next_idx][w]
+                         && (next_par || (next_tag[TagW-1:0] == m_next_line[LineAddrW-1:IdxW]));
   end
 
+  logic [LineCodeW-1:0] hit_row;
+  logic                 hit_way;
+  assign hit_way = (Ways > 1) ? way_hit[Ways-1] : 1'b0;
+  assign hit_row = m_bank ? data_rdata[1][hit_way] : data_rdata[0][hit_way];
+
   assign m_hit_o = |way_hit;
-  assign m_way_o = (Ways > 1) ? way_hit[Ways-1] : 1'b0;
-  assign m_word_o = way_word[(Ways>1)?way_hit[Ways-1] : 1'b0];
+  assign m_way_o = hit_way;
+  assign m_row_o = hit_row;
+  assign m_word_o = hit_row[m_word_sel_q*CodeW+:CodeW];
   assign m_tag_err_o = |way_perr;
+  assign m_next_valid_o = m_next_q;
+  assign m_next_present_o = |next_hit;
 
   // ---------------------------------------------------------------------------------------------
   // Valid bits and the round-robin victim pointer
   // ---------------------------------------------------------------------------------------------
-  idx_t inv_set_idx;
   idx_t inv_way_idx;
-  assign inv_set_idx = inv_set_line_i[IdxW-1:0];
   assign inv_way_idx = inv_way_line_i[IdxW-1:0];
 
-  // Clears first (store acknowledge, ECC and parity errors), then the fill's set: the filled line
-  // is never the one being cleared (the MSHR drops a line that a store acknowledge hits).
+  // Clears first (ECC and parity errors), then the fill's set: a filled line is never the one
+  // being cleared (a cleared line was a hit, so no fill of it is in flight).
   always_comb begin
     for (int unsigned s = 0; s < Sets; s++) begin
       valid_d[s] = valid_q[s];
     end
     for (int unsigned w = 0; w < Ways; w++) begin
       if (way_perr[w]) begin
-        valid_d[m_idx_q][w] = 1'b0;
+        valid_d[m_idx][w] = 1'b0;
       end
     end
     if (inv_way_valid_i) begin
       valid_d[inv_way_idx][(Ways>1)?inv_way_i : 1'b0] = 1'b0;
     end
-    if (inv_set_valid_i) begin
-      valid_d[inv_set_idx] = '0;
+    if (up_inv_i) begin
+      valid_d[up_idx][(Ways>1)?up_way_i : 1'b0] = 1'b0;
     end
-    if (wr_valid_i) begin
+    if (wr_gnt_o) begin
       valid_d[wr_idx][(Ways>1)?victim : 1'b0] = 1'b1;
     end
     if (inv_all_i) begin
@@ -211,7 +314,7 @@ module idscp_dc_array #(
       rr_way_q <= 1'b0;
     end else begin
       valid_q <= valid_d;
-      if (wr_valid_i) begin
+      if (wr_gnt_o) begin
         rr_way_q <= !rr_way_q;
       end
     end
@@ -220,7 +323,9 @@ module idscp_dc_array #(
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(a_rd_wr_exclusive, !(rd_valid_i && wr_valid_i), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_wr_bank_free, wr_gnt_o |-> !(rd_valid_i && (rd_bank == wr_bank)), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_up_bank_free, up_gnt_o |-> !(rd_valid_i && (rd_bank == up_bank)), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_writes_banks, (wr_gnt_o && up_gnt_o) |-> (wr_bank != up_bank), clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_hit_onehot, way_hit, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_hit_known, m_hit_o, clk_i, rst_ni)
 

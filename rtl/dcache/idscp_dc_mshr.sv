@@ -2,11 +2,12 @@
 // Function: Cfg.mshrs entries, each tracking one line refill (4-beat wrapping burst, critical
 // doubleword first) and holding the received beats, already SECDED-encoded. Fill requests leave in
 // allocation order. Loads look up the fill buffers in M (hit when their doubleword has arrived);
-// the W stage matches a miss against the entries (secondary miss) or allocates a free one. Each
+// the W stage matches a miss against the entries (secondary miss) or allocates a free one; the
+// line after a load's line is matched in M and W for the prefetcher. Each
 // arriving beat is broadcast to the parked slots (early restart). A complete, clean line is written
 // into the cache in one array cycle (wr_valid_o until wr_gnt_i). A line with a poisoned or error
 // beat, or one made stale by a store acknowledge or an invalidate-all while it was outstanding, is
-// not allocated. Stale entries take no new hits or secondary misses.
+// not allocated. Stale entries take no new hits, secondary misses or next-line matches.
 // Latency: fill request the cycle after allocation; fill-buffer hit data in the M stage.
 `include "idscp_assert.svh"
 
@@ -23,6 +24,11 @@ module idscp_dc_mshr #(
     output logic                                                   m_fb_hit_o,
     output logic                                                   m_fb_bad_o,
     output idscp_pkg::dword_t                                      m_fb_data_o,
+    // M and W: next-line match for the prefetcher
+    input  idscp_dc_pkg::line_addr_t                               m_next_line_i,
+    output logic                                                   m_next_match_o,
+    input  idscp_dc_pkg::line_addr_t                               w_next_line_i,
+    output logic                                                   w_next_match_o,
     // W: secondary-miss match and allocation
     input  idscp_dc_pkg::line_addr_t                               w_line_i,
     input  idscp_dc_pkg::dword_sel_t                               w_dword_i,
@@ -30,7 +36,6 @@ module idscp_dc_mshr #(
     output logic                     [               MshrIdxW-1:0] w_match_idx_o,
     output logic                                                   w_beat_ready_o,
     output logic                                                   free_o,
-    output logic                                                   free2_o,
     output logic                     [               MshrIdxW-1:0] free_idx_o,
     input  logic                                                   alloc_i,
     input  idscp_dc_pkg::line_addr_t                               alloc_line_i,
@@ -97,13 +102,20 @@ module idscp_dc_mshr #(
   logic [M-1:0] w_match;
   logic [M-1:0] wr_cand;
   logic [M-1:0] stale_hit;
+  logic [M-1:0] m_next_match;
+  logic [M-1:0] w_next_match;
 
   for (genvar i = 0; i < M; i++) begin : g_match
-    assign m_match[i]   = valid_q[i] && !stale_q[i] && (line_q[i] == m_line_i);
-    assign w_match[i]   = valid_q[i] && !stale_q[i] && (line_q[i] == w_line_i);
+    assign m_next_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == m_next_line_i);
+    assign w_next_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == w_next_line_i);
+    assign m_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == m_line_i);
+    assign w_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == w_line_i);
     assign stale_hit[i] = stale_valid_i && valid_q[i] && (line_q[i] == stale_line_i);
-    assign wr_cand[i]   = valid_q[i] && done_q[i] && !bad_q[i] && !stale_q[i] && !stale_hit[i];
+    assign wr_cand[i] = valid_q[i] && done_q[i] && !bad_q[i] && !stale_q[i] && !stale_hit[i];
   end
+
+  assign m_next_match_o = |m_next_match;
+  assign w_next_match_o = |w_next_match;
 
   always_comb begin
     m_fb_hit_o  = 1'b0;
@@ -131,21 +143,17 @@ module idscp_dc_mshr #(
     end
   end
 
-  // Free entries: the lowest free index, and whether at least two are free (prefetch rule).
-  logic [$clog2(M+1)-1:0] free_cnt;
+  // Free entries: the lowest free index.
   always_comb begin
     free_o = 1'b0;
     free_idx_o = '0;
-    free_cnt = '0;
     for (int i = M - 1; i >= 0; i--) begin
       if (!valid_q[i]) begin
         free_o = 1'b1;
         free_idx_o = MshrIdxW'(i);
-        free_cnt = free_cnt + 1'b1;
       end
     end
   end
-  assign free2_o = (free_cnt >= 2);
 
   // Line write: the lowest complete, clean entry.
   logic [MshrIdxW-1:0] wr_idx;
@@ -314,6 +322,7 @@ module idscp_dc_mshr #(
   `IDSCP_ASSERT(a_alloc_free, alloc_i |-> (free_o && rq_in_ready), clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_w_match_onehot, w_match, clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_m_match_onehot, m_match, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_w_next_onehot, w_next_match, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_owner, fill_rsp_valid_i |-> rsp_expected, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_src, fill_rsp_valid_i |-> (fill_rsp_i.src == MEM_SRC_DC), clk_i, rst_ni)
   `IDSCP_ASSERT(a_last_beat, (fill_rsp_valid_i && (cnt_q[rsp_idx] == 2'd3)) |-> fill_rsp_i.last,

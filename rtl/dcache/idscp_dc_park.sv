@@ -38,6 +38,7 @@ module idscp_dc_park #(
     input  logic                        [       N-1:0] sb_hart_busy_i,
     input  logic                                       sb_ack_i,
     input  logic                                       mshr_free_i,
+    output logic                                       mshr_waiting_o,
     // Replay lookups
     output logic                                       rp_valid_o,
     output idscp_cmp_pkg::lsu_req_t                    rp_req_o,
@@ -348,10 +349,17 @@ module idscp_dc_park #(
   logic [HIdxW-1:0] cpl_idx;
   logic             cpl_load;
 
+  logic [    N-1:0] need_mshr;
+
   for (genvar h = 0; h < N; h++) begin : g_sel_req
-    assign rp_req[h]   = (state_q[h] == SLOT_REPLAY);
+    assign rp_req[h] = (state_q[h] == SLOT_REPLAY);
     assign done_req[h] = (state_q[h] == SLOT_DONE);
+    assign need_mshr[h] = (state_q[h] == SLOT_NEED_MSHR) || (state_q[h] == SLOT_REPLAY)
+                          || (state_q[h] == SLOT_LOOKUP);
   end
+  // A load waiting for an MSHR, or replaying (it may miss), keeps the prefetcher from taking free
+  // MSHRs.
+  assign mshr_waiting_o = |need_mshr;
 
   always_comb begin
     rp_idx = '0;

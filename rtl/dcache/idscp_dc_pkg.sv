@@ -63,7 +63,7 @@ package idscp_dc_pkg;
   typedef enum logic [1:0] {
     XOP_PIPE   = 2'd0,  // pipeline request
     XOP_REPLAY = 2'd1,  // replay of a parked load
-    XOP_PROBE  = 2'd2   // prefetch probe
+    XOP_UPDATE = 2'd2   // store update lookup (ends in M)
   } xop_kind_e;
 
   // Source of a load's data in W.

@@ -1,36 +1,34 @@
-// idscp_dc_prefetch: next-line prefetcher, one stream per compute hart.
-// Function: a demand load of hart h that allocates an MSHR for line L, or that touches the line
-// last prefetched for h, requests a probe of line L + 1 (inside the same 4 KB page). A probe is a
-// lookup through a free array cycle; at W it allocates an MSHR only if the line is neither cached
-// nor being filled and at least two MSHRs are free, so a demand miss always finds one. Each hart
-// holds one pending probe; a newer trigger replaces it. The probe's line becomes the hart's last
-// prefetched line.
-// Latency: a probe can be requested the cycle after its trigger.
+// idscp_dc_prefetch: next-line prefetcher (allocation decision in stage W).
+// Function: every cacheable demand load (pipeline request or replay) of line L that reaches W is
+// a trigger for line L + 1 inside the same 4 KB page. Its lookup checked L + 1 for free in the
+// other tag bank (next-line check) and against the MSHRs in M (next_free_i: checked, not found);
+// in W the MSHRs are matched again (entries allocated since M). The prefetch allocates an MSHR
+// for L + 1 (critical doubleword 0, the trigger's hart) when the check found nothing, a free MSHR
+// exists, the W-stage demand request does not allocate in the same cycle and no parked load waits
+// for an MSHR: a prefetch never displaces a demand miss. A trigger whose check could not be made
+// (its bank was taken by a write) is dropped; the next load of the line triggers again.
+// Latency: combinational; the allocation takes effect at the clock edge.
 `include "idscp_assert.svh"
 
 module idscp_dc_prefetch #(
-    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
-    localparam int unsigned N = Cfg.num_cmp_harts,
-    localparam int unsigned HIdxW = (N > 1) ? $clog2(N) : 1
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
 ) (
-    // Clock and reset
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 enable_i,
-    // Trigger from a demand load in W
-    input  logic                                 trig_valid_i,
-    input  logic                     [HIdxW-1:0] trig_idx_i,
-    input  idscp_dc_pkg::line_addr_t             trig_line_i,
-    input  logic                                 trig_alloc_i,
-    // Probe request into the array port
-    output logic                                 pf_valid_o,
-    output logic                     [HIdxW-1:0] pf_idx_o,
-    output idscp_dc_pkg::line_addr_t             pf_line_o,
-    input  logic                                 pf_gnt_i,
-    // Probe reaching W
-    input  logic                                 res_valid_i,
-    input  logic                     [HIdxW-1:0] res_idx_i,
-    input  idscp_dc_pkg::line_addr_t             res_line_i
+    // Clock and reset (assertions)
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     enable_i,
+    // Trigger: cacheable demand load in W with its next-line check
+    input  logic                     trig_valid_i,
+    input  idscp_dc_pkg::line_addr_t trig_line_i,
+    input  logic                     next_free_i,
+    input  logic                     next_mshr_match_i,
+    // MSHR state
+    input  logic                     demand_alloc_i,
+    input  logic                     mshr_free_i,
+    input  logic                     mshr_waiting_i,
+    // Allocation
+    output logic                     pf_alloc_o,
+    output idscp_dc_pkg::line_addr_t pf_line_o
 );
 
   import idscp_dc_pkg::*;
@@ -39,62 +37,13 @@ module idscp_dc_prefetch #(
 
   localparam int unsigned PageLineBits = 12 - LineOffW;  // line bits inside a 4 KB page
 
-  logic       [N-1:0] pend_q;
-  logic       [N-1:0] last_valid_q;
-  line_addr_t         pend_line_q  [N];
-  line_addr_t         last_q       [N];
+  logic same_page;
 
-  logic               trig_fire;
-  line_addr_t         next_line;
-  logic               same_page;
-
-  assign next_line = trig_line_i + 1'b1;
   assign same_page = (trig_line_i[PageLineBits-1:0] != '1);
-  assign trig_fire = enable_i && trig_valid_i && same_page
-                     && (trig_alloc_i
-                         || (last_valid_q[trig_idx_i] && (last_q[trig_idx_i] == trig_line_i)));
+  assign pf_line_o = trig_line_i + 1'b1;
+  assign pf_alloc_o = enable_i && trig_valid_i && same_page && next_free_i
+                      && !next_mshr_match_i && mshr_free_i && !demand_alloc_i && !mshr_waiting_i;
 
-  always_comb begin
-    pf_idx_o = '0;
-    for (int h = N - 1; h >= 0; h--) begin
-      if (pend_q[h]) begin
-        pf_idx_o = HIdxW'(h);
-      end
-    end
-  end
-  assign pf_valid_o = enable_i && (|pend_q);
-  assign pf_line_o  = pend_line_q[pf_idx_o];
-
-  for (genvar h = 0; h < N; h++) begin : g_hart
-    logic trig_here;
-    assign trig_here = trig_fire && (trig_idx_i == HIdxW'(h));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pend_q[h] <= 1'b0;
-        last_valid_q[h] <= 1'b0;
-      end else begin
-        if (trig_here) begin
-          pend_q[h] <= 1'b1;
-        end else if ((pf_gnt_i && (pf_idx_o == HIdxW'(h))) || !enable_i) begin
-          pend_q[h] <= 1'b0;
-        end
-        if (res_valid_i && (res_idx_i == HIdxW'(h))) begin
-          last_valid_q[h] <= 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (trig_here) begin
-        pend_line_q[h] <= next_line;
-      end
-      if (res_valid_i && (res_idx_i == HIdxW'(h))) begin
-        last_q[h] <= res_line_i;
-      end
-    end
-  end
-
-  `IDSCP_ASSERT(a_gnt_valid, pf_gnt_i |-> pf_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_alloc_free, pf_alloc_o |-> (mshr_free_i && !demand_alloc_i), clk_i, rst_ni)
 
 endmodule

@@ -4,60 +4,72 @@
 // same hart and doubleword unless either is a device store; a DTCM entry stays within one 32-bit
 // word (the DTCM port writes one word). Entries issue in age order, one per cycle, to the TCM port
 // (DTCM) or the memory port (single-beat write with strobes). An entry is acknowledged by the TCM
-// response (tag = entry) or the write acknowledge (hart, epoch, tag); it then stops taking part in
-// forwarding and ordering and is retired at the head. M-stage lookup for loads: overlap with any
-// unacknowledged entry, and forwarding when exactly one entry overlaps, of the load's hart, and it
-// covers every byte of the load.
+// response (tag = entry) or the write acknowledge (hart, epoch, tag). An OKAY acknowledge of a
+// cacheable entry first waits for the store update of the cache line (up_*, oldest such entry
+// first); the entry still counts as unacknowledged until up_done_i. An acknowledged entry stops
+// taking part in forwarding and ordering and is retired at the head. M-stage lookup: overlap
+// with any unacknowledged entry, and forwarding when exactly one entry overlaps, of the load's
+// hart, and it covers every byte of the load.
 // Latency: an entry can issue the cycle after it is written; acknowledges free it one cycle later.
 `include "idscp_assert.svh"
 
 module idscp_dc_sb #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
     localparam int unsigned N = Cfg.num_cmp_harts,
-    localparam int unsigned CntW = $clog2(Cfg.sb_entries + 1)
+    localparam int unsigned CntW = $clog2(Cfg.sb_entries + 1),
+    localparam int unsigned IdxW = $clog2(Cfg.sb_entries)
 ) (
     // Clock and reset
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // W: committed store
-    input  logic                                st_valid_i,
-    input  idscp_pkg::hart_id_t                 st_hart_i,
-    input  idscp_pkg::epoch_t                   st_epoch_i,
-    input  idscp_pkg::addr_t                    st_addr_i,
-    input  logic                     [     1:0] st_size_i,
-    input  idscp_pkg::word_t                    st_wdata_i,
-    input  logic                                st_to_tcm_i,
-    input  logic                                st_device_i,
-    input  logic                                st_cacheable_i,
+    input  logic                                 st_valid_i,
+    input  idscp_pkg::hart_id_t                  st_hart_i,
+    input  idscp_pkg::epoch_t                    st_epoch_i,
+    input  idscp_pkg::addr_t                     st_addr_i,
+    input  logic                      [     1:0] st_size_i,
+    input  idscp_pkg::word_t                     st_wdata_i,
+    input  logic                                 st_to_tcm_i,
+    input  logic                                 st_device_i,
+    input  logic                                 st_cacheable_i,
     // M: load lookup
-    input  idscp_pkg::hart_id_t                 ld_hart_i,
-    input  idscp_pkg::addr_t                    ld_addr_i,
-    input  logic                     [     1:0] ld_size_i,
-    output logic                                ld_overlap_o,
-    output logic                                ld_fwd_o,
-    output idscp_pkg::dword_t                   ld_fwd_data_o,
+    input  idscp_pkg::hart_id_t                  ld_hart_i,
+    input  idscp_pkg::addr_t                     ld_addr_i,
+    input  logic                      [     1:0] ld_size_i,
+    output logic                                 ld_overlap_o,
+    output logic                                 ld_fwd_o,
+    output idscp_pkg::dword_t                    ld_fwd_data_o,
     // Occupancy
-    output logic                     [CntW-1:0] free_cnt_o,
-    output logic                     [   N-1:0] hart_busy_o,
+    output logic                      [CntW-1:0] free_cnt_o,
+    output logic                      [   N-1:0] hart_busy_o,
     // Memory port (MEM_SRC_SB)
-    output logic                                sb_req_valid_o,
-    input  logic                                sb_req_ready_i,
-    output idscp_pkg::mem_req_t                 sb_req_o,
-    input  logic                                sb_rsp_valid_i,
-    input  idscp_pkg::mem_rsp_t                 sb_rsp_i,
+    output logic                                 sb_req_valid_o,
+    input  logic                                 sb_req_ready_i,
+    output idscp_pkg::mem_req_t                  sb_req_o,
+    input  logic                                 sb_rsp_valid_i,
+    input  idscp_pkg::mem_rsp_t                  sb_rsp_i,
     // TCM port (DTCM writes) and the responses tagged for the store buffer
-    output logic                                tcm_valid_o,
-    output idscp_pkg::tcm_req_t                 tcm_req_o,
-    input  logic                                tcm_gnt_i,
-    input  logic                                tcm_rsp_valid_i,
-    input  idscp_pkg::tcm_rsp_t                 tcm_rsp_i,
+    output logic                                 tcm_valid_o,
+    output idscp_pkg::tcm_req_t                  tcm_req_o,
+    input  logic                                 tcm_gnt_i,
+    input  logic                                 tcm_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t                  tcm_rsp_i,
     // Acknowledge events
-    output logic                                ack_any_o,
-    output logic                                ack_mem_cacheable_o,
-    output idscp_dc_pkg::line_addr_t            ack_line_o,
-    output logic                                wr_err_o,
-    output idscp_pkg::hart_id_t                 wr_err_hart_o,
-    output idscp_pkg::epoch_t                   wr_err_epoch_o
+    output logic                                 ack_any_o,
+    output logic                                 ack_mem_cacheable_o,
+    output idscp_dc_pkg::line_addr_t             ack_line_o,
+    output logic                                 wr_err_o,
+    output idscp_pkg::hart_id_t                  wr_err_hart_o,
+    output idscp_pkg::epoch_t                    wr_err_epoch_o,
+    // Store update of the cache line: the oldest entry waiting for it, and its completion
+    output logic                                 up_valid_o,
+    output logic                      [IdxW-1:0] up_idx_o,
+    output idscp_dc_pkg::dword_addr_t            up_dword_o,
+    output logic                      [     7:0] up_be_o,
+    output idscp_pkg::dword_t                    up_data_o,
+    output idscp_pkg::hart_id_t                  up_hart_o,
+    input  logic                                 up_done_i,
+    input  logic                      [IdxW-1:0] up_done_idx_i
 );
 
   import idscp_pkg::*;
@@ -66,7 +78,6 @@ module idscp_dc_sb #(
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_sb: bad Cfg")
 
   localparam int unsigned E = Cfg.sb_entries;
-  localparam int unsigned IdxW = $clog2(E);
 
   typedef logic [IdxW-1:0] idx_t;
 
@@ -86,7 +97,8 @@ module idscp_dc_sb #(
   logic   [E-1:0] valid_q;
   logic   [E-1:0] issued_q;
   logic   [E-1:0] acked_q;
-  entry_t         ent_q     [E];
+  logic   [E-1:0] upd_q;  // acknowledged OKAY, waiting for the cache line update
+  entry_t         ent_q                                                          [E];
   idx_t           head_q;
   idx_t           iss_q;
   idx_t           tail_q;
@@ -160,7 +172,7 @@ module idscp_dc_sb #(
       k = head_q + idx_t'(i);
       e = ent_q[k];
       tag_ok = e.device ? (sb_rsp_i.tag == '0) : (sb_rsp_i.tag == MemTagW'(k));
-      if (sb_rsp_valid_i && valid_q[k] && issued_q[k] && !acked_q[k] && !e.to_tcm
+      if (sb_rsp_valid_i && valid_q[k] && issued_q[k] && !acked_q[k] && !upd_q[k] && !e.to_tcm
           && (e.hart == sb_rsp_i.hart) && (e.epoch == sb_rsp_i.epoch) && tag_ok) begin
         mem_ack = 1'b1;
         mem_ack_idx = k;
@@ -168,7 +180,11 @@ module idscp_dc_sb #(
     end
   end
 
-  assign ack_any_o = tcm_ack || mem_ack;
+  // A cacheable entry written OKAY updates the cache line before it counts as acknowledged.
+  logic mem_ack_upd;
+  assign mem_ack_upd = mem_ack && ent_q[mem_ack_idx].cacheable && !sb_rsp_i.error;
+
+  assign ack_any_o = tcm_ack || (mem_ack && !mem_ack_upd) || up_done_i;
   assign ack_mem_cacheable_o = mem_ack && ent_q[mem_ack_idx].cacheable;
   assign ack_line_o = ent_q[mem_ack_idx].dword[DwordAddrW-1:2];
 
@@ -185,6 +201,24 @@ module idscp_dc_sb #(
       wr_err_epoch_o = ent_q[tcm_ack_idx].epoch;
     end
   end
+
+  // Oldest entry waiting for its cache line update.
+  always_comb begin
+    up_valid_o = 1'b0;
+    up_idx_o   = '0;
+    for (int i = E - 1; i >= 0; i--) begin
+      idx_t k;
+      k = head_q + idx_t'(i);
+      if (upd_q[k]) begin
+        up_valid_o = 1'b1;
+        up_idx_o   = k;
+      end
+    end
+  end
+  assign up_dword_o = ent_q[up_idx_o].dword;
+  assign up_be_o    = ent_q[up_idx_o].be;
+  assign up_data_o  = ent_q[up_idx_o].data;
+  assign up_hart_o  = ent_q[up_idx_o].hart;
 
   // ---------------------------------------------------------------------------------------------
   // W: merge or allocate
@@ -282,6 +316,7 @@ module idscp_dc_sb #(
       valid_q <= '0;
       issued_q <= '0;
       acked_q <= '0;
+      upd_q <= '0;
       head_q <= '0;
       iss_q <= '0;
       tail_q <= '0;
@@ -290,6 +325,7 @@ module idscp_dc_sb #(
         valid_q[tail_q] <= 1'b1;
         issued_q[tail_q] <= 1'b0;
         acked_q[tail_q] <= 1'b0;
+        upd_q[tail_q] <= 1'b0;
         tail_q <= tail_q + 1'b1;
       end
       if (iss_fire) begin
@@ -299,8 +335,15 @@ module idscp_dc_sb #(
       if (tcm_ack) begin
         acked_q[tcm_ack_idx] <= 1'b1;
       end
-      if (mem_ack) begin
+      if (mem_ack && !mem_ack_upd) begin
         acked_q[mem_ack_idx] <= 1'b1;
+      end
+      if (mem_ack_upd) begin
+        upd_q[mem_ack_idx] <= 1'b1;
+      end
+      if (up_done_i) begin
+        upd_q[up_done_idx_i]   <= 1'b0;
+        acked_q[up_done_idx_i] <= 1'b1;
       end
       if (retire) begin
         valid_q[head_q] <= 1'b0;
@@ -341,6 +384,7 @@ module idscp_dc_sb #(
   `IDSCP_ASSERT(a_tcm_ack_owner, tcm_ack |-> tcm_ack_expected, clk_i, rst_ni)
   `IDSCP_ASSERT(a_mem_ack_owner, (sb_rsp_valid_i && sb_rsp_i.write) |-> mem_ack, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_is_write, sb_rsp_valid_i |-> sb_rsp_i.write, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_up_done_pending, up_done_i |-> upd_q[up_done_idx_i], clk_i, rst_ni)
   `IDSCP_ASSERT(a_merge_onehot, $onehot0(merge_hit), clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_sb_req_hs, sb_req_valid_o, sb_req_ready_i, sb_req_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_tcm_req_hs, tcm_valid_o, tcm_gnt_i, tcm_req_o, clk_i, rst_ni)

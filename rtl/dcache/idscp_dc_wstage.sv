@@ -1,0 +1,362 @@
+// idscp_dc_wstage: stage W of the load-store unit: status, response, completion bookkeeping.
+// Function: holds the W register of the request (from M), corrects the cache word (SECDED),
+// selects the load data source (cache, fill buffer, store buffer, TCM response), aligns it and
+// answers lsu_rsp (DONE, PARKED, FAULT). On lsu_commit it writes the hart's parked slot, enters
+// stores into the store buffer, and decides the MSHR allocation: a demand miss (committed or not)
+// or, through the prefetcher, the next line of a cacheable demand load. Replays write their slot
+// whatever the commit (they are already committed). Lookups of the store update never reach W.
+// Latency: lsu_rsp in the cycle after M; every output is combinational from the W register, the
+// TCM response and lsu_commit (the commit only drives enables of flops in other modules).
+`include "idscp_assert.svh"
+
+module idscp_dc_wstage #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    localparam int unsigned N = Cfg.num_cmp_harts,
+    localparam int unsigned HIdxW = (N > 1) ? $clog2(N) : 1,
+    localparam int unsigned MshrIdxW = (Cfg.mshrs > 1) ? $clog2(Cfg.mshrs) : 1
+) (
+    // Clock and reset
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    // M -> W register input
+    input  logic                                                  m_to_w_i,
+    input  idscp_dc_pkg::xop_kind_e                               m_kind_i,
+    input  idscp_cmp_pkg::lsu_req_t                               m_req_i,
+    input  idscp_dc_pkg::acc_class_e                              m_cls_i,
+    input  idscp_riscv_pkg::exc_cause_e                           m_cause_i,
+    input  logic                                                  m_fw_i,
+    input  logic                                                  m_to_tcm_i,
+    input  logic                                                  m_device_i,
+    input  logic                                                  m_cacheable_i,
+    input  idscp_dc_pkg::data_src_e                               m_src_i,
+    input  logic                        [idscp_dc_pkg::CodeW-1:0] m_word_i,
+    input  idscp_pkg::dword_t                                     m_dword_i,
+    input  logic                                                  m_fb_bad_i,
+    input  logic                                                  m_sb_wait_i,
+    input  logic                                                  m_way_i,
+    input  logic                                                  m_tcm_gnt_i,
+    input  logic                                                  m_next_free_i,
+    // W register view (M-stage hazard check, idle, store commit)
+    output logic                                                  w_valid_o,
+    output idscp_dc_pkg::xop_kind_e                               w_kind_o,
+    output idscp_cmp_pkg::lsu_req_t                               w_req_o,
+    output idscp_dc_pkg::acc_class_e                              w_cls_o,
+    output logic                        [              HIdxW-1:0] w_hidx_o,
+    output idscp_dc_pkg::line_addr_t                              w_line_o,
+    output idscp_dc_pkg::line_addr_t                              w_next_line_o,
+    // Pipeline response and commit
+    output logic                                                  lsu_rsp_valid_o,
+    output idscp_cmp_pkg::lsu_rsp_t                               lsu_rsp_o,
+    input  logic                                                  lsu_commit_valid_i,
+    input  idscp_cmp_pkg::lsu_commit_t                            lsu_commit_i,
+    // TCM response of a load granted in X
+    input  idscp_pkg::tcm_rsp_t                                   tcm_rsp_i,
+    // Store buffer: committed store, acknowledge events, busy harts
+    output logic                                                  st_valid_o,
+    output logic                                                  st_to_tcm_o,
+    output logic                                                  st_device_o,
+    output logic                                                  st_cacheable_o,
+    input  logic                                                  sb_ack_i,
+    input  logic                        [                  N-1:0] sb_hart_busy_i,
+    // MSHRs: match, free entry, fill beats, allocation
+    input  logic                                                  ms_match_i,
+    input  logic                        [           MshrIdxW-1:0] ms_match_idx_i,
+    input  logic                                                  ms_beat_ready_i,
+    input  logic                                                  ms_free_i,
+    input  logic                        [           MshrIdxW-1:0] ms_free_idx_i,
+    input  logic                                                  ms_next_match_i,
+    input  logic                                                  ms_waiting_i,
+    input  logic                                                  beat_valid_i,
+    input  logic                        [           MshrIdxW-1:0] beat_mshr_i,
+    input  idscp_dc_pkg::dword_sel_t                              beat_dword_i,
+    input  logic                                                  beat_abort_i,
+    output logic                                                  ms_alloc_o,
+    output idscp_dc_pkg::line_addr_t                              ms_alloc_line_o,
+    output idscp_dc_pkg::dword_sel_t                              ms_alloc_dword_o,
+    input  logic                                                  prefetch_enable_i,
+    // Parked slot write
+    output logic                                                  pk_wr_valid_o,
+    output idscp_dc_pkg::slot_state_e                             pk_wr_state_o,
+    output idscp_dc_pkg::slot_port_e                              pk_wr_port_o,
+    output logic                        [           MshrIdxW-1:0] pk_wr_mshr_o,
+    output idscp_pkg::word_t                                      pk_wr_rdata_o,
+    output logic                                                  pk_wr_fault_o,
+    output idscp_riscv_pkg::exc_cause_e                           pk_wr_cause_o,
+    output logic                                                  pipe_park_o,
+    // Cache data errors, firewall fault committed
+    input  logic                                                  tcm_rsp_valid_i,
+    output logic                                                  cache_word_o,
+    output logic                                                  dec_single_o,
+    output logic                        [                    6:0] dec_syndrome_o,
+    output logic                                                  inv_way_valid_o,
+    output logic                                                  w_way_o,
+    output logic                                                  fw_commit_o
+);
+
+  import idscp_pkg::*;
+  import idscp_dc_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_riscv_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_wstage: bad Cfg")
+
+  // ---------------------------------------------------------------------------------------------
+  // W register
+  // ---------------------------------------------------------------------------------------------
+  logic                   w_valid_q;
+  xop_kind_e              w_kind_q;
+  lsu_req_t               w_req_q;
+  acc_class_e             w_cls_q;
+  exc_cause_e             w_cause_q;
+  logic                   w_fw_q;
+  logic                   w_to_tcm_q;
+  logic                   w_device_q;
+  logic                   w_cacheable_q;
+  data_src_e              w_src_q;
+  logic       [CodeW-1:0] w_word_q;
+  dword_t                 w_dword_q;
+  logic                   w_fb_bad_q;
+  logic                   w_sb_wait_q;
+  logic                   w_way_q;
+  logic                   w_tcm_gnt_q;
+  logic                   w_next_free_q;
+  logic                   sb_ack_prev_q;  // a store-buffer acknowledge in the previous cycle
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      sb_ack_prev_q <= 1'b0;
+    end else begin
+      w_valid_q <= m_to_w_i;
+      sb_ack_prev_q <= sb_ack_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_to_w_i) begin
+      w_kind_q <= m_kind_i;
+      w_req_q <= m_req_i;
+      w_cls_q <= m_cls_i;
+      w_cause_q <= m_cause_i;
+      w_fw_q <= m_fw_i;
+      w_to_tcm_q <= m_to_tcm_i;
+      w_device_q <= m_device_i;
+      w_cacheable_q <= m_cacheable_i;
+      w_src_q <= m_src_i;
+      w_word_q <= m_word_i;
+      w_dword_q <= m_dword_i;
+      w_fb_bad_q <= m_fb_bad_i;
+      w_sb_wait_q <= m_sb_wait_i;
+      w_way_q <= m_way_i;
+      w_tcm_gnt_q <= m_tcm_gnt_i;
+      w_next_free_q <= m_next_free_i;
+    end
+  end
+
+  logic       [HIdxW-1:0] w_hidx;
+  line_addr_t             w_line;
+
+  assign w_hidx = HIdxW'(w_req_q.hart - 1'b1);
+  assign w_line = w_req_q.addr[AddrW-1:LineOffW];
+  assign w_valid_o = w_valid_q;
+  assign w_kind_o = w_kind_q;
+  assign w_req_o = w_req_q;
+  assign w_cls_o = w_cls_q;
+  assign w_hidx_o = w_hidx;
+  assign w_line_o = w_line;
+  assign w_next_line_o = w_line + 1'b1;
+  assign w_way_o = w_way_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Data correction and alignment
+  // ---------------------------------------------------------------------------------------------
+  word_t  dec_data;
+  logic   dec_double;
+  logic   w_cache_src;
+  dword_t w_data64;
+  word_t  w_rdata;
+  logic   w_tcm_bad;
+  logic   w_commit;
+
+  idscp_secded_39_32_dec u_dec (
+      .code_i      (w_word_q),
+      .data_o      (dec_data),
+      .syndrome_o  (dec_syndrome_o),
+      .single_err_o(dec_single_o),
+      .double_err_o(dec_double)
+  );
+
+  assign w_cache_src = w_valid_q && (w_src_q == SRC_CACHE);
+  assign cache_word_o = w_cache_src;
+  assign w_tcm_bad = tcm_rsp_i.poison || tcm_rsp_i.error;
+  assign w_commit = lsu_commit_valid_i && lsu_commit_i.commit;
+
+  always_comb begin
+    case (w_src_q)
+      SRC_CACHE: w_data64 = {dec_data, dec_data};
+      SRC_TCM:   w_data64 = tcm_rsp_i.rdata;
+      default:   w_data64 = w_dword_q;
+    endcase
+  end
+  assign w_rdata = load_align(w_data64, w_req_q.addr[2:0], w_req_q.size, w_req_q.is_unsigned);
+
+  // ---------------------------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------------------------
+  // Beat of the matched MSHR arriving in this very cycle: the slot would miss its broadcast.
+  logic w_beat_now;
+  assign w_beat_now = beat_valid_i && (beat_mshr_i == ms_match_idx_i)
+                      && ((beat_dword_i == w_req_q.addr[4:3]) || beat_abort_i);
+
+  lsu_status_e                w_status;
+  slot_state_e                w_state;
+  slot_port_e                 w_port;
+  logic        [MshrIdxW-1:0] w_mshr;
+  logic                       w_alloc;
+
+  always_comb begin
+    w_status = LSU_PARKED;
+    w_state  = SLOT_REPLAY;
+    w_port   = PORT_TCM;
+    w_mshr   = ms_match_idx_i;
+    w_alloc  = 1'b0;
+    case (w_cls_q)
+      CLS_FAULT: begin
+        w_status = LSU_FAULT;
+      end
+      CLS_CACHE, CLS_TCM_LOAD: begin
+        if (w_sb_wait_q) begin
+          // An acknowledge since the M-stage lookup may have been the awaited one: replay.
+          w_state = (sb_ack_i || sb_ack_prev_q) ? SLOT_REPLAY : SLOT_WAIT_SB;
+        end else if (w_src_q == SRC_SB) begin
+          w_status = LSU_DONE;
+        end else if (w_src_q == SRC_CACHE) begin
+          // A double-bit error invalidates the line and replays the load as a miss.
+          w_status = dec_double ? LSU_PARKED : LSU_DONE;
+          w_state  = SLOT_REPLAY;
+        end else if (w_src_q == SRC_FB) begin
+          w_status = w_fb_bad_q ? LSU_FAULT : LSU_DONE;
+        end else if (w_src_q == SRC_TCM) begin
+          w_status = w_tcm_bad ? LSU_FAULT : LSU_DONE;
+        end else if (w_cls_q == CLS_TCM_LOAD) begin
+          w_state = SLOT_REPLAY;  // TCM port not granted in X
+        end else if (ms_match_i) begin
+          w_state = (ms_beat_ready_i || w_beat_now) ? SLOT_REPLAY : SLOT_WAIT_FILL;
+        end else if (ms_free_i) begin
+          w_state = SLOT_WAIT_FILL;
+          w_mshr  = ms_free_idx_i;
+          w_alloc = 1'b1;
+        end else begin
+          w_state = SLOT_NEED_MSHR;
+        end
+      end
+      CLS_STORE: begin
+        w_status = LSU_DONE;
+      end
+      CLS_RB: begin
+        w_state = SLOT_ISSUE;
+        w_port  = PORT_RB;
+      end
+      CLS_FP: begin
+        w_state = SLOT_ISSUE;
+        w_port  = PORT_FP;
+      end
+      CLS_UNC_LOAD: begin
+        w_state = SLOT_ISSUE;
+        w_port  = PORT_UNC;
+      end
+      CLS_ATOMIC: begin
+        w_state = SLOT_ISSUE;
+        w_port  = PORT_TCM;
+      end
+      CLS_FENCE: begin
+        w_status = sb_hart_busy_i[w_hidx] ? LSU_PARKED : LSU_DONE;
+        w_state  = SLOT_FENCE;
+      end
+      default: begin
+        w_state = SLOT_FENCE_I;
+      end
+    endcase
+  end
+
+  // A fault of a load class (fill buffer or TCM poison) is a load access fault.
+  exc_cause_e w_fault_cause;
+  assign w_fault_cause = ((w_status == LSU_FAULT) && (w_cls_q != CLS_FAULT)) ? EXC_LOAD_ACCESS
+                       : w_cause_q;
+
+  assign lsu_rsp_valid_o = w_valid_q && (w_kind_q == XOP_PIPE);
+  always_comb begin
+    lsu_rsp_o = '0;
+    lsu_rsp_o.hart = w_req_q.hart;
+    lsu_rsp_o.status = w_status;
+    lsu_rsp_o.rdata = (w_status == LSU_DONE) ? w_rdata : '0;
+    lsu_rsp_o.cause = w_fault_cause;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot write, store commit, MSHR allocation
+  // ---------------------------------------------------------------------------------------------
+  logic w_replay;
+  assign pipe_park_o = lsu_rsp_valid_o && w_commit && (w_status == LSU_PARKED);
+  assign w_replay = w_valid_q && (w_kind_q == XOP_REPLAY);
+  assign pk_wr_valid_o = pipe_park_o || w_replay;
+  assign pk_wr_state_o = (w_status == LSU_PARKED) ? w_state : SLOT_DONE;
+  assign pk_wr_port_o = w_port;
+  assign pk_wr_mshr_o = w_mshr;
+  assign pk_wr_rdata_o = w_rdata;
+  assign pk_wr_fault_o = (w_status == LSU_FAULT);
+  assign pk_wr_cause_o = w_fault_cause;
+
+  assign st_valid_o = lsu_rsp_valid_o && w_commit && (w_cls_q == CLS_STORE);
+  assign st_to_tcm_o = w_to_tcm_q;
+  assign st_device_o = w_device_q;
+  assign st_cacheable_o = w_cacheable_q;
+  assign fw_commit_o = lsu_rsp_valid_o && w_commit && w_fw_q;
+
+  // Double-bit data error: invalidate the line's way.
+  assign inv_way_valid_o = w_cache_src && dec_double;
+
+  // Demand misses allocate whether or not they commit (the fill is harmless); the prefetcher
+  // takes the allocation port in cycles without one.
+  logic       demand_alloc;
+  logic       pf_trig;
+  logic       pf_alloc;
+  line_addr_t pf_line;
+
+  assign demand_alloc = w_valid_q && w_alloc;
+  assign pf_trig = w_valid_q && (w_cls_q == CLS_CACHE) && !w_sb_wait_q;
+
+  idscp_dc_prefetch #(
+      .Cfg(Cfg)
+  ) u_prefetch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (prefetch_enable_i),
+      .trig_valid_i     (pf_trig),
+      .trig_line_i      (w_line),
+      .next_free_i      (w_next_free_q),
+      .next_mshr_match_i(ms_next_match_i),
+      .demand_alloc_i   (demand_alloc),
+      .mshr_free_i      (ms_free_i),
+      .mshr_waiting_i   (ms_waiting_i),
+      .pf_alloc_o       (pf_alloc),
+      .pf_line_o        (pf_line)
+  );
+
+  assign ms_alloc_o = demand_alloc || pf_alloc;
+  assign ms_alloc_line_o = demand_alloc ? w_line : pf_line;
+  assign ms_alloc_dword_o = demand_alloc ? w_req_q.addr[4:3] : 2'd0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(a_commit_with_rsp, lsu_commit_valid_i == lsu_rsp_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_commit_hart, lsu_commit_valid_i |-> (lsu_commit_i.hart == lsu_rsp_o.hart), clk_i,
+                rst_ni)
+  `IDSCP_ASSERT(a_tcm_rsp_xload,
+                (w_valid_q && w_tcm_gnt_q) |-> (tcm_rsp_valid_i && (tcm_rsp_i.tag == TcmTagXLoad)),
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(a_no_update_in_w, w_valid_q |-> (w_kind_q != XOP_UPDATE), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_alloc_onehot, !(demand_alloc && pf_alloc), clk_i, rst_ni)
+
+endmodule
