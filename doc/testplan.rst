@@ -160,3 +160,90 @@ programs pass (``branches`` and ``irq`` in every variant); all programs with a l
 fail because the design gives no retire record for loads and stores, and division by zero
 returns 0 instead of all ones. ``cc_random`` and ``cc_upset`` fail for the same reason.
 bringup-min was not run.
+
+Compute core (idscp_cmp_core)
+-----------------------------
+
+Testbench classes in ``dv/unit/cmp_common`` (package ``idscp_cmp_tb_pkg``), run by
+``dv/unit/cmp_random`` and ``dv/unit/cmp_directed`` (server-main and bringup-min) and
+``dv/unit/cmp_ipc`` (server-main). The device under test is ``idscp_cmp_core`` with every port
+driven by a responder written from the unit chapters:
+
+* TCM fetch and data ports: random grant, response exactly two cycles after the grant, never
+  back-pressured; reads, byte-enabled writes, AMOs, LR/SC with one reservation per hart (cleared
+  by any write to the word, by the hart's SC and by a restart), error answers for addresses past
+  the TCMs, data-port writes to the ITCM, writes to the private DTCM window and DTCM fetches;
+  error or poison injected by address.
+* Memory ports (I-cache refill, D-cache fill, store buffer, uncached): random acceptance, in-order
+  responses 1..30 cycles after acceptance, 4-beat wrapping refills critical doubleword first with
+  random idle cycles between beats, writes performed when acknowledged; error and poison by
+  address; a request to a segment closed to the compute harts or a refill of a non-cacheable
+  segment is an error.
+* Register segment and fast page: small register file, random acceptance and latency.
+* Run control per the run-control interface (harts held after reset; restart: epoch bump with
+  quiesce request, restart pulse when quiesced); segment 8 cacheable, segment 9 device, the
+  others closed; firewall window at its reset default.
+
+The scoreboard steps one reference hart (``idscp_ref_hart``, RV32IMAC, mhartid = hart id) per
+compute hart on every retire record of that hart and compares PC, instruction, trap and cause,
+register write and value, memory access, address, byte enables and the enabled bytes of store
+data; CSR values the model cannot know (cycle, time, mip) are adopted. An interrupt reported by
+the design is injected into the model at that boundary, which must take the same one. Address-map
+facts the model does not hold (closed segments, the private window, injected faults) are entered
+as its fault ranges; AMO, LR and SC outside the DTCM are expected to fault with cause 7. Harts use
+disjoint data areas so each model is independent; at the end of every phase the memory image is
+compared with the models' image and unexpected error events fail the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test / phase
+     - Cover point
+   * - Random RV32IMAC streams (ALU, RVC, loads/stores of every width to DTCM, external, device,
+       register segment and fast page, ITCM loads, mul/div, CSR reads, FENCE, forward branches,
+       loops, calls), 1, 2 and 4 harts, code in ITCM and external memory, back-pressure and
+       latency on every port
+     - cmp_random (five phases server-main, three bringup-min)
+     - per-hart retired count, cycles and IPC printed per phase
+   * - Forwarding at every distance, load-use from DTCM, ITCM and external memory, multiply
+       chains, divide results used at once, divide by zero and overflow
+     - cmp_directed ``dependencies``
+     - every record compared
+   * - Mispredicts on one hart while others run (no lost or repeated instruction)
+     - cmp_directed ``branchy`` with other harts running
+     - data-dependent branch outcomes
+   * - Return stack overflow and repair
+     - cmp_directed ``deep_calls`` (depth 7 and 6 > 4 entries)
+     - returns after overflow
+   * - RVC and 32-bit instructions straddling 8-byte fetch blocks, as loop targets
+     - cmp_directed ``rvc_straddle``
+     - straddling instructions retired
+   * - Misaligned loads, stores, AMO, LR, SC
+     - cmp_directed ``misaligned``
+     - causes 4 and 6
+   * - Access faults: closed segment (load, store, fetch), private segment, store to ITCM,
+       store to the private DTCM window, error and poison fills, poisoned DTCM word, AMO and LR
+       outside the DTCM, fetch of a faulting external line
+     - cmp_directed ``access_faults``
+     - causes 1, 5, 7; 20 traps per hart
+   * - WFI wake with MIE = 0, one interrupt kind per hart (meip, mtip, msip, local 16)
+     - cmp_directed ``irq_wait``
+     - exactly one interrupt per hart with its cause
+   * - Divider contention between harts and restart of one hart while dividing
+     - cmp_directed ``div_loop`` with ``restart_hart``
+     - restarted hart runs from its restart PC with reset registers
+   * - Register-file parity error via ``rf_inject_i``: stop before commit, error event with hart,
+       PC and register, status not running, restart clears it
+     - cmp_directed ``parity_loop``
+     - one ``ERR_SRC_CMP_RF`` event
+   * - FENCE after stores; FENCE.I after rewriting external code
+     - cmp_directed ``fences``
+     - patched instruction executed
+   * - IPC on the CRC32 loop (one hart 0.55, four harts 0.85 aggregate)
+     - cmp_ipc
+     - ``IPC 1-hart`` and ``IPC 4-hart`` printed and compared with the targets
+
+Not covered yet: debug halt, step, abstract access and triggers; store write errors and the
+bus-error interrupt; I-cache and D-cache parity/ECC injection; AMO/LR/SC contention between
+harts; reset under traffic; quiesce with outstanding refills of another hart's set.

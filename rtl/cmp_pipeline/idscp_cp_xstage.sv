@@ -228,6 +228,11 @@ module idscp_cp_xstage
     lsu_req_o.addr = sum[XLen-1:0];
     lsu_req_o.wdata = rs2;
     lsu_req_o.amo = x_i.dec.amo;
+    // FENCE and FENCE.I carry no address: drive an aligned zero so the request is well formed.
+    if ((x_i.dec.lsu_op == LSU_FENCE) || (x_i.dec.lsu_op == LSU_FENCE_I)) begin
+      lsu_req_o.size = '0;
+      lsu_req_o.addr = '0;
+    end
   end
 
   // ------------------------------------------------------------------ redirect and update

@@ -58,7 +58,8 @@ module idscp_dc_decode #(
   assign fw_rel = dtcm_offset - fw_window_i.base;
   assign in_fw_window = (fw_rel < fw_window_i.size);
 
-  assign cause_o = is_read ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
+  // Atomics (LR included) fault as store/AMO accesses, as the architecture chapter specifies.
+  assign cause_o = (is_read && !is_atomic) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
   assign to_tcm_o = (region == REGION_DTCM);
   assign device_o = seg.device;
   assign cacheable_o = seg.cacheable && !seg.device;

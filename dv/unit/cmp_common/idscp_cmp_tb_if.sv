@@ -1,0 +1,54 @@
+// idscp_cmp_tb_if: every port of idscp_cmp_core as seen from the testbench, sized by the
+// configuration of the build (IDSCP_TB_CFG). Responders drive inputs after the falling clock edge
+// and sample requests one time step later, so each handshake is decided before the rising edge.
+`include "idscp_tb_cfg.svh"
+
+interface idscp_cmp_tb_if (
+    input logic clk_i
+);
+  localparam idscp_cfg_pkg::cfg_t Cfg = `IDSCP_TB_CFG;
+  localparam int unsigned N = Cfg.num_cmp_harts;
+
+  logic rst_n;
+  // Run control, interrupts, debug
+  idscp_pkg::rc_ctrl_t [N-1:0] rc_ctrl;
+  idscp_pkg::rc_status_t [N-1:0] rc_status;
+  idscp_pkg::hart_irq_t [N-1:0] irq;
+  logic [63:0] mtime;
+  logic [N-1:0] bus_err;
+  idscp_pkg::dbg_req_t [N-1:0] dbg_req;
+  idscp_pkg::dbg_rsp_t [N-1:0] dbg_rsp;
+  idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0][N-1:0] dbg_trig;
+  // Retire and errors
+  idscp_pkg::retire_t retire;
+  idscp_pkg::err_event_t err_ic;
+  idscp_pkg::err_event_t err_dc;
+  idscp_pkg::err_event_t err_rf;
+  logic [N-1:0] rf_inject;
+  // Configuration
+  idscp_pkg::seg_attr_t [idscp_pkg::NumSegments-1:0] seg_attr;
+  idscp_pkg::fw_window_t fw_window;
+  logic ic_enable;
+  logic ic_invalidate;
+  logic dc_enable;
+  logic dc_invalidate;
+  logic prefetch_enable;
+  // TCM ports: 0 fetch, 1 data
+  logic [1:0] tcm_req_valid;
+  logic [1:0] tcm_req_ready;
+  idscp_pkg::tcm_req_t [1:0] tcm_req;
+  logic [1:0] tcm_rsp_valid;
+  idscp_pkg::tcm_rsp_t [1:0] tcm_rsp;
+  // Memory ports: 0 I-cache refill, 1 D-cache fill, 2 store buffer, 3 uncached
+  logic [3:0] mem_req_valid;
+  logic [3:0] mem_req_ready;
+  idscp_pkg::mem_req_t [3:0] mem_req;
+  logic [3:0] mem_rsp_valid;
+  idscp_pkg::mem_rsp_t [3:0] mem_rsp;
+  // Register-bus ports: 0 shared register segment, 1 hart fast page
+  logic [1:0] rb_req_valid;
+  logic [1:0] rb_req_ready;
+  idscp_pkg::rb_req_t [1:0] rb_req;
+  logic [1:0] rb_rsp_valid;
+  idscp_pkg::rb_rsp_t [1:0] rb_rsp;
+endinterface
