@@ -247,3 +247,149 @@ compared with the models' image and unexpected error events fail the test.
 Not covered yet: debug halt, step, abstract access and triggers; store write errors and the
 bus-error interrupt; I-cache and D-cache parity/ECC injection; AMO/LR/SC contention between
 harts; reset under traffic; quiesce with outstanding refills of another hart's set.
+
+Top level (idscp_top)
+---------------------
+
+Environment ``dv/top`` (harness ``tb_top``, package ``idscp_top_tb_pkg``) with the agents of
+``dv/agents`` (package ``idscp_agents_pkg``). Each test is a folder ``dv/unit/top_<name>/``
+whose module ``tb_top_<name>`` instantiates the harness and runs its test class; the folder's
+``programs`` file names the programs the test loads (built by ``dv/tests/cases/programs.mk``
+into ``build/sw/<name>.elf``, ``.hex``, ``.dis`` and, for compute programs compared with Spike,
+``.spike.log``).
+
+* Harness: ``idscp_top`` in the configuration of ``IDSCP_TB_CFG``; ``clk_core`` 2.5 ns,
+  ``clk_aon`` 10 ns with an unrelated phase; one interface per port group (system, AXI manager,
+  AXI subordinate, APB, interrupts, retire records) with protocol assertions (request channels
+  hold valid and payload until ready, RREADY/BREADY high, known handshakes, compute retire
+  records carry a compute hart id).
+* AXI memory agent (manager port): sparse memory loaded from the images; random AR-to-R and
+  W-to-B latency per channel; random back-pressure on AR, AW and W; responses of different IDs
+  in random order, read data of different IDs interleaved; SLVERR, DECERR and RUSER poison by
+  address range; a streaming mode with exactly 20 cycles from the AR handshake to the first R
+  beat and no back-pressure. It checks the outstanding limit, WLAST and strobes.
+* AXI host agent (subordinate port): TCM image loading with INCR bursts of up to 64 beats inside
+  4 KB pages, bursts of every type and size with random strobes, register reads and writes,
+  BOOT_CTRL.release; random R and B back-pressure.
+* APB agent: APB4 requester; while the debug module is not part of the build every transfer must
+  complete with PSLVERR = 1.
+* Interrupt agent: level requests and edge pulses on ``irq_i`` at picosecond times unrelated to
+  either clock.
+* Retire scoreboard: every retire record of hart h steps hart h's model (``dv/ref``, one model
+  memory shared by all harts, the same images and error ranges as the design's memories) and is
+  compared field by field (PC, instruction, trap and cause, destination register and value,
+  memory address, byte enables, store data). Values the model cannot know are taken from the
+  design and counted: counter and mip CSR reads, loads from register segments and the fast page
+  (the programs check these values themselves), and loads of mailbox words written by another
+  hart, which must return a value the word held.
+* Commit-log comparison: the compute hart's records are also compared, in order, with Spike's
+  ``--log-commits`` log of the same ELF (Spike from the PyPI package ``spike``, run by
+  ``programs.mk``; boot-ROM records skipped). A missing or empty log, a line that does not parse,
+  a trap the log does not show, any field difference, or log records beyond the hart's final
+  sleep loop fail the test. Spike models no memory below 0x2000, so compared compute programs
+  run from ITCM offset 0x2000 or from external memory at 0x8000_0000.
+* AXI scoreboard: ID fields (defined source; hart 0 for control-core sources, a compute hart for
+  compute sources), AxCACHE from the programmed segment attributes (cacheable 0b1111, device
+  0b0000), AxPROT (machine mode; instruction bit for I-cache refills), line refills as 4-beat
+  WRAP bursts of 8 bytes, store-buffer writes and uncached loads as single beats, identity
+  segment mapping; at the end every byte written over AXI was written by a retired store, and
+  the final external memory equals the model's for every such byte.
+* Coverage (``idscp_top_cov``; covergroups for ``--coverage-user``, also counted and printed by
+  every test): instruction class per core, compute hart sequence (previous hart x hart), AXI
+  responses (channel x OKAY/SLVERR/DECERR/poison, burst type).
+
+Programs (``dv/tests/cases``): ``crt0_cc.S``/``link_cc.ld`` (control core, ITCM 0, data in the
+DTCM), ``crt0_cmp.S`` with ``link_cmp_itcm.ld`` (ITCM 0x2000, DTCM data) or ``link_cmp_ext.ld``
+(external memory 0x8000_0000), ``idscp_sw.h`` (map, mailbox page at DTCM 0x800: result and
+done word per hart, control-core verdict, markers, tohost). ``cc_boot_tcm``/``cc_boot_ext``:
+firmware that programs SEG[8] cacheable and compute-enabled and SEG[9] device, reads them back,
+writes RESTART_PC[1] and RUN bit 1 through the private segment, waits for hart 1's done word
+and checks its result against the CRC32 check value 0xCBF43926 of "123456789". ``crc_tcm``:
+bitwise CRC32 from ITCM/DTCM. ``crc_ext``: table-driven CRC32 with table and buffer built in
+external memory, cross-checked with the bitwise form. ``crc_ipc``: ``crc_ext`` with eight passes
+over 256 bytes and pass markers. ``err_load``: loads from SLVERR, DECERR and poisoned lines, a
+device-segment SLVERR word and a store to the ITCM, with a trap handler that records mcause and
+mtval.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test (configurations)
+     - Check / cover point
+   * - Boot hold, TCM loading through the subordinate (INCR), BOOT_CTRL.release, control core
+       from the ITCM, segment table and run controller through the private segment, hand-off to
+       hart 1, compute code from ITCM and data from DTCM
+     - ``top_boot`` (server-main)
+     - verdicts, mailbox read back through the subordinate, both retire streams against the
+       model, hart 1 against Spike
+   * - Subordinate bursts: INCR, WRAP, FIXED, sizes 1/2/4 bytes, unaligned INCR/FIXED starts,
+       random strobes, R/B back-pressure
+     - ``top_boot``
+     - 40 write/read-back pairs against an independent model of the AXI4 burst addressing
+   * - APB debug port answers with PSLVERR
+     - ``top_boot``, ``top_errors``
+     - every transfer PSLVERR = 1, PREADY within 1,000 cycles
+   * - Compute code and data from cacheable external memory through the I-cache, D-cache,
+       store buffer and AXI manager under random latency, back-pressure, out-of-order and
+       interleaved responses
+     - ``top_crc_ext`` (server-main, bringup-min)
+     - retire streams against model and Spike; AXI ID/AxCACHE/AxPROT/burst form; final
+       external memory; cover: WRAP refills, out-of-order responses
+   * - Single-hart IPC of the CRC32 loop from cache, target 0.55
+     - ``top_ipc`` (server-main)
+     - ``IPC 1-hart`` over passes 2..7 (after two warm-up passes); fails below 0.55
+   * - AXI SLVERR, DECERR and RUSER poison on compute loads (cacheable and device segments):
+       precise load access fault on the hart (cause 5, mtval = address); firewall store to the
+       ITCM (cause 7); execution continues after the handler
+     - ``top_errors`` (server-main, bringup-min)
+     - trap records against the model with the same error ranges; the program's own mcause and
+       mtval checks; five traps; cover: SLVERR, DECERR, poison responses
+   * - Asynchronous interrupt inputs with no hart enabling interrupts: no effect on execution
+     - ``top_errors``
+     - retire streams unchanged against the model
+   * - Reset asserted asynchronously with AXI transactions outstanding, then reload and a clean
+       boot and run
+     - ``top_reset`` (server-main, bringup-min)
+     - second run checked like ``top_crc_ext``; cover: reset with outstanding transactions
+   * - Each test prints cycles, retired instructions and IPC (per hart and overall)
+     - all
+     - printed
+
+Corner cases of the customer requirements:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Status
+   * - Poison arriving for a load that a mispredict is flushing (no fault, error logged, nothing
+       allocated)
+     - not yet covered (``top_errors`` covers poison for loads that commit; the flushed case and
+       the EMU log need a wrong-path load and the EMU in the build)
+   * - A hart restart while its refill is filling a way another hart is hitting
+     - not yet covered (needs a restart test with two harts)
+   * - A watchdog kick and a timeout crossing on the same always-on edge
+     - not yet covered (watchdog not part of the build)
+   * - An abort mid-broadcast after one hart has consumed half the context
+     - not yet covered (context transfer queue not part of the build)
+   * - A scrubber write-back colliding with a control-core store to the same word
+     - not yet covered at the top level
+
+Not yet covered at the top level: more than one compute hart (thread interleaving, the 4-hart
+aggregate IPC target), the streaming-load bandwidth target (the memory agent's fixed 20-cycle
+mode exists; no test uses it yet), the context transfer queue, watchdog, EMU, interrupt
+controller and debug module (not part of the build), write errors (bus-error interrupt),
+response timeout, restart and quiesce, ECC and poison from the TCMs.
+
+Results
+~~~~~~~
+
+Run on the RTL of this revision (seed 1, assertions on, ``+verilator+rand+reset+2``):
+``top_boot`` (server-main), ``top_crc_ext``, ``top_errors``, ``top_reset`` (server-main and
+bringup-min) and ``top_ipc`` (server-main) pass; each simulation takes under 10 s after a build
+of about 3 to 5 minutes. ``top_ipc`` measures ``IPC 1-hart 0.713`` (15,391 instructions in
+21,579 cycles; target 0.55). ``top_crc_ext`` retires 57,041 compute instructions, all compared
+with the model and with Spike, with up to four AXI transactions outstanding. ``top_errors``
+sees the five expected traps (SLVERR, DECERR, poison, device SLVERR, firewall). Sensitivity: a
+single changed register value in the Spike log makes ``top_boot`` fail at that record.

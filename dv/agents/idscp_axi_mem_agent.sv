@@ -1,0 +1,346 @@
+// idscp_axi_mem_agent: AXI4 memory on the manager port of idscp_top.
+// Sparse byte memory (AXI addresses) loaded from program images; per-channel random latency
+// (AR to first R beat, last W beat to B); random back-pressure on AR, AW and W; responses of
+// different IDs in random order (same ID in order), optional read-data interleaving across IDs;
+// SLVERR / DECERR / RUSER poison by address range; a streaming mode with a fixed AR-to-first-R
+// latency, consecutive beats and no back-pressure. Checks: outstanding transactions never
+// exceed the configured limit, WLAST on the last beat only, W strobes inside the beat's size.
+// Every accepted read and completed write goes to txn_mbx; reset() drops all transactions in
+// flight.
+class idscp_axi_mem_agent extends idscp_agent;
+
+  virtual idscp_tb_axim_if vif;
+
+  // Knobs.
+  int unsigned ar_bp_pct = 0;  // percent of cycles with ARREADY low
+  int unsigned aw_bp_pct = 0;
+  int unsigned w_bp_pct = 0;
+  int unsigned rd_lat_min = 2;  // cycles from AR handshake to the first R beat
+  int unsigned rd_lat_max = 2;
+  int unsigned wr_lat_min = 1;  // cycles from the last W beat to B
+  int unsigned wr_lat_max = 1;
+  int unsigned r_gap_pct = 0;  // percent of cycles without an R beat while one is ready
+  bit out_of_order = 1'b0;  // responses of different IDs in random order
+  bit interleave = 1'b0;  // R beats of different IDs may interleave
+  bit fixed_mode = 1'b0;  // streaming measurement: fixed latency, no back-pressure
+  int unsigned fixed_latency = 20;
+  int unsigned max_outstanding = 8;
+
+  bit [7:0] mem[axi_addr_t];
+  axi_err_range_t err_ranges[$];
+  mailbox #(idscp_axim_txn) txn_mbx;
+
+  // Statistics.
+  int unsigned num_reads = 0;
+  int unsigned num_writes = 0;
+  int unsigned num_r_beats = 0;
+  int unsigned num_err_resp = 0;
+  int unsigned num_poison = 0;
+  int unsigned peak_outstanding = 0;
+  longint unsigned cycle = 0;
+  // Per response kind and burst type, for coverage: [write][resp][burst].
+  int unsigned resp_count[2][5][3];  // resp 0..3, 4 = RUSER poison
+
+  // State.
+  protected idscp_axim_txn rd_q[$];  // accepted reads not fully answered, in AR order
+  protected idscp_axim_txn aw_q[$];  // accepted AW waiting for W beats
+  protected idscp_axim_txn b_q[$];  // writes waiting for B
+  protected idscp_axim_txn cur_r;  // read whose beat is on R
+  protected idscp_axim_txn cur_b;
+  protected idscp_axim_txn burst_r;  // burst being returned (no interleaving)
+  protected logic [63:0] wdata_q[$];
+  protected logic [7:0] wstrb_q[$];
+  protected logic wlast_q[$];
+
+  function new(string name, virtual idscp_tb_axim_if vif);
+    super.new(name);
+    this.vif = vif;
+    txn_mbx  = new();
+  endfunction
+
+  // ------------------------------------------------------------------------------ memory
+  function void write_byte(axi_addr_t a, bit [7:0] d);
+    mem[a] = d;
+  endfunction
+
+  function bit [7:0] read_byte(axi_addr_t a);
+    return mem.exists(a) ? mem[a] : 8'h00;
+  endfunction
+
+  function logic [63:0] read_dword(axi_addr_t a);
+    logic [63:0] v;
+    for (int i = 0; i < 8; i++) v[8*i+:8] = read_byte({a[39:3], 3'b000} + i);
+    return v;
+  endfunction
+
+  function void add_error(axi_addr_t base, axi_addr_t size, axi_err_kind_e kind, bit on_read,
+                          bit on_write);
+    axi_err_range_t e;
+    e.base = base;
+    e.size = size;
+    e.kind = kind;
+    e.on_read = on_read;
+    e.on_write = on_write;
+    err_ranges.push_back(e);
+  endfunction
+
+  // Error of an access of 'bytes' bytes at a: 0 none, else the kind + 1.
+  function int error_at(axi_addr_t a, int unsigned bytes, bit is_write);
+    foreach (err_ranges[i]) begin
+      if ((is_write ? err_ranges[i].on_write : err_ranges[i].on_read) &&
+          a + bytes > err_ranges[i].base && a < err_ranges[i].base + err_ranges[i].size)
+        return int'(err_ranges[i].kind) + 1;
+    end
+    return 0;
+  endfunction
+
+  function int unsigned outstanding();
+    return rd_q.size() + aw_q.size() + b_q.size() + (cur_b != null);
+  endfunction
+
+  protected function int unsigned rand_range(int unsigned lo, int unsigned hi);
+    if (hi <= lo) return lo;
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  protected function bit coin(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // ------------------------------------------------------------------------------ reset
+  virtual function void reset();
+    rd_q.delete();
+    aw_q.delete();
+    b_q.delete();
+    wdata_q.delete();
+    wstrb_q.delete();
+    wlast_q.delete();
+    cur_r   = null;
+    cur_b   = null;
+    burst_r = null;
+    vif.ar_ready <= 1'b0;
+    vif.aw_ready <= 1'b0;
+    vif.w_ready  <= 1'b0;
+    vif.r_valid  <= 1'b0;
+    vif.b_valid  <= 1'b0;
+  endfunction
+
+  // ------------------------------------------------------------------------------ run
+  virtual task run();
+    vif.ar_ready <= 1'b0;
+    vif.aw_ready <= 1'b0;
+    vif.w_ready <= 1'b0;
+    vif.r_valid <= 1'b0;
+    vif.b_valid <= 1'b0;
+    vif.r <= '0;
+    vif.b <= '0;
+    forever begin
+      @(vif.cb);
+      cycle++;
+      if (!vif.rst_n) begin
+        reset();
+        continue;
+      end
+      sample_requests();
+      complete_writes();
+      drive_r();
+      drive_b();
+      drive_ready();
+      if (outstanding() > peak_outstanding) peak_outstanding = outstanding();
+      if (outstanding() > max_outstanding) begin
+        idscp_report::error(
+            name, $sformatf(
+            "%0d AXI transactions outstanding, limit %0d", outstanding(), max_outstanding));
+      end
+    end
+  endtask
+
+  protected function void sample_requests();
+    idscp_axim_txn t;
+    if (vif.cb.ar_valid && vif.cb.ar_ready) begin
+      t = new();
+      t.write = 1'b0;
+      t.axi_id = vif.cb.ar.id;
+      t.addr = vif.cb.ar.addr;
+      t.len = vif.cb.ar.len;
+      t.size = vif.cb.ar.size;
+      t.burst = vif.cb.ar.burst;
+      t.cache = vif.cb.ar.cache;
+      t.prot = vif.cb.ar.prot;
+      t.accept_cycle = cycle;
+      t.ready_cycle = cycle + (fixed_mode ? fixed_latency : rand_range(rd_lat_min, rd_lat_max));
+      check_request(t);
+      rd_q.push_back(t);
+      num_reads++;
+      void'(txn_mbx.try_put(t));
+    end
+    if (vif.cb.aw_valid && vif.cb.aw_ready) begin
+      t = new();
+      t.write = 1'b1;
+      t.axi_id = vif.cb.aw.id;
+      t.addr = vif.cb.aw.addr;
+      t.len = vif.cb.aw.len;
+      t.size = vif.cb.aw.size;
+      t.burst = vif.cb.aw.burst;
+      t.cache = vif.cb.aw.cache;
+      t.prot = vif.cb.aw.prot;
+      t.accept_cycle = cycle;
+      check_request(t);
+      aw_q.push_back(t);
+    end
+    if (vif.cb.w_valid && vif.cb.w_ready) begin
+      wdata_q.push_back(vif.cb.w.data);
+      wstrb_q.push_back(vif.cb.w.strb);
+      wlast_q.push_back(vif.cb.w.last);
+    end
+  endfunction
+
+  protected function void check_request(idscp_axim_txn t);
+    if (t.size > 3) idscp_report::error(name, {"size above the bus width: ", t.convert2string()});
+    if (t.burst == idscp_axi_pkg::AXI_BURST_WRAP &&
+        !(t.len == 1 || t.len == 3 || t.len == 7 || t.len == 15))
+      idscp_report::error(name, {"illegal WRAP length: ", t.convert2string()});
+    if (t.burst == 2'b11) idscp_report::error(name, {"reserved burst type: ", t.convert2string()});
+  endfunction
+
+  // Pairs W beats with the oldest AW; performs the write when all beats are there.
+  protected function void complete_writes();
+    idscp_axim_txn t;
+    int err;
+    axi_addr_t a;
+    logic [7:0] allowed;
+    while (aw_q.size() != 0 && wdata_q.size() >= int'(aw_q[0].len) + 1) begin
+      t = aw_q.pop_front();
+      t.resp = idscp_axi_pkg::AXI_RESP_OKAY;
+      for (int unsigned i = 0; i <= t.len; i++) begin
+        logic [63:0] d = wdata_q.pop_front();
+        logic [7:0] s = wstrb_q.pop_front();
+        logic l = wlast_q.pop_front();
+        if (l !== (i == t.len))
+          idscp_report::error(name, {"WLAST misplaced: ", t.convert2string()});
+        a = t.beat_addr(i);
+        allowed = 8'(((16'd1 << (1 << t.size)) - 1) << a[2:0]);
+        if ((s & ~allowed) != 0) begin
+          idscp_report::error(
+              name, $sformatf(
+              "WSTRB 0x%02h outside the beat's bytes 0x%02h: %s", s, allowed, t.convert2string()));
+        end
+        err = error_at({a[39:3], 3'b000}, 8, 1'b1);
+        if (err == int'(AXI_ERR_SLVERR) + 1) t.resp = idscp_axi_pkg::AXI_RESP_SLVERR;
+        else if (err == int'(AXI_ERR_DECERR) + 1) t.resp = idscp_axi_pkg::AXI_RESP_DECERR;
+        else begin
+          for (int k = 0; k < 8; k++) if (s[k]) write_byte({a[39:3], 3'b000} + k, d[8*k+:8]);
+        end
+        t.data.push_back(d);
+        t.strb.push_back(s);
+      end
+      t.ready_cycle = cycle + rand_range(wr_lat_min, wr_lat_max);
+      b_q.push_back(t);
+      num_writes++;
+      void'(txn_mbx.try_put(t));
+    end
+  endfunction
+
+  // Picks the next write response: oldest of each ID is eligible; random among IDs or oldest.
+  protected function idscp_axim_txn pick(ref idscp_axim_txn q[$], input bit is_read);
+    int cand[$];
+    for (int i = 0; i < q.size(); i++) begin
+      bit older_same_id = 1'b0;
+      for (int j = 0; j < i; j++) if (q[j].axi_id == q[i].axi_id) older_same_id = 1'b1;
+      if (!older_same_id && q[i].ready_cycle <= cycle + 1) cand.push_back(i);
+    end
+    if (cand.size() == 0) return null;
+    if (out_of_order && !fixed_mode) return q[cand[$urandom%cand.size()]];
+    return q[cand[0]];
+  endfunction
+
+  protected function void remove(ref idscp_axim_txn q[$], input idscp_axim_txn t);
+    foreach (q[i]) begin
+      if (q[i] == t) begin
+        q.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  protected function void drive_r();
+    idscp_axim_txn t;
+    idscp_axi_pkg::axim_r_t beat;
+    axi_addr_t a;
+    int err;
+    // Beat accepted at this edge.
+    if (cur_r != null && vif.cb.r_valid && vif.cb.r_ready) begin
+      cur_r.beats_done++;
+      num_r_beats++;
+      if (cur_r.beats_done > cur_r.len) begin
+        remove(rd_q, cur_r);
+        if (burst_r == cur_r) burst_r = null;
+      end
+      cur_r = null;
+      vif.r_valid <= 1'b0;
+    end
+    if (cur_r != null) return;  // held until RREADY
+    if (!fixed_mode && coin(r_gap_pct)) return;
+    if (burst_r != null && !interleave) t = burst_r;
+    else t = pick(rd_q, 1'b1);
+    if (t == null) return;
+    if (t.beats_done == 0 && t.ready_cycle > cycle + 1) return;
+    a = t.beat_addr(t.beats_done);
+    beat = '0;
+    beat.id = t.axi_id;
+    beat.data = read_dword(a);
+    beat.last = (t.beats_done == t.len);
+    beat.resp = idscp_axi_pkg::AXI_RESP_OKAY;
+    err = error_at({a[39:3], 3'b000}, 8, 1'b0);
+    if (err == int'(AXI_ERR_SLVERR) + 1) beat.resp = idscp_axi_pkg::AXI_RESP_SLVERR;
+    if (err == int'(AXI_ERR_DECERR) + 1) beat.resp = idscp_axi_pkg::AXI_RESP_DECERR;
+    if (err == int'(AXI_ERR_POISON) + 1) beat.user = 1'b1;
+    if (err != 0) begin
+      if (err == int'(AXI_ERR_POISON) + 1) num_poison++;
+      else num_err_resp++;
+    end
+    resp_count[0][beat.user?4 : int'(beat.resp)][int'(t.burst)%3]++;
+    vif.r <= beat;
+    vif.r_valid <= 1'b1;
+    cur_r   = t;
+    burst_r = t;
+  endfunction
+
+  protected function void drive_b();
+    idscp_axi_pkg::axim_b_t rsp;
+    if (cur_b != null && vif.cb.b_valid && vif.cb.b_ready) begin
+      cur_b = null;
+      vif.b_valid <= 1'b0;
+    end
+    if (cur_b != null) return;
+    cur_b = pick(b_q, 1'b0);
+    if (cur_b == null) return;
+    remove(b_q, cur_b);
+    rsp.id   = cur_b.axi_id;
+    rsp.resp = cur_b.resp;
+    if (cur_b.resp != idscp_axi_pkg::AXI_RESP_OKAY) num_err_resp++;
+    resp_count[1][int'(cur_b.resp)][int'(cur_b.burst)%3]++;
+    vif.b <= rsp;
+    vif.b_valid <= 1'b1;
+  endfunction
+
+  protected function void drive_ready();
+    bit room = outstanding() < max_outstanding + 2;
+    vif.ar_ready <= room && (fixed_mode || !coin(ar_bp_pct));
+    vif.aw_ready <= room && (fixed_mode || !coin(aw_bp_pct));
+    vif.w_ready  <= fixed_mode || !coin(w_bp_pct);
+  endfunction
+
+  virtual function void report();
+    idscp_report::info(name, $sformatf(
+                       "%0d reads (%0d beats), %0d writes, %0d error responses, %0d poisoned beats",
+                       num_reads,
+                       num_r_beats,
+                       num_writes,
+                       num_err_resp,
+                       num_poison
+                       ));
+    idscp_report::info(name, $sformatf("peak %0d transactions outstanding", peak_outstanding));
+  endfunction
+
+endclass

@@ -1,0 +1,41 @@
+/* cc_boot.c: control-core boot and hand-off firmware of the top-level tests.
+ * Maps segment 8 (0x8000_0000) as cacheable memory and segment 9 (0x9000_0000) as device
+ * memory, both open to the compute harts, reads the entries back, clears the mailbox of each
+ * started hart, writes its restart PC and sets its RUN bit through the private segment, then
+ * waits for every started hart's done word and checks its result word.
+ * Build parameters: CMP_ENTRY (restart PC), CMP_HARTS (RUN mask, bit h = hart h). */
+#include "idscp_sw.h"
+
+#ifndef CMP_ENTRY
+#error "CMP_ENTRY (compute restart PC) is not defined"
+#endif
+#ifndef CMP_HARTS
+#define CMP_HARTS 0x2u
+#endif
+
+#define SEG8_VALUE (0x008u | IDSCP_SEG_CACHEABLE | IDSCP_SEG_CMP_ENABLE)
+#define SEG9_VALUE (0x009u | IDSCP_SEG_DEVICE | IDSCP_SEG_CMP_ENABLE)
+
+int main(void) {
+  unsigned h;
+  IDSCP_SEG(8) = SEG8_VALUE;
+  IDSCP_SEG(9) = SEG9_VALUE;
+  if (IDSCP_SEG(8) != SEG8_VALUE) return 2;
+  if (IDSCP_SEG(9) != SEG9_VALUE) return 3;
+  for (h = 1; h < 8; h++) {
+    if ((CMP_HARTS >> h) & 1u) {
+      IDSCP_MBOX_DONE(h) = 0;
+      IDSCP_MBOX_RESULT(h) = 0;
+      IDSCP_RC_RESTART_PC(h) = CMP_ENTRY;
+    }
+  }
+  IDSCP_RC_RUN = CMP_HARTS;
+  for (h = 1; h < 8; h++) {
+    if ((CMP_HARTS >> h) & 1u) {
+      while (IDSCP_MBOX_DONE(h) != IDSCP_DONE_MAGIC) {
+      }
+      if (IDSCP_MBOX_RESULT(h) != IDSCP_CRC32_CHECK) return 4;
+    }
+  }
+  return 0;
+}

@@ -1,0 +1,40 @@
+/* idscp_sw.h: fixed addresses shared by the test programs of the top-level tests.
+ * The mailbox page sits in the DTCM below the control core's private window of both shipped
+ * configurations (bring-up: 4 KB DTCM, private window from offset 0xE00). The testbench package
+ * idscp_top_tb_pkg holds the same numbers. */
+#ifndef IDSCP_SW_H
+#define IDSCP_SW_H
+
+#define IDSCP_REG32(a) (*(volatile unsigned int *)(a))
+
+/* Address map. */
+#define IDSCP_ITCM_BASE 0x00000000u
+#define IDSCP_DTCM_BASE 0x00100000u
+#define IDSCP_PRIV_BASE 0x00210000u
+#define IDSCP_RUNCTL_BASE (IDSCP_PRIV_BASE + 0x0000u)
+#define IDSCP_SEGMENT_BASE (IDSCP_PRIV_BASE + 0x4000u)
+
+/* Run controller. */
+#define IDSCP_RC_RUN IDSCP_REG32(IDSCP_RUNCTL_BASE + 0x000u)
+#define IDSCP_RC_RESTART_PC(h) IDSCP_REG32(IDSCP_RUNCTL_BASE + 0x040u + 4u * (h))
+
+/* Segment table entries. */
+#define IDSCP_SEG(i) IDSCP_REG32(IDSCP_SEGMENT_BASE + 4u * (i))
+#define IDSCP_SEG_CACHEABLE (1u << 16)
+#define IDSCP_SEG_DEVICE (1u << 17)
+#define IDSCP_SEG_CMP_ENABLE (1u << 18)
+
+/* Mailbox page: per compute hart h (1..7) a result word and a done word; the control core's
+ * verdict; per-hart measurement markers; the tohost/fromhost pair of the instruction-set
+ * simulator's host interface. */
+#define IDSCP_MBOX_BASE 0x00100800u
+#define IDSCP_MBOX_RESULT(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0x00u + 4u * (h))
+#define IDSCP_MBOX_DONE(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0x20u + 4u * (h))
+#define IDSCP_CC_STATUS IDSCP_REG32(IDSCP_MBOX_BASE + 0x40u)
+#define IDSCP_MARK(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0x60u + 4u * (h))
+#define IDSCP_DONE_MAGIC 0xD0E5D0E5u
+
+/* CRC32 (IEEE 802.3, reflected) check value of the ASCII string "123456789". */
+#define IDSCP_CRC32_CHECK 0xCBF43926u
+
+#endif

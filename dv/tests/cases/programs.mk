@@ -1,0 +1,86 @@
+# programs.mk: build rules of the top-level test programs (included from the root Makefile,
+# run from the repository root).
+#
+#   build/sw/<name>.elf        program, linked for the address map of the complex
+#   build/sw/<name>.hex        the loadable image (objcopy Verilog hex: @byte-address, bytes)
+#   build/sw/<name>.dis        disassembly, for reading failures
+#   build/sw/<name>.spike.log  Spike --log-commits of the program (compute programs listed in
+#                              SW_SPIKE_PROGRAMS); the testbench compares the hart's retire
+#                              stream with it
+#   sw.<name>                  all files of one program; sw: every program
+#
+# Spike is the PyPI package spike (the Python distribution that ships the Spike binary), in the
+# virtual environment build/venv. Spike models no memory below 0x2000 (debug module at 0, boot
+# ROM at 0x1000): compute programs therefore run from ITCM offset 0x2000 or from external
+# memory at 0x8000_0000; Spike's memory regions are the program's code region and the first
+# 4 KB of the DTCM (data, stacks, mailbox page with tohost). Spike starts in its boot ROM and
+# jumps to the ELF entry; the testbench skips the boot-ROM records.
+SW_SRC := dv/tests/cases
+SW_OUT := build/sw
+RISCV_PREFIX ?= riscv64-unknown-elf-
+RISCV_GCC ?= $(RISCV_PREFIX)gcc
+RISCV_OBJCOPY ?= $(RISCV_PREFIX)objcopy
+RISCV_OBJDUMP ?= $(RISCV_PREFIX)objdump
+SPIKE ?= build/venv/bin/spike
+SPIKE_ISA := rv32imac_zicsr_zifencei
+SPIKE_TIMEOUT ?= 60
+# Instruction limit of one Spike run (a program that never writes tohost fails).
+SPIKE_MAX_INSNS ?= 5000000
+
+SW_ARCH_CC := -march=rv32emc_zicsr -mabi=ilp32e
+SW_ARCH_CMP := -march=rv32imac_zicsr_zifencei -mabi=ilp32
+SW_CFLAGS := -O2 -g -ffreestanding -nostdlib -nostartfiles -fno-common -fno-builtin -Wall -Werror \
+  -I$(SW_SRC) -static -Wl,--no-relax -Wl,-N -Wl,--build-id=none -Wl,--no-warn-rwx-segments
+SW_DEPS := $(SW_SRC)/idscp_sw.h $(SW_SRC)/crc32.h $(SW_SRC)/programs.mk
+
+SPIKE_MEM_TCM := 0x2000:0xe000,0x100000:0x1000
+SPIKE_MEM_EXT := 0x100000:0x1000,0x80000000:0x100000
+
+# sw_program(name, core CC|CMP, linker script, sources, flags)
+define sw_program
+SW_PROGRAMS += $(1)
+$(SW_OUT)/$(1).elf: $(addprefix $(SW_SRC)/,$(3) $(4)) $(SW_DEPS)
+	@mkdir -p $(SW_OUT)
+	$(RISCV_GCC) $(SW_ARCH_$(2)) $(SW_CFLAGS) $(5) -T $(SW_SRC)/$(3) \
+	  $(addprefix $(SW_SRC)/,$(4)) -o $$@
+sw.$(1): $(SW_OUT)/$(1).elf $(SW_OUT)/$(1).hex $(SW_OUT)/$(1).dis
+endef
+
+# sw_spike(name, memory regions): Spike commit log of a compute program (hart id 1, M mode).
+define sw_spike
+SW_SPIKE_PROGRAMS += $(1)
+$(SW_OUT)/$(1).spike.log: $(SW_OUT)/$(1).elf $(SPIKE)
+	@rc=0; timeout $(SPIKE_TIMEOUT) $(SPIKE) --isa=$(SPIKE_ISA) --priv=m --hartids=1 \
+	  --instructions=$(SPIKE_MAX_INSNS) -m$(2) --log-commits $$< \
+	  > $$@.out 2> $$@.tmp || rc=$$$$?; \
+	if [ $$$$rc -ne 0 ]; then \
+	  echo "spike: $(1) exited with status $$$$rc (see $$@.tmp)"; exit 1; fi; \
+	mv $$@.tmp $$@
+sw.$(1): $(SW_OUT)/$(1).spike.log
+endef
+
+$(eval $(call sw_program,cc_boot_tcm,CC,link_cc.ld,crt0_cc.S cc_boot.c,-DCMP_ENTRY=0x2000u))
+$(eval $(call sw_program,cc_boot_ext,CC,link_cc.ld,crt0_cc.S cc_boot.c,-DCMP_ENTRY=0x80000000u))
+$(eval $(call sw_program,crc_tcm,CMP,link_cmp_itcm.ld,crt0_cmp.S crc_tcm.c,))
+$(eval $(call sw_spike,crc_tcm,$(SPIKE_MEM_TCM)))
+$(eval $(call sw_program,crc_ext,CMP,link_cmp_ext.ld,crt0_cmp.S crc_ext.c,-DPASSES=1))
+$(eval $(call sw_spike,crc_ext,$(SPIKE_MEM_EXT)))
+$(eval $(call sw_program,crc_ipc,CMP,link_cmp_ext.ld,crt0_cmp.S crc_ext.c,\
+  -DPASSES=8 -DBUF_BYTES=256))
+$(eval $(call sw_spike,crc_ipc,$(SPIKE_MEM_EXT)))
+# Bus-error faults are a property of the SoC's memory, which Spike does not model: this program
+# is compared with the reference model only.
+$(eval $(call sw_program,err_load,CMP,link_cmp_ext.ld,crt0_cmp.S err_load.c,))
+
+$(SPIKE):
+	@echo "spike: $(SPIKE) not found; install it with: python3 -m venv build/venv &&" \
+	  "build/venv/bin/pip install spike==0.0.5.dev20"; exit 1
+
+$(SW_OUT)/%.hex: $(SW_OUT)/%.elf
+	$(RISCV_OBJCOPY) -O verilog $< $@
+
+$(SW_OUT)/%.dis: $(SW_OUT)/%.elf
+	$(RISCV_OBJDUMP) -d $< > $@
+
+.PHONY: sw $(addprefix sw.,$(SW_PROGRAMS))
+sw: $(addprefix sw.,$(SW_PROGRAMS))

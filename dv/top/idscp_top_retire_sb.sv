@@ -1,0 +1,322 @@
+// idscp_top_retire_sb: per-hart retire-stream scoreboard of the top-level tests.
+// Each retire record of hart h steps hart h's instruction-set model (all harts share one model
+// memory holding the loaded images) and is compared field by field: PC, instruction, trap and
+// cause, destination register and value, memory address, byte enables and store data. When a
+// Spike commit log is attached to hart h the record is also compared with the log's next entry.
+// Values the model cannot know are adopted from the design and counted: counter and mip CSR
+// reads (the model flags them), loads from register segments and the fast page (not modelled
+// here; the programs check those values themselves), and loads of mailbox words that another
+// hart writes (the design may return an earlier value of the word; it must be a value the word
+// held). After the first mismatch of a hart its later records are counted but not compared.
+// Also records the end-of-program events (tohost, control-core verdict, markers).
+class idscp_top_retire_sb extends idscp_scoreboard;
+
+  idscp_ref_mem mem;
+  idscp_ref_hart model[MaxHarts];
+  idscp_spike_log spike[MaxHarts];
+  idscp_top_cov cov;
+
+  int unsigned retired[MaxHarts];
+  int unsigned traps[MaxHarts];
+  int unsigned adopted[MaxHarts];
+  int unsigned spike_checked[MaxHarts];
+  bit diverged[MaxHarts];
+  bit spike_diverged[MaxHarts];
+  idscp_pkg::retire_t last_rec[MaxHarts];
+  longint unsigned first_cycle[MaxHarts];
+  longint unsigned last_cycle[MaxHarts];
+
+  // End-of-program events.
+  bit tohost_seen[MaxHarts];
+  word_t tohost_value[MaxHarts];
+  bit cc_status_seen;
+  word_t cc_status_value;
+  // Markers: per hart, the cycle and the hart's retired count at each marker value.
+  longint unsigned mark_cycle[MaxHarts][int];
+  int unsigned mark_retired[MaxHarts][int];
+
+  // Values each mailbox word has held (cross-hart communication).
+  word_t mbox_hist[word_t][$];
+  // Bytes of external memory written by retired stores (for the AXI checks).
+  bit ext_store_bytes[word_t];
+
+  function new(string name, idscp_ref_mem mem, idscp_top_cov cov);
+    super.new(name);
+    this.mem = mem;
+    this.cov = cov;
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (model[h]) begin
+      model[h] = null;
+      spike[h] = null;
+      retired[h] = 0;
+      traps[h] = 0;
+      adopted[h] = 0;
+      spike_checked[h] = 0;
+      diverged[h] = 1'b0;
+      spike_diverged[h] = 1'b0;
+      tohost_seen[h] = 1'b0;
+      tohost_value[h] = '0;
+      first_cycle[h] = 0;
+      last_cycle[h] = 0;
+      mark_cycle[h].delete();
+      mark_retired[h].delete();
+    end
+    cc_status_seen  = 1'b0;
+    cc_status_value = '0;
+    mbox_hist.delete();
+    ext_store_bytes.delete();
+  endfunction
+
+  // Starts the model of hart h at pc (registers zero, CSRs at reset).
+  function void start_hart(int unsigned h, word_t pc, idscp_spike_log log = null);
+    model[h] = new($sformatf("hart%0d", h), h == 0, mem, h);
+    model[h].reset(pc);
+    spike[h] = log;
+    if (log != null) log.rewind();
+  endfunction
+
+  // Snapshot of the mailbox page after the images are loaded.
+  function void init_mailbox();
+    mbox_hist.delete();
+    for (word_t a = MboxBase; a < MboxBase + MboxBytes; a += 4)
+    mbox_hist[a].push_back(mem.read(a, 4));
+  endfunction
+
+  protected function bit in_mbox(word_t a);
+    return a >= MboxBase && a < MboxBase + MboxBytes;
+  endfunction
+
+  protected function bit adoptable_region(word_t a);
+    idscp_pkg::region_e r = idscp_pkg::decode_region(a);
+    return r == idscp_pkg::REGION_SHARED || r == idscp_pkg::REGION_PRIVATE ||
+        r == idscp_pkg::REGION_AXIS || r == idscp_pkg::REGION_FAST_PAGE;
+  endfunction
+
+  protected function bit in_hist(word_t a, word_t v, word_t mask, int unsigned shift);
+    word_t wa = {a[31:2], 2'b00};
+    if (!mbox_hist.exists(wa)) return 1'b0;
+    foreach (mbox_hist[wa][i])
+    if ((((mbox_hist[wa][i] >> shift) & mask)) == (v & mask)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  protected function void mismatch(int unsigned h, string what, idscp_top_retire_item it,
+                                   idscp_pkg::retire_t e);
+    idscp_top_retire_item m = new(e, it.cycle);
+    num_mismatches++;
+    diverged[h] = 1'b1;
+    idscp_report::error(name, $sformatf(
+                        "hart %0d record %0d (cycle %0d): %s", h, retired[h], it.cycle, what));
+    $display("    design: %s", it.convert2string());
+    $display("    model:  %s", m.convert2string());
+  endfunction
+
+  protected static function word_t be_mask(logic [3:0] be);
+    word_t m = '0;
+    for (int i = 0; i < 4; i++) if (be[i]) m[8*i+:8] = 8'hFF;
+    return m;
+  endfunction
+
+  // Compares one design record with the model.
+  function void check(idscp_top_retire_item it);
+    idscp_pkg::retire_t d = it.r;
+    idscp_pkg::retire_t e;
+    int unsigned h = d.hart;
+    bit insn_ok;
+    if (model[h] == null) begin
+      num_mismatches++;
+      idscp_report::error(name, {
+                          "retire record of a hart the test did not start: ", it.convert2string()});
+      return;
+    end
+    if (retired[h] == 0) first_cycle[h] = it.cycle;
+    last_cycle[h] = it.cycle;
+    last_rec[h]   = d;
+    retired[h]++;
+    if (d.trap) traps[h]++;
+    note_events(h, it);
+    if (spike[h] != null && !spike_diverged[h]) check_spike(h, it);
+    if (diverged[h]) return;
+    e = model[h].step();
+    if (cov != null) cov.sample_retire(h, int'(model[h].last_class));
+    num_checks++;
+    insn_ok = (d.insn[15:0] == e.insn[15:0]) && (e.insn[1:0] != 2'b11 || d.insn == e.insn);
+    if (d.pc !== e.pc || !insn_ok) begin
+      mismatch(h, "PC or instruction", it, e);
+      return;
+    end
+    if (d.trap !== e.trap || (e.trap && d.cause !== e.cause)) begin
+      mismatch(h, "trap or cause", it, e);
+      return;
+    end
+    if (e.trap) return;
+    if (d.mem_valid !== e.mem_valid || (e.mem_valid && (d.mem_write !== e.mem_write ||
+        d.mem_addr !== e.mem_addr || d.mem_be !== e.mem_be ||
+        (e.mem_write && (d.mem_wdata & be_mask(
+            e.mem_be
+        )) !== (e.mem_wdata & be_mask(
+            e.mem_be
+        )))))) begin
+      mismatch(h, "memory access", it, e);
+      return;
+    end
+    if (e.mem_valid && e.mem_write) note_store(e);
+    if (d.rd_we !== e.rd_we || (e.rd_we && d.rd !== e.rd)) begin
+      mismatch(h, "destination register", it, e);
+      return;
+    end
+    if (e.rd_we && d.rd_wdata !== e.rd_wdata) begin
+      if (may_adopt(h, d, e)) begin
+        model[h].set_reg(e.rd, d.rd_wdata);
+        adopted[h]++;
+      end else begin
+        mismatch(h, "destination value", it, e);
+      end
+    end
+  endfunction
+
+  protected function bit may_adopt(int unsigned h, idscp_pkg::retire_t d, idscp_pkg::retire_t e);
+    if (model[h].last_unpredictable) return 1'b1;
+    if (!e.mem_valid || e.mem_write) return 1'b0;
+    if (adoptable_region(e.mem_addr)) return 1'b1;
+    if (in_mbox(e.mem_addr)) begin
+      // Load data is extended from the accessed bytes: compare those bytes.
+      int unsigned shift = 8 * e.mem_addr[1:0];
+      return in_hist(e.mem_addr, d.rd_wdata, be_mask(e.mem_be), shift);
+    end
+    return 1'b0;
+  endfunction
+
+  protected function void note_store(idscp_pkg::retire_t e);
+    word_t wa = {e.mem_addr[31:2], 2'b00};
+    if (in_mbox(e.mem_addr)) mbox_hist[wa].push_back(mem.read(wa, 4));
+    if (idscp_pkg::decode_region(e.mem_addr) == idscp_pkg::REGION_EXTERNAL) begin
+      for (int i = 0; i < 4; i++) if (e.mem_be[i]) ext_store_bytes[e.mem_addr+i] = 1'b1;
+    end
+  endfunction
+
+  protected function void note_events(int unsigned h, idscp_top_retire_item it);
+    idscp_pkg::retire_t d = it.r;
+    if (d.trap || !d.mem_valid || !d.mem_write || d.mem_be != 4'hF) return;
+    if (h != 0 && d.mem_addr == ToHost && !tohost_seen[h]) begin
+      tohost_seen[h]  = 1'b1;
+      tohost_value[h] = d.mem_wdata;
+    end
+    if (h == 0 && d.mem_addr == CcStatus && !cc_status_seen) begin
+      cc_status_seen  = 1'b1;
+      cc_status_value = d.mem_wdata;
+    end
+    if (h != 0 && d.mem_addr == MarkBase + 4 * h) begin
+      mark_cycle[h][int'(d.mem_wdata)]   = it.cycle;
+      mark_retired[h][int'(d.mem_wdata)] = retired[h];
+    end
+  endfunction
+
+  // Compares one design record with the next entry of hart h's Spike commit log.
+  protected function void check_spike(int unsigned h, idscp_top_retire_item it);
+    idscp_pkg::retire_t d = it.r;
+    idscp_spike_log::entry_t s;
+    string what = "";
+    bit have_entry = 1'b0;
+    if (spike[h].at_end()) begin
+      what = "the design retired more instructions than the Spike log holds";
+    end else begin
+      s = spike[h].entries[spike[h].next];
+      spike[h].next++;
+      have_entry = 1'b1;
+      if (d.trap)
+        what = $sformatf("design took trap 0x%0h; Spike executed the instruction", d.cause);
+      else if (d.pc !== s.pc) what = "PC";
+      else if (d.insn[15:0] !== s.insn[15:0] || (d.insn[1:0] == 2'b11 && d.insn !== s.insn))
+        what = "instruction";
+      else if (s.rd_we && s.rd != 0 && !(d.rd_we && d.rd == s.rd && d.rd_wdata == s.rd_value))
+        what = "register write";
+      else if (d.rd_we && d.rd != 0 && !(s.rd_we && s.rd == d.rd)) what = "register write";
+      else if (d.mem_valid !== s.mem_valid || (s.mem_valid && (d.mem_addr !== s.mem_addr ||
+               d.mem_write !== s.mem_write)))
+        what = "memory access";
+      else if (s.mem_write && (d.mem_wdata & be_mask(
+              d.mem_be
+          )) !== (s.mem_data & be_mask(
+              d.mem_be
+          )))
+        what = "store data";
+    end
+    spike_checked[h]++;
+    if (what != "") begin
+      spike_diverged[h] = 1'b1;
+      num_mismatches++;
+      if (!have_entry) begin
+        idscp_report::error("spike", $sformatf(
+                            "hart %0d record %0d: %s: %s", h, retired[h], what, it.convert2string()
+                            ));
+      end else begin
+        idscp_report::error("spike", $sformatf(
+                            "hart %0d record %0d differs from %s line %0d (%s)",
+                            h,
+                            retired[h],
+                            spike[h].path,
+                            s.line,
+                            what
+                            ));
+        $display("    design: %s", it.convert2string());
+        $display("    spike:  pc 0x%08h insn 0x%08h x%0d (%0d) = 0x%08h mem %0d/%0d 0x%08h 0x%08h",
+                 s.pc, s.insn, s.rd, s.rd_we, s.rd_value, s.mem_valid, s.mem_write, s.mem_addr,
+                 s.mem_data);
+      end
+    end
+  endfunction
+
+  virtual task run();
+  endtask
+
+  // End of test: every started hart retired something; a Spike log was consumed up to the
+  // design's final sleep loop (at most 8 bytes past the last retired PC).
+  virtual function void final_check();
+    foreach (model[h]) begin
+      if (model[h] == null) continue;
+      if (retired[h] == 0) idscp_report::error(name, $sformatf("hart %0d retired nothing", h));
+      if (spike[h] != null && !spike_diverged[h]) begin
+        while (!spike[h].at_end()) begin
+          idscp_spike_log::entry_t s = spike[h].entries[spike[h].next];
+          if (s.pc < last_rec[h].pc || s.pc > last_rec[h].pc + 8) begin
+            idscp_report::error("spike", $sformatf(
+                                {
+                                  "hart %0d stopped after %0d records; ",
+                                  "Spike continues at line %0d (pc 0x%08h)"
+                                },
+                                h,
+                                retired[h],
+                                s.line,
+                                s.pc
+                                ));
+            break;
+          end
+          spike[h].next++;
+        end
+      end
+    end
+  endfunction
+
+  virtual function void report();
+    foreach (model[h]) begin
+      if (model[h] == null) continue;
+      idscp_report::info(name, $sformatf(
+                         {
+                           "hart %0d: %0d records (%0d traps), %0d compared with the model, ",
+                           "%0d with Spike, %0d values adopted"
+                         },
+                         h,
+                         retired[h],
+                         traps[h],
+                         retired[h],
+                         spike_checked[h],
+                         adopted[h]
+                         ));
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,44 @@
+// idscp_top_ipc_test: single-hart IPC of the CRC32 loop over a steady-state window.
+class idscp_top_ipc_test extends idscp_top_test;
+
+  localparam int WindowStart = 2;  // marker value at the start of the window (pass 2)
+  localparam int WindowEnd = 8;  // marker value after the last pass
+  localparam real Target = 0.55;
+
+  function new(string name, idscp_top_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual function void configure();
+    cc_prog = "cc_boot_ext";
+    cmp_prog = "crc_ipc";
+    cmp_entry = CmpEntryExt;
+    hart_mask = 32'h2;
+    max_cycles = 1500000;
+    env.axi_mem.rd_lat_min = 20;
+    env.axi_mem.rd_lat_max = 20;
+    env.axi_mem.wr_lat_min = 4;
+    env.axi_mem.wr_lat_max = 4;
+  endfunction
+
+  virtual task body();
+    longint unsigned cycles;
+    int unsigned insns;
+    real ipc;
+    super.body();
+    if (!env.sb.mark_cycle[1].exists(WindowStart) || !env.sb.mark_cycle[1].exists(WindowEnd)) begin
+      idscp_report::error(name, "measurement markers of hart 1 not seen");
+      return;
+    end
+    cycles = env.sb.mark_cycle[1][WindowEnd] - env.sb.mark_cycle[1][WindowStart];
+    insns = env.sb.mark_retired[1][WindowEnd] - env.sb.mark_retired[1][WindowStart];
+    ipc = real'(insns) / real'(cycles);
+    $display("IPC window: %0d instructions in %0d cycles (passes %0d..%0d of hart 1)", insns,
+             cycles, WindowStart, WindowEnd - 1);
+    $display("IPC 1-hart %0.3f", ipc);
+    void'(idscp_report::check(
+        ipc >= Target, name, $sformatf("IPC 1-hart %0.3f below the target %0.2f", ipc, Target)
+    ));
+  endtask
+
+endclass
