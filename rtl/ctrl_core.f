@@ -11,5 +11,6 @@ rtl/ctrl_core/idscp_cc_muldiv.sv
 rtl/ctrl_core/idscp_cc_ex.sv
 rtl/ctrl_core/idscp_cc_lsu.sv
 rtl/ctrl_core/idscp_cc_csr.sv
+rtl/ctrl_core/idscp_cc_retire.sv
 rtl/ctrl_core/idscp_cc_wb.sv
 rtl/ctrl_core/idscp_cc_core.sv

@@ -83,7 +83,8 @@ combinational path from any input to any request output).
      - Debug access port and triggers, see Debug.
    * - ``retire_o`` (retire_t)
      - out
-     - One record per retired instruction or taken trap, see Retire record.
+     - One record per retired instruction or taken trap, driven from flops one cycle after
+       the commit, see Retire record.
    * - ``err_o`` (err_event_t)
      - out
      - Voter disagreement event: ``valid`` in the cycle after any triplicated register
@@ -249,7 +250,9 @@ instruction in writeback.
 WFI (allowed in U mode, TW is 0) retires when any interrupt is pending and enabled in mie
 (``mip & mie != 0``), regardless of ``mstatus.MIE``, or when a debug halt request is present, or
 when single-stepping. It stays in writeback until then; an enabled interrupt is then taken on
-the following instruction (``mepc`` = pc of the instruction after WFI).
+the following instruction (``mepc`` = pc of the instruction after WFI). With no interrupt
+enabled at all (``mie == 0``) nothing could end the wait, so WFI then retires at once like a
+no-op (the privileged architecture allows WFI to complete for any reason).
 
 PMP
 ~~~
@@ -294,8 +297,12 @@ Debug
 Retire record
 ~~~~~~~~~~~~~
 
-``retire_o.valid`` is high (combinationally, in the cycle the instruction writes rd) once per
-retired instruction and once per taken trap, in program order, hart 0.
+``retire_o`` is driven from flops. ``retire_o.valid`` is high for one cycle once per retired
+instruction and once per taken trap, in program order, hart 0: in the cycle after the clock edge
+at which the instruction completed in writeback (wrote rd, performed its CSR access, or received
+its data response) or the trap was taken. The record is therefore stable for the whole cycle
+and has no combinational path from any input (data response, grant, debug request). The other
+fields are meaningful only while ``valid`` is high (they hold the last record otherwise).
 
 * Retired instruction: ``pc``, ``insn`` (as fetched; compressed in bits [15:0], upper 0),
   ``rd_we`` (1 when rd != x0 is written), ``rd``, ``rd_wdata``, ``mem_valid`` (load or store),
@@ -373,6 +380,9 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
    * - ``u_wb.u_acc_done_q``, ``u_acc_error_q``, ``u_acc_rdata_q``
      - 1, 1, 32
      - debug access response
+   * - ``u_wb.u_retire.u_ret_valid_q``, ``u_wb.u_retire.u_ret_q``
+     - 1, ``$bits(idscp_cc_pkg::ret_rec_t)``
+     - retire record (valid; payload without the constant fields)
    * - ``u_csr.u_priv_q``, ``u_mstatus_q``, ``u_dcsr_q``
      - 2, 5, 8
      - mode, mstatus fields {MPRV, MPP, MPIE, MIE}, dcsr fields
@@ -432,6 +442,8 @@ Modules
    * - ``idscp_cc_wb``
      - MEM/WB: exception/interrupt/debug decision, data access state machine, register
        write, CSR access, retire record, debug halt/resume/step and abstract access.
+   * - ``idscp_cc_retire``
+     - Retire record register: captures the record at the commit edge, drives ``retire_o``.
    * - ``idscp_cc_lsu``
      - Data port formatting, routing and load alignment (combinational).
    * - ``idscp_cc_csr``
@@ -459,16 +471,18 @@ Pipeline and hazards
   (``u_redirected_q``); the instruction in decode is dropped in that cycle only.
 * WB: the first cycle performs every check; a data access then presents its request in the
   next cycle from flops (``u_state_q`` = request), waits for the response, and completes in
-  the response cycle. CSR instructions read and write the CSR file in writeback, so no CSR
-  hazard exists with older instructions; a CSR write refetches, so none exists with younger
-  ones either. Traps, MRET, FENCE.I, debug entry and resume flush decode and execute.
+  the response cycle. The retire record of each completion or trap is captured at that edge
+  (``idscp_cc_retire``) and shown on ``retire_o`` in the next cycle. CSR instructions read and
+  write the CSR file in writeback, so no CSR hazard exists with older instructions; a CSR write
+  refetches, so none exists with younger ones either. Traps, MRET, FENCE.I, debug entry and
+  resume flush decode and execute.
 * Multiply/divide: radix-2, one shared 33-bit adder, magnitudes and a final sign cycle.
 
 Timing
 ~~~~~~
 
-Every request output and every stage boundary is a flop (voted). Paths that deserve attention
-at 400 MHz:
+Every request output, the retire record and every stage boundary is a flop (voted). Paths that
+deserve attention at 400 MHz:
 
 * Execute-to-decode bypass: ALU adder, result mux, bypass mux into the decode/execute
   register (one adder plus about 4 gate levels, plus the voter of the source flops).
@@ -507,9 +521,23 @@ cycles, random initial state and periodic single-copy upsets (each counted exact
 * Debug: abstract access refused while running, halt request, dcsr/dpc read, GPR/CSR write
   and read-back, x16 and nonexistent CSR errors, five single steps, resume.
 
-Not run: the unit testbench of record and the comparison against an instruction-set
-simulator, triggers, MPRV, NA4, locked-entry checks in M mode against permissions, step over
-a trapping instruction, halt during WFI, ``imem`` response errors.
+Unit testbench of record (``dv/unit/cc_directed``, ``cc_random``, ``cc_upset``: every retire
+record compared with the reference model, final memory images compared), both configurations,
+Verilator with random initial state, seed 1:
+
+* ``cc_directed``: 46 of 46 programs pass in both configurations (each program once with
+  ideal responders and once with back-pressure and random latency).
+* ``cc_upset``: 2 of 2 programs pass in both configurations (every injected upset counted once).
+* ``cc_random``: 12 of 12 programs pass with ``server_main``; with ``bringup_min`` 10 of 12 pass.
+  The two failing programs (``random4``, ``random10``) are placed at ITCM offset 0x0C00 and run
+  past the end of the 4 KB ITCM of that configuration; the core takes the instruction access
+  fault there exactly as the reference model does (no record differs), and the program's trap
+  handler then never reaches the end address (cycle limit). This is a placement limit of the
+  generated programs, not a core failure.
+
+Not exercised by the unit testbench of record: the debug port (halt request, resume, step,
+abstract access) and the triggers, which only the designer's scratch runs above covered; not
+run at all: step over a trapping instruction, halt during WFI.
 
 Known limitations
 -----------------

@@ -148,6 +148,7 @@ module idscp_cc_core #(
   logic [Cfg.pmp_regions-1:0][7:0] pmp_cfg;
   logic [Cfg.pmp_regions-1:0][31:0] pmp_addr;
   logic irq_pending;
+  logic irq_enabled;
   logic irq_take;
   word_t irq_cause;
 
@@ -319,6 +320,7 @@ module idscp_cc_core #(
       .pmp_cfg_i       (pmp_cfg),
       .pmp_addr_i      (pmp_addr),
       .irq_pending_i   (irq_pending),
+      .irq_enabled_i   (irq_enabled),
       .irq_take_i      (irq_take),
       .irq_cause_i     (irq_cause),
       .lsu_req_valid_o (lsu_req_valid),
@@ -413,6 +415,7 @@ module idscp_cc_core #(
       .pmp_cfg_o     (pmp_cfg),
       .pmp_addr_o    (pmp_addr),
       .irq_pending_o (irq_pending),
+      .irq_enabled_o (irq_enabled),
       .irq_take_o    (irq_take),
       .irq_cause_o   (irq_cause),
       .tmr_err_o     (unit_err[5])

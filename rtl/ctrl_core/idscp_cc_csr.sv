@@ -53,6 +53,7 @@ module idscp_cc_csr #(
     output logic [Cfg.pmp_regions-1:0][7:0] pmp_cfg_o,
     output logic [Cfg.pmp_regions-1:0][31:0] pmp_addr_o,
     output logic irq_pending_o,  // mip & mie != 0
+    output logic irq_enabled_o,  // mie != 0: some interrupt could end a WFI
     output logic irq_take_o,  // pending and enabled
     output idscp_pkg::word_t irq_cause_o,
     // Voter disagreement
@@ -299,6 +300,7 @@ module idscp_cc_csr #(
 
   assign pending = mip & mie_q;
   assign irq_pending_o = (pending != '0);
+  assign irq_enabled_o = (mie_q != '0);
   assign irq_take_o = irq_pending_o && ((priv_q == PRIV_U) || mstatus_q.mie);
 
   always_comb begin

@@ -151,4 +151,22 @@ package idscp_cc_pkg;
     logic      fence_i;
   } exwb_t;
 
+  // Retire record as registered in writeback: the fields of idscp_pkg::retire_t that are not
+  // constant (hart, upper cause bits, x16..x31) and the access size instead of the byte enables.
+  typedef struct packed {
+    addr_t      pc;
+    word_t      insn;
+    logic       rd_we;
+    reg_idx_t   rd;
+    word_t      rd_wdata;
+    logic       mem_valid;
+    logic       mem_write;
+    addr_t      mem_addr;
+    word_t      mem_wdata;   // store value masked to its size, 0 for loads
+    mem_size_e  mem_size;
+    logic       trap;
+    logic       cause_irq;   // mcause[31]
+    logic [4:0] cause_code;  // mcause[4:0]
+  } ret_rec_t;
+
 endpackage

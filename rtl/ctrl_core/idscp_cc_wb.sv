@@ -5,10 +5,12 @@
 // fault (region or PMP). A data access then presents its request from flops (state REQ), waits
 // for the one response (state RSP) and completes or takes a precise access fault in the
 // response cycle. Other instructions complete in the first cycle; WFI waits for a pending
-// interrupt. Completion writes rd, performs the CSR access, and emits the retire record. Traps,
-// MRET, FENCE.I and CSR writes redirect fetch and flush the younger stages. Debug: halt entry,
-// resume, single step and the abstract register/CSR access while halted.
-// Latency: one cycle for non-memory instructions; a data access takes request + response time.
+// interrupt (when mie enables any). Completion writes rd and performs the CSR access; the retire
+// record of a completion or trap is registered (idscp_cc_retire). Traps, MRET, FENCE.I and CSR
+// writes redirect fetch and flush the younger stages. Debug: halt entry, resume, single step and
+// the abstract register/CSR access while halted.
+// Latency: one cycle for non-memory instructions; a data access takes request + response time;
+// the retire record follows one cycle after the commit.
 `include "idscp_assert.svh"
 
 module idscp_cc_wb #(
@@ -66,6 +68,7 @@ module idscp_cc_wb #(
     input  logic                    [       Cfg.pmp_regions-1:0][ 7:0] pmp_cfg_i,
     input  logic                    [       Cfg.pmp_regions-1:0][31:0] pmp_addr_i,
     input  logic                                                       irq_pending_i,
+    input  logic                                                       irq_enabled_i,
     input  logic                                                       irq_take_i,
     input  idscp_pkg::word_t                                           irq_cause_i,
     // Data access through the LSU
@@ -112,7 +115,7 @@ module idscp_cc_wb #(
   logic acc_done_d, acc_done_q;
   logic acc_error_d, acc_error_q;
   word_t acc_rdata_d, acc_rdata_q;
-  logic [6:0] err;
+  logic [7:0] err;
 
   idscp_tmr_reg #(
       .Width(2),
@@ -349,7 +352,9 @@ module idscp_cc_wb #(
   addr_t trap_vector;
   addr_t next_pc;
 
-  assign wfi_wake = irq_pending_i || dbg_req_i.halt_req || step_q;
+  // WFI sleeps only while some interrupt is enabled in mie: with none enabled nothing could end
+  // the wait (a debug halt aside), so it completes at once, as the ISA permits.
+  assign wfi_wake = irq_pending_i || !irq_enabled_i || dbg_req_i.halt_req || step_q;
   assign rsp_done = (state_q == WB_RSP) && lsu_rsp_valid_i;
   assign rsp_trap = rsp_done && lsu_rsp_err_i;
   assign complete = (first && !pre_halt && !pre_trap && !is_mem && (!exwb_i.wfi || wfi_wake)) ||
@@ -527,39 +532,54 @@ module idscp_cc_wb #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Retire record
+  // Retire record of this cycle's completion or trap; idscp_cc_retire registers it, so the
+  // record appears on retire_o in the next cycle.
   // ------------------------------------------------------------------------------------------
-  logic [3:0] be_bits;
+  logic           ret_valid_d;
+  ret_rec_t       ret_d;
+  logic     [3:0] ret_be;
 
   always_comb begin
     unique case (exwb_i.mem_size)
-      MEM_SIZE_B: be_bits = 4'b0001;
-      MEM_SIZE_H: be_bits = 4'b0011;
-      default:    be_bits = 4'b1111;
+      MEM_SIZE_B: ret_be = 4'b0001;
+      MEM_SIZE_H: ret_be = 4'b0011;
+      default:    ret_be = 4'b1111;
     endcase
   end
 
+  assign ret_valid_d = complete || trap;
+
   always_comb begin
-    retire_rec_o = '0;
-    retire_rec_o.valid = complete || trap;
-    retire_rec_o.hart = CtrlHartId;
-    retire_rec_o.pc = exwb_i.pc;
-    retire_rec_o.insn = exwb_i.raw;
-    retire_rec_o.trap = trap;
-    retire_rec_o.cause = trap ? cause : '0;
+    ret_d = '0;
+    ret_d.pc = exwb_i.pc;
+    ret_d.insn = exwb_i.raw;
+    ret_d.trap = trap;
+    ret_d.cause_irq = trap && cause[XLen-1];
+    ret_d.cause_code = trap ? cause[4:0] : '0;
+    ret_d.mem_size = exwb_i.mem_size;
     if (complete) begin
-      retire_rec_o.rd_we = exwb_i.rd_we;
-      retire_rec_o.rd = exwb_i.rd_we ? 5'(exwb_i.rd) : '0;
-      retire_rec_o.rd_wdata = exwb_i.rd_we ? wb_wdata : '0;
-      retire_rec_o.mem_valid = is_mem;
-      retire_rec_o.mem_write = exwb_i.store;
-      retire_rec_o.mem_addr = is_mem ? addr : '0;
-      retire_rec_o.mem_be = is_mem ? be_bits : '0;
-      retire_rec_o.mem_wdata = exwb_i.store ?
-                               (exwb_i.sdata & {{8{be_bits[3]}}, {8{be_bits[2]}},
-                                                {8{be_bits[1]}}, {8{be_bits[0]}}}) : '0;
+      ret_d.rd_we = exwb_i.rd_we;
+      ret_d.rd = exwb_i.rd_we ? exwb_i.rd : '0;
+      ret_d.rd_wdata = exwb_i.rd_we ? wb_wdata : '0;
+      ret_d.mem_valid = is_mem;
+      ret_d.mem_write = exwb_i.store;
+      ret_d.mem_addr = is_mem ? addr : '0;
+      ret_d.mem_wdata = exwb_i.store ?
+                        (exwb_i.sdata & {{8{ret_be[3]}}, {8{ret_be[2]}},
+                                         {8{ret_be[1]}}, {8{ret_be[0]}}}) : '0;
     end
   end
+
+  idscp_cc_retire #(
+      .Cfg(Cfg)
+  ) u_retire (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (ret_valid_d),
+      .rec_i    (ret_d),
+      .retire_o (retire_rec_o),
+      .tmr_err_o(err[7])
+  );
 
   // Length and load extension are handled by execute and the LSU; mtvec bit 1 reads zero.
   logic unused_wb;
@@ -571,5 +591,7 @@ module idscp_cc_wb #(
   `IDSCP_ASSERT(NoInsnWhileHalted, halted_q |-> !exwb_valid_i, clk_i, rst_ni)
   `IDSCP_ASSERT(IdleWhileHalted, halted_q |-> (state_q == WB_IDLE), clk_i, rst_ni)
   `IDSCP_ASSERT(RetireKnown, !$isunknown(retire_rec_o.valid), clk_i, rst_ni)
+  // mcause of this core: bit 31 and a 5-bit code, so the record keeps only those bits.
+  `IDSCP_ASSERT(TrapCauseFits, trap |-> (cause[XLen-2:5] == '0), clk_i, rst_ni)
 
 endmodule
