@@ -18,10 +18,11 @@ class idscp_cc_random_test extends idscp_dv_pkg::idscp_test;
     idscp_cc_dir_progs dp = new(env.cfg);
     idscp_cc_prog_gen gen = new(env.cfg);
     logic [31:0] codes[2] = '{idscp_cc_dir_progs::ItcmCode, idscp_cc_dir_progs::ExtCode};
+    // ITCM data sits in the last kilobyte of the configured ITCM, clear of the code at ItcmCode.
     logic [31:0] datas[3] = '{
         idscp_cc_dir_progs::Dtcm + 32'h400,
         idscp_cc_dir_progs::ExtData,
-        32'h0000_0800
+        env.cfg.itcm_bytes - 32'h400
     };
     bit ok;
     void'($value$plusargs("cc_random_n=%d", num_programs));
@@ -29,7 +30,6 @@ class idscp_cc_random_test extends idscp_dv_pkg::idscp_test;
       idscp_cc_program g;
       logic [31:0] code = codes[i%2];
       logic [31:0] data = datas[(i/2)%3];
-      if (data == 32'h0000_0800 && code == idscp_cc_dir_progs::ItcmCode) code = 32'h0000_0C00;
       g = gen.generate_prog($sformatf("random%0d", i), code, data, 300, dp, i % 3 == 2);
       if (i % 4 != 0) g.knobs.set_random_traffic();
       if (i % 3 == 2) begin
