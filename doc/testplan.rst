@@ -393,3 +393,350 @@ of about 3 to 5 minutes. ``top_ipc`` measures ``IPC 1-hart 0.713`` (15,391 instr
 with the model and with Spike, with up to four AXI transactions outstanding. ``top_errors``
 sees the five expected traps (SLVERR, DECERR, poison, device SLVERR, firewall). Sensitivity: a
 single changed register value in the Spike log makes ``top_boot`` fail at that record.
+
+TCM subsystem (idscp_tcm_top)
+-----------------------------
+
+Test ``dv/unit/tcm`` (server-main and bring-up). One cycle engine drives the five ports, the TCMCFG
+port and ``resv_clear_i`` and compares every output in every cycle with a reference model written
+from the TCM chapter: reference memory with a SECDED flip mask per word, the arbitration rules
+(decode, error answers, busy cycles, fixed priority, wait counters, limit L), reservations,
+firewall window, register block and the DTCM event merge. Errors are injected by flipping bits of
+the RAM model's array by hierarchical access; expected syndromes come from the parity-check matrix
+of the common SECDED package.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test phase
+     - Check / cover point
+   * - Init engine, no grant before ``init_done_o``, every word zero without error
+     - init (every port requesting during init), read-all (all ITCM rows, both banks)
+     - ``init_done_o`` from edge D+1; ready 0 before; rdata 0, no event
+   * - Fixed latency g+2 and tag on every port
+     - all phases
+     - response exactly at g+2, never otherwise; tag echo
+   * - Reads, full and partial writes, error answers, random valid timing
+     - random (20,000 cycles, rates 20..100 %, window and L reprogrammed under traffic)
+     - grant vector per cycle, response data/error/poison/sc_fail, events none
+   * - Priority ccd > cci > ext > cmpd > cmpi, anti-starvation
+     - starve: L = 16 (ccd and cci constant), L = 8 and L = 40 (all five constant)
+     - worst wait ext <= L+2, cmpd <= L+3, cmpi <= L+6 and cmpd >= L (printed)
+   * - Read-modify-write busy g+1, AMO busy g+1 and g+2
+     - busy (byte/halfword writes, ITCM lane RMW, nine AMOs, corner operands)
+     - next grant of the RAM at g+2 / g+3; AMO results
+   * - Firewall, window change timing, lock
+     - firewall, random
+     - error response, no write, ``err_fw_o`` at g+1 with hart and address; lock set-only
+   * - LR/SC, reservation clears (writes of any port, AMO, SC, ``resv_clear_i`` winning over LR)
+     - resv (directed and 6,000 cycles of contention on three words)
+     - sc_fail and memory per the reservation rules; SC success and fail counts printed
+   * - SECDED single and double errors, lane-selective poison, RMW/AMO on bad words, merge
+     - secded (every bit position of both RAM kinds, directed doubles, both banks at once,
+       random injection under 6,000 cycles of traffic)
+     - corrected data, poison, events with src/sev/hart/addr/syndrome, order and drop of the
+       merge; double-bit RAM read to event valid measured (printed, <= 2 cycles)
+   * - TCMCFG registers
+     - regs (reset values, strobes, denied writes, unmapped offsets, clamp), after each reset
+     - read data and error per register; ``fw_window_o``
+   * - Reset under traffic
+     - reset (twice, once during the first grants after init)
+     - outputs idle during reset, init again, model restarted
+
+AXI subordinate (idscp_axis_top)
+--------------------------------
+
+Test ``dv/unit/axis`` (server-main and bring-up). AXI host model with random valid timing (W may
+lead AW) and B/R back-pressure; TCM model (random grant, response exactly at grant + 2, error and
+poison windows, out-of-range errors) and register-bus models (random ready and latency, in-order,
+private writes and holes answered with an error) behind the DUT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test phase
+     - Check / cover point
+   * - INCR / WRAP / FIXED, sizes 0..2, unaligned starts, random strobes, concurrent R and W
+     - random (1,500 bursts up to 16 beats, 200 up to 64 beats)
+     - every beat's TCM or register request in order (address, master, hart, op, be, data)
+   * - DECERR for holes and external addresses, SLVERR for denied or poisoned accesses
+     - random
+     - RRESP/BRESP per beat and burst (worst), DECERR data 0, no port access
+   * - BOOT_CTRL release, strap read-back
+     - boot (start and after reset)
+     - set only with WSTRB[0], never cleared by a write, cleared by reset
+   * - Back-pressure on B and R, output stability
+     - random with 10 % ready
+     - valid and payload held until ready
+   * - Reset under traffic
+     - reset with 12 bursts in flight
+     - outputs idle during reset; traffic afterwards
+   * - Throughput and latency
+     - 256-beat INCR TCM read and write
+     - first TCM read >= AR + 2, R at grant + 3, 1.00 beat per cycle, B at last grant + 3
+       (printed)
+
+AXI manager (idscp_axim_top)
+----------------------------
+
+Test ``dv/unit/axim`` (server-main and bring-up). Seven random sources; AXI4 subordinate model with
+random latency per transaction, random AR/AW/W ready, R beat gaps, out-of-order answers across IDs
+and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poison and late
+(timeout) address classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test phase
+     - Check / cover point
+   * - AXI protocol: handshakes, WRAP refills, singles, writes, ID, outstanding limit
+     - all phases
+     - AR/AW/W fields per request, W order, no ID twice, <= ``Cfg.axi_outstanding`` on the bus
+       and in the slot table, R/B ready constantly 1
+   * - Segment table mapping, AxCACHE, AxPROT, registers
+     - regs, random table programmed twice
+     - address extension, cache/prot per attributes, register read data, strobes, errors,
+       ``seg_attr_o`` at t+1
+   * - Compute access to a closed segment
+     - reset table phase, random
+     - local completion with error (reads poison, rdata 0), no AXI transaction, event cause 4
+   * - Response routing, error and poison
+     - all phases
+     - beat data, error, poison, last per source in AXI order
+   * - Response timeout, late responses dropped
+     - timeout phase (TIMEOUT = 300, later 200)
+     - completion between TIMEOUT and TIMEOUT + 4, no response for late beats, event cause 3
+   * - Error events
+     - all phases
+     - multiset of expected events (cause, write, source, hart, address), none lost
+   * - No source starved
+     - constant requests from all seven sources
+     - worst wait per source (printed, <= 200 cycles)
+   * - Latency
+     - latency (one request at a time)
+     - AR/AW at t+2, read beat at R + 2, write ack >= B + 2
+   * - Reset under traffic
+     - reset
+     - outputs idle during reset, table back to reset values
+
+Register bus fabric (idscp_rb_fabric)
+-------------------------------------
+
+Test ``dv/unit/rb_fabric`` (server-main and bring-up). Six random requesters (random master field),
+eleven responder models with random ready (also while busy) and latency 1..5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test phase
+     - Check / cover point
+   * - Decode to the eleven blocks, holes of both segments, addresses outside
+     - random (30,000 cycles, rates varied)
+     - request forwarded unchanged to the right block
+   * - Denial by port: private from cc/cmp, shared from ccp, private writes from ext/dbg
+     - random
+     - error, rdata 0, at t+1, no block access
+   * - One response per request, in order; one request per requester in the fabric
+     - random
+     - response equals the block's answer, after it
+   * - One outstanding request per block, request held until ready, round robin
+     - random, all requesters on one block
+     - no second acceptance while busy; nobody served twice while another waits
+   * - Latency
+     - latency (block ready at once, answer next cycle)
+     - block request t+1, response t+3, denial t+1
+   * - Reset under traffic
+     - random
+     - outputs idle during reset
+
+Load-store unit and data cache (idscp_dc_top)
+---------------------------------------------
+
+Testbench ``dv/unit/dc`` (top ``tb_dc``, package ``idscp_dc_tb_pkg``), run by ``dv/unit/dc``
+(random), ``dv/unit/dc_order``, ``dv/unit/dc_errors``, ``dv/unit/dc_fence``, ``dv/unit/dc_flush``
+(server-main and bringup-min) and ``dv/unit/dc_stream`` (server-main). Each cycle is played in
+four phases: drive (requests in X only while ``lsu_req_ready_o`` is high, responses), commit
+(every ``lsu_rsp`` answered in the same cycle with commit or kill), acceptance (random ready of
+every responder), sample (handshakes, completions, error outputs).
+
+* Pipeline model: per-hart program order; a PARKED, killed or trapped response kills the hart's
+  younger requests in M and X (with ``hart_flush_i`` or with commit 0 in W) and replays them; a
+  parked hart issues nothing until its completion; random ``lsu_cpl_ready_i``; random flushes of
+  a hart by an older trapping instruction; a refetch delay after a kill or a completion.
+* Responders: TCM data port (ITCM / DTCM image, random grant, response exactly two cycles after
+  the grant, AMO, LR / SC with one reservation per hart, poison by address, error answers);
+  line fills (4-beat wrap, critical doubleword first, beats of different IDs interleaved, poison
+  by doubleword, read error on every beat or shortened completion); store-buffer writes
+  (acknowledges reordered across IDs, in order per ID, write error by address, the write
+  performed at acceptance or only at the acknowledge); uncached loads; register bus and fast
+  page (in order, error by address). Latency 1..40, random acceptance.
+* Reference: a byte memory with the history of every byte. A load byte must be the youngest
+  older own store to it while that store is not acknowledged, or a memory value current at some
+  cycle between the load's acceptance and its delivery, no earlier than the perform cycle of
+  that own store and of every other hart's store committed at least two cycles before the load
+  and not acknowledged then (other harts' overlapping loads wait). Store-buffer requests are
+  matched to committed stores: oldest first per hart and port, merging of same-doubleword stores
+  committed before the entry is presented, exact strobes and data, device stores unmerged and in
+  order, register, uncached and atomic accesses only after commit and after the hart's stores
+  are acknowledged.
+* Expected status of every response from the unit chapter's status table (address region,
+  segment attributes, TCM sizes, firewall window, injected errors); completions checked for
+  data, fault and cause; firewall events in the cycle after a committed faulting store;
+  ``bus_err_irq_o`` once per write error; ``err_o`` events against the injected errors;
+  ``idle_o`` never high while the hart has work in the unit; FENCE / FENCE.I completion rules,
+  one invalidation at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test
+     - Cover points (printed ``cover`` lines)
+   * - loads, stores of every size, AMOs, LR / SC, FENCE, FENCE.I to cacheable, non-cacheable and
+       device memory, DTCM, ITCM, registers, fast page, fault regions; 1, 2, 3 and N harts;
+       random latency, acceptance, reordering, kills and flushes, error injection
+     - ``dc``
+     - ``W <class> <status>``, ``cpl <class> [fault]``, ``fw_err``, ``bus_err_irq``,
+       ``err_o SEV_DEFERRED``, ``ic_invalidate``
+   * - store merging, forwarding (DONE), partial overlap (PARKED until the ack), other-hart
+       overlap waits (cacheable, device, non-cacheable), fill overlapping an issued
+       unacknowledged store, random traffic on few doublewords with a slow store port
+     - ``dc_order``
+     - ``merge directed``, ``forward directed``, ``uncached overlap directed``,
+       ``fill vs store directed``
+   * - SECDED single (corrected, DONE) and double (PARKED, refill) errors and tag parity errors
+       injected into the D-cache RAMs (``u_array.g_bank[b].g_way[w].u_data_ram`` /
+       ``u_tag_ram``); poisoned fills for a committed, a killed and a cancelled load (fault only
+       if committed, logged, not allocated); fill read errors and shortened completions; write,
+       uncached, register, fast-page errors; DTCM poison; precise faults and firewall events;
+       LR / SC success and failure, reservation cleared by another hart's store, all AMOs
+     - ``dc_errors``
+     - ``ecc single``, ``ecc double``, ``tag parity``, ``poison committed``,
+       ``poison killed / cancelled``, ``atomics directed``
+   * - FENCE with buffered stores, FENCE without, FENCE.I with and without I-cache busy and
+       stores in flight, FENCE.I of every hart at once, random traffic with many fences
+     - ``dc_fence``
+     - ``fence directed``, ``ic_invalidate``
+   * - kills and flushes at high rate; epoch change with an issued uncached load, an unissued
+       one, a fill, a register access in flight and buffered stores; reset under traffic twice
+     - ``dc_flush``
+     - ``epoch uncached issued``, ``epoch uncached not issued``, ``epoch fill``,
+       ``epoch register``, ``reset under traffic``
+   * - streaming word loads, 20-cycle fill latency, no back-pressure, N harts and one hart over
+       cold buffers; compared with 4 bytes/cycle
+     - ``dc_stream``
+     - prints ``bytes/cycle 4-hart`` and ``bytes/cycle 1-hart``
+
+Not covered: ``dc_enable_i`` = 0, changes of the segment table or the firewall window under
+traffic, the starvation guard of ``lsu_req_ready_o`` (not observed directly), TCM
+anti-starvation against other masters (the TCM model has only this port), prefetch behaviour
+beyond its effect on bandwidth, coverage collection with ``--coverage-user`` (the cover lines are
+counters printed by the testbench).
+
+Run controller (idscp_rc_top)
+-----------------------------
+
+Testbench ``dv/unit/runctl`` (top ``tb_runctl``), server-main and bringup-min. One engine drives
+each cycle at the falling clock edge: a register-bus request (directed queue or random, requests
+back to back or with gaps), the status of every hart from a hart model, and reset. A hart model
+raises ``quiesced`` a chosen or random number of cycles (0..80) after ``quiesce_req`` rose, or
+never (to force the timeout); outside a sequence ``quiesced`` and the other status bits are
+random. Every cycle all outputs are compared with a cycle-accurate reference model written from
+the run-controller chapter and the register chapter: response exactly one cycle after each
+request, read data and error flag, ``rc_ctrl_o`` (run, quiesce_req, restart pulse and
+restart_pc, epoch), ``resv_clear_o``, ``irq_o`` and ``err_o``. Mismatches are counted per phase
+and check; the test fails at the end if there is any, or if a coverage goal was not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Phase / check
+     - Cover point
+   * - Reset values of every register, STATUS from ``rc_status_i``
+     - ``reset values``
+     - all offsets 0x000..0x0FC read
+   * - Error response for every offset that is not a register (reads and writes), no side
+       effect
+     - ``non-register offsets``, random
+     - error responses (> 100)
+   * - RESTART_PC / STATUS slots of hart 0 and of harts above N: error, no aliasing
+     - ``slots of hart 0 and harts above N``
+     - each slot written and read
+   * - RUN bits: bit 0 and bits above N read 0, strobes, ``run`` from the cycle after the write
+     - ``RUN bits``, random
+     - every bit pattern of one hart
+   * - Byte strobes on QUIESCE_TIMEOUT and RESTART_PC, writes to STATUS ignored
+     - ``byte strobes``
+     - strobe patterns 0000, 0101, 1010, single bytes
+   * - Restart sequence: epoch + 1 and ``quiesce_req`` in the cycle after the write, restart
+       pulse with ``restart_pc`` (bit 0 forced to 0) and ``resv_clear_o`` in the cycle after
+       ``quiesced``, ``quiesce_req`` low and EVENT done bit in the following cycle
+     - ``restart, quiesced`` (delays 0..5, all harts, RUN clear)
+     - restarts (> 100), quiesced already at the write
+   * - RESTART writes during a sequence ignored, accepted again in the cycle after it
+     - ``restart during a sequence``, random
+     - command in the quiesce state and in the restart-pulse cycle
+   * - Epoch wraps
+     - ``restart during a sequence``
+     - five sequences of one hart
+   * - RESTART bits 0 and above N do nothing
+     - ``RESTART bits of harts that do not exist``
+     - 30 cycles without a sequence
+   * - Quiesce timeout: default 0x400, 1, 2, 3, 7, 10; EVENT timeout bit, ``err_o`` fields,
+       several harts in one cycle (lowest hart id reported, every EVENT bit set), timeout 0
+       disabled for 3000 cycles
+     - ``quiesce timeout, ...`` phases, random
+     - timeouts (> 50), several harts timing out in one cycle
+   * - Cases the chapter leaves open, each in its own phase: ``quiesced`` in the expiry cycle
+       (model: quiesced wins), EVENT set and W1C in one cycle (model: set wins)
+     - ``quiesced in the cycle the timeout expires``, ``EVENT set and W1C in the same cycle``
+     - both reached
+   * - EVENT W1C with strobes 0000, 1100, 0001, 0010
+     - ``EVENT W1C strobes``
+     - EVENT writes (random as well)
+   * - Byte and halfword addresses (``addr[1:0]`` != 0, strobe at the byte), as the control
+       core sends them
+     - ``sub-word addresses``
+     - reads and writes of QUIESCE_TIMEOUT, RESTART_PC, RUN
+   * - RESTART write with strobe 0 clear ("command registers act on any write")
+     - ``RESTART write without strobe 0``
+     - strobes 0000 and 1110
+   * - Reset in the middle of a sequence, in the restart-pulse cycle with a request in flight,
+       in the cycle after a timeout expiry; a clean sequence after reset
+     - ``reset during a sequence``, random resets every 8,000..30,000 cycles
+     - resets during a sequence (> 2)
+   * - Random traffic: 200,000 cycles, request rate 20..95 %, random hart delays, random
+       timeouts (changed during a sequence only to values on which "reaches" and "passes"
+       readings of the timeout agree), random resets
+     - ``random``
+     - cycles with several sequences running
+
+The ``err_o`` pulse is accepted in the expiry cycle or in the cycle after it (the chapter does not
+fix it), but in the same one for the whole run; the bench prints which. In random traffic a
+RESTART write always strobes byte 0, no W1C hits an EVENT bit set in the same cycle and
+``quiesced`` never rises in the expiry cycle: those cases are in their own directed phases so that
+a disagreement there does not spread.
+
+Results
+~~~~~~~
+
+Runs of this revision (seed 1, ``make test TESTS=runctl``): server-main and bringup-min fail with
+the same four disagreements between the design and the chapter's reading used by the bench; all
+other checks (sequence timing, epoch, timeouts, ``err_o``, ``irq_o``, EVENT, RUN, strobes,
+error responses, reset) pass, and every coverage goal is reached.
+
+* Byte and halfword accesses (``addr[1:0]`` != 0) get an error response and no effect; the
+  control core sends exact byte addresses with the strobe at ``addr[1:0]``.
+* A RESTART write whose strobe 0 is clear is ignored (the register chapter: command registers
+  act on any write).
+* RESTART_PC bit 0 reads back 0 (the bench expects the written value: RW register, bit 0 forced
+  to 0 only on ``restart_pc``).
+* RESTART reads 0 (the bench reads a W1S register as the bits set and not yet cleared, i.e. the
+  sequences in progress). The chapter should say which is meant.
+
+``err_o`` is raised in the expiry cycle (combinational from ``rc_status_i``).

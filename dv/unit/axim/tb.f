@@ -1,0 +1,2 @@
++incdir+dv/base
+dv/unit/axim/tb_axim.sv

@@ -1,0 +1,958 @@
+// tb_axim: unit test of idscp_axim_top against a reference written from the AXI manager chapter.
+// Seven memory-port sources issue random requests (single reads of every size, 4-beat wrapping
+// refills, writes with strobes; random hart, epoch and tag, sometimes a busy ID) with random valid
+// timing. An AXI4 subordinate model accepts AR, AW and W with random back-pressure, answers each
+// transaction after a random latency, out of order across IDs (optionally interleaving R beats of
+// different IDs), from a memory model, with SLVERR, DECERR and RUSER poison by address, and a
+// class of late transactions for the response timeout. Checks:
+//   AXI protocol: valid held and payload stable until ready, R and B ready constantly 1, WRAP
+//   refills (len 3, size 3, address aligned to 8), singles (len 0, INCR, request size and
+//   address), W beat per AW in order with data and strobes, ID {src, hart, epoch, tag}, no ID
+//   outstanding twice, at most Cfg.axi_outstanding transactions and busy slots;
+//   address extension and AxCACHE/AxPROT from the segment table, the segment-table registers;
+//   compute access to a closed segment completed locally with error and no AXI transaction;
+//   every completion routed to its source with the beat data, error and poison of the AXI
+//   response, burst beats in AXI order with last; response timeout: completion with error between
+//   TIMEOUT and TIMEOUT + 4 cycles, late responses dropped; err_o events (cause, write, source,
+//   hart, address), one per transaction, none lost; worst source wait (printed, bounded);
+//   latency t+2 to AR/AW and u+2 from R/B with no back-pressure; reset under traffic.
+`include "idscp_tb_cfg.svh"
+
+module tb_axim;
+
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+
+  localparam idscp_cfg_pkg::cfg_t Cfg = `IDSCP_TB_CFG;
+  localparam int NS = NumMemSrcs;
+  localparam int unsigned MaxCycles = 600_000;
+  // Address classes of the subordinate model: internal address bits [27:24].
+  localparam logic [3:0] C_SLVERR = 4'h1;
+  localparam logic [3:0] C_DECERR = 4'h2;
+  localparam logic [3:0] C_POISON = 4'h3;
+  localparam logic [3:0] C_LATE = 4'h4;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+
+  logic [NS-1:0] req_valid;
+  logic [NS-1:0] req_ready;
+  mem_req_t [NS-1:0] req;
+  logic [NS-1:0] rsp_valid;
+  mem_rsp_t [NS-1:0] rsp;
+  logic rb_valid;
+  logic rb_ready;
+  rb_req_t rb_req;
+  logic rb_rsp_valid;
+  rb_rsp_t rb_rsp;
+  seg_attr_t [NumSegments-1:0] seg_attr;
+  logic aw_valid;
+  logic aw_ready;
+  axim_ax_t aw;
+  logic w_valid;
+  logic w_ready;
+  axim_w_t w;
+  logic b_valid;
+  logic b_ready;
+  axim_b_t b;
+  logic ar_valid;
+  logic ar_ready;
+  axim_ax_t ar;
+  logic r_valid;
+  logic r_ready;
+  axim_r_t r;
+  err_event_t err;
+
+  idscp_axim_top #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .req_valid_i   (req_valid),
+      .req_ready_o   (req_ready),
+      .req_i         (req),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_o         (rsp),
+      .rb_req_valid_i(rb_valid),
+      .rb_req_ready_o(rb_ready),
+      .rb_req_i      (rb_req),
+      .rb_rsp_valid_o(rb_rsp_valid),
+      .rb_rsp_o      (rb_rsp),
+      .seg_attr_o    (seg_attr),
+      .m_aw_valid_o  (aw_valid),
+      .m_aw_ready_i  (aw_ready),
+      .m_aw_o        (aw),
+      .m_w_valid_o   (w_valid),
+      .m_w_ready_i   (w_ready),
+      .m_w_o         (w),
+      .m_b_valid_i   (b_valid),
+      .m_b_ready_o   (b_ready),
+      .m_b_i         (b),
+      .m_ar_valid_o  (ar_valid),
+      .m_ar_ready_i  (ar_ready),
+      .m_ar_o        (ar),
+      .m_r_valid_i   (r_valid),
+      .m_r_ready_o   (r_ready),
+      .m_r_i         (r),
+      .err_o         (err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  function automatic void fail(input string msg);
+    $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    $fatal(1, "tb_axim: %s", msg);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) fail("watchdog: cycle limit reached");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Request records
+  // ---------------------------------------------------------------------------------------------
+  typedef struct {
+    mem_req_t q;
+    logic [AxiMIdW-1:0] id;
+    int unsigned acc;  // acceptance cycle
+    bit denied;  // completed locally (closed segment)
+    bit on_axi;  // AR or AW seen
+    bit axi_done;  // final AXI response arrived (or no AXI transaction)
+    int unsigned axi_done_t;
+    bit completed;  // completion delivered to the source
+    int unsigned done_t;
+    int unsigned nbeats;  // AXI beats
+    int unsigned sent;  // R beats received by the DUT
+    dword_t bdata[4];
+    logic bres_err[4];
+    logic bres_poi[4];
+    int unsigned barr[4];  // arrival cycle of each R beat
+    int unsigned delivered;  // beats delivered to the source
+    bit timed_out;  // expected to time out
+    bit w_seen;
+    bit aw_seen;
+    seg_attr_t sa;  // segment attribute at acceptance
+  } rec_t;
+
+  rec_t recs[int];  // by record number
+  int unsigned nrec;
+  int by_id[int];  // ID -> record on the AXI bus (until the final response)
+  int unsigned w_order[$];  // records whose AW was presented, for the W order check
+  int unsigned aw_hs_q[$];  // records with AW handshaken, waiting for their W
+  int unsigned w_hs_q[$];  // records whose W beat was handshaken before AW
+
+  // Subordinate model.
+  typedef struct {
+    int rec;
+    int unsigned due;  // cycle from which the next beat may go
+    int unsigned next;  // next beat index
+  } pend_t;
+  pend_t rq[$];  // read transactions in flight at the subordinate
+  pend_t bq[$];  // write transactions whose AW and W arrived
+  dword_t xmem[longint];
+  bit interleave;
+  int unsigned lat_max;
+  int unsigned rate_ar_rdy;
+  int unsigned rate_aw_rdy;
+  int unsigned rate_w_rdy;
+  int unsigned r_gap;  // percent of cycles without an R beat offer
+  int unsigned timeout;
+  bit r_cur_v;
+  int r_cur;  // record of the R beat driven this cycle
+  bit b_cur_v;
+  int b_cur;
+
+  // Sources.
+  bit have[NS];
+  mem_req_t cur[NS];
+  int unsigned rate[NS];
+  int unsigned wait_c[NS];
+  int unsigned max_wait[NS];
+  int unsigned n_acc[NS];
+  bit open_only;  // requests only to segments the source may use
+  bit lat_mode;  // directed latency checks
+  logic [3:0] use_seg[$];  // segments used by the random requests
+
+  // Segment table model.
+  logic [31:0] seg_reg[NumSegments];
+  logic [31:0] tmo_reg;
+  bit rb_have;
+  rb_req_t rb_cur;
+  bit exp_rb_v;
+  rb_rsp_t exp_rb;
+  rb_rsp_t rb_last;
+  bit exp_rb_chk;
+
+  // Expected error events (multiset).
+  err_event_t exp_ev[$];
+  int unsigned n_ev;
+  int unsigned n_tmo;
+  int unsigned n_den;
+  int unsigned n_beats;
+  int unsigned n_late_drop;
+  int unsigned max_out;
+
+  // Previous-cycle state for the stability checks.
+  bit aw_p;
+  axim_ax_t aw_pp;
+  bit w_p;
+  axim_w_t w_pp;
+  bit ar_p;
+  axim_ax_t ar_pp;
+
+  function automatic seg_attr_t attr_of(input logic [31:0] v);
+    seg_attr_t a;
+    a.axi_base = v[11:0];
+    a.cacheable = v[16];
+    a.device = v[17];
+    a.cmp_enable = v[18];
+    return a;
+  endfunction
+
+  function automatic bit is_cmp(input mem_src_e s);
+    return (s == MEM_SRC_IC) || (s == MEM_SRC_DC) || (s == MEM_SRC_SB) || (s == MEM_SRC_UNC);
+  endfunction
+
+  function automatic logic [AxiMIdW-1:0] id_of(input mem_req_t q);
+    return {q.src, q.hart, q.epoch, q.tag};
+  endfunction
+
+  function automatic dword_t mem_rd(input logic [39:0] a);
+    longint k;
+    k = longint'(a >> 3);
+    return xmem.exists(k) ? xmem[k] : {a[39:8], 8'hA5, ~a[31:0]};
+  endfunction
+
+  function automatic logic [3:0] cls(input logic [31:0] a);
+    return a[27:24];
+  endfunction
+
+  function automatic logic [3:0] cache_of(input seg_attr_t s);
+    if (s.device) return AXI_CACHE_DEVICE;
+    if (s.cacheable) return AXI_CACHE_NORMAL;
+    return AXI_CACHE_NORMAL_NC;
+  endfunction
+
+  function automatic err_event_t mk_ev(input mem_req_t q, input int cause);
+    err_event_t e;
+    e = '0;
+    e.valid = 1;
+    e.src = ERR_SRC_AXI;
+    e.sev = SEV_UNCORRECTED;
+    e.hart = q.hart;
+    e.addr = q.addr;
+    e.syndrome = {9'h0, 3'(q.src), q.write, 3'(cause)};
+    return e;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Request generation
+  // ---------------------------------------------------------------------------------------------
+  function automatic mem_req_t gen(input int s);
+    mem_req_t q;
+    logic [3:0] sg;
+    int k;
+    q = '0;
+    q.src = mem_src_e'(s);
+    q.hart = ((s == MEM_SRC_CC_I) || (s == MEM_SRC_CC_D)) ? '0 : hart_id_t'($urandom_range(1, 7));
+    q.epoch = epoch_t'($urandom);
+    q.tag = 2'($urandom);
+    q.privileged = $urandom % 2;
+    q.instr = $urandom % 2;
+    q.wdata = {$urandom, $urandom};
+    q.wstrb = 8'($urandom);
+    do begin
+      sg = use_seg[$urandom%use_seg.size()];
+    end while (open_only && is_cmp(
+        mem_src_e'(s)
+    ) && !attr_of(
+        seg_reg[sg]
+    ).cmp_enable);
+    k = $urandom % 100;
+    q.addr = {sg, 4'h0, 24'($urandom)};
+    if (k < 8) q.addr[27:24] = C_SLVERR;
+    else if (k < 14) q.addr[27:24] = C_DECERR;
+    else if (k < 20) q.addr[27:24] = C_POISON;
+    else if ((k < 24) && (timeout != 0) && (timeout < 2000)) q.addr[27:24] = C_LATE;
+    case (s)
+      MEM_SRC_IC, MEM_SRC_DC: begin
+        q.write = 0;
+        q.burst = ($urandom % 4) != 0;
+        q.size  = q.burst ? 2'd3 : 2'($urandom);
+      end
+      MEM_SRC_SB: begin
+        q.write = 1;
+        q.size  = 2'($urandom);
+      end
+      MEM_SRC_UNC, MEM_SRC_CC_I: begin
+        q.write = 0;
+        q.size  = 2'($urandom);
+      end
+      default: begin
+        q.write = $urandom % 2;
+        q.size  = 2'($urandom);
+        q.burst = !q.write && (($urandom % 5) == 0);
+        if (q.burst) q.size = 2'd3;
+      end
+    endcase
+    if (!q.burst) q.addr = q.addr & ~((32'h1 << q.size) - 1);
+    return q;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Register block model
+  // ---------------------------------------------------------------------------------------------
+  function automatic void reg_reset();
+    for (int i = 0; i < NumSegments; i++) seg_reg[i] = 32'(i) | (32'h1 << 17);
+    tmo_reg = 32'h0000_1000;
+    timeout = tmo_reg;
+  endfunction
+
+  function automatic void reg_access(input rb_req_t q, output rb_rsp_t e, output bit chk);
+    logic [11:0] o;
+    logic [31:0] v;
+    o   = q.addr[11:0];
+    e   = '0;
+    chk = !q.write;
+    if (o < 12'h040) begin
+      v = seg_reg[o[5:2]];
+      if (q.write) begin
+        for (int i = 0; i < 4; i++) if (q.strb[i]) v[8*i+:8] = q.wdata[8*i+:8];
+        seg_reg[o[5:2]] = v & 32'h0007_0FFF;
+      end
+      e.rdata = seg_reg[o[5:2]];
+    end else if (o == 12'h100) begin
+      v = tmo_reg;
+      if (q.write) begin
+        for (int i = 0; i < 4; i++) if (q.strb[i]) v[8*i+:8] = q.wdata[8*i+:8];
+        tmo_reg = v & 32'h00FF_FFFF;
+        timeout = tmo_reg;
+      end
+      e.rdata = tmo_reg;
+    end else begin
+      e.error = 1;
+      e.rdata = 0;
+      chk = 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Cycle engine
+  // ---------------------------------------------------------------------------------------------
+  event step_done;
+  bit   engine_pause;
+  bit   verbose = $test$plusargs("verbose");
+
+  function automatic int find_rec(input int s, input mem_rsp_t o);
+    foreach (recs[i]) begin
+      if (recs.exists(
+              i
+          ) && !recs[i].completed && (recs[i].q.src == s) && (recs[i].q.hart == o.hart) &&
+              (recs[i].q.epoch == o.epoch) && (recs[i].q.tag == o.tag) &&
+              (recs[i].q.write == o.write))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit rec_free(input int i, input int unsigned t);
+    return recs[i].completed && recs[i].axi_done && (recs[i].done_t <= t) &&
+        (recs[i].axi_done_t <= t);
+  endfunction
+
+  task automatic check_ax(input int i, input axim_ax_t x, input bit wr);
+    rec_t c;
+    logic [39:0] ea;
+    c  = recs[i];
+    ea = {c.sa.axi_base, c.q.addr[27:0]};
+    if (c.q.burst) ea[2:0] = 3'b000;
+    if ((x.addr != ea) || (x.len != (c.q.burst ? 8'd3 : 8'd0)) ||
+        (x.size != (c.q.burst ? 3'd3 : 3'(c.q.size))) ||
+        (x.burst != (c.q.burst ? AXI_BURST_WRAP : AXI_BURST_INCR)) || (x.lock != 0) ||
+        (x.qos != 0) || (x.cache != cache_of(
+            c.sa
+        )) || (x.prot != {c.q.instr, 1'b0, c.q.privileged}))
+      fail($sformatf("%s %p for request %p (segment %p)", wr ? "AW" : "AR", x, c.q, c.sa));
+  endtask
+
+  task automatic cycle_body();
+    logic [NS-1:0] acc;
+    int cands[$];
+    // ---- drive sources
+    for (int s = 0; s < NS; s++) begin
+      if (!have[s] && rst_n && (($urandom % 100) < rate[s])) begin
+        cur[s]  = gen(s);
+        have[s] = 1;
+      end
+      req_valid[s] = have[s];
+      req[s] = have[s] ? cur[s] : mem_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+    rb_valid = rb_have;
+    rb_req   = rb_cur;
+    // ---- drive the subordinate: readies, one R beat and one B per cycle
+    ar_ready = ($urandom % 100) < rate_ar_rdy;
+    aw_ready = ($urandom % 100) < rate_aw_rdy;
+    w_ready  = ($urandom % 100) < rate_w_rdy;
+    r_cur_v  = 0;
+    cands.delete();
+    for (int k = 0; k < rq.size(); k++) begin
+      if (rq[k].due <= cycle) begin
+        cands.push_back(k);
+        if (!interleave && (rq[k].next != 0)) begin
+          cands.delete();
+          cands.push_back(k);
+          break;
+        end
+      end
+    end
+    r_valid = 0;
+    r = axim_r_t'({$urandom, $urandom, $urandom});
+    if ((cands.size() != 0) && (($urandom % 100) >= r_gap)) begin
+      int k;
+      int i;
+      logic [39:0] a;
+      k = cands[$urandom%cands.size()];
+      i = rq[k].rec;
+      a = {recs[i].sa.axi_base, recs[i].q.addr[27:0]};
+      if (recs[i].q.burst) a = {a[39:5], a[4:3] + 2'(rq[k].next), 3'b000};
+      r_valid = 1;
+      r.id = recs[i].id;
+      r.data = mem_rd(a);
+      r.resp = (cls(recs[i].q.addr) == C_SLVERR) ?
+          AXI_RESP_SLVERR : (cls(recs[i].q.addr) == C_DECERR) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+      r.user = (cls(recs[i].q.addr) == C_POISON);
+      r.last = (rq[k].next == recs[i].nbeats - 1);
+      r_cur_v = 1;
+      r_cur = k;
+    end
+    b_valid = 0;
+    b = axim_b_t'($urandom);
+    b_cur_v = 0;
+    cands.delete();
+    for (int k = 0; k < bq.size(); k++) if (bq[k].due <= cycle) cands.push_back(k);
+    if (cands.size() != 0) begin
+      int k;
+      int i;
+      k = cands[$urandom%cands.size()];
+      i = bq[k].rec;
+      b_valid = 1;
+      b.id = recs[i].id;
+      b.resp = (cls(recs[i].q.addr) == C_SLVERR) ?
+          AXI_RESP_SLVERR : (cls(recs[i].q.addr) == C_DECERR) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+      b_cur_v = 1;
+      b_cur = k;
+    end
+    #1;
+    if (!r_ready || !b_ready) fail("m_r_ready_o or m_b_ready_o low");
+    // ---- register block
+    if (exp_rb_v) begin
+      if (!rb_rsp_valid) fail("segment table: no response in the cycle after acceptance");
+      if ((rb_rsp.error != exp_rb.error) || (exp_rb_chk && (rb_rsp.rdata != exp_rb.rdata)))
+        fail($sformatf("segment table response %p, expected %p", rb_rsp, exp_rb));
+      rb_last = rb_rsp;
+    end else if (rb_rsp_valid) fail("segment table: response without request");
+    exp_rb_v = 0;
+    for (int i = 0; i < NumSegments; i++) begin
+      if (seg_attr[i] != attr_of(seg_reg[i]))
+        fail($sformatf("seg_attr_o[%0d] %p, expected %p", i, seg_attr[i], attr_of(seg_reg[i])));
+    end
+    // ---- stability of the AXI request channels
+    if (aw_p && !(aw_valid && (aw == aw_pp))) fail("AW dropped or changed before ready");
+    if (w_p && !(w_valid && (w == w_pp))) fail("W dropped or changed before ready");
+    if (ar_p && !(ar_valid && (ar == ar_pp))) fail("AR dropped or changed before ready");
+    aw_p  = aw_valid && !aw_ready;
+    aw_pp = aw;
+    w_p   = w_valid && !w_ready;
+    w_pp  = w;
+    ar_p  = ar_valid && !ar_ready;
+    ar_pp = ar;
+    // ---- responses to the sources
+    for (int s = 0; s < NS; s++) begin
+      if (rsp_valid[s]) begin
+        int i;
+        mem_rsp_t o;
+        rec_t c;
+        o = rsp[s];
+        if (o.src != s) fail($sformatf("source %0d: response with src %0d", s, o.src));
+        i = find_rec(s, o);
+        if (i < 0) fail($sformatf("source %0d: response %p without a pending request", s, o));
+        c = recs[i];
+        if (c.denied) begin
+          if (!o.error || !o.last || (!c.q.write && (!o.poison || (o.rdata != 0))))
+            fail($sformatf("source %0d: denied completion %p", s, o));
+          c.completed = 1;
+        end else if (c.q.write) begin
+          if (!c.axi_done && !c.timed_out) fail($sformatf("source %0d: write ack before B", s));
+          if (!o.last) fail("write acknowledge without last");
+          if (c.timed_out) begin
+            if (!o.error || (cycle < c.acc + timeout) || (cycle > c.acc + timeout + 4))
+              fail($sformatf(
+                   "source %0d: write timeout completion %p at %0d cycles", s, o, cycle - c.acc));
+          end else if (o.error != ((cls(c.q.addr) == C_SLVERR) || (cls(c.q.addr) == C_DECERR)))
+            fail($sformatf("source %0d: write ack error %0b for %p", s, o.error, c.q));
+          if (lat_mode && (cycle < c.axi_done_t + 2))
+            fail("write ack earlier than 2 cycles after B");
+          c.completed = 1;
+        end else begin
+          int k;
+          k = c.delivered;
+          if (k < c.sent) begin
+            bit e;
+            e = c.bres_err[k];
+            if ((o.rdata != c.bdata[k]) || (o.error != e) || (o.poison != (e || c.bres_poi[k])) ||
+                (o.last != (k == c.nbeats - 1)))
+              fail($sformatf(
+                   "source %0d: beat %0d %p, expected data %h err %0b poison %0b",
+                   s,
+                   k,
+                   o,
+                   c.bdata[k],
+                   e,
+                   e || c.bres_poi[k]
+                   ));
+            if (lat_mode && (cycle != c.barr[k] + 2)) fail("read beat not 2 cycles after R");
+            c.delivered++;
+            if (o.last) c.completed = 1;
+          end else if (c.timed_out) begin
+            if (!o.error || !o.poison || !o.last || (o.rdata != 0) || (cycle < c.acc + timeout) ||
+                (cycle > c.acc + timeout + 4))
+              fail($sformatf(
+                   "source %0d: read timeout completion %p at %0d cycles", s, o, cycle - c.acc));
+            c.completed = 1;
+          end else begin
+            fail($sformatf("source %0d: beat %0d delivered before its R beat arrived", s, k));
+          end
+        end
+        if (c.completed) c.done_t = cycle;
+        recs[i] = c;
+      end
+    end
+    // ---- error events
+    if (err.valid) begin
+      int f;
+      f = -1;
+      for (int k = 0; k < exp_ev.size(); k++) if ((f < 0) && (exp_ev[k] == err)) f = k;
+      if (f < 0) fail($sformatf("unexpected err_o %p", err));
+      exp_ev.delete(f);
+      n_ev++;
+    end
+    // ---- source acceptance
+    acc = req_valid & req_ready;
+    for (int s = 0; s < NS; s++) begin
+      if (acc[s]) begin
+        rec_t c;
+        int   busy;
+        c.q = cur[s];
+        c.id = id_of(cur[s]);
+        c.acc = cycle;
+        c.sa = attr_of(seg_reg[cur[s].addr[31:28]]);
+        c.denied = is_cmp(mem_src_e'(s)) && !c.sa.cmp_enable;
+        c.on_axi = 0;
+        c.axi_done = c.denied;
+        c.axi_done_t = cycle;
+        c.completed = 0;
+        c.done_t = 0;
+        c.nbeats = c.q.write ? 1 : (c.q.burst ? 4 : 1);
+        c.sent = 0;
+        c.delivered = 0;
+        c.timed_out = 0;
+        c.w_seen = 0;
+        c.aw_seen = 0;
+        busy = 0;
+        foreach (recs[i]) begin
+          if (recs.exists(i)) begin
+            if (rec_free(i, cycle)) recs.delete(i);
+            else begin
+              busy++;
+              if (recs[i].id == c.id)
+                fail($sformatf("source %0d: request accepted while ID %h busy", s, c.id));
+            end
+          end
+        end
+        if (busy + 1 > Cfg.axi_outstanding)
+          fail($sformatf("request accepted with %0d slots busy", busy));
+        if (c.denied) begin
+          exp_ev.push_back(mk_ev(c.q, 4));
+          n_den++;
+        end
+        recs[nrec] = c;
+        nrec++;
+        have[s]   = 0;
+        wait_c[s] = 0;
+        n_acc[s]++;
+      end else if (have[s]) begin
+        wait_c[s]++;
+        if (wait_c[s] > max_wait[s]) max_wait[s] = wait_c[s];
+      end
+    end
+    // ---- AXI request channels
+    if (ar_valid && ar_ready) begin
+      int i;
+      i = -1;
+      foreach (recs[k]) begin
+        if (recs.exists(
+                k
+            ) && !recs[k].on_axi && !recs[k].denied && !recs[k].q.write && (recs[k].id == ar.id))
+          i = k;
+      end
+      if (i < 0) fail($sformatf("AR %p matches no accepted read", ar));
+      if (by_id.exists(int'(ar.id))) fail("AR with an ID outstanding on the bus");
+      check_ax(i, ar, 0);
+      if (lat_mode && (cycle != recs[i].acc + 2)) fail("AR not 2 cycles after acceptance");
+      recs[i].on_axi = 1;
+      by_id[int'(ar.id)] = i;
+      begin
+        pend_t p;
+        p.rec  = i;
+        p.next = 0;
+        p.due  = cycle + $urandom_range(1, lat_max);
+        if (cls(recs[i].q.addr) == C_LATE) begin
+          recs[i].timed_out = 1;
+          if (($urandom % 2) == 0) p.due = recs[i].acc + timeout + $urandom_range(20, 200);
+        end
+        rq.push_back(p);
+      end
+    end
+    if (aw_valid && aw_ready) begin
+      int i;
+      i = -1;
+      foreach (recs[k]) begin
+        if (recs.exists(
+                k
+            ) && !recs[k].aw_seen && !recs[k].denied && recs[k].q.write && (recs[k].id == aw.id))
+          i = k;
+      end
+      if (i < 0) fail($sformatf("AW %p matches no accepted write", aw));
+      if (by_id.exists(int'(aw.id))) fail("AW with an ID outstanding on the bus");
+      check_ax(i, aw, 1);
+      if (lat_mode && (cycle != recs[i].acc + 2)) fail("AW not 2 cycles after acceptance");
+      recs[i].aw_seen = 1;
+      recs[i].on_axi  = 1;
+      if (cls(recs[i].q.addr) == C_LATE) recs[i].timed_out = 1;
+      by_id[int'(aw.id)] = i;
+      aw_hs_q.push_back(i);
+    end
+    if (w_valid && w_ready) begin
+      // W beats follow the AW order of the requests (the order their AW entered the channel).
+      int i;
+      i = -1;
+      foreach (recs[k]) begin
+        if ((i < 0) && recs.exists(k) && recs[k].q.write && !recs[k].denied && !recs[k].w_seen)
+          i = k;
+      end
+      if (i < 0) fail("W beat without a write");
+      if ((w.data != recs[i].q.wdata) || (w.strb != recs[i].q.wstrb) || !w.last)
+        fail($sformatf("W %p, expected data %h strb %h last 1", w, recs[i].q.wdata, recs[i].q.wstrb
+             ));
+      recs[i].w_seen = 1;
+    end
+    // Writes with AW and W both received go to the B scheduler.
+    for (int k = 0; k < aw_hs_q.size(); k++) begin
+      int i;
+      i = aw_hs_q[k];
+      if (recs[i].w_seen) begin
+        pend_t p;
+        logic [39:0] a;
+        p.rec  = i;
+        p.next = 0;
+        p.due  = cycle + $urandom_range(1, lat_max);
+        if (recs[i].timed_out) p.due = recs[i].acc + timeout + $urandom_range(20, 200);
+        a = {recs[i].sa.axi_base, recs[i].q.addr[27:0]};
+        begin
+          dword_t v;
+          v = mem_rd(a);
+          for (int j = 0; j < 8; j++) if (recs[i].q.wstrb[j]) v[8*j+:8] = recs[i].q.wdata[8*j+:8];
+          xmem[longint'(a>>3)] = v;
+        end
+        bq.push_back(p);
+        aw_hs_q.delete(k);
+        break;
+      end
+    end
+    // ---- AXI responses (consumed: ready is constantly 1)
+    if (r_cur_v) begin
+      int i;
+      int k;
+      k = r_cur;
+      i = rq[k].rec;
+      recs[i].bdata[rq[k].next] = r.data;
+      recs[i].bres_err[rq[k].next] = (r.resp == AXI_RESP_SLVERR) || (r.resp == AXI_RESP_DECERR);
+      recs[i].bres_poi[rq[k].next] = r.user;
+      recs[i].barr[rq[k].next] = cycle;
+      if (!recs[i].timed_out || !recs[i].completed) recs[i].sent++;
+      if (recs[i].timed_out && (rq[k].due > recs[i].acc + timeout)) n_late_drop++;
+      if (recs[i].timed_out && recs[i].completed) begin
+        // A late beat after the timeout completion: must be dropped (checked by find_rec).
+      end
+      if ((rq[k].next == 0) && recs[i].bres_err[0] && !recs[i].timed_out)
+        exp_ev.push_back(mk_ev(recs[i].q, (r.resp == AXI_RESP_SLVERR) ? 1 : 2));
+      rq[k].next++;
+      // Timed-out transactions send their first beats early, the rest late.
+      if (recs[i].timed_out && (rq[k].next == 1) && (rq[k].due < recs[i].acc + timeout))
+        rq[k].due = recs[i].acc + timeout + $urandom_range(20, 200);
+      if (rq[k].next == recs[i].nbeats) begin
+        recs[i].axi_done   = 1;
+        recs[i].axi_done_t = cycle;
+        by_id.delete(int'(recs[i].id));
+        rq.delete(k);
+      end
+      n_beats++;
+    end
+    if (b_cur_v) begin
+      int i;
+      i = bq[b_cur].rec;
+      recs[i].axi_done = 1;
+      recs[i].axi_done_t = cycle;
+      if (!recs[i].timed_out && ((b.resp == AXI_RESP_SLVERR) || (b.resp == AXI_RESP_DECERR)))
+        exp_ev.push_back(mk_ev(recs[i].q, (b.resp == AXI_RESP_SLVERR) ? 1 : 2));
+      by_id.delete(int'(recs[i].id));
+      bq.delete(b_cur);
+    end
+    // Timeouts: the completion and the event are due once the count reaches TIMEOUT.
+    foreach (recs[i]) begin
+      if (recs.exists(
+              i
+          ) && recs[i].timed_out && !recs[i].completed && (cycle == recs[i].acc + timeout)) begin
+        exp_ev.push_back(mk_ev(recs[i].q, 3));
+        n_tmo++;
+      end
+      if (recs.exists(
+              i
+          ) && !recs[i].completed && (cycle > recs[i].acc + 2 * timeout + 400) && (timeout != 0))
+        fail($sformatf("request %p never completed", recs[i].q));
+    end
+    // Retire free records.
+    begin
+      int fr[$];
+      foreach (recs[i]) if (rec_free(i, cycle)) fr.push_back(i);
+      foreach (fr[j]) recs.delete(fr[j]);
+    end
+    // Outstanding on the bus.
+    if (by_id.size() > Cfg.axi_outstanding) fail("more transactions outstanding than allowed");
+    if (by_id.size() > max_out) max_out = by_id.size();
+    // Register access: accepted now, answered next cycle.
+    if (rb_have) begin
+      if (!rb_ready) fail("rb_req_ready_o low");
+      reg_access(rb_cur, exp_rb, exp_rb_chk);
+      if (verbose) $display("%0d: rb %p -> expected %p", cycle, rb_cur, exp_rb);
+      exp_rb_v = 1;
+      rb_have  = 0;
+    end
+  endtask
+
+  initial begin : engine
+    forever begin
+      @(negedge clk);
+      if (!engine_pause) cycle_body();
+      ->step_done;
+    end
+  end
+
+  task automatic step();
+    @(step_done);
+  endtask
+
+  function automatic bit quiet();
+    for (int s = 0; s < NS; s++) if (have[s]) return 0;
+    foreach (recs[i]) begin
+      if (recs.exists(i) && !(recs[i].completed && recs[i].axi_done)) return 0;
+    end
+    return !rb_have && !exp_rb_v && (exp_ev.size() == 0);
+  endfunction
+
+  task automatic drain();
+    int unsigned n;
+    n = 0;
+    for (int s = 0; s < NS; s++) rate[s] = 0;
+    while (!quiet()) begin
+      step();
+      n++;
+      if (n > 20000) fail($sformatf("drain: not completed (%0d events pending)", exp_ev.size()));
+    end
+    step();
+  endtask
+
+  task automatic rb_do(input logic [11:0] off, input bit wr, input logic [3:0] strb,
+                       input logic [31:0] data);
+    rb_cur = '0;
+    rb_cur.master = RB_MST_CC;
+    rb_cur.addr = idscp_regmap_pkg::SegmentBase + 32'(off);
+    rb_cur.write = wr;
+    rb_cur.strb = strb;
+    rb_cur.wdata = data;
+    rb_have = 1;
+    step();
+    step();
+  endtask
+
+  // Random segment table: mapping, cacheable, device and compute enable per segment.
+  task automatic program_segments();
+    for (int i = 0; i < NumSegments; i++) begin
+      logic [31:0] v;
+      v = {13'h0, 3'($urandom), 4'h0, 12'($urandom)};
+      if (i < 2) v[18] = 1;
+      rb_do(12'(4 * i), 1, ((i >= 2) && ($urandom % 4 == 0)) ? 4'($urandom) : 4'hF,
+            v | 32'hFFF8_F000);
+    end
+    for (int i = 0; i < NumSegments; i++) rb_do(12'(4 * i), 0, 4'hF, 0);
+  endtask
+
+  task automatic set_rates(input int unsigned src, input int unsigned rdy, input int unsigned gap,
+                           input int unsigned lat);
+    for (int s = 0; s < NS; s++) rate[s] = src;
+    rate_ar_rdy = rdy;
+    rate_aw_rdy = rdy;
+    rate_w_rdy = rdy;
+    r_gap = gap;
+    lat_max = lat;
+  endtask
+
+  task automatic do_reset();
+    #2;
+    engine_pause = 1;
+    rst_n = 0;
+    for (int s = 0; s < NS; s++) have[s] = 0;
+    recs.delete();
+    nrec = 0;
+    by_id.delete();
+    aw_hs_q.delete();
+    rq.delete();
+    bq.delete();
+    exp_ev.delete();
+    rb_have = 0;
+    exp_rb_v = 0;
+    aw_p = 0;
+    w_p = 0;
+    ar_p = 0;
+    reg_reset();
+    req_valid = '0;
+    r_valid   = 0;
+    b_valid   = 0;
+    repeat (3) begin
+      @(negedge clk);
+      #1;
+      if ((rsp_valid != 0) || aw_valid || w_valid || ar_valid || err.valid)
+        fail("outputs active during reset");
+    end
+    @(negedge clk);
+    rst_n = 1;
+    #1;
+    engine_pause = 0;
+  endtask
+
+  task automatic phase_regs();
+    for (int i = 0; i < NumSegments; i++) rb_do(12'(4 * i), 0, 4'hF, 0);
+    rb_do(12'h100, 0, 4'hF, 0);
+    rb_do(12'h040, 0, 4'hF, 0);
+    rb_do(12'h104, 1, 4'hF, 32'h1);
+    rb_do(12'hFFC, 0, 4'hF, 0);
+    rb_do(12'h100, 1, 4'b0101, 32'hFFFF_FFFF);
+    rb_do(12'h100, 0, 4'hF, 0);
+    rb_do(12'h100, 1, 4'hF, 32'h0000_1000);
+  endtask
+
+  task automatic phase_latency();
+    // One request at a time, every channel ready, R and B after one cycle.
+    set_rates(0, 100, 0, 1);
+    lat_mode = 1;
+    for (int s = 0; s < NS; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        cur[s] = gen(s);
+        cur[s].addr[27:24] = 4'h0;
+        have[s] = 1;
+        drain();
+      end
+    end
+    lat_mode = 0;
+  endtask
+
+  task automatic phase_random(input int unsigned cycles, input bit fixed);
+    for (int unsigned c = 0; c < cycles; c += 500) begin
+      if (!fixed) begin
+        set_rates($urandom_range(10, 100), $urandom_range(20, 100), $urandom_range(0, 60),
+                  $urandom_range(1, 30));
+        interleave = $urandom % 2;
+      end
+      repeat (500) step();
+    end
+    drain();
+  endtask
+
+  initial begin
+    rst_n = 0;
+    engine_pause = 1;
+    req_valid = '0;
+    req = '0;
+    rb_valid = 0;
+    rb_req = '0;
+    r_valid = 0;
+    b_valid = 0;
+    r = '0;
+    b = '0;
+    nrec = 0;
+    interleave = 0;
+    lat_mode = 0;
+    open_only = 0;
+    n_ev = 0;
+    n_tmo = 0;
+    n_den = 0;
+    n_beats = 0;
+    n_late_drop = 0;
+    max_out = 0;
+    for (int s = 0; s < NS; s++) begin
+      have[s] = 0;
+      max_wait[s] = 0;
+      n_acc[s] = 0;
+    end
+    for (int i = 0; i < NumSegments; i++) use_seg.push_back(4'(i));
+    reg_reset();
+    set_rates(0, 100, 0, 4);
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    #1;
+    engine_pause = 0;
+    phase_regs();
+    // Reset table: every segment closed to the compute sources (all denied locally).
+    set_rates(30, 100, 0, 4);
+    repeat (300) step();
+    drain();
+    program_segments();
+    phase_latency();
+    phase_random(20000, 0);
+    // Constant requests from every source to open segments: worst wait, outstanding limit.
+    open_only = 1;
+    for (int s = 0; s < NS; s++) max_wait[s] = 0;
+    set_rates(100, 100, 0, 6);
+    interleave = 1;
+    phase_random(6000, 1);
+    $display("axim: worst wait per source %0d %0d %0d %0d %0d %0d %0d, max outstanding %0d",
+             max_wait[0], max_wait[1], max_wait[2], max_wait[3], max_wait[4], max_wait[5],
+             max_wait[6], max_out);
+    for (int s = 0; s < NS; s++)
+    if (max_wait[s] > 200) fail("a source waited more than 200 cycles");
+    open_only = 0;
+    // Response timeout with late responses.
+    rb_do(12'h100, 1, 4'hF, 32'd300);
+    phase_random(20000, 0);
+    // Reset under traffic, then traffic with a new table.
+    set_rates(80, 60, 20, 10);
+    repeat (300) step();
+    do_reset();
+    set_rates(50, 100, 0, 4);
+    repeat (200) step();
+    drain();
+    program_segments();
+    rb_do(12'h100, 1, 4'hF, 32'd200);
+    phase_random(5000, 0);
+    $display({"axim: accepted %0d %0d %0d %0d %0d %0d %0d, R beats %0d, ",
+              "events %0d (timeouts %0d, denied %0d), late beats %0d"}, n_acc[0], n_acc[1],
+               n_acc[2], n_acc[3], n_acc[4], n_acc[5], n_acc[6], n_beats, n_ev, n_tmo, n_den,
+               n_late_drop);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
++incdir+dv/base
+dv/unit/axis/tb_axis.sv

@@ -1,0 +1,2 @@
++incdir+dv/base
+dv/unit/rb_fabric/tb_rb_fabric.sv

@@ -1,0 +1,2 @@
++incdir+dv/base
+dv/unit/tcm/tb_tcm.sv
