@@ -270,11 +270,13 @@ module idscp_axis_rd #(
   `IDSCP_ASSERT_HANDSHAKE(a_r_hs, s_r_valid_o, s_r_ready_i, s_r_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_tcm_hs, tcm_req_valid_o, tcm_req_ready_i, tcm_req_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_rb_hs, rb_req_valid_o, rb_req_ready_i, rb_req_o, clk_i, rst_ni)
+  // A WRAP burst starts at an address aligned to its transfer size.
+  logic ar_addr_aligned;
+  assign ar_addr_aligned = (s_ar_i.addr & ((32'd1 << s_ar_i.size) - 1)) == '0;
   `IDSCP_ASSERT_IMPLY(a_ar_size, s_ar_valid_i, s_ar_i.size <= 3'd2, clk_i, rst_ni)
-  `IDSCP_ASSERT_IMPLY(
-      a_ar_wrap, s_ar_valid_i && (s_ar_i.burst == AXI_BURST_WRAP),
-      (s_ar_i.len inside {8'd1, 8'd3, 8'd7, 8'd15}) && ((s_ar_i.addr & ((32'd1 << s_ar_i.size) - 1)) == '0),
-      clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_ar_wrap, s_ar_valid_i && (s_ar_i.burst == AXI_BURST_WRAP),
+                      (s_ar_i.len inside {8'd1, 8'd3, 8'd7, 8'd15}) && ar_addr_aligned, clk_i,
+                      rst_ni)
   // An INCR burst stays inside its 4 KB page (the address adder is 12 bits wide).
   `IDSCP_ASSERT_IMPLY(
       a_ar_page, s_ar_valid_i && (s_ar_i.burst == AXI_BURST_INCR),

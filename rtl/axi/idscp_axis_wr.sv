@@ -308,11 +308,13 @@ module idscp_axis_wr #(
   `IDSCP_ASSERT_HANDSHAKE(a_b_hs, s_b_valid_o, s_b_ready_i, s_b_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_tcm_hs, tcm_req_valid_o, tcm_req_ready_i, tcm_req_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_rb_hs, rb_req_valid_o, rb_req_ready_i, rb_req_o, clk_i, rst_ni)
+  // A WRAP burst starts at an address aligned to its transfer size.
+  logic aw_addr_aligned;
+  assign aw_addr_aligned = (s_aw_i.addr & ((32'd1 << s_aw_i.size) - 1)) == '0;
   `IDSCP_ASSERT_IMPLY(a_aw_size, s_aw_valid_i, s_aw_i.size <= 3'd2, clk_i, rst_ni)
-  `IDSCP_ASSERT_IMPLY(
-      a_aw_wrap, s_aw_valid_i && (s_aw_i.burst == AXI_BURST_WRAP),
-      (s_aw_i.len inside {8'd1, 8'd3, 8'd7, 8'd15}) && ((s_aw_i.addr & ((32'd1 << s_aw_i.size) - 1)) == '0),
-      clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_aw_wrap, s_aw_valid_i && (s_aw_i.burst == AXI_BURST_WRAP),
+                      (s_aw_i.len inside {8'd1, 8'd3, 8'd7, 8'd15}) && aw_addr_aligned, clk_i,
+                      rst_ni)
   // An INCR burst stays inside its 4 KB page (the address adder is 12 bits wide).
   `IDSCP_ASSERT_IMPLY(
       a_aw_page, s_aw_valid_i && (s_aw_i.burst == AXI_BURST_INCR),

@@ -166,7 +166,10 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
       end
       if (cvif.cycle - last_retired_cycle > IdleLimit) begin
         idscp_dv_pkg::idscp_report::error(name, $sformatf(
-                                          "%s: no retirement for %0d cycles (hang), last pc 0x%08h, %0d retired",
+                                          {
+                                            "%s: no retirement for %0d cycles (hang),",
+                                            " last pc 0x%08h, %0d retired"
+                                          },
                                           prog.name,
                                           IdleLimit,
                                           model.pc,

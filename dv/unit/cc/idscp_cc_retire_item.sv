@@ -11,7 +11,10 @@ class idscp_cc_retire_item extends idscp_dv_pkg::idscp_transaction;
 
   virtual function string convert2string();
     return $sformatf(
-        "cycle %0d pc 0x%08h insn 0x%08h rd_we %0d x%0d=0x%08h mem %0d%0d 0x%08h trap %0d cause 0x%0h",
+        {
+          "cycle %0d pc 0x%08h insn 0x%08h rd_we %0d x%0d=0x%08h",
+          " mem %0d%0d 0x%08h trap %0d cause 0x%0h"
+        },
         cycle,
         rec.pc,
         rec.insn,

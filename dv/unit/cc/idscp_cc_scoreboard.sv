@@ -90,7 +90,10 @@ class idscp_cc_scoreboard extends idscp_dv_pkg::idscp_scoreboard;
       irq_wait++;
       if (irq_wait == IrqMaxRetires) begin
         idscp_dv_pkg::idscp_report::error(name, $sformatf(
-                                          "%s: interrupt %0d enabled and pending for %0d retirements, not taken (pc 0x%08h)",
+                                          {
+                                            "%s: interrupt %0d enabled and pending for",
+                                            " %0d retirements, not taken (pc 0x%08h)"
+                                          },
                                           prog.name,
                                           code,
                                           IrqMaxRetires,
@@ -170,7 +173,10 @@ class idscp_cc_scoreboard extends idscp_dv_pkg::idscp_scoreboard;
     string s;
     longint unsigned cyc = end_cycle - start_cycle;
     idscp_dv_pkg::idscp_report::info(name, $sformatf(
-                                     "%s: %0d cycles, %0d retired, CPI %0.2f, %0d compressed, %0d exceptions, %0d interrupts",
+                                     {
+                                       "%s: %0d cycles, %0d retired, CPI %0.2f, %0d",
+                                       " compressed, %0d exceptions, %0d interrupts"
+                                     },
                                      prog.name,
                                      cyc,
                                      retired,

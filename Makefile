@@ -1,0 +1,208 @@
+# Idaho-SCP build: lint, unit tests and elaboration checks. Run every target from the repository
+# root. make lint test elab is the check a change has to pass.
+#
+#   make lint                  Verilator -Wall and slang on every top of lint/tops.txt in both
+#                              configurations, Verible format check, structural checks
+#   make test [TESTS="a b"]    build and run the unit tests dv/unit/<name>/ (a name also selects
+#                              every test named <name>_*); results in build/results.txt
+#   make elab                  Yosys elaboration of every top: no latch, loop, undriven or
+#                              multiply driven net
+#   make clean
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+MAKEFLAGS += --no-builtin-rules --output-sync=target
+.SUFFIXES:
+.DEFAULT_GOAL := all
+
+BUILD := build
+# Fixed seed of the unit tests (random reset values and $urandom).
+SEED ?= 1
+# Wall-clock limits in seconds of one test build and one test run (each testbench also has a
+# cycle watchdog).
+BUILD_TIMEOUT ?= 1200
+TEST_TIMEOUT ?= 600
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+YOSYS ?= yosys
+
+hash := \#
+comma := ,
+
+# ---------------------------------------------------------------------------------------------
+# Tops: one line "<top> <list> [<list> ...]" each, stored as "top,list,list".
+TOPS_FILE ?= lint/tops.txt
+TOP_ENTRIES := $(shell sed -e 's/$(hash).*//' $(TOPS_FILE) | \
+  awk 'NF { $$1 = $$1; gsub(/ /, ","); print }')
+TOPS := $(foreach e,$(TOP_ENTRIES),$(firstword $(subst $(comma), ,$(e))))
+top_lists = $(wordlist 2,1000,$(subst $(comma), ,$(filter $(1)$(comma)%,$(TOP_ENTRIES))))
+top_fargs = $(addprefix -f ,$(call top_lists,$(1)))
+
+# The two shipped configurations: the main one (no define) and bring-up.
+BRINGUP_DEFINE := IDSCP_BRINGUP_MIN
+
+# ---------------------------------------------------------------------------------------------
+# lint
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --quiet lint/verilator.vlt
+# slang with its default warnings; any warning fails (-Werror).
+SLANG_LINT := $(SLANG) -q -Werror
+VERIBLE_FLAGS := $(if $(wildcard .verible-format),--flagfile=.verible-format)
+FORMAT_FILES = $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \) | sort)
+# Every flop of the control core and of the context transfer queue is an idscp_tmr_reg.
+TMR_ONLY_DIRS = $(wildcard rtl/ctrl_core rtl/ctq)
+MAX_COLUMNS := 100
+
+.PHONY: all lint lint-format lint-structure test elab clean
+all: lint test elab
+
+lint: $(addprefix lint.,$(TOPS)) lint-format lint-structure
+
+lint.%:
+	@echo "lint: $*"
+	@$(VERILATOR_LINT) $(call top_fargs,$*) --top-module $*
+	@$(VERILATOR_LINT) +define+$(BRINGUP_DEFINE) $(call top_fargs,$*) --top-module $*
+	@$(SLANG_LINT) $(call top_fargs,$*) --top $*
+	@$(SLANG_LINT) -D $(BRINGUP_DEFINE) $(call top_fargs,$*) --top $*
+
+lint-format:
+	@echo "lint: verible-verilog-format --verify"
+	@fail=0; \
+	for f in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) $(VERIBLE_FLAGS) --verify $$f > /dev/null 2>&1 || { \
+	    echo "format: $$f would change" \
+	         "(run $(VERIBLE_FORMAT) --inplace $(VERIBLE_FLAGS) $$f)"; \
+	    fail=1; }; \
+	done; \
+	exit $$fail
+
+lint-structure:
+	@echo "lint: structure (TMR-only folders, line length)"
+	@fail=0; \
+	hits=$$(grep -rnE '^[^/]*\b(always_ff|always_latch|always[[:space:]]*@)' \
+	  --include='*.sv' --include='*.svh' $(TMR_ONLY_DIRS) /dev/null || true); \
+	if [ -n "$$hits" ]; then \
+	  echo "$$hits"; \
+	  echo "structure: rtl/ctrl_core and rtl/ctq hold no flops of their own;" \
+	       "every register there is an idscp_tmr_reg instance"; \
+	  fail=1; \
+	fi; \
+	long=$$(LC_ALL=C.UTF-8 grep -rnE '^.{$(shell echo $$(($(MAX_COLUMNS)+1))),}' rtl dv || true); \
+	if [ -n "$$long" ]; then \
+	  echo "$$long"; \
+	  echo "structure: lines longer than $(MAX_COLUMNS) columns in rtl/ or dv/"; \
+	  fail=1; \
+	fi; \
+	exit $$fail
+
+include dv/tests/cases/programs.mk
+
+# ---------------------------------------------------------------------------------------------
+# test: dv/unit/<name>/ holds tb.f (the testbench's own files), rtl_lists (RTL file lists, one a
+# line), optionally configs (server_main and/or bringup_min) and programs (the programs of
+# dv/tests/cases it loads); the top is tb_<name>.
+UNITS := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
+TESTS ?= $(UNITS)
+SELECTED_UNITS := $(sort $(foreach t,$(TESTS),\
+  $(or $(filter $(t),$(UNITS)),$(filter $(t)_%,$(UNITS)))))
+unit_configs = $(or $(shell sed -e 's/$(hash).*//' dv/unit/$(1)/configs 2>/dev/null),server_main)
+# Test ids: <unit>.<config>; each builds in build/unit/<unit>_<config>/.
+TEST_IDS := $(foreach u,$(SELECTED_UNITS),$(addprefix $(u).,$(call unit_configs,$(u))))
+t_unit = $(word 1,$(subst ., ,$(1)))
+t_cfg = $(word 2,$(subst ., ,$(1)))
+t_name = $(call t_unit,$(1))_$(call t_cfg,$(1))
+t_dir = $(BUILD)/unit/$(call t_name,$(1))
+t_defines = $(if $(filter bringup_min,$(call t_cfg,$(1))),+define+$(BRINGUP_DEFINE))
+# Programs a top-level test runs (dv/unit/<name>/programs, built by dv/tests/cases/programs.mk).
+t_programs = $(shell sed -e 's/$(hash).*//' dv/unit/$(call t_unit,$(1))/programs 2>/dev/null)
+t_fargs = $(addprefix -f ,$(shell sed -e 's/$(hash).*//' dv/unit/$(call t_unit,$(1))/rtl_lists \
+  2>/dev/null)) -f dv/unit/$(call t_unit,$(1))/tb.f
+
+# Elaboration-time parameter checks ($fatal in IDSCP_STATIC_ASSERT) stay errors under -Wno-fatal.
+VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
+  --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet
+TEST_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet
+
+# A test passes when its simulation exits 0 and its last output line is TEST PASSED (the lines
+# Verilator itself prints, starting with "- ", are not test output). Each test target always
+# succeeds and records PASS or FAIL; the summary decides.
+test.%:
+	@d=$(call t_dir,$*); \
+	rm -f $$d/result $$d/run.log; \
+	mkdir -p $$d; \
+	reason=""; \
+	progs="$(addprefix sw.,$(call t_programs,$*))"; \
+	if [ -n "$$progs" ] && ! flock $(BUILD)/sw.lock $(MAKE) --no-print-directory $$progs \
+	     > $$d/sw.log 2>&1; then \
+	  reason="program build failed"; \
+	elif ! timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call t_defines,$*) --Mdir $$d/obj \
+	     $(call t_fargs,$*) --top-module tb_$(call t_unit,$*) -o Vtb > $$d/build.log 2>&1; then \
+	  reason="build failed or timed out"; \
+	else \
+	  rc=0; \
+	  timeout $(TEST_TIMEOUT) $$d/obj/Vtb $(TEST_PLUSARGS) > $$d/run.log 2>&1 || rc=$$?; \
+	  last=$$(grep -v '^- ' $$d/run.log | tail -n 1 || true); \
+	  if [ $$rc -ne 0 ]; then \
+	    reason="exit status $$rc"; \
+	  elif [ "$$last" != "TEST PASSED" ]; then \
+	    reason="last line is not TEST PASSED"; \
+	  fi; \
+	fi; \
+	if [ -z "$$reason" ]; then \
+	  echo "PASS $(call t_name,$*)" > $$d/result; \
+	  echo "PASS $(call t_name,$*)"; \
+	else \
+	  echo "FAIL $(call t_name,$*) ($$reason)" > $$d/result; \
+	  echo "FAIL $(call t_name,$*) ($$reason)"; \
+	  case "$$reason" in \
+	    program*) echo "---- $$d/sw.log"; tail -n 40 $$d/sw.log ;; \
+	    build*) echo "---- $$d/build.log"; tail -n 80 $$d/build.log ;; \
+	    *) echo "---- $$d/run.log"; tail -n 200 $$d/run.log ;; \
+	  esac; \
+	fi
+
+test: $(addprefix test.,$(TEST_IDS))
+	@mkdir -p $(BUILD); \
+	: > $(BUILD)/results.txt; \
+	for d in $(foreach i,$(TEST_IDS),$(call t_dir,$(i))); do \
+	  if [ -f $$d/result ]; then cat $$d/result; else echo "FAIL $${d##*/} (no result)"; fi \
+	    >> $(BUILD)/results.txt; \
+	done; \
+	passed=$$(grep -c '^PASS' $(BUILD)/results.txt || true); \
+	failed=$$(grep -c '^FAIL' $(BUILD)/results.txt || true); \
+	echo "==== unit tests (build/results.txt)"; \
+	cat $(BUILD)/results.txt; \
+	if [ -z "$(TEST_IDS)" ]; then echo "no test selected (TESTS=\"$(TESTS)\")"; fi; \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test-summary.txt; \
+	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
+
+# ---------------------------------------------------------------------------------------------
+# elab: Yosys reads each top (both configurations) with SYNTHESIS defined. check -assert fails on
+# combinational loops, multiple drivers and undriven cell inputs; the select fails on any latch
+# (the clock-gate model has none: it samples its enable on the falling clock edge). read_slang
+# drives a variable that nothing assigns with a constant X through a buffer cell, which check
+# does not report; the awk line finds such buffers in the elaborated netlist.
+YOSYS_CHECKS := proc; flatten; check -assert; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+find_x_drivers = awk '/^ *cell \$$buf /{buf=1} buf && /connect \\A [0-9]+.x+$$/{x=1} \
+  buf && x && /connect \\Y /{print "undriven (X-driven): " $$3; n++} /^ *end$$/{buf=0; x=0} \
+  END{exit n > 0}'
+
+elab: $(addprefix elab.,$(TOPS))
+
+elab.%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $*"
+	@for cfg in main bringup_min; do \
+	  if [ $$cfg = main ]; then log=$(BUILD)/elab/$*; def=""; \
+	  else log=$(BUILD)/elab/$*.$$cfg; def="-D $(BRINGUP_DEFINE)"; fi; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $$log.log -p "read_slang -D SYNTHESIS $$def \
+	    $(call top_fargs,$*) --top $*; hierarchy -top $*; $(YOSYS_CHECKS); \
+	    write_rtlil $$log.il" > /dev/null 2>&1 || { \
+	    echo "elab: $* ($$cfg) failed, see $$log.log"; grep -E 'ERROR|Warning' $$log.log; \
+	    exit 1; }; \
+	  $(find_x_drivers) $$log.il || { echo "elab: $* ($$cfg) has undriven signals"; exit 1; }; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
++incdir+dv/base
+dv/unit/common_cdc/tb_common_cdc.sv

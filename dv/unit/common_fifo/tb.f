@@ -1,0 +1,2 @@
++incdir+dv/base
+dv/unit/common_fifo/tb_common_fifo.sv

@@ -1,0 +1,42 @@
+// idscp_sync: two-flop synchronizer for signals entering the clk_i domain.
+// Function: each bit of d_i passes through two flops clocked by clk_i; q_o is the second flop.
+// Use only for single-bit signals or for multi-bit signals that are Gray coded or held stable
+// (for example under a handshake) while they cross. Asynchronous active-low reset to ResetValue.
+// Latency: two to three clk_i cycles; no handshake.
+`include "idscp_assert.svh"
+
+module idscp_sync #(
+    parameter int unsigned             Width      = 1,
+    parameter logic        [Width-1:0] ResetValue = '0
+) (
+    // Destination clock and reset
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    // Asynchronous input, synchronized output
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
+);
+
+  `IDSCP_STATIC_ASSERT(g_width_check, Width >= 1, "idscp_sync: Width must be at least 1")
+
+  // The first stage may go metastable; it resolves within one clk_i period.
+  (* async_reg = "true" *)logic [Width-1:0] meta_q;
+  (* async_reg = "true" *)logic [Width-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= ResetValue;
+      sync_q <= ResetValue;
+    end else begin
+      meta_q <= d_i;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign q_o = sync_q;
+
+  `IDSCP_ASSERT_KNOWN(QKnown, q_o, clk_i, rst_ni)
+  // The output is the input as sampled two edges earlier (the simulation has no metastability).
+  `IDSCP_ASSERT(QIsDelayedInput, $past(rst_ni, 2) |-> (q_o == $past(d_i, 2)), clk_i, rst_ni)
+
+endmodule

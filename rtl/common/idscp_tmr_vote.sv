@@ -1,0 +1,38 @@
+// idscp_tmr_vote: bitwise two-out-of-three majority voter.
+// Function: q_o[i] is the value held by at least two of a_i[i], b_i[i], c_i[i]. err_o is high
+// when any bit of the three inputs disagrees (one upset copy is masked by the vote and reported).
+// Latency: purely combinational, no handshake.
+`include "idscp_assert.svh"
+
+module idscp_tmr_vote #(
+    parameter int unsigned Width = 1
+) (
+    // Three copies of the same value
+    input  logic [Width-1:0] a_i,
+    input  logic [Width-1:0] b_i,
+    input  logic [Width-1:0] c_i,
+    // Voted value and disagreement flag
+    output logic [Width-1:0] q_o,
+    output logic             err_o
+);
+
+  `IDSCP_STATIC_ASSERT(g_width_check, Width >= 1, "idscp_tmr_vote: Width must be at least 1")
+
+  assign q_o   = (a_i & b_i) | (a_i & c_i) | (b_i & c_i);
+  assign err_o = |((a_i ^ b_i) | (a_i ^ c_i));
+
+`ifndef SYNTHESIS
+  // No output bit may differ from two of the three copies, and the flag is raised exactly when
+  // the copies are not all equal.
+  always_comb begin
+    VoteIsMajority :
+    assert final (((q_o ^ a_i) & (q_o ^ b_i)) == '0 && ((q_o ^ a_i) & (q_o ^ c_i)) == '0 &&
+                  ((q_o ^ b_i) & (q_o ^ c_i)) == '0)
+    else $error("assertion %m failed");
+    ErrFlagsDisagreement :
+    assert final (err_o == !((a_i == b_i) && (b_i == c_i)))
+    else $error("assertion %m failed");
+  end
+`endif
+
+endmodule
