@@ -6,7 +6,8 @@
 #   make test [TESTS="a b"]    build and run the unit tests dv/unit/<name>/ (a name also selects
 #                              every test named <name>_*); results in build/results.txt
 #   make elab                  Yosys elaboration of every top: no latch, loop, undriven or
-#                              multiply driven net
+#                              multiply driven net; triplication of the control core survives
+#                              synthesis
 #   make clean
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -53,7 +54,7 @@ FORMAT_FILES = $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \) |
 TMR_ONLY_DIRS = $(wildcard rtl/ctrl_core rtl/ctq)
 MAX_COLUMNS := 100
 
-.PHONY: all lint lint-format lint-structure test elab clean
+.PHONY: all lint lint-format lint-structure test elab elab-tmr clean
 all: lint test elab
 
 lint: $(addprefix lint.,$(TOPS)) lint-format lint-structure
@@ -98,10 +99,11 @@ lint-structure:
 include dv/tests/cases/programs.mk
 
 # ---------------------------------------------------------------------------------------------
-# test: dv/unit/<name>/ holds tb.f (the testbench's own files), rtl_lists (RTL file lists, one a
-# line), optionally configs (server_main and/or bringup_min) and programs (the programs of
-# dv/tests/cases it loads); the top is tb_<name>.
-UNITS := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
+# test: a test dv/unit/<name>/ holds tb.f (the testbench's own files), rtl_lists (RTL file
+# lists, one a line), optionally configs (server_main and/or bringup_min) and programs (the
+# programs of dv/tests/cases it loads); the top is tb_<name>. Folders without rtl_lists hold
+# classes that several tests share.
+UNITS := $(sort $(patsubst dv/unit/%/rtl_lists,%,$(wildcard dv/unit/*/rtl_lists)))
 TESTS ?= $(UNITS)
 SELECTED_UNITS := $(sort $(foreach t,$(TESTS),\
   $(or $(filter $(t),$(UNITS)),$(filter $(t)_%,$(UNITS)))))
@@ -188,7 +190,26 @@ find_x_drivers = awk '/^ *cell \$$buf /{buf=1} buf && /connect \\A [0-9]+.x+$$/{
   buf && x && /connect \\Y /{print "undriven (X-driven): " $$3; n++} /^ *end$$/{buf=0; x=0} \
   END{exit n > 0}'
 
-elab: $(addprefix elab.,$(TOPS))
+elab: $(addprefix elab.,$(TOPS)) elab-tmr
+
+# Triplication survives synthesis: Yosys synthesizes and flattens the control core (both
+# configurations) and lint/tmr_check.py finds three flops for every bit of every idscp_tmr_reg
+# and no other flop.
+TMR_TOPS := idscp_cc_core
+elab-tmr: $(addprefix elab-tmr.,$(TMR_TOPS))
+
+elab-tmr.%:
+	@mkdir -p $(BUILD)/elab
+	@for cfg in main bringup_min; do \
+	  log=$(BUILD)/elab/tmr.$*.$$cfg; \
+	  def=$$([ $$cfg = main ] || echo "-D $(BRINGUP_DEFINE)"); \
+	  echo "elab: triplication of $* ($$cfg)"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $$log.log -p "read_slang -D SYNTHESIS $$def \
+	    $(call top_fargs,$*) --top $*; hierarchy -top $*; synth -flatten -top $*; \
+	    write_json $$log.json" > /dev/null 2>&1 || { \
+	    echo "elab: synthesis of $* ($$cfg) failed, see $$log.log"; exit 1; }; \
+	  python3 lint/tmr_check.py $$log.json $* || exit 1; \
+	done
 
 elab.%:
 	@mkdir -p $(BUILD)/elab

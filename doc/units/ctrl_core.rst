@@ -325,7 +325,11 @@ architectural result (it is scrubbed at the next edge).
 Triplicated registers (upset injection)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-There is no flop in ``rtl/ctrl_core`` other than ``idscp_tmr_reg`` instances. Each instance is
+There is no flop in ``rtl/ctrl_core`` other than ``idscp_tmr_reg`` instances: ``make lint``
+fails on any ``always_ff`` in the folder, and ``make elab`` (target ``elab-tmr``) synthesizes and
+flattens the core with Yosys in both configurations and fails unless every flop of the netlist is
+one of the three copies of an ``idscp_tmr_reg`` bit and every bit still has three (measured: 6978
+flops, 2326 triplicated bits, in both configurations). Each instance is
 named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q``. A test forces
 ``<path>.copy_b_q[bit]`` for one cycle. Instances (path below ``idscp_cc_core``, width):
 
