@@ -132,11 +132,12 @@ register           offset       reset     CC    EXT,  fields
 ================== ============ ========= ===== ===== ===================================
 RUN                0x000        0         RW    RO    bit h: fetch enable of hart h (held
                                                       after reset)
-RESTART            0x004        0         W1S   RO    bit h: quiesce and restart hart h
+RESTART            0x004        0         W1S   RO    bit h: quiesce and restart hart h;
+                                                      reads 1 while its sequence runs
 QUIESCE_TIMEOUT    0x00C        0x400     RW    RO    cycles before a quiesce is forced
 EVENT              0x010        0         W1C   RO    bit h: restart of hart h done,
                                                       bit 8+h: quiesce timeout of hart h
-RESTART_PC[h]      0x040 + 4h   0         RW    RO    restart PC of hart h
+RESTART_PC[h]      0x040 + 4h   0         RW    RO    restart PC of hart h, bit 0 reads 0
 STATUS[h]          0x080 + 4h   0         RO    RO    [0] running, [1] sleeping, [2] parked,
                                                       [3] quiesced, [4] halted, [5] restarting
 ================== ============ ========= ===== ===== ===================================

@@ -332,10 +332,11 @@ package idscp_pkg;
 
   // ---------------------------------------------------------------------------------------------
   // Run control of one compute hart (run controller -> compute core) and its status.
-  // Restart sequence: quiesce_req rises; the core gates fetch, flushes the hart, cancels its
-  // ungranted requests, lets granted TCM accesses finish and committed stores drain, then raises
-  // quiesced. The run controller bumps epoch and pulses restart for one cycle with restart_pc; the
-  // core clears the hart's CSRs and registers and starts at restart_pc when run is set.
+  // Restart sequence: the run controller bumps epoch and raises quiesce_req; the core gates
+  // fetch, flushes the hart, cancels its ungranted requests, lets granted TCM accesses finish and
+  // committed stores drain, then raises quiesced. The run controller then pulses restart for one
+  // cycle with restart_pc; the core clears the hart's CSRs and registers and starts at restart_pc
+  // when run is set.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic   run;          // fetch enable; a set bit wakes the hart on the next cycle

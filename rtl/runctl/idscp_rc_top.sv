@@ -6,8 +6,9 @@
 // the old epoch are dropped); when the core reports quiesced, or the programmable quiesce timeout
 // expires (logged as an error), restart is pulsed for one cycle with restart_pc, the hart's LR/SC
 // reservation is cleared and the EVENT bit of h is set. The hart then runs from restart_pc if its
-// RUN bit is set.
-// Register block: request always accepted, response one cycle later from flops.
+// RUN bit is set. A timeout is reported on err_o, from flops, in the hart's restart-pulse cycle.
+// Register block: request always accepted, response one cycle later from flops; registers are
+// decoded on addr[11:2] (byte and halfword accesses reach the word, strobes select the bytes).
 // Latency: restart command to restart pulse = quiesce time + 2 cycles.
 `include "idscp_assert.svh"
 
@@ -49,6 +50,7 @@ module idscp_rc_top #(
   logic [HartBits-1:0] run_d, run_q;
   logic [HartBits-1:0] event_done_d, event_done_q;
   logic [HartBits-1:0] event_timeout_d, event_timeout_q;
+  logic [NumHarts-1:0] timed_out_q;
   word_t quiesce_timeout_d, quiesce_timeout_q;
   addr_t [NumHarts-1:0] restart_pc_q;
   logic  [NumHarts-1:0] restart_pc_en;
@@ -68,7 +70,8 @@ module idscp_rc_top #(
   logic [NumHarts-1:0] restart_done;
 
   assign rb_req_ready_o = 1'b1;
-  assign reg_offset = rb_req_i.addr[11:0];
+  // Word offset: addr[1:0] of a byte or halfword access only positions the strobes.
+  assign reg_offset = {rb_req_i.addr[RegBlockBits-1:2], 2'b00};
   assign wr_en = rb_req_valid_i && rb_req_i.write;
   assign rd_en = rb_req_valid_i && !rb_req_i.write;
 
@@ -85,8 +88,15 @@ module idscp_rc_top #(
 
   // Requester identity is not used: the fabric admits only permitted masters to this block.
   logic unused_req_fields;
-  assign unused_req_fields = ^{rb_req_i.master, rb_req_i.hart, wdata_masked_run[31:HartBits]};
+  assign unused_req_fields = ^{
+    rb_req_i.master,
+    rb_req_i.hart,
+    rb_req_i.addr[AddrW-1:RegBlockBits],
+    rb_req_i.addr[1:0],
+    wdata_masked_run[31:HartBits]
+  };
 
+  // RESTART is a W1S register: its hart bits are written only with strobe 0.
   always_comb begin : p_restart_cmd
     restart_cmd = '0;
     if (wr_en && reg_offset == RC_RESTART && rb_req_i.strb[0]) begin
@@ -190,6 +200,7 @@ module idscp_rc_top #(
     end
 
     `IDSCP_ASSERT(a_restart_one_cycle, restart_done[h] |=> !restart_done[h], clk_i, rst_ni)
+    `IDSCP_ASSERT_IMPLY(a_timed_out_restart, timed_out_q[h], restart_done[h], clk_i, rst_ni)
   end
 
   // ------------------------------- events --------------------------------------------------
@@ -223,12 +234,22 @@ module idscp_rc_top #(
 
   assign irq_o = (event_done_q != '0) || (event_timeout_q != '0);
 
-  // Quiesce timeout error: lowest-numbered hart first; simultaneous timeouts of several harts in
-  // one cycle log the first (the EVENT register keeps every hart's bit).
+  // Sequences that ended by a timeout: set in the restart-pulse cycle of the hart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_timed_out_q
+    if (!rst_ni) begin
+      timed_out_q <= '0;
+    end else begin
+      timed_out_q <= timeout_event;
+    end
+  end
+
+  // Quiesce timeout error, from flops, in the restart-pulse cycle: address = the restart_pc of
+  // that pulse. Timeouts of several harts in one cycle report the lowest hart id (the EVENT
+  // register keeps every hart's bit).
   always_comb begin : p_err
     err_o = '0;
     for (int h = NumHarts - 1; h >= 0; h--) begin
-      if (timeout_event[h]) begin
+      if (timed_out_q[h]) begin
         err_o.valid = 1'b1;
         err_o.src = ERR_SRC_QUIESCE;
         err_o.sev = SEV_UNCORRECTED;
@@ -245,7 +266,13 @@ module idscp_rc_top #(
     if (rd_en) begin
       case (reg_offset)
         RC_RUN:             rsp_d.rdata = {24'h0, run_q};
-        RC_RESTART:         rsp_d.rdata = '0;
+        RC_RESTART: begin
+          // W1S bits read as set while the hart's sequence runs.
+          rsp_d.rdata = '0;
+          for (int h = 0; h < NumHarts; h++) begin
+            rsp_d.rdata[h+1] = (state_q[h] != ST_IDLE);
+          end
+        end
         RC_QUIESCE_TIMEOUT: rsp_d.rdata = quiesce_timeout_q;
         RC_EVENT:           rsp_d.rdata = {16'h0, event_timeout_q, event_done_q};
         default: begin

@@ -1,0 +1,2 @@
++incdir+dv/base
+dv/unit/runctl/tb_runctl.sv
