@@ -8,6 +8,7 @@
 #   make elab                  Yosys elaboration of every top: no latch, loop, undriven or
 #                              multiply driven net; triplication of the control core survives
 #                              synthesis
+#   make synth [SYNTH_TOP=t]   OpenROAD-flow-scripts synthesis and timing report (syn/synth.mk)
 #   make clean
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -97,6 +98,8 @@ lint-structure:
 	exit $$fail
 
 include dv/tests/cases/programs.mk
+# make synth: synthesis and timing of one top (not part of make lint test elab).
+include syn/synth.mk
 
 # ---------------------------------------------------------------------------------------------
 # test: a test dv/unit/<name>/ holds tb.f (the testbench's own files), rtl_lists (RTL file

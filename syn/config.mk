@@ -1,0 +1,46 @@
+# OpenROAD flow settings of Idaho-SCP on ASAP7 (used by make synth and make pnr).
+# IDSCP_TOP selects the configuration: idscp_top (server-main) or idscp_top_bringup_min.
+IDSCP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# Any other top of lint/tops.txt (a unit) is synthesized from its own file lists with the generic
+# unit constraints (syn/unit.sdc, clock clk_i).
+IDSCP_TOP ?= idscp_top_bringup_min
+IDSCP_LISTS := $(shell awk -v t=$(IDSCP_TOP) '$$1 == t { for (i = 2; i <= NF; i++) print $$i }' \
+  $(IDSCP_ROOT)/lint/tops.txt)
+ifeq ($(strip $(IDSCP_LISTS)),)
+  $(error syn/config.mk: top $(IDSCP_TOP) is not listed in lint/tops.txt)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(IDSCP_TOP)
+export DESIGN_NICKNAME = $(IDSCP_TOP)
+export VERILOG_FILES = $(foreach l,$(IDSCP_LISTS),$(addprefix $(IDSCP_ROOT)/,\
+  $(shell grep -v '^+' $(IDSCP_ROOT)/$(l))))
+export VERILOG_INCLUDE_DIRS = $(IDSCP_ROOT)/rtl/common
+export VERILOG_DEFINES = -D IDSCP_ASAP7_MACROS
+IDSCP_SDC := $(if $(filter idscp_top idscp_top_bringup_min,$(IDSCP_TOP)),idscp.sdc,unit.sdc)
+export SDC_FILE = $(IDSCP_ROOT)/syn/$(IDSCP_SDC)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SYNTH_HIERARCHICAL = 1
+# Delay target of the ABC mapping: the clk_core period of both constraint files.
+export ABC_CLOCK_PERIOD_IN_PS = 2500
+
+# Slow (WC) and fast (BC) corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SRAM macros the RAM wrappers may instantiate.
+IDSCP_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+  fakeram7_256x256 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeram_256x64 fakeram_256x128 fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 \
+  fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(IDSCP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(IDSCP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
