@@ -616,7 +616,8 @@ every responder), sample (handshakes, completions, error outputs).
        LR / SC success and failure, reservation cleared by another hart's store, all AMOs
      - ``dc_errors``
      - ``ecc single``, ``ecc double``, ``tag parity``, ``poison committed``,
-       ``poison killed / cancelled``, ``atomics directed``
+       ``poison killed / cancelled``, ``atomics directed``, ``fill error beat``,
+       ``poison one hart``
    * - FENCE with buffered stores, FENCE without, FENCE.I with and without I-cache busy and
        stores in flight, FENCE.I of every hart at once, random traffic with many fences
      - ``dc_fence``
@@ -624,12 +625,14 @@ every responder), sample (handshakes, completions, error outputs).
    * - kills and flushes at high rate; epoch change with an issued uncached load, an unissued
        one, a fill, a register access in flight and buffered stores; reset under traffic twice
      - ``dc_flush``
-     - ``epoch uncached issued``, ``epoch uncached not issued``, ``epoch fill``,
-       ``epoch register``, ``reset under traffic``
+     - ``epoch uncached issued``, ``epoch uncached not issued``, ``epoch uncached presented``,
+       ``stale ... issued after the epoch change``, ``epoch fill``, ``epoch register``,
+       ``reset under traffic``
    * - streaming word loads, 20-cycle fill latency, no back-pressure, N harts and one hart over
        cold buffers; compared with 4 bytes/cycle
      - ``dc_stream``
-     - prints ``bytes/cycle 4-hart`` and ``bytes/cycle 1-hart``
+     - prints ``STREAM 4-hart``, ``STREAM 1-hart`` and ``STREAM target 4.00 bytes/cycle:
+       met|missed`` (a miss does not fail the test; it is a known issue)
 
 Not covered: ``dc_enable_i`` = 0, changes of the segment table or the firewall window under
 traffic, the starvation guard of ``lsu_req_ready_o`` (not observed directly), TCM

@@ -81,10 +81,15 @@ Pipeline handshake and timing
   failure, 0 for FENCE and FENCE.I. A completion with ``fault = 1`` carries ``cause`` (the
   pipeline uses the request address as mtval).
 * ``epoch_i[h]`` change: a parked request of hart h that has not been issued is cancelled (no
-  completion); responses that belong to the old epoch are discarded. Committed stores of hart h
-  in the store buffer still drain.
-* ``idle_o[h]`` is high when hart h has no request in M or W, no parked request, no issued
-  register, fast-page, uncached or TCM request without its response, and no store-buffer entry
+  completion, also when its result is ready but not yet on ``lsu_cpl``); responses that belong
+  to the old epoch are discarded. A request already issued into its port's output register stays
+  presented until the port accepts it (a request is never withdrawn), and its response is
+  discarded. A completion already presented on ``lsu_cpl`` stays until accepted: the run
+  controller changes the epoch after the hart is quiesced (``idle_o``). Committed stores of hart
+  h in the store buffer still drain.
+* ``idle_o[h]`` is high when hart h has no request in M or W, no parked request, no completion
+  waiting on ``lsu_cpl``, no issued register, fast-page, uncached or TCM request without its
+  response, and no store-buffer entry
   whose write is not yet acknowledged (for a cacheable store: acknowledged and its cache line
   updated, see the ordering rules). Line fills and prefetches are not counted (they complete on
   their own).
@@ -104,7 +109,7 @@ load overlapping an own store-buffer entry         DONE      forwarded, if one e
 load overlapping other entries (any hart)          PARKED    replayed after the entry's ack
 load or store, shared register segment             PARKED    register bus after commit
 load or store, hart fast page                      PARKED    fast-page bus after commit
-load, external non-cacheable or device segment     PARKED    ``unc`` port after commit
+load, external non-cacheable or device segment     PARKED    ``unc`` port after commit (1)
 store, DTCM or external segment                    DONE      enters the store buffer at commit
 store to the ITCM                                  FAULT     7 (store/AMO access), firewall event
 store to the private DTCM window                   FAULT     7, firewall event
@@ -117,6 +122,10 @@ private segment, AXI subordinate block, hole       FAULT     5 (load) / 7 (store
 TCM window past the configured TCM size            FAULT     5 / 7
 external segment with ``cmp_enable`` = 0           FAULT     5 / 7
 ================================================== ========= ================================
+
+(1) An uncached load that overlaps an unacknowledged store-buffer entry of another hart waits
+and replays after the next acknowledge, as a cacheable load does; its own hart's stores are all
+acknowledged before it issues.
 
 A parked load or register access that receives an error or poisoned data completes with
 ``fault = 1``, cause 5 (loads, LR) or 7 (stores, AMO, SC). With ``dc_enable_i`` = 0 cacheable
@@ -134,8 +143,15 @@ Ordering rules
   same hart right behind an overlapping store still in W, parks and replays after the next
   acknowledge. Loads of other harts that overlap an unacknowledged entry park the same way.
 * A store of a hart merges into a queued entry of the same hart and doubleword (DTCM: the same
-  32-bit word) until the entry is presented on its port. Device stores never merge. Entries issue
-  in age order; device stores use one AXI tag per hart and therefore stay in order.
+  32-bit word) until the entry is presented on its port: the memory port's valid for an external
+  entry; for a DTCM entry, the cycle it is offered to the unit's TCM port arbiter (where X-stage
+  loads may still win the port for up to three cycles). Device stores never merge; the device
+  attribute applies to external segments only (DTCM stores merge). Entries issue in age order;
+  device stores use one AXI tag per hart and therefore stay in order.
+* Writes with different AXI IDs may be performed and acknowledged in any order, so an external
+  entry is not issued while an older entry to the same doubleword (any hart) is issued and not
+  acknowledged. Memory, the acknowledges and the cache line updates therefore see writes to one
+  doubleword in the same order.
 * On the OKAY acknowledge of a cacheable store the entry's bytes update the cache line if it is
   present (the two SECDED words of the doubleword are corrected, merged and re-encoded; the line
   stays valid, no refill). Until that update is done the entry still counts as unacknowledged:
@@ -209,13 +225,14 @@ Stages
   (the pipeline request; in cycles without one a replay of a parked load, then a store update
   lookup) reads tag and data of its bank. The other bank serves, in this order, a store update
   row write, a fill-buffer write (tag and data of the victim way), or the next-line check: the
-  tags of line + 1 (line + 1 of an even set is in the same row of the odd bank, of an odd set in
-  the next row of the even bank). A write whose bank the primary lookup uses waits (starvation
-  guard above). TCM loads are presented to the TCM port (``idscp_dc_tcm_arb``).
+  tags of the prefetch target, line + 1 or line + 3, both in the other bank (line + 1 of an even
+  set is in the same row of the odd bank, of an odd set in the next row of the even bank; line +
+  3 one row further). A write whose bank the primary lookup uses waits (starvation guard above).
+  TCM loads are presented to the TCM port (``idscp_dc_tcm_arb``).
 * M: address decode (``idscp_dc_decode``), tag compare with parity, way and word select (39 bits
   registered), fill-buffer lookup, store-buffer lookup and the same-hart store-in-W check; the
-  next-line tag compare and the MSHR match of line + 1. A store update lookup ends here: the hit
-  way's whole row goes to the store update.
+  next-line tag compare and the MSHR match of the prefetch target. A store update lookup ends
+  here: the hit way's whole row goes to the store update.
 * W (``idscp_dc_wstage``): SECDED decode of the one word, data source select (cache, fill buffer,
   store buffer, TCM response), alignment and extension, status; then MSHR match or allocation
   (demand miss, else prefetch), slot write, store-buffer write on commit.
@@ -231,17 +248,25 @@ Structures
   cycle in which its bank is free, then the entry frees; a bad or stale line frees without writing.
 * Parked slots (``idscp_dc_park``): one per hart; states replay, need-MSHR, wait-store-buffer,
   wait-fill (beat broadcast captured with alignment), issue and wait-response per port, FENCE,
-  FENCE.I, done. Completions are chosen round-robin into a registered ``lsu_cpl``.
+  FENCE.I, done. A slot issues when its request is loaded (fixed priority over harts) into the
+  port's output register, which presents it from flops until accepted, independent of the slot.
+  Completions are chosen round-robin into a registered ``lsu_cpl``.
 * Store buffer (``idscp_dc_sb``): circular, head (retire), issue pointer, tail; per-entry
   valid/issued/update-pending/acknowledged bits; merge, forwarding and acknowledge matching by parallel
-  compares over the entries.
+  compares over the entries. Per entry a dependency vector, written with the entry (the same
+  doubleword compare as the merge), names the older unacknowledged external entries to its
+  doubleword; the entry issues when its vector is clear (bits clear at the acknowledges).
 * Prefetcher (``idscp_dc_prefetch``): every cacheable demand load (pipeline or replay) of line L
-  in W triggers line L + 1 in the same 4 KB page. It allocates an MSHR (critical doubleword 0)
-  when the load's next-line check was made and found L + 1 neither cached (a tag with bad parity
-  counts as present) nor in an MSHR (in M and again in W), an MSHR is free, the W request does
-  not allocate in the same cycle and no parked load waits for an MSHR or replays. A check that
-  lost its bank to a write is dropped; the next load of the line triggers again. No probe cycles
-  and no per-hart state: each stream runs one line ahead of its loads.
+  in W triggers a target line in the same 4 KB page: L + 3 (far) when the load reads an odd word
+  and, in X, the MSHRs allowed far prefetches for its hart; else L + 1 (near). Far prefetches are
+  allowed for hart h when an MSHR is free, a second one is free or has its line complete, and no
+  MSHR is in use by another hart: a single stream keeps up to three lines ahead of its loads,
+  several streams share the MSHRs one line ahead each. The prefetch allocates an MSHR (critical
+  doubleword 0) when the load's check was made and found the target neither cached (a tag with
+  bad parity counts as present) nor in an MSHR (in M and again in W), the room rule above holds
+  again in W, the W request does not allocate in the same cycle and no parked load waits for an
+  MSHR or replays. A check that lost its bank to a write is dropped; the next load of the line
+  triggers again. No probe cycles and no per-hart stream state.
 * Store update (``idscp_dc_stupd``): takes the oldest store-buffer entry acknowledged OKAY and
   cacheable, looks its line up (primary port), holds the hit way's row, merges the doubleword
   (correct, insert bytes, re-encode) and writes the row back into that way through the other-bank
@@ -256,10 +281,11 @@ Timing notes
 
 * X: adder output to RAM address (set index) and to the TCM request (a 11-bit compare for the TCM
   window) and the TCM arbiter; after the adder only the bank select (address bit 5) of the RAM
-  address multiplexers and, for the next-line row, a (log2(Sets) - 1)-bit increment.
+  address multiplexers and, for the next-line row, a (log2(Sets) - 1)-bit increment by 0, 1 or 2
+  (address bits 5 and 2 and a per-hart far-prefetch flag from the MSHR flops).
 * M: RAM output, tag compare (19 bits), way and word multiplexers (bank 2:1, 16:1 + 2:1) into
-  flops; decode and store-buffer compares run from flops in parallel. The next line (27-bit
-  increment) is computed from the M flops in parallel with the RAM access; its tag compare and
+  flops; decode and store-buffer compares run from flops in parallel. The prefetch target (27-bit
+  add of 1 or 3) is computed from the M flops in parallel with the RAM access; its tag compare and
   the MSHR compares end in a flop.
 * Store update: SECDED decode, byte merge and encode of one doubleword run from the held row
   (flops) to the RAM write data.
@@ -271,42 +297,28 @@ Timing notes
 Status (what was run)
 =====================
 
-* Lint: Verilator ``-Wall`` with ``lint/verilator.vlt`` clean for ``rtl/dcache`` on server-main and
-  on a bringup-min instance (the only remaining warning is inside the common RAM model); slang
-  clean on both; Verible format verified per file; Yosys ``read_slang -D SYNTHESIS``,
-  ``hierarchy``, ``proc``, ``check -assert`` passes on both configurations.
-* A designer's scratch simulation (not part of the test suite) with a 20-cycle memory model and a
-  TCM model, on both configurations and with two pipeline models (one request in flight per hart;
-  back-to-back issue per hart, where a park flushes the hart's two younger requests and the hart
-  resumes two cycles after its completion): load miss and hit, hit-under-miss across harts, byte
-  and halfword loads, store merging, forwarding, FENCE, device stores and loads, DTCM store and
-  load, register-bus load, AMO add, LR, SC success and failure, FENCE.I; store update of cached
-  lines (byte, halfword and word stores, then loads of another hart hit the updated line without
-  a refill); stores of one hart racing line fills and loads of two other harts over 24 lines, then
-  checked by loads of all harts. All checks passed with assertions on.
-* Streaming loads (each hart word loads over its own cold buffer, buffers contiguous, 20-cycle
-  memory latency, bytes of retired loads / cycles from first issue to last retire):
-
-  ============================= ============= ============= =============
-  configuration, pipeline model 2 KB / hart   8 KB / hart   one hart, 2 KB
-  ============================= ============= ============= =============
-  server-main, back-to-back     3.94          3.98          1.78
-  server-main, one in flight    3.92          3.96          1.31
-  bringup-min (2 harts), b-t-b  2.07          n/a           1.78
-  bringup-min, one in flight    2.12          n/a           1.31
-  ============================= ============= ============= =============
-
-  With buffers 64 KB apart (every hart on the same sets of the 2-way cache) server-main reaches
-  3.69 (lines of one hart are evicted by the fills of the others before they are read).
+* Lint (``make lint.idscp_dc_top``): Verilator ``-Wall`` reports one warning, inside the common
+  RAM model's random power-up initialisation (unused bits of its random word for widths that are
+  not a multiple of 32), which stops the target before its later steps; run by hand, Verilator on
+  bringup-min reports the same single warning, and slang is clean on both configurations. Verible
+  format verified per file. ``make elab.idscp_dc_top`` (Yosys) passes on both configurations.
+* Unit tests ``dc`` (random), ``dc_order``, ``dc_errors``, ``dc_fence``, ``dc_flush`` on
+  server-main and bringup-min and ``dc_stream`` on server-main (``make test`` with those names):
+  all pass with assertions on; the test plan lists what each covers.
+* Streaming loads (``make test TESTS=dc_stream``; each hart word loads over its own cold 2 KB
+  buffer, buffers contiguous, 20 cycles from the fill request handshake to the first beat, bytes
+  of retired loads / cycles from first issue to last retire, round-robin issue, an accepted
+  completion taking the next X slot): 3.82 bytes per cycle with 4 harts, 3.31 with one hart.
+  With line + 1 prefetches only, the same test measured 3.82 and 1.81.
 
 Known limitations
 =================
 
-* Streaming bandwidth: a single-issue pipeline retires at most one 4-byte load per cycle, so the
-  4-hart figure is bounded by 4 x (loads) / (loads + cold-start latency) and approaches 4 bytes
-  per cycle only with long buffers (3.98 with 8 KB per hart); 4.00 is not reached. A single hart
-  issuing every cycle consumes a line in 8 cycles, faster than one line of prefetch look-ahead
-  covers the 24-cycle fill: it parks once per line (1.78). A deeper look-ahead needs a check of
-  line + 2, which is in the bank of the load's own line (a prefetch copy of the tags would allow
-  it).
+* Streaming bandwidth (target 4 bytes per cycle with 4 harts: missed): a single-issue pipeline
+  retires at most one 4-byte load per cycle, so the figure is bounded by 4 x loads / (loads +
+  cold-start cycles) and stays below 4.00 for any finite buffer; with 2 KB per hart the four cold
+  misses (about 25 cycles), the second lines of the harts (all MSHRs busy with the first fills)
+  and the end of the streams, when fewer harts remain, cost about 95 cycles. A single hart keeps
+  up to three lines ahead; it still parks about every second line, when the far prefetch finds no
+  room or its check loses its bank to a fill write.
 * Store write errors are not retried; the entry is retired.

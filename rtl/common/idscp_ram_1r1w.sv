@@ -134,12 +134,13 @@ module idscp_ram_1r1w #(
     // Simulation model only: random power-up contents.
     localparam int unsigned RandWords = (Width + 31) / 32;
     initial begin
-      logic [RandWords*32-1:0] rand_word;
+      logic [Width-1:0] rand_word;
       for (int unsigned i = 0; i < Depth; i++) begin
+        rand_word = '0;
         for (int unsigned k = 0; k < RandWords; k++) begin
-          rand_word[k*32+:32] = $urandom;
+          rand_word = Width'({rand_word, 32'($urandom)});
         end
-        mem_q[i] = Width'(rand_word);
+        mem_q[i] = rand_word;
       end
     end
 `endif

@@ -5,10 +5,11 @@
 // the store update's way (double-bit error found by the update). In X the primary
 // lookup (rd_*) reads tag and data of its bank; the other bank serves, in this order, a store
 // update write (data row of one way), a line fill write (tag and data of the victim way), or the
-// next-line check (tags of line + 1). A write to the primary lookup's bank waits (gnt low).
+// next-line check (tags of line + 1, or line + 3 with rd_far_i, the prefetch target). A write
+// to the primary lookup's bank waits (gnt low).
 // In M: hit, way, the addressed 39-bit word and the whole row of the hit way; a tag with bad
 // parity never hits, its way is invalidated and m_tag_err_o reports it; m_next_present_o says
-// whether line + 1 is cached (or has a tag parity error), valid when m_next_valid_o.
+// whether the target is cached (or has a tag parity error), valid when m_next_valid_o.
 // Latency: lookup result in the cycle after the read (M); writes take effect at the clock edge.
 `include "idscp_assert.svh"
 
@@ -21,6 +22,7 @@ module idscp_dc_array #(
     // X: primary lookup read
     input  logic                                                   rd_valid_i,
     input  idscp_pkg::addr_t                                       rd_addr_i,
+    input  logic                                                   rd_far_i,
     // X: line fill write (victim way)
     input  logic                                                   wr_valid_i,
     input  idscp_dc_pkg::line_addr_t                               wr_line_i,
@@ -41,6 +43,8 @@ module idscp_dc_array #(
     output logic                                                   m_tag_err_o,
     output logic                                                   m_next_valid_o,
     output logic                                                   m_next_present_o,
+    output idscp_dc_pkg::line_addr_t                               m_next_line_o,
+    output logic                                                   m_far_o,
     // Invalidation: whole cache, one line in a given way
     input  logic                                                   inv_all_i,
     input  logic                                                   inv_way_valid_i,
@@ -72,7 +76,8 @@ module idscp_dc_array #(
   idx_t            rd_idx;
   row_t            rd_row;
   logic            rd_bank;
-  row_t            nx_row;  // row of line + 1 in the other bank
+  logic [     1:0] nx_step;  // row distance to the checked line
+  row_t            nx_row;  // row of the checked line in the other bank
   idx_t            wr_idx;
   logic            wr_bank;
   tag_t            wr_tag;
@@ -80,17 +85,20 @@ module idscp_dc_array #(
   idx_t            up_idx;
   logic            up_bank;
   logic            nx_chk;
-  logic [Ways-1:0] valid_q                                      [Sets];
-  logic [Ways-1:0] valid_d                                      [Sets];
+  logic [Ways-1:0] valid_q                                              [Sets];
+  logic [Ways-1:0] valid_d                                              [Sets];
   logic            rr_way_q;
   logic            victim;
 
   assign rd_idx = rd_addr_i[LineOffW+:IdxW];
   assign rd_bank = rd_idx[0];
   assign rd_row = rd_idx[IdxW-1:1];
-  // Line + 1 of an even set is in the same row of the odd bank; of an odd set, in the next row of
-  // the even bank (the last set wraps to row 0). A RowW-bit increment after the address adder.
-  assign nx_row = rd_bank ? (rd_row + 1'b1) : rd_row;
+  // The checked line is line + 1, or line + 3 with rd_far_i; both are in the other bank. Line + 1
+  // of an even set is in the same row of the odd bank, of an odd set in the next row of the even
+  // bank; line + 3 one row further (the last sets wrap to row 0). A RowW-bit increment by 0..2
+  // after the address adder.
+  assign nx_step = {1'b0, rd_far_i} + {1'b0, rd_bank};
+  assign nx_row = rd_row + row_t'(nx_step);
   assign wr_idx = wr_line_i[IdxW-1:0];
   assign wr_bank = wr_idx[0];
   assign wr_tag = wr_line_i[LineAddrW-1:IdxW];
@@ -200,6 +208,7 @@ module idscp_dc_array #(
   logic                  m_next_q;
   line_addr_t            m_line_q;
   logic       [     2:0] m_word_sel_q;
+  logic                  m_far_q;
   line_addr_t            m_next_line;
   idx_t                  m_idx;
   idx_t                  m_next_idx;
@@ -222,11 +231,12 @@ module idscp_dc_array #(
     if (rd_valid_i) begin
       m_line_q <= rd_addr_i[AddrW-1:LineOffW];
       m_word_sel_q <= rd_addr_i[4:2];
+      m_far_q <= rd_far_i;
     end
   end
 
   // The incremented line runs from flops, in parallel with the RAM access.
-  assign m_next_line = m_line_q + 1'b1;
+  assign m_next_line = m_line_q + (m_far_q ? LineAddrW'(3) : LineAddrW'(1));
   assign m_idx = m_line_q[IdxW-1:0];
   assign m_next_idx = m_next_line[IdxW-1:0];
   assign m_bank = m_idx[0];
@@ -272,6 +282,8 @@ module idscp_dc_array #(
   assign m_tag_err_o = |way_perr;
   assign m_next_valid_o = m_next_q;
   assign m_next_present_o = |next_hit;
+  assign m_next_line_o = m_next_line;
+  assign m_far_o = m_far_q;
 
   // ---------------------------------------------------------------------------------------------
   // Valid bits and the round-robin victim pointer

@@ -61,8 +61,9 @@ module idscp_dc_decode #(
   // Atomics (LR included) fault as store/AMO accesses, as the architecture chapter specifies.
   assign cause_o = (is_read && !is_atomic) ? EXC_LOAD_ACCESS : EXC_STORE_ACCESS;
   assign to_tcm_o = (region == REGION_DTCM);
-  assign device_o = seg.device;
-  assign cacheable_o = seg.cacheable && !seg.device;
+  // Segment attributes apply to external memory only (a DTCM store is never a device store).
+  assign device_o = (region == REGION_EXTERNAL) && seg.device;
+  assign cacheable_o = (region == REGION_EXTERNAL) && seg.cacheable && !seg.device;
 
   always_comb begin
     cls_o = CLS_FAULT;

@@ -3,7 +3,7 @@
 // doubleword first) and holding the received beats, already SECDED-encoded. Fill requests leave in
 // allocation order. Loads look up the fill buffers in M (hit when their doubleword has arrived);
 // the W stage matches a miss against the entries (secondary miss) or allocates a free one; the
-// line after a load's line is matched in M and W for the prefetcher. Each
+// prefetch target of a load (line + 1 or + 3) is matched in M and W for the prefetcher. Each
 // arriving beat is broadcast to the parked slots (early restart). A complete, clean line is written
 // into the cache in one array cycle (wr_valid_o until wr_gnt_i). A line with a poisoned or error
 // beat, or one made stale by a store acknowledge or an invalidate-all while it was outstanding, is
@@ -13,6 +13,7 @@
 
 module idscp_dc_mshr #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    localparam int unsigned N = Cfg.num_cmp_harts,
     localparam int unsigned MshrIdxW = (Cfg.mshrs > 1) ? $clog2(Cfg.mshrs) : 1
 ) (
     // Clock and reset
@@ -37,6 +38,7 @@ module idscp_dc_mshr #(
     output logic                                                   w_beat_ready_o,
     output logic                                                   free_o,
     output logic                     [               MshrIdxW-1:0] free_idx_o,
+    output logic                     [                      N-1:0] far_ok_o,
     input  logic                                                   alloc_i,
     input  idscp_dc_pkg::line_addr_t                               alloc_line_i,
     input  idscp_dc_pkg::dword_sel_t                               alloc_dword_i,
@@ -153,6 +155,23 @@ module idscp_dc_mshr #(
         free_idx_o = MshrIdxW'(i);
       end
     end
+  end
+
+  // Far prefetches of hart h: a free entry and a second one free or about to free (its line
+  // complete, waiting for its array write), so that one stays for a near prefetch or a demand
+  // miss; and no entry in use by another hart (several streams share the entries one line ahead
+  // each).
+  logic [M-1:0] soon_vec;
+  logic         free2;
+  assign soon_vec = ~valid_q | done_q;
+  assign free2 = free_o && ((soon_vec & (soon_vec - 1'b1)) != '0);
+
+  for (genvar h = 0; h < N; h++) begin : g_far_ok
+    logic [M-1:0] other;
+    for (genvar i = 0; i < M; i++) begin : g_other
+      assign other[i] = valid_q[i] && (hart_q[i] != hart_id_t'(h + 1));
+    end
+    assign far_ok_o[h] = free2 && (other == '0);
   end
 
   // Line write: the lowest complete, clean entry.

@@ -3,13 +3,14 @@
 // gives its first state. Loads wait for their fill-buffer doubleword (captured from the beat
 // broadcast: early restart), for a free MSHR, or for a store-buffer acknowledge, and replay through
 // the cache pipeline (rp_*). Non-speculative accesses wait until the hart's stores are
-// acknowledged (ordering), then issue once on their port: TCM (AMO, LR, SC), register bus, fast
-// page, or uncached load port; one request per hart is outstanding. FENCE waits for the stores;
-// FENCE.I then pulses ic_invalidate_o and waits for the I-cache. Results are completed through
-// lsu_cpl (round-robin over harts, registered). An epoch change cancels the hart's slot; a late
+// acknowledged (ordering), then issue once into the output register of their port: TCM (AMO,
+// LR, SC), register bus, fast page, or uncached load port; one request per hart is outstanding.
+// FENCE waits for the stores; FENCE.I then pulses ic_invalidate_o and waits for the I-cache.
+// Results are completed through lsu_cpl (round-robin over harts, registered). An epoch change
+// cancels the hart's slot; an issued request stays presented until accepted and its late
 // response only clears the hart's outstanding flag.
-// Latency: a response is written into the slot in its arrival cycle; lsu_cpl follows one cycle
-// later. Port requests are held stable until accepted.
+// Latency: port request one cycle after issue, from flops, held until accepted; a response is
+// written into the slot in its arrival cycle; lsu_cpl follows one cycle later.
 `include "idscp_assert.svh"
 
 module idscp_dc_park #(
@@ -92,32 +93,37 @@ module idscp_dc_park #(
 
   localparam int unsigned NumPorts = 4;
 
-  slot_state_e                state_q    [       N];
-  slot_state_e                state_d    [       N];
-  slot_port_e                 port_q     [       N];
-  lsu_req_t                   req_q      [       N];
-  epoch_t                     epoch_q    [       N];
-  logic        [MshrIdxW-1:0] mshr_q     [       N];
-  word_t                      rdata_q    [       N];
-  logic                       fault_q    [       N];
-  exc_cause_e                 cause_q    [       N];
+  slot_state_e                state_q     [       N];
+  slot_state_e                state_d     [       N];
+  slot_port_e                 port_q      [       N];
+  lsu_req_t                   req_q       [       N];
+  epoch_t                     epoch_q     [       N];
+  logic        [MshrIdxW-1:0] mshr_q      [       N];
+  word_t                      rdata_q     [       N];
+  logic                       fault_q     [       N];
+  exc_cause_e                 cause_q     [       N];
   logic        [       N-1:0] outst_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Port requests: fixed priority over harts, the choice locked until accepted
+  // Port requests: fixed priority over harts into one output register per port
   // ---------------------------------------------------------------------------------------------
-  logic        [       N-1:0] port_req   [NumPorts];
-  logic        [NumPorts-1:0] port_valid;
+  // A slot issues when its request is loaded into the port's output register; the register holds
+  // valid and payload until the port accepts, also when the slot is cancelled meanwhile (an epoch
+  // change), so that a request once presented is never withdrawn. Its response then only clears
+  // the hart's outstanding flag.
+  logic        [       N-1:0] port_req    [NumPorts];
+  logic        [NumPorts-1:0] port_load;
   logic        [NumPorts-1:0] port_fire;
-  logic        [NumPorts-1:0] lock_q;
-  logic        [   HIdxW-1:0] lock_idx_q [NumPorts];
-  logic        [   HIdxW-1:0] port_sel   [NumPorts];
+  logic        [NumPorts-1:0] out_valid_q;
+  logic        [   HIdxW-1:0] out_idx_q   [NumPorts];
+  logic        [   HIdxW-1:0] port_sel    [NumPorts];
   logic        [NumPorts-1:0] port_ready;
+  logic        [       N-1:0] cancel;
 
   for (genvar h = 0; h < N; h++) begin : g_port_req
     for (genvar p = 0; p < NumPorts; p++) begin : g_p
       assign port_req[p][h] = (state_q[h] == SLOT_ISSUE) && (port_q[h] == slot_port_e'(p))
-                              && !sb_hart_busy_i[h] && !outst_q[h];
+                              && !sb_hart_busy_i[h] && !outst_q[h] && !cancel[h];
     end
   end
 
@@ -129,20 +135,21 @@ module idscp_dc_park #(
           port_sel[p] = HIdxW'(h);
         end
       end
-      if (lock_q[p]) begin
-        port_sel[p] = lock_idx_q[p];
-      end
     end
-    assign port_valid[p] = |port_req[p];
-    assign port_fire[p]  = port_valid[p] && port_ready[p];
+    assign port_fire[p] = out_valid_q[p] && port_ready[p];
+    assign port_load[p] = (|port_req[p]) && (!out_valid_q[p] || port_ready[p]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        lock_q[p] <= 1'b0;
-        lock_idx_q[p] <= '0;
+        out_valid_q[p] <= 1'b0;
+        out_idx_q[p]   <= '0;
       end else begin
-        lock_q[p] <= port_valid[p] && !port_ready[p];
-        lock_idx_q[p] <= port_sel[p];
+        if (port_load[p]) begin
+          out_valid_q[p] <= 1'b1;
+          out_idx_q[p]   <= port_sel[p];
+        end else if (port_fire[p]) begin
+          out_valid_q[p] <= 1'b0;
+        end
       end
     end
   end
@@ -152,29 +159,34 @@ module idscp_dc_park #(
   assign port_ready[PORT_FP]  = fp_req_ready_i;
   assign port_ready[PORT_UNC] = unc_req_ready_i;
 
-  // Request payloads
+  // Request payloads, built from the selected slot and registered at the load
   lsu_req_t tcm_src;
   lsu_req_t rb_src;
   lsu_req_t fp_src;
   lsu_req_t unc_src;
+  tcm_req_t tcm_req_d;
+  mem_req_t unc_req_d;
+  tcm_req_t tcm_req_q;
+  rb_req_t  rb_req_q;
+  rb_req_t  fp_req_q;
+  mem_req_t unc_req_q;
   assign tcm_src = req_q[port_sel[PORT_TCM]];
   assign rb_src  = req_q[port_sel[PORT_RB]];
   assign fp_src  = req_q[port_sel[PORT_FP]];
   assign unc_src = req_q[port_sel[PORT_UNC]];
 
   always_comb begin
-    tcm_req_o = '0;
-    tcm_req_o.master = TCM_MST_CMP;
-    tcm_req_o.hart = tcm_src.hart;
-    tcm_req_o.addr = tcm_src.addr;
-    tcm_req_o.op = (tcm_src.op == LSU_LR) ? TCM_OP_LR
+    tcm_req_d = '0;
+    tcm_req_d.master = TCM_MST_CMP;
+    tcm_req_d.hart = tcm_src.hart;
+    tcm_req_d.addr = tcm_src.addr;
+    tcm_req_d.op = (tcm_src.op == LSU_LR) ? TCM_OP_LR
                  : (tcm_src.op == LSU_SC) ? TCM_OP_SC : TCM_OP_AMO;
-    tcm_req_o.amo = tcm_src.amo;
-    tcm_req_o.be = lane_be(tcm_src.addr[2:0], 2'd2);
-    tcm_req_o.wdata = lane_data(tcm_src.wdata, tcm_src.addr[2:0]);
-    tcm_req_o.tag = TcmTagW'(port_sel[PORT_TCM]);
+    tcm_req_d.amo = tcm_src.amo;
+    tcm_req_d.be = lane_be(tcm_src.addr[2:0], 2'd2);
+    tcm_req_d.wdata = lane_data(tcm_src.wdata, tcm_src.addr[2:0]);
+    tcm_req_d.tag = TcmTagW'(port_sel[PORT_TCM]);
   end
-  assign tcm_valid_o = port_valid[PORT_TCM];
 
   function automatic rb_req_t make_rb(lsu_req_t r);
     rb_req_t q;
@@ -190,25 +202,43 @@ module idscp_dc_park #(
     return q;
   endfunction
 
-  assign rb_req_o = make_rb(rb_src);
-  assign fp_req_o = make_rb(fp_src);
-  assign rb_req_valid_o = port_valid[PORT_RB];
-  assign fp_req_valid_o = port_valid[PORT_FP];
-
   always_comb begin
-    unc_req_o = '0;
-    unc_req_o.src = MEM_SRC_UNC;
-    unc_req_o.hart = unc_src.hart;
-    unc_req_o.epoch = epoch_q[port_sel[PORT_UNC]];
-    unc_req_o.tag = '0;
-    unc_req_o.addr = unc_src.addr;
-    unc_req_o.write = 1'b0;
-    unc_req_o.burst = 1'b0;
-    unc_req_o.size = unc_src.size;
-    unc_req_o.privileged = 1'b1;
-    unc_req_o.instr = 1'b0;
+    unc_req_d = '0;
+    unc_req_d.src = MEM_SRC_UNC;
+    unc_req_d.hart = unc_src.hart;
+    unc_req_d.epoch = epoch_q[port_sel[PORT_UNC]];
+    unc_req_d.tag = '0;
+    unc_req_d.addr = unc_src.addr;
+    unc_req_d.write = 1'b0;
+    unc_req_d.burst = 1'b0;
+    unc_req_d.size = unc_src.size;
+    unc_req_d.privileged = 1'b1;
+    unc_req_d.instr = 1'b0;
   end
-  assign unc_req_valid_o = port_valid[PORT_UNC];
+
+  always_ff @(posedge clk_i) begin
+    if (port_load[PORT_TCM]) begin
+      tcm_req_q <= tcm_req_d;
+    end
+    if (port_load[PORT_RB]) begin
+      rb_req_q <= make_rb(rb_src);
+    end
+    if (port_load[PORT_FP]) begin
+      fp_req_q <= make_rb(fp_src);
+    end
+    if (port_load[PORT_UNC]) begin
+      unc_req_q <= unc_req_d;
+    end
+  end
+
+  assign tcm_valid_o = out_valid_q[PORT_TCM];
+  assign tcm_req_o = tcm_req_q;
+  assign rb_req_valid_o = out_valid_q[PORT_RB];
+  assign rb_req_o = rb_req_q;
+  assign fp_req_valid_o = out_valid_q[PORT_FP];
+  assign fp_req_o = fp_req_q;
+  assign unc_req_valid_o = out_valid_q[PORT_UNC];
+  assign unc_req_o = unc_req_q;
 
   // ---------------------------------------------------------------------------------------------
   // Responses: register bus and fast page answer in order (hart FIFO); TCM by tag; uncached by
@@ -230,7 +260,7 @@ module idscp_dc_park #(
       .flush_i    (1'b0),
       .in_valid_i (port_fire[PORT_RB]),
       .in_ready_o (rb_fifo_ready),
-      .in_data_i  (port_sel[PORT_RB]),
+      .in_data_i  (out_idx_q[PORT_RB]),
       .out_valid_o(rb_head_valid),
       .out_ready_i(rb_rsp_valid_i),
       .out_data_o (rb_head),
@@ -246,7 +276,7 @@ module idscp_dc_park #(
       .flush_i    (1'b0),
       .in_valid_i (port_fire[PORT_FP]),
       .in_ready_o (fp_fifo_ready),
-      .in_data_i  (port_sel[PORT_FP]),
+      .in_data_i  (out_idx_q[PORT_FP]),
       .out_valid_o(fp_head_valid),
       .out_ready_i(fp_rsp_valid_i),
       .out_data_o (fp_head),
@@ -353,7 +383,8 @@ module idscp_dc_park #(
 
   for (genvar h = 0; h < N; h++) begin : g_sel_req
     assign rp_req[h] = (state_q[h] == SLOT_REPLAY);
-    assign done_req[h] = (state_q[h] == SLOT_DONE);
+    // A result of a slot cancelled in this cycle is not completed.
+    assign done_req[h] = (state_q[h] == SLOT_DONE) && !cancel[h];
     assign need_mshr[h] = (state_q[h] == SLOT_NEED_MSHR) || (state_q[h] == SLOT_REPLAY)
                           || (state_q[h] == SLOT_LOOKUP);
   end
@@ -409,7 +440,6 @@ module idscp_dc_park #(
   // ---------------------------------------------------------------------------------------------
   for (genvar h = 0; h < N; h++) begin : g_slot
     logic       wr_here;
-    logic       cancel;
     logic       issued;
     logic       beat_mine;
     logic       take_rsp;
@@ -421,8 +451,8 @@ module idscp_dc_park #(
 
     assign r = req_q[h];
     assign wr_here = wr_valid_i && (wr_idx_i == HIdxW'(h));
-    assign cancel = (state_q[h] != SLOT_IDLE) && (epoch_i[h] != epoch_q[h]);
-    assign issued = port_fire[port_q[h]] && (port_sel[port_q[h]] == HIdxW'(h))
+    assign cancel[h] = (state_q[h] != SLOT_IDLE) && (epoch_i[h] != epoch_q[h]);
+    assign issued = port_load[port_q[h]] && (port_sel[port_q[h]] == HIdxW'(h))
                     && port_req[port_q[h]][h];
     assign beat_mine = beat_valid_i && (beat_mshr_i == mshr_q[h]);
     assign take_rsp = rsp_here[h] && (state_q[h] == SLOT_WAIT_RSP);
@@ -504,7 +534,7 @@ module idscp_dc_park #(
       if (wr_here) begin
         state_d[h] = wr_state_i;
       end
-      if (cancel) begin
+      if (cancel[h]) begin
         state_d[h] = SLOT_IDLE;
       end
     end

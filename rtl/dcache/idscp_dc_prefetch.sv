@@ -1,12 +1,16 @@
-// idscp_dc_prefetch: next-line prefetcher (allocation decision in stage W).
+// idscp_dc_prefetch: line prefetcher (allocation decision in stage W).
 // Function: every cacheable demand load (pipeline request or replay) of line L that reaches W is
-// a trigger for line L + 1 inside the same 4 KB page. Its lookup checked L + 1 for free in the
-// other tag bank (next-line check) and against the MSHRs in M (next_free_i: checked, not found);
-// in W the MSHRs are matched again (entries allocated since M). The prefetch allocates an MSHR
-// for L + 1 (critical doubleword 0, the trigger's hart) when the check found nothing, a free MSHR
-// exists, the W-stage demand request does not allocate in the same cycle and no parked load waits
-// for an MSHR: a prefetch never displaces a demand miss. A trigger whose check could not be made
-// (its bank was taken by a write) is dropped; the next load of the line triggers again.
+// a trigger. A load of the line's first word targets line L + 1 (near), any other load line L + 3
+// (far), inside the same 4 KB page: a sequential stream thus keeps up to three lines ahead of
+// its loads. The lookup checked the target for free in the other tag bank and against the MSHRs
+// in M (next_free_i: checked, not found); in W the MSHRs are matched again (entries allocated
+// since M). The prefetch allocates an MSHR for the target (critical doubleword 0, the trigger's
+// hart) when the check found nothing, a free MSHR exists (for a far target two, so that one stays
+// for a near target or a demand miss, and no MSHR in use by another hart), the W-stage demand
+// request does not allocate in the same cycle and no parked load waits for an MSHR: a prefetch
+// never displaces a demand miss. A trigger
+// whose check could not be made (its bank was taken by a write) is dropped; the next load of the
+// line triggers again.
 // Latency: combinational; the allocation takes effect at the clock edge.
 `include "idscp_assert.svh"
 
@@ -17,14 +21,16 @@ module idscp_dc_prefetch #(
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     enable_i,
-    // Trigger: cacheable demand load in W with its next-line check
+    // Trigger: cacheable demand load in W with its target check
     input  logic                     trig_valid_i,
     input  idscp_dc_pkg::line_addr_t trig_line_i,
+    input  logic                     trig_far_i,
     input  logic                     next_free_i,
     input  logic                     next_mshr_match_i,
     // MSHR state
     input  logic                     demand_alloc_i,
     input  logic                     mshr_free_i,
+    input  logic                     mshr_far_ok_i,
     input  logic                     mshr_waiting_i,
     // Allocation
     output logic                     pf_alloc_o,
@@ -36,13 +42,22 @@ module idscp_dc_prefetch #(
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_prefetch: bad Cfg")
 
   localparam int unsigned PageLineBits = 12 - LineOffW;  // line bits inside a 4 KB page
+  // Last line of a page whose line + 1 (near), line + 3 (far) is still in the page
+  localparam logic [PageLineBits-1:0] LastNear = '1;
+  localparam logic [PageLineBits-1:0] LastFar = LastNear - PageLineBits'(3);
 
   logic same_page;
+  logic room;
 
-  assign same_page = (trig_line_i[PageLineBits-1:0] != '1);
-  assign pf_line_o = trig_line_i + 1'b1;
+  assign same_page = trig_far_i ? (trig_line_i[PageLineBits-1:0] <= LastFar)
+                   : (trig_line_i[PageLineBits-1:0] != LastNear);
+  // Far targets only while no other hart has a fill in flight (checked in X and again here):
+  // several streams share the MSHRs one line ahead each, a single stream takes them for the lines
+  // further ahead.
+  assign room = trig_far_i ? mshr_far_ok_i : mshr_free_i;
+  assign pf_line_o = trig_line_i + (trig_far_i ? LineAddrW'(3) : LineAddrW'(1));
   assign pf_alloc_o = enable_i && trig_valid_i && same_page && next_free_i
-                      && !next_mshr_match_i && mshr_free_i && !demand_alloc_i && !mshr_waiting_i;
+                      && !next_mshr_match_i && room && !demand_alloc_i && !mshr_waiting_i;
 
   `IDSCP_ASSERT(a_alloc_free, pf_alloc_o |-> (mshr_free_i && !demand_alloc_i), clk_i, rst_ni)
 

@@ -7,7 +7,9 @@
 // response (tag = entry) or the write acknowledge (hart, epoch, tag). An OKAY acknowledge of a
 // cacheable entry first waits for the store update of the cache line (up_*, oldest such entry
 // first); the entry still counts as unacknowledged until up_done_i. An acknowledged entry stops
-// taking part in forwarding and ordering and is retired at the head. M-stage lookup: overlap
+// taking part in forwarding and ordering and is retired at the head. An external entry does not
+// issue while an older entry to its doubleword is issued and unacknowledged (writes with
+// different AXI IDs complete in any order). M-stage lookup: overlap
 // with any unacknowledged entry, and forwarding when exactly one entry overlaps, of the load's
 // hart, and it covers every byte of the load.
 // Latency: an entry can issue the cycle after it is written; acknowledges free it one cycle later.
@@ -99,6 +101,9 @@ module idscp_dc_sb #(
   logic   [E-1:0] acked_q;
   logic   [E-1:0] upd_q;  // acknowledged OKAY, waiting for the cache line update
   entry_t         ent_q                                                          [E];
+  // dep_q[i][j]: entry j is an older memory write to the same doubleword that was not
+  // acknowledged when entry i was written; entry i does not issue until j is acknowledged.
+  logic   [E-1:0] dep_q                                                          [E];
   idx_t           head_q;
   idx_t           iss_q;
   idx_t           tail_q;
@@ -110,8 +115,11 @@ module idscp_dc_sb #(
   logic           iss_fire;
   entry_t         iss_ent;
 
+  // Writes with different AXI IDs may be performed and acknowledged in any order: a write waits
+  // for the acknowledge of every older write to its doubleword, so that memory, the acknowledges
+  // and the cache line updates see same-address writes in one order.
   assign iss_ent = ent_q[iss_q];
-  assign iss_valid = valid_q[iss_q] && !issued_q[iss_q];
+  assign iss_valid = valid_q[iss_q] && !issued_q[iss_q] && (dep_q[iss_q] == '0);
   assign tcm_valid_o = iss_valid && iss_ent.to_tcm;
   assign sb_req_valid_o = iss_valid && !iss_ent.to_tcm;
   assign iss_fire = (tcm_valid_o && tcm_gnt_i) || (sb_req_valid_o && sb_req_ready_i);
@@ -234,13 +242,21 @@ module idscp_dc_sb #(
   assign st_be = lane_be(st_addr_i[2:0], st_size_i);
   assign st_data = lane_data(st_wdata_i, st_addr_i[2:0]);
 
+  logic [E-1:0] st_dep;
+
   for (genvar i = 0; i < E; i++) begin : g_merge
     logic same_word;
+    logic same_dword;
+    assign same_dword = (ent_q[i].dword == st_dword);
+    // Older memory write to the same doubleword, not acknowledged (an acknowledge in this cycle
+    // counts: its bit would never be cleared).
+    assign st_dep[i] = valid_q[i] && !acked_q[i] && !upd_q[i] && !ent_q[i].to_tcm && !st_to_tcm_i
+                       && same_dword && !(mem_ack && (mem_ack_idx == idx_t'(i)));
     assign same_word = !ent_q[i].to_tcm || ((ent_q[i].be[3:0] == 4'h0) == (st_be[3:0] == 4'h0));
     // The entry at the issue pointer may be presented on a port: it no longer merges.
     assign merge_hit[i] = valid_q[i] && !issued_q[i] && !(iss_valid && (iss_q == idx_t'(i)))
                           && !ent_q[i].device && !st_device_i && (ent_q[i].hart == st_hart_i)
-                          && (ent_q[i].dword == st_dword) && same_word;
+                          && same_dword && same_word;
   end
 
   always_comb begin
@@ -352,6 +368,23 @@ module idscp_dc_sb #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < E; i++) begin
+        dep_q[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < E; i++) begin
+        if (mem_ack) begin
+          dep_q[i][mem_ack_idx] <= 1'b0;
+        end
+      end
+      if (alloc) begin
+        dep_q[tail_q] <= st_dep;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (alloc) begin
       ent_q[tail_q].hart <= st_hart_i;
@@ -386,6 +419,8 @@ module idscp_dc_sb #(
   `IDSCP_ASSERT(a_rsp_is_write, sb_rsp_valid_i |-> sb_rsp_i.write, clk_i, rst_ni)
   `IDSCP_ASSERT(a_up_done_pending, up_done_i |-> upd_q[up_done_idx_i], clk_i, rst_ni)
   `IDSCP_ASSERT(a_merge_onehot, $onehot0(merge_hit), clk_i, rst_ni)
+  // An entry only depends on valid older entries.
+  `IDSCP_ASSERT(a_dep_valid, valid_q[iss_q] |-> ((dep_q[iss_q] & ~valid_q) == '0), clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_sb_req_hs, sb_req_valid_o, sb_req_ready_i, sb_req_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_tcm_req_hs, tcm_valid_o, tcm_gnt_i, tcm_req_o, clk_i, rst_ni)
 

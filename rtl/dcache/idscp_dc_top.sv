@@ -153,6 +153,7 @@ module idscp_dc_top #(
   logic        [ MshrIdxW-1:0] ms_w_match_idx;
   logic                        ms_w_beat_ready;
   logic                        ms_free;
+  logic        [        N-1:0] ms_far_ok;
   logic        [ MshrIdxW-1:0] ms_free_idx;
   logic                        ms_alloc;
   line_addr_t                  ms_alloc_line;
@@ -181,6 +182,9 @@ module idscp_dc_top #(
   logic                        arr_tag_err;
   logic                        arr_next_valid;
   logic                        arr_next_present;
+  line_addr_t                  arr_next_line;
+  logic                        arr_far;
+  logic                        x_far;
   // Parked slots
   logic        [        N-1:0] slot_idle;
   logic        [        N-1:0] slot_outst;
@@ -278,6 +282,9 @@ module idscp_dc_top #(
   end
 
   assign arr_rd = x_accept || rp_gnt || up_lk_gnt;
+  // Prefetch target of the lookup: line + 3 (far) for a load of an odd word while the MSHRs allow
+  // far prefetches for its hart, else line + 1 (from flops and the low address bits).
+  assign x_far = x_req.addr[2] && ms_far_ok[hidx(x_req.hart)];
   assign arr_rd_addr = x_req.addr;
 
   // Starvation guards: a replay or store update lookup that lost to the pipeline for
@@ -412,7 +419,10 @@ module idscp_dc_top #(
   ) & lane_be(
       m_req_q.addr[2:0], m_req_q.size
   )) != 8'h00);
-  assign m_sb_wait = m_is_load && (m_w_store_hazard || (sb_ld_overlap && !sb_ld_fwd));
+  // Uncached loads issue after their own hart's stores drain; an overlapping entry of another
+  // hart makes them wait and replay too (its store is not visible before its acknowledge).
+  assign m_sb_wait = (m_is_load && (m_w_store_hazard || (sb_ld_overlap && !sb_ld_fwd)))
+                     || ((m_cls == CLS_UNC_LOAD) && sb_ld_overlap);
 
   always_comb begin
     m_src = SRC_NONE;
@@ -486,6 +496,8 @@ module idscp_dc_top #(
       .ms_beat_ready_i   (ms_w_beat_ready),
       .ms_free_i         (ms_free),
       .ms_free_idx_i     (ms_free_idx),
+      .ms_far_ok_i       (ms_far_ok),
+      .m_far_i           (arr_far),
       .ms_next_match_i   (ms_w_next_match),
       .ms_waiting_i      (slot_mshr_waiting),
       .beat_valid_i      (beat_valid),
@@ -523,6 +535,7 @@ module idscp_dc_top #(
       .rst_ni          (rst_ni),
       .rd_valid_i      (arr_rd),
       .rd_addr_i       (arr_rd_addr),
+      .rd_far_i        (x_far),
       .wr_valid_i      (fw_req),
       .wr_line_i       (fw_line),
       .wr_data_i       (fw_data),
@@ -540,6 +553,8 @@ module idscp_dc_top #(
       .m_tag_err_o     (arr_tag_err),
       .m_next_valid_o  (arr_next_valid),
       .m_next_present_o(arr_next_present),
+      .m_next_line_o   (arr_next_line),
+      .m_far_o         (arr_far),
       .inv_all_i       (dc_invalidate_i),
       .inv_way_valid_i (inv_way_valid),
       .inv_way_line_i  (w_line),
@@ -556,7 +571,7 @@ module idscp_dc_top #(
       .m_fb_hit_o      (fb_hit),
       .m_fb_bad_o      (fb_bad),
       .m_fb_data_o     (fb_data),
-      .m_next_line_i   (m_line + 1'b1),
+      .m_next_line_i   (arr_next_line),
       .m_next_match_o  (ms_m_next_match),
       .w_next_line_i   (w_next_line),
       .w_next_match_o  (ms_w_next_match),
@@ -567,6 +582,7 @@ module idscp_dc_top #(
       .w_beat_ready_o  (ms_w_beat_ready),
       .free_o          (ms_free),
       .free_idx_o      (ms_free_idx),
+      .far_ok_o        (ms_far_ok),
       .alloc_i         (ms_alloc),
       .alloc_line_i    (ms_alloc_line),
       .alloc_dword_i   (ms_alloc_dword),
@@ -786,9 +802,13 @@ module idscp_dc_top #(
   for (genvar h = 0; h < N; h++) begin : g_idle
     logic m_mine;
     logic w_mine;
+    logic cpl_mine;
     assign m_mine = m_valid_q && (m_kind_q == XOP_PIPE) && (m_hidx == HIdxW'(h));
     assign w_mine = w_valid && (w_kind == XOP_PIPE) && (w_hidx == HIdxW'(h));
-    assign idle_o[h] = slot_idle[h] && !slot_outst[h] && !sb_hart_busy[h] && !m_mine && !w_mine;
+    // A completion held in the lsu_cpl register still belongs to the hart until accepted.
+    assign cpl_mine = lsu_cpl_valid_o && (lsu_cpl_o.hart == hart_id_t'(h + 1));
+    assign idle_o[h] = slot_idle[h] && !slot_outst[h] && !sb_hart_busy[h] && !m_mine && !w_mine
+                       && !cpl_mine;
   end
 
   // ---------------------------------------------------------------------------------------------

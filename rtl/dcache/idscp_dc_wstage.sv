@@ -36,6 +36,7 @@ module idscp_dc_wstage #(
     input  logic                                                  m_way_i,
     input  logic                                                  m_tcm_gnt_i,
     input  logic                                                  m_next_free_i,
+    input  logic                                                  m_far_i,
     // W register view (M-stage hazard check, idle, store commit)
     output logic                                                  w_valid_o,
     output idscp_dc_pkg::xop_kind_e                               w_kind_o,
@@ -64,6 +65,7 @@ module idscp_dc_wstage #(
     input  logic                                                  ms_beat_ready_i,
     input  logic                                                  ms_free_i,
     input  logic                        [           MshrIdxW-1:0] ms_free_idx_i,
+    input  logic                        [                  N-1:0] ms_far_ok_i,
     input  logic                                                  ms_next_match_i,
     input  logic                                                  ms_waiting_i,
     input  logic                                                  beat_valid_i,
@@ -120,6 +122,7 @@ module idscp_dc_wstage #(
   logic                   w_way_q;
   logic                   w_tcm_gnt_q;
   logic                   w_next_free_q;
+  logic                   w_far_q;
   logic                   sb_ack_prev_q;  // a store-buffer acknowledge in the previous cycle
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,6 +153,7 @@ module idscp_dc_wstage #(
       w_way_q <= m_way_i;
       w_tcm_gnt_q <= m_tcm_gnt_i;
       w_next_free_q <= m_next_free_i;
+      w_far_q <= m_far_i;
     end
   end
 
@@ -164,7 +168,8 @@ module idscp_dc_wstage #(
   assign w_cls_o = w_cls_q;
   assign w_hidx_o = w_hidx;
   assign w_line_o = w_line;
-  assign w_next_line_o = w_line + 1'b1;
+  // Line checked for the prefetcher in X (line + 1, or line + 3 when far).
+  assign w_next_line_o = w_line + (w_far_q ? LineAddrW'(3) : LineAddrW'(1));
   assign w_way_o = w_way_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -262,8 +267,12 @@ module idscp_dc_wstage #(
         w_port  = PORT_FP;
       end
       CLS_UNC_LOAD: begin
-        w_state = SLOT_ISSUE;
-        w_port  = PORT_UNC;
+        w_port = PORT_UNC;
+        if (w_sb_wait_q) begin
+          w_state = (sb_ack_i || sb_ack_prev_q) ? SLOT_REPLAY : SLOT_WAIT_SB;
+        end else begin
+          w_state = SLOT_ISSUE;
+        end
       end
       CLS_ATOMIC: begin
         w_state = SLOT_ISSUE;
@@ -334,10 +343,12 @@ module idscp_dc_wstage #(
       .enable_i         (prefetch_enable_i),
       .trig_valid_i     (pf_trig),
       .trig_line_i      (w_line),
+      .trig_far_i       (w_far_q),
       .next_free_i      (w_next_free_q),
       .next_mshr_match_i(ms_next_match_i),
       .demand_alloc_i   (demand_alloc),
       .mshr_free_i      (ms_free_i),
+      .mshr_far_ok_i    (ms_far_ok_i[w_hidx]),
       .mshr_waiting_i   (ms_waiting_i),
       .pf_alloc_o       (pf_alloc),
       .pf_line_o        (pf_line)

@@ -1,0 +1,4 @@
++incdir+dv/base
++incdir+dv/unit/dc
+dv/unit/dc/idscp_dc_tb_pkg.sv
+dv/unit/dc/tb_dc.sv
