@@ -46,7 +46,7 @@ Port                              Dir    Meaning
 ================================  =====  ============================================================
 
 Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o`` and ``err_o`` are driven
-from flops: they are valid in the cycle after the event at X or W. The front end must drop the
+from flops (``retire_o.mem_wdata`` of an AMO through the AMO function after its flops): they are valid in the cycle after the event at X or W. The front end must drop the
 redirected hart's fetched instructions at the edge that ends the cycle in which it sees the
 redirect. When both redirects name the same hart in the same cycle, ``redirect_w_o`` wins (the
 pipeline already suppresses a redirect from X when W flushes the same hart in the same cycle, so
@@ -154,7 +154,9 @@ Retire record
 taken trap: hart, PC, raw instruction (compressed in [15:0]), rd_we/rd/rd_wdata (x0 writes are not
 reported as writes), mem_valid/mem_write/mem_addr/mem_wdata/mem_be for loads, stores, AMO, LR and
 SC, trap = 1 and cause = mcause value for a trap (the PC is that of the trapping instruction).
-minstret counts retired instructions, not traps.
+For an AMO, mem_wdata is the value written (the AMO function of the old word, which is rd_wdata,
+and rs2), computed from the registered record between its flops and the output; a failed SC
+(rd = 1) reports no memory access. minstret counts retired instructions, not traps.
 
 CSRs
 ----

@@ -49,6 +49,7 @@ class idscp_ref_hart;
   bit pmp_unimpl_csrs_read_zero = 1'b0;  // pmpcfg1..3, pmpaddr4..15 exist and read 0
   bit lr_cleared_by_trap = 1'b1;
   word_t mtvec_mask = 32'hFFFF_FFFD;  // mode 2 and 3 fold onto 0 and 1
+  bit mtvec_vectored_align128;  // vectored mode: BASE[6:2] read 0 (compute harts)
   word_t mcause_mask = 32'hFFFF_FFFF;
   word_t mtvec_reset = 32'h0000_0000;
   word_t mvendorid_value = '0;
@@ -107,6 +108,7 @@ class idscp_ref_hart;
     has_a = !ctrl;
     has_u = ctrl;
     npmp = ctrl ? 4 : 0;
+    mtvec_vectored_align128 = !ctrl;
     misa_value = ctrl ? idscp_riscv_pkg::MISA_CTRL : idscp_riscv_pkg::MISA_CMP;
     // Default priority order: external, software, timer, then local interrupts 16..31.
     irq_priority = '{11, 3, 7, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31};
@@ -353,7 +355,10 @@ class idscp_ref_hart;
         end
       end
       12'h304: mie_q = v & mie_mask();
-      12'h305: mtvec = v & mtvec_mask;
+      12'h305: begin
+        mtvec = v & mtvec_mask;
+        if (mtvec_vectored_align128 && mtvec[0]) mtvec[6:2] = '0;
+      end
       12'h306: mcounteren = v & 32'h7;
       12'h340: mscratch = v;
       12'h341: mepc = v & 32'hFFFF_FFFE;

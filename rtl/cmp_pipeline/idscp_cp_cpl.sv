@@ -46,6 +46,7 @@ module idscp_cp_cpl
     reg_idx_t rd;
     logic rd_we;
     lsu_op_e lsu_op;
+    amo_op_e amo;
     logic [1:0] size;
     addr_t addr;
     word_t wdata;
@@ -81,6 +82,7 @@ module idscp_cp_cpl
         park_q[h].rd <= w_i.rd;
         park_q[h].rd_we <= w_i.rd_we;
         park_q[h].lsu_op <= w_i.lsu_op;
+        park_q[h].amo <= w_i.amo;
         park_q[h].size <= w_i.mem_be[3] ? 2'd2 : (w_i.mem_be[1] ? 2'd1 : 2'd0);
         park_q[h].addr <= w_i.mem_addr;
         park_q[h].wdata <= w_i.mem_wdata;
@@ -159,6 +161,7 @@ module idscp_cp_cpl
       inject_dx_o.dec.rd_we = rec.rd_we && !lsu_cpl_i.fault;
       inject_dx_o.dec.is_mem = 1'b1;
       inject_dx_o.dec.lsu_op = rec.lsu_op;
+      inject_dx_o.dec.amo = rec.amo;
       inject_dx_o.dec.mem_size = rec.size;
       inject_dx_o.dec.imm = rec.addr;
       inject_dx_o.rs1_val = lsu_cpl_i.rdata;

@@ -134,6 +134,7 @@ package idscp_cp_pkg;
     logic                        is_load;     // result comes from the LSU response in W
     logic                        is_mem;
     lsu_op_e                     lsu_op;
+    amo_op_e                     amo;         // AMO function (retire record of an AMO)
     addr_t                       mem_addr;
     word_t                       mem_wdata;
     logic [3:0]                  mem_be;

@@ -162,6 +162,9 @@ module idscp_cp_top
   addr_t w_next_pc;
   logic w_div_commit;
   retire_t w_retire;
+  retire_t retire_q;
+  logic retire_amo_q;
+  amo_op_e retire_amo_op_q;
   err_event_t w_err;
   fe_redirect_t redirect_x_d;
   fe_redirect_t redirect_w_d;
@@ -408,7 +411,8 @@ module idscp_cp_top
       redirect_x_o <= '0;
       redirect_w_o <= '0;
       update_o <= '0;
-      retire_o <= '0;
+      retire_q <= '0;
+      retire_amo_q <= 1'b0;
       err_o <= '0;
     end else begin
       x_valid_q <= x_d.valid;
@@ -419,8 +423,24 @@ module idscp_cp_top
       redirect_x_o <= redirect_x_d;
       redirect_w_o <= redirect_w_d;
       update_o <= update_d;
-      retire_o <= w_retire;
+      retire_q <= w_retire;
+      retire_amo_q <= w_retire.mem_valid && (w_q.lsu_op == LSU_AMO);
       err_o <= w_err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_retire.valid) begin
+      retire_amo_op_q <= w_q.amo;
+    end
+  end
+
+  // The retire record of an AMO carries the value written: the AMO function of the old word
+  // (rd_wdata) and the operand, computed from the registered record, off the W-stage paths.
+  always_comb begin
+    retire_o = retire_q;
+    if (retire_amo_q) begin
+      retire_o.mem_wdata = amo_apply(retire_amo_op_q, retire_q.rd_wdata, retire_q.mem_wdata);
     end
   end
 

@@ -143,7 +143,8 @@ module idscp_cp_wstage
     retire_o.rd_we = retire && w_i.rd_we;
     retire_o.rd = w_i.rd;
     retire_o.rd_wdata = rf_wdata_o;
-    retire_o.mem_valid = retire && w_i.is_mem;
+    // A store-conditional that fails (rd = 1) performs no memory access.
+    retire_o.mem_valid = retire && w_i.is_mem && !((w_i.lsu_op == LSU_SC) && rf_wdata_o[0]);
     retire_o.mem_write = (w_i.lsu_op != LSU_LOAD) && (w_i.lsu_op != LSU_LR);
     retire_o.mem_addr = w_i.mem_addr;
     retire_o.mem_wdata = w_i.mem_wdata;

@@ -277,6 +277,7 @@ module idscp_cp_xstage
                   (x_i.dec.lsu_op != LSU_FENCE) && (x_i.dec.lsu_op != LSU_FENCE_I);
     m_o.is_mem = x_i.dec.is_mem && (x_i.dec.lsu_op != LSU_FENCE) && (x_i.dec.lsu_op != LSU_FENCE_I);
     m_o.lsu_op = x_i.dec.lsu_op;
+    m_o.amo = x_i.dec.amo;
     m_o.mem_addr = x_i.cpl ? x_i.dec.imm : sum[XLen-1:0];
     m_o.mem_wdata = x_i.cpl ? x_i.rs2_val : rs2;
     m_o.mem_be = {

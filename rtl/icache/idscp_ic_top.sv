@@ -365,7 +365,9 @@ module idscp_ic_top
   assign err_o = err_q;
 
   // ------------------------------------------------------------------ assertions
-  `IDSCP_ASSERT_ONEHOT0(WayHitOneHot0, way_hit, clk_i, rst_ni)
+  // way_hit is meaningful only with a lookup in flight: otherwise the tag outputs belong to an
+  // earlier lookup of another set while the valid bits are those of lk_q's set.
+  `IDSCP_ASSERT(WayHitOneHot0, lk_q.valid |-> $onehot0(way_hit), clk_i, rst_ni)
   `IDSCP_ASSERT(NoReadDuringWrite, wr_valid |-> !req_fire, clk_i, rst_ni)
   `IDSCP_ASSERT(ReqHartLegal,
                 req_fire |-> ((req_i.hart != '0) && (req_i.hart <= hart_id_t'(NumHarts))), clk_i,

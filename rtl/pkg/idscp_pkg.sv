@@ -116,6 +116,27 @@ package idscp_pkg;
     AMO_MAXU = 4'd8
   } amo_op_e;
 
+  // Value an RV32A AMO writes: function of the old memory word and the register operand (one
+  // 32-bit adder and two comparators in parallel).
+  function automatic word_t amo_apply(amo_op_e op, word_t old_word, word_t operand);
+    logic less_signed;
+    logic less_unsigned;
+    less_signed   = $signed(old_word) < $signed(operand);
+    less_unsigned = old_word < operand;
+    unique case (op)
+      AMO_SWAP: return operand;
+      AMO_ADD:  return old_word + operand;
+      AMO_XOR:  return old_word ^ operand;
+      AMO_AND:  return old_word & operand;
+      AMO_OR:   return old_word | operand;
+      AMO_MIN:  return less_signed ? old_word : operand;
+      AMO_MAX:  return less_signed ? operand : old_word;
+      AMO_MINU: return less_unsigned ? old_word : operand;
+      AMO_MAXU: return less_unsigned ? operand : old_word;
+      default:  return operand;
+    endcase
+  endfunction
+
   typedef struct packed {
     tcm_master_e        master;
     hart_id_t           hart;
