@@ -352,6 +352,25 @@ mtval.
        boot and run
      - ``top_reset`` (server-main, bringup-min)
      - second run checked like ``top_crc_ext``; cover: reset with outstanding transactions
+   * - Four harts on independent CRC32 loops from cache, aggregate IPC target 0.85
+     - ``top_ipc4`` (server-main)
+     - ``IPC 4-hart`` from the last hart's start of pass 2 to the first hart's end of pass 8;
+       fails below 0.85; every hart's stream against the model and Spike (``--hartids=1,2,3,4``),
+       each hart's buffer CRC against an independent calculation
+   * - Streaming loads at 20-cycle AXI latency, target 4 bytes/cycle
+     - ``top_stream`` (server-main)
+     - hart 1 alone, then harts 1..4, 8 KB cold buffer each, 32 unrolled word loads per loop;
+       the AXI agent's fixed mode (first beat exactly 20 cycles after the AR handshake, no
+       back-pressure) checked by a monitor; prints ``STREAM 4-hart``, ``STREAM 1-hart`` and
+       ``STREAM target 4.00 bytes/cycle: met|missed`` (a miss is a known issue, not a failure)
+   * - Random instruction programs for each ISA (``dv/tests/gen_rand_prog.py``, fixed seeds):
+       compute programs on hart 1 from ITCM and external memory with AMOs, LR/SC, FENCE.I on
+       patched code, M-extension corner cases, CSR writes; control-core firmware with traps
+       (ECALL, EBREAK, illegal, misaligned), PMP and counter CSRs, alone and with hart 1 running
+     - ``top_rand_cmp``, ``top_rand_cc`` (server-main, bringup-min)
+     - every run from reset with its own AXI profile (latency, back-pressure, interleaving, all
+       out of order); retire streams against the model and Spike; DTCM read back through the
+       subordinate against the model
    * - Each test prints cycles, retired instructions and IPC (per hart and overall)
      - all
      - printed
@@ -376,11 +395,11 @@ Corner cases of the customer requirements:
    * - A scrubber write-back colliding with a control-core store to the same word
      - not yet covered at the top level
 
-Not yet covered at the top level: more than one compute hart (thread interleaving, the 4-hart
-aggregate IPC target), the streaming-load bandwidth target (the memory agent's fixed 20-cycle
-mode exists; no test uses it yet), the context transfer queue, watchdog, EMU, interrupt
-controller and debug module (not part of the build), write errors (bus-error interrupt),
-response timeout, restart and quiesce, ECC and poison from the TCMs.
+Not yet covered at the top level: random programs on several harts at once, interrupts and
+traps on compute harts in the random programs (Spike logs no trapping instruction), the context
+transfer queue, watchdog, EMU, interrupt controller and debug module (not part of the build),
+write errors (bus-error interrupt), response timeout, restart and quiesce, ECC and poison from
+the TCMs.
 
 Results
 ~~~~~~~

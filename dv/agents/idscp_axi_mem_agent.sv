@@ -2,11 +2,13 @@
 // Sparse byte memory (AXI addresses) loaded from program images; per-channel random latency
 // (AR to first R beat, last W beat to B); random back-pressure on AR, AW and W; responses of
 // different IDs in random order (same ID in order), optional read-data interleaving across IDs;
-// SLVERR / DECERR / RUSER poison by address range; a streaming mode with a fixed AR-to-first-R
-// latency, consecutive beats and no back-pressure. Checks: outstanding transactions never
-// exceed the configured limit, WLAST on the last beat only, W strobes inside the beat's size.
-// Every accepted read and completed write goes to txn_mbx; reset() drops all transactions in
-// flight.
+// SLVERR / DECERR / RUSER poison by address range; a streaming mode (fixed_mode) with no
+// back-pressure and the first R beat of every read exactly fixed_latency cycles after its AR
+// handshake: a first beat that falls due takes the R channel, and a burst it interrupts goes on
+// after it (read data of different IDs interleave); other beats follow each other without
+// gaps. Checks: outstanding transactions never exceed the configured limit, WLAST on the last
+// beat only, W strobes inside the beat's size. Every accepted read and completed write goes to
+// txn_mbx; reset() drops all transactions in flight.
 class idscp_axi_mem_agent extends idscp_agent;
 
   virtual idscp_tb_axim_if vif;
@@ -263,6 +265,18 @@ class idscp_axi_mem_agent extends idscp_agent;
     end
   endfunction
 
+  // Fixed mode: the oldest read whose first beat is due at the next edge (no older read of its
+  // ID outstanding), or null.
+  protected function idscp_axim_txn first_beat_due();
+    for (int i = 0; i < rd_q.size(); i++) begin
+      bit older_same_id = 1'b0;
+      if (rd_q[i].beats_done != 0 || rd_q[i].ready_cycle > cycle + 1) continue;
+      for (int j = 0; j < i; j++) if (rd_q[j].axi_id == rd_q[i].axi_id) older_same_id = 1'b1;
+      if (!older_same_id) return rd_q[i];
+    end
+    return null;
+  endfunction
+
   protected function void drive_r();
     idscp_axim_txn t;
     idscp_axi_pkg::axim_r_t beat;
@@ -281,8 +295,9 @@ class idscp_axi_mem_agent extends idscp_agent;
     end
     if (cur_r != null) return;  // held until RREADY
     if (!fixed_mode && coin(r_gap_pct)) return;
-    if (burst_r != null && !interleave) t = burst_r;
-    else t = pick(rd_q, 1'b1);
+    t = fixed_mode ? first_beat_due() : null;
+    if (t == null && burst_r != null && !interleave) t = burst_r;
+    else if (t == null) t = pick(rd_q, 1'b1);
     if (t == null) return;
     if (t.beats_done == 0 && t.ready_cycle > cycle + 1) return;
     a = t.beat_addr(t.beats_done);

@@ -1,8 +1,14 @@
-// idscp_spike_log: reader of a Spike --log-commits file of one hart.
+// idscp_spike_log: reader of the records of one hart in a Spike --log-commits file.
 // Line format: "core <n>: <priv> 0x<pc> (0x<insn>) [x<r> 0x<value>] [c<csr>_<name> 0x<value>]
 // [mem 0x<addr> [0x<store data>]]". Records of Spike's boot ROM (0x1000..0x1FFF) are skipped.
+// With a hart id (new(path, id)), only the records of "core <id>:" are read (a run of several
+// harts logs all of them in one file); without, every record.
 // Trapping instructions do not appear in the log. load() returns 0 for a missing or empty file
 // or a line it cannot parse.
+// Spike runs each hart for quanta of InterleaveSteps instructions (boot ROM included) and drops
+// the hart's LR reservation at the end of every quantum, so an SC whose LR lies in an earlier
+// quantum fails in Spike alone; each entry carries its step and the step of the hart's latest LR
+// so that the comparison can tell that case (sc_across_quantum()).
 class idscp_spike_log;
 
   typedef struct {
@@ -16,17 +22,23 @@ class idscp_spike_log;
     word_t mem_addr;
     word_t mem_data;
     int    line;
+    int    step;     // index among the hart's records, boot ROM included
+    int    lr_step;  // step of the hart's latest LR before this record (-1: none)
   } entry_t;
+
+  localparam int InterleaveSteps = 5000;
 
   localparam word_t BootRomLo = 32'h0000_1000;
   localparam word_t BootRomHi = 32'h0000_2000;
 
   string path;
+  int hart_id;  // -1: every record
   entry_t entries[$];
   int unsigned next = 0;
 
-  function new(string path);
+  function new(string path, int hart_id = -1);
     this.path = path;
+    this.hart_id = hart_id;
   endfunction
 
   protected static function void split(string s, ref string toks[$]);
@@ -57,6 +69,8 @@ class idscp_spike_log;
     string line;
     string toks[$];
     int n = 0;
+    int step = 0;
+    int lr_step = -1;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       idscp_report::error("spike", $sformatf("commit log %s missing", path));
@@ -67,16 +81,19 @@ class idscp_spike_log;
     ) != 0) begin
       entry_t e;
       int k;
+      int core;
       string it;
       n++;
       split(line, toks);
       if (toks.size() == 0) continue;
       if (toks[0] != "core") continue;  // other Spike output
-      if (toks.size() < 5 || !hex(toks[3], e.pc) || toks[4].len() < 5) begin
+      if (toks.size() < 2 || $sscanf(toks[1], "%d", core) != 1) core = -1;
+      if (toks.size() < 5 || core < 0 || !hex(toks[3], e.pc) || toks[4].len() < 5) begin
         idscp_report::error("spike", $sformatf("%s:%0d: cannot parse '%s'", path, n, line));
         $fclose(fd);
         return 1'b0;
       end
+      if (hart_id >= 0 && core != hart_id) continue;
       it = toks[4];
       if (!hex(it.substr(1, it.len() - 2), e.insn)) begin
         idscp_report::error("spike", $sformatf("%s:%0d: bad instruction field", path, n));
@@ -91,6 +108,11 @@ class idscp_spike_log;
       e.mem_addr = '0;
       e.mem_data = '0;
       e.line = n;
+      e.step = step;
+      e.lr_step = lr_step;
+      step++;
+      // LR.W: AMO opcode, funct5 00010
+      if (e.insn[6:0] == 7'h2F && e.insn[31:27] == 5'b00010) lr_step = e.step;
       k = 5;
       while (k < toks.size()) begin
         string t = toks[k];
@@ -132,10 +154,18 @@ class idscp_spike_log;
     end
     $fclose(fd);
     if (entries.size() == 0) begin
-      idscp_report::error("spike", $sformatf("commit log %s holds no record", path));
+      idscp_report::error("spike", $sformatf(
+                          "commit log %s holds no record of hart %0d", path, hart_id));
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // An SC that Spike failed only because its LR was in an earlier scheduling quantum.
+  static function bit sc_across_quantum(entry_t e);
+    bit is_sc = (e.insn[6:0] == 7'h2F) && (e.insn[31:27] == 5'b00011);
+    return is_sc && e.rd_we && e.rd_value == 1 && e.lr_step >= 0 &&
+        (e.lr_step / InterleaveSteps) != (e.step / InterleaveSteps);
   endfunction
 
   function void rewind();

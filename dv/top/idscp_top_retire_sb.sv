@@ -8,7 +8,10 @@
 // here; the programs check those values themselves), and loads of mailbox words that another
 // hart writes (the design may return an earlier value of the word; it must be a value the word
 // held). After the first mismatch of a hart its later records are counted but not compared.
-// Also records the end-of-program events (tohost, control-core verdict, markers).
+// Also records the end-of-program events (tohost, control-core verdict, markers). A program
+// built for several harts ends each hart with a store to its exit word, which counts as its
+// tohost; the hart's Spike comparison ends with that record (hart 1 then waits for the others,
+// a loop whose length depends on the harts' interleaving).
 class idscp_top_retire_sb extends idscp_scoreboard;
 
   idscp_ref_mem mem;
@@ -22,6 +25,8 @@ class idscp_top_retire_sb extends idscp_scoreboard;
   int unsigned spike_checked[MaxHarts];
   bit diverged[MaxHarts];
   bit spike_diverged[MaxHarts];
+  bit spike_done[MaxHarts];  // Spike compared up to the hart's exit store
+  bit spike_ended[MaxHarts];  // Spike left the program's path (SC across its quantum)
   idscp_pkg::retire_t last_rec[MaxHarts];
   longint unsigned first_cycle[MaxHarts];
   longint unsigned last_cycle[MaxHarts];
@@ -31,9 +36,17 @@ class idscp_top_retire_sb extends idscp_scoreboard;
   word_t tohost_value[MaxHarts];
   bit cc_status_seen;
   word_t cc_status_value;
-  // Markers: per hart, the cycle and the hart's retired count at each marker value.
+  bit exit_seen[MaxHarts];
+  // Bytes loaded by the hart's retired loads and the cycle of its last retired load.
+  longint unsigned load_bytes[MaxHarts];
+  longint unsigned last_load_cycle[MaxHarts];
+  // Markers: per hart, the cycle and the hart's retired count at each marker value; the sum of
+  // the retired counts of all compute harts, the hart's load bytes and last load cycle there.
   longint unsigned mark_cycle[MaxHarts][int];
   int unsigned mark_retired[MaxHarts][int];
+  longint unsigned mark_total[MaxHarts][int];
+  longint unsigned mark_load_bytes[MaxHarts][int];
+  longint unsigned mark_load_cycle[MaxHarts][int];
 
   // Values each mailbox word has held (cross-hart communication).
   word_t mbox_hist[word_t][$];
@@ -57,12 +70,20 @@ class idscp_top_retire_sb extends idscp_scoreboard;
       spike_checked[h] = 0;
       diverged[h] = 1'b0;
       spike_diverged[h] = 1'b0;
+      spike_done[h] = 1'b0;
+      spike_ended[h] = 1'b0;
       tohost_seen[h] = 1'b0;
+      exit_seen[h] = 1'b0;
+      load_bytes[h] = 0;
+      last_load_cycle[h] = 0;
       tohost_value[h] = '0;
       first_cycle[h] = 0;
       last_cycle[h] = 0;
       mark_cycle[h].delete();
       mark_retired[h].delete();
+      mark_total[h].delete();
+      mark_load_bytes[h].delete();
+      mark_load_cycle[h].delete();
     end
     cc_status_seen  = 1'b0;
     cc_status_value = '0;
@@ -137,8 +158,15 @@ class idscp_top_retire_sb extends idscp_scoreboard;
     last_rec[h]   = d;
     retired[h]++;
     if (d.trap) traps[h]++;
+    if (!d.trap && d.mem_valid && !d.mem_write) begin
+      load_bytes[h] += $countones(d.mem_be);
+      last_load_cycle[h] = it.cycle;
+    end
     note_events(h, it);
-    if (spike[h] != null && !spike_diverged[h]) check_spike(h, it);
+    if (spike[h] != null && !spike_diverged[h] && !spike_done[h] && !spike_ended[h]) begin
+      check_spike(h, it);
+      spike_done[h] = exit_seen[h];
+    end
     if (diverged[h]) return;
     e = model[h].step();
     if (cov != null) cov.sample_retire(h, int'(model[h].last_class));
@@ -209,9 +237,21 @@ class idscp_top_retire_sb extends idscp_scoreboard;
       cc_status_seen  = 1'b1;
       cc_status_value = d.mem_wdata;
     end
+    if (h != 0 && d.mem_addr == ExitBase + 4 * h && !exit_seen[h]) begin
+      exit_seen[h] = 1'b1;
+      if (!tohost_seen[h]) begin
+        tohost_seen[h]  = 1'b1;
+        tohost_value[h] = d.mem_wdata;
+      end
+    end
     if (h != 0 && d.mem_addr == MarkBase + 4 * h) begin
-      mark_cycle[h][int'(d.mem_wdata)]   = it.cycle;
+      longint unsigned total = 0;
+      for (int unsigned k = 1; k < MaxHarts; k++) total += retired[k];
+      mark_cycle[h][int'(d.mem_wdata)] = it.cycle;
       mark_retired[h][int'(d.mem_wdata)] = retired[h];
+      mark_total[h][int'(d.mem_wdata)] = total;
+      mark_load_bytes[h][int'(d.mem_wdata)] = load_bytes[h];
+      mark_load_cycle[h][int'(d.mem_wdata)] = last_load_cycle[h];
     end
   endfunction
 
@@ -221,6 +261,7 @@ class idscp_top_retire_sb extends idscp_scoreboard;
     idscp_spike_log::entry_t s;
     string what = "";
     bit have_entry = 1'b0;
+    bit sc_spike_only;
     if (spike[h].at_end()) begin
       what = "the design retired more instructions than the Spike log holds";
     end else begin
@@ -246,6 +287,21 @@ class idscp_top_retire_sb extends idscp_scoreboard;
         what = "store data";
     end
     spike_checked[h]++;
+    sc_spike_only = have_entry && idscp_spike_log::sc_across_quantum(s);
+    if (what != "" && !d.trap && d.rd_we && d.rd_wdata == 0 && sc_spike_only) begin
+      // Spike dropped the reservation at its quantum boundary: its run no longer follows the
+      // program's architectural path. The reference model keeps checking every record.
+      spike_ended[h] = 1'b1;
+      idscp_report::info("spike", $sformatf(
+                         "hart %0d record %0d: SC failed in Spike only (%s %0d-step quantum); %s",
+                         h,
+                         retired[h],
+                         "LR in an earlier",
+                         idscp_spike_log::InterleaveSteps,
+                         "the comparison with Spike ends here"
+                         ));
+      return;
+    end
     if (what != "") begin
       spike_diverged[h] = 1'b1;
       num_mismatches++;
@@ -274,12 +330,13 @@ class idscp_top_retire_sb extends idscp_scoreboard;
   endtask
 
   // End of test: every started hart retired something; a Spike log was consumed up to the
-  // design's final sleep loop (at most 8 bytes past the last retired PC).
+  // design's final sleep loop (at most 8 bytes past the last retired PC), or up to the hart's
+  // exit store.
   virtual function void final_check();
     foreach (model[h]) begin
       if (model[h] == null) continue;
       if (retired[h] == 0) idscp_report::error(name, $sformatf("hart %0d retired nothing", h));
-      if (spike[h] != null && !spike_diverged[h]) begin
+      if (spike[h] != null && !spike_diverged[h] && !spike_done[h] && !spike_ended[h]) begin
         while (!spike[h].at_end()) begin
           idscp_spike_log::entry_t s = spike[h].entries[spike[h].next];
           if (s.pc < last_rec[h].pc || s.pc > last_rec[h].pc + 8) begin

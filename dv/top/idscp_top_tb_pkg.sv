@@ -16,6 +16,8 @@ package idscp_top_tb_pkg;
   localparam word_t CcStatus = MboxBase + 32'h40;
   localparam word_t MarkBase = MboxBase + 32'h60;  // + 4 * hart
   localparam word_t ToHost = MboxBase + 32'h80;
+  localparam word_t ExitBase = MboxBase + 32'hA0;  // + 4 * hart
+  localparam word_t AuxBase = MboxBase + 32'hC0;  // + 4 * hart
   localparam word_t DoneMagic = 32'hD0E5_D0E5;
   localparam word_t Crc32Check = 32'hCBF4_3926;
   localparam word_t CmpEntryTcm = 32'h0000_2000;

@@ -1,10 +1,11 @@
 // idscp_top_test: base test of the top-level tests.
 // Flow: read the program images (control-core firmware and compute program) and the compute
-// program's Spike log; reset the complex; load the model memory, the AXI memory (external
-// bytes) and, through the AXI subordinate, the TCMs (INCR bursts); start the models (hart 0 at
-// the boot address, each started compute hart at the compute entry); release the control
-// core (BOOT_CTRL.release); wait for the control core's verdict and every started hart's
-// tohost write (cycle watchdog); let stores drain; check verdicts and the mailbox through the
+// program's Spike log (the records of each started hart); reset the complex; load the model
+// memory, the AXI memory (external bytes) and, through the AXI subordinate, the TCMs (INCR
+// bursts); start the models (hart 0 at the boot address, each started compute hart at the
+// compute entry, each with its Spike records); release the control core (BOOT_CTRL.release);
+// wait for the control core's verdict and every started hart's tohost or exit-word write
+// (cycle watchdog); let stores drain; check verdicts and the mailbox through the
 // subordinate; print cycles, retired instructions and IPC; run the end-of-test checks.
 // Tests set the knobs in configure() and may replace body().
 class idscp_top_test extends idscp_test;
@@ -24,7 +25,8 @@ class idscp_top_test extends idscp_test;
 
   idscp_top_image cc_img;
   idscp_top_image cmp_img;
-  idscp_spike_log spike_log;
+  idscp_spike_log spike_log;  // hart 1's records
+  idscp_spike_log spike_logs[MaxHarts];  // per started hart (spike_logs[1] = spike_log)
   longint unsigned release_cycle;
 
   function new(string name, idscp_top_env env);
@@ -50,9 +52,16 @@ class idscp_top_test extends idscp_test;
     cc_img  = new({"build/sw/", cc_prog, ".hex"});
     cmp_img = new({"build/sw/", cmp_prog, ".hex"});
     if (!cc_img.load() || !cmp_img.load()) idscp_report::fatal(name, "program images missing");
+    foreach (spike_logs[h]) spike_logs[h] = null;
+    spike_log = null;
     if (use_spike) begin
-      spike_log = new({"build/sw/", cmp_prog, ".spike.log"});
-      if (!spike_log.load()) idscp_report::fatal(name, "Spike commit log missing or unreadable");
+      for (int unsigned h = 1; h < MaxHarts; h++) begin
+        if (!hart_mask[h]) continue;
+        spike_logs[h] = new({"build/sw/", cmp_prog, ".spike.log"}, h);
+        if (!spike_logs[h].load())
+          idscp_report::fatal(name, "Spike commit log missing or unreadable");
+      end
+      spike_log = spike_logs[1];
     end
   endtask
 
@@ -74,7 +83,7 @@ class idscp_top_test extends idscp_test;
     env.axi_sb.clear();
     env.sb.start_hart(0, BootAddr);
     for (int unsigned h = 1; h < MaxHarts; h++) begin
-      if (hart_mask[h]) env.sb.start_hart(h, cmp_entry, (h == 1) ? spike_log : null);
+      if (hart_mask[h]) env.sb.start_hart(h, cmp_entry, spike_logs[h]);
     end
     env.sb.init_mailbox();
     // Segment attributes the firmware programs (cc_boot.c): 8 cacheable, 9 device.

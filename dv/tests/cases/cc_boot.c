@@ -1,8 +1,9 @@
 /* cc_boot.c: control-core boot and hand-off firmware of the top-level tests.
  * Maps segment 8 (0x8000_0000) as cacheable memory and segment 9 (0x9000_0000) as device
- * memory, both open to the compute harts, reads the entries back, clears the mailbox of each
- * started hart, writes its restart PC and sets its RUN bit through the private segment, then
- * waits for every started hart's done word and checks its result word.
+ * memory, both open to the compute harts, reads the entries back, clears the mailbox words
+ * (result, done, exit) of each started hart, writes its restart PC and sets its RUN bit
+ * through the private segment, then waits for every started hart's done word and checks its
+ * result word.
  * Build parameters: CMP_ENTRY (restart PC), CMP_HARTS (RUN mask, bit h = hart h). */
 #include "idscp_sw.h"
 
@@ -26,6 +27,7 @@ int main(void) {
     if ((CMP_HARTS >> h) & 1u) {
       IDSCP_MBOX_DONE(h) = 0;
       IDSCP_MBOX_RESULT(h) = 0;
+      IDSCP_MBOX_EXIT(h) = 0;
       IDSCP_RC_RESTART_PC(h) = CMP_ENTRY;
     }
   }

@@ -2,7 +2,15 @@
  * x1..x31 are cleared first: registers have no defined value after reset, and the
  * instruction-set simulator's boot code leaves values in a0, a1 and t0. The stack of hart h is
  * __stack_top - (h - 1) * 256. Hart 1 clears .bss. main() returns the test verdict; the hart
- * writes (verdict << 1) | 1 to tohost (1 = pass) and sleeps. */
+ * writes (verdict << 1) | 1 to tohost (1 = pass) and sleeps.
+ * Built with CMP_HARTS (mask of the started harts, bit h = hart h), for programs that run on
+ * several harts at once: the instruction-set simulator's host interface ends the whole run at
+ * the first tohost write, so each hart writes (verdict << 1) | 1 to its exit word in the
+ * mailbox page instead, and hart 1, after its own, waits for the exit word of every other
+ * started hart and then writes tohost (1 if all passed, else the first failing exit word).
+ * Programs built so keep no .bss: hart 1 clears it while the other harts already run. */
+/* Exit words: IDSCP_MBOX_EXIT(h) of idscp_sw.h. */
+#define CMP_EXIT_BASE 0x001008A0
   .section .text.start, "ax"
   .globl _start
 _start:
@@ -58,6 +66,34 @@ _start:
   call main
   slli a0, a0, 1
   ori a0, a0, 1
+#ifdef CMP_HARTS
+  csrr t1, mhartid
+  li a1, CMP_EXIT_BASE
+  slli t2, t1, 2
+  add t2, a1, t2
+  sw a0, 0(t2)
+  li t3, 1
+  bne t1, t3, 3f
+  li t4, CMP_HARTS
+  li t5, 2
+4:
+  srl t6, t4, t5
+  andi t6, t6, 1
+  beqz t6, 6f
+  slli t2, t5, 2
+  add t2, a1, t2
+5:
+  lw t6, 0(t2)
+  beqz t6, 5b
+  li t3, 1
+  beq t6, t3, 6f
+  bne a0, t3, 6f
+  mv a0, t6
+6:
+  addi t5, t5, 1
+  li t3, 8
+  bltu t5, t3, 4b
+#endif
   la a1, tohost
   sw a0, 0(a1)
 3:

@@ -26,12 +26,15 @@
 
 /* Mailbox page: per compute hart h (1..7) a result word and a done word; the control core's
  * verdict; per-hart measurement markers; the tohost/fromhost pair of the instruction-set
- * simulator's host interface. */
+ * simulator's host interface; per-hart exit words (the verdicts of programs built for several
+ * harts, see crt0_cmp.S) and auxiliary result words (checked by the testbench). */
 #define IDSCP_MBOX_BASE 0x00100800u
 #define IDSCP_MBOX_RESULT(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0x00u + 4u * (h))
 #define IDSCP_MBOX_DONE(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0x20u + 4u * (h))
 #define IDSCP_CC_STATUS IDSCP_REG32(IDSCP_MBOX_BASE + 0x40u)
 #define IDSCP_MARK(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0x60u + 4u * (h))
+#define IDSCP_MBOX_EXIT(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0xA0u + 4u * (h))
+#define IDSCP_MBOX_AUX(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0xC0u + 4u * (h))
 #define IDSCP_DONE_MAGIC 0xD0E5D0E5u
 
 /* CRC32 (IEEE 802.3, reflected) check value of the ASCII string "123456789". */

@@ -46,11 +46,18 @@ $(SW_OUT)/$(1).elf: $(addprefix $(SW_SRC)/,$(3) $(4)) $(SW_DEPS)
 sw.$(1): $(SW_OUT)/$(1).elf $(SW_OUT)/$(1).hex $(SW_OUT)/$(1).dis
 endef
 
-# sw_spike(name, memory regions): Spike commit log of a compute program (hart id 1, M mode).
+SW_EMPTY :=
+SW_SPACE := $(SW_EMPTY) $(SW_EMPTY)
+SW_COMMA := ,
+
+# sw_spike(name, memory regions[, hart ids]): Spike commit log of a compute program (M mode;
+# hart ids separated by spaces, default 1; with several, Spike runs one processor per id and
+# prefixes each record with its id).
 define sw_spike
 SW_SPIKE_PROGRAMS += $(1)
 $(SW_OUT)/$(1).spike.log: $(SW_OUT)/$(1).elf $(SPIKE)
-	@rc=0; timeout $(SPIKE_TIMEOUT) $(SPIKE) --isa=$(SPIKE_ISA) --priv=m --hartids=1 \
+	@rc=0; timeout $(SPIKE_TIMEOUT) $(SPIKE) --isa=$(SPIKE_ISA) --priv=m \
+	  --hartids=$(subst $(SW_SPACE),$(SW_COMMA),$(strip $(or $(3),1))) -p$(words $(or $(3),1)) \
 	  --instructions=$(SPIKE_MAX_INSNS) -m$(2) --log-commits $$< \
 	  > $$@.out 2> $$@.tmp || rc=$$$$?; \
 	if [ $$$$rc -ne 0 ]; then \
@@ -68,9 +75,69 @@ $(eval $(call sw_spike,crc_ext,$(SPIKE_MEM_EXT)))
 $(eval $(call sw_program,crc_ipc,CMP,link_cmp_ext.ld,crt0_cmp.S crc_ext.c,\
   -DPASSES=8 -DBUF_BYTES=256))
 $(eval $(call sw_spike,crc_ipc,$(SPIKE_MEM_EXT)))
+# Several harts at once (CMP_HARTS, see crt0_cmp.S): compute harts 1..4 with the control-core
+# firmware cc_boot_ext4.
+$(eval $(call sw_program,cc_boot_ext4,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0x80000000u -DCMP_HARTS=0x1E))
+$(eval $(call sw_program,crc_ipc4,CMP,link_cmp_ext.ld,crt0_cmp.S crc_mt.c,\
+  -DCMP_HARTS=0x1E -DPASSES=8 -DBUF_BYTES=256))
+$(eval $(call sw_spike,crc_ipc4,$(SPIKE_MEM_EXT),1 2 3 4))
+$(eval $(call sw_program,stream_1,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,-DSTREAM_BYTES=8192))
+$(eval $(call sw_spike,stream_1,$(SPIKE_MEM_EXT)))
+$(eval $(call sw_program,stream_4,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,\
+  -DCMP_HARTS=0x1E -DSTREAM_BYTES=8192))
+$(eval $(call sw_spike,stream_4,$(SPIKE_MEM_EXT),1 2 3 4))
 # Bus-error faults are a property of the SoC's memory, which Spike does not model: this program
 # is compared with the reference model only.
 $(eval $(call sw_program,err_load,CMP,link_cmp_ext.ld,crt0_cmp.S err_load.c,))
+
+# Random instruction programs (dv/tests/gen_rand_prog.py, fixed seeds; the assembly is
+# generated into build/sw). Compute programs run on hart 1 from ITCM offset 0x2000 or from
+# external memory at 0x8000_0000; their Spike memory also holds the external data windows and
+# the code buffer (0x8001_0000..0x8001_FFFF) and the device page (0x9000_0000) they use.
+# rand_cc_* are control-core firmware; rand_cc_2 and rand_cc_3 also start hart 1 (external and
+# ITCM entry) on rand_cmpbg_*, compute programs without AMO, LR/SC and mtvec writes that load
+# the memory system while the control core runs (those instructions are covered by rand_cmp_*).
+PYTHON ?= python3
+SW_GEN := dv/tests/gen_rand_prog.py
+SPIKE_MEM_RAND_TCM := 0x2000:0xe000,0x100000:0x1000,0x80000000:0x20000,0x90000000:0x1000
+SPIKE_MEM_RAND_EXT := 0x100000:0x1000,0x80000000:0x100000,0x90000000:0x1000
+
+# sw_rand(name, core CC|CMP, linker script, generator arguments)
+define sw_rand
+SW_PROGRAMS += $(1)
+$(SW_OUT)/$(1).S: $(SW_GEN) $(SW_SRC)/programs.mk
+	@mkdir -p $(SW_OUT)
+	$(PYTHON) $(SW_GEN) $(4) -o $$@
+$(SW_OUT)/$(1).elf: $(SW_OUT)/$(1).S $(SW_SRC)/$(3)
+	$(RISCV_GCC) $(SW_ARCH_$(2)) $(SW_CFLAGS) -T $(SW_SRC)/$(3) $$< -o $$@
+sw.$(1): $(SW_OUT)/$(1).elf $(SW_OUT)/$(1).hex $(SW_OUT)/$(1).dis
+endef
+
+$(eval $(call sw_rand,rand_cmp_1,CMP,link_cmp_itcm.ld,--isa cmp --code itcm --seed 1))
+$(eval $(call sw_spike,rand_cmp_1,$(SPIKE_MEM_RAND_TCM)))
+$(eval $(call sw_rand,rand_cmp_2,CMP,link_cmp_ext.ld,--isa cmp --code ext --seed 2))
+$(eval $(call sw_spike,rand_cmp_2,$(SPIKE_MEM_RAND_EXT)))
+$(eval $(call sw_rand,rand_cmp_3,CMP,link_cmp_ext.ld,--isa cmp --code ext --seed 3))
+$(eval $(call sw_spike,rand_cmp_3,$(SPIKE_MEM_RAND_EXT)))
+$(eval $(call sw_rand,rand_cmp_4,CMP,link_cmp_itcm.ld,--isa cmp --code itcm --seed 4))
+$(eval $(call sw_spike,rand_cmp_4,$(SPIKE_MEM_RAND_TCM)))
+# Shorter programs (900 slots, two passes), run one after the other by top_rand_cmp.
+$(eval $(call sw_rand,rand_cmp_5,CMP,link_cmp_ext.ld,\
+  --isa cmp --code ext --seed 2 --slots 900 --passes 2))
+$(eval $(call sw_spike,rand_cmp_5,$(SPIKE_MEM_RAND_EXT)))
+$(eval $(call sw_rand,rand_cmp_6,CMP,link_cmp_ext.ld,\
+  --isa cmp --code ext --seed 3 --slots 900 --passes 2))
+$(eval $(call sw_spike,rand_cmp_6,$(SPIKE_MEM_RAND_EXT)))
+$(eval $(call sw_rand,rand_cmpbg_1,CMP,link_cmp_ext.ld,\
+  --isa cmp --code ext --seed 5 --exclude amo+lrsc+mtvec))
+$(eval $(call sw_spike,rand_cmpbg_1,$(SPIKE_MEM_RAND_EXT)))
+$(eval $(call sw_rand,rand_cmpbg_2,CMP,link_cmp_itcm.ld,\
+  --isa cmp --code itcm --seed 6 --exclude amo+lrsc+mtvec))
+$(eval $(call sw_spike,rand_cmpbg_2,$(SPIKE_MEM_RAND_TCM)))
+$(eval $(call sw_rand,rand_cc_1,CC,link_cc.ld,--isa cc --seed 1))
+$(eval $(call sw_rand,rand_cc_2,CC,link_cc.ld,--isa cc --seed 2 --boot-entry 0x80000000))
+$(eval $(call sw_rand,rand_cc_3,CC,link_cc.ld,--isa cc --seed 3 --boot-entry 0x2000))
 
 $(SPIKE):
 	@echo "spike: $(SPIKE) not found; install it with: python3 -m venv build/venv &&" \

@@ -1,0 +1,107 @@
+// idscp_top_ipc4_test: four-hart aggregate IPC of the CRC32 loop over a steady-state window,
+// and each hart's buffer CRC against an independent computation.
+class idscp_top_ipc4_test extends idscp_top_test;
+
+  localparam int WindowStart = 2;  // marker value at the start of pass 2
+  localparam int WindowEnd = 8;  // marker value after the last pass
+  localparam real Target = 0.85;
+  localparam int unsigned MinWindow = 4000;  // cycles; a shorter window is not steady state
+  // Buffer of hart h in crc_mt.c (BUF_BYTES, CRC_MT_SEED, CRC_MT_SEED_STEP).
+  localparam int unsigned BufBytes = 256;
+  localparam word_t Seed = 32'h1234_5678;
+  localparam word_t SeedStep = 32'h9E37_79B9;
+  localparam word_t Crc32Poly = 32'hEDB8_8320;
+
+  function new(string name, idscp_top_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual function void configure();
+    cc_prog = "cc_boot_ext4";
+    cmp_prog = "crc_ipc4";
+    cmp_entry = CmpEntryExt;
+    hart_mask = 32'h1E;
+    max_cycles = 1500000;
+    env.axi_mem.rd_lat_min = 20;
+    env.axi_mem.rd_lat_max = 20;
+    env.axi_mem.wr_lat_min = 4;
+    env.axi_mem.wr_lat_max = 4;
+  endfunction
+
+  // CRC32 (reflected, bitwise) of hart h's buffer, generated as the program does.
+  static function word_t ref_crc(int unsigned h);
+    word_t seed = Seed + word_t'(h) * SeedStep;
+    word_t crc = 32'hFFFF_FFFF;
+    for (int unsigned i = 0; i < BufBytes; i++) begin
+      seed = seed * 32'd1664525 + 32'd1013904223;
+      crc  = crc ^ {24'h0, seed[31:24]};
+      for (int k = 0; k < 8; k++) crc = (crc >> 1) ^ (crc[0] ? Crc32Poly : 32'h0);
+    end
+    return ~crc;
+  endfunction
+
+  task check_aux();
+    idscp_axi_pkg::axi_resp_e resp;
+    word_t v;
+    for (int unsigned h = 1; h < MaxHarts; h++) begin
+      if (!hart_mask[h]) continue;
+      env.host.read32(AuxBase + 4 * h, v, resp);
+      void'(idscp_report::check(
+          resp == idscp_axi_pkg::AXI_RESP_OKAY && v == ref_crc(
+              h
+          ),
+          name,
+          $sformatf(
+              "hart %0d buffer CRC32 0x%08h (%0d), expected 0x%08h", h, v, resp, ref_crc(h))
+      ));
+    end
+  endtask
+
+  // Window: from the last hart's start of pass WindowStart to the first hart's end of its last
+  // pass, so that all four harts run the loop throughout. Instructions: all compute harts'
+  // retired records in the window (the sum is taken at the two marker records).
+  task measure();
+    longint unsigned t0 = 0;
+    longint unsigned t1 = '1;
+    longint unsigned n0 = 0;
+    longint unsigned n1 = 0;
+    real ipc;
+    for (int unsigned h = 1; h < MaxHarts; h++) begin
+      bit seen;
+      if (!hart_mask[h]) continue;
+      seen = env.sb.mark_cycle[h].exists(WindowStart);
+      seen &= env.sb.mark_cycle[h].exists(WindowEnd);
+      if (!seen) begin
+        idscp_report::error(name, $sformatf("measurement markers of hart %0d not seen", h));
+        return;
+      end
+      if (env.sb.mark_cycle[h][WindowStart] > t0) begin
+        t0 = env.sb.mark_cycle[h][WindowStart];
+        n0 = env.sb.mark_total[h][WindowStart];
+      end
+      if (env.sb.mark_cycle[h][WindowEnd] < t1) begin
+        t1 = env.sb.mark_cycle[h][WindowEnd];
+        n1 = env.sb.mark_total[h][WindowEnd];
+      end
+    end
+    if (t1 < t0 + MinWindow) begin
+      string msg = $sformatf("steady-state window too short: cycles %0d..%0d", t0, t1);
+      idscp_report::error(name, msg);
+      return;
+    end
+    ipc = real'(n1 - n0) / real'(t1 - t0);
+    $display("IPC window: %0d instructions of harts 1-4 in %0d cycles (%0d..%0d)", n1 - n0,
+             t1 - t0, t0, t1);
+    $display("IPC 4-hart %0.3f", ipc);
+    void'(idscp_report::check(
+        ipc >= Target, name, $sformatf("IPC 4-hart %0.3f below the target %0.2f", ipc, Target)
+    ));
+  endtask
+
+  virtual task body();
+    super.body();
+    check_aux();
+    measure();
+  endtask
+
+endclass
