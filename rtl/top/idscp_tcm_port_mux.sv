@@ -1,6 +1,8 @@
 // idscp_tcm_port_mux: merges several TCM requester ports of one master class into one port.
 // Round-robin among the requesters; a request is forwarded combinationally and granted when the
-// downstream port grants it. Because the TCM answers every grant exactly TcmRspLatency cycles
+// downstream port grants it. A request that waits for the downstream grant keeps the merged port
+// (the arbiter sees only that requester until it is granted), so the merged request stays stable
+// as the valid/ready rule requires. Because the TCM answers every grant exactly TcmRspLatency cycles
 // later and never back-pressures, the response is routed back by a shift register of the granted
 // requester index: no tag is consumed and no buffering is needed.
 // Latency: zero added cycles on the request path and on the response path.
@@ -34,19 +36,39 @@ module idscp_tcm_port_mux #(
   logic [NumPorts-1:0] gnt;
   logic [IdxW-1:0] gnt_idx;
   logic granted;
+  logic [NumPorts-1:0] arb_req;
+  logic waiting;
+  logic waiting_q;
+  logic [NumPorts-1:0] waiting_gnt_q;
+
+  // A request presented and not granted holds the arbitration in the next cycle.
+  assign arb_req = waiting_q ? (req_valid_i & waiting_gnt_q) : req_valid_i;
+  assign waiting = out_req_valid_o && !out_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_waiting_q
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+      waiting_gnt_q <= '0;
+    end else begin
+      waiting_q <= waiting;
+      if (waiting) begin
+        waiting_gnt_q <= gnt;
+      end
+    end
+  end
 
   idscp_rr_arb #(
       .N(NumPorts)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (req_valid_i),
+      .req_i    (arb_req),
       .advance_i(granted),
       .gnt_o    (gnt),
       .gnt_idx_o(gnt_idx)
   );
 
-  assign out_req_valid_o = |req_valid_i;
+  assign out_req_valid_o = |arb_req;
   assign out_req_o = req_i[gnt_idx];
   assign granted = out_req_valid_o && out_req_ready_i;
   assign req_ready_o = gnt & {NumPorts{out_req_ready_i}};
@@ -79,6 +101,10 @@ module idscp_tcm_port_mux #(
   assign rsp_o = out_rsp_i;
 
   `IDSCP_ASSERT_ONEHOT0(a_gnt_onehot, gnt, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_out_hs, out_req_valid_o, out_req_ready_i, out_req_o, clk_i, rst_ni)
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_hs
+    `IDSCP_ASSERT_HANDSHAKE(a_in_hs, req_valid_i[p], req_ready_o[p], req_i[p], clk_i, rst_ni)
+  end
   `IDSCP_ASSERT(a_rsp_expected, out_rsp_valid_i |-> pipe_valid_q[TcmRspLatency-1], clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_on_time, pipe_valid_q[TcmRspLatency-1] |-> out_rsp_valid_i, clk_i, rst_ni)
 
