@@ -50,8 +50,11 @@ signal                         dir   type                   meaning
 ``fw_err_o``                   out   ``err_event_t``        firewall events (``ERR_SRC_FIREWALL``)
 ============================== ===== ====================== =========================================
 
-Every request port (``*_req_valid_o``) keeps valid and payload stable until accepted (asserted).
-Responses are never back-pressured.
+Every request port (``*_req_valid_o``) is driven from flops (valid and payload) and keeps valid and
+payload stable until accepted (asserted); its ready is used only as the load enable of the port's
+output register and of the requester's state. Responses are never back-pressured; the unit
+registers the store-buffer write acknowledges before it matches them. No input reaches an output
+without a flop in between.
 
 Pipeline handshake and timing
 -----------------------------
@@ -59,11 +62,10 @@ Pipeline handshake and timing
 * A request is accepted in cycle t (X) when ``lsu_req_valid_i`` and ``lsu_req_ready_o`` are both
   high. ``lsu_req_ready_o`` depends only on LSU flops, never on ``lsu_req_valid_i`` or
   ``lsu_req_i``. It is low when (a) the store buffer has no free entry beyond one for each store
-  already accepted and not yet past W, or (b) for one cycle, when an internal user of the cache
-  arrays has waited while requests were accepted: a replay of a parked load or a store update
-  lookup for three cycles, or a fill-buffer or store update write (which needs only its bank, see
-  the microarchitecture) for four cycles (starvation guard). It is never low for more than one
-  cycle in a row for reason (b).
+  already accepted and not yet past W, or (b) for one cycle, when a replay of a parked load or a
+  store update lookup has waited for three cycles while requests were accepted (starvation
+  guard; array writes never wait for lookups). It is never low for more than one cycle in a row
+  for reason (b).
 * Every accepted request is answered by exactly one ``lsu_rsp`` in cycle t+2 (W), except a
   request of hart h while ``hart_flush_i[h]`` is high in cycle t or t+1: it is dropped (no
   response, no effect, no miss started).
@@ -91,7 +93,8 @@ Pipeline handshake and timing
   waiting on ``lsu_cpl``, no issued register, fast-page, uncached or TCM request without its
   response, and no store-buffer entry
   whose write is not yet acknowledged (for a cacheable store: acknowledged and its cache line
-  updated, see the ordering rules). Line fills and prefetches are not counted (they complete on
+  updated, see the ordering rules); a TCM read issued from X counts until its response arrives,
+  also when its load did not commit. Line fills and prefetches are not counted (they complete on
   their own).
 
 Response status
@@ -103,8 +106,8 @@ request                                            status    completion / cause
 load, cacheable segment, cache or fill-buffer hit  DONE      data in W
 load, cacheable, miss (or ECC / tag-parity error)  PARKED    data through ``lsu_cpl``
 load, fill-buffer hit on a poisoned doubleword     FAULT     5 (load access)
-load, ITCM / DTCM, TCM port granted in X           DONE      data in W; poison / error: FAULT 5
-load, ITCM / DTCM, TCM port not granted            PARKED    read again from the parked slot
+load, ITCM / DTCM, TCM read issued from X          PARKED    data of the TCM response; poison: 5
+load, ITCM / DTCM, TCM read not issued             PARKED    replayed (issued again from X)
 load overlapping an own store-buffer entry         DONE      forwarded, if one entry covers it
 load overlapping other entries (any hart)          PARKED    replayed after the entry's ack
 load or store, shared register segment             PARKED    register bus after commit
@@ -137,7 +140,8 @@ Ordering rules
 
 * Stores enter the store buffer at commit (W, ``lsu_commit.commit`` = 1) and are visible to other
   harts when their write is acknowledged: the TCM response (DTCM) or the memory-port write
-  acknowledge (external); for a cacheable segment with an OKAY acknowledge, when the store's
+  acknowledge (external; registered on arrival and matched to its entry in the next cycle); for
+  a cacheable segment with an OKAY acknowledge, when the store's
   bytes have also been written into the cache line (next bullet). A hart's own later loads see its stores at once: a load covered by a
   single overlapping entry of its hart is forwarded (DONE); any other overlap, and a load of the
   same hart right behind an overlapping store still in W, parks and replays after the next
@@ -156,10 +160,14 @@ Ordering rules
   present (the two SECDED words of the doubleword are corrected, merged and re-encoded; the line
   stays valid, no refill). Until that update is done the entry still counts as unacknowledged:
   loads overlapping it forward or wait as above, FENCE waits, ``idle_o`` stays low. Updates are
-  done one at a time, oldest acknowledged entry first, in a few cycles (more while the pipeline
-  issues every cycle). A line fill in flight for that line at the acknowledge is not allocated
-  (its data may predate the write), and its fill buffer takes no new hits; a fill requested after
-  the acknowledge is allocated normally. An acknowledge with an error updates nothing.
+  done one at a time, oldest acknowledged entry first, in five cycles after the lookup grant
+  (lookups wait while the pipeline issues every cycle). A line fill of that line in flight at the
+  acknowledge is not allocated (its data may predate the write), and its fill buffer takes no new
+  hits; this marking reaches the MSHRs two cycles after the acknowledge arrives, so a fill
+  requested up to two cycles after it may be dropped too, and a fill already handed to the
+  arrays' write stage by then is written (the store update finds it in the cache and merges the
+  store). A fill requested later is allocated normally. An acknowledge with an error updates
+  nothing.
 * FENCE completes when every store of the hart is acknowledged. FENCE.I does the same, then
   pulses ``ic_invalidate_o`` for one cycle (one invalidation at a time across harts) and completes
   at the first cycle, from the second cycle after the pulse on, with ``ic_invalidate_busy_i`` low;
@@ -180,10 +188,16 @@ Memory, TCM and register-bus ports
   stores. Acknowledges are matched by hart, epoch and tag to the oldest issued entry.
 * ``unc_req``: ``src`` ``MEM_SRC_UNC``, ``tag`` 0, single beat with the load's address and size.
   The response is delivered when hart and epoch match the waiting slot.
-* ``tcm_req``: ``master`` ``TCM_MST_CMP``. Loads to the ITCM/DTCM windows are presented in X
-  (``op`` READ, ``be`` all ones, ``tag`` 7) so that the data arrives in W. If the TCM does not grant
-  such a read, it stays presented until granted and its data is discarded; the load parks and
-  replays. Store-buffer writes use ``tag`` = 8 + entry, AMO/LR/SC ``tag`` = hart index
+* ``tcm_req``: ``master`` ``TCM_MST_CMP``, valid and payload from the port's output register.
+  A request is loaded into the register in a cycle in which it is empty or accepted; from the
+  next cycle it is presented until accepted (never withdrawn). Loads to the ITCM/DTCM windows
+  are loaded in X (``op`` READ, ``be`` all ones, ``tag`` 7), speculatively (before the decode,
+  whatever the flush), when no other such read of the hart is in flight; they are presented from
+  M, so the data arrives after W (at the earliest three cycles after acceptance) and the load
+  parks (response status table). The reads with ``tag`` 7 are answered in grant order; each
+  response completes the parked load of its hart, or is discarded when that load did not park
+  for it (killed, forwarded, waiting for the store buffer, faulting). A TCM load not loaded in X
+  parks and replays. Store-buffer writes use ``tag`` = 8 + entry, AMO/LR/SC ``tag`` = hart index
   (``be`` = the word's lanes, ``wdata`` the operand in its lane). An internal requester that
   loses to X loads three times in a row wins over them.
 * ``rb_req`` / ``fp_req``: ``master`` ``RB_MST_CMP``, hart, full address, ``strb`` and ``wdata``
@@ -220,76 +234,107 @@ Stages
 ------
 
 * X: the arrays (``idscp_dc_array``) are split by set parity into an even and an odd bank; each
-  bank has per way a tag RAM and a data RAM (``idscp_ram_1p``, Sets/2 rows). A data RAM row is a
-  whole line, eight (39,32) words, so that a fill is written in a single cycle. The primary lookup
-  (the pipeline request; in cycles without one a replay of a parked load, then a store update
-  lookup) reads tag and data of its bank. The other bank serves, in this order, a store update
-  row write, a fill-buffer write (tag and data of the victim way), or the next-line check: the
-  tags of the prefetch target, line + 1 or line + 3, both in the other bank (line + 1 of an even
-  set is in the same row of the odd bank, of an odd set in the next row of the even bank; line +
-  3 one row further). A write whose bank the primary lookup uses waits (starvation guard above).
-  TCM loads are presented to the TCM port (``idscp_dc_tcm_arb``).
+  bank has per way a tag RAM and a data RAM (``idscp_ram_1r1w``, Sets/2 rows, one read and one
+  write port). A data RAM row is a whole line, eight (39,32) words, so that a fill is written in
+  a single cycle. The primary lookup (the pipeline request; in cycles without one a replay of a
+  parked load, then a store update lookup) reads tag and data of its bank; the next-line check
+  reads the tags of the prefetch target, line + 1 or line + 3, both in the other bank (line + 1
+  of an even set is in the same row of the odd bank, of an odd set in the next row of the even
+  bank; line + 3 one row further). Every lookup makes the check. Writes use the write ports
+  (write stage below) and never wait for lookups. A TCM load is loaded into the TCM port's output
+  register (``idscp_dc_tcm_arb``).
 * M: address decode (``idscp_dc_decode``), tag compare with parity, way and word select (39 bits
   registered), fill-buffer lookup, store-buffer lookup and the same-hart store-in-W check; the
   next-line tag compare and the MSHR match of the prefetch target. A store update lookup ends
-  here: the hit way's whole row goes to the store update.
+  here: the hit way's whole row goes to the store update. The TCM port presents the TCM loads
+  loaded in X.
 * W (``idscp_dc_wstage``): SECDED decode of the one word, data source select (cache, fill buffer,
-  store buffer, TCM response), alignment and extension, status; then MSHR match or allocation
-  (demand miss, else prefetch), slot write, store-buffer write on commit.
+  store buffer), alignment and extension, status; then MSHR match or allocation (demand miss,
+  else prefetch), slot write, store-buffer write on commit. A TCM load parks here; its response
+  (cycle W + 1 at the earliest) completes its slot.
+
+Write stage
+-----------
+
+* One write register (index, way, tag with parity, row, fill or update) loaded in one cycle and
+  written into the RAMs in the next: a store update row (first) or a complete line of an MSHR
+  (victim way: an invalid way, else the round-robin way; a way with a fill write in flight counts
+  as valid). RAM write address, data and enables come only from this register.
+* A read of a row in its write cycle returns the old row. So a fill's valid bit is set one cycle
+  after its RAM write (a lookup of the write cycle sees the old tag with the old valid bits), and
+  its MSHR entry stays valid for fill-buffer hits, secondary misses and next-line matches until
+  the end of that cycle; a lookup of the write cycle therefore finds the line in the fill buffer,
+  a later one in the cache, and the line is never filled twice. A store update reports done one
+  cycle after its row write: loads that read the old row still see the store-buffer entry and
+  wait or forward.
+* A store update does not look its line up while the write register holds a fill of that set,
+  and fills to the set of a store update are not taken into the write register from its lookup
+  request to its write, so the way it holds cannot be replaced.
+* An invalidate-all cancels the valid bit of a fill in the write register or in its valid-bit
+  cycle, and no fill is taken into the write register in its cycle.
 
 Structures
 ----------
 
-* Valid bits are flops (reset and invalidate-all in one cycle); tag parity
-  covers the tag bits. Victim: an invalid way, else a round-robin bit.
+* Valid bits are flops (reset and invalidate-all in one cycle); tag parity covers the tag bits.
 * MSHRs (``idscp_dc_mshr``): line address, hart, epoch, critical doubleword, beat counter,
   per-beat valid and bad bits, the line already SECDED-encoded (encoded on arrival), stale bit.
-  Fill requests leave in allocation order through a FIFO. A complete clean line is written in one
-  cycle in which its bank is free, then the entry frees; a bad or stale line frees without writing.
+  Fill requests leave in allocation order through a FIFO. A complete clean line is handed to the
+  write stage when the store update does not take it, and the entry frees two cycles later (see
+  the write stage); a bad or stale line frees without writing. The stale marking of a store
+  acknowledge arrives registered and leaves alone a line already handed to the write stage.
 * Parked slots (``idscp_dc_park``): one per hart; states replay, need-MSHR, wait-store-buffer,
-  wait-fill (beat broadcast captured with alignment), issue and wait-response per port, FENCE,
-  FENCE.I, done. A slot issues when its request is loaded (fixed priority over harts) into the
-  port's output register, which presents it from flops until accepted, independent of the slot.
+  wait-fill (beat broadcast captured with alignment), wait-TCM (a TCM load issued from X), issue
+  and wait-response per port, FENCE, FENCE.I, done. A slot issues when its request is loaded
+  (fixed priority over harts) into the port's output register, which presents it from flops until
+  accepted, independent of the slot (AMO, LR and SC then pass the TCM port's output register).
   Completions are chosen round-robin into a registered ``lsu_cpl``.
+* TCM port (``idscp_dc_tcm_arb``): one output register for X loads, store-buffer writes and the
+  slots' atomics; an X load only while no X load of its hart is in flight (one flag per hart); a
+  FIFO of the harts of the X loads in flight routes their tag-7 responses.
 * Store buffer (``idscp_dc_sb``): circular, head (retire), issue pointer, tail; per-entry
-  valid/issued/update-pending/acknowledged bits; merge, forwarding and acknowledge matching by parallel
-  compares over the entries. Per entry a dependency vector, written with the entry (the same
-  doubleword compare as the merge), names the older unacknowledged external entries to its
-  doubleword; the entry issues when its vector is clear (bits clear at the acknowledges).
+  valid/issued/update-pending/acknowledged bits; merge, forwarding and acknowledge matching by
+  parallel compares over the entries (the write acknowledge from a register). Per entry a
+  dependency vector, written with the entry (the same doubleword compare as the merge), names
+  the older unacknowledged external entries to its doubleword; the entry issues when its vector
+  is clear (bits clear at the acknowledges).
 * Prefetcher (``idscp_dc_prefetch``): every cacheable demand load (pipeline or replay) of line L
   in W triggers a target line in the same 4 KB page: L + 3 (far) when the load reads an odd word
   and, in X, the MSHRs allowed far prefetches for its hart; else L + 1 (near). Far prefetches are
   allowed for hart h when an MSHR is free, a second one is free or has its line complete, and no
   MSHR is in use by another hart: a single stream keeps up to three lines ahead of its loads,
   several streams share the MSHRs one line ahead each. The prefetch allocates an MSHR (critical
-  doubleword 0) when the load's check was made and found the target neither cached (a tag with
-  bad parity counts as present) nor in an MSHR (in M and again in W), the room rule above holds
-  again in W, the W request does not allocate in the same cycle and no parked load waits for an
-  MSHR or replays. A check that lost its bank to a write is dropped; the next load of the line
-  triggers again. No probe cycles and no per-hart stream state.
+  doubleword 0) when the load's check found the target neither cached (a tag with bad parity
+  counts as present) nor in an MSHR (in M and again in W), the room rule above holds again in W,
+  the W request does not allocate in the same cycle and no parked load waits for an MSHR or
+  replays. No probe cycles and no per-hart stream state.
 * Store update (``idscp_dc_stupd``): takes the oldest store-buffer entry acknowledged OKAY and
   cacheable, looks its line up (primary port), holds the hit way's row, merges the doubleword
-  (correct, insert bytes, re-encode) and writes the row back into that way through the other-bank
-  write path; a miss ends the update. From the lookup to the write, fills to that set wait, so the
-  held way cannot be replaced. A double-bit error in the doubleword invalidates the way.
+  (correct, insert bytes, re-encode) into the write register for that way; a miss ends the
+  update. A double-bit error in the doubleword invalidates the way.
 * Back-pressure: ``lsu_req_ready_o`` = free store-buffer entries > stores in M and W, and not
-  forced low by the starvation guards of internal array users (a forced cycle with a write
-  waiting leaves the primary port idle so that both banks can be written).
+  forced low by the starvation guard of replays and store update lookups.
 
 Timing notes
 ------------
 
-* X: adder output to RAM address (set index) and to the TCM request (a 11-bit compare for the TCM
-  window) and the TCM arbiter; after the adder only the bank select (address bit 5) of the RAM
-  address multiplexers and, for the next-line row, a (log2(Sets) - 1)-bit increment by 0, 1 or 2
-  (address bits 5 and 2 and a per-hart far-prefetch flag from the MSHR flops).
+* X: adder output to the RAM read addresses (set index) and to the TCM port's output register (a
+  11-bit compare for the TCM window, the arbitration and a 3:1 payload multiplexer). The tag
+  read rows are formed for the pipeline request and for the internal user apart (bank select,
+  and for the next-line row (log2(Sets) - 1)-bit increments by 1 and 2 in parallel, selected by
+  address bits 5 and 2 and a per-hart far-prefetch flag from the MSHR flops); the acceptance of
+  the pipeline request (as late as its address) selects between them last.
 * M: RAM output, tag compare (19 bits), way and word multiplexers (bank 2:1, 16:1 + 2:1) into
   flops; decode and store-buffer compares run from flops in parallel. The prefetch target (27-bit
   add of 1 or 3) is computed from the M flops in parallel with the RAM access; its tag compare and
   the MSHR compares end in a flop.
-* Store update: SECDED decode, byte merge and encode of one doubleword run from the held row
-  (flops) to the RAM write data.
-* W: SECDED decode (about 0.6 ns), a 4:1 source multiplexer and the aligner drive
+* Writes: RAM write ports from the write register only. Store update: SECDED decode, byte merge
+  and encode of one doubleword run from the held row (flops) into the write register.
+* Ports: every request port from flops; the TCM port's ready only enables its output register,
+  the store buffer's issue and the slot's issue. The write acknowledge of the store buffer is
+  registered, then matched (oldest issued entry with the same hart, epoch and tag); the stale
+  marking of the MSHRs is registered once more.
+* W: SECDED decode (about 0.6 ns), a 3:1 source multiplexer and the aligner drive
   ``lsu_rsp_o``; the pipeline should register it before using it further.
 * The MSHR allocation, store-buffer merge and slot write in W depend on ``lsu_commit_i`` (late
   in the cycle from the pipeline's trap logic): only enables of flops.
@@ -297,19 +342,30 @@ Timing notes
 Status (what was run)
 =====================
 
-* Lint (``make lint.idscp_dc_top``): Verilator ``-Wall`` reports one warning, inside the common
-  RAM model's random power-up initialisation (unused bits of its random word for widths that are
-  not a multiple of 32), which stops the target before its later steps; run by hand, Verilator on
-  bringup-min reports the same single warning, and slang is clean on both configurations. Verible
-  format verified per file. ``make elab.idscp_dc_top`` (Yosys) passes on both configurations.
+* Lint (``make lint.idscp_dc_top lint.idscp_top``): Verilator ``-Wall`` and slang clean on both
+  configurations; Verible format verified per file. ``make elab.idscp_dc_top`` (Yosys) passes on
+  both configurations.
 * Unit tests ``dc`` (random), ``dc_order``, ``dc_errors``, ``dc_fence``, ``dc_flush`` on
   server-main and bringup-min and ``dc_stream`` on server-main (``make test`` with those names):
-  all pass with assertions on; the test plan lists what each covers.
+  all pass with assertions on; the test plan lists what each covers. The compute-core tests
+  ``cmp_random``, ``cmp_directed``, ``cmp_ipc`` and the top-level tests ``top_boot``,
+  ``top_crc_ext``, ``top_ipc``, ``top_ipc4``, ``top_stream``, ``top_errors``, ``top_reset`` pass
+  with this unit (IPC 1-hart 0.713, IPC 4-hart 1.000 in ``top_ipc`` / ``top_ipc4``; STREAM
+  3.69 bytes per cycle with 4 harts and 2.38 with one in ``top_stream``).
 * Streaming loads (``make test TESTS=dc_stream``; each hart word loads over its own cold 2 KB
   buffer, buffers contiguous, 20 cycles from the fill request handshake to the first beat, bytes
   of retired loads / cycles from first issue to last retire, round-robin issue, an accepted
-  completion taking the next X slot): 3.82 bytes per cycle with 4 harts, 3.31 with one hart.
-  With line + 1 prefetches only, the same test measured 3.82 and 1.81.
+  completion taking the next X slot): 3.94 bytes per cycle with 4 harts, 3.25 with one hart.
+* Synthesis (``make synth SYNTH_TOP=idscp_dc_top``, ASAP7, unit constraints with inputs and
+  outputs at 30 % of the 2500 ps period): no failing endpoint, worst slack 551 ps, worst
+  register-to-register slack 747 ps; 111,779 cells, 20,494 um2 (20 register-file macros for the
+  data RAMs). The worst paths run from the pipeline request's acceptance to the M-stage line
+  register and the RAM read addresses; timed with the request inputs at 1200 ps instead, the same
+  netlist keeps 101 ps of slack. In the complex (``make synth SYNTH_TOP=idscp_top``) no endpoint
+  fails; its worst path (137 ps of slack) runs from the compute pipeline's W-stage valid through
+  its X stage into this unit's M-stage line register.
+* TCM loads park (known limitations): ``top_boot``'s compute hart, code in the ITCM and data in
+  the DTCM, takes 1228 cycles instead of 1128 when its TCM loads were answered in W.
 
 Known limitations
 =================
@@ -320,5 +376,10 @@ Known limitations
   misses (about 25 cycles), the second lines of the harts (all MSHRs busy with the first fills)
   and the end of the streams, when fewer harts remain, cost about 95 cycles. A single hart keeps
   up to three lines ahead; it still parks about every second line, when the far prefetch finds no
-  room or its check loses its bank to a fill write.
+  room.
+* TCM loads always park: their request leaves the unit from the TCM port's output register in M,
+  so the data arrives after W (three cycles after acceptance at the earliest) and the load
+  completes through ``lsu_cpl`` (the hart's younger instructions are refetched). Code that loads
+  from the DTCM or ITCM in its loops runs slower than with a load answered in W; the compute
+  pipeline's interface has no later response slot for a load.
 * Store write errors are not retried; the entry is retired.

@@ -1,16 +1,22 @@
-// idscp_dc_array: tag and data arrays of the data cache, banked by set parity, with the M-stage
-// tag compare and the next-line check.
+// idscp_dc_array: tag and data arrays of the data cache, banked by set parity, with the write
+// stage, the M-stage tag compare and the next-line check.
 // Function: per way and per bank (even and odd sets) one tag RAM (tag + even parity) and one data
-// RAM holding a whole line as eight SECDED (39,32) words. Valid bits are flops; up_inv_i clears
-// the store update's way (double-bit error found by the update). In X the primary
-// lookup (rd_*) reads tag and data of its bank; the other bank serves, in this order, a store
-// update write (data row of one way), a line fill write (tag and data of the victim way), or the
-// next-line check (tags of line + 1, or line + 3 with rd_far_i, the prefetch target). A write
-// to the primary lookup's bank waits (gnt low).
+// RAM holding a whole line as eight SECDED (39,32) words, both one-read one-write. Valid bits are
+// flops. In X the primary lookup (rd_*) reads tag and data of its bank and the tags of the
+// prefetch target (line + 1, or line + 3 with far) in the other bank; the read rows of both
+// address sources (pipeline request, internal user) are formed apart and selected last, by the
+// late acceptance of the pipeline request (rd_pipe_i). Writes go through the
+// write stage: a store update row (up_*, first) or a line fill (wr_*, victim way) is loaded into
+// the write register and written from it in the next cycle, whatever the lookups do; a fill's
+// valid bit is set one cycle after its write, so that a lookup that read the old tag in the write
+// cycle also sees the old valid bits. A read of a row in its write cycle returns the old row: the
+// MSHR keeps a written line matchable, and the store update reports done, one cycle after the
+// write. up_inv_i clears the store update's way; an invalidate-all also cancels a fill in flight.
 // In M: hit, way, the addressed 39-bit word and the whole row of the hit way; a tag with bad
 // parity never hits, its way is invalidated and m_tag_err_o reports it; m_next_present_o says
 // whether the target is cached (or has a tag parity error), valid when m_next_valid_o.
-// Latency: lookup result in the cycle after the read (M); writes take effect at the clock edge.
+// Latency: lookup result in the cycle after the read (M); a write is performed one cycle after
+// its grant (wq_* shows the write register) and visible to lookups from the cycle after that.
 `include "idscp_assert.svh"
 
 module idscp_dc_array #(
@@ -19,22 +25,28 @@ module idscp_dc_array #(
     // Clock and reset
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
-    // X: primary lookup read
+    // X: primary lookup read: the pipeline request's address or an internal user's
     input  logic                                                   rd_valid_i,
-    input  idscp_pkg::addr_t                                       rd_addr_i,
-    input  logic                                                   rd_far_i,
-    // X: line fill write (victim way)
+    input  logic                                                   rd_pipe_i,
+    input  idscp_pkg::addr_t                                       rd_pipe_addr_i,
+    input  logic                                                   rd_pipe_far_i,
+    input  idscp_pkg::addr_t                                       rd_int_addr_i,
+    input  logic                                                   rd_int_far_i,
+    // Write stage: line fill (victim way)
     input  logic                                                   wr_valid_i,
     input  idscp_dc_pkg::line_addr_t                               wr_line_i,
     input  logic                     [idscp_dc_pkg::LineCodeW-1:0] wr_data_i,
     output logic                                                   wr_gnt_o,
-    // X: store update write (data row of a given way)
+    // Write stage: store update (data row of a given way), way invalidation of the store update
     input  logic                                                   up_valid_i,
     input  idscp_dc_pkg::line_addr_t                               up_line_i,
     input  logic                                                   up_way_i,
     input  logic                     [idscp_dc_pkg::LineCodeW-1:0] up_data_i,
     output logic                                                   up_gnt_o,
     input  logic                                                   up_inv_i,
+    // Write register: a fill written in this cycle and its line
+    output logic                                                   wq_fill_o,
+    output idscp_dc_pkg::line_addr_t                               wq_line_o,
     // M: lookup result of the previous cycle's read
     output logic                                                   m_hit_o,
     output logic                                                   m_way_o,
@@ -70,48 +82,71 @@ module idscp_dc_array #(
   typedef logic [RowW-1:0] row_t;
   typedef logic [TagW-1:0] tag_t;
 
-  // ---------------------------------------------------------------------------------------------
-  // X: bank arbitration
-  // ---------------------------------------------------------------------------------------------
-  idx_t            rd_idx;
-  row_t            rd_row;
-  logic            rd_bank;
-  logic [     1:0] nx_step;  // row distance to the checked line
-  row_t            nx_row;  // row of the checked line in the other bank
-  idx_t            wr_idx;
-  logic            wr_bank;
-  tag_t            wr_tag;
-  logic            wr_tag_par;
-  idx_t            up_idx;
-  logic            up_bank;
-  logic            nx_chk;
-  logic [Ways-1:0] valid_q                                              [Sets];
-  logic [Ways-1:0] valid_d                                              [Sets];
+  logic [Ways-1:0] valid_q  [Sets];
+  logic [Ways-1:0] valid_d  [Sets];
   logic            rr_way_q;
-  logic            victim;
 
-  assign rd_idx = rd_addr_i[LineOffW+:IdxW];
+  // ---------------------------------------------------------------------------------------------
+  // X: read addresses
+  // ---------------------------------------------------------------------------------------------
+  // Tag RAM row of bank b for a lookup at addr: its own row in the lookup's bank; in the other
+  // bank the row of the checked line, line + 1 or line + 3 (far). Line + 1 of an even set is in
+  // the same row of the odd bank, of an odd set in the next row of the even bank; line + 3 one
+  // row further (the last sets wrap to row 0). The increments run in parallel with the bank and
+  // far selects (RowW-bit increments by 1 and 2 after the address adder).
+  function automatic row_t tag_row(addr_t addr, logic far, logic bank);
+    row_t row;
+    logic odd;
+    row = addr[LineOffW+1+:RowW];
+    odd = addr[LineOffW];
+    if (bank) begin
+      return (odd || !far) ? row : row + row_t'(1);
+    end
+    if (!odd) begin
+      return row;
+    end
+    return far ? row + row_t'(2) : row + row_t'(1);
+  endfunction
+
+  addr_t rd_addr;
+  idx_t  rd_idx;
+  row_t  rd_row;
+  logic  rd_bank;
+  logic  rd_far;
+
+  assign rd_addr = rd_pipe_i ? rd_pipe_addr_i : rd_int_addr_i;
+  assign rd_far  = rd_pipe_i ? rd_pipe_far_i : rd_int_far_i;
+  assign rd_idx  = rd_addr[LineOffW+:IdxW];
   assign rd_bank = rd_idx[0];
-  assign rd_row = rd_idx[IdxW-1:1];
-  // The checked line is line + 1, or line + 3 with rd_far_i; both are in the other bank. Line + 1
-  // of an even set is in the same row of the odd bank, of an odd set in the next row of the even
-  // bank; line + 3 one row further (the last sets wrap to row 0). A RowW-bit increment by 0..2
-  // after the address adder.
-  assign nx_step = {1'b0, rd_far_i} + {1'b0, rd_bank};
-  assign nx_row = rd_row + row_t'(nx_step);
-  assign wr_idx = wr_line_i[IdxW-1:0];
-  assign wr_bank = wr_idx[0];
-  assign wr_tag = wr_line_i[LineAddrW-1:IdxW];
-  assign up_idx = up_line_i[IdxW-1:0];
-  assign up_bank = up_idx[0];
+  assign rd_row  = rd_idx[IdxW-1:1];
 
-  // A write waits while the primary lookup uses its bank; the store update write goes first.
-  assign up_gnt_o = up_valid_i && !(rd_valid_i && (rd_bank == up_bank));
-  assign wr_gnt_o = wr_valid_i && !(rd_valid_i && (rd_bank == wr_bank))
-                    && !(up_gnt_o && (up_bank == wr_bank));
-  // The next-line check uses the other bank only if no write takes it.
-  assign nx_chk = rd_valid_i && !(up_gnt_o && (up_bank != rd_bank))
-                  && !(wr_gnt_o && (wr_bank != rd_bank));
+  // ---------------------------------------------------------------------------------------------
+  // Write stage: the write register is loaded in one cycle and written in the next
+  // ---------------------------------------------------------------------------------------------
+  idx_t                 wr_idx;
+  tag_t                 wr_tag;
+  logic                 wr_tag_par;
+  idx_t                 up_idx;
+  logic                 victim;
+  logic                 wq_valid_q;
+  logic                 wq_fill_q;  // fill: tag and data of the victim way; else update: data
+  idx_t                 wq_idx_q;
+  logic                 wq_way_q;
+  logic [  TagRamW-1:0] wq_tag_q;
+  logic [LineCodeW-1:0] wq_data_q;
+  logic                 vs_valid_q;  // valid bit of the fill written in the previous cycle
+  idx_t                 vs_idx_q;
+  logic                 vs_way_q;
+  logic [     Ways-1:0] pend_ways;  // ways of the fill's set with a fill write in flight
+
+  assign wr_idx   = wr_line_i[IdxW-1:0];
+  assign wr_tag   = wr_line_i[LineAddrW-1:IdxW];
+  assign up_idx   = up_line_i[IdxW-1:0];
+
+  // The store update goes first; a fill is not taken in a cycle of an invalidate-all (its MSHR
+  // entry turns stale and frees).
+  assign up_gnt_o = up_valid_i;
+  assign wr_gnt_o = wr_valid_i && !up_valid_i && !inv_all_i;
 
   idscp_parity #(
       .Width(TagW)
@@ -120,13 +155,24 @@ module idscp_dc_array #(
       .parity_o(wr_tag_par)
   );
 
-  // Victim: the first invalid way of the set, else the round-robin way.
+  // Victim: the first invalid way of the set, else the round-robin way. A way with a fill write
+  // in flight counts as valid.
+  always_comb begin
+    pend_ways = '0;
+    if (wq_valid_q && wq_fill_q && (wq_idx_q == wr_idx)) begin
+      pend_ways[(Ways>1)?wq_way_q : 1'b0] = 1'b1;
+    end
+    if (vs_valid_q && (vs_idx_q == wr_idx)) begin
+      pend_ways[(Ways>1)?vs_way_q : 1'b0] = 1'b1;
+    end
+  end
+
   always_comb begin
     victim = 1'b0;
     if (Ways > 1) begin
-      if (!valid_q[wr_idx][0]) begin
+      if (!valid_q[wr_idx][0] && !pend_ways[0]) begin
         victim = 1'b0;
-      end else if (!valid_q[wr_idx][Ways-1]) begin
+      end else if (!valid_q[wr_idx][Ways-1] && !pend_ways[Ways-1]) begin
         victim = 1'b1;
       end else begin
         victim = rr_way_q;
@@ -134,69 +180,86 @@ module idscp_dc_array #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_valid_q <= 1'b0;
+      wq_fill_q  <= 1'b0;
+      vs_valid_q <= 1'b0;
+    end else begin
+      wq_valid_q <= up_gnt_o || wr_gnt_o;
+      wq_fill_q  <= wr_gnt_o;
+      vs_valid_q <= wq_valid_q && wq_fill_q && !inv_all_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (up_gnt_o) begin
+      wq_idx_q  <= up_idx;
+      wq_way_q  <= (Ways > 1) ? up_way_i : 1'b0;
+      wq_data_q <= up_data_i;
+    end else if (wr_gnt_o) begin
+      wq_idx_q  <= wr_idx;
+      wq_way_q  <= victim;
+      wq_tag_q  <= {wr_tag_par, wr_tag};
+      wq_data_q <= wr_data_i;
+    end
+    if (wq_valid_q && wq_fill_q) begin
+      vs_idx_q <= wq_idx_q;
+      vs_way_q <= wq_way_q;
+    end
+  end
+
+  assign wq_fill_o = wq_valid_q && wq_fill_q;
+  assign wq_line_o = {wq_tag_q[TagW-1:0], wq_idx_q};
+
+  // ---------------------------------------------------------------------------------------------
+  // RAMs
+  // ---------------------------------------------------------------------------------------------
   logic [  TagRamW-1:0] tag_rdata [Banks][Ways];
   logic [LineCodeW-1:0] data_rdata[Banks][Ways];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    logic prim;  // primary lookup in this bank
-    logic fill;  // fill write in this bank
-    logic upd;  // store update write in this bank
-    logic chk;  // next-line check in this bank
-    row_t row;
+    logic prim;  // primary lookup in this bank (else the next-line check)
+    row_t trow_pipe;
+    row_t trow_int;
+    row_t trow;
+    logic wq_here;
 
-    assign prim = rd_valid_i && (rd_bank == b[0]);
-    assign fill = wr_gnt_o && (wr_bank == b[0]);
-    assign upd  = up_gnt_o && (up_bank == b[0]);
-    assign chk  = nx_chk && (rd_bank != b[0]);
-
-    always_comb begin
-      row = rd_row;
-      if (upd) begin
-        row = up_idx[IdxW-1:1];
-      end else if (fill) begin
-        row = wr_idx[IdxW-1:1];
-      end else if (chk) begin
-        row = nx_row;
-      end
-    end
+    assign prim = (rd_bank == b[0]);
+    assign trow_pipe = tag_row(rd_pipe_addr_i, rd_pipe_far_i, b[0]);
+    assign trow_int = tag_row(rd_int_addr_i, rd_int_far_i, b[0]);
+    assign trow = rd_pipe_i ? trow_pipe : trow_int;
+    assign wq_here = wq_valid_q && (wq_idx_q[0] == b[0]);
 
     for (genvar w = 0; w < Ways; w++) begin : g_way
-      logic vsel;  // victim way of the fill
-      logic usel;  // way of the store update
-      logic tag_req;
-      logic tag_we;
-      logic data_req;
-      logic data_we;
+      logic wsel;
 
-      assign vsel = (Ways == 1) || (victim == w[0]);
-      assign usel = (Ways == 1) || (up_way_i == w[0]);
-      assign tag_we = fill && vsel;
-      assign tag_req = prim || chk || tag_we;
-      assign data_we = (fill && vsel) || (upd && usel);
-      assign data_req = prim || data_we;
+      assign wsel = wq_here && ((Ways == 1) || (wq_way_q == w[0]));
 
-      idscp_ram_1p #(
+      idscp_ram_1r1w #(
           .Width(TagRamW),
           .Depth(Rows)
       ) u_tag_ram (
           .clk_i  (clk_i),
-          .req_i  (tag_req),
-          .we_i   (tag_we),
-          .addr_i (row),
-          .wdata_i({wr_tag_par, wr_tag}),
-          .rdata_o(tag_rdata[b][w])
+          .re_i   (rd_valid_i),
+          .raddr_i(trow),
+          .rdata_o(tag_rdata[b][w]),
+          .we_i   (wsel && wq_fill_q),
+          .waddr_i(wq_idx_q[IdxW-1:1]),
+          .wdata_i(wq_tag_q)
       );
 
-      idscp_ram_1p #(
+      idscp_ram_1r1w #(
           .Width(LineCodeW),
           .Depth(Rows)
       ) u_data_ram (
           .clk_i  (clk_i),
-          .req_i  (data_req),
-          .we_i   (data_we),
-          .addr_i (row),
-          .wdata_i(upd ? up_data_i : wr_data_i),
-          .rdata_o(data_rdata[b][w])
+          .re_i   (rd_valid_i && prim),
+          .raddr_i(rd_row),
+          .rdata_o(data_rdata[b][w]),
+          .we_i   (wsel),
+          .waddr_i(wq_idx_q[IdxW-1:1]),
+          .wdata_i(wq_data_q)
       );
     end
   end
@@ -205,7 +268,6 @@ module idscp_dc_array #(
   // M: tag compare, word select, next-line check
   // ---------------------------------------------------------------------------------------------
   logic                  m_lookup_q;
-  logic                  m_next_q;
   line_addr_t            m_line_q;
   logic       [     2:0] m_word_sel_q;
   logic                  m_far_q;
@@ -220,18 +282,16 @@ module idscp_dc_array #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_lookup_q <= 1'b0;
-      m_next_q   <= 1'b0;
     end else begin
       m_lookup_q <= rd_valid_i;
-      m_next_q   <= nx_chk;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
-      m_line_q <= rd_addr_i[AddrW-1:LineOffW];
-      m_word_sel_q <= rd_addr_i[4:2];
-      m_far_q <= rd_far_i;
+      m_line_q <= rd_addr[AddrW-1:LineOffW];
+      m_word_sel_q <= rd_addr[4:2];
+      m_far_q <= rd_far;
     end
   end
 
@@ -266,7 +326,7 @@ module idscp_dc_array #(
     assign way_hit[w] = m_lookup_q && valid_q[m_idx][w] && !par
                         && (prim_tag[TagW-1:0] == m_line_q[LineAddrW-1:IdxW]);
     // A bad tag counts as present: no prefetch next to a line that the next lookup repairs.
-    assign next_hit[w] = m_next_q && valid_q[m_next_idx][w]
+    assign next_hit[w] = m_lookup_q && valid_q[m_next_idx][w]
                          && (next_par || (next_tag[TagW-1:0] == m_next_line[LineAddrW-1:IdxW]));
   end
 
@@ -280,7 +340,7 @@ module idscp_dc_array #(
   assign m_row_o = hit_row;
   assign m_word_o = hit_row[m_word_sel_q*CodeW+:CodeW];
   assign m_tag_err_o = |way_perr;
-  assign m_next_valid_o = m_next_q;
+  assign m_next_valid_o = m_lookup_q;
   assign m_next_present_o = |next_hit;
   assign m_next_line_o = m_next_line;
   assign m_far_o = m_far_q;
@@ -291,8 +351,9 @@ module idscp_dc_array #(
   idx_t inv_way_idx;
   assign inv_way_idx = inv_way_line_i[IdxW-1:0];
 
-  // Clears first (ECC and parity errors), then the fill's set: a filled line is never the one
-  // being cleared (a cleared line was a hit, so no fill of it is in flight).
+  // Clears first (ECC and parity errors of lines read earlier), then the valid bit of the fill
+  // written in the previous cycle (its line was never the one being cleared), then
+  // invalidate-all.
   always_comb begin
     for (int unsigned s = 0; s < Sets; s++) begin
       valid_d[s] = valid_q[s];
@@ -308,8 +369,8 @@ module idscp_dc_array #(
     if (up_inv_i) begin
       valid_d[up_idx][(Ways>1)?up_way_i : 1'b0] = 1'b0;
     end
-    if (wr_gnt_o) begin
-      valid_d[wr_idx][(Ways>1)?victim : 1'b0] = 1'b1;
+    if (vs_valid_q) begin
+      valid_d[vs_idx_q][(Ways>1)?vs_way_q : 1'b0] = 1'b1;
     end
     if (inv_all_i) begin
       for (int unsigned s = 0; s < Sets; s++) begin
@@ -335,9 +396,8 @@ module idscp_dc_array #(
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(a_wr_bank_free, wr_gnt_o |-> !(rd_valid_i && (rd_bank == wr_bank)), clk_i, rst_ni)
-  `IDSCP_ASSERT(a_up_bank_free, up_gnt_o |-> !(rd_valid_i && (rd_bank == up_bank)), clk_i, rst_ni)
-  `IDSCP_ASSERT(a_writes_banks, (wr_gnt_o && up_gnt_o) |-> (wr_bank != up_bank), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_one_write, !(up_gnt_o && wr_gnt_o), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_inv_with_write, up_inv_i |-> !up_valid_i, clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_hit_onehot, way_hit, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_hit_known, m_hit_o, clk_i, rst_ni)
 

@@ -4,10 +4,13 @@
 // allocation order. Loads look up the fill buffers in M (hit when their doubleword has arrived);
 // the W stage matches a miss against the entries (secondary miss) or allocates a free one; the
 // prefetch target of a load (line + 1 or + 3) is matched in M and W for the prefetcher. Each
-// arriving beat is broadcast to the parked slots (early restart). A complete, clean line is written
-// into the cache in one array cycle (wr_valid_o until wr_gnt_i). A line with a poisoned or error
-// beat, or one made stale by a store acknowledge or an invalidate-all while it was outstanding, is
-// not allocated. Stale entries take no new hits, secondary misses or next-line matches.
+// arriving beat is broadcast to the parked slots (early restart). A complete, clean line is handed
+// to the array's write stage (wr_valid_o until wr_gnt_i); the entry stays valid, serving hits and
+// matches, until the line is visible to lookups (two cycles after the grant), then frees. A line
+// with a poisoned or error beat, or one made stale by a store acknowledge (registered event) or
+// an invalidate-all while it was outstanding, is not written. Stale entries take no new hits,
+// secondary misses or next-line matches; a line already handed to the write stage is not made
+// stale by a store acknowledge (the store update finds it in the array).
 // Latency: fill request the cycle after allocation; fill-buffer hit data in the M stage.
 `include "idscp_assert.svh"
 
@@ -88,6 +91,8 @@ module idscp_dc_mshr #(
   logic [M-1:0] bad_q;  // a beat was poisoned or in error
   logic [M-1:0] stale_q;
   logic [M-1:0] sent_q;
+  logic [M-1:0] wr_q;  // handed to the write stage: the array writes it in the next cycle
+  logic [M-1:0] linger_q;  // written: still matched until the lookups of that cycle are done
   line_addr_t line_q[M];
   hart_id_t hart_q[M];
   epoch_t epoch_q[M];
@@ -100,6 +105,7 @@ module idscp_dc_mshr #(
   // ---------------------------------------------------------------------------------------------
   // Lookups
   // ---------------------------------------------------------------------------------------------
+  logic [MshrIdxW-1:0] wr_idx;
   logic [M-1:0] m_match;
   logic [M-1:0] w_match;
   logic [M-1:0] wr_cand;
@@ -112,8 +118,12 @@ module idscp_dc_mshr #(
     assign w_next_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == w_next_line_i);
     assign m_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == m_line_i);
     assign w_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == w_line_i);
-    assign stale_hit[i] = stale_valid_i && valid_q[i] && (line_q[i] == stale_line_i);
-    assign wr_cand[i] = valid_q[i] && done_q[i] && !bad_q[i] && !stale_q[i] && !stale_hit[i];
+    // A line handed to the write stage in this cycle or before is written whatever the store
+    // acknowledge: the store update looks it up after the write.
+    assign stale_hit[i] = stale_valid_i && valid_q[i] && (line_q[i] == stale_line_i)
+                          && !wr_q[i] && !linger_q[i] && !(wr_gnt_i && (wr_idx == MshrIdxW'(i)));
+    assign wr_cand[i] = valid_q[i] && done_q[i] && !bad_q[i] && !stale_q[i] && !wr_q[i]
+                        && !linger_q[i];
   end
 
   assign m_next_match_o = |m_next_match;
@@ -174,8 +184,7 @@ module idscp_dc_mshr #(
     assign far_ok_o[h] = free2 && (other == '0);
   end
 
-  // Line write: the lowest complete, clean entry.
-  logic [MshrIdxW-1:0] wr_idx;
+  // Line write: the lowest complete, clean entry not yet handed to the write stage.
   always_comb begin
     wr_valid_o = 1'b0;
     wr_idx = '0;
@@ -272,10 +281,11 @@ module idscp_dc_mshr #(
     logic free_here;
 
     assign alloc_here = alloc_i && (free_idx_o == MshrIdxW'(i));
-    assign rsp_here = fill_rsp_valid_i && (rsp_idx == MshrIdxW'(i));
-    // A finished entry frees when written, or at once when it must not be allocated.
-    assign free_here = valid_q[i] && done_q[i]
-                       && ((wr_gnt_i && (wr_idx == MshrIdxW'(i))) || bad_q[i] || stale_q[i]);
+    assign rsp_here   = fill_rsp_valid_i && (rsp_idx == MshrIdxW'(i));
+    // A finished entry frees when its written line is visible to lookups (the cycle after the
+    // array write), or at once when it must not be allocated (an invalidate-all also cancels a
+    // write in flight, see the array).
+    assign free_here  = valid_q[i] && done_q[i] && (linger_q[i] || bad_q[i] || stale_q[i]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -284,10 +294,14 @@ module idscp_dc_mshr #(
         bad_q[i] <= 1'b0;
         stale_q[i] <= 1'b0;
         sent_q[i] <= 1'b0;
+        wr_q[i] <= 1'b0;
+        linger_q[i] <= 1'b0;
         cnt_q[i] <= '0;
         beat_valid_q[i] <= '0;
         beat_bad_q[i] <= '0;
       end else begin
+        wr_q[i] <= wr_gnt_i && (wr_idx == MshrIdxW'(i));
+        linger_q[i] <= wr_q[i] && !free_here;
         if (alloc_here) begin
           valid_q[i] <= 1'b1;
           done_q[i] <= 1'b0;
@@ -349,5 +363,6 @@ module idscp_dc_mshr #(
   `IDSCP_ASSERT_HANDSHAKE(a_fill_req_hs, fill_req_valid_o, fill_req_ready_i, fill_req_o, clk_i,
                           rst_ni)
   `IDSCP_ASSERT(a_wr_gnt, wr_gnt_i |-> wr_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_writing_valid, ((wr_q | linger_q) & ~valid_q) == '0, clk_i, rst_ni)
 
 endmodule

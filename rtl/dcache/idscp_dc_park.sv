@@ -1,10 +1,12 @@
 // idscp_dc_park: parked-request slots (one per compute hart) and their ports.
 // Function: a committed PARKED request of hart h is written into slot h by the W stage, which
 // gives its first state. Loads wait for their fill-buffer doubleword (captured from the beat
-// broadcast: early restart), for a free MSHR, or for a store-buffer acknowledge, and replay through
-// the cache pipeline (rp_*). Non-speculative accesses wait until the hart's stores are
-// acknowledged (ordering), then issue once into the output register of their port: TCM (AMO,
-// LR, SC), register bus, fast page, or uncached load port; one request per hart is outstanding.
+// broadcast: early restart), for the response of their TCM read issued from X, for a free MSHR,
+// or for a store-buffer acknowledge, and replay through the cache pipeline (rp_*).
+// Non-speculative accesses wait until the hart's stores are acknowledged (ordering), then issue
+// once into the output register of their port: TCM (AMO, LR, SC; then through the TCM port's
+// own output register), register bus, fast page, or uncached load port; one request per hart is
+// outstanding.
 // FENCE waits for the stores; FENCE.I then pulses ic_invalidate_o and waits for the I-cache.
 // Results are completed through lsu_cpl (round-robin over harts, registered). An epoch change
 // cancels the hart's slot; an issued request stays presented until accepted and its late
@@ -57,6 +59,9 @@ module idscp_dc_park #(
     input  logic                                       tcm_gnt_i,
     input  logic                                       tcm_rsp_valid_i,
     input  idscp_pkg::tcm_rsp_t                        tcm_rsp_i,
+    // Response of a TCM load issued from X, and its hart
+    input  logic                                       tcm_xrsp_valid_i,
+    input  logic                        [   HIdxW-1:0] tcm_xrsp_idx_i,
     // Uncached load port
     output logic                                       unc_req_valid_o,
     input  logic                                       unc_req_ready_i,
@@ -443,6 +448,7 @@ module idscp_dc_park #(
     logic       issued;
     logic       beat_mine;
     logic       take_rsp;
+    logic       take_xrsp;
     logic       set_result;
     word_t      res_rdata;
     logic       res_fault;
@@ -456,6 +462,8 @@ module idscp_dc_park #(
                     && port_req[port_q[h]][h];
     assign beat_mine = beat_valid_i && (beat_mshr_i == mshr_q[h]);
     assign take_rsp = rsp_here[h] && (state_q[h] == SLOT_WAIT_RSP);
+    assign take_xrsp = tcm_xrsp_valid_i && (tcm_xrsp_idx_i == HIdxW'(h))
+                       && (state_q[h] == SLOT_WAIT_TCM);
 
     // Next state
     always_comb begin
@@ -490,6 +498,14 @@ module idscp_dc_park #(
             state_d[h] = SLOT_DONE;
             set_result = 1'b1;
             res_fault  = 1'b1;
+          end
+        end
+        SLOT_WAIT_TCM: begin
+          if (take_xrsp) begin
+            state_d[h] = SLOT_DONE;
+            set_result = 1'b1;
+            res_fault  = tcm_rsp_i.poison || tcm_rsp_i.error;
+            res_rdata  = load_align(tcm_rsp_i.rdata, r.addr[2:0], r.size, r.is_unsigned);
           end
         end
         SLOT_ISSUE: begin

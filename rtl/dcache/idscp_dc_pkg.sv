@@ -18,7 +18,8 @@ package idscp_dc_pkg;
   typedef logic [DwordAddrW-1:0] dword_addr_t;
   typedef logic [1:0] dword_sel_t;  // doubleword in a line
 
-  // Tag of a TCM request issued by the LSU: X-stage load, parked slot h, or store-buffer entry.
+  // Tag of a TCM request issued by the LSU: X-stage load (every hart; the responses return in
+  // grant order), parked slot h, or store-buffer entry.
   localparam logic [TcmTagW-1:0] TcmTagXLoad = 4'b0111;
   localparam int unsigned TcmTagSbBit = 3;
 
@@ -39,16 +40,17 @@ package idscp_dc_pkg;
   // Parked-slot state of one hart.
   typedef enum logic [3:0] {
     SLOT_IDLE      = 4'd0,
-    SLOT_REPLAY    = 4'd1,  // wants an array lookup (replay of a load)
-    SLOT_NEED_MSHR = 4'd2,  // miss without a free MSHR: replays when one frees
-    SLOT_WAIT_SB   = 4'd3,  // overlaps a store-buffer entry: replays after the next ack
-    SLOT_WAIT_FILL = 4'd4,  // waits for its doubleword in a fill buffer
-    SLOT_ISSUE     = 4'd5,  // non-speculative access waiting for drain and its port
-    SLOT_WAIT_RSP  = 4'd6,  // issued, waiting for the response
-    SLOT_FENCE     = 4'd7,  // waits until the hart's stores are acknowledged
-    SLOT_FENCE_I   = 4'd8,  // waits for stores, then the I-cache invalidation
-    SLOT_DONE      = 4'd9,  // result held for lsu_cpl
-    SLOT_LOOKUP    = 4'd10  // replay lookup in flight through X, M and W
+    SLOT_REPLAY    = 4'd1,   // wants an array lookup (replay of a load)
+    SLOT_NEED_MSHR = 4'd2,   // miss without a free MSHR: replays when one frees
+    SLOT_WAIT_SB   = 4'd3,   // overlaps a store-buffer entry: replays after the next ack
+    SLOT_WAIT_FILL = 4'd4,   // waits for its doubleword in a fill buffer
+    SLOT_ISSUE     = 4'd5,   // non-speculative access waiting for drain and its port
+    SLOT_WAIT_RSP  = 4'd6,   // issued, waiting for the response
+    SLOT_FENCE     = 4'd7,   // waits until the hart's stores are acknowledged
+    SLOT_FENCE_I   = 4'd8,   // waits for stores, then the I-cache invalidation
+    SLOT_DONE      = 4'd9,   // result held for lsu_cpl
+    SLOT_LOOKUP    = 4'd10,  // replay lookup in flight through X, M and W
+    SLOT_WAIT_TCM  = 4'd11   // TCM load issued from X, waiting for its response
   } slot_state_e;
 
   // Port used by a non-speculative access of a parked slot.
@@ -71,8 +73,7 @@ package idscp_dc_pkg;
     SRC_NONE  = 3'd0,  // no data: miss, wait, or not a load
     SRC_CACHE = 3'd1,  // cache data array (SECDED decoded in W)
     SRC_FB    = 3'd2,  // line fill buffer
-    SRC_SB    = 3'd3,  // forwarded from the hart's store-buffer entry
-    SRC_TCM   = 3'd4   // TCM response granted in X
+    SRC_SB    = 3'd3   // forwarded from the hart's store-buffer entry
   } data_src_e;
 
   // Byte enables of an access of 2**size bytes at byte offset off inside a doubleword.

@@ -8,9 +8,8 @@
 // hart) when the check found nothing, a free MSHR exists (for a far target two, so that one stays
 // for a near target or a demand miss, and no MSHR in use by another hart), the W-stage demand
 // request does not allocate in the same cycle and no parked load waits for an MSHR: a prefetch
-// never displaces a demand miss. A trigger
-// whose check could not be made (its bank was taken by a write) is dropped; the next load of the
-// line triggers again.
+// never displaces a demand miss. Every lookup makes the check (the tag RAMs have their own write
+// ports).
 // Latency: combinational; the allocation takes effect at the clock edge.
 `include "idscp_assert.svh"
 

@@ -3,16 +3,18 @@
 // written by committed stores in W. A store merges into a queued (not yet presented) entry of the
 // same hart and doubleword unless either is a device store; a DTCM entry stays within one 32-bit
 // word (the DTCM port writes one word). Entries issue in age order, one per cycle, to the TCM port
-// (DTCM) or the memory port (single-beat write with strobes). An entry is acknowledged by the TCM
-// response (tag = entry) or the write acknowledge (hart, epoch, tag). An OKAY acknowledge of a
-// cacheable entry first waits for the store update of the cache line (up_*, oldest such entry
-// first); the entry still counts as unacknowledged until up_done_i. An acknowledged entry stops
-// taking part in forwarding and ordering and is retired at the head. An external entry does not
-// issue while an older entry to its doubleword is issued and unacknowledged (writes with
-// different AXI IDs complete in any order). M-stage lookup: overlap
-// with any unacknowledged entry, and forwarding when exactly one entry overlaps, of the load's
-// hart, and it covers every byte of the load.
-// Latency: an entry can issue the cycle after it is written; acknowledges free it one cycle later.
+// arbiter (DTCM) or the memory port (single-beat write with strobes). An entry is acknowledged by
+// the TCM response (tag = entry) or the write acknowledge (hart, epoch, tag), which is registered
+// on arrival and matched in the next cycle. An OKAY acknowledge of a cacheable entry first waits
+// for the store update of the cache line (up_*, oldest such entry first); the entry still counts
+// as unacknowledged until up_done_i. An acknowledged entry stops taking part in forwarding and
+// ordering and is retired at the head. An external entry does not issue while an older entry to
+// its doubleword is issued and unacknowledged (writes with different AXI IDs complete in any
+// order). M-stage lookup: overlap with any unacknowledged entry, and forwarding when exactly one
+// entry overlaps, of the load's hart, and it covers every byte of the load.
+// Latency: an entry can issue the cycle after it is written; a write acknowledge is matched one
+// cycle after its arrival and frees the entry one cycle later; the stale-line event of a
+// cacheable acknowledge (stale_*) is registered.
 `include "idscp_assert.svh"
 
 module idscp_dc_sb #(
@@ -58,8 +60,8 @@ module idscp_dc_sb #(
     input  idscp_pkg::tcm_rsp_t                  tcm_rsp_i,
     // Acknowledge events
     output logic                                 ack_any_o,
-    output logic                                 ack_mem_cacheable_o,
-    output idscp_dc_pkg::line_addr_t             ack_line_o,
+    output logic                                 stale_valid_o,
+    output idscp_dc_pkg::line_addr_t             stale_line_o,
     output logic                                 wr_err_o,
     output idscp_pkg::hart_id_t                  wr_err_hart_o,
     output idscp_pkg::epoch_t                    wr_err_epoch_o,
@@ -156,10 +158,34 @@ module idscp_dc_sb #(
   // ---------------------------------------------------------------------------------------------
   // Acknowledges
   // ---------------------------------------------------------------------------------------------
-  logic tcm_ack;
-  idx_t tcm_ack_idx;
-  logic mem_ack;
-  idx_t mem_ack_idx;
+  logic                   tcm_ack;
+  idx_t                   tcm_ack_idx;
+  logic                   mem_ack;
+  idx_t                   mem_ack_idx;
+
+  // Write acknowledges are registered before the match over the entries.
+  logic                   rsp_valid_q;
+  hart_id_t               rsp_hart_q;
+  epoch_t                 rsp_epoch_q;
+  logic     [MemTagW-1:0] rsp_tag_q;
+  logic                   rsp_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= sb_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sb_rsp_valid_i) begin
+      rsp_hart_q  <= sb_rsp_i.hart;
+      rsp_epoch_q <= sb_rsp_i.epoch;
+      rsp_tag_q   <= sb_rsp_i.tag;
+      rsp_error_q <= sb_rsp_i.error;
+    end
+  end
 
   assign tcm_ack = tcm_rsp_valid_i && tcm_rsp_i.tag[TcmTagSbBit];
   assign tcm_ack_idx = tcm_rsp_i.tag[IdxW-1:0];
@@ -179,9 +205,9 @@ module idscp_dc_sb #(
       logic   tag_ok;
       k = head_q + idx_t'(i);
       e = ent_q[k];
-      tag_ok = e.device ? (sb_rsp_i.tag == '0) : (sb_rsp_i.tag == MemTagW'(k));
-      if (sb_rsp_valid_i && valid_q[k] && issued_q[k] && !acked_q[k] && !upd_q[k] && !e.to_tcm
-          && (e.hart == sb_rsp_i.hart) && (e.epoch == sb_rsp_i.epoch) && tag_ok) begin
+      tag_ok = e.device ? (rsp_tag_q == '0) : (rsp_tag_q == MemTagW'(k));
+      if (rsp_valid_q && valid_q[k] && issued_q[k] && !acked_q[k] && !upd_q[k] && !e.to_tcm
+          && (e.hart == rsp_hart_q) && (e.epoch == rsp_epoch_q) && tag_ok) begin
         mem_ack = 1'b1;
         mem_ack_idx = k;
       end
@@ -190,18 +216,33 @@ module idscp_dc_sb #(
 
   // A cacheable entry written OKAY updates the cache line before it counts as acknowledged.
   logic mem_ack_upd;
-  assign mem_ack_upd = mem_ack && ent_q[mem_ack_idx].cacheable && !sb_rsp_i.error;
+  assign mem_ack_upd = mem_ack && ent_q[mem_ack_idx].cacheable && !rsp_error_q;
 
-  assign ack_any_o = tcm_ack || (mem_ack && !mem_ack_upd) || up_done_i;
-  assign ack_mem_cacheable_o = mem_ack && ent_q[mem_ack_idx].cacheable;
-  assign ack_line_o = ent_q[mem_ack_idx].dword[DwordAddrW-1:2];
+  assign ack_any_o   = tcm_ack || (mem_ack && !mem_ack_upd) || up_done_i;
+
+  // A cacheable acknowledge makes line fills of its line stale (their data may predate the
+  // write); the event is registered and reaches the MSHRs before the entry's store update can
+  // look the line up.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_valid_o <= 1'b0;
+    end else begin
+      stale_valid_o <= mem_ack && ent_q[mem_ack_idx].cacheable;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_ack) begin
+      stale_line_o <= ent_q[mem_ack_idx].dword[DwordAddrW-1:2];
+    end
+  end
 
   // Write errors (imprecise): a memory write error wins over a TCM one in the same cycle.
   always_comb begin
     wr_err_o = 1'b0;
     wr_err_hart_o = ent_q[mem_ack_idx].hart;
     wr_err_epoch_o = ent_q[mem_ack_idx].epoch;
-    if (mem_ack && sb_rsp_i.error) begin
+    if (mem_ack && rsp_error_q) begin
       wr_err_o = 1'b1;
     end else if (tcm_ack && tcm_rsp_i.error) begin
       wr_err_o = 1'b1;
@@ -415,7 +456,7 @@ module idscp_dc_sb #(
   // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(a_no_overflow, alloc |-> !valid_q[tail_q], clk_i, rst_ni)
   `IDSCP_ASSERT(a_tcm_ack_owner, tcm_ack |-> tcm_ack_expected, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_mem_ack_owner, (sb_rsp_valid_i && sb_rsp_i.write) |-> mem_ack, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_mem_ack_owner, rsp_valid_q |-> mem_ack, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_is_write, sb_rsp_valid_i |-> sb_rsp_i.write, clk_i, rst_ni)
   `IDSCP_ASSERT(a_up_done_pending, up_done_i |-> upd_q[up_done_idx_i], clk_i, rst_ni)
   `IDSCP_ASSERT(a_merge_onehot, $onehot0(merge_hit), clk_i, rst_ni)

@@ -2,12 +2,13 @@
 // Function: takes the oldest store-buffer entry whose cacheable write was acknowledged OKAY and
 // looks its line up through the cache-array port (lk_* in X, result in M). On a miss the update is
 // done. On a hit the row of the hit way is held; the two SECDED words of the entry's doubleword are
-// corrected, merged with the entry's bytes and re-encoded, and the row is written back into the
-// same way through the array's update write (wr_*, waits while the primary lookup uses its bank).
-// A double-bit error in either word invalidates the way instead (the line is clean). While a
-// looked-up line is held (M to write), busy_o names its set so that no fill replaces the way.
-// done_o pulses when the entry's update is complete; the entry then counts as acknowledged.
-// Latency: lookup grant + 1 (M) + 1 (merge and write request) + bank wait.
+// corrected, merged with the entry's bytes and re-encoded, and the row is loaded into the array's
+// write stage for the same way (wr_*), which writes it in the next cycle. A double-bit error in
+// either word invalidates the way instead (the line is clean). From the lookup request to the
+// write, busy_o names the set so that no fill replaces the way. done_o pulses when the entry's
+// update is complete (the cycle after the row write, when lookups read the new row); the entry
+// then counts as acknowledged.
+// Latency: lookup grant + 1 (M) + 1 (merge, write stage loaded) + 1 (row write) + 1 (done).
 `include "idscp_assert.svh"
 
 module idscp_dc_stupd #(
@@ -50,11 +51,13 @@ module idscp_dc_stupd #(
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_stupd: bad Cfg")
 
-  typedef enum logic [1:0] {
-    UP_IDLE   = 2'd0,
-    UP_LOOKUP = 2'd1,  // lookup requested (X)
-    UP_M      = 2'd2,  // lookup in M: hit, way and row captured
-    UP_WRITE  = 2'd3   // merged row waits for its bank
+  typedef enum logic [2:0] {
+    UP_IDLE   = 3'd0,
+    UP_LOOKUP = 3'd1,  // lookup requested (X)
+    UP_M      = 3'd2,  // lookup in M: hit, way and row captured
+    UP_MERGE  = 3'd3,  // merged row loaded into the write stage (or way invalidated, or miss)
+    UP_WRITE  = 3'd4,  // the write stage writes the row
+    UP_DONE   = 3'd5   // lookups see the new row: the entry is acknowledged
   } up_state_e;
 
   up_state_e                   state_q;
@@ -115,16 +118,18 @@ module idscp_dc_stupd #(
 
   assign lk_valid_o = (state_q == UP_LOOKUP);
   assign lk_addr_o = {dword_q, 3'b000};
-  assign wr_valid_o = (state_q == UP_WRITE) && hit_q && (dbl == 2'b00);
+  assign wr_valid_o = (state_q == UP_MERGE) && hit_q && (dbl == 2'b00);
   assign wr_line_o = dword_q[DwordAddrW-1:2];
   assign wr_way_o = way_q;
   assign wr_data_o = merged;
-  assign inv_valid_o = (state_q == UP_WRITE) && hit_q && (dbl != 2'b00);
+  assign inv_valid_o = (state_q == UP_MERGE) && hit_q && (dbl != 2'b00);
   assign inv_syndrome_o = dbl[0] ? syn[0] : syn[1];
-  assign finish = (state_q == UP_WRITE) && (!hit_q || (dbl != 2'b00) || wr_gnt_i);
+  // A miss or an invalidation ends in MERGE; a written row one cycle after its write.
+  assign finish = ((state_q == UP_MERGE) && (!hit_q || (dbl != 2'b00))) || (state_q == UP_DONE);
   assign done_o = finish;
   assign done_idx_o = idx_q;
-  assign busy_o = (state_q == UP_M) || (state_q == UP_WRITE);
+  assign busy_o = (state_q == UP_LOOKUP) || (state_q == UP_M) || (state_q == UP_MERGE)
+                  || (state_q == UP_WRITE);
   assign busy_line_o = dword_q[DwordAddrW-1:2];
 
   always_comb begin
@@ -141,12 +146,20 @@ module idscp_dc_stupd #(
         end
       end
       UP_M: begin
-        state_d = UP_WRITE;
+        state_d = UP_MERGE;
       end
-      default: begin
+      UP_MERGE: begin
         if (finish) begin
           state_d = UP_IDLE;
+        end else if (wr_gnt_i) begin
+          state_d = UP_WRITE;
         end
+      end
+      UP_WRITE: begin
+        state_d = UP_DONE;
+      end
+      default: begin
+        state_d = UP_IDLE;
       end
     endcase
   end

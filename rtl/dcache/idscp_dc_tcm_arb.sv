@@ -1,40 +1,50 @@
-// idscp_dc_tcm_arb: arbiter of the load-store unit's TCM data port.
-// Function: requesters are the X-stage TCM load (presented in the cycle of its lookup, op READ,
-// all byte enables, tag TcmTagXLoad), the store buffer and the parked slots (atomics). An X load
-// that is not granted stays presented (held) until granted and its data is discarded (the load
-// parks and replays). An internal requester that was not granted keeps the port (lock). Internal
-// requesters that lost to X loads StarveLimit + 1 times in a row win over X. Responses are routed
-// by tag: tag 1xxx to the store buffer, TcmTagXLoad to the W stage, any other to the slots.
-// Latency: combinational grant (x_gnt_o in X); the hold and lock registers act on the next cycle.
+// idscp_dc_tcm_arb: arbiter and output register of the load-store unit's TCM data port.
+// Function: requesters are the X-stage TCM load (op READ, all byte enables, tag TcmTagXLoad), the
+// store buffer and the parked slots (atomics). One of them is loaded into the port's output
+// register when the register is empty or accepted in this cycle; the register presents valid and
+// payload from flops until the TCM accepts (a loaded request is never withdrawn). X loads win,
+// except that internal requesters that lost to X loads StarveLimit + 1 times in a row go first.
+// An X load is loaded only while no other X load of its hart is in flight; a FIFO holds the harts
+// of the X loads in flight (the TCM answers in grant order) and routes every TcmTagXLoad response
+// to its hart (xrsp_*). Responses with tag 1xxx go to the store buffer, the others to the slots.
+// Latency: a request loaded in cycle t is presented from t+1 and answered two cycles after the
+// TCM accepts it; x_gnt_o, sb_gnt_o and pk_gnt_o mean "loaded" and depend on tcm_req_ready_i
+// only as a load enable (no path from the requests to the port outputs).
 `include "idscp_assert.svh"
 
 module idscp_dc_tcm_arb #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
-    parameter int unsigned StarveLimit = 2
+    parameter int unsigned StarveLimit = 2,
+    localparam int unsigned N = Cfg.num_cmp_harts,
+    localparam int unsigned HIdxW = (N > 1) ? $clog2(N) : 1
 ) (
     // Clock and reset
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // X-stage TCM load
-    input  logic                x_valid_i,
-    input  idscp_pkg::hart_id_t x_hart_i,
-    input  idscp_pkg::addr_t    x_addr_i,
-    output logic                x_gnt_o,
+    input  logic                            x_valid_i,
+    input  idscp_pkg::hart_id_t             x_hart_i,
+    input  idscp_pkg::addr_t                x_addr_i,
+    output logic                            x_gnt_o,
+    output logic                [    N-1:0] x_busy_o,
     // Store buffer and parked slots
-    input  logic                sb_valid_i,
-    input  idscp_pkg::tcm_req_t sb_req_i,
-    output logic                sb_gnt_o,
-    input  logic                pk_valid_i,
-    input  idscp_pkg::tcm_req_t pk_req_i,
-    output logic                pk_gnt_o,
+    input  logic                            sb_valid_i,
+    input  idscp_pkg::tcm_req_t             sb_req_i,
+    output logic                            sb_gnt_o,
+    input  logic                            pk_valid_i,
+    input  idscp_pkg::tcm_req_t             pk_req_i,
+    output logic                            pk_gnt_o,
     // TCM data port
-    output logic                tcm_req_valid_o,
-    input  logic                tcm_req_ready_i,
-    output idscp_pkg::tcm_req_t tcm_req_o,
-    input  logic                tcm_rsp_valid_i,
-    input  idscp_pkg::tcm_rsp_t tcm_rsp_i,
-    output logic                rsp_sb_o,
-    output logic                rsp_pk_o
+    output logic                            tcm_req_valid_o,
+    input  logic                            tcm_req_ready_i,
+    output idscp_pkg::tcm_req_t             tcm_req_o,
+    input  logic                            tcm_rsp_valid_i,
+    input  idscp_pkg::tcm_rsp_t             tcm_rsp_i,
+    // Response routing: store buffer, slots, X load of hart xrsp_idx_o
+    output logic                            rsp_sb_o,
+    output logic                            rsp_pk_o,
+    output logic                            xrsp_valid_o,
+    output logic                [HIdxW-1:0] xrsp_idx_o
 );
 
   import idscp_pkg::*;
@@ -43,24 +53,26 @@ module idscp_dc_tcm_arb #(
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_tcm_arb: bad Cfg")
   `IDSCP_STATIC_ASSERT(g_limit_check, StarveLimit < 4, "idscp_dc_tcm_arb: 2-bit starve counter")
 
-  typedef enum logic [1:0] {
-    TSRC_X    = 2'd0,
-    TSRC_HOLD = 2'd1,
-    TSRC_SB   = 2'd2,
-    TSRC_PARK = 2'd3
-  } tcm_src_e;
+  logic                 out_valid_q;
+  tcm_req_t             out_req_q;
+  logic     [      1:0] starve_q;
+  logic     [    N-1:0] x_busy_q;
+  logic     [HIdxW-1:0] x_hidx;
+  logic                 x_cand;
+  logic                 x_first;
+  logic                 int_req;
+  logic                 load_ok;
+  tcm_req_t             x_req;
 
-  logic           hold_q;
-  tcm_req_t       hold_req_q;
-  logic           lock_q;
-  tcm_src_e       lock_src_q;
-  logic     [1:0] starve_q;
-  tcm_src_e       tsrc;
-  logic           tvalid;
-  tcm_req_t       x_req;
-  logic           int_req;
+  assign x_hidx   = HIdxW'(x_hart_i - 1'b1);
+  assign x_cand   = x_valid_i && !x_busy_q[x_hidx];
+  assign int_req  = sb_valid_i || pk_valid_i;
+  assign x_first  = x_cand && !(int_req && (starve_q == 2'(StarveLimit)));
+  assign load_ok  = !out_valid_q || tcm_req_ready_i;
 
-  assign int_req = sb_valid_i || pk_valid_i;
+  assign x_gnt_o  = load_ok && x_first;
+  assign sb_gnt_o = load_ok && !x_first && sb_valid_i;
+  assign pk_gnt_o = load_ok && !x_first && !sb_valid_i && pk_valid_i;
 
   always_comb begin
     x_req = '0;
@@ -73,51 +85,18 @@ module idscp_dc_tcm_arb #(
     x_req.tag = TcmTagXLoad;
   end
 
-  always_comb begin
-    tsrc   = TSRC_X;
-    tvalid = 1'b0;
-    if (hold_q) begin
-      tsrc   = TSRC_HOLD;
-      tvalid = 1'b1;
-    end else if (lock_q) begin
-      tsrc   = lock_src_q;
-      tvalid = 1'b1;
-    end else if (x_valid_i && !(int_req && (starve_q == 2'(StarveLimit)))) begin
-      tsrc   = TSRC_X;
-      tvalid = 1'b1;
-    end else if (sb_valid_i) begin
-      tsrc   = TSRC_SB;
-      tvalid = 1'b1;
-    end else if (pk_valid_i) begin
-      tsrc   = TSRC_PARK;
-      tvalid = 1'b1;
-    end
-  end
-
-  always_comb begin
-    case (tsrc)
-      TSRC_HOLD: tcm_req_o = hold_req_q;
-      TSRC_SB:   tcm_req_o = sb_req_i;
-      TSRC_PARK: tcm_req_o = pk_req_i;
-      default:   tcm_req_o = x_req;
-    endcase
-  end
-  assign tcm_req_valid_o = tvalid;
-  assign x_gnt_o = tvalid && (tsrc == TSRC_X) && tcm_req_ready_i;
-  assign sb_gnt_o = tvalid && (tsrc == TSRC_SB) && tcm_req_ready_i;
-  assign pk_gnt_o = tvalid && (tsrc == TSRC_PARK) && tcm_req_ready_i;
-
+  // ---------------------------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
-      lock_q <= 1'b0;
-      lock_src_q <= TSRC_SB;
+      out_valid_q <= 1'b0;
       starve_q <= '0;
     end else begin
-      hold_q <= tvalid && !tcm_req_ready_i && ((tsrc == TSRC_X) || (tsrc == TSRC_HOLD));
-      lock_q <= tvalid && !tcm_req_ready_i && ((tsrc == TSRC_SB) || (tsrc == TSRC_PARK));
-      lock_src_q <= tsrc;
-      if (int_req && tvalid && (tsrc == TSRC_X)) begin
+      if (load_ok) begin
+        out_valid_q <= x_gnt_o || sb_gnt_o || pk_gnt_o;
+      end
+      if (int_req && x_gnt_o) begin
         starve_q <= (starve_q == 2'(StarveLimit)) ? starve_q : starve_q + 1'b1;
       end else if (sb_gnt_o || pk_gnt_o || !int_req) begin
         starve_q <= '0;
@@ -126,16 +105,67 @@ module idscp_dc_tcm_arb #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (tvalid && (tsrc == TSRC_X)) begin
-      hold_req_q <= x_req;
+    if (x_gnt_o) begin
+      out_req_q <= x_req;
+    end else if (sb_gnt_o) begin
+      out_req_q <= sb_req_i;
+    end else if (pk_gnt_o) begin
+      out_req_q <= pk_req_i;
     end
   end
 
+  assign tcm_req_valid_o = out_valid_q;
+  assign tcm_req_o = out_req_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // X loads in flight: one per hart, harts in grant order
+  // ---------------------------------------------------------------------------------------------
+  logic fifo_in_ready;
+  logic fifo_out_valid;
+
+  idscp_fifo #(
+      .Width(HIdxW),
+      .Depth(N)
+  ) u_xload_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (x_gnt_o),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (x_hidx),
+      .out_valid_o(fifo_out_valid),
+      .out_ready_i(xrsp_valid_o),
+      .out_data_o (xrsp_idx_o),
+      .count_o    ()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_busy_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < N; h++) begin
+        if (x_gnt_o && (x_hidx == HIdxW'(h))) begin
+          x_busy_q[h] <= 1'b1;
+        end else if (xrsp_valid_o && (xrsp_idx_o == HIdxW'(h))) begin
+          x_busy_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+  assign x_busy_o = x_busy_q;
+
   assign rsp_sb_o = tcm_rsp_valid_i && tcm_rsp_i.tag[TcmTagSbBit];
+  assign xrsp_valid_o = tcm_rsp_valid_i && (tcm_rsp_i.tag == TcmTagXLoad);
   assign rsp_pk_o = tcm_rsp_valid_i && !tcm_rsp_i.tag[TcmTagSbBit]
                     && (tcm_rsp_i.tag != TcmTagXLoad);
 
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT_HANDSHAKE(a_tcm_hs, tcm_req_valid_o, tcm_req_ready_i, tcm_req_o, clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_gnt_onehot, {x_gnt_o, sb_gnt_o, pk_gnt_o}, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_xload_room, x_gnt_o |-> fifo_in_ready, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_xload_rsp_owner, xrsp_valid_o |-> fifo_out_valid, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_xload_busy, xrsp_valid_o |-> x_busy_q[xrsp_idx_o], clk_i, rst_ni)
 
 endmodule

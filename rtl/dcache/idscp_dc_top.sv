@@ -1,13 +1,14 @@
 // idscp_dc_top: load-store unit and data cache of the compute core.
-// Function: X accepts one request per cycle and drives the primary port of the banked cache
-// arrays (and the TCM port for TCM loads); M decodes the address, compares tags (and checks the
+// Function: X accepts one request per cycle and reads the banked cache arrays (and loads a TCM
+// load into the TCM port's output register); M decodes the address, compares tags (and checks the
 // next line in the other bank), looks up the fill buffers and the store buffer; W (idscp_dc_wstage)
 // corrects SECDED, aligns the load and answers lsu_rsp, then acts on lsu_commit. Cycles without an
 // accepted request serve replays of parked loads, then store update lookups; fill and store update
-// writes use the bank the primary port leaves free. Parked requests complete through lsu_cpl.
+// writes go through the arrays' write stage (write ports independent of the lookups). Parked
+// requests complete through lsu_cpl.
 // Latency: lsu_rsp exactly two cycles after acceptance; lsu_req_ready_o depends on flops only.
-// Handshakes: every *_req port holds valid and payload until accepted; responses are never
-// back-pressured; lsu_cpl is valid/ready from flops.
+// Handshakes: every *_req port holds valid and payload until accepted, all driven from flops;
+// responses are never back-pressured; lsu_cpl is valid/ready from flops.
 `include "idscp_assert.svh"
 
 module idscp_dc_top #(
@@ -95,7 +96,6 @@ module idscp_dc_top #(
   localparam int unsigned SbCntW = $clog2(Cfg.sb_entries + 1);
   localparam int unsigned SbIdxW = $clog2(Cfg.sb_entries);
   localparam int unsigned StarveLimit = 2;
-  localparam int unsigned WrStarveLimit = 3;
   localparam int unsigned StarveW = 2;
   localparam int unsigned Sets = Cfg.dc_bytes / (Cfg.dc_ways * idscp_cfg_pkg::LineBytes);
   localparam int unsigned IdxW = $clog2(Sets);
@@ -117,8 +117,8 @@ module idscp_dc_top #(
   tcm_req_t                    sb_tcm_req;
   logic                        sb_tcm_gnt;
   logic                        sb_ack_any;
-  logic                        sb_ack_cacheable;
-  line_addr_t                  sb_ack_line;
+  logic                        sb_stale_valid;
+  line_addr_t                  sb_stale_line;
   logic                        sb_wr_err;
   hart_id_t                    sb_wr_err_hart;
   epoch_t                      sb_wr_err_epoch;
@@ -169,12 +169,13 @@ module idscp_dc_top #(
   line_addr_t                  fw_line;
   logic        [LineCodeW-1:0] fw_data;
   logic                        fw_gnt;
+  logic                        arr_wq_fill;
+  line_addr_t                  arr_wq_line;
   logic                        poison_evt;
   addr_t                       poison_addr;
   hart_id_t                    poison_hart;
   // Array
   logic                        arr_rd;
-  addr_t                       arr_rd_addr;
   logic                        arr_hit;
   logic                        arr_way;
   logic        [    CodeW-1:0] arr_word;
@@ -184,7 +185,9 @@ module idscp_dc_top #(
   logic                        arr_next_present;
   line_addr_t                  arr_next_line;
   logic                        arr_far;
-  logic                        x_far;
+  logic                        x_pipe_far;
+  logic                        x_int_far;
+  addr_t                       x_int_addr;
   // Parked slots
   logic        [        N-1:0] slot_idle;
   logic        [        N-1:0] slot_outst;
@@ -224,13 +227,15 @@ module idscp_dc_top #(
   // TCM port
   logic                        tcm_rsp_sb;
   logic                        tcm_rsp_pk;
+  logic                        tcm_xrsp_valid;
+  logic        [    HIdxW-1:0] tcm_xrsp_idx;
+  logic        [        N-1:0] tcm_x_busy;
 
   // ---------------------------------------------------------------------------------------------
   // X: acceptance and the primary array port
   // ---------------------------------------------------------------------------------------------
   logic                        force_free_q;
   logic        [  StarveW-1:0] starve_q;
-  logic        [  StarveW-1:0] wr_starve_q;
   logic                        x_accept;
   logic                        x_keep;
   logic                        x_valid;
@@ -238,7 +243,6 @@ module idscp_dc_top #(
   lsu_req_t                    x_req;
   logic                        x_tcm_cand;
   logic                        x_tcm_gnt;
-  logic                        wr_wait;  // a fill or store update write is waiting for its bank
   logic                        int_wait;  // an internal array user is waiting
 
   logic                        m_store_q_w;  // a pipeline store in M
@@ -250,17 +254,16 @@ module idscp_dc_top #(
   assign x_accept = lsu_req_valid_i && lsu_req_ready_o;
   assign x_keep = x_accept && !hart_flush_i[hidx(lsu_req_i.hart)];
 
-  // A fill must not replace the way of a line that the store update holds between its lookup
-  // and its write: fills to that set wait.
+  // A fill must not replace the way of a line that the store update holds from its lookup
+  // request to its write: fills to that set wait. Conversely the store update does not look its
+  // line up while the write stage writes a fill of that set (the lookup would read the old row).
+  logic up_lk_block;
   assign fw_req = fw_valid && !(up_busy && (fw_line[IdxW-1:0] == up_busy_line[IdxW-1:0]));
-  assign wr_wait = (fw_req && !fw_gnt) || (up_wr_valid && !up_wr_gnt);
+  assign up_lk_block = arr_wq_fill && (arr_wq_line[IdxW-1:0] == up_lk_addr[LineOffW+:IdxW]);
 
-  // Free cycles of the primary port: replay, then store update lookup. In a cycle forced free for
-  // waiting writes, the primary port stays idle so that both banks can be written.
-  logic wr_pend;
-  assign wr_pend = fw_req || up_wr_valid;
-  assign rp_gnt = rp_valid && !x_accept && !(force_free_q && wr_pend);
-  assign up_lk_gnt = up_lk_valid && !x_accept && !rp_valid && !(force_free_q && wr_pend);
+  // Free cycles of the primary port: replay, then store update lookup.
+  assign rp_gnt = rp_valid && !x_accept;
+  assign up_lk_gnt = up_lk_valid && !x_accept && !rp_valid && !up_lk_block;
 
   always_comb begin
     x_valid = x_keep || rp_gnt || up_lk_gnt;
@@ -283,44 +286,40 @@ module idscp_dc_top #(
 
   assign arr_rd = x_accept || rp_gnt || up_lk_gnt;
   // Prefetch target of the lookup: line + 3 (far) for a load of an odd word while the MSHRs allow
-  // far prefetches for its hart, else line + 1 (from flops and the low address bits).
-  assign x_far = x_req.addr[2] && ms_far_ok[hidx(x_req.hart)];
-  assign arr_rd_addr = x_req.addr;
+  // far prefetches for its hart, else line + 1 (from flops and the low address bits). The array
+  // forms the read rows of the pipeline request and of the internal user apart and selects them
+  // by x_accept last: the pipeline's valid arrives as late as its address.
+  assign x_int_addr = rp_valid ? rp_req.addr : up_lk_addr;
+  assign x_pipe_far = lsu_req_i.addr[2] && ms_far_ok[hidx(lsu_req_i.hart)];
+  assign x_int_far = rp_valid && rp_req.addr[2] && ms_far_ok[hidx(rp_req.hart)];
 
-  // Starvation guards: a replay or store update lookup that lost to the pipeline for
-  // StarveLimit + 1 cycles, or a fill or store update write that lost its bank for
-  // WrStarveLimit + 1 cycles, takes the next cycle (lsu_req_ready_o low for one cycle). Writes
-  // wait longer: their bank is free in most cycles, and the fill buffer serves loads meanwhile.
+  // Starvation guard: a replay or store update lookup that lost to the pipeline for
+  // StarveLimit + 1 cycles takes the next cycle (lsu_req_ready_o low for one cycle). Writes never
+  // wait for the lookups (separate write ports).
   logic rd_starve;
-  logic wr_starve;
   assign int_wait = rp_valid || up_lk_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       starve_q <= '0;
-      wr_starve_q <= '0;
       force_free_q <= 1'b0;
     end else begin
-      force_free_q <= rd_starve || wr_starve;
+      force_free_q <= rd_starve;
       if (rd_starve || !(int_wait && x_accept)) begin
         starve_q <= '0;
       end else begin
         starve_q <= starve_q + 1'b1;
       end
-      if (wr_starve || !(wr_wait && x_accept)) begin
-        wr_starve_q <= '0;
-      end else begin
-        wr_starve_q <= wr_starve_q + 1'b1;
-      end
     end
   end
   assign rd_starve = int_wait && x_accept && (starve_q == StarveW'(StarveLimit));
-  assign wr_starve = wr_wait && x_accept && (wr_starve_q == StarveW'(WrStarveLimit));
 
   // ---------------------------------------------------------------------------------------------
   // TCM port
   // ---------------------------------------------------------------------------------------------
-  // Speculative: the flush of the hart is not looked at (a TCM read has no side effect).
+  // Speculative: the flush of the hart is not looked at (a TCM read has no side effect). The load
+  // enters the port's output register (presented from M) unless it is busy or another TCM load of
+  // the hart is in flight; its response completes the parked load.
   assign x_tcm_cand = (x_accept || rp_gnt) && (x_req.op == LSU_LOAD)
                       && (x_req.addr[AddrW-1:TcmWindowBits+1] == '0);
 
@@ -334,6 +333,7 @@ module idscp_dc_top #(
       .x_hart_i       (x_req.hart),
       .x_addr_i       (x_req.addr),
       .x_gnt_o        (x_tcm_gnt),
+      .x_busy_o       (tcm_x_busy),
       .sb_valid_i     (sb_tcm_valid),
       .sb_req_i       (sb_tcm_req),
       .sb_gnt_o       (sb_tcm_gnt),
@@ -346,7 +346,9 @@ module idscp_dc_top #(
       .tcm_rsp_valid_i(tcm_rsp_valid_i),
       .tcm_rsp_i      (tcm_rsp_i),
       .rsp_sb_o       (tcm_rsp_sb),
-      .rsp_pk_o       (tcm_rsp_pk)
+      .rsp_pk_o       (tcm_rsp_pk),
+      .xrsp_valid_o   (tcm_xrsp_valid),
+      .xrsp_idx_o     (tcm_xrsp_idx)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -430,7 +432,7 @@ module idscp_dc_top #(
       if (sb_ld_fwd) begin
         m_src = SRC_SB;
       end else if (m_cls == CLS_TCM_LOAD) begin
-        m_src = m_tcm_gnt_q ? SRC_TCM : SRC_NONE;
+        m_src = SRC_NONE;  // the TCM data arrives after W
       end else if (arr_hit) begin
         m_src = SRC_CACHE;
       end else if (fb_hit) begin
@@ -484,7 +486,6 @@ module idscp_dc_top #(
       .lsu_rsp_o         (lsu_rsp_o),
       .lsu_commit_valid_i(lsu_commit_valid_i),
       .lsu_commit_i      (lsu_commit_i),
-      .tcm_rsp_i         (tcm_rsp_i),
       .st_valid_o        (st_valid),
       .st_to_tcm_o       (st_to_tcm),
       .st_device_o       (st_device),
@@ -516,7 +517,6 @@ module idscp_dc_top #(
       .pk_wr_fault_o     (pk_wr_fault),
       .pk_wr_cause_o     (pk_wr_cause),
       .pipe_park_o       (w_pipe_park),
-      .tcm_rsp_valid_i   (tcm_rsp_valid_i),
       .cache_word_o      (w_cache_word),
       .dec_single_o      (dec_single),
       .dec_syndrome_o    (dec_syndrome),
@@ -534,8 +534,11 @@ module idscp_dc_top #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .rd_valid_i      (arr_rd),
-      .rd_addr_i       (arr_rd_addr),
-      .rd_far_i        (x_far),
+      .rd_pipe_i       (x_accept),
+      .rd_pipe_addr_i  (lsu_req_i.addr),
+      .rd_pipe_far_i   (x_pipe_far),
+      .rd_int_addr_i   (x_int_addr),
+      .rd_int_far_i    (x_int_far),
       .wr_valid_i      (fw_req),
       .wr_line_i       (fw_line),
       .wr_data_i       (fw_data),
@@ -546,6 +549,8 @@ module idscp_dc_top #(
       .up_data_i       (up_wr_data),
       .up_gnt_o        (up_wr_gnt),
       .up_inv_i        (up_inv),
+      .wq_fill_o       (arr_wq_fill),
+      .wq_line_o       (arr_wq_line),
       .m_hit_o         (arr_hit),
       .m_way_o         (arr_way),
       .m_word_o        (arr_word),
@@ -603,8 +608,8 @@ module idscp_dc_top #(
       .wr_line_o       (fw_line),
       .wr_data_o       (fw_data),
       .wr_gnt_i        (fw_gnt),
-      .stale_valid_i   (sb_ack_cacheable),
-      .stale_line_i    (sb_ack_line),
+      .stale_valid_i   (sb_stale_valid),
+      .stale_line_i    (sb_stale_line),
       .inv_all_i       (dc_invalidate_i),
       .poison_o        (poison_evt),
       .poison_addr_o   (poison_addr),
@@ -614,49 +619,49 @@ module idscp_dc_top #(
   idscp_dc_sb #(
       .Cfg(Cfg)
   ) u_sb (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .st_valid_i         (st_valid),
-      .st_hart_i          (w_req.hart),
-      .st_epoch_i         (epoch_i[w_hidx]),
-      .st_addr_i          (w_req.addr),
-      .st_size_i          (w_req.size),
-      .st_wdata_i         (w_req.wdata),
-      .st_to_tcm_i        (st_to_tcm),
-      .st_device_i        (st_device),
-      .st_cacheable_i     (st_cacheable),
-      .ld_hart_i          (m_req_q.hart),
-      .ld_addr_i          (m_req_q.addr),
-      .ld_size_i          (m_req_q.size),
-      .ld_overlap_o       (sb_ld_overlap),
-      .ld_fwd_o           (sb_ld_fwd),
-      .ld_fwd_data_o      (sb_ld_fwd_data),
-      .free_cnt_o         (sb_free_cnt),
-      .hart_busy_o        (sb_hart_busy),
-      .sb_req_valid_o     (sb_req_valid_o),
-      .sb_req_ready_i     (sb_req_ready_i),
-      .sb_req_o           (sb_req_o),
-      .sb_rsp_valid_i     (sb_rsp_valid_i),
-      .sb_rsp_i           (sb_rsp_i),
-      .tcm_valid_o        (sb_tcm_valid),
-      .tcm_req_o          (sb_tcm_req),
-      .tcm_gnt_i          (sb_tcm_gnt),
-      .tcm_rsp_valid_i    (tcm_rsp_sb),
-      .tcm_rsp_i          (tcm_rsp_i),
-      .ack_any_o          (sb_ack_any),
-      .ack_mem_cacheable_o(sb_ack_cacheable),
-      .ack_line_o         (sb_ack_line),
-      .wr_err_o           (sb_wr_err),
-      .wr_err_hart_o      (sb_wr_err_hart),
-      .wr_err_epoch_o     (sb_wr_err_epoch),
-      .up_valid_o         (sb_up_valid),
-      .up_idx_o           (sb_up_idx),
-      .up_dword_o         (sb_up_dword),
-      .up_be_o            (sb_up_be),
-      .up_data_o          (sb_up_data),
-      .up_hart_o          (sb_up_hart),
-      .up_done_i          (up_done),
-      .up_done_idx_i      (up_done_idx)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .st_valid_i     (st_valid),
+      .st_hart_i      (w_req.hart),
+      .st_epoch_i     (epoch_i[w_hidx]),
+      .st_addr_i      (w_req.addr),
+      .st_size_i      (w_req.size),
+      .st_wdata_i     (w_req.wdata),
+      .st_to_tcm_i    (st_to_tcm),
+      .st_device_i    (st_device),
+      .st_cacheable_i (st_cacheable),
+      .ld_hart_i      (m_req_q.hart),
+      .ld_addr_i      (m_req_q.addr),
+      .ld_size_i      (m_req_q.size),
+      .ld_overlap_o   (sb_ld_overlap),
+      .ld_fwd_o       (sb_ld_fwd),
+      .ld_fwd_data_o  (sb_ld_fwd_data),
+      .free_cnt_o     (sb_free_cnt),
+      .hart_busy_o    (sb_hart_busy),
+      .sb_req_valid_o (sb_req_valid_o),
+      .sb_req_ready_i (sb_req_ready_i),
+      .sb_req_o       (sb_req_o),
+      .sb_rsp_valid_i (sb_rsp_valid_i),
+      .sb_rsp_i       (sb_rsp_i),
+      .tcm_valid_o    (sb_tcm_valid),
+      .tcm_req_o      (sb_tcm_req),
+      .tcm_gnt_i      (sb_tcm_gnt),
+      .tcm_rsp_valid_i(tcm_rsp_sb),
+      .tcm_rsp_i      (tcm_rsp_i),
+      .ack_any_o      (sb_ack_any),
+      .stale_valid_o  (sb_stale_valid),
+      .stale_line_o   (sb_stale_line),
+      .wr_err_o       (sb_wr_err),
+      .wr_err_hart_o  (sb_wr_err_hart),
+      .wr_err_epoch_o (sb_wr_err_epoch),
+      .up_valid_o     (sb_up_valid),
+      .up_idx_o       (sb_up_idx),
+      .up_dword_o     (sb_up_dword),
+      .up_be_o        (sb_up_be),
+      .up_data_o      (sb_up_data),
+      .up_hart_o      (sb_up_hart),
+      .up_done_i      (up_done),
+      .up_done_idx_i  (up_done_idx)
   );
 
   idscp_dc_stupd #(
@@ -723,6 +728,8 @@ module idscp_dc_top #(
       .tcm_gnt_i           (pk_tcm_gnt),
       .tcm_rsp_valid_i     (tcm_rsp_pk),
       .tcm_rsp_i           (tcm_rsp_i),
+      .tcm_xrsp_valid_i    (tcm_xrsp_valid),
+      .tcm_xrsp_idx_i      (tcm_xrsp_idx),
       .unc_req_valid_o     (unc_req_valid_o),
       .unc_req_ready_i     (unc_req_ready_i),
       .unc_req_o           (unc_req_o),
@@ -808,7 +815,7 @@ module idscp_dc_top #(
     // A completion held in the lsu_cpl register still belongs to the hart until accepted.
     assign cpl_mine = lsu_cpl_valid_o && (lsu_cpl_o.hart == hart_id_t'(h + 1));
     assign idle_o[h] = slot_idle[h] && !slot_outst[h] && !sb_hart_busy[h] && !m_mine && !w_mine
-                       && !cpl_mine;
+                       && !cpl_mine && !tcm_x_busy[h];
   end
 
   // ---------------------------------------------------------------------------------------------

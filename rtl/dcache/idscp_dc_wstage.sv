@@ -1,12 +1,13 @@
 // idscp_dc_wstage: stage W of the load-store unit: status, response, completion bookkeeping.
 // Function: holds the W register of the request (from M), corrects the cache word (SECDED),
-// selects the load data source (cache, fill buffer, store buffer, TCM response), aligns it and
-// answers lsu_rsp (DONE, PARKED, FAULT). On lsu_commit it writes the hart's parked slot, enters
-// stores into the store buffer, and decides the MSHR allocation: a demand miss (committed or not)
-// or, through the prefetcher, the next line of a cacheable demand load. Replays write their slot
-// whatever the commit (they are already committed). Lookups of the store update never reach W.
+// selects the load data source (cache, fill buffer, store buffer), aligns it and answers lsu_rsp
+// (DONE, PARKED, FAULT). A TCM load parks: issued from X it waits for its TCM response, else it
+// replays. On lsu_commit it writes the hart's parked slot, enters stores into the store buffer,
+// and decides the MSHR allocation: a demand miss (committed or not) or, through the prefetcher,
+// the next line of a cacheable demand load. Replays write their slot whatever the commit (they
+// are already committed). Lookups of the store update never reach W.
 // Latency: lsu_rsp in the cycle after M; every output is combinational from the W register, the
-// TCM response and lsu_commit (the commit only drives enables of flops in other modules).
+// unit's flops and lsu_commit (the commit only drives enables of flops in other modules).
 `include "idscp_assert.svh"
 
 module idscp_dc_wstage #(
@@ -50,8 +51,6 @@ module idscp_dc_wstage #(
     output idscp_cmp_pkg::lsu_rsp_t                               lsu_rsp_o,
     input  logic                                                  lsu_commit_valid_i,
     input  idscp_cmp_pkg::lsu_commit_t                            lsu_commit_i,
-    // TCM response of a load granted in X
-    input  idscp_pkg::tcm_rsp_t                                   tcm_rsp_i,
     // Store buffer: committed store, acknowledge events, busy harts
     output logic                                                  st_valid_o,
     output logic                                                  st_to_tcm_o,
@@ -86,7 +85,6 @@ module idscp_dc_wstage #(
     output idscp_riscv_pkg::exc_cause_e                           pk_wr_cause_o,
     output logic                                                  pipe_park_o,
     // Cache data errors, firewall fault committed
-    input  logic                                                  tcm_rsp_valid_i,
     output logic                                                  cache_word_o,
     output logic                                                  dec_single_o,
     output logic                        [                    6:0] dec_syndrome_o,
@@ -180,7 +178,6 @@ module idscp_dc_wstage #(
   logic   w_cache_src;
   dword_t w_data64;
   word_t  w_rdata;
-  logic   w_tcm_bad;
   logic   w_commit;
 
   idscp_secded_39_32_dec u_dec (
@@ -193,13 +190,11 @@ module idscp_dc_wstage #(
 
   assign w_cache_src = w_valid_q && (w_src_q == SRC_CACHE);
   assign cache_word_o = w_cache_src;
-  assign w_tcm_bad = tcm_rsp_i.poison || tcm_rsp_i.error;
   assign w_commit = lsu_commit_valid_i && lsu_commit_i.commit;
 
   always_comb begin
     case (w_src_q)
       SRC_CACHE: w_data64 = {dec_data, dec_data};
-      SRC_TCM:   w_data64 = tcm_rsp_i.rdata;
       default:   w_data64 = w_dword_q;
     endcase
   end
@@ -241,10 +236,10 @@ module idscp_dc_wstage #(
           w_state  = SLOT_REPLAY;
         end else if (w_src_q == SRC_FB) begin
           w_status = w_fb_bad_q ? LSU_FAULT : LSU_DONE;
-        end else if (w_src_q == SRC_TCM) begin
-          w_status = w_tcm_bad ? LSU_FAULT : LSU_DONE;
         end else if (w_cls_q == CLS_TCM_LOAD) begin
-          w_state = SLOT_REPLAY;  // TCM port not granted in X
+          // Issued from X: its response (two cycles after the TCM accepts it, at the earliest
+          // in the next cycle) completes the slot; not issued: it replays.
+          w_state = w_tcm_gnt_q ? SLOT_WAIT_TCM : SLOT_REPLAY;
         end else if (ms_match_i) begin
           w_state = (ms_beat_ready_i || w_beat_now) ? SLOT_REPLAY : SLOT_WAIT_FILL;
         end else if (ms_free_i) begin
@@ -364,9 +359,6 @@ module idscp_dc_wstage #(
   `IDSCP_ASSERT(a_commit_with_rsp, lsu_commit_valid_i == lsu_rsp_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT(a_commit_hart, lsu_commit_valid_i |-> (lsu_commit_i.hart == lsu_rsp_o.hart), clk_i,
                 rst_ni)
-  `IDSCP_ASSERT(a_tcm_rsp_xload,
-                (w_valid_q && w_tcm_gnt_q) |-> (tcm_rsp_valid_i && (tcm_rsp_i.tag == TcmTagXLoad)),
-                clk_i, rst_ni)
   `IDSCP_ASSERT(a_no_update_in_w, w_valid_q |-> (w_kind_q != XOP_UPDATE), clk_i, rst_ni)
   `IDSCP_ASSERT(a_alloc_onehot, !(demand_alloc && pf_alloc), clk_i, rst_ni)
 

@@ -252,6 +252,7 @@ module tb_dc #(
   dc_item fp_cur_item;
   longint sb_present;
   longint tcm_present;
+  longint tcm_present_q[$];  // presentation cycles of the DTCM entries in the port register
   bit sb_prev_valid;
   bit tcm_prev_valid;
   int unsigned sb_reqs;
@@ -661,7 +662,8 @@ module tb_dc #(
     if (sb_req_valid && !sb_prev_valid) sb_present = cyc;
     // A DTCM entry is presented when the store buffer offers it to the unit's TCM port arbiter
     // (unit chapter, ordering rules); X-stage loads may then still win the port for a few cycles,
-    // so the port's own valid does not show the presentation.
+    // and the port's output register then holds it until the TCM accepts it, so the port's own
+    // valid does not show the presentation.
     if (u_dut.u_sb.tcm_valid_o && !tcm_prev_valid) tcm_present = cyc;
   endfunction
 
@@ -779,6 +781,9 @@ module tb_dc #(
     if (sb_req_valid && sb_req_ready) accept_sb(sb_req);
     sb_prev_valid  = sb_req_valid && !sb_req_ready;
     tcm_prev_valid = u_dut.u_sb.tcm_valid_o && !u_dut.u_sb.tcm_gnt_i;
+    // The entry taken into the port's output register in this cycle is accepted by the TCM in a
+    // later cycle (in order): its presentation cycle waits in tcm_present_q.
+    if (u_dut.u_sb.tcm_valid_o && u_dut.u_sb.tcm_gnt_i) tcm_present_q.push_back(tcm_present);
     // Responses delivered in this cycle
     if (fill_cur_item != null) begin
       if (fill_cur_item.mrsp.last) fill_out[fill_cur_item.mrsp.tag] = 0;
@@ -984,6 +989,7 @@ module tb_dc #(
     cpl_prev_stall = 0;
     sb_prev_valid = 0;
     tcm_prev_valid = 0;
+    tcm_present_q.delete();
   endfunction
 
   // Lost stores are never visible: remove them from the checker lists so that loads do not wait.
@@ -1483,6 +1489,7 @@ module tb_dc #(
     cpl_slot_at = -1;
     sb_present = 0;
     tcm_present = 0;
+    tcm_present_q.delete();
     for (int s = 0; s < NumSegments; s++) begin
       seg_attr[s] = '0;
       seg_attr[s].axi_base = 12'(s);

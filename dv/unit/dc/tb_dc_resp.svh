@@ -365,7 +365,9 @@ function automatic void accept_tcm(tcm_req_t r);
       end
       TCM_OP_WRITE: begin
         it = new();
-        sb_match(1, r.hart, r.addr, r.be, r.wdata, 2, tcm_present, it);
+        if (tcm_present_q.size() == 0)
+          fail("tcm-sb-order", "TCM write not offered by the store buffer");
+        else sb_match(1, r.hart, r.addr, r.be, r.wdata, 2, tcm_present_q.pop_front(), it);
         if (r.tag < 8) fail("tcm-sb-tag", $sformatf("store-buffer write tag %0d", r.tag));
         if (is_itcm || in_window(r.addr)) begin
           p.error = 1;

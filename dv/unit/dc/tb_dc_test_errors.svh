@@ -173,9 +173,11 @@ task automatic test_errors();
   run_op(new_op(0, LSU_STORE, 2, SharedRegBase + 32'h800, 32'h1));
   run_op(new_op(0, LSU_LOAD, 1, FastPageBase + 32'h40));
   run_op(new_op(0, LSU_STORE, 0, FastPageBase + 32'h40, 32'h1));
+  // A TCM load parks (its data arrives after W); the poisoned word faults its completion
   o = new_op(0, LSU_LOAD, 2, DtcmBase + 32'h100);
   run_op(o);
-  expect_status(o, LSU_FAULT, "poisoned DTCM load granted in X");
+  expect_status(o, LSU_PARKED, "poisoned DTCM load issued from X");
+  if (!st_cnt.exists("cpl CL_TCM_LD fault")) fail("tcm-poison", "no faulting TCM load completion");
   o = new_op(0, LSU_LR, 2, DtcmBase + 32'h104);
   run_op(o);
   // Precise faults and firewall events
