@@ -586,8 +586,9 @@ every responder), sample (handshakes, completions, error outputs).
   younger requests in M and X (with ``hart_flush_i`` or with commit 0 in W) and replays them; a
   parked hart issues nothing until its completion; random ``lsu_cpl_ready_i``; random flushes of
   a hart by an older trapping instruction; a refetch delay after a kill or a completion.
-* Responders: TCM data port (ITCM / DTCM image, random grant, response exactly two cycles after
-  the grant, AMO, LR / SC with one reservation per hart, poison by address, error answers);
+* Responders: TCM data port (requests presented from the unit's output register; ITCM / DTCM
+  image, random grant, response exactly two cycles after the grant; TCM loads complete PARKED
+  through ``lsu_cpl``, AMO, LR / SC with one reservation per hart, poison by address, error answers);
   line fills (4-beat wrap, critical doubleword first, beats of different IDs interleaved, poison
   by doubleword, read error on every beat or shortened completion); store-buffer writes
   (acknowledges reordered across IDs, in order per ID, write error by address, the write

@@ -58,10 +58,10 @@ Issue and hazards (stage D)
 ---------------------------
 
 * Every cycle at most one hart issues. Candidates are harts whose head is valid, that are started
-  and running (run = 1), not sleeping, parked, halted, quiescing, stopped by an error, waiting
-  on a divide, or in the cycle in which a registered redirect of that hart is presented, and whose
-  head has no hazard. Among candidates a round-robin arbiter picks one; a hart that cannot issue is
-  skipped without a bubble. A hart alone with no hazard issues every cycle.
+  and running (run = 1), not sleeping, parked, halted, quiescing, restarting, stopped by an error,
+  waiting on a divide, or in the cycle in which a registered redirect of that hart is presented,
+  and whose head has no hazard. Among candidates a round-robin arbiter picks one; a hart that
+  cannot issue is skipped without a bubble. A hart alone with no hazard issues every cycle.
 * A completion (a parked request's ``lsu_cpl`` or the divider's result) is injected at D in place
   of an issue; in that cycle no hart issues. The divider's completion has priority over
   ``lsu_cpl``; ``lsu_cpl_ready_o`` is high when no divider completion is injected.
@@ -179,11 +179,36 @@ Run control
   instructions in flight complete. Setting ``run`` resumes issue in the next cycle.
 * ``quiesce_req``: fetch gated, issue stopped; the hart's in-flight instructions drain (at most
   three cycles; a younger instruction killed by an older one's trap is dropped), a committed
-  parked request or divide completes; when additionally ``fe_idle_i[h]`` and ``lsu_idle_i[h]``,
-  ``quiesced`` = 1. Dropping ``quiesce_req`` without a restart resumes the hart where it stopped.
-* ``restart`` pulse while quiesced: CSRs take their reset values, the error and sleep states
-  clear, and a 31-cycle walk writes zero into x1..x31 through the hart's write port (``quiesced``
-  stays 0 during the walk); then the hart is started at ``restart_pc`` when ``run`` is 1.
+  divide completes; ``quiesced`` = 1 when no instruction of the hart is in X, M or W, its divide
+  is done, and ``fe_idle_i[h]`` and ``lsu_idle_i[h]`` are high. A parked hart is not waited for:
+  the epoch change that the run controller makes with the quiesce request cancels a request
+  parked before it, and no completion follows; ``lsu_idle_i[h]`` stays low while the LSU still
+  holds the request or presents its completion. A completion that the LSU still presents after
+  the epoch change, for a request parked in the older epoch, is accepted and dropped (the
+  pipeline records the epoch of every park): nothing of the old epoch retires. The hart then
+  reports ``quiesced`` while ``parked`` is still 1. Dropping ``quiesce_req``
+  without a restart resumes the hart where it stopped.
+* ``restart`` pulse (one cycle, from the run controller's flop), taken in any state: quiesced, or
+  forced by the run controller's quiesce timeout on a hart that still has instructions in
+  flight, a divide, a parked request or responses outstanding. In the pulse cycle every
+  instruction of the hart is killed: this cycle's issue or completion injection, X, M, and W
+  (the W instruction does not commit: no register, CSR or memory effect, no retire record, no
+  redirect, ``lsu_commit`` = 0 for its response); the hart's divide is killed and the unit
+  freed. The park, sleep, error, debug halt, single-step and resume states clear, the CSRs take
+  their reset values, and a 31-cycle walk writes zero into x1..x31 through the hart's write port
+  (``quiesced`` stays 0 during the walk); then the hart is started at ``restart_pc`` when
+  ``run`` is 1.
+* Late LSU traffic of a restarted hart: requests accepted in the pulse cycle or the two cycles
+  before are answered with commit = 0 when their responses arrive (their stage registers keep
+  ``lsu_wait``, as after a W flush). An ``lsu_cpl`` of the hart presented in the pulse cycle is
+  dropped when accepted (in that cycle, or later behind a divider completion). A request that
+  parked in the current epoch (it reached W while ``quiesce_req`` was already high, so the epoch
+  change did not cancel it) still completes: the pipeline records the epoch of every park, and a
+  restart that finds the hart parked in the current epoch, or with a completion presented and not
+  accepted, makes the pipeline accept and drop the hart's next ``lsu_cpl``; the hart starts only
+  after that completion has arrived (``quiesced`` stays 0 until then). No completion of a request
+  issued before the restart is injected into the restarted hart, and the hart cannot park again
+  while the LSU still holds its old request.
 
 Status: ``running`` = started, run, not halted, not sleeping, no error; ``sleeping`` (WFI),
 ``parked`` (waiting on ``lsu_cpl``), ``quiesced``, ``halted`` (debug halt).
@@ -231,8 +256,11 @@ Additional rules
 
 * The register zero walk also runs for 31 cycles after reset; a hart cannot start before it has
   finished (``running`` and ``quiesced`` stay 0 during the walk).
-* A ``restart`` pulse that arrives while the hart is not quiesced is ignored.
-* An ``lsu_cpl`` for a hart that is not parked is accepted and dropped (an assertion flags it).
+* A ``restart`` pulse is taken whether or not the hart is quiesced (see Run control); the
+  quiesce timeout of the run controller forces its completion.
+* An ``lsu_cpl`` for a hart that is not parked is accepted and dropped. An assertion flags it
+  unless the hart restarts in that cycle or awaits the completion of a request parked before
+  its restart. An ``lsu_cpl`` for a hart parked in an older epoch is accepted and dropped.
 * ``lsu_req_o`` is not held when ``lsu_req_ready_i`` is low: the instruction is replayed from the
   front end instead (it is not a valid/ready request that waits).
 
@@ -265,17 +293,27 @@ idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-wa
   of a killed memory instruction with commit = 0.
 * Kills of hart h: a W flush kills h's instructions moving into X (this cycle's issue), M and
   W; an X redirect kills this cycle's issue of h. In the following cycle the registered redirect
-  is presented and h is not issued, so the front end's stale head is never issued.
-* Timing paths at 2.5 ns: D: fetch-buffer flop, RVC expand, decode, hazard compare, arbiter,
-  head mux, D/X flop; the register read (31:1 mux per hart, then hart mux, parity tree, W
-  write-through mux) runs in parallel. X: forwarding mux (3:1), then one 32-bit adder on each
-  path (ALU sum; branch target; pc + length; branch compare) and the redirect/flop logic; the AGU
-  sum drives ``lsu_req_o.addr`` directly. The multiplier puts the 17x17 products after the
-  forwarding mux in X and two carry-save layers plus three parallel 32-bit adders in M. W: the
-  LSU response status drives commit, the register write enable, ``lsu_commit`` and the flush;
-  load data goes to the register file and the D write-through mux. The W write-through into D
-  (LSU data, then a mux into the D/X flop) and ``lsu_rsp`` to ``lsu_commit`` are the paths to
-  watch in synthesis.
+  is presented and h is not issued, so the front end's stale head is never issued. A restart
+  pulse of h kills like a W flush of h and in addition the instruction in W (it is not live),
+  this cycle's completion injection of h and h's divide; it does not raise ``lsu_flush_o`` (the
+  LSU sees ``lsu_commit`` = 0 for every response of h that follows). The start redirect after
+  the register walk makes the front end drop whatever it still holds of h.
+* Restart bookkeeping per hart (``idscp_cp_hart_ctrl``): the epoch of the last park (2 bits,
+  written with the park) and a flag for a completion still due from a request parked in the
+  current epoch; the flag holds the start. ``idscp_cp_cpl`` drops the hart's ``lsu_cpl`` while
+  the flag is set, in the restart cycle, and while the hart is parked in an older epoch.
+* Timing paths at 2.5 ns: D: fetch-buffer flop, RVC expand, decode, hazard compare, arbiter, head
+  mux, D/X flop; the register read (31:1 mux per hart, then hart mux, parity tree, W write-through
+  mux) runs in parallel. X: forwarding mux (3:1), then one 32-bit adder on each path (ALU sum;
+  branch target; pc + length; branch compare) and the redirect/flop logic; the AGU sum drives
+  ``lsu_req_o.addr`` directly. The restart pulse comes from a flop of the run controller; it is
+  one more early input of the kill terms, of W's live term and of the issue permission and does
+  not lengthen the late paths (not yet confirmed by a synthesis run). The multiplier puts the
+  17x17 products after the forwarding mux in X and two carry-save layers plus three parallel
+  32-bit adders in M. W: the LSU response status drives commit, the register write enable,
+  ``lsu_commit`` and the flush; load data goes to the register file and the D write-through mux.
+  The W write-through into D (LSU data, then a mux into the D/X flop) and ``lsu_rsp`` to
+  ``lsu_commit`` are the paths to watch in synthesis.
 
 Verification status
 -------------------
@@ -293,6 +331,26 @@ FENCE.I, WFI wake-up with interrupts masked, and a taken software interrupt. All
 straight-line ALU block with back-to-back dependencies retires at IPC 1.0 on one hart (1200
 instructions in 1200 cycles) and 1.0 aggregate on four harts.
 
-Not run yet: debug halt, resume, single step, abstract access and triggers; quiesce and restart;
-parity error injection; predicted-taken front-end input (mispredict updates for predicted
-branches); backpressure on ``lsu_cpl``.
+Quiesce and restart are run by the compute-core unit test ``cmp_directed`` (pipeline inside
+``idscp_cmp_core`` with the real front end and load-store unit, every retire record compared with
+the reference model, which restarts with the hart): restarts of quiesced harts (divider contention,
+parity stop); restarts of a hart parked on a cacheable miss whose fill the memory holds for 600
+cycles and of a hart parked on a device load held for 400 cycles, while the other harts run; a
+restart forced by the quiesce timeout (200 cycles) on a hart parked on a device load held for 1500
+cycles; and 106 restarts with quiesce timeouts of 1 and 3 cycles at every point of a loop with a
+divide, a store and a device load held for 200 cycles. Each restart program first checks the reset
+registers and CSRs. ``make test TESTS=cmp_directed`` (seed 1) passes in both configurations; in the
+last phase server-main forced 62 of the restarts (8 with the load parked in the current epoch, 7
+parked in the older epoch, 14 with the divide not retired), bringup-min 77 (9, 8, 22). Each of the
+three restart phases fails with a pipeline that takes a restart only when quiesced and counts a
+parked hart as drained only after its completion. The last phase also fails when the restart does
+not kill the instruction in W, does not kill the divide, or does not wait for the completion of a
+request parked in the current epoch (the last two through assertions:
+``NothingInFlightWhileWalking``, and the load-store unit's check that a parked request is written
+only into an idle slot; with this load-store unit the old completion does not reach the restarted
+hart as data). Dropping, rather than injecting, a completion of an older epoch that the load-store
+unit still presents is not observable by these tests: either outcome agrees with the model.
+
+Not run yet: debug halt, resume, single step, abstract access and triggers; parity error
+injection; predicted-taken front-end input (mispredict updates for predicted branches);
+backpressure on ``lsu_cpl``.

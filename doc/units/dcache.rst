@@ -87,8 +87,8 @@ Pipeline handshake and timing
   to the old epoch are discarded. A request already issued into its port's output register stays
   presented until the port accepts it (a request is never withdrawn), and its response is
   discarded. A completion already presented on ``lsu_cpl`` stays until accepted: the run
-  controller changes the epoch after the hart is quiesced (``idle_o``). Committed stores of hart
-  h in the store buffer still drain.
+  controller changes the epoch when it raises ``quiesce_req``, and the pipeline accepts and drops
+  such a completion. Committed stores of hart h in the store buffer still drain.
 * ``idle_o[h]`` is high when hart h has no request in M or W, no parked request, no completion
   waiting on ``lsu_cpl``, no issued register, fast-page, uncached or TCM request without its
   response, and no store-buffer entry

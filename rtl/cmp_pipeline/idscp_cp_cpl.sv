@@ -4,6 +4,9 @@
 // finished divide whose instruction has committed at W is injected first; otherwise an lsu_cpl
 // for a parked hart is accepted (lsu_cpl_ready_o) and injected. The injected completion flows
 // through X, M and W like an instruction: it writes rd and retires at W, or traps on a fault.
+// A completion of a hart in drop_i (restarting, or awaiting the completion of a request parked
+// before its restart) is accepted and dropped; a finished divide of a restarting hart is taken
+// and not injected.
 // Latency: lsu_cpl accepted in cycle t is in X at t + 1 and in W at t + 3.
 `include "idscp_assert.svh"
 
@@ -33,6 +36,10 @@ module idscp_cp_cpl
     input  logic                    lsu_cpl_valid_i,
     output logic                    lsu_cpl_ready_o,
     input  lsu_cpl_t                lsu_cpl_i,
+    // Per hart: drop its completions; an lsu_cpl of the hart is presented, accepted
+    input  logic     [NumHarts-1:0] drop_i,
+    output logic     [NumHarts-1:0] cpl_here_o,
+    output logic     [NumHarts-1:0] cpl_take_o,
     // Injection into the D/X register
     output logic                    inject_o,
     output dx_t                     inject_dx_o,
@@ -65,11 +72,13 @@ module idscp_cp_cpl
   div_rec_t div_q;
   logic div_committed_q;
   logic div_inject;
+  logic div_live;
   logic cpl_inject;
   localparam int unsigned IdxW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
 
   hart_idx_t cpl_hidx;
   logic [IdxW-1:0] cpl_h;
+  logic [IdxW-1:0] div_h;
   park_rec_t rec;
 
   // ------------------------------------------------------------------ records (datapath)
@@ -118,20 +127,29 @@ module idscp_cp_cpl
   assign lsu_cpl_ready_o = !div_inject;
   assign cpl_hidx = hart_idx_t'(lsu_cpl_i.hart - hart_id_t'(1));
   assign cpl_h = cpl_hidx[IdxW-1:0];
-  assign cpl_inject = lsu_cpl_valid_i && !div_inject && parked_i[cpl_h];
+  assign cpl_inject = lsu_cpl_valid_i && !div_inject && parked_i[cpl_h] && !drop_i[cpl_h];
+  assign div_h = div_q.hidx[IdxW-1:0];
+  // A divide of a restarting hart is taken (the unit frees) but injects an invalid slot.
+  assign div_live = div_inject && !drop_i[div_h];
   assign inject_o = div_inject || cpl_inject;
   assign rec = park_q[cpl_h];
 
   always_comb begin
-    unpark_o = '0;
+    unpark_o   = '0;
+    cpl_here_o = '0;
+    cpl_take_o = '0;
     if (cpl_inject) begin
       unpark_o[cpl_h] = 1'b1;
+    end
+    if (lsu_cpl_valid_i) begin
+      cpl_here_o[cpl_h] = 1'b1;
+      cpl_take_o[cpl_h] = lsu_cpl_ready_o;
     end
   end
 
   always_comb begin
     inject_dx_o = '0;
-    inject_dx_o.valid = inject_o;
+    inject_dx_o.valid = div_live || cpl_inject;
     inject_dx_o.cpl = 1'b1;
     inject_dx_o.dec.res_sel = RES_OPA;
     inject_dx_o.dec.alu_op = ALU_ADD;
@@ -169,7 +187,10 @@ module idscp_cp_cpl
     end
   end
 
-  `IDSCP_ASSERT(CplForParkedHart, lsu_cpl_valid_i |-> parked_i[cpl_h], clk_i, rst_ni)
+  // A completion belongs to a parked hart, or is one that drop_i discards (restart, or the
+  // completion of a request parked before the restart).
+  `IDSCP_ASSERT(CplForParkedHart, lsu_cpl_valid_i |-> parked_i[cpl_h] || drop_i[cpl_h], clk_i,
+                rst_ni)
   `IDSCP_ASSERT(CplHartInRange,
                 lsu_cpl_valid_i |-> (lsu_cpl_i.hart != '0) && (32'(lsu_cpl_i.hart) <= NumHarts),
                 clk_i, rst_ni)

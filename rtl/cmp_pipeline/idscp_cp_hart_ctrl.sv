@@ -1,10 +1,15 @@
 // idscp_cp_hart_ctrl: run, sleep, park, error and debug state of one compute hart.
 // Function: decides whether the hart may issue and fetch; starts the hart at restart_pc when run
-// is first set after reset or restart; reports quiesced when drained and idle; on a restart
-// clears the CSRs and walks x1..x31 to zero through the register write port (31 cycles, also
-// after reset); enters debug halt on a halt request (after draining), on EBREAK/trigger at W and
-// after a single step; resumes at dpc; performs abstract GPR/CSR accesses on a halted hart
-// (request in cycle t, access in t + 1, acc_done in t + 2). Holds dcsr and dpc.
+// is first set after reset or restart; reports quiesced when nothing of the hart is in flight and
+// the front end and LSU are idle (a parked request cancelled by the epoch change counts as
+// drained; a completion of an older epoch is dropped); takes every restart pulse, quiesced or
+// not (the caller kills the hart's instructions in that cycle): clears park, sleep, error and
+// debug state and the CSRs and walks x1..x31 to zero through the register write port (31
+// cycles, also after reset); a request parked in the current epoch is not cancelled by the LSU,
+// so its completion is awaited and dropped before the hart starts. Enters debug halt on a halt
+// request (after draining), on EBREAK/trigger at W and after a single step; resumes at dpc;
+// performs abstract GPR/CSR accesses on a halted hart (request in cycle t, access in t + 1,
+// acc_done in t + 2). Holds dcsr and dpc.
 // Latency: state changes at the edge; start and resume redirects wait for a free W redirect slot.
 `include "idscp_assert.svh"
 
@@ -38,6 +43,9 @@ module idscp_cp_hart_ctrl
     input logic w_done_i,
     input addr_t w_next_pc_i,
     input logic unpark_i,  // the parked completion was injected
+    input logic cpl_here_i,  // an lsu_cpl of this hart is presented
+    input logic cpl_take_i,  // an lsu_cpl of this hart is accepted (injected or dropped)
+    output logic cpl_drop_o,  // drop a completion of this hart (restart or stale completion)
     // Issue and fetch permission
     output logic can_issue_o,
     output logic fetch_en_o,
@@ -72,6 +80,8 @@ module idscp_cp_hart_ctrl
   reg_idx_t walk_q;
   logic sleep_q;
   logic park_q;
+  epoch_t park_epoch_q;
+  logic stale_cpl_q;
   logic err_q;
   logic halted_q;
   logic step_q;
@@ -92,6 +102,8 @@ module idscp_cp_hart_ctrl
   word_t acc_rdata_q;
   logic restart;
   logic drained;
+  logic quiesce_drained;
+  logic stale_cpl_set;
   logic start_req;
   logic halt_now;
   logic acc_is_dcsr;
@@ -100,9 +112,19 @@ module idscp_cp_hart_ctrl
   word_t dcsr;
   word_t acc_rdata;
 
+  // A debug halt waits for a parked request to complete. A quiesce does not: the epoch change
+  // cancels a request parked before it (no completion follows), so the LSU's idle flag of the
+  // hart, which stays low while a parked request or its completion is held, decides.
   assign drained = !inflight_i && !park_q && !div_busy_i;
-  assign restart = rc_ctrl_i.restart && rc_status_o.quiesced;
-  assign start_req = rc_ctrl_i.run && !started_q && !walking_q;
+  assign quiesce_drained = !inflight_i && !div_busy_i;
+  // Every restart pulse is taken, also one that a quiesce timeout forces on a hart that is not
+  // quiesced; the caller kills the hart's instructions in this cycle.
+  assign restart = rc_ctrl_i.restart;
+  // A request parked in the current epoch (it parked while quiesce_req was high) is not cancelled
+  // by the LSU: its completion still arrives and is dropped; the hart starts only after that.
+  assign stale_cpl_set = restart && park_q && !cpl_take_i &&
+                         ((park_epoch_q == rc_ctrl_i.epoch) || cpl_here_i);
+  assign start_req = rc_ctrl_i.run && !started_q && !walking_q && !stale_cpl_q && !restart;
   assign halt_now = !halted_q && drained && !walking_q &&
                     (dbg_req_i.halt_req || (step_q && step_used_q));
   assign dcsr = {DebugVersion, 12'd0, ebreakm_q, 6'd0, cause_q, 3'd0, dcsr_step_q, 2'b11};
@@ -152,6 +174,24 @@ module idscp_cp_hart_ctrl
       if (w_error_i) begin
         err_q <= 1'b1;
       end
+    end
+  end
+
+  // Epoch of the parked request (datapath, written with the park) and the completion still due
+  // from a request parked in the current epoch at a restart.
+  always_ff @(posedge clk_i) begin
+    if (w_park_i) begin
+      park_epoch_q <= rc_ctrl_i.epoch;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_cpl_q <= 1'b0;
+    end else if (stale_cpl_set) begin
+      stale_cpl_q <= 1'b1;
+    end else if (cpl_take_i) begin
+      stale_cpl_q <= 1'b0;
     end
   end
 
@@ -274,16 +314,19 @@ module idscp_cp_hart_ctrl
   end
 
   // ------------------------------------------------------------------ permissions and status
-  assign can_issue_o = started_q && rc_ctrl_i.run && !rc_ctrl_i.quiesce_req && !halted_q &&
-                       !dbg_req_i.halt_req && !sleep_q && !park_q && !err_q && !walking_q &&
-                       !resume_pend_q && !(step_q && step_used_q) && !div_busy_i;
+  assign can_issue_o = started_q && rc_ctrl_i.run && !rc_ctrl_i.quiesce_req && !restart &&
+                       !halted_q && !dbg_req_i.halt_req && !sleep_q && !park_q && !err_q &&
+                       !walking_q && !resume_pend_q && !(step_q && step_used_q) && !div_busy_i;
   assign fetch_en_o = started_q && rc_ctrl_i.run && !rc_ctrl_i.quiesce_req && !halted_q &&
                       !sleep_q && !err_q && !walking_q;
   assign stepping_o = step_q;
   assign ebreakm_o = ebreakm_q;
-  assign redir_req_o = start_req || resume_pend_q;
+  assign redir_req_o = start_req || (resume_pend_q && !restart);
   assign redir_pc_o = start_req ? rc_ctrl_i.restart_pc : dpc_q;
   assign csr_clear_o = restart;
+  // Completions of a request parked in an older epoch (still presented by the LSU after the epoch
+  // change) are dropped too: nothing of the old epoch retires.
+  assign cpl_drop_o = restart || stale_cpl_q || (park_q && (park_epoch_q != rc_ctrl_i.epoch));
   assign walk_we_o = walking_q;
   assign walk_addr_o = walk_q;
 
@@ -293,8 +336,8 @@ module idscp_cp_hart_ctrl
                           !walking_q;
     rc_status_o.sleeping = sleep_q;
     rc_status_o.parked = park_q;
-    rc_status_o.quiesced = rc_ctrl_i.quiesce_req && drained && !walking_q && fe_idle_i &&
-                           lsu_idle_i;
+    rc_status_o.quiesced = rc_ctrl_i.quiesce_req && quiesce_drained && !walking_q && fe_idle_i &&
+                           lsu_idle_i && !stale_cpl_q;
     rc_status_o.halted = halted_q;
   end
 
@@ -302,5 +345,12 @@ module idscp_cp_hart_ctrl
   `IDSCP_ASSERT(UnparkOnlyParked, unpark_i |-> park_q, clk_i, rst_ni)
   `IDSCP_ASSERT(IssueAllowed, issued_i |-> can_issue_o, clk_i, rst_ni)
   `IDSCP_ASSERT(NoEventsWhileWalking, walking_q |-> !(w_done_i || w_park_i), clk_i, rst_ni)
+  // The caller kills the hart's W instruction in the restart cycle: no W event of the hart.
+  `IDSCP_ASSERT(NoEventsAtRestart,
+                restart |-> !(w_done_i || w_park_i || w_sleep_i || w_error_i || w_dbg_halt_i),
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(NothingInFlightWhileWalking, walking_q |-> !inflight_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(NoUnparkAtRestart, restart |-> !unpark_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(NotStartedWithStaleCpl, stale_cpl_q |-> !started_q, clk_i, rst_ni)
 
 endmodule

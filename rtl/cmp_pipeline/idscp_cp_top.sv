@@ -3,7 +3,8 @@
 // memory requests to the load-store unit, M finishes multiplies, W commits or traps precisely per
 // hart. Per hart: register file with parity, CSRs, run/debug control. Parked loads and divides
 // complete by injection at D. Redirects, predictor updates, retire records and error events are
-// registered (valid in the cycle after the event).
+// registered (valid in the cycle after the event). A restart pulse of hart h (from the run
+// controller's flop) kills h's instructions in D, X, M and W and its divide in that cycle.
 // Handshakes: insn_pop_o pops a head in the cycle it is issued; lsu_req valid/ready in X (not
 // ready: the instruction is replayed); every lsu_rsp (two cycles after acceptance) is answered by
 // lsu_commit in the same cycle; lsu_cpl valid/ready. Run control and debug per hart as in the
@@ -100,6 +101,11 @@ module idscp_cp_top
   logic [N-1:0] issue_ok;
   logic [N-1:0] kill_issue;
   logic [N-1:0] w_flush;
+  logic [N-1:0] restart;
+  logic [N-1:0] hart_kill;
+  logic [N-1:0] cpl_drop;
+  logic [N-1:0] cpl_here;
+  logic [N-1:0] cpl_take;
   logic [N-1:0] inflight;
   logic [N-1:0] div_busy_h;
   logic [N-1:0] parked;
@@ -178,9 +184,17 @@ module idscp_cp_top
     end
   end
 
+  // A restart pulse kills every instruction of its hart, W included (it does not commit), and
+  // the hart's divide; requests already accepted are answered with commit = 0.
+  for (genvar h = 0; h < N; h++) begin : g_restart
+    assign restart[h] = rc_ctrl_i[h].restart;
+  end
+
+  assign hart_kill = w_flush | restart;
+
   always_comb begin
-    kill_issue = w_flush;
-    if (x_redirect && !w_flush[x_h]) begin
+    kill_issue = hart_kill;
+    if (x_redirect && !hart_kill[x_h]) begin
       kill_issue[x_h] = 1'b1;
     end
   end
@@ -256,7 +270,7 @@ module idscp_cp_top
       .x_i            (x_q),
       .m_i            (m_q),
       .w_i            (w_q),
-      .kill_i         (w_flush[x_h]),
+      .kill_i         (hart_kill[x_h]),
       .csr_rdata_i    (csr_rdata[x_h]),
       .trig_i         (x_trig),
       .lsu_req_valid_o(lsu_req_valid_o),
@@ -291,7 +305,7 @@ module idscp_cp_top
       .op_i        (x_q.dec.div_op),
       .a_i         (op_a),
       .b_i         (op_b),
-      .kill_i      (w_flush),
+      .kill_i      (hart_kill),
       .busy_o      (div_busy),
       .owner_o     (div_owner),
       .done_o      (div_done),
@@ -302,7 +316,7 @@ module idscp_cp_top
   // ------------------------------------------------------------------ M
   always_comb begin
     w_d = m_q;
-    w_d.valid = m_q.valid && !w_flush[m_h];
+    w_d.valid = m_q.valid && !hart_kill[m_h];
     if (m_q.is_mul) begin
       w_d.result = mul_result;
     end
@@ -313,6 +327,7 @@ module idscp_cp_top
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .w_i               (w_q),
+      .kill_i            (restart[w_h]),
       .irq_pending_i     (irq_pending[w_h] && !stepping[w_h]),
       .irq_cause_i       (irq_cause[w_h]),
       .ebreakm_i         (ebreakm[w_h]),
@@ -364,6 +379,9 @@ module idscp_cp_top
       .lsu_cpl_valid_i(lsu_cpl_valid_i),
       .lsu_cpl_ready_o(lsu_cpl_ready_o),
       .lsu_cpl_i      (lsu_cpl_i),
+      .drop_i         (cpl_drop),
+      .cpl_here_o     (cpl_here),
+      .cpl_take_o     (cpl_take),
       .inject_o       (inject),
       .inject_dx_o    (inject_dx),
       .unpark_o       (unpark)
@@ -393,11 +411,11 @@ module idscp_cp_top
 
   always_comb begin
     redirect_x_d = '0;
-    redirect_x_d.valid = x_redirect && !w_flush[x_h];
+    redirect_x_d.valid = x_redirect && !hart_kill[x_h];
     redirect_x_d.hart = hart_id_t'(x_q.hidx) + hart_id_t'(1);
     redirect_x_d.pc = x_redirect_pc;
     update_d = x_update;
-    update_d.valid = x_update.valid && !w_flush[x_h];
+    update_d.valid = x_update.valid && !hart_kill[x_h];
   end
 
   // ------------------------------------------------------------------ registers
@@ -584,6 +602,9 @@ module idscp_cp_top
         .w_done_i       (w_done && w_here),
         .w_next_pc_i    (w_next_pc),
         .unpark_i       (unpark[h]),
+        .cpl_here_i     (cpl_here[h]),
+        .cpl_take_i     (cpl_take[h]),
+        .cpl_drop_o     (cpl_drop[h]),
         .can_issue_o    (can_issue[h]),
         .fetch_en_o     (fetch_en_o[h]),
         .stepping_o     (stepping[h]),

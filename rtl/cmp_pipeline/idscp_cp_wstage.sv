@@ -5,6 +5,7 @@
 // count), the lsu_commit answer for the LSU response of this cycle, the flush of the hart's
 // younger instructions, the W redirect, the hart events (park, sleep, error, debug halt), the
 // retire record and the error event (both registered by the caller).
+// kill_i (a restart of the W hart, from a flop) makes the instruction not live.
 // Timing: the LSU response is combinational into the commit decision, the register write data
 // and the flush; all outputs to other units are registered by the caller except lsu_commit.
 `include "idscp_assert.svh"
@@ -20,6 +21,7 @@ module idscp_cp_wstage
     input  logic              rst_ni,
     // Stage register and the W hart's state
     input  ex_t               w_i,
+    input  logic              kill_i,              // restart of the W hart: nothing commits
     input  logic              irq_pending_i,
     input  logic        [4:0] irq_cause_i,
     input  logic              ebreakm_i,
@@ -74,7 +76,9 @@ module idscp_cp_wstage
   addr_t trap_target;
   hart_id_t hart_id;
 
-  assign live = w_i.valid;
+  // A killed instruction (restart of its hart) has no effect; its LSU response is answered with
+  // commit = 0.
+  assign live = w_i.valid && !kill_i;
   assign hart_id = hart_id_t'(w_i.hidx) + hart_id_t'(1);
   assign rsp_here = lsu_rsp_valid_i && w_i.lsu_wait;
   assign lsu_fault = live && rsp_here && (lsu_rsp_i.status == LSU_FAULT);

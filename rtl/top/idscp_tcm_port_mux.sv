@@ -2,9 +2,9 @@
 // Round-robin among the requesters; a request is forwarded combinationally and granted when the
 // downstream port grants it. A request that waits for the downstream grant keeps the merged port
 // (the arbiter sees only that requester until it is granted), so the merged request stays stable
-// as the valid/ready rule requires. Because the TCM answers every grant exactly TcmRspLatency cycles
-// later and never back-pressures, the response is routed back by a shift register of the granted
-// requester index: no tag is consumed and no buffering is needed.
+// as the valid/ready rule requires. Because the TCM answers every grant exactly TcmRspLatency
+// cycles later and never back-pressures, the response is routed back by a shift register of the
+// granted requester index: no tag is consumed and no buffering is needed.
 // Latency: zero added cycles on the request path and on the response path.
 `include "idscp_assert.svh"
 

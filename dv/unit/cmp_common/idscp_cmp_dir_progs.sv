@@ -2,7 +2,8 @@
 // model's assembler (idscp_rv_asm). Every program starts with the same prologue (data-area base
 // registers x10 DTCM, x11 external, x12 ITCM read-only, x14 device, mtvec = trap handler), ends
 // in a jump to itself (end_pc) and carries a trap handler that resumes after the trapping
-// 32-bit instruction, or at the link register x1 after an instruction access fault.
+// 32-bit instruction, or at the link register x1 after an instruction access fault. A program
+// that a restart enters may first check the reset state (state_check) before the prologue.
 class idscp_cmp_dir_progs;
 
   typedef idscp_ref_pkg::idscp_rv_asm asm_t;
@@ -11,14 +12,19 @@ class idscp_cmp_dir_progs;
   asm_t a;
   int unsigned h;
   logic [31:0] end_pc;
+  // PCs of the loop body of restart_loop (in program order) and of its divide and device load.
+  logic [31:0] loop_pcs[$];
+  logic [31:0] loop_div_pc;
+  logic [31:0] loop_load_pc;
 
   function new(idscp_cmp_layout lay);
     this.lay = lay;
   endfunction
 
-  function void begin_prog(int unsigned hi, logic [31:0] base);
+  function void begin_prog(int unsigned hi, logic [31:0] base, bit check_state = 1'b0);
     h = hi;
     a = new(base);
+    if (check_state) state_check();
     a.li(5'd10, lay.dtcm_data(h));
     a.li(5'd11, lay.ext_data(h));
     a.li(5'd12, lay.itcm_rodata());
@@ -46,6 +52,79 @@ class idscp_cmp_dir_progs;
     a.emit(asm_t::mret());
     a.finish();
     foreach (a.bytes[i]) sys.img.write8(a.base + i, a.bytes[i]);
+  endfunction
+
+  // Reset state after a restart, checked by the model's values: x1..x31 are ORed into x1 one by
+  // one (each step writes x1, so a register that is not zero shows at its step), then the CSRs
+  // that a restart resets are read (mstatus, mie, mtvec, mscratch, mepc, mcause, mtval).
+  function void state_check();
+    for (int unsigned r = 2; r < 32; r++) a.emit(asm_t::or_(5'd1, 5'd1, 5'(r)));
+    a.emit(asm_t::csrrs(5'd2, 12'h300, 5'd0));
+    a.emit(asm_t::csrrs(5'd3, 12'h304, 5'd0));
+    a.emit(asm_t::csrrs(5'd4, 12'h305, 5'd0));
+    a.emit(asm_t::csrrs(5'd5, 12'h340, 5'd0));
+    a.emit(asm_t::csrrs(5'd6, 12'h341, 5'd0));
+    a.emit(asm_t::csrrs(5'd7, 12'h342, 5'd0));
+    a.emit(asm_t::csrrs(5'd8, 12'h343, 5'd0));
+  endfunction
+
+  // State that a restart must clear: mscratch, mepc, mcause, mtval, a local interrupt enable
+  // and mstatus.MPIE take non-zero values, and x15..x31 non-zero values.
+  function void dirty_state();
+    a.li(5'd5, 32'h5A5A_0F0C + 16 * h);
+    a.emit(asm_t::csrrw(5'd0, 12'h340, 5'd5));
+    a.emit(asm_t::csrrw(5'd0, 12'h341, 5'd5));
+    a.emit(asm_t::csrrw(5'd0, 12'h342, 5'd5));
+    a.emit(asm_t::csrrw(5'd0, 12'h343, 5'd5));
+    a.li(5'd6, 32'h0001_0000);
+    a.emit(asm_t::csrrs(5'd0, 12'h304, 5'd6));
+    a.emit(asm_t::addi(5'd6, 5'd0, 12'h080));
+    a.emit(asm_t::csrrs(5'd0, 12'h300, 5'd6));
+    for (int unsigned r = 15; r < 32; r++) a.emit(asm_t::addi(5'(r), 5'd0, int'(r) * 3 + 1));
+  endfunction
+
+  // A load that parks (the test holds its address in the memory model), then a use of it:
+  // base x14 for the hart's device area, x11 for its cacheable external area.
+  function void parking_load(bit device, int unsigned offset);
+    a.emit(asm_t::lw(5'd20, device ? 5'd14 : 5'd11, int'(offset)));
+    a.emit(asm_t::add(5'd21, 5'd20, 5'd21));
+    a.emit(asm_t::xor_(5'd22, 5'd21, 5'd20));
+  endfunction
+
+  // Loop for restarts at every point of its body (iterations n): ALU work, a divide and its use,
+  // a store, a device load at offset (parks) and its use. Records the body's PCs.
+  function void restart_loop(int unsigned n, int unsigned offset);
+    loop_pcs.delete();
+    a.li(5'd13, n);
+    a.li(5'd5, 32'h7654_3210 + h);
+    a.li(5'd6, 32'h0000_0135 + 2 * h);
+    a.label("rl_loop");
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::addi(5'd18, 5'd18, 1));
+    loop_div_pc = a.here();
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::div(5'd7, 5'd5, 5'd6));
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::add(5'd5, 5'd5, 5'd7));
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::ori(5'd6, 5'd6, 1));
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::addi(5'd15, 5'd15, 3));
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::xor_(5'd16, 5'd15, 5'd5));
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::sw(5'd16, 5'd10, 40));
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::addi(5'd17, 5'd16, 5));
+    loop_load_pc = a.here();
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::lw(5'd20, 5'd14, int'(offset)));
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::add(5'd21, 5'd20, 5'd21));
+    loop_pcs.push_back(a.here());
+    a.emit(asm_t::addi(5'd13, 5'd13, -1));
+    loop_pcs.push_back(a.here());
+    a.br(3'b001, 5'd13, 5'd0, "rl_loop");
   endfunction
 
   // Back-to-back dependencies through every forwarding distance, load-use from the DTCM, the

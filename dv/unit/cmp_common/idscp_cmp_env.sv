@@ -29,6 +29,10 @@ class idscp_cmp_env;
   idscp_pkg::err_event_t err_dc_log[$];
   int unsigned err_rf_cycle[$];
   logic [idscp_pkg::EpochW-1:0] epoch[];
+  // Status seen by the last restart sequence (quiesce_restart).
+  bit rs_parked;
+  bit rs_park_in_quiesce;
+  logic [31:0] rs_model_pc;
   // Interrupt lines per hart, driven at every falling edge.
   idscp_pkg::hart_irq_t irq[];
 
@@ -157,33 +161,64 @@ class idscp_cmp_env;
     end
   endtask
 
-  // Restart sequence of the run controller for hart index h: epoch bump with quiesce_req, wait for
-  // quiesced, one-cycle restart pulse with restart_pc (reservation cleared), then quiesce_req low.
-  task restart_hart(int unsigned h, logic [31:0] pc, int unsigned timeout = 2000);
+  // Run-controller model: restart sequence of hart index h as in the run controller chapter. In
+  // the first cycle the epoch is bumped and quiesce_req rises; quiesce_req stays high until
+  // quiesced is seen or, with timeout != 0, until the quiesce timeout expires timeout cycles
+  // after quiesce_req rose; in the next cycle restart pulses for one cycle with restart_pc (the
+  // reservation is cleared and the hart's model restarts), and in the following cycle
+  // quiesce_req falls. Returns 1 when the timeout ended the wait (the restart is forced on a hart
+  // that is not quiesced). Status seen during the sequence: rs_parked (parked in the restart
+  // cycle), rs_park_in_quiesce (parked rose while quiesce_req was high) and rs_model_pc (the
+  // model's next PC before it restarts: the first instruction that did not retire).
+  task quiesce_restart(int unsigned h, logic [31:0] pc, int unsigned timeout, output bit timed_out);
     int unsigned waited = 0;
+    bit was_parked;
+    // Run control is driven at the falling edge, before the responders sample this cycle's
+    // handshakes (fetch gating acts on the request ports in the same cycle); status is read two
+    // steps later, when this cycle's inputs have settled.
     @(negedge vif.clk_i);
     epoch[h] = epoch[h] + 1;
     vif.rc_ctrl[h].epoch = epoch[h];
     vif.rc_ctrl[h].quiesce_req = 1'b1;
-    do begin
+    timed_out = 1'b0;
+    rs_park_in_quiesce = 1'b0;
+    #2;
+    was_parked = (vif.rc_status[h].parked === 1'b1);
+    forever begin
       @(negedge vif.clk_i);
+      #2;
       waited++;
-      if (waited > timeout) begin
-        idscp_dv_pkg::idscp_report::error(
-            "restart", $sformatf("hart %0d not quiesced within %0d cycles", h + 1, timeout));
+      if (vif.rc_status[h].parked === 1'b1 && !was_parked) rs_park_in_quiesce = 1'b1;
+      was_parked = (vif.rc_status[h].parked === 1'b1);
+      if (vif.rc_status[h].quiesced === 1'b1) break;
+      if (timeout != 0 && waited >= timeout) begin
+        timed_out = 1'b1;
         break;
       end
-    end while (vif.rc_status[h].quiesced !== 1'b1);
-    // The last retire record of the hart may be presented in this cycle: the clocked loop checks
-    // it at this falling edge, before the model is reset.
-    #2;
+    end
+    // Restart pulse in the next cycle. The last retire record of the hart may be presented in
+    // this cycle: the clocked loop checks it at this falling edge, before the model is reset.
+    @(negedge vif.clk_i);
+    rs_parked = (vif.rc_status[h].parked === 1'b1);
     vif.rc_ctrl[h].restart = 1'b1;
     vif.rc_ctrl[h].restart_pc = pc;
+    #2;
+    rs_model_pc = sb.model[h].pc;
     sys.clear_resv(h + 1);
     sb.restart(h, pc);
     @(negedge vif.clk_i);
     vif.rc_ctrl[h].restart = 1'b0;
     vif.rc_ctrl[h].quiesce_req = 1'b0;
+  endtask
+
+  // Restart of hart index h that must find the hart quiesced within timeout cycles.
+  task restart_hart(int unsigned h, logic [31:0] pc, int unsigned timeout = 2000);
+    bit timed_out;
+    quiesce_restart(h, pc, timeout, timed_out);
+    if (timed_out) begin
+      idscp_dv_pkg::idscp_report::error("restart", $sformatf(
+                                        "hart %0d not quiesced within %0d cycles", h + 1, timeout));
+    end
   endtask
 
   // Waits until every hart of mask has reached its end PC.

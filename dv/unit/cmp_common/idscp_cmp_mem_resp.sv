@@ -2,10 +2,12 @@
 // fill, store buffer or uncached loads), standing in for the AXI manager. Requests are accepted
 // with a random ready and answered in order after a random latency (knobs, 1..30 cycles). Reads
 // are single beats or 4-beat wrapping line refills, critical doubleword first, with random idle
-// cycles between beats; read data is taken at acceptance. Writes update the image when their
-// acknowledge is sent. Injected fault ranges answer error (or poison, reads) on the affected
-// beats. Checks: held until accepted, source of the port, external address in a segment open to
-// the compute harts (cacheable for refills and fills), single-beat sizes and strobes.
+// cycles between beats; read data is taken at acceptance. A request to a hold range of the memory
+// system is answered after the range's latency (later requests of the port queue behind it, as
+// the port answers in order). Writes update the image when their acknowledge is sent. Injected
+// fault ranges answer error (or poison, reads) on the affected beats. Checks: held until
+// accepted, source of the port, external address in a segment open to the compute harts
+// (cacheable for refills and fills), single-beat sizes and strobes.
 class idscp_cmp_mem_resp;
 
   typedef struct {
@@ -58,11 +60,14 @@ class idscp_cmp_mem_resp;
   function void accept(idscp_pkg::mem_req_t req);
     idscp_pkg::seg_attr_t seg = vif.seg_attr[req.addr[31:28]];
     int unsigned lat = $urandom_range(knobs.mem_lat_max, knobs.mem_lat_min);
+    int unsigned held = sys.hold_of(req.addr);
     int unsigned nbeats = req.burst ? 4 : 1;
-    int unsigned due = cycle + lat;
+    int unsigned due;
     int unsigned flt;
     bit deny;
     num_reqs++;
+    if (held != 0) lat = held;
+    due = cycle + lat;
     if (req.src != exp_src) begin
       idscp_dv_pkg::idscp_report::error(name, $sformatf(
                                         "request source %0d, expected %0d", req.src, exp_src));

@@ -5,7 +5,10 @@
 // (closed segment, private segment, ITCM and firewall stores, error and poison responses, AMO
 // and LR outside the DTCM, fetch faults); WFI wake and one interrupt kind per hart; divider
 // contention with a restart of one hart; register-file parity stop through rf_inject_i and
-// restart; FENCE and FENCE.I (last, see the report).
+// restart; restarts of harts parked on a held cacheable miss and on a held device load while the
+// others run; restarts forced by the quiesce timeout (a hart parked on an access held past the
+// timeout, and a sweep over every point of a loop with a divide and a device load); FENCE and
+// FENCE.I (last, see the report).
 `include "idscp_tb_cfg.svh"
 
 module tb_cmp_directed;
@@ -52,6 +55,58 @@ module tb_cmp_directed;
     join_none
     repeat (40) @(negedge clk);
     env.start_harts(mask, pcs);
+  endtask
+
+  // Waits until hold range idx has held a request and hart h is parked (the hart waits on it).
+  task automatic wait_held_park(int unsigned h, int unsigned idx);
+    int unsigned n = 0;
+    while (!(env.sys.holds[idx].hits != 0 && tb.rc_status[h].parked === 1'b1)) begin
+      @(negedge clk);
+      if (++n > 20000) begin
+        idscp_dv_pkg::idscp_report::error(
+            "restart", $sformatf("hart %0d not parked on its held access within 20000 cycles", h + 1
+            ));
+        break;
+      end
+    end
+  endtask
+
+  // Restart of hart h (quiesced or forced, as expected) while the harts of others run: each of
+  // them that has not finished must retire records between the restart command and 100 cycles
+  // after the restart.
+  task automatic restart_while_running(int unsigned h, logic [31:0] pc, int unsigned timeout,
+                                       bit expect_forced);
+    int unsigned seen[] = new[N];
+    bit running[] = new[N];
+    bit timed_out;
+    for (int unsigned o = 0; o < N; o++) begin
+      seen[o] = env.sb.records[o];
+      running[o] = !env.sb.done[o];
+    end
+    env.quiesce_restart(h, pc, timeout, timed_out);
+    begin
+      string got = timed_out ? "forced by the timeout" : "after quiesced";
+      string exp = expect_forced ? "forced by the timeout" : "after quiesced";
+      void'(idscp_dv_pkg::idscp_report::check(
+          timed_out == expect_forced,
+          "restart",
+          $sformatf(
+              "hart %0d: restart %s, expected %s", h + 1, got, exp)
+      ));
+    end
+    void'(idscp_dv_pkg::idscp_report::check(
+        env.rs_parked, "restart", $sformatf("hart %0d not parked at its restart", h + 1)
+    ));
+    repeat (100) @(negedge clk);
+    for (int unsigned o = 0; o < N; o++) begin
+      if (o == h || !running[o] || env.sb.done[o]) continue;
+      void'(idscp_dv_pkg::idscp_report::check(
+          env.sb.records[o] > seen[o],
+          "restart",
+          $sformatf(
+              "hart %0d retired nothing while hart %0d restarted", o + 1, h + 1)
+      ));
+    end
   endtask
 
   task automatic finish_phase(bit [7:0] mask, bit events_ok = 1'b0);
@@ -238,6 +293,203 @@ module tb_cmp_directed;
     env.restart_hart(0, env.lay.ext_code(0) + 32'h2000);
     env.sb.end_pc[0] = prog.end_pc;
     finish_phase(all_mask, 1'b1);
+
+    // ---------------------------------------------------------------- restart of parked harts
+    // Hart 1 parks on a load that misses in the D-cache and whose line fill the memory holds for
+    // 600 cycles; hart 2 runs, then parks on a device load held for 400 cycles. Each is
+    // restarted (quiesced: the epoch change cancels the parked request, the device load's late
+    // response is dropped) while the other harts run; each restart program first checks the
+    // reset state, hart 2's also loads from its device area behind the dropped response.
+    new_env("restart of harts parked on a held miss and a held device load");
+    env.max_cycles = 60000;
+    begin
+      int unsigned hold_miss = env.sys.add_hold(env.lay.ext_data(0) + 32'h200, 32, 600);
+      int unsigned hold_dev = env.sys.add_hold(env.lay.dev_data(1) + 32'h80, 4, 400);
+      logic [31:0] rpc[2];
+      logic [31:0] rend[2];
+      for (int unsigned h = 0; h < N; h++) begin
+        prog.begin_prog(h, pcs[h]);
+        if (h < 2) prog.dirty_state();
+        if (h == 0) begin
+          prog.parking_load(1'b0, 32'h200);
+        end else if (h == 1) begin
+          prog.branchy(60);
+          prog.parking_load(1'b1, 32'h80);
+        end else begin
+          prog.branchy(250);
+          prog.dependencies();
+        end
+        prog.end_prog(env.sys);
+        env.sb.end_pc[h] = prog.end_pc;
+      end
+      for (int unsigned h = 0; h < 2; h++) begin
+        rpc[h] = env.lay.ext_code(h) + 32'h2000;
+        prog.begin_prog(h, rpc[h], 1'b1);
+        if (h == 0) begin
+          prog.branchy(120);
+        end else begin
+          prog.parking_load(1'b1, 32'h10);
+        end
+        prog.dependencies();
+        prog.end_prog(env.sys);
+        rend[h] = prog.end_pc;
+      end
+      go(all_mask);
+      for (int unsigned h = 0; h < 2; h++) begin
+        wait_held_park(h, h == 0 ? hold_miss : hold_dev);
+        env.sb.end_pc[h] = rend[h];
+        restart_while_running(h, rpc[h], 2000, 1'b0);
+      end
+      finish_phase(all_mask);
+      void'(idscp_dv_pkg::idscp_report::check(
+          env.sys.holds[hold_miss].hits == 1 && env.sys.holds[hold_dev].hits == 1,
+          "restart",
+          $sformatf(
+              "held requests: miss %0d, device %0d, 1 each expected",
+              env.sys.holds[hold_miss].hits,
+              env.sys.holds[hold_dev].hits)
+      ));
+    end
+
+    // ---------------------------------------------------------------- forced restart, parked
+    // Hart 1 parks on a device load that the memory holds for 1500 cycles; the run-controller
+    // model's quiesce timeout (200 cycles) expires first and the restart is forced on the parked
+    // hart. It must run its restart program from the reset state while the response of the old
+    // epoch is still due; the program's own device load is answered after it. The other harts
+    // run divide loops meanwhile.
+    new_env("forced restart of a hart parked past the quiesce timeout");
+    env.max_cycles = 60000;
+    begin
+      int unsigned hold_dev = env.sys.add_hold(env.lay.dev_data(0) + 32'h80, 4, 1500);
+      logic [31:0] rpc = env.lay.ext_code(0) + 32'h2000;
+      for (int unsigned h = 0; h < N; h++) begin
+        prog.begin_prog(h, pcs[h]);
+        if (h == 0) begin
+          prog.dirty_state();
+          prog.parking_load(1'b1, 32'h80);
+        end else begin
+          prog.div_loop(40);
+        end
+        prog.end_prog(env.sys);
+        env.sb.end_pc[h] = prog.end_pc;
+      end
+      prog.begin_prog(0, rpc, 1'b1);
+      prog.parking_load(1'b1, 32'h10);
+      prog.dependencies();
+      prog.end_prog(env.sys);
+      go(all_mask);
+      wait_held_park(0, hold_dev);
+      env.sb.end_pc[0] = prog.end_pc;
+      restart_while_running(0, rpc, 200, 1'b1);
+      finish_phase(all_mask);
+    end
+
+    // ---------------------------------------------------------------- forced restart sweep
+    // Hart 1 checks the reset state, loads from its device area (address B), then loops over
+    // ALU work, a divide, a store and a device load (address A) that the memory holds for 200
+    // cycles. It is restarted with a quiesce timeout of 1 or 3 cycles 0..3 cycles after each
+    // body instruction retired, then with a timeout of 3 after the instruction before the
+    // divide and while parked on A, so that restarts find an instruction live in W, the divide
+    // in flight or in the divider, the load of A in X, M or W (it then parks in the new epoch:
+    // its completion still arrives up to 200 cycles later and is dropped; the restarted hart
+    // starts only after it, or its load of B would park while the LSU still holds A), the load
+    // parked in the old epoch, and completions in flight. Every restart enters the same
+    // program again; the last one enters a tail program. Hart 2 runs a divide loop, the other
+    // harts branch loops.
+    new_env("forced restarts at every point of a loop");
+    env.max_cycles = 150000;
+    begin
+      int unsigned hold_dev = env.sys.add_hold(env.lay.dev_data(0) + 32'h80, 4, 200);
+      logic [31:0] tail_pc = env.lay.ext_code(0) + 32'h2000;
+      logic [31:0] body[$];
+      logic [31:0] div_pc;
+      logic [31:0] pre_load_pc;
+      int unsigned n_forced = 0;
+      int unsigned n_park_new = 0;
+      int unsigned n_park_old = 0;
+      int unsigned n_div = 0;
+      int unsigned n_pc_trials;
+      int unsigned n_trials;
+      for (int unsigned h = 0; h < N; h++) begin
+        prog.begin_prog(h, pcs[h], h == 0);
+        if (h == 0) begin
+          prog.parking_load(1'b1, 32'h10);
+          prog.restart_loop(1000, 32'h80);
+          body   = prog.loop_pcs;
+          div_pc = prog.loop_div_pc;
+          foreach (body[i]) if (body[i] == prog.loop_load_pc) pre_load_pc = body[i-1];
+        end else if (h == 1) begin
+          prog.div_loop(100);
+        end else begin
+          prog.branchy(300);
+          prog.dependencies();
+        end
+        prog.end_prog(env.sys);
+        env.sb.end_pc[h] = prog.end_pc;
+      end
+      prog.begin_prog(0, tail_pc, 1'b1);
+      prog.dependencies();
+      prog.end_prog(env.sys);
+      go(all_mask);
+      // Trials: every body instruction with delays 0..3 and timeouts 1 and 3, then the
+      // instruction before the divide with delays 4..14 (the divide may wait for the unit), then
+      // the park on A with delays 0..120.
+      n_pc_trials = 8 * body.size();
+      n_trials = n_pc_trials + 6 + 4;
+      for (int unsigned t = 0; t < n_trials; t++) begin
+        bit on_park = (t >= n_pc_trials + 6);
+        logic [31:0] trig = on_park ? pre_load_pc : body[0];
+        int unsigned delay;
+        int unsigned timeout = 3;
+        int unsigned n = 0;
+        bit timed_out;
+        bit last = (t == n_trials - 1);
+        if (t < n_pc_trials) begin
+          trig    = body[t%body.size()];
+          delay   = (t / body.size()) % 4;
+          timeout = (t < n_pc_trials / 2) ? 3 : 1;
+        end else if (!on_park) delay = 4 + 2 * (t - n_pc_trials);
+        else delay = 40 * (t - n_pc_trials - 6);
+        while (!(tb.retire.valid === 1'b1 && tb.retire.hart == 1 && !tb.retire.trap &&
+                 tb.retire.pc == trig)) begin
+          @(negedge clk);
+          if (++n > 5000) begin
+            idscp_dv_pkg::idscp_report::error("restart", $sformatf(
+                                              "trial %0d: trigger not seen within 5000 cycles", t));
+            break;
+          end
+        end
+        while (on_park && tb.rc_status[0].parked !== 1'b1 && n < 5000) begin
+          @(negedge clk);
+          n++;
+        end
+        repeat (delay) @(negedge clk);
+        if (last) env.sb.end_pc[0] = prog.end_pc;
+        env.quiesce_restart(0, last ? tail_pc : pcs[0], timeout, timed_out);
+        if (timed_out) n_forced++;
+        if (timed_out && env.rs_park_in_quiesce) n_park_new++;
+        if (timed_out && env.rs_parked && !env.rs_park_in_quiesce) n_park_old++;
+        if (timed_out && !env.rs_parked && env.rs_model_pc == div_pc) n_div++;
+      end
+      finish_phase(all_mask);
+      idscp_dv_pkg::idscp_report::info("restart", $sformatf(
+                                       "%0d restarts, %0d forced, %0d held loads",
+                                       n_trials,
+                                       n_forced,
+                                       env.sys.holds[hold_dev].hits
+                                       ));
+      begin
+        string kinds = "forced: %0d with the load parked in the new epoch,";
+        kinds = {kinds, " %0d with it parked in the old epoch, %0d with the divide not retired"};
+        idscp_dv_pkg::idscp_report::info("restart", $sformatf(kinds, n_park_new, n_park_old, n_div
+                                         ));
+      end
+      void'(idscp_dv_pkg::idscp_report::check(
+          n_park_new != 0 && n_park_old != 0 && n_div != 0,
+          "restart",
+          "the sweep missed a forced-restart case (parked in the new or old epoch, divide)"
+      ));
+    end
 
     // ---------------------------------------------------------------- fences
     new_env("FENCE and FENCE.I");
