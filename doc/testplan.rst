@@ -233,6 +233,17 @@ compared with the models' image and unexpected error events fail the test.
    * - Divider contention between harts and restart of one hart while dividing
      - cmp_directed ``div_loop`` with ``restart_hart``
      - restarted hart runs from its restart PC with reset registers
+   * - Restart of harts parked on a held cacheable miss (600 cycles) and a held device load (400
+       cycles) while the other harts run
+     - cmp_directed phase "restart of harts parked on a held miss and a held device load"
+     - both restart at their restart PC with x1..x31 and the restart-reset CSRs zero; the other
+       harts keep retiring
+   * - Restart forced by the quiesce timeout (hart parked on a device load held 1500 cycles,
+       timeout 200), and 106 restarts with timeouts of 1 and 3 cycles at every point of a loop
+       with a divide, a store and a held device load
+     - cmp_directed phases "forced restart of a hart parked past the quiesce timeout" and
+       "forced restarts at every point of a loop"
+     - restarted hart against the restarted reference model; the old response dropped
    * - Register-file parity error via ``rf_inject_i``: stop before commit, error event with hart,
        PC and register, status not running, restart clears it
      - cmp_directed ``parity_loop``
