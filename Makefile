@@ -124,8 +124,11 @@ t_fargs = $(addprefix -f ,$(shell sed -e 's/$(hash).*//' dv/unit/$(call t_unit,$
   2>/dev/null)) -f dv/unit/$(call t_unit,$(1))/tb.f
 
 # Elaboration-time parameter checks ($fatal in IDSCP_STATIC_ASSERT) stay errors under -Wno-fatal.
+# --coverage-user: covergroups and cover properties write their bins to the test's
+# build/unit/<test>/coverage.dat (readable with verilator_coverage).
 VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
-  --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet
+  --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet \
+  --coverage-user
 TEST_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet
 
 # A test passes when its simulation exits 0 and its last output line is TEST PASSED (the lines
@@ -145,7 +148,8 @@ test.%:
 	  reason="build failed or timed out"; \
 	else \
 	  rc=0; \
-	  timeout $(TEST_TIMEOUT) $$d/obj/Vtb $(TEST_PLUSARGS) > $$d/run.log 2>&1 || rc=$$?; \
+	  timeout $(TEST_TIMEOUT) $$d/obj/Vtb $(TEST_PLUSARGS) +verilator+coverage+file+$$d/coverage.dat \
+	    > $$d/run.log 2>&1 || rc=$$?; \
 	  last=$$(grep -v '^- ' $$d/run.log | tail -n 1 || true); \
 	  if [ $$rc -ne 0 ]; then \
 	    reason="exit status $$rc"; \

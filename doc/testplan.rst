@@ -305,8 +305,8 @@ into ``build/sw/<name>.elf``, ``.hex``, ``.dis`` and, for compute programs compa
   WRAP bursts of 8 bytes, store-buffer writes and uncached loads as single beats, identity
   segment mapping; at the end every byte written over AXI was written by a retired store, and
   the final external memory equals the model's for every such byte.
-* Coverage (``idscp_top_cov``; covergroups for ``--coverage-user``, also counted and printed by
-  every test): instruction class per core, compute hart sequence (previous hart x hart), AXI
+* Coverage (``idscp_top_cov``; covergroups, built with ``--coverage-user`` by ``make test``,
+  bins in ``build/unit/<test>/coverage.dat``; also counted and printed by every test): instruction class per core, compute hart sequence (previous hart x hart), AXI
   responses (channel x OKAY/SLVERR/DECERR/poison, burst type).
 
 Programs (``dv/tests/cases``): ``crt0_cc.S``/``link_cc.ld`` (control core, ITCM 0, data in the
@@ -668,8 +668,8 @@ every responder), sample (handshakes, completions, error outputs).
 Not covered: ``dc_enable_i`` = 0, changes of the segment table or the firewall window under
 traffic, the starvation guard of ``lsu_req_ready_o`` (not observed directly), TCM
 anti-starvation against other masters (the TCM model has only this port), prefetch behaviour
-beyond its effect on bandwidth, coverage collection with ``--coverage-user`` (the cover lines are
-counters printed by the testbench).
+beyond its effect on bandwidth. The D-cache bench has no covergroups: its cover lines are
+counters printed by the testbench.
 
 Run controller (idscp_rc_top)
 -----------------------------
