@@ -3,8 +3,8 @@
 #
 #   make lint                  Verilator -Wall and slang on every top of lint/tops.txt in both
 #                              configurations, Verible format check, structural checks
-#   make test [TESTS="a b"]    build and run the unit tests dv/unit/<name>/ (a name also selects
-#                              every test named <name>_*); results in build/results.txt
+#   make test [TESTS="a b"]    build and run the tests dv/unit/<name>/ (a name that is not a test
+#                              selects every test named <name>_*); results in build/results.txt
 #   make elab                  Yosys elaboration of every top: no latch, loop, undriven or
 #                              multiply driven net; triplication of the control core survives
 #                              synthesis
@@ -124,11 +124,12 @@ t_fargs = $(addprefix -f ,$(shell sed -e 's/$(hash).*//' dv/unit/$(call t_unit,$
   2>/dev/null)) -f dv/unit/$(call t_unit,$(1))/tb.f
 
 # Elaboration-time parameter checks ($fatal in IDSCP_STATIC_ASSERT) stay errors under -Wno-fatal.
-# --coverage-user: covergroups and cover properties write their bins to the test's
-# build/unit/<test>/coverage.dat (readable with verilator_coverage).
 VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
-  --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet \
-  --coverage-user
+  --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet
+# Top-level tests (top_*), whose bench holds the covergroups, build with --coverage-user: the
+# covergroup and cover-property bins go to build/unit/<test>/coverage.dat (verilator_coverage
+# reads it). Unit tests build without it (it costs about half again the build time).
+t_coverage = $(if $(filter top_%,$(call t_unit,$(1))),--coverage-user)
 TEST_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet
 
 # A test passes when its simulation exits 0 and its last output line is TEST PASSED (the lines
@@ -143,8 +144,8 @@ test.%:
 	if [ -n "$$progs" ] && ! flock $(BUILD)/sw.lock $(MAKE) --no-print-directory $$progs \
 	     > $$d/sw.log 2>&1; then \
 	  reason="program build failed"; \
-	elif ! timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call t_defines,$*) --Mdir $$d/obj \
-	     $(call t_fargs,$*) --top-module tb_$(call t_unit,$*) -o Vtb > $$d/build.log 2>&1; then \
+	elif ! timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call t_coverage,$*) $(call t_defines,$*) \
+	     --Mdir $$d/obj $(call t_fargs,$*) --top-module tb_$(call t_unit,$*) -o Vtb > $$d/build.log 2>&1; then \
 	  reason="build failed or timed out"; \
 	else \
 	  rc=0; \

@@ -93,8 +93,9 @@ make lint test elab
   configurations (waivers in `lint/verilator.vlt`, each with its reason), Verible format check,
   structure checks.
 - `make test`: every test in `dv/unit/` (unit and top-level), fixed seeds, random initial state,
-  assertions on; `make test TESTS="top_ipc dc"` runs a selection. Results in `build/results.txt`,
-  last line `N passed, M failed`.
+  assertions on, covergroup bins of the top-level tests in `build/unit/<test>/coverage.dat`; `make test TESTS="top_ipc
+  cc"` runs a selection (a name selects that test or, where no test has that name, every test
+  named `<name>_*`). Results in `build/results.txt`, last line `N passed, M failed`.
 - `make elab`: Yosys (`read_slang`) of every top in both configurations; fails on a latch, a
   combinational loop, an undriven or a multiply driven net; plus the triplication check.
 - `bash .ci/run` installs the packages (Debian: `gcc-riscv64-unknown-elf`,
@@ -168,8 +169,9 @@ by review. Each line gives its reason.
   D-cache from an output register, for 400 MHz), so a load from a TCM costs the hart more cycles
   than a D-cache hit and its younger instructions are refetched.
 - `make pnr`, `make coverage`, `make formal`, `make mutants` and the SEU campaign (`make seu`) do
-  not exist yet: the complex is not complete. `make test` builds with `--coverage-user` and
-  writes each test's covergroup and cover-property bins to `build/unit/<test>/coverage.dat`;
+  not exist yet: the complex is not complete. `make test` builds the top-level tests with
+  `--coverage-user` and writes their covergroup and cover-property bins to
+  `build/unit/<test>/coverage.dat`;
   no line or branch coverage is measured and no coverage goal is checked.
 - Corner cases of the requirements not yet covered: poison for a load a mispredict is flushing,
   a hart restart while its refill fills a way another hart hits, a watchdog kick and timeout on the
