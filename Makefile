@@ -145,7 +145,8 @@ test.%:
 	     > $$d/sw.log 2>&1; then \
 	  reason="program build failed"; \
 	elif ! timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call t_coverage,$*) $(call t_defines,$*) \
-	     --Mdir $$d/obj $(call t_fargs,$*) --top-module tb_$(call t_unit,$*) -o Vtb > $$d/build.log 2>&1; then \
+	     --Mdir $$d/obj $(call t_fargs,$*) --top-module tb_$(call t_unit,$*) -o Vtb \
+	     > $$d/build.log 2>&1; then \
 	  reason="build failed or timed out"; \
 	else \
 	  rc=0; \
