@@ -415,14 +415,17 @@ the TCMs.
 Results
 ~~~~~~~
 
-Run on the RTL of this revision (seed 1, assertions on, ``+verilator+rand+reset+2``):
-``top_boot`` (server-main), ``top_crc_ext``, ``top_errors``, ``top_reset`` (server-main and
-bringup-min) and ``top_ipc`` (server-main) pass; each simulation takes under 10 s after a build
-of about 3 to 5 minutes. ``top_ipc`` measures ``IPC 1-hart 0.713`` (15,391 instructions in
-21,579 cycles; target 0.55). ``top_crc_ext`` retires 57,041 compute instructions, all compared
-with the model and with Spike, with up to four AXI transactions outstanding. ``top_errors``
-sees the five expected traps (SLVERR, DECERR, poison, device SLVERR, firewall). Sensitivity: a
-single changed register value in the Spike log makes ``top_boot`` fail at that record.
+Run on the RTL of this revision by ``make test`` (seed 1, assertions on,
+``+verilator+rand+reset+2``): ``top_boot``, ``top_ipc``, ``top_ipc4``, ``top_stream``
+(server-main), ``top_crc_ext``, ``top_errors``, ``top_reset``, ``top_rand_cmp``, ``top_rand_cc``
+(server-main and bringup-min) pass. ``top_ipc`` measures ``IPC 1-hart 0.713`` (target 0.55),
+``top_ipc4`` ``IPC 4-hart 1.000`` (target 0.85), ``top_stream`` ``STREAM 4-hart 3.69
+bytes/cycle`` and ``STREAM 1-hart 2.38 bytes/cycle`` (target 4: missed, a known issue).
+``top_crc_ext`` retires 57,041 compute instructions, all compared with the model and with Spike,
+with up to four AXI transactions outstanding. ``top_errors`` sees the five expected traps
+(SLVERR, DECERR, poison, device SLVERR, firewall). Sensitivity: a single changed register value in the Spike log makes ``top_boot`` fail at that
+record, one changed hart-3 record makes ``top_ipc4`` fail there, one DTCM word written behind the
+model's back makes ``top_rand_cmp`` fail.
 
 TCM subsystem (idscp_tcm_top)
 -----------------------------
