@@ -13,6 +13,8 @@ package idscp_cfg_pkg;
   localparam int unsigned MaxMshrs = 4;  // D-cache miss status holding registers
   localparam int unsigned MaxGshareEntries = 512;
   localparam int unsigned MaxRasEntries = 8;
+  localparam int unsigned MaxErrSrcs = 16;  // error source ids (idscp_pkg::err_src_e)
+  localparam int unsigned EmuBankIdxW = 3;  // bank index of an error source
 
   // Fixed geometry shared by both configurations.
   localparam int unsigned LineBytes = 32;  // cache line size
@@ -38,7 +40,29 @@ package idscp_cfg_pkg;
     int unsigned irq_prio_levels;    // interrupt priority levels (1..levels, 0 = off)
     int unsigned pmp_regions;        // control-core PMP regions
     int unsigned axi_outstanding;    // AXI manager outstanding transactions
+    // Record bank of each error source, indexed by idscp_pkg::err_src_e (entries of unused
+    // source ids are 0). Every entry must be below emu_banks.
+    logic [MaxErrSrcs-1:0][EmuBankIdxW-1:0] emu_bank_of_src;
   } cfg_t;
+
+  // Source-to-bank tables. Source ids (idscp_pkg::err_src_e): 0 ITCM, 1 DTCM, 2 I-cache,
+  // 3 D-cache, 4 compute register files, 5 control-core voters, 6 context-queue voters, 7 AXI
+  // manager, 8 firewall, 9 watchdog, 10 quiesce time-out, 11 AXI subordinate.
+  // Eight banks: 0 ITCM, 1 DTCM, 2 I-cache, 3 D-cache, 4 register files, 5 voters, 6 AXI,
+  // 7 firewall, watchdog and quiesce.
+  localparam logic [MaxErrSrcs-1:0][EmuBankIdxW-1:0] EmuBankMap8 = '{
+      15: 3'd7, 14: 3'd7, 13: 3'd7, 12: 3'd7,
+      11: 3'd6, 10: 3'd7, 9: 3'd7, 8: 3'd7,
+      7: 3'd6, 6: 3'd5, 5: 3'd5, 4: 3'd4,
+      3: 3'd3, 2: 3'd2, 1: 3'd1, 0: 3'd0
+  };
+  // Two banks: 0 the protected arrays (TCMs, caches, register files), 1 everything else.
+  localparam logic [MaxErrSrcs-1:0][EmuBankIdxW-1:0] EmuBankMap2 = '{
+      15: 3'd1, 14: 3'd1, 13: 3'd1, 12: 3'd1,
+      11: 3'd1, 10: 3'd1, 9: 3'd1, 8: 3'd1,
+      7: 3'd1, 6: 3'd1, 5: 3'd1, 4: 3'd0,
+      3: 3'd0, 2: 3'd0, 1: 3'd0, 0: 3'd0
+  };
 
   localparam cfg_t CfgServerMain = '{
       num_cmp_harts: 4,
@@ -59,7 +83,8 @@ package idscp_cfg_pkg;
       irq_sources: 64,
       irq_prio_levels: 7,
       pmp_regions: 4,
-      axi_outstanding: 8
+      axi_outstanding: 8,
+      emu_bank_of_src: EmuBankMap8
   };
 
   localparam cfg_t CfgBringupMin = '{
@@ -81,7 +106,8 @@ package idscp_cfg_pkg;
       irq_sources: 16,
       irq_prio_levels: 7,
       pmp_regions: 4,
-      axi_outstanding: 8
+      axi_outstanding: 8,
+      emu_bank_of_src: EmuBankMap2
   };
 
   function automatic bit is_pow2(int unsigned value);
@@ -111,6 +137,9 @@ package idscp_cfg_pkg;
     ok &= (cfg.irq_prio_levels == 7);
     ok &= (cfg.pmp_regions == 4);
     ok &= (cfg.axi_outstanding >= 1) && (cfg.axi_outstanding <= 8);
+    for (int unsigned src = 0; src < MaxErrSrcs; src++) begin
+      ok &= (int'(cfg.emu_bank_of_src[src]) < int'(cfg.emu_banks));
+    end
     return ok;
   endfunction
 

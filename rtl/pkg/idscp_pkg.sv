@@ -278,24 +278,77 @@ package idscp_pkg;
     logic [15:0] syndrome;
   } err_event_t;
 
-  // Record bank of each error source. With eight banks each group has its own bank; with fewer,
-  // the groups fold onto the available banks.
-  function automatic int unsigned emu_bank_of(cfg_t cfg, err_src_e src);
-    int unsigned group;
-    case (src)
-      ERR_SRC_ITCM:      group = 0;
-      ERR_SRC_DTCM:      group = 1;
-      ERR_SRC_IC:        group = 2;
-      ERR_SRC_DC:        group = 3;
-      ERR_SRC_CMP_RF:    group = 4;
-      ERR_SRC_CC_VOTER:  group = 5;
-      ERR_SRC_CTQ_VOTER: group = 5;
-      ERR_SRC_AXI:       group = 6;
-      ERR_SRC_AXIS:      group = 6;
-      default:           group = 7;  // firewall, watchdog, quiesce
-    endcase
-    return (cfg.emu_banks >= MaxEmuBanks) ? group : (group % cfg.emu_banks);
+  // Record bank of an error source: the configuration's table (idscp_cfg_pkg::cfg_t).
+  function automatic logic [EmuBankIdxW-1:0] emu_bank_of(cfg_t cfg, err_src_e src);
+    return cfg.emu_bank_of_src[src];
   endfunction
+
+  // Event ports into the error management unit. Each port carries at most one event per cycle;
+  // any number of ports may carry an event in the same cycle. The record bank of an event comes
+  // from its src field (emu_bank_of), not from the port, so one port may carry several sources
+  // (the scrubber reports ITCM and DTCM words).
+  typedef enum logic [3:0] {
+    ERR_PORT_ITCM      = 4'd0,   // ITCM SECDED on a read (both lanes folded into one event)
+    ERR_PORT_DTCM0     = 4'd1,   // DTCM bank 0 SECDED on a read
+    ERR_PORT_DTCM1     = 4'd2,   // DTCM bank 1 SECDED on a read
+    ERR_PORT_SCRUB     = 4'd3,   // background scrubber (src ITCM or DTCM)
+    ERR_PORT_TCM_FW    = 4'd4,   // TCM firewall (compute write to ITCM or private window)
+    ERR_PORT_IC        = 4'd5,   // I-cache tag or data parity, refill bus error
+    ERR_PORT_DC        = 4'd6,   // D-cache tag parity and data SECDED on lookups
+    ERR_PORT_DC_UPD    = 4'd7,   // D-cache store update merge (read of the line's old word)
+    ERR_PORT_CMP_FW    = 4'd8,   // load-store unit precise firewall fault
+    ERR_PORT_RF        = 4'd9,   // compute register-file parity (with the hart)
+    ERR_PORT_CC_VOTER  = 4'd10,  // control-core voter disagreement (one per cycle)
+    ERR_PORT_CTQ_VOTER = 4'd11,  // context-queue voter disagreement (one per cycle)
+    ERR_PORT_AXIM      = 4'd12,  // AXI manager SLVERR, DECERR, response time-out
+    ERR_PORT_AXIS      = 4'd13,  // AXI subordinate denied or poisoned access
+    ERR_PORT_WDT       = 4'd14,  // watchdog stage-1 or stage-2 expiry
+    ERR_PORT_QUIESCE   = 4'd15   // run-controller quiesce time-out
+  } err_port_e;
+
+  localparam int unsigned NumErrPorts = 16;
+
+  // ---------------------------------------------------------------------------------------------
+  // Error injection into the protected arrays. One control per array (error injection register
+  // block, private segment). While armed, the next write of the array flips codeword bit bit_a
+  // (and bit_b when two is set) of the written codeword; the array pulses done in that write's
+  // cycle and the register clears itself. The codeword bit numbering of each array (data bits,
+  // then check or parity bits) is in its unit chapter; a bit index past the codeword width flips
+  // nothing.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic       armed;
+    logic       two;    // flip bit_b as well (double-bit error)
+    logic [5:0] bit_a;
+    logic [5:0] bit_b;
+  } inj_ctrl_t;
+
+  localparam int unsigned InjItcm = 0;
+  localparam int unsigned InjDtcm0 = 1;
+  localparam int unsigned InjDtcm1 = 2;
+  localparam int unsigned InjIcData = 3;
+  localparam int unsigned InjIcTag = 4;
+  localparam int unsigned InjDcData = 5;
+  localparam int unsigned InjDcTag = 6;
+  localparam int unsigned InjCmpRfBase = 7;  // + (hart id - 1)
+  localparam int unsigned NumInjFixed = 7;
+
+  // Injection controls of a configuration: the fixed arrays and one register file per hart.
+  function automatic int unsigned num_inj_arrays(cfg_t cfg);
+    return NumInjFixed + cfg.num_cmp_harts;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Context transfer queue view of one compute hart, for the load-store unit's fast-page pop at
+  // D-cache hit latency. Combinational from the queue's voted state. The load-store unit reads
+  // word[0] for a pop in M, or word[1] when the same hart's previous pop is in W; it commits a pop
+  // in W with ctq_pop (one per cycle across the harts).
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic          dest;   // the hart is a destination of the current transfer (no abort)
+    logic [1:0]    avail;  // avail[i]: word[i] is valid for this hart
+    word_t [1:0]   word;   // the hart's next two context words
+  } ctq_peek_t;
 
   // ---------------------------------------------------------------------------------------------
   // Retire interface: one record per retired instruction or taken trap, per core.

@@ -5,17 +5,60 @@ package idscp_regmap_pkg;
 
   import idscp_pkg::*;
 
+  // ------------------------------- register blocks ---------------------------------------------
+  // Every register block of the two segments, as the register-bus fabric indexes its block ports.
+  typedef enum int unsigned {
+    BLK_INTC      = 0,
+    BLK_TIMER     = 1,
+    BLK_EMU       = 2,
+    BLK_STATUS    = 3,
+    BLK_HEARTBEAT = 4,
+    BLK_RUNCTL    = 5,
+    BLK_WDT       = 6,
+    BLK_CTQ       = 7,
+    BLK_TCMCFG    = 8,
+    BLK_SEGMENT   = 9,
+    BLK_INJECT    = 10
+  } rb_block_e;
+
+  localparam int unsigned NumRbBlocks = 11;
+
+  // Base address of each block, indexed by rb_block_e.
+  function automatic addr_t rb_block_base(rb_block_e blk);
+    unique case (blk)
+      BLK_INTC:      return SharedRegBase + 32'h0000;
+      BLK_TIMER:     return SharedRegBase + 32'h1000;
+      BLK_EMU:       return SharedRegBase + 32'h2000;
+      BLK_STATUS:    return SharedRegBase + 32'h3000;
+      BLK_HEARTBEAT: return SharedRegBase + 32'h4000;
+      BLK_RUNCTL:    return PrivRegBase + 32'h0000;
+      BLK_WDT:       return PrivRegBase + 32'h1000;
+      BLK_CTQ:       return PrivRegBase + 32'h2000;
+      BLK_TCMCFG:    return PrivRegBase + 32'h3000;
+      BLK_SEGMENT:   return PrivRegBase + 32'h4000;
+      BLK_INJECT:    return PrivRegBase + 32'h5000;
+      default:       return '0;
+    endcase
+  endfunction
+
+  // Blocks of the private segment (reached only by the control core's data port, read-only by
+  // the AXI subordinate and the debug system bus).
+  function automatic bit rb_block_private(rb_block_e blk);
+    return blk >= BLK_RUNCTL;
+  endfunction
+
   // ------------------------------- shared segment (all masters) --------------------------------
-  localparam addr_t IntcBase = SharedRegBase + 32'h0000;
-  localparam addr_t TimerBase = SharedRegBase + 32'h1000;
-  localparam addr_t EmuBase = SharedRegBase + 32'h2000;
-  localparam addr_t StatusBase = SharedRegBase + 32'h3000;
-  localparam addr_t HeartbeatBase = SharedRegBase + 32'h4000;
+  localparam addr_t IntcBase = rb_block_base(BLK_INTC);
+  localparam addr_t TimerBase = rb_block_base(BLK_TIMER);
+  localparam addr_t EmuBase = rb_block_base(BLK_EMU);
+  localparam addr_t StatusBase = rb_block_base(BLK_STATUS);
+  localparam addr_t HeartbeatBase = rb_block_base(BLK_HEARTBEAT);
 
   // Interrupt controller.
   localparam logic [11:0] INTC_PRIO = 12'h000;  // + 4 * source: priority, 0 = off
   localparam logic [11:0] INTC_PENDING = 12'h100;  // + 4 * word: pending bits (RO)
   localparam logic [11:0] INTC_EDGE = 12'h180;  // + 4 * word: 1 = edge-triggered source
+  localparam logic [11:0] INTC_BUSERR = 12'h1C0;  // bit h: store bus error of hart h (W1C)
   localparam logic [11:0] INTC_TARGET = 12'h200;  // + 0x20 * hart: per-target block
   localparam logic [11:0] INTC_T_ENABLE_LO = 12'h00;  // sources 0..31
   localparam logic [11:0] INTC_T_ENABLE_HI = 12'h04;  // sources 32..63
@@ -51,12 +94,12 @@ package idscp_regmap_pkg;
   localparam logic [11:0] HEARTBEAT_FLAGS = 12'h004;
 
   // ------------------------------- private segment (control core only) -------------------------
-  localparam addr_t RunctlBase = PrivRegBase + 32'h0000;
-  localparam addr_t WdtBase = PrivRegBase + 32'h1000;
-  localparam addr_t CtqBase = PrivRegBase + 32'h2000;
-  localparam addr_t TcmCfgBase = PrivRegBase + 32'h3000;
-  localparam addr_t SegmentBase = PrivRegBase + 32'h4000;
-  localparam addr_t InjectBase = PrivRegBase + 32'h5000;
+  localparam addr_t RunctlBase = rb_block_base(BLK_RUNCTL);
+  localparam addr_t WdtBase = rb_block_base(BLK_WDT);
+  localparam addr_t CtqBase = rb_block_base(BLK_CTQ);
+  localparam addr_t TcmCfgBase = rb_block_base(BLK_TCMCFG);
+  localparam addr_t SegmentBase = rb_block_base(BLK_SEGMENT);
+  localparam addr_t InjectBase = rb_block_base(BLK_INJECT);
 
   // Run controller.
   localparam logic [11:0] RC_RUN = 12'h000;  // bit h: hart h fetch enable
@@ -87,6 +130,8 @@ package idscp_regmap_pkg;
   localparam logic [11:0] TCMCFG_LOCK = 12'h008;  // bit 0: window locked until reset
   localparam logic [11:0] TCMCFG_STARVE = 12'h00C;  // anti-starvation limit in cycles
   localparam logic [11:0] TCMCFG_SCRUB = 12'h010;  // enable, interval
+  localparam logic [11:0] TCMCFG_SCRUB_COUNT = 12'h014;  // corrected words written back (RO)
+  localparam logic [11:0] TCMCFG_SCRUB_POS = 12'h018;  // next word the scrubber reads (RO)
 
   // Segment table: + 4 * segment.
   localparam logic [11:0] SEG_ENTRY = 12'h000;
@@ -97,16 +142,12 @@ package idscp_regmap_pkg;
   localparam int unsigned SEG_CMP_ENABLE = 18;  // compute harts may access the segment
   localparam logic [11:0] SEG_TIMEOUT = 12'h100;  // AXI response timeout [23:0], 0 = off
 
-  // Error injection: + 4 * protected array.
+  // Error injection: + 4 * protected array (idscp_pkg::InjItcm .. InjCmpRfBase + hart - 1).
   localparam logic [11:0] INJ_ENTRY = 12'h000;
-  localparam int unsigned InjItcm = 0;
-  localparam int unsigned InjDtcm = 1;
-  localparam int unsigned InjIcData = 2;
-  localparam int unsigned InjIcTag = 3;
-  localparam int unsigned InjDcData = 4;
-  localparam int unsigned InjDcTag = 5;
-  localparam int unsigned InjCmpRf = 6;
-  localparam int unsigned NumInjArrays = 7;
+  localparam int unsigned INJ_ARMED = 0;  // set: armed; cleared by hardware after the write
+  localparam int unsigned INJ_TWO = 1;  // flip the second bit as well
+  localparam int unsigned INJ_BIT_A_LO = 2;  // [7:2] first codeword bit
+  localparam int unsigned INJ_BIT_B_LO = 8;  // [13:8] second codeword bit
 
   // ------------------------------- AXI subordinate block ---------------------------------------
   localparam logic [11:0] AXIS_BOOT_CTRL = 12'h000;  // bit 0: release the control core
