@@ -44,3 +44,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dcache/*" -match "Bits of function varia
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dcache/*" -match "*count_o*"
 // The store update uses only the double-bit flag of its SECDED decoders (it rewrites the word).
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dcache/idscp_dc_stupd.sv" -match "*single_err_o*"
+// intc, debug
+// Target and hart indices have the width of a hart id; with a target count that is not a power
+// of two (bring-up: three) they are wider than the array needs. The address decode excludes
+// out-of-range values before an index is used.
+lint_off -rule WIDTHTRUNC -file "*rtl/intc/idscp_intc_*.sv" -match "Bit extraction of var*"
+lint_off -rule WIDTHTRUNC -file "*rtl/debug/idscp_dm_top.sv" -match "Bit extraction of var*"
+// Register words are built on the 64-source layout; bits above the configured source count are
+// dropped.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/intc/idscp_intc_regs.sv" -match "*'edge_next'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/intc/idscp_intc_regs.sv" -match "*'enable_next'*"

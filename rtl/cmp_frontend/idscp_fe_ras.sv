@@ -4,7 +4,7 @@
 // replay or a refetch) loads the pointer and wins over push and pop in the same cycle.
 // wr_i rewrites one entry (return address of a mispredicted call); a push to the same entry in
 // the same cycle wins. Overflow wraps and overwrites the oldest entry. All updates take effect
-// at the clock edge; top_o is combinational from the registers.
+// at the clock edge; top_o is combinational from the registers. Entries reset to 0.
 `include "idscp_assert.svh"
 
 module idscp_fe_ras #(
@@ -66,9 +66,13 @@ module idscp_fe_ras #(
     end
   end
 
+  // Entries are reset: a return predicted before any call then targets address 0 (a known
+  // value, corrected at resolution) instead of an unknown one.
   for (genvar i = 0; i < Entries; i++) begin : g_entry
-    always_ff @(posedge clk_i) begin
-      if (push_i && !set_i && (push_idx == PtrW'(i))) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q[i] <= '0;
+      end else if (push_i && !set_i && (push_idx == PtrW'(i))) begin
         entry_q[i] <= push_data_i[idscp_pkg::AddrW-1:1];
       end else if (wr_i && (wr_idx_i == PtrW'(i))) begin
         entry_q[i] <= wr_data_i[idscp_pkg::AddrW-1:1];

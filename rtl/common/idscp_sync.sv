@@ -37,6 +37,11 @@ module idscp_sync #(
 
   `IDSCP_ASSERT_KNOWN(QKnown, q_o, clk_i, rst_ni)
   // The output is the input as sampled two edges earlier (the simulation has no metastability).
-  `IDSCP_ASSERT(QIsDelayedInput, $past(rst_ni, 2) |-> (q_o == $past(d_i, 2)), clk_i, rst_ni)
+  // An asynchronous input that changes in the same time step as a clock edge may already be
+  // taken by that edge, while the assertion samples its old value: then the output equals the
+  // input sampled one edge earlier.
+  // Checked only when the reset was released for the last two edges.
+  `IDSCP_ASSERT(QIsDelayedInput, ($past(rst_ni, 2) && $past(rst_ni, 1)) |-> ((q_o == $past(d_i, 2)
+                                 ) || (q_o == $past(d_i, 1))), clk_i, rst_ni)
 
 endmodule
