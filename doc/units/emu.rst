@@ -1,0 +1,275 @@
+=========================
+Error management unit
+=========================
+
+The folder ``rtl/emu`` holds the error management unit (EMU) of the complex and the error
+injection register block. The top module is ``idscp_emu_top``; every module takes
+``parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain``. The EMU takes the error
+events of the complex on 16 event ports, keeps one error record per record bank, counts the
+corrected events of each bank, interrupts the control core (firmware first) and drives the two
+error levels of the SoC error aggregator. The injection block holds one injection control per
+protected array.
+
+Interface
+=========
+
+===================== ===== ====================== =========================================
+signal                dir   type                   meaning
+===================== ===== ====================== =========================================
+``clk_i``             in    logic                  ``clk_core``
+``rst_ni``            in    logic                  asynchronous active-low reset
+``events_i[p]``       in    ``err_event_t`` [16]   event port p (``err_port_e``); any number
+                                                   of ports may be valid in a cycle
+``rb_req_valid_i``    in    logic                  register bus, EMU block (shared segment)
+``rb_req_ready_o``    out   logic                  always 1
+``rb_req_i``          in    ``rb_req_t``           ``addr[11:2]`` and ``master`` are decoded
+``rb_rsp_valid_o``    out   logic                  one cycle after each accepted request
+``rb_rsp_o``          out   ``rb_rsp_t``
+``inj_req_valid_i``   in    logic                  register bus, injection block (private)
+``inj_req_ready_o``   out   logic                  always 1
+``inj_req_i``         in    ``rb_req_t``           ``addr[11:2]`` and ``master`` are decoded
+``inj_rsp_valid_o``   out   logic                  one cycle after each accepted request
+``inj_rsp_o``         out   ``rb_rsp_t``
+``inj_o[k]``          out   ``inj_ctrl_t`` [K]     injection control of array k, from flops
+``inj_done_i[k]``     in    logic [K]              pulse: array k took the flip
+``irq_o``             out   logic                  level, control-core local interrupt
+                                                   ``CcLocalEmu``
+``err_uncorrected_o`` out   logic                  level, from a flop
+``err_fatal_o``       out   logic                  level, from a flop
+===================== ===== ====================== =========================================
+
+K = ``NumInjFixed + Cfg.num_cmp_harts`` (11 in server-main, 9 in bringup-min). B =
+``Cfg.emu_banks`` (8 in server-main, 2 in bringup-min). No output depends combinationally on an
+input: ``rb_rsp_*``, ``inj_rsp_*``, ``inj_o``, ``err_uncorrected_o`` and ``err_fatal_o`` are
+flops; ``irq_o`` is an OR of flops.
+
+Record banks
+============
+
+The bank of an event is ``emu_bank_of(Cfg, events_i[p].src)`` (the table
+``Cfg.emu_bank_of_src``), never the port. The tables of the two shipped configurations:
+
+========== ========================== =================== ===================
+source id  ``err_src_e``              bank (server-main)  bank (bringup-min)
+========== ========================== =================== ===================
+0          ``ERR_SRC_ITCM``           0                   0
+1          ``ERR_SRC_DTCM``           1                   0
+2          ``ERR_SRC_IC``             2                   0
+3          ``ERR_SRC_DC``             3                   0
+4          ``ERR_SRC_CMP_RF``         4                   0
+5          ``ERR_SRC_CC_VOTER``       5                   1
+6          ``ERR_SRC_CTQ_VOTER``      5                   1
+7          ``ERR_SRC_AXI``            6                   1
+8          ``ERR_SRC_FIREWALL``       7                   1
+9          ``ERR_SRC_WDT``            7                   1
+10         ``ERR_SRC_QUIESCE``        7                   1
+11         ``ERR_SRC_AXIS``           6                   1
+12..15     (not assigned)             7                   1
+========== ========================== =================== ===================
+
+Each bank holds:
+
+* a record: valid, severity (``err_sev_e``), source, hart, address, syndrome, overflow;
+* a 16-bit corrected-event counter (saturating at 0xFFFF) and a 16-bit threshold;
+* a threshold-reached flag: registered ``(thresh != 0) && (count >= thresh)``;
+* control: record interrupt enable, threshold interrupt enable, uncorrected-output enable.
+
+Severity order: fatal (3) > uncorrected (2) > deferred (1) > corrected (0), the numeric order
+of ``err_sev_e``.
+
+Intake rule (per bank, per cycle)
+---------------------------------
+
+Every event is recorded, sets overflow, or both; every corrected event is also counted. Let E
+be the set of valid events of one cycle whose source maps to bank b (after the input register,
+see Latency), and let the record be the bank's record after the clear of the same cycle (see
+Clear and event in the same cycle).
+
+1. The *winner* of E is the event of highest severity; on a tie the lowest port index.
+2. If E is not empty and the record is not valid, the winner is written into the record:
+   valid = 1, severity, source, hart, address and syndrome of the winner. Overflow keeps its
+   value, except as in rule 5.
+3. If E is not empty, the record is valid and the winner's severity is strictly higher than the
+   record's, the winner overwrites the record (all fields but overflow) and overflow is set
+   (the information of the overwritten record is lost).
+4. If E is not empty, the record is valid and the winner's severity is equal to or lower than
+   the record's, the record keeps its fields and overflow is set.
+5. If E holds two or more events, overflow is set (every event but the winner is not recorded).
+6. The counter adds the number of corrected events in E (0..16) in one step, saturating at
+   0xFFFF. Corrected events take part in rules 1..5 like any other event.
+
+In short: overflow is set when an event of the bank is not kept in the record, or when the
+record is replaced while valid. An event with no valid event port bit is ignored.
+
+Records and fields keep their values until the next event written into the record: clearing
+valid leaves severity, source, hart, address and syndrome readable with their old values.
+
+Clear and event in the same cycle
+---------------------------------
+
+A write of B_STATUS by the control core acts first, then the events of the same cycle: the
+record that rules 2..5 see is the record with the cleared bits removed.
+
+* Valid cleared (W1C bit 0) and an event of the bank in the same cycle: the winner is written
+  into the record (rule 2); the record reads valid with the new event. The event is not lost.
+* Overflow cleared (W1C bit 11) and an overflow condition in the same cycle: overflow reads 1.
+* Both cleared and one event: the record holds the event, overflow reads 0.
+
+A write of B_CE_COUNT in cycle w replaces the count read in cycle w (strobe by strobe); the
+corrected events whose increment arrives in the same cycle (events of ``events_i`` in cycle
+w-2, see Latency) are added to the written value. No corrected event is lost by a write.
+
+Interrupt and outputs
+---------------------
+
+* ``irq_o`` = OR over the banks of (record valid AND B_CTRL[0]) OR (threshold reached AND
+  B_CTRL[1]). It is a level: it stays high while a record is valid (every new record of an empty
+  bank raises it) and falls when the control core clears the valid bits (or the enables).
+* ``err_uncorrected_o`` = registered OR over the banks of (record valid AND severity is
+  uncorrected or fatal AND B_CTRL[2]).
+* ``err_fatal_o`` = registered OR over the banks of (record valid AND severity is fatal),
+  independent of B_CTRL.
+
+Latency
+-------
+
+Cycle e is the cycle in which ``events_i`` shows the event.
+
+=============================================== ================== =========================
+effect                                          first cycle        clock edges after e
+=============================================== ================== =========================
+event in the input register                     e + 1              1
+record valid (read accepted in this cycle sees  e + 2              2
+it), overflow set, ``irq_o`` high (record)
+``err_uncorrected_o``, ``err_fatal_o`` high     e + 3              3
+corrected count incremented (readable)          e + 3              3
+threshold-reached flag, ``irq_o`` (threshold)   e + 4              4
+=============================================== ================== =========================
+
+With the TCM raising its event 2 cycles after the RAM read (cycle 0 read, event in cycle 2), the
+record is valid and ``irq_o`` high in cycle 4; the control core's interrupt register holds it
+pending in cycle 5.
+
+Register-write effects (a request accepted in cycle w, response in cycle w + 1):
+
+* B_STATUS W1C, B_CTRL, B_CE_THRESH, B_CE_COUNT: the new value is read by a request accepted in
+  cycle w + 1 or later; ``irq_o`` follows a cleared valid or a changed record enable in cycle
+  w + 1; ``err_*_o`` in cycle w + 2.
+* The threshold-reached flag follows a write of B_CE_COUNT or B_CE_THRESH in cycle w + 2
+  (``irq_o`` for the threshold in w + 2).
+* A read accepted in cycle r returns the register values of cycle r (records include the events
+  of ``events_i`` up to cycle r - 2, counts up to r - 3).
+
+Registers (EMU block, shared segment, base ``EmuBase`` = 0x0020_2000)
+======================================================================
+
+Bank b (0..B-1) at 0x40 * b; decoded on ``addr[11:2]`` (a byte or halfword access reaches its
+word; the strobes select the bytes written).
+
+================== ============ ========= ===== ====== ==========================================
+register           offset       reset     CC    others fields
+================== ============ ========= ===== ====== ==========================================
+B_STATUS[b]        0x00 + 0x40b 0         RW    RO     [0] valid (W1C), [2:1] severity, [7:4]
+                                                       source, [10:8] hart, [11] overflow (W1C);
+                                                       other bits 0
+B_ADDR[b]          0x04 + 0x40b 0         RO    RO     [31:0] address of the record
+B_SYNDROME[b]      0x08 + 0x40b 0         RO    RO     [15:0] syndrome of the record
+B_CE_COUNT[b]      0x0C + 0x40b 0         RW    RO     [15:0] corrected events, saturating;
+                                                       a write sets the value
+B_CE_THRESH[b]     0x10 + 0x40b 0         RW    RO     [15:0] threshold, 0 = off
+B_CTRL[b]          0x14 + 0x40b 0x1       RW    RO     [0] record interrupt enable, [1] threshold
+                                                       interrupt enable, [2] drive
+                                                       ``err_uncorrected_o``
+SUMMARY            0x800        0         RO    RO     [7:0] record valid of bank b at bit b,
+                                                       [15:8] threshold reached of bank b at
+                                                       bit 8 + b; bits of absent banks 0
+================== ============ ========= ===== ====== ==========================================
+
+Access rules:
+
+* "CC" is a request with ``master == RB_MST_CC``; "others" are ``RB_MST_CMP``, ``RB_MST_EXT`` and
+  ``RB_MST_DBG``. A write by another master, or a write by the control core to a read-only
+  register (B_ADDR, B_SYNDROME, SUMMARY), is ignored and answered with ``error = 0``.
+* An offset that is not a register is answered with ``error = 1`` (read or write, any master):
+  offsets 0x18..0x3C of a bank, banks b >= B (0x40 * B .. 0x7FF), and everything other than
+  0x800 from 0x800 to 0xFFF.
+* Bits outside the fields read 0 and ignore writes. Strobes: B_STATUS bit 0 is cleared only with
+  strobe 0 and ``wdata[0]`` = 1, bit 11 only with strobe 1 and ``wdata[11]`` = 1; B_CE_COUNT and
+  B_CE_THRESH bytes 0 and 1 are written with strobes 0 and 1; B_CTRL with strobe 0.
+* Responses: ``rdata`` = 0 for writes and for error responses.
+
+Registers (error injection block, private segment, base ``InjectBase`` = 0x0021_5000)
+=====================================================================================
+
+One register INJ[k] at offset 4 * k for k = 0..K-1: ``InjItcm`` (0), ``InjDtcm0`` (1),
+``InjDtcm1`` (2), ``InjIcData`` (3), ``InjIcTag`` (4), ``InjDcData`` (5), ``InjDcTag`` (6),
+``InjCmpRfBase + h - 1`` (7 + h - 1) for compute hart h = 1..``Cfg.num_cmp_harts``.
+
+================== ============ ========= ===== ======== ========================================
+register           offset       reset     CC    EXT, DBG fields
+================== ============ ========= ===== ======== ========================================
+INJ[k]             0x000 + 4k   0         RW    RO       [0] armed, [1] two, [7:2] bit_a,
+                                                         [13:8] bit_b; other bits 0
+================== ============ ========= ===== ======== ========================================
+
+* ``inj_o[k]`` is the register's value (``armed``, ``two``, ``bit_a``, ``bit_b``), from flops.
+* ``inj_done_i[k]`` in cycle d clears armed from cycle d + 1. A write of INJ[k] accepted in the
+  same cycle d that writes byte 0 (strobe 0) wins: armed takes ``wdata[0]`` (re-arming is kept).
+  A write in cycle d without strobe 0 leaves the clear by ``inj_done_i`` in effect.
+* A write accepted in cycle w is visible on ``inj_o`` and to reads from cycle w + 1.
+* Strobes: byte 0 holds armed, two and bit_a; byte 1 holds bit_b (``wdata[13:8]``).
+* Offsets 4 * K and above are answered with ``error = 1``. A write whose ``master`` is not
+  ``RB_MST_CC`` is ignored and answered with ``error = 1`` (the private-segment rule; the fabric
+  normally denies it first). Reads by any master are answered.
+* Responses: ``rdata`` = 0 for writes and error responses.
+
+Microarchitecture
+=================
+
+``idscp_emu_top`` registers the 16 event ports (valid bits reset, payload flops enabled by
+valid). One ``idscp_emu_bank`` per bank computes, from the registered events, the bank-match
+vector (a 4-bit table look-up and a 3-bit compare per port), the highest severity of the cycle
+(four 16-input ORs), the winner (lowest set bit of the candidates of that severity) and its
+payload (one-hot AND-OR of 55 bits: source, hart, address, syndrome), the compare with the record and the record, overflow and
+valid next state; this is the only logic between the input register and the record. The number
+of corrected events (a 16-input population count) is registered and added to the counter in the
+next cycle (17-bit add with saturation); the threshold compare of the counter is registered once
+more. ``idscp_emu_regs`` decodes the EMU block, produces the per-bank write commands and
+registers the read data. ``idscp_emu_inject`` holds the injection registers. No RAM, no search
+loop, no divide.
+
+Files: ``idscp_emu_pkg.sv`` (record and control types, field positions), ``idscp_emu_bank.sv``,
+``idscp_emu_regs.sv``, ``idscp_emu_inject.sv``, ``idscp_emu_top.sv``.
+
+Assertions
+==========
+
+Per bank: the winner select is one-hot or zero and non-zero exactly when an event of the bank is
+present; an event of the bank leaves the record valid in the next cycle; two or more events, or
+an event meeting a valid record, leave overflow set in the next cycle; an event of higher
+severity than the valid record leaves the record at the winner's severity; the counter never
+decreases except by a write and never wraps. Register blocks: handshake stability, exactly one
+response one cycle after each request. Injection: ``inj_done_i[k]`` only while ``inj_o[k]`` is
+armed.
+
+Verification status
+===================
+
+Run:
+
+* ``make lint.idscp_emu_top`` (Verilator -Wall and slang, with and without
+  ``IDSCP_BRINGUP_MIN``) and ``make elab.idscp_emu_top`` (Yosys) are clean. Both make targets
+  elaborate the default parameter (server-main); the bringup-min parameter value was linted
+  (Verilator -Wall, slang) and elaborated (Yosys checks) through a wrapper outside the make
+  targets, clean apart from the wrapper's own file-name warning.
+* ``make test TESTS=emu_smoke`` (``dv/unit/emu_smoke``, seed 1) passes in server-main and
+  bringup-min: a smoke test with a cycle model of this chapter, 100,000 random cycles per
+  configuration (random events on all ports, register traffic of all masters to both blocks,
+  done pulses), every output compared in every cycle, and one directed check of the two-edge
+  record interrupt latency. Three one-line faults of the RTL (clear order, overwrite on equal
+  severity, done not clearing armed) each made it fail.
+
+Not run: the unit test and reference model of this chapter (a separate test, not yet in the
+tree), synthesis and timing (``make synth``), formal proof of the assertions. The smoke test
+does not measure coverage; counter saturation and the threshold interrupt are reached only by
+chance in it.

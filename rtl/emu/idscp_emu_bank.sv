@@ -1,0 +1,279 @@
+// idscp_emu_bank: one record bank of the error management unit.
+// Takes the registered events of all ports, keeps the ones whose source maps to this bank
+// (Cfg.emu_bank_of_src) and, in one cycle, selects the highest-severity event (lowest port on a
+// tie), compares it with the record and updates record, valid and overflow. A control-core
+// clear (W1C) of the same cycle acts before the events. The number of corrected events is
+// registered and added to the saturating counter in the next cycle; the threshold compare is
+// registered once more.
+// Latency from ev_i: record and overflow 1 edge; counter 2 edges; threshold flag 3 edges.
+// Register writes (wr_i with wdata_i, strb_i) take effect at the next edge.
+`include "idscp_assert.svh"
+
+module idscp_emu_bank #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    parameter int unsigned Bank = 0
+) (
+    // Clock and reset
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    // Registered events of every port
+    input  idscp_pkg::err_event_t         [idscp_pkg::NumErrPorts-1:0] ev_i,
+    // Control-core register writes of this bank
+    input  idscp_emu_pkg::emu_bank_wr_t                                wr_i,
+    input  idscp_pkg::word_t                                           wdata_i,
+    input  logic                          [                       3:0] strb_i,
+    // Bank state, from flops
+    output idscp_emu_pkg::emu_bank_view_t                              view_o
+);
+
+  import idscp_pkg::*;
+  import idscp_emu_pkg::*;
+
+  localparam int unsigned NumPorts = NumErrPorts;
+  localparam int unsigned NumSev = 4;
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+  `IDSCP_STATIC_ASSERT(gen_bank_check, Bank < Cfg.emu_banks, "bank index out of range")
+
+  // ------------------------------- registers -----------------------------------------------
+  logic rec_valid_d;
+  logic rec_valid_q;
+  logic rec_ovf_d;
+  logic rec_ovf_q;
+  err_sev_e rec_sev_q;
+  err_src_e rec_src_q;
+  hart_id_t rec_hart_q;
+  addr_t rec_addr_q;
+  logic [SyndromeW-1:0] rec_syndrome_q;
+  ce_inc_t ce_inc_d;
+  ce_inc_t ce_inc_q;
+  ce_count_t count_d;
+  ce_count_t count_q;
+  ce_count_t thresh_d;
+  ce_count_t thresh_q;
+  emu_ctrl_t ctrl_d;
+  emu_ctrl_t ctrl_q;
+  logic th_reached_d;
+  logic th_reached_q;
+
+  // ------------------------------- bank match and severity ---------------------------------
+  logic [NumPorts-1:0] hit;
+  logic [NumSev-1:0][NumPorts-1:0] sev_hit;
+  logic [NumSev-1:0] sev_any;
+  err_sev_e max_sev;
+  logic any_hit;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_hit
+    assign hit[p] = ev_i[p].valid && (emu_bank_of(
+        Cfg, ev_i[p].src
+    ) == idscp_cfg_pkg::EmuBankIdxW'(Bank));
+    for (genvar s = 0; s < NumSev; s++) begin : gen_sev
+      assign sev_hit[s][p] = hit[p] && (ev_i[p].sev == err_sev_e'(s));
+    end
+  end
+
+  for (genvar s = 0; s < NumSev; s++) begin : gen_sev_any
+    assign sev_any[s] = |sev_hit[s];
+  end
+
+  assign any_hit = |hit;
+
+  // Corrected is the default of the priority chain below.
+  logic unused_sev_any;
+  assign unused_sev_any = sev_any[SEV_CORRECTED];
+
+  always_comb begin : p_max_sev
+    if (sev_any[SEV_FATAL]) begin
+      max_sev = SEV_FATAL;
+    end else if (sev_any[SEV_UNCORRECTED]) begin
+      max_sev = SEV_UNCORRECTED;
+    end else if (sev_any[SEV_DEFERRED]) begin
+      max_sev = SEV_DEFERRED;
+    end else begin
+      max_sev = SEV_CORRECTED;
+    end
+  end
+
+  // ------------------------------- winner: lowest port of the highest severity -------------
+  logic [NumPorts-1:0] cand;
+  logic [NumPorts-1:0] win_oh;
+  logic multi;
+
+  assign cand = sev_hit[max_sev];
+
+  always_comb begin : p_win_oh
+    logic lower_set;
+    lower_set = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      win_oh[p] = cand[p] && !lower_set;
+      lower_set = lower_set || cand[p];
+    end
+  end
+
+  // Every event of the bank but the winner is not recorded.
+  assign multi = |(hit & ~win_oh);
+
+  // Winner payload: one-hot AND-OR.
+  err_src_e win_src;
+  hart_id_t win_hart;
+  addr_t win_addr;
+  logic [SyndromeW-1:0] win_syndrome;
+
+  always_comb begin : p_win_payload
+    logic [$bits(err_src_e)-1:0] src_bits;
+    src_bits = '0;
+    win_hart = '0;
+    win_addr = '0;
+    win_syndrome = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      src_bits = src_bits | ({$bits(err_src_e) {win_oh[p]}} & ev_i[p].src);
+      win_hart = win_hart | ({HartIdW{win_oh[p]}} & ev_i[p].hart);
+      win_addr = win_addr | ({AddrW{win_oh[p]}} & ev_i[p].addr);
+      win_syndrome = win_syndrome | ({SyndromeW{win_oh[p]}} & ev_i[p].syndrome);
+    end
+    win_src = err_src_e'(src_bits);
+  end
+
+  // ------------------------------- record next state ---------------------------------------
+  // The clear of this cycle acts first: the events compete with the record after the clear.
+  logic clr_valid;
+  logic clr_ovf;
+  logic rec_valid_eff;
+  logic take;
+  logic ovf_set;
+
+  assign clr_valid = wr_i.status && strb_i[StatusValid/8] && wdata_i[StatusValid];
+  assign clr_ovf = wr_i.status && strb_i[StatusOverflow/8] && wdata_i[StatusOverflow];
+  assign rec_valid_eff = rec_valid_q && !clr_valid;
+  assign take = any_hit && (!rec_valid_eff || (max_sev > rec_sev_q));
+  // Overflow: an event not kept (a second event, or the winner losing against the record) or a
+  // valid record replaced by the winner.
+  assign ovf_set = multi || (any_hit && rec_valid_eff);
+
+  always_comb begin : p_rec_flags
+    rec_valid_d = rec_valid_eff || any_hit;
+    rec_ovf_d   = (rec_ovf_q && !clr_ovf) || ovf_set;
+  end
+
+  // ------------------------------- corrected-event counter ---------------------------------
+  always_comb begin : p_ce_inc
+    ce_inc_d = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      ce_inc_d = ce_inc_d + ce_inc_t'(sev_hit[SEV_CORRECTED][p]);
+    end
+  end
+
+  // A write replaces the old value; the increment of the same cycle is added to the new value.
+  ce_count_t count_base;
+  word_t count_merged;
+  logic [CeCountW:0] count_sum;
+  logic count_en;
+
+  assign count_merged = apply_strb(word_t'(count_q), wdata_i, strb_i);
+  assign count_base = wr_i.count ? count_merged[CeCountW-1:0] : count_q;
+  assign count_sum = {1'b0, count_base} + (CeCountW + 1)'(ce_inc_q);
+  assign count_en = wr_i.count || (ce_inc_q != '0);
+
+  always_comb begin : p_count
+    count_d = count_sum[CeCountW] ? CeCountMax : count_sum[CeCountW-1:0];
+  end
+
+  // ------------------------------- threshold and control -----------------------------------
+  word_t thresh_merged;
+
+  assign thresh_merged = apply_strb(word_t'(thresh_q), wdata_i, strb_i);
+
+  always_comb begin : p_thresh
+    thresh_d = wr_i.thresh ? thresh_merged[CeCountW-1:0] : thresh_q;
+  end
+
+  always_comb begin : p_ctrl
+    ctrl_d = ctrl_q;
+    if (wr_i.ctrl && strb_i[0]) begin
+      ctrl_d = emu_ctrl_t'(wdata_i[CtrlW-1:0]);
+    end
+  end
+
+  assign th_reached_d = (thresh_q != '0) && (count_q >= thresh_q);
+
+  // Bits of the merged words above the 16-bit fields are not kept.
+  logic unused_merged;
+  assign unused_merged = ^{count_merged[31:CeCountW], thresh_merged[31:CeCountW]};
+
+  // ------------------------------- flops ---------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_q
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+      rec_ovf_q <= 1'b0;
+      ce_inc_q <= '0;
+      thresh_q <= '0;
+      ctrl_q <= CtrlReset;
+      th_reached_q <= 1'b0;
+    end else begin
+      rec_valid_q <= rec_valid_d;
+      rec_ovf_q <= rec_ovf_d;
+      ce_inc_q <= ce_inc_d;
+      thresh_q <= thresh_d;
+      ctrl_q <= ctrl_d;
+      th_reached_q <= th_reached_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_count_q
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (count_en) begin
+      count_q <= count_d;
+    end
+  end
+
+  // Record payload: datapath registers, loaded when the winner is written into the record.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rec_q
+    if (!rst_ni) begin
+      rec_sev_q <= SEV_CORRECTED;
+      rec_src_q <= ERR_SRC_ITCM;
+      rec_hart_q <= '0;
+      rec_addr_q <= '0;
+      rec_syndrome_q <= '0;
+    end else if (take) begin
+      rec_sev_q <= max_sev;
+      rec_src_q <= win_src;
+      rec_hart_q <= win_hart;
+      rec_addr_q <= win_addr;
+      rec_syndrome_q <= win_syndrome;
+    end
+  end
+
+  always_comb begin : p_view
+    view_o.rec.valid = rec_valid_q;
+    view_o.rec.sev = rec_sev_q;
+    view_o.rec.src = rec_src_q;
+    view_o.rec.hart = rec_hart_q;
+    view_o.rec.addr = rec_addr_q;
+    view_o.rec.syndrome = rec_syndrome_q;
+    view_o.rec.overflow = rec_ovf_q;
+    view_o.count = count_q;
+    view_o.thresh = thresh_q;
+    view_o.ctrl = ctrl_q;
+    view_o.th_reached = th_reached_q;
+  end
+
+  // ------------------------------- assertions ----------------------------------------------
+  `IDSCP_ASSERT_ONEHOT0(a_win_onehot, win_oh, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_win_iff_hit, (|win_oh) == any_hit, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_win_is_hit, |win_oh, (win_oh & ~hit) == '0, clk_i, rst_ni)
+  // No event lost: each event of the bank is recorded or sets overflow (corrected ones are also
+  // counted, checked below).
+  `IDSCP_ASSERT_IMPLY(a_event_kept, any_hit, take || ovf_set, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_event_leaves_valid, any_hit |=> rec_valid_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_multi_sets_ovf, multi |=> rec_ovf_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_met_record_sets_ovf, (any_hit && rec_valid_eff) |=> rec_ovf_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_take_sev, take |=> (rec_sev_q == $past(max_sev)), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_higher_sev_taken, (any_hit && rec_valid_eff && (max_sev > rec_sev_q)) |-> take,
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(a_ce_counted, (ce_inc_d != '0) |=> (ce_inc_q == $past(ce_inc_d)), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_ce_inc_range, int'(ce_inc_q) <= int'(NumPorts), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_count_monotonic, !wr_i.count |=> (count_q >= $past(count_q)), clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_view_known, view_o, clk_i, rst_ni)
+
+endmodule

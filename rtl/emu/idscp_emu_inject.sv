@@ -1,0 +1,154 @@
+// idscp_emu_inject: error injection register block (private segment).
+// One register per protected array k at offset 4 * k (idscp_pkg::InjItcm .. InjCmpRfBase +
+// hart - 1): [0] armed, [1] two, [7:2] bit_a, [13:8] bit_b. inj_o[k] is the register, from flops.
+// inj_done_i[k] (the array's write that took the flip) clears armed at the next edge; a
+// control-core write of byte 0 of the register in the same cycle wins.
+// Handshake: request always accepted (ready = 1); response exactly one cycle after each accepted
+// request, from flops. Offsets past the last array, and writes by a master other than the
+// control core, answer an error; a write accepted in cycle w is visible from cycle w + 1.
+`include "idscp_assert.svh"
+
+module idscp_emu_inject #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
+    localparam int unsigned NumInj = idscp_pkg::NumInjFixed + Cfg.num_cmp_harts
+) (
+    // Clock and reset
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // Register bus: error injection block
+    input  logic                              rb_req_valid_i,
+    output logic                              rb_req_ready_o,
+    input  idscp_pkg::rb_req_t                rb_req_i,
+    output logic                              rb_rsp_valid_o,
+    output idscp_pkg::rb_rsp_t                rb_rsp_o,
+    // Injection controls to the protected arrays
+    output idscp_pkg::inj_ctrl_t [NumInj-1:0] inj_o,
+    input  logic                 [NumInj-1:0] inj_done_i
+);
+
+  import idscp_pkg::*;
+  import idscp_regmap_pkg::*;
+
+  localparam int unsigned BitIdxW = 6;
+  localparam int unsigned RegIdxW = RegBlockBits - 2;
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+  `IDSCP_STATIC_ASSERT(gen_entry_base, INJ_ENTRY == 12'h000, "injection registers start at 0")
+  `IDSCP_STATIC_ASSERT(gen_num_inj, NumInj == num_inj_arrays(Cfg), "injection array count")
+
+  // ------------------------------- decode --------------------------------------------------
+  logic [RegIdxW-1:0] reg_idx;
+  logic offset_valid;
+  logic wr_req;
+  logic cc_write;
+  logic rd_en;
+
+  assign rb_req_ready_o = 1'b1;
+  // Word index from INJ_ENTRY (offset 0): addr[1:0] of a byte or halfword access only positions
+  // the strobes.
+  assign reg_idx = rb_req_i.addr[RegBlockBits-1:2];
+  assign offset_valid = int'(reg_idx) < int'(NumInj);
+  assign wr_req = rb_req_valid_i && rb_req_i.write;
+  assign cc_write = wr_req && (rb_req_i.master == RB_MST_CC);
+  assign rd_en = rb_req_valid_i && !rb_req_i.write;
+
+  logic unused_req_fields;
+  assign unused_req_fields = ^{rb_req_i.hart, rb_req_i.addr[AddrW-1:RegBlockBits],
+                               rb_req_i.addr[1:0], rb_req_i.wdata[31:16],
+                               rb_req_i.wdata[15:INJ_BIT_B_LO+BitIdxW], rb_req_i.strb[3:2]};
+
+  // Register word of an injection control.
+  function automatic word_t inj_word(inj_ctrl_t ctrl);
+    word_t w;
+    w = '0;
+    w[INJ_ARMED] = ctrl.armed;
+    w[INJ_TWO] = ctrl.two;
+    w[INJ_BIT_A_LO+:BitIdxW] = ctrl.bit_a;
+    w[INJ_BIT_B_LO+:BitIdxW] = ctrl.bit_b;
+    return w;
+  endfunction
+
+  // ------------------------------- registers -----------------------------------------------
+  inj_ctrl_t [NumInj-1:0] inj_d;
+  inj_ctrl_t [NumInj-1:0] inj_q;
+
+  for (genvar k = 0; k < NumInj; k++) begin : gen_inj
+    logic we;
+    logic we_byte0;
+    logic we_byte1;
+
+    assign we = cc_write && (int'(reg_idx) == k);
+    assign we_byte0 = we && rb_req_i.strb[0];
+    assign we_byte1 = we && rb_req_i.strb[1];
+
+    // Byte 0: armed, two, bit_a. A write of byte 0 wins over the array's done pulse.
+    always_comb begin : p_byte0
+      inj_d[k].armed = inj_q[k].armed && !inj_done_i[k];
+      inj_d[k].two   = inj_q[k].two;
+      inj_d[k].bit_a = inj_q[k].bit_a;
+      if (we_byte0) begin
+        inj_d[k].armed = rb_req_i.wdata[INJ_ARMED];
+        inj_d[k].two   = rb_req_i.wdata[INJ_TWO];
+        inj_d[k].bit_a = rb_req_i.wdata[INJ_BIT_A_LO+:BitIdxW];
+      end
+    end
+
+    // Byte 1: bit_b.
+    always_comb begin : p_byte1
+      inj_d[k].bit_b = inj_q[k].bit_b;
+      if (we_byte1) begin
+        inj_d[k].bit_b = rb_req_i.wdata[INJ_BIT_B_LO+:BitIdxW];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : p_inj_q
+      if (!rst_ni) begin
+        inj_q[k] <= '0;
+      end else begin
+        inj_q[k] <= inj_d[k];
+      end
+    end
+
+    `IDSCP_ASSERT_IMPLY(a_done_while_armed, inj_done_i[k], inj_q[k].armed, clk_i, rst_ni)
+    `IDSCP_ASSERT(a_done_clears, (inj_done_i[k] && !we_byte0) |=> !inj_q[k].armed, clk_i, rst_ni)
+  end
+
+  assign inj_o = inj_q;
+
+  // ------------------------------- read data and response ----------------------------------
+  word_t rdata_d;
+
+  always_comb begin : p_rdata
+    rdata_d = '0;
+    for (int k = 0; k < NumInj; k++) begin
+      if (rd_en && (int'(reg_idx) == k)) begin
+        rdata_d = inj_word(inj_q[k]);
+      end
+    end
+  end
+
+  logic rsp_valid_q;
+  rb_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rsp_q
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_q <= '0;
+    end else begin
+      rsp_valid_q <= rb_req_valid_i;
+      rsp_q.rdata <= rdata_d;
+      // Private segment: only the control core writes (the fabric normally denies the others).
+      rsp_q.error <= rb_req_valid_i && (!offset_valid || (wr_req && !cc_write));
+    end
+  end
+
+  assign rb_rsp_valid_o = rsp_valid_q;
+  assign rb_rsp_o = rsp_q;
+
+  // ------------------------------- assertions ----------------------------------------------
+  `IDSCP_ASSERT_HANDSHAKE(a_req_handshake, rb_req_valid_i, rb_req_ready_o, rb_req_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_one_rsp_per_req, rb_req_valid_i |=> rb_rsp_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rsp_only_after_req, rb_rsp_valid_o |-> $past(rb_req_valid_i), clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_inj_known, inj_o, clk_i, rst_ni)
+
+endmodule
