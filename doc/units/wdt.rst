@@ -1,0 +1,159 @@
+==========
+Watchdog
+==========
+
+``idscp_wdt_top`` (``rtl/wdt``) is the watchdog of the compute harts. Its counter, limits,
+monitored-hart mask, heartbeat flags and status live in the always-on domain (``clk_aon``,
+100 MHz, reset ``rst_aon_ni``); its register ports, heartbeat inputs, interrupts and error events
+are in the core domain (``clk_core``, 400 MHz, reset ``rst_core_ni``). The two clocks are
+asynchronous; both resets arrive synchronized to their own domain. It serves the WDT block of the
+private segment (``0x0021_1000``, control core only; EXT and DBG read) and the heartbeat block of
+the shared segment (``0x0020_4000``).
+
+N is ``Cfg.num_cmp_harts``. Bit h of FLAGS, MONITOR and STATUS belongs to compute hart h
+(h = 1..N); bit 0 and bits N+1..30 read 0 and ignore writes.
+
+Interface
+=========
+
+================== ========= ======================================================================
+port               direction description
+================== ========= ======================================================================
+clk_core_i         in        core clock
+rst_core_ni        in        core-domain reset, active low, released synchronously to clk_core
+clk_aon_i          in        always-on clock
+rst_aon_ni         in        always-on reset, active low, released synchronously to clk_aon
+rb_req_*, rb_rsp_* in/out    WDT block (clk_core): ready is low from an accepted request until its
+                             response; response after the domain crossing (see latencies)
+hb_req_*, hb_rsp_* in/out    heartbeat block (clk_core): ready always 1, response one cycle later
+hb_set_i[N-1:0]    in        heartbeat pulse of hart h at index h - 1 (fast-page write)
+timeout_irq_o      out       level of STATUS bit h at index h - 1, synchronized to clk_core
+reset_req_o        out       system reset request (clk_aon flop), held until ``rst_aon_ni``
+err_o              out       expiry events (clk_core flop), at most one per cycle
+================== ========= ======================================================================
+
+Registers
+=========
+
+Fields and reset values are in the register chapter (watchdog and heartbeat sections).
+
+WDT block (all registers in the always-on domain):
+
+* CTRL (``0x000``): [0] enable, [1] lock. Lock can only be set; once set, writes to CTRL,
+  STAGE1, STAGE2 and MONITOR are ignored without error until ``rst_aon_ni``. KICK and STATUS
+  stay writable. Strobe 0 selects the written byte.
+* KICK (``0x004``): any control-core write, whatever the data and strobes, is a kick. A
+  control-core read returns 0; an EXT or DBG access answers with error.
+* STAGE1 (``0x008``), STAGE2 (``0x00C``): 32-bit limits in clk_aon cycles from the kick,
+  strobes byte by byte.
+* MONITOR (``0x010``): bit h = hart h monitored, strobe 0.
+* FLAGS (``0x014``): read only, the heartbeat flags.
+* STATUS (``0x018``): bit h = stage-1 timeout of hart h, bit 31 = stage 2 expired. Write 1 to
+  clear (strobes select bytes). A bit set by the hardware at the same clk_aon edge as a write
+  clearing it stays set.
+* Every other offset answers with error without crossing to the always-on domain.
+* The fabric admits only reads from EXT and DBG; the block does not check the master otherwise.
+
+Heartbeat block (core domain):
+
+* SET (``0x000``): a compute write (``master == RB_MST_CMP``, any data, any strobes) sets the
+  flag of hart ``rb_req_i.hart``; writes by other masters, and by a hart id outside 1..N, are
+  ignored without error. Reads return 0.
+* FLAGS (``0x004``): read only, the flags synchronized to clk_core (two to three clk_core cycles
+  old). Writes are ignored.
+* Every other offset answers with error.
+
+Behaviour
+=========
+
+Counter (clk_aon). ``count`` is a 32-bit counter; while CTRL.enable is 0 it is held at 0 and
+nothing expires. While enabled it increments by one at every clk_aon edge and saturates at all
+ones. A kick sets it to 0. Stage-1 expiry happens in the clk_aon cycle in which ``count ==
+STAGE1`` for the first time since the last kick (or since the enable), stage-2 expiry in the cycle
+in which ``count == STAGE2`` for the first time. With the kick in cycle k (count 0 from cycle
+k + 1) stage 1 expires in cycle k + 1 + STAGE1. The limits are compared as they are in that cycle;
+writing a limit below the current count skips that expiry until the next kick. Disabling clears
+the "expired" state; enabling again starts from 0.
+
+Stage-1 expiry: every hart h with MONITOR bit h set and FLAGS bit h clear (flag values of the
+expiry cycle) sets STATUS bit h and raises one error event (``ERR_SRC_WDT``,
+``SEV_UNCORRECTED``, hart h, addr 0, syndrome 0). If every monitored hart has its flag, nothing
+happens. The flags are not cleared by an expiry.
+
+Stage-2 expiry: STATUS bit 31 is set, ``reset_req_o`` rises at the end of the expiry cycle and
+stays high until ``rst_aon_ni``, and one error event is raised (``ERR_SRC_WDT``, ``SEV_FATAL``,
+hart 0, addr 0, syndrome 0).
+
+Heartbeats: a ``hb_set_i`` pulse or a SET write of hart h sets FLAGS bit h in the always-on
+domain. A kick clears every flag. A heartbeat arriving in the always-on domain at the same edge
+as a kick sets its flag (it belongs to the new period); a heartbeat sent before a kick but still
+crossing when the kick executes also sets its flag after the kick. Heartbeats are never lost:
+each hart has a sticky request bit in the core domain that stays set until the always-on domain
+has taken it; several heartbeats of one hart before that merge into one flag set.
+
+Kick and expiry at the same clk_aon edge: the expiry stands and the kick restarts the count.
+The STATUS bits, ``reset_req_o`` and the error events of the expiry are raised (stage-1 uses the
+flags of the expiry cycle, before the kick clears them), ``count`` is 0 in the next cycle and
+both stages may expire again. This rule is a concurrent assertion in ``idscp_wdt_aon``.
+
+Interrupts: ``timeout_irq_o[h-1]`` is STATUS bit h synchronized to clk_core (two flops per
+bit; each bit is an independent level). It falls two to three clk_core cycles after the clear
+takes effect, before the response of the clearing write leaves the block.
+
+Error events: expiries are collected in sticky bits (stage 2 and one per hart) in the always-on
+domain, crossed to clk_core by ``idscp_cdc_handshake`` and collected again in sticky bits there;
+``err_o`` presents one event per cycle from a flop: the stage-2 event first, then stage-1 events
+by ascending hart id. Two expiries of the same kind and hart before the first has crossed merge
+into one event (STATUS records both either way).
+
+Reset: ``rst_aon_ni`` returns every always-on register to its reset value and clears
+``reset_req_o``. Both domain resets must be asserted together (rule of the common handshake
+cell); a reset of one domain alone is not supported.
+
+Domain crossings
+================
+
+All crossings use the common cells:
+
+* Register access: one ``idscp_cdc_handshake`` (clk_core to clk_aon) carries {write, register,
+  strobes, wdata}; a second one (clk_aon to clk_core) carries the read data. The always-on side
+  executes a request only when the return cell can take its response, in the same edge that
+  loads the response, so the access and its response cannot be separated.
+* Heartbeats: one ``idscp_cdc_handshake`` (clk_core to clk_aon) of N bits carries the sticky
+  heartbeat requests; the bits taken are cleared in the same edge, new pulses in that cycle stay.
+* Error events: one ``idscp_cdc_handshake`` (clk_aon to clk_core) of N + 1 bits.
+* FLAGS and STATUS bits: ``idscp_sync`` per bit into clk_core (independent levels).
+
+Latencies
+=========
+
+Core cycles are 2.5 ns, always-on cycles 10 ns.
+
+* WDT register access: from the accepted request to the response, 2 to 3 clk_aon cycles plus 3 to
+  4 clk_core cycles (about 11 to 17 clk_core cycles). The write takes effect in the always-on
+  domain at the clk_aon edge that executes it, before the response. The next request is accepted
+  after the response once the forward cell is ready again: about 2 clk_aon plus 2 to 3 clk_core
+  cycles later.
+* Heartbeat: a pulse in clk_core cycle c sets the flag 3 to 4 clk_aon cycles later when the
+  crossing is idle; when a previous heartbeat is still crossing, after up to one more round trip
+  (about 5 clk_aon cycles). The flag is seen in the heartbeat FLAGS register 2 to 3 clk_core
+  cycles after it is set.
+* Expiry to ``timeout_irq_o``: 2 to 3 clk_core cycles after the STATUS bit is set.
+* Expiry to ``err_o``: 1 clk_aon cycle plus 3 to 4 clk_core cycles when the event crossing is
+  idle; several stage-1 events leave on consecutive clk_core cycles.
+
+Microarchitecture
+=================
+
+* ``idscp_wdt_top``: the two domain halves and the crossing cells.
+* ``idscp_wdt_core``: WDT block front end (decode, error responses, request and response
+  crossing ports), heartbeat block, sticky heartbeat requests, event collection and ``err_o``.
+* ``idscp_wdt_aon``: registers, counter, expiry, flags, status and reset request.
+
+Verification status
+===================
+
+``make lint.idscp_wdt_top`` (Verilator -Wall, slang, both configurations) and
+``make elab.idscp_wdt_top`` (Yosys) are clean. No simulation has been run: the concurrent
+assertions (kick and expiry rule, crossing protocol, handshakes) and the latencies stated above
+have not been exercised.

@@ -1,0 +1,281 @@
+// idscp_wdt_aon: always-on half of the watchdog (clk_aon).
+// Function: CTRL, STAGE1, STAGE2, MONITOR, FLAGS and STATUS, the period counter, the expiries
+// and the system reset request. A register access from the core domain executes in the cycle
+// the return crossing can take its response (same edge). A kick restarts the count and clears
+// the flags; stage-1 expiry sets STATUS bit h of every monitored hart h without its flag, stage-2
+// expiry sets STATUS bit 31 and reset_req_o (held until reset). A kick and an expiry in the same
+// cycle: the expiry stands and the kick restarts the count. Expiries are collected as sticky
+// event bits for the event crossing; heartbeats from the core domain set flags.
+// Latency: access executes at the edge after it is presented (when the return cell is free).
+// Handshakes: valid/ready towards the crossing cells; valid is raised only while ready.
+`include "idscp_assert.svh"
+
+module idscp_wdt_aon #(
+    parameter int unsigned NumCmp = 4
+) (
+    // Always-on clock and reset
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // Register access from the core domain and its read data back
+    input  logic                                 acc_valid_i,
+    output logic                                 acc_ready_o,
+    input  idscp_wdt_pkg::wdt_acc_t              acc_i,
+    output logic                                 rdata_valid_o,
+    input  logic                                 rdata_ready_i,
+    output idscp_pkg::word_t                     rdata_o,
+    // Heartbeat requests (bit h - 1: hart h)
+    input  logic                                 hb_valid_i,
+    input  logic                    [NumCmp-1:0] hb_i,
+    // Expiry events (bit 0 stage 2, bit h stage 1 of hart h)
+    output logic                                 evt_valid_o,
+    input  logic                                 evt_ready_i,
+    output logic                    [  NumCmp:0] evt_o,
+    // Levels for the core domain (bit h - 1: hart h)
+    output logic                    [NumCmp-1:0] flags_o,
+    output logic                    [NumCmp-1:0] status_o,
+    // System reset request
+    output logic                                 reset_req_o
+);
+
+  import idscp_pkg::*;
+  import idscp_wdt_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(g_cmp_check, (NumCmp >= 1) && (NumCmp <= idscp_cfg_pkg::MaxCmpHarts),
+                       "idscp_wdt_aon: NumCmp out of range")
+
+  typedef logic [NumCmp:1] hart_mask_t;
+
+  localparam word_t CountMax = '1;
+
+  function automatic word_t apply_strb(word_t old_value, word_t new_value, logic [3:0] strb);
+    word_t result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // ------------------------------- registers -----------------------------------------------
+  logic enable_d, enable_q;
+  logic lock_d, lock_q;
+  word_t stage1_d, stage1_q;
+  word_t stage2_d, stage2_q;
+  hart_mask_t monitor_d, monitor_q;
+  hart_mask_t flags_d, flags_q;
+  hart_mask_t status_d, status_q;
+  logic stage2_st_d, stage2_st_q;
+  word_t count_d, count_q;
+  logic s1_done_d, s1_done_q;
+  logic s2_done_d, s2_done_q;
+  logic reset_req_d, reset_req_q;
+  logic [NumCmp:0] evt_pend_d, evt_pend_q;
+
+  // ------------------------------- access execution ----------------------------------------
+  logic  exec;
+  logic  exec_wr;
+  logic  cfg_wr;
+  logic  kick;
+  word_t w1c_mask;
+
+  // Execute only when the response can be loaded at the same edge.
+  assign acc_ready_o = rdata_ready_i;
+  assign exec = acc_valid_i && rdata_ready_i;
+  assign exec_wr = exec && acc_i.write;
+  // With lock set the configuration is read only until reset.
+  assign cfg_wr = exec_wr && !lock_q;
+  assign kick = exec_wr && (acc_i.idx == WDT_REG_KICK);
+
+  always_comb begin : p_w1c_mask
+    for (int b = 0; b < 4; b++) begin
+      w1c_mask[8*b+:8] = acc_i.strb[b] ? acc_i.wdata[8*b+:8] : 8'h00;
+    end
+    if (!(exec_wr && (acc_i.idx == WDT_REG_STATUS))) begin
+      w1c_mask = '0;
+    end
+  end
+
+  always_comb begin : p_config
+    enable_d  = enable_q;
+    lock_d    = lock_q;
+    stage1_d  = stage1_q;
+    stage2_d  = stage2_q;
+    monitor_d = monitor_q;
+    if (cfg_wr) begin
+      unique case (acc_i.idx)
+        WDT_REG_CTRL: begin
+          if (acc_i.strb[0]) begin
+            enable_d = acc_i.wdata[CtrlEnableBit];
+            lock_d   = acc_i.wdata[CtrlLockBit];
+          end
+        end
+        WDT_REG_STAGE1: stage1_d = apply_strb(stage1_q, acc_i.wdata, acc_i.strb);
+        WDT_REG_STAGE2: stage2_d = apply_strb(stage2_q, acc_i.wdata, acc_i.strb);
+        WDT_REG_MONITOR: begin
+          if (acc_i.strb[0]) begin
+            monitor_d = acc_i.wdata[NumCmp:1];
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ------------------------------- counter and expiries ------------------------------------
+  logic s1_expire;
+  logic s2_expire;
+  hart_mask_t timeouts;
+
+  assign s1_expire = enable_q && !s1_done_q && (count_q == stage1_q);
+  assign s2_expire = enable_q && !s2_done_q && (count_q == stage2_q);
+  // Flags of the expiry cycle, before a kick at the same edge clears them.
+  assign timeouts  = s1_expire ? (monitor_q & ~flags_q) : '0;
+
+  // Held at 0 while disabled; a kick restarts from 0; saturates at all ones.
+  always_comb begin : p_count
+    if (!enable_q || kick) begin
+      count_d = '0;
+    end else if (count_q != CountMax) begin
+      count_d = count_q + 1'b1;
+    end else begin
+      count_d = count_q;
+    end
+  end
+
+  // Each stage expires once per period; a kick at the expiry edge opens a new period.
+  always_comb begin : p_done
+    if (!enable_q || kick) begin
+      s1_done_d = 1'b0;
+      s2_done_d = 1'b0;
+    end else begin
+      s1_done_d = s1_done_q || s1_expire;
+      s2_done_d = s2_done_q || s2_expire;
+    end
+  end
+
+  // Hardware sets win over a W1C at the same edge.
+  always_comb begin : p_status
+    status_d = (status_q & ~w1c_mask[NumCmp:1]) | timeouts;
+    stage2_st_d = (stage2_st_q && !w1c_mask[StatusStage2Bit]) || s2_expire;
+    reset_req_d = reset_req_q || s2_expire;
+  end
+
+  // A heartbeat arriving at the kick edge belongs to the new period.
+  always_comb begin : p_flags
+    flags_d = kick ? '0 : flags_q;
+    if (hb_valid_i) begin
+      flags_d |= hb_i;
+    end
+  end
+
+  // Sticky event bits: the bits sent at an edge clear, new expiries of that edge stay.
+  logic evt_send;
+  assign evt_valid_o = (evt_pend_q != '0) && evt_ready_i;
+  assign evt_send = evt_valid_o;
+  assign evt_o = evt_pend_q;
+
+  always_comb begin : p_evt
+    evt_pend_d = evt_send ? '0 : evt_pend_q;
+    evt_pend_d[EvtStage2Bit] = evt_pend_d[EvtStage2Bit] || s2_expire;
+    evt_pend_d[NumCmp:1] = evt_pend_d[NumCmp:1] | timeouts;
+  end
+
+  // ------------------------------- read data -----------------------------------------------
+  word_t rdata_d;
+
+  always_comb begin : p_read
+    rdata_d = '0;
+    if (exec && !acc_i.write) begin
+      unique case (acc_i.idx)
+        WDT_REG_CTRL: begin
+          rdata_d[CtrlEnableBit] = enable_q;
+          rdata_d[CtrlLockBit]   = lock_q;
+        end
+        WDT_REG_STAGE1: rdata_d = stage1_q;
+        WDT_REG_STAGE2: rdata_d = stage2_q;
+        WDT_REG_MONITOR: rdata_d[NumCmp:1] = monitor_q;
+        WDT_REG_FLAGS: rdata_d[NumCmp:1] = flags_q;
+        WDT_REG_STATUS: begin
+          rdata_d[NumCmp:1] = status_q;
+          rdata_d[StatusStage2Bit] = stage2_st_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // The return cell captures the read data at the execution edge.
+  assign rdata_valid_o = exec;
+  assign rdata_o = rdata_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs_q
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      lock_q <= 1'b0;
+      stage1_q <= Stage1Reset;
+      stage2_q <= Stage2Reset;
+      monitor_q <= '0;
+      flags_q <= '0;
+      status_q <= '0;
+      stage2_st_q <= 1'b0;
+      count_q <= '0;
+      s1_done_q <= 1'b0;
+      s2_done_q <= 1'b0;
+      reset_req_q <= 1'b0;
+      evt_pend_q <= '0;
+    end else begin
+      enable_q <= enable_d;
+      lock_q <= lock_d || lock_q;
+      stage1_q <= stage1_d;
+      stage2_q <= stage2_d;
+      monitor_q <= monitor_d;
+      flags_q <= flags_d;
+      status_q <= status_d;
+      stage2_st_q <= stage2_st_d;
+      count_q <= count_d;
+      s1_done_q <= s1_done_d;
+      s2_done_q <= s2_done_d;
+      reset_req_q <= reset_req_d;
+      evt_pend_q <= evt_pend_d;
+    end
+  end
+
+  assign flags_o = flags_q;
+  assign status_o = status_q;
+  assign reset_req_o = reset_req_q;
+
+  // ------------------------------- assertions ----------------------------------------------
+  // Kick and expiry at the same edge: the expiry's status, events and reset request are raised
+  // and the count restarts from 0.
+`ifndef SYNTHESIS
+  // Timeouts of the previous cycle, for the kick-and-expiry rule.
+  hart_mask_t timeouts_prev_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_timeouts_prev_q
+    if (!rst_ni) begin
+      timeouts_prev_q <= '0;
+    end else begin
+      timeouts_prev_q <= timeouts;
+    end
+  end
+  logic s1_raised;
+  logic s2_raised;
+  assign s1_raised = ((status_q & timeouts_prev_q) == timeouts_prev_q)
+                     && ((evt_pend_q[NumCmp:1] & timeouts_prev_q) == timeouts_prev_q);
+  assign s2_raised = reset_req_q && stage2_st_q && evt_pend_q[EvtStage2Bit];
+`endif
+  `IDSCP_ASSERT(a_kick_expiry_s1,
+                (kick && s1_expire) |=> (count_q == '0) && !s1_done_q && s1_raised, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_kick_expiry_s2,
+                (kick && s2_expire) |=> (count_q == '0) && !s2_done_q && s2_raised, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_kick_clears_flags, kick |=> ((flags_q & ~$past(hb_valid_i ? hb_i : '0)) == '0),
+                clk_i, rst_ni)
+  // The reset request, once raised, stays until reset.
+  `IDSCP_ASSERT(a_reset_req_held, reset_req_q |=> reset_req_q, clk_i, rst_ni)
+  // Crossing ports: valid only while ready, so a payload never waits.
+  `IDSCP_ASSERT_IMPLY(a_evt_valid_ready, evt_valid_o, evt_ready_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_rdata_valid_ready, rdata_valid_o, rdata_ready_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_HANDSHAKE(a_acc_handshake, acc_valid_i, acc_ready_o, acc_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_acc_idx_valid, acc_valid_i |-> (int'(acc_i.idx) < int'(NumWdtRegs)), clk_i,
+                rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_reset_req_known, reset_req_o, clk_i, rst_ni)
+
+endmodule
