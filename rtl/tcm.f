@@ -4,7 +4,7 @@ rtl/tcm/idscp_tcm_arb.sv
 rtl/tcm/idscp_tcm_amo_alu.sv
 rtl/tcm/idscp_tcm_ctrl.sv
 rtl/tcm/idscp_tcm_resv.sv
-rtl/tcm/idscp_tcm_err_merge.sv
+rtl/tcm/idscp_tcm_scrub.sv
 rtl/tcm/idscp_tcm_regs.sv
 rtl/tcm/idscp_tcm_port.sv
 rtl/tcm/idscp_tcm_top.sv

@@ -33,6 +33,12 @@ port                         dir   type                      function
 ``mem_rsp_valid_i``          in    logic                     refill data beat
 ``mem_rsp_i``                in    ``mem_rsp_t``             refill data beat
 ``err_o``                    out   ``err_event_t``           parity error event to the EMU
+``inj_data_i``               in    ``inj_ctrl_t``            injection into the data array
+                                                             (default: disarmed)
+``inj_tag_i``                in    ``inj_ctrl_t``            injection into the tag array
+                                                             (default: disarmed)
+``inj_data_done_o``          out   logic                     pulse in the injected data write
+``inj_tag_done_o``           out   logic                     pulse in the injected tag write
 ============================ ===== ========================= ======================================
 
 ``N`` = ``Cfg.num_cmp_harts``; per-hart arrays are indexed by ``hart id - 1``.
@@ -111,6 +117,20 @@ bus errors are logged by the AXI manager, not here.
 
 ``syndrome[3]`` is 1 when the error is in way 1 only.
 
+Error injection
+---------------
+
+While ``inj_data_i.armed`` is 1, the next refill write of the data array (one beat, any way)
+flips codeword bit ``bit_a`` and, with ``two``, bit ``bit_b``, and ``inj_data_done_o`` is 1 in
+that write cycle. Data codeword: bits 0..63 the block, bit 64 the parity of bits [31:0], bit 65
+the parity of bits [63:32]; the 6-bit index of ``inj_ctrl_t`` reaches bits 0..63 only, so the two
+parity bits cannot be flipped. ``inj_tag_i`` does the same for the next tag write (the first beat
+of a refill): bits 0..TagW-1 the tag, bit TagW its parity (TagW = 19 at server-main, 22 at
+bringup-min). An index past the codeword flips nothing. The register block clears ``armed`` on
+the done pulse. Writes of an uncached (``enable_i`` low) refill are not array writes and do not
+count. Parity detects an odd number of flipped bits per group (tag; data bits [31:0] with bit 64;
+data bits [63:32] with bit 65): two flips in one group are not detected.
+
 Microarchitecture
 =================
 
@@ -138,3 +158,8 @@ other harts' misses, conflict placement in the same set. Lint (Verilator ``-Wall
 Yosys checks clean at both configurations. Not run in simulation: parity errors (need error
 injection), refill errors, the disabled mode, invalidation under traffic, epoch changes.
 Error-injection registers for the arrays are not part of this block (no register-bus port).
+The injection inputs are lint and Yosys clean at both configurations; they have not been run in
+simulation (there is no I-cache unit test). By inspection of ``idscp_ic_top``: a tag or data
+parity error on a valid way clears that way's valid bit, the lookup answers ``hit = 0`` (a miss,
+which refetches the line by the normal miss path, the victim being the failing way) and
+``err_o`` carries ``SEV_CORRECTED`` one cycle after the answer.

@@ -4,8 +4,8 @@ TCM subsystem
 
 The folder ``rtl/tcm`` holds the tightly coupled memories of the complex: the instruction TCM
 (ITCM), the two-bank data TCM (DTCM), one arbiter per RAM, the compute-core firewall, the AMO unit
-with the LR/SC reservations, the init engine, the SECDED error reporting and the TCM
-configuration register block. The top module is ``idscp_tcm_top``; every module takes
+with the LR/SC reservations, the init engine, the SECDED error reporting, error injection, the
+background scrubber with the scrub write-back and the TCM configuration register block. The top module is ``idscp_tcm_top``; every module takes
 ``parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain``. Request and response types
 are ``tcm_req_t`` and ``tcm_rsp_t`` of ``idscp_pkg``.
 
@@ -30,9 +30,14 @@ signal                   dir   type                    meaning
 ``resv_clear_i``         in    logic [N-1:0]           bit h-1 clears the reservation of hart h
 ``fw_window_o``          out   ``fw_window_t``         private DTCM window (byte offsets in the DTCM)
 ``init_done_o``          out   logic                   1 from the end of the init engine until reset
-``err_itcm_o``           out   ``err_event_t``         ITCM SECDED events
-``err_dtcm_o``           out   ``err_event_t``         DTCM SECDED events
+``err_itcm_o``           out   ``err_event_t``         ITCM SECDED events of demand requests
+``err_dtcm0_o``          out   ``err_event_t``         DTCM bank 0 SECDED events of demand requests
+``err_dtcm1_o``          out   ``err_event_t``         DTCM bank 1 SECDED events of demand requests
+``err_scrub_o``          out   ``err_event_t``         SECDED events of the scrubber's reads
 ``err_fw_o``             out   ``err_event_t``         firewall events
+``inj_i``                in    ``inj_ctrl_t [2:0]``    error injection: 0 ITCM, 1 DTCM bank 0,
+                                                       2 DTCM bank 1
+``inj_done_o``           out   logic [2:0]             pulse in the cycle of the injected write
 ======================== ===== ======================= ==============================================
 
 N is ``Cfg.num_cmp_harts``. The five TCM ports ``<p>`` are:
@@ -124,8 +129,11 @@ performed in grant order; a read granted after a write to the same word returns 
 Arbitration and anti-starvation
 -------------------------------
 
-Each RAM has its own arbiter. Requesters, in fixed priority order: ccd, cci, ext, cmpd, cmpi (and
-the scrubber last, not built). Let L be the anti-starvation limit (``TCMCFG_STARVE``, 8..255).
+Each RAM has its own arbiter. Requesters, in fixed priority order: ccd, cci, ext, cmpd, cmpi and
+the scrubber last. The scrubber has no wait counter: it is granted only in cycles in which no port
+requests the RAM and the RAM is not busy, and its accesses (plain reads and full-lane writes)
+never make the RAM busy, so the port grants, wait counters and bounds below are the same with the
+scrubber running. Let L be the anti-starvation limit (``TCMCFG_STARVE``, 8..255).
 For each RAM and each of ext, cmpd and cmpi there is a wait counter: it counts the cycles in
 which that port requests this RAM (``valid`` high, address in this RAM, init done) and is not
 granted, saturating at 255, and it is 0 after any cycle in which the port is granted or does not
@@ -180,9 +188,9 @@ SECDED and poison
 Every 32-bit word (ITCM lane, DTCM word) is stored with 7 check bits ((39,32) Hsiao code).
 
 * Single-bit error: the data is corrected in the response and an event of severity
-  ``SEV_CORRECTED`` is written. The word in the RAM is not rewritten by a read (the demand scrub
-  write-back queue and the background scrubber are not built yet); a read-modify-write or an AMO
-  writes back the corrected merged word.
+  ``SEV_CORRECTED`` is written. A read-modify-write or an AMO writes back the corrected merged
+  word. A read (read, LR, fetch) does not rewrite the word itself; while the scrubber is enabled
+  the corrected word is queued for a scrub write-back (see Scrubber).
 * Double-bit error: ``rsp.poison = 1`` when the failing word is one the request enables (any byte
   enabled in that lane; always for AMO and LR), and an event of severity ``SEV_UNCORRECTED`` is
   written. A read-modify-write or an AMO that finds a double-bit error in its word does not write
@@ -190,21 +198,79 @@ Every 32-bit word (ITCM lane, DTCM word) is stored with 7 check bits ((39,32) Hs
 * Events are written for every word read from a RAM (reads read both ITCM lanes; writes read only
   their read-modify-write lanes), whether or not the request enables it.
 
-Event format (``err_itcm_o`` and ``err_dtcm_o``), one-cycle pulses of ``valid``:
+Event format, one-cycle pulses of ``valid``. Each RAM has its own output (``err_itcm_o``,
+``err_dtcm0_o``, ``err_dtcm1_o``) and the scrubber's reads have ``err_scrub_o``; each output
+carries at most one event per cycle, so no event is merged, delayed or dropped:
 
 * ``src``: ``ERR_SRC_ITCM`` / ``ERR_SRC_DTCM``; ``hart = req.hart`` of the request that read the
-  word; ``sev`` as above (a row with a single-bit error in one lane and a double-bit error in the
-  other is ``SEV_UNCORRECTED``).
-* ITCM: one event per row read, in cycle g+2. ``addr`` = ``ItcmBase`` + row offset, plus 4 when
-  lane 0 has no error; ``syndrome[6:0]`` = lane 0 syndrome, ``syndrome[14:8]`` = lane 1 syndrome
-  (0 for a lane without error), other bits 0.
-* DTCM: ``addr`` = ``DtcmBase`` + word offset, ``syndrome[6:0]`` = syndrome. The event is in
-  cycle g+2. In each cycle the candidates are the event waiting from earlier cycles (at most one)
-  and the new events of bank 0 and bank 1; they are ranked uncorrected before corrected, then the
-  waiting one, then bank 0, then bank 1. The first is output in this cycle, the second waits for
-  the next cycle, a third is dropped. An uncorrectable event is therefore valid in g+2 (two cycles
-  after the RAM read cycle g) unless another uncorrectable event is output in that cycle; both
-  banks reporting in one cycle output two events in consecutive cycles.
+  word (0 for the scrubber); ``sev``: ``SEV_CORRECTED`` for single-bit errors only,
+  ``SEV_UNCORRECTED`` when a word read has a double-bit error (an ITCM row with a single-bit
+  error in one lane and a double-bit error in the other is ``SEV_UNCORRECTED``).
+* Timing: the event is valid in cycle g+2, where g is the grant cycle, which is also the cycle
+  in which the RAM is read (the RAM output and the decoders are in g+1, the event flop is loaded
+  at the end of g+1). The same holds for the scrubber's reads.
+* ITCM: one event per row read, both lanes folded: ``addr`` = ``ItcmBase`` + row offset, plus 4
+  when lane 0 has no error (the address names the first failing lane); ``syndrome[6:0]`` = lane 0
+  syndrome, ``syndrome[14:8]`` = lane 1 syndrome (0 for a lane without error), other bits 0.
+* DTCM: ``addr`` = ``DtcmBase`` + word offset (bank 1 included), ``syndrome[6:0]`` = syndrome,
+  other bits 0.
+* The syndrome is the recomputed check bits XOR the stored check bits (bit r for check bit r);
+  a single-bit error in data bit j has the syndrome of column j of the parity-check matrix
+  (``idscp_secded_pkg::HCol``), one in check bit r has only bit r set.
+
+Poison reaches every requester: ``rsp.poison`` is set on every port (ccd, cci, ext, cmpd, cmpi)
+under the rule above. The control core's fetch and load-store unit treat ``error`` or ``poison``
+as an access fault; the AXI subordinate answers SLVERR for either (its requests enable the bytes
+of the addressed word, so a double-bit error in that word always poisons the response).
+
+Error injection
+---------------
+
+``inj_i[k]`` (``idscp_pkg::inj_ctrl_t``, from the error-injection register block; index 0 ITCM,
+1 DTCM bank 0, 2 DTCM bank 1) arms an injection. While ``armed`` is 1, the next write of that RAM
+flips codeword bit ``bit_a`` and, when ``two`` is 1, bit ``bit_b`` of the written 39-bit lane
+codeword, and ``inj_done_o[k]`` is 1 in the cycle of that write (the register clears ``armed`` on
+it). Every write counts: full-lane writes and SCs (write in the grant cycle g), read-modify-writes
+(write in g+1), AMOs (write in g+2) and scrubber write-backs, from any port; the init engine's
+writes do not. Requests that write nothing (firewall-blocked, error answers, failed SCs, a
+read-modify-write or AMO on an uncorrectable word) do not count.
+
+* Codeword numbering: bits 0..31 are the data bits, bits 32..38 the check bits 0..6, as
+  ``idscp_secded_39_32_enc`` produces them. A bit index of 39 or more flips nothing (the write
+  still counts and pulses done).
+* ITCM: the written lane takes the flip; a write of both lanes (64-bit write) flips lane 0.
+
+Scrubber
+--------
+
+The scrubber is enabled by ``TCMCFG_SCRUB[0]``. It has two parts, both at the lowest arbitration
+priority:
+
+* Walk: it reads every ITCM row (both lanes), then every word of DTCM bank 0, then of bank 1, and
+  starts again with the ITCM. The read of the next word is requested ``interval``
+  (``TCMCFG_SCRUB[31:16]``, values below 2 act as 2) cycles after the grant of the previous
+  read, later while the write-back of the RAM to be read is still waiting, and the request stays
+  until granted (a port that keeps a RAM busy delays the walk without limit). Clearing the enable
+  stops the walk after the read in progress; the position is kept (reset: ITCM row 0).
+  ``TCMCFG_SCRUB_POS`` is the address of the next word the walk reads (ITCM: row address).
+  Findings are reported on ``err_scrub_o`` in the format above (``hart`` = 0).
+* Write-back: each RAM has one write-back entry (lanes, index, corrected data). It is filled in
+  cycle g+1 from a read granted in g that found correctable lanes which the request does not
+  rewrite: the walk's reads always, demand reads (read, LR, fetch of any port) while the
+  scrubber is enabled. A demand result is not queued while the entry is full or in the cycle in
+  which the walk's read of that RAM is granted (the walk finds the word later). The entry
+  requests a full-lane write of the corrected data of its lanes; the write-back of a RAM is
+  requested before the walk's next read of that RAM. Uncorrectable lanes are reported and never
+  written.
+* Collision: a write of any port to a lane of the entry's word, granted in any cycle from the
+  read's g+1 to the write-back grant (a write with a byte enabled in the lane, an AMO or a
+  successful SC), removes that lane from the entry; the write's value stands. The entry is
+  dropped when no lane is left. A write-back never clears a reservation.
+* ``TCMCFG_SCRUB_COUNT`` counts the lanes written back (walk and demand), saturating at
+  0xFFFF_FFFF; it is reset only by the reset.
+
+A demand single-bit error is therefore logged once (on the RAM's output) and rewritten by the
+write-back without a second event; the walk logs every erroneous word it reads.
 
 Init engine
 -----------
@@ -231,7 +297,9 @@ register               offset  reset                    fields
 ``TCMCFG_PRIV_SIZE``   0x004   ``dtcm_bytes / 8``       [D:2] window size in bytes
 ``TCMCFG_LOCK``        0x008   0                        [0] lock (write 1 to set)
 ``TCMCFG_STARVE``      0x00C   16                       [7:0] anti-starvation limit L
-``TCMCFG_SCRUB``       0x010   0                        [31:0] scrubber settings (storage only)
+``TCMCFG_SCRUB``       0x010   0                        [0] enable, [31:16] interval
+``TCMCFG_SCRUB_COUNT`` 0x014   0                        [31:0] lanes written back (RO)
+``TCMCFG_SCRUB_POS``   0x018   0                        [31:0] next word address of the walk (RO)
 ====================== ======= ======================== ========================================
 
 D = log2(``Cfg.dtcm_bytes``). Bits outside the fields read 0 and ignore writes.
@@ -242,16 +310,17 @@ D = log2(``Cfg.dtcm_bytes``). Bits outside the fields read 0 and ignore writes.
   While it is set, writes to ``PRIV_BASE`` and ``PRIV_SIZE`` are ignored and answered with
   ``error = 1``.
 * ``TCMCFG_STARVE``: a written value below 8 is stored as 8.
-* ``TCMCFG_SCRUB`` is read/write storage reserved for the background scrubber, which is not built
-  yet; it has no effect.
+* The window limit ``PRIV_BASE + PRIV_SIZE`` is computed at the write and saturates, so a window
+  that reaches past the DTCM covers every offset from ``PRIV_BASE`` to its end.
+* ``TCMCFG_SCRUB_COUNT`` and ``TCMCFG_SCRUB_POS`` are read only: a write is ignored and answered
+  with ``error = 1``. A read returns the value of the cycle in which it is accepted.
 
-Not built yet
--------------
+Not built
+---------
 
-* Background scrubber and demand scrub write-back of corrected read addresses (the arbiter has
-  the lowest-priority scrubber requester tied off).
-* Error-injection registers per RAM (the write path of each RAM has one check-bit encoder per
-  lane where an injection mask will be applied).
+* The injection registers themselves are in the error-injection register block; this unit has
+  only their ``inj_ctrl_t`` inputs. The scrubber's position is not exported as a port (the
+  status block's ``STATUS_TCM`` scrubber field is not driven from here).
 
 Microarchitecture
 =================
@@ -269,7 +338,7 @@ module                     function
 ``idscp_tcm_ctrl``         per-RAM controller: arbiter, RAM lanes, SECDED, RMW/AMO, init
 ``idscp_tcm_amo_alu``      AMO function of old word and operand
 ``idscp_tcm_resv``         LR/SC reservations
-``idscp_tcm_err_merge``    merges the two DTCM banks' events into one event per cycle
+``idscp_tcm_scrub``        scrubber walk, write-back entries, collision bookkeeping, count
 ``idscp_tcm_regs``         TCMCFG register block
 ========================== ==================================================================
 
@@ -281,7 +350,8 @@ Pipeline
   grant is the port's ready. The granted request is selected by an AND-OR mux and drives the
   RAM address, enable and, for full-lane writes, the encoded write data.
 * Cycle g+1: RAM output, one SECDED decoder per lane, correction. The port that was granted in g
-  loads its response flop from the corrected data; the error event flops load. For a
+  loads its response flop from the corrected data; the error event flops load; the scrubber's
+  write-back entry of the RAM loads correctable lanes. For a
   read-modify-write the corrected word is merged with the write data, re-encoded and written in
   this cycle (decoder, byte mux and encoder after the macro output). For an AMO the corrected
   old word is registered.
@@ -295,7 +365,7 @@ Arbiter
 ``idscp_tcm_arb`` mirrors the common ``idscp_starve_arb`` with three differences needed here: the
 starved flags are registered (the limit compare is off the grant path, which feeds the RAM
 address and enable), a block input stops every grant in busy and init cycles while waiting still
-counts, and only ext, cmpd and cmpi (and later the scrubber) have counters, so cci never
+counts, and only ext, cmpd and cmpi have counters (the scrubber has none), so cci never
 preempts the compute core.
 
 Timing
@@ -310,11 +380,37 @@ Timing
   also the byte merge and the encoder of the write data in front of the macro input; this is the
   longest RAM-output path of the subsystem and is the one to check in synthesis.
 * Cycle g+2 (AMO): 32-bit add or compare from flops, result mux, encoder, macro input.
+* Scrubber: its request valid and payload come from flops. The collision check compares the
+  index of every requester's decoded request with the write-back entry's index in parallel with
+  the arbitration; the one-hot grant only selects the result, which ends in the entry's flops, so
+  neither the write-back nor the check is on the grant path. The entry fill uses the decoder
+  outputs of g+1 like the response flops.
+* Injection: one XOR per lane after the check-bit encoder on the write data path into the macro
+  (the mask comes from register inputs, the lane select from the write enables).
 
 Verification status
 -------------------
 
-Run by the designer (scratch testbench, not the tests of record), on server-main and
+``make test TESTS=tcm`` (``dv/unit/tcm``, both configurations, Verilator 5.052 with assertions
+on, seed 1) passes. Its reference model checks every cycle; besides the items below it runs:
+
+* injection through ``inj_i``: 36 injections, one and two bits, into every RAM, by full writes,
+  ITCM one-lane writes and lane read-modify-writes, DTCM byte writes, AMOs and SCs, one index
+  past the codeword; the done cycle, the raw codeword in the RAM (the bench's own encoder and
+  column table) and the read-back event; an injection armed during the init engine;
+* scrubber: a full walk of every word at interval 2 with single and double errors in all three
+  RAMs (order, exact timing, events, write-back lanes and data, count, uncorrectable words left
+  unchanged), 3000 cycles at interval 9 with exact spacing, four collisions (a control-core store
+  in the read's g+1 and while the write-back waits behind external reads; on the ITCM a one-lane
+  store leaving the other lane's write-back), six demand write-backs (fetch, external and
+  compute reads), the read-only registers and a write to them;
+* per-RAM event outputs: the random SECDED phase with both banks reporting in one cycle.
+
+Not run: the scrubber under random port traffic (the scrub phases are directed; the random phases
+run with the scrubber disabled), demand results dropped while an entry is full, injection into a
+scrubber write-back, gate-level and synthesis timing.
+
+Run before by the designer (scratch testbench, not the tests of record), on server-main and
 bringup-min, Verilator 5 with assertions on and random initial state:
 
 * directed: fixed latency and tags on all five ports, the priority order with all five ports
@@ -328,8 +424,9 @@ bringup-min, Verilator 5 with assertions on and random initial state:
   hart's SC, ``resv_clear_i``, another hart's AMO), SECDED single and double errors on DTCM and
   ITCM (correction, poison, event address, hart and syndrome lanes, lane-selective poison, RMW
   and AMO on an uncorrectable word, write-back of a corrected RMW, both banks in one cycle);
+  these are all part of ``dv/unit/tcm`` now;
 * random: 20,000 cycles of traffic on all ports with a reference model (reads, full and partial
   writes, AMOs, LR/SC, errors, firewall hits, reservation clears), checking every response and
   firewall event and the wait bounds (observed maximum waits with L = 8: ext 9, cmpd 9, cmpi 10).
 
-Not run: reset under traffic, random SECDED injection, gate-level and synthesis timing.
+The test of record also runs reset under traffic and random SECDED errors under random traffic.

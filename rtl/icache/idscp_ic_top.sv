@@ -7,7 +7,8 @@
 // refill_done_o pulses for the waiting harts when the line is valid. req_ready_o is low only in
 // cycles in which a refill beat is written. invalidate_i clears every valid bit in one cycle.
 // Parity errors invalidate the way, answer a miss and raise a corrected error event (err_o, one
-// cycle after the answer).
+// cycle after the answer). Error injection: while inj_data_i / inj_tag_i is armed, the next
+// refill write of the data / tag array flips codeword bits; the done output pulses in that cycle.
 `include "idscp_assert.svh"
 
 module idscp_ic_top
@@ -40,7 +41,13 @@ module idscp_ic_top
     input  logic                      mem_rsp_valid_i,
     input  mem_rsp_t                  mem_rsp_i,
     // Error event
-    output err_event_t                err_o
+    output err_event_t                err_o,
+    // Error injection into the next refill write of the data and the tag array (inputs default to
+    // disarmed), done pulses in the write cycle
+    input  inj_ctrl_t                 inj_data_i = '0,
+    input  inj_ctrl_t                 inj_tag_i = '0,
+    output logic                      inj_data_done_o,
+    output logic                      inj_tag_done_o
 );
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_ic_top: illegal Cfg")
@@ -111,14 +118,40 @@ module idscp_ic_top
   end
 
   // ------------------------------------------------------------------ arrays
-  logic [ TagRamW-1:0] tag_rdata  [Ways];
-  logic [DataRamW-1:0] data_rdata [Ways];
+  logic [ TagRamW-1:0] tag_rdata     [Ways];
+  logic [DataRamW-1:0] data_rdata    [Ways];
   logic [ TagRamW-1:0] tag_wdata;
   logic [DataRamW-1:0] data_wdata;
 
-  // Even parity: the stored bit makes the XOR of the word zero.
-  assign tag_wdata  = {^wr_tag_val, wr_tag_val};
-  assign data_wdata = {^wr_data[63:32], ^wr_data[31:0], wr_data};
+  logic [ TagRamW-1:0] tag_inj_mask;
+  logic [DataRamW-1:0] data_inj_mask;
+  logic                tag_inj;
+  logic                data_inj;
+
+  // Injection masks: codeword bits bit_a and, with two, bit_b; an index past the codeword flips
+  // nothing. Data codeword: bits [63:0] the block, 64 parity of [31:0], 65 parity of [63:32];
+  // tag codeword: bits [TagW-1:0] the tag, TagW its parity.
+  always_comb begin
+    for (int unsigned i = 0; i < TagRamW; i++) begin
+      tag_inj_mask[i] = (32'(inj_tag_i.bit_a) == i) ||
+          (inj_tag_i.two && (32'(inj_tag_i.bit_b) == i));
+    end
+    for (int unsigned i = 0; i < DataRamW; i++) begin
+      data_inj_mask[i] = (32'(inj_data_i.bit_a) == i) ||
+          (inj_data_i.two && (32'(inj_data_i.bit_b) == i));
+    end
+  end
+
+  // Every refill beat writes the data array of one way; the first beat also writes the tag.
+  assign data_inj = inj_data_i.armed && wr_valid;
+  assign tag_inj = inj_tag_i.armed && wr_valid && wr_tag;
+  assign inj_data_done_o = data_inj;
+  assign inj_tag_done_o = tag_inj;
+
+  // Even parity: the stored bit makes the XOR of the word zero. The injection XOR follows the
+  // parity tree; the refill write data comes from the beat register.
+  assign tag_wdata = {^wr_tag_val, wr_tag_val} ^ (tag_inj ? tag_inj_mask : '0);
+  assign data_wdata = {^wr_data[63:32], ^wr_data[31:0], wr_data} ^ (data_inj ? data_inj_mask : '0);
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     logic way_wr;
@@ -375,5 +408,7 @@ module idscp_ic_top
   `IDSCP_ASSERT_IMPLY(RspKnown, rsp_valid_o, !$isunknown(rsp_o.hit), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(ReadyKnown, req_ready_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(ErrValidKnown, err_o.valid, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, {inj_data_done_o, inj_tag_done_o}, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(InjTagWithData, inj_tag_done_o, wr_valid, clk_i, rst_ni)
 
 endmodule

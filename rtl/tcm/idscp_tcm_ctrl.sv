@@ -3,10 +3,13 @@
 // 32-bit lane, encodes and decodes the (39,32) SECDED code, and sequences read-modify-writes,
 // AMOs and the init engine.
 // Cycle g: grant, RAM enable/address, full-lane writes with their encoded data.
-// Cycle g+1: RAM output, decode and correction; rsp_o and err_o (combinational) for the port and
-//   the error-event flops; a read-modify-write lane is merged, re-encoded and written.
+// Cycle g+1: RAM output, decode and correction; rsp_o, rd_res_o, err_o and err_scrub_o
+//   (combinational) for the port, the scrubber and the event flops; a read-modify-write lane is
+//   merged, re-encoded and written.
 // Cycle g+2: an AMO writes f(old, operand) from the registered old word.
 // Busy: no grant in g+1 after a read-modify-write, none in g+1 and g+2 after an AMO.
+// Injection: while inj_i is armed the next write (not the init engine) flips codeword bits of the
+// lowest written lane; inj_done_o pulses in that write cycle.
 // Init: after reset every row is written with zero data and valid check bits, one row per cycle;
 // no grant until init_done_i (all RAMs initialised).
 `include "idscp_assert.svh"
@@ -20,24 +23,35 @@ module idscp_tcm_ctrl #(
     parameter int unsigned RowBytesLog2 = 2,
     parameter idscp_pkg::err_src_e ErrSrc = idscp_pkg::ERR_SRC_DTCM
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
     // Decoded requests of the ports, one per arbiter requester
-    input  logic                        [ idscp_tcm_pkg::NumReq-1:0] req_valid_i,
-    input  idscp_tcm_pkg::tcm_dreq_t    [ idscp_tcm_pkg::NumReq-1:0] req_i,
-    output logic                        [ idscp_tcm_pkg::NumReq-1:0] gnt_o,
+    input  logic                        [  idscp_tcm_pkg::NumReq-1:0] req_valid_i,
+    input  idscp_tcm_pkg::tcm_dreq_t    [  idscp_tcm_pkg::NumReq-1:0] req_i,
+    output logic                        [  idscp_tcm_pkg::NumReq-1:0] gnt_o,
     // Arbitration control
-    input  logic                        [idscp_tcm_pkg::StarveW-1:0] starve_limit_i,
-    input  logic                                                     init_done_i,
+    input  logic                        [ idscp_tcm_pkg::StarveW-1:0] starve_limit_i,
+    input  logic                                                      init_done_i,
     // Granted request (grant cycle), for the reservations
-    output logic                                                     gnt_valid_o,
-    output idscp_tcm_pkg::tcm_dreq_t                                 gnt_req_o,
+    output logic                                                      gnt_valid_o,
+    output idscp_tcm_pkg::tcm_dreq_t                                  gnt_req_o,
     // Response of the request granted in the previous cycle
-    output idscp_tcm_pkg::tcm_ram_rsp_t                              rsp_o,
-    // SECDED event of the request granted in the previous cycle (combinational)
-    output idscp_pkg::err_event_t                                    err_o,
+    output idscp_tcm_pkg::tcm_ram_rsp_t                               rsp_o,
+    // Read result of the request granted in the previous cycle, for the scrubber
+    output idscp_tcm_pkg::tcm_rd_res_t                                rd_res_o,
+    // Pending scrubber write-back (index) and the lanes of it that this cycle's grant writes
+    input  logic                                                      wb_valid_i,
+    input  logic                        [    idscp_tcm_pkg::IdxW-1:0] wb_idx_i,
+    output logic                        [idscp_tcm_pkg::MaxLanes-1:0] wb_hit_o,
+    // SECDED events of the request granted in the previous cycle (combinational): demand
+    // requests on err_o, scrubber reads on err_scrub_o
+    output idscp_pkg::err_event_t                                     err_o,
+    output idscp_pkg::err_event_t                                     err_scrub_o,
+    // Error injection into the next write, done pulse in the write cycle
+    input  idscp_pkg::inj_ctrl_t                                      inj_i,
+    output logic                                                      inj_done_o,
     // This RAM's init engine is done
-    output logic                                                     init_done_o
+    output logic                                                      init_done_o
 );
 
   import idscp_pkg::*;
@@ -88,6 +102,7 @@ module idscp_tcm_ctrl #(
   // Arbitration and grant mux
   // ---------------------------------------------------------------------------------------------
   logic s1_valid_q;
+  logic s1_scrub_q;
   tcm_dreq_t s1_q;
   logic s2_amo_q;
   logic rmw_cycle;
@@ -132,8 +147,10 @@ module idscp_tcm_ctrl #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s1_scrub_q <= 1'b0;
     end else begin
       s1_valid_q <= gnt_valid;
+      s1_scrub_q <= gnt_o[ReqScrub];
     end
   end
 
@@ -154,6 +171,24 @@ module idscp_tcm_ctrl #(
   logic amo_we;
   logic [AddrBits-1:0] amo_idx;
   logic [LaneW-1:0] amo_result;
+  logic [Lanes-1:0] lane_we;
+  logic [CodeW-1:0] inj_mask;
+  logic inj_active;
+
+  // Injection mask: codeword bits bit_a and, with two, bit_b; an index past the codeword flips
+  // nothing. The controls come from registers, so the mask is settled long before the write.
+  always_comb begin
+    inj_mask = '0;
+    if (32'(inj_i.bit_a) < CodeW) begin
+      inj_mask[inj_i.bit_a] = 1'b1;
+    end
+    if (inj_i.two && (32'(inj_i.bit_b) < CodeW)) begin
+      inj_mask[inj_i.bit_b] = 1'b1;
+    end
+  end
+
+  assign inj_active = inj_i.armed && !init_busy_q;
+  assign inj_done_o = inj_active && (lane_we != '0);
 
   for (genvar l = 0; l < Lanes; l++) begin : gen_lane
     logic ram_req;
@@ -166,6 +201,8 @@ module idscp_tcm_ctrl #(
     logic dec_single;
     logic dec_double;
     logic lane_read;
+    logic inj_lane;
+    logic [CodeW-1:0] ram_wdata;
 
     // The lane was read in the grant cycle: only then is the RAM output current.
     assign lane_read = s1_valid_q && s1_q.lane_rd[l];
@@ -208,11 +245,21 @@ module idscp_tcm_ctrl #(
       end
     end
 
-    // Check-bit encoder of the lane's write data (the hook for error injection).
     idscp_secded_39_32_enc u_enc (
         .data_i(wr_word),
         .code_o(wr_code)
     );
+
+    // Injection: the lowest lane written in this cycle takes the mask (a 64-bit ITCM write:
+    // lane 0). One XOR after the encoder; the lane select comes from the write enables, which
+    // settle before the encoder output.
+    assign lane_we[l] = ram_req && ram_we;
+    if (l == 0) begin : gen_inj_first
+      assign inj_lane = inj_active && lane_we[l];
+    end else begin : gen_inj_other
+      assign inj_lane = inj_active && lane_we[l] && (lane_we[l-1:0] == '0);
+    end
+    assign ram_wdata = inj_lane ? (wr_code ^ inj_mask) : wr_code;
 
     idscp_ram_1p #(
         .Width(CodeW),
@@ -222,7 +269,7 @@ module idscp_tcm_ctrl #(
         .req_i  (ram_req),
         .we_i   (ram_we),
         .addr_i (ram_addr),
-        .wdata_i(wr_code),
+        .wdata_i(ram_wdata),
         .rdata_o(rd_code)
     );
 
@@ -306,20 +353,63 @@ module idscp_tcm_ctrl #(
     rsp_o.sc_fail = s1_q.sc && !s1_q.sc_ok;
   end
 
+  err_event_t err_ev;
+
   always_comb begin
-    err_o = '0;
-    err_o.valid = |(lane_single | lane_double);
-    err_o.src = ErrSrc;
-    err_o.sev = (|lane_double) ? SEV_UNCORRECTED : SEV_CORRECTED;
-    err_o.hart = s1_q.hart;
-    err_o.addr = ErrBase | (addr_t'(s1_q.idx[AddrBits-1:0]) << RowBytesLog2);
+    err_ev = '0;
+    err_ev.valid = |(lane_single | lane_double);
+    err_ev.src = ErrSrc;
+    err_ev.sev = (|lane_double) ? SEV_UNCORRECTED : SEV_CORRECTED;
+    err_ev.hart = s1_q.hart;
+    err_ev.addr = ErrBase | (addr_t'(s1_q.idx[AddrBits-1:0]) << RowBytesLog2);
     // A two-lane row: the address names lane 1 when lane 0 is error-free.
     if ((Lanes > 1) && !(lane_single[0] || lane_double[0])) begin
-      err_o.addr[2] = 1'b1;
+      err_ev.addr[2] = 1'b1;
     end
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (lane_single[l] || lane_double[l]) begin
-        err_o.syndrome[8*l+:SyndW] = dec_syndrome[l];
+        err_ev.syndrome[8*l+:SyndW] = dec_syndrome[l];
+      end
+    end
+  end
+
+  // Scrubber reads report on their own output; the scrubber has one read in flight at a time.
+  always_comb begin
+    err_o = err_ev;
+    err_o.valid = err_ev.valid && !s1_scrub_q;
+    err_scrub_o = err_ev;
+    err_scrub_o.valid = err_ev.valid && s1_scrub_q;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scrubber interface
+  // ---------------------------------------------------------------------------------------------
+  // Correctable lanes that the request itself does not rewrite (a read-modify-write or AMO
+  // writes its own corrected word): candidates for a write-back.
+  always_comb begin
+    rd_res_o = '0;
+    rd_res_o.scrub = s1_valid_q && s1_scrub_q;
+    rd_res_o.idx = s1_q.idx;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      rd_res_o.fix[l]  = lane_single[l] && !write_lanes[l];
+      rd_res_o.data[l] = dec_word[l];
+    end
+  end
+
+  // Collision check of a pending write-back: the lanes that this cycle's grant writes at the
+  // write-back's index (or, with no write-back pending, at the index of the read checked in this
+  // cycle). The index compare of each requester runs in parallel with the arbitration; only the
+  // one-hot grant selects the result, and the result ends in the scrubber's flops.
+  logic [IdxW-1:0] wb_cmp_idx;
+
+  assign wb_cmp_idx = wb_valid_i ? wb_idx_i : s1_q.idx;
+
+  always_comb begin
+    wb_hit_o = '0;
+    for (int unsigned i = 0; i < NumReq; i++) begin
+      if ((i != ReqScrub) && gnt_o[i] && (req_i[i].idx == wb_cmp_idx)) begin
+        wb_hit_o = wb_hit_o | req_i[i].lane_wr | req_i[i].lane_rmw |
+            {{(MaxLanes - 1) {1'b0}}, req_i[i].amo};
       end
     end
   end
@@ -339,6 +429,12 @@ module idscp_tcm_ctrl #(
                       clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_idx_range, gnt_valid, 32'(gnt_req.idx) < Depth, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_gnt_known, gnt_o, clk_i, rst_ni)
-  `IDSCP_ASSERT_KNOWN(a_err_known, err_o.valid, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_err_known, {err_o.valid, err_scrub_o.valid}, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_inj_done_known, inj_done_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_inj_not_init, init_busy_q, !inj_done_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(
+      a_scrub_no_atomic, gnt_valid && gnt_o[ReqScrub],
+      !gnt_req.amo && !gnt_req.lr && !gnt_req.sc && (gnt_req.lane_rmw == '0) && !gnt_req.resv_clr,
+      clk_i, rst_ni)
 
 endmodule

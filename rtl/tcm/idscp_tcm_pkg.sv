@@ -1,7 +1,8 @@
 // idscp_tcm_pkg: unit-private types of the TCM subsystem.
 // Requester indices of the per-RAM arbiters, the decoded request that a port hands to a RAM
 // controller (target RAM, lane enables and operation flags, computed in parallel with the
-// arbitration), and the response a RAM controller returns in the cycle after the grant.
+// arbitration), the response a RAM controller returns in the cycle after the grant, the read
+// result that the scrubber uses, and the fields of the scrubber settings register.
 package idscp_tcm_pkg;
 
   import idscp_pkg::*;
@@ -70,5 +71,28 @@ package idscp_tcm_pkg;
     logic                           error;
     logic                           sc_fail;
   } tcm_ram_rsp_t;
+
+  // Result of the read granted in the previous cycle, for the scrubber (cycle g+1).
+  typedef struct packed {
+    logic                           scrub;  // the read was the scrubber's
+    logic [MaxLanes-1:0]            fix;    // correctable lanes the request does not rewrite
+    logic [IdxW-1:0]                idx;    // row or word index of the read
+    logic [MaxLanes-1:0][LaneW-1:0] data;   // corrected lanes
+  } tcm_rd_res_t;
+
+  // TCMCFG_SCRUB fields.
+  localparam int unsigned ScrubEnableBit = 0;
+  localparam int unsigned ScrubIntervalLo = 16;
+  localparam int unsigned ScrubIntervalW = 16;
+  localparam int unsigned ScrubCountW = 32;
+
+  // Minimum number of cycles from the grant of one scrubber read to the next read request.
+  localparam int unsigned ScrubMinSpacing = 2;
+
+  // Scrubber walk: waiting for the interval, or requesting the read of the next word.
+  typedef enum logic {
+    SCRUB_WAIT = 1'b0,
+    SCRUB_READ = 1'b1
+  } scrub_state_e;
 
 endpackage

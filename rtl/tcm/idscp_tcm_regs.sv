@@ -1,8 +1,10 @@
 // idscp_tcm_regs: TCM configuration register block (TCMCFG, private register segment).
-// Private DTCM window base and size (lockable until reset), anti-starvation limit and the
-// scrubber settings word. Register-bus responder: every request is accepted (ready = 1) and
-// answered in the next cycle from flops. Writes from any master other than the control core, to a
-// locked window register or to an unmapped offset are ignored and answered with an error.
+// Private DTCM window base and size (lockable until reset), anti-starvation limit, scrubber
+// settings (enable, interval) and the scrubber's read-only status (words written back, next
+// position). Register-bus responder: every request is accepted (ready = 1) and answered in the
+// next cycle from flops. Writes from any master other than the control core, to a locked window
+// register, to a read-only register or to an unmapped offset are ignored and answered with an
+// error.
 // The window limit (base + size) is computed at the register write, so the firewall compare at the
 // TCM arbiters needs no adder; new values are in effect from the cycle after the write.
 `include "idscp_assert.svh"
@@ -11,19 +13,24 @@ module idscp_tcm_regs #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
     localparam int unsigned DtcmOffW = $clog2(Cfg.dtcm_bytes)
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
     // Register bus
-    input  logic                                               rb_req_valid_i,
-    output logic                                               rb_req_ready_o,
-    input  idscp_pkg::rb_req_t                                 rb_req_i,
-    output logic                                               rb_rsp_valid_o,
-    output idscp_pkg::rb_rsp_t                                 rb_rsp_o,
+    input  logic                                                      rb_req_valid_i,
+    output logic                                                      rb_req_ready_o,
+    input  idscp_pkg::rb_req_t                                        rb_req_i,
+    output logic                                                      rb_rsp_valid_o,
+    output idscp_pkg::rb_rsp_t                                        rb_rsp_o,
     // Configuration
-    output logic                  [              DtcmOffW-1:0] priv_base_o,
-    output logic                  [                DtcmOffW:0] priv_limit_o,
-    output logic                  [idscp_tcm_pkg::StarveW-1:0] starve_limit_o,
-    output idscp_pkg::fw_window_t                              fw_window_o
+    output logic                  [                     DtcmOffW-1:0] priv_base_o,
+    output logic                  [                       DtcmOffW:0] priv_limit_o,
+    output logic                  [       idscp_tcm_pkg::StarveW-1:0] starve_limit_o,
+    output idscp_pkg::fw_window_t                                     fw_window_o,
+    // Scrubber settings and status
+    output logic                                                      scrub_enable_o,
+    output logic                  [idscp_tcm_pkg::ScrubIntervalW-1:0] scrub_interval_o,
+    input  logic                  [   idscp_tcm_pkg::ScrubCountW-1:0] scrub_count_i,
+    input  idscp_pkg::addr_t                                          scrub_pos_i
 );
 
   import idscp_pkg::*;
@@ -47,8 +54,10 @@ module idscp_tcm_regs #(
   logic lock_d;
   logic [StarveW-1:0] starve_q;
   logic [StarveW-1:0] starve_d;
-  word_t scrub_q;
-  word_t scrub_d;
+  logic scrub_en_q;
+  logic scrub_en_d;
+  logic [ScrubIntervalW-1:0] scrub_int_q;
+  logic [ScrubIntervalW-1:0] scrub_int_d;
   logic rsp_valid_q;
   rb_rsp_t rsp_q;
   rb_rsp_t rsp_d;
@@ -61,10 +70,23 @@ module idscp_tcm_regs #(
   logic sel_lock;
   logic sel_starve;
   logic sel_scrub;
+  logic sel_count;
+  logic sel_pos;
+  logic sel_ro;
   logic sel_any;
   word_t base_word;
   word_t size_word;
   word_t starve_word;
+  word_t scrub_word;
+
+  // Window limit base + size; a window reaching past the limit's range (size up to twice the
+  // DTCM) saturates, so it still covers every offset from base to the end of the DTCM.
+  function automatic logic [DtcmOffW:0] sat_limit(logic [DtcmOffW-1:0] base,
+                                                  logic [DtcmOffW:0] size);
+    logic [DtcmOffW+1:0] sum;
+    sum = {2'b00, base} + {1'b0, size};
+    return sum[DtcmOffW+1] ? '1 : sum[DtcmOffW:0];
+  endfunction
 
   // Byte-strobe merge of a register write.
   function automatic word_t merge(word_t old, word_t wdata, logic [3:0] strb);
@@ -90,7 +112,10 @@ module idscp_tcm_regs #(
     sel_lock = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_LOCK;
     sel_starve = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_STARVE;
     sel_scrub = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_SCRUB;
-    sel_any = sel_base || sel_size || sel_lock || sel_starve || sel_scrub;
+    sel_count = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_SCRUB_COUNT;
+    sel_pos = rb_req_i.addr[RegBlockBits-1:0] == TCMCFG_SCRUB_POS;
+    sel_ro = sel_count || sel_pos;
+    sel_any = sel_base || sel_size || sel_lock || sel_starve || sel_scrub || sel_ro;
   end
 
   // Read views of the fields (other bits read 0).
@@ -101,6 +126,9 @@ module idscp_tcm_regs #(
     size_word[DtcmOffW:2] = size_q[DtcmOffW:2];
     starve_word = '0;
     starve_word[StarveW-1:0] = starve_q;
+    scrub_word = '0;
+    scrub_word[ScrubEnableBit] = scrub_en_q;
+    scrub_word[ScrubIntervalLo+:ScrubIntervalW] = scrub_int_q;
   end
 
   // Window registers and their precomputed limit: one adder, operands selected by the write.
@@ -117,16 +145,17 @@ module idscp_tcm_regs #(
       merged = merge(size_word, rb_req_i.wdata, rb_req_i.strb);
       size_d = {merged[DtcmOffW:2], 2'b00};
     end
-    limit_d = {1'b0, base_d} + size_d;
+    limit_d = sat_limit(base_d, size_d);
   end
 
   // Lock, anti-starvation limit (clamped to its minimum) and scrubber settings.
   always_comb begin
     word_t merged;
-    lock_d   = lock_q;
+    lock_d = lock_q;
     starve_d = starve_q;
-    scrub_d  = scrub_q;
-    merged   = '0;
+    scrub_en_d = scrub_en_q;
+    scrub_int_d = scrub_int_q;
+    merged = '0;
     if (wr && wr_allowed && sel_lock) begin
       merged = merge(word_t'(lock_q), rb_req_i.wdata, rb_req_i.strb);
       lock_d = lock_q || merged[LockBit];
@@ -136,7 +165,9 @@ module idscp_tcm_regs #(
       starve_d = (merged[StarveW-1:0] < StarveMin) ? StarveMin : merged[StarveW-1:0];
     end
     if (wr && wr_allowed && sel_scrub) begin
-      scrub_d = merge(scrub_q, rb_req_i.wdata, rb_req_i.strb);
+      merged = merge(scrub_word, rb_req_i.wdata, rb_req_i.strb);
+      scrub_en_d = merged[ScrubEnableBit];
+      scrub_int_d = merged[ScrubIntervalLo+:ScrubIntervalW];
     end
   end
 
@@ -149,11 +180,14 @@ module idscp_tcm_regs #(
         sel_size:   rsp_d.rdata = size_word;
         sel_lock:   rsp_d.rdata = word_t'(lock_q);
         sel_starve: rsp_d.rdata = starve_word;
-        sel_scrub:  rsp_d.rdata = scrub_q;
+        sel_scrub:  rsp_d.rdata = scrub_word;
+        sel_count:  rsp_d.rdata = word_t'(scrub_count_i);
+        sel_pos:    rsp_d.rdata = scrub_pos_i;
         default:    rsp_d.rdata = '0;
       endcase
     end
-    rsp_d.error = !sel_any || (wr && !wr_allowed) || (wr && lock_q && (sel_base || sel_size));
+    rsp_d.error = !sel_any || (wr && !wr_allowed) || (wr && lock_q && (sel_base || sel_size)) ||
+        (wr && sel_ro);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,7 +197,8 @@ module idscp_tcm_regs #(
       limit_q <= {1'b0, WindowBaseReset} + WindowSizeReset;
       lock_q <= 1'b0;
       starve_q <= StarveReset;
-      scrub_q <= '0;
+      scrub_en_q <= 1'b0;
+      scrub_int_q <= '0;
       rsp_valid_q <= 1'b0;
       rsp_q <= '0;
     end else begin
@@ -172,7 +207,8 @@ module idscp_tcm_regs #(
       limit_q <= limit_d;
       lock_q <= lock_d;
       starve_q <= starve_d;
-      scrub_q <= scrub_d;
+      scrub_en_q <= scrub_en_d;
+      scrub_int_q <= scrub_int_d;
       rsp_valid_q <= rb_req_valid_i;
       if (rb_req_valid_i) begin
         rsp_q <= rsp_d;
@@ -185,6 +221,8 @@ module idscp_tcm_regs #(
   assign priv_base_o = base_q;
   assign priv_limit_o = limit_q;
   assign starve_limit_o = starve_q;
+  assign scrub_enable_o = scrub_en_q;
+  assign scrub_interval_o = scrub_int_q;
 
   always_comb begin
     fw_window_o = '0;
@@ -194,10 +232,10 @@ module idscp_tcm_regs #(
 
   `IDSCP_STATIC_ASSERT(gen_window_check, WindowBaseReset >= DtcmOffW'(Cfg.dtcm_bytes / 2),
                        "default window inside bank 1")
-  `IDSCP_ASSERT_ONEHOT0(a_sel_onehot0, {sel_base, sel_size, sel_lock, sel_starve, sel_scrub},
-                        clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_sel_onehot0, {sel_base, sel_size, sel_lock, sel_starve, sel_scrub,
+                                        sel_count, sel_pos}, clk_i, rst_ni)
   `IDSCP_ASSERT(a_starve_min, starve_q >= StarveMin, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_limit, limit_q == ({1'b0, base_q} + size_q), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_limit, limit_q == sat_limit(base_q, size_q), clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_lock_sticky, lock_q, ##1 lock_q, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
 

@@ -2,11 +2,14 @@
 // ITCM (64-bit rows, two SECDED lanes) and DTCM (two banks of SECDED words split by the top offset
 // bit), each RAM with its own arbiter (control core > external > compute > scrubber, with
 // anti-starvation counters), the compute firewall, the AMO unit and LR/SC reservations, the init
-// engine, SECDED error events and the TCMCFG register block.
+// engine, the background scrubber with the scrub write-back, error injection, SECDED error
+// events and the TCMCFG register block.
 // TCM ports ccd, cci, ext, cmpd, cmpi: ready is the combinational grant; every granted request is
 // answered exactly TcmRspLatency = 2 cycles after the grant, from flops, never back-pressured.
 // Register bus: ready = 1, response in the next cycle.
-// Error events: SECDED in grant + 2, firewall in grant + 1, one per output per cycle.
+// Error events: one output per RAM and one for the scrubber, SECDED in grant + 2 (the RAM read
+// cycle + 2), firewall in grant + 1; each output carries at most one event per cycle, no event is
+// dropped. Injection done pulses in the write cycle.
 `include "idscp_assert.svh"
 
 module idscp_tcm_top #(
@@ -58,8 +61,13 @@ module idscp_tcm_top #(
     output logic                                          init_done_o,
     // Error events to the error management unit
     output idscp_pkg::err_event_t                         err_itcm_o,
-    output idscp_pkg::err_event_t                         err_dtcm_o,
-    output idscp_pkg::err_event_t                         err_fw_o
+    output idscp_pkg::err_event_t                         err_dtcm0_o,
+    output idscp_pkg::err_event_t                         err_dtcm1_o,
+    output idscp_pkg::err_event_t                         err_scrub_o,
+    output idscp_pkg::err_event_t                         err_fw_o,
+    // Error injection (index 0 ITCM, 1 DTCM bank 0, 2 DTCM bank 1) and done pulses
+    input  idscp_pkg::inj_ctrl_t  [                  2:0] inj_i,
+    output logic                  [                  2:0] inj_done_o
 );
 
   import idscp_pkg::*;
@@ -75,28 +83,40 @@ module idscp_tcm_top #(
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
   `IDSCP_STATIC_ASSERT(gen_latency_check, TcmRspLatency == 2, "pipeline built for latency 2")
+  `IDSCP_STATIC_ASSERT(
+      gen_inj_check,
+      (InjItcm == 32'(TGT_ITCM)) && (InjDtcm0 == 32'(TGT_DTCM0)) && (InjDtcm1 == 32'(TGT_DTCM1)),
+      "injection index order is the RAM order")
 
   // ---------------------------------------------------------------------------------------------
   // Register block
   // ---------------------------------------------------------------------------------------------
   logic [DtcmOffW-1:0] fw_base;
-  logic [  DtcmOffW:0] fw_limit;
-  logic [ StarveW-1:0] starve_limit;
+  logic [DtcmOffW:0] fw_limit;
+  logic [StarveW-1:0] starve_limit;
+  logic scrub_enable;
+  logic [ScrubIntervalW-1:0] scrub_interval;
+  logic [ScrubCountW-1:0] scrub_count;
+  addr_t scrub_pos;
 
   idscp_tcm_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rb_req_valid_i(rb_req_valid_i),
-      .rb_req_ready_o(rb_req_ready_o),
-      .rb_req_i      (rb_req_i),
-      .rb_rsp_valid_o(rb_rsp_valid_o),
-      .rb_rsp_o      (rb_rsp_o),
-      .priv_base_o   (fw_base),
-      .priv_limit_o  (fw_limit),
-      .starve_limit_o(starve_limit),
-      .fw_window_o   (fw_window_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rb_req_valid_i  (rb_req_valid_i),
+      .rb_req_ready_o  (rb_req_ready_o),
+      .rb_req_i        (rb_req_i),
+      .rb_rsp_valid_o  (rb_rsp_valid_o),
+      .rb_rsp_o        (rb_rsp_o),
+      .priv_base_o     (fw_base),
+      .priv_limit_o    (fw_limit),
+      .starve_limit_o  (starve_limit),
+      .fw_window_o     (fw_window_o),
+      .scrub_enable_o  (scrub_enable),
+      .scrub_interval_o(scrub_interval),
+      .scrub_count_i   (scrub_count),
+      .scrub_pos_i     (scrub_pos)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -186,25 +206,31 @@ module idscp_tcm_top #(
   // RAM controllers: ITCM, DTCM bank 0, DTCM bank 1
   // ---------------------------------------------------------------------------------------------
   logic [NumRams-1:0][NumReq-1:0] ram_req_valid;
-  tcm_dreq_t [NumReq-1:0] ram_req;
+  tcm_dreq_t [NumRams-1:0][NumReq-1:0] ram_req;
   logic [NumRams-1:0][NumReq-1:0] ram_gnt;
   logic [NumRams-1:0] ram_gnt_valid;
   tcm_dreq_t [NumRams-1:0] ram_gnt_req;
   err_event_t [NumRams-1:0] ram_err;
+  err_event_t [NumRams-1:0] ram_err_scrub;
   logic [NumRams-1:0] ram_init_done;
+  tcm_rd_res_t [NumRams-1:0] ram_rd_res;
+  logic [NumRams-1:0][MaxLanes-1:0] ram_wb_hit;
+  logic [NumRams-1:0] scrub_req_valid;
+  tcm_dreq_t [NumRams-1:0] scrub_req;
+  logic [NumRams-1:0] scrub_gnt;
+  logic [NumRams-1:0] scrub_wb_valid;
+  logic [NumRams-1:0][IdxW-1:0] scrub_wb_idx;
 
-  // The lowest-priority requester (the background scrubber) is not built: tied off.
+  // Requesters of each RAM: the five ports, then the scrubber (its own request per RAM).
   always_comb begin
-    ram_req_valid = '0;
-    ram_req = '0;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      ram_req[p] = port_dreq[p];
-      for (int unsigned r = 0; r < NumRams; r++) begin
+    for (int unsigned r = 0; r < NumRams; r++) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        ram_req[r][p] = port_dreq[p];
         ram_req_valid[r][p] = port_ram_req[p][r];
       end
-    end
-    for (int unsigned r = 0; r < NumRams; r++) begin
-      ram_req_valid[r][ReqScrub] = 1'b0;
+      ram_req[r][ReqScrub] = scrub_req[r];
+      ram_req_valid[r][ReqScrub] = scrub_req_valid[r];
+      scrub_gnt[r] = ram_gnt[r][ReqScrub];
     end
   end
 
@@ -228,14 +254,21 @@ module idscp_tcm_top #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .req_valid_i   (ram_req_valid[TGT_ITCM]),
-      .req_i         (ram_req),
+      .req_i         (ram_req[TGT_ITCM]),
       .gnt_o         (ram_gnt[TGT_ITCM]),
       .starve_limit_i(starve_limit),
       .init_done_i   (init_done_q),
       .gnt_valid_o   (ram_gnt_valid[TGT_ITCM]),
       .gnt_req_o     (ram_gnt_req[TGT_ITCM]),
       .rsp_o         (ram_rsp[TGT_ITCM]),
+      .rd_res_o      (ram_rd_res[TGT_ITCM]),
+      .wb_valid_i    (scrub_wb_valid[TGT_ITCM]),
+      .wb_idx_i      (scrub_wb_idx[TGT_ITCM]),
+      .wb_hit_o      (ram_wb_hit[TGT_ITCM]),
       .err_o         (ram_err[TGT_ITCM]),
+      .err_scrub_o   (ram_err_scrub[TGT_ITCM]),
+      .inj_i         (inj_i[InjItcm]),
+      .inj_done_o    (inj_done_o[InjItcm]),
       .init_done_o   (ram_init_done[TGT_ITCM])
   );
 
@@ -252,14 +285,21 @@ module idscp_tcm_top #(
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .req_valid_i   (ram_req_valid[TGT_DTCM0+b]),
-        .req_i         (ram_req),
+        .req_i         (ram_req[TGT_DTCM0+b]),
         .gnt_o         (ram_gnt[TGT_DTCM0+b]),
         .starve_limit_i(starve_limit),
         .init_done_i   (init_done_q),
         .gnt_valid_o   (ram_gnt_valid[TGT_DTCM0+b]),
         .gnt_req_o     (ram_gnt_req[TGT_DTCM0+b]),
         .rsp_o         (ram_rsp[TGT_DTCM0+b]),
+        .rd_res_o      (ram_rd_res[TGT_DTCM0+b]),
+        .wb_valid_i    (scrub_wb_valid[TGT_DTCM0+b]),
+        .wb_idx_i      (scrub_wb_idx[TGT_DTCM0+b]),
+        .wb_hit_o      (ram_wb_hit[TGT_DTCM0+b]),
         .err_o         (ram_err[TGT_DTCM0+b]),
+        .err_scrub_o   (ram_err_scrub[TGT_DTCM0+b]),
+        .inj_i         (inj_i[InjDtcm0+b]),
+        .inj_done_o    (inj_done_o[InjDtcm0+b]),
         .init_done_o   (ram_init_done[TGT_DTCM0+b])
     );
   end
@@ -273,6 +313,28 @@ module idscp_tcm_top #(
   end
 
   assign init_done_o = init_done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Background scrubber and scrub write-back
+  // ---------------------------------------------------------------------------------------------
+  idscp_tcm_scrub #(
+      .Cfg(Cfg)
+  ) u_scrub (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (scrub_enable),
+      .interval_i (scrub_interval),
+      .init_done_i(init_done_q),
+      .count_o    (scrub_count),
+      .pos_o      (scrub_pos),
+      .req_valid_o(scrub_req_valid),
+      .req_o      (scrub_req),
+      .gnt_i      (scrub_gnt),
+      .rd_res_i   (ram_rd_res),
+      .wb_valid_o (scrub_wb_valid),
+      .wb_idx_o   (scrub_wb_idx),
+      .wb_hit_i   (ram_wb_hit)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Reservations
@@ -292,24 +354,35 @@ module idscp_tcm_top #(
   // ---------------------------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------------------------
-  err_event_t err_itcm_q;
+  // One flop per RAM (demand reads) and one for the scrubber, whose single read in flight makes
+  // at most one of the three scrubber events valid per cycle (AND-OR merge).
+  err_event_t [NumRams-1:0] err_ram_q;
+  err_event_t err_scrub_q;
+  err_event_t err_scrub_d;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_itcm_q <= '0;
-    end else begin
-      err_itcm_q <= ram_err[TGT_ITCM];
+  always_comb begin
+    err_scrub_d = '0;
+    for (int unsigned r = 0; r < NumRams; r++) begin
+      if (ram_err_scrub[r].valid) begin
+        err_scrub_d = err_event_t'(err_scrub_d | ram_err_scrub[r]);
+      end
     end
   end
 
-  assign err_itcm_o = err_itcm_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_ram_q   <= '0;
+      err_scrub_q <= '0;
+    end else begin
+      err_ram_q   <= ram_err;
+      err_scrub_q <= err_scrub_d;
+    end
+  end
 
-  idscp_tcm_err_merge u_dtcm_err (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .ev_i  (ram_err[TGT_DTCM1:TGT_DTCM0]),
-      .ev_o  (err_dtcm_o)
-  );
+  assign err_itcm_o = err_ram_q[TGT_ITCM];
+  assign err_dtcm0_o = err_ram_q[TGT_DTCM0];
+  assign err_dtcm1_o = err_ram_q[TGT_DTCM1];
+  assign err_scrub_o = err_scrub_q;
 
   // Only the compute data port stores: its firewall event is the subsystem's.
   assign err_fw_o = port_fw_err[ReqCmpd];
@@ -325,7 +398,10 @@ module idscp_tcm_top #(
 
   `IDSCP_ASSERT(a_one_fw_source, !other_fw_err, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_init_done_known, init_done_o, clk_i, rst_ni)
-  `IDSCP_ASSERT_KNOWN(a_err_valid_known, {err_itcm_o.valid, err_dtcm_o.valid, err_fw_o.valid},
-                      clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_err_valid_known, {err_itcm_o.valid, err_dtcm0_o.valid, err_dtcm1_o.valid,
+                                          err_scrub_o.valid, err_fw_o.valid}, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_one_scrub_event, {ram_err_scrub[2].valid, ram_err_scrub[1].valid,
+                                            ram_err_scrub[0].valid}, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_inj_done_known, inj_done_o, clk_i, rst_ni)
 
 endmodule

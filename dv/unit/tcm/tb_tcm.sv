@@ -4,14 +4,17 @@
 //   ready of every port (decode, error answers, RAM busy cycles after read-modify-write and AMO,
 //   fixed priority ccd > cci > ext > cmpd > cmpi, wait counters and the starvation limit L),
 //   the response of every grant at g+2 (reference memory with SECDED flip masks, AMO functions,
-//   LR/SC reservations, firewall window), firewall events at g+1, ITCM events at g+2 and the
-//   DTCM event merge (uncorrected first, then waiting, bank 0, bank 1; one waits, one dropped),
-//   the register block (strobes, lock, clamp, denied writes) and the init engine timing.
-// SECDED errors are injected by flipping codeword bits of the RAM model by hierarchical access;
-// the expected syndrome is computed from the parity-check matrix of the common SECDED package.
+//   LR/SC reservations, firewall window), firewall events at g+1, ITCM, DTCM bank 0 and DTCM
+//   bank 1 events at g+2 on their own outputs, the register block (strobes, lock, clamp, denied
+//   writes, scrubber fields and status) and the init engine timing; the scrubber (walk order and
+//   timing, events at read + 2, write-back lanes and data, cancellation by colliding writes,
+//   demand write-backs, count) and the injection inputs (flipped lane, done cycle).
+// SECDED errors are injected by flipping codeword bits of the RAM model by hierarchical access
+// and through inj_i; expected syndromes and codewords come from the bench's own (39,32) model
+// (its column table, not the RTL's package or cells).
 // Phases: init and read-all, registers, random traffic, starvation bounds with two limits,
 // read-modify-write and AMO busy cycles, firewall and lock, LR/SC contention, directed and random
-// SECDED injection with the double-bit latency measurement, reset under traffic.
+// SECDED errors with the double-bit latency measurement, injection, scrubber, reset under traffic.
 `include "idscp_tb_cfg.svh"
 
 module tb_tcm;
@@ -62,8 +65,11 @@ module tb_tcm;
   fw_window_t fw_window;
   logic init_done;
   err_event_t err_itcm;
-  err_event_t err_dtcm;
+  err_event_t err_dtcm[2];
+  err_event_t err_scrub;
   err_event_t err_fw;
+  inj_ctrl_t [2:0] inj;
+  logic [2:0] inj_done;
 
   idscp_tcm_top #(
       .Cfg(Cfg)
@@ -104,8 +110,12 @@ module tb_tcm;
       .fw_window_o     (fw_window),
       .init_done_o     (init_done),
       .err_itcm_o      (err_itcm),
-      .err_dtcm_o      (err_dtcm),
-      .err_fw_o        (err_fw)
+      .err_dtcm0_o     (err_dtcm[0]),
+      .err_dtcm1_o     (err_dtcm[1]),
+      .err_scrub_o     (err_scrub),
+      .err_fw_o        (err_fw),
+      .inj_i           (inj),
+      .inj_done_o      (inj_done)
   );
 
   initial clk = 1'b0;
@@ -151,8 +161,8 @@ module tb_tcm;
   err_event_t exp_fw[int];
   err_event_t exp_itcm[int];
   err_event_t dt_new[2][int];
-  err_event_t dt_wait;
-  bit dt_wait_v;
+  err_event_t exp_scrub[int];
+  bit exp_inj[3][int];
   bit exp_rb_v;
   rb_rsp_t exp_rb;
   bit exp_rb_chk_data;
@@ -182,7 +192,32 @@ module tb_tcm;
   int unsigned n_sc_ok;
   int unsigned n_sc_fail;
   int unsigned n_amo;
-  int unsigned n_drop;
+  // Scrubber model.
+  bit sc_en;
+  int unsigned sc_int;
+  int sc_pos_ram;
+  int unsigned sc_pos_idx;
+  logic [1:0] sc_ent[3];
+  int unsigned sc_ent_idx[3];
+  int unsigned sc_count;
+  int sc_next;  // expected cycle of the next walk read (quiet mode), -1 unknown
+  bit sc_quiet;  // no port traffic: the walk timing is checked exactly
+  bit sc_fill_v[3];
+  logic [1:0] sc_fill_l[3];
+  int unsigned sc_fill_idx[3];
+  int sc_last_ram;
+  int unsigned last_sc_rd_cycle;
+  int unsigned sc_last_idx;
+  int unsigned sc_count_snap;
+  logic [31:0] sc_pos_snap;
+  int unsigned n_sc_rd;
+  int unsigned n_sc_wb;
+  int unsigned n_sc_ce;
+  int unsigned n_sc_ue;
+  int unsigned n_sc_cancel;
+  // Injection model: armed control per RAM.
+  inj_ctrl_t inj_drv[3];
+  int unsigned n_inj;
   bit chk_events_none;
 
   // Double-bit latency measurement.
@@ -195,12 +230,57 @@ module tb_tcm;
   // ---------------------------------------------------------------------------------------------
   // SECDED reference: syndrome of a flip mask from the parity-check matrix of the (39,32) code.
   // ---------------------------------------------------------------------------------------------
+  // The bench's own copy of the code's data columns (data bit 0 first); check bit r has the unit
+  // column r. Codeword: data bits 0..31, check bits 32..38.
+  localparam logic [6:0] TbCol[32] = '{
+      7'h0B,
+      7'h13,
+      7'h23,
+      7'h0D,
+      7'h15,
+      7'h25,
+      7'h45,
+      7'h19,
+      7'h29,
+      7'h49,
+      7'h31,
+      7'h51,
+      7'h61,
+      7'h0E,
+      7'h16,
+      7'h26,
+      7'h46,
+      7'h1A,
+      7'h2A,
+      7'h4A,
+      7'h32,
+      7'h52,
+      7'h62,
+      7'h1C,
+      7'h2C,
+      7'h4C,
+      7'h34,
+      7'h54,
+      7'h64,
+      7'h58,
+      7'h68,
+      7'h70
+  };
+
   function automatic logic [6:0] syn_of(input logic [38:0] f);
     logic [6:0] s;
     s = '0;
-    for (int j = 0; j < 32; j++) if (f[j]) s ^= idscp_secded_pkg::HCol[j];
+    for (int j = 0; j < 32; j++) if (f[j]) s ^= TbCol[j];
     for (int r = 0; r < 7; r++) if (f[32+r]) s ^= 7'(1 << r);
     return s;
+  endfunction
+
+  // Encoder of the bench: check bit r is the parity of the data bits whose column has bit r set.
+  function automatic logic [38:0] tb_enc(input logic [31:0] d);
+    logic [6:0] c;
+    c = '0;
+    for (int j = 0; j < 32; j++) if (d[j]) c ^= TbCol[j];
+    return {c, d};
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -306,6 +386,157 @@ module tb_tcm;
     dt_new[b][due] = e;
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // Scrubber and injection model
+  // ---------------------------------------------------------------------------------------------
+  function automatic logic [31:0] sc_pos_addr();
+    case (sc_pos_ram)
+      R_ITCM:  return ItcmBase + (sc_pos_idx << 3);
+      R_B0:    return DtcmBase + (sc_pos_idx << 2);
+      default: return DtcmBase + Cfg.dtcm_bytes / 2 + (sc_pos_idx << 2);
+    endcase
+  endfunction
+
+  // A write granted now removes the lane from a pending write-back of the same word.
+  function automatic void sc_kill(input int ram, input int unsigned idx, input int lane);
+    if ((sc_ent[ram][lane] != 0) && (sc_ent_idx[ram] == idx)) begin
+      sc_ent[ram][lane] = 0;
+      n_sc_cancel++;
+    end
+    if (sc_fill_v[ram] && (sc_fill_idx[ram] == idx)) sc_fill_l[ram][lane] = 0;
+  endfunction
+
+  // A demand read with correctable lanes: queued for a write-back in the next cycle when enabled.
+  function automatic void demand_fill(input int ram, input int unsigned idx, input logic [1:0] fix);
+    if (!sc_en || (fix == 0)) return;
+    sc_fill_v[ram]   = 1;
+    sc_fill_l[ram]   = fix;
+    sc_fill_idx[ram] = idx;
+  endfunction
+
+  function automatic logic [38:0] inj_mask(input inj_ctrl_t c);
+    logic [38:0] m;
+    m = '0;
+    if (c.bit_a < 39) m[c.bit_a] = 1;
+    if (c.two && (c.bit_b < 39)) m[c.bit_b] = 1;
+    return m;
+  endfunction
+
+  // A write of lanes (offset cycles after the grant): an armed control flips the lowest lane.
+  function automatic void inj_on_write(input int ram, input int unsigned idx,
+                                       input logic [1:0] lanes, input int unsigned offset);
+    int l;
+    if (!inj_drv[ram].armed || (exp_inj[ram].size() != 0) || (lanes == 0)) return;
+    l = lanes[0] ? 0 : 1;
+    if (ram == R_ITCM) f_itcm[idx][l] ^= inj_mask(inj_drv[ram]);
+    else f_dtcm[ram-1][idx] ^= inj_mask(inj_drv[ram]);
+    exp_inj[ram][cycle+offset] = 1;
+    n_inj++;
+  endfunction
+
+  // Scrubber activity of this cycle, from the scrubber's grants (probed): walk reads are checked
+  // against the model position and timing, write-backs against the model's entry and data.
+  task automatic scrub_model();
+    bit rd_now;
+    rd_now = 0;
+    for (int r = 0; r < 3; r++) begin
+      if (sc_fill_v[r]) begin
+        sc_fill_v[r] = 0;
+        if ((sc_ent[r] == 0) && !(u_dut.scrub_gnt[r] && (u_dut.scrub_req[r].lane_wr == 0)) &&
+            (sc_fill_l[r] != 0)) begin
+          sc_ent[r] = sc_fill_l[r];
+          sc_ent_idx[r] = sc_fill_idx[r];
+        end
+      end
+    end
+    for (int r = 0; r < 3; r++) begin
+      idscp_tcm_pkg::tcm_dreq_t q;
+      if (!u_dut.scrub_gnt[r]) continue;
+      q = u_dut.scrub_req[r];
+      if (q.lane_wr != 0) begin
+        if ((q.lane_wr != sc_ent[r]) || (q.idx != sc_ent_idx[r]))
+          fail($sformatf(
+               "scrub write-back RAM %0d idx %0d lanes %b, expected idx %0d lanes %b",
+               r,
+               q.idx,
+               q.lane_wr,
+               sc_ent_idx[r],
+               sc_ent[r]
+               ));
+        for (int l = 0; l < 2; l++) begin
+          if (!q.lane_wr[l]) continue;
+          if (r == R_ITCM) begin
+            if (q.wdata[l] != m_itcm[q.idx][32*l+:32]) fail("scrub write-back data (ITCM)");
+            f_itcm[q.idx][l] = '0;
+          end else begin
+            if (q.wdata[0] != m_dtcm[r-1][q.idx]) fail("scrub write-back data (DTCM)");
+            f_dtcm[r-1][q.idx] = '0;
+          end
+          sc_count++;
+        end
+        inj_on_write(r, q.idx, q.lane_wr, 0);
+        sc_ent[r] = 0;
+        n_sc_wb++;
+        if (sc_quiet && (sc_next >= 0) && (r == sc_pos_ram) && (sc_next <= int'(cycle)))
+          sc_next = cycle + 1;
+      end else begin
+        err_event_t ev;
+        int nel[2];
+        logic [6:0] sy[2];
+        int nl;
+        if ((r != sc_pos_ram) || (q.idx != sc_pos_idx))
+          fail($sformatf(
+               "scrub read RAM %0d idx %0d, expected RAM %0d idx %0d",
+               r,
+               q.idx,
+               sc_pos_ram,
+               sc_pos_idx
+               ));
+        if (sc_quiet && (sc_next >= 0) && (int'(cycle) != sc_next))
+          fail($sformatf("scrub read at cycle %0d, expected %0d", cycle, sc_next));
+        if (sc_ent[r] != 0) fail("scrub read while the RAM's write-back is pending");
+        rd_now = 1;
+        n_sc_rd++;
+        sc_last_ram = r;
+        sc_last_idx = q.idx;
+        last_sc_rd_cycle = cycle;
+        nl = (r == R_ITCM) ? 2 : 1;
+        for (int l = 0; l < 2; l++) begin
+          logic [38:0] f;
+          f = '0;
+          if (l < nl) f = (r == R_ITCM) ? f_itcm[q.idx][l] : f_dtcm[r-1][q.idx];
+          nel[l] = $countones(f);
+          sy[l]  = syn_of(f);
+          if (nel[l] == 1) sc_ent[r][l] = 1;
+        end
+        sc_ent_idx[r] = q.idx;
+        if ((nel[0] != 0) || (nel[1] != 0)) begin
+          ev = '0;
+          ev.valid = 1;
+          ev.src = (r == R_ITCM) ? ERR_SRC_ITCM : ERR_SRC_DTCM;
+          ev.sev = ((nel[0] >= 2) || (nel[1] >= 2)) ? SEV_UNCORRECTED : SEV_CORRECTED;
+          ev.hart = '0;
+          ev.addr = sc_pos_addr() + (((r == R_ITCM) && (nel[0] == 0)) ? 32'h4 : 32'h0);
+          ev.syndrome = (r == R_ITCM) ? {1'b0, sy[1], 1'b0, sy[0]} : {9'h0, sy[0]};
+          exp_scrub[cycle+2] = ev;
+          if (ev.sev == SEV_CORRECTED) n_sc_ce++;
+          else n_sc_ue++;
+        end
+        // Advance the model position.
+        if (sc_pos_idx == ((r == R_ITCM) ? ItcmRows - 1 : BankWords - 1)) begin
+          sc_pos_idx = 0;
+          sc_pos_ram = (r + 1) % 3;
+        end else sc_pos_idx++;
+        sc_next = cycle + ((sc_int > 2) ? sc_int : 2);
+      end
+    end
+    if (sc_quiet && sc_en && (sc_next >= 0) && (int'(cycle) == sc_next) && !rd_now) begin
+      // Blocked only by the write-back of the RAM the walk reads next.
+      if (sc_ent[sc_pos_ram] == 0) fail($sformatf("scrub read missing at cycle %0d", cycle));
+      sc_next = cycle + 1;
+    end
+  endtask
+
   // Perform a granted request on the reference model; returns the expected response.
   function automatic void perform(input int p, input tcm_req_t r, input dec_t d, input bit sc_ok_in,
                                   output tcm_rsp_t e, output logic [63:0] mask);
@@ -351,22 +582,33 @@ module tb_tcm;
         end
       end
       if (r.op == TCM_OP_READ) begin
+        logic [1:0] fix;
         e.rdata = m_itcm[d.idx];
         for (int l = 0; l < 2; l++) begin
+          fix[l] = (nel[l] == 1);
           if (nel[l] >= 2) begin
             mask[32*l+:32] = '0;
             if (r.be[4*l+:4] != 0) e.poison = 1;
           end
         end
+        demand_fill(R_ITCM, d.idx, fix);
       end else begin
+        logic [1:0] wg;
+        logic [1:0] wg1;
+        wg   = '0;
+        wg1  = '0;
         mask = '0;
         for (int l = 0; l < 2; l++) begin
           logic [3:0] bl;
           bl = r.be[4*l+:4];
-          if (bl != 0) last_wr[wkey(R_ITCM, d.idx)] = cycle;
+          if (bl != 0) begin
+            last_wr[wkey(R_ITCM, d.idx)] = cycle;
+            sc_kill(R_ITCM, d.idx, l);
+          end
           if (bl == 4'hF) begin
             m_itcm[d.idx][32*l+:32] = r.wdata[32*l+:32];
             f_itcm[d.idx][l] = '0;
+            wg[l] = 1;
           end else if (bl != 0) begin
             if (nel[l] >= 2) begin
               e.error  = 1;
@@ -374,9 +616,11 @@ module tb_tcm;
             end else begin
               m_itcm[d.idx][32*l+:32] = merge(m_itcm[d.idx][32*l+:32], r.wdata[32*l+:32], bl);
               f_itcm[d.idx][l] = '0;
+              wg1[l] = 1;
             end
           end
         end
+        inj_on_write(R_ITCM, d.idx, (wg != 0) ? wg : wg1, (wg != 0) ? 0 : 1);
       end
       if ((nel[0] != 0) || (nel[1] != 0)) begin
         ie = '0;
@@ -420,6 +664,7 @@ module tb_tcm;
       case (r.op)
         TCM_OP_READ, TCM_OP_LR: begin
           e.rdata = {w, w};
+          demand_fill(d.ram, d.idx, {1'b0, ne == 1});
           if (ne >= 2) begin
             mask = '0;
             if ((r.op == TCM_OP_LR) || (bl != 0)) e.poison = 1;
@@ -434,10 +679,12 @@ module tb_tcm;
           if (bl != 0) begin
             resv_kill(wa);
             last_wr[wkey(d.ram, d.idx)] = cycle;
+            sc_kill(d.ram, d.idx, 0);
           end
           if (bl == 4'hF) begin
             m_dtcm[b][d.idx] = r.wdata[32*r.addr[2]+:32];
             f_dtcm[b][d.idx] = '0;
+            inj_on_write(d.ram, d.idx, 2'b01, 0);
           end else if (bl != 0) begin
             if (ne >= 2) begin
               e.error  = 1;
@@ -445,6 +692,7 @@ module tb_tcm;
             end else begin
               m_dtcm[b][d.idx] = merge(w, r.wdata[32*r.addr[2]+:32], bl);
               f_dtcm[b][d.idx] = '0;
+              inj_on_write(d.ram, d.idx, 2'b01, 1);
             end
           end
         end
@@ -452,6 +700,7 @@ module tb_tcm;
           n_amo++;
           resv_kill(wa);
           last_wr[wkey(d.ram, d.idx)] = cycle;
+          sc_kill(d.ram, d.idx, 0);
           mask = '0;
           mask[32*r.addr[2]+:32] = '1;
           e.rdata = {w, w};
@@ -462,6 +711,7 @@ module tb_tcm;
           end else begin
             m_dtcm[b][d.idx] = amo_f(r.amo, w, r.wdata[32*r.addr[2]+:32]);
             f_dtcm[b][d.idx] = '0;
+            inj_on_write(d.ram, d.idx, 2'b01, 2);
           end
         end
         default: begin  // SC
@@ -470,8 +720,10 @@ module tb_tcm;
             n_sc_ok++;
             resv_kill(wa);
             last_wr[wkey(d.ram, d.idx)] = cycle;
+            sc_kill(d.ram, d.idx, 0);
             m_dtcm[b][d.idx] = r.wdata[32*r.addr[2]+:32];
             f_dtcm[b][d.idx] = '0;
+            inj_on_write(d.ram, d.idx, 2'b01, 0);
           end else begin
             n_sc_fail++;
             e.sc_fail = 1;
@@ -518,12 +770,12 @@ module tb_tcm;
     smask = ((32'h1 << (DtcmLog2 + 1)) - 1) & ~32'h3;
     wr_ok = q.write && (q.master == RB_MST_CC);
     if (!((o == 12'h000) || (o == 12'h004) || (o == 12'h008) || (o == 12'h00C) ||
-          (o == 12'h010))) begin
+          (o == 12'h010) || (o == 12'h014) || (o == 12'h018))) begin
       e.error = 1;
       chk = 0;
       return;
     end
-    if (q.write && (q.master != RB_MST_CC)) begin
+    if (q.write && ((q.master != RB_MST_CC) || (o == 12'h014) || (o == 12'h018))) begin
       e.error = 1;
       chk = 0;
       return;
@@ -561,10 +813,17 @@ module tb_tcm;
         end
         e.rdata = {24'h0, r_starve};
       end
-      default: begin
-        if (wr_ok) r_scrub = wmerge(r_scrub, q.wdata, q.strb);
+      12'h010: begin
+        if (wr_ok) begin
+          r_scrub = wmerge(r_scrub, q.wdata, q.strb) & 32'hFFFF_0001;
+          sc_en   = r_scrub[0];
+          sc_int  = r_scrub[31:16];
+          sc_next = -1;
+        end
         e.rdata = r_scrub;
       end
+      12'h014: e.rdata = sc_count_snap;
+      default: e.rdata = sc_pos_snap;
     endcase
     if (q.write) chk = 0;  // read data of a write is not specified
   endfunction
@@ -600,9 +859,21 @@ module tb_tcm;
     exp_itcm.delete();
     dt_new[0].delete();
     dt_new[1].delete();
-    dt_wait_v = 0;
-    exp_rb_v  = 0;
-    rb_have   = 0;
+    exp_scrub.delete();
+    for (int r = 0; r < 3; r++) begin
+      exp_inj[r].delete();
+      inj_drv[r] = '0;
+      sc_ent[r] = 0;
+      sc_fill_v[r] = 0;
+    end
+    sc_en = 0;
+    sc_int = 0;
+    sc_pos_ram = R_ITCM;
+    sc_pos_idx = 0;
+    sc_count = 0;
+    sc_next = -1;
+    exp_rb_v = 0;
+    rb_have = 0;
     last_wr.delete();
     reg_reset();
     exp_init = 0;
@@ -818,7 +1089,8 @@ module tb_tcm;
       req[p] = have[p] ? cur[p] : tcm_req_t'($urandom);
     end
     rb_valid = rb_have;
-    rb_req = rb_cur;
+    rb_req   = rb_cur;
+    for (int r = 0; r < 3; r++) inj[r] = inj_drv[r];
     resv_clear = resv_clear_next;
     resv_clear_next = '0;
     // Random SECDED injection into hot words that no write touched in the last cycles.
@@ -919,8 +1191,6 @@ module tb_tcm;
     // ---- events due now
     begin
       err_event_t e;
-      err_event_t c[3];
-      int nc;
       e = '0;
       if (exp_fw.exists(cycle)) begin
         e = exp_fw[cycle];
@@ -937,33 +1207,26 @@ module tb_tcm;
         meas_lat_itcm = cycle - meas_read_cycle;
         meas_ram = -1;
       end
-      // DTCM merge: uncorrected first, then the waiting one, bank 0, bank 1.
-      nc = 0;
-      for (int pass = 0; pass < 2; pass++) begin
-        err_sev_e want;
-        want = (pass == 0) ? SEV_UNCORRECTED : SEV_CORRECTED;
-        if (dt_wait_v && (dt_wait.sev == want)) begin
-          c[nc] = dt_wait;
-          nc++;
+      // DTCM: one output per bank, every event at g+2.
+      for (int b = 0; b < 2; b++) begin
+        e = '0;
+        if (dt_new[b].exists(cycle)) begin
+          e = dt_new[b][cycle];
+          dt_new[b].delete(cycle);
         end
-        for (int b = 0; b < 2; b++) begin
-          if (dt_new[b].exists(cycle) && (dt_new[b][cycle].sev == want)) begin
-            c[nc] = dt_new[b][cycle];
-            nc++;
-          end
+        if (!ev_eq(err_dtcm[b], e))
+          fail($sformatf("err_dtcm%0d_o %p, expected %p", b, err_dtcm[b], e));
+        if ((meas_ram == R_B0 + b) && err_dtcm[b].valid && (meas_read_cycle >= 0)) begin
+          meas_lat_dtcm = cycle - meas_read_cycle;
+          meas_ram = -1;
         end
       end
-      dt_new[0].delete(cycle);
-      dt_new[1].delete(cycle);
-      e = (nc > 0) ? c[0] : err_event_t'('0);
-      dt_wait_v = (nc > 1);
-      if (nc > 1) dt_wait = c[1];
-      if (nc > 2) n_drop++;
-      if (!ev_eq(err_dtcm, e)) fail($sformatf("err_dtcm_o %p, expected %p", err_dtcm, e));
-      if ((meas_ram == R_B0 || meas_ram == R_B1) && err_dtcm.valid && (meas_read_cycle >= 0)) begin
-        meas_lat_dtcm = cycle - meas_read_cycle;
-        meas_ram = -1;
+      e = '0;
+      if (exp_scrub.exists(cycle)) begin
+        e = exp_scrub[cycle];
+        exp_scrub.delete(cycle);
       end
+      if (!ev_eq(err_scrub, e)) fail($sformatf("err_scrub_o %p, expected %p", err_scrub, e));
     end
     // ---- register block
     if (rb_rsp_valid != exp_rb_v)
@@ -992,6 +1255,9 @@ module tb_tcm;
           (resv_a[cur[p].hart] == cur[p].addr[31:2]);
     end
     for (int r = 0; r < 3; r++) if (busy_cnt[r] != 0) busy_cnt[r]--;
+    sc_count_snap = sc_count;
+    sc_pos_snap   = sc_pos_addr();
+    scrub_model();
     for (int p = 0; p < NP; p++) begin
       if (gnt[p]) begin
         tcm_rsp_t e;
@@ -1018,6 +1284,17 @@ module tb_tcm;
         if (exp_init && have[p] && !d[p].errans && (d[p].ram == r) && !gnt[p]) begin
           if (wcnt[r][p] < 255) wcnt[r][p]++;
         end else wcnt[r][p] = 0;
+      end
+    end
+    // Injection done pulses (a full write's flip is in its grant cycle).
+    for (int r = 0; r < 3; r++) begin
+      bit ed;
+      ed = exp_inj[r].exists(cycle);
+      if (inj_done[r] != ed)
+        fail($sformatf("inj_done_o[%0d] %0b, expected %0b", r, inj_done[r], ed));
+      if (ed) begin
+        exp_inj[r].delete(cycle);
+        inj_drv[r].armed = 0;  // the register clears itself after the done pulse
       end
     end
     // Register access: accepted now, answered next cycle.
@@ -1139,7 +1416,10 @@ module tb_tcm;
       if (have[p] || (dq[p].size() != 0) || (exp_rsp[p].size() != 0)) return 0;
     end
     return !rb_have && !exp_rb_v && (exp_fw.size() == 0) && (exp_itcm.size() == 0) &&
-        (dt_new[0].size() == 0) && (dt_new[1].size() == 0) && !dt_wait_v;
+        (dt_new[0].size() == 0) && (dt_new[1].size() == 0) && (exp_scrub.size() == 0) &&
+        (exp_inj[0].size() == 0) && (exp_inj[1].size() == 0) && (exp_inj[2].size() == 0) &&
+        (sc_ent[0] == 0) && (sc_ent[1] == 0) && (sc_ent[2] == 0) && !sc_fill_v[0] &&
+        !sc_fill_v[1] && !sc_fill_v[2];
   endfunction
 
   task automatic drain();
@@ -1215,8 +1495,8 @@ module tb_tcm;
     repeat (hold) begin
       @(negedge clk);
       #1;
-      if ((rsp_valid != 0) || init_done || err_itcm.valid || err_dtcm.valid || err_fw.valid ||
-          rb_rsp_valid)
+      if ((rsp_valid != 0) || init_done || err_itcm.valid || err_dtcm[0].valid ||
+          err_dtcm[1].valid || err_scrub.valid || err_fw.valid || rb_rsp_valid || (inj_done != 0))
         fail("outputs active during reset");
     end
     @(negedge clk);
@@ -1268,6 +1548,10 @@ module tb_tcm;
     rb_do(RB_MST_CC, 12'h010, 0, 4'hF, 0, o);
     rb_do(RB_MST_CC, 12'h014, 0, 4'hF, 0, o);
     rb_do(RB_MST_CC, 12'h014, 1, 4'hF, 32'h1, o);
+    if (!o.error) fail("write to TCMCFG_SCRUB_COUNT accepted");
+    rb_do(RB_MST_CC, 12'h018, 0, 4'hF, 0, o);
+    rb_do(RB_MST_CC, 12'h018, 1, 4'hF, 32'h8, o);
+    rb_do(RB_MST_CC, 12'h01C, 0, 4'hF, 0, o);
     rb_do(RB_MST_CC, 12'h800, 0, 4'hF, 0, o);
     rb_do(RB_MST_EXT, 12'h010, 1, 4'hF, 32'h1234_5678, o);
     rb_do(RB_MST_DBG, 12'h00C, 1, 4'hF, 32'h20, o);
@@ -1624,11 +1908,247 @@ module tb_tcm;
     drain();
   endtask
 
+  // Raw codeword of a RAM word: the bench's encoding of the model data with the model flip mask.
+  task automatic check_raw(input int ram, input int unsigned idx, input int lane);
+    logic [38:0] raw;
+    logic [38:0] exp;
+    case (ram)
+      R_ITCM: begin
+        raw = (lane == 0) ? u_dut.u_itcm.gen_lane[0].u_ram.g_flops.mem_q[idx] :
+            u_dut.u_itcm.gen_lane[1].u_ram.g_flops.mem_q[idx];
+        exp = tb_enc(m_itcm[idx][32*lane+:32]) ^ f_itcm[idx][lane];
+      end
+      R_B0: begin
+        raw = u_dut.gen_dtcm_bank[0].u_bank.gen_lane[0].u_ram.g_flops.mem_q[idx];
+        exp = tb_enc(m_dtcm[0][idx]) ^ f_dtcm[0][idx];
+      end
+      default: begin
+        raw = u_dut.gen_dtcm_bank[1].u_bank.gen_lane[0].u_ram.g_flops.mem_q[idx];
+        exp = tb_enc(m_dtcm[1][idx]) ^ f_dtcm[1][idx];
+      end
+    endcase
+    if (raw != exp)
+      fail($sformatf("RAM %0d idx %0d lane %0d codeword %h, expected %h", ram, idx, lane, raw, exp
+           ));
+  endtask
+
+  // Injection through inj_i: one and two bits into each RAM, by full writes, lane writes,
+  // read-modify-writes, AMOs and SCs; the done cycle, the raw codeword and the read-back events
+  // are checked against the model.
+  task automatic phase_inject();
+    tcm_rsp_t o;
+    logic [31:0] ad[3];
+    ad[R_ITCM] = ItcmBase + 32'h200;
+    ad[R_B0] = DtcmBase + 32'h200;
+    ad[R_B1] = DtcmBase + Cfg.dtcm_bytes / 2 + 32'h200;
+    mode = M_IDLE;
+    for (int k = 0; k < 36; k++) begin
+      int r;
+      int v;
+      inj_ctrl_t c;
+      dec_t dd;
+      tcm_req_t q;
+      r = k % 3;
+      v = (k / 3) % 4;
+      c = '0;
+      c.armed = 1;
+      c.two = (k / 12) != 1;
+      c.bit_a = 6'($urandom % 39);
+      do c.bit_b = 6'($urandom % 39); while (c.bit_b == c.bit_a);
+      if (k == 35) c.bit_a = 6'd45;  // past the codeword: flips nothing but bit_b
+      if (k >= 24) c.two = ($urandom % 2);
+      inj_drv[r] = c;
+      if (r == R_ITCM) begin
+        case (v)
+          0: q = mk(P_CCD, TCM_OP_WRITE, ad[r], 8'hFF, {$urandom, $urandom}, 0);
+          1: q = mk(P_EXT, TCM_OP_WRITE, ad[r], 8'hF0, {$urandom, $urandom}, 0);
+          2: q = mk(P_CCD, TCM_OP_WRITE, ad[r], 8'h01, {$urandom, $urandom}, 0);
+          default: q = mk(P_EXT, TCM_OP_WRITE, ad[r], 8'h3F, {$urandom, $urandom}, 0);
+        endcase
+        do_req((v % 2) ? P_EXT : P_CCD, q, o);
+      end else begin
+        case (v)
+          0: do_req(P_CCD, mk(P_CCD, TCM_OP_WRITE, ad[r], 8'h0F, {$urandom, $urandom}, 0), o);
+          1: do_req(P_EXT, mk(P_EXT, TCM_OP_WRITE, ad[r], 8'h06, {$urandom, $urandom}, 0), o);
+          2: begin
+            q = mk(P_CMPD, TCM_OP_AMO, ad[r], 8'h00, {$urandom, $urandom}, 1);
+            q.amo = AMO_ADD;
+            do_req(P_CMPD, q, o);
+          end
+          default: begin
+            do_req(P_CMPD, mk(P_CMPD, TCM_OP_LR, ad[r], 8'h00, '0, 1), o);
+            do_req(P_CMPD, mk(P_CMPD, TCM_OP_SC, ad[r], 8'h00, {$urandom, $urandom}, 1), o);
+          end
+        endcase
+      end
+      drain();
+      if (inj_drv[r].armed) fail($sformatf("injection into RAM %0d not done", r));
+      q = '0;
+      q.addr = ad[r];
+      dd = decode(P_CCD, q);
+      check_raw(r, dd.idx, 0);
+      if (r == R_ITCM) check_raw(r, dd.idx, 1);
+      // Read back: corrected or poisoned, with the event the model computes.
+      do_req(P_CCD, mk(P_CCD, TCM_OP_READ, ad[r], 8'hFF, '0, 0), o);
+      do_req(P_CCD, mk(P_CCD, TCM_OP_WRITE, ad[r], 8'hFF, '0, 0), o);
+      drain();
+    end
+    $display("inject: %0d injections through inj_i checked", n_inj);
+  endtask
+
+  // Wait until the walk has read the given word (model view).
+  task automatic wait_scrub_read(input int ram, input int unsigned idx);
+    int unsigned n;
+    n = 0;
+    do begin
+      step();
+      n++;
+      if (n > 200000) fail("scrubber did not reach the word");
+    end while (!((sc_last_ram == ram) && (sc_last_idx == idx) && (n_sc_rd != 0) &&
+                 (last_sc_rd_cycle == cycle)));
+  endtask
+
+  task automatic phase_scrub();
+    rb_rsp_t q;
+    tcm_rsp_t o;
+    int unsigned walk;
+    int unsigned c0;
+    int unsigned t;
+    mode = M_IDLE;
+    walk = ItcmRows + 2 * BankWords;
+    // Full walk at interval 2 with single and double errors in every RAM.
+    flip_itcm(3, 0, rand_flips(1));
+    flip_itcm(5, 1, rand_flips(1));
+    flip_itcm(7, 0, rand_flips(1));
+    flip_itcm(7, 1, rand_flips(2));
+    flip_itcm(ItcmRows - 1, 1, rand_flips(2));
+    flip_dtcm(0, 2, rand_flips(1));
+    flip_dtcm(0, BankWords - 1, rand_flips(2));
+    flip_dtcm(1, 0, rand_flips(1));
+    flip_dtcm(1, 9, rand_flips(2));
+    flip_dtcm(1, BankWords - 1, rand_flips(1));
+    sc_quiet = 1;
+    c0 = sc_count;
+    rb_do(RB_MST_CC, 12'h010, 1, 4'hF, 32'h0002_0001, q);
+    while (n_sc_rd < walk + 4) step();
+    if (sc_count - c0 != 6) fail($sformatf("scrub count %0d, expected 6", sc_count - c0));
+    if ((f_itcm[3][0] | f_itcm[5][1] | f_itcm[7][0] | f_dtcm[0][2] | f_dtcm[1][0]) != 0)
+      fail("corrected word not written back");
+    if ((f_itcm[7][1] == 0) || (f_dtcm[1][9] == 0)) fail("uncorrectable word changed");
+    check_raw(R_ITCM, 7, 0);
+    check_raw(R_ITCM, 7, 1);
+    check_raw(R_B0, BankWords - 1, 0);
+    check_raw(R_B1, 9, 0);
+    check_raw(R_B1, BankWords - 1, 0);
+    // Interval 9: exact spacing (checked every cycle by the model).
+    rb_do(RB_MST_CC, 12'h010, 1, 4'hF, 32'h0009_0001, q);
+    run(3000);
+    rb_do(RB_MST_CC, 12'h010, 1, 4'hF, 32'h0009_0000, q);
+    drain();
+    rb_do(RB_MST_CC, 12'h014, 0, 4'hF, 0, q);
+    rb_do(RB_MST_CC, 12'h018, 0, 4'hF, 0, q);
+    sc_quiet = 0;
+    // Collisions: a control-core store to the word between the scrubber's read and its
+    // write-back. In the fill cycle (store granted at read + 1), and while the write-back waits
+    // behind other reads of the RAM (store later); on the ITCM a store to one lane of a row whose
+    // two lanes are correctable leaves the other lane's write-back.
+    for (int k = 0; k < 4; k++) begin
+      int ram;
+      int unsigned idx;
+      logic [31:0] a;
+      logic [31:0] other;
+      ram = (k < 2) ? R_B0 + k : R_ITCM;
+      rb_do(RB_MST_CC, 12'h010, 1, 4'hF, 32'h0000_0000, q);
+      drain();
+      if ((sc_pos_ram == ram) && (sc_pos_idx + 8 < ((ram == R_ITCM) ? ItcmRows : BankWords)))
+        idx = sc_pos_idx + 6;
+      else idx = 6;
+      if (ram == R_ITCM) begin
+        a = ItcmBase + (idx << 3);
+        other = a + 32'h40;
+        flip_itcm(idx, 0, rand_flips(1));
+        flip_itcm(idx, 1, rand_flips(1));
+      end else begin
+        a = DtcmBase + ((ram == R_B1) ? Cfg.dtcm_bytes / 2 : 0) + (idx << 2);
+        other = a + 32'h40;
+        flip_dtcm(ram - 1, idx, rand_flips(1));
+      end
+      rb_do(RB_MST_CC, 12'h010, 1, 4'hF, 32'h0002_0001, q);
+      wait_scrub_read(ram, idx);
+      if (k % 2 == 0) begin
+        issue(P_CCD, mk(
+              P_CCD, TCM_OP_WRITE, a, (ram == R_ITCM) ? 8'hF0 : 8'hFF, 64'hA5A5_0000 + k, 0));
+      end else begin
+        for (int i = 0; i < 4; i++) issue(P_EXT, mk(P_EXT, TCM_OP_READ, other, 8'hFF, '0, 0));
+        step();
+        step();
+        issue(P_CCD, mk(
+              P_CCD, TCM_OP_WRITE, a, (ram == R_ITCM) ? 8'h0F : 8'hFF, 64'h5A5A_0000 + k, 0));
+      end
+      t = n_sc_cancel;
+      drain();
+      rb_do(RB_MST_CC, 12'h010, 1, 4'hF, 32'h0000_0000, q);
+      drain();
+      if (n_sc_cancel == t) fail("collision did not cancel the write-back");
+      do_req(P_CMPD, mk(P_CMPD, TCM_OP_READ, a, 8'hFF, '0, 1), o);
+      if ((ram == R_ITCM) && ((f_itcm[idx][0] | f_itcm[idx][1]) != 0))
+        fail("ITCM lane write-back after a one-lane store missing");
+      drain();
+    end
+    // Demand write-back: a corrected demand read queues the word; it is rewritten without
+    // another event, and counted. The walk runs at the longest interval.
+    rb_do(RB_MST_CC, 12'h010, 1, 4'hF, 32'hFFFF_0001, q);
+    // The walk reads its first word right after the enable; a demand result in the cycle of a
+    // walk read is not queued, so the demand reads start after it.
+    run(8);
+    for (int k = 0; k < 6; k++) begin
+      int ram;
+      logic [31:0] a;
+      int unsigned idx;
+      t   = sc_count;
+      ram = k % 3;
+      idx = 20 + k;
+      if (ram == R_ITCM) begin
+        a = ItcmBase + (idx << 3);
+        flip_itcm(idx, k % 2, rand_flips(1));
+        do_req(P_CCI, mk(P_CCI, TCM_OP_READ, a, 8'hFF, '0, 0), o);
+      end else begin
+        a = DtcmBase + ((ram == R_B1) ? Cfg.dtcm_bytes / 2 : 0) + (idx << 2);
+        flip_dtcm(ram - 1, idx, rand_flips(1));
+        begin
+          int p;
+          p = (k < 3) ? P_EXT : P_CMPD;
+          do_req(p, mk(p, TCM_OP_READ, a, 8'hFF, '0, 1), o);
+        end
+      end
+      drain();
+      if (sc_count != t + 1)
+        fail($sformatf("demand write-back %0d not counted (%0d)", k, sc_count - t));
+      do_req(P_CCD, mk(P_CCD, TCM_OP_READ, a, 8'hFF, '0, 0), o);
+      drain();
+    end
+    rb_do(RB_MST_CC, 12'h010, 1, 4'hF, 32'h0000_0000, q);
+    drain();
+    rb_do(RB_MST_CC, 12'h014, 0, 4'hF, 0, q);
+    // Clean the uncorrectable words.
+    issue(P_CCD, mk(P_CCD, TCM_OP_WRITE, ItcmBase + (7 << 3), 8'hFF, '0, 0));
+    issue(P_CCD, mk(P_CCD, TCM_OP_WRITE, ItcmBase + ((ItcmRows - 1) << 3), 8'hFF, '0, 0));
+    issue(P_CCD, mk(P_CCD, TCM_OP_WRITE, DtcmBase + ((BankWords - 1) << 2), 8'hFF, '0, 0));
+    issue(P_CCD, mk(P_CCD, TCM_OP_WRITE, DtcmBase + Cfg.dtcm_bytes / 2 + (9 << 2), 8'hFF, '0, 0));
+    drain();
+    $display("scrub: %0d reads, %0d write-backs, %0d corrected and %0d uncorrectable found",
+             n_sc_rd, n_sc_wb, n_sc_ce, n_sc_ue);
+    $display("scrub: %0d write-backs cancelled by colliding writes, count %0d", n_sc_cancel,
+             sc_count);
+  endtask
+
   task automatic phase_reset();
     mode = M_RANDOM;
     for (int p = 0; p < NP; p++) rate[p] = 80;
     run(500);
     do_reset(3);
+    // An armed injection during init: the init engine's writes are excluded.
+    inj_drv[R_ITCM] = '{armed: 1'b1, two: 1'b0, bit_a: 6'd7, bit_b: 6'd0};
     wait_init();
     // Sample reads after the reset: all zero, registers at reset values (checked by the model).
     phase_regs();
@@ -1687,8 +2207,9 @@ module tb_tcm;
     phase_resv();
     $display("resv: SC success %0d, SC fail %0d, AMOs %0d", n_sc_ok, n_sc_fail, n_amo);
     phase_secded();
-    $display("secded: corrected events %0d, uncorrected %0d, dropped by the merge %0d", n_ce, n_ue,
-             n_drop);
+    $display("secded: corrected events %0d, uncorrected %0d", n_ce, n_ue);
+    phase_inject();
+    phase_scrub();
     phase_reset();
     $display("tb_tcm: %0d cycles", cycle);
     $display("TEST PASSED");
