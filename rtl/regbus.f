@@ -1,3 +1,4 @@
 +incdir+rtl/common
 rtl/regbus/idscp_rb_stub.sv
 rtl/regbus/idscp_rb_fabric.sv
+rtl/regbus/idscp_rb_status.sv

@@ -18,22 +18,22 @@ of ``idscp_axi_pkg``; memory-port, TCM-port, register-bus and error-event struct
 AXI manager: interface
 ======================
 
-======================= ====== ======================== =========================================
-port                    dir    type                     function
-======================= ====== ======================== =========================================
-``clk_i``, ``rst_ni``   in     logic                    clock, asynchronous active-low reset
-``req_valid_i``         in     ``[NumMemSrcs-1:0]``     request valid, index = ``mem_src_e`` value
-``req_ready_o``         out    ``[NumMemSrcs-1:0]``     request accepted (valid and ready high)
-``req_i``               in     ``mem_req_t [7-1:0]``    request of each source
-``rsp_valid_o``         out    ``[NumMemSrcs-1:0]``     response valid (one cycle per beat)
-``rsp_o``               out    ``mem_rsp_t [7-1:0]``    response to each source
-``rb_req_valid_i`` ...  in/out register-bus responder   segment-table block (``SegmentBase``),
-``rb_rsp_o``                                            addr[11:0] used
-``seg_attr_o``          out    ``seg_attr_t [15:0]``    segment table, to the compute core
-``m_aw_*`` ... ``m_r_*``        AXI4 manager channels    ``axim_ax_t``, ``axim_w_t``,
-                                                        ``axim_b_t``, ``axim_r_t``
-``err_o``               out    ``err_event_t``          bus error event to the EMU
-======================= ====== ======================== =========================================
+========================== ====== ======================== =========================================
+port                       dir    type                     function
+========================== ====== ======================== =========================================
+``clk_i``, ``rst_ni``      in     logic                    clock, asynchronous active-low reset
+``req_valid_i``            in     ``[NumMemSrcs-1:0]``     request valid, index = ``mem_src_e`` value
+``req_ready_o``            out    ``[NumMemSrcs-1:0]``     request accepted (valid and ready high)
+``req_i``                  in     ``mem_req_t [7-1:0]``    request of each source
+``rsp_valid_o``            out    ``[NumMemSrcs-1:0]``     response valid (one cycle per beat)
+``rsp_o``                  out    ``mem_rsp_t [7-1:0]``    response to each source
+``rb_req_valid_i`` ...     in/out register-bus responder   segment-table block (``SegmentBase``),
+``rb_rsp_o``                                               addr[11:0] used
+``seg_attr_o``             out    ``seg_attr_t [15:0]``    segment table, to the compute core
+``m_aw_*`` ... ``m_r_*``          AXI4 manager channels    ``axim_ax_t``, ``axim_w_t``,
+                                                           ``axim_b_t``, ``axim_r_t``
+``err_o``                  out    ``err_event_t``          bus error event to the EMU
+========================== ====== ======================== =========================================
 
 The register-bus port is ``rb_req_valid_i``, ``rb_req_ready_o``, ``rb_req_i``, ``rb_rsp_valid_o``,
 ``rb_rsp_o``. The AXI port is ``m_aw_valid_o``, ``m_aw_ready_i``, ``m_aw_o``, ``m_w_valid_o``,
@@ -84,14 +84,16 @@ Transactions
 Outstanding transactions and ordering
 -------------------------------------
 
-* At most ``Cfg.axi_outstanding`` (8) transactions are outstanding, reads and writes together.
-  Each accepted request occupies one slot of the transaction table from acceptance until its
-  completion is delivered and its AXI response (if any) has arrived; no request is accepted
-  while all slots are busy (the free-slot mask is the credit counter).
-* Same-ID rule: a request whose ID equals the ID of a busy slot is not accepted until that slot
-  frees (AXI returns same-ID responses in order, and the table is looked up by ID). Other sources
-  are not blocked by such a request. Sources use distinct tags for concurrent requests, so this
-  rule normally never stalls.
+* At most ``Cfg.axi_outstanding`` (8) transactions are outstanding, reads and writes together,
+  plus up to ``Cfg.axi_outstanding`` timed-out transactions whose late response has not arrived
+  (below). Each accepted request occupies one slot of the transaction table from acceptance until
+  its completion is delivered and its AXI response (if any) has arrived or timed out; no request
+  is accepted while all slots are busy (the free-slot mask is the credit counter).
+* Same-ID rule: a request whose ID equals the ID of a busy slot or of an entry of the timed-out
+  ID table is not accepted until that slot frees or that entry clears (AXI returns same-ID
+  responses in order, and responses are looked up by ID). Other sources are not blocked by such
+  a request. Sources use distinct tags for concurrent requests, so this rule normally stalls only
+  a request that reuses the ID of a timed-out one.
 * Arbitration: ``idscp_starve_arb`` over three requesters, control-core fetch (highest), control-
   core data, and the group of the other five sources; inside the group round-robin
   (``idscp_rr_arb``). A group that waited ``StarveLimit`` (8) cycles wins the next grant, so no
@@ -108,11 +110,24 @@ Errors, poison and denial
   transaction; the request is completed locally with ``error = 1`` (reads: one beat with
   ``last = 1``, ``poison = 1``, ``rdata = 0``). Control core and debug are not checked.
 * Error event ``err_o`` (one cycle, ``valid = 1``): ``src = ERR_SRC_AXI``,
-  ``sev = SEV_UNCORRECTED``, ``hart`` and ``addr`` (32-bit internal address) of the request,
-  ``syndrome[2:0]`` cause (1 SLVERR, 2 DECERR, 3 response timeout, 4 segment denied),
-  ``syndrome[3]`` write, ``syndrome[6:4]`` source, other bits 0. At most one event per
-  transaction (a burst with several error beats logs once). Events are serialised; when two
-  occur in the same cycle one waits (a delayed event is never lost).
+  ``sev = SEV_UNCORRECTED`` for every cause (the error is contained: the requester receives
+  ``error = 1``), ``hart`` and ``addr`` (32-bit internal address) of the request, and the
+  syndrome:
+
+  ============= ===========================================================================
+  syndrome bits field
+  ============= ===========================================================================
+  [2:0]         cause: 1 SLVERR (``RRESP`` or ``BRESP``), 2 DECERR, 3 response time-out,
+                4 segment denied (compute source, ``cmp_enable = 0``)
+  [3]           1 write, 0 read
+  [6:4]         source (``mem_src_e``)
+  [15:7]        0
+  ============= ===========================================================================
+
+  At most one event per transaction (a burst with several error beats logs once; a read that
+  logged an error beat and then times out logs only the first). Events are serialised; when two
+  occur in the same cycle one waits (a delayed event is never lost). A late response dropped
+  after a time-out raises no event.
 
 Response timeout
 ----------------
@@ -121,14 +136,31 @@ Response timeout
   ``0x0000_1000``; 0 disables the timeout.
 * Each slot counts cycles from the acceptance of its request. When the count reaches
   ``TIMEOUT`` before the transaction's final AXI response (last R beat, or B) arrives, the
-  request is completed with ``error = 1``: a read receives one beat with ``last = 1``,
-  ``error = 1``, ``poison = 1``, ``rdata = 0`` (after any beats already delivered), a write an
-  acknowledge with ``error = 1``; an error event with cause 3 is raised. The completion reaches
-  the source between ``TIMEOUT`` and ``TIMEOUT + 4`` cycles after acceptance.
-* The slot then stays busy until the late response arrives; every late R beat and the late B
-  are consumed and discarded (whether or not the epoch changed). A same-ID request waits for
-  that slot (same-ID rule). A subordinate that never answers therefore keeps its slot.
-* A response arriving in the same cycle as the timeout wins (normal completion).
+  request is completed with ``error = 1``: a read receives every beat that has not arrived (four
+  for a refill burst, one for a single read, minus the beats already delivered), each with
+  ``error = 1``, ``poison = 1``, ``rdata = 0``, the final one with ``last = 1``; a write receives
+  an acknowledge with ``error = 1``; an error event with cause 3 is raised. One slot times out
+  per cycle (the lowest index first); the completion beats are delivered one per cycle by the
+  completion pick. Without competing completions the first beat reaches the source
+  ``TIMEOUT + 3`` cycles after acceptance (later by one cycle for each slot that times out
+  before it in the same cycle, and while other completions or R beats to the same source win).
+* At the time-out the slot's ID and direction move into the timed-out ID table
+  (``Cfg.axi_outstanding`` entries) and the slot frees as soon as its error completion is
+  delivered: a subordinate that does not answer no longer holds a slot. Every late R beat and the
+  late B of a table entry are consumed and dropped (whether or not the epoch changed), never
+  delivered; the final one (R with ``RLAST``, or B) clears the entry.
+* ID reuse: while an ID is in the table a request with that ID is not accepted (same-ID rule),
+  because the interconnect may still return the late response for it and AXI could not tell the
+  two apart. An ID therefore stays blocked until the late response arrives; for a subordinate
+  that never answers, until reset. Requests with other IDs (another tag or epoch, another
+  source) are served normally.
+* Limit: the table has ``Cfg.axi_outstanding`` (8) entries. When it is full, a further time-out
+  keeps its slot (its completion is delivered as above, the slot stays busy and drops the late
+  responses itself until the final one arrives). With eight entries and eight slots all held by
+  subordinates that never answer, the manager accepts no further request until reset.
+* A response arriving in the same cycle as the time-out wins (normal completion); an R beat that
+  is not the last one arriving in that cycle is delivered, and the time-out completes the
+  remaining beats.
 
 Segment-table register block
 ----------------------------
@@ -155,23 +187,24 @@ beat or B arriving at cycle u is delivered on ``rsp_*`` at cycle u+2 (B: u+2 at 
 AXI subordinate: interface
 ==========================
 
-======================= ====== ======================== =========================================
-port                    dir    type                     function
-======================= ====== ======================== =========================================
-``clk_i``, ``rst_ni``   in     logic                    clock, asynchronous active-low reset
-``s_aw_*`` ... ``s_r_*``       AXI4 subordinate         ``axis_ax_t``, ``axis_w_t``, ``axis_b_t``,
-                               channels                 ``axis_r_t``
-``tcmw_req_*``          out/in TCM requester (write)    ``tcm_req_t`` / ``tcm_rsp_t``
+========================== ====== ======================== =========================================
+port                       dir    type                     function
+========================== ====== ======================== =========================================
+``clk_i``, ``rst_ni``      in     logic                    clock, asynchronous active-low reset
+``s_aw_*`` ... ``s_r_*``          AXI4 subordinate         ``axis_ax_t``, ``axis_w_t``, ``axis_b_t``,
+                                  channels                 ``axis_r_t``
+``tcmw_req_*``             out/in TCM requester (write)    ``tcm_req_t`` / ``tcm_rsp_t``
 ``tcmw_rsp_*``
-``tcmr_req_*``          out/in TCM requester (read)     ``tcm_req_t`` / ``tcm_rsp_t``
+``tcmr_req_*``             out/in TCM requester (read)     ``tcm_req_t`` / ``tcm_rsp_t``
 ``tcmr_rsp_*``
-``rbw_req_*``           out/in register-bus requester   ``rb_req_t`` / ``rb_rsp_t``
-``rbw_rsp_*``                  (write)
-``rbr_req_*``           out/in register-bus requester   ``rb_req_t`` / ``rb_rsp_t``
-``rbr_rsp_*``                  (read)
-``boot_hold_i``         in     logic                    boot-hold strap (read in BOOT_CTRL[1])
-``boot_release_o``      out    logic                    BOOT_CTRL[0]: release the control core
-======================= ====== ======================== =========================================
+``rbw_req_*``              out/in register-bus requester   ``rb_req_t`` / ``rb_rsp_t``
+``rbw_rsp_*``                     (write)
+``rbr_req_*``              out/in register-bus requester   ``rb_req_t`` / ``rb_rsp_t``
+``rbr_rsp_*``                     (read)
+``boot_hold_i``            in     logic                    boot-hold strap (read in BOOT_CTRL[1])
+``boot_release_o``         out    logic                    BOOT_CTRL[0]: release the control core
+``err_o``                  out    ``err_event_t``          error event (``ERR_SRC_AXIS``) to the EMU
+========================== ====== ======================== =========================================
 
 AXI port names: ``s_aw_valid_i``, ``s_aw_ready_o``, ``s_aw_i``, ``s_w_valid_i``, ``s_w_ready_o``,
 ``s_w_i``, ``s_b_valid_o``, ``s_b_ready_i``, ``s_b_o``, ``s_ar_valid_i``, ``s_ar_ready_o``,
@@ -224,6 +257,41 @@ AXI subordinate: behaviour
 * Protocol assumptions, checked by assertions: size <= 2, WRAP length 2/4/8/16 with an aligned
   start, no burst crossing 4 KB, WLAST on the last beat only.
 
+Error events
+------------
+
+* A TCM response with ``poison`` (uncorrectable data) is answered with SLVERR on R (and on B for
+  a write whose TCM response carries poison), never with OKAY.
+* The first SLVERR beat of each burst raises one event on ``err_o``; later SLVERR beats of the
+  same burst raise none. DECERR beats (holes: addresses outside the TCMs, the register segments
+  and the own block) raise no event: the decode error is returned to the SoC, which owns its
+  address map. OKAY beats raise none.
+* Event fields: ``src = ERR_SRC_AXIS``, ``hart = 0``, ``addr`` = the AXI address of the beat
+  (as computed by the burst rules, not aligned), and:
+
+  ============= ===========================================================================
+  syndrome bits field
+  ============= ===========================================================================
+  [2:0]         cause: 1 TCM access error (firewall or outside the configured TCM),
+                2 TCM poison, 3 register-bus error (denied access, unassigned block or
+                register), 4 unassigned offset of the own block
+  [3]           1 write channel, 0 read channel
+  [7:4]         AXI ID of the burst
+  [8]           a later event of the same channel was dropped while this one waited
+  [15:9]        0
+  ============= ===========================================================================
+
+  A TCM response with both ``error`` and ``poison`` reports cause 1.
+* Severity: ``SEV_DEFERRED`` for cause 2 (the data is marked bad; the SoC received SLVERR and
+  decides), ``SEV_UNCORRECTED`` for causes 1, 3 and 4 (contained: the access was refused or not
+  performed and the SoC received SLVERR).
+* Each engine's event enters a one-entry pending register of ``idscp_axis_top``; ``err_o`` is a
+  register that takes one pending event per cycle, alternating between the engines when both
+  wait. An engine event that finds its pending register occupied and not leaving is dropped, and
+  syndrome bit 8 of the waiting event is set. Latency: the SLVERR response at the engine in cycle
+  u, the event on ``err_o`` at u+2 (u+3 when the other engine's event goes first). Events of one
+  channel leave in beat order.
+
 Latency: AR accepted at cycle t, first TCM read request at t+2 at the earliest (later while the
 previous burst is still issuing); an R beat is valid three cycles after its TCM grant; B is valid
 three cycles after the grant of the burst's last TCM beat.
@@ -248,12 +316,19 @@ Files: ``idscp_axim_top`` (arbitration, issue register, AXI request formation, r
   waits while an R beat goes to the same source or while the R beat raises an error event.
   ``rsp_o[s]`` is a 2:1 mux of the two response registers with a registered select.
 * Per slot state: ``busy``, ``owed`` (AXI response expected), ``pend`` (completion queued),
-  ``expired`` (timed out; late responses discarded), ``logged``, a 24-bit timer, ID, address and
-  the queued completion's error and cause. A slot frees when neither ``owed`` nor ``pend``.
+  ``expired`` (timed out with the table full; late responses discarded by the slot),
+  ``logged``, a 24-bit timer, ID, address, write and burst flags, the R beats delivered, the
+  beats left in the queued completion and its error and cause. A slot frees when neither
+  ``owed`` nor ``pend``.
+* Timed-out ID table: per entry valid, ID and direction. The expiring slot (one per cycle, a
+  priority encoder over the expiring slots) writes the lowest free entry; R and B are compared
+  with every entry (8 comparators each) in parallel with the slot lookup; the final late response
+  clears its entry. The same-ID check compares each source's ID with the 8 slot IDs and the 8
+  table IDs.
 
-Timing: the longest paths are the acceptance path (request ID compare, arbitration, ready,
-about 15 gate levels) and the timer compare (24-bit increment and compare per slot). No AXI input
-reaches ``req_ready_o``.
+Timing: the longest paths are the acceptance path (request ID compare against 16 IDs,
+arbitration, ready, about 16 gate levels) and the timer compare (24-bit increment and compare per
+slot, then the expiry priority encoder). No AXI input reaches ``req_ready_o``.
 
 AXI subordinate: microarchitecture
 ==================================
@@ -269,9 +344,12 @@ Files: ``idscp_axis_top`` (engines, BOOT_CTRL), ``idscp_axis_rd`` (read engine),
   next entry in order (the TCM tag carries the entry index and is checked by an assertion), R is
   driven from the head entry (mux of flops). Four entries sustain one beat per cycle with the
   TCM's latency of 2.
-* Write: a 4-entry in-flight queue of ``{last, id}`` popped by the responses, an accumulator of
-  the worst response, and a 2-entry B queue whose places are reserved when a burst's last beat
-  issues.
+* Write: a 4-entry in-flight queue of ``{last, id, address}`` popped by the responses, an
+  accumulator of the worst response, and a 2-entry B queue whose places are reserved when a
+  burst's last beat issues.
+* Error events: the read engine keeps the beat address per R-buffer entry, the write engine in
+  the in-flight queue; a per-engine flag marks a burst that has logged. Two pending registers and
+  the ``err_o`` register in ``idscp_axis_top``.
 * Target switches and local beats wait until the unanswered beats answered (TCM and register
   bus responses could otherwise come back out of order).
 
@@ -281,19 +359,33 @@ through a few gates (valid also depends on the target's ready only through the f
 Verification status
 ===================
 
-Run by the designer (scratch benches, not the tests of record), Verilator 5 with assertions:
+Tests of record (``make test TESTS="axim axis"``, Verilator 5.052 with assertions, seed 1, both
+configurations): pass.
 
-* Manager: 7 random sources with distinct tags, AXI memory model with random latency and
-  back-pressure, out-of-order responses across IDs, SLVERR/DECERR/RUSER-poison regions, a region
-  that answers after 400 cycles with TIMEOUT = 300, segment-denied requests, segment mapping and
-  AxCACHE; checks data of WRAP refills beat by beat, one completion per request, 8 outstanding
-  reached and never exceeded, error events counted. 4 seeds, about 5,000 requests each: pass.
-* Subordinate: TCM model with latency 2 and random grant, register-bus model with random
-  latency; 600 random write/read-back pairs of INCR/WRAP/FIXED bursts of sizes 1/2/4 with random
-  strobes and unaligned starts over ITCM, DTCM (error and poison windows), shared and private
-  segments, the own block and holes; concurrent reads and writes; BOOT_CTRL; a 64-beat TCM read
-  takes 64 cycles from first to last beat. 3 seeds: pass. Write throughput was not measured.
-* Lint: Verilator ``-Wall`` and slang clean for both configurations; Yosys ``check -assert``
-  clean; Verible format.
+* ``dv/unit/axim``: seven random sources against an AXI4 subordinate model with random latency,
+  back-pressure and out-of-order responses; SLVERR, DECERR, RUSER poison and late-response
+  address classes; segment table and denial; a directed phase with SLVERR and DECERR to single
+  reads, refill bursts and writes; a directed phase with nine transactions to a subordinate that
+  does not answer (TIMEOUT = 100): all nine complete with error (the first completion beat
+  exactly TIMEOUT + 3 cycles after acceptance, every missing beat of a refill with error and the
+  last one with ``last``); by construction eight IDs enter the table and the ninth keeps its
+  slot (the bench does not observe the table); 3,000 cycles of random traffic with other IDs are
+  served (at least 500 requests required, about 1,500 seen), a request
+  reusing a timed-out ID is not accepted for 300 cycles until the late responses are released,
+  the late responses are dropped (a delivered one would match no request and fail the test);
+  random phases with TIMEOUT 300 and 200 and late responses 50 to 200 cycles after the
+  time-out; reset under traffic. Expected values come from the bench's model.
+* ``dv/unit/axis``: random bursts over every region, TCM and register-bus models, R and B per
+  beat and burst; error events compared per channel, in order, with the events expected from
+  the model (first SLVERR beat of each burst, cause, severity, ID, address); a directed poisoned
+  TCM read (SLVERR on every beat, one deferred event); 40 concurrent single-beat erroring
+  bursts on both channels (events compete; dropped events accepted only with bit 8 seen).
+* Lint (Verilator ``-Wall``, slang) and Yosys ``check -assert`` of both tops in both
+  configurations; Verible format.
 
-Not run: reset under traffic, formal proofs of the slot table.
+Not run: formal proofs of the slot table and of the timed-out ID table; a subordinate that
+answers a timed-out ID with the ID of another outstanding transaction (the model answers only
+issued IDs); the subordinate's event drop path (a lost flag was seen once in each
+configuration) is checked only as an ordered subsequence, the number of dropped events is not
+checked. Timing of the new paths was not measured (no synthesis
+run).

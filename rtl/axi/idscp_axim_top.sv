@@ -222,6 +222,7 @@ module idscp_axim_top #(
       .alloc_id_i   (src_id[acc_src]),
       .alloc_addr_i (acc_req.addr),
       .alloc_write_i(acc_req.write),
+      .alloc_burst_i(acc_req.burst),
       .alloc_deny_i (acc_deny),
       .timeout_i    (timeout),
       .m_b_valid_i  (m_b_valid_i),

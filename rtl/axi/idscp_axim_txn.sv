@@ -1,13 +1,19 @@
 // idscp_axim_txn: transaction table and response path of the AXI manager.
 // One slot per outstanding transaction (Cfg.axi_outstanding): a request takes the lowest free
 // slot when accepted (alloc_i) and keeps it until its completion is delivered and its AXI
-// response, if any, has arrived; the free mask is the manager's credit pool. Slots are looked up
-// by AXI ID (IDs of busy slots are unique: same_id_o blocks a duplicate at acceptance).
+// response, if any, has arrived or timed out; the free mask is the manager's credit pool.
+// At a response time-out (one slot per cycle) the slot's ID moves into the timed-out ID table
+// (idscp_axim_xtab, NumSlots entries) and the slot frees once its error completion is delivered;
+// the table drops
+// the late R beats and B by ID and frees its entry with the final late response. A request whose
+// ID is in a busy slot or in the table is not accepted (same_id_o), so IDs are unique and a late
+// response never reaches a new transaction. With the table full, a timed-out slot keeps its ID
+// and drops its late responses itself (it stays busy until the final one).
 // R and B are registered on arrival (rready = bready = 1); R beats are delivered in the next
-// cycle; B results, response timeouts and locally denied requests are queued in their slot and
-// delivered by a round-robin pick, at most one per cycle and never to the source an R beat is
-// delivered to in the same cycle. A timed-out slot discards its late R beats and B.
-// Error events (SLVERR, DECERR, timeout, denial) are logged once per transaction; an R-beat
+// cycle; B results, time-outs and locally denied requests are queued in their slot and delivered
+// by a round-robin pick, one beat per cycle, never to the source an R beat is delivered to in the
+// same cycle (a timed-out read delivers each missing beat with error, the final one with last).
+// Error events (SLVERR, DECERR, time-out, denial) are logged once per transaction; an R-beat
 // event wins over a queued one, which waits.
 // Latency: R or B at the pins in cycle u -> rsp_* at u+2 (queued completions later when blocked).
 `include "idscp_assert.svh"
@@ -29,6 +35,7 @@ module idscp_axim_txn #(
     input  logic             [idscp_pkg::AxiIdW-1:0] alloc_id_i,
     input  idscp_pkg::addr_t                         alloc_addr_i,
     input  logic                                     alloc_write_i,
+    input  logic                                     alloc_burst_i,
     input  logic                                     alloc_deny_i,
 
     // Response timeout in cycles (0 = off)
@@ -57,6 +64,13 @@ module idscp_axim_txn #(
 
   localparam int unsigned NumSlots = Cfg.axi_outstanding;
   localparam int unsigned SlotIdxW = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+  // Timed-out ID table: one entry per slot, so a full set of silent transactions can time out
+  // with every slot freed.
+  localparam int unsigned NumExp = NumSlots;
+  // Beats of a completion: 4 for a refill burst, 1 otherwise.
+  localparam int unsigned BeatCntW = 3;
+  localparam logic [BeatCntW-1:0] BurstBeats = BeatCntW'(4);
+  localparam logic [BeatCntW-1:0] SingleBeats = BeatCntW'(1);
 
   // Fields of the AXI ID {src, hart, epoch, tag}.
   localparam int unsigned IdTagLo = 0;
@@ -117,11 +131,14 @@ module idscp_axim_txn #(
   logic [NumSlots-1:0] busy_q;  // slot holds a transaction
   logic [NumSlots-1:0] owed_q;  // AXI response (last R beat or B) still expected
   logic [NumSlots-1:0] pend_q;  // completion queued for delivery from the slot
-  logic [NumSlots-1:0] expired_q;  // timed out: late R beats and B are discarded
+  logic [NumSlots-1:0] expired_q;  // timed out with the table full: late responses discarded
   logic [NumSlots-1:0] logged_q;  // error event already raised for this transaction
   axi_id_t [NumSlots-1:0] id_q;
   addr_t [NumSlots-1:0] addr_q;
   logic [NumSlots-1:0] write_q;
+  logic [NumSlots-1:0] burst_q;
+  logic [NumSlots-1:0][BeatCntW-1:0] rcvd_q;  // R beats delivered to the source
+  logic [NumSlots-1:0][BeatCntW-1:0] pend_beats_q;  // beats left in the queued completion
   logic [NumSlots-1:0] pend_err_q;  // queued completion carries an error
   cause_e [NumSlots-1:0] pend_cause_q;
   logic [NumSlots-1:0][TimeoutW-1:0] timer_q;
@@ -142,16 +159,21 @@ module idscp_axim_txn #(
 
   assign slot_avail_o = !(&busy_q);
 
+  logic [NumMemSrcs-1:0] slot_same_id;
+  logic [NumMemSrcs-1:0] x_same_id;
+
   always_comb begin
-    same_id_o = '0;
+    slot_same_id = '0;
     for (int unsigned s = 0; s < NumMemSrcs; s++) begin
       for (int unsigned k = 0; k < NumSlots; k++) begin
         if (busy_q[k] && (id_q[k] == src_id_i[s])) begin
-          same_id_o[s] = 1'b1;
+          slot_same_id[s] = 1'b1;
         end
       end
     end
   end
+
+  assign same_id_o = slot_same_id | x_same_id;
 
   // ---------------------------------------------------------------------------------------------
   // Response input registers (never back-pressured)
@@ -227,17 +249,76 @@ module idscp_axim_txn #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Response timeout: counts cycles from acceptance while the AXI response is owed. A response
-  // in the same cycle as the expiry wins.
+  // Response time-out: counts cycles from acceptance while the AXI response is owed. A response
+  // in the same cycle as the expiry wins. One slot expires per cycle (lowest index), so one ID
+  // enters the table per cycle; a slot that waits expires in a later cycle.
   // ---------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0] expire_cand;
   logic [NumSlots-1:0] expire;
+  logic                x_room;
+  logic                expire_any;
+  logic                expire_move;  // the expiring slot's ID moves into the table
 
   always_comb begin
     for (int unsigned k = 0; k < NumSlots; k++) begin
-      expire[k] = busy_q[k] && owed_q[k] && !expired_q[k] && (timeout_i != '0) &&
-                  (timer_q[k] >= timeout_i) && !b_hit[k] && !(r_hit[k] && r_q.last);
+      expire_cand[k] = busy_q[k] && owed_q[k] && !expired_q[k] && (timeout_i != '0) &&
+                       (timer_q[k] >= timeout_i) && !b_hit[k] && !(r_hit[k] && r_q.last);
     end
   end
+
+  always_comb begin
+    expire = '0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      if (expire_cand[k] && (expire == '0)) begin
+        expire[k] = 1'b1;
+      end
+    end
+  end
+
+  assign expire_any  = (expire != '0);
+  assign expire_move = expire_any && x_room;
+
+  // ID and direction of the expiring slot (AND-OR over the one-hot expire).
+  axi_id_t exp_id;
+  logic    exp_write;
+
+  always_comb begin
+    exp_id = '0;
+    exp_write = 1'b0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      if (expire[k]) begin
+        exp_id = exp_id | id_q[k];
+        exp_write = exp_write | write_q[k];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Timed-out ID table: late R beats and B of timed-out transactions are dropped there; the
+  // final one (last R beat, or B) frees the entry.
+  // ---------------------------------------------------------------------------------------------
+  logic x_r_hit;
+  logic x_b_hit;
+
+  idscp_axim_xtab #(
+      .NumEntries(NumExp)
+  ) u_xtab (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .src_id_i    (src_id_i),
+      .same_id_o   (x_same_id),
+      .room_o      (x_room),
+      .push_i      (expire_move),
+      .push_id_i   (exp_id),
+      .push_write_i(exp_write),
+      .r_valid_i   (r_valid_q),
+      .r_id_i      (r_q.id),
+      .r_last_i    (r_q.last),
+      .r_hit_o     (x_r_hit),
+      .b_valid_i   (b_valid_q),
+      .b_id_i      (b_q.id),
+      .b_hit_o     (x_b_hit)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Delivery of queued completions: round-robin over pending slots that do not collide with the
@@ -268,7 +349,11 @@ module idscp_axim_txn #(
   );
 
   assign dlv_valid = (dlv_cand != '0);
-  assign dlv_log   = dlv_valid && pend_err_q[dlv_idx];
+  assign dlv_log   = dlv_valid && pend_err_q[dlv_idx] && !logged_q[dlv_idx];
+
+  logic dlv_last;  // the delivered beat ends the queued completion
+
+  assign dlv_last = (pend_beats_q[dlv_idx] == SingleBeats);
 
   // ---------------------------------------------------------------------------------------------
   // Slot next state
@@ -297,10 +382,18 @@ module idscp_axim_txn #(
       if ((b_hit[k] && !expired_q[k]) || expire[k]) begin
         pend_d[k] = 1'b1;
       end
-      if (expire[k]) begin
+      // The ID moves into the table (nothing owed any more), or the slot drops its late
+      // responses itself when the table is full.
+      if (expire[k] && x_room) begin
+        owed_d[k] = 1'b0;
+      end
+      if (expire[k] && !x_room) begin
         expired_d[k] = 1'b1;
       end
-      if (dlv_valid && dlv_gnt[k]) begin
+      if (dlv_valid && dlv_gnt[k] && dlv_log) begin
+        logged_d[k] = 1'b1;
+      end
+      if (dlv_valid && dlv_gnt[k] && dlv_last) begin
         pend_d[k] = 1'b0;
       end
       if (alloc_en[k]) begin
@@ -338,6 +431,40 @@ module idscp_axim_txn #(
     end
   end
 
+  // Beat counters: R beats delivered, and beats left in the queued completion (a timed-out
+  // read completes each beat that did not arrive; every other completion is one beat).
+  logic [NumSlots-1:0][BeatCntW-1:0] rcvd_next;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      rcvd_next[k] = rcvd_q[k] + BeatCntW'(r_hit[k] && r_deliver);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcvd_q <= '0;
+      pend_beats_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumSlots; k++) begin
+        if (alloc_en[k]) begin
+          rcvd_q[k] <= '0;
+          pend_beats_q[k] <= SingleBeats;
+        end else begin
+          rcvd_q[k] <= rcvd_next[k];
+          if (expire[k]) begin
+            pend_beats_q[k] <= write_q[k] ? SingleBeats :
+                (burst_q[k] ? BurstBeats : SingleBeats) - rcvd_next[k];
+          end else if (b_hit[k] && !expired_q[k]) begin
+            pend_beats_q[k] <= SingleBeats;
+          end else if (dlv_valid && dlv_gnt[k]) begin
+            pend_beats_q[k] <= pend_beats_q[k] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Slot payload and queued-completion data.
   for (genvar k = 0; k < NumSlots; k++) begin : gen_slot_data
     always_ff @(posedge clk_i) begin
@@ -345,6 +472,7 @@ module idscp_axim_txn #(
         id_q[k] <= alloc_id_i;
         addr_q[k] <= alloc_addr_i;
         write_q[k] <= alloc_write_i;
+        burst_q[k] <= alloc_burst_i && !alloc_write_i;
         pend_err_q[k] <= 1'b1;
         pend_cause_q[k] <= CAUSE_DENIED;
       end else if (expire[k]) begin
@@ -384,7 +512,7 @@ module idscp_axim_txn #(
     rsp_c_d = rsp_from_id(dlv_id);
     rsp_c_d.write = write_q[dlv_idx];
     rsp_c_d.rdata = '0;
-    rsp_c_d.last = 1'b1;
+    rsp_c_d.last = dlv_last;
     rsp_c_d.error = pend_err_q[dlv_idx];
     rsp_c_d.poison = pend_err_q[dlv_idx] && !write_q[dlv_idx];
   end
@@ -453,9 +581,17 @@ module idscp_axim_txn #(
   // IDs of busy slots are unique, so a response hits at most one slot.
   `IDSCP_ASSERT_ONEHOT0(a_r_hit_onehot, r_hit, clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_b_hit_onehot, b_hit, clk_i, rst_ni)
-  // Every response belongs to an outstanding transaction.
-  `IDSCP_ASSERT_IMPLY(a_r_expected, r_valid_q, r_hit != '0, clk_i, rst_ni)
-  `IDSCP_ASSERT_IMPLY(a_b_expected, b_valid_q, b_hit != '0, clk_i, rst_ni)
+  // Every response belongs to an outstanding or a timed-out transaction, never to both.
+  `IDSCP_ASSERT_IMPLY(a_r_expected, r_valid_q, (r_hit != '0) || x_r_hit, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_b_expected, b_valid_q, (b_hit != '0) || x_b_hit, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_r_one_owner, !((r_hit != '0) && x_r_hit), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_b_one_owner, !((b_hit != '0) && x_b_hit), clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_expire_onehot, expire, clk_i, rst_ni)
+  // A queued completion has one to four beats left.
+  for (genvar k = 0; k < NumSlots; k++) begin : gen_beat_checks
+    `IDSCP_ASSERT_IMPLY(a_pend_beats, pend_q[k],
+                        (pend_beats_q[k] != '0) && (pend_beats_q[k] <= BurstBeats), clk_i, rst_ni)
+  end
   // Allocation only into a free slot (credit check).
   `IDSCP_ASSERT_IMPLY(a_alloc_credit, alloc_i, slot_avail_o, clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh, clk_i, rst_ni)
@@ -468,7 +604,9 @@ module idscp_axim_txn #(
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_err_valid_known, err_o.valid, clk_i, rst_ni)
 
-  // Busy IDs are unique.
+  // Busy IDs are unique; an ID in the timed-out table is in no slot that still expects a
+  // response (the same-ID check covers both), so a response has one owner (a_r_one_owner,
+  // a_b_one_owner).
   for (genvar k = 0; k < NumSlots; k++) begin : gen_id_unique
     for (genvar j = k + 1; j < NumSlots; j++) begin : gen_pair
       `IDSCP_ASSERT(a_id_unique, !(busy_q[k] && busy_q[j] && (id_q[k] == id_q[j])), clk_i, rst_ni)

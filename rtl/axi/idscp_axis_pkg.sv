@@ -54,6 +54,44 @@ package idscp_axis_pkg;
     return next;
   endfunction
 
+  // Error events of the subordinate (ERR_SRC_AXIS): cause in syndrome[2:0], write in [3], the
+  // AXI ID in [7:4], and [8] set when an earlier event of the same channel was dropped.
+  typedef enum logic [2:0] {
+    AXIS_ERR_NONE    = 3'd0,
+    AXIS_ERR_TCM     = 3'd1,  // TCM access error: firewall or outside the TCM
+    AXIS_ERR_POISON  = 3'd2,  // TCM uncorrectable data (poison)
+    AXIS_ERR_RB      = 3'd3,  // register-bus error: denied access or unassigned register
+    AXIS_ERR_OWN_OFF = 3'd4   // unassigned offset of the subordinate's own block
+  } axis_err_cause_e;
+
+  localparam int unsigned AxisSynCauseLo = 0;
+  localparam int unsigned AxisSynWrite = 3;
+  localparam int unsigned AxisSynIdLo = 4;
+  localparam int unsigned AxisSynLost = 8;
+
+  // Event of one SLVERR beat; poison is deferred (the data is marked bad and the requester got
+  // SLVERR), every other cause is uncorrected and contained (no access was performed).
+  function automatic err_event_t axis_err_event(axis_err_cause_e cause, logic write,
+                                                logic [AxiSIdW-1:0] id, addr_t addr);
+    err_event_t ev;
+    ev = '0;
+    ev.valid = 1'b1;
+    ev.src = ERR_SRC_AXIS;
+    ev.sev = (cause == AXIS_ERR_POISON) ? SEV_DEFERRED : SEV_UNCORRECTED;
+    ev.hart = CtrlHartId;
+    ev.addr = addr;
+    ev.syndrome[AxisSynCauseLo+:3] = cause;
+    ev.syndrome[AxisSynWrite] = write;
+    ev.syndrome[AxisSynIdLo+:AxiSIdW] = id;
+    ev.syndrome[AxisSynLost] = 1'b0;  // set by the event queue of idscp_axis_top
+    return ev;
+  endfunction
+
+  // Cause of a TCM response answered with SLVERR: an access error wins over poison.
+  function automatic axis_err_cause_e tcm_err_cause(logic access_error);
+    return access_error ? AXIS_ERR_TCM : AXIS_ERR_POISON;
+  endfunction
+
   // Worse of two AXI responses: DECERR > SLVERR > OKAY (the encodings are ordered so).
   function automatic axi_resp_e worse_resp(axi_resp_e a, axi_resp_e b);
     return (a > b) ? a : b;

@@ -6,6 +6,8 @@
 // issues only with a free entry, so TCM responses (fixed latency, never back-pressured) always
 // find room. Before a beat to a different target than the beats still unanswered, the engine
 // waits for them, so that responses fill the buffer in issue order.
+// The first SLVERR beat of a burst (TCM error or poison, register-bus error, unassigned own-block
+// offset) raises an error event on ev_o in the cycle its entry fills, with the beat address.
 // Latency: AR accepted at t, first request at t+2; TCM granted at g -> R valid at g+3.
 // Throughput: one beat per cycle with a TCM that grants every cycle and R not back-pressured.
 `include "idscp_assert.svh"
@@ -40,7 +42,10 @@ module idscp_axis_rd #(
     input  idscp_pkg::rb_rsp_t rb_rsp_i,
 
     // Own register block read value (BOOT_CTRL)
-    input idscp_pkg::word_t own_rdata_i
+    input idscp_pkg::word_t own_rdata_i,
+
+    // Error event of an SLVERR beat (combinational, at most one per cycle)
+    output idscp_pkg::err_event_t ev_o
 );
 
   import idscp_pkg::*;
@@ -127,28 +132,30 @@ module idscp_axis_rd #(
   // ---------------------------------------------------------------------------------------------
   // R buffer: reservation at issue, fill in order, read at the head
   // ---------------------------------------------------------------------------------------------
-  logic      [RDepth-1:0]                filled_q;
-  logic      [RDepth-1:0][AxiSDataW-1:0] data_q;
-  axi_resp_e [RDepth-1:0]                resp_q;
-  logic      [RDepth-1:0]                last_q;
-  logic      [RDepth-1:0][  AxiSIdW-1:0] rid_q;
-  logic      [RDepth-1:0]                lane_q;  // addr[2]: 32-bit half of the TCM doubleword
-  logic      [  PtrW-1:0]                alloc_ptr_q;
-  logic      [  PtrW-1:0]                fill_ptr_q;
-  logic      [  PtrW-1:0]                rd_ptr_q;
-  logic      [  CntW-1:0]                resv_cnt_q;  // entries allocated and not yet popped
-  logic      [  CntW-1:0]                unfilled_cnt_q;  // beats issued and not yet answered
-  axis_tgt_e                             last_tgt_q;  // target of the unanswered beats
+  logic [RDepth-1:0] filled_q;
+  logic [RDepth-1:0][AxiSDataW-1:0] data_q;
+  axi_resp_e [RDepth-1:0] resp_q;
+  logic [RDepth-1:0] last_q;
+  logic [RDepth-1:0][AxiSIdW-1:0] rid_q;
+  logic [RDepth-1:0] lane_q;  // addr[2]: 32-bit half of the TCM doubleword
+  addr_t [RDepth-1:0] baddr_q;  // beat address, for the error event
+  logic [PtrW-1:0] alloc_ptr_q;
+  logic [PtrW-1:0] fill_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [CntW-1:0] resv_cnt_q;  // entries allocated and not yet popped
+  logic [CntW-1:0] unfilled_cnt_q;  // beats issued and not yet answered
+  axis_tgt_e last_tgt_q;  // target of the unanswered beats
 
-  logic                                  room;
-  logic                                  order_ok;
-  logic                                  local_beat;
-  logic                                  tcm_fire;
-  logic                                  rb_fire;
-  logic                                  fill;
-  logic                                  r_pop;
-  word_t                                 fill_data;
-  axi_resp_e                             fill_resp;
+  logic room;
+  logic order_ok;
+  logic local_beat;
+  logic tcm_fire;
+  logic rb_fire;
+  logic fill;
+  logic r_pop;
+  word_t fill_data;
+  axi_resp_e fill_resp;
+  axis_err_cause_e fill_cause;
 
   assign room = (resv_cnt_q != CntW'(RDepth));
   assign local_beat = (tgt_q == AXIS_TGT_OWN) || (tgt_q == AXIS_TGT_DECERR);
@@ -190,17 +197,21 @@ module idscp_axis_rd #(
     fill = 1'b1;
     fill_data = '0;
     fill_resp = AXI_RESP_OKAY;
+    fill_cause = AXIS_ERR_NONE;
     if (tcm_rsp_valid_i) begin
-      fill_data = lane_q[fill_ptr_q] ? tcm_rsp_i.rdata[63:32] : tcm_rsp_i.rdata[31:0];
-      fill_resp = (tcm_rsp_i.error || tcm_rsp_i.poison) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      fill_data  = lane_q[fill_ptr_q] ? tcm_rsp_i.rdata[63:32] : tcm_rsp_i.rdata[31:0];
+      fill_resp  = (tcm_rsp_i.error || tcm_rsp_i.poison) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      fill_cause = tcm_err_cause(tcm_rsp_i.error);
     end else if (rb_rsp_valid_i) begin
-      fill_data = rb_rsp_i.rdata;
-      fill_resp = rb_rsp_i.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      fill_data  = rb_rsp_i.rdata;
+      fill_resp  = rb_rsp_i.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      fill_cause = AXIS_ERR_RB;
     end else if (beat_fire && (tgt_q == AXIS_TGT_OWN)) begin
       if (addr_q[RegBlockBits-1:2] == AXIS_BOOT_CTRL[RegBlockBits-1:2]) begin
         fill_data = own_rdata_i;
       end else begin
-        fill_resp = AXI_RESP_SLVERR;
+        fill_resp  = AXI_RESP_SLVERR;
+        fill_cause = AXIS_ERR_OWN_OFF;
       end
     end else if (beat_fire && (tgt_q == AXIS_TGT_DECERR)) begin
       fill_resp = AXI_RESP_DECERR;
@@ -241,9 +252,10 @@ module idscp_axis_rd #(
 
   always_ff @(posedge clk_i) begin
     if (beat_fire) begin
-      last_q[alloc_ptr_q] <= beat_last;
-      rid_q[alloc_ptr_q]  <= id_q;
-      lane_q[alloc_ptr_q] <= addr_q[2];
+      last_q[alloc_ptr_q]  <= beat_last;
+      rid_q[alloc_ptr_q]   <= id_q;
+      lane_q[alloc_ptr_q]  <= addr_q[2];
+      baddr_q[alloc_ptr_q] <= addr_q;
     end
     if (fill) begin
       data_q[fill_ptr_q] <= fill_data;
@@ -258,6 +270,38 @@ module idscp_axis_rd #(
           resp: resp_q[rd_ptr_q],
           last: last_q[rd_ptr_q]
       };
+
+  // ---------------------------------------------------------------------------------------------
+  // Error event: the first SLVERR beat of each burst. A local beat fills in its issue cycle, so
+  // its address, ID and last flag come from the burst registers instead of the entry.
+  // ---------------------------------------------------------------------------------------------
+  logic                fill_local;
+  logic                fill_last;
+  logic                ev_fire;
+  logic                burst_logged_q;  // an event was raised for the filling burst
+  addr_t               fill_addr;
+  logic  [AxiSIdW-1:0] fill_id;
+
+  assign fill_local = fill && !tcm_rsp_valid_i && !rb_rsp_valid_i;
+  assign fill_last = fill_local ? beat_last : last_q[fill_ptr_q];
+  assign fill_addr = fill_local ? addr_q : baddr_q[fill_ptr_q];
+  assign fill_id = fill_local ? id_q : rid_q[fill_ptr_q];
+  assign ev_fire = fill && (fill_resp == AXI_RESP_SLVERR) && !burst_logged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_logged_q <= 1'b0;
+    end else if (fill) begin
+      burst_logged_q <= !fill_last && (burst_logged_q || ev_fire);
+    end
+  end
+
+  always_comb begin
+    ev_o = '0;
+    if (ev_fire) begin
+      ev_o = axis_err_event(fill_cause, 1'b0, fill_id, fill_addr);
+    end
+  end
 
   // Unused: the prot field, upper length bits beyond wrap lengths, the TCM tag and sc flag.
   logic unused_rd;

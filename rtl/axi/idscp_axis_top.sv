@@ -7,7 +7,11 @@
 // Responses: SLVERR for an error or poison from the TCM, an error from the register bus, or an
 // unassigned own-block offset; DECERR outside the reachable regions.
 // BOOT_CTRL: bit 0 boot release (set by a write of 1, cleared by reset), bit 1 boot-hold strap.
-// Latency: AR/AW accepted at t, first access request at t+2; one beat per cycle on TCM bursts.
+// Error events (err_o, ERR_SRC_AXIS): the first SLVERR beat of each burst, with its address;
+// one pending event per engine, taken alternately; a further event of an engine whose pending
+// one waits is dropped and flagged in the waiting one (syndrome[8]). DECERR is not logged.
+// Latency: AR/AW accepted at t, first access request at t+2; one beat per cycle on TCM bursts;
+// event at t+2 after the SLVERR beat's response (later when the other engine's event waits).
 // Handshakes: AXI4 valid/ready on all channels; TCM and register-bus requests valid/ready,
 // their responses valid-only (buffer space is reserved before a request issues).
 `include "idscp_assert.svh"
@@ -63,19 +67,25 @@ module idscp_axis_top #(
 
     // Boot control
     input  logic boot_hold_i,    // strap, read back in BOOT_CTRL[1]
-    output logic boot_release_o  // BOOT_CTRL[0]
+    output logic boot_release_o, // BOOT_CTRL[0]
+
+    // Error events: denied and poisoned accesses (ERR_SRC_AXIS)
+    output idscp_pkg::err_event_t err_o
 );
 
   import idscp_pkg::*;
+  import idscp_axis_pkg::*;
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
 
   localparam int unsigned BootReleaseBit = 0;
   localparam int unsigned BootHoldBit = 1;
 
-  logic  boot_set;
-  logic  boot_release_q;
-  word_t own_rdata;
+  logic       boot_set;
+  logic       boot_release_q;
+  word_t      own_rdata;
+  err_event_t wr_ev;
+  err_event_t rd_ev;
 
   idscp_axis_wr #(
       .Cfg(Cfg)
@@ -101,7 +111,8 @@ module idscp_axis_top #(
       .rb_req_o       (rbw_req_o),
       .rb_rsp_valid_i (rbw_rsp_valid_i),
       .rb_rsp_i       (rbw_rsp_i),
-      .boot_set_o     (boot_set)
+      .boot_set_o     (boot_set),
+      .ev_o           (wr_ev)
   );
 
   idscp_axis_rd #(
@@ -125,7 +136,8 @@ module idscp_axis_top #(
       .rb_req_o       (rbr_req_o),
       .rb_rsp_valid_i (rbr_rsp_valid_i),
       .rb_rsp_i       (rbr_rsp_i),
-      .own_rdata_i    (own_rdata)
+      .own_rdata_i    (own_rdata),
+      .ev_o           (rd_ev)
   );
 
   // BOOT_CTRL: the release bit is set only; reset clears it.
@@ -145,7 +157,77 @@ module idscp_axis_top #(
 
   assign boot_release_o = boot_release_q;
 
+  // ---------------------------------------------------------------------------------------------
+  // Error events: one pending register per engine, one event per cycle to err_o
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned EvWr = 0;
+  localparam int unsigned EvRd = 1;
+  localparam int unsigned NumEv = 2;
+
+  err_event_t [NumEv-1:0] ev_in;
+  err_event_t [NumEv-1:0] ev_pend_q;
+  logic       [NumEv-1:0] ev_lost_q;  // an event of the engine was dropped while one waits
+  logic       [NumEv-1:0] ev_take;
+  logic                   ev_prio_q;  // engine preferred when both events wait
+  err_event_t             err_q;
+  err_event_t             err_d;
+
+  assign ev_in[EvWr] = wr_ev;
+  assign ev_in[EvRd] = rd_ev;
+
+  always_comb begin
+    ev_take = '0;
+    if (ev_pend_q[EvWr].valid && ev_pend_q[EvRd].valid) begin
+      ev_take[ev_prio_q] = 1'b1;
+    end else begin
+      ev_take[EvWr] = ev_pend_q[EvWr].valid;
+      ev_take[EvRd] = ev_pend_q[EvRd].valid;
+    end
+  end
+
+  always_comb begin
+    err_d = '0;
+    for (int unsigned e = 0; e < NumEv; e++) begin
+      if (ev_take[e]) begin
+        err_d = ev_pend_q[e];
+        err_d.syndrome[AxisSynLost] = ev_lost_q[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_pend_q <= '0;
+      ev_lost_q <= '0;
+      ev_prio_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+      if (ev_take != '0) begin
+        ev_prio_q <= ev_take[EvWr];  // the other engine goes first next time
+      end
+      for (int unsigned e = 0; e < NumEv; e++) begin
+        if (ev_in[e].valid && (!ev_pend_q[e].valid || ev_take[e])) begin
+          ev_pend_q[e] <= ev_in[e];
+        end else if (ev_take[e]) begin
+          ev_pend_q[e].valid <= 1'b0;
+        end
+        // Events are dropped only while one waits; the flag goes out with the waiting one.
+        if (ev_take[e]) begin
+          ev_lost_q[e] <= 1'b0;
+        end else if (ev_in[e].valid && ev_pend_q[e].valid) begin
+          ev_lost_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
   `IDSCP_ASSERT_KNOWN(a_boot_release_known, boot_release_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_err_valid_known, err_o.valid, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_ev_take_onehot, ev_take, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_err_src, err_o.valid, err_o.src == ERR_SRC_AXIS, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_boot_sticky, $past(boot_release_q), boot_release_q, clk_i, rst_ni)
 
 endmodule

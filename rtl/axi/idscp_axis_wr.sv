@@ -6,6 +6,8 @@
 // pushed into the B queue when the last beat answers. A burst's last beat issues only when the B
 // queue has a reserved place, so a response never waits. Before a beat to a different target
 // than the beats still unanswered (and before every local beat) the engine waits for them.
+// The first SLVERR beat of a burst (TCM error or poison, register-bus error, unassigned own-block
+// offset) raises an error event on ev_o in the cycle it answers, with the beat address.
 // Latency: AW and W accepted at t, first request at t+2; last TCM beat granted at g -> B at g+3.
 // Throughput: one beat per cycle with a TCM that grants every cycle.
 `include "idscp_assert.svh"
@@ -44,7 +46,10 @@ module idscp_axis_wr #(
     input  idscp_pkg::rb_rsp_t rb_rsp_i,
 
     // Own register block: a write of 1 to BOOT_CTRL bit 0
-    output logic boot_set_o
+    output logic boot_set_o,
+
+    // Error event of an SLVERR beat (combinational, at most one per cycle)
+    output idscp_pkg::err_event_t ev_o
 );
 
   import idscp_pkg::*;
@@ -58,7 +63,7 @@ module idscp_axis_wr #(
   localparam int unsigned AxWidth = $bits(axis_ax_t);
   localparam int unsigned WWidth = $bits(axis_w_t);
   localparam int unsigned BWidth = $bits(axis_b_t);
-  localparam int unsigned MetaWidth = 1 + AxiSIdW;
+  localparam int unsigned MetaWidth = 1 + AxiSIdW + AddrW;
   localparam int unsigned InflightCntW = $clog2(InflightDepth + 1);
   localparam int unsigned BCntW = $clog2(BDepth + 1);
 
@@ -211,6 +216,7 @@ module idscp_axis_wr #(
   logic                    meta_valid;
   logic                    meta_last;
   logic      [AxiSIdW-1:0] meta_id;
+  addr_t                   meta_addr;
   logic                    rsp_valid;
   axi_resp_e               rsp_resp;
   axi_resp_e               acc_q;  // worst response so far of the answering burst
@@ -229,26 +235,32 @@ module idscp_axis_wr #(
       .flush_i    (1'b0),
       .in_valid_i (tcm_fire || rb_fire),
       .in_ready_o (meta_ready),
-      .in_data_i  ({beat_last, id_q}),
+      .in_data_i  ({beat_last, id_q, addr_q}),
       .out_valid_o(meta_valid),
       .out_ready_i(tcm_rsp_valid_i || rb_rsp_valid_i),
-      .out_data_o ({meta_last, meta_id}),
+      .out_data_o ({meta_last, meta_id, meta_addr}),
       .count_o    (meta_count)
   );
 
   // One answer per cycle: a remote response, or a local beat (only with nothing in flight).
+  axis_err_cause_e rsp_cause;
+
   always_comb begin
     rsp_valid = 1'b1;
     rsp_resp  = AXI_RESP_OKAY;
+    rsp_cause = AXIS_ERR_NONE;
     if (tcm_rsp_valid_i) begin
-      rsp_resp = (tcm_rsp_i.error || tcm_rsp_i.poison) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      rsp_resp  = (tcm_rsp_i.error || tcm_rsp_i.poison) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      rsp_cause = tcm_err_cause(tcm_rsp_i.error);
     end else if (rb_rsp_valid_i) begin
-      rsp_resp = rb_rsp_i.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      rsp_resp  = rb_rsp_i.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      rsp_cause = AXIS_ERR_RB;
     end else if (local_fire) begin
       if (tgt_q == AXIS_TGT_DECERR) begin
         rsp_resp = AXI_RESP_DECERR;
       end else if (!own_hit) begin
-        rsp_resp = AXI_RESP_SLVERR;
+        rsp_resp  = AXI_RESP_SLVERR;
+        rsp_cause = AXIS_ERR_OWN_OFF;
       end
     end else begin
       rsp_valid = 1'b0;
@@ -295,6 +307,31 @@ module idscp_axis_wr #(
       .out_data_o (s_b_o),
       .count_o    (b_count)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Error event: the first SLVERR beat of each burst
+  // ---------------------------------------------------------------------------------------------
+  logic  ev_fire;
+  logic  burst_logged_q;  // an event was raised for the answering burst
+  addr_t rsp_addr;
+
+  assign rsp_addr = local_fire ? addr_q : meta_addr;
+  assign ev_fire  = rsp_valid && (rsp_resp == AXI_RESP_SLVERR) && !burst_logged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_logged_q <= 1'b0;
+    end else if (rsp_valid) begin
+      burst_logged_q <= !rsp_last && (burst_logged_q || ev_fire);
+    end
+  end
+
+  always_comb begin
+    ev_o = '0;
+    if (ev_fire) begin
+      ev_o = axis_err_event(rsp_cause, 1'b1, rsp_id, rsp_addr);
+    end
+  end
 
   logic unused_wr;
   assign unused_wr = ^{aw.prot, aw.size[2], aw_count, w_count, b_count, tcm_rsp_i.rdata,

@@ -1,14 +1,16 @@
 // idscp_rb_fabric: register bus fabric of the shared and the private register segment.
 // Six requesters (control core shared and private ports, compute LSU, AXI subordinate write and
-// read, debug system bus) reach eleven 4 KB register blocks. Each request is decoded by
-// addr[31:12]; holes and denied accesses (private segment from cc/cmp, shared segment from ccp,
-// private writes from ext/dbg) are answered with error by the fabric in the next cycle, without a
-// block access. Per block a round-robin arbiter loads a request register that drives the block
-// (valid and payload stable until ready); each block has one request outstanding and each
-// requester one request in the fabric, so responses are in order per requester.
-// Latency: request accepted at t, block request at t+1, block response at t+2 (earliest),
-// requester response at t+3 from a register. Denied request: response at t+1.
-// Handshakes: valid/ready on requests, valid-only responses (never back-pressured).
+// read, debug system bus) reach the register blocks of idscp_regmap_pkg::rb_block_e. Each
+// requester has a two-entry input queue (ready from flops) that stores the request with its
+// decode (block index, or denied: hole or access rule). Per block a round-robin arbiter moves one
+// head request per cycle into the block's two-entry request queue, which drives the block; an
+// owner queue per block records the requester of every request not yet answered, so the block's
+// in-order responses return to their requesters. A requester sends further requests only to the
+// block its unanswered requests went to, so its responses stay in order; a denied request waits
+// until the requester has nothing outstanding and is answered with error by the fabric.
+// Latency: accepted at t, block request at t+2, block response at u >= t+3, requester response at
+// u+1 from a register; denied request answered at t+2. One request per cycle per block.
+// Handshakes: valid/ready on requests (ready from flops), valid-only responses.
 `include "idscp_assert.svh"
 
 module idscp_rb_fabric #(
@@ -54,72 +56,12 @@ module idscp_rb_fabric #(
     output logic               dbg_rsp_valid_o,
     output idscp_pkg::rb_rsp_t dbg_rsp_o,
 
-    // Shared segment: interrupt controller
-    output logic               intc_req_valid_o,
-    input  logic               intc_req_ready_i,
-    output idscp_pkg::rb_req_t intc_req_o,
-    input  logic               intc_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t intc_rsp_i,
-    // Shared segment: timer
-    output logic               timer_req_valid_o,
-    input  logic               timer_req_ready_i,
-    output idscp_pkg::rb_req_t timer_req_o,
-    input  logic               timer_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t timer_rsp_i,
-    // Shared segment: error management unit
-    output logic               emu_req_valid_o,
-    input  logic               emu_req_ready_i,
-    output idscp_pkg::rb_req_t emu_req_o,
-    input  logic               emu_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t emu_rsp_i,
-    // Shared segment: cache and TCM status
-    output logic               status_req_valid_o,
-    input  logic               status_req_ready_i,
-    output idscp_pkg::rb_req_t status_req_o,
-    input  logic               status_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t status_rsp_i,
-    // Shared segment: heartbeat
-    output logic               heartbeat_req_valid_o,
-    input  logic               heartbeat_req_ready_i,
-    output idscp_pkg::rb_req_t heartbeat_req_o,
-    input  logic               heartbeat_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t heartbeat_rsp_i,
-    // Private segment: run controller
-    output logic               runctl_req_valid_o,
-    input  logic               runctl_req_ready_i,
-    output idscp_pkg::rb_req_t runctl_req_o,
-    input  logic               runctl_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t runctl_rsp_i,
-    // Private segment: watchdog
-    output logic               wdt_req_valid_o,
-    input  logic               wdt_req_ready_i,
-    output idscp_pkg::rb_req_t wdt_req_o,
-    input  logic               wdt_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t wdt_rsp_i,
-    // Private segment: context transfer queue
-    output logic               ctq_req_valid_o,
-    input  logic               ctq_req_ready_i,
-    output idscp_pkg::rb_req_t ctq_req_o,
-    input  logic               ctq_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t ctq_rsp_i,
-    // Private segment: TCM configuration
-    output logic               tcmcfg_req_valid_o,
-    input  logic               tcmcfg_req_ready_i,
-    output idscp_pkg::rb_req_t tcmcfg_req_o,
-    input  logic               tcmcfg_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t tcmcfg_rsp_i,
-    // Private segment: segment table
-    output logic               segment_req_valid_o,
-    input  logic               segment_req_ready_i,
-    output idscp_pkg::rb_req_t segment_req_o,
-    input  logic               segment_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t segment_rsp_i,
-    // Private segment: error injection
-    output logic               inject_req_valid_o,
-    input  logic               inject_req_ready_i,
-    output idscp_pkg::rb_req_t inject_req_o,
-    input  logic               inject_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t inject_rsp_i
+    // Register blocks, indexed by idscp_regmap_pkg::rb_block_e
+    output logic               [idscp_regmap_pkg::NumRbBlocks-1:0] blk_req_valid_o,
+    input  logic               [idscp_regmap_pkg::NumRbBlocks-1:0] blk_req_ready_i,
+    output idscp_pkg::rb_req_t [idscp_regmap_pkg::NumRbBlocks-1:0] blk_req_o,
+    input  logic               [idscp_regmap_pkg::NumRbBlocks-1:0] blk_rsp_valid_i,
+    input  idscp_pkg::rb_rsp_t [idscp_regmap_pkg::NumRbBlocks-1:0] blk_rsp_i
 );
 
   import idscp_pkg::*;
@@ -137,35 +79,33 @@ module idscp_rb_fabric #(
   localparam int unsigned NumReqs = 6;
   localparam int unsigned ReqIdxW = $clog2(NumReqs);
 
-  // Block indices: shared segment blocks first, then the private segment.
-  localparam int unsigned NumSharedBlks = 5;
-  localparam int unsigned NumBlks = 11;
+  localparam int unsigned NumBlks = NumRbBlocks;
+  localparam int unsigned BlkIdxW = $clog2(NumBlks);
   localparam int unsigned BlkPageW = AddrW - RegBlockBits;
-  typedef logic [BlkPageW-1:0] blk_page_t;
+  // Input queue and block request queue: two entries each (full throughput, ready from flops).
+  localparam int unsigned InDepth = 2;
+  localparam int unsigned BlkDepth = 2;
+  // Requests per block granted and not yet answered: the two queued ones plus those inside the
+  // block. Four sustain one request per cycle with a block answering in the next cycle.
+  localparam int unsigned OwnDepth = 4;
+  localparam int unsigned OwnCntW = $clog2(OwnDepth + 1);
+  localparam int unsigned RbReqW = $bits(rb_req_t);
+  localparam int unsigned InW = RbReqW + BlkIdxW + 1;
 
-  localparam addr_t [NumBlks-1:0] BlkBase = {
-    InjectBase,
-    SegmentBase,
-    TcmCfgBase,
-    CtqBase,
-    WdtBase,
-    RunctlBase,
-    HeartbeatBase,
-    StatusBase,
-    EmuBase,
-    TimerBase,
-    IntcBase
-  };
+  `IDSCP_STATIC_ASSERT(gen_blk_count, NumBlks >= 2, "register block count")
+
+  typedef logic [BlkPageW-1:0] blk_page_t;
+  typedef logic [BlkIdxW-1:0] blk_idx_t;
 
   // Access rights of a requester port on a block.
   function automatic logic blk_allowed(int unsigned req_idx, int unsigned blk_idx, logic write);
-    logic shared;
+    logic priv;
     logic allowed;
-    shared = (blk_idx < NumSharedBlks);
+    priv = rb_block_private(rb_block_e'(blk_idx));
     case (req_idx)
-      ReqCc, ReqCmp: allowed = shared;
-      ReqCcp:        allowed = !shared;
-      default:       allowed = shared || !write;  // ext write/read, debug: private read only
+      ReqCc, ReqCmp: allowed = !priv;
+      ReqCcp:        allowed = priv;
+      default:       allowed = !priv || !write;  // ext write/read, debug: private read only
     endcase
     return allowed;
   endfunction
@@ -178,12 +118,6 @@ module idscp_rb_fabric #(
   rb_req_t [NumReqs-1:0] req;
   logic    [NumReqs-1:0] rsp_valid_q;
   rb_rsp_t [NumReqs-1:0] rsp_q;
-
-  logic    [NumBlks-1:0] blk_req_valid_q;
-  logic    [NumBlks-1:0] blk_req_ready;
-  rb_req_t [NumBlks-1:0] blk_req_q;
-  logic    [NumBlks-1:0] blk_rsp_valid;
-  rb_rsp_t [NumBlks-1:0] blk_rsp;
 
   assign req_valid = {
     dbg_req_valid_i,
@@ -215,114 +149,131 @@ module idscp_rb_fabric #(
   assign extr_rsp_o = rsp_q[ReqExtr];
   assign dbg_rsp_o = rsp_q[ReqDbg];
 
-  assign blk_req_ready = {
-    inject_req_ready_i,
-    segment_req_ready_i,
-    tcmcfg_req_ready_i,
-    ctq_req_ready_i,
-    wdt_req_ready_i,
-    runctl_req_ready_i,
-    heartbeat_req_ready_i,
-    status_req_ready_i,
-    emu_req_ready_i,
-    timer_req_ready_i,
-    intc_req_ready_i
-  };
-  assign blk_rsp_valid = {
-    inject_rsp_valid_i,
-    segment_rsp_valid_i,
-    tcmcfg_rsp_valid_i,
-    ctq_rsp_valid_i,
-    wdt_rsp_valid_i,
-    runctl_rsp_valid_i,
-    heartbeat_rsp_valid_i,
-    status_rsp_valid_i,
-    emu_rsp_valid_i,
-    timer_rsp_valid_i,
-    intc_rsp_valid_i
-  };
-  assign blk_rsp = {
-    inject_rsp_i,
-    segment_rsp_i,
-    tcmcfg_rsp_i,
-    ctq_rsp_i,
-    wdt_rsp_i,
-    runctl_rsp_i,
-    heartbeat_rsp_i,
-    status_rsp_i,
-    emu_rsp_i,
-    timer_rsp_i,
-    intc_rsp_i
-  };
-
-  assign intc_req_valid_o = blk_req_valid_q[0];
-  assign timer_req_valid_o = blk_req_valid_q[1];
-  assign emu_req_valid_o = blk_req_valid_q[2];
-  assign status_req_valid_o = blk_req_valid_q[3];
-  assign heartbeat_req_valid_o = blk_req_valid_q[4];
-  assign runctl_req_valid_o = blk_req_valid_q[5];
-  assign wdt_req_valid_o = blk_req_valid_q[6];
-  assign ctq_req_valid_o = blk_req_valid_q[7];
-  assign tcmcfg_req_valid_o = blk_req_valid_q[8];
-  assign segment_req_valid_o = blk_req_valid_q[9];
-  assign inject_req_valid_o = blk_req_valid_q[10];
-  assign intc_req_o = blk_req_q[0];
-  assign timer_req_o = blk_req_q[1];
-  assign emu_req_o = blk_req_q[2];
-  assign status_req_o = blk_req_q[3];
-  assign heartbeat_req_o = blk_req_q[4];
-  assign runctl_req_o = blk_req_q[5];
-  assign wdt_req_o = blk_req_q[6];
-  assign ctq_req_o = blk_req_q[7];
-  assign tcmcfg_req_o = blk_req_q[8];
-  assign segment_req_o = blk_req_q[9];
-  assign inject_req_o = blk_req_q[10];
-
   // ---------------------------------------------------------------------------------------------
-  // Decode: one 20-bit compare per requester and block, in parallel
+  // Input decode: one 20-bit compare per requester and block, before the input queue
   // ---------------------------------------------------------------------------------------------
-  logic [NumReqs-1:0]              pend_q;  // request in the fabric, response not yet given
-  logic [NumReqs-1:0][NumBlks-1:0] route;  // request may go to this block
-  logic [NumReqs-1:0]              deny;  // hole or denied: answered by the fabric
-  logic [NumReqs-1:0]              free_req;  // valid request with no earlier one in the fabric
+  logic     [NumReqs-1:0][NumBlks-1:0] route;  // request may go to this block
+  blk_idx_t [NumReqs-1:0]              in_blk;
+  logic     [NumReqs-1:0]              in_deny;  // hole or denied: answered by the fabric
 
   always_comb begin
     route = '0;
     for (int unsigned m = 0; m < NumReqs; m++) begin
       for (int unsigned b = 0; b < NumBlks; b++) begin
-        route[m][b] = (req[m].addr[AddrW-1:RegBlockBits] == blk_page_t'(BlkBase[b] >>
-                       RegBlockBits)) && blk_allowed(m, b, req[m].write);
+        route[m][b] = (req[m].addr[AddrW-1:RegBlockBits] ==
+                       blk_page_t'(rb_block_base(rb_block_e'(b)) >> RegBlockBits)) &&
+            blk_allowed(m, b, req[m].write);
       end
     end
   end
 
+  // Index of the routed block (OR of the indices: at most one block is routed).
   always_comb begin
     for (int unsigned m = 0; m < NumReqs; m++) begin
-      free_req[m] = req_valid[m] && !pend_q[m];
-      deny[m] = (route[m] == '0);
+      in_blk[m] = '0;
+      for (int unsigned b = 0; b < NumBlks; b++) begin
+        if (route[m][b]) begin
+          in_blk[m] = in_blk[m] | blk_idx_t'(b);
+        end
+      end
+      in_deny[m] = (route[m] == '0);
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Per-block arbitration and request register
+  // Input queues
   // ---------------------------------------------------------------------------------------------
-  logic [NumBlks-1:0]              blk_busy_q;  // request accepted by the block, no response
-  logic [NumBlks-1:0][ReqIdxW-1:0] blk_owner_q;  // requester of the outstanding request
-  logic [NumBlks-1:0]              blk_free;
-  logic [NumBlks-1:0]              blk_load;
+  logic     [NumReqs-1:0] head_valid;
+  rb_req_t  [NumReqs-1:0] head_req;
+  blk_idx_t [NumReqs-1:0] head_blk;
+  logic     [NumReqs-1:0] head_deny;
+  logic     [NumReqs-1:0] head_pop;
+
+  for (genvar m = 0; m < NumReqs; m++) begin : gen_in
+    logic [$clog2(InDepth+1)-1:0] in_count;
+
+    idscp_fifo #(
+        .Width(InW),
+        .Depth(InDepth)
+    ) u_in_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (req_valid[m]),
+        .in_ready_o (req_ready[m]),
+        .in_data_i  ({req[m], in_blk[m], in_deny[m]}),
+        .out_valid_o(head_valid[m]),
+        .out_ready_i(head_pop[m]),
+        .out_data_o ({head_req[m], head_blk[m], head_deny[m]}),
+        .count_o    (in_count)
+    );
+
+    logic unused_in_count;
+    assign unused_in_count = ^in_count;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Requester ordering state: requests granted to a block and not yet answered, and that block
+  // ---------------------------------------------------------------------------------------------
+  logic     [NumReqs-1:0][OwnCntW-1:0] out_cnt_q;
+  blk_idx_t [NumReqs-1:0]              out_blk_q;
+  logic     [NumReqs-1:0]              granted;  // head moved into a block queue this cycle
+  logic     [NumReqs-1:0]              answered;  // a block answers this requester this cycle
+  logic     [NumReqs-1:0]              deny_fire;  // denied head answered this cycle
+  logic     [NumReqs-1:0][NumBlks-1:0] elig;  // head may be granted by this block
+
+  always_comb begin
+    elig = '0;
+    for (int unsigned m = 0; m < NumReqs; m++) begin
+      for (int unsigned b = 0; b < NumBlks; b++) begin
+        elig[m][b] = head_valid[m] && !head_deny[m] && (head_blk[m] == blk_idx_t'(b)) &&
+            ((out_cnt_q[m] == '0) || (out_blk_q[m] == blk_idx_t'(b)));
+      end
+      // A denial is answered only with nothing outstanding, so it cannot overtake a response
+      // and never shares the response register with a block answer.
+      deny_fire[m] = head_valid[m] && head_deny[m] && (out_cnt_q[m] == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_cnt_q <= '0;
+      out_blk_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NumReqs; m++) begin
+        out_cnt_q[m] <= out_cnt_q[m] + OwnCntW'(granted[m]) - OwnCntW'(answered[m]);
+        if (granted[m]) begin
+          out_blk_q[m] <= head_blk[m];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-block arbitration, request queue and owner queue
+  // ---------------------------------------------------------------------------------------------
   logic [NumBlks-1:0][NumReqs-1:0] arb_req;
   logic [NumBlks-1:0][NumReqs-1:0] arb_gnt;
   logic [NumBlks-1:0][ReqIdxW-1:0] arb_gnt_idx;
+  logic [NumBlks-1:0]              blk_load;
+  logic [NumBlks-1:0]              own_valid;
+  logic [NumBlks-1:0][ReqIdxW-1:0] own_head;
 
   for (genvar b = 0; b < NumBlks; b++) begin : gen_blk
+    logic                             blk_q_ready;
+    logic                             own_ready;
+    logic    [$clog2(BlkDepth+1)-1:0] blk_count;
+    logic    [           OwnCntW-1:0] own_count;
+    rb_req_t                          load_req;
+
     always_comb begin
       for (int unsigned m = 0; m < NumReqs; m++) begin
-        arb_req[b][m] = free_req[m] && route[m][b];
+        arb_req[b][m] = elig[m][b];
       end
     end
 
-    assign blk_free[b] = !blk_req_valid_q[b] && !blk_busy_q[b];
-    assign blk_load[b] = blk_free[b] && (arb_req[b] != '0);
+    // Both queue readies come from flops: the grant does not depend on the block's ready.
+    assign blk_load[b] = (arb_req[b] != '0) && blk_q_ready && own_ready;
 
     idscp_rr_arb #(
         .N(NumReqs)
@@ -335,46 +286,66 @@ module idscp_rb_fabric #(
         .gnt_idx_o(arb_gnt_idx[b])
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        blk_req_valid_q[b] <= 1'b0;
-        blk_busy_q[b] <= 1'b0;
-        blk_owner_q[b] <= '0;
-      end else begin
-        if (blk_load[b]) begin
-          blk_req_valid_q[b] <= 1'b1;
-          blk_owner_q[b] <= arb_gnt_idx[b];
-        end else if (blk_req_valid_q[b] && blk_req_ready[b]) begin
-          blk_req_valid_q[b] <= 1'b0;
-          blk_busy_q[b] <= 1'b1;
-        end else if (blk_rsp_valid[b]) begin
-          blk_busy_q[b] <= 1'b0;
+    // AND-OR select of the granted head.
+    always_comb begin
+      load_req = '0;
+      for (int unsigned m = 0; m < NumReqs; m++) begin
+        if (arb_gnt[b][m]) begin
+          load_req = load_req | head_req[m];
         end
       end
     end
 
-    // Request payload: a datapath register, written only when the block is loaded.
-    always_ff @(posedge clk_i) begin
-      if (blk_load[b]) begin
-        blk_req_q[b] <= req[arb_gnt_idx[b]];
-      end
-    end
+    idscp_fifo #(
+        .Width(RbReqW),
+        .Depth(BlkDepth)
+    ) u_blk_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (blk_load[b]),
+        .in_ready_o (blk_q_ready),
+        .in_data_i  (load_req),
+        .out_valid_o(blk_req_valid_o[b]),
+        .out_ready_i(blk_req_ready_i[b]),
+        .out_data_o (blk_req_o[b]),
+        .count_o    (blk_count)
+    );
 
-    `IDSCP_ASSERT_HANDSHAKE(a_blk_req_hs, blk_req_valid_q[b], blk_req_ready[b], blk_req_q[b], clk_i,
-                            rst_ni)
+    // Requester of every granted request, popped by the block's in-order responses.
+    idscp_fifo #(
+        .Width(ReqIdxW),
+        .Depth(OwnDepth)
+    ) u_own_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (blk_load[b]),
+        .in_ready_o (own_ready),
+        .in_data_i  (arb_gnt_idx[b]),
+        .out_valid_o(own_valid[b]),
+        .out_ready_i(blk_rsp_valid_i[b]),
+        .out_data_o (own_head[b]),
+        .count_o    (own_count)
+    );
+
+    logic unused_blk;
+    assign unused_blk = ^{blk_count, own_count};
+
+    `IDSCP_ASSERT_HANDSHAKE(a_blk_req_hs, blk_req_valid_o[b], blk_req_ready_i[b], blk_req_o[b],
+                            clk_i, rst_ni)
     `IDSCP_ASSERT_ONEHOT0(a_arb_gnt_onehot, arb_gnt[b], clk_i, rst_ni)
-    // A block answers only a request it accepted in an earlier cycle.
-    `IDSCP_ASSERT_IMPLY(a_blk_rsp_expected, blk_rsp_valid[b], blk_busy_q[b], clk_i, rst_ni)
-    `IDSCP_ASSERT_IMPLY(a_blk_owner_pending, blk_req_valid_q[b] || blk_busy_q[b],
-                        pend_q[blk_owner_q[b]], clk_i, rst_ni)
+    // A block answers only requests it was given (the owner queue holds one entry per request).
+    `IDSCP_ASSERT_IMPLY(a_blk_rsp_expected, blk_rsp_valid_i[b], own_valid[b], clk_i, rst_ni)
+    // The owner queue also bounds the block queue: one entry in each per granted request.
+    `IDSCP_ASSERT(a_own_covers_blk, 32'(own_count) >= 32'(blk_count), clk_i, rst_ni)
+    `IDSCP_ASSERT_KNOWN(a_blk_req_valid_known, blk_req_valid_o[b], clk_i, rst_ni)
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Requester side: acceptance, pending flag and response register
+  // Grants, answers and response registers
   // ---------------------------------------------------------------------------------------------
-  logic [NumReqs-1:0] granted;     // request loaded into a block register this cycle
-  logic [NumReqs-1:0] blk_answer;  // a block answers this requester this cycle
-  rb_rsp_t [NumReqs-1:0] blk_answer_rsp;
+  rb_rsp_t [NumReqs-1:0] answer_rsp;
 
   always_comb begin
     granted = '0;
@@ -385,51 +356,54 @@ module idscp_rb_fabric #(
     end
   end
 
+  assign head_pop = granted | deny_fire;
+
   // AND-OR select of the answering block; at most one block answers a requester per cycle
-  // because a requester has at most one request in the fabric.
+  // because all unanswered requests of a requester went to the same block.
   always_comb begin
-    blk_answer = '0;
-    blk_answer_rsp = '0;
+    answered   = '0;
+    answer_rsp = '0;
     for (int unsigned m = 0; m < NumReqs; m++) begin
       for (int unsigned b = 0; b < NumBlks; b++) begin
-        if (blk_rsp_valid[b] && (blk_owner_q[b] == ReqIdxW'(m))) begin
-          blk_answer[m] = 1'b1;
-          blk_answer_rsp[m] = blk_answer_rsp[m] | blk_rsp[b];
+        if (blk_rsp_valid_i[b] && (own_head[b] == ReqIdxW'(m))) begin
+          answered[m]   = 1'b1;
+          answer_rsp[m] = answer_rsp[m] | blk_rsp_i[b];
         end
       end
     end
   end
 
-  assign req_ready = (free_req & deny) | granted;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q <= '0;
       rsp_valid_q <= '0;
     end else begin
-      pend_q <= (pend_q | granted) & ~blk_answer;
-      rsp_valid_q <= (free_req & deny) | blk_answer;
+      rsp_valid_q <= answered | deny_fire;
     end
   end
 
   for (genvar m = 0; m < NumReqs; m++) begin : gen_req
     always_ff @(posedge clk_i) begin
-      if (free_req[m] && deny[m]) begin
+      if (deny_fire[m]) begin
         rsp_q[m] <= '{rdata: '0, error: 1'b1};
-      end else if (blk_answer[m]) begin
-        rsp_q[m] <= blk_answer_rsp[m];
+      end else if (answered[m]) begin
+        rsp_q[m] <= answer_rsp[m];
       end
     end
 
     `IDSCP_ASSERT_HANDSHAKE(a_req_hs, req_valid[m], req_ready[m], req[m], clk_i, rst_ni)
-    `IDSCP_ASSERT_IMPLY(a_answer_pending, blk_answer[m], pend_q[m], clk_i, rst_ni)
-    `IDSCP_ASSERT_IMPLY(a_no_ready_pending, req_ready[m], !pend_q[m], clk_i, rst_ni)
+    `IDSCP_ASSERT_ONEHOT0(a_route_onehot, route[m], clk_i, rst_ni)
+    `IDSCP_ASSERT_IMPLY(a_answer_outstanding, answered[m], out_cnt_q[m] != '0, clk_i, rst_ni)
+    `IDSCP_ASSERT(a_deny_alone, !(deny_fire[m] && answered[m]), clk_i, rst_ni)
+    `IDSCP_ASSERT(a_cnt_bound, 32'(out_cnt_q[m]) <= OwnDepth, clk_i, rst_ni)
     `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_q[m], clk_i, rst_ni)
+    // A requester's head is granted by at most one block.
+    `IDSCP_ASSERT_ONEHOT0(a_elig_onehot, elig[m], clk_i, rst_ni)
   end
 
-  // A requester is granted by at most one block (its request decodes to one block).
-  for (genvar m = 0; m < NumReqs; m++) begin : gen_one_route
-    `IDSCP_ASSERT_ONEHOT0(a_route_onehot, route[m], clk_i, rst_ni)
+  // Blocks answer requesters with requests outstanding at that block only.
+  for (genvar b = 0; b < NumBlks; b++) begin : gen_answer_checks
+    `IDSCP_ASSERT_IMPLY(a_answer_blk, blk_rsp_valid_i[b], out_blk_q[own_head[b]] == blk_idx_t'(b),
+                        clk_i, rst_ni)
   end
 
 endmodule

@@ -31,6 +31,13 @@ module tb_axim;
   localparam logic [3:0] C_DECERR = 4'h2;
   localparam logic [3:0] C_POISON = 4'h3;
   localparam logic [3:0] C_LATE = 4'h4;
+  localparam logic [3:0] C_SILENT = 4'h5;  // held until released (directed time-out phase)
+  // Completions of timed-out requests arrive within this many cycles after TIMEOUT (one slot
+  // expires per cycle, then the delivery pick serves one beat per cycle); late responses of the
+  // random classes come later than that, so they are always late.
+  localparam int unsigned TmoSlack = 40;
+  localparam int unsigned LateMin = 50;
+  localparam int unsigned Never = 32'hFFFF_FFFF;
 
   logic clk;
   logic rst_n;
@@ -175,6 +182,10 @@ module tb_axim;
   bit open_only;  // requests only to segments the source may use
   bit lat_mode;  // directed latency checks
   logic [3:0] use_seg[$];  // segments used by the random requests
+  logic [AxiMIdW-1:0] avoid_id[$];  // IDs the random requests do not use
+  bit silent_release;  // the subordinate model answers the held (silent) transactions
+  bit tmo_exact;  // one time-out at a time: first completion beat exactly TIMEOUT + 3
+  int unsigned n_err_dir[4];  // directed error responses: read SLVERR, read DECERR, write ...
 
   // Segment table model.
   logic [31:0] seg_reg[NumSegments];
@@ -299,6 +310,12 @@ module tb_axim;
       end
     endcase
     if (!q.burst) q.addr = q.addr & ~((32'h1 << q.size) - 1);
+    while (id_of(
+        q
+    ) inside {avoid_id}) begin
+      q.tag   = 2'($urandom);
+      q.epoch = epoch_t'($urandom);
+    end
     return q;
   endfunction
 
@@ -392,6 +409,11 @@ module tb_axim;
     end
     rb_valid = rb_have;
     rb_req   = rb_cur;
+    // ---- release of the held (silent) transactions: answered from now on
+    if (silent_release) begin
+      for (int k = 0; k < rq.size(); k++) if (rq[k].due == Never) rq[k].due = cycle + 1 + k;
+      for (int k = 0; k < bq.size(); k++) if (bq[k].due == Never) bq[k].due = cycle + 1 + k;
+    end
     // ---- drive the subordinate: readies, one R beat and one B per cycle
     ar_ready = ($urandom % 100) < rate_ar_rdy;
     aw_ready = ($urandom % 100) < rate_aw_rdy;
@@ -488,7 +510,10 @@ module tb_axim;
           if (!c.axi_done && !c.timed_out) fail($sformatf("source %0d: write ack before B", s));
           if (!o.last) fail("write acknowledge without last");
           if (c.timed_out) begin
-            if (!o.error || (cycle < c.acc + timeout) || (cycle > c.acc + timeout + 4))
+            if (tmo_exact && (cycle != c.acc + timeout + 3))
+              fail($sformatf("write time-out completion %0d cycles after acceptance", cycle - c.acc
+                   ));
+            if (!o.error || (cycle < c.acc + timeout) || (cycle > c.acc + timeout + TmoSlack))
               fail($sformatf(
                    "source %0d: write timeout completion %p at %0d cycles", s, o, cycle - c.acc));
           end else if (o.error != ((cls(c.q.addr) == C_SLVERR) || (cls(c.q.addr) == C_DECERR)))
@@ -517,11 +542,16 @@ module tb_axim;
             c.delivered++;
             if (o.last) c.completed = 1;
           end else if (c.timed_out) begin
-            if (!o.error || !o.poison || !o.last || (o.rdata != 0) || (cycle < c.acc + timeout) ||
-                (cycle > c.acc + timeout + 4))
+            // Every beat that did not arrive completes with error; the final one has last.
+            if (!o.error || !o.poison || (o.last != (k == c.nbeats - 1)) || (o.rdata != 0) ||
+                (cycle < c.acc + timeout) || (cycle > c.acc + timeout + TmoSlack))
               fail($sformatf(
-                   "source %0d: read timeout completion %p at %0d cycles", s, o, cycle - c.acc));
-            c.completed = 1;
+                   "source %0d: read timeout beat %0d %p at %0d cycles", s, k, o, cycle - c.acc));
+            if (tmo_exact && (k == c.sent) && (cycle != c.acc + timeout + 3))
+              fail($sformatf("read time-out completion %0d cycles after acceptance", cycle - c.acc
+                   ));
+            c.delivered++;
+            if (o.last) c.completed = 1;
           end else begin
             fail($sformatf("source %0d: beat %0d delivered before its R beat arrived", s, k));
           end
@@ -566,7 +596,9 @@ module tb_axim;
           if (recs.exists(i)) begin
             if (rec_free(i, cycle)) recs.delete(i);
             else begin
-              busy++;
+              // A timed-out request frees its slot with its completion; its ID stays blocked
+              // until the late response arrives.
+              if (!(recs[i].completed && recs[i].timed_out)) busy++;
               if (recs[i].id == c.id)
                 fail($sformatf("source %0d: request accepted while ID %h busy", s, c.id));
             end
@@ -611,7 +643,11 @@ module tb_axim;
         p.due  = cycle + $urandom_range(1, lat_max);
         if (cls(recs[i].q.addr) == C_LATE) begin
           recs[i].timed_out = 1;
-          if (($urandom % 2) == 0) p.due = recs[i].acc + timeout + $urandom_range(20, 200);
+          if (($urandom % 2) == 0) p.due = recs[i].acc + timeout + $urandom_range(LateMin, 200);
+        end
+        if (cls(recs[i].q.addr) == C_SILENT) begin
+          recs[i].timed_out = 1;
+          p.due = Never;
         end
         rq.push_back(p);
       end
@@ -631,7 +667,8 @@ module tb_axim;
       if (lat_mode && (cycle != recs[i].acc + 2)) fail("AW not 2 cycles after acceptance");
       recs[i].aw_seen = 1;
       recs[i].on_axi  = 1;
-      if (cls(recs[i].q.addr) == C_LATE) recs[i].timed_out = 1;
+      if ((cls(recs[i].q.addr) == C_LATE) || (cls(recs[i].q.addr) == C_SILENT))
+        recs[i].timed_out = 1;
       by_id[int'(aw.id)] = i;
       aw_hs_q.push_back(i);
     end
@@ -659,7 +696,8 @@ module tb_axim;
         p.rec  = i;
         p.next = 0;
         p.due  = cycle + $urandom_range(1, lat_max);
-        if (recs[i].timed_out) p.due = recs[i].acc + timeout + $urandom_range(20, 200);
+        if (recs[i].timed_out) p.due = recs[i].acc + timeout + $urandom_range(LateMin, 200);
+        if (cls(recs[i].q.addr) == C_SILENT) p.due = Never;
         a = {recs[i].sa.axi_base, recs[i].q.addr[27:0]};
         begin
           dword_t v;
@@ -692,7 +730,7 @@ module tb_axim;
       rq[k].next++;
       // Timed-out transactions send their first beats early, the rest late.
       if (recs[i].timed_out && (rq[k].next == 1) && (rq[k].due < recs[i].acc + timeout))
-        rq[k].due = recs[i].acc + timeout + $urandom_range(20, 200);
+        rq[k].due = recs[i].acc + timeout + $urandom_range(LateMin, 200);
       if (rq[k].next == recs[i].nbeats) begin
         recs[i].axi_done   = 1;
         recs[i].axi_done_t = cycle;
@@ -731,7 +769,8 @@ module tb_axim;
       foreach (fr[j]) recs.delete(fr[j]);
     end
     // Outstanding on the bus.
-    if (by_id.size() > Cfg.axi_outstanding) fail("more transactions outstanding than allowed");
+    // Slots plus the timed-out ID table (one entry per slot).
+    if (by_id.size() > 2 * Cfg.axi_outstanding) fail("more transactions outstanding than allowed");
     if (by_id.size() > max_out) max_out = by_id.size();
     // Register access: accepted now, answered next cycle.
     if (rb_have) begin
@@ -869,6 +908,142 @@ module tb_axim;
     lat_mode = 0;
   endtask
 
+  // Waits until every request has completed and every AXI response has arrived, except the
+  // responses the subordinate model holds (silent class).
+  task automatic wait_done_but_silent();
+    int unsigned n;
+    bit busy;
+    n = 0;
+    do begin
+      step();
+      busy = 0;
+      for (int s = 0; s < NS; s++) busy |= have[s];
+      foreach (recs[i]) begin
+        if (recs.exists(i) && !recs[i].completed) busy = 1;
+        if (recs.exists(i) && !recs[i].axi_done && (cls(recs[i].q.addr) != C_SILENT)) busy = 1;
+      end
+      busy |= (exp_ev.size() != 0);
+      n++;
+      if (n > 20000) fail("requests not completed while the silent transactions are held");
+    end while (busy);
+  endtask
+
+  // Presents one request and steps until it is accepted.
+  task automatic issue_one(input mem_req_t q);
+    int unsigned n;
+    cur[q.src] = q;
+    have[q.src] = 1;
+    n = 0;
+    while (have[q.src]) begin
+      step();
+      n++;
+      if (n > 2000) fail($sformatf("request %p not accepted", q));
+    end
+  endtask
+
+  // Nine transactions to a subordinate that does not answer: all nine time out; eight IDs go
+  // into the timed-out ID table and free their slots, the ninth keeps its slot (table full).
+  // The manager keeps serving random traffic; a request with a timed-out ID waits until the late
+  // response arrives; the late responses are dropped (a delivered one would match no request).
+  task automatic phase_silent();
+    mem_src_e srcs[9];
+    mem_req_t held[9];
+    int unsigned acc0;
+    int unsigned acc1;
+    srcs = '{
+        MEM_SRC_CC_I,
+        MEM_SRC_CC_D,
+        MEM_SRC_IC,
+        MEM_SRC_DC,
+        MEM_SRC_SB,
+        MEM_SRC_UNC,
+        MEM_SRC_DBG,
+        MEM_SRC_CC_D,
+        MEM_SRC_IC
+    };
+    set_rates(0, 100, 0, 4);
+    rb_do(12'h100, 1, 4'hF, 32'd100);
+    silent_release = 0;
+    avoid_id.delete();
+    for (int j = 0; j < 9; j++) begin
+      held[j] = gen(srcs[j]);
+      held[j].addr[31:28] = 4'($urandom % 2);  // segments open to the compute sources
+      held[j].addr[27:24] = C_SILENT;
+      if (srcs[j] == MEM_SRC_IC) held[j].burst = 1;
+      if (held[j].burst) held[j].size = 2'd3;
+      avoid_id.push_back(id_of(held[j]));
+      tmo_exact = 1;
+      issue_one(held[j]);
+    end
+    // All nine complete with error within TIMEOUT + TmoSlack; nothing else is outstanding.
+    repeat (100 + TmoSlack) step();
+    foreach (recs[i]) begin
+      if (recs.exists(i) && !recs[i].completed)
+        fail($sformatf("silent request %p did not time out", recs[i].q));
+    end
+    tmo_exact = 0;
+    // New requests are still served: random traffic (other IDs) for 3000 cycles.
+    acc0 = 0;
+    for (int s = 0; s < NS; s++) acc0 += n_acc[s];
+    open_only = 1;
+    set_rates(40, 100, 0, 6);
+    repeat (3000) step();
+    for (int s = 0; s < NS; s++) rate[s] = 0;
+    wait_done_but_silent();
+    open_only = 0;
+    acc1 = 0;
+    for (int s = 0; s < NS; s++) acc1 += n_acc[s];
+    $display("axim: 9 silent transactions timed out; %0d requests served afterwards", acc1 - acc0);
+    if (acc1 - acc0 < 500) fail("the manager served too few requests after the time-outs");
+    // A request reusing a timed-out ID waits for the late response.
+    begin
+      mem_req_t q;
+      q = held[1];
+      q.addr[27:24] = 4'h0;
+      q.write = 0;
+      q.burst = 0;
+      cur[q.src] = q;
+      have[q.src] = 1;
+      repeat (300) step();
+      if (!have[q.src]) fail("a request with a timed-out ID was accepted before its late response");
+      silent_release = 1;
+      drain();
+    end
+    silent_release = 0;
+    avoid_id.delete();
+    rb_do(12'h100, 1, 4'hF, 32'h0000_1000);
+  endtask
+
+  // SLVERR and DECERR to single reads, refill bursts and writes of several sources.
+  task automatic phase_errors();
+    mem_src_e srcs[5];
+    srcs = '{MEM_SRC_CC_D, MEM_SRC_DC, MEM_SRC_SB, MEM_SRC_UNC, MEM_SRC_DBG};
+    set_rates(0, 100, 0, 4);
+    for (int c = 0; c < 2; c++) begin
+      for (int j = 0; j < 5; j++) begin
+        for (int w = 0; w < 2; w++) begin
+          mem_req_t q;
+          q = gen(srcs[j]);
+          q.addr[31:28] = 4'($urandom % 2);
+          q.addr[27:24] = (c == 0) ? C_SLVERR : C_DECERR;
+          if ((srcs[j] == MEM_SRC_CC_D) || (srcs[j] == MEM_SRC_DBG)) begin
+            q.write = w;
+            q.burst = !q.write && (j == 4);
+            if (q.burst) q.size = 2'd3;
+            q.addr = q.burst ? q.addr : q.addr & ~((32'h1 << q.size) - 1);
+          end
+          if (srcs[j] == MEM_SRC_DC) q.burst = w;
+          if (q.burst) q.size = 2'd3;
+          n_err_dir[2*int'(q.write)+c]++;
+          issue_one(q);
+          drain();
+        end
+      end
+    end
+    $display("axim: directed errors: read SLVERR %0d, read DECERR %0d, write SLVERR %0d, %s %0d",
+             n_err_dir[0], n_err_dir[1], n_err_dir[2], "write DECERR", n_err_dir[3]);
+  endtask
+
   task automatic phase_random(input int unsigned cycles, input bit fixed);
     for (int unsigned c = 0; c < cycles; c += 500) begin
       if (!fixed) begin
@@ -902,6 +1077,9 @@ module tb_axim;
     n_beats = 0;
     n_late_drop = 0;
     max_out = 0;
+    silent_release = 0;
+    tmo_exact = 0;
+    n_err_dir = '{default: 0};
     for (int s = 0; s < NS; s++) begin
       have[s] = 0;
       max_wait[s] = 0;
@@ -921,6 +1099,8 @@ module tb_axim;
     drain();
     program_segments();
     phase_latency();
+    phase_errors();
+    phase_silent();
     phase_random(20000, 0);
     // Constant requests from every source to open segments: worst wait, outstanding limit.
     open_only = 1;
@@ -947,10 +1127,10 @@ module tb_axim;
     program_segments();
     rb_do(12'h100, 1, 4'hF, 32'd200);
     phase_random(5000, 0);
-    $display({"axim: accepted %0d %0d %0d %0d %0d %0d %0d, R beats %0d, ",
-              "events %0d (timeouts %0d, denied %0d), late beats %0d"}, n_acc[0], n_acc[1],
-               n_acc[2], n_acc[3], n_acc[4], n_acc[5], n_acc[6], n_beats, n_ev, n_tmo, n_den,
-               n_late_drop);
+    $display(
+        "axim: accepted %0d %0d %0d %0d %0d %0d %0d, R beats %0d, events %0d (timeouts %0d, %s",
+        n_acc[0], n_acc[1], n_acc[2], n_acc[3], n_acc[4], n_acc[5], n_acc[6], n_beats, n_ev, n_tmo,
+        $sformatf("denied %0d), late beats %0d", n_den, n_late_drop));
     $display("TEST PASSED");
     $finish;
   end

@@ -11,7 +11,12 @@
 //   register error, unknown AXIS offset), RLAST, RID in AR order; B per burst in AW order with the
 //   worst response, after the last beat's answer; valid and payload held until ready on B and R;
 //   BOOT_CTRL release (set only, strobe, strap read back, cleared by reset); reset under traffic;
-//   a 256-beat TCM read and write burst: latency and beats per cycle (printed).
+//   a 256-beat TCM read and write burst: latency and beats per cycle (printed);
+//   err_o: one event per burst with an SLVERR beat (its first one): cause (TCM error, TCM poison,
+//   register error, own-block offset), severity (poison deferred, others uncorrected), write,
+//   ID, beat address, hart 0; none for DECERR or OKAY; events of one channel in order; dropped
+//   events only with the lost flag set on a delivered one; directed poison reads and concurrent
+//   erroring bursts on both channels.
 `include "idscp_tb_cfg.svh"
 
 module tb_axis;
@@ -59,6 +64,7 @@ module tb_axis;
   rb_rsp_t [1:0] g_rsp;
   logic boot_hold;
   logic boot_release;
+  err_event_t err;
 
   idscp_axis_top #(
       .Cfg(Cfg)
@@ -101,7 +107,8 @@ module tb_axis;
       .rbr_rsp_valid_i (g_rsp_valid[1]),
       .rbr_rsp_i       (g_rsp[1]),
       .boot_hold_i     (boot_hold),
-      .boot_release_o  (boot_release)
+      .boot_release_o  (boot_release),
+      .err_o           (err)
   );
 
   initial clk = 1'b0;
@@ -135,7 +142,31 @@ module tb_axis;
     int burst;  // burst number in its channel
     bit last;
     logic [3:0] id;
+    int cause;  // error event cause of an SLVERR beat (0: none)
   } beat_t;
+
+  // Error event causes of the subordinate chapter (syndrome[2:0]).
+  localparam int CauseTcm = 1;
+  localparam int CausePoison = 2;
+  localparam int CauseRb = 3;
+  localparam int CauseOwn = 4;
+  err_event_t ev_exp[2][$];  // expected events per channel (0 write, 1 read), in order
+  err_event_t ev_obs[2][$];  // observed events per channel
+  bit r_logged;  // the read burst being returned already produced its expected event
+  int unsigned n_ev_cause[5];
+  int unsigned n_ev_lost;
+
+  function automatic err_event_t exp_event(input beat_t bt, input bit write);
+    err_event_t e;
+    e = '0;
+    e.valid = 1;
+    e.src = ERR_SRC_AXIS;
+    e.sev = (bt.cause == CausePoison) ? SEV_DEFERRED : SEV_UNCORRECTED;
+    e.hart = '0;
+    e.addr = bt.addr;
+    e.syndrome = {7'h0, 1'b0, bt.id, write, 3'(bt.cause)};
+    return e;
+  endfunction
 
   // Expected requests at the TCM / register-bus ports, per channel (0 write, 1 read): indices
   // into the beat list of the channel.
@@ -376,8 +407,10 @@ module tb_axis;
       bt.burst = wb_base + wb_q.size();
       bt.last = (i == x.len);
       bt.id = x.id;
+      bt.cause = 0;
       if (k == K_DEC) bt.resp = AXI_RESP_DECERR;
       if (k == K_LOCAL) bt.resp = local_resp(bt.addr);
+      if ((k == K_LOCAL) && (bt.resp == AXI_RESP_SLVERR)) bt.cause = CauseOwn;
       if ((k == K_DEC) || (k == K_LOCAL)) bt.known = 1;
       wbq.resp = worst(wbq.resp, bt.resp);
       abs_n = wbase + wbeats.size();
@@ -410,6 +443,7 @@ module tb_axis;
       bt.burst = 0;
       bt.last = (i == x.len);
       bt.id = x.id;
+      bt.cause = 0;
       abs_n = rbase + rbeats.size();
       if (k == K_DEC) begin
         bt.resp  = AXI_RESP_DECERR;
@@ -418,6 +452,7 @@ module tb_axis;
       if (k == K_LOCAL) begin
         bt.resp  = local_resp(bt.addr);
         bt.known = 1;
+        if (bt.resp == AXI_RESP_SLVERR) bt.cause = CauseOwn;
         if (bt.resp == AXI_RESP_OKAY) bt.data = {30'h0, boot_hold, boot_rel_model};
         else bt.strb = 4'h0;  // data not checked
         if (!local_ok) bt.strb = 4'h0;
@@ -475,6 +510,7 @@ module tb_axis;
       tg_cycle.push_back(cycle);
     end
     bt.resp  = (o.error || o.poison) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    bt.cause = o.error ? CauseTcm : o.poison ? CausePoison : 0;
     bt.known = 1;
     if (ch == 0) begin
       wbeats[n-wbase] = bt;
@@ -529,6 +565,7 @@ module tb_axis;
     end else if (!o.error) o.rdata = greg(a);
     else o.rdata = 32'hBAD0_0000 | a[15:0];  // the chapter: data as returned
     bt.resp  = o.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    bt.cause = o.error ? CauseRb : 0;
     bt.known = 1;
     if (ch == 0) begin
       wbeats[n-wbase] = bt;
@@ -662,10 +699,18 @@ module tb_axis;
         fail($sformatf("B id %h resp %0d, expected id %h resp %0d", b.id, b.resp, e.id, e.resp));
       void'(wb_q.pop_front());
       wb_base++;
-      // Retire the burst's write beats.
-      while ((wbeats.size() != 0) && (wbeats[0].burst < wb_base)) begin
-        void'(wbeats.pop_front());
-        wbase++;
+      // Retire the burst's write beats; the first SLVERR beat gives the expected event.
+      begin
+        bit logged;
+        logged = 0;
+        while ((wbeats.size() != 0) && (wbeats[0].burst < wb_base)) begin
+          if (!logged && (wbeats[0].resp == AXI_RESP_SLVERR)) begin
+            ev_exp[0].push_back(exp_event(wbeats[0], 1));
+            logged = 1;
+          end
+          void'(wbeats.pop_front());
+          wbase++;
+        end
       end
       n_wb++;
       n_resp[e.resp]++;
@@ -688,6 +733,11 @@ module tb_axis;
              e.last
              ));
       if ((e.kind == K_DEC) && (r.data != 0)) fail("DECERR read data not 0");
+      if (!r_logged && (e.resp == AXI_RESP_SLVERR)) begin
+        ev_exp[1].push_back(exp_event(e, 0));
+        r_logged = 1;
+      end
+      if (e.last) r_logged = 0;
       if ((e.kind != K_DEC) && (e.strb != 0) && (r.data != e.data))
         fail($sformatf("R addr %h: data %h, expected %h", e.addr, r.data, e.data));
       void'(rbeats.pop_front());
@@ -705,6 +755,14 @@ module tb_axis;
       end
     end
     if (!meas) tg_cycle.delete();
+    // ---- error events
+    if (err.valid) begin
+      err_event_t o;
+      if ((err.src != ERR_SRC_AXIS) || (err.hart != 0) || (err.syndrome[15:9] != 0))
+        fail($sformatf("err_o %p: source, hart or syndrome bits", err));
+      o = err;
+      ev_obs[1-int'(err.syndrome[3])].push_back(o);
+    end
     if (boot_chk && (boot_release != boot_rel_model)) fail("boot_release_o differs from the model");
   endtask
 
@@ -746,6 +804,46 @@ module tb_axis;
     if ((w_tcm_q.size() != 0) || (w_rb_q.size() != 0) || (r_tcm_q.size() != 0) ||
         (r_rb_q.size() != 0))
       fail("drain: beats expected at a target never arrived");
+    // Events trail the responses by a few cycles.
+    repeat (6) step();
+    check_events();
+  endtask
+
+  // Observed events of each channel equal the expected ones in order; with a lost flag seen on
+  // the channel, they are an ordered subsequence of the expected ones.
+  task automatic check_events();
+    for (int ch = 0; ch < 2; ch++) begin
+      bit lost;
+      int k;
+      lost = 0;
+      foreach (ev_obs[ch][i]) lost |= ev_obs[ch][i].syndrome[8];
+      k = 0;
+      foreach (ev_obs[ch][i]) begin
+        err_event_t o;
+        o = ev_obs[ch][i];
+        o.syndrome[8] = 0;
+        while ((k < ev_exp[ch].size()) && lost && (ev_exp[ch][k] != o)) k++;
+        if ((k >= ev_exp[ch].size()) || (ev_exp[ch][k] != o))
+          fail($sformatf(
+               "%s channel: event %p not expected (next expected %p)",
+               (ch == 0) ? "write" : "read",
+               ev_obs[ch][i],
+               (k < ev_exp[ch].size()) ? ev_exp[ch][k] : err_event_t'('0)
+               ));
+        n_ev_cause[o.syndrome[2:0]]++;
+        k++;
+      end
+      if (!lost && (k != ev_exp[ch].size()))
+        fail($sformatf(
+             "%s channel: %0d events expected, %0d seen",
+             (ch == 0) ? "write" : "read",
+             ev_exp[ch].size(),
+             ev_obs[ch].size()
+             ));
+      if (lost) n_ev_lost++;
+      ev_exp[ch].delete();
+      ev_obs[ch].delete();
+    end
   endtask
 
   task automatic clear_expect();
@@ -769,6 +867,11 @@ module tb_axis;
       g_prev[ch] = 0;
     end
     tg_cycle.delete();
+    for (int ch = 0; ch < 2; ch++) begin
+      ev_exp[ch].delete();
+      ev_obs[ch].delete();
+    end
+    r_logged = 0;
     b_prev = 0;
     r_prev = 0;
     aw_valid = 0;
@@ -873,6 +976,40 @@ module tb_axis;
     drain();
   endtask
 
+  // Poisoned TCM reads answer SLVERR and log a deferred event; single-beat bursts with errors on
+  // both channels back to back (events of both engines compete for err_o).
+  task automatic phase_errors();
+    axis_ax_t x;
+    int unsigned c0[5];
+    set_rates(100, 100, 100);
+    c0 = n_ev_cause;
+    x = '0;
+    x.addr = PoisonLo + 32'h10;
+    x.size = 2;
+    x.len = 8'd3;
+    x.burst = AXI_BURST_INCR;
+    x.id = 4'h9;
+    add_read(x);
+    drain();
+    if (n_ev_cause[CausePoison] != c0[CausePoison] + 1)
+      fail("poisoned TCM read: no single poison event");
+    for (int i = 0; i < 40; i++) begin
+      x = '0;
+      x.size = 2;
+      x.burst = AXI_BURST_INCR;
+      x.id = 4'(i);
+      x.addr = ((i % 2) == 0) ? ErrLo + 32'(4 * i) : PoisonLo + 32'(4 * i);
+      add_read(x);
+      x.addr = ((i % 3) == 0) ? ErrLo + 32'(4 * i) : (SharedRegBase + 32'h8000 + 32'(4 * i));
+      if ((i % 5) == 0) x.addr = AxisRegBase + 32'h10;
+      add_write(x);
+    end
+    drain();
+    for (int c = 1; c <= 4; c++) begin
+      if (n_ev_cause[c] == c0[c]) fail($sformatf("directed errors: no event with cause %0d", c));
+    end
+  endtask
+
   task automatic phase_throughput();
     axis_ax_t x;
     set_rates(100, 100, 100);
@@ -890,11 +1027,12 @@ module tb_axis;
     add_read(x);
     drain();
     meas = 0;
-    $display({"axis: 256-beat TCM read: first TCM request %0d cycles after AR, ",
-              "%0d beats in %0d cycles (%0d.%02d beats/cycle)"}, first_trq_cycle - ar_acc_cycle,
-               r_count, last_r_cycle - first_r_cycle + 1,
-               r_count / (last_r_cycle - first_r_cycle + 1),
-               (100 * r_count / (last_r_cycle - first_r_cycle + 1)) % 100);
+    $display("axis: 256-beat TCM read: first TCM request %0d cycles after AR, %s",
+             first_trq_cycle - ar_acc_cycle,
+             $sformatf("%0d beats in %0d cycles (%0d.%02d beats/cycle)", r_count,
+                       last_r_cycle - first_r_cycle + 1,
+                       r_count / (last_r_cycle - first_r_cycle + 1),
+                       (100 * r_count / (last_r_cycle - first_r_cycle + 1)) % 100));
     if (first_trq_cycle < ar_acc_cycle + 2) fail("first TCM read earlier than AR + 2");
     if (last_r_cycle - first_r_cycle + 1 != 256)
       fail("256-beat TCM read not at one beat per cycle");
@@ -906,9 +1044,9 @@ module tb_axis;
     add_write(x);
     drain();
     meas = 0;
-    $display({"axis: 256-beat TCM write: %0d cycles from first W to B, ",
-              "B %0d cycles after the last TCM grant"}, b_cycle - w_first_cycle + 1,
-               b_cycle - last_tw_grant);
+    $display("axis: 256-beat TCM write: %0d cycles from first W to B, %s",
+             b_cycle - w_first_cycle + 1, $sformatf("B %0d cycles after the last TCM grant",
+                                                    b_cycle - last_tw_grant));
     if (b_cycle != last_tw_grant + 3) fail("B not three cycles after the last beat's TCM grant");
   endtask
 
@@ -935,6 +1073,9 @@ module tb_axis;
     g_rsp_valid = '0;
     n_wb = 0;
     n_rb = 0;
+    n_ev_cause = '{default: 0};
+    n_ev_lost = 0;
+    r_logged = 0;
     for (int i = 0; i < 4; i++) n_resp[i] = 0;
     clear_expect();
     repeat (3) @(negedge clk);
@@ -942,6 +1083,7 @@ module tb_axis;
     #1;
     engine_pause = 0;
     phase_boot();
+    phase_errors();
     phase_throughput();
     phase_random(1500, 16);
     phase_random(200, 64);
@@ -959,6 +1101,9 @@ module tb_axis;
     phase_boot();
     $display("axis: %0d write bursts, %0d read beats; OKAY %0d SLVERR %0d DECERR %0d", n_wb, n_rb,
              n_resp[0], n_resp[2], n_resp[3]);
+    $display("axis: events TCM error %0d, poison %0d, register %0d, own block %0d; %s %0d",
+             n_ev_cause[1], n_ev_cause[2], n_ev_cause[3], n_ev_cause[4],
+             "drains with dropped events", n_ev_lost);
     $display("TEST PASSED");
     $finish;
   end

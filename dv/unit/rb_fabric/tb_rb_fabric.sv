@@ -1,32 +1,37 @@
 // tb_rb_fabric: unit test of idscp_rb_fabric against a reference decode written from the register
-// bus chapter. Six requesters (cc, ccp, cmp, extw, extr, dbg) send random requests to every block,
-// to the holes of both segments and to addresses outside them, with random valid timing and a
-// random master field (denial follows the port). Eleven responder models accept at random (also
-// while busy, to catch a second outstanding request) and answer after 1..5 cycles with a response
-// computed from the request. Checks:
+// bus chapter. Six requesters (cc, ccp, cmp, extw, extr, dbg) send random requests, several in a
+// row without waiting for responses, to every block, to the holes of both segments and to
+// addresses outside them, with a random master field (denial follows the port). Each block model
+// accepts with random back-pressure, holds up to a random number of requests and answers them in
+// order after a random latency with a response computed from the request. Checks:
 //   decode and denial (holes, private from cc/cmp, shared from ccp, private writes from ext/dbg),
-//   denied requests answered at t+1 with error and rdata 0, no block access;
-//   forwarded requests unchanged, to the right block, held stable until ready, at most one
-//   outstanding per block; one request in the fabric per requester;
-//   exactly one response per accepted request with the block's answer;
-//   round-robin per block (no requester served twice at a block while another waits for it);
-//   latency t+1 / t+3 with a block that accepts at once and answers in the next cycle.
+//   denied requests answered with error and rdata 0 and no block access;
+//   forwarded requests unchanged, to the right block, held stable until ready, in order per
+//   requester; exactly one response per accepted request, in order per requester, with the
+//   expected answer (a queue per requester filled from the reference at acceptance);
+//   requester ready and block valid do not depend on the inputs of the same cycle (from flops);
+//   latency: block request at t+2, response at t+4 with a block answering in the next cycle,
+//   denial at t+2; back to back accesses from one and from several requesters to one block and
+//   to several blocks: measured requests per cycle per block (printed), one per cycle expected
+//   with blocks that never back-pressure; reset under traffic.
 `include "idscp_tb_cfg.svh"
 
 module tb_rb_fabric;
 
   import idscp_pkg::*;
+  import idscp_regmap_pkg::*;
 
   localparam idscp_cfg_pkg::cfg_t Cfg = `IDSCP_TB_CFG;
   localparam int NM = 6;
-  localparam int NB = 11;
+  localparam int NB = NumRbBlocks;
   localparam int M_CC = 0;
   localparam int M_CCP = 1;
   localparam int M_CMP = 2;
   localparam int M_EXTW = 3;
   localparam int M_EXTR = 4;
   localparam int M_DBG = 5;
-  localparam int unsigned MaxCycles = 200_000;
+  localparam int unsigned MaxCycles = 400_000;
+  localparam int unsigned MaxBlkHold = 6;  // requests a block model holds at most
 
   logic clk;
   logic rst_n;
@@ -46,93 +51,43 @@ module tb_rb_fabric;
   idscp_rb_fabric #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i                (clk),
-      .rst_ni               (rst_n),
-      .cc_req_valid_i       (m_valid[M_CC]),
-      .cc_req_ready_o       (m_ready[M_CC]),
-      .cc_req_i             (m_req[M_CC]),
-      .cc_rsp_valid_o       (m_rsp_valid[M_CC]),
-      .cc_rsp_o             (m_rsp[M_CC]),
-      .ccp_req_valid_i      (m_valid[M_CCP]),
-      .ccp_req_ready_o      (m_ready[M_CCP]),
-      .ccp_req_i            (m_req[M_CCP]),
-      .ccp_rsp_valid_o      (m_rsp_valid[M_CCP]),
-      .ccp_rsp_o            (m_rsp[M_CCP]),
-      .cmp_req_valid_i      (m_valid[M_CMP]),
-      .cmp_req_ready_o      (m_ready[M_CMP]),
-      .cmp_req_i            (m_req[M_CMP]),
-      .cmp_rsp_valid_o      (m_rsp_valid[M_CMP]),
-      .cmp_rsp_o            (m_rsp[M_CMP]),
-      .extw_req_valid_i     (m_valid[M_EXTW]),
-      .extw_req_ready_o     (m_ready[M_EXTW]),
-      .extw_req_i           (m_req[M_EXTW]),
-      .extw_rsp_valid_o     (m_rsp_valid[M_EXTW]),
-      .extw_rsp_o           (m_rsp[M_EXTW]),
-      .extr_req_valid_i     (m_valid[M_EXTR]),
-      .extr_req_ready_o     (m_ready[M_EXTR]),
-      .extr_req_i           (m_req[M_EXTR]),
-      .extr_rsp_valid_o     (m_rsp_valid[M_EXTR]),
-      .extr_rsp_o           (m_rsp[M_EXTR]),
-      .dbg_req_valid_i      (m_valid[M_DBG]),
-      .dbg_req_ready_o      (m_ready[M_DBG]),
-      .dbg_req_i            (m_req[M_DBG]),
-      .dbg_rsp_valid_o      (m_rsp_valid[M_DBG]),
-      .dbg_rsp_o            (m_rsp[M_DBG]),
-      .intc_req_valid_o     (s_valid[0]),
-      .intc_req_ready_i     (s_ready[0]),
-      .intc_req_o           (s_req[0]),
-      .intc_rsp_valid_i     (s_rsp_valid[0]),
-      .intc_rsp_i           (s_rsp[0]),
-      .timer_req_valid_o    (s_valid[1]),
-      .timer_req_ready_i    (s_ready[1]),
-      .timer_req_o          (s_req[1]),
-      .timer_rsp_valid_i    (s_rsp_valid[1]),
-      .timer_rsp_i          (s_rsp[1]),
-      .emu_req_valid_o      (s_valid[2]),
-      .emu_req_ready_i      (s_ready[2]),
-      .emu_req_o            (s_req[2]),
-      .emu_rsp_valid_i      (s_rsp_valid[2]),
-      .emu_rsp_i            (s_rsp[2]),
-      .status_req_valid_o   (s_valid[3]),
-      .status_req_ready_i   (s_ready[3]),
-      .status_req_o         (s_req[3]),
-      .status_rsp_valid_i   (s_rsp_valid[3]),
-      .status_rsp_i         (s_rsp[3]),
-      .heartbeat_req_valid_o(s_valid[4]),
-      .heartbeat_req_ready_i(s_ready[4]),
-      .heartbeat_req_o      (s_req[4]),
-      .heartbeat_rsp_valid_i(s_rsp_valid[4]),
-      .heartbeat_rsp_i      (s_rsp[4]),
-      .runctl_req_valid_o   (s_valid[5]),
-      .runctl_req_ready_i   (s_ready[5]),
-      .runctl_req_o         (s_req[5]),
-      .runctl_rsp_valid_i   (s_rsp_valid[5]),
-      .runctl_rsp_i         (s_rsp[5]),
-      .wdt_req_valid_o      (s_valid[6]),
-      .wdt_req_ready_i      (s_ready[6]),
-      .wdt_req_o            (s_req[6]),
-      .wdt_rsp_valid_i      (s_rsp_valid[6]),
-      .wdt_rsp_i            (s_rsp[6]),
-      .ctq_req_valid_o      (s_valid[7]),
-      .ctq_req_ready_i      (s_ready[7]),
-      .ctq_req_o            (s_req[7]),
-      .ctq_rsp_valid_i      (s_rsp_valid[7]),
-      .ctq_rsp_i            (s_rsp[7]),
-      .tcmcfg_req_valid_o   (s_valid[8]),
-      .tcmcfg_req_ready_i   (s_ready[8]),
-      .tcmcfg_req_o         (s_req[8]),
-      .tcmcfg_rsp_valid_i   (s_rsp_valid[8]),
-      .tcmcfg_rsp_i         (s_rsp[8]),
-      .segment_req_valid_o  (s_valid[9]),
-      .segment_req_ready_i  (s_ready[9]),
-      .segment_req_o        (s_req[9]),
-      .segment_rsp_valid_i  (s_rsp_valid[9]),
-      .segment_rsp_i        (s_rsp[9]),
-      .inject_req_valid_o   (s_valid[10]),
-      .inject_req_ready_i   (s_ready[10]),
-      .inject_req_o         (s_req[10]),
-      .inject_rsp_valid_i   (s_rsp_valid[10]),
-      .inject_rsp_i         (s_rsp[10])
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cc_req_valid_i  (m_valid[M_CC]),
+      .cc_req_ready_o  (m_ready[M_CC]),
+      .cc_req_i        (m_req[M_CC]),
+      .cc_rsp_valid_o  (m_rsp_valid[M_CC]),
+      .cc_rsp_o        (m_rsp[M_CC]),
+      .ccp_req_valid_i (m_valid[M_CCP]),
+      .ccp_req_ready_o (m_ready[M_CCP]),
+      .ccp_req_i       (m_req[M_CCP]),
+      .ccp_rsp_valid_o (m_rsp_valid[M_CCP]),
+      .ccp_rsp_o       (m_rsp[M_CCP]),
+      .cmp_req_valid_i (m_valid[M_CMP]),
+      .cmp_req_ready_o (m_ready[M_CMP]),
+      .cmp_req_i       (m_req[M_CMP]),
+      .cmp_rsp_valid_o (m_rsp_valid[M_CMP]),
+      .cmp_rsp_o       (m_rsp[M_CMP]),
+      .extw_req_valid_i(m_valid[M_EXTW]),
+      .extw_req_ready_o(m_ready[M_EXTW]),
+      .extw_req_i      (m_req[M_EXTW]),
+      .extw_rsp_valid_o(m_rsp_valid[M_EXTW]),
+      .extw_rsp_o      (m_rsp[M_EXTW]),
+      .extr_req_valid_i(m_valid[M_EXTR]),
+      .extr_req_ready_o(m_ready[M_EXTR]),
+      .extr_req_i      (m_req[M_EXTR]),
+      .extr_rsp_valid_o(m_rsp_valid[M_EXTR]),
+      .extr_rsp_o      (m_rsp[M_EXTR]),
+      .dbg_req_valid_i (m_valid[M_DBG]),
+      .dbg_req_ready_o (m_ready[M_DBG]),
+      .dbg_req_i       (m_req[M_DBG]),
+      .dbg_rsp_valid_o (m_rsp_valid[M_DBG]),
+      .dbg_rsp_o       (m_rsp[M_DBG]),
+      .blk_req_valid_o (s_valid),
+      .blk_req_ready_i (s_ready),
+      .blk_req_o       (s_req),
+      .blk_rsp_valid_i (s_rsp_valid),
+      .blk_rsp_i       (s_rsp)
   );
 
   initial clk = 1'b0;
@@ -148,20 +103,20 @@ module tb_rb_fabric;
     if (cycle > MaxCycles) fail("watchdog: cycle limit reached");
   end
 
-  // Block bases in responder order.
+  // Block bases, written from the register chapter (independent of idscp_regmap_pkg).
   function automatic addr_t block_base(input int b);
     case (b)
-      0: return idscp_regmap_pkg::IntcBase;
-      1: return idscp_regmap_pkg::TimerBase;
-      2: return idscp_regmap_pkg::EmuBase;
-      3: return idscp_regmap_pkg::StatusBase;
-      4: return idscp_regmap_pkg::HeartbeatBase;
-      5: return idscp_regmap_pkg::RunctlBase;
-      6: return idscp_regmap_pkg::WdtBase;
-      7: return idscp_regmap_pkg::CtqBase;
-      8: return idscp_regmap_pkg::TcmCfgBase;
-      9: return idscp_regmap_pkg::SegmentBase;
-      default: return idscp_regmap_pkg::InjectBase;
+      0: return 32'h0020_0000;
+      1: return 32'h0020_1000;
+      2: return 32'h0020_2000;
+      3: return 32'h0020_3000;
+      4: return 32'h0020_4000;
+      5: return 32'h0021_0000;
+      6: return 32'h0021_1000;
+      7: return 32'h0021_2000;
+      8: return 32'h0021_3000;
+      9: return 32'h0021_4000;
+      default: return 32'h0021_5000;
     endcase
   endfunction
 
@@ -170,8 +125,8 @@ module tb_rb_fabric;
     bit shared;
     bit priv;
     int blk;
-    shared = (r.addr[31:16] == SharedRegBase[31:16]);
-    priv = (r.addr[31:16] == PrivRegBase[31:16]);
+    shared = (r.addr[31:16] == 16'h0020);
+    priv = (r.addr[31:16] == 16'h0021);
     blk = -1;
     if (shared && (r.addr[15:12] <= 4)) blk = int'(r.addr[15:12]);
     if (priv && (r.addr[15:12] <= 5)) blk = 5 + int'(r.addr[15:12]);
@@ -191,36 +146,38 @@ module tb_rb_fabric;
   endfunction
 
   // Requester state.
+  typedef struct {
+    rb_req_t q;
+    int blk;
+    int unsigned t;  // acceptance cycle
+    rb_rsp_t exp;
+  } out_t;
+
   bit have[NM];
   rb_req_t cur[NM];
   int unsigned rate[NM];
-  bit busy[NM];  // accepted, response not yet seen
-  rb_req_t out_req[NM];
-  int out_blk[NM];
-  int unsigned out_t[NM];
-  bit out_fwd[NM];  // the block has accepted it
-  bit out_ans[NM];  // the block has answered
-  rb_rsp_t out_exp[NM];
-  int unsigned out_ans_t[NM];
+  out_t outq[NM][$];  // accepted, response not yet seen (in order)
+  int fwd_idx[NM];  // entries of outq[m] already forwarded to their block
   int unsigned wait_c[NM];
   int unsigned max_wait;
   int unsigned serial;
   int unsigned n_req[NM];
   int unsigned n_deny;
   int unsigned n_fwd[NB];
-  int unsigned gnt_since[NM][NM];  // grants of m's target block to k while m waits for it
-  int wait_blk[NM];
   bit fast;  // directed latency mode
-  int force_blk;  // all requests (but ccp's) to this block
+  int force_blk[NM];  // requests of requester m go to this block (-1: random)
 
   // Responder state.
-  bit s_busy[NB];
-  int s_owner[NB];
-  int unsigned s_due[NB];
-  rb_rsp_t s_ans[NB];
+  typedef struct {
+    rb_rsp_t a;
+    int unsigned due;
+  } hold_t;
+  hold_t s_hold[NB][$];
+  int unsigned s_cap[NB];  // requests a block holds at most
   bit s_prev_v[NB];
   rb_req_t s_prev_req[NB];
   int unsigned s_rdy_rate;
+  int unsigned s_lat_max;
 
   function automatic rb_req_t gen(input int m);
     rb_req_t r;
@@ -233,30 +190,32 @@ module tb_rb_fabric;
     r.wdata = serial;
     k = $urandom % 100;
     if (k < 70) r.addr = block_base($urandom % NB) + ((($urandom % 1024)) << 2);
-    else if (k < 80) r.addr = SharedRegBase + 32'h5000 + (($urandom % 32'h2C00) << 2);
-    else if (k < 90) r.addr = PrivRegBase + 32'h6000 + (($urandom % 32'h2800) << 2);
+    else if (k < 80) r.addr = 32'h0020_0000 + 32'h5000 + (($urandom % 32'h2C00) << 2);
+    else if (k < 90) r.addr = 32'h0021_0000 + 32'h6000 + (($urandom % 32'h2800) << 2);
     else begin
       case ($urandom % 4)
-        0: r.addr = AxisRegBase + (($urandom % 1024) << 2);
-        1: r.addr = DtcmBase + (($urandom % 1024) << 2);
+        0: r.addr = 32'h0022_0000 + (($urandom % 1024) << 2);
+        1: r.addr = 32'h0010_0000 + (($urandom % 1024) << 2);
         2: r.addr = 32'h8000_0000 + $urandom % 4096;
-        default: r.addr = SharedRegBase - 4;
+        default: r.addr = 32'h0020_0000 - 4;
       endcase
     end
-    if ((force_blk >= 0) && (m != M_CCP)) r.addr = block_base(force_blk) + (r.addr & 32'hFFC);
+    if (force_blk[m] >= 0) begin
+      r.addr  = block_base(force_blk[m]) + (r.addr & 32'hFFC);
+      r.write = r.write && (force_blk[m] < 5);
+    end
     return r;
   endfunction
 
   task automatic reset_state();
     for (int m = 0; m < NM; m++) begin
       have[m] = 0;
-      busy[m] = 0;
-      wait_c[m] = 0;
-      wait_blk[m] = -1;
-      for (int k = 0; k < NM; k++) gnt_since[m][k] = 0;
+      outq[m].delete();
+      fwd_idx[m] = 0;
+      wait_c[m]  = 0;
     end
     for (int b = 0; b < NB; b++) begin
-      s_busy[b]   = 0;
+      s_hold[b].delete();
       s_prev_v[b] = 0;
     end
     m_valid = '0;
@@ -267,7 +226,12 @@ module tb_rb_fabric;
   task automatic step(input bit gen_new);
     logic [NM-1:0] acc;
     logic [NB-1:0] s_acc;
+    logic [NM-1:0] rdy_before;
+    logic [NB-1:0] sv_before;
     @(negedge clk);
+    #1;
+    rdy_before = m_ready;
+    sv_before  = s_valid;
     // Requesters.
     for (int m = 0; m < NM; m++) begin
       if (!have[m] && gen_new && (($urandom % 100) < rate[m])) begin
@@ -277,13 +241,15 @@ module tb_rb_fabric;
       m_valid[m] = have[m];
       m_req[m]   = have[m] ? cur[m] : rb_req_t'({$urandom, $urandom, $urandom});
     end
-    // Responders: answer when due, accept at random (also while busy).
+    // Responders: answer the oldest held request when due; accept when not full, at random.
     for (int b = 0; b < NB; b++) begin
-      s_rsp_valid[b] = s_busy[b] && (cycle >= s_due[b]);
-      s_rsp[b] = s_rsp_valid[b] ? s_ans[b] : rb_rsp_t'({$urandom, $urandom});
-      s_ready[b] = fast ? 1'b1 : (($urandom % 100) < s_rdy_rate);
+      s_rsp_valid[b] = (s_hold[b].size() != 0) && (cycle >= s_hold[b][0].due);
+      s_rsp[b] = s_rsp_valid[b] ? s_hold[b][0].a : rb_rsp_t'({$urandom, $urandom});
+      s_ready[b] = (s_hold[b].size() < s_cap[b]) && (fast || (($urandom % 100) < s_rdy_rate));
     end
     #1;
+    if (m_ready != rdy_before) fail("requester ready depends on the inputs of the cycle");
+    if (s_valid != sv_before) fail("block request valid depends on the inputs of the cycle");
     acc   = m_valid & m_ready;
     s_acc = s_valid & s_ready;
     // ---- responder side
@@ -292,82 +258,68 @@ module tb_rb_fabric;
         fail($sformatf("block %0d: request dropped or changed before ready", b));
       s_prev_v[b]   = s_valid[b] && !s_ready[b];
       s_prev_req[b] = s_req[b];
-      if (s_rsp_valid[b]) begin
-        int o;
-        o = s_owner[b];
-        out_ans[o] = 1;
-        out_ans_t[o] = cycle;
-        s_busy[b] = 0;
-      end
+      if (s_rsp_valid[b]) void'(s_hold[b].pop_front());
       if (s_acc[b]) begin
         int o;
-        if (s_busy[b] && !s_rsp_valid[b])
-          fail($sformatf("block %0d: second outstanding request", b));
-        if (s_busy[b] && s_rsp_valid[b]) begin
-          // Accepting a new request in the cycle of the answer is allowed by the interface.
-        end
+        hold_t h;
+        int unsigned due;
         o = -1;
+        // The forwarded request is the oldest not yet forwarded request of its requester.
         for (int m = 0; m < NM; m++) begin
-          if (busy[m] && !out_fwd[m] && (out_req[m] == s_req[b])) o = m;
+          if ((fwd_idx[m] < outq[m].size()) && (outq[m][fwd_idx[m]].q == s_req[b])) o = m;
         end
         if (o < 0)
-          fail($sformatf("block %0d: request %p matches no outstanding request", b, s_req[b]));
-        if (out_blk[o] != b)
-          fail($sformatf("requester %0d: routed to block %0d, expected %0d", o, b, out_blk[o]));
-        out_fwd[o] = 1;
-        out_exp[o] = answer(b, s_req[b]);
-        s_busy[b]  = 1;
-        s_owner[b] = o;
-        s_due[b]   = cycle + (fast ? 1 : $urandom_range(1, 5));
-        s_ans[b]   = out_exp[o];
+          fail($sformatf("block %0d: request %p is no requester's next request", b, s_req[b]));
+        if (outq[o][fwd_idx[o]].blk != b)
+          fail($sformatf(
+               "requester %0d: routed to block %0d, expected %0d", o, b, outq[o][fwd_idx[o]].blk));
+        if (fast && (cycle != outq[o][fwd_idx[o]].t + 2)) fail("block request not at t+2");
+        fwd_idx[o]++;
+        due = cycle + (fast ? 1 : $urandom_range(1, s_lat_max));
+        if ((s_hold[b].size() != 0) && (due < s_hold[b][$].due)) due = s_hold[b][$].due;
+        h.a   = answer(b, s_req[b]);
+        h.due = due;
+        s_hold[b].push_back(h);
         n_fwd[b]++;
-        if (fast && (cycle != out_t[o] + 1)) fail("block request not at t+1");
-        // Round robin: count the grants of this block while others wait for it.
-        for (int w = 0; w < NM; w++) begin
-          if ((w != o) && (wait_blk[w] == b)) begin
-            gnt_since[w][o]++;
-            if (gnt_since[w][o] > 1)
-              fail($sformatf("block %0d: requester %0d served twice while %0d waits", b, o, w));
-          end
-        end
       end
     end
-    // ---- requester side: responses
+    // ---- requester side: responses in order
     for (int m = 0; m < NM; m++) begin
       if (m_rsp_valid[m]) begin
-        if (!busy[m]) fail($sformatf("requester %0d: response without request", m));
-        if (out_blk[m] < 0) begin
-          if (cycle != out_t[m] + 1) fail($sformatf("requester %0d: denial not at t+1", m));
-          if (!m_rsp[m].error || (m_rsp[m].rdata != 0))
-            fail($sformatf("requester %0d: denial answer %p", m, m_rsp[m]));
+        out_t o;
+        if (outq[m].size() == 0) fail($sformatf("requester %0d: response without request", m));
+        o = outq[m].pop_front();
+        if (o.blk < 0) begin
+          if (fast && (cycle != o.t + 2)) fail($sformatf("requester %0d: denial not at t+2", m));
         end else begin
-          if (!out_ans[m] || (cycle <= out_ans_t[m]))
-            fail($sformatf("requester %0d: response before the block answered", m));
-          if (m_rsp[m] != out_exp[m])
-            fail($sformatf("requester %0d: response %p, expected %p", m, m_rsp[m], out_exp[m]));
-          if (fast && (cycle != out_t[m] + 3)) fail("response not at t+3");
+          if (fwd_idx[m] == 0)
+            fail($sformatf("requester %0d: response before the block got the request", m));
+          fwd_idx[m]--;
+          if (fast && (cycle != o.t + 4)) fail("response not at t+4");
         end
-        busy[m] = 0;
+        if (m_rsp[m] != o.exp)
+          fail($sformatf("requester %0d: response %p, expected %p for %p", m, m_rsp[m], o.exp, o.q
+               ));
       end
       if (acc[m]) begin
-        if (busy[m])
-          fail($sformatf("requester %0d: second request accepted while one is in the fabric", m));
-        busy[m] = 1;
-        out_req[m] = cur[m];
-        out_blk[m] = ref_decode(m, cur[m]);
-        out_t[m] = cycle;
-        out_fwd[m] = 0;
-        out_ans[m] = 0;
+        out_t o;
+        o.q   = cur[m];
+        o.blk = ref_decode(m, cur[m]);
+        o.t   = cycle;
+        if (o.blk < 0) begin
+          o.exp.rdata = '0;
+          o.exp.error = 1'b1;
+        end else begin
+          o.exp = answer(o.blk, cur[m]);
+        end
+        outq[m].push_back(o);
         have[m] = 0;
         n_req[m]++;
-        if (out_blk[m] < 0) n_deny++;
-        wait_c[m]   = 0;
-        wait_blk[m] = -1;
-        for (int k = 0; k < NM; k++) gnt_since[m][k] = 0;
+        if (o.blk < 0) n_deny++;
+        wait_c[m] = 0;
       end else if (have[m]) begin
         wait_c[m]++;
         if (wait_c[m] > max_wait) max_wait = wait_c[m];
-        if (!busy[m]) wait_blk[m] = ref_decode(m, cur[m]);
       end
     end
   endtask
@@ -379,7 +331,7 @@ module tb_rb_fabric;
     do begin
       step(0);
       any = 0;
-      for (int m = 0; m < NM; m++) any |= have[m] || busy[m];
+      for (int m = 0; m < NM; m++) any |= have[m] || (outq[m].size() != 0);
       n++;
       if (n > 5000) fail("drain: requests not completed");
     end while (any);
@@ -397,44 +349,102 @@ module tb_rb_fabric;
         drain();
       end
       cur[m] = gen(m);
-      cur[m].addr = SharedRegBase + 32'h8000;
-      have[m] = 1;
-      drain();
-      // Back-to-back: the next request may be issued in the cycle of the response.
-      cur[m] = gen(m);
-      cur[m].addr = block_base(2);
-      cur[m].write = 0;
+      cur[m].addr = 32'h0020_8000;
       have[m] = 1;
       drain();
     end
     fast = 0;
   endtask
 
+  // Back to back: every requester in m_mask sends constantly to blk_of[m]; blocks never
+  // back-pressure (capacity MaxBlkHold) and answer after lat cycles. Returns per block the
+  // forwarded requests per cycle over the measured window.
+  task automatic phase_rate(input logic [NM-1:0] m_mask, input int blk_of[NM], input int lat,
+                            input string name, input real min_rate);
+    int unsigned f0[NB];
+    int unsigned cycles;
+    string line;
+    fast = 0;
+    s_rdy_rate = 100;
+    s_lat_max = lat;
+    for (int b = 0; b < NB; b++) s_cap[b] = MaxBlkHold;
+    for (int m = 0; m < NM; m++) begin
+      rate[m] = m_mask[m] ? 100 : 0;
+      force_blk[m] = m_mask[m] ? blk_of[m] : -1;
+    end
+    repeat (20) step(1);
+    for (int b = 0; b < NB; b++) f0[b] = n_fwd[b];
+    cycles = 1000;
+    repeat (cycles) step(1);
+    line = "";
+    for (int b = 0; b < NB; b++) begin
+      real r;
+      bit  used;
+      r = real'(n_fwd[b] - f0[b]) / real'(cycles);
+      used = 0;
+      for (int m = 0; m < NM; m++) used |= m_mask[m] && (blk_of[m] == b);
+      if (used) begin
+        line = {line, $sformatf(" blk%0d %0.3f", b, r)};
+        if (r < min_rate)
+          fail($sformatf(
+               "%s: block %0d served %0.3f requests per cycle, expected at least %0.2f",
+               name,
+               b,
+               r,
+               min_rate
+               ));
+      end
+    end
+    $display("rb_fabric: %s: requests per cycle per block:%s", name, line);
+    for (int m = 0; m < NM; m++) begin
+      rate[m] = 0;
+      force_blk[m] = -1;
+    end
+    drain();
+  endtask
+
   initial begin
+    int blk_of[NM];
     rst_n = 0;
     fast = 0;
-    force_blk = -1;
     serial = 0;
     max_wait = 0;
     n_deny = 0;
     s_rdy_rate = 60;
+    s_lat_max = 5;
     for (int m = 0; m < NM; m++) begin
-      rate[m]  = 50;
+      rate[m] = 50;
       n_req[m] = 0;
+      force_blk[m] = -1;
     end
-    for (int b = 0; b < NB; b++) n_fwd[b] = 0;
+    for (int b = 0; b < NB; b++) begin
+      n_fwd[b] = 0;
+      s_cap[b] = 1;
+    end
     reset_state();
     m_req = '0;
     s_rsp = '0;
     repeat (3) @(negedge clk);
     rst_n = 1;
     phase_latency();
-    for (int ph = 0; ph < 10; ph++) begin
+    // Back to back from one requester to one block, from several requesters to one block, and
+    // from several requesters each to its own block.
+    blk_of = '{default: 1};
+    phase_rate(6'b000001, blk_of, 1, "cc alone to the timer", 0.99);
+    phase_rate(6'b111101, blk_of, 1, "five requesters to the timer", 0.99);
+    phase_rate(6'b111101, blk_of, 3, "five requesters to the timer, latency 3", 0.79);
+    blk_of = '{0, 9, 2, 3, 8, 4};
+    phase_rate(6'b111111, blk_of, 1, "six requesters to six blocks", 0.99);
+    blk_of = '{1, 5, 1, 1, 5, 5};
+    phase_rate(6'b111111, blk_of, 2, "six requesters to two blocks", 0.99);
+    // Random traffic with back-pressure, random capacity and latency, reset under traffic.
+    for (int ph = 0; ph < 12; ph++) begin
       for (int m = 0; m < NM; m++) rate[m] = $urandom_range(30, 100);
+      for (int b = 0; b < NB; b++) s_cap[b] = $urandom_range(1, MaxBlkHold);
       s_rdy_rate = $urandom_range(20, 100);
+      s_lat_max  = $urandom_range(1, 8);
       repeat (3000) step(1);
       if (ph == 5) begin
-        // Reset under traffic: everything is dropped, no response after the reset.
         #2;
         rst_n = 0;
         reset_state();
@@ -448,12 +458,15 @@ module tb_rb_fabric;
       end
     end
     drain();
-    // All requesters on one block, responders slow: round robin under constant pressure.
-    for (int m = 0; m < NM; m++) rate[m] = 100;
+    // All requesters on one block with a slow block: constant back-pressure.
+    for (int m = 0; m < NM; m++) begin
+      rate[m] = 100;
+      force_blk[m] = 1;
+    end
+    for (int b = 0; b < NB; b++) s_cap[b] = 2;
     s_rdy_rate = 30;
-    force_blk  = 1;
     repeat (2000) step(1);
-    force_blk = -1;
+    for (int m = 0; m < NM; m++) force_blk[m] = -1;
     drain();
     $display("rb_fabric: requests cc %0d ccp %0d cmp %0d extw %0d extr %0d dbg %0d, denied %0d",
              n_req[0], n_req[1], n_req[2], n_req[3], n_req[4], n_req[5], n_deny);
@@ -461,6 +474,7 @@ module tb_rb_fabric;
              n_fwd[0], n_fwd[1], n_fwd[2], n_fwd[3], n_fwd[4], n_fwd[5], n_fwd[6], n_fwd[7],
              n_fwd[8], n_fwd[9], n_fwd[10]);
     $display("rb_fabric: worst requester wait %0d cycles", max_wait);
+    if (max_wait > 400) fail("a requester waited more than 400 cycles");
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,261 @@
+// tb_rb_status: unit test of idscp_rb_status against a register model written from the register
+// chapter (status and control block). Directed reset values, then random reads and writes from
+// every master with random strobes and data to the four registers and to unassigned offsets,
+// back to back or with gaps, while the status inputs change at random. Checks:
+//   ready constantly high; one response per request in the next cycle; read data of TCM, IC_CTRL,
+//   DC_CTRL and VOTER; error for unassigned offsets; writes return rdata 0;
+//   writes honour strobe 0 and are ignored from compute harts and on read-only registers;
+//   enable outputs follow a write in the next cycle; each invalidate command pulses its output
+//   for exactly one cycle, in the cycle after the write, and reads back 0; reset values.
+`include "idscp_tb_cfg.svh"
+
+module tb_rb_status;
+
+  import idscp_pkg::*;
+
+  localparam idscp_cfg_pkg::cfg_t Cfg = `IDSCP_TB_CFG;
+  localparam int unsigned MaxCycles = 100_000;
+  // Offsets and reset values from the register chapter.
+  localparam logic [11:0] OffTcm = 12'h000;
+  localparam logic [11:0] OffIc = 12'h010;
+  localparam logic [11:0] OffDc = 12'h014;
+  localparam logic [11:0] OffVoter = 12'h020;
+  localparam addr_t BlockBase = 32'h0020_3000;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+
+  logic rb_valid;
+  logic rb_ready;
+  rb_req_t rb_req;
+  logic rb_rsp_valid;
+  rb_rsp_t rb_rsp;
+  logic tcm_done;
+  logic [31:0] voter_cnt;
+  logic ic_en;
+  logic ic_inv;
+  logic dc_en;
+  logic pf_en;
+  logic dc_inv;
+
+  idscp_rb_status #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .rb_req_valid_i   (rb_valid),
+      .rb_req_ready_o   (rb_ready),
+      .rb_req_i         (rb_req),
+      .rb_rsp_valid_o   (rb_rsp_valid),
+      .rb_rsp_o         (rb_rsp),
+      .tcm_init_done_i  (tcm_done),
+      .voter_count_i    (voter_cnt),
+      .ic_enable_o      (ic_en),
+      .ic_invalidate_o  (ic_inv),
+      .dc_enable_o      (dc_en),
+      .prefetch_enable_o(pf_en),
+      .dc_invalidate_o  (dc_inv)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  function automatic void fail(input string msg);
+    $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    $fatal(1, "tb_rb_status: %s", msg);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) fail("watchdog: cycle limit reached");
+  end
+
+  // Register model.
+  bit m_ic_en;
+  bit m_dc_en;
+  bit m_pf_en;
+  bit exp_ic_inv;
+  bit exp_dc_inv;
+  bit exp_v;
+  rb_rsp_t exp_rsp;
+  int unsigned n_rd;
+  int unsigned n_wr;
+  int unsigned n_err;
+  int unsigned n_ic_inv;
+  int unsigned n_dc_inv;
+
+  function automatic void model_reset();
+    m_ic_en = 1;
+    m_dc_en = 1;
+    m_pf_en = 1;
+    exp_ic_inv = 0;
+    exp_dc_inv = 0;
+    exp_v = 0;
+  endfunction
+
+  // Expected response and state change of one request (status inputs of the same cycle).
+  function automatic void model_access(input rb_req_t q);
+    logic [11:0] o;
+    bit we;
+    o = q.addr[11:0];
+    we = q.write && q.strb[0] && (q.master != RB_MST_CMP);
+    exp_rsp = '0;
+    exp_ic_inv = 0;
+    exp_dc_inv = 0;
+    case (o)
+      OffTcm:   exp_rsp.rdata = {31'h0, tcm_done};
+      OffIc: begin
+        exp_rsp.rdata = {31'h0, m_ic_en};
+        if (we) begin
+          m_ic_en = q.wdata[0];
+          exp_ic_inv = q.wdata[1];
+        end
+      end
+      OffDc: begin
+        exp_rsp.rdata = {30'h0, m_pf_en, m_dc_en};
+        if (we) begin
+          m_dc_en = q.wdata[0];
+          m_pf_en = q.wdata[1];
+          exp_dc_inv = q.wdata[2];
+        end
+      end
+      OffVoter: exp_rsp.rdata = voter_cnt;
+      default:  exp_rsp.error = 1;
+    endcase
+    if (q.write) exp_rsp.rdata = '0;
+    exp_v = 1;
+  endfunction
+
+  function automatic rb_req_t gen();
+    rb_req_t q;
+    int k;
+    q = '0;
+    q.master = rb_master_e'($urandom % 4);
+    q.hart = hart_id_t'($urandom);
+    q.write = $urandom % 2;
+    q.strb = q.write ? 4'($urandom) : 4'hF;
+    q.wdata = $urandom;
+    k = $urandom % 10;
+    case (k)
+      0, 1: q.addr = BlockBase + 32'(OffIc);
+      2, 3: q.addr = BlockBase + 32'(OffDc);
+      4: q.addr = BlockBase + 32'(OffTcm);
+      5: q.addr = BlockBase + 32'(OffVoter);
+      default: q.addr = BlockBase + ((32'($urandom) % 1024) << 2);
+    endcase
+    return q;
+  endfunction
+
+  // One cycle: drive at the negative edge, check the outputs of the previous request.
+  task automatic step(input bit send, input rb_req_t q);
+    @(negedge clk);
+    if (($urandom % 4) == 0) tcm_done = $urandom % 2;
+    if (($urandom % 4) == 0) voter_cnt = $urandom;
+    // Outputs of the previous cycle's request.
+    if (exp_v) begin
+      if (!rb_rsp_valid) fail("no response in the cycle after the request");
+      if (rb_rsp != exp_rsp) fail($sformatf("response %p, expected %p", rb_rsp, exp_rsp));
+    end else if (rb_rsp_valid) fail("response without request");
+    if (ic_inv != exp_ic_inv)
+      fail($sformatf("ic_invalidate_o %0b, expected %0b", ic_inv, exp_ic_inv));
+    if (dc_inv != exp_dc_inv)
+      fail($sformatf("dc_invalidate_o %0b, expected %0b", dc_inv, exp_dc_inv));
+    if ((ic_en != m_ic_en) || (dc_en != m_dc_en) || (pf_en != m_pf_en))
+      fail($sformatf(
+           "enables %0b %0b %0b, expected %0b %0b %0b",
+           ic_en,
+           dc_en,
+           pf_en,
+           m_ic_en,
+           m_dc_en,
+           m_pf_en
+           ));
+    n_ic_inv += ic_inv;
+    n_dc_inv += dc_inv;
+    exp_v = 0;
+    exp_ic_inv = 0;
+    exp_dc_inv = 0;
+    rb_valid = send;
+    rb_req = send ? q : rb_req_t'({$urandom, $urandom, $urandom});
+    #1;
+    if (!rb_ready) fail("rb_req_ready_o low");
+    if (send) begin
+      model_access(q);
+      if (q.write) n_wr++;
+      else n_rd++;
+      if (exp_rsp.error) n_err++;
+    end
+  endtask
+
+  task automatic access (input bit wr, input logic [11:0] off, input logic [3:0] strb,
+                         input logic [31:0] data, input rb_master_e master);
+    rb_req_t q;
+    q = '0;
+    q.master = master;
+    q.addr = BlockBase + 32'(off);
+    q.write = wr;
+    q.strb = strb;
+    q.wdata = data;
+    step(1, q);
+  endtask
+
+  initial begin
+    rst_n = 0;
+    rb_valid = 0;
+    rb_req = '0;
+    tcm_done = 0;
+    voter_cnt = 0;
+    n_rd = 0;
+    n_wr = 0;
+    n_err = 0;
+    n_ic_inv = 0;
+    n_dc_inv = 0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    #1;
+    if (ic_inv || dc_inv || rb_rsp_valid) fail("outputs active during reset");
+    if (!ic_en || !dc_en || !pf_en) fail("enables not at their reset value during reset");
+    rst_n = 1;
+    // Reset values.
+    access (0, OffTcm, 4'hF, 0, RB_MST_CC);
+    access (0, OffIc, 4'hF, 0, RB_MST_CC);
+    access (0, OffDc, 4'hF, 0, RB_MST_CC);
+    access (0, OffVoter, 4'hF, 0, RB_MST_CC);
+    access (0, 12'h004, 4'hF, 0, RB_MST_CC);
+    // Commands: pulse, read back 0; compute writes ignored; strobe 0 required.
+    access (1, OffIc, 4'h1, 32'h2, RB_MST_CC);
+    access (0, OffIc, 4'hF, 0, RB_MST_CC);
+    access (1, OffDc, 4'h1, 32'h4, RB_MST_EXT);
+    access (1, OffDc, 4'h1, 32'h7, RB_MST_DBG);
+    access (1, OffDc, 4'h1, 32'h0, RB_MST_CMP);
+    access (1, OffDc, 4'hE, 32'h0, RB_MST_CC);
+    access (0, OffDc, 4'hF, 0, RB_MST_CC);
+    access (1, OffTcm, 4'hF, 32'hFFFF_FFFF, RB_MST_CC);
+    access (1, OffVoter, 4'hF, 32'hFFFF_FFFF, RB_MST_CC);
+    repeat (2) step(0, '0);
+    if ((n_ic_inv != 1) || (n_dc_inv != 2)) fail("directed command pulses not seen");
+    // Random traffic.
+    for (int i = 0; i < 20000; i++) begin
+      if (($urandom % 3) != 0) step(1, gen());
+      else step(0, '0);
+    end
+    // Reset in the middle of traffic.
+    repeat (50) step(1, gen());
+    @(negedge clk);
+    rst_n = 0;
+    rb_valid = 0;
+    model_reset();
+    #1;
+    if (ic_inv || dc_inv || !ic_en || !dc_en || !pf_en) fail("reset values after reset");
+    @(negedge clk);
+    rst_n = 1;
+    repeat (2000) step(($urandom % 2) == 0, gen());
+    step(0, '0);
+    $display("rb_status: reads %0d writes %0d errors %0d, ic invalidates %0d, dc invalidates %0d",
+             n_rd, n_wr, n_err, n_ic_inv, n_dc_inv);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,179 @@
+// idscp_rb_status: status and control register block (shared segment, BLK_STATUS).
+// TCM (RO): [0] TCM initialisation done. IC_CTRL: [0] I-cache enable (reset 1), [1] invalidate
+// all (command: a write of 1 pulses ic_invalidate_o, reads 0). DC_CTRL: [0] D-cache enable and
+// [1] prefetch enable (reset 1 each), [2] invalidate all (command, pulses dc_invalidate_o, reads
+// 0). VOTER (RO): the control core's voter disagreement count. All fields sit in byte 0 and are
+// written only with strobe 0; a compute-hart write is ignored (the block is read-only for it);
+// writes to read-only registers are ignored; any other offset answers with error.
+// Latency: ready is constantly high; the response and the command pulses come from flops in the
+// cycle after acceptance; an enable write shows on its output in the cycle after acceptance.
+// Handshakes: valid/ready request, valid-only response (one per accepted request, in order).
+`include "idscp_assert.svh"
+
+module idscp_rb_status #(
+    parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register bus: status block (shared segment)
+    input  logic               rb_req_valid_i,
+    output logic               rb_req_ready_o,
+    input  idscp_pkg::rb_req_t rb_req_i,
+    output logic               rb_rsp_valid_o,
+    output idscp_pkg::rb_rsp_t rb_rsp_o,
+
+    // Status inputs
+    input logic        tcm_init_done_i,
+    input logic [31:0] voter_count_i,
+
+    // Cache controls (invalidate: one-cycle command pulses)
+    output logic ic_enable_o,
+    output logic ic_invalidate_o,
+    output logic dc_enable_o,
+    output logic prefetch_enable_o,
+    output logic dc_invalidate_o
+);
+
+  import idscp_pkg::*;
+  import idscp_regmap_pkg::*;
+
+  `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+
+  // Field positions.
+  localparam int unsigned TcmInitDoneBit = 0;
+  localparam int unsigned IcEnableBit = 0;
+  localparam int unsigned IcInvalidateBit = 1;
+  localparam int unsigned DcEnableBit = 0;
+  localparam int unsigned DcPrefetchBit = 1;
+  localparam int unsigned DcInvalidateBit = 2;
+  localparam int unsigned FieldByte = 0;  // every writable field is in byte 0
+  localparam int unsigned OffW = RegBlockBits - 2;
+
+  // Reset values.
+  localparam logic IcEnableReset = 1'b1;
+  localparam logic DcEnableReset = 1'b1;
+  localparam logic PrefetchReset = 1'b1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------------------------
+  logic [OffW-1:0] offset;  // word offset inside the block
+  logic            sel_tcm;
+  logic            sel_ic;
+  logic            sel_dc;
+  logic            sel_voter;
+  logic            wr_en;  // write that may change a field
+
+  assign offset = rb_req_i.addr[RegBlockBits-1:2];
+  assign sel_tcm = (offset == STATUS_TCM[RegBlockBits-1:2]);
+  assign sel_ic = (offset == STATUS_IC_CTRL[RegBlockBits-1:2]);
+  assign sel_dc = (offset == STATUS_DC_CTRL[RegBlockBits-1:2]);
+  assign sel_voter = (offset == STATUS_VOTER[RegBlockBits-1:2]);
+  assign rb_req_ready_o = 1'b1;
+  assign wr_en = rb_req_valid_i && rb_req_i.write && rb_req_i.strb[FieldByte] &&
+      (rb_req_i.master != RB_MST_CMP);
+
+  // ---------------------------------------------------------------------------------------------
+  // Control registers and command pulses
+  // ---------------------------------------------------------------------------------------------
+  logic ic_enable_q;
+  logic dc_enable_q;
+  logic prefetch_q;
+  logic ic_inv_q;
+  logic dc_inv_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ic_enable_q <= IcEnableReset;
+      dc_enable_q <= DcEnableReset;
+      prefetch_q  <= PrefetchReset;
+    end else begin
+      if (wr_en && sel_ic) begin
+        ic_enable_q <= rb_req_i.wdata[IcEnableBit];
+      end
+      if (wr_en && sel_dc) begin
+        dc_enable_q <= rb_req_i.wdata[DcEnableBit];
+        prefetch_q  <= rb_req_i.wdata[DcPrefetchBit];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ic_inv_q <= 1'b0;
+      dc_inv_q <= 1'b0;
+    end else begin
+      ic_inv_q <= wr_en && sel_ic && rb_req_i.wdata[IcInvalidateBit];
+      dc_inv_q <= wr_en && sel_dc && rb_req_i.wdata[DcInvalidateBit];
+    end
+  end
+
+  assign ic_enable_o = ic_enable_q;
+  assign dc_enable_o = dc_enable_q;
+  assign prefetch_enable_o = prefetch_q;
+  assign ic_invalidate_o = ic_inv_q;
+  assign dc_invalidate_o = dc_inv_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Response: read data and error registered for the next cycle
+  // ---------------------------------------------------------------------------------------------
+  logic    rsp_valid_q;
+  rb_rsp_t rsp_q;
+  rb_rsp_t rsp_d;
+
+  always_comb begin
+    rsp_d = '{rdata: '0, error: 1'b0};
+    if (sel_tcm) begin
+      rsp_d.rdata[TcmInitDoneBit] = tcm_init_done_i;
+    end else if (sel_ic) begin
+      rsp_d.rdata[IcEnableBit] = ic_enable_q;
+    end else if (sel_dc) begin
+      rsp_d.rdata[DcEnableBit]   = dc_enable_q;
+      rsp_d.rdata[DcPrefetchBit] = prefetch_q;
+    end else if (sel_voter) begin
+      rsp_d.rdata = voter_count_i;
+    end else begin
+      rsp_d.error = 1'b1;
+    end
+    if (rb_req_i.write) begin
+      rsp_d.rdata = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rb_req_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rb_req_valid_i) begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign rb_rsp_valid_o = rsp_valid_q;
+  assign rb_rsp_o = rsp_q;
+
+  // Only the block offset is decoded (the fabric decoded the block); fields are in byte 0.
+  logic unused_req;
+  assign unused_req = ^{rb_req_i.addr[AddrW-1:RegBlockBits], rb_req_i.addr[1:0],
+                        rb_req_i.strb[3:1], rb_req_i.hart, rb_req_i.wdata[31:DcInvalidateBit+1]};
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT_HANDSHAKE(a_rb_req_hs, rb_req_valid_i, rb_req_ready_o, rb_req_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_rb_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_ctrl_known, {ic_enable_q, dc_enable_q, prefetch_q, ic_inv_q, dc_inv_q},
+                      clk_i, rst_ni)
+  // A command pulse lasts one cycle unless the next accepted request repeats it.
+  `IDSCP_ASSERT_IMPLY(a_ic_inv_cause, ic_inv_q, $past(rb_req_valid_i && rb_req_i.write), clk_i,
+                      rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_dc_inv_cause, dc_inv_q, $past(rb_req_valid_i && rb_req_i.write), clk_i,
+                      rst_ni)
+
+endmodule
