@@ -7,6 +7,7 @@ rtl/dcache/idscp_dc_sb.sv
 rtl/dcache/idscp_dc_stupd.sv
 rtl/dcache/idscp_dc_park.sv
 rtl/dcache/idscp_dc_prefetch.sv
+rtl/dcache/idscp_dc_ctq_pop.sv
 rtl/dcache/idscp_dc_wstage.sv
 rtl/dcache/idscp_dc_tcm_arb.sv
 rtl/dcache/idscp_dc_errlog.sv

@@ -16,37 +16,41 @@ Interface
 All signals are synchronous to ``clk_i``; ``rst_ni`` is the active-low asynchronous reset. The
 module takes one parameter ``Cfg`` of type ``idscp_cfg_pkg::cfg_t`` (default ``CfgServerMain``).
 
-================================  =====  ============================================================
-Port                              Dir    Meaning
-================================  =====  ============================================================
-``insn_valid_i[N-1:0]``           in     hart h's fetch-buffer head ``insn_i[h]`` is valid
-``insn_i[N-1:0]`` (fe_insn_t)     in     head instruction of each hart
-``insn_pop_o[N-1:0]``             out    one-hot0: the head of that hart was issued this cycle
-``fetch_en_o[N-1:0]``             out    hart may fetch (running, not sleeping, halted, quiescing)
-``redirect_x_o`` (fe_redirect_t)  out    mispredict or replay redirect, from a flop (see below)
-``redirect_w_o`` (fe_redirect_t)  out    trap, mret, park, WFI, FENCE.I, start/restart/resume
-``update_o`` (fe_update_t)        out    predictor update, from a flop, one per resolved CF insn
-``fe_idle_i[N-1:0]``              in     the front end has no fetch outstanding for the hart
-``lsu_req_valid_o/ready_i``       out/in request in X; accepted when both are high
-``lsu_req_o`` (lsu_req_t)         out    request payload
-``lsu_rsp_valid_i/lsu_rsp_i``     in     response in W, two cycles after acceptance
-``lsu_commit_valid_o/commit_o``   out    answer to every response in the same cycle
-``lsu_cpl_valid_i/ready_o/cpl_i`` in/out completion of a parked request
-``lsu_flush_o[N-1:0]``            out    hart h's younger instructions are flushed this cycle
-``lsu_idle_i[N-1:0]``             in     the LSU holds nothing (queued, parked, store) of hart h
-``rc_ctrl_i[N-1:0]``              in     run control per hart (run, quiesce_req, restart, pc)
-``rc_status_o[N-1:0]``            out    status per hart
-``irq_i[N-1:0]`` (hart_irq_t)     in     interrupt lines per hart (meip, mtip, msip, local[15:0])
-``mtime_i[63:0]``                 in     machine timer, read through ``time``/``timeh``
-``dbg_req_i/dbg_rsp_o[N-1:0]``    in/out debug access per hart
-``dbg_trig_i[T-1:0][N-1:0]``      in     trigger t of hart h is ``dbg_trig_i[t][h]``, T = 4
-``retire_o`` (retire_t)           out    one record per cycle: retired instruction or taken trap
-``err_o`` (err_event_t)           out    register-file parity error event
-``rf_inject_i[N-1:0]``            in     pulse: flip the parity bit of hart h's next register write
-================================  =====  ============================================================
+==================================  ======  ========================================================
+Port                                Dir     Meaning
+==================================  ======  ========================================================
+``insn_valid_i[N-1:0]``             in      hart h's fetch-buffer head ``insn_i[h]`` is valid
+``insn_i[N-1:0]`` (fe_insn_t)       in      head instruction of each hart
+``insn_pop_o[N-1:0]``               out     one-hot0: the head of that hart was issued this cycle
+``fetch_en_o[N-1:0]``               out     may fetch (running, not sleeping, halted, quiescing)
+``redirect_x_o`` (fe_redirect_t)    out     mispredict or replay redirect, from a flop (see below)
+``redirect_w_o`` (fe_redirect_t)    out     trap, mret, park, WFI, FENCE.I, start/restart/resume
+``update_o`` (fe_update_t)          out     predictor update, from a flop, one per resolved CF insn
+``fe_idle_i[N-1:0]``                in      the front end has no fetch outstanding for the hart
+``lsu_req_valid_o/ready_i``         out/in  request in X; accepted when both are high
+``lsu_req_o`` (lsu_req_t)           out     request payload
+``lsu_rsp_valid_i/lsu_rsp_i``       in      response in W, two cycles after acceptance
+``lsu_commit_valid_o/commit_o``     out     answer to every response in the same cycle
+``lsu_cpl_valid_i/ready_o/cpl_i``   in/out  completion of a parked request
+``lsu_flush_o[N-1:0]``              out     hart h's younger instructions are flushed this cycle
+``lsu_idle_i[N-1:0]``               in      the LSU holds nothing (queued, parked, store) of hart h
+``rc_ctrl_i[N-1:0]``                in      run control per hart (run, quiesce_req, restart, pc)
+``rc_status_o[N-1:0]``              out     status per hart
+``irq_i[N-1:0]`` (hart_irq_t)       in      interrupt lines per hart (meip, mtip, msip, local[15:0])
+``mtime_i[63:0]``                   in      machine timer, read through ``time``/``timeh``
+``dbg_req_i/dbg_rsp_o[N-1:0]``      in/out  debug access per hart
+``dbg_trig_i[T-1:0][N-1:0]``        in      trigger t of hart h is ``dbg_trig_i[t][h]``, T = 4
+``retire_o`` (retire_t)             out     one record per cycle: retired instruction or taken trap
+``err_o`` (err_event_t)             out     register-file parity error event
+``rf_inj_i[N-1:0]`` (inj_ctrl_t)    in      error injection into hart h's register file (next write)
+``rf_inj_done_o[N-1:0]``            out     the injected write of hart h was done (cycle after it)
+``resv_clear_o[N-1:0]``             out     one-cycle pulse: a trap of hart h clears its reservation
+==================================  ======  ========================================================
 
-Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o`` and ``err_o`` are driven
-from flops (``retire_o.mem_wdata`` of an AMO through the AMO function after its flops): they are valid in the cycle after the event at X or W. The front end must drop the
+Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o``,
+``rf_inj_done_o`` and ``resv_clear_o`` are driven from flops (``retire_o.mem_wdata`` of an AMO
+through the AMO function after its flops): they are valid in the cycle after the event at X or
+W. The front end must drop the
 redirected hart's fetched instructions at the edge that ends the cycle in which it sees the
 redirect. When both redirects name the same hart in the same cycle, ``redirect_w_o`` wins (the
 pipeline already suppresses a redirect from X when W flushes the same hart in the same cycle, so
@@ -201,14 +205,16 @@ Run control
 * Late LSU traffic of a restarted hart: requests accepted in the pulse cycle or the two cycles
   before are answered with commit = 0 when their responses arrive (their stage registers keep
   ``lsu_wait``, as after a W flush). An ``lsu_cpl`` of the hart presented in the pulse cycle is
-  dropped when accepted (in that cycle, or later behind a divider completion). A request that
-  parked in the current epoch (it reached W while ``quiesce_req`` was already high, so the epoch
-  change did not cancel it) still completes: the pipeline records the epoch of every park, and a
-  restart that finds the hart parked in the current epoch, or with a completion presented and not
-  accepted, makes the pipeline accept and drop the hart's next ``lsu_cpl``; the hart starts only
-  after that completion has arrived (``quiesced`` stays 0 until then). No completion of a request
-  issued before the restart is injected into the restarted hart, and the hart cannot park again
-  while the LSU still holds its old request.
+  dropped when accepted (in that cycle, or later behind a divider completion). The load-store
+  unit takes the same restart pulse and cancels the hart's parked request in any epoch (also one
+  that parked while ``quiesce_req`` was already high, in the current epoch): no completion of it
+  follows, its ungranted requests are cancelled, its late responses complete nothing, committed
+  stores drain, and a line fill it started completes into the cache. The pipeline does not wait
+  for a completion before starting the hart: a completion already presented in the pulse cycle
+  and not accepted then (the divider injected in that cycle) is accepted and dropped in a later
+  cycle of the register walk (the divider injects at most one cycle in a row); an assertion
+  checks that this happens before the walk ends. No completion of a request issued before the
+  restart is injected into the restarted hart.
 
 Status: ``running`` = started, run, not halted, not sleeping, no error; ``sleeping`` (WFI),
 ``parked`` (waiting on ``lsu_cpl``), ``quiesced``, ``halted`` (debug halt).
@@ -248,8 +254,24 @@ Register file and errors
 31 x 32 bits plus one even-parity bit per word per hart, in flops, written only at W (one port).
 A parity mismatch on a used source operand read from the array stops the hart at W before the
 instruction commits and raises ``err_o`` (src ERR_SRC_CMP_RF, sev SEV_UNCORRECTED, hart id, addr =
-PC, syndrome = register number) in the next cycle. ``rf_inject_i[h]`` arms a one-shot that flips the
-parity bit of hart h's next register write.
+PC, syndrome = register number) in the next cycle.
+
+Error injection: the codeword of a register is 33 bits, bits 0..31 the data bits 0..31 and bit 32
+the even parity bit. While ``rf_inj_i[h].armed`` is set, hart h's next register write (W, the
+reset walk or a debug access write) is written with codeword bit ``bit_a`` flipped, and ``bit_b``
+too when ``two`` is set (an index past 32 flips nothing). ``rf_inj_done_o[h]`` pulses from a flop
+in the cycle after that write (the write enable is a late W-stage signal, so done is
+registered); a write in the done cycle is not flipped, so the injection register has that cycle
+to clear itself.
+
+LR/SC reservation and traps
+---------------------------
+
+The specification clears a hart's reservation on a trap ("any other write to the granule, a
+restart or a trap clears it"). ``resv_clear_o[h]`` is a one-cycle pulse, from a flop, in the cycle
+after a trap (exception or interrupt) of hart h is taken at W; the top level ORs it with the run
+controller's clear into the TCM subsystem's ``resv_clear_i``. A debug halt entry and a
+register-file parity stop are not traps and do not pulse it.
 
 Additional rules
 ----------------
@@ -259,8 +281,8 @@ Additional rules
 * A ``restart`` pulse is taken whether or not the hart is quiesced (see Run control); the
   quiesce timeout of the run controller forces its completion.
 * An ``lsu_cpl`` for a hart that is not parked is accepted and dropped. An assertion flags it
-  unless the hart restarts in that cycle or awaits the completion of a request parked before
-  its restart. An ``lsu_cpl`` for a hart parked in an older epoch is accepted and dropped.
+  unless the hart restarts in that cycle or the completion was presented, not accepted, in
+  its restart cycle. An ``lsu_cpl`` for a hart parked in an older epoch is accepted and dropped.
 * ``lsu_req_o`` is not held when ``lsu_req_ready_i`` is low: the instruction is replayed from the
   front end instead (it is not a valid/ready request that waits).
 
@@ -299,9 +321,9 @@ idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-wa
   LSU sees ``lsu_commit`` = 0 for every response of h that follows). The start redirect after
   the register walk makes the front end drop whatever it still holds of h.
 * Restart bookkeeping per hart (``idscp_cp_hart_ctrl``): the epoch of the last park (2 bits,
-  written with the park) and a flag for a completion still due from a request parked in the
-  current epoch; the flag holds the start. ``idscp_cp_cpl`` drops the hart's ``lsu_cpl`` while
-  the flag is set, in the restart cycle, and while the hart is parked in an older epoch.
+  written with the park) and a flag for a completion presented but not accepted in the restart
+  cycle. ``idscp_cp_cpl`` drops the hart's ``lsu_cpl`` while the flag is set, in the restart
+  cycle, and while the hart is parked in an older epoch. The flag does not hold the start.
 * Timing paths at 2.5 ns: D: fetch-buffer flop, RVC expand, decode, hazard compare, arbiter, head
   mux, D/X flop; the register read (31:1 mux per hart, then hart mux, parity tree, W write-through
   mux) runs in parallel. X: forwarding mux (3:1), then one 32-bit adder on each path (ALU sum;
@@ -313,7 +335,9 @@ idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-wa
   32-bit adders in M. W: the LSU response status drives commit, the register write enable,
   ``lsu_commit`` and the flush; load data goes to the register file and the D write-through mux.
   The W write-through into D (LSU data, then a mux into the D/X flop) and ``lsu_rsp`` to
-  ``lsu_commit`` are the paths to watch in synthesis.
+  ``lsu_commit`` are the paths to watch in synthesis. The register-file injection adds one XOR
+  on the write codeword; its mask comes from the injection control and a flop, not from the late
+  write enable. ``rf_inj_done_o`` and ``resv_clear_o`` are registered.
 
 Verification status
 -------------------
@@ -336,21 +360,29 @@ Quiesce and restart are run by the compute-core unit test ``cmp_directed`` (pipe
 the reference model, which restarts with the hart): restarts of quiesced harts (divider contention,
 parity stop); restarts of a hart parked on a cacheable miss whose fill the memory holds for 600
 cycles and of a hart parked on a device load held for 400 cycles, while the other harts run; a
-restart forced by the quiesce timeout (200 cycles) on a hart parked on a device load held for 1500
+restart of a hart parked on a held miss of a line while another hart loads, in a loop, every word
+of a line of the same D-cache set (before, during and after the held fill's write); a restart
+forced by the quiesce timeout (200 cycles) on a hart parked on a device load held for 1500
 cycles; and 106 restarts with quiesce timeouts of 1 and 3 cycles at every point of a loop with a
 divide, a store and a device load held for 200 cycles. Each restart program first checks the reset
-registers and CSRs. ``make test TESTS=cmp_directed`` (seed 1) passes in both configurations; in the
-last phase server-main forced 62 of the restarts (8 with the load parked in the current epoch, 7
-parked in the older epoch, 14 with the divide not retired), bringup-min 77 (9, 8, 22). Each of the
-three restart phases fails with a pipeline that takes a restart only when quiesced and counts a
-parked hart as drained only after its completion. The last phase also fails when the restart does
-not kill the instruction in W, does not kill the divide, or does not wait for the completion of a
-request parked in the current epoch (the last two through assertions:
-``NothingInFlightWhileWalking``, and the load-store unit's check that a parked request is written
-only into an idle slot; with this load-store unit the old completion does not reach the restarted
-hart as data). Dropping, rather than injecting, a completion of an older epoch that the load-store
-unit still presents is not observable by these tests: either outcome agrees with the model.
+registers and CSRs. In this revision (the load-store unit cancels the parked request on the
+restart pulse, the pipeline no longer waits for a completion), ``make test TESTS=cmp`` (seed 1)
+passes in both configurations; in the last phase of ``cmp_directed`` server-main forced 64 of the
+restarts (8 with the load parked in the current epoch, 6 parked in the older epoch, 14 with the
+divide not retired), bringup-min 77 (9, 9, 21). The statements of the previous revision about
+pipelines that fail these phases (a pipeline that takes a restart only when quiesced, or does not
+kill the instruction in W or the divide) were not repeated for this revision. The restart of a
+hart whose completion is presented and not accepted in the pulse cycle (a divider completion in
+that cycle) is not reached on purpose by any test. Dropping, rather than injecting, a completion
+of an older epoch that the load-store unit still presents is not observable by these tests:
+either outcome agrees with the model.
 
-Not run yet: debug halt, resume, single step, abstract access and triggers; parity error
-injection; predicted-taken front-end input (mispredict updates for predicted branches);
-backpressure on ``lsu_cpl``.
+The compute-core bench checks in every ``cmp`` test that ``resv_clear_o[h]`` pulses exactly in the
+cycles in which a trap record of hart h is presented on ``retire_o`` (the scoreboard checks every
+trap record against the model). ``cmp_directed`` arms the register-file injection control
+(parity bit 32 of hart 1) and checks the done pulse, the parity stop and the error event; data-bit
+flips and the two-bit form are not run.
+
+Not run yet: debug halt, resume, single step, abstract access and triggers; predicted-taken
+front-end input (mispredict updates for predicted branches); backpressure on ``lsu_cpl``; a
+synthesis run of this revision.

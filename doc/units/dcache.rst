@@ -15,10 +15,10 @@ N is ``Cfg.num_cmp_harts``; per-hart vectors are indexed by h = hart id - 1.
 Interface
 =========
 
-============================== ===== ====================== =========================================
+============================== ===== ====================== =======================================
 signal                         dir   type                   meaning
-============================== ===== ====================== =========================================
-``clk_i``, ``rst_ni``          in    logic                  ``clk_core``, asynchronous active-low reset
+============================== ===== ====================== =======================================
+``clk_i``, ``rst_ni``          in    logic                  ``clk_core``, asynchronous low reset
 ``lsu_req_valid_i``            in    logic                  request in stage X
 ``lsu_req_ready_o``            out   logic                  accept (driven from flops only)
 ``lsu_req_i``                  in    ``lsu_req_t``          request payload (address computed in X)
@@ -32,6 +32,7 @@ signal                         dir   type                   meaning
 ``hart_flush_i``               in    logic [N-1:0]          hart h's younger instructions are killed
 ``idle_o``                     out   logic [N-1:0]          nothing of hart h held in the LSU
 ``epoch_i``                    in    ``epoch_t [N-1:0]``    restart epoch of each hart
+``restart_i``                  in    logic [N-1:0]          restart pulse of each hart (run control)
 ``seg_attr_i``                 in    ``seg_attr_t [15:0]``  segment table (AXI manager)
 ``fw_window_i``                in    ``fw_window_t``        private DTCM window (TCM subsystem)
 ``dc_enable_i``                in    logic                  data cache enable
@@ -40,15 +41,22 @@ signal                         dir   type                   meaning
 ``ic_invalidate_o``            out   logic                  pulse: invalidate the I-cache (FENCE.I)
 ``ic_invalidate_busy_i``       in    logic                  I-cache invalidation in progress
 ``tcm_req_*``, ``tcm_rsp_*``   out   ``tcm_req_t/rsp_t``    compute data port of the TCM subsystem
-``fill_req_*``, ``fill_rsp_*`` out   ``mem_req_t/rsp_t``    line fills and prefetches (``MEM_SRC_DC``)
+``fill_req_*``, ``fill_rsp_*`` out   ``mem_req_t/rsp_t``    fills and prefetches (``MEM_SRC_DC``)
 ``sb_req_*``, ``sb_rsp_*``     out   ``mem_req_t/rsp_t``    store-buffer writes (``MEM_SRC_SB``)
 ``unc_req_*``, ``unc_rsp_*``   out   ``mem_req_t/rsp_t``    uncached loads (``MEM_SRC_UNC``)
 ``rb_req_*``, ``rb_rsp_*``     out   ``rb_req_t/rsp_t``     shared register segment (``RB_MST_CMP``)
 ``fp_req_*``, ``fp_rsp_*``     out   ``rb_req_t/rsp_t``     hart fast page (``RB_MST_CMP``)
+``ctq_peek_i``                 in    ``ctq_peek_t [N-1:0]`` context queue view of each hart
+``ctq_pop_valid_o``            out   logic                  a committed pop answered from the peek
+``ctq_pop_hart_o``             out   ``hart_id_t``          hart of that pop
+``inj_data_i``, ``inj_tag_i``  in    ``inj_ctrl_t``         error injection, data and tag arrays
+``inj_data_done_o``            out   logic                  data flip written (RAM write cycle)
+``inj_tag_done_o``             out   logic                  tag flip written (RAM write cycle)
 ``bus_err_irq_o``              out   logic [N-1:0]          one-cycle pulse per store write error
 ``err_o``                      out   ``err_event_t``        D-cache error events (``ERR_SRC_DC``)
+``err_upd_o``                  out   ``err_event_t``        store update merge corrections
 ``fw_err_o``                   out   ``err_event_t``        firewall events (``ERR_SRC_FIREWALL``)
-============================== ===== ====================== =========================================
+============================== ===== ====================== =======================================
 
 Every request port (``*_req_valid_o``) is driven from flops (valid and payload) and keeps valid and
 payload stable until accepted (asserted); its ready is used only as the load enable of the port's
@@ -89,6 +97,17 @@ Pipeline handshake and timing
   discarded. A completion already presented on ``lsu_cpl`` stays until accepted: the run
   controller changes the epoch when it raises ``quiesce_req``, and the pipeline accepts and drops
   such a completion. Committed stores of hart h in the store buffer still drain.
+* ``restart_i[h]`` pulse (the run controller's restart, also one forced by the quiesce timeout):
+  the same cancel as an epoch change, in the current epoch. The parked request of hart h is
+  cancelled in any state (waiting for a fill, an MSHR, the store buffer, its TCM response, its
+  port, or with its result ready): no completion follows. A request already in its port's output
+  register stays presented until accepted; its late response only clears the hart's outstanding
+  flag, and the hart's next request of that port issues after it. A TCM load issued from X keeps
+  the hart's X-load flag until its response, which completes nothing. A replay of the cancelled
+  slot still in M or W does not write the slot. Committed stores drain; a line fill that the hart
+  started completes into the cache (its line is written and made valid only after its last beat,
+  so lookups of other harts in that set see the old line or the new one, never a partial line).
+  The pipeline answers the hart's responses after the pulse with commit = 0.
 * ``idle_o[h]`` is high when hart h has no request in M or W, no parked request, no completion
   waiting on ``lsu_cpl``, no issued register, fast-page, uncached or TCM request without its
   response, and no store-buffer entry
@@ -111,7 +130,10 @@ load, ITCM / DTCM, TCM read not issued             PARKED    replayed (issued ag
 load overlapping an own store-buffer entry         DONE      forwarded, if one entry covers it
 load overlapping other entries (any hart)          PARKED    replayed after the entry's ack
 load or store, shared register segment             PARKED    register bus after commit
-load or store, hart fast page                      PARKED    fast-page bus after commit
+context-queue pop, word available in the peek      DONE      word from ``ctq_peek_i`` in W
+context-queue pop, hart not a destination          FAULT     5 (load access)
+context-queue pop, no word available               PARKED    fast-page bus after commit
+other load or store of the hart fast page          PARKED    fast-page bus after commit
 load, external non-cacheable or device segment     PARKED    ``unc`` port after commit (1)
 store, DTCM or external segment                    DONE      enters the store buffer at commit
 store to the ITCM                                  FAULT     7 (store/AMO access), firewall event
@@ -141,11 +163,11 @@ Ordering rules
 * Stores enter the store buffer at commit (W, ``lsu_commit.commit`` = 1) and are visible to other
   harts when their write is acknowledged: the TCM response (DTCM) or the memory-port write
   acknowledge (external; registered on arrival and matched to its entry in the next cycle); for
-  a cacheable segment with an OKAY acknowledge, when the store's
-  bytes have also been written into the cache line (next bullet). A hart's own later loads see its stores at once: a load covered by a
-  single overlapping entry of its hart is forwarded (DONE); any other overlap, and a load of the
-  same hart right behind an overlapping store still in W, parks and replays after the next
-  acknowledge. Loads of other harts that overlap an unacknowledged entry park the same way.
+  a cacheable segment with an OKAY acknowledge, when the store's bytes have also been written
+  into the cache line (next bullet). A hart's own later loads see its stores at once: a load
+  covered by a single overlapping entry of its hart is forwarded (DONE); any other overlap, and a
+  load of the same hart right behind an overlapping store still in W, parks and replays after the
+  next acknowledge. Loads of other harts that overlap an unacknowledged entry park the same way.
 * A store of a hart merges into a queued entry of the same hart and doubleword (DTCM: the same
   32-bit word) until the entry is presented on its port: the memory port's valid for an external
   entry; for a DTCM entry, the cycle it is offered to the unit's TCM port arbiter (where X-stage
@@ -203,6 +225,40 @@ Memory, TCM and register-bus ports
 * ``rb_req`` / ``fp_req``: ``master`` ``RB_MST_CMP``, hart, full address, ``strb`` and ``wdata``
   in the word lane of the address. Responses are taken in request order.
 
+Context-queue pop
+-----------------
+
+A pop is a load (any size) of the word ``FastPageBase + FP_CTQ_POP``. In M it reads its hart's
+``ctq_peek_i[h]``: ``word[0]`` and ``avail[0]``, or ``word[1]`` and ``avail[1]`` when the W
+stage holds a pop of the same hart answered from the peek (that pop commits in this cycle; if it
+is killed, the younger pop of the hart is killed as well, by the flush or the restart that kills
+the older one). The selected word, its avail bit and ``dest`` are registered into the W register
+(the peek reaches no W-stage decision without a flop). In W: ``dest`` = 0 answers FAULT cause 5;
+an available word answers DONE with the aligned word, and when committed, ``ctq_pop_valid_o`` is
+high with ``ctq_pop_hart_o`` in that cycle (combinational from ``lsu_commit_i``; at most one per
+cycle, there is one W stage); otherwise the pop parks and issues on the fast-page bus after
+commit, where the queue's responder holds it until a word is available. A pop answered from the
+peek does not wait for the hart's stores (it reads no memory). A change of the queue between the
+pop's M and W cycles (an abort) is not seen by that pop. Status reads, heartbeat writes and
+every other fast-page access keep the bus path.
+
+Error injection
+---------------
+
+``inj_data_i`` and ``inj_tag_i`` (``idscp_pkg::inj_ctrl_t``) flip codeword bits of the next
+write loaded into the arrays' write register: ``bit_a``, and ``bit_b`` when ``two`` is set; an
+index past the codeword flips nothing. The control is sampled at the load of the write register;
+``inj_*_done_o`` pulses (from the write register's flops) in the following cycle, in which the
+RAM is written. While done is high an armed control is not taken again.
+
+* Data array: the codeword is one (39,32) SECDED word, bits 0..31 data bits 0..31 and bits
+  32..38 the check bits (``idscp_secded_39_32_enc`` order). The flipped word is word 0 of the line
+  for a fill, and for a store update the first word of its doubleword that the store writes (the
+  lower word when any of the lower four byte enables is set, else the upper word).
+* Tag array: the codeword is the tag with its parity, bits 0..TagW-1 the tag (line address bits
+  above the set index, TagW = 32 - 5 - log2(Sets)) and bit TagW the even parity bit. Only fills
+  write the tag array.
+
 Errors
 ------
 
@@ -220,8 +276,16 @@ single-bit error in a data word           SEV_CORRECTED     corrected data deliv
 
 ``syndrome[6:0]`` is the SECDED syndrome for data errors; ``addr`` the load address (fill: the
 beat's doubleword; store update: the line address, ``hart`` the store's hart). Both double-bit
-kinds share one record (a load's error wins in the same cycle). Each kind has one pending record; an event of a kind already pending is
-dropped. Errors are logged whether or not the load commits. Store write errors are not logged
+kinds share one record (a load's error wins in the same cycle). Each kind has one pending
+record; an event of a kind already pending is dropped. Errors are logged whether or not the
+load commits.
+
+``err_upd_o`` (``ERR_SRC_DC``, ``SEV_CORRECTED``) reports a single-bit error that the store update
+corrected while merging (the two words of the doubleword are decoded, merged and re-encoded): one
+event, from a flop, in the cycle after the merge; ``hart`` the store's hart, ``addr`` the address
+of the corrected word, ``syndrome[6:0]`` its syndrome. When both words have a single-bit error,
+the lower word is reported. An update whose doubleword has a double-bit error reports on ``err_o``
+instead (way invalidated). Store write errors are not logged
 here (the AXI manager logs bus errors): they pulse ``bus_err_irq_o[h]`` for one cycle (unless the
 entry's epoch is stale); the interrupt side latches it. ``fw_err_o`` (``ERR_SRC_FIREWALL``,
 ``SEV_UNCORRECTED``, hart, address) is raised in the cycle after a committed store, AMO or SC that
@@ -283,6 +347,8 @@ Structures
   write stage when the store update does not take it, and the entry frees two cycles later (see
   the write stage); a bad or stale line frees without writing. The stale marking of a store
   acknowledge arrives registered and leaves alone a line already handed to the write stage.
+* Context-queue pop (``idscp_dc_ctq_pop``): the M-stage peek read of a pop (see Context-queue
+  pop).
 * Parked slots (``idscp_dc_park``): one per hart; states replay, need-MSHR, wait-store-buffer,
   wait-fill (beat broadcast captured with alignment), wait-TCM (a TCM load issued from X), issue
   and wait-response per port, FENCE, FENCE.I, done. A slot issues when its request is loaded
@@ -338,9 +404,45 @@ Timing notes
   ``lsu_rsp_o``; the pipeline should register it before using it further.
 * The MSHR allocation, store-buffer merge and slot write in W depend on ``lsu_commit_i`` (late
   in the cycle from the pipeline's trap logic): only enables of flops.
+* Context-queue pop: ``ctq_peek_i`` (combinational from the queue's voters) passes a hart
+  multiplexer and a word[0] / word[1] multiplexer (selected by W flops) into the W register; the
+  W status of a pop uses only the registered copy. ``ctq_pop_valid_o`` is the W register's pop
+  flag and ``lsu_commit_i``: a late output into the queue's state enables (the peek interface's
+  definition pops in W); it is the path to watch in the complex.
+* Error injection: the flip masks come from the injection controls (flops of the injection
+  register) and are XORed into the write register's inputs; the done outputs are flops.
 
 Status (what was run)
 =====================
+
+This revision (restart cancel, error injection, store-update corrections on ``err_upd_o``,
+context-queue pop from the peek):
+
+* ``make lint.idscp_dc_top lint.idscp_cp_top``: Verilator ``-Wall`` and slang clean on both
+  configurations; ``make elab.idscp_dc_top elab.idscp_cp_top`` (Yosys) passes on both; every
+  changed file formatted with Verible. ``lint.idscp_top`` was not run (the complex's wiring of
+  the new ports is outside this unit).
+* ``make test`` with ``dc dc_errors dc_fence dc_flush dc_order dc_stream`` and ``cmp``
+  (``cmp_random``, ``cmp_directed``, ``cmp_ipc``): all pass, both configurations where the test
+  has them.
+* New tests, both configurations, all pass: ``dc_restart`` (restart pulses in the current epoch
+  of a hart parked on a held miss, while another hart loads every word of a line of the same set
+  before, during and after the fill's write, and of a hart parked on a held device load; then
+  random traffic with restarts), ``dc_inject`` (single- and double-bit flips of a fill's word 0,
+  tag bit and tag parity bit flips of a fill, an index past the codeword, a flip in a store
+  update's word corrected by the next update of the doubleword and reported on ``err_upd_o``, a
+  poisoned fill whose load a restart cancelled (logged once, no completion, not allocated), a
+  killed and a committed poisoned DTCM load) and ``dc_ctq`` (its own bench: a context-queue model
+  on ``ctq_peek_i``; back-to-back pops of one hart, a pop of an empty queue served later on the
+  bus, interleaved harts, killed pops with flushes, a hart that is not a destination, status
+  reads and heartbeat writes, random traffic with words arriving; every result compared with
+  the model evaluated in M). ``dc_ctq`` fails with a unit that never reads ``word[1]`` and
+  ``dc_restart`` fails with a unit that ignores ``restart_i`` (both tried on a copy of the RTL).
+* Not run for this revision: the top-level tests and synthesis (the figures below are of the
+  previous revision). Not tested: a replay of a slot in flight through M and W when the slot is
+  cancelled (the slot write is then ignored; no test reaches that cycle on purpose).
+
+Previous revision:
 
 * Lint (``make lint.idscp_dc_top lint.idscp_top``): Verilator ``-Wall`` and slang clean on both
   configurations; Verible format verified per file. ``make elab.idscp_dc_top`` (Yosys) passes on

@@ -4,8 +4,8 @@
 // finished divide whose instruction has committed at W is injected first; otherwise an lsu_cpl
 // for a parked hart is accepted (lsu_cpl_ready_o) and injected. The injected completion flows
 // through X, M and W like an instruction: it writes rd and retires at W, or traps on a fault.
-// A completion of a hart in drop_i (restarting, or awaiting the completion of a request parked
-// before its restart) is accepted and dropped; a finished divide of a restarting hart is taken
+// A completion of a hart in drop_i (restarting, presented and not accepted in its restart cycle,
+// or of an older epoch) is accepted and dropped; a finished divide of a restarting hart is taken
 // and not injected.
 // Latency: lsu_cpl accepted in cycle t is in X at t + 1 and in W at t + 3.
 `include "idscp_assert.svh"
@@ -187,8 +187,8 @@ module idscp_cp_cpl
     end
   end
 
-  // A completion belongs to a parked hart, or is one that drop_i discards (restart, or the
-  // completion of a request parked before the restart).
+  // A completion belongs to a parked hart, or is one that drop_i discards (restart, or a
+  // completion presented and not accepted in the restart cycle).
   `IDSCP_ASSERT(CplForParkedHart, lsu_cpl_valid_i |-> parked_i[cpl_h] || drop_i[cpl_h], clk_i,
                 rst_ni)
   `IDSCP_ASSERT(CplHartInRange,

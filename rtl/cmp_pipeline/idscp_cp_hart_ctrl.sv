@@ -5,8 +5,9 @@
 // drained; a completion of an older epoch is dropped); takes every restart pulse, quiesced or
 // not (the caller kills the hart's instructions in that cycle): clears park, sleep, error and
 // debug state and the CSRs and walks x1..x31 to zero through the register write port (31
-// cycles, also after reset); a request parked in the current epoch is not cancelled by the LSU,
-// so its completion is awaited and dropped before the hart starts. Enters debug halt on a halt
+// cycles, also after reset); the LSU cancels the hart's parked request on the restart pulse, and
+// a completion it already presents and that is not accepted in the pulse cycle is dropped when
+// accepted (within the walk). Enters debug halt on a halt
 // request (after draining), on EBREAK/trigger at W and after a single step; resumes at dpc;
 // performs abstract GPR/CSR accesses on a halted hart (request in cycle t, access in t + 1,
 // acc_done in t + 2). Holds dcsr and dpc.
@@ -120,11 +121,12 @@ module idscp_cp_hart_ctrl
   // Every restart pulse is taken, also one that a quiesce timeout forces on a hart that is not
   // quiesced; the caller kills the hart's instructions in this cycle.
   assign restart = rc_ctrl_i.restart;
-  // A request parked in the current epoch (it parked while quiesce_req was high) is not cancelled
-  // by the LSU: its completion still arrives and is dropped; the hart starts only after that.
-  assign stale_cpl_set = restart && park_q && !cpl_take_i &&
-                         ((park_epoch_q == rc_ctrl_i.epoch) || cpl_here_i);
-  assign start_req = rc_ctrl_i.run && !started_q && !walking_q && !stale_cpl_q && !restart;
+  // The LSU cancels the hart's parked request on the restart pulse (in any epoch) and loads no
+  // completion of it from then on. A completion already presented in the pulse cycle and not
+  // accepted then (a divider completion took the cycle) is accepted and dropped later; the
+  // divider injects at most one cycle in a row, so that happens during the register walk.
+  assign stale_cpl_set = restart && cpl_here_i && !cpl_take_i;
+  assign start_req = rc_ctrl_i.run && !started_q && !walking_q && !restart;
   assign halt_now = !halted_q && drained && !walking_q &&
                     (dbg_req_i.halt_req || (step_q && step_used_q));
   assign dcsr = {DebugVersion, 12'd0, ebreakm_q, 6'd0, cause_q, 3'd0, dcsr_step_q, 2'b11};
@@ -177,8 +179,8 @@ module idscp_cp_hart_ctrl
     end
   end
 
-  // Epoch of the parked request (datapath, written with the park) and the completion still due
-  // from a request parked in the current epoch at a restart.
+  // Epoch of the parked request (datapath, written with the park) and the completion presented
+  // but not accepted in a restart cycle.
   always_ff @(posedge clk_i) begin
     if (w_park_i) begin
       park_epoch_q <= rc_ctrl_i.epoch;
@@ -211,6 +213,9 @@ module idscp_cp_hart_ctrl
       step_used_q <= 1'b0;
       resume_pend_q <= 1'b0;
       cause_q <= '0;
+      // A halt requested before the restarted hart fetches (halt on restart) halts at the
+      // restart PC.
+      next_pc_q <= rc_ctrl_i.restart_pc;
     end else begin
       if (w_done_i || w_park_i) begin
         next_pc_q <= w_next_pc_i;
@@ -337,7 +342,7 @@ module idscp_cp_hart_ctrl
     rc_status_o.sleeping = sleep_q;
     rc_status_o.parked = park_q;
     rc_status_o.quiesced = rc_ctrl_i.quiesce_req && quiesce_drained && !walking_q && fe_idle_i &&
-                           lsu_idle_i && !stale_cpl_q;
+                           lsu_idle_i;
     rc_status_o.halted = halted_q;
   end
 
@@ -351,6 +356,7 @@ module idscp_cp_hart_ctrl
                 clk_i, rst_ni)
   `IDSCP_ASSERT(NothingInFlightWhileWalking, walking_q |-> !inflight_i, clk_i, rst_ni)
   `IDSCP_ASSERT(NoUnparkAtRestart, restart |-> !unpark_i, clk_i, rst_ni)
-  `IDSCP_ASSERT(NotStartedWithStaleCpl, stale_cpl_q |-> !started_q, clk_i, rst_ni)
+  // The dropped completion is accepted before the walk ends: the start never waits for it.
+  `IDSCP_ASSERT(StaleCplDuringWalk, stale_cpl_q |-> walking_q, clk_i, rst_ni)
 
 endmodule

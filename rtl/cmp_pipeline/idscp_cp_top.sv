@@ -58,7 +58,10 @@ module idscp_cp_top
     // Retire, errors, error injection
     output retire_t                               retire_o,
     output err_event_t                            err_o,
-    input  logic         [          N-1:0]        rf_inject_i
+    input  inj_ctrl_t    [          N-1:0]        rf_inj_i,
+    output logic         [          N-1:0]        rf_inj_done_o,
+    // Reservation clear on a trap, one-cycle pulse per hart
+    output logic         [          N-1:0]        resv_clear_o
 );
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cp_top: illegal Cfg")
@@ -96,7 +99,8 @@ module idscp_cp_top
   logic [N-1:0] rf_we;
   reg_idx_t [N-1:0] rf_waddr;
   word_t [N-1:0] rf_wdata;
-  logic [N-1:0] inject_pend_q;
+  logic [N-1:0] inj_done_q;
+  logic [XLen:0] rf_flip[N];
   logic [N-1:0] can_issue;
   logic [N-1:0] issue_ok;
   logic [N-1:0] kill_issue;
@@ -432,6 +436,7 @@ module idscp_cp_top
       retire_q <= '0;
       retire_amo_q <= 1'b0;
       err_o <= '0;
+      resv_clear_o <= '0;
     end else begin
       x_valid_q <= x_d.valid;
       m_valid_q <= m_d.valid;
@@ -444,6 +449,10 @@ module idscp_cp_top
       retire_q <= w_retire;
       retire_amo_q <= w_retire.mem_valid && (w_q.lsu_op == LSU_AMO);
       err_o <= w_err;
+      // A trap (exception or interrupt) of hart h clears its LR reservation.
+      for (int unsigned h = 0; h < N; h++) begin
+        resv_clear_o[h] <= w_trap && (w_h == IdxW'(h));
+      end
     end
   end
 
@@ -523,16 +532,28 @@ module idscp_cp_top
       end
     end
 
-    // Error injection: armed by a pulse, consumed by the next write of the hart.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        inject_pend_q[h] <= 1'b0;
-      end else if (rf_inject_i[h]) begin
-        inject_pend_q[h] <= 1'b1;
-      end else if (rf_we[h]) begin
-        inject_pend_q[h] <= 1'b0;
+    // Error injection: an armed control flips the codeword (data bits 0..31, parity bit 32) of
+    // the hart's next register write (W, reset walk or debug access). done is registered (the
+    // cycle after the write); it also keeps the still armed control from flipping the write of
+    // that cycle. The flip mask does not depend on the late write enable.
+    always_comb begin
+      rf_flip[h] = '0;
+      if (rf_inj_i[h].armed && !inj_done_q[h]) begin
+        for (int unsigned b = 0; b <= XLen; b++) begin
+          rf_flip[h][b] = (32'(rf_inj_i[h].bit_a) == b) ||
+                          (rf_inj_i[h].two && (32'(rf_inj_i[h].bit_b) == b));
+        end
       end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inj_done_q[h] <= 1'b0;
+      end else begin
+        inj_done_q[h] <= rf_inj_i[h].armed && !inj_done_q[h] && rf_we[h];
+      end
+    end
+    assign rf_inj_done_o[h] = inj_done_q[h];
 
     idscp_cp_regfile u_rf (
         .clk_i    (clk_i),
@@ -546,7 +567,7 @@ module idscp_cp_top
         .we_i     (rf_we[h]),
         .waddr_i  (rf_waddr[h]),
         .wdata_i  (rf_wdata[h]),
-        .inject_i (inject_pend_q[h] && !walk_we[h])
+        .flip_i   (rf_flip[h])
     );
 
     assign csr_we = (w_csr_we && w_here) || acc_csr_we[h];

@@ -5,16 +5,17 @@
 // flops. In X the primary lookup (rd_*) reads tag and data of its bank and the tags of the
 // prefetch target (line + 1, or line + 3 with far) in the other bank; the read rows of both
 // address sources (pipeline request, internal user) are formed apart and selected last, by the
-// late acceptance of the pipeline request (rd_pipe_i). Writes go through the
-// write stage: a store update row (up_*, first) or a line fill (wr_*, victim way) is loaded into
-// the write register and written from it in the next cycle, whatever the lookups do; a fill's
+// late acceptance of the pipeline request (rd_pipe_i). Writes go through the write stage: a store
+// update row (up_*, first) or a line fill (wr_*, victim way) is loaded into the write register
+// and written from it in the next cycle, whatever the lookups do; a fill's
 // valid bit is set one cycle after its write, so that a lookup that read the old tag in the write
 // cycle also sees the old valid bits. A read of a row in its write cycle returns the old row: the
 // MSHR keeps a written line matchable, and the store update reports done, one cycle after the
 // write. up_inv_i clears the store update's way; an invalidate-all also cancels a fill in flight.
-// In M: hit, way, the addressed 39-bit word and the whole row of the hit way; a tag with bad
-// parity never hits, its way is invalidated and m_tag_err_o reports it; m_next_present_o says
-// whether the target is cached (or has a tag parity error), valid when m_next_valid_o.
+// Injection flips codeword bits of the next write loaded into the write register (data: word 0 of
+// a fill, word up_word_i of an update; tag of a fill); done pulses in the write cycle. In M: hit,
+// way, the addressed word and the hit way's row; a tag with bad parity never hits, its way is
+// invalidated (m_tag_err_o); m_next_present_o: the prefetch target is cached or has a bad tag.
 // Latency: lookup result in the cycle after the read (M); a write is performed one cycle after
 // its grant (wq_* shows the write register) and visible to lookups from the cycle after that.
 `include "idscp_assert.svh"
@@ -44,6 +45,12 @@ module idscp_dc_array #(
     input  logic                     [idscp_dc_pkg::LineCodeW-1:0] up_data_i,
     output logic                                                   up_gnt_o,
     input  logic                                                   up_inv_i,
+    input  logic                     [                        2:0] up_word_i,
+    // Error injection: data codeword of the next written word, tag codeword of the next fill
+    input  idscp_pkg::inj_ctrl_t                                   inj_data_i,
+    input  idscp_pkg::inj_ctrl_t                                   inj_tag_i,
+    output logic                                                   inj_data_done_o,
+    output logic                                                   inj_tag_done_o,
     // Write register: a fill written in this cycle and its line
     output logic                                                   wq_fill_o,
     output idscp_dc_pkg::line_addr_t                               wq_line_o,
@@ -134,6 +141,14 @@ module idscp_dc_array #(
   logic                 wq_way_q;
   logic [  TagRamW-1:0] wq_tag_q;
   logic [LineCodeW-1:0] wq_data_q;
+  logic                 wq_dinj_q;  // the write register's data holds an injected flip
+  logic                 wq_tinj_q;  // the write register's tag holds an injected flip
+  logic                 dinj_take;
+  logic                 tinj_take;
+  logic [    CodeW-1:0] dinj_word;
+  logic [          2:0] dinj_sel;
+  logic [LineCodeW-1:0] dinj_mask;
+  logic [  TagRamW-1:0] tinj_mask;
   logic                 vs_valid_q;  // valid bit of the fill written in the previous cycle
   idx_t                 vs_idx_q;
   logic                 vs_way_q;
@@ -180,28 +195,49 @@ module idscp_dc_array #(
     end
   end
 
+  // Injection: an armed control flips the next write loaded into the write register. The
+  // control stays armed until it sees done (the RAM write cycle), so a write loaded in that
+  // cycle is not flipped a second time.
+  assign dinj_take = inj_data_i.armed && !(wq_valid_q && wq_dinj_q) && (up_gnt_o || wr_gnt_o);
+  assign tinj_take = inj_tag_i.armed && !(wq_valid_q && wq_tinj_q) && wr_gnt_o;
+
+  assign dinj_word = CodeW'(inj_mask(inj_data_i, CodeW));
+
+  assign dinj_sel  = up_gnt_o ? up_word_i : 3'd0;
+  for (genvar k = 0; k < WordsPerLine; k++) begin : g_dinj
+    assign dinj_mask[k*CodeW+:CodeW] = (dinj_take && (dinj_sel == 3'(k))) ? dinj_word : '0;
+  end
+  assign tinj_mask = tinj_take ? TagRamW'(inj_mask(inj_tag_i, TagRamW)) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wq_valid_q <= 1'b0;
       wq_fill_q  <= 1'b0;
+      wq_dinj_q  <= 1'b0;
+      wq_tinj_q  <= 1'b0;
       vs_valid_q <= 1'b0;
     end else begin
       wq_valid_q <= up_gnt_o || wr_gnt_o;
       wq_fill_q  <= wr_gnt_o;
+      wq_dinj_q  <= dinj_take;
+      wq_tinj_q  <= tinj_take;
       vs_valid_q <= wq_valid_q && wq_fill_q && !inv_all_i;
     end
   end
+
+  assign inj_data_done_o = wq_valid_q && wq_dinj_q;
+  assign inj_tag_done_o  = wq_valid_q && wq_tinj_q;
 
   always_ff @(posedge clk_i) begin
     if (up_gnt_o) begin
       wq_idx_q  <= up_idx;
       wq_way_q  <= (Ways > 1) ? up_way_i : 1'b0;
-      wq_data_q <= up_data_i;
+      wq_data_q <= up_data_i ^ dinj_mask;
     end else if (wr_gnt_o) begin
       wq_idx_q  <= wr_idx;
       wq_way_q  <= victim;
-      wq_tag_q  <= {wr_tag_par, wr_tag};
-      wq_data_q <= wr_data_i;
+      wq_tag_q  <= {wr_tag_par, wr_tag} ^ tinj_mask;
+      wq_data_q <= wr_data_i ^ dinj_mask;
     end
     if (wq_valid_q && wq_fill_q) begin
       vs_idx_q <= wq_idx_q;
@@ -397,6 +433,8 @@ module idscp_dc_array #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(a_one_write, !(up_gnt_o && wr_gnt_o), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_inj_with_write, (dinj_take || tinj_take) |-> (up_gnt_o || wr_gnt_o), clk_i,
+                rst_ni)
   `IDSCP_ASSERT(a_inv_with_write, up_inv_i |-> !up_valid_i, clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_hit_onehot, way_hit, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_hit_known, m_hit_o, clk_i, rst_ni)

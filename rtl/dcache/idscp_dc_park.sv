@@ -9,8 +9,10 @@
 // outstanding.
 // FENCE waits for the stores; FENCE.I then pulses ic_invalidate_o and waits for the I-cache.
 // Results are completed through lsu_cpl (round-robin over harts, registered). An epoch change
-// cancels the hart's slot; an issued request stays presented until accepted and its late
-// response only clears the hart's outstanding flag.
+// or a restart pulse of the hart cancels its slot (also one whose result is ready); an issued
+// request stays presented until accepted and its late response only clears the hart's
+// outstanding flag, which holds the hart's next issue. The result of a replay still in flight
+// when its slot is cancelled is dropped (a replay writes only a slot in lookup).
 // Latency: port request one cycle after issue, from flops, held until accepted; a response is
 // written into the slot in its arrival cycle; lsu_cpl follows one cycle later.
 `include "idscp_assert.svh"
@@ -26,6 +28,7 @@ module idscp_dc_park #(
     input  logic                                       rst_ni,
     // W: slot write (pipeline commit of a PARKED request, or the result of a replay)
     input  logic                                       wr_valid_i,
+    input  logic                                       wr_replay_i,
     input  logic                        [   HIdxW-1:0] wr_idx_i,
     input  idscp_dc_pkg::slot_state_e                  wr_state_i,
     input  idscp_dc_pkg::slot_port_e                   wr_port_i,
@@ -36,6 +39,7 @@ module idscp_dc_park #(
     input  idscp_riscv_pkg::exc_cause_e                wr_cause_i,
     // Status
     input  idscp_pkg::epoch_t           [       N-1:0] epoch_i,
+    input  logic                        [       N-1:0] restart_i,
     output logic                        [       N-1:0] slot_idle_o,
     output logic                        [       N-1:0] outstanding_o,
     input  logic                        [       N-1:0] sb_hart_busy_i,
@@ -456,8 +460,9 @@ module idscp_dc_park #(
     lsu_req_t   r;
 
     assign r = req_q[h];
-    assign wr_here = wr_valid_i && (wr_idx_i == HIdxW'(h));
-    assign cancel[h] = (state_q[h] != SLOT_IDLE) && (epoch_i[h] != epoch_q[h]);
+    assign wr_here = wr_valid_i && (wr_idx_i == HIdxW'(h))
+                     && (!wr_replay_i || (state_q[h] == SLOT_LOOKUP));
+    assign cancel[h] = (state_q[h] != SLOT_IDLE) && ((epoch_i[h] != epoch_q[h]) || restart_i[h]);
     assign issued = port_load[port_q[h]] && (port_sel[port_q[h]] == HIdxW'(h))
                     && port_req[port_q[h]][h];
     assign beat_mine = beat_valid_i && (beat_mshr_i == mshr_q[h]);
@@ -594,6 +599,10 @@ module idscp_dc_park #(
     `IDSCP_ASSERT(a_wr_state,
                   wr_here |-> ((state_q[h] == SLOT_IDLE) || (state_q[h] == SLOT_LOOKUP)), clk_i,
                   rst_ni)
+    `IDSCP_ASSERT(
+        a_pipe_wr_idle,
+        (wr_valid_i && !wr_replay_i && (wr_idx_i == HIdxW'(h))) |-> (state_q[h] == SLOT_IDLE),
+        clk_i, rst_ni)
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -73,8 +73,23 @@ package idscp_dc_pkg;
     SRC_NONE  = 3'd0,  // no data: miss, wait, or not a load
     SRC_CACHE = 3'd1,  // cache data array (SECDED decoded in W)
     SRC_FB    = 3'd2,  // line fill buffer
-    SRC_SB    = 3'd3   // forwarded from the hart's store-buffer entry
+    SRC_SB    = 3'd3,  // forwarded from the hart's store-buffer entry
+    SRC_CTQ   = 3'd4   // context queue word of a fast-page pop (peek read in M)
   } data_src_e;
+
+  // Flip mask of an injection control over a codeword of width w: bit_a, and bit_b when two is
+  // set; an index past the codeword flips nothing.
+  function automatic logic [63:0] inj_mask(idscp_pkg::inj_ctrl_t inj, int unsigned w);
+    logic [63:0] mask;
+    mask = '0;
+    if (32'(inj.bit_a) < w) begin
+      mask[inj.bit_a] = 1'b1;
+    end
+    if (inj.two && (32'(inj.bit_b) < w)) begin
+      mask[inj.bit_b] = 1'b1;
+    end
+    return mask;
+  endfunction
 
   // Byte enables of an access of 2**size bytes at byte offset off inside a doubleword.
   function automatic logic [7:0] lane_be(logic [2:0] off, logic [1:0] size);

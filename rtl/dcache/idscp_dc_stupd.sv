@@ -5,7 +5,10 @@
 // corrected, merged with the entry's bytes and re-encoded, and the row is loaded into the array's
 // write stage for the same way (wr_*), which writes it in the next cycle. A double-bit error in
 // either word invalidates the way instead (the line is clean). From the lookup request to the
-// write, busy_o names the set so that no fill replaces the way. done_o pulses when the entry's
+// write, busy_o names the set so that no fill replaces the way. A single-bit error corrected by
+// the merge is reported on corr_* in the merge cycle (the lower word's when both words have one);
+// wr_word_o names the first word of the doubleword that the store writes (error injection).
+// done_o pulses when the entry's
 // update is complete (the cycle after the row write, when lookups read the new row); the entry
 // then counts as acknowledged.
 // Latency: lookup grant + 1 (M) + 1 (merge, write stage loaded) + 1 (row write) + 1 (done).
@@ -39,8 +42,13 @@ module idscp_dc_stupd #(
     output logic                                                    wr_way_o,
     output logic                      [idscp_dc_pkg::LineCodeW-1:0] wr_data_o,
     input  logic                                                    wr_gnt_i,
+    output logic                      [                        2:0] wr_word_o,
     output logic                                                    inv_valid_o,
     output logic                      [                        6:0] inv_syndrome_o,
+    // Single-bit error corrected by the merge (one event per update, lower word first)
+    output logic                                                    corr_valid_o,
+    output idscp_pkg::addr_t                                        corr_addr_o,
+    output logic                      [                        6:0] corr_syndrome_o,
     // Held line (fills to this set wait)
     output logic                                                    busy_o,
     output idscp_dc_pkg::line_addr_t                                busy_line_o
@@ -75,6 +83,7 @@ module idscp_dc_stupd #(
   // ---------------------------------------------------------------------------------------------
   dword_sel_t                  dsel;
   logic        [          1:0] dbl;
+  logic        [          1:0] sgl;
   logic        [          6:0] syn      [2];
   dword_t                      old_data;
   dword_t                      new_data;
@@ -91,7 +100,7 @@ module idscp_dc_stupd #(
         .code_i      (code),
         .data_o      (old_data[32*k+:32]),
         .syndrome_o  (syn[k]),
-        .single_err_o(),
+        .single_err_o(sgl[k]),
         .double_err_o(dbl[k])
     );
     idscp_secded_39_32_enc u_enc (
@@ -124,6 +133,11 @@ module idscp_dc_stupd #(
   assign wr_data_o = merged;
   assign inv_valid_o = (state_q == UP_MERGE) && hit_q && (dbl != 2'b00);
   assign inv_syndrome_o = dbl[0] ? syn[0] : syn[1];
+  assign wr_word_o = {dsel, (be_q[3:0] == 4'h0)};
+  // Corrections are reported only for a row that is written back (no double-bit error).
+  assign corr_valid_o = wr_valid_o && wr_gnt_i && (sgl != 2'b00);
+  assign corr_addr_o = {dword_q, !sgl[0], 2'b00};
+  assign corr_syndrome_o = sgl[0] ? syn[0] : syn[1];
   // A miss or an invalidation ends in MERGE; a written row one cycle after its write.
   assign finish = ((state_q == UP_MERGE) && (!hit_q || (dbl != 2'b00))) || (state_q == UP_DONE);
   assign done_o = finish;

@@ -5,7 +5,8 @@
 // corrects SECDED, aligns the load and answers lsu_rsp, then acts on lsu_commit. Cycles without an
 // accepted request serve replays of parked loads, then store update lookups; fill and store update
 // writes go through the arrays' write stage (write ports independent of the lookups). Parked
-// requests complete through lsu_cpl.
+// requests complete through lsu_cpl; an epoch change or a restart pulse cancels a hart's slot.
+// A context-queue pop reads its hart's peek in M and answers in W like a cache hit.
 // Latency: lsu_rsp exactly two cycles after acceptance; lsu_req_ready_o depends on flops only.
 // Handshakes: every *_req port holds valid and payload until accepted, all driven from flops;
 // responses are never back-pressured; lsu_cpl is valid/ready from flops.
@@ -32,6 +33,7 @@ module idscp_dc_top #(
     input  logic                       [                     N-1:0] hart_flush_i,
     output logic                       [                     N-1:0] idle_o,
     input  idscp_pkg::epoch_t          [                     N-1:0] epoch_i,
+    input  logic                       [                     N-1:0] restart_i,
     // Configuration
     input  idscp_pkg::seg_attr_t       [idscp_pkg::NumSegments-1:0] seg_attr_i,
     input  idscp_pkg::fw_window_t                                   fw_window_i,
@@ -77,9 +79,19 @@ module idscp_dc_top #(
     output idscp_pkg::rb_req_t                                      fp_req_o,
     input  logic                                                    fp_rsp_valid_i,
     input  idscp_pkg::rb_rsp_t                                      fp_rsp_i,
+    // Context queue: per-hart peek (read in M) and the pop of a committed pop in W
+    input  idscp_pkg::ctq_peek_t       [                     N-1:0] ctq_peek_i,
+    output logic                                                    ctq_pop_valid_o,
+    output idscp_pkg::hart_id_t                                     ctq_pop_hart_o,
+    // Error injection: data array (next written word), tag array (next fill)
+    input  idscp_pkg::inj_ctrl_t                                    inj_data_i,
+    input  idscp_pkg::inj_ctrl_t                                    inj_tag_i,
+    output logic                                                    inj_data_done_o,
+    output logic                                                    inj_tag_done_o,
     // Errors
     output logic                       [                     N-1:0] bus_err_irq_o,
     output idscp_pkg::err_event_t                                   err_o,
+    output idscp_pkg::err_event_t                                   err_upd_o,
     output idscp_pkg::err_event_t                                   fw_err_o
 );
 
@@ -141,6 +153,10 @@ module idscp_dc_top #(
   logic                        up_wr_gnt;
   logic                        up_inv;
   logic        [          6:0] up_inv_syn;
+  logic        [          2:0] up_wr_word;
+  logic                        up_corr;
+  addr_t                       up_corr_addr;
+  logic        [          6:0] up_corr_syn;
   logic                        up_busy;
   line_addr_t                  up_busy_line;
   // MSHRs
@@ -224,6 +240,7 @@ module idscp_dc_top #(
   logic                        w_way;
   logic                        w_fw_commit;
   logic                        w_cache_word;
+  logic                        w_pop_hit;
   // TCM port
   logic                        tcm_rsp_sb;
   logic                        tcm_rsp_pk;
@@ -426,9 +443,49 @@ module idscp_dc_top #(
   assign m_sb_wait = (m_is_load && (m_w_store_hazard || (sb_ld_overlap && !sb_ld_fwd)))
                      || ((m_cls == CLS_UNC_LOAD) && sb_ld_overlap);
 
+  // Context-queue pop: reads its hart's peek in M (idscp_dc_ctq_pop); the result only feeds the
+  // W register. A pop by a hart that is not a destination becomes a precise fault.
+  logic       m_pop;
+  logic       m_pop_hit;
+  logic       m_pop_fault;
+  word_t      m_pop_word;
+  acc_class_e m_cls_w;
+  dword_t     m_dword;
+
+  idscp_dc_ctq_pop #(
+      .Cfg(Cfg)
+  ) u_ctq_pop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .m_valid_i    (m_valid_q && (m_kind_q == XOP_PIPE)),
+      .m_fast_page_i(m_cls == CLS_FP),
+      .m_req_i      (m_req_q),
+      .m_hidx_i     (m_hidx),
+      .w_pop_hit_i  (w_pop_hit),
+      .w_hart_i     (w_req.hart),
+      .ctq_peek_i   (ctq_peek_i),
+      .pop_o        (m_pop),
+      .hit_o        (m_pop_hit),
+      .fault_o      (m_pop_fault),
+      .word_o       (m_pop_word)
+  );
+
+  assign m_cls_w = m_pop_fault ? CLS_FAULT : m_cls;
+
+  always_comb begin
+    m_dword = fb_data;
+    if (m_src == SRC_SB) begin
+      m_dword = sb_ld_fwd_data;
+    end else if (m_src == SRC_CTQ) begin
+      m_dword = {m_pop_word, m_pop_word};
+    end
+  end
+
   always_comb begin
     m_src = SRC_NONE;
-    if (m_is_load && !m_sb_wait) begin
+    if (m_pop_hit) begin
+      m_src = SRC_CTQ;
+    end else if (m_is_load && !m_sb_wait) begin
       if (sb_ld_fwd) begin
         m_src = SRC_SB;
       end else if (m_cls == CLS_TCM_LOAD) begin
@@ -461,7 +518,7 @@ module idscp_dc_top #(
       .m_to_w_i          (m_to_w),
       .m_kind_i          (m_kind_q),
       .m_req_i           (m_req_q),
-      .m_cls_i           (m_cls),
+      .m_cls_i           (m_cls_w),
       .m_cause_i         (m_cause),
       .m_fw_i            (m_fw),
       .m_to_tcm_i        (m_to_tcm),
@@ -469,7 +526,7 @@ module idscp_dc_top #(
       .m_cacheable_i     (m_cacheable),
       .m_src_i           (m_src),
       .m_word_i          (arr_word),
-      .m_dword_i         ((m_src == SRC_SB) ? sb_ld_fwd_data : fb_data),
+      .m_dword_i         (m_dword),
       .m_fb_bad_i        (fb_bad),
       .m_sb_wait_i       (m_sb_wait),
       .m_way_i           (arr_way),
@@ -522,7 +579,10 @@ module idscp_dc_top #(
       .dec_syndrome_o    (dec_syndrome),
       .inv_way_valid_o   (inv_way_valid),
       .w_way_o           (w_way),
-      .fw_commit_o       (w_fw_commit)
+      .fw_commit_o       (w_fw_commit),
+      .w_pop_hit_o       (w_pop_hit),
+      .ctq_pop_valid_o   (ctq_pop_valid_o),
+      .ctq_pop_hart_o    (ctq_pop_hart_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -549,6 +609,11 @@ module idscp_dc_top #(
       .up_data_i       (up_wr_data),
       .up_gnt_o        (up_wr_gnt),
       .up_inv_i        (up_inv),
+      .up_word_i       (up_wr_word),
+      .inj_data_i      (inj_data_i),
+      .inj_tag_i       (inj_tag_i),
+      .inj_data_done_o (inj_data_done_o),
+      .inj_tag_done_o  (inj_tag_done_o),
       .wq_fill_o       (arr_wq_fill),
       .wq_line_o       (arr_wq_line),
       .m_hit_o         (arr_hit),
@@ -667,30 +732,34 @@ module idscp_dc_top #(
   idscp_dc_stupd #(
       .Cfg(Cfg)
   ) u_stupd (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .sb_valid_i    (sb_up_valid),
-      .sb_idx_i      (sb_up_idx),
-      .sb_dword_i    (sb_up_dword),
-      .sb_be_i       (sb_up_be),
-      .sb_data_i     (sb_up_data),
-      .done_o        (up_done),
-      .done_idx_o    (up_done_idx),
-      .lk_valid_o    (up_lk_valid),
-      .lk_addr_o     (up_lk_addr),
-      .lk_gnt_i      (up_lk_gnt),
-      .m_hit_i       (arr_hit),
-      .m_way_i       (arr_way),
-      .m_row_i       (arr_row),
-      .wr_valid_o    (up_wr_valid),
-      .wr_line_o     (up_wr_line),
-      .wr_way_o      (up_wr_way),
-      .wr_data_o     (up_wr_data),
-      .wr_gnt_i      (up_wr_gnt),
-      .inv_valid_o   (up_inv),
-      .inv_syndrome_o(up_inv_syn),
-      .busy_o        (up_busy),
-      .busy_line_o   (up_busy_line)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sb_valid_i     (sb_up_valid),
+      .sb_idx_i       (sb_up_idx),
+      .sb_dword_i     (sb_up_dword),
+      .sb_be_i        (sb_up_be),
+      .sb_data_i      (sb_up_data),
+      .done_o         (up_done),
+      .done_idx_o     (up_done_idx),
+      .lk_valid_o     (up_lk_valid),
+      .lk_addr_o      (up_lk_addr),
+      .lk_gnt_i       (up_lk_gnt),
+      .m_hit_i        (arr_hit),
+      .m_way_i        (arr_way),
+      .m_row_i        (arr_row),
+      .wr_valid_o     (up_wr_valid),
+      .wr_line_o      (up_wr_line),
+      .wr_way_o       (up_wr_way),
+      .wr_data_o      (up_wr_data),
+      .wr_gnt_i       (up_wr_gnt),
+      .wr_word_o      (up_wr_word),
+      .inv_valid_o    (up_inv),
+      .inv_syndrome_o (up_inv_syn),
+      .corr_valid_o   (up_corr),
+      .corr_addr_o    (up_corr_addr),
+      .corr_syndrome_o(up_corr_syn),
+      .busy_o         (up_busy),
+      .busy_line_o    (up_busy_line)
   );
 
   idscp_dc_park #(
@@ -699,6 +768,7 @@ module idscp_dc_top #(
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .wr_valid_i          (pk_wr_valid),
+      .wr_replay_i         (w_kind == XOP_REPLAY),
       .wr_idx_i            (w_hidx),
       .wr_state_i          (pk_wr_state),
       .wr_port_i           (pk_wr_port),
@@ -708,6 +778,7 @@ module idscp_dc_top #(
       .wr_fault_i          (pk_wr_fault),
       .wr_cause_i          (pk_wr_cause),
       .epoch_i             (epoch_i),
+      .restart_i           (restart_i),
       .slot_idle_o         (slot_idle),
       .outstanding_o       (slot_outst),
       .sb_hart_busy_i      (sb_hart_busy),
@@ -786,6 +857,23 @@ module idscp_dc_top #(
       .err_o        (err_o)
   );
 
+  // Store update merge corrections: their own event port, one update at a time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_upd_o <= '0;
+    end else begin
+      err_upd_o <= '0;
+      if (up_corr) begin
+        err_upd_o.valid    <= 1'b1;
+        err_upd_o.src      <= ERR_SRC_DC;
+        err_upd_o.sev      <= SEV_CORRECTED;
+        err_upd_o.hart     <= sb_up_hart;
+        err_upd_o.addr     <= up_corr_addr;
+        err_upd_o.syndrome <= {9'h0, up_corr_syn};
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fw_err_o <= '0;
@@ -831,6 +919,9 @@ module idscp_dc_top #(
                        == 3'b000;
   `IDSCP_ASSERT(a_req_aligned, lsu_req_valid_i |-> req_aligned, clk_i, rst_ni)
   `IDSCP_ASSERT(a_primary_onehot0, $onehot0({x_accept, rp_gnt, up_lk_gnt}), clk_i, rst_ni)
+  // Pops come only from pipeline requests (never replays or store update lookups).
+  `IDSCP_ASSERT(a_pop_pipe, (m_valid_q && m_pop) |-> (m_kind_q == XOP_PIPE), clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_pop_known, ctq_pop_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, lsu_rsp_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_ready_known, lsu_req_ready_o, clk_i, rst_ni)
 

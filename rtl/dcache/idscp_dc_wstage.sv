@@ -2,10 +2,11 @@
 // Function: holds the W register of the request (from M), corrects the cache word (SECDED),
 // selects the load data source (cache, fill buffer, store buffer), aligns it and answers lsu_rsp
 // (DONE, PARKED, FAULT). A TCM load parks: issued from X it waits for its TCM response, else it
-// replays. On lsu_commit it writes the hart's parked slot, enters stores into the store buffer,
-// and decides the MSHR allocation: a demand miss (committed or not) or, through the prefetcher,
-// the next line of a cacheable demand load. Replays write their slot whatever the commit (they
-// are already committed). Lookups of the store update never reach W.
+// replays. A context-queue pop whose word was read from the queue's peek in M answers DONE and
+// pops the queue when committed. On lsu_commit it writes the hart's parked slot, enters stores
+// into the store buffer, and decides the MSHR allocation: a demand miss (committed or not) or,
+// through the prefetcher, the next line of a cacheable demand load. Replays write their slot
+// whatever the commit (they are already committed). Lookups of the store update never reach W.
 // Latency: lsu_rsp in the cycle after M; every output is combinational from the W register, the
 // unit's flops and lsu_commit (the commit only drives enables of flops in other modules).
 `include "idscp_assert.svh"
@@ -90,7 +91,11 @@ module idscp_dc_wstage #(
     output logic                        [                    6:0] dec_syndrome_o,
     output logic                                                  inv_way_valid_o,
     output logic                                                  w_way_o,
-    output logic                                                  fw_commit_o
+    output logic                                                  fw_commit_o,
+    // Context queue: a pop answered from the peek is in W; its commit pops the queue
+    output logic                                                  w_pop_hit_o,
+    output logic                                                  ctq_pop_valid_o,
+    output idscp_pkg::hart_id_t                                   ctq_pop_hart_o
 );
 
   import idscp_pkg::*;
@@ -258,8 +263,11 @@ module idscp_dc_wstage #(
         w_port  = PORT_RB;
       end
       CLS_FP: begin
-        w_state = SLOT_ISSUE;
-        w_port  = PORT_FP;
+        // A context-queue pop with its word available answers like a cache hit; any other
+        // fast-page access parks and takes the fast-page bus after commit.
+        w_status = (w_src_q == SRC_CTQ) ? LSU_DONE : LSU_PARKED;
+        w_state  = SLOT_ISSUE;
+        w_port   = PORT_FP;
       end
       CLS_UNC_LOAD: begin
         w_port = PORT_UNC;
@@ -316,6 +324,11 @@ module idscp_dc_wstage #(
   assign st_device_o = w_device_q;
   assign st_cacheable_o = w_cacheable_q;
   assign fw_commit_o = lsu_rsp_valid_o && w_commit && w_fw_q;
+
+  // Pop answered from the context queue's peek (DONE): it pops the queue when it commits.
+  assign w_pop_hit_o = lsu_rsp_valid_o && (w_cls_q == CLS_FP) && (w_src_q == SRC_CTQ);
+  assign ctq_pop_valid_o = w_pop_hit_o && w_commit;
+  assign ctq_pop_hart_o = w_req_q.hart;
 
   // Double-bit data error: invalidate the line's way.
   assign inv_way_valid_o = w_cache_src && dec_double;

@@ -4,7 +4,9 @@
 // per-hart epoch goes to every unit that issues memory requests, so that responses of a
 // restarted hart are dropped. Outward ports: two TCM ports (fetch, data), four memory ports
 // (I-cache refill, D-cache fill, store buffer, uncached loads), the shared register segment, the
-// hart fast page, and per-hart run control, interrupts, debug, retire and error events.
+// hart fast page with the context queue's peek and pop, per-hart run control, interrupts, debug,
+// retire and error events, error injection into the caches and register files, and the
+// reservation clear of a trap.
 `include "idscp_assert.svh"
 
 module idscp_cmp_core #(
@@ -29,7 +31,25 @@ module idscp_cmp_core #(
     output idscp_pkg::err_event_t err_dc_o,
     output idscp_pkg::err_event_t err_rf_o,
     output idscp_pkg::err_event_t err_fw_o,
-    input logic [Cfg.num_cmp_harts-1:0] rf_inject_i,
+    // Error injection (idscp_pkg::inj_ctrl_t) and done pulses
+    input idscp_pkg::inj_ctrl_t ic_data_inj_i,
+    input idscp_pkg::inj_ctrl_t ic_tag_inj_i,
+    input idscp_pkg::inj_ctrl_t dc_data_inj_i,
+    input idscp_pkg::inj_ctrl_t dc_tag_inj_i,
+    input idscp_pkg::inj_ctrl_t [Cfg.num_cmp_harts-1:0] rf_inj_i,
+    output logic ic_data_inj_done_o,
+    output logic ic_tag_inj_done_o,
+    output logic dc_data_inj_done_o,
+    output logic dc_tag_inj_done_o,
+    output logic [Cfg.num_cmp_harts-1:0] rf_inj_done_o,
+    // D-cache store-update merge corrections
+    output idscp_pkg::err_event_t err_dc_upd_o,
+    // Context queue hit path (index hart id - 1)
+    input idscp_pkg::ctq_peek_t [Cfg.num_cmp_harts-1:0] ctq_peek_i,
+    output logic ctq_pop_valid_o,
+    output idscp_pkg::hart_id_t ctq_pop_hart_o,
+    // Reservation clear on a trap, one-cycle pulse (index hart id - 1)
+    output logic [Cfg.num_cmp_harts-1:0] resv_clear_o,
     // Configuration
     input idscp_pkg::seg_attr_t [idscp_pkg::NumSegments-1:0] seg_attr_i,
     input idscp_pkg::fw_window_t fw_window_i,
@@ -106,8 +126,11 @@ module idscp_cmp_core #(
   logic [NumHarts-1:0] fe_idle;
   epoch_t [NumHarts-1:0] epoch;
 
+  logic [NumHarts-1:0] restart;
+
   for (genvar h = 0; h < NumHarts; h++) begin : gen_epoch
-    assign epoch[h] = rc_ctrl_i[h].epoch;
+    assign epoch[h]   = rc_ctrl_i[h].epoch;
+    assign restart[h] = rc_ctrl_i[h].restart;
   end
 
   // ------------------------------- front end <-> I-cache -----------------------------------
@@ -187,8 +210,13 @@ module idscp_cmp_core #(
       .mem_req_o        (icm_req_o),
       .mem_rsp_valid_i  (icm_rsp_valid_i),
       .mem_rsp_i        (icm_rsp_i),
+      .inj_data_i       (ic_data_inj_i),
+      .inj_tag_i        (ic_tag_inj_i),
+      .inj_data_done_o  (ic_data_inj_done_o),
+      .inj_tag_done_o   (ic_tag_inj_done_o),
       .err_o            (err_ic_o)
   );
+
 
   idscp_cp_top #(
       .Cfg(Cfg)
@@ -224,7 +252,9 @@ module idscp_cmp_core #(
       .dbg_trig_i        (dbg_trig_i),
       .retire_o          (retire_o),
       .err_o             (err_rf_o),
-      .rf_inject_i       (rf_inject_i)
+      .rf_inj_i          (rf_inj_i),
+      .rf_inj_done_o     (rf_inj_done_o),
+      .resv_clear_o      (resv_clear_o)
   );
 
   idscp_dc_top #(
@@ -245,6 +275,7 @@ module idscp_cmp_core #(
       .hart_flush_i        (lsu_flush),
       .idle_o              (lsu_idle),
       .epoch_i             (epoch),
+      .restart_i           (restart),
       .seg_attr_i          (seg_attr_i),
       .fw_window_i         (fw_window_i),
       .dc_enable_i         (dc_enable_i),
@@ -282,9 +313,17 @@ module idscp_cmp_core #(
       .fp_req_o            (fp_req_o),
       .fp_rsp_valid_i      (fp_rsp_valid_i),
       .fp_rsp_i            (fp_rsp_i),
+      .ctq_peek_i          (ctq_peek_i),
+      .ctq_pop_valid_o     (ctq_pop_valid_o),
+      .ctq_pop_hart_o      (ctq_pop_hart_o),
+      .inj_data_i          (dc_data_inj_i),
+      .inj_tag_i           (dc_tag_inj_i),
+      .inj_data_done_o     (dc_data_inj_done_o),
+      .inj_tag_done_o      (dc_tag_inj_done_o),
       .bus_err_irq_o       (bus_err_o),
       .fw_err_o            (err_fw_o),
-      .err_o               (err_dc_o)
+      .err_o               (err_dc_o),
+      .err_upd_o           (err_dc_upd_o)
   );
 
   `IDSCP_ASSERT_ONEHOT0(a_insn_pop_onehot, insn_pop, clk_i, rst_ni)

@@ -91,6 +91,21 @@ class idscp_cmp_dir_progs;
     a.emit(asm_t::xor_(5'd22, 5'd21, 5'd20));
   endfunction
 
+  // Loop of n iterations loading the eight words of the line at line_addr (pointer x5, counter
+  // x13) and folding them into x20..x22: every load result reaches a register the model checks.
+  function void line_loads(logic [31:0] line_addr, int unsigned n);
+    a.li(5'd5, line_addr);
+    a.li(5'd13, n);
+    a.label("ll_loop");
+    for (int unsigned w = 0; w < 8; w++) begin
+      a.emit(asm_t::lw(5'd20, 5'd5, int'(4 * w)));
+      a.emit(asm_t::add(5'd21, 5'd21, 5'd20));
+    end
+    a.emit(asm_t::xor_(5'd22, 5'd22, 5'd21));
+    a.emit(asm_t::addi(5'd13, 5'd13, -1));
+    a.br(3'b001, 5'd13, 5'd0, "ll_loop");
+  endfunction
+
   // Loop for restarts at every point of its body (iterations n): ALU work, a divide and its use,
   // a store, a device load at offset (parks) and its use. Records the body's PCs.
   function void restart_loop(int unsigned n, int unsigned offset);

@@ -27,6 +27,8 @@ class idscp_cmp_env;
   idscp_pkg::err_event_t err_rf_log[$];
   idscp_pkg::err_event_t err_ic_log[$];
   idscp_pkg::err_event_t err_dc_log[$];
+  idscp_pkg::err_event_t err_dc_upd_log[$];
+  int unsigned resv_clear_cnt = 0;  // reservation clears seen with trap records
   int unsigned err_rf_cycle[$];
   logic [idscp_pkg::EpochW-1:0] epoch[];
   // Status seen by the last restart sequence (quiesce_restart).
@@ -64,7 +66,16 @@ class idscp_cmp_env;
     vif.mtime = '0;
     vif.dbg_req = '0;
     vif.dbg_trig = '0;
-    vif.rf_inject = '0;
+    vif.ic_data_inj = '0;
+    vif.ic_tag_inj = '0;
+    vif.dc_data_inj = '0;
+    vif.dc_tag_inj = '0;
+    vif.rf_inj = '0;
+    // Context queue: every hart a destination, no word available (pops take the fast-page bus)
+    for (int unsigned h = 0; h < cfg.num_cmp_harts; h++) begin
+      vif.ctq_peek[h] = '0;
+      vif.ctq_peek[h].dest = 1'b1;
+    end
     for (int unsigned s = 0; s < idscp_pkg::NumSegments; s++) begin
       vif.seg_attr[s].axi_base = 12'(s);
       vif.seg_attr[s].cacheable = (s == 8);
@@ -120,6 +131,23 @@ class idscp_cmp_env;
     end
     if (vif.err_ic.valid === 1'b1) err_ic_log.push_back(vif.err_ic);
     if (vif.err_dc.valid === 1'b1) err_dc_log.push_back(vif.err_dc);
+    if (vif.err_dc_upd.valid === 1'b1) err_dc_upd_log.push_back(vif.err_dc_upd);
+    // A trap of hart h clears its reservation: resv_clear pulses with the trap's record (both
+    // are registered at W; the scoreboard checks each trap record against the model).
+    for (int unsigned h = 0; h < cfg.num_cmp_harts; h++) begin
+      logic exp_clear;
+      exp_clear = (vif.retire.valid === 1'b1) && (vif.retire.trap === 1'b1) &&
+          (vif.retire.hart == idscp_pkg::hart_id_t'(h + 1));
+      if (vif.resv_clear[h] !== exp_clear) begin
+        void'(idscp_dv_pkg::idscp_report::check(
+            1'b0,
+            "resv_clear",
+            $sformatf(
+                "hart %0d: resv_clear %b, trap record %b", h + 1, vif.resv_clear[h], exp_clear)
+        ));
+      end
+      if (exp_clear) resv_clear_cnt++;
+    end
   endfunction
 
   task run();
@@ -298,6 +326,10 @@ class idscp_cmp_env;
     end
     if (err_dc_log.size() != 0) begin
       idscp_dv_pkg::idscp_report::error("events", "D-cache error events without injection");
+    end
+    if (err_dc_upd_log.size() != 0) begin
+      idscp_dv_pkg::idscp_report::error("events",
+                                        "D-cache store-update corrections without injection");
     end
   endfunction
 

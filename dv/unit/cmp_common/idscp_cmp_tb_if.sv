@@ -24,7 +24,23 @@ interface idscp_cmp_tb_if (
   idscp_pkg::err_event_t err_ic;
   idscp_pkg::err_event_t err_dc;
   idscp_pkg::err_event_t err_rf;
-  logic [N-1:0] rf_inject;
+  idscp_pkg::err_event_t err_dc_upd;
+  // Error injection controls and their done pulses
+  idscp_pkg::inj_ctrl_t ic_data_inj;
+  idscp_pkg::inj_ctrl_t ic_tag_inj;
+  idscp_pkg::inj_ctrl_t dc_data_inj;
+  idscp_pkg::inj_ctrl_t dc_tag_inj;
+  idscp_pkg::inj_ctrl_t [N-1:0] rf_inj;
+  logic ic_data_inj_done;
+  logic ic_tag_inj_done;
+  logic dc_data_inj_done;
+  logic dc_tag_inj_done;
+  logic [N-1:0] rf_inj_done;
+  // Context queue peek and pop, reservation clear
+  idscp_pkg::ctq_peek_t [N-1:0] ctq_peek;
+  logic ctq_pop_valid;
+  idscp_pkg::hart_id_t ctq_pop_hart;
+  logic [N-1:0] resv_clear;
   // Configuration
   idscp_pkg::seg_attr_t [idscp_pkg::NumSegments-1:0] seg_attr;
   idscp_pkg::fw_window_t fw_window;

@@ -4,11 +4,12 @@
 // deeper than the return stack; RVC straddling fetch blocks; misaligned traps and access faults
 // (closed segment, private segment, ITCM and firewall stores, error and poison responses, AMO
 // and LR outside the DTCM, fetch faults); WFI wake and one interrupt kind per hart; divider
-// contention with a restart of one hart; register-file parity stop through rf_inject_i and
+// contention with a restart of one hart; register-file parity stop through rf_inj_i and
 // restart; restarts of harts parked on a held cacheable miss and on a held device load while the
-// others run; restarts forced by the quiesce timeout (a hart parked on an access held past the
-// timeout, and a sweep over every point of a loop with a divide and a device load); FENCE and
-// FENCE.I (last, see the report).
+// others run; a restart of a hart during its refill into the set that another hart's loads hit;
+// restarts forced by the quiesce timeout (a hart parked on an access held past the timeout, and
+// a sweep over every point of a loop with a divide and a device load); FENCE and FENCE.I (last,
+// see the report).
 `include "idscp_tb_cfg.svh"
 
 module tb_cmp_directed;
@@ -248,9 +249,22 @@ module tb_cmp_directed;
     prog.end_prog(env.sys);
     go(all_mask);
     repeat (200) @(negedge clk);
-    tb.rf_inject[0] = 1'b1;
-    @(negedge clk);
-    tb.rf_inject[0] = 1'b0;
+    // Arm the parity bit (codeword bit 32) of hart 1's next register write; the control is
+    // cleared when the register file reports done, as the injection register does.
+    tb.rf_inj[0] = '{armed: 1'b1, two: 1'b0, bit_a: 6'd32, bit_b: 6'd0};
+    begin
+      int unsigned wait_cnt = 0;
+      while (tb.rf_inj_done[0] !== 1'b1 && wait_cnt < 1000) begin
+        @(negedge clk);
+        wait_cnt++;
+      end
+      void'(idscp_dv_pkg::idscp_report::check(
+          tb.rf_inj_done[0] === 1'b1,
+          "parity",
+          "no injection done pulse from hart 1's register file"
+      ));
+    end
+    tb.rf_inj[0] = '0;
     begin
       int unsigned n0;
       repeat (100) @(negedge clk);
@@ -348,6 +362,60 @@ module tb_cmp_directed;
               "held requests: miss %0d, device %0d, 1 each expected",
               env.sys.holds[hold_miss].hits,
               env.sys.holds[hold_dev].hits)
+      ));
+    end
+
+    // ---------------------------------------------------------------- restart during a refill
+    // Hart 1 parks on a cacheable miss of line B whose fill the memory holds for 600 cycles and
+    // restarts while the fill is in flight; hart 2 loads every word of line A, which maps to the
+    // same D-cache set, in a loop that runs before, during and after the fill's write into that
+    // set. Every record of hart 2 is compared with the model (no wrong data, no lost or extra
+    // instruction); the restarted hart's program loads line B again.
+    new_env("restart of a hart whose refill fills the set another hart hits");
+    env.max_cycles = 60000;
+    if (N >= 2) begin
+      logic [31:0] lb = env.lay.ext_data(0) + 32'h200;
+      logic [31:0] la = lb + Cfg.dc_bytes / Cfg.dc_ways;
+      int unsigned hold_miss = env.sys.add_hold(lb, 32, 600);
+      logic [31:0] rpc;
+      logic [31:0] rend;
+      for (int unsigned i = 0; i < 32; i++) env.sys.img.write8(la + i, 8'($urandom()));
+      for (int unsigned h = 0; h < N; h++) begin
+        prog.begin_prog(h, pcs[h]);
+        if (h == 0) begin
+          // Parks after hart 2 is in its loop (its code and line A cached).
+          prog.dirty_state();
+          prog.branchy(150);
+          prog.parking_load(1'b0, 32'h200);
+        end else if (h == 1) begin
+          prog.line_loads(la, 200);
+        end else begin
+          prog.branchy(250);
+          prog.dependencies();
+        end
+        prog.end_prog(env.sys);
+        env.sb.end_pc[h] = prog.end_pc;
+      end
+      rpc = env.lay.ext_code(0) + 32'h2000;
+      prog.begin_prog(0, rpc, 1'b1);
+      prog.branchy(40);
+      prog.parking_load(1'b0, 32'h200);
+      prog.dependencies();
+      prog.end_prog(env.sys);
+      rend = prog.end_pc;
+      go(all_mask);
+      wait_held_park(0, hold_miss);
+      env.sb.end_pc[0] = rend;
+      restart_while_running(0, rpc, 2000, 1'b0);
+      finish_phase(all_mask);
+      // With one way, hart 2's refill of line A may evict line B before the restarted hart loads
+      // it again: a second (held) fill is then expected.
+      void'(idscp_dv_pkg::idscp_report::check(
+          env.sys.holds[hold_miss].hits == 1 ||
+              (Cfg.dc_ways == 1 && env.sys.holds[hold_miss].hits == 2),
+          "restart",
+          $sformatf(
+              "held fill requested %0d times", env.sys.holds[hold_miss].hits)
       ));
     end
 

@@ -96,6 +96,15 @@ module tb_dc #(
   logic        [          N-1:0] bus_err_irq;
   err_event_t                    err_ev;
   err_event_t                    fw_err;
+  err_event_t                    err_upd;
+  logic        [          N-1:0] restart;
+  ctq_peek_t   [          N-1:0] ctq_peek;
+  logic                          ctq_pop_valid;
+  hart_id_t                      ctq_pop_hart;
+  inj_ctrl_t                     inj_data;
+  inj_ctrl_t                     inj_tag;
+  logic                          inj_data_done;
+  logic                          inj_tag_done;
 
   idscp_dc_top #(
       .Cfg(Cfg)
@@ -115,6 +124,7 @@ module tb_dc #(
       .hart_flush_i        (hart_flush),
       .idle_o              (idle),
       .epoch_i             (epoch),
+      .restart_i           (restart),
       .seg_attr_i          (seg_attr),
       .fw_window_i         (fw_window),
       .dc_enable_i         (dc_enable),
@@ -152,10 +162,38 @@ module tb_dc #(
       .fp_req_o            (fp_req),
       .fp_rsp_valid_i      (fp_rsp_valid),
       .fp_rsp_i            (fp_rsp),
+      .ctq_peek_i          (ctq_peek),
+      .ctq_pop_valid_o     (ctq_pop_valid),
+      .ctq_pop_hart_o      (ctq_pop_hart),
+      .inj_data_i          (inj_data),
+      .inj_tag_i           (inj_tag),
+      .inj_data_done_o     (inj_data_done),
+      .inj_tag_done_o      (inj_tag_done),
       .bus_err_irq_o       (bus_err_irq),
       .err_o               (err_ev),
+      .err_upd_o           (err_upd),
       .fw_err_o            (fw_err)
   );
+
+  // Store-update corrections and injection done pulses. The injection controls are cleared at
+  // the edge after their done pulse, as the error injection register does.
+  err_event_t err_upd_log[$];
+  int unsigned inj_data_done_cnt;
+  int unsigned inj_tag_done_cnt;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (err_upd.valid) err_upd_log.push_back(err_upd);
+      if (inj_data_done) begin
+        inj_data_done_cnt++;
+        inj_data.armed <= 1'b0;
+      end
+      if (inj_tag_done) begin
+        inj_tag_done_cnt++;
+        inj_tag.armed <= 1'b0;
+      end
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Knobs (set by the tests)
@@ -1415,6 +1453,32 @@ module tb_dc #(
     count("epoch change");
   endtask
 
+  // Restart pulse of hart h in its current epoch (the run controller's restart after a forced
+  // quiesce): one cycle, driven just after a clock edge, never while lsu_cpl presents a
+  // completion of the hart. The hart's parked request is cancelled: no completion follows.
+  task automatic restart_pulse(int unsigned h);
+    #0.2;
+    while (lsu_cpl_valid && (lsu_cpl.hart == h + 1)) begin
+      @(posedge clk);
+      #0.2;
+    end
+    restart[h] = 1'b1;
+    if (parked[h] != null) begin
+      if (!parked[h].issued && presented(h, parked[h])) begin
+        stale_op[h] = parked[h];
+        info($sformatf("hart %0d: %s stays presented", h + 1, parked[h].sprint()));
+      end
+      parked[h].done = 1;
+      info($sformatf("restart of hart %0d, cancelled %s", h + 1, parked[h].sprint()));
+      parked[h] = null;
+    end
+    resv_valid[h] = 0;
+    count("restart");
+    @(posedge clk);
+    #0.2;
+    restart[h] = 1'b0;
+  endtask
+
   // ------------------------------------------------------------------------------------------
   // Test bodies (one file each)
   // ------------------------------------------------------------------------------------------
@@ -1423,7 +1487,11 @@ module tb_dc #(
   // few doublewords; errors: SECDED single / double and tag parity by flipping RAM bits, poisoned
   // fills (committed, killed, cancelled), write, uncached, register and TCM errors, atomics;
   // fence: FENCE / FENCE.I handshakes; flush: kills, flushes, epoch changes with responses in
-  // flight, reset under traffic; stream: streaming-load bandwidth against the 4 bytes/cycle target.
+  // flight, reset under traffic; stream: streaming-load bandwidth against the 4 bytes/cycle target;
+  // restart: restart pulses of a parked hart (held miss, held device load) while another hart hits
+  // the set that the restarted hart's refill fills; inject: the injection controls of the data and
+  // tag arrays (fill and store update), store-update corrections on err_upd_o, TCM poison of a
+  // killed load.
 
   `include "tb_dc_test_random.svh"
   `include "tb_dc_test_order.svh"
@@ -1431,16 +1499,20 @@ module tb_dc #(
   `include "tb_dc_test_fence.svh"
   `include "tb_dc_test_flush.svh"
   `include "tb_dc_test_stream.svh"
+  `include "tb_dc_test_restart.svh"
+  `include "tb_dc_test_inject.svh"
 
   task automatic run_test();
     case (TestKind)
-      "random": test_random();
-      "order":  test_order();
-      "errors": test_errors();
-      "fence":  test_fence();
-      "flush":  test_flush();
-      "stream": test_stream();
-      default:  fail("test", {"unknown test ", TestKind});
+      "random":  test_random();
+      "order":   test_order();
+      "errors":  test_errors();
+      "fence":   test_fence();
+      "flush":   test_flush();
+      "stream":  test_stream();
+      "restart": test_restart();
+      "inject":  test_inject();
+      default:   fail("test", {"unknown test ", TestKind});
     endcase
   endtask
 
@@ -1462,6 +1534,14 @@ module tb_dc #(
     lsu_cpl_ready = 0;
     hart_flush = '0;
     epoch = '0;
+    restart = '0;
+    // Context queue: every hart a destination, no word available (pops take the fast-page bus)
+    for (int h = 0; h < N; h++) begin
+      ctq_peek[h] = '0;
+      ctq_peek[h].dest = 1'b1;
+    end
+    inj_data = '0;
+    inj_tag = '0;
     dc_enable = 1;
     prefetch_enable = 1;
     dc_invalidate = 0;
@@ -1515,13 +1595,15 @@ module tb_dc #(
     tcm_poison[DtcmBase+32'h104] = 1;
     knobs_default();
     case (TestKind)
-      "random": void'($urandom(32'd101));
-      "order":  void'($urandom(32'd202));
-      "errors": void'($urandom(32'd303));
-      "fence":  void'($urandom(32'd404));
-      "flush":  void'($urandom(32'd505));
-      "stream": void'($urandom(32'd606));
-      default:  void'($urandom(32'd707));
+      "random":  void'($urandom(32'd101));
+      "order":   void'($urandom(32'd202));
+      "errors":  void'($urandom(32'd303));
+      "fence":   void'($urandom(32'd404));
+      "flush":   void'($urandom(32'd505));
+      "stream":  void'($urandom(32'd606));
+      "restart": void'($urandom(32'd808));
+      "inject":  void'($urandom(32'd909));
+      default:   void'($urandom(32'd707));
     endcase
     repeat (4) @(posedge clk);
     #0.5;
