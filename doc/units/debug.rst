@@ -1,0 +1,135 @@
+=============
+Debug module
+=============
+
+``idscp_dm_top`` (``rtl/debug``) is the complex's debug module. An external debugger reaches it
+through the APB4 debug port of the top level (``clk_core``, 12-bit byte addresses, 32-bit data).
+Through it the debugger halts, resumes and single-steps every hart (hart 0 is the control core,
+harts 1..N the compute harts), reads and writes the GPRs and CSRs of a halted hart, programs
+four address triggers per hart and reads and writes memory and registers through the system bus.
+The register map is the project's own (below); it is not the RISC-V external debug
+specification's map.
+
+Structure
+=========
+
+* ``idscp_dm_top``: APB port, module registers, read multiplexer.
+* ``idscp_dm_hart``: one instance per hart: control, status, abstract access, triggers.
+* ``idscp_dm_sba``: system bus access, one access at a time.
+
+APB port
+========
+
+Every transfer is one setup and one access cycle: ``pready_o`` is always 1. Read data is taken
+from the registers in the setup cycle and returned in the access cycle; a write takes effect at
+the end of its access cycle. An address that names no register (a hole, a hart block past hart N,
+an unused offset) answers ``pslverr_o`` = 1 in the access cycle; its write is ignored and its read
+data is 0. All registers honour the byte strobes ``pstrb_i`` of a write, except commands (RESUME,
+ACC_CMD, the SB_DATA and SB_ADDR access starts), which act on any write.
+
+Register map
+============
+
+================= ========== ======== ========================================================
+register          offset     reset    fields
+================= ========== ======== ========================================================
+ID                0x000      -        RO: 0x1D5C_D000 (identification)
+HARTS             0x004      -        RO: [3:0] number of harts, N + 1
+HALTED            0x008      0        RO: bit h: hart h is halted
+SB_CTRL           0x040      0x2      [1:0] size: 0 byte, 1 halfword, 2 word (3: illegal);
+                                      [2] auto-increment; [3] read on address write;
+                                      [4] read on data read; [8] busy (RO);
+                                      [10:9] error (write a non-zero value to clear):
+                                      1 bus error, 2 misaligned or illegal size, 3 access
+                                      requested while busy
+SB_ADDR           0x044      0        address of the next access
+SB_DATA           0x048      0        write: data of a write access, which starts at once;
+                                      read: data of the last read access
+HART_CTRL[h]      0x100+0x40h 0       [0] halt request (level), [1] resume (command, reads 0),
+                                      [2] step, [3] halt on restart (compute harts; reads 0 on
+                                      hart 0)
+HART_STATUS[h]    +0x04      0        RO except [5]: [0] halted, [3:1] cause of the last halt
+                                      (1 EBREAK, 2 trigger, 3 halt request, 4 step),
+                                      [4] access busy, [5] access error (W1C), [6] halt on
+                                      restart pending
+ACC_CMD[h]        +0x08      0        write starts an abstract access: [11:0] GPR number
+                                      (0..31; 0..15 on hart 0) or CSR address, [12] CSR,
+                                      [13] write; reads the last command
+ACC_DATA[h]       +0x0C      0        write data of the next access; read data of the last
+                                      read access (written only while no access is busy)
+TRIG_CTRL[h][k]   +0x10+0xCk 0        [0] execute, [1] load, [2] store, [3] action: 1 halt,
+                                      0 breakpoint exception
+TRIG_ADDR[h][k]   +0x14+0xCk 0        compare address
+TRIG_MASK[h][k]   +0x18+0xCk 0        bits set are ignored in the compare
+================= ========== ======== ========================================================
+
+Halt, resume and step
+=====================
+
+* The halt request (HART_CTRL[0]) is a level on the hart's ``dbg_req_t.halt_req``: the hart
+  halts at its next instruction boundary and reports ``halted``. Cause 3.
+* Resume (a write with HART_CTRL[1] set) sends a one-cycle ``resume_req`` only when the hart is
+  halted; otherwise it does nothing. The debugger clears the halt request in the same write (a
+  hart resumed with the request still set halts again at once).
+* Step (HART_CTRL[2]) is a level: a hart resumed with step set retires one instruction (or takes
+  one trap) and halts again with cause 4. Step is used with the halt request clear.
+* Halt on restart (HART_CTRL[3], compute harts): when the run controller restarts the hart, the
+  module raises a halt request that stays until the hart reports halted, so the hart halts at
+  its restart PC before its first instruction retires. HART_STATUS[6] shows the pending request.
+  The control core has no restart; it starts at the release of the complex's reset, which also
+  resets this module, so halt on reset of the control core is not provided (the boot-hold strap
+  holds it instead).
+* Halt latency: the compute pipeline and the control core take a halt at the next instruction
+  boundary at writeback (the units' chapters give the cycles); the request leaves this module
+  one cycle after the APB write.
+
+Abstract access
+===============
+
+A write of ACC_CMD on a halted hart with no access busy sends a one-cycle ``acc_valid`` with the
+command and ACC_DATA; the access is busy until the hart's ``acc_done``. A read access that ends
+without error loads ACC_DATA with ``acc_rdata``; an error sets HART_STATUS[5]. A write of ACC_CMD
+while the hart runs or while an access is busy is refused: no access is sent and HART_STATUS[5]
+is set. Which registers exist is the core's (control core: x0..x15 and its CSRs, DPC at 0x7B1;
+compute harts: x0..x31 and their CSRs); an access to one that does not exist ends with an error.
+
+Triggers
+========
+
+Each hart has four triggers, driven from flops to the core's trigger inputs: execute, load and
+store address match (``(addr ^ TRIG_ADDR) & ~TRIG_MASK == 0``), each with the action halt (cause
+2) or breakpoint exception. Matching and the precise point of the action are the core's.
+
+System bus access
+=================
+
+One access at a time, of 8, 16 or 32 bits, naturally aligned. The address selects the path:
+
+* ITCM and DTCM: the TCM port of the external master (after the AXI subordinate in the
+  arbiter's priority, below the control core, above the compute core).
+* Shared and private register segments: the register bus as master ``RB_MST_DBG`` (the fabric
+  makes the private segment read only: a write is answered with error).
+* External memory: the AXI manager's debug source, single beat, machine mode, uncached.
+* Any other region (fast page, AXI subordinate block, holes): bus error at once, no access.
+
+A read starts on a write of SB_ADDR when read on address is set (it reads the new address), or
+on a read of SB_DATA when read on data is set (the read returns the current data and starts the
+next read). A write starts on every write of SB_DATA. With auto-increment, SB_ADDR advances by
+the access size after each access that ends without error. While the error field is non-zero no
+access starts; an access requested while one is busy sets error 3 and is dropped. A bus error
+(the target's error, or poisoned read data) sets error 1 and leaves SB_ADDR unchanged.
+
+Latency: the request leaves one cycle after the APB access cycle; busy stays set until the
+response (TCM: 3 cycles after the request; register bus and AXI: the target's latency).
+
+Assertions
+==========
+
+Handshakes of the three requester ports, at most one request at a time, no response without a
+request, abstract accesses and resumes only to halted harts, one-cycle access pulses, known
+outputs; APB protocol checks on the port (setup before access, stable address).
+
+Tests
+=====
+
+The debug features are tested at the top level through the APB agent (test plan).
