@@ -89,7 +89,7 @@ lint-structure:
 	       "every register there is an idscp_tmr_reg instance"; \
 	  fail=1; \
 	fi; \
-	long=$$(LC_ALL=C.UTF-8 grep -rnE '^.{$(shell echo $$(($(MAX_COLUMNS)+1))),}' rtl dv || true); \
+	long=$$(LC_ALL=C.UTF-8 grep -rnE --exclude-dir=__pycache__ '^.{$(shell echo $$(($(MAX_COLUMNS)+1))),}' rtl dv || true); \
 	if [ -n "$$long" ]; then \
 	  echo "$$long"; \
 	  echo "structure: lines longer than $(MAX_COLUMNS) columns in rtl/ or dv/"; \
@@ -102,11 +102,14 @@ include dv/tests/cases/programs.mk
 include syn/synth.mk
 
 # ---------------------------------------------------------------------------------------------
-# test: a test dv/unit/<name>/ holds tb.f (the testbench's own files), rtl_lists (RTL file
-# lists, one a line), optionally configs (server_main and/or bringup_min) and programs (the
-# programs of dv/tests/cases it loads); the top is tb_<name>. Folders without rtl_lists hold
-# classes that several tests share.
-UNITS := $(sort $(patsubst dv/unit/%/rtl_lists,%,$(wildcard dv/unit/*/rtl_lists)))
+# test: a test dv/unit/<name>/ holds either tb.f (the testbench's own files) and rtl_lists (RTL
+# file lists, one a line), with the top tb_<name>, or a file bench naming a shared bench dv/<b>/
+# (tb.f, rtl_lists, top tb_<b>_tests) that is built once per configuration and runs the test
+# with +test=<name>; optionally configs (server_main and/or bringup_min) and programs (the
+# programs of dv/tests/cases it loads). Folders without rtl_lists or bench hold classes that
+# several tests share.
+UNITS := $(sort $(patsubst dv/unit/%/rtl_lists,%,$(wildcard dv/unit/*/rtl_lists)) \
+  $(patsubst dv/unit/%/bench,%,$(wildcard dv/unit/*/bench)))
 TESTS ?= $(UNITS)
 SELECTED_UNITS := $(sort $(foreach t,$(TESTS),\
   $(or $(filter $(t),$(UNITS)),$(filter $(t)_%,$(UNITS)))))
@@ -122,6 +125,15 @@ t_defines = $(if $(filter bringup_min,$(call t_cfg,$(1))),+define+$(BRINGUP_DEFI
 t_programs = $(shell sed -e 's/$(hash).*//' dv/unit/$(call t_unit,$(1))/programs 2>/dev/null)
 t_fargs = $(addprefix -f ,$(shell sed -e 's/$(hash).*//' dv/unit/$(call t_unit,$(1))/rtl_lists \
   2>/dev/null)) -f dv/unit/$(call t_unit,$(1))/tb.f
+# Shared bench of a test (empty for a test with its own testbench), its build folder and stamp.
+t_bench = $(shell sed -e 's/$(hash).*//' dv/unit/$(call t_unit,$(1))/bench 2>/dev/null)
+t_bench_dir = $(if $(call t_bench,$(1)),$(BUILD)/bench/$(call t_bench,$(1))_$(call t_cfg,$(1)))
+t_bench_stamp = $(if $(call t_bench,$(1)),$(call t_bench_dir,$(1))/build.ok)
+# Bench build folder <b>_<config>: bench name, defines and file arguments.
+b_name = $(patsubst %_bringup_min,%,$(patsubst %_server_main,%,$(1)))
+b_defines = $(if $(filter %_bringup_min,$(1)),+define+$(BRINGUP_DEFINE))
+b_fargs = $(addprefix -f ,$(shell sed -e 's/$(hash).*//' dv/$(call b_name,$(1))/rtl_lists \
+  2>/dev/null)) -f dv/$(call b_name,$(1))/tb.f
 
 # Elaboration-time parameter checks ($fatal in IDSCP_STATIC_ASSERT) stay errors under -Wno-fatal.
 VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
@@ -130,12 +142,29 @@ VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign 
 # covergroup and cover-property bins go to build/unit/<test>/coverage.dat (verilator_coverage
 # reads it). Unit tests build without it (it costs about half again the build time).
 t_coverage = $(if $(filter top_%,$(call t_unit,$(1))),--coverage-user)
+
+# A shared bench is built once per configuration (with --coverage-user: the top-level benches
+# hold the covergroups); its tests wait for the build. A failed build leaves no stamp and every
+# test of the bench reports it. FORCE: rebuilt in every make run (Verilator rebuilds only what
+# changed).
+.PHONY: FORCE
+FORCE:
+# The build holds the bench's lock exclusively and every run of one of its tests holds it shared,
+# so make runs started side by side never rebuild a bench under a running test.
+$(BUILD)/bench/%/build.ok: FORCE
+	@mkdir -p $(@D); \
+	echo "build bench $*"; \
+	flock $(@D)/lock sh -c 'rm -f $@; \
+	  if timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) --coverage-user $(call b_defines,$*) \
+	       --Mdir $(@D)/obj $(call b_fargs,$*) --top-module tb_$(call b_name,$*)_tests -o Vtb \
+	       > $(@D)/build.log 2>&1; then touch $@; fi'
 TEST_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet
 
 # A test passes when its simulation exits 0 and its last output line is TEST PASSED (the lines
 # Verilator itself prints, starting with "- ", are not test output). Each test target always
 # succeeds and records PASS or FAIL; the summary decides.
-test.%:
+.SECONDEXPANSION:
+test.%: $$(call t_bench_stamp,$$*)
 	@d=$(call t_dir,$*); \
 	rm -f $$d/result $$d/run.log; \
 	mkdir -p $$d; \
@@ -144,13 +173,18 @@ test.%:
 	if [ -n "$$progs" ] && ! flock $(BUILD)/sw.lock $(MAKE) --no-print-directory $$progs \
 	     > $$d/sw.log 2>&1; then \
 	  reason="program build failed"; \
-	elif ! timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call t_coverage,$*) $(call t_defines,$*) \
-	     --Mdir $$d/obj $(call t_fargs,$*) --top-module tb_$(call t_unit,$*) -o Vtb \
-	     > $$d/build.log 2>&1; then \
+	elif [ -n "$(call t_bench,$*)" ] && [ ! -f "$(call t_bench_stamp,$*)" ]; then \
+	  reason="bench build failed or timed out"; \
+	elif [ -z "$(call t_bench,$*)" ] && ! timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) \
+	     $(call t_coverage,$*) $(call t_defines,$*) --Mdir $$d/obj $(call t_fargs,$*) \
+	     --top-module tb_$(call t_unit,$*) -o Vtb > $$d/build.log 2>&1; then \
 	  reason="build failed or timed out"; \
 	else \
 	  rc=0; \
-	  timeout $(TEST_TIMEOUT) $$d/obj/Vtb $(TEST_PLUSARGS) +verilator+coverage+file+$$d/coverage.dat \
+	  bin="$(if $(call t_bench,$*),$(call t_bench_dir,$*)/obj/Vtb +test=$(call t_unit,$*), \
+	    $$d/obj/Vtb)"; \
+	  $(if $(call t_bench,$*),flock -s $(call t_bench_dir,$*)/lock) \
+	    timeout $(TEST_TIMEOUT) $$bin $(TEST_PLUSARGS) +verilator+coverage+file+$$d/coverage.dat \
 	    > $$d/run.log 2>&1 || rc=$$?; \
 	  last=$$(grep -v '^- ' $$d/run.log | tail -n 1 || true); \
 	  if [ $$rc -ne 0 ]; then \
@@ -167,6 +201,8 @@ test.%:
 	  echo "FAIL $(call t_name,$*) ($$reason)"; \
 	  case "$$reason" in \
 	    program*) echo "---- $$d/sw.log"; tail -n 40 $$d/sw.log ;; \
+	    bench*) echo "---- $(call t_bench_dir,$*)/build.log"; \
+	      tail -n 80 $(call t_bench_dir,$*)/build.log ;; \
 	    build*) echo "---- $$d/build.log"; tail -n 80 $$d/build.log ;; \
 	    *) echo "---- $$d/run.log"; tail -n 200 $$d/run.log ;; \
 	  esac; \

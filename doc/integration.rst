@@ -14,7 +14,8 @@ Configuration
 
 Source files: ``rtl/pkg.f``, ``rtl/common.f``, then the unit lists (``rtl/ctrl_core.f``,
 ``rtl/cmp_frontend.f``, ``rtl/cmp_pipeline.f``, ``rtl/icache.f``, ``rtl/dcache.f``,
-``rtl/tcm.f``, ``rtl/axi.f``, ``rtl/regbus.f``, ``rtl/runctl.f``) and ``rtl/top.f``. Paths are
+``rtl/tcm.f``, ``rtl/axi.f``, ``rtl/regbus.f``, ``rtl/runctl.f``, ``rtl/emu.f``, ``rtl/ctq.f``,
+``rtl/intc.f``, ``rtl/wdt.f``, ``rtl/debug.f``) and ``rtl/top.f``. Paths are
 relative to the repository root. Define ``SYNTHESIS`` for synthesis (it removes the simulation
 assertions) and ``IDSCP_ASAP7_MACROS`` to map RAM wrappers onto the ASAP7 macros.
 
@@ -61,11 +62,30 @@ Boot flow
    restart PCs, and starts compute harts by setting their RUN bits. Compute harts are held after
    reset until then.
 
+Structure of the top level
+==========================
+
+``idscp_top`` instantiates the control core, the compute core (``idscp_cmp_core``), the TCM
+subsystem, the AXI manager and subordinate, the debug module, and ``idscp_periph``, which holds
+the register-bus fabric and the register blocks: run controller, error management unit with the
+error-injection registers, context transfer queue, interrupt controller with the timer, watchdog
+with the heartbeat block, and the status block. ``idscp_periph`` also assembles the sixteen error
+event ports of the error management unit (``idscp_pkg::err_port_e``) and the interrupt lines of
+every hart: the control core's external, timer and software interrupts and its local bits
+(error management unit, context-transfer done, run-controller event, watchdog time-out per
+compute hart), and each compute hart's lines (its target of the interrupt controller, its timer
+and software interrupts, the context hand-over and its latched store bus error). A hart's
+reservation is cleared by its restart (run controller) or its trap (compute pipeline). The
+external TCM master port merges the AXI subordinate's write and read channels and the debug
+module's system bus.
+
 Clocks and resets
 =================
 
 * ``clk_core_i`` and ``clk_aon_i`` are asynchronous; every crossing inside uses the common
-  synchronizer, handshake and reset-synchronizer cells.
+  synchronizer, handshake and reset-synchronizer cells. Only the watchdog's counter, flags and
+  reset request run on ``clk_aon_i``; its registers are reached from ``clk_core_i`` through a
+  request/acknowledge handshake.
 * Each reset is asserted asynchronously and released synchronously to its clock inside the block.
 * ``test_en_i`` is static in functional mode (0).
 

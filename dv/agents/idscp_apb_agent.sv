@@ -1,8 +1,9 @@
 // idscp_apb_agent: APB4 requester on the debug port of idscp_top.
 // access() performs one transfer (setup phase, access phase until PREADY) and returns PRDATA
-// and PSLVERR. expect_all_error() issues random reads and writes and requires every transfer to
-// complete with PSLVERR = 1 (the behaviour of the port while the debug module is not part of
-// the build). A transfer without PREADY within timeout cycles is an error.
+// and PSLVERR; write() and read() are one transfer each and require PSLVERR = 0.
+// expect_hole_error() issues random reads and writes to addresses that the debug module's
+// register map leaves unassigned (doc/units/debug.rst) and requires every transfer to complete
+// with PSLVERR = 1. A transfer without PREADY within timeout cycles is an error.
 class idscp_apb_agent extends idscp_agent;
 
   virtual idscp_tb_apb_if vif;
@@ -56,18 +57,61 @@ class idscp_apb_agent extends idscp_agent;
     if (slverr === 1'b1) num_slverr++;
   endtask
 
-  task automatic expect_all_error(int unsigned n);
+  task automatic write(logic [11:0] addr, logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic slverr;
+    access (1'b1, addr, wdata, 4'hF, rdata, slverr);
+    void'(idscp_report::check(
+        slverr === 1'b0, name, $sformatf("write at 0x%03h completed with PSLVERR %b", addr, slverr)
+    ));
+  endtask
+
+  task automatic read(logic [11:0] addr, output logic [31:0] rdata);
+    logic slverr;
+    access (1'b0, addr, '0, 4'h0, rdata, slverr);
+    void'(idscp_report::check(
+        slverr === 1'b0, name, $sformatf("read at 0x%03h completed with PSLVERR %b", addr, slverr)
+    ));
+  endtask
+
+  // Unassigned addresses of the debug module's map: the module block past HALTED, the system
+  // bus block past SB_DATA, and the hart blocks past the last hart (num_harts = N + 1).
+  function automatic logic [11:0] hole_addr(int unsigned num_harts);
+    localparam logic [11:0] ModuleHoleLo = 12'h00C;
+    localparam logic [11:0] SbHoleLo = 12'h04C;
+    localparam logic [11:0] HartBase = 12'h100;
+    localparam int unsigned HartBlockBytes = 12'h40;
+    logic [11:0] lo;
+    logic [11:0] hi;
+    case ($urandom % 3)
+      0: begin
+        lo = ModuleHoleLo;
+        hi = 12'h03C;
+      end
+      1: begin
+        lo = SbHoleLo;
+        hi = HartBase - 12'h4;
+      end
+      default: begin
+        lo = 12'(HartBase + HartBlockBytes * num_harts);
+        hi = 12'hFFC;
+      end
+    endcase
+    return 12'((lo + 4 * ($urandom % ((hi - lo) / 4 + 1))) & 12'hFFC);
+  endfunction
+
+  task automatic expect_hole_error(int unsigned n, int unsigned num_harts);
     logic [31:0] rdata;
     logic slverr;
     for (int unsigned i = 0; i < n; i++) begin
       bit write = $urandom % 2;
-      logic [11:0] addr = 12'($urandom) & 12'hFFC;
+      logic [11:0] addr = hole_addr(num_harts);
       access (write, addr, $urandom, 4'($urandom), rdata, slverr);
       void'(idscp_report::check(
           slverr === 1'b1,
           name,
           $sformatf(
-              "%s at 0x%03h completed with PSLVERR %b, expected 1",
+              "%s at unassigned 0x%03h completed with PSLVERR %b, expected 1",
               write ? "write" : "read",
               addr,
               slverr)

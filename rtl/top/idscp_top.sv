@@ -1,12 +1,14 @@
 // idscp_top: the Idaho-SCP system control core complex.
 // Control core (hart 0, triplicated), compute core (harts 1..N), TCM subsystem, AXI4 manager and
-// subordinate, register bus fabric and the hart run controller. Configuration from one parameter
-// of type idscp_cfg_pkg::cfg_t. Clocks clk_core_i (400 MHz) and clk_aon_i (100 MHz, always-on
-// domain), asynchronous to each other; resets are active low, asserted asynchronously and
-// released through idscp_reset_sync. Register blocks whose units are not part of this build
-// answer every access with a register-bus error (idscp_rb_stub); the APB debug port answers every
-// access with PSLVERR. The boot-hold strap keeps the control core from fetching until the SoC
-// sets BOOT_CTRL.release through the AXI subordinate.
+// subordinate, debug module, and the register-bus fabric with its register blocks
+// (idscp_periph: run controller, error management unit, context transfer queue, interrupt
+// controller and timer, watchdog, status). Configuration from one parameter of type
+// idscp_cfg_pkg::cfg_t. Clocks clk_core_i (400 MHz) and clk_aon_i (100 MHz, always-on domain:
+// the watchdog), asynchronous to each other; resets are active low, asserted asynchronously and
+// released through idscp_reset_sync in each domain. The boot-hold strap keeps the control core
+// from fetching until the SoC sets BOOT_CTRL.release through the AXI subordinate.
+// Latency: the interfaces' latencies are those of the units (doc/integration.rst); the top
+// level adds no registers.
 `include "idscp_assert.svh"
 
 module idscp_top #(
@@ -78,6 +80,7 @@ module idscp_top #(
   import idscp_pkg::*;
 
   localparam int unsigned NumHarts = Cfg.num_cmp_harts;
+  localparam int unsigned NumInj = NumInjFixed + Cfg.num_cmp_harts;
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
 
@@ -101,96 +104,154 @@ module idscp_top #(
 
   // ------------------------------- interconnect signals -------------------------------------
   // TCM ports
-  logic cci_req_valid, cci_req_ready, cci_rsp_valid;
+  logic     cci_req_valid;
+  logic     cci_req_ready;
+  logic     cci_rsp_valid;
   tcm_req_t cci_req;
   tcm_rsp_t cci_rsp;
-  logic ccd_req_valid, ccd_req_ready, ccd_rsp_valid;
+  logic     ccd_req_valid;
+  logic     ccd_req_ready;
+  logic     ccd_rsp_valid;
   tcm_req_t ccd_req;
   tcm_rsp_t ccd_rsp;
-  logic cmpi_req_valid, cmpi_req_ready, cmpi_rsp_valid;
+  logic     cmpi_req_valid;
+  logic     cmpi_req_ready;
+  logic     cmpi_rsp_valid;
   tcm_req_t cmpi_req;
   tcm_rsp_t cmpi_rsp;
-  logic cmpd_req_valid, cmpd_req_ready, cmpd_rsp_valid;
+  logic     cmpd_req_valid;
+  logic     cmpd_req_ready;
+  logic     cmpd_rsp_valid;
   tcm_req_t cmpd_req;
   tcm_rsp_t cmpd_rsp;
-  logic ext_req_valid, ext_req_ready, ext_rsp_valid;
+  logic     ext_req_valid;
+  logic     ext_req_ready;
+  logic     ext_rsp_valid;
   tcm_req_t ext_req;
   tcm_rsp_t ext_rsp;
-  // AXI subordinate TCM ports, merged into the ext port (write channel first in the index)
-  localparam int unsigned NumExtTcm = 2;
-  logic [NumExtTcm-1:0] axs_tcm_req_valid, axs_tcm_req_ready, axs_tcm_rsp_valid;
-  tcm_req_t [NumExtTcm-1:0] axs_tcm_req;
-  tcm_rsp_t axs_tcm_rsp;
+  // Requesters merged into the external TCM port: AXI subordinate write and read channels and
+  // the debug system bus
+  localparam int unsigned ExtTcmAxisW = 0;
+  localparam int unsigned ExtTcmAxisR = 1;
+  localparam int unsigned ExtTcmDbg = 2;
+  localparam int unsigned NumExtTcm = 3;
+  logic         [  NumExtTcm-1:0]               ext_mux_req_valid;
+  logic         [  NumExtTcm-1:0]               ext_mux_req_ready;
+  logic         [  NumExtTcm-1:0]               ext_mux_rsp_valid;
+  tcm_req_t     [  NumExtTcm-1:0]               ext_mux_req;
+  tcm_rsp_t                                     ext_mux_rsp;
 
   // Memory ports into the AXI manager, indexed by mem_src_e
-  logic [NumMemSrcs-1:0] mem_req_valid, mem_req_ready, mem_rsp_valid;
-  mem_req_t [NumMemSrcs-1:0] mem_req;
-  mem_rsp_t [NumMemSrcs-1:0] mem_rsp;
+  logic         [ NumMemSrcs-1:0]               mem_req_valid;
+  logic         [ NumMemSrcs-1:0]               mem_req_ready;
+  logic         [ NumMemSrcs-1:0]               mem_rsp_valid;
+  mem_req_t     [ NumMemSrcs-1:0]               mem_req;
+  mem_rsp_t     [ NumMemSrcs-1:0]               mem_rsp;
 
-  // Register bus: requesters
-  logic cc_rbs_req_valid, cc_rbs_req_ready, cc_rbs_rsp_valid;
-  rb_req_t cc_rbs_req;
-  rb_rsp_t cc_rbs_rsp;
-  logic cc_rbp_req_valid, cc_rbp_req_ready, cc_rbp_rsp_valid;
-  rb_req_t cc_rbp_req;
-  rb_rsp_t cc_rbp_rsp;
-  logic cmp_rb_req_valid, cmp_rb_req_ready, cmp_rb_rsp_valid;
-  rb_req_t cmp_rb_req;
-  rb_rsp_t cmp_rb_rsp;
-  logic extw_req_valid, extw_req_ready, extw_rsp_valid;
-  rb_req_t extw_req;
-  rb_rsp_t extw_rsp;
-  logic extr_req_valid, extr_req_ready, extr_rsp_valid;
-  rb_req_t extr_req;
-  rb_rsp_t extr_rsp;
+  // Register-bus requesters
+  logic                                         cc_rbs_req_valid;
+  logic                                         cc_rbs_req_ready;
+  logic                                         cc_rbs_rsp_valid;
+  rb_req_t                                      cc_rbs_req;
+  rb_rsp_t                                      cc_rbs_rsp;
+  logic                                         cc_rbp_req_valid;
+  logic                                         cc_rbp_req_ready;
+  logic                                         cc_rbp_rsp_valid;
+  rb_req_t                                      cc_rbp_req;
+  rb_rsp_t                                      cc_rbp_rsp;
+  logic                                         cmp_rb_req_valid;
+  logic                                         cmp_rb_req_ready;
+  logic                                         cmp_rb_rsp_valid;
+  rb_req_t                                      cmp_rb_req;
+  rb_rsp_t                                      cmp_rb_rsp;
+  logic                                         extw_req_valid;
+  logic                                         extw_req_ready;
+  logic                                         extw_rsp_valid;
+  rb_req_t                                      extw_req;
+  rb_rsp_t                                      extw_rsp;
+  logic                                         extr_req_valid;
+  logic                                         extr_req_ready;
+  logic                                         extr_rsp_valid;
+  rb_req_t                                      extr_req;
+  rb_rsp_t                                      extr_rsp;
+  logic                                         dbg_rb_req_valid;
+  logic                                         dbg_rb_req_ready;
+  logic                                         dbg_rb_rsp_valid;
+  rb_req_t                                      dbg_rb_req;
+  rb_rsp_t                                      dbg_rb_rsp;
+  // Register blocks held by the TCM subsystem and the AXI manager
+  logic                                         tcmcfg_req_valid;
+  logic                                         tcmcfg_req_ready;
+  logic                                         tcmcfg_rsp_valid;
+  rb_req_t                                      tcmcfg_req;
+  rb_rsp_t                                      tcmcfg_rsp;
+  logic                                         segment_req_valid;
+  logic                                         segment_req_ready;
+  logic                                         segment_rsp_valid;
+  rb_req_t                                      segment_req;
+  rb_rsp_t                                      segment_rsp;
 
-  // Register bus: responders, indexed by block
-  typedef enum int unsigned {
-    BLK_INTC      = 0,
-    BLK_TIMER     = 1,
-    BLK_EMU       = 2,
-    BLK_STATUS    = 3,
-    BLK_HEARTBEAT = 4,
-    BLK_RUNCTL    = 5,
-    BLK_WDT       = 6,
-    BLK_CTQ       = 7,
-    BLK_TCMCFG    = 8,
-    BLK_SEGMENT   = 9,
-    BLK_INJECT    = 10
-  } blk_e;
-  localparam int unsigned NumBlocks = 11;
-  logic [NumBlocks-1:0] blk_req_valid, blk_req_ready, blk_rsp_valid;
-  rb_req_t [NumBlocks-1:0] blk_req;
-  rb_rsp_t [NumBlocks-1:0] blk_rsp;
+  // Fast page and context queue hit path
+  logic                                         fp_req_valid;
+  logic                                         fp_req_ready;
+  logic                                         fp_rsp_valid;
+  rb_req_t                                      fp_req;
+  rb_rsp_t                                      fp_rsp;
+  ctq_peek_t    [   NumHarts-1:0]               ctq_peek;
+  logic                                         ctq_pop_valid;
+  hart_id_t                                     ctq_pop_hart;
 
-  // Debug module side (not part of this build)
-  dbg_rsp_t cc_dbg_rsp;
-  dbg_rsp_t [NumHarts-1:0] cmp_dbg_rsp;
-  logic dbg_rb_req_ready, dbg_rb_rsp_valid;
-  rb_rsp_t dbg_rb_rsp;
+  // Debug access
+  dbg_req_t                                     cc_dbg_req;
+  dbg_rsp_t                                     cc_dbg_rsp;
+  dbg_req_t     [   NumHarts-1:0]               cmp_dbg_req;
+  dbg_rsp_t     [   NumHarts-1:0]               cmp_dbg_rsp;
+  dbg_trigger_t [NumTriggers-1:0]               cc_dbg_trig;
+  dbg_trigger_t [NumTriggers-1:0][NumHarts-1:0] cmp_dbg_trig;
 
-  // Fast page
-  logic fp_req_valid, fp_req_ready, fp_rsp_valid;
-  rb_req_t fp_req;
-  rb_rsp_t fp_rsp;
+  // Run control, configuration, status
+  rc_ctrl_t     [   NumHarts-1:0]               rc_ctrl;
+  rc_status_t   [   NumHarts-1:0]               rc_status;
+  logic         [   NumHarts-1:0]               rc_resv_clear;
+  logic         [   NumHarts-1:0]               trap_resv_clear;
+  logic         [   NumHarts-1:0]               resv_clear;
+  logic         [   NumHarts-1:0]               hart_restart;
+  seg_attr_t    [NumSegments-1:0]               seg_attr;
+  fw_window_t                                   fw_window;
+  logic                                         tcm_init_done;
+  logic                                         boot_release;
+  logic                                         cc_fetch_enable;
+  logic                                         ic_enable;
+  logic                                         ic_invalidate;
+  logic                                         dc_enable;
+  logic                                         dc_invalidate;
+  logic                                         prefetch_enable;
+  logic         [           31:0]               voter_count;
 
-  // Run control, configuration, events
-  rc_ctrl_t [NumHarts-1:0] rc_ctrl;
-  rc_status_t [NumHarts-1:0] rc_status;
-  logic [NumHarts-1:0] resv_clear;
-  seg_attr_t [NumSegments-1:0] seg_attr;
-  fw_window_t fw_window;
-  logic tcm_init_done;
-  logic boot_release;
-  logic cc_fetch_enable;
-  logic rc_irq;
-  logic [NumHarts-1:0] cmp_bus_err;
-  logic [31:0] voter_count;
-  hart_irq_t cc_irq;
-  hart_irq_t [NumHarts-1:0] cmp_irq;
-  logic [63:0] mtime;
-  err_event_t
-      err_cc, err_cmp_fw, err_ic, err_dc, err_rf, err_itcm, err_dtcm, err_fw, err_axi, err_rc;
+  // Interrupts and time
+  logic         [   NumHarts-1:0]               cmp_bus_err;
+  hart_irq_t                                    cc_irq;
+  hart_irq_t    [   NumHarts-1:0]               cmp_irq;
+  logic         [           63:0]               mtime;
+
+  // Error injection controls (index idscp_pkg::Inj*) and done pulses
+  inj_ctrl_t    [     NumInj-1:0]               inj;
+  logic         [     NumInj-1:0]               inj_done;
+
+  // Error events
+  err_event_t                                   err_cc_voter;
+  err_event_t                                   err_cmp_fw;
+  err_event_t                                   err_ic;
+  err_event_t                                   err_dc;
+  err_event_t                                   err_dc_upd;
+  err_event_t                                   err_rf;
+  err_event_t                                   err_itcm;
+  err_event_t                                   err_dtcm0;
+  err_event_t                                   err_dtcm1;
+  err_event_t                                   err_scrub;
+  err_event_t                                   err_tcm_fw;
+  err_event_t                                   err_axim;
+  err_event_t                                   err_axis;
 
   // ------------------------------- control core ---------------------------------------------
   // The boot-hold strap holds the control core until the SoC writes BOOT_CTRL.release.
@@ -235,11 +296,11 @@ module idscp_top #(
       .rbp_rsp_i       (cc_rbp_rsp),
       .irq_i           (cc_irq),
       .mtime_i         (mtime),
-      .dbg_req_i       ('0),
+      .dbg_req_i       (cc_dbg_req),
       .dbg_rsp_o       (cc_dbg_rsp),
-      .dbg_trig_i      ('0),
+      .dbg_trig_i      (cc_dbg_trig),
       .retire_o        (cc_retire_o),
-      .err_o           (err_cc),
+      .err_o           (err_cc_voter),
       .voter_count_o   (voter_count)
   );
 
@@ -247,69 +308,83 @@ module idscp_top #(
   idscp_cmp_core #(
       .Cfg(Cfg)
   ) u_cmp (
-      .clk_i            (clk_core_i),
-      .rst_ni           (rst_n),
-      .rc_ctrl_i        (rc_ctrl),
-      .rc_status_o      (rc_status),
-      .irq_i            (cmp_irq),
-      .mtime_i          (mtime),
-      .bus_err_o        (cmp_bus_err),
-      .dbg_req_i        ('0),
-      .dbg_rsp_o        (cmp_dbg_rsp),
-      .dbg_trig_i       ('0),
-      .retire_o         (cmp_retire_o),
-      .err_ic_o         (err_ic),
-      .err_dc_o         (err_dc),
-      .err_rf_o         (err_rf),
-      .err_fw_o         (err_cmp_fw),
-      .rf_inject_i      ('0),
-      .seg_attr_i       (seg_attr),
-      .fw_window_i      (fw_window),
-      .ic_enable_i      (1'b1),
-      .ic_invalidate_i  (1'b0),
-      .dc_enable_i      (1'b1),
-      .dc_invalidate_i  (1'b0),
-      .prefetch_enable_i(1'b1),
-      .tcmi_req_valid_o (cmpi_req_valid),
-      .tcmi_req_ready_i (cmpi_req_ready),
-      .tcmi_req_o       (cmpi_req),
-      .tcmi_rsp_valid_i (cmpi_rsp_valid),
-      .tcmi_rsp_i       (cmpi_rsp),
-      .tcmd_req_valid_o (cmpd_req_valid),
-      .tcmd_req_ready_i (cmpd_req_ready),
-      .tcmd_req_o       (cmpd_req),
-      .tcmd_rsp_valid_i (cmpd_rsp_valid),
-      .tcmd_rsp_i       (cmpd_rsp),
-      .icm_req_valid_o  (mem_req_valid[MEM_SRC_IC]),
-      .icm_req_ready_i  (mem_req_ready[MEM_SRC_IC]),
-      .icm_req_o        (mem_req[MEM_SRC_IC]),
-      .icm_rsp_valid_i  (mem_rsp_valid[MEM_SRC_IC]),
-      .icm_rsp_i        (mem_rsp[MEM_SRC_IC]),
-      .fill_req_valid_o (mem_req_valid[MEM_SRC_DC]),
-      .fill_req_ready_i (mem_req_ready[MEM_SRC_DC]),
-      .fill_req_o       (mem_req[MEM_SRC_DC]),
-      .fill_rsp_valid_i (mem_rsp_valid[MEM_SRC_DC]),
-      .fill_rsp_i       (mem_rsp[MEM_SRC_DC]),
-      .sb_req_valid_o   (mem_req_valid[MEM_SRC_SB]),
-      .sb_req_ready_i   (mem_req_ready[MEM_SRC_SB]),
-      .sb_req_o         (mem_req[MEM_SRC_SB]),
-      .sb_rsp_valid_i   (mem_rsp_valid[MEM_SRC_SB]),
-      .sb_rsp_i         (mem_rsp[MEM_SRC_SB]),
-      .unc_req_valid_o  (mem_req_valid[MEM_SRC_UNC]),
-      .unc_req_ready_i  (mem_req_ready[MEM_SRC_UNC]),
-      .unc_req_o        (mem_req[MEM_SRC_UNC]),
-      .unc_rsp_valid_i  (mem_rsp_valid[MEM_SRC_UNC]),
-      .unc_rsp_i        (mem_rsp[MEM_SRC_UNC]),
-      .rb_req_valid_o   (cmp_rb_req_valid),
-      .rb_req_ready_i   (cmp_rb_req_ready),
-      .rb_req_o         (cmp_rb_req),
-      .rb_rsp_valid_i   (cmp_rb_rsp_valid),
-      .rb_rsp_i         (cmp_rb_rsp),
-      .fp_req_valid_o   (fp_req_valid),
-      .fp_req_ready_i   (fp_req_ready),
-      .fp_req_o         (fp_req),
-      .fp_rsp_valid_i   (fp_rsp_valid),
-      .fp_rsp_i         (fp_rsp)
+      .clk_i             (clk_core_i),
+      .rst_ni            (rst_n),
+      .rc_ctrl_i         (rc_ctrl),
+      .rc_status_o       (rc_status),
+      .irq_i             (cmp_irq),
+      .mtime_i           (mtime),
+      .bus_err_o         (cmp_bus_err),
+      .dbg_req_i         (cmp_dbg_req),
+      .dbg_rsp_o         (cmp_dbg_rsp),
+      .dbg_trig_i        (cmp_dbg_trig),
+      .retire_o          (cmp_retire_o),
+      .err_ic_o          (err_ic),
+      .err_dc_o          (err_dc),
+      .err_rf_o          (err_rf),
+      .err_fw_o          (err_cmp_fw),
+      .ic_data_inj_i     (inj[InjIcData]),
+      .ic_tag_inj_i      (inj[InjIcTag]),
+      .dc_data_inj_i     (inj[InjDcData]),
+      .dc_tag_inj_i      (inj[InjDcTag]),
+      .rf_inj_i          (inj[NumInj-1:InjCmpRfBase]),
+      .ic_data_inj_done_o(inj_done[InjIcData]),
+      .ic_tag_inj_done_o (inj_done[InjIcTag]),
+      .dc_data_inj_done_o(inj_done[InjDcData]),
+      .dc_tag_inj_done_o (inj_done[InjDcTag]),
+      .rf_inj_done_o     (inj_done[NumInj-1:InjCmpRfBase]),
+      .err_dc_upd_o      (err_dc_upd),
+      .ctq_peek_i        (ctq_peek),
+      .ctq_pop_valid_o   (ctq_pop_valid),
+      .ctq_pop_hart_o    (ctq_pop_hart),
+      .resv_clear_o      (trap_resv_clear),
+      .seg_attr_i        (seg_attr),
+      .fw_window_i       (fw_window),
+      .ic_enable_i       (ic_enable),
+      .ic_invalidate_i   (ic_invalidate),
+      .dc_enable_i       (dc_enable),
+      .dc_invalidate_i   (dc_invalidate),
+      .prefetch_enable_i (prefetch_enable),
+      .tcmi_req_valid_o  (cmpi_req_valid),
+      .tcmi_req_ready_i  (cmpi_req_ready),
+      .tcmi_req_o        (cmpi_req),
+      .tcmi_rsp_valid_i  (cmpi_rsp_valid),
+      .tcmi_rsp_i        (cmpi_rsp),
+      .tcmd_req_valid_o  (cmpd_req_valid),
+      .tcmd_req_ready_i  (cmpd_req_ready),
+      .tcmd_req_o        (cmpd_req),
+      .tcmd_rsp_valid_i  (cmpd_rsp_valid),
+      .tcmd_rsp_i        (cmpd_rsp),
+      .icm_req_valid_o   (mem_req_valid[MEM_SRC_IC]),
+      .icm_req_ready_i   (mem_req_ready[MEM_SRC_IC]),
+      .icm_req_o         (mem_req[MEM_SRC_IC]),
+      .icm_rsp_valid_i   (mem_rsp_valid[MEM_SRC_IC]),
+      .icm_rsp_i         (mem_rsp[MEM_SRC_IC]),
+      .fill_req_valid_o  (mem_req_valid[MEM_SRC_DC]),
+      .fill_req_ready_i  (mem_req_ready[MEM_SRC_DC]),
+      .fill_req_o        (mem_req[MEM_SRC_DC]),
+      .fill_rsp_valid_i  (mem_rsp_valid[MEM_SRC_DC]),
+      .fill_rsp_i        (mem_rsp[MEM_SRC_DC]),
+      .sb_req_valid_o    (mem_req_valid[MEM_SRC_SB]),
+      .sb_req_ready_i    (mem_req_ready[MEM_SRC_SB]),
+      .sb_req_o          (mem_req[MEM_SRC_SB]),
+      .sb_rsp_valid_i    (mem_rsp_valid[MEM_SRC_SB]),
+      .sb_rsp_i          (mem_rsp[MEM_SRC_SB]),
+      .unc_req_valid_o   (mem_req_valid[MEM_SRC_UNC]),
+      .unc_req_ready_i   (mem_req_ready[MEM_SRC_UNC]),
+      .unc_req_o         (mem_req[MEM_SRC_UNC]),
+      .unc_rsp_valid_i   (mem_rsp_valid[MEM_SRC_UNC]),
+      .unc_rsp_i         (mem_rsp[MEM_SRC_UNC]),
+      .rb_req_valid_o    (cmp_rb_req_valid),
+      .rb_req_ready_i    (cmp_rb_req_ready),
+      .rb_req_o          (cmp_rb_req),
+      .rb_rsp_valid_i    (cmp_rb_rsp_valid),
+      .rb_rsp_i          (cmp_rb_rsp),
+      .fp_req_valid_o    (fp_req_valid),
+      .fp_req_ready_i    (fp_req_ready),
+      .fp_req_o          (fp_req),
+      .fp_rsp_valid_i    (fp_rsp_valid),
+      .fp_rsp_i          (fp_rsp)
   );
 
   // ------------------------------- TCM subsystem --------------------------------------------
@@ -318,17 +393,20 @@ module idscp_top #(
   ) u_ext_tcm_mux (
       .clk_i          (clk_core_i),
       .rst_ni         (rst_n),
-      .req_valid_i    (axs_tcm_req_valid),
-      .req_ready_o    (axs_tcm_req_ready),
-      .req_i          (axs_tcm_req),
-      .rsp_valid_o    (axs_tcm_rsp_valid),
-      .rsp_o          (axs_tcm_rsp),
+      .req_valid_i    (ext_mux_req_valid),
+      .req_ready_o    (ext_mux_req_ready),
+      .req_i          (ext_mux_req),
+      .rsp_valid_o    (ext_mux_rsp_valid),
+      .rsp_o          (ext_mux_rsp),
       .out_req_valid_o(ext_req_valid),
       .out_req_ready_i(ext_req_ready),
       .out_req_o      (ext_req),
       .out_rsp_valid_i(ext_rsp_valid),
       .out_rsp_i      (ext_rsp)
   );
+
+  // A reservation is cleared by a restart (run controller) or a trap of its hart.
+  assign resv_clear = rc_resv_clear | trap_resv_clear;
 
   idscp_tcm_top #(
       .Cfg(Cfg)
@@ -360,24 +438,24 @@ module idscp_top #(
       .cmpd_req_i      (cmpd_req),
       .cmpd_rsp_valid_o(cmpd_rsp_valid),
       .cmpd_rsp_o      (cmpd_rsp),
-      .rb_req_valid_i  (blk_req_valid[BLK_TCMCFG]),
-      .rb_req_ready_o  (blk_req_ready[BLK_TCMCFG]),
-      .rb_req_i        (blk_req[BLK_TCMCFG]),
-      .rb_rsp_valid_o  (blk_rsp_valid[BLK_TCMCFG]),
-      .rb_rsp_o        (blk_rsp[BLK_TCMCFG]),
+      .rb_req_valid_i  (tcmcfg_req_valid),
+      .rb_req_ready_o  (tcmcfg_req_ready),
+      .rb_req_i        (tcmcfg_req),
+      .rb_rsp_valid_o  (tcmcfg_rsp_valid),
+      .rb_rsp_o        (tcmcfg_rsp),
       .fw_window_o     (fw_window),
       .init_done_o     (tcm_init_done),
       .resv_clear_i    (resv_clear),
       .err_itcm_o      (err_itcm),
-      .err_dtcm_o      (err_dtcm),
-      .err_fw_o        (err_fw)
+      .err_dtcm0_o     (err_dtcm0),
+      .err_dtcm1_o     (err_dtcm1),
+      .err_scrub_o     (err_scrub),
+      .err_fw_o        (err_tcm_fw),
+      .inj_i           (inj[InjDtcm1:InjItcm]),
+      .inj_done_o      (inj_done[InjDtcm1:InjItcm])
   );
 
   // ------------------------------- AXI manager ----------------------------------------------
-  // The debug system bus is not part of this build: its memory source never requests.
-  assign mem_req_valid[MEM_SRC_DBG] = 1'b0;
-  assign mem_req[MEM_SRC_DBG] = '0;
-
   idscp_axim_top #(
       .Cfg(Cfg)
   ) u_axim (
@@ -388,11 +466,11 @@ module idscp_top #(
       .req_i         (mem_req),
       .rsp_valid_o   (mem_rsp_valid),
       .rsp_o         (mem_rsp),
-      .rb_req_valid_i(blk_req_valid[BLK_SEGMENT]),
-      .rb_req_ready_o(blk_req_ready[BLK_SEGMENT]),
-      .rb_req_i      (blk_req[BLK_SEGMENT]),
-      .rb_rsp_valid_o(blk_rsp_valid[BLK_SEGMENT]),
-      .rb_rsp_o      (blk_rsp[BLK_SEGMENT]),
+      .rb_req_valid_i(segment_req_valid),
+      .rb_req_ready_o(segment_req_ready),
+      .rb_req_i      (segment_req),
+      .rb_rsp_valid_o(segment_rsp_valid),
+      .rb_rsp_o      (segment_rsp),
       .seg_attr_o    (seg_attr),
       .m_aw_valid_o  (m_aw_valid_o),
       .m_aw_ready_i  (m_aw_ready_i),
@@ -409,7 +487,7 @@ module idscp_top #(
       .m_r_valid_i   (m_r_valid_i),
       .m_r_ready_o   (m_r_ready_o),
       .m_r_i         (m_r_i),
-      .err_o         (err_axi)
+      .err_o         (err_axim)
   );
 
   // ------------------------------- AXI subordinate ------------------------------------------
@@ -433,16 +511,16 @@ module idscp_top #(
       .s_r_valid_o     (s_r_valid_o),
       .s_r_ready_i     (s_r_ready_i),
       .s_r_o           (s_r_o),
-      .tcmw_req_valid_o(axs_tcm_req_valid[0]),
-      .tcmw_req_ready_i(axs_tcm_req_ready[0]),
-      .tcmw_req_o      (axs_tcm_req[0]),
-      .tcmw_rsp_valid_i(axs_tcm_rsp_valid[0]),
-      .tcmw_rsp_i      (axs_tcm_rsp),
-      .tcmr_req_valid_o(axs_tcm_req_valid[1]),
-      .tcmr_req_ready_i(axs_tcm_req_ready[1]),
-      .tcmr_req_o      (axs_tcm_req[1]),
-      .tcmr_rsp_valid_i(axs_tcm_rsp_valid[1]),
-      .tcmr_rsp_i      (axs_tcm_rsp),
+      .tcmw_req_valid_o(ext_mux_req_valid[ExtTcmAxisW]),
+      .tcmw_req_ready_i(ext_mux_req_ready[ExtTcmAxisW]),
+      .tcmw_req_o      (ext_mux_req[ExtTcmAxisW]),
+      .tcmw_rsp_valid_i(ext_mux_rsp_valid[ExtTcmAxisW]),
+      .tcmw_rsp_i      (ext_mux_rsp),
+      .tcmr_req_valid_o(ext_mux_req_valid[ExtTcmAxisR]),
+      .tcmr_req_ready_i(ext_mux_req_ready[ExtTcmAxisR]),
+      .tcmr_req_o      (ext_mux_req[ExtTcmAxisR]),
+      .tcmr_rsp_valid_i(ext_mux_rsp_valid[ExtTcmAxisR]),
+      .tcmr_rsp_i      (ext_mux_rsp),
       .rbw_req_valid_o (extw_req_valid),
       .rbw_req_ready_i (extw_req_ready),
       .rbw_req_o       (extw_req),
@@ -454,207 +532,142 @@ module idscp_top #(
       .rbr_rsp_valid_i (extr_rsp_valid),
       .rbr_rsp_i       (extr_rsp),
       .boot_hold_i     (boot_hold_i),
-      .boot_release_o  (boot_release)
+      .boot_release_o  (boot_release),
+      .err_o           (err_axis)
   );
 
-  // ------------------------------- register bus ---------------------------------------------
-  idscp_rb_fabric #(
+  // ------------------------------- debug module ---------------------------------------------
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_restart
+    assign hart_restart[h] = rc_ctrl[h].restart;
+  end
+
+  idscp_dm_top #(
       .Cfg(Cfg)
-  ) u_rb (
-      .clk_i                (clk_core_i),
-      .rst_ni               (rst_n),
-      .cc_req_valid_i       (cc_rbs_req_valid),
-      .cc_req_ready_o       (cc_rbs_req_ready),
-      .cc_req_i             (cc_rbs_req),
-      .cc_rsp_valid_o       (cc_rbs_rsp_valid),
-      .cc_rsp_o             (cc_rbs_rsp),
-      .ccp_req_valid_i      (cc_rbp_req_valid),
-      .ccp_req_ready_o      (cc_rbp_req_ready),
-      .ccp_req_i            (cc_rbp_req),
-      .ccp_rsp_valid_o      (cc_rbp_rsp_valid),
-      .ccp_rsp_o            (cc_rbp_rsp),
-      .cmp_req_valid_i      (cmp_rb_req_valid),
-      .cmp_req_ready_o      (cmp_rb_req_ready),
-      .cmp_req_i            (cmp_rb_req),
-      .cmp_rsp_valid_o      (cmp_rb_rsp_valid),
-      .cmp_rsp_o            (cmp_rb_rsp),
-      .extw_req_valid_i     (extw_req_valid),
-      .extw_req_ready_o     (extw_req_ready),
-      .extw_req_i           (extw_req),
-      .extw_rsp_valid_o     (extw_rsp_valid),
-      .extw_rsp_o           (extw_rsp),
-      .extr_req_valid_i     (extr_req_valid),
-      .extr_req_ready_o     (extr_req_ready),
-      .extr_req_i           (extr_req),
-      .extr_rsp_valid_o     (extr_rsp_valid),
-      .extr_rsp_o           (extr_rsp),
-      .dbg_req_valid_i      (1'b0),
-      .dbg_req_ready_o      (dbg_rb_req_ready),
-      .dbg_req_i            ('0),
-      .dbg_rsp_valid_o      (dbg_rb_rsp_valid),
-      .dbg_rsp_o            (dbg_rb_rsp),
-      .intc_req_valid_o     (blk_req_valid[BLK_INTC]),
-      .intc_req_ready_i     (blk_req_ready[BLK_INTC]),
-      .intc_req_o           (blk_req[BLK_INTC]),
-      .intc_rsp_valid_i     (blk_rsp_valid[BLK_INTC]),
-      .intc_rsp_i           (blk_rsp[BLK_INTC]),
-      .timer_req_valid_o    (blk_req_valid[BLK_TIMER]),
-      .timer_req_ready_i    (blk_req_ready[BLK_TIMER]),
-      .timer_req_o          (blk_req[BLK_TIMER]),
-      .timer_rsp_valid_i    (blk_rsp_valid[BLK_TIMER]),
-      .timer_rsp_i          (blk_rsp[BLK_TIMER]),
-      .emu_req_valid_o      (blk_req_valid[BLK_EMU]),
-      .emu_req_ready_i      (blk_req_ready[BLK_EMU]),
-      .emu_req_o            (blk_req[BLK_EMU]),
-      .emu_rsp_valid_i      (blk_rsp_valid[BLK_EMU]),
-      .emu_rsp_i            (blk_rsp[BLK_EMU]),
-      .status_req_valid_o   (blk_req_valid[BLK_STATUS]),
-      .status_req_ready_i   (blk_req_ready[BLK_STATUS]),
-      .status_req_o         (blk_req[BLK_STATUS]),
-      .status_rsp_valid_i   (blk_rsp_valid[BLK_STATUS]),
-      .status_rsp_i         (blk_rsp[BLK_STATUS]),
-      .heartbeat_req_valid_o(blk_req_valid[BLK_HEARTBEAT]),
-      .heartbeat_req_ready_i(blk_req_ready[BLK_HEARTBEAT]),
-      .heartbeat_req_o      (blk_req[BLK_HEARTBEAT]),
-      .heartbeat_rsp_valid_i(blk_rsp_valid[BLK_HEARTBEAT]),
-      .heartbeat_rsp_i      (blk_rsp[BLK_HEARTBEAT]),
-      .runctl_req_valid_o   (blk_req_valid[BLK_RUNCTL]),
-      .runctl_req_ready_i   (blk_req_ready[BLK_RUNCTL]),
-      .runctl_req_o         (blk_req[BLK_RUNCTL]),
-      .runctl_rsp_valid_i   (blk_rsp_valid[BLK_RUNCTL]),
-      .runctl_rsp_i         (blk_rsp[BLK_RUNCTL]),
-      .wdt_req_valid_o      (blk_req_valid[BLK_WDT]),
-      .wdt_req_ready_i      (blk_req_ready[BLK_WDT]),
-      .wdt_req_o            (blk_req[BLK_WDT]),
-      .wdt_rsp_valid_i      (blk_rsp_valid[BLK_WDT]),
-      .wdt_rsp_i            (blk_rsp[BLK_WDT]),
-      .ctq_req_valid_o      (blk_req_valid[BLK_CTQ]),
-      .ctq_req_ready_i      (blk_req_ready[BLK_CTQ]),
-      .ctq_req_o            (blk_req[BLK_CTQ]),
-      .ctq_rsp_valid_i      (blk_rsp_valid[BLK_CTQ]),
-      .ctq_rsp_i            (blk_rsp[BLK_CTQ]),
-      .tcmcfg_req_valid_o   (blk_req_valid[BLK_TCMCFG]),
-      .tcmcfg_req_ready_i   (blk_req_ready[BLK_TCMCFG]),
-      .tcmcfg_req_o         (blk_req[BLK_TCMCFG]),
-      .tcmcfg_rsp_valid_i   (blk_rsp_valid[BLK_TCMCFG]),
-      .tcmcfg_rsp_i         (blk_rsp[BLK_TCMCFG]),
-      .segment_req_valid_o  (blk_req_valid[BLK_SEGMENT]),
-      .segment_req_ready_i  (blk_req_ready[BLK_SEGMENT]),
-      .segment_req_o        (blk_req[BLK_SEGMENT]),
-      .segment_rsp_valid_i  (blk_rsp_valid[BLK_SEGMENT]),
-      .segment_rsp_i        (blk_rsp[BLK_SEGMENT]),
-      .inject_req_valid_o   (blk_req_valid[BLK_INJECT]),
-      .inject_req_ready_i   (blk_req_ready[BLK_INJECT]),
-      .inject_req_o         (blk_req[BLK_INJECT]),
-      .inject_rsp_valid_i   (blk_rsp_valid[BLK_INJECT]),
-      .inject_rsp_i         (blk_rsp[BLK_INJECT])
+  ) u_dm (
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_n),
+      .psel_i         (apb_psel_i),
+      .penable_i      (apb_penable_i),
+      .pwrite_i       (apb_pwrite_i),
+      .paddr_i        (apb_paddr_i),
+      .pwdata_i       (apb_pwdata_i),
+      .pstrb_i        (apb_pstrb_i),
+      .pready_o       (apb_pready_o),
+      .prdata_o       (apb_prdata_o),
+      .pslverr_o      (apb_pslverr_o),
+      .cc_dbg_req_o   (cc_dbg_req),
+      .cc_dbg_rsp_i   (cc_dbg_rsp),
+      .cmp_dbg_req_o  (cmp_dbg_req),
+      .cmp_dbg_rsp_i  (cmp_dbg_rsp),
+      .cc_trig_o      (cc_dbg_trig),
+      .cmp_trig_o     (cmp_dbg_trig),
+      .hart_restart_i (hart_restart),
+      .rb_req_valid_o (dbg_rb_req_valid),
+      .rb_req_ready_i (dbg_rb_req_ready),
+      .rb_req_o       (dbg_rb_req),
+      .rb_rsp_valid_i (dbg_rb_rsp_valid),
+      .rb_rsp_i       (dbg_rb_rsp),
+      .tcm_req_valid_o(ext_mux_req_valid[ExtTcmDbg]),
+      .tcm_req_ready_i(ext_mux_req_ready[ExtTcmDbg]),
+      .tcm_req_o      (ext_mux_req[ExtTcmDbg]),
+      .tcm_rsp_valid_i(ext_mux_rsp_valid[ExtTcmDbg]),
+      .tcm_rsp_i      (ext_mux_rsp),
+      .mem_req_valid_o(mem_req_valid[MEM_SRC_DBG]),
+      .mem_req_ready_i(mem_req_ready[MEM_SRC_DBG]),
+      .mem_req_o      (mem_req[MEM_SRC_DBG]),
+      .mem_rsp_valid_i(mem_rsp_valid[MEM_SRC_DBG]),
+      .mem_rsp_i      (mem_rsp[MEM_SRC_DBG])
   );
 
-  // ------------------------------- run controller -------------------------------------------
-  idscp_rc_top #(
+  // ------------------------------- register blocks, interrupts, errors ----------------------
+  idscp_periph #(
       .Cfg(Cfg)
-  ) u_rc (
-      .clk_i         (clk_core_i),
-      .rst_ni        (rst_n),
-      .rb_req_valid_i(blk_req_valid[BLK_RUNCTL]),
-      .rb_req_ready_o(blk_req_ready[BLK_RUNCTL]),
-      .rb_req_i      (blk_req[BLK_RUNCTL]),
-      .rb_rsp_valid_o(blk_rsp_valid[BLK_RUNCTL]),
-      .rb_rsp_o      (blk_rsp[BLK_RUNCTL]),
-      .rc_ctrl_o     (rc_ctrl),
-      .rc_status_i   (rc_status),
-      .resv_clear_o  (resv_clear),
-      .irq_o         (rc_irq),
-      .err_o         (err_rc)
+  ) u_periph (
+      .clk_core_i         (clk_core_i),
+      .rst_core_ni        (rst_n),
+      .clk_aon_i          (clk_aon_i),
+      .rst_aon_ni         (rst_aon_n),
+      .cc_req_valid_i     (cc_rbs_req_valid),
+      .cc_req_ready_o     (cc_rbs_req_ready),
+      .cc_req_i           (cc_rbs_req),
+      .cc_rsp_valid_o     (cc_rbs_rsp_valid),
+      .cc_rsp_o           (cc_rbs_rsp),
+      .ccp_req_valid_i    (cc_rbp_req_valid),
+      .ccp_req_ready_o    (cc_rbp_req_ready),
+      .ccp_req_i          (cc_rbp_req),
+      .ccp_rsp_valid_o    (cc_rbp_rsp_valid),
+      .ccp_rsp_o          (cc_rbp_rsp),
+      .cmp_req_valid_i    (cmp_rb_req_valid),
+      .cmp_req_ready_o    (cmp_rb_req_ready),
+      .cmp_req_i          (cmp_rb_req),
+      .cmp_rsp_valid_o    (cmp_rb_rsp_valid),
+      .cmp_rsp_o          (cmp_rb_rsp),
+      .extw_req_valid_i   (extw_req_valid),
+      .extw_req_ready_o   (extw_req_ready),
+      .extw_req_i         (extw_req),
+      .extw_rsp_valid_o   (extw_rsp_valid),
+      .extw_rsp_o         (extw_rsp),
+      .extr_req_valid_i   (extr_req_valid),
+      .extr_req_ready_o   (extr_req_ready),
+      .extr_req_i         (extr_req),
+      .extr_rsp_valid_o   (extr_rsp_valid),
+      .extr_rsp_o         (extr_rsp),
+      .dbg_req_valid_i    (dbg_rb_req_valid),
+      .dbg_req_ready_o    (dbg_rb_req_ready),
+      .dbg_req_i          (dbg_rb_req),
+      .dbg_rsp_valid_o    (dbg_rb_rsp_valid),
+      .dbg_rsp_o          (dbg_rb_rsp),
+      .tcmcfg_req_valid_o (tcmcfg_req_valid),
+      .tcmcfg_req_ready_i (tcmcfg_req_ready),
+      .tcmcfg_req_o       (tcmcfg_req),
+      .tcmcfg_rsp_valid_i (tcmcfg_rsp_valid),
+      .tcmcfg_rsp_i       (tcmcfg_rsp),
+      .segment_req_valid_o(segment_req_valid),
+      .segment_req_ready_i(segment_req_ready),
+      .segment_req_o      (segment_req),
+      .segment_rsp_valid_i(segment_rsp_valid),
+      .segment_rsp_i      (segment_rsp),
+      .rc_ctrl_o          (rc_ctrl),
+      .rc_status_i        (rc_status),
+      .rc_resv_clear_o    (rc_resv_clear),
+      .ctq_peek_o         (ctq_peek),
+      .ctq_pop_valid_i    (ctq_pop_valid),
+      .ctq_pop_hart_i     (ctq_pop_hart),
+      .fp_req_valid_i     (fp_req_valid),
+      .fp_req_ready_o     (fp_req_ready),
+      .fp_req_i           (fp_req),
+      .fp_rsp_valid_o     (fp_rsp_valid),
+      .fp_rsp_o           (fp_rsp),
+      .inj_o              (inj),
+      .inj_done_i         (inj_done),
+      .err_itcm_i         (err_itcm),
+      .err_dtcm0_i        (err_dtcm0),
+      .err_dtcm1_i        (err_dtcm1),
+      .err_scrub_i        (err_scrub),
+      .err_tcm_fw_i       (err_tcm_fw),
+      .err_ic_i           (err_ic),
+      .err_dc_i           (err_dc),
+      .err_dc_upd_i       (err_dc_upd),
+      .err_cmp_fw_i       (err_cmp_fw),
+      .err_rf_i           (err_rf),
+      .err_cc_voter_i     (err_cc_voter),
+      .err_axim_i         (err_axim),
+      .err_axis_i         (err_axis),
+      .tcm_init_done_i    (tcm_init_done),
+      .voter_count_i      (voter_count),
+      .ic_enable_o        (ic_enable),
+      .ic_invalidate_o    (ic_invalidate),
+      .dc_enable_o        (dc_enable),
+      .prefetch_enable_o  (prefetch_enable),
+      .dc_invalidate_o    (dc_invalidate),
+      .irq_i              (irq_i),
+      .cmp_bus_err_i      (cmp_bus_err),
+      .cc_irq_o           (cc_irq),
+      .cmp_irq_o          (cmp_irq),
+      .mtime_o            (mtime),
+      .err_uncorrected_o  (err_uncorrected_o),
+      .err_fatal_o        (err_fatal_o),
+      .wdt_reset_req_o    (wdt_reset_req_o)
   );
-
-  // ------------------------------- register blocks not in this build ------------------------
-  // Interrupt controller, timer, error management unit, status, heartbeat, watchdog, context
-  // queue and error injection answer every access with an error.
-  for (genvar b = 0; b < NumBlocks; b++) begin : gen_blk_stub
-    if (b != BLK_RUNCTL && b != BLK_TCMCFG && b != BLK_SEGMENT) begin : gen_stub
-      idscp_rb_stub u_stub (
-          .clk_i         (clk_core_i),
-          .rst_ni        (rst_n),
-          .rb_req_valid_i(blk_req_valid[b]),
-          .rb_req_ready_o(blk_req_ready[b]),
-          .rb_req_i      (blk_req[b]),
-          .rb_rsp_valid_o(blk_rsp_valid[b]),
-          .rb_rsp_o      (blk_rsp[b])
-      );
-    end
-  end
-
-  // The fast page (context queue pop, heartbeat) is not part of this build: every access
-  // answers with an error, so a pop takes a load access fault.
-  idscp_rb_stub u_fp_stub (
-      .clk_i         (clk_core_i),
-      .rst_ni        (rst_n),
-      .rb_req_valid_i(fp_req_valid),
-      .rb_req_ready_o(fp_req_ready),
-      .rb_req_i      (fp_req),
-      .rb_rsp_valid_o(fp_rsp_valid),
-      .rb_rsp_o      (fp_rsp)
-  );
-
-  // ------------------------------- interrupts and time --------------------------------------
-  // Without the interrupt controller and the timer in this build, external, timer and software
-  // interrupts stay low and the time base reads zero. Local interrupts that exist are wired.
-  assign mtime = '0;
-
-  always_comb begin : p_cc_irq
-    cc_irq = '0;
-    cc_irq.local_irq[CcLocalRunctl] = rc_irq;
-  end
-
-  always_comb begin : p_cmp_irq
-    cmp_irq = '0;
-  end
-
-  // ------------------------------- debug port -----------------------------------------------
-  // The debug module is not part of this build: every APB access completes at once with an error.
-  assign apb_pready_o = 1'b1;
-  assign apb_prdata_o = '0;
-  assign apb_pslverr_o = apb_psel_i && apb_penable_i;
-
-  // ------------------------------- error outputs and watchdog -------------------------------
-  // Without the error management unit, events are not recorded and the outputs stay low;
-  // without the watchdog, no system reset is requested.
-  assign err_uncorrected_o = 1'b0;
-  assign err_fatal_o = 1'b0;
-  assign wdt_reset_req_o = 1'b0;
-
-  // Outputs of units whose consumers (error management unit, debug module, status block) are
-  // not part of this build.
-  logic unused_signals;
-  assign unused_signals = ^{
-    rst_aon_n,
-    irq_i,
-    apb_pwrite_i,
-    apb_paddr_i,
-    apb_pwdata_i,
-    apb_pstrb_i,
-    cmp_bus_err,
-    voter_count,
-    tcm_init_done,
-    err_cc,
-    err_cmp_fw,
-    err_ic,
-    err_dc,
-    err_rf,
-    err_itcm,
-    err_dtcm,
-    err_fw,
-    err_axi,
-    err_rc,
-    cc_dbg_rsp,
-    cmp_dbg_rsp,
-    dbg_rb_req_ready,
-    dbg_rb_rsp_valid,
-    dbg_rb_rsp,
-    mem_req_ready[MEM_SRC_DBG],
-    mem_rsp_valid[MEM_SRC_DBG],
-    mem_rsp[MEM_SRC_DBG]
-  };
 
 endmodule

@@ -1,6 +1,10 @@
-// idscp_top_boot_test: boot from the TCMs, hand-off to hart 1, CRC32 from ITCM and DTCM, plus
-// AXI subordinate bursts of every type (checked against an independent model of the AXI4 burst
-// addressing) and PSLVERR on the APB debug port, before the release.
+// idscp_top_boot_test: boot and hand-off at the top level. The SoC host loads the control-core
+// firmware and the compute program into the ITCM and DTCM through the AXI subordinate (INCR
+// bursts), exercises bursts of every type on a DTCM scratch area, checks that the APB debug port
+// answers unassigned addresses with PSLVERR, and releases the control core. The firmware maps the
+// external segments, starts hart 1 at ITCM 0x2000 through the run controller, and checks the CRC32
+// that hart 1 computes from the ITCM and DTCM. Both retire streams are compared with the reference
+// model, hart 1's also with Spike's commit log.
 class idscp_top_boot_test extends idscp_top_test;
 
   localparam word_t ScratchBase = 32'h0010_0C00;
@@ -128,7 +132,7 @@ class idscp_top_boot_test extends idscp_top_test;
 
   virtual task before_release();
     burst_check();
-    env.apb.expect_all_error(16);
+    env.apb.expect_hole_error(16, env.cfg.num_cmp_harts + 1);
   endtask
 
 endclass

@@ -1,4 +1,9 @@
-// idscp_top_crc_ext_test: CRC32 from cacheable external memory under random AXI timing.
+// idscp_top_crc_ext_test: hart 1 computes CRC32 from cacheable external memory: code through the
+// I-cache, table and buffer built by stores (store buffer, AXI writes) and read back through the
+// D-cache, with random AXI latency, back-pressure on every request channel, responses of
+// different IDs out of order and interleaved read data. Retire streams against the reference
+// model and Spike; AXI traffic against the specification; final external memory against the
+// model.
 class idscp_top_crc_ext_test extends idscp_top_test;
 
   function new(string name, idscp_top_env env);

@@ -1,4 +1,8 @@
-// idscp_top_ipc_test: single-hart IPC of the CRC32 loop over a steady-state window.
+// idscp_top_ipc_test: one compute hart alone on the CRC32 loop from cache (code in the I-cache,
+// table and buffer in the D-cache, other harts held). The hart marks the start of each of its
+// eight passes; the first two passes warm the caches and the steady-state window runs from the
+// start of pass 2 to the end of the last pass. Prints "IPC 1-hart <value>" and fails below the
+// customer's target of 0.55 (main configuration).
 class idscp_top_ipc_test extends idscp_top_test;
 
   localparam int WindowStart = 2;  // marker value at the start of the window (pass 2)

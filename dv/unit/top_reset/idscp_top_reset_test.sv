@@ -1,4 +1,7 @@
-// idscp_top_reset_test: asynchronous reset under AXI traffic, then a clean boot and run.
+// idscp_top_reset_test: reset in the middle of traffic. The complex boots and hart 1 runs CRC32
+// from external memory with random AXI timing; while AXI transactions are outstanding, both resets
+// are asserted asynchronously. After the release the SoC reloads the TCMs and boots again; the
+// second run must complete and check exactly like a clean boot (model, Spike, AXI).
 class idscp_top_reset_test extends idscp_top_test;
 
   localparam int unsigned ResetAfter = 3000;  // hart 1 records before the reset is armed

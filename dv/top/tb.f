@@ -2,7 +2,7 @@
 +incdir+dv/ref
 +incdir+dv/agents
 +incdir+dv/top
-+incdir+dv/unit/top_stream
++incdir+dv/unit
 dv/base/idscp_dv_pkg.sv
 dv/ref/idscp_ref_pkg.sv
 dv/top/idscp_tb_sys_if.sv
@@ -14,4 +14,4 @@ dv/top/idscp_tb_retire_if.sv
 dv/agents/idscp_agents_pkg.sv
 dv/top/idscp_top_tb_pkg.sv
 dv/top/tb_top.sv
-dv/unit/top_stream/tb_top_stream.sv
+dv/top/tb_top_tests.sv

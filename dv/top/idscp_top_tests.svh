@@ -1,0 +1,65 @@
+// idscp_top_tests.svh: the test classes of the top-level suite (one folder dv/unit/<name>/ each)
+// and make_test(), which builds the test of a name. Included in the module tb_top_tests.
+// Base classes shared by several tests come first.
+`include "idscp_top_rand_test.sv"
+`include "top_boot/idscp_top_boot_test.sv"
+`include "top_crc_ext/idscp_top_crc_ext_test.sv"
+`include "top_dbg/idscp_top_dbg_test.sv"
+`include "top_errors/idscp_top_errors_test.sv"
+`include "top_ipc/idscp_top_ipc_test.sv"
+`include "top_ipc4/idscp_top_ipc4_test.sv"
+`include "top_rand_cc/idscp_top_rand_cc_test.sv"
+`include "top_rand_cmp/idscp_top_rand_cmp_test.sv"
+`include "top_rand_mt/idscp_top_rand_mt_test.sv"
+`include "top_reset/idscp_top_reset_test.sv"
+`include "top_stream/idscp_top_stream_test.sv"
+
+function automatic idscp_top_test make_test(string name, idscp_top_env env);
+  case (name)
+    "top_boot": begin
+      idscp_top_boot_test t = new(name, env);
+      return t;
+    end
+    "top_crc_ext": begin
+      idscp_top_crc_ext_test t = new(name, env);
+      return t;
+    end
+    "top_dbg": begin
+      idscp_top_dbg_test t = new(name, env);
+      return t;
+    end
+    "top_errors": begin
+      idscp_top_errors_test t = new(name, env);
+      return t;
+    end
+    "top_ipc": begin
+      idscp_top_ipc_test t = new(name, env);
+      return t;
+    end
+    "top_ipc4": begin
+      idscp_top_ipc4_test t = new(name, env);
+      return t;
+    end
+    "top_rand_cc": begin
+      idscp_top_rand_cc_test t = new(name, env);
+      return t;
+    end
+    "top_rand_cmp": begin
+      idscp_top_rand_cmp_test t = new(name, env);
+      return t;
+    end
+    "top_rand_mt": begin
+      idscp_top_rand_mt_test t = new(name, env);
+      return t;
+    end
+    "top_reset": begin
+      idscp_top_reset_test t = new(name, env);
+      return t;
+    end
+    "top_stream": begin
+      idscp_top_stream_test t = new(name, env);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
