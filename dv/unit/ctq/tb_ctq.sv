@@ -1,0 +1,254 @@
+// tb_ctq: unit test of the context transfer queue idscp_ctq_top, written from the CTQ unit
+// chapter (doc/units/ctq.rst) and the CTQ and hart fast-page tables of the register chapter.
+// The bench (idscp_ctq_bench) drives every input at the falling clock edge and compares, in
+// every cycle, every output with the reference model dv/ref/idscp_ref_ctq.sv: register and
+// fast-page responses (valid, error, rdata), rb_req_ready_o (back-pressure of a PUSH into a full
+// queue), fp_req_ready_o (waiting pop), peek_o (dest, avail, the available words), the words the
+// hit-path pops read, hb_set_o, handover_irq_o, done_irq_o and err_o.
+// Phases (idscp_ctq_test): reset values and the whole register block (holes, byte addresses,
+// read-only STATUS, PUSH/CMD outside a transfer), fast-page requests of every kind while idle;
+// CONFIG rules (illegal masks, count 0, partial strobes, CONFIG while ACTIVE, acknowledge, abort
+// and acknowledge together); broadcast transfers with back-to-back pushes into a full queue and
+// slow harts, then with fast-page pops only (waiting pops); shared-stream transfers (extra pushes
+// past the count); abort of a broadcast after hart 1 consumed half the context (with and without
+// a hit-path pop or a fast-page pop next to the abort), abort of a waiting pop; random transfers
+// on random masks (legal and not) and counts, both modes, random gaps, strobes, aborts,
+// hart_cancel_i, register reads, and resets under traffic; then random transfers with upsets:
+// one bit of ONE copy (copy_a_q, copy_b_q or copy_c_q) of a random idscp_tmr_reg of the design
+// (idscp_ctq_upset_paths.svh) forced from a falling edge to the next rising edge: every result
+// stays that of the model, and each upset gives exactly one err_o event (ERR_SRC_CTQ_VOTER,
+// SEV_CORRECTED) in the next cycle.
+// Readings of the chapter taken here:
+// * The hand-over interrupt falls in the cycle after the cycle in which the hart's pop takes a
+//   word or is decided as an error (the fast-page response cycle).
+// * It rises at the first accepted PUSH for every destination, also for a hart that got an
+//   error pop earlier in the same transfer; when the first PUSH and an answered pop of the same
+//   hart fall in one cycle, its level is not checked until the transfer ends.
+// * Fast-page error responses and the HEARTBEAT response carry rdata 0 (the register-bus rule
+//   of the register chapter), counted in their own category (fp_rsp_rdata_error).
+// * peek_o words are compared only where avail says they are valid.
+// * CTQ_STATUS returns the values of its cycle t: a CMD abort accepted in the same cycle does not
+//   show in it (bit 9 is "state ABORTED", and that state starts in t + 1, like the count and the
+//   destination bit of the same response).
+// * A waiting pop that becomes exhausted in the shared stream (the chapter's "harts still
+//   waiting") cannot occur with one waiting-pop slot and no hit path in that mode: the waiting
+//   pop takes the next pushed word first. It is not a coverage goal.
+// * The hit-path requester never commits a pop whose avail[0] fell after an abort (the load-store
+//   unit's rule: a committed pop that is not available is a protocol error, not driven); a commit
+//   in the abort's own cycle is driven (the chapter: it is ignored).
+// Checks are counted per category and printed; a category without any check, a coverage point
+// never hit, or any mismatch fails the test.
+`include "idscp_tb_cfg.svh"
+
+module tb_ctq;
+
+  import idscp_ctq_tb_pkg::*;
+
+  localparam int unsigned MaxCycles = 3_000_000;
+  localparam int unsigned HalfPeriod = 5;
+  localparam int unsigned UpsetDelay = 2;  // after the falling edge, after the bench drove
+
+  idscp_ctq_if u_if ();
+
+  idscp_ctq_top #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (u_if.clk),
+      .rst_ni        (u_if.rst_n),
+      .rb_req_valid_i(u_if.rb_req_valid),
+      .rb_req_ready_o(u_if.rb_req_ready),
+      .rb_req_i      (u_if.rb_req),
+      .rb_rsp_valid_o(u_if.rb_rsp_valid),
+      .rb_rsp_o      (u_if.rb_rsp),
+      .peek_o        (u_if.peek),
+      .pop_valid_i   (u_if.pop_valid),
+      .pop_hart_i    (u_if.pop_hart),
+      .fp_req_valid_i(u_if.fp_req_valid),
+      .fp_req_ready_o(u_if.fp_req_ready),
+      .fp_req_i      (u_if.fp_req),
+      .fp_rsp_valid_o(u_if.fp_rsp_valid),
+      .fp_rsp_o      (u_if.fp_rsp),
+      .hart_cancel_i (u_if.hart_cancel),
+      .hb_set_o      (u_if.hb_set),
+      .handover_irq_o(u_if.handover_irq),
+      .done_irq_o    (u_if.done_irq),
+      .err_o         (u_if.err)
+  );
+
+  initial u_if.clk = 1'b0;
+  always #(HalfPeriod) u_if.clk = ~u_if.clk;
+  initial u_if.rst_n = 1'b0;
+
+  int unsigned n_cycles = 0;
+  always @(posedge u_if.clk) begin
+    n_cycles <= n_cycles + 1;
+    if (n_cycles > MaxCycles) idscp_dv_pkg::idscp_report::fatal("tb_ctq", "cycle watchdog");
+  end
+
+  // ------------------------------------------------------------------------------ upsets
+  logic [1023:0] upset_val;
+
+  `define IDSCP_CTQ_UPSET_COPY(PATH, COPY) \
+  begin \
+    upset_val = '0; \
+    upset_val[$bits(u_dut.PATH.COPY)-1:0] = u_dut.PATH.COPY; \
+    upset_val[bit_idx % $bits(u_dut.PATH.COPY)] = ~upset_val[bit_idx % $bits(u_dut.PATH.COPY)]; \
+    force u_dut.PATH.COPY = upset_val[$bits(u_dut.PATH.COPY)-1:0]; \
+    @(posedge u_if.clk); \
+    release u_dut.PATH.COPY; \
+  end
+
+  `define IDSCP_CTQ_UPSET_REG(IDX, PATH) \
+  IDX: begin \
+    case (copy) \
+      0: `IDSCP_CTQ_UPSET_COPY(PATH, copy_a_q) \
+      1: `IDSCP_CTQ_UPSET_COPY(PATH, copy_b_q) \
+      default: `IDSCP_CTQ_UPSET_COPY(PATH, copy_c_q) \
+    endcase \
+  end
+
+  task automatic inject(int unsigned idx, int unsigned copy, int unsigned bit_idx);
+    case (idx)
+      `include "idscp_ctq_upset_paths.svh"
+      default: ;
+    endcase
+  endtask
+
+  int unsigned n_injected = 0;
+  initial begin
+    forever begin
+      @(negedge u_if.clk);
+      #(UpsetDelay);
+      if (u_if.upset_req) begin
+        u_if.upset_req = 1'b0;
+        inject(u_if.upset_idx % `IDSCP_CTQ_UPSET_NUM, u_if.upset_copy, u_if.upset_bit);
+        n_injected++;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------ assertions
+  // Register bus: a request waiting for ready keeps its payload; one response per request.
+  a_rb_hold :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.rb_req_valid && !u_if.rb_req_ready) |=>
+                   (u_if.rb_req_valid && $stable(
+      u_if.rb_req
+  )));
+  a_fp_hold :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.fp_req_valid && !u_if.fp_req_ready) |=>
+                   (u_if.fp_req_valid && $stable(
+      u_if.fp_req
+  )));
+  a_rb_rsp_after_req :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.rb_req_valid && u_if.rb_req_ready) |=> u_if.rb_rsp_valid);
+  a_rb_rsp_only_after_req :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   !(u_if.rb_req_valid && u_if.rb_req_ready) |=> !u_if.rb_rsp_valid);
+  // Only a PUSH waits for room.
+  a_rb_ready_only_push :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.rb_req_valid && !u_if.rb_req_ready) |->
+                   (u_if.rb_req.write && u_if.rb_req.addr[11:2] ==
+                    idscp_regmap_pkg::CTQ_PUSH[11:2]));
+  // The bench's hit-path requester commits only available pops of existing harts.
+  a_pop_hart_exists :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   u_if.pop_valid |-> (u_if.pop_hart >= 1 && u_if.pop_hart <= N));
+  a_pop_available :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   u_if.pop_valid |-> u_if.peek[u_if.pop_hart-1].avail[0]);
+  // avail[1] implies avail[0]; available words only for a destination.
+  for (genvar h = 0; h < N; h++) begin : g_peek
+    a_avail_order :
+    assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                     u_if.peek[h].avail[1] |-> u_if.peek[h].avail[0]);
+    a_avail_dest :
+    assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                     u_if.peek[h].avail[0] |-> u_if.peek[h].dest);
+  end
+  a_outputs_known :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n) !$isunknown(
+      {
+        u_if.rb_rsp_valid,
+        u_if.fp_rsp_valid,
+        u_if.fp_req_ready,
+        u_if.hb_set,
+        u_if.handover_irq,
+        u_if.done_irq,
+        u_if.err.valid
+      }
+  ));
+
+  // ------------------------------------------------------------------------------ test
+  localparam string Categories[19] = '{
+      "transfer_words",
+      "rb_rsp_valid",
+      "rb_rsp_error",
+      "rb_rsp_rdata",
+      "rb_ready",
+      "fp_rsp_valid",
+      "fp_rsp_error",
+      "fp_rsp_rdata",
+      "fp_rsp_rdata_error",
+      "fp_ready",
+      "hb_set",
+      "handover_irq",
+      "peek_dest",
+      "peek_avail",
+      "peek_word",
+      "hit_pop_data",
+      "done_irq",
+      "err_valid",
+      "err_fields"
+  };
+  localparam string CoverPoints[28] = '{
+      "fp_status_meets_abort",
+      "push_backpressure",
+      "push_after_backpressure",
+      "push_error",
+      "config_while_active",
+      "abort_mid_broadcast",
+      "hit_pop_back_to_back",
+      "hit_commit_meets_abort",
+      "lsu_w_pop_dropped_by_abort",
+      "fp_pop_takes",
+      "fp_waiting_pop_takes",
+      "fp_pop_waits",
+      "fp_pop_error",
+      "fp_pop_exhausted",
+      "fp_pop_exhausted_shared",
+      "fp_wait_meets_commit",
+      "fp_new_pop_meets_commit",
+      "fp_request_behind_waiting_pop",
+      "cancel_waiting_pop",
+      "cancel_new_pop",
+      "abort_waiting_pop",
+      "abort_new_pop",
+      "fp_status",
+      "fp_heartbeat",
+      "fp_bad_request",
+      "reset_under_traffic",
+      "upset_event",
+      "progress_transfer_done"
+  };
+
+  initial begin
+    idscp_ctq_checks chk;
+    idscp_ctq_bench  bench;
+    idscp_ctq_test   test;
+    chk = new("ctq");
+    foreach (Categories[i]) chk.require_category(Categories[i]);
+    foreach (CoverPoints[i]) chk.require_cover(CoverPoints[i]);
+    bench = new(u_if, chk);
+    test  = new(bench, chk);
+    test.run();
+    chk.check(n_injected == bench.n_upsets, "upsets", $sformatf(
+              "%0d upsets requested, %0d injected", bench.n_upsets, n_injected));
+    test.finish();
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,477 @@
+// idscp_emu_test: directed phases and random traffic of the EMU bench (see tb_emu.sv for the list
+// and for the readings of the chapter this test takes). Every phase only produces stimulus; the
+// bench compares every cycle with the reference model.
+class idscp_emu_test extends idscp_test;
+
+  localparam idscp_pkg::addr_t EmuBase = idscp_regmap_pkg::EmuBase;
+  localparam idscp_pkg::addr_t InjBase = idscp_regmap_pkg::InjectBase;
+  localparam int unsigned Stride = idscp_regmap_pkg::EmuBankStride;
+  localparam int unsigned BlockBytes = 4096;
+  localparam int unsigned BudgetCycles = 2;  // customer's budget: event to record and irq_o
+  localparam int unsigned ChapterLatency = 2;  // chapter: record valid and irq_o in e + 2
+  localparam int unsigned RandomCycles = 60_000;
+  localparam int unsigned ResetOneIn = 4000;  // random phase: a reset about every so many cycles
+  localparam logic [15:0] CountMax = 16'hFFFF;
+  localparam int unsigned NumSevs = 4;
+  localparam int unsigned NumSrcIds = 16;
+
+  idscp_emu_bench b;
+  idscp_emu_checks chk;
+  int unsigned nbanks;
+  int unsigned ninj;
+  int unsigned src_of_bank[];  // one source id of each bank
+
+  function new(idscp_emu_bench b, idscp_emu_checks chk);
+    super.new("emu_test");
+    this.b = b;
+    this.chk = chk;
+    nbanks = b.m.num_banks;
+    ninj = b.m.num_inj;
+    src_of_bank = new[nbanks];
+    for (int s = NumSrcIds - 1; s >= 0; s--) src_of_bank[b.m.bank_of(4'(s))] = s;
+  endfunction
+
+  // ------------------------------------------------------------------------------ utilities
+  function idscp_pkg::addr_t bank_reg(int unsigned bank, logic [11:0] off);
+    return EmuBase + bank * Stride + off;
+  endfunction
+
+  task wr(idscp_pkg::addr_t addr, idscp_pkg::word_t data, logic [3:0] strb = 4'hF,
+          idscp_pkg::rb_master_e master = idscp_pkg::RB_MST_CC);
+    idscp_emu_item it;
+    it = new();
+    it.set_rb(master, addr, 1'b1, data, strb);
+    b.step(it);
+  endtask
+
+  task rd(idscp_pkg::addr_t addr, idscp_pkg::rb_master_e master = idscp_pkg::RB_MST_CC);
+    idscp_emu_item it;
+    it = new();
+    it.set_rb(master, addr, 1'b0);
+    b.step(it);
+  endtask
+
+  task inj_wr(int unsigned k, idscp_pkg::word_t data, logic [3:0] strb = 4'hF,
+              idscp_pkg::rb_master_e master = idscp_pkg::RB_MST_CC, logic [31:0] done = '0);
+    idscp_emu_item it;
+    it = new();
+    it.set_inj(master, InjBase + 4 * k, 1'b1, data, strb);
+    it.inj_done = done[NumInj-1:0];
+    b.step(it);
+  endtask
+
+  task inj_rd(int unsigned k, idscp_pkg::rb_master_e master = idscp_pkg::RB_MST_CC);
+    idscp_emu_item it;
+    it = new();
+    it.set_inj(master, InjBase + 4 * k, 1'b0);
+    b.step(it);
+  endtask
+
+  task one_event(logic [3:0] src, idscp_pkg::err_sev_e sev,
+                 idscp_pkg::err_port_e port = idscp_pkg::ERR_PORT_ITCM);
+    idscp_emu_item it;
+    it = new();
+    it.add_event(port, src, sev, 3'($urandom()), $urandom(), 16'($urandom()));
+    b.step(it);
+  endtask
+
+  task clear_bank(int unsigned bank);
+    wr(bank_reg(bank, idscp_regmap_pkg::EMU_B_STATUS), 32'h0000_0801);
+  endtask
+
+  task read_bank(int unsigned bank);
+    rd(bank_reg(bank, idscp_regmap_pkg::EMU_B_STATUS));
+    rd(bank_reg(bank, idscp_regmap_pkg::EMU_B_ADDR));
+    rd(bank_reg(bank, idscp_regmap_pkg::EMU_B_SYNDROME));
+    rd(bank_reg(bank, idscp_regmap_pkg::EMU_B_CE_COUNT));
+    rd(bank_reg(bank, idscp_regmap_pkg::EMU_B_CE_THRESH));
+    rd(bank_reg(bank, idscp_regmap_pkg::EMU_B_CTRL));
+    rd(EmuBase + idscp_regmap_pkg::EMU_SUMMARY);
+  endtask
+
+  function idscp_pkg::rb_master_e master_of(int unsigned i);
+    return idscp_pkg::rb_master_e'(i);
+  endfunction
+
+  // ------------------------------------------------------------------------------ phases
+  task phase_reset_values();
+    b.phase = "reset_values";
+    for (int m = 0; m < 4; m++) begin
+      for (int unsigned bk = 0; bk < nbanks; bk++) begin
+        for (int unsigned off = 0; off < Stride; off += 4) rd(bank_reg(bk, off), master_of(m));
+      end
+      rd(EmuBase + idscp_regmap_pkg::EMU_SUMMARY, master_of(m));
+      for (int unsigned k = 0; k <= ninj; k++) inj_rd(k, master_of(m));
+    end
+  endtask
+
+  // Every word of both blocks by every master (holes answered with error), byte addresses.
+  task phase_access_map();
+    b.phase = "access_map";
+    for (int m = 0; m < 4; m++) begin
+      for (int unsigned off = 0; off < BlockBytes; off += 4) begin
+        idscp_emu_item it;
+        it = new();
+        it.set_rb(master_of(m), EmuBase + off + (off / 4) % 4, 1'b0);
+        it.set_inj(master_of(m), InjBase + off + (off / 8) % 4, 1'b0);
+        b.step(it);
+      end
+    end
+    // Writes of every master to every EMU register (ignored unless CC) and every hole.
+    for (int m = 3; m >= 0; m--) begin
+      for (int unsigned off = 0; off < BlockBytes; off += (off < 12'h840 ? 4 : 64)) begin
+        wr(EmuBase + off, $urandom(), 4'($urandom()), master_of(m));
+        rd(EmuBase + off, master_of(m));
+      end
+      for (int unsigned k = 0; k < ninj + 4; k++) begin
+        inj_wr(k, $urandom() & 32'hFFFF_FFFE, 4'hF, master_of(m));
+        inj_rd(k, master_of(m));
+      end
+    end
+    for (int unsigned k = 0; k < ninj; k++) inj_wr(k, 0);
+    for (int unsigned bk = 0; bk < nbanks; bk++) begin
+      clear_bank(bk);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 0);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_THRESH), 0);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), 1);
+    end
+    b.idle(4);
+  endtask
+
+  // Latency from events_i to a record read as valid and to irq_o, measured on the design.
+  task phase_latency();
+    b.phase = "latency";
+    for (int unsigned bk = 0; bk < nbanks; bk++) begin
+      int unsigned e;
+      int read_lat;
+      int irq_lat;
+      idscp_emu_item it;
+      b.idle(4);
+      e = b.cycle;
+      b.obs_q.delete();
+      it = new();
+      it.add_event(idscp_pkg::ERR_PORT_DTCM0, 4'(src_of_bank[bk]), idscp_pkg::SEV_UNCORRECTED, 3'd1,
+                   32'h1000_0000 + bk, 16'h00A5);
+      b.step(it);  // cycle e
+      irq_lat = -1;
+      for (int d = 1; d <= 4; d++) begin
+        it = new();
+        it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS), 1'b0);
+        b.step(it);  // cycle e + d: irq_o of this cycle compared, read accepted
+        if (irq_lat < 0 && b.irq_seen) irq_lat = d;
+      end
+      b.idle(2);
+      if (irq_lat < 0 && b.irq_seen) irq_lat = 5;
+      read_lat = -1;
+      foreach (b.obs_q[i]) begin
+        if (!b.obs_q[i].inj && b.obs_q[i].rsp.rdata[0] && read_lat < 0) begin
+          read_lat = b.obs_q[i].cycle - 1 - e;
+        end
+      end
+      idscp_report::info(
+          "latency", $sformatf(
+          "bank %0d: events_i -> record read valid %0d, irq_o %0d", bk, read_lat, irq_lat));
+      idscp_report::info("latency", $sformatf(
+                         "(cycles; chapter %0d, budget <= %0d)", ChapterLatency, BudgetCycles));
+      chk.check(read_lat == ChapterLatency, "latency", $sformatf(
+                "bank %0d record latency %0d, chapter %0d", bk, read_lat, ChapterLatency));
+      chk.check(irq_lat == ChapterLatency, "latency", $sformatf(
+                "bank %0d irq_o latency %0d, chapter %0d", bk, irq_lat, ChapterLatency));
+      chk.check(read_lat >= 0 && read_lat <= BudgetCycles, "latency_budget", $sformatf(
+                "bank %0d record latency %0d over the budget %0d", bk, read_lat, BudgetCycles));
+      chk.check(irq_lat >= 0 && irq_lat <= BudgetCycles, "latency_budget", $sformatf(
+                "bank %0d irq_o latency %0d over the budget %0d", bk, irq_lat, BudgetCycles));
+      read_bank(bk);
+      clear_bank(bk);
+    end
+    b.idle(4);
+  endtask
+
+  // Same-cycle events: all sixteen ports into one bank, and spread over several banks.
+  task phase_same_cycle();
+    idscp_emu_item it;
+    b.phase = "same_cycle";
+    for (int unsigned bk = 0; bk < nbanks; bk++) begin
+      for (int rep = 0; rep < 3; rep++) begin
+        it = new();
+        for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
+          it.add_event(idscp_pkg::err_port_e'(p), 4'(src_of_bank[bk]),
+                       idscp_pkg::err_sev_e'(rep == 2 ? 2 : $urandom_range(NumSevs - 1)), 3'(p),
+                       32'h2000_0000 + p, 16'(p));
+        end
+        b.step(it);
+        b.idle(2);
+        read_bank(bk);
+        clear_bank(bk);
+        b.idle(2);
+      end
+    end
+    for (int rep = 0; rep < 40; rep++) begin
+      it = new();
+      for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
+        if ($urandom_range(1)) begin
+          it.add_event(idscp_pkg::err_port_e'(p), 4'($urandom_range(NumSrcIds - 1)),
+                       idscp_pkg::err_sev_e'($urandom_range(NumSevs - 1)), 3'($urandom()),
+                       $urandom(), 16'($urandom()));
+        end
+      end
+      b.step(it);
+      b.idle(3);
+      for (int unsigned bk = 0; bk < nbanks; bk++) rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS));
+      rd(EmuBase + idscp_regmap_pkg::EMU_SUMMARY);
+      for (int unsigned bk = 0; bk < nbanks; bk++) if ($urandom_range(1)) clear_bank(bk);
+    end
+    for (int unsigned bk = 0; bk < nbanks; bk++) clear_bank(bk);
+    b.idle(4);
+  endtask
+
+  // Overwrite by severity, and overflow, one event at a time into bank 0.
+  task phase_severity();
+    logic [3:0] s;
+    b.phase = "severity";
+    s = 4'(src_of_bank[0]);
+    one_event(s, idscp_pkg::SEV_CORRECTED);
+    b.idle(2);
+    read_bank(0);
+    one_event(s, idscp_pkg::SEV_DEFERRED);  // overwrites, sets overflow
+    b.idle(2);
+    read_bank(0);
+    wr(bank_reg(0, idscp_regmap_pkg::EMU_B_STATUS), 32'h800);  // clear overflow only
+    one_event(s, idscp_pkg::SEV_DEFERRED);  // equal severity: overflow only
+    b.idle(2);
+    read_bank(0);
+    one_event(s, idscp_pkg::SEV_CORRECTED);
+    one_event(s, idscp_pkg::SEV_FATAL);
+    one_event(s, idscp_pkg::SEV_UNCORRECTED);
+    b.idle(3);
+    read_bank(0);
+    wr(bank_reg(0, idscp_regmap_pkg::EMU_B_STATUS), 32'h1, 4'h1);  // valid only
+    b.idle(3);
+    read_bank(0);  // old fields remain readable
+    clear_bank(0);
+    b.idle(3);
+  endtask
+
+  // Counter, threshold and saturation.
+  task phase_counter();
+    idscp_emu_item it;
+    b.phase = "counter";
+    for (int unsigned bk = 0; bk < nbanks; bk++) begin
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), 32'h2);  // threshold interrupt only
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_THRESH), 5);
+      for (int i = 0; i < 8; i++) begin
+        one_event(4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED, idscp_pkg::err_port_e'(i));
+        rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT));
+        rd(EmuBase + idscp_regmap_pkg::EMU_SUMMARY);
+      end
+      b.idle(4);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 32'hFFF5, 4'h1);  // low byte only
+      b.idle(2);
+      rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT));
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 32'hFFF0);
+      for (int rep = 0; rep < 3; rep++) begin
+        it = new();
+        for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
+          it.add_event(idscp_pkg::err_port_e'(p), 4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
+        end
+        b.step(it);
+      end
+      b.idle(4);
+      rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT));
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_THRESH), 0);  // threshold off
+      b.idle(3);
+      rd(EmuBase + idscp_regmap_pkg::EMU_SUMMARY);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 0);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), 32'h1);
+      clear_bank(bk);
+    end
+    b.idle(4);
+  endtask
+
+  // A clear (W1C) or a count write in the cycle its bank takes an event or an increment.
+  task phase_clear_race();
+    idscp_emu_item it;
+    b.phase = "clear_race";
+    for (int unsigned bk = 0; bk < nbanks; bk++) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        one_event(4'(src_of_bank[bk]), idscp_pkg::SEV_DEFERRED);
+        one_event(4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);  // overflow
+        b.idle(2);
+        // Event on events_i in cycle w - 1, clear accepted in cycle w: same intake cycle.
+        one_event(4'(src_of_bank[bk]), idscp_pkg::err_sev_e'(variant));
+        it = new();
+        case (variant)
+          0: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, 32'h1);
+          1: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, 32'h800);
+          2: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, 32'h801);
+          default: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, 32'h801, 4'h2);
+        endcase
+        b.step(it);
+        b.idle(2);
+        read_bank(bk);
+        clear_bank(bk);
+      end
+      // Count write racing the increment of the events of cycle w - 2.
+      it = new();
+      it.add_event(idscp_pkg::ERR_PORT_IC, 4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
+      it.add_event(idscp_pkg::ERR_PORT_DC, 4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
+      b.step(it);
+      b.idle(1);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 32'h100);
+      b.idle(2);
+      rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT));
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 0);
+      clear_bank(bk);
+    end
+    b.idle(4);
+  endtask
+
+  // Enables of B_CTRL and the error outputs.
+  task phase_enables();
+    b.phase = "enables";
+    for (int unsigned bk = 0; bk < nbanks; bk++) begin
+      for (int c = 0; c < 8; c++) begin
+        wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), c);
+        wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_THRESH), 1);
+        one_event(4'(src_of_bank[bk]), idscp_pkg::err_sev_e'(c % NumSevs));
+        b.idle(5);
+        wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), c ^ 7);
+        b.idle(3);
+        wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), c, 4'hE);  // no strobe 0: ignored
+        b.idle(2);
+        clear_bank(bk);
+        wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 0);
+        b.idle(3);
+      end
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), 1);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_THRESH), 0);
+    end
+    b.idle(4);
+  endtask
+
+  // Injection registers: armed, done, self-clearing, done racing a write.
+  task phase_injection();
+    b.phase = "injection";
+    for (int unsigned k = 0; k < ninj; k++) begin
+      inj_wr(k, 32'h3F3F);  // armed, two, bit_a 0x0F, bit_b 0x3F
+      inj_rd(k);
+      b.idle(2);
+      begin
+        idscp_emu_item it;
+        it = new();
+        it.inj_done[k] = 1'b1;  // the array takes the flip
+        b.step(it);
+      end
+      inj_rd(k);
+      inj_wr(k, 32'h0005);
+      inj_wr(k, 32'h0001, 4'h1, idscp_pkg::RB_MST_CC, 32'(1) << k);  // re-arm wins over done
+      inj_rd(k);
+      inj_wr(k, 32'h2A00, 4'h2, idscp_pkg::RB_MST_CC, 32'(1) << k);  // byte 1 only: done clears
+      inj_rd(k);
+      inj_wr(k, 32'h0001, 4'hF, idscp_pkg::RB_MST_EXT);  // error, ignored
+      inj_wr(k, 32'h0001, 4'hF, idscp_pkg::RB_MST_DBG);
+      inj_wr(k, 32'h0001, 4'hF, idscp_pkg::RB_MST_CMP);
+      inj_rd(k, idscp_pkg::RB_MST_EXT);
+      inj_wr(k, 32'hFFFF_FFFF);
+      inj_rd(k, idscp_pkg::RB_MST_DBG);
+      inj_wr(k, 0);
+    end
+    b.idle(4);
+  endtask
+
+  // ------------------------------------------------------------------------------ random
+  function idscp_pkg::addr_t rand_emu_addr();
+    int unsigned r;
+    int unsigned bk;
+    r  = $urandom_range(99);
+    bk = $urandom_range(nbanks - 1);
+    if (r < 80) return bank_reg(bk, 12'(4 * $urandom_range(5)));
+    if (r < 88) return EmuBase + idscp_regmap_pkg::EMU_SUMMARY;
+    if (r < 94) return EmuBase + 12'($urandom_range(BlockBytes - 1));
+    return bank_reg(bk, 12'(4 * $urandom_range(6, 15)));
+  endfunction
+
+  function idscp_pkg::word_t rand_wdata(idscp_pkg::addr_t addr);
+    case ({
+      addr[5:2], 2'b00
+    })
+      idscp_regmap_pkg::EMU_B_STATUS: return $urandom_range(3) == 0 ? 32'h801 : $urandom();
+      idscp_regmap_pkg::EMU_B_CE_COUNT:
+      return $urandom_range(1) ? 32'(CountMax - $urandom_range(20)) : $urandom_range(8);
+      idscp_regmap_pkg::EMU_B_CE_THRESH: return $urandom_range(12);
+      default: return $urandom();
+    endcase
+  endfunction
+
+  function idscp_pkg::rb_master_e rand_master();
+    return $urandom_range(3) != 0 ? idscp_pkg::RB_MST_CC : master_of($urandom_range(1, 3));
+  endfunction
+
+  task phase_random();
+    int unsigned ev_rate;
+    int unsigned rb_rate;
+    b.phase = "random";
+    for (int unsigned c = 0; c < RandomCycles; c++) begin
+      idscp_emu_item it;
+      if (c % 2000 == 0) begin
+        ev_rate = $urandom_range(1, 60);
+        rb_rate = $urandom_range(5, 90);
+      end
+      it = new();
+      if ($urandom_range(99) < ev_rate) begin
+        int unsigned n;
+        n = $urandom_range(7) == 0 ? $urandom_range(idscp_pkg::NumErrPorts) : $urandom_range(1, 3);
+        repeat (n) begin
+          it.add_event(idscp_pkg::err_port_e'($urandom_range(idscp_pkg::NumErrPorts - 1)),
+                       4'($urandom_range(NumSrcIds - 1)), idscp_pkg::err_sev_e'($urandom_range(2
+                       ) == 0 ? $urandom_range(NumSevs - 1) : 0), 3'($urandom()), $urandom(),
+                       16'($urandom()));
+        end
+      end
+      if ($urandom_range(99) < rb_rate) begin
+        idscp_pkg::addr_t a;
+        a = rand_emu_addr();
+        it.set_rb(rand_master(), a, $urandom_range(2) == 0, rand_wdata(a), $urandom_range(3
+                  ) == 0 ? 4'($urandom()) : 4'hF);
+      end
+      if ($urandom_range(9) == 0) begin
+        it.set_inj(rand_master(), InjBase + 4 * $urandom_range(ninj + 1), $urandom_range(1),
+                   $urandom(), $urandom_range(1) ? 4'($urandom()) : 4'hF);
+      end
+      for (int unsigned k = 0; k < ninj; k++) begin
+        if (b.m.inj[k].armed && $urandom_range(15) == 0) it.inj_done[k] = 1'b1;
+      end
+      if ($urandom_range(ResetOneIn - 1) == 0) begin
+        b.step(it);
+        b.reset($urandom_range(1, 3));
+      end else begin
+        b.step(it);
+      end
+    end
+    b.idle(6);
+  endtask
+
+  virtual task run();
+    b.drive_idle();
+    b.reset(3);
+    phase_reset_values();
+    phase_access_map();
+    phase_latency();
+    phase_same_cycle();
+    phase_severity();
+    phase_counter();
+    phase_clear_race();
+    phase_enables();
+    phase_injection();
+    phase_random();
+    b.phase = "reset_end";
+    b.reset(2);
+    b.idle(4);
+  endtask
+
+  virtual function void report();
+    idscp_report::info(name, $sformatf("%0d cycles", b.cycle));
+    chk.report();
+  endfunction
+
+endclass

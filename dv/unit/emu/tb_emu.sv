@@ -1,0 +1,164 @@
+// tb_emu: unit test of the error management unit idscp_emu_top, written from the EMU unit
+// chapter (doc/units/emu.rst) and the EMU and error-injection tables of the register chapter.
+// The bench (idscp_emu_bench) drives every input at the falling clock edge and compares, in
+// every cycle, every output with the reference model dv/ref/idscp_ref_emu.sv advanced with the
+// chapter's timing: register responses (valid one cycle after the request, error, rdata),
+// inj_o, irq_o, err_uncorrected_o, err_fatal_o, and rb/inj ready (always 1).
+// Phases (idscp_emu_test): reset values for every master; the whole 4 KB of both blocks read by
+// every master and written by every master (holes, read-only registers, writes of masters other
+// than the control core, byte addresses, strobes); the latency from events_i to a record read
+// back as valid and to irq_o, measured on the design and checked against the chapter (2 cycles)
+// and the budget (at most 2); sixteen same-cycle events into one bank and events spread over
+// several banks; overwrite by severity and overflow; counter thresholds and saturation; W1C
+// clears and count writes in the cycle of an event or increment; B_CTRL enables and the error
+// outputs; injection registers armed, done, self-clearing, re-armed in the done cycle, writes by
+// other masters; then random traffic (events on random ports with random sources and
+// severities, register reads and writes of every master, injection traffic, done pulses on
+// armed arrays) with resets under traffic.
+// Readings of the chapter taken here:
+// * The block decodes addr[11:2] only; the bench drives full addresses inside the block.
+// * The register chapter lists 0x804..0xFFF as holes; the unit chapter also lists 0x40 * B ..
+//   0x7FF; both are checked as error responses.
+// * inj_done_i is driven only while the array's control is armed (the chapter's assertion).
+// * "Reads by any master are answered" (injection block): a read by the compute master is
+//   answered with the register value and no error.
+// Checks are counted per category and printed; a category without any check, a coverage point
+// never hit, or any mismatch fails the test. Concurrent assertions below check the handshake.
+`include "idscp_tb_cfg.svh"
+
+module tb_emu;
+
+  import idscp_emu_tb_pkg::*;
+
+  localparam int unsigned MaxCycles = 400_000;
+  localparam int unsigned HalfPeriod = 5;
+
+  idscp_emu_if u_if ();
+
+  idscp_emu_top #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i            (u_if.clk),
+      .rst_ni           (u_if.rst_n),
+      .events_i         (u_if.events),
+      .rb_req_valid_i   (u_if.rb_req_valid),
+      .rb_req_ready_o   (u_if.rb_req_ready),
+      .rb_req_i         (u_if.rb_req),
+      .rb_rsp_valid_o   (u_if.rb_rsp_valid),
+      .rb_rsp_o         (u_if.rb_rsp),
+      .inj_req_valid_i  (u_if.inj_req_valid),
+      .inj_req_ready_o  (u_if.inj_req_ready),
+      .inj_req_i        (u_if.inj_req),
+      .inj_rsp_valid_o  (u_if.inj_rsp_valid),
+      .inj_rsp_o        (u_if.inj_rsp),
+      .inj_o            (u_if.inj),
+      .inj_done_i       (u_if.inj_done),
+      .irq_o            (u_if.irq),
+      .err_uncorrected_o(u_if.err_uncorrected),
+      .err_fatal_o      (u_if.err_fatal)
+  );
+
+  initial u_if.clk = 1'b0;
+  always #(HalfPeriod) u_if.clk = ~u_if.clk;
+  initial u_if.rst_n = 1'b0;
+
+  int unsigned n_cycles = 0;
+  always @(posedge u_if.clk) begin
+    n_cycles <= n_cycles + 1;
+    if (n_cycles > MaxCycles) idscp_dv_pkg::idscp_report::fatal("tb_emu", "cycle watchdog");
+  end
+
+  // ------------------------------------------------------------------------------ assertions
+  // Exactly one response, one cycle after each accepted request, on both ports.
+  a_rb_rsp_after_req :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.rb_req_valid && u_if.rb_req_ready) |=> u_if.rb_rsp_valid);
+  a_rb_rsp_only_after_req :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   !(u_if.rb_req_valid && u_if.rb_req_ready) |=> !u_if.rb_rsp_valid);
+  a_inj_rsp_after_req :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.inj_req_valid && u_if.inj_req_ready) |=> u_if.inj_rsp_valid);
+  a_inj_rsp_only_after_req :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   !(u_if.inj_req_valid && u_if.inj_req_ready) |=> !u_if.inj_rsp_valid);
+  // Responses carry rdata 0 with an error.
+  a_rb_err_rdata0 :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.rb_rsp_valid && u_if.rb_rsp.error) |-> (u_if.rb_rsp.rdata == '0));
+  // The bench drives a done pulse only for an armed array.
+  a_done_only_armed :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.inj_done & ~inj_armed()) == '0);
+  // Outputs are known out of reset.
+  a_outputs_known :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n) !$isunknown(
+      {
+        u_if.irq,
+        u_if.err_uncorrected,
+        u_if.err_fatal,
+        u_if.rb_rsp_valid,
+        u_if.inj_rsp_valid,
+        u_if.inj
+      }
+  ));
+
+  function automatic logic [NumInj-1:0] inj_armed();
+    logic [NumInj-1:0] a;
+    for (int k = 0; k < NumInj; k++) a[k] = u_if.inj[k].armed;
+    return a;
+  endfunction
+
+  // ------------------------------------------------------------------------------ test
+  initial begin
+    idscp_emu_checks chk;
+    idscp_emu_bench  bench;
+    idscp_emu_test   test;
+    chk = new("emu");
+    foreach (Categories[i]) chk.require_category(Categories[i]);
+    foreach (CoverPoints[i]) chk.require_cover(CoverPoints[i]);
+    bench = new(u_if, chk);
+    test  = new(bench, chk);
+    test.run();
+    test.finish();
+    $finish;
+  end
+
+  localparam string Categories[13] = '{
+      "ready",
+      "rsp_valid",
+      "rsp_error",
+      "rsp_rdata",
+      "inj_rsp_valid",
+      "inj_rsp_error",
+      "inj_rsp_rdata",
+      "inj_o",
+      "irq",
+      "err_uncorrected",
+      "err_fatal",
+      "latency",
+      "latency_budget"
+  };
+  localparam string CoverPoints[19] = '{
+      "same_cycle_one_bank",
+      "same_cycle_8plus_one_bank",
+      "same_cycle_several_banks",
+      "event_meets_valid_record",
+      "emu_hole_access",
+      "emu_write_not_cc",
+      "emu_read_not_cc",
+      "clear_valid_meets_event",
+      "clear_overflow_meets_event",
+      "count_write_meets_increment",
+      "inj_write_b0_meets_done",
+      "inj_write_nob0_meets_done",
+      "inj_write_not_cc",
+      "inj_done",
+      "count_saturates",
+      "threshold_irq",
+      "uncorrected_out",
+      "fatal_out",
+      "reset_under_traffic"
+  };
+
+endmodule

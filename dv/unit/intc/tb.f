@@ -1,0 +1,4 @@
++incdir+dv/base
++incdir+dv/ref
+dv/unit/intc/idscp_intc_tb_pkg.sv
+dv/unit/intc/tb_intc.sv
