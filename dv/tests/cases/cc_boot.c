@@ -28,10 +28,10 @@ int main(void) {
       IDSCP_MBOX_DONE(h) = 0;
       IDSCP_MBOX_RESULT(h) = 0;
       IDSCP_MBOX_EXIT(h) = 0;
-      IDSCP_RC_RESTART_PC(h) = CMP_ENTRY;
+      IDSCP_RC_RESTART_PC_REG(h) = CMP_ENTRY;
     }
   }
-  IDSCP_RC_RUN = CMP_HARTS;
+  IDSCP_RC_RUN_REG = CMP_HARTS;
   for (h = 1; h < 8; h++) {
     if ((CMP_HARTS >> h) & 1u) {
       while (IDSCP_MBOX_DONE(h) != IDSCP_DONE_MAGIC) {

@@ -1,28 +1,30 @@
 /* idscp_sw.h: fixed addresses shared by the test programs of the top-level tests.
+ * Register blocks come from the register header of the software deliverable (sw/idscp_regs.h);
+ * this file adds the accessors the programs use and the mailbox page of the tests.
  * The mailbox page sits in the DTCM below the control core's private window of both shipped
  * configurations (bring-up: 4 KB DTCM, private window from offset 0xE00). The testbench package
  * idscp_top_tb_pkg holds the same numbers. */
 #ifndef IDSCP_SW_H
 #define IDSCP_SW_H
 
-#define IDSCP_REG32(a) (*(volatile unsigned int *)(a))
+#include "idscp_regs.h"
+
+#define IDSCP_REG32(a) IDSCP_MMIO32(a)
 
 /* Address map. */
-#define IDSCP_ITCM_BASE 0x00000000u
-#define IDSCP_DTCM_BASE 0x00100000u
-#define IDSCP_PRIV_BASE 0x00210000u
-#define IDSCP_RUNCTL_BASE (IDSCP_PRIV_BASE + 0x0000u)
-#define IDSCP_SEGMENT_BASE (IDSCP_PRIV_BASE + 0x4000u)
+#define IDSCP_PRIV_BASE IDSCP_PRIV_REG_BASE
+#define IDSCP_RUNCTL_BASE IDSCP_RC_BASE
+#define IDSCP_SEGMENT_BASE IDSCP_SEG_BASE
 
 /* Run controller. */
-#define IDSCP_RC_RUN IDSCP_REG32(IDSCP_RUNCTL_BASE + 0x000u)
-#define IDSCP_RC_RESTART_PC(h) IDSCP_REG32(IDSCP_RUNCTL_BASE + 0x040u + 4u * (h))
+#define IDSCP_RC_RUN_REG IDSCP_REG32(IDSCP_RC_BASE + IDSCP_RC_RUN)
+#define IDSCP_RC_RESTART_PC_REG(h) IDSCP_REG32(IDSCP_RC_BASE + IDSCP_RC_RESTART_PC(h))
 
 /* Segment table entries. */
-#define IDSCP_SEG(i) IDSCP_REG32(IDSCP_SEGMENT_BASE + 4u * (i))
-#define IDSCP_SEG_CACHEABLE (1u << 16)
-#define IDSCP_SEG_DEVICE (1u << 17)
-#define IDSCP_SEG_CMP_ENABLE (1u << 18)
+#define IDSCP_SEG(i) IDSCP_REG32(IDSCP_SEG_BASE + IDSCP_SEG_ENTRY(i))
+#define IDSCP_SEG_CACHEABLE IDSCP_SEG_ENTRY_CACHEABLE_MASK
+#define IDSCP_SEG_DEVICE IDSCP_SEG_ENTRY_DEVICE_MASK
+#define IDSCP_SEG_CMP_ENABLE IDSCP_SEG_ENTRY_CMP_ENABLE_MASK
 
 /* Mailbox page: per compute hart h (1..7) a result word and a done word; the control core's
  * verdict; per-hart measurement markers; the tohost/fromhost pair of the instruction-set

@@ -1,0 +1,91 @@
+/* cc_ctq.c: control-core firmware of the context-queue test (ctq_test.h, ctq_cmp.c).
+ * Starts compute harts 1..4 at CTQ_ENTRY_PC and waits until each has marked CTQ_MARK_READY.
+ * Phase A: a 32-word broadcast context (word 0 the resume PC) to harts 1..4: CONFIG, then the
+ *   32 pushes back to back (the words are prepared before CONFIG, so that the measurement of
+ *   the testbench, from the CONFIG write to the last hart's fetch of the resume PC, covers the
+ *   transfer only); waits for STATUS.done and for every hart's CTQ_MARK_A_DONE.
+ * Phase B: a second broadcast of which only half is pushed (the queue holds them all, so no
+ *   push waits); when hart 1 marks CTQ_MARK_B_HALF the firmware aborts, checks STATUS (aborted,
+ *   not busy, level 0), writes the abort flag for harts 2..4 and waits for every hart's
+ *   CTQ_MARK_B_DONE.
+ * Phase C: for each hart in turn a run-controller restart at CTQ_LOAD_PC, then a one-hart
+ *   broadcast of the hart's own context; waits for the hart's CTQ_MARK_C_DONE.
+ * Returns 0 when every step of the firmware held (the harts report their own checks). */
+#include "idscp_sw.h"
+#include "idscp_drv.h"
+#include "ctq_test.h"
+
+#define MAX_POLLS 200000u
+#define CTQ_STATUS_ABORTED_MASK 0x400u
+#define CTQ_STATUS_TO_PUSH_SHIFT 16
+
+static unsigned ctx[CTQ_CTX_WORDS];
+
+static void build_context(unsigned seed, unsigned hart_part) {
+  unsigned i;
+  ctx[0] = CTQ_RESUME_PC;
+  for (i = 1; i < CTQ_CTX_WORDS; i++) ctx[i] = ctq_ctx_value(seed, hart_part, i);
+}
+
+static int wait_mark(unsigned h, unsigned mark) {
+  unsigned n;
+  for (n = 0; n < MAX_POLLS; n++) {
+    if (IDSCP_MARK(h) == mark) return 1;
+  }
+  return 0;
+}
+
+static int wait_all(unsigned mark) {
+  unsigned h;
+  for (h = CTQ_FIRST_HART; h <= CTQ_LAST_HART; h++) {
+    if (!wait_mark(h, mark)) return 0;
+  }
+  return 1;
+}
+
+int main(void) {
+  unsigned h;
+  unsigned st;
+  IDSCP_MBOX_AUX(0) = 0;
+  for (h = CTQ_FIRST_HART; h <= CTQ_LAST_HART; h++) {
+    IDSCP_MBOX_DONE(h) = 0;
+    IDSCP_MBOX_RESULT(h) = 0;
+    IDSCP_MBOX_EXIT(h) = 0;
+    IDSCP_MARK(h) = 0;
+    idscp_rc_set_restart_pc(h, CTQ_ENTRY_PC);
+  }
+  idscp_rc_set_run(CTQ_HARTS);
+  if (!wait_all(CTQ_MARK_READY)) return 1;
+
+  /* Phase A: broadcast. */
+  build_context(CTQ_SEED_A, 0);
+  idscp_ctq_configure(CTQ_HARTS, CTQ_CTX_WORDS, 1);
+  idscp_ctq_push_n(ctx, CTQ_CTX_WORDS);
+  if (!idscp_ctq_wait_done(MAX_POLLS)) return 2;
+  if (!wait_all(CTQ_MARK_A_DONE)) return 3;
+
+  /* Phase B: abort after hart 1 took half of the context. */
+  build_context(CTQ_SEED_B, 0);
+  idscp_ctq_configure(CTQ_HARTS, CTQ_CTX_WORDS, 1);
+  idscp_ctq_push_n(ctx, CTQ_HALF_WORDS);
+  if (!wait_mark(CTQ_FIRST_HART, CTQ_MARK_B_HALF)) return 4;
+  idscp_ctq_abort();
+  st = idscp_ctq_status();
+  if ((st & CTQ_STATUS_ABORTED_MASK) == 0u) return 5;
+  if (st & (IDSCP_CTQ_STATUS_BUSY_MASK | IDSCP_CTQ_STATUS_DONE_MASK)) return 6;
+  if ((st & IDSCP_CTQ_STATUS_LEVEL_MASK) != 0u) return 7;
+  if ((st >> CTQ_STATUS_TO_PUSH_SHIFT) != 0u) return 8;
+  IDSCP_MBOX_AUX(0) = CTQ_ABORT_FLAG;
+  if (!wait_all(CTQ_MARK_B_DONE)) return 9;
+
+  /* Phase C: restart each hart from its own context. */
+  for (h = CTQ_FIRST_HART; h <= CTQ_LAST_HART; h++) {
+    if (!idscp_rc_restart_harts(1u << h, CTQ_LOAD_PC, MAX_POLLS)) return 10;
+    build_context(CTQ_SEED_C, h);
+    idscp_ctq_configure(1u << h, CTQ_CTX_WORDS, 1);
+    idscp_ctq_push_n(ctx, CTQ_CTX_WORDS);
+    if (!idscp_ctq_wait_done(MAX_POLLS)) return 11;
+    if (!wait_mark(h, CTQ_MARK_C_DONE)) return 12;
+  }
+  return 0;
+}

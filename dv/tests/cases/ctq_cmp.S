@@ -1,0 +1,219 @@
+/* ctq_cmp.S: start-up, context load and resume code of the context-queue test's compute
+ * program (compute harts 1..4, ctq_test.h).
+ * _start clears x1..x31, sets the stack of hart h at __stack_top - (h - 1) * 256, points
+ * mscratch at the hart's register save area and calls ctq_main(hart) (ctq_cmp.c), which waits
+ * for the hand-over interrupt. ctq_exit ends the hart like crt0_cmp.S with CMP_HARTS: the hart
+ * writes (verdict << 1) | 1 to its exit word; hart 1 then waits for every other hart's exit word
+ * and writes tohost.
+ * A context is loaded by popping 32 words from the fast page with x0-relative loads (the fast
+ * page is the top 2 KB): word 0 goes to mepc, words 1..31 to x1..x31, and mret jumps to it.
+ * ctq_irq_entry is the machine trap vector while the hart waits for the broadcast; it masks
+ * every interrupt (mie = 0) before the first pop, so the hand-over interrupt, which falls after
+ * the first pop, is not taken again. ctq_load_entry (the run-controller restart PC of the
+ * restart phase) first polls its fast-page CTQ_STATUS until the hart is a destination with a
+ * word available (a pop before the control core's CONFIG would be an error), then loads the
+ * context the same way. ctq_resume (the resume PC of every context) stores x1..x31 into the
+ * save area (x1 through mscratch) and calls ctq_resume_c(hart). */
+#include "idscp_regs.h"
+#include "ctq_test.h"
+
+#define CMP_EXIT_BASE 0x001008A0
+#define CTQ_STATUS_DEST_SHIFT 8
+
+  .option norvc
+  .section .text.start, "ax"
+  .globl _start
+_start:
+  li x1, 0
+  li x2, 0
+  li x3, 0
+  li x4, 0
+  li x5, 0
+  li x6, 0
+  li x7, 0
+  li x8, 0
+  li x9, 0
+  li x10, 0
+  li x11, 0
+  li x12, 0
+  li x13, 0
+  li x14, 0
+  li x15, 0
+  li x16, 0
+  li x17, 0
+  li x18, 0
+  li x19, 0
+  li x20, 0
+  li x21, 0
+  li x22, 0
+  li x23, 0
+  li x24, 0
+  li x25, 0
+  li x26, 0
+  li x27, 0
+  li x28, 0
+  li x29, 0
+  li x30, 0
+  li x31, 0
+  call ctq_setup
+  csrr a0, mhartid
+  call ctq_main
+  j ctq_exit
+
+/* Stack and save area of this hart; keeps a0 and ra. */
+ctq_setup:
+  csrr t0, mhartid
+  addi t1, t0, -1
+  slli t1, t1, 8
+  la sp, __stack_top
+  sub sp, sp, t1
+  slli t1, t0, CTQ_SAVE_BYTES_LOG2
+  la t2, ctq_save
+  add t1, t1, t2
+  csrw mscratch, t1
+  ret
+
+  .globl ctq_exit
+ctq_exit:
+  slli a0, a0, 1
+  ori a0, a0, 1
+  csrr t1, mhartid
+  li a1, CMP_EXIT_BASE
+  slli t2, t1, 2
+  add t2, a1, t2
+  sw a0, 0(t2)
+  li t3, 1
+  bne t1, t3, 3f
+  li t4, CTQ_HARTS
+  li t5, 2
+4:
+  srl t6, t4, t5
+  andi t6, t6, 1
+  beqz t6, 6f
+  slli t2, t5, 2
+  add t2, a1, t2
+5:
+  lw t6, 0(t2)
+  beqz t6, 5b
+  li t3, 1
+  beq t6, t3, 6f
+  bne a0, t3, 6f
+  mv a0, t6
+6:
+  addi t5, t5, 1
+  li t3, 8
+  bltu t5, t3, 4b
+  la a1, tohost
+  sw a0, 0(a1)
+3:
+  wfi
+  j 3b
+
+/* Machine trap vector while waiting for the broadcast (direct mode, 4-byte aligned). */
+  .align 2
+  .globl ctq_irq_entry
+ctq_irq_entry:
+  csrw mie, x0
+  j ctq_pop_context
+
+/* Pops word 0 into mepc and words 1..31 into x1..x31, then returns to word 0. */
+ctq_pop_context:
+  lw x31, IDSCP_FP_X0_CTQ_POP(x0)
+  csrw mepc, x31
+  lw x1, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x2, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x3, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x4, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x5, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x6, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x7, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x8, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x9, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x10, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x11, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x12, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x13, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x14, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x15, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x16, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x17, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x18, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x19, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x20, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x21, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x22, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x23, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x24, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x25, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x26, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x27, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x28, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x29, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x30, IDSCP_FP_X0_CTQ_POP(x0)
+  lw x31, IDSCP_FP_X0_CTQ_POP(x0)
+  mret
+
+/* Fixed addresses: CTQ_RESUME_PC (section start) and CTQ_LOAD_PC (+ 0x100). */
+  .section .resume, "ax"
+  .globl ctq_resume
+ctq_resume:
+  csrrw x1, mscratch, x1
+  sw x2, 8(x1)
+  sw x3, 12(x1)
+  sw x4, 16(x1)
+  sw x5, 20(x1)
+  sw x6, 24(x1)
+  sw x7, 28(x1)
+  sw x8, 32(x1)
+  sw x9, 36(x1)
+  sw x10, 40(x1)
+  sw x11, 44(x1)
+  sw x12, 48(x1)
+  sw x13, 52(x1)
+  sw x14, 56(x1)
+  sw x15, 60(x1)
+  sw x16, 64(x1)
+  sw x17, 68(x1)
+  sw x18, 72(x1)
+  sw x19, 76(x1)
+  sw x20, 80(x1)
+  sw x21, 84(x1)
+  sw x22, 88(x1)
+  sw x23, 92(x1)
+  sw x24, 96(x1)
+  sw x25, 100(x1)
+  sw x26, 104(x1)
+  sw x27, 108(x1)
+  sw x28, 112(x1)
+  sw x29, 116(x1)
+  sw x30, 120(x1)
+  sw x31, 124(x1)
+  csrr x2, mscratch
+  sw x2, 4(x1)
+  csrw mscratch, x1
+  call ctq_setup
+  csrr a0, mhartid
+  call ctq_resume_c
+  j ctq_exit
+
+  .org CTQ_LOAD_PC - CTQ_RESUME_PC
+  .globl ctq_load_entry
+ctq_load_entry:
+  call ctq_setup
+1:
+  lw t0, IDSCP_FP_X0_CTQ_STATUS(x0)
+  srli t1, t0, CTQ_STATUS_DEST_SHIFT
+  andi t1, t1, 1
+  beqz t1, 1b
+  andi t0, t0, 0xFF
+  beqz t0, 1b
+  j ctq_pop_context
+
+  .section .tohost, "aw", @progbits
+  .align 3
+  .globl tohost
+tohost:
+  .dword 0
+  .globl fromhost
+fromhost:
+  .dword 0

@@ -1,0 +1,25 @@
+/* link_cmp_ctq.ld: compute program of the context-queue test, from the ITCM. Code from ITCM
+ * offset 0x2000, the resume and context-load code at the fixed addresses of ctq_test.h
+ * (CTQ_RESUME_PC, CTQ_LOAD_PC = CTQ_RESUME_PC + 0x100), data and stacks in the DTCM below the
+ * mailbox page, tohost in the mailbox page. Main configuration only. */
+OUTPUT_ARCH(riscv)
+ENTRY(_start)
+MEMORY
+{
+  ITCM (rx) : ORIGIN = 0x00002000, LENGTH = 0x5000
+  RESUME (rx) : ORIGIN = 0x00007000, LENGTH = 0x1000
+  DTCM (rw) : ORIGIN = 0x00100000, LENGTH = 0x400
+  MBOX (rw) : ORIGIN = 0x00100880, LENGTH = 0x10
+}
+SECTIONS
+{
+  .text : { KEEP(*(.text.start)) *(.text .text.*) } > ITCM
+  .resume : { KEEP(*(.resume)) } > RESUME
+  .rodata : { *(.rodata .rodata.* .srodata .srodata.*) } > DTCM
+  .data : { *(.data .data.* .sdata .sdata.*) } > DTCM
+  .bss (NOLOAD) : { . = ALIGN(128); __bss_start = .; *(.bss .bss.* .sbss .sbss.* COMMON);
+                    . = ALIGN(4); __bss_end = .; } > DTCM
+  .tohost : { *(.tohost) } > MBOX
+  __stack_top = 0x00100800;
+  /DISCARD/ : { *(.comment) *(.riscv.attributes) *(.note*) *(.eh_frame*) }
+}

@@ -1,0 +1,116 @@
+// idscp_top_ctq_test: the context transfer queue at the top level (server-main, compute harts
+// 1..4 from the ITCM, firmware cc_ctq, program ctq_cmp; constants of ctq_test.h).
+// Checks:
+// * broadcast: the control core writes CONFIG (mask harts 1..4, 32 words, broadcast) and pushes
+//   32 words; each hart takes the hand-over interrupt (mip bit 16), pops the 32 words through its
+//   fast page with x0-relative loads (word 0 to mepc, words 1..31 to x1..x31) and returns to the
+//   resume PC, where every register must hold its word (checked by the hart);
+// * the customer's latency target: from the cycle the queue accepts the CONFIG write to the
+//   cycle the last of the four harts fetches the resume PC (its ITCM fetch request granted), at
+//   most 200 cycles (printed as "CTQ broadcast latency");
+// * abort mid-broadcast: hart 1 pops half of a second broadcast, then waits in a pop; the
+//   control core aborts; the waiting pop and every later pop of harts 2..4 take a load access
+//   fault with mtval = the pop address, CTQ_STATUS of harts 2..4 reads aborted and no
+//   destination, the control core's STATUS reads aborted, not busy, level 0; nothing hangs (the
+//   cycle watchdog of the base test);
+// * restart from a context: each hart is restarted by the run controller at the context-load
+//   entry, receives its own 32-word context and resumes with every register at its word;
+// * the retire streams of all five harts against the reference model (idscp_top_sys_sb: one
+//   hand-over interrupt, one access fault and one restart per compute hart).
+class idscp_top_ctq_test extends idscp_top_sys_test;
+
+  localparam longint unsigned LatencyTarget = 200;
+  localparam int unsigned FirstHart = 1;
+  localparam int unsigned LastHart = 4;
+
+  function new(string name, idscp_top_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual function void configure();
+    cc_prog = "cc_ctq";
+    cmp_prog = "ctq_cmp";
+    cmp_entry = CtqEntryPc;
+    hart_mask = CtqHarts;
+    max_cycles = 400000;
+  endfunction
+
+  task check_latency();
+    longint unsigned last = 0;
+    bit seen = 1'b1;
+    if (cfg_cycles.size() == 0) begin
+      idscp_report::error(name, "no CONFIG write reached the context queue");
+      return;
+    end
+    if (push_cycles.size() != 0) begin
+      longint unsigned gap_min = '1;
+      longint unsigned gap_max = 0;
+      for (int unsigned i = 1; i < push_cycles.size(); i++) begin
+        longint unsigned gap = push_cycles[i] - push_cycles[i-1];
+        if (gap < gap_min) gap_min = gap;
+        if (gap > gap_max) gap_max = gap;
+      end
+      $display("CTQ broadcast: %0d pushes, first at +%0d, last at +%0d, %0d to %0d cycles apart",
+               push_cycles.size(), push_cycles[0] - cfg_cycles[0],
+               push_cycles[push_cycles.size()-1] - cfg_cycles[0], gap_min, gap_max);
+    end
+    for (int unsigned h = FirstHart; h <= LastHart; h++) begin
+      if (handover_seen[h])
+        $display(
+            "hart %0d: hand-over interrupt at +%0d cycles", h, handover_cycle[h] - cfg_cycles[0]
+        );
+      if (!resume_fetch_seen[h]) begin
+        idscp_report::error(name, $sformatf(
+                            "hart %0d never fetched the resume PC 0x%08h", h, CtqResumePc));
+        seen = 1'b0;
+        continue;
+      end
+      $display("hart %0d: resume PC fetched %0d cycles after the CONFIG write", h,
+               resume_fetch_cycle[h] - cfg_cycles[0]);
+      if (resume_fetch_cycle[h] > last) last = resume_fetch_cycle[h];
+    end
+    if (!seen) return;
+    print_figure("CTQ broadcast latency (CONFIG accepted to the last hart's resume fetch)",
+                 last - cfg_cycles[0], "cycles");
+    void'(idscp_report::check(
+        last - cfg_cycles[0] <= LatencyTarget,
+        name,
+        $sformatf(
+            "CTQ broadcast latency %0d cycles above the target of %0d",
+            last - cfg_cycles[0],
+            LatencyTarget)
+    ));
+  endtask
+
+  function void check_adopted();
+    for (int unsigned h = FirstHart; h <= LastHart; h++) begin
+      void'(idscp_report::check(
+          sys_sb.irq_taken[h] == 1 && sys_sb.faults_adopted[h] == 1 && sys_sb.restarts[h] == 1,
+          name,
+          $sformatf(
+              "hart %0d: %0d interrupts, %0d access faults, %0d restarts; expected 1 each",
+              h,
+              sys_sb.irq_taken[h],
+              sys_sb.faults_adopted[h],
+              sys_sb.restarts[h])
+      ));
+    end
+    // Phase A, B and C CONFIG writes (one per hart in phase C).
+    void'(idscp_report::check(
+        cfg_cycles.size() == 2 + LastHart - FirstHart + 1,
+        name,
+        $sformatf(
+            "%0d CONFIG writes seen, expected %0d", cfg_cycles.size(), 2 + LastHart - FirstHart + 1)
+    ));
+  endfunction
+
+  virtual task body();
+    bit all_in;
+    reset_and_boot();
+    wait_verdicts(all_in);
+    check_results();
+    check_latency();
+    check_adopted();
+  endtask
+
+endclass

@@ -1,0 +1,209 @@
+// idscp_top_intc_test: the interrupt controller and timer at the top level (server-main;
+// firmware cc_intc, compute program intc_cmp on harts 1..4, common hart code intc_hart.c;
+// constants of intc_test.h). Every hart (target 0 = control core, 1..4 compute) enables the
+// sources it owns (s % 5), the control core sets priorities (1 + s % 7) and trigger types (edge
+// when s % 3 == 0). The interrupt agent drives the sources; each hart claims and completes its
+// sources in its handler and acknowledges each claim in the source's word; the probes of
+// tb_top_intc release a level source when they see its acknowledge. Checks:
+// * every source, triggered alone in a random order, is claimed exactly once, by its owner
+//   (acknowledge words and their order, observed at the TCM ports and read back at the end);
+// * bursts of three sources of one target raised together are claimed in priority order (the
+//   highest first, the lowest index on a tie);
+// * software interrupts (MSIP written by the SoC host through the AXI subordinate, then by the
+//   control core) and timer interrupts (each hart's MTIMECMP) on every hart; the harts check
+//   the time of their timer interrupt against their compare;
+// * the WFI wake latency of every hart from its timer and software interrupt lines to the
+//   retirement of the interrupt trap (printed, "WFI wake latency");
+// * the retire streams of all harts against the reference model (idscp_top_sys_sb applies
+//   each interrupt the design takes).
+class idscp_top_intc_test extends idscp_top_sys_test;
+
+  localparam int unsigned NumTargets = 5;
+  localparam int unsigned NumSources = 64;
+  localparam int unsigned PrioLevels = 7;
+  localparam int unsigned EdgeEvery = 3;
+  localparam int unsigned BurstSize = 3;
+  localparam int unsigned PulsePs = 4000;
+  localparam int unsigned AckTimeoutCycles = 20000;
+  localparam int unsigned ReadyTimeoutCycles = 100000;
+  localparam word_t MarkReady = 32'h31;
+  localparam int unsigned MsipOffset = 32'h200;
+
+  int unsigned expected_claims[NumSources];
+
+  function new(string name, idscp_top_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual function void configure();
+    cc_prog = "cc_intc";
+    cmp_prog = "intc_cmp";
+    cmp_entry = CmpEntryTcm;
+    hart_mask = IntcCmpHarts;
+    max_cycles = 2000000;
+  endfunction
+
+  static function int unsigned owner(int unsigned s);
+    return s % NumTargets;
+  endfunction
+  static function int unsigned prio(int unsigned s);
+    return 1 + s % PrioLevels;
+  endfunction
+  static function bit is_edge(int unsigned s);
+    return (s % EdgeEvery) == 0;
+  endfunction
+
+  task trigger(int unsigned s);
+    expected_claims[s]++;
+    if (is_edge(s)) begin
+      env.irq.pulse(s, PulsePs);
+    end else begin
+      level_active[s] = 1'b1;
+      env.irq.set_level(s, 1'b1);
+    end
+  endtask
+
+  // Waits until source s has n acknowledges; 0 after the time-out.
+  task wait_acks(int unsigned s, int unsigned n, output bit ok);
+    int unsigned c = 0;
+    while (ack_count[s] < n && c < AckTimeoutCycles) begin
+      env.wait_cycles(1);
+      c++;
+    end
+    ok = ack_count[s] >= n;
+  endtask
+
+  task wait_ready();
+    int unsigned c = 0;
+    bit ready = 1'b0;
+    while (!ready && c < ReadyTimeoutCycles) begin
+      ready = 1'b1;
+      for (int unsigned h = 0; h < NumTargets; h++) ready &= mark_value[h] == MarkReady;
+      env.wait_cycles(1);
+      c++;
+    end
+    if (!ready) idscp_report::fatal(name, "the harts did not all mark ready");
+  endtask
+
+  task singles();
+    int unsigned order[NumSources];
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    foreach (order[i]) begin
+      bit ok;
+      trigger(order[i]);
+      wait_acks(order[i], expected_claims[order[i]], ok);
+      void'(idscp_report::check(
+          ok, name, $sformatf("source %0d (target %0d) not acknowledged", order[i], owner(order[i]))
+      ));
+    end
+  endtask
+
+  // Three sources of target t raised in the same instant; the claims must follow the priority.
+  task burst(int unsigned t);
+    int unsigned srcs[$];
+    int unsigned want[$];
+    int unsigned first_log = ack_log_src.size();
+    for (int unsigned s = t; s < NumSources && srcs.size() < BurstSize; s += NumTargets)
+      srcs.push_back(s);
+    want = srcs;
+    want.sort() with (int'(PrioLevels - prio(item)) * NumSources + item);
+    foreach (srcs[i]) begin
+      automatic int unsigned s = srcs[i];
+      expected_claims[s]++;
+      if (!is_edge(s)) level_active[s] = 1'b1;
+    end
+    foreach (srcs[i]) begin
+      automatic int unsigned s = srcs[i];
+      fork
+        if (is_edge(s)) env.irq.pulse(s, PulsePs);
+        else env.irq.set_level(s, 1'b1);
+      join_none
+    end
+    foreach (srcs[i]) begin
+      bit ok;
+      wait_acks(srcs[i], expected_claims[srcs[i]], ok);
+      void'(idscp_report::check(ok, name, $sformatf("burst source %0d not acknowledged", srcs[i])));
+    end
+    for (int unsigned i = 0; i < want.size(); i++) begin
+      void'(idscp_report::check(
+          first_log + i < ack_log_src.size() && ack_log_src[first_log+i] == want[i],
+          name,
+          $sformatf(
+              "target %0d burst: claim %0d was source %0d, expected %0d (priority order)",
+              t,
+              i,
+              (first_log + i < ack_log_src.size()) ? ack_log_src[first_log+i] : -1,
+              want[i])
+      ));
+    end
+  endtask
+
+  task end_external_phase();
+    idscp_axi_pkg::axi_resp_e resp;
+    for (int unsigned h = 0; h < NumTargets; h++) begin
+      env.host.write32(idscp_regmap_pkg::TimerBase + MsipOffset + 4 * h, 32'h1, resp);
+      void'(idscp_report::check(
+          resp == idscp_axi_pkg::AXI_RESP_OKAY,
+          name,
+          $sformatf(
+              "MSIP write of hart %0d answered %0d", h, resp)
+      ));
+    end
+  endtask
+
+  task check_ack_words();
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      word_t v;
+      word_t want = (word_t'(owner(s)) << IntcAckTargetShift) | expected_claims[s];
+      read_word(IntcAckBase + 4 * s, v);
+      void'(idscp_report::check(
+          v == want,
+          name,
+          $sformatf(
+              "source %0d acknowledge word 0x%08h, expected 0x%08h", s, v, want)
+      ));
+      void'(idscp_report::check(
+          ack_foreign[s] == 0,
+          name,
+          $sformatf(
+              "source %0d acknowledged by %0d targets that do not own it", s, ack_foreign[s])
+      ));
+    end
+  endtask
+
+  function void print_wakeups();
+    for (int unsigned h = 0; h < NumTargets; h++) begin
+      void'(idscp_report::check(
+          wake_timer_seen[h] && wake_soft_seen[h],
+          name,
+          $sformatf(
+              "hart %0d: timer wake %0d, software wake %0d seen",
+              h,
+              wake_timer_seen[h],
+              wake_soft_seen[h])
+      ));
+      if (wake_timer_seen[h])
+        print_figure($sformatf("WFI wake latency hart %0d, timer (mtip to trap retire)", h),
+                     wake_timer[h], "cycles");
+      if (wake_soft_seen[h])
+        print_figure($sformatf("WFI wake latency hart %0d, software (msip to trap retire)", h),
+                     wake_soft[h], "cycles");
+    end
+  endfunction
+
+  virtual task body();
+    bit all_in;
+    foreach (expected_claims[s]) expected_claims[s] = 0;
+    reset_and_boot();
+    wait_ready();
+    singles();
+    for (int unsigned t = 0; t < NumTargets; t++) burst(t);
+    end_external_phase();
+    wait_verdicts(all_in);
+    check_results();
+    check_ack_words();
+    print_wakeups();
+  endtask
+
+endclass

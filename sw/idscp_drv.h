@@ -1,0 +1,224 @@
+/* idscp_drv.h: small driver of the Idaho-SCP register blocks for both cores (RV32EMC control
+ * core, RV32IMAC compute harts). No libc; register accesses are volatile 32-bit loads and
+ * stores. Single-register operations are static inline here; sequences live in idscp_drv.c,
+ * which every program that uses the driver links.
+ * Blocks of the private segment (run controller, watchdog, context queue, TCM configuration,
+ * segment table, error injection) are reached only by the control core; a compute hart uses
+ * the shared segment (interrupt controller target block of its own hart id, timer compare and
+ * software interrupt of its own hart, EMU reads) and its fast page. */
+#ifndef IDSCP_DRV_H
+#define IDSCP_DRV_H
+
+#include "idscp_regs.h"
+
+#define IDSCP_REG(base, off) IDSCP_MMIO32((base) + (off))
+
+/* ------------------------------------------------------------------ CSR access */
+#define IDSCP_CSR_READ(csr)                                 \
+  ({                                                        \
+    unsigned idscp_v_;                                      \
+    __asm__ volatile("csrr %0, " #csr : "=r"(idscp_v_));    \
+    idscp_v_;                                               \
+  })
+#define IDSCP_CSR_WRITE(csr, v) __asm__ volatile("csrw " #csr ", %0" : : "r"(v) : "memory")
+#define IDSCP_CSR_SET(csr, v) __asm__ volatile("csrs " #csr ", %0" : : "r"(v) : "memory")
+#define IDSCP_CSR_CLEAR(csr, v) __asm__ volatile("csrc " #csr ", %0" : : "r"(v) : "memory")
+
+static inline unsigned idscp_hart_id(void) { return IDSCP_CSR_READ(mhartid); }
+static inline void idscp_irq_global_enable(void) { IDSCP_CSR_SET(mstatus, IDSCP_MSTATUS_MIE_MASK); }
+static inline void idscp_irq_global_disable(void) {
+  IDSCP_CSR_CLEAR(mstatus, IDSCP_MSTATUS_MIE_MASK);
+}
+static inline void idscp_wfi(void) { __asm__ volatile("wfi" : : : "memory"); }
+static inline void idscp_fence(void) { __asm__ volatile("fence" : : : "memory"); }
+
+/* ------------------------------------------------------------------ error management unit */
+typedef struct {
+  unsigned status; /* raw B_STATUS */
+  unsigned addr;
+  unsigned syndrome;
+  unsigned valid;
+  unsigned sev;
+  unsigned src;
+  unsigned hart;
+  unsigned overflow;
+} idscp_err_record_t;
+
+static inline unsigned idscp_emu_summary(void) {
+  return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_SUMMARY);
+}
+static inline unsigned idscp_emu_status(unsigned bank) {
+  return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank));
+}
+/* Clears the record's valid bit and its overflow bit (W1C). */
+static inline void idscp_emu_clear(unsigned bank) {
+  IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank)) =
+      IDSCP_EMU_B_STATUS_VALID_MASK | IDSCP_EMU_B_STATUS_OVERFLOW_MASK;
+}
+static inline unsigned idscp_emu_ce_count(unsigned bank) {
+  return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_CE_COUNT(bank)) & IDSCP_EMU_B_CE_COUNT_MASK;
+}
+static inline void idscp_emu_set_ce_count(unsigned bank, unsigned count) {
+  IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_CE_COUNT(bank)) = count & IDSCP_EMU_B_CE_COUNT_MASK;
+}
+static inline void idscp_emu_set_threshold(unsigned bank, unsigned thresh) {
+  IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_CE_THRESH(bank)) = thresh & IDSCP_EMU_B_CE_THRESH_MASK;
+}
+/* ctrl: IDSCP_EMU_B_CTRL_*_MASK bits (record and threshold interrupt, uncorrected output). */
+static inline void idscp_emu_set_ctrl(unsigned bank, unsigned ctrl) {
+  IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_CTRL(bank)) = ctrl;
+}
+static inline unsigned idscp_emu_ctrl(unsigned bank) {
+  return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_CTRL(bank));
+}
+/* Reads bank's record into rec (status first, so that address and syndrome belong to it while
+ * no new event replaces the record). Returns the valid bit. */
+unsigned idscp_emu_read(unsigned bank, idscp_err_record_t *rec);
+
+/* ------------------------------------------------------------------ error injection */
+static inline unsigned idscp_inj_read(unsigned array) {
+  return IDSCP_REG(IDSCP_INJ_BASE, IDSCP_INJ_ENTRY(array));
+}
+/* Arms array's next write to flip codeword bit bit_a. */
+static inline void idscp_inj_arm(unsigned array, unsigned bit_a) {
+  IDSCP_REG(IDSCP_INJ_BASE, IDSCP_INJ_ENTRY(array)) =
+      IDSCP_INJ_ENTRY_ARMED_MASK | ((bit_a << IDSCP_INJ_ENTRY_BIT_A_SHIFT) &
+                                    IDSCP_INJ_ENTRY_BIT_A_MASK);
+}
+/* Arms array's next write to flip codeword bits bit_a and bit_b (double-bit error). */
+static inline void idscp_inj_arm2(unsigned array, unsigned bit_a, unsigned bit_b) {
+  IDSCP_REG(IDSCP_INJ_BASE, IDSCP_INJ_ENTRY(array)) =
+      IDSCP_INJ_ENTRY_ARMED_MASK | IDSCP_INJ_ENTRY_TWO_MASK |
+      ((bit_a << IDSCP_INJ_ENTRY_BIT_A_SHIFT) & IDSCP_INJ_ENTRY_BIT_A_MASK) |
+      ((bit_b << IDSCP_INJ_ENTRY_BIT_B_SHIFT) & IDSCP_INJ_ENTRY_BIT_B_MASK);
+}
+static inline void idscp_inj_disarm(unsigned array) {
+  IDSCP_REG(IDSCP_INJ_BASE, IDSCP_INJ_ENTRY(array)) = 0;
+}
+static inline unsigned idscp_inj_armed(unsigned array) {
+  return idscp_inj_read(array) & IDSCP_INJ_ENTRY_ARMED_MASK;
+}
+
+/* ------------------------------------------------------------------ context transfer queue */
+static inline unsigned idscp_ctq_config_value(unsigned mask, unsigned count, unsigned broadcast) {
+  return ((mask << IDSCP_CTQ_CONFIG_MASK_SHIFT) & IDSCP_CTQ_CONFIG_MASK_MASK) |
+         ((count << IDSCP_CTQ_CONFIG_COUNT_SHIFT) & IDSCP_CTQ_CONFIG_COUNT_MASK) |
+         (broadcast ? IDSCP_CTQ_CONFIG_BROADCAST_MASK : 0u);
+}
+/* Starts a transfer of count words to the harts of mask (bit h = hart h). */
+static inline void idscp_ctq_configure(unsigned mask, unsigned count, unsigned broadcast) {
+  IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_CONFIG) = idscp_ctq_config_value(mask, count, broadcast);
+}
+/* Pushes one word (the store waits while the queue is full). */
+static inline void idscp_ctq_push(unsigned word) {
+  IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_PUSH) = word;
+}
+static inline void idscp_ctq_abort(void) {
+  IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_CMD) = IDSCP_CTQ_CMD_ABORT_MASK;
+}
+static inline unsigned idscp_ctq_status(void) {
+  return IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_STATUS);
+}
+static inline unsigned idscp_ctq_level(void) {
+  return (idscp_ctq_status() & IDSCP_CTQ_STATUS_LEVEL_MASK) >> IDSCP_CTQ_STATUS_LEVEL_SHIFT;
+}
+/* Pushes n words of words[] (unrolled by four). */
+void idscp_ctq_push_n(const unsigned *words, unsigned n);
+/* Waits until the transfer is done (STATUS.done) or max_polls reads passed; returns done. */
+unsigned idscp_ctq_wait_done(unsigned max_polls);
+
+/* Compute-hart side: the fast page (top 2 KB, reachable from x0). */
+static inline unsigned idscp_fp_ctq_pop(void) {
+  unsigned v;
+  __asm__ volatile("lw %0, %1(x0)" : "=r"(v) : "i"(IDSCP_FP_X0_CTQ_POP) : "memory");
+  return v;
+}
+static inline unsigned idscp_fp_ctq_avail(void) {
+  unsigned v;
+  __asm__ volatile("lw %0, %1(x0)" : "=r"(v) : "i"(IDSCP_FP_X0_CTQ_STATUS) : "memory");
+  return v;
+}
+static inline void idscp_fp_heartbeat(void) {
+  __asm__ volatile("sw x0, %0(x0)" : : "i"(IDSCP_FP_X0_HEARTBEAT) : "memory");
+}
+
+/* ------------------------------------------------------------------ run controller */
+static inline void idscp_rc_set_restart_pc(unsigned hart, unsigned pc) {
+  IDSCP_REG(IDSCP_RC_BASE, IDSCP_RC_RESTART_PC(hart)) = pc;
+}
+static inline void idscp_rc_set_run(unsigned mask) {
+  IDSCP_REG(IDSCP_RC_BASE, IDSCP_RC_RUN) = mask;
+}
+static inline unsigned idscp_rc_run(void) { return IDSCP_REG(IDSCP_RC_BASE, IDSCP_RC_RUN); }
+/* Starts the restart sequence of the harts of mask (W1S). */
+static inline void idscp_rc_restart(unsigned mask) {
+  IDSCP_REG(IDSCP_RC_BASE, IDSCP_RC_RESTART) = mask;
+}
+static inline unsigned idscp_rc_event(void) { return IDSCP_REG(IDSCP_RC_BASE, IDSCP_RC_EVENT); }
+static inline void idscp_rc_clear_event(unsigned bits) {
+  IDSCP_REG(IDSCP_RC_BASE, IDSCP_RC_EVENT) = bits;
+}
+static inline unsigned idscp_rc_hart_status(unsigned hart) {
+  return IDSCP_REG(IDSCP_RC_BASE, IDSCP_RC_STATUS(hart));
+}
+/* Waits for the restart-done event of every hart of mask and clears those events; returns 1,
+ * or 0 after max_polls reads (or when a quiesce time-out of one of them is reported). */
+unsigned idscp_rc_wait_done(unsigned mask, unsigned max_polls);
+/* Restart PC, restart command and wait for done, for the harts of mask. */
+unsigned idscp_rc_restart_harts(unsigned mask, unsigned pc, unsigned max_polls);
+
+/* ------------------------------------------------------------------ watchdog */
+static inline void idscp_wdt_kick(void) { IDSCP_REG(IDSCP_WDT_BASE, IDSCP_WDT_KICK) = 0; }
+static inline unsigned idscp_wdt_status(void) {
+  return IDSCP_REG(IDSCP_WDT_BASE, IDSCP_WDT_STATUS);
+}
+static inline void idscp_wdt_clear_status(unsigned bits) {
+  IDSCP_REG(IDSCP_WDT_BASE, IDSCP_WDT_STATUS) = bits;
+}
+static inline unsigned idscp_wdt_flags(void) { return IDSCP_REG(IDSCP_WDT_BASE, IDSCP_WDT_FLAGS); }
+/* Limits (clk_aon cycles) and monitored harts; enable (and lock when lock is set) last. */
+void idscp_wdt_configure(unsigned stage1, unsigned stage2, unsigned monitor, unsigned lock);
+
+/* ------------------------------------------------------------------ interrupt controller */
+static inline void idscp_intc_set_prio(unsigned src, unsigned prio) {
+  IDSCP_REG(IDSCP_INTC_BASE, IDSCP_INTC_PRIO(src)) = prio & IDSCP_INTC_PRIO_PRIO_MASK;
+}
+void idscp_intc_set_edge(unsigned src, unsigned edge);
+void idscp_intc_enable(unsigned target, unsigned src);
+void idscp_intc_disable(unsigned target, unsigned src);
+static inline void idscp_intc_set_threshold(unsigned target, unsigned thresh) {
+  IDSCP_REG(IDSCP_INTC_BASE, IDSCP_INTC_T_THRESHOLD(target)) = thresh & IDSCP_INTC_T_THRESHOLD_MASK;
+}
+static inline void idscp_intc_set_enables(unsigned target, unsigned lo, unsigned hi) {
+  IDSCP_REG(IDSCP_INTC_BASE, IDSCP_INTC_T_ENABLE_LO(target)) = lo;
+  IDSCP_REG(IDSCP_INTC_BASE, IDSCP_INTC_T_ENABLE_HI(target)) = hi;
+}
+/* Claim: returns the raw claim word ([31] valid, [5:0] source). */
+static inline unsigned idscp_intc_claim(unsigned target) {
+  return IDSCP_REG(IDSCP_INTC_BASE, IDSCP_INTC_T_CLAIM(target));
+}
+static inline void idscp_intc_complete(unsigned target, unsigned src) {
+  IDSCP_REG(IDSCP_INTC_BASE, IDSCP_INTC_T_CLAIM(target)) = src & IDSCP_INTC_T_CLAIM_SRC_MASK;
+}
+static inline unsigned idscp_intc_pending(unsigned word) {
+  return IDSCP_REG(IDSCP_INTC_BASE, IDSCP_INTC_PENDING(word));
+}
+
+/* ------------------------------------------------------------------ timer */
+unsigned long long idscp_timer_mtime(void);
+/* Sets hart's compare so that the low word never passes the target while the high word is
+ * written (high word all ones first). */
+void idscp_timer_set_cmp(unsigned hart, unsigned long long cmp);
+static inline void idscp_timer_set_msip(unsigned hart, unsigned value) {
+  IDSCP_REG(IDSCP_TIMER_BASE, IDSCP_TIMER_MSIP(hart)) = value & IDSCP_TIMER_MSIP_MSIP_MASK;
+}
+
+/* ------------------------------------------------------------------ segment table */
+static inline void idscp_seg_set(unsigned seg, unsigned value) {
+  IDSCP_REG(IDSCP_SEG_BASE, IDSCP_SEG_ENTRY(seg)) = value;
+}
+static inline unsigned idscp_seg_get(unsigned seg) {
+  return IDSCP_REG(IDSCP_SEG_BASE, IDSCP_SEG_ENTRY(seg));
+}
+
+#endif

@@ -1,0 +1,282 @@
+/* idscp_regs.h: register map of the Idaho-SCP complex for software on either core.
+ * Block bases, register offsets (bytes from the block base), field masks and shifts, named as in
+ * the register chapter (doc/registers.rst); the numbers are those of rtl/pkg/idscp_regmap_pkg.sv
+ * and rtl/pkg/idscp_pkg.sv. Naming:
+ *   IDSCP_<BLOCK>_BASE                 block base address
+ *   IDSCP_<BLOCK>_<REG>                offset of a register (a macro of the index for arrays)
+ *   IDSCP_<BLOCK>_<REG>_<FIELD>_SHIFT  lowest bit of a field
+ *   IDSCP_<BLOCK>_<REG>_<FIELD>_MASK   mask of a field, in place
+ *   IDSCP_MMIO32(addr)                 the 32-bit register at an address
+ * Plain C preprocessor definitions only: usable from C and from assembly (no casts outside
+ * IDSCP_MMIO32). */
+#ifndef IDSCP_REGS_H
+#define IDSCP_REGS_H
+
+#define IDSCP_MMIO32(a) (*(volatile unsigned int *)(a))
+
+/* ------------------------------------------------------------------ address map */
+#define IDSCP_ITCM_BASE 0x00000000u
+#define IDSCP_DTCM_BASE 0x00100000u
+#define IDSCP_TCM_WINDOW_BYTES 0x00100000u
+#define IDSCP_SHARED_REG_BASE 0x00200000u
+#define IDSCP_PRIV_REG_BASE 0x00210000u
+#define IDSCP_AXIS_REG_BASE 0x00220000u
+#define IDSCP_FAST_PAGE_BASE 0xFFFFF800u
+#define IDSCP_SEGMENT_BYTES 0x10000000u
+#define IDSCP_NUM_SEGMENTS 16u
+#define IDSCP_MAX_CMP_HARTS 7u
+#define IDSCP_CTRL_HART_ID 0u
+
+/* Register blocks of the shared segment (all masters). */
+#define IDSCP_INTC_BASE (IDSCP_SHARED_REG_BASE + 0x0000u)
+#define IDSCP_TIMER_BASE (IDSCP_SHARED_REG_BASE + 0x1000u)
+#define IDSCP_EMU_BASE (IDSCP_SHARED_REG_BASE + 0x2000u)
+#define IDSCP_STATUS_BASE (IDSCP_SHARED_REG_BASE + 0x3000u)
+#define IDSCP_HEARTBEAT_BASE (IDSCP_SHARED_REG_BASE + 0x4000u)
+/* Register blocks of the private segment (control core only; read only for EXT and DBG). */
+#define IDSCP_RC_BASE (IDSCP_PRIV_REG_BASE + 0x0000u)
+#define IDSCP_WDT_BASE (IDSCP_PRIV_REG_BASE + 0x1000u)
+#define IDSCP_CTQ_BASE (IDSCP_PRIV_REG_BASE + 0x2000u)
+#define IDSCP_TCMCFG_BASE (IDSCP_PRIV_REG_BASE + 0x3000u)
+#define IDSCP_SEG_BASE (IDSCP_PRIV_REG_BASE + 0x4000u)
+#define IDSCP_INJ_BASE (IDSCP_PRIV_REG_BASE + 0x5000u)
+
+/* ------------------------------------------------------------------ interrupt controller */
+#define IDSCP_INTC_PRIO(s) (0x000u + 4u * (s))
+#define IDSCP_INTC_PRIO_PRIO_SHIFT 0
+#define IDSCP_INTC_PRIO_PRIO_MASK 0x7u
+#define IDSCP_INTC_PRIO_MAX 7u
+#define IDSCP_INTC_PENDING(w) (0x100u + 4u * (w))
+#define IDSCP_INTC_EDGE(w) (0x180u + 4u * (w))
+#define IDSCP_INTC_BUSERR 0x1C0u /* bit h: store bus error of hart h (W1C) */
+#define IDSCP_INTC_TARGET(t) (0x200u + 0x20u * (t))
+#define IDSCP_INTC_T_ENABLE_LO(t) (IDSCP_INTC_TARGET(t) + 0x00u)
+#define IDSCP_INTC_T_ENABLE_HI(t) (IDSCP_INTC_TARGET(t) + 0x04u)
+#define IDSCP_INTC_T_THRESHOLD(t) (IDSCP_INTC_TARGET(t) + 0x08u)
+#define IDSCP_INTC_T_THRESHOLD_MASK 0x7u
+#define IDSCP_INTC_T_CLAIM(t) (IDSCP_INTC_TARGET(t) + 0x0Cu)
+#define IDSCP_INTC_T_CLAIM_VALID_SHIFT 31
+#define IDSCP_INTC_T_CLAIM_VALID_MASK 0x80000000u
+#define IDSCP_INTC_T_CLAIM_SRC_SHIFT 0
+#define IDSCP_INTC_T_CLAIM_SRC_MASK 0x3Fu
+#define IDSCP_INTC_SOURCES_PER_WORD 32u
+
+/* ------------------------------------------------------------------ timer */
+#define IDSCP_TIMER_MTIME_LO 0x000u
+#define IDSCP_TIMER_MTIME_HI 0x004u
+#define IDSCP_TIMER_MTIMECMP_LO(h) (0x100u + 8u * (h))
+#define IDSCP_TIMER_MTIMECMP_HI(h) (0x104u + 8u * (h))
+#define IDSCP_TIMER_MSIP(h) (0x200u + 4u * (h))
+#define IDSCP_TIMER_MSIP_MSIP_MASK 0x1u
+
+/* ------------------------------------------------------------------ error management unit */
+#define IDSCP_EMU_BANK_STRIDE 0x40u
+#define IDSCP_EMU_B_STATUS(b) (0x00u + IDSCP_EMU_BANK_STRIDE * (b))
+#define IDSCP_EMU_B_ADDR(b) (0x04u + IDSCP_EMU_BANK_STRIDE * (b))
+#define IDSCP_EMU_B_SYNDROME(b) (0x08u + IDSCP_EMU_BANK_STRIDE * (b))
+#define IDSCP_EMU_B_CE_COUNT(b) (0x0Cu + IDSCP_EMU_BANK_STRIDE * (b))
+#define IDSCP_EMU_B_CE_THRESH(b) (0x10u + IDSCP_EMU_BANK_STRIDE * (b))
+#define IDSCP_EMU_B_CTRL(b) (0x14u + IDSCP_EMU_BANK_STRIDE * (b))
+#define IDSCP_EMU_SUMMARY 0x800u
+#define IDSCP_EMU_B_STATUS_VALID_SHIFT 0
+#define IDSCP_EMU_B_STATUS_VALID_MASK 0x1u
+#define IDSCP_EMU_B_STATUS_SEV_SHIFT 1
+#define IDSCP_EMU_B_STATUS_SEV_MASK 0x6u
+#define IDSCP_EMU_B_STATUS_SRC_SHIFT 4
+#define IDSCP_EMU_B_STATUS_SRC_MASK 0xF0u
+#define IDSCP_EMU_B_STATUS_HART_SHIFT 8
+#define IDSCP_EMU_B_STATUS_HART_MASK 0x700u
+#define IDSCP_EMU_B_STATUS_OVERFLOW_SHIFT 11
+#define IDSCP_EMU_B_STATUS_OVERFLOW_MASK 0x800u
+#define IDSCP_EMU_B_SYNDROME_MASK 0xFFFFu
+#define IDSCP_EMU_B_CE_COUNT_MASK 0xFFFFu
+#define IDSCP_EMU_B_CE_THRESH_MASK 0xFFFFu
+#define IDSCP_EMU_B_CTRL_REC_IE_MASK 0x1u  /* record interrupt enable */
+#define IDSCP_EMU_B_CTRL_THR_IE_MASK 0x2u  /* threshold interrupt enable */
+#define IDSCP_EMU_B_CTRL_UNC_OE_MASK 0x4u  /* drive the uncorrected output */
+#define IDSCP_EMU_B_CTRL_RESET 0x1u
+#define IDSCP_EMU_SUMMARY_VALID_SHIFT 0
+#define IDSCP_EMU_SUMMARY_VALID_MASK 0xFFu
+#define IDSCP_EMU_SUMMARY_THRESH_SHIFT 8
+#define IDSCP_EMU_SUMMARY_THRESH_MASK 0xFF00u
+#define IDSCP_EMU_MAX_BANKS 8u
+
+/* Severities (err_sev_e). */
+#define IDSCP_SEV_CORRECTED 0u
+#define IDSCP_SEV_DEFERRED 1u
+#define IDSCP_SEV_UNCORRECTED 2u
+#define IDSCP_SEV_FATAL 3u
+/* Error sources (err_src_e). */
+#define IDSCP_ERR_SRC_ITCM 0u
+#define IDSCP_ERR_SRC_DTCM 1u
+#define IDSCP_ERR_SRC_IC 2u
+#define IDSCP_ERR_SRC_DC 3u
+#define IDSCP_ERR_SRC_CMP_RF 4u
+#define IDSCP_ERR_SRC_CC_VOTER 5u
+#define IDSCP_ERR_SRC_CTQ_VOTER 6u
+#define IDSCP_ERR_SRC_AXI 7u
+#define IDSCP_ERR_SRC_FIREWALL 8u
+#define IDSCP_ERR_SRC_WDT 9u
+#define IDSCP_ERR_SRC_QUIESCE 10u
+#define IDSCP_ERR_SRC_AXIS 11u
+/* Record bank of each source in server-main (eight banks; Cfg.emu_bank_of_src). */
+#define IDSCP_EMU_BANK8_ITCM 0u
+#define IDSCP_EMU_BANK8_DTCM 1u
+#define IDSCP_EMU_BANK8_IC 2u
+#define IDSCP_EMU_BANK8_DC 3u
+#define IDSCP_EMU_BANK8_CMP_RF 4u
+#define IDSCP_EMU_BANK8_VOTER 5u
+#define IDSCP_EMU_BANK8_AXI 6u
+#define IDSCP_EMU_BANK8_SYSTEM 7u /* firewall, watchdog, quiesce time-out */
+/* Two banks (bring-up): the protected arrays, everything else. */
+#define IDSCP_EMU_BANK2_ARRAYS 0u
+#define IDSCP_EMU_BANK2_OTHER 1u
+
+/* ------------------------------------------------------------------ status and control */
+#define IDSCP_STATUS_TCM 0x000u
+#define IDSCP_STATUS_TCM_INIT_DONE_MASK 0x1u
+#define IDSCP_STATUS_IC_CTRL 0x010u
+#define IDSCP_STATUS_IC_CTRL_ENABLE_MASK 0x1u
+#define IDSCP_STATUS_IC_CTRL_INVALIDATE_MASK 0x2u
+#define IDSCP_STATUS_DC_CTRL 0x014u
+#define IDSCP_STATUS_DC_CTRL_ENABLE_MASK 0x1u
+#define IDSCP_STATUS_DC_CTRL_PREFETCH_MASK 0x2u
+#define IDSCP_STATUS_DC_CTRL_INVALIDATE_MASK 0x4u
+#define IDSCP_STATUS_VOTER 0x020u
+
+/* ------------------------------------------------------------------ heartbeat */
+#define IDSCP_HEARTBEAT_SET 0x000u
+#define IDSCP_HEARTBEAT_FLAGS 0x004u
+
+/* ------------------------------------------------------------------ run controller */
+#define IDSCP_RC_RUN 0x000u
+#define IDSCP_RC_RESTART 0x004u
+#define IDSCP_RC_QUIESCE_TIMEOUT 0x00Cu
+#define IDSCP_RC_QUIESCE_TIMEOUT_RESET 0x400u
+#define IDSCP_RC_EVENT 0x010u
+#define IDSCP_RC_EVENT_DONE_SHIFT 0   /* bit h: restart of hart h done */
+#define IDSCP_RC_EVENT_TIMEOUT_SHIFT 8 /* bit 8 + h: quiesce time-out of hart h */
+#define IDSCP_RC_RESTART_PC(h) (0x040u + 4u * (h))
+#define IDSCP_RC_STATUS(h) (0x080u + 4u * (h))
+#define IDSCP_RC_STATUS_RUNNING_MASK 0x01u
+#define IDSCP_RC_STATUS_SLEEPING_MASK 0x02u
+#define IDSCP_RC_STATUS_PARKED_MASK 0x04u
+#define IDSCP_RC_STATUS_QUIESCED_MASK 0x08u
+#define IDSCP_RC_STATUS_HALTED_MASK 0x10u
+#define IDSCP_RC_STATUS_RESTARTING_MASK 0x20u
+
+/* ------------------------------------------------------------------ watchdog (always-on) */
+#define IDSCP_WDT_CTRL 0x000u
+#define IDSCP_WDT_CTRL_ENABLE_MASK 0x1u
+#define IDSCP_WDT_CTRL_LOCK_MASK 0x2u
+#define IDSCP_WDT_KICK 0x004u
+#define IDSCP_WDT_STAGE1 0x008u
+#define IDSCP_WDT_STAGE1_RESET 0xFFFFu
+#define IDSCP_WDT_STAGE2 0x00Cu
+#define IDSCP_WDT_STAGE2_RESET 0xFFFFFu
+#define IDSCP_WDT_MONITOR 0x010u
+#define IDSCP_WDT_FLAGS 0x014u
+#define IDSCP_WDT_STATUS 0x018u
+#define IDSCP_WDT_STATUS_STAGE1_SHIFT 0 /* bit h: stage-1 time-out of hart h */
+#define IDSCP_WDT_STATUS_STAGE2_MASK 0x80000000u
+
+/* ------------------------------------------------------------------ context transfer queue */
+#define IDSCP_CTQ_CONFIG 0x000u
+#define IDSCP_CTQ_CONFIG_MASK_SHIFT 0
+#define IDSCP_CTQ_CONFIG_MASK_MASK 0xFFu
+#define IDSCP_CTQ_CONFIG_COUNT_SHIFT 8
+#define IDSCP_CTQ_CONFIG_COUNT_MASK 0xFFFF00u
+#define IDSCP_CTQ_CONFIG_BROADCAST_MASK 0x80000000u
+#define IDSCP_CTQ_PUSH 0x004u
+#define IDSCP_CTQ_CMD 0x008u
+#define IDSCP_CTQ_CMD_ABORT_MASK 0x1u
+#define IDSCP_CTQ_STATUS 0x00Cu
+#define IDSCP_CTQ_STATUS_LEVEL_SHIFT 0
+#define IDSCP_CTQ_STATUS_LEVEL_MASK 0xFFu
+#define IDSCP_CTQ_STATUS_BUSY_MASK 0x100u
+#define IDSCP_CTQ_STATUS_DONE_MASK 0x200u
+
+/* ------------------------------------------------------------------ TCM configuration */
+#define IDSCP_TCMCFG_PRIV_BASE 0x000u
+#define IDSCP_TCMCFG_PRIV_SIZE 0x004u
+#define IDSCP_TCMCFG_LOCK 0x008u
+#define IDSCP_TCMCFG_LOCK_LOCK_MASK 0x1u
+#define IDSCP_TCMCFG_STARVE 0x00Cu
+#define IDSCP_TCMCFG_STARVE_LIMIT_MASK 0xFFu
+#define IDSCP_TCMCFG_SCRUB 0x010u
+#define IDSCP_TCMCFG_SCRUB_ENABLE_MASK 0x1u
+#define IDSCP_TCMCFG_SCRUB_INTERVAL_SHIFT 16
+#define IDSCP_TCMCFG_SCRUB_INTERVAL_MASK 0xFFFF0000u
+#define IDSCP_TCMCFG_SCRUB_COUNT 0x014u /* corrected words written back (RO) */
+#define IDSCP_TCMCFG_SCRUB_POS 0x018u   /* next word the scrubber reads (RO) */
+
+/* ------------------------------------------------------------------ segment table */
+#define IDSCP_SEG_ENTRY(i) (0x000u + 4u * (i))
+#define IDSCP_SEG_ENTRY_AXI_BASE_SHIFT 0 /* AXI address bits [39:28] */
+#define IDSCP_SEG_ENTRY_AXI_BASE_MASK 0xFFFu
+#define IDSCP_SEG_ENTRY_CACHEABLE_MASK (1u << 16)
+#define IDSCP_SEG_ENTRY_DEVICE_MASK (1u << 17)
+#define IDSCP_SEG_ENTRY_CMP_ENABLE_MASK (1u << 18)
+#define IDSCP_SEG_TIMEOUT 0x100u
+#define IDSCP_SEG_TIMEOUT_MASK 0xFFFFFFu
+
+/* ------------------------------------------------------------------ error injection */
+#define IDSCP_INJ_ENTRY(k) (0x000u + 4u * (k))
+#define IDSCP_INJ_ENTRY_ARMED_MASK 0x1u
+#define IDSCP_INJ_ENTRY_TWO_MASK 0x2u
+#define IDSCP_INJ_ENTRY_BIT_A_SHIFT 2
+#define IDSCP_INJ_ENTRY_BIT_A_MASK 0xFCu
+#define IDSCP_INJ_ENTRY_BIT_B_SHIFT 8
+#define IDSCP_INJ_ENTRY_BIT_B_MASK 0x3F00u
+/* Protected arrays k (idscp_pkg::Inj*). */
+#define IDSCP_INJ_ITCM 0u
+#define IDSCP_INJ_DTCM0 1u
+#define IDSCP_INJ_DTCM1 2u
+#define IDSCP_INJ_IC_DATA 3u
+#define IDSCP_INJ_IC_TAG 4u
+#define IDSCP_INJ_DC_DATA 5u
+#define IDSCP_INJ_DC_TAG 6u
+#define IDSCP_INJ_CMP_RF(h) (7u + (h) - 1u) /* register file of compute hart h = 1..N */
+/* SECDED codewords of the TCMs: (39,32), data bits 0..31 then check bits 32..38. */
+#define IDSCP_SECDED_DATA_BITS 32u
+#define IDSCP_SECDED_CHECK_BITS 7u
+
+/* ------------------------------------------------------------------ AXI subordinate block */
+#define IDSCP_AXIS_BOOT_CTRL 0x000u
+#define IDSCP_AXIS_BOOT_CTRL_RELEASE_MASK 0x1u
+#define IDSCP_AXIS_BOOT_CTRL_HOLD_MASK 0x2u
+
+/* ------------------------------------------------------------------ hart fast page */
+#define IDSCP_FP_CTQ_POP 0x000u
+#define IDSCP_FP_CTQ_STATUS 0x004u
+#define IDSCP_FP_HEARTBEAT 0x008u
+/* Fast-page offsets as 12-bit signed immediates from x0 (the page is the top 2 KB). */
+#define IDSCP_FP_X0_CTQ_POP (-2048)
+#define IDSCP_FP_X0_CTQ_STATUS (-2044)
+#define IDSCP_FP_X0_HEARTBEAT (-2040)
+
+/* ------------------------------------------------------------------ CSRs */
+#define IDSCP_CSR_MVOTERR 0xFC0
+/* mip/mie bits. */
+#define IDSCP_MIP_MSIP_BIT 3
+#define IDSCP_MIP_MTIP_BIT 7
+#define IDSCP_MIP_MEIP_BIT 11
+#define IDSCP_MIP_LOCAL_BASE 16
+/* Local interrupts of the control core: mip bit 16 + index. */
+#define IDSCP_CC_LOCAL_EMU 0
+#define IDSCP_CC_LOCAL_CTQ_DONE 1
+#define IDSCP_CC_LOCAL_BUS_ERR 2
+#define IDSCP_CC_LOCAL_RUNCTL 3
+#define IDSCP_CC_LOCAL_WDT(h) (3 + (h)) /* watchdog time-out of hart h = 1..7 */
+/* Local interrupts of a compute hart. */
+#define IDSCP_CMP_LOCAL_CTQ 0
+#define IDSCP_CMP_LOCAL_BUS_ERR 1
+#define IDSCP_MIP_LOCAL(i) (1u << (IDSCP_MIP_LOCAL_BASE + (i)))
+/* mcause of an interrupt: bit 31 and the interrupt number. */
+#define IDSCP_MCAUSE_INTERRUPT_MASK 0x80000000u
+#define IDSCP_MCAUSE_CODE_MASK 0x1Fu
+#define IDSCP_CAUSE_LOAD_ACCESS 5u
+#define IDSCP_CAUSE_STORE_ACCESS 7u
+#define IDSCP_MSTATUS_MIE_MASK 0x8u
+
+#endif
