@@ -2,7 +2,7 @@
 # IDSCP_TOP selects the configuration: idscp_top (server-main) or idscp_top_bringup_min.
 IDSCP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # Any other top of lint/tops.txt (a unit) is synthesized from its own file lists with the generic
-# unit constraints (syn/unit.sdc, clock clk_i).
+# unit constraints (syn/unit.sdc, clock clk_i), the watchdog with syn/wdt.sdc.
 IDSCP_TOP ?= idscp_top_bringup_min
 IDSCP_LISTS := $(shell awk -v t=$(IDSCP_TOP) '$$1 == t { for (i = 2; i <= NF; i++) print $$i }' \
   $(IDSCP_ROOT)/lint/tops.txt)
@@ -17,7 +17,9 @@ export VERILOG_FILES = $(foreach l,$(IDSCP_LISTS),$(addprefix $(IDSCP_ROOT)/,\
   $(shell grep -v '^+' $(IDSCP_ROOT)/$(l))))
 export VERILOG_INCLUDE_DIRS = $(IDSCP_ROOT)/rtl/common
 export VERILOG_DEFINES = -D IDSCP_ASAP7_MACROS
-IDSCP_SDC := $(if $(filter idscp_top idscp_top_bringup_min,$(IDSCP_TOP)),idscp.sdc,unit.sdc)
+# The watchdog has both clocks: its own constraints (syn/wdt.sdc).
+IDSCP_SDC := $(if $(filter idscp_top idscp_top_bringup_min,$(IDSCP_TOP)),idscp.sdc,\
+  $(if $(filter idscp_wdt_top,$(IDSCP_TOP)),wdt.sdc,unit.sdc))
 export SDC_FILE = $(IDSCP_ROOT)/syn/$(IDSCP_SDC)
 
 export SYNTH_HDL_FRONTEND = slang
