@@ -8,6 +8,8 @@
 #   make elab                  Yosys elaboration of every top: no latch, loop, undriven or
 #                              multiply driven net; triplication of the control core survives
 #                              synthesis
+#   make formal                SymbiYosys proofs of the arbiters, the FIFO, the TCM port merge and
+#                              the AXI manager's table of timed-out IDs (dv/formal)
 #   make synth [SYNTH_TOP=t]   OpenROAD-flow-scripts synthesis and timing report (syn/synth.mk)
 #   make clean
 SHELL := /bin/bash
@@ -98,6 +100,8 @@ lint-structure:
 	exit $$fail
 
 include dv/tests/cases/programs.mk
+# make formal: SymbiYosys proofs of small control blocks (dv/formal).
+include dv/formal/formal.mk
 # make synth: synthesis and timing of one top (not part of make lint test elab).
 include syn/synth.mk
 

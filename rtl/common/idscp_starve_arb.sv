@@ -3,10 +3,12 @@
 // its grant is not consumed; it saturates at limit_i and clears when the requester is granted
 // with advance_i high or stops requesting. A requester whose count has reached limit_i is starved
 // and wins over every other requester (the lowest-index starved requester first); without a
-// starved requester the lowest-index requester wins. With a limit L >= N - 2 and the grant
-// consumed every cycle, a requester is granted at the latest L + N - 1 cycles after it starts
-// requesting. A smaller limit lets low-index starved requesters win repeatedly; a limit of zero
-// makes every waiting requester 1..N-1 starved at once (they then always rank above 0).
+// starved requester the lowest-index requester wins. With the grant consumed every cycle, a
+// requester 1..N-1 is granted at the latest L + N - 1 cycles after it starts requesting when the
+// limit L >= N - 2, and requester 0 within the same bound when L >= N - 1 (with L = N - 2 the
+// starved requesters can take every grant in turn). A smaller limit lets low-index starved
+// requesters win repeatedly; a limit of zero makes every waiting requester 1..N-1 starved at
+// once (they then always rank above 0).
 // Latency: grant is combinational from req_i and the counters; counters update on the edge.
 `include "idscp_assert.svh"
 

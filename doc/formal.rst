@@ -1,0 +1,343 @@
+===================================
+Formal proofs of control blocks
+===================================
+
+A few small control blocks are proved with SymbiYosys: the three arbiters and the FIFO of
+``rtl/common``, the TCM port multiplexer of ``rtl/top``, and the timed-out ID table of the AXI
+manager (``rtl/axi``). Every proof is unbounded: either k-induction (engine ``smtbmc``) or
+property-directed reachability (engine ``abc pdr``). Each parameter set is proved with both
+engines, except two sets of the ID table (see below). A bounded check alone, a timeout or an
+undecided induction never counts as a pass. The files are in
+``dv/formal`` (wrappers, ``.sby`` files, ``formal.mk``) and ``dv/unit/formal_<block>``
+(simulation benches of the same properties, run by ``make test``).
+
+.. contents::
+   :local:
+
+Method
+======
+
+Wrappers
+--------
+
+Each block has a wrapper ``dv/formal/<block>/idscp_fv_<block>.sv``. It instantiates the
+block unchanged and holds the reference models, the assumptions and the assertions. Every
+input of the wrapper is free: the solver chooses it in every cycle. Values that must stay fixed
+for a whole trace (the watched requester, the mode of the starvation check) are free inputs
+too, assumed equal to their value in the previous cycle. The proof therefore covers every
+choice.
+
+The properties are written once, with the macros of ``dv/formal/idscp_fv.svh``:
+
+* Under ``FORMAL`` (Yosys ``read_slang``), ``FV_ASSERT`` and ``FV_ASSUME`` become immediate
+  assertions and assumptions on the current values, checked in every step outside reset.
+  ``FV_RESET_FIRST`` assumes reset in the first step. Yosys proves only single-expression
+  properties, so a property over two cycles compares with a flop of the wrapper that holds the
+  previous value.
+* In simulation (Verilator), the same macros expand to the concurrent ``IDSCP_ASSERT`` and
+  ``IDSCP_ASSUME`` of ``rtl/common/idscp_assert.svh``. Each wrapper also states its two-cycle
+  properties in temporal form (``|=>``, ``$stable``, ``$past``), for simulation only.
+
+The proofs read the RTL with ``SYNTHESIS`` defined. The blocks' own concurrent assertions use
+``|->`` and ``disable iff``, and ``read_slang`` would leave them out without a warning. Each
+wrapper states those assertions again, in the form Yosys proves.
+
+Asynchronous resets are handled by SymbiYosys's default ``async2sync`` step. The reset input is
+free after the first step, so a reset can come at any time in a trace.
+
+Reference models and watched elements
+-------------------------------------
+
+* Counters, pointers and grants are compared with reference models in the wrapper. These
+  models follow the rules written in the block headers and use only port signals.
+* Bounds on waiting (round-robin fairness, starvation limit) are checked on a watched requester
+  ``watch_i``. It is a free index held for the whole trace, so every requester is covered.
+* FIFO order uses a watched slot. ``track_i`` (free) picks any one pushed word. The wrapper
+  stores that word's data and the number of words ahead of it, which is the count at the push
+  minus a pop in the same cycle. Each pop lowers this number. When it reaches zero, the word
+  must be at the head of the queue. Since the choice is free, every word of every trace is
+  covered.
+
+Induction lemmas
+----------------
+
+k-induction also needs invariants that relate the wrapper's state to the block's internal
+state. Examples are the pointer of the round-robin arbiter, the FIFO pointers and storage
+entries, and the hold state and response pipeline of the port multiplexer. The wrapper reads
+these internal signals through hierarchical references and asserts them as lemmas. They are
+proved like every other property. ``abc pdr`` needs no lemmas, but it proves them as well.
+
+Blocks and properties
+=====================
+
+idscp_prio_arb
+--------------
+
+Fixed priority, no state. The proof is one step for every request vector (k = 1). Parameter
+sets: N = 1, 4, 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``GntOneHot0``
+     - at most one grant
+   * - ``GntOnlyRequested``
+     - no grant to a requester that does not request
+   * - ``GntWhenRequested``
+     - a grant whenever some requester requests
+   * - ``GntLowest``
+     - the grant is the lowest-index request
+   * - ``IdxMatchesGnt``
+     - ``gnt_idx_o`` is the index of the grant, zero without a request
+
+idscp_rr_arb
+------------
+
+Parameter sets: N = 2, 3, 5 (3 and 5 are not powers of two, so the pointer has unused
+values). k = 12. Assumed: reset first; ``watch_i`` < N and held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``GntOneHot0``, ``GntOnlyRequested``, ``GntWhenRequested``, ``IdxMatchesGnt``
+     - grant shape (as for the fixed-priority arbiter)
+   * - ``GntFirstFromPtr``
+     - the grant is the first request at or after the reference pointer, wrapping around
+   * - ``PtrMatchesRef``
+     - the block's pointer equals the reference pointer and stays below N. After a consumed
+       grant (``advance_i`` with a request), the reference pointer moves to the requester after
+       the granted one.
+   * - ``FairBound``
+     - while ``watch_i`` requests and its own grant is not consumed, at most N - 1 grants of
+       other requesters are consumed. A requester that keeps requesting is therefore served
+       within N consumed grants.
+   * - ``FairServed``
+     - after N - 1 such grants, a still requesting ``watch_i`` holds the grant
+   * - ``FairInv`` (lemma)
+     - the count of grants to other requesters plus the distance from the pointer to
+       ``watch_i`` stays below N
+
+idscp_starve_arb
+----------------
+
+Parameter sets: (N, CntW) = (2, 2), (3, 2), (4, 3). k = 12. Assumed: reset first;
+``watch_i`` < N and held; ``bound_i`` held. All properties except the bound hold for any
+stimulus: any advance, and a limit that may change in any cycle. In the bound mode
+(``bound_i`` high), the wrapper assumes the conditions the header states for the bound: the
+grant is consumed in every cycle and ``limit_i`` is held. It also assumes
+``limit_i`` >= N - 2 for a watched requester 1..N-1, and ``limit_i`` >= N - 1 for requester 0
+(see the finding below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``GntOneHot0``, ``GntOnlyRequested``, ``GntWhenRequested``, ``IdxMatchesGnt``
+     - grant shape
+   * - ``GntExpected``
+     - the lowest-index starved requester when there is one, else the lowest-index request
+   * - ``CntMatchesRef``
+     - every wait counter equals a reference counter. The reference counts the cycles in which
+       a requester 1..N-1 requests and its grant is not consumed. It saturates at ``limit_i``
+       and clears when the grant is consumed or the request drops. Requester 0 never counts.
+   * - ``CntBounded``
+     - while ``limit_i`` is held, every counter is at most ``limit_i``
+   * - ``StarveBound``
+     - (bound mode) ``watch_i`` waits at most L + N - 2 cycles (L = ``limit_i``), so it is
+       granted at the latest in the (L + N - 1)-th cycle of its request. This is the documented
+       bound, and it is tight: L + N - 3 fails.
+   * - ``StarveServed``
+     - (bound mode) after L + N - 2 waiting cycles, ``watch_i`` holds the grant
+
+Finding (documentation). The header says: "With a limit L >= N - 2 and the grant consumed every
+cycle, a requester is granted at the latest L + N - 1 cycles after it starts requesting". This
+holds for requesters 1..N-1 but not for requester 0. At L = N - 2, the requesters 1..N-1 can
+take every grant. Counterexample for N = 3, L = 1: all three request and advance is high in
+every cycle. The grants go 1, 2, 1, 2, and so on: each of 1 and 2 is starved again one cycle
+after its grant. Requester 0 waits for ever. With L >= N - 1, requester 0 meets the same bound
+L + N - 2; the proof covers it under that assumption. The RTL is not changed. The header
+sentence should say "a requester 1..N-1", or should state L >= N - 1 for requester 0.
+
+idscp_fifo
+----------
+
+Parameter sets: (Width, Depth) = (1, 1), (4, 3), (8, 4). k = 8. Assumed: reset first.
+``flush_i``, both handshakes and the data are free, including a push into a full queue and a
+pop from an empty one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``CountMatchesRef``
+     - ``count_o`` equals the reference count, which stays within 0..Depth. The reference
+       count is the pushes minus the pops since the last reset or flush; a push is
+       ``in_valid_i && in_ready_o``, a pop is ``out_valid_o && out_ready_i``, and a flush drops
+       a push of the same cycle.
+   * - ``NoOverflow``
+     - ``in_ready_o`` is low exactly when the count is Depth, whatever ``out_ready_i`` is
+   * - ``NoUnderflow``
+     - ``out_valid_o`` is low exactly when the count is zero
+   * - ``PushPopHolds``
+     - a push and a pop in the same cycle leave the count unchanged
+   * - ``FlushEmpties``
+     - after a flush the queue is empty
+   * - ``OutHeld``
+     - a word offered and not taken is offered again, unchanged
+   * - ``OrderAhead``
+     - the watched word stays behind exactly the words that were in the queue when it was
+       pushed, minus those popped since
+   * - ``OrderData``
+     - when those words are gone, ``out_valid_o`` is high and ``out_data_o`` is the watched
+       word: it comes out after exactly the words pushed before it
+   * - ``PtrsInRange``, ``CountPtrs``, ``WatchedInMem`` (lemmas)
+     - pointers below Depth; write pointer = read pointer + count (mod Depth); the watched word
+       is in its storage entry
+
+idscp_tcm_port_mux
+------------------
+
+Parameter sets: NumPorts = 2, 3 (the value used in ``idscp_top``), 4. k = 10. Assumed: reset
+first; ``watch_i`` < NumPorts and held; requesters keep the valid/ready rule (a request that is
+not taken stays valid and unchanged); the TCM side answers every taken request exactly
+``TcmRspLatency`` cycles later and sends no other response (the contract in ``idscp_pkg``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``ReadyOneHot0``, ``ReadyOnlyValid``
+     - at most one requester is taken per cycle, and only a valid one
+   * - ``ReadyWhenOut``
+     - a requester is taken exactly when the merged request is taken
+   * - ``OutValid``
+     - the merged request is valid exactly when some requester is valid
+   * - ``OutForward``
+     - the merged request is the request of the port that holds the grant
+   * - ``OutHandshake``
+     - the merged request keeps the valid/ready rule
+   * - ``RspRoute``
+     - a response goes to exactly the requester taken ``TcmRspLatency`` cycles before, with the
+       payload of the merged port
+   * - ``FairBound``, ``FairServed``
+     - while ``watch_i`` is valid and not taken, at most NumPorts - 1 other requests are taken;
+       after that many, ``watch_i`` holds the grant
+   * - ``LockMatches``, ``PipeMatches``, ``FairInv``, ``FairHoldInv`` (lemmas)
+     - the hold state matches a stalled merged request; the response pipeline matches the taken
+       requests; the fairness count plus the pointer distance stays below NumPorts; once
+       ``watch_i`` has waited, a held grant lies between the pointer and ``watch_i``
+
+idscp_axim_xtab
+---------------
+
+Parameter sets: NumEntries = 1, 3, 8 (the manager uses one entry per transaction slot, 8 in
+both configurations). k = 6. The solver is bitwuzla: yices does not decide the induction step
+of the 8-entry table within the timeout. ``abc pdr`` decides only the 1-entry table within the
+timeout, because the IDs are data words. The 3- and 8-entry tables are therefore proved by
+k-induction alone. Assumed: reset first; the watched ID ``watch_id_i`` (any ID) is held; the
+caller keeps the table's contract, that is, it pushes only with ``room_o`` high and never
+pushes an ID that is already in the table. The block states this contract as its assertion
+``a_push_new``. A reference bit tracks whether the watched ID is in the table and in which
+direction; a reference count tracks the number of entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``SameIdWatched``
+     - ``same_id_o`` of a source presenting the watched ID is high exactly when the ID is in
+       the table
+   * - ``RHitWatched``, ``BHitWatched``
+     - an R beat or a B with the watched ID hits exactly when the ID is in the table with that
+       direction (read or write)
+   * - ``RHitOneHot0``, ``BHitOneHot0``, ``AllocOneHot0``
+     - at most one entry hits R, at most one hits B, and the allocation is one-hot0
+   * - ``IdUnique``
+     - an ID is in at most one valid entry
+   * - ``CountMatchesRef``
+     - the number of valid entries equals the reference count, at most NumEntries. The
+       reference count is the pushes minus the final responses (R with ``r_last_i``, or B)
+       that hit.
+   * - ``RoomMatches``
+     - ``room_o`` is high exactly when an entry is free
+   * - ``WatchedEntry`` (lemma)
+     - the reference bit and direction match the table
+
+Running
+=======
+
+``make formal`` runs every task of every ``dv/formal/<block>/<block>.sby``. There is one task
+per parameter set and engine: ``<set>_ind`` for k-induction, ``<set>_pdr`` for ``abc pdr``. The
+jobs run in ``build/formal/<block>_<task>/``. Each job ends with one line, ``PASS`` or ``FAIL``,
+and the summary goes to ``build/formal/results.txt``. A job passes only when all of these hold:
+
+* sby exits with PASS;
+* the task is in prove mode;
+* the log reports an unbounded proof ("successful proof by k-induction", or PASS from
+  ``abc pdr``).
+
+A failed or undecided proof, an sby error, a missing tool (``sby``, ``yosys``,
+``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla``, ``yosys-abc``) or a job that exceeds
+``FORMAL_TIMEOUT`` (300 s) fails the target. A counterexample is written to
+``build/formal/<job>/engine_0/trace*.vcd``. One job runs with
+``make formal FORMAL_JOBS=rr_arb.n3_ind``. The ``.sby`` files name their sources relative to
+the repository root, so sby runs from there. The scripts set ``TMPDIR=/tmp``, because ABC can
+hang on a long temporary path.
+
+The simulation benches ``dv/unit/formal_prio_arb``, ``formal_rr_arb``, ``formal_starve_arb``,
+``formal_fifo``, ``formal_tcm_port_mux`` and ``formal_axim_xtab`` instantiate the wrappers at
+the same parameter sets. They drive random stimulus that keeps the assumptions, with the fixed
+seed of ``make test``. The properties run there as concurrent assertions, next to the blocks'
+own assertions. Each bench checks that the worst cases were reached: the fairness and
+starvation bounds, a full FIFO, watched words delivered, stalls and responses of the
+multiplexer, a full ID table, and hits of the watched ID. Each bench ends with
+``TEST PASSED``. ``make test TESTS=formal`` runs all of them.
+
+Results
+=======
+
+All 34 jobs pass: 6 blocks with 3 parameter sets each, each set proved with both engines
+except the 3- and 8-entry ID tables (k-induction only). The whole ``make formal`` takes about
+90 s when run sequentially on a loaded 8-core machine. The longest jobs are ``abc pdr`` on
+``idscp_rr_arb`` N = 5 (about 16 s) and on ``idscp_tcm_port_mux`` NumPorts = 4 (about 21 s).
+Every other job takes 4 s or less. Each bench builds and runs in 10 s to 20 s.
+
+Each property set was checked against seeded faults in temporary copies of the RTL. Every fault
+below was found, either as a base-case counterexample or as a failing simulation bench:
+
+* a round-robin pointer that does not step past the grant;
+* a starvation counter that does not clear on a consumed grant;
+* a priority chain that grants several requesters;
+* a FIFO that writes storage on ``in_valid_i`` without ``in_ready_o``;
+* a read pointer that does not wrap at a depth that is not a power of two;
+* a port multiplexer without the hold state;
+* a response routed from the wrong pipeline stage;
+* an ID table that clears an entry on an R beat without ``r_last_i``;
+* an ID table that ignores the direction on an R lookup;
+* an ID table that allocates an entry that is in use.
+
+Dropping the assumption that a pushed ID is new makes ``IdUnique`` fail.
+
+A property made one step tighter also fails (fairness N - 2, starvation bound L + N - 3).
+
+Not covered
+===========
+
+* Only the listed parameter sets are proved. Other values of N, Depth or Width are covered only
+  by the simulation tests.
+* Structural claims of the headers are not proved: the FIFO's "no combinational path from any
+  input to any output", and the latency of the multiplexer beyond the properties above.
+* X propagation (the ``IDSCP_ASSERT_KNOWN`` checks) is not part of the proofs, which are
+  two-valued. These checks run in simulation only.
+* In ``rtl/axi``, only the timed-out ID table is proved. The transaction table
+  ``idscp_axim_txn`` is not proved: it holds the credit pool (free slot mask), the time-out
+  counters and the beat counters, and it is too large for this set. The segment table is not
+  proved either.

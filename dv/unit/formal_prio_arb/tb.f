@@ -1,0 +1,3 @@
++incdir+dv/formal
+dv/formal/prio_arb/idscp_fv_prio_arb.sv
+dv/unit/formal_prio_arb/tb_formal_prio_arb.sv
