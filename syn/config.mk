@@ -20,7 +20,7 @@ export VERILOG_DEFINES = -D IDSCP_ASAP7_MACROS
 # The watchdog has both clocks: its own constraints (syn/wdt.sdc).
 IDSCP_SDC := $(if $(filter idscp_top idscp_top_bringup_min,$(IDSCP_TOP)),idscp.sdc,\
   $(if $(filter idscp_wdt_top,$(IDSCP_TOP)),wdt.sdc,unit.sdc))
-export SDC_FILE = $(IDSCP_ROOT)/syn/$(IDSCP_SDC)
+export SDC_FILE = $(IDSCP_ROOT)/syn/$(strip $(IDSCP_SDC))
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
