@@ -1,0 +1,4 @@
++incdir+dv/base
++incdir+dv/unit/wdt
+dv/unit/wdt/idscp_wdt_tb_pkg.sv
+dv/unit/wdt/tb_wdt.sv
