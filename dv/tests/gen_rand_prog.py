@@ -32,9 +32,30 @@ one instruction in seven is emitted with compression off, so both forms of each 
               like the boot firmware; with --boot-entry it first starts compute hart 1 there and,
               after its own stream, waits for the hart's done word and checks its result word.
               Ends with its register signature and the control-core verdict (1 = pass).
+              --start-harts MASK starts every hart of the mask (default hart 1) and waits for
+              each; --intc also programs random source priorities and edge modes in the
+              interrupt controller and raises the software interrupts of the started harts.
+  --harts N   (with --isa cmp) one program for compute harts 1..N at once, code in external
+              memory: a dispatch on mhartid, then one random stream per hart (seed 16 * seed +
+              hart) with its own DTCM block below the mailbox page, external and device windows
+              and code buffers, and the shared constant table; each hart ends with its signature,
+              result and done words, its exit word and tohost. Every SC is followed by a store of
+              its data and a constant into its destination (see lrsc()).
+              --traps adds trapping instructions (each kind once per pass, then at random):
+              ECALL, EBREAK, illegal encodings, misaligned loads, stores, AMOs and LR, loads and
+              stores to a hole, loads from the AXI error ranges the test configures
+              (ERR_LOAD_ADDRS) and a jump into a hole, with a handler that logs mcause and mtval
+              and continues; mtvec and mscratch are the handler's. --irq enables external,
+              timer and software interrupts with a handler that restores every register and
+              mscratch; the stream then reads only CSRs that no interrupt changes.
+  --sc-sync   (compute) each SC is followed by a store of its data to its word and a constant
+              into its destination, so that an SC whose outcome differs between the design and
+              the instruction-set simulator (reservation dropped at the simulator's scheduling
+              quantum, or by an interrupt) leaves the same state; always on with --harts.
 
 Usage: gen_rand_prog.py --isa cmp|cc --seed N [--code itcm|ext] [--slots N] [--passes N]
-                        [--boot-entry ADDR] [--exclude KINDS] -o FILE.S
+                        [--boot-entry ADDR] [--start-harts MASK] [--intc] [--exclude KINDS]
+                        [--sc-sync] [--harts N [--traps] [--irq]] -o FILE.S
 The stream of --slots random slots (default 1500 compute, 220 control core: the firmware must
 fit its 4 KB ITCM area) runs --passes times (default 3 and 5), the second and later passes with
 warm caches and predictors. --exclude leaves out kinds of slots (amo, lrsc, patch, trap) or
@@ -64,6 +85,33 @@ HOLE_ADDR = 0x00300000  # no block decodes it: access fault
 
 AREA = 256  # bytes of each random data area
 
+# Multi-hart compute programs (--harts): per-hart DTCM blocks from MT_DTCM (below the mailbox
+# page; bring-up has 4 KB of DTCM), external data windows from MT_EXT, code buffers from MT_PATCH.
+MT_DTCM = 0x00100000
+MT_AREA = 0x200
+MT_DATA = 128  # bytes of the hart's random DTCM data area
+MT_SCRATCH = 64  # bytes of the hart's stack scratch area
+MT_EXT = 0x80080000
+MT_PATCH = 0x80088000
+MT_EXIT = MBOX_BASE + 0xA0  # exit word of hart h: + 4 * h
+# Interrupt controller and timer (shared segment), register chapter.
+INTC_BASE = 0x00200000
+INTC_PRIO = INTC_BASE + 0x000  # + 4 * source
+INTC_EDGE = INTC_BASE + 0x180  # + 4 * word
+INTC_TARGET = INTC_BASE + 0x200  # + 0x20 * target: ENABLE_LO, ENABLE_HI, THRESHOLD, CLAIM
+TIMER_BASE = 0x00201000
+TIMER_MTIME = TIMER_BASE + 0x000
+TIMER_MTIMECMP = TIMER_BASE + 0x100  # + 8 * hart: LO, HI
+TIMER_MSIP = TIMER_BASE + 0x200  # + 4 * hart
+MIE_MSIE = 1 << 3
+MIE_MTIE = 1 << 7
+MIE_MEIE = 1 << 11
+# Load error ranges that the test configures in the AXI memory (and the reference model):
+# SLVERR, DECERR and RUSER poison on cacheable lines, SLVERR on a device word. They lie outside
+# the instruction-set simulator's memory, which therefore faults on the same loads.
+ERR_LOAD_ADDRS = [0x80200000, 0x80201000, 0x80202000, 0x90010000]
+ERR_RANGE_BYTES = 0x100
+
 
 class Layout:
     """Data areas of one core (each AREA bytes unless stated)."""
@@ -81,6 +129,8 @@ class Layout:
             self.dtcm = 0x00100A00
             self.sig = 0x00100B00  # x3 + 0x100
             self.traplog = 0x00100BC0  # x3 + 0x1C0: last mcause, mtval, count
+            self.save = 0x00100BD0  # interrupt save area (--intc)
+            self.irqlog = 0x00100BE0  # counts MEI, MTI, MSI, spurious claims (--intc)
             self.passcnt = 0x00100BF0
             self.stack = 0x00100F80
             self.ext = [0x80020000]  # uncached for the control core
@@ -88,8 +138,41 @@ class Layout:
             self.patch = None  # in the ITCM image (label patch_buf)
 
 
+class HartLayout:
+    """Data areas of compute hart h of a multi-hart program (--harts): a MT_AREA-byte DTCM block
+    per hart below the mailbox page, and external and device windows of their own. Offsets in
+    the DTCM block: data (MT_DATA bytes), register signature, CSR signature, trap log, interrupt
+    save area, pass counter, call frames below sp, scratch [sp, sp + MT_SCRATCH)."""
+
+    def __init__(self, h):
+        base = MT_DTCM + MT_AREA * (h - 1)
+        self.dtcm = base
+        self.sig = base + 0x080  # x3 + 0x80 (x0 slot unused), CSRs at + 0x80 + 128
+        self.traplog = base + 0x120  # last mcause, mtval, exception count
+        self.irqlog = base + 0x12C  # counts MEI, MTI, MSI, spurious claims; last source
+        self.save = base + 0x140  # interrupt and trap handler save area (8 words)
+        self.passcnt = base + 0x160
+        self.stack = base + 0x1C0  # frames down to + 0x180, scratch up to + 0x200
+        self.ext = [MT_EXT + 0x2000 * k + 0x400 * (h - 1) for k in range(3)]
+        self.dev = 0x90000000 + 0x100 * (h - 1)
+        self.patch = MT_PATCH + 0x100 * (h - 1)
+
+
 class Gen:
-    def __init__(self, isa, seed, code, slots, passes, boot_entry, exclude=()):
+    def __init__(self, isa, seed, code, slots, passes, boot_entry, exclude=(), hart=None,
+                 traps=False, irq=False, sc_sync=False, start_harts=0x2, intc=False):
+        # hart: compute hart of one stream of a multi-hart program (labels prefixed h<n>_,
+        # data areas of HartLayout); traps: compute trap slots and handler; irq: interrupts
+        # enabled with a transparent handler; sc_sync: every SC is followed by a store of its
+        # data and a constant into its destination (see lrsc()); start_harts, intc: control
+        # core, harts to start and interrupt-controller set-up.
+        self.hart = hart
+        self.pfx = "" if hart is None else "h%d_" % hart
+        self.traps = traps
+        self.irq = irq
+        self.sc_sync = sc_sync
+        self.start_harts = start_harts
+        self.intc = intc
         self.exclude = set(exclude)
         self.isa = isa
         self.passes = passes
@@ -99,7 +182,9 @@ class Gen:
         self.code = code
         self.slots = slots
         self.boot_entry = boot_entry
-        self.lay = Layout(isa)
+        self.lay = Layout(isa) if hart is None else HartLayout(hart)
+        self.area = AREA if hart is None else MT_DATA
+        self.scratch = 128 if hart is None else MT_SCRATCH
         self.out = []
         self.nlabel = 0
         self.in_func = False
@@ -135,7 +220,7 @@ class Gen:
 
     def new_label(self):
         self.nlabel += 1
-        return "L%d" % self.nlabel
+        return "%sL%d" % (self.pfx, self.nlabel)
 
     def comment(self, s):
         self.out.append("  # " + s)
@@ -244,13 +329,13 @@ class Gen:
         k = self.r.randrange(100)
         if self.cmp:
             if k < 40:
-                return 3, AREA
+                return 3, self.area
             if k < 80:
                 return self.r.choice(self.ext_base), AREA
             if k < 86:
                 return 6, 64
             if k < 92 or store:
-                return (2, 128) if not self.in_func else (3, AREA)
+                return (2, self.scratch) if not self.in_func else (3, self.area)
             return 7, AREA  # constant table (loads only)
         if k < 45:
             return 3, AREA
@@ -305,7 +390,7 @@ class Gen:
     def store_load(self):
         """A store and a load of the same word, with full or partial overlap."""
         b = self.r.choice([3] + self.ext_base)
-        word = 4 * self.r.randrange(AREA // 4)
+        word = 4 * self.r.randrange((self.area if b == 3 else AREA) // 4)
         sop, sn = self.r.choice([("sb", 1), ("sh", 2), ("sw", 4)])
         lop, ln = self.r.choice([("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4)])
         self.emit("%s %s, %d(%s)" % (sop, self.x(self.rs()), word + self.r.randrange(0, 4, sn),
@@ -346,13 +431,26 @@ class Gen:
             ro = ["misa", "mhartid", "mie", "mvendorid", "mimpid", "mstatus"] + rw
             if "mtvec" in self.exclude:
                 rw.remove("mtvec")
+            if self.traps or self.irq:
+                # The trap handler owns mtvec and mscratch (its save-area pointer).
+                rw = ["mepc", "mcause", "mtval"]
+            if self.irq:
+                # An interrupt, taken at the design's time, changes mepc, mcause, mtval,
+                # mstatus.MPIE and (handler) mie: the instruction-set simulator, which takes no
+                # interrupt, keeps other values. The stream only reads CSRs that no interrupt
+                # changes.
+                rw = []
+                ro = ["misa", "mhartid", "mvendorid", "mimpid", "mtvec", "mscratch"]
         else:
             rw = ["mscratch", "mepc", "mcause", "mtval", "mcounteren", "pmpaddr0", "pmpaddr1",
                   "pmpaddr2", "pmpaddr3"]
             ro = ["misa", "mhartid", "mie", "mvendorid", "marchid", "mimpid", "mstatus", "mtvec",
                   "pmpcfg0", "minstret", "minstreth", "mcycle", "0xfc0"] + rw
+            if self.intc:
+                # mscratch holds the interrupt save-area pointer.
+                rw.remove("mscratch")
         k = self.r.randrange(10)
-        if k < 4:
+        if k < 4 or (self.irq and self.cmp):
             self.emit("csrr %s, %s" % (self.x(self.rd()), self.r.choice(ro)))
         elif k < 7:
             op = self.r.choice(["csrrw", "csrrs", "csrrc"])
@@ -475,9 +573,9 @@ class Gen:
     def call(self):
         k = self.r.randrange(10)
         if k < 5:
-            f = "f%d" % self.r.randrange(self.nleaf)
+            f = "%sf%d" % (self.pfx, self.r.randrange(self.nleaf))
         else:
-            f = "g%d" % self.r.randrange(1, self.nchain + 1)
+            f = "%sg%d" % (self.pfx, self.r.randrange(1, self.nchain + 1))
         m = self.r.randrange(4)
         if m == 0:
             self.emit("call %s" % f)
@@ -490,7 +588,7 @@ class Gen:
     def leaf_function(self, i):
         if self.chance(0.5):
             self.raw(".balign 4")
-        self.label("f%d" % i)
+        self.label("%sf%d" % (self.pfx, i))
         self.in_func = True
         for _ in range(self.r.randrange(1, 7)):
             if self.chance(0.15):
@@ -511,13 +609,14 @@ class Gen:
 
     def chain_function(self, i):
         """g<i> calls g<i-1> (g1 calls a leaf), saving ra on the stack: g4 nests five deep."""
-        self.label("g%d" % i)
+        self.label("%sg%d" % (self.pfx, i))
         self.in_func = True
         self.emit("addi sp, sp, -16")
         self.emit("sw ra, 12(sp)")
         for _ in range(self.r.randrange(0, 3)):
             self.straight()
-        callee = "g%d" % (i - 1) if i > 1 else "f%d" % self.r.randrange(self.nleaf)
+        callee = (("%sg%d" % (self.pfx, i - 1)) if i > 1 else
+                  ("%sf%d" % (self.pfx, self.r.randrange(self.nleaf))))
         self.emit("jal %s" % callee)
         for _ in range(self.r.randrange(0, 3)):
             self.straight()
@@ -531,14 +630,14 @@ class Gen:
         op = self.r.choice(["amoswap", "amoadd", "amoxor", "amoand", "amoor", "amomin", "amomax",
                             "amominu", "amomaxu"])
         order = self.r.choice(["", "", ".aq", ".rl", ".aqrl"])
-        self.emit("addi x5, x3, %d" % (4 * self.r.randrange(AREA // 4)))
+        self.emit("addi x5, x3, %d" % (4 * self.r.randrange(self.area // 4)))
         self.emit("%s.w%s %s, %s, (x5)" % (op, order, self.x(self.rd()), self.x(self.rs())))
         if self.chance(0.3):
             self.emit("lw %s, 0(x5)" % self.x(self.rd()))
 
     def lrsc(self):
         """LR then SC of the same word (succeeds), of another word or without LR (fails)."""
-        self.emit("addi x5, x3, %d" % (4 * self.r.randrange(AREA // 4 - 1)))
+        self.emit("addi x5, x3, %d" % (4 * self.r.randrange(self.area // 4 - 1)))
         k = self.r.randrange(4)
         if k < 3:
             self.emit("lr.w%s %s, (x5)" % (self.r.choice(["", ".aq", ".aqrl"]),
@@ -547,8 +646,20 @@ class Gen:
                 self.alu_rr()
             if k == 1:
                 self.emit("addi x5, x5, 4")
-        self.emit("sc.w%s %s, %s, (x5)" % (self.r.choice(["", ".rl", ".aqrl"]),
-                                           self.x(self.r.choice(self.pool)), self.x(self.rs())))
+        order = self.r.choice(["", ".rl", ".aqrl"])
+        d = self.r.choice(self.pool)
+        src = self.rs()
+        if self.sc_sync and src == d:
+            d = self.pool[(self.pool.index(d) + 1) % len(self.pool)]
+        self.emit("sc.w%s %s, %s, (x5)" % (order, self.x(d), self.x(src)))
+        if self.sc_sync:
+            # The instruction-set simulator drops a reservation at the end of its scheduling
+            # quantum, and the design drops it on an interrupt that the simulator does not take:
+            # an SC may succeed in one and fail in the other. The store of the SC's data and
+            # the constant destination make both states equal again after the SC. They draw no
+            # random number (raw()), so the rest of the program is the one without --sc-sync.
+            self.raw("sw %s, 0(x5)" % self.x(src))
+            self.raw("li %s, 0" % self.x(d))
 
     # ------------------------------------------------------------------------- patched code
     @staticmethod
@@ -643,6 +754,276 @@ class Gen:
             self.li(5, HOLE_ADDR + 4 * self.r.randrange(64))
             self.emit("lw %s, 0(x5)" % self.x(self.rd()))
 
+    # ------------------------------------------------------------------------- compute traps
+    CMP_TRAP_KINDS = 13
+
+    def cmp_trap(self, kind=None):
+        """One instruction that traps on a compute hart (and in the instruction-set simulator):
+        ECALL, EBREAK, illegal encodings, misaligned loads, stores, AMOs and LR, loads and
+        stores to a hole, loads from the AXI error ranges, a jump into a hole. The handler logs
+        mcause and mtval and returns past the instruction (after the jump: to the link x1)."""
+        k = kind
+        if k is None:
+            k = self.r.randrange(self.CMP_TRAP_KINDS if not self.in_func else
+                                 self.CMP_TRAP_KINDS - 1)
+        area = self.area
+        if k == 0:
+            self.raw("ecall")
+        elif k == 1:
+            self.emit("ebreak")
+        elif k == 2:
+            self.raw(".2byte 0x0000  # reserved (illegal) RVC encoding")
+        elif k == 3:
+            self.raw(".4byte 0x%08x  # custom-0 opcode: no such extension" % (
+                0x0B | (self.r.choice(self.pool) << 7)))
+        elif k == 4:
+            self.raw(".4byte 0x00000053  # fadd.s: no F extension")
+        elif k == 5:
+            src = self.r.choice(self.pool)
+            self.raw(".4byte 0x%08x  # csrrw x0, mhartid, x%d: read-only CSR" % (
+                (0xF14 << 20) | (src << 15) | (1 << 12) | 0x73, src))
+        elif k == 6:
+            op, n = self.r.choice([("lh", 2), ("lhu", 2), ("lw", 4)])
+            self.emit("%s %s, %d(x3)" % (op, self.x(self.rd()),
+                                        self.r.randrange(0, area, n) + self.r.randrange(1, n)))
+        elif k == 7:
+            op, n = self.r.choice([("sh", 2), ("sw", 4)])
+            self.emit("%s %s, %d(x3)" % (op, self.x(self.rs()),
+                                        self.r.randrange(0, area, n) + self.r.randrange(1, n)))
+        elif k == 8:
+            self.emit("addi x5, x3, %d" % (4 * self.r.randrange(area // 4 - 1) +
+                                           self.r.randrange(1, 4)))
+            if self.chance(0.3):
+                self.emit("lr.w %s, (x5)" % self.x(self.r.choice(self.pool)))
+            else:
+                op = self.r.choice(["amoswap", "amoadd", "amoor", "amomaxu", "sc"])
+                self.emit("%s.w %s, %s, (x5)" % (op, self.x(self.rd()), self.x(self.rs())))
+        elif k == 9:
+            self.li(5, HOLE_ADDR + 4 * self.r.randrange(64))
+            op = self.r.choice(["lb", "lhu", "lw"])
+            self.emit("%s %s, 0(x5)" % (op, self.x(self.rd())))
+        elif k == 10:
+            self.li(5, HOLE_ADDR + 4 * self.r.randrange(64))
+            op = self.r.choice(["sb", "sh", "sw"])
+            self.emit("%s %s, 0(x5)" % (op, self.x(self.rs())))
+        elif k == 11:
+            self.li(5, self.r.choice(ERR_LOAD_ADDRS) + 4 * self.r.randrange(ERR_RANGE_BYTES // 4))
+            op = self.r.choice(["lbu", "lh", "lw", "lw"])
+            self.emit("%s %s, 0(x5)" % (op, self.x(self.rd())))
+        else:
+            # Outside functions only: x1 holds no return address there.
+            self.li(5, HOLE_ADDR + 4 * self.r.randrange(64))
+            self.emit("jalr x1, 0(x5)")
+
+    def msip_raise(self):
+        """Software interrupt: a compute hart raises its own MSIP, the control core that of a
+        started compute hart."""
+        if self.cmp:
+            h = self.hart
+        else:
+            h = 0 if self.chance(0.4) else self.r.choice(
+                [i for i in range(1, 8) if (self.start_harts >> i) & 1])
+        self.li(5, TIMER_MSIP + 4 * h)
+        t = 6 if not self.cmp else self.r.choice(self.pool)
+        self.li(t, 1)
+        self.emit("sw %s, 0(x5)" % self.x(t))
+
+    def trap_init(self):
+        """mtvec to the hart's handler, mscratch to its DTCM block, trap and interrupt logs 0."""
+        lay = self.lay
+        self.comment("trap handler, its save-area pointer in mscratch, logs cleared")
+        self.emit("la x5, %strap_handler" % self.pfx)
+        self.emit("csrw mtvec, x5")
+        self.li(5, lay.dtcm)
+        self.emit("csrw mscratch, x5")
+        for off in range(lay.traplog - lay.dtcm, lay.save - lay.dtcm, 4):
+            self.emit("sw x0, %d(x5)" % off)
+
+    def irq_init(self):
+        """Interrupt sources of this hart: a random set of external sources enabled in its
+        INTC target block, a threshold, its timer compare, its software interrupt raised at
+        once; then mie.MEIE, MSIE and mstatus.MIE. The timer interrupt is enabled by the
+        handler (mie.MTIE): the instruction-set simulator's own timer, whose compare register
+        resets to 0, would interrupt it at once."""
+        h = self.hart
+        tgt = INTC_TARGET + 0x20 * h
+        self.comment("interrupts of hart %d" % h)
+        self.li(5, tgt)
+        self.li(6, self.r.getrandbits(16) | (1 << self.r.randrange(16)))
+        self.emit("sw x6, 0(x5)")
+        self.li(6, self.r.getrandbits(32))
+        self.emit("sw x6, 4(x5)")
+        self.li(6, self.r.choice([0, 0, 1, 2]))
+        self.emit("sw x6, 8(x5)")
+        self.li(5, TIMER_MTIMECMP + 8 * h)
+        self.emit("sw x0, 4(x5)")
+        self.li(6, self.r.randrange(8000, 30000))
+        self.emit("sw x6, 0(x5)")
+        self.li(5, TIMER_MSIP + 4 * h)
+        self.li(6, 1)
+        self.emit("sw x6, 0(x5)")
+        self.li(5, MIE_MEIE | MIE_MSIE)
+        self.emit("csrw mie, x5")
+        self.raw("csrsi mstatus, 8")
+
+    def trap_handler(self):
+        """Handler of hart h (x5 swapped with mscratch: the DTCM block; x6..x8 saved).
+        Exceptions: log mcause, mtval and a count; return past the instruction, or to x1 after
+        an instruction access fault (a jump into a hole). Interrupts (design and model only):
+        MEI claims from the hart's target block and completes (a claim without a valid source
+        is counted as spurious), MTI moves the timer compare ahead, MSI clears the hart's MSIP;
+        each enables MTI; the return is to the interrupted instruction."""
+        lay = self.lay
+        h = self.hart
+        tl = lay.traplog - lay.dtcm
+        il = lay.irqlog - lay.dtcm
+        sv = lay.save - lay.dtcm
+        ret = "%strap_ret" % self.pfx
+        self.comment("trap handler of hart %d" % h)
+        self.raw(".balign 4")
+        self.label("%strap_handler" % self.pfx)
+        self.raw("csrrw x5, mscratch, x5")
+        for i, r in enumerate([6, 7, 8]):
+            self.emit("sw x%d, %d(x5)" % (r, sv + 4 * i))
+        self.emit("csrr x6, mcause")
+        if self.irq:
+            self.emit("bltz x6, %sirq" % self.pfx)
+        self.emit("sw x6, %d(x5)" % tl)
+        self.emit("csrr x7, mtval")
+        self.emit("sw x7, %d(x5)" % (tl + 4))
+        self.emit("lw x7, %d(x5)" % (tl + 8))
+        self.emit("addi x7, x7, 1")
+        self.emit("sw x7, %d(x5)" % (tl + 8))
+        self.emit("li x7, 1")
+        self.emit("bne x6, x7, 1f")
+        self.emit("csrw mepc, x1")
+        self.emit("j %s" % ret)
+        self.label("1")
+        self.emit("csrr x7, mepc")
+        self.emit("lhu x8, 0(x7)")
+        self.emit("andi x8, x8, 3")
+        self.emit("addi x7, x7, 2")
+        self.emit("addi x8, x8, -3")
+        self.emit("bnez x8, 2f")
+        self.emit("addi x7, x7, 2")
+        self.label("2")
+        self.emit("csrw mepc, x7")
+        self.label(ret)
+        for i, r in enumerate([6, 7, 8]):
+            self.emit("lw x%d, %d(x5)" % (r, sv + 4 * i))
+        self.raw("csrrw x5, mscratch, x5")
+        self.raw("mret")
+        if not self.irq:
+            return
+
+        def count(off):
+            self.emit("lw x7, %d(x5)" % off)
+            self.emit("addi x7, x7, 1")
+            self.emit("sw x7, %d(x5)" % off)
+
+        self.label("%sirq" % self.pfx)
+        self.emit("andi x6, x6, 31")
+        self.emit("li x7, 11")
+        self.emit("beq x6, x7, %smei" % self.pfx)
+        self.emit("li x7, 7")
+        self.emit("beq x6, x7, %smti" % self.pfx)
+        self.li(7, TIMER_MSIP + 4 * h)
+        self.emit("sw x0, 0(x7)")
+        count(il + 8)
+        self.emit("j %sirq_en" % self.pfx)
+        self.label("%smei" % self.pfx)
+        self.li(8, INTC_TARGET + 0x20 * h + 0xC)
+        self.emit("lw x7, 0(x8)")
+        self.emit("bltz x7, 3f")
+        count(il + 12)
+        self.emit("j %sirq_en" % self.pfx)
+        self.label("3")
+        self.emit("andi x7, x7, 63")
+        self.emit("sw x7, 0(x8)")
+        self.emit("sw x7, %d(x5)" % (il + 16))
+        count(il)
+        self.emit("j %sirq_en" % self.pfx)
+        self.label("%smti" % self.pfx)
+        self.li(8, TIMER_MTIME)
+        self.emit("lw x7, 0(x8)")
+        self.li(6, self.r.randrange(2000, 6000))
+        self.emit("add x7, x7, x6")
+        self.li(8, TIMER_MTIMECMP + 8 * h)
+        self.emit("sw x7, 0(x8)")
+        count(il + 4)
+        self.label("%sirq_en" % self.pfx)
+        self.li(7, MIE_MTIE)
+        self.emit("csrs mie, x7")
+        self.emit("j %s" % ret)
+
+    def hart_stream(self):
+        """The whole program of compute hart h in a multi-hart program (after the dispatch on
+        mhartid): data, registers, handler set-up, the random stream, signature, mailbox words,
+        exit word and tohost, then sleep with interrupts off; its functions and handler."""
+        lay = self.lay
+        h = self.hart
+        self.label("%sstart" % self.pfx)
+        self.init_areas()
+        # Handler set-up first (it uses x5 and x6): the registers and bases are set after it.
+        if self.traps or self.irq:
+            self.trap_init()
+        if self.irq:
+            self.irq_init()
+        self.init_regs()
+        self.init_bases()
+        self.comment("random stream, run %d times" % self.passes)
+        self.li(5, self.passes)
+        self.emit("sw x5, %d(x3)" % (lay.passcnt - lay.dtcm))
+        self.label("%spass_start" % self.pfx)
+        if self.traps:
+            self.comment("every kind of trap once per pass, then the random stream")
+            for k in range(self.CMP_TRAP_KINDS):
+                self.cmp_trap(k)
+                self.straight()
+        for s in range(self.slots):
+            self.slot()
+            if s % 200 == 199:
+                lab = self.new_label()
+                self.emit("j %s" % lab)
+                self.leaf_function(self.nleaf)
+                self.nleaf += 1
+                self.label(lab)
+        self.emit("lw x5, %d(x3)" % (lay.passcnt - lay.dtcm))
+        self.emit("addi x5, x5, -1")
+        self.emit("sw x5, %d(x3)" % (lay.passcnt - lay.dtcm))
+        self.emit("beqz x5, %spass_end" % self.pfx)
+        self.emit("j %spass_start" % self.pfx)
+        self.label("%spass_end" % self.pfx)
+        if self.irq:
+            self.comment("interrupts off before the signature (the handler changes CSRs)")
+            self.raw("csrci mstatus, 8")
+            self.raw("csrw mie, x0")
+        self.signature()
+        self.comment("mailbox result and done words, exit word, tohost")
+        self.li(8, MBOX_BASE)
+        self.li(10, CRC32_CHECK)
+        self.emit("sw x10, %d(x8)" % (MBOX_RESULT - MBOX_BASE + 4 * h))
+        self.li(10, DONE_MAGIC)
+        self.emit("sw x10, %d(x8)" % (MBOX_DONE - MBOX_BASE + 4 * h))
+        self.raw("fence")
+        self.li(10, 1)
+        self.emit("sw x10, %d(x8)" % (MT_EXIT - MBOX_BASE + 4 * h))
+        self.raw("la x11, tohost")
+        self.emit("sw x10, 0(x11)")
+        self.label("%ssleep" % self.pfx)
+        self.raw("wfi")
+        self.raw("j %ssleep" % self.pfx)
+        saved = self.nleaf
+        self.nleaf = 5
+        for i in range(self.nleaf):
+            self.leaf_function(i)
+        for i in range(1, self.nchain + 1):
+            self.chain_function(i)
+        self.nleaf = saved
+        if self.traps or self.irq:
+            self.trap_handler()
+        return self.out
+
     # ------------------------------------------------------------------------- program
     def slot(self):
         p = self.r.randrange(100)
@@ -671,11 +1052,17 @@ class Gen:
                 self.allowed("lrsc", self.lrsc)
             elif p < 97:
                 self.raw("fence.i")
+            elif p < 99 and self.traps:
+                self.cmp_trap()
+            elif self.irq:
+                self.msip_raise()
             else:
                 self.straight()
         else:
             if p < 93:
                 self.allowed("trap", self.trap)
+            elif p < 97 and self.intc:
+                self.msip_raise()
             else:
                 self.straight()
 
@@ -722,11 +1109,11 @@ class Gen:
     def init_areas(self):
         self.comment("random initial contents of the data areas")
         lay = self.lay
-        self.fill_loop(lay.dtcm, AREA, 4)
+        self.fill_loop(lay.dtcm, self.area, 4)
         for a in lay.ext:
             self.fill_loop(a, AREA, 4)
         self.fill_loop(lay.dev, 64, 4)
-        self.fill_loop(lay.stack, 128, 4)
+        self.fill_loop(lay.stack, self.scratch, 4)
 
     def cc_prologue(self):
         self.emit("la x5, trap_handler")
@@ -743,16 +1130,48 @@ class Gen:
         self.emit("lw x7, 4(x5)")
         self.li(6, SEG9_VALUE)
         self.emit("bne x7, x6, fail_seg")
-        if self.boot_entry is not None:
-            self.comment("start compute hart 1 at 0x%08x" % self.boot_entry)
-            self.li(5, MBOX_BASE)
-            self.emit("sw x0, %d(x5)" % (MBOX_DONE - MBOX_BASE + 4))
-            self.emit("sw x0, %d(x5)" % (MBOX_RESULT - MBOX_BASE + 4))
-            self.li(5, RC_RESTART_PC + 4)
-            self.li(6, self.boot_entry)
+        if self.intc:
+            self.comment("interrupt controller: random priorities (0: never delivered), edges")
+            self.li(5, INTC_PRIO)
+            for src in range(64):
+                self.li(6, self.r.choice([0, 1, 2, 3, 4, 5, 6, 7, 7]))
+                self.emit("sw x6, %d(x5)" % (4 * src))
+            self.li(5, INTC_EDGE)
+            for w in range(2):
+                self.li(6, self.r.getrandbits(32))
+                self.emit("sw x6, %d(x5)" % (4 * w))
+            self.comment("interrupts of the control core: sources of target 0, timer, software")
+            self.li(5, INTC_TARGET)
+            self.li(6, self.r.getrandbits(32))
             self.emit("sw x6, 0(x5)")
+            self.li(6, self.r.getrandbits(32))
+            self.emit("sw x6, 4(x5)")
+            self.li(5, TIMER_MTIMECMP)
+            self.emit("sw x0, 4(x5)")
+            self.li(6, self.r.randrange(8000, 30000))
+            self.emit("sw x6, 0(x5)")
+            self.li(5, self.lay.save)
+            self.emit("csrw mscratch, x5")
+            for off in range(0, 16, 4):
+                self.emit("sw x0, %d(x5)" % (self.lay.irqlog - self.lay.save + off))
+            self.li(5, MIE_MEIE | MIE_MTIE | MIE_MSIE)
+            self.emit("csrw mie, x5")
+            self.raw("csrsi mstatus, 8")
+        if self.boot_entry is not None:
+            harts = [h for h in range(1, 8) if (self.start_harts >> h) & 1]
+            self.comment("start compute hart%s %s at 0x%08x" % (
+                "s" if len(harts) > 1 else "", ", ".join("%d" % h for h in harts),
+                self.boot_entry))
+            self.li(5, MBOX_BASE)
+            for h in harts:
+                self.emit("sw x0, %d(x5)" % (MBOX_DONE - MBOX_BASE + 4 * h))
+                self.emit("sw x0, %d(x5)" % (MBOX_RESULT - MBOX_BASE + 4 * h))
+            for h in harts:
+                self.li(5, RC_RESTART_PC + 4 * h)
+                self.li(6, self.boot_entry)
+                self.emit("sw x6, 0(x5)")
             self.li(5, RC_RUN)
-            self.li(6, 0x2)
+            self.li(6, self.start_harts)
             self.emit("sw x6, 0(x5)")
 
     def signature(self):
@@ -763,6 +1182,8 @@ class Gen:
         for r in range(1, nregs):
             self.emit("sw %s, %d(x3)" % (self.x(r), sig + 4 * r))
         csrs = ["mscratch", "mepc", "mcause", "mtval", "mtvec", "mstatus"]
+        if self.irq:
+            csrs = ["mscratch", "mtvec"]
         if not self.cmp:
             csrs += ["mcounteren", "pmpaddr0", "pmpaddr3"]
         for i, c in enumerate(csrs):
@@ -789,15 +1210,20 @@ class Gen:
 
     def cc_epilogue(self):
         if self.boot_entry is not None:
-            self.comment("wait for hart 1's done word, check its result word")
-            self.li(5, MBOX_BASE)
-            self.li(6, DONE_MAGIC)
-            self.label("wait_done")
-            self.emit("lw x7, %d(x5)" % (MBOX_DONE - MBOX_BASE + 4))
-            self.emit("bne x7, x6, wait_done")
-            self.emit("lw x7, %d(x5)" % (MBOX_RESULT - MBOX_BASE + 4))
-            self.li(6, CRC32_CHECK)
-            self.emit("bne x7, x6, fail_result")
+            for h in [h for h in range(1, 8) if (self.start_harts >> h) & 1]:
+                self.comment("wait for hart %d's done word, check its result word" % h)
+                wait = "wait_done" if h == 1 else "wait_done%d" % h
+                self.li(5, MBOX_BASE)
+                self.li(6, DONE_MAGIC)
+                self.label(wait)
+                self.emit("lw x7, %d(x5)" % (MBOX_DONE - MBOX_BASE + 4 * h))
+                self.emit("bne x7, x6, %s" % wait)
+                self.emit("lw x7, %d(x5)" % (MBOX_RESULT - MBOX_BASE + 4 * h))
+                self.li(6, CRC32_CHECK)
+                self.emit("bne x7, x6, fail_result")
+        if self.intc:
+            self.raw("csrci mstatus, 8")
+            self.raw("csrw mie, x0")
         self.signature()
         self.li(6, 1)
         self.label("verdict")
@@ -815,6 +1241,8 @@ class Gen:
         self.comment("trap handler: log mcause, mtval and a count; return past the instruction")
         self.raw(".balign 4")
         self.label("trap_handler")
+        if self.intc:
+            self.cc_irq_entry()
         self.emit("csrr x6, mcause")
         self.emit("sw x6, %d(x3)" % (self.lay.traplog - self.lay.dtcm))
         self.emit("csrr x6, mtval")
@@ -832,6 +1260,64 @@ class Gen:
         self.label("1")
         self.emit("csrw mepc, x5")
         self.raw("mret")
+
+    def cc_irq_entry(self):
+        """Start of the control core's trap handler with interrupts (--intc): x5 and x6 are
+        saved (x5 through mscratch); an exception restores them and goes on to the exception
+        handler, an interrupt is handled here (MEI: claim and complete on target 0, MTI: timer
+        compare moved ahead, MSI: MSIP[0] cleared) and returns to the interrupted
+        instruction."""
+        lay = self.lay
+        il = lay.irqlog - lay.save
+        self.raw("csrrw x5, mscratch, x5")
+        self.emit("sw x6, 0(x5)")
+        self.emit("csrr x6, mcause")
+        self.emit("bltz x6, cc_irq")
+        self.emit("lw x6, 0(x5)")
+        self.raw("csrrw x5, mscratch, x5")
+        self.emit("j cc_exc")
+
+        def count(off):
+            self.emit("lw x7, %d(x5)" % off)
+            self.emit("addi x7, x7, 1")
+            self.emit("sw x7, %d(x5)" % off)
+
+        self.label("cc_irq")
+        self.emit("sw x7, 4(x5)")
+        self.emit("andi x6, x6, 31")
+        self.emit("li x7, 11")
+        self.emit("beq x6, x7, cc_mei")
+        self.emit("li x7, 7")
+        self.emit("beq x6, x7, cc_mti")
+        self.li(7, TIMER_MSIP)
+        self.emit("sw x0, 0(x7)")
+        count(il + 8)
+        self.emit("j cc_irq_ret")
+        self.label("cc_mei")
+        self.li(6, INTC_TARGET + 0xC)
+        self.emit("lw x7, 0(x6)")
+        self.emit("bltz x7, 3f")
+        count(il + 12)
+        self.emit("j cc_irq_ret")
+        self.label("3")
+        self.emit("andi x7, x7, 63")
+        self.emit("sw x7, 0(x6)")
+        count(il)
+        self.emit("j cc_irq_ret")
+        self.label("cc_mti")
+        self.li(6, TIMER_MTIME)
+        self.emit("lw x7, 0(x6)")
+        self.emit("addi x7, x7, 2047")
+        self.emit("addi x7, x7, 2047")
+        self.li(6, TIMER_MTIMECMP)
+        self.emit("sw x7, 0(x6)")
+        count(il + 4)
+        self.label("cc_irq_ret")
+        self.emit("lw x7, 4(x5)")
+        self.emit("lw x6, 0(x5)")
+        self.raw("csrrw x5, mscratch, x5")
+        self.raw("mret")
+        self.label("cc_exc")
 
     def program(self):
         o = self.out
@@ -899,6 +1385,34 @@ class Gen:
         return "\n".join(o) + "\n"
 
 
+def program_mt(seed, harts, slots, passes, exclude, traps, irq):
+    """Compute program for harts 1..harts at once: a dispatch on mhartid, then one random stream
+    per hart (seed 16 * seed + hart) with its own data areas; the constant table is shared (read
+    only). Other harts sleep."""
+    top = random.Random(seed)
+    o = ["# Generated by dv/tests/gen_rand_prog.py --isa cmp --seed %d --harts %d%s%s: "
+         "do not edit." % (seed, harts, " --traps" if traps else "", " --irq" if irq else ""),
+         "  .option norelax",
+         "  .section .text.start, \"ax\"",
+         "  .globl _start",
+         "_start:",
+         "  csrr x5, mhartid"]
+    for h in range(1, harts + 1):
+        o += ["  li x6, %d" % h, "  bne x5, x6, 1f", "  j h%d_start" % h, "1:"]
+    o += ["park:", "  wfi", "  j park"]
+    for h in range(1, harts + 1):
+        g = Gen("cmp", 16 * seed + h, "ext", slots, passes, None, exclude, hart=h, traps=traps,
+                irq=irq, sc_sync=True)
+        o += g.hart_stream()
+    o.append("  .balign 8")
+    o.append("ro_table:")
+    for _ in range(AREA // 4):
+        o.append("  .4byte 0x%08x" % top.getrandbits(32))
+    o += ["  .section .tohost, \"aw\", @progbits", "  .align 3", "  .globl tohost", "tohost:",
+          "  .dword 0", "  .globl fromhost", "fromhost:", "  .dword 0"]
+    return "\n".join(o) + "\n"
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--isa", choices=["cmp", "cc"], required=True)
@@ -911,13 +1425,28 @@ def main():
                     help="control core: start compute hart 1 at this address")
     ap.add_argument("--exclude", default="",
                     help="kinds to leave out, separated by , or +: amo lrsc patch trap mtvec")
+    ap.add_argument("--harts", type=int, default=0,
+                    help="compute: one stream for each of harts 1..N at once (external code)")
+    ap.add_argument("--traps", action="store_true", help="compute: trapping instructions")
+    ap.add_argument("--irq", action="store_true", help="compute (--harts): interrupts")
+    ap.add_argument("--sc-sync", action="store_true",
+                    help="compute: a store of its data and a constant destination after each SC")
+    ap.add_argument("--start-harts", type=lambda s: int(s, 0), default=0x2,
+                    help="control core with --boot-entry: mask of the harts to start")
+    ap.add_argument("--intc", action="store_true",
+                    help="control core: interrupt-controller set-up, software interrupts")
     ap.add_argument("-o", "--output", required=True)
     a = ap.parse_args()
     slots = a.slots or (1500 if a.isa == "cmp" else 220)
     passes = a.passes or (3 if a.isa == "cmp" else 5)
-    g = Gen(a.isa, a.seed, a.code, slots, passes, a.boot_entry,
-            [k for k in a.exclude.replace("+", ",").split(",") if k])
-    text = g.program()
+    exclude = [k for k in a.exclude.replace("+", ",").split(",") if k]
+    if a.isa == "cmp" and a.harts:
+        text = program_mt(a.seed, a.harts, slots, passes, exclude, a.traps, a.irq)
+    else:
+        g = Gen(a.isa, a.seed, a.code, slots, passes, a.boot_entry, exclude,
+                traps=a.traps and a.isa == "cmp", sc_sync=a.sc_sync and a.isa == "cmp",
+                start_harts=a.start_harts, intc=a.intc)
+        text = g.program()
     with open(a.output, "w") as f:
         f.write(text)
     return 0

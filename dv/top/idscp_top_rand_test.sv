@@ -149,6 +149,14 @@ class idscp_top_rand_test extends idscp_top_test;
                        ));
   endtask
 
+  // Hooks around run i: after the boot release, and after every hart has finished (before the
+  // verdicts and the DTCM areas are checked).
+  virtual task run_started(int unsigned i);
+  endtask
+
+  virtual task run_finished(int unsigned i);
+  endtask
+
   virtual task body();
     if (runs.size() == 0) idscp_report::fatal(name, "no run configured");
     foreach (runs[i]) begin
@@ -170,7 +178,9 @@ class idscp_top_rand_test extends idscp_top_test;
       env.axi_mem.mem.delete();
       reset_and_boot();
       max_cycles = env.cycle() + run_cycles;
+      run_started(i);
       wait_done();
+      run_finished(i);
       check_results();
       check_areas(i);
     end

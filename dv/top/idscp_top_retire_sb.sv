@@ -8,6 +8,19 @@
 // here; the programs check those values themselves), and loads of mailbox words that another
 // hart writes (the design may return an earlier value of the word; it must be a value the word
 // held). After the first mismatch of a hart its later records are counted but not compared.
+// An interrupt record of the design (trap with mcause bit 31) is injected into hart h's model
+// at that boundary (its line alone, for that step): the model must take the same interrupt,
+// which it does only when the interrupt is enabled in its mie and mstatus.MIE.
+// Spike takes no interrupt and logs no trapping instruction. An exception record consumes no
+// Spike entry: Spike took the same exception, and the next record (the handler's first
+// instruction) is compared with Spike's next entry, so an exception that Spike did not take
+// fails there. An interrupt record starts a handler window: the hart's records up to and
+// including its next MRET are compared with the model only, and the record after the MRET (the
+// interrupted instruction) is compared with Spike's next entry (the handler restores every
+// register and CSR that the program reads). With spike_sc_sync (programs that follow every SC
+// with a store of its data and a constant into its destination), an SC whose outcome differs
+// from Spike's because Spike dropped the reservation at its scheduling quantum, or because the
+// design took an interrupt after the hart's last LR, is counted and the comparison goes on.
 // Also records the end-of-program events (tohost, control-core verdict, markers). A program
 // built for several harts ends each hart with a store to its exit word, which counts as its
 // tohost; the hart's Spike comparison ends with that record (hart 1 then waits for the others,
@@ -27,6 +40,14 @@ class idscp_top_retire_sb extends idscp_scoreboard;
   bit spike_diverged[MaxHarts];
   bit spike_done[MaxHarts];  // Spike compared up to the hart's exit store
   bit spike_ended[MaxHarts];  // Spike left the program's path (SC across its quantum)
+  bit spike_in_handler[MaxHarts];  // in an interrupt handler: records not compared with Spike
+  bit irq_since_lr[MaxHarts];  // an interrupt was taken after the hart's last LR
+  bit spike_after_exc[MaxHarts];  // the previous record was an exception
+  int unsigned irqs[MaxHarts];
+  int unsigned spike_skipped[MaxHarts];  // records of interrupt handlers (model only)
+  int unsigned spike_exc[MaxHarts];  // exception records resynchronized with Spike
+  int unsigned spike_sc_resync[MaxHarts];  // SCs whose outcome differs from Spike's, tolerated
+  bit spike_sc_sync = 1'b0;  // the programs converge after every SC (see above)
   idscp_pkg::retire_t last_rec[MaxHarts];
   longint unsigned first_cycle[MaxHarts];
   longint unsigned last_cycle[MaxHarts];
@@ -72,6 +93,13 @@ class idscp_top_retire_sb extends idscp_scoreboard;
       spike_diverged[h] = 1'b0;
       spike_done[h] = 1'b0;
       spike_ended[h] = 1'b0;
+      spike_in_handler[h] = 1'b0;
+      irq_since_lr[h] = 1'b0;
+      spike_after_exc[h] = 1'b0;
+      irqs[h] = 0;
+      spike_skipped[h] = 0;
+      spike_exc[h] = 0;
+      spike_sc_resync[h] = 0;
       tohost_seen[h] = 1'b0;
       exit_seen[h] = 1'b0;
       load_bytes[h] = 0;
@@ -158,20 +186,30 @@ class idscp_top_retire_sb extends idscp_scoreboard;
     last_rec[h]   = d;
     retired[h]++;
     if (d.trap) traps[h]++;
+    if (d.trap && d.cause[31]) irqs[h]++;
     if (!d.trap && d.mem_valid && !d.mem_write) begin
       load_bytes[h] += $countones(d.mem_be);
       last_load_cycle[h] = it.cycle;
     end
     note_events(h, it);
     if (spike[h] != null && !spike_diverged[h] && !spike_done[h] && !spike_ended[h]) begin
-      check_spike(h, it);
+      spike_step(h, it);
       spike_done[h] = exit_seen[h];
     end
     if (diverged[h]) return;
-    e = model[h].step();
+    if (d.trap && d.cause[31]) begin
+      // The design's interrupt, offered to the model at this boundary only.
+      model[h].mip_lines = word_t'(1) << d.cause[4:0];
+      e = model[h].step();
+      model[h].mip_lines = '0;
+    end else begin
+      e = model[h].step();
+    end
     if (cov != null) cov.sample_retire(h, int'(model[h].last_class));
     num_checks++;
+    // An interrupt record of the model carries no instruction (none was fetched).
     insn_ok = (d.insn[15:0] == e.insn[15:0]) && (e.insn[1:0] != 2'b11 || d.insn == e.insn);
+    if (e.trap && e.cause[31]) insn_ok = 1'b1;
     if (d.pc !== e.pc || !insn_ok) begin
       mismatch(h, "PC or instruction", it, e);
       return;
@@ -180,7 +218,10 @@ class idscp_top_retire_sb extends idscp_scoreboard;
       mismatch(h, "trap or cause", it, e);
       return;
     end
-    if (e.trap) return;
+    if (e.trap) begin
+      if (cov != null) cov.sample_trap(h, e.cause);
+      return;
+    end
     if (d.mem_valid !== e.mem_valid || (e.mem_valid && (d.mem_write !== e.mem_write ||
         d.mem_addr !== e.mem_addr || d.mem_be !== e.mem_be ||
         (e.mem_write && (d.mem_wdata & be_mask(
@@ -255,6 +296,39 @@ class idscp_top_retire_sb extends idscp_scoreboard;
     end
   endfunction
 
+  protected static function bit is_lr(word_t insn);
+    return insn[6:0] == 7'h2F && insn[31:27] == 5'b00010;
+  endfunction
+
+  protected static function bit is_sc(word_t insn);
+    return insn[6:0] == 7'h2F && insn[31:27] == 5'b00011;
+  endfunction
+
+  // Spike comparison of one design record: exceptions and interrupt handler windows as described
+  // at the top, every other record against the log's next entry.
+  protected function void spike_step(int unsigned h, idscp_top_retire_item it);
+    idscp_pkg::retire_t d = it.r;
+    if (spike_in_handler[h]) begin
+      spike_skipped[h]++;
+      if (!d.trap && d.insn == idscp_riscv_pkg::INSN_MRET) spike_in_handler[h] = 1'b0;
+      return;
+    end
+    if (d.trap && d.cause[31]) begin
+      spike_in_handler[h] = 1'b1;
+      irq_since_lr[h] = 1'b1;
+      spike_skipped[h]++;
+      return;
+    end
+    if (d.trap) begin
+      spike_exc[h]++;
+      spike_after_exc[h] = 1'b1;
+      return;
+    end
+    check_spike(h, it);
+    spike_after_exc[h] = 1'b0;
+    if (is_lr(d.insn)) irq_since_lr[h] = 1'b0;
+  endfunction
+
   // Compares one design record with the next entry of hart h's Spike commit log.
   protected function void check_spike(int unsigned h, idscp_top_retire_item it);
     idscp_pkg::retire_t d = it.r;
@@ -268,8 +342,8 @@ class idscp_top_retire_sb extends idscp_scoreboard;
       s = spike[h].entries[spike[h].next];
       spike[h].next++;
       have_entry = 1'b1;
-      if (d.trap)
-        what = $sformatf("design took trap 0x%0h; Spike executed the instruction", d.cause);
+      if (d.pc !== s.pc && spike_after_exc[h])
+        what = "PC (after an exception of the design, which Spike may not have taken)";
       else if (d.pc !== s.pc) what = "PC";
       else if (d.insn[15:0] !== s.insn[15:0] || (d.insn[1:0] == 2'b11 && d.insn !== s.insn))
         what = "instruction";
@@ -288,6 +362,26 @@ class idscp_top_retire_sb extends idscp_scoreboard;
     end
     spike_checked[h]++;
     sc_spike_only = have_entry && idscp_spike_log::sc_across_quantum(s);
+    if (what != "" && spike_sc_sync && have_entry && !d.trap && is_sc(
+            d.insn
+        ) && d.pc == s.pc && d.insn == s.insn && d.rd_we && s.rd_we && d.rd == s.rd &&
+            ((sc_spike_only && d.rd_wdata == 0) ||
+             (irq_since_lr[h] && d.rd_wdata == 1 && s.rd_value == 0))) begin
+      // The program's next two instructions make the states equal again (spike_sc_sync).
+      string why = "an interrupt after the LR";
+      if (sc_spike_only) why = "the LR in an earlier Spike quantum";
+      spike_sc_resync[h]++;
+      idscp_report::info("spike", $sformatf(
+                         "hart %0d record %0d: SC result %0d in the design, %0d in Spike (%s); %s",
+                         h,
+                         retired[h],
+                         d.rd_wdata,
+                         s.rd_value,
+                         why,
+                         "compared on"
+                         ));
+      return;
+    end
     if (what != "" && !d.trap && d.rd_we && d.rd_wdata == 0 && sc_spike_only) begin
       // Spike dropped the reservation at its quantum boundary: its run no longer follows the
       // program's architectural path. The reference model keeps checking every record.
@@ -363,14 +457,20 @@ class idscp_top_retire_sb extends idscp_scoreboard;
       if (model[h] == null) continue;
       idscp_report::info(name, $sformatf(
                          {
-                           "hart %0d: %0d records (%0d traps), %0d compared with the model, ",
-                           "%0d with Spike, %0d values adopted"
+                           "hart %0d: %0d records (%0d traps, %0d interrupts), %0d compared with ",
+                           "the model, %0d with Spike (%0d exceptions resynchronized, %0d ",
+                           "interrupt-handler records model only, %0d SC outcomes tolerated), ",
+                           "%0d values adopted"
                          },
                          h,
                          retired[h],
                          traps[h],
+                         irqs[h],
                          retired[h],
                          spike_checked[h],
+                         spike_exc[h],
+                         spike_skipped[h],
+                         spike_sc_resync[h],
                          adopted[h]
                          ));
     end

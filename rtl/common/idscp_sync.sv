@@ -36,12 +36,12 @@ module idscp_sync #(
   assign q_o = sync_q;
 
   `IDSCP_ASSERT_KNOWN(QKnown, q_o, clk_i, rst_ni)
-  // The output is the input as sampled two edges earlier (the simulation has no metastability).
-  // An asynchronous input that changes in the same time step as a clock edge may already be
-  // taken by that edge, while the assertion samples its old value: then the output equals the
-  // input sampled one edge earlier.
-  // Checked only when the reset was released for the last two edges.
-  `IDSCP_ASSERT(QIsDelayedInput, ($past(rst_ni, 2) && $past(rst_ni, 1)) |-> ((q_o == $past(d_i, 2)
-                                 ) || (q_o == $past(d_i, 1))), clk_i, rst_ni)
+  // Each output bit is its input bit as sampled two edges earlier (the simulation has no
+  // metastability). An asynchronous input bit that changes in the same time step as a clock edge
+  // may already be taken by that edge, while the assertion samples its old value: then that bit
+  // equals the input bit sampled one edge earlier. Checked bit by bit (the bits of a vector are
+  // independent inputs), once the reset was released for the last two edges.
+  `IDSCP_ASSERT(QIsDelayedInput, ($past(rst_ni, 2) && $past(rst_ni, 1)) |-> (((q_o ^ $past(d_i, 2)
+                                 ) & (q_o ^ $past(d_i, 1))) == '0), clk_i, rst_ni)
 
 endmodule

@@ -1,9 +1,11 @@
-// idscp_top_rand_cc_test: random RV32EMC programs as the control-core firmware, compared with
-// the reference model's control-core instruction-set model: rand_cc_1 alone; rand_cc_2 with
-// compute hart 1 running rand_cmpbg_1 from external memory at the same time; rand_cc_3 with
-// hart 1 running rand_cmpbg_2 from the ITCM (main configuration; bring-up: rand_cc_2 again
-// under another AXI timing). The control core's DTCM, ITCM and external traffic then contends
-// with the hart's; the hart's stream is compared with the model and Spike as well.
+// idscp_top_rand_cc_test: random instruction programs of the control-core ISA (RV32EMC,
+// dv/tests/gen_rand_prog.py, fixed seeds) run as the control-core firmware: integer, M and CSR
+// operations, loads and stores of every size to the DTCM, the ITCM, uncached external and device
+// memory, branches, loops, calls, code written to the ITCM and run after FENCE.I, and traps
+// (ECALL, EBREAK, illegal encodings, misaligned and unmapped accesses) through a handler. Two of
+// the runs also start compute hart 1 on a random compute program, which runs concurrently (Spike
+// and model comparison as in top_rand_cmp). The control core's retire stream is compared with
+// the reference model's control-core instruction-set model; the DTCM areas are read back.
 class idscp_top_rand_cc_test extends idscp_top_rand_test;
 
   localparam word_t CcArea = 32'h0010_0A00;  // data, signature, trap log of the firmware
