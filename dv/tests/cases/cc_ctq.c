@@ -1,9 +1,10 @@
 /* cc_ctq.c: control-core firmware of the context-queue test (ctq_test.h, ctq_cmp.c).
  * Starts compute harts 1..4 at CTQ_ENTRY_PC and waits until each has marked CTQ_MARK_READY.
  * Phase A: a 32-word broadcast context (word 0 the resume PC) to harts 1..4: CONFIG, then the
- *   32 pushes back to back (the words are prepared before CONFIG, so that the measurement of
- *   the testbench, from the CONFIG write to the last hart's fetch of the resume PC, covers the
- *   transfer only); waits for STATUS.done and for every hart's CTQ_MARK_A_DONE.
+ *   32 pushes back to back as straight-line stores (the words are prepared before CONFIG, so
+ *   that the measurement of the testbench, from the CONFIG write to the last hart's fetch of
+ *   the resume PC, covers the transfer only); waits for STATUS.done and for every hart's
+ *   CTQ_MARK_A_DONE.
  * Phase B: a second broadcast of which only half is pushed (the queue holds them all, so no
  *   push waits); when hart 1 marks CTQ_MARK_B_HALF the firmware aborts, checks STATUS (aborted,
  *   not busy, level 0), writes the abort flag for harts 2..4 and waits for every hart's
@@ -43,6 +44,82 @@ static int wait_all(unsigned mark) {
   return 1;
 }
 
+/* The CTQ_CTX_WORDS pushes of ctx as straight-line code: four groups of eight loads from the
+ * data TCM followed by eight stores to PUSH, no branch between the stores, so that posted
+ * register-bus stores can issue one per cycle. */
+static inline __attribute__((always_inline)) void push_ctx_straight(void) {
+  volatile unsigned *push = &IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_PUSH);
+  _Static_assert(CTQ_CTX_WORDS == 32u, "push_ctx_straight pushes 32 words");
+  __asm__ volatile(
+      "lw t0, 0(%1)\n"
+      "lw t1, 4(%1)\n"
+      "lw t2, 8(%1)\n"
+      "lw s1, 12(%1)\n"
+      "lw a2, 16(%1)\n"
+      "lw a3, 20(%1)\n"
+      "lw a4, 24(%1)\n"
+      "lw a5, 28(%1)\n"
+      "sw t0, 0(%0)\n"
+      "sw t1, 0(%0)\n"
+      "sw t2, 0(%0)\n"
+      "sw s1, 0(%0)\n"
+      "sw a2, 0(%0)\n"
+      "sw a3, 0(%0)\n"
+      "sw a4, 0(%0)\n"
+      "sw a5, 0(%0)\n"
+      "lw t0, 32(%1)\n"
+      "lw t1, 36(%1)\n"
+      "lw t2, 40(%1)\n"
+      "lw s1, 44(%1)\n"
+      "lw a2, 48(%1)\n"
+      "lw a3, 52(%1)\n"
+      "lw a4, 56(%1)\n"
+      "lw a5, 60(%1)\n"
+      "sw t0, 0(%0)\n"
+      "sw t1, 0(%0)\n"
+      "sw t2, 0(%0)\n"
+      "sw s1, 0(%0)\n"
+      "sw a2, 0(%0)\n"
+      "sw a3, 0(%0)\n"
+      "sw a4, 0(%0)\n"
+      "sw a5, 0(%0)\n"
+      "lw t0, 64(%1)\n"
+      "lw t1, 68(%1)\n"
+      "lw t2, 72(%1)\n"
+      "lw s1, 76(%1)\n"
+      "lw a2, 80(%1)\n"
+      "lw a3, 84(%1)\n"
+      "lw a4, 88(%1)\n"
+      "lw a5, 92(%1)\n"
+      "sw t0, 0(%0)\n"
+      "sw t1, 0(%0)\n"
+      "sw t2, 0(%0)\n"
+      "sw s1, 0(%0)\n"
+      "sw a2, 0(%0)\n"
+      "sw a3, 0(%0)\n"
+      "sw a4, 0(%0)\n"
+      "sw a5, 0(%0)\n"
+      "lw t0, 96(%1)\n"
+      "lw t1, 100(%1)\n"
+      "lw t2, 104(%1)\n"
+      "lw s1, 108(%1)\n"
+      "lw a2, 112(%1)\n"
+      "lw a3, 116(%1)\n"
+      "lw a4, 120(%1)\n"
+      "lw a5, 124(%1)\n"
+      "sw t0, 0(%0)\n"
+      "sw t1, 0(%0)\n"
+      "sw t2, 0(%0)\n"
+      "sw s1, 0(%0)\n"
+      "sw a2, 0(%0)\n"
+      "sw a3, 0(%0)\n"
+      "sw a4, 0(%0)\n"
+      "sw a5, 0(%0)\n"
+      :
+      : "r"(push), "r"(ctx)
+      : "t0", "t1", "t2", "s1", "a2", "a3", "a4", "a5", "memory");
+}
+
 int main(void) {
   unsigned h;
   unsigned st;
@@ -60,7 +137,7 @@ int main(void) {
   /* Phase A: broadcast. */
   build_context(CTQ_SEED_A, 0);
   idscp_ctq_configure(CTQ_HARTS, CTQ_CTX_WORDS, 1);
-  idscp_ctq_push_n(ctx, CTQ_CTX_WORDS);
+  push_ctx_straight();
   if (!idscp_ctq_wait_done(MAX_POLLS)) return 2;
   if (!wait_all(CTQ_MARK_A_DONE)) return 3;
 
@@ -83,7 +160,7 @@ int main(void) {
     if (!idscp_rc_restart_harts(1u << h, CTQ_LOAD_PC, MAX_POLLS)) return 10;
     build_context(CTQ_SEED_C, h);
     idscp_ctq_configure(1u << h, CTQ_CTX_WORDS, 1);
-    idscp_ctq_push_n(ctx, CTQ_CTX_WORDS);
+    push_ctx_straight();
     if (!idscp_ctq_wait_done(MAX_POLLS)) return 11;
     if (!wait_mark(h, CTQ_MARK_C_DONE)) return 12;
   }

@@ -30,19 +30,23 @@ SPIKE_MAX_INSNS ?= 5000000
 SW_ARCH_CC := -march=rv32emc_zicsr -mabi=ilp32e
 SW_ARCH_CMP := -march=rv32imac_zicsr_zifencei -mabi=ilp32
 SW_CFLAGS := -O2 -g -ffreestanding -nostdlib -nostartfiles -fno-common -fno-builtin -Wall -Werror \
-  -I$(SW_SRC) -static -Wl,--no-relax -Wl,-N -Wl,--build-id=none -Wl,--no-warn-rwx-segments
-SW_DEPS := $(SW_SRC)/idscp_sw.h $(SW_SRC)/crc32.h $(SW_SRC)/programs.mk
+  -I$(SW_SRC) -Isw -static -Wl,--no-relax -Wl,-N -Wl,--build-id=none -Wl,--no-warn-rwx-segments
+SW_DEPS := $(SW_SRC)/idscp_sw.h $(SW_SRC)/crc32.h $(SW_SRC)/programs.mk sw/idscp_regs.h \
+  sw/idscp_drv.h
+# The driver of the software deliverable (sw/), linked into the programs that use it.
+SW_DRV := sw/idscp_drv.c
 
 SPIKE_MEM_TCM := 0x2000:0xe000,0x100000:0x1000
 SPIKE_MEM_EXT := 0x100000:0x1000,0x80000000:0x100000
 
-# sw_program(name, core CC|CMP, linker script, sources, flags)
+# sw_program(name, core CC|CMP, linker script, sources, flags[, sources from the repository
+# root, e.g. $(SW_DRV)])
 define sw_program
 SW_PROGRAMS += $(1)
-$(SW_OUT)/$(1).elf: $(addprefix $(SW_SRC)/,$(3) $(4)) $(SW_DEPS)
+$(SW_OUT)/$(1).elf: $(addprefix $(SW_SRC)/,$(3) $(4)) $(6) $(SW_DEPS)
 	@mkdir -p $(SW_OUT)
 	$(RISCV_GCC) $(SW_ARCH_$(2)) $(SW_CFLAGS) $(5) -T $(SW_SRC)/$(3) \
-	  $(addprefix $(SW_SRC)/,$(4)) -o $$@
+	  $(addprefix $(SW_SRC)/,$(4)) $(6) -o $$@
 sw.$(1): $(SW_OUT)/$(1).elf $(SW_OUT)/$(1).hex $(SW_OUT)/$(1).dis
 endef
 
@@ -114,20 +118,23 @@ $(SW_OUT)/$(1).elf: $(SW_OUT)/$(1).S $(SW_SRC)/$(3)
 sw.$(1): $(SW_OUT)/$(1).elf $(SW_OUT)/$(1).hex $(SW_OUT)/$(1).dis
 endef
 
-$(eval $(call sw_rand,rand_cmp_1,CMP,link_cmp_itcm.ld,--isa cmp --code itcm --seed 1))
+# --sc-sync: each SC is followed by a store of its data and a constant destination, so that the
+# comparison with Spike goes on after an SC that fails in Spike only (Spike drops the
+# reservation at the end of its 5,000-instruction scheduling quantum).
+$(eval $(call sw_rand,rand_cmp_1,CMP,link_cmp_itcm.ld,--isa cmp --code itcm --seed 1 --sc-sync))
 $(eval $(call sw_spike,rand_cmp_1,$(SPIKE_MEM_RAND_TCM)))
-$(eval $(call sw_rand,rand_cmp_2,CMP,link_cmp_ext.ld,--isa cmp --code ext --seed 2))
+$(eval $(call sw_rand,rand_cmp_2,CMP,link_cmp_ext.ld,--isa cmp --code ext --seed 2 --sc-sync))
 $(eval $(call sw_spike,rand_cmp_2,$(SPIKE_MEM_RAND_EXT)))
-$(eval $(call sw_rand,rand_cmp_3,CMP,link_cmp_ext.ld,--isa cmp --code ext --seed 3))
+$(eval $(call sw_rand,rand_cmp_3,CMP,link_cmp_ext.ld,--isa cmp --code ext --seed 3 --sc-sync))
 $(eval $(call sw_spike,rand_cmp_3,$(SPIKE_MEM_RAND_EXT)))
-$(eval $(call sw_rand,rand_cmp_4,CMP,link_cmp_itcm.ld,--isa cmp --code itcm --seed 4))
+$(eval $(call sw_rand,rand_cmp_4,CMP,link_cmp_itcm.ld,--isa cmp --code itcm --seed 4 --sc-sync))
 $(eval $(call sw_spike,rand_cmp_4,$(SPIKE_MEM_RAND_TCM)))
 # Shorter programs (900 slots, two passes), run one after the other by top_rand_cmp.
 $(eval $(call sw_rand,rand_cmp_5,CMP,link_cmp_ext.ld,\
-  --isa cmp --code ext --seed 2 --slots 900 --passes 2))
+  --isa cmp --code ext --seed 2 --slots 900 --passes 2 --sc-sync))
 $(eval $(call sw_spike,rand_cmp_5,$(SPIKE_MEM_RAND_EXT)))
 $(eval $(call sw_rand,rand_cmp_6,CMP,link_cmp_ext.ld,\
-  --isa cmp --code ext --seed 3 --slots 900 --passes 2))
+  --isa cmp --code ext --seed 3 --slots 900 --passes 2 --sc-sync))
 $(eval $(call sw_spike,rand_cmp_6,$(SPIKE_MEM_RAND_EXT)))
 $(eval $(call sw_rand,rand_cmpbg_1,CMP,link_cmp_ext.ld,\
   --isa cmp --code ext --seed 5 --exclude amo+lrsc+mtvec))
@@ -138,6 +145,63 @@ $(eval $(call sw_spike,rand_cmpbg_2,$(SPIKE_MEM_RAND_TCM)))
 $(eval $(call sw_rand,rand_cc_1,CC,link_cc.ld,--isa cc --seed 1))
 $(eval $(call sw_rand,rand_cc_2,CC,link_cc.ld,--isa cc --seed 2 --boot-entry 0x80000000))
 $(eval $(call sw_rand,rand_cc_3,CC,link_cc.ld,--isa cc --seed 3 --boot-entry 0x2000))
+
+# Random programs on every compute hart at once (rand_mt_*: one random stream per hart 1..4
+# from external memory, with traps; rand_mt_2 and rand_mt_3 also with interrupts), started by
+# the random firmware rand_cc_mt4_* (harts 1..4, server-main) or rand_cc_mt2_* (harts 1 and 2,
+# bring-up), which also programs the interrupt controller. Each hart runs alone in its own
+# Spike process (the harts share no written data); Spike's memory also holds the interrupt
+# controller and timer blocks as plain memory (the programs' set-up stores go there).
+SPIKE_MEM_RAND_MT := 0x100000:0x1000,0x200000:0x2000,0x80000000:0x100000,0x90000000:0x1000
+
+# sw_spike_each(name, memory regions, hart ids): one Spike process per hart (--hartids=<id>
+# -p1), the commit logs concatenated (each record carries its hart id).
+define sw_spike_each
+SW_SPIKE_PROGRAMS += $(1)
+$(SW_OUT)/$(1).spike.log: $(SW_OUT)/$(1).elf $(SPIKE)
+	@rm -f $$@.tmp; \
+	for h in $(3); do \
+	  rc=0; timeout $(SPIKE_TIMEOUT) $(SPIKE) --isa=$(SPIKE_ISA) --priv=m --hartids=$$$$h -p1 \
+	    --instructions=$(SPIKE_MAX_INSNS) -m$(2) --log-commits $$< \
+	    > $$@.out 2>> $$@.tmp || rc=$$$$?; \
+	  if [ $$$$rc -ne 0 ]; then \
+	    echo "spike: $(1) hart $$$$h exited with status $$$$rc (see $$@.tmp)"; exit 1; fi; \
+	done; \
+	mv $$@.tmp $$@
+sw.$(1): $(SW_OUT)/$(1).spike.log
+endef
+
+SW_RAND_MT := --isa cmp --harts 4 --traps --slots 700 --passes 2
+$(eval $(call sw_rand,rand_mt_1,CMP,link_cmp_ext.ld,$(SW_RAND_MT) --seed 1))
+$(eval $(call sw_spike_each,rand_mt_1,$(SPIKE_MEM_RAND_MT),1 2 3 4))
+$(eval $(call sw_rand,rand_mt_2,CMP,link_cmp_ext.ld,$(SW_RAND_MT) --irq --seed 2))
+$(eval $(call sw_spike_each,rand_mt_2,$(SPIKE_MEM_RAND_MT),1 2 3 4))
+$(eval $(call sw_rand,rand_mt_3,CMP,link_cmp_ext.ld,$(SW_RAND_MT) --irq --seed 3))
+$(eval $(call sw_spike_each,rand_mt_3,$(SPIKE_MEM_RAND_MT),1 2 3 4))
+SW_RAND_CC_MT := --isa cc --slots 160 --intc --boot-entry 0x80000000
+$(eval $(call sw_rand,rand_cc_mt4_1,CC,link_cc.ld,$(SW_RAND_CC_MT) --start-harts 0x1E --seed 11))
+$(eval $(call sw_rand,rand_cc_mt4_2,CC,link_cc.ld,$(SW_RAND_CC_MT) --start-harts 0x1E --seed 12))
+$(eval $(call sw_rand,rand_cc_mt4_3,CC,link_cc.ld,$(SW_RAND_CC_MT) --start-harts 0x1E --seed 13))
+$(eval $(call sw_rand,rand_cc_mt2_1,CC,link_cc.ld,$(SW_RAND_CC_MT) --start-harts 0x6 --seed 11))
+$(eval $(call sw_rand,rand_cc_mt2_2,CC,link_cc.ld,$(SW_RAND_CC_MT) --start-harts 0x6 --seed 12))
+$(eval $(call sw_rand,rand_cc_mt2_3,CC,link_cc.ld,$(SW_RAND_CC_MT) --start-harts 0x6 --seed 13))
+
+# Tests of the error management unit, context queue, watchdog and interrupt controller: the
+# control-core firmware and compute programs use the driver of sw/ (SW_DRV).
+$(eval $(call sw_program,cc_ctq,CC,link_cc.ld,crt0_cc.S cc_ctq.c,,$(SW_DRV)))
+$(eval $(call sw_program,ctq_cmp,CMP,link_cmp_ctq.ld,ctq_cmp.S ctq_cmp.c,,$(SW_DRV)))
+$(eval $(call sw_program,cc_emu,CC,link_cc.ld,crt0_cc.S cc_emu.c,,$(SW_DRV)))
+$(eval $(call sw_program,emu_cmp,CMP,link_cmp_emu.ld,crt0_cmp.S emu_cmp.c emu_cmp_rf.S,\
+  -DCMP_HARTS=0x1E))
+$(eval $(call sw_program,cc_wdt,CC,link_cc.ld,crt0_cc.S cc_wdt.c,,$(SW_DRV)))
+$(eval $(call sw_program,wdt_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S wdt_cmp.c,,$(SW_DRV)))
+$(eval $(call sw_program,cc_intc,CC,link_cc.ld,crt0_cc.S cc_intc.c intc_hart.c,,$(SW_DRV)))
+$(eval $(call sw_program,intc_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S intc_cmp.c intc_hart.c,\
+  -DCMP_HARTS=0x1E,$(SW_DRV)))
+
+# Programs of the debug-module and fault-injection tests (their own fragments).
+include $(SW_SRC)/dbg_programs.mk
+include $(SW_SRC)/seu_programs.mk
 
 $(SPIKE):
 	@echo "spike: $(SPIKE) not found; install it with: python3 -m venv build/venv &&" \
@@ -151,3 +215,4 @@ $(SW_OUT)/%.dis: $(SW_OUT)/%.elf
 
 .PHONY: sw $(addprefix sw.,$(SW_PROGRAMS))
 sw: $(addprefix sw.,$(SW_PROGRAMS))
+
