@@ -6,7 +6,8 @@
 # parasitics, no recovery/removal checks. Exits 1 when a register is not clocked, when a register
 # or macro data pin is unconstrained although registers drive it (a clock that does not reach its
 # registers) or when no register-to-register path is timed. A data pin that only constants or
-# inputs with a false path drive is listed, not failed.
+# inputs with a false path drive is listed, not failed; so is the first flop of a synchronizer,
+# whose input comes from the other, asynchronous clock group.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
@@ -105,6 +106,7 @@ foreach cell $registers {
 set data_pins [all_registers -data_pins]
 set untimed_regs {}
 set untimed_other {}
+set sync_inputs {}
 set untimed_async 0
 set failing 0
 foreach pin $data_pins {
@@ -118,6 +120,13 @@ foreach pin $data_pins {
     incr failing
   }
   if {$slack < 1e29} {
+    continue
+  }
+  # The first flop of a common synchronizer (idscp_sync meta_q, also inside the handshake
+  # cells) takes a signal of the other, asynchronous clock group: the clock groups leave that
+  # path untimed on purpose. Listed, not failed.
+  if {[string match "*meta_q*" [get_full_name $pin]]} {
+    lappend sync_inputs [get_full_name $pin]
     continue
   }
   set from_regs 0
@@ -168,7 +177,7 @@ rpt_puts "registers: [llength $registers] ([join $per_clock {, }]),\
  not clocked: [llength $unclocked]"
 rpt_puts "register data pins: [expr {[llength $data_pins] - $untimed_async}], unconstrained with\
  register fan-in: [llength $untimed_regs], driven by constants or untimed inputs only:\
- [llength $untimed_other]"
+ [llength $untimed_other], synchronizer inputs of clock-domain crossings: [llength $sync_inputs]"
 rpt_puts "asynchronous set/reset pins: $untimed_async (recovery/removal worst slack before\
  buffering: $async_slack, not in the figures below)"
 rpt_puts "unconstrained outputs: [llength $untimed_outputs]"
@@ -189,6 +198,7 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 20 -sort_b
 foreach {title names} [list "registers not clocked" $unclocked \
     "unconstrained register data pins with register fan-in" $untimed_regs \
     "register data pins driven by constants or untimed inputs only" $untimed_other \
+    "synchronizer inputs of clock-domain crossings (asynchronous clock groups)" $sync_inputs \
     "unconstrained outputs" $untimed_outputs] {
   if {[llength $names]} {
     rpt_puts "\n==== $title"
