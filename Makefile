@@ -10,6 +10,7 @@
 #                              synthesis
 #   make formal                SymbiYosys proofs of the arbiters, the FIFO, the TCM port merge and
 #                              the AXI manager's table of timed-out IDs (dv/formal)
+#   make seu                   the single-event-upset campaign (dv/seu, doc/seu.rst; outside CI)
 #   make synth [SYNTH_TOP=t]   OpenROAD-flow-scripts synthesis and timing report (syn/synth.mk)
 #   make clean
 SHELL := /bin/bash
@@ -102,6 +103,8 @@ lint-structure:
 include dv/tests/cases/programs.mk
 # make formal: SymbiYosys proofs of small control blocks (dv/formal).
 include dv/formal/formal.mk
+# make seu: the single-event-upset campaign (dv/seu); its small sample is the test top_seu.
+include dv/seu/seu.mk
 # make synth: synthesis and timing of one top (not part of make lint test elab).
 include syn/synth.mk
 
