@@ -4,8 +4,11 @@
 `include "idscp_top_rand_test.sv"
 `include "top_boot/idscp_top_boot_test.sv"
 `include "top_crc_ext/idscp_top_crc_ext_test.sv"
+`include "top_ctq/idscp_top_ctq_test.sv"
 `include "top_dbg/idscp_top_dbg_test.sv"
+`include "top_emu/idscp_top_emu_test.sv"
 `include "top_errors/idscp_top_errors_test.sv"
+`include "top_intc/idscp_top_intc_test.sv"
 `include "top_ipc/idscp_top_ipc_test.sv"
 `include "top_ipc4/idscp_top_ipc4_test.sv"
 `include "top_rand_cc/idscp_top_rand_cc_test.sv"
@@ -13,6 +16,7 @@
 `include "top_rand_mt/idscp_top_rand_mt_test.sv"
 `include "top_reset/idscp_top_reset_test.sv"
 `include "top_stream/idscp_top_stream_test.sv"
+`include "top_wdt/idscp_top_wdt_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -24,12 +28,27 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
       idscp_top_crc_ext_test t = new(name, env);
       return t;
     end
+    "top_ctq": begin
+      idscp_top_ctq_test t = new(name, env);
+      ctq_test = t;
+      return t;
+    end
     "top_dbg": begin
       idscp_top_dbg_test t = new(name, env);
       return t;
     end
+    "top_emu": begin
+      idscp_top_emu_test t = new(name, env);
+      emu_test = t;
+      return t;
+    end
     "top_errors": begin
       idscp_top_errors_test t = new(name, env);
+      return t;
+    end
+    "top_intc": begin
+      idscp_top_intc_test t = new(name, env);
+      intc_test = t;
       return t;
     end
     "top_ipc": begin
@@ -58,6 +77,11 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_stream": begin
       idscp_top_stream_test t = new(name, env);
+      return t;
+    end
+    "top_wdt": begin
+      idscp_top_wdt_test t = new(name, env);
+      wdt_test = t;
       return t;
     end
     default: return null;

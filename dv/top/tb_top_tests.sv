@@ -1,7 +1,9 @@
 // tb_top_tests: the one bench of the top-level tests. Instantiates the harness tb_top and runs
 // the test that the plusarg +test=<name> names; every test class of the suite is compiled in
 // (idscp_top_tests.svh), so the complex is built once per configuration for all of them. Each
-// test's folder dv/unit/<name>/ holds its test class, its programs and its configurations.
+// test's folder dv/unit/<name>/ holds its test class, its programs and its configurations; a test
+// that observes the design through hierarchical paths also holds its probes
+// (idscp_<name>_probes.svh, included below).
 `include "idscp_tb_cfg.svh"
 
 module tb_top_tests;
@@ -10,9 +12,19 @@ module tb_top_tests;
   import idscp_top_tb_pkg::*;
   import idscp_agents_pkg::*;
 
-  `include "idscp_top_tests.svh"
+  tb_top u_tb ();
 
-tb_top u_tb ();
+  // Base classes of the tests of the system units, then the probes of the tests that observe
+  // the design through hierarchical paths under u_tb (variables, functions and always blocks of
+  // this module, read by their test classes; each runs only while its test runs).
+  `include "top_sys/idscp_top_sys_sb.sv"
+  `include "top_sys/idscp_top_sys_test.sv"
+  `include "top_ctq/idscp_top_ctq_probes.svh"
+  `include "top_emu/idscp_top_emu_probes.svh"
+  `include "top_intc/idscp_top_intc_probes.svh"
+  `include "top_wdt/idscp_top_wdt_probes.svh"
+
+  `include "idscp_top_tests.svh"
 
   initial begin
     string name;

@@ -38,46 +38,48 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
   task check_latency();
     longint unsigned last = 0;
     bit seen = 1'b1;
-    if (cfg_cycles.size() == 0) begin
+    if (ctq_cfg_cycles.size() == 0) begin
       idscp_report::error(name, "no CONFIG write reached the context queue");
       return;
     end
-    if (push_cycles.size() != 0) begin
+    if (ctq_push_cycles.size() != 0) begin
       longint unsigned gap_min = '1;
       longint unsigned gap_max = 0;
-      for (int unsigned i = 1; i < push_cycles.size(); i++) begin
-        longint unsigned gap = push_cycles[i] - push_cycles[i-1];
+      for (int unsigned i = 1; i < ctq_push_cycles.size(); i++) begin
+        longint unsigned gap = ctq_push_cycles[i] - ctq_push_cycles[i-1];
         if (gap < gap_min) gap_min = gap;
         if (gap > gap_max) gap_max = gap;
       end
       $display("CTQ broadcast: %0d pushes, first at +%0d, last at +%0d, %0d to %0d cycles apart",
-               push_cycles.size(), push_cycles[0] - cfg_cycles[0],
-               push_cycles[push_cycles.size()-1] - cfg_cycles[0], gap_min, gap_max);
+               ctq_push_cycles.size(), ctq_push_cycles[0] - ctq_cfg_cycles[0],
+               ctq_push_cycles[ctq_push_cycles.size()-1] - ctq_cfg_cycles[0], gap_min, gap_max);
     end
     for (int unsigned h = FirstHart; h <= LastHart; h++) begin
-      if (handover_seen[h])
+      if (ctq_handover_seen[h])
         $display(
-            "hart %0d: hand-over interrupt at +%0d cycles", h, handover_cycle[h] - cfg_cycles[0]
+            "hart %0d: hand-over interrupt at +%0d cycles",
+            h,
+            ctq_handover_cycle[h] - ctq_cfg_cycles[0]
         );
-      if (!resume_fetch_seen[h]) begin
+      if (!ctq_resume_fetch_seen[h]) begin
         idscp_report::error(name, $sformatf(
                             "hart %0d never fetched the resume PC 0x%08h", h, CtqResumePc));
         seen = 1'b0;
         continue;
       end
       $display("hart %0d: resume PC fetched %0d cycles after the CONFIG write", h,
-               resume_fetch_cycle[h] - cfg_cycles[0]);
-      if (resume_fetch_cycle[h] > last) last = resume_fetch_cycle[h];
+               ctq_resume_fetch_cycle[h] - ctq_cfg_cycles[0]);
+      if (ctq_resume_fetch_cycle[h] > last) last = ctq_resume_fetch_cycle[h];
     end
     if (!seen) return;
     print_figure("CTQ broadcast latency (CONFIG accepted to the last hart's resume fetch)",
-                 last - cfg_cycles[0], "cycles");
+                 last - ctq_cfg_cycles[0], "cycles");
     void'(idscp_report::check(
-        last - cfg_cycles[0] <= LatencyTarget,
+        last - ctq_cfg_cycles[0] <= LatencyTarget,
         name,
         $sformatf(
             "CTQ broadcast latency %0d cycles above the target of %0d",
-            last - cfg_cycles[0],
+            last - ctq_cfg_cycles[0],
             LatencyTarget)
     ));
   endtask
@@ -97,10 +99,12 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
     end
     // Phase A, B and C CONFIG writes (one per hart in phase C).
     void'(idscp_report::check(
-        cfg_cycles.size() == 2 + LastHart - FirstHart + 1,
+        ctq_cfg_cycles.size() == 2 + LastHart - FirstHart + 1,
         name,
         $sformatf(
-            "%0d CONFIG writes seen, expected %0d", cfg_cycles.size(), 2 + LastHart - FirstHart + 1)
+            "%0d CONFIG writes seen, expected %0d",
+            ctq_cfg_cycles.size(),
+            2 + LastHart - FirstHart + 1)
     ));
   endfunction
 

@@ -6,7 +6,7 @@
 // bits), the compute register file of each hart, the D-cache data and tag arrays and the I-cache
 // data and tag arrays, and the scrubber (corrected words found, written back and counted;
 // stores racing the scrubber keep their values); its verdict and every hart's result word are
-// checked by the base test. This class checks, from the probes of tb_top_emu:
+// checked by the base test. This class checks, from the probes of idscp_top_emu_probes.svh:
 // * the customer's latency target: an uncorrectable TCM word read by the RAM in cycle 0 has its
 //   EMU record valid and the control core's mip bit 16 pending by cycle 6, for the ITCM and each
 //   DTCM bank (printed as "EMU latency");
@@ -42,33 +42,33 @@ class idscp_top_emu_test extends idscp_top_sys_test;
   endfunction
 
   function void check_latency();
-    for (int unsigned r = 0; r < NumMeasuredRams; r++) begin
-      if (!lat_done[r]) begin
+    for (int unsigned r = 0; r < EmuNumMeasuredRams; r++) begin
+      if (!emu_lat_done[r]) begin
         idscp_report::error(name, $sformatf(
                             "%s: double-bit read not measured (read %0d, record %0d, mip %0d)",
-                            ram_name(
+                            emu_ram_name(
                                 r
                             ),
-                            lat_read_seen[r],
-                            lat_rec_seen[r],
-                            lat_mip_seen[r]
+                            emu_lat_read_seen[r],
+                            emu_lat_rec_seen[r],
+                            emu_lat_mip_seen[r]
                             ));
         continue;
       end
-      print_figure($sformatf("EMU latency %s: RAM read to record valid", ram_name(r)), lat_rec[r],
-                   "cycles");
-      print_figure($sformatf("EMU latency %s: RAM read to control-core mip[16]", ram_name(r)),
-                   lat_mip[r], "cycles");
+      print_figure($sformatf("EMU latency %s: RAM read to record valid", emu_ram_name(r)),
+                   emu_lat_rec[r], "cycles");
+      print_figure($sformatf("EMU latency %s: RAM read to control-core mip[16]", emu_ram_name(r)),
+                   emu_lat_mip[r], "cycles");
       void'(idscp_report::check(
-          lat_rec[r] <= LatencyTarget && lat_mip[r] <= LatencyTarget,
+          emu_lat_rec[r] <= LatencyTarget && emu_lat_mip[r] <= LatencyTarget,
           name,
           $sformatf(
               "%s: record valid after %0d, mip after %0d cycles; target %0d",
-              ram_name(
+              emu_ram_name(
                   r
               ),
-              lat_rec[r],
-              lat_mip[r],
+              emu_lat_rec[r],
+              emu_lat_mip[r],
               LatencyTarget)
       ));
     end
@@ -76,13 +76,13 @@ class idscp_top_emu_test extends idscp_top_sys_test;
 
   function void check_outputs();
     void'(idscp_report::check(
-        uncorrected_rises == NumUncorrected,
+        emu_uncorrected_rises == NumUncorrected,
         name,
         $sformatf(
-            "err_uncorrected_o rose %0d times, expected %0d", uncorrected_rises, NumUncorrected)
+            "err_uncorrected_o rose %0d times, expected %0d", emu_uncorrected_rises, NumUncorrected)
     ));
     void'(idscp_report::check(
-        fatal_cycles == 0, name, $sformatf("err_fatal_o high in %0d cycles", fatal_cycles)
+        emu_fatal_cycles == 0, name, $sformatf("err_fatal_o high in %0d cycles", emu_fatal_cycles)
     ));
     void'(idscp_report::check(
         sys_sb.faults_adopted[0] == NumPoisonedLoads,
@@ -106,25 +106,28 @@ class idscp_top_emu_test extends idscp_top_sys_test;
   task keep_bank0_busy();
     logic [31:0] rdata[$];
     idscp_axi_pkg::axi_resp_e rresp[$];
-    wait (cc_phase == PhaseRace);
-    while (cc_phase == PhaseRace)
+    wait (emu_cc_phase == EmuPhaseRace);
+    while (emu_cc_phase == EmuPhaseRace)
       env.host.read_burst(BusyBase, BusyBeats, idscp_axi_pkg::AXI_BURST_INCR, 3'd2, rdata, rresp);
   endtask
 
   task check_race();
     word_t done;
     read_word(MboxBase + 32'hC0 + 4 * EmuRaceAux, done);
-    print_figure("scrub write-backs meeting a store to their word", race_collisions, "collisions");
+    print_figure("scrub write-backs meeting a store to their word", emu_race_collisions,
+                 "collisions");
     void'(idscp_report::check(
-        race_collisions != 0, name, "no store met a pending scrub write-back (race not exercised)"
+        emu_race_collisions != 0,
+        name,
+        "no store met a pending scrub write-back (race not exercised)"
     ));
     void'(idscp_report::check(
-        done + race_collisions == EmuRaceTrials,
+        done + emu_race_collisions == EmuRaceTrials,
         name,
         $sformatf(
             "race: %0d write-backs done and %0d collisions for %0d trials",
             done,
-            race_collisions,
+            emu_race_collisions,
             EmuRaceTrials)
     ));
   endtask

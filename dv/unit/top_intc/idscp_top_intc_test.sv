@@ -4,7 +4,7 @@
 // sources it owns (s % 5), the control core sets priorities (1 + s % 7) and trigger types (edge
 // when s % 3 == 0). The interrupt agent drives the sources; each hart claims and completes its
 // sources in its handler and acknowledges each claim in the source's word; the probes of
-// tb_top_intc release a level source when they see its acknowledge. Checks:
+// idscp_top_intc_probes.svh release a level source when they see its acknowledge. Checks:
 // * every source, triggered alone in a random order, is claimed exactly once, by its owner
 //   (acknowledge words and their order, observed at the TCM ports and read back at the end);
 // * bursts of three sources of one target raised together are claimed in priority order (the
@@ -58,7 +58,7 @@ class idscp_top_intc_test extends idscp_top_sys_test;
     if (is_edge(s)) begin
       env.irq.pulse(s, PulsePs);
     end else begin
-      level_active[s] = 1'b1;
+      intc_level_active[s] = 1'b1;
       env.irq.set_level(s, 1'b1);
     end
   endtask
@@ -66,11 +66,11 @@ class idscp_top_intc_test extends idscp_top_sys_test;
   // Waits until source s has n acknowledges; 0 after the time-out.
   task wait_acks(int unsigned s, int unsigned n, output bit ok);
     int unsigned c = 0;
-    while (ack_count[s] < n && c < AckTimeoutCycles) begin
+    while (intc_ack_count[s] < n && c < AckTimeoutCycles) begin
       env.wait_cycles(1);
       c++;
     end
-    ok = ack_count[s] >= n;
+    ok = intc_ack_count[s] >= n;
   endtask
 
   task wait_ready();
@@ -78,7 +78,7 @@ class idscp_top_intc_test extends idscp_top_sys_test;
     bit ready = 1'b0;
     while (!ready && c < ReadyTimeoutCycles) begin
       ready = 1'b1;
-      for (int unsigned h = 0; h < NumTargets; h++) ready &= mark_value[h] == MarkReady;
+      for (int unsigned h = 0; h < NumTargets; h++) ready &= intc_mark_value[h] == MarkReady;
       env.wait_cycles(1);
       c++;
     end
@@ -103,7 +103,7 @@ class idscp_top_intc_test extends idscp_top_sys_test;
   task burst(int unsigned t);
     int unsigned srcs[$];
     int unsigned want[$];
-    int unsigned first_log = ack_log_src.size();
+    int unsigned first_log = intc_ack_log_src.size();
     for (int unsigned s = t; s < NumSources && srcs.size() < BurstSize; s += NumTargets)
       srcs.push_back(s);
     want = srcs;
@@ -111,7 +111,7 @@ class idscp_top_intc_test extends idscp_top_sys_test;
     foreach (srcs[i]) begin
       automatic int unsigned s = srcs[i];
       expected_claims[s]++;
-      if (!is_edge(s)) level_active[s] = 1'b1;
+      if (!is_edge(s)) intc_level_active[s] = 1'b1;
     end
     foreach (srcs[i]) begin
       automatic int unsigned s = srcs[i];
@@ -127,13 +127,13 @@ class idscp_top_intc_test extends idscp_top_sys_test;
     end
     for (int unsigned i = 0; i < want.size(); i++) begin
       void'(idscp_report::check(
-          first_log + i < ack_log_src.size() && ack_log_src[first_log+i] == want[i],
+          first_log + i < intc_ack_log_src.size() && intc_ack_log_src[first_log+i] == want[i],
           name,
           $sformatf(
               "target %0d burst: claim %0d was source %0d, expected %0d (priority order)",
               t,
               i,
-              (first_log + i < ack_log_src.size()) ? ack_log_src[first_log+i] : -1,
+              (first_log + i < intc_ack_log_src.size()) ? intc_ack_log_src[first_log+i] : -1,
               want[i])
       ));
     end
@@ -164,10 +164,10 @@ class idscp_top_intc_test extends idscp_top_sys_test;
               "source %0d acknowledge word 0x%08h, expected 0x%08h", s, v, want)
       ));
       void'(idscp_report::check(
-          ack_foreign[s] == 0,
+          intc_ack_foreign[s] == 0,
           name,
           $sformatf(
-              "source %0d acknowledged by %0d targets that do not own it", s, ack_foreign[s])
+              "source %0d acknowledged by %0d targets that do not own it", s, intc_ack_foreign[s])
       ));
     end
   endtask
@@ -175,20 +175,20 @@ class idscp_top_intc_test extends idscp_top_sys_test;
   function void print_wakeups();
     for (int unsigned h = 0; h < NumTargets; h++) begin
       void'(idscp_report::check(
-          wake_timer_seen[h] && wake_soft_seen[h],
+          intc_wake_timer_seen[h] && intc_wake_soft_seen[h],
           name,
           $sformatf(
               "hart %0d: timer wake %0d, software wake %0d seen",
               h,
-              wake_timer_seen[h],
-              wake_soft_seen[h])
+              intc_wake_timer_seen[h],
+              intc_wake_soft_seen[h])
       ));
-      if (wake_timer_seen[h])
+      if (intc_wake_timer_seen[h])
         print_figure($sformatf("WFI wake latency hart %0d, timer (mtip to trap retire)", h),
-                     wake_timer[h], "cycles");
-      if (wake_soft_seen[h])
+                     intc_wake_timer[h], "cycles");
+      if (intc_wake_soft_seen[h])
         print_figure($sformatf("WFI wake latency hart %0d, software (msip to trap retire)", h),
-                     wake_soft[h], "cycles");
+                     intc_wake_soft[h], "cycles");
     end
   endfunction
 

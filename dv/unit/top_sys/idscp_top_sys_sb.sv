@@ -28,7 +28,7 @@ class idscp_top_sys_sb extends idscp_top_retire_sb;
   protected bit restart_pending[MaxHarts];
   protected word_t restart_pc[MaxHarts];
 
-  function new(string name, idscp_ref_mem mem, idscp_top_cov cov);
+  function new(string name, idscp_ref_pkg::idscp_ref_mem mem, idscp_top_cov cov);
     super.new(name, mem, cov);
     foreach (irq_taken[h]) begin
       irq_taken[h] = 0;

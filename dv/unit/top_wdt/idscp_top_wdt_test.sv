@@ -6,10 +6,10 @@
 // * hart 1's result: the work sum of all its steps, computed here independently (the hart
 //   completed its work after the restart from its checkpoint), and that it was restarted once;
 // * the stage-1 interrupt reached the control core: one interrupt trap on hart 0;
-// * the directed kick at an expiry edge (probes of tb_top_wdt): at least one clk_aon edge with a
-//   kick and a stage-1 expiry together, and at each one the chapter's outcome: the time-out
-//   stands (STATUS bit of the monitored hart set at the next edge) and the count restarts (0 at
-//   the next edge);
+// * the directed kick at an expiry edge (probes of idscp_top_wdt_probes.svh): at least one
+//   clk_aon edge with a kick and a stage-1 expiry together, and at each one the chapter's
+//   outcome: the time-out stands (STATUS bit of the monitored hart set at the next edge) and the
+//   count restarts (0 at the next edge);
 // * wdt_reset_req_o: low until the stage-2 phase, then high to the end of the test; err_fatal_o
 //   rises once in the stage-2 phase (the watchdog's fatal record, which the firmware clears).
 class idscp_top_wdt_test extends idscp_top_sys_test;
@@ -46,27 +46,27 @@ class idscp_top_wdt_test extends idscp_top_sys_test;
         $sformatf(
             "control core took %0d interrupts, expected 1 (stage 1)", sys_sb.irq_taken[0])
     ));
-    print_figure("WDT kick and stage-1 expiry at the same clk_aon edge", coincidences, "edges");
+    print_figure("WDT kick and stage-1 expiry at the same clk_aon edge", wdt_coincidences, "edges");
     void'(idscp_report::check(
-        coincidences != 0, name, "no kick executed at the clk_aon edge of a stage-1 expiry"
+        wdt_coincidences != 0, name, "no kick executed at the clk_aon edge of a stage-1 expiry"
     ));
     void'(idscp_report::check(
-        coincidence_bad == 0,
+        wdt_coincidence_bad == 0,
         name,
         $sformatf(
             "%0d of %0d kick-at-expiry edges without the time-out or the count restart",
-            coincidence_bad,
-            coincidences)
+            wdt_coincidence_bad,
+            wdt_coincidences)
     ));
-    void'(idscp_report::check(reset_req_seen, name, "wdt_reset_req_o never rose"));
+    void'(idscp_report::check(wdt_reset_req_seen, name, "wdt_reset_req_o never rose"));
     void'(idscp_report::check(
-        reset_req_early == 0,
+        wdt_reset_req_early == 0,
         name,
         $sformatf(
-            "wdt_reset_req_o high in %0d cycles before the stage-2 phase", reset_req_early)
+            "wdt_reset_req_o high in %0d cycles before the stage-2 phase", wdt_reset_req_early)
     ));
     void'(idscp_report::check(
-        reset_req_drop == 0, name, "wdt_reset_req_o fell after it rose (held until the reset)"
+        wdt_reset_req_drop == 0, name, "wdt_reset_req_o fell after it rose (held until the reset)"
     ));
     void'(idscp_report::check(
         env.sys.wdt_reset_req === 1'b1,
@@ -74,10 +74,10 @@ class idscp_top_wdt_test extends idscp_top_sys_test;
         "wdt_reset_req_o low at the end (held until the reset)"
     ));
     void'(idscp_report::check(
-        fatal_rises == 1,
+        wdt_fatal_rises == 1,
         name,
         $sformatf(
-            "err_fatal_o rose %0d times in the stage-2 phase, expected once", fatal_rises)
+            "err_fatal_o rose %0d times in the stage-2 phase, expected once", wdt_fatal_rises)
     ));
   endfunction
 

@@ -1,0 +1,74 @@
+// idscp_top_ctq_probes: probes of the top-level test top_ctq (context transfer queue:
+// broadcast of a 32-word context to compute harts 1..4 with the hand-over interrupt and its
+// latency, abort mid-broadcast, restart of each hart from a context; idscp_top_ctq_test).
+// Included in the module tb_top_tests, whose harness instance is u_tb. The probes observe, from
+// hierarchical signals of the design, the CONFIG writes accepted by the queue's register block
+// (behind the register fabric of the peripheral block), the compute harts' granted ITCM fetches
+// of the resume PC and the run controller's restart pulses (passed to the scoreboard). They
+// only watch, and only while top_ctq runs (ctq_test is set by make_test()). Cycles count
+// clk_core edges after the reset release.
+
+localparam idscp_cfg_pkg::cfg_t CtqCfg = `IDSCP_TB_CFG;
+// ctq_test.h: entry, harts, resume PC.
+localparam word_t CtqEntryPc = 32'h0000_2000;
+localparam int unsigned CtqHarts = 32'h1E;
+localparam word_t CtqResumePc = 32'h0000_7000;
+localparam int unsigned CtqFetchBlockBits = 3;
+
+idscp_top_sys_test ctq_test = null;
+longint unsigned ctq_probe_cycle = 0;
+longint unsigned ctq_cfg_cycles[$];
+bit ctq_resume_fetch_seen[MaxHarts];
+longint unsigned ctq_resume_fetch_cycle[MaxHarts];
+// Breakdown of the first transfer: PUSH writes accepted, hand-over interrupt rise per hart.
+longint unsigned ctq_push_cycles[$];
+bit ctq_handover_seen[MaxHarts];
+longint unsigned ctq_handover_cycle[MaxHarts];
+
+// Sampled at the rising edge: the values of the cycle that ends there.
+always @(posedge u_tb.clk_core) begin
+  if (ctq_test != null) begin
+    if (!u_tb.sys_if.rst_core_n) begin
+      ctq_probe_cycle = 0;
+    end else begin
+      ctq_probe_cycle++;
+      if (u_tb.u_dut.u_periph.blk_req_valid[idscp_regmap_pkg::BLK_CTQ] &&
+          u_tb.u_dut.u_periph.blk_req_ready[idscp_regmap_pkg::BLK_CTQ] &&
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].write &&
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].addr[11:0] ==
+          idscp_regmap_pkg::CTQ_CONFIG)
+        ctq_cfg_cycles.push_back(ctq_probe_cycle);
+      if (ctq_cfg_cycles.size() == 1 &&
+          u_tb.u_dut.u_periph.blk_req_valid[idscp_regmap_pkg::BLK_CTQ] &&
+          u_tb.u_dut.u_periph.blk_req_ready[idscp_regmap_pkg::BLK_CTQ] &&
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].write &&
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].addr[11:0] ==
+          idscp_regmap_pkg::CTQ_PUSH)
+        ctq_push_cycles.push_back(ctq_probe_cycle);
+      for (int unsigned i = 0; i < CtqCfg.num_cmp_harts; i++) begin
+        if (ctq_cfg_cycles.size() == 1 && !ctq_handover_seen[i+1] &&
+            u_tb.u_dut.cmp_irq[i].local_irq[idscp_pkg::CmpLocalCtq]) begin
+          ctq_handover_seen[i+1]  = 1'b1;
+          ctq_handover_cycle[i+1] = ctq_probe_cycle;
+        end
+      end
+      if (u_tb.u_dut.cmpi_req_valid && u_tb.u_dut.cmpi_req_ready &&
+          u_tb.u_dut.cmpi_req.addr[31:CtqFetchBlockBits] == CtqResumePc[31:CtqFetchBlockBits] &&
+          ctq_cfg_cycles.size() != 0 && !ctq_resume_fetch_seen[u_tb.u_dut.cmpi_req.hart]) begin
+        ctq_resume_fetch_seen[u_tb.u_dut.cmpi_req.hart]  = 1'b1;
+        ctq_resume_fetch_cycle[u_tb.u_dut.cmpi_req.hart] = ctq_probe_cycle;
+      end
+      for (int unsigned i = 0; i < CtqCfg.num_cmp_harts; i++) begin
+        if (u_tb.u_dut.rc_ctrl[i].restart)
+          ctq_test.sys_sb.note_restart(i + 1, u_tb.u_dut.rc_ctrl[i].restart_pc);
+      end
+    end
+  end
+end
+
+initial begin
+  foreach (ctq_resume_fetch_seen[h]) begin
+    ctq_resume_fetch_seen[h] = 1'b0;
+    ctq_handover_seen[h] = 1'b0;
+  end
+end
