@@ -21,25 +21,25 @@ package idscp_cfg_pkg;
   localparam int unsigned FetchBytes = 8;  // fetch block size (64 bits)
 
   typedef struct packed {
-    int unsigned num_cmp_harts;      // compute harts, 1..MaxCmpHarts
-    int unsigned itcm_bytes;         // ITCM size, power of two
-    int unsigned dtcm_bytes;         // DTCM size, power of two, split into two banks
-    int unsigned ic_bytes;           // I-cache size
-    int unsigned ic_ways;            // I-cache associativity, 1 or 2
-    int unsigned dc_bytes;           // D-cache size
-    int unsigned dc_ways;            // D-cache associativity, 1 or 2
-    int unsigned gshare_entries;     // two-bit counters of the gshare predictor
-    int unsigned btb_entries;        // branch target buffer entries (fully associative)
-    int unsigned ras_entries;        // return stack entries per hart
+    int unsigned num_cmp_harts;  // compute harts, 1..MaxCmpHarts
+    int unsigned itcm_bytes;  // ITCM size, power of two
+    int unsigned dtcm_bytes;  // DTCM size, power of two, split into two banks
+    int unsigned ic_bytes;  // I-cache size
+    int unsigned ic_ways;  // I-cache associativity, 1 or 2
+    int unsigned dc_bytes;  // D-cache size
+    int unsigned dc_ways;  // D-cache associativity, 1 or 2
+    int unsigned gshare_entries;  // two-bit counters of the gshare predictor
+    int unsigned btb_entries;  // branch target buffer entries (fully associative)
+    int unsigned ras_entries;  // return stack entries per hart
     int unsigned fetch_buf_entries;  // fetch buffer entries (64-bit blocks) per hart
-    int unsigned ctq_entries;        // context transfer queue entries
-    int unsigned mshrs;              // D-cache MSHRs (each with a line fill buffer)
-    int unsigned sb_entries;         // store buffer entries (aligned doublewords)
-    int unsigned emu_banks;          // error record banks
-    int unsigned irq_sources;        // external interrupt sources
-    int unsigned irq_prio_levels;    // interrupt priority levels (1..levels, 0 = off)
-    int unsigned pmp_regions;        // control-core PMP regions
-    int unsigned axi_outstanding;    // AXI manager outstanding transactions
+    int unsigned ctq_entries;  // context transfer queue entries
+    int unsigned mshrs;  // D-cache MSHRs (each with a line fill buffer)
+    int unsigned sb_entries;  // store buffer entries (aligned doublewords)
+    int unsigned emu_banks;  // error record banks
+    int unsigned irq_sources;  // external interrupt sources
+    int unsigned irq_prio_levels;  // interrupt priority levels (1..levels, 0 = off)
+    int unsigned pmp_regions;  // control-core PMP regions
+    int unsigned axi_outstanding;  // AXI manager outstanding transactions
     // Record bank of each error source, indexed by idscp_pkg::err_src_e (entries of unused
     // source ids are 0). Every entry must be below emu_banks.
     logic [MaxErrSrcs-1:0][EmuBankIdxW-1:0] emu_bank_of_src;
@@ -51,17 +51,41 @@ package idscp_cfg_pkg;
   // Eight banks: 0 ITCM, 1 DTCM, 2 I-cache, 3 D-cache, 4 register files, 5 voters, 6 AXI,
   // 7 firewall, watchdog and quiesce.
   localparam logic [MaxErrSrcs-1:0][EmuBankIdxW-1:0] EmuBankMap8 = '{
-      15: 3'd7, 14: 3'd7, 13: 3'd7, 12: 3'd7,
-      11: 3'd6, 10: 3'd7, 9: 3'd7, 8: 3'd7,
-      7: 3'd6, 6: 3'd5, 5: 3'd5, 4: 3'd4,
-      3: 3'd3, 2: 3'd2, 1: 3'd1, 0: 3'd0
+      15: 3'd7,
+      14: 3'd7,
+      13: 3'd7,
+      12: 3'd7,
+      11: 3'd6,
+      10: 3'd7,
+      9: 3'd7,
+      8: 3'd7,
+      7: 3'd6,
+      6: 3'd5,
+      5: 3'd5,
+      4: 3'd4,
+      3: 3'd3,
+      2: 3'd2,
+      1: 3'd1,
+      0: 3'd0
   };
   // Two banks: 0 the protected arrays (TCMs, caches, register files), 1 everything else.
   localparam logic [MaxErrSrcs-1:0][EmuBankIdxW-1:0] EmuBankMap2 = '{
-      15: 3'd1, 14: 3'd1, 13: 3'd1, 12: 3'd1,
-      11: 3'd1, 10: 3'd1, 9: 3'd1, 8: 3'd1,
-      7: 3'd1, 6: 3'd1, 5: 3'd1, 4: 3'd0,
-      3: 3'd0, 2: 3'd0, 1: 3'd0, 0: 3'd0
+      15: 3'd1,
+      14: 3'd1,
+      13: 3'd1,
+      12: 3'd1,
+      11: 3'd1,
+      10: 3'd1,
+      9: 3'd1,
+      8: 3'd1,
+      7: 3'd1,
+      6: 3'd1,
+      5: 3'd1,
+      4: 3'd0,
+      3: 3'd0,
+      2: 3'd0,
+      1: 3'd0,
+      0: 3'd0
   };
 
   localparam cfg_t CfgServerMain = '{

@@ -345,9 +345,9 @@ package idscp_pkg;
   // in W with ctq_pop (one per cycle across the harts).
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic          dest;   // the hart is a destination of the current transfer (no abort)
-    logic [1:0]    avail;  // avail[i]: word[i] is valid for this hart
-    word_t [1:0]   word;   // the hart's next two context words
+    logic        dest;   // the hart is a destination of the current transfer (no abort)
+    logic [1:0]  avail;  // avail[i]: word[i] is valid for this hart
+    word_t [1:0] word;   // the hart's next two context words
   } ctq_peek_t;
 
   // ---------------------------------------------------------------------------------------------
