@@ -58,7 +58,10 @@ combinational path from any input to any request output).
        ``be`` = the accessed bytes at lane ``addr[2:0]``, ``wdata`` = the store value
        replicated over all lanes (byte x8, halfword x4, word x2), tag 0. Same timing as the
        instruction TCM port. Response data is lane-aligned; the word is taken from
-       ``rdata[32*addr[2] +: 32]``.
+       ``rdata[32*addr[2] +: 32]``. At most two requests are outstanding on this port (one
+       granted in each of the last two cycles). A read may be requested for a load that then
+       does not execute (early load, see Pipeline); its response is discarded, and a TCM read
+       has no side effect other than the error logging of the TCM itself.
    * - ``dmem_req_*``, ``dmem_rsp_*``
      - out/in
      - External uncached data: src ``MEM_SRC_CC_D``, hart 0, epoch 0, tag 0, exact address,
@@ -69,7 +72,10 @@ combinational path from any input to any request output).
      - out/in
      - Shared and private register segments: master ``RB_MST_CC``, hart 0, exact address,
        ``write``, ``strb`` = accessed bytes at ``addr[1:0]``, ``wdata`` replicated. Response
-       one or more cycles after the grant; ``rdata`` is the 32-bit word containing the access.
+       one or more cycles after the grant, in request order per port; ``rdata`` is the 32-bit
+       word containing the access. Stores are posted: up to six stores granted and not yet
+       answered per port, plus one load or store of writeback behind them; requests may be
+       granted back to back (one per cycle). See Data accesses and ordering.
    * - ``irq_i`` (hart_irq_t)
      - in
      - Level interrupt lines, registered once inside (mip follows one cycle later):
@@ -85,6 +91,12 @@ combinational path from any input to any request output).
      - out
      - One record per retired instruction or taken trap, driven from flops one cycle after
        the commit, see Retire record.
+   * - ``bus_err_o``
+     - out
+     - One cycle per posted register-bus store answered with an error (imprecise store bus
+       error), from a flop: the cycle after the response, later by one cycle for each other
+       error pulse still pending. Connected to INTC ``bus_err_i[0]`` (BUSERR bit 0, local
+       interrupt ``CcLocalBusErr``).
    * - ``err_o`` (err_event_t)
      - out
      - Voter disagreement event: ``valid`` in the cycle after any triplicated register
@@ -105,6 +117,90 @@ offsets past the configured size -> load access fault (cause 5) or store access 
 no request. Fetch: ITCM (within ``itcm_bytes``) -> ``itcm``; EXTERNAL -> ``imem``; anything else ->
 instruction access fault (cause 1), no request.
 
+Data accesses and ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Full-word TCM stores are posted. A ``sw`` to the ITCM or DTCM that passes every check of
+  writeback retires in its first writeback cycle and moves to a one-entry store buffer (in
+  ``idscp_cc_lsu``), which presents it on the data TCM port from the next cycle on; its
+  response is discarded. The TCM writes a full 32-bit lane with fresh check bits and answers
+  only read-modify-write lanes (sub-word stores onto an uncorrectable word) and compute
+  firewall hits with an error; the firewall does not apply to the control core and addresses
+  past the configured TCM size are decoded before any request. A posted TCM store therefore
+  cannot fail. The store waits in its first writeback cycle while the buffer is occupied and
+  not granted in that cycle, or while a register-bus store is buffered or outstanding (see
+  below).
+* Register-bus stores are posted. A store of any size to the shared (``rbs``) or private
+  (``rbp``) register segment that passes every check of writeback retires in its first
+  writeback cycle and moves to a one-entry register-bus store buffer (``u_rb_q``), which
+  presents it on its port from the next cycle on. Per port a counter (``u_rbs_cnt_q``,
+  ``u_rbp_cnt_q``) holds the number of posted stores granted and not yet answered, at most
+  ``idscp_cc_pkg::RbPostDepth`` (6); the buffer is not presented while its port is at the
+  limit. The fabric answers the requests of one requester in order, so the first responses
+  on a port are those of its posted stores; they are consumed by the counter and discarded.
+  With a ready fabric a sequence of stores to one port issues one per cycle (the buffer is
+  refilled in the cycle it is granted) and retires one per cycle. The store waits in its
+  first writeback cycle while the buffer holds a store that is not granted in that cycle.
+* Error of a posted register-bus store: the store has retired, so the error is imprecise. No
+  trap is taken, ``mtval``/``mepc`` are not written and the register is not written by the
+  block (the fabric's decision). Each such response is counted (``u_err_pend_q``, a pending
+  count of both ports, since both may answer with an error in the same cycle) and produces
+  exactly one cycle of ``bus_err_o``, registered: the response in cycle c gives ``bus_err_o``
+  in cycle c + 1, or later by one cycle per other error pulse still pending. In the complex,
+  ``bus_err_o`` sets INTC BUSERR bit 0, which drives local interrupt ``CcLocalBusErr`` (mip
+  bit 18) of the control core until software clears the bit (W1C). Loads of every port,
+  external stores and sub-word TCM stores are not posted: they wait for their response and a
+  response error is a precise load or store access fault, as before.
+* Program order on one port: the buffered TCM store is presented before any later TCM
+  access of writeback; the TCM performs requests of one port in grant order, so a later load
+  of the same word reads the stored value without forwarding. A later load or store of
+  writeback on a register-bus port is presented behind the posted stores of that port (once
+  the buffer is empty) without waiting for their responses; its response is the first that
+  arrives when the port's counter is zero, so a load reads the value of the last store before
+  it.
+* Program order across ports:
+
+  * An access to a register segment or to external memory is presented only when no posted
+    TCM store is buffered or in flight, and the buffered register-bus store only then as
+    well.
+  * An access to one register segment (and the buffered store for it) is presented only when
+    the other register segment has no posted store buffered or outstanding; an external
+    access only when neither has. Device accesses of different ports are thus performed in
+    program order, loads included.
+  * A TCM store, posted or not, is accepted only when no register-bus store is buffered or
+    outstanding. Stores are therefore performed in program order on every port: a store to
+    the TCM (for instance a flag for another hart) is never performed before an earlier
+    register store has been answered.
+  * TCM loads (early or from writeback) do not wait for posted register-bus stores: a TCM
+    load after a register store may be performed before that store. A program that needs a
+    TCM load to observe an effect of an earlier register store (a block writing the TCM in
+    reaction to the store) issues a ``FENCE`` between them, or reads a register of the same
+    port first.
+
+* ``FENCE`` (any pred/succ) and ``FENCE.I`` complete only when no posted store is buffered
+  or in flight on any port (TCM store buffer and its response, register-bus buffer and both
+  counters). ``FENCE`` thus makes every earlier store performed. The ``bus_err_o`` pulse of
+  an erroring earlier store is emitted at the latest in the cycle the ``FENCE`` completes
+  (one cycle later per other error pulse pending); the interrupt follows with the latency of
+  the interrupt controller (BUSERR one cycle after the pulse) and of the ``irq_i`` register,
+  so software that must see it before going on reads INTC BUSERR after the ``FENCE`` (a
+  shared-segment load, ordered behind it). ``FENCE.I`` additionally makes the refetch through
+  the instruction port read stored code.
+* Not waiting for posted stores: interrupt and exception entry, MRET, WFI, CSR accesses and a
+  debug halt (the posted stores complete on their own while the core is halted or runs the
+  handler). A reset discards them with the rest of the core state (the fabric is reset with
+  the core).
+* Early TCM loads: a load whose address (computed in decode) is an aligned address inside the
+  configured ITCM or DTCM requests its read from a request register loaded when it moves to
+  execute (see Pipeline). The read is presented only when writeback holds no older access
+  that is not yet granted and no access to another port, and no TCM store is buffered, so it
+  is performed in program order with the TCM accesses. Checks (PMP, triggers, interrupts,
+  debug) are still made in writeback; a load that traps or is flushed after its read was
+  presented has its response discarded (PMP-denied TCM data never reaches a register).
+* The data TCM port may carry a request in the same cycle as a register-bus port (a posted
+  register store next to a TCM access); at most one of the register-bus and external ports
+  carries a request in a cycle.
+
 Reset and boot
 ~~~~~~~~~~~~~~
 
@@ -112,7 +208,7 @@ After reset the core is in M mode, all CSRs at their reset values, the pipeline 
 request valid. While ``fetch_enable_i`` has not been high since reset the core samples
 ``boot_addr_i`` every cycle and does nothing else. In the first cycle with ``fetch_enable_i``
 high the last sampled value is the start pc (bit 0 ignored); fetch requests start in the next
-cycle. A debug halt request is honoured only once instructions reach writeback.
+cycle. A debug halt request is honoured once the boot release has been seen (see Debug).
 
 Instruction set
 ~~~~~~~~~~~~~~~
@@ -125,7 +221,8 @@ encoding valid without F/D; reserved encodings (all-zero, ``c.addi4spn`` with ze
 amounts with bit 5 set, RV64 ``c.subw``/``c.addw`` and the reserved quadrant-1 codes) and all
 floating-point compressed loads/stores are illegal. HINT encodings execute as no-ops. Zicsr;
 Zifencei (``FENCE.I`` flushes the fetch queue and refetches the next instruction). ``FENCE``
-(any pred/succ) is a no-op: each data access completes before the next one issues. The A
+(any pred/succ) waits in writeback until every posted store is answered (see Data accesses and
+ordering). The A
 extension opcode is illegal. ``ECALL``, ``EBREAK``, ``MRET``, ``WFI`` must match their exact
 encodings (``SRET``, ``DRET`` and others are illegal). ``mtval`` of an illegal instruction is the
 instruction as fetched (a compressed one zero-extended from 16 bits).
@@ -237,7 +334,11 @@ Checks of one instruction, highest priority first (the first that applies wins):
    4-aligned);
 9. access fault from the address decode or PMP: load (5) / store (7), mtval = address;
 10. in the response cycle: ``error`` (or ``poison`` on TCM/memory ports) -> load access fault
-    (5) or store access fault (7), mtval = address; a load does not write rd.
+    (5) or store access fault (7), mtval = address; a load does not write rd. A posted
+    full-word TCM store has no response check (see Data accesses and ordering): the TCM
+    never answers a full-lane write with an error. A posted register-bus store has retired
+    before its response: an error response gives no trap but one ``bus_err_o`` cycle
+    (imprecise, see Data accesses and ordering).
 
 Interrupts: an interrupt i is pending when mip[i] and mie[i] are set; it is taken when the mode
 is U, or the mode is M and ``mstatus.MIE`` is set. Priority among pending interrupts: MEI (11) >
@@ -271,9 +372,25 @@ fault when executed. PMP violations are access faults (1, 5, 7) with mtval as ab
 Debug
 ~~~~~
 
-* ``halt_req`` (level): the next instruction that reaches writeback is not executed; the core
-  halts with ``dpc`` = its pc, ``dcsr.cause`` = 3 (halt request), ``dcsr.prv`` = current mode.
-  ``dbg_rsp_o.halted`` is high from the next cycle; ``halt_cause`` = ``dcsr.cause``.
+* ``halt_req`` (level): the core halts at the next instruction boundary. If writeback holds
+  an instruction in its first cycle, that instruction is not executed and ``dpc`` = its pc. If
+  writeback is empty, the core halts at once before the oldest instruction in the pipeline
+  (execute, else decode, else the next pc of fetch), which is then flushed; a multiply/divide
+  in progress in execute is abandoned and redone after the resume. If writeback holds a data
+  access in flight, the halt follows its completion. ``dcsr.cause`` = 3 (halt request),
+  ``dcsr.prv`` = current mode. ``dbg_rsp_o.halted`` is high from the cycle after the halt.
+
+  Promised latency (halt_req high from cycle h on, boot release seen): ``halted`` is high in
+  cycle h + 1 whenever writeback holds no data access in flight (any instruction mix, including
+  a multiply/divide in execute and a fetch that has not returned); with a data access in
+  flight, in the cycle after the access completes and the next boundary is reached, i.e. h + 4
+  at most for a TCM access without back-pressure. Register-bus loads and external accesses add
+  their response latency (a register-bus load behind posted stores also theirs); posted
+  stores do not delay a halt (they are not in writeback and complete while the core is
+  halted). A WFI in writeback completes at once on a halt request. Checked by
+  ``cc_directed`` (864 halts at irregular points of five TCM programs, both configurations:
+  862 within one cycle, worst 4 cycles; ``dpc`` equal to the reference model's next pc each
+  time; the programs then complete and match the model).
 * ``resume_req`` (pulse, only while halted): the core leaves halt, mode = ``dcsr.prv``,
   fetch restarts at ``dpc``. ``halted`` falls in the next cycle. If ``dbg_req_i.step`` or
   ``dcsr.step`` is set at the resume, exactly one instruction then retires (or traps) with
@@ -293,6 +410,8 @@ Debug
   ``acc_rdata`` (0 on error) and ``acc_error``; a write takes effect at the same time. While
   running, every access completes the same way with ``acc_error`` = 1.
 * A halt entry is not a trap: no retire record, no CSR other than ``dpc``/``dcsr`` changes.
+* A debugger that halts again less than 35 cycles after every resume keeps restarting a
+  multiply/divide that sits in execute (it is abandoned at each halt).
 
 Retire record
 ~~~~~~~~~~~~~
@@ -328,8 +447,8 @@ Triplicated registers (upset injection)
 There is no flop in ``rtl/ctrl_core`` other than ``idscp_tmr_reg`` instances: ``make lint``
 fails on any ``always_ff`` in the folder, and ``make elab`` (target ``elab-tmr``) synthesizes and
 flattens the core with Yosys in both configurations and fails unless every flop of the netlist is
-one of the three copies of an ``idscp_tmr_reg`` bit and every bit still has three (measured: 6978
-flops, 2326 triplicated bits, in both configurations). Each instance is
+one of the three copies of an ``idscp_tmr_reg`` bit and every bit still has three (measured: 7308
+flops, 2436 triplicated bits, in both configurations). Each instance is
 named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q``. A test forces
 ``<path>.copy_b_q[bit]`` for one cycle. Instances (path below ``idscp_cc_core``, width):
 
@@ -361,7 +480,7 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
      - 3 each
      - outstanding and to-be-dropped fetches per port
    * - ``u_fetch.u_ir_valid_q``, ``u_fetch.u_ir_q``
-     - 1, 100
+     - 1, 101
      - instruction register
    * - ``u_fetch.gen_fq[i].u_fq_data_q``, ``u_fetch.gen_fq[i].u_fq_fault_q`` (i = 0..3)
      - 64, 2
@@ -384,6 +503,15 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
    * - ``u_wb.u_acc_done_q``, ``u_acc_error_q``, ``u_acc_rdata_q``
      - 1, 1, 32
      - debug access response
+   * - ``u_lsu.u_sb_valid_q``, ``u_lsu.u_sb_q``, ``u_lsu.u_post_pipe_q``
+     - 1, 64, 2
+     - store buffer (valid, {address, data}) and the cycles in which a posted store's response
+       is due
+   * - ``u_lsu.u_ereq_valid_q``, ``u_lsu.u_ereq_flags_q``, ``u_lsu.u_ereq_q``,
+       ``u_lsu.u_own_pipe_q``
+     - 1, 2, 34, 2
+     - early load request (valid, {drop, presented}, {address, size}) and the cycles in which
+       a response for writeback is due
    * - ``u_wb.u_retire.u_ret_valid_q``, ``u_wb.u_retire.u_ret_q``
      - 1, ``$bits(idscp_cc_pkg::ret_rec_t)``
      - retire record (valid; payload without the constant fields)
@@ -410,11 +538,138 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
 Performance
 ~~~~~~~~~~~
 
-ALU code from ITCM: one instruction per cycle (32-bit and compressed). Taken branch or jump: the
-target is fetched in the cycle after the branch reaches execute; the first target instruction
-reaches execute 5 cycles after the branch. Load/store: the instruction occupies writeback for
-1 (checks) + 1 (request, more under back-pressure) + response latency cycles; a TCM access is
-4 cycles. Multiply/divide: 35 cycles in execute. CSR write, FENCE.I, MRET and traps: refetch.
+Cycles per instruction (or per group, where a group is named) from the ITCM with ideal
+responders (TCM grant in every cycle, register segment answering one cycle after the grant),
+measured by ``cc_directed`` with ``make test TESTS=cc_directed``: each measurement program
+retires 16 instances of its class between two marker instructions, and the test prints
+(cycles between the markers' retire records - 1) / 16 as "cycles per instruction class" in
+``build/unit/cc_directed_<config>/run.log``. Both configurations give the same figures. The
+"before" column was measured with the same test on the core without the store buffer, the
+early load, the decode prediction and the empty-writeback halt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Before
+     - After
+   * - ALU (independent ``add``)
+     - 1.00
+     - 1.00
+   * - ALU, each dependent on the previous
+     - 1.00
+     - 1.00
+   * - load word, DTCM, independent
+     - 4.00
+     - 1.50
+   * - load word, DTCM + dependent ``add`` (pair)
+     - 6.00
+     - 4.00
+   * - load, independent ``add``, dependent ``add`` (triple)
+     - 6.00
+     - 4.00
+   * - store word, DTCM (posted)
+     - 4.00
+     - 1.00
+   * - store byte, DTCM (not posted)
+     - 4.00
+     - 4.00
+   * - store word + load of the same word (pair)
+     - 8.00
+     - 5.00
+   * - load word, shared register segment
+     - 3.00
+     - 3.00
+   * - store word, shared register segment (posted)
+     - 3.00
+     - 1.00
+   * - conditional branch, taken, forward
+     - 6.00
+     - 6.00
+   * - conditional branch, not taken
+     - 1.00
+     - 1.00
+   * - loop iteration: ``addi`` + backward ``bne`` taken
+     - 6.69
+     - 6.06
+   * - JAL
+     - 6.00
+     - 5.00
+   * - JALR
+     - 6.00
+     - 6.00
+   * - MUL
+     - 35.00
+     - 35.00
+   * - DIV
+     - 35.00
+     - 35.00
+
+Notes on the figures:
+
+* A TCM load occupies writeback for two cycles (its check cycle and the response cycle, the
+  response coming two cycles after the grant in execute), so a load costs 2 cycles followed by
+  any instruction; a stream of independent loads averages 1.5 because the response of every
+  second load arrives in its first writeback cycle. The value reaches decode in the response
+  cycle, so the instruction right after a load executes two cycles after it would without
+  the load (pair = 4 cycles) and the instruction after the next one cycle late (triple = 4
+  cycles). A bypass of the TCM response into the execute operands would save one more cycle
+  but puts load alignment, the operand mux, the 32-bit adder and the decode bypass into one
+  cycle after the TCM output flops, too long for 2.5 ns; it is not done.
+* A load whose base comes from the instruction just before it (or from a load or CSR read
+  still in writeback), a misaligned or non-TCM load, or a load behind WFI or FENCE.I is not
+  requested early and costs 4 cycles as before. A load right behind a TCM store is requested
+  early but presented after the store's request, which it follows by two cycles (pair of
+  store and load = 5 cycles).
+* Taken JAL and backward branches are redirected from decode: 4 cycles of penalty remain
+  (request, two cycles of TCM latency, queue fill to IR). JALR, forward taken branches and
+  mispredicted backward branches are redirected from execute (5 cycles of penalty). A branch
+  target buffer would remove more, but each entry is about 60 triplicated bits (180 flops)
+  with its compare in the fetch address path; it is not done. Passing a fetch response
+  straight to the aligner (instead of through the queue) would save one cycle on every
+  redirect; it is not done.
+* Multiply/divide: 35 cycles in execute (iterative, unchanged). CSR write, FENCE.I, MRET and
+  traps: refetch.
+* Register-bus stores retire in their first writeback cycle (posted, see Data accesses and
+  ordering); with the fabric (one request per cycle, answer about 4 cycles after the grant)
+  a run of stores to one port issues one per cycle, up to six responses outstanding. A
+  register-bus load right behind posted stores of its port issues at once but completes
+  after their responses.
+
+Context broadcast (customer target: a 32-word broadcast to the four compute harts within 200
+cycles, from the cycle the CTQ accepts the CONFIG write to the cycle the last hart fetches its
+resume PC), measured by ``make test TESTS=top_ctq`` (server-main, printed as "CTQ broadcast
+latency" in ``build/unit/top_ctq_server_main/run.log``; firmware ``dv/tests/cases/cc_ctq.c``
+pushing the 32 words as straight-line code: groups of 2, 6, 8, 8 and 8 DTCM loads, each
+followed by as many stores to PUSH; before, a loop of four loads and four stores per
+iteration):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Blocking register stores, push loop
+     - Posted register stores, straight-line pushes
+   * - latency, CONFIG accepted to the last resume fetch
+     - 294 cycles
+     - 187 cycles
+   * - hand-over interrupt at all four harts
+     - +35
+     - +6
+   * - first / last push accepted
+     - +34 / +276
+     - +5 / +113
+   * - cycles between pushes
+     - 6 to 14
+     - 1 to 17 (one per cycle inside a group; the gaps are the DTCM loads of the next group)
+
+The target is met. Where the time goes now: the pushes end at +113, the last resume fetch is
+74 cycles later. From the hand-over interrupt (+6) each compute hart needs about 180 cycles to
+pop its 32 words and restore them (about 5.6 cycles per word, compute firmware
+``ctq_cmp.S`` on the four-hart compute core), so the compute side, not the control core, sets
+the figure: faster pushes would not shorten it, an earlier first push does. With the same
+straight-line code grouped 8, 8, 8, 8 (first push at +14, hand-over at +15) the figure was 193
+cycles.
 
 Microarchitecture
 -----------------
@@ -428,15 +683,17 @@ Modules
    * - Module
      - Function
    * - ``idscp_cc_core``
-     - Top: stage interconnect, redirect priority (writeback over execute), disagreement
-       event and counter.
+     - Top: stage interconnect, redirect priority (writeback over execute over decode), pc of
+       the oldest instruction not in writeback (halt), disagreement event and counter.
    * - ``idscp_cc_fetch``
      - IF: fetch address, port selection, 4-entry fetch queue, drop counters, aligner,
        instruction register. Two ``idscp_cc_pmp`` instances check both granules of the block
        being requested; ``idscp_cc_rvc`` expands compressed instructions.
    * - ``idscp_cc_id``
      - ID: ``idscp_cc_decoder``, register read, interlock and bypass, pc + imm and pc +
-       length adders, execute-trigger compare, decode/execute register.
+       length adders, early-load address adder (rs1 + imm) and TCM range check, static
+       prediction (JAL, backward branch) with the fetch redirect, execute-trigger compare,
+       decode/execute register.
    * - ``idscp_cc_regfile``
      - x1..x15 as ``gen_rf[i].u_rf_q``; two decode read ports, one debug read port, one write
        port.
@@ -449,7 +706,10 @@ Modules
    * - ``idscp_cc_retire``
      - Retire record register: captures the record at the commit edge, drives ``retire_o``.
    * - ``idscp_cc_lsu``
-     - Data port formatting, routing and load alignment (combinational).
+     - Data port formatting, routing and load alignment; store buffer (one posted full-word
+       TCM store), register-bus store buffer (one posted register store) with the counters of
+       outstanding posted stores per port and the pending bus-error count (``bus_err_o``),
+       early load request register, owners of the TCM responses in flight.
    * - ``idscp_cc_csr``
      - CSR state, access check, counters, interrupt pending and priority.
    * - ``idscp_cc_pkg``
@@ -471,12 +731,27 @@ Pipeline and hazards
   otherwise waits; a register written by the instruction in writeback is taken from the
   writeback data in the cycle it is written, otherwise it waits. Loads and CSR reads thus
   cost no extra cycle once their writeback completes.
-* EX: a taken branch or jump redirects fetch in its first cycle in execute, once
-  (``u_redirected_q``); the instruction in decode is dropped in that cycle only.
-* WB: the first cycle performs every check; a data access then presents its request in the
-  next cycle from flops (``u_state_q`` = request), waits for the response, and completes in
-  the response cycle. The retire record of each completion or trap is captured at that edge
-  (``idscp_cc_retire``) and shown on ``retire_o`` in the next cycle. CSR instructions read and
+* ID prediction: a JAL, and a conditional branch with a negative offset, redirect fetch to
+  pc + imm from decode as soon as they are in the IR (whether or not decode can pass them on
+  in that cycle), once (``ir.predicted``); the fetch queue is flushed and the IR kept. Older
+  redirects (writeback, execute) win in the same cycle.
+* ID early load: for a load whose base register is not produced by the instruction in
+  execute and is not a load or CSR result in writeback, a second adder computes rs1 + imm
+  from the register file or the writeback result flop; when that address is an aligned
+  address inside the configured TCMs, the LSU request register is loaded as the load moves to
+  execute (``idex.early``), provided the register is free, and execute and writeback hold no
+  WFI or FENCE.I (which could keep the load in execute beyond its response). The TCM answers
+  while the load is in writeback, in its first or second cycle.
+* EX: a branch or jump whose outcome differs from decode's prediction (taken for JAL and
+  backward branches, else not taken; JALR always) redirects fetch in its first cycle in
+  execute, once (``u_redirected_q``), to the target or to pc + length; the instruction in
+  decode is dropped in that cycle only.
+* WB: the first cycle performs every check; a posted store retires in it; an early load waits
+  for its response (``u_state_q`` = response) unless the response arrives in that cycle; any
+  other data access presents its request in the next cycle from flops (``u_state_q`` =
+  request), waits for the response, and completes in the response cycle. The retire record of
+  each completion or trap is captured at that edge (``idscp_cc_retire``) and shown on
+  ``retire_o`` in the next cycle. CSR instructions read and
   write the CSR file in writeback, so no CSR hazard exists with older instructions; a CSR write
   refetches, so none exists with younger ones either. Traps, MRET, FENCE.I, debug entry and
   resume flush decode and execute.
@@ -499,15 +774,30 @@ deserve attention at 400 MHz:
   address register.
 * Branch redirect: 32-bit comparator on execute operands -> fetch address mux and queue
   control.
+* Early load address: IR flop -> register file read mux -> writeback-result select -> 32-bit
+  adder (rs1 + imm) -> region and size compare -> request register enable. One adder plus
+  about 8 gate levels; the base never comes from the execute bypass.
+* Decode redirect: IR flop -> decoder (JAL, branch sign) -> redirect valid -> fetch queue
+  control; pc + imm adder -> fetch address register.
+* Early-load grant: ``dtcm_req_ready_i`` -> ``early_free`` -> decode fire (joins the existing
+  writeback completion chain).
+* Register-bus post: ``rbs_req_ready_i``/``rbp_req_ready_i`` -> buffer grant -> buffer free
+  -> post -> completion -> ``wb_ready`` (the same shape as the TCM store buffer's
+  ``dtcm_req_ready_i`` path; the region decode of the first writeback cycle selects which
+  buffer is asked). The buffer's request valid is a function of flops only (buffer valid and
+  presented flags, both counters, the TCM idle flops); the response counters take the
+  response valid into a 3-bit decrement, and ``bus_err_o`` comes from the pending-count flop.
 
 Verification status
 -------------------
 
-Run by the designer (scratch testbench with TCM, external memory and register-segment
-models, not part of the repository): lint (Verilator ``-Wall`` in both configurations, slang),
-Verible format check, Yosys elaboration check (``proc; check -assert``) all clean; the
-following programs pass, also with random request back-pressure, external latency up to 12
-cycles, random initial state and periodic single-copy upsets (each counted exactly once by
+Run by the designer on an earlier version of the core (without the store buffer, the early
+load, the decode prediction and the empty-writeback halt) with a scratch testbench that is not
+part of the repository, and not repeated since: lint (Verilator ``-Wall`` in both
+configurations, slang), Verible format check, Yosys elaboration check
+(``proc; check -assert``) all clean; the following programs pass, also with random request
+back-pressure, external latency up to 12 cycles, random initial state and periodic
+single-copy upsets (each counted exactly once by
 ``mvoterr`` with no change of results):
 
 * C program (gcc ``-march=rv32emc_zicsr -mabi=ilp32e -O2``): 160 operand pairs through all
@@ -527,28 +817,71 @@ cycles, random initial state and periodic single-copy upsets (each counted exact
 
 Unit testbench of record (``dv/unit/cc_directed``, ``cc_random``, ``cc_upset``: every retire
 record compared with the reference model, final memory images compared), both configurations,
-Verilator with random initial state, seed 1:
+Verilator with random initial state, seed 1, ``make test TESTS="cc cc_directed cc_random
+cc_upset"``:
 
-* ``cc_directed``: 46 of 46 programs pass in both configurations (each program once with
-  ideal responders and once with back-pressure and random latency).
-* ``cc_upset``: 2 of 2 programs pass in both configurations (every injected upset counted once).
-* ``cc_random``: 12 of 12 programs pass with ``server_main``; with ``bringup_min`` 10 of 12 pass.
-  The two failing programs (``random4``, ``random10``) are placed at ITCM offset 0x0C00 and run
-  past the end of the 4 KB ITCM of that configuration; the core takes the instruction access
-  fault there exactly as the reference model does (no record differs), and the program's trap
-  handler then never reaches the end address (cycle limit). This is a placement limit of the
-  generated programs, not a core failure.
+* ``cc_directed``: 74 of 74 programs pass in both configurations: 26 programs once with ideal
+  responders and once with back-pressure and random latency (among them ``posted``: loads
+  right behind posted stores to the same and other words and through the ITCM, a sub-word
+  store behind a posted one, back-to-back posted stores, register-bus and external accesses
+  behind posted stores, a store right before an interrupt, a store of code followed by
+  FENCE.I; ``mem_errors``, whose TCM store errors are sub-word stores and whose register
+  segment store errors are posted; ``rb_post``: posted register-bus stores with a responder
+  that accepts back to back and answers in order, latency 4 (as the fabric) and, in the
+  second run, 1 to 6 cycles with 50 % ready: eight stores to one port then a load of the same
+  port, the other port behind posted stores, sub-word register stores, TCM and external
+  accesses and ``FENCE`` between them, a store loop, a store right before an interrupt, and
+  three error responses to posted stores on both ports; ``ldst_private_reg_pipelined``), the
+  17 cycle measurement programs of Performance, and 5 TCM programs run under repeated debug
+  halts (see Debug). Up to 4 (ideal) and 6 (random) posted stores were outstanding on one
+  port. For every program the test checks that the number of ``bus_err_o`` cycles equals the
+  number of store error responses the register-bus responders gave, and that this number is
+  the one the program planned (2 in ``mem_errors``, 3 in ``rb_post``, else 0). The reference
+  model has no posted-store errors: those error ranges are given to the responders only, and
+  the erroring stores write zero so that the model's write leaves the same image.
+* ``cc_upset``: 2 of 2 programs pass in both configurations (every injected upset counted
+  once; the table of upset targets includes the store buffer, the early-load registers, the
+  register-bus store buffer, both posted-store counters and the pending bus-error count).
+* ``cc_random``: 12 of 12 programs pass in both configurations.
+* ``make lint.idscp_cc_core``, ``make elab.idscp_cc_core`` and ``make elab-tmr.idscp_cc_core``
+  pass (triplication measured: 7551 flops, 2517 triplicated bits, no other flop, in both
+  configurations; the register-bus store buffer, counters and pending count add 81 bits).
+* ``make test TESTS="top_ctq top_boot top_rand_cc top_errors"`` (the control core in the
+  complex with the real TCM subsystem, register fabric, CTQ and interrupt controller) passes:
+  ``top_ctq`` (server-main, broadcast figure in Performance), ``top_boot`` (server-main),
+  ``top_rand_cc`` and ``top_errors`` in both configurations.
+* The TCM responder of the testbench reports a test error if it would answer a full-word store
+  with an error (the real TCM cannot, and the core relies on it); the assertion
+  ``PostedStoreNoError`` of ``idscp_cc_lsu`` checks the same in every simulation.
 
-Not exercised by the unit testbench of record: the debug port (halt request, resume, step,
-abstract access) and the triggers, which only the designer's scratch runs above covered; not
-run at all: step over a trapping instruction, halt during WFI.
+Not exercised by the unit testbench of record: resume with single step, abstract GPR/CSR
+writes, the triggers, halt requests with register-bus or external accesses in flight or with
+back-pressure; not run at all: step over a trapping instruction, halt during WFI, a posted
+store to a TCM word that holds an uncorrectable error in the real TCM (the unit testbench has
+no SECDED model), the other top-level tests, and an error response to a posted register-bus
+store in the complex (``bus_err_o`` through INTC BUSERR bit 0 to mip bit 18 is checked by
+lint and by the INTC unit test only; no top-level test makes the fabric answer a control-core
+store with an error). The reference model has no posted-store error rule, so the unit test
+keeps such errors out of the model (responder-only error ranges).
 
 Known limitations
 -----------------
 
-* A debug halt request, like an interrupt, takes effect only when an instruction reaches
-  writeback (a core stalled on a fetch that never returns cannot be halted).
+* A debug halt request waits for a data access in flight in writeback (a core stalled on a
+  register-bus or external response that never returns cannot be halted). A fetch that never
+  returns no longer blocks a halt.
 * Fetch requests are not gated by PMP: a denied block is read and discarded, and the
-  instruction faults when it reaches writeback.
-* A data access occupies writeback for at least four cycles on the TCM port (check, request,
-  two cycles of latency).
+  instruction faults when it reaches writeback. Early TCM loads are not gated by PMP either:
+  a denied read is performed and its data discarded.
+* Sub-word TCM stores, register-bus loads and external accesses still occupy writeback for at
+  least three cycles (check, request, response), TCM sub-word stores four.
+* An error response to a register-bus store is imprecise (``bus_err_o`` and INTC BUSERR bit
+  0): the faulting store's pc and address are not recorded anywhere; software that needs
+  them issues a ``FENCE`` after the store and reads BUSERR, or uses loads.
+* A TCM store right after register-bus stores waits until they are all answered (about 4
+  cycles after the last grant with the fabric), and a register-bus access after a TCM store
+  waits for the TCM response, so alternating TCM and register stores gain little.
+* A TCM load may be performed before an earlier register-bus store (no ``FENCE`` implied).
+* A load right after the instruction producing its base register is not requested early.
+* Taken-jump penalty: 4 cycles from decode (JAL, backward branches), 5 from execute (JALR,
+  forward taken branches, mispredicted backward branches); no branch target buffer.

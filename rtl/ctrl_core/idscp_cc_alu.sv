@@ -8,6 +8,9 @@
 module idscp_cc_alu #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
 ) (
+    // Clock and reset of the assertions only (the logic is combinational)
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
     // Operands and function
     input  idscp_pkg::word_t      a_i,
     input  idscp_pkg::word_t      b_i,
@@ -56,12 +59,7 @@ module idscp_cc_alu #(
     endcase
   end
 
-`ifndef SYNTHESIS
-  always_comb begin
-    CompareConsistent :
-    assert final (!(eq_o && (lt_o || ltu_o)))
-    else $error("assertion %m failed");
-  end
-`endif
+  `IDSCP_ASSERT(CompareConsistent, !(eq_o && (lt_o || ltu_o)), clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(ResultKnown, result_o, clk_i, rst_ni)
 
 endmodule

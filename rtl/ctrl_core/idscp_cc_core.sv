@@ -5,9 +5,12 @@
 // writeback, retire). Every flop of the unit is an idscp_tmr_reg; their disagreement flags are
 // ORed into one event per cycle, registered, counted by a saturating 32-bit counter (CSR mvoterr)
 // and reported to the error management unit as a corrected voter error one cycle later.
-// Handshakes: valid/ready requests on all ports, responses never back-pressured; one data access
-// and up to seven fetches per port outstanding. Reset: fetch starts at boot_addr_i once
-// fetch_enable_i has been seen high (sticky until reset).
+// Handshakes: valid/ready requests on all ports, responses never back-pressured; up to two data
+// requests outstanding on the data TCM port (posted store, early load, writeback access); on each
+// register-bus port up to RbPostDepth posted stores plus one writeback access, one on external
+// memory; up to seven fetches per port. bus_err_o pulses once per posted register-bus store
+// answered with an error (imprecise; loads and other stores fault precisely). Reset: fetch
+// starts at boot_addr_i once fetch_enable_i has been seen high (sticky until reset).
 `include "idscp_assert.svh"
 
 module idscp_cc_core #(
@@ -63,6 +66,8 @@ module idscp_cc_core #(
     input  idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0] dbg_trig_i,
     // Retire record
     output idscp_pkg::retire_t                                   retire_o,
+    // Error response of a posted register-bus store (one cycle per erroring store)
+    output logic                                                 bus_err_o,
     // Voter disagreement event and count
     output idscp_pkg::err_event_t                                err_o,
     output logic                    [                      31:0] voter_count_o
@@ -78,7 +83,7 @@ module idscp_cc_core #(
   // ------------------------------------------------------------------------------------------
   // Interconnect
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned NumUnitErr = 8;
+  localparam int unsigned NumUnitErr = 9;
 
   logic [NumUnitErr-1:0] unit_err;
 
@@ -156,6 +161,19 @@ module idscp_cc_core #(
   logic lsu_req_valid;
   logic lsu_rsp_wait;
   dport_e lsu_port;
+  logic early_load;
+  addr_t early_addr;
+  mem_size_e early_size;
+  logic early_free;
+  logic early_allow;
+  logic wb_early_allow;
+  logic lsu_early_block;
+  logic lsu_post;
+  logic lsu_post_ready;
+  logic lsu_post_rb;
+  dport_e lsu_post_port;
+  logic lsu_post_rb_ready;
+  logic lsu_all_idle;
   logic lsu_grant;
   logic lsu_rsp_valid;
   logic lsu_rsp_err;
@@ -166,12 +184,40 @@ module idscp_cc_core #(
   logic [31:0] voter_count_d;
   logic [31:0] voter_count_q;
 
-  // Redirects: writeback (older) wins over execute.
-  logic fetch_redirect_valid;
-  addr_t fetch_redirect_pc;
+  // An early load needs execute free of WFI and FENCE.I as well (they can hold writeback).
+  assign early_allow = wb_early_allow && !(idex_valid && (idex.dec.wfi || idex.dec.fence_i));
 
-  assign fetch_redirect_valid = wb_redirect_valid || ex_redirect_valid;
-  assign fetch_redirect_pc = wb_redirect_valid ? wb_redirect_pc : ex_redirect_pc;
+  // Redirects: writeback (oldest) wins over execute, execute over decode. Decode and execute
+  // see only the older ones (older_redirect); fetch sees all.
+  logic  older_redirect;
+  logic  id_redirect_valid;
+  addr_t id_redirect_pc;
+  logic  fetch_redirect_valid;
+  addr_t fetch_redirect_pc;
+  logic  fetch_released;
+  addr_t fetch_next_pc;
+  addr_t pipe_pc;
+
+  // Oldest instruction that has not reached writeback.
+  always_comb begin
+    pipe_pc = fetch_next_pc;
+    if (idex_valid) begin
+      pipe_pc = idex.pc;
+    end else if (ir_valid) begin
+      pipe_pc = ir.pc;
+    end
+  end
+
+  assign older_redirect = wb_redirect_valid || ex_redirect_valid;
+  assign fetch_redirect_valid = older_redirect || id_redirect_valid;
+  always_comb begin
+    fetch_redirect_pc = id_redirect_pc;
+    if (wb_redirect_valid) begin
+      fetch_redirect_pc = wb_redirect_pc;
+    end else if (ex_redirect_valid) begin
+      fetch_redirect_pc = ex_redirect_pc;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Stages
@@ -179,30 +225,33 @@ module idscp_cc_core #(
   idscp_cc_fetch #(
       .Cfg(Cfg)
   ) u_fetch (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .boot_addr_i     (boot_addr_i),
-      .fetch_enable_i  (fetch_enable_i),
-      .redirect_valid_i(fetch_redirect_valid),
-      .redirect_pc_i   (fetch_redirect_pc),
-      .hold_i          (halted),
-      .priv_m_i        (priv == PRIV_M),
-      .pmp_cfg_i       (pmp_cfg),
-      .pmp_addr_i      (pmp_addr),
-      .itcm_req_valid_o(itcm_req_valid_o),
-      .itcm_req_ready_i(itcm_req_ready_i),
-      .itcm_req_o      (itcm_req_o),
-      .itcm_rsp_valid_i(itcm_rsp_valid_i),
-      .itcm_rsp_i      (itcm_rsp_i),
-      .imem_req_valid_o(imem_req_valid_o),
-      .imem_req_ready_i(imem_req_ready_i),
-      .imem_req_o      (imem_req_o),
-      .imem_rsp_valid_i(imem_rsp_valid_i),
-      .imem_rsp_i      (imem_rsp_i),
-      .ir_valid_o      (ir_valid),
-      .ir_o            (ir),
-      .ir_taken_i      (ir_taken),
-      .tmr_err_o       (unit_err[0])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .boot_addr_i       (boot_addr_i),
+      .fetch_enable_i    (fetch_enable_i),
+      .redirect_valid_i  (fetch_redirect_valid),
+      .redirect_pc_i     (fetch_redirect_pc),
+      .redirect_keep_ir_i(!older_redirect),
+      .hold_i            (halted),
+      .priv_m_i          (priv == PRIV_M),
+      .pmp_cfg_i         (pmp_cfg),
+      .pmp_addr_i        (pmp_addr),
+      .itcm_req_valid_o  (itcm_req_valid_o),
+      .itcm_req_ready_i  (itcm_req_ready_i),
+      .itcm_req_o        (itcm_req_o),
+      .itcm_rsp_valid_i  (itcm_rsp_valid_i),
+      .itcm_rsp_i        (itcm_rsp_i),
+      .imem_req_valid_o  (imem_req_valid_o),
+      .imem_req_ready_i  (imem_req_ready_i),
+      .imem_req_o        (imem_req_o),
+      .imem_rsp_valid_i  (imem_rsp_valid_i),
+      .imem_rsp_i        (imem_rsp_i),
+      .ir_valid_o        (ir_valid),
+      .ir_o              (ir),
+      .ir_taken_i        (ir_taken),
+      .released_o        (fetch_released),
+      .next_pc_o         (fetch_next_pc),
+      .tmr_err_o         (unit_err[0])
   );
 
   idscp_cc_regfile #(
@@ -225,32 +274,41 @@ module idscp_cc_core #(
   idscp_cc_id #(
       .Cfg(Cfg)
   ) u_id (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ir_valid_i   (ir_valid),
-      .ir_i         (ir),
-      .ir_taken_o   (ir_taken),
-      .rf_raddr_a_o (rf_raddr_a),
-      .rf_rdata_a_i (rf_rdata_a),
-      .rf_raddr_b_o (rf_raddr_b),
-      .rf_rdata_b_i (rf_rdata_b),
-      .ex_valid_i   (idex_valid),
-      .ex_rd_we_i   (idex.dec.rd_we),
-      .ex_rd_i      (idex.dec.rd),
-      .ex_fwd_ok_i  (ex_fwd_ok),
-      .ex_fwd_data_i(ex_fwd_data),
-      .ex_ready_i   (ex_ready),
-      .wb_valid_i   (wb_valid),
-      .wb_rd_we_i   (exwb.rd_we),
-      .wb_rd_i      (exwb.rd),
-      .wb_write_i   (wb_write),
-      .wb_wdata_i   (wb_wdata),
-      .flush_i      (fetch_redirect_valid),
-      .wb_flush_i   (wb_redirect_valid),
-      .trig_i       (dbg_trig_i),
-      .idex_valid_o (idex_valid),
-      .idex_o       (idex),
-      .tmr_err_o    (unit_err[2])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ir_valid_i      (ir_valid),
+      .ir_i            (ir),
+      .ir_taken_o      (ir_taken),
+      .rf_raddr_a_o    (rf_raddr_a),
+      .rf_rdata_a_i    (rf_rdata_a),
+      .rf_raddr_b_o    (rf_raddr_b),
+      .rf_rdata_b_i    (rf_rdata_b),
+      .ex_valid_i      (idex_valid),
+      .ex_rd_we_i      (idex.dec.rd_we),
+      .ex_rd_i         (idex.dec.rd),
+      .ex_fwd_ok_i     (ex_fwd_ok),
+      .ex_fwd_data_i   (ex_fwd_data),
+      .ex_ready_i      (ex_ready),
+      .wb_valid_i      (wb_valid),
+      .wb_rd_we_i      (exwb.rd_we),
+      .wb_rd_i         (exwb.rd),
+      .wb_write_i      (wb_write),
+      .wb_wdata_i      (wb_wdata),
+      .wb_result_i     (exwb.result),
+      .wb_result_ok_i  ((exwb.res_sel != RES_LOAD) && (exwb.res_sel != RES_CSR)),
+      .early_free_i    (early_free),
+      .early_allow_i   (early_allow),
+      .early_load_o    (early_load),
+      .early_addr_o    (early_addr),
+      .early_size_o    (early_size),
+      .flush_i         (older_redirect),
+      .wb_flush_i      (wb_redirect_valid),
+      .redirect_valid_o(id_redirect_valid),
+      .redirect_pc_o   (id_redirect_pc),
+      .trig_i          (dbg_trig_i),
+      .idex_valid_o    (idex_valid),
+      .idex_o          (idex),
+      .tmr_err_o       (unit_err[2])
   );
 
   idscp_cc_ex #(
@@ -275,66 +333,76 @@ module idscp_cc_core #(
   idscp_cc_wb #(
       .Cfg(Cfg)
   ) u_wb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .exwb_valid_i    (exwb_valid),
-      .exwb_i          (exwb),
-      .wb_ready_o      (wb_ready),
-      .wb_valid_o      (wb_valid),
-      .wb_write_o      (wb_write),
-      .wb_wdata_o      (wb_wdata),
-      .redirect_valid_o(wb_redirect_valid),
-      .redirect_pc_o   (wb_redirect_pc),
-      .halted_o        (halted),
-      .rf_we_o         (rf_we),
-      .rf_waddr_o      (rf_waddr),
-      .rf_wdata_o      (rf_wdata),
-      .rf_dbg_raddr_o  (rf_dbg_raddr),
-      .rf_dbg_rdata_i  (rf_dbg_rdata),
-      .csr_addr_o      (csr_addr),
-      .csr_op_o        (csr_op),
-      .csr_we_o        (csr_we),
-      .csr_wdata_o     (csr_wdata),
-      .csr_dbg_o       (csr_dbg),
-      .csr_commit_o    (csr_commit),
-      .csr_rdata_i     (csr_rdata),
-      .csr_illegal_i   (csr_illegal),
-      .trap_o          (trap),
-      .trap_cause_o    (trap_cause),
-      .trap_tval_o     (trap_tval),
-      .trap_epc_o      (trap_epc),
-      .mret_o          (mret),
-      .retire_o        (retire),
-      .dbg_halt_o      (dbg_halt),
-      .dbg_dpc_o       (dbg_dpc),
-      .dbg_cause_o     (dbg_cause),
-      .dbg_resume_o    (dbg_resume),
-      .priv_i          (priv),
-      .data_priv_m_i   (data_priv_m),
-      .mtvec_i         (mtvec),
-      .mepc_i          (mepc),
-      .dpc_i           (dpc),
-      .dcsr_step_i     (dcsr_step),
-      .dcsr_ebreakm_i  (dcsr_ebreakm),
-      .dcsr_ebreaku_i  (dcsr_ebreaku),
-      .pmp_cfg_i       (pmp_cfg),
-      .pmp_addr_i      (pmp_addr),
-      .irq_pending_i   (irq_pending),
-      .irq_enabled_i   (irq_enabled),
-      .irq_take_i      (irq_take),
-      .irq_cause_i     (irq_cause),
-      .lsu_req_valid_o (lsu_req_valid),
-      .lsu_rsp_wait_o  (lsu_rsp_wait),
-      .lsu_port_o      (lsu_port),
-      .lsu_grant_i     (lsu_grant),
-      .lsu_rsp_valid_i (lsu_rsp_valid),
-      .lsu_rsp_err_i   (lsu_rsp_err),
-      .lsu_load_data_i (lsu_load_data),
-      .dbg_req_i       (dbg_req_i),
-      .dbg_rsp_o       (wb_dbg_rsp),
-      .dbg_trig_i      (dbg_trig_i),
-      .retire_rec_o    (retire_o),
-      .tmr_err_o       (unit_err[4])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .exwb_valid_i       (exwb_valid),
+      .exwb_i             (exwb),
+      .wb_ready_o         (wb_ready),
+      .wb_valid_o         (wb_valid),
+      .wb_write_o         (wb_write),
+      .wb_wdata_o         (wb_wdata),
+      .redirect_valid_o   (wb_redirect_valid),
+      .redirect_pc_o      (wb_redirect_pc),
+      .halted_o           (halted),
+      .rf_we_o            (rf_we),
+      .rf_waddr_o         (rf_waddr),
+      .rf_wdata_o         (rf_wdata),
+      .rf_dbg_raddr_o     (rf_dbg_raddr),
+      .rf_dbg_rdata_i     (rf_dbg_rdata),
+      .csr_addr_o         (csr_addr),
+      .csr_op_o           (csr_op),
+      .csr_we_o           (csr_we),
+      .csr_wdata_o        (csr_wdata),
+      .csr_dbg_o          (csr_dbg),
+      .csr_commit_o       (csr_commit),
+      .csr_rdata_i        (csr_rdata),
+      .csr_illegal_i      (csr_illegal),
+      .trap_o             (trap),
+      .trap_cause_o       (trap_cause),
+      .trap_tval_o        (trap_tval),
+      .trap_epc_o         (trap_epc),
+      .mret_o             (mret),
+      .retire_o           (retire),
+      .dbg_halt_o         (dbg_halt),
+      .dbg_dpc_o          (dbg_dpc),
+      .dbg_cause_o        (dbg_cause),
+      .dbg_resume_o       (dbg_resume),
+      .priv_i             (priv),
+      .data_priv_m_i      (data_priv_m),
+      .mtvec_i            (mtvec),
+      .mepc_i             (mepc),
+      .dpc_i              (dpc),
+      .dcsr_step_i        (dcsr_step),
+      .dcsr_ebreakm_i     (dcsr_ebreakm),
+      .dcsr_ebreaku_i     (dcsr_ebreaku),
+      .pmp_cfg_i          (pmp_cfg),
+      .pmp_addr_i         (pmp_addr),
+      .irq_pending_i      (irq_pending),
+      .irq_enabled_i      (irq_enabled),
+      .irq_take_i         (irq_take),
+      .irq_cause_i        (irq_cause),
+      .lsu_req_valid_o    (lsu_req_valid),
+      .lsu_rsp_wait_o     (lsu_rsp_wait),
+      .lsu_port_o         (lsu_port),
+      .lsu_post_o         (lsu_post),
+      .lsu_post_ready_i   (lsu_post_ready),
+      .lsu_post_rb_o      (lsu_post_rb),
+      .lsu_post_port_o    (lsu_post_port),
+      .lsu_post_rb_ready_i(lsu_post_rb_ready),
+      .lsu_all_idle_i     (lsu_all_idle),
+      .lsu_early_block_o  (lsu_early_block),
+      .early_allow_o      (wb_early_allow),
+      .lsu_grant_i        (lsu_grant),
+      .lsu_rsp_valid_i    (lsu_rsp_valid),
+      .lsu_rsp_err_i      (lsu_rsp_err),
+      .lsu_load_data_i    (lsu_load_data),
+      .released_i         (fetch_released),
+      .pipe_pc_i          (pipe_pc),
+      .dbg_req_i          (dbg_req_i),
+      .dbg_rsp_o          (wb_dbg_rsp),
+      .dbg_trig_i         (dbg_trig_i),
+      .retire_rec_o       (retire_o),
+      .tmr_err_o          (unit_err[4])
   );
 
   idscp_cc_lsu #(
@@ -351,6 +419,18 @@ module idscp_cc_core #(
       .write_i         (exwb.store),
       .wdata_i         (exwb.sdata),
       .priv_m_i        (data_priv_m),
+      .post_i          (lsu_post),
+      .post_ready_o    (lsu_post_ready),
+      .post_rb_i       (lsu_post_rb),
+      .post_port_i     (lsu_post_port),
+      .post_rb_ready_o (lsu_post_rb_ready),
+      .all_idle_o      (lsu_all_idle),
+      .early_load_i    (early_load),
+      .early_addr_i    (early_addr),
+      .early_size_i    (early_size),
+      .early_block_i   (lsu_early_block),
+      .cancel_i        (wb_redirect_valid),
+      .early_free_o    (early_free),
       .grant_o         (lsu_grant),
       .rsp_valid_o     (lsu_rsp_valid),
       .rsp_err_o       (lsu_rsp_err),
@@ -374,7 +454,9 @@ module idscp_cc_core #(
       .rbp_req_ready_i (rbp_req_ready_i),
       .rbp_req_o       (rbp_req_o),
       .rbp_rsp_valid_i (rbp_rsp_valid_i),
-      .rbp_rsp_i       (rbp_rsp_i)
+      .rbp_rsp_i       (rbp_rsp_i),
+      .bus_err_o       (bus_err_o),
+      .tmr_err_o       (unit_err[8])
   );
 
   idscp_cc_csr #(
@@ -468,8 +550,9 @@ module idscp_cc_core #(
 
   `IDSCP_ASSERT(CountSaturates, (voter_count_q == '1) |=> (voter_count_q == '1), clk_i, rst_ni)
   `IDSCP_ASSERT(CountOnEvent, !err_event_q |=> $stable(voter_count_q), clk_i, rst_ni)
-  `IDSCP_ASSERT_ONEHOT0(OneDataPort, {dtcm_req_valid_o, dmem_req_valid_o, rbs_req_valid_o,
-                                      rbp_req_valid_o}, clk_i, rst_ni)
+  // The data TCM port may carry a request next to a posted register-bus store.
+  `IDSCP_ASSERT_ONEHOT0(OneDevPort, {dmem_req_valid_o, rbs_req_valid_o, rbp_req_valid_o}, clk_i,
+                        rst_ni)
   `IDSCP_ASSERT_KNOWN(RetireValidKnown, retire_o.valid, clk_i, rst_ni)
 
 endmodule

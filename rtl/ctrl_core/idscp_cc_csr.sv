@@ -71,6 +71,12 @@ module idscp_cc_csr #(
   localparam int unsigned IrqW = 3 + 16;
   localparam word_t MieMask = 32'hFFFF_0888;
   localparam logic [3:0] XDebugVer = 4'd4;
+  localparam int unsigned DcsrXdebugverHi = 31;
+  localparam int unsigned DcsrXdebugverLo = 28;
+  localparam int unsigned DcsrCauseHi = 8;
+  localparam int unsigned DcsrCauseLo = 6;
+  localparam int unsigned DcsrPrvHi = 1;
+  localparam int unsigned DcsrPrvLo = 0;
   localparam int unsigned DcsrEbreakM = 15;
   localparam int unsigned DcsrEbreakU = 12;
   localparam int unsigned DcsrStep = 2;
@@ -97,22 +103,38 @@ module idscp_cc_csr #(
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
-  logic [1:0] priv_d, priv_q;
-  mstatus_t mstatus_d, mstatus_q;
-  word_t mtvec_d, mtvec_q;
-  word_t mepc_d, mepc_q;
-  word_t mcause_d, mcause_q;
-  word_t mtval_d, mtval_q;
-  word_t mscratch_d, mscratch_q;
-  word_t mie_d, mie_q;
-  logic [2:0] mcounteren_d, mcounteren_q;
-  logic [NumPmp-1:0][7:0] pmpcfg_d, pmpcfg_q;
-  logic [NumPmp-1:0][31:0] pmpaddr_d, pmpaddr_q;
-  logic [63:0] mcycle_d, mcycle_q;
-  logic [63:0] minstret_d, minstret_q;
-  dcsr_t dcsr_d, dcsr_q;
-  word_t dpc_d, dpc_q;
-  logic [IrqW-1:0] irq_d, irq_q;
+  logic [1:0] priv_d;
+  logic [1:0] priv_q;
+  mstatus_t mstatus_d;
+  mstatus_t mstatus_q;
+  word_t mtvec_d;
+  word_t mtvec_q;
+  word_t mepc_d;
+  word_t mepc_q;
+  word_t mcause_d;
+  word_t mcause_q;
+  word_t mtval_d;
+  word_t mtval_q;
+  word_t mscratch_d;
+  word_t mscratch_q;
+  word_t mie_d;
+  word_t mie_q;
+  logic [2:0] mcounteren_d;
+  logic [2:0] mcounteren_q;
+  logic [NumPmp-1:0][7:0] pmpcfg_d;
+  logic [NumPmp-1:0][7:0] pmpcfg_q;
+  logic [NumPmp-1:0][31:0] pmpaddr_d;
+  logic [NumPmp-1:0][31:0] pmpaddr_q;
+  logic [63:0] mcycle_d;
+  logic [63:0] mcycle_q;
+  logic [63:0] minstret_d;
+  logic [63:0] minstret_q;
+  dcsr_t dcsr_d;
+  dcsr_t dcsr_q;
+  word_t dpc_d;
+  word_t dpc_q;
+  logic [IrqW-1:0] irq_d;
+  logic [IrqW-1:0] irq_q;
   logic [NumErr-1:0] err;
 
   idscp_tmr_reg #(
@@ -387,12 +409,12 @@ module idscp_cc_csr #(
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID: rdata = '0;
       CSR_MVOTERR:                                         rdata = voter_count_i;
       CSR_DCSR: begin
-        rdata[31:28] = XDebugVer;
+        rdata[DcsrXdebugverHi:DcsrXdebugverLo] = XDebugVer;
         rdata[DcsrEbreakM] = dcsr_q.ebreakm;
         rdata[DcsrEbreakU] = dcsr_q.ebreaku;
-        rdata[8:6] = dcsr_q.cause;
+        rdata[DcsrCauseHi:DcsrCauseLo] = dcsr_q.cause;
         rdata[DcsrStep] = dcsr_q.step;
-        rdata[1:0] = dcsr_q.prv;
+        rdata[DcsrPrvHi:DcsrPrvLo] = dcsr_q.prv;
         exists = dbg_i;
       end
       CSR_DPC: begin
@@ -512,7 +534,7 @@ module idscp_cc_csr #(
       dcsr_d.ebreakm = wval[DcsrEbreakM];
       dcsr_d.ebreaku = wval[DcsrEbreakU];
       dcsr_d.step = wval[DcsrStep];
-      dcsr_d.prv = (wval[1:0] == PRIV_M) ? PRIV_M : PRIV_U;
+      dcsr_d.prv = (wval[DcsrPrvHi:DcsrPrvLo] == PRIV_M) ? PRIV_M : PRIV_U;
     end
     if (wr && (addr_i == CSR_DPC)) dpc_d = {wval[XLen-1:1], 1'b0};
     if (dbg_halt_i) begin

@@ -10,6 +10,9 @@
 module idscp_cc_decoder #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
 ) (
+    // Clock and reset of the assertions only (the logic is combinational)
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // Expanded instruction
     input  logic               [31:0] insn_i,
     // Decoded fields
@@ -195,28 +198,12 @@ module idscp_cc_decoder #(
 
   assign dec_o = dec;
 
-`ifndef SYNTHESIS
-  // At most one instruction class is decoded.
-  always_comb begin
-    OneClass :
-    assert final ($onehot0(
-        {
-          dec_o.branch,
-          dec_o.jal,
-          dec_o.jalr,
-          dec_o.load,
-          dec_o.store,
-          dec_o.muldiv,
-          dec_o.csr_op != CSR_OP_NONE,
-          dec_o.ecall,
-          dec_o.ebreak,
-          dec_o.mret,
-          dec_o.wfi,
-          dec_o.fence_i
-        }
-    ))
-    else $error("assertion %m failed");
-  end
-`endif
+  // At most one instruction class is decoded; an illegal instruction has no action.
+  `IDSCP_ASSERT_ONEHOT0(OneClass, {dec_o.branch, dec_o.jal, dec_o.jalr, dec_o.load, dec_o.store,
+                                   dec_o.muldiv, dec_o.csr_op != CSR_OP_NONE, dec_o.ecall,
+                                   dec_o.ebreak, dec_o.mret, dec_o.wfi, dec_o.fence_i}, clk_i,
+                        rst_ni)
+  `IDSCP_ASSERT(IllegalNoAction, dec_o.illegal |-> !(dec_o.rd_we || dec_o.load || dec_o.store),
+                clk_i, rst_ni)
 
 endmodule

@@ -60,6 +60,8 @@ module idscp_cc_ex #(
   idscp_cc_alu #(
       .Cfg(Cfg)
   ) u_alu (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .a_i     (idex_i.rs1_val),
       .b_i     (alu_b),
       .op_i    (dec.alu_op),
@@ -117,11 +119,15 @@ module idscp_cc_ex #(
                     (dec.res_sel == RES_LINK) || ((dec.res_sel == RES_MULDIV) && md_done);
   assign fwd_data_o = result;
 
-  // Redirect once per instruction, in its first cycle in execute.
-  logic redirected_d, redirected_q;
+  // Redirect once per instruction, in its first cycle in execute, when decode's prediction
+  // (taken for JAL and backward branches, not taken otherwise) was wrong.
+  logic redirected_d;
+  logic redirected_q;
+  logic mispredict;
 
-  assign redirect_valid_o = idex_valid_i && taken && !redirected_q;
-  assign redirect_pc_o = target;
+  assign mispredict = (taken != idex_i.predicted);
+  assign redirect_valid_o = idex_valid_i && mispredict && !redirected_q;
+  assign redirect_pc_o = taken ? target : idex_i.pc_next;
 
   always_comb begin
     redirected_d = redirected_q;
@@ -134,8 +140,10 @@ module idscp_cc_ex #(
   end
 
   // Execute/writeback register.
-  logic exwb_valid_d, exwb_valid_q;
-  exwb_t exwb_d, exwb_q;
+  logic  exwb_valid_d;
+  logic  exwb_valid_q;
+  exwb_t exwb_d;
+  exwb_t exwb_q;
 
   always_comb begin
     exwb_valid_d = exwb_valid_q && !wb_ready_i;
@@ -174,6 +182,7 @@ module idscp_cc_ex #(
     exwb_d.mret = dec.mret;
     exwb_d.wfi = dec.wfi;
     exwb_d.fence_i = dec.fence_i;
+    exwb_d.early = idex_i.early;
   end
 
   idscp_tmr_reg #(
@@ -215,8 +224,10 @@ module idscp_cc_ex #(
   assign exwb_o = exwb_q;
   assign tmr_err_o = |err;
 
-  `IDSCP_ASSERT(RedirectOnlyTaken, redirect_valid_o |-> taken, clk_i, rst_ni)
+  `IDSCP_ASSERT(RedirectOnMispredict, redirect_valid_o |-> mispredict, clk_i, rst_ni)
+  `IDSCP_ASSERT(JalPredicted, (idex_valid_i && dec.jal) |-> idex_i.predicted, clk_i, rst_ni)
   `IDSCP_ASSERT(TargetHalfwordAligned, redirect_valid_o |-> !redirect_pc_o[0], clk_i, rst_ni)
+  `IDSCP_ASSERT(EarlyIsLoad, (idex_valid_i && idex_i.early) |-> dec.load, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(ExwbKnown, exwb_valid_q ? exwb_q : '0, clk_i, rst_ni)
 
 endmodule

@@ -5,8 +5,10 @@
 // entry) and filled by the in-order responses. The aligner takes the instruction at the decode pc
 // from the head block (a 32-bit instruction at offset 6 also takes the next block), expands RVC
 // and loads the instruction register (IR). A redirect flushes queue and IR; responses of requests
-// outstanding at the redirect are dropped by per-port counters. A request presented and not yet
-// granted at a redirect keeps being presented (valid/ready rule) and is dropped when it returns.
+// outstanding at the redirect are dropped by per-port counters. A redirect from decode (a
+// predicted jump in the IR) flushes the queue but keeps the IR, marked as predicted. A request
+// presented and not yet granted at a redirect keeps being presented (valid/ready rule) and is
+// dropped when it returns. The pc of the next IR load is an output (halt with empty pipeline).
 // Latency: request from flops; block usable one cycle after its response; IR one cycle later.
 // Handshakes: itcm/imem valid/ready requests, responses never back-pressured.
 `include "idscp_assert.svh"
@@ -22,6 +24,7 @@ module idscp_cc_fetch #(
     // Redirect (applied at the next edge) and debug hold
     input logic redirect_valid_i,
     input idscp_pkg::addr_t redirect_pc_i,
+    input logic redirect_keep_ir_i,  // redirect from decode: the IR (the jump) stays
     input logic hold_i,
     // Fetch protection state
     input logic priv_m_i,
@@ -43,6 +46,9 @@ module idscp_cc_fetch #(
     output logic ir_valid_o,
     output idscp_cc_pkg::ir_t ir_o,
     input logic ir_taken_i,  // decode consumes the IR
+    // Boot release seen, and the pc the next IR load takes (for a halt with an empty pipeline)
+    output logic released_o,
+    output idscp_pkg::addr_t next_pc_o,
     // Voter disagreement of this stage's registers
     output logic tmr_err_o
 );
@@ -68,25 +74,41 @@ module idscp_cc_fetch #(
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
-  logic released_d, released_q;
-  logic [BlkW-1:0] fetch_blk_d, fetch_blk_q;
-  logic [HwW-1:0] dec_pc_d, dec_pc_q;
-  logic defer_d, defer_q;
-  logic [FetchPtrW-1:0] rd_ptr_d, rd_ptr_q;
-  logic [FetchPtrW-1:0] alloc_ptr_d, alloc_ptr_q;
-  logic [FetchPtrW-1:0] fill_ptr_d, fill_ptr_q;
-  logic [FetchCntW-1:0] n_alloc_d, n_alloc_q;
-  logic [FetchCntW-1:0] n_fill_d, n_fill_q;
-  logic [FetchOutW-1:0] out_itcm_d, out_itcm_q;
-  logic [FetchOutW-1:0] drop_itcm_d, drop_itcm_q;
-  logic [FetchOutW-1:0] out_imem_d, out_imem_q;
-  logic [FetchOutW-1:0] drop_imem_d, drop_imem_q;
-  logic ir_valid_d, ir_valid_q;
-  ir_t ir_d, ir_q;
-  logic   [FetchQueueDepth-1:0] fq_data_en;
-  logic   [FetchQueueDepth-1:0] fq_fault_en;
+  logic released_d;
+  logic released_q;
+  logic [BlkW-1:0] fetch_blk_d;
+  logic [BlkW-1:0] fetch_blk_q;
+  logic [HwW-1:0] dec_pc_d;
+  logic [HwW-1:0] dec_pc_q;
+  logic defer_d;
+  logic defer_q;
+  logic [FetchPtrW-1:0] rd_ptr_d;
+  logic [FetchPtrW-1:0] rd_ptr_q;
+  logic [FetchPtrW-1:0] alloc_ptr_d;
+  logic [FetchPtrW-1:0] alloc_ptr_q;
+  logic [FetchPtrW-1:0] fill_ptr_d;
+  logic [FetchPtrW-1:0] fill_ptr_q;
+  logic [FetchCntW-1:0] n_alloc_d;
+  logic [FetchCntW-1:0] n_alloc_q;
+  logic [FetchCntW-1:0] n_fill_d;
+  logic [FetchCntW-1:0] n_fill_q;
+  logic [FetchOutW-1:0] out_itcm_d;
+  logic [FetchOutW-1:0] out_itcm_q;
+  logic [FetchOutW-1:0] drop_itcm_d;
+  logic [FetchOutW-1:0] drop_itcm_q;
+  logic [FetchOutW-1:0] out_imem_d;
+  logic [FetchOutW-1:0] out_imem_q;
+  logic [FetchOutW-1:0] drop_imem_d;
+  logic [FetchOutW-1:0] drop_imem_q;
+  logic ir_valid_d;
+  logic ir_valid_q;
+  ir_t ir_d;
+  ir_t ir_q;
+  logic [FetchQueueDepth-1:0] fq_data_en;
+  logic [FetchQueueDepth-1:0] fq_fault_en;
   dword_t [FetchQueueDepth-1:0] fq_data_q;
-  fq_fault_t [FetchQueueDepth-1:0] fq_fault_d, fq_fault_q;
+  fq_fault_t [FetchQueueDepth-1:0] fq_fault_d;
+  fq_fault_t [FetchQueueDepth-1:0] fq_fault_q;
   dword_t fill_data;
 
   idscp_tmr_reg #(
@@ -316,6 +338,8 @@ module idscp_cc_fetch #(
   idscp_cc_pmp #(
       .Cfg(Cfg)
   ) u_pmp_lo (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .cfg_i        (pmp_cfg_i),
       .addr_i       (pmp_addr_i),
       .access_addr_i(fetch_addr),
@@ -329,6 +353,8 @@ module idscp_cc_fetch #(
   idscp_cc_pmp #(
       .Cfg(Cfg)
   ) u_pmp_hi (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .cfg_i        (pmp_cfg_i),
       .addr_i       (pmp_addr_i),
       .access_addr_i(fetch_addr | addr_t'(4)),
@@ -453,6 +479,8 @@ module idscp_cc_fetch #(
   idscp_cc_rvc #(
       .Cfg(Cfg)
   ) u_rvc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .insn_i      (raw),
       .insn_o      (expanded),
       .compressed_o(rvc_compressed),
@@ -471,8 +499,11 @@ module idscp_cc_fetch #(
       ir_d.rvc_illegal = rvc_illegal && !hw0_fault;
       ir_d.fetch_fault = hw0_fault || (is32 && hw1_fault);
       ir_d.fault_hi = !hw0_fault && is32 && hw1_fault;
+      ir_d.predicted = 1'b0;
     end
-    if (redirect_valid_i) begin
+    if (redirect_valid_i && redirect_keep_ir_i) begin
+      ir_d.predicted = 1'b1;
+    end else if (redirect_valid_i) begin
       ir_valid_d = 1'b0;
     end
   end
@@ -554,6 +585,8 @@ module idscp_cc_fetch #(
                           imem_rsp_i.write, imem_rsp_i.last, next_data[63:16], next_fault.hi};
 
   assign ir_valid_o = ir_valid_q;
+  assign released_o = released_q;
+  assign next_pc_o = {dec_pc_q, 1'b0};
   assign ir_o = ir_q;
 
   // ------------------------------------------------------------------------------------------

@@ -4,7 +4,12 @@
 // bypassed from execute when its result is ready there (ALU, link, AUIPC, finished multiply/
 // divide) and from writeback in the cycle it writes; any other dependency on an older
 // instruction (load, CSR read, unfinished multiply/divide, writeback still waiting) stalls.
-// Execute triggers are compared against the pc here (32-bit masked compares).
+// Execute triggers are compared against the pc here (32-bit masked compares). A load whose base
+// register is not produced in execute and whose address (a second adder, rs1 + imm) is an
+// aligned TCM address has its read requested from here (early load): the request register of
+// the LSU is loaded when the load moves to execute, so the TCM answers while the load is in
+// writeback. The base comes from the register file or from a writeback result held in a flop
+// (never from a bypass after an adder), so the path is one adder plus the region compare.
 // Latency: one cycle (IR to the idex register); stalls hold the IR.
 `include "idscp_assert.svh"
 
@@ -35,9 +40,20 @@ module idscp_cc_id #(
     input idscp_cc_pkg::reg_idx_t wb_rd_i,
     input logic wb_write_i,  // writes rd this cycle
     input idscp_pkg::word_t wb_wdata_i,
-    // Redirects: any redirect drops the IR; a writeback redirect also kills execute
+    input idscp_pkg::word_t wb_result_i,  // writeback result flop (not load or CSR data)
+    input logic wb_result_ok_i,  // the writeback result is the value rd gets
+    // Early load request (LSU request register) and the conditions that allow it
+    input logic early_free_i,  // the request register takes a load at this edge
+    input logic early_allow_i,  // no older access, WFI or FENCE.I holds the pipeline
+    output logic early_load_o,
+    output idscp_pkg::addr_t early_addr_o,
+    output idscp_cc_pkg::mem_size_e early_size_o,
+    // Redirects of older stages: any drops the IR; a writeback redirect also kills execute
     input logic flush_i,
     input logic wb_flush_i,
+    // Redirect of fetch from decode: JAL and backward conditional branches (predicted taken)
+    output logic redirect_valid_o,
+    output idscp_pkg::addr_t redirect_pc_o,
     // Debug triggers
     input idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0] trig_i,
     // Decode/execute register
@@ -58,6 +74,8 @@ module idscp_cc_id #(
   idscp_cc_decoder #(
       .Cfg(Cfg)
   ) u_decoder (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
       .insn_i(ir_i.insn),
       .dec_o (dec_raw)
   );
@@ -146,14 +164,71 @@ module idscp_cc_id #(
     end
   end
 
+  // Early load address: rs1 + imm beside the bypass network.
+  localparam logic [TcmWindowBits:0] ItcmLimit = (TcmWindowBits + 1)'(Cfg.itcm_bytes);
+  localparam logic [TcmWindowBits:0] DtcmLimit = (TcmWindowBits + 1)'(Cfg.dtcm_bytes);
+
+  word_t agu_base;
+  addr_t agu_addr;
+  region_e agu_region;
+  logic agu_tcm;
+  logic agu_aligned;
+  logic early_src_ok;
+  logic early;
+
+  always_comb begin
+    agu_base = rf_rdata_a_i;
+    if (dec.rs1 == '0) begin
+      agu_base = '0;
+    end else if (wb_match_a) begin
+      agu_base = wb_result_i;
+    end
+  end
+
+  assign agu_addr   = agu_base + dec.imm;
+  assign agu_region = decode_region(agu_addr);
+  always_comb begin
+    unique case (agu_region)
+      REGION_ITCM: agu_tcm = ({1'b0, agu_addr[TcmWindowBits-1:0]} < ItcmLimit);
+      REGION_DTCM: agu_tcm = ({1'b0, agu_addr[TcmWindowBits-1:0]} < DtcmLimit);
+      default:     agu_tcm = 1'b0;
+    endcase
+  end
+  always_comb begin
+    unique case (mem_size_e'(dec.funct3[1:0]))
+      MEM_SIZE_B: agu_aligned = 1'b1;
+      MEM_SIZE_H: agu_aligned = !agu_addr[0];
+      default:    agu_aligned = (agu_addr[1:0] == 2'b00);
+    endcase
+  end
+
+  // A base produced in execute, or by a load or CSR read in writeback, is not used here.
+  assign early_src_ok = (dec.rs1 == '0) || (!ex_match_a && (!wb_match_a || wb_result_ok_i));
+  assign early = dec.load && early_src_ok && agu_tcm && agu_aligned && early_free_i &&
+                 early_allow_i;
+  assign early_addr_o = agu_addr;
+  assign early_size_o = mem_size_e'(dec.funct3[1:0]);
+
+  // Static prediction in decode: JAL always, a conditional branch when it jumps backward. The
+  // redirect is made once per IR (ir_i.predicted afterwards) and does not wait for the
+  // instruction to leave decode; execute corrects a wrong prediction.
+  logic predict;
+
+  assign predict = dec.jal || (dec.branch && dec.imm[XLen-1]);
+  assign redirect_valid_o = ir_valid_i && predict && !ir_i.predicted && !flush_i;
+  assign redirect_pc_o = pc_imm;
+
   // Pipeline register.
   logic id_fire;
-  logic idex_valid_d, idex_valid_q;
-  idex_t idex_d, idex_q;
+  logic idex_valid_d;
+  logic idex_valid_q;
+  idex_t idex_d;
+  idex_t idex_q;
   logic [1:0] err;
 
   assign id_fire = ir_valid_i && !stall && ex_ready_i && !flush_i;
   assign ir_taken_o = id_fire;
+  assign early_load_o = id_fire && early;
 
   always_comb begin
     idex_valid_d = idex_valid_q && !ex_ready_i;
@@ -178,6 +253,8 @@ module idscp_cc_id #(
     idex_d.fetch_fault = ir_i.fetch_fault;
     idex_d.trig_exec = |trig_hit;
     idex_d.trig_exec_halt = trig_halt;
+    idex_d.early = early;
+    idex_d.predicted = ir_i.predicted || redirect_valid_o;
   end
 
   idscp_tmr_reg #(
@@ -206,6 +283,8 @@ module idscp_cc_id #(
   assign tmr_err_o = |err;
 
   `IDSCP_ASSERT(NoFireOnStall, id_fire |-> !stall, clk_i, rst_ni)
+  `IDSCP_ASSERT(PredictOnlyJumps, (ir_valid_i && ir_i.predicted) |-> predict, clk_i, rst_ni)
+  `IDSCP_ASSERT(PredictTargetAligned, redirect_valid_o |-> !redirect_pc_o[0], clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(IdexKnown, idex_valid_q ? idex_q : '0, clk_i, rst_ni)
 
 endmodule

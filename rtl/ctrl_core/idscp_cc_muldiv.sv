@@ -41,14 +41,21 @@ module idscp_cc_muldiv #(
     MD_DONE = 2'd3
   } md_state_e;
 
-  md_state_e state_d, state_q;
+  md_state_e state_d;
+  md_state_e state_q;
   logic [1:0] state_bits;
-  logic [CntW-1:0] cnt_d, cnt_q;
-  word_t hi_d, hi_q;  // product high word / partial remainder
-  word_t lo_d, lo_q;  // product low word / quotient
-  word_t opnd_d, opnd_q;  // multiplicand / divisor magnitude
-  logic neg_hi_d, neg_hi_q;  // negate the high word (MULH*: product; REM: remainder)
-  logic neg_lo_d, neg_lo_q;  // negate the low word (quotient)
+  logic [CntW-1:0] cnt_d;
+  logic [CntW-1:0] cnt_q;
+  word_t hi_d;  // product high word / partial remainder
+  word_t hi_q;
+  word_t lo_d;  // product low word / quotient
+  word_t lo_q;
+  word_t opnd_d;  // multiplicand / divisor magnitude
+  word_t opnd_q;
+  logic neg_hi_d;  // negate the high word (MULH*: product; REM: remainder)
+  logic neg_hi_q;
+  logic neg_lo_d;  // negate the low word (quotient)
+  logic neg_lo_q;
   logic [4:0] err;
 
   idscp_tmr_reg #(

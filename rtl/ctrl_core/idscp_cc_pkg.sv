@@ -66,6 +66,22 @@ package idscp_cc_pkg;
     DPORT_MEM = 2'd3   // external memory, uncached
   } dport_e;
 
+  // Posted register-bus stores: responses outstanding per register-bus port at most. The fabric
+  // accepts one request per cycle and answers about four cycles after the acceptance, so six
+  // keep a stream of stores to one port at one per cycle with slack for a slower block.
+  localparam int unsigned RbPostDepth = 6;
+  localparam int unsigned RbPostCntW = $clog2(RbPostDepth + 1);
+  // Pending bus-error pulses: at most every posted store of both ports at once plus one.
+  localparam int unsigned RbErrCntW = $clog2(2 * RbPostDepth + 2);
+
+  // Register-bus store buffer entry (the request fields that vary; master and hart are fixed).
+  typedef struct packed {
+    logic       priv;   // 1: private segment port (rbp), 0: shared segment port (rbs)
+    addr_t      addr;
+    logic [3:0] strb;
+    word_t      wdata;
+  } rb_post_t;
+
   // Decoded instruction. Every action flag is clear when illegal is set.
   typedef struct packed {
     logic       illegal;
@@ -105,6 +121,7 @@ package idscp_cc_pkg;
     logic  rvc_illegal;  // reserved or unsupported compressed encoding
     logic  fetch_fault;  // instruction access fault (region, PMP or response error)
     logic  fault_hi;     // the fault is in the upper half (mtval = pc + 2)
+    logic  predicted;    // decode has already redirected fetch to this jump's target
   } ir_t;
 
   // Decode -> execute.
@@ -120,6 +137,8 @@ package idscp_cc_pkg;
     logic  fetch_fault;
     logic  trig_exec;       // an execute trigger matched this pc
     logic  trig_exec_halt;  // the first matching execute trigger halts (else breakpoint)
+    logic  early;           // TCM load whose read was requested from decode
+    logic  predicted;       // decode redirected fetch to pc_imm (JAL, backward branch)
   } idex_t;
 
   // Execute -> memory/writeback.
@@ -149,6 +168,7 @@ package idscp_cc_pkg;
     logic      mret;
     logic      wfi;
     logic      fence_i;
+    logic      early;           // TCM load whose read was requested from decode
   } exwb_t;
 
   // Retire record as registered in writeback: the fields of idscp_pkg::retire_t that are not

@@ -12,6 +12,9 @@
 module idscp_cc_pmp #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
 ) (
+    // Clock and reset of the assertions only (the logic is combinational)
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // PMP state
     input  logic             [Cfg.pmp_regions-1:0][ 7:0] cfg_i,
     input  logic             [Cfg.pmp_regions-1:0][31:0] addr_i,
@@ -85,13 +88,9 @@ module idscp_cc_pmp #(
     end
   end
 
-`ifndef SYNTHESIS
-  always_comb begin
-    // Machine mode without a matching entry is always allowed.
-    MachineDefaultAllow :
-    assert final (!priv_m_i || (match != '0) || !deny_o)
-    else $error("assertion %m failed");
-  end
-`endif
+  // Machine mode without a matching entry is always allowed.
+  `IDSCP_ASSERT(MachineDefaultAllow, !priv_m_i || (match != '0) || !deny_o, clk_i, rst_ni)
+  // User mode without a matching entry is always denied.
+  `IDSCP_ASSERT(UserDefaultDeny, priv_m_i || (match != '0) || deny_o, clk_i, rst_ni)
 
 endmodule

@@ -9,6 +9,9 @@
 module idscp_cc_rvc #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
 ) (
+    // Clock and reset of the assertions only (the logic is combinational)
+    input  logic        clk_i,
+    input  logic        rst_ni,
     // Instruction as fetched
     input  logic [31:0] insn_i,
     // Expanded instruction
@@ -206,13 +209,9 @@ module idscp_cc_rvc #(
     end
   end
 
-`ifndef SYNTHESIS
   // A legal expansion is always a 32-bit encoding.
-  always_comb begin
-    ExpandedIs32Bit :
-    assert final (illegal_o || (insn_o[1:0] == 2'b11))
-    else $error("assertion %m failed");
-  end
-`endif
+  `IDSCP_ASSERT(ExpandedIs32Bit, illegal_o || (insn_o[1:0] == 2'b11), clk_i, rst_ni)
+  `IDSCP_ASSERT(PassThrough32, (insn_i[1:0] == 2'b11) |-> (!compressed_o && (insn_o == insn_i)),
+                clk_i, rst_ni)
 
 endmodule

@@ -1,16 +1,19 @@
 // idscp_cc_wb: memory/writeback stage of the control core (MEM/WB): commit, traps and debug.
-// Function: in the first cycle of an instruction in writeback it decides, in priority order:
-// debug halt request, interrupt, execute trigger, fetch fault, illegal instruction (decoder,
-// CSR check, MRET in U mode), ECALL/EBREAK, load/store trigger, misaligned address, access
-// fault (region or PMP). A data access then presents its request from flops (state REQ), waits
-// for the one response (state RSP) and completes or takes a precise access fault in the
-// response cycle. Other instructions complete in the first cycle; WFI waits for a pending
-// interrupt (when mie enables any). Completion writes rd and performs the CSR access; the retire
-// record of a completion or trap is registered (idscp_cc_retire). Traps, MRET, FENCE.I and CSR
-// writes redirect fetch and flush the younger stages. Debug: halt entry, resume, single step and
-// the abstract register/CSR access while halted.
-// Latency: one cycle for non-memory instructions; a data access takes request + response time;
-// the retire record follows one cycle after the commit.
+// Function: in the first cycle of an instruction in writeback it decides, in priority order: debug
+// halt request, interrupt, execute trigger, fetch fault, illegal instruction (decoder, CSR check,
+// MRET in U mode), ECALL/EBREAK, load/store trigger, misaligned address, access fault (region or
+// PMP). A full-word TCM store is posted to the LSU store buffer and a store to a register segment
+// to the LSU register-bus store buffer; both retire at once (FENCE and FENCE.I wait until every
+// posted store is answered); an early load (read requested from decode) waits for its response
+// (state RSP); other accesses present their request from flops (state REQ), wait for the response
+// and complete or take a precise access fault in the response cycle. Other instructions complete in
+// the first cycle; WFI waits for a pending interrupt (when mie enables any). Completion writes rd
+// and performs the CSR access; the retire record of a completion or trap is registered
+// (idscp_cc_retire). Traps, MRET, FENCE.I and CSR writes redirect fetch and flush the younger
+// stages. Debug: halt entry, resume, single step and the abstract register/CSR access while halted;
+// a halt request with writeback empty halts at once before the oldest instruction of the pipeline.
+// Latency: one cycle for non-memory instructions and posted stores; a data access takes request
+// + response time; the retire record follows one cycle after the commit.
 `include "idscp_assert.svh"
 
 module idscp_cc_wb #(
@@ -75,10 +78,21 @@ module idscp_cc_wb #(
     output logic                                                       lsu_req_valid_o,
     output logic                                                       lsu_rsp_wait_o,
     output idscp_cc_pkg::dport_e                                       lsu_port_o,
+    output logic                                                       lsu_post_o,
+    input  logic                                                       lsu_post_ready_i,
+    output logic                                                       lsu_post_rb_o,
+    output idscp_cc_pkg::dport_e                                       lsu_post_port_o,
+    input  logic                                                       lsu_post_rb_ready_i,
+    input  logic                                                       lsu_all_idle_i,
+    output logic                                                       lsu_early_block_o,
+    output logic                                                       early_allow_o,
     input  logic                                                       lsu_grant_i,
     input  logic                                                       lsu_rsp_valid_i,
     input  logic                                                       lsu_rsp_err_i,
     input  idscp_pkg::word_t                                           lsu_load_data_i,
+    // Oldest instruction not yet in writeback (halt with writeback empty)
+    input  logic                                                       released_i,
+    input  idscp_pkg::addr_t                                           pipe_pc_i,
     // Debug access port and triggers
     input  idscp_pkg::dbg_req_t                                        dbg_req_i,
     output idscp_pkg::dbg_rsp_t                                        dbg_rsp_o,
@@ -106,15 +120,23 @@ module idscp_cc_wb #(
     WB_WFI  = 2'd3   // WFI waiting for an interrupt
   } wb_state_e;
 
-  wb_state_e state_d, state_q;
+  wb_state_e state_d;
+
+  wb_state_e state_q;
   logic [1:0] state_bits;
   logic [1:0] port_bits;
-  dport_e port_d, port_q;
-  logic halted_d, halted_q;
-  logic step_d, step_q;
-  logic acc_done_d, acc_done_q;
-  logic acc_error_d, acc_error_q;
-  word_t acc_rdata_d, acc_rdata_q;
+  dport_e port_d;
+  dport_e port_q;
+  logic halted_d;
+  logic halted_q;
+  logic step_d;
+  logic step_q;
+  logic acc_done_d;
+  logic acc_done_q;
+  logic acc_error_d;
+  logic acc_error_q;
+  word_t acc_rdata_d;
+  word_t acc_rdata_q;
   logic [7:0] err;
 
   idscp_tmr_reg #(
@@ -211,9 +233,12 @@ module idscp_cc_wb #(
   logic is_csr;
   logic illegal;
 
-  assign first  = exwb_valid_i && (state_q == WB_IDLE) && !halted_q;
+  logic exwb_i_valid_mem;
+
+  assign first = exwb_valid_i && (state_q == WB_IDLE) && !halted_q;
+  assign exwb_i_valid_mem = exwb_valid_i && (exwb_i.load || exwb_i.store);
   assign is_mem = exwb_i.load || exwb_i.store;
-  assign addr   = exwb_i.result;
+  assign addr = exwb_i.result;
   assign region = decode_region(addr);
   assign is_csr = (exwb_i.csr_op != CSR_OP_NONE);
 
@@ -247,6 +272,8 @@ module idscp_cc_wb #(
   idscp_cc_pmp #(
       .Cfg(Cfg)
   ) u_pmp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .cfg_i        (pmp_cfg_i),
       .addr_i       (pmp_addr_i),
       .access_addr_i(addr),
@@ -275,6 +302,18 @@ module idscp_cc_wb #(
   end
 
   assign trig_ls = |trig_ls_hit;
+
+  // A full-word TCM store is posted to the store buffer and retires in its first cycle: the TCM
+  // cannot answer a full-lane write with an error, so nothing is lost by not waiting. Sub-word
+  // TCM stores (read-modify-write in the TCM, which answers an uncorrectable word with an error),
+  // loads and external stores wait for their response and stay precise. A store of any size to
+  // a register segment is posted to the register-bus store buffer and retires in its first
+  // cycle; its error response can no longer fault precisely and pulses bus_err_o instead.
+  logic post_cand;
+  logic post_rb_cand;
+
+  assign post_cand = exwb_i.store && (port_sel == DPORT_TCM) && (exwb_i.mem_size == MEM_SIZE_W);
+  assign post_rb_cand = exwb_i.store && ((port_sel == DPORT_RBS) || (port_sel == DPORT_RBP));
   assign ebreak_dbg = exwb_i.ebreak && ((priv_i == PRIV_M) ? dcsr_ebreakm_i : dcsr_ebreaku_i);
   assign illegal = exwb_i.illegal || (is_csr && csr_illegal_i) ||
                    (exwb_i.mret && (priv_i == PRIV_U));
@@ -355,9 +394,23 @@ module idscp_cc_wb #(
   // WFI sleeps only while some interrupt is enabled in mie: with none enabled nothing could end
   // the wait (a debug halt aside), so it completes at once, as the ISA permits.
   assign wfi_wake = irq_pending_i || !irq_enabled_i || dbg_req_i.halt_req || step_q;
-  assign rsp_done = (state_q == WB_RSP) && lsu_rsp_valid_i;
+  // An early load may receive its response already in its first cycle.
+  assign rsp_done = lsu_rsp_valid_i && ((state_q == WB_RSP) ||
+                                        (first && exwb_i.early && !pre_halt && !pre_trap));
   assign rsp_trap = rsp_done && lsu_rsp_err_i;
-  assign complete = (first && !pre_halt && !pre_trap && !is_mem && (!exwb_i.wfi || wfi_wake)) ||
+  logic post;
+  logic post_rb;
+  logic is_fence;
+  logic fence_wait;  // FENCE and FENCE.I wait until every posted store is answered
+
+  // FENCE (any pred/succ) from the raw bits: a legal MISC-MEM instruction with funct3 FENCE (a
+  // compressed instruction has raw[1:0] != 2'b11 and never matches; illegal ones trap first).
+  assign is_fence = (exwb_i.raw[6:0] == OPC_MISC_MEM) && (exwb_i.raw[14:12] == F3_FENCE);
+  assign fence_wait = (exwb_i.fence_i || is_fence) && !lsu_all_idle_i;
+  assign post = first && !pre_halt && !pre_trap && is_mem && post_cand && lsu_post_ready_i;
+  assign post_rb = first && !pre_halt && !pre_trap && is_mem && post_rb_cand && lsu_post_rb_ready_i;
+  assign complete = (first && !pre_halt && !pre_trap && !is_mem && (!exwb_i.wfi || wfi_wake) &&
+                     !fence_wait) || post || post_rb ||
                     (rsp_done && !lsu_rsp_err_i) ||
                     ((state_q == WB_WFI) && wfi_wake);
   assign trap = (first && pre_trap && !pre_halt) || rsp_trap;
@@ -365,6 +418,13 @@ module idscp_cc_wb #(
                              word_t'(EXC_LOAD_ACCESS)) : pre_cause;
   assign tval = rsp_trap ? addr : pre_tval;
   assign step_halt = step_q && (complete || trap);
+  // A halt request with writeback empty halts at once, before the oldest instruction in the
+  // pipeline (pipe_pc_i: execute, else the IR, else the next pc of fetch); the redirect flushes
+  // decode and execute (a multiply/divide in progress is abandoned and redone after resume).
+  logic idle_halt;
+
+  assign idle_halt = dbg_req_i.halt_req && released_i && !halted_q && !exwb_valid_i &&
+                     (state_q == WB_IDLE);
   assign resume = halted_q && dbg_req_i.resume_req;
 
   // Vectored mode adds 4 * cause for interrupts.
@@ -379,6 +439,9 @@ module idscp_cc_wb #(
     if (resume) begin
       redirect_valid_o = 1'b1;
       redirect_pc_o = dpc_i;
+    end else if (idle_halt) begin
+      redirect_valid_o = 1'b1;
+      redirect_pc_o = pipe_pc_i;
     end else if (first && pre_halt) begin
       redirect_valid_o = 1'b1;
       redirect_pc_o = exwb_i.pc;
@@ -391,9 +454,19 @@ module idscp_cc_wb #(
     end
   end
 
-  assign dbg_halt_o = (first && pre_halt) || step_halt;
+  assign dbg_halt_o  = (first && pre_halt) || step_halt || idle_halt;
   assign dbg_cause_o = step_halt ? DBG_CAUSE_STEP : pre_halt_cause;
-  assign dbg_dpc_o = (first && pre_halt) ? exwb_i.pc : trap ? trap_vector : next_pc;
+  always_comb begin
+    if (idle_halt) begin
+      dbg_dpc_o = pipe_pc_i;
+    end else if (first && pre_halt) begin
+      dbg_dpc_o = exwb_i.pc;
+    end else if (trap) begin
+      dbg_dpc_o = trap_vector;
+    end else begin
+      dbg_dpc_o = next_pc;
+    end
+  end
   assign dbg_resume_o = resume;
 
   assign trap_o = trap;
@@ -416,7 +489,10 @@ module idscp_cc_wb #(
     unique case (state_q)
       WB_IDLE: begin
         if (first && !pre_halt && !pre_trap) begin
-          if (is_mem) begin
+          if (is_mem && exwb_i.early) begin
+            state_d = lsu_rsp_valid_i ? WB_IDLE : WB_RSP;
+            port_d  = DPORT_TCM;
+          end else if (is_mem && !post_cand && !post_rb_cand) begin
             state_d = WB_REQ;
             port_d  = port_sel;
           end else if (exwb_i.wfi && !wfi_wake) begin
@@ -457,6 +533,17 @@ module idscp_cc_wb #(
   assign lsu_req_valid_o = (state_q == WB_REQ);
   assign lsu_rsp_wait_o = (state_q == WB_RSP);
   assign lsu_port_o = port_q;
+  assign lsu_post_o = post;
+  assign lsu_post_rb_o = post_rb;
+  assign lsu_post_port_o = port_sel;
+
+  // Early loads (requested from decode): the request waits while writeback holds an access that
+  // is older and not yet granted, or any access to another port (program order). A load is
+  // requested early only when nothing can hold it in execute past its response: no WFI or
+  // FENCE.I ahead of it (execute is checked by decode's caller, see idscp_cc_core).
+  assign lsu_early_block_o = exwb_i_valid_mem && !exwb_i.early &&
+                             ((state_q != WB_RSP) || (port_q != DPORT_TCM));
+  assign early_allow_o = !(exwb_valid_i && (exwb_i.wfi || exwb_i.fence_i)) && (state_q != WB_WFI);
 
   // ------------------------------------------------------------------------------------------
   // Register write, CSR access and debug abstract access
@@ -587,7 +674,12 @@ module idscp_cc_wb #(
 
   `IDSCP_ASSERT(LoadOrStore, exwb_valid_i |-> !(exwb_i.load && exwb_i.store), clk_i, rst_ni)
   `IDSCP_ASSERT(NoCompleteAndTrap, !(complete && trap), clk_i, rst_ni)
-  `IDSCP_ASSERT(RspOnlyWhenWaiting, lsu_rsp_valid_i |-> (state_q == WB_RSP), clk_i, rst_ni)
+  `IDSCP_ASSERT(IdleHaltAlone, idle_halt |-> !(complete || trap || step_halt), clk_i, rst_ni)
+  // A response comes only to an access waiting for it, or to an early load in its first cycle.
+  logic rsp_expected;
+  assign rsp_expected = (state_q == WB_RSP) ||
+                        (exwb_valid_i && exwb_i.early && (state_q == WB_IDLE));
+  `IDSCP_ASSERT(RspOnlyWhenWaiting, lsu_rsp_valid_i |-> rsp_expected, clk_i, rst_ni)
   `IDSCP_ASSERT(NoInsnWhileHalted, halted_q |-> !exwb_valid_i, clk_i, rst_ni)
   `IDSCP_ASSERT(IdleWhileHalted, halted_q |-> (state_q == WB_IDLE), clk_i, rst_ni)
   `IDSCP_ASSERT(RetireKnown, !$isunknown(retire_rec_o.valid), clk_i, rst_ni)

@@ -14,6 +14,7 @@ interface idscp_cc_ctrl_if (
   idscp_pkg::retire_t             retire;
   idscp_pkg::err_event_t          err;
   logic                    [31:0] voter_count;
+  logic                           bus_err;  // error response of a posted register-bus store
   longint unsigned                cycle;  // cycle counter of the testbench
   // Upset injection (performed by the top module with force/release).
   bit                             upset_enable;

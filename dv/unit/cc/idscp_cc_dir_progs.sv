@@ -587,7 +587,9 @@ class idscp_cc_dir_progs;
 
   // ---------------------------------------------------------------------------------- bus errors
   // Error and poison responses: loads from TCM, external and register ports, fetch from
-  // external memory and ITCM.
+  // external memory and ITCM. A store to a register segment is posted: its error response does
+  // not fault but pulses bus_err_o (the responder alone answers it with an error; the store
+  // writes zero, so the model's write leaves the same image as the refused one).
   function idscp_cc_program mem_errors(word_t base = ItcmCode);
     idscp_cc_program g = begin_prog("mem_errors", base);
     A p = g.code;
@@ -600,11 +602,22 @@ class idscp_cc_dir_progs;
         32'h0000_0F00
     };
     foreach (targets[i]) begin
-      g.init.add_error(targets[i], 8, 1'b1, 1'b1, 1'b1);
+      idscp_pkg::region_e r = idscp_pkg::decode_region(targets[i]);
+      bit rb = r inside {idscp_pkg::REGION_SHARED, idscp_pkg::REGION_PRIVATE};
+      g.init.add_error(targets[i], 8, 1'b1, 1'b1, !rb);
+      if (rb) begin
+        g.add_dut_store_error(targets[i], 8);
+        g.exp_store_errs++;
+      end
       p.li(10, targets[i]);
       p.emit(A::lw(3, 10, 0));
       p.emit(A::lbu(4, 10, 5));
-      p.emit(A::sw(3, 10, 4));  // store error: store access fault
+      // Store error: store access fault. The TCM answers only a read-modify-write (sub-word)
+      // store with an error; a full-word TCM store replaces the word and is posted. A register
+      // segment store is posted (bus_err_o).
+      if (r inside {idscp_pkg::REGION_ITCM, idscp_pkg::REGION_DTCM}) p.emit(A::sh(3, 10, 4));
+      else if (rb) p.emit(A::sw(0, 10, 4));
+      else p.emit(A::sw(3, 10, 4));
       p.emit(A::sb(3, 10, 12));  // next doubleword: no error
       p.emit(A::lw(5, 10, 8));  // next doubleword: no error
       p.emit(A::add(6, 3, 4));
@@ -669,6 +682,421 @@ class idscp_cc_dir_progs;
     return g;
   endfunction
 
+  // ---------------------------------------------------------------------------------- posting
+  // Posted full-word TCM stores: a load right behind a store to the same word, to another word
+  // and through the other TCM, a sub-word store behind a posted one, back-to-back posted
+  // stores, a store followed by register-bus and external accesses (which wait until the
+  // posted store is written), a store before an interrupt and a store before FENCE.I.
+  function idscp_cc_program posted(word_t base = ItcmCode);
+    idscp_cc_program g = begin_prog("posted", base);
+    A p = g.code;
+    p.li(10, Dtcm + 32'h200);
+    p.li(9, 32'h0000_0E00);  // ITCM data
+    p.li(8, ExtData + 32'h80);
+    p.li(7, SharedReg);
+    p.li(1, 32'h1111_2222);
+    p.li(2, 32'h3333_4444);
+    for (int r = 0; r < 2; r++) begin
+      p.emit(A::sw(1, 10, 0));
+      p.emit(A::lw(3, 10, 0));  // same word, back to back
+      p.emit(A::sw(2, 10, 4));
+      p.emit(A::lw(4, 10, 0));  // other word of the doubleword
+      p.emit(A::sw(3, 9, 8));
+      p.emit(A::lw(5, 9, 8));  // ITCM data through the data port
+      p.emit(A::sw(1, 10, 8));
+      p.emit(A::sb(2, 10, 9));  // sub-word store behind a posted one
+      p.emit(A::lw(6, 10, 8));
+      p.emit(A::sw(1, 10, 12));
+      p.emit(A::sw(2, 10, 16));
+      p.emit(A::sw(3, 10, 20));
+      p.emit(A::sw(4, 10, 24));
+      p.emit(A::lw(6, 10, 20));
+      p.emit(A::add(6, 6, 5));
+      p.emit(A::sw(6, 10, 28));
+      p.emit(A::lw(6, 8, 0));  // external load behind a posted store
+      p.emit(A::sw(5, 10, 32));
+      p.emit(A::sw(6, 7, 0));  // register-bus store behind a posted store
+      p.emit(A::sw(1, 10, 36));
+      p.emit(A::lw(6, 7, 0));  // register-bus load behind a posted store
+      p.emit(A::sw(6, 10, 40));
+      p.emit(A::sw(6, 8, 4));  // external store behind a posted store
+      p.emit(A::lw(3, 10, 40));
+      p.emit(A::addi(1, 1, 17));
+      p.emit(A::addi(2, 2, -5));
+      p.emit(A::addi(10, 10, 64));
+    end
+    // Store right before an interrupt is taken (mtip raised from the store's retirement).
+    p.emit(A::addi(1, 0, 128));
+    p.emit(A::csrrw(0, 12'h304, 1));
+    p.emit(A::csrrsi(0, 12'h300, 8));
+    p.label("irq_store");
+    p.emit(A::sw(2, 10, 0));
+    p.emit(A::lw(3, 10, 0));
+    p.emit(A::nop());
+    p.emit(A::nop());
+    p.emit(A::nop());
+    p.emit(A::nop());
+    p.emit(A::csrrci(0, 12'h300, 8));
+    p.emit(A::lw(4, 10, 0));
+    // Store of an instruction into the ITCM, FENCE.I right behind it, then execute it.
+    p.la_to(9, "patch");
+    p.li(1, A::addi(3, 0, 99));
+    p.emit(A::sw(1, 9, 0));
+    p.emit(A::fence_i());
+    p.label("patch");
+    p.emit(A::addi(3, 0, 1));
+    p.emit(A::sw(3, 10, 4));
+    end_prog(g);
+    g.add_irq(g.code.addr_of("irq_store"), 0, 7, 0);
+    return g;
+  endfunction
+
+  // Posted register-bus stores with a responder that accepts back to back and answers in order
+  // (latency 4, as the fabric): stores to one port one per cycle, loads of the same port behind
+  // them (reading the last value), the other register port behind them, sub-word stores, TCM
+  // and external accesses and FENCE between them, a store loop, a store right before an
+  // interrupt, and error responses to posted stores on both ports (the responder alone answers
+  // them with an error; the stores write zero, so the model's writes leave the same image).
+  function idscp_cc_program rb_post(word_t base = ItcmCode);
+    idscp_cc_program g = begin_prog("rb_post", base);
+    A p = g.code;
+    g.knobs.rb_pipelined = 1'b1;
+    g.knobs.rb_lat_min   = 4;
+    g.knobs.rb_lat_max   = 4;
+    p.li(7, SharedReg + 32'h40);
+    p.li(8, PrivReg + 32'h40);
+    p.li(10, Dtcm + 32'h300);
+    p.li(9, ExtData + 32'hC0);
+    p.li(1, 32'h0102_0304);
+    p.li(2, 32'hA5A5_5A5A);
+    for (int r = 0; r < 2; r++) begin
+      for (int i = 0; i < 8; i++) p.emit(A::sw((i % 2) ? 2 : 1, 8, 4 * i));
+      p.emit(A::lw(3, 8, 28));  // same port, behind eight posted stores
+      p.emit(A::sw(3, 8, 0));
+      p.emit(A::sw(1, 8, 0));
+      p.emit(A::lw(4, 8, 0));  // the last of two stores to the word
+      for (int i = 0; i < 4; i++) p.emit(A::sw(4, 7, 4 * i));
+      p.emit(A::lw(5, 8, 4));  // other register port behind posted shared stores
+      p.emit(A::lw(6, 7, 12));
+      p.emit(A::sb(2, 7, 1));  // sub-word stores
+      p.emit(A::sh(1, 7, 6));
+      p.emit(A::lw(3, 7, 0));
+      p.emit(A::lhu(4, 7, 4));
+      p.emit(A::sw(3, 8, 8));  // TCM accesses next to posted register stores
+      p.emit(A::sw(3, 10, 0));
+      p.emit(A::lw(5, 10, 0));
+      p.emit(A::sw(5, 8, 12));
+      p.emit(A::lw(6, 10, 4));
+      p.emit(A::sw(6, 7, 8));
+      p.emit(A::lw(6, 9, 0));  // external load behind a posted store
+      p.emit(A::sw(6, 8, 16));
+      p.emit(A::sw(6, 9, 4));  // external store behind a posted store
+      p.emit(A::sw(2, 8, 20));
+      p.emit(A::fence());  // waits for every response
+      p.emit(A::lw(3, 8, 20));
+      p.emit(A::add(1, 1, 3));
+      p.emit(A::addi(2, 2, 77));
+      p.emit(A::addi(10, 10, 16));
+    end
+    // A loop of stores to one register.
+    p.emit(A::addi(11, 0, 6));
+    p.label("rb_loop");
+    p.emit(A::sw(11, 8, 24));
+    p.emit(A::addi(11, 11, -1));
+    p.cbnez_to(11, "rb_loop");
+    p.emit(A::lw(12, 8, 24));
+    // Error responses to posted stores: two back to back on the private port, one on the shared
+    // port, with good stores around them; execution continues without a trap.
+    g.add_dut_store_error(PrivReg + 32'h100, 8);
+    g.add_dut_store_error(SharedReg + 32'h100, 4);
+    g.exp_store_errs += 3;
+    p.li(13, PrivReg + 32'h100);
+    p.li(14, SharedReg + 32'h100);
+    p.emit(A::sw(1, 8, 0));
+    p.emit(A::sw(0, 13, 0));
+    p.emit(A::sw(0, 13, 4));
+    p.emit(A::sw(2, 8, 4));
+    p.emit(A::sw(0, 14, 0));
+    p.emit(A::sw(1, 7, 0));
+    p.emit(A::lw(3, 8, 4));
+    p.emit(A::lw(4, 7, 0));
+    // Store right before an interrupt is taken (mtip raised from the store's retirement).
+    p.emit(A::addi(1, 0, 128));
+    p.emit(A::csrrw(0, 12'h304, 1));
+    p.emit(A::csrrsi(0, 12'h300, 8));
+    p.label("irq_rb_store");
+    p.emit(A::sw(2, 8, 8));
+    p.emit(A::sw(3, 8, 12));
+    p.emit(A::nop());
+    p.emit(A::nop());
+    p.emit(A::nop());
+    p.emit(A::nop());
+    p.emit(A::csrrci(0, 12'h300, 8));
+    p.emit(A::lw(5, 8, 12));
+    end_prog(g);
+    g.add_irq(g.code.addr_of("irq_rb_store"), 0, 7, 0);
+    return g;
+  endfunction
+
+  // ---------------------------------------------------------------------------------- jumps first
+  // Data words between jumps and their targets: never executed, each harmful when it is (an
+  // illegal word, a backward JAL and a backward branch whose prediction would redirect fetch, a
+  // CSR write and an ECALL) and the first an all-ones halfword that would start a 32-bit fetch.
+  static function void data_words(A p, int unsigned n);
+    word_t w[6] = '{
+        32'hFFFF_FFFF,
+        32'h0000_0000,
+        A::jal(0, -16),
+        A::beq(0, 0, -20),
+        A::csrrw(0, 12'h305, 0),
+        A::ecall()
+    };
+    for (int unsigned i = 0; i < n; i++) p.word(w[i%6]);
+  endfunction
+
+  // Data halfwords (reserved compressed encoding 0) up to byte offset off of an 8-byte block:
+  // off 6 places a following 32-bit instruction across two fetch blocks.
+  static function void pad_to(A p, int unsigned off);
+    while ((p.here() % 8) != off) p.half(16'h0000);
+  endfunction
+
+  // Jumps as the first instruction of a fetch stream. At the boot address: JAL over a NOP and
+  // data words (at boot address 0 exactly the word 0x0180006f, j 0x18). Then JALs and backward
+  // branches as the first instruction at a target of each redirect source: a decode prediction
+  // (JAL, backward branch), an execute correction (taken forward branch, not-taken backward
+  // branch, JALR), a writeback redirect (CSR write, FENCE.I, MRET) and a trap vector (direct
+  // mode, and an interrupt in vectored mode), with 32-bit jumps across two fetch blocks and
+  // compressed jumps. fe_delay: cycles from reset release to fetch enable. The jumps write
+  // their link registers and the loops count in registers the scoreboard compares.
+  function idscp_cc_program jal_first(string name, word_t base, int unsigned fe_delay = 0);
+    idscp_cc_program g = new(name, cfg, base);
+    A p = g.code;
+    g.fetch_enable_delay = fe_delay;
+    p.j_to(0, "start");
+    p.emit(A::nop());
+    data_words(p, 4);
+    p.label("start");
+    p.la_to(1, "tvec");
+    p.emit(A::csrrw(0, 12'h305, 1));
+    p.emit(A::addi(15, 0, 0));
+    p.li(10, Dtcm + 32'h500);
+    // Chain of JALs, each the first instruction at the previous one's target: a 32-bit JAL
+    // across two blocks, a compressed one, one with a link.
+    p.j_to(0, "c1");
+    data_words(p, 2);
+    pad_to(p, 6);
+    p.label("c1");
+    p.j_to(0, "c2");
+    data_words(p, 1);
+    pad_to(p, 2);
+    p.label("c2");
+    p.cj_to("c3");
+    data_words(p, 1);
+    p.label("c3");
+    p.j_to(1, "c4");
+    data_words(p, 3);
+    p.label("c4");
+    p.emit(A::sw(1, 10, 0));
+    // Backward branch as the first instruction at a JAL target (taken three times, then not
+    // taken: execute corrects to the JAL behind it), and a JAL at the branch target.
+    p.emit(A::addi(2, 0, 4));
+    p.emit(A::addi(3, 0, 0));
+    p.j_to(0, "bb");
+    data_words(p, 2);
+    p.label("bl");
+    p.j_to(0, "bdec");
+    data_words(p, 1);
+    p.label("bdec");
+    p.emit(A::addi(2, 2, -1));
+    p.emit(A::addi(3, 3, 5));
+    p.j_to(0, "bb");
+    data_words(p, 2);
+    pad_to(p, 6);
+    p.label("bb");
+    p.br(idscp_riscv_pkg::F3_BNE, 2, 0, "bl");
+    p.j_to(0, "bdone");
+    data_words(p, 2);
+    p.label("bdone");
+    p.emit(A::sw(3, 10, 4));
+    // Backward branch as the first instruction at a taken forward branch's target (execute
+    // redirect), compressed JAL behind it after its not-taken correction.
+    p.emit(A::addi(4, 0, 2));
+    p.label("fl");
+    p.emit(A::addi(4, 4, -1));
+    p.emit(A::addi(3, 3, 1));
+    p.br(idscp_riscv_pkg::F3_BEQ, 0, 0, "fb");
+    data_words(p, 2);
+    p.label("fb");
+    p.br(idscp_riscv_pkg::F3_BNE, 4, 0, "fl");
+    p.cj_to("fdone");
+    data_words(p, 1);
+    p.label("fdone");
+    // JAL as the first instruction at a JALR target, backward branch at that JAL's target.
+    p.la_to(5, "jr_t");
+    p.emit(A::jalr(1, 5, 0));
+    data_words(p, 2);
+    pad_to(p, 4);
+    p.label("jr_t");
+    p.j_to(6, "jr_b");
+    data_words(p, 1);
+    p.label("jr_l");
+    p.emit(A::addi(3, 3, 7));
+    p.j_to(0, "jr_done");
+    data_words(p, 1);
+    p.label("jr_b");
+    p.br(idscp_riscv_pkg::F3_BEQ, 0, 0, "jr_l");
+    data_words(p, 1);
+    p.label("jr_done");
+    p.emit(A::sw(1, 10, 8));
+    p.emit(A::sw(6, 10, 12));
+    // JAL as the first instruction after writeback redirects: a CSR write, FENCE.I.
+    p.emit(A::csrrw(0, 12'h340, 3));
+    p.j_to(0, "w1");
+    data_words(p, 2);
+    p.label("w1");
+    p.emit(A::fence_i());
+    p.cj_to("w2");
+    data_words(p, 1);
+    p.label("w2");
+    // Exception: the JAL at the trap vector goes to the handler; its MRET returns to a JAL.
+    p.emit(A::ecall());
+    p.j_to(0, "e1");
+    data_words(p, 2);
+    p.label("e1");
+    p.emit(A::addi(7, 15, 0));
+    // Interrupt in vectored mode: JALs at the exception entry and at the timer entry (7), data
+    // words at the entries between them.
+    p.la_to(1, "vtab");
+    p.emit(A::ori(1, 1, 1));
+    p.emit(A::csrrw(0, 12'h305, 1));
+    p.emit(A::addi(8, 0, 0));
+    p.emit(A::addi(1, 0, 128));
+    p.emit(A::csrrw(0, 12'h304, 1));
+    p.emit(A::csrrsi(0, 12'h300, 8));
+    p.label("irq_at");
+    for (int i = 0; i < 8; i++) p.emit(A::addi(8, 8, 1));
+    p.emit(A::csrrci(0, 12'h300, 8));
+    p.emit(A::sw(8, 10, 16));
+    p.emit(A::sw(15, 10, 20));
+    p.label("end");
+    p.j_to(0, "end");
+    // Direct trap vector at byte 4 of a block: a JAL, then data words.
+    data_words(p, 1);
+    pad_to(p, 4);
+    p.label("tvec");
+    p.j_to(0, "trap");
+    data_words(p, 3);
+    // Vector table: 64-byte aligned.
+    while ((p.here() % 64) != 0) p.half(16'h0000);
+    p.label("vtab");
+    p.j_to(0, "trap");
+    data_words(p, 6);
+    p.j_to(0, "trap");
+    data_words(p, 2);
+    emit_handler(p);
+    g.finish();
+    g.add_irq(p.addr_of("irq_at"), 2, 7);
+    return g;
+  endfunction
+
+  // ---------------------------------------------------------------------------------- cycles
+  // One measurement program per instruction class: PerfCount instances of the class between the
+  // labels perf_begin and perf_end, code in the ITCM. The directed test runs them with ideal
+  // responders and prints (cycles from perf_begin to perf_end retired - 1) / PerfCount.
+  localparam int unsigned PerfCount = 16;
+
+  function idscp_cc_program perf(string cls);
+    idscp_cc_program g = begin_prog({"perf_", cls});
+    A p = g.code;
+    g.perf_class = cls;
+    g.perf_count = PerfCount;
+    p.li(1, 32'h0001_2345);
+    p.li(2, 32'h0000_0067);
+    p.li(6, 32'h0000_0005);
+    p.li(10, Dtcm + 32'h40);
+    p.li(11, SharedReg);
+    p.li(3, PerfCount);
+    p.la_to(5, "jr0");
+    p.label("perf_begin");
+    p.emit(A::addi(9, 0, 0));
+    for (int unsigned i = 0; i < PerfCount; i++) begin
+      case (cls)
+        "alu": p.emit(A::add(6, 1, 2));
+        "alu_dep": p.emit(A::add(6, 6, 1));
+        "load_tcm": p.emit(A::lw(6, 10, 0));
+        "load_tcm_use": begin
+          p.emit(A::lw(6, 10, 0));
+          p.emit(A::add(7, 6, 6));
+        end
+        "load_tcm_use2": begin
+          p.emit(A::lw(6, 10, 0));
+          p.emit(A::add(8, 1, 2));
+          p.emit(A::add(7, 6, 6));
+        end
+        "store_tcm_word": p.emit(A::sw(1, 10, 4 * i));
+        "store_tcm_byte": p.emit(A::sb(1, 10, i));
+        "store_load_tcm": begin
+          p.emit(A::sw(1, 10, 0));
+          p.emit(A::lw(6, 10, 0));
+        end
+        "load_regbus": p.emit(A::lw(6, 11, 0));
+        "store_regbus": p.emit(A::sw(1, 11, 0));
+        "branch_taken_fwd": begin
+          p.br(idscp_riscv_pkg::F3_BEQ, 0, 0, $sformatf("bt%0d", i));
+          p.label($sformatf("bt%0d", i));
+        end
+        "branch_not_taken": p.emit(A::bne(0, 0, 8));
+        "loop_backward": begin
+          if (i == 0) begin
+            p.label("loop");
+            p.emit(A::addi(3, 3, -1));
+            p.br(idscp_riscv_pkg::F3_BNE, 3, 0, "loop");
+          end
+        end
+        "jal": begin
+          p.j_to(0, $sformatf("jt%0d", i));
+          p.label($sformatf("jt%0d", i));
+        end
+        "jalr": begin
+          if (i == 0) p.label("jr0");
+          p.emit(A::jalr(0, 5, 4 * (i + 1)));
+        end
+        "mul": p.emit(A::mul(7, 1, 2));
+        "div": p.emit(A::div(7, 1, 2));
+        default: ;
+      endcase
+    end
+    if (cls != "jalr") p.label("jr0");
+    p.label("perf_end");
+    p.emit(A::addi(9, 0, 1));
+    end_prog(g);
+    return g;
+  endfunction
+
+  // The measured classes, in the order of the printed table.
+  function void perf_all(ref idscp_cc_program q[$]);
+    string classes[$] = '{
+        "alu",
+        "alu_dep",
+        "load_tcm",
+        "load_tcm_use",
+        "load_tcm_use2",
+        "store_tcm_word",
+        "store_tcm_byte",
+        "store_load_tcm",
+        "load_regbus",
+        "store_regbus",
+        "branch_taken_fwd",
+        "branch_not_taken",
+        "loop_backward",
+        "jal",
+        "jalr",
+        "mul",
+        "div"
+    };
+    foreach (classes[i]) q.push_back(perf(classes[i]));
+  endfunction
+
   // All directed programs in one list.
   function void all(ref idscp_cc_program q[$]);
     q.push_back(alu());
@@ -689,6 +1117,10 @@ class idscp_cc_dir_progs;
     q.push_back(irq(1));
     q.push_back(mem_errors());
     q.push_back(fence_i());
+    q.push_back(posted());
+    q.push_back(rb_post());
+    q.push_back(ldst("ldst_private_reg_pipelined", PrivReg));
+    q[$].knobs.rb_pipelined = 1'b1;
     q.push_back(crc32("crc32_itcm", ItcmCode, Dtcm + 32'h400, 64));
     q.push_back(crc32("crc32_ext", ExtCode, ExtData + 32'h400, 32));
     q.push_back(alu(ExtCode));
@@ -697,6 +1129,13 @@ class idscp_cc_dir_progs;
     q[$].name = "rvc_ext_code";
     q.push_back(branches(ExtCode));
     q[$].name = "branches_ext_code";
+    // Jumps first at boot: the reset vector 0, a block offset 6 (the JAL across two blocks),
+    // external code, and fetch enable raised late after reset release.
+    q.push_back(jal_first("jal_first_boot0", 32'h0000_0000));
+    q.push_back(jal_first("jal_first_boot6", ItcmCode + 32'h6));
+    q.push_back(jal_first("jal_first_ext", ExtCode));
+    q.push_back(jal_first("jal_first_late_fe", 32'h0000_0000, 9));
+    q.push_back(jal_first("jal_first_late_fe_ext", ExtCode + 32'h4, 3));
   endfunction
 
 endclass

@@ -1,6 +1,11 @@
 // idscp_cc_directed_test: runs every directed program of idscp_cc_dir_progs in one simulation,
-// first with ideal responders, then again with random back-pressure and latency.
-// Plusarg +cc_prog=<name> runs only the program of that name.
+// first with ideal responders, then again with random back-pressure and latency. Then it runs
+// the cycle-measurement programs (ideal responders) and prints the cycles per instruction of
+// each class, and finally runs TCM programs while a debug driver halts the core at irregular
+// intervals: the halt must take effect within HaltMaxCycles of halt_req (no access other than
+// TCM in flight, ideal responders), dpc must be the model's next pc, and after resume the
+// program continues and must still match the model. Plusarg +cc_prog=<name> runs only the
+// program of that name.
 class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
 
   idscp_cc_env env;
@@ -32,6 +37,133 @@ class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
         else failed++;
       end
     end
+    run_perf(only);
+    run_halt(only);
+  endtask
+
+  // Promised bound: halted is seen in the cycle after halt_req when writeback holds no data
+  // access in flight; a TCM access in flight (ideal responders) delays it by at most 3 cycles.
+  localparam int unsigned HaltMaxCycles = 4;
+  localparam int unsigned HaltIdleCycles = 1;
+
+  int unsigned halt_count;
+  int unsigned halt_worst;
+  int unsigned halt_fast;
+
+  // Halts the core every few cycles until the program has ended; checks latency, cause and dpc.
+  task halt_driver();
+    int unsigned gaps[7] = '{23, 41, 67, 19, 97, 31, 53};
+    int unsigned k = 0;
+    virtual idscp_cc_ctrl_if c = env.cvif;
+    forever begin
+      int unsigned lat = 0;
+      repeat (gaps[k%7]) @(negedge c.clk_i);
+      k++;
+      if (env.sb.done) break;
+      c.dbg_req.halt_req = 1'b1;
+      while (c.dbg_rsp.halted !== 1'b1 && lat < 1000) begin
+        @(negedge c.clk_i);
+        lat++;
+      end
+      c.dbg_req.halt_req = 1'b0;
+      halt_count++;
+      if (lat > halt_worst) halt_worst = lat;
+      if (lat <= HaltIdleCycles) halt_fast++;
+      if (lat > HaltMaxCycles) begin
+        idscp_dv_pkg::idscp_report::error(name, $sformatf(
+                                          "halt took %0d cycles (bound %0d)", lat, HaltMaxCycles));
+      end
+      if (c.dbg_rsp.halt_cause !== idscp_riscv_pkg::DBG_CAUSE_HALTREQ) begin
+        idscp_dv_pkg::idscp_report::error(name, $sformatf("halt cause %0d", c.dbg_rsp.halt_cause));
+      end
+      // Let the last retire records reach the scoreboard, then read dpc.
+      repeat (4) @(negedge c.clk_i);
+      c.dbg_req.acc_valid = 1'b1;
+      c.dbg_req.acc_csr   = 1'b1;
+      c.dbg_req.acc_write = 1'b0;
+      c.dbg_req.acc_addr  = 12'h7B1;
+      @(negedge c.clk_i);
+      c.dbg_req.acc_valid = 1'b0;
+      if (c.dbg_rsp.acc_done !== 1'b1 || c.dbg_rsp.acc_error !== 1'b0) begin
+        idscp_dv_pkg::idscp_report::error(name, "dpc read: no acc_done or acc_error");
+      end else if (!env.sb.done && c.dbg_rsp.acc_rdata !== env.model.pc) begin
+        idscp_dv_pkg::idscp_report::error(
+            name, $sformatf("dpc 0x%08h, model next pc 0x%08h", c.dbg_rsp.acc_rdata, env.model.pc));
+      end
+      c.dbg_req.resume_req = 1'b1;
+      @(negedge c.clk_i);
+      c.dbg_req.resume_req = 1'b0;
+      if (c.dbg_rsp.halted !== 1'b0) begin
+        idscp_dv_pkg::idscp_report::error(name, "still halted after resume");
+      end
+    end
+  endtask
+
+  task run_halt(string only);
+    idscp_cc_dir_progs dp = new(env.cfg);
+    idscp_cc_program q[$];
+    bit ok;
+    q.push_back(dp.alu());
+    q.push_back(dp.branches());
+    q.push_back(dp.muldiv());
+    q.push_back(dp.ldst("ldst_dtcm", 32'h0010_0040));
+    q.push_back(dp.crc32("crc32_itcm", 32'h0000_0100, 32'h0010_0400, 64));
+    halt_count = 0;
+    halt_worst = 0;
+    halt_fast  = 0;
+    foreach (q[i]) begin
+      q[i].name = {q[i].name, "_halt"};
+      if (only != "" && q[i].name != only) continue;
+      fork
+        env.run_program(q[i], 0, ok);
+        halt_driver();
+      join
+      if (ok) passed++;
+      else failed++;
+    end
+    idscp_dv_pkg::idscp_report::info(name, $sformatf(
+                                     "debug halts: %0d, %0d within %0d cycle, worst %0d cycles",
+                                     halt_count,
+                                     halt_fast,
+                                     HaltIdleCycles,
+                                     halt_worst
+                                     ));
+    if (halt_count == 0 && only == "") begin
+      idscp_dv_pkg::idscp_report::error(name, "no debug halt performed");
+    end
+  endtask
+
+  // Cycles per instruction of each measured class: (retire cycle of perf_end - retire cycle of
+  // perf_begin - 1) / perf_count; the 1 is the closing single-cycle ALU instruction.
+  task run_perf(string only);
+    idscp_cc_dir_progs dp = new(env.cfg);
+    idscp_cc_program q[$];
+    string tbl = "";
+    bit ok;
+    dp.perf_all(q);
+    foreach (q[i]) begin
+      longint unsigned cyc;
+      if (only != "" && q[i].name != only) continue;
+      env.run_program(q[i], 0, ok);
+      if (ok) passed++;
+      else failed++;
+      if (env.sb.perf_begin_cycle == 0 || env.sb.perf_end_cycle <= env.sb.perf_begin_cycle) begin
+        idscp_dv_pkg::idscp_report::error(name, {q[i].name, ": measurement labels not retired"});
+        continue;
+      end
+      cyc = env.sb.perf_end_cycle - env.sb.perf_begin_cycle - 1;
+      tbl = {
+        tbl,
+        $sformatf(
+            "\n  %-18s %3d instr %4d cycles %6.2f cycles/instr",
+            q[i].perf_class,
+            q[i].perf_count,
+            cyc,
+            real'(cyc) / q[i].perf_count
+        )
+      };
+    end
+    idscp_dv_pkg::idscp_report::info(name, {"cycles per instruction class:", tbl});
   endtask
 
   virtual function void report();

@@ -26,6 +26,7 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
   idscp_cc_scoreboard sb;
   int unsigned num_programs = 0;
   int unsigned num_failed = 0;
+  int unsigned bus_err_cycles = 0;  // cycles with bus_err_o high (out of reset)
 
   function new(string name, idscp_cfg_pkg::cfg_t cfg, virtual idscp_cc_ctrl_if cvif,
                virtual idscp_cc_tcm_if itcm_vif, virtual idscp_cc_tcm_if dtcm_vif,
@@ -65,7 +66,20 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
       irq.run();
       mon.run();
       sb.run();
+      bus_err_mon();
     join_none
+  endtask
+
+  // Counts the cycles of bus_err_o: one per posted register-bus store answered with an error.
+  task bus_err_mon();
+    forever begin
+      @(negedge cvif.clk_i);
+      if (cvif.rst_n === 1'b1) begin
+        if (cvif.bus_err === 1'b1) bus_err_cycles++;
+        else if (cvif.bus_err !== 1'b0)
+          idscp_dv_pkg::idscp_report::error(name, "bus_err_o unknown");
+      end
+    end
   endtask
 
   task wait_cycles(int unsigned n);
@@ -119,6 +133,10 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
     longint unsigned last_retired_cycle;
     int unsigned last_retired;
     int unsigned errors_before = idscp_dv_pkg::idscp_report::num_errors;
+    int unsigned errs_start;
+    int unsigned pulses_start;
+    int unsigned store_errs;
+    int unsigned pulses;
     reset_core();
     dut_img.clear();
     ref_img.clear();
@@ -126,6 +144,9 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
     ref_img.copy_from(prog.init);
     dut_img.err_ranges = prog.init.err_ranges;
     ref_img.err_ranges = prog.init.err_ranges;
+    // Responder-only error ranges: store errors of posted register-bus stores, which the model
+    // does not see (the core retires such a store and reports the error on bus_err_o).
+    foreach (prog.dut_errs.err_ranges[i]) dut_img.err_ranges.push_back(prog.dut_errs.err_ranges[i]);
     knobs.tcm_ready_pct = prog.knobs.tcm_ready_pct;
     knobs.mem_ready_pct = prog.knobs.mem_ready_pct;
     knobs.mem_lat_min = prog.knobs.mem_lat_min;
@@ -133,6 +154,8 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
     knobs.rb_ready_pct = prog.knobs.rb_ready_pct;
     knobs.rb_lat_min = prog.knobs.rb_lat_min;
     knobs.rb_lat_max = prog.knobs.rb_lat_max;
+    knobs.rb_pipelined = prog.knobs.rb_pipelined;
+    knobs.rb_depth = prog.knobs.rb_depth;
     model.reset(prog.boot);
     irq.reset();
     irq.rand_mask   = prog.rand_irq_mask;
@@ -143,10 +166,23 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
     end
     cvif.boot_addr = prog.boot;
     start = cvif.cycle;
+    errs_start = rbs.num_store_errs + rbp.num_store_errs;
+    pulses_start = bus_err_cycles;
+    rbs.peak_outstanding = 0;
+    rbp.peak_outstanding = 0;
     sb.start(prog, start);
     num_programs++;
     @(negedge cvif.clk_i);
     cvif.rst_n = 1'b1;
+    // Fetch enable with the reset release or prog.fetch_enable_delay cycles later; the core
+    // must neither request an instruction nor retire before it.
+    repeat (prog.fetch_enable_delay) begin
+      @(negedge cvif.clk_i);
+      if (itcm.vif.req_valid !== 1'b0 || imem.vif.req_valid !== 1'b0 || sb.retired != 0) begin
+        idscp_dv_pkg::idscp_report::error(
+            name, $sformatf("%s: fetch or retirement before fetch enable", prog.name));
+      end
+    end
     cvif.fetch_enable = 1'b1;
     last_retired = 0;
     last_retired_cycle = cvif.cycle;
@@ -188,6 +224,30 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
     if (sb.done && !sb.failed) begin
       wait_cycles(DrainCycles);
       compare_images(prog.name);
+      // Every store the responders answered with an error was a posted register-bus store
+      // (the model has no such error, so any other store would have diverged): one bus_err_o
+      // cycle each, and as many as the program planned.
+      store_errs = rbs.num_store_errs + rbp.num_store_errs - errs_start;
+      if (knobs.rb_pipelined) begin
+        idscp_dv_pkg::idscp_report::info(name, $sformatf(
+                                         "%s: register-bus requests outstanding at most: %0d %0d",
+                                         prog.name,
+                                         rbs.peak_outstanding,
+                                         rbp.peak_outstanding
+                                         ));
+      end
+      pulses = bus_err_cycles - pulses_start;
+      if (pulses != store_errs) begin
+        idscp_dv_pkg::idscp_report::error(
+            name, $sformatf(
+            "%s: %0d bus_err_o cycles, %0d store error responses", prog.name, pulses, store_errs));
+      end
+      if (store_errs != prog.exp_store_errs) begin
+        idscp_dv_pkg::idscp_report::error(
+            name, $sformatf(
+            "%s: %0d store error responses, %0d planned", prog.name, store_errs, prog.exp_store_errs
+            ));
+      end
     end
     passed = (idscp_dv_pkg::idscp_report::num_errors == errors_before);
     if (!passed) num_failed++;

@@ -1,5 +1,7 @@
 // idscp_cc_knobs: traffic settings of the control-core testbench responders: grant probability
-// (back-pressure) of each port and the latency range of the memory and register-bus ports.
+// (back-pressure) of each port and the latency range of the memory and register-bus ports, and
+// whether the register-bus responders accept requests back to back (as the fabric does: one per
+// cycle, answered in order) instead of holding ready low until each response.
 class idscp_cc_knobs;
   int unsigned tcm_ready_pct = 100;  // probability (percent) that a TCM port grants in a cycle
   int unsigned mem_ready_pct = 100;
@@ -8,6 +10,8 @@ class idscp_cc_knobs;
   int unsigned rb_ready_pct  = 100;
   int unsigned rb_lat_min    = 1;
   int unsigned rb_lat_max    = 1;
+  bit          rb_pipelined  = 0;  // accept while earlier requests are unanswered
+  int unsigned rb_depth      = 8;  // requests outstanding at most when pipelined
 
   function void set_random_traffic();
     tcm_ready_pct = 60;

@@ -30,6 +30,9 @@ class idscp_cc_scoreboard extends idscp_dv_pkg::idscp_scoreboard;
   int unsigned num_compressed;
   bit fired[$];
   bit trace = 0;
+  // Cycles of the first retirement of the program's perf_begin and perf_end labels (0: not yet).
+  longint unsigned perf_begin_cycle;
+  longint unsigned perf_end_cycle;
 
   function new(string name, mailbox#(idscp_cc_retire_item) in_mbx,
                idscp_ref_pkg::idscp_ref_hart model, idscp_cc_irq_drv irq);
@@ -58,6 +61,8 @@ class idscp_cc_scoreboard extends idscp_dv_pkg::idscp_scoreboard;
       cls_cycles[i] = 0;
       cls_count[i]  = 0;
     end
+    perf_begin_cycle = 0;
+    perf_end_cycle   = 0;
     fired.delete();
     foreach (prog.irq_plan[i]) fired.push_back(0);
   endfunction
@@ -149,6 +154,8 @@ class idscp_cc_scoreboard extends idscp_dv_pkg::idscp_scoreboard;
     cls_cycles[model.last_class] += it.cycle - last_cycle;
     cls_count[model.last_class]++;
     last_cycle = it.cycle;
+    if (!r.trap && r.pc == prog.perf_begin_pc && perf_begin_cycle == 0) perf_begin_cycle = it.cycle;
+    if (!r.trap && r.pc == prog.perf_end_pc && perf_end_cycle == 0) perf_end_cycle = it.cycle;
     foreach (prog.irq_plan[i]) begin
       if (!fired[i] && prog.irq_plan[i].trigger_pc == r.pc && !r.trap) begin
         fired[i] = 1;

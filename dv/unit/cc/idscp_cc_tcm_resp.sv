@@ -3,7 +3,9 @@
 // grant and answers exactly TcmRspLatency (2) cycles after it, never back-pressured. DTCM
 // accesses use the 32-bit half selected by addr[2] and return the word in both halves. Addresses
 // past the configured TCM size and error ranges of the image answer error; a load in an error
-// range of an odd doubleword answers poison instead. Checks the request protocol and routing.
+// range of an odd doubleword answers poison instead; a full-word store into an error range is
+// reported as a test error (the TCM never answers it with an error). Checks the request
+// protocol and routing.
 class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
 
   virtual idscp_cc_tcm_if vif;
@@ -72,6 +74,12 @@ class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
     if (region == idscp_pkg::REGION_DTCM) be = req.addr[2] ? (be & 8'hF0) : (be & 8'h0F);
     if (img.has_error({req.addr[31:3], 3'b000}, 8, kind)) begin
       num_errors++;
+      // The TCM rewrites a fully written 32-bit lane with fresh check bits and answers only
+      // read-modify-write lanes with an error; the core relies on that and posts word stores.
+      if (is_write && (be == 8'h0F || be == 8'hF0)) begin
+        idscp_dv_pkg::idscp_report::error(name, $sformatf(
+                                          "full-word store to 0x%08h in an error range", req.addr));
+      end
       if (!is_write && req.addr[3] && !fetch_port) rsp.poison = 1'b1;
       else rsp.error = 1'b1;
       if (rsp.poison) rsp.rdata = img.read_dword(req.addr);

@@ -4,7 +4,7 @@
 // expands (in tb_cc) to the force/release of one bit of copy_a_q, copy_b_q or copy_c_q.
 // IDSCP_CC_UPSET_NUM is the number of entries. The paths follow the instance naming of the
 // control-core chapter of the documentation.
-`define IDSCP_CC_UPSET_NUM 76
+`define IDSCP_CC_UPSET_NUM 88
 `ifdef IDSCP_CC_UPSET_REG
 `IDSCP_CC_UPSET_REG(0, u_fetch.u_released_q)
 `IDSCP_CC_UPSET_REG(1, u_fetch.u_fetch_blk_q)
@@ -82,4 +82,16 @@
 `IDSCP_CC_UPSET_REG(73, u_csr.u_minstret_q)
 `IDSCP_CC_UPSET_REG(74, u_err_event_q)
 `IDSCP_CC_UPSET_REG(75, u_voter_count_q)
+`IDSCP_CC_UPSET_REG(76, u_lsu.u_sb_valid_q)
+`IDSCP_CC_UPSET_REG(77, u_lsu.u_sb_q)
+`IDSCP_CC_UPSET_REG(78, u_lsu.u_post_pipe_q)
+`IDSCP_CC_UPSET_REG(79, u_lsu.u_ereq_valid_q)
+`IDSCP_CC_UPSET_REG(80, u_lsu.u_ereq_flags_q)
+`IDSCP_CC_UPSET_REG(81, u_lsu.u_ereq_q)
+`IDSCP_CC_UPSET_REG(82, u_lsu.u_own_pipe_q)
+`IDSCP_CC_UPSET_REG(83, u_lsu.u_rb_flags_q)
+`IDSCP_CC_UPSET_REG(84, u_lsu.u_rb_q)
+`IDSCP_CC_UPSET_REG(85, u_lsu.u_rbs_cnt_q)
+`IDSCP_CC_UPSET_REG(86, u_lsu.u_rbp_cnt_q)
+`IDSCP_CC_UPSET_REG(87, u_lsu.u_err_pend_q)
 `endif

@@ -76,6 +76,7 @@ module tb_cc #(
       .dbg_rsp_o       (u_ctrl_if.dbg_rsp),
       .dbg_trig_i      (u_ctrl_if.dbg_trig),
       .retire_o        (u_ctrl_if.retire),
+      .bus_err_o       (u_ctrl_if.bus_err),
       .err_o           (u_ctrl_if.err),
       .voter_count_o   (u_ctrl_if.voter_count)
   );
