@@ -33,18 +33,28 @@ PRIO[s]            0x000 + 4s   0         RW    RO    RW    RW    [2:0] priority
 PENDING[w]         0x100 + 4w   0         RO    RO    RO    RO    bit i: source 32w+i pending
 EDGE[w]            0x180 + 4w   0         RW    RO    RW    RW    bit i: 1 = edge (rising),
                                                                   0 = level (high)
+BUSERR             0x1C0        0         W1C   W1C*  W1C   W1C   bit h: store bus error of hart h
+                                                                  (bit 0: a posted register-bus
+                                                                  store of the control core; bits
+                                                                  1..N: compute store buffer);
+                                                                  drives the hart's local
+                                                                  interrupt
 T_ENABLE_LO[t]     0x200+0x20t  0         RW    RW*   RW    RW    bit i: source i enabled for t
 T_ENABLE_HI[t]     +0x04        0         RW    RW*   RW    RW    bit i: source 32+i enabled for t
 T_THRESHOLD[t]     +0x08        0         RW    RW*   RW    RW    [2:0]: only priorities above it
                                                                   are delivered
 T_CLAIM[t]         +0x0C        0         RW    RW*   RW    RW    read: claim, [31] valid, [5:0]
                                                                   source of the highest-priority
-                                                                  pending enabled source (lowest
-                                                                  index on ties), clears its
-                                                                  pending bit; write [5:0]: complete
+                                                                  pending enabled source above
+                                                                  the threshold (lowest index on
+                                                                  ties), which goes in service;
+                                                                  write [5:0]: complete
 ================== ============ ========= ===== ===== ===== ===== ===================================
 
-\* a compute hart may access only its own target block (t = its hart id); others: error.
+\* a compute hart may access only its own target block (t = its hart id); others: error. A
+compute write to BUSERR clears only the writer's own bit (never bit 0). Slots of absent sources read 0; target
+blocks t > N and unlisted offsets answer with error. Gateway, claim latency and races:
+``doc/units/intc.rst``.
 
 Timer (0x0020_1000)
 -------------------
@@ -59,12 +69,15 @@ MTIMECMP_HI[h]     0x104 + 8h   all ones  RW    RW*   RW    RW
 MSIP[h]            0x200 + 4h   0         RW    RW*   RW    RW    [0]: msip of hart h
 ================== ============ ========= ===== ===== ===== ===== ===================================
 
-\* a compute hart may write only its own compare and software-interrupt registers.
+\* a compute hart may write only its own compare and software-interrupt registers; its write to
+another hart's slot answers with error (reads are allowed). Compute writes to MTIME are ignored.
+Slots of harts h > N answer with error.
 
 Error management unit (0x0020_2000)
 -----------------------------------
 
-Banks b = 0..B-1 (B = 8 in server-main, 2 in bringup-min) at 0x40 * b.
+Banks b = 0..B-1 (B = 8 in server-main, 2 in bringup-min) at 0x40 * b. The unit chapter
+(``doc/units/emu.rst``) gives the intake rule, the same-cycle rules and the latencies.
 
 ================== ============ ========= ===== ===== ===== ===== ===================================
 register           offset       reset     CC    CMP   EXT   DBG   fields
@@ -73,24 +86,48 @@ B_STATUS[b]        0x00 + 0x40b 0         RW    RO    RO    RO    [0] valid (W1C
                                                                   record), [2:1] severity, [7:4]
                                                                   source, [10:8] hart, [11]
                                                                   overflow (W1C)
-B_ADDR[b]          0x04         0         RO    RO    RO    RO    address of the recorded event
-B_SYNDROME[b]      0x08         0         RO    RO    RO    RO    [15:0] syndrome
-B_CE_COUNT[b]      0x0C         0         RW    RO    RO    RO    corrected events (saturating);
-                                                                  write sets the value
-B_CE_THRESH[b]     0x10         0         RW    RO    RO    RO    threshold interrupt when count
-                                                                  reaches it (0 = off)
-B_CTRL[b]          0x14         0x1       RW    RO    RO    RO    [0] record interrupt enable,
+B_ADDR[b]          0x04 + 0x40b 0         RO    RO    RO    RO    address of the recorded event
+B_SYNDROME[b]      0x08 + 0x40b 0         RO    RO    RO    RO    [15:0] syndrome
+B_CE_COUNT[b]      0x0C + 0x40b 0         RW    RO    RO    RO    [15:0] corrected events
+                                                                  (saturating); write sets the value
+B_CE_THRESH[b]     0x10 + 0x40b 0         RW    RO    RO    RO    [15:0] threshold interrupt when
+                                                                  count reaches it (0 = off)
+B_CTRL[b]          0x14 + 0x40b 0x1       RW    RO    RO    RO    [0] record interrupt enable,
                                                                   [1] threshold interrupt enable,
                                                                   [2] drive uncorrected output
 SUMMARY            0x800        0         RO    RO    RO    RO    [7:0] record valid per bank,
                                                                   [15:8] threshold reached per bank
 ================== ============ ========= ===== ===== ===== ===== ===================================
 
-Bank assignment (server-main): 0 ITCM, 1 DTCM, 2 I-cache, 3 D-cache, 4 compute register files,
-5 control-core and context-queue voters, 6 AXI bus errors, 7 firewall, watchdog and quiesce. With
-fewer banks the groups fold modulo the bank count. Severity order for overwrite: fatal >
-uncorrected > deferred > corrected; a new event overwrites a lower-severity record, otherwise sets
-overflow. Fatal events always drive the fatal output.
+Writes by CMP, EXT and DBG are ignored without error; other offsets (0x18..0x3C of a bank, banks
+b >= B, 0x804..0xFFF) return an error.
+
+Bank of each error source (``Cfg.emu_bank_of_src``):
+
+============================ ========================= =========================
+source (``err_src_e``)       bank, server-main         bank, bringup-min
+============================ ========================= =========================
+0 ITCM                       0                         0
+1 DTCM                       1                         0
+2 I-cache                    2                         0
+3 D-cache                    3                         0
+4 compute register files     4                         0
+5 control-core voters        5                         1
+6 context-queue voters       5                         1
+7 AXI manager                6                         1
+8 firewall                   7                         1
+9 watchdog                   7                         1
+10 quiesce time-out          7                         1
+11 AXI subordinate           6                         1
+12..15 (not assigned)        7                         1
+============================ ========================= =========================
+
+Severity order for overwrite: fatal > uncorrected > deferred > corrected. Per bank and cycle the
+highest-severity event (lowest event port on a tie) competes with the record: it is written into
+an empty record, overwrites a valid record of lower severity (and sets overflow), and otherwise
+sets overflow; every other event of the bank in that cycle sets overflow; every corrected event
+is also counted. A clear (W1C) acts before the events of the same cycle, so an event meeting a
+clear is recorded. Fatal records always drive the fatal output.
 
 Status and control (0x0020_3000)
 --------------------------------
@@ -98,13 +135,23 @@ Status and control (0x0020_3000)
 ================== ============ ========= ===== ===== ===== ===== ===================================
 register           offset       reset     CC    CMP   EXT   DBG   fields
 ================== ============ ========= ===== ===== ===== ===== ===================================
-TCM                0x000        0         RO    RO    RO    RO    [0] TCM init done
-IC_CTRL            0x010        0x1       RW    RO    RW    RW    [0] enable, [1] invalidate all
-                                                                  (self-clearing command)
-DC_CTRL            0x014        0x3       RW    RO    RW    RW    [0] enable, [1] prefetch enable,
-                                                                  [2] invalidate all (command)
-VOTER              0x020        0         RO    RO    RO    RO    control-core disagreement count
+TCM                0x000        0         RO    RO    RO    RO    [0] TCM initialisation done
+IC_CTRL            0x010        0x1       RW    RO    RW    RW    [0] I-cache enable, [1] invalidate
+                                                                  all (command, reads 0)
+DC_CTRL            0x014        0x3       RW    RO    RW    RW    [0] D-cache enable, [1] prefetch
+                                                                  enable, [2] invalidate all
+                                                                  (command, reads 0)
+VOTER              0x020        0         RO    RO    RO    RO    [31:0] control-core voter
+                                                                  disagreement count
 ================== ============ ========= ===== ===== ===== ===== ===================================
+
+* Every field is in byte 0: a write changes the fields only with byte strobe 0.
+* A command bit written as 1 starts the invalidation of the whole cache (a one-cycle pulse to the
+  cache, in the cycle after the write); writing 0 does nothing. The enable and prefetch bits are
+  written by the same write.
+* A compute-hart write is ignored without error; writes to TCM and VOTER are ignored without
+  error. Any other offset in the block returns a register-bus error.
+* TCM and VOTER show the inputs of the block in the cycle of the read.
 
 Heartbeat (0x0020_4000)
 -----------------------
@@ -117,6 +164,10 @@ SET                0x000        -         RO    WO    RO    RO    any compute wr
                                                                   id, not the data)
 FLAGS              0x004        0         RO    RO    RO    RO    bit h: heartbeat flag of hart h
 ================== ============ ========= ===== ===== ===== ===== ===================================
+
+SET reads return 0; writes by other masters are ignored. FLAGS is the always-on flag register
+synchronized to clk_core (two to three cycles old). The fast-page HEARTBEAT write sets the same
+flag. Details: ``doc/units/wdt.rst``.
 
 Private segment (0x0021_0000)
 =============================
@@ -161,18 +212,37 @@ STATUS             0x018        0         W1C   RO    bit h: stage-1 timeout of 
                                                       bit 31: stage-2 expired
 ================== ============ ========= ===== ===== ===================================
 
+An access crosses to the always-on domain and takes about 11 to 17 clk_core cycles. With lock
+set, writes to CTRL, STAGE1, STAGE2 and MONITOR are ignored until the always-on reset. Stage-1
+expiry sets STATUS bit h for every monitored hart h without its flag; stage-2 expiry requests the
+system reset. Details: ``doc/units/wdt.rst``.
+
 Context transfer queue (0x0021_2000)
 ------------------------------------
+
+Behaviour, states and latencies are in ``doc/units/ctq.rst``.
 
 ================== ============ ========= ===== ===== ===================================
 register           offset       reset     CC    EXT,  fields
                                                 DBG
 ================== ============ ========= ===== ===== ===================================
-CONFIG             0x000        0         RW    RO    [7:0] destination hart mask (bit h),
-                                                      [23:8] word count, [31] broadcast
-PUSH               0x004        -         WO    -     push one data word (waits when full)
-CMD                0x008        -         WO    -     [0] abort
-STATUS             0x00C        0         RO    RO    [7:0] level, [8] busy, [9] done
+CONFIG             0x000        0         RW    RO    [7:0] destination hart mask (bit h =
+                                                      hart id h), [23:8] word count, [31]
+                                                      broadcast, [30:24] read as 0. Write:
+                                                      starts a transfer; error and no
+                                                      effect while busy, or when the mask is
+                                                      0, has bit 0 set or names a hart that
+                                                      does not exist
+PUSH               0x004        -         WO    -     push one data word (bytes without
+                                                      strobe pushed as 0); held by
+                                                      back-pressure while the queue is full;
+                                                      error and dropped past the word count
+                                                      or with no transfer running
+CMD                0x008        -         WO    -     [0] abort (any state), [1] acknowledge
+                                                      done (DONE to IDLE); both need strobe 0
+STATUS             0x00C        0         RO    RO    [7:0] level, [8] busy, [9] done,
+                                                      [10] aborted, [31:16] words still to
+                                                      be pushed
 ================== ============ ========= ===== ===== ===================================
 
 TCM configuration (0x0021_3000)
@@ -188,8 +258,21 @@ PRIV_SIZE          0x004        see TCM     RW    RO    window size in bytes
                                 chapter
 LOCK               0x008        0           RW    RO    [0] lock (set only) base and size
 STARVE             0x00C        16          RW    RO    anti-starvation limit in cycles
-SCRUB              0x010        0           RW    RO    [0] enable, [31:16] interval
+SCRUB              0x010        0           RW    RO    [0] enable (background walk and
+                                                        demand write-back), [31:16]
+                                                        interval: cycles from one
+                                                        scrubber read's grant to the next
+                                                        read request (values below 2
+                                                        act as 2)
+SCRUB_COUNT        0x014        0           RO    RO    words (32-bit lanes) written back
+                                                        by the scrubber, saturating
+SCRUB_POS          0x018        0           RO    RO    address of the next word the walk
+                                                        reads (ITCM row address, or DTCM
+                                                        word address)
 ================== ============ =========== ===== ===== =================================
+
+A write to SCRUB_COUNT or SCRUB_POS is ignored and answered with an error. Other bits of SCRUB
+read 0 and ignore writes.
 
 Segment table (0x0021_4000)
 ---------------------------
@@ -208,10 +291,21 @@ TIMEOUT            0x100        see AXI     RW    RO    AXI response timeout in 
 Error injection (0x0021_5000)
 -----------------------------
 
-One register per protected array k (0 ITCM, 1 DTCM, 2 I-cache data, 3 I-cache tag, 4 D-cache
-data, 5 D-cache tag, 6 compute register files): [0] armed (cleared by hardware after the next
-write of the array), [1] double (flip two bits), [7:2] first bit, [13:8] second bit. CC RW, EXT
-and DBG RO.
+One register per protected array k at offset 4 * k: 0 ITCM, 1 DTCM bank 0, 2 DTCM bank 1,
+3 I-cache data, 4 I-cache tag, 5 D-cache data, 6 D-cache tag, 7 + h - 1 register file of compute
+hart h (h = 1..N; 11 registers in server-main, 9 in bringup-min). Other offsets return an error.
+
+================== ============ =========== ===== ===== =================================
+register           offset       reset       CC    EXT,  fields
+                                                  DBG
+================== ============ =========== ===== ===== =================================
+INJ[k]             0x000 + 4k   0           RW    RO    [0] armed (cleared by hardware
+                                                        when the array takes the flip),
+                                                        [1] two (flip bit_b as well),
+                                                        [7:2] bit_a, [13:8] bit_b
+================== ============ =========== ===== ===== =================================
+
+A write of byte 0 in the cycle the array takes the flip wins: armed takes the written value.
 
 AXI subordinate block (0x0022_0000)
 ===================================
@@ -226,13 +320,19 @@ BOOT_CTRL          0x000        0         [0] release the control core (EXT RW; 
 Hart fast page (0xFFFF_F800, compute harts only)
 ================================================
 
+The hart is the requesting hart (filled in by hardware). Decoded on address bits [10:2]. A
+wrong-direction access, another offset, or a request that is not from a compute hart 1..N is an
+error (access fault). Behaviour and latencies are in ``doc/units/ctq.rst``.
+
 ================== ============ ===================================================
 register           offset       behaviour
 ================== ============ ===================================================
 CTQ_POP            0x000        read: pop the next context word for this hart (waits
-                                while empty; error after an abort or when the hart is
-                                not a destination)
-CTQ_STATUS         0x004        read: words available to this hart
+                                while empty; error after an abort, when the hart is
+                                not a destination, when its words are exhausted, or
+                                while the hart is restarted or quiesced)
+CTQ_STATUS         0x004        read: [7:0] words available to this hart, [8] the
+                                hart is a destination, [9] transfer aborted
 HEARTBEAT          0x008        write: set this hart's heartbeat flag
 ================== ============ ===================================================
 

@@ -4,10 +4,11 @@ Interrupt controller and timer
 
 ``idscp_intc_top`` (``rtl/intc``) holds the external-interrupt controller of all harts (targets
 0..N: hart 0 is the control core, harts 1..N the compute harts), the 64-bit machine timer with one
-compare register per hart, the software-interrupt bits and the store bus-error latch of the
-compute harts. It serves two register blocks of the shared segment: the interrupt controller
-(INTC, ``0x0020_0000``) and the timer (TIMER, ``0x0020_1000``). One clock (``clk_core``), one
-asynchronous active-low reset.
+compare register per hart, the software-interrupt bits and the store bus-error latch of every
+hart (the control core's posted register-bus stores and the compute harts' stores). It serves
+two register blocks of the shared segment: the interrupt controller (INTC, ``0x0020_0000``) and
+the timer (TIMER, ``0x0020_1000``). One clock (``clk_core``), one asynchronous active-low
+reset.
 
 S is ``Cfg.irq_sources`` (64 in server-main, 16 in bringup-min), N is ``Cfg.num_cmp_harts``
 (4 and 2). Cycle numbers below are ``clk_core`` cycles; "cycle c" is the clock period that ends
@@ -34,12 +35,15 @@ tmr_req_ready_o    out       always 1
 tmr_req_i          in        ``rb_req_t``
 tmr_rsp_valid_o    out       response exactly one cycle after each request
 tmr_rsp_o          out       ``rb_rsp_t``
-bus_err_i[N-1:0]   in        store bus-error pulse of hart h at index h - 1 (``clk_i``)
+bus_err_i[N:0]     in        store bus-error pulse of hart h at index h (0 = control core,
+                             ``bus_err_o`` of ``idscp_cc_core``; 1..N compute harts)
+                             (``clk_i``)
 meip_o[N:0]        out       external interrupt of target t (index = hart id), from a flop
 mtip_o[N:0]        out       timer interrupt of hart h, from a flop
 msip_o[N:0]        out       software interrupt of hart h, from a flop (MSIP bit 0)
-bus_err_irq_o[N-1] out       latched store bus error of hart h at index h - 1 (INTC_BUSERR
-                             bit h), from a flop
+bus_err_irq_o[N:0] out       latched store bus error of hart h at index h (INTC_BUSERR
+                             bit h), from a flop; bit 0 drives the control core's local
+                             interrupt ``CcLocalBusErr``
 mtime_o[63:0]      out       current timer value, from flops
 ================== ========= ================================================================
 
@@ -61,9 +65,12 @@ INTC block
   of sources >= S read 0). Writes are ignored without error.
 * EDGE[w] (``0x180 + 4w``): bit i = 1 makes source 32w + i edge triggered (rising edge), 0 level
   triggered (active high). Honours strobes byte by byte; bits of sources >= S read 0.
-* BUSERR (``0x1C0``): bit h = store bus error of compute hart h (h = 1..N); bit 0 and bits above
-  N read 0. Write 1 to clear (byte 0 strobe needed). A compute hart's write clears only its own
-  bit (``rb_req_i.hart``); the other bits of its write data are ignored without error.
+* BUSERR (``0x1C0``): bit h = store bus error of hart h (h = 0..N): bit 0 the control core
+  (an error response to one of its posted register-bus stores), bits 1..N the compute harts;
+  bits above N read 0. Write 1 to clear (byte 0 strobe needed). A write of the control core
+  (or of any master other than a compute hart) clears every bit written 1, bit 0 included. A
+  compute hart's write clears only its own bit (``rb_req_i.hart``, never bit 0); the other
+  bits of its write data are ignored without error.
 * Target block t at ``0x200 + 0x20t`` (t = 0..7), for t <= N:
 
   * T_ENABLE_LO (``+0x00``): bit i enables source i for t; T_ENABLE_HI (``+0x04``): bit i
@@ -158,8 +165,9 @@ Latencies
   valid clear (a spurious claim, to be ignored by the handler).
 * Claim to the next claimable source: the next claim can be accepted in cycle c + 3; its result
   already excludes the source claimed before.
-* Bus error: a ``bus_err_i`` pulse in cycle c sets BUSERR and ``bus_err_irq_o`` from cycle c + 1.
-  A pulse in the same cycle as a write clearing the bit keeps it set.
+* Bus error: a ``bus_err_i[h]`` pulse in cycle c sets BUSERR bit h and ``bus_err_irq_o[h]`` from
+  cycle c + 1, for every h = 0..N alike. A pulse in the same cycle as a write clearing the bit
+  keeps it set.
 
 Timer
 =====
@@ -201,3 +209,8 @@ claim of a target without candidates, complete by a foreign target (ignored) and
 BUSERR set and clear, one decode hole. Not run: a unit test with a reference model, the timer
 (no check at all), edge-triggered sources, compute-hart access rules, bringup-min simulation.
 The concurrent assertions of the modules ran in the smoke bench only.
+
+Since the smoke bench, the unit test ``dv/unit/intc`` (``make test TESTS=intc``, both
+configurations, against the reference model ``dv/ref/idscp_ref_intc.sv``) passes; for BUSERR it
+drives and checks bits 0..N, bit 0 included: a pulse on every bit, compute-hart clears (own bit
+only, never bit 0), control-core clears, random pulses.

@@ -100,7 +100,7 @@ class idscp_ref_intc;
   endfunction
 
   function automatic logic [7:0] hart_mask();
-    return 8'(((1 << num_cmp) - 1) << 1);
+    return 8'((1 << (num_cmp + 1)) - 1);
   endfunction
 
   function automatic word_t apply_strb(word_t old_v, word_t new_v, logic [3:0] strb);

@@ -21,9 +21,9 @@ module idscp_intc_regs #(
     input idscp_pkg::rb_req_t rb_req_i,
     output logic rb_rsp_valid_o,
     output idscp_pkg::rb_rsp_t rb_rsp_o,
-    // Store bus-error pulses and latched interrupts (index hart id - 1)
-    input logic [NumTgts-2:0] bus_err_i,
-    output logic [NumTgts-2:0] bus_err_irq_o,
+    // Store bus-error pulses and latched interrupts (index hart id, 0 the control core)
+    input logic [NumTgts-1:0] bus_err_i,
+    output logic [NumTgts-1:0] bus_err_irq_o,
     // Source configuration and state
     output logic [NumSrcs-1:0][idscp_intc_pkg::PrioW-1:0] prio_o,
     output logic [NumSrcs-1:0] edge_o,
@@ -70,7 +70,7 @@ module idscp_intc_regs #(
   logic [NumSrcs-1:0] edge_d, edge_q;
   logic [NumTgts-1:0][NumSrcs-1:0] enable_d, enable_q;
   prio_t [NumTgts-1:0] thr_d, thr_q;
-  logic [NumCmp:1] buserr_d, buserr_q;
+  logic [NumCmp:0] buserr_d, buserr_q;
   logic claim_p1_q;
   logic claim_p2_q;
   logic [TgtW-1:0] claim_tgt_q;
@@ -226,7 +226,8 @@ module idscp_intc_regs #(
   assign claim_tgt_o = claim_tgt_q;
 
   // ------------------------------- store bus errors ----------------------------------------
-  // A compute hart clears only its own bit; a pulse in the cycle of the clear keeps the bit.
+  // A compute hart clears only its own bit (never bit 0, the control core's); any other master
+  // clears every bit written 1. A pulse in the cycle of the clear keeps the bit.
   always_comb begin : p_buserr
     logic [HartBits-1:0] clear_mask;
     clear_mask = '0;
@@ -236,7 +237,7 @@ module idscp_intc_regs #(
         clear_mask &= HartBits'(1) << rb_req_i.hart;
       end
     end
-    buserr_d = (buserr_q & ~clear_mask[NumCmp:1]) | bus_err_i;
+    buserr_d = (buserr_q & ~clear_mask[NumCmp:0]) | bus_err_i;
   end
 
   assign bus_err_irq_o = buserr_q;
@@ -257,7 +258,7 @@ module idscp_intc_regs #(
       end else if (edge_sel) begin
         rsp_d.rdata = edge_pad[WordBits*word_idx+:WordBits];
       end else if (buserr_sel) begin
-        rsp_d.rdata[NumCmp:1] = buserr_q;
+        rsp_d.rdata[NumCmp:0] = buserr_q;
       end else if (tgt_reg == INTC_T_ENABLE_LO[TgtRegBits-1:0]) begin
         rsp_d.rdata = enable_pad[tgt_idx][0+:WordBits];
       end else if (tgt_reg == INTC_T_ENABLE_HI[TgtRegBits-1:0]) begin

@@ -2,8 +2,9 @@
 // Function: Cfg.irq_sources asynchronous sources, each synchronized and passed through a level
 // or edge gateway, with priorities 1..7 (0 = off); per target t = 0..N (hart 0 control core,
 // harts 1..N compute) enables, a threshold, claim and complete (INTC block). A 64-bit mtime with
-// MTIMECMP and MSIP per hart (TIMER block). Store bus-error pulses of the compute harts are
-// latched in INTC BUSERR and drive bus_err_irq_o.
+// MTIMECMP and MSIP per hart (TIMER block). Store bus-error pulses of every hart (bit 0 the
+// control core's posted register-bus stores) are latched in INTC BUSERR and drive
+// bus_err_irq_o.
 // Latency: irq_i stable before the edge ending cycle c gives meip_o in cycle c + 5. INTC claim
 // read: response 3 cycles after acceptance (ready low meanwhile); other INTC and all TIMER
 // requests: response 1 cycle after acceptance. mtip_o: 2 cycles after the compared values.
@@ -31,14 +32,14 @@ module idscp_intc_top #(
     input  idscp_pkg::rb_req_t                       tmr_req_i,
     output logic                                     tmr_rsp_valid_o,
     output idscp_pkg::rb_rsp_t                       tmr_rsp_o,
-    // Store bus-error pulses of the compute harts (index hart id - 1)
-    input  logic               [              N-1:0] bus_err_i,
+    // Store bus-error pulses per hart (index hart id: 0 control core, 1..N compute harts)
+    input  logic               [                N:0] bus_err_i,
     // Interrupt lines per hart (index hart id: 0 control core, 1..N compute harts)
     output logic               [                N:0] meip_o,
     output logic               [                N:0] mtip_o,
     output logic               [                N:0] msip_o,
-    // Latched store bus-error interrupts (index hart id - 1)
-    output logic               [              N-1:0] bus_err_irq_o,
+    // Latched store bus-error interrupts (index hart id, INTC BUSERR bit h)
+    output logic               [                N:0] bus_err_irq_o,
     // Time base
     output logic               [               63:0] mtime_o
 );

@@ -105,6 +105,7 @@ module idscp_periph #(
     output logic                                        dc_invalidate_o,
     // Interrupts: external sources (asynchronous), store bus-error pulses, lines per hart
     input  logic                  [Cfg.irq_sources-1:0] irq_i,
+    input  logic                                        cc_bus_err_i,
     input  logic                  [              N-1:0] cmp_bus_err_i,
     output idscp_pkg::hart_irq_t                        cc_irq_o,
     output idscp_pkg::hart_irq_t  [              N-1:0] cmp_irq_o,
@@ -316,10 +317,10 @@ module idscp_periph #(
   );
 
   // ------------------------------- interrupt controller and timer ----------------------------
-  logic [  N:0] meip;
-  logic [  N:0] mtip;
-  logic [  N:0] msip;
-  logic [N-1:0] bus_err_irq;
+  logic [N:0] meip;
+  logic [N:0] mtip;
+  logic [N:0] msip;
+  logic [N:0] bus_err_irq;
 
   idscp_intc_top #(
       .Cfg(Cfg)
@@ -337,7 +338,7 @@ module idscp_periph #(
       .tmr_req_i      (blk_req[BLK_TIMER]),
       .tmr_rsp_valid_o(blk_rsp_valid[BLK_TIMER]),
       .tmr_rsp_o      (blk_rsp[BLK_TIMER]),
-      .bus_err_i      (cmp_bus_err_i),
+      .bus_err_i      ({cmp_bus_err_i, cc_bus_err_i}),
       .meip_o         (meip),
       .mtip_o         (mtip),
       .msip_o         (msip),
@@ -367,8 +368,8 @@ module idscp_periph #(
 
   // ------------------------------- interrupt lines -------------------------------------------
   // Control core: external, timer and software interrupts of target 0, and its local bits (the
-  // control core's own stores complete before the next instruction, so it has no imprecise
-  // store bus-error interrupt: that local bit stays low).
+  // store bus-error bit is INTC BUSERR bit 0, set by the error responses of the control core's
+  // posted register-bus stores).
   always_comb begin : p_cc_irq
     cc_irq_o                           = '0;
     cc_irq_o.meip                      = meip[0];
@@ -377,6 +378,7 @@ module idscp_periph #(
     cc_irq_o.local_irq[CcLocalEmu]     = emu_irq;
     cc_irq_o.local_irq[CcLocalCtqDone] = ctq_done_irq;
     cc_irq_o.local_irq[CcLocalRunctl]  = rc_irq;
+    cc_irq_o.local_irq[CcLocalBusErr]  = bus_err_irq[0];
     for (int unsigned h = 0; h < N; h++) begin
       cc_irq_o.local_irq[CcLocalWdtBase+h] = wdt_timeout_irq[h];
     end
@@ -390,7 +392,7 @@ module idscp_periph #(
       cmp_irq_o[h].mtip                      = mtip[h+1];
       cmp_irq_o[h].msip                      = msip[h+1];
       cmp_irq_o[h].local_irq[CmpLocalCtq]    = ctq_handover_irq[h];
-      cmp_irq_o[h].local_irq[CmpLocalBusErr] = bus_err_irq[h];
+      cmp_irq_o[h].local_irq[CmpLocalBusErr] = bus_err_irq[h+1];
     end
   end
 

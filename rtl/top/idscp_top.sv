@@ -230,6 +230,7 @@ module idscp_top #(
 
   // Interrupts and time
   logic         [   NumHarts-1:0]               cmp_bus_err;
+  logic                                         cc_bus_err;
   hart_irq_t                                    cc_irq;
   hart_irq_t    [   NumHarts-1:0]               cmp_irq;
   logic         [           63:0]               mtime;
@@ -300,6 +301,7 @@ module idscp_top #(
       .dbg_rsp_o       (cc_dbg_rsp),
       .dbg_trig_i      (cc_dbg_trig),
       .retire_o        (cc_retire_o),
+      .bus_err_o       (cc_bus_err),
       .err_o           (err_cc_voter),
       .voter_count_o   (voter_count)
   );
@@ -661,6 +663,7 @@ module idscp_top #(
       .prefetch_enable_o  (prefetch_enable),
       .dc_invalidate_o    (dc_invalidate),
       .irq_i              (irq_i),
+      .cc_bus_err_i       (cc_bus_err),
       .cmp_bus_err_i      (cmp_bus_err),
       .cc_irq_o           (cc_irq),
       .cmp_irq_o          (cmp_irq),

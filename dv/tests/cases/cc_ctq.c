@@ -44,29 +44,30 @@ static int wait_all(unsigned mark) {
   return 1;
 }
 
-/* The CTQ_CTX_WORDS pushes of ctx as straight-line code: four groups of eight loads from the
- * data TCM followed by eight stores to PUSH, no branch between the stores, so that posted
- * register-bus stores can issue one per cycle. */
+/* The CTQ_CTX_WORDS pushes of ctx as straight-line code: groups of loads from the data TCM,
+ * each followed by as many stores to PUSH, no branch between the stores, so that posted
+ * register-bus stores issue one per cycle. The first group is two words, so that the first
+ * push (which starts the hand-over) leaves soon after CONFIG; then 6, 8, 8 and 8 words. */
 static inline __attribute__((always_inline)) void push_ctx_straight(void) {
   volatile unsigned *push = &IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_PUSH);
   _Static_assert(CTQ_CTX_WORDS == 32u, "push_ctx_straight pushes 32 words");
   __asm__ volatile(
       "lw t0, 0(%1)\n"
       "lw t1, 4(%1)\n"
-      "lw t2, 8(%1)\n"
-      "lw s1, 12(%1)\n"
-      "lw a2, 16(%1)\n"
-      "lw a3, 20(%1)\n"
-      "lw a4, 24(%1)\n"
-      "lw a5, 28(%1)\n"
+      "sw t0, 0(%0)\n"
+      "sw t1, 0(%0)\n"
+      "lw t0, 8(%1)\n"
+      "lw t1, 12(%1)\n"
+      "lw t2, 16(%1)\n"
+      "lw s1, 20(%1)\n"
+      "lw a2, 24(%1)\n"
+      "lw a3, 28(%1)\n"
       "sw t0, 0(%0)\n"
       "sw t1, 0(%0)\n"
       "sw t2, 0(%0)\n"
       "sw s1, 0(%0)\n"
       "sw a2, 0(%0)\n"
       "sw a3, 0(%0)\n"
-      "sw a4, 0(%0)\n"
-      "sw a5, 0(%0)\n"
       "lw t0, 32(%1)\n"
       "lw t1, 36(%1)\n"
       "lw t2, 40(%1)\n"

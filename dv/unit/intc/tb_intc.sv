@@ -69,11 +69,11 @@ module tb_intc;
   rb_req_t tmr_req;
   logic tmr_rsp_valid;
   rb_rsp_t tmr_rsp;
-  logic [N-1:0] bus_err;
+  logic [N:0] bus_err;
   logic [N:0] meip;
   logic [N:0] mtip;
   logic [N:0] msip;
-  logic [N-1:0] bus_err_irq;
+  logic [N:0] bus_err_irq;
   logic [63:0] mtime;
 
   idscp_intc_top #(
@@ -162,7 +162,7 @@ module tb_intc;
   event ev_cycle;
   rb_req_t q_intc[$];
   rb_req_t q_tmr[$];
-  logic [N-1:0] q_berr[$];
+  logic [N:0] q_berr[$];
   bit rst_ctl;
   bit in_reset;
   bit rand_mode;
@@ -175,7 +175,7 @@ module tb_intc;
   bit cur_acc;
   bit cur_tv;
   rb_req_t cur_tr;
-  logic [N-1:0] cur_berr;
+  logic [N:0] cur_berr;
   logic [S-1:0] irq_smp;
   // Response bookkeeping for the check categories.
   string rsp_cat;
@@ -535,8 +535,8 @@ module tb_intc;
     chk(meip === e_meip[N:0], "meip_o", $sformatf("%b, expected %b", meip, e_meip[N:0]));
     chk(mtip === e_mtip[N:0], "mtip_o", $sformatf("%b, expected %b", mtip, e_mtip[N:0]));
     chk(msip === m.msip[N:0], "msip_o", $sformatf("%b, expected %b", msip, m.msip[N:0]));
-    chk(bus_err_irq === m.buserr[N:1], "bus_err_irq_o", $sformatf(
-        "%b, expected %b", bus_err_irq, m.buserr[N:1]));
+    chk(bus_err_irq === m.buserr[N:0], "bus_err_irq_o", $sformatf(
+        "%b, expected %b", bus_err_irq, m.buserr[N:0]));
     chk(mtime === m.mtime, "mtime_o", $sformatf("0x%016h, expected 0x%016h", mtime, m.mtime));
     chk(rb_rsp_valid === m.rsp_v, "rb_rsp_valid_o", $sformatf(
         "%b, expected %b (%s)", rb_rsp_valid, m.rsp_v, rsp_cat));
@@ -620,7 +620,7 @@ module tb_intc;
                 cur_r.wdata,
                 cur_r.strb
                 ) : "");
-      be[N:1] = cur_berr;
+      be[N:0] = cur_berr;
       m.step(cur_acc, cur_r, cur_tv, cur_tr, be, 64'(irq_smp));
       if (cur_acc && !m.claim_act) rsp_cat_q.push_back(req_cat(cur_r, 1'b0));
       if (cur_acc && m.claim_act) rsp_cat_q.push_back("claim");
@@ -642,7 +642,7 @@ module tb_intc;
       tmr_valid = 1'b0;
       rb_req = rb_req_t'({$urandom, $urandom, $urandom});
       tmr_req = rb_req_t'({$urandom, $urandom, $urandom});
-      bus_err = N'($urandom);
+      bus_err = (N + 1)'($urandom);
       cur_berr = '0;
       prev_meip = '0;
       prev_mtip = '0;
@@ -710,7 +710,7 @@ module tb_intc;
     // Bus-error pulses.
     cur_berr  = '0;
     if (q_berr.size() > 0) cur_berr = q_berr.pop_front();
-    else if (rand_mode && ($urandom_range(99) < berr_rate)) cur_berr = N'($urandom);
+    else if (rand_mode && ($urandom_range(99) < berr_rate)) cur_berr = (N + 1)'($urandom);
     bus_err = cur_berr;
     cycle++;
     ->ev_cycle;
@@ -1063,12 +1063,13 @@ module tb_intc;
 
   task automatic dir_buserr();
     phase = "bus-error latch";
-    for (int h = 1; h <= N; h++) begin
-      q_berr.push_back(N'(1 << (h - 1)));
+    for (int h = 0; h <= N; h++) begin
+      q_berr.push_back((N + 1)'(1 << h));
       q_berr.push_back('0);
     end
-    cycles(2 * N + 2);
+    cycles(2 * N + 4);
     ir(INTC_BUSERR);
+    // A compute hart's write of all ones clears its own bit only (never bit 0).
     for (int h = 1; h <= N; h++) begin
       q_intc.push_back(mk(RB_MST_CMP, h, IntcBase, INTC_BUSERR, 1'b1, 32'hFF, 4'hF));
       ir(INTC_BUSERR);
