@@ -15,8 +15,9 @@ module idscp_ram_1p #(
     parameter int unsigned Depth = 256,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-    // Clock
+    // Clock and reset (the reset clears the read-tracking registers of the macro mapping)
     input  logic                 clk_i,
+    input  logic                 rst_ni,
     // Access: request, write, address, write data
     input  logic                 req_i,
     input  logic                 we_i,
@@ -82,14 +83,21 @@ module idscp_ram_1p #(
       end
     end
 
-    // Read tracking: which row was read in the previous cycle (no reset: the read data is
-    // undefined until the first read).
-    always_ff @(posedge clk_i) begin
-      rd_valid_q <= req_i && !we_i;
+    // Read tracking: which row was read in the previous cycle (reset: after reset the read
+    // data, undefined until the first read, comes from the hold register, not from an unknown
+    // row).
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_valid_q <= 1'b0;
+      end else begin
+        rd_valid_q <= req_i && !we_i;
+      end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_row_q <= '0;
+      end else if (req_i && !we_i) begin
         rd_row_q <= row;
       end
     end
@@ -105,6 +113,10 @@ module idscp_ram_1p #(
     assign rdata_o = rd_valid_q ? macro_rdata : rdata_hold_q;
 
   end else begin : g_flops
+
+    // The behavioural array has no read-tracking registers.
+    logic unused_rst;
+    assign unused_rst = rst_ni;
 
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;

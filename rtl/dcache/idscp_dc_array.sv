@@ -277,6 +277,7 @@ module idscp_dc_array #(
           .Depth(Rows)
       ) u_tag_ram (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .re_i   (rd_valid_i),
           .raddr_i(trow),
           .rdata_o(tag_rdata[b][w]),
@@ -290,6 +291,7 @@ module idscp_dc_array #(
           .Depth(Rows)
       ) u_data_ram (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .re_i   (rd_valid_i && prim),
           .raddr_i(rd_row),
           .rdata_o(data_rdata[b][w]),

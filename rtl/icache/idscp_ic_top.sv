@@ -162,6 +162,7 @@ module idscp_ic_top
         .Depth(Sets)
     ) u_tag_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (req_fire || (way_wr && wr_tag)),
         .we_i   (way_wr && wr_tag),
         .addr_i (way_wr ? wr_set : req_set),
@@ -174,6 +175,7 @@ module idscp_ic_top
         .Depth(DataDepth)
     ) u_data_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (req_fire || way_wr),
         .we_i   (way_wr),
         .addr_i (way_wr ? DataAddrW'({wr_set, wr_dw}) : DataAddrW'(req_block[DataAddrW-1:0])),

@@ -266,6 +266,7 @@ module idscp_tcm_ctrl #(
         .Depth(Depth)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_req),
         .we_i   (ram_we),
         .addr_i (ram_addr),

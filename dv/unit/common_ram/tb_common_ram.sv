@@ -19,6 +19,7 @@ module tb_common_ram;
   localparam int unsigned A2 = $clog2(D2);
 
   logic                 clk;
+  logic                 rst_ni;
   int unsigned          cycle;
 
   // One-port RAM
@@ -51,6 +52,7 @@ module tb_common_ram;
       .Depth(D1)
   ) u_ram_1p (
       .clk_i  (clk),
+      .rst_ni (rst_ni),
       .req_i  (p_req),
       .we_i   (p_we),
       .addr_i (p_addr),
@@ -63,6 +65,7 @@ module tb_common_ram;
       .Depth(D2)
   ) u_ram_1r1w (
       .clk_i  (clk),
+      .rst_ni (rst_ni),
       .re_i   (t_re),
       .raddr_i(t_raddr),
       .rdata_o(t_rdata),
@@ -72,6 +75,11 @@ module tb_common_ram;
   );
 
   initial clk = 1'b0;
+  // The wrappers' read tracking is reset once at the start (the test's requests start later).
+  initial begin
+    rst_ni = 1'b0;
+    #3 rst_ni = 1'b1;
+  end
   always #1.25 clk = ~clk;
 
   function automatic void fail(input string msg);
