@@ -29,7 +29,9 @@ Port                                Dir     Meaning
 ``fe_idle_i[N-1:0]``                in      the front end has no fetch outstanding for the hart
 ``lsu_req_valid_o/ready_i``         out/in  request in X; accepted when both are high
 ``lsu_req_o`` (lsu_req_t)           out     request payload
+``lsu_req_slot_o``                  out     nothing issued behind this request (TCM response slot)
 ``lsu_rsp_valid_i/lsu_rsp_i``       in      response in W, two cycles after acceptance
+``lsu_rsp_next_i``                  in      with a response: the load's data follows next cycle
 ``lsu_commit_valid_o/commit_o``     out     answer to every response in the same cycle
 ``lsu_cpl_valid_i/ready_o/cpl_i``   in/out  completion of a parked request
 ``lsu_flush_o[N-1:0]``              out     hart h's younger instructions are flushed this cycle
@@ -68,11 +70,18 @@ Issue and hazards (stage D)
   cannot issue is skipped without a bubble. A hart alone with no hazard issues every cycle.
 * A completion (a parked request's ``lsu_cpl`` or the divider's result) is injected at D in place
   of an issue; in that cycle no hart issues. The divider's completion has priority over
-  ``lsu_cpl``; ``lsu_cpl_ready_o`` is high when no divider completion is injected.
+  ``lsu_cpl``; ``lsu_cpl_ready_o`` is high when no divider completion is injected and no
+  response slot is reserved.
+* TCM response slot: a load in X whose base register (after forwarding, from the stage registers)
+  lies in the TCM window (below 2 MB) is predicted to read a TCM. In its X cycle D issues and
+  injects nothing, and the request carries ``lsu_req_slot_o``: with nothing behind it, W can hold
+  the load one more cycle for its TCM data (see the W stage). A wrong prediction costs that issue
+  cycle; a TCM load not predicted parks as before.
 * Hazards of the head of hart h (only between instructions of the same hart):
 
   - a source register (rs1/rs2 used, not x0) equals the destination of a load, LR, SC or AMO of
-    hart h in X or M, or of a multiply of hart h in X;
+    hart h in X or M, of a load of hart h held in W for its TCM data, or of a multiply of hart h
+    in X;
   - a CSR instruction (CSRRW/S/C and immediate forms) issues only when hart h has no instruction
     in X, M or W (CSR instructions are serializing; they read the CSRs in X with every older
     instruction committed);
@@ -122,7 +131,10 @@ In priority order, for the instruction of hart h in W (not killed):
    the instruction does not execute, dpc = its PC;
 #. memory instruction: ``lsu_rsp`` DONE: commits (load data written, retired); PARKED: commits to
    the LSU, the hart parks, its younger instructions are killed and the front end is redirected to
-   pc + length; the instruction retires when its completion arrives;
+   pc + length; the instruction retires when its completion arrives; with ``lsu_rsp_next_i`` (a
+   TCM load with the response slot): nothing is decided, commit = 1 is answered and the load
+   stays in W for one more cycle (M is empty behind it), where its second ``lsu_rsp`` is handled
+   as above (DONE or FAULT) after the checks 1 to 4 of that cycle;
 #. otherwise the instruction retires: register write, CSR write, MRET (redirect to mepc,
    MIE = MPIE, MPIE = 1), WFI (sleep; younger killed; redirect to pc + length), FENCE.I DONE
    (redirect to pc + length), divide (commits; retires at its completion).
@@ -338,6 +350,11 @@ idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-wa
   ``lsu_commit`` are the paths to watch in synthesis. The register-file injection adds one XOR
   on the write codeword; its mask comes from the injection control and a flop, not from the late
   write enable. ``rf_inj_done_o`` and ``resv_clear_o`` are registered.
+* TCM response slot: the prediction (``tcm_slot``) is the forwarded rs1 value's upper bits
+  (``[31:21]`` zero) from the X-stage forwarding mux, not from the adder; it masks the issue
+  permission of every hart and the completion injection in the same cycle. The W hold comes from
+  ``lsu_rsp_next_i`` (an LSU flop): it keeps the W register (M is empty behind it, asserted) and
+  blocks the hold's dependants at D for one cycle (write-through from the next cycle on).
 
 Verification status
 -------------------
@@ -382,6 +399,12 @@ cycles in which a trap record of hart h is presented on ``retire_o`` (the scoreb
 trap record against the model). ``cmp_directed`` arms the register-file injection control
 (parity bit 32 of hart 1) and checks the done pulse, the parity stop and the error event; data-bit
 flips and the two-bit form are not run.
+
+TCM response slot (this revision): ``cmp_directed``, ``cmp_random`` and ``cmp_ipc`` pass in both
+configurations and the top-level tests with data in the DTCM (``top_ipc``, ``top_ipc4``,
+``top_boot``) compare every retire record with the reference model and Spike. A TCM load predicted
+and answered through the slot, a fault of such a load (poison), and an interrupt or restart in
+its hold cycle are not reached on purpose by a directed test.
 
 Not run yet: debug halt, resume, single step, abstract access and triggers; predicted-taken
 front-end input (mispredict updates for predicted branches); backpressure on ``lsu_cpl``; a

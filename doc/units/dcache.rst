@@ -22,8 +22,10 @@ signal                         dir   type                   meaning
 ``lsu_req_valid_i``            in    logic                  request in stage X
 ``lsu_req_ready_o``            out   logic                  accept (driven from flops only)
 ``lsu_req_i``                  in    ``lsu_req_t``          request payload (address computed in X)
+``lsu_req_slot_i``             in    logic                  nothing behind the request (TCM slot)
 ``lsu_rsp_valid_o``            out   logic                  response in W, acceptance + 2
 ``lsu_rsp_o``                  out   ``lsu_rsp_t``          DONE / PARKED / FAULT
+``lsu_rsp_next_o``             out   logic                  with ``lsu_rsp``: data in the next cycle
 ``lsu_commit_valid_i``         in    logic                  answer to ``lsu_rsp``, same cycle
 ``lsu_commit_i``               in    ``lsu_commit_t``       commit = 1 retire or park, 0 discard
 ``lsu_cpl_valid_o``            out   logic                  completion of a parked request
@@ -76,7 +78,10 @@ Pipeline handshake and timing
   for reason (b).
 * Every accepted request is answered by exactly one ``lsu_rsp`` in cycle t+2 (W), except a
   request of hart h while ``hart_flush_i[h]`` is high in cycle t or t+1: it is dropped (no
-  response, no effect, no miss started).
+  response, no effect, no miss started), and a TCM load with the response slot: its
+  ``lsu_rsp`` in t+2 with ``lsu_rsp_next_o`` high (status to be ignored) is followed, when
+  answered with commit = 1, by its final ``lsu_rsp`` in t+3 (no pipeline request was accepted
+  in t+1, so W holds none then), answered again with ``lsu_commit``.
 * The pipeline answers every ``lsu_rsp`` in the same cycle with ``lsu_commit_valid_i`` and the
   same hart. Commit 1 with DONE: the instruction retires; with PARKED: the instruction waits for
   its completion; with FAULT: the trap is taken (a firewall event is then reported). Commit 0:
@@ -125,6 +130,7 @@ request                                            status    completion / cause
 load, cacheable segment, cache or fill-buffer hit  DONE      data in W
 load, cacheable, miss (or ECC / tag-parity error)  PARKED    data through ``lsu_cpl``
 load, fill-buffer hit on a poisoned doubleword     FAULT     5 (load access)
+load, ITCM / DTCM, response slot, accepted in M    DONE      data one cycle after W; poison: 5
 load, ITCM / DTCM, TCM read issued from X          PARKED    data of the TCM response; poison: 5
 load, ITCM / DTCM, TCM read not issued             PARKED    replayed (issued again from X)
 load overlapping an own store-buffer entry         DONE      forwarded, if one entry covers it
@@ -182,8 +188,9 @@ Ordering rules
   present (the two SECDED words of the doubleword are corrected, merged and re-encoded; the line
   stays valid, no refill). Until that update is done the entry still counts as unacknowledged:
   loads overlapping it forward or wait as above, FENCE waits, ``idle_o`` stays low. Updates are
-  done one at a time, oldest acknowledged entry first, in five cycles after the lookup grant
-  (lookups wait while the pipeline issues every cycle). A line fill of that line in flight at the
+  pipelined, one lookup per cycle, oldest acknowledged entry not yet taken first; each completes
+  four cycles after its lookup grant (lookups wait while the pipeline issues every cycle), so a
+  store acknowledge per cycle updates the cache. A line fill of that line in flight at the
   acknowledge is not allocated (its data may predate the write), and its fill buffer takes no new
   hits; this marking reaches the MSHRs two cycles after the acknowledge arrives, so a fill
   requested up to two cycles after it may be dropped too, and a fill already handed to the
@@ -215,8 +222,11 @@ Memory, TCM and register-bus ports
   next cycle it is presented until accepted (never withdrawn). Loads to the ITCM/DTCM windows
   are loaded in X (``op`` READ, ``be`` all ones, ``tag`` 7), speculatively (before the decode,
   whatever the flush), when no other such read of the hart is in flight; they are presented from
-  M, so the data arrives after W (at the earliest three cycles after acceptance) and the load
-  parks (response status table). The reads with ``tag`` 7 are answered in grant order; each
+  M, so the data arrives after W (at the earliest three cycles after acceptance). A load sent
+  with ``lsu_req_slot_i`` (the pipeline has nothing behind it) whose read the TCM accepts in M
+  answers ``lsu_rsp_next_o`` in W, and its data (or fault) in a second ``lsu_rsp`` in the next
+  cycle, W + 1, which the pipeline answers with a second ``lsu_commit``; any other TCM load parks
+  (response status table). The reads with ``tag`` 7 are answered in grant order; each
   response completes the parked load of its hart, or is discarded when that load did not park
   for it (killed, forwarded, waiting for the store buffer, faulting). A TCM load not loaded in X
   parks and replays. Store-buffer writes use ``tag`` = 8 + entry, AMO/LR/SC ``tag`` = hart index
@@ -314,8 +324,10 @@ Stages
   loaded in X.
 * W (``idscp_dc_wstage``): SECDED decode of the one word, data source select (cache, fill buffer,
   store buffer), alignment and extension, status; then MSHR match or allocation (demand miss,
-  else prefetch), slot write, store-buffer write on commit. A TCM load parks here; its response
-  (cycle W + 1 at the earliest) completes its slot.
+  else prefetch), slot write, store-buffer write on commit. A TCM load with the response slot
+  whose read was accepted in M answers ``lsu_rsp_next_o``; its response arrives in W + 1 and is
+  answered on ``lsu_rsp`` from the TCM response (alignment only). Any other TCM load parks here;
+  its response (cycle W + 1 at the earliest) completes its slot.
 
 Write stage
 -----------
@@ -331,9 +343,14 @@ Write stage
   a later one in the cache, and the line is never filled twice. A store update reports done one
   cycle after its row write: loads that read the old row still see the store-buffer entry and
   wait or forward.
+* Store updates follow each other at one per cycle. An update reads its row before the writes
+  of the (at most three) older updates still in merge, in the write register or in the cycle
+  after it; their doublewords, as written (injected flips included), are forwarded into its
+  captured row youngest first, and an older invalidation of its line makes it a miss. So a later
+  update of a line or word always merges into the earlier one's result.
 * A store update does not look its line up while the write register holds a fill of that set,
-  and fills to the set of a store update are not taken into the write register from its lookup
-  request to its write, so the way it holds cannot be replaced.
+  and fills to a set with a store update from its lookup request to its write are not taken
+  into the write register, so the way it holds cannot be replaced and no fill overtakes it.
 * An invalidate-all cancels the valid bit of a fill in the write register or in its valid-bit
   cycle, and no fill is taken into the write register in its cycle.
 
@@ -374,10 +391,12 @@ Structures
   counts as present) nor in an MSHR (in M and again in W), the room rule above holds again in W,
   the W request does not allocate in the same cycle and no parked load waits for an MSHR or
   replays. No probe cycles and no per-hart stream state.
-* Store update (``idscp_dc_stupd``): takes the oldest store-buffer entry acknowledged OKAY and
-  cacheable, looks its line up (primary port), holds the hit way's row, merges the doubleword
-  (correct, insert bytes, re-encode) into the write register for that way; a miss ends the
-  update. A double-bit error in the doubleword invalidates the way.
+* Store update (``idscp_dc_stupd``): a pipeline X (lookup of the oldest store-buffer entry
+  acknowledged OKAY, cacheable and not taken, on the primary port), M (row captured with the
+  forwarded doublewords), G (the doubleword corrected, bytes inserted, re-encoded, loaded into
+  the write register for the hit way; a double-bit error invalidates the way instead, a miss does
+  nothing), W (row write) and D (done), one entry per stage; two registers keep the last
+  updates' doublewords for forwarding.
 * Back-pressure: ``lsu_req_ready_o`` = free store-buffer entries > stores in M and W, and not
   forced low by the starvation guard of replays and store update lookups.
 
@@ -395,7 +414,12 @@ Timing notes
   add of 1 or 3) is computed from the M flops in parallel with the RAM access; its tag compare and
   the MSHR compares end in a flop.
 * Writes: RAM write ports from the write register only. Store update: SECDED decode, byte merge
-  and encode of one doubleword run from the held row (flops) into the write register.
+  and encode of one doubleword run from the held row (flops) into the write register and, for
+  forwarding, into the next update's row register (a 2:1 multiplexer after the RAM output and
+  the line compares from flops).
+* Response slot: ``lsu_rsp_next_o`` is a flop output (the W register and the M-stage accept of
+  the TCM port, registered); the second response's data passes the TCM response (from the TCM's
+  flops) and the aligner only.
 * Ports: every request port from flops; the TCM port's ready only enables its output register,
   the store buffer's issue and the slot's issue. The write acknowledge of the store buffer is
   registered, then matched (oldest issued entry with the same hart, epoch and tag); the stale
@@ -415,7 +439,31 @@ Timing notes
 Status (what was run)
 =====================
 
-This revision (restart cancel, error injection, store-update corrections on ``err_upd_o``,
+This revision (pipelined store update, TCM response slot, straight-line streaming measurement):
+
+* Store update: ``dc_stupd`` (new, both configurations): bursts of stores to warm lines
+  acknowledged back to back (eight doublewords of two lines; the same word stored by every hart
+  at the shortest acknowledge latency, then bytes of the other word of its doubleword; both lines
+  of one set interleaved), every word loaded afterwards (hits, data from the reference model),
+  and a check that updates read rows older than an earlier update's write (forwarding). It
+  prints 1.00 updates per cycle for acknowledges in consecutive cycles (server-main: eight
+  updates in eight cycles); the previous unit took one entry per five cycles at best.
+* TCM response slot: CRC32 with table and buffer in the DTCM (``crc_ipc_dtcm``,
+  ``crc_ipc4_dtcm`` in ``top_ipc`` / ``top_ipc4``): IPC 1-hart 0.513, 4-hart 0.833 (0.397 and
+  0.769 with every TCM load parked), beside 0.713 and 1.000 from the cache. ``top_boot``'s
+  compute hart (code in the ITCM, data in the DTCM) takes 1155 cycles (1228 parked).
+* Unit tests ``dc dc_ctq dc_errors dc_fence dc_flush dc_inject dc_order dc_restart dc_stream
+  dc_stupd cmp_directed cmp_random cmp_ipc``: all pass in every configuration they have.
+  Top-level ``top_stream top_ipc top_ipc4 top_boot top_crc_ext``: pass; ``top_errors`` passes
+  on bringup-min and fails on server-main at cycle 11,247 (before the compute harts start) in
+  the interrupt controller's synchronizer assertion ``QIsDelayedInput``, identically with the
+  unchanged RTL of the previous revision.
+* Streaming: see Known limitations (``top_stream``, straight-line form 3.92 bytes per cycle).
+* ``make lint.idscp_dc_top lint.idscp_cp_top lint.idscp_top``, ``lint-format``,
+  ``lint-structure``, ``make elab.idscp_dc_top elab.idscp_cp_top``: pass. Not run for this
+  revision: synthesis.
+
+Previous revision (restart cancel, error injection, store-update corrections on ``err_upd_o``,
 context-queue pop from the peek):
 
 * ``make lint.idscp_dc_top lint.idscp_cp_top``: Verilator ``-Wall`` and slang clean on both
@@ -442,7 +490,7 @@ context-queue pop from the peek):
   previous revision). Not tested: a replay of a slot in flight through M and W when the slot is
   cancelled (the slot write is then ignored; no test reaches that cycle on purpose).
 
-Previous revision:
+Earlier revision:
 
 * Lint (``make lint.idscp_dc_top lint.idscp_top``): Verilator ``-Wall`` and slang clean on both
   configurations; Verible format verified per file. ``make elab.idscp_dc_top`` (Yosys) passes on
@@ -472,16 +520,28 @@ Previous revision:
 Known limitations
 =================
 
-* Streaming bandwidth (target 4 bytes per cycle with 4 harts: missed): a single-issue pipeline
-  retires at most one 4-byte load per cycle, so the figure is bounded by 4 x loads / (loads +
-  cold-start cycles) and stays below 4.00 for any finite buffer; with 2 KB per hart the four cold
-  misses (about 25 cycles), the second lines of the harts (all MSHRs busy with the first fills)
-  and the end of the streams, when fewer harts remain, cost about 95 cycles. A single hart keeps
-  up to three lines ahead; it still parks about every second line, when the far prefetch finds no
-  room.
-* TCM loads always park: their request leaves the unit from the TCM port's output register in M,
-  so the data arrives after W (three cycles after acceptance at the earliest) and the load
-  completes through ``lsu_cpl`` (the hart's younger instructions are refetched). Code that loads
-  from the DTCM or ITCM in its loops runs slower than with a load answered in W; the compute
-  pipeline's interface has no later response slot for a load.
+* Streaming bandwidth (target 4 bytes per cycle with 4 harts: missed). ``top_stream`` measures
+  the performance-targets figure: four harts, each a straight-line sequence of 1024 word loads
+  (one base register, code warmed in the I-cache) over its own cold 4 KB buffer, bytes retired in
+  the window in which every hart is inside its sequence over its cycles: 3.92 bytes per cycle,
+  85 cycles without a load retire in a 4160-cycle window (loop form, second row: 3.70). The
+  target needs a load retired in every cycle of the window. The stalls: about 50 in the first
+  600 cycles, where the four harts miss their first lines at once, the four MSHRs hold those
+  demand fills, the prefetches of the second lines find no free MSHR and the harts miss again,
+  line after line in step, until they drift apart; about 35 where two harts' buffers cross a
+  4 KB page in their middle (the prefetcher stops at the page, the demand misses disturb the
+  other harts through the MSHRs); and a few where the starvation guard gives a waiting replay
+  the X slot (the request in X is replayed from the front end). In steady state each hart
+  needs one line every 32 cycles and an MSHR is held about 30 cycles (request, 20 cycles to the
+  first beat, four beats, array write and the two visibility cycles), so four MSHRs leave no
+  slack: a prefetch that finds them all busy becomes a demand miss. Prefetching across 4 KB
+  boundaries (inside the segment) with fill-buffer hits on beats arriving in M was tried and
+  lost bandwidth (3.71: the harts then stay in step and contend for the MSHRs all the time).
+  More MSHRs (``Cfg.mshrs``) or an MSHR released at its array write would give the slack.
+* TCM loads: their request leaves the unit from the TCM port's output register in M, so the data
+  arrives one cycle after W. With the pipeline's response slot a load accepted in M completes in
+  W + 1 (the slot costs the pipeline one issue cycle); without it (a load the pipeline did not
+  predict to read a TCM), or when the TCM port was busy, the load parks and completes through
+  ``lsu_cpl`` (the hart's younger instructions are refetched). A second X load of a hart waits
+  for the response of the first (one TCM read per hart in flight).
 * Store write errors are not retried; the entry is retired.

@@ -38,6 +38,8 @@ module idscp_cp_cpl
     input  lsu_cpl_t                lsu_cpl_i,
     // Per hart: drop its completions; an lsu_cpl of the hart is presented, accepted
     input  logic     [NumHarts-1:0] drop_i,
+    // The slot behind a TCM load is kept empty: nothing is injected in this cycle
+    input  logic                    hold_i,
     output logic     [NumHarts-1:0] cpl_here_o,
     output logic     [NumHarts-1:0] cpl_take_o,
     // Injection into the D/X register
@@ -122,12 +124,13 @@ module idscp_cp_cpl
   end
 
   // ------------------------------------------------------------------ injection select
-  assign div_inject = div_done_i && div_committed_q;
+  assign div_inject = div_done_i && div_committed_q && !hold_i;
   assign div_take_o = div_inject;
-  assign lsu_cpl_ready_o = !div_inject;
+  assign lsu_cpl_ready_o = !div_inject && !hold_i;
   assign cpl_hidx = hart_idx_t'(lsu_cpl_i.hart - hart_id_t'(1));
   assign cpl_h = cpl_hidx[IdxW-1:0];
-  assign cpl_inject = lsu_cpl_valid_i && !div_inject && parked_i[cpl_h] && !drop_i[cpl_h];
+  assign cpl_inject = lsu_cpl_valid_i && !div_inject && !hold_i && parked_i[cpl_h]
+                      && !drop_i[cpl_h];
   assign div_h = div_q.hidx[IdxW-1:0];
   // A divide of a restarting hart is taken (the unit frees) but injects an invalid slot.
   assign div_live = div_inject && !drop_i[div_h];

@@ -32,6 +32,7 @@ module idscp_cp_issue
     input  ex_t                      w_i,
     input  logic                     lsu_ready_i,
     input  logic                     div_busy_i,
+    input  logic                     w_hold_i,      // W holds a load for its TCM data
     // Register files: read addresses and data per hart
     output reg_idx_t  [NumHarts-1:0] rs1_addr_o,
     output reg_idx_t  [NumHarts-1:0] rs2_addr_o,
@@ -88,8 +89,9 @@ module idscp_cp_issue
   end
 
   // ------------------------------------------------------------------ hazards (same hart only)
-  // Load data reaches W, where D reads it through the write-through path: a load in X or M
-  // blocks a dependent head. A multiply result is ready after M: a multiply in X blocks.
+  // Load data reaches W, where D reads it through the write-through path: a load in X or M (or
+  // held in W for its TCM data) blocks a dependent head. A multiply result is ready after M: a
+  // multiply in X blocks.
   assign x_live = x_i.valid && !x_i.cpl;
   assign x_load = x_i.dec.is_mem && (x_i.dec.lsu_op != LSU_STORE) &&
                   (x_i.dec.lsu_op != LSU_FENCE) && (x_i.dec.lsu_op != LSU_FENCE_I);
@@ -102,6 +104,7 @@ module idscp_cp_issue
       logic w_same;
       logic x_rd_hit;
       logic m_rd_hit;
+      logic w_rd_hit;
       x_same = x_live && (x_i.hidx == hart_idx_t'(h));
       m_same = m_i.valid && (m_i.hidx == hart_idx_t'(h));
       w_same = w_i.valid && (w_i.hidx == hart_idx_t'(h));
@@ -109,10 +112,16 @@ module idscp_cp_issue
                                    (dec[h].rs2_en && (dec[h].rs2 == x_i.dec.rd)));
       m_rd_hit = m_i.rd_we && ((dec[h].rs1_en && (dec[h].rs1 == m_i.rd)) ||
                                (dec[h].rs2_en && (dec[h].rs2 == m_i.rd)));
+      w_rd_hit = w_i.rd_we && ((dec[h].rs1_en && (dec[h].rs1 == w_i.rd)) ||
+                               (dec[h].rs2_en && (dec[h].rs2 == w_i.rd)));
       if (x_same && x_rd_hit && (x_load || x_i.dec.is_mul)) begin
         hazard[h] = 1'b1;
       end
       if (m_same && m_rd_hit && m_i.is_load) begin
+        hazard[h] = 1'b1;
+      end
+      // A load held in W writes its register in the next cycle (write-through from then on).
+      if (w_same && w_rd_hit && w_hold_i) begin
         hazard[h] = 1'b1;
       end
       // CSR instructions read the CSRs in X: every older instruction must have left W.

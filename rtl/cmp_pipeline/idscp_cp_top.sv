@@ -7,8 +7,10 @@
 // controller's flop) kills h's instructions in D, X, M and W and its divide in that cycle.
 // Handshakes: insn_pop_o pops a head in the cycle it is issued; lsu_req valid/ready in X (not
 // ready: the instruction is replayed); every lsu_rsp (two cycles after acceptance) is answered by
-// lsu_commit in the same cycle; lsu_cpl valid/ready. Run control and debug per hart as in the
-// compute pipeline chapter of the documentation.
+// lsu_commit in the same cycle; lsu_cpl valid/ready. Response slot: with lsu_req_slot_o a load
+// predicted to read a TCM has no instruction behind it (D issues and injects nothing in its X
+// cycle); an lsu_rsp with lsu_rsp_next_i holds it in W for a second lsu_rsp one cycle later.
+// Run control and debug per hart as in the compute pipeline chapter of the documentation.
 `include "idscp_assert.svh"
 
 module idscp_cp_top
@@ -36,8 +38,10 @@ module idscp_cp_top
     output logic                                  lsu_req_valid_o,
     input  logic                                  lsu_req_ready_i,
     output lsu_req_t                              lsu_req_o,
+    output logic                                  lsu_req_slot_o,
     input  logic                                  lsu_rsp_valid_i,
     input  lsu_rsp_t                              lsu_rsp_i,
+    input  logic                                  lsu_rsp_next_i,
     output logic                                  lsu_commit_valid_o,
     output lsu_commit_t                           lsu_commit_o,
     input  logic                                  lsu_cpl_valid_i,
@@ -137,6 +141,8 @@ module idscp_cp_top
 
   // ------------------------------------------------------------------ X, M, W wiring
   logic x_redirect;
+  logic x_slot;
+  logic w_hold;
   addr_t x_redirect_pc;
   fe_update_t x_update;
   word_t op_a;
@@ -239,13 +245,14 @@ module idscp_cp_top
       .insn_valid_i(insn_valid_i),
       .insn_i      (insn_i),
       .insn_pop_o  (insn_pop_o),
-      .can_issue_i (issue_ok),
+      .can_issue_i (issue_ok & ~{N{x_slot}}),
       .kill_i      (kill_issue),
       .x_i         (x_q),
       .m_i         (m_q),
       .w_i         (w_q),
       .lsu_ready_i (lsu_req_ready_i),
       .div_busy_i  (div_busy),
+      .w_hold_i    (w_hold),
       .rs1_addr_o  (rs1_addr),
       .rs2_addr_o  (rs2_addr),
       .rs1_data_i  (rs1_data),
@@ -286,6 +293,7 @@ module idscp_cp_top
       .op_a_o         (op_a),
       .op_b_o         (op_b),
       .div_start_o    (div_start),
+      .tcm_slot_o     (x_slot),
       .m_o            (m_d)
   );
 
@@ -318,13 +326,20 @@ module idscp_cp_top
   );
 
   // ------------------------------------------------------------------ M
+  // A load held in W for its TCM data stays there one more cycle; M is empty behind it (D issued
+  // nothing in the load's X cycle).
   always_comb begin
     w_d = m_q;
     w_d.valid = m_q.valid && !hart_kill[m_h];
     if (m_q.is_mul) begin
       w_d.result = mul_result;
     end
+    if (w_hold) begin
+      w_d = w_q;
+    end
   end
+
+  assign lsu_req_slot_o = x_slot;
 
   // ------------------------------------------------------------------ W
   idscp_cp_wstage u_wstage (
@@ -339,6 +354,8 @@ module idscp_cp_top
       .mepc_i            (mepc[w_h]),
       .lsu_rsp_valid_i   (lsu_rsp_valid_i),
       .lsu_rsp_i         (lsu_rsp_i),
+      .lsu_rsp_next_i    (lsu_rsp_next_i),
+      .hold_o            (w_hold),
       .lsu_commit_valid_o(lsu_commit_valid_o),
       .lsu_commit_o      (lsu_commit_o),
       .rf_we_o           (w_rf_we),
@@ -384,6 +401,7 @@ module idscp_cp_top
       .lsu_cpl_ready_o(lsu_cpl_ready_o),
       .lsu_cpl_i      (lsu_cpl_i),
       .drop_i         (cpl_drop),
+      .hold_i         (x_slot),
       .cpl_here_o     (cpl_here),
       .cpl_take_o     (cpl_take),
       .inject_o       (inject),
@@ -657,6 +675,9 @@ module idscp_cp_top
                                      redirect_x_o.valid, redirect_w_o.valid, retire_o.valid},
                       clk_i, rst_ni)
   `IDSCP_ASSERT(CommitAnswersRsp, lsu_commit_valid_o == lsu_rsp_valid_i, clk_i, rst_ni)
+  // The slot behind a held load is empty.
+  `IDSCP_ASSERT(HoldBehindEmpty, w_hold |-> !m_q.valid && !m_q.lsu_wait, clk_i, rst_ni)
+  `IDSCP_ASSERT(SlotNoIssue, x_slot |-> (insn_pop_o == '0) && !inject, clk_i, rst_ni)
   `IDSCP_ASSERT(OneWritePerHart, !(walk_we != '0 && w_rf_we && walk_we[w_h]), clk_i, rst_ni)
 
 endmodule

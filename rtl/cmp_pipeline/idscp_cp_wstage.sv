@@ -5,7 +5,9 @@
 // count), the lsu_commit answer for the LSU response of this cycle, the flush of the hart's
 // younger instructions, the W redirect, the hart events (park, sleep, error, debug halt), the
 // retire record and the error event (both registered by the caller).
-// kill_i (a restart of the W hart, from a flop) makes the instruction not live.
+// kill_i (a restart of the W hart, from a flop) makes the instruction not live. A TCM load whose
+// response says that its data follows in the next cycle (lsu_rsp_next_i) is held: nothing is
+// decided, it is answered with commit = 1 (kept) and stays in W for the data.
 // Timing: the LSU response is combinational into the commit decision, the register write data
 // and the flush; all outputs to other units are registered by the caller except lsu_commit.
 `include "idscp_assert.svh"
@@ -30,6 +32,8 @@ module idscp_cp_wstage
     // Load-store unit response and commit answer
     input  logic              lsu_rsp_valid_i,
     input  lsu_rsp_t          lsu_rsp_i,
+    input  logic              lsu_rsp_next_i,      // the response follows in the next cycle
+    output logic              hold_o,              // W holds the instruction for that cycle
     output logic              lsu_commit_valid_o,
     output lsu_commit_t       lsu_commit_o,
     // Register write
@@ -61,6 +65,8 @@ module idscp_cp_wstage
 );
 
   logic live;
+  logic hold;
+  logic act;
   logic rsp_here;
   logic lsu_fault;
   logic lsu_parked;
@@ -81,16 +87,19 @@ module idscp_cp_wstage
   assign live = w_i.valid && !kill_i;
   assign hart_id = hart_id_t'(w_i.hidx) + hart_id_t'(1);
   assign rsp_here = lsu_rsp_valid_i && w_i.lsu_wait;
-  assign lsu_fault = live && rsp_here && (lsu_rsp_i.status == LSU_FAULT);
-  assign lsu_parked = live && rsp_here && (lsu_rsp_i.status == LSU_PARKED);
+  assign hold = live && rsp_here && lsu_rsp_next_i;
+  assign act = live && !hold;
+  assign hold_o = hold;
+  assign lsu_fault = act && rsp_here && (lsu_rsp_i.status == LSU_FAULT);
+  assign lsu_parked = act && rsp_here && (lsu_rsp_i.status == LSU_PARKED);
 
   // ------------------------------------------------------------------ event priority
-  assign take_irq = live && !w_i.cpl && irq_pending_i;
-  assign take_perr = live && !take_irq && w_i.par_err;
+  assign take_irq = act && !w_i.cpl && irq_pending_i;
+  assign take_perr = act && !take_irq && w_i.par_err;
   assign dbg_ebreak = w_i.exc && w_i.is_ebreak && (w_i.cause == EXC_BREAKPOINT) && ebreakm_i;
-  assign take_dbg = live && !take_irq && !take_perr && (w_i.trig_halt || dbg_ebreak);
-  assign take_exc = live && !take_irq && !take_perr && !take_dbg && (w_i.exc || lsu_fault);
-  assign commit = live && !take_irq && !take_perr && !take_dbg && !take_exc;
+  assign take_dbg = act && !take_irq && !take_perr && (w_i.trig_halt || dbg_ebreak);
+  assign take_exc = act && !take_irq && !take_perr && !take_dbg && (w_i.exc || lsu_fault);
+  assign commit = act && !take_irq && !take_perr && !take_dbg && !take_exc;
   assign retire = commit && !lsu_parked && !w_i.is_div;
 
   always_comb begin
@@ -121,7 +130,7 @@ module idscp_cp_wstage
   always_comb begin
     lsu_commit_o = '0;
     lsu_commit_o.hart = lsu_rsp_i.hart;
-    lsu_commit_o.commit = commit && w_i.lsu_wait;
+    lsu_commit_o.commit = (commit || hold) && w_i.lsu_wait;
   end
 
   // ------------------------------------------------------------------ flush and redirect

@@ -39,6 +39,8 @@ module idscp_cp_xstage
     output word_t                          op_a_o,
     output word_t                          op_b_o,
     output logic                           div_start_o,
+    // Response slot of a load predicted to read a TCM (D issues nothing behind it)
+    output logic                           tcm_slot_o,
     // X/M register next value
     output ex_t                            m_o
 );
@@ -217,6 +219,12 @@ module idscp_cp_xstage
   assign lsu_send = live && !x_i.cpl && x_i.dec.is_mem && !misaligned && !x_i.fetch_error &&
                     !x_i.par_err && !trig_exec_hit && !trig_mem_hit;
   assign lsu_req_valid_o = lsu_send;
+  // A load whose base register (after forwarding) lies in the TCM window is predicted to read a
+  // TCM: its data arrives one cycle after W, and D leaves the slot behind it empty so that W can
+  // hold it for that cycle. From the stage registers and the forwarding mux only (not from the
+  // address adder); a wrong prediction costs the empty slot or takes the parked path.
+  assign tcm_slot_o = live && !x_i.cpl && x_i.dec.is_mem && (x_i.dec.lsu_op == LSU_LOAD) &&
+                      (rs1[XLen-1:TcmWindowBits+1] == '0);
   assign replay = lsu_send && !lsu_req_ready_i;
 
   always_comb begin

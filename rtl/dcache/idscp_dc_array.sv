@@ -13,9 +13,10 @@
 // MSHR keeps a written line matchable, and the store update reports done, one cycle after the
 // write. up_inv_i clears the store update's way; an invalidate-all also cancels a fill in flight.
 // Injection flips codeword bits of the next write loaded into the write register (data: word 0 of
-// a fill, word up_word_i of an update; tag of a fill); done pulses in the write cycle. In M: hit,
-// way, the addressed word and the hit way's row; a tag with bad parity never hits, its way is
-// invalidated (m_tag_err_o); m_next_present_o: the prefetch target is cached or has a bad tag.
+// a fill, word up_word_i of an update, shown on up_inj_*; tag of a fill); done pulses in the write
+// cycle. In M: hit, way, the addressed word and the hit way's row; a tag with bad parity never
+// hits, its way is invalidated (m_tag_err_o); m_next_present_o: the prefetch target is cached or
+// has a bad tag.
 // Latency: lookup result in the cycle after the read (M); a write is performed one cycle after
 // its grant (wq_* shows the write register) and visible to lookups from the cycle after that.
 `include "idscp_assert.svh"
@@ -46,6 +47,8 @@ module idscp_dc_array #(
     output logic                                                   up_gnt_o,
     input  logic                                                   up_inv_i,
     input  logic                     [                        2:0] up_word_i,
+    output logic                                                   up_inj_o,
+    output logic                     [    idscp_dc_pkg::CodeW-1:0] up_inj_mask_o,
     // Error injection: data codeword of the next written word, tag codeword of the next fill
     input  idscp_pkg::inj_ctrl_t                                   inj_data_i,
     input  idscp_pkg::inj_ctrl_t                                   inj_tag_i,
@@ -226,7 +229,10 @@ module idscp_dc_array #(
   end
 
   assign inj_data_done_o = wq_valid_q && wq_dinj_q;
-  assign inj_tag_done_o  = wq_valid_q && wq_tinj_q;
+  // The flip applied to the store update row loaded in this cycle (word up_word_i).
+  assign up_inj_o = dinj_take && up_gnt_o;
+  assign up_inj_mask_o = dinj_word;
+  assign inj_tag_done_o = wq_valid_q && wq_tinj_q;
 
   always_ff @(posedge clk_i) begin
     if (up_gnt_o) begin

@@ -6,12 +6,12 @@
 // arbiter (DTCM) or the memory port (single-beat write with strobes). An entry is acknowledged by
 // the TCM response (tag = entry) or the write acknowledge (hart, epoch, tag), which is registered
 // on arrival and matched in the next cycle. An OKAY acknowledge of a cacheable entry first waits
-// for the store update of the cache line (up_*, oldest such entry first); the entry still counts
-// as unacknowledged until up_done_i. An acknowledged entry stops taking part in forwarding and
-// ordering and is retired at the head. An external entry does not issue while an older entry to
-// its doubleword is issued and unacknowledged (writes with different AXI IDs complete in any
-// order). M-stage lookup: overlap with any unacknowledged entry, and forwarding when exactly one
-// entry overlaps, of the load's hart, and it covers every byte of the load.
+// for the store update of the cache line (up_*: the oldest such entry not taken by up_take_i, one
+// a cycle); the entry still counts as unacknowledged until up_done_i. An acknowledged entry stops
+// taking part in forwarding and ordering and is retired at the head. An external entry does not
+// issue while an older entry to its doubleword is issued and unacknowledged (writes with
+// different AXI IDs complete in any order). M-stage lookup: overlap with any unacknowledged entry,
+// and forwarding when exactly one entry overlaps, of the load's hart, and it covers every byte.
 // Latency: an entry can issue the cycle after it is written; a write acknowledge is matched one
 // cycle after its arrival and frees the entry one cycle later; the stale-line event of a
 // cacheable acknowledge (stale_*) is registered.
@@ -72,6 +72,7 @@ module idscp_dc_sb #(
     output logic                      [     7:0] up_be_o,
     output idscp_pkg::dword_t                    up_data_o,
     output idscp_pkg::hart_id_t                  up_hart_o,
+    input  logic                                 up_take_i,
     input  logic                                 up_done_i,
     input  logic                      [IdxW-1:0] up_done_idx_i
 );
@@ -102,6 +103,7 @@ module idscp_dc_sb #(
   logic   [E-1:0] issued_q;
   logic   [E-1:0] acked_q;
   logic   [E-1:0] upd_q;  // acknowledged OKAY, waiting for the cache line update
+  logic   [E-1:0] upt_q;  // its update is in flight (taken by the store update)
   entry_t         ent_q                                                          [E];
   // dep_q[i][j]: entry j is an older memory write to the same doubleword that was not
   // acknowledged when entry i was written; entry i does not issue until j is acknowledged.
@@ -251,14 +253,14 @@ module idscp_dc_sb #(
     end
   end
 
-  // Oldest entry waiting for its cache line update.
+  // Oldest entry waiting for its cache line update and not yet taken.
   always_comb begin
     up_valid_o = 1'b0;
     up_idx_o   = '0;
     for (int i = E - 1; i >= 0; i--) begin
       idx_t k;
       k = head_q + idx_t'(i);
-      if (upd_q[k]) begin
+      if (upd_q[k] && !upt_q[k]) begin
         up_valid_o = 1'b1;
         up_idx_o   = k;
       end
@@ -374,6 +376,7 @@ module idscp_dc_sb #(
       issued_q <= '0;
       acked_q <= '0;
       upd_q <= '0;
+      upt_q <= '0;
       head_q <= '0;
       iss_q <= '0;
       tail_q <= '0;
@@ -383,6 +386,7 @@ module idscp_dc_sb #(
         issued_q[tail_q] <= 1'b0;
         acked_q[tail_q] <= 1'b0;
         upd_q[tail_q] <= 1'b0;
+        upt_q[tail_q] <= 1'b0;
         tail_q <= tail_q + 1'b1;
       end
       if (iss_fire) begin
@@ -398,8 +402,12 @@ module idscp_dc_sb #(
       if (mem_ack_upd) begin
         upd_q[mem_ack_idx] <= 1'b1;
       end
+      if (up_take_i) begin
+        upt_q[up_idx_o] <= 1'b1;
+      end
       if (up_done_i) begin
         upd_q[up_done_idx_i]   <= 1'b0;
+        upt_q[up_done_idx_i]   <= 1'b0;
         acked_q[up_done_idx_i] <= 1'b1;
       end
       if (retire) begin
@@ -458,7 +466,9 @@ module idscp_dc_sb #(
   `IDSCP_ASSERT(a_tcm_ack_owner, tcm_ack |-> tcm_ack_expected, clk_i, rst_ni)
   `IDSCP_ASSERT(a_mem_ack_owner, rsp_valid_q |-> mem_ack, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_is_write, sb_rsp_valid_i |-> sb_rsp_i.write, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_up_done_pending, up_done_i |-> upd_q[up_done_idx_i], clk_i, rst_ni)
+  `IDSCP_ASSERT(a_up_done_pending, up_done_i |-> (upd_q[up_done_idx_i] && upt_q[up_done_idx_i]),
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(a_up_take_valid, up_take_i |-> up_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT(a_merge_onehot, $onehot0(merge_hit), clk_i, rst_ni)
   // An entry only depends on valid older entries.
   `IDSCP_ASSERT(a_dep_valid, valid_q[iss_q] |-> ((dep_q[iss_q] & ~valid_q) == '0), clk_i, rst_ni)

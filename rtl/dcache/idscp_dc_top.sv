@@ -7,7 +7,11 @@
 // writes go through the arrays' write stage (write ports independent of the lookups). Parked
 // requests complete through lsu_cpl; an epoch change or a restart pulse cancels a hart's slot.
 // A context-queue pop reads its hart's peek in M and answers in W like a cache hit.
-// Latency: lsu_rsp exactly two cycles after acceptance; lsu_req_ready_o depends on flops only.
+// Response slot: a TCM load sent with lsu_req_slot_i (nothing behind it in the pipeline) and
+// accepted by the TCM in M answers lsu_rsp_next_o in W and its data in a second lsu_rsp one cycle
+// later (the TCM answers two cycles after accepting), instead of parking.
+// Latency: lsu_rsp exactly two cycles after acceptance (three for a slot TCM load);
+// lsu_req_ready_o depends on flops only.
 // Handshakes: every *_req port holds valid and payload until accepted, all driven from flops;
 // responses are never back-pressured; lsu_cpl is valid/ready from flops.
 `include "idscp_assert.svh"
@@ -23,8 +27,10 @@ module idscp_dc_top #(
     input  logic                                                    lsu_req_valid_i,
     output logic                                                    lsu_req_ready_o,
     input  idscp_cmp_pkg::lsu_req_t                                 lsu_req_i,
+    input  logic                                                    lsu_req_slot_i,
     output logic                                                    lsu_rsp_valid_o,
     output idscp_cmp_pkg::lsu_rsp_t                                 lsu_rsp_o,
+    output logic                                                    lsu_rsp_next_o,
     input  logic                                                    lsu_commit_valid_i,
     input  idscp_cmp_pkg::lsu_commit_t                              lsu_commit_i,
     output logic                                                    lsu_cpl_valid_o,
@@ -141,6 +147,7 @@ module idscp_dc_top #(
   dword_t                      sb_up_data;
   hart_id_t                    sb_up_hart;
   // Store update
+  logic                        up_take;
   logic                        up_done;
   logic        [   SbIdxW-1:0] up_done_idx;
   logic                        up_lk_valid;
@@ -157,8 +164,10 @@ module idscp_dc_top #(
   logic                        up_corr;
   addr_t                       up_corr_addr;
   logic        [          6:0] up_corr_syn;
-  logic                        up_busy;
-  line_addr_t                  up_busy_line;
+  hart_id_t                    up_g_hart;
+  logic                        up_fill_block;
+  logic                        arr_up_inj;
+  logic        [    CodeW-1:0] arr_up_inj_mask;
   // MSHRs
   logic                        fb_hit;
   logic                        fb_bad;
@@ -271,11 +280,11 @@ module idscp_dc_top #(
   assign x_accept = lsu_req_valid_i && lsu_req_ready_o;
   assign x_keep = x_accept && !hart_flush_i[hidx(lsu_req_i.hart)];
 
-  // A fill must not replace the way of a line that the store update holds from its lookup
-  // request to its write: fills to that set wait. Conversely the store update does not look its
-  // line up while the write stage writes a fill of that set (the lookup would read the old row).
+  // A fill must not replace the way of a line that a store update holds from its lookup request
+  // to its write: fills to that set wait. Conversely the store update does not look its line up
+  // while the write stage writes a fill of that set (the lookup would read the old row).
   logic up_lk_block;
-  assign fw_req = fw_valid && !(up_busy && (fw_line[IdxW-1:0] == up_busy_line[IdxW-1:0]));
+  assign fw_req = fw_valid && !up_fill_block;
   assign up_lk_block = arr_wq_fill && (arr_wq_line[IdxW-1:0] == up_lk_addr[LineOffW+:IdxW]);
 
   // Free cycles of the primary port: replay, then store update lookup.
@@ -375,6 +384,7 @@ module idscp_dc_top #(
   xop_kind_e              m_kind_q;
   lsu_req_t               m_req_q;
   logic                   m_tcm_gnt_q;
+  logic                   m_slot_q;
   logic       [HIdxW-1:0] m_hidx;
   logic                   m_drop;
   line_addr_t             m_line;
@@ -392,6 +402,7 @@ module idscp_dc_top #(
       m_kind_q <= x_kind;
       m_req_q <= x_req;
       m_tcm_gnt_q <= x_tcm_gnt;
+      m_slot_q <= x_accept && lsu_req_slot_i;
     end
   end
 
@@ -507,9 +518,25 @@ module idscp_dc_top #(
   assign m_store_q_w = m_valid_q && (m_kind_q == XOP_PIPE) && (m_req_q.op == LSU_STORE);
   assign w_store_q_w = w_valid && (w_kind == XOP_PIPE) && (w_req.op == LSU_STORE);
 
+  // The TCM load loaded into the port's output register in X is presented in M: accepted now, it
+  // is answered exactly two cycles later (in the cycle after W).
+  logic m_tcm_acc;
+  assign m_tcm_acc = m_tcm_gnt_q && tcm_req_ready_i;
+
   // ---------------------------------------------------------------------------------------------
   // W stage
   // ---------------------------------------------------------------------------------------------
+  logic                 w_rsp_valid;
+  lsu_rsp_t             w_rsp;
+  logic                 w_rsp_next;
+  logic                 r2_valid_q;
+  hart_id_t             r2_hart_q;
+  logic     [HIdxW-1:0] r2_hidx_q;
+  logic     [      2:0] r2_off_q;
+  logic     [      1:0] r2_size_q;
+  logic                 r2_unsigned_q;
+  logic                 r2_bad;
+  lsu_rsp_t             r2_rsp;
   idscp_dc_wstage #(
       .Cfg(Cfg)
   ) u_wstage (
@@ -531,6 +558,8 @@ module idscp_dc_top #(
       .m_sb_wait_i       (m_sb_wait),
       .m_way_i           (arr_way),
       .m_tcm_gnt_i       (m_tcm_gnt_q),
+      .m_tcm_acc_i       (m_tcm_acc),
+      .m_slot_i          (m_slot_q),
       .m_next_free_i     (m_next_free),
       .w_valid_o         (w_valid),
       .w_kind_o          (w_kind),
@@ -539,9 +568,10 @@ module idscp_dc_top #(
       .w_hidx_o          (w_hidx),
       .w_line_o          (w_line),
       .w_next_line_o     (w_next_line),
-      .lsu_rsp_valid_o   (lsu_rsp_valid_o),
-      .lsu_rsp_o         (lsu_rsp_o),
-      .lsu_commit_valid_i(lsu_commit_valid_i),
+      .lsu_rsp_valid_o   (w_rsp_valid),
+      .lsu_rsp_o         (w_rsp),
+      .rsp_next_o        (w_rsp_next),
+      .lsu_commit_valid_i(lsu_commit_valid_i && !r2_valid_q),
       .lsu_commit_i      (lsu_commit_i),
       .st_valid_o        (st_valid),
       .st_to_tcm_o       (st_to_tcm),
@@ -586,6 +616,43 @@ module idscp_dc_top #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Response slot: the TCM data of a W load answered rsp_next (kept by the pipeline's commit)
+  // ---------------------------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r2_valid_q <= 1'b0;
+    end else begin
+      r2_valid_q <= w_rsp_next && lsu_commit_valid_i && lsu_commit_i.commit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_rsp_next) begin
+      r2_hart_q     <= w_req.hart;
+      r2_hidx_q     <= w_hidx;
+      r2_off_q      <= w_req.addr[2:0];
+      r2_size_q     <= w_req.size;
+      r2_unsigned_q <= w_req.is_unsigned;
+    end
+  end
+
+  // A poisoned or failed TCM read is a load access fault (as on the parked path).
+  assign r2_bad = tcm_rsp_i.poison || tcm_rsp_i.error;
+  always_comb begin
+    r2_rsp = '0;
+    r2_rsp.hart = r2_hart_q;
+    r2_rsp.status = r2_bad ? LSU_FAULT : LSU_DONE;
+    r2_rsp.rdata = r2_bad ? '0 : load_align(tcm_rsp_i.rdata, r2_off_q, r2_size_q, r2_unsigned_q);
+    r2_rsp.cause = EXC_LOAD_ACCESS;
+  end
+
+  // The pipeline has nothing behind a slot load: W holds no pipeline request in the r2 cycle.
+  assign lsu_rsp_valid_o = w_rsp_valid || r2_valid_q;
+  assign lsu_rsp_o = r2_valid_q ? r2_rsp : w_rsp;
+  assign lsu_rsp_next_o = w_rsp_next;
+
+  // ---------------------------------------------------------------------------------------------
   // Sub-units
   // ---------------------------------------------------------------------------------------------
   idscp_dc_array #(
@@ -610,6 +677,8 @@ module idscp_dc_top #(
       .up_gnt_o        (up_wr_gnt),
       .up_inv_i        (up_inv),
       .up_word_i       (up_wr_word),
+      .up_inj_o        (arr_up_inj),
+      .up_inj_mask_o   (arr_up_inj_mask),
       .inj_data_i      (inj_data_i),
       .inj_tag_i       (inj_tag_i),
       .inj_data_done_o (inj_data_done_o),
@@ -725,6 +794,7 @@ module idscp_dc_top #(
       .up_be_o        (sb_up_be),
       .up_data_o      (sb_up_data),
       .up_hart_o      (sb_up_hart),
+      .up_take_i      (up_take),
       .up_done_i      (up_done),
       .up_done_idx_i  (up_done_idx)
   );
@@ -739,6 +809,8 @@ module idscp_dc_top #(
       .sb_dword_i     (sb_up_dword),
       .sb_be_i        (sb_up_be),
       .sb_data_i      (sb_up_data),
+      .sb_hart_i      (sb_up_hart),
+      .take_o         (up_take),
       .done_o         (up_done),
       .done_idx_o     (up_done_idx),
       .lk_valid_o     (up_lk_valid),
@@ -753,13 +825,16 @@ module idscp_dc_top #(
       .wr_data_o      (up_wr_data),
       .wr_gnt_i       (up_wr_gnt),
       .wr_word_o      (up_wr_word),
+      .wr_inj_i       (arr_up_inj),
+      .wr_inj_mask_i  (arr_up_inj_mask),
       .inv_valid_o    (up_inv),
       .inv_syndrome_o (up_inv_syn),
+      .g_hart_o       (up_g_hart),
       .corr_valid_o   (up_corr),
       .corr_addr_o    (up_corr_addr),
       .corr_syndrome_o(up_corr_syn),
-      .busy_o         (up_busy),
-      .busy_line_o    (up_busy_line)
+      .fill_line_i    (fw_line),
+      .fill_block_o   (up_fill_block)
   );
 
   idscp_dc_park #(
@@ -839,7 +914,7 @@ module idscp_dc_top #(
   assign ev_valid[1] = poison_evt;
   assign ev_valid[2] = m_valid_q && arr_tag_err;
   assign ev_valid[3] = w_cache_word && dec_single;
-  assign ev_hart = {w_req.hart, m_req_q.hart, poison_hart, w_double ? w_req.hart : sb_up_hart};
+  assign ev_hart = {w_req.hart, m_req_q.hart, poison_hart, w_double ? w_req.hart : up_g_hart};
   assign ev_addr = {
     w_req.addr, m_req_q.addr, poison_addr, w_double ? w_req.addr : {up_wr_line, {LineOffW{1'b0}}}
   };
@@ -857,7 +932,7 @@ module idscp_dc_top #(
       .err_o        (err_o)
   );
 
-  // Store update merge corrections: their own event port, one update at a time.
+  // Store update merge corrections: their own event port, at most one update a cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_upd_o <= '0;
@@ -867,7 +942,7 @@ module idscp_dc_top #(
         err_upd_o.valid    <= 1'b1;
         err_upd_o.src      <= ERR_SRC_DC;
         err_upd_o.sev      <= SEV_CORRECTED;
-        err_upd_o.hart     <= sb_up_hart;
+        err_upd_o.hart     <= up_g_hart;
         err_upd_o.addr     <= up_corr_addr;
         err_upd_o.syndrome <= {9'h0, up_corr_syn};
       end
@@ -903,7 +978,7 @@ module idscp_dc_top #(
     // A completion held in the lsu_cpl register still belongs to the hart until accepted.
     assign cpl_mine = lsu_cpl_valid_o && (lsu_cpl_o.hart == hart_id_t'(h + 1));
     assign idle_o[h] = slot_idle[h] && !slot_outst[h] && !sb_hart_busy[h] && !m_mine && !w_mine
-                       && !cpl_mine && !tcm_x_busy[h];
+                       && !cpl_mine && !tcm_x_busy[h] && !(r2_valid_q && (r2_hidx_q == HIdxW'(h)));
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -923,6 +998,12 @@ module idscp_dc_top #(
   `IDSCP_ASSERT(a_pop_pipe, (m_valid_q && m_pop) |-> (m_kind_q == XOP_PIPE), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_pop_known, ctq_pop_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, lsu_rsp_valid_o, clk_i, rst_ni)
+  // The TCM answers the slot load exactly in the r2 cycle, and W is free of pipeline responses.
+  `IDSCP_ASSERT(a_r2_data, r2_valid_q |-> (tcm_xrsp_valid && (tcm_xrsp_idx == r2_hidx_q)), clk_i,
+                rst_ni)
+  `IDSCP_ASSERT(a_r2_alone, r2_valid_q |-> !w_rsp_valid, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_next_slot_free, w_rsp_next |-> !(m_valid_q && (m_kind_q == XOP_PIPE)), clk_i,
+                rst_ni)
   `IDSCP_ASSERT_KNOWN(a_ready_known, lsu_req_ready_o, clk_i, rst_ni)
 
 endmodule

@@ -1,8 +1,10 @@
 // idscp_dc_wstage: stage W of the load-store unit: status, response, completion bookkeeping.
 // Function: holds the W register of the request (from M), corrects the cache word (SECDED),
 // selects the load data source (cache, fill buffer, store buffer), aligns it and answers lsu_rsp
-// (DONE, PARKED, FAULT). A TCM load parks: issued from X it waits for its TCM response, else it
-// replays. A context-queue pop whose word was read from the queue's peek in M answers DONE and
+// (DONE, PARKED, FAULT). A TCM load with a response slot (the pipeline has nothing behind it)
+// whose request the TCM accepted in M answers rsp_next_o: its data follows in the next cycle (the
+// caller answers it); any other TCM load parks: issued from X it waits for its TCM response, else
+// it replays. A context-queue pop whose word was read from the queue's peek in M answers DONE and
 // pops the queue when committed. On lsu_commit it writes the hart's parked slot, enters stores
 // into the store buffer, and decides the MSHR allocation: a demand miss (committed or not) or,
 // through the prefetcher, the next line of a cacheable demand load. Replays write their slot
@@ -37,6 +39,8 @@ module idscp_dc_wstage #(
     input  logic                                                  m_sb_wait_i,
     input  logic                                                  m_way_i,
     input  logic                                                  m_tcm_gnt_i,
+    input  logic                                                  m_tcm_acc_i,
+    input  logic                                                  m_slot_i,
     input  logic                                                  m_next_free_i,
     input  logic                                                  m_far_i,
     // W register view (M-stage hazard check, idle, store commit)
@@ -50,6 +54,7 @@ module idscp_dc_wstage #(
     // Pipeline response and commit
     output logic                                                  lsu_rsp_valid_o,
     output idscp_cmp_pkg::lsu_rsp_t                               lsu_rsp_o,
+    output logic                                                  rsp_next_o,
     input  logic                                                  lsu_commit_valid_i,
     input  idscp_cmp_pkg::lsu_commit_t                            lsu_commit_i,
     // Store buffer: committed store, acknowledge events, busy harts
@@ -124,6 +129,8 @@ module idscp_dc_wstage #(
   logic                   w_sb_wait_q;
   logic                   w_way_q;
   logic                   w_tcm_gnt_q;
+  logic                   w_tcm_acc_q;
+  logic                   w_slot_q;
   logic                   w_next_free_q;
   logic                   w_far_q;
   logic                   sb_ack_prev_q;  // a store-buffer acknowledge in the previous cycle
@@ -155,6 +162,8 @@ module idscp_dc_wstage #(
       w_sb_wait_q <= m_sb_wait_i;
       w_way_q <= m_way_i;
       w_tcm_gnt_q <= m_tcm_gnt_i;
+      w_tcm_acc_q <= m_tcm_acc_i;
+      w_slot_q <= m_slot_i;
       w_next_free_q <= m_next_free_i;
       w_far_q <= m_far_i;
     end
@@ -212,6 +221,13 @@ module idscp_dc_wstage #(
   logic w_beat_now;
   assign w_beat_now = beat_valid_i && (beat_mshr_i == ms_match_idx_i)
                       && ((beat_dword_i == w_req_q.addr[4:3]) || beat_abort_i);
+
+  // TCM load answered in the next cycle: accepted by the TCM in M (its data arrives exactly two
+  // cycles later), with the pipeline's response slot, not forwarded and not waiting.
+  logic w_next;
+  assign w_next = w_valid_q && (w_kind_q == XOP_PIPE) && (w_cls_q == CLS_TCM_LOAD) && w_slot_q
+                  && w_tcm_acc_q && !w_sb_wait_q && (w_src_q == SRC_NONE);
+  assign rsp_next_o = w_next;
 
   lsu_status_e                w_status;
   slot_state_e                w_state;
@@ -309,7 +325,7 @@ module idscp_dc_wstage #(
   // Slot write, store commit, MSHR allocation
   // ---------------------------------------------------------------------------------------------
   logic w_replay;
-  assign pipe_park_o = lsu_rsp_valid_o && w_commit && (w_status == LSU_PARKED);
+  assign pipe_park_o = lsu_rsp_valid_o && w_commit && (w_status == LSU_PARKED) && !w_next;
   assign w_replay = w_valid_q && (w_kind_q == XOP_REPLAY);
   assign pk_wr_valid_o = pipe_park_o || w_replay;
   assign pk_wr_state_o = (w_status == LSU_PARKED) ? w_state : SLOT_DONE;
@@ -374,5 +390,6 @@ module idscp_dc_wstage #(
                 rst_ni)
   `IDSCP_ASSERT(a_no_update_in_w, w_valid_q |-> (w_kind_q != XOP_UPDATE), clk_i, rst_ni)
   `IDSCP_ASSERT(a_alloc_onehot, !(demand_alloc && pf_alloc), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_next_granted, w_next |-> w_tcm_gnt_q, clk_i, rst_ni)
 
 endmodule

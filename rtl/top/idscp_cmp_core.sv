@@ -148,8 +148,10 @@ module idscp_cmp_core #(
   logic lsu_req_valid;
   logic lsu_req_ready;
   lsu_req_t lsu_req;
+  logic lsu_req_slot;  // no instruction behind this request: its response may take two cycles
   logic lsu_rsp_valid;
   lsu_rsp_t lsu_rsp;
+  logic lsu_rsp_next;  // the response of this W load follows in the next cycle (TCM data)
   logic lsu_commit_valid;
   lsu_commit_t lsu_commit;
   logic lsu_cpl_valid;
@@ -234,8 +236,10 @@ module idscp_cmp_core #(
       .lsu_req_valid_o   (lsu_req_valid),
       .lsu_req_ready_i   (lsu_req_ready),
       .lsu_req_o         (lsu_req),
+      .lsu_req_slot_o    (lsu_req_slot),
       .lsu_rsp_valid_i   (lsu_rsp_valid),
       .lsu_rsp_i         (lsu_rsp),
+      .lsu_rsp_next_i    (lsu_rsp_next),
       .lsu_commit_valid_o(lsu_commit_valid),
       .lsu_commit_o      (lsu_commit),
       .lsu_cpl_valid_i   (lsu_cpl_valid),
@@ -265,8 +269,10 @@ module idscp_cmp_core #(
       .lsu_req_valid_i     (lsu_req_valid),
       .lsu_req_ready_o     (lsu_req_ready),
       .lsu_req_i           (lsu_req),
+      .lsu_req_slot_i      (lsu_req_slot),
       .lsu_rsp_valid_o     (lsu_rsp_valid),
       .lsu_rsp_o           (lsu_rsp),
+      .lsu_rsp_next_o      (lsu_rsp_next),
       .lsu_commit_valid_i  (lsu_commit_valid),
       .lsu_commit_i        (lsu_commit),
       .lsu_cpl_valid_o     (lsu_cpl_valid),

@@ -86,6 +86,14 @@ $(eval $(call sw_program,cc_boot_ext4,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
 $(eval $(call sw_program,crc_ipc4,CMP,link_cmp_ext.ld,crt0_cmp.S crc_mt.c,\
   -DCMP_HARTS=0x1E -DPASSES=8 -DBUF_BYTES=256))
 $(eval $(call sw_spike,crc_ipc4,$(SPIKE_MEM_EXT),1 2 3 4))
+# CRC32 loops with table and buffer in the DTCM (Spike models the first 32 KB of the DTCM).
+SPIKE_MEM_DTCM := 0x100000:0x8000,0x80000000:0x100000
+$(eval $(call sw_program,crc_ipc_dtcm,CMP,link_cmp_ext.ld,crt0_cmp.S crc_ext.c,\
+  -DPASSES=8 -DBUF_BYTES=256 -DCRC_DTCM))
+$(eval $(call sw_spike,crc_ipc_dtcm,$(SPIKE_MEM_DTCM)))
+$(eval $(call sw_program,crc_ipc4_dtcm,CMP,link_cmp_ext.ld,crt0_cmp.S crc_mt.c,\
+  -DCMP_HARTS=0x1E -DPASSES=8 -DBUF_BYTES=256 -DCRC_DTCM))
+$(eval $(call sw_spike,crc_ipc4_dtcm,$(SPIKE_MEM_DTCM),1 2 3 4))
 $(eval $(call sw_program,stream_1,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,-DSTREAM_BYTES=8192))
 $(eval $(call sw_spike,stream_1,$(SPIKE_MEM_EXT)))
 $(eval $(call sw_program,stream_4,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,\

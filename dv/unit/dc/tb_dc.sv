@@ -114,8 +114,10 @@ module tb_dc #(
       .lsu_req_valid_i     (lsu_req_valid),
       .lsu_req_ready_o     (lsu_req_ready),
       .lsu_req_i           (lsu_req),
+      .lsu_req_slot_i      (1'b0),
       .lsu_rsp_valid_o     (lsu_rsp_valid),
       .lsu_rsp_o           (lsu_rsp),
+      .lsu_rsp_next_o      (),
       .lsu_commit_valid_i  (lsu_commit_valid),
       .lsu_commit_i        (lsu_commit),
       .lsu_cpl_valid_o     (lsu_cpl_valid),
@@ -1491,7 +1493,7 @@ module tb_dc #(
   // restart: restart pulses of a parked hart (held miss, held device load) while another hart hits
   // the set that the restarted hart's refill fills; inject: the injection controls of the data and
   // tag arrays (fill and store update), store-update corrections on err_upd_o, TCM poison of a
-  // killed load.
+  // killed load; stupd: store updates at one store acknowledge per cycle, same-set order.
 
   `include "tb_dc_test_random.svh"
   `include "tb_dc_test_order.svh"
@@ -1501,6 +1503,7 @@ module tb_dc #(
   `include "tb_dc_test_stream.svh"
   `include "tb_dc_test_restart.svh"
   `include "tb_dc_test_inject.svh"
+  `include "tb_dc_test_stupd.svh"
 
   task automatic run_test();
     case (TestKind)
@@ -1512,6 +1515,7 @@ module tb_dc #(
       "stream":  test_stream();
       "restart": test_restart();
       "inject":  test_inject();
+      "stupd":   test_stupd();
       default:   fail("test", {"unknown test ", TestKind});
     endcase
   endtask
@@ -1603,6 +1607,7 @@ module tb_dc #(
       "stream":  void'($urandom(32'd606));
       "restart": void'($urandom(32'd808));
       "inject":  void'($urandom(32'd909));
+      "stupd":   void'($urandom(32'd1010));
       default:   void'($urandom(32'd707));
     endcase
     repeat (4) @(posedge clk);

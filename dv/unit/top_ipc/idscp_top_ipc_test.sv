@@ -2,7 +2,9 @@
 // table and buffer in the D-cache, other harts held). The hart marks the start of each of its
 // eight passes; the first two passes warm the caches and the steady-state window runs from the
 // start of pass 2 to the end of the last pass. Prints "IPC 1-hart <value>" and fails below the
-// customer's target of 0.55 (main configuration).
+// customer's target of 0.55 (main configuration). A second run, booted from reset, measures the
+// same loop with table and buffer in the DTCM (crc_ipc_dtcm) and prints "IPC 1-hart DTCM <value>"
+// (no target).
 class idscp_top_ipc_test extends idscp_top_test;
 
   localparam int WindowStart = 2;  // marker value at the start of the window (pass 2)
@@ -25,24 +27,42 @@ class idscp_top_ipc_test extends idscp_top_test;
     env.axi_mem.wr_lat_max = 4;
   endfunction
 
-  virtual task body();
+  // IPC of hart 1 over the window; 0 when its markers are missing.
+  function real measure(string label);
     longint unsigned cycles;
     int unsigned insns;
     real ipc;
-    super.body();
     if (!env.sb.mark_cycle[1].exists(WindowStart) || !env.sb.mark_cycle[1].exists(WindowEnd)) begin
       idscp_report::error(name, "measurement markers of hart 1 not seen");
-      return;
+      return 0.0;
     end
     cycles = env.sb.mark_cycle[1][WindowEnd] - env.sb.mark_cycle[1][WindowStart];
     insns = env.sb.mark_retired[1][WindowEnd] - env.sb.mark_retired[1][WindowStart];
     ipc = real'(insns) / real'(cycles);
-    $display("IPC window: %0d instructions in %0d cycles (passes %0d..%0d of hart 1)", insns,
-             cycles, WindowStart, WindowEnd - 1);
-    $display("IPC 1-hart %0.3f", ipc);
+    $display("IPC%s window: %0d instructions in %0d cycles (passes %0d..%0d of hart 1)", label,
+             insns, cycles, WindowStart, WindowEnd - 1);
+    $display("IPC 1-hart%s %0.3f", label, ipc);
+    return ipc;
+  endfunction
+
+  virtual task body();
+    real ipc;
+    real ipc_dtcm;
+    super.body();
+    ipc = measure("");
     void'(idscp_report::check(
         ipc >= Target, name, $sformatf("IPC 1-hart %0.3f below the target %0.2f", ipc, Target)
     ));
+    print_stats();
+    env.sb.final_check();
+    env.axi_sb.final_check();
+    cmp_prog = "crc_ipc_dtcm";
+    load_files();
+    reset_and_boot();
+    wait_done();
+    check_results();
+    ipc_dtcm = measure(" DTCM");
+    $display("IPC 1-hart %0.3f (cache), %0.3f (DTCM)", ipc, ipc_dtcm);
   endtask
 
 endclass

@@ -7,7 +7,8 @@
 // and fails below the customer's target of 0.85 (main configuration). Every hart's retire stream is
 // compared with the reference model and with Spike (one run of four harts, ids 1..4; up to each
 // hart's exit store), each hart's buffer CRC with an independent computation. AXI reads 20 cycles,
-// writes 4.
+// writes 4. A second run, booted from reset, measures the same loops with tables and buffers in
+// the DTCM (crc_ipc4_dtcm) and prints "IPC 4-hart DTCM <value>" (no target).
 class idscp_top_ipc4_test extends idscp_top_test;
 
   localparam int WindowStart = 2;  // marker value at the start of pass 2
@@ -68,12 +69,12 @@ class idscp_top_ipc4_test extends idscp_top_test;
   // Window: from the last hart's start of pass WindowStart to the first hart's end of its last
   // pass, so that all four harts run the loop throughout. Instructions: all compute harts'
   // retired records in the window (the sum is taken at the two marker records).
-  task measure();
+  task measure(string label, output real ipc);
     longint unsigned t0 = 0;
     longint unsigned t1 = '1;
     longint unsigned n0 = 0;
     longint unsigned n1 = 0;
-    real ipc;
+    ipc = 0.0;
     for (int unsigned h = 1; h < MaxHarts; h++) begin
       bit seen;
       if (!hart_mask[h]) continue;
@@ -98,18 +99,31 @@ class idscp_top_ipc4_test extends idscp_top_test;
       return;
     end
     ipc = real'(n1 - n0) / real'(t1 - t0);
-    $display("IPC window: %0d instructions of harts 1-4 in %0d cycles (%0d..%0d)", n1 - n0,
-             t1 - t0, t0, t1);
-    $display("IPC 4-hart %0.3f", ipc);
-    void'(idscp_report::check(
-        ipc >= Target, name, $sformatf("IPC 4-hart %0.3f below the target %0.2f", ipc, Target)
-    ));
+    $display("IPC%s window: %0d instructions of harts 1-4 in %0d cycles (%0d..%0d)", label,
+             n1 - n0, t1 - t0, t0, t1);
+    $display("IPC 4-hart%s %0.3f", label, ipc);
   endtask
 
   virtual task body();
+    real ipc;
+    real ipc_dtcm;
     super.body();
     check_aux();
-    measure();
+    measure("", ipc);
+    void'(idscp_report::check(
+        ipc >= Target, name, $sformatf("IPC 4-hart %0.3f below the target %0.2f", ipc, Target)
+    ));
+    print_stats();
+    env.sb.final_check();
+    env.axi_sb.final_check();
+    cmp_prog = "crc_ipc4_dtcm";
+    load_files();
+    reset_and_boot();
+    wait_done();
+    check_results();
+    check_aux();
+    measure(" DTCM", ipc_dtcm);
+    $display("IPC 4-hart %0.3f (cache), %0.3f (DTCM)", ipc, ipc_dtcm);
   endtask
 
 endclass

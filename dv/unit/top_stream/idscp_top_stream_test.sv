@@ -1,15 +1,20 @@
 // idscp_top_stream_test: streaming loads at 20-cycle AXI latency. The AXI memory answers every read
 // 20 cycles after its AR handshake with consecutive beats and never back-pressures (fixed mode; an
 // observer on the port checks both). Two runs, each booted from reset: hart 1 alone, then harts
-// 1..4 at once. Each hart fills its own 8 KB buffer in cacheable external memory by stores (no
-// write allocation, so the buffer stays cold), then streams it with unrolled word loads (32 per
-// iteration) between two marker stores. Figure: bytes loaded by the retired loads between the
-// markers over the cycles from the first issue (earliest start marker retire less the 3-cycle
-// issue-to-retire distance) to the last retire of such a load. Prints "STREAM 4-hart", "STREAM
-// 1-hart" (bytes/cycle) and whether the customer's 4.00 bytes/cycle is met; a missed target does
-// not fail the test. Every hart's retire stream is compared with the reference model and with Spike
-// (one run per case; in the four-hart case up to each hart's exit store), each hart's buffer sum
-// with an independent computation.
+// 1..4 at once. Each hart fills its own buffers in cacheable external memory by stores (no write
+// allocation: they stay cold), then (stream.c) streams its 8 KB loop buffer with an unrolled loop
+// (markers 1, 2), and, code warmed in the I-cache, its 4 KB line buffer with a straight-line
+// sequence of word loads from one base register set before it (markers 3, 4).
+// Straight-line figure (the performance-targets measurement): bytes of the sequence's loads retired
+// in the steady-state window, every hart inside its sequence (from the cycle the last hart retires
+// its first load to the cycle the first hart retires its last load), over the window's cycles;
+// also the window's stall cycles (no load retired). Loop figure (second row): bytes loaded between
+// the loop markers over the cycles from the first issue (earliest start marker retire less the
+// 3-cycle issue-to-retire distance) to the last retire of such a load. Prints "STREAM line 4-hart"
+// (the target row), "STREAM loop 4-hart" and the 1-hart rows (bytes/cycle) and whether the
+// customer's 4.00 bytes/cycle is met; a missed target does not fail the test. Every hart's retire
+// stream is compared with the reference model and with Spike (in the four-hart case up to each
+// hart's exit store), each hart's buffer sum with an independent computation.
 class idscp_top_stream_test extends idscp_top_test;
 
   localparam real Target = 4.0;  // bytes per cycle, four harts
@@ -17,12 +22,15 @@ class idscp_top_stream_test extends idscp_top_test;
   // Pipeline distance from issue (D) to retire (W): the first streaming load of a hart issues
   // after its start-marker store, at most this many cycles before that store retires.
   localparam int unsigned IssueToRetire = 3;
-  // Buffers of stream.c (STREAM_BYTES, STREAM_SEED, STREAM_SEED_STEP).
+  // Buffers of stream.c (STREAM_BYTES, LINE_BYTES, STREAM_SEED, STREAM_SEED_STEP).
   localparam int unsigned StreamBytes = 8192;
+  localparam int unsigned LineBytes = 4096;
   localparam word_t Seed = 32'h2468_ACE1;
   localparam word_t SeedStep = 32'h9E37_79B9;
   localparam int MarkStart = 1;
   localparam int MarkEnd = 2;
+  localparam int MarkLineStart = 3;
+  localparam int MarkLineEnd = 4;
 
   // AXI read channel as seen on the port: latency of each read, request-channel stalls.
   longint unsigned lat_min;
@@ -31,6 +39,13 @@ class idscp_top_stream_test extends idscp_top_test;
   longint unsigned ar_stalls;
   longint unsigned aw_stalls;
   longint unsigned w_stalls;
+
+  // Straight-line sequence as seen on the retire port: per hart, whether it is inside its
+  // sequence, and the cycle and bytes of each load it retires there.
+  bit in_line[MaxHarts];
+  bit line_done[MaxHarts];
+  longint unsigned line_cyc[MaxHarts][$];
+  int unsigned line_bytes[MaxHarts][$];
 
   function new(string name, idscp_top_env env);
     super.new(name, env);
@@ -91,11 +106,103 @@ class idscp_top_stream_test extends idscp_top_test;
     end
   endtask
 
-  // Sum of the words of hart h's buffer, generated as the program does.
+  // Straight-line observer: loads that hart h retires between its markers 3 and 4.
+  task line_observer();
+    virtual idscp_tb_retire_if vif = env.mon.vif;
+    longint unsigned cyc = 0;
+    forever begin
+      idscp_pkg::retire_t r;
+      int unsigned h;
+      @(vif.cb);
+      cyc++;
+      r = vif.cb.cmp;
+      if (!vif.cb.rst_n || r.valid !== 1'b1 || r.trap) continue;
+      h = int'(r.hart);
+      if (h >= MaxHarts) continue;
+      if (r.mem_valid && r.mem_write && r.mem_addr == MarkBase + 4 * h && r.mem_be == 4'hF) begin
+        if (r.mem_wdata == MarkLineStart) in_line[h] = 1'b1;
+        if (r.mem_wdata == MarkLineEnd) begin
+          in_line[h]   = 1'b0;
+          line_done[h] = 1'b1;
+        end
+      end else if (in_line[h] && r.mem_valid && !r.mem_write) begin
+        line_cyc[h].push_back(cyc);
+        line_bytes[h].push_back($countones(r.mem_be));
+      end
+    end
+  endtask
+
+  function void clear_line_stats();
+    for (int unsigned h = 0; h < MaxHarts; h++) begin
+      in_line[h]   = 1'b0;
+      line_done[h] = 1'b0;
+      line_cyc[h].delete();
+      line_bytes[h].delete();
+    end
+  endfunction
+
+  // Steady-state window of the straight-line sequences: from the cycle the last hart retires its
+  // first load to the cycle the first hart retires its last load; bytes retired in it over its
+  // cycles, and its cycles without a load retire.
+  function real measure_line(string label);
+    longint unsigned first = 0;
+    longint unsigned last = '1;
+    longint unsigned bytes = 0;
+    longint unsigned loads = 0;
+    longint unsigned cycles;
+    longint unsigned stalls;
+    for (int unsigned h = 1; h < MaxHarts; h++) begin
+      int unsigned b = 0;
+      if (!hart_mask[h]) continue;
+      foreach (line_bytes[h][i]) b += line_bytes[h][i];
+      if (!line_done[h] || line_cyc[h].size() == 0) begin
+        idscp_report::error(name, $sformatf(
+                            "%s: straight-line markers of hart %0d not seen", label, h));
+        return 0.0;
+      end
+      void'(idscp_report::check(
+          b == LineBytes,
+          name,
+          $sformatf(
+              "%s: hart %0d loaded %0d bytes in its straight-line sequence, expected %0d",
+              label,
+              h,
+              b,
+              LineBytes)
+      ));
+      $display("STREAM line %s hart %0d: first load at %0d, last load at %0d", label, h,
+               line_cyc[h][0], line_cyc[h][$]);
+      if (line_cyc[h][0] > first) first = line_cyc[h][0];
+      if (line_cyc[h][$] < last) last = line_cyc[h][$];
+    end
+    if (last < first) begin
+      idscp_report::error(name, $sformatf(
+                          "%s: the harts' straight-line sequences do not overlap", label));
+      return 0.0;
+    end
+    for (int unsigned h = 1; h < MaxHarts; h++) begin
+      if (!hart_mask[h]) continue;
+      foreach (line_cyc[h][i]) begin
+        if (line_cyc[h][i] >= first && line_cyc[h][i] <= last) begin
+          bytes += line_bytes[h][i];
+          loads++;
+        end
+      end
+    end
+    cycles = last - first + 1;
+    // One compute retire per cycle: the cycles with a load are the loads.
+    stalls = cycles - loads;
+    $display("STREAM line %s window: %0d..%0d, %0d cycles, %0d bytes, %0d stall cycles", label,
+             first, last, cycles, bytes, stalls);
+    return real'(bytes) / real'(cycles);
+  endfunction
+
+  // Sum of the words of hart h's buffers (loop buffer, then line buffer), generated as the
+  // program does.
   static function word_t ref_sum(int unsigned h);
     word_t seed = Seed + word_t'(h) * SeedStep;
     word_t sum = '0;
-    for (int unsigned i = 0; i < StreamBytes / 4; i++) begin
+    for (int unsigned i = 0; i < (StreamBytes + LineBytes) / 4; i++) begin
       seed = seed * 32'd1664525 + 32'd1013904223;
       sum  = sum + seed;
     end
@@ -182,24 +289,29 @@ class idscp_top_stream_test extends idscp_top_test;
     ));
   endfunction
 
-  // One run: boot, wait, check verdicts, mailbox and buffer sums, measure.
-  task run_case(string label, output real bpc);
+  // One run: boot, wait, check verdicts, mailbox and buffer sums, measure both sequences.
+  task run_case(string label, output real loop_bpc, output real line_bpc);
     clear_axi_stats();
+    clear_line_stats();
     reset_and_boot();
     wait_done();
     check_results();
     check_aux();
-    bpc = measure(label);
+    loop_bpc = measure(label);
+    line_bpc = measure_line(label);
     check_axi_model(label);
   endtask
 
   virtual task body();
     real one;
     real four;
+    real line_one;
+    real line_four;
     fork
       axi_observer();
+      line_observer();
     join_none
-    run_case("1-hart", one);
+    run_case("1-hart", one, line_one);
     print_stats();
     env.sb.final_check();
     env.axi_sb.final_check();
@@ -207,10 +319,13 @@ class idscp_top_stream_test extends idscp_top_test;
     cmp_prog  = "stream_4";
     hart_mask = 32'h1E;
     load_files();
-    run_case("4-hart", four);
-    $display("STREAM 4-hart %0.2f bytes/cycle", four);
-    $display("STREAM 1-hart %0.2f bytes/cycle", one);
-    $display("STREAM target %0.2f bytes/cycle: %s", Target, (four >= Target) ? "met" : "missed");
+    run_case("4-hart", four, line_four);
+    $display("STREAM line 4-hart %0.2f bytes/cycle", line_four);
+    $display("STREAM loop 4-hart %0.2f bytes/cycle", four);
+    $display("STREAM line 1-hart %0.2f bytes/cycle", line_one);
+    $display("STREAM loop 1-hart %0.2f bytes/cycle", one);
+    $display("STREAM target %0.2f bytes/cycle (line 4-hart): %s", Target,
+             (line_four >= Target) ? "met" : "missed");
   endtask
 
 endclass
