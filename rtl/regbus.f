@@ -1,4 +1,3 @@
 +incdir+rtl/common
-rtl/regbus/idscp_rb_stub.sv
 rtl/regbus/idscp_rb_fabric.sv
 rtl/regbus/idscp_rb_status.sv

@@ -4,8 +4,7 @@ Register bus fabric
 
 The folder ``rtl/regbus`` holds ``idscp_rb_fabric``, which connects six register-bus requesters
 to the 4 KB register blocks of the shared and the private register segments; ``idscp_rb_status``,
-the status and control block of the shared segment; and ``idscp_rb_stub``, a responder that
-answers every request with an error (used at the top level for blocks that are not present). All
+and the status and control block of the shared segment. Both
 take ``parameter idscp_cfg_pkg::cfg_t Cfg`` and check ``cfg_check(Cfg)`` at elaboration.
 Requests and responses are ``rb_req_t`` and ``rb_rsp_t`` of ``idscp_pkg``.
 
@@ -43,9 +42,6 @@ port                    dir    type                                   function
 Block ``b`` occupies the 4 KB window at ``rb_block_base(b)``; ``rb_block_private(b)`` tells the
 private-segment blocks. The index map and the bases are written once, in ``idscp_regmap_pkg``;
 the fabric derives its decode from them.
-
-``idscp_rb_stub`` ports: ``clk_i``, ``rst_ni``, ``rb_req_valid_i``, ``rb_req_ready_o``,
-``rb_req_i``, ``rb_rsp_valid_o``, ``rb_rsp_o``.
 
 ``idscp_rb_status`` ports: ``clk_i``, ``rst_ni``; the register-bus responder port
 ``rb_req_valid_i``, ``rb_req_ready_o``, ``rb_req_i``, ``rb_rsp_valid_o``, ``rb_rsp_o``; status
@@ -138,9 +134,6 @@ register chapter (status and control). Behaviour:
   in the cycle after the write's acceptance. ``tcm_init_done_i`` and ``voter_count_i`` are read in
   the acceptance cycle.
 
-``idscp_rb_stub``: ``rb_req_ready_o`` is 1; every accepted request is answered in the next cycle
-with ``error = 1``, ``rdata = 0``.
-
 Verification status
 ===================
 
@@ -162,5 +155,5 @@ Tests of record (``make test TESTS="rb_fabric rb_status"``, Verilator 5.052 with
 * Lint (Verilator ``-Wall``, slang) and Yosys ``check -assert`` of ``idscp_rb_fabric`` and
   ``idscp_rb_status`` in both configurations; Verible format.
 
-Not run: the fabric inside the complex (the top level is wired to the named block ports of the
-previous fabric and is not built against this one); formal proofs; synthesis timing.
+The fabric runs inside the complex in every top-level test. Not run: formal proofs of the
+fabric; synthesis timing inside the complex.
