@@ -210,7 +210,11 @@ Memory ordering
 
 Both cores follow RVWMO; the implementation is stronger:
 
-* The control core has one data access outstanding and performs accesses in program order.
+* The control core performs its data accesses in program order: a full-word TCM store and every
+  register-bus store are posted (they retire before they are performed, and are performed before
+  any later access of the same port; a TCM store waits for the posted register-bus stores), and
+  the TCM read of a load may be requested before the load's checks and then discarded. A TCM
+  load may pass a posted register-bus store; FENCE waits for every posted store.
 * A compute hart's loads and stores to normal memory are performed in program order per hart
   except that loads may bypass that hart's buffered stores to other doublewords. A hart's own
   loads see its buffered stores (forwarding, or waiting on partial overlap).

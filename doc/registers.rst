@@ -336,6 +336,16 @@ CTQ_STATUS         0x004        read: [7:0] words available to this hart, [8] th
 HEARTBEAT          0x008        write: set this hart's heartbeat flag
 ================== ============ ===================================================
 
+Debug module (APB debug port)
+=============================
+
+The APB4 debug port has its own 12-bit address space: the module block (identification, hart
+count, halted summary) at 0x000, the system bus access block at 0x040 and one block of 0x40 bytes
+per hart (hart 0 the control core) at 0x100 + 0x40 h. Fields, reset values and the access rules
+are in the debug module chapter (``doc/units/debug.rst``); offsets and field positions are the
+constants of ``rtl/debug/idscp_dm_pkg.sv``. The debug module's system bus reaches the register
+segments as master DBG, with the rights of the DBG column above.
+
 CSRs
 ====
 

@@ -264,8 +264,10 @@ Top level (idscp_top)
 
 Environment ``dv/top`` (harness ``tb_top``, package ``idscp_top_tb_pkg``) with the agents of
 ``dv/agents`` (package ``idscp_agents_pkg``). Each test is a folder ``dv/unit/top_<name>/``
-whose module ``tb_top_<name>`` instantiates the harness and runs its test class; the folder's
-``programs`` file names the programs the test loads (built by ``dv/tests/cases/programs.mk``
+holding its test class; the bench ``dv/top/tb_top_tests.sv`` compiles every test class of
+``dv/top/idscp_top_tests.svh`` and runs the one named by ``+test=<name>``, so the complex is
+built once per configuration for the whole suite (the folder's ``bench`` file names that bench).
+The folder's ``programs`` file names the programs the test loads (built by ``dv/tests/cases/programs.mk``
 into ``build/sw/<name>.elf``, ``.hex``, ``.dis`` and, for compute programs compared with Spike,
 ``.spike.log``).
 
@@ -282,8 +284,8 @@ into ``build/sw/<name>.elf``, ``.hex``, ``.dis`` and, for compute programs compa
 * AXI host agent (subordinate port): TCM image loading with INCR bursts of up to 64 beats inside
   4 KB pages, bursts of every type and size with random strobes, register reads and writes,
   BOOT_CTRL.release; random R and B back-pressure.
-* APB agent: APB4 requester; while the debug module is not part of the build every transfer must
-  complete with PSLVERR = 1.
+* APB agent: APB4 requester (``access``, ``write``, ``read``); ``expect_hole_error`` sends random
+  transfers to the unassigned addresses of the debug module's map and requires PSLVERR = 1.
 * Interrupt agent: level requests and edge pulses on ``irq_i`` at picosecond times unrelated to
   either clock.
 * Retire scoreboard: every retire record of hart h steps hart h's model (``dv/ref``, one model
@@ -398,19 +400,70 @@ Corner cases of the customer requirements:
      - not yet covered (``top_errors`` covers poison for loads that commit; the flushed case and
        the EMU log need a wrong-path load and the EMU in the build)
    * - A hart restart while its refill is filling a way another hart is hitting
-     - not yet covered (needs a restart test with two harts)
+     - ``cmp_directed`` (refill-restart phase, every record against the model) and
+       ``dc_restart`` (D-cache bench: the other hart never sees wrong data)
    * - A watchdog kick and a timeout crossing on the same always-on edge
-     - not yet covered (watchdog not part of the build)
+     - ``wdt`` (a kick swept across the stage-1 expiry edge at both clock ratios; the same-edge
+       case must occur) and ``top_wdt`` (nine same-edge cases at the top level); concurrent
+       assertion in ``idscp_wdt_aon``
    * - An abort mid-broadcast after one hart has consumed half the context
-     - not yet covered (context transfer queue not part of the build)
+     - ``ctq`` (directed phase against the model) and ``top_ctq``
    * - A scrubber write-back colliding with a control-core store to the same word
-     - not yet covered at the top level
+     - ``tcm`` (four collision cases) and ``top_emu`` (the store's value stands)
+   * - Poison arriving for a load that a mispredict is flushing
+     - ``dc_inject`` (a killed poisoned DTCM load: no fault, the event still raised; a poisoned
+       fill whose load a restart cancels). With this pipeline a flushed load starts no miss, so
+       the poison can only arrive for a load answered with commit 0 or cancelled
 
-Not yet covered at the top level: random programs on several harts at once, interrupts and
-traps on compute harts in the random programs (Spike logs no trapping instruction), the context
-transfer queue, watchdog, EMU, interrupt controller and debug module (not part of the build),
-write errors (bus-error interrupt), response timeout, restart and quiesce, ECC and poison from
-the TCMs.
+Not yet covered at the top level: write errors (bus-error interrupt) of the compute harts, the
+AXI response time-out (unit test ``axim`` only), bringup-min runs of the error, context-queue,
+watchdog and interrupt tests (they are written for four harts).
+
+Random programs on every compute hart (top_rand_mt)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_rand_mt`` (server-main: harts 1..4, bringup-min: harts 1 and 2) runs three programs
+``rand_mt_1..3`` (``gen_rand_prog.py --harts 4``: one random stream per hart, its own DTCM block,
+external and device windows, a shared read-only table, code in external memory), each started with
+the random control-core firmware ``rand_cc_mt4_*``/``rand_cc_mt2_*`` (``--intc``: random source
+priorities and edge modes, software interrupts of the compute harts, its own traps, and external,
+timer and software interrupts of its own through a handler that saves the registers it uses; the
+control core is compared with the model only). The compute streams trap (each kind once per pass,
+then at random): ECALL, EBREAK, illegal encodings (reserved RVC word, custom-0, F opcode, write of a
+read-only CSR), misaligned loads, stores, AMOs and LR, loads and stores to a hole, loads from
+SLVERR, DECERR and poison ranges (cacheable) and a SLVERR range (device) that the test configures in
+the AXI memory and the model, and a jump into a hole (instruction access fault); the handler logs
+mcause and mtval and continues. ``rand_mt_2`` and ``rand_mt_3`` also run with interrupts on every
+compute hart: external interrupts from the interrupt agent (bursts of level requests and pulses on
+random sources, driven through its directed calls so that no line changes in the time step of a
+clock edge) through the interrupt controller (the hart enables a random set of sources in its target
+block; the handler claims and completes, a claim without a source is counted as spurious), the timer
+(the handler moves MTIMECMP ahead) and software interrupts (MSIP, raised by the hart and by the
+control core). Each run has its own AXI profile (latency, back-pressure, interleaving, out of
+order).
+
+Comparison rules. Every record of every hart is compared with the reference model. An interrupt
+record (mcause bit 31) is offered to the hart's model at that boundary only: the model must take the
+same interrupt, which it does only if its mie and mstatus.MIE enable it. Spike runs each hart alone,
+one process per hart (``--hartids=<h> -p1``; the harts share no written data), with the
+interrupt-controller and timer blocks as plain memory. Spike takes the same exceptions (the error
+ranges and holes lie outside its memory) but does not log a trapping instruction: an exception
+record consumes no Spike entry, and the handler's first instruction is compared with Spike's next
+one, so an exception that Spike did not take fails there. Spike takes no interrupt: from an
+interrupt record up to and including the handler's MRET the hart is compared with the model only,
+and the interrupted instruction is then compared with Spike's next entry. The handler restores every
+register and mscratch; with interrupts on, the random stream reads no CSR that an interrupt changes
+(mepc, mcause, mtval, mstatus, mie) and writes none. The timer interrupt is enabled by the handler
+(Spike's own timer, whose compare register resets to 0, would interrupt Spike at once). LR/SC: Spike
+drops a reservation at the end of its 5,000-instruction quantum (also with one hart; Spike has no
+option for the quantum) and the design drops it on an interrupt that Spike does not take, so the
+generator follows every SC with a store of its data and a constant into its destination register; an
+SC whose outcome differs from Spike's for one of these two reasons is counted and the comparison
+goes on (the model checks the SC itself). The test ends with the verdicts, mailbox words, the DTCM
+blocks of every hart and of the control core read back through the subordinate, and the AXI checks.
+Coverage: instruction class per hart, exception cause per hart, interrupt cause per hart
+(``cg_hart_insn``, ``cg_exc``, ``cg_irq``). ``rand_cmp_*`` (``top_rand_cmp``) are built with
+``--sc-sync`` as well, so their Spike comparison no longer ends at an SC that fails in Spike only.
 
 Results
 ~~~~~~~
@@ -419,8 +472,12 @@ Run on the RTL of this revision by ``make test`` (seed 1, assertions on,
 ``+verilator+rand+reset+2``): ``top_boot``, ``top_ipc``, ``top_ipc4``, ``top_stream``
 (server-main), ``top_crc_ext``, ``top_errors``, ``top_reset``, ``top_rand_cmp``, ``top_rand_cc``
 (server-main and bringup-min) pass. ``top_ipc`` measures ``IPC 1-hart 0.713`` (target 0.55),
-``top_ipc4`` ``IPC 4-hart 1.000`` (target 0.85), ``top_stream`` ``STREAM 4-hart 3.69
-bytes/cycle`` and ``STREAM 1-hart 2.38 bytes/cycle`` (target 4: missed, a known issue).
+``top_ipc4`` ``IPC 4-hart 1.000`` (target 0.85); with table and buffer in the DTCM 0.513 (one
+hart) and 0.833 (four). ``top_stream`` measures the architecture's figure (four harts, each a
+straight-line sequence of word loads over its own cold buffer, steady-state window from the last
+hart's first load retire to the first hart's last load retire): 3.92 bytes/cycle with 85 stall
+cycles in a 4,160-cycle window (target 4: missed, a known issue); one hart 3.05; the unrolled-loop
+figures (first issue to last retire) 3.70 (four harts) and 2.38 (one hart).
 ``top_crc_ext`` retires 57,041 compute instructions, all compared with the model and with Spike,
 with up to four AXI transactions outstanding. ``top_errors`` sees the five expected traps
 (SLVERR, DECERR, poison, device SLVERR, firewall). Sensitivity: a single changed register value in the Spike log makes ``top_boot`` fail at that
@@ -590,8 +647,15 @@ Load-store unit and data cache (idscp_dc_top)
 ---------------------------------------------
 
 Testbench ``dv/unit/dc`` (top ``tb_dc``, package ``idscp_dc_tb_pkg``), run by ``dv/unit/dc``
-(random), ``dv/unit/dc_order``, ``dv/unit/dc_errors``, ``dv/unit/dc_fence``, ``dv/unit/dc_flush``
-(server-main and bringup-min) and ``dv/unit/dc_stream`` (server-main). Each cycle is played in
+(random), ``dv/unit/dc_order``, ``dv/unit/dc_errors``, ``dv/unit/dc_fence``, ``dv/unit/dc_flush``,
+``dv/unit/dc_restart`` (a restart while the hart's refill fills a set another hart keeps hitting,
+a restart with a parked device load, random traffic with restarts), ``dv/unit/dc_inject`` (every
+injection kind, the store-update correction event, a poisoned fill whose load a restart cancels,
+a killed poisoned DTCM load), ``dv/unit/dc_stupd`` (back-to-back store acknowledges updating
+cached lines, the same word by every hart in a row, two lines of one set interleaved; prints the
+updates per cycle) (server-main and bringup-min) and ``dv/unit/dc_stream`` (server-main); the
+fast-page pop path has its own bench ``dv/unit/dc_ctq`` with a model of the context queue's view
+(back-to-back pops of one hart, interleaved harts, killed pops, empty, not a destination). Each cycle is played in
 four phases: drive (requests in X only while ``lsu_req_ready_o`` is high, responses), commit
 (every ``lsu_rsp`` answered in the same cycle with commit or kill), acceptance (random ready of
 every responder), sample (handshakes, completions, error outputs).
@@ -766,3 +830,125 @@ of the test with one expected value changed and on scratch copies of the RTL wit
 faults (not part of the suite).
 
 ``err_o`` is raised in the expiry cycle (combinational from ``rc_status_i``).
+
+Error management unit (idscp_emu_top)
+-------------------------------------
+
+Test ``dv/unit/emu`` (server-main and bringup-min), written from the unit chapter and the
+register chapter against the reference model's EMU (``dv/ref/idscp_ref_emu.sv``, a cycle-free
+class; the bench applies the chapter's latencies). Stimulus: events on every port of
+``events_i`` (several in one cycle, to one bank and to several), register traffic of every master
+(control core, compute hart, AXI subordinate, debug), injection-register writes and ``inj_done_i``
+pulses, resets under traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Check
+   * - Same-cycle events from many ports to one bank: highest severity wins, lowest port on a tie
+     - record fields, overflow set by every other event of the cycle
+   * - Overwrite by severity, overflow when not kept
+     - B_STATUS after every event
+   * - Corrected counters (all corrected events of a cycle added at once), saturation, threshold
+     - B_CE_COUNT, SUMMARY, ``irq_o``
+   * - W1C clear racing a new event of the same bank
+     - the event stays recorded
+   * - Bank enables, uncorrected and fatal outputs
+     - ``err_uncorrected_o``, ``err_fatal_o`` every cycle
+   * - Injection registers: armed, done, self-clearing, write in the done cycle
+     - ``inj_o`` every cycle, register read-back
+   * - Access rules per master
+     - writes by masters other than the control core ignored (EMU block) or answered with error
+       (injection block)
+   * - Latency
+     - an event on ``events_i`` gives a valid record (read back) and ``irq_o`` two cycles later,
+       in every bank
+
+Result (``make test TESTS=emu``, seed 1): both configurations pass; the latency is 2 cycles.
+
+Context transfer queue (idscp_ctq_top)
+--------------------------------------
+
+Test ``dv/unit/ctq`` (server-main and bringup-min) against the reference model's queue
+(``dv/ref/idscp_ref_ctq.sv``). The bench drives register-bus pushes with random gaps, hit-path
+pops the way the load-store unit makes them (word[0] in M, word[1] when the hart's previous pop
+is in W, commit in W), fast-page pops, status reads and heartbeat writes, and ``hart_cancel_i``.
+Random push/pop/abort on every destination mask and word count, broadcast and shared stream;
+full-queue back-pressure (no push lost); an abort mid-broadcast after one hart has consumed half
+the context; reset under traffic; upsets forced for one cycle into one copy (copy_a_q, copy_b_q or
+copy_c_q) of the queue's ``idscp_tmr_reg`` instances (41 in server-main, 25 in bringup-min):
+results never change and every upset gives one corrected ``ERR_SRC_CTQ_VOTER`` event. Result
+(``make test TESTS=ctq``, seed 1): both configurations pass (in server-main 7,600 pushes, 7,100
+hit-path and 4,600 fast-page pops, 1,339 upsets over 69,000 cycles); seeds 2 to 5 were also run
+and pass.
+
+Interrupt controller and timer (idscp_intc_top)
+-----------------------------------------------
+
+Test ``dv/unit/intc`` (server-main and bringup-min) against a cycle-accurate model of the chapter
+(``dv/ref/idscp_ref_intc.sv``): random level and edge traffic on all sources at times unrelated
+to the clock, priorities, thresholds, claim and complete races between targets (claims in
+consecutive cycles from different targets), enables changed under traffic, per-master access
+rules (a compute hart only its own target block, MTIMECMP and MSIP), the store bus-error latch,
+MTIME writes, resets under traffic. Measured (``make test TESTS=intc``): input change to
+``meip_o`` 5 cycles, register write to ``meip_o`` 3, claim to ``meip_o`` falling 5, claim to the
+next accepted claim 3. Both configurations pass (1,674,907 checks in server-main).
+
+Watchdog (idscp_wdt_top)
+------------------------
+
+Test ``dv/unit/wdt`` (server-main and bringup-min) with a model of the chapter: ``clk_aon`` at
+10 ns and 7.3 ns against ``clk_core`` at 2.5 ns in random phase, the resets asserted together and
+released separately in random order; stage-1 and stage-2 limits, monitored mask, heartbeat flags
+set only by their hart (``hb_set_i`` and compute writes to the heartbeat block; other masters'
+writes ignored), kick only through the watchdog block, lock, STATUS W1C, ``timeout_irq_o``,
+``reset_req_o``, ``err_o``. Directed: a kick swept across the stage-1 expiry edge (the same-edge
+case must occur: the expiry stands and the count restarts), a STATUS clear on the expiry edge,
+heartbeats of one hart in every cycle (none lost), every register under lock, enable and
+disable; then a random phase and resets under traffic. Result (``make test TESTS=wdt``, seed 1):
+both configurations pass (164,698 checks in server-main); seeds 2 to 6 were also run. Not tested:
+a reset of one domain alone (the chapter requires both resets together).
+
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal``, chapter ``doc/formal.rst``): SymbiYosys proofs by k-induction
+(smtbmc) and by pdr of the priority, round-robin and anti-starvation arbiters, the FIFO, the TCM
+port merge and the AXI manager's table of timed-out IDs, at two or three parameter sets each
+(34 proofs). Each property is also a concurrent assertion in a Verilator bench with random
+stimulus (``dv/unit/formal_<block>``, run by ``make test``).
+
+Top-level tests of the error path, the context queue, the watchdog and the interrupt controller
+-----------------------------------------------------------------------------------------------
+
+Control-core firmware and compute programs in ``dv/tests/cases`` use the register header and
+driver of ``sw/``. The shared classes of ``dv/unit/top_sys`` apply interrupts, unit access
+faults and restarts to the reference model.
+
+* ``top_emu``: the firmware arms each injection register it can reach (ITCM, DTCM bank 0 and 1
+  through stores, a compute hart's register file through code run on it, the caches through a
+  compute program's refill and store update), provokes the read, and its handler (mip bit 16)
+  reads each record, checks source, severity, address, syndrome and hart, and clears it; the
+  bench checks ``err_uncorrected_o`` and ``err_fatal_o``. The customer's latency is measured from
+  hierarchical signals (the RAM read of the bad word, the record valid, the control core's mip):
+  4 cycles to the record and 5 to mip[16] for the ITCM and each DTCM bank (target 6). The
+  scrubber finds, corrects and counts injected single-bit errors; scrubber write-backs colliding
+  with control-core stores leave the stores' values.
+* ``top_ctq``: the 32-word context broadcast to four compute harts: the firmware writes CONFIG and
+  32 words, each hart takes the hand-over interrupt, pops 32 words from its fast page and jumps to
+  the restart PC. Measured from the cycle the queue accepts the configuration write to the cycle
+  the last hart fetches its restart PC, checked against 200 cycles. Also an abort mid-broadcast
+  after one hart has consumed half the context, and a restart of each hart from a context.
+* ``top_wdt``: a compute hart stops writing its heartbeat; the stage-1 interrupt reaches the
+  control core, which restarts the hart from a known-good context; the hart completes its work;
+  then the control core stops kicking and ``wdt_reset_req_o`` rises. Kicks and time-outs on the
+  same always-on edge (nine cases).
+* ``top_intc``: the interrupt agent drives sources, every hart (control core and compute) claims
+  and completes its enabled sources; timer and software interrupts on every hart; the WFI wake
+  latency is printed per hart.
+* ``top_dbg``: the debug module through the APB agent on every hart: halt and resume while
+  running, single step (one instruction per step, against the model), abstract read and write of
+  every GPR and a set of CSRs, system bus accesses to the TCMs, register blocks and external
+  memory with auto-increment, sizes and error cases, each trigger type with both actions, halt on
+  restart, unassigned addresses.

@@ -820,8 +820,18 @@ record compared with the reference model, final memory images compared), both co
 Verilator with random initial state, seed 1, ``make test TESTS="cc cc_directed cc_random
 cc_upset"``:
 
-* ``cc_directed``: 74 of 74 programs pass in both configurations: 26 programs once with ideal
-  responders and once with back-pressure and random latency (among them ``posted``: loads
+* ``cc_directed``: 84 of 84 programs pass in both configurations: 31 programs once with ideal
+  responders and once with back-pressure and random latency (among them ``jal_first_boot0``,
+  ``jal_first_boot6``, ``jal_first_ext``, ``jal_first_late_fe`` and ``jal_first_late_fe_ext``:
+  a JAL as the first instruction at the boot address, over a NOP and data words (at boot
+  address 0 the word ``0x0180006f``, ``j 0x18``; at block offset 6 across two fetch blocks; in
+  external memory; with fetch enable raised 9 or 3 cycles after reset release, no fetch or
+  retirement before it), then JALs and backward branches as the first instruction at the
+  target of a decode prediction, of an execute correction (taken forward branch, not-taken
+  backward branch, JALR) and of a writeback redirect (CSR write, FENCE.I, MRET), and a JAL as
+  the first instruction at a trap vector (direct mode, and the timer entry in vectored mode);
+  the data words between each jump and its target would redirect or trap if executed;
+  ``posted``: loads
   right behind posted stores to the same and other words and through the ITCM, a sub-word
   store behind a posted one, back-to-back posted stores, register-bus and external accesses
   behind posted stores, a store right before an interrupt, a store of code followed by

@@ -500,8 +500,9 @@ Earlier revision:
   all pass with assertions on; the test plan lists what each covers. The compute-core tests
   ``cmp_random``, ``cmp_directed``, ``cmp_ipc`` and the top-level tests ``top_boot``,
   ``top_crc_ext``, ``top_ipc``, ``top_ipc4``, ``top_stream``, ``top_errors``, ``top_reset`` pass
-  with this unit (IPC 1-hart 0.713, IPC 4-hart 1.000 in ``top_ipc`` / ``top_ipc4``; STREAM
-  3.69 bytes per cycle with 4 harts and 2.38 with one in ``top_stream``).
+  with this unit (IPC 1-hart 0.713, IPC 4-hart 1.000 in ``top_ipc`` / ``top_ipc4``; the
+  straight-line streaming figure 3.92 bytes per cycle with 4 harts and the unrolled-loop figures
+  3.70 and 2.38 in ``top_stream``).
 * Streaming loads (``make test TESTS=dc_stream``; each hart word loads over its own cold 2 KB
   buffer, buffers contiguous, 20 cycles from the fill request handshake to the first beat, bytes
   of retired loads / cycles from first issue to last retire, round-robin issue, an accepted
