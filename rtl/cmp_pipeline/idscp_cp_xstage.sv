@@ -222,9 +222,12 @@ module idscp_cp_xstage
   // A load whose base register (after forwarding) lies in the TCM window is predicted to read a
   // TCM: its data arrives one cycle after W, and D leaves the slot behind it empty so that W can
   // hold it for that cycle. From the stage registers and the forwarding mux only (not from the
-  // address adder); a wrong prediction costs the empty slot or takes the parked path.
+  // address adder); a wrong prediction costs the empty slot or takes the parked path. A negative
+  // offset from a base below 2 KB wraps to the top of the map (the hart fast page, reached with
+  // x0-relative addressing), so it is not predicted.
   assign tcm_slot_o = live && !x_i.cpl && x_i.dec.is_mem && (x_i.dec.lsu_op == LSU_LOAD) &&
-                      (rs1[XLen-1:TcmWindowBits+1] == '0);
+                      (rs1[XLen-1:TcmWindowBits+1] == '0) &&
+                      (!x_i.dec.imm[XLen-1] || (rs1[TcmWindowBits:FastPageBits] != '0));
   assign replay = lsu_send && !lsu_req_ready_i;
 
   always_comb begin

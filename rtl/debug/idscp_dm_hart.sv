@@ -55,8 +55,9 @@ module idscp_dm_hart #(
     trig_idx = '0;
     trig_off = '0;
     for (int unsigned k = 0; k < NumTriggers; k++) begin
-      if ((reg_addr_i >= 6'(HART_TRIG + TrigStride * k)) &&
-          (reg_addr_i < 6'(HART_TRIG + TrigStride * (k + 1)))) begin
+      // Seven-bit compares: the end of the last trigger is the end of the 64-byte block.
+      if (({1'b0, reg_addr_i} >= 7'(HART_TRIG + TrigStride * k)) &&
+          ({1'b0, reg_addr_i} < 7'(HART_TRIG + TrigStride * (k + 1)))) begin
         sel_trig = 1'b1;
         trig_idx = TrigIdxW'(k);
         trig_off = reg_addr_i - 6'(HART_TRIG + TrigStride * k);

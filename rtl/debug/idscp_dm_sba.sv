@@ -179,11 +179,16 @@ module idscp_dm_sba (
     if (reg_wr_i && sel_ctrl && (reg_wdata_i[SbErrLo+:2] != 2'b00)) begin
       err_d = SB_ERR_NONE;  // W1C: any set bit clears the field
     end
-    if (reg_wr_i && sel_addr) begin
+    // The address and data of an access in flight stay: a write of SB_ADDR or SB_DATA while
+    // busy changes neither and sets the busy error below.
+    if (reg_wr_i && sel_addr && (state_q == ST_IDLE)) begin
       addr_d = reg_wdata_i;
     end
-    if (reg_wr_i && sel_data) begin
+    if (reg_wr_i && sel_data && (state_q == ST_IDLE)) begin
       data_d = reg_wdata_i;
+    end
+    if (reg_wr_i && (sel_addr || sel_data) && (state_q != ST_IDLE)) begin
+      err_d = SB_ERR_BUSY;
     end
     if (start && (err_q == SB_ERR_NONE)) begin
       if (state_q != ST_IDLE) begin
