@@ -246,6 +246,6 @@ by review or by the tests. Each line gives its reason.
   multiply or divide in flight.
 - Untested: D-cache disabled (`dc_enable_i` = 0), changes of the segment table or the firewall
   window under traffic.
-- CI time: `bash .ci/run` took 20 minutes on 8 cores (measured on this revision's predecessor),
-  against the ten-minute aim: each unit bench builds in both configurations, the top-level bench
+- CI time: `bash .ci/run` took 17 minutes on 8 cores on this revision, against the ten-minute
+  aim: each unit bench builds in both configurations, the top-level bench
   twice, the fault-injection bench once, and `top_seu` runs about five minutes.
