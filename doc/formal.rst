@@ -124,44 +124,57 @@ values). k = 12. Assumed: reset first; ``watch_i`` < N and held.
 idscp_starve_arb
 ----------------
 
-Parameter sets: (N, CntW) = (2, 2), (3, 2), (4, 3). k = 12. Assumed: reset first;
+Parameter sets: (N, CntW, CntMask) = (2, 2, default), (3, 2, default), (4, 3, default) and
+(6, 2, ``6'b011100``), the counter mask of the TCM arbiters (requesters 0, 1 and 5 without a
+counter). The default mask counts every requester but 0. k = 12. Assumed: reset first;
 ``watch_i`` < N and held; ``bound_i`` held. All properties except the bound hold for any
-stimulus: any advance, and a limit that may change in any cycle. In the bound mode
-(``bound_i`` high), the wrapper assumes the conditions the header states for the bound: the
-grant is consumed in every cycle and ``limit_i`` is held. It also assumes
-``limit_i`` >= N - 2 for a watched requester 1..N-1, and ``limit_i`` >= N - 1 for requester 0
-(see the finding below).
+stimulus: any request pattern (a flagged requester may withdraw its request), any block and
+advance, and a limit that may change in any cycle. The bound mode (``bound_i`` high) assumes the
+conditions of the bound in the block header: advance in every cycle, ``limit_i`` held,
+``watch_i`` counted or requester 0, and L' = max(``limit_i``, 1) at least m, the number of
+counted requesters below ``watch_i`` (for requester 0: K, all counted requesters). A blocked
+cycle that counts in b (``watch_i`` requests with its starved flag set; for requester 0: it
+requests) is allowed only while b < L' - m. Other blocked cycles are free.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Meaning
-   * - ``GntOneHot0``, ``GntOnlyRequested``, ``GntWhenRequested``, ``IdxMatchesGnt``
+   * - ``GntOneHot0``, ``GntOnlyRequested``, ``IdxMatchesGnt``
      - grant shape
+   * - ``GntNoneBlocked``
+     - no grant while ``block_i``
+   * - ``GntWorkConserving``
+     - without a starved flag and without block, a request is granted
    * - ``GntExpected``
-     - the lowest-index starved requester when there is one, else the lowest-index request
-   * - ``CntMatchesRef``
-     - every wait counter equals a reference counter. The reference counts the cycles in which
-       a requester 1..N-1 requests and its grant is not consumed. It saturates at ``limit_i``
-       and clears when the grant is consumed or the request drops. Requester 0 never counts.
+     - the reference grant: while a flag is set, the lowest flagged requester if it requests and
+       nobody otherwise; without a flag, the lowest-index request
+   * - ``Gnt0Independent``
+     - requester 0's grant is ``req_i[0] && !block_i`` and no flag set: it does not depend on
+       the other requests
+   * - ``CntMatchesRef``, ``FlagMatchesRef``
+     - every wait counter and starved flag equals the reference. A counted requester counts the
+       cycles in which it requests and its grant is not consumed, saturating at 2^CntW - 1, and
+       clears when the grant is consumed or the request drops. Its flag is set for the next
+       cycle when the updated count is at least ``limit_i``. Other requesters never count.
    * - ``CntBounded``
-     - while ``limit_i`` is held, every counter is at most ``limit_i``
+     - every counter is zero, one above its previous value, or stays at the maximum
    * - ``StarveBound``
-     - (bound mode) ``watch_i`` waits at most L + N - 2 cycles (L = ``limit_i``), so it is
-       granted at the latest in the (L + N - 1)-th cycle of its request. This is the documented
-       bound, and it is tight: L + N - 3 fails.
+     - (bound mode) ``watch_i`` waits at most L' + m + b cycles (requester 0: K + b), so it is
+       granted at the latest in the (L' + m + b + 1)-th cycle of its request. This is the bound
+       of the block header, and it is tight: one cycle less fails, and a cover run reaches it
+       with b = 2 (N = 4: requester 3 at L = 5, requester 0 at L = 6).
    * - ``StarveServed``
-     - (bound mode) after L + N - 2 waiting cycles, ``watch_i`` holds the grant
+     - (bound mode) an unblocked ``watch_i`` that has waited that long holds the grant
+   * - ``WaitCnt``, ``WaitFlag``, ``BlkBounded`` (lemmas)
+     - the watched requester's counter is its saturated waiting count; in the bound mode its
+       flag is set exactly when it has waited L' cycles, and b stays within L' - m
 
-Finding (documentation). The header says: "With a limit L >= N - 2 and the grant consumed every
-cycle, a requester is granted at the latest L + N - 1 cycles after it starts requesting". This
-holds for requesters 1..N-1 but not for requester 0. At L = N - 2, the requesters 1..N-1 can
-take every grant. Counterexample for N = 3, L = 1: all three request and advance is high in
-every cycle. The grants go 1, 2, 1, 2, and so on: each of 1 and 2 is starved again one cycle
-after its grant. Requester 0 waits for ever. With L >= N - 1, requester 0 meets the same bound
-L + N - 2; the proof covers it under that assumption. The RTL is not changed. The header
-sentence should say "a requester 1..N-1", or should state L >= N - 1 for requester 0.
+The bound needs L' >= m + b. With a smaller limit the starved requesters below ``watch_i`` can
+take every grant: for N = 4, L = 1, requesters 1 and 2 are starved again two cycles after each
+grant and requester 3 (m = 2) waits for ever; likewise requester 0 when L' < K. Requesters
+outside the mask other than 0 have no bound.
 
 idscp_fifo
 ----------
@@ -304,17 +317,20 @@ multiplexer, a full ID table, and hits of the watched ID. Each bench ends with
 Results
 =======
 
-All 34 jobs pass: 6 blocks with 3 parameter sets each, each set proved with both engines
-except the 3- and 8-entry ID tables (k-induction only). The whole ``make formal`` takes about
-90 s when run sequentially on a loaded 8-core machine. The longest jobs are ``abc pdr`` on
-``idscp_rr_arb`` N = 5 (about 16 s) and on ``idscp_tcm_port_mux`` NumPorts = 4 (about 21 s).
-Every other job takes 4 s or less. Each bench builds and runs in 10 s to 20 s.
+All 36 jobs pass: 6 blocks with 3 parameter sets each (4 for ``idscp_starve_arb``), each set
+proved with both engines except the 3- and 8-entry ID tables (k-induction only). The whole
+``make formal`` takes about 130 s when run sequentially on a loaded 8-core machine. The longest
+jobs are ``abc pdr`` on ``idscp_starve_arb`` (4, 3) (26 s to 38 s), on ``idscp_tcm_port_mux``
+NumPorts = 4 (about 27 s) and on ``idscp_rr_arb`` N = 5 (about 12 s). Every other job takes
+10 s or less. Each bench builds and runs in 10 s to 20 s.
 
 Each property set was checked against seeded faults in temporary copies of the RTL. Every fault
 below was found, either as a base-case counterexample or as a failing simulation bench:
 
 * a round-robin pointer that does not step past the grant;
 * a starvation counter that does not clear on a consumed grant;
+* a grant of requester 0 that looks at the other requests (the flags of requesting starved
+  requesters instead of all flags);
 * a priority chain that grants several requesters;
 * a FIFO that writes storage on ``in_valid_i`` without ``in_ready_o``;
 * a read pointer that does not wrap at a depth that is not a power of two;
@@ -326,7 +342,7 @@ below was found, either as a base-case counterexample or as a failing simulation
 
 Dropping the assumption that a pushed ID is new makes ``IdUnique`` fail.
 
-A property made one step tighter also fails (fairness N - 2, starvation bound L + N - 3).
+A property made one step tighter also fails (fairness N - 2, starvation bound L' + m + b - 1).
 
 Not covered
 ===========

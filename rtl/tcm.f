@@ -1,6 +1,5 @@
 +incdir+rtl/common
 rtl/tcm/idscp_tcm_pkg.sv
-rtl/tcm/idscp_tcm_arb.sv
 rtl/tcm/idscp_tcm_amo_alu.sv
 rtl/tcm/idscp_tcm_ctrl.sv
 rtl/tcm/idscp_tcm_resv.sv

@@ -96,8 +96,17 @@ Outstanding transactions and ordering
   a request that reuses the ID of a timed-out one.
 * Arbitration: ``idscp_starve_arb`` over three requesters, control-core fetch (highest), control-
   core data, and the group of the other five sources; inside the group round-robin
-  (``idscp_rr_arb``). A group that waited ``StarveLimit`` (8) cycles wins the next grant, so no
-  source is starved.
+  (``idscp_rr_arb``). A source takes part in a cycle (is a candidate) when it is valid, no busy
+  slot or timed-out entry has its ID, a slot is free and the issue register is free (or the
+  request is denied). Control-core data and the group have wait counters: a counter counts the
+  consecutive candidate cycles without acceptance and clears on acceptance or in a cycle without
+  candidate. After 8 (``StarveLimit``) such cycles the requester's starved flag (a register) is
+  set; while a flag is set only the lowest flagged requester can be accepted, and nothing is
+  accepted in a cycle in which it is no candidate (its counter then restarts). Without a flag
+  the lowest-index candidate wins. Hence control-core data is accepted after at most 8 waiting
+  candidate cycles, the group after at most 9 and control-core fetch after at most 2 (the bound
+  L + m of ``idscp_starve_arb`` with L = 8, m = 0 and 1 counted requesters before it; fetch:
+  the two counted requesters). Inside the group a source is served within five group grants.
 
 Errors, poison and denial
 -------------------------
@@ -305,7 +314,9 @@ Files: ``idscp_axim_top`` (arbitration, issue register, AXI request formation, r
 
 * Acceptance (cycle t): per source the ID is formed and compared with the IDs of all busy slots
   (7 x 8 comparators of 10 bits), the compute-enable bit is read from the segment table, then
-  ``idscp_starve_arb`` (3 requesters) and ``idscp_rr_arb`` (5) pick one source. The request goes
+  ``idscp_starve_arb`` (3 requesters) and ``idscp_rr_arb`` (5) pick one source; the acceptance is
+  the starvation arbiter's grant (a flagged requester that is no candidate blocks the cycle).
+  Control-core fetch's grant is its candidate bit and no starved flag. The request goes
   into the issue register and takes the lowest free slot (priority encoder on the registered busy
   mask). ``req_ready_o`` therefore depends on the requests and on flops only.
 * Issue (t+1): segment lookup (16:1 mux), AR or AW/W formation, push into ``idscp_fifo`` slices of

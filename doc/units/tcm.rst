@@ -61,7 +61,9 @@ Port handshake and latency
 
 * A request is granted in a cycle in which ``<p>_req_valid_i`` and ``<p>_req_ready_o`` are both
   high. ``<p>_req_ready_o`` is combinational from the port's ``valid`` and address and the other
-  ports' requests (arbitration); it is 0 for every port until ``init_done_o`` is 1.
+  ports' requests (arbitration); ``ccd_req_ready_o`` depends only on ccd's own ``valid`` and
+  request and on flops (see the arbitration below). It is 0 for every port until
+  ``init_done_o`` is 1.
 * A requester keeps ``valid`` and the payload stable until granted (asserted).
 * Every granted request, including an error, gets exactly one response: ``<p>_rsp_valid_o`` is 1 in
   cycle g+2 (g = grant cycle), for one cycle, from flops. ``rsp.tag`` echoes ``req.tag``. A port
@@ -137,18 +139,32 @@ scrubber running. Let L be the anti-starvation limit (``TCMCFG_STARVE``, 8..255)
 For each RAM and each of ext, cmpd and cmpi there is a wait counter: it counts the cycles in
 which that port requests this RAM (``valid`` high, address in this RAM, init done) and is not
 granted, saturating at 255, and it is 0 after any cycle in which the port is granted or does not
-request this RAM. A port whose counter is at least L at the start of a cycle is starved.
+request this RAM. A port whose counter is at least L at the start of a cycle is starved (the
+arbiter keeps a registered starved flag per port; L > 0, so a starved port waited in the
+previous cycle and, keeping its request until granted, still requests the RAM).
 
 In a cycle in which the RAM is not busy:
 
-1. if a starved port requests the RAM, the first starved one in the order ext, cmpd, cmpi is
-   granted;
+1. if a port is starved, the first starved one in the order ext, cmpd, cmpi is the only port the
+   RAM can grant, and it is granted;
 2. otherwise the first requesting port in the fixed priority order is granted.
 
-So a request that waits W cycles (cycles with ``valid`` high and ``ready`` low, after init) is
+The grant of ccd is therefore its own request of this RAM, the RAM not busy, init done and no
+starved port: it depends on flops and ccd's request only, never on the requests of the other
+ports. (The arbiter grants nothing in a cycle in which the first starved requester does not
+request; TCM ports keep their requests, so this does not occur.)
+
+A request that waits W cycles (cycles with ``valid`` high and ``ready`` low, after init) is
 granted at the latest with W = L + 2 on ext, W = L + 3 on cmpd, W = L + 6 on cmpi. With no
-competition, W = 0. Writes to ``TCMCFG_STARVE`` take effect for the arbitration two cycles
-after the register write is accepted.
+competition, W = 0. Derivation: a port becomes starved after L waiting cycles; after a grant it
+needs L more waiting cycles before it is starved again, so while one port is starved each port
+before it in ext, cmpd, cmpi is granted at most once before it (L >= 8), and the starved port is
+granted after those m ports (m = 0, 1, 2) and the busy cycles in between (``idscp_starve_arb``:
+W <= L + m + b). The busy cycles b are at most 2 for ext (an AMO granted in its last waiting
+cycle before it is starved), 2 for cmpd (a read-modify-write before, one after ext's grant) and
+4 for cmpi (a read-modify-write before, one after ext's grant, two after cmpd's AMO). Writes to
+``TCMCFG_STARVE`` take effect for the arbitration two cycles after the register write is
+accepted.
 
 Firewall
 --------
@@ -334,8 +350,8 @@ module                     function
 ``idscp_tcm_pkg``          unit types: decoded request, RAM response, requester indices
 ``idscp_tcm_top``          ports, RAM controllers, reservations, registers, error outputs
 ``idscp_tcm_port``         per-port decode, firewall, SC check, response pipeline
-``idscp_tcm_arb``          per-RAM fixed-priority arbiter with wait counters
-``idscp_tcm_ctrl``         per-RAM controller: arbiter, RAM lanes, SECDED, RMW/AMO, init
+``idscp_tcm_ctrl``         per-RAM controller: arbiter (``idscp_starve_arb`` of
+                           ``rtl/common``), RAM lanes, SECDED, RMW/AMO, init
 ``idscp_tcm_amo_alu``      AMO function of old word and operand
 ``idscp_tcm_resv``         LR/SC reservations
 ``idscp_tcm_scrub``        scrubber walk, write-back entries, collision bookkeeping, count
@@ -362,17 +378,25 @@ Pipeline
 Arbiter
 -------
 
-``idscp_tcm_arb`` mirrors the common ``idscp_starve_arb`` with three differences needed here: the
-starved flags are registered (the limit compare is off the grant path, which feeds the RAM
-address and enable), a block input stops every grant in busy and init cycles while waiting still
-counts, and only ext, cmpd and cmpi have counters (the scrubber has none), so cci never
-preempts the compute core.
+Each RAM controller uses the common ``idscp_starve_arb`` with six requesters (index = priority:
+ccd, cci, ext, cmpd, cmpi, scrubber), counters on ext, cmpd and cmpi only (``CntMask``; the
+scrubber and cci have none, so cci never preempts the compute core), ``block_i`` in busy and
+init cycles (waiting still counts) and ``advance_i`` = 1 (ready is the grant, so every grant is
+taken). The starved flags are registered: the limit compare is off the grant path, which feeds
+the RAM address and enable. When a flag is set, the candidate is the first flagged requester
+alone; otherwise the priority select over the requests applies. The grant of ccd is
+``req && !block && !starved_any``, with no path from the other requesters' decode; it goes
+through ``idscp_tcm_port`` (OR with the error answer, itself from ccd's decode) to
+``ccd_req_ready_o``.
 
 Timing
 ------
 
 * Grant path: port address decode (region compare of ``addr[31:20]``, range OR, bank bit) and
   ``init_done`` gating, then the six-input priority select with registered starved flags. The
+  ccd grant is one AND of its own decode with flops (busy, init done, no starved flag), so the
+  other ports' request paths (the AXI subordinate's request through ext) do not reach
+  ``ccd_req_ready_o``. The
   firewall compare (two comparators against registered base and limit) and the SC reservation
   compare run in parallel and only gate the RAM write enable and the response flags.
 * Cycle g+1 after the macro: SECDED decode and correction (about four XOR levels plus the

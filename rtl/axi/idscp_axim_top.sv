@@ -151,7 +151,9 @@ module idscp_axim_top #(
   end
 
   assign top_req = {|cand[NumMemSrcs-1:NumCcSrcs], cand[NumCcSrcs-1:0]};
-  assign accept  = (top_req != '0);
+  // A starved requester whose candidate bit dropped (issue register or slot taken) gets no grant
+  // and nobody else is granted in that cycle, so acceptance follows the grant, not the requests.
+  assign accept  = (top_gnt != '0);
 
   idscp_starve_arb #(
       .N   (TopLevelReqs),
@@ -160,8 +162,9 @@ module idscp_axim_top #(
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (top_req),
-      .limit_i  (StarveLimit),
+      .block_i  (1'b0),
       .advance_i(accept),
+      .limit_i  (StarveLimit),
       .gnt_o    (top_gnt),
       .gnt_idx_o(top_gnt_idx)
   );

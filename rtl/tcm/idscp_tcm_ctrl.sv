@@ -1,5 +1,5 @@
 // idscp_tcm_ctrl: controller of one TCM RAM (the ITCM with two lanes, or one DTCM bank).
-// Arbitrates the decoded port requests (idscp_tcm_arb), drives one idscp_ram_1p of 39 bits per
+// Arbitrates the decoded port requests (idscp_starve_arb), drives one idscp_ram_1p of 39 bits per
 // 32-bit lane, encodes and decodes the (39,32) SECDED code, and sequences read-modify-writes,
 // AMOs and the init engine.
 // Cycle g: grant, RAM enable/address, full-lane writes with their encoded data.
@@ -58,6 +58,7 @@ module idscp_tcm_ctrl #(
   import idscp_tcm_pkg::*;
 
   localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned ReqIdxW = $clog2(NumReq);
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
   `IDSCP_STATIC_ASSERT(gen_lanes_check, (Lanes == 1) || (Lanes == MaxLanes), "one or two lanes")
@@ -108,23 +109,29 @@ module idscp_tcm_ctrl #(
   logic rmw_cycle;
   logic busy;
   logic gnt_valid;
+  logic [ReqIdxW-1:0] gnt_idx;
   tcm_dreq_t gnt_req;
 
   // Busy cycles come from flops only: the RMW write-back cycle and the two AMO cycles.
   assign rmw_cycle = s1_valid_q && (s1_q.lane_rmw[Lanes-1:0] != '0);
   assign busy = rmw_cycle || (s1_valid_q && s1_q.amo) || s2_amo_q;
 
-  idscp_tcm_arb #(
+  // Requester ccd (index 0) is granted from its own request and flops only (busy, init done,
+  // the arbiter's starved flags), which keeps the other ports' decode off its ready path. The
+  // port's ready is the grant, so every grant is consumed (advance_i = 1).
+  idscp_starve_arb #(
       .N      (NumReq),
-      .CntMask(StarveMask),
-      .CntW   (StarveW)
+      .CntW   (StarveW),
+      .CntMask(StarveMask)
   ) u_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (req_valid_i),
-      .block_i(busy || !init_done_i),
-      .gnt_o  (gnt_o),
-      .limit_i(starve_limit_i)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req_valid_i),
+      .block_i  (busy || !init_done_i),
+      .advance_i(1'b1),
+      .limit_i  (starve_limit_i),
+      .gnt_o    (gnt_o),
+      .gnt_idx_o(gnt_idx)
   );
 
   // AND-OR mux of the granted request (the grant is one-hot).
@@ -419,6 +426,8 @@ module idscp_tcm_ctrl #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT_ONEHOT0(a_gnt_onehot0, gnt_o, clk_i, rst_ni)
+  // The grant index is used only here: the request mux is an AND-OR of the one-hot grant.
+  `IDSCP_ASSERT_IMPLY(a_gnt_idx, gnt_valid, gnt_o[gnt_idx], clk_i, rst_ni)
   `IDSCP_ASSERT(a_gnt_requested, (gnt_o & ~req_valid_i) == '0, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_no_gnt_busy, busy || !init_done_i, !gnt_valid, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_no_gnt_init, init_busy_q, !init_done_i, clk_i, rst_ni)
