@@ -195,6 +195,34 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 20 -sort_b
   rpt_puts "          via [path_hierarchy $path_end]"
 }
 
+# Failing endpoints grouped by the hierarchy of their worst path's startpoint and endpoint (two
+# instance levels each; the flattened netlist separates levels with "." or "/").
+proc hier_group {name} {
+  set parts [lrange [split $name /.] 0 end-1]
+  if {[llength $parts] < 2} {
+    return "(top)"
+  }
+  return [join [lrange $parts 0 1] .]
+}
+set groups {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count 100000 \
+    -endpoint_path_count 1 -slack_max 0] {
+  set key "[hier_group [get_full_name [get_property $path_end startpoint]]] ->\
+ [hier_group [get_full_name [get_property $path_end endpoint]]]"
+  set slack [get_property $path_end slack]
+  if {[dict exists $groups $key]} {
+    lassign [dict get $groups $key] count worst
+    dict set groups $key [list [expr {$count + 1}] [expr {min($worst, $slack)}]]
+  } else {
+    dict set groups $key [list 1 $slack]
+  }
+}
+rpt_puts "\n==== failing endpoints by startpoint -> endpoint hierarchy (count, worst slack ps)"
+foreach key [lsort [dict keys $groups]] {
+  lassign [dict get $groups $key] count worst
+  rpt_puts [format "%6d %9.2f  %s" $count $worst $key]
+}
+
 foreach {title names} [list "registers not clocked" $unclocked \
     "unconstrained register data pins with register fan-in" $untimed_regs \
     "register data pins driven by constants or untimed inputs only" $untimed_other \
