@@ -384,6 +384,23 @@ mtval.
      - every run from reset with its own AXI profile (latency, back-pressure, interleaving, all
        out of order); retire streams against the model and Spike; DTCM read back through the
        subordinate against the model
+   * - LR.W / SC.W with a trap or a write between them on every compute hart at once, each hart on
+       its own DTCM granules (atomics are supported on the DTCM only): nothing between (success);
+       ECALL, illegal 32-bit and 16-bit encodings, EBREAK, misaligned load, store and LR, load
+       access fault (failure, granule unchanged); a store to the neighbouring word and a load of
+       the granule (success); an SC to another word and the SC after it (failure); a word and a
+       byte store of the hart, a store of the preceding hart, a word and a byte store of the
+       control core to the granule; the hart's software and timer interrupts and a software
+       interrupt raised by the control core; an ECALL, then a software interrupt, on half the harts
+       while every hart holds a reservation (only those fail)
+     - ``top_lrsc`` (server-main, bringup-min)
+     - every SC result and granule value (programs ``lrsc_trap_<n>``, ``lrsc_mt_<n>``) read back
+       through the subordinate against the rules of the TCM, pipeline and D-cache chapters and
+       checked by the program itself; exception and interrupt counts; retire streams against the
+       model (writes of other cores clear the models' reservations) and, for the synchronous
+       traps, against Spike, which drops a reservation on a trap as the specification does (it
+       keeps it across a store of the same hart and takes no interrupt: those cases are compared
+       with the model only); the hart blocks against the model memory
    * - Each test prints cycles, retired instructions and IPC (per hart and overall)
      - all
      - printed
@@ -947,6 +964,35 @@ faults and restarts to the reference model.
 * ``top_intc``: the interrupt agent drives sources, every hart (control core and compute) claims
   and completes its enabled sources; timer and software interrupts on every hart; the WFI wake
   latency is printed per hart.
+* ``top_emu_thresh`` (server-main, bringup-min; firmware ``emu_thresh_cc`` on the control core
+  alone): corrected ITCM events (check-bit flips through the ITCM injection register) count in
+  record bank 0 with only the threshold interrupt enabled in B_CTRL. With B_CE_THRESH = 4, three
+  events raise no flag and no interrupt, the fourth raises mip bit 16; the handler (driver calls)
+  clears the count, or raises the threshold above the count (the next event interrupts again),
+  or turns the enable off; threshold 0 raises nothing, whatever the count (a written 0xFFFF
+  included); from a written 0xFFFD with threshold 0xFFFF the interrupt comes at 0xFFFF, a further
+  event leaves the count at 0xFFFF with the flag set, and enabling the interrupt again raises it
+  at once. The firmware checks counts, SUMMARY and the count each handler entry read and reports
+  them; the bench logs the RAM reads, the events, the register writes, the count and the flag,
+  ``irq_o`` and mip[16] from hierarchical signals and checks them against the latency table of
+  the chapter: event 2 cycles after the RAM read, count in e + 3, flag and ``irq_o`` in e + 4,
+  mip one cycle after ``irq_o``, a count write visible in w + 1, the flag after a count or
+  threshold write in w + 2, ``irq_o`` after a B_CTRL write in w + 1 (printed, "EMU threshold
+  latency"). Result (``make test TESTS=top_emu_thresh``, seed 1): both configurations pass, every
+  measured latency equal to the chapter's figure.
+* ``top_intc_thresh`` (server-main, bringup-min; firmware ``intc_thresh_cc``, compute program
+  ``intc_thresh_cmp`` on hart 1 from external memory): four edge sources of priorities 2, 4, 6
+  and 4 for target 1; the hart asks the bench for edges and uses the driver calls. Sources at or
+  below T_THRESHOLD stay pending with meip low and claims returning 0; a source above it is
+  delivered; lowering the threshold delivers the pending sources one level at a time; raising it
+  masks a pending source (meip falls, claim 0, still pending) until it is lowered again; four
+  sources together are claimed in the handler in priority order (the lowest index on a tie) and
+  the one below the threshold waits for the threshold to drop. The bench checks the sequence of
+  valid claims, that no meip rises in the masked step, every claim response 3 cycles after the
+  claim, and the latencies of the chapter: input to meip 5 cycles, T_THRESHOLD write to meip 3
+  (rise and fall), a claim that leaves no candidate to meip falling 5 (printed, "INTC threshold
+  latency"). Result (``make test TESTS=top_intc_thresh``, seed 1): both configurations pass, every
+  measured latency equal to the chapter's figure.
 * ``top_dbg``: the debug module through the APB agent on every hart: halt and resume while
   running, single step (one instruction per step, against the model), abstract read and write of
   every GPR and a set of CSRs, system bus accesses to the TCMs, register blocks and external

@@ -7,10 +7,17 @@
 `include "top_ctq/idscp_top_ctq_test.sv"
 `include "top_dbg/idscp_top_dbg_test.sv"
 `include "top_emu/idscp_top_emu_test.sv"
+// Probes of the threshold tests (module items of tb_top_tests), then their classes.
+`include "top_emu_thresh/idscp_top_emu_thresh_probes.svh"
+`include "top_emu_thresh/idscp_top_emu_thresh_test.sv"
 `include "top_errors/idscp_top_errors_test.sv"
 `include "top_intc/idscp_top_intc_test.sv"
+`include "top_intc_thresh/idscp_top_intc_thresh_probes.svh"
+`include "top_intc_thresh/idscp_top_intc_thresh_test.sv"
 `include "top_ipc/idscp_top_ipc_test.sv"
 `include "top_ipc4/idscp_top_ipc4_test.sv"
+`include "top_lrsc/idscp_top_lrsc_sb.sv"
+`include "top_lrsc/idscp_top_lrsc_test.sv"
 `include "top_rand_cc/idscp_top_rand_cc_test.sv"
 `include "top_rand_cmp/idscp_top_rand_cmp_test.sv"
 `include "top_rand_mt/idscp_top_rand_mt_test.sv"
@@ -42,6 +49,11 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
       emu_test = t;
       return t;
     end
+    "top_emu_thresh": begin
+      idscp_top_emu_thresh_test t = new(name, env);
+      emu_thresh_test = t;
+      return t;
+    end
     "top_errors": begin
       idscp_top_errors_test t = new(name, env);
       return t;
@@ -51,12 +63,21 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
       intc_test = t;
       return t;
     end
+    "top_intc_thresh": begin
+      idscp_top_intc_thresh_test t = new(name, env);
+      intc_thresh_test = t;
+      return t;
+    end
     "top_ipc": begin
       idscp_top_ipc_test t = new(name, env);
       return t;
     end
     "top_ipc4": begin
       idscp_top_ipc4_test t = new(name, env);
+      return t;
+    end
+    "top_lrsc": begin
+      idscp_top_lrsc_test t = new(name, env);
       return t;
     end
     "top_rand_cc": begin

@@ -207,6 +207,33 @@ $(eval $(call sw_program,cc_intc,CC,link_cc.ld,crt0_cc.S cc_intc.c intc_hart.c,,
 $(eval $(call sw_program,intc_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S intc_cmp.c intc_hart.c,\
   -DCMP_HARTS=0x1E,$(SW_DRV)))
 
+# Threshold tests (top_emu_thresh: control core alone; top_intc_thresh: the control core starts
+# hart 1 on external memory). One source file gives both programs of the interrupt test.
+$(eval $(call sw_program,emu_thresh_cc,CC,link_cc.ld,crt0_cc.S emu_thresh_cc.c,,$(SW_DRV)))
+$(eval $(call sw_program,intc_thresh_cc,CC,link_cc.ld,crt0_cc.S intc_thresh.c,\
+  -DINTC_THRESH_CC,$(SW_DRV)))
+$(eval $(call sw_program,intc_thresh_cmp,CMP,link_cmp_ext.ld,crt0_cmp.S intc_thresh.c,,\
+  $(SW_DRV)))
+
+# LR/SC with traps between them (top_lrsc): firmware lrsc_cc_<n> and compute programs for n = 4
+# (server-main, harts 1..4) and n = 2 (bring-up, harts 1 and 2), code in external memory.
+# lrsc_trap_<n> (synchronous traps) is compared with Spike (one run of n harts; the harts share no
+# written data); lrsc_mt_<n> (stores of other harts and of the control core, interrupts) with the
+# reference model only.
+SW_LRSC := crt0_cmp.S lrsc_cmp.c
+$(eval $(call sw_program,lrsc_cc_4,CC,link_cc.ld,crt0_cc.S lrsc_cc.c,-DCMP_HARTS=0x1E))
+$(eval $(call sw_program,lrsc_cc_2,CC,link_cc.ld,crt0_cc.S lrsc_cc.c,-DCMP_HARTS=0x6))
+$(eval $(call sw_program,lrsc_trap_4,CMP,link_cmp_ext.ld,$(SW_LRSC),\
+  -DCMP_HARTS=0x1E -DLRSC_PART=1,$(SW_DRV)))
+$(eval $(call sw_spike,lrsc_trap_4,$(SPIKE_MEM_EXT),1 2 3 4))
+$(eval $(call sw_program,lrsc_trap_2,CMP,link_cmp_ext.ld,$(SW_LRSC),\
+  -DCMP_HARTS=0x6 -DLRSC_PART=1,$(SW_DRV)))
+$(eval $(call sw_spike,lrsc_trap_2,$(SPIKE_MEM_EXT),1 2))
+$(eval $(call sw_program,lrsc_mt_4,CMP,link_cmp_ext.ld,$(SW_LRSC),\
+  -DCMP_HARTS=0x1E -DLRSC_PART=2,$(SW_DRV)))
+$(eval $(call sw_program,lrsc_mt_2,CMP,link_cmp_ext.ld,$(SW_LRSC),\
+  -DCMP_HARTS=0x6 -DLRSC_PART=2,$(SW_DRV)))
+
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
 include $(SW_SRC)/seu_programs.mk
