@@ -48,6 +48,15 @@ module idscp_cp_cpl
     output logic     [NumHarts-1:0] unpark_o
 );
 
+  localparam int unsigned IdxW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+  // Byte enables of an access at bit 0 (as the X stage builds them): byte 1 is enabled for a
+  // halfword or a word, byte 3 for a word.
+  localparam int unsigned HalfTopByte = 1;
+  localparam int unsigned WordTopByte = 3;
+
+  `IDSCP_STATIC_ASSERT(g_harts_check, (NumHarts >= 1) && (NumHarts <= idscp_cfg_pkg::MaxCmpHarts),
+                       "idscp_cp_cpl: NumHarts must be 1 to MaxCmpHarts")
+
   typedef struct packed {
     addr_t pc;
     word_t insn;
@@ -76,7 +85,6 @@ module idscp_cp_cpl
   logic div_inject;
   logic div_live;
   logic cpl_inject;
-  localparam int unsigned IdxW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
 
   hart_idx_t cpl_hidx;
   logic [IdxW-1:0] cpl_h;
@@ -94,7 +102,8 @@ module idscp_cp_cpl
         park_q[h].rd_we <= w_i.rd_we;
         park_q[h].lsu_op <= w_i.lsu_op;
         park_q[h].amo <= w_i.amo;
-        park_q[h].size <= w_i.mem_be[3] ? 2'd2 : (w_i.mem_be[1] ? 2'd1 : 2'd0);
+        park_q[h].size <= w_i.mem_be[WordTopByte] ? SizeWord :
+                          (w_i.mem_be[HalfTopByte] ? SizeHalf : SizeByte);
         park_q[h].addr <= w_i.mem_addr;
         park_q[h].wdata <= w_i.mem_wdata;
       end

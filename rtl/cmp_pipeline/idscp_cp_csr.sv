@@ -11,6 +11,7 @@
 module idscp_cp_csr
   import idscp_pkg::*;
   import idscp_riscv_pkg::*;
+  import idscp_cp_pkg::*;
 #(
     parameter hart_id_t HartId = hart_id_t'(1)
 ) (
@@ -45,9 +46,16 @@ module idscp_cp_csr
     output logic             wake_o
 );
 
+  // Compute hart ids are 1 .. MaxCmpHarts (0 is the control core).
+  `IDSCP_STATIC_ASSERT(g_hart_id_check,
+                       (HartId != CtrlHartId) && (int'(HartId) <= idscp_cfg_pkg::MaxCmpHarts),
+                       "idscp_cp_csr: HartId must be a compute hart id")
+
   localparam int unsigned NumLocal = 16;
-  localparam word_t MieMask = {{NumLocal{1'b1}}, 4'b0000, 1'b1, 3'b000, 1'b1, 3'b000, 1'b1, 3'b000};
-  localparam logic [6:0] VectorAlignMask = 7'h7C;
+  // Writable mie bits: MSI, MTI, MEI and the local interrupts.
+  localparam word_t MieMask = (word_t'(1) << IRQ_MSI) | (word_t'(1) << IRQ_MTI) |
+                              (word_t'(1) << IRQ_MEI) |
+                              (word_t'({NumLocal{1'b1}}) << IRQ_LOCAL_BASE);
 
   logic mie_bit_q;
   logic mpie_q;
@@ -64,7 +72,13 @@ module idscp_cp_csr
   word_t mstatus;
   word_t pending;
 
-  assign mstatus = {19'd0, 2'b11, 3'b000, mpie_q, 3'b000, mie_bit_q, 3'b000};
+  // mstatus: MIE and MPIE are writable, MPP reads M.
+  always_comb begin
+    mstatus = '0;
+    mstatus[MSTATUS_MIE] = mie_bit_q;
+    mstatus[MSTATUS_MPIE] = mpie_q;
+    mstatus[MSTATUS_MPP_HI:MSTATUS_MPP_LO] = PRIV_M;
+  end
 
   // ------------------------------------------------------------------ read
   always_comb begin
@@ -81,12 +95,12 @@ module idscp_cp_csr
       CSR_MCAUSE: rdata_o = mcause_q;
       CSR_MTVAL: rdata_o = mtval_q;
       CSR_MIP: rdata_o = mip_q;
-      CSR_MCYCLE, CSR_CYCLE: rdata_o = mcycle_q[31:0];
-      CSR_MCYCLEH, CSR_CYCLEH: rdata_o = mcycle_q[63:32];
-      CSR_MINSTRET, CSR_INSTRET: rdata_o = minstret_q[31:0];
-      CSR_MINSTRETH, CSR_INSTRETH: rdata_o = minstret_q[63:32];
-      CSR_TIME: rdata_o = mtime_i[31:0];
-      CSR_TIMEH: rdata_o = mtime_i[63:32];
+      CSR_MCYCLE, CSR_CYCLE: rdata_o = mcycle_q[XLen-1:0];
+      CSR_MCYCLEH, CSR_CYCLEH: rdata_o = mcycle_q[2*XLen-1:XLen];
+      CSR_MINSTRET, CSR_INSTRET: rdata_o = minstret_q[XLen-1:0];
+      CSR_MINSTRETH, CSR_INSTRETH: rdata_o = minstret_q[2*XLen-1:XLen];
+      CSR_TIME: rdata_o = mtime_i[XLen-1:0];
+      CSR_TIMEH: rdata_o = mtime_i[2*XLen-1:XLen];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID: rdata_o = '0;
       CSR_MHARTID: rdata_o = word_t'(HartId);
       default: known_o = 1'b0;
@@ -94,9 +108,13 @@ module idscp_cp_csr
   end
 
   // ------------------------------------------------------------------ interrupts
-  assign mip_d = {
-    irq_i.local_irq, 4'b0000, irq_i.meip, 3'b000, irq_i.mtip, 3'b000, irq_i.msip, 3'b000
-  };
+  always_comb begin
+    mip_d = '0;
+    mip_d[IRQ_MSI] = irq_i.msip;
+    mip_d[IRQ_MTI] = irq_i.mtip;
+    mip_d[IRQ_MEI] = irq_i.meip;
+    mip_d[IRQ_LOCAL_BASE+:NumLocal] = irq_i.local_irq;
+  end
   assign pending = mip_q & mie_q;
   assign wake_o = (pending != '0);
   assign irq_pending_o = mie_bit_q && (pending != '0);
@@ -150,7 +168,7 @@ module idscp_cp_csr
       mpie_q <= mie_bit_q;
       mie_bit_q <= 1'b0;
       mepc_q <= {trap_epc_i[XLen-1:1], 1'b0};
-      mcause_q <= {trap_irq_i, 26'd0, trap_cause_i};
+      mcause_q <= {trap_irq_i, (XLen - 1)'(trap_cause_i)};
       mtval_q <= trap_tval_i;
     end else if (mret_i) begin
       mie_bit_q <= mpie_q;
@@ -164,7 +182,9 @@ module idscp_cp_csr
         CSR_MIE: mie_q <= wdata_i & MieMask;
         // Vectored mode: BASE is aligned to 128 bytes so that BASE + 4 * cause is a bit merge.
         CSR_MTVEC:
-        mtvec_q <= wdata_i[0] ? {wdata_i[XLen-1:7], 7'b0000001} : {wdata_i[XLen-1:2], 2'b00};
+        mtvec_q <= wdata_i[MtvecModeBit] ?
+            {wdata_i[XLen-1:MtvecVecBaseLsb], (MtvecVecBaseLsb - 1)'(0), 1'b1} :
+            {wdata_i[XLen-1:MtvecBaseLsb], MtvecBaseLsb'(0)};
         CSR_MSCRATCH: mscratch_q <= wdata_i;
         CSR_MEPC: mepc_q <= {wdata_i[XLen-1:1], 1'b0};
         CSR_MCAUSE: mcause_q <= wdata_i;
@@ -188,16 +208,16 @@ module idscp_cp_csr
         minstret_q <= minstret_q + 64'd1;
       end
       if (we_i && (waddr_i == CSR_MCYCLE)) begin
-        mcycle_q[31:0] <= wdata_i;
+        mcycle_q[XLen-1:0] <= wdata_i;
       end
       if (we_i && (waddr_i == CSR_MCYCLEH)) begin
-        mcycle_q[63:32] <= wdata_i;
+        mcycle_q[2*XLen-1:XLen] <= wdata_i;
       end
       if (we_i && (waddr_i == CSR_MINSTRET)) begin
-        minstret_q[31:0] <= wdata_i;
+        minstret_q[XLen-1:0] <= wdata_i;
       end
       if (we_i && (waddr_i == CSR_MINSTRETH)) begin
-        minstret_q[63:32] <= wdata_i;
+        minstret_q[2*XLen-1:XLen] <= wdata_i;
       end
     end
   end
@@ -207,7 +227,8 @@ module idscp_cp_csr
 
   `IDSCP_ASSERT(TrapNotMret, !(trap_i && mret_i), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(IrqKnown, irq_pending_o, clk_i, rst_ni)
-  `IDSCP_ASSERT(VectorBaseAligned, mtvec_q[0] |-> ((mtvec_q[6:0] & VectorAlignMask) == '0), clk_i,
+  `IDSCP_ASSERT(VectorBaseAligned,
+                mtvec_q[MtvecModeBit] |-> (mtvec_q[MtvecVecBaseLsb-1:MtvecBaseLsb] == '0), clk_i,
                 rst_ni)
 
 endmodule

@@ -19,13 +19,28 @@ module idscp_cp_decode
     output dec_t        dec_o
 );
 
-  localparam logic [4:0] RegRa = 5'd1;
-  localparam logic [4:0] RegT0 = 5'd5;
+  localparam reg_idx_t RegRa = 5'd1;
+  localparam reg_idx_t RegT0 = 5'd5;
+  // funct7 of the A extension: funct5, then the aq and rl bits.
+  localparam int unsigned AqRlW = 2;
+  // funct7 of OP: bit 5 selects SUB and SRA.
+  localparam int unsigned F7AltBit = 5;
+  // funct3 of loads, stores, OP (M extension) and CSR instructions: bit 2 selects zero
+  // extension (loads), divide (M) or the immediate source (CSR); bits [1:0] the access size,
+  // the multiply or divide function or the CSR operation.
+  localparam int unsigned F3ModBit = 2;
+  localparam int unsigned F3OpW = 2;
+  // CSR address (12 bits): bits [11:10] = 11 mark a read-only CSR.
+  localparam int unsigned CsrAccessLsb = 10;
+  localparam logic [1:0] CsrAccessRo = 2'b11;
+  localparam int unsigned CsrAddrW = 12;
 
+  insn_fields_t insn;
   logic [6:0] opcode;
   logic [2:0] funct3;
   logic [6:0] funct7;
   logic [4:0] funct5;
+  logic [CsrAddrW-1:0] csr_addr;
   reg_idx_t rs1;
   reg_idx_t rs2;
   reg_idx_t rd;
@@ -39,13 +54,17 @@ module idscp_cp_decode
   logic rs1_link;
   logic rd_link;
 
-  assign opcode = insn_i[6:0];
-  assign funct3 = insn_i[14:12];
-  assign funct7 = insn_i[31:25];
-  assign funct5 = insn_i[31:27];
-  assign rs1 = insn_i[19:15];
-  assign rs2 = insn_i[24:20];
-  assign rd = insn_i[11:7];
+  assign insn = insn_i;
+  assign opcode = insn.opcode;
+  assign funct3 = insn.funct3;
+  assign funct7 = insn.funct7;
+  assign funct5 = insn.funct7[$bits(funct7)-1:AqRlW];
+  // The CSR address takes the place of the I-type immediate: {funct7, rs2}.
+  assign csr_addr = {insn.funct7, insn.rs2};
+  assign rs1 = insn.rs1;
+  assign rs2 = insn.rs2;
+  assign rd = insn.rd;
+  // Immediates: the bit positions of the specification's I, S, B, U and J immediate encodings.
   assign imm_i = {{20{insn_i[31]}}, insn_i[31:20]};
   assign imm_s = {{20{insn_i[31]}}, insn_i[31:25], insn_i[11:7]};
   assign imm_b = {{19{insn_i[31]}}, insn_i[31], insn_i[7], insn_i[30:25], insn_i[11:8], 1'b0};
@@ -57,7 +76,7 @@ module idscp_cp_decode
   // CSRs implemented for instruction access; dcsr and dpc are reachable only in debug mode.
   always_comb begin
     csr_known = 1'b0;
-    unique case (insn_i[31:20])
+    unique case (csr_addr)
       CSR_MSTATUS, CSR_MISA, CSR_MIE, CSR_MTVEC, CSR_MSTATUSH, CSR_MSCRATCH, CSR_MEPC,
       CSR_MCAUSE, CSR_MTVAL, CSR_MIP, CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH,
       CSR_CYCLE, CSR_TIME, CSR_INSTRET, CSR_CYCLEH, CSR_TIMEH, CSR_INSTRETH, CSR_MVENDORID,
@@ -67,7 +86,7 @@ module idscp_cp_decode
     endcase
   end
 
-  assign csr_read_only = (insn_i[31:30] == 2'b11);
+  assign csr_read_only = (csr_addr[CsrAddrW-1:CsrAccessLsb] == CsrAccessRo);
 
   always_comb begin
     dec_o = '0;
@@ -84,9 +103,9 @@ module idscp_cp_decode
     dec_o.div_op = DIV_DIV;
     dec_o.csr_op = CSR_OP_WRITE;
     dec_o.cf_kind = CF_NONE;
-    dec_o.csr_addr = insn_i[31:20];
-    dec_o.mem_size = funct3[1:0];
-    dec_o.mem_unsigned = funct3[2];
+    dec_o.csr_addr = csr_addr;
+    dec_o.mem_size = funct3[F3OpW-1:0];
+    dec_o.mem_unsigned = funct3[F3ModBit];
     dec_o.illegal = 1'b0;
     unique case (opcode)
       OPC_LUI: begin
@@ -148,7 +167,7 @@ module idscp_cp_decode
         dec_o.imm = imm_s;
         dec_o.is_mem = 1'b1;
         dec_o.lsu_op = LSU_STORE;
-        dec_o.illegal = (funct3[2] == 1'b1) || (funct3[1:0] == 2'b11);
+        dec_o.illegal = funct3[F3ModBit] || (funct3[F3OpW-1:0] > SizeWord);
       end
       OPC_OP_IMM: begin
         dec_o.rd_we = 1'b1;
@@ -164,11 +183,11 @@ module idscp_cp_decode
           F3_AND: dec_o.alu_op = ALU_AND;
           F3_SLL: begin
             dec_o.alu_op  = ALU_SLL;
-            dec_o.illegal = (funct7 != 7'b0000000);
+            dec_o.illegal = (funct7 != F7Base);
           end
           default: begin
-            dec_o.alu_op  = funct7[5] ? ALU_SRA : ALU_SRL;
-            dec_o.illegal = (funct7 != 7'b0000000) && (funct7 != F7_ALT);
+            dec_o.alu_op  = funct7[F7AltBit] ? ALU_SRA : ALU_SRL;
+            dec_o.illegal = (funct7 != F7Base) && (funct7 != F7_ALT);
           end
         endcase
       end
@@ -177,21 +196,21 @@ module idscp_cp_decode
         dec_o.rs1_en = 1'b1;
         dec_o.rs2_en = 1'b1;
         if (funct7 == F7_MULDIV) begin
-          dec_o.is_mul = !funct3[2];
-          dec_o.is_div = funct3[2];
-          dec_o.mul_op = mul_op_e'(funct3[1:0]);
-          dec_o.div_op = div_op_e'({funct3[1], funct3[0]});
+          dec_o.is_mul = !funct3[F3ModBit];
+          dec_o.is_div = funct3[F3ModBit];
+          dec_o.mul_op = mul_op_e'(funct3[F3OpW-1:0]);
+          dec_o.div_op = div_op_e'(funct3[F3OpW-1:0]);
         end else begin
-          dec_o.illegal = (funct7 != 7'b0000000) &&
+          dec_o.illegal = (funct7 != F7Base) &&
                           !((funct7 == F7_ALT) && ((funct3 == F3_ADD_SUB) ||
                                                    (funct3 == F3_SRL_SRA)));
           unique case (funct3)
-            F3_ADD_SUB: dec_o.alu_op = funct7[5] ? ALU_SUB : ALU_ADD;
+            F3_ADD_SUB: dec_o.alu_op = funct7[F7AltBit] ? ALU_SUB : ALU_ADD;
             F3_SLL: dec_o.alu_op = ALU_SLL;
             F3_SLT: dec_o.alu_op = ALU_SLT;
             F3_SLTU: dec_o.alu_op = ALU_SLTU;
             F3_XOR: dec_o.alu_op = ALU_XOR;
-            F3_SRL_SRA: dec_o.alu_op = funct7[5] ? ALU_SRA : ALU_SRL;
+            F3_SRL_SRA: dec_o.alu_op = funct7[F7AltBit] ? ALU_SRA : ALU_SRL;
             F3_OR: dec_o.alu_op = ALU_OR;
             default: dec_o.alu_op = ALU_AND;
           endcase
@@ -203,7 +222,7 @@ module idscp_cp_decode
         dec_o.rs2_en   = 1'b1;
         dec_o.opb_imm  = 1'b1;  // address is rs1 + 0; rs2 is the store data
         dec_o.is_mem   = 1'b1;
-        dec_o.mem_size = 2'b10;
+        dec_o.mem_size = SizeWord;
         dec_o.lsu_op   = LSU_AMO;
         dec_o.illegal  = (funct3 != F3_LW);
         unique case (funct5)
@@ -229,7 +248,7 @@ module idscp_cp_decode
         // FENCE ignores its fm/pred/succ fields (all orderings are treated as full fences).
         dec_o.is_mem   = 1'b1;
         dec_o.lsu_op   = (funct3 == F3_FENCE_I) ? LSU_FENCE_I : LSU_FENCE;
-        dec_o.mem_size = 2'b10;
+        dec_o.mem_size = SizeWord;
         dec_o.illegal  = (funct3 != F3_FENCE) && (funct3 != F3_FENCE_I);
       end
       OPC_SYSTEM: begin
@@ -244,15 +263,17 @@ module idscp_cp_decode
           dec_o.is_csr = 1'b1;
           dec_o.rd_we = 1'b1;
           dec_o.res_sel = RES_CSR;
-          dec_o.csr_imm = funct3[2];
-          dec_o.rs1_en = !funct3[2];
-          dec_o.csr_op = (funct3[1:0] == 2'b01) ? CSR_OP_WRITE :
-                         (funct3[1:0] == 2'b10) ? CSR_OP_SET : CSR_OP_CLEAR;
+          dec_o.csr_imm = funct3[F3ModBit];
+          dec_o.rs1_en = !funct3[F3ModBit];
+          dec_o.csr_op = (funct3[F3OpW-1:0] == F3_CSRRW[F3OpW-1:0]) ? CSR_OP_WRITE :
+                         (funct3[F3OpW-1:0] == F3_CSRRS[F3OpW-1:0]) ? CSR_OP_SET : CSR_OP_CLEAR;
           // CSRRW always writes; set and clear write only with a non-zero source field.
-          dec_o.csr_we = (funct3[1:0] == 2'b01) || (rs1 != '0);
-          dec_o.imm = {27'd0, rs1};
-          dec_o.illegal = (funct3[1:0] == 2'b00) || !csr_known ||
-                          (csr_read_only && ((funct3[1:0] == 2'b01) || (rs1 != '0)));
+          dec_o.csr_we = (funct3[F3OpW-1:0] == F3_CSRRW[F3OpW-1:0]) || (rs1 != '0);
+          dec_o.imm = word_t'(rs1);
+          // funct3 = 100 is not a CSR instruction.
+          dec_o.illegal = (funct3[F3OpW-1:0] == '0) || !csr_known ||
+                          (csr_read_only &&
+                           ((funct3[F3OpW-1:0] == F3_CSRRW[F3OpW-1:0]) || (rs1 != '0)));
         end
       end
       default: dec_o.illegal = 1'b1;
@@ -289,5 +310,96 @@ module idscp_cp_decode
       dec_o.rd_we = 1'b0;
     end
   end
+
+  // ------------------------------------------------------------------ assertions
+  // From the compute pipeline chapter and the RISC-V specification, for every input value.
+`ifndef SYNTHESIS
+  logic a_any_unit;
+  logic a_any_reg;
+  logic a_system;
+  logic a_jump;
+  logic a_store;
+  logic a_fence;
+  logic a_atomic;
+  logic a_rd_link;
+  logic a_rs1_link;
+
+  assign a_system = dec_o.is_ecall || dec_o.is_ebreak || dec_o.is_mret || dec_o.is_wfi;
+  assign a_jump = dec_o.is_jal || dec_o.is_jalr;
+  assign a_any_unit = dec_o.is_mem || dec_o.is_mul || dec_o.is_div || dec_o.is_csr ||
+                      dec_o.is_branch || a_jump || a_system;
+  assign a_any_reg = dec_o.rd_we || dec_o.rs1_en || dec_o.rs2_en || dec_o.csr_we;
+  assign a_store = dec_o.is_mem && (dec_o.lsu_op == LSU_STORE);
+  assign a_fence = dec_o.is_mem && ((dec_o.lsu_op == LSU_FENCE) || (dec_o.lsu_op == LSU_FENCE_I));
+  assign a_atomic = dec_o.is_mem &&
+                    ((dec_o.lsu_op == LSU_AMO) || (dec_o.lsu_op == LSU_LR) ||
+                     (dec_o.lsu_op == LSU_SC));
+  assign a_rd_link = (dec_o.rd == RegRa) || (dec_o.rd == RegT0);
+  assign a_rs1_link = (dec_o.rs1 == RegRa) || (dec_o.rs1 == RegT0);
+`endif
+
+  // At most one unit: load-store unit, multiplier, divider, CSR access, one control-flow kind,
+  // one system instruction.
+  `IDSCP_ASSERT_FINAL(UnitOneHot0, $onehot0({dec_o.is_mem, dec_o.is_mul, dec_o.is_div,
+                                             dec_o.is_csr, dec_o.is_branch, dec_o.is_jal,
+                                             dec_o.is_jalr, dec_o.is_ecall, dec_o.is_ebreak,
+                                             dec_o.is_mret, dec_o.is_wfi}),
+                      "more than one unit selected")
+  // An illegal instruction (it traps at W) reads and writes nothing and selects no unit.
+  `IDSCP_ASSERT_FINAL(IllegalSelectsNothing,
+                      !dec_o.illegal || !(a_any_unit || a_any_reg || (dec_o.cf_kind != CF_NONE)),
+                      "an illegal instruction uses a register or a unit")
+  `IDSCP_ASSERT_FINAL(RvcIllegalIsIllegal, !rvc_illegal_i || dec_o.illegal,
+                      "an illegal compressed instruction is decoded as legal")
+  // x0 is never a source hazard nor written.
+  `IDSCP_ASSERT_FINAL(NoX0Write, !dec_o.rd_we || (dec_o.rd != '0), "x0 is written")
+  `IDSCP_ASSERT_FINAL(NoX0Read,
+                      (!dec_o.rs1_en || (dec_o.rs1 != '0)) && (!dec_o.rs2_en || (dec_o.rs2 != '0)),
+                      "x0 is a source operand")
+  // Instructions without a destination or without a source register.
+  `IDSCP_ASSERT_FINAL(NoDestination,
+                      !(dec_o.is_branch || a_store || a_fence || a_system) || !dec_o.rd_we,
+                      "a branch, store, fence or system instruction writes a register")
+  `IDSCP_ASSERT_FINAL(NoSourceOfFence, !a_fence || (!dec_o.rs1_en && !dec_o.rs2_en),
+                      "a fence reads a register")
+  `IDSCP_ASSERT_FINAL(NoRs2OfLr, !(dec_o.is_mem && (dec_o.lsu_op == LSU_LR)) || !dec_o.rs2_en,
+                      "LR reads rs2")
+  `IDSCP_ASSERT_FINAL(NoRs1OfCsrImm, !(dec_o.is_csr && dec_o.csr_imm) || !dec_o.rs1_en,
+                      "an immediate CSR instruction reads rs1")
+  // Memory accesses are at most a word; AMO, LR and SC are words.
+  `IDSCP_ASSERT_FINAL(MemSizeLegal, !dec_o.is_mem || (dec_o.mem_size <= SizeWord),
+                      "access wider than a word")
+  `IDSCP_ASSERT_FINAL(AtomicIsWord, !a_atomic || (dec_o.mem_size == SizeWord),
+                      "AMO, LR or SC not a word access")
+  // Writes to read-only CSRs are illegal; dcsr and dpc are reachable only by debug access.
+  `IDSCP_ASSERT_FINAL(
+      NoReadOnlyCsrWrite,
+      !(dec_o.is_csr && dec_o.csr_we) || (dec_o.csr_addr[CsrAddrW-1:CsrAccessLsb] != CsrAccessRo),
+      "a read-only CSR is written")
+  `IDSCP_ASSERT_FINAL(
+      NoDebugCsr, !dec_o.is_csr || ((dec_o.csr_addr != CSR_DCSR) && (dec_o.csr_addr != CSR_DPC)),
+      "dcsr or dpc reached by an instruction")
+  // Control-flow kind: CF_CALL when rd is x1/x5 (JAL, JALR), CF_RET when a JALR has rs1 x1/x5
+  // and rd x0, CF_BRANCH for a branch, CF_NONE for everything else.
+  `IDSCP_ASSERT_FINAL(CfKindOfBranch, dec_o.is_branch == (dec_o.cf_kind == CF_BRANCH),
+                      "control-flow kind of a branch")
+  `IDSCP_ASSERT_FINAL(CfKindOfCall, (dec_o.cf_kind == CF_CALL) == (a_jump && a_rd_link),
+                      "control-flow kind of a call")
+  `IDSCP_ASSERT_FINAL(
+      CfKindOfRet, (dec_o.cf_kind == CF_RET) == (dec_o.is_jalr && (dec_o.rd == '0) && a_rs1_link),
+      "control-flow kind of a return")
+  `IDSCP_ASSERT_FINAL(
+      CfKindOfJump,
+      ((dec_o.cf_kind != CF_JAL) || dec_o.is_jal) && ((dec_o.cf_kind != CF_JALR) || dec_o.is_jalr),
+      "control-flow kind of a jump")
+  `IDSCP_ASSERT_FINAL(CfKindNone, (dec_o.is_branch || a_jump) || (dec_o.cf_kind == CF_NONE),
+                      "control-flow kind of an instruction that is not a branch or jump")
+  // Results: the link address of JAL and JALR, the old CSR value of a CSR instruction.
+  `IDSCP_ASSERT_FINAL(LinkResult, !a_jump || (dec_o.res_sel == RES_LINK),
+                      "a jump does not write its link address")
+  `IDSCP_ASSERT_FINAL(CsrResult, !dec_o.is_csr || (dec_o.res_sel == RES_CSR),
+                      "a CSR instruction does not write the old CSR value")
+  `IDSCP_ASSERT_FINAL(DecodeKnown, $isunknown({insn_i, rvc_illegal_i}) || !$isunknown(dec_o),
+                      "unknown decode of a known instruction")
 
 endmodule

@@ -33,10 +33,15 @@ module idscp_cp_div
     input  logic                     take_i
 );
 
-  localparam int unsigned Iterations = XLen / 2;
+  // One radix-4 digit (two quotient bits) per iteration.
+  localparam int unsigned DigitW = 2;
+  localparam int unsigned Iterations = XLen / DigitW;
   localparam int unsigned CntW = $clog2(Iterations);
-  localparam int unsigned RemW = XLen + 2;
+  localparam int unsigned RemW = XLen + DigitW;
   localparam int unsigned IdxW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+
+  `IDSCP_STATIC_ASSERT(g_harts_check, (NumHarts >= 1) && (NumHarts <= idscp_cfg_pkg::MaxCmpHarts),
+                       "idscp_cp_div: NumHarts must be 1 to MaxCmpHarts")
 
   typedef enum logic [2:0] {
     DIV_IDLE = 3'd0,
@@ -47,28 +52,28 @@ module idscp_cp_div
     DIV_DONE = 3'd5
   } div_state_e;
 
-  div_state_e            state_q;
-  div_state_e            state_d;
-  hart_idx_t             owner_q;
-  logic       [CntW-1:0] cnt_q;
-  logic                  is_signed_q;
-  logic                  is_rem_q;
-  logic                  neg_q_q;  // quotient is negated
-  logic                  neg_r_q;  // remainder is negated
-  logic                  div_zero_q;
-  word_t                 dividend_q;  // shifts left two bits per iteration
-  word_t                 divisor_q;
-  logic       [RemW-1:0] divisor3_q;
-  word_t                 quotient_q;
-  word_t                 remainder_q;
-  word_t                 result_q;
-  logic                  killed;
-  logic       [RemW-1:0] partial;
-  logic       [  RemW:0] trial1;
-  logic       [  RemW:0] trial2;
-  logic       [  RemW:0] trial3;
-  logic       [     1:0] digit;
-  logic       [RemW-1:0] rem_next;
+  div_state_e              state_q;
+  div_state_e              state_d;
+  hart_idx_t               owner_q;
+  logic       [  CntW-1:0] cnt_q;
+  logic                    is_signed_q;
+  logic                    is_rem_q;
+  logic                    neg_q_q;  // quotient is negated
+  logic                    neg_r_q;  // remainder is negated
+  logic                    div_zero_q;
+  word_t                   dividend_q;  // shifts left two bits per iteration
+  word_t                   divisor_q;
+  logic       [  RemW-1:0] divisor3_q;
+  word_t                   quotient_q;
+  word_t                   remainder_q;
+  word_t                   result_q;
+  logic                    killed;
+  logic       [  RemW-1:0] partial;
+  logic       [    RemW:0] trial1;
+  logic       [    RemW:0] trial2;
+  logic       [    RemW:0] trial3;
+  logic       [DigitW-1:0] digit;
+  logic       [  RemW-1:0] rem_next;
 
   assign killed = (state_q != DIV_IDLE) && kill_i[owner_q[IdxW-1:0]];
 
@@ -104,7 +109,7 @@ module idscp_cp_div
   end
 
   // ------------------------------------------------------------------ one radix-4 iteration
-  assign partial = {remainder_q, dividend_q[XLen-1:XLen-2]};
+  assign partial = {remainder_q, dividend_q[XLen-1:XLen-DigitW]};
   assign trial1  = {1'b0, partial} - {3'b000, divisor_q};
   assign trial2  = {1'b0, partial} - {2'b00, divisor_q, 1'b0};
   assign trial3  = {1'b0, partial} - {1'b0, divisor3_q};
@@ -154,8 +159,8 @@ module idscp_cp_div
         divisor3_q <= {2'b00, divisor_q} + {1'b0, divisor_q, 1'b0};
       end
       DIV_ITER: begin
-        dividend_q  <= {dividend_q[XLen-3:0], 2'b00};
-        quotient_q  <= {quotient_q[XLen-3:0], digit};
+        dividend_q  <= {dividend_q[XLen-DigitW-1:0], DigitW'(0)};
+        quotient_q  <= {quotient_q[XLen-DigitW-1:0], digit};
         remainder_q <= rem_next[XLen-1:0];
       end
       DIV_SIGN: begin

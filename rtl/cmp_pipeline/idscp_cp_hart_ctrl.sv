@@ -71,10 +71,16 @@ module idscp_cp_hart_ctrl
     input logic acc_csr_known_i
 );
 
+  // The reset walk writes x1 .. x31.
+  localparam reg_idx_t FirstReg = 5'd1;
   localparam reg_idx_t LastReg = 5'd31;
+  // dcsr fields: xdebugver [31:28], ebreakm [15], cause [8:6], step [2], prv [1:0].
   localparam logic [3:0] DebugVersion = 4'd4;
+  localparam int unsigned DcsrXdebugverLsb = 28;
   localparam int unsigned DcsrEbreakm = 15;
+  localparam int unsigned DcsrCauseLsb = 6;
   localparam int unsigned DcsrStep = 2;
+  localparam int unsigned DcsrPrvLsb = 0;
 
   logic started_q;
   logic walking_q;
@@ -129,21 +135,29 @@ module idscp_cp_hart_ctrl
   assign start_req = rc_ctrl_i.run && !started_q && !walking_q && !restart;
   assign halt_now = !halted_q && drained && !walking_q &&
                     (dbg_req_i.halt_req || (step_q && step_used_q));
-  assign dcsr = {DebugVersion, 12'd0, ebreakm_q, 6'd0, cause_q, 3'd0, dcsr_step_q, 2'b11};
+
+  always_comb begin
+    dcsr = '0;
+    dcsr[DcsrXdebugverLsb+:$bits(DebugVersion)] = DebugVersion;
+    dcsr[DcsrEbreakm] = ebreakm_q;
+    dcsr[DcsrCauseLsb+:$bits(cause_q)] = cause_q;
+    dcsr[DcsrStep] = dcsr_step_q;
+    dcsr[DcsrPrvLsb+:$bits(PRIV_M)] = PRIV_M;
+  end
 
   // ------------------------------------------------------------------ start, restart, walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
       walking_q <= 1'b1;
-      walk_q <= 5'd1;
+      walk_q <= FirstReg;
     end else if (restart) begin
       started_q <= 1'b0;
       walking_q <= 1'b1;
-      walk_q <= 5'd1;
+      walk_q <= FirstReg;
     end else begin
       if (walking_q) begin
-        walk_q <= walk_q + 5'd1;
+        walk_q <= walk_q + 1'b1;
         walking_q <= (walk_q != LastReg);
       end
       if ((start_req || resume_pend_q) && redir_gnt_i) begin
@@ -304,9 +318,10 @@ module idscp_cp_hart_ctrl
   end
 
   assign acc_active_o = acc_q && halted_q;
-  assign acc_addr_o   = acc_addr_q;
-  assign acc_wdata_o  = acc_wdata_q;
-  assign acc_gpr_we_o = acc_q && acc_ok && acc_write_q && !acc_csr_q && (acc_addr_q[4:0] != '0);
+  assign acc_addr_o = acc_addr_q;
+  assign acc_wdata_o = acc_wdata_q;
+  assign acc_gpr_we_o = acc_q && acc_ok && acc_write_q && !acc_csr_q &&
+                        (acc_addr_q[RegIdxW-1:0] != '0);
   assign acc_csr_we_o = acc_q && acc_ok && acc_write_q && acc_csr_q && !acc_is_dcsr && !acc_is_dpc;
 
   always_comb begin

@@ -54,6 +54,9 @@ module idscp_cp_issue
 
   localparam int unsigned IdxW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
 
+  `IDSCP_STATIC_ASSERT(g_harts_check, (NumHarts >= 1) && (NumHarts <= idscp_cfg_pkg::MaxCmpHarts),
+                       "idscp_cp_issue: NumHarts must be 1 to MaxCmpHarts")
+
   word_t [NumHarts-1:0] expanded;
   logic [NumHarts-1:0] rvc_illegal;
   dec_t [NumHarts-1:0] dec;
@@ -86,6 +89,14 @@ module idscp_cp_issue
 
     assign rs1_addr_o[h] = dec[h].rs1;
     assign rs2_addr_o[h] = dec[h].rs2;
+
+    // A valid head decodes to known fields, and every RV32C instruction that the expander
+    // accepts expands to a legal base instruction (RISC-V specification, RV32C chapter).
+    `IDSCP_ASSERT(HeadDecKnown, insn_valid_i[h] |-> !$isunknown({rvc_illegal[h], dec[h]}), clk_i,
+                  rst_ni)
+    `IDSCP_ASSERT(RvcExpandsLegal,
+                  (insn_valid_i[h] && insn_i[h].compressed && !rvc_illegal[h]) |-> !dec[h].illegal,
+                  clk_i, rst_ni)
   end
 
   // ------------------------------------------------------------------ hazards (same hart only)

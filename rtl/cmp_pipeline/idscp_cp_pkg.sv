@@ -8,7 +8,33 @@ package idscp_cp_pkg;
 
   localparam int unsigned HartIdxW = $clog2(idscp_cfg_pkg::MaxCmpHarts);
   typedef logic [HartIdxW-1:0] hart_idx_t;
-  typedef logic [4:0] reg_idx_t;
+  localparam int unsigned RegIdxW = 5;
+  typedef logic [RegIdxW-1:0] reg_idx_t;
+
+  // Fields of a 32-bit instruction: the R-type layout of the RISC-V unprivileged specification.
+  typedef struct packed {
+    logic [6:0] funct7;
+    reg_idx_t   rs2;
+    reg_idx_t   rs1;
+    logic [2:0] funct3;
+    reg_idx_t   rd;
+    logic [6:0] opcode;
+  } insn_fields_t;
+
+  // funct7 of ADD, SLL, SRL, XOR, OR and AND (and their immediate forms).
+  localparam logic [6:0] F7Base = 7'b0000000;
+
+  // mtvec: bit 0 selects vectored mode; BASE is bits [XLen-1:2] in direct mode and bits
+  // [XLen-1:7] in vectored mode, so that BASE + 4 * cause (5-bit cause) is a bit merge.
+  localparam int unsigned MtvecModeBit = 0;
+  localparam int unsigned MtvecBaseLsb = 2;
+  localparam int unsigned MtvecVecBaseLsb = 7;
+
+  // Access size of a memory instruction (log2 of the bytes, as lsu_req_t.size); 3 is not an
+  // RV32 access size.
+  localparam logic [1:0] SizeByte = 2'd0;
+  localparam logic [1:0] SizeHalf = 2'd1;
+  localparam logic [1:0] SizeWord = 2'd2;
 
   typedef enum logic [3:0] {
     ALU_ADD  = 4'd0,

@@ -103,6 +103,7 @@ module idscp_cp_top
   logic [N-1:0] rf_we;
   reg_idx_t [N-1:0] rf_waddr;
   word_t [N-1:0] rf_wdata;
+  logic [N-1:0] inj_done_d;
   logic [N-1:0] inj_done_q;
   logic [XLen:0] rf_flip[N];
   logic [N-1:0] can_issue;
@@ -177,14 +178,21 @@ module idscp_cp_top
   logic w_done;
   addr_t w_next_pc;
   logic w_div_commit;
-  retire_t w_retire;
+  retire_t retire_d;
   retire_t retire_q;
+  logic retire_amo_d;
   logic retire_amo_q;
   amo_op_e retire_amo_op_q;
-  err_event_t w_err;
+  err_event_t err_d;
+  err_event_t err_q;
   fe_redirect_t redirect_x_d;
+  fe_redirect_t redirect_x_q;
   fe_redirect_t redirect_w_d;
+  fe_redirect_t redirect_w_q;
   fe_update_t update_d;
+  fe_update_t update_q;
+  logic [N-1:0] resv_clear_d;
+  logic [N-1:0] resv_clear_q;
 
   // ------------------------------------------------------------------ flush and kill
   always_comb begin
@@ -216,8 +224,8 @@ module idscp_cp_top
   always_comb begin
     issue_ok = can_issue;
     for (int unsigned h = 0; h < N; h++) begin
-      if ((redirect_x_o.valid && (redirect_x_o.hart == hart_id_t'(h + 1))) ||
-          (redirect_w_o.valid && (redirect_w_o.hart == hart_id_t'(h + 1)))) begin
+      if ((redirect_x_q.valid && (redirect_x_q.hart == hart_id_t'(h + 1))) ||
+          (redirect_w_q.valid && (redirect_w_q.hart == hart_id_t'(h + 1)))) begin
         issue_ok[h] = 1'b0;
       end
     end
@@ -378,8 +386,8 @@ module idscp_cp_top
       .done_o            (w_done),
       .next_pc_o         (w_next_pc),
       .div_commit_o      (w_div_commit),
-      .retire_o          (w_retire),
-      .err_o             (w_err)
+      .retire_o          (retire_d),
+      .err_o             (err_d)
   );
 
   idscp_cp_cpl #(
@@ -440,6 +448,16 @@ module idscp_cp_top
     update_d.valid = x_update.valid && !hart_kill[x_h];
   end
 
+  // The retire record of an AMO is completed after its flops (below).
+  assign retire_amo_d = retire_d.mem_valid && (w_q.lsu_op == LSU_AMO);
+
+  // A trap (exception or interrupt) of hart h clears its LR reservation.
+  always_comb begin
+    for (int unsigned h = 0; h < N; h++) begin
+      resv_clear_d[h] = w_trap && (w_h == IdxW'(h));
+    end
+  end
+
   // ------------------------------------------------------------------ registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,34 +466,37 @@ module idscp_cp_top
       m_wait_q <= 1'b0;
       w_valid_q <= 1'b0;
       w_wait_q <= 1'b0;
-      redirect_x_o <= '0;
-      redirect_w_o <= '0;
-      update_o <= '0;
+      redirect_x_q <= '0;
+      redirect_w_q <= '0;
+      update_q <= '0;
       retire_q <= '0;
       retire_amo_q <= 1'b0;
-      err_o <= '0;
-      resv_clear_o <= '0;
+      err_q <= '0;
+      resv_clear_q <= '0;
     end else begin
       x_valid_q <= x_d.valid;
       m_valid_q <= m_d.valid;
       m_wait_q <= m_d.lsu_wait;
       w_valid_q <= w_d.valid;
       w_wait_q <= w_d.lsu_wait;
-      redirect_x_o <= redirect_x_d;
-      redirect_w_o <= redirect_w_d;
-      update_o <= update_d;
-      retire_q <= w_retire;
-      retire_amo_q <= w_retire.mem_valid && (w_q.lsu_op == LSU_AMO);
-      err_o <= w_err;
-      // A trap (exception or interrupt) of hart h clears its LR reservation.
-      for (int unsigned h = 0; h < N; h++) begin
-        resv_clear_o[h] <= w_trap && (w_h == IdxW'(h));
-      end
+      redirect_x_q <= redirect_x_d;
+      redirect_w_q <= redirect_w_d;
+      update_q <= update_d;
+      retire_q <= retire_d;
+      retire_amo_q <= retire_amo_d;
+      err_q <= err_d;
+      resv_clear_q <= resv_clear_d;
     end
   end
 
+  assign redirect_x_o = redirect_x_q;
+  assign redirect_w_o = redirect_w_q;
+  assign update_o = update_q;
+  assign err_o = err_q;
+  assign resv_clear_o = resv_clear_q;
+
   always_ff @(posedge clk_i) begin
-    if (w_retire.valid) begin
+    if (retire_d.valid) begin
       retire_amo_op_q <= w_q.amo;
     end
   end
@@ -529,7 +550,7 @@ module idscp_cp_top
     logic [11:0] csr_raddr;
 
     assign w_here = (w_q.hidx == hart_idx_t'(h));
-    assign rf_raddr_a[h] = acc_active[h] ? acc_addr[h][4:0] : rs1_addr[h];
+    assign rf_raddr_a[h] = acc_active[h] ? acc_addr[h][RegIdxW-1:0] : rs1_addr[h];
 
     // Write port: reset walk, then W, then the debug access port (never at the same time).
     always_comb begin
@@ -545,7 +566,7 @@ module idscp_cp_top
         rf_wdata[h] = w_rf_wdata;
       end else if (acc_gpr_we[h]) begin
         rf_we[h] = 1'b1;
-        rf_waddr[h] = acc_addr[h][4:0];
+        rf_waddr[h] = acc_addr[h][RegIdxW-1:0];
         rf_wdata[h] = acc_wdata[h];
       end
     end
@@ -564,11 +585,13 @@ module idscp_cp_top
       end
     end
 
+    assign inj_done_d[h] = rf_inj_i[h].armed && !inj_done_q[h] && rf_we[h];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         inj_done_q[h] <= 1'b0;
       end else begin
-        inj_done_q[h] <= rf_inj_i[h].armed && !inj_done_q[h] && rf_we[h];
+        inj_done_q[h] <= inj_done_d[h];
       end
     end
     assign rf_inj_done_o[h] = inj_done_q[h];

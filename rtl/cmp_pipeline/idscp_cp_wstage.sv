@@ -64,6 +64,12 @@ module idscp_cp_wstage
     output err_event_t        err_o
 );
 
+  `IDSCP_STATIC_ASSERT(g_vector_check, MtvecVecBaseLsb == MtvecBaseLsb + $bits(irq_cause_i),
+                       "idscp_cp_wstage: the vectored mtvec base does not leave room for the cause")
+
+  // Result of a store-conditional: 0 success, 1 failure.
+  localparam int unsigned ScFailBit = 0;
+
   logic live;
   logic hold;
   logic act;
@@ -115,8 +121,9 @@ module idscp_cp_wstage
   assign trap_irq_o = take_irq;
   assign trap_cause_o = take_irq ? irq_cause_i : 5'(exc_cause);
   assign trap_tval_o = take_irq ? '0 : exc_tval;
-  assign trap_target = (take_irq && mtvec_i[0]) ? {mtvec_i[XLen-1:7], irq_cause_i, 2'b00} :
-                       {mtvec_i[XLen-1:2], 2'b00};
+  assign trap_target = (take_irq && mtvec_i[MtvecModeBit]) ?
+      {mtvec_i[XLen-1:MtvecVecBaseLsb], irq_cause_i, MtvecBaseLsb'(0)} :
+      {mtvec_i[XLen-1:MtvecBaseLsb], MtvecBaseLsb'(0)};
 
   // ------------------------------------------------------------------ commit effects
   assign rf_we_o = retire && w_i.rd_we;
@@ -157,13 +164,13 @@ module idscp_cp_wstage
     retire_o.rd = w_i.rd;
     retire_o.rd_wdata = rf_wdata_o;
     // A store-conditional that fails (rd = 1) performs no memory access.
-    retire_o.mem_valid = retire && w_i.is_mem && !((w_i.lsu_op == LSU_SC) && rf_wdata_o[0]);
+    retire_o.mem_valid = retire && w_i.is_mem && !((w_i.lsu_op == LSU_SC) && rf_wdata_o[ScFailBit]);
     retire_o.mem_write = (w_i.lsu_op != LSU_LOAD) && (w_i.lsu_op != LSU_LR);
     retire_o.mem_addr = w_i.mem_addr;
     retire_o.mem_wdata = w_i.mem_wdata;
     retire_o.mem_be = w_i.mem_be;
     retire_o.trap = trap_o;
-    retire_o.cause = {take_irq, 26'd0, trap_cause_o};
+    retire_o.cause = {take_irq, (XLen - 1)'(trap_cause_o)};
   end
 
   always_comb begin

@@ -45,9 +45,13 @@ module idscp_cp_xstage
     output ex_t                            m_o
 );
 
-  localparam logic [1:0] SizeByte = 2'd0;
-  localparam logic [1:0] SizeHalf = 2'd1;
-  localparam logic [1:0] SizeWord = 2'd2;
+  // Shift amount: the low bits of operand B. Alignment: a halfword needs address bit 0 clear, a
+  // word bits [1:0]. Instruction lengths in bytes.
+  localparam int unsigned ShamtW = $clog2(XLen);
+  localparam int unsigned HalfAlignBits = 1;
+  localparam int unsigned WordAlignBits = 2;
+  localparam addr_t InsnBytes16 = 32'd2;
+  localparam addr_t InsnBytes32 = 32'd4;
 
   logic live;
   word_t rs1;
@@ -126,20 +130,21 @@ module idscp_cp_xstage
 
   always_comb begin
     unique case (x_i.dec.alu_op)
-      ALU_SLL:  alu_res = op_a << op_b[4:0];
-      ALU_SRL:  alu_res = op_a >> op_b[4:0];
-      ALU_SRA:  alu_res = word_t'($signed(op_a) >>> op_b[4:0]);
-      ALU_SLT:  alu_res = {31'd0, (op_a[XLen-1] != op_b[XLen-1]) ? op_a[XLen-1] : sum[XLen-1]};
-      ALU_SLTU: alu_res = {31'd0, !sum[XLen]};
-      ALU_XOR:  alu_res = op_a ^ op_b;
-      ALU_OR:   alu_res = op_a | op_b;
-      ALU_AND:  alu_res = op_a & op_b;
-      default:  alu_res = sum[XLen-1:0];
+      ALU_SLL: alu_res = op_a << op_b[ShamtW-1:0];
+      ALU_SRL: alu_res = op_a >> op_b[ShamtW-1:0];
+      ALU_SRA: alu_res = word_t'($signed(op_a) >>> op_b[ShamtW-1:0]);
+      ALU_SLT:
+      alu_res = {{(XLen - 1) {1'b0}}, (op_a[XLen-1] != op_b[XLen-1]) ? op_a[XLen-1] : sum[XLen-1]};
+      ALU_SLTU: alu_res = {{(XLen - 1) {1'b0}}, !sum[XLen]};
+      ALU_XOR: alu_res = op_a ^ op_b;
+      ALU_OR: alu_res = op_a | op_b;
+      ALU_AND: alu_res = op_a & op_b;
+      default: alu_res = sum[XLen-1:0];
     endcase
   end
 
   // ------------------------------------------------------------------ control flow
-  assign pc_next = x_i.pc + (x_i.compressed ? 32'd2 : 32'd4);
+  assign pc_next = x_i.pc + (x_i.compressed ? InsnBytes16 : InsnBytes32);
   assign br_target = x_i.pc + x_i.dec.imm;
   assign br_eq = (rs1 == rs2);
   assign br_lt = $signed(rs1) < $signed(rs2);
@@ -166,8 +171,8 @@ module idscp_cp_xstage
   always_comb begin
     unique case (x_i.dec.mem_size)
       SizeByte: misaligned = 1'b0;
-      SizeHalf: misaligned = sum[0];
-      default:  misaligned = (sum[1:0] != 2'b00);
+      SizeHalf: misaligned = (sum[HalfAlignBits-1:0] != '0);
+      default:  misaligned = (sum[WordAlignBits-1:0] != '0);
     endcase
     if ((x_i.dec.lsu_op == LSU_FENCE) || (x_i.dec.lsu_op == LSU_FENCE_I)) begin
       misaligned = 1'b0;

@@ -3,6 +3,12 @@
 // rising edge of the given clock and disabled while the active-low reset is asserted. Under
 // SYNTHESIS (synthesis and the elaboration checks) the run-time macros expand to nothing; the
 // elaboration check IDSCP_STATIC_ASSERT stays in every flow.
+// A combinational module without a clock states its invariants with IDSCP_ASSERT_FINAL(name,
+// cond, msg), used in the module body: a deferred immediate assertion (assert final) in an
+// always_comb of its own, failing with the message msg (a string literal). The language defers
+// it to the end of the time step, after the values have settled; Verilator evaluates it as an
+// immediate assertion each time the block runs, after the logic that drives its operands. There
+// is no reset or valid to qualify it: cond must hold for every input value.
 `ifndef IDSCP_ASSERT_SVH
 `define IDSCP_ASSERT_SVH
 
@@ -45,6 +51,13 @@
 `define IDSCP_ASSERT_IMPLY(name, ante, cons, clk, rst_n) \
   `IDSCP_ASSERT(name, (ante) |-> (cons), clk, rst_n)
 
+// Deferred immediate check of a combinational module (no clock, no reset).
+`define IDSCP_ASSERT_FINAL(name, cond, msg) \
+  always_comb begin \
+    name : assert final (cond) \
+    else $error("assertion %m failed: %s", msg); \
+  end
+
 `else
 
 `define IDSCP_ASSERT(name, prop, clk, rst_n)
@@ -55,6 +68,7 @@
 `define IDSCP_ASSERT_ONEHOT(name, sig, clk, rst_n)
 `define IDSCP_ASSERT_HANDSHAKE(name, valid, ready, payload, clk, rst_n)
 `define IDSCP_ASSERT_IMPLY(name, ante, cons, clk, rst_n)
+`define IDSCP_ASSERT_FINAL(name, cond, msg)
 
 `endif
 

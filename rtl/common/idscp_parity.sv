@@ -16,13 +16,8 @@ module idscp_parity #(
 
   assign parity_o = ^data_i;
 
-`ifndef SYNTHESIS
   // The parity bit makes the number of ones even (checked by counting, not by XOR).
-  always_comb begin
-    EvenOnes :
-    assert final ($isunknown(data_i) || (($countones({data_i, parity_o}) & 1) == 0))
-    else $error("assertion %m failed");
-  end
-`endif
+  `IDSCP_ASSERT_FINAL(EvenOnes, $isunknown(data_i) || (($countones({data_i, parity_o}) & 1) == 0),
+                      "data and parity bit have an odd number of ones")
 
 endmodule

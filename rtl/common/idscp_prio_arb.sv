@@ -28,18 +28,9 @@ module idscp_prio_arb #(
     end
   end
 
-`ifndef SYNTHESIS
-  always_comb begin
-    GntOneHot0 :
-    assert final ($onehot0(gnt_o))
-    else $error("assertion %m failed");
-    GntOnlyRequested :
-    assert final ((gnt_o & ~req_i) == '0)
-    else $error("assertion %m failed");
-    GntWhenRequested :
-    assert final ((req_i == '0) || (gnt_o == (req_i & ~(req_i - 1'b1))))
-    else $error("assertion %m failed");
-  end
-`endif
+  `IDSCP_ASSERT_FINAL(GntOneHot0, $onehot0(gnt_o), "more than one grant")
+  `IDSCP_ASSERT_FINAL(GntOnlyRequested, (gnt_o & ~req_i) == '0, "grant without a request")
+  `IDSCP_ASSERT_FINAL(GntWhenRequested, (req_i == '0) || (gnt_o == (req_i & ~(req_i - 1'b1))),
+                      "the grant is not the lowest-index request")
 
 endmodule

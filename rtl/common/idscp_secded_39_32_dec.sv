@@ -51,18 +51,11 @@ module idscp_secded_39_32_dec (
   assign single_err_o  = (flip != '0) || check_bit_err;
   assign double_err_o  = (syndrome_o != '0) && !single_err_o;
 
-`ifndef SYNTHESIS
-  always_comb begin
-    AtMostOneFlip :
-    assert final ($onehot0(flip))
-    else $error("assertion %m failed");
-    FlagsExclusive :
-    assert final (!(single_err_o && double_err_o))
-    else $error("assertion %m failed");
-    NoErrorNoFlag :
-    assert final ((syndrome_o != '0) || (!single_err_o && !double_err_o && data_o == data_in))
-    else $error("assertion %m failed");
-  end
-`endif
+  `IDSCP_ASSERT_FINAL(AtMostOneFlip, $onehot0(flip), "more than one data bit corrected")
+  `IDSCP_ASSERT_FINAL(FlagsExclusive, !(single_err_o && double_err_o),
+                      "single and double error flagged together")
+  `IDSCP_ASSERT_FINAL(NoErrorNoFlag,
+                      (syndrome_o != '0) || (!single_err_o && !double_err_o && data_o == data_in),
+                      "zero syndrome with an error flag or changed data")
 
 endmodule

@@ -26,16 +26,10 @@ module idscp_secded_39_32_enc (
 
   assign code_o = {check, data_i};
 
-`ifndef SYNTHESIS
   // A codeword has a zero syndrome: every check bit equals the parity of its covered data bits.
-  always_comb begin
-    DataPassesThrough :
-    assert final (code_o[DataWidth-1:0] == data_i)
-    else $error("assertion %m failed");
-    CheckBitsKnown :
-    assert final ($isunknown(data_i) || !$isunknown(code_o))
-    else $error("assertion %m failed");
-  end
-`endif
+  `IDSCP_ASSERT_FINAL(DataPassesThrough, code_o[DataWidth-1:0] == data_i,
+                      "the codeword's data bits differ from the data")
+  `IDSCP_ASSERT_FINAL(CheckBitsKnown, $isunknown(data_i) || !$isunknown(code_o),
+                      "unknown codeword from known data")
 
 endmodule

@@ -21,18 +21,13 @@ module idscp_tmr_vote #(
   assign q_o   = (a_i & b_i) | (a_i & c_i) | (b_i & c_i);
   assign err_o = |((a_i ^ b_i) | (a_i ^ c_i));
 
-`ifndef SYNTHESIS
   // No output bit may differ from two of the three copies, and the flag is raised exactly when
   // the copies are not all equal.
-  always_comb begin
-    VoteIsMajority :
-    assert final (((q_o ^ a_i) & (q_o ^ b_i)) == '0 && ((q_o ^ a_i) & (q_o ^ c_i)) == '0 &&
-                  ((q_o ^ b_i) & (q_o ^ c_i)) == '0)
-    else $error("assertion %m failed");
-    ErrFlagsDisagreement :
-    assert final (err_o == !((a_i == b_i) && (b_i == c_i)))
-    else $error("assertion %m failed");
-  end
-`endif
+  `IDSCP_ASSERT_FINAL(
+      VoteIsMajority,
+      (((q_o ^ a_i) & ((q_o ^ b_i) | (q_o ^ c_i))) | ((q_o ^ b_i) & (q_o ^ c_i))) == '0,
+      "an output bit differs from two of the three copies")
+  `IDSCP_ASSERT_FINAL(ErrFlagsDisagreement, err_o == !((a_i == b_i) && (b_i == c_i)),
+                      "the error flag does not match the disagreement of the copies")
 
 endmodule

@@ -57,17 +57,12 @@ module idscp_intc_max_tree #(
     return found;
   endfunction
 
-  // The winner has the highest priority, and it is one of the leaves.
-  always_comb begin
-    for (int unsigned i = 0; i < Leaves; i++) begin
-      WinnerHighest :
-      assert final (prio_i[i] <= prio_o)
-      else $error("assertion %m failed");
-    end
-    WinnerIsLeaf :
-    assert final (is_leaf(prio_o, idx_o))
-    else $error("assertion %m failed");
-  end
 `endif
+
+  // The winner has the highest priority, and it is one of the leaves.
+  for (genvar i = 0; i < Leaves; i++) begin : g_winner_highest
+    `IDSCP_ASSERT_FINAL(WinnerHighest, prio_i[i] <= prio_o, "a leaf has a higher priority")
+  end
+  `IDSCP_ASSERT_FINAL(WinnerIsLeaf, is_leaf(prio_o, idx_o), "the winner is not one of the leaves")
 
 endmodule

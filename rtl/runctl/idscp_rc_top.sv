@@ -36,9 +36,34 @@ module idscp_rc_top #(
   import idscp_regmap_pkg::*;
 
   localparam int unsigned NumHarts = Cfg.num_cmp_harts;
-  localparam int unsigned HartBits = 8;  // register fields are sized for 7 harts
+  // Hart fields of RUN, RESTART and EVENT: one bit per hart id (bit 0, the control core, reads
+  // as 0), sized for the largest configuration so that the register layout does not change.
+  localparam int unsigned HartBits = idscp_cfg_pkg::MaxCmpHarts + 1;
+  // Reset value of QUIESCE_TIMEOUT in cycles, set by the register map of the specification
+  // (doc/registers.rst, run controller).
+  localparam word_t QuiesceTimeoutReset = 32'h0000_0400;
+  // Register layout of the specification (doc/registers.rst, run controller): addr[1:0] select
+  // a byte of the word; RESTART_PC and STATUS have one word per hart id; the hart bits of RUN,
+  // RESTART and the done bits of EVENT are byte 0, the timeout bits of EVENT byte 1 (bit 8 + h).
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned StrbW = XLen / ByteW;
+  localparam int unsigned WordOffsetLsb = $clog2(StrbW);
+  localparam int unsigned SlotBytes = StrbW;
+  localparam int unsigned HartByte = 0;
+  localparam int unsigned TimeoutByte = 1;
+  localparam int unsigned HartFieldLsb = HartByte * ByteW;
+  localparam int unsigned EventTimeoutLsb = TimeoutByte * ByteW;
+  // STATUS[h] bits: the hart's rc_status_i and the restart sequence of the hart.
+  localparam int unsigned StatusRunning = 0;
+  localparam int unsigned StatusSleeping = 1;
+  localparam int unsigned StatusParked = 2;
+  localparam int unsigned StatusQuiesced = 3;
+  localparam int unsigned StatusHalted = 4;
+  localparam int unsigned StatusRestarting = 5;
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
+  `IDSCP_STATIC_ASSERT(gen_hart_bits_check, (NumHarts + 1 <= HartBits) && (HartBits <= ByteW),
+                       "the hart ids do not fit the one-byte hart fields")
 
   typedef enum logic [1:0] {
     ST_IDLE    = 2'd0,
@@ -47,21 +72,29 @@ module idscp_rc_top #(
   } rc_state_e;
 
   // ------------------------------- registers -----------------------------------------------
-  logic [HartBits-1:0] run_d, run_q;
-  logic [HartBits-1:0] event_done_d, event_done_q;
-  logic [HartBits-1:0] event_timeout_d, event_timeout_q;
+  logic [HartBits-1:0] run_d;
+  logic [HartBits-1:0] run_q;
+  logic [HartBits-1:0] event_done_d;
+  logic [HartBits-1:0] event_done_q;
+  logic [HartBits-1:0] event_timeout_d;
+  logic [HartBits-1:0] event_timeout_q;
   logic [NumHarts-1:0] timed_out_q;
-  word_t quiesce_timeout_d, quiesce_timeout_q;
+  word_t quiesce_timeout_d;
+  word_t quiesce_timeout_q;
   addr_t [NumHarts-1:0] restart_pc_q;
-  logic  [NumHarts-1:0] restart_pc_en;
-  rc_state_e [NumHarts-1:0] state_d, state_q;
-  word_t [NumHarts-1:0] wait_cnt_d, wait_cnt_q;
-  epoch_t [NumHarts-1:0] epoch_d, epoch_q;
+  logic [NumHarts-1:0] restart_pc_en;
+  rc_state_e [NumHarts-1:0] state_d;
+  rc_state_e [NumHarts-1:0] state_q;
+  word_t [NumHarts-1:0] wait_cnt_d;
+  word_t [NumHarts-1:0] wait_cnt_q;
+  epoch_t [NumHarts-1:0] epoch_d;
+  epoch_t [NumHarts-1:0] epoch_q;
   logic rsp_valid_q;
-  rb_rsp_t rsp_d, rsp_q;
+  rb_rsp_t rsp_d;
+  rb_rsp_t rsp_q;
 
   // ------------------------------- register access decode ----------------------------------
-  logic [11:0] reg_offset;
+  logic [RegBlockBits-1:0] reg_offset;
   logic wr_en;
   logic rd_en;
   word_t wdata_masked_run;
@@ -71,20 +104,20 @@ module idscp_rc_top #(
 
   assign rb_req_ready_o = 1'b1;
   // Word offset: addr[1:0] of a byte or halfword access only positions the strobes.
-  assign reg_offset = {rb_req_i.addr[RegBlockBits-1:2], 2'b00};
+  assign reg_offset = {rb_req_i.addr[RegBlockBits-1:WordOffsetLsb], WordOffsetLsb'(0)};
   assign wr_en = rb_req_valid_i && rb_req_i.write;
   assign rd_en = rb_req_valid_i && !rb_req_i.write;
 
   // Byte strobes applied to a register's old value.
-  function automatic word_t apply_strb(word_t old_value, word_t new_value, logic [3:0] strb);
+  function automatic word_t apply_strb(word_t old_value, word_t new_value, logic [StrbW-1:0] strb);
     word_t result;
-    for (int b = 0; b < 4; b++) begin
-      result[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    for (int b = 0; b < StrbW; b++) begin
+      result[ByteW*b+:ByteW] = strb[b] ? new_value[ByteW*b+:ByteW] : old_value[ByteW*b+:ByteW];
     end
     return result;
   endfunction
 
-  assign wdata_masked_run = apply_strb({24'h0, run_q}, rb_req_i.wdata, rb_req_i.strb);
+  assign wdata_masked_run = apply_strb(word_t'(run_q), rb_req_i.wdata, rb_req_i.strb);
 
   // Requester identity is not used: the fabric admits only permitted masters to this block.
   logic unused_req_fields;
@@ -92,24 +125,24 @@ module idscp_rc_top #(
     rb_req_i.master,
     rb_req_i.hart,
     rb_req_i.addr[AddrW-1:RegBlockBits],
-    rb_req_i.addr[1:0],
-    wdata_masked_run[31:HartBits]
+    rb_req_i.addr[WordOffsetLsb-1:0],
+    wdata_masked_run[XLen-1:HartBits]
   };
 
   // RESTART is a W1S register: its hart bits are written only with strobe 0.
   always_comb begin : p_restart_cmd
     restart_cmd = '0;
-    if (wr_en && reg_offset == RC_RESTART && rb_req_i.strb[0]) begin
-      restart_cmd = rb_req_i.wdata[HartBits-1:0];
+    if (wr_en && reg_offset == RC_RESTART && rb_req_i.strb[HartByte]) begin
+      restart_cmd = rb_req_i.wdata[HartFieldLsb+:HartBits];
     end
   end
 
   always_comb begin : p_run
     run_d = run_q;
     if (wr_en && reg_offset == RC_RUN) begin
-      run_d = wdata_masked_run[HartBits-1:0];
+      run_d = wdata_masked_run[HartFieldLsb+:HartBits];
     end
-    run_d[0] = 1'b0;  // hart 0 is the control core
+    run_d[CtrlHartId] = 1'b0;
     for (int h = NumHarts + 1; h < HartBits; h++) begin
       run_d[h] = 1'b0;
     end
@@ -125,7 +158,8 @@ module idscp_rc_top #(
   // ------------------------------- per-hart restart sequence -------------------------------
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned HartId = h + 1;
-    localparam logic [11:0] PcOffset = RC_RESTART_PC + 12'(4 * HartId);
+    localparam logic [RegBlockBits-1:0] PcOffset = RC_RESTART_PC
+        + RegBlockBits'(SlotBytes * HartId);
     word_t restart_pc_d;
 
     assign restart_pc_en[h] = wr_en && reg_offset == PcOffset;
@@ -215,11 +249,11 @@ module idscp_rc_top #(
     event_done_d = event_done_q;
     event_timeout_d = event_timeout_q;
     if (wr_en && reg_offset == RC_EVENT) begin
-      if (rb_req_i.strb[0]) begin
-        event_done_d = event_done_q & ~rb_req_i.wdata[0+:HartBits];
+      if (rb_req_i.strb[HartByte]) begin
+        event_done_d = event_done_q & ~rb_req_i.wdata[HartFieldLsb+:HartBits];
       end
-      if (rb_req_i.strb[1]) begin
-        event_timeout_d = event_timeout_q & ~rb_req_i.wdata[8+:HartBits];
+      if (rb_req_i.strb[TimeoutByte]) begin
+        event_timeout_d = event_timeout_q & ~rb_req_i.wdata[EventTimeoutLsb+:HartBits];
       end
     end
     for (int h = 0; h < NumHarts; h++) begin
@@ -265,32 +299,33 @@ module idscp_rc_top #(
     rsp_d = '0;
     if (rd_en) begin
       case (reg_offset)
-        RC_RUN:             rsp_d.rdata = {24'h0, run_q};
+        RC_RUN:             rsp_d.rdata = word_t'(run_q);
         RC_RESTART: begin
           // W1S bits read as set while the hart's sequence runs.
           rsp_d.rdata = '0;
           for (int h = 0; h < NumHarts; h++) begin
-            rsp_d.rdata[h+1] = (state_q[h] != ST_IDLE);
+            rsp_d.rdata[HartFieldLsb+h+1] = (state_q[h] != ST_IDLE);
           end
         end
         RC_QUIESCE_TIMEOUT: rsp_d.rdata = quiesce_timeout_q;
-        RC_EVENT:           rsp_d.rdata = {16'h0, event_timeout_q, event_done_q};
+        RC_EVENT: begin
+          rsp_d.rdata = '0;
+          rsp_d.rdata[HartFieldLsb+:HartBits] = event_done_q;
+          rsp_d.rdata[EventTimeoutLsb+:HartBits] = event_timeout_q;
+        end
         default: begin
           rsp_d.rdata = '0;
           for (int h = 0; h < NumHarts; h++) begin
-            if (reg_offset == RC_RESTART_PC + 12'(4 * (h + 1))) begin
+            if (reg_offset == RC_RESTART_PC + RegBlockBits'(SlotBytes * (h + 1))) begin
               rsp_d.rdata = restart_pc_q[h];
             end
-            if (reg_offset == RC_STATUS + 12'(4 * (h + 1))) begin
-              rsp_d.rdata = {
-                26'h0,
-                state_q[h] != ST_IDLE,
-                rc_status_i[h].halted,
-                rc_status_i[h].quiesced,
-                rc_status_i[h].parked,
-                rc_status_i[h].sleeping,
-                rc_status_i[h].running
-              };
+            if (reg_offset == RC_STATUS + RegBlockBits'(SlotBytes * (h + 1))) begin
+              rsp_d.rdata[StatusRunning] = rc_status_i[h].running;
+              rsp_d.rdata[StatusSleeping] = rc_status_i[h].sleeping;
+              rsp_d.rdata[StatusParked] = rc_status_i[h].parked;
+              rsp_d.rdata[StatusQuiesced] = rc_status_i[h].quiesced;
+              rsp_d.rdata[StatusHalted] = rc_status_i[h].halted;
+              rsp_d.rdata[StatusRestarting] = (state_q[h] != ST_IDLE);
             end
           end
         end
@@ -305,8 +340,8 @@ module idscp_rc_top #(
     offset_valid = (reg_offset == RC_RUN) || (reg_offset == RC_RESTART)
                    || (reg_offset == RC_QUIESCE_TIMEOUT) || (reg_offset == RC_EVENT);
     for (int h = 0; h < NumHarts; h++) begin
-      if ((reg_offset == RC_RESTART_PC + 12'(4 * (h + 1)))
-          || (reg_offset == RC_STATUS + 12'(4 * (h + 1)))) begin
+      if ((reg_offset == RC_RESTART_PC + RegBlockBits'(SlotBytes * (h + 1)))
+          || (reg_offset == RC_STATUS + RegBlockBits'(SlotBytes * (h + 1)))) begin
         offset_valid = 1'b1;
       end
     end
@@ -317,7 +352,7 @@ module idscp_rc_top #(
       run_q <= '0;
       event_done_q <= '0;
       event_timeout_q <= '0;
-      quiesce_timeout_q <= 32'h0000_0400;
+      quiesce_timeout_q <= QuiesceTimeoutReset;
       rsp_valid_q <= 1'b0;
       rsp_q <= '0;
     end else begin
