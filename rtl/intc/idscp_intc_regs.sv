@@ -66,16 +66,23 @@ module idscp_intc_regs #(
   endfunction
 
   // ------------------------------- registers -----------------------------------------------
-  prio_t [NumSrcs-1:0] prio_d, prio_q;
-  logic [NumSrcs-1:0] edge_d, edge_q;
-  logic [NumTgts-1:0][NumSrcs-1:0] enable_d, enable_q;
-  prio_t [NumTgts-1:0] thr_d, thr_q;
-  logic [NumCmp:0] buserr_d, buserr_q;
+  prio_t [NumSrcs-1:0] prio_d;
+  prio_t [NumSrcs-1:0] prio_q;
+  logic [NumSrcs-1:0] edge_d;
+  logic [NumSrcs-1:0] edge_q;
+  logic [NumTgts-1:0][NumSrcs-1:0] enable_d;
+  logic [NumTgts-1:0][NumSrcs-1:0] enable_q;
+  prio_t [NumTgts-1:0] thr_d;
+  prio_t [NumTgts-1:0] thr_q;
+  logic [NumCmp:0] buserr_d;
+  logic [NumCmp:0] buserr_q;
   logic claim_p1_q;
   logic claim_p2_q;
   logic [TgtW-1:0] claim_tgt_q;
-  logic rsp_valid_d, rsp_valid_q;
-  rb_rsp_t rsp_d, rsp_q;
+  logic rsp_valid_d;
+  logic rsp_valid_q;
+  rb_rsp_t rsp_d;
+  rb_rsp_t rsp_q;
 
   // Source vectors padded to the register layout (64 sources); absent sources read 0.
   logic [MaxSrcs-1:0] pending_pad;

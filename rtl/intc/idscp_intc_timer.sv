@@ -103,9 +103,12 @@ module idscp_intc_timer #(
   // ------------------------------- mtime ---------------------------------------------------
   // The carry into the high half is registered one cycle ahead (low half all ones), so each
   // half is a 32-bit increment.
-  half_t mtime_lo_d, mtime_lo_q;
-  half_t mtime_hi_d, mtime_hi_q;
-  logic carry_d, carry_q;
+  half_t mtime_lo_d;
+  half_t mtime_lo_q;
+  half_t mtime_hi_d;
+  half_t mtime_hi_q;
+  logic  carry_d;
+  logic  carry_q;
 
   always_comb begin : p_mtime
     mtime_lo_d = mtime_lo_q + 1'b1;
@@ -191,7 +194,8 @@ module idscp_intc_timer #(
 
   // ------------------------------- read data and response ----------------------------------
   logic rsp_valid_q;
-  rb_rsp_t rsp_d, rsp_q;
+  rb_rsp_t rsp_d;
+  rb_rsp_t rsp_q;
 
   always_comb begin : p_read
     rsp_d = '0;

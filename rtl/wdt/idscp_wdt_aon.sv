@@ -56,25 +56,38 @@ module idscp_wdt_aon #(
   endfunction
 
   // ------------------------------- registers -----------------------------------------------
-  logic enable_d, enable_q;
-  logic lock_d, lock_q;
-  word_t stage1_d, stage1_q;
-  word_t stage2_d, stage2_q;
-  hart_mask_t monitor_d, monitor_q;
-  hart_mask_t flags_d, flags_q;
-  hart_mask_t status_d, status_q;
-  logic stage2_st_d, stage2_st_q;
-  word_t count_d, count_q;
-  logic s1_done_d, s1_done_q;
-  logic s2_done_d, s2_done_q;
-  logic reset_req_d, reset_req_q;
-  logic [NumCmp:0] evt_pend_d, evt_pend_q;
+  logic enable_d;
+  logic enable_q;
+  logic lock_d;
+  logic lock_q;
+  word_t stage1_d;
+  word_t stage1_q;
+  word_t stage2_d;
+  word_t stage2_q;
+  hart_mask_t monitor_d;
+  hart_mask_t monitor_q;
+  hart_mask_t flags_d;
+  hart_mask_t flags_q;
+  hart_mask_t status_d;
+  hart_mask_t status_q;
+  logic stage2_st_d;
+  logic stage2_st_q;
+  word_t count_d;
+  word_t count_q;
+  logic s1_done_d;
+  logic s1_done_q;
+  logic s2_done_d;
+  logic s2_done_q;
+  logic reset_req_d;
+  logic reset_req_q;
+  logic [NumCmp:0] evt_pend_d;
+  logic [NumCmp:0] evt_pend_q;
 
   // ------------------------------- access execution ----------------------------------------
-  logic  exec;
-  logic  exec_wr;
-  logic  cfg_wr;
-  logic  kick;
+  logic exec;
+  logic exec_wr;
+  logic cfg_wr;
+  logic kick;
   word_t w1c_mask;
 
   // Execute only when the response can be loaded at the same edge.

@@ -125,7 +125,8 @@ module idscp_wdt_core #(
   logic hb_flags_sel;
   logic [NumCmp-1:0] hb_wr_set;
   logic hb_rsp_valid_q;
-  rb_rsp_t hb_rsp_d, hb_rsp_q;
+  rb_rsp_t hb_rsp_d;
+  rb_rsp_t hb_rsp_q;
 
   assign hb_req_ready_o = 1'b1;
   assign hb_offset = {hb_req_i.addr[RegBlockBits-1:2], 2'b00};
@@ -167,7 +168,8 @@ module idscp_wdt_core #(
 
   // ------------------------------- sticky heartbeat requests -------------------------------
   // A request stays set until the crossing takes it; pulses of the cycle it is taken stay.
-  logic [NumCmp-1:0] hb_pend_d, hb_pend_q;
+  logic [NumCmp-1:0] hb_pend_d;
+  logic [NumCmp-1:0] hb_pend_q;
 
   assign hb_valid_o = (hb_pend_q != '0) && hb_ready_i;
   assign hb_o = hb_pend_q;
@@ -186,9 +188,11 @@ module idscp_wdt_core #(
 
   // ------------------------------- expiry events -------------------------------------------
   // Sticky per kind and hart; the lowest set bit leaves first (bit 0: stage 2).
-  logic [NumCmp:0] evt_d, evt_q;
+  logic [NumCmp:0] evt_d;
+  logic [NumCmp:0] evt_q;
   logic [NumCmp:0] evt_pick;
-  err_event_t err_d, err_q;
+  err_event_t err_d;
+  err_event_t err_q;
 
   always_comb begin : p_evt_pick
     evt_pick = evt_q & ~(evt_q - 1'b1);
