@@ -207,10 +207,16 @@ Ordering rules
 Memory, TCM and register-bus ports
 ----------------------------------
 
-* ``fill_req``: ``src`` ``MEM_SRC_DC``, ``tag`` = MSHR index, ``hart``/``epoch`` of the
+* ``fill_req``: ``src`` ``MEM_SRC_DC``, ``tag`` = a fill tag, ``hart``/``epoch`` of the
   requesting hart, ``addr`` = critical doubleword, ``burst`` = 1, ``size`` = 3, ``privileged`` =
-  1. Beats arrive critical doubleword first; a shortened completion (``last`` early, with
-  ``error``) marks the missing beats bad. Fill responses are used whatever their epoch.
+  1. There are min(``Cfg.mshrs``, 4) fill tags (the port's tag has two bits): a request is
+  presented only with a free tag (the lowest, kept until the request is accepted), and the tag is
+  free again after the fill's last beat, so at most four fills are in flight and their AXI IDs
+  stay unique; the response's tag names the MSHR. Requests follow each other at least four cycles
+  apart (the four beats of a burst on the read data channel; closer requests only interleave the
+  beats of the bursts and delay the earlier lines). Beats arrive critical doubleword first; a
+  shortened completion (``last`` early, with ``error``) marks the missing beats bad. Fill
+  responses are used whatever their epoch.
 * ``sb_req``: ``src`` ``MEM_SRC_SB``, ``write`` = 1, single beat, ``wdata``/``wstrb`` lane aligned;
   an unmerged entry keeps the store's exact address and size, a merged one is sent with
   ``size`` = 3 at the doubleword address. ``tag`` is the entry index (mod 4), 0 for device
@@ -358,9 +364,13 @@ Structures
 ----------
 
 * Valid bits are flops (reset and invalidate-all in one cycle); tag parity covers the tag bits.
-* MSHRs (``idscp_dc_mshr``): line address, hart, epoch, critical doubleword, beat counter,
-  per-beat valid and bad bits, the line already SECDED-encoded (encoded on arrival), stale bit.
-  Fill requests leave in allocation order through a FIFO. A complete clean line is handed to the
+* MSHRs (``idscp_dc_mshr``, ``Cfg.mshrs``: 6 in server-main, 2 in bring-up): line address,
+  hart, epoch, critical doubleword, beat counter, per-beat valid and bad bits, the line already
+  SECDED-encoded (encoded on arrival), stale bit. Fill requests leave in allocation order through
+  a FIFO, each with a free fill tag (four tags; a table of four entries maps a tag to its MSHR)
+  and at most one per four cycles (see ``fill_req``); with more MSHRs than tags, entries whose
+  line is complete or waiting for a tag do not hold one. A load's M-stage fill-buffer lookup also
+  hits on the beat arriving in that cycle. A complete clean line is handed to the
   write stage when the store update does not take it, and the entry frees two cycles later (see
   the write stage); a bad or stale line frees without writing. The stale marking of a store
   acknowledge arrives registered and leaves alone a line already handed to the write stage.
@@ -382,15 +392,16 @@ Structures
   the older unacknowledged external entries to its doubleword; the entry issues when its vector
   is clear (bits clear at the acknowledges).
 * Prefetcher (``idscp_dc_prefetch``): every cacheable demand load (pipeline or replay) of line L
-  in W triggers a target line in the same 4 KB page: L + 3 (far) when the load reads an odd word
-  and, in X, the MSHRs allowed far prefetches for its hart; else L + 1 (near). Far prefetches are
-  allowed for hart h when an MSHR is free, a second one is free or has its line complete, and no
-  MSHR is in use by another hart: a single stream keeps up to three lines ahead of its loads,
-  several streams share the MSHRs one line ahead each. The prefetch allocates an MSHR (critical
-  doubleword 0) when the load's check found the target neither cached (a tag with bad parity
-  counts as present) nor in an MSHR (in M and again in W), the room rule above holds again in W,
-  the W request does not allocate in the same cycle and no parked load waits for an MSHR or
-  replays. No probe cycles and no per-hart stream state.
+  in W triggers a target line in the same 256 MB segment (the segment table's unit; a target in
+  the next 4 KB page is taken, a line burst never crosses a page): L + 3 (far) when the load reads
+  an odd word and, in X, the MSHRs allowed far prefetches for its hart; else L + 1 (near). Far
+  prefetches are allowed for hart h when an MSHR is free, a second one is free or has its line
+  complete, and no MSHR is in use by another hart: a single stream keeps up to three lines ahead
+  of its loads, several streams share the MSHRs one line ahead each. The prefetch allocates an
+  MSHR (critical doubleword 0) when the load's check found the target neither cached (a tag with
+  bad parity counts as present) nor in an MSHR (in M and again in W), the room rule above holds
+  again in W, the W request does not allocate in the same cycle and no parked load waits for an
+  MSHR or replays. No probe cycles and no per-hart stream state.
 * Store update (``idscp_dc_stupd``): a pipeline X (lookup of the oldest store-buffer entry
   acknowledged OKAY, cacheable and not taken, on the primary port), M (row captured with the
   forwarded doublewords), G (the doubleword corrected, bytes inserted, re-encoded, loaded into
@@ -412,7 +423,12 @@ Timing notes
 * M: RAM output, tag compare (19 bits), way and word multiplexers (bank 2:1, 16:1 + 2:1) into
   flops; decode and store-buffer compares run from flops in parallel. The prefetch target (27-bit
   add of 1 or 3) is computed from the M flops in parallel with the RAM access; its tag compare and
-  the MSHR compares end in a flop.
+  the MSHR compares end in a flop. The fill-buffer hit on an arriving beat: the response's tag
+  (from the AXI manager's response register) selects the MSHR index in a 4:1 table, which selects
+  the entry's critical doubleword and beat count (2-bit add) for the compare with the load's
+  doubleword, beside the line compares from flops; then a 2:1 multiplexer of the 64 data bits
+  before the source multiplexer into the W register. The same tag-to-index step precedes the beat
+  broadcast to the parked slots and the fill-buffer write.
 * Writes: RAM write ports from the write register only. Store update: SECDED decode, byte merge
   and encode of one doubleword run from the held row (flops) into the write register and, for
   forwarding, into the next update's row register (a 2:1 multiplexer after the RAM output and
@@ -439,7 +455,38 @@ Timing notes
 Status (what was run)
 =====================
 
-This revision (pipelined store update, TCM response slot, straight-line streaming measurement):
+This revision (streaming loads: fill tags and six MSHRs, paced fill requests, prefetches into the
+next 4 KB page, fill-buffer hits on arriving beats):
+
+* Streaming (``top_stream``, the performance-targets figure: four harts, straight-line word
+  loads, steady-state window): 4.00 bytes per cycle, no cycle without a load retire in the
+  4,076-cycle window (before: 3.92, 85 such cycles in 4,160). Loop form 3.75 (3.69), one hart
+  3.05 (3.05) and 2.41 (2.38).
+* Each change measured on the straight-line figure (cycles without a load retire in the
+  window): prefetches into the next page alone 49 (the stalls where two buffers cross a page
+  gone; the start-up ones stay: the four harts miss at once and their second lines' fills find
+  all four tags busy, the harts stay in step and their fills interleave on the read data
+  channel, which delays every earlier line's later beats). With fill tags and eight MSHRs 36.
+  Adding fill-buffer hits on arriving beats (and completing a W-stage miss from a beat that
+  arrived after M): 254, the harts stay in step for the whole sequence. Pacing the requests four
+  cycles apart (no interleaved bursts) on top: 0. Without the arriving-beat hit 7; without the
+  W-stage completion 0 (not kept); without the page crossing 11. Pacing and page crossing with
+  four MSHRs whose index is the tag (the previous structure): 330. With the final set and 4 / 5 /
+  6 / 8 MSHRs: 46 / 0 / 0 / 0; with six or eight a sixth entry is in use once in the window, and
+  six are kept for that margin.
+* Area: two more MSHRs (each 363 flops, 312 of them the encoded line), the tag table (4 x 3
+  bits, busy bits, the held tag, the spacing counter: 21 flops), a FIFO of 6 x 3 bits (27 flops
+  instead of 15) and one more bit per parked slot's MSHR index: about 765 flops more in
+  server-main; in bring-up (two MSHRs, two tags) 8 flops more.
+* Unit tests ``dc dc_ctq dc_errors dc_fence dc_flush dc_inject dc_order dc_restart dc_stream
+  dc_stupd``: 19 of 19 pass (every configuration they have; ``dc_stream`` prints 3.94 bytes per
+  cycle with four harts and 3.67 with one, before 3.94 and 3.25). Top-level ``top_stream
+  top_ipc4 top_rand_mt top_crc_ext``: pass (``top_ipc4`` aggregate IPC 1.000). ``make lint``
+  and ``make elab``: pass. Not run for this revision: synthesis (the extra MSHRs and the
+  arriving-beat path into M are not timed).
+
+Previous revision (pipelined store update, TCM response slot, straight-line streaming
+measurement):
 
 * Store update: ``dc_stupd`` (new, both configurations): bursts of stores to warm lines
   acknowledged back to back (eight doublewords of two lines; the same word stored by every hart
@@ -463,7 +510,7 @@ This revision (pipelined store update, TCM response slot, straight-line streamin
   ``lint-structure``, ``make elab.idscp_dc_top elab.idscp_cp_top``: pass. Not run for this
   revision: synthesis.
 
-Previous revision (restart cancel, error injection, store-update corrections on ``err_upd_o``,
+Earlier revision (restart cancel, error injection, store-update corrections on ``err_upd_o``,
 context-queue pop from the peek):
 
 * ``make lint.idscp_dc_top lint.idscp_cp_top``: Verilator ``-Wall`` and slang clean on both
@@ -490,7 +537,7 @@ context-queue pop from the peek):
   previous revision). Not tested: a replay of a slot in flight through M and W when the slot is
   cancelled (the slot write is then ignored; no test reaches that cycle on purpose).
 
-Earlier revision:
+Before that:
 
 * Lint (``make lint.idscp_dc_top lint.idscp_top``): Verilator ``-Wall`` and slang clean on both
   configurations; Verible format verified per file. ``make elab.idscp_dc_top`` (Yosys) passes on
@@ -521,24 +568,13 @@ Earlier revision:
 Known limitations
 =================
 
-* Streaming bandwidth (target 4 bytes per cycle with 4 harts: missed). ``top_stream`` measures
-  the performance-targets figure: four harts, each a straight-line sequence of 1024 word loads
-  (one base register, code warmed in the I-cache) over its own cold 4 KB buffer, bytes retired in
-  the window in which every hart is inside its sequence over its cycles: 3.92 bytes per cycle,
-  85 cycles without a load retire in a 4160-cycle window (loop form, second row: 3.70). The
-  target needs a load retired in every cycle of the window. The stalls: about 50 in the first
-  600 cycles, where the four harts miss their first lines at once, the four MSHRs hold those
-  demand fills, the prefetches of the second lines find no free MSHR and the harts miss again,
-  line after line in step, until they drift apart; about 35 where two harts' buffers cross a
-  4 KB page in their middle (the prefetcher stops at the page, the demand misses disturb the
-  other harts through the MSHRs); and a few where the starvation guard gives a waiting replay
-  the X slot (the request in X is replayed from the front end). In steady state each hart
-  needs one line every 32 cycles and an MSHR is held about 30 cycles (request, 20 cycles to the
-  first beat, four beats, array write and the two visibility cycles), so four MSHRs leave no
-  slack: a prefetch that finds them all busy becomes a demand miss. Prefetching across 4 KB
-  boundaries (inside the segment) with fill-buffer hits on beats arriving in M was tried and
-  lost bandwidth (3.71: the harts then stay in step and contend for the MSHRs all the time).
-  More MSHRs (``Cfg.mshrs``) or an MSHR released at its array write would give the slack.
+* Streaming bandwidth: the target (4 bytes per cycle, four harts) needs a load retired in every
+  cycle of the window, so the figure has no margin. It relies on the paced fill requests (the
+  AXI memory model of ``top_stream`` answers each read's first beat exactly 20 cycles after its
+  AR and lets a new burst interrupt an older one) and on at most four fills in flight (the
+  memory port's two-bit tag): each hart needs a line every 32 cycles and a tag is held about 28
+  cycles. Other traffic on the read channel (I-cache refills, uncached loads) is not covered by
+  the measurement.
 * TCM loads: their request leaves the unit from the TCM port's output register in M, so the data
   arrives one cycle after W. With the pipeline's response slot a load accepted in M completes in
   W + 1 (the slot costs the pipeline one issue cycle); without it (a load the pipeline did not

@@ -1,17 +1,19 @@
 // idscp_dc_mshr: miss status holding registers with their line fill buffers.
 // Function: Cfg.mshrs entries, each tracking one line refill (4-beat wrapping burst, critical
 // doubleword first) and holding the received beats, already SECDED-encoded. Fill requests leave in
-// allocation order. Loads look up the fill buffers in M (hit when their doubleword has arrived);
-// the W stage matches a miss against the entries (secondary miss) or allocates a free one; the
-// prefetch target of a load (line + 1 or + 3) is matched in M and W for the prefetcher. Each
-// arriving beat is broadcast to the parked slots (early restart). A complete, clean line is handed
-// to the array's write stage (wr_valid_o until wr_gnt_i); the entry stays valid, serving hits and
-// matches, until the line is visible to lookups (two cycles after the grant), then frees. A line
-// with a poisoned or error beat, or one made stale by a store acknowledge (registered event) or
-// an invalidate-all while it was outstanding, is not written. Stale entries take no new hits,
-// secondary misses or next-line matches; a line already handed to the write stage is not made
-// stale by a store acknowledge (the store update finds it in the array).
-// Latency: fill request the cycle after allocation; fill-buffer hit data in the M stage.
+// allocation order, each with a free fill tag (the memory port's tag; at most 2**MemTagW fills in
+// flight, so more entries than tags can hold allocated or completed lines) and at most one per
+// four cycles (a burst's beats on the read data channel). Loads look up the fill buffers in M (hit
+// when their doubleword has arrived or arrives in that cycle); the W stage matches a miss against
+// the entries (secondary miss) or allocates a free one; the prefetch target of a load (line + 1 or
+// + 3) is matched in M and W for the prefetcher. Each arriving beat is broadcast to the parked
+// slots (early restart). A complete, clean line is handed to the array's write stage (wr_valid_o
+// until wr_gnt_i); the entry stays valid, serving hits and matches, until the line is visible to
+// lookups (two cycles after the grant), then frees. A line with a poisoned or error beat, or one
+// made stale by a store acknowledge (registered event) or an invalidate-all while it was
+// outstanding, is not written. Stale entries take no new hits, secondary misses or next-line
+// matches; a line already handed to the write stage is not made stale by a store acknowledge.
+// Latency: fill request the cycle after allocation at the earliest; fill-buffer hit data in M.
 `include "idscp_assert.svh"
 
 module idscp_dc_mshr #(
@@ -82,6 +84,15 @@ module idscp_dc_mshr #(
 
   localparam int unsigned M = Cfg.mshrs;
   localparam int unsigned DwordCodeW = 2 * CodeW;
+  // Fill tags: the tag of a fill in flight names its entry (the fills' AXI IDs stay unique); an
+  // entry takes a free tag when its request is accepted and gives it back with the last beat.
+  localparam int unsigned MaxTags = 1 << MemTagW;
+  localparam int unsigned Tags = (M < MaxTags) ? M : MaxTags;
+  localparam int unsigned TagIdxW = (Tags > 1) ? $clog2(Tags) : 1;
+  // Request spacing: a burst takes the read data channel for DwordsPerLine cycles; requests
+  // closer than that only interleave the bursts' beats and delay the earlier lines' completion.
+  localparam int unsigned PaceW = $clog2(DwordsPerLine);
+  localparam logic [PaceW-1:0] PaceDone = PaceW'(DwordsPerLine - 1);
 
   // ---------------------------------------------------------------------------------------------
   // Entry state
@@ -101,6 +112,26 @@ module idscp_dc_mshr #(
   logic [DwordsPerLine-1:0] beat_valid_q[M];
   logic [DwordsPerLine-1:0] beat_bad_q[M];
   logic [LineCodeW-1:0] code_q[M];
+
+  // ---------------------------------------------------------------------------------------------
+  // Fill response: entry (by its tag) and doubleword
+  // ---------------------------------------------------------------------------------------------
+  logic [MshrIdxW-1:0] tag_owner_q[Tags];
+  logic [TagIdxW-1:0] rsp_tag;
+  logic [MshrIdxW-1:0] rsp_idx;
+  dword_sel_t rsp_dword;
+  logic rsp_bad;
+  logic [DwordCodeW-1:0] rsp_code;
+  logic [M-1:0] rsp_at;  // the entry receiving the beat of this cycle
+
+  assign rsp_tag   = fill_rsp_i.tag[TagIdxW-1:0];
+  assign rsp_idx   = tag_owner_q[rsp_tag];
+  assign rsp_dword = crit_q[rsp_idx] + cnt_q[rsp_idx];
+  assign rsp_bad   = fill_rsp_i.poison || fill_rsp_i.error;
+
+  for (genvar i = 0; i < M; i++) begin : g_rsp_at
+    assign rsp_at[i] = fill_rsp_valid_i && (rsp_idx == MshrIdxW'(i));
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Lookups
@@ -138,6 +169,12 @@ module idscp_dc_mshr #(
         m_fb_hit_o  = 1'b1;
         m_fb_bad_o  = beat_bad_q[i][m_dword_i];
         m_fb_data_o = {code_q[i][(2*m_dword_i+1)*CodeW+:32], code_q[i][2*m_dword_i*CodeW+:32]};
+      end else if (m_match[i] && rsp_at[i] && (rsp_dword == m_dword_i)) begin
+        // The beat arriving in this cycle (from the manager's response register) serves the
+        // lookup as if it were already in the fill buffer.
+        m_fb_hit_o  = 1'b1;
+        m_fb_bad_o  = rsp_bad;
+        m_fb_data_o = fill_rsp_i.rdata;
       end
     end
   end
@@ -199,11 +236,19 @@ module idscp_dc_mshr #(
   assign wr_data_o = code_q[wr_idx];
 
   // ---------------------------------------------------------------------------------------------
-  // Fill requests in allocation order
+  // Fill requests in allocation order, each with a free tag, one per PaceDone + 1 cycles
   // ---------------------------------------------------------------------------------------------
   logic                rq_valid;
   logic [MshrIdxW-1:0] rq_idx;
   logic                rq_in_ready;
+  logic                rq_fire;
+  logic [    Tags-1:0] tag_busy_q;
+  logic                held_q;  // the request was presented and not accepted
+  logic [ TagIdxW-1:0] held_tag_q;
+  logic                tag_free;
+  logic [ TagIdxW-1:0] pick_tag;
+  logic [ TagIdxW-1:0] rq_tag;
+  logic [   PaceW-1:0] pace_q;  // cycles since the last request, saturating at PaceDone
 
   idscp_fifo #(
       .Width(MshrIdxW),
@@ -216,17 +261,36 @@ module idscp_dc_mshr #(
       .in_ready_o (rq_in_ready),
       .in_data_i  (free_idx_o),
       .out_valid_o(rq_valid),
-      .out_ready_i(fill_req_ready_i),
+      .out_ready_i(rq_fire),
       .out_data_o (rq_idx),
       .count_o    ()
   );
+
+  // The lowest free tag. A request presented and not accepted keeps its tag, so that a lower tag
+  // freed in the meantime does not change the payload; no other request can take it.
+  always_comb begin
+    tag_free = 1'b0;
+    pick_tag = '0;
+    for (int i = Tags - 1; i >= 0; i--) begin
+      if (!tag_busy_q[i]) begin
+        tag_free = 1'b1;
+        pick_tag = TagIdxW'(i);
+      end
+    end
+  end
+
+  // Valid from flops only; once presented it stays (only the handshake takes a tag or restarts
+  // the spacing count).
+  assign rq_tag = held_q ? held_tag_q : pick_tag;
+  assign fill_req_valid_o = rq_valid && tag_free && (pace_q == PaceDone);
+  assign rq_fire = fill_req_valid_o && fill_req_ready_i;
 
   always_comb begin
     fill_req_o = '0;
     fill_req_o.src = MEM_SRC_DC;
     fill_req_o.hart = hart_q[rq_idx];
     fill_req_o.epoch = epoch_q[rq_idx];
-    fill_req_o.tag = MemTagW'(rq_idx);
+    fill_req_o.tag = MemTagW'(rq_tag);
     fill_req_o.addr = {line_q[rq_idx], crit_q[rq_idx], 3'b000};
     fill_req_o.write = 1'b0;
     fill_req_o.burst = 1'b1;
@@ -234,23 +298,48 @@ module idscp_dc_mshr #(
     fill_req_o.privileged = 1'b1;
     fill_req_o.instr = 1'b0;
   end
-  assign fill_req_valid_o = rq_valid;
+
+  // Tags: taken at the request handshake, given back with the last beat (also of a shortened
+  // completion), when the manager has freed the transaction's ID.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_busy_q <= '0;
+      held_q <= 1'b0;
+      pace_q <= PaceDone;
+    end else begin
+      held_q <= fill_req_valid_o && !fill_req_ready_i;
+      if (rq_fire) begin
+        pace_q <= '0;
+      end else if (pace_q != PaceDone) begin
+        pace_q <= pace_q + 1'b1;
+      end
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (rq_fire && (rq_tag == TagIdxW'(t))) begin
+          tag_busy_q[t] <= 1'b1;
+        end else if (fill_rsp_valid_i && fill_rsp_i.last && (rsp_tag == TagIdxW'(t))) begin
+          tag_busy_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_req_valid_o) begin
+      held_tag_q <= rq_tag;
+    end
+    for (int unsigned t = 0; t < Tags; t++) begin
+      if (rq_fire && (rq_tag == TagIdxW'(t))) begin
+        tag_owner_q[t] <= rq_idx;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Fill responses
   // ---------------------------------------------------------------------------------------------
-  logic       [  MshrIdxW-1:0] rsp_idx;
-  dword_sel_t                  rsp_dword;
-  logic                        rsp_bad;
-  logic       [DwordCodeW-1:0] rsp_code;
-
-  assign rsp_idx   = fill_rsp_i.tag[MshrIdxW-1:0];
-  assign rsp_dword = crit_q[rsp_idx] + cnt_q[rsp_idx];
-  assign rsp_bad   = fill_rsp_i.poison || fill_rsp_i.error;
-
   logic rsp_expected;
-  assign rsp_expected = valid_q[rsp_idx] && sent_q[rsp_idx] && !done_q[rsp_idx]
-                        && !fill_rsp_i.write;
+  assign rsp_expected = tag_busy_q[rsp_tag] && valid_q[rsp_idx] && sent_q[rsp_idx]
+                        && !done_q[rsp_idx] && !fill_rsp_i.write;
 
   idscp_secded_39_32_enc u_enc_lo (
       .data_i(fill_rsp_i.rdata[31:0]),
@@ -281,7 +370,7 @@ module idscp_dc_mshr #(
     logic free_here;
 
     assign alloc_here = alloc_i && (free_idx_o == MshrIdxW'(i));
-    assign rsp_here   = fill_rsp_valid_i && (rsp_idx == MshrIdxW'(i));
+    assign rsp_here   = rsp_at[i];
     // A finished entry frees when its written line is visible to lookups (the cycle after the
     // array write), or at once when it must not be allocated (an invalidate-all also cancels a
     // write in flight, see the array).
@@ -315,7 +404,7 @@ module idscp_dc_mshr #(
           if (free_here) begin
             valid_q[i] <= 1'b0;
           end
-          if (fill_req_valid_o && fill_req_ready_i && (rq_idx == MshrIdxW'(i))) begin
+          if (rq_fire && (rq_idx == MshrIdxW'(i))) begin
             sent_q[i] <= 1'b1;
           end
           if (stale_hit[i] || (inv_all_i && valid_q[i])) begin
@@ -363,6 +452,9 @@ module idscp_dc_mshr #(
   `IDSCP_ASSERT_HANDSHAKE(a_fill_req_hs, fill_req_valid_o, fill_req_ready_i, fill_req_o, clk_i,
                           rst_ni)
   `IDSCP_ASSERT(a_wr_gnt, wr_gnt_i |-> wr_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rsp_tag, fill_rsp_valid_i |-> (32'(fill_rsp_i.tag) < Tags), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_held_tag_free, held_q |-> !tag_busy_q[held_tag_q], clk_i, rst_ni)
+  `IDSCP_ASSERT(a_fire_tag_free, rq_fire |-> !tag_busy_q[rq_tag], clk_i, rst_ni)
   `IDSCP_ASSERT(a_writing_valid, ((wr_q | linger_q) & ~valid_q) == '0, clk_i, rst_ni)
 
 endmodule

@@ -1,15 +1,17 @@
 // idscp_dc_prefetch: line prefetcher (allocation decision in stage W).
 // Function: every cacheable demand load (pipeline request or replay) of line L that reaches W is
-// a trigger. A load of the line's first word targets line L + 1 (near), any other load line L + 3
-// (far), inside the same 4 KB page: a sequential stream thus keeps up to three lines ahead of
-// its loads. The lookup checked the target for free in the other tag bank and against the MSHRs
-// in M (next_free_i: checked, not found); in W the MSHRs are matched again (entries allocated
-// since M). The prefetch allocates an MSHR for the target (critical doubleword 0, the trigger's
-// hart) when the check found nothing, a free MSHR exists (for a far target two, so that one stays
-// for a near target or a demand miss, and no MSHR in use by another hart), the W-stage demand
-// request does not allocate in the same cycle and no parked load waits for an MSHR: a prefetch
-// never displaces a demand miss. Every lookup makes the check (the tag RAMs have their own write
-// ports).
+// a trigger. A load of an even word targets line L + 1 (near), a load of an odd word line L + 3
+// (far) when the MSHRs allow far prefetches for its hart (checked in X), else L + 1: a single
+// stream keeps up to three lines ahead of its loads. The target may lie in the next 4 KB page
+// (there is no address translation; a line burst never crosses a page), not in the next 256 MB
+// segment (other attributes). The lookup checked the target for free in the other tag bank and
+// against the MSHRs in M (next_free_i: checked, not found); in W the MSHRs are matched again
+// (entries allocated since M). The prefetch allocates an MSHR for the target (critical doubleword
+// 0, the trigger's hart) when the check found nothing, a free MSHR exists (for a far target two,
+// so that one stays for a near target or a demand miss, and no MSHR in use by another hart), the
+// W-stage demand request does not allocate in the same cycle and no parked load waits for an
+// MSHR: a prefetch never displaces a demand miss. Every lookup makes the check (the tag RAMs have
+// their own write ports).
 // Latency: combinational; the allocation takes effect at the clock edge.
 `include "idscp_assert.svh"
 
@@ -40,22 +42,24 @@ module idscp_dc_prefetch #(
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_prefetch: bad Cfg")
 
-  localparam int unsigned PageLineBits = 12 - LineOffW;  // line bits inside a 4 KB page
-  // Last line of a page whose line + 1 (near), line + 3 (far) is still in the page
-  localparam logic [PageLineBits-1:0] LastNear = '1;
-  localparam logic [PageLineBits-1:0] LastFar = LastNear - PageLineBits'(3);
+  // Line bits inside a segment (the segment table's unit)
+  localparam int unsigned SegLineBits = idscp_pkg::SegmentBits - LineOffW;
+  // Last line of a segment whose line + 1 (near), line + 3 (far) is still in the segment
+  localparam logic [SegLineBits-1:0] LastNear = '1;
+  localparam logic [SegLineBits-1:0] LastFar = LastNear - SegLineBits'(3);
 
-  logic same_page;
+  logic same_seg;
   logic room;
 
-  assign same_page = trig_far_i ? (trig_line_i[PageLineBits-1:0] <= LastFar)
-                   : (trig_line_i[PageLineBits-1:0] != LastNear);
+  // From the trigger's flops, in parallel with the target's add.
+  assign same_seg = trig_far_i ? (trig_line_i[SegLineBits-1:0] <= LastFar)
+                  : (trig_line_i[SegLineBits-1:0] != LastNear);
   // Far targets only while no other hart has a fill in flight (checked in X and again here):
   // several streams share the MSHRs one line ahead each, a single stream takes them for the lines
   // further ahead.
   assign room = trig_far_i ? mshr_far_ok_i : mshr_free_i;
   assign pf_line_o = trig_line_i + (trig_far_i ? LineAddrW'(3) : LineAddrW'(1));
-  assign pf_alloc_o = enable_i && trig_valid_i && same_page && next_free_i
+  assign pf_alloc_o = enable_i && trig_valid_i && same_seg && next_free_i
                       && !next_mshr_match_i && room && !demand_alloc_i && !mshr_waiting_i;
 
   `IDSCP_ASSERT(a_alloc_free, pf_alloc_o |-> (mshr_free_i && !demand_alloc_i), clk_i, rst_ni)

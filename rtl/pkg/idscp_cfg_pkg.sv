@@ -10,7 +10,7 @@ package idscp_cfg_pkg;
   localparam int unsigned MaxCmpHarts = 7;  // compute harts (hart ids 1..7)
   localparam int unsigned MaxIrqSrcs = 64;  // external interrupt sources
   localparam int unsigned MaxEmuBanks = 8;  // error record banks
-  localparam int unsigned MaxMshrs = 4;  // D-cache miss status holding registers
+  localparam int unsigned MaxMshrs = 8;  // D-cache miss status holding registers
   localparam int unsigned MaxGshareEntries = 512;
   localparam int unsigned MaxRasEntries = 8;
   localparam int unsigned MaxErrSrcs = 16;  // error source ids (idscp_pkg::err_src_e)
@@ -101,7 +101,7 @@ package idscp_cfg_pkg;
       ras_entries: 4,
       fetch_buf_entries: 2,
       ctq_entries: 16,
-      mshrs: 4,
+      mshrs: 6,
       sb_entries: 8,
       emu_banks: 8,
       irq_sources: 64,

@@ -178,7 +178,7 @@ package idscp_pkg;
     mem_src_e           src;
     hart_id_t           hart;
     epoch_t             epoch;
-    logic [MemTagW-1:0] tag;         // requester's own index (MSHR, fetch slot)
+    logic [MemTagW-1:0] tag;         // requester's own index (D-cache fill tag, fetch slot)
     addr_t              addr;        // 32-bit internal address; the segment table maps bits [31:28]
     logic               write;
     logic               burst;       // 1: 4-beat wrapping line refill, 0: single beat

@@ -108,7 +108,7 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
 | I-cache / D-cache | 16 KB 2-way | 1 KB direct-mapped |
 | gshare / BTB | 512 / 32 | 128 / 8 |
 | context queue entries | 16 | 4 |
-| MSHRs | 4 | 2 |
+| MSHRs | 6 | 2 |
 | error record banks | 8 | 2 |
 | interrupt sources | 64 | 16 |
 
@@ -157,8 +157,8 @@ The customer's targets are at server-main.
 | Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.513 / 0.833 | `make test TESTS="top_ipc top_ipc4"` |
 | 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch | <= 200 cycles | 187 cycles | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
-| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window | >= 4 bytes/cycle | 3.92 (missed; 85 stall cycles in a 4,160-cycle window) | `make test TESTS=top_stream` |
-| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.05 / 3.69 / 2.38 | `make test TESTS=top_stream` |
+| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window | >= 4 bytes/cycle | 4.00 (no stall cycle in a 4,076-cycle window) | `make test TESTS=top_stream` |
+| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.05 / 3.75 / 2.41 | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
 | Control-core cycles: ALU / TCM load / TCM word store / register store / taken forward branch / JAL / JALR / mul, div | - | 1 / 1.5 (4 with a dependent use) / 1 / 1 / 6 / 5 / 6 / 35 | `make test TESTS=cc_directed` |
 | Interrupt controller: input to meip / claim to next claim | - | 5 / 3 cycles | `make test TESTS=intc` |
@@ -194,12 +194,12 @@ not run (`make pnr` does not exist yet).
 One list: features not yet built, targets missed, tests that are missing, and weaknesses found
 by review or by the tests. Each line gives its reason.
 
-- Missed target: streaming loads reach 3.92 bytes/cycle against 4 (`make test TESTS=top_stream`).
-  About 50 stall cycles come at the start (all four harts miss at once and the four MSHRs leave
-  no room for the second lines' prefetches) and about 35 where a buffer crosses a 4 KB page (the
-  prefetcher stops there). Each hart needs a line every 32 cycles and an MSHR is held about 30:
-  four MSHRs leave no slack. A prefetcher that crosses pages was tried and lowered the figure to
-  3.71; more MSHRs or an MSHR freed at its array write are the next steps.
+- Weakness: the streaming target is met without margin (`make test TESTS=top_stream`: 4.00
+  bytes/cycle needs a load retired in every cycle of the window). It relies on the D-cache's
+  fill requests being paced four cycles apart (the test's AXI memory lets a new burst interrupt
+  an older one, which delays the older line's later beats) and on at most four fills in flight
+  (the memory port's two-bit tag; each hart needs a line every 32 cycles, a fill holds its tag
+  about 28). Other read traffic (I-cache refills, uncached loads) is not in the measurement.
 - Missed: the complex does not meet 2500 ps before placement (`make synth`: worst slack
   -354.37 ps, 2,259 failing endpoints). The worst paths run from the AXI subordinate's in-flight
   counter through the TCM arbiter's combinational grant into the control core's load-store unit,
