@@ -354,10 +354,21 @@ mtval.
      - ``IPC 1-hart`` over passes 2..7 (after two warm-up passes); fails below 0.55
    * - AXI SLVERR, DECERR and RUSER poison on compute loads (cacheable and device segments):
        precise load access fault on the hart (cause 5, mtval = address); firewall store to the
-       ITCM (cause 7); execution continues after the handler
+       ITCM (cause 7); execution continues after the handler; every compute hart of the
+       configuration at once (harts 1..4, bring-up 1 and 2)
      - ``top_errors`` (server-main, bringup-min)
      - trap records against the model with the same error ranges; the program's own mcause and
-       mtval checks; five traps; cover: SLVERR, DECERR, poison responses
+       mtval checks; five traps on every hart; cover: SLVERR, DECERR, poison responses
+   * - Store bus errors: control-core posted register-bus stores answered with an error (two
+       blocks and an unassigned window of each segment, a byte store) and compute stores to
+       cacheable and device external memory whose AXI write is answered with SLVERR or DECERR,
+       on every compute hart
+     - ``top_buserr`` (server-main, bringup-min)
+     - no trap for the stores; BUSERR bit of the hart, polled and as its interrupt (control core
+       mip bit 18, compute mip bit 17), one interrupt per store, cleared by W1C; the control core
+       takes none for the compute errors; AXI manager EMU record (source, severity, hart,
+       address, syndrome); stored registers and external words unchanged; retire streams
+       against the model
    * - Asynchronous interrupt inputs with no hart enabling interrupts: no effect on execution
      - ``top_errors``
      - retire streams unchanged against the model
@@ -397,7 +408,8 @@ mtval.
      - every SC result and granule value (programs ``lrsc_trap_<n>``, ``lrsc_mt_<n>``) read back
        through the subordinate against the rules of the TCM, pipeline and D-cache chapters and
        checked by the program itself; exception and interrupt counts; retire streams against the
-       model (writes of other cores clear the models' reservations) and, for the synchronous
+       model (its memory clears the reservation of every hart model on a write of any core to
+       the word) and, for the synchronous
        traps, against Spike, which drops a reservation on a trap as the specification does (it
        keeps it across a store of the same hart and takes no interrupt: those cases are compared
        with the model only); the hart blocks against the model memory
@@ -421,7 +433,8 @@ Corner cases of the customer requirements:
        ``dc_restart`` (D-cache bench: the other hart never sees wrong data)
    * - A watchdog kick and a timeout crossing on the same always-on edge
      - ``wdt`` (a kick swept across the stage-1 expiry edge at both clock ratios; the same-edge
-       case must occur) and ``top_wdt`` (nine same-edge cases at the top level); concurrent
+       case must occur) and ``top_wdt`` (same-edge cases at the top level, eight at seed 1 in
+       each configuration); concurrent
        assertion in ``idscp_wdt_aon``
    * - An abort mid-broadcast after one hart has consumed half the context
      - ``ctq`` (directed phase against the model) and ``top_ctq``
@@ -497,7 +510,7 @@ cycles in a 4,160-cycle window (target 4: missed, a known issue); one hart 3.05;
 figures (first issue to last retire) 3.70 (four harts) and 2.38 (one hart).
 ``top_crc_ext`` retires 57,041 compute instructions, all compared with the model and with Spike,
 with up to four AXI transactions outstanding. ``top_errors`` sees the five expected traps
-(SLVERR, DECERR, poison, device SLVERR, firewall). Sensitivity: a single changed register value in the Spike log makes ``top_boot`` fail at that
+(SLVERR, DECERR, poison, device SLVERR, firewall) on every compute hart (four, two in bring-up). Sensitivity: a single changed register value in the Spike log makes ``top_boot`` fail at that
 record, one changed hart-3 record makes ``top_ipc4`` fail there, one DTCM word written behind the
 model's back makes ``top_rand_cmp`` fail.
 
@@ -952,18 +965,40 @@ faults and restarts to the reference model.
   4 cycles to the record and 5 to mip[16] for the ITCM and each DTCM bank (target 6). The
   scrubber finds, corrects and counts injected single-bit errors; scrubber write-backs colliding
   with control-core stores leave the stores' values.
-* ``top_ctq``: the 32-word context broadcast to four compute harts: the firmware writes CONFIG and
-  32 words, each hart takes the hand-over interrupt, pops 32 words from its fast page and jumps to
-  the restart PC. Measured from the cycle the queue accepts the configuration write to the cycle
-  the last hart fetches its restart PC, checked against 200 cycles. Also an abort mid-broadcast
-  after one hart has consumed half the context, and a restart of each hart from a context.
-* ``top_wdt``: a compute hart stops writing its heartbeat; the stage-1 interrupt reaches the
-  control core, which restarts the hart from a known-good context; the hart completes its work;
-  then the control core stops kicking and ``wdt_reset_req_o`` rises. Kicks and time-outs on the
-  same always-on edge (nine cases).
-* ``top_intc``: the interrupt agent drives sources, every hart (control core and compute) claims
-  and completes its enabled sources; timer and software interrupts on every hart; the WFI wake
-  latency is printed per hart.
+* ``top_ctq`` (server-main, bringup-min): the 32-word context broadcast to every compute hart
+  (four; two in bring-up, where the programs ``cc_ctq_2`` and ``ctq_cmp_2`` keep the trap
+  vector, the pops and the resume code in the 4 KB ITCM and the rest in external memory): the
+  firmware writes CONFIG and 32 words, each hart takes the hand-over interrupt, pops 32 words
+  from its fast page and jumps to the restart PC. Measured from the cycle the queue accepts the
+  configuration write to the cycle the last hart fetches its restart PC, checked against 200
+  cycles in server-main (the customer's target is for four harts; bring-up prints the figure
+  only). Also an abort mid-broadcast after one hart has consumed the pushed part of the context
+  (16 words, the 4 entries of the bring-up queue), and a restart of each hart from a context.
+  Result (``make test TESTS=top_ctq``, seed 1): server-main 187 cycles, bring-up 124 cycles.
+* ``top_wdt`` (server-main, bringup-min; bring-up programs ``cc_wdt_2``, ``wdt_cmp_2`` with
+  hart 1 in external memory): a compute hart stops writing its heartbeat; the stage-1 interrupt
+  reaches the control core, which restarts the hart from a known-good context; the hart
+  completes its work; then the control core stops kicking and ``wdt_reset_req_o`` rises. Kicks
+  and time-outs on the same always-on edge (eight cases in each configuration at seed 1).
+* ``top_intc`` (server-main, bringup-min; bring-up programs ``cc_intc_2``, ``intc_cmp_2``: 16
+  sources, targets 0..2, edge sources every fourth so that each target owns some): the interrupt
+  agent drives sources, every hart (control core and compute) claims and completes its enabled
+  sources; timer and software interrupts on every hart; the WFI wake latency is printed per
+  hart.
+* ``top_buserr`` (server-main, bringup-min; firmware ``buserr_cc_<n>``, compute program
+  ``buserr_cmp_<n>`` on every compute hart from external memory): six posted register-bus stores
+  of the control core that the fabric or the block answers with an error (CTQ PUSH without a
+  transfer, SCRUB_COUNT, an EMU hole, an unassigned window of each segment, a byte store): each
+  retires without a trap, sets INTC BUSERR bit 0 and mip bit 18 (polled with interrupts off,
+  after a FENCE), then raises one CcLocalBusErr interrupt per store with interrupts on; the
+  context queue stays idle and SCRUB_COUNT 0. Each compute hart in turn stores a word to
+  cacheable segment 8 (the AXI memory answers the write with SLVERR) and one to device segment 9
+  (DECERR): no trap, one store bus-error interrupt (mip bit 17) per store with the hart's BUSERR
+  bit, cleared by the hart's W1C; the firmware checks the AXI manager's EMU record (source AXI,
+  uncorrected, hart, address, syndrome cause, write and source SB) and that its own interrupt
+  count and BUSERR bit 0 do not change; the bench checks the interrupts and traps per hart, two
+  error write responses per hart and the external words unchanged. Result (``make test
+  TESTS=top_buserr``, seed 1): both configurations pass.
 * ``top_emu_thresh`` (server-main, bringup-min; firmware ``emu_thresh_cc`` on the control core
   alone): corrected ITCM events (check-bit flips through the ITCM injection register) count in
   record bank 0 with only the threshold interrupt enabled in B_CTRL. With B_CE_THRESH = 4, three

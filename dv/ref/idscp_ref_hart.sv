@@ -8,6 +8,8 @@
 // flagged in last_unpredictable so that a scoreboard adopts the design's value for them.
 // Implementation-defined (WARL) choices follow the options below; their defaults follow the
 // usual choices of the Spike simulator so that commit logs compare.
+// A compute hart's LR reservation is cleared by its traps and SCs and, through the memory
+// (idscp_ref_mem, where it registers), by a write of any modelled core to the reserved word.
 class idscp_ref_hart;
 
   typedef logic [31:0] word_t;
@@ -113,6 +115,8 @@ class idscp_ref_hart;
     // Default priority order: external, software, timer, then local interrupts 16..31.
     irq_priority = '{11, 3, 7, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31};
     reset(32'h0);
+    // A write of any core to the reserved word clears the reservation (idscp_ref_mem).
+    if (has_a && mem != null) mem.register_resv_hart(this);
   endfunction
 
   function void reset(word_t boot_addr);

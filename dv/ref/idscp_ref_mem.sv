@@ -3,6 +3,14 @@
 // address map of idscp_pkg for a given core and access kind (ITCM and DTCM limited to the
 // configured sizes, holes fault); error ranges (bus error or poison, by kind) are injected by
 // the testbench identically into this model and into the responders of the design.
+// Reservations (TCM chapter, Reservations): the hart models that take LR reservations register
+// here; a write of this memory to a word (a store, AMO or successful SC of any modelled core,
+// or a write of the testbench) clears the reservation of every registered hart that holds that
+// word, the writer's own included. The writes of all cores reach the memory in the order the
+// scoreboard steps the models, so a write clears another hart's reservation when its record
+// comes before that hart's SC record (programs that order the write before the SC).
+typedef class idscp_ref_hart;
+
 class idscp_ref_mem;
 
   typedef logic [31:0] word_t;
@@ -24,6 +32,10 @@ class idscp_ref_mem;
   bit [7:0] bytes[word_t];
   bit [7:0] fill_byte = 8'h00;
   err_range_t err_ranges[$];
+  // 0: only a hart's own writes and traps clear its reservation (the hart model's rules).
+  bit resv_clear_by_any_write = 1'b1;
+  idscp_ref_hart resv_harts[$];
+  int unsigned resv_write_clears = 0;  // reservations cleared by a write of this memory
 
   function new(idscp_cfg_pkg::cfg_t cfg);
     this.cfg = cfg;
@@ -42,6 +54,29 @@ class idscp_ref_mem;
 
   function void write8(word_t addr, bit [7:0] data);
     bytes[addr] = data;
+    if (resv_harts.size() != 0 && resv_clear_by_any_write) clear_reservations(addr);
+  endfunction
+
+  // ------------------------------------------------------------------------------ reservations
+  // A hart model that takes reservations; it replaces an earlier model of the same hart id.
+  function void register_resv_hart(idscp_ref_hart h);
+    foreach (resv_harts[i]) begin
+      if (resv_harts[i].hartid == h.hartid) begin
+        resv_harts[i] = h;
+        return;
+      end
+    end
+    resv_harts.push_back(h);
+  endfunction
+
+  // A write to the word of addr clears every registered reservation of that word.
+  function void clear_reservations(word_t addr);
+    foreach (resv_harts[i]) begin
+      if (resv_harts[i].resv_valid && resv_harts[i].resv_addr[31:2] == addr[31:2]) begin
+        resv_harts[i].resv_valid = 1'b0;
+        resv_write_clears++;
+      end
+    end
   endfunction
 
   // Little-endian read of nbytes (1, 2 or 4) at addr.

@@ -1,14 +1,16 @@
 /* cc_ctq.c: control-core firmware of the context-queue test (ctq_test.h, ctq_cmp.c).
- * Starts compute harts 1..4 at CTQ_ENTRY_PC and waits until each has marked CTQ_MARK_READY.
- * Phase A: a 32-word broadcast context (word 0 the resume PC) to harts 1..4: CONFIG, then the
+ * Starts compute harts CTQ_FIRST_HART..CTQ_LAST_HART (1..4 in server-main, 1 and 2 in
+ * bringup-min, where it first maps segment 8, the compute code's memory) at CTQ_ENTRY_PC and
+ * waits until each has marked CTQ_MARK_READY.
+ * Phase A: a 32-word broadcast context (word 0 the resume PC) to every hart: CONFIG, then the
  *   32 pushes back to back as straight-line stores (the words are prepared before CONFIG, so
  *   that the measurement of the testbench, from the CONFIG write to the last hart's fetch of
  *   the resume PC, covers the transfer only); waits for STATUS.done and for every hart's
  *   CTQ_MARK_A_DONE.
- * Phase B: a second broadcast of which only half is pushed (the queue holds them all, so no
- *   push waits); when hart 1 marks CTQ_MARK_B_HALF the firmware aborts, checks STATUS (aborted,
- *   not busy, level 0), writes the abort flag for harts 2..4 and waits for every hart's
- *   CTQ_MARK_B_DONE.
+ * Phase B: a second broadcast of which only CTQ_B_WORDS are pushed (half the context, at most
+ *   the queue's entries: the queue holds them all, so no push waits); when hart 1 marks
+ *   CTQ_MARK_B_HALF the firmware aborts, checks STATUS (aborted, not busy, level 0), writes
+ *   the abort flag for the other harts and waits for every hart's CTQ_MARK_B_DONE.
  * Phase C: for each hart in turn a run-controller restart at CTQ_LOAD_PC, then a one-hart
  *   broadcast of the hart's own context; waits for the hart's CTQ_MARK_C_DONE.
  * Returns 0 when every step of the firmware held (the harts report their own checks). */
@@ -19,6 +21,7 @@
 #define MAX_POLLS 200000u
 #define CTQ_STATUS_ABORTED_MASK 0x400u
 #define CTQ_STATUS_TO_PUSH_SHIFT 16
+#define SEG8_VALUE (0x008u | IDSCP_SEG_CACHEABLE | IDSCP_SEG_CMP_ENABLE)
 
 static unsigned ctx[CTQ_CTX_WORDS];
 
@@ -124,6 +127,10 @@ static inline __attribute__((always_inline)) void push_ctx_straight(void) {
 int main(void) {
   unsigned h;
   unsigned st;
+#ifdef CTQ_BRINGUP_MIN
+  IDSCP_SEG(8) = SEG8_VALUE;
+  if (IDSCP_SEG(8) != SEG8_VALUE) return 13;
+#endif
   IDSCP_MBOX_AUX(0) = 0;
   for (h = CTQ_FIRST_HART; h <= CTQ_LAST_HART; h++) {
     IDSCP_MBOX_DONE(h) = 0;
@@ -142,10 +149,10 @@ int main(void) {
   if (!idscp_ctq_wait_done(MAX_POLLS)) return 2;
   if (!wait_all(CTQ_MARK_A_DONE)) return 3;
 
-  /* Phase B: abort after hart 1 took half of the context. */
+  /* Phase B: abort after hart 1 took the pushed part of the context. */
   build_context(CTQ_SEED_B, 0);
   idscp_ctq_configure(CTQ_HARTS, CTQ_CTX_WORDS, 1);
-  idscp_ctq_push_n(ctx, CTQ_HALF_WORDS);
+  idscp_ctq_push_n(ctx, CTQ_B_WORDS);
   if (!wait_mark(CTQ_FIRST_HART, CTQ_MARK_B_HALF)) return 4;
   idscp_ctq_abort();
   st = idscp_ctq_status();

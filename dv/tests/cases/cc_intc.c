@@ -1,14 +1,15 @@
 /* cc_intc.c: control-core firmware of the interrupt test (intc_test.h, intc_hart.c). Sets the
- * priority and trigger type of every source, clears the acknowledge words, starts compute
- * harts 1..4 at ITCM 0x2000 and runs the common hart code as target 0. After its own timer
- * interrupt it waits for every compute hart's timer marker and sends the second software
- * interrupt to each hart (itself included), checking that each one counted it. Returns 0 when
- * every check held. */
+ * priority and trigger type of every source, clears the acknowledge words, starts the compute
+ * harts of INTC_CMP_HARTS at INTC_CMP_ENTRY (bring-up: maps segment 8 first) and runs the common
+ * hart code as target 0. After its own timer interrupt it waits for every compute hart's timer
+ * marker and sends the second software interrupt to each hart (itself included), checking that
+ * each one counted it. Returns 0 when every check held. */
 #include "idscp_sw.h"
 #include "idscp_drv.h"
 #include "intc_test.h"
 
-#define CMP_ENTRY 0x00002000u
+#define CMP_ENTRY INTC_CMP_ENTRY
+#define SEG8_VALUE (0x008u | IDSCP_SEG_CACHEABLE | IDSCP_SEG_CMP_ENABLE)
 #define MAX_POLLS 200000u
 #define FIRST_CMP_HART 1u
 
@@ -42,6 +43,10 @@ int main(void) {
   unsigned s;
   unsigned h;
   unsigned f;
+#ifdef INTC_BRINGUP_MIN
+  IDSCP_SEG(8) = SEG8_VALUE;
+  if (IDSCP_SEG(8) != SEG8_VALUE) return 0x20;
+#endif
   for (s = 0; s < INTC_NUM_SOURCES; s++) {
     idscp_intc_set_prio(s, 0);
     idscp_intc_set_edge(s, INTC_IS_EDGE(s));

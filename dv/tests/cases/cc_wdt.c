@@ -1,4 +1,5 @@
 /* cc_wdt.c: control-core firmware of the watchdog test (wdt_test.h, wdt_cmp.c).
+ * In bringup-min (WDT_BRINGUP_MIN) it first maps segment 8, where hart 1's code is.
  * Phase 1: the watchdog monitors hart 1 (stage 1 WDT_STAGE1_RUN, stage 2 far away); the
  *   firmware kicks only when every monitored hart has its heartbeat flag. Hart 1 hangs, no kick
  *   comes, stage 1 expires: the watchdog interrupt of hart 1 (mip bit 16 + 3 + h) enters the
@@ -20,8 +21,13 @@
 #include "wdt_test.h"
 
 #define MAX_POLLS 200000u
+#ifdef WDT_BRINGUP_MIN
+#define EMU_BANK_WDT IDSCP_EMU_BANK2_OTHER
+#else
 #define EMU_BANK_WDT IDSCP_EMU_BANK8_SYSTEM
+#endif
 #define WDT_IRQ(h) IDSCP_MIP_LOCAL(IDSCP_CC_LOCAL_WDT(h))
+#define SEG8_VALUE (0x008u | IDSCP_SEG_CACHEABLE | IDSCP_SEG_CMP_ENABLE)
 
 static volatile unsigned wdt_irqs;
 static volatile unsigned wdt_irq_status;
@@ -59,6 +65,11 @@ int main(void) {
   unsigned k;
   unsigned p;
   unsigned monitor = 1u << WDT_HART;
+#ifdef WDT_BRINGUP_MIN
+  /* The compute program runs from external memory. */
+  IDSCP_SEG(8) = SEG8_VALUE;
+  if (IDSCP_SEG(8) != SEG8_VALUE) return 9;
+#endif
   IDSCP_MBOX_DONE(WDT_HART) = 0;
   IDSCP_MBOX_RESULT(WDT_HART) = 0;
   IDSCP_MBOX_EXIT(WDT_HART) = 0;

@@ -1,5 +1,5 @@
 /* ctq_cmp.S: start-up, context load and resume code of the context-queue test's compute
- * program (compute harts 1..4, ctq_test.h).
+ * program (compute harts 1..CTQ_LAST_HART, ctq_test.h).
  * _start clears x1..x31, sets the stack of hart h at __stack_top - (h - 1) * 256, points
  * mscratch at the hart's register save area and calls ctq_main(hart) (ctq_cmp.c), which waits
  * for the hand-over interrupt. ctq_exit ends the hart like crt0_cmp.S with CMP_HARTS: the hart
@@ -13,7 +13,10 @@
  * restart phase) first polls its fast-page CTQ_STATUS until the hart is a destination with a
  * word available (a pop before the control core's CONFIG would be an error), then loads the
  * context the same way. ctq_resume (the resume PC of every context) stores x1..x31 into the
- * save area (x1 through mscratch) and calls ctq_resume_c(hart). */
+ * save area (x1 through mscratch) and calls ctq_resume_c(hart). With CTQ_BRINGUP_MIN the trap
+ * vector and the pops go to section .text.ctq_fast, which ctq_cmp_2.ld places in the ITCM (the
+ * rest of .text is in external memory), so that the broadcast runs from the ITCM as in
+ * server-main. */
 #include "idscp_regs.h"
 #include "ctq_test.h"
 
@@ -110,6 +113,9 @@ ctq_exit:
   j 3b
 
 /* Machine trap vector while waiting for the broadcast (direct mode, 4-byte aligned). */
+#ifdef CTQ_BRINGUP_MIN
+  .section .text.ctq_fast, "ax"
+#endif
   .align 2
   .globl ctq_irq_entry
 ctq_irq_entry:
@@ -194,7 +200,11 @@ ctq_resume:
   call ctq_setup
   csrr a0, mhartid
   call ctq_resume_c
+#ifdef CTQ_BRINGUP_MIN
+  tail ctq_exit
+#else
   j ctq_exit
+#endif
 
   .org CTQ_LOAD_PC - CTQ_RESUME_PC
   .globl ctq_load_entry

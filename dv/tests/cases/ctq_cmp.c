@@ -1,10 +1,11 @@
-/* ctq_cmp.c: checks of the context-queue test on compute harts 1..4 (ctq_test.h, ctq_cmp.S).
+/* ctq_cmp.c: checks of the context-queue test on compute harts 1..CTQ_LAST_HART (ctq_test.h,
+ * ctq_cmp.S).
  * Phase A: ctq_main enables the hand-over interrupt, marks CTQ_MARK_READY and sleeps; the
  *   interrupt loads the broadcast context and resumes at ctq_resume, which calls ctq_resume_c:
  *   every register must hold its context word.
- * Phase B (abort): hart 1 waits until its first word is available and pops half of the context,
- *   marks CTQ_MARK_B_HALF and pops once more (the pop waits; the control core then aborts: the
- *   waiting pop must fault). Harts 2..4 wait for the control core's abort flag, read their
+ * Phase B (abort): hart 1 waits until its first word is available and pops the CTQ_B_WORDS
+ *   pushed words, marks CTQ_MARK_B_HALF and pops once more (the pop waits; the control core then
+ *   aborts: the waiting pop must fault). The other harts wait for the abort flag, read their
  *   CTQ_STATUS (not a destination, aborted) and pop once (a fault). Each fault must be a load
  *   access fault with mtval = the pop address; the handler skips the load.
  * Phase C (restart): the control core restarts the hart at ctq_load_entry and sends it its own
@@ -38,7 +39,7 @@ volatile unsigned fails[CTQ_LAST_HART + 1u] = {0};
 volatile unsigned trap_count[CTQ_LAST_HART + 1u] = {0};
 volatile unsigned trap_cause[CTQ_LAST_HART + 1u] = {0};
 volatile unsigned trap_tval[CTQ_LAST_HART + 1u] = {0};
-volatile unsigned half_words[CTQ_HALF_WORDS];
+volatile unsigned half_words[CTQ_B_WORDS];
 
 /* Exceptions of phase B: record cause and mtval, skip the faulting (32-bit) load. */
 void __attribute__((interrupt("machine"), aligned(4))) ctq_exc_handler(void) {
@@ -80,10 +81,10 @@ static void phase_abort(unsigned h) {
     do {
       st = idscp_fp_ctq_avail();
     } while ((st & FP_STATUS_AVAIL_MASK) == 0u);
-    for (i = 0; i < CTQ_HALF_WORDS; i++) half_words[i] = idscp_fp_ctq_pop();
+    for (i = 0; i < CTQ_B_WORDS; i++) half_words[i] = idscp_fp_ctq_pop();
     IDSCP_MARK(h) = CTQ_MARK_B_HALF;
     (void)idscp_fp_ctq_pop();
-    for (i = 0; i < CTQ_HALF_WORDS; i++) {
+    for (i = 0; i < CTQ_B_WORDS; i++) {
       unsigned exp = (i == 0u) ? CTQ_RESUME_PC : ctq_ctx_value(CTQ_SEED_B, 0, i);
       if (half_words[i] != exp) f |= CTQ_FAIL_B_WORDS;
     }

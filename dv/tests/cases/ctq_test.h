@@ -5,16 +5,37 @@
 #ifndef CTQ_TEST_H
 #define CTQ_TEST_H
 
+/* Built for server-main (compute harts 1..4, a 16-entry queue, code from the ITCM) or, with
+ * CTQ_BRINGUP_MIN, for bringup-min (harts 1 and 2, 4 entries, 4 KB ITCM: code in external
+ * memory, the trap vector, the pops and the resume and context-load code in the ITCM above
+ * the firmware; ctq_cmp_2.ld). */
+#ifdef CTQ_BRINGUP_MIN
+#define CTQ_HARTS 0x6u /* compute harts 1 and 2 */
+#define CTQ_LAST_HART 2u
+#define CTQ_ENTRIES 4u
+#else
 #define CTQ_HARTS 0x1Eu /* compute harts 1..4 */
-#define CTQ_FIRST_HART 1u
 #define CTQ_LAST_HART 4u
+#define CTQ_ENTRIES 16u
+#endif
+#define CTQ_FIRST_HART 1u
 #define CTQ_CTX_WORDS 32u
 #define CTQ_HALF_WORDS (CTQ_CTX_WORDS / 2u)
-/* Fixed code addresses (link_cmp_ctq.ld): the resume PC every context carries, and the restart
- * entry that loads a context after a run-controller restart. */
+/* Words of the aborted broadcast that are pushed: half the context, at most the queue's
+ * entries (the other destinations do not pop before the abort, so no entry frees and a further
+ * push would hold the control core's private port in front of the abort). */
+#define CTQ_B_WORDS (CTQ_HALF_WORDS < CTQ_ENTRIES ? CTQ_HALF_WORDS : CTQ_ENTRIES)
+/* Fixed code addresses (link_cmp_ctq.ld, ctq_cmp_2.ld): the resume PC every context carries,
+ * and the restart entry that loads a context after a run-controller restart. */
+#ifdef CTQ_BRINGUP_MIN
+#define CTQ_ENTRY_PC 0x80000000u
+#define CTQ_RESUME_PC 0x00000D00u
+#define CTQ_LOAD_PC 0x00000E00u
+#else
 #define CTQ_ENTRY_PC 0x00002000u
 #define CTQ_RESUME_PC 0x00007000u
 #define CTQ_LOAD_PC 0x00007100u
+#endif
 /* Per-hart save area of the registers found at the resume PC (mscratch points at it). */
 #define CTQ_SAVE_BYTES_LOG2 7
 

@@ -1,5 +1,5 @@
-/* intc_cmp.c: compute harts 1..4 of the interrupt test (intc_hart.c). RESULT(h) = the CRC32
- * check value and DONE(h) = done magic when the hart's checks held. */
+/* intc_cmp.c: compute harts of the interrupt test (intc_hart.c; harts 1..4, in bring-up 1 and
+ * 2). RESULT(h) = the CRC32 check value and DONE(h) = done magic when the hart's checks held. */
 #include "idscp_sw.h"
 #include "intc_test.h"
 

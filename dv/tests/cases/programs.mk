@@ -99,9 +99,13 @@ $(eval $(call sw_spike,stream_1,$(SPIKE_MEM_EXT)))
 $(eval $(call sw_program,stream_4,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,\
   -DCMP_HARTS=0x1E -DSTREAM_BYTES=8192))
 $(eval $(call sw_spike,stream_4,$(SPIKE_MEM_EXT),1 2 3 4))
-# Bus-error faults are a property of the SoC's memory, which Spike does not model: this program
-# is compared with the reference model only.
-$(eval $(call sw_program,err_load,CMP,link_cmp_ext.ld,crt0_cmp.S err_load.c,))
+# Bus-error faults are a property of the SoC's memory, which Spike does not model: these programs
+# are compared with the reference model only. err_load_<n> runs on every compute hart (n = 4:
+# server-main, firmware cc_boot_ext4; n = 2: bring-up, firmware cc_boot_ext2).
+$(eval $(call sw_program,err_load_4,CMP,link_cmp_ext.ld,crt0_cmp.S err_load.c,-DCMP_HARTS=0x1E))
+$(eval $(call sw_program,err_load_2,CMP,link_cmp_ext.ld,crt0_cmp.S err_load.c,-DCMP_HARTS=0x6))
+$(eval $(call sw_program,cc_boot_ext2,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0x80000000u -DCMP_HARTS=0x6))
 
 # Random instruction programs (dv/tests/gen_rand_prog.py, fixed seeds; the assembly is
 # generated into build/sw). Compute programs run on hart 1 from ITCM offset 0x2000 or from
@@ -206,6 +210,19 @@ $(eval $(call sw_program,wdt_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S wdt_cmp.c,,$(SW
 $(eval $(call sw_program,cc_intc,CC,link_cc.ld,crt0_cc.S cc_intc.c intc_hart.c,,$(SW_DRV)))
 $(eval $(call sw_program,intc_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S intc_cmp.c intc_hart.c,\
   -DCMP_HARTS=0x1E,$(SW_DRV)))
+# Their bring-up builds (<name>_2: compute harts 1 and 2; the 4 KB ITCM holds the firmware, so
+# the compute code is in external memory, the context queue's trap vector, pops and resume code
+# excepted).
+$(eval $(call sw_program,cc_ctq_2,CC,link_cc.ld,crt0_cc.S cc_ctq.c,-DCTQ_BRINGUP_MIN,$(SW_DRV)))
+$(eval $(call sw_program,ctq_cmp_2,CMP,ctq_cmp_2.ld,ctq_cmp.S ctq_cmp.c,-DCTQ_BRINGUP_MIN,\
+  $(SW_DRV)))
+$(eval $(call sw_program,cc_wdt_2,CC,link_cc.ld,crt0_cc.S cc_wdt.c,-DWDT_BRINGUP_MIN,$(SW_DRV)))
+$(eval $(call sw_program,wdt_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S wdt_cmp.c,-DWDT_BRINGUP_MIN,\
+  $(SW_DRV)))
+$(eval $(call sw_program,cc_intc_2,CC,link_cc.ld,crt0_cc.S cc_intc.c intc_hart.c,\
+  -DINTC_BRINGUP_MIN,$(SW_DRV)))
+$(eval $(call sw_program,intc_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S intc_cmp.c intc_hart.c,\
+  -DCMP_HARTS=0x6 -DINTC_BRINGUP_MIN,$(SW_DRV)))
 
 # Threshold tests (top_emu_thresh: control core alone; top_intc_thresh: the control core starts
 # hart 1 on external memory). One source file gives both programs of the interrupt test.
@@ -233,6 +250,19 @@ $(eval $(call sw_program,lrsc_mt_4,CMP,link_cmp_ext.ld,$(SW_LRSC),\
   -DCMP_HARTS=0x1E -DLRSC_PART=2,$(SW_DRV)))
 $(eval $(call sw_program,lrsc_mt_2,CMP,link_cmp_ext.ld,$(SW_LRSC),\
   -DCMP_HARTS=0x6 -DLRSC_PART=2,$(SW_DRV)))
+
+# Store bus errors (top_buserr): control-core posted register-bus stores answered with an error,
+# compute stores to external memory whose AXI write is answered with an error. buserr_cc_<n> and
+# buserr_cmp_<n> for n = 4 (server-main, harts 1..4) and n = 2 (bring-up, harts 1 and 2), compute
+# code in external memory; compared with the reference model only.
+$(eval $(call sw_program,buserr_cc_4,CC,link_cc.ld,crt0_cc.S buserr_cc.c,-DCMP_HARTS=0x1Eu,\
+  $(SW_DRV)))
+$(eval $(call sw_program,buserr_cc_2,CC,link_cc.ld,crt0_cc.S buserr_cc.c,-DCMP_HARTS=0x6u,\
+  $(SW_DRV)))
+$(eval $(call sw_program,buserr_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.c,\
+  -DCMP_HARTS=0x1E,$(SW_DRV)))
+$(eval $(call sw_program,buserr_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.c,\
+  -DCMP_HARTS=0x6,$(SW_DRV)))
 
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk

@@ -1,12 +1,18 @@
 /* wdt_test.h: constants shared by the control-core firmware (cc_wdt.c) and the compute program
  * (wdt_cmp.c) of the watchdog test, and by its testbench (dv/unit/top_wdt/ holds the same
- * numbers). Hart 1 runs from ITCM offset 0x2000 (link_cmp_itcm.ld). */
+ * numbers). Hart 1 runs from ITCM offset 0x2000 (link_cmp_itcm.ld) in server-main and, built
+ * with WDT_BRINGUP_MIN (4 KB ITCM), from cacheable external memory (link_cmp_ext.ld; the firmware
+ * maps segment 8). Both harts of the test exist in both configurations. */
 #ifndef WDT_TEST_H
 #define WDT_TEST_H
 
 #define WDT_HART 1u
 #define WDT_IDLE_HART 2u /* monitored in the directed phase, never started: its flag stays 0 */
+#ifdef WDT_BRINGUP_MIN
+#define WDT_CMP_ENTRY 0x80000000u
+#else
 #define WDT_CMP_ENTRY 0x00002000u
+#endif
 
 /* Work of hart 1: WDT_ITERATIONS steps of sum = sum * WDT_MUL + (i ^ WDT_XOR), a heartbeat and
  * a delay after each; in its first run it hangs (no more heartbeats) before step WDT_HANG_AT.

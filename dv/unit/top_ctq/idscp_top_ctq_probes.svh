@@ -1,5 +1,5 @@
 // idscp_top_ctq_probes: probes of the top-level test top_ctq (context transfer queue:
-// broadcast of a 32-word context to compute harts 1..4 with the hand-over interrupt and its
+// broadcast of a 32-word context to every compute hart with the hand-over interrupt and its
 // latency, abort mid-broadcast, restart of each hart from a context; idscp_top_ctq_test).
 // Included in the module tb_top_tests, whose harness instance is u_tb. The probes observe, from
 // hierarchical signals of the design, the CONFIG writes accepted by the queue's register block
@@ -9,10 +9,12 @@
 // clk_core edges after the reset release.
 
 localparam idscp_cfg_pkg::cfg_t CtqCfg = `IDSCP_TB_CFG;
-// ctq_test.h: entry, harts, resume PC.
-localparam word_t CtqEntryPc = 32'h0000_2000;
-localparam int unsigned CtqHarts = 32'h1E;
-localparam word_t CtqResumePc = 32'h0000_7000;
+// ctq_test.h: entry, harts, resume PC; the programs built with CTQ_BRINGUP_MIN (cc_ctq_2,
+// ctq_cmp_2) for the bring-up configuration (two compute harts, 4 KB ITCM).
+localparam bit CtqBringup = CtqCfg.num_cmp_harts == 2;
+localparam word_t CtqEntryPc = CtqBringup ? 32'h8000_0000 : 32'h0000_2000;
+localparam int unsigned CtqHarts = ((1 << CtqCfg.num_cmp_harts) - 1) << 1;
+localparam word_t CtqResumePc = CtqBringup ? 32'h0000_0D00 : 32'h0000_7000;
 localparam int unsigned CtqFetchBlockBits = 3;
 
 idscp_top_sys_test ctq_test = null;

@@ -1,35 +1,42 @@
-// idscp_top_ctq_test: the context transfer queue at the top level (server-main, compute harts
-// 1..4 from the ITCM, firmware cc_ctq, program ctq_cmp; constants of ctq_test.h).
+// idscp_top_ctq_test: the context transfer queue at the top level (constants of ctq_test.h).
+// Server-main: compute harts 1..4 from the ITCM, firmware cc_ctq, program ctq_cmp. Bring-up:
+// harts 1 and 2, firmware cc_ctq_2, program ctq_cmp_2, whose code is in external memory except
+// the trap vector, the pops and the resume code (ITCM, as in server-main).
 // Checks:
-// * broadcast: the control core writes CONFIG (mask harts 1..4, 32 words, broadcast) and pushes
+// * broadcast: the control core writes CONFIG (mask every hart, 32 words, broadcast) and pushes
 //   32 words; each hart takes the hand-over interrupt (mip bit 16), pops the 32 words through its
 //   fast page with x0-relative loads (word 0 to mepc, words 1..31 to x1..x31) and returns to the
 //   resume PC, where every register must hold its word (checked by the hart);
 // * the customer's latency target: from the cycle the queue accepts the CONFIG write to the
-//   cycle the last of the four harts fetches the resume PC (its ITCM fetch request granted), at
-//   most 200 cycles (printed as "CTQ broadcast latency");
-// * abort mid-broadcast: hart 1 pops half of a second broadcast, then waits in a pop; the
-//   control core aborts; the waiting pop and every later pop of harts 2..4 take a load access
-//   fault with mtval = the pop address, CTQ_STATUS of harts 2..4 reads aborted and no
-//   destination, the control core's STATUS reads aborted, not busy, level 0; nothing hangs (the
-//   cycle watchdog of the base test);
+//   cycle the last hart fetches the resume PC (its ITCM fetch request granted), printed as "CTQ
+//   broadcast latency"; compared with the target of 200 cycles for 4 harts in server-main only
+//   (the specification gives no bring-up target);
+// * abort mid-broadcast: hart 1 pops the pushed part of a second broadcast (16 words, the
+//   bring-up queue's 4 entries there), then waits in a pop; the control core aborts; the
+//   waiting pop and every later pop of the other harts take a load access fault with mtval =
+//   the pop address, CTQ_STATUS of the other harts reads aborted and no destination, the
+//   control core's STATUS reads aborted, not busy, level 0; nothing hangs (the cycle watchdog
+//   of the base test);
 // * restart from a context: each hart is restarted by the run controller at the context-load
 //   entry, receives its own 32-word context and resumes with every register at its word;
-// * the retire streams of all five harts against the reference model (idscp_top_sys_sb: one
+// * the retire streams of every hart against the reference model (idscp_top_sys_sb: one
 //   hand-over interrupt, one access fault and one restart per compute hart).
 class idscp_top_ctq_test extends idscp_top_sys_test;
 
   localparam longint unsigned LatencyTarget = 200;
+  localparam int unsigned LatencyTargetHarts = 4;
   localparam int unsigned FirstHart = 1;
-  localparam int unsigned LastHart = 4;
+  localparam int unsigned LastHart = CtqCfg.num_cmp_harts;
 
   function new(string name, idscp_top_env env);
     super.new(name, env);
   endfunction
 
   virtual function void configure();
-    cc_prog = "cc_ctq";
-    cmp_prog = "ctq_cmp";
+    if (LastHart != 2 && LastHart != 4)
+      idscp_report::fatal(name, $sformatf("no programs for %0d harts", LastHart));
+    cc_prog = CtqBringup ? "cc_ctq_2" : "cc_ctq";
+    cmp_prog = CtqBringup ? "ctq_cmp_2" : "ctq_cmp";
     cmp_entry = CtqEntryPc;
     hart_mask = CtqHarts;
     max_cycles = 400000;
@@ -72,8 +79,13 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
       if (ctq_resume_fetch_cycle[h] > last) last = ctq_resume_fetch_cycle[h];
     end
     if (!seen) return;
-    print_figure("CTQ broadcast latency (CONFIG accepted to the last hart's resume fetch)",
-                 last - ctq_cfg_cycles[0], "cycles");
+    print_figure($sformatf(
+                 "CTQ broadcast latency, %0d harts (%s)",
+                 LastHart,
+                 "CONFIG accepted to the last hart's resume fetch"
+                 ), last - ctq_cfg_cycles[0], "cycles");
+    // The target is the customer's server-main figure (a broadcast to 4 harts).
+    if (LastHart != LatencyTargetHarts) return;
     void'(idscp_report::check(
         last - ctq_cfg_cycles[0] <= LatencyTarget,
         name,

@@ -1,9 +1,11 @@
-// idscp_top_errors_test: bus errors on compute loads. The AXI memory answers one line with SLVERR,
-// one with DECERR and one with RUSER poison in the cacheable segment, and a device-segment word
-// with SLVERR; each load of hart 1 there must take a precise load access fault (cause 5, mtval
-// = address) on that hart, a store to the ITCM a store access fault (firewall), and execution
-// continues. The retire stream is compared with the reference model (with the same error
-// ranges; Spike models no bus errors). The APB debug port must answer every access with
+// idscp_top_errors_test: bus errors on compute loads, on every compute hart of the configuration
+// at once (server-main: harts 1..4, firmware cc_boot_ext4, program err_load_4; bring-up: harts 1
+// and 2, cc_boot_ext2, err_load_2). The AXI memory answers one line with SLVERR, one with DECERR
+// and one with RUSER poison in the cacheable segment, and a device-segment word with SLVERR;
+// each load of a hart there must take a precise load access fault (cause 5, mtval = address) on
+// that hart, a store to the ITCM a store access fault (firewall), and execution continues. The
+// retire streams are compared with the reference model (with the same error ranges; Spike models
+// no bus errors). The APB debug port must answer every access with
 // PSLVERR. Asynchronous interrupt activity on irq_i runs throughout (no hart enables
 // interrupts).
 class idscp_top_errors_test extends idscp_top_test;
@@ -13,10 +15,12 @@ class idscp_top_errors_test extends idscp_top_test;
   endfunction
 
   virtual function void configure();
-    cc_prog = "cc_boot_ext";
-    cmp_prog = "err_load";
+    int unsigned n = env.cfg.num_cmp_harts;
+    if (n != 2 && n != 4) idscp_report::fatal(name, $sformatf("no programs for %0d harts", n));
+    cc_prog = $sformatf("cc_boot_ext%0d", n);
+    cmp_prog = $sformatf("err_load_%0d", n);
     cmp_entry = CmpEntryExt;
-    hart_mask = 32'h2;
+    hart_mask = ((1 << n) - 1) << 1;
     use_spike = 1'b0;
     max_cycles = 800000;
     add_error(32'h8004_0000, 32, AXI_ERR_SLVERR);
@@ -38,12 +42,16 @@ class idscp_top_errors_test extends idscp_top_test;
   virtual task body();
     super.body();
     env.apb.expect_hole_error(32, env.cfg.num_cmp_harts + 1);
-    void'(idscp_report::check(
-        env.sb.traps[1] == 5,
-        name,
-        $sformatf(
-            "hart 1 took %0d traps, expected 5 (four bus errors, one firewall)", env.sb.traps[1])
-    ));
+    for (int unsigned h = 1; h <= env.cfg.num_cmp_harts; h++) begin
+      void'(idscp_report::check(
+          env.sb.traps[h] == 5,
+          name,
+          $sformatf(
+              "hart %0d took %0d traps, expected 5 (four bus errors, one firewall)",
+              h,
+              env.sb.traps[h])
+      ));
+    end
   endtask
 
 endclass

@@ -9,12 +9,14 @@
 // (intc_test is set by make_test()). Cycles count clk_core edges after the reset release.
 
 localparam idscp_cfg_pkg::cfg_t IntcCfg = `IDSCP_TB_CFG;
-// intc_test.h
-localparam int unsigned IntcCmpHarts = 32'h1E;
-localparam word_t IntcAckBase = 32'h0011_0000;
+// intc_test.h; the programs built with INTC_BRINGUP_MIN (cc_intc_2, intc_cmp_2) for the bring-up
+// configuration (two compute harts, 16 sources, 4 KB TCMs).
+localparam bit IntcBringup = IntcCfg.num_cmp_harts == 2;
+localparam int unsigned IntcCmpHarts = ((1 << IntcCfg.num_cmp_harts) - 1) << 1;
+localparam word_t IntcAckBase = IntcBringup ? 32'h0010_0400 : 32'h0011_0000;
 localparam int unsigned IntcAckTargetShift = 8;
-localparam int unsigned IntcNumHartsTb = 5;
-localparam int unsigned IntcNumSourcesTb = 64;
+localparam int unsigned IntcNumHartsTb = IntcCfg.num_cmp_harts + 1;
+localparam int unsigned IntcNumSourcesTb = IntcCfg.irq_sources;
 localparam int unsigned IntcAckCountBits = 8;
 localparam word_t IntcCauseMsi = 32'h8000_0003;
 localparam word_t IntcCauseMti = 32'h8000_0007;

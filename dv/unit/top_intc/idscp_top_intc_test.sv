@@ -1,27 +1,29 @@
-// idscp_top_intc_test: the interrupt controller and timer at the top level (server-main;
-// firmware cc_intc, compute program intc_cmp on harts 1..4, common hart code intc_hart.c;
-// constants of intc_test.h). Every hart (target 0 = control core, 1..4 compute) enables the
-// sources it owns (s % 5), the control core sets priorities (1 + s % 7) and trigger types (edge
-// when s % 3 == 0). The interrupt agent drives the sources; each hart claims and completes its
-// sources in its handler and acknowledges each claim in the source's word; the probes of
-// idscp_top_intc_probes.svh release a level source when they see its acknowledge. Checks:
+// idscp_top_intc_test: the interrupt controller and timer at the top level (firmware cc_intc,
+// compute program intc_cmp on harts 1..4 from the ITCM, 64 sources; in bring-up cc_intc_2 and
+// intc_cmp_2 on harts 1 and 2 from external memory, 16 sources; common hart code intc_hart.c;
+// constants of intc_test.h). Every hart (target 0 = control core, 1..N compute) enables the sources
+// it owns (s % (N + 1)), the control core sets priorities (1 + s % 7) and trigger types (edge when
+// s % 3 == 0, in bring-up s % 4 == 0, so that every target owns edge sources). The interrupt agent
+// drives the sources; each hart claims and completes its sources in its handler and acknowledges
+// each claim in the source's word; the probes of idscp_top_intc_probes.svh release a level source
+// when they see its acknowledge. Checks:
 // * every source, triggered alone in a random order, is claimed exactly once, by its owner
 //   (acknowledge words and their order, observed at the TCM ports and read back at the end);
 // * bursts of three sources of one target raised together are claimed in priority order (the
 //   highest first, the lowest index on a tie);
 // * software interrupts (MSIP written by the SoC host through the AXI subordinate, then by the
-//   control core) and timer interrupts (each hart's MTIMECMP) on every hart; the harts check
-//   the time of their timer interrupt against their compare;
+//   control core) and timer interrupts (each hart's MTIMECMP) on every hart; the harts check the
+//   time of their timer interrupt against their compare;
 // * the WFI wake latency of every hart from its timer and software interrupt lines to the
 //   retirement of the interrupt trap (printed, "WFI wake latency");
-// * the retire streams of all harts against the reference model (idscp_top_sys_sb applies
-//   each interrupt the design takes).
+// * the retire streams of all harts against the reference model (idscp_top_sys_sb applies each
+//   interrupt the design takes).
 class idscp_top_intc_test extends idscp_top_sys_test;
 
-  localparam int unsigned NumTargets = 5;
-  localparam int unsigned NumSources = 64;
+  localparam int unsigned NumTargets = IntcNumHartsTb;
+  localparam int unsigned NumSources = IntcNumSourcesTb;
   localparam int unsigned PrioLevels = 7;
-  localparam int unsigned EdgeEvery = 3;
+  localparam int unsigned EdgeEvery = IntcBringup ? 4 : 3;
   localparam int unsigned BurstSize = 3;
   localparam int unsigned PulsePs = 4000;
   localparam int unsigned AckTimeoutCycles = 20000;
@@ -36,9 +38,11 @@ class idscp_top_intc_test extends idscp_top_sys_test;
   endfunction
 
   virtual function void configure();
-    cc_prog = "cc_intc";
-    cmp_prog = "intc_cmp";
-    cmp_entry = CmpEntryTcm;
+    if (IntcCfg.num_cmp_harts != 2 && IntcCfg.num_cmp_harts != 4)
+      idscp_report::fatal(name, $sformatf("no programs for %0d harts", IntcCfg.num_cmp_harts));
+    cc_prog = IntcBringup ? "cc_intc_2" : "cc_intc";
+    cmp_prog = IntcBringup ? "intc_cmp_2" : "intc_cmp";
+    cmp_entry = IntcBringup ? CmpEntryExt : CmpEntryTcm;
     hart_mask = IntcCmpHarts;
     max_cycles = 2000000;
   endfunction

@@ -11,7 +11,10 @@ localparam idscp_cfg_pkg::cfg_t WdtCfg = `IDSCP_TB_CFG;
 // wdt_test.h: harts, entry, work, phase markers.
 localparam int unsigned WdtHart = 1;
 localparam int unsigned WdtIdleHart = 2;
-localparam word_t WdtCmpEntry = 32'h0000_2000;
+// Hart 1's entry: the ITCM in server-main, external memory in bring-up (4 KB ITCM; programs
+// cc_wdt_2 and wdt_cmp_2, built with WDT_BRINGUP_MIN).
+localparam bit WdtBringup = WdtCfg.num_cmp_harts == 2;
+localparam word_t WdtCmpEntry = WdtBringup ? 32'h8000_0000 : 32'h0000_2000;
 localparam int unsigned WdtIterations = 24;
 localparam word_t WdtMul = 33;
 localparam word_t WdtXor = 32'h5A;

@@ -1,15 +1,16 @@
-// idscp_top_wdt_test: the watchdog at the top level (server-main; firmware cc_wdt, compute
-// program wdt_cmp on hart 1; constants of wdt_test.h). The firmware checks its own steps (one
-// stage-1 interrupt for the hung hart, the restart, the EMU records of the stage-1 and stage-2
-// expiries, STATUS); its verdict and hart 1's verdict are checked by the base test. This class
-// checks:
-// * hart 1's result: the work sum of all its steps, computed here independently (the hart
-//   completed its work after the restart from its checkpoint), and that it was restarted once;
+// idscp_top_wdt_test: the watchdog at the top level (firmware cc_wdt, compute program wdt_cmp on
+// hart 1 from the ITCM; in bring-up cc_wdt_2 and wdt_cmp_2, hart 1 from external memory; constants
+// of wdt_test.h; hart 2, monitored and never started, exists in both). The firmware checks its own
+// steps (one stage-1 interrupt for the hung hart, the restart, the EMU records of the stage-1 and
+// stage-2 expiries, STATUS); its verdict and hart 1's verdict are checked by the base test. This
+// class checks:
+// * hart 1's result: the work sum of all its steps, computed here independently (the hart completed
+//   its work after the restart from its checkpoint), and that it was restarted once;
 // * the stage-1 interrupt reached the control core: one interrupt trap on hart 0;
-// * the directed kick at an expiry edge (probes of idscp_top_wdt_probes.svh): at least one
-//   clk_aon edge with a kick and a stage-1 expiry together, and at each one the chapter's
-//   outcome: the time-out stands (STATUS bit of the monitored hart set at the next edge) and the
-//   count restarts (0 at the next edge);
+// * the directed kick at an expiry edge (probes of idscp_top_wdt_probes.svh): at least one clk_aon
+//   edge with a kick and a stage-1 expiry together, and at each one the chapter's outcome: the
+//   time-out stands (STATUS bit of the monitored hart set at the next edge) and the count restarts
+//   (0 at the next edge);
 // * wdt_reset_req_o: low until the stage-2 phase, then high to the end of the test; err_fatal_o
 //   rises once in the stage-2 phase (the watchdog's fatal record, which the firmware clears).
 class idscp_top_wdt_test extends idscp_top_sys_test;
@@ -19,8 +20,10 @@ class idscp_top_wdt_test extends idscp_top_sys_test;
   endfunction
 
   virtual function void configure();
-    cc_prog = "cc_wdt";
-    cmp_prog = "wdt_cmp";
+    if (WdtCfg.num_cmp_harts < WdtIdleHart)
+      idscp_report::fatal(name, $sformatf("hart %0d does not exist", WdtIdleHart));
+    cc_prog = WdtBringup ? "cc_wdt_2" : "cc_wdt";
+    cmp_prog = WdtBringup ? "wdt_cmp_2" : "wdt_cmp";
     cmp_entry = WdtCmpEntry;
     hart_mask = 32'h1 << WdtHart;
     max_cycles = 600000;
