@@ -16,9 +16,9 @@
 //   once); traps of half the harts (ECALL, then the software interrupt on the other half) while
 //   every hart holds a reservation: only the harts that trapped fail their SC; a word store, a
 //   byte store and a software interrupt by the control core.
-// Checks: every record of every hart against the reference model (idscp_top_lrsc_sb applies
-// the writes of other cores to the models' reservations; the model clears a hart's reservation
-// on each of its traps); run 1 also against Spike, which drops the reservation on every trap as
+// Checks: every record of every hart against the reference model (which clears a hart's
+// reservation on its traps and on any core's write to the word; idscp_top_lrsc_sb checks the
+// latter independently); run 1 also against Spike, which drops the reservation on every trap as
 // the specification does. Spike keeps a reservation across a store of the same hart to the
 // granule, takes no interrupt and runs the harts in quanta, so the cases of run 2 are compared
 // with the model only (as the tests of the system units do). Each hart checks its SC results
