@@ -107,6 +107,7 @@ include dv/formal/formal.mk
 include dv/seu/seu.mk
 # make synth: synthesis and timing of one top (not part of make lint test elab).
 include syn/synth.mk
+include dv/mutants/mutants.mk
 
 # ---------------------------------------------------------------------------------------------
 # test: a test dv/unit/<name>/ holds either tb.f (the testbench's own files) and rtl_lists (RTL

@@ -1033,3 +1033,68 @@ faults and restarts to the reference model.
   every GPR and a set of CSRs, system bus accesses to the TCMs, register blocks and external
   memory with auto-increment, sizes and error cases, each trigger type with both actions, halt on
   restart, unassigned addresses.
+
+Mutation check
+--------------
+
+``make mutants`` (``dv/mutants``: ``mutants.mk``, ``run_mutants.py``) measures whether the tests
+catch deliberate faults. The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults of the
+RTL; its header says that they are deliberate test bugs. A fault is applied only to a copy of the
+tree, never to ``rtl/`` and never as a switch of the product.
+
+* Lines: ``python3 dv/mutants/list_candidates.py`` lists the candidate lines of ``rtl/`` per unit
+  folder (assignments, conditions, case selectors and items and their continuation lines; not
+  comments, headers, declarations, packages' type definitions and constants, instance
+  connections, generate conditions, begin/end lines, assertions and the simulation-only
+  checkers; only lines unique in their file) with a class by the names the line assigns or
+  tests: control (FSM state, handshakes, valid/ready, counters, arbitration, hazards, enables)
+  or datapath (the rest: ALU, address, ECC, alignment, muxes). Each class was drawn once with
+  ``shuf -n 15`` across all unit folders (6,041 candidates on the revision of the draw, which
+  the script still lists unchanged there); no seed is kept, the table is the record. Each line
+  got one fault: an operator, a constant, a condition, an index or a signal swap that compiles
+  and changes behaviour.
+* Table: id, file (relative to ``rtl/``), line, class, the test and configuration that kill the
+  fault (the smallest test: a unit test with its own bench where one kills it, in the smallest
+  configuration that has the line), the old and new text, a comment. When a file has moved, the
+  old text must occur exactly once in it, else the table is stale and the check fails
+  (``make mutants-check`` runs this check alone).
+* Run: the named tests first pass on the unmutated RTL (their normal ``test.<test>.<config>``
+  targets, reusing their builds). Then, under ``make -j``, each entry copies ``Makefile``,
+  ``rtl``, ``dv``, ``lint``, ``sw`` and ``syn`` to ``build/mutants/<id>/tree``, applies its fault
+  there and runs its test with the normal rules inside the copy (``MUTANT_BUILD_JOBS`` compile
+  jobs each, default 2). An entry marked ``equivalent`` runs its eqy proof
+  (``dv/mutants/eqy/<id>.eqy``) against the mutated copy instead.
+* Kill rule: KILLED is a test failure with a failure message (a mismatch, an assertion,
+  ``$fatal`` or the testbench's cycle watchdog); a build error, a wall-clock time-out or a stale
+  line is an ERROR, never a kill. The target fails unless every entry is killed, proved
+  equivalent, or one of at most two waived survivors (reason in the table), and prints
+  ``mutants: K killed, S survived, W waived, E errors of 30``.
+* Against the first choice of test, 9 faults survived (one, in the store buffer, was then killed
+  by the existing ``dc_order``); the two debug-module faults would have needed the top-level
+  bench (``top_dbg``), so a unit test of the module was written instead. The weakness behind
+  each survivor was closed by a new directed test, an equivalence proof or a waiver (no line
+  was drawn again):
+
+  - ``mut_cc`` (new, control core, bringup-min): ``c.addi4spn`` with every immediate bit alone
+    (no existing program gives its immediate bits 2 and 3 different values); byte loads at odd and
+    halfword loads at 2-mod-4 DTCM addresses are aligned loads and are requested from decode,
+    so a stream of 16 costs 1.5 cycles per load like word loads (4.0 with the fault).
+  - ``mut_cmp`` (new, compute core, bringup-min): mstatush reads 0 in a program and through an
+    abstract access; abstract CSR and GPR writes and reads on a halted hart (cause 3, dpc,
+    ``acc_done`` two cycles after the request). No compute-core unit test used the debug port.
+  - ``mut_dm`` (new, debug module alone, bringup-min): reset values of SB_CTRL, SB_ADDR and
+    SB_DATA; size 3 sets error 2 and sends no request, for a read and for a write; a word write
+    and read of the DTCM through the TCM port. These faults need no top-level bench build.
+  - Proved equivalent (eqy, sby with PDR, from the reset state): the reset value of the watchdog
+    counter (held at 0 while CTRL.enable is 0, read only when enabled) and the reset value of
+    the source field of the EMU's registered events (read only with their valid bit).
+  - Waived (reasons in the table): the D-cache victim mark of a fill whose valid bit is not yet
+    written (two-way sets only; one extra refill, no wrong data; a directed check needs a new
+    test kind inside ``dv/unit/dc/tb_dc.sv``), and the I-cache hit way of a matching tag with a
+    parity error (only the data bits of the syndrome of a combined tag and data parity error
+    differ; the I-cache chapter does not say whether that data is checked).
+
+Result (``make -j8 mutants``, seed 1, this revision): ``mutants: 26 killed, 0 survived, 2 waived,
+0 errors of 30``, two of the other entries proved equivalent; 10 min 32 s from a clone without
+builds (the baseline builds of 14 tests take about 2 minutes, then 28 test runs and two proofs)
+and 9 min 27 s with the baseline builds present, on 8 cores shared with other jobs.
