@@ -162,8 +162,11 @@ The customer's targets are at server-main.
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
 | Control-core cycles: ALU / TCM load / TCM word store / register store / taken forward branch / JAL / JALR / mul, div | - | 1 / 1.5 (4 with a dependent use) / 1 / 1 / 6 / 5 / 6 / 35 | `make test TESTS=cc_directed` |
 | Interrupt controller: input to meip / claim to next claim | - | 5 / 3 cycles | `make test TESTS=intc` |
+| Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
+| EMU corrected event to threshold interrupt (`irq_o`) / to control-core mip | - | 4 / 5 cycles | `make test TESTS=top_emu_thresh` |
+| Bring-up: 32-word context broadcast to 2 harts, configuration write to the last restart-PC fetch | - | 124 cycles | `make test TESTS=top_ctq` |
 | Control-core flops after Yosys synthesis: three copies of every bit | all | 7551 flops = 3 x 2517 bits, no other flop | `make elab` |
-| Formal proofs | all proved | 34 of 34 | `make formal` |
+| Formal proofs | all proved | 36 of 36 | `make formal` |
 | SEU sample: control-core upsets changing a result / array upsets not logged | 0 | 0 of 5 / 0 of 1 read (9 not read) | `make test TESTS=top_seu` |
 
 Synthesis and timing before placement (ASAP7, slow corner, ideal clocks, no wire parasitics,
@@ -172,7 +175,7 @@ period):
 
 | Top (server-main) | Cells | Worst slack, ps | Worst register-to-register slack, ps | Command |
 |---|---|---|---|---|
-| `idscp_top` (the complex, 68 SRAM macros) | 421,930 | -354.37 (2,259 failing endpoints; missed) | -354.37 | `make synth` |
+| `idscp_top` (the complex, 68 SRAM macros) | 430,897 | 36.63 | 36.63 | `make synth` |
 | `idscp_emu_top` | 20,189 | 785.17 | 1,413.34 | `make synth SYNTH_TOP=idscp_emu_top` |
 | `idscp_ctq_top` | 15,511 | 718.09 | 1,403.81 | `make synth SYNTH_TOP=idscp_ctq_top` |
 | `idscp_intc_top` | 21,114 | 1,027.71 | 1,532.02 | `make synth SYNTH_TOP=idscp_intc_top` |
@@ -180,14 +183,15 @@ period):
 | `idscp_dm_top` | 12,356 | 833.11 | 1,953.09 | `make synth SYNTH_TOP=idscp_dm_top` |
 | `idscp_rb_fabric` | 19,425 | 1,276.09 | 1,718.34 | `make synth SYNTH_TOP=idscp_rb_fabric` |
 
-The complex was synthesized on the revision before the last commit (which changes the debug
-module's trigger decode and system-bus busy rule and one condition of the compute core's TCM-load
-prediction); of the unit rows, the interrupt controller's was measured before its control-core
-bus-error bit was added and the debug module's before that last commit. Recovery and removal
-of the asynchronous resets are not in these figures (reset nets are not buffered before
-placement); the first flops of the synchronizers, fed from the other clock
-group, are listed as crossings and not timed. Placement, routing, hold and the fast corner are
-not run (`make pnr` does not exist yet).
+The complex row is of this revision's RTL. Of the unit rows, the interrupt controller's was
+measured before its control-core bus-error bit was added, the debug module's before its last
+trigger and system-bus change, and the interrupt controller's and the watchdog's before their
+declarations were split one per line (no logic change). Recovery and removal of the asynchronous
+resets are not in these figures (reset nets are not buffered before placement); the first flops
+of the synchronizers, fed from the other clock group, are listed as crossings and not timed.
+Placement, routing, hold and the fast corner are not run (`make pnr` does not exist yet). The
+report (`build/syn/<top>/report.txt`) groups failing endpoints by the units their worst paths
+run between.
 
 ## Known issues
 
@@ -200,14 +204,13 @@ by review or by the tests. Each line gives its reason.
   an older one, which delays the older line's later beats) and on at most four fills in flight
   (the memory port's two-bit tag; each hart needs a line every 32 cycles, a fill holds its tag
   about 28). Other read traffic (I-cache refills, uncached loads) is not in the measurement.
-- Missed: the complex does not meet 2500 ps before placement (`make synth`: worst slack
-  -354.37 ps, 2,259 failing endpoints). The worst paths run from the AXI subordinate's in-flight
-  counter through the TCM arbiter's combinational grant into the control core's load-store unit,
-  writeback, decode and fetch-block registers: the decode-issued TCM loads and posted stores of
-  this revision made the control core's stall decision depend on the same-cycle grant. The fix
-  (a registered grant into the control core, or the early TCM request taken off the stall path)
-  is not made yet; the other failing endpoints were not classified. The previous revision met
-  2500 ps (worst slack 129 ps).
+- Timing margin: the complex meets 2500 ps before placement by 36.63 ps (`make synth`); the
+  worst paths run from the compute pipeline's W-stage valid flop through the execute stage into
+  the D-cache array's M-stage line register (the enable of a pipeline register): wire delays
+  after placement may take more than that margin. The earlier failure (-354.37 ps from the AXI
+  subordinate through the TCM arbiter into the control core's stall logic) was removed by giving
+  the control core a TCM grant from its own request and flops (one arbiter cell,
+  `idscp_starve_arb`).
 - Not built: `make pnr`, `make coverage` (line and branch coverage with its 90 % goal) and
   `make mutants` (30 one-line faults); no line or branch coverage is measured.
 - SEU campaign: the full `make seu` (about 2,460 injections, hours on 8 cores) was not run; a
@@ -230,18 +233,22 @@ by review or by the tests. Each line gives its reason.
 - Error injection: the 6-bit bit index cannot reach the I-cache data parity bits 64 and 65; the
   register-file injection's done pulse comes one cycle after its write.
 - Control core: a TCM load costs two cycles before a dependent use (one load-use stall was the
-  aim); the early TCM read of a load is not gated by PMP (a denied read is performed and
+  aim and is not built): the TCM answers two cycles after its grant (RAM read, then SECDED
+  correction) and the operand network sits in decode, so one stall needs the response bypassed
+  into the execute stage's ALU and branch compare in its arrival cycle (response multiplexer,
+  alignment, bypass, 32-bit add, redirect in one cycle): judged too long for 2500 ps by
+  estimate, not built or synthesized; the early TCM read of a load is not gated by PMP (a denied read is performed and
   discarded); a backward branch that falls through pays 5 cycles; `idscp_cc_wb.sv` and
   `idscp_cc_fetch.sv` are near or over the 600-line guideline.
 - `idscp_dc_top.sv` is about 1,000 lines (mostly wiring), over the 600-line guideline.
 - Register-bus fabric: a requester switching blocks waits for its earlier responses; the
   request-to-response latency is four cycles.
-- Tests: the top-level error, context-queue, watchdog and interrupt tests run in server-main only
-  (written for four harts); the EMU threshold interrupt, an interrupt-controller threshold and the
-  EMU same-cycle clear at the top level are not tested; the cache-injection records are checked to
-  the line address; no top-level test makes a control-core posted store fail; the compute harts'
-  store bus-error interrupt is not raised at the top level; no test puts a trap between an LR and
-  its SC on purpose (the random multi-hart programs may).
+- Tests: the top-level EMU test runs in server-main only; the EMU same-cycle clear at the top
+  level is not tested, the threshold test uses bank 0 only and one event at a time; the
+  cache-injection records are checked to the line address; the interrupt-controller threshold
+  test uses edge sources and one compute target; in the LR/SC test every write from another
+  core is ordered before the SC by the program (the race of a write against an SC is not
+  tested).
 - Debug: halting the control core again within 35 cycles of every resume keeps restarting a
   multiply or divide in flight.
 - Untested: D-cache disabled (`dc_enable_i` = 0), changes of the segment table or the firewall
