@@ -5,6 +5,9 @@
 #                              configurations, Verible format check, structural checks
 #   make test [TESTS="a b"]    build and run the tests dv/unit/<name>/ (a name that is not a test
 #                              selects every test named <name>_*); results in build/results.txt
+#   make coverage              line and branch coverage of rtl/ (goal 90 %) and the covergroup
+#                              bins, from the coverage data of the last make test (or of the
+#                              tests TESTS selects); report in build/coverage/report.txt
 #   make elab                  Yosys elaboration of every top: no latch, loop, undriven or
 #                              multiply driven net; triplication of the control core survives
 #                              synthesis
@@ -43,6 +46,8 @@ TOP_ENTRIES := $(shell sed -e 's/$(hash).*//' $(TOPS_FILE) | \
 TOPS := $(foreach e,$(TOP_ENTRIES),$(firstword $(subst $(comma), ,$(e))))
 top_lists = $(wordlist 2,1000,$(subst $(comma), ,$(filter $(1)$(comma)%,$(TOP_ENTRIES))))
 top_fargs = $(addprefix -f ,$(call top_lists,$(1)))
+# The complex first: make -j starts the longest lint and elaboration jobs first.
+TOPS_BY_SIZE := $(filter idscp_top%,$(TOPS)) $(filter-out idscp_top%,$(TOPS))
 
 # The two shipped configurations: the main one (no define) and bring-up.
 BRINGUP_DEFINE := IDSCP_BRINGUP_MIN
@@ -58,10 +63,10 @@ FORMAT_FILES = $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \) |
 TMR_ONLY_DIRS = $(wildcard rtl/ctrl_core rtl/ctq)
 MAX_COLUMNS := 100
 
-.PHONY: all lint lint-format lint-structure test elab elab-tmr clean
+.PHONY: all lint lint-format lint-structure test coverage elab elab-tmr clean
 all: lint test elab
 
-lint: $(addprefix lint.,$(TOPS)) lint-format lint-structure
+lint: $(addprefix lint.,$(TOPS_BY_SIZE)) lint-format lint-structure
 
 lint.%:
 	@echo "lint: $*"
@@ -144,17 +149,73 @@ b_fargs = $(addprefix -f ,$(shell sed -e 's/$(hash).*//' dv/$(call b_name,$(1))/
   2>/dev/null)) -f dv/$(call b_name,$(1))/tb.f
 
 # Elaboration-time parameter checks ($fatal in IDSCP_STATIC_ASSERT) stay errors under -Wno-fatal.
+# Every test model records coverage (make coverage): --coverage-user (covergroups, cover
+# properties) and, in every build but the fault-injection bench (see LINE_COVERAGE),
+# --coverage-line (statement blocks and the branches of if, case and ?:); the control file
+# lint/coverage.vlt keeps the testbenches (dv/) uninstrumented. Each test writes
+# build/unit/<test>/coverage.dat. --output-split-cfuncs splits Verilator's large evaluation
+# functions (one of 14,000 lines in the top-level bench), which gcc compiles much faster.
 VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
-  --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet
-# Top-level tests (top_*), whose bench holds the covergroups, build with --coverage-user: the
-# covergroup and cover-property bins go to build/unit/<test>/coverage.dat (verilator_coverage
-# reads it). Unit tests build without it (it costs about half again the build time).
-t_coverage = $(if $(filter top_%,$(call t_unit,$(1))),--coverage-user)
+  --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet \
+  --coverage-user lint/coverage.vlt --output-split-cfuncs 2000
+LINE_COVERAGE := --coverage-line
+# The fault-injection bench (test top_seu, and the make seu campaign) records its covergroups but
+# not line coverage: its one run is the longest job of make test (390 CPU seconds), line
+# coverage lengthens it by about half (600 s, over TEST_TIMEOUT), and the points that it alone
+# reached were few (doc/testplan.rst, Coverage).
+NO_LINE_COVERAGE_BENCHES := seu
+b_line_coverage = $(if $(filter $(NO_LINE_COVERAGE_BENCHES),$(call b_name,$(1))),,$(LINE_COVERAGE))
 
-# A shared bench is built once per configuration (with --coverage-user: the top-level benches
-# hold the covergroups); its tests wait for the build. A failed build leaves no stamp and every
-# test of the bench reports it. FORCE: rebuilt in every make run (Verilator rebuilds only what
-# changed).
+# Verilator's run-time library (verilated.cpp and its coverage, covergroup, timing and thread
+# parts) is the same in every test model: it is compiled once, from a minimal model built with
+# the same options in build/vlib, and every unit-test build links that archive instead of
+# compiling its own copy (about 15 CPU seconds saved per build). VLIB_OBJS is the minimal model's
+# VM_GLOBAL_FAST list (the rule checks it); the unit-test builds empty their own. The shared
+# benches, on the critical path, compile their own copy alongside their model and do not wait for
+# the archive.
+VLIB_DIR := $(BUILD)/vlib
+VLIB := $(VLIB_DIR)/libverilated.a
+VLIB_OBJS := verilated verilated_cov verilated_covergroup verilated_timing verilated_threads
+VLIB_LINK := -MAKEFLAGS VM_GLOBAL_FAST= -MAKEFLAGS VM_GLOBAL_SLOW= $(abspath $(VLIB))
+$(VLIB): Makefile lint/coverage.vlt $(wildcard $(shell command -v $(VERILATOR)))
+	@mkdir -p $(@D); \
+	echo "build Verilator run-time library"; \
+	rm -rf $(@D)/obj $@; \
+	printf '%s\n' 'module tb_vlib;' '  initial begin' '    #1;' '    $$finish;' '  end' \
+	  'endmodule' > $(@D)/tb_vlib.sv; \
+	timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(LINE_COVERAGE) --Mdir $(@D)/obj $(@D)/tb_vlib.sv \
+	  --top-module tb_vlib -o Vtb > $(@D)/build.log 2>&1 || { \
+	  echo "vlib: build failed, see $(@D)/build.log"; tail -n 40 $(@D)/build.log; exit 1; }; \
+	objs=$$(sed -n '/^VM_GLOBAL_FAST += /,/^$$/p' $(@D)/obj/Vtb_vlib_classes.mk | \
+	  sed -e '1d' -e 's/\\//' | xargs); \
+	if [ "$$objs" != "$(VLIB_OBJS)" ]; then \
+	  echo "vlib: Verilator's run-time objects are '$$objs', the Makefile expects" \
+	       "'$(VLIB_OBJS)'"; exit 1; fi; \
+	ar rcs $@.tmp $(addprefix $(@D)/obj/,$(addsuffix .o,$(VLIB_OBJS))); \
+	mv $@.tmp $@
+
+# C++ optimization of the models: the shared benches and the unit tests of UNIT_OPT_TESTS, whose
+# runs are long (cc_directed: 8 s at -Os, 54 s at -O0), keep Verilator's -Os; every other unit
+# test is compiled at -O0, which about halves its build (D-cache bench: 41 CPU seconds against
+# 97) and keeps its run under 25 s.
+UNIT_OPT_TESTS := cc_directed cc_random ctq emu intc runctl tcm
+t_opt = $(if $(filter $(UNIT_OPT_TESTS),$(call t_unit,$(1))),,-MAKEFLAGS OPT_FAST=-O0)
+# Unit tests build with at most UNIT_BUILD_JOBS C++ compiles at a time (-j: an explicit
+# --build-jobs in VERILATOR takes precedence; their builds are not on the critical path, and this
+# bounds the memory of a parallel run) and build and run at a lower CPU
+# priority (UNIT_NICE): in make -j the shared bench builds and the top-level runs, the critical
+# path, get the cores first and the unit tests fill the rest.
+UNIT_BUILD_JOBS ?= 4
+UNIT_NICE ?= 10
+# The fault-injection bench's build and its long run are the critical path; the top-level bench
+# builds run at BENCH_NICE, between it and the unit tests (their tests finish minutes earlier).
+BENCH_NICE ?= 5
+CRITICAL_BENCHES := seu
+b_nice = $(if $(filter $(CRITICAL_BENCHES),$(call b_name,$(1))),0,$(BENCH_NICE))
+
+# A shared bench is built once per configuration; its tests wait for the build. A failed build
+# leaves no stamp and every test of the bench reports it. FORCE: rebuilt in every make run
+# (Verilator rebuilds only what changed).
 .PHONY: FORCE
 FORCE:
 # The build holds the bench's lock exclusively and every run of one of its tests holds it shared,
@@ -163,7 +224,8 @@ $(BUILD)/bench/%/build.ok: FORCE
 	@mkdir -p $(@D); \
 	echo "build bench $*"; \
 	flock $(@D)/lock sh -c 'rm -f $@; \
-	  if timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) --coverage-user $(call b_defines,$*) \
+	  if nice -n $(call b_nice,$*) timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) \
+	       $(call b_line_coverage,$*) $(call b_defines,$*) \
 	       --Mdir $(@D)/obj $(call b_fargs,$*) --top-module tb_$(call b_name,$*)_tests -o Vtb \
 	       > $(@D)/build.log 2>&1; then touch $@; fi'
 TEST_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet
@@ -172,9 +234,9 @@ TEST_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quie
 # Verilator itself prints, starting with "- ", are not test output). Each test target always
 # succeeds and records PASS or FAIL; the summary decides.
 .SECONDEXPANSION:
-test.%: $$(call t_bench_stamp,$$*)
+test.%: $$(call t_bench_stamp,$$*) $$(if $$(call t_bench,$$*),,$(VLIB))
 	@d=$(call t_dir,$*); \
-	rm -f $$d/result $$d/run.log; \
+	rm -f $$d/result $$d/run.log $$d/coverage.dat; \
 	mkdir -p $$d; \
 	reason=""; \
 	progs="$(addprefix sw.,$(call t_programs,$*))"; \
@@ -183,15 +245,17 @@ test.%: $$(call t_bench_stamp,$$*)
 	  reason="program build failed"; \
 	elif [ -n "$(call t_bench,$*)" ] && [ ! -f "$(call t_bench_stamp,$*)" ]; then \
 	  reason="bench build failed or timed out"; \
-	elif [ -z "$(call t_bench,$*)" ] && ! timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) \
-	     $(call t_coverage,$*) $(call t_defines,$*) --Mdir $$d/obj $(call t_fargs,$*) \
+	elif [ -z "$(call t_bench,$*)" ] && ! nice -n $(UNIT_NICE) timeout $(BUILD_TIMEOUT) \
+	     $(VERILATOR_TEST) $(LINE_COVERAGE) -j $(UNIT_BUILD_JOBS) $(VLIB_LINK) \
+	     $(call t_opt,$*) \
+	     $(call t_defines,$*) --Mdir $$d/obj $(call t_fargs,$*) \
 	     --top-module tb_$(call t_unit,$*) -o Vtb > $$d/build.log 2>&1; then \
 	  reason="build failed or timed out"; \
 	else \
 	  rc=0; \
 	  bin="$(if $(call t_bench,$*),$(call t_bench_dir,$*)/obj/Vtb +test=$(call t_unit,$*), \
 	    $$d/obj/Vtb)"; \
-	  $(if $(call t_bench,$*),flock -s $(call t_bench_dir,$*)/lock) \
+	  $(if $(call t_bench,$*),flock -s $(call t_bench_dir,$*)/lock,nice -n $(UNIT_NICE)) \
 	    timeout $(TEST_TIMEOUT) $$bin $(TEST_PLUSARGS) +verilator+coverage+file+$$d/coverage.dat \
 	    > $$d/run.log 2>&1 || rc=$$?; \
 	  last=$$(grep -v '^- ' $$d/run.log | tail -n 1 || true); \
@@ -216,7 +280,18 @@ test.%: $$(call t_bench_stamp,$$*)
 	  esac; \
 	fi
 
-test: $(addprefix test.,$(TEST_IDS))
+# Order in which make -j starts the tests (build/results.txt keeps the order of TEST_IDS). The
+# critical path of a parallel run is a shared bench build followed by its longest test, so the
+# longest chains start first: the fault-injection sample (netlist, bench build, a run of several
+# minutes), then the top-level tests, longest run first, then the unit tests, longest build
+# first. Names without % are tests, with % patterns; the tests not named keep their order.
+TEST_FIRST := top_seu top_rand_cmp top_ipc4 top_rand_mt top_rand_cc top_ipc top_stream top_emu \
+  top_crc_ext top_dbg top_intc top_ctq top_% rb_fabric cmp_% dc_% cc_% intc emu tcm
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+TEST_ORDER := $(call uniq,$(foreach p,$(TEST_FIRST),\
+  $(filter $(if $(findstring %,$(p)),$(p),$(p).%),$(TEST_IDS))) $(TEST_IDS))
+
+test: $(addprefix test.,$(TEST_ORDER))
 	@mkdir -p $(BUILD); \
 	: > $(BUILD)/results.txt; \
 	for d in $(foreach i,$(TEST_IDS),$(call t_dir,$(i))); do \
@@ -232,6 +307,29 @@ test: $(addprefix test.,$(TEST_IDS))
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 
 # ---------------------------------------------------------------------------------------------
+# coverage: line, branch and cover-point report of the tests of the last make test (those of
+# build/results.txt, or those that TESTS selects when it is given), from the coverage.dat that
+# each test's run wrote (no build or run of its own). lint/coverage.py merges them with
+# verilator_coverage into build/coverage/merged.dat and reports, in build/coverage/report.txt,
+# the line and branch figures over rtl/ per unit folder and in total against COVERAGE_GOAL, the
+# exclusions of lint/coverage_exclusions.txt with their reasons, and the covergroup and
+# cover-property bins hit; build/coverage/uncovered.txt lists the points not hit and
+# build/coverage/annotated/ the annotated sources. It fails when the report cannot be made (no
+# test, a test without its coverage.dat, data it cannot parse, a tool error, a stale exclusion);
+# a missed goal is reported and listed, and is not a failure. On one command line with test it
+# runs after the tests (a failing test then stops it under -k; CI runs it as a step of its own).
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_GOAL ?= 90
+COVERAGE_EXCLUSIONS := lint/coverage_exclusions.txt
+cov_selected = $(filter command line,$(origin TESTS))
+coverage: $(filter test all,$(MAKECMDGOALS))
+	@echo "coverage: tests of $(if $(cov_selected),TESTS,$(BUILD)/results.txt)"
+	@python3 lint/coverage.py --out $(BUILD)/coverage --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --goal $(COVERAGE_GOAL) --verilator-coverage $(VERILATOR_COVERAGE) \
+	  --unit-dir $(BUILD)/unit $(if $(cov_selected),--tests \
+	  $(foreach i,$(TEST_IDS),$(call t_name,$(i))),--results $(BUILD)/results.txt)
+
+# ---------------------------------------------------------------------------------------------
 # elab: Yosys reads each top (both configurations) with SYNTHESIS defined. check -assert fails on
 # combinational loops, multiple drivers and undriven cell inputs; the select fails on any latch
 # (the clock-gate model has none: it samples its enable on the falling clock edge). read_slang
@@ -243,26 +341,30 @@ find_x_drivers = awk '/^ *cell \$$buf /{buf=1} buf && /connect \\A [0-9]+.x+$$/{
   buf && x && /connect \\Y /{print "undriven (X-driven): " $$3; n++} /^ *end$$/{buf=0; x=0} \
   END{exit n > 0}'
 
-elab: $(addprefix elab.,$(TOPS)) elab-tmr
+# The largest tops and the triplication synthesis first (make -j starts them in this order).
+elab: elab-tmr $(addprefix elab.,$(TOPS_BY_SIZE))
 
 # Triplication survives synthesis: Yosys synthesizes and flattens the control core (both
 # configurations) and lint/tmr_check.py finds three flops for every bit of every idscp_tmr_reg
-# and no other flop.
+# and no other flop. One job per top and configuration: elab-tmr.<top>.<main|bringup_min>.
 TMR_TOPS := idscp_cc_core
+TMR_CFGS := main bringup_min
+TMR_JOBS := $(foreach t,$(TMR_TOPS),$(addprefix elab-tmr.$(t).,$(TMR_CFGS)))
 elab-tmr: $(addprefix elab-tmr.,$(TMR_TOPS))
+$(addprefix elab-tmr.,$(TMR_TOPS)): elab-tmr.%: $(addprefix elab-tmr.%.,$(TMR_CFGS))
+.PHONY: $(TMR_JOBS) $(addprefix elab-tmr.,$(TMR_TOPS))
 
-elab-tmr.%:
+$(TMR_JOBS): elab-tmr.%:
 	@mkdir -p $(BUILD)/elab
-	@for cfg in main bringup_min; do \
-	  log=$(BUILD)/elab/tmr.$*.$$cfg; \
-	  def=$$([ $$cfg = main ] || echo "-D $(BRINGUP_DEFINE)"); \
-	  echo "elab: triplication of $* ($$cfg)"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $$log.log -p "read_slang -D SYNTHESIS $$def \
-	    $(call top_fargs,$*) --top $*; hierarchy -top $*; synth -flatten -top $*; \
-	    write_json $$log.json" > /dev/null 2>&1 || { \
-	    echo "elab: synthesis of $* ($$cfg) failed, see $$log.log"; exit 1; }; \
-	  python3 lint/tmr_check.py $$log.json $* || exit 1; \
-	done
+	@top=$(basename $*); cfg=$(subst .,,$(suffix $*)); \
+	log=$(BUILD)/elab/tmr.$*; \
+	def=$$([ $$cfg = main ] || echo "-D $(BRINGUP_DEFINE)"); \
+	echo "elab: triplication of $$top ($$cfg)"; \
+	TMPDIR=/tmp $(YOSYS) -q -l $$log.log -p "read_slang -D SYNTHESIS $$def \
+	  $(call top_fargs,$(basename $*)) --top $$top; hierarchy -top $$top; \
+	  synth -flatten -top $$top; write_json $$log.json" > /dev/null 2>&1 || { \
+	  echo "elab: synthesis of $$top ($$cfg) failed, see $$log.log"; exit 1; }; \
+	python3 lint/tmr_check.py $$log.json $$top
 
 elab.%:
 	@mkdir -p $(BUILD)/elab

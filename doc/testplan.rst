@@ -946,7 +946,7 @@ Formal proofs
 ``make formal`` (``dv/formal``, chapter ``doc/formal.rst``): SymbiYosys proofs by k-induction
 (smtbmc) and by pdr of the priority, round-robin and anti-starvation arbiters, the FIFO, the TCM
 port merge and the AXI manager's table of timed-out IDs, at two or three parameter sets each
-(34 proofs). Each property is also a concurrent assertion in a Verilator bench with random
+(36 proofs). Each property is also a concurrent assertion in a Verilator bench with random
 stimulus (``dv/unit/formal_<block>``, run by ``make test``).
 
 Top-level tests of the error path, the context queue, the watchdog and the interrupt controller

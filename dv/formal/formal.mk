@@ -70,7 +70,11 @@ formal.%:
 	    | tail -n 40 || true; \
 	fi
 
-formal: $(addprefix formal.,$(FORMAL_JOBS))
+# make -j starts the longest proofs (pdr, 40 to 95 s in a parallel run) first; the summary keeps
+# the order of FORMAL_JOBS.
+FORMAL_FIRST := tcm_port_mux.p4_pdr rr_arb.n5_pdr tcm_port_mux.p3_pdr rr_arb.n3_pdr
+FORMAL_ORDER = $(filter $(FORMAL_FIRST),$(FORMAL_JOBS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))
+formal: $(addprefix formal.,$(FORMAL_ORDER))
 	@mkdir -p $(FORMAL_DIR); \
 	: > $(FORMAL_DIR)/results.txt; \
 	for j in $(FORMAL_JOBS); do \

@@ -8,7 +8,9 @@
 #                            on SEU_JOBS processes and writes build/seu/report.txt
 #
 # The bench build/bench/seu_server_main (dv/seu/tb.f, top tb_seu_tests) includes the generated
-# cases, so its stamp depends on them; make test TESTS=top_seu builds both.
+# cases, so its stamp depends on them; make test TESTS=top_seu builds both. It records its
+# covergroups but not line coverage (NO_LINE_COVERAGE_BENCHES in the root Makefile), and its
+# build and the run of top_seu are the critical path of make -j test (CRITICAL_BENCHES).
 SEU_OUT := $(BUILD)/seu
 SEU_GEN := dv/seu/gen_seu_targets.py
 SEU_RUN := dv/seu/run_seu.py

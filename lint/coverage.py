@@ -1,0 +1,364 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point report of the tests' coverage data (make coverage).
+
+Reads the coverage.dat of every test of the run (build/unit/<test>/coverage.dat, written by the
+test builds of make test with --coverage-line and --coverage-user), merges them with
+verilator_coverage --write and reports:
+
+* line and branch coverage of the RTL (files under rtl/ only), per unit folder of rtl/ and in
+  total. A line point is a statement block of Verilator's line coverage (type "line": an always
+  or initial block body, an if/else-if arm, a case item); a branch point is one arm of an if or
+  of a conditional operator (type "branch"). A point counts once per source position: the same
+  point in several instances, parameter sets, configurations, benches and tests is hit when any
+  of them hit it.
+* the exclusions of the exclusion file, each with its reason; excluded points are left out of
+  both counts.
+* the test plan's cover points: covergroup bins and cover properties (Verilator types
+  "covergroup" and "user"), bins hit / total per covergroup and in total.
+
+The goal (default 90 %) applies to the total line and the total branch figure; a missed goal is
+reported and listed, and does not change the exit status. The report fails (exit status 1) when it
+cannot be made: no test, a test without its coverage.dat, a line of the data it cannot parse, a
+verilator_coverage error or a disagreement with verilator_coverage's own summary, no RTL line or
+branch point, or an exclusion that is malformed or names a source line that does not exist.
+
+Usage: coverage.py --out DIR --exclusions FILE [--goal PCT] [--verilator-coverage EXE]
+                   (--results build/results.txt | --tests NAME ...) [--unit-dir build/unit]
+"""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+# A data line: C '<key><value>...' <count>, fields separated by \x01, key and value by \x02.
+DATA_RE = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
+HEADER = "# SystemC::Coverage-3"
+CODE_TYPES = ("line", "branch")
+COVER_TYPES = ("covergroup", "user")
+SUMMARY_RE = re.compile(
+    r"^\s*(?P<type>\w+)\s*:\s*[\d.]+%\s*\(\s*(?P<hit>\d+)\s*/\s*(?P<total>\d+)\)")
+RESULT_RE = re.compile(r"^(?P<status>PASS|FAIL) (?P<name>\S+)")
+
+
+class CoverageError(Exception):
+    """The report cannot be made."""
+
+
+def parse_args():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True, help="output folder (merged data, report)")
+    parser.add_argument("--exclusions", required=True, help="exclusion file")
+    parser.add_argument("--goal", type=float, default=90.0, help="line and branch goal, percent")
+    parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--unit-dir", default="build/unit", help="folder of the test folders")
+    source = parser.add_mutually_exclusive_group(required=True)
+    source.add_argument("--results", help="results file of make test (PASS|FAIL <test> lines)")
+    source.add_argument("--tests", nargs="*", help="test folders <unit>_<config>")
+    return parser.parse_args()
+
+
+def read_tests(args):
+    """Returns [(test, status)], status PASS, FAIL or '' (not known)."""
+    if args.tests is not None:
+        return [(name, "") for name in args.tests]
+    if not os.path.isfile(args.results):
+        raise CoverageError(f"no test results in {args.results} (run make test first)")
+    tests = []
+    with open(args.results, encoding="utf-8") as results:
+        for number, line in enumerate(results, 1):
+            if not line.strip():
+                continue
+            match = RESULT_RE.match(line)
+            if not match:
+                raise CoverageError(f"{args.results}:{number}: cannot parse '{line.rstrip()}'")
+            tests.append((match["name"], match["status"]))
+    return tests
+
+
+def run_tool(command):
+    result = subprocess.run(command, capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        raise CoverageError(
+            f"{' '.join(command[:3])} ... exited with status {result.returncode}:\n"
+            + (result.stderr or result.stdout).strip())
+    return result.stdout
+
+
+def read_data(path):
+    """Returns [(fields, count)] of a coverage data file."""
+    points = []
+    with open(path, encoding="utf-8", errors="strict") as data:
+        for number, line in enumerate(data, 1):
+            line = line.rstrip("\n")
+            if number == 1 and line.startswith("#"):
+                if line != HEADER:
+                    raise CoverageError(f"{path}:1: unknown format '{line}'")
+                continue
+            match = DATA_RE.match(line)
+            if not match:
+                raise CoverageError(f"{path}:{number}: cannot parse '{line[:120]}'")
+            fields = {}
+            for item in match["key"].split("\x01"):
+                if not item:
+                    continue
+                key, sep, value = item.partition("\x02")
+                if not sep:
+                    raise CoverageError(f"{path}:{number}: field without value '{item}'")
+                fields[key] = value
+            for key in ("t", "f", "l"):
+                if key not in fields:
+                    raise CoverageError(f"{path}:{number}: point without field '{key}'")
+            points.append((fields, int(match["count"])))
+    return points
+
+
+def write_data(path, points):
+    """Writes points {key fields: count} in Verilator's format."""
+    with open(path, "w", encoding="utf-8") as data:
+        data.write(HEADER + "\n")
+        for fields, count in points:
+            key = "".join(f"\x01{k}\x02{v}" for k, v in fields)
+            data.write(f"C '{key}' {count}\n")
+
+
+class Exclusion:
+    """One exclusion: file | source line text | point kinds | reason."""
+
+    def __init__(self, origin, path, text, kinds, reason):
+        self.origin = origin
+        self.path = path
+        self.text = text
+        self.kinds = kinds
+        self.reason = reason
+        self.lines = set()
+        self.points = 0
+        self.hit = 0
+
+    def matches(self, path, line, kind):
+        return path == self.path and line in self.lines and (
+            "*" in self.kinds or kind in self.kinds)
+
+
+def normalize(text):
+    return " ".join(text.split())
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path, encoding="utf-8") as table:
+        for number, raw in enumerate(table, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = [part.strip() for part in line.split(" | ")]
+            origin = f"{path}:{number}"
+            if len(parts) != 4 or not all(parts):
+                raise CoverageError(
+                    f"{origin}: expected '<file> | <source line> | <point kinds> | <reason>'")
+            source, text, kinds, reason = parts
+            if not source.startswith("rtl/"):
+                raise CoverageError(f"{origin}: {source} is not an RTL file")
+            if not os.path.isfile(source):
+                raise CoverageError(f"{origin}: no file {source}")
+            exclusion = Exclusion(origin, source, normalize(text),
+                                  {kind.strip() for kind in kinds.split(",")}, reason)
+            with open(source, encoding="utf-8") as rtl:
+                for line_number, rtl_line in enumerate(rtl, 1):
+                    if normalize(rtl_line) == exclusion.text:
+                        exclusion.lines.add(str(line_number))
+            if not exclusion.lines:
+                raise CoverageError(f"{origin}: no line '{exclusion.text}' in {source}")
+            exclusions.append(exclusion)
+    return exclusions
+
+
+def folder_of(path):
+    parts = path.split("/")
+    return "/".join(parts[:2]) if len(parts) > 2 else "rtl"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def figure(hit, total):
+    return f"{percent(hit, total):5.1f} % ({hit}/{total})" if total else "    - (0/0)"
+
+
+def main():
+    args = parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    # Nothing of an earlier report stays behind if this one fails.
+    for name in ("report.txt", "merged.dat", "rtl.dat", "uncovered.txt", "uncovered_bins.txt"):
+        if os.path.exists(os.path.join(args.out, name)):
+            os.remove(os.path.join(args.out, name))
+    shutil.rmtree(os.path.join(args.out, "annotated"), ignore_errors=True)
+    tests = read_tests(args)
+    if not tests:
+        raise CoverageError("no test in the run")
+    missing = []
+    files = []
+    for name, status in tests:
+        data = os.path.join(args.unit_dir, name, "coverage.dat")
+        if os.path.isfile(data):
+            files.append(data)
+        else:
+            missing.append(f"{name} ({status or 'no result'}, no {data})")
+    if missing:
+        raise CoverageError("tests without coverage data:\n  " + "\n  ".join(missing))
+    failed = [name for name, status in tests if status == "FAIL"]
+
+    # Every input line must parse; the merge must keep every point and every count.
+    inputs = {}
+    for data in files:
+        for fields, count in read_data(data):
+            key = tuple(sorted(fields.items()))
+            inputs[key] = inputs.get(key, 0) + count
+    merged = os.path.join(args.out, "merged.dat")
+    run_tool([args.verilator_coverage, "--write", merged] + files)
+    points = read_data(merged)
+    merged_sum = {}
+    for fields, count in points:
+        key = tuple(sorted(fields.items()))
+        merged_sum[key] = merged_sum.get(key, 0) + count
+    if merged_sum != inputs:
+        raise CoverageError(f"{merged} differs from the sum of the {len(files)} data files "
+                            f"({len(merged_sum)} points, {len(inputs)} in the inputs)")
+    exclusions = read_exclusions(args.exclusions)
+
+    # Code points by source position; cover points by covergroup (or cover property).
+    code = {}
+    covers = {}
+    for fields, count in points:
+        kind = fields["t"]
+        if kind in CODE_TYPES and fields["f"].startswith("rtl/"):
+            key = (fields["f"], int(fields["l"]), int(fields.get("n", "0")), kind,
+                   fields.get("o", ""))
+            entry = code.setdefault(key, [0, fields.get("S", "")])
+            entry[0] += count
+        elif kind in COVER_TYPES:
+            if kind == "covergroup":
+                group = fields.get("page", "").split("/", 1)[-1].replace("__vlAnonCG_", "")
+                name = fields.get("h", "").replace("__vlAnonCG_", "")
+            else:
+                group = "cover property"
+                name = fields.get("h", "") + "." + fields.get("o", "")
+            key = (fields["f"], fields["l"], fields.get("n", ""), name)
+            covers.setdefault(group, {}).setdefault(key, 0)
+            covers[group][key] += count
+    if not code:
+        raise CoverageError("no line or branch point of rtl/ in the data "
+                            "(builds without --coverage-line?)")
+
+    # Apply the exclusions.
+    kept = {}
+    for key, (count, lines) in code.items():
+        path, line, _col, kind, comment = key
+        exclusion = next((e for e in exclusions if e.matches(path, str(line), comment)), None)
+        if exclusion is None:
+            kept[key] = (count, lines)
+        else:
+            exclusion.points += 1
+            exclusion.hit += 1 if count else 0
+
+    # Figures per folder and in total.
+    folders = {}
+    for (path, _line, _col, kind, _comment), (count, _lines) in kept.items():
+        for scope in (folder_of(path), "total"):
+            entry = folders.setdefault(scope, {"line": [0, 0], "branch": [0, 0]})
+            entry[kind][1] += 1
+            entry[kind][0] += 1 if count else 0
+
+    # Cross-check with verilator_coverage's summary of the same points.
+    rtl_data = os.path.join(args.out, "rtl.dat")
+    write_data(rtl_data, [
+        ((("f", path), ("l", str(line)), ("n", str(col)), ("t", kind),
+          ("page", f"v_{kind}/{path}"), ("o", comment), ("S", lines or str(line)),
+          ("h", path)), count)
+        for (path, line, col, kind, comment), (count, lines) in sorted(kept.items())])
+    summary = {}
+    for line in run_tool([args.verilator_coverage, "--report", "summary", rtl_data]).splitlines():
+        match = SUMMARY_RE.match(line)
+        if match:
+            summary[match["type"]] = (int(match["hit"]), int(match["total"]))
+    for kind in CODE_TYPES:
+        if summary.get(kind) != tuple(folders["total"][kind]):
+            raise CoverageError(
+                f"verilator_coverage --report summary gives {kind} {summary.get(kind)}, "
+                f"this report {tuple(folders['total'][kind])}")
+    run_tool([args.verilator_coverage, "--annotate", os.path.join(args.out, "annotated"),
+              "--annotate-all", "--annotate-points", rtl_data])
+
+    # Report.
+    out = []
+    out.append(f"coverage of {len(tests)} tests ({len(files)} data files)"
+               + (f"; {len(failed)} failed, their data included: {' '.join(failed)}"
+                  if failed else ""))
+    out.append("")
+    out.append("line and branch coverage of rtl/ (a point counts once per source position)")
+    out.append(f"  {'folder':<20} {'lines (statement blocks)':<28} {'branches':<28}")
+    for scope in sorted(s for s in folders if s != "total") + ["total"]:
+        entry = folders[scope]
+        out.append(f"  {scope:<20} {figure(*entry['line']):<28} {figure(*entry['branch']):<28}")
+    total = folders["total"]
+    line_pct = percent(*total["line"])
+    branch_pct = percent(*total["branch"])
+    missed = [name for name, value in (("lines", line_pct), ("branches", branch_pct))
+              if value < args.goal]
+    below = [scope for scope in sorted(folders) if scope != "total" and any(
+        percent(*folders[scope][k]) < args.goal for k in CODE_TYPES if folders[scope][k][1])]
+    out.append("")
+    out.append(f"exclusions ({args.exclusions}): {len(exclusions)}")
+    for exclusion in exclusions:
+        state = f"{exclusion.points} points"
+        if exclusion.points == 0:
+            state = "no point in this run's data"
+        elif exclusion.hit:
+            state += f", {exclusion.hit} of them hit: the reason does not hold"
+        out.append(f"  {exclusion.path}:{','.join(sorted(exclusion.lines, key=int))} "
+                   f"[{','.join(sorted(exclusion.kinds))}] {state}: {exclusion.reason}")
+    out.append("")
+    out.append("cover points of the test plan (covergroup and cover-property bins hit / total)")
+    cover_hit = cover_total = 0
+    for group in sorted(covers):
+        bins = covers[group]
+        hit = sum(1 for count in bins.values() if count)
+        cover_hit += hit
+        cover_total += len(bins)
+        out.append(f"  {group:<20} {figure(hit, len(bins))}")
+    if not covers:
+        out.append("  none in the data")
+    out.append(f"  {'total':<20} {figure(cover_hit, cover_total)}")
+    out.append("")
+    uncovered = sorted(key for key, (count, _lines) in kept.items() if not count)
+    with open(os.path.join(args.out, "uncovered.txt"), "w", encoding="utf-8") as listing:
+        for path, line, col, kind, comment in uncovered:
+            listing.write(f"{path}:{line}:{col} {kind} {comment}\n")
+    with open(os.path.join(args.out, "uncovered_bins.txt"), "w", encoding="utf-8") as listing:
+        for group in sorted(covers):
+            for (_path, _line, _col, name), count in sorted(covers[group].items()):
+                if not count:
+                    listing.write(f"{group} {name}\n")
+    out.append(f"uncovered points: {args.out}/uncovered.txt ({len(uncovered)}), annotated "
+               f"sources: {args.out}/annotated/, uncovered bins: {args.out}/uncovered_bins.txt")
+    status = "met" if not missed else "missed (" + ", ".join(missed) + ")"
+    out.append(f"goal {args.goal:g} % of lines and branches: {status}"
+               + (f"; folders below it: {' '.join(below)}" if below else ""))
+    out.append(f"coverage: lines {line_pct:.1f} %, branches {branch_pct:.1f} %, "
+               f"cover points {figure(cover_hit, cover_total).strip()}, "
+               f"goal {args.goal:g} %: {status}")
+    text = "\n".join(out) + "\n"
+    with open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8") as report:
+        report.write(text)
+    sys.stdout.write(text)
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (CoverageError, OSError, UnicodeDecodeError, ValueError) as error:
+        print(f"coverage: FAILED: {error}", file=sys.stderr)
+        sys.exit(1)
