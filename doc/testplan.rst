@@ -1034,6 +1034,34 @@ faults and restarts to the reference model.
   memory with auto-increment, sizes and error cases, each trigger type with both actions, halt on
   restart, unassigned addresses.
 
+Coverage
+--------
+
+``make coverage`` (``lint/coverage.py``) reports the coverage of the runs of the last ``make
+test``; it builds and runs nothing itself. Every test build (unit benches and the shared benches)
+is instrumented with ``--coverage-user`` (covergroups and cover properties) and, except the
+fault-injection bench, ``--coverage-line``; ``lint/coverage.vlt`` leaves ``dv/`` uninstrumented,
+so the figures are of ``rtl/`` only. Each test writes ``build/unit/<test>/coverage.dat``; the
+script merges them with ``verilator_coverage`` and counts a point once per source position (hit
+when any instance, configuration or test hit it).
+
+* Line points are Verilator's statement blocks of procedural code (an always body, an if or
+  else arm, a case item); branch points are the arms of if statements and of ``?:``. Continuous
+  assignments and expressions have no point and toggle coverage is not measured.
+* Exclusions (``lint/coverage_exclusions.txt``): each names a file, the text of the line and the
+  point kinds, with its reason; none are listed. An exclusion whose line no longer exists fails
+  the report, an excluded point that a test hits is reported.
+* The goal is 90 % of the line and of the branch points. A missed goal is printed and listed as
+  a missed target; the target fails only when the report cannot be made (no test, a test without
+  its data file, an unparsed line, a tool error).
+* The fault-injection bench (``top_seu``) records its covergroups only: line coverage lengthens
+  its run, the longest of ``make test``, by about half.
+
+Result (``make coverage`` after the ``make test`` of CI, seed 1, 102 tests): lines 99.6 %
+(1,578 of 1,584), branches 98.8 % (1,842 of 1,864), goal met; test-plan cover points 81.4 %
+(245 of 301; the multi-hart interleaving covergroup 24 of 63, cover properties 8 of 12). The
+points not hit are in ``build/coverage/uncovered.txt`` and ``uncovered_bins.txt``.
+
 Mutation check
 --------------
 
