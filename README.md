@@ -261,6 +261,8 @@ by review or by the tests. Each line gives its reason.
   discarded); a backward branch that falls through pays 5 cycles; `idscp_cc_wb.sv` and
   `idscp_cc_fetch.sv` are near or over the 600-line guideline.
 - `idscp_dc_top.sv` is about 1,000 lines (mostly wiring), over the 600-line guideline.
+- Test code: the bench top of `dv/unit/mut_cc` repeats that of `dv/unit/cc` (68 lines) instead
+  of sharing it; the SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Register-bus fabric: a requester switching blocks waits for its earlier responses; the
   request-to-response latency is four cycles.
 - Tests: the top-level EMU test runs in server-main only; the EMU same-cycle clear at the top
