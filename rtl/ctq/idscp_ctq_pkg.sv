@@ -31,7 +31,8 @@ package idscp_ctq_pkg;
   // STATUS register.
   typedef struct packed {
     logic [CountW-1:0] push_left;  // [31:16] words still to be pushed
-    logic [4:0]        rsvd;       // [15:11] read as 0
+    logic [3:0]        rsvd;       // [15:12] read as 0
+    logic              overflow;   // [11] sticky: a push found no room and was refused
     logic              aborted;    // [10]
     logic              done;       // [9]
     logic              busy;       // [8]

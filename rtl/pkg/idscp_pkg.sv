@@ -350,6 +350,16 @@ package idscp_pkg;
     word_t [1:0] word;   // the hart's next two context words
   } ctq_peek_t;
 
+  // Fast-page response (context-queue responder -> load-store unit). Requests are rb_req_t with
+  // the requesting hart. Each response names its hart: responses to one hart come in that hart's
+  // request order, responses to different harts in any order (a pop waiting on an empty queue
+  // never delays another hart's request).
+  typedef struct packed {
+    hart_id_t hart;
+    word_t    rdata;
+    logic     error;
+  } fp_rsp_t;
+
   // ---------------------------------------------------------------------------------------------
   // Retire interface: one record per retired instruction or taken trap, per core.
   // ---------------------------------------------------------------------------------------------

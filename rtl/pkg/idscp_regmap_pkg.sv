@@ -82,6 +82,11 @@ package idscp_regmap_pkg;
   localparam logic [11:0] EMU_B_CTRL = 12'h14;  // output and interrupt enables
   localparam int unsigned EmuBankStride = 32'h40;
   localparam logic [11:0] EMU_SUMMARY = 12'h800;  // valid and threshold bits of all banks
+  localparam logic [11:0] EMU_STALE_CLEARS = 12'h804;  // ignored stale B_STATUS clears (RO)
+  // B_STATUS[23:16]: record sequence number, bumped on every change of the record; a B_STATUS
+  // write clears valid or overflow only when its bits [23:16] equal the current number.
+  localparam int unsigned EMU_SEQ_LO = 16;
+  localparam int unsigned EMU_SEQ_W = 8;
 
   // Cache and TCM status and control.
   localparam logic [11:0] STATUS_TCM = 12'h000;  // init done, scrubber position
@@ -117,12 +122,13 @@ package idscp_regmap_pkg;
   localparam logic [11:0] WDT_MONITOR = 12'h010;  // bit h: hart h is monitored
   localparam logic [11:0] WDT_FLAGS = 12'h014;  // heartbeat flags (RO)
   localparam logic [11:0] WDT_STATUS = 12'h018;  // per-hart timeout (W1C), stage 2
+  localparam logic [11:0] WDT_RESET_CAUSE = 12'h01C;  // stage-2 reset, missed harts, count (W1C)
 
   // Context transfer queue.
   localparam logic [11:0] CTQ_CONFIG = 12'h000;  // hart mask, word count, broadcast
   localparam logic [11:0] CTQ_PUSH = 12'h004;  // write: push a data word
-  localparam logic [11:0] CTQ_CMD = 12'h008;  // bit 0: abort
-  localparam logic [11:0] CTQ_STATUS = 12'h00C;  // level, busy, done
+  localparam logic [11:0] CTQ_CMD = 12'h008;  // bit 0: abort, bit 2: clear overflow
+  localparam logic [11:0] CTQ_STATUS = 12'h00C;  // level, busy, done, overflow
 
   // TCM configuration: firewall, arbitration, scrubber.
   localparam logic [11:0] TCMCFG_PRIV_BASE = 12'h000;  // private DTCM window base (byte offset)
@@ -141,6 +147,9 @@ package idscp_regmap_pkg;
   localparam int unsigned SEG_DEVICE = 17;
   localparam int unsigned SEG_CMP_ENABLE = 18;  // compute harts may access the segment
   localparam logic [11:0] SEG_TIMEOUT = 12'h100;  // AXI response timeout [23:0], 0 = off
+  // Timed-out ID table of the AXI manager: read occupancy and full flag, write bit 0 to retire
+  // every entry (after the SoC has reset the path to the silent subordinates).
+  localparam logic [11:0] SEG_XTAB = 12'h104;
 
   // Error injection: + 4 * protected array (idscp_pkg::InjItcm .. InjCmpRfBase + hart - 1).
   localparam logic [11:0] INJ_ENTRY = 12'h000;
