@@ -15,6 +15,8 @@
 #                              the AXI manager's table of timed-out IDs (dv/formal)
 #   make seu                   the single-event-upset campaign (dv/seu, doc/seu.rst; outside CI)
 #   make synth [SYNTH_TOP=t]   OpenROAD-flow-scripts synthesis and timing report (syn/synth.mk)
+#   make pnr                   layout of the bring-up configuration and its sign-off checks
+#                              (syn/pnr.mk; outside CI)
 #   make clean
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -112,6 +114,8 @@ include dv/formal/formal.mk
 include dv/seu/seu.mk
 # make synth: synthesis and timing of one top (not part of make lint test elab).
 include syn/synth.mk
+# make pnr: layout of the bring-up configuration and its sign-off checks (outside CI).
+include syn/pnr.mk
 include dv/mutants/mutants.mk
 
 # ---------------------------------------------------------------------------------------------

@@ -1,13 +1,25 @@
 # OpenROAD flow settings of Idaho-SCP on ASAP7 (used by make synth and make pnr).
-# IDSCP_TOP selects the configuration: idscp_top (server-main) or idscp_top_bringup_min.
 IDSCP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-# Any other top of lint/tops.txt (a unit) is synthesized from its own file lists with the generic
-# unit constraints (syn/unit.sdc, clock clk_i), the watchdog with syn/wdt.sdc.
+# IDSCP_TOP selects the top: idscp_top (server-main), idscp_top_bringup_min, or a unit top of
+# lint/tops.txt or of the list below. IDSCP_CFG selects the configuration of a unit top:
+# server_main (its default parameter) or bringup_min (the parameter Cfg set to CfgBringupMin).
 IDSCP_TOP ?= idscp_top_bringup_min
-IDSCP_LISTS := $(shell awk -v t=$(IDSCP_TOP) '$$1 == t { for (i = 2; i <= NF; i++) print $$i }' \
-  $(IDSCP_ROOT)/lint/tops.txt)
-ifeq ($(strip $(IDSCP_LISTS)),)
+IDSCP_CFG ?= server_main
+# Unit tops of the layout that lint/tops.txt does not list (they are checked as part of
+# idscp_top): the compute core and the periphery.
+IDSCP_CMP_CORE_LISTS := rtl/pkg.f rtl/common.f rtl/cmp_frontend.f rtl/cmp_pipeline.f \
+  rtl/icache.f rtl/dcache.f rtl/top.f
+IDSCP_PERIPH_LISTS := rtl/pkg.f rtl/common.f rtl/regbus.f rtl/runctl.f rtl/emu.f rtl/ctq.f \
+  rtl/intc.f rtl/wdt.f rtl/top.f
+IDSCP_LISTS := $(strip $(if $(filter idscp_cmp_core,$(IDSCP_TOP)),$(IDSCP_CMP_CORE_LISTS),\
+  $(if $(filter idscp_periph,$(IDSCP_TOP)),$(IDSCP_PERIPH_LISTS),\
+  $(shell awk -v t=$(IDSCP_TOP) '$$1 == t { for (i = 2; i <= NF; i++) print $$i }' \
+  $(IDSCP_ROOT)/lint/tops.txt))))
+ifeq ($(IDSCP_LISTS),)
   $(error syn/config.mk: top $(IDSCP_TOP) is not listed in lint/tops.txt)
+endif
+ifneq ($(filter-out server_main bringup_min,$(IDSCP_CFG)),)
+  $(error syn/config.mk: IDSCP_CFG must be server_main or bringup_min)
 endif
 
 export PLATFORM = asap7
@@ -17,10 +29,13 @@ export VERILOG_FILES = $(foreach l,$(IDSCP_LISTS),$(addprefix $(IDSCP_ROOT)/,\
   $(shell grep -v '^+' $(IDSCP_ROOT)/$(l))))
 export VERILOG_INCLUDE_DIRS = $(IDSCP_ROOT)/rtl/common
 export VERILOG_DEFINES = -D IDSCP_ASAP7_MACROS
-# The watchdog has both clocks: its own constraints (syn/wdt.sdc).
-IDSCP_SDC := $(if $(filter idscp_top idscp_top_bringup_min,$(IDSCP_TOP)),idscp.sdc,\
-  $(if $(filter idscp_wdt_top,$(IDSCP_TOP)),wdt.sdc,unit.sdc))
-export SDC_FILE = $(IDSCP_ROOT)/syn/$(strip $(IDSCP_SDC))
+ifeq ($(IDSCP_CFG),bringup_min)
+  ifeq ($(filter idscp_top idscp_top_bringup_min,$(IDSCP_TOP)),)
+    export VERILOG_TOP_PARAMS = Cfg idscp_cfg_pkg::CfgBringupMin
+  endif
+endif
+# One constraint file for every top (clock ports clk_core_i or clk_i, clk_aon_i where present).
+export SDC_FILE = $(IDSCP_ROOT)/syn/idscp.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,17 +1,27 @@
-# Timing constraints of idscp_top (both configurations). Times in picoseconds (ASAP7 libraries).
-# clk_core 400 MHz, clk_aon 100 MHz, asynchronous to each other: every crossing goes through the
-# common synchronizer and handshake cells, so the two clock groups are not timed against each
-# other. Inputs and outputs are constrained at 30 % of their clock period relative to the clock.
+# Timing constraints of every top of the flow (the complex in both configurations and each unit),
+# used by make synth and make pnr. Times in picoseconds (ASAP7 libraries).
+# clk_core 400 MHz on clk_core_i (the complex, the periphery, the watchdog) or clk_i (a unit);
+# clk_aon 100 MHz on clk_aon_i where the top has it. The two clocks are asynchronous: every
+# crossing goes through the common synchronizer and handshake cells, so the two clock groups are
+# not timed against each other. Every other input and output is constrained at 30 % of its clock
+# period relative to its clock.
 set core_period 2500
 set aon_period 10000
 set io_fraction 0.3
 
-create_clock -name clk_core -period $core_period [get_ports clk_core_i]
-create_clock -name clk_aon -period $aon_period [get_ports clk_aon_i]
-set_clock_groups -asynchronous -group {clk_core} -group {clk_aon}
+proc idscp_port_exists {name} {
+  return [expr {[llength [get_ports -quiet $name]] > 0}]
+}
 
-# Ports that are clocks, resets, straps, test enable or asynchronous interrupt inputs are
-# excluded from the synchronous input set.
+proc idscp_full_names {ports} {
+  set names {}
+  foreach port $ports {
+    lappend names [get_full_name $port]
+  }
+  return $names
+}
+
+# Ports whose name matches none of the patterns.
 proc idscp_filter_ports {ports patterns} {
   set kept {}
   foreach port $ports {
@@ -29,16 +39,55 @@ proc idscp_filter_ports {ports patterns} {
   return $kept
 }
 
-set core_inputs [idscp_filter_ports [all_inputs] \
-    {clk_core_i clk_aon_i rst_core_ni rst_aon_ni test_en_i boot_addr_i* boot_hold_i irq_i*}]
-set_input_delay [expr {$core_period * $io_fraction}] -clock clk_core $core_inputs
-set core_outputs [idscp_filter_ports [all_outputs] {wdt_reset_req_o}]
-set_output_delay [expr {$core_period * $io_fraction}] -clock clk_core $core_outputs
-set_output_delay [expr {$aon_period * $io_fraction}] -clock clk_aon [get_ports wdt_reset_req_o]
+if {[idscp_port_exists clk_core_i]} {
+  set core_clock_port clk_core_i
+} else {
+  set core_clock_port clk_i
+}
+create_clock -name clk_core -period $core_period [get_ports $core_clock_port]
+set has_aon [idscp_port_exists clk_aon_i]
+if {$has_aon} {
+  create_clock -name clk_aon -period $aon_period [get_ports clk_aon_i]
+  set_clock_groups -asynchronous -group {clk_core} -group {clk_aon}
+}
 
-# Resets are asserted asynchronously and released through idscp_reset_sync; they are timed to
-# the first synchronizer flop only. Straps and test enable are static in functional mode.
-# Interrupt inputs are asynchronous and enter through two-flop synchronizers.
-set_input_delay 0 -clock clk_core [get_ports {rst_core_ni boot_addr_i* boot_hold_i test_en_i}]
-set_input_delay 0 -clock clk_aon [get_ports rst_aon_ni]
-set_false_path -from [get_ports {boot_addr_i* boot_hold_i test_en_i irq_i*}]
+# Ports of the always-on domain: its reset and the system reset request (complex:
+# wdt_reset_req_o, watchdog: reset_req_o).
+set aon_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact {wdt_reset_req_o reset_req_o} [get_full_name $port]] >= 0 && $has_aon} {
+    lappend aon_outputs $port
+  }
+}
+
+# Clocks, resets, straps, test enable and asynchronous interrupt inputs are not synchronous
+# data inputs.
+set special_inputs {clk_core_i clk_aon_i clk_i rst_core_ni rst_aon_ni rst_ni test_en_i \
+    boot_addr_i* boot_hold_i irq_i*}
+set core_inputs [idscp_filter_ports [all_inputs] $special_inputs]
+set_input_delay [expr {$core_period * $io_fraction}] -clock clk_core $core_inputs
+set core_outputs [idscp_filter_ports [all_outputs] [idscp_full_names $aon_outputs]]
+set_output_delay [expr {$core_period * $io_fraction}] -clock clk_core $core_outputs
+if {[llength $aon_outputs]} {
+  set_output_delay [expr {$aon_period * $io_fraction}] -clock clk_aon $aon_outputs
+}
+
+# Resets are asserted asynchronously and released through idscp_reset_sync (in the complex) or
+# by an upstream synchronizer (a unit): they are timed from the port with no delay, which gives
+# the recovery and removal checks of the reset tree once placement has buffered it.
+foreach reset {rst_core_ni rst_ni} {
+  if {[idscp_port_exists $reset]} {
+    set_input_delay 0 -clock clk_core [get_ports $reset]
+  }
+}
+if {$has_aon && [idscp_port_exists rst_aon_ni]} {
+  set_input_delay 0 -clock clk_aon [get_ports rst_aon_ni]
+}
+
+# Straps and test enable are static in functional mode (straps are sampled while the complex is
+# in reset); interrupt inputs are asynchronous and enter through two-flop synchronizers.
+set static_inputs [get_ports -quiet {boot_addr_i* boot_hold_i test_en_i irq_i*}]
+if {[llength $static_inputs]} {
+  set_input_delay 0 -clock clk_core $static_inputs
+  set_false_path -from $static_inputs
+}

@@ -1,7 +1,7 @@
 # make synth [SYNTH_TOP=<top>] [SYNTH_CORES=<n>]: OpenROAD-flow-scripts synthesis on ASAP7 of one
 # top of lint/tops.txt (default idscp_top, server-main configuration), then timing of the
-# synthesized netlist in OpenROAD (syn/sta.tcl) at the clocks of its constraints: idscp.sdc for
-# idscp_top and idscp_top_bringup_min, unit.sdc for a unit. Flow outputs go to build/syn/ (flow
+# synthesized netlist in OpenROAD (syn/sta.tcl) at the clocks of its constraints
+# (syn/idscp.sdc, one file for every top). Flow outputs go to build/syn/ (flow
 # folders results/, logs/, reports/, objects/); the timing report is build/syn/<top>/report.txt.
 # The target fails when synthesis fails, when a register endpoint is not constrained by a clock or
 # when the report is missing; negative slack is reported, not failed. Timing before placement: no

@@ -23,12 +23,16 @@ MUTANT_EQ_IDS := $(shell awk -F'\t' '!/^$(hash)/ && NF > 1 && $$5 == "equivalent
 MUTANT_TEST_IDS := $(sort $(shell awk -F'\t' '!/^$(hash)/ && NF > 1 && $$1 != "id" && \
   $$5 != "equivalent" { print $$5 "." $$6 }' $(MUTANTS_TABLE)))
 MUTANT_BUILD_JOBS ?= 2
+# 1: the baseline runs the named tests (make test rules); 0: it only reads the results of an
+# earlier make test in the same build folder (the second phase of .ci/run).
+MUTANT_BASELINE_RUN ?= 1
 
 .PHONY: mutants mutants-baseline mutants-check
 mutants-check:
 	@$(MUTANTS_RUN) check
 
-mutants-baseline: mutants-check $(addprefix test.,$(MUTANT_TEST_IDS))
+mutants-baseline: mutants-check \
+  $(if $(filter 1,$(MUTANT_BASELINE_RUN)),$(addprefix test.,$(MUTANT_TEST_IDS)))
 	@$(MUTANTS_RUN) baseline $(MUTANT_TEST_IDS)
 
 MUTANT_RUN_IDS := $(filter-out $(MUTANT_EQ_IDS),$(MUTANT_IDS))
