@@ -310,6 +310,28 @@ faults on the firewall (ITCM, private DTCM window), because such a store never r
 Microarchitecture
 =================
 
+Module structure
+----------------
+
+``idscp_dc_top`` holds the cache arrays (``u_array``, ``idscp_dc_array``), the store buffer
+(``u_sb``, ``idscp_dc_sb``), the store update (``u_stupd``, ``idscp_dc_stupd``), the parked slots
+(``u_park``, ``idscp_dc_park``) and the load-store pipeline (``u_lsu``, ``idscp_dc_lsu``).
+``idscp_dc_lsu`` holds the stages and the units that serve them:
+
+* ``idscp_dc_issue``: stage X (acceptance, ``lsu_req_ready_o``, the primary array port's grant to
+  a replay or a store update lookup, the starvation guard, the read addresses and prefetch
+  targets, the TCM load candidate, the hold of fills behind a store update) and the M register.
+* ``idscp_dc_tcm_arb``: the TCM port's output register and arbiter.
+* ``idscp_dc_mstage``: stage M, combinational (address decode in ``idscp_dc_decode``, the
+  store hazards, the context-queue pop in ``idscp_dc_ctq_pop``, the data source select, the
+  next-line check).
+* ``idscp_dc_mshr``: the MSHRs with their fill buffers and the fill port.
+* ``idscp_dc_wstage``: stage W (response, parking, MSHR allocation, prefetch in
+  ``idscp_dc_prefetch``, store commit, context-queue pop).
+* ``idscp_dc_rslot``: the response slot (the TCM data of a slot load in W + 1).
+* ``idscp_dc_status``: the error events (serialised in ``idscp_dc_errlog``), the store update
+  and firewall event ports, the bus error interrupts and ``idle_o``.
+
 Stages
 ------
 
