@@ -11,4 +11,9 @@ rtl/dcache/idscp_dc_ctq_pop.sv
 rtl/dcache/idscp_dc_wstage.sv
 rtl/dcache/idscp_dc_tcm_arb.sv
 rtl/dcache/idscp_dc_errlog.sv
+rtl/dcache/idscp_dc_issue.sv
+rtl/dcache/idscp_dc_mstage.sv
+rtl/dcache/idscp_dc_rslot.sv
+rtl/dcache/idscp_dc_status.sv
+rtl/dcache/idscp_dc_lsu.sv
 rtl/dcache/idscp_dc_top.sv

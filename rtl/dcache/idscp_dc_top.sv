@@ -10,6 +10,8 @@
 // Response slot: a TCM load sent with lsu_req_slot_i (nothing behind it in the pipeline) and
 // accepted by the TCM in M answers lsu_rsp_next_o in W and its data in a second lsu_rsp one cycle
 // later (the TCM answers two cycles after accepting), instead of parking.
+// Structure: the pipeline stages, MSHRs, TCM port arbiter and error reporting in idscp_dc_lsu;
+// the cache arrays, store buffer, store update and parked slots beside it.
 // Latency: lsu_rsp exactly two cycles after acceptance (three for a slot TCM load);
 // lsu_req_ready_o depends on flops only.
 // Handshakes: every *_req port holds valid and payload until accepted, all driven from flops;
@@ -113,14 +115,6 @@ module idscp_dc_top #(
   localparam int unsigned MshrIdxW = (Cfg.mshrs > 1) ? $clog2(Cfg.mshrs) : 1;
   localparam int unsigned SbCntW = $clog2(Cfg.sb_entries + 1);
   localparam int unsigned SbIdxW = $clog2(Cfg.sb_entries);
-  localparam int unsigned StarveLimit = 2;
-  localparam int unsigned StarveW = 2;
-  localparam int unsigned Sets = Cfg.dc_bytes / (Cfg.dc_ways * idscp_cfg_pkg::LineBytes);
-  localparam int unsigned IdxW = $clog2(Sets);
-
-  function automatic logic [HIdxW-1:0] hidx(hart_id_t hart);
-    return HIdxW'(hart - 1'b1);
-  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Sub-unit wires
@@ -168,39 +162,26 @@ module idscp_dc_top #(
   logic                        up_fill_block;
   logic                        arr_up_inj;
   logic        [    CodeW-1:0] arr_up_inj_mask;
-  // MSHRs
-  logic                        fb_hit;
-  logic                        fb_bad;
-  dword_t                      fb_data;
-  logic                        ms_m_next_match;
-  logic                        ms_w_next_match;
-  logic                        ms_w_match;
-  logic        [ MshrIdxW-1:0] ms_w_match_idx;
-  logic                        ms_w_beat_ready;
+  // MSHRs: fill beats and line writes
   logic                        ms_free;
-  logic        [        N-1:0] ms_far_ok;
-  logic        [ MshrIdxW-1:0] ms_free_idx;
-  logic                        ms_alloc;
-  line_addr_t                  ms_alloc_line;
-  dword_sel_t                  ms_alloc_dword;
   logic                        beat_valid;
   logic        [ MshrIdxW-1:0] beat_mshr;
   dword_sel_t                  beat_dword;
   dword_t                      beat_data;
   logic                        beat_bad;
   logic                        beat_abort;
-  logic                        fw_valid;
   logic                        fw_req;
   line_addr_t                  fw_line;
   logic        [LineCodeW-1:0] fw_data;
   logic                        fw_gnt;
-  logic                        arr_wq_fill;
-  line_addr_t                  arr_wq_line;
-  logic                        poison_evt;
-  addr_t                       poison_addr;
-  hart_id_t                    poison_hart;
   // Array
   logic                        arr_rd;
+  logic                        x_accept;
+  logic                        x_pipe_far;
+  addr_t                       x_int_addr;
+  logic                        x_int_far;
+  logic                        arr_wq_fill;
+  line_addr_t                  arr_wq_line;
   logic                        arr_hit;
   logic                        arr_way;
   logic        [    CodeW-1:0] arr_word;
@@ -210,9 +191,7 @@ module idscp_dc_top #(
   logic                        arr_next_present;
   line_addr_t                  arr_next_line;
   logic                        arr_far;
-  logic                        x_pipe_far;
-  logic                        x_int_far;
-  addr_t                       x_int_addr;
+  logic                        inv_way_valid;
   // Parked slots
   logic        [        N-1:0] slot_idle;
   logic        [        N-1:0] slot_outst;
@@ -223,18 +202,6 @@ module idscp_dc_top #(
   logic                        pk_tcm_valid;
   tcm_req_t                    pk_tcm_req;
   logic                        pk_tcm_gnt;
-  // W stage
-  logic                        w_valid;
-  xop_kind_e                   w_kind;
-  lsu_req_t                    w_req;
-  acc_class_e                  w_cls;
-  logic        [    HIdxW-1:0] w_hidx;
-  line_addr_t                  w_line;
-  line_addr_t                  w_next_line;
-  logic                        st_valid;
-  logic                        st_to_tcm;
-  logic                        st_device;
-  logic                        st_cacheable;
   logic                        pk_wr_valid;
   slot_state_e                 pk_wr_state;
   slot_port_e                  pk_wr_port;
@@ -242,418 +209,154 @@ module idscp_dc_top #(
   word_t                       pk_wr_rdata;
   logic                        pk_wr_fault;
   exc_cause_e                  pk_wr_cause;
-  logic                        w_pipe_park;
-  logic                        dec_single;
-  logic        [          6:0] dec_syndrome;
-  logic                        inv_way_valid;
+  // M and W registers, committed stores
+  lsu_req_t                    m_req;
+  xop_kind_e                   w_kind;
+  lsu_req_t                    w_req;
+  logic        [    HIdxW-1:0] w_hidx;
+  line_addr_t                  w_line;
   logic                        w_way;
-  logic                        w_fw_commit;
-  logic                        w_cache_word;
-  logic                        w_pop_hit;
-  // TCM port
+  logic                        st_valid;
+  logic                        st_to_tcm;
+  logic                        st_device;
+  logic                        st_cacheable;
+  // TCM port responses
   logic                        tcm_rsp_sb;
   logic                        tcm_rsp_pk;
   logic                        tcm_xrsp_valid;
   logic        [    HIdxW-1:0] tcm_xrsp_idx;
-  logic        [        N-1:0] tcm_x_busy;
 
   // ---------------------------------------------------------------------------------------------
-  // X: acceptance and the primary array port
+  // Load-store pipeline: X, M, W, MSHRs, TCM port arbiter, errors and idle
   // ---------------------------------------------------------------------------------------------
-  logic                        force_free_q;
-  logic        [  StarveW-1:0] starve_q;
-  logic                        x_accept;
-  logic                        x_keep;
-  logic                        x_valid;
-  xop_kind_e                   x_kind;
-  lsu_req_t                    x_req;
-  logic                        x_tcm_cand;
-  logic                        x_tcm_gnt;
-  logic                        int_wait;  // an internal array user is waiting
-
-  logic                        m_store_q_w;  // a pipeline store in M
-  logic                        w_store_q_w;  // a pipeline store in W
-
-  // One store-buffer entry is kept for each store in M and W and for the one in X.
-  assign lsu_req_ready_o = (sb_free_cnt > (SbCntW'(m_store_q_w) + SbCntW'(w_store_q_w)))
-                           && !force_free_q;
-  assign x_accept = lsu_req_valid_i && lsu_req_ready_o;
-  assign x_keep = x_accept && !hart_flush_i[hidx(lsu_req_i.hart)];
-
-  // A fill must not replace the way of a line that a store update holds from its lookup request
-  // to its write: fills to that set wait. Conversely the store update does not look its line up
-  // while the write stage writes a fill of that set (the lookup would read the old row).
-  logic up_lk_block;
-  assign fw_req = fw_valid && !up_fill_block;
-  assign up_lk_block = arr_wq_fill && (arr_wq_line[IdxW-1:0] == up_lk_addr[LineOffW+:IdxW]);
-
-  // Free cycles of the primary port: replay, then store update lookup.
-  assign rp_gnt = rp_valid && !x_accept;
-  assign up_lk_gnt = up_lk_valid && !x_accept && !rp_valid && !up_lk_block;
-
-  always_comb begin
-    x_valid = x_keep || rp_gnt || up_lk_gnt;
-    x_kind  = XOP_PIPE;
-    x_req   = lsu_req_i;
-    if (!x_accept) begin
-      if (rp_valid) begin
-        x_kind = XOP_REPLAY;
-        x_req  = rp_req;
-      end else begin
-        x_kind = XOP_UPDATE;
-        x_req = '0;
-        x_req.hart = sb_up_hart;
-        x_req.op = LSU_LOAD;
-        x_req.size = 2'd3;
-        x_req.addr = up_lk_addr;
-      end
-    end
-  end
-
-  assign arr_rd = x_accept || rp_gnt || up_lk_gnt;
-  // Prefetch target of the lookup: line + 3 (far) for a load of an odd word while the MSHRs allow
-  // far prefetches for its hart, else line + 1 (from flops and the low address bits). The array
-  // forms the read rows of the pipeline request and of the internal user apart and selects them
-  // by x_accept last: the pipeline's valid arrives as late as its address.
-  assign x_int_addr = rp_valid ? rp_req.addr : up_lk_addr;
-  assign x_pipe_far = lsu_req_i.addr[2] && ms_far_ok[hidx(lsu_req_i.hart)];
-  assign x_int_far = rp_valid && rp_req.addr[2] && ms_far_ok[hidx(rp_req.hart)];
-
-  // Starvation guard: a replay or store update lookup that lost to the pipeline for
-  // StarveLimit + 1 cycles takes the next cycle (lsu_req_ready_o low for one cycle). Writes never
-  // wait for the lookups (separate write ports).
-  logic rd_starve;
-  assign int_wait = rp_valid || up_lk_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starve_q <= '0;
-      force_free_q <= 1'b0;
-    end else begin
-      force_free_q <= rd_starve;
-      if (rd_starve || !(int_wait && x_accept)) begin
-        starve_q <= '0;
-      end else begin
-        starve_q <= starve_q + 1'b1;
-      end
-    end
-  end
-  assign rd_starve = int_wait && x_accept && (starve_q == StarveW'(StarveLimit));
-
-  // ---------------------------------------------------------------------------------------------
-  // TCM port
-  // ---------------------------------------------------------------------------------------------
-  // Speculative: the flush of the hart is not looked at (a TCM read has no side effect). The load
-  // enters the port's output register (presented from M) unless it is busy or another TCM load of
-  // the hart is in flight; its response completes the parked load.
-  assign x_tcm_cand = (x_accept || rp_gnt) && (x_req.op == LSU_LOAD)
-                      && (x_req.addr[AddrW-1:TcmWindowBits+1] == '0);
-
-  idscp_dc_tcm_arb #(
-      .Cfg        (Cfg),
-      .StarveLimit(StarveLimit)
-  ) u_tcm_arb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .x_valid_i      (x_tcm_cand),
-      .x_hart_i       (x_req.hart),
-      .x_addr_i       (x_req.addr),
-      .x_gnt_o        (x_tcm_gnt),
-      .x_busy_o       (tcm_x_busy),
-      .sb_valid_i     (sb_tcm_valid),
-      .sb_req_i       (sb_tcm_req),
-      .sb_gnt_o       (sb_tcm_gnt),
-      .pk_valid_i     (pk_tcm_valid),
-      .pk_req_i       (pk_tcm_req),
-      .pk_gnt_o       (pk_tcm_gnt),
-      .tcm_req_valid_o(tcm_req_valid_o),
-      .tcm_req_ready_i(tcm_req_ready_i),
-      .tcm_req_o      (tcm_req_o),
-      .tcm_rsp_valid_i(tcm_rsp_valid_i),
-      .tcm_rsp_i      (tcm_rsp_i),
-      .rsp_sb_o       (tcm_rsp_sb),
-      .rsp_pk_o       (tcm_rsp_pk),
-      .xrsp_valid_o   (tcm_xrsp_valid),
-      .xrsp_idx_o     (tcm_xrsp_idx)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // M stage
-  // ---------------------------------------------------------------------------------------------
-  logic                   m_valid_q;
-  xop_kind_e              m_kind_q;
-  lsu_req_t               m_req_q;
-  logic                   m_tcm_gnt_q;
-  logic                   m_slot_q;
-  logic       [HIdxW-1:0] m_hidx;
-  logic                   m_drop;
-  line_addr_t             m_line;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m_valid_q <= 1'b0;
-    end else begin
-      m_valid_q <= x_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (x_valid) begin
-      m_kind_q <= x_kind;
-      m_req_q <= x_req;
-      m_tcm_gnt_q <= x_tcm_gnt;
-      m_slot_q <= x_accept && lsu_req_slot_i;
-    end
-  end
-
-  assign m_hidx = hidx(m_req_q.hart);
-  assign m_drop = (m_kind_q == XOP_PIPE) && hart_flush_i[m_hidx];
-  assign m_line = m_req_q.addr[AddrW-1:LineOffW];
-
-  acc_class_e m_cls;
-  exc_cause_e m_cause;
-  logic       m_fw;
-  logic       m_to_tcm;
-  logic       m_device;
-  logic       m_cacheable;
-
-  idscp_dc_decode #(
+  idscp_dc_lsu #(
       .Cfg(Cfg)
-  ) u_decode (
-      .req_i      (m_req_q),
-      .seg_attr_i (seg_attr_i),
-      .fw_window_i(fw_window_i),
-      .dc_enable_i(dc_enable_i),
-      .cls_o      (m_cls),
-      .cause_o    (m_cause),
-      .firewall_o (m_fw),
-      .to_tcm_o   (m_to_tcm),
-      .device_o   (m_device),
-      .cacheable_o(m_cacheable)
-  );
-
-  // A store of the same hart in W (older, entering the store buffer at the end of this cycle)
-  // that overlaps the load: the load waits and replays.
-  logic      m_w_store_hazard;
-  logic      m_is_load;
-  logic      m_sb_wait;
-  data_src_e m_src;
-  logic      m_next_free;
-
-  assign m_is_load = (m_cls == CLS_CACHE) || (m_cls == CLS_TCM_LOAD);
-  assign m_w_store_hazard = w_valid && (w_kind == XOP_PIPE) && (w_cls == CLS_STORE)
-                            && (w_req.hart == m_req_q.hart)
-                            && (w_req.addr[AddrW-1:3] == m_req_q.addr[AddrW-1:3])
-                            && ((lane_be(
-      w_req.addr[2:0], w_req.size
-  ) & lane_be(
-      m_req_q.addr[2:0], m_req_q.size
-  )) != 8'h00);
-  // Uncached loads issue after their own hart's stores drain; an overlapping entry of another
-  // hart makes them wait and replay too (its store is not visible before its acknowledge).
-  assign m_sb_wait = (m_is_load && (m_w_store_hazard || (sb_ld_overlap && !sb_ld_fwd)))
-                     || ((m_cls == CLS_UNC_LOAD) && sb_ld_overlap);
-
-  // Context-queue pop: reads its hart's peek in M (idscp_dc_ctq_pop); the result only feeds the
-  // W register. A pop by a hart that is not a destination becomes a precise fault.
-  logic       m_pop;
-  logic       m_pop_hit;
-  logic       m_pop_fault;
-  word_t      m_pop_word;
-  acc_class_e m_cls_w;
-  dword_t     m_dword;
-
-  idscp_dc_ctq_pop #(
-      .Cfg(Cfg)
-  ) u_ctq_pop (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .m_valid_i    (m_valid_q && (m_kind_q == XOP_PIPE)),
-      .m_fast_page_i(m_cls == CLS_FP),
-      .m_req_i      (m_req_q),
-      .m_hidx_i     (m_hidx),
-      .w_pop_hit_i  (w_pop_hit),
-      .w_hart_i     (w_req.hart),
-      .ctq_peek_i   (ctq_peek_i),
-      .pop_o        (m_pop),
-      .hit_o        (m_pop_hit),
-      .fault_o      (m_pop_fault),
-      .word_o       (m_pop_word)
-  );
-
-  assign m_cls_w = m_pop_fault ? CLS_FAULT : m_cls;
-
-  always_comb begin
-    m_dword = fb_data;
-    if (m_src == SRC_SB) begin
-      m_dword = sb_ld_fwd_data;
-    end else if (m_src == SRC_CTQ) begin
-      m_dword = {m_pop_word, m_pop_word};
-    end
-  end
-
-  always_comb begin
-    m_src = SRC_NONE;
-    if (m_pop_hit) begin
-      m_src = SRC_CTQ;
-    end else if (m_is_load && !m_sb_wait) begin
-      if (sb_ld_fwd) begin
-        m_src = SRC_SB;
-      end else if (m_cls == CLS_TCM_LOAD) begin
-        m_src = SRC_NONE;  // the TCM data arrives after W
-      end else if (arr_hit) begin
-        m_src = SRC_CACHE;
-      end else if (fb_hit) begin
-        m_src = SRC_FB;
-      end
-    end
-  end
-
-  // Next line: checked in the other tag bank and not cached, and no fill of it in the MSHRs.
-  assign m_next_free = arr_next_valid && !arr_next_present && !ms_m_next_match;
-
-  // Store update lookups end in M (their result goes to the store update).
-  logic m_to_w;
-  assign m_to_w = m_valid_q && !m_drop && (m_kind_q != XOP_UPDATE);
-  assign m_store_q_w = m_valid_q && (m_kind_q == XOP_PIPE) && (m_req_q.op == LSU_STORE);
-  assign w_store_q_w = w_valid && (w_kind == XOP_PIPE) && (w_req.op == LSU_STORE);
-
-  // The TCM load loaded into the port's output register in X is presented in M: accepted now, it
-  // is answered exactly two cycles later (in the cycle after W).
-  logic m_tcm_acc;
-  assign m_tcm_acc = m_tcm_gnt_q && tcm_req_ready_i;
-
-  // ---------------------------------------------------------------------------------------------
-  // W stage
-  // ---------------------------------------------------------------------------------------------
-  logic                 w_rsp_valid;
-  lsu_rsp_t             w_rsp;
-  logic                 w_rsp_next;
-  logic                 r2_valid_q;
-  hart_id_t             r2_hart_q;
-  logic     [HIdxW-1:0] r2_hidx_q;
-  logic     [      2:0] r2_off_q;
-  logic     [      1:0] r2_size_q;
-  logic                 r2_unsigned_q;
-  logic                 r2_bad;
-  lsu_rsp_t             r2_rsp;
-  idscp_dc_wstage #(
-      .Cfg(Cfg)
-  ) u_wstage (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .m_to_w_i          (m_to_w),
-      .m_kind_i          (m_kind_q),
-      .m_req_i           (m_req_q),
-      .m_cls_i           (m_cls_w),
-      .m_cause_i         (m_cause),
-      .m_fw_i            (m_fw),
-      .m_to_tcm_i        (m_to_tcm),
-      .m_device_i        (m_device),
-      .m_cacheable_i     (m_cacheable),
-      .m_src_i           (m_src),
-      .m_word_i          (arr_word),
-      .m_dword_i         (m_dword),
-      .m_fb_bad_i        (fb_bad),
-      .m_sb_wait_i       (m_sb_wait),
-      .m_way_i           (arr_way),
-      .m_tcm_gnt_i       (m_tcm_gnt_q),
-      .m_tcm_acc_i       (m_tcm_acc),
-      .m_slot_i          (m_slot_q),
-      .m_next_free_i     (m_next_free),
-      .w_valid_o         (w_valid),
-      .w_kind_o          (w_kind),
-      .w_req_o           (w_req),
-      .w_cls_o           (w_cls),
-      .w_hidx_o          (w_hidx),
-      .w_line_o          (w_line),
-      .w_next_line_o     (w_next_line),
-      .lsu_rsp_valid_o   (w_rsp_valid),
-      .lsu_rsp_o         (w_rsp),
-      .rsp_next_o        (w_rsp_next),
-      .lsu_commit_valid_i(lsu_commit_valid_i && !r2_valid_q),
-      .lsu_commit_i      (lsu_commit_i),
-      .st_valid_o        (st_valid),
-      .st_to_tcm_o       (st_to_tcm),
-      .st_device_o       (st_device),
-      .st_cacheable_o    (st_cacheable),
-      .sb_ack_i          (sb_ack_any),
-      .sb_hart_busy_i    (sb_hart_busy),
-      .ms_match_i        (ms_w_match),
-      .ms_match_idx_i    (ms_w_match_idx),
-      .ms_beat_ready_i   (ms_w_beat_ready),
-      .ms_free_i         (ms_free),
-      .ms_free_idx_i     (ms_free_idx),
-      .ms_far_ok_i       (ms_far_ok),
-      .m_far_i           (arr_far),
-      .ms_next_match_i   (ms_w_next_match),
-      .ms_waiting_i      (slot_mshr_waiting),
-      .beat_valid_i      (beat_valid),
-      .beat_mshr_i       (beat_mshr),
-      .beat_dword_i      (beat_dword),
-      .beat_abort_i      (beat_abort),
-      .ms_alloc_o        (ms_alloc),
-      .ms_alloc_line_o   (ms_alloc_line),
-      .ms_alloc_dword_o  (ms_alloc_dword),
-      .prefetch_enable_i (prefetch_enable_i && dc_enable_i),
-      .pk_wr_valid_o     (pk_wr_valid),
-      .pk_wr_state_o     (pk_wr_state),
-      .pk_wr_port_o      (pk_wr_port),
-      .pk_wr_mshr_o      (pk_wr_mshr),
-      .pk_wr_rdata_o     (pk_wr_rdata),
-      .pk_wr_fault_o     (pk_wr_fault),
-      .pk_wr_cause_o     (pk_wr_cause),
-      .pipe_park_o       (w_pipe_park),
-      .cache_word_o      (w_cache_word),
-      .dec_single_o      (dec_single),
-      .dec_syndrome_o    (dec_syndrome),
-      .inv_way_valid_o   (inv_way_valid),
-      .w_way_o           (w_way),
-      .fw_commit_o       (w_fw_commit),
-      .w_pop_hit_o       (w_pop_hit),
-      .ctq_pop_valid_o   (ctq_pop_valid_o),
-      .ctq_pop_hart_o    (ctq_pop_hart_o)
+  ) u_lsu (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lsu_req_valid_i    (lsu_req_valid_i),
+      .lsu_req_ready_o    (lsu_req_ready_o),
+      .lsu_req_i          (lsu_req_i),
+      .lsu_req_slot_i     (lsu_req_slot_i),
+      .lsu_rsp_valid_o    (lsu_rsp_valid_o),
+      .lsu_rsp_o          (lsu_rsp_o),
+      .lsu_rsp_next_o     (lsu_rsp_next_o),
+      .lsu_commit_valid_i (lsu_commit_valid_i),
+      .lsu_commit_i       (lsu_commit_i),
+      .hart_flush_i       (hart_flush_i),
+      .idle_o             (idle_o),
+      .epoch_i            (epoch_i),
+      .seg_attr_i         (seg_attr_i),
+      .fw_window_i        (fw_window_i),
+      .dc_enable_i        (dc_enable_i),
+      .prefetch_enable_i  (prefetch_enable_i),
+      .dc_invalidate_i    (dc_invalidate_i),
+      .tcm_req_valid_o    (tcm_req_valid_o),
+      .tcm_req_ready_i    (tcm_req_ready_i),
+      .tcm_req_o          (tcm_req_o),
+      .tcm_rsp_valid_i    (tcm_rsp_valid_i),
+      .tcm_rsp_i          (tcm_rsp_i),
+      .fill_req_valid_o   (fill_req_valid_o),
+      .fill_req_ready_i   (fill_req_ready_i),
+      .fill_req_o         (fill_req_o),
+      .fill_rsp_valid_i   (fill_rsp_valid_i),
+      .fill_rsp_i         (fill_rsp_i),
+      .ctq_peek_i         (ctq_peek_i),
+      .ctq_pop_valid_o    (ctq_pop_valid_o),
+      .ctq_pop_hart_o     (ctq_pop_hart_o),
+      .bus_err_irq_o      (bus_err_irq_o),
+      .err_o              (err_o),
+      .err_upd_o          (err_upd_o),
+      .fw_err_o           (fw_err_o),
+      .m_req_o            (m_req),
+      .w_kind_o           (w_kind),
+      .w_req_o            (w_req),
+      .w_hidx_o           (w_hidx),
+      .sb_free_cnt_i      (sb_free_cnt),
+      .sb_hart_busy_i     (sb_hart_busy),
+      .sb_ld_overlap_i    (sb_ld_overlap),
+      .sb_ld_fwd_i        (sb_ld_fwd),
+      .sb_ld_fwd_data_i   (sb_ld_fwd_data),
+      .sb_tcm_valid_i     (sb_tcm_valid),
+      .sb_tcm_req_i       (sb_tcm_req),
+      .sb_tcm_gnt_o       (sb_tcm_gnt),
+      .sb_tcm_rsp_o       (tcm_rsp_sb),
+      .sb_ack_i           (sb_ack_any),
+      .sb_stale_valid_i   (sb_stale_valid),
+      .sb_stale_line_i    (sb_stale_line),
+      .sb_wr_err_i        (sb_wr_err),
+      .sb_wr_err_hart_i   (sb_wr_err_hart),
+      .sb_wr_err_epoch_i  (sb_wr_err_epoch),
+      .sb_up_hart_i       (sb_up_hart),
+      .st_valid_o         (st_valid),
+      .st_to_tcm_o        (st_to_tcm),
+      .st_device_o        (st_device),
+      .st_cacheable_o     (st_cacheable),
+      .up_lk_valid_i      (up_lk_valid),
+      .up_lk_addr_i       (up_lk_addr),
+      .up_lk_gnt_o        (up_lk_gnt),
+      .up_fill_block_i    (up_fill_block),
+      .up_inv_i           (up_inv),
+      .up_inv_syn_i       (up_inv_syn),
+      .up_line_i          (up_wr_line),
+      .up_hart_i          (up_g_hart),
+      .up_corr_i          (up_corr),
+      .up_corr_addr_i     (up_corr_addr),
+      .up_corr_syn_i      (up_corr_syn),
+      .arr_rd_o           (arr_rd),
+      .x_accept_o         (x_accept),
+      .x_pipe_far_o       (x_pipe_far),
+      .x_int_addr_o       (x_int_addr),
+      .x_int_far_o        (x_int_far),
+      .fw_req_o           (fw_req),
+      .fw_line_o          (fw_line),
+      .fw_data_o          (fw_data),
+      .fw_gnt_i           (fw_gnt),
+      .arr_wq_fill_i      (arr_wq_fill),
+      .arr_wq_line_i      (arr_wq_line),
+      .arr_hit_i          (arr_hit),
+      .arr_way_i          (arr_way),
+      .arr_word_i         (arr_word),
+      .arr_tag_err_i      (arr_tag_err),
+      .arr_next_valid_i   (arr_next_valid),
+      .arr_next_present_i (arr_next_present),
+      .arr_next_line_i    (arr_next_line),
+      .arr_far_i          (arr_far),
+      .inv_way_valid_o    (inv_way_valid),
+      .w_line_o           (w_line),
+      .w_way_o            (w_way),
+      .slot_idle_i        (slot_idle),
+      .slot_outst_i       (slot_outst),
+      .slot_mshr_waiting_i(slot_mshr_waiting),
+      .ms_free_o          (ms_free),
+      .rp_valid_i         (rp_valid),
+      .rp_req_i           (rp_req),
+      .rp_gnt_o           (rp_gnt),
+      .pk_wr_valid_o      (pk_wr_valid),
+      .pk_wr_state_o      (pk_wr_state),
+      .pk_wr_port_o       (pk_wr_port),
+      .pk_wr_mshr_o       (pk_wr_mshr),
+      .pk_wr_rdata_o      (pk_wr_rdata),
+      .pk_wr_fault_o      (pk_wr_fault),
+      .pk_wr_cause_o      (pk_wr_cause),
+      .beat_valid_o       (beat_valid),
+      .beat_mshr_o        (beat_mshr),
+      .beat_dword_o       (beat_dword),
+      .beat_data_o        (beat_data),
+      .beat_bad_o         (beat_bad),
+      .beat_abort_o       (beat_abort),
+      .pk_tcm_valid_i     (pk_tcm_valid),
+      .pk_tcm_req_i       (pk_tcm_req),
+      .pk_tcm_gnt_o       (pk_tcm_gnt),
+      .pk_tcm_rsp_o       (tcm_rsp_pk),
+      .tcm_xrsp_valid_o   (tcm_xrsp_valid),
+      .tcm_xrsp_idx_o     (tcm_xrsp_idx),
+      .cpl_valid_i        (lsu_cpl_valid_o),
+      .cpl_hart_i         (lsu_cpl_o.hart)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Response slot: the TCM data of a W load answered rsp_next (kept by the pipeline's commit)
-  // ---------------------------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r2_valid_q <= 1'b0;
-    end else begin
-      r2_valid_q <= w_rsp_next && lsu_commit_valid_i && lsu_commit_i.commit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_rsp_next) begin
-      r2_hart_q     <= w_req.hart;
-      r2_hidx_q     <= w_hidx;
-      r2_off_q      <= w_req.addr[2:0];
-      r2_size_q     <= w_req.size;
-      r2_unsigned_q <= w_req.is_unsigned;
-    end
-  end
-
-  // A poisoned or failed TCM read is a load access fault (as on the parked path).
-  assign r2_bad = tcm_rsp_i.poison || tcm_rsp_i.error;
-  always_comb begin
-    r2_rsp = '0;
-    r2_rsp.hart = r2_hart_q;
-    r2_rsp.status = r2_bad ? LSU_FAULT : LSU_DONE;
-    r2_rsp.rdata = r2_bad ? '0 : load_align(tcm_rsp_i.rdata, r2_off_q, r2_size_q, r2_unsigned_q);
-    r2_rsp.cause = EXC_LOAD_ACCESS;
-  end
-
-  // The pipeline has nothing behind a slot load: W holds no pipeline request in the r2 cycle.
-  assign lsu_rsp_valid_o = w_rsp_valid || r2_valid_q;
-  assign lsu_rsp_o = r2_valid_q ? r2_rsp : w_rsp;
-  assign lsu_rsp_next_o = w_rsp_next;
-
-  // ---------------------------------------------------------------------------------------------
-  // Sub-units
+  // Cache arrays, store buffer, store update, parked slots
   // ---------------------------------------------------------------------------------------------
   idscp_dc_array #(
       .Cfg(Cfg)
@@ -700,56 +403,6 @@ module idscp_dc_top #(
       .inv_way_i       (w_way)
   );
 
-  idscp_dc_mshr #(
-      .Cfg(Cfg)
-  ) u_mshr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .m_line_i        (m_line),
-      .m_dword_i       (m_req_q.addr[4:3]),
-      .m_fb_hit_o      (fb_hit),
-      .m_fb_bad_o      (fb_bad),
-      .m_fb_data_o     (fb_data),
-      .m_next_line_i   (arr_next_line),
-      .m_next_match_o  (ms_m_next_match),
-      .w_next_line_i   (w_next_line),
-      .w_next_match_o  (ms_w_next_match),
-      .w_line_i        (w_line),
-      .w_dword_i       (w_req.addr[4:3]),
-      .w_match_o       (ms_w_match),
-      .w_match_idx_o   (ms_w_match_idx),
-      .w_beat_ready_o  (ms_w_beat_ready),
-      .free_o          (ms_free),
-      .free_idx_o      (ms_free_idx),
-      .far_ok_o        (ms_far_ok),
-      .alloc_i         (ms_alloc),
-      .alloc_line_i    (ms_alloc_line),
-      .alloc_dword_i   (ms_alloc_dword),
-      .alloc_hart_i    (w_req.hart),
-      .alloc_epoch_i   (epoch_i[w_hidx]),
-      .fill_req_valid_o(fill_req_valid_o),
-      .fill_req_ready_i(fill_req_ready_i),
-      .fill_req_o      (fill_req_o),
-      .fill_rsp_valid_i(fill_rsp_valid_i),
-      .fill_rsp_i      (fill_rsp_i),
-      .beat_valid_o    (beat_valid),
-      .beat_mshr_o     (beat_mshr),
-      .beat_dword_o    (beat_dword),
-      .beat_data_o     (beat_data),
-      .beat_bad_o      (beat_bad),
-      .beat_abort_o    (beat_abort),
-      .wr_valid_o      (fw_valid),
-      .wr_line_o       (fw_line),
-      .wr_data_o       (fw_data),
-      .wr_gnt_i        (fw_gnt),
-      .stale_valid_i   (sb_stale_valid),
-      .stale_line_i    (sb_stale_line),
-      .inv_all_i       (dc_invalidate_i),
-      .poison_o        (poison_evt),
-      .poison_addr_o   (poison_addr),
-      .poison_hart_o   (poison_hart)
-  );
-
   idscp_dc_sb #(
       .Cfg(Cfg)
   ) u_sb (
@@ -764,9 +417,9 @@ module idscp_dc_top #(
       .st_to_tcm_i    (st_to_tcm),
       .st_device_i    (st_device),
       .st_cacheable_i (st_cacheable),
-      .ld_hart_i      (m_req_q.hart),
-      .ld_addr_i      (m_req_q.addr),
-      .ld_size_i      (m_req_q.size),
+      .ld_hart_i      (m_req.hart),
+      .ld_addr_i      (m_req.addr),
+      .ld_size_i      (m_req.size),
       .ld_overlap_o   (sb_ld_overlap),
       .ld_fwd_o       (sb_ld_fwd),
       .ld_fwd_data_o  (sb_ld_fwd_data),
@@ -899,111 +552,10 @@ module idscp_dc_top #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Errors, interrupts, idle
-  // ---------------------------------------------------------------------------------------------
-  logic     [3:0]       ev_valid;
-  hart_id_t [3:0]       ev_hart;
-  addr_t    [3:0]       ev_addr;
-  logic     [3:0][15:0] ev_syn;
-  logic                 w_double;
-
-  // Kinds: 0 double-bit (a load's word, else the store update's doubleword), 1 poisoned fill,
-  // 2 tag parity, 3 single-bit.
-  assign w_double = inv_way_valid;
-  assign ev_valid[0] = w_double || up_inv;
-  assign ev_valid[1] = poison_evt;
-  assign ev_valid[2] = m_valid_q && arr_tag_err;
-  assign ev_valid[3] = w_cache_word && dec_single;
-  assign ev_hart = {w_req.hart, m_req_q.hart, poison_hart, w_double ? w_req.hart : up_g_hart};
-  assign ev_addr = {
-    w_req.addr, m_req_q.addr, poison_addr, w_double ? w_req.addr : {up_wr_line, {LineOffW{1'b0}}}
-  };
-  assign ev_syn = {
-    {9'h0, dec_syndrome}, 16'h0, 16'h0, w_double ? {9'h0, dec_syndrome} : {9'h0, up_inv_syn}
-  };
-
-  idscp_dc_errlog u_errlog (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ev_valid_i   (ev_valid),
-      .ev_hart_i    (ev_hart),
-      .ev_addr_i    (ev_addr),
-      .ev_syndrome_i(ev_syn),
-      .err_o        (err_o)
-  );
-
-  // Store update merge corrections: their own event port, at most one update a cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_upd_o <= '0;
-    end else begin
-      err_upd_o <= '0;
-      if (up_corr) begin
-        err_upd_o.valid    <= 1'b1;
-        err_upd_o.src      <= ERR_SRC_DC;
-        err_upd_o.sev      <= SEV_CORRECTED;
-        err_upd_o.hart     <= up_g_hart;
-        err_upd_o.addr     <= up_corr_addr;
-        err_upd_o.syndrome <= {9'h0, up_corr_syn};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fw_err_o <= '0;
-      bus_err_irq_o <= '0;
-    end else begin
-      fw_err_o <= '0;
-      if (w_fw_commit) begin
-        fw_err_o.valid <= 1'b1;
-        fw_err_o.src   <= ERR_SRC_FIREWALL;
-        fw_err_o.sev   <= SEV_UNCORRECTED;
-        fw_err_o.hart  <= w_req.hart;
-        fw_err_o.addr  <= w_req.addr;
-      end
-      for (int unsigned h = 0; h < N; h++) begin
-        bus_err_irq_o[h] <= sb_wr_err && (sb_wr_err_hart == hart_id_t'(h + 1))
-                            && (sb_wr_err_epoch == epoch_i[h]);
-      end
-    end
-  end
-
-  for (genvar h = 0; h < N; h++) begin : g_idle
-    logic m_mine;
-    logic w_mine;
-    logic cpl_mine;
-    assign m_mine = m_valid_q && (m_kind_q == XOP_PIPE) && (m_hidx == HIdxW'(h));
-    assign w_mine = w_valid && (w_kind == XOP_PIPE) && (w_hidx == HIdxW'(h));
-    // A completion held in the lsu_cpl register still belongs to the hart until accepted.
-    assign cpl_mine = lsu_cpl_valid_o && (lsu_cpl_o.hart == hart_id_t'(h + 1));
-    assign idle_o[h] = slot_idle[h] && !slot_outst[h] && !sb_hart_busy[h] && !m_mine && !w_mine
-                       && !cpl_mine && !tcm_x_busy[h] && !(r2_valid_q && (r2_hidx_q == HIdxW'(h)));
-  end
-
-  // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(a_req_hart,
-                lsu_req_valid_i |-> ((lsu_req_i.hart != '0) && (lsu_req_i.hart <= hart_id_t'(N))),
-                clk_i, rst_ni)
-  `IDSCP_ASSERT(a_park_one_per_hart, w_pipe_park |-> slot_idle[w_hidx], clk_i, rst_ni)
-  // The pipeline traps misaligned accesses in X and never sends them.
-  logic req_aligned;
-  assign req_aligned = ({1'b0, lsu_req_i.addr[1:0]} & ((3'b001 << lsu_req_i.size) - 3'b001))
-                       == 3'b000;
-  `IDSCP_ASSERT(a_req_aligned, lsu_req_valid_i |-> req_aligned, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_primary_onehot0, $onehot0({x_accept, rp_gnt, up_lk_gnt}), clk_i, rst_ni)
-  // Pops come only from pipeline requests (never replays or store update lookups).
-  `IDSCP_ASSERT(a_pop_pipe, (m_valid_q && m_pop) |-> (m_kind_q == XOP_PIPE), clk_i, rst_ni)
-  `IDSCP_ASSERT_KNOWN(a_pop_known, ctq_pop_valid_o, clk_i, rst_ni)
-  `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, lsu_rsp_valid_o, clk_i, rst_ni)
-  // The TCM answers the slot load exactly in the r2 cycle, and W is free of pipeline responses.
-  `IDSCP_ASSERT(a_r2_data, r2_valid_q |-> (tcm_xrsp_valid && (tcm_xrsp_idx == r2_hidx_q)), clk_i,
-                rst_ni)
-  `IDSCP_ASSERT(a_r2_alone, r2_valid_q |-> !w_rsp_valid, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_next_slot_free, w_rsp_next |-> !(m_valid_q && (m_kind_q == XOP_PIPE)), clk_i,
-                rst_ni)
-  `IDSCP_ASSERT_KNOWN(a_ready_known, lsu_req_ready_o, clk_i, rst_ni)
+  // The arrays' write stage takes one write a cycle, a fill only when it is requested.
+  `IDSCP_ASSERT(a_fill_gnt, fw_gnt |-> fw_req, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_write_one, !(fw_gnt && up_wr_gnt), clk_i, rst_ni)
 
 endmodule
