@@ -200,6 +200,11 @@ $(VLIB): Makefile lint/coverage.vlt $(wildcard $(shell command -v $(VERILATOR)))
 # 97) and keeps its run under 25 s.
 UNIT_OPT_TESTS := cc_directed cc_random ctq emu intc runctl tcm
 t_opt = $(if $(filter $(UNIT_OPT_TESTS),$(call t_unit,$(1))),,-MAKEFLAGS OPT_FAST=-O0)
+# Shared benches compiled at -O0 like the unit tests: the D-cache bench (dv/dc) holds the bodies of
+# every D-cache test, whose tasks land in one 8.6 MB C++ file; at -Os its build did not finish in
+# BUILD_TIMEOUT on the shared machine, at -O0 it took 170 CPU seconds per configuration.
+O0_BENCHES := dc
+b_opt = $(if $(filter $(O0_BENCHES),$(call b_name,$(1))),-MAKEFLAGS OPT_FAST=-O0)
 # Unit tests build with at most UNIT_BUILD_JOBS C++ compiles at a time (-j: an explicit
 # --build-jobs in VERILATOR takes precedence; their builds are not on the critical path, and this
 # bounds the memory of a parallel run) and build and run at a lower CPU
@@ -225,7 +230,7 @@ $(BUILD)/bench/%/build.ok: FORCE
 	echo "build bench $*"; \
 	flock $(@D)/lock sh -c 'rm -f $@; \
 	  if nice -n $(call b_nice,$*) timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) \
-	       $(call b_line_coverage,$*) $(call b_defines,$*) \
+	       $(call b_line_coverage,$*) $(call b_opt,$*) $(call b_defines,$*) \
 	       --Mdir $(@D)/obj $(call b_fargs,$*) --top-module tb_$(call b_name,$*)_tests -o Vtb \
 	       > $(@D)/build.log 2>&1; then touch $@; fi'
 TEST_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+quiet

@@ -1,4 +1,5 @@
-// tb_dc test body "random": multi-hart random traffic with error injection (included in tb_dc).
+// tb_dc_tests test body "random": multi-hart random traffic with error injection (included in
+// tb_dc_tests).
 task automatic test_random();
   k_inject = 1;
   run_random(300, 1);

@@ -1,0 +1,5 @@
++incdir+dv/base
++incdir+dv/dc
++incdir+dv/unit
+dv/dc/idscp_dc_tb_pkg.sv
+dv/dc/tb_dc_tests.sv

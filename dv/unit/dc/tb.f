@@ -1,4 +1,0 @@
-+incdir+dv/base
-+incdir+dv/unit/dc
-dv/unit/dc/idscp_dc_tb_pkg.sv
-dv/unit/dc/tb_dc.sv
