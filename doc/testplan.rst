@@ -677,22 +677,22 @@ Load-store unit and data cache (idscp_dc_top)
 ---------------------------------------------
 
 Shared bench ``dv/dc`` (top ``tb_dc_tests``, package ``idscp_dc_tb_pkg``), built once per
-configuration (``build/bench/dc_<config>``); each test folder holds a ``bench`` file naming it,
-its configurations and its test body (``tb_dc_test_<kind>.svh``, compiled into the bench), and
-the run's ``+test=<name>`` selects the body (``dc``: random, ``dc_<kind>``: that kind). Tests
-``dv/unit/dc`` (random), ``dv/unit/dc_order``, ``dv/unit/dc_errors``, ``dv/unit/dc_fence``,
-``dv/unit/dc_flush``, ``dv/unit/dc_restart`` (a restart while the hart's refill fills a set another hart keeps hitting,
-a restart with a parked device load, random traffic with restarts), ``dv/unit/dc_inject`` (every
-injection kind, the store-update correction event, a poisoned fill whose load a restart cancels,
-a killed poisoned DTCM load), ``dv/unit/dc_stupd`` (back-to-back store acknowledges updating
-cached lines, the same word by every hart in a row, two lines of one set interleaved; prints the
-updates per cycle), ``dv/unit/dc_victim`` (two fills of one set written back to back, refills
-counted) (server-main and bringup-min) and ``dv/unit/dc_stream`` (server-main); the
-fast-page pop path has its own bench ``dv/unit/dc_ctq`` with a model of the context queue's view
-(back-to-back pops of one hart, interleaved harts, killed pops, empty, not a destination). Each cycle is played in
-four phases: drive (requests in X only while ``lsu_req_ready_o`` is high, responses), commit
-(every ``lsu_rsp`` answered in the same cycle with commit or kill), acceptance (random ready of
-every responder), sample (handshakes, completions, error outputs).
+configuration (``build/bench/dc_<config>``); each test folder holds a ``bench`` file naming it, its
+configurations and its test body (``tb_dc_test_<kind>.svh``, compiled into the bench), and the run's
+``+test=<name>`` selects the body (``dc``: random, ``dc_<kind>``: that kind). Tests ``dv/unit/dc``
+(random), ``dv/unit/dc_order``, ``dv/unit/dc_errors``, ``dv/unit/dc_fence``, ``dv/unit/dc_flush``,
+``dv/unit/dc_restart`` (a restart while the hart's refill fills a set another hart keeps hitting, a
+restart with a parked device load, random traffic with restarts), ``dv/unit/dc_inject`` (every
+injection kind, the store-update correction event, a poisoned fill whose load a restart cancels, a
+killed poisoned DTCM load), ``dv/unit/dc_stupd`` (back-to-back store acknowledges updating cached
+lines, the same word by every hart in a row, two lines of one set interleaved; prints the updates
+per cycle), ``dv/unit/dc_victim`` (two fills of one set written back to back, refills counted)
+(server-main and bringup-min) and ``dv/unit/dc_stream`` (server-main); the fast-page pop path has
+its own bench ``dv/unit/dc_ctq`` with a model of the context queue's view (back-to-back pops of one
+hart, interleaved harts, killed pops, empty, not a destination). Each cycle is played in four
+phases: drive (requests in X only while ``lsu_req_ready_o`` is high, responses), commit (every
+``lsu_rsp`` answered in the same cycle with commit or kill), acceptance (random ready of every
+responder), sample (handshakes, completions, error outputs).
 
 * Pipeline model: per-hart program order; a PARKED, killed or trapped response kills the hart's
   younger requests in M and X (with ``hart_flush_i`` or with commit 0 in W) and replays them; a
@@ -1181,7 +1181,12 @@ tree, never to ``rtl/`` and never as a switch of the product.
     differ) by ``ic_parity`` (bringup-min: a tag parity error and a data parity error written by
     the same refill beat must report the tag error alone, the way not being a hit way).
 
-Result (``make -j8 mutants``, seed 1, this revision): ``mutants: 26 killed, 0 survived, 2 waived,
-0 errors of 30``, two of the other entries proved equivalent; 10 min 32 s from a clone without
-builds (the baseline builds of 14 tests take about 2 minutes, then 28 test runs and two proofs)
-and 9 min 27 s with the baseline builds present, on 8 cores shared with other jobs.
+Result (``make -j8 mutants``, seed 1, previous revision): ``mutants: 26 killed, 0 survived, 2
+waived, 0 errors of 30``, two of the other entries proved equivalent; 10 min 32 s from a clone
+without builds (the baseline builds of 14 tests take about 2 minutes, then 28 test runs and two
+proofs) and 9 min 27 s with the baseline builds present, on 8 cores shared with other jobs. With the
+two waivers retired the table names ``dc_victim`` (server-main) for m14 and ``ic_parity``
+(bringup-min) for m15; those two entries were run alone after their tests passed on the unmutated
+RTL (``python3 dv/mutants/run_mutants.py run m14`` and ``run m15``): both KILLED (m14: the load of
+the first line after two fills 2 cycles apart answers PARKED and the line is filled twice; m15:
+syndrome 0b0011 instead of 0b0001). The whole ``make mutants`` was not run again.
