@@ -194,10 +194,10 @@ $(VLIB): Makefile lint/coverage.vlt $(wildcard $(shell command -v $(VERILATOR)))
 	ar rcs $@.tmp $(addprefix $(@D)/obj/,$(addsuffix .o,$(VLIB_OBJS))); \
 	mv $@.tmp $@
 
-# C++ optimization of the models: the shared benches and the unit tests of UNIT_OPT_TESTS, whose
-# runs are long (cc_directed: 8 s at -Os, 54 s at -O0), keep Verilator's -Os; every other unit
-# test is compiled at -O0, which about halves its build (D-cache bench: 41 CPU seconds against
-# 97) and keeps its run under 25 s.
+# C++ optimization of the models: the shared benches but those of O0_BENCHES, and the unit tests
+# of UNIT_OPT_TESTS, whose runs are long (cc_directed: 8 s at -Os, 54 s at -O0), keep Verilator's
+# -Os; every other unit test is compiled at -O0, which about halves its build (one D-cache test
+# with its own build: 41 CPU seconds against 97) and keeps its run under 25 s.
 UNIT_OPT_TESTS := cc_directed cc_random ctq emu intc runctl tcm
 t_opt = $(if $(filter $(UNIT_OPT_TESTS),$(call t_unit,$(1))),,-MAKEFLAGS OPT_FAST=-O0)
 # Shared benches compiled at -O0 like the unit tests: the D-cache bench (dv/dc) holds the bodies of
