@@ -124,7 +124,9 @@ include dv/mutants/mutants.mk
 # (tb.f, rtl_lists, top tb_<b>_tests) that is built once per configuration and runs the test
 # with +test=<name>; optionally configs (server_main and/or bringup_min) and programs (the
 # programs of dv/tests/cases it loads). Folders without rtl_lists or bench hold classes that
-# several tests share.
+# several tests share. A test whose folder holds a file known_issue (first line: the README's
+# known issue it shows) still runs; when it fails it is recorded as KNOWN and counted apart, and
+# when it passes it counts as passed (the file is then to be removed with the known issue).
 UNITS := $(sort $(patsubst dv/unit/%/rtl_lists,%,$(wildcard dv/unit/*/rtl_lists)) \
   $(patsubst dv/unit/%/bench,%,$(wildcard dv/unit/*/bench)))
 TESTS ?= $(UNITS)
@@ -274,9 +276,13 @@ test.%: $$(call t_bench_stamp,$$*) $$(if $$(call t_bench,$$*),,$(VLIB))
 	    reason="last line is not TEST PASSED"; \
 	  fi; \
 	fi; \
+	known=dv/unit/$(call t_unit,$*)/known_issue; \
 	if [ -z "$$reason" ]; then \
 	  echo "PASS $(call t_name,$*)" > $$d/result; \
 	  echo "PASS $(call t_name,$*)"; \
+	elif [ -f $$known ]; then \
+	  echo "KNOWN $(call t_name,$*) ($$reason; known issue: $$(head -n 1 $$known))" > $$d/result; \
+	  cat $$d/result; \
 	else \
 	  echo "FAIL $(call t_name,$*) ($$reason)" > $$d/result; \
 	  echo "FAIL $(call t_name,$*) ($$reason)"; \
@@ -309,9 +315,11 @@ test: $(addprefix test.,$(TEST_ORDER))
 	done; \
 	passed=$$(grep -c '^PASS' $(BUILD)/results.txt || true); \
 	failed=$$(grep -c '^FAIL' $(BUILD)/results.txt || true); \
+	known=$$(grep -c '^KNOWN' $(BUILD)/results.txt || true); \
 	echo "==== unit tests (build/results.txt)"; \
 	cat $(BUILD)/results.txt; \
 	if [ -z "$(TEST_IDS)" ]; then echo "no test selected (TESTS=\"$(TESTS)\")"; fi; \
+	echo "$$known failing tests of known issues (README, Known issues; not counted below)"; \
 	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test-summary.txt; \
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 

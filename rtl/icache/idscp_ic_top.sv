@@ -231,7 +231,10 @@ module idscp_ic_top
 
   assign perr_way = tag_perr | data_perr;
   assign perr     = lk_q.valid && (perr_way != '0);
-  assign arr_hit  = (way_hit != '0) && !perr;
+  // A hit needs a way with an equal tag and no parity error of its own; a tag parity error of
+  // another way of the set invalidates that way and is logged, but does not turn the hit into a
+  // miss (a miss would refill the line into the failing way, leaving it in both ways).
+  assign arr_hit  = ((way_hit & ~data_perr) != '0);
 
   // Delivery record of the hart: an error record matches the line, a data record the block.
   always_comb begin
