@@ -43,7 +43,7 @@ T_ENABLE_LO[t]     0x200+0x20t  0         RW    RW*   RW    RW    bit i: source 
 T_ENABLE_HI[t]     +0x04        0         RW    RW*   RW    RW    bit i: source 32+i enabled for t
 T_THRESHOLD[t]     +0x08        0         RW    RW*   RW    RW    [2:0]: only priorities above it
                                                                   are delivered
-T_CLAIM[t]         +0x0C        0         RW    RW*   RW    RW    read: claim, [31] valid, [5:0]
+T_CLAIM[t]         +0x0C        0         RW    RW*   RW    RW**  read: claim, [31] valid, [5:0]
                                                                   source of the highest-priority
                                                                   pending enabled source above
                                                                   the threshold (lowest index on
@@ -53,7 +53,10 @@ T_CLAIM[t]         +0x0C        0         RW    RW*   RW    RW    read: claim, [
 
 \* a compute hart may access only its own target block (t = its hart id); others: error. A
 compute write to BUSERR clears only the writer's own bit (never bit 0). Slots of absent sources read 0; target
-blocks t > N and unlisted offsets answer with error. Gateway, claim latency and races:
+blocks t > N and unlisted offsets answer with error.
+
+\** a DBG read of T_CLAIM returns the value a claim would return, with the same latency, but
+claims nothing (see Registers with read side effects). Gateway, claim latency and races:
 ``doc/units/intc.rst``.
 
 Timer (0x0020_1000)
@@ -85,7 +88,10 @@ register           offset       reset     CC    CMP   EXT   DBG   fields
 B_STATUS[b]        0x00 + 0x40b 0         RW    RO    RO    RO    [0] valid (W1C clears the
                                                                   record), [2:1] severity, [7:4]
                                                                   source, [10:8] hart, [11]
-                                                                  overflow (W1C)
+                                                                  overflow (W1C), [23:16] record
+                                                                  sequence number (RO); a clear
+                                                                  acts only when its [23:16]
+                                                                  equal the sequence number
 B_ADDR[b]          0x04 + 0x40b 0         RO    RO    RO    RO    address of the recorded event
 B_SYNDROME[b]      0x08 + 0x40b 0         RO    RO    RO    RO    [15:0] syndrome
 B_CE_COUNT[b]      0x0C + 0x40b 0         RW    RO    RO    RO    [15:0] corrected events
@@ -97,10 +103,19 @@ B_CTRL[b]          0x14 + 0x40b 0x1       RW    RO    RO    RO    [0] record int
                                                                   [2] drive uncorrected output
 SUMMARY            0x800        0         RO    RO    RO    RO    [7:0] record valid per bank,
                                                                   [15:8] threshold reached per bank
+EMU_STALE_CLEARS   0x804        0         RO    RO    RO    RO    [15:0] ignored (stale) B_STATUS
+                                                                  clears of all banks, saturating;
+                                                                  cleared by reset only
 ================== ============ ========= ===== ===== ===== ===== ===================================
 
 Writes by CMP, EXT and DBG are ignored without error; other offsets (0x18..0x3C of a bank, banks
-b >= B, 0x804..0xFFF) return an error.
+b >= B, 0x808..0xFFF) return an error.
+
+The sequence number is incremented in every cycle in which the record changes (an event written,
+an overwrite by higher severity, overflow set, a clear that takes effect). A B_STATUS write that
+clears valid or overflow must carry, with strobe 2, the sequence number read from B_STATUS in
+bits [23:16]; otherwise it is stale: the record is left as it is and EMU_STALE_CLEARS counts it.
+An event that changed the record after the control core's read therefore stays in the record.
 
 Bank of each error source (``Cfg.emu_bank_of_src``):
 
@@ -126,8 +141,8 @@ Severity order for overwrite: fatal > uncorrected > deferred > corrected. Per ba
 highest-severity event (lowest event port on a tie) competes with the record: it is written into
 an empty record, overwrites a valid record of lower severity (and sets overflow), and otherwise
 sets overflow; every other event of the bank in that cycle sets overflow; every corrected event
-is also counted. A clear (W1C) acts before the events of the same cycle, so an event meeting a
-clear is recorded. Fatal records always drive the fatal output.
+is also counted. A clear (W1C) that matches the sequence number acts before the events of the
+same cycle, so an event meeting a clear is recorded. Fatal records always drive the fatal output.
 
 Status and control (0x0020_3000)
 --------------------------------
@@ -302,10 +317,13 @@ register           offset       reset       CC    EXT,  fields
 INJ[k]             0x000 + 4k   0           RW    RO    [0] armed (cleared by hardware
                                                         when the array takes the flip),
                                                         [1] two (flip bit_b as well),
-                                                        [7:2] bit_a, [13:8] bit_b
+                                                        [8:2] bit_a, [15:9] bit_b
 ================== ============ =========== ===== ===== =================================
 
 A write of byte 0 in the cycle the array takes the flip wins: armed takes the written value.
+bit_a and bit_b are 7-bit codeword bit indices; the codeword numbering of each array is in its
+unit chapter (the widest, the I-cache data codeword, has 66 bits, 0..65). An index past the
+codeword flips nothing.
 
 AXI subordinate block (0x0022_0000)
 ===================================
@@ -345,6 +363,48 @@ per hart (hart 0 the control core) at 0x100 + 0x40 h. Fields, reset values and t
 are in the debug module chapter (``doc/units/debug.rst``); offsets and field positions are the
 constants of ``rtl/debug/idscp_dm_pkg.sv``. The debug module's system bus reaches the register
 segments as master DBG, with the rights of the DBG column above.
+
+Registers with read side effects
+================================
+
+A read of a register changes no state, except for the registers of this table. The debug
+system bus (master DBG) never changes state by a read: where a read has a side effect for the
+other masters, a DBG read returns the value without the side effect.
+
+================== ===================== =================================== ==========================
+register           reached by            side effect of a read               read by DBG
+================== ===================== =================================== ==========================
+INTC T_CLAIM[t]    CC, CMP (own t),      claim: the returned source goes in  returns the same value
+                   EXT, DBG              service (owner t), its pending bit  (valid and source, same
+                                         clears (edge) or drops (level)      latency of 3 cycles),
+                                                                             claims nothing: pending,
+                                                                             in service and owner
+                                                                             unchanged
+Fast page CTQ_POP  CMP only (the         pop: the next context word of the   not reachable: the debug
+                   requesting hart)      hart is taken from the queue        system bus answers a
+                                                                             fast-page address with a
+                                                                             bus error, no access
+================== ===================== =================================== ==========================
+
+Every other register was checked for read side effects and has none: a read returns the value
+and changes nothing, for every master. In particular:
+
+* EMU: B_STATUS and the other bank registers, SUMMARY and EMU_STALE_CLEARS; a record is cleared
+  only by a write that carries the sequence number.
+* Interrupt controller and timer: PENDING, BUSERR (W1C) and every other register but T_CLAIM.
+* Status and control, heartbeat (a SET read returns 0 and sets nothing), run controller (EVENT
+  is W1C), watchdog (STATUS and RESET_CAUSE are W1C, KICK acts on writes only; a read crosses
+  to the always-on domain and back and changes nothing there), context transfer queue (STATUS;
+  a read of PUSH or CMD returns 0 and pushes or commands nothing), TCM configuration, segment
+  table, error injection, AXI subordinate block, fast page CTQ_STATUS.
+
+The debug module's own SB_DATA register (APB debug port) starts the next system-bus read when a
+read of it is made with read on data set; that is the debug port's access mechanism, and the
+system-bus read it starts is a DBG read with no side effect.
+
+The fast page is reached only by the compute harts. The debug module's abstract accesses read
+and write GPRs and CSRs and execute no loads, so a debugger pops a context word only by letting
+a compute hart run.
 
 CSRs
 ====

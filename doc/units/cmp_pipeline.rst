@@ -45,14 +45,15 @@ Port                                Dir     Meaning
 ``retire_o`` (retire_t)             out     one record per cycle: retired instruction or taken trap
 ``err_o`` (err_event_t)             out     register-file parity error event
 ``rf_inj_i[N-1:0]`` (inj_ctrl_t)    in      error injection into hart h's register file (next write)
-``rf_inj_done_o[N-1:0]``            out     the injected write of hart h was done (cycle after it)
+``rf_inj_done_o[N-1:0]``            out     the injected write of hart h is done (in its write cycle)
 ``resv_clear_o[N-1:0]``             out     one-cycle pulse: a trap of hart h clears its reservation
 ==================================  ======  ========================================================
 
-Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o``,
-``rf_inj_done_o`` and ``resv_clear_o`` are driven from flops (``retire_o.mem_wdata`` of an AMO
-through the AMO function after its flops): they are valid in the cycle after the event at X or
-W. The front end must drop the
+Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o`` and
+``resv_clear_o`` are driven from flops (``retire_o.mem_wdata`` of an AMO through the AMO
+function after its flops): they are valid in the cycle after the event at X or W.
+``rf_inj_done_o`` is combinational, in the cycle of the register write (the write enable AND
+the armed control), and ends in the EMU's injection register. The front end must drop the
 redirected hart's fetched instructions at the edge that ends the cycle in which it sees the
 redirect. When both redirects name the same hart in the same cycle, ``redirect_w_o`` wins (the
 pipeline already suppresses a redirect from X when W flushes the same hart in the same cycle, so
@@ -271,10 +272,11 @@ PC, syndrome = register number) in the next cycle.
 Error injection: the codeword of a register is 33 bits, bits 0..31 the data bits 0..31 and bit 32
 the even parity bit. While ``rf_inj_i[h].armed`` is set, hart h's next register write (W, the
 reset walk or a debug access write) is written with codeword bit ``bit_a`` flipped, and ``bit_b``
-too when ``two`` is set (an index past 32 flips nothing). ``rf_inj_done_o[h]`` pulses from a flop
-in the cycle after that write (the write enable is a late W-stage signal, so done is
-registered); a write in the done cycle is not flipped, so the injection register has that cycle
-to clear itself.
+too when ``two`` is set (the 7-bit index covers all 33 bits; an index past 32 flips nothing).
+``rf_inj_done_o[h]`` is high in the cycle of that write, aligned with the write it corrupts (the
+register file's write enable AND the armed control). The injection register clears ``armed`` at
+the end of that cycle, so the hart's next write, at the earliest in the following cycle, is not
+flipped. The flip and the done pulse are formed in ``idscp_cp_regfile``.
 
 LR/SC reservation and traps
 ---------------------------
@@ -349,7 +351,10 @@ idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-wa
   The W write-through into D (LSU data, then a mux into the D/X flop) and ``lsu_rsp`` to
   ``lsu_commit`` are the paths to watch in synthesis. The register-file injection adds one XOR
   on the write codeword; its mask comes from the injection control and a flop, not from the late
-  write enable. ``rf_inj_done_o`` and ``resv_clear_o`` are registered.
+  write enable. ``rf_inj_done_o`` is the late write enable AND the armed control: a path from the
+  W-stage write enable to the armed flop of the EMU's injection register (one AND gate, then
+  that flop's next-state multiplexer), not yet confirmed by a synthesis run.
+  ``resv_clear_o`` is registered.
 * TCM response slot: the prediction (``tcm_slot``) is the forwarded rs1 value's upper bits
   (``[31:21]`` zero) from the X-stage forwarding mux, not from the adder; it masks the issue
   permission of every hart and the completion injection in the same cycle. The W hold comes from

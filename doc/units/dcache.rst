@@ -274,6 +274,9 @@ RAM is written. While done is high an armed control is not taken again.
 * Tag array: the codeword is the tag with its parity, bits 0..TagW-1 the tag (line address bits
   above the set index, TagW = 32 - 5 - log2(Sets)) and bit TagW the even parity bit. Only fills
   write the tag array.
+* The 7-bit index of ``inj_ctrl_t`` (0..127) covers both codewords, check and parity bits
+  included. Every word of a line is reached: word 0 by a fill, the other words by store updates
+  (a store to the word).
 
 Errors
 ------

@@ -70,6 +70,7 @@ source id  ``err_src_e``              bank (server-main)  bank (bringup-min)
 Each bank holds:
 
 * a record: valid, severity (``err_sev_e``), source, hart, address, syndrome, overflow;
+* an 8-bit record sequence number (see Record sequence number);
 * a 16-bit corrected-event counter (saturating at 0xFFFF) and a 16-bit threshold;
 * a threshold-reached flag: registered ``(thresh != 0) && (count >= thresh)``;
 * control: record interrupt enable, threshold interrupt enable, uncorrected-output enable.
@@ -104,16 +105,78 @@ record is replaced while valid. An event with no valid event port bit is ignored
 Records and fields keep their values until the next event written into the record: clearing
 valid leaves severity, source, hart, address and syndrome readable with their old values.
 
+Record sequence number
+----------------------
+
+B_STATUS[23:16] is the bank's record sequence number ``seq`` (8 bits, reset 0, read only). It
+is incremented by one (modulo 256) at the end of every cycle in which the record changes, by at
+most one per cycle however many changes the cycle makes. The record changes in a cycle when at
+least one of these holds:
+
+* a clear takes effect on a bit that reads 1 (valid or overflow, see Clear);
+* an event is written into the record (rule 2, a new event into an empty record, or rule 3, an
+  overwrite by higher severity);
+* overflow goes from 0 to 1 (rules 3, 4, 5), counted from its value after the clear of the same
+  cycle.
+
+In no other cycle does ``seq`` change: an event that meets a record whose overflow is already 1
+and that is not written into it (rule 4 or 5) leaves the record and ``seq`` unchanged (the loss
+of information is already shown by overflow). A change of the counter, the threshold or B_CTRL
+is not a change of the record.
+
+Without a clear, a record changes at most five times (the first event, three overwrites of
+rising severity, overflow set), so between a read and the clear that uses the read's ``seq`` the
+number cannot wrap back to the read value: only the control core's own clears, which it issues
+in order, add further changes.
+
+Clear
+-----
+
+A control-core write of B_STATUS *requests* a clear of valid when it writes strobe 0 with
+``wdata[0]`` = 1, and of overflow when it writes strobe 1 with ``wdata[11]`` = 1. The request
+*matches* when the write also has strobe 2 and ``wdata[23:16]`` equals ``seq`` of the cycle in
+which the write is accepted (the value that a read accepted in that cycle returns).
+
+* A matching request clears the requested bits (valid, overflow or both).
+* A request that does not match (``wdata[23:16]`` differs from ``seq``, or strobe 2 is not set)
+  is a *stale clear*: it changes neither the record nor ``seq``, and it increments
+  EMU_STALE_CLEARS. It is answered like any write (``error = 0``).
+* A B_STATUS write that requests no clear changes nothing and is not counted. Writes of
+  B_STATUS by other masters are ignored and not counted.
+
+Firmware reads B_STATUS (and, for a consistent record, B_ADDR and B_SYNDROME, then B_STATUS
+again to check that ``seq`` did not change in between), handles the record and writes back the
+W1C bits together with the ``seq`` it read. If the record changed after the read (a new event,
+an overwrite or overflow set), the clear is stale and the new information stays in the record,
+valid; the control core reads the bank again. No record is cleared that the control core has
+not read.
+
 Clear and event in the same cycle
 ---------------------------------
 
 A write of B_STATUS by the control core acts first, then the events of the same cycle: the
-record that rules 2..5 see is the record with the cleared bits removed.
+record that rules 2..5 see is the record with the cleared bits removed. The match is decided on
+``seq`` before the events of the cycle, so an event of the write's cycle never makes the clear
+stale.
 
-* Valid cleared (W1C bit 0) and an event of the bank in the same cycle: the winner is written
-  into the record (rule 2); the record reads valid with the new event. The event is not lost.
-* Overflow cleared (W1C bit 11) and an overflow condition in the same cycle: overflow reads 1.
-* Both cleared and one event: the record holds the event, overflow reads 0.
+* Matching clear of valid (W1C bit 0) and an event of the bank in the same cycle: the winner is
+  written into the record (rule 2); the record reads valid with the new event and ``seq`` + 1.
+  The event is not lost.
+* Matching clear of overflow (W1C bit 11) and an overflow condition in the same cycle: overflow
+  reads 1 and ``seq`` is incremented (the clear and the new overflow are changes).
+* Matching clear of both and one event: the record holds the event, overflow reads 0, ``seq``
+  + 1.
+* Stale clear and events in the same cycle: the clear is ignored and counted; the events meet
+  the record unchanged by the clear (rules 2..5), and ``seq`` changes only if they change the
+  record.
+
+Stale-clear counter
+-------------------
+
+EMU_STALE_CLEARS (offset 0x804) is one 16-bit count for the whole unit of the stale clears of
+all banks, saturating at 0xFFFF (at most one stale clear per cycle: one write per cycle). It is
+read only for every master: a write is ignored (``error = 0``) and does not clear it. Only the
+reset clears it; firmware keeps the last value it read and uses the difference.
 
 A write of B_CE_COUNT in cycle w replaces the count read in cycle w (strobe by strobe); the
 corrected events whose increment arrives in the same cycle (events of ``events_i`` in cycle
@@ -152,13 +215,23 @@ pending in cycle 5.
 
 Register-write effects (a request accepted in cycle w, response in cycle w + 1):
 
-* B_STATUS W1C, B_CTRL, B_CE_THRESH, B_CE_COUNT: the new value is read by a request accepted in
+* B_STATUS W1C, B_CTRL, B_CE_THRESH, B_CE_COUNT: the new value (for B_STATUS with the new
+  ``seq``; for a stale clear the incremented EMU_STALE_CLEARS) is read by a request accepted in
   cycle w + 1 or later; ``irq_o`` follows a cleared valid or a changed record enable in cycle
   w + 1; ``err_*_o`` in cycle w + 2.
 * The threshold-reached flag follows a write of B_CE_COUNT or B_CE_THRESH in cycle w + 2
   (``irq_o`` for the threshold in w + 2).
-* A read accepted in cycle r returns the register values of cycle r (records include the events
-  of ``events_i`` up to cycle r - 2, counts up to r - 3).
+* A read accepted in cycle r returns the register values of cycle r (records and ``seq`` include
+  the events of ``events_i`` up to cycle r - 2, counts up to r - 3). An event of ``events_i`` in
+  cycle r - 1 or later that changes the record increments ``seq`` from cycle r + 1 or later, so a
+  clear accepted in cycle w carrying the ``seq`` read in r is stale exactly when such an event
+  changed the record in cycles r .. w - 1 of the bank stage (``events_i`` cycles r - 1 .. w - 2);
+  an event of ``events_i`` in cycle w - 1 meets the clear in the same cycle (see above).
+* The sequence number and the clear match are not on the event path: the latencies of the table
+  above are unchanged (a TCM uncorrectable error is in the record 4 cycles and pending in the
+  control core's ``mip`` 5 cycles after the RAM read).
+* Reads have no side effects: a read of any register of either block, by any master (the debug
+  system bus included), changes no state.
 
 Registers (EMU block, shared segment, base ``EmuBase`` = 0x0020_2000)
 ======================================================================
@@ -170,8 +243,10 @@ word; the strobes select the bytes written).
 register           offset       reset     CC    others fields
 ================== ============ ========= ===== ====== ==========================================
 B_STATUS[b]        0x00 + 0x40b 0         RW    RO     [0] valid (W1C), [2:1] severity, [7:4]
-                                                       source, [10:8] hart, [11] overflow (W1C);
-                                                       other bits 0
+                                                       source, [10:8] hart, [11] overflow (W1C),
+                                                       [23:16] record sequence number (RO; a
+                                                       clear takes effect only when the write
+                                                       carries it); other bits 0
 B_ADDR[b]          0x04 + 0x40b 0         RO    RO     [31:0] address of the record
 B_SYNDROME[b]      0x08 + 0x40b 0         RO    RO     [15:0] syndrome of the record
 B_CE_COUNT[b]      0x0C + 0x40b 0         RW    RO     [15:0] corrected events, saturating;
@@ -183,18 +258,22 @@ B_CTRL[b]          0x14 + 0x40b 0x1       RW    RO     [0] record interrupt enab
 SUMMARY            0x800        0         RO    RO     [7:0] record valid of bank b at bit b,
                                                        [15:8] threshold reached of bank b at
                                                        bit 8 + b; bits of absent banks 0
+EMU_STALE_CLEARS   0x804        0         RO    RO     [15:0] stale B_STATUS clears of all banks,
+                                                       saturating; cleared by reset only
 ================== ============ ========= ===== ====== ==========================================
 
 Access rules:
 
 * "CC" is a request with ``master == RB_MST_CC``; "others" are ``RB_MST_CMP``, ``RB_MST_EXT`` and
   ``RB_MST_DBG``. A write by another master, or a write by the control core to a read-only
-  register (B_ADDR, B_SYNDROME, SUMMARY), is ignored and answered with ``error = 0``.
+  register (B_ADDR, B_SYNDROME, SUMMARY, EMU_STALE_CLEARS), is ignored and answered with
+  ``error = 0``.
 * An offset that is not a register is answered with ``error = 1`` (read or write, any master):
   offsets 0x18..0x3C of a bank, banks b >= B (0x40 * B .. 0x7FF), and everything other than
-  0x800 from 0x800 to 0xFFF.
+  0x800 and 0x804 from 0x800 to 0xFFF.
 * Bits outside the fields read 0 and ignore writes. Strobes: B_STATUS bit 0 is cleared only with
-  strobe 0 and ``wdata[0]`` = 1, bit 11 only with strobe 1 and ``wdata[11]`` = 1; B_CE_COUNT and
+  strobe 0 and ``wdata[0]`` = 1, bit 11 only with strobe 1 and ``wdata[11]`` = 1, and either only
+  with strobe 2 and ``wdata[23:16]`` equal to the sequence number (see Clear); B_CE_COUNT and
   B_CE_THRESH bytes 0 and 1 are written with strobes 0 and 1; B_CTRL with strobe 0.
 * Responses: ``rdata`` = 0 for writes and for error responses.
 
@@ -208,16 +287,25 @@ One register INJ[k] at offset 4 * k for k = 0..K-1: ``InjItcm`` (0), ``InjDtcm0`
 ================== ============ ========= ===== ======== ========================================
 register           offset       reset     CC    EXT, DBG fields
 ================== ============ ========= ===== ======== ========================================
-INJ[k]             0x000 + 4k   0         RW    RO       [0] armed, [1] two, [7:2] bit_a,
-                                                         [13:8] bit_b; other bits 0
+INJ[k]             0x000 + 4k   0         RW    RO       [0] armed, [1] two, [8:2] bit_a,
+                                                         [15:9] bit_b; other bits 0
 ================== ============ ========= ===== ======== ========================================
 
 * ``inj_o[k]`` is the register's value (``armed``, ``two``, ``bit_a``, ``bit_b``), from flops.
-* ``inj_done_i[k]`` in cycle d clears armed from cycle d + 1. A write of INJ[k] accepted in the
+* ``inj_done_i[k]`` in cycle d clears armed from cycle d + 1. Every array pulses done in the
+  cycle of the array write that takes the flip (the D-cache in the RAM write cycle that follows
+  the load of its write register), so the array's next write, in cycle d + 1 or later, sees
+  armed clear. A write of INJ[k] accepted in the
   same cycle d that writes byte 0 (strobe 0) wins: armed takes ``wdata[0]`` (re-arming is kept).
   A write in cycle d without strobe 0 leaves the clear by ``inj_done_i`` in effect.
 * A write accepted in cycle w is visible on ``inj_o`` and to reads from cycle w + 1.
-* Strobes: byte 0 holds armed, two and bit_a; byte 1 holds bit_b (``wdata[13:8]``).
+* Strobes, byte by byte: byte 0 holds armed, two and bit_a[5:0] (``wdata[7:2]``); byte 1 holds
+  bit_a[6] (``wdata[8]``) and bit_b (``wdata[15:9]``).
+* bit_a and bit_b are 7-bit codeword bit indices (0..127). The widest codeword is the I-cache
+  data codeword (66 bits, indices 0..65), so every stored bit of every protected array is
+  reachable; the numbering of each array is in its unit chapter (TCM, I-cache, D-cache, compute
+  pipeline). An index past the array's codeword flips nothing (the write still takes the
+  injection and pulses done).
 * Offsets 4 * K and above are answered with ``error = 1``. A write whose ``master`` is not
   ``RB_MST_CC`` is ignored and answered with ``error = 1`` (the private-segment rule; the fabric
   normally denies it first). Reads by any master are answered.
@@ -234,7 +322,12 @@ payload (one-hot AND-OR of 55 bits: source, hart, address, syndrome), the compar
 valid next state; this is the only logic between the input register and the record. The number
 of corrected events (a 16-input population count) is registered and added to the counter in the
 next cycle (17-bit add with saturation); the threshold compare of the counter is registered once
-more. ``idscp_emu_regs`` decodes the EMU block, produces the per-bank write commands and
+more. The sequence number is an 8-bit register per bank, loaded with its incremented value when
+the record changes: the increment is computed from the flop, and the change is an OR of the
+record's valid and overflow next-state compares and the take signal, so the event path gains
+one multiplexer select. The clear match is an 8-bit equality of the write data with the flop.
+The stale-clear counter is a 16-bit saturating increment in ``idscp_emu_regs``, fed by the
+banks' stale flags (at most one per cycle). ``idscp_emu_regs`` decodes the EMU block, produces the per-bank write commands and
 registers the read data. ``idscp_emu_inject`` holds the injection registers. No RAM, no search
 loop, no divide.
 
@@ -248,7 +341,9 @@ Per bank: the winner select is one-hot or zero and non-zero exactly when an even
 present; an event of the bank leaves the record valid in the next cycle; two or more events, or
 an event meeting a valid record, leave overflow set in the next cycle; an event of higher
 severity than the valid record leaves the record at the winner's severity; the counter never
-decreases except by a write and never wraps. Register blocks: handshake stability, exactly one
+decreases except by a write and never wraps; the sequence number changes exactly in the cycles
+in which the record changes, by one; a stale clear removes no bit of the record (the events of
+its cycle meet the record as it was); a stale clear increments the stale-clear count unless it is saturated. Register blocks: handshake stability, exactly one
 response one cycle after each request. Injection: ``inj_done_i[k]`` only while ``inj_o[k]`` is
 armed.
 

@@ -123,8 +123,8 @@ Error injection
 While ``inj_data_i.armed`` is 1, the next refill write of the data array (one beat, any way)
 flips codeword bit ``bit_a`` and, with ``two``, bit ``bit_b``, and ``inj_data_done_o`` is 1 in
 that write cycle. Data codeword: bits 0..63 the block, bit 64 the parity of bits [31:0], bit 65
-the parity of bits [63:32]; the 6-bit index of ``inj_ctrl_t`` reaches bits 0..63 only, so the two
-parity bits cannot be flipped. ``inj_tag_i`` does the same for the next tag write (the first beat
+the parity of bits [63:32]; the 7-bit index of ``inj_ctrl_t`` (0..127) reaches every bit, the two
+parity bits included. ``inj_tag_i`` does the same for the next tag write (the first beat
 of a refill): bits 0..TagW-1 the tag, bit TagW its parity (TagW = 19 at server-main, 22 at
 bringup-min). An index past the codeword flips nothing. The register block clears ``armed`` on
 the done pulse. Writes of an uncached (``enable_i`` low) refill are not array writes and do not

@@ -84,7 +84,10 @@ INTC block
   without error). A compute hart (``master == RB_MST_CMP``) may read and write only its own
   target block (t == ``rb_req_i.hart``); any access of it to another target block is answered
   with error and has no effect (a claim read by the wrong hart claims nothing). The control core,
-  EXT and DBG may access every target block; a read of T_CLAIM by any of them is a claim.
+  EXT and DBG may access every target block; a read of T_CLAIM by the control core or EXT is a
+  claim. A read of T_CLAIM by DBG (``master == RB_MST_DBG``, the debug system bus) is a *debug
+  claim read*: it returns the value a claim would return but claims nothing (see Delivery and
+  claim). T_CLAIM is the only register of the two blocks whose read has a side effect.
 * Errors: target blocks t > N, and every offset that is not listed above (for example
   ``0x108``, ``0x1C4``, ``0x210`` inside a target block) answer with error and have no effect.
 
@@ -139,6 +142,12 @@ priority is above t's threshold (PRIO[s] > T_THRESHOLD[t]; priority 0 is never d
   ``rdata[31] = 1``, ``rdata[5:0] = s``. Otherwise (no candidate in cycle c, or the source
   stopped being a candidate in cycles c + 1 .. c + 2, for example a level input that fell) the
   response is ``rdata = 0`` (valid clear) and nothing changes.
+* Debug claim read: a read of T_CLAIM[t] by DBG accepted in cycle c runs like a claim (ready low
+  in cycles c + 1 and c + 2, answer in cycle c + 3, the same search result and the same check in
+  cycle c + 2) and returns the same ``rdata``: ``rdata[31] = 1`` and ``rdata[5:0] = s`` when s is
+  still a candidate of t in cycle c + 2, else 0. It commits nothing: pending, in service and owner
+  of every source are unchanged, ``meip_o`` is not affected, and a claim that follows returns the
+  same source.
 * Races: the claims of two targets (or two claims of one target) are taken one after the other,
   the second at the earliest in cycle c + 3, when the first claim's state change is visible. The
   second claim therefore never returns the source the first one took: it returns the next
@@ -189,7 +198,8 @@ Microarchitecture
   priorities, lowest index on ties) and registers priority and index; stage 2 reduces the up to
   eight group results the same way and registers the claimable source and its valid bit, which
   is ``meip_o``. Every path is at most three levels of 3-bit compares and multiplexers.
-* Claim: one claim at a time; the commit compares the registered search result against the
+* Claim: one claim at a time; a flop taken with the claim holds whether the request came from
+  DBG and gates the commit (the response is formed as for a claim); the commit compares the registered search result against the
   current state of that one source (a multiplexer per state bit and one 3-bit compare), so a
   claim never takes a source that a previous claim took or that stopped being a candidate.
 * Timer: the low half increments every cycle; the carry into the high half is registered one

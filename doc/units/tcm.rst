@@ -252,9 +252,13 @@ writes do not. Requests that write nothing (firewall-blocked, error answers, fai
 read-modify-write or AMO on an uncorrectable word) do not count.
 
 * Codeword numbering: bits 0..31 are the data bits, bits 32..38 the check bits 0..6, as
-  ``idscp_secded_39_32_enc`` produces them. A bit index of 39 or more flips nothing (the write
-  still counts and pulses done).
-* ITCM: the written lane takes the flip; a write of both lanes (64-bit write) flips lane 0.
+  ``idscp_secded_39_32_enc`` produces them. The 7-bit index of ``inj_ctrl_t`` covers all 39 bits;
+  a bit index of 39 or more flips nothing (the write still counts and pulses done).
+* ITCM: the written lane takes the flip; a write of both lanes (64-bit write) flips lane 0. Every
+  bit of lane 1 is reached by a write of lane 1 alone (a 32-bit or narrower write to the upper
+  word of the row), so every stored bit of the ITCM is reachable.
+* DTCM: each bank has its own control (``inj_i[1]``, ``inj_i[2]``) and one lane; every bit of a
+  bank's 39-bit codeword is reachable.
 
 Scrubber
 --------
