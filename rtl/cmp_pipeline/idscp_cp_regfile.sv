@@ -1,10 +1,12 @@
 // idscp_cp_regfile: register file of one compute hart, x1..x31 of 32 bits plus even parity.
 // Function: flops, two combinational read ports, one write port. x0 reads zero. Each read port
 // reports a parity mismatch of the word read (never for x0). Codeword of a register: data bits
-// 0..31, even parity bit 32; flip_i is XORed into the codeword written in the same cycle (error
-// injection; the caller arms it for one write).
+// 0..31, even parity bit 32. Error injection: while inj_i is armed, the write of the cycle takes
+// codeword bit bit_a (and bit_b with two) flipped and inj_done_o is high in that same cycle; the
+// injection register clears armed at its end, so the next write is not flipped. An index past
+// bit 32 flips nothing.
 // Latency: read combinational from the flops; a write is visible on the read ports after the edge
-// (the caller bypasses the value being written).
+// (the caller bypasses the value being written). inj_done_o is combinational from we_i.
 `include "idscp_assert.svh"
 
 module idscp_cp_regfile
@@ -12,29 +14,47 @@ module idscp_cp_regfile
   import idscp_cp_pkg::*;
 (
     // Clock
-    input  logic              clk_i,
-    input  logic              rst_ni,
+    input  logic      clk_i,
+    input  logic      rst_ni,
     // Read ports
-    input  reg_idx_t          raddr_a_i,
-    output word_t             rdata_a_o,
-    output logic              perr_a_o,
-    input  reg_idx_t          raddr_b_i,
-    output word_t             rdata_b_o,
-    output logic              perr_b_o,
+    input  reg_idx_t  raddr_a_i,
+    output word_t     rdata_a_o,
+    output logic      perr_a_o,
+    input  reg_idx_t  raddr_b_i,
+    output word_t     rdata_b_o,
+    output logic      perr_b_o,
     // Write port
-    input  logic              we_i,
-    input  reg_idx_t          waddr_i,
-    input  word_t             wdata_i,
-    input  logic     [XLen:0] flip_i
+    input  logic      we_i,
+    input  reg_idx_t  waddr_i,
+    input  word_t     wdata_i,
+    // Error injection: control (from the injection register) and done pulse of the flipped write
+    input  inj_ctrl_t inj_i,
+    output logic      inj_done_o
 );
 
   localparam int unsigned NumRegs = 32;
   localparam int unsigned WordW = XLen + 1;
 
+  `IDSCP_STATIC_ASSERT(g_inj_reach, (1 << InjBitW) >= WordW,
+                       "idscp_cp_regfile: injection index narrower than the codeword")
+
   logic [WordW-1:0] mem_q [NumRegs];
   logic [WordW-1:0] wword;
+  logic [WordW-1:0] flip;
 
-  assign wword = {(^wdata_i), wdata_i} ^ flip_i;
+  // The flip mask comes from the injection register only, never from the late write enable;
+  // the done pulse is the write enable gated by armed.
+  always_comb begin : p_flip
+    flip = '0;
+    if (inj_i.armed) begin
+      for (int unsigned b = 0; b < WordW; b++) begin
+        flip[b] = (32'(inj_i.bit_a) == b) || (inj_i.two && (32'(inj_i.bit_b) == b));
+      end
+    end
+  end
+
+  assign inj_done_o = inj_i.armed && we_i;
+  assign wword = {(^wdata_i), wdata_i} ^ flip;
 
   // Datapath storage without reset: the hart's reset walk writes zero into every register.
   for (genvar r = 1; r < NumRegs; r++) begin : g_reg
@@ -54,5 +74,7 @@ module idscp_cp_regfile
   `IDSCP_ASSERT_KNOWN(WriteCtrlKnown, we_i, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(WriteAddrKnown, we_i ? waddr_i : '0, clk_i, rst_ni)
   `IDSCP_ASSERT(NoWriteX0, we_i |-> (waddr_i != '0), clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(InjDoneIsWrite, inj_done_o, we_i && inj_i.armed, clk_i, rst_ni)
 
 endmodule

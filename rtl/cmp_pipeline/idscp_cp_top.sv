@@ -103,9 +103,6 @@ module idscp_cp_top
   logic [N-1:0] rf_we;
   reg_idx_t [N-1:0] rf_waddr;
   word_t [N-1:0] rf_wdata;
-  logic [N-1:0] inj_done_d;
-  logic [N-1:0] inj_done_q;
-  logic [XLen:0] rf_flip[N];
   logic [N-1:0] can_issue;
   logic [N-1:0] issue_ok;
   logic [N-1:0] kill_issue;
@@ -571,44 +568,22 @@ module idscp_cp_top
       end
     end
 
-    // Error injection: an armed control flips the codeword (data bits 0..31, parity bit 32) of
-    // the hart's next register write (W, reset walk or debug access). done is registered (the
-    // cycle after the write); it also keeps the still armed control from flipping the write of
-    // that cycle. The flip mask does not depend on the late write enable.
-    always_comb begin
-      rf_flip[h] = '0;
-      if (rf_inj_i[h].armed && !inj_done_q[h]) begin
-        for (int unsigned b = 0; b <= XLen; b++) begin
-          rf_flip[h][b] = (32'(rf_inj_i[h].bit_a) == b) ||
-                          (rf_inj_i[h].two && (32'(rf_inj_i[h].bit_b) == b));
-        end
-      end
-    end
-
-    assign inj_done_d[h] = rf_inj_i[h].armed && !inj_done_q[h] && rf_we[h];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        inj_done_q[h] <= 1'b0;
-      end else begin
-        inj_done_q[h] <= inj_done_d[h];
-      end
-    end
-    assign rf_inj_done_o[h] = inj_done_q[h];
-
+    // Error injection into the hart's next register write (W, reset walk or debug access): the
+    // register file flips the codeword and pulses done in the write's cycle.
     idscp_cp_regfile u_rf (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .raddr_a_i(rf_raddr_a[h]),
-        .rdata_a_o(rs1_data[h]),
-        .perr_a_o (rs1_perr[h]),
-        .raddr_b_i(rs2_addr[h]),
-        .rdata_b_o(rs2_data[h]),
-        .perr_b_o (rs2_perr[h]),
-        .we_i     (rf_we[h]),
-        .waddr_i  (rf_waddr[h]),
-        .wdata_i  (rf_wdata[h]),
-        .flip_i   (rf_flip[h])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .raddr_a_i (rf_raddr_a[h]),
+        .rdata_a_o (rs1_data[h]),
+        .perr_a_o  (rs1_perr[h]),
+        .raddr_b_i (rs2_addr[h]),
+        .rdata_b_o (rs2_data[h]),
+        .perr_b_o  (rs2_perr[h]),
+        .we_i      (rf_we[h]),
+        .waddr_i   (rf_waddr[h]),
+        .wdata_i   (rf_wdata[h]),
+        .inj_i     (rf_inj_i[h]),
+        .inj_done_o(rf_inj_done_o[h])
     );
 
     assign csr_we = (w_csr_we && w_here) || acc_csr_we[h];

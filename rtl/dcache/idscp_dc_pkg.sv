@@ -81,12 +81,8 @@ package idscp_dc_pkg;
   // set; an index past the codeword flips nothing.
   function automatic logic [63:0] inj_mask(idscp_pkg::inj_ctrl_t inj, int unsigned w);
     logic [63:0] mask;
-    mask = '0;
-    if (32'(inj.bit_a) < w) begin
-      mask[inj.bit_a] = 1'b1;
-    end
-    if (inj.two && (32'(inj.bit_b) < w)) begin
-      mask[inj.bit_b] = 1'b1;
+    for (int unsigned i = 0; i < 64; i++) begin
+      mask[i] = (i < w) && ((32'(inj.bit_a) == i) || (inj.two && (32'(inj.bit_b) == i)));
     end
     return mask;
   endfunction

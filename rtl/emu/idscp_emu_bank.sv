@@ -2,11 +2,14 @@
 // Takes the registered events of all ports, keeps the ones whose source maps to this bank
 // (Cfg.emu_bank_of_src) and, in one cycle, selects the highest-severity event (lowest port on a
 // tie), compares it with the record and updates record, valid and overflow. A control-core
-// clear (W1C) of the same cycle acts before the events. The number of corrected events is
-// registered and added to the saturating counter in the next cycle; the threshold compare is
-// registered once more.
-// Latency from ev_i: record and overflow 1 edge; counter 2 edges; threshold flag 3 edges.
-// Register writes (wr_i with wdata_i, strb_i) take effect at the next edge.
+// clear (W1C) acts only when the write carries the record sequence number (wdata_i[23:16] with
+// strobe 2), and then before the events of the same cycle; any other clear is stale (stale_o,
+// no effect). The sequence number is incremented in every cycle in which the record changes.
+// The number of corrected events is registered and added to the saturating counter in the next
+// cycle; the threshold compare is registered once more.
+// Latency from ev_i: record, overflow and sequence number 1 edge; counter 2 edges; threshold
+// flag 3 edges. Register writes (wr_i with wdata_i, strb_i) take effect at the next edge;
+// stale_o is combinational in the write's cycle.
 `include "idscp_assert.svh"
 
 module idscp_emu_bank #(
@@ -23,7 +26,9 @@ module idscp_emu_bank #(
     input  idscp_pkg::word_t                                           wdata_i,
     input  logic                          [                       3:0] strb_i,
     // Bank state, from flops
-    output idscp_emu_pkg::emu_bank_view_t                              view_o
+    output idscp_emu_pkg::emu_bank_view_t                              view_o,
+    // The B_STATUS write of this cycle requests a clear without the current sequence number
+    output logic                                                       stale_o
 );
 
   import idscp_pkg::*;
@@ -55,6 +60,8 @@ module idscp_emu_bank #(
   emu_ctrl_t ctrl_q;
   logic th_reached_d;
   logic th_reached_q;
+  emu_seq_t seq_d;
+  emu_seq_t seq_q;
 
   // ------------------------------- bank match and severity ---------------------------------
   logic [NumPorts-1:0] hit;
@@ -134,17 +141,31 @@ module idscp_emu_bank #(
     win_src = err_src_e'(src_bits);
   end
 
-  // ------------------------------- record next state ---------------------------------------
-  // The clear of this cycle acts first: the events compete with the record after the clear.
+  // ------------------------------- clear and sequence match --------------------------------
+  // A clear is requested by W1C bits with their strobes; it matches when the write carries the
+  // current sequence number in its byte 2. The match uses the flop only, never the events.
+  logic req_clr_valid;
+  logic req_clr_ovf;
+  logic seq_match;
   logic clr_valid;
   logic clr_ovf;
+
+  assign req_clr_valid = wr_i.status && strb_i[StatusValid/8] && wdata_i[StatusValid];
+  assign req_clr_ovf = wr_i.status && strb_i[StatusOverflow/8] && wdata_i[StatusOverflow];
+  assign seq_match = strb_i[StatusSeqLo/8] && (wdata_i[StatusSeqLo+:SeqW] == seq_q);
+  assign clr_valid = req_clr_valid && seq_match;
+  assign clr_ovf = req_clr_ovf && seq_match;
+  assign stale_o = (req_clr_valid || req_clr_ovf) && !seq_match;
+
+  // ------------------------------- record next state ---------------------------------------
+  // The clear of this cycle acts first: the events compete with the record after the clear.
   logic rec_valid_eff;
+  logic rec_ovf_eff;
   logic take;
   logic ovf_set;
 
-  assign clr_valid = wr_i.status && strb_i[StatusValid/8] && wdata_i[StatusValid];
-  assign clr_ovf = wr_i.status && strb_i[StatusOverflow/8] && wdata_i[StatusOverflow];
   assign rec_valid_eff = rec_valid_q && !clr_valid;
+  assign rec_ovf_eff = rec_ovf_q && !clr_ovf;
   assign take = any_hit && (!rec_valid_eff || (max_sev > rec_sev_q));
   // Overflow: an event not kept (a second event, or the winner losing against the record) or a
   // valid record replaced by the winner.
@@ -152,7 +173,20 @@ module idscp_emu_bank #(
 
   always_comb begin : p_rec_flags
     rec_valid_d = rec_valid_eff || any_hit;
-    rec_ovf_d   = (rec_ovf_q && !clr_ovf) || ovf_set;
+    rec_ovf_d   = rec_ovf_eff || ovf_set;
+  end
+
+  // ------------------------------- sequence number -----------------------------------------
+  // The record changes when a clear removes a set bit, an event is written into it, or overflow
+  // rises from its value after the clear. One increment per cycle; the incremented value comes
+  // from the flop, so the events only drive the select.
+  logic rec_change;
+
+  assign rec_change = (clr_valid && rec_valid_q) || (clr_ovf && rec_ovf_q) || take
+                      || (ovf_set && !rec_ovf_eff);
+
+  always_comb begin : p_seq
+    seq_d = rec_change ? (seq_q + emu_seq_t'(1)) : seq_q;
   end
 
   // ------------------------------- corrected-event counter ---------------------------------
@@ -209,6 +243,7 @@ module idscp_emu_bank #(
       thresh_q <= '0;
       ctrl_q <= CtrlReset;
       th_reached_q <= 1'b0;
+      seq_q <= '0;
     end else begin
       rec_valid_q <= rec_valid_d;
       rec_ovf_q <= rec_ovf_d;
@@ -216,6 +251,7 @@ module idscp_emu_bank #(
       thresh_q <= thresh_d;
       ctrl_q <= ctrl_d;
       th_reached_q <= th_reached_d;
+      seq_q <= seq_d;
     end
   end
 
@@ -252,6 +288,7 @@ module idscp_emu_bank #(
     view_o.rec.addr = rec_addr_q;
     view_o.rec.syndrome = rec_syndrome_q;
     view_o.rec.overflow = rec_ovf_q;
+    view_o.seq = seq_q;
     view_o.count = count_q;
     view_o.thresh = thresh_q;
     view_o.ctrl = ctrl_q;
@@ -274,6 +311,20 @@ module idscp_emu_bank #(
   `IDSCP_ASSERT(a_ce_counted, (ce_inc_d != '0) |=> (ce_inc_q == $past(ce_inc_d)), clk_i, rst_ni)
   `IDSCP_ASSERT(a_ce_inc_range, int'(ce_inc_q) <= int'(NumPorts), clk_i, rst_ni)
   `IDSCP_ASSERT(a_count_monotonic, !wr_i.count |=> (count_q >= $past(count_q)), clk_i, rst_ni)
+  // Sequence number: incremented by one exactly in the cycles in which the record changes.
+  `IDSCP_ASSERT(a_seq_bump, rec_change |=> (seq_q == $past(seq_q) + emu_seq_t'(1)), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_seq_hold, !rec_change |=> (seq_q == $past(seq_q)), clk_i, rst_ni)
+  // Independent of rec_change: a visible change of valid, overflow or a record field implies an
+  // increment.
+  `IDSCP_ASSERT(a_seq_visible, (view_o.rec != $past(view_o.rec)) |-> (seq_q != $past(seq_q)),
+                clk_i, rst_ni)
+  // A stale clear removes nothing: without an event of the bank the record and the sequence
+  // number stay as they are.
+  `IDSCP_ASSERT_IMPLY(a_stale_no_clear, stale_o, !clr_valid && !clr_ovf, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_stale_keeps_record, (stale_o && !any_hit) |=> ((view_o.rec == $past(view_o.rec)
+                                      ) && (seq_q == $past(seq_q))), clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_stale_only_write, stale_o, wr_i.status, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_view_known, view_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_stale_known, stale_o, clk_i, rst_ni)
 
 endmodule

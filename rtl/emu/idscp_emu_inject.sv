@@ -1,8 +1,9 @@
 // idscp_emu_inject: error injection register block (private segment).
 // One register per protected array k at offset 4 * k (idscp_pkg::InjItcm .. InjCmpRfBase +
-// hart - 1): [0] armed, [1] two, [7:2] bit_a, [13:8] bit_b. inj_o[k] is the register, from flops.
-// inj_done_i[k] (the array's write that took the flip) clears armed at the next edge; a
-// control-core write of byte 0 of the register in the same cycle wins.
+// hart - 1): [0] armed, [1] two, [8:2] bit_a, [15:9] bit_b (7-bit codeword bit indices). inj_o[k]
+// is the register, from flops. Writes honour the strobes byte by byte. inj_done_i[k] (the array's
+// write that took the flip, in that write's cycle) clears armed at the next edge; a control-core
+// write of byte 0 of the register in the same cycle wins.
 // Handshake: request always accepted (ready = 1); response exactly one cycle after each accepted
 // request, from flops. Offsets past the last array, and writes by a master other than the
 // control core, answer an error; a write accepted in cycle w is visible from cycle w + 1.
@@ -29,12 +30,15 @@ module idscp_emu_inject #(
   import idscp_pkg::*;
   import idscp_regmap_pkg::*;
 
-  localparam int unsigned BitIdxW = 6;
+  localparam int unsigned BitIdxW = InjBitW;
+  localparam int unsigned FieldsW = INJ_BIT_B_LO + BitIdxW;  // register bits [FieldsW-1:0]
   localparam int unsigned RegIdxW = RegBlockBits - 2;
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
   `IDSCP_STATIC_ASSERT(gen_entry_base, INJ_ENTRY == 12'h000, "injection registers start at 0")
   `IDSCP_STATIC_ASSERT(gen_num_inj, NumInj == num_inj_arrays(Cfg), "injection array count")
+  `IDSCP_STATIC_ASSERT(gen_fields, (INJ_BIT_A_LO + BitIdxW == INJ_BIT_B_LO) && (FieldsW <= 16),
+                       "injection fields fill bytes 0 and 1")
 
   // ------------------------------- decode --------------------------------------------------
   logic [RegIdxW-1:0] reg_idx;
@@ -54,8 +58,7 @@ module idscp_emu_inject #(
 
   logic unused_req_fields;
   assign unused_req_fields = ^{rb_req_i.hart, rb_req_i.addr[AddrW-1:RegBlockBits],
-                               rb_req_i.addr[1:0], rb_req_i.wdata[31:16],
-                               rb_req_i.wdata[15:INJ_BIT_B_LO+BitIdxW], rb_req_i.strb[3:2]};
+                               rb_req_i.addr[1:0], rb_req_i.wdata[31:16], rb_req_i.strb[3:2]};
 
   // Register word of an injection control.
   function automatic word_t inj_word(inj_ctrl_t ctrl);
@@ -76,29 +79,29 @@ module idscp_emu_inject #(
     logic we;
     logic we_byte0;
     logic we_byte1;
+    logic [FieldsW-1:0] merged;  // register bits after a write, byte by byte
 
     assign we = cc_write && (int'(reg_idx) == k);
     assign we_byte0 = we && rb_req_i.strb[0];
     assign we_byte1 = we && rb_req_i.strb[1];
 
-    // Byte 0: armed, two, bit_a. A write of byte 0 wins over the array's done pulse.
-    always_comb begin : p_byte0
-      inj_d[k].armed = inj_q[k].armed && !inj_done_i[k];
-      inj_d[k].two   = inj_q[k].two;
-      inj_d[k].bit_a = inj_q[k].bit_a;
+    // Byte 0: armed, two, bit_a[5:0]; byte 1: bit_a[6], bit_b.
+    always_comb begin : p_merge
+      merged = FieldsW'(inj_word(inj_q[k]));
       if (we_byte0) begin
-        inj_d[k].armed = rb_req_i.wdata[INJ_ARMED];
-        inj_d[k].two   = rb_req_i.wdata[INJ_TWO];
-        inj_d[k].bit_a = rb_req_i.wdata[INJ_BIT_A_LO+:BitIdxW];
+        merged[7:0] = rb_req_i.wdata[7:0];
+      end
+      if (we_byte1) begin
+        merged[FieldsW-1:8] = rb_req_i.wdata[FieldsW-1:8];
       end
     end
 
-    // Byte 1: bit_b.
-    always_comb begin : p_byte1
-      inj_d[k].bit_b = inj_q[k].bit_b;
-      if (we_byte1) begin
-        inj_d[k].bit_b = rb_req_i.wdata[INJ_BIT_B_LO+:BitIdxW];
-      end
+    // A write of byte 0 wins over the array's done pulse; otherwise done clears armed.
+    always_comb begin : p_inj_d
+      inj_d[k].armed = we_byte0 ? merged[INJ_ARMED] : (inj_q[k].armed && !inj_done_i[k]);
+      inj_d[k].two   = merged[INJ_TWO];
+      inj_d[k].bit_a = merged[INJ_BIT_A_LO+:BitIdxW];
+      inj_d[k].bit_b = merged[INJ_BIT_B_LO+:BitIdxW];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : p_inj_q
@@ -111,6 +114,9 @@ module idscp_emu_inject #(
 
     `IDSCP_ASSERT_IMPLY(a_done_while_armed, inj_done_i[k], inj_q[k].armed, clk_i, rst_ni)
     `IDSCP_ASSERT(a_done_clears, (inj_done_i[k] && !we_byte0) |=> !inj_q[k].armed, clk_i, rst_ni)
+    `IDSCP_ASSERT(a_bit_a_hi_byte1,
+                  !we_byte1 |=> (inj_q[k].bit_a[BitIdxW-1] == $past(inj_q[k].bit_a[BitIdxW-1])),
+                  clk_i, rst_ni)
   end
 
   assign inj_o = inj_q;

@@ -1,6 +1,7 @@
 // idscp_emu_pkg: private types of the error management unit.
-// Record of one bank, bank control, per-bank register write commands and the register field
-// positions of the EMU and error injection blocks (offsets are in idscp_regmap_pkg).
+// Record of one bank, record sequence number, bank control, per-bank register write commands and
+// the register field positions of the EMU and error injection blocks (offsets and the sequence
+// number field are in idscp_regmap_pkg).
 package idscp_emu_pkg;
 
   import idscp_pkg::*;
@@ -15,6 +16,15 @@ package idscp_emu_pkg;
   typedef logic [CeIncW-1:0] ce_inc_t;
 
   localparam int unsigned SyndromeW = 16;
+
+  // Record sequence number (B_STATUS[EMU_SEQ_LO +: EMU_SEQ_W]).
+  localparam int unsigned SeqW = idscp_regmap_pkg::EMU_SEQ_W;
+  typedef logic [SeqW-1:0] emu_seq_t;
+
+  // Stale-clear counter (EMU_STALE_CLEARS[15:0]), saturating.
+  localparam int unsigned StaleCountW = 16;
+  typedef logic [StaleCountW-1:0] stale_count_t;
+  localparam stale_count_t StaleCountMax = '1;
 
   // Record of one bank.
   typedef struct packed {
@@ -48,6 +58,7 @@ package idscp_emu_pkg;
   // State of one bank as the register block reads it.
   typedef struct packed {
     emu_rec_t  rec;
+    emu_seq_t  seq;
     ce_count_t count;
     ce_count_t thresh;
     emu_ctrl_t ctrl;
@@ -60,6 +71,7 @@ package idscp_emu_pkg;
   localparam int unsigned StatusSrcLo = 4;
   localparam int unsigned StatusHartLo = 8;
   localparam int unsigned StatusOverflow = 11;
+  localparam int unsigned StatusSeqLo = idscp_regmap_pkg::EMU_SEQ_LO;
 
   // SUMMARY fields: bank b at bit SummaryValidLo + b and SummaryThLo + b.
   localparam int unsigned SummaryValidLo = 0;

@@ -1,7 +1,9 @@
 // idscp_emu_regs: register block of the error management unit (EMU block, shared segment).
-// Decodes addr[11:2] (bank b at 0x40 * b, SUMMARY at 0x800), turns control-core writes into
-// per-bank write commands and registers the read data. Writes by other masters and writes of
-// read-only registers are ignored without error; offsets that are not registers answer an error.
+// Decodes addr[11:2] (bank b at 0x40 * b, SUMMARY at 0x800, EMU_STALE_CLEARS at 0x804), turns
+// control-core writes into per-bank write commands, counts the banks' stale clears (saturating)
+// and registers the read data. Writes by other masters and writes of read-only registers are
+// ignored without error; offsets that are not registers answer an error. Reads have no side
+// effect for any master.
 // Handshake: request always accepted (ready = 1); response exactly one cycle after each accepted
 // request, from flops. A read accepted in cycle r returns the bank state of cycle r; a write
 // accepted in cycle w takes effect at the end of cycle w.
@@ -23,7 +25,9 @@ module idscp_emu_regs #(
     input  idscp_emu_pkg::emu_bank_view_t [Cfg.emu_banks-1:0] view_i,
     output idscp_emu_pkg::emu_bank_wr_t   [Cfg.emu_banks-1:0] wr_o,
     output idscp_pkg::word_t                                  wdata_o,
-    output logic                          [              3:0] strb_o
+    output logic                          [              3:0] strb_o,
+    // Stale B_STATUS clears of the banks (in the write's cycle)
+    input  logic                          [Cfg.emu_banks-1:0] stale_i
 );
 
   import idscp_pkg::*;
@@ -44,6 +48,7 @@ module idscp_emu_regs #(
   logic bank_reg_valid;
   logic bank_hit;
   logic summary_hit;
+  logic stale_hit;
   logic offset_valid;
   logic cc_write;
   logic rd_en;
@@ -66,7 +71,8 @@ module idscp_emu_regs #(
 
   assign bank_hit = bank_range && bank_reg_valid;
   assign summary_hit = (reg_offset == EMU_SUMMARY);
-  assign offset_valid = bank_hit || summary_hit;
+  assign stale_hit = (reg_offset == EMU_STALE_CLEARS);
+  assign offset_valid = bank_hit || summary_hit || stale_hit;
   assign cc_write = rb_req_valid_i && rb_req_i.write && (rb_req_i.master == RB_MST_CC);
   assign rd_en = rb_req_valid_i && !rb_req_i.write;
 
@@ -87,6 +93,29 @@ module idscp_emu_regs #(
 
   assign wdata_o = rb_req_i.wdata;
   assign strb_o  = rb_req_i.strb;
+
+  // ------------------------------- stale-clear counter -------------------------------------
+  // One write per cycle reaches one bank, so at most one stale clear per cycle.
+  stale_count_t stale_cnt_d;
+  stale_count_t stale_cnt_q;
+  logic stale_any;
+
+  assign stale_any = |stale_i;
+
+  always_comb begin : p_stale_cnt
+    stale_cnt_d = stale_cnt_q;
+    if (stale_any && (stale_cnt_q != StaleCountMax)) begin
+      stale_cnt_d = stale_cnt_q + stale_count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stale_cnt_q
+    if (!rst_ni) begin
+      stale_cnt_q <= '0;
+    end else begin
+      stale_cnt_q <= stale_cnt_d;
+    end
+  end
 
   // ------------------------------- read data -----------------------------------------------
   emu_bank_view_t view_sel;
@@ -116,6 +145,7 @@ module idscp_emu_regs #(
         bank_rdata[StatusSrcLo+:$bits(err_src_e)] = view_sel.rec.src;
         bank_rdata[StatusHartLo+:HartIdW] = view_sel.rec.hart;
         bank_rdata[StatusOverflow] = view_sel.rec.overflow;
+        bank_rdata[StatusSeqLo+:SeqW] = view_sel.seq;
       end
       EMU_B_ADDR:      bank_rdata = view_sel.rec.addr;
       EMU_B_SYNDROME:  bank_rdata[SyndromeW-1:0] = view_sel.rec.syndrome;
@@ -140,6 +170,8 @@ module idscp_emu_regs #(
       rdata_d = bank_rdata;
     end else if (rd_en && summary_hit) begin
       rdata_d = summary_rdata;
+    end else if (rd_en && stale_hit) begin
+      rdata_d[StaleCountW-1:0] = stale_cnt_q;
     end
   end
 
@@ -168,5 +200,11 @@ module idscp_emu_regs #(
   `IDSCP_ASSERT_ONEHOT0(a_wr_onehot, wr_o, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_wr_only_cc, |wr_o, cc_write, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_stale_onehot, stale_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_stale_from_write, stale_any, |wr_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_stale_counted,
+                (stale_any && (stale_cnt_q != StaleCountMax)) |=> (stale_cnt_q == $past
+                (stale_cnt_q) + stale_count_t'(1)), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_stale_cnt_hold, !stale_any |=> (stale_cnt_q == $past(stale_cnt_q)), clk_i, rst_ni)
 
 endmodule

@@ -3,9 +3,10 @@
 // (idscp_emu_bank), interrupts the control core (firmware first) and drives the uncorrected and
 // fatal levels of the SoC error aggregator. Holds the injection controls of the protected arrays
 // (idscp_emu_inject).
-// Latency from events_i in cycle e: record valid, overflow and irq_o (record) in e + 2 (two
-// edges: input register, record); err_uncorrected_o and err_fatal_o in e + 3 (from a flop);
-// corrected count in e + 3; threshold flag and irq_o (threshold) in e + 4.
+// A B_STATUS clear acts only with the record's sequence number; a stale clear is counted.
+// Latency from events_i in cycle e: record valid, overflow, sequence number and irq_o (record)
+// in e + 2 (two edges: input register, record); err_uncorrected_o and err_fatal_o in e + 3
+// (from a flop); corrected count in e + 3; threshold flag and irq_o (threshold) in e + 4.
 // Register blocks: request always accepted, response one cycle later from flops.
 // irq_o is an OR of flops; every other output is a flop. No input reaches an output
 // combinationally.
@@ -85,6 +86,7 @@ module idscp_emu_top #(
   emu_bank_wr_t [NumBanks-1:0] bank_wr;
   word_t bank_wdata;
   logic [3:0] bank_strb;
+  logic [NumBanks-1:0] bank_stale;
 
   idscp_emu_regs #(
       .Cfg(Cfg)
@@ -99,7 +101,8 @@ module idscp_emu_top #(
       .view_i        (view),
       .wr_o          (bank_wr),
       .wdata_o       (bank_wdata),
-      .strb_o        (bank_strb)
+      .strb_o        (bank_strb),
+      .stale_i       (bank_stale)
   );
 
   // ------------------------------- record banks --------------------------------------------
@@ -114,7 +117,8 @@ module idscp_emu_top #(
         .wr_i   (bank_wr[b]),
         .wdata_i(bank_wdata),
         .strb_i (bank_strb),
-        .view_o (view[b])
+        .view_o (view[b]),
+        .stale_o(bank_stale[b])
     );
   end
 

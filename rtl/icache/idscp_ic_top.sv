@@ -62,6 +62,10 @@ module idscp_ic_top
   localparam int unsigned DataDepth = Sets * DwPerLine;
   localparam int unsigned DataAddrW = SetW + DwIdxW;
 
+  // The injection index reaches every bit of both codewords (data parity bits 64 and 65 included).
+  `IDSCP_STATIC_ASSERT(g_inj_reach, ((1 << InjBitW) >= DataRamW) && ((1 << InjBitW) >= TagRamW),
+                       "idscp_ic_top: injection index narrower than a codeword")
+
   // ------------------------------------------------------------------ refill unit signals
   logic                       alloc;
   logic        [    WayW-1:0] alloc_way;

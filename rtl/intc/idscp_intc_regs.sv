@@ -3,7 +3,9 @@
 // reads PENDING, runs claim and complete, and latches the store bus-error pulses (BUSERR, W1C).
 // A claim read accepted in cycle c uses the search result of cycle c + 2 (the result for the
 // state of cycle c), re-checks in cycle c + 2 that this source is still a candidate of the
-// target, commits it and answers in cycle c + 3; ready is low in cycles c + 1 and c + 2.
+// target, commits it and answers in cycle c + 3; ready is low in cycles c + 1 and c + 2. A claim
+// read by the debug system bus (RB_MST_DBG) runs the same way and returns the same value but
+// commits nothing (no read side effect for the debugger).
 // Latency: every other request is answered one cycle after it is accepted.
 // Handshakes: valid/ready request, valid-only response.
 `include "idscp_assert.svh"
@@ -79,6 +81,7 @@ module idscp_intc_regs #(
   logic claim_p1_q;
   logic claim_p2_q;
   logic [TgtW-1:0] claim_tgt_q;
+  logic claim_dbg_q;  // the claim in flight is a debug read: no commit
   logic rsp_valid_d;
   logic rsp_valid_q;
   rb_rsp_t rsp_d;
@@ -112,6 +115,7 @@ module idscp_intc_regs #(
   logic wr_en;
   logic rd_en;
   logic is_cmp;
+  logic is_dbg;
   logic prio_sel;
   logic pending_sel;
   logic edge_sel;
@@ -133,6 +137,7 @@ module idscp_intc_regs #(
   assign wr_en = accept && rb_req_i.write;
   assign rd_en = accept && !rb_req_i.write;
   assign is_cmp = (rb_req_i.master == RB_MST_CMP);
+  assign is_dbg = (rb_req_i.master == RB_MST_DBG);
 
   assign prio_sel = (reg_offset[RegBlockBits-1:SrcIdW+2] == INTC_PRIO[RegBlockBits-1:SrcIdW+2]);
   assign prio_idx = reg_offset[SrcIdW+1:2];
@@ -221,6 +226,7 @@ module idscp_intc_regs #(
   logic [SrcIdW-1:0] commit_id;
   logic commit_found;
   logic commit_ok;
+  logic commit_take;
 
   assign commit_id = best_id_i[claim_tgt_q];
   assign commit_found = best_valid_i[claim_tgt_q];
@@ -228,7 +234,10 @@ module idscp_intc_regs #(
                      && enable_pad[claim_tgt_q][commit_id]
                      && (prio_pad[commit_id] > thr_q[claim_tgt_q]);
 
-  assign claim_valid_o = commit_ok;
+  // A debug claim read answers like a claim (commit_ok) but changes no source state.
+  assign commit_take = commit_ok && !claim_dbg_q;
+
+  assign claim_valid_o = commit_take;
   assign claim_src_o = commit_id;
   assign claim_tgt_o = claim_tgt_q;
 
@@ -289,6 +298,7 @@ module idscp_intc_regs #(
       claim_p1_q <= 1'b0;
       claim_p2_q <= 1'b0;
       claim_tgt_q <= '0;
+      claim_dbg_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       rsp_q <= '0;
     end else begin
@@ -301,6 +311,7 @@ module idscp_intc_regs #(
       claim_p2_q <= claim_p1_q;
       if (claim_start) begin
         claim_tgt_q <= tgt_idx;
+        claim_dbg_q <= is_dbg;
       end
       rsp_valid_q <= rsp_valid_d;
       rsp_q <= rsp_d;
@@ -324,6 +335,10 @@ module idscp_intc_regs #(
                 clk_i, rst_ni)
   `IDSCP_ASSERT(a_claim_pipe_onehot, $onehot0({claim_p1_q, claim_p2_q}), clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_claim_commit, claim_valid_o, claim_p2_q, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_dbg_claim_no_commit, claim_p2_q && claim_dbg_q, !claim_valid_o, clk_i,
+                      rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_claim_commits, claim_p2_q && !claim_dbg_q && commit_ok, claim_valid_o,
+                      clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_no_complete_in_claim, complete_valid_o, !claim_p1_q && !claim_p2_q, clk_i,
                       rst_ni)
 

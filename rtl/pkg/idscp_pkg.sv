@@ -314,13 +314,15 @@ package idscp_pkg;
   // (and bit_b when two is set) of the written codeword; the array pulses done in that write's
   // cycle and the register clears itself. The codeword bit numbering of each array (data bits,
   // then check or parity bits) is in its unit chapter; a bit index past the codeword width flips
-  // nothing.
+  // nothing. The index reaches every bit of the widest codeword (I-cache data, 66 bits).
   // ---------------------------------------------------------------------------------------------
+  localparam int unsigned InjBitW = 7;
+
   typedef struct packed {
-    logic       armed;
-    logic       two;    // flip bit_b as well (double-bit error)
-    logic [5:0] bit_a;
-    logic [5:0] bit_b;
+    logic               armed;
+    logic               two;    // flip bit_b as well (double-bit error)
+    logic [InjBitW-1:0] bit_a;
+    logic [InjBitW-1:0] bit_b;
   } inj_ctrl_t;
 
   localparam int unsigned InjItcm = 0;

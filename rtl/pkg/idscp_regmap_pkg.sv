@@ -155,8 +155,8 @@ package idscp_regmap_pkg;
   localparam logic [11:0] INJ_ENTRY = 12'h000;
   localparam int unsigned INJ_ARMED = 0;  // set: armed; cleared by hardware after the write
   localparam int unsigned INJ_TWO = 1;  // flip the second bit as well
-  localparam int unsigned INJ_BIT_A_LO = 2;  // [7:2] first codeword bit
-  localparam int unsigned INJ_BIT_B_LO = 8;  // [13:8] second codeword bit
+  localparam int unsigned INJ_BIT_A_LO = 2;  // [8:2] first codeword bit
+  localparam int unsigned INJ_BIT_B_LO = 9;  // [15:9] second codeword bit
 
   // ------------------------------- AXI subordinate block ---------------------------------------
   localparam logic [11:0] AXIS_BOOT_CTRL = 12'h000;  // bit 0: release the control core

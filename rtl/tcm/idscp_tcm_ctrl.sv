@@ -185,12 +185,8 @@ module idscp_tcm_ctrl #(
   // Injection mask: codeword bits bit_a and, with two, bit_b; an index past the codeword flips
   // nothing. The controls come from registers, so the mask is settled long before the write.
   always_comb begin
-    inj_mask = '0;
-    if (32'(inj_i.bit_a) < CodeW) begin
-      inj_mask[inj_i.bit_a] = 1'b1;
-    end
-    if (inj_i.two && (32'(inj_i.bit_b) < CodeW)) begin
-      inj_mask[inj_i.bit_b] = 1'b1;
+    for (int unsigned i = 0; i < CodeW; i++) begin
+      inj_mask[i] = (32'(inj_i.bit_a) == i) || (inj_i.two && (32'(inj_i.bit_b) == i));
     end
   end
 
