@@ -1,16 +1,35 @@
 /* idscp_drv.c: register sequences of the Idaho-SCP driver (see idscp_drv.h). */
 #include "idscp_drv.h"
 
+/* Without a clear a record changes at most five times, so the two B_STATUS reads agree after at
+ * most six passes; the bound only guards against a record cleared and refilled meanwhile. */
+#define IDSCP_EMU_READ_PASSES 8u
+
 unsigned idscp_emu_read(unsigned bank, idscp_err_record_t *rec) {
   unsigned s = IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank));
+  unsigned pass;
+  for (pass = 0; pass < IDSCP_EMU_READ_PASSES; pass++) {
+    unsigned again;
+    rec->addr = IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_ADDR(bank));
+    rec->syndrome =
+        IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_SYNDROME(bank)) & IDSCP_EMU_B_SYNDROME_MASK;
+    again = IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank));
+    if (again == s) break;
+    s = again;
+  }
   rec->status = s;
-  rec->addr = IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_ADDR(bank));
-  rec->syndrome = IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_SYNDROME(bank)) & IDSCP_EMU_B_SYNDROME_MASK;
   rec->valid = (s & IDSCP_EMU_B_STATUS_VALID_MASK) >> IDSCP_EMU_B_STATUS_VALID_SHIFT;
   rec->sev = (s & IDSCP_EMU_B_STATUS_SEV_MASK) >> IDSCP_EMU_B_STATUS_SEV_SHIFT;
   rec->src = (s & IDSCP_EMU_B_STATUS_SRC_MASK) >> IDSCP_EMU_B_STATUS_SRC_SHIFT;
   rec->hart = (s & IDSCP_EMU_B_STATUS_HART_MASK) >> IDSCP_EMU_B_STATUS_HART_SHIFT;
   rec->overflow = (s & IDSCP_EMU_B_STATUS_OVERFLOW_MASK) >> IDSCP_EMU_B_STATUS_OVERFLOW_SHIFT;
+  rec->seq = (s & IDSCP_EMU_B_STATUS_SEQ_MASK) >> IDSCP_EMU_B_STATUS_SEQ_SHIFT;
+  return rec->valid;
+}
+
+unsigned idscp_emu_take(unsigned bank, idscp_err_record_t *rec) {
+  idscp_emu_read(bank, rec);
+  if (rec->valid || rec->overflow) idscp_emu_clear_rec(bank, rec);
   return rec->valid;
 }
 

@@ -42,6 +42,7 @@ typedef struct {
   unsigned src;
   unsigned hart;
   unsigned overflow;
+  unsigned seq; /* record sequence number of the read */
 } idscp_err_record_t;
 
 static inline unsigned idscp_emu_summary(void) {
@@ -51,9 +52,27 @@ static inline unsigned idscp_emu_status(unsigned bank) {
   return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank));
 }
 /* Clears the record's valid bit and its overflow bit (W1C). */
-static inline void idscp_emu_clear(unsigned bank) {
+/* Clears valid and overflow of the record that B_STATUS read as status (its sequence number
+ * goes with the write). If the record changed after that read, the clear is stale: the
+ * hardware ignores it and counts it in EMU_STALE_CLEARS, and the new record stays valid. */
+static inline void idscp_emu_clear_seq(unsigned bank, unsigned status) {
   IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank)) =
-      IDSCP_EMU_B_STATUS_VALID_MASK | IDSCP_EMU_B_STATUS_OVERFLOW_MASK;
+      IDSCP_EMU_B_STATUS_VALID_MASK | IDSCP_EMU_B_STATUS_OVERFLOW_MASK |
+      (status & IDSCP_EMU_B_STATUS_SEQ_MASK);
+}
+/* Clears the record read into rec by idscp_emu_read (loss free, see idscp_emu_clear_seq). */
+static inline void idscp_emu_clear_rec(unsigned bank, const idscp_err_record_t *rec) {
+  idscp_emu_clear_seq(bank, rec->status);
+}
+/* Clears whatever the record holds now (reads B_STATUS and clears with its sequence number).
+ * An event recorded after the caller's own last read is lost: use idscp_emu_clear_rec or
+ * idscp_emu_take where that matters. */
+static inline void idscp_emu_clear(unsigned bank) {
+  idscp_emu_clear_seq(bank, IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank)));
+}
+/* Stale B_STATUS clears of all banks since reset (saturating at 0xFFFF). */
+static inline unsigned idscp_emu_stale_clears(void) {
+  return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_STALE_CLEARS) & IDSCP_EMU_STALE_CLEARS_MASK;
 }
 static inline unsigned idscp_emu_ce_count(unsigned bank) {
   return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_CE_COUNT(bank)) & IDSCP_EMU_B_CE_COUNT_MASK;
@@ -71,9 +90,16 @@ static inline void idscp_emu_set_ctrl(unsigned bank, unsigned ctrl) {
 static inline unsigned idscp_emu_ctrl(unsigned bank) {
   return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_CTRL(bank));
 }
-/* Reads bank's record into rec (status first, so that address and syndrome belong to it while
- * no new event replaces the record). Returns the valid bit. */
+/* Reads bank's record into rec: B_STATUS, B_ADDR, B_SYNDROME, then B_STATUS again, repeated
+ * until both B_STATUS reads agree (same sequence number: address and syndrome belong to the
+ * record). Returns the valid bit. */
 unsigned idscp_emu_read(unsigned bank, idscp_err_record_t *rec);
+/* Read and clear without loss: reads bank's record into rec and, when it is valid or has
+ * overflow set, clears it with its sequence number. Returns the valid bit of rec. A record that
+ * changed between the read and the clear stays valid (the clear is stale) and is returned by the
+ * next call, so a loop `while (idscp_emu_take(b, &rec)) handle(&rec);` sees every record; a
+ * record whose overflow was set in between is returned again with overflow set. */
+unsigned idscp_emu_take(unsigned bank, idscp_err_record_t *rec);
 
 /* ------------------------------------------------------------------ error injection */
 static inline unsigned idscp_inj_read(unsigned array) {

@@ -78,6 +78,8 @@
 #define IDSCP_EMU_B_CE_THRESH(b) (0x10u + IDSCP_EMU_BANK_STRIDE * (b))
 #define IDSCP_EMU_B_CTRL(b) (0x14u + IDSCP_EMU_BANK_STRIDE * (b))
 #define IDSCP_EMU_SUMMARY 0x800u
+#define IDSCP_EMU_STALE_CLEARS 0x804u /* read only, saturating, cleared by reset only */
+#define IDSCP_EMU_STALE_CLEARS_MASK 0xFFFFu
 #define IDSCP_EMU_B_STATUS_VALID_SHIFT 0
 #define IDSCP_EMU_B_STATUS_VALID_MASK 0x1u
 #define IDSCP_EMU_B_STATUS_SEV_SHIFT 1
@@ -88,6 +90,9 @@
 #define IDSCP_EMU_B_STATUS_HART_MASK 0x700u
 #define IDSCP_EMU_B_STATUS_OVERFLOW_SHIFT 11
 #define IDSCP_EMU_B_STATUS_OVERFLOW_MASK 0x800u
+/* Record sequence number (read only): a clear acts only when it carries the current value. */
+#define IDSCP_EMU_B_STATUS_SEQ_SHIFT 16
+#define IDSCP_EMU_B_STATUS_SEQ_MASK 0xFF0000u
 #define IDSCP_EMU_B_SYNDROME_MASK 0xFFFFu
 #define IDSCP_EMU_B_CE_COUNT_MASK 0xFFFFu
 #define IDSCP_EMU_B_CE_THRESH_MASK 0xFFFFu
@@ -225,9 +230,9 @@
 #define IDSCP_INJ_ENTRY_ARMED_MASK 0x1u
 #define IDSCP_INJ_ENTRY_TWO_MASK 0x2u
 #define IDSCP_INJ_ENTRY_BIT_A_SHIFT 2
-#define IDSCP_INJ_ENTRY_BIT_A_MASK 0xFCu
-#define IDSCP_INJ_ENTRY_BIT_B_SHIFT 8
-#define IDSCP_INJ_ENTRY_BIT_B_MASK 0x3F00u
+#define IDSCP_INJ_ENTRY_BIT_A_MASK 0x1FCu
+#define IDSCP_INJ_ENTRY_BIT_B_SHIFT 9
+#define IDSCP_INJ_ENTRY_BIT_B_MASK 0xFE00u
 /* Protected arrays k (idscp_pkg::Inj*). */
 #define IDSCP_INJ_ITCM 0u
 #define IDSCP_INJ_DTCM0 1u
