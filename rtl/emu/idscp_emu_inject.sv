@@ -113,9 +113,16 @@ module idscp_emu_inject #(
     end
 
     `IDSCP_ASSERT_IMPLY(a_done_while_armed, inj_done_i[k], inj_q[k].armed, clk_i, rst_ni)
-    `IDSCP_ASSERT(a_done_clears, (inj_done_i[k] && !we_byte0) |=> !inj_q[k].armed, clk_i, rst_ni)
+    // The write terms are spelled out from module-level signals: Verilator 5.052 was seen to
+    // sample the continuous assignments of this generate block late in assertions.
+    `IDSCP_ASSERT(a_done_clears,
+                  (inj_done_i[k] && !(cc_write && (int'(reg_idx) == k) && rb_req_i.strb[0])) |=>
+                  !inj_q[k].armed,
+                  clk_i, rst_ni)
     `IDSCP_ASSERT(a_bit_a_hi_byte1,
-                  !we_byte1 |=> (inj_q[k].bit_a[BitIdxW-1] == $past(inj_q[k].bit_a[BitIdxW-1])),
+                  !(cc_write && (int'(reg_idx) == k) && rb_req_i.strb[1]) |=> $stable(
+                      inj_q[k].bit_a[BitIdxW-1]
+                  ),
                   clk_i, rst_ni)
   end
 
