@@ -324,8 +324,8 @@ of corrected events (a 16-input population count) is registered and added to the
 next cycle (17-bit add with saturation); the threshold compare of the counter is registered once
 more. The sequence number is an 8-bit register per bank, loaded with its incremented value when
 the record changes: the increment is computed from the flop, and the change is an OR of the
-record's valid and overflow next-state compares and the take signal, so the event path gains
-one multiplexer select. The clear match is an 8-bit equality of the write data with the flop.
+take signal, the overflow rise and the two matching clears of a set bit, so the event path gains
+one OR and one multiplexer select. The clear match is an 8-bit equality of the write data with the flop.
 The stale-clear counter is a 16-bit saturating increment in ``idscp_emu_regs``, fed by the
 banks' stale flags (at most one per cycle). ``idscp_emu_regs`` decodes the EMU block, produces the per-bank write commands and
 registers the read data. ``idscp_emu_inject`` holds the injection registers. No RAM, no search
