@@ -350,21 +350,28 @@ armed.
 Verification status
 ===================
 
-Run:
+Run for the revision with the record sequence number, the stale-clear counter and the 7-bit
+injection index:
 
 * ``make lint.idscp_emu_top`` (Verilator -Wall and slang, with and without
-  ``IDSCP_BRINGUP_MIN``) and ``make elab.idscp_emu_top`` (Yosys) are clean. Both make targets
-  elaborate the default parameter (server-main); the bringup-min parameter value was linted
-  (Verilator -Wall, slang) and elaborated (Yosys checks) through a wrapper outside the make
-  targets, clean apart from the wrapper's own file-name warning.
-* ``make test TESTS=emu_smoke`` (``dv/unit/emu_smoke``, seed 1) passes in server-main and
-  bringup-min: a smoke test with a cycle model of this chapter, 100,000 random cycles per
-  configuration (random events on all ports, register traffic of all masters to both blocks,
-  done pulses), every output compared in every cycle, and one directed check of the two-edge
-  record interrupt latency. Three one-line faults of the RTL (clear order, overwrite on equal
-  severity, done not clearing armed) each made it fail.
+  ``IDSCP_BRINGUP_MIN``), ``make lint.idscp_top lint.idscp_top_bringup_min lint-format
+  lint-structure``: clean. ``make elab`` (Yosys, every top and the triplication check): clean.
+* With this unit merged with the unit test's branch (its bench and cycle model written from this
+  chapter by another engineer): ``make test TESTS="emu top_inject_reach"`` passes (``emu`` in
+  server-main and bringup-min; ``top_inject_reach`` flips the I-cache data parity bits 64 and 65
+  through INJ[3]). The concurrent assertions of the unit ran in the ``emu`` bench without a
+  failure.
+* ``make test TESTS="top_emu_thresh"`` passes in both configurations on this unit's own tree.
 
-Not run: the unit test and reference model of this chapter (a separate test, not yet in the
-tree), synthesis and timing (``make synth``), formal proof of the assertions. The smoke test
-does not measure coverage; counter saturation and the threshold interrupt are reached only by
-chance in it.
+Failing, with the test side to be brought up to this chapter:
+
+* ``top_emu``: the firmware (``dv/tests/cases/cc_emu.c``) compares the whole B_STATUS word with
+  a value without the sequence number (check 13, the first record).
+* ``top_emu_seq`` (the top-level test of the loss-free clear): the firmware's checks and the
+  reported B_STATUS values (number 1, stale clear leaving number 2 with overflow, matching clear
+  giving number 3, EMU_STALE_CLEARS + 1) agree with this chapter; the run fails on the retire
+  comparison of one control-core load of the word the bench writes into the firmware's mailbox.
+
+Not run: synthesis and timing (``make synth``), formal proof of the assertions. The
+register-file injection with its done pulse in the write cycle was not reached by a passing test
+(``top_emu`` stops before its register-file step).

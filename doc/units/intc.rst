@@ -224,3 +224,10 @@ Since the smoke bench, the unit test ``dv/unit/intc`` (``make test TESTS=intc``,
 configurations, against the reference model ``dv/ref/idscp_ref_intc.sv``) passes; for BUSERR it
 drives and checks bits 0..N, bit 0 included: a pulse on every bit, compute-hart clears (own bit
 only, never bit 0), control-core clears, random pulses.
+
+For the debug claim read: ``make lint.idscp_intc_top`` is clean; ``make test TESTS=intc`` passes
+in both configurations with the reference model updated to this chapter (another engineer's
+branch merged for the run; the model's debug T_CLAIM read returns the claim value and commits
+nothing), and ``make test TESTS=top_intc`` passes in both configurations. The top-level test of
+the debug read of T_CLAIM (``top_dbg_claim``) was not run: its bench did not build in that
+merged tree (a probe of another unit's fast-page response).
