@@ -220,7 +220,9 @@ system reset. Details: ``doc/units/wdt.rst``.
 Context transfer queue (0x0021_2000)
 ------------------------------------
 
-Behaviour, states and latencies are in ``doc/units/ctq.rst``.
+Behaviour, states and latencies are in ``doc/units/ctq.rst``. Every access is accepted at once
+and answered in the next cycle (the block never holds the private port). No read of the block
+has a side effect, for any master.
 
 ================== ============ ========= ===== ===== ===================================
 register           offset       reset     CC    EXT,  fields
@@ -234,15 +236,18 @@ CONFIG             0x000        0         RW    RO    [7:0] destination hart mas
                                                       0, has bit 0 set or names a hart that
                                                       does not exist
 PUSH               0x004        -         WO    -     push one data word (bytes without
-                                                      strobe pushed as 0); held by
-                                                      back-pressure while the queue is full;
-                                                      error and dropped past the word count
-                                                      or with no transfer running
-CMD                0x008        -         WO    -     [0] abort (any state), [1] acknowledge
-                                                      done (DONE to IDLE); both need strobe 0
+                                                      strobe pushed as 0); never held: on a
+                                                      full queue error, not queued, sets
+                                                      STATUS.overflow; error and dropped
+                                                      past the word count or with no
+                                                      transfer running
+CMD                0x008        -         WO    -     [0] abort (any state, also clears
+                                                      overflow), [1] acknowledge done (DONE
+                                                      to IDLE), [2] clear overflow; each
+                                                      needs strobe 0
 STATUS             0x00C        0         RO    RO    [7:0] level, [8] busy, [9] done,
-                                                      [10] aborted, [31:16] words still to
-                                                      be pushed
+                                                      [10] aborted, [11] overflow (sticky),
+                                                      [31:16] words still to be pushed
 ================== ============ ========= ===== ===== ===================================
 
 TCM configuration (0x0021_3000)
@@ -322,7 +327,9 @@ Hart fast page (0xFFFF_F800, compute harts only)
 
 The hart is the requesting hart (filled in by hardware). Decoded on address bits [10:2]. A
 wrong-direction access, another offset, or a request that is not from a compute hart 1..N is an
-error (access fault). Behaviour and latencies are in ``doc/units/ctq.rst``.
+error (access fault). Each hart has its own waiting-pop slot: a pop waiting on an empty queue
+delays only its own hart's fast-page accesses. Behaviour and latencies are in
+``doc/units/ctq.rst``.
 
 ================== ============ ===================================================
 register           offset       behaviour

@@ -26,7 +26,7 @@ signal                   dir   type                       meaning
 ``clk_i``                in    logic                      ``clk_core``
 ``rst_ni``               in    logic                      asynchronous active-low reset
 ``rb_req_valid_i``       in    logic                      CTQ register block request
-``rb_req_ready_o``       out   logic                      0 only for a PUSH that waits for room
+``rb_req_ready_o``       out   logic                      constant 1
 ``rb_req_i``             in    ``rb_req_t``               ``addr[11:2]`` decoded
 ``rb_rsp_valid_o``       out   logic                      one-cycle pulse, cycle t + 1
 ``rb_rsp_o``             out   ``rb_rsp_t``               rdata 0 for writes and errors
@@ -34,10 +34,10 @@ signal                   dir   type                       meaning
 ``pop_valid_i``          in    logic                      hit-path pop commit (load in W)
 ``pop_hart_i``           in    ``hart_id_t``              hart of the committed pop
 ``fp_req_valid_i``       in    logic                      fast-page request
-``fp_req_ready_o``       out   logic                      0 while a pop waits
+``fp_req_ready_o``       out   logic                      0 while the requesting hart's pop waits
 ``fp_req_i``             in    ``rb_req_t``               ``master``, ``hart``, ``addr[10:2]``
 ``fp_rsp_valid_o``       out   logic                      one-cycle pulse
-``fp_rsp_o``             out   ``rb_rsp_t``               popped word, status, or error
+``fp_rsp_o``             out   ``fp_rsp_t``               hart, popped word or status, error
 ``hart_cancel_i[h-1]``   in    logic                      level: restart or quiesce of hart h
 ``hb_set_o[h-1]``        out   logic                      one-cycle pulse: heartbeat of hart h
 ``handover_irq_o[h-1]``  out   logic                      level: hand-over interrupt of hart h
@@ -45,8 +45,8 @@ signal                   dir   type                       meaning
 ``err_o``                out   ``err_event_t``            voter disagreements (corrected)
 ======================== ===== ========================== ==========================================
 
-Every output is driven from voted flops, except ``rb_req_ready_o`` (combinational from the
-request's address and write bit and from flops), ``fp_req_ready_o`` (from flops) and
+Every output is driven from voted flops, except ``rb_req_ready_o`` (constant 1),
+``fp_req_ready_o`` (combinational from ``fp_req_i.hart`` and the voted waiting-pop slots) and
 ``peek_o`` (a multiplexer of voted flops).
 
 Transfer states
@@ -78,14 +78,25 @@ register     offset  reset   fields
 CONFIG       0x000   0       [7:0] destination hart mask (bit h = hart id h), [23:8] word
                              count, [31] broadcast; [30:24] read as 0
 PUSH         0x004   -       write: push one data word; read: 0
-CMD          0x008   -       write: [0] abort, [1] acknowledge done; read: 0
+CMD          0x008   -       write: [0] abort, [1] acknowledge done, [2] clear overflow;
+                             read: 0
 STATUS       0x00C   0       [7:0] level (occupied entries), [8] busy (ACTIVE), [9] done
-                             (DONE), [10] aborted (ABORTED), [15:11] 0, [31:16] words still
-                             to be pushed in this transfer
+                             (DONE), [10] aborted (ABORTED), [11] overflow (sticky: a push
+                             found the queue full), [15:12] 0, [31:16] words still to be
+                             pushed in this transfer
 ============ ======= ======= ===============================================================
 
 Any other offset of the block: error response, no effect. Writes to STATUS are ignored (no
-error). Every register access gets its response in cycle t + 1.
+error). ``rb_req_ready_o`` is constant 1: every register access is accepted in the cycle it is
+valid, whatever the queue's level and whatever the harts do, and gets its response in cycle
+t + 1. The CTQ block therefore never holds the control core's private register port: an abort,
+a watchdog kick or any other private-segment access behind a CTQ access passes the register
+fabric at the fabric's fixed latency (register bus chapter).
+
+No register read of the block has a side effect: CONFIG and STATUS reads return their value,
+PUSH and CMD reads return 0, and nothing changes. A read by the debug system bus
+(``RB_MST_DBG``), the AXI subordinate or the control core is therefore free of side effects.
+Pops exist only on the hart fast page, which only the compute harts reach.
 
 CONFIG write
 ------------
@@ -101,37 +112,43 @@ CONFIG write
   value (bits [30:24] stored as 0), the queue is emptied, every pointer and counter is reset,
   words still to be pushed = word count, every hand-over interrupt is cleared, ``done_irq_o``
   falls. From cycle t + 1 the state is ACTIVE (word count > 0) or DONE (word count 0:
-  ``done_irq_o`` rises in cycle t + 1).
+  ``done_irq_o`` rises in cycle t + 1). STATUS.overflow keeps its value (only CMD bit 2 and an
+  abort clear it).
 
 PUSH write
 ----------
 
-* ACTIVE with words still to be pushed > 0 and level < E: the word is accepted in cycle t
-  (``rb_req_ready_o`` = 1), stored in the next entry (bytes without strobe are stored as 0),
-  level + 1, words still to be pushed - 1, response without error in t + 1. The word is visible on
-  ``peek_o`` and in every destination's available count from cycle t + 1.
-* ACTIVE with words still to be pushed > 0 and level = E (full): ``rb_req_ready_o`` = 0; the
-  request is held by back-pressure until an entry frees. An entry freed by a pop in cycle u makes
-  ``rb_req_ready_o`` = 1 in cycle u + 1. Pushes are accepted back to back, one per cycle.
+* ACTIVE with words still to be pushed > 0 and level < E in cycle t: the word is stored in the
+  next entry (bytes without strobe are stored as 0), level + 1, words still to be pushed - 1,
+  response without error in t + 1. The word is visible on ``peek_o`` and in every destination's
+  available count from cycle t + 1. Pushes are accepted back to back, one per cycle.
+* ACTIVE with words still to be pushed > 0 and level = E in cycle t (full): error response in
+  t + 1; the word is not stored, level and words still to be pushed do not change, and
+  STATUS.overflow = 1 from t + 1 (sticky, until CMD bit 2 or an abort). The level is that of
+  cycle t: an entry freed by a pop in cycle t gives room to a push from cycle t + 1.
 * ACTIVE with words still to be pushed = 0 (a push past the word count), or any other state:
-  error response in t + 1, the word is dropped, nothing changes.
-* A held push blocks the control core's private register port, so a CMD abort cannot arrive
-  behind it. Firmware that cannot be sure the destinations will pop must read STATUS.level
-  before pushing more than E words ahead of the slowest destination.
+  error response in t + 1, the word is dropped, nothing changes (STATUS.overflow unchanged).
+* Firmware reads STATUS.level before pushing (or pushes at most E words more than the slowest
+  destination has read), or takes the bus error of the refused push and pushes the word again
+  later: a refused word is not part of the transfer, and words still to be pushed still counts
+  it.
 
 CMD write
 ---------
 
 * Bit 0 (abort), taken when strobe 0 is set and ``wdata[0]`` = 1, in any state: from cycle t + 1
   the state is ABORTED, level 0, every read pointer and available count 0, words still to be
-  pushed 0, every hand-over interrupt low, ``done_irq_o`` low, ``peek_o[*].dest`` and
-  ``peek_o[*].avail`` 0. A pop waiting in the fast-page responder in cycle t, and a fast-page pop
-  accepted in cycle t, are answered with an error in cycle t + 1. A hit-path pop commit in cycle
-  t is ignored. Every later pop is an error until the next accepted CONFIG. CONFIG keeps its
-  value (it reads back the aborted transfer's configuration).
+  pushed 0, STATUS.overflow 0, every hand-over interrupt low, ``done_irq_o`` low,
+  ``peek_o[*].dest`` and ``peek_o[*].avail`` 0. A fast-page pop waiting in cycle t, and one
+  accepted in cycle t, is answered with an error (see the fast-page responder: one response per
+  cycle, so with several waiting pops the errors follow one per cycle). A hit-path pop commit
+  in cycle t is ignored. Every later pop is an error until the next accepted CONFIG. CONFIG keeps
+  its value (it reads back the aborted transfer's configuration).
 * Bit 1 (acknowledge done), taken when strobe 0 is set and ``wdata[1]`` = 1: in DONE the state
-  becomes IDLE in t + 1 and ``done_irq_o`` falls; in other states no effect. With both bits set,
-  abort wins.
+  becomes IDLE in t + 1 and ``done_irq_o`` falls; in other states no effect. With bits 0 and 1
+  set, abort wins.
+* Bit 2 (clear overflow), taken when strobe 0 is set and ``wdata[2]`` = 1, in any state:
+  STATUS.overflow = 0 from t + 1. It combines with bits 0 and 1.
 * Response without error in t + 1 in every case.
 
 Pops
@@ -151,16 +168,22 @@ Shared stream (CONFIG[31] = 0)
 ------------------------------
 
 The words form one stream shared by the destinations: each word goes to exactly one destination,
-the one whose pop takes it (first come, first served; pops are taken one per cycle in the order
-described below). Every pop frees its entry. The available count of every destination is the
-level. The transfer is done when word count words were popped.
+the one whose pop takes it (pops are taken one per cycle in the order described below: waiting
+fast-page pops before new ones, waiting pops in round-robin order over the harts). Every pop
+frees its entry. The available count of every destination is the level. The transfer is done
+when word count words were popped.
 
 Order and number of pops per cycle
 ----------------------------------
 
-At most one pop takes a word per cycle. A hit-path commit (``pop_valid_i``) in cycle t takes
-effect in t; a fast-page pop (new or waiting) that could take a word in the same cycle waits
-for the next cycle.
+At most one pop takes a word per cycle, across all harts, in this priority:
+
+1. a hit-path commit (``pop_valid_i``) that takes effect in cycle t;
+2. a waiting fast-page pop (round robin over the harts' waiting slots, see the fast-page
+   responder);
+3. a fast-page pop accepted in cycle t.
+
+A fast-page pop that could take a word but loses to a higher one waits for a later cycle.
 
 Done
 ----
@@ -172,7 +195,7 @@ cycle, until an accepted CONFIG, CMD bit 1 or CMD bit 0.
 
 A word is exhausted for hart h when the state is ACTIVE or DONE, words still to be pushed = 0
 and the hart's available count is 0: the hart will get no more words in this transfer. A pop of
-an exhausted destination is answered with an error (a waiting pop too, in the cycle the
+an exhausted destination is answered with an error (a waiting pop too, from the cycle the
 condition holds; in the shared stream this happens to the harts still waiting when other harts
 took the last words).
 
@@ -181,10 +204,11 @@ Hand-over interrupt
 
 ``handover_irq_o[h-1]`` rises in cycle t + 1 for every destination h when the first PUSH of the
 transfer is accepted in cycle t (the hart's first word is valid in t + 1). It falls in the cycle
-after any of: the hart's first pop that takes a word or is answered with an error (hit-path
-commit that takes effect, or fast-page CTQ_POP response), an abort, an accepted CONFIG, the
-transfer becoming DONE. A waiting fast-page pop does not clear it until it is answered. It is
-not raised again within a transfer.
+after any of: a hit-path commit of hart h that takes effect; the cycle in which the fast-page
+responder loads the response of a CTQ_POP of hart h (with a word or an error; the response is on
+``fp_rsp_o`` in the next cycle, the cycle in which the interrupt is low); an abort; an accepted
+CONFIG; the transfer becoming DONE. A waiting fast-page pop does not clear it until it is
+answered. It is not raised again within a transfer.
 
 Hit path (``peek_o``, ``pop_valid_i``)
 --------------------------------------
@@ -214,43 +238,91 @@ load-store unit routes only fast-page addresses here). The hart is ``fp_req_i.ha
 whose ``master`` is not ``RB_MST_CMP`` or whose hart is 0 or above N is answered with an error
 and has no effect.
 
-Responses come in request order (register-bus protocol). A request accepted in cycle t is
-answered in t + 1, except a CTQ_POP that waits: it is answered one cycle after the cycle in which
-it takes a word or is answered with an error. ``fp_req_ready_o`` is 0 from cycle t + 1 (a pop
-accepted in t waits) through the cycle in which the waiting pop takes a word or gets its error;
-it is 1 again in the response cycle. Without a waiting pop one request is accepted per cycle.
+Every response names its hart: ``fp_rsp_o.hart`` = the request's ``fp_req_i.hart``,
+``fp_rsp_o.rdata`` the popped word or the CTQ_STATUS word (0 for writes and errors),
+``fp_rsp_o.error`` the error. The load-store unit delivers each response to the parked access
+of that hart.
 
-**Limit.** The register-bus response carries no hart, so responses must stay in order and a
-waiting pop holds the fast-page bus: other harts' fast-page requests (their pops, CTQ_STATUS
-reads and heartbeats) wait until it is answered. In broadcast mode a hart whose pops use the
-fast-page bus while another hart waits on an empty view can deadlock with a full queue (the
-control core's push waits for room, room waits for the lagging hart, the lagging hart waits
-behind the waiting pop). The hit path avoids this for every word that is available. Removing the
-limit needs a hart field on the fast-page response (see Known limitations).
+Waiting-pop slots
+-----------------
+
+The responder has one waiting-pop slot per compute hart. Slot h is EMPTY, WAIT (a CTQ_POP of
+hart h waits for a word) or ERROR (the waiting pop has been decided to end with an error and
+waits for the response register). After reset every slot is EMPTY.
+
+* ``fp_req_ready_o`` = 0 exactly when ``fp_req_i.hart`` is a hart h in 1..N whose slot is not
+  EMPTY. It depends on no other hart's slot and on nothing else: a waiting pop never delays
+  another hart's pop, CTQ_STATUS read or HEARTBEAT write. A request of hart 0 or above N is
+  always accepted (and answered with an error).
+* A hart therefore has at most one request waiting in the responder, and its next request is
+  accepted only after the waiting one was answered. Responses to one hart come in that hart's
+  request order; responses to different harts may come in any order relative to their
+  requests.
+* Exactly one response per accepted request; ``fp_rsp_valid_o`` is never back-pressured.
+
+Pop errors
+----------
+
+A pop of hart h has a pop error in cycle t when any of these holds in cycle t:
+
+1. the state is ABORTED, or an abort is accepted in cycle t;
+2. hart h is not a destination;
+3. ``hart_cancel_i[h-1]`` = 1;
+4. the words are exhausted for hart h.
+
+A pop with a pop error takes no word and is answered with ``error`` = 1, ``rdata`` = 0.
+
+The response register and the order of answers
+-----------------------------------------------
+
+The responder has one response register: at most one response per cycle, loaded in cycle t and
+on ``fp_rsp_o`` (with ``fp_rsp_valid_o`` = 1) in cycle t + 1. In cycle t:
+
+* A waiting slot h is ready when it is ERROR, or when it is WAIT and hart h's pop has a pop
+  error in t (error-ready), or when it is WAIT, has no pop error, hart h's available count is
+  >= 1 and no hit-path commit takes effect in t (word-ready).
+* A request accepted in cycle t is answered in t + 1 (it takes the response register) when it
+  is not a CTQ_POP (CTQ_STATUS, HEARTBEAT, any other offset or direction, a bad master or hart),
+  when it is a CTQ_POP with a pop error, or when it is a CTQ_POP that takes a word. A CTQ_POP
+  without a pop error takes a word in t when the hart's available count is >= 1, no hit-path
+  commit takes effect in t and no waiting slot is ready in t; otherwise it waits: slot h is WAIT
+  from t + 1, no response in t + 1.
+* When the accepted request of cycle t does not take the response register (no request, or a
+  CTQ_POP that waits), one ready slot is answered: the first ready slot in round-robin order,
+  starting at the hart after the last slot answered (at hart 1 after reset). A word-ready slot
+  takes the word at hart h's read pointer (the same bookkeeping as a hit-path commit) and is
+  answered with it; an error-ready slot is answered with an error. The slot is EMPTY from t + 1.
+* A WAIT slot with a pop error in t that is not answered in t is ERROR from t + 1: its error is
+  kept even when the condition ends (a CONFIG after the abort, a cancel that is released), and
+  it takes no word. A word-ready slot that is not answered stays WAIT and is checked again in
+  t + 1.
+
+Latencies:
+
+* A request that does not wait (every request but a CTQ_POP that waits): response in t + 1.
+* A waiting pop: response in u + 1, where u is the first cycle from its wait on in which its slot
+  is ready and is the slot answered (above). While the slot is ready, u is delayed only by
+  cycles in which the response register answers an accepted request of another hart, by cycles
+  in which a hit-path commit takes the pop of the cycle (for a word only), and by at most N - 1
+  answers of other ready slots (round robin).
+* After an abort in cycle t with k pops waiting, the waiting pops are answered with errors in
+  k cycles from t + 1 on in which the response register does not answer a new request.
 
 CTQ_POP (read)
 --------------
 
-Checked in cycle t (and for a waiting pop, in every cycle it waits), in this order:
-
-1. state ABORTED, or an abort accepted in the same cycle: error.
-2. hart h is not a destination: error (only for a new request; a waiting pop's hart stays a
-   destination, since CONFIG is refused while ACTIVE).
-3. ``hart_cancel_i[h-1]`` = 1: error, no word taken.
-4. exhausted for hart h: error.
-5. available count >= 1 and no hit-path commit takes effect in this cycle: the pop takes the
-   word at hart h's read pointer (the same bookkeeping as a hit-path commit); response with the
-   word, without error.
-6. otherwise the pop waits (``fp_req_ready_o`` = 0 from the next cycle) and is checked again in
-   the next cycle.
-
-A write to CTQ_POP is an error with no effect.
+The pop of hart h, answered as above: with the word at hart h's read pointer (no pop error, a
+word available, the pop of the cycle not taken by a higher-priority pop), with an error (pop
+error), or it waits. Pop error 2 (not a destination) and 4 (exhausted) are checked for a
+waiting slot too: a waiting pop's hart stays a destination while the state is ACTIVE (CONFIG is
+refused while ACTIVE); in DONE every waiting pop is exhausted and ends with an error before an
+accepted CONFIG can change the destinations. A write to CTQ_POP is an error with no effect.
 
 CTQ_STATUS (read)
 -----------------
 
 rdata [7:0] = available count of hart h in cycle t (0 when not a destination), [8] = hart h is a
-destination, [9] = state ABORTED, other bits 0. A write is an error.
+destination, [9] = state ABORTED, other bits 0. Response in t + 1. A write is an error.
 
 HEARTBEAT (write)
 -----------------
@@ -263,9 +335,40 @@ Any other offset: error, no effect.
 Restart or quiesce (``hart_cancel_i``)
 --------------------------------------
 
-While ``hart_cancel_i[h-1]`` is 1, a waiting pop of hart h and every new pop of hart h are
-answered with an error and take no word (the requester drops the response by its epoch). Hit-path
-commits are not affected.
+While ``hart_cancel_i[h-1]`` is 1, a waiting pop of hart h becomes ERROR (answered with an error,
+no word taken, even if the cancel ends before its answer) and every new pop of hart h is answered
+with an error in t + 1 (the requester drops the response by its epoch). Hit-path commits are not
+affected.
+
+Deadlock freedom
+================
+
+A broadcast deadlock needs a cycle of waits: the control core's push waiting for room, room
+waiting for a lagging hart, and the lagging hart's pop waiting behind another hart's pop that
+waits on an empty view. Neither of the two waits that would close the cycle exists:
+
+* A push never waits: ``rb_req_ready_o`` is constant 1 and a push to a full queue is answered
+  in t + 1 with an error. The control core's private port never waits on the compute harts.
+* A pop waits only in its own hart's slot: ``fp_req_ready_o`` for hart h depends only on slot h,
+  so hart h's requests are accepted whatever the other harts' pops wait for.
+
+A ready waiting pop is answered after a bounded number of cycles:
+
+* Other ready slots: at most N - 1 answers (round robin).
+* Hit-path commits (broadcast only): while hart h has a word available and does not pop, no
+  entry hart h has not read can free, so the level stays at least hart h's available count, at
+  most E - (hart h's available count) further pushes are accepted, and every other destination
+  can take fewer than 2 x E words by hit-path commits before its available count is 0.
+* Answers to new requests of other harts: the load-store unit has at most one fast-page access
+  per hart outstanding, and a hart's next fast-page access reaches the responder only after the
+  previous one has completed through the load-store unit and a later instruction has reached
+  the fast-page port, several cycles after the response (load-store unit chapter). The other
+  harts' new requests therefore leave cycles free in which the response register answers a
+  waiting slot. This bound comes from the load-store unit, not from the responder.
+
+So in broadcast, a lagging hart that pops (on the hit path or on the fast-page bus) is served
+while the other harts wait on their empty views, the entries it frees give room to the control
+core's next pushes, and the transfer completes.
 
 Voter errors (``err_o``)
 ========================
@@ -282,16 +385,20 @@ Latency summary
 =============================================== ==============================================
 event in cycle t                                visible
 =============================================== ==============================================
-register request accepted                       response in t + 1
+register request accepted (always, ready = 1)   response in t + 1
 CONFIG accepted                                 ACTIVE (or DONE) and ``peek_o.dest`` in t + 1
-PUSH accepted                                   ``peek_o`` word and avail, STATUS level,
+PUSH accepted with room                         ``peek_o`` word and avail, STATUS level,
                                                 CTQ_STATUS count, hand-over interrupt in t + 1
+PUSH to a full queue                            error response and STATUS.overflow in t + 1
 hit-path commit or fast-page pop takes a word   pointer, counts, ``peek_o`` in t + 1; freed
-                                                entry: level - 1 and push ready in t + 1
+                                                entry: level - 1 in t + 1, room for a push
+                                                from t + 1
 pop that frees the last entry                   DONE, ``done_irq_o`` in t + 1
 CMD abort accepted                              ABORTED and everything cleared in t + 1;
-                                                waiting pop's error response in t + 1
+                                                waiting pops' errors from t + 1, one per cycle
+CMD clear overflow                              STATUS.overflow 0 in t + 1
 fast-page request (not waiting)                 response in t + 1
+waiting pop answered (slot ready and chosen)    response in t + 1
 HEARTBEAT accepted                              ``hb_set_o`` pulse and response in t + 1
 voter disagreement                              ``err_o.valid`` in t + 1
 =============================================== ==============================================
@@ -303,14 +410,19 @@ the four harts share one pop per cycle: about 4 x 32 = 128 pop cycles after the 
 Microarchitecture
 =================
 
-* ``idscp_ctq_pkg``: state encoding and register field positions.
+* ``idscp_ctq_pkg``: state encodings (transfer state, waiting-pop slot state, fast-page request
+  kind) and register field positions.
 * ``idscp_ctq_store``: E entries of 32 bits (one ``idscp_tmr_reg`` each, enabled by the push
   that writes it) and the per-hart read multiplexers of ``peek_o``.
 * ``idscp_ctq_ctrl``: the register block, the transfer state, CONFIG, the write pointer, level,
-  words still to be pushed, the read pointer and available count of every hart, the
-  hand-over flags and the pop selection (hit-path commit first, then the fast-page pop).
-* ``idscp_ctq_fp``: the fast-page responder: request decode, one waiting-pop slot, the response
-  register and the heartbeat pulses.
+  words still to be pushed, the overflow bit, the read pointer and available count of every
+  hart, the hand-over flags and the pop of the cycle (hit-path commit first, then the fast-page
+  pop the responder reports).
+* ``idscp_ctq_fp``: the fast-page responder: request decode, the N waiting-pop slots (two bits
+  each), the round-robin pointer (N bits, one-hot), the response register (``fp_rsp_t``) and the
+  heartbeat pulses. The round-robin choice is computed twice, over the error-ready slots only
+  and over all ready slots without the hit-path condition; the hit-path commit, the latest input
+  (it comes from the load-store unit's commit), only selects between the two.
 * ``idscp_ctq_top``: connects the three and registers the ORed voter flags into ``err_o``.
 
 Freeing uses no minimum search over the read pointers: since every destination reads in order,
@@ -319,34 +431,23 @@ equals the level (the only one that has not read the oldest entry). The availabl
 level and words still to be pushed are counters, so ``avail`` and full and exhausted decisions
 are compares of small registers.
 
+The register fabric needs no change for the non-blocking push: its only way to hold a
+requester's next request behind a CTQ request is the CTQ block's ready (a requester's requests
+follow their outstanding block), and that ready is now constant 1, so every CTQ request is
+accepted from the block queue at once and answered in the next cycle.
+
 Known limitations
 =================
 
-* Fast-page responses are in order; a waiting pop holds the fast-page bus (see the limit
-  above). A hart id on the fast-page response (for example a ``hart`` field in the response or a
-  separate response-hart output) would allow one waiting pop per hart.
-* A held PUSH blocks the control core's private register port until a destination pops.
 * Only one pop per cycle across the harts, so a broadcast to k harts takes at least k cycles per
   word.
+* The bound on a waiting pop's delay by other harts' new fast-page requests comes from the
+  load-store unit (one fast-page access per hart outstanding), not from the responder.
 
 Verification status
 ===================
 
-Run: ``make lint.idscp_ctq_top`` (Verilator -Wall and slang, with and without
-``IDSCP_BRINGUP_MIN``; the top's default configuration is server-main in both runs),
-``make elab.idscp_ctq_top`` (Yosys: no latch, loop, undriven or multiply driven net) and
-``make elab-tmr.idscp_ctq_top`` (synthesis and ``lint/tmr_check.py``: 2037 flops, 679
-triplicated bits, no flop outside a triplicated register; server-main parameters only) are
-clean; ``grep -rnE 'always_ff|always_latch|always *@' rtl/ctq`` finds nothing.
-
-``dv/unit/ctq_smoke`` (``make test TESTS=ctq_smoke``, seed 1) passes in server-main (608 checks)
-and bringup-min (193 checks). It is a smoke test, not the unit test: directed transfers
-(broadcast to every hart with 2E + 3 words, shared stream with 3E + 1 words, broadcast to one
-hart) with random hit-path and fast-page pops, reset values, illegal masks, CONFIG while busy,
-a push past the count, pops of non-destinations and after the words are exhausted, an abort with
-a waiting pop, a cancelled waiting pop, word count 0, done acknowledge, a heartbeat pulse and one
-voter upset. Expected words come from the pushed sequence. It does not check cycle-exact
-latencies of every output, byte strobes, byte and halfword addresses, reads of write-only
-registers, CTQ_STATUS in the shared stream, wrong-direction fast-page accesses, requests from
-other masters, the hand-over interrupt of every hart in every case, or upsets of every register.
-The unit test and reference model of this chapter are not written yet.
+Run for this revision of the chapter: nothing yet. The unit test ``dv/unit/ctq`` and the
+load-store unit bench ``dv/unit/dc_ctq`` were written for the in-order fast-page bus (a response
+without a hart, ready low while any pop waits, a push held while the queue is full); the
+per-hart slots, the refused push, STATUS.overflow and CMD bit 2 are not tested yet.

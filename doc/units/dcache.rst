@@ -47,7 +47,7 @@ signal                         dir   type                   meaning
 ``sb_req_*``, ``sb_rsp_*``     out   ``mem_req_t/rsp_t``    store-buffer writes (``MEM_SRC_SB``)
 ``unc_req_*``, ``unc_rsp_*``   out   ``mem_req_t/rsp_t``    uncached loads (``MEM_SRC_UNC``)
 ``rb_req_*``, ``rb_rsp_*``     out   ``rb_req_t/rsp_t``     shared register segment (``RB_MST_CMP``)
-``fp_req_*``, ``fp_rsp_*``     out   ``rb_req_t/rsp_t``     hart fast page (``RB_MST_CMP``)
+``fp_req_*``, ``fp_rsp_*``     out   ``rb_req_t/fp_rsp_t``  hart fast page (``RB_MST_CMP``)
 ``ctq_peek_i``                 in    ``ctq_peek_t [N-1:0]`` context queue view of each hart
 ``ctq_pop_valid_o``            out   logic                  a committed pop answered from the peek
 ``ctq_pop_hart_o``             out   ``hart_id_t``          hart of that pop
@@ -239,7 +239,11 @@ Memory, TCM and register-bus ports
   (``be`` = the word's lanes, ``wdata`` the operand in its lane). An internal requester that
   loses to X loads three times in a row wins over them.
 * ``rb_req`` / ``fp_req``: ``master`` ``RB_MST_CMP``, hart, full address, ``strb`` and ``wdata``
-  in the word lane of the address. Responses are taken in request order.
+  in the word lane of the address. Register-bus responses are taken in request order. A
+  fast-page response (``fp_rsp_t``) names its hart: it is delivered to that hart's parked access
+  (or, for a slot cancelled meanwhile, only clears the hart's outstanding flag); responses of
+  different harts come in any order (a pop waiting in the queue's responder delays no other
+  hart).
 
 Context-queue pop
 -----------------
