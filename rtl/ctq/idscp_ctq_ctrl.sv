@@ -1,12 +1,14 @@
 // idscp_ctq_ctrl: register block, transfer state and pointers of the context transfer queue.
 // Function: decodes the CTQ register block (CONFIG, PUSH, CMD, STATUS on addr[11:2]), holds the
-// transfer state, CONFIG, the write pointer, level and words still to be pushed, and per compute
+// transfer state, CONFIG, the write pointer, level, words still to be pushed and the overflow
+// bit, and per compute
 // hart its read pointer, available count and hand-over flag. Selects the one pop of the cycle: a
 // hit-path commit first, else the fast-page pop the responder reports in fp_take_i. Entries free
 // in order: the oldest entry frees when no other destination still has to read it.
-// Handshakes: rb_req valid/ready (ready low only for a PUSH while the queue is full), rb_rsp a
-// one-cycle pulse. Latency: register response in the cycle after acceptance; every state change
-// of a request or pop in cycle t is visible in t + 1.
+// A push that finds the queue full is refused (error response) and sets the sticky overflow bit.
+// Handshakes: rb_req valid/ready with ready constant 1 (no request ever waits on the queue),
+// rb_rsp a one-cycle pulse. Latency: register response in the cycle after acceptance; every
+// state change of a request or pop in cycle t is visible in t + 1.
 `include "idscp_assert.svh"
 
 module idscp_ctq_ctrl #(
@@ -75,7 +77,8 @@ module idscp_ctq_ctrl #(
     ErrRspValid = 8,
     ErrRsp      = 9,
     ErrHandover = 10,
-    NumErrFixed = 11
+    ErrOverflow = 11,
+    NumErrFixed = 12
   } err_idx_e;
 
   logic [NumErrFixed-1:0] err_fixed;
@@ -94,6 +97,8 @@ module idscp_ctq_ctrl #(
   logic [CountW-1:0] push_left_q;
   logic started_d;
   logic started_q;
+  logic overflow_d;
+  logic overflow_q;
   logic [IdxW-1:0] wr_idx_d;
   logic [IdxW-1:0] wr_idx_q;
   logic [CntW-1:0] level_d;
@@ -119,12 +124,14 @@ module idscp_ctq_ctrl #(
   logic push_open;  // ACTIVE with words still to be pushed
   logic full;
   logic push_take;
+  logic push_refused;  // push with words still to be pushed that finds the queue full
   ctq_config_t config_cur;
   ctq_config_t config_new;
   logic config_legal;
   logic config_take;
   logic abort_take;
   logic ack_take;
+  logic clr_overflow_take;
 
   // Word offset: addr[1:0] of a byte or halfword access only positions the strobes.
   assign reg_offset = {rb_req_i.addr[RegBlockBits-1:2], 2'b00};
@@ -143,11 +150,13 @@ module idscp_ctq_ctrl #(
   assign push_open = (state_q == CTQ_ACTIVE) && (push_left_q != '0);
   assign full = (level_q == CntW'(E));
 
-  // A push that would be accepted waits while the queue is full; every other request is
-  // accepted in the cycle it is valid.
-  assign rb_req_ready_o = !(is_push && wr_req && push_open && full);
-  assign accept = rb_req_valid_i && rb_req_ready_o;
-  assign push_take = accept && wr_req && is_push && push_open;
+  // Every request is accepted in the cycle it is valid: the control core's private port never
+  // waits on the compute harts. A push to a full queue is answered with an error instead. Full is
+  // the level of this cycle; room freed by a pop of this cycle counts from the next cycle.
+  assign rb_req_ready_o = 1'b1;
+  assign accept = rb_req_valid_i;
+  assign push_take = accept && wr_req && is_push && push_open && !full;
+  assign push_refused = accept && wr_req && is_push && push_open && full;
 
   // Byte strobes applied to a register's old value.
   function automatic word_t apply_strb(word_t old_value, word_t new_value, logic [3:0] strb);
@@ -183,6 +192,8 @@ module idscp_ctq_ctrl #(
   assign abort_take = accept && wr_req && is_cmd && rb_req_i.strb[0] && rb_req_i.wdata[CmdAbortBit];
   assign ack_take = accept && wr_req && is_cmd && rb_req_i.strb[0] && rb_req_i.wdata[CmdAckBit]
                     && !rb_req_i.wdata[CmdAbortBit] && (state_q == CTQ_DONE);
+  assign clr_overflow_take = accept && wr_req && is_cmd && rb_req_i.strb[0]
+                             && rb_req_i.wdata[CmdClrOverflowBit];
 
   // Bytes without strobe are pushed as 0.
   always_comb begin : p_push_data
@@ -271,6 +282,17 @@ module idscp_ctq_ctrl #(
     end
   end
 
+  // Overflow: set by a refused push, cleared by CMD bit 2 or an abort (one request per cycle, so
+  // a set and a clear never meet). A CONFIG keeps it.
+  always_comb begin : p_overflow
+    overflow_d = overflow_q;
+    if (abort_take || clr_overflow_take) begin
+      overflow_d = 1'b0;
+    end else if (push_refused) begin
+      overflow_d = 1'b1;
+    end
+  end
+
   // ------------------------------- next state: pointers and counts -------------------------
   logic restart;  // CONFIG or abort: empty queue, pointers and counts back to 0
 
@@ -341,6 +363,7 @@ module idscp_ctq_ctrl #(
   always_comb begin : p_status_word
     status_word = '0;
     status_word.push_left = push_left_q;
+    status_word.overflow = overflow_q;
     status_word.aborted = (state_q == CTQ_ABORTED);
     status_word.done = (state_q == CTQ_DONE);
     status_word.busy = (state_q == CTQ_ACTIVE);
@@ -444,6 +467,17 @@ module idscp_ctq_ctrl #(
   );
 
   idscp_tmr_reg #(
+      .Width(1)
+  ) u_overflow (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (overflow_d),
+      .q_o   (overflow_q),
+      .err_o (err_fixed[ErrOverflow])
+  );
+
+  idscp_tmr_reg #(
       .Width(IdxW)
   ) u_wr_idx (
       .clk_i (clk_i),
@@ -527,15 +561,19 @@ module idscp_ctq_ctrl #(
 
   // ------------------------------- assertions ----------------------------------------------
   `IDSCP_ASSERT_HANDSHAKE(a_rb_req_hs, rb_req_valid_i, rb_req_ready_o, rb_req_i, clk_i, rst_ni)
-  `IDSCP_ASSERT_IMPLY(a_ready_low_only_full_push, !rb_req_ready_o,
-                      is_push && wr_req && push_open && full, clk_i, rst_ni)
+  // A push to a full queue never holds the port: it is answered with an error in t + 1.
+  `IDSCP_ASSERT(a_rb_ready_always, rb_req_ready_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_full_push_refused,
+                push_refused |=> (rb_rsp_valid_o && rb_rsp_o.error && overflow_q), clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_full_push_not_stored, push_refused,
+                      !wr_en_o && (push_left_d == push_left_q), clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_follows_accept, rsp_valid_q == $past(accept), clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_one_pop_per_cycle, pop_sel, clk_i, rst_ni)
   `IDSCP_ASSERT(a_hit_or_fp_pop, !(hit_take_o && fp_take_i), clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_fp_take_onehot, fp_take_i, $onehot(fp_sel_i), clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_pop_only_active, pop_any, state_q == CTQ_ACTIVE, clk_i, rst_ni)
   `IDSCP_ASSERT(a_level_bound, level_q <= CntW'(E), clk_i, rst_ni)
-  `IDSCP_ASSERT_IMPLY(a_push_not_full, push_take, !full || free, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_push_not_full, push_take, !full, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_free_not_empty, free, level_q != '0, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_idle_empty, state_q != CTQ_ACTIVE, level_q == '0, clk_i, rst_ni)
 

@@ -1,6 +1,7 @@
 // idscp_ctq_pkg: types and register fields of the context transfer queue.
-// Transfer state encoding, the CONFIG, CMD and STATUS fields of the CTQ register block and the
-// CTQ_STATUS word of the hart fast page. Field positions are those of the register chapter.
+// Transfer state encoding, the CONFIG, CMD and STATUS fields of the CTQ register block, the
+// CTQ_STATUS word of the hart fast page and the states of the responder's waiting-pop slots.
+// Field positions are those of the register chapter.
 package idscp_ctq_pkg;
 
   // Transfer state (STATUS busy, done and aborted are decodes of it).
@@ -27,6 +28,7 @@ package idscp_ctq_pkg;
   // CMD register bits.
   localparam int unsigned CmdAbortBit = 0;
   localparam int unsigned CmdAckBit = 1;
+  localparam int unsigned CmdClrOverflowBit = 2;
 
   // STATUS register.
   typedef struct packed {
@@ -54,5 +56,12 @@ package idscp_ctq_pkg;
     FP_KIND_HB     = 2'd2,  // HEARTBEAT write
     FP_KIND_BAD    = 2'd3   // any other offset, direction, master or hart
   } ctq_fp_kind_e;
+
+  // Waiting-pop slot of one compute hart in the fast-page responder.
+  typedef enum logic [1:0] {
+    FP_SLOT_EMPTY = 2'd0,  // no pop of the hart waits: its requests are accepted
+    FP_SLOT_WAIT  = 2'd1,  // a CTQ_POP waits for a word
+    FP_SLOT_ERROR = 2'd2   // the waiting pop ends with an error; response pending
+  } ctq_fp_slot_e;
 
 endpackage

@@ -4,11 +4,13 @@
 // them through its fast page, on the load-store unit's hit path (peek_o and pop_valid_i) or on
 // the fast-page bus. Broadcast: every destination reads every word; otherwise the words form one
 // stream shared first come, first served. Hand-over and done interrupts, abort, heartbeat
-// pulses. Every flop is a triplicated register; their disagreements are reported on err_o.
-// Handshakes: rb_req and fp_req valid/ready; rb_rsp and fp_rsp one-cycle pulses in request
-// order. Latency: responses one cycle after acceptance (a waiting pop: one cycle after it takes
-// a word or is cancelled); peek_o reflects a push or pop of cycle t in t + 1; err_o one cycle
-// after the disagreement.
+// pulses. A push to a full queue is refused with an error and the sticky overflow bit. Every
+// flop is a triplicated register; their disagreements are reported on err_o.
+// Handshakes: rb_req valid/ready with ready constant 1, rb_rsp in request order; fp_req
+// valid/ready with ready low only while the requesting hart's own pop waits, fp_rsp naming its
+// hart (in order per hart). Latency: responses one cycle after acceptance (a waiting pop: one
+// cycle after its slot is answered); peek_o reflects a push or pop of cycle t in t + 1; err_o
+// one cycle after the disagreement.
 `include "idscp_assert.svh"
 
 module idscp_ctq_top #(
@@ -33,8 +35,8 @@ module idscp_ctq_top #(
     output logic                          fp_req_ready_o,
     input  idscp_pkg::rb_req_t            fp_req_i,
     output logic                          fp_rsp_valid_o,
-    output idscp_pkg::rb_rsp_t            fp_rsp_o,
-    // Restart or quiesce of a compute hart: cancels its waiting pop (index hart id - 1)
+    output idscp_pkg::fp_rsp_t            fp_rsp_o,
+    // Restart or quiesce of a compute hart: its waiting pop ends with an error (index hart id - 1)
     input  logic                  [N-1:0] hart_cancel_i,
     // Heartbeat writes through the fast page, one-cycle pulses (index hart id - 1)
     output logic                  [N-1:0] hb_set_o,
