@@ -14,20 +14,31 @@ unsigned idscp_emu_read(unsigned bank, idscp_err_record_t *rec) {
   return rec->valid;
 }
 
-void idscp_ctq_push_n(const unsigned *words, unsigned n) {
+unsigned idscp_ctq_push_n(const unsigned *words, unsigned n) {
   volatile unsigned *push = &IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_PUSH);
   unsigned i = 0;
-  for (; i + 4u <= n; i += 4u) {
-    unsigned w0 = words[i];
-    unsigned w1 = words[i + 1u];
-    unsigned w2 = words[i + 2u];
-    unsigned w3 = words[i + 3u];
-    *push = w0;
-    *push = w1;
-    *push = w2;
-    *push = w3;
+  unsigned st = idscp_ctq_status();
+  /* The STATUS read goes to the queue after the pushes before it (one port, in order), so its
+   * level counts them; pops can only lower the level before the next push. */
+  while (i < n && (st & IDSCP_CTQ_STATUS_BUSY_MASK)) {
+    unsigned level = (st & IDSCP_CTQ_STATUS_LEVEL_MASK) >> IDSCP_CTQ_STATUS_LEVEL_SHIFT;
+    unsigned room = (level < IDSCP_CTQ_ENTRIES) ? IDSCP_CTQ_ENTRIES - level : 0u;
+    if (room > n - i) room = n - i;
+    for (; room >= 4u; room -= 4u, i += 4u) {
+      unsigned w0 = words[i];
+      unsigned w1 = words[i + 1u];
+      unsigned w2 = words[i + 2u];
+      unsigned w3 = words[i + 3u];
+      *push = w0;
+      *push = w1;
+      *push = w2;
+      *push = w3;
+    }
+    for (; room > 0u; room--, i++) *push = words[i];
+    st = idscp_ctq_status();
   }
-  for (; i < n; i++) *push = words[i];
+  return ((st & IDSCP_CTQ_STATUS_OVERFLOW_MASK) ? IDSCP_CTQ_PUSH_OVERFLOW : 0u) |
+         ((i < n) ? IDSCP_CTQ_PUSH_STOPPED : 0u);
 }
 
 unsigned idscp_ctq_wait_done(unsigned max_polls) {

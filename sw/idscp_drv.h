@@ -109,12 +109,23 @@ static inline unsigned idscp_ctq_config_value(unsigned mask, unsigned count, uns
 static inline void idscp_ctq_configure(unsigned mask, unsigned count, unsigned broadcast) {
   IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_CONFIG) = idscp_ctq_config_value(mask, count, broadcast);
 }
-/* Pushes one word (the store waits while the queue is full). */
+/* Entries of the queue of the configuration the program runs on (16 in server-main, 4 in
+ * bringup-min). Define it before including this header; the default is the smallest shipped
+ * queue, which is correct on every configuration. */
+#ifndef IDSCP_CTQ_ENTRIES
+#define IDSCP_CTQ_ENTRIES 4u
+#endif
+/* Pushes one word without a check. A push to a full queue is refused: the store gets a bus
+ * error, the word is not queued and STATUS.overflow is set. Check idscp_ctq_room() first. */
 static inline void idscp_ctq_push(unsigned word) {
   IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_PUSH) = word;
 }
+/* Aborts the transfer (also clears STATUS.overflow). */
 static inline void idscp_ctq_abort(void) {
   IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_CMD) = IDSCP_CTQ_CMD_ABORT_MASK;
+}
+static inline void idscp_ctq_clear_overflow(void) {
+  IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_CMD) = IDSCP_CTQ_CMD_CLR_OVERFLOW_MASK;
 }
 static inline unsigned idscp_ctq_status(void) {
   return IDSCP_REG(IDSCP_CTQ_BASE, IDSCP_CTQ_STATUS);
@@ -122,8 +133,23 @@ static inline unsigned idscp_ctq_status(void) {
 static inline unsigned idscp_ctq_level(void) {
   return (idscp_ctq_status() & IDSCP_CTQ_STATUS_LEVEL_MASK) >> IDSCP_CTQ_STATUS_LEVEL_SHIFT;
 }
-/* Pushes n words of words[] (unrolled by four). */
-void idscp_ctq_push_n(const unsigned *words, unsigned n);
+/* Free entries now (pops only add to it until the next push). */
+static inline unsigned idscp_ctq_room(void) {
+  unsigned level = idscp_ctq_level();
+  return (level < IDSCP_CTQ_ENTRIES) ? IDSCP_CTQ_ENTRIES - level : 0u;
+}
+/* 1 when a push was refused on a full queue since the last clear or abort. */
+static inline unsigned idscp_ctq_overflow(void) {
+  return (idscp_ctq_status() & IDSCP_CTQ_STATUS_OVERFLOW_MASK) != 0u;
+}
+/* Results of idscp_ctq_push_n (0: every word pushed, no overflow). */
+#define IDSCP_CTQ_PUSH_OVERFLOW 0x1u /* STATUS.overflow is set: a push was refused */
+#define IDSCP_CTQ_PUSH_STOPPED 0x2u  /* the transfer stopped running before the last word */
+/* Pushes n words of words[]: reads STATUS, pushes as many words as the level leaves room for
+ * (unrolled by four, posted stores back to back), and reads STATUS again, until every word is
+ * pushed or the transfer is no longer running (aborted). Waits for room while the destinations
+ * pop. Returns 0 or IDSCP_CTQ_PUSH_* flags from the final STATUS read. */
+unsigned idscp_ctq_push_n(const unsigned *words, unsigned n);
 /* Waits until the transfer is done (STATUS.done) or max_polls reads passed; returns done. */
 unsigned idscp_ctq_wait_done(unsigned max_polls);
 

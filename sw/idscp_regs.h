@@ -190,11 +190,17 @@
 #define IDSCP_CTQ_PUSH 0x004u
 #define IDSCP_CTQ_CMD 0x008u
 #define IDSCP_CTQ_CMD_ABORT_MASK 0x1u
+#define IDSCP_CTQ_CMD_ACK_MASK 0x2u
+#define IDSCP_CTQ_CMD_CLR_OVERFLOW_MASK 0x4u
 #define IDSCP_CTQ_STATUS 0x00Cu
 #define IDSCP_CTQ_STATUS_LEVEL_SHIFT 0
 #define IDSCP_CTQ_STATUS_LEVEL_MASK 0xFFu
 #define IDSCP_CTQ_STATUS_BUSY_MASK 0x100u
 #define IDSCP_CTQ_STATUS_DONE_MASK 0x200u
+#define IDSCP_CTQ_STATUS_ABORTED_MASK 0x400u
+#define IDSCP_CTQ_STATUS_OVERFLOW_MASK 0x800u /* sticky: a push found the queue full */
+#define IDSCP_CTQ_STATUS_PUSH_LEFT_SHIFT 16
+#define IDSCP_CTQ_STATUS_PUSH_LEFT_MASK 0xFFFF0000u
 
 /* ------------------------------------------------------------------ TCM configuration */
 #define IDSCP_TCMCFG_PRIV_BASE 0x000u
