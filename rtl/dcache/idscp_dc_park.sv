@@ -82,7 +82,7 @@ module idscp_dc_park #(
     input  logic                                       fp_req_ready_i,
     output idscp_pkg::rb_req_t                         fp_req_o,
     input  logic                                       fp_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t                         fp_rsp_i,
+    input  idscp_pkg::fp_rsp_t                         fp_rsp_i,
     // I-cache invalidation (FENCE.I)
     output logic                                       ic_invalidate_o,
     input  logic                                       ic_invalidate_busy_i,
@@ -250,15 +250,12 @@ module idscp_dc_park #(
   assign unc_req_o = unc_req_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Responses: register bus and fast page answer in order (hart FIFO); TCM by tag; uncached by
-  // hart and epoch
+  // Responses: register bus in order (hart FIFO); fast page by the hart it names (responses of
+  // different harts in any order); TCM by tag; uncached by hart and epoch
   // ---------------------------------------------------------------------------------------------
   logic             rb_head_valid;
   logic [HIdxW-1:0] rb_head;
-  logic             fp_head_valid;
-  logic [HIdxW-1:0] fp_head;
   logic             rb_fifo_ready;
-  logic             fp_fifo_ready;
 
   idscp_fifo #(
       .Width(HIdxW),
@@ -273,22 +270,6 @@ module idscp_dc_park #(
       .out_valid_o(rb_head_valid),
       .out_ready_i(rb_rsp_valid_i),
       .out_data_o (rb_head),
-      .count_o    ()
-  );
-
-  idscp_fifo #(
-      .Width(HIdxW),
-      .Depth(N)
-  ) u_fp_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (port_fire[PORT_FP]),
-      .in_ready_o (fp_fifo_ready),
-      .in_data_i  (out_idx_q[PORT_FP]),
-      .out_valid_o(fp_head_valid),
-      .out_ready_i(fp_rsp_valid_i),
-      .out_data_o (fp_head),
       .count_o    ()
   );
 
@@ -319,7 +300,7 @@ module idscp_dc_park #(
         rsp_data[h] = {rb_rsp_i.rdata, rb_rsp_i.rdata};
         rsp_bad[h]  = rb_rsp_i.error;
       end
-      if (fp_rsp_valid_i && (fp_head == HIdxW'(h))) begin
+      if (fp_rsp_valid_i && (fp_rsp_i.hart == hart_id_t'(h + 1))) begin
         rsp_here[h] = 1'b1;
         rsp_data[h] = {fp_rsp_i.rdata, fp_rsp_i.rdata};
         rsp_bad[h]  = fp_rsp_i.error;
@@ -609,9 +590,15 @@ module idscp_dc_park #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(a_rb_order_room, port_fire[PORT_RB] |-> rb_fifo_ready, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_fp_order_room, port_fire[PORT_FP] |-> fp_fifo_ready, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rb_rsp_expected, rb_rsp_valid_i |-> rb_head_valid, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_fp_rsp_expected, fp_rsp_valid_i |-> fp_head_valid, clk_i, rst_ni)
+  // A fast-page response names a hart with a request outstanding (its slot may have been
+  // cancelled meanwhile); a hart never has a register-bus and a fast-page request outstanding.
+  for (genvar h = 0; h < N; h++) begin : g_fp_rsp_check
+    `IDSCP_ASSERT_IMPLY(a_fp_rsp_expected, fp_rsp_valid_i && (fp_rsp_i.hart == hart_id_t'(h + 1)),
+                        outst_q[h] && !(rb_rsp_valid_i && (rb_head == HIdxW'(h))), clk_i, rst_ni)
+  end
+  `IDSCP_ASSERT_IMPLY(a_fp_rsp_hart, fp_rsp_valid_i,
+                      (fp_rsp_i.hart != '0) && (32'(fp_rsp_i.hart) <= N), clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_cpl_gnt_onehot, cpl_gnt, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_cpl_hs, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_rb_hs, rb_req_valid_o, rb_req_ready_i, rb_req_o, clk_i, rst_ni)

@@ -84,7 +84,7 @@ module idscp_dc_top #(
     input  logic                                                    fp_req_ready_i,
     output idscp_pkg::rb_req_t                                      fp_req_o,
     input  logic                                                    fp_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t                                      fp_rsp_i,
+    input  idscp_pkg::fp_rsp_t                                      fp_rsp_i,
     // Context queue: per-hart peek (read in M) and the pop of a committed pop in W
     input  idscp_pkg::ctq_peek_t       [                     N-1:0] ctq_peek_i,
     output logic                                                    ctq_pop_valid_o,

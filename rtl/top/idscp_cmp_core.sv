@@ -105,7 +105,7 @@ module idscp_cmp_core #(
     input logic fp_req_ready_i,
     output idscp_pkg::rb_req_t fp_req_o,
     input logic fp_rsp_valid_i,
-    input idscp_pkg::rb_rsp_t fp_rsp_i
+    input idscp_pkg::fp_rsp_t fp_rsp_i
 );
 
   import idscp_pkg::*;

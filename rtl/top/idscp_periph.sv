@@ -77,7 +77,7 @@ module idscp_periph #(
     output logic                                        fp_req_ready_o,
     input  idscp_pkg::rb_req_t                          fp_req_i,
     output logic                                        fp_rsp_valid_o,
-    output idscp_pkg::rb_rsp_t                          fp_rsp_o,
+    output idscp_pkg::fp_rsp_t                          fp_rsp_o,
     // Error injection controls to the protected arrays (index idscp_pkg::Inj*)
     output idscp_pkg::inj_ctrl_t  [         NumInj-1:0] inj_o,
     input  logic                  [         NumInj-1:0] inj_done_i,

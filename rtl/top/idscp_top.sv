@@ -196,7 +196,7 @@ module idscp_top #(
   logic                                         fp_req_ready;
   logic                                         fp_rsp_valid;
   rb_req_t                                      fp_req;
-  rb_rsp_t                                      fp_rsp;
+  fp_rsp_t                                      fp_rsp;
   ctq_peek_t    [   NumHarts-1:0]               ctq_peek;
   logic                                         ctq_pop_valid;
   hart_id_t                                     ctq_pop_hart;
