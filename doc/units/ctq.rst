@@ -447,7 +447,20 @@ Known limitations
 Verification status
 ===================
 
-Run for this revision of the chapter: nothing yet. The unit test ``dv/unit/ctq`` and the
-load-store unit bench ``dv/unit/dc_ctq`` were written for the in-order fast-page bus (a response
-without a hart, ready low while any pop waits, a push held while the queue is full); the
-per-hart slots, the refused push, STATUS.overflow and CMD bit 2 are not tested yet.
+Run on this revision:
+
+* ``make lint.idscp_ctq_top`` (Verilator -Wall and slang, with and without
+  ``IDSCP_BRINGUP_MIN``; the top's default configuration is server-main in both runs),
+  ``make lint-format lint-structure`` and ``make elab.idscp_ctq_top`` (Yosys: no latch, loop,
+  undriven or multiply driven net): clean; ``grep -rnE 'always_ff|always_latch|always *@'
+  rtl/ctq`` finds nothing.
+* Triplication: the Yosys synthesis of ``make elab-tmr`` and ``lint/tmr_check.py`` run on
+  ``idscp_ctq_top`` (server-main parameters; ``make elab-tmr`` itself covers the control core
+  only): 2070 flops, 690 triplicated bits, no flop outside a triplicated register.
+* ``make synth SYNTH_TOP=idscp_ctq_top``: 16,125 cells, worst setup slack 587 ps, worst
+  register-to-register slack 1,236 ps at 2,500 ps (before placement).
+
+Not run yet on this revision: the unit test ``dv/unit/ctq`` and the load-store unit bench
+``dv/unit/dc_ctq`` were written for the in-order fast-page bus (a response without a hart, ready
+low while any pop waits, a push held while the queue is full); the per-hart slots, the refused
+push, STATUS.overflow and CMD bit 2 are not covered by them.
