@@ -459,8 +459,18 @@ Run on this revision:
   only): 2070 flops, 690 triplicated bits, no flop outside a triplicated register.
 * ``make synth SYNTH_TOP=idscp_ctq_top``: 16,125 cells, worst setup slack 587 ps, worst
   register-to-register slack 1,236 ps at 2,500 ps (before placement).
-
-Not run yet on this revision: the unit test ``dv/unit/ctq`` and the load-store unit bench
-``dv/unit/dc_ctq`` were written for the in-order fast-page bus (a response without a hart, ready
-low while any pop waits, a push held while the queue is full); the per-hart slots, the refused
-push, STATUS.overflow and CMD bit 2 are not covered by them.
+* Tests, seed 1, both configurations, with the benches and reference model written from this
+  chapter: ``make test TESTS=ctq`` passes (server-main 81,046 cycles: 7,646 pushes, 8,544
+  hit-path and 3,848 fast-page pops, 1,777 upsets, 52 resets; bringup-min 20,299 cycles);
+  ``make test TESTS=dc_ctq`` passes; ``make test TESTS=top_fp_wait`` passes (server-main: hart 1
+  waits 11,522 cycles in a pop while harts 2..4 have about 486 requests each accepted at once
+  and answered in the next cycle); ``make test TESTS=top_ctq_deadlock`` passes (the broadcast of
+  the deadlock argument above completes); ``make test TESTS=top_ctq_full`` passes (a refused
+  push, an abort, a watchdog kick and an EMU read with the queue full answered in 4, 4, 15 and 4
+  cycles of their own latency).
+* ``make test TESTS=top_ctq`` fails in both configurations (no verdict after 400,000 cycles). Its
+  firmware pushes the 32-word context as straight-line stores without reading STATUS.level, so
+  it relies on pushes that wait for room; with pushes to a full queue refused (16 entries, 4 in
+  bringup-min) words are lost and the transfer cannot complete (read from the firmware, not
+  traced in the waveform). The firmware has to push as ``idscp_ctq_push_n`` does. The 32-word
+  broadcast figure is therefore not measured on this revision.
