@@ -257,7 +257,11 @@ the older one). The selected word, its avail bit and ``dest`` are registered int
 an available word answers DONE with the aligned word, and when committed, ``ctq_pop_valid_o`` is
 high with ``ctq_pop_hart_o`` in that cycle (combinational from ``lsu_commit_i``; at most one per
 cycle, there is one W stage); otherwise the pop parks and issues on the fast-page bus after
-commit, where the queue's responder holds it until a word is available. A pop answered from the
+commit, where it waits in its hart's own slot of the queue's responder until a word is
+available; other harts' fast-page accesses go on. A hart's fast-page request is presented only
+when the hart has no fast-page or register-bus access outstanding, so the responder's ready
+(low only while that hart's own pop waits) is high for every request the port presents, and the
+port's one output register is never held by a waiting pop. A pop answered from the
 peek does not wait for the hart's stores (it reads no memory). A change of the queue between the
 pop's M and W cycles (an abort) is not seen by that pop. Status reads, heartbeat writes and
 every other fast-page access keep the bus path.
