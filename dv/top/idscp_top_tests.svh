@@ -25,6 +25,13 @@
 `include "top_reset/idscp_top_reset_test.sv"
 `include "top_stream/idscp_top_stream_test.sv"
 `include "top_wdt/idscp_top_wdt_test.sv"
+// Per-hart fast page, non-blocking context-queue push and debug reads: probes, then classes.
+`include "top_fp_wait/idscp_top_fp_probes.svh"
+`include "top_fp_wait/idscp_top_fp_wait_test.sv"
+`include "top_ctq_deadlock/idscp_top_ctq_deadlock_test.sv"
+`include "top_ctq_full/idscp_top_ctq_full_probes.svh"
+`include "top_ctq_full/idscp_top_ctq_full_test.sv"
+`include "top_dbg_claim/idscp_top_dbg_claim_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -108,6 +115,25 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     "top_wdt": begin
       idscp_top_wdt_test t = new(name, env);
       wdt_test = t;
+      return t;
+    end
+    "top_fp_wait": begin
+      idscp_top_fp_wait_test t = new(name, env);
+      fp_test = t;
+      return t;
+    end
+    "top_ctq_deadlock": begin
+      idscp_top_ctq_deadlock_test t = new(name, env);
+      fp_test = t;
+      return t;
+    end
+    "top_ctq_full": begin
+      idscp_top_ctq_full_test t = new(name, env);
+      ctq_full_test = t;
+      return t;
+    end
+    "top_dbg_claim": begin
+      idscp_top_dbg_claim_test t = new(name, env);
       return t;
     end
     default: return null;

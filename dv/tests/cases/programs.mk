@@ -264,6 +264,36 @@ $(eval $(call sw_program,buserr_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.
 $(eval $(call sw_program,buserr_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.c,\
   -DCMP_HARTS=0x6,$(SW_DRV)))
 
+# Per-hart fast page, non-blocking push and debug reads (top_fp_wait, top_ctq_deadlock,
+# top_ctq_full, top_dbg_claim; fp_test.h, dbg_claim_test.h): <name> for server-main (compute
+# harts 1..4 from the ITCM), <name>_2 for bring-up (harts 1 and 2 from external memory).
+SW_FP := -DCMP_HARTS=0x1E
+SW_FP_2 := -DCMP_HARTS=0x6 -DFP_BRINGUP_MIN
+$(eval $(call sw_program,cc_fp_wait,CC,link_cc.ld,crt0_cc.S cc_fp_wait.c,,$(SW_DRV)))
+$(eval $(call sw_program,fp_wait_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S fp_wait_cmp.c,$(SW_FP),\
+  $(SW_DRV)))
+$(eval $(call sw_program,cc_fp_wait_2,CC,link_cc.ld,crt0_cc.S cc_fp_wait.c,-DFP_BRINGUP_MIN,\
+  $(SW_DRV)))
+$(eval $(call sw_program,fp_wait_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S fp_wait_cmp.c,$(SW_FP_2),\
+  $(SW_DRV)))
+$(eval $(call sw_program,cc_ctq_deadlock,CC,link_cc.ld,crt0_cc.S cc_ctq_deadlock.c,,$(SW_DRV)))
+$(eval $(call sw_program,ctq_deadlock_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S ctq_deadlock_cmp.c,\
+  $(SW_FP),$(SW_DRV)))
+$(eval $(call sw_program,cc_ctq_deadlock_2,CC,link_cc.ld,crt0_cc.S cc_ctq_deadlock.c,\
+  -DFP_BRINGUP_MIN,$(SW_DRV)))
+$(eval $(call sw_program,ctq_deadlock_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S ctq_deadlock_cmp.c,\
+  $(SW_FP_2),$(SW_DRV)))
+$(eval $(call sw_program,cc_ctq_full,CC,link_cc.ld,crt0_cc.S cc_ctq_full.c,,$(SW_DRV)))
+$(eval $(call sw_program,cc_ctq_full_2,CC,link_cc.ld,crt0_cc.S cc_ctq_full.c,-DFP_BRINGUP_MIN,\
+  $(SW_DRV)))
+$(eval $(call sw_program,cc_dbg_claim,CC,link_cc.ld,crt0_cc.S cc_dbg_claim.c,,$(SW_DRV)))
+$(eval $(call sw_program,dbg_claim_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S dbg_claim_cmp.c,,\
+  $(SW_DRV)))
+$(eval $(call sw_program,cc_dbg_claim_2,CC,link_cc.ld,crt0_cc.S cc_dbg_claim.c,\
+  -DDBGC_BRINGUP_MIN,$(SW_DRV)))
+$(eval $(call sw_program,dbg_claim_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S dbg_claim_cmp.c,\
+  -DDBGC_BRINGUP_MIN,$(SW_DRV)))
+
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
 include $(SW_SRC)/seu_programs.mk
