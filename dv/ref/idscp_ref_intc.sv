@@ -13,6 +13,9 @@
 // that cycle; a T_CLAIM read answered with error is not a claim (one-cycle error response, ready
 // stays high); the unwritten bytes of a written MTIME half keep their value (the written half
 // does not count in the write cycle; only the other half counts on).
+// A read of T_CLAIM by the debug system bus (master DBG) is a debug claim read: it runs like a
+// claim (ready low for two cycles, answer in c + 3, the same search result and check) and returns
+// the same value, but commits nothing (pending, in service and owner unchanged).
 class idscp_ref_intc;
 
   typedef logic [31:0] word_t;
@@ -62,6 +65,7 @@ class idscp_ref_intc;
   int srch2_s[MaxTargets];
   // Claim in flight.
   bit claim_act;
+  bit claim_dbg;  // the claim in flight is a debug claim read (commits nothing)
   int claim_age;
   int claim_t;
   bit claim_v;
@@ -82,6 +86,7 @@ class idscp_ref_intc;
   // Event counts for the test's coverage.
   int unsigned n_claims;
   int unsigned n_claims_valid;
+  int unsigned n_debug_claims;  // debug claim reads that returned a source
   int unsigned n_claims_lost;  // search result stopped being a candidate before the commit
   int unsigned n_completes;
   int unsigned n_completes_ignored;
@@ -131,6 +136,7 @@ class idscp_ref_intc;
       mtimecmp[t] = '1;
     end
     claim_act = 1'b0;
+    claim_dbg = 1'b0;
     claim_age = 0;
     mtime = '0;
     msip = '0;
@@ -336,7 +342,10 @@ class idscp_ref_intc;
     if (claim_act) begin
       if (claim_age == 1) begin
         rsp_v = 1'b1;
-        if (claim_v && is_candidate(claim_s, claim_t)) begin
+        if (claim_v && is_candidate(claim_s, claim_t) && claim_dbg) begin
+          rsp_rdata = 32'(1 << ClaimValidBit) | 32'(claim_s);
+          n_debug_claims++;
+        end else if (claim_v && is_candidate(claim_s, claim_t)) begin
           commit_m[claim_s] = 1'b1;
           owner[claim_s] = 3'(claim_t);
           rsp_rdata = 32'(1 << ClaimValidBit) | 32'(claim_s);
@@ -356,6 +365,7 @@ class idscp_ref_intc;
       den = intc_denied(rb_req, k, idx);
       if (!rb_req.write && (k == R_TCLAIM) && !den) begin
         claim_act = 1'b1;
+        claim_dbg = rb_req.master == idscp_pkg::RB_MST_DBG;
         claim_age = 0;
         claim_t   = idx;
         claim_v   = b_v[idx];
