@@ -1,23 +1,25 @@
 // idscp_ref_ctq: transaction-level model of the context transfer queue (CTQ), written from the
 // CTQ unit chapter and the CTQ and hart fast-page tables of the register chapter.
-// State: the transfer state (IDLE, ACTIVE, DONE, ABORTED), CONFIG, the words of the transfer in
-// push order, the words still to be pushed, the number of words each hart has read (broadcast)
-// or the words taken from the shared stream, and the hand-over flags. Level, available counts,
-// destination and exhausted decisions are derived from these. The waiting fast-page pop (one
-// slot) is held by the user, which calls fp_pop() for it in every cycle it waits.
+// State: the transfer state (IDLE, ACTIVE, DONE, ABORTED), CONFIG, the sticky overflow bit, the
+// words of the transfer in push order, the words still to be pushed, the number of words each
+// hart has read (broadcast) or the words taken from the shared stream, the hand-over flags, and
+// the fast-page responder's waiting-pop slot of every hart (EMPTY, WAIT, ERROR) with the
+// round-robin pointer of their answers. Level, available counts, destination and exhausted
+// decisions are derived from these.
 // API, one call per architectural action; the queries read the state of the current cycle:
 //   config_write / push / cmd / reg_read / reg_write      control-core register block
-//   push_ready()                                           PUSH not held by back-pressure
+//   full()                                                 level = E (a PUSH is refused)
 //   avail(h), dest(h), exhausted(h), peek(h)               per-hart views (hart id h = 1..N)
 //   commit_pop(h, abort_now, w)                            hit-path pop (returns taken)
-//   fp_decode(req), fp_pop(h, is_new, abort_now, cancel, commit, w)   fast-page pop decision
-//   fp_status(h), handover(h), done_irq()
+//   fp_ready(h)                                            fp_req_ready_o for a request of h
+//   fp_cycle(acc, req, abort_now, cancel, commit, ...)     the fast-page responder in one cycle
+//   fp_decode(req), fp_status(h), handover(h), done_irq()
 // A cycle-accurate user evaluates in one cycle, in this order: the queries and reads of the
-// cycle, the abort of the cycle (is_abort()), whether the hit-path commit takes effect (peek
-// avail[0] and no abort), the fast-page pop decision fp_pop() (new or waiting, given that commit
-// flag), commit_pop(), then the register write; end_cycle() applies the deferred effects (state
-// DONE after the pop that freed the last entry). Cycle-free users call end_cycle() after each
-// action.
+// cycle and full() (the level of the cycle decides a PUSH), the abort of the cycle (is_abort()),
+// whether the hit-path commit takes effect (peek avail[0] and no abort), fp_cycle() (given that
+// commit flag), commit_pop(), then the register write; end_cycle() applies the deferred effects
+// (state DONE after the pop that freed the last entry). Cycle-free users call end_cycle() after
+// each action.
 class idscp_ref_ctq;
 
   typedef logic [31:0] word_t;
@@ -29,12 +31,19 @@ class idscp_ref_ctq;
     ST_ABORTED
   } state_e;
 
-  // Outcome of a fast-page pop decision.
+  // Waiting-pop slot of a hart.
   typedef enum int {
-    POP_TAKE,
-    POP_ERROR,
-    POP_WAIT
-  } pop_result_e;
+    SLOT_EMPTY,
+    SLOT_WAIT,
+    SLOT_ERROR
+  } slot_e;
+
+  // What the fast-page response register was loaded with in a cycle.
+  typedef enum int {
+    FPR_NONE,
+    FPR_NEW,   // the request accepted in the cycle
+    FPR_SLOT   // a waiting slot
+  } fp_src_e;
 
   // Kind of a fast-page request.
   typedef enum int {
@@ -53,10 +62,12 @@ class idscp_ref_ctq;
   localparam word_t CfgStoredMask = 32'h80FF_FFFF;  // [30:24] read as 0
   localparam int unsigned CmdAbort = 0;
   localparam int unsigned CmdAckDone = 1;
+  localparam int unsigned CmdClearOverflow = 2;
   localparam int unsigned StLevelLo = 0;
   localparam int unsigned StBusy = 8;
   localparam int unsigned StDone = 9;
   localparam int unsigned StAborted = 10;
+  localparam int unsigned StOverflow = 11;
   localparam int unsigned StToPushLo = 16;
   localparam int unsigned FpStDest = 8;
   localparam int unsigned FpStAborted = 9;
@@ -75,10 +86,15 @@ class idscp_ref_ctq;
   int unsigned taken;  // shared stream: words popped
   bit ho[];  // hand-over interrupt level per hart
   bit first_push_done;
+  bit overflow;
+  slot_e slot[];  // waiting-pop slot per hart (index h - 1)
+  int unsigned rr_last;  // hart of the last slot answered (N after reset: hart 1 first)
+  bit last_push_full;  // the last PUSH was refused because the queue was full
 
   // Statistics.
   int unsigned n_pushes;
   int unsigned n_pops;
+  int unsigned n_refused;
 
   function new(idscp_cfg_pkg::cfg_t cfg);
     this.cfg = cfg;
@@ -86,12 +102,17 @@ class idscp_ref_ctq;
     entries = cfg.ctq_entries;
     rd_cnt = new[num_harts];
     ho = new[num_harts];
+    slot = new[num_harts];
     reset();
   endfunction
 
   function void reset();
     state = ST_IDLE;
     config_q = '0;
+    overflow = 1'b0;
+    foreach (slot[i]) slot[i] = SLOT_EMPTY;
+    rr_last = num_harts;
+    last_push_full = 1'b0;
     clear_transfer();
   endfunction
 
@@ -160,8 +181,9 @@ class idscp_ref_ctq;
     if (av[1]) w1 = words[rd_cnt[h-1]+1];
   endfunction
 
-  function bit push_ready();
-    return !(state == ST_ACTIVE && to_push > 0 && level() == entries);
+  // The queue is full: a PUSH of this cycle (words still to be pushed > 0) is refused.
+  function bit full();
+    return state == ST_ACTIVE && level() == entries;
   endfunction
 
   function bit handover(int unsigned h);
@@ -179,6 +201,7 @@ class idscp_ref_ctq;
     v[StBusy] = state == ST_ACTIVE;
     v[StDone] = state == ST_DONE;
     v[StAborted] = state == ST_ABORTED;
+    v[StOverflow] = overflow;
     v[StToPushLo+:16] = 16'(to_push);
     return v;
   endfunction
@@ -206,14 +229,14 @@ class idscp_ref_ctq;
     return {addr[BlockOffW-1:2], 2'b00} == idscp_regmap_pkg::CTQ_CMD && strb[0] && wdata[CmdAbort];
   endfunction
 
-  // Write of the block; returns the response's error flag. A PUSH must only be applied when
-  // push_ready() (the bench holds it otherwise).
-  function bit reg_write(word_t addr, logic [3:0] strb, word_t wdata);
+  // Write of the block; returns the response's error flag. full_now: full() of the cycle, taken
+  // before the cycle's pops (the level of cycle t decides a PUSH).
+  function bit reg_write(word_t addr, logic [3:0] strb, word_t wdata, bit full_now);
     logic [BlockOffW-1:0] off;
     off = {addr[BlockOffW-1:2], 2'b00};
     case (off)
       idscp_regmap_pkg::CTQ_CONFIG: return config_write(strb, wdata);
-      idscp_regmap_pkg::CTQ_PUSH: return push(strb, wdata);
+      idscp_regmap_pkg::CTQ_PUSH: return push(strb, wdata, full_now);
       idscp_regmap_pkg::CTQ_CMD: begin
         cmd(strb, wdata);
         return 1'b0;
@@ -238,9 +261,18 @@ class idscp_ref_ctq;
     return 1'b0;
   endfunction
 
-  function bit push(logic [3:0] strb, word_t wdata);
+  // A PUSH: error past the word count or outside ACTIVE; error, not queued and overflow set on
+  // a full queue (full_now: the level of the cycle is E).
+  function bit push(logic [3:0] strb, word_t wdata, bit full_now);
     word_t w;
+    last_push_full = 1'b0;
     if (state != ST_ACTIVE || to_push == 0) return 1'b1;
+    if (full_now) begin
+      overflow = 1'b1;
+      last_push_full = 1'b1;
+      n_refused++;
+      return 1'b1;
+    end
     for (int i = 0; i < 4; i++) w[8*i+:8] = strb[i] ? wdata[8*i+:8] : 8'h00;
     words.push_back(w);
     to_push--;
@@ -254,8 +286,10 @@ class idscp_ref_ctq;
 
   function void cmd(logic [3:0] strb, word_t wdata);
     if (!strb[0]) return;
+    if (wdata[CmdClearOverflow]) overflow = 1'b0;
     if (wdata[CmdAbort]) begin
       clear_transfer();
+      overflow = 1'b0;
       state = ST_ABORTED;
     end else if (wdata[CmdAckDone] && state == ST_DONE) begin
       state = ST_IDLE;
@@ -291,28 +325,130 @@ class idscp_ref_ctq;
     return 1'b1;
   endfunction
 
-  // Fast-page pop decision of hart h in one cycle (chapter's order of checks). is_new: a newly
-  // accepted request (the destination check applies); abort_now: an abort accepted in the cycle;
-  // cancel: hart_cancel_i of the hart; commit: a hit-path commit took effect in the cycle.
-  // The queries must see the state before the cycle's commit: call it before commit_pop(),
-  // with commit given, and the word is taken after the commit (one pop per cycle: never both).
-  function pop_result_e fp_pop(int unsigned h, bit is_new, bit abort_now, bit cancel, bit commit,
-                               output word_t w);
-    w = '0;
-    if (state == ST_ABORTED || abort_now) begin
-      ho[h-1] = 1'b0;
-      return POP_ERROR;
+  // Pop error of hart h in the cycle (chapter's list): ABORTED or an abort accepted in the cycle,
+  // not a destination, hart_cancel_i, exhausted.
+  function bit pop_error(int unsigned h, bit abort_now, bit cancel);
+    return state == ST_ABORTED || abort_now || !dest(h) || cancel || exhausted(h);
+  endfunction
+
+  // fp_req_ready_o for a request of hart h: 0 exactly when h is a compute hart whose slot is not
+  // EMPTY.
+  function bit fp_ready(int unsigned h);
+    if (h < 1 || h > num_harts) return 1'b1;
+    return slot[h-1] == SLOT_EMPTY;
+  endfunction
+
+  function bit any_waiting();
+    foreach (slot[i]) if (slot[i] != SLOT_EMPTY) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The fast-page responder in one cycle, on the state of the cycle (before the hit-path commit
+  // and the register write). acc/req: the request accepted in the cycle; abort_now: an abort
+  // accepted in the cycle; cancel: hart_cancel_i (bit h - 1); commit: a hit-path commit takes
+  // effect in the cycle. Returns whether the response register is loaded (response in the next
+  // cycle) with rsp; hb: the heartbeat pulses of the next cycle; src and src_hart: what was
+  // answered; n_ready: ready slots of the cycle; waited: the request accepted in the cycle
+  // waits in its slot.
+  function bit fp_cycle(bit acc, idscp_pkg::rb_req_t req, bit abort_now, logic [7:0] cancel,
+                        bit commit, output idscp_pkg::fp_rsp_t rsp, output logic [7:0] hb,
+                        output fp_src_e src, output int unsigned src_hart,
+                        output int unsigned n_ready, output bit waited);
+    bit err_now[];
+    bit err_ready[];
+    bit word_ready[];
+    bit any_ready;
+    bit loaded;
+    int unsigned new_wait;
+    err_now = new[num_harts];
+    err_ready = new[num_harts];
+    word_ready = new[num_harts];
+    rsp = '0;
+    hb = '0;
+    src = FPR_NONE;
+    src_hart = 0;
+    n_ready = 0;
+    waited = 1'b0;
+    loaded = 1'b0;
+    new_wait = 0;
+    any_ready = 1'b0;
+    // Ready slots of the cycle.
+    for (int unsigned h = 1; h <= num_harts; h++) begin
+      err_now[h-1] = pop_error(h, abort_now, cancel[h-1]);
+      err_ready[h-1] = slot[h-1] == SLOT_ERROR || (slot[h-1] == SLOT_WAIT && err_now[h-1]);
+      word_ready[h-1] = slot[h-1] == SLOT_WAIT && !err_now[h-1] && avail(h) >= 1 && !commit;
+      if (err_ready[h-1] || word_ready[h-1]) begin
+        any_ready = 1'b1;
+        n_ready++;
+      end
     end
-    if (is_new && !dest(h)) return POP_ERROR;
-    if (cancel || exhausted(h)) begin
-      ho[h-1] = 1'b0;
-      return POP_ERROR;
+    // The request accepted in the cycle.
+    if (acc) begin
+      int unsigned h;
+      h = req.hart;
+      case (fp_decode(
+          req
+      ))
+        FP_POP: begin
+          if (pop_error(h, abort_now, cancel[h-1])) begin
+            rsp = '{hart: req.hart, rdata: '0, error: 1'b1};
+            ho[h-1] = 1'b0;
+            loaded = 1'b1;
+          end else if (avail(h) >= 1 && !commit && !any_ready) begin
+            rsp = '{hart: req.hart, rdata: take(h), error: 1'b0};
+            loaded = 1'b1;
+          end else begin
+            new_wait = h;
+            waited   = 1'b1;
+          end
+        end
+        FP_STATUS: begin
+          rsp = '{hart: req.hart, rdata: fp_status(h), error: 1'b0};
+          loaded = 1'b1;
+        end
+        FP_HEARTBEAT: begin
+          rsp = '{hart: req.hart, rdata: '0, error: 1'b0};
+          hb[h-1] = 1'b1;
+          loaded = 1'b1;
+        end
+        default: begin
+          rsp = '{hart: req.hart, rdata: '0, error: 1'b1};
+          loaded = 1'b1;
+        end
+      endcase
+      if (loaded) begin
+        src = FPR_NEW;
+        src_hart = h;
+      end
     end
-    if (avail(h) >= 1 && !commit) begin
-      w = take(h);
-      return POP_TAKE;
+    // Otherwise one ready slot, in round-robin order from the hart after the last one answered.
+    if (!loaded && any_ready) begin
+      for (int unsigned k = 1; k <= num_harts; k++) begin
+        int unsigned h;
+        h = (rr_last + k - 1) % num_harts + 1;
+        if (!err_ready[h-1] && !word_ready[h-1]) continue;
+        if (err_ready[h-1]) begin
+          rsp = '{hart: idscp_pkg::hart_id_t'(h), rdata: '0, error: 1'b1};
+          ho[h-1] = 1'b0;
+        end else begin
+          rsp = '{hart: idscp_pkg::hart_id_t'(h), rdata: take(h), error: 1'b0};
+        end
+        slot[h-1] = SLOT_EMPTY;
+        rr_last = h;
+        loaded = 1'b1;
+        src = FPR_SLOT;
+        src_hart = h;
+        break;
+      end
     end
-    return POP_WAIT;
+    // A waiting slot with a pop error that was not answered keeps its error.
+    for (int unsigned h = 1; h <= num_harts; h++) begin
+      if (slot[h-1] == SLOT_WAIT && err_now[h-1] && !(src == FPR_SLOT && src_hart == h)) begin
+        slot[h-1] = SLOT_ERROR;
+      end
+    end
+    if (new_wait != 0) slot[new_wait-1] = SLOT_WAIT;
+    return loaded;
   endfunction
 
   // Decode of a fast-page request: any master but a compute hart, hart 0 or a hart above N, an

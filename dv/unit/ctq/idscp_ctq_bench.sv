@@ -9,14 +9,19 @@
 //   committed with pop_valid_i (one per cycle); a pop in W whose word left after an abort is not
 //   committed (the load-store unit does not commit an unavailable pop);
 // * fast-page bus: CTQ_POP, CTQ_STATUS, HEARTBEAT and erroneous requests of random harts and
-//   masters, held while fp_req_ready_o is low; a hart with a fast-page pop outstanding makes no
-//   hit-path pop, and a hart pops an available word on the fast-page bus only when no other
-//   fast-page request is outstanding (the chapter's limit: this keeps the bench free of the
-//   documented deadlock);
+//   masters, one request per cycle on the bus; like the load-store unit, a hart has at most one
+//   fast-page request outstanding (from its acceptance to its response, which names the hart)
+//   and presents its next one at least fp_hart_gap cycles after that response; a hart with a
+//   fast-page request outstanding makes no hit-path pop. Pops of available broadcast words on
+//   the fast-page bus are allowed while other harts wait (the per-hart slots make that free of
+//   deadlock);
+// * a PUSH refused because the queue was full is presented again after a random gap (the
+//   firmware's retry after the bus error) while retry_refused is set;
 // * hart_cancel_i levels, short and random; upsets requested from the top module.
-// Model order in one cycle (chapter): reads and views of the cycle, abort of the cycle, the
-// fast-page pop decision (new or waiting; it waits when a hit-path commit takes effect), the
-// hit-path commit, the register write (CONFIG, PUSH, CMD), then the DONE transition.
+// Model order in one cycle (chapter): reads and views of the cycle and the full flag of the
+// cycle, abort of the cycle, the fast-page responder (waiting slots and the new request; a pop
+// loses to a hit-path commit that takes effect), the hit-path commit, the register write
+// (CONFIG, PUSH, CMD), then the DONE transition.
 class idscp_ctq_bench;
 
   typedef struct {
@@ -36,12 +41,13 @@ class idscp_ctq_bench;
   bit rb_cur_valid;
   idscp_pkg::rb_req_t rb_cur;
   int unsigned rb_gap;
-  int unsigned rb_held;  // cycles the current request has been held
   // Fast-page port: directed requests first (fp_q), else random ones.
   idscp_pkg::rb_req_t fp_q[$];
   bit fp_cur_valid;
   idscp_pkg::rb_req_t fp_cur;
-  bit fp_busy[];  // hart has a fast-page pop not yet decided
+  bit fp_busy[];  // hart has a fast-page request outstanding (accepted, not answered)
+  int unsigned fp_gap[];  // cycles before the hart's next fast-page request
+  int unsigned fp_acc_cycle[];  // cycle in which the hart's outstanding request was accepted
   // Load-store unit: pop in W.
   bit w_valid;
   int unsigned w_hart;
@@ -51,12 +57,11 @@ class idscp_ctq_bench;
   idscp_pkg::rb_rsp_t exp_rb;
   string exp_rb_what;
   bit exp_fp_valid;
-  idscp_pkg::rb_rsp_t exp_fp;
+  idscp_pkg::fp_rsp_t exp_fp;
   string exp_fp_what;
+  string fp_what[];  // per hart: text of the outstanding request
   logic [N-1:0] exp_hb;
   bit exp_err;
-  bit waiting;
-  int unsigned wait_hart;
   bit ho_unknown[];  // hand-over level not predicted (see tb_ctq.sv)
   bit in_reset;
   int unsigned last_upset;
@@ -71,6 +76,8 @@ class idscp_ctq_bench;
   int unsigned fp_status_pct;
   int unsigned fp_hb_pct;  // the rest: erroneous requests
   bit fp_avail_ok;  // broadcast: available words may be popped on the fast-page bus
+  int unsigned fp_hart_gap;  // cycles from a hart's response to its next request, at least
+  bit retry_refused;  // a PUSH refused on a full queue is presented again
   int unsigned idle_pop_pct;  // percent of fast-page pops by harts that get an error
   int unsigned cancel_pm;  // per mille per cycle: hart_cancel_i rises
   int unsigned upset_pm;  // per mille per cycle: one upset
@@ -86,6 +93,9 @@ class idscp_ctq_bench;
     this.chk = chk;
     m = new(`IDSCP_TB_CFG);
     fp_busy = new[N];
+    fp_gap = new[N];
+    fp_acc_cycle = new[N];
+    fp_what = new[N];
     ho_unknown = new[N];
     pop_rate = new[N];
     foreach (pop_rate[i]) pop_rate[i] = 50;
@@ -94,6 +104,8 @@ class idscp_ctq_bench;
     fp_status_pct = 15;
     fp_hb_pct = 10;
     fp_avail_ok = 1'b0;
+    fp_hart_gap = 2;
+    retry_refused = 1'b1;
     idle_pop_pct = 5;
     cancel_pm = 0;
     upset_pm = 0;
@@ -107,16 +119,15 @@ class idscp_ctq_bench;
     fp_q.delete();
     rb_cur_valid = 1'b0;
     rb_gap = 0;
-    rb_held = 0;
     fp_cur_valid = 1'b0;
     foreach (fp_busy[i]) fp_busy[i] = 1'b0;
+    foreach (fp_gap[i]) fp_gap[i] = 0;
     foreach (ho_unknown[i]) ho_unknown[i] = 1'b0;
     w_valid = 1'b0;
     exp_rb_valid = 1'b0;
     exp_fp_valid = 1'b0;
     exp_hb = '0;
     exp_err = 1'b0;
-    waiting = 1'b0;
   endfunction
 
   function void drive_idle();
@@ -173,6 +184,9 @@ class idscp_ctq_bench;
         "fp_rsp_valid %0b expected %0b (%s), %s", vif.fp_rsp_valid, exp_fp_valid, exp_fp_what, ctx
         ));
     if (vif.fp_rsp_valid === 1'b1 && exp_fp_valid) begin
+      chk.check(vif.fp_rsp.hart === exp_fp.hart, "fp_rsp_hart", $sformatf(
+                "fp hart %0d expected %0d (%s), %s", vif.fp_rsp.hart, exp_fp.hart, exp_fp_what, ctx
+                ));
       chk.check(
           vif.fp_rsp.error === exp_fp.error, "fp_rsp_error", $sformatf(
           "fp error %0b expected %0b (%s), %s", vif.fp_rsp.error, exp_fp.error, exp_fp_what, ctx));
@@ -244,11 +258,6 @@ class idscp_ctq_bench;
               "err_o.valid %0b expected %0b, %s", vif.err.valid, exp_err, ctx));
     chk.check(vif.err === err_exp || in_reset, "err_fields", $sformatf(
               "err_o 0x%0h expected 0x%0h, %s", vif.err, err_exp, ctx));
-    if (!in_reset) begin
-      chk.check(vif.fp_req_ready === !waiting, "fp_ready", $sformatf(
-                "fp_req_ready_o %0b expected %0b (waiting pop), %s", vif.fp_req_ready, !waiting, ctx
-                ));
-    end
   endfunction
 
   // ------------------------------------------------------------------------------ drive
@@ -269,7 +278,6 @@ class idscp_ctq_bench;
           it = rb_q.pop_front();
           rb_cur = it.req;
           rb_cur_valid = 1'b1;
-          rb_held = 0;
         end
       end
     end
@@ -338,13 +346,20 @@ class idscp_ctq_bench;
     return h_m;
   endfunction
 
+  // A hart may present a fast-page request: nothing outstanding, its gap elapsed.
+  local function bit fp_free(int unsigned h);
+    return h >= 1 && h <= N && !fp_busy[h-1] && fp_gap[h-1] == 0;
+  endfunction
+
   local function void drive_fp(int h_m);
+    foreach (fp_gap[i]) if (fp_gap[i] > 0 && !fp_busy[i]) fp_gap[i]--;
     if (!fp_cur_valid && fp_q.size() > 0) begin
-      fp_cur = fp_q.pop_front();
-      fp_cur_valid = 1'b1;
-      if (m.fp_decode(fp_cur) == idscp_ref_ctq::FP_POP) fp_busy[fp_cur.hart-1] = 1'b1;
+      if (fp_free(fp_q[0].hart)) begin
+        fp_cur = fp_q.pop_front();
+        fp_cur_valid = 1'b1;
+      end
     end
-    if (!fp_cur_valid && $urandom_range(99) < fp_rate) begin
+    if (!fp_cur_valid && fp_q.size() == 0 && $urandom_range(99) < fp_rate) begin
       int unsigned r;
       int unsigned h;
       idscp_pkg::rb_req_t q;
@@ -359,25 +374,23 @@ class idscp_ctq_bench;
           wdata: $urandom()
       };
       if ($urandom_range(7) == 0) q.addr[31:11] = 21'($urandom());  // upper bits not decoded
-      if (r < fp_pop_pct) begin
+      if (!fp_free(h)) begin
+        // The hart has a request outstanding: it presents none.
+      end else if (r < fp_pop_pct) begin
         bit ok;
-        bit other_busy;
-        other_busy = waiting;
-        foreach (fp_busy[i]) other_busy |= fp_busy[i];
         q.addr[10:0] = idscp_regmap_pkg::FP_CTQ_POP | 11'($urandom_range(3));
-        if (int'(h) == h_m || fp_busy[h-1]) begin
+        if (int'(h) == h_m) begin
           ok = 1'b0;
         end else if (!m.dest(h) || m.exhausted(h)) begin
           ok = $urandom_range(99) < idle_pop_pct;
         end else if (m.avail(h) == 0 || !m.bcast()) begin
           ok = 1'b1;
         end else begin
-          ok = fp_avail_ok && !other_busy;
+          ok = fp_avail_ok;
         end
         if (ok) begin
           fp_cur = q;
           fp_cur_valid = 1'b1;
-          fp_busy[h-1] = 1'b1;
         end
       end else if (r < fp_pop_pct + fp_status_pct) begin
         q.addr[10:0] = idscp_regmap_pkg::FP_CTQ_STATUS;
@@ -404,6 +417,11 @@ class idscp_ctq_bench;
         fp_cur = q;
         fp_cur_valid = 1'b1;
       end
+    end
+    if (fp_cur_valid) begin
+      int unsigned hc;
+      hc = fp_cur.hart;  // through an int (see model_step)
+      if (hc >= 1 && hc <= N) fp_busy[hc-1] = 1'b1;
     end
     vif.fp_req_valid = fp_cur_valid;
     if (fp_cur_valid) vif.fp_req = fp_cur;
@@ -432,10 +450,12 @@ class idscp_ctq_bench;
   // ------------------------------------------------------------------------------ model step
   local function void trace();
     if (cycle < trace_from || cycle > trace_to) return;
-    $display({"TRACE %0d: state %s level %0d to_push %0d waiting %0d(h%0d) rb %0d/%0d %s ",
-              "fp %0d/%0d %s pop %0d h%0d cancel %b"}, cycle, m.state.name(), m.level(), m.to_push,
-               waiting, wait_hart, rb_cur_valid, vif.rb_req_ready, req_text(rb_cur), fp_cur_valid,
-               vif.fp_req_ready, req_text(fp_cur), vif.pop_valid, vif.pop_hart, cancel);
+    // Literal format strings only (a concatenated one is printed as a number by Verilator).
+    $write("TRACE %0d: state %s level %0d to_push %0d overflow %0d slots %p ", cycle,
+           m.state.name(), m.level(), m.to_push, m.overflow, m.slot);
+    $display("rb %0d/%0d %s fp %0d/%0d %s pop %0d h%0d cancel %b", rb_cur_valid, vif.rb_req_ready,
+             req_text(rb_cur), fp_cur_valid, vif.fp_req_ready, req_text(fp_cur), vif.pop_valid,
+             vif.pop_hart, cancel);
   endfunction
 
   local function void model_step(int h_m, bit upset_now);
@@ -443,51 +463,35 @@ class idscp_ctq_bench;
     bit acc_fp;
     bit abort_now;
     bit commit_eff;
+    bit full_now;
     bit err;
     bit fp_decided[];
     bit first_before;
+    bit loaded;
+    bit waited;
+    int unsigned n_wait_before;
+    int unsigned n_ready;
+    int unsigned src_hart;
+    idscp_ref_ctq::fp_src_e src;
     idscp_ref_ctq::fp_kind_e kind;
+    idscp_pkg::fp_rsp_t rsp;
+    logic [7:0] hb;
     logic [31:0] w;
     fp_decided = new[N];
     acc_rb = rb_cur_valid && (vif.rb_req_ready === 1'b1);
     acc_fp = fp_cur_valid && (vif.fp_req_ready === 1'b1);
     abort_now = acc_rb && rb_cur.write && m.is_abort(rb_cur.addr, rb_cur.strb, rb_cur.wdata);
+    full_now = m.full();
     exp_rb_valid = acc_rb;
     exp_fp_valid = 1'b0;
     exp_hb = '0;
-    // Reads and fast-page status of this cycle.
+    // Reads of this cycle.
     if (acc_rb) begin
       exp_rb_what = req_text(rb_cur);
       if (!rb_cur.write) begin
         exp_rb.rdata = m.reg_read(rb_cur.addr, err);
         exp_rb.error = err;
       end
-    end
-    kind = idscp_ref_ctq::FP_ERROR;
-    if (acc_fp) begin
-      exp_fp_what = req_text(fp_cur);
-      kind = m.fp_decode(fp_cur);
-      exp_fp_valid = 1'b1;
-      case (kind)
-        idscp_ref_ctq::FP_STATUS: begin
-          exp_fp = '{rdata: m.fp_status(fp_cur.hart), error: 1'b0};
-          if (abort_now) begin
-            exp_fp_what = {exp_fp_what, ", abort accepted in the same cycle"};
-            chk.hit("fp_status_meets_abort");
-          end
-        end
-        idscp_ref_ctq::FP_HEARTBEAT: begin
-          exp_fp = '{rdata: '0, error: 1'b0};
-          exp_hb[fp_cur.hart-1] = 1'b1;
-          chk.hit("fp_heartbeat");
-        end
-        idscp_ref_ctq::FP_ERROR: begin
-          exp_fp = '{rdata: '0, error: 1'b1};
-          chk.hit("fp_bad_request");
-        end
-        default: exp_fp_valid = 1'b0;  // decided below
-      endcase
-      if (kind == idscp_ref_ctq::FP_STATUS) chk.hit("fp_status");
     end
     // Hit-path commit of the cycle (decided on the state of the cycle).
     commit_eff = 1'b0;
@@ -500,47 +504,95 @@ class idscp_ctq_bench;
       commit_eff = av[0] && !abort_now;
       if (abort_now) chk.hit("hit_commit_meets_abort");
     end
-    first_before = m.first_push_done;
-    // Fast-page pop: the waiting one, or a new one.
-    if (waiting || (acc_fp && kind == idscp_ref_ctq::FP_POP)) begin
-      idscp_ref_ctq::pop_result_e res;
-      int unsigned h;
-      bit is_new;
-      is_new = !waiting;
-      h = waiting ? wait_hart : fp_cur.hart;
-      if (!is_new && commit_eff) chk.hit("fp_wait_meets_commit");
-      if (is_new && commit_eff && m.avail(h) > 0) chk.hit("fp_new_pop_meets_commit");
-      if (cancel[h-1] && m.dest(h)) chk.hit(waiting ? "cancel_waiting_pop" : "cancel_new_pop");
-      if (abort_now) chk.hit(waiting ? "abort_waiting_pop" : "abort_new_pop");
-      res = m.fp_pop(h, is_new, abort_now, cancel[h-1], commit_eff, w);
-      if (!waiting) exp_fp_what = req_text(fp_cur);
-      case (res)
-        idscp_ref_ctq::POP_TAKE: begin
-          exp_fp_valid = 1'b1;
-          exp_fp = '{rdata: w, error: 1'b0};
-          if (waiting) chk.hit("fp_waiting_pop_takes");
-          else chk.hit("fp_pop_takes");
-          waiting = 1'b0;
-          fp_busy[h-1] = 1'b0;
-          fp_decided[h-1] = 1'b1;
-          n_fp_pops++;
+    first_before  = m.first_push_done;
+    // Fast-page responder: coverage of the cycle's situation, then the model.
+    n_wait_before = 0;
+    foreach (m.slot[i]) if (m.slot[i] != idscp_ref_ctq::SLOT_EMPTY) n_wait_before++;
+    if (n_wait_before >= 2) chk.hit("fp_slots_two_waiting");
+    if (n_wait_before == N) chk.hit("fp_slots_all_waiting");
+    kind = idscp_ref_ctq::FP_ERROR;
+    if (acc_fp) begin
+      int unsigned hc;
+      kind = m.fp_decode(fp_cur);
+      // The hart through an int: an array index that is an expression of a packed struct field
+      // is not written by the simulator (Verilator 5.052).
+      hc   = fp_cur.hart;
+      if (hc >= 1 && hc <= N) begin
+        fp_what[hc-1] = req_text(fp_cur);
+        fp_acc_cycle[hc-1] = cycle;
+      end
+      if (n_wait_before > 0) chk.hit("fp_request_beside_waiting_pop");
+      case (kind)
+        idscp_ref_ctq::FP_STATUS: begin
+          chk.hit("fp_status");
+          if (abort_now) chk.hit("fp_status_meets_abort");
         end
-        idscp_ref_ctq::POP_ERROR: begin
-          exp_fp_valid = 1'b1;
-          exp_fp = '{rdata: '0, error: 1'b1};
-          if (m.exhausted(h)) chk.hit("fp_pop_exhausted");
-          if (m.exhausted(h) && !m.bcast()) chk.hit("fp_pop_exhausted_shared");
-          waiting = 1'b0;
-          fp_busy[h-1] = 1'b0;
-          fp_decided[h-1] = 1'b1;
-          chk.hit("fp_pop_error");
-        end
+        idscp_ref_ctq::FP_HEARTBEAT: chk.hit("fp_heartbeat");
+        idscp_ref_ctq::FP_ERROR: chk.hit("fp_bad_request");
         default: begin
-          if (!waiting) chk.hit("fp_pop_waits");
-          waiting   = 1'b1;
-          wait_hart = h;
+          int unsigned h;
+          h = fp_cur.hart;
+          if (commit_eff && m.avail(h) > 0) chk.hit("fp_new_pop_meets_commit");
+          if (cancel[h-1] && m.dest(h)) chk.hit("cancel_new_pop");
+          if (abort_now) chk.hit("abort_new_pop");
         end
       endcase
+    end
+    for (int unsigned h = 1; h <= N; h++) begin
+      if (m.slot[h-1] != idscp_ref_ctq::SLOT_WAIT) continue;
+      if (commit_eff) chk.hit("fp_wait_meets_commit");
+      if (cancel[h-1]) chk.hit("cancel_waiting_pop");
+      if (abort_now) chk.hit("abort_waiting_pop");
+    end
+    for (int unsigned g = 1; g <= N; g++) begin
+      chk.check(m.slot[g-1] == idscp_ref_ctq::SLOT_EMPTY || fp_busy[g-1], "bench_fp_busy",
+                $sformatf(
+                "hart %0d: slot %s without an outstanding request, cycle %0d",
+                g,
+                m.slot[g-1].name(),
+                cycle
+                ));
+    end
+    loaded = m.fp_cycle(acc_fp, fp_cur, abort_now, 8'(cancel), commit_eff, rsp, hb, src, src_hart,
+                        n_ready, waited);
+    if (n_ready >= 2) chk.hit("fp_slots_round_robin");
+    if (n_ready >= 1 && loaded && src == idscp_ref_ctq::FPR_NEW) chk.hit("fp_slot_behind_new");
+    foreach (m.slot[i]) if (m.slot[i] == idscp_ref_ctq::SLOT_ERROR) chk.hit("fp_slot_error_kept");
+    exp_hb = hb[N-1:0];
+    if (waited) begin
+      chk.hit("fp_pop_waits");
+    end
+    if (loaded) begin
+      int unsigned h;
+      h = src_hart;
+      exp_fp_valid = 1'b1;
+      exp_fp = rsp;
+      if (h >= 1 && h <= N) begin
+        exp_fp_what = src == idscp_ref_ctq::FPR_SLOT ? {"waiting ", fp_what[h-1]} : fp_what[h-1];
+        // Another hart's request accepted earlier is still outstanding: out of order.
+        for (int unsigned g = 1; g <= N; g++) begin
+          if (g != h && fp_busy[g-1] && fp_acc_cycle[g-1] < fp_acc_cycle[h-1]) begin
+            chk.hit("fp_response_out_of_order");
+          end
+        end
+        fp_busy[h-1] = 1'b0;
+        fp_gap[h-1]  = fp_hart_gap;
+      end else begin
+        exp_fp_what = req_text(fp_cur);
+      end
+      if (src == idscp_ref_ctq::FPR_SLOT || kind == idscp_ref_ctq::FP_POP) begin
+        if (h >= 1 && h <= N) fp_decided[h-1] = 1'b1;
+        if (rsp.error) begin
+          chk.hit("fp_pop_error");
+          if (h >= 1 && h <= N && m.exhausted(h)) begin
+            chk.hit("fp_pop_exhausted");
+            if (!m.bcast()) chk.hit("fp_pop_exhausted_shared");
+          end
+        end else begin
+          n_fp_pops++;
+          chk.hit(src == idscp_ref_ctq::FPR_SLOT ? "fp_waiting_pop_takes" : "fp_pop_takes");
+        end
+      end
     end
     if (vif.pop_valid) begin
       if (m.commit_pop(w_hart, abort_now, w)) n_hit_pops++;
@@ -548,8 +600,9 @@ class idscp_ctq_bench;
     // Register write.
     if (acc_rb && rb_cur.write) begin
       logic [11:0] off;
+      bit ovf_before;
       off = {rb_cur.addr[11:2], 2'b00};
-      if (off == idscp_regmap_pkg::CTQ_PUSH && rb_held > 0) chk.hit("push_after_backpressure");
+      ovf_before = m.overflow;
       if (off == idscp_regmap_pkg::CTQ_CONFIG && m.state == idscp_ref_ctq::ST_ACTIVE) begin
         chk.hit("config_while_active");
       end
@@ -557,12 +610,31 @@ class idscp_ctq_bench;
           m.bcast()) begin
         chk.hit("abort_mid_broadcast");
       end
-      err = m.reg_write(rb_cur.addr, rb_cur.strb, rb_cur.wdata);
+      err = m.reg_write(rb_cur.addr, rb_cur.strb, rb_cur.wdata, full_now);
       exp_rb = '{rdata: '0, error: err};
       if (off == idscp_regmap_pkg::CTQ_CONFIG && !err) begin
         foreach (ho_unknown[i]) ho_unknown[i] = 1'b0;
+        if (ovf_before) chk.hit("config_keeps_overflow");
       end
-      if (off == idscp_regmap_pkg::CTQ_PUSH && err) chk.hit("push_error");
+      if (off == idscp_regmap_pkg::CTQ_PUSH && err) begin
+        if (m.last_push_full) begin
+          chk.hit("push_full_refused");
+          if (m.level() < m.entries) chk.hit("push_full_meets_pop");
+          if (ovf_before) chk.hit("push_full_overflow_set");
+          if (retry_refused) begin
+            rb_item_t it;
+            it.req = rb_cur;
+            it.gap = $urandom_range(3);
+            rb_q.push_front(it);
+            chk.hit("push_retried");
+          end
+        end else begin
+          chk.hit("push_error");
+        end
+      end
+      if (off == idscp_regmap_pkg::CTQ_CMD && ovf_before && !m.overflow) begin
+        chk.hit(abort_now ? "abort_clears_overflow" : "cmd_clears_overflow");
+      end
     end
     if (!first_before && m.first_push_done) begin
       foreach (fp_decided[i]) begin
@@ -581,13 +653,8 @@ class idscp_ctq_bench;
     end
     if (m.state != idscp_ref_ctq::ST_ACTIVE) foreach (ho_unknown[i]) ho_unknown[i] = 1'b0;
     // Bookkeeping of the ports.
-    if (rb_cur_valid && !acc_rb) begin
-      rb_held++;
-      if (is_push(rb_cur)) chk.hit("push_backpressure");
-    end
     if (acc_rb) rb_cur_valid = 1'b0;
     if (acc_fp) fp_cur_valid = 1'b0;
-    if (waiting && !acc_fp && fp_cur_valid) chk.hit("fp_request_behind_waiting_pop");
     w_valid = h_m >= 0;
     w_hart  = h_m >= 0 ? h_m : 0;
     exp_err = upset_now;
@@ -628,21 +695,29 @@ class idscp_ctq_bench;
       n_upsets++;
     end
     #1;
-    if (rb_cur_valid) begin
-      bit exp_ready;
-      exp_ready = is_push(rb_cur) ? m.push_ready() : 1'b1;
-      chk.check(vif.rb_req_ready === exp_ready, "rb_ready", $sformatf(
-                "rb_req_ready_o %0b expected %0b (%s, level %0d), cycle %0d phase %s",
-                vif.rb_req_ready,
-                exp_ready,
-                req_text(
-                    rb_cur
-                ),
-                m.level(),
-                cycle,
-                phase
-                ));
-    end
+    // rb_req_ready_o is constant 1; fp_req_ready_o is 0 exactly for a request of a hart whose
+    // slot is not EMPTY (checked for the request on the bus, valid or not).
+    chk.check(vif.rb_req_ready === 1'b1, "rb_ready", $sformatf(
+              "rb_req_ready_o %0b expected 1 (%s, level %0d), cycle %0d phase %s",
+              vif.rb_req_ready,
+              req_text(
+                  rb_cur
+              ),
+              m.level(),
+              cycle,
+              phase
+              ));
+    chk.check(vif.fp_req_ready === m.fp_ready(vif.fp_req.hart), "fp_ready", $sformatf(
+              "fp_req_ready_o %0b expected %0b (request of hart %0d, slots %p), cycle %0d phase %s",
+              vif.fp_req_ready,
+              m.fp_ready(
+                  vif.fp_req.hart
+              ),
+              vif.fp_req.hart,
+              m.slot,
+              cycle,
+              phase
+              ));
     trace();
     model_step(h_m, upset_now);
     cycle++;

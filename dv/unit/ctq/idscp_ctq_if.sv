@@ -20,7 +20,7 @@ interface idscp_ctq_if;
   logic fp_req_ready;
   idscp_pkg::rb_req_t fp_req;
   logic fp_rsp_valid;
-  idscp_pkg::rb_rsp_t fp_rsp;
+  idscp_pkg::fp_rsp_t fp_rsp;
   logic [N-1:0] hart_cancel;
   logic [N-1:0] hb_set;
   logic [N-1:0] handover_irq;

@@ -62,11 +62,18 @@ class idscp_ctq_test extends idscp_test;
               ));
   endtask
 
-  // Steps until the transfer left ACTIVE and the port is idle; a timeout is a failure.
+  function bit fp_outstanding();
+    if (b.m.any_waiting() || b.fp_cur_valid) return 1'b1;
+    foreach (b.fp_busy[i]) if (b.fp_busy[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Steps until the transfer left ACTIVE and the ports are idle; a timeout is a failure.
   task wait_transfer(int unsigned limit = TransferTimeout);
     int unsigned n;
     n = 0;
-    while ((b.m.state == idscp_ref_ctq::ST_ACTIVE || !b.rb_idle() || b.waiting) && n < limit) begin
+    while ((b.m.state == idscp_ref_ctq::ST_ACTIVE || !b.rb_idle() || fp_outstanding()) &&
+           n < limit) begin
       b.step();
       n++;
     end
@@ -94,6 +101,8 @@ class idscp_ctq_test extends idscp_test;
     b.fp_status_pct = 15;
     b.fp_hb_pct = 10;
     b.fp_avail_ok = 1'b0;
+    b.fp_hart_gap = 2;
+    b.retry_refused = 1'b1;
     b.idle_pop_pct = 5;
     b.cancel_pm = 0;
   endfunction
@@ -106,6 +115,7 @@ class idscp_ctq_test extends idscp_test;
     b.fp_status_pct = $urandom_range(5, 20);
     b.fp_hb_pct = $urandom_range(5, 15);
     b.fp_avail_ok = $urandom_range(1);
+    b.fp_hart_gap = $urandom_range(1, 4);
     b.idle_pop_pct = $urandom_range(2, 15);
     b.cancel_pm = $urandom_range(2) == 0 ? $urandom_range(5, 40) : 0;
   endfunction
@@ -219,7 +229,7 @@ class idscp_ctq_test extends idscp_test;
   task phase_broadcast();
     b.phase = "broadcast";
     knobs_default();
-    // Back-to-back pushes into a full queue, slow harts: back-pressure.
+    // Back-to-back pushes into a full queue, slow harts: refused pushes, presented again.
     foreach (b.pop_rate[i]) b.pop_rate[i] = 10;
     b.fp_rate = 0;
     transfer(all_harts, 3 * e, 1'b1, 0);
@@ -331,6 +341,124 @@ class idscp_ctq_test extends idscp_test;
     knobs_default();
   endtask
 
+  function idscp_pkg::rb_req_t fp_req(int unsigned h, logic [10:0] off, bit write = 1'b0);
+    return
+    '{
+        master: idscp_pkg::RB_MST_CMP,
+        hart: idscp_pkg::hart_id_t'(h),
+        addr: idscp_pkg::FastPageBase | 32'(off),
+        write: write,
+        strb: 4'hF,
+        wdata: '0
+    }
+    ;
+  endfunction
+
+  // The full queue: a push into it is refused (error, not queued, overflow set); CMD bit 2
+  // alone, with bit 1 and with bit 0 (abort clears overflow as well); CONFIG keeps overflow; a
+  // push in the cycle a hit-path pop frees an entry is still refused (the level of its cycle).
+  task phase_full_queue();
+    b.phase = "full_queue";
+    knobs_default();
+    foreach (b.pop_rate[i]) b.pop_rate[i] = 0;
+    b.fp_rate = 0;
+    b.retry_refused = 1'b0;
+    q_rb(idscp_regmap_pkg::CTQ_CONFIG, 1'b1, cfg_word(8'h02, e + 3, 1'b1));
+    for (int unsigned i = 0; i < e + 2; i++) q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom());
+    q_rb(idscp_regmap_pkg::CTQ_STATUS, 1'b0);
+    q_rb(idscp_regmap_pkg::CTQ_CMD, 1'b1, 32'h4, 4'h2);  // no strobe 0: no effect
+    q_rb(idscp_regmap_pkg::CTQ_STATUS, 1'b0);
+    q_rb(idscp_regmap_pkg::CTQ_CMD, 1'b1, 32'h4);  // clear overflow
+    q_rb(idscp_regmap_pkg::CTQ_STATUS, 1'b0);
+    q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom());  // refused again
+    q_rb(idscp_regmap_pkg::CTQ_CMD, 1'b1, 32'h6);  // clear overflow and acknowledge (ACTIVE)
+    q_rb(idscp_regmap_pkg::CTQ_STATUS, 1'b0);
+    q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom());
+    drain();
+    // Hart 1 pops one word on the hit path while the pushes go on back to back.
+    b.pop_rate[0] = 100;
+    for (int unsigned i = 0; i < 6; i++) q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom());
+    drain();
+    b.pop_rate[0] = 0;
+    q_rb(idscp_regmap_pkg::CTQ_STATUS, 1'b0);
+    q_rb(idscp_regmap_pkg::CTQ_CMD, 1'b1, 32'h5);  // abort and clear
+    q_rb(idscp_regmap_pkg::CTQ_STATUS, 1'b0);
+    drain();
+    // Overflow set, then an abort alone clears it; set again and kept by a CONFIG.
+    for (int unsigned k = 0; k < 2; k++) begin
+      q_rb(idscp_regmap_pkg::CTQ_CONFIG, 1'b1, cfg_word(8'h02, e + 1, 1'b1));
+      for (int unsigned i = 0; i < e + 1; i++) q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom());
+      q_rb(idscp_regmap_pkg::CTQ_CMD, 1'b1, k == 0 ? 32'h1 : 32'h0);
+      q_rb(idscp_regmap_pkg::CTQ_STATUS, 1'b0);
+      drain();
+    end
+    q_rb(idscp_regmap_pkg::CTQ_CMD, 1'b1, 32'h1);
+    q_rb(idscp_regmap_pkg::CTQ_CONFIG, 1'b1, cfg_word(all_harts, 2, 1'b1));
+    q_rb(idscp_regmap_pkg::CTQ_STATUS, 1'b0);
+    drain();
+    knobs_default();
+    transfer(all_harts, 2, 1'b1, 0);
+  endtask
+
+  // Per-hart waiting slots: every hart pops on its empty view (fast-page bus), words arrive one
+  // at a time (answers in round-robin order), other harts' status and heartbeat requests are
+  // served while pops wait; then an abort answers several waiting pops one per cycle, and a
+  // cancel turns a waiting pop into an error kept after the cancel falls.
+  task phase_waiting_slots();
+    b.phase = "waiting_slots";
+    for (int mode = 0; mode < 2; mode++) begin
+      knobs_default();
+      foreach (b.pop_rate[i]) b.pop_rate[i] = 0;
+      b.fp_rate = 0;
+      q_rb(idscp_regmap_pkg::CTQ_CONFIG, 1'b1, cfg_word(all_harts, 3 * N, mode[0]));
+      drain();
+      for (int unsigned h = 1; h <= N; h++)
+      b.fp_q.push_back(fp_req(h, idscp_regmap_pkg::FP_CTQ_POP));
+      b.idle(N + 3);
+      for (int unsigned h = 1; h <= N; h++) begin
+        b.fp_q.push_back(fp_req(h % N + 1, idscp_regmap_pkg::FP_CTQ_STATUS));
+      end
+      b.idle(2);
+      for (int unsigned i = 0; i < 3 * N; i++) begin
+        q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom(), 4'hF, 2);
+      end
+      // Pops go on while the words come: random fast-page traffic, available words too.
+      b.fp_rate = 100;
+      b.fp_pop_pct = 80;
+      b.fp_avail_ok = 1'b1;
+      wait_transfer();
+      check_words();
+      knobs_default();
+    end
+    // Abort with every hart waiting.
+    foreach (b.pop_rate[i]) b.pop_rate[i] = 0;
+    b.fp_rate = 0;
+    q_rb(idscp_regmap_pkg::CTQ_CONFIG, 1'b1, cfg_word(all_harts, 4, 1'b1));
+    drain();
+    for (int unsigned h = 1; h <= N; h++) b.fp_q.push_back(fp_req(h, idscp_regmap_pkg::FP_CTQ_POP));
+    b.idle(N + 3);
+    q_rb(idscp_regmap_pkg::CTQ_CMD, 1'b1, 32'h1);
+    q_rb(idscp_regmap_pkg::CTQ_CONFIG, 1'b1, cfg_word(all_harts, 4, 1'b1));  // error slots kept
+    drain();
+    b.idle(N + 4);
+    // Cancel of a waiting pop, released before its answer.
+    q_rb(idscp_regmap_pkg::CTQ_CMD, 1'b1, 32'h1);
+    q_rb(idscp_regmap_pkg::CTQ_CONFIG, 1'b1, cfg_word(all_harts, 2, 1'b0));
+    drain();
+    for (int unsigned h = 1; h <= N; h++) b.fp_q.push_back(fp_req(h, idscp_regmap_pkg::FP_CTQ_POP));
+    b.idle(N + 3);
+    b.cancel_pm = 1000;
+    b.idle(1);
+    b.cancel_pm = 0;
+    b.idle(8);
+    q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom());
+    q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom());
+    b.fp_rate = 60;
+    wait_transfer();
+    knobs_default();
+    b.idle(10);
+  endtask
+
   // Random transfers of every mask, count and mode, with cancels and resets under traffic.
   task phase_random(int unsigned transfers, bit upsets);
     b.phase = upsets ? "upsets" : "random";
@@ -371,6 +499,8 @@ class idscp_ctq_test extends idscp_test;
     b.reset(3);
     phase_reset_values();
     phase_config_rules();
+    phase_full_queue();
+    phase_waiting_slots();
     phase_broadcast();
     phase_shared();
     phase_every_mask();

@@ -2,37 +2,43 @@
 // chapter (doc/units/ctq.rst) and the CTQ and hart fast-page tables of the register chapter.
 // The bench (idscp_ctq_bench) drives every input at the falling clock edge and compares, in
 // every cycle, every output with the reference model dv/ref/idscp_ref_ctq.sv: register and
-// fast-page responses (valid, error, rdata), rb_req_ready_o (back-pressure of a PUSH into a full
-// queue), fp_req_ready_o (waiting pop), peek_o (dest, avail, the available words), the words the
-// hit-path pops read, hb_set_o, handover_irq_o, done_irq_o and err_o.
+// fast-page responses (valid, hart, error, rdata), rb_req_ready_o (constant 1: a PUSH into a full
+// queue is refused with an error and sets STATUS.overflow), fp_req_ready_o (0 only for a request
+// of a hart whose waiting-pop slot is not EMPTY), peek_o (dest, avail, the available words), the
+// words the hit-path pops read, hb_set_o, handover_irq_o, done_irq_o and err_o.
 // Phases (idscp_ctq_test): reset values and the whole register block (holes, byte addresses,
 // read-only STATUS, PUSH/CMD outside a transfer), fast-page requests of every kind while idle;
 // CONFIG rules (illegal masks, count 0, partial strobes, CONFIG while ACTIVE, acknowledge, abort
-// and acknowledge together); broadcast transfers with back-to-back pushes into a full queue and
-// slow harts, then with fast-page pops only (waiting pops); shared-stream transfers (extra pushes
-// past the count); abort of a broadcast after hart 1 consumed half the context (with and without
-// a hit-path pop or a fast-page pop next to the abort), abort of a waiting pop; random transfers
-// on random masks (legal and not) and counts, both modes, random gaps, strobes, aborts,
-// hart_cancel_i, register reads, and resets under traffic; then random transfers with upsets:
-// one bit of ONE copy (copy_a_q, copy_b_q or copy_c_q) of a random idscp_tmr_reg of the design
-// (idscp_ctq_upset_paths.svh) forced from a falling edge to the next rising edge: every result
-// stays that of the model, and each upset gives exactly one err_o event (ERR_SRC_CTQ_VOTER,
-// SEV_CORRECTED) in the next cycle.
+// and acknowledge together); the full queue (refused pushes, overflow, CMD bit 2 alone and with
+// bits 0 and 1, CONFIG keeps overflow, abort clears it, a push in the cycle a pop frees an entry);
+// per-hart waiting slots (every hart waiting, answers in round-robin order, other harts'
+// requests while pops wait, abort and cancel of several waiting pops, an error kept after the
+// cancel falls); broadcast transfers with back-to-back pushes into a full queue (refused pushes
+// presented again) and slow harts, then with fast-page pops only (waiting pops);
+// shared-stream transfers (extra pushes past the count); abort of a broadcast after hart 1
+// consumed half the context (with and without a hit-path pop or a fast-page pop next to the
+// abort), abort of a waiting pop; random transfers on random masks (legal and not) and counts,
+// both modes, random gaps, strobes, aborts, hart_cancel_i, register reads, and resets under
+// traffic; then random transfers with upsets: one bit of ONE copy (copy_a_q, copy_b_q or
+// copy_c_q) of a random idscp_tmr_reg of the design (idscp_ctq_upset_paths.svh) forced from a
+// falling edge to the next rising edge: every result stays that of the model, and each upset
+// gives exactly one err_o event (ERR_SRC_CTQ_VOTER, SEV_CORRECTED) in the next cycle.
+// Concurrent assertions of this module, from the ports alone: a request of a hart is held back
+// (fp_req_ready_o low) only while that hart has a CTQ_POP accepted and not answered (a waiting
+// slot never blocks another hart), every fast-page response names a hart with a request
+// outstanding, rb_req_ready_o is 1.
 // Readings of the chapter taken here:
-// * The hand-over interrupt falls in the cycle after the cycle in which the hart's pop takes a
-//   word or is decided as an error (the fast-page response cycle).
 // * It rises at the first accepted PUSH for every destination, also for a hart that got an
 //   error pop earlier in the same transfer; when the first PUSH and an answered pop of the same
 //   hart fall in one cycle, its level is not checked until the transfer ends.
-// * Fast-page error responses and the HEARTBEAT response carry rdata 0 (the register-bus rule
-//   of the register chapter), counted in their own category (fp_rsp_rdata_error).
+// * Fast-page error responses and the HEARTBEAT response carry rdata 0, counted in their own
+//   category (fp_rsp_rdata_error).
 // * peek_o words are compared only where avail says they are valid.
 // * CTQ_STATUS returns the values of its cycle t: a CMD abort accepted in the same cycle does not
 //   show in it (bit 9 is "state ABORTED", and that state starts in t + 1, like the count and the
 //   destination bit of the same response).
-// * A waiting pop that becomes exhausted in the shared stream (the chapter's "harts still
-//   waiting") cannot occur with one waiting-pop slot and no hit path in that mode: the waiting
-//   pop takes the next pushed word first. It is not a coverage goal.
+// * "No waiting slot is ready" (the condition for a new CTQ_POP to take a word at once) counts
+//   every ready slot, error-ready ones included.
 // * The hit-path requester never commits a pop whose avail[0] fell after an abort (the load-store
 //   unit's rule: a committed pop that is not available is a protocol error, not driven); a commit
 //   in the abort's own cycle is driven (the chapter: it is ignored).
@@ -147,12 +153,39 @@ module tb_ctq;
   a_rb_rsp_only_after_req :
   assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
                    !(u_if.rb_req_valid && u_if.rb_req_ready) |=> !u_if.rb_rsp_valid);
-  // Only a PUSH waits for room.
-  a_rb_ready_only_push :
+  // No register request waits (a PUSH into a full queue is refused, not held).
+  a_rb_ready :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n) u_if.rb_req_ready);
+  // Per hart, from the ports: a CTQ_POP accepted and not yet answered (a pop that may wait).
+  logic [7:0] pop_out;
+  always_ff @(posedge u_if.clk or negedge u_if.rst_n) begin
+    if (!u_if.rst_n) begin
+      pop_out <= '0;
+    end else begin
+      logic [7:0] n;
+      n = pop_out;
+      if (u_if.fp_rsp_valid) n[u_if.fp_rsp.hart] = 1'b0;
+      if (u_if.fp_req_valid && u_if.fp_req_ready && !u_if.fp_req.write &&
+          u_if.fp_req.addr[10:2] == idscp_regmap_pkg::FP_CTQ_POP[10:2])
+        n[u_if.fp_req.hart] = 1'b1;
+      pop_out <= n;
+    end
+  end
+  // A waiting slot never blocks another hart's request: a request is held back only when its own
+  // hart has a pop outstanding.
+  a_fp_wait_own_hart_only :
   assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
-                   (u_if.rb_req_valid && !u_if.rb_req_ready) |->
-                   (u_if.rb_req.write && u_if.rb_req.addr[11:2] ==
-                    idscp_regmap_pkg::CTQ_PUSH[11:2]));
+                   (u_if.fp_req_valid && !u_if.fp_req_ready) |-> pop_out[u_if.fp_req.hart]);
+  // While some hart's pop is outstanding, a request of a hart without one is accepted at once.
+  a_fp_other_hart_accepted :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.fp_req_valid && pop_out != '0 && !pop_out[u_if.fp_req.hart]) |->
+                   u_if.fp_req_ready);
+  // Every fast-page response names a hart 1..N.
+  a_fp_rsp_hart :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   u_if.fp_rsp_valid |-> (u_if.fp_rsp.hart >= 1 && u_if.fp_rsp.hart <= N) ||
+                   u_if.fp_rsp.error);
   // The bench's hit-path requester commits only available pops of existing harts.
   a_pop_hart_exists :
   assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
@@ -183,13 +216,15 @@ module tb_ctq;
   ));
 
   // ------------------------------------------------------------------------------ test
-  localparam string Categories[19] = '{
+  localparam string Categories[21] = '{
       "transfer_words",
+      "bench_fp_busy",
       "rb_rsp_valid",
       "rb_rsp_error",
       "rb_rsp_rdata",
       "rb_ready",
       "fp_rsp_valid",
+      "fp_rsp_hart",
       "fp_rsp_error",
       "fp_rsp_rdata",
       "fp_rsp_rdata_error",
@@ -204,10 +239,15 @@ module tb_ctq;
       "err_valid",
       "err_fields"
   };
-  localparam string CoverPoints[28] = '{
+  localparam string CoverPoints[39] = '{
       "fp_status_meets_abort",
-      "push_backpressure",
-      "push_after_backpressure",
+      "push_full_refused",
+      "push_full_meets_pop",
+      "push_full_overflow_set",
+      "push_retried",
+      "cmd_clears_overflow",
+      "abort_clears_overflow",
+      "config_keeps_overflow",
       "push_error",
       "config_while_active",
       "abort_mid_broadcast",
@@ -222,7 +262,13 @@ module tb_ctq;
       "fp_pop_exhausted_shared",
       "fp_wait_meets_commit",
       "fp_new_pop_meets_commit",
-      "fp_request_behind_waiting_pop",
+      "fp_request_beside_waiting_pop",
+      "fp_slots_two_waiting",
+      "fp_slots_all_waiting",
+      "fp_slots_round_robin",
+      "fp_slot_behind_new",
+      "fp_slot_error_kept",
+      "fp_response_out_of_order",
       "cancel_waiting_pop",
       "cancel_new_pop",
       "abort_waiting_pop",
