@@ -3,14 +3,20 @@
 // a hart flush of the younger requests, parked completions) and models the context queue: per
 // hart a list of words and a destination flag, shown on ctq_peek_i as word[0], word[1] and their
 // avail bits; a pulse on ctq_pop_valid_o removes the hart's first word at the clock edge. The
-// fast-page bus responder answers a pop with the hart's first word once one is available
-// (removing it), a status read with the word count and a heartbeat write with zero.
+// fast-page bus responder keeps one slot per hart, like the queue's: it answers a pop with the
+// hart's first word once one is available (removing it), a status read with the word count and
+// a heartbeat write with zero; each response (fp_rsp_t) names its hart, and the responder picks
+// at random among the harts whose answer is due, so responses to different harts come in any
+// order (a pop waiting for a word delays no other hart).
 // Expected results come from the model, evaluated when the request is in M: a pop by a hart that
 // is not a destination faults (cause 5); otherwise it reads the first word, or the second when the
 // hart's previous pop is answered from the peek in W; DONE with that word when it is available,
 // else PARKED with the bus path. Phases: back-to-back pops of one hart, an empty queue with a word
 // arriving later, interleaved harts, killed pops, a hart that is not a destination, status reads
-// and heartbeat writes, random traffic with arriving words.
+// and heartbeat writes, one hart parked on an empty queue while the other harts' fast-page
+// accesses complete (responses out of request order), random traffic with arriving words.
+// Checked per cycle: at most one fast-page request per hart outstanding (the load-store unit's
+// rule the queue's responder relies on), every response delivered to its hart's parked access.
 `include "idscp_tb_cfg.svh"
 
 module tb_dc_ctq;
@@ -44,7 +50,7 @@ module tb_dc_ctq;
   logic                          fp_req_valid;
   rb_req_t                       fp_req;
   logic                          fp_rsp_valid;
-  rb_rsp_t                       fp_rsp;
+  fp_rsp_t                       fp_rsp;
   ctq_peek_t   [          N-1:0] ctq_peek;
   logic                          ctq_pop_valid;
   hart_id_t                      ctq_pop_hart;
@@ -181,6 +187,7 @@ module tb_dc_ctq;
     longint      t;
   } fp_item_t;
   fp_item_t fp_wait[$];
+  int unsigned n_ooo;  // responses that overtook an older request of another hart
 
   function automatic void fail(string msg);
     n_err++;
@@ -255,24 +262,33 @@ module tb_dc_ctq;
       if (qw[pop_seen_h].size() == 0) fail("pop of an empty queue");
       else void'(qw[pop_seen_h].pop_front());
     end
-    // Fast-page bus responder (in order; a pop waits for a word)
-    if ((fp_wait.size() != 0) && (fp_wait[0].t <= cyc)) begin
-      fp_item_t it;
-      it = fp_wait[0];
-      if (it.write) begin
-        fp_rsp_valid = 1;
-        fp_rsp.rdata = '0;
-      end else if (it.addr[10:0] == idscp_regmap_pkg::FP_CTQ_STATUS) begin
-        fp_rsp_valid = 1;
-        fp_rsp.rdata = 32'(qw[it.h].size());
-      end else if (qw[it.h].size() != 0) begin
-        fp_rsp_valid = 1;
-        fp_rsp.rdata = qw[it.h].pop_front();
+    // Fast-page bus responder: one answer per cycle, to a random hart among those whose answer
+    // is due (a pop is due once its hart has a word).
+    begin
+      int due[$];
+      foreach (fp_wait[i]) begin
+        fp_item_t c;
+        c = fp_wait[i];
+        if (c.t > cyc) continue;
+        if (!c.write && c.addr[10:0] != idscp_regmap_pkg::FP_CTQ_STATUS && qw[c.h].size() == 0)
+          continue;
+        due.push_back(i);
       end
-      if (fp_rsp_valid) begin
+      if (due.size() != 0) begin
+        int k;
+        fp_item_t it;
+        k  = due[$urandom_range(due.size()-1)];
+        it = fp_wait[k];
+        if (k != 0) n_ooo++;
+        fp_rsp_valid = 1;
+        fp_rsp.hart  = hart_id_t'(it.h + 1);
+        if (it.write) fp_rsp.rdata = '0;
+        else if (it.addr[10:0] == idscp_regmap_pkg::FP_CTQ_STATUS)
+          fp_rsp.rdata = 32'(qw[it.h].size());
+        else fp_rsp.rdata = qw[it.h].pop_front();
         park_word[it.h] = fp_rsp.rdata;
         park_word_ok[it.h] = 1;
-        void'(fp_wait.pop_front());
+        fp_wait.delete(k);
       end
     end
     drive_peek();
@@ -396,6 +412,12 @@ module tb_dc_ctq;
     end
     if (fp_req_valid) begin
       fp_item_t it;
+      foreach (fp_wait[i]) begin
+        if (fp_wait[i].h == int'(fp_req.hart) - 1) begin
+          fail($sformatf(
+               "second fast-page request of hart %0d while one is outstanding", fp_req.hart));
+        end
+      end
       it.h = int'(fp_req.hart) - 1;
       it.write = fp_req.write;
       it.addr = fp_req.addr;
@@ -496,6 +518,39 @@ module tb_dc_ctq;
     run_until_idle(500, "not a destination, status, heartbeat");
     qdest[h2] = 1;
     qw[h2].delete();
+    // Hart 1 parks on an empty queue; the other harts' pops, status reads and heartbeats complete
+    // meanwhile (their responses overtake hart 1's), then hart 1's word arrives.
+    if (N >= 2) begin
+      int unsigned ooo0;
+      ooo0 = n_ooo;
+      qw[0].delete();
+      add_op(0, OpPop, 0);
+      repeat (10) @(posedge clk);
+      for (int h = 1; h < N; h++) begin
+        add_words(h, 4);
+        for (int i = 0; i < 4; i++) begin
+          add_op(h, OpStatus, 0);
+          add_op(h, OpPop, 0);
+          add_op(h, OpHeartbeat, 0);
+        end
+      end
+      for (int t = 0; t < 400; t++) begin
+        bit busy;
+        @(posedge clk);
+        busy = 0;
+        for (int h = 1; h < N; h++) busy |= parked[h] || (prog[h].size() != 0);
+        if (!busy) break;
+      end
+      for (int h = 1; h < N; h++) begin
+        if (prog[h].size() != 0 || parked[h]) begin
+          fail($sformatf("hart %0d did not finish while hart 1 was parked", h + 1));
+        end
+      end
+      if (!parked[0]) fail("hart 1's pop of an empty queue did not stay parked");
+      if (n_ooo == ooo0) fail("no response overtook hart 1's waiting pop");
+      add_words(0, 1);
+      run_until_idle(500, "hart 1 parked while the others run");
+    end
     // Random traffic, words arriving over time, issue gaps
     issue_pct = 70;
     for (int h = 0; h < N; h++) begin
@@ -512,8 +567,8 @@ module tb_dc_ctq;
     end
     for (int h = 0; h < N; h++) add_words(h, 8);
     run_until_idle(5000, "random traffic");
-    $display("pops DONE %0d (word[1] %0d), parked %0d, faults %0d, killed %0d", n_done, n_second,
-             n_park, n_fault, n_kill);
+    $display("pops DONE %0d (word[1] %0d), parked %0d, faults %0d, killed %0d, out of order %0d",
+             n_done, n_second, n_park, n_fault, n_kill, n_ooo);
     if (n_fault == 0) fail("no not-destination fault");
     if (n_err == 0) begin
       $display("TEST PASSED");
