@@ -685,7 +685,10 @@ a killed poisoned DTCM load), ``dv/unit/dc_stupd`` (back-to-back store acknowled
 cached lines, the same word by every hart in a row, two lines of one set interleaved; prints the
 updates per cycle) (server-main and bringup-min) and ``dv/unit/dc_stream`` (server-main); the
 fast-page pop path has its own bench ``dv/unit/dc_ctq`` with a model of the context queue's view
-(back-to-back pops of one hart, interleaved harts, killed pops, empty, not a destination). Each cycle is played in
+and a fast-page responder with one slot per hart whose responses (``fp_rsp_t``, with the hart)
+come in any order across harts (back-to-back pops of one hart, interleaved harts, killed pops,
+empty, not a destination, one hart parked on an empty queue while the other harts' pops, status
+reads and heartbeats complete; at most one fast-page request per hart outstanding). Each cycle is played in
 four phases: drive (requests in X only while ``lsu_req_ready_o`` is high, responses), commit
 (every ``lsu_rsp`` answered in the same cycle with commit or kill), acceptance (random ready of
 every responder), sample (handshakes, completions, error outputs).
@@ -901,17 +904,54 @@ Context transfer queue (idscp_ctq_top)
 --------------------------------------
 
 Test ``dv/unit/ctq`` (server-main and bringup-min) against the reference model's queue
-(``dv/ref/idscp_ref_ctq.sv``). The bench drives register-bus pushes with random gaps, hit-path
-pops the way the load-store unit makes them (word[0] in M, word[1] when the hart's previous pop
-is in W, commit in W), fast-page pops, status reads and heartbeat writes, and ``hart_cancel_i``.
-Random push/pop/abort on every destination mask and word count, broadcast and shared stream;
-full-queue back-pressure (no push lost); an abort mid-broadcast after one hart has consumed half
-the context; reset under traffic; upsets forced for one cycle into one copy (copy_a_q, copy_b_q or
-copy_c_q) of the queue's ``idscp_tmr_reg`` instances (41 in server-main, 25 in bringup-min):
-results never change and every upset gives one corrected ``ERR_SRC_CTQ_VOTER`` event. Result
-(``make test TESTS=ctq``, seed 1): both configurations pass (in server-main 7,600 pushes, 7,100
-hit-path and 4,600 fast-page pops, 1,339 upsets over 69,000 cycles); seeds 2 to 5 were also run
-and pass.
+(``dv/ref/idscp_ref_ctq.sv``: transfer state, overflow bit, words, per-hart read counts, the
+waiting-pop slot of every hart and the round-robin pointer of their answers), compared in every
+cycle. The bench drives register-bus pushes with random gaps (a push refused on a full queue is
+presented again, as firmware does after the bus error), hit-path pops the way the load-store
+unit makes them (word[0] in M, word[1] when the hart's previous pop is in W, commit in W),
+fast-page pops, status reads and heartbeat writes with at most one request per hart outstanding,
+and ``hart_cancel_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Phase or check
+     - Cover points
+   * - Push into a full queue: error in t + 1, not queued, words to push unchanged,
+       STATUS.overflow sticky; CMD bit 2 alone and with bits 0 and 1; abort clears overflow;
+       CONFIG keeps it; the level of the push's own cycle decides (a pop in the same cycle
+       gives room only from t + 1); ``rb_req_ready_o`` constant 1
+     - ``full_queue``, every random transfer; ``rb_ready`` and ``a_rb_ready``
+     - ``push_full_refused``, ``push_full_meets_pop``, ``push_full_overflow_set``,
+       ``push_retried``, ``cmd_clears_overflow``, ``abort_clears_overflow``,
+       ``config_keeps_overflow``
+   * - Per-hart waiting slots: ``fp_req_ready_o`` low only for a request of a hart whose slot
+       is not EMPTY; responses name their hart; answers to ready slots one per cycle in
+       round-robin order, behind a new request that takes the response register; a waiting pop
+       with a pop error keeps it (ERROR) until answered
+     - ``waiting_slots`` (every hart waiting, words one at a time, status and heartbeat of other
+       harts, abort and cancel of several waiting pops), random phases; ``fp_ready``,
+       ``fp_rsp_hart``; concurrent assertions ``a_fp_wait_own_hart_only`` and
+       ``a_fp_other_hart_accepted`` (from the ports alone: a request is held back only while
+       its own hart has a pop outstanding)
+     - ``fp_slots_two_waiting``, ``fp_slots_all_waiting``, ``fp_slots_round_robin``,
+       ``fp_slot_behind_new``, ``fp_slot_error_kept``, ``fp_response_out_of_order``,
+       ``fp_request_beside_waiting_pop``
+   * - Broadcast and shared stream, every destination mask and word count, an abort
+       mid-broadcast after one hart has consumed half the context, reset under traffic
+     - ``broadcast``, ``shared``, ``every_mask``, ``abort_mid_broadcast``, ``random``
+     - ``abort_mid_broadcast``, ``progress_transfer_done``, ``reset_under_traffic``
+   * - Upsets forced for one cycle into one copy (copy_a_q, copy_b_q or copy_c_q) of the
+       queue's ``idscp_tmr_reg`` instances (42 in server-main, 26 in bringup-min): results never
+       change and every upset gives one corrected ``ERR_SRC_CTQ_VOTER`` event
+     - ``upsets``
+     - ``upset_event``
+
+Result (``make test TESTS=ctq``, default seed): both configurations pass with no mismatch in
+any category (server-main: 81,046 cycles, 7,646 pushes, 8,544 hit-path and 3,848 fast-page
+pops, 1,777 upsets; bringup-min: 20,299 cycles, 2,164 pushes, 1,164 hit-path and 1,260
+fast-page pops, 401 upsets). Other seeds were not run for this revision.
 
 Interrupt controller and timer (idscp_intc_top)
 -----------------------------------------------
@@ -975,6 +1015,42 @@ faults and restarts to the reference model.
   only). Also an abort mid-broadcast after one hart has consumed the pushed part of the context
   (16 words, the 4 entries of the bring-up queue), and a restart of each hart from a context.
   Result (``make test TESTS=top_ctq``, seed 1): server-main 187 cycles, bring-up 124 cycles.
+* ``top_fp_wait`` (server-main, bringup-min; programs ``cc_fp_wait``, ``fp_wait_cmp`` and their
+  ``_2`` builds, constants of ``fp_test.h``): hart 1 pops the E pushed words and waits in a pop
+  on its empty view for thousands of cycles while harts 2..N run 240 iterations of a fast-page
+  CTQ_STATUS read (checked), a heartbeat write and every few iterations a pop, monitored by the
+  watchdog with a stage-1 limit of 100 clk_aon cycles; no time-out may be recorded. The bench
+  probes the queue's fast-page port: every request that is not a pop accepted in the cycle it is
+  presented and answered in the next cycle (the CTQ chapter's figures), hart 1's pop waiting at
+  least 2,000 cycles, at least 240 requests of each other hart accepted while it waits.
+* ``top_ctq_deadlock`` (server-main, bringup-min; ``cc_ctq_deadlock``, ``ctq_deadlock_cmp``):
+  the broadcast deadlock scenario of the first CTQ chapter (a 3E + 3-word broadcast; hart 1
+  ahead, waiting in pops on its empty view; the lagging harts read CTQ_STATUS on the fast-page
+  bus before each pop while the queue is full; the firmware pushes when STATUS.level has room)
+  completes with every word in order at every hart and no overflow; the same fast-page probe
+  checks as ``top_fp_wait``.
+* ``top_ctq_full`` (server-main, bringup-min; ``cc_ctq_full``, ``cc_ctq_full_2``): compute harts
+  stopped, queue full: two pushes answered with an error (INTC BUSERR bit 0 set), STATUS
+  overflow, level and words to push as the chapter says, CMD bit 2; then a watchdog kick, an EMU
+  read and an abort. The bench probes the control core's fabric ports: every CTQ access and the
+  EMU read within the fabric's latency for a block answering in the next cycle (t + 4), the kick
+  within that latency plus the watchdog's crossing (17 cycles). Result (``make test
+  TESTS=top_ctq_full``): both configurations pass; refused push, abort and EMU read 4 cycles,
+  kick 15 cycles (server-main) and 18 cycles (bring-up).
+* ``top_dbg_claim`` (server-main, bringup-min; ``cc_dbg_claim``, ``dbg_claim_cmp``): source 5
+  pending at hart 1 (meip polled, interrupts disabled); the APB debug agent reads T_CLAIM[1]
+  twice through the debug module's system bus (both return valid and source 5) and PENDING
+  after each (still pending); hart 1's own claim then returns source 5 and its complete ends it.
+  The interrupt-controller model (``dv/ref/idscp_ref_intc.sv``) answers a DBG read of T_CLAIM
+  like a claim and commits nothing. Result (``make test TESTS=top_dbg_claim``): both
+  configurations pass.
+
+``top_fp_wait`` and ``top_ctq_deadlock`` fail with the current compute core: the load-store unit
+and the top level still carry the in-order register-bus response on the fast page (the hart of
+the queue's ``fp_rsp_t`` is dropped), so a response that overtakes a waiting pop reaches the
+wrong hart; ``dv/unit/dc_ctq`` fails for the same reason. All four of these and ``top_ctq_full``
+and ``top_dbg_claim`` fail on the design before the per-hart fast page, the refused push and the
+debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed source).
 * ``top_wdt`` (server-main, bringup-min; bring-up programs ``cc_wdt_2``, ``wdt_cmp_2`` with
   hart 1 in external memory): a compute hart stops writing its heartbeat; the stage-1 interrupt
   reaches the control core, which restarts the hart from a known-good context; the hart

@@ -47,7 +47,7 @@ string fp_first_late = "";
 
 // The hart a response belongs to.
 function automatic int unsigned fp_rsp_hart();
-  return int'(u_tb.u_dut.fp_rsp.hart);
+  return int'(u_tb.u_dut.u_periph.u_ctq.fp_rsp_o.hart);
 endfunction
 
 // True when a hart other than h has a pop outstanding for more than the response latency.
@@ -61,6 +61,56 @@ function automatic bit fp_other_waiting(int unsigned h);
   return 1'b0;
 endfunction
 
+// A response of the cycle: matched with the oldest outstanding request of its hart.
+function automatic void fp_on_rsp(int unsigned h);
+  fp_acc_t a;
+  longint unsigned lat;
+  longint unsigned wait_c;
+  if (h >= MaxHarts || fp_out[h].size() == 0) begin
+    fp_n_orphan++;
+    return;
+  end
+  a = fp_out[h].pop_front();
+  lat = fp_cycle - a.accepted;
+  wait_c = a.accepted - a.presented;
+  if (a.pop) begin
+    if (lat > fp_max_pop[h]) fp_max_pop[h] = lat;
+    return;
+  end
+  if (lat > fp_max_lat[h]) fp_max_lat[h] = lat;
+  if (wait_c > fp_max_wait[h]) fp_max_wait[h] = wait_c;
+  if (lat != FpRspLatency || wait_c > FpAcceptWait) begin
+    if (fp_first_late == "")
+      fp_first_late = $sformatf(
+          "hart %0d request presented at %0d, accepted at %0d, answered at %0d",
+          h,
+          a.presented,
+          a.accepted,
+          fp_cycle
+      );
+    fp_n_late[h]++;
+  end
+endfunction
+
+// A request on the bus in the cycle (accepted or held).
+function automatic void fp_on_req(int unsigned h, bit accepted, bit pop);
+  fp_acc_t a;
+  if (!fp_presenting) begin
+    fp_presenting = 1'b1;
+    fp_present_cycle = fp_cycle;
+  end
+  if (!accepted) return;
+  a.presented = fp_present_cycle;
+  a.accepted = fp_cycle;
+  a.pop = pop;
+  fp_presenting = 1'b0;
+  if (h >= MaxHarts) return;
+  if (!pop && fp_other_waiting(h)) fp_n_behind[h]++;
+  fp_n_req[h]++;
+  if (pop) fp_n_pops[h]++;
+  fp_out[h].push_back(a);
+endfunction
+
 always @(posedge u_tb.clk_core) begin
   if (fp_test != null) begin
     if (!u_tb.sys_if.rst_core_n) begin
@@ -70,54 +120,13 @@ always @(posedge u_tb.clk_core) begin
     end else begin
       fp_cycle++;
       // The response of this cycle first (a request accepted in this cycle is answered later).
-      if (u_tb.u_dut.fp_rsp_valid) begin
-        int unsigned h = fp_rsp_hart();
-        if (h >= MaxHarts || fp_out[h].size() == 0) begin
-          fp_n_orphan++;
-        end else begin
-          fp_acc_t a = fp_out[h].pop_front();
-          longint unsigned lat = fp_cycle - a.accepted;
-          longint unsigned wait_c = a.accepted - a.presented;
-          if (a.pop) begin
-            if (lat > fp_max_pop[h]) fp_max_pop[h] = lat;
-          end else begin
-            if (lat > fp_max_lat[h]) fp_max_lat[h] = lat;
-            if (wait_c > fp_max_wait[h]) fp_max_wait[h] = wait_c;
-            if (lat != FpRspLatency || wait_c > FpAcceptWait) begin
-              if (fp_n_late[h] == 0 && fp_first_late == "")
-                fp_first_late = $sformatf(
-                    "hart %0d request presented at %0d, accepted at %0d, answered at %0d",
-                    h,
-                    a.presented,
-                    a.accepted,
-                    fp_cycle
-                );
-              fp_n_late[h]++;
-            end
-          end
-        end
-      end
-      if (u_tb.u_dut.fp_req_valid) begin
-        int unsigned h = int'(u_tb.u_dut.fp_req.hart);
-        if (!fp_presenting) begin
-          fp_presenting = 1'b1;
-          fp_present_cycle = fp_cycle;
-        end
-        if (u_tb.u_dut.fp_req_ready) begin
-          fp_acc_t a;
-          a.presented = fp_present_cycle;
-          a.accepted = fp_cycle;
-          a.pop = !u_tb.u_dut.fp_req.write &&
-              u_tb.u_dut.fp_req.addr[10:2] == idscp_regmap_pkg::FP_CTQ_POP[10:2];
-          fp_presenting = 1'b0;
-          if (h < MaxHarts) begin
-            if (!a.pop && fp_other_waiting(h)) fp_n_behind[h]++;
-            fp_n_req[h]++;
-            if (a.pop) fp_n_pops[h]++;
-            fp_out[h].push_back(a);
-          end
-        end
-      end
+      if (u_tb.u_dut.u_periph.u_ctq.fp_rsp_valid_o) fp_on_rsp(fp_rsp_hart());
+      if (u_tb.u_dut.u_periph.u_ctq.fp_req_valid_i)
+        fp_on_req(int'(u_tb.u_dut.u_periph.u_ctq.fp_req_i.hart),
+                  u_tb.u_dut.u_periph.u_ctq.fp_req_ready_o,
+                  !u_tb.u_dut.u_periph.u_ctq.fp_req_i.write &&
+            u_tb.u_dut.u_periph.u_ctq.fp_req_i.addr[10:2] == idscp_regmap_pkg::FP_CTQ_POP[10:2]
+        );
     end
   end
 end
