@@ -26,9 +26,10 @@ Ports
 port group           direction clock    description
 ==================== ========= ======== ===========================================================
 clk_core_i           in        -        400 MHz core clock
-rst_core_ni          in        async    core reset, active low
+rst_core_ni          in        async    core reset, active low (everything but the watchdog's
+                                        always-on domain)
 clk_aon_i            in        -        100 MHz always-on clock (watchdog)
-rst_aon_ni           in        async    always-on reset, active low
+rst_aon_ni           in        async    always-on reset, active low, power-on only
 test_en_i            in        static   scan test: clock gates open, reset synchronizers bypassed
 boot_addr_i          in        static   control-core reset vector (strap)
 boot_hold_i          in        static   1: the control core waits for BOOT_CTRL.release (strap)
@@ -39,7 +40,8 @@ apb_*                in/out    core     APB4 debug port (12-bit address)
 irq_i                in        async    external interrupt sources (synchronized inside)
 err_uncorrected_o    out       core     to the SoC error aggregator: uncorrected error recorded
 err_fatal_o          out       core     to the SoC error aggregator: fatal error recorded
-wdt_reset_req_o      out       aon      watchdog stage-2 expiry: system reset request
+wdt_reset_req_o      out       aon      watchdog stage-2 expiry: core reset request, held
+                                        until the watchdog sees the core domain in reset
 cc_retire_o          out       core     control-core retire records (trace, testbench)
 cmp_retire_o         out       core     compute-core retire records (trace, testbench)
 ==================== ========= ======== ===========================================================
@@ -88,6 +90,32 @@ Clocks and resets
   request/acknowledge handshake.
 * Each reset is asserted asynchronously and released synchronously to its clock inside the block.
 * ``test_en_i`` is static in functional mode (0).
+
+Reset sequence
+--------------
+
+* Power-on: the SoC asserts ``rst_aon_ni`` and ``rst_core_ni`` together and releases
+  ``rst_aon_ni`` no later than ``rst_core_ni``. ``rst_aon_ni`` is asserted only at power-on; it
+  is the only reset of the watchdog's counter, configuration, lock and RESET_CAUSE.
+* Core reset: ``rst_core_ni`` alone resets everything except the watchdog's always-on domain,
+  which keeps counting with its configuration and lock. The SoC asserts it for its own reasons
+  (a software reset) and in answer to ``wdt_reset_req_o``.
+* Watchdog reset: a stage-2 expiry raises ``wdt_reset_req_o`` (clk_aon). The SoC answers with
+  ``rst_core_ni`` (not ``rst_aon_ni``). The request falls 2 to 3 clk_aon cycles after
+  ``rst_core_ni`` falls; the SoC may release ``rst_core_ni`` at any time (a reset pulse of any
+  length is seen), usually once the request has fallen. The watchdog counts the reset in
+  RESET_CAUSE (stage-2 expiry, the harts that missed their heartbeat, the number of watchdog
+  resets).
+* After ``rst_core_ni`` rises the boot flow above runs again (TCM initialisation, BOOT_CTRL).
+  Firmware reads RESET_CAUSE and clears it (``idscp_wdt_reset_cause_take()``), then kicks or
+  reconfigures the watchdog (a locked configuration stays locked). Watchdog register accesses
+  wait for the watchdog's crossing to leave reset, about 14 to 19 clk_core cycles after
+  ``rst_core_ni`` rises.
+* The crossings between the two domains recover from a reset of either domain alone: no request
+  is carried across a reset (watchdog chapter, crossing resets).
+* AXI subordinates that never answer: the manager raises a fatal bus-error event when a time-out
+  finds its timed-out ID table full (AXI chapter). The SoC resets the path to those
+  subordinates; firmware then retires the table (``idscp_axim_xtab_retire()``).
 
 Timing constraints
 ==================

@@ -210,12 +210,22 @@ MONITOR            0x010        0         RW    RO    bit h: hart h monitored
 FLAGS              0x014        0         RO    RO    bit h: heartbeat flag of hart h
 STATUS             0x018        0         W1C   RO    bit h: stage-1 timeout of hart h,
                                                       bit 31: stage-2 expired
+RESET_CAUSE        0x01C        0         W1C   RO    bit h: hart h monitored and without
+                                                      its heartbeat flag at a stage-2
+                                                      expiry (W1C), [23:16] watchdog
+                                                      resets, saturating at 255 (a write
+                                                      with any 1 in [23:16] clears it),
+                                                      bit 31: stage-2 expiry (W1C)
 ================== ============ ========= ===== ===== ===================================
 
 An access crosses to the always-on domain and takes about 11 to 17 clk_core cycles. With lock
 set, writes to CTRL, STAGE1, STAGE2 and MONITOR are ignored until the always-on reset. Stage-1
 expiry sets STATUS bit h for every monitored hart h without its flag; stage-2 expiry requests the
-system reset. Details: ``doc/units/wdt.rst``.
+system reset. Every register of the block is in the always-on domain: ``rst_core_ni`` leaves
+them unchanged (and the counter counting), only ``rst_aon_ni`` (power-on) resets them.
+RESET_CAUSE counts a watchdog reset when the reset request falls because the always-on domain
+sees the core domain in reset; firmware reads and clears it after boot. A bit set or a count at
+the same clk_aon edge as a clearing write wins. Details: ``doc/units/wdt.rst``.
 
 Context transfer queue (0x0021_2000)
 ------------------------------------
@@ -286,6 +296,13 @@ SEG[i]             0x000 + 4i   i | 1<<17   RW    RO    [11:0] AXI address bits 
                                                         [18] compute access enable
 TIMEOUT            0x100        see AXI     RW    RO    AXI response timeout in cycles
                                 chapter                 (0 = off)
+XTAB               0x104        0           RW    RO    timed-out ID table of the AXI
+                                                        manager. Read: [4:0] entries in
+                                                        use, [8] full, [20:16] held slots
+                                                        (timed out with the table full).
+                                                        Write [0] = 1 (strobe 0): retire
+                                                        every entry and held slot, after
+                                                        the SoC has reset the path
 ================== ============ =========== ===== ===== =================================
 
 Error injection (0x0021_5000)

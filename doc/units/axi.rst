@@ -127,16 +127,25 @@ Errors, poison and denial
   syndrome bits field
   ============= ===========================================================================
   [2:0]         cause: 1 SLVERR (``RRESP`` or ``BRESP``), 2 DECERR, 3 response time-out,
-                4 segment denied (compute source, ``cmp_enable = 0``)
+                4 segment denied (compute source, ``cmp_enable = 0``), 5 response time-out
+                with the timed-out ID table full
   [3]           1 write, 0 read
-  [6:4]         source (``mem_src_e``)
-  [15:7]        0
+  [6:4]         source (``mem_src_e``), the ID's bits [9:7]
+  [8:7]         cause 5: the ID's tag (bits [1:0]); otherwise 0
+  [10:9]        cause 5: the ID's epoch (bits [3:2]); otherwise 0
+  [15:11]       0
   ============= ===========================================================================
 
-  At most one event per transaction (a burst with several error beats logs once; a read that
-  logged an error beat and then times out logs only the first). Events are serialised; when two
-  occur in the same cycle one waits (a delayed event is never lost). A late response dropped
-  after a time-out raises no event.
+  Causes 1 to 4 have ``sev = SEV_UNCORRECTED``; cause 5 has ``sev = SEV_FATAL`` (the manager
+  can no longer remember the ID, see the time-out table below). With cause 5 the event's
+  ``hart`` field and syndrome bits [10:4] give the whole AXI ID. The events enter the error
+  management unit at port ``ERR_PORT_AXIM``.
+
+  At most one uncorrected event per transaction (a burst with several error beats logs once; a
+  read that logged an error beat and then times out logs only the first). A time-out with the
+  table full raises exactly one cause-5 event, also when the transaction had logged an error
+  beat before. Events are serialised; when two occur in the same cycle one waits (a delayed event
+  is never lost). A late response dropped after a time-out raises no event.
 
 Response timeout
 ----------------
@@ -158,15 +167,35 @@ Response timeout
   delivered: a subordinate that does not answer no longer holds a slot. Every late R beat and the
   late B of a table entry are consumed and dropped (whether or not the epoch changed), never
   delivered; the final one (R with ``RLAST``, or B) clears the entry.
-* ID reuse: while an ID is in the table a request with that ID is not accepted (same-ID rule),
-  because the interconnect may still return the late response for it and AXI could not tell the
-  two apart. An ID therefore stays blocked until the late response arrives; for a subordinate
-  that never answers, until reset. Requests with other IDs (another tag or epoch, another
-  source) are served normally.
-* Limit: the table has ``Cfg.axi_outstanding`` (8) entries. When it is full, a further time-out
-  keeps its slot (its completion is delivered as above, the slot stays busy and drops the late
-  responses itself until the final one arrives). With eight entries and eight slots all held by
-  subordinates that never answer, the manager accepts no further request until reset.
+* ID reuse: while an ID is in the table or in a held slot (below) a request with that ID is
+  not accepted (same-ID rule), because the interconnect may still return the late response for
+  it and AXI could not tell the two apart. An ID therefore stays blocked until the late response
+  arrives or firmware retires the table (below). Requests with other IDs (another tag or epoch,
+  another source) are served normally.
+* Blocked request: a request whose ID is blocked stays presented at its source's port and is
+  not accepted; it takes no slot and is not sent, refused or timed out. It is a candidate again
+  in the cycle after its ID leaves the table or its held slot frees (the final late response,
+  or the retire command), whether or not the table is full. Its source's later requests wait
+  behind it (one request port per source); other sources are not held by it.
+* Table full: the table has ``Cfg.axi_outstanding`` (8) entries. A time-out that finds every
+  entry valid (a registered full flag) keeps its slot, which becomes held: its error completion
+  is delivered as for every time-out, the slot drops the late responses of its ID itself, and
+  it frees with the final late response or the retire command. The time-out raises one fatal
+  event (cause 5, with the ID) instead of the cause-3 event. Requests whose IDs are not blocked
+  keep being accepted while a slot is free; every time-out with the table full holds one slot,
+  so after eight of them (sixteen transactions to subordinates that never answer: eight in the
+  table, eight in held slots) no slot is free and no request is accepted until a late response
+  arrives or firmware retires the table. The manager never reaches that state without having
+  raised eight fatal events.
+* Retire command: a write of 1 to bit 0 (strobe 0) of ``XTAB`` (offset 0x104 of the
+  segment-table block), after the SoC has reset the path to the subordinates that do not
+  answer. Written in cycle t (accepted), it takes effect at the edge that ends cycle t+1: every
+  table entry becomes free and every held slot stops waiting (it frees once its error completion
+  has been delivered). Its IDs are accepted again from cycle t+2. A time-out in cycle t+1
+  enters the table (or holds its slot) after the retire and is not retired. A late response of
+  a retired ID that still arrives matches no slot or entry and is dropped; if a new transaction
+  with the same ID is outstanding it would receive it, so the command is for paths that the SoC
+  has reset (a simulation assertion flags a response that matches nothing).
 * A response arriving in the same cycle as the time-out wins (normal completion); an R beat that
   is not the last one arriving in that cycle is delivered, and the time-out completes the
   remaining beats.
@@ -180,11 +209,18 @@ register     offset       reset            fields
 SEG[i]       0x000 + 4i   ``i | 1 << 17``  [11:0] AXI address bits [39:28], [16] cacheable,
                                            [17] device, [18] compute access enable
 TIMEOUT      0x100        ``0x0000_1000``  [23:0] response timeout in cycles, 0 = off
+XTAB         0x104        0                read: [4:0] entries of the timed-out ID table in
+                                           use, [8] table full, [20:16] held slots (timed
+                                           out with the table full, still waiting);
+                                           write: [0] = 1 (strobe 0) retires every entry
+                                           and every held slot; other bits ignored
 ============ ============ ================ ==================================================
 
 * Byte strobes are honoured; bits outside the fields read 0 and ignore writes.
 * Any other offset answers ``error = 1``, ``rdata = 0``; a write there changes nothing.
 * ``rb_req_ready_o`` is constantly 1; the response is valid in the cycle after acceptance.
+* XTAB reads the table's state of the cycle of acceptance (from flops); the read value of a
+  retire write is 0.
 * ``seg_attr_o`` shows the table; a write accepted in cycle t shows on ``seg_attr_o`` at t+1.
   The compute-enable check uses the table at a request's acceptance, the address extension and
   AxCACHE use it one cycle later (issue register); software changes a segment's mapping only
@@ -327,7 +363,7 @@ Files: ``idscp_axim_top`` (arbitration, issue register, AXI request formation, r
   waits while an R beat goes to the same source or while the R beat raises an error event.
   ``rsp_o[s]`` is a 2:1 mux of the two response registers with a registered select.
 * Per slot state: ``busy``, ``owed`` (AXI response expected), ``pend`` (completion queued),
-  ``expired`` (timed out with the table full; late responses discarded by the slot),
+  ``expired`` (held: timed out with the table full; late responses discarded by the slot),
   ``logged``, a 24-bit timer, ID, address, write and burst flags, the R beats delivered, the
   beats left in the queued completion and its error and cause. A slot frees when neither
   ``owed`` nor ``pend``.
@@ -335,7 +371,9 @@ Files: ``idscp_axim_top`` (arbitration, issue register, AXI request formation, r
   priority encoder over the expiring slots) writes the lowest free entry; R and B are compared
   with every entry (8 comparators each) in parallel with the slot lookup; the final late response
   clears its entry. The same-ID check compares each source's ID with the 8 slot IDs and the 8
-  table IDs.
+  table IDs. The full flag is registered (all entries valid). The retire command is a registered
+  pulse from ``idscp_axim_segtab`` that clears every entry's valid bit and the ``owed`` bit of
+  every held slot; the occupancy, full flag and held count for ``XTAB`` are counted from flops.
 
 Timing: the longest paths are the acceptance path (request ID compare against 16 IDs,
 arbitration, ready, about 16 gate levels) and the timer compare (24-bit increment and compare per

@@ -6,7 +6,11 @@ Watchdog
 monitored-hart mask, heartbeat flags and status live in the always-on domain (``clk_aon``,
 100 MHz, reset ``rst_aon_ni``); its register ports, heartbeat inputs, interrupts and error events
 are in the core domain (``clk_core``, 400 MHz, reset ``rst_core_ni``). The two clocks are
-asynchronous; both resets arrive synchronized to their own domain. It serves the WDT block of the
+asynchronous; both resets arrive synchronized to their own domain. The always-on domain does not
+depend on the core reset: ``rst_core_ni`` alone (the reset that the watchdog's own stage-2
+request causes in the SoC) resets the core half only, while the counter keeps counting and the
+configuration, lock, flags, STATUS and RESET_CAUSE are kept. ``rst_aon_ni`` is asserted only at
+power-on. It serves the WDT block of the
 private segment (``0x0021_1000``, control core only; EXT and DBG read) and the heartbeat block of
 the shared segment (``0x0020_4000``).
 
@@ -23,12 +27,15 @@ clk_core_i         in        core clock
 rst_core_ni        in        core-domain reset, active low, released synchronously to clk_core
 clk_aon_i          in        always-on clock
 rst_aon_ni         in        always-on reset, active low, released synchronously to clk_aon
+test_en_i          in        scan test: the crossing resets follow ``rst_core_ni`` and
+                             ``rst_aon_ni`` directly (static 0 in functional mode)
 rb_req_*, rb_rsp_* in/out    WDT block (clk_core): ready is low from an accepted request until its
                              response; response after the domain crossing (see latencies)
 hb_req_*, hb_rsp_* in/out    heartbeat block (clk_core): ready always 1, response one cycle later
 hb_set_i[N-1:0]    in        heartbeat pulse of hart h at index h - 1 (fast-page write)
 timeout_irq_o      out       level of STATUS bit h at index h - 1, synchronized to clk_core
-reset_req_o        out       system reset request (clk_aon flop), held until ``rst_aon_ni``
+reset_req_o        out       system reset request (clk_aon flop), held until the always-on
+                             domain sees the core domain in reset
 err_o              out       expiry events (clk_core flop), at most one per cycle
 ================== ========= ======================================================================
 
@@ -51,6 +58,19 @@ WDT block (all registers in the always-on domain):
 * STATUS (``0x018``): bit h = stage-1 timeout of hart h, bit 31 = stage 2 expired. Write 1 to
   clear (strobes select bytes). A bit set by the hardware at the same clk_aon edge as a write
   clearing it stays set.
+* RESET_CAUSE (``0x01C``): the record of watchdog resets, kept through ``rst_core_ni`` and
+  cleared only by ``rst_aon_ni`` or by firmware. Not affected by lock.
+
+  * bit 31, STAGE2: set at every stage-2 expiry. Write 1 to clear (strobe 3).
+  * bit h (h = 1..N), MISSED: set at a stage-2 expiry for every monitored hart h whose heartbeat
+    flag is clear in the expiry cycle (the rule of stage 1, applied at stage 2). Write 1 to clear
+    (strobe 0).
+  * bits [23:16], COUNT: the number of watchdog resets, saturating at 255. It counts up at the
+    clk_aon edge at which ``reset_req_o`` falls because the always-on domain sees the core domain
+    in reset. A write with strobe 2 and any bit of [23:16] set clears it.
+  * Other bits read 0. As in STATUS, a set or count by the hardware at the same clk_aon edge as a
+    clearing write wins: the bit stays set, COUNT becomes 1.
+
 * Every other offset answers with error without crossing to the always-on domain.
 * The fabric admits only reads from EXT and DBG; the block does not check the master otherwise.
 
@@ -80,9 +100,20 @@ expiry cycle) sets STATUS bit h and raises one error event (``ERR_SRC_WDT``,
 ``SEV_UNCORRECTED``, hart h, addr 0, syndrome 0). If every monitored hart has its flag, nothing
 happens. The flags are not cleared by an expiry.
 
-Stage-2 expiry: STATUS bit 31 is set, ``reset_req_o`` rises at the end of the expiry cycle and
-stays high until ``rst_aon_ni``, and one error event is raised (``ERR_SRC_WDT``, ``SEV_FATAL``,
-hart 0, addr 0, syndrome 0).
+Stage-2 expiry: STATUS bit 31 and RESET_CAUSE.STAGE2 are set, RESET_CAUSE.MISSED records the
+monitored harts without their flag, ``reset_req_o`` rises at the end of the expiry cycle, and one
+error event is raised (``ERR_SRC_WDT``, ``SEV_FATAL``, hart 0, addr 0, syndrome 0). While the
+always-on domain sees the core domain in reset (``xrst_aon_n`` low, below) a stage-2 expiry
+sets STATUS and RESET_CAUSE but neither raises ``reset_req_o`` (the core domain is in reset
+already) nor an event.
+
+Reset request: ``reset_req_o`` stays high until the always-on domain sees the core domain in
+reset, through ``idscp_reset_sync`` and ``idscp_sync`` on clk_aon: it falls 2 to 3 clk_aon cycles
+after ``rst_core_ni`` falls, at the edge at which RESET_CAUSE.COUNT counts up. Any assertion of
+``rst_core_ni``, however short, is seen (the reset synchronizer's flops clear asynchronously and
+release two clk_aon edges after ``rst_core_ni`` rises). ``rst_aon_ni`` also clears it. After the
+core reset the counter keeps its count; stage 2 expires again only after a kick (or after a
+disable and enable).
 
 Heartbeats: a ``hb_set_i`` pulse or a SET write of hart h sets FLAGS bit h in the always-on
 domain. A kick clears every flag. A heartbeat arriving in the always-on domain at the same edge
@@ -106,23 +137,84 @@ domain, crossed to clk_core by ``idscp_cdc_handshake`` and collected again in st
 by ascending hart id. Two expiries of the same kind and hart before the first has crossed merge
 into one event (STATUS records both either way).
 
-Reset: ``rst_aon_ni`` returns every always-on register to its reset value and clears
-``reset_req_o``. Both domain resets must be asserted together (rule of the common handshake
-cell); a reset of one domain alone is not supported.
+Reset of either domain alone: described in the section on domain crossings below. ``rst_aon_ni``
+returns every always-on register to its reset value (RESET_CAUSE included) and clears
+``reset_req_o``.
 
 Domain crossings
 ================
 
-All crossings use the common cells:
+All crossings use the common cells (``idscp_cdc_handshake``, ``idscp_sync``,
+``idscp_reset_sync``):
 
 * Register access: one ``idscp_cdc_handshake`` (clk_core to clk_aon) carries {write, register,
   strobes, wdata}; a second one (clk_aon to clk_core) carries the read data. The always-on side
-  executes a request only when the return cell can take its response, in the same edge that
-  loads the response, so the access and its response cannot be separated.
+  executes a request at the edge at which it is presented (the forward cell's destination is
+  always ready) and loads the response into the return cell at the same edge, or into a response
+  register when the return cell is still busy, from which it is loaded as soon as the cell is
+  free. The next request can reach the always-on side only after the core half has received
+  this response, so the response register is always free then (assertion).
 * Heartbeats: one ``idscp_cdc_handshake`` (clk_core to clk_aon) of N bits carries the sticky
   heartbeat requests; the bits taken are cleared in the same edge, new pulses in that cycle stay.
 * Error events: one ``idscp_cdc_handshake`` (clk_aon to clk_core) of N + 1 bits.
-* FLAGS and STATUS bits: ``idscp_sync`` per bit into clk_core (independent levels).
+* FLAGS and STATUS bits: ``idscp_sync`` per bit into clk_core (independent levels), reset by
+  ``rst_core_ni``.
+
+Crossing resets
+---------------
+
+The common handshake cell requires both of its sides to be in reset together. The four
+handshake cells therefore do not take ``rst_core_ni`` and ``rst_aon_ni`` directly but one derived
+reset per domain, generated in ``idscp_wdt_rst``:
+
+* ``xrst_aon_n`` (clk_aon side of every cell): ``rst_core_ni`` through ``idscp_reset_sync``
+  (clk_aon) and ``idscp_sync`` (clk_aon, reset by ``rst_aon_ni`` to 0). It is low while
+  ``rst_aon_ni`` is low and for 2 clk_aon cycles after it rises, and from 1 to 2 clk_aon cycles
+  after ``rst_core_ni`` falls until 3 to 4 clk_aon cycles after it rises. Apart from
+  ``rst_aon_ni`` it changes only just after a clk_aon edge, so the always-on registers never see
+  an access or an event disappear within a cycle.
+* ``xrst_core_n`` (clk_core side of every cell): a clk_core flop, reset by ``rst_core_ni``, fed
+  by ``xrst_aon_n`` through ``idscp_sync`` (clk_core, reset value 1). It falls 2 to 3 clk_core
+  cycles after ``xrst_aon_n`` falls and rises 2 to 3 clk_core cycles after ``xrst_aon_n`` rises;
+  after ``rst_core_ni`` it rises only once the synchronized ``xrst_aon_n`` has been seen low since
+  the reset and high again.
+
+Hence after a reset of either domain each cell is in reset on both sides at the same time, the
+clk_aon side leaves reset first and the clk_core side last, and no cell carries a word across
+the reset. With ``test_en_i`` = 1 (scan) ``xrst_aon_n`` is ``rst_aon_ni`` and ``xrst_core_n`` is
+``rst_core_ni``.
+
+While ``xrst_core_n`` is low the core half presents nothing to the cells: a WDT block request
+waits (``rb_req_ready_o`` low), heartbeat requests stay pending in their sticky bits. While
+``xrst_aon_n`` is low the always-on half executes no access and sends no event.
+
+Core-domain reset alone (``rst_core_ni``):
+
+* The core half returns to reset: no access outstanding, no heartbeat pending, no event
+  collected, the FLAGS and STATUS synchronizers at 0 (``timeout_irq_o`` low, then again the
+  STATUS levels 2 to 3 clk_core cycles after the release).
+* An access accepted by the WDT block before ``rst_core_ni`` fell either executes in the
+  always-on domain as a whole (every written byte, or the kick) before ``xrst_aon_n`` falls, or
+  not at all; its response is discarded. A heartbeat accepted before the reset sets its flag or
+  is dropped in the same way.
+* Expiry events collected in the always-on domain and not yet delivered are discarded while
+  ``xrst_aon_n`` is low; expiries of that time raise no event. STATUS and RESET_CAUSE keep them.
+* The counter, configuration, lock, flags, STATUS and RESET_CAUSE are unchanged; the reset
+  request falls as described above.
+* The first WDT block request after the release is accepted when ``xrst_core_n`` rises, 3 to 4
+  clk_aon plus 2 to 3 clk_core cycles (about 14 to 19 clk_core cycles) after ``rst_core_ni``
+  rises.
+
+Always-on-domain reset alone (``rst_aon_ni``; in the product only at power-on, together with
+``rst_core_ni``):
+
+* Every always-on register returns to its reset value, ``reset_req_o`` falls.
+* ``xrst_core_n`` falls 2 to 3 clk_core cycles after ``rst_aon_ni`` falls. An access that is
+  outstanding then is answered at once with ``error = 1`` and ``rdata = 0`` (it may or may not
+  have executed before the reset, which erased it either way). Heartbeat requests stay pending
+  and are sent after the crossing leaves reset; events collected in the core half are kept.
+* WDT block requests wait until ``xrst_core_n`` rises, 2 clk_aon plus 2 to 3 clk_core cycles
+  after ``rst_aon_ni`` rises.
 
 Latencies
 =========
@@ -141,14 +233,17 @@ Core cycles are 2.5 ns, always-on cycles 10 ns.
 * Expiry to ``timeout_irq_o``: 2 to 3 clk_core cycles after the STATUS bit is set.
 * Expiry to ``err_o``: 1 clk_aon cycle plus 3 to 4 clk_core cycles when the event crossing is
   idle; several stage-1 events leave on consecutive clk_core cycles.
+* ``rst_core_ni`` falling to ``reset_req_o`` falling: 2 to 3 clk_aon cycles.
 
 Microarchitecture
 =================
 
-* ``idscp_wdt_top``: the two domain halves and the crossing cells.
+* ``idscp_wdt_top``: the two domain halves, the crossing cells and the crossing reset
+  generator.
+* ``idscp_wdt_rst``: ``xrst_aon_n`` and ``xrst_core_n`` (above).
 * ``idscp_wdt_core``: WDT block front end (decode, error responses, request and response
   crossing ports), heartbeat block, sticky heartbeat requests, event collection and ``err_o``.
-* ``idscp_wdt_aon``: registers, counter, expiry, flags, status and reset request.
+* ``idscp_wdt_aon``: registers, counter, expiry, flags, status, reset cause and reset request.
 
 Verification status
 ===================
