@@ -1,13 +1,17 @@
 // idscp_wdt_aon: always-on half of the watchdog (clk_aon).
-// Function: CTRL, STAGE1, STAGE2, MONITOR, FLAGS and STATUS, the period counter, the expiries
-// and the system reset request. A register access from the core domain executes in the cycle
-// the return crossing can take its response (same edge). A kick restarts the count and clears
-// the flags; stage-1 expiry sets STATUS bit h of every monitored hart h without its flag, stage-2
-// expiry sets STATUS bit 31 and reset_req_o (held until reset). A kick and an expiry in the same
-// cycle: the expiry stands and the kick restarts the count. Expiries are collected as sticky
-// event bits for the event crossing; heartbeats from the core domain set flags.
-// Latency: access executes at the edge after it is presented (when the return cell is free).
-// Handshakes: valid/ready towards the crossing cells; valid is raised only while ready.
+// Function: CTRL, STAGE1, STAGE2, MONITOR, FLAGS, STATUS and RESET_CAUSE, the period counter, the
+// expiries and the reset request. A register access from the core domain executes at the edge
+// at which it is presented; its response goes to the return crossing at that edge, or waits in
+// a response register until the crossing is free. A kick restarts the count and clears the
+// flags; stage-1 expiry sets STATUS bit h of every monitored hart h without its flag, stage-2
+// expiry sets STATUS bit 31, records RESET_CAUSE and raises reset_req_o, which falls when the
+// core domain is seen in reset (core_up_i low; RESET_CAUSE counts the watchdog reset then). A
+// kick and an expiry in the same cycle: the expiry stands and the kick restarts the count.
+// Expiries are collected as sticky event bits for the event crossing (discarded while the core
+// domain is in reset); heartbeats from the core domain set flags.
+// Latency: access executes at the edge at which it is presented; reset_req_o falls at the edge
+// after core_up_i is seen low. Handshakes: valid/ready towards the crossing cells; valid is
+// raised only while ready.
 `include "idscp_assert.svh"
 
 module idscp_wdt_aon #(
@@ -16,6 +20,8 @@ module idscp_wdt_aon #(
     // Always-on clock and reset
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
+    // Core domain and crossings out of reset, as seen in clk_aon (changes at clk_aon edges)
+    input  logic                                 core_up_i,
     // Register access from the core domain and its read data back
     input  logic                                 acc_valid_i,
     output logic                                 acc_ready_o,
@@ -33,7 +39,7 @@ module idscp_wdt_aon #(
     // Levels for the core domain (bit h - 1: hart h)
     output logic                    [NumCmp-1:0] flags_o,
     output logic                    [NumCmp-1:0] status_o,
-    // System reset request
+    // Reset request of the core domain
     output logic                                 reset_req_o
 );
 
@@ -80,8 +86,18 @@ module idscp_wdt_aon #(
   logic s2_done_q;
   logic reset_req_d;
   logic reset_req_q;
+  logic cause_s2_d;
+  logic cause_s2_q;
+  hart_mask_t cause_missed_d;
+  hart_mask_t cause_missed_q;
+  logic [CauseCountW-1:0] cause_count_d;
+  logic [CauseCountW-1:0] cause_count_q;
   logic [NumCmp:0] evt_pend_d;
   logic [NumCmp:0] evt_pend_q;
+  // Response of an executed access that the return crossing could not take yet.
+  logic rsp_hold_d;
+  logic rsp_hold_q;
+  word_t rsp_hold_data_q;
 
   // ------------------------------- access execution ----------------------------------------
   logic exec;
@@ -89,10 +105,12 @@ module idscp_wdt_aon #(
   logic cfg_wr;
   logic kick;
   word_t w1c_mask;
+  word_t cause_w1c_mask;
 
-  // Execute only when the response can be loaded at the same edge.
-  assign acc_ready_o = rdata_ready_i;
-  assign exec = acc_valid_i && rdata_ready_i;
+  // The next access arrives only after the core half has received the previous response, so
+  // the response register is free whenever an access is presented (a_rsp_hold_free).
+  assign acc_ready_o = !rsp_hold_q;
+  assign exec = acc_valid_i && acc_ready_o;
   assign exec_wr = exec && acc_i.write;
   // With lock set the configuration is read only until reset.
   assign cfg_wr = exec_wr && !lock_q;
@@ -102,8 +120,12 @@ module idscp_wdt_aon #(
     for (int b = 0; b < 4; b++) begin
       w1c_mask[8*b+:8] = acc_i.strb[b] ? acc_i.wdata[8*b+:8] : 8'h00;
     end
+    cause_w1c_mask = w1c_mask;
     if (!(exec_wr && (acc_i.idx == WDT_REG_STATUS))) begin
       w1c_mask = '0;
+    end
+    if (!(exec_wr && (acc_i.idx == WDT_REG_RESET_CAUSE))) begin
+      cause_w1c_mask = '0;
     end
   end
 
@@ -169,7 +191,37 @@ module idscp_wdt_aon #(
   always_comb begin : p_status
     status_d = (status_q & ~w1c_mask[NumCmp:1]) | timeouts;
     stage2_st_d = (stage2_st_q && !w1c_mask[StatusStage2Bit]) || s2_expire;
-    reset_req_d = reset_req_q || s2_expire;
+  end
+
+  // The request is held until the core domain is seen in reset; while it is in reset already, a
+  // stage-2 expiry raises no request.
+  logic reset_taken;
+  assign reset_taken = reset_req_q && !core_up_i;
+
+  always_comb begin : p_reset_req
+    reset_req_d = core_up_i && (reset_req_q || s2_expire);
+  end
+
+  // RESET_CAUSE: stage-2 expiry, the monitored harts without their flag at that expiry, and the
+  // saturating count of requests answered by a core reset. A count at the clearing edge gives 1.
+  logic cause_count_clr;
+  logic cause_count_max;
+  assign cause_count_clr = (cause_w1c_mask[CauseCountLsb+:CauseCountW] != '0);
+  assign cause_count_max = (cause_count_q == '1);
+
+  always_comb begin : p_cause
+    cause_s2_d = (cause_s2_q && !cause_w1c_mask[CauseStage2Bit]) || s2_expire;
+    cause_missed_d = cause_missed_q & ~cause_w1c_mask[NumCmp:1];
+    if (s2_expire) begin
+      cause_missed_d |= monitor_q & ~flags_q;
+    end
+    if (cause_count_clr) begin
+      cause_count_d = CauseCountW'(reset_taken);
+    end else if (reset_taken && !cause_count_max) begin
+      cause_count_d = cause_count_q + 1'b1;
+    end else begin
+      cause_count_d = cause_count_q;
+    end
   end
 
   // A heartbeat arriving at the kick edge belongs to the new period.
@@ -180,9 +232,10 @@ module idscp_wdt_aon #(
     end
   end
 
-  // Sticky event bits: the bits sent at an edge clear, new expiries of that edge stay.
+  // Sticky event bits: the bits sent at an edge clear, new expiries of that edge stay. While the
+  // core domain is in reset its error records are reset too: nothing is collected or sent.
   logic evt_send;
-  assign evt_valid_o = (evt_pend_q != '0) && evt_ready_i;
+  assign evt_valid_o = (evt_pend_q != '0) && evt_ready_i && core_up_i;
   assign evt_send = evt_valid_o;
   assign evt_o = evt_pend_q;
 
@@ -190,6 +243,9 @@ module idscp_wdt_aon #(
     evt_pend_d = evt_send ? '0 : evt_pend_q;
     evt_pend_d[EvtStage2Bit] = evt_pend_d[EvtStage2Bit] || s2_expire;
     evt_pend_d[NumCmp:1] = evt_pend_d[NumCmp:1] | timeouts;
+    if (!core_up_i) begin
+      evt_pend_d = '0;
+    end
   end
 
   // ------------------------------- read data -----------------------------------------------
@@ -211,14 +267,39 @@ module idscp_wdt_aon #(
           rdata_d[NumCmp:1] = status_q;
           rdata_d[StatusStage2Bit] = stage2_st_q;
         end
+        WDT_REG_RESET_CAUSE: begin
+          rdata_d[NumCmp:1] = cause_missed_q;
+          rdata_d[CauseCountLsb+:CauseCountW] = cause_count_q;
+          rdata_d[CauseStage2Bit] = cause_s2_q;
+        end
         default: ;
       endcase
     end
   end
 
-  // The return cell captures the read data at the execution edge.
-  assign rdata_valid_o = exec;
-  assign rdata_o = rdata_d;
+  // The return cell captures the read data at the execution edge when it is free, otherwise
+  // from the response register as soon as it is free. The register is cleared while the
+  // crossing is in reset (the core half has dropped the access).
+  assign rdata_valid_o = (exec || rsp_hold_q) && rdata_ready_i;
+  assign rdata_o = rsp_hold_q ? rsp_hold_data_q : rdata_d;
+
+  always_comb begin : p_rsp_hold
+    rsp_hold_d = rsp_hold_q;
+    if (rdata_ready_i) begin
+      rsp_hold_d = 1'b0;
+    end else if (exec) begin
+      rsp_hold_d = 1'b1;
+    end
+    if (!core_up_i) begin
+      rsp_hold_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_rsp_hold_data_q
+    if (exec && !rdata_ready_i) begin
+      rsp_hold_data_q <= rdata_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs_q
     if (!rst_ni) begin
@@ -234,7 +315,11 @@ module idscp_wdt_aon #(
       s1_done_q <= 1'b0;
       s2_done_q <= 1'b0;
       reset_req_q <= 1'b0;
+      cause_s2_q <= 1'b0;
+      cause_missed_q <= '0;
+      cause_count_q <= '0;
       evt_pend_q <= '0;
+      rsp_hold_q <= 1'b0;
     end else begin
       enable_q <= enable_d;
       lock_q <= lock_d || lock_q;
@@ -248,7 +333,11 @@ module idscp_wdt_aon #(
       s1_done_q <= s1_done_d;
       s2_done_q <= s2_done_d;
       reset_req_q <= reset_req_d;
+      cause_s2_q <= cause_s2_d;
+      cause_missed_q <= cause_missed_d;
+      cause_count_q <= cause_count_d;
       evt_pend_q <= evt_pend_d;
+      rsp_hold_q <= rsp_hold_d;
     end
   end
 
@@ -273,16 +362,35 @@ module idscp_wdt_aon #(
   logic s2_raised;
   assign s1_raised = ((status_q & timeouts_prev_q) == timeouts_prev_q)
                      && ((evt_pend_q[NumCmp:1] & timeouts_prev_q) == timeouts_prev_q);
-  assign s2_raised = reset_req_q && stage2_st_q && evt_pend_q[EvtStage2Bit];
+  assign s2_raised = reset_req_q && stage2_st_q && cause_s2_q && evt_pend_q[EvtStage2Bit];
 `endif
+  // With the core domain in reset the events and the request are not raised (checked below).
   `IDSCP_ASSERT(a_kick_expiry_s1,
-                (kick && s1_expire) |=> (count_q == '0) && !s1_done_q && s1_raised, clk_i, rst_ni)
+                (kick && s1_expire && core_up_i) |=> (count_q == '0) && !s1_done_q && s1_raised,
+                clk_i, rst_ni)
   `IDSCP_ASSERT(a_kick_expiry_s2,
-                (kick && s2_expire) |=> (count_q == '0) && !s2_done_q && s2_raised, clk_i, rst_ni)
+                (kick && s2_expire && core_up_i) |=> (count_q == '0) && !s2_done_q && s2_raised,
+                clk_i, rst_ni)
   `IDSCP_ASSERT(a_kick_clears_flags, kick |=> ((flags_q & ~$past(hb_valid_i ? hb_i : '0)) == '0),
                 clk_i, rst_ni)
-  // The reset request, once raised, stays until reset.
-  `IDSCP_ASSERT(a_reset_req_held, reset_req_q |=> reset_req_q, clk_i, rst_ni)
+  // The reset request, once raised, stays until the core domain is seen in reset, and it falls
+  // only then; RESET_CAUSE counts exactly those falls (up to saturation or a clear).
+  `IDSCP_ASSERT(a_reset_req_held, (reset_req_q && core_up_i) |=> reset_req_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_reset_req_drop, (reset_req_q && !reset_req_d) |-> !core_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_reset_req_core_rst, !core_up_i |=> !reset_req_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_cause_count,
+                (cause_count_d != cause_count_q) |-> (reset_taken || cause_count_clr), clk_i,
+                rst_ni)
+  `IDSCP_ASSERT(a_cause_s2, s2_expire |=> cause_s2_q, clk_i, rst_ni)
+  // No half request after a reset of either domain: the crossings are in reset (the access,
+  // heartbeat and event cells on this side) while the core domain is seen in reset, so no access
+  // executes, no heartbeat is taken and no event is sent then, and no response is kept for it.
+  `IDSCP_ASSERT_IMPLY(a_no_exec_core_rst, acc_valid_i, core_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_no_hb_core_rst, hb_valid_i, core_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_no_evt_core_rst, evt_valid_o, core_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rsp_hold_core_rst, !core_up_i |=> !rsp_hold_q, clk_i, rst_ni)
+  // The response register is free when an access is presented (one access at a time).
+  `IDSCP_ASSERT_IMPLY(a_rsp_hold_free, acc_valid_i, !rsp_hold_q, clk_i, rst_ni)
   // Crossing ports: valid only while ready, so a payload never waits.
   `IDSCP_ASSERT_IMPLY(a_evt_valid_ready, evt_valid_o, evt_ready_i, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_rdata_valid_ready, rdata_valid_o, rdata_ready_i, clk_i, rst_ni)

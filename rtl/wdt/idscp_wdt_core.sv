@@ -3,10 +3,14 @@
 // the crossing cells), heartbeat block (SET by compute writes, FLAGS from the synchronized
 // flags), sticky heartbeat requests towards the always-on domain (no pulse is lost), and the
 // expiry events from the always-on domain, collected in sticky bits and presented on err_o one
-// per cycle (stage 2 first, then by ascending hart id).
+// per cycle (stage 2 first, then by ascending hart id). While the crossings are in reset
+// (xing_up_i low, after a reset of either domain) nothing is presented to them: WDT requests
+// wait, heartbeat requests stay pending, and an access outstanding when they enter reset (the
+// always-on domain was reset) is answered with error.
 // Latency: WDT block: response when the read data returns from clk_aon, plus one cycle (a
 // decode error answers one cycle after the request); ready is low from an accepted request
-// until its response. Heartbeat block: always ready, response one cycle later.
+// until its response and while xing_up_i is low. Heartbeat block: always ready, response one
+// cycle later.
 // Handshakes: valid/ready requests, valid-only responses; crossing ports valid only while ready.
 `include "idscp_assert.svh"
 
@@ -16,6 +20,8 @@ module idscp_wdt_core #(
     // Core clock and reset
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
+    // Crossings out of reset (clk_core side of the crossing reset, a clk_core flop)
+    input  logic                                 xing_up_i,
     // Register bus: watchdog block
     input  logic                                 rb_req_valid_i,
     output logic                                 rb_req_ready_o,
@@ -63,6 +69,7 @@ module idscp_wdt_core #(
   logic kick_denied;
   logic decode_err;
   logic accept;
+  logic drop;
   logic busy_q;
   logic rsp_valid_q;
   rb_rsp_t rsp_q;
@@ -76,9 +83,13 @@ module idscp_wdt_core #(
   assign kick_denied = (reg_idx == WDT_REG_KICK) && (rb_req_i.master != RB_MST_CC);
   assign decode_err = !offset_valid || kick_denied;
 
-  // One access at a time; the forward cell must be free so that the access is taken at once.
-  assign rb_req_ready_o = !busy_q && acc_ready_i;
+  // One access at a time; the forward cell must be free so that the access is taken at once,
+  // and out of reset (a cell in reset shows ready but would lose the access).
+  assign rb_req_ready_o = !busy_q && acc_ready_i && xing_up_i;
   assign accept = rb_req_valid_i && rb_req_ready_o;
+  // The crossings enter reset with an access outstanding only when the always-on domain is reset
+  // (a core reset resets this half as well): its read data will never return.
+  assign drop = busy_q && !xing_up_i;
 
   assign acc_valid_o = accept && !decode_err;
   always_comb begin : p_acc
@@ -107,11 +118,11 @@ module idscp_wdt_core #(
     end else begin
       if (acc_valid_o) begin
         busy_q <= 1'b1;
-      end else if (rdata_valid_i) begin
+      end else if (rdata_valid_i || drop) begin
         busy_q <= 1'b0;
       end
-      rsp_valid_q <= (accept && decode_err) || rdata_valid_i;
-      rsp_q.error <= accept && decode_err;
+      rsp_valid_q <= (accept && decode_err) || rdata_valid_i || drop;
+      rsp_q.error <= (accept && decode_err) || drop;
       rsp_q.rdata <= rdata_valid_i ? rdata_i : '0;
     end
   end
@@ -171,7 +182,7 @@ module idscp_wdt_core #(
   logic [NumCmp-1:0] hb_pend_d;
   logic [NumCmp-1:0] hb_pend_q;
 
-  assign hb_valid_o = (hb_pend_q != '0) && hb_ready_i;
+  assign hb_valid_o = (hb_pend_q != '0) && hb_ready_i && xing_up_i;
   assign hb_o = hb_pend_q;
 
   always_comb begin : p_hb_pend
@@ -244,6 +255,14 @@ module idscp_wdt_core #(
   `IDSCP_ASSERT_IMPLY(a_acc_taken, acc_valid_o, acc_ready_i && !busy_q, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_rdata_in_flight, rdata_valid_i, busy_q, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_hb_valid_ready, hb_valid_o, hb_ready_i, clk_i, rst_ni)
+  // Nothing crosses while the crossings are in reset, and nothing returns from them then.
+  `IDSCP_ASSERT_IMPLY(a_acc_xing_up, acc_valid_o, xing_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_hb_xing_up, hb_valid_o, xing_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_rdata_xing_up, rdata_valid_i, xing_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_evt_xing_up, evt_valid_i, xing_up_i, clk_i, rst_ni)
+  // An access outstanding when the crossings enter reset is answered with error at once.
+  `IDSCP_ASSERT(a_drop_answered, drop |=> rb_rsp_valid_o && rb_rsp_o.error && !busy_q, clk_i,
+                rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_evt_pick_onehot, evt_pick, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_err_valid_known, err_o.valid, clk_i, rst_ni)

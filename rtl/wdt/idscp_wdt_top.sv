@@ -3,9 +3,13 @@
 // heartbeat flag per compute hart run on clk_aon (idscp_wdt_aon). The register ports, heartbeat
 // inputs, timeout interrupts and error events are in clk_core (idscp_wdt_core). Crossings:
 // idscp_cdc_handshake for register accesses (both ways), heartbeat requests and expiry events;
-// idscp_sync for the FLAGS and STATUS levels. Both resets are asserted together.
+// idscp_sync for the FLAGS and STATUS levels. Either reset may be asserted alone: rst_core_ni
+// resets the core half only (the counter keeps counting, configuration, lock, STATUS and
+// RESET_CAUSE are kept); the handshake cells take the crossing resets of idscp_wdt_rst, so both
+// sides of every cell are in reset together and no word is carried across a reset.
 // Latency: WDT register access 2 to 3 clk_aon plus 3 to 4 clk_core cycles; heartbeat to flag 3 to
-// 4 clk_aon cycles when the crossing is idle; STATUS to timeout_irq_o 2 to 3 clk_core cycles.
+// 4 clk_aon cycles when the crossing is idle; STATUS to timeout_irq_o 2 to 3 clk_core cycles;
+// rst_core_ni falling to reset_req_o falling 2 to 3 clk_aon cycles.
 // Handshakes: valid/ready requests, valid-only responses.
 `include "idscp_assert.svh"
 
@@ -19,6 +23,8 @@ module idscp_wdt_top #(
     // Always-on domain (counter, flags, reset request)
     input  logic                          clk_aon_i,
     input  logic                          rst_aon_ni,
+    // Scan test: the crossing resets follow the domain resets (0 in functional mode)
+    input  logic                          test_en_i = 1'b0,
     // Register bus (clk_core): watchdog block (private segment)
     input  logic                          rb_req_valid_i,
     output logic                          rb_req_ready_o,
@@ -35,7 +41,7 @@ module idscp_wdt_top #(
     input  logic                  [N-1:0] hb_set_i,
     // Stage-1 timeout interrupts to the control core (clk_core levels, index hart id - 1)
     output logic                  [N-1:0] timeout_irq_o,
-    // System reset request (clk_aon)
+    // Core reset request (clk_aon), held until the core domain is seen in reset
     output logic                          reset_req_o,
     // Expiry events (clk_core)
     output idscp_pkg::err_event_t         err_o
@@ -78,12 +84,26 @@ module idscp_wdt_top #(
   logic [N-1:0] flags_aon;
   logic [N-1:0] status_aon;
   logic [N-1:0] flags_core;
+  // Crossing resets: clk_core side and clk_aon side.
+  logic xrst_core_n;
+  logic xrst_aon_n;
+
+  idscp_wdt_rst u_rst (
+      .clk_core_i  (clk_core_i),
+      .rst_core_ni (rst_core_ni),
+      .clk_aon_i   (clk_aon_i),
+      .rst_aon_ni  (rst_aon_ni),
+      .test_en_i   (test_en_i),
+      .xrst_aon_no (xrst_aon_n),
+      .xrst_core_no(xrst_core_n)
+  );
 
   idscp_wdt_core #(
       .NumCmp(N)
   ) u_core (
       .clk_i         (clk_core_i),
       .rst_ni        (rst_core_ni),
+      .xing_up_i     (xrst_core_n),
       .rb_req_valid_i(rb_req_valid_i),
       .rb_req_ready_o(rb_req_ready_o),
       .rb_req_i      (rb_req_i),
@@ -113,12 +133,12 @@ module idscp_wdt_top #(
       .Width(AccW)
   ) u_cdc_acc (
       .src_clk_i  (clk_core_i),
-      .src_rst_ni (rst_core_ni),
+      .src_rst_ni (xrst_core_n),
       .src_valid_i(acc_core_valid),
       .src_ready_o(acc_core_ready),
       .src_data_i (acc_core),
       .dst_clk_i  (clk_aon_i),
-      .dst_rst_ni (rst_aon_ni),
+      .dst_rst_ni (xrst_aon_n),
       .dst_valid_o(acc_aon_valid),
       .dst_ready_i(acc_aon_ready),
       .dst_data_o (acc_aon)
@@ -128,12 +148,12 @@ module idscp_wdt_top #(
       .Width(WordW)
   ) u_cdc_rdata (
       .src_clk_i  (clk_aon_i),
-      .src_rst_ni (rst_aon_ni),
+      .src_rst_ni (xrst_aon_n),
       .src_valid_i(rdata_aon_valid),
       .src_ready_o(rdata_aon_ready),
       .src_data_i (rdata_aon),
       .dst_clk_i  (clk_core_i),
-      .dst_rst_ni (rst_core_ni),
+      .dst_rst_ni (xrst_core_n),
       .dst_valid_o(rdata_core_valid),
       .dst_ready_i(1'b1),
       .dst_data_o (rdata_core)
@@ -143,12 +163,12 @@ module idscp_wdt_top #(
       .Width(N)
   ) u_cdc_hb (
       .src_clk_i  (clk_core_i),
-      .src_rst_ni (rst_core_ni),
+      .src_rst_ni (xrst_core_n),
       .src_valid_i(hb_core_valid),
       .src_ready_o(hb_core_ready),
       .src_data_i (hb_core),
       .dst_clk_i  (clk_aon_i),
-      .dst_rst_ni (rst_aon_ni),
+      .dst_rst_ni (xrst_aon_n),
       .dst_valid_o(hb_aon_valid),
       .dst_ready_i(1'b1),
       .dst_data_o (hb_aon)
@@ -158,12 +178,12 @@ module idscp_wdt_top #(
       .Width(N + 1)
   ) u_cdc_evt (
       .src_clk_i  (clk_aon_i),
-      .src_rst_ni (rst_aon_ni),
+      .src_rst_ni (xrst_aon_n),
       .src_valid_i(evt_aon_valid),
       .src_ready_o(evt_aon_ready),
       .src_data_i (evt_aon),
       .dst_clk_i  (clk_core_i),
-      .dst_rst_ni (rst_core_ni),
+      .dst_rst_ni (xrst_core_n),
       .dst_valid_o(evt_core_valid),
       .dst_ready_i(1'b1),
       .dst_data_o (evt_core)
@@ -195,6 +215,7 @@ module idscp_wdt_top #(
   ) u_aon (
       .clk_i        (clk_aon_i),
       .rst_ni       (rst_aon_ni),
+      .core_up_i    (xrst_aon_n),
       .acc_valid_i  (acc_aon_valid),
       .acc_ready_o  (acc_aon_ready),
       .acc_i        (acc_aon),
