@@ -1,17 +1,21 @@
 // idscp_axim_segtab: segment-table register block of the AXI manager (private segment).
 // Sixteen entries SEG[i] at offset 4i map internal address bits [31:28] to AXI address bits
 // [39:28] and carry the cacheable, device and compute-enable attributes; TIMEOUT at 0x100 holds
-// the response timeout in cycles (0 = off). Byte strobes are honoured; bits outside the fields
-// read 0. Any other offset answers with error and changes nothing.
-// Reset: identity map, device memory, not cacheable, closed to the compute harts; TIMEOUT 0x1000.
+// the response timeout in cycles (0 = off); XTAB at 0x104 reads the timed-out ID table's
+// occupancy, full flag and held slots, and a write of bit 0 issues the retire command. Byte
+// strobes are honoured; bits outside the fields read 0. Any other offset answers with error and
+// changes nothing. Reset: identity map, device memory, not cacheable, closed to the compute
+// harts; TIMEOUT 0x1000.
 // Latency: ready is constantly high; the response is valid in the cycle after acceptance, from
-// flops. A write is visible on seg_attr_o and timeout_o in the cycle after its acceptance.
+// flops. A write is visible on seg_attr_o and timeout_o, and retire_o pulses, in the cycle after
+// its acceptance.
 `include "idscp_assert.svh"
 
 module idscp_axim_segtab #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
     parameter int unsigned TimeoutW = 24,
-    parameter logic [TimeoutW-1:0] TimeoutReset = TimeoutW'(32'h0000_1000)
+    parameter logic [TimeoutW-1:0] TimeoutReset = TimeoutW'(32'h0000_1000),
+    localparam int unsigned CountW = $clog2(Cfg.axi_outstanding + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,7 +29,13 @@ module idscp_axim_segtab #(
 
     // Register contents
     output idscp_pkg::seg_attr_t [idscp_pkg::NumSegments-1:0] seg_attr_o,
-    output logic                 [              TimeoutW-1:0] timeout_o
+    output logic                 [              TimeoutW-1:0] timeout_o,
+
+    // Timed-out ID table: retire command (one-cycle pulse) and its state (from flops)
+    output logic              retire_o,
+    input  logic [CountW-1:0] xtab_count_i,
+    input  logic              xtab_full_i,
+    input  logic [CountW-1:0] held_count_i
 );
 
   import idscp_pkg::*;
@@ -36,6 +46,14 @@ module idscp_axim_segtab #(
 
   localparam int unsigned SegIdxW = $clog2(NumSegments);
   localparam int unsigned AxiBaseW = SEG_AXI_BASE_HI - SEG_AXI_BASE_LO + 1;
+  // XTAB fields.
+  localparam int unsigned XtabRetireBit = 0;  // write
+  localparam int unsigned XtabCountLsb = 0;  // read [4:0]
+  localparam int unsigned XtabFullBit = 8;
+  localparam int unsigned XtabHeldLsb = 16;  // read [20:16]
+  localparam int unsigned XtabFieldW = 5;
+
+  `IDSCP_STATIC_ASSERT(gen_xtab_w, CountW <= XtabFieldW, "XTAB count fields too narrow")
 
   // ---------------------------------------------------------------------------------------------
   // Decode
@@ -43,6 +61,7 @@ module idscp_axim_segtab #(
   logic [       11:2] offset;  // word offset inside the block
   logic               sel_entry;
   logic               sel_timeout;
+  logic               sel_xtab;
   logic [SegIdxW-1:0] entry_idx;
   logic               access;
 
@@ -50,6 +69,7 @@ module idscp_axim_segtab #(
   assign entry_idx = offset[SegIdxW+1:2];
   assign sel_entry = (offset[11:SegIdxW+2] == '0);
   assign sel_timeout = (offset[11:2] == idscp_regmap_pkg::SEG_TIMEOUT[11:2]);
+  assign sel_xtab = (offset[11:2] == idscp_regmap_pkg::SEG_XTAB[11:2]);
   assign access = rb_req_valid_i;  // ready is constantly high
   assign rb_req_ready_o = 1'b1;
 
@@ -91,6 +111,22 @@ module idscp_axim_segtab #(
     end
   end
 
+  // Retire command: registered, one cycle after the write's acceptance.
+  logic retire_d;
+  logic retire_q;
+  assign retire_d = access && rb_req_i.write && sel_xtab && rb_req_i.strb[0]
+                    && rb_req_i.wdata[XtabRetireBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q <= 1'b0;
+    end else begin
+      retire_q <= retire_d;
+    end
+  end
+
+  assign retire_o = retire_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < NumSegments; i++) begin
@@ -122,6 +158,10 @@ module idscp_axim_segtab #(
       rsp_d.rdata[SEG_CMP_ENABLE] = seg_q[entry_idx].cmp_enable;
     end else if (sel_timeout) begin
       rsp_d.rdata[TimeoutW-1:0] = timeout_q;
+    end else if (sel_xtab) begin
+      rsp_d.rdata[XtabCountLsb+:CountW] = xtab_count_i;
+      rsp_d.rdata[XtabFullBit] = xtab_full_i;
+      rsp_d.rdata[XtabHeldLsb+:CountW] = held_count_i;
     end else begin
       rsp_d.error = 1'b1;
     end
@@ -156,5 +196,7 @@ module idscp_axim_segtab #(
   `IDSCP_ASSERT_HANDSHAKE(a_rb_req_hs, rb_req_valid_i, rb_req_ready_o, rb_req_i, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_rb_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_seg_known, seg_q, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_retire_known, retire_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_retire_pulse, retire_o |-> $past(retire_d), clk_i, rst_ni)
 
 endmodule

@@ -87,6 +87,12 @@ module idscp_axim_top #(
   // ---------------------------------------------------------------------------------------------
   seg_attr_t [NumSegments-1:0] seg_attr;
   logic      [   TimeoutW-1:0] timeout;
+  // Timed-out ID table: retire command and state for XTAB.
+  localparam int unsigned XtabCountW = $clog2(Cfg.axi_outstanding + 1);
+  logic                  xtab_retire;
+  logic [XtabCountW-1:0] xtab_count;
+  logic                  xtab_full;
+  logic [XtabCountW-1:0] xtab_held;
 
   idscp_axim_segtab #(
       .Cfg     (Cfg),
@@ -100,7 +106,11 @@ module idscp_axim_top #(
       .rb_rsp_valid_o(rb_rsp_valid_o),
       .rb_rsp_o      (rb_rsp_o),
       .seg_attr_o    (seg_attr),
-      .timeout_o     (timeout)
+      .timeout_o     (timeout),
+      .retire_o      (xtab_retire),
+      .xtab_count_i  (xtab_count),
+      .xtab_full_i   (xtab_full),
+      .held_count_i  (xtab_held)
   );
 
   assign seg_attr_o = seg_attr;
@@ -228,6 +238,10 @@ module idscp_axim_top #(
       .alloc_burst_i(acc_req.burst),
       .alloc_deny_i (acc_deny),
       .timeout_i    (timeout),
+      .retire_i     (xtab_retire),
+      .xtab_count_o (xtab_count),
+      .xtab_full_o  (xtab_full),
+      .held_count_o (xtab_held),
       .m_b_valid_i  (m_b_valid_i),
       .m_b_ready_o  (m_b_ready_o),
       .m_b_i        (m_b_i),

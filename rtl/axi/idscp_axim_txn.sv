@@ -7,8 +7,11 @@
 // the table drops
 // the late R beats and B by ID and frees its entry with the final late response. A request whose
 // ID is in a busy slot or in the table is not accepted (same_id_o), so IDs are unique and a late
-// response never reaches a new transaction. With the table full, a timed-out slot keeps its ID
-// and drops its late responses itself (it stays busy until the final one).
+// response never reaches a new transaction. With the table full, a timed-out slot is held: it
+// keeps its ID and drops its late responses itself (it stays busy until the final one), and the
+// time-out raises one fatal event (cause 5, with the ID) instead of the cause-3 event. The
+// retire command (retire_i, after the SoC has reset the path) frees every table entry and every
+// held slot; xtab_count_o, xtab_full_o and held_count_o are counted from flops for XTAB.
 // R and B are registered on arrival (rready = bready = 1); R beats are delivered in the next
 // cycle; B results, time-outs and locally denied requests are queued in their slot and delivered
 // by a round-robin pick, one beat per cycle, never to the source an R beat is delivered to in the
@@ -20,7 +23,8 @@
 
 module idscp_axim_txn #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
-    parameter int unsigned TimeoutW = 24
+    parameter int unsigned TimeoutW = 24,
+    localparam int unsigned CountW = $clog2(Cfg.axi_outstanding + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,6 +44,12 @@ module idscp_axim_txn #(
 
     // Response timeout in cycles (0 = off)
     input logic [TimeoutW-1:0] timeout_i,
+
+    // Timed-out ID table: retire command (one-cycle pulse) and state for the XTAB register
+    input  logic              retire_i,
+    output logic [CountW-1:0] xtab_count_o,
+    output logic              xtab_full_o,
+    output logic [CountW-1:0] held_count_o,
 
     // AXI response channels
     input  logic                   m_b_valid_i,
@@ -85,8 +95,16 @@ module idscp_axim_txn #(
     CAUSE_SLVERR  = 3'd1,
     CAUSE_DECERR  = 3'd2,
     CAUSE_TIMEOUT = 3'd3,
-    CAUSE_DENIED  = 3'd4
+    CAUSE_DENIED  = 3'd4,
+    CAUSE_XFULL   = 3'd5   // time-out with the timed-out ID table full (fatal)
   } cause_e;
+
+  // Syndrome fields: cause, direction, source; with CAUSE_XFULL also the ID's tag and epoch.
+  localparam int unsigned SynCauseLo = 0;
+  localparam int unsigned SynWriteBit = 3;
+  localparam int unsigned SynSrcLo = 4;
+  localparam int unsigned SynTagLo = 7;
+  localparam int unsigned SynEpochLo = SynTagLo + MemTagW;
 
   // Source field of an ID.
   function automatic mem_src_e id_src(axi_id_t id);
@@ -110,18 +128,21 @@ module idscp_axim_txn #(
     return rsp;
   endfunction
 
-  function automatic err_event_t make_err(mem_src_e src, hart_id_t hart, addr_t addr, logic write,
-                                          cause_e cause);
+  function automatic err_event_t make_err(axi_id_t id, addr_t addr, logic write, cause_e cause);
     err_event_t ev;
     ev = '0;
     ev.valid = 1'b1;
     ev.src = ERR_SRC_AXI;
-    ev.sev = SEV_UNCORRECTED;
-    ev.hart = hart;
+    ev.sev = (cause == CAUSE_XFULL) ? SEV_FATAL : SEV_UNCORRECTED;
+    ev.hart = id[IdHartLo+:HartIdW];
     ev.addr = addr;
-    ev.syndrome[2:0] = cause;
-    ev.syndrome[3] = write;
-    ev.syndrome[6:4] = src;
+    ev.syndrome[SynCauseLo+:3] = cause;
+    ev.syndrome[SynWriteBit] = write;
+    ev.syndrome[SynSrcLo+:3] = id_src(id);
+    if (cause == CAUSE_XFULL) begin
+      ev.syndrome[SynTagLo+:MemTagW]  = id[IdTagLo+:MemTagW];
+      ev.syndrome[SynEpochLo+:EpochW] = id[IdEpochLo+:EpochW];
+    end
     return ev;
   endfunction
 
@@ -131,8 +152,9 @@ module idscp_axim_txn #(
   logic [NumSlots-1:0] busy_q;  // slot holds a transaction
   logic [NumSlots-1:0] owed_q;  // AXI response (last R beat or B) still expected
   logic [NumSlots-1:0] pend_q;  // completion queued for delivery from the slot
-  logic [NumSlots-1:0] expired_q;  // timed out with the table full: late responses discarded
+  logic [NumSlots-1:0] expired_q;  // held: timed out with the table full, late responses dropped
   logic [NumSlots-1:0] logged_q;  // error event already raised for this transaction
+  logic [NumSlots-1:0] fatal_q;  // the fatal event of a time-out with the table full is owed
   axi_id_t [NumSlots-1:0] id_q;
   addr_t [NumSlots-1:0] addr_q;
   logic [NumSlots-1:0] write_q;
@@ -317,8 +339,23 @@ module idscp_axim_txn #(
       .r_hit_o     (x_r_hit),
       .b_valid_i   (b_valid_q),
       .b_id_i      (b_q.id),
-      .b_hit_o     (x_b_hit)
+      .b_hit_o     (x_b_hit),
+      .retire_i    (retire_i),
+      .count_o     (xtab_count_o)
   );
+
+  assign xtab_full_o = !x_room;
+
+  // Held slots: timed out with the table full and still waiting for their final response.
+  logic [NumSlots-1:0] held;
+  assign held = busy_q & owed_q & expired_q;
+
+  always_comb begin
+    held_count_o = '0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      held_count_o = held_count_o + CountW'(held[k]);
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Delivery of queued completions: round-robin over pending slots that do not collide with the
@@ -349,7 +386,8 @@ module idscp_axim_txn #(
   );
 
   assign dlv_valid = (dlv_cand != '0);
-  assign dlv_log   = dlv_valid && pend_err_q[dlv_idx] && !logged_q[dlv_idx];
+  // The fatal event of a time-out with the table full is raised even after an earlier error beat.
+  assign dlv_log   = dlv_valid && pend_err_q[dlv_idx] && (!logged_q[dlv_idx] || fatal_q[dlv_idx]);
 
   logic dlv_last;  // the delivered beat ends the queued completion
 
@@ -362,6 +400,7 @@ module idscp_axim_txn #(
   logic [NumSlots-1:0] pend_d;
   logic [NumSlots-1:0] expired_d;
   logic [NumSlots-1:0] logged_d;
+  logic [NumSlots-1:0] fatal_d;
   logic [NumSlots-1:0] busy_d;
   logic [NumSlots-1:0] alloc_en;
 
@@ -372,6 +411,7 @@ module idscp_axim_txn #(
     pend_d = pend_q;
     expired_d = expired_q;
     logged_d = logged_q;
+    fatal_d = fatal_q;
     for (int unsigned k = 0; k < NumSlots; k++) begin
       if ((r_hit[k] && r_q.last) || b_hit[k]) begin
         owed_d[k] = 1'b0;
@@ -389,9 +429,15 @@ module idscp_axim_txn #(
       end
       if (expire[k] && !x_room) begin
         expired_d[k] = 1'b1;
+        fatal_d[k]   = 1'b1;
+      end
+      // Retire: a held slot stops waiting (it frees once its completion is delivered).
+      if (retire_i && held[k]) begin
+        owed_d[k] = 1'b0;
       end
       if (dlv_valid && dlv_gnt[k] && dlv_log) begin
         logged_d[k] = 1'b1;
+        fatal_d[k]  = 1'b0;
       end
       if (dlv_valid && dlv_gnt[k] && dlv_last) begin
         pend_d[k] = 1'b0;
@@ -401,6 +447,7 @@ module idscp_axim_txn #(
         pend_d[k] = alloc_deny_i;
         expired_d[k] = 1'b0;
         logged_d[k] = 1'b0;
+        fatal_d[k] = 1'b0;
       end
     end
   end
@@ -414,6 +461,7 @@ module idscp_axim_txn #(
       pend_q <= '0;
       expired_q <= '0;
       logged_q <= '0;
+      fatal_q <= '0;
       timer_q <= '0;
     end else begin
       busy_q <= busy_d;
@@ -421,6 +469,7 @@ module idscp_axim_txn #(
       pend_q <= pend_d;
       expired_q <= expired_d;
       logged_q <= logged_d;
+      fatal_q <= fatal_d;
       for (int unsigned k = 0; k < NumSlots; k++) begin
         if (alloc_en[k]) begin
           timer_q[k] <= '0;
@@ -477,7 +526,7 @@ module idscp_axim_txn #(
         pend_cause_q[k] <= CAUSE_DENIED;
       end else if (expire[k]) begin
         pend_err_q[k]   <= 1'b1;
-        pend_cause_q[k] <= CAUSE_TIMEOUT;
+        pend_cause_q[k] <= x_room ? CAUSE_TIMEOUT : CAUSE_XFULL;
       end else if (b_hit[k] && !expired_q[k]) begin
         pend_err_q[k]   <= b_q.resp[1];
         pend_cause_q[k] <= b_q.resp[1] ? resp_cause(b_q.resp) : CAUSE_NONE;
@@ -558,10 +607,9 @@ module idscp_axim_txn #(
   always_comb begin
     err_d = '0;
     if (r_log) begin
-      err_d = make_err(rsp_r_d.src, rsp_r_d.hart, r_addr, 1'b0, resp_cause(r_q.resp));
+      err_d = make_err(r_q.id, r_addr, 1'b0, resp_cause(r_q.resp));
     end else if (dlv_log) begin
-      err_d = make_err(rsp_c_d.src, rsp_c_d.hart, addr_q[dlv_idx], write_q[dlv_idx],
-                       pend_cause_q[dlv_idx]);
+      err_d = make_err(dlv_id, addr_q[dlv_idx], write_q[dlv_idx], pend_cause_q[dlv_idx]);
     end
   end
 
@@ -603,6 +651,15 @@ module idscp_axim_txn #(
   `IDSCP_ASSERT_IMPLY(a_owed_busy, owed_q != '0, (owed_q & ~busy_q) == '0, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_err_valid_known, err_o.valid, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_retire_known, retire_i, clk_i, rst_ni)
+  // A slot owing the fatal event has its completion queued (the event leaves with its first
+  // beat), and the fatal cause is queued only with it.
+  `IDSCP_ASSERT_IMPLY(a_fatal_pend, fatal_q != '0, (fatal_q & ~pend_q) == '0, clk_i, rst_ni)
+  // A time-out with the table full holds its slot.
+  `IDSCP_ASSERT(a_full_holds, (expire_any && !x_room) |=> ((held & $past(expire)) != '0), clk_i,
+                rst_ni)
+  // After a retire no slot is held except one that timed out in the same cycle.
+  `IDSCP_ASSERT(a_retire_held, retire_i |=> ((held & ~$past(expire)) == '0), clk_i, rst_ni)
 
   // Busy IDs are unique; an ID in the timed-out table is in no slot that still expects a
   // response (the same-ID check covers both), so a response has one owner (a_r_one_owner,
@@ -612,5 +669,23 @@ module idscp_axim_txn #(
       `IDSCP_ASSERT(a_id_unique, !(busy_q[k] && busy_q[j] && (id_q[k] == id_q[j])), clk_i, rst_ni)
     end
   end
+
+`ifndef SYNTHESIS
+  // Exactly one fatal event per time-out with the table full: the time-outs counted minus the
+  // fatal events raised equals the slots still owing theirs.
+  int unsigned full_timeouts_q;
+  int unsigned fatal_events_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_fatal_count_q
+    if (!rst_ni) begin
+      full_timeouts_q <= 0;
+      fatal_events_q  <= 0;
+    end else begin
+      full_timeouts_q <= full_timeouts_q + 32'(expire_any && !x_room);
+      fatal_events_q  <= fatal_events_q + 32'(err_d.valid && (err_d.sev == SEV_FATAL));
+    end
+  end
+  `IDSCP_ASSERT(a_fatal_once, (full_timeouts_q - fatal_events_q) == 32'($countones(fatal_q)),
+                clk_i, rst_ni)
+`endif
 
 endmodule

@@ -5,12 +5,15 @@
 // every entry: a hit means the response belongs to a timed-out transaction and is dropped by the
 // caller; the final response clears its entry. same_id_o flags the sources whose presented ID is
 // in the table, so that an ID is not reused while its late response may still arrive.
-// Latency: lookups are combinational from the registered R and B; a push or clear takes effect
-// in the next cycle.
+// retire_i (the firmware's retire command, after the SoC has reset the path) frees every entry;
+// a push in the same cycle enters after the retire. count_o is the number of valid entries.
+// Latency: lookups are combinational from the registered R and B; a push, clear or retire takes
+// effect in the next cycle.
 `include "idscp_assert.svh"
 
 module idscp_axim_xtab #(
-    parameter int unsigned NumEntries = 8
+    parameter int unsigned NumEntries = 8,
+    localparam int unsigned CountW = $clog2(NumEntries + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +35,11 @@ module idscp_axim_xtab #(
     output logic                         r_hit_o,
     input  logic                         b_valid_i,
     input  logic [idscp_pkg::AxiIdW-1:0] b_id_i,
-    output logic                         b_hit_o
+    output logic                         b_hit_o,
+
+    // Retire command (one-cycle pulse) and the number of valid entries (from flops)
+    input  logic              retire_i = 1'b0,
+    output logic [CountW-1:0] count_o
 );
 
   import idscp_pkg::*;
@@ -93,11 +100,22 @@ module idscp_axim_xtab #(
 
   assign room_o = !(&valid_q);
 
+  always_comb begin
+    count_o = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      count_o = count_o + CountW'(valid_q[e]);
+    end
+  end
+
+  // Retire acts before the push of the same cycle (the pushed ID timed out after the command).
+  logic [NumEntries-1:0] keep;
+  assign keep = retire_i ? '0 : (valid_q & ~clear);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= (valid_q & ~clear) | (push_i ? alloc_oh : '0);
+      valid_q <= keep | (push_i ? alloc_oh : '0);
     end
   end
 
@@ -118,6 +136,10 @@ module idscp_axim_xtab #(
   `IDSCP_ASSERT_ONEHOT0(a_b_hit_onehot, b_hit, clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_alloc_onehot, alloc_oh, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_valid_known, valid_q, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(a_retire_known, retire_i, clk_i, rst_ni)
+  // After a retire only the entry pushed in the same cycle is valid.
+  `IDSCP_ASSERT(a_retire_empty, retire_i |=> (valid_q == $past(push_i ? alloc_oh : '0)), clk_i,
+                rst_ni)
   // An ID is in the table at most once (the same-ID check keeps a timed-out ID from reuse).
   for (genvar e = 0; e < NumEntries; e++) begin : gen_unique
     for (genvar f = e + 1; f < NumEntries; f++) begin : gen_pair
