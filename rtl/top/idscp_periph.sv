@@ -18,6 +18,8 @@ module idscp_periph #(
     input  logic                                        rst_core_ni,
     input  logic                                        clk_aon_i,
     input  logic                                        rst_aon_ni,
+    // Scan test: the watchdog's crossing resets follow the domain resets
+    input  logic                                        test_en_i,
     // Register-bus requester: control core, shared segment
     input  logic                                        cc_req_valid_i,
     output logic                                        cc_req_ready_o,
@@ -253,6 +255,7 @@ module idscp_periph #(
       .rst_core_ni   (rst_core_ni),
       .clk_aon_i     (clk_aon_i),
       .rst_aon_ni    (rst_aon_ni),
+      .test_en_i     (test_en_i),
       .rb_req_valid_i(blk_req_valid[BLK_WDT]),
       .rb_req_ready_o(blk_req_ready[BLK_WDT]),
       .rb_req_i      (blk_req[BLK_WDT]),

@@ -5,8 +5,10 @@
 // controller and timer, watchdog, status). Configuration from one parameter of type
 // idscp_cfg_pkg::cfg_t. Clocks clk_core_i (400 MHz) and clk_aon_i (100 MHz, always-on domain:
 // the watchdog), asynchronous to each other; resets are active low, asserted asynchronously and
-// released through idscp_reset_sync in each domain. The boot-hold strap keeps the control core
-// from fetching until the SoC sets BOOT_CTRL.release through the AXI subordinate.
+// released through idscp_reset_sync in each domain; rst_core_ni alone resets everything except
+// the watchdog's always-on domain, rst_aon_ni is asserted only at power-on. The boot-hold strap
+// keeps the control core from fetching until the SoC sets BOOT_CTRL.release through the AXI
+// subordinate.
 // Latency: the interfaces' latencies are those of the units (doc/integration.rst); the top
 // level adds no registers.
 `include "idscp_assert.svh"
@@ -70,7 +72,7 @@ module idscp_top #(
     // Error outputs towards the SoC error aggregator
     output logic                                          err_uncorrected_o,
     output logic                                          err_fatal_o,
-    // Watchdog system-reset request (clk_aon domain)
+    // Watchdog core-reset request (clk_aon domain), held until the watchdog sees rst_core_ni
     output logic                                          wdt_reset_req_o,
     // Retire records (for trace and testbenches)
     output idscp_pkg::retire_t                            cc_retire_o,
@@ -589,6 +591,7 @@ module idscp_top #(
       .rst_core_ni        (rst_n),
       .clk_aon_i          (clk_aon_i),
       .rst_aon_ni         (rst_aon_n),
+      .test_en_i          (test_en_i),
       .cc_req_valid_i     (cc_rbs_req_valid),
       .cc_req_ready_o     (cc_rbs_req_ready),
       .cc_req_i           (cc_rbs_req),
