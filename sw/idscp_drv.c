@@ -71,6 +71,14 @@ void idscp_wdt_configure(unsigned stage1, unsigned stage2, unsigned monitor, uns
       IDSCP_WDT_CTRL_ENABLE_MASK | (lock ? IDSCP_WDT_CTRL_LOCK_MASK : 0u);
 }
 
+unsigned idscp_wdt_reset_cause_take(void) {
+  unsigned cause = IDSCP_REG(IDSCP_WDT_BASE, IDSCP_WDT_RESET_CAUSE);
+  /* Write one to clear: the value read clears its own bits, and any 1 in the count field
+   * clears the count. */
+  IDSCP_REG(IDSCP_WDT_BASE, IDSCP_WDT_RESET_CAUSE) = cause;
+  return cause;
+}
+
 void idscp_intc_set_edge(unsigned src, unsigned edge) {
   volatile unsigned *r = &IDSCP_REG(IDSCP_INTC_BASE,
                                     IDSCP_INTC_EDGE(src / IDSCP_INTC_SOURCES_PER_WORD));

@@ -178,6 +178,10 @@ static inline void idscp_wdt_clear_status(unsigned bits) {
 static inline unsigned idscp_wdt_flags(void) { return IDSCP_REG(IDSCP_WDT_BASE, IDSCP_WDT_FLAGS); }
 /* Limits (clk_aon cycles) and monitored harts; enable (and lock when lock is set) last. */
 void idscp_wdt_configure(unsigned stage1, unsigned stage2, unsigned monitor, unsigned lock);
+/* Reads RESET_CAUSE and clears what it read (the stage-2 bit, the missed-heartbeat bits and,
+ * when it was not 0, the count); returns the value read. Called once after boot: a watchdog
+ * reset between the read and the write cannot occur, as it would reset the caller. */
+unsigned idscp_wdt_reset_cause_take(void);
 
 /* ------------------------------------------------------------------ interrupt controller */
 static inline void idscp_intc_set_prio(unsigned src, unsigned prio) {
@@ -219,6 +223,16 @@ static inline void idscp_seg_set(unsigned seg, unsigned value) {
 }
 static inline unsigned idscp_seg_get(unsigned seg) {
   return IDSCP_REG(IDSCP_SEG_BASE, IDSCP_SEG_ENTRY(seg));
+}
+/* Timed-out ID table of the AXI manager: entries in use, full flag, held slots. */
+static inline unsigned idscp_axim_xtab_state(void) {
+  return IDSCP_REG(IDSCP_SEG_BASE, IDSCP_SEG_XTAB);
+}
+/* Retires every entry of the timed-out ID table and every held slot. Only after the SoC has
+ * reset the path to the subordinates that did not answer: a late response of a retired ID
+ * would otherwise reach a new transaction with the same ID. */
+static inline void idscp_axim_xtab_retire(void) {
+  IDSCP_REG(IDSCP_SEG_BASE, IDSCP_SEG_XTAB) = IDSCP_SEG_XTAB_RETIRE_MASK;
 }
 
 #endif

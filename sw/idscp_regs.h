@@ -179,6 +179,11 @@
 #define IDSCP_WDT_STATUS 0x018u
 #define IDSCP_WDT_STATUS_STAGE1_SHIFT 0 /* bit h: stage-1 time-out of hart h */
 #define IDSCP_WDT_STATUS_STAGE2_MASK 0x80000000u
+#define IDSCP_WDT_RESET_CAUSE 0x01Cu
+#define IDSCP_WDT_RESET_CAUSE_MISSED_SHIFT 0 /* bit h: hart h missed its heartbeat at stage 2 */
+#define IDSCP_WDT_RESET_CAUSE_COUNT_SHIFT 16 /* watchdog resets, saturating at 255 */
+#define IDSCP_WDT_RESET_CAUSE_COUNT_MASK 0x00FF0000u
+#define IDSCP_WDT_RESET_CAUSE_STAGE2_MASK 0x80000000u
 
 /* ------------------------------------------------------------------ context transfer queue */
 #define IDSCP_CTQ_CONFIG 0x000u
@@ -219,6 +224,13 @@
 #define IDSCP_SEG_ENTRY_CMP_ENABLE_MASK (1u << 18)
 #define IDSCP_SEG_TIMEOUT 0x100u
 #define IDSCP_SEG_TIMEOUT_MASK 0xFFFFFFu
+#define IDSCP_SEG_XTAB 0x104u /* timed-out ID table of the AXI manager */
+#define IDSCP_SEG_XTAB_RETIRE_MASK 0x1u /* write: retire every entry and held slot */
+#define IDSCP_SEG_XTAB_COUNT_SHIFT 0    /* read: entries in use */
+#define IDSCP_SEG_XTAB_COUNT_MASK 0x1Fu
+#define IDSCP_SEG_XTAB_FULL_MASK (1u << 8)
+#define IDSCP_SEG_XTAB_HELD_SHIFT 16 /* read: slots held with the table full */
+#define IDSCP_SEG_XTAB_HELD_MASK 0x1F0000u
 
 /* ------------------------------------------------------------------ error injection */
 #define IDSCP_INJ_ENTRY(k) (0x000u + 4u * (k))
