@@ -1,8 +1,9 @@
 // idscp_ref_emu: transaction-level model of the error management unit (EMU) and of the error
 // injection register block, written from the EMU unit chapter and the register chapter.
 // State: per record bank the record (valid, severity, source, hart, address, syndrome, overflow),
-// the corrected-event counter, its threshold, the registered threshold-reached flag and the bank
-// control; one injection control per protected array.
+// its sequence number, the corrected-event counter, its threshold, the registered
+// threshold-reached flag and the bank control; the count of stale clears; one injection control
+// per protected array (7-bit bit indices).
 // The model is cycle-free: every call is one architectural step. A cycle-accurate user applies
 // the steps in the order of one clock edge of the chapter:
 //   thr = thr_compare();                 // threshold compare of the current count (registered)
@@ -10,9 +11,11 @@
 //   apply_events(ev);                    // intake of the (registered) events of the cycle
 //   add_corrected(inc);                  // count increment of the events one cycle older
 //   set_thr_flags(thr);
+//   commit_seq();                        // one sequence-number bump per changed record
 // and delays the inputs and outputs by the chapter's latencies (input register, count stage,
 // registered error outputs). A cycle-free user calls apply_events() and count_events() (or
-// step_events(), which does both and the threshold update) per event set.
+// step_events(), which does both, the threshold update and commit_seq()) per event set, and
+// commit_seq() after a B_STATUS write.
 // Reads return the state of the current step: reg_read() / inj_read() before the step's updates.
 class idscp_ref_emu;
 
@@ -35,9 +38,26 @@ class idscp_ref_emu;
   localparam int unsigned SummaryThrLo = 8;
   localparam int unsigned BlockOffW = 12;  // register block: addr[11:0]
   localparam int unsigned InjTwoBit = idscp_regmap_pkg::INJ_TWO;
-  localparam int unsigned InjBitALo = idscp_regmap_pkg::INJ_BIT_A_LO;
-  localparam int unsigned InjBitBLo = idscp_regmap_pkg::INJ_BIT_B_LO;
-  localparam int unsigned InjBitW = 6;
+  localparam int unsigned InjBitALo = 2;
+  localparam int unsigned InjBitBLo = 9;
+  // Injection bit indices: 7 bits, [8:2] and [15:9] (they reach every stored bit of every array).
+  localparam int unsigned InjBitW = 7;
+  // Record sequence number: B_STATUS[23:16]; stale-clear count: EMU_STALE_CLEARS.
+  localparam int unsigned SeqLo = idscp_regmap_pkg::EMU_SEQ_LO;
+  localparam int unsigned SeqW = idscp_regmap_pkg::EMU_SEQ_W;
+  localparam int unsigned StaleW = 16;
+  localparam logic [StaleW-1:0] StaleMax = '1;
+
+  typedef logic [SeqW-1:0] seq_t;
+  typedef logic [InjBitW-1:0] bit_idx_t;
+
+  // Injection control of one array as the register chapter gives it.
+  typedef struct {
+    bit armed;
+    bit two;
+    bit_idx_t bit_a;
+    bit_idx_t bit_b;
+  } inj_t;
 
   typedef struct {
     bit valid;
@@ -58,6 +78,7 @@ class idscp_ref_emu;
     R_CE_THRESH,
     R_CTRL,
     R_SUMMARY,
+    R_STALE,
     R_HOLE
   } reg_kind_e;
 
@@ -70,13 +91,18 @@ class idscp_ref_emu;
   logic [CountW-1:0] thresh[];
   bit thr_flag[];
   logic [2:0] ctrl[];
-  idscp_pkg::inj_ctrl_t inj[];
+  seq_t seq[];
+  bit rec_changed[];  // the record changed in the current step (one bump per step)
+  logic [StaleW-1:0] stale_clears;
+  inj_t inj[];
 
   // Statistics of the intake (for coverage reports of the benches).
   int unsigned n_recorded;
   int unsigned n_overwrites;
   int unsigned n_overflows;
   int unsigned n_saturations;
+  int unsigned n_stale;
+  int unsigned n_seq_wraps;
 
   function new(idscp_cfg_pkg::cfg_t cfg);
     this.cfg = cfg;
@@ -87,6 +113,8 @@ class idscp_ref_emu;
     thresh = new[num_banks];
     thr_flag = new[num_banks];
     ctrl = new[num_banks];
+    seq = new[num_banks];
+    rec_changed = new[num_banks];
     inj = new[num_inj];
     reset();
   endfunction
@@ -107,8 +135,12 @@ class idscp_ref_emu;
       thresh[b] = '0;
       thr_flag[b] = 1'b0;
       ctrl[b] = CtrlReset;
+      seq[b] = '0;
+      rec_changed[b] = 1'b0;
     end
-    for (int unsigned k = 0; k < num_inj; k++) inj[k] = '0;
+    stale_clears = '0;
+    for (int unsigned k = 0; k < num_inj; k++)
+    inj[k] = '{armed: 0, two: 0, bit_a: '0, bit_b: '0};
   endfunction
 
   function int unsigned bank_of(logic [3:0] src);
@@ -133,12 +165,16 @@ class idscp_ref_emu;
         end
       end
       if (n == 0) continue;
+      // A record change (sequence number): an event written (rules 2 and 3) or overflow 0 -> 1.
+      if (!rec[b].overflow && (rec[b].valid || n >= 2)) rec_changed[b] = 1'b1;
       if (!rec[b].valid) begin
         write_record(b, ev[win]);
+        rec_changed[b] = 1'b1;
         n_recorded++;
       end else if (ev[win].sev > rec[b].sev) begin
         write_record(b, ev[win]);
         rec[b].overflow = 1'b1;
+        rec_changed[b]  = 1'b1;
         n_overwrites++;
       end else begin
         rec[b].overflow = 1'b1;
@@ -203,11 +239,25 @@ class idscp_ref_emu;
     set_thr_flags(thr);
   endfunction
 
+  // End of a step: the sequence number of every bank whose record changed in the step (an event
+  // written into the record, overflow set from 0, or a clear of a bit that read 1) is bumped
+  // once, modulo 2^8.
+  function void commit_seq();
+    for (int unsigned b = 0; b < num_banks; b++) begin
+      if (rec_changed[b]) begin
+        if (seq[b] == '1) n_seq_wraps++;
+        seq[b] = seq[b] + 1'b1;
+      end
+      rec_changed[b] = 1'b0;
+    end
+  endfunction
+
   // Cycle-free use: one event set recorded, counted and compared with the thresholds.
   function void step_events(events_t ev);
     apply_events(ev);
     count_events(ev);
     update_thresholds();
+    commit_seq();
   endfunction
 
   // ------------------------------------------------------------------------------ outputs
@@ -245,6 +295,7 @@ class idscp_ref_emu;
     off  = {addr[BlockOffW-1:2], 2'b00};
     bank = 0;
     if (off == idscp_regmap_pkg::EMU_SUMMARY) return R_SUMMARY;
+    if (off == idscp_regmap_pkg::EMU_STALE_CLEARS) return R_STALE;
     if (off >= idscp_regmap_pkg::EMU_SUMMARY) return R_HOLE;
     b = off / idscp_regmap_pkg::EmuBankStride;
     if (b >= num_banks) return R_HOLE;
@@ -268,6 +319,7 @@ class idscp_ref_emu;
     v[StSrcLo+:4] = rec[b].src;
     v[StHartLo+:3] = rec[b].hart;
     v[StOverflow] = rec[b].overflow;
+    v[SeqLo+:SeqW] = seq[b];
     return v;
   endfunction
 
@@ -295,6 +347,7 @@ class idscp_ref_emu;
       R_CE_THRESH: return word_t'(thresh[b]);
       R_CTRL: return word_t'(ctrl[b]);
       R_SUMMARY: return summary_word();
+      R_STALE: return word_t'(stale_clears);
       default: return '0;
     endcase
   endfunction
@@ -310,8 +363,20 @@ class idscp_ref_emu;
     if (master != idscp_pkg::RB_MST_CC) return 1'b0;
     case (k)
       R_STATUS: begin
-        if (strb[StValid/8] && wdata[StValid]) rec[b].valid = 1'b0;
-        if (strb[StOverflow/8] && wdata[StOverflow]) rec[b].overflow = 1'b0;
+        bit clr_valid;
+        bit clr_ovf;
+        clr_valid = strb[StValid/8] && wdata[StValid];
+        clr_ovf   = strb[StOverflow/8] && wdata[StOverflow];
+        if (!(clr_valid || clr_ovf)) return 1'b0;
+        if (!strb[SeqLo/8] || wdata[SeqLo+:SeqW] != seq[b]) begin
+          // Stale: the record changed since the read that gave this number. Nothing is cleared.
+          if (stale_clears != StaleMax) stale_clears++;
+          n_stale++;
+          return 1'b0;
+        end
+        if ((clr_valid && rec[b].valid) || (clr_ovf && rec[b].overflow)) rec_changed[b] = 1'b1;
+        if (clr_valid) rec[b].valid = 1'b0;
+        if (clr_ovf) rec[b].overflow = 1'b0;
       end
       R_CE_COUNT: begin
         if (strb[0]) count[b][7:0] = wdata[7:0];
@@ -361,12 +426,15 @@ class idscp_ref_emu;
     int unsigned k;
     if (!inj_decode(addr, k)) return 1'b1;
     if (master != idscp_pkg::RB_MST_CC) return 1'b1;
-    if (strb[0]) begin
-      inj[k].armed = wdata[idscp_regmap_pkg::INJ_ARMED];
-      inj[k].two   = wdata[InjTwoBit];
-      inj[k].bit_a = wdata[InjBitALo+:InjBitW];
+    // Each bit is written with the strobe of its byte: byte 0 holds armed, two and bit_a[5:0],
+    // byte 1 holds bit_a[6] and bit_b.
+    for (int unsigned i = 0; i < 16; i++) begin
+      if (!strb[i/8]) continue;
+      if (i == idscp_regmap_pkg::INJ_ARMED) inj[k].armed = wdata[i];
+      else if (i == InjTwoBit) inj[k].two = wdata[i];
+      else if (i < InjBitBLo) inj[k].bit_a[i-InjBitALo] = wdata[i];
+      else inj[k].bit_b[i-InjBitBLo] = wdata[i];
     end
-    if (strb[1]) inj[k].bit_b = wdata[InjBitBLo+:InjBitW];
     return 1'b0;
   endfunction
 
@@ -375,7 +443,7 @@ class idscp_ref_emu;
     inj[k].armed = 1'b0;
   endfunction
 
-  function idscp_pkg::inj_ctrl_t inj_ctrl(int unsigned k);
+  function inj_t inj_ctrl(int unsigned k);
     return inj[k];
   endfunction
 

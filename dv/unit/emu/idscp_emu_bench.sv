@@ -128,8 +128,24 @@ class idscp_emu_bench;
       end
     end
     for (int unsigned k = 0; k < m.num_inj; k++) begin
-      chk.check(vif.inj[k] === m.inj_ctrl(k), "inj_o", $sformatf(
-                "inj_o[%0d] 0x%04h expected 0x%04h, %s", k, vif.inj[k], m.inj_ctrl(k), ctx));
+      idscp_ref_emu::inj_t e;
+      e = m.inj_ctrl(k);
+      chk.check(
+          vif.inj[k].armed === e.armed && vif.inj[k].two === e.two &&
+                32'(vif.inj[k].bit_a) === 32'(e.bit_a) && 32'(vif.inj[k].bit_b) === 32'(e.bit_b),
+          "inj_o", $sformatf(
+          "inj_o[%0d] armed %0b two %0b bit_a %0d bit_b %0d expected %0b %0b %0d %0d, %s",
+          k,
+          vif.inj[k].armed,
+          vif.inj[k].two,
+          vif.inj[k].bit_a,
+          vif.inj[k].bit_b,
+          e.armed,
+          e.two,
+          e.bit_a,
+          e.bit_b,
+          ctx
+          ));
     end
     chk.check(vif.irq === m.irq(), "irq", $sformatf(
               "irq_o %0b expected %0b, %s", vif.irq, m.irq(), ctx));
@@ -187,6 +203,21 @@ class idscp_emu_bench;
         chk.hit("emu_write_not_cc");
       end
       if (it.rb_req.write && it.rb_req.master == idscp_pkg::RB_MST_CC) begin
+        if (k == idscp_ref_emu::R_STATUS &&
+            ((it.rb_req.strb[0] && it.rb_req.wdata[0]) ||
+             (it.rb_req.strb[1] && it.rb_req.wdata[11]))) begin
+          bit match;
+          match = it.rb_req.strb[2] &&
+              it.rb_req.wdata[idscp_ref_emu::SeqLo+:idscp_ref_emu::SeqW] == m.seq[bank];
+          chk.hit(match ? "clear_matching" : "clear_stale");
+          if (!it.rb_req.strb[2] &&
+              it.rb_req.wdata[idscp_ref_emu::SeqLo+:idscp_ref_emu::SeqW] == m.seq[bank]) begin
+            chk.hit("clear_stale_no_strobe2");
+          end
+          if (nb[bank] > 0)
+            chk.hit(match ? "clear_matching_meets_event" : "clear_stale_meets_event");
+          if (!match && !m.rec[bank].valid) chk.hit("clear_stale_record_empty");
+        end
         if (k == idscp_ref_emu::R_STATUS && nb[bank] > 0) begin
           if (it.rb_req.strb[0] && it.rb_req.wdata[0] && m.rec[bank].valid) begin
             chk.hit("clear_valid_meets_event");
@@ -212,6 +243,8 @@ class idscp_emu_bench;
     foreach (inc_q[b]) begin
       if (int'(m.count[b]) + inc_q[b] > 16'hFFFF) chk.hit("count_saturates");
     end
+    foreach (nb[b])
+    if (nb[b] > 0 && m.rec[b].valid && m.rec[b].overflow) chk.hit("event_meets_overflowed_record");
     foreach (m.thr_flag[b]) if (m.thr_flag[b] && m.ctrl[b][1]) chk.hit("threshold_irq");
     if (exp_unc_q) chk.hit("uncorrected_out");
     if (exp_fatal_q) chk.hit("fatal_out");
@@ -225,6 +258,7 @@ class idscp_emu_bench;
     bit inj_acc;
     bit err;
     int unsigned inc_n[];
+    int unsigned wraps;
     if (it.rst) begin
       if (!in_reset && (exp_rsp_valid || it.rb_valid || ev_q[0].valid))
         chk.hit("reset_under_traffic");
@@ -267,6 +301,9 @@ class idscp_emu_bench;
     end
     // Records: intake of the registered events after the clear; counters: registered count.
     m.apply_events(ev_q);
+    wraps = m.n_seq_wraps;
+    m.commit_seq();
+    if (m.n_seq_wraps != wraps) chk.hit("seq_wraps");
     m.add_corrected(inc_q);
     m.set_thr_flags(thr);
     m.corrected_per_bank(ev_q, inc_n);

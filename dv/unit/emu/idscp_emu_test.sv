@@ -14,6 +14,8 @@ class idscp_emu_test extends idscp_test;
   localparam logic [15:0] CountMax = 16'hFFFF;
   localparam int unsigned NumSevs = 4;
   localparam int unsigned NumSrcIds = 16;
+  localparam int unsigned SeqLo = idscp_ref_emu::SeqLo;
+  localparam int unsigned SeqW = idscp_ref_emu::SeqW;
 
   idscp_emu_bench b;
   idscp_emu_checks chk;
@@ -75,8 +77,21 @@ class idscp_emu_test extends idscp_test;
     b.step(it);
   endtask
 
+  // B_STATUS write carrying the bank's current sequence number (what firmware read last), or
+  // another number when stale is set.
+  task status_wr(int unsigned bank, idscp_pkg::word_t bits, logic [3:0] strb = 4'hF,
+                 bit stale = 1'b0);
+    idscp_pkg::word_t d;
+    logic [SeqW-1:0] s;
+    s = b.m.seq[bank];
+    if (stale) s = s - SeqW'($urandom_range(1, 2 ** SeqW - 1));
+    d = bits;
+    d[SeqLo+:SeqW] = s;
+    wr(bank_reg(bank, idscp_regmap_pkg::EMU_B_STATUS), d, strb);
+  endtask
+
   task clear_bank(int unsigned bank);
-    wr(bank_reg(bank, idscp_regmap_pkg::EMU_B_STATUS), 32'h0000_0801);
+    status_wr(bank, 32'h0000_0801);
   endtask
 
   task read_bank(int unsigned bank);
@@ -89,8 +104,19 @@ class idscp_emu_test extends idscp_test;
     rd(EmuBase + idscp_regmap_pkg::EMU_SUMMARY);
   endtask
 
+  // bits with the bank's current sequence number in [23:16].
+  function idscp_pkg::word_t seq_bits(int unsigned bank, idscp_pkg::word_t bits);
+    bits[SeqLo+:SeqW] = b.m.seq[bank];
+    return bits;
+  endfunction
+
   function idscp_pkg::rb_master_e master_of(int unsigned i);
     return idscp_pkg::rb_master_e'(i);
+  endfunction
+
+  // INJ[k] word of the register chapter: [0] armed, [1] two, [8:2] bit_a, [15:9] bit_b.
+  function idscp_pkg::word_t inj_word(bit armed, bit two, logic [6:0] bit_a, logic [6:0] bit_b);
+    return {16'h0, bit_b, bit_a, two, armed};
   endfunction
 
   // ------------------------------------------------------------------------------ phases
@@ -236,7 +262,7 @@ class idscp_emu_test extends idscp_test;
     one_event(s, idscp_pkg::SEV_DEFERRED);  // overwrites, sets overflow
     b.idle(2);
     read_bank(0);
-    wr(bank_reg(0, idscp_regmap_pkg::EMU_B_STATUS), 32'h800);  // clear overflow only
+    status_wr(0, 32'h800);  // clear overflow only
     one_event(s, idscp_pkg::SEV_DEFERRED);  // equal severity: overflow only
     b.idle(2);
     read_bank(0);
@@ -245,7 +271,7 @@ class idscp_emu_test extends idscp_test;
     one_event(s, idscp_pkg::SEV_UNCORRECTED);
     b.idle(3);
     read_bank(0);
-    wr(bank_reg(0, idscp_regmap_pkg::EMU_B_STATUS), 32'h1, 4'h1);  // valid only
+    status_wr(0, 32'h1, 4'h5);  // valid only
     b.idle(3);
     read_bank(0);  // old fields remain readable
     clear_bank(0);
@@ -300,11 +326,13 @@ class idscp_emu_test extends idscp_test;
         // Event on events_i in cycle w - 1, clear accepted in cycle w: same intake cycle.
         one_event(4'(src_of_bank[bk]), idscp_pkg::err_sev_e'(variant));
         it = new();
+        // The clear carries the number of the record before the event (the same-cycle case).
         case (variant)
-          0: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, 32'h1);
-          1: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, 32'h800);
-          2: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, 32'h801);
-          default: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, 32'h801, 4'h2);
+          0: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, seq_bits(bk, 32'h1));
+          1: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, seq_bits(bk, 32'h800));
+          2: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, seq_bits(bk, 32'h801));
+          default:
+          it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b1, seq_bits(bk, 32'h801), 4'h6);
         endcase
         b.step(it);
         b.idle(2);
@@ -322,6 +350,115 @@ class idscp_emu_test extends idscp_test;
       rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT));
       wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 0);
       clear_bank(bk);
+    end
+    b.idle(4);
+  endtask
+
+  // Record sequence number and stale clears: the number read with a record, a clear with that
+  // number, a clear with an older number after an event landed between the read and the clear
+  // (ignored and counted), the same-cycle cases (a clear with the current number in the intake
+  // cycle of an event; a clear with the number of one cycle earlier), clears of masters other
+  // than the control core, writes without clear bits, and more than 256 changes of one record.
+  task phase_seq();
+    idscp_emu_item it;
+    b.phase = "seq";
+    rd(EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS);
+    for (int unsigned bk = 0; bk < nbanks; bk++) begin
+      logic [3:0] s;
+      logic [SeqW-1:0] n_read;
+      s = 4'(src_of_bank[bk]);
+      // Firmware's sequence: read, event of higher severity in between, clear with the old number.
+      one_event(s, idscp_pkg::SEV_CORRECTED);
+      b.idle(2);
+      rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS));
+      n_read = b.m.seq[bk];
+      one_event(s, idscp_pkg::SEV_UNCORRECTED);
+      b.idle(2);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS), {8'h0, n_read, 16'h0801});  // stale
+      rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS));  // record survives, new number
+      rd(EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS);
+      clear_bank(bk);  // read and clear with the current number
+      rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS));
+      // Stale clear of each bit alone, and of an empty record.
+      one_event(s, idscp_pkg::SEV_DEFERRED);
+      one_event(s, idscp_pkg::SEV_DEFERRED);
+      b.idle(2);
+      status_wr(bk, 32'h1, 4'hF, 1'b1);
+      status_wr(bk, 32'h800, 4'hF, 1'b1);
+      rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS));
+      clear_bank(bk);
+      status_wr(bk, 32'h801, 4'hF, 1'b1);
+      status_wr(bk, 32'h801);  // matching clear of an empty record
+      // Writes without clear bits, and writes of other masters, with a stale number.
+      status_wr(bk, 32'h0000_0000, 4'hF, 1'b1);
+      status_wr(bk, 32'h0000_07FE, 4'hF, 1'b1);
+      status_wr(bk, 32'h801, 4'h4, 1'b1);  // clear bits without their strobes
+      one_event(s, idscp_pkg::SEV_FATAL);
+      b.idle(2);
+      status_wr(bk, 32'h801, 4'h3);  // the current number without strobe 2: stale
+      status_wr(bk, 32'h801, 4'h7);
+      for (int m = 1; m < 4; m++) begin
+        wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS), 32'h00A5_0801, 4'hF, master_of(m));
+      end
+      rd(EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS);
+      // Same cycle: a clear with the current number accepted in the intake cycle of an event.
+      for (int v = 0; v < 4; v++) begin
+        one_event(s, idscp_pkg::SEV_DEFERRED);
+        b.idle(2);
+        one_event(s, idscp_pkg::err_sev_e'(v));
+        it = new();
+        it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS), 1'b1,
+                  seq_bits(bk, 32'h801));
+        b.step(it);
+        b.idle(2);
+        rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS));
+        clear_bank(bk);
+      end
+      // Same cycle: the read of cycle r and an event in the record in cycle r; the clear carries
+      // the number read.
+      for (int v = 0; v < 3; v++) begin
+        logic [SeqW-1:0] n;
+        one_event(s, idscp_pkg::SEV_CORRECTED);
+        b.idle(1);
+        n  = b.m.seq[bk];
+        it = new();
+        it.add_event(idscp_pkg::ERR_PORT_DC, s, idscp_pkg::SEV_FATAL);
+        it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS), 1'b0);
+        b.step(it);
+        b.idle(v);
+        wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS), {8'h0, n, 16'h0801});
+        b.idle(2);
+        rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS));
+        clear_bank(bk);
+      end
+      // Events meeting an overflowed record change neither the record nor the number.
+      one_event(s, idscp_pkg::SEV_UNCORRECTED);
+      one_event(s, idscp_pkg::SEV_CORRECTED);
+      for (int i = 0; i < 6; i++) begin
+        it = new();
+        it.add_event(idscp_pkg::ERR_PORT_ITCM, s, idscp_pkg::SEV_CORRECTED);
+        it.add_event(idscp_pkg::ERR_PORT_DTCM1, s, idscp_pkg::SEV_DEFERRED);
+        it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(bk, 0), 1'b0);
+        b.step(it);
+      end
+      b.idle(2);
+      clear_bank(bk);
+      // More than 256 changes of the record (event written, cleared): the number wraps.
+      for (int i = 0; i < 132; i++) begin
+        one_event(s, idscp_pkg::err_sev_e'(i % NumSevs));
+        b.idle(i % 3);
+        clear_bank(bk);
+      end
+      b.idle(2);
+      rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_STATUS));
+      clear_bank(bk);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 0);
+      rd(EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS);
+    end
+    // EMU_STALE_CLEARS is read only: writes of every master change nothing.
+    for (int m = 0; m < 4; m++) begin
+      wr(EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS, 32'hFFFF_FFFF, 4'hF, master_of(m));
+      rd(EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS, master_of(m));
     end
     b.idle(4);
   endtask
@@ -374,6 +511,17 @@ class idscp_emu_test extends idscp_test;
       inj_rd(k, idscp_pkg::RB_MST_EXT);
       inj_wr(k, 32'hFFFF_FFFF);
       inj_rd(k, idscp_pkg::RB_MST_DBG);
+      // 7-bit indices: bit_a and bit_b 64, 65 and 127 (bit_a[6] is wdata[8], in byte 1).
+      inj_wr(k, inj_word(1'b1, 1'b1, 7'd64, 7'd65));
+      inj_rd(k);
+      inj_wr(k, inj_word(1'b0, 1'b1, 7'd65, 7'd64));
+      inj_rd(k);
+      inj_wr(k, inj_word(1'b1, 1'b0, 7'd127, 7'd127));
+      inj_rd(k);
+      inj_wr(k, inj_word(1'b0, 1'b0, 7'd64, 7'd0), 4'h2);  // byte 1 only: bit_a[6], bit_b
+      inj_rd(k);
+      inj_wr(k, inj_word(1'b1, 1'b0, 7'd63, 7'd0), 4'h1);  // byte 0 only
+      inj_rd(k);
       inj_wr(k, 0);
     end
     b.idle(4);
@@ -386,7 +534,8 @@ class idscp_emu_test extends idscp_test;
     r  = $urandom_range(99);
     bk = $urandom_range(nbanks - 1);
     if (r < 80) return bank_reg(bk, 12'(4 * $urandom_range(5)));
-    if (r < 88) return EmuBase + idscp_regmap_pkg::EMU_SUMMARY;
+    if (r < 85) return EmuBase + idscp_regmap_pkg::EMU_SUMMARY;
+    if (r < 88) return EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS;
     if (r < 94) return EmuBase + 12'($urandom_range(BlockBytes - 1));
     return bank_reg(bk, 12'(4 * $urandom_range(6, 15)));
   endfunction
@@ -395,7 +544,15 @@ class idscp_emu_test extends idscp_test;
     case ({
       addr[5:2], 2'b00
     })
-      idscp_regmap_pkg::EMU_B_STATUS: return $urandom_range(3) == 0 ? 32'h801 : $urandom();
+      idscp_regmap_pkg::EMU_B_STATUS: begin
+        int unsigned bk;
+        idscp_pkg::word_t d;
+        bk = (addr[11:0] / Stride) % nbanks;
+        d  = $urandom_range(3) == 0 ? 32'h801 : $urandom();
+        // Mostly the current number (firmware's clear after its read), else a stale one.
+        if ($urandom_range(3) != 0) d[SeqLo+:SeqW] = b.m.seq[bk];
+        return d;
+      end
       idscp_regmap_pkg::EMU_B_CE_COUNT:
       return $urandom_range(1) ? 32'(CountMax - $urandom_range(20)) : $urandom_range(8);
       idscp_regmap_pkg::EMU_B_CE_THRESH: return $urandom_range(12);
@@ -463,6 +620,7 @@ class idscp_emu_test extends idscp_test;
     phase_clear_race();
     phase_enables();
     phase_injection();
+    phase_seq();
     phase_random();
     b.phase = "reset_end";
     b.reset(2);

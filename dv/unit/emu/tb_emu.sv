@@ -14,7 +14,9 @@
 // outputs; injection registers armed, done, self-clearing, re-armed in the done cycle, writes by
 // other masters; then random traffic (events on random ports with random sources and
 // severities, register reads and writes of every master, injection traffic, done pulses on
-// armed arrays) with resets under traffic.
+// armed arrays) with resets under traffic; the record sequence number and stale clears (a clear
+// after an event landed between read and clear, the same-cycle cases, 260 changes of a record,
+// EMU_STALE_CLEARS), and 7-bit injection bit indices (64, 65, 127, byte strobes).
 // Readings of the chapter taken here:
 // * The block decodes addr[11:2] only; the bench drives full addresses inside the block.
 // * The register chapter lists 0x804..0xFFF as holes; the unit chapter also lists 0x40 * B ..
@@ -22,6 +24,8 @@
 // * inj_done_i is driven only while the array's control is armed (the chapter's assertion).
 // * "Reads by any master are answered" (injection block): a read by the compute master is
 //   answered with the register value and no error.
+// * The bench drives the clears with the sequence number the model holds for the bank (the
+//   number firmware would have read) or, for the stale cases, another one.
 // Checks are counted per category and printed; a category without any check, a coverage point
 // never hit, or any mismatch fails the test. Concurrent assertions below check the handshake.
 `include "idscp_tb_cfg.svh"
@@ -139,7 +143,7 @@ module tb_emu;
       "latency",
       "latency_budget"
   };
-  localparam string CoverPoints[19] = '{
+  localparam string CoverPoints[27] = '{
       "same_cycle_one_bank",
       "same_cycle_8plus_one_bank",
       "same_cycle_several_banks",
@@ -158,7 +162,15 @@ module tb_emu;
       "threshold_irq",
       "uncorrected_out",
       "fatal_out",
-      "reset_under_traffic"
+      "reset_under_traffic",
+      "clear_matching",
+      "clear_stale",
+      "clear_matching_meets_event",
+      "clear_stale_meets_event",
+      "clear_stale_record_empty",
+      "seq_wraps",
+      "clear_stale_no_strobe2",
+      "event_meets_overflowed_record"
   };
 
 endmodule
