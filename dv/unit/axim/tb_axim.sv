@@ -15,7 +15,12 @@
 //   response, burst beats in AXI order with last; response timeout: completion with error between
 //   TIMEOUT and TIMEOUT + 4 cycles, late responses dropped; err_o events (cause, write, source,
 //   hart, address), one per transaction, none lost; worst source wait (printed, bounded);
-//   latency t+2 to AR/AW and u+2 from R/B with no back-pressure; reset under traffic.
+//   latency t+2 to AR/AW and u+2 from R/B with no back-pressure; reset under traffic;
+//   timed-out ID table: occupancy modelled from the time-outs and the final late responses, a
+//   time-out with the table full raises the fatal event with the ID (cause 5) and holds its
+//   slot, XTAB reads (occupancy, full, held slots) and the retire command, requests of other
+//   IDs served with held slots, nothing accepted with every slot held, a blocked request
+//   accepted after the retire.
 `include "idscp_tb_cfg.svh"
 
 module tb_axim;
@@ -142,6 +147,8 @@ module tb_axim;
     bit w_seen;
     bit aw_seen;
     seg_attr_t sa;  // segment attribute at acceptance
+    bit in_tab;  // timed out, ID in the timed-out ID table
+    bit held;  // timed out with the table full: the slot stays busy (held slot)
   } rec_t;
 
   rec_t recs[int];  // by record number
@@ -205,6 +212,18 @@ module tb_axim;
   int unsigned n_beats;
   int unsigned n_late_drop;
   int unsigned max_out;
+  // Timed-out ID table (model): entries in use, held slots, the last cycle either changed, the
+  // cycle in which a retire command takes effect, fatal (table full) events expected.
+  int unsigned tab_n;
+  int unsigned held_n;
+  int unsigned tab_chg;
+  int unsigned retire_at;
+  int unsigned n_fatal;
+  int unsigned n_ambig;
+  bit xtab_chk;  // XTAB reads compared exactly (directed phases, table state settled)
+  // Alternative of an expected event (the other cause when the table is at the edge of full).
+  bit exp_alt_v[$];
+  err_event_t exp_alt[$];
 
   // Previous-cycle state for the stability checks.
   bit aw_p;
@@ -247,16 +266,29 @@ module tb_axim;
     return AXI_CACHE_NORMAL_NC;
   endfunction
 
+  // Event of the chapter: cause 5 (time-out with the table full) is fatal and carries the whole
+  // ID (hart field, syndrome [10:4] = epoch, tag, source).
   function automatic err_event_t mk_ev(input mem_req_t q, input int cause);
     err_event_t e;
     e = '0;
     e.valid = 1;
     e.src = ERR_SRC_AXI;
-    e.sev = SEV_UNCORRECTED;
+    e.sev = (cause == 5) ? SEV_FATAL : SEV_UNCORRECTED;
     e.hart = q.hart;
     e.addr = q.addr;
     e.syndrome = {9'h0, 3'(q.src), q.write, 3'(cause)};
+    if (cause == 5) e.syndrome[10:7] = {2'(q.epoch), 2'(q.tag)};
     return e;
+  endfunction
+
+  function automatic void expect_ev(input err_event_t e, input bit alt_v, input err_event_t alt);
+    exp_ev.push_back(e);
+    exp_alt_v.push_back(alt_v);
+    exp_alt.push_back(alt);
+  endfunction
+
+  function automatic void expect1(input err_event_t e);
+    expect_ev(e, 1'b0, e);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -341,6 +373,13 @@ module tb_axim;
         seg_reg[o[5:2]] = v & 32'h0007_0FFF;
       end
       e.rdata = seg_reg[o[5:2]];
+    end else if (o == 12'h104) begin
+      // XTAB: occupancy, full, held slots; a write of bit 0 with strobe 0 retires the table at
+      // the edge that ends the next cycle.
+      e.rdata = q.write ? 32'h0 : {11'h0, 5'(held_n), 7'h0, tab_n >= Cfg.axi_outstanding, 3'h0,
+                                   5'(tab_n)};
+      chk = !q.write && xtab_chk;
+      if (q.write && q.strb[0] && q.wdata[0]) retire_at = cycle + 1;
     end else if (o == 12'h100) begin
       v = tmo_reg;
       if (q.write) begin
@@ -394,6 +433,21 @@ module tb_axim;
         )) || (x.prot != {c.q.instr, 1'b0, c.q.privileged}))
       fail($sformatf("%s %p for request %p (segment %p)", wr ? "AW" : "AR", x, c.q, c.sa));
   endtask
+
+  // The final late response of a timed-out transaction arrived: its table entry or held slot
+  // frees.
+  function automatic void late_done(input int i);
+    if (recs[i].in_tab) begin
+      recs[i].in_tab = 0;
+      tab_n--;
+      tab_chg = cycle;
+    end
+    if (recs[i].held) begin
+      recs[i].held = 0;
+      held_n--;
+      tab_chg = cycle;
+    end
+  endfunction
 
   task automatic cycle_body();
     logic [NS-1:0] acc;
@@ -564,9 +618,14 @@ module tb_axim;
     if (err.valid) begin
       int f;
       f = -1;
-      for (int k = 0; k < exp_ev.size(); k++) if ((f < 0) && (exp_ev[k] == err)) f = k;
+      for (int k = 0; k < exp_ev.size(); k++) begin
+        if ((f < 0) && ((exp_ev[k] == err) || (exp_alt_v[k] && (exp_alt[k] == err)))) f = k;
+      end
       if (f < 0) fail($sformatf("unexpected err_o %p", err));
       exp_ev.delete(f);
+      exp_alt_v.delete(f);
+      exp_alt.delete(f);
+      if (err.sev == SEV_FATAL) n_fatal++;
       n_ev++;
     end
     // ---- source acceptance
@@ -591,6 +650,8 @@ module tb_axim;
         c.timed_out = 0;
         c.w_seen = 0;
         c.aw_seen = 0;
+        c.in_tab = 0;
+        c.held = 0;
         busy = 0;
         foreach (recs[i]) begin
           if (recs.exists(i)) begin
@@ -598,7 +659,7 @@ module tb_axim;
             else begin
               // A timed-out request frees its slot with its completion; its ID stays blocked
               // until the late response arrives.
-              if (!(recs[i].completed && recs[i].timed_out)) busy++;
+              if (!(recs[i].completed && recs[i].timed_out) || recs[i].held) busy++;
               if (recs[i].id == c.id)
                 fail($sformatf("source %0d: request accepted while ID %h busy", s, c.id));
             end
@@ -607,7 +668,7 @@ module tb_axim;
         if (busy + 1 > Cfg.axi_outstanding)
           fail($sformatf("request accepted with %0d slots busy", busy));
         if (c.denied) begin
-          exp_ev.push_back(mk_ev(c.q, 4));
+          expect1(mk_ev(c.q, 4));
           n_den++;
         end
         recs[nrec] = c;
@@ -726,7 +787,7 @@ module tb_axim;
         // A late beat after the timeout completion: must be dropped (checked by find_rec).
       end
       if ((rq[k].next == 0) && recs[i].bres_err[0] && !recs[i].timed_out)
-        exp_ev.push_back(mk_ev(recs[i].q, (r.resp == AXI_RESP_SLVERR) ? 1 : 2));
+        expect1(mk_ev(recs[i].q, (r.resp == AXI_RESP_SLVERR) ? 1 : 2));
       rq[k].next++;
       // Timed-out transactions send their first beats early, the rest late.
       if (recs[i].timed_out && (rq[k].next == 1) && (rq[k].due < recs[i].acc + timeout))
@@ -734,6 +795,7 @@ module tb_axim;
       if (rq[k].next == recs[i].nbeats) begin
         recs[i].axi_done   = 1;
         recs[i].axi_done_t = cycle;
+        late_done(i);
         by_id.delete(int'(recs[i].id));
         rq.delete(k);
       end
@@ -744,17 +806,52 @@ module tb_axim;
       i = bq[b_cur].rec;
       recs[i].axi_done = 1;
       recs[i].axi_done_t = cycle;
+      late_done(i);
       if (!recs[i].timed_out && ((b.resp == AXI_RESP_SLVERR) || (b.resp == AXI_RESP_DECERR)))
-        exp_ev.push_back(mk_ev(recs[i].q, (b.resp == AXI_RESP_SLVERR) ? 1 : 2));
+        expect1(mk_ev(recs[i].q, (b.resp == AXI_RESP_SLVERR) ? 1 : 2));
       by_id.delete(int'(recs[i].id));
       bq.delete(b_cur);
     end
-    // Timeouts: the completion and the event are due once the count reaches TIMEOUT.
+    // Retire command: every entry and held slot is released before the time-outs of the cycle.
+    if (cycle == retire_at) begin
+      foreach (recs[i]) begin
+        if (recs.exists(i) && (recs[i].in_tab || recs[i].held)) begin
+          recs[i].in_tab = 0;
+          recs[i].held = 0;
+          // The SoC has reset the path: the subordinate model forgets the transaction.
+          recs[i].axi_done = 1;
+          recs[i].axi_done_t = cycle;
+          by_id.delete(int'(recs[i].id));
+          for (int k = rq.size() - 1; k >= 0; k--) if (rq[k].rec == i) rq.delete(k);
+          for (int k = bq.size() - 1; k >= 0; k--) if (bq[k].rec == i) bq.delete(k);
+          for (int k = aw_hs_q.size() - 1; k >= 0; k--) if (aw_hs_q[k] == i) aw_hs_q.delete(k);
+        end
+      end
+      tab_n = 0;
+      held_n = 0;
+      tab_chg = cycle;
+      retire_at = Never;
+    end
+    // Timeouts: the completion and the event are due once the count reaches TIMEOUT. A time-out
+    // that finds the table full holds its slot and raises the fatal event (cause 5); near the
+    // edge of full (7 or 8 entries, or a change in the last cycles) either outcome is accepted.
     foreach (recs[i]) begin
       if (recs.exists(
               i
           ) && recs[i].timed_out && !recs[i].completed && (cycle == recs[i].acc + timeout)) begin
-        exp_ev.push_back(mk_ev(recs[i].q, 3));
+        bit ambig;
+        ambig = (tab_n + 1 >= Cfg.axi_outstanding) && (!xtab_chk || (cycle < tab_chg + 4));
+        if (ambig) n_ambig++;
+        if (tab_n < Cfg.axi_outstanding) begin
+          recs[i].in_tab = 1;
+          tab_n++;
+          expect_ev(mk_ev(recs[i].q, 3), ambig, mk_ev(recs[i].q, 5));
+        end else begin
+          recs[i].held = 1;
+          held_n++;
+          expect_ev(mk_ev(recs[i].q, 5), ambig, mk_ev(recs[i].q, 3));
+        end
+        tab_chg = cycle;
         n_tmo++;
       end
       if (recs.exists(
@@ -861,6 +958,11 @@ module tb_axim;
     rq.delete();
     bq.delete();
     exp_ev.delete();
+    exp_alt_v.delete();
+    exp_alt.delete();
+    tab_n = 0;
+    held_n = 0;
+    retire_at = Never;
     rb_have = 0;
     exp_rb_v = 0;
     aw_p = 0;
@@ -883,14 +985,18 @@ module tb_axim;
   endtask
 
   task automatic phase_regs();
+    xtab_chk = 1;
     for (int i = 0; i < NumSegments; i++) rb_do(12'(4 * i), 0, 4'hF, 0);
     rb_do(12'h100, 0, 4'hF, 0);
     rb_do(12'h040, 0, 4'hF, 0);
+    rb_do(12'h104, 0, 4'hF, 0);
     rb_do(12'h104, 1, 4'hF, 32'h1);
+    rb_do(12'h108, 0, 4'hF, 0);
     rb_do(12'hFFC, 0, 4'hF, 0);
     rb_do(12'h100, 1, 4'b0101, 32'hFFFF_FFFF);
     rb_do(12'h100, 0, 4'hF, 0);
     rb_do(12'h100, 1, 4'hF, 32'h0000_1000);
+    xtab_chk = 0;
   endtask
 
   task automatic phase_latency();
@@ -942,7 +1048,8 @@ module tb_axim;
   endtask
 
   // Nine transactions to a subordinate that does not answer: all nine time out; eight IDs go
-  // into the timed-out ID table and free their slots, the ninth keeps its slot (table full).
+  // into the timed-out ID table and free their slots, the ninth holds its slot (table full) and
+  // raises the fatal event with its ID.
   // The manager keeps serving random traffic; a request with a timed-out ID waits until the late
   // response arrives; the late responses are dropped (a delivered one would match no request).
   task automatic phase_silent();
@@ -974,6 +1081,7 @@ module tb_axim;
       avoid_id.push_back(id_of(held[j]));
       tmo_exact = 1;
       issue_one(held[j]);
+      repeat (4) step();  // time-outs apart: the ninth finds the table full (fatal event)
     end
     // All nine complete with error within TIMEOUT + TmoSlack; nothing else is outstanding.
     repeat (100 + TmoSlack) step();
@@ -994,6 +1102,8 @@ module tb_axim;
     acc1 = 0;
     for (int s = 0; s < NS; s++) acc1 += n_acc[s];
     $display("axim: 9 silent transactions timed out; %0d requests served afterwards", acc1 - acc0);
+    if (n_fatal != 1)
+      fail($sformatf("%0d fatal events for one time-out with the table full", n_fatal));
     if (acc1 - acc0 < 500) fail("the manager served too few requests after the time-outs");
     // A request reusing a timed-out ID waits for the late response.
     begin
@@ -1012,6 +1122,144 @@ module tb_axim;
     silent_release = 0;
     avoid_id.delete();
     rb_do(12'h100, 1, 4'hF, 32'h0000_1000);
+  endtask
+
+
+  // XTAB read compared with the model (the table's state settled).
+  task automatic xtab_read(input int unsigned n_tab, input int unsigned n_held);
+    if ((tab_n != n_tab) || (held_n != n_held))
+      fail($sformatf(
+           "model table %0d entries %0d held, phase expects %0d %0d", tab_n, held_n, n_tab, n_held
+           ));
+    xtab_chk = 1;
+    rb_do(12'h104, 0, 4'hF, 0);
+  endtask
+
+  function automatic int unsigned accepted();
+    int unsigned n;
+    n = 0;
+    for (int s = 0; s < NS; s++) n += n_acc[s];
+    return n;
+  endfunction
+
+  // Table full, held slots, fatal events and the retire command (AXI chapter, Response
+  // timeout; XTAB). Eight silent transactions fill the table; eight more time out with the
+  // table full: each raises one fatal event with its ID (cause 5) and holds its slot; requests
+  // with other IDs keep flowing while a slot is free; with eight held slots nothing is accepted;
+  // a request whose ID is in the table waits, and is accepted after the retire command; the
+  // retire frees every entry and held slot (XTAB reads 0) and traffic flows again.
+  task automatic phase_xtab();
+    mem_src_e srcs[4];
+    mem_src_e srcs2[4];
+    mem_req_t held[16];
+    mem_req_t blk;
+    int unsigned a0;
+    int unsigned f0;
+    int unsigned t0;
+    srcs  = '{MEM_SRC_CC_D, MEM_SRC_DC, MEM_SRC_UNC, MEM_SRC_DBG};
+    srcs2 = '{MEM_SRC_CC_D, MEM_SRC_UNC, MEM_SRC_DBG, MEM_SRC_IC};  // not the blocked source
+    set_rates(0, 100, 0, 4);
+    drain();
+    xtab_chk = 1;
+    rb_do(12'h100, 1, 4'hF, 32'd100);
+    xtab_read(0, 0);
+    silent_release = 0;
+    avoid_id.delete();
+    f0 = n_fatal;
+    for (int j = 0; j < 16; j++) begin
+      held[j] = gen((j < 8) ? srcs[j%4] : srcs2[j%4]);
+      held[j].addr[31:28] = 4'($urandom % 2);
+      held[j].addr[27:24] = C_SILENT;
+      avoid_id.push_back(id_of(held[j]));
+    end
+    for (int j = 0; j < 8; j++) begin
+      issue_one(held[j]);
+      repeat (4) step();
+    end
+    repeat (100 + TmoSlack) step();
+    xtab_read(8, 0);
+    if (n_fatal != f0) fail("fatal event before the table was full");
+    // Writes that do not retire: bit 0 without strobe 0, strobe 0 without bit 0.
+    rb_do(12'h104, 1, 4'hE, 32'hFFFF_FFFF);
+    rb_do(12'h104, 1, 4'h1, 32'hFFFF_FFFE);
+    xtab_read(8, 0);
+    // A request with a timed-out ID is blocked; its source waits, the other sources flow.
+    blk = held[1];
+    blk.addr[27:24] = 4'h0;
+    cur[blk.src] = blk;
+    have[blk.src] = 1;
+    for (int j = 8; j < 16; j++) begin
+      issue_one(held[j]);
+      repeat (4) step();
+      if (j == 11) begin
+        repeat (100 + TmoSlack) step();
+        xtab_read(8, 4);
+        a0 = accepted();
+        open_only = 1;
+        set_rates(0, 100, 0, 6);
+        for (int s = 0; s < NS; s++) rate[s] = (s == int'(blk.src)) ? 0 : 40;
+        repeat (1500) step();
+        for (int s = 0; s < NS; s++) rate[s] = 0;
+        wait_done_but_silent_except(blk.src);
+        open_only = 0;
+        $display("axim: 4 held slots: %0d requests of other IDs served", accepted() - a0);
+        if (accepted() - a0 < 300) fail("too few requests served with 4 held slots");
+        if (!have[blk.src]) fail("a request with an ID in the table was accepted");
+      end
+    end
+    repeat (100 + TmoSlack) step();
+    if (n_fatal != f0 + 8)
+      fail($sformatf("%0d fatal events for 8 time-outs with the table full", n_fatal - f0));
+    xtab_read(8, 8);
+    // Every slot held: nothing is accepted.
+    a0 = accepted();
+    open_only = 1;
+    for (int s = 0; s < NS; s++) rate[s] = 50;
+    repeat (300) step();
+    for (int s = 0; s < NS; s++) rate[s] = 0;
+    if (accepted() != a0) fail("a request was accepted with every slot held");
+    // The blocked request and the random ones still presented are accepted after the retire.
+    t0 = cycle;
+    rb_do(12'h104, 1, 4'h1, 32'h1);
+    while (have[blk.src] && (cycle < t0 + 40)) step();
+    if (have[blk.src]) fail("the blocked request was not accepted after the retire command");
+    if (cycle > t0 + 20)
+      fail($sformatf("blocked request accepted %0d cycles after the retire", cycle - t0));
+    drain();
+    open_only = 0;
+    xtab_read(0, 0);
+    // Traffic flows again, the retired IDs included.
+    avoid_id.delete();
+    a0 = accepted();
+    open_only = 1;
+    set_rates(40, 100, 0, 6);
+    repeat (2000) step();
+    drain();
+    open_only = 0;
+    $display("axim: after the retire: %0d requests served", accepted() - a0);
+    if (accepted() - a0 < 500) fail("too few requests served after the retire");
+    xtab_read(0, 0);
+    xtab_chk = 0;
+    rb_do(12'h100, 1, 4'hF, 32'h0000_1000);
+  endtask
+
+  // Like wait_done_but_silent, but a request still presented by source s is allowed (blocked).
+  task automatic wait_done_but_silent_except(input int s0);
+    int unsigned n;
+    bit busy;
+    n = 0;
+    do begin
+      step();
+      busy = 0;
+      for (int s = 0; s < NS; s++) if (s != s0) busy |= have[s];
+      foreach (recs[i]) begin
+        if (recs.exists(i) && !recs[i].completed) busy = 1;
+        if (recs.exists(i) && !recs[i].axi_done && (cls(recs[i].q.addr) != C_SILENT)) busy = 1;
+      end
+      busy |= (exp_ev.size() != 0);
+      n++;
+      if (n > 20000) fail("requests not completed while the silent transactions are held");
+    end while (busy);
   endtask
 
   // SLVERR and DECERR to single reads, refill bursts and writes of several sources.
@@ -1077,6 +1325,13 @@ module tb_axim;
     n_beats = 0;
     n_late_drop = 0;
     max_out = 0;
+    tab_n = 0;
+    held_n = 0;
+    tab_chg = 0;
+    retire_at = Never;
+    n_fatal = 0;
+    n_ambig = 0;
+    xtab_chk = 0;
     silent_release = 0;
     tmo_exact = 0;
     n_err_dir = '{default: 0};
@@ -1101,6 +1356,7 @@ module tb_axim;
     phase_latency();
     phase_errors();
     phase_silent();
+    phase_xtab();
     phase_random(20000, 0);
     // Constant requests from every source to open segments: worst wait, outstanding limit.
     open_only = 1;
@@ -1131,6 +1387,7 @@ module tb_axim;
         "axim: accepted %0d %0d %0d %0d %0d %0d %0d, R beats %0d, events %0d (timeouts %0d, %s",
         n_acc[0], n_acc[1], n_acc[2], n_acc[3], n_acc[4], n_acc[5], n_acc[6], n_beats, n_ev, n_tmo,
         $sformatf("denied %0d), late beats %0d", n_den, n_late_drop));
+    $display("axim: time-outs near the edge of a full table (either cause accepted): %0d", n_ambig);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,7 +1,8 @@
 // idscp_wdt_model: register-level model of the watchdog (WDT block and heartbeat block), written
 // from the watchdog chapter and the watchdog and heartbeat tables of the register chapter.
-// State: CTRL (enable, lock), STAGE1, STAGE2, MONITOR, the heartbeat flags and STATUS as the
-// always-on domain holds them once every crossing has settled. The test applies an access with
+// State: CTRL (enable, lock), STAGE1, STAGE2, MONITOR, the heartbeat flags, STATUS and
+// RESET_CAUSE as the always-on domain holds them once every crossing has settled; a reset of
+// the core domain alone changes none of them (reset() is the always-on reset). The test applies an access with
 // wdt_access() / hb_access() when its response arrives (the access executed before it) and the
 // heartbeats and expiries it has caused or observed with set_flags() / expire_stage1() /
 // expire_stage2(). Timing (counter, crossings) is checked by the test against the chapter's
@@ -13,6 +14,8 @@ class idscp_wdt_model;
   localparam int unsigned Stage2Bit = 31;
   localparam word_t Stage1Reset = 32'h0000_FFFF;
   localparam word_t Stage2Reset = 32'h000F_FFFF;
+  localparam int unsigned CauseCountLo = 16;
+  localparam int unsigned CauseCountW = 8;
 
   int unsigned num_cmp;
   bit enable;
@@ -22,6 +25,7 @@ class idscp_wdt_model;
   logic [7:0] monitor;
   logic [7:0] flags;
   word_t status;
+  word_t reset_cause;  // [31] stage 2, bit h missed heartbeat, [23:16] watchdog resets
   int unsigned n_kicks;
 
   function new(int unsigned num_cmp);
@@ -42,6 +46,7 @@ class idscp_wdt_model;
     monitor = '0;
     flags = '0;
     status = '0;
+    reset_cause = '0;
   endfunction
 
   function automatic word_t apply_strb(word_t old_v, word_t new_v, logic [3:0] strb);
@@ -57,7 +62,7 @@ class idscp_wdt_model;
     case (w)
       idscp_regmap_pkg::WDT_CTRL, idscp_regmap_pkg::WDT_STAGE1, idscp_regmap_pkg::WDT_STAGE2,
           idscp_regmap_pkg::WDT_MONITOR, idscp_regmap_pkg::WDT_FLAGS,
-          idscp_regmap_pkg::WDT_STATUS:
+          idscp_regmap_pkg::WDT_STATUS, idscp_regmap_pkg::WDT_RESET_CAUSE:
       return 1'b0;
       idscp_regmap_pkg::WDT_KICK:
       return (r.master == idscp_pkg::RB_MST_EXT) || (r.master == idscp_pkg::RB_MST_DBG);
@@ -81,6 +86,7 @@ class idscp_wdt_model;
       idscp_regmap_pkg::WDT_MONITOR: return {24'h0, monitor};
       idscp_regmap_pkg::WDT_FLAGS: return {24'h0, flags};
       idscp_regmap_pkg::WDT_STATUS: return status;
+      idscp_regmap_pkg::WDT_RESET_CAUSE: return reset_cause;
       default: return '0;
     endcase
   endfunction
@@ -119,6 +125,15 @@ class idscp_wdt_model;
         v = apply_strb('0, r.wdata, r.strb);
         status &= ~(v &{1'b1, 23'h0, hart_mask()});
       end
+      idscp_regmap_pkg::WDT_RESET_CAUSE: begin
+        // W1C: STAGE2 with strobe 3, MISSED with strobe 0; COUNT cleared by a write with
+        // strobe 2 and any 1 in [23:16]. Not affected by lock.
+        if (r.strb[3] && r.wdata[Stage2Bit]) reset_cause[Stage2Bit] = 1'b0;
+        if (r.strb[0]) reset_cause[7:0] &= ~(r.wdata[7:0] & hart_mask());
+        if (r.strb[2] && (r.wdata[CauseCountLo+:CauseCountW] != '0)) begin
+          reset_cause[CauseCountLo+:CauseCountW] = '0;
+        end
+      end
       default: ;
     endcase
   endfunction
@@ -155,8 +170,23 @@ class idscp_wdt_model;
     status[7:0] |= stage1_harts();
   endfunction
 
+  // Stage-2 expiry: STATUS bit 31, RESET_CAUSE.STAGE2 and the monitored harts without their
+  // flag in RESET_CAUSE.MISSED (flags of the expiry cycle).
   function void expire_stage2();
     status[Stage2Bit] = 1'b1;
+    reset_cause[Stage2Bit] = 1'b1;
+    reset_cause[7:0] |= stage1_harts();
+  endfunction
+
+  // A watchdog reset: the reset request fell because the core domain was seen in reset.
+  function void count_reset();
+    if (reset_cause[CauseCountLo+:CauseCountW] != '1) begin
+      reset_cause[CauseCountLo+:CauseCountW] += 1'b1;
+    end
+  endfunction
+
+  function automatic int unsigned reset_count();
+    return int'(reset_cause[CauseCountLo+:CauseCountW]);
   endfunction
 
 endclass

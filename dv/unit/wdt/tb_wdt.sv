@@ -2,8 +2,8 @@
 // watchdog and heartbeat tables of the register chapter.
 // clk_core (2.5 ns) and clk_aon run in a random phase, first at 4:1 (10 ns), then at a ratio
 // that is not an integer (7.3 ns, with a new random phase). The two resets are separate signals,
-// asserted together (the chapter requires it: a reset of one domain alone is not supported and
-// is not tested) and released each synchronously to its own clock, in a random order.
+// asserted together (power-on) and released each synchronously to its own clock, in a random
+// order, and each asserted alone (phases below).
 // Register accesses are checked against the model dv/unit/wdt/idscp_wdt_model.sv (values,
 // errors), and their timing against the chapter's bounds: WDT responses 2 to 3 clk_aon plus 3 to
 // 4 clk_core cycles after acceptance (error offsets answered without the crossing),
@@ -13,7 +13,7 @@
 // edge in between): stage-1 expiry k + 1 + STAGE1, stage-2 expiry k + 1 + STAGE2, timeout_irq_o
 // 2 to 3 clk_core cycles after STATUS, err_o 1 clk_aon plus 3 to 4 clk_core cycles after the
 // expiry (stage 2 first, then stage 1 by ascending hart), reset_req_o changing only at clk_aon
-// edges and held until rst_aon_ni. Monitors that run in every phase: every err_o event has the
+// edges and held until the core reset is seen. Monitors that run in every phase: every err_o event has the
 // chapter's fields, every stage-1 event comes with its timeout_irq_o level, every rise of
 // timeout_irq_o is followed by the event of its hart, every stage-2 event by reset_req_o high.
 // Phases per clock ratio: reset values; error offsets of both blocks; registers, strobes and
@@ -29,7 +29,18 @@
 // the locked limits in force); stage-2 expiry and reset_req_o; random register traffic,
 // heartbeat-block traffic and heartbeat pulses in parallel with expiries (configuration
 // registers exact, FLAGS within the heartbeat bounds, STATUS equal to timeout_irq_o); resets
-// under that traffic (nothing from before the reset comes out after it).
+// under that traffic (nothing from before the reset comes out after it); RESET_CAUSE (stage-2
+// expiry, missed harts, the count of watchdog resets saturating at 255, W1C by strobe) with a
+// SoC model that answers the reset request with rst_core_ni alone after a random delay and for
+// a random time (pulses shorter than a clk_aon cycle included): the request falls 2 to 3 clk_aon
+// cycles after rst_core_ni falls, the counter keeps counting (stage 1 expires on the kick's
+// schedule), configuration, lock, flags and STATUS are kept, the first access is accepted 3 to
+// 4 clk_aon plus 2 to 3 clk_core cycles after the release; a stage-2 expiry during the core
+// reset (recorded, no request, no event); the core reset alone under traffic at a random phase
+// (the access in flight as a whole or not at all, heartbeats in flight kept or dropped, nothing
+// from before comes out after); the always-on reset alone under traffic, with the request high
+// (every register at its reset value, the request cleared, the access outstanding answered with
+// error, heartbeats sent during the reset set their flags afterwards).
 // Readings of the chapter taken here:
 // * MONITOR bit 31 and CTRL bits 2..31 are not fields: they read 0.
 // * A write to WDT FLAGS (read only) is ignored without error.
@@ -163,11 +174,6 @@ module tb_wdt;
   endproperty
   a_hb_ready :
   assert property (p_hb_ready);
-  property p_reset_req_held;
-    @(posedge clk_aon) disable iff (!rst_aon_n) reset_req |=> reset_req;
-  endproperty
-  a_reset_req_held :
-  assert property (p_reset_req_held);
 
   // Responses only for accepted requests (also right after a reset under traffic).
   int rb_open;
@@ -274,11 +280,26 @@ module tb_wdt;
     end
   endfunction
 
+  // The reset request changes only at clk_aon edges; it falls (rst_aon_ni high) only 2 to 3
+  // clk_aon cycles after rst_core_ni fell, and that fall is a watchdog reset (RESET_CAUSE
+  // counts it).
+  realtime core_fall_t;
+  int unsigned n_rreq_falls;
+  always @(negedge rst_core_n) core_fall_t = $realtime;
   always @(reset_req) begin
     if (rst_aon_n === 1'b1) begin
       chk($realtime == last_aon_edge, "reset_req_o at clk_aon edges", $sformatf(
           "changed at %0t, last clk_aon edge %0t", $realtime, last_aon_edge));
       if (reset_req === 1'b1) rreq_rise = $realtime;
+      if (reset_req === 1'b0) begin
+        chk(
+            (core_fall_t >= 0.0) && ($realtime - core_fall_t >= 2.0 * aon_ns - CoreNs) &&
+                ($realtime - core_fall_t <= 3.0 * aon_ns + CoreNs),
+            "reset_req_o held until the core reset is seen", $sformatf(
+            "fell at %0t, rst_core_ni fell at %0t", $realtime, core_fall_t));
+        m.count_reset();
+        n_rreq_falls++;
+      end
     end
   end
 
@@ -464,7 +485,12 @@ module tb_wdt;
     rsp = srv_rb_rsp;
   endtask
 
+  bit io_open;  // a WDT access accepted and not answered
+  rb_req_t io_req;
+  int unsigned aon_epoch;  // counts the always-on resets alone
+  realtime aon_fall_t;
   task automatic wdt_io_body(input rb_req_t r, output rb_rsp_t rsp);
+    int unsigned aon_ep;
     bit exp_err;
     logic [31:0] exp_rdata;
     int n;
@@ -489,6 +515,9 @@ module tb_wdt;
     @(posedge clk_core);
     if (ep != reset_epoch) return;
     last_ta  = $realtime;
+    io_open  = 1'b1;
+    io_req   = r;
+    aon_ep   = aon_epoch;
     kick_acc = m.is_kick(r);
     if (kick_acc) hist_kick_accepted(last_ta);
     @(negedge clk_core);
@@ -503,8 +532,18 @@ module tb_wdt;
       if (ep != reset_epoch) return;
     end
     last_tr = $realtime;
+    io_open = 1'b0;
     if (kick_acc) kq[kq.size()-1].kr = last_tr;
     rsp = rb_rsp;
+    if (aon_ep != aon_epoch) begin
+      // The always-on domain was reset while the access was outstanding: answered at once with
+      // error and rdata 0 once the crossing is in reset; the reset erased its effect either way.
+      if (last_tr > aon_fall_t + 4.0 * CoreNs) begin
+        chk((rsp.error === 1'b1) && (rsp.rdata === '0), "access outstanding at the always-on reset",
+            $sformatf("error %b rdata 0x%08h", rsp.error, rsp.rdata));
+      end
+      return;
+    end
     m.wdt_access(r, exp_err, exp_rdata);
     chk(rb_rsp_valid === 1'b1, "WDT response", "no response");
     chk(rsp.error === exp_err, "WDT response error", $sformatf(
@@ -719,6 +758,7 @@ module tb_wdt;
       wdt_io(mk(mst[i], 0, WdtBase, WDT_MONITOR, 1'b0, 0, 4'hF), rsp);
       wdt_io(mk(mst[i], 0, WdtBase, WDT_FLAGS, 1'b0, 0, 4'hF), rsp);
       wdt_io(mk(mst[i], 0, WdtBase, WDT_STATUS, 1'b0, 0, 4'hF), rsp);
+      wdt_io(mk(mst[i], 0, WdtBase, WDT_RESET_CAUSE, 1'b0, 0, 4'hF), rsp);
       hb_io(mk(mst[i], 0, HeartbeatBase, HEARTBEAT_SET, 1'b0, 0, 4'hF));
       hb_io(mk(mst[i], 0, HeartbeatBase, HEARTBEAT_FLAGS, 1'b0, 0, 4'hF));
     end
@@ -1283,7 +1323,7 @@ module tb_wdt;
     m.expire_stage1();
     m.expire_stage2();
     wr(WDT_STATUS);
-    // KICK and STATUS stay writable under lock; reset_req_o stays high until rst_aon_ni.
+    // KICK and STATUS stay writable under lock; reset_req_o stays high without a core reset.
     phase = "lock";
     wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_STATUS, 1'b1, Stage2Bit, 4'h8), rsp);
     wr(WDT_STATUS);
@@ -1296,7 +1336,7 @@ module tb_wdt;
     ka = last_ta;
     kr = last_tr;
     wait_until(kr + 60.0 * aon_ns);
-    chk(reset_req === 1'b1, "reset_req_o held", "low before rst_aon_ni");
+    chk(reset_req === 1'b1, "reset_req_o held", "low without a core reset");
     check_stage1(ka, kr, 50, m.stage1_harts());
     m.expire_stage1();
     wr(WDT_STATUS);
@@ -1314,6 +1354,7 @@ module tb_wdt;
 
   // ------------------------------- random traffic -----------------------------------------
   bit rnd_stop;
+  bit rnd_quiet;  // limits far above the traffic's duration: nothing expires
 
   // Random WDT accesses of the control core, EXT and DBG: configuration registers checked
   // exactly, FLAGS and STATUS against their bounds.
@@ -1340,9 +1381,10 @@ module tb_wdt;
       end else if (r < 37) begin
         kick();
       end else if (r < 45) begin
-        ww(WDT_STAGE1, 32'($urandom_range(150, 20)));
+        ww(WDT_STAGE1, rnd_quiet ? 32'($urandom_range(9000, 5000)) : 32'($urandom_range(150, 20)));
       end else if (r < 50) begin
-        ww(WDT_STAGE2, 32'($urandom_range(600, 150)));
+        ww(WDT_STAGE2, rnd_quiet ? 32'($urandom_range(19000, 10000)) : 32'($urandom_range(600, 150
+           )));
       end else if (r < 58) begin
         wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_MONITOR, 1'b1, $urandom, 4'($urandom)), rsp);
       end else if (r < 70) begin
@@ -1367,8 +1409,12 @@ module tb_wdt;
             mk(
             rb_master_e'(2 + $urandom_range(1)), 0, WdtBase, WDT_KICK, 1'b1, $urandom, 4'($urandom)
             ), rsp);
+      end else if (r < 88) begin
+        if (rnd_quiet) wdt_io(mk(mst, 0, WdtBase, WDT_RESET_CAUSE, 1'b0, 0, 4'hF), rsp);
+        else
+          wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_STAGE1, 1'b1, $urandom_range(120, 20), 4'h1), rsp);
       end else if (r < 90) begin
-        wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_STAGE1, 1'b1, $urandom_range(120, 20), 4'h1), rsp);
+        wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_RESET_CAUSE, 1'b1, $urandom, 4'($urandom)), rsp);
       end else begin
         wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_KICK, 1'b1, $urandom, 4'($urandom)), rsp);
       end
@@ -1492,6 +1538,11 @@ module tb_wdt;
       m.status = v;
       wr_v(WDT_FLAGS, v);
       m.flags = v[7:0];
+      // RESET_CAUSE: stage-2 expiries of the traffic, if any (reset_req_o then high).
+      wr_v(WDT_RESET_CAUSE, v);
+      chk(v[31] == m.status[31], "RESET_CAUSE at the stage-2 expiry", $sformatf(
+          "RESET_CAUSE 0x%08h, STATUS 0x%08h", v, m.status));
+      m.reset_cause = v;
     end
   endtask
 
@@ -1544,6 +1595,376 @@ module tb_wdt;
     end
   endtask
 
+
+  // ------------------------------- reset of one domain alone ------------------------------
+  // Core-domain reset alone: rst_core_ni asserted at a random time (random phase to both
+  // clocks) for dur_ps, released synchronously to clk_core. Accesses in flight end there; the
+  // always-on state (model) is kept. Returns the release time.
+  realtime core_rel_t;
+  task automatic core_reset(input realtime dur);
+    reset_epoch++;
+    mon_on = 1'b0;
+    #(real'($urandom_range(2499)) / 1000.0);
+    rst_core_n = 1'b0;
+    rb_valid   = 1'b0;
+    hb_valid   = 1'b0;
+    #(dur);
+    @(negedge clk_core);
+    rst_core_n = 1'b1;
+    core_rel_t = $realtime;
+    io_open = 1'b0;
+    hb_pending = '0;
+    clear_monitors();
+    mon_on = 1'b1;
+  endtask
+
+  // After a reset of one domain: rb_req_ready_o rises within lo..hi after t0 (the crossing's
+  // reset ends), with one clk_core cycle of margin.
+  task automatic check_ready_after(input realtime t0, input realtime lo, input realtime hi,
+                                   input string what);
+    while ((rb_ready !== 1'b1) && ($realtime - t0 < hi + 8.0 * aon_ns)) @(posedge clk_core);
+    chk(($realtime - t0 >= lo - CoreNs) && ($realtime - t0 <= hi + CoreNs), what, $sformatf(
+        "ready %0t after the release, chapter %0t..%0t", $realtime - t0, lo, hi));
+  endtask
+
+  task automatic ready_after_core_reset();
+    check_ready_after(core_rel_t, 3.0 * aon_ns + 2.0 * CoreNs, 4.0 * aon_ns + 3.0 * CoreNs,
+                      "first access after the core reset");
+  endtask
+
+  // Every always-on register read by the control core, compared with the model.
+  task automatic read_aon_regs();
+    wr(WDT_CTRL);
+    wr(WDT_STAGE1);
+    wr(WDT_STAGE2);
+    wr(WDT_MONITOR);
+    wr(WDT_FLAGS);
+    wr(WDT_STATUS);
+    wr(WDT_RESET_CAUSE);
+  endtask
+
+  // Waits for reset_req_o (at most lim + 8 clk_aon cycles after the kick's response).
+  task automatic wait_reset_req(input realtime kr, input int lim);
+    while ((reset_req !== 1'b1) && ($realtime < kr + real'(lim + 8) * aon_ns)) @(posedge clk_aon);
+    chk(reset_req === 1'b1, "stage-2 expiry to reset_req_o", "no reset request");
+  endtask
+
+  // SoC model of the reset handshake: on the request it asserts rst_core_ni alone after 0 to 20
+  // clk_core cycles, for a random time (a pulse shorter than a clk_aon cycle included); the
+  // watchdog must drop the request (checked by the monitor) and count the reset.
+  task automatic soc_reset_answer();
+    int unsigned n0;
+    realtime dur;
+    n0 = n_rreq_falls;
+    repeat ($urandom_range(20)) @(posedge clk_core);
+    case ($urandom_range(
+        3
+    ))
+      0: dur = real'($urandom_range(300, 100)) / 100.0;  // 1 to 3 ns
+      1: dur = real'($urandom_range(8, 1)) * CoreNs;
+      default: dur = real'($urandom_range(40, 4)) * CoreNs;
+    endcase
+    core_reset(dur);
+    while ((reset_req === 1'b1) && ($realtime < core_rel_t + 6.0 * aon_ns)) @(posedge clk_aon);
+    chk((reset_req === 1'b0) && (n_rreq_falls == n0 + 1),
+        "reset_req_o held until the core reset is seen", $sformatf(
+        "reset_req_o %b after the core reset, %0d falls", reset_req, n_rreq_falls - n0));
+    ready_after_core_reset();
+  endtask
+
+  // RESET_CAUSE, the reset-request handshake and the always-on state kept through rst_core_ni.
+  task automatic dir_reset_cause();
+    realtime ka;
+    realtime kr;
+    logic [7:0] flagged;
+    rb_rsp_t rsp;
+    int s1;
+    int s2;
+    phase = "RESET_CAUSE and the core reset alone";
+    s1 = 120;
+    s2 = 40;
+    wr(WDT_RESET_CAUSE);
+    ww(WDT_STAGE1, 32'(s1));
+    ww(WDT_STAGE2, 32'(s2));
+    ww(WDT_MONITOR, {24'h0, HartMask});
+    ww(WDT_STATUS, '1);
+    ww(WDT_CTRL, 32'h1);
+    clear_irq_log();
+    kick();
+    ka = last_ta;
+    kr = last_tr;
+    flagged = 8'($urandom) & HartMask & 8'hFC;  // hart 1 misses its heartbeat
+    for (int h = 1; h <= N; h++) if (flagged[h]) hb_once[h-1] = 1'b1;
+    wait_flags(flagged, $realtime);
+    wait_reset_req(kr, s2);
+    m.expire_stage2();
+    wr(WDT_RESET_CAUSE);  // STAGE2, MISSED = monitored harts without their flag, COUNT 0
+    chk(m.reset_cause[1] && m.reset_cause[31], "RESET_CAUSE at the stage-2 expiry", $sformatf(
+        "model 0x%08h", m.reset_cause));
+    soc_reset_answer();
+    // The counter kept counting: stage 1 expires STAGE1 cycles after the kick, not after the
+    // core reset; every always-on register is unchanged, COUNT is 1.
+    read_aon_regs();
+    chk(m.reset_count() == 1, "RESET_CAUSE at the stage-2 expiry", "count not 1");
+    wait_until(kr + real'(s1 + 8) * aon_ns + 20.0 * CoreNs);
+    check_stage1(ka, kr, s1, m.stage1_harts());
+    m.expire_stage1();
+    wr(WDT_STATUS);
+    chk(reset_req === 1'b0, "no second request without a kick", "reset_req_o high");
+    // W1C of each field with its strobe only.
+    wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_RESET_CAUSE, 1'b1, '1, 4'h7), rsp);  // no strobe 3
+    wr(WDT_RESET_CAUSE);
+    wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_RESET_CAUSE, 1'b1, 32'h8000_0000, 4'h8), rsp);
+    wr(WDT_RESET_CAUSE);
+    wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_RESET_CAUSE, 1'b1, 32'h00FF_0002, 4'hB), rsp);  // no 2
+    wr(WDT_RESET_CAUSE);
+    wdt_io(mk(RB_MST_CC, 0, WdtBase, WDT_RESET_CAUSE, 1'b1, 32'h0001_0000, 4'h4), rsp);
+    wr(WDT_RESET_CAUSE);
+    wdt_io(mk(RB_MST_EXT, 0, WdtBase, WDT_RESET_CAUSE, 1'b0, 0, 4'hF), rsp);
+    ww(WDT_STATUS, '1);
+    // Watchdog resets in a row: COUNT saturates at 255.
+    phase = "watchdog resets counted";
+    ww(WDT_STAGE2, 32'd3);
+    ww(WDT_STAGE1, 32'h0000_FFFF);
+    for (int i = 0; i < 258; i++) begin
+      kick();
+      kr = last_tr;
+      wait_reset_req(kr, 3);
+      m.expire_stage2();
+      soc_reset_answer();
+      if (i % 64 == 5) wr(WDT_RESET_CAUSE);
+    end
+    wr(WDT_RESET_CAUSE);
+    chk(m.reset_count() == 255, "RESET_CAUSE count saturates", $sformatf("%0d", m.reset_count()));
+    // A core reset without a request is not a watchdog reset.
+    phase = "core reset without a request";
+    core_reset(real'($urandom_range(20, 2)) * CoreNs);
+    ready_after_core_reset();
+    ww(WDT_RESET_CAUSE, 32'h00FF_0000);
+    read_aon_regs();
+    core_reset(real'($urandom_range(20, 2)) * CoreNs);
+    ready_after_core_reset();
+    wr(WDT_RESET_CAUSE);
+    // Stage-2 expiry while the core domain is in reset: STATUS and RESET_CAUSE record it, no
+    // request and no event.
+    phase = "stage-2 expiry during the core reset";
+    ww(WDT_STAGE2, 32'd20);
+    ww(WDT_STATUS, '1);
+    ww(WDT_RESET_CAUSE, '1);
+    kick();
+    kr = last_tr;
+    clear_irq_log();
+    core_reset(40.0 * aon_ns);
+    chk(rreq_rise < 0.0, "no request while the core domain is in reset", $sformatf(
+        "reset_req_o rose at %0t", rreq_rise));
+    ready_after_core_reset();
+    m.expire_stage2();
+    repeat (20) @(posedge clk_aon);
+    chk((rreq_rise < 0.0) && (err_q.size() == 0) && (reset_req === 1'b0),
+        "no request while the core domain is in reset", $sformatf(
+        "reset_req_o rise %0t, %0d events", rreq_rise, err_q.size()));
+    read_aon_regs();
+    chk(m.reset_count() == 0, "no request while the core domain is in reset", "counted");
+    // Lock is kept through the core reset.
+    phase = "lock kept through the core reset";
+    ww(WDT_STAGE2, 32'h000F_FFFF);
+    ww(WDT_STATUS, '1);
+    ww(WDT_RESET_CAUSE, '1);
+    ww(WDT_CTRL, 32'h3);
+    kick();
+    core_reset(real'($urandom_range(20, 2)) * CoreNs);
+    ready_after_core_reset();
+    ww(WDT_CTRL, 32'h0);
+    ww(WDT_STAGE1, 32'd7);
+    read_aon_regs();
+    phase = "always-on reset ends the lock";
+    do_reset();
+    read_aon_regs();
+  endtask
+
+  // Core reset alone under traffic (accesses of every kind, heartbeat-block accesses and
+  // pulses, limits far above the trial's duration), at a random time and phase, for a random
+  // time. An access in flight executes as a whole or not at all; heartbeats in flight set their
+  // flag or are dropped; no event and no response from before the reset comes out after it;
+  // the always-on registers are otherwise kept; the block works afterwards.
+  task automatic dir_core_reset_traffic();
+    for (int trial = 0; trial < 8; trial++) begin
+      bit open;
+      rb_req_t rq;
+      idscp_wdt_model m_alt;
+      logic [31:0] v;
+      realtime t_fall;
+      phase = "core reset alone under traffic";
+      loose_fs = 1'b1;
+      rnd_stop = 1'b0;
+      rnd_quiet = 1'b1;
+      ww(WDT_STAGE1, 32'd6000);
+      ww(WDT_STAGE2, 32'd12000);
+      ww(WDT_MONITOR, $urandom);
+      ww(WDT_STATUS, '1);
+      ww(WDT_CTRL, 32'h1);
+      kick();
+      fork
+        rnd_wdt(100000);
+        rnd_hb();
+        rnd_pulses();
+        begin
+          repeat ($urandom_range(300, 20)) @(posedge clk_aon);
+          #(real'($urandom_range(9999)) / 1000.0);
+        end
+      join_any
+      disable fork;
+      rnd_stop = 1'b1;
+      hb_cont = '0;
+      open = io_open;
+      rq = io_req;
+      t_fall = $realtime;
+      core_reset(real'($urandom_range(40, 1)) * CoreNs);
+      repeat (2) @(posedge clk_aon);
+      ready_after_core_reset();
+      repeat (20) @(posedge clk_aon);
+      chk(err_q.size() == 0, "core reset: nothing from before the reset", $sformatf(
+          "%0d err_o events", err_q.size()));
+      // The access in flight: the registers show it as a whole or not at all.
+      m_alt = new(N);
+      m_alt.enable = m.enable;
+      m_alt.lock = m.lock;
+      m_alt.stage1 = m.stage1;
+      m_alt.stage2 = m.stage2;
+      m_alt.monitor = m.monitor;
+      m_alt.flags = m.flags;
+      m_alt.status = m.status;
+      m_alt.reset_cause = m.reset_cause;
+      if (open && rq.write) begin
+        bit e;
+        logic [31:0] d;
+        m_alt.wdt_access(rq, e, d);
+        if (m.is_kick(rq)) hist_kick_accepted(t_fall);
+      end
+      begin
+        logic [31:0] got[5];
+        logic [11:0] offs[5] = '{WDT_CTRL, WDT_STAGE1, WDT_STAGE2, WDT_MONITOR, WDT_RESET_CAUSE};
+        bit eq_m;
+        bit eq_alt;
+        foreach (offs[i]) wr_v(offs[i], got[i]);
+        eq_m   = 1'b1;
+        eq_alt = 1'b1;
+        foreach (offs[i]) begin
+          if (got[i] !== m.wdt_read(offs[i])) eq_m = 1'b0;
+          if (got[i] !== m_alt.wdt_read(offs[i])) eq_alt = 1'b0;
+        end
+        chk(eq_m || eq_alt, "core reset: the access in flight as a whole or not at all", $sformatf(
+            "CTRL 0x%0h STAGE1 0x%0h STAGE2 0x%0h MONITOR 0x%0h RESET_CAUSE 0x%0h (in flight: %0d %s 0x%03h)",
+            got[0],
+            got[1],
+            got[2],
+            got[3],
+            got[4],
+            open,
+            rq.write ? "write" : "read",
+            rq.addr[11:0]
+            ));
+        if (!eq_m && eq_alt) begin
+          m.enable = m_alt.enable;
+          m.lock = m_alt.lock;
+          m.stage1 = m_alt.stage1;
+          m.stage2 = m_alt.stage2;
+          m.monitor = m_alt.monitor;
+          m.reset_cause = m_alt.reset_cause;
+          m.status = m_alt.status;
+        end
+        if (!eq_m && eq_alt && m.is_kick(rq)) m.flags = '0;
+      end
+      // FLAGS: a heartbeat sent before the reset and still crossing may be dropped.
+      wr_v(WDT_FLAGS, v);
+      check_flag_bounds(v, t_fall, $realtime, "WDT FLAGS");
+      m.flags = v[7:0];
+      wr_v(WDT_STATUS, v);
+      chk(v == m.status, "core reset: STATUS kept", $sformatf("0x%08h, expected 0x%08h", v, m.status
+          ));
+      m.status  = v;
+      loose_fs  = 1'b0;
+      rnd_quiet = 1'b0;
+      // The block works: stage 1 after a kick.
+      ww(WDT_STAGE1, 32'd30);
+      ww(WDT_STAGE2, 32'h000F_FFFF);
+      ww(WDT_MONITOR, {24'h0, HartMask});
+      ww(WDT_CTRL, 32'h1);
+      begin
+        realtime ka;
+        realtime kr;
+        kick();
+        ka = last_ta;
+        kr = last_tr;
+        clear_irq_log();
+        wait_until(kr + 40.0 * aon_ns);
+        check_stage1(ka, kr, 30, m.stage1_harts());
+        m.expire_stage1();
+      end
+      ww(WDT_CTRL, 32'h0);
+      ww(WDT_STATUS, '1);
+      ww(WDT_STAGE1, 32'h0000_FFFF);
+      ww(WDT_MONITOR, 32'h0);
+    end
+  endtask
+
+  // Always-on reset alone (rst_aon_ni; in the product only at power-on), under WDT traffic and
+  // in some trials with the reset request high: every always-on register returns to its reset
+  // value, the request falls, an access outstanding at the reset is answered with error; a
+  // heartbeat sent during the reset is kept and sets its flag afterwards.
+  task automatic dir_aon_reset_alone();
+    for (int trial = 0; trial < 6; trial++) begin
+      realtime t_rel;
+      logic [7:0] hb;
+      phase = "always-on reset alone";
+      rnd_stop = 1'b0;
+      rnd_quiet = 1'b1;
+      loose_fs = 1'b1;
+      ww(WDT_MONITOR, {24'h0, HartMask});
+      ww(WDT_STATUS, '1);
+      ww(WDT_CTRL, 32'h1);
+      if (trial % 2 == 1) begin
+        ww(WDT_STAGE2, 32'd10);
+        kick();
+        wait_reset_req(last_tr, 10);
+        m.expire_stage2();
+      end
+      ww(WDT_STAGE1, 32'd6000);
+      ww(WDT_STAGE2, 32'd12000);
+      fork
+        rnd_wdt(100000);
+        begin
+          repeat ($urandom_range(200, 10)) @(posedge clk_aon);
+          #(real'($urandom_range(9999)) / 1000.0);
+        end
+      join_any
+      rnd_stop = 1'b1;
+      aon_epoch++;
+      aon_fall_t = $realtime;
+      rst_aon_n  = 1'b0;
+      m.reset();
+      hb = 8'($urandom) & HartMask;
+      repeat ($urandom_range(4, 1)) @(posedge clk_aon);
+      for (int h = 1; h <= N; h++) if (hb[h]) hb_once[h-1] = 1'b1;
+      chk(reset_req === 1'b0, "always-on reset: request cleared", "reset_req_o high");
+      repeat ($urandom_range(3, 1)) @(posedge clk_aon);
+      @(negedge clk_aon);
+      rst_aon_n = 1'b1;
+      t_rel = $realtime;
+      wait fork;
+      disable fork;
+      check_ready_after(t_rel, 2.0 * aon_ns + 2.0 * CoreNs, 2.0 * aon_ns + 3.0 * CoreNs,
+                        "first access after the always-on reset");
+      hist_reset(t_rel);
+      loose_fs  = 1'b0;
+      rnd_quiet = 1'b0;
+      wait_flags(hb, t_rel);
+      read_aon_regs();
+      chk(reset_req === 1'b0, "always-on reset: request cleared", "reset_req_o high");
+    end
+    ww(WDT_CTRL, 32'h0);
+  endtask
+
   // ------------------------------- sequence -----------------------------------------------
   task automatic run_ratio(input real aon);
     int unsigned cv_k;
@@ -1573,6 +1994,9 @@ module tb_wdt;
     dir_lock_stage2();
     rnd_phase(400);
     dir_reset_under_traffic();
+    dir_reset_cause();
+    dir_core_reset_traffic();
+    dir_aon_reset_alone();
     phase = "coverage";
     chk(cv_kick_edge[1] > cv_k, "coverage: a kick on the stage-1 expiry edge", $sformatf(
         "no sweep point met the edge at clk_aon %0.1f ns", aon_ns));
@@ -1626,7 +2050,18 @@ module tb_wdt;
         "reset under traffic: nothing after the reset",
         "coverage: a kick on the stage-1 expiry edge",
         "coverage: STATUS clear before and after the expiry",
-        "coverage: FLAGS reads under traffic"
+        "coverage: FLAGS reads under traffic",
+        "reset_req_o held until the core reset is seen",
+        "RESET_CAUSE at the stage-2 expiry",
+        "RESET_CAUSE count saturates",
+        "first access after the core reset",
+        "no second request without a kick",
+        "no request while the core domain is in reset",
+        "core reset: nothing from before the reset",
+        "core reset: the access in flight as a whole or not at all",
+        "core reset: STATUS kept",
+        "always-on reset: request cleared",
+        "first access after the always-on reset"
     };
     ok = 1'b1;
     foreach (need[i]) begin
@@ -1663,6 +2098,12 @@ module tb_wdt;
     hb_poll = 1'b0;
     loose_fs = 1'b0;
     rnd_stop = 1'b0;
+    rnd_quiet = 1'b0;
+    io_open = 1'b0;
+    aon_epoch = 0;
+    aon_fall_t = -1.0;
+    core_fall_t = -1.0;
+    n_rreq_falls = 0;
     clear_monitors();
     hist_reset(0.0);
     run_ratio(AonNs4);
