@@ -178,9 +178,9 @@ Response timeout
   or the retire command), whether or not the table is full. Its source's later requests wait
   behind it (one request port per source); other sources are not held by it.
 * Table full: the table has ``Cfg.axi_outstanding`` (8) entries. A time-out that finds every
-  entry valid (a registered full flag) keeps its slot, which becomes held: its error completion
-  is delivered as for every time-out, the slot drops the late responses of its ID itself, and
-  it frees with the final late response or the retire command. The time-out raises one fatal
+  entry valid (the AND of the entries' valid flops) keeps its slot, which becomes held: its
+  error completion is delivered as for every time-out, the slot drops the late responses of its
+  ID itself, and it frees with the final late response or the retire command. The time-out raises one fatal
   event (cause 5, with the ID) instead of the cause-3 event. Requests whose IDs are not blocked
   keep being accepted while a slot is free; every time-out with the table full holds one slot,
   so after eight of them (sixteen transactions to subordinates that never answer: eight in the
@@ -371,7 +371,7 @@ Files: ``idscp_axim_top`` (arbitration, issue register, AXI request formation, r
   priority encoder over the expiring slots) writes the lowest free entry; R and B are compared
   with every entry (8 comparators each) in parallel with the slot lookup; the final late response
   clears its entry. The same-ID check compares each source's ID with the 8 slot IDs and the 8
-  table IDs. The full flag is registered (all entries valid). The retire command is a registered
+  table IDs. The full flag is the AND of the valid flops. The retire command is a registered
   pulse from ``idscp_axim_segtab`` that clears every entry's valid bit and the ``owed`` bit of
   every held slot; the occupancy, full flag and held count for ``XTAB`` are counted from flops.
 

@@ -212,7 +212,9 @@ Always-on-domain reset alone (``rst_aon_ni``; in the product only at power-on, t
 * ``xrst_core_n`` falls 2 to 3 clk_core cycles after ``rst_aon_ni`` falls. An access that is
   outstanding then is answered at once with ``error = 1`` and ``rdata = 0`` (it may or may not
   have executed before the reset, which erased it either way). Heartbeat requests stay pending
-  and are sent after the crossing leaves reset; events collected in the core half are kept.
+  and are sent after the crossing leaves reset; a heartbeat in flight when ``xrst_core_n`` falls
+  (sent before the always-on side could take it, or taken and erased by the reset) becomes
+  pending again and is sent once more. Events collected in the core half are kept.
 * WDT block requests wait until ``xrst_core_n`` rises, 2 clk_aon plus 2 to 3 clk_core cycles
   after ``rst_aon_ni`` rises.
 

@@ -4,20 +4,18 @@
 // response, if any, has arrived or timed out; the free mask is the manager's credit pool.
 // At a response time-out (one slot per cycle) the slot's ID moves into the timed-out ID table
 // (idscp_axim_xtab, NumSlots entries) and the slot frees once its error completion is delivered;
-// the table drops
-// the late R beats and B by ID and frees its entry with the final late response. A request whose
-// ID is in a busy slot or in the table is not accepted (same_id_o), so IDs are unique and a late
-// response never reaches a new transaction. With the table full, a timed-out slot is held: it
-// keeps its ID and drops its late responses itself (it stays busy until the final one), and the
-// time-out raises one fatal event (cause 5, with the ID) instead of the cause-3 event. The
-// retire command (retire_i, after the SoC has reset the path) frees every table entry and every
-// held slot; xtab_count_o, xtab_full_o and held_count_o are counted from flops for XTAB.
+// the table drops the late R beats and B by ID and frees its entry with the final late response.
+// A request whose ID is in a busy slot or in the table is not accepted (same_id_o), so IDs are
+// unique and a late response never reaches a new transaction. With the table full a timed-out
+// slot is held (keeps its ID, drops its late responses itself, busy until the final one) and
+// the time-out raises one fatal event (cause 5, with the ID). retire_i (after the SoC has reset
+// the path) frees every table entry and held slot; the XTAB counts are taken from flops.
 // R and B are registered on arrival (rready = bready = 1); R beats are delivered in the next
 // cycle; B results, time-outs and locally denied requests are queued in their slot and delivered
 // by a round-robin pick, one beat per cycle, never to the source an R beat is delivered to in the
 // same cycle (a timed-out read delivers each missing beat with error, the final one with last).
-// Error events (SLVERR, DECERR, time-out, denial) are logged once per transaction; an R-beat
-// event wins over a queued one, which waits.
+// Error events (SLVERR, DECERR, time-out, denial) are logged once per transaction (the fatal
+// one also after an earlier error); an R-beat event wins over a queued one, which waits.
 // Latency: R or B at the pins in cycle u -> rsp_* at u+2 (queued completions later when blocked).
 `include "idscp_assert.svh"
 

@@ -5,8 +5,9 @@
 // expiry events from the always-on domain, collected in sticky bits and presented on err_o one
 // per cycle (stage 2 first, then by ascending hart id). While the crossings are in reset
 // (xing_up_i low, after a reset of either domain) nothing is presented to them: WDT requests
-// wait, heartbeat requests stay pending, and an access outstanding when they enter reset (the
-// always-on domain was reset) is answered with error.
+// wait, heartbeat requests stay pending (those in flight when the crossings enter reset become
+// pending again), and an access outstanding when they enter reset (the always-on domain was
+// reset) is answered with error.
 // Latency: WDT block: response when the read data returns from clk_aon, plus one cycle (a
 // decode error answers one cycle after the request); ready is low from an accepted request
 // until its response and while xing_up_i is low. Heartbeat block: always ready, response one
@@ -178,22 +179,45 @@ module idscp_wdt_core #(
   assign hb_rsp_o = hb_rsp_q;
 
   // ------------------------------- sticky heartbeat requests -------------------------------
-  // A request stays set until the crossing takes it; pulses of the cycle it is taken stay.
+  // A request stays set until the crossing takes it; pulses of the cycle it is taken stay. The
+  // bits sent are kept until the cell is ready again (the always-on side took them). When the
+  // crossing enters reset first (the always-on domain was reset, possibly before it took them,
+  // and xing_up_i falls only 2 to 3 cycles later) they return to the pending bits and are sent
+  // again after the reset: a flag set twice is the same flag.
   logic [NumCmp-1:0] hb_pend_d;
   logic [NumCmp-1:0] hb_pend_q;
+  logic [NumCmp-1:0] hb_fly_d;
+  logic [NumCmp-1:0] hb_fly_q;
 
   assign hb_valid_o = (hb_pend_q != '0) && hb_ready_i && xing_up_i;
   assign hb_o = hb_pend_q;
 
   always_comb begin : p_hb_pend
     hb_pend_d = (hb_valid_o ? '0 : hb_pend_q) | hb_set_i | hb_wr_set;
+    if (!xing_up_i) begin
+      hb_pend_d |= hb_fly_q;
+    end
+  end
+
+  always_comb begin : p_hb_fly
+    if (!xing_up_i) begin
+      hb_fly_d = '0;
+    end else if (hb_valid_o) begin
+      hb_fly_d = hb_pend_q;
+    end else if (hb_ready_i) begin
+      hb_fly_d = '0;
+    end else begin
+      hb_fly_d = hb_fly_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_hb_pend_q
     if (!rst_ni) begin
       hb_pend_q <= '0;
+      hb_fly_q  <= '0;
     end else begin
       hb_pend_q <= hb_pend_d;
+      hb_fly_q  <= hb_fly_d;
     end
   end
 
@@ -258,6 +282,9 @@ module idscp_wdt_core #(
   // Nothing crosses while the crossings are in reset, and nothing returns from them then.
   `IDSCP_ASSERT_IMPLY(a_acc_xing_up, acc_valid_o, xing_up_i, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_hb_xing_up, hb_valid_o, xing_up_i, clk_i, rst_ni)
+  // Heartbeats in flight when the crossings enter reset are pending again.
+  `IDSCP_ASSERT(a_hb_fly_kept, !xing_up_i |=> ((hb_pend_q & $past(hb_fly_q)) == $past(hb_fly_q)),
+                clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_rdata_xing_up, rdata_valid_i, xing_up_i, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_evt_xing_up, evt_valid_i, xing_up_i, clk_i, rst_ni)
   // An access outstanding when the crossings enter reset is answered with error at once.
