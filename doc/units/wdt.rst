@@ -209,9 +209,12 @@ Always-on-domain reset alone (``rst_aon_ni``; in the product only at power-on, t
 ``rst_core_ni``):
 
 * Every always-on register returns to its reset value, ``reset_req_o`` falls.
-* ``xrst_core_n`` falls 2 to 3 clk_core cycles after ``rst_aon_ni`` falls. An access that is
-  outstanding then is answered at once with ``error = 1`` and ``rdata = 0`` (it may or may not
-  have executed before the reset, which erased it either way). Heartbeat requests stay pending
+* ``xrst_core_n`` falls 2 to 3 clk_core cycles after ``rst_aon_ni`` falls (the core half learns
+  of the reset only through the synchronizer). An access that is outstanding then is answered at
+  once with ``error = 1`` and ``rdata = 0``: an access accepted before ``rst_aon_ni`` fell (it
+  may or may not have executed before the reset, which erased it either way) and also one
+  accepted in those 2 to 3 cycles after it fell (it never executes). Such an error response
+  comes 1 to 4 clk_core cycles after the acceptance, earlier than the crossing latency. Heartbeat requests stay pending
   and are sent after the crossing leaves reset; a heartbeat in flight when ``xrst_core_n`` falls
   (sent before the always-on side could take it, or taken and erased by the reset) becomes
   pending again and is sent once more. Events collected in the core half are kept.
