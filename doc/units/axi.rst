@@ -408,33 +408,35 @@ through a few gates (valid also depends on the target's ready only through the f
 Verification status
 ===================
 
-Tests of record (``make test TESTS="axim axis"``, Verilator 5.052 with assertions, seed 1, both
-configurations): pass.
+Runs of this revision (Verilator 5.052 with assertions, seed 1, both configurations):
 
-* ``dv/unit/axim``: seven random sources against an AXI4 subordinate model with random latency,
-  back-pressure and out-of-order responses; SLVERR, DECERR, RUSER poison and late-response
-  address classes; segment table and denial; a directed phase with SLVERR and DECERR to single
-  reads, refill bursts and writes; a directed phase with nine transactions to a subordinate that
-  does not answer (TIMEOUT = 100): all nine complete with error (the first completion beat
-  exactly TIMEOUT + 3 cycles after acceptance, every missing beat of a refill with error and the
-  last one with ``last``); by construction eight IDs enter the table and the ninth keeps its
-  slot (the bench does not observe the table); 3,000 cycles of random traffic with other IDs are
-  served (at least 500 requests required, about 1,500 seen), a request
-  reusing a timed-out ID is not accepted for 300 cycles until the late responses are released,
-  the late responses are dropped (a delivered one would match no request and fail the test);
-  random phases with TIMEOUT 300 and 200 and late responses 50 to 200 cycles after the
-  time-out; reset under traffic. Expected values come from the bench's model.
+* ``make test TESTS=axim`` fails in both configurations with one check and no failed assertion
+  of the RTL. The bench (``dv/unit/axim``) covers the time-out table: the silent-transaction
+  phase, the fatal event with the ID (cause 5) expected by its model for every time-out with
+  the table full, held slots, XTAB reads and the retire command. Every event the manager raised
+  matched an event of the model; the failing check is the silent phase's count of fatal events,
+  which requires exactly one while the random traffic of the same phase (late-response address
+  class, ``TIMEOUT`` = 100) times out further transactions with the table full (38 fatal events
+  in each configuration, each one expected by the model). Known issue of the bench.
+* ``make test TESTS=formal_axim_xtab`` passes; ``make formal`` jobs ``axim_xtab.e1_ind``,
+  ``e1_pdr``, ``e3_ind`` and ``e8_ind`` prove the table's properties (doc/formal.rst). The
+  harness does not drive the retire input yet (it stays at its default 0), so the retire command
+  is not covered by the proof.
+* ``make lint.idscp_axim_top`` (Verilator ``-Wall``, slang) and ``make elab.idscp_axim_top``
+  (Yosys ``check -assert``) are clean in both configurations; Verible format.
+
+Earlier revision, not rerun in this one (the subordinate is unchanged): ``make test
+TESTS=axis`` passed.
+
 * ``dv/unit/axis``: random bursts over every region, TCM and register-bus models, R and B per
   beat and burst; error events compared per channel, in order, with the events expected from
   the model (first SLVERR beat of each burst, cause, severity, ID, address); a directed poisoned
   TCM read (SLVERR on every beat, one deferred event); 40 concurrent single-beat erroring
   bursts on both channels (events compete; dropped events accepted only with bit 8 seen).
-* Lint (Verilator ``-Wall``, slang) and Yosys ``check -assert`` of both tops in both
-  configurations; Verible format.
 
-Not run: formal proofs of the slot table and of the timed-out ID table; a subordinate that
-answers a timed-out ID with the ID of another outstanding transaction (the model answers only
-issued IDs); the subordinate's event drop path (a lost flag was seen once in each
-configuration) is checked only as an ordered subsequence, the number of dropped events is not
-checked. Timing of the new paths was not measured (no synthesis
-run).
+Not run: a formal proof of the slot table; the retire command in the proof of the timed-out ID
+table; a subordinate that answers a timed-out ID with the ID of another outstanding transaction
+(the model answers only issued IDs); the subordinate's event drop path (a lost flag was seen
+once in each configuration) is checked only as an ordered subsequence, the number of dropped
+events is not checked. Timing of the new paths (XTAB counts, the fatal flag per slot) was not
+measured (no synthesis run).

@@ -253,7 +253,29 @@ Microarchitecture
 Verification status
 ===================
 
-``make lint.idscp_wdt_top`` (Verilator -Wall, slang, both configurations) and
-``make elab.idscp_wdt_top`` (Yosys) are clean. No simulation has been run: the concurrent
-assertions (kick and expiry rule, crossing protocol, handshakes) and the latencies stated above
-have not been exercised.
+Runs of this revision (Verilator 5.052 with assertions, seed 1, both configurations):
+
+* ``make lint.idscp_wdt_top`` (Verilator -Wall, slang) and ``make elab.idscp_wdt_top`` (Yosys)
+  are clean.
+* ``make test TESTS=wdt`` (``dv/unit/wdt``: the registers and RESET_CAUSE, the reset request
+  answered by a core reset alone of random length, each domain reset alone under traffic at a
+  random phase, two clock ratios) fails in both configurations with mismatches in three checks
+  and no failed assertion of the RTL (crossing resets, no access, heartbeat or event while the
+  crossing is in reset, reset request held until the core reset is seen, kick-and-expiry rule):
+
+  * always-on reset alone: an access accepted in the 2 to 3 clk_core cycles after
+    ``rst_aon_ni`` fell is answered with error 1 to 4 cycles later (section on crossing resets);
+    the bench expects a normal response and, for a write, its effect;
+  * core reset alone under traffic: a write in flight that executed as a whole (allowed) is
+    reported by the read-back compare against the model before the bench's check of the two
+    allowed outcomes accepts it (seen on STAGE2 in server-main);
+  * core reset alone under traffic: FLAGS lack a flag that the bench requires after the reset
+    (two reads in bringup-min, one in server-main). In the bringup-min case, traced: the
+    heartbeat pulse came about two clk_aon cycles before ``rst_core_ni`` fell, while the
+    heartbeat crossing was still busy with the previous one, so it waited in its sticky bit,
+    which the core reset clears (core-domain reset alone, above).
+
+  In each case the design does what this chapter states; the bench's expectations are known
+  issues of the bench.
+* ``make test TESTS="top_wdt top_reset"`` (top-level watchdog and reset tests) passes in both
+  configurations.
