@@ -1,11 +1,16 @@
 /* cc_emu.c: control-core firmware of the error-management test (emu_test.h, emu_cmp.c).
  * The EMU interrupt (mip bit 16) handler reads every valid record bank into a log and clears
- * it; the exception handler logs cause and mtval and skips the instruction (a poisoned TCM word
- * is a load access fault). Each step arms one injection register, makes the array take the
- * flip by a write, reads INJ back (armed must be clear), provokes the read and checks the
- * record the handler logged against the values the firmware computes: bank, source, severity,
- * hart, address and syndrome (TCM codewords: data bits 0..31, check bits 32..38, so a check-bit
- * flip has the syndrome of that bit alone; ITCM lane 1 syndromes sit in bits [14:8]).
+ * it with the record sequence number of its read (B_STATUS[23:16]), noting whether the clear
+ * was stale (EMU_STALE_CLEARS moved); the exception handler logs cause and mtval and skips the
+ * instruction (a poisoned TCM word is a load access fault). Each step arms one injection
+ * register, makes the array take the flip by a write, reads INJ back (armed must be clear),
+ * provokes the read and checks the record the handler logged against the values the firmware
+ * computes: bank, source, severity, hart, address and syndrome (TCM codewords: data bits
+ * 0..31, check bits 32..38, so a check-bit flip has the syndrome of that bit alone; ITCM lane 1
+ * syndromes sit in bits [14:8]), and the whole B_STATUS word with its sequence number: each
+ * checked record is one event written into an empty record, so its number is the bank's number
+ * after the handler's previous clear plus one, and the clear that follows must match (not
+ * stale) and add one more.
  * Steps: ITCM (both lanes), DTCM bank 0 and bank 1: a check-bit flip (corrected, counted), a
  * data-bit flip (corrected; the syndrome of a data bit in a Hsiao code has odd weight of at
  * least 3), a two-check-bit flip (uncorrected: the load faults; the phase marker before it
@@ -16,8 +21,11 @@
  * and tag through hart 1's refills of external lines. Scrubber: one corrected error in each TCM
  * array is found, written back and counted (SCRUB_COUNT and the records), a second read finds
  * no error; a control-core store stream to a word with an error while the scrubber passes it
- * keeps the stores' values. Returns 0 when every check held, else the number of the failed
- * check (the verdict word shows it). */
+ * keeps the stores' values (the records of these trials' demand reads are not checked: their
+ * sequence numbers and stale clears depend on timing). At start a bank that reads not valid
+ * must read B_STATUS = 0 (no change since reset, sequence number 0) and EMU_STALE_CLEARS 0;
+ * before the store trials EMU_STALE_CLEARS must not have moved. Returns 0 when every check
+ * held, else the number of the failed check (the verdict word shows it). */
 #include "idscp_sw.h"
 #include "idscp_drv.h"
 #include "emu_test.h"
@@ -45,6 +53,8 @@
 #define MIN_HSIAO_DATA_WEIGHT 3u
 #define EMU_TOHOST (IDSCP_MBOX_BASE + 0x80u) /* tohost of the compute program (crt0_cmp.S) */
 #define SEG8_VALUE (0x008u | IDSCP_SEG_CACHEABLE | IDSCP_SEG_CMP_ENABLE)
+#define SEQ_MAX 0xFFu
+#define SEQ_UNKNOWN 0x100u /* bank number after a stale clear, until the next matching clear */
 #define EMU_BANK_COUNT_OF_RAM(src) ((src) == IDSCP_ERR_SRC_ITCM ? IDSCP_EMU_BANK8_ITCM : \
                                     IDSCP_EMU_BANK8_DTCM)
 
@@ -53,6 +63,8 @@ typedef struct {
   unsigned status;
   unsigned addr;
   unsigned syndrome;
+  unsigned prev_seq; /* bank's sequence number after the previous matching clear */
+  unsigned stale;    /* the handler's clear of this record was stale */
 } log_entry_t;
 
 static volatile log_entry_t elog[LOG_MAX];
@@ -61,6 +73,7 @@ static volatile unsigned exc_n;
 static volatile unsigned exc_cause;
 static volatile unsigned exc_tval;
 static unsigned checked; /* log entries already checked */
+static volatile unsigned bank_seq[NUM_BANKS]; /* after the last matching clear, or SEQ_UNKNOWN */
 
 void __attribute__((interrupt("machine"), aligned(4))) emu_trap(void) {
   unsigned cause = IDSCP_CSR_READ(mcause);
@@ -71,16 +84,26 @@ void __attribute__((interrupt("machine"), aligned(4))) emu_trap(void) {
       unsigned b;
       for (b = 0; b < NUM_BANKS; b++) {
         idscp_err_record_t rec;
+        unsigned stale_before;
+        unsigned stale;
         if (!((valid >> b) & 1u)) continue;
         idscp_emu_read(b, &rec);
-        idscp_emu_clear(b);
+        /* The clear carries the read's number: a record changed since the read stays valid and
+         * is read again by the next pass. The count read after the write sees its effect. */
+        stale_before = idscp_emu_stale_clears();
+        idscp_emu_clear_rec(b, &rec);
+        stale = idscp_emu_stale_clears() != stale_before;
         if (elog_n < LOG_MAX) {
           elog[elog_n].bank = b;
           elog[elog_n].status = rec.status;
           elog[elog_n].addr = rec.addr;
           elog[elog_n].syndrome = rec.syndrome;
+          elog[elog_n].prev_seq = bank_seq[b];
+          elog[elog_n].stale = stale;
           elog_n = elog_n + 1u;
         }
+        /* A matching clear of a set bit is one change of the record. */
+        bank_seq[b] = stale ? SEQ_UNKNOWN : ((rec.seq + 1u) & SEQ_MAX);
       }
     }
   } else {
@@ -98,7 +121,20 @@ static unsigned status_value(unsigned src, unsigned sev, unsigned hart) {
          (src << IDSCP_EMU_B_STATUS_SRC_SHIFT) | (hart << IDSCP_EMU_B_STATUS_HART_SHIFT);
 }
 
-/* Waits for the next log entry and compares it (address and syndrome under masks). */
+/* The sequence number of a record written into the empty record of a bank whose previous
+ * matching clear left prev_seq: one change, one increment (SEQ_UNKNOWN never matches). */
+static unsigned seq_field(unsigned prev_seq) {
+  return ((prev_seq + 1u) << IDSCP_EMU_B_STATUS_SEQ_SHIFT) & IDSCP_EMU_B_STATUS_SEQ_MASK;
+}
+
+static int seq_ok(volatile log_entry_t *e) {
+  return !e->stale && e->prev_seq != SEQ_UNKNOWN &&
+         (e->status & IDSCP_EMU_B_STATUS_SEQ_MASK) == seq_field(e->prev_seq);
+}
+
+/* Waits for the next log entry and compares it: the whole B_STATUS word (one event, no
+ * overflow, sequence number of one change since the previous clear), a clear that matched,
+ * address and syndrome under masks. */
 static int expect_record(unsigned bank, unsigned src, unsigned sev, unsigned hart, unsigned addr,
                          unsigned addr_mask, unsigned syndrome, unsigned syn_mask) {
   unsigned n;
@@ -108,7 +144,8 @@ static int expect_record(unsigned bank, unsigned src, unsigned sev, unsigned har
   if (elog_n <= checked) return 0;
   e = &elog[checked];
   checked++;
-  return e->bank == bank && e->status == status_value(src, sev, hart) &&
+  return e->bank == bank && seq_ok(e) &&
+         e->status == (status_value(src, sev, hart) | seq_field(e->prev_seq)) &&
          (e->addr & addr_mask) == (addr & addr_mask) &&
          (e->syndrome & syn_mask) == (syndrome & syn_mask);
 }
@@ -280,7 +317,8 @@ static int scrub_test(void) {
     for (i = 0; i < EMU_SCRUB_WORDS; i++) {
       unsigned want_src = (i == 0u) ? IDSCP_ERR_SRC_ITCM : IDSCP_ERR_SRC_DTCM;
       if (e->addr == words[i] && src == want_src && sev == IDSCP_SEV_CORRECTED &&
-          e->bank == EMU_BANK_COUNT_OF_RAM(want_src))
+          e->bank == EMU_BANK_COUNT_OF_RAM(want_src) &&
+          (e->status & IDSCP_EMU_B_STATUS_OVERFLOW_MASK) == 0u && seq_ok(e))
         seen[i]++;
     }
   }
@@ -338,6 +376,26 @@ static int race_test(void) {
   return bad ? 80 : 0;
 }
 
+static unsigned stale_base; /* EMU_STALE_CLEARS after the start-up clears */
+
+/* Start: banks that read not valid are in their reset state (sequence number 0), no stale clear
+ * since reset; every bank is cleared with its number and its number after the clear noted. */
+static int start_banks(void) {
+  unsigned b;
+  if (idscp_emu_stale_clears() != 0u) return 1;
+  for (b = 0; b < NUM_BANKS; b++) {
+    unsigned s = idscp_emu_status(b);
+    if ((s & IDSCP_EMU_B_STATUS_VALID_MASK) == 0u && s != 0u) return 2;
+    idscp_emu_clear(b);
+    s = idscp_emu_status(b);
+    bank_seq[b] = (s & IDSCP_EMU_B_STATUS_SEQ_MASK) >> IDSCP_EMU_B_STATUS_SEQ_SHIFT;
+    idscp_emu_set_ce_count(b, 0);
+    idscp_emu_set_ctrl(b, IDSCP_EMU_B_CTRL_REC_IE_MASK | IDSCP_EMU_B_CTRL_UNC_OE_MASK);
+  }
+  stale_base = idscp_emu_stale_clears();
+  return 0;
+}
+
 static int run_steps(void) {
   int r;
   if ((r = tcm_word(IDSCP_INJ_ITCM, EMU_ITCM_WORD0, IDSCP_ERR_SRC_ITCM, EMU_PHASE_ITCM_DOUBLE,
@@ -353,12 +411,13 @@ static int run_steps(void) {
   if ((r = rf_test()) != 0) return r;
   if ((r = cache_test()) != 0) return r;
   if ((r = scrub_test()) != 0) return r;
+  /* Every clear so far carried the number of an unchanged record. */
+  if (idscp_emu_stale_clears() != stale_base) return 79;
   if ((r = race_test()) != 0) return r;
   return 0;
 }
 
 int main(void) {
-  unsigned b;
   unsigned h;
   int r;
   IDSCP_MBOX_AUX(0) = 0;
@@ -369,15 +428,11 @@ int main(void) {
     IDSCP_MARK(h) = 0;
   }
   IDSCP_SEG(8) = SEG8_VALUE;
-  for (b = 0; b < NUM_BANKS; b++) {
-    idscp_emu_clear(b);
-    idscp_emu_set_ce_count(b, 0);
-    idscp_emu_set_ctrl(b, IDSCP_EMU_B_CTRL_REC_IE_MASK | IDSCP_EMU_B_CTRL_UNC_OE_MASK);
-  }
+  r = start_banks();
   IDSCP_CSR_WRITE(mtvec, (unsigned)emu_trap);
   IDSCP_CSR_WRITE(mie, IDSCP_MIP_LOCAL(IDSCP_CC_LOCAL_EMU));
   idscp_irq_global_enable();
-  r = run_steps();
+  if (r == 0) r = run_steps();
   /* Release the cache hart whatever the outcome, so that it ends. */
   IDSCP_MBOX_AUX(0) = EMU_CMD_END;
   IDSCP_MARK(0) = EMU_PHASE_END;
