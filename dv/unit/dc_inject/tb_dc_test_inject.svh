@@ -3,11 +3,11 @@
 // (included in tb_dc_tests). Every err_o event must be the expected one (strict mode, except around
 // the poisoned fill); expected events follow from the injected codeword bits.
 task automatic arm_data(int unsigned bit_a, bit two, int unsigned bit_b);
-  inj_data = '{armed: 1'b1, two: two, bit_a: 6'(bit_a), bit_b: 6'(bit_b)};
+  inj_data = '{armed: 1'b1, two: two, bit_a: idscp_pkg::InjBitW'(bit_a), bit_b: idscp_pkg::InjBitW'(bit_b)};
 endtask
 
 task automatic arm_tag(int unsigned bit_a);
-  inj_tag = '{armed: 1'b1, two: 1'b0, bit_a: 6'(bit_a), bit_b: 6'd0};
+  inj_tag = '{armed: 1'b1, two: 1'b0, bit_a: idscp_pkg::InjBitW'(bit_a), bit_b: '0};
 endtask
 
 // Waits for the done pulse of an armed control and checks that there was exactly one.

@@ -337,12 +337,12 @@ module tb_ic_parity;
     if (arm_tag) begin
       inj_tag = '0;
       inj_tag.armed = 1'b1;
-      inj_tag.bit_a = 6'(tag_bit);
+      inj_tag.bit_a = idscp_pkg::InjBitW'(tag_bit);
     end
     if (arm_data) begin
       inj_data = '0;
       inj_data.armed = 1'b1;
-      inj_data.bit_a = 6'(data_bit);
+      inj_data.bit_a = idscp_pkg::InjBitW'(data_bit);
     end
     fetch(1, a, misses);
     idle(4);

@@ -1953,9 +1953,9 @@ module tb_tcm;
       c = '0;
       c.armed = 1;
       c.two = (k / 12) != 1;
-      c.bit_a = 6'($urandom % 39);
-      do c.bit_b = 6'($urandom % 39); while (c.bit_b == c.bit_a);
-      if (k == 35) c.bit_a = 6'd45;  // past the codeword: flips nothing but bit_b
+      c.bit_a = idscp_pkg::InjBitW'($urandom % 39);
+      do c.bit_b = idscp_pkg::InjBitW'($urandom % 39); while (c.bit_b == c.bit_a);
+      if (k == 35) c.bit_a = idscp_pkg::InjBitW'(45);  // past the codeword: flips nothing but bit_b
       if (k >= 24) c.two = ($urandom % 2);
       inj_drv[r] = c;
       if (r == R_ITCM) begin
@@ -2148,7 +2148,7 @@ module tb_tcm;
     run(500);
     do_reset(3);
     // An armed injection during init: the init engine's writes are excluded.
-    inj_drv[R_ITCM] = '{armed: 1'b1, two: 1'b0, bit_a: 6'd7, bit_b: 6'd0};
+    inj_drv[R_ITCM] = '{armed: 1'b1, two: 1'b0, bit_a: idscp_pkg::InjBitW'(7), bit_b: '0};
     wait_init();
     // Sample reads after the reset: all zero, registers at reset values (checked by the model).
     phase_regs();
