@@ -3,7 +3,12 @@
 // (included in tb_dc_tests). Every err_o event must be the expected one (strict mode, except around
 // the poisoned fill); expected events follow from the injected codeword bits.
 task automatic arm_data(int unsigned bit_a, bit two, int unsigned bit_b);
-  inj_data = '{armed: 1'b1, two: two, bit_a: idscp_pkg::InjBitW'(bit_a), bit_b: idscp_pkg::InjBitW'(bit_b)};
+  inj_data = '{
+      armed: 1'b1,
+      two: two,
+      bit_a: idscp_pkg::InjBitW'(bit_a),
+      bit_b: idscp_pkg::InjBitW'(bit_b)
+  };
 endtask
 
 task automatic arm_tag(int unsigned bit_a);
