@@ -1,10 +1,11 @@
 // idscp_top_emu_test: the error management unit and error injection at the top level
 // (server-main; firmware cc_emu, compute program emu_cmp on harts 1..4; constants of
 // emu_test.h). The firmware checks every record it takes in its EMU interrupt handler (bank,
-// source, severity, hart, address, syndrome) against values it computes, for injections into
-// the ITCM (both lanes), DTCM bank 0 and bank 1 (single check bit, single data bit, two check
-// bits), the compute register file of each hart, the D-cache data and tag arrays and the I-cache
-// data and tag arrays, and the scrubber (corrected words found, written back and counted;
+// source, severity, hart, address, syndrome, and the record sequence number: one change since
+// the handler's previous clear, which carried the number it read and was not stale) against
+// values it computes, for injections into the ITCM (both lanes), DTCM bank 0 and bank 1 (single
+// check bit, single data bit, two check bits), the compute register file of each hart, the
+// D-cache data and tag arrays and the I-cache data and tag arrays, and the scrubber (corrected words found, written back and counted;
 // stores racing the scrubber keep their values); its verdict and every hart's result word are
 // checked by the base test. This class checks, from the probes of idscp_top_emu_probes.svh:
 // * the customer's latency target: an uncorrectable TCM word read by the RAM in cycle 0 has its
