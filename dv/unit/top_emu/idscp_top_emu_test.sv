@@ -5,9 +5,10 @@
 // the handler's previous clear, which carried the number it read and was not stale) against
 // values it computes, for injections into the ITCM (both lanes), DTCM bank 0 and bank 1 (single
 // check bit, single data bit, two check bits), the compute register file of each hart, the
-// D-cache data and tag arrays and the I-cache data and tag arrays, and the scrubber (corrected words found, written back and counted;
-// stores racing the scrubber keep their values); its verdict and every hart's result word are
-// checked by the base test. This class checks, from the probes of idscp_top_emu_probes.svh:
+// D-cache data and tag arrays and the I-cache data and tag arrays, and the scrubber (corrected
+// words found, written back and counted; stores racing the scrubber keep their values); its
+// verdict and every hart's result word are checked by the base test. This class checks, from
+// the probes of idscp_top_emu_probes.svh:
 // * the customer's latency target: an uncorrectable TCM word read by the RAM in cycle 0 has its
 //   EMU record valid and the control core's mip bit 16 pending by cycle 6, for the ITCM and each
 //   DTCM bank (printed as "EMU latency");
