@@ -249,19 +249,20 @@ module tb_cmp_directed;
     prog.end_prog(env.sys);
     go(all_mask);
     repeat (200) @(negedge clk);
-    // Arm the parity bit (codeword bit 32) of hart 1's next register write. As the EMU's
-    // injection register does, armed clears at the end of the cycle of the done pulse: done is
-    // high in the cycle of the write it corrupts, so the clear must not act before the rising
-    // edge that ends that cycle (the write takes the flip at that edge). The pulse is sampled at
-    // the falling edge and the control is cleared by a nonblocking assignment at the next rising
-    // edge, after the register file has sampled it.
-    tb.rf_inj[0] = '{armed: 1'b1, two: 1'b0, bit_a: idscp_pkg::InjBitW'(32), bit_b: '0};
+    // Arm the parity bit (codeword bit 32) of hart 1's next register write. The control changes
+    // as the EMU's injection register does: set by a nonblocking assignment at a rising edge,
+    // armed cleared at the rising edge that ends the cycle of the done pulse (done is high in the
+    // cycle of the write it corrupts, which takes the flip at that edge). The pulse is sampled at
+    // the falling edge of every cycle from the first armed one, so a write in that first cycle
+    // is seen too.
+    @(posedge clk);
+    tb.rf_inj[0] <= '{armed: 1'b1, two: 1'b0, bit_a: idscp_pkg::InjBitW'(32), bit_b: '0};
     begin
       int unsigned wait_cnt = 0;
-      while (tb.rf_inj_done[0] !== 1'b1 && wait_cnt < 1000) begin
+      do begin
         @(negedge clk);
         wait_cnt++;
-      end
+      end while (tb.rf_inj_done[0] !== 1'b1 && wait_cnt < 1000);
       void'(idscp_dv_pkg::idscp_report::check(
           tb.rf_inj_done[0] === 1'b1,
           "parity",
