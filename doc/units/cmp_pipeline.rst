@@ -110,9 +110,17 @@ Execute (stage X)
 * Memory instructions: the address is rs1 + imm (AMO, LR, SC: rs1). A misaligned access (halfword
   at an odd address, word not 4-byte aligned; AMO/LR/SC not 4-byte aligned) is detected in X and
   is not sent: it traps at W with cause 4 (load, LR) or 6 (store, SC, AMO) and mtval = address.
-  Otherwise ``lsu_req_valid_o`` is raised. If ``lsu_req_ready_i`` is low in that cycle, the
+  Nor is an instruction with a fetch error, a register parity error or an execute trigger hit
+  sent. Otherwise ``lsu_req_valid_o`` is raised. If ``lsu_req_ready_i`` is low in that cycle, the
   instruction is killed and replayed: ``redirect_x_o`` names its own PC in the next cycle and the
   hart's younger instructions are dropped.
+* A load or store trigger hit (a compare of the AGU sum) does not hold the request back: the
+  request is sent, and the instruction takes its breakpoint exception or debug halt at W, which
+  answers its LSU response with ``lsu_commit`` = 0. The access therefore has no architectural
+  effect (a store never enters the store buffer; uncached, register-bus, fast-page and atomic
+  accesses issue only after commit); a cacheable load may start a line fill and a TCM load reads
+  the TCM, as a discarded load of a flushed hart does. So ``lsu_req_valid_o`` depends on the
+  low two bits of the AGU sum only, not on its carry chain.
 
 Commit (stage W)
 ----------------
@@ -340,7 +348,8 @@ idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-wa
   mux, D/X flop; the register read (31:1 mux per hart, then hart mux, parity tree, W write-through
   mux) runs in parallel. X: forwarding mux (3:1), then one 32-bit adder on each path (ALU sum;
   branch target; pc + length; branch compare) and the redirect/flop logic; the AGU sum drives
-  ``lsu_req_o.addr`` directly. The restart pulse comes from a flop of the run controller; it is
+  ``lsu_req_o.addr`` directly. ``lsu_req_valid_o`` (and the replay) take the forwarding mux and
+  the low two sum bits (misaligned check) only: the D-cache loads its M-stage registers with it. The restart pulse comes from a flop of the run controller; it is
   one more early input of the kill terms, of W's live term and of the issue permission and does
   not lengthen the late paths (not yet confirmed by a synthesis run). The multiplier puts the
   17x17 products after the forwarding mux in X and two carry-save layers plus three parallel
