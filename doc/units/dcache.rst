@@ -386,7 +386,9 @@ Structures
 ----------
 
 * Valid bits are flops (reset and invalidate-all in one cycle); tag parity covers the tag bits.
-* MSHRs (``idscp_dc_mshr``, ``Cfg.mshrs``: 6 in server-main, 2 in bring-up): line address,
+* MSHRs (``idscp_dc_mshr``, ``Cfg.mshrs``: 6 in server-main, 2 in bring-up; with the
+  requirement's four in server-main, ``make test TESTS=top_stream`` measured 3.78 bytes/cycle
+  for the four-hart stream, 232 stall cycles in its window, against the target of 4): line address,
   hart, epoch, critical doubleword, beat counter, per-beat valid and bad bits, the line already
   SECDED-encoded (encoded on arrival), stale bit. Fill requests leave in allocation order through
   a FIFO, each with a free fill tag (four tags; a table of four entries maps a tag to its MSHR)
