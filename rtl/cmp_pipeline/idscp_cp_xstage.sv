@@ -220,9 +220,12 @@ module idscp_cp_xstage
   end
 
   // ------------------------------------------------------------------ LSU request and replay
-  // Instructions with an exception, a trigger hit or a parity error do not access memory.
+  // Misaligned accesses, fetch errors, parity errors and execute trigger hits are not sent. A
+  // load or store trigger hit compares the AGU sum (after its carry chain): it does not hold the
+  // request back, which W discards with lsu_commit = 0 when the instruction traps or halts, so
+  // the valid takes only the forwarding mux and the low two sum bits.
   assign lsu_send = live && !x_i.cpl && x_i.dec.is_mem && !misaligned && !x_i.fetch_error &&
-                    !x_i.par_err && !trig_exec_hit && !trig_mem_hit;
+                    !x_i.par_err && !trig_exec_hit;
   assign lsu_req_valid_o = lsu_send;
   // A load whose base register (after forwarding) lies in the TCM window is predicted to read a
   // TCM: its data arrives one cycle after W, and D leaves the slot behind it empty so that W can
