@@ -251,9 +251,15 @@ hart h waits for a word) or ERROR (the waiting pop has been decided to end with 
 waits for the response register). After reset every slot is EMPTY.
 
 * ``fp_req_ready_o`` = 0 exactly when ``fp_req_i.hart`` is a hart h in 1..N whose slot is not
-  EMPTY. It depends on no other hart's slot and on nothing else: a waiting pop never delays
-  another hart's pop, CTQ_STATUS read or HEARTBEAT write. A request of hart 0 or above N is
-  always accepted (and answered with an error).
+  EMPTY, or in the cycle after a ready slot was passed over (below). It depends on no other
+  hart's slot: a pop waiting on an empty view never delays another hart's pop, CTQ_STATUS read
+  or HEARTBEAT write. A request of hart 0 or above N is accepted (and answered with an error)
+  except in such a cycle.
+* Passed-over slot: when a slot is ready in cycle t (word-ready or error-ready, below) and the
+  response register answers an accepted request instead, every request is held in t + 1
+  (``fp_req_ready_o`` = 0 for every hart) and a ready slot is answered in t + 1. Other harts'
+  fast-page traffic therefore delays a ready pop by at most one answer each time, and delays
+  each of their own requests by at most one cycle, only while a pop is ready to be answered.
 * A hart therefore has at most one request waiting in the responder, and its next request is
   accepted only after the waiting one was answered. Responses to one hart come in that hart's
   request order; responses to different harts may come in any order relative to their
@@ -302,8 +308,9 @@ Latencies:
 * A request that does not wait (every request but a CTQ_POP that waits): response in t + 1.
 * A waiting pop: response in u + 1, where u is the first cycle from its wait on in which its slot
   is ready and is the slot answered (above). While the slot is ready, u is delayed only by
-  cycles in which the response register answers an accepted request of another hart, by cycles
-  in which a hit-path commit takes the pop of the cycle (for a word only), and by at most N - 1
+  cycles in which the response register answers an accepted request of another hart (each
+  followed by a cycle in which requests are held and a ready slot is answered), by cycles in
+  which a hit-path commit takes the pop of the cycle (for a word only), and by at most N - 1
   answers of other ready slots (round robin).
 * After an abort in cycle t with k pops waiting, the waiting pops are answered with errors in
   k cycles from t + 1 on in which the response register does not answer a new request.
@@ -359,12 +366,10 @@ A ready waiting pop is answered after a bounded number of cycles:
   entry hart h has not read can free, so the level stays at least hart h's available count, at
   most E - (hart h's available count) further pushes are accepted, and every other destination
   can take fewer than 2 x E words by hit-path commits before its available count is 0.
-* Answers to new requests of other harts: the load-store unit has at most one fast-page access
-  per hart outstanding, and a hart's next fast-page access reaches the responder only after the
-  previous one has completed through the load-store unit and a later instruction has reached
-  the fast-page port, several cycles after the response (load-store unit chapter). The other
-  harts' new requests therefore leave cycles free in which the response register answers a
-  waiting slot. This bound comes from the load-store unit, not from the responder.
+* Answers to new requests of other harts: each answer that passes over a ready slot is
+  followed by a cycle in which every request is held and a ready slot is answered (the
+  passed-over rule above), so the responder itself bounds this delay, whatever the other harts'
+  request rate.
 
 So in broadcast, a lagging hart that pops (on the hit path or on the fast-page bus) is served
 while the other harts wait on their empty views, the entries it frees give room to the control
@@ -441,8 +446,6 @@ Known limitations
 
 * Only one pop per cycle across the harts, so a broadcast to k harts takes at least k cycles per
   word.
-* The bound on a waiting pop's delay by other harts' new fast-page requests comes from the
-  load-store unit (one fast-page access per hart outstanding), not from the responder.
 
 Verification status
 ===================

@@ -2,12 +2,12 @@
 // Function: decodes fast-page requests of the compute harts on addr[10:2]. A CTQ_POP takes the
 // word at its hart's read pointer when one is available and no higher-priority pop (hit-path
 // commit, waiting pop) takes the pop of the cycle; otherwise it waits in its hart's own slot.
-// Waiting slots are answered round robin whenever the response register is not used by a new
-// request. A pop is answered with an error after an abort, when the hart is not a destination,
-// while the hart is cancelled or when its words are exhausted; a waiting pop keeps that error.
-// CTQ_STATUS returns the hart's available count, destination and aborted bits; HEARTBEAT pulses
-// hb_set_o.
-// Handshakes: fp_req valid/ready, ready low only while the requesting hart's own slot is busy;
+// Waiting slots are answered round robin when the response register is free. A pop is answered
+// with an error after an abort, when the hart is not a destination, while the hart is
+// cancelled or when its words are exhausted; a waiting pop keeps that error. CTQ_STATUS returns
+// the hart's available count, destination and aborted bits; HEARTBEAT pulses hb_set_o.
+// Handshakes: fp_req valid/ready, ready low while the requesting hart's own slot is busy, and for
+// every hart in the cycle after a ready slot was passed over for a new request (slot_due_q);
 // fp_rsp a one-cycle pulse naming its hart, never back-pressured; per-hart responses in request
 // order, different harts in any order.
 // Latency: response in the cycle after acceptance for a request that does not wait; a waiting
@@ -66,7 +66,8 @@ module idscp_ctq_fp #(
     ErrRspValid = 2,
     ErrRsp      = 3,
     ErrHb       = 4,
-    NumErr      = 5
+    ErrDue      = 5,
+    NumErr      = 6
   } err_idx_e;
 
   logic [NumErr-1:0] err_reg;
@@ -83,6 +84,8 @@ module idscp_ctq_fp #(
   fp_rsp_t rsp_q;
   logic [N-1:0] hb_d;
   logic [N-1:0] hb_q;
+  logic slot_due_d;  // a ready slot was passed over for a new request's response
+  logic slot_due_q;
 
   // ------------------------------- helpers -------------------------------------------------
   // Lowest set bit of a vector, one-hot (0 for an empty vector).
@@ -143,8 +146,12 @@ module idscp_ctq_fp #(
   end
 
   // Only the requesting hart's own slot holds its request back: a waiting pop never delays
-  // another hart. A request of hart 0 or above N is accepted and answered with an error.
-  assign fp_req_ready_o = ((req_sel & slot_busy) == '0);
+  // another hart. The one exception is the cycle after a slot that was ready to be answered
+  // (a word or an error for it) was passed over for a new request's response (slot_due_q):
+  // every request is then held for that cycle and the slot is answered, so other harts' fast-page
+  // traffic cannot keep a ready pop from its answer. A request of hart 0 or above N is accepted
+  // and answered with an error.
+  assign fp_req_ready_o = ((req_sel & slot_busy) == '0) && !slot_due_q;
   assign accept = fp_req_valid_i && fp_req_ready_o;
 
   // ------------------------------- pop conditions per hart ---------------------------------
@@ -298,6 +305,7 @@ module idscp_ctq_fp #(
   end
 
   assign rsp_valid_d = new_rsp || slot_answer;
+  assign slot_due_d = slot_ready_any && new_rsp;
   assign hb_d = (accept && (req_kind == FP_KIND_HB)) ? req_sel : '0;
 
   assign fp_rsp_valid_o = rsp_valid_q;
@@ -363,6 +371,17 @@ module idscp_ctq_fp #(
       .err_o (err_reg[ErrHb])
   );
 
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_slot_due (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (slot_due_d),
+      .q_o   (slot_due_q),
+      .err_o (err_reg[ErrDue])
+  );
+
   assign err_o = |err_reg;
 
   // ------------------------------- assertions ----------------------------------------------
@@ -389,7 +408,8 @@ module idscp_ctq_fp #(
     // The ready seen by hart h depends only on hart h's own slot: a waiting slot never blocks
     // another hart's request.
     `IDSCP_ASSERT_IMPLY(a_ready_own_slot, req_sel[h],
-                        fp_req_ready_o == (slot_q[h] == FP_SLOT_EMPTY), clk_i, rst_ni)
+                        fp_req_ready_o == ((slot_q[h] == FP_SLOT_EMPTY) && !slot_due_q), clk_i,
+                        rst_ni)
     // Per-hart order: a hart's request is never accepted while its own pop waits or is being
     // answered, so its responses leave in request order.
     `IDSCP_ASSERT_IMPLY(a_hart_order, accept && req_sel[h], !slot_busy[h] && !slot_grant[h], clk_i,
@@ -402,6 +422,8 @@ module idscp_ctq_fp #(
                         slot_d[h] == FP_SLOT_ERROR, clk_i, rst_ni)
   end
 
-  `IDSCP_ASSERT_IMPLY(a_bad_hart_ready, req_sel == '0, fp_req_ready_o, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_bad_hart_ready, req_sel == '0, fp_req_ready_o == !slot_due_q, clk_i, rst_ni)
+  // A passed-over slot is answered in the next cycle unless a hit-path commit takes its word.
+  `IDSCP_ASSERT_IMPLY(a_due_answered, slot_due_q && slot_ready_any, slot_answer, clk_i, rst_ni)
 
 endmodule
