@@ -20,7 +20,9 @@
 // * afterwards every block of the line hits with its data and no read.
 // Phases: tag parity bit (TagW) flipped, tag bit 0 flipped, data bit 40 (parity of [63:32]),
 // data bit 3 (parity of [31:0]), tag parity bit and data bit 3 flipped in the same refill write;
-// with two ways, a line in each way of one set, each with a tag parity error.
+// with two ways, a line in each way of one set, each with a tag parity error; then a lookup of
+// the line in way 1 while way 0 of its set holds a line with a tag parity error (a clean hit, no
+// read, one corrected event for way 0, no second copy of the line).
 // Reading of the chapter taken here: a way whose tag has a parity error is a miss on that way, so
 // it is not the hit way and its data is not checked ("data of the hit way"): with a tag parity
 // error and a data parity error in the same way, syndrome[2:1] is 0.
@@ -391,6 +393,108 @@ module tb_ic_parity;
     check(ev_log.size() == ev0, "err-count", $sformatf("%s: err_o event after the refetch", what));
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // A clean hit with a tag parity error in the other way of the set (answer rule 2: a valid way
+  // with an equal tag and no parity error of its own hits). lw1 is valid in way 1 and lw0 in
+  // way 0 of one set, lw0 not recently used; lk is a cold line of the same set. The refill of lk
+  // takes way 0 (the not-recently-used way) with its tag parity bit flipped, and its hart does
+  // not look it up again, so way 0 holds a valid line with a tag parity error. A lookup of lw1
+  // then hits with its data and no AXI read, and the error in way 0 gives one corrected event
+  // (syndrome[0], way bit 0, no data error: way 0 is not the hit way) and clears way 0's valid
+  // bit. Afterwards every block of lw1 hits without a read or an event (no second copy of the
+  // line), and lk misses once and refills into way 0 (the invalid way) without disturbing lw1.
+  // ------------------------------------------------------------------------------------------
+  task automatic other_way_error(addr_t lw1, addr_t lw0, addr_t lk);
+    bit hit;
+    bit error;
+    dword_t data;
+    int unsigned misses;
+    int unsigned r0;
+    int unsigned ev0;
+    int unsigned tdone0;
+    longint t0;
+    longint t_rsp;
+    addr_t a;
+    err_event_t e;
+    info($sformatf(
+         "phase tag parity error in the other way: line %08h in way 1, %08h in way 0", lw1, lw0));
+    check(reads(lk) == 0, "setup", $sformatf("line %08h is not cold", lk));
+    // lw1 most recently used, so that the next allocation of the set takes way 0
+    fetch(1, lw1, misses);
+    check(misses == 0, "setup", $sformatf("line %08h of way 1 does not hit", lw1));
+    // Refill of lk into way 0 with the tag parity bit flipped, not looked up again
+    ev0 = ev_log.size();
+    tdone0 = tag_done_cnt;
+    inj_tag = '0;
+    inj_tag.armed = 1'b1;
+    inj_tag.bit_a = 6'(TagW);
+    done_seen[0] = 0;
+    lookup(1, lk, hit, data, error);
+    check(!hit, "setup", $sformatf("cold line %08h hits", lk));
+    t0 = cyc;
+    while (!done_seen[0] && (cyc - t0 <= FetchLimit)) step();
+    check(done_seen[0], "refill-done", $sformatf("no refill_done after the miss of %08h", lk));
+    idle(4);
+    check(tag_done_cnt - tdone0 == 1, "inj-done", $sformatf(
+          "other way: %0d tag done pulses", tag_done_cnt - tdone0));
+    check(!inj_tag.armed, "inj-done", "other way: the tag injection control is still armed");
+    check(reads(lk) == 1, "setup", $sformatf("%0d AXI reads of line %08h, expected 1", reads(lk), lk
+          ));
+    check(ev_log.size() == ev0, "err-count", "other way: err_o event before the lookup");
+    // The lookup of lw1: a clean hit, one corrected event for way 0
+    r0 = n_reads;
+    a  = lw1 + 8;
+    lookup(1, a, hit, data, error);
+    t_rsp = cyc;
+    check(hit && !error && (data == mem_dw(a)), "other-way-hit", $sformatf(
+          "other way: %08h answered hit %0d error %0d data %016h, expected a hit with %016h",
+          a,
+          hit,
+          error,
+          data,
+          mem_dw(
+              a
+          )
+          ));
+    idle(4);
+    check(n_reads == r0, "other-way-hit", $sformatf(
+          "other way: %0d AXI reads after the lookup of %08h, expected none", n_reads - r0, a));
+    if (ev_log.size() - ev0 != 1) begin
+      fail("err-count", $sformatf("other way: %0d err_o events, expected 1", ev_log.size() - ev0));
+    end else begin
+      e = ev_log[ev0];
+      check((e.src == ERR_SRC_IC) && (e.sev == SEV_CORRECTED) && (e.hart == 1) && (e.addr == a),
+            "err-fields", $sformatf(
+            "other way: event %s, expected src IC, corrected, hart 1, addr %08h", ev_s(e), a));
+      check(e.syndrome == 16'h0001, "err-syndrome", $sformatf(
+            "other way: event %s, expected syndrome 0001 (tag parity error, way 0)", ev_s(e)));
+      check(ev_cyc[ev0] == t_rsp + 1, "err-timing", $sformatf(
+            "other way: event in cycle %0d, answer in cycle %0d", ev_cyc[ev0], t_rsp));
+    end
+    // No second copy of lw1: every block hits, no read, no event
+    ev0 = ev_log.size();
+    for (int i = 0; i < 4; i++) begin
+      fetch(1, lw1 + 8 * i, misses);
+      check(misses == 0, "other-way-hit", $sformatf(
+            "other way: block %08h misses after the error in the other way", lw1 + 8 * i));
+    end
+    idle(4);
+    check(n_reads == r0, "other-way-hit", $sformatf(
+          "other way: line %08h read after the error in the other way", lw1));
+    check(ev_log.size() == ev0, "err-count", "other way: err_o event on the later hits");
+    // Way 0 is invalid: lk refills once more, into way 0, and lw1 stays in way 1
+    fetch(1, lk, misses);
+    check(misses == 1, "other-way-refill", $sformatf(
+          "other way: %0d misses of %08h after its way was cleared, expected 1", misses, lk));
+    check(reads(lk) == 2, "other-way-refill", $sformatf(
+          "other way: %0d AXI reads of line %08h, expected 2", reads(lk), lk));
+    fetch(1, lw1 + 16, misses);
+    check(misses == 0, "other-way-refill", $sformatf(
+          "other way: line %08h evicted by the refill of %08h into way 0", lw1, lk));
+    idle(4);
+    check(ev_log.size() == ev0, "err-count", "other way: err_o event after the refill of way 0");
+  endtask
+
   function automatic void finish();
     $display("checks %0d, AXI reads %0d, err_o events %0d, done pulses tag %0d data %0d", n_checks,
              n_reads, ev_log.size(), tag_done_cnt, data_done_cnt);
@@ -456,6 +560,8 @@ module tb_ic_parity;
       fetch(1, lx + 16, misses);
       check(misses == 0, "other-way", "first line of the set no longer hits");
       check(reads(lx) == 2, "other-way", "first line of the set read again");
+      // The line of way 1 is looked up while way 0 of its set has a tag parity error
+      other_way_error(syn_x[3] ? lx : ly, syn_x[3] ? ly : lx, lx + 2 * WaySpan);
     end
     idle(20);
     check(beat_q.size() == 0, "mem", "refill beats not delivered");
