@@ -14,13 +14,26 @@ verilator_coverage --write and reports:
 * the exclusions of the exclusion file, each with its reason; excluded points are left out of
   both counts.
 * the test plan's cover points: covergroup bins and cover properties (Verilator types
-  "covergroup" and "user"), bins hit / total per covergroup and in total.
+  "covergroup" and "user"), bins hit / total per covergroup and in total. A bin exclusion of the
+  exclusion file leaves the bin out of both counts of its covergroup and of the total; the
+  report lists it with its reason.
 
 The goal (default 90 %) applies to the total line and the total branch figure; a missed goal is
 reported and listed, and does not change the exit status. The report fails (exit status 1) when it
 cannot be made: no test, a test without its coverage.dat, a line of the data it cannot parse, a
 verilator_coverage error or a disagreement with verilator_coverage's own summary, no RTL line or
-branch point, or an exclusion that is malformed or names a source line that does not exist.
+branch point, or an exclusion that is malformed, names a source line that does not exist, or
+names a bin that does not exist (a covergroup, coverpoint or cross, or cover property that no
+source declares, or a bin that the data of its covergroup does not hold). An excluded point or
+bin that a test hits is reported as an exclusion whose reason does not hold.
+
+Exclusion file lines (blank lines and lines starting with # are ignored):
+  <file> | <source line> | <point kinds> | <reason>          RTL line or branch points
+  bin | <covergroup> | <coverpoint or cross> | <bin> | <reason>   one cover-point bin
+<bin> is Verilator's bin name: h[0] for the first bin of an array bin h[] (the index counts from
+the first value of the range), a_x_b for the cross bin of bins a and b. A cover property is named
+'bin | cover property | <hierarchical name> | <property name> | <reason>', the two as the
+property's line of uncovered_bins.txt gives them ('cover property <hierarchical name>.<name>').
 
 Usage: coverage.py --out DIR --exclusions FILE [--goal PCT] [--verilator-coverage EXE]
                    (--results build/results.txt | --tests NAME ...) [--unit-dir build/unit]
@@ -141,12 +154,75 @@ class Exclusion:
             "*" in self.kinds or kind in self.kinds)
 
 
+class BinExclusion:
+    """One cover-point bin exclusion: bin | covergroup | coverpoint or cross | bin | reason."""
+
+    def __init__(self, origin, group, item, name, reason):
+        self.origin = origin
+        self.group = group
+        self.item = item
+        self.name = name
+        self.reason = reason
+        self.points = 0
+        self.hit = 0
+
+    def key_name(self):
+        """The point name that coverage.py gives the bin (see main)."""
+        if self.group == COVER_PROPERTY:
+            return f"{self.item}.{self.name}"
+        return f"{self.group}.{self.item}.{self.name}"
+
+    def label(self):
+        return f"{self.group} {self.item} {self.name}"
+
+
+COVER_PROPERTY = "cover property"
+SOURCE_DIRS = ("rtl", "dv")
+SOURCE_EXTS = (".sv", ".svh")
+
+
+def read_sources():
+    """Returns the text of every SystemVerilog source of rtl/ and dv/."""
+    texts = []
+    for top in SOURCE_DIRS:
+        for folder, _dirs, names in os.walk(top):
+            for name in sorted(names):
+                if name.endswith(SOURCE_EXTS):
+                    with open(os.path.join(folder, name), encoding="utf-8") as source:
+                        texts.append(source.read())
+    return texts
+
+
+def check_declared(exclusion, sources):
+    """Fails unless a source declares the covergroup and its coverpoint or cross label, or the
+    cover property."""
+    if exclusion.group == COVER_PROPERTY:
+        name = re.escape(exclusion.name)
+        declared = re.compile(rf"(\bIDSCP_COVER\(\s*{name}\s*,)|(\b{name}\s*:\s*cover\b)")
+        if not any(declared.search(text) for text in sources):
+            raise CoverageError(f"{exclusion.origin}: no cover property {exclusion.name} in rtl/ "
+                                "or dv/")
+        return
+    group = re.compile(rf"\bcovergroup\s+{re.escape(exclusion.group)}\b(.*?)\bendgroup\b",
+                       re.S)
+    label = re.compile(rf"\b{re.escape(exclusion.item)}\s*:\s*(coverpoint|cross)\b")
+    bodies = [m.group(1) for text in sources for m in group.finditer(text)]
+    if not bodies:
+        raise CoverageError(f"{exclusion.origin}: no covergroup {exclusion.group} in rtl/ or dv/")
+    if not any(label.search(body) for body in bodies):
+        raise CoverageError(f"{exclusion.origin}: covergroup {exclusion.group} has no coverpoint "
+                            f"or cross {exclusion.item}")
+
+
 def normalize(text):
     return " ".join(text.split())
 
 
 def read_exclusions(path):
+    """Returns ([line and branch exclusions], [bin exclusions])."""
     exclusions = []
+    bin_exclusions = []
+    sources = None
     with open(path, encoding="utf-8") as table:
         for number, raw in enumerate(table, 1):
             line = raw.strip()
@@ -154,6 +230,19 @@ def read_exclusions(path):
                 continue
             parts = [part.strip() for part in line.split(" | ")]
             origin = f"{path}:{number}"
+            if parts[0] == "bin":
+                if len(parts) != 5 or not all(parts):
+                    raise CoverageError(
+                        f"{origin}: expected 'bin | <covergroup> | <coverpoint or cross> | <bin>"
+                        " | <reason>'")
+                exclusion = BinExclusion(origin, *parts[1:])
+                if any(e.key_name() == exclusion.key_name() for e in bin_exclusions):
+                    raise CoverageError(f"{origin}: bin {exclusion.label()} excluded twice")
+                if sources is None:
+                    sources = read_sources()
+                check_declared(exclusion, sources)
+                bin_exclusions.append(exclusion)
+                continue
             if len(parts) != 4 or not all(parts):
                 raise CoverageError(
                     f"{origin}: expected '<file> | <source line> | <point kinds> | <reason>'")
@@ -171,7 +260,7 @@ def read_exclusions(path):
             if not exclusion.lines:
                 raise CoverageError(f"{origin}: no line '{exclusion.text}' in {source}")
             exclusions.append(exclusion)
-    return exclusions
+    return exclusions, bin_exclusions
 
 
 def folder_of(path):
@@ -226,7 +315,7 @@ def main():
     if merged_sum != inputs:
         raise CoverageError(f"{merged} differs from the sum of the {len(files)} data files "
                             f"({len(merged_sum)} points, {len(inputs)} in the inputs)")
-    exclusions = read_exclusions(args.exclusions)
+    exclusions, bin_exclusions = read_exclusions(args.exclusions)
 
     # Code points by source position; cover points by covergroup (or cover property).
     code = {}
@@ -243,7 +332,7 @@ def main():
                 group = fields.get("page", "").split("/", 1)[-1].replace("__vlAnonCG_", "")
                 name = fields.get("h", "").replace("__vlAnonCG_", "")
             else:
-                group = "cover property"
+                group = COVER_PROPERTY
                 name = fields.get("h", "") + "." + fields.get("o", "")
             key = (fields["f"], fields["l"], fields.get("n", ""), name)
             covers.setdefault(group, {}).setdefault(key, 0)
@@ -251,6 +340,28 @@ def main():
     if not code:
         raise CoverageError("no line or branch point of rtl/ in the data "
                             "(builds without --coverage-line?)")
+
+    # Apply the bin exclusions: a bin of a covergroup in the data must exist in it; a covergroup
+    # that no test of the run sampled (declared, checked when the file was read) is only listed.
+    excluded_bins = {}
+    names = {group: [key[3] for key in bins] for group, bins in covers.items()}
+    for exclusion in bin_exclusions:
+        bins = covers.get(exclusion.group, {})
+        matching = [key for key in bins if key[3] == exclusion.key_name()]
+        if exclusion.group == COVER_PROPERTY:
+            present = any(name.endswith("." + exclusion.name)
+                          for name in names.get(exclusion.group, []))
+        else:
+            present = any(name.startswith(f"{exclusion.group}.{exclusion.item}.")
+                          for name in names.get(exclusion.group, []))
+        if present and not matching:
+            raise CoverageError(f"{exclusion.origin}: no bin {exclusion.label()} in the data "
+                                f"(bins of {exclusion.group} {exclusion.item} are named as in "
+                                "uncovered_bins.txt)")
+        for key in matching:
+            exclusion.points += 1
+            exclusion.hit += 1 if bins[key] else 0
+            excluded_bins[(exclusion.group, key)] = bins.pop(key)
 
     # Apply the exclusions.
     kept = {}
@@ -320,17 +431,33 @@ def main():
         out.append(f"  {exclusion.path}:{','.join(sorted(exclusion.lines, key=int))} "
                    f"[{','.join(sorted(exclusion.kinds))}] {state}: {exclusion.reason}")
     out.append("")
-    out.append("cover points of the test plan (covergroup and cover-property bins hit / total)")
+    out.append(f"bin exclusions ({args.exclusions}): {len(bin_exclusions)}")
+    for exclusion in bin_exclusions:
+        state = "excluded"
+        if exclusion.points == 0:
+            state = "no point in this run's data"
+        elif exclusion.hit:
+            state = f"{exclusion.hit} of {exclusion.points} points hit: the reason does not hold"
+        out.append(f"  {exclusion.label()} [{state}]: {exclusion.reason}")
+    out.append("")
+    out.append("cover points of the test plan (covergroup and cover-property bins hit / total, "
+               "excluded bins left out)")
     cover_hit = cover_total = 0
     for group in sorted(covers):
         bins = covers[group]
         hit = sum(1 for count in bins.values() if count)
         cover_hit += hit
         cover_total += len(bins)
-        out.append(f"  {group:<20} {figure(hit, len(bins))}")
+        excluded = sum(1 for g, _key in excluded_bins if g == group)
+        out.append(f"  {group:<20} {figure(hit, len(bins))}"
+                   + (f", {excluded} excluded" if excluded else ""))
     if not covers:
         out.append("  none in the data")
-    out.append(f"  {'total':<20} {figure(cover_hit, cover_total)}")
+    out.append(f"  {'total':<20} {figure(cover_hit, cover_total)}"
+               + (f", {len(excluded_bins)} excluded" if excluded_bins else ""))
+    wrong = [e for e in exclusions if e.hit] + [e for e in bin_exclusions if e.hit]
+    if wrong:
+        out.append(f"  exclusions whose reason does not hold: {len(wrong)} (listed above)")
     out.append("")
     uncovered = sorted(key for key, (count, _lines) in kept.items() if not count)
     with open(os.path.join(args.out, "uncovered.txt"), "w", encoding="utf-8") as listing:
@@ -347,7 +474,8 @@ def main():
     out.append(f"goal {args.goal:g} % of lines and branches: {status}"
                + (f"; folders below it: {' '.join(below)}" if below else ""))
     out.append(f"coverage: lines {line_pct:.1f} %, branches {branch_pct:.1f} %, "
-               f"cover points {figure(cover_hit, cover_total).strip()}, "
+               f"cover points {figure(cover_hit, cover_total).strip()}"
+               f" ({len(excluded_bins)} bins excluded), "
                f"goal {args.goal:g} %: {status}")
     text = "\n".join(out) + "\n"
     with open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8") as report:
