@@ -25,6 +25,7 @@
 `include "top_reset/idscp_top_reset_test.sv"
 `include "top_stream/idscp_top_stream_test.sv"
 `include "top_wdt/idscp_top_wdt_test.sv"
+`include "top_cov_cc/idscp_top_cov_cc_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -108,6 +109,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     "top_wdt": begin
       idscp_top_wdt_test t = new(name, env);
       wdt_test = t;
+      return t;
+    end
+    "top_cov_cc": begin
+      idscp_top_cov_cc_test t = new(name, env);
       return t;
     end
     default: return null;

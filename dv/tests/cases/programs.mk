@@ -264,6 +264,11 @@ $(eval $(call sw_program,buserr_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.
 $(eval $(call sw_program,buserr_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.c,\
   -DCMP_HARTS=0x6,$(SW_DRV)))
 
+# Cover points of the test plan (top_cov_cc): control-core exceptions that no other program
+# takes (ECALL in U mode, instruction, load and store access faults); compared with the reference
+# model only (Spike runs no control-core program).
+$(eval $(call sw_program,cov_cc,CC,link_cc.ld,crt0_cc.S cov_cc.S,))
+
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
 include $(SW_SRC)/seu_programs.mk
