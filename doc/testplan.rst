@@ -1104,19 +1104,69 @@ when any instance, configuration or test hit it).
 * Line points are Verilator's statement blocks of procedural code (an always body, an if or
   else arm, a case item); branch points are the arms of if statements and of ``?:``. Continuous
   assignments and expressions have no point and toggle coverage is not measured.
-* Exclusions (``lint/coverage_exclusions.txt``): each names a file, the text of the line and the
-  point kinds, with its reason; none are listed. An exclusion whose line no longer exists fails
-  the report, an excluded point that a test hits is reported.
+* Exclusions (``lint/coverage_exclusions.txt``), each with its reason, left out of both the hit
+  and the total count. A line or branch exclusion names a file of ``rtl/``, the text of the line
+  and the point kinds; none are listed. A bin exclusion (``bin | <covergroup> | <coverpoint or
+  cross> | <bin> | <reason>``) names one bin of a covergroup by Verilator's bin name (``h[0]``
+  is the first bin of the array bin ``h[]``, counted from the first value of its range;
+  ``a_x_b`` the cross bin of the bins ``a`` and ``b``), or one cover property (``bin | cover
+  property | <hierarchical name> | <property> | <reason>``). An exclusion whose line no longer
+  exists, whose covergroup, coverpoint, cross or cover property no source of ``rtl/`` or ``dv/``
+  declares, or whose bin the data of its covergroup does not hold fails the report; an excluded
+  point or bin that a test hits is reported as an exclusion whose reason does not hold.
+* Bin exclusions (47), by reason:
+
+  - ``cg_interleave``, 39 bins: the bins of compute harts 5, 6 and 7 (``cp_prev`` and
+    ``cp_hart`` ``h[4]`` to ``h[6]``, and the 33 bins of ``x_switch`` with either hart above 4).
+    No shipped configuration has them: server-main has 4 compute harts, bringup-min 2.
+  - ``cg_insn`` ``x_core_cls`` ``cc_x_cls[9]`` and ``cg_hart_insn`` ``x_hart_cls``
+    ``h[0]_x_cls[9]`` (class amo on the control core): the control core is RV32EMC, without the
+    A extension, so an AMO or LR/SC encoding is an illegal instruction, recorded in class exc.
+  - ``cg_exc`` ``x_hart_cause`` ``h[1]_x_ecall_u`` to ``h[4]_x_ecall_u``: the compute core
+    implements machine mode only (compute pipeline chapter), so no compute hart makes an ECALL
+    from U mode.
+  - ``cg_axi`` ``cp_burst`` ``fixed``: the AXI manager issues INCR (single reads and writes) and
+    WRAP (refill bursts) only (AXI chapter, Transactions).
+  - ``cg_axi`` ``x_resp`` ``wr_x_poison``: poison is the RUSER bit of a read beat; a write
+    response has no user bit, so no write is counted as poisoned.
+
+* ``top_cov_cc`` (server-main, bringup-min; firmware ``cov_cc``, control core alone): the
+  control-core exception causes and the interrupt that no other top-level program takes. The
+  firmware sets PMP entry 0 (TOR, R, W, X over the whole address space), enters U mode with MPP
+  = U and MRET and makes an ECALL there (mcause 8; the handler sets MPP = M before its MRET),
+  jumps into an address that no block decodes (instruction access fault, 1), stores to and
+  loads from it (store and load access faults, 7 and 5), and starts a context transfer of word
+  count 0 to hart 1 with ``mie`` bit 17 set, which makes the queue DONE and takes the done
+  interrupt (mcause 0x8000_0011; the handler acknowledges done and clears the ``mie`` bit). The
+  firmware checks its trap and interrupt logs (verdict); every retire record is compared with
+  the reference model and the firmware's DTCM area is read back and compared with the model
+  memory.
 * The goal is 90 % of the line and of the branch points. A missed goal is printed and listed as
   a missed target; the target fails only when the report cannot be made (no test, a test without
   its data file, an unparsed line, a tool error).
 * The fault-injection bench (``top_seu``) records its covergroups only: line coverage lengthens
   its run, the longest of ``make test``, by about half.
 
-Result (``make coverage`` after the ``make test`` of CI, seed 1, 102 tests): lines 99.6 %
-(1,578 of 1,584), branches 98.8 % (1,842 of 1,864), goal met; test-plan cover points 81.4 %
-(245 of 301; the multi-hart interleaving covergroup 24 of 63, cover properties 8 of 12). The
-points not hit are in ``build/coverage/uncovered.txt`` and ``uncovered_bins.txt``.
+Result (``make coverage`` after the ``make test`` of CI, seed 1, 102 tests, before the bin
+exclusions and ``top_cov_cc``): lines 99.6 % (1,578 of 1,584), branches 98.8 % (1,842 of 1,864),
+goal met; test-plan cover points 81.4 % (245 of 301; the multi-hart interleaving covergroup 24 of
+63, cover properties 8 of 12). The points not hit are in ``build/coverage/uncovered.txt`` and
+``uncovered_bins.txt``.
+
+Cover points with the bin exclusions and ``top_cov_cc`` (``make coverage TESTS="..."`` after
+``make test`` of the same selection, seed 1: every top-level test but ``top_seu``, with
+``top_cov_cc``, and the unit tests ``tcm``, ``axim`` and ``common_arb``, which hold the other
+instances of the one cover property; 40 tests, all passed): 99.2 % (246 of 248, 47 bins
+excluded). Every covergroup bin that is not excluded is hit (242 of 242); ``top_cov_cc`` alone
+hits five of them (``cp_cause`` ``ecall_u``; hart 0 with ``ecall_u``, ``fetch_access`` and
+``store_access``; hart 0 with ``local17``). Cover properties: 4 of 6. ``CoverStarvedGrant`` of
+``idscp_starve_arb`` is hit in the benches of the AXI manager, the TCM and the arbiters, but not
+in the top-level bench, in neither its instance in the AXI manager (``u_axim.u_top_arb``) nor in
+those of the TCM RAM arbiters (``u_tcm.*.u_arb``): no top-level program keeps a higher-priority
+port of one TCM RAM, or the higher-priority AXI sources, requesting for the anti-starvation
+limit while a counted port waits. They are not excluded (nothing shows that they cannot be
+reached) and stay open. Line and branch figures of this selection are not those of the whole
+suite and are not quoted; the whole ``make test`` was not run with these changes.
 
 Mutation check
 --------------
