@@ -268,6 +268,11 @@ $(eval $(call sw_program,buserr_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.
 # takes (ECALL in U mode, instruction, load and store access faults); compared with the reference
 # model only (Spike runs no control-core program).
 $(eval $(call sw_program,cov_cc,CC,link_cc.ld,crt0_cc.S cov_cc.S,))
+# Contention on DTCM bank 0: control-core stores against compute hart 1's loads (reference model
+# only: Spike models no control core).
+$(eval $(call sw_program,cov_starve_cc,CC,link_cc.ld,crt0_cc.S cov_starve_cc.c,\
+  -DCMP_ENTRY=0x80000000u))
+$(eval $(call sw_program,cov_starve_cmp,CMP,link_cmp_ext.ld,crt0_cmp.S cov_starve_cmp.c,))
 
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
