@@ -1140,7 +1140,13 @@ when any instance, configuration or test hit it).
   interrupt (mcause 0x8000_0011; the handler acknowledges done and clears the ``mie`` bit). The
   firmware checks its trap and interrupt logs (verdict); every retire record is compared with
   the reference model and the firmware's DTCM area is read back and compared with the model
-  memory.
+  memory. A second run (firmware ``cov_starve_cc``, compute program ``cov_starve_cmp`` on hart 1
+  from external memory, reference model only) sets ``TCMCFG_STARVE`` to its minimum (8) and has
+  the control core post unrolled word stores to DTCM bank 0 while hart 1 loads its own words of
+  that bank, so that the compute data port waits for the anti-starvation limit; both programs
+  check their data and the DTCM areas are read back. At server-main both buffers are in bank 0;
+  at bringup-min (4 KB DTCM, banks split at offset 0x800) the firmware's buffer is in bank 1, so
+  that run does not contend there.
 * The goal is 90 % of the line and of the branch points. A missed goal is printed and listed as
   a missed target; the target fails only when the report cannot be made (no test, a test without
   its data file, an unparsed line, a tool error).
@@ -1156,17 +1162,20 @@ goal met; test-plan cover points 81.4 % (245 of 301; the multi-hart interleaving
 Cover points with the bin exclusions and ``top_cov_cc`` (``make coverage TESTS="..."`` after
 ``make test`` of the same selection, seed 1: every top-level test but ``top_seu``, with
 ``top_cov_cc``, and the unit tests ``tcm``, ``axim`` and ``common_arb``, which hold the other
-instances of the one cover property; 40 tests, all passed): 99.2 % (246 of 248, 47 bins
+instances of the one cover property; 40 tests, all passed): 99.6 % (247 of 248, 47 bins
 excluded). Every covergroup bin that is not excluded is hit (242 of 242); ``top_cov_cc`` alone
 hits five of them (``cp_cause`` ``ecall_u``; hart 0 with ``ecall_u``, ``fetch_access`` and
-``store_access``; hart 0 with ``local17``). Cover properties: 4 of 6. ``CoverStarvedGrant`` of
-``idscp_starve_arb`` is hit in the benches of the AXI manager, the TCM and the arbiters, but not
-in the top-level bench, in neither its instance in the AXI manager (``u_axim.u_top_arb``) nor in
-those of the TCM RAM arbiters (``u_tcm.*.u_arb``): no top-level program keeps a higher-priority
-port of one TCM RAM, or the higher-priority AXI sources, requesting for the anti-starvation
-limit while a counted port waits. They are not excluded (nothing shows that they cannot be
-reached) and stay open. Line and branch figures of this selection are not those of the whole
-suite and are not quoted; the whole ``make test`` was not run with these changes.
+``store_access``; hart 0 with ``local17``). Cover properties: 5 of 6. ``CoverStarvedGrant`` of
+``idscp_starve_arb`` is hit in the benches of the AXI manager, the TCM and the arbiters, and in
+the top-level bench in the TCM RAM arbiters (``u_tcm.*.u_arb``, by the second run of
+``top_cov_cc`` at server-main only), but not in the AXI manager's arbiter of the complex
+(``u_axim.u_top_arb``). There the counted requesters are control-core data and the group of
+compute sources; each control-core source has one ID, so one transaction in flight, and the
+group waits only while a control-core source is accepted, which no top-level program does in 8
+consecutive cycles. A proof that it cannot happen (denied control-core fetches, which take no
+slot, are an open case) was not made, so the point is not excluded and stays open. Line and
+branch figures of this selection are not those of the whole suite and are not quoted; the whole
+``make test`` was not run with these changes.
 
 Mutation check
 --------------
