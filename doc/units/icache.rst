@@ -108,8 +108,11 @@ Parity and error events
 
 Tags carry one even parity bit, data one parity bit per 32 bits, stored with the line and checked
 at every lookup on valid ways (tags of every way, data of the hit way). A parity error clears
-that way's valid bit, answers the lookup as a miss (the line is refetched by the normal miss
-path, into the same way) and raises one ``err_o`` event one cycle after the answer:
+that way's valid bit and raises one ``err_o`` event one cycle after the answer. When the error
+is in the way whose tag equals the lookup's (a data parity error of the hit way, or a tag
+parity error, which keeps its way from hitting), the lookup answers a miss and the line is
+refetched by the normal miss path into the failing way; a tag parity error in another way of the
+set does not change the answer (rule 2: a clean hit stays a hit). The event:
 ``src = ERR_SRC_IC``, ``sev = SEV_CORRECTED``, ``hart`` and ``addr`` (block address) of the
 lookup, ``syndrome[0]`` tag parity error, ``syndrome[1]`` data parity error (bits [31:0]),
 ``syndrome[2]`` data parity error (bits [63:32]), ``syndrome[3]`` way, other bits zero. Refill
@@ -158,8 +161,7 @@ other harts' misses, conflict placement in the same set. Lint (Verilator ``-Wall
 Yosys checks clean at both configurations. Not run in simulation: parity errors (need error
 injection), refill errors, the disabled mode, invalidation under traffic, epoch changes.
 Error-injection registers for the arrays are not part of this block (no register-bus port).
-The injection inputs are lint and Yosys clean at both configurations; they have not been run in
-simulation (there is no I-cache unit test). By inspection of ``idscp_ic_top``: a tag or data
-parity error on a valid way clears that way's valid bit, the lookup answers ``hit = 0`` (a miss,
-which refetches the line by the normal miss path, the victim being the failing way) and
-``err_o`` carries ``SEV_CORRECTED`` one cycle after the answer.
+The injection inputs are run by the I-cache test ``ic_parity`` (``make test TESTS=ic_parity``:
+tag, data and tag-and-data parity errors injected into a refill, and a clean hit with a tag
+parity error in the other way of the set) and the top-level ``top_inject_reach`` (data parity
+bits 64 and 65).
