@@ -11,6 +11,10 @@ package idscp_ram_macro_pkg;
   localparam int unsigned MaxTiles = 64;
   // Placement halo on each side of a macro (2 um in units of 10 nm).
   localparam int unsigned HaloUnits = 200;
+  // Narrowest macro used (6 um in units of 10 nm): the platform's power grid reaches a macro's
+  // M4 power pins through M5 stripes at a 5.4 um pitch, so a narrower macro can sit between two
+  // stripes and get no power connection (the layout's grid generation fails).
+  localparam int unsigned MinSizeXUnits = 600;
 
   // One-port macros (fakeram*): one address, no write mask.
   localparam int unsigned NumMacros1p = 15;
@@ -116,7 +120,7 @@ package idscp_ram_macro_pkg;
     for (int unsigned m = 0; m < NumMacros1p; m++) begin
       tiles = num_tiles(width, depth, Macro1pWidth[m], Macro1pDepth[m]);
       cost  = footprint(tiles, Macro1pSizeX[m], Macro1pSizeY[m]);
-      if ((tiles <= MaxTiles) && (cost < best_cost)) begin
+      if ((tiles <= MaxTiles) && (Macro1pSizeX[m] >= MinSizeXUnits) && (cost < best_cost)) begin
         best      = m;
         best_cost = cost;
       end
