@@ -4,8 +4,9 @@
 // words of the transfer in push order, the words still to be pushed, the number of words each
 // hart has read (broadcast) or the words taken from the shared stream, the hand-over flags, and
 // the fast-page responder's waiting-pop slot of every hart (EMPTY, WAIT, ERROR) with the
-// round-robin pointer of their answers. Level, available counts, destination and exhausted
-// decisions are derived from these.
+// round-robin pointer of their answers, and the passed-over flag (a ready slot was passed over
+// for an accepted request in the previous cycle: every request is held). Level, available
+// counts, destination and exhausted decisions are derived from these.
 // API, one call per architectural action; the queries read the state of the current cycle:
 //   config_write / push / cmd / reg_read / reg_write      control-core register block
 //   full()                                                 level = E (a PUSH is refused)
@@ -89,6 +90,7 @@ class idscp_ref_ctq;
   bit overflow;
   slot_e slot[];  // waiting-pop slot per hart (index h - 1)
   int unsigned rr_last;  // hart of the last slot answered (N after reset: hart 1 first)
+  bit fp_hold;  // passed-over slot: every fast-page request is held in this cycle
   bit last_push_full;  // the last PUSH was refused because the queue was full
 
   // Statistics.
@@ -112,6 +114,7 @@ class idscp_ref_ctq;
     overflow = 1'b0;
     foreach (slot[i]) slot[i] = SLOT_EMPTY;
     rr_last = num_harts;
+    fp_hold = 1'b0;
     last_push_full = 1'b0;
     clear_transfer();
   endfunction
@@ -332,8 +335,10 @@ class idscp_ref_ctq;
   endfunction
 
   // fp_req_ready_o for a request of hart h: 0 exactly when h is a compute hart whose slot is not
-  // EMPTY.
+  // EMPTY, or, for every hart (0 and above N included), in the cycle after a ready slot was
+  // passed over.
   function bit fp_ready(int unsigned h);
+    if (fp_hold) return 1'b0;
     if (h < 1 || h > num_harts) return 1'b1;
     return slot[h-1] == SLOT_EMPTY;
   endfunction
@@ -349,7 +354,9 @@ class idscp_ref_ctq;
   // effect in the cycle. Returns whether the response register is loaded (response in the next
   // cycle) with rsp; hb: the heartbeat pulses of the next cycle; src and src_hart: what was
   // answered; n_ready: ready slots of the cycle; waited: the request accepted in the cycle
-  // waits in its slot.
+  // waits in its slot. A ready slot passed over for the accepted request holds every request in
+  // the next cycle (fp_ready() is 0 then), in which a ready slot is answered; fp_cycle() of a held
+  // cycle is called with acc = 0.
   function bit fp_cycle(bit acc, idscp_pkg::rb_req_t req, bit abort_now, logic [7:0] cancel,
                         bit commit, output idscp_pkg::fp_rsp_t rsp, output logic [7:0] hb,
                         output fp_src_e src, output int unsigned src_hart,
@@ -448,6 +455,8 @@ class idscp_ref_ctq;
       end
     end
     if (new_wait != 0) slot[new_wait-1] = SLOT_WAIT;
+    // Passed-over slot: a slot was ready and the accepted request took the response register.
+    fp_hold = any_ready && src == FPR_NEW;
     return loaded;
   endfunction
 

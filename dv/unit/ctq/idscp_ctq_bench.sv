@@ -12,7 +12,8 @@
 //   masters, one request per cycle on the bus; like the load-store unit, a hart has at most one
 //   fast-page request outstanding (from its acceptance to its response, which names the hart)
 //   and presents its next one at least fp_hart_gap cycles after that response; a hart with a
-//   fast-page request outstanding makes no hit-path pop. Pops of available broadcast words on
+//   fast-page request outstanding makes no hit-path pop. Directed requests of hart 0 or above N
+//   (never outstanding) may be queued too. Pops of available broadcast words on
 //   the fast-page bus are allowed while other harts wait (the per-hart slots make that free of
 //   deadlock);
 // * a PUSH refused because the queue was full is presented again after a random gap (the
@@ -139,6 +140,7 @@ class idscp_ctq_bench;
     vif.fp_req = '0;
     vif.hart_cancel = '0;
     vif.upset_req = 1'b0;
+    vif.fp_hold_exp = 1'b0;
     cancel = '0;
   endfunction
 
@@ -346,9 +348,11 @@ class idscp_ctq_bench;
     return h_m;
   endfunction
 
-  // A hart may present a fast-page request: nothing outstanding, its gap elapsed.
+  // A hart may present a fast-page request: nothing outstanding, its gap elapsed. A request of
+  // hart 0 or above N is answered with an error in the next cycle and never outstanding.
   local function bit fp_free(int unsigned h);
-    return h >= 1 && h <= N && !fp_busy[h-1] && fp_gap[h-1] == 0;
+    if (h < 1 || h > N) return 1'b1;
+    return !fp_busy[h-1] && fp_gap[h-1] == 0;
   endfunction
 
   local function void drive_fp(int h_m);
@@ -696,7 +700,15 @@ class idscp_ctq_bench;
     end
     #1;
     // rb_req_ready_o is constant 1; fp_req_ready_o is 0 exactly for a request of a hart whose
-    // slot is not EMPTY (checked for the request on the bus, valid or not).
+    // slot is not EMPTY, and for every request in the cycle after a ready slot was passed over
+    // (checked for the request on the bus, valid or not).
+    vif.fp_hold_exp = m.fp_hold;
+    if (m.fp_hold && fp_cur_valid) begin
+      int unsigned hc;
+      hc = fp_cur.hart;
+      chk.hit("fp_requests_held");
+      if (hc < 1 || hc > N) chk.hit("fp_held_bad_hart");
+    end
     chk.check(vif.rb_req_ready === 1'b1, "rb_ready", $sformatf(
               "rb_req_ready_o %0b expected 1 (%s, level %0d), cycle %0d phase %s",
               vif.rb_req_ready,

@@ -27,6 +27,10 @@ interface idscp_ctq_if;
   logic done_irq;
   idscp_pkg::err_event_t err;
 
+  // The model's passed-over flag of the cycle (every fast-page request is held), driven by the
+  // bench at the falling edge for the module's assertions.
+  bit fp_hold_exp;
+
   // Upset request: set by the bench at a falling edge; the top forces one bit of one copy of
   // register upset_idx until the next rising edge and clears upset_req.
   bit upset_req;

@@ -459,6 +459,104 @@ class idscp_ctq_test extends idscp_test;
     b.idle(10);
   endtask
 
+  // Background fast-page traffic of the passed-over phase: when the bus is free, a CTQ_STATUS
+  // read or a HEARTBEAT write of the next hart of 2..N, or an erroneous request of hart 0, so that
+  // a request is on the bus in every cycle in which hart 1 presents none. Steps one cycle and
+  // checks that no request is held more than one cycle (held: the request presented in the cycle
+  // is still on the bus after it; every hart in this phase has at most the one pop of hart 1
+  // outstanding, and hart 1 presents its next pop only after its answer).
+  int unsigned po_next;  // next background requester, 0 = hart 0
+  int unsigned po_held;  // cycles the request on the bus has been held
+
+  task passed_over_step();
+    if (!b.fp_cur_valid && b.fp_q.size() == 0) begin
+      int unsigned h;
+      h = po_next;
+      po_next = po_next >= N ? 0 : (po_next == 0 ? 2 : po_next + 1);
+      if (h == 0) b.fp_q.push_back(fp_req(0, idscp_regmap_pkg::FP_CTQ_STATUS));
+      else if ($urandom_range(1)) b.fp_q.push_back(fp_req(h, idscp_regmap_pkg::FP_CTQ_STATUS));
+      else b.fp_q.push_back(fp_req(h, idscp_regmap_pkg::FP_HEARTBEAT, 1'b1));
+    end
+    b.step();
+    if (b.fp_cur_valid) po_held++;
+    else po_held = 0;
+    chk.check(po_held <= 1, "passed_over_held", $sformatf(
+              "fast-page request of hart %0d held %0d cycles, cycle %0d phase %s",
+              b.fp_cur.hart,
+              po_held,
+              b.cycle - 1,
+              b.phase
+              ));
+  endtask
+
+  // Passed-over slot (fast-page responder): hart 1's pop waits on its empty view while the other
+  // harts and hart 0 send a fast-page request in every cycle; each word is pushed in a cycle p
+  // with hart 1's pop waiting, its slot is ready from p + 1, passed over at most once (the
+  // response register answers another hart's request in p + 1, then every request is held in
+  // p + 2 and the slot is answered), so hart 1's response is on fp_rsp_o by p + 3. No request is
+  // held more than one cycle. Shared stream, then broadcast (the other harts drain it afterwards
+  // on the hit path).
+  task phase_passed_over();
+    int unsigned count;
+    b.phase = "passed_over";
+    count   = e < 6 ? e : 6;
+    po_next = 2;
+    po_held = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      knobs_default();
+      foreach (b.pop_rate[i]) b.pop_rate[i] = 0;
+      b.fp_rate = 0;
+      b.fp_hart_gap = 0;
+      q_rb(idscp_regmap_pkg::CTQ_CONFIG, 1'b1, cfg_word(all_harts, count, mode[0]));
+      drain();
+      for (int unsigned i = 0; i < count; i++) begin
+        int unsigned n;
+        int unsigned p;
+        bit answered;
+        // Hart 1's pop, behind the background request already on the bus.
+        b.fp_q.push_back(fp_req(1, idscp_regmap_pkg::FP_CTQ_POP));
+        n = 0;
+        while (b.m.slot[0] != idscp_ref_ctq::SLOT_WAIT && n < 20) begin
+          passed_over_step();
+          n++;
+        end
+        chk.check(b.m.slot[0] == idscp_ref_ctq::SLOT_WAIT, "passed_over_wait", $sformatf(
+                  "hart 1's pop on an empty view does not wait, cycle %0d", b.cycle));
+        repeat ($urandom_range(3)) passed_over_step();
+        q_rb(idscp_regmap_pkg::CTQ_PUSH, 1'b1, $urandom());
+        p = b.cycle;  // the PUSH is accepted in this cycle (the port is idle, ready is 1)
+        answered = 1'b0;
+        n = 0;
+        while (!answered && n < 20) begin
+          passed_over_step();
+          n++;
+          answered = b.vif.fp_rsp_valid === 1'b1 && b.vif.fp_rsp.hart == 1;
+          if (answered) begin
+            // Passed over in p + 1 for another hart's request, answered in the held cycle.
+            if (b.cycle - 1 == p + 3) chk.hit("fp_passed_over_answered");
+            chk.check(b.cycle - 1 <= p + 3, "passed_over_bound", $sformatf(
+                      "hart 1's pop answered in cycle %0d, the word pushed in %0d (bound %0d)",
+                      b.cycle - 1,
+                      p,
+                      p + 3
+                      ));
+            chk.check(b.vif.fp_rsp.error === 1'b0, "passed_over_bound", $sformatf(
+                      "hart 1's pop answered with an error in cycle %0d", b.cycle - 1));
+          end
+        end
+        chk.check(answered, "passed_over_bound", $sformatf(
+                  "hart 1's pop not answered in %0d cycles after the PUSH of cycle %0d", n, p));
+      end
+      // Let the background request on the bus finish, then drain the transfer.
+      while (b.fp_cur_valid) passed_over_step();
+      knobs_default();
+      b.fp_rate = 0;
+      wait_transfer();
+      knobs_default();
+      b.idle(4);
+    end
+  endtask
+
   // Random transfers of every mask, count and mode, with cancels and resets under traffic.
   task phase_random(int unsigned transfers, bit upsets);
     b.phase = upsets ? "upsets" : "random";
@@ -501,6 +599,7 @@ class idscp_ctq_test extends idscp_test;
     phase_config_rules();
     phase_full_queue();
     phase_waiting_slots();
+    phase_passed_over();
     phase_broadcast();
     phase_shared();
     phase_every_mask();

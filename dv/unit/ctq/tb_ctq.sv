@@ -3,8 +3,9 @@
 // The bench (idscp_ctq_bench) drives every input at the falling clock edge and compares, in
 // every cycle, every output with the reference model dv/ref/idscp_ref_ctq.sv: register and
 // fast-page responses (valid, hart, error, rdata), rb_req_ready_o (constant 1: a PUSH into a full
-// queue is refused with an error and sets STATUS.overflow), fp_req_ready_o (0 only for a request
-// of a hart whose waiting-pop slot is not EMPTY), peek_o (dest, avail, the available words), the
+// queue is refused with an error and sets STATUS.overflow), fp_req_ready_o (0 for a request of a
+// hart whose waiting-pop slot is not EMPTY, and for every request in the cycle after a ready slot
+// was passed over for an accepted request), peek_o (dest, avail, the available words), the
 // words the hit-path pops read, hb_set_o, handover_irq_o, done_irq_o and err_o.
 // Phases (idscp_ctq_test): reset values and the whole register block (holes, byte addresses,
 // read-only STATUS, PUSH/CMD outside a transfer), fast-page requests of every kind while idle;
@@ -13,7 +14,9 @@
 // bits 0 and 1, CONFIG keeps overflow, abort clears it, a push in the cycle a pop frees an entry);
 // per-hart waiting slots (every hart waiting, answers in round-robin order, other harts'
 // requests while pops wait, abort and cancel of several waiting pops, an error kept after the
-// cancel falls); broadcast transfers with back-to-back pushes into a full queue (refused pushes
+// cancel falls); a passed-over slot (hart 1's pop waits while the other harts and hart 0 send a
+// fast-page request in every cycle: each word reaches hart 1 within the chapter's bound, no
+// request is held more than one cycle); broadcast transfers with back-to-back pushes into a full queue (refused pushes
 // presented again) and slow harts, then with fast-page pops only (waiting pops);
 // shared-stream transfers (extra pushes past the count); abort of a broadcast after hart 1
 // consumed half the context (with and without a hit-path pop or a fast-page pop next to the
@@ -23,9 +26,11 @@
 // copy_c_q) of a random idscp_tmr_reg of the design (idscp_ctq_upset_paths.svh) forced from a
 // falling edge to the next rising edge: every result stays that of the model, and each upset
 // gives exactly one err_o event (ERR_SRC_CTQ_VOTER, SEV_CORRECTED) in the next cycle.
-// Concurrent assertions of this module, from the ports alone: a request of a hart is held back
-// (fp_req_ready_o low) only while that hart has a CTQ_POP accepted and not answered (a waiting
-// slot never blocks another hart), every fast-page response names a hart with a request
+// Concurrent assertions of this module, from the ports and the model's passed-over flag: a request
+// of a hart is held back (fp_req_ready_o low) only while that hart has a CTQ_POP accepted and not
+// answered or in a cycle in which the model holds every request (a passed-over slot); a request
+// of a hart without a pop outstanding is held at most one cycle (from the ports alone: no request
+// is accepted in a held cycle, so the next cycle is not held); every fast-page response names a hart with a request
 // outstanding, rb_req_ready_o is 1.
 // Readings of the chapter taken here:
 // * It rises at the first accepted PUSH for every destination, also for a hart that got an
@@ -171,15 +176,26 @@ module tb_ctq;
       pop_out <= n;
     end
   end
-  // A waiting slot never blocks another hart's request: a request is held back only when its own
-  // hart has a pop outstanding.
+  // A waiting slot blocks another hart's request only in the cycle after a ready slot was passed
+  // over: a request is held back when its own hart has a pop outstanding or in such a cycle.
   a_fp_wait_own_hart_only :
   assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
-                   (u_if.fp_req_valid && !u_if.fp_req_ready) |-> pop_out[u_if.fp_req.hart]);
-  // While some hart's pop is outstanding, a request of a hart without one is accepted at once.
+                   (u_if.fp_req_valid && !u_if.fp_req_ready) |->
+                   (pop_out[u_if.fp_req.hart] || u_if.fp_hold_exp));
+  // While some hart's pop is outstanding, a request of a hart without one is accepted at once,
+  // except in a cycle after a passed-over slot.
   a_fp_other_hart_accepted :
   assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
-                   (u_if.fp_req_valid && pop_out != '0 && !pop_out[u_if.fp_req.hart]) |->
+                   (u_if.fp_req_valid && pop_out != '0 && !pop_out[u_if.fp_req.hart] &&
+                    !u_if.fp_hold_exp) |-> u_if.fp_req_ready);
+  // In a cycle after a passed-over slot every request is held.
+  a_fp_hold_all :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   u_if.fp_hold_exp |-> !u_if.fp_req_ready);
+  // A request of a hart without a pop outstanding is held at most one cycle.
+  a_fp_held_one_cycle :
+  assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n)
+                   (u_if.fp_req_valid && !u_if.fp_req_ready && !pop_out[u_if.fp_req.hart]) |=>
                    u_if.fp_req_ready);
   // Every fast-page response names a hart 1..N.
   a_fp_rsp_hart :
@@ -216,8 +232,11 @@ module tb_ctq;
   ));
 
   // ------------------------------------------------------------------------------ test
-  localparam string Categories[21] = '{
+  localparam string Categories[24] = '{
       "transfer_words",
+      "passed_over_wait",
+      "passed_over_bound",
+      "passed_over_held",
       "bench_fp_busy",
       "rb_rsp_valid",
       "rb_rsp_error",
@@ -239,7 +258,7 @@ module tb_ctq;
       "err_valid",
       "err_fields"
   };
-  localparam string CoverPoints[39] = '{
+  localparam string CoverPoints[42] = '{
       "fp_status_meets_abort",
       "push_full_refused",
       "push_full_meets_pop",
@@ -267,6 +286,9 @@ module tb_ctq;
       "fp_slots_all_waiting",
       "fp_slots_round_robin",
       "fp_slot_behind_new",
+      "fp_requests_held",
+      "fp_held_bad_hart",
+      "fp_passed_over_answered",
       "fp_slot_error_kept",
       "fp_response_out_of_order",
       "cancel_waiting_pop",
