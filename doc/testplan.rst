@@ -961,8 +961,8 @@ Context transfer queue (idscp_ctq_top)
 
 Test ``dv/unit/ctq`` (server-main and bringup-min) against the reference model's queue
 (``dv/ref/idscp_ref_ctq.sv``: transfer state, overflow bit, words, per-hart read counts, the
-waiting-pop slot of every hart and the round-robin pointer of their answers), compared in every
-cycle. The bench drives register-bus pushes with random gaps (a push refused on a full queue is
+waiting-pop slot of every hart, the round-robin pointer of their answers and the passed-over
+flag), compared in every cycle. The bench drives register-bus pushes with random gaps (a push refused on a full queue is
 presented again, as firmware does after the bus error), hit-path pops the way the load-store
 unit makes them (word[0] in M, word[1] when the hart's previous pop is in W, commit in W),
 fast-page pops, status reads and heartbeat writes with at most one request per hart outstanding,
@@ -983,17 +983,30 @@ and ``hart_cancel_i``.
        ``push_retried``, ``cmd_clears_overflow``, ``abort_clears_overflow``,
        ``config_keeps_overflow``
    * - Per-hart waiting slots: ``fp_req_ready_o`` low only for a request of a hart whose slot
-       is not EMPTY; responses name their hart; answers to ready slots one per cycle in
+       is not EMPTY or in the cycle after a passed-over slot; responses name their hart; answers to ready slots one per cycle in
        round-robin order, behind a new request that takes the response register; a waiting pop
        with a pop error keeps it (ERROR) until answered
      - ``waiting_slots`` (every hart waiting, words one at a time, status and heartbeat of other
        harts, abort and cancel of several waiting pops), random phases; ``fp_ready``,
        ``fp_rsp_hart``; concurrent assertions ``a_fp_wait_own_hart_only`` and
-       ``a_fp_other_hart_accepted`` (from the ports alone: a request is held back only while
-       its own hart has a pop outstanding)
+       ``a_fp_other_hart_accepted`` (from the ports and the model's passed-over flag: a request
+       is held back only while its own hart has a pop outstanding or in the cycle after a
+       passed-over slot)
      - ``fp_slots_two_waiting``, ``fp_slots_all_waiting``, ``fp_slots_round_robin``,
        ``fp_slot_behind_new``, ``fp_slot_error_kept``, ``fp_response_out_of_order``,
        ``fp_request_beside_waiting_pop``
+   * - Passed-over slot: a ready slot passed over for an accepted request in cycle t holds every
+       request in t + 1 (``fp_req_ready_o`` = 0 for every hart, hart 0 included) and is answered
+       in t + 1; other harts' traffic in every cycle neither keeps a ready pop from its answer
+       nor holds one of their requests more than one cycle
+     - ``passed_over`` (shared stream and broadcast: hart 1's pop waits on its empty view while
+       harts 2 to N and hart 0 send CTQ_STATUS, HEARTBEAT and erroneous requests in every cycle;
+       each word pushed in cycle p must give hart 1's response by p + 3,
+       ``passed_over_bound``; no request held more than one cycle, ``passed_over_held``), random
+       phases; ``fp_ready``; concurrent assertions ``a_fp_hold_all`` and, from the ports alone,
+       ``a_fp_held_one_cycle`` (a request of a hart without a pop outstanding is held at most
+       one cycle)
+     - ``fp_requests_held``, ``fp_held_bad_hart``, ``fp_passed_over_answered``
    * - Broadcast and shared stream, every destination mask and word count, an abort
        mid-broadcast after one hart has consumed half the context, reset under traffic
      - ``broadcast``, ``shared``, ``every_mask``, ``abort_mid_broadcast``, ``random``
