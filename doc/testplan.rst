@@ -962,11 +962,11 @@ Context transfer queue (idscp_ctq_top)
 Test ``dv/unit/ctq`` (server-main and bringup-min) against the reference model's queue
 (``dv/ref/idscp_ref_ctq.sv``: transfer state, overflow bit, words, per-hart read counts, the
 waiting-pop slot of every hart, the round-robin pointer of their answers and the passed-over
-flag), compared in every cycle. The bench drives register-bus pushes with random gaps (a push refused on a full queue is
-presented again, as firmware does after the bus error), hit-path pops the way the load-store
-unit makes them (word[0] in M, word[1] when the hart's previous pop is in W, commit in W),
-fast-page pops, status reads and heartbeat writes with at most one request per hart outstanding,
-and ``hart_cancel_i``.
+flag), compared in every cycle. The bench drives register-bus pushes with random gaps (a push
+refused on a full queue is presented again, as firmware does after the bus error), hit-path
+pops the way the load-store unit makes them (word[0] in M, word[1] when the hart's previous pop
+is in W, commit in W), fast-page pops, status reads and heartbeat writes with at most one
+request per hart outstanding, and ``hart_cancel_i``.
 
 .. list-table::
    :header-rows: 1
@@ -983,9 +983,10 @@ and ``hart_cancel_i``.
        ``push_retried``, ``cmd_clears_overflow``, ``abort_clears_overflow``,
        ``config_keeps_overflow``
    * - Per-hart waiting slots: ``fp_req_ready_o`` low only for a request of a hart whose slot
-       is not EMPTY or in the cycle after a passed-over slot; responses name their hart; answers to ready slots one per cycle in
-       round-robin order, behind a new request that takes the response register; a waiting pop
-       with a pop error keeps it (ERROR) until answered
+       is not EMPTY or in the cycle after a passed-over slot; responses name their hart;
+       answers to ready slots one per cycle in round-robin order, behind a new request that
+       takes the response register; a waiting pop with a pop error keeps it (ERROR) until
+       answered
      - ``waiting_slots`` (every hart waiting, words one at a time, status and heartbeat of other
        harts, abort and cancel of several waiting pops), random phases; ``fp_ready``,
        ``fp_rsp_hart``; concurrent assertions ``a_fp_wait_own_hart_only`` and

@@ -16,8 +16,9 @@
 // requests while pops wait, abort and cancel of several waiting pops, an error kept after the
 // cancel falls); a passed-over slot (hart 1's pop waits while the other harts and hart 0 send a
 // fast-page request in every cycle: each word reaches hart 1 within the chapter's bound, no
-// request is held more than one cycle); broadcast transfers with back-to-back pushes into a full queue (refused pushes
-// presented again) and slow harts, then with fast-page pops only (waiting pops);
+// request is held more than one cycle); broadcast transfers with back-to-back pushes into a full
+// queue (refused pushes presented again) and slow harts, then with fast-page pops only (waiting
+// pops);
 // shared-stream transfers (extra pushes past the count); abort of a broadcast after hart 1
 // consumed half the context (with and without a hit-path pop or a fast-page pop next to the
 // abort), abort of a waiting pop; random transfers on random masks (legal and not) and counts,
@@ -30,8 +31,8 @@
 // of a hart is held back (fp_req_ready_o low) only while that hart has a CTQ_POP accepted and not
 // answered or in a cycle in which the model holds every request (a passed-over slot); a request
 // of a hart without a pop outstanding is held at most one cycle (from the ports alone: no request
-// is accepted in a held cycle, so the next cycle is not held); every fast-page response names a hart with a request
-// outstanding, rb_req_ready_o is 1.
+// is accepted in a held cycle, so the next cycle is not held); every fast-page response names a
+// hart with a request outstanding, rb_req_ready_o is 1.
 // Readings of the chapter taken here:
 // * It rises at the first accepted PUSH for every destination, also for a hart that got an
 //   error pop earlier in the same transfer; when the first PUSH and an answered pop of the same
