@@ -1019,9 +1019,12 @@ request per hart outstanding, and ``hart_cancel_i``.
      - ``upset_event``
 
 Result (``make test TESTS=ctq``, default seed): both configurations pass with no mismatch in
-any category (server-main: 81,046 cycles, 7,646 pushes, 8,544 hit-path and 3,848 fast-page
-pops, 1,777 upsets; bringup-min: 20,299 cycles, 2,164 pushes, 1,164 hit-path and 1,260
-fast-page pops, 401 upsets). Other seeds were not run for this revision.
+any category (server-main: 85,580 cycles, 8,892 pushes, 7,736 hit-path and 5,729 fast-page
+pops, 1,327 upsets; bringup-min: 22,430 cycles, 2,159 pushes, 1,271 hit-path and 1,194
+fast-page pops, 382 upsets). In ``passed_over`` every pushed word reached hart 1 in p + 3 (a
+pass-over each time: 12 words in server-main, 8 in bringup-min); in the other phases a
+passed-over slot with a request on the bus was seen 30 times in server-main and once in
+bringup-min. Other seeds were not run for this revision.
 
 Interrupt controller and timer (idscp_intc_top)
 -----------------------------------------------
