@@ -20,9 +20,10 @@ localparam word_t FpCmpEntry = FpBringup ? CmpEntryExt : CmpEntryTcm;
 localparam word_t FpWordStep = 32'h0101_0101;
 // The CTQ chapter's figures: a fast-page request accepted in cycle t that does not wait is
 // answered in t + 1; a pop waiting on an empty view never delays another hart's request, which
-// is accepted in the cycle it is presented.
+// is accepted in the cycle it is presented, or one cycle later when a ready waiting pop was
+// passed over in the cycle before (the passed-over rule).
 localparam longint unsigned FpRspLatency = 1;
-localparam longint unsigned FpAcceptWait = 0;
+localparam longint unsigned FpAcceptWait = 1;
 
 typedef struct {
   longint unsigned presented;
