@@ -3,6 +3,7 @@ rtl/ctrl_core/idscp_cc_pkg.sv
 rtl/ctrl_core/idscp_cc_rvc.sv
 rtl/ctrl_core/idscp_cc_decoder.sv
 rtl/ctrl_core/idscp_cc_pmp.sv
+rtl/ctrl_core/idscp_cc_fetch_req.sv
 rtl/ctrl_core/idscp_cc_fetch.sv
 rtl/ctrl_core/idscp_cc_regfile.sv
 rtl/ctrl_core/idscp_cc_id.sv

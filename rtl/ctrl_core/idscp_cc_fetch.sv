@@ -10,7 +10,8 @@
 // presented and not yet granted at a redirect keeps being presented (valid/ready rule) and is
 // dropped when it returns. The pc of the next IR load is an output (halt with empty pipeline).
 // Latency: request from flops; block usable one cycle after its response; IR one cycle later.
-// Handshakes: itcm/imem valid/ready requests, responses never back-pressured.
+// Handshakes: itcm/imem valid/ready requests (payloads: idscp_cc_fetch_req), responses never
+// back-pressured.
 `include "idscp_assert.svh"
 
 module idscp_cc_fetch #(
@@ -261,7 +262,6 @@ module idscp_cc_fetch #(
       .q_o(ir_q),
       .err_o(err[14])
   );
-  assign err[15] = 1'b0;
 
   for (genvar i = 0; i < FetchQueueDepth; i++) begin : gen_fq
     idscp_tmr_reg #(
@@ -368,27 +368,20 @@ module idscp_cc_fetch #(
   assign alloc_fault.lo = pmp_deny_lo || alloc_phantom;
   assign alloc_fault.hi = pmp_deny_hi || alloc_phantom;
 
-  always_comb begin
-    itcm_req_o = '0;
-    itcm_req_o.master = TCM_MST_CC;
-    itcm_req_o.hart = CtrlHartId;
-    itcm_req_o.addr = fetch_addr;
-    itcm_req_o.op = TCM_OP_READ;
-    itcm_req_o.amo = AMO_SWAP;
-    itcm_req_o.be = '1;
-  end
-
-  always_comb begin
-    imem_req_o = '0;
-    imem_req_o.src = MEM_SRC_CC_I;
-    imem_req_o.hart = CtrlHartId;
-    imem_req_o.addr = fetch_addr;
-    imem_req_o.write = 1'b0;
-    imem_req_o.burst = 1'b0;
-    imem_req_o.size = 2'd3;
-    imem_req_o.privileged = priv_m_i;
-    imem_req_o.instr = 1'b1;
-  end
+  // Request payloads; a presented external request keeps its privilege until its grant.
+  idscp_cc_fetch_req #(
+      .Cfg(Cfg)
+  ) u_req (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fetch_addr_i    (fetch_addr),
+      .priv_m_i        (priv_m_i),
+      .imem_req_valid_i(imem_req_valid_o),
+      .imem_req_ready_i(imem_req_ready_i),
+      .itcm_req_o      (itcm_req_o),
+      .imem_req_o      (imem_req_o),
+      .tmr_err_o       (err[15])
+  );
 
   // ------------------------------------------------------------------------------------------
   // Response side: drop or fill in order
