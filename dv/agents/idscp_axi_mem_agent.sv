@@ -6,9 +6,12 @@
 // back-pressure and the first R beat of every read exactly fixed_latency cycles after its AR
 // handshake: a first beat that falls due takes the R channel, and a burst it interrupts goes on
 // after it (read data of different IDs interleave); other beats follow each other without
-// gaps. Checks: outstanding transactions never exceed the configured limit, WLAST on the last
-// beat only, W strobes inside the beat's size. Every accepted read and completed write goes to
-// txn_mbx; reset() drops all transactions in flight.
+// gaps. Silent ranges (add_silent): a read or write to them is accepted (AR, or AW and its W
+// beats) and never answered, as a subordinate that hangs; drop_silent() forgets them (the SoC
+// has reset the path), and they do not count as outstanding. Checks: outstanding transactions
+// never exceed the configured limit, WLAST on the last beat only, W strobes inside the beat's
+// size. Every accepted read and every completed write that is answered goes to txn_mbx;
+// reset() drops all transactions in flight.
 class idscp_axi_mem_agent extends idscp_agent;
 
   virtual idscp_tb_axim_if vif;
@@ -30,6 +33,8 @@ class idscp_axi_mem_agent extends idscp_agent;
 
   bit [7:0] mem[axi_addr_t];
   axi_err_range_t err_ranges[$];
+  axi_addr_t silent_base[$];  // silent ranges: [base, base + size)
+  axi_addr_t silent_size[$];
   mailbox #(idscp_axim_txn) txn_mbx;
 
   // Statistics.
@@ -38,6 +43,7 @@ class idscp_axi_mem_agent extends idscp_agent;
   int unsigned num_r_beats = 0;
   int unsigned num_err_resp = 0;
   int unsigned num_poison = 0;
+  int unsigned num_silent = 0;  // transactions accepted and never answered
   int unsigned peak_outstanding = 0;
   longint unsigned cycle = 0;
   // Per response kind and burst type, for coverage: [write][resp][burst].
@@ -47,6 +53,7 @@ class idscp_axi_mem_agent extends idscp_agent;
   protected idscp_axim_txn rd_q[$];  // accepted reads not fully answered, in AR order
   protected idscp_axim_txn aw_q[$];  // accepted AW waiting for W beats
   protected idscp_axim_txn b_q[$];  // writes waiting for B
+  protected idscp_axim_txn silent_q[$];  // accepted, never answered
   protected idscp_axim_txn cur_r;  // read whose beat is on R
   protected idscp_axim_txn cur_b;
   protected idscp_axim_txn burst_r;  // burst being returned (no interleaving)
@@ -96,6 +103,32 @@ class idscp_axi_mem_agent extends idscp_agent;
     return 0;
   endfunction
 
+  function void add_silent(axi_addr_t base, axi_addr_t size);
+    silent_base.push_back(base);
+    silent_size.push_back(size);
+  endfunction
+
+  function void clear_silent();
+    silent_base.delete();
+    silent_size.delete();
+  endfunction
+
+  function bit is_silent(axi_addr_t a);
+    foreach (silent_base[i])
+    if (a >= silent_base[i] && a < silent_base[i] + silent_size[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Silent transactions held (accepted, not answered).
+  function int unsigned silent_held();
+    return silent_q.size();
+  endfunction
+
+  // The SoC has reset the path to the silent subordinates: their transactions are forgotten.
+  function void drop_silent();
+    silent_q.delete();
+  endfunction
+
   function int unsigned outstanding();
     return rd_q.size() + aw_q.size() + b_q.size() + (cur_b != null);
   endfunction
@@ -114,6 +147,7 @@ class idscp_axi_mem_agent extends idscp_agent;
     rd_q.delete();
     aw_q.delete();
     b_q.delete();
+    silent_q.delete();
     wdata_q.delete();
     wstrb_q.delete();
     wlast_q.delete();
@@ -172,9 +206,14 @@ class idscp_axi_mem_agent extends idscp_agent;
       t.accept_cycle = cycle;
       t.ready_cycle = cycle + (fixed_mode ? fixed_latency : rand_range(rd_lat_min, rd_lat_max));
       check_request(t);
-      rd_q.push_back(t);
       num_reads++;
       void'(txn_mbx.try_put(t));
+      if (is_silent(t.addr)) begin
+        silent_q.push_back(t);
+        num_silent++;
+      end else begin
+        rd_q.push_back(t);
+      end
     end
     if (vif.cb.aw_valid && vif.cb.aw_ready) begin
       t = new();
@@ -214,6 +253,17 @@ class idscp_axi_mem_agent extends idscp_agent;
     while (aw_q.size() != 0 && wdata_q.size() >= int'(aw_q[0].len) + 1) begin
       t = aw_q.pop_front();
       t.resp = idscp_axi_pkg::AXI_RESP_OKAY;
+      if (is_silent(t.addr)) begin
+        // Beats consumed, nothing written, never answered.
+        for (int unsigned i = 0; i <= t.len; i++) begin
+          void'(wdata_q.pop_front());
+          void'(wstrb_q.pop_front());
+          void'(wlast_q.pop_front());
+        end
+        silent_q.push_back(t);
+        num_silent++;
+        continue;
+      end
       for (int unsigned i = 0; i <= t.len; i++) begin
         logic [63:0] d = wdata_q.pop_front();
         logic [7:0] s = wstrb_q.pop_front();
@@ -356,6 +406,10 @@ class idscp_axi_mem_agent extends idscp_agent;
                        num_poison
                        ));
     idscp_report::info(name, $sformatf("peak %0d transactions outstanding", peak_outstanding));
+    if (num_silent != 0) begin
+      idscp_report::info(name, $sformatf(
+                         "%0d transactions to silent ranges, never answered", num_silent));
+    end
   endfunction
 
 endclass

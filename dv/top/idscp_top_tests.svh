@@ -25,6 +25,10 @@
 `include "top_reset/idscp_top_reset_test.sv"
 `include "top_stream/idscp_top_stream_test.sv"
 `include "top_wdt/idscp_top_wdt_test.sv"
+`include "top_emu_seq/idscp_top_emu_seq_test.sv"
+`include "top_wdt_reboot/idscp_top_wdt_reboot_test.sv"
+`include "top_axi_xtab/idscp_top_axi_xtab_test.sv"
+`include "top_inject_reach/idscp_top_inject_reach_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -108,6 +112,22 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     "top_wdt": begin
       idscp_top_wdt_test t = new(name, env);
       wdt_test = t;
+      return t;
+    end
+    "top_emu_seq": begin
+      idscp_top_emu_seq_test t = new(name, env);
+      return t;
+    end
+    "top_wdt_reboot": begin
+      idscp_top_wdt_reboot_test t = new(name, env);
+      return t;
+    end
+    "top_axi_xtab": begin
+      idscp_top_axi_xtab_test t = new(name, env);
+      return t;
+    end
+    "top_inject_reach": begin
+      idscp_top_inject_reach_test t = new(name, env);
       return t;
     end
     default: return null;
