@@ -1,9 +1,11 @@
 // idscp_fv_axim_xtab: formal wrapper of idscp_axim_xtab (timed-out ID table of the AXI manager).
-// Free inputs: reset, the presented source IDs, the push, the registered R and B, and the watched
-// ID watch_id_i (held for the whole trace). Assumed: the trace starts in reset; the caller keeps
-// the table's contract, that is, it pushes only with room_o high and never pushes an ID that is
-// already in the table. A reference bit tracks whether the watched ID is in the table and in
-// which direction; a reference count tracks the number of entries.
+// Free inputs: reset, the presented source IDs, the push, the registered R and B, the retire
+// command and the watched ID watch_id_i (held for the whole trace). Assumed: the trace starts in
+// reset; the caller keeps the table's contract, that is, it pushes only with room_o high and
+// never pushes an ID that is already in the table. A reference bit tracks whether the watched ID
+// is in the table and in which direction; a reference count tracks the number of entries. The
+// retire command (AXI chapter, Response timeout: retire) frees every entry; a push in its cycle
+// enters after it.
 //   SameIdWatched   same_id_o of a source presenting the watched ID is high exactly when the ID
 //                   is in the table
 //   RHitWatched     an R beat with the watched ID hits exactly when the ID is in the table as a
@@ -13,8 +15,14 @@
 //                   the allocation is one-hot0
 //   IdUnique        an ID is in at most one valid entry
 //   CountMatchesRef the number of valid entries equals the reference count (pushes minus final
-//                   responses that hit), at most NumEntries
+//                   responses that hit, 0 or the push after a retire), at most NumEntries
 //   RoomMatches     room_o is high exactly when an entry is free
+//   CountOut        count_o (XTAB occupancy) equals the reference count
+//   FullMatches     count_o equals NumEntries (XTAB full) exactly when room_o is low
+//   RetireEmpties   after a retire without a push the table is empty: no entry valid, no source
+//                   flagged by the same-ID check, no R or B hit
+//   RetirePush      after a retire with a push exactly one entry is valid, holding the pushed
+//                   ID and direction
 //   WatchedEntry    (lemma for the induction) the reference bit and direction match the table
 `include "idscp_fv.svh"
 
@@ -32,6 +40,7 @@ module idscp_fv_axim_xtab #(
     input logic                                                    r_last_i,
     input logic                                                    b_valid_i,
     input logic [    idscp_pkg::AxiIdW-1:0]                        b_id_i,
+    input logic                                                    retire_i,
     input logic [    idscp_pkg::AxiIdW-1:0]                        watch_id_i
 );
 
@@ -39,10 +48,11 @@ module idscp_fv_axim_xtab #(
   localparam int unsigned IdW = idscp_pkg::AxiIdW;
   localparam int unsigned CntWidth = $clog2(NumEntries + 1);
 
-  logic [NumSrcs-1:0] same_id;
-  logic               room;
-  logic               r_hit;
-  logic               b_hit;
+  logic [ NumSrcs-1:0] same_id;
+  logic                room;
+  logic                r_hit;
+  logic                b_hit;
+  logic [CntWidth-1:0] count;
 
   idscp_axim_xtab #(
       .NumEntries(NumEntries)
@@ -61,7 +71,9 @@ module idscp_fv_axim_xtab #(
       .r_hit_o     (r_hit),
       .b_valid_i   (b_valid_i),
       .b_id_i      (b_id_i),
-      .b_hit_o     (b_hit)
+      .b_hit_o     (b_hit),
+      .retire_i    (retire_i),
+      .count_o     (count)
   );
 
   `FV_RESET_FIRST
@@ -101,10 +113,31 @@ module idscp_fv_axim_xtab #(
       if (push_i && (push_id_i == watch_id_i)) begin
         in_q       <= 1'b1;
         in_write_q <= push_write_i;
-      end else if (w_clear) begin
+      end else if (retire_i || w_clear) begin
         in_q <= 1'b0;
       end
-      ref_cnt_q <= ref_cnt_q + CntWidth'(push_i) - CntWidth'(r_hit && r_last_i) - CntWidth'(b_hit);
+      if (retire_i) ref_cnt_q <= CntWidth'(push_i);
+      else
+        ref_cnt_q <= ref_cnt_q + CntWidth'(push_i) - CntWidth'(r_hit && r_last_i) - CntWidth'(b_hit);
+    end
+  end
+
+  // The previous cycle's retire command and push (two-cycle properties).
+  logic           retire_q;
+  logic           retire_push_q;
+  logic [IdW-1:0] retire_push_id_q;
+  logic           retire_push_write_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q            <= 1'b0;
+      retire_push_q       <= 1'b0;
+      retire_push_id_q    <= '0;
+      retire_push_write_q <= 1'b0;
+    end else begin
+      retire_q            <= retire_i;
+      retire_push_q       <= retire_i && push_i;
+      retire_push_id_q    <= push_id_i;
+      retire_push_write_q <= push_write_i;
     end
   end
 
@@ -152,5 +185,23 @@ module idscp_fv_axim_xtab #(
   `FV_ASSERT(CountMatchesRef, (valid_cnt == ref_cnt_q) && (ref_cnt_q <= CntWidth'(NumEntries)))
   `FV_ASSERT(RoomMatches, room == (ref_cnt_q != CntWidth'(NumEntries)))
   `FV_ASSERT(WatchedEntry, ((w_match != '0) == in_q) && (!in_q || (w_write == in_write_q)))
+  `FV_ASSERT(CountOut, count == ref_cnt_q)
+  `FV_ASSERT(FullMatches, (count == CntWidth'(NumEntries)) == !room)
+  `FV_ASSERT(
+      RetireEmpties,
+      !(retire_q && !retire_push_q) || ((u_dut.valid_q == '0) && (same_id == '0) && !r_hit && !b_hit))
+
+  // After a retire with a push: the pushed entry alone.
+  logic push_kept;
+  always_comb begin
+    push_kept = 1'b0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (u_dut.valid_q[e] && (u_dut.id_q[e] == retire_push_id_q) &&
+          (u_dut.write_q[e] == retire_push_write_q)) begin
+        push_kept = 1'b1;
+      end
+    end
+  end
+  `FV_ASSERT(RetirePush, !retire_push_q || ((valid_cnt == CntWidth'(1)) && push_kept))
 
 endmodule

@@ -2,8 +2,10 @@
 // parameter sets of the proof (NumEntries = 1, 3, 8). The wrapper's properties run as
 // concurrent assertions. IDs come from a small pool so that pushes, lookups and responses meet
 // often. The bench keeps the table's contract: it pushes only with room and never an ID already
-// in the table. Every phase starts with a reset and a new watched ID. The bench checks that every
-// instance was full and that R and B responses hit the watched ID. Fixed seed (make test).
+// in the table. Every phase starts with a reset and a new watched ID. The retire command comes in
+// about one cycle in 60, sometimes with a push in its cycle. The bench checks that every instance
+// was full, was retired while full and with a push, and that R and B responses hit the watched
+// ID. Fixed seed (make test).
 module tb_formal_axim_xtab;
 
   localparam int unsigned Phases = 12;
@@ -53,8 +55,11 @@ module tb_formal_axim_xtab;
     logic                      r_last;
     logic                      b_valid;
     axi_id_t                   b_id;
+    logic                      retire;
     axi_id_t                   watch;
     int unsigned               full;
+    int unsigned               retires_full;
+    int unsigned               retires_push;
     int unsigned               r_hits;
     int unsigned               b_hits;
 
@@ -72,6 +77,7 @@ module tb_formal_axim_xtab;
         .r_last_i    (r_last),
         .b_valid_i   (b_valid),
         .b_id_i      (b_id),
+        .retire_i    (retire),
         .watch_id_i  (watch)
     );
 
@@ -87,6 +93,7 @@ module tb_formal_axim_xtab;
       r_last     = $urandom % 2;
       b_valid    = ($urandom % 100) < rsp_pct;
       b_id       = (($urandom % 4) == 0) ? watch : pool_id();
+      retire     = rst_n && (($urandom % 60) == 0);
       #0.1;
       push = rst_n && (($urandom % 100) < push_pct) && u_fv.room && !u_fv.push_dup;
     end
@@ -94,6 +101,8 @@ module tb_formal_axim_xtab;
     always @(posedge clk) begin
       if (rst_n) begin
         if (!u_fv.room) full <= full + 1;
+        if (retire && !u_fv.room) retires_full <= retires_full + 1;
+        if (retire && push) retires_push <= retires_push + 1;
         if (r_valid && (r_id == watch) && u_fv.r_hit) r_hits <= r_hits + 1;
         if (b_valid && (b_id == watch) && u_fv.b_hit) b_hits <= b_hits + 1;
       end
@@ -105,16 +114,22 @@ module tb_formal_axim_xtab;
     push_pct = 50;
     rsp_pct  = 30;
     for (int unsigned i = 0; i < PoolSize; i++) pool[i] = axi_id_t'($urandom);
-    g_set[0].full   = 0;
-    g_set[1].full   = 0;
-    g_set[2].full   = 0;
-    g_set[0].r_hits = 0;
-    g_set[1].r_hits = 0;
-    g_set[2].r_hits = 0;
-    g_set[0].b_hits = 0;
-    g_set[1].b_hits = 0;
-    g_set[2].b_hits = 0;
-    rst_n           = 1'b0;
+    g_set[0].full         = 0;
+    g_set[1].full         = 0;
+    g_set[2].full         = 0;
+    g_set[0].r_hits       = 0;
+    g_set[1].r_hits       = 0;
+    g_set[2].r_hits       = 0;
+    g_set[0].b_hits       = 0;
+    g_set[1].b_hits       = 0;
+    g_set[2].b_hits       = 0;
+    g_set[0].retires_full = 0;
+    g_set[1].retires_full = 0;
+    g_set[2].retires_full = 0;
+    g_set[0].retires_push = 0;
+    g_set[1].retires_push = 0;
+    g_set[2].retires_push = 0;
+    rst_n                 = 1'b0;
     for (int unsigned p = 0; p < Phases; p++) begin
       rst_n          = 1'b0;
       g_set[0].watch = pool_id();
@@ -132,26 +147,36 @@ module tb_formal_axim_xtab;
       int unsigned f;
       int unsigned r;
       int unsigned b;
+      int unsigned rf;
+      int unsigned rp;
       case (s)
         0: begin
-          f = g_set[0].full;
-          r = g_set[0].r_hits;
-          b = g_set[0].b_hits;
+          f  = g_set[0].full;
+          r  = g_set[0].r_hits;
+          b  = g_set[0].b_hits;
+          rf = g_set[0].retires_full;
+          rp = g_set[0].retires_push;
         end
         1: begin
-          f = g_set[1].full;
-          r = g_set[1].r_hits;
-          b = g_set[1].b_hits;
+          f  = g_set[1].full;
+          r  = g_set[1].r_hits;
+          b  = g_set[1].b_hits;
+          rf = g_set[1].retires_full;
+          rp = g_set[1].retires_push;
         end
         default: begin
-          f = g_set[2].full;
-          r = g_set[2].r_hits;
-          b = g_set[2].b_hits;
+          f  = g_set[2].full;
+          r  = g_set[2].r_hits;
+          b  = g_set[2].b_hits;
+          rf = g_set[2].retires_full;
+          rp = g_set[2].retires_push;
         end
       endcase
       $display("NumEntries=%0d: %0d full cycles, %0d R hits and %0d B hits of the watched ID",
                SetEntries[s], f, r, b);
-      if ((f == 0) || (r == 0) || (b == 0)) begin
+      $display("NumEntries=%0d: %0d retires of a full table, %0d retires with a push",
+               SetEntries[s], rf, rp);
+      if ((f == 0) || (r == 0) || (b == 0) || (rf == 0) || (rp == 0)) begin
         fail($sformatf("NumEntries=%0d: a case was not reached", SetEntries[s]));
       end
     end
