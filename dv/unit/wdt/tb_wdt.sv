@@ -100,6 +100,7 @@ module tb_wdt;
       .rst_core_ni   (rst_core_n),
       .clk_aon_i     (clk_aon),
       .rst_aon_ni    (rst_aon_n),
+      .test_en_i     (1'b0),
       .rb_req_valid_i(rb_valid),
       .rb_req_ready_o(rb_ready),
       .rb_req_i      (rb_req),
