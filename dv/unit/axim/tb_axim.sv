@@ -221,6 +221,7 @@ module tb_axim;
   int unsigned n_fatal;
   int unsigned n_ambig;
   bit xtab_chk;  // XTAB reads compared exactly (directed phases, table state settled)
+  bit no_late;  // random requests without the late class (the table holds only directed IDs)
   // Alternative of an expected event (the other cause when the table is at the edge of full).
   bit exp_alt_v[$];
   err_event_t exp_alt[$];
@@ -319,7 +320,7 @@ module tb_axim;
     if (k < 8) q.addr[27:24] = C_SLVERR;
     else if (k < 14) q.addr[27:24] = C_DECERR;
     else if (k < 20) q.addr[27:24] = C_POISON;
-    else if ((k < 24) && (timeout != 0) && (timeout < 2000)) q.addr[27:24] = C_LATE;
+    else if ((k < 24) && !no_late && (timeout != 0) && (timeout < 2000)) q.addr[27:24] = C_LATE;
     case (s)
       MEM_SRC_IC, MEM_SRC_DC: begin
         q.write = 0;
@@ -1057,6 +1058,8 @@ module tb_axim;
     mem_req_t held[9];
     int unsigned acc0;
     int unsigned acc1;
+    int unsigned f0;
+    f0 = n_fatal;
     srcs = '{
         MEM_SRC_CC_I,
         MEM_SRC_CC_D,
@@ -1083,8 +1086,11 @@ module tb_axim;
       issue_one(held[j]);
       repeat (4) step();  // time-outs apart: the ninth finds the table full (fatal event)
     end
-    // All nine complete with error within TIMEOUT + TmoSlack; nothing else is outstanding.
+    // All nine complete with error within TIMEOUT + TmoSlack; nothing else is outstanding. The
+    // ninth found the table full: one fatal event.
     repeat (100 + TmoSlack) step();
+    if (n_fatal != f0 + 1)
+      fail($sformatf("%0d fatal events for one time-out with the table full", n_fatal - f0));
     foreach (recs[i]) begin
       if (recs.exists(i) && !recs[i].completed)
         fail($sformatf("silent request %p did not time out", recs[i].q));
@@ -1102,8 +1108,9 @@ module tb_axim;
     acc1 = 0;
     for (int s = 0; s < NS; s++) acc1 += n_acc[s];
     $display("axim: 9 silent transactions timed out; %0d requests served afterwards", acc1 - acc0);
-    if (n_fatal != 1)
-      fail($sformatf("%0d fatal events for one time-out with the table full", n_fatal));
+    $display(
+        "axim: late transactions of the random traffic that timed out with the table full: %0d",
+        n_fatal - f0 - 1);
     if (acc1 - acc0 < 500) fail("the manager served too few requests after the time-outs");
     // A request reusing a timed-out ID waits for the late response.
     begin
@@ -1166,6 +1173,7 @@ module tb_axim;
     silent_release = 0;
     avoid_id.delete();
     f0 = n_fatal;
+    no_late = 1;
     for (int j = 0; j < 16; j++) begin
       held[j] = gen((j < 8) ? srcs[j%4] : srcs2[j%4]);
       held[j].addr[31:28] = 4'($urandom % 2);
@@ -1240,6 +1248,7 @@ module tb_axim;
     if (accepted() - a0 < 500) fail("too few requests served after the retire");
     xtab_read(0, 0);
     xtab_chk = 0;
+    no_late  = 0;
     rb_do(12'h100, 1, 4'hF, 32'h0000_1000);
   endtask
 
@@ -1332,6 +1341,7 @@ module tb_axim;
     n_fatal = 0;
     n_ambig = 0;
     xtab_chk = 0;
+    no_late = 0;
     silent_release = 0;
     tmo_exact = 0;
     n_err_dir = '{default: 0};
