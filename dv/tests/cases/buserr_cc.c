@@ -124,7 +124,7 @@ static int expect_record(unsigned h, unsigned addr, unsigned cause) {
   for (n = 0; n < MAX_POLLS && !idscp_emu_read(EMU_BANK_AXI, &rec); n++) {
   }
   idscp_emu_clear(EMU_BANK_AXI);
-  return rec.status == want && rec.addr == addr &&
+  return (rec.status & ~IDSCP_EMU_B_STATUS_SEQ_MASK) == want && rec.addr == addr &&
          rec.syndrome == (cause | BUSERR_SYN_WRITE | BUSERR_SYN_SRC_SB);
 }
 

@@ -108,7 +108,8 @@ static int expect_record(unsigned bank, unsigned src, unsigned sev, unsigned har
   if (elog_n <= checked) return 0;
   e = &elog[checked];
   checked++;
-  return e->bank == bank && e->status == status_value(src, sev, hart) &&
+  return e->bank == bank &&
+         (e->status & ~IDSCP_EMU_B_STATUS_SEQ_MASK) == status_value(src, sev, hart) &&
          (e->addr & addr_mask) == (addr & addr_mask) &&
          (e->syndrome & syn_mask) == (syndrome & syn_mask);
 }

@@ -54,7 +54,8 @@ static int expect_wdt_record(unsigned sev, unsigned hart) {
   for (n = 0; n < MAX_POLLS && !idscp_emu_read(EMU_BANK_WDT, &rec); n++) {
   }
   idscp_emu_clear(EMU_BANK_WDT);
-  return (rec.status & ~IDSCP_EMU_B_STATUS_OVERFLOW_MASK) == want && rec.addr == 0u &&
+  return (rec.status & ~(IDSCP_EMU_B_STATUS_OVERFLOW_MASK | IDSCP_EMU_B_STATUS_SEQ_MASK)) == want &&
+         rec.addr == 0u &&
          rec.syndrome == 0u;
 }
 
