@@ -487,6 +487,7 @@ module tb_wdt;
   endtask
 
   bit io_open;  // a WDT access accepted and not answered
+  bit raw_rd;  // reads whose value the caller checks against several outcomes
   rb_req_t io_req;
   int unsigned aon_epoch;  // counts the always-on resets alone
   realtime aon_fall_t;
@@ -536,9 +537,12 @@ module tb_wdt;
     io_open = 1'b0;
     if (kick_acc) kq[kq.size()-1].kr = last_tr;
     rsp = rb_rsp;
-    if (aon_ep != aon_epoch) begin
-      // The always-on domain was reset while the access was outstanding: answered at once with
-      // error and rdata 0 once the crossing is in reset; the reset erased its effect either way.
+    if ((aon_ep != aon_epoch) ||
+        ((aon_fall_t >= 0.0) && (last_tr > aon_fall_t) && (last_ta < aon_fall_t + 4.0 * CoreNs))) begin
+      // The always-on domain was reset while the access was outstanding (accepted before the
+      // crossing's core side entered reset, 2 to 3 clk_core cycles after rst_aon_ni fell):
+      // answered at once with error and rdata 0 once the crossing is in reset; the reset erased
+      // its effect either way.
       if (last_tr > aon_fall_t + 4.0 * CoreNs) begin
         chk((rsp.error === 1'b1) && (rsp.rdata === '0), "access outstanding at the always-on reset",
             $sformatf("error %b rdata 0x%08h", rsp.error, rsp.rdata));
@@ -547,6 +551,7 @@ module tb_wdt;
     end
     m.wdt_access(r, exp_err, exp_rdata);
     chk(rb_rsp_valid === 1'b1, "WDT response", "no response");
+    if (raw_rd) return;  // the caller checks the value (state not known exactly)
     chk(rsp.error === exp_err, "WDT response error", $sformatf(
         "%s 0x%03h master %0d: error %b, expected %b",
         r.write ? "write" : "read",
@@ -1847,6 +1852,7 @@ module tb_wdt;
         logic [11:0] offs[5] = '{WDT_CTRL, WDT_STAGE1, WDT_STAGE2, WDT_MONITOR, WDT_RESET_CAUSE};
         bit eq_m;
         bit eq_alt;
+        raw_rd = 1'b1;
         foreach (offs[i]) wr_v(offs[i], got[i]);
         eq_m   = 1'b1;
         eq_alt = 1'b1;
@@ -1878,6 +1884,7 @@ module tb_wdt;
       end
       // FLAGS: a heartbeat sent before the reset and still crossing may be dropped.
       wr_v(WDT_FLAGS, v);
+      raw_rd = 1'b0;
       check_flag_bounds(v, t_fall, $realtime, "WDT FLAGS");
       m.flags = v[7:0];
       wr_v(WDT_STATUS, v);
@@ -2101,6 +2108,7 @@ module tb_wdt;
     rnd_stop = 1'b0;
     rnd_quiet = 1'b0;
     io_open = 1'b0;
+    raw_rd = 1'b0;
     aon_epoch = 0;
     aon_fall_t = -1.0;
     core_fall_t = -1.0;
