@@ -120,10 +120,12 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_wdt_reboot": begin
       idscp_top_wdt_reboot_test t = new(name, env);
+      wdt_reboot_test = t;
       return t;
     end
     "top_axi_xtab": begin
       idscp_top_axi_xtab_test t = new(name, env);
+      xtab_test = t;
       return t;
     end
     "top_inject_reach": begin

@@ -23,6 +23,8 @@ module tb_top_tests;
   `include "top_emu/idscp_top_emu_probes.svh"
   `include "top_intc/idscp_top_intc_probes.svh"
   `include "top_wdt/idscp_top_wdt_probes.svh"
+  `include "top_wdt_reboot/idscp_top_wdt_reboot_probes.svh"
+  `include "top_axi_xtab/idscp_top_axi_xtab_probes.svh"
 
   `include "idscp_top_tests.svh"
 

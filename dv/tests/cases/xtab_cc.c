@@ -131,9 +131,12 @@ int main(void) {
   for (n = 0; IDSCP_MBOX_AUX(XTAB_AUX_GO) != XTAB_GO_MAGIC; n++) {
     if (n >= MAX_POLLS) return 13;
   }
+  /* The retire takes effect at the edge that ends the cycle after the write's acceptance; a read
+   * accepted in that cycle still sees the table. */
   XTAB_REG = 1u;
-  v = XTAB_REG;
-  if (v != 0u) return 14;
+  for (n = 0; (v = XTAB_REG) != 0u; n++) {
+    if (n >= 2u) return 14;
+  }
   IDSCP_MARK(0) = XTAB_PHASE_RETIRED;
   (void)load32(XTAB_NORMAL_CC);
   if (cc_faults != 1u || cc_bad_traps != 0u) return 15;

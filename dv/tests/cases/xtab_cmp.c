@@ -52,5 +52,6 @@ int main(void) {
   sum = 0;
   for (i = 0; i < XTAB_WORK_WORDS; i++) sum += (buf[i] == (h << 24) + i);
   IDSCP_MBOX_RESULT(h) = (sum == XTAB_WORK_WORDS) ? XTAB_RESULT(h) : sum;
+  IDSCP_MBOX_DONE(h) = IDSCP_DONE_MAGIC;
   return (faults[h] != 2u) || (bad_traps[h] != 0u) || (sum != XTAB_WORK_WORDS);
 }

@@ -69,6 +69,27 @@ class idscp_top_axi_xtab_test extends idscp_top_sys_test;
     end
   endtask
 
+  // A mailbox word written by the testbench through the AXI subordinate: the model memory and
+  // the scoreboard's history of the word take the value first, so that the control core's loads
+  // of the word match before and after the write lands.
+  task host_mbox_write(word_t addr, word_t v);
+    word_t wa;
+    word_t q[$];
+    idscp_axi_pkg::axi_resp_e resp;
+    wa = {addr[31:2], 2'b00};
+    for (int i = 0; i < 4; i++) env.mem.write8(wa + i, v[8*i+:8]);
+    if (env.sb.mbox_hist.exists(wa)) q = env.sb.mbox_hist[wa];
+    q.push_back(v);
+    env.sb.mbox_hist[wa] = q;
+    env.host.write32(wa, v, resp);
+    void'(idscp_report::check(
+        resp == idscp_axi_pkg::AXI_RESP_OKAY,
+        name,
+        $sformatf(
+            "subordinate write of the mailbox word 0x%08h answered %0d", wa, resp)
+    ));
+  endtask
+
   // The SoC resets the path to the silent subordinates when the firmware asks.
   task reset_silent_paths();
     word_t phase;
@@ -85,7 +106,7 @@ class idscp_top_axi_xtab_test extends idscp_top_sys_test;
         name, $sformatf(
         "%0d silent transactions held; the paths are reset", env.axi_mem.silent_held()));
     env.axi_mem.drop_silent();
-    env.host.write32(AuxBase + 4 * AuxGo, GoMagic, resp);
+    host_mbox_write(AuxBase + 4 * AuxGo, GoMagic);
   endtask
 
   virtual task body();

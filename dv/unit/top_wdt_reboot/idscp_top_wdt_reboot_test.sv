@@ -35,6 +35,10 @@ class idscp_top_wdt_reboot_test extends idscp_top_sys_test;
     max_cycles = 400000;
   endfunction
 
+  function void dump_log();
+    foreach (wdt_rb_log[i]) $display("wdt_reboot log: %s", wdt_rb_log[i]);
+  endfunction
+
   // The SoC's boot flow after rst_core_ni alone: fresh models, the images, the release.
   task reboot();
     prepare_models();
@@ -61,6 +65,7 @@ class idscp_top_wdt_reboot_test extends idscp_top_sys_test;
     end
     if (env.sys.soc_resets == 0) begin
       idscp_report::error(name, "no watchdog reset request within the wait");
+      dump_log();
       return;
     end
     wait (env.sys.rst_core_n === 1'b1);
@@ -111,6 +116,7 @@ class idscp_top_wdt_reboot_test extends idscp_top_sys_test;
     void'(idscp_report::check(
         env.sys.wdt_reset_req === 1'b0, name, "wdt_reset_req_o high at the end (no kick)"
     ));
+    if (idscp_report::failed()) dump_log();
   endtask
 
 endclass
