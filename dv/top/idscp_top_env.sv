@@ -1,7 +1,7 @@
 // idscp_top_env: the top-level environment: agents on every port group of idscp_top, the retire
 // monitor, the retire-stream and AXI scoreboards, coverage and the shared model memory.
 // run() starts every component; reset_dut() asserts both resets asynchronously (at a time
-// unrelated to the clocks), holds them and releases them.
+// unrelated to the clocks), holds them and releases them (rst_aon_ni first).
 class idscp_top_env extends idscp_env;
 
   idscp_cfg_pkg::cfg_t cfg;
@@ -68,10 +68,12 @@ class idscp_top_env extends idscp_env;
     sys.rst_core_n = 1'b0;
     sys.rst_aon_n  = 1'b0;
     wait_cycles(hold_cycles);
+    // Power-on sequence of the integration chapter: rst_aon_ni released no later than
+    // rst_core_ni.
     #(($urandom % 2000) * 1ps);
-    sys.rst_core_n = 1'b1;
-    #(($urandom % 7000) * 1ps);
     sys.rst_aon_n = 1'b1;
+    #(($urandom % 7000) * 1ps);
+    sys.rst_core_n = 1'b1;
   endtask
 
   virtual function void final_check();
