@@ -23,7 +23,7 @@
  * fabric answers itself, in each segment. */
 #define BUSERR_CC_CTQ_PUSH 0x00212004u     /* context queue PUSH with no transfer running */
 #define BUSERR_CC_SCRUB_COUNT 0x00213014u  /* TCM configuration SCRUB_COUNT (read only) */
-#define BUSERR_CC_EMU_HOLE 0x00202804u     /* EMU offset 0x804 */
+#define BUSERR_CC_EMU_HOLE 0x00202808u     /* EMU offset 0x808 (first hole) */
 #define BUSERR_CC_SHARED_HOLE 0x00205000u  /* unassigned 4 KB window of the shared segment */
 #define BUSERR_CC_PRIVATE_HOLE 0x00216000u /* unassigned 4 KB window of the private segment */
 
