@@ -118,7 +118,8 @@ module idscp_fv_axim_xtab #(
       end
       if (retire_i) ref_cnt_q <= CntWidth'(push_i);
       else
-        ref_cnt_q <= ref_cnt_q + CntWidth'(push_i) - CntWidth'(r_hit && r_last_i) - CntWidth'(b_hit);
+        ref_cnt_q <= ref_cnt_q + CntWidth'(push_i) - CntWidth'(r_hit && r_last_i) -
+            CntWidth'(b_hit);
     end
   end
 
@@ -187,9 +188,9 @@ module idscp_fv_axim_xtab #(
   `FV_ASSERT(WatchedEntry, ((w_match != '0) == in_q) && (!in_q || (w_write == in_write_q)))
   `FV_ASSERT(CountOut, count == ref_cnt_q)
   `FV_ASSERT(FullMatches, (count == CntWidth'(NumEntries)) == !room)
-  `FV_ASSERT(
-      RetireEmpties,
-      !(retire_q && !retire_push_q) || ((u_dut.valid_q == '0) && (same_id == '0) && !r_hit && !b_hit))
+  logic table_empty;
+  assign table_empty = (u_dut.valid_q == '0) && (same_id == '0) && !r_hit && !b_hit;
+  `FV_ASSERT(RetireEmpties, !(retire_q && !retire_push_q) || table_empty)
 
   // After a retire with a push: the pushed entry alone.
   logic push_kept;

@@ -102,7 +102,10 @@ class idscp_top_emu_seq_test extends idscp_top_sys_test;
     read_word(AuxBase + 4 * AuxEnd, s2);
     for (int k = 0; k < 3; k++) read_word(AuxBase + 4 * (AuxStale + k), st[k]);
     idscp_report::info(name, $sformatf(
-                       "B_STATUS read 0x%08h (number %0d), after the stale clear 0x%08h (%0d), after the matching clear 0x%08h (%0d)",
+                       {
+                         "B_STATUS read 0x%08h (number %0d), after the stale clear 0x%08h (%0d),",
+                         " after the matching clear 0x%08h (%0d)"
+                       },
                        s0,
                        s0[SeqLo+:SeqW],
                        s1,

@@ -16,14 +16,17 @@ always @(posedge u_tb.clk_core) begin
     wdt_rb_cycle++;
     if (wdt_rb_log.size() < WdtRbMaxLog) begin
       if (u_tb.u_dut.u_periph.blk_req_valid[idscp_regmap_pkg::BLK_WDT] &&
-          u_tb.u_dut.u_periph.blk_req_ready[idscp_regmap_pkg::BLK_WDT])
+          u_tb.u_dut.u_periph.blk_req_ready[idscp_regmap_pkg::BLK_WDT]) begin
+        idscp_pkg::rb_req_t r;
+        r = u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_WDT];
         wdt_rb_log.push_back($sformatf(
                              "cycle %0d: WDT request %s offset 0x%03h master %0d",
                              wdt_rb_cycle,
-                             u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_WDT].write ? "W" : "R",
-                             u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_WDT].addr[11:0],
-                             u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_WDT].master
+                             r.write ? "W" : "R",
+                             r.addr[11:0],
+                             r.master
                              ));
+      end
       if (u_tb.u_dut.u_periph.blk_rsp_valid[idscp_regmap_pkg::BLK_WDT])
         wdt_rb_log.push_back($sformatf(
                              "cycle %0d: WDT response error %0b rdata 0x%08h",

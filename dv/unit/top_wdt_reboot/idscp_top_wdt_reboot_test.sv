@@ -70,7 +70,10 @@ class idscp_top_wdt_reboot_test extends idscp_top_sys_test;
     end
     wait (env.sys.rst_core_n === 1'b1);
     idscp_report::info(name, $sformatf(
-                       "reset request at %0t, rst_core_ni low at %0t, request low at %0t, released at %0t",
+                       {
+                         "reset request at %0t, rst_core_ni low at %0t, request low at %0t,",
+                         " released at %0t"
+                       },
                        env.sys.soc_req_rise_t,
                        env.sys.soc_rst_fall_t,
                        env.sys.soc_req_fall_t,
@@ -83,7 +86,10 @@ class idscp_top_wdt_reboot_test extends idscp_top_sys_test;
         (env.sys.soc_req_fall_t < env.sys.soc_rst_rise_t),
         name,
         $sformatf(
-            "wdt_reset_req_o fell %0t after rst_core_ni fell (chapter: 2 to 3 clk_aon cycles, before the release)",
+            {
+              "wdt_reset_req_o fell %0t after rst_core_ni fell (chapter: 2 to 3 clk_aon cycles,",
+              " before the release)"
+            },
             env.sys.soc_req_fall_t - env.sys.soc_rst_fall_t)
     ));
     if (env.sys.soc_req_fall_t > env.sys.soc_rst_fall_t) begin

@@ -2,11 +2,11 @@
 // from the watchdog chapter and the watchdog and heartbeat tables of the register chapter.
 // State: CTRL (enable, lock), STAGE1, STAGE2, MONITOR, the heartbeat flags, STATUS and
 // RESET_CAUSE as the always-on domain holds them once every crossing has settled; a reset of
-// the core domain alone changes none of them (reset() is the always-on reset). The test applies an access with
-// wdt_access() / hb_access() when its response arrives (the access executed before it) and the
-// heartbeats and expiries it has caused or observed with set_flags() / expire_stage1() /
-// expire_stage2(). Timing (counter, crossings) is checked by the test against the chapter's
-// bounds; this class gives the values and the event contents.
+// the core domain alone changes none of them (reset() is the always-on reset). The test applies
+// an access with wdt_access() / hb_access() when its response arrives (the access executed
+// before it) and the heartbeats and expiries it has caused or observed with set_flags() /
+// expire_stage1() / expire_stage2() / count_reset(). Timing (counter, crossings) is checked by
+// the test against the chapter's bounds; this class gives the values and the event contents.
 class idscp_wdt_model;
 
   typedef logic [31:0] word_t;

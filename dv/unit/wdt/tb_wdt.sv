@@ -13,9 +13,10 @@
 // edge in between): stage-1 expiry k + 1 + STAGE1, stage-2 expiry k + 1 + STAGE2, timeout_irq_o
 // 2 to 3 clk_core cycles after STATUS, err_o 1 clk_aon plus 3 to 4 clk_core cycles after the
 // expiry (stage 2 first, then stage 1 by ascending hart), reset_req_o changing only at clk_aon
-// edges and held until the core reset is seen. Monitors that run in every phase: every err_o event has the
-// chapter's fields, every stage-1 event comes with its timeout_irq_o level, every rise of
-// timeout_irq_o is followed by the event of its hart, every stage-2 event by reset_req_o high.
+// edges and held until the core reset is seen. Monitors that run in every phase: every err_o
+// event has the chapter's fields, every stage-1 event comes with its timeout_irq_o level, every
+// rise of timeout_irq_o is followed by the event of its hart, every stage-2 event by reset_req_o
+// high.
 // Phases per clock ratio: reset values; error offsets of both blocks; registers, strobes and
 // masters; heartbeats (hb_set_i and SET writes of every master, hart ids outside 1..N, compute
 // writes to FLAGS, heartbeats of several harts close together, pulses in every cycle across kicks
@@ -538,7 +539,8 @@ module tb_wdt;
     if (kick_acc) kq[kq.size()-1].kr = last_tr;
     rsp = rb_rsp;
     if ((aon_ep != aon_epoch) ||
-        ((aon_fall_t >= 0.0) && (last_tr > aon_fall_t) && (last_ta < aon_fall_t + 4.0 * CoreNs))) begin
+        ((aon_fall_t >= 0.0) && (last_tr > aon_fall_t) &&
+         (last_ta < aon_fall_t + 4.0 * CoreNs))) begin
       // The always-on domain was reset while the access was outstanding (accepted before the
       // crossing's core side entered reset, 2 to 3 clk_core cycles after rst_aon_ni fell):
       // answered at once with error and rdata 0 once the crossing is in reset; the reset erased
@@ -1861,7 +1863,10 @@ module tb_wdt;
           if (got[i] !== m_alt.wdt_read(offs[i])) eq_alt = 1'b0;
         end
         chk(eq_m || eq_alt, "core reset: the access in flight as a whole or not at all", $sformatf(
-            "CTRL 0x%0h STAGE1 0x%0h STAGE2 0x%0h MONITOR 0x%0h RESET_CAUSE 0x%0h (in flight: %0d %s 0x%03h)",
+            {
+              "CTRL 0x%0h STAGE1 0x%0h STAGE2 0x%0h MONITOR 0x%0h RESET_CAUSE 0x%0h",
+              " (in flight: %0d %s 0x%03h)"
+            },
             got[0],
             got[1],
             got[2],
