@@ -445,9 +445,9 @@ Corner cases of the customer requirements:
        fill whose load a restart cancels). With this pipeline a flushed load starts no miss, so
        the poison can only arrive for a load answered with commit 0 or cancelled
 
-Not yet covered at the top level: write errors (bus-error interrupt) of the compute harts, the
-AXI response time-out (unit test ``axim`` only), bringup-min runs of the error, context-queue,
-watchdog and interrupt tests (they are written for four harts).
+Not yet covered at the top level: write errors (bus-error interrupt) of the compute harts,
+bringup-min runs of the error, context-queue, watchdog and interrupt tests (they are written for
+four harts).
 
 Random programs on every compute hart (top_rand_mt)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -638,6 +638,29 @@ and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poiso
    * - Latency
      - latency (one request at a time)
      - AR/AW at t+2, read beat at R + 2, write ack >= B + 2
+   * - Timed-out ID table full: fatal event with the ID, held slot
+     - silent phase (nine time-outs, the ninth finds the table full); table phase (eight
+       entries, eight more time-outs with the table full); random phases (late responses)
+     - table occupancy modelled from the time-outs and the final late responses; the event of a
+       time-out with the table full is fatal, cause 5, with the whole ID (hart, syndrome
+       [10:4]); a held slot counts as busy; near the edge of full (7 or 8 entries or a change in
+       the last 4 cycles, random phases) either cause is accepted and counted
+   * - Requests with other IDs keep flowing; blocked IDs wait
+     - table phase
+     - at least 300 requests of other IDs served with four held slots; none accepted with eight
+       held slots; a request with an ID in the table not accepted until the retire, then
+       accepted within 20 cycles
+   * - XTAB register and the retire command
+     - regs, table phase
+     - XTAB reads (occupancy, full, held slots) exact at 0/0, 8/0, 8/4, 8/8 and 0/0 after the
+       retire; writes without bit 0 or without strobe 0 retire nothing; after the retire at
+       least 500 requests served, the retired IDs included
+
+Result (``make test TESTS=axim``, seed 1): both configurations pass; 721 requests of other IDs
+served with four held slots, 1,548 after the retire; 37 late random transactions timed out with
+the table full in the silent phase; 39 time-outs near the edge of a full table where either cause
+was accepted. On the first release's RTL it fails at the first XTAB read (answered with an
+error).
    * - Reset under traffic
      - reset
      - outputs idle during reset, table back to reset values
@@ -894,8 +917,28 @@ pulses, resets under traffic.
    * - Latency
      - an event on ``events_i`` gives a valid record (read back) and ``irq_o`` two cycles later,
        in every bank
+   * - Record sequence number (B_STATUS[23:16]): one increment per cycle in which the record
+       changes (event written, overwrite, overflow 0 to 1, clear of a bit that reads 1), none for
+       an event meeting an overflowed record; wrap after 256 changes
+     - B_STATUS read data every read; cover points ``seq_wraps``,
+       ``event_meets_overflowed_record``
+   * - Stale clear: a clear with another number or without strobe 2 is ignored and counted in
+       EMU_STALE_CLEARS (saturating, read only); an event between firmware's read and its clear
+       stays in the record
+     - B_STATUS and EMU_STALE_CLEARS; cover points ``clear_stale``, ``clear_stale_meets_event``,
+       ``clear_stale_no_strobe2``, ``clear_stale_record_empty``
+   * - Same-cycle cases: a matching clear in the intake cycle of an event (clear first, number
+       decided before the event); the read's cycle and an event in the same cycle
+     - record and number after each case; cover point ``clear_matching_meets_event``
+   * - 7-bit injection indices ([8:2], [15:9]; bit_a[6] in byte 1): 64, 65 and 127
+     - ``inj_o`` every cycle, register read-back, byte strobes
 
-Result (``make test TESTS=emu``, seed 1): both configurations pass; the latency is 2 cycles.
+Result (``make test TESTS=emu``, seed 1): both configurations fail, on the RTL assertion
+``a_bit_a_hi_byte1`` of ``rtl/emu/idscp_emu_inject.sv`` (692 failures in server-main, the first in
+the cycle after a control-core write of INJ[2] with all strobes); every output of the block
+equals the reference model in every cycle (849,959 ``inj_o`` comparisons, no mismatch), and a run
+that lets the simulation go on past the assertion ends with TEST PASSED. The latency is 2
+cycles.
 
 Context transfer queue (idscp_ctq_top)
 --------------------------------------
@@ -937,8 +980,40 @@ writes ignored), kick only through the watchdog block, lock, STATUS W1C, ``timeo
 case must occur: the expiry stands and the count restarts), a STATUS clear on the expiry edge,
 heartbeats of one hart in every cycle (none lost), every register under lock, enable and
 disable; then a random phase and resets under traffic. Result (``make test TESTS=wdt``, seed 1):
-both configurations pass (164,698 checks in server-main); seeds 2 to 6 were also run. Not tested:
-a reset of one domain alone (the chapter requires both resets together).
+both configurations pass (261,115 checks in server-main, the phases below included); seeds 2 to
+6 were run on the first release's bench only.
+
+The same test covers the always-on domain independent of the core reset:
+
+* RESET_CAUSE: STAGE2 and MISSED set at a stage-2 expiry (the monitored harts without their
+  flag), COUNT incremented when the reset request falls, saturating at 255 (258 watchdog resets
+  in a row), each field cleared by its own strobe only, not affected by lock; a core reset
+  without a request counts nothing.
+* Reset request handshake: a SoC model answers ``reset_req_o`` with ``rst_core_ni`` alone after 0
+  to 20 clk_core cycles at a random phase, for a random time (pulses of 1 to 3 ns, shorter than a
+  clk_core cycle, included). A monitor checks every fall of ``reset_req_o`` with ``rst_aon_ni``
+  high: 2 to 3 clk_aon cycles after ``rst_core_ni`` fell. The first access after the release is
+  accepted within 3 to 4 clk_aon plus 2 to 3 clk_core cycles.
+* Kept through ``rst_core_ni``: the counter (stage 1 expires on the kick's schedule after the
+  core reset, no second stage-2 request without a kick), CTRL, the lock, the limits, MONITOR,
+  FLAGS, STATUS and RESET_CAUSE; a stage-2 expiry while the core domain is in reset sets STATUS
+  and RESET_CAUSE without a request or an event.
+* Core reset alone under traffic (eight trials: accesses of every kind, heartbeat-block
+  accesses and pulses, limits far above the trial's length), at a random time and phase: the
+  access in flight is found in the registers as a whole or not at all, heartbeats in flight set
+  their flag or are dropped (FLAGS within bounds), no event and no response from before the reset
+  after it, the block works afterwards.
+* Always-on reset alone (six trials, under WDT traffic, half of them with the request high):
+  every register at its reset value, the request cleared, an access outstanding at the reset
+  answered with error and rdata 0, heartbeats sent during the reset set their flags afterwards,
+  the first access accepted 2 clk_aon plus 2 to 3 clk_core cycles after the release.
+
+On the first release's RTL (with the scan-test input left unconnected, which that RTL lacks) the
+test fails: RESET_CAUSE reads are answered with an error, ``reset_req_o`` stays high after a core
+reset, and the RTL assertion ``a_rdata_in_flight`` of ``idscp_wdt_core`` fires in the first core
+reset alone. Not run: a set or a count by the hardware at the same clk_aon edge as a clearing
+write of RESET_CAUSE (no directed sweep), expiry events collected in the core half kept through
+an always-on reset alone.
 
 Formal proofs
 -------------
@@ -947,7 +1022,12 @@ Formal proofs
 (smtbmc) and by pdr of the priority, round-robin and anti-starvation arbiters, the FIFO, the TCM
 port merge and the AXI manager's table of timed-out IDs, at two or three parameter sets each
 (36 proofs). Each property is also a concurrent assertion in a Verilator bench with random
-stimulus (``dv/unit/formal_<block>``, run by ``make test``).
+stimulus (``dv/unit/formal_<block>``, run by ``make test``). The table of timed-out IDs has the
+retire command and the occupancy output: CountOut, FullMatches, RetireEmpties and RetirePush
+(``dv/formal/axim_xtab``) are proved at 1, 3 and 8 entries (``make formal
+FORMAL_JOBS="axim_xtab.e1_ind axim_xtab.e1_pdr axim_xtab.e3_ind axim_xtab.e8_ind"``: 4 proved);
+the first release's table does not elaborate with the wrapper (no retire input), and a copy of
+the RTL whose retire keeps entry 0 fails CountOut and RetireEmpties in the base case.
 
 Top-level tests of the error path, the context queue, the watchdog and the interrupt controller
 -----------------------------------------------------------------------------------------------
@@ -1015,6 +1095,46 @@ faults and restarts to the reference model.
   threshold write in w + 2, ``irq_o`` after a B_CTRL write in w + 1 (printed, "EMU threshold
   latency"). Result (``make test TESTS=top_emu_thresh``, seed 1): both configurations pass, every
   measured latency equal to the chapter's figure.
+* ``top_emu_seq`` (server-main; firmware ``emu_seq_cc`` on the control core alone): loss-free
+  clear. The firmware provokes a corrected DTCM event and reads B_STATUS (sequence number n0);
+  the bench then reads, through the AXI subordinate, a DTCM word the firmware stored with two
+  check bits flipped, so that an uncorrected event lands in the record between the read and the
+  clear. The clear with n0 is stale: the record stays valid (uncorrected, overflow, the
+  uncorrectable word's address, a new number) and EMU_STALE_CLEARS is one more; the next
+  read-and-clear empties the record and counts nothing. Result (``make test
+  TESTS=top_emu_seq``, seed 1): passes (numbers 1, 2, 3; stale clears 0, 1, 1); on the first
+  release's RTL it fails (the read of EMU_STALE_CLEARS is answered with an error).
+* ``top_wdt_reboot`` (server-main; firmware ``wdt_reboot_cc`` on the control core alone): a
+  watchdog reset. The firmware configures and locks the watchdog (harts 1 and 2 monitored,
+  never started) and stops kicking; at the stage-2 expiry the SoC reset model of
+  ``idscp_tb_sys_if`` answers ``wdt_reset_req_o`` with ``rst_core_ni`` alone (never
+  ``rst_aon_ni``) after a random delay; the bench boots the complex again (images, BOOT_CTRL).
+  After the reboot the firmware checks RESET_CAUSE (stage 2, missed harts 1 and 2, count 1),
+  the configuration, lock and STATUS kept, clears RESET_CAUSE and STATUS. The bench checks one
+  watchdog reset, no ``rst_aon_ni``, the request falling 2 to 3 clk_aon cycles after
+  ``rst_core_ni`` fell and low at the end (printed, "wdt_reset_req_o fall after rst_core_ni
+  fall"). Result (``make test TESTS=top_wdt_reboot``, seed 1): passes, RESET_CAUSE 0x80010006,
+  the request fell 23.2 ns after ``rst_core_ni``; on the first release's RTL it fails (the
+  RESET_CAUSE read is answered with an error).
+* ``top_axi_xtab`` (server-main; firmware ``xtab_cc``, compute program ``xtab_cmp`` on harts
+  1..4): the AXI memory agent's silent ranges accept reads and never answer. Each hart times out
+  twice (a D-cache refill and an uncached load, both faults stepped over by its handler): eight
+  IDs fill the timed-out ID table (XTAB 8 entries, full). The control core's own silent load is
+  the ninth time-out: the fatal EMU record of the AXI bank with its ID (cause 5) and address,
+  XTAB one held slot, ``err_fatal_o`` rises once. The restarted harts (new epoch, new IDs) do
+  their work in the cacheable segment; after the bench has dropped the silent transactions (the
+  SoC reset of the path) the retire command empties the table and a load with the retired ID is
+  served. Result (``make test TESTS=top_axi_xtab``, seed 1): passes, nine silent transactions;
+  on the first release's RTL it fails (the XTAB read is answered with an error).
+* ``top_inject_reach`` (server-main; firmware ``inject_reach_cc``, compute program ``emu_cmp``
+  from its normal entry): the 7-bit injection index reaches the I-cache data parity bits 64 and
+  65 (a code line refilled with the parity bit flipped, run twice): the injection register
+  clears itself, the I-cache bank holds one corrected record of hart 1 with the line's address
+  and syndrome bit 1 (bit 64) or bit 2 (bit 65). Result (``make test TESTS=top_inject_reach``,
+  seed 1): fails on the RTL assertion ``a_bit_a_hi_byte1`` of ``rtl/emu/idscp_emu_inject.sv``
+  (right after the control core's write of INJ[3]); a run past the assertion passes (syndromes
+  0x2 and 0x4). On the first release's RTL it fails its check 26 (bit 65 flips data bit 1:
+  syndrome 0x2).
 * ``top_intc_thresh`` (server-main, bringup-min; firmware ``intc_thresh_cc``, compute program
   ``intc_thresh_cmp`` on hart 1 from external memory): four edge sources of priorities 2, 4, 6
   and 4 for target 1; the hart asks the bench for edges and uses the driver calls. Sources at or
