@@ -933,12 +933,10 @@ pulses, resets under traffic.
    * - 7-bit injection indices ([8:2], [15:9]; bit_a[6] in byte 1): 64, 65 and 127
      - ``inj_o`` every cycle, register read-back, byte strobes
 
-Result (``make test TESTS=emu``, seed 1): both configurations fail, on the RTL assertion
-``a_bit_a_hi_byte1`` of ``rtl/emu/idscp_emu_inject.sv`` (692 failures in server-main, the first in
-the cycle after a control-core write of INJ[2] with all strobes); every output of the block
-equals the reference model in every cycle (849,959 ``inj_o`` comparisons, no mismatch), and a run
-that lets the simulation go on past the assertion ends with TEST PASSED. The latency is 2
-cycles.
+Result (``make test TESTS=emu``, seed 1): both configurations pass (server-main 77,269 cycles,
+849,959 ``inj_o`` comparisons, eight wraps of a sequence number, 305 stale clears); the latency
+is 2 cycles. On the first release's RTL the test fails (EMU_STALE_CLEARS answered with an error,
+bit_b read back from [13:8]).
 
 Context transfer queue (idscp_ctq_top)
 --------------------------------------
@@ -1131,10 +1129,9 @@ faults and restarts to the reference model.
   65 (a code line refilled with the parity bit flipped, run twice): the injection register
   clears itself, the I-cache bank holds one corrected record of hart 1 with the line's address
   and syndrome bit 1 (bit 64) or bit 2 (bit 65). Result (``make test TESTS=top_inject_reach``,
-  seed 1): fails on the RTL assertion ``a_bit_a_hi_byte1`` of ``rtl/emu/idscp_emu_inject.sv``
-  (right after the control core's write of INJ[3]); a run past the assertion passes (syndromes
-  0x2 and 0x4). On the first release's RTL it fails its check 26 (bit 65 flips data bit 1:
-  syndrome 0x2).
+  seed 1): passes (syndromes 0x2 and 0x4). On the first release's RTL it fails its check 26
+  (bit 65 flips data bit 1: syndrome 0x2). The register-file injection's done pulse in the write
+  cycle is exercised by ``top_emu`` (record, armed cleared) but its cycle is not compared.
 * ``top_intc_thresh`` (server-main, bringup-min; firmware ``intc_thresh_cc``, compute program
   ``intc_thresh_cmp`` on hart 1 from external memory): four edge sources of priorities 2, 4, 6
   and 4 for target 1; the hart asks the bench for edges and uses the driver calls. Sources at or
