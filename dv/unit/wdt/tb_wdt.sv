@@ -1635,9 +1635,20 @@ module tb_wdt;
         "ready %0t after the release, chapter %0t..%0t", $realtime - t0, lo, hi));
   endtask
 
+  // The chapter counts clk_aon cycles as edges: after a release at any phase the third clk_aon
+  // edge comes 2 to 3 periods later, the fourth 3 to 4.
   task automatic ready_after_core_reset();
-    check_ready_after(core_rel_t, 3.0 * aon_ns + 2.0 * CoreNs, 4.0 * aon_ns + 3.0 * CoreNs,
+    check_ready_after(core_rel_t, 2.0 * aon_ns + 2.0 * CoreNs, 4.0 * aon_ns + 3.0 * CoreNs,
                       "first access after the core reset");
+  endtask
+
+  // First clk_core edge with rb_req_ready_o high after t0, recorded by a process of its own (an
+  // access of the traffic may take the ready at once and hold it low until its response).
+  realtime first_ready_t;
+  task automatic watch_first_ready();
+    first_ready_t = -1.0;
+    while (rb_ready !== 1'b1) @(posedge clk_core);
+    first_ready_t = $realtime;
   endtask
 
   // Every always-on register read by the control core, compared with the model.
@@ -1964,11 +1975,26 @@ module tb_wdt;
       @(negedge clk_aon);
       rst_aon_n = 1'b1;
       t_rel = $realtime;
+      fork
+        watch_first_ready();
+      join_none
       wait fork;
       disable fork;
-      check_ready_after(t_rel, 2.0 * aon_ns + 2.0 * CoreNs, 2.0 * aon_ns + 3.0 * CoreNs,
-                        "first access after the always-on reset");
+      // Released at a falling clk_aon edge: the second rising edge comes 1.5 periods later, then
+      // 2 to 3 clk_core cycles (one cycle of margin each side).
+      chk(
+          (first_ready_t >= t_rel + 1.5 * aon_ns + CoreNs) &&
+              (first_ready_t <= t_rel + 1.5 * aon_ns + 4.0 * CoreNs),
+          "first access after the always-on reset", $sformatf(
+          "ready %0t after the release, chapter %0t..%0t",
+          first_ready_t - t_rel,
+          1.5 * aon_ns + 2.0 * CoreNs,
+          1.5 * aon_ns + 3.0 * CoreNs
+          ));
+      // The always-on reset acts as a kick for the history; the heartbeats sent during the reset
+      // are pending and set their flags afterwards.
       hist_reset(t_rel);
+      for (int h = 1; h <= N; h++) if (hb[h]) hb_sent[h].push_back(t_rel);
       loose_fs  = 1'b0;
       rnd_quiet = 1'b0;
       wait_flags(hb, t_rel);
