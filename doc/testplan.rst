@@ -659,8 +659,8 @@ and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poiso
 Result (``make test TESTS=axim``, seed 1): both configurations pass; 721 requests of other IDs
 served with four held slots, 1,548 after the retire; 37 late random transactions timed out with
 the table full in the silent phase; 39 time-outs near the edge of a full table where either cause
-was accepted. On the first release's RTL it fails at the first XTAB read (answered with an
-error).
+was accepted. Seeds 2 and 3 pass as well. On the first release's RTL it fails at the first XTAB
+read (answered with an error).
    * - Reset under traffic
      - reset
      - outputs idle during reset, table back to reset values
@@ -933,10 +933,10 @@ pulses, resets under traffic.
    * - 7-bit injection indices ([8:2], [15:9]; bit_a[6] in byte 1): 64, 65 and 127
      - ``inj_o`` every cycle, register read-back, byte strobes
 
-Result (``make test TESTS=emu``, seed 1): both configurations pass (server-main 77,269 cycles,
-849,959 ``inj_o`` comparisons, eight wraps of a sequence number, 305 stale clears); the latency
-is 2 cycles. On the first release's RTL the test fails (EMU_STALE_CLEARS answered with an error,
-bit_b read back from [13:8]).
+Result (``make test TESTS=emu``, seeds 1, 2 and 3): both configurations pass (seed 1,
+server-main 77,269 cycles, 849,959 ``inj_o`` comparisons, eight wraps of a sequence number, 305
+stale clears); the latency is 2 cycles. On the first release's RTL the test fails
+(EMU_STALE_CLEARS answered with an error, bit_b read back from [13:8]).
 
 Context transfer queue (idscp_ctq_top)
 --------------------------------------
@@ -978,8 +978,8 @@ writes ignored), kick only through the watchdog block, lock, STATUS W1C, ``timeo
 case must occur: the expiry stands and the count restarts), a STATUS clear on the expiry edge,
 heartbeats of one hart in every cycle (none lost), every register under lock, enable and
 disable; then a random phase and resets under traffic. Result (``make test TESTS=wdt``, seed 1):
-both configurations pass (261,115 checks in server-main, the phases below included); seeds 2 to
-6 were run on the first release's bench only.
+both configurations pass (259,734 checks in server-main, the phases below included); seeds 2
+and 3 pass as well (``make test TESTS=wdt SEED=<n>``).
 
 The same test covers the always-on domain independent of the core reset:
 
