@@ -288,8 +288,9 @@ module tb_wdt;
   realtime core_fall_t;
   int unsigned n_rreq_falls;
   always @(negedge rst_core_n) core_fall_t = $realtime;
+  // The initial values of time 0 are not changes of the request.
   always @(reset_req) begin
-    if (rst_aon_n === 1'b1) begin
+    if ((rst_aon_n === 1'b1) && ($realtime > 0.0)) begin
       chk($realtime == last_aon_edge, "reset_req_o at clk_aon edges", $sformatf(
           "changed at %0t, last clk_aon edge %0t", $realtime, last_aon_edge));
       if (reset_req === 1'b1) rreq_rise = $realtime;
@@ -2125,6 +2126,12 @@ module tb_wdt;
     cv_kick_edge = '{0, 0, 0};
     cv_clear_edge = '{0, 0};
     phase = "reset";
+    // Power-on: both resets fall before the first clock edge. A reset that starts low gives no
+    // falling edge, and the flops with an asynchronous reset would keep their random initial
+    // values until their first clock edge.
+    rst_core_n = 1'b1;
+    rst_aon_n = 1'b1;
+    #0.01;
     rst_core_n = 1'b0;
     rst_aon_n = 1'b0;
     rb_valid = 1'b0;
