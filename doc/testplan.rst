@@ -978,8 +978,8 @@ writes ignored), kick only through the watchdog block, lock, STATUS W1C, ``timeo
 case must occur: the expiry stands and the count restarts), a STATUS clear on the expiry edge,
 heartbeats of one hart in every cycle (none lost), every register under lock, enable and
 disable; then a random phase and resets under traffic. Result (``make test TESTS=wdt``, seed 1):
-both configurations pass (259,734 checks in server-main, the phases below included); seeds 2
-and 3 pass as well (``make test TESTS=wdt SEED=<n>``).
+both configurations pass, and so do seeds 2 and 3 (``make test TESTS=wdt SEED=<n>``; 254,600
+checks in server-main at seed 3, the phases below included).
 
 The same test covers the always-on domain independent of the core reset:
 
