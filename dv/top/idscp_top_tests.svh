@@ -33,6 +33,10 @@
 `include "top_ctq_full/idscp_top_ctq_full_test.sv"
 `include "top_dbg_claim/idscp_top_dbg_claim_test.sv"
 `include "top_cov_cc/idscp_top_cov_cc_test.sv"
+`include "top_emu_seq/idscp_top_emu_seq_test.sv"
+`include "top_wdt_reboot/idscp_top_wdt_reboot_test.sv"
+`include "top_axi_xtab/idscp_top_axi_xtab_test.sv"
+`include "top_inject_reach/idscp_top_inject_reach_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -139,6 +143,24 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_cov_cc": begin
       idscp_top_cov_cc_test t = new(name, env);
+      return t;
+    end
+    "top_emu_seq": begin
+      idscp_top_emu_seq_test t = new(name, env);
+      return t;
+    end
+    "top_wdt_reboot": begin
+      idscp_top_wdt_reboot_test t = new(name, env);
+      wdt_reboot_test = t;
+      return t;
+    end
+    "top_axi_xtab": begin
+      idscp_top_axi_xtab_test t = new(name, env);
+      xtab_test = t;
+      return t;
+    end
+    "top_inject_reach": begin
+      idscp_top_inject_reach_test t = new(name, env);
       return t;
     end
     default: return null;

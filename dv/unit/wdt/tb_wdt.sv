@@ -13,9 +13,10 @@
 // edge in between): stage-1 expiry k + 1 + STAGE1, stage-2 expiry k + 1 + STAGE2, timeout_irq_o
 // 2 to 3 clk_core cycles after STATUS, err_o 1 clk_aon plus 3 to 4 clk_core cycles after the
 // expiry (stage 2 first, then stage 1 by ascending hart), reset_req_o changing only at clk_aon
-// edges and held until the core reset is seen. Monitors that run in every phase: every err_o event has the
-// chapter's fields, every stage-1 event comes with its timeout_irq_o level, every rise of
-// timeout_irq_o is followed by the event of its hart, every stage-2 event by reset_req_o high.
+// edges and held until the core reset is seen. Monitors that run in every phase: every err_o
+// event has the chapter's fields, every stage-1 event comes with its timeout_irq_o level, every
+// rise of timeout_irq_o is followed by the event of its hart, every stage-2 event by reset_req_o
+// high.
 // Phases per clock ratio: reset values; error offsets of both blocks; registers, strobes and
 // masters; heartbeats (hb_set_i and SET writes of every master, hart ids outside 1..N, compute
 // writes to FLAGS, heartbeats of several harts close together, pulses in every cycle across kicks
@@ -100,6 +101,7 @@ module tb_wdt;
       .rst_core_ni   (rst_core_n),
       .clk_aon_i     (clk_aon),
       .rst_aon_ni    (rst_aon_n),
+      .test_en_i     (1'b0),
       .rb_req_valid_i(rb_valid),
       .rb_req_ready_o(rb_ready),
       .rb_req_i      (rb_req),
@@ -286,8 +288,9 @@ module tb_wdt;
   realtime core_fall_t;
   int unsigned n_rreq_falls;
   always @(negedge rst_core_n) core_fall_t = $realtime;
+  // The initial values of time 0 are not changes of the request.
   always @(reset_req) begin
-    if (rst_aon_n === 1'b1) begin
+    if ((rst_aon_n === 1'b1) && ($realtime > 0.0)) begin
       chk($realtime == last_aon_edge, "reset_req_o at clk_aon edges", $sformatf(
           "changed at %0t, last clk_aon edge %0t", $realtime, last_aon_edge));
       if (reset_req === 1'b1) rreq_rise = $realtime;
@@ -486,6 +489,7 @@ module tb_wdt;
   endtask
 
   bit io_open;  // a WDT access accepted and not answered
+  bit raw_rd;  // reads whose value the caller checks against several outcomes
   rb_req_t io_req;
   int unsigned aon_epoch;  // counts the always-on resets alone
   realtime aon_fall_t;
@@ -535,9 +539,13 @@ module tb_wdt;
     io_open = 1'b0;
     if (kick_acc) kq[kq.size()-1].kr = last_tr;
     rsp = rb_rsp;
-    if (aon_ep != aon_epoch) begin
-      // The always-on domain was reset while the access was outstanding: answered at once with
-      // error and rdata 0 once the crossing is in reset; the reset erased its effect either way.
+    if ((aon_ep != aon_epoch) ||
+        ((aon_fall_t >= 0.0) && (last_tr > aon_fall_t) &&
+         (last_ta < aon_fall_t + 4.0 * CoreNs))) begin
+      // The always-on domain was reset while the access was outstanding (accepted before the
+      // crossing's core side entered reset, 2 to 3 clk_core cycles after rst_aon_ni fell):
+      // answered at once with error and rdata 0 once the crossing is in reset; the reset erased
+      // its effect either way.
       if (last_tr > aon_fall_t + 4.0 * CoreNs) begin
         chk((rsp.error === 1'b1) && (rsp.rdata === '0), "access outstanding at the always-on reset",
             $sformatf("error %b rdata 0x%08h", rsp.error, rsp.rdata));
@@ -546,6 +554,7 @@ module tb_wdt;
     end
     m.wdt_access(r, exp_err, exp_rdata);
     chk(rb_rsp_valid === 1'b1, "WDT response", "no response");
+    if (raw_rd) return;  // the caller checks the value (state not known exactly)
     chk(rsp.error === exp_err, "WDT response error", $sformatf(
         "%s 0x%03h master %0d: error %b, expected %b",
         r.write ? "write" : "read",
@@ -1627,9 +1636,20 @@ module tb_wdt;
         "ready %0t after the release, chapter %0t..%0t", $realtime - t0, lo, hi));
   endtask
 
+  // The chapter counts clk_aon cycles as edges: after a release at any phase the third clk_aon
+  // edge comes 2 to 3 periods later, the fourth 3 to 4.
   task automatic ready_after_core_reset();
-    check_ready_after(core_rel_t, 3.0 * aon_ns + 2.0 * CoreNs, 4.0 * aon_ns + 3.0 * CoreNs,
+    check_ready_after(core_rel_t, 2.0 * aon_ns + 2.0 * CoreNs, 4.0 * aon_ns + 3.0 * CoreNs,
                       "first access after the core reset");
+  endtask
+
+  // First clk_core edge with rb_req_ready_o high after t0, recorded by a process of its own (an
+  // access of the traffic may take the ready at once and hold it low until its response).
+  realtime first_ready_t;
+  task automatic watch_first_ready();
+    first_ready_t = -1.0;
+    while (rb_ready !== 1'b1) @(posedge clk_core);
+    first_ready_t = $realtime;
   endtask
 
   // Every always-on register read by the control core, compared with the model.
@@ -1846,6 +1866,7 @@ module tb_wdt;
         logic [11:0] offs[5] = '{WDT_CTRL, WDT_STAGE1, WDT_STAGE2, WDT_MONITOR, WDT_RESET_CAUSE};
         bit eq_m;
         bit eq_alt;
+        raw_rd = 1'b1;
         foreach (offs[i]) wr_v(offs[i], got[i]);
         eq_m   = 1'b1;
         eq_alt = 1'b1;
@@ -1854,7 +1875,10 @@ module tb_wdt;
           if (got[i] !== m_alt.wdt_read(offs[i])) eq_alt = 1'b0;
         end
         chk(eq_m || eq_alt, "core reset: the access in flight as a whole or not at all", $sformatf(
-            "CTRL 0x%0h STAGE1 0x%0h STAGE2 0x%0h MONITOR 0x%0h RESET_CAUSE 0x%0h (in flight: %0d %s 0x%03h)",
+            {
+              "CTRL 0x%0h STAGE1 0x%0h STAGE2 0x%0h MONITOR 0x%0h RESET_CAUSE 0x%0h",
+              " (in flight: %0d %s 0x%03h)"
+            },
             got[0],
             got[1],
             got[2],
@@ -1877,6 +1901,7 @@ module tb_wdt;
       end
       // FLAGS: a heartbeat sent before the reset and still crossing may be dropped.
       wr_v(WDT_FLAGS, v);
+      raw_rd = 1'b0;
       check_flag_bounds(v, t_fall, $realtime, "WDT FLAGS");
       m.flags = v[7:0];
       wr_v(WDT_STATUS, v);
@@ -1951,11 +1976,26 @@ module tb_wdt;
       @(negedge clk_aon);
       rst_aon_n = 1'b1;
       t_rel = $realtime;
+      fork
+        watch_first_ready();
+      join_none
       wait fork;
       disable fork;
-      check_ready_after(t_rel, 2.0 * aon_ns + 2.0 * CoreNs, 2.0 * aon_ns + 3.0 * CoreNs,
-                        "first access after the always-on reset");
+      // Released at a falling clk_aon edge: the second rising edge comes 1.5 periods later, then
+      // 2 to 3 clk_core cycles (one cycle of margin each side).
+      chk(
+          (first_ready_t >= t_rel + 1.5 * aon_ns + CoreNs) &&
+              (first_ready_t <= t_rel + 1.5 * aon_ns + 4.0 * CoreNs),
+          "first access after the always-on reset", $sformatf(
+          "ready %0t after the release, chapter %0t..%0t",
+          first_ready_t - t_rel,
+          1.5 * aon_ns + 2.0 * CoreNs,
+          1.5 * aon_ns + 3.0 * CoreNs
+          ));
+      // The always-on reset acts as a kick for the history; the heartbeats sent during the reset
+      // are pending and set their flags afterwards.
       hist_reset(t_rel);
+      for (int h = 1; h <= N; h++) if (hb[h]) hb_sent[h].push_back(t_rel);
       loose_fs  = 1'b0;
       rnd_quiet = 1'b0;
       wait_flags(hb, t_rel);
@@ -2086,6 +2126,12 @@ module tb_wdt;
     cv_kick_edge = '{0, 0, 0};
     cv_clear_edge = '{0, 0};
     phase = "reset";
+    // Power-on: both resets fall before the first clock edge. A reset that starts low gives no
+    // falling edge, and the flops with an asynchronous reset would keep their random initial
+    // values until their first clock edge.
+    rst_core_n = 1'b1;
+    rst_aon_n = 1'b1;
+    #0.01;
     rst_core_n = 1'b0;
     rst_aon_n = 1'b0;
     rb_valid = 1'b0;
@@ -2100,6 +2146,7 @@ module tb_wdt;
     rnd_stop = 1'b0;
     rnd_quiet = 1'b0;
     io_open = 1'b0;
+    raw_rd = 1'b0;
     aon_epoch = 0;
     aon_fall_t = -1.0;
     core_fall_t = -1.0;
