@@ -140,8 +140,18 @@ module idscp_axis_wr #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (aw_pop) begin
+  // The burst state is reset: the beat counter is control state, and a reset address keeps
+  // the netlist's next-address logic out of unknown values before the first burst.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q <= '0;
+      size_q <= '0;
+      burst_q <= axi_burst_e'(0);
+      wrap_len_q <= '0;
+      beats_left_q <= '0;
+      id_q <= '0;
+      tgt_q <= axis_tgt_e'(0);
+    end else if (aw_pop) begin
       addr_q <= aw.addr;
       size_q <= aw.size[1:0];
       burst_q <= aw.burst;

@@ -7,6 +7,13 @@ context transfer queue, an always-on watchdog, an error management unit, an inte
 AXI4 manager and subordinate ports and a debug module. Target: ASAP7, `clk_core` 400 MHz,
 `clk_aon` 100 MHz.
 
+This is release 1.0: the complex as the requirements specify it, with the release corrections
+(per-hart fast page, a context-queue push that never holds the control core, an error-record
+clear that cannot erase an unread record, an always-on domain independent of the core reset,
+an AXI time-out table that escalates instead of stalling, side-effect-free debug reads). Its
+measured figures, each with the make target that measured it, are under "Measured results";
+what is missing or missed is under "Known issues".
+
 The specification is in `doc/` (reStructuredText): `doc/architecture.rst`, one chapter per unit
 in `doc/units/`, `doc/registers.rst`, `doc/integration.rst`, `doc/testplan.rst`,
 `doc/formal.rst` and `doc/seu.rst`. The software header and driver are in `sw/`.
@@ -50,7 +57,8 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   four-stage interlocked pipeline with a fetch buffer and RVC aligner, JAL and backward branches
   redirected from decode, TCM loads requested from decode, posted full-word TCM stores and posted
   register-bus stores (an erroring posted store raises the store bus-error interrupt), debug halt,
-  step and abstract access, retire interface. Every flop is an `idscp_tmr_reg` (three copies with
+  step and abstract access, retire interface; a presented external fetch request keeps its
+  payload until its grant. Every flop is an `idscp_tmr_reg` (three copies with
   keep attributes, majority vote, voted value written back each cycle); disagreements drive an
   error event and the saturating `mvoterr` counter. `make lint` fails on any other flop in the
   folder; `make elab` shows that the three copies of every flop survive Yosys synthesis.
@@ -64,36 +72,54 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   clears the hart's LR/SC reservation; a restart cancels the hart's parked access and starts it
   without waiting.
 - **Caches**: I-cache 16 KB 2-way with parity (a parity error invalidates, refetches and is
-  logged), wrapping critical-word-first refills. D-cache 16 KB 2-way write-through with SECDED
+  logged; a tag parity error in another way of the set leaves a clean hit a hit), wrapping
+  critical-word-first refills. D-cache 16 KB 2-way write-through with SECDED
   data and parity tags, MSHRs with fill buffers and hit-under-miss across harts, next-line
   prefetcher, 8-entry merging store buffer, a store update pipeline of one acknowledge per cycle,
   poisoned fills never installed (a poisoned load faults on its hart only, if it commits), paths
-  to the TCMs (AMO, LR/SC), register bus, fast page (context-queue pops at hit latency) and
-  uncached device memory.
+  to the TCMs (AMO, LR/SC), register bus, fast page (context-queue pops at hit latency, and
+  hart-tagged fast-page responses delivered to their hart's parked access) and uncached device
+  memory.
 - **TCM subsystem** (`rtl/tcm`): ITCM with two SECDED lanes per 64-bit row, two-bank DTCM,
   fixed-priority arbiters with anti-starvation, firewall, AMO unit with one reservation per
   compute hart, init engine, one error event per RAM, error injection, background scrubber with
   collision cancel and a demand write-back queue.
 - **Context transfer queue** (`rtl/ctq`, every flop triplicated): broadcast and shared-stream
-  transfers, pushes back to back with back-pressure, per-hart read pointers, hand-over and done
-  interrupts, abort in any state, fast-page responder (waiting pops, status, heartbeat).
+  transfers, pushes back to back; a push to a full queue is refused at once with an error and the
+  sticky STATUS.overflow bit (cleared by CMD bit 2 or an abort), so the control core's private
+  register port never waits on the compute harts; per-hart read pointers, hand-over and done
+  interrupts, abort in any state; fast-page responder with one waiting-pop slot per compute hart
+  and hart-tagged responses (a pop waiting on an empty queue delays no other hart's pop, status
+  read or heartbeat; a ready pop passed over for another hart's request is answered in the next
+  cycle), status, heartbeat.
 - **Error management unit** (`rtl/emu`): record banks by the configuration's source table,
-  loss-free intake of 16 event ports, severity overwrite and overflow, corrected counters with
-  threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
-  error-injection register per protected array.
+  loss-free intake of 16 event ports, severity overwrite and overflow, a record sequence number
+  in B_STATUS[23:16] (a write-one-to-clear acts only with the current number; stale clears are
+  ignored and counted in EMU_STALE_CLEARS, so no unread record is cleared), corrected counters
+  with threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
+  error-injection register per protected array with a 7-bit bit index that reaches every stored
+  bit (the I-cache data parity bits 64 and 65 included; the register-file injection's done pulse
+  in its write cycle).
 - **Interrupt controller and timer** (`rtl/intc`): 64 level or edge sources (16 in bringup-min),
   7 priorities, per-target enables, threshold and race-free claim/complete for all harts, a
   pipelined priority search, 64-bit timer with per-hart compare and software interrupts, latched
-  store bus errors.
+  store bus errors; a debug-bus read of T_CLAIM returns the claim value without claiming (the
+  register chapter lists every register with a read side effect).
 - **Watchdog** (`rtl/wdt`, `clk_aon`): stage-1 and stage-2 limits, monitored mask, heartbeat flags
   that only their hart sets, kick and lock from the control core's private port, per-hart
-  time-out interrupts, system reset request; every crossing through the common cells.
+  time-out interrupts, system reset request held until the always-on side sees the core domain
+  in reset; the always-on domain is independent of the core reset (`rst_core_ni` alone keeps the
+  count, configuration, lock and status), RESET_CAUSE (stage-2 expiry, missed harts, saturating
+  count of watchdog resets); every crossing through the common cells, recovering from a reset of
+  either domain alone.
 - **Debug module** (`rtl/debug`): APB4 port with the project's register map, per-hart halt,
   resume, step and halt on restart, abstract GPR and CSR access, four triggers per hart, system
   bus access to the TCMs, the register segments and external memory.
 - **AXI** (`rtl/axi`): 64-bit manager with 40-bit addresses, IDs {source, hart, epoch, tag}, up to
   8 outstanding transactions, segment table, RUSER poison, SLVERR/DECERR returned and logged, a
-  response time-out that frees the slot and drops the late response by ID. 32-bit subordinate
+  response time-out that frees the slot and drops the late response by ID; a time-out that
+  finds the timed-out ID table full raises a fatal bus-error event with the ID, and the XTAB
+  register (occupancy, full flag) retires the table on command. 32-bit subordinate
   with INCR, WRAP and FIXED bursts, narrow transfers and strobes, boot release, error events.
 - **Register bus** (`rtl/regbus`): registered fabric (ready from flops, one request per cycle per
   block, in order), shared and control-core private segments, status block; **hart run
@@ -108,12 +134,18 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
 | I-cache / D-cache | 16 KB 2-way | 1 KB direct-mapped |
 | gshare / BTB | 512 / 32 | 128 / 8 |
 | context queue entries | 16 | 4 |
-| MSHRs | 6 | 2 |
+| MSHRs | 6 (deviation from the requirements' four, below) | 2 |
 | error record banks | 8 | 2 |
 | interrupt sources | 64 | 16 |
 
 `idscp_top` takes one parameter `Cfg` (`idscp_cfg_pkg::CfgServerMain` or `CfgBringupMin`); the
 build selects the bring-up value with the define `IDSCP_BRINGUP_MIN`.
+
+Deviation: server-main has six MSHRs where the requirements name four. With four
+(`Cfg.mshrs = 4`), `make test TESTS=top_stream` measured 3.78 bytes/cycle (232 stall cycles in a
+4,265-cycle window) against the streaming target of 4; with six it measures 4.00. Each entry is
+held until two cycles after its line is written, so with four entries one hart's next miss or
+prefetch waits for another hart's entry at line boundaries.
 
 ## Build and test
 
@@ -128,8 +160,11 @@ make lint test elab formal mutants coverage
   assertions on. The top-level tests share one bench (`dv/top/tb_top_tests.sv`), built once per
   configuration; every test writes its line, branch and covergroup data to
   `build/unit/<test>/coverage.dat`. `make test TESTS="top_ipc cc"` runs a selection (a name
-  selects that test or, where no test has that name, every test named `<name>_*`). Results in
-  `build/results.txt`, last line `N passed, M failed`.
+  selects that test or, where no test has that name, every test named `<name>_*`). The D-cache
+  tests share the bench `dv/dc` (built once per configuration, the test kind from `+test=`).
+  Results in `build/results.txt`, last line `N passed, M failed`. A test whose folder holds a
+  file `known_issue` (naming a line of "Known issues") is recorded as KNOWN when it fails and is
+  counted apart; the summary prints that count on the line before the last.
 - `make elab`: Yosys (`read_slang`) of every top in both configurations; fails on a latch, a
   combinational loop, an undriven or a multiply driven net; plus the triplication check.
 - `make formal`: SymbiYosys proofs (k-induction and pdr) of the arbiters, the FIFO, the TCM port
@@ -141,14 +176,26 @@ make lint test elab formal mutants coverage
 - `make coverage`: line and branch coverage of `rtl/` and the test plan's covergroup and
   cover-property bins, merged from the `coverage.dat` of the last `make test` (every test build
   is instrumented with `--coverage-line --coverage-user`; `dv/` is not instrumented); report in
-  `build/coverage/report.txt`, exclusions with reasons in `lint/coverage_exclusions.txt`.
+  `build/coverage/report.txt`, exclusions with reasons in `lint/coverage_exclusions.txt` (RTL
+  line and branch points, and cover-point bins that no shipped configuration can reach).
 - `make seu`: the full single-event-upset campaign (`doc/seu.rst`; outside CI, hours); its small
   sample is the test `top_seu`.
-- `make synth [SYNTH_TOP=<top>]`: OpenROAD-flow-scripts synthesis and timing (outside CI).
+- `make synth [SYNTH_TOP=<top>]`: OpenROAD-flow-scripts synthesis and timing (outside CI), with
+  the one constraint file `syn/idscp.sdc` of every top.
+- `make pnr [PNR_TOPS="<top> ..."]`: the stock OpenROAD flow (`syn/config.mk`, `syn/idscp.sdc`)
+  of the bring-up configuration through routing and extraction, then `syn/pnr_check.tcl` on each
+  routed design: every net routed, no router DRC violation, no negative setup or hold slack
+  (recovery and removal included) at the slow (WC) and fast (BC) corners; fails on any miss or a
+  missing report (outside CI). bringup-min is 250,836 cells after synthesis, over 40,000, so it is
+  laid out unit by unit: control core, compute core, TCM subsystem, periphery, AXI manager and
+  subordinate.
+- `make gls`: the gate-level checks of the synthesized bring-up netlist in Icarus (`dv/gls`,
+  outside CI).
 - `bash .ci/run` installs the packages (Debian: `gcc-riscv64-unknown-elf`,
   `picolibc-riscv64-unknown-elf`, `device-tree-compiler`; PyPI: `spike`, the Python distribution
-  that ships the Spike ISA simulator binary, into `build/venv`) and runs
-  `make test elab formal mutants lint` in one parallel make, then `make coverage`.
+  that ships the Spike ISA simulator binary, into `build/venv`) and runs `make test elab lint`
+  (timed alone: the per-landing check), then `make formal mutants` (the mutation check's baseline
+  reads the results of the first make), then `make coverage`, and prints the time of each part.
 
 Tools: Verilator 5.052, slang 11, Verible, Yosys 0.69 with `read_slang`, SymbiYosys, the RISC-V
 GNU toolchain and picolibc from Debian, Spike from PyPI.
