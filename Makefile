@@ -116,6 +116,8 @@ include dv/seu/seu.mk
 include syn/synth.mk
 # make pnr: layout of the bring-up configuration and its sign-off checks (outside CI).
 include syn/pnr.mk
+# make gls: gate-level checks of the synthesized bring-up netlist in Icarus Verilog (outside CI).
+include dv/gls/gls.mk
 include dv/mutants/mutants.mk
 
 # ---------------------------------------------------------------------------------------------
