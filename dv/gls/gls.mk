@@ -21,7 +21,7 @@ GLS_OUT := build/gls
 GLS_CC_PROG := cc_boot_tcm_2
 GLS_CMP_PROG := crc_tcm_2
 GLS_TIMEOUT ?= 3000
-GLS_MAX_CYCLES ?= 40000
+GLS_MAX_CYCLES ?= 8000
 # Icarus does not model state-dependent edge path delays (ifnone) of the flop cells; they are
 # timing only, and the run has no delays.
 GLS_KNOWN_MSG := sorry: ifnone with an edge-sensitive path is not supported

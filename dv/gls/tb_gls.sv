@@ -3,8 +3,8 @@
 // starts unknown (X). Two checks in one run:
 // - X check: from XCheckStart clk_core cycles after the reset release to the end of the run,
 //   every control output (AXI valids and readies, APB pready and pslverr, the error outputs, the
-//   watchdog reset request) is 0 or 1 at every falling clk_core edge (and the reset request also
-//   at every falling clk_aon edge).
+//   watchdog reset request, the valid bits of the retire records) is 0 or 1 at every falling
+//   clk_core edge (and the reset request also at every falling clk_aon edge).
 // - CRC32 run: the host loads the control-core firmware and the compute program into the TCMs
 //   through the AXI subordinate (INCR bursts), releases the boot (BOOT_CTRL.release), polls the
 //   control core's verdict word and reads back the mailbox: both compute harts' CRC32 of
@@ -59,7 +59,7 @@ module tb_gls;
   localparam int unsigned RetireW = 209;
   localparam int unsigned NumIrq = 16;
   // Control outputs checked for unknown values.
-  localparam int unsigned NumCtrl = 15;
+  localparam int unsigned NumCtrl = 17;
 
   // ------------------------------------------------------------------------------ clocks, resets
   logic clk_core = 1'b0;
@@ -70,8 +70,10 @@ module tb_gls;
     forever #5 clk_aon = ~clk_aon;
   end
 
-  logic rst_core_n = 1'b0;
-  logic rst_aon_n = 1'b0;
+  // The resets are high at time 0 and asserted before the first rising clock edge, so that the
+  // bench sees the unknown state of the flops before the reset (see pre_reset_x).
+  logic rst_core_n = 1'b1;
+  logic rst_aon_n = 1'b1;
   longint unsigned cycle = 0;
   longint unsigned release_cycle = 0;
   logic released = 1'b0;
@@ -175,6 +177,8 @@ module tb_gls;
 
   // ------------------------------------------------------------------------------ X check
   wire [NumCtrl-1:0] ctrl = {
+    cc_retire[208],
+    cmp_retire[208],
     m_aw_valid,
     m_w_valid,
     m_b_ready,
@@ -194,6 +198,8 @@ module tb_gls;
 
   function automatic string ctrl_name(int unsigned i);
     case (i)
+      16: return "cc_retire_o.valid";
+      15: return "cmp_retire_o.valid";
       14: return "m_aw_valid_o";
       13: return "m_w_valid_o";
       12: return "m_b_ready_o";
@@ -266,6 +272,42 @@ module tb_gls;
             m_ar_valid,
             m_w_valid
         );
+    end
+  end
+
+  // ------------------------------------------------------------------------------ retire records
+  // Fields of idscp_pkg::retire_t: valid, hart, pc, ..., trap (bit 32), cause (bits 31:0).
+  localparam int unsigned RetValid = 208;
+  localparam int unsigned RetHartLo = 205;
+  localparam int unsigned RetPcLo = 173;
+  localparam int unsigned RetTrap = 32;
+  localparam int unsigned MaxHarts = 8;
+  logic trace = 1'b0;
+  initial trace = $test$plusargs("trace");
+  int unsigned retired[MaxHarts];
+  int unsigned traps = 0;
+  logic [31:0] last_pc[MaxHarts];
+  initial for (int i = 0; i < MaxHarts; i++) retired[i] = 0;
+
+  task automatic retire_sample(input logic [RetireW-1:0] r, input string core);
+    int unsigned h;
+    if (r[RetValid] !== 1'b1) return;
+    h = r[RetHartLo+:3];
+    retired[h]++;
+    last_pc[h] = r[RetPcLo+:32];
+    if (r[RetTrap] === 1'b1) begin
+      traps++;
+      $display("trap: %s hart %0d pc 0x%08h cause 0x%08h at cycle %0d", core, h, r[RetPcLo+:32],
+               r[31:0], cycle);
+    end else if (trace) begin
+      $display("retire: %s hart %0d pc 0x%08h at cycle %0d", core, h, r[RetPcLo+:32], cycle);
+    end
+  endtask
+
+  always @(negedge clk_core) begin
+    if (released) begin
+      retire_sample(cc_retire, "control core");
+      retire_sample(cmp_retire, "compute core");
     end
   end
 
@@ -497,7 +539,8 @@ module tb_gls;
   endfunction
 
   // ------------------------------------------------------------------------------ test
-  longint unsigned max_cycles = 40000;
+  longint unsigned max_cycles = 8000;
+  int unsigned pre_reset_x;
   logic [31:0] crc_expected;
 
   task automatic finish_run();
@@ -513,6 +556,10 @@ module tb_gls;
         );
     end
     if (!x_armed) fail("the run ended before the X check was armed");
+    for (int unsigned h = 0; h <= NumHarts; h++) begin
+      $display("retired: hart %0d %0d records, last pc 0x%08h", h, retired[h], last_pc[h]);
+    end
+    if (traps != 0) fail($sformatf("%0d traps taken (the programs take none)", traps));
     $display("cycles %0d (from the reset release %0d)", cycle, cycle - release_cycle);
     if (errors == 0 && x_errors == 0 && axim_errors == 0) $display("GLS PASSED");
     else
@@ -549,6 +596,16 @@ module tb_gls;
     if (crc_expected !== Crc32Check)
       fail($sformatf("bench CRC32 0x%08h is not the check value 0x%08h", crc_expected, Crc32Check));
     load_images();
+    // Before the reset: the flops start unknown, so some control outputs are unknown too (a run
+    // in which none is would not start from X).
+    #0.5;
+    pre_reset_x = 0;
+    for (int i = 0; i < NumCtrl; i++) if (ctrl[i] !== 1'b0 && ctrl[i] !== 1'b1) pre_reset_x++;
+    $display("x-check: %0d of %0d control outputs unknown before the reset", pre_reset_x, NumCtrl);
+    if (pre_reset_x == 0)
+      fail("no control output unknown before the reset: the run does not start from X");
+    rst_aon_n  = 1'b0;
+    rst_core_n = 1'b0;
     // Reset: both resets low for ResetCycles clk_core cycles (several clk_aon cycles), released
     // at a falling clk_core edge.
     idle(ResetCycles);

@@ -94,6 +94,12 @@ $(eval $(call sw_spike,crc_ipc_dtcm,$(SPIKE_MEM_DTCM)))
 $(eval $(call sw_program,crc_ipc4_dtcm,CMP,link_cmp_ext.ld,crt0_cmp.S crc_mt.c,\
   -DCMP_HARTS=0x1E -DPASSES=8 -DBUF_BYTES=256 -DCRC_DTCM))
 $(eval $(call sw_spike,crc_ipc4_dtcm,$(SPIKE_MEM_DTCM),1 2 3 4))
+# Gate-level CRC32 run of the bring-up netlist (make gls, dv/gls): the firmware starts compute
+# harts 1 and 2 at ITCM offset 0xC00, where both compute the CRC32 of "123456789" from the TCMs.
+# No Spike log (code below 0x2000); the gate-level bench checks the results itself.
+$(eval $(call sw_program,cc_boot_tcm_2,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0xC00u -DCMP_HARTS=0x6))
+$(eval $(call sw_program,crc_tcm_2,CMP,link_cmp_itcm_2.ld,crt0_cmp.S crc_tcm.c,-DCMP_HARTS=0x6))
 $(eval $(call sw_program,stream_1,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,-DSTREAM_BYTES=8192))
 $(eval $(call sw_spike,stream_1,$(SPIKE_MEM_EXT)))
 $(eval $(call sw_program,stream_4,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,\
@@ -263,13 +269,6 @@ $(eval $(call sw_program,buserr_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.
   -DCMP_HARTS=0x1E,$(SW_DRV)))
 $(eval $(call sw_program,buserr_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S buserr_cmp.c,\
   -DCMP_HARTS=0x6,$(SW_DRV)))
-
-# Gate-level CRC32 run of the bring-up netlist (make gls, dv/gls): the firmware starts compute
-# harts 1 and 2 at ITCM offset 0xC00, where both compute the CRC32 of "123456789" from the TCMs.
-# No Spike log (code below 0x2000); the gate-level bench checks the results itself.
-$(eval $(call sw_program,cc_boot_tcm_2,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
-  -DCMP_ENTRY=0xC00u -DCMP_HARTS=0x6))
-$(eval $(call sw_program,crc_tcm_2,CMP,link_cmp_itcm_2.ld,crt0_cmp.S crc_tcm.c,-DCMP_HARTS=0x6))
 
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
