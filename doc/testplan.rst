@@ -1126,3 +1126,59 @@ Result (``make -j8 mutants``, seed 1, this revision): ``mutants: 26 killed, 0 su
 0 errors of 30``, two of the other entries proved equivalent; 10 min 32 s from a clone without
 builds (the baseline builds of 14 tests take about 2 minutes, then 28 test runs and two proofs)
 and 9 min 27 s with the baseline builds present, on 8 cores shared with other jobs.
+
+Gate-level checks
+-----------------
+
+``make gls`` (``dv/gls``: ``gls.mk``, bench ``tb_gls.sv``; outside CI) runs the synthesized
+netlist of the bring-up configuration (``idscp_top_bringup_min``, OpenROAD-flow synthesis of
+``make synth SYNTH_TOP=idscp_top_bringup_min``, which the target runs when the netlist is
+missing) in Icarus Verilog (``iverilog -g2012``) with the flow's ASAP7 cell models (the RVT
+files and ``empty.v`` of the flow's ``platforms/asap7/verilog/stdcell``, read in place) and the
+bench's own models of the three SRAM macros the netlist instantiates (``fakeram_512x8``: ITCM
+and DTCM, ``fakeram_64x22``: I-cache data, one port, no write mask; ``fakeregfile_32x46``:
+D-cache data, one read and one write port, written from the macro port lists and the behaviour
+that ``idscp_ram_macro_1p`` and ``idscp_ram_1r1w`` document; read data unknown after a cycle
+without a read). Nothing is initialised: the cell models and the macro models hold no initial
+value, so every flop and RAM word starts unknown (X); the bench checks that some control
+outputs are unknown before the reset is first asserted. The simulation has no delays (the cell
+models' path delays are not used; Icarus reports their state-dependent edge paths as
+unsupported, the only compile message the target accepts).
+
+One run holds both checks:
+
+* X check: from 32 ``clk_core`` cycles after the reset release to the end of the run, each
+  control output of ``idscp_top`` (``m_aw_valid_o``, ``m_w_valid_o``, ``m_b_ready_o``,
+  ``m_ar_valid_o``, ``m_r_ready_o``, ``s_aw_ready_o``, ``s_w_ready_o``, ``s_b_valid_o``,
+  ``s_ar_ready_o``, ``s_r_valid_o``, ``apb_pready_o``, ``apb_pslverr_o``,
+  ``err_uncorrected_o``, ``err_fatal_o``, ``wdt_reset_req_o`` and the valid bits of
+  ``cc_retire_o`` and ``cmp_retire_o``) is 0 or 1 at every falling ``clk_core`` edge, and
+  ``wdt_reset_req_o`` also at every falling ``clk_aon`` edge. The bench also prints, per output,
+  the last cycle at which it was unknown after the release.
+* CRC32 run: after the TCM initialisation (status TCM[0], polled), the host loads the
+  control-core firmware ``cc_boot_tcm_2`` and the compute program ``crc_tcm_2`` (code at ITCM
+  offset 0xC00, data in the DTCM) through the AXI subordinate in INCR bursts, clears the mailbox
+  page and writes BOOT_CTRL.release. The firmware starts compute harts 1 and 2, which each
+  compute the CRC32 of "123456789" bitwise. The host polls the control core's verdict and
+  tohost, then reads back the verdict (1), each hart's result word, done word and exit word, and
+  tohost. The expected CRC32 is the bench's own bitwise CRC32 function, itself checked against
+  the published check value 0xCBF43926. The AXI manager port is not used (a request fails the
+  run), the APB port and the interrupts are idle, and no retire record may be a trap.
+
+The target fails on a missing netlist, cell model or program, a compile message other than the
+accepted one, a wall-clock time-out (``GLS_TIMEOUT``, 3,000 s), the bench's cycle watchdog
+(``GLS_MAX_CYCLES``, 8,000 cycles) and unless the run's last line is ``GLS PASSED``; it prints
+the cycles and the wall-clock time.
+
+Not covered: timing (no delays, no SDF; the netlist is the synthesis result before placement
+and clock-tree insertion), the AXI manager, the APB debug port, interrupts, the watchdog
+beyond its reset state, and the data outputs of the ports (only their control bits are
+checked for X). The macro models are the bench's, not the macro vendor's.
+
+Result (``make gls``, netlist of ``make synth SYNTH_TOP=idscp_top_bringup_min``): pass. Before
+the reset, 13 of the 17 checked outputs are unknown; after the release every one is known from
+the first sample on (3,435 samples from cycle 32, none unknown: they come from flops with
+asynchronous reset). Both harts return 0xCBF43926; the control core's verdict is seen 2,379
+cycles after the boot release (retired: control core 944, hart 1 675, hart 2 623 records, no
+trap); 3,487 ``clk_core`` cycles in all. Icarus compiles the bench in 57 s and runs it in
+1,173 s of wall-clock time (about 3 cycles per second, on 8 cores shared with other jobs).

@@ -54,7 +54,7 @@ gls:
 	  +cc_hex=build/sw/$(GLS_CC_PROG).hex +cmp_hex=build/sw/$(GLS_CMP_PROG).hex \
 	  +max_cycles=$(GLS_MAX_CYCLES) > $(GLS_OUT)/run.log 2>&1 || rc=$$?; \
 	t2=$$(date +%s); \
-	grep -E '^(ERROR|check|x-check|cycles|reset|TCM|images|boot|control-core)' \
+	grep -E '^(ERROR|check|x-check|cycles|reset|TCM|images|boot|control-core|retired|trap)' \
 	  $(GLS_OUT)/run.log | head -n 60 || true; \
 	last=$$(tail -n 1 $(GLS_OUT)/run.log); \
 	echo "gls: run $$((t2 - t1)) s wall clock, status $$rc"; \
