@@ -1175,10 +1175,22 @@ and clock-tree insertion), the AXI manager, the APB debug port, interrupts, the 
 beyond its reset state, and the data outputs of the ports (only their control bits are
 checked for X). The macro models are the bench's, not the macro vendor's.
 
-Result (``make gls``, netlist of ``make synth SYNTH_TOP=idscp_top_bringup_min``): pass. Before
-the reset, 13 of the 17 checked outputs are unknown; after the release every one is known from
-the first sample on (3,435 samples from cycle 32, none unknown: they come from flops with
-asynchronous reset). Both harts return 0xCBF43926; the control core's verdict is seen 2,379
-cycles after the boot release (retired: control core 944, hart 1 675, hart 2 623 records, no
-trap); 3,487 ``clk_core`` cycles in all. Icarus compiles the bench in 57 s and runs it in
-1,173 s of wall-clock time (about 3 cycles per second, on 8 cores shared with other jobs).
+Results (``make gls``):
+
+* Netlist of ``make synth SYNTH_TOP=idscp_top_bringup_min`` at an earlier revision (before the
+  watchdog's always-on reset rework and the error-record sequence numbers): pass. Before the
+  reset, 13 of the 17 checked outputs are unknown; after the release every one is known from
+  the first sample on (3,435 samples from cycle 32, none unknown: they come from flops with
+  asynchronous reset). Both harts return 0xCBF43926; the control core's verdict is seen 2,379
+  cycles after the boot release (retired: control core 944, hart 1 675, hart 2 623 records, no
+  trap); 3,487 ``clk_core`` cycles in all. Icarus compiles the bench in 57 s and runs it in
+  1,173 s of wall-clock time (about 3 cycles per second, on 8 cores shared with other jobs).
+* Netlist of this revision: fail (known issue). The host's first read (status TCM, 36 cycles
+  after the reset release) gets an unknown response, the AXI subordinate's error event is
+  unknown and ``err_fatal_o`` is unknown from cycle 44 after the release to the end; the
+  programs do not complete. Cause, traced in the netlist: the read address register ``addr_q``
+  of ``idscp_axis_rd`` (a datapath register without reset, loaded from AR or stepped to the
+  next beat) is synthesized for bit 3 as ``a | ~a`` of its own unknown old value when AR loads
+  it, which zero-delay four-state simulation cannot resolve (the silicon loads the AR address);
+  its unknown address bit reaches the status block through the register-bus fabric. The
+  register-transfer design is the same in both revisions; the synthesis result differs.
