@@ -22,8 +22,9 @@
 #define CTQ_CTX_WORDS 32u
 #define CTQ_HALF_WORDS (CTQ_CTX_WORDS / 2u)
 /* Words of the aborted broadcast that are pushed: half the context, at most the queue's
- * entries (the other destinations do not pop before the abort, so no entry frees and a further
- * push would hold the control core's private port in front of the abort). */
+ * entries (the other destinations do not pop before the abort, so no entry frees: a further
+ * word would find no room, and the firmware, which pushes only into free entries, would wait
+ * for room in front of the abort). */
 #define CTQ_B_WORDS (CTQ_HALF_WORDS < CTQ_ENTRIES ? CTQ_HALF_WORDS : CTQ_ENTRIES)
 /* Fixed code addresses (link_cmp_ctq.ld, ctq_cmp_2.ld): the resume PC every context carries,
  * and the restart entry that loads a context after a run-controller restart. */
