@@ -22,10 +22,34 @@ longint unsigned ctq_probe_cycle = 0;
 longint unsigned ctq_cfg_cycles[$];
 bit ctq_resume_fetch_seen[MaxHarts];
 longint unsigned ctq_resume_fetch_cycle[MaxHarts];
-// Breakdown of the first transfer: PUSH writes accepted, hand-over interrupt rise per hart.
+// Breakdown of the first transfer: PUSH writes accepted, STATUS reads accepted, hand-over
+// interrupt rise per hart, pops per hart (hit-path commits and fast-page CTQ_POP responses
+// without error).
 longint unsigned ctq_push_cycles[$];
+longint unsigned ctq_status_cycles[$];
 bit ctq_handover_seen[MaxHarts];
 longint unsigned ctq_handover_cycle[MaxHarts];
+int unsigned ctq_pops[MaxHarts];
+longint unsigned ctq_first_pop_cycle[MaxHarts];
+longint unsigned ctq_last_pop_cycle[MaxHarts];
+// Responses of the CTQ block in the first transfer: the block answers every request in the next
+// cycle, in order, so each response belongs to the oldest request not answered yet (1: a PUSH).
+bit ctq_rsp_is_push[$];
+// Kind of each hart's fast-page request not answered yet (a hart has at most one): 1 a CTQ_POP.
+bit ctq_fp_is_pop[MaxHarts];
+// +ctq_trace: print the control core's retired instructions of the first transfer (diagnosis of
+// where the cycles of the broadcast go; no check depends on it).
+bit ctq_trace = 1'b0;
+localparam longint unsigned CtqTraceCycles = 1000;
+int unsigned ctq_push_refused = 0;
+int unsigned ctq_push_answered = 0;
+
+function automatic void ctq_note_pop(int unsigned h);
+  if (h >= MaxHarts) return;
+  if (ctq_pops[h] == 0) ctq_first_pop_cycle[h] = ctq_probe_cycle;
+  ctq_pops[h]++;
+  ctq_last_pop_cycle[h] = ctq_probe_cycle;
+endfunction
 
 // Sampled at the rising edge: the values of the cycle that ends there.
 always @(posedge u_tb.clk_core) begin
@@ -40,13 +64,50 @@ always @(posedge u_tb.clk_core) begin
           u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].addr[11:0] ==
           idscp_regmap_pkg::CTQ_CONFIG)
         ctq_cfg_cycles.push_back(ctq_probe_cycle);
+      // The response of cycle t answers a request accepted before t: taken before this
+      // cycle's request is queued.
+      if (ctq_cfg_cycles.size() == 1 &&
+          u_tb.u_dut.u_periph.blk_rsp_valid[idscp_regmap_pkg::BLK_CTQ] &&
+          ctq_rsp_is_push.size() != 0) begin
+        if (ctq_rsp_is_push.pop_front()) begin
+          ctq_push_answered++;
+          if (u_tb.u_dut.u_periph.blk_rsp[idscp_regmap_pkg::BLK_CTQ].error) ctq_push_refused++;
+        end
+      end
       if (ctq_cfg_cycles.size() == 1 &&
           u_tb.u_dut.u_periph.blk_req_valid[idscp_regmap_pkg::BLK_CTQ] &&
-          u_tb.u_dut.u_periph.blk_req_ready[idscp_regmap_pkg::BLK_CTQ] &&
-          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].write &&
-          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].addr[11:0] ==
-          idscp_regmap_pkg::CTQ_PUSH)
-        ctq_push_cycles.push_back(ctq_probe_cycle);
+          u_tb.u_dut.u_periph.blk_req_ready[idscp_regmap_pkg::BLK_CTQ]) begin
+        bit is_push;
+        is_push = u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].write &&
+            u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].addr[11:0] ==
+            idscp_regmap_pkg::CTQ_PUSH;
+        ctq_rsp_is_push.push_back(is_push);
+        if (is_push) ctq_push_cycles.push_back(ctq_probe_cycle);
+        if (!u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].write &&
+            u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].addr[11:0] ==
+            idscp_regmap_pkg::CTQ_STATUS)
+          ctq_status_cycles.push_back(ctq_probe_cycle);
+      end
+      if (ctq_cfg_cycles.size() == 1 && u_tb.u_dut.u_periph.ctq_pop_valid_i)
+        ctq_note_pop(u_tb.u_dut.u_periph.ctq_pop_hart_i);
+      if (ctq_cfg_cycles.size() == 1 && u_tb.u_dut.u_periph.fp_rsp_valid_o &&
+          !u_tb.u_dut.u_periph.fp_rsp_o.error &&
+          ctq_fp_is_pop[u_tb.u_dut.u_periph.fp_rsp_o.hart])
+        ctq_note_pop(u_tb.u_dut.u_periph.fp_rsp_o.hart);
+      if (u_tb.u_dut.u_periph.fp_req_valid_i && u_tb.u_dut.u_periph.fp_req_ready_o)
+        ctq_fp_is_pop[u_tb.u_dut.u_periph.fp_req_i.hart] = !u_tb.u_dut.u_periph.fp_req_i.write &&
+            u_tb.u_dut.u_periph.fp_req_i.addr[10:0] == idscp_regmap_pkg::FP_CTQ_POP;
+      if (ctq_trace && ctq_cfg_cycles.size() == 1 &&
+          ctq_probe_cycle - ctq_cfg_cycles[0] < CtqTraceCycles && u_tb.retire_if.cc.valid)
+        $display(
+            "ctq_trace +%0d cc pc %08h insn %08h%s",
+            ctq_probe_cycle - ctq_cfg_cycles[0],
+            u_tb.retire_if.cc.pc,
+            u_tb.retire_if.cc.insn,
+            u_tb.retire_if.cc.mem_valid ? $sformatf(
+                " %s %08h", u_tb.retire_if.cc.mem_write ? "st" : "ld", u_tb.retire_if.cc.mem_addr
+            ) : ""
+        );
       for (int unsigned i = 0; i < CtqCfg.num_cmp_harts; i++) begin
         if (ctq_cfg_cycles.size() == 1 && !ctq_handover_seen[i+1] &&
             u_tb.u_dut.cmp_irq[i].local_irq[idscp_pkg::CmpLocalCtq]) begin
@@ -69,8 +130,11 @@ always @(posedge u_tb.clk_core) begin
 end
 
 initial begin
+  ctq_trace = $test$plusargs("ctq_trace");
   foreach (ctq_resume_fetch_seen[h]) begin
     ctq_resume_fetch_seen[h] = 1'b0;
     ctq_handover_seen[h] = 1'b0;
+    ctq_pops[h] = 0;
+    ctq_fp_is_pop[h] = 1'b0;
   end
 end

@@ -4,9 +4,13 @@
 // the trap vector, the pops and the resume code (ITCM, as in server-main).
 // Checks:
 // * broadcast: the control core writes CONFIG (mask every hart, 32 words, broadcast) and pushes
-//   32 words; each hart takes the hand-over interrupt (mip bit 16), pops the 32 words through its
-//   fast page with x0-relative loads (word 0 to mepc, words 1..31 to x1..x31) and returns to the
-//   resume PC, where every register must hold its word (checked by the hart);
+//   32 words, each round of pushes after a STATUS read and at most into the free entries; each
+//   hart takes the hand-over interrupt (mip bit 16), pops the 32 words through its fast page
+//   with x0-relative loads (word 0 to mepc, words 1..31 to x1..x31) and returns to the resume
+//   PC, where every register must hold its word (checked by the hart); every PUSH of the
+//   broadcast is answered without error (none refused; the firmware also checks that
+//   STATUS.overflow reads 0 before CONFIG, in each STATUS read of its push loop and after the
+//   transfer is done); printed: the push runs, the STATUS reads and each hart's pops;
 // * the customer's latency target: from the cycle the queue accepts the CONFIG write to the
 //   cycle the last hart fetches the resume PC (its ITCM fetch request granted), printed as "CTQ
 //   broadcast latency"; compared with the target of 200 cycles for 4 harts in server-main only
@@ -27,6 +31,7 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
   localparam int unsigned LatencyTargetHarts = 4;
   localparam int unsigned FirstHart = 1;
   localparam int unsigned LastHart = CtqCfg.num_cmp_harts;
+  localparam int unsigned CtxWords = 32;
 
   function new(string name, idscp_top_env env);
     super.new(name, env);
@@ -60,6 +65,18 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
       $display("CTQ broadcast: %0d pushes, first at +%0d, last at +%0d, %0d to %0d cycles apart",
                ctq_push_cycles.size(), ctq_push_cycles[0] - ctq_cfg_cycles[0],
                ctq_push_cycles[ctq_push_cycles.size()-1] - ctq_cfg_cycles[0], gap_min, gap_max);
+      print_pushes();
+    end
+    print_status_reads();
+    for (int unsigned h = FirstHart; h <= LastHart; h++) begin
+      if (ctq_pops[h] != 0)
+        $display(
+            "hart %0d: %0d pops, first at +%0d, last at +%0d",
+            h,
+            ctq_pops[h],
+            ctq_first_pop_cycle[h] - ctq_cfg_cycles[0],
+            ctq_last_pop_cycle[h] - ctq_cfg_cycles[0]
+        );
     end
     for (int unsigned h = FirstHart; h <= LastHart; h++) begin
       if (ctq_handover_seen[h])
@@ -96,6 +113,62 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
     ));
   endtask
 
+  // The push rounds of the firmware: runs of pushes accepted in consecutive cycles.
+  function void print_pushes();
+    string line = "";
+    int unsigned run = 1;
+    for (int unsigned i = 1; i <= ctq_push_cycles.size(); i++) begin
+      if (i < ctq_push_cycles.size() && ctq_push_cycles[i] == ctq_push_cycles[i-1] + 1) begin
+        run++;
+        continue;
+      end
+      line = {line, $sformatf(" %0d@+%0d", run, ctq_push_cycles[i-run] - ctq_cfg_cycles[0])};
+      run  = 1;
+    end
+    $display("CTQ broadcast: push runs (words@first cycle):%s", line);
+  endfunction
+
+  // The STATUS reads of the first transfer up to the one after the last push (the level reads
+  // of the push loop; the later ones poll for done).
+  function void print_status_reads();
+    string line = "";
+    int unsigned n = 0;
+    longint unsigned last_push;
+    if (ctq_push_cycles.size() == 0) return;
+    last_push = ctq_push_cycles[ctq_push_cycles.size()-1];
+    foreach (ctq_status_cycles[i]) begin
+      line = {line, $sformatf(" +%0d", ctq_status_cycles[i] - ctq_cfg_cycles[0])};
+      n++;
+      if (ctq_status_cycles[i] > last_push) break;
+    end
+    $display("CTQ broadcast: %0d STATUS reads up to the first after the last push, at%s", n, line);
+  endfunction
+
+  // The broadcast's pushes: every word pushed once, none refused (a refused push, STATUS.overflow
+  // set, loses its word; the firmware checks STATUS.overflow itself too).
+  function void check_pushes();
+    void'(idscp_report::check(
+        ctq_push_cycles.size() == CtxWords,
+        name,
+        $sformatf(
+            "%0d PUSH writes in the broadcast, expected %0d", ctq_push_cycles.size(), CtxWords)
+    ));
+    void'(idscp_report::check(
+        ctq_push_answered == ctq_push_cycles.size(),
+        name,
+        $sformatf(
+            "%0d of the broadcast's %0d PUSH writes answered",
+            ctq_push_answered,
+            ctq_push_cycles.size())
+    ));
+    void'(idscp_report::check(
+        ctq_push_refused == 0,
+        name,
+        $sformatf(
+            "%0d PUSH writes of the broadcast refused (error response)", ctq_push_refused)
+    ));
+  endfunction
+
   function void check_adopted();
     for (int unsigned h = FirstHart; h <= LastHart; h++) begin
       void'(idscp_report::check(
@@ -126,6 +199,7 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
     wait_verdicts(all_in);
     check_results();
     check_latency();
+    check_pushes();
     check_adopted();
   endtask
 
