@@ -38,7 +38,18 @@
 #define FAIL_C_PUSH 20 /* 21, 22 */
 #define FAIL_C_OVERFLOW_AFTER 23
 
-static unsigned ctx[CTQ_CTX_WORDS];
+/* The control core's costs that shape the push loop (read from the retire trace of top_ctq,
+ * +ctq_trace): a taken branch or jump costs about 6 cycles, and so does a backward branch that
+ * is not taken; a forward branch that is not taken costs 1; a load that follows a store to the
+ * register port waits about 3 cycles; stores issue one per cycle. The loop therefore pushes in
+ * groups of PUSH_GROUP words, loaded into registers and then stored back to back, reached by one
+ * jump per round, and takes forward branches only on the rare paths. */
+#define PUSH_GROUP 4
+#define PUSH_BLOCK_WORDS 16
+
+/* The context, and one group more: the last group of a round loads the next round's first
+ * words, past the end after the last round. */
+static unsigned ctx[CTQ_CTX_WORDS + PUSH_GROUP];
 
 static void build_context(unsigned seed, unsigned hart_part) {
   unsigned i;
@@ -61,15 +72,6 @@ static int wait_all(unsigned mark) {
   }
   return 1;
 }
-
-/* The control core's costs that shape the push loop (read from the retire trace of top_ctq,
- * +ctq_trace): a taken branch or jump costs about 6 cycles, and so does a backward branch that
- * is not taken; a forward branch that is not taken costs 1; a load that follows a store to the
- * register port waits about 3 cycles; stores issue one per cycle. The loop therefore pushes in
- * groups of PUSH_GROUP words, loaded into registers and then stored back to back, reached by one
- * jump per round, and takes forward branches only on the rare paths. */
-#define PUSH_GROUP 4
-#define PUSH_BLOCK_WORDS 16
 
 /* One round (label n, its stub label s): reads STATUS and, while the transfer runs
  * (STATUS.busy), pushes room = min(CTQ_ENTRIES - level, left) rounded down to whole groups by a
@@ -99,19 +101,21 @@ static int wait_all(unsigned mark) {
   "  sub t0, %[end], t0\n"                                                                  \
   "  addi t1, %[ptr], -4 * %[block]\n"                                                      \
   "  jr t0\n"
-/* Group g of PUSH_BLOCK (8 bytes a word, no compressed encodings): loads the words at
- * t1 + 4 (4 g .. 4 g + 3) and pushes them back to back. A round of room words jumps to group
- * (PUSH_BLOCK_WORDS - room) / PUSH_GROUP with t1 = the word after the round -
- * 4 PUSH_BLOCK_WORDS, so that this group loads the round's first word. */
+/* Group g of PUSH_BLOCK (8 bytes a word, no compressed encodings): pushes back to back the four
+ * words held in t2, s0, s1, a2, then loads the next four, at t1 + 16 (g + 1) + 0 .. 12. A round of
+ * room words jumps to group (PUSH_BLOCK_WORDS - room) / PUSH_GROUP with t1 = the word after the
+ * round - 4 PUSH_BLOCK_WORDS and the round's first four words in the registers; its last group
+ * loads the first four words of the next round, so that every round's first push follows its
+ * jump at once (the loads after a store wait, the stores do not). */
 #define PUSH_GROUP_CODE(g)                                                                   \
-  "  lw t2, 16 * " #g " + 0(t1)\n"                                                          \
-  "  lw s0, 16 * " #g " + 4(t1)\n"                                                          \
-  "  lw s1, 16 * " #g " + 8(t1)\n"                                                          \
-  "  lw a2, 16 * " #g " + 12(t1)\n"                                                         \
   "  sw t2, %[push](%[base])\n"                                                             \
   "  sw s0, %[push](%[base])\n"                                                             \
   "  sw s1, %[push](%[base])\n"                                                             \
-  "  sw a2, %[push](%[base])\n"
+  "  sw a2, %[push](%[base])\n"                                                             \
+  "  lw t2, 16 * " #g " + 16(t1)\n"                                                         \
+  "  lw s0, 16 * " #g " + 20(t1)\n"                                                         \
+  "  lw s1, 16 * " #g " + 24(t1)\n"                                                         \
+  "  lw a2, 16 * " #g " + 28(t1)\n"
 #define PUSH_BLOCK PUSH_GROUP_CODE(0) PUSH_GROUP_CODE(1) PUSH_GROUP_CODE(2) PUSH_GROUP_CODE(3)
 
 /* Writes CONFIG (cfg) and pushes ctx[0..n-1] as the context-queue chapter says firmware pushes:
@@ -136,6 +140,10 @@ static int __attribute__((noinline)) config_and_push(unsigned cfg, unsigned n) {
       "  .option push\n"
       "  .option norvc\n"
       "  lla %[end], 6f\n"
+      "  lw t2, 0(%[ptr])\n"
+      "  lw s0, 4(%[ptr])\n"
+      "  lw s1, 8(%[ptr])\n"
+      "  lw a2, 12(%[ptr])\n"
       "  sw %[cfg], %[config](%[base])\n" PUSH_ROUND(1, 3) PUSH_BLOCK
       "6:\n"
       "  beqz %[left], 5f\n" PUSH_ROUND(2, 4)
