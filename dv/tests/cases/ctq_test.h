@@ -7,7 +7,7 @@
 
 /* Built for server-main (compute harts 1..4, a 16-entry queue, code from the ITCM) or, with
  * CTQ_BRINGUP_MIN, for bringup-min (harts 1 and 2, 4 entries, 4 KB ITCM: code in external
- * memory, the trap vector, the pops and the resume and context-load code in the ITCM above
+ * memory, the broadcast wait, the pops and the resume and context-load code in the ITCM above
  * the firmware; ctq_cmp_2.ld). */
 #ifdef CTQ_BRINGUP_MIN
 #define CTQ_HARTS 0x6u /* compute harts 1 and 2 */
@@ -24,7 +24,9 @@
 /* Words of the aborted broadcast that are pushed: half the context, at most the queue's
  * entries (the other destinations do not pop before the abort, so no entry frees: a further
  * word would find no room, and the firmware, which pushes only into free entries, would wait
- * for room in front of the abort). */
+ * for room in front of the abort). CTQ_ENTRIES is the queue depth of the configuration; the
+ * programs are built with IDSCP_CTQ_ENTRIES, the driver's depth, set to the same value
+ * (programs.mk; cc_ctq.c checks that they agree). */
 #define CTQ_B_WORDS (CTQ_HALF_WORDS < CTQ_ENTRIES ? CTQ_HALF_WORDS : CTQ_ENTRIES)
 /* Fixed code addresses (link_cmp_ctq.ld, ctq_cmp_2.ld): the resume PC every context carries,
  * and the restart entry that loads a context after a run-controller restart. */
@@ -41,7 +43,7 @@
 #define CTQ_SAVE_BYTES_LOG2 7
 
 /* Phases (the hart's count of resumes at the resume PC and the markers IDSCP_MARK(h)). */
-#define CTQ_MARK_READY 0x11u      /* interrupts enabled, waiting for the broadcast */
+#define CTQ_MARK_READY 0x11u      /* waiting for the broadcast */
 #define CTQ_MARK_A_DONE 0x12u     /* broadcast context checked */
 #define CTQ_MARK_B_HALF 0x13u     /* hart 1: half of the aborted context popped */
 #define CTQ_MARK_B_DONE 0x14u     /* abort outcome checked */

@@ -200,8 +200,12 @@ $(eval $(call sw_rand,rand_cc_mt2_3,CC,link_cc.ld,$(SW_RAND_CC_MT) --start-harts
 
 # Tests of the error management unit, context queue, watchdog and interrupt controller: the
 # control-core firmware and compute programs use the driver of sw/ (SW_DRV).
-$(eval $(call sw_program,cc_ctq,CC,link_cc.ld,crt0_cc.S cc_ctq.c,,$(SW_DRV)))
-$(eval $(call sw_program,ctq_cmp,CMP,link_cmp_ctq.ld,ctq_cmp.S ctq_cmp.c,,$(SW_DRV)))
+# The context-queue programs are built with the driver's queue depth of their configuration
+# (IDSCP_CTQ_ENTRIES: 16 entries in server-main, 4 in bring-up).
+$(eval $(call sw_program,cc_ctq,CC,link_cc.ld,crt0_cc.S cc_ctq.c,-DIDSCP_CTQ_ENTRIES=16u,\
+  $(SW_DRV)))
+$(eval $(call sw_program,ctq_cmp,CMP,link_cmp_ctq.ld,ctq_cmp.S ctq_cmp.c,\
+  -DIDSCP_CTQ_ENTRIES=16u,$(SW_DRV)))
 $(eval $(call sw_program,cc_emu,CC,link_cc.ld,crt0_cc.S cc_emu.c,,$(SW_DRV)))
 $(eval $(call sw_program,emu_cmp,CMP,link_cmp_emu.ld,crt0_cmp.S emu_cmp.c emu_cmp_rf.S,\
   -DCMP_HARTS=0x1E))
@@ -213,9 +217,10 @@ $(eval $(call sw_program,intc_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S intc_cmp.c int
 # Their bring-up builds (<name>_2: compute harts 1 and 2; the 4 KB ITCM holds the firmware, so
 # the compute code is in external memory, the context queue's trap vector, pops and resume code
 # excepted).
-$(eval $(call sw_program,cc_ctq_2,CC,link_cc.ld,crt0_cc.S cc_ctq.c,-DCTQ_BRINGUP_MIN,$(SW_DRV)))
-$(eval $(call sw_program,ctq_cmp_2,CMP,ctq_cmp_2.ld,ctq_cmp.S ctq_cmp.c,-DCTQ_BRINGUP_MIN,\
-  $(SW_DRV)))
+$(eval $(call sw_program,cc_ctq_2,CC,link_cc.ld,crt0_cc.S cc_ctq.c,\
+  -DCTQ_BRINGUP_MIN -DIDSCP_CTQ_ENTRIES=4u,$(SW_DRV)))
+$(eval $(call sw_program,ctq_cmp_2,CMP,ctq_cmp_2.ld,ctq_cmp.S ctq_cmp.c,\
+  -DCTQ_BRINGUP_MIN -DIDSCP_CTQ_ENTRIES=4u,$(SW_DRV)))
 $(eval $(call sw_program,cc_wdt_2,CC,link_cc.ld,crt0_cc.S cc_wdt.c,-DWDT_BRINGUP_MIN,$(SW_DRV)))
 $(eval $(call sw_program,wdt_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S wdt_cmp.c,-DWDT_BRINGUP_MIN,\
   $(SW_DRV)))
