@@ -1,27 +1,32 @@
 /* ctq_cmp.S: start-up, context load and resume code of the context-queue test's compute
  * program (compute harts 1..CTQ_LAST_HART, ctq_test.h).
  * _start clears x1..x31, sets the stack of hart h at __stack_top - (h - 1) * 256, points
- * mscratch at the hart's register save area and calls ctq_main(hart) (ctq_cmp.c), which waits
- * for the hand-over interrupt. ctq_exit ends the hart like crt0_cmp.S with CMP_HARTS: the hart
- * writes (verdict << 1) | 1 to its exit word; hart 1 then waits for every other hart's exit word
- * and writes tohost.
+ * mscratch at the hart's register save area and calls ctq_main(hart) (ctq_cmp.c), which marks
+ * the hart ready and waits for the broadcast in ctq_wait_context. ctq_exit ends the hart like
+ * crt0_cmp.S with CMP_HARTS: the hart writes (verdict << 1) | 1 to its exit word; hart 1 then
+ * waits for every other hart's exit word and writes tohost.
  * A context is loaded by popping 32 words from the fast page with x0-relative loads (the fast
  * page is the top 2 KB): word 0 goes to mepc, words 1..31 to x1..x31, and mret jumps to it.
- * ctq_irq_entry is the machine trap vector while the hart waits for the broadcast; it masks
- * every interrupt (mie = 0) before the first pop, so the hand-over interrupt, which falls after
- * the first pop, is not taken again. ctq_load_entry (the run-controller restart PC of the
- * restart phase) first polls its fast-page CTQ_STATUS until the hart is a destination with a
- * word available (a pop before the control core's CONFIG would be an error), then loads the
- * context the same way. ctq_resume (the resume PC of every context) stores x1..x31 into the
- * save area (x1 through mscratch) and calls ctq_resume_c(hart). With CTQ_BRINGUP_MIN the trap
- * vector and the pops go to section .text.ctq_fast, which ctq_cmp_2.ld places in the ITCM (the
- * rest of .text is in external memory), so that the broadcast runs from the ITCM as in
- * server-main. */
+ * ctq_wait_context polls the fast-page CTQ_STATUS until the hart is a destination and then pops:
+ * the first pop waits in the hart's responder slot for the first word (a blocking pop, allowed
+ * by the context-queue chapter, Fast-page responder), so the hart takes no interrupt.
+ * ctq_load_entry (the run-controller restart PC of the restart phase) first polls its fast-page
+ * CTQ_STATUS until the hart is a destination with a word available, then loads the context the
+ * same way. ctq_resume (the resume PC of every context) stores x1..x31 into the save area (x1
+ * through mscratch) and calls ctq_resume_c(hart). With CTQ_BRINGUP_MIN the wait and the pops go
+ * to section .text.ctq_fast, which ctq_cmp_2.ld places in the ITCM (the rest of .text is in
+ * external memory), so that the broadcast runs from the ITCM as in server-main. */
 #include "idscp_regs.h"
 #include "ctq_test.h"
 
 #define CMP_EXIT_BASE 0x001008A0
 #define CTQ_STATUS_DEST_SHIFT 8
+/* STATUS reads per loop of ctq_wait_context (the bring-up ITCM section has room for 4). */
+#ifdef CTQ_BRINGUP_MIN
+#define CTQ_POLL_UNROLL 4
+#else
+#define CTQ_POLL_UNROLL 16
+#endif
 
   .option norvc
   .section .text.start, "ax"
@@ -112,15 +117,21 @@ ctq_exit:
   wfi
   j 3b
 
-/* Machine trap vector while waiting for the broadcast (direct mode, 4-byte aligned). */
+/* Waits for the broadcast: polls the fast-page CTQ_STATUS until the hart is a destination (a pop
+ * before the control core's CONFIG is an error), then pops the context. The first pop waits in
+ * the hart's own responder slot until the first word is valid (it delays no other hart) and is
+ * answered in the cycle after; the hand-over interrupt is not used. */
 #ifdef CTQ_BRINGUP_MIN
   .section .text.ctq_fast, "ax"
 #endif
-  .align 2
-  .globl ctq_irq_entry
-ctq_irq_entry:
-  csrw mie, x0
-  j ctq_pop_context
+  .globl ctq_wait_context
+ctq_wait_context:
+1:
+  .rept CTQ_POLL_UNROLL
+  lw t0, IDSCP_FP_X0_CTQ_STATUS(x0)
+  bnez t0, ctq_pop_context
+  .endr
+  j 1b
 
 /* Pops word 0 into mepc and words 1..31 into x1..x31, then returns to word 0. */
 ctq_pop_context:

@@ -1,8 +1,9 @@
 /* ctq_cmp.c: checks of the context-queue test on compute harts 1..CTQ_LAST_HART (ctq_test.h,
  * ctq_cmp.S).
- * Phase A: ctq_main enables the hand-over interrupt, marks CTQ_MARK_READY and sleeps; the
- *   interrupt loads the broadcast context and resumes at ctq_resume, which calls ctq_resume_c:
- *   every register must hold its context word.
+ * Phase A: ctq_main marks CTQ_MARK_READY and waits for the broadcast in ctq_wait_context
+ *   (ctq_cmp.S: a blocking pop once the hart is a destination), which loads the broadcast
+ *   context and resumes at ctq_resume, which calls ctq_resume_c: every register must hold its
+ *   context word.
  * Phase B (abort): hart 1 waits until its first word is available and pops the CTQ_B_WORDS
  *   pushed words, marks CTQ_MARK_B_HALF and pops once more (the pop waits; the control core then
  *   aborts: the waiting pop must fault). The other harts wait for the abort flag, read their
@@ -25,7 +26,7 @@
 #define PHASE_RESTART 1u
 #define SAVE_WORDS (1u << (CTQ_SAVE_BYTES_LOG2 - 2))
 
-extern void ctq_irq_entry(void);
+extern void ctq_wait_context(void) __attribute__((noreturn));
 extern void ctq_resume(void);
 extern void ctq_load_entry(void);
 
@@ -62,13 +63,9 @@ static unsigned check_context(unsigned h, unsigned seed, unsigned hart_part) {
 }
 
 int ctq_main(unsigned h) {
-  IDSCP_CSR_WRITE(mtvec, (unsigned)ctq_irq_entry);
-  IDSCP_CSR_WRITE(mie, IDSCP_MIP_LOCAL(IDSCP_CMP_LOCAL_CTQ));
-  idscp_irq_global_enable();
   IDSCP_MARK(h) = CTQ_MARK_READY;
-  /* The hand-over interrupt leaves this loop for good (its context resumes elsewhere). */
-  for (;;) idscp_wfi();
-  return 0;
+  /* The broadcast context resumes elsewhere (ctq_resume). */
+  ctq_wait_context();
 }
 
 static void phase_abort(unsigned h) {

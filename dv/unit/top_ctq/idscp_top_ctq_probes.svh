@@ -37,8 +37,8 @@ longint unsigned ctq_last_pop_cycle[MaxHarts];
 bit ctq_rsp_is_push[$];
 // Kind of each hart's fast-page request not answered yet (a hart has at most one): 1 a CTQ_POP.
 bit ctq_fp_is_pop[MaxHarts];
-// +ctq_trace: print the control core's retired instructions of the first transfer (diagnosis of
-// where the cycles of the broadcast go; no check depends on it).
+// +ctq_trace: print the retired instructions of the control core and of the compute harts in the
+// first transfer (diagnosis of where the cycles of the broadcast go; no check depends on it).
 bit ctq_trace = 1'b0;
 localparam longint unsigned CtqTraceCycles = 1000;
 int unsigned ctq_push_refused = 0;
@@ -106,6 +106,18 @@ always @(posedge u_tb.clk_core) begin
             u_tb.retire_if.cc.insn,
             u_tb.retire_if.cc.mem_valid ? $sformatf(
                 " %s %08h", u_tb.retire_if.cc.mem_write ? "st" : "ld", u_tb.retire_if.cc.mem_addr
+            ) : ""
+        );
+      if (ctq_trace && ctq_cfg_cycles.size() == 1 &&
+          ctq_probe_cycle - ctq_cfg_cycles[0] < CtqTraceCycles && u_tb.retire_if.cmp.valid)
+        $display(
+            "ctq_trace +%0d h%0d pc %08h insn %08h%s",
+            ctq_probe_cycle - ctq_cfg_cycles[0],
+            u_tb.retire_if.cmp.hart,
+            u_tb.retire_if.cmp.pc,
+            u_tb.retire_if.cmp.insn,
+            u_tb.retire_if.cmp.mem_valid ? $sformatf(
+                " %s %08h", u_tb.retire_if.cmp.mem_write ? "st" : "ld", u_tb.retire_if.cmp.mem_addr
             ) : ""
         );
       for (int unsigned i = 0; i < CtqCfg.num_cmp_harts; i++) begin

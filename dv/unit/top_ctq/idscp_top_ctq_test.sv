@@ -4,9 +4,10 @@
 // the trap vector, the pops and the resume code (ITCM, as in server-main).
 // Checks:
 // * broadcast: the control core writes CONFIG (mask every hart, 32 words, broadcast) and pushes
-//   32 words, each round of pushes after a STATUS read and at most into the free entries; each
-//   hart takes the hand-over interrupt (mip bit 16), pops the 32 words through its fast page
-//   with x0-relative loads (word 0 to mepc, words 1..31 to x1..x31) and returns to the resume
+//   32 words (the first 16, 4 in bring-up, right after CONFIG into the empty queue, each later
+//   round after a STATUS read and at most into the free entries); each hart polls its fast-page
+//   CTQ_STATUS until it is a destination, then pops the 32 words through its fast page with
+//   x0-relative loads, the first pop waiting in its responder slot for the first word (word 0 to mepc, words 1..31 to x1..x31) and returns to the resume
 //   PC, where every register must hold its word (checked by the hart); every PUSH of the
 //   broadcast is answered without error (none refused; the firmware also checks that
 //   STATUS.overflow reads 0 before CONFIG, in each STATUS read of its push loop and after the
@@ -24,7 +25,8 @@
 // * restart from a context: each hart is restarted by the run controller at the context-load
 //   entry, receives its own 32-word context and resumes with every register at its word;
 // * the retire streams of every hart against the reference model (idscp_top_sys_sb: one
-//   hand-over interrupt, one access fault and one restart per compute hart).
+//   access fault and one restart per compute hart, no interrupt: the harts wait for the
+//   broadcast in a pop, not for the hand-over interrupt).
 class idscp_top_ctq_test extends idscp_top_sys_test;
 
   localparam longint unsigned LatencyTarget = 200;
@@ -172,10 +174,10 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
   function void check_adopted();
     for (int unsigned h = FirstHart; h <= LastHart; h++) begin
       void'(idscp_report::check(
-          sys_sb.irq_taken[h] == 1 && sys_sb.faults_adopted[h] == 1 && sys_sb.restarts[h] == 1,
+          sys_sb.irq_taken[h] == 0 && sys_sb.faults_adopted[h] == 1 && sys_sb.restarts[h] == 1,
           name,
           $sformatf(
-              "hart %0d: %0d interrupts, %0d access faults, %0d restarts; expected 1 each",
+              "hart %0d: %0d interrupts, %0d access faults, %0d restarts; expected 0, 1, 1",
               h,
               sys_sb.irq_taken[h],
               sys_sb.faults_adopted[h],
