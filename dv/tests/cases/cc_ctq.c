@@ -2,16 +2,18 @@
  * Starts compute harts CTQ_FIRST_HART..CTQ_LAST_HART (1..4 in server-main, 1 and 2 in
  * bringup-min, where it first maps segment 8, the compute code's memory) at CTQ_ENTRY_PC and
  * waits until each has marked CTQ_MARK_READY.
- * Every transfer is started and pushed by config_and_push: CONFIG, a STATUS read, at most the
- * free entries pushed back to back, another STATUS read, and so on (a push to a full queue
- * would be refused and its word lost); STATUS.overflow must read 0 before each CONFIG of phases
- * A and C, in the STATUS read after the last push and after the transfer is done.
+ * Every transfer is started and pushed by config_and_push: a STATUS read before CONFIG (the
+ * previous transfer must not be running: then the accepted CONFIG empties the queue), CONFIG,
+ * CTQ_ENTRIES words pushed at once, then rounds of a FENCE, one STATUS read and at most the free
+ * entries pushed back to back (a push to a full queue would be refused and its word lost);
+ * STATUS.overflow must read 0 before each CONFIG of phases A and C, in the STATUS read after the
+ * last push and after the transfer is done.
  * Phase A: a 32-word broadcast context (word 0 the resume PC) to every hart (the words are
  *   prepared and the overflow bit read before CONFIG, so that the measurement of the testbench,
  *   from the CONFIG write to the last hart's fetch of the resume PC, covers the transfer only);
  *   waits for STATUS.done and for every hart's CTQ_MARK_A_DONE.
  * Phase B: a second broadcast of which only CTQ_B_WORDS are pushed (half the context, at most
- *   the queue's entries: the first STATUS read after CONFIG leaves room for all of them); when
+ *   the queue's entries: all of them are the first push block after CONFIG); when
  *   hart 1 marks CTQ_MARK_B_HALF the firmware aborts, checks STATUS (aborted, not busy, level
  *   0), writes the abort flag for the other harts and waits for every hart's CTQ_MARK_B_DONE.
  * Phase C: for each hart in turn a run-controller restart at CTQ_LOAD_PC, then a one-hart
@@ -22,30 +24,33 @@
 #include "ctq_test.h"
 
 #define MAX_POLLS 200000u
+/* The driver's queue depth (programs.mk defines it per configuration) is the test's. */
+_Static_assert(IDSCP_CTQ_ENTRIES == CTQ_ENTRIES, "IDSCP_CTQ_ENTRIES of this configuration");
 #define CTQ_STATUS_ABORTED_MASK 0x400u
 #define CTQ_STATUS_TO_PUSH_SHIFT 16
 #define SEG8_VALUE (0x008u | IDSCP_SEG_CACHEABLE | IDSCP_SEG_CMP_ENABLE)
 /* Results of config_and_push (0: every word pushed), added to the phase's FAIL_*_PUSH code. */
 #define PUSH_FAIL_NOT_BUSY 1
 #define PUSH_FAIL_OVERFLOW 2
+#define PUSH_FAIL_SIZE 3        /* n below CTQ_ENTRIES or not whole groups */
+#define PUSH_FAIL_BUSY_BEFORE 4 /* STATUS before CONFIG: a transfer still running */
 /* Return codes of main beyond 1..13: STATUS.overflow set before CONFIG or after the transfer,
  * and the failed push of each phase (FAIL_*_PUSH + PUSH_FAIL_*). */
 #define FAIL_A_OVERFLOW_BEFORE 14
-#define FAIL_A_PUSH 14 /* 15, 16 */
-#define FAIL_A_OVERFLOW_AFTER 17
-#define FAIL_B_PUSH 17 /* 18, 19 */
-#define FAIL_C_OVERFLOW_BEFORE 20
-#define FAIL_C_PUSH 20 /* 21, 22 */
-#define FAIL_C_OVERFLOW_AFTER 23
+#define FAIL_A_PUSH 14 /* 15 .. 18 */
+#define FAIL_A_OVERFLOW_AFTER 19
+#define FAIL_B_PUSH 19 /* 20 .. 23 */
+#define FAIL_C_OVERFLOW_BEFORE 24
+#define FAIL_C_PUSH 24 /* 25 .. 28 */
+#define FAIL_C_OVERFLOW_AFTER 29
 
 /* The control core's costs that shape the push loop (read from the retire trace of top_ctq,
  * +ctq_trace): a taken branch or jump costs about 6 cycles, and so does a backward branch that
  * is not taken; a forward branch that is not taken costs 1; a load that follows a store to the
- * register port waits about 3 cycles; stores issue one per cycle. The loop therefore pushes in
- * groups of PUSH_GROUP words, loaded into registers and then stored back to back, reached by one
- * jump per round, and takes forward branches only on the rare paths. */
+ * register port waits about 3 cycles; stores issue one per cycle; MUL takes 35 cycles (not
+ * used). A STATUS read stops the core until it is answered (about 6 cycles), so the cost of a
+ * round is the time from that read to the next push. */
 #define PUSH_GROUP 4
-#define PUSH_BLOCK_WORDS 16
 
 /* The context, and one group more: the last group of a round loads the next round's first
  * words, past the end after the last round. */
@@ -73,98 +78,118 @@ static int wait_all(unsigned mark) {
   return 1;
 }
 
-/* One round (label n, its stub label s): reads STATUS and, while the transfer runs
- * (STATUS.busy), pushes room = min(CTQ_ENTRIES - level, left) rounded down to whole groups by a
- * jump into PUSH_BLOCK; with no whole group free it reads STATUS again through the stub (a
- * forward branch, so that the common path, a round with room, pays 1 cycle for it). In:
- * %[base] the CTQ block, %[ptr] the next word, %[left] the words still to push (a multiple of
- * PUSH_GROUP), %[end] the address after PUSH_BLOCK. The round advances ptr and left; 9: is
- * reached with t0 = a STATUS value that was not busy. The level of the read counts every
- * earlier push (one register port, in order) and pops only lower it until the next push, so no
- * push of the round finds the queue full. */
-#define PUSH_ROUND(n, s)                                                                     \
-  #n ":\n"                                                                                  \
-  "  lw t0, %[status](%[base])\n"                                                           \
-  "  andi t1, t0, %[busy]\n"                                                                \
-  "  beqz t1, 9f\n"                                                                         \
-  "  andi t0, t0, %[level]\n"                                                               \
-  "  li t1, %[entries]\n"                                                                   \
-  "  sub t0, t1, t0\n"                                                                      \
-  "  andi t0, t0, -%[group]\n"                                                              \
-  "  beqz t0, " #s "f\n"                                                                    \
-  "  bltu %[left], t0, 8f\n"                                                                \
-  "7:\n"                                                                                    \
-  "  sub %[left], %[left], t0\n"                                                            \
-  "  slli t1, t0, 2\n"                                                                      \
-  "  add %[ptr], %[ptr], t1\n"                                                              \
-  "  slli t0, t0, 3\n"                                                                      \
-  "  sub t0, %[end], t0\n"                                                                  \
-  "  addi t1, %[ptr], -4 * %[block]\n"                                                      \
-  "  jr t0\n"
-/* Group g of PUSH_BLOCK (8 bytes a word, no compressed encodings): pushes back to back the four
- * words held in t2, s0, s1, a2, then loads the next four, at t1 + 16 (g + 1) + 0 .. 12. A round of
- * room words jumps to group (PUSH_BLOCK_WORDS - room) / PUSH_GROUP with t1 = the word after the
- * round - 4 PUSH_BLOCK_WORDS and the round's first four words in the registers; its last group
- * loads the first four words of the next round, so that every round's first push follows its
- * jump at once (the loads after a store wait, the stores do not). */
-#define PUSH_GROUP_CODE(g)                                                                   \
+/* One group of a push block (11 instructions, 44 bytes: no compressed encodings): pushes back to
+ * back the four words held in t2, s0, s1, a2 (ptr[0..3]), advances ptr, left and fin by the
+ * group and loads the next four words. The loads after the stores wait, the stores do not. */
+#define PUSH_GROUP_CODE                                                                      \
   "  sw t2, %[push](%[base])\n"                                                             \
   "  sw s0, %[push](%[base])\n"                                                             \
   "  sw s1, %[push](%[base])\n"                                                             \
   "  sw a2, %[push](%[base])\n"                                                             \
-  "  lw t2, 16 * " #g " + 16(t1)\n"                                                         \
-  "  lw s0, 16 * " #g " + 20(t1)\n"                                                         \
-  "  lw s1, 16 * " #g " + 24(t1)\n"                                                         \
-  "  lw a2, 16 * " #g " + 28(t1)\n"
-#define PUSH_BLOCK PUSH_GROUP_CODE(0) PUSH_GROUP_CODE(1) PUSH_GROUP_CODE(2) PUSH_GROUP_CODE(3)
+  "  addi %[ptr], %[ptr], 16\n"                                                             \
+  "  addi %[left], %[left], -4\n"                                                           \
+  "  addi %[fin], %[fin], %[gbytes]\n"                                                      \
+  "  lw t2, 0(%[ptr])\n"                                                                    \
+  "  lw s0, 4(%[ptr])\n"                                                                    \
+  "  lw s1, 8(%[ptr])\n"                                                                    \
+  "  lw a2, 12(%[ptr])\n"
+#define PUSH_WORD_BYTES 11
+#define PUSH_GROUP_BYTES (4 * PUSH_WORD_BYTES)
+/* A push block: CTQ_ENTRIES words, the most a round can push. */
+#if CTQ_ENTRIES == 16
+#define PUSH_BLOCK PUSH_GROUP_CODE PUSH_GROUP_CODE PUSH_GROUP_CODE PUSH_GROUP_CODE
+#elif CTQ_ENTRIES == 4
+#define PUSH_BLOCK PUSH_GROUP_CODE
+#else
+#error "push block for this queue depth not written"
+#endif
 
-/* Writes CONFIG (cfg) and pushes ctx[0..n-1] as the context-queue chapter says firmware pushes:
- * reads STATUS, pushes at most the free entries (CTQ_ENTRIES - level) back to back without
- * reading again, then reads STATUS again, until every word is pushed (PUSH_ROUND; the round
- * after the block is a second copy of the round's code, not a branch back). n is a multiple of
- * PUSH_GROUP. Returns 0 when every word was pushed while STATUS read busy and the STATUS read
- * after the last push shows no overflow (sticky: no push of the transfer was refused), else
- * PUSH_FAIL_*. */
+/* Writes CONFIG (cfg) and pushes ctx[0..n-1] as the context-queue chapter allows:
+ * - STATUS is read before CONFIG: the transfer must not be running (a CONFIG while ACTIVE would
+ *   be refused). An accepted CONFIG empties the queue, so the first CTQ_ENTRIES words are pushed
+ *   right after it without a STATUS read (the push block, entered from the top).
+ * - Every later round reads STATUS once. When the transfer runs and every word left fits
+ *   (level <= CTQ_ENTRIES - left), it jumps to fin, the entry of the block that pushes left
+ *   words to its end (kept by the groups, so this last round costs three instructions, two
+ *   branches and the jump after the read). Else the free entries (CTQ_ENTRIES - level, whole
+ *   groups) are pushed by a jump to the group that leaves that many words to the block's end;
+ *   with no whole group free the jump lands at the end, which reads STATUS again.
+ * The level of a read counts every earlier push (one register port, in order) and pops only
+ * lower it until the next push, so no push finds the queue full. n is a multiple of PUSH_GROUP
+ * and at least CTQ_ENTRIES. Returns 0 when every word was pushed while STATUS read busy and the
+ * STATUS read after the last push shows no overflow (sticky: no push of the transfer was
+ * refused), else PUSH_FAIL_*. */
 static int __attribute__((noinline)) config_and_push(unsigned cfg, unsigned n) {
   unsigned base = IDSCP_CTQ_BASE;
   const unsigned *ptr = ctx;
   unsigned left = n;
-  unsigned end;
+  unsigned fin;
   unsigned st;
-  _Static_assert(CTQ_ENTRIES <= PUSH_BLOCK_WORDS, "a round pushes at most PUSH_BLOCK_WORDS");
-  _Static_assert(PUSH_BLOCK_WORDS == 4 * PUSH_GROUP, "PUSH_BLOCK holds four groups");
   _Static_assert(CTQ_ENTRIES % PUSH_GROUP == 0u, "whole groups fill the queue");
   _Static_assert(CTQ_CTX_WORDS % PUSH_GROUP == 0u, "transfers are whole groups");
   _Static_assert(CTQ_B_WORDS % PUSH_GROUP == 0u, "transfers are whole groups");
+  _Static_assert(CTQ_CTX_WORDS >= CTQ_ENTRIES, "the first block is pushed whole");
+  _Static_assert(CTQ_B_WORDS >= CTQ_ENTRIES, "the first block is pushed whole");
+  if (n < CTQ_ENTRIES || n % PUSH_GROUP != 0u) return PUSH_FAIL_SIZE;
+  if (idscp_ctq_status() & IDSCP_CTQ_STATUS_BUSY_MASK) return PUSH_FAIL_BUSY_BEFORE;
   __asm__ volatile(
       "  .option push\n"
       "  .option norvc\n"
-      "  lla %[end], 6f\n"
+      /* Before CONFIG (outside the transfer's latency): fin = 6f - 11 n, the first words in
+       * registers. */
+      "  lla %[fin], 6f\n"
+      "  slli t1, %[left], 3\n"
+      "  sub %[fin], %[fin], t1\n"
+      "  slli t1, %[left], 1\n"
+      "  sub %[fin], %[fin], t1\n"
+      "  sub %[fin], %[fin], %[left]\n"
       "  lw t2, 0(%[ptr])\n"
       "  lw s0, 4(%[ptr])\n"
       "  lw s1, 8(%[ptr])\n"
       "  lw a2, 12(%[ptr])\n"
-      "  sw %[cfg], %[config](%[base])\n" PUSH_ROUND(1, 3) PUSH_BLOCK
+      "  sw %[cfg], %[config](%[base])\n"
+      /* From here on cfg holds CTQ_ENTRIES (RV32E has too few registers for both). */
+      "  li %[cfg], %[entries]\n" PUSH_BLOCK
       "6:\n"
-      "  beqz %[left], 5f\n" PUSH_ROUND(2, 4)
+      "  beqz %[left], 5f\n"
+      /* A round. Fast path, the last round: with the transfer running and level <=
+       * CTQ_ENTRIES - left (ra), every word left fits: jump to fin (the entry that pushes left
+       * words to the end of the block). */
+      "  lw t0, %[status](%[base])\n"
+      "  sub ra, %[cfg], %[left]\n"
+      "  andi t1, t0, %[busy] | %[level]\n"
+      "  addi t1, t1, -%[busy]\n"
+      "  bltz t1, 8f\n"
+      "  blt ra, t1, 8f\n"
+      "  jr %[fin]\n"
+      /* Otherwise (t0 = STATUS): stop unless running; room = CTQ_ENTRIES - level rounded down
+       * to whole groups (less than left here); the jump lands room words before the end of the
+       * block (at 6: for room 0, which reads STATUS again). */
       "8:\n"
-      "  mv t0, %[left]\n"
-      "  j 7b\n"
-      "3:\n"
-      "  j 1b\n"
-      "4:\n"
-      "  j 2b\n"
+      "  andi t1, t0, %[busy]\n"
+      "  beqz t1, 9f\n"
+      "  andi t0, t0, %[level]\n"
+      "  sub t0, %[cfg], t0\n"
+      "  andi t0, t0, -%[group]\n"
+      "  slli t1, t0, 3\n"
+      "  slli ra, t0, 1\n"
+      "  add t1, t1, ra\n"
+      "  add t0, t0, t1\n"
+      "  lla t1, 6b\n"
+      "  sub t0, t1, t0\n"
+      "  jr t0\n"
       "5:\n"
       "  lw t0, %[status](%[base])\n"
       "9:\n"
       "  mv %[st], t0\n"
       "  .option pop\n"
-      : [ptr] "+r"(ptr), [left] "+r"(left), [end] "=&r"(end), [st] "=r"(st)
-      : [base] "r"(base), [cfg] "r"(cfg), [config] "i"(IDSCP_CTQ_CONFIG),
+      : [ptr] "+r"(ptr), [left] "+r"(left), [fin] "=&r"(fin), [st] "=r"(st), [cfg] "+r"(cfg)
+      : [base] "r"(base), [entries] "i"(CTQ_ENTRIES), [config] "i"(IDSCP_CTQ_CONFIG),
         [push] "i"(IDSCP_CTQ_PUSH), [status] "i"(IDSCP_CTQ_STATUS),
         [busy] "i"(IDSCP_CTQ_STATUS_BUSY_MASK), [level] "i"(IDSCP_CTQ_STATUS_LEVEL_MASK),
-        [entries] "i"(CTQ_ENTRIES), [block] "i"(PUSH_BLOCK_WORDS), [group] "i"(PUSH_GROUP)
-      : "t0", "t1", "t2", "s0", "s1", "a2", "memory");
+        [group] "i"(PUSH_GROUP), [gbytes] "i"(PUSH_GROUP_BYTES)
+      : "ra", "t0", "t1", "t2", "s0", "s1", "a2", "memory");
+  _Static_assert(PUSH_WORD_BYTES == 11, "the entries are 11 bytes a word from the end");
   if (left != 0u) return PUSH_FAIL_NOT_BUSY;
   if (st & IDSCP_CTQ_STATUS_OVERFLOW_MASK) return PUSH_FAIL_OVERFLOW;
   return 0;
