@@ -50,7 +50,63 @@ _Static_assert(IDSCP_CTQ_ENTRIES == CTQ_ENTRIES, "IDSCP_CTQ_ENTRIES of this conf
  * register port waits about 3 cycles; stores issue one per cycle; MUL takes 35 cycles (not
  * used). A STATUS read stops the core until it is answered (about 6 cycles), so the cost of a
  * round is the time from that read to the next push. */
+
+/* A push block holds CTQ_ENTRIES words, the most a round can push, in groups of PUSH_GROUP words
+ * (no compressed encodings). A group pushes back to back the words held in its registers
+ * (ptr[0..PUSH_GROUP-1]: t2, s0, s1, a2), advances ptr, left and fin by the group and loads the
+ * next group's words; the loads after the stores wait, the stores do not. A round pushes whole
+ * groups, so the group is the queue's quarter in server-main (four words, 12 instructions: 12
+ * bytes a word) and half of it in bring-up (two words, 8 instructions: 16 bytes a word), where
+ * rounds of four words would wait for an empty queue; the nop makes every group entry 8-byte
+ * aligned (the fetch block), as the block start is. MUL_WORD_BYTES(r) multiplies r by the bytes
+ * a word (ra and t1 free, r not t1); the core's MUL takes 35 cycles. */
+#if CTQ_ENTRIES == 16
 #define PUSH_GROUP 4
+#define PUSH_WORD_BYTES 12
+#define PUSH_GROUP_CODE                                                                      \
+  "  sw t2, %[push](%[base])\n"                                                             \
+  "  sw s0, %[push](%[base])\n"                                                             \
+  "  sw s1, %[push](%[base])\n"                                                             \
+  "  sw a2, %[push](%[base])\n"                                                             \
+  "  addi %[ptr], %[ptr], 16\n"                                                             \
+  "  addi %[left], %[left], -4\n"                                                           \
+  "  addi %[fin], %[fin], %[gbytes]\n"                                                      \
+  "  nop\n"                                                                                 \
+  "  lw t2, 0(%[ptr])\n"                                                                    \
+  "  lw s0, 4(%[ptr])\n"                                                                    \
+  "  lw s1, 8(%[ptr])\n"                                                                    \
+  "  lw a2, 12(%[ptr])\n"
+#define PUSH_FIRST_LOADS                                                                     \
+  "  lw t2, 0(%[ptr])\n"                                                                    \
+  "  lw s0, 4(%[ptr])\n"                                                                    \
+  "  lw s1, 8(%[ptr])\n"                                                                    \
+  "  lw a2, 12(%[ptr])\n"
+#define PUSH_BLOCK PUSH_GROUP_CODE PUSH_GROUP_CODE PUSH_GROUP_CODE PUSH_GROUP_CODE
+#define MUL_WORD_BYTES(r)                                                                    \
+  "  slli t1, " r ", 3\n"                                                                   \
+  "  slli ra, " r ", 2\n"                                                                   \
+  "  add " r ", t1, ra\n"
+#elif CTQ_ENTRIES == 4
+#define PUSH_GROUP 2
+#define PUSH_WORD_BYTES 16
+#define PUSH_GROUP_CODE                                                                      \
+  "  sw t2, %[push](%[base])\n"                                                             \
+  "  sw s0, %[push](%[base])\n"                                                             \
+  "  addi %[ptr], %[ptr], 8\n"                                                              \
+  "  addi %[left], %[left], -2\n"                                                           \
+  "  addi %[fin], %[fin], %[gbytes]\n"                                                      \
+  "  nop\n"                                                                                 \
+  "  lw t2, 0(%[ptr])\n"                                                                    \
+  "  lw s0, 4(%[ptr])\n"
+#define PUSH_FIRST_LOADS                                                                     \
+  "  lw t2, 0(%[ptr])\n"                                                                    \
+  "  lw s0, 4(%[ptr])\n"
+#define PUSH_BLOCK PUSH_GROUP_CODE PUSH_GROUP_CODE
+#define MUL_WORD_BYTES(r) "  slli " r ", " r ", 4\n"
+#else
+#error "push block for this queue depth not written"
+#endif
+#define PUSH_GROUP_BYTES (PUSH_GROUP * PUSH_WORD_BYTES)
 
 /* The context, and one group more: the last group of a round loads the next round's first
  * words, past the end after the last round. */
@@ -78,32 +134,6 @@ static int wait_all(unsigned mark) {
   return 1;
 }
 
-/* One group of a push block (11 instructions, 44 bytes: no compressed encodings): pushes back to
- * back the four words held in t2, s0, s1, a2 (ptr[0..3]), advances ptr, left and fin by the
- * group and loads the next four words. The loads after the stores wait, the stores do not. */
-#define PUSH_GROUP_CODE                                                                      \
-  "  sw t2, %[push](%[base])\n"                                                             \
-  "  sw s0, %[push](%[base])\n"                                                             \
-  "  sw s1, %[push](%[base])\n"                                                             \
-  "  sw a2, %[push](%[base])\n"                                                             \
-  "  addi %[ptr], %[ptr], 16\n"                                                             \
-  "  addi %[left], %[left], -4\n"                                                           \
-  "  addi %[fin], %[fin], %[gbytes]\n"                                                      \
-  "  lw t2, 0(%[ptr])\n"                                                                    \
-  "  lw s0, 4(%[ptr])\n"                                                                    \
-  "  lw s1, 8(%[ptr])\n"                                                                    \
-  "  lw a2, 12(%[ptr])\n"
-#define PUSH_WORD_BYTES 11
-#define PUSH_GROUP_BYTES (4 * PUSH_WORD_BYTES)
-/* A push block: CTQ_ENTRIES words, the most a round can push. */
-#if CTQ_ENTRIES == 16
-#define PUSH_BLOCK PUSH_GROUP_CODE PUSH_GROUP_CODE PUSH_GROUP_CODE PUSH_GROUP_CODE
-#elif CTQ_ENTRIES == 4
-#define PUSH_BLOCK PUSH_GROUP_CODE
-#else
-#error "push block for this queue depth not written"
-#endif
-
 /* Writes CONFIG (cfg) and pushes ctx[0..n-1] as the context-queue chapter allows:
  * - STATUS is read before CONFIG: the transfer must not be running (a CONFIG while ACTIVE would
  *   be refused). An accepted CONFIG empties the queue, so the first CTQ_ENTRIES words are pushed
@@ -113,7 +143,7 @@ static int wait_all(unsigned mark) {
  *   words to its end (kept by the groups, so this last round costs three instructions, two
  *   branches and the jump after the read). Else the free entries (CTQ_ENTRIES - level, whole
  *   groups) are pushed by a jump to the group that leaves that many words to the block's end;
- *   with no whole group free the jump lands at the end, which reads STATUS again.
+ *   with no whole group free STATUS is read again at once.
  * The level of a read counts every earlier push (one register port, in order) and pops only
  * lower it until the next push, so no push finds the queue full. n is a multiple of PUSH_GROUP
  * and at least CTQ_ENTRIES. Returns 0 when every word was pushed while STATUS read busy and the
@@ -135,18 +165,13 @@ static int __attribute__((noinline)) config_and_push(unsigned cfg, unsigned n) {
   __asm__ volatile(
       "  .option push\n"
       "  .option norvc\n"
-      /* Before CONFIG (outside the transfer's latency): fin = 6f - 11 n, the first words in
-       * registers. */
+      /* Before CONFIG (outside the transfer's latency): fin = 6f - n word entries, the first
+       * group's words in registers. */
+      "  mv t0, %[left]\n" MUL_WORD_BYTES("t0")
       "  lla %[fin], 6f\n"
-      "  slli t1, %[left], 3\n"
-      "  sub %[fin], %[fin], t1\n"
-      "  slli t1, %[left], 1\n"
-      "  sub %[fin], %[fin], t1\n"
-      "  sub %[fin], %[fin], %[left]\n"
-      "  lw t2, 0(%[ptr])\n"
-      "  lw s0, 4(%[ptr])\n"
-      "  lw s1, 8(%[ptr])\n"
-      "  lw a2, 12(%[ptr])\n"
+      "  sub %[fin], %[fin], t0\n" PUSH_FIRST_LOADS
+      /* The block starts 8-byte aligned (the fetch block), and so do its group entries. */
+      "  .balign 8\n"
       "  sw %[cfg], %[config](%[base])\n"
       /* From here on cfg holds CTQ_ENTRIES (RV32E has too few registers for both). */
       "  li %[cfg], %[entries]\n" PUSH_BLOCK
@@ -155,6 +180,7 @@ static int __attribute__((noinline)) config_and_push(unsigned cfg, unsigned n) {
       /* A round. Fast path, the last round: with the transfer running and level <=
        * CTQ_ENTRIES - left (ra), every word left fits: jump to fin (the entry that pushes left
        * words to the end of the block). */
+      "2:\n"
       "  lw t0, %[status](%[base])\n"
       "  sub ra, %[cfg], %[left]\n"
       "  andi t1, t0, %[busy] | %[level]\n"
@@ -163,21 +189,21 @@ static int __attribute__((noinline)) config_and_push(unsigned cfg, unsigned n) {
       "  blt ra, t1, 8f\n"
       "  jr %[fin]\n"
       /* Otherwise (t0 = STATUS): stop unless running; room = CTQ_ENTRIES - level rounded down
-       * to whole groups (less than left here); the jump lands room words before the end of the
-       * block (at 6: for room 0, which reads STATUS again). */
+       * to whole groups (less than left here); with room 0 read STATUS again, else jump room
+       * words before the end of the block. */
       "8:\n"
       "  andi t1, t0, %[busy]\n"
       "  beqz t1, 9f\n"
       "  andi t0, t0, %[level]\n"
       "  sub t0, %[cfg], t0\n"
       "  andi t0, t0, -%[group]\n"
-      "  slli t1, t0, 3\n"
-      "  slli ra, t0, 1\n"
-      "  add t1, t1, ra\n"
-      "  add t0, t0, t1\n"
+      "  beqz t0, 3f\n" MUL_WORD_BYTES("t0")
       "  lla t1, 6b\n"
       "  sub t0, t1, t0\n"
       "  jr t0\n"
+      /* A forward branch that is not taken costs 1 cycle, a backward one 6. */
+      "3:\n"
+      "  j 2b\n"
       "5:\n"
       "  lw t0, %[status](%[base])\n"
       "9:\n"
@@ -189,7 +215,6 @@ static int __attribute__((noinline)) config_and_push(unsigned cfg, unsigned n) {
         [busy] "i"(IDSCP_CTQ_STATUS_BUSY_MASK), [level] "i"(IDSCP_CTQ_STATUS_LEVEL_MASK),
         [group] "i"(PUSH_GROUP), [gbytes] "i"(PUSH_GROUP_BYTES)
       : "ra", "t0", "t1", "t2", "s0", "s1", "a2", "memory");
-  _Static_assert(PUSH_WORD_BYTES == 11, "the entries are 11 bytes a word from the end");
   if (left != 0u) return PUSH_FAIL_NOT_BUSY;
   if (st & IDSCP_CTQ_STATUS_OVERFLOW_MASK) return PUSH_FAIL_OVERFLOW;
   return 0;
