@@ -7,10 +7,11 @@
 //   32 words (the first 16, 4 in bring-up, right after CONFIG into the empty queue, each later
 //   round after a STATUS read and at most into the free entries); each hart polls its fast-page
 //   CTQ_STATUS until it is a destination, then pops the 32 words through its fast page with
-//   x0-relative loads, the first pop waiting in its responder slot for the first word (word 0 to mepc, words 1..31 to x1..x31) and returns to the resume
-//   PC, where every register must hold its word (checked by the hart); every PUSH of the
-//   broadcast is answered without error (none refused; the firmware also checks that
-//   STATUS.overflow reads 0 before CONFIG, in each STATUS read of its push loop and after the
+//   x0-relative loads (word 0 to mepc, words 1..31 to x1..x31; the first pop waits in the hart's
+//   responder slot for the first word) and returns to the resume PC, where every register must
+//   hold its word (checked by the hart); every PUSH of the broadcast is answered without error
+//   (none refused; the firmware also checks that STATUS reads not busy before CONFIG and that
+//   STATUS.overflow reads 0 before CONFIG, in the STATUS read after the last push and after the
 //   transfer is done); printed: the push runs, the STATUS reads and each hart's pops;
 // * the customer's latency target: from the cycle the queue accepts the CONFIG write to the
 //   cycle the last hart fetches the resume PC (its ITCM fetch request granted), printed as "CTQ
