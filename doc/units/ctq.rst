@@ -471,9 +471,15 @@ Run on this revision:
   the deadlock argument above completes); ``make test TESTS=top_ctq_full`` passes (a refused
   push, an abort, a watchdog kick and an EMU read with the queue full answered in 4, 4, 15 and 4
   cycles of their own latency).
-* ``make test TESTS=top_ctq`` fails in both configurations (no verdict after 400,000 cycles). Its
-  firmware pushes the 32-word context as straight-line stores without reading STATUS.level, so
-  it relies on pushes that wait for room; with pushes to a full queue refused (16 entries, 4 in
-  bringup-min) words are lost and the transfer cannot complete (read from the firmware, not
-  traced in the waveform). The firmware has to push as ``idscp_ctq_push_n`` does. The 32-word
-  broadcast figure is therefore not measured on this revision.
+* ``make test TESTS=top_ctq`` passes in both configurations. The firmware reads STATUS before
+  CONFIG, pushes the first E words (the queue depth) right after it without a STATUS read, then
+  one STATUS read per refill round; compute harts poll their CTQ_STATUS and then pop (the first
+  pop waits in the hart's own slot). No push is refused. 32-word broadcast, CONFIG accepted to the
+  last hart's restart-PC fetch: 186 cycles at server-main (4 harts; target 200), 397 cycles at
+  bringup-min (2 harts, 4 entries: the control core's refill rounds are the limit).
+* The passed-over rule of the fast-page responder (a held cycle after a ready slot was passed
+  over) was added after the runs above except ``ctq`` (its model and bench have the rule, and a
+  directed phase in which every other hart requests in every cycle: each word pushed in cycle p
+  answers the waiting pop by p + 3), ``dc_ctq``, ``top_fp_wait``, ``top_ctq_deadlock`` and
+  ``top_ctq_full``, which were run again on it and pass; ``make synth SYNTH_TOP=idscp_ctq_top``
+  was not run again.
