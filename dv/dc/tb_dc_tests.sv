@@ -92,7 +92,7 @@ module tb_dc_tests;
   logic                          fp_req_ready;
   rb_req_t                       fp_req;
   logic                          fp_rsp_valid;
-  rb_rsp_t                       fp_rsp;
+  fp_rsp_t                       fp_rsp;
   logic        [          N-1:0] bus_err_irq;
   err_event_t                    err_ev;
   err_event_t                    fw_err;
@@ -499,7 +499,13 @@ module tb_dc_tests;
     rb_rsp_valid = (rb_cur_item != null);
     rb_rsp = (rb_cur_item != null) ? rb_cur_item.rrsp : '0;
     fp_rsp_valid = (fp_cur_item != null);
-    fp_rsp = (fp_cur_item != null) ? fp_cur_item.rrsp : '0;
+    // In request order, which the fast page allows; the response names the requesting hart.
+    fp_rsp = '0;
+    if (fp_cur_item != null) begin
+      fp_rsp.hart  = fp_cur_item.rreq.hart;
+      fp_rsp.rdata = fp_cur_item.rrsp.rdata;
+      fp_rsp.error = fp_cur_item.rrsp.error;
+    end
     tcm_rsp_valid = (tcm_cur_item != null);
     tcm_rsp = (tcm_cur_item != null) ? tcm_cur_item.trsp : '0;
     lsu_cpl_ready = pct(k_cpl_ready_pct);

@@ -98,6 +98,7 @@ class idscp_cmp_env;
     vif.rb_req_ready = '0;
     vif.rb_rsp_valid = '0;
     vif.rb_rsp = '0;
+    vif.rb_rsp_hart = '0;
   endfunction
 
   // After the programs and data are in the image: the model's memory is a copy, and the address

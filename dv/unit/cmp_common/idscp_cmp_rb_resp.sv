@@ -1,6 +1,7 @@
 // idscp_cmp_rb_resp: responder of a register-bus port of the compute core (shared register
 // segment or hart fast page): a small register file backed by the memory image, random ready,
-// one response per accepted request, in order, after a random latency. Write data and strobes are
+// one response per accepted request, in order (the fast page may answer harts out of order; in
+// order is one of the allowed orders), after a random latency. Write data and strobes are
 // lane-aligned to the 32-bit word. Injected fault ranges answer error. Checks the compute master
 // id, the hart id and the address range of the port.
 class idscp_cmp_rb_resp;
@@ -8,6 +9,7 @@ class idscp_cmp_rb_resp;
   typedef struct {
     int unsigned due;
     idscp_pkg::rb_rsp_t rsp;
+    idscp_pkg::hart_id_t hart;  // requesting hart: the fast-page response names it
   } rsp_t;
 
   string name;
@@ -56,7 +58,8 @@ class idscp_cmp_rb_resp;
       idscp_dv_pkg::idscp_report::error(name, $sformatf("address 0x%08h on the wrong port", req.addr
                                         ));
     end
-    r.rsp = '0;
+    r.rsp  = '0;
+    r.hart = req.hart;
     if (sys.fault_of(a, 4, !req.write) != 0) begin
       r.rsp.error = 1'b1;
     end else if (req.write) begin
@@ -74,10 +77,12 @@ class idscp_cmp_rb_resp;
     cycle++;
     vif.rb_rsp_valid[port] = 1'b0;
     vif.rb_rsp[port] = '0;
+    vif.rb_rsp_hart[port] = '0;
     if (rsps.size() != 0 && rsps[0].due <= cycle) begin
       rsp_t r = rsps.pop_front();
       vif.rb_rsp_valid[port] = 1'b1;
       vif.rb_rsp[port] = r.rsp;
+      vif.rb_rsp_hart[port] = r.hart;
     end
     vif.rb_req_ready[port] = ($urandom_range(99) < knobs.rb_ready_pct);
   endfunction

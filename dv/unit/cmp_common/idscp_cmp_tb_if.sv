@@ -67,4 +67,5 @@ interface idscp_cmp_tb_if (
   idscp_pkg::rb_req_t [1:0] rb_req;
   logic [1:0] rb_rsp_valid;
   idscp_pkg::rb_rsp_t [1:0] rb_rsp;
+  idscp_pkg::hart_id_t [1:0] rb_rsp_hart;  // hart of the response (fast page)
 endinterface

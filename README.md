@@ -210,7 +210,7 @@ The customer's targets are at server-main.
 | One compute hart alone, CRC32 loop from cache, IPC | >= 0.55 | 0.713 | `make test TESTS=top_ipc` |
 | Four harts, independent CRC32 loops from cache, aggregate IPC | >= 0.85 | 1.000 | `make test TESTS=top_ipc4` |
 | Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.513 / 0.833 | `make test TESTS="top_ipc top_ipc4"` |
-| 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch | <= 200 cycles | 187 cycles | `make test TESTS=top_ctq` |
+| 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch (firmware reads STATUS before each refill round; pushes to a full queue are refused) | <= 200 cycles | 186 cycles | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
 | Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window | >= 4 bytes/cycle | 4.00 (no stall cycle in a 4,076-cycle window) | `make test TESTS=top_stream` |
 | Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.05 / 3.75 / 2.41 | `make test TESTS=top_stream` |
@@ -219,7 +219,10 @@ The customer's targets are at server-main.
 | Interrupt controller: input to meip / claim to next claim | - | 5 / 3 cycles | `make test TESTS=intc` |
 | Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
 | EMU corrected event to threshold interrupt (`irq_o`) / to control-core mip | - | 4 / 5 cycles | `make test TESTS=top_emu_thresh` |
-| Bring-up: 32-word context broadcast to 2 harts, configuration write to the last restart-PC fetch | - | 124 cycles | `make test TESTS=top_ctq` |
+| Bring-up: 32-word context broadcast to 2 harts (4-entry queue), configuration write to the last restart-PC fetch | - | 397 cycles | `make test TESTS=top_ctq` |
+| Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 15 cycles (kick 18 in bring-up) | `make test TESTS=top_ctq_full` |
+| Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
+| Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 2.3 `clk_aon` cycles; 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Control-core flops after Yosys synthesis: three copies of every bit | all | 7551 flops = 3 x 2517 bits, no other flop | `make elab` |
 | Formal proofs | all proved | 36 of 36 | `make formal` |
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
@@ -254,76 +257,87 @@ run between.
 ## Known issues
 
 One list: features not yet built, targets missed, tests that are missing, and weaknesses found
-by review or by the tests. Each line gives its reason.
+by review or by the tests. Each line gives its reason. No line is a known hang or data
+corruption of the release.
 
+- Not run: the full fault-injection campaign (`make seu`, about 2,460 injections). One
+  injection run costs about 20 CPU-seconds (the golden run measured 19 s of user time on this
+  revision's bench; runs that recover through the watchdog are longer), so the campaign needs
+  about 14 CPU-hours, more than this revision's work left free beside the layout runs. The
+  fault-injection chapter's figures are those of the reduced 205-injection campaign of an earlier
+  revision (every P_FAIL 0, 95 % interval 0 to 0.52). Also not built: the end of each campaign
+  run with a TCM scrubber pass and a read sweep of both caches, so an array upset can still end a
+  run unread (the sample of `make test TESTS=top_seu` classes 9 of 10 as not read).
+- Layout (`make pnr`, bring-up, unit by unit): «PNR»
+- Gate-level checks (`make gls`): «GLS»
+- Timing margin: «SYNTH»
+- Control core: a TCM load costs two cycles before a dependent use (4 for a load and its
+  dependent ALU instruction), a taken forward branch 6 cycles, JAL 5, JALR 6
+  (`make test TESTS=cc_directed`), against the aim of one load-use stall, at most 4 for a taken
+  branch or JALR and 3 for JAL. Two attempts at a faster design (a fetch response bypass to the
+  aligner, JAL and backward-branch prediction at the instruction-register load, a JALR
+  redirected from decode, a late load operand taken in execute) reached a load-use pair of 3,
+  JAL 3, JALR 4 and a forward branch 5 and passed the control-core and top-level tests, but missed
+  2500 ps before placement by 326.01 ps and 497.89 ps (`make synth`: from write-back completion
+  through execute advance and decode into the fetch stage's decode-pc register), so neither is in
+  the design. The speculative use of the raw TCM word with a replay on a non-zero syndrome is not
+  built (the TCM's control-core port answers only with the corrected word). The early TCM read of
+  a load is not gated by PMP (a denied read is performed and discarded). `idscp_cc_wb.sv` (689
+  lines) and `idscp_cc_fetch.sv` (602) are over the 600-line guideline; their split was part of
+  the faster design and did not land with it.
+- Deviation: six MSHRs in server-main against the requirements' four (configuration section:
+  3.78 bytes/cycle with four, `make test TESTS=top_stream`).
 - Weakness: the streaming target is met without margin (`make test TESTS=top_stream`: 4.00
   bytes/cycle needs a load retired in every cycle of the window). It relies on the D-cache's
   fill requests being paced four cycles apart (the test's AXI memory lets a new burst interrupt
   an older one, which delays the older line's later beats) and on at most four fills in flight
   (the memory port's two-bit tag; each hart needs a line every 32 cycles, a fill holds its tag
   about 28). Other read traffic (I-cache refills, uncached loads) is not in the measurement.
-- Timing margin: the complex meets 2500 ps before placement by 36.63 ps (`make synth`); the
-  worst paths run from the compute pipeline's W-stage valid flop through the execute stage into
-  the D-cache array's M-stage line register (the enable of a pipeline register): wire delays
-  after placement may take more than that margin. The earlier failure (-354.37 ps from the AXI
-  subordinate through the TCM arbiter into the control core's stall logic) was removed by giving
-  the control core a TCM grant from its own request and flops (one arbiter cell,
-  `idscp_starve_arb`).
-- Not built: `make pnr` (placement and routing of the bring-up configuration, hold and the fast
-  corner, the gate-level start from X in Icarus).
+- Weakness: the 32-word broadcast meets its target by 14 cycles (186 of 200,
+  `make test TESTS=top_ctq`), and during development code-layout changes of the test firmware
+  alone moved it between 186 and 214 cycles (fetch alignment and branch costs of the control
+  core). The queue takes one pop per cycle across the harts, so a broadcast to k harts needs at
+  least k cycles per word.
+- AXI manager: after sixteen transactions to subordinates that never answer (eight entries of
+  the timed-out ID table, eight held slots, eight fatal events) no request is accepted until a
+  late response arrives or firmware writes the XTAB retire command, which it may do only after
+  the SoC has reset the path (a late response after a retire would reach a new transaction with
+  the same ID; a simulation assertion flags it).
+- Watchdog: watchdog events raised while the core domain is in reset are not delivered as
+  interrupts or error events (STATUS and RESET_CAUSE keep them); a stage-2 expiry during a core
+  reset raises no new reset request. No reset-domain-crossing tool was run.
+- Error management unit: a B_STATUS clear must be a word write (the sequence number's byte
+  strobe); the driver's `idscp_emu_clear` still clears whatever the record holds (use
+  `idscp_emu_take`, which reads and clears without loss). The register-file injection's done
+  pulse is combinational from the write stage's write enable into the injection register.
+- Compute core: a load or store with a trigger hit sends its load-store request, which W
+  discards; a cacheable load may start a line fill (no architectural effect).
+- Interrupt controller: meip lags a claim by up to two cycles (a claim in that window returns 0).
 - Coverage: Verilator's line coverage has one point per statement block of procedural code (an
   always body, an if or case arm); continuous assignments and expressions have no point and
-  toggle coverage is not measured, so 99.6 % says little about the logic of `assign`
-  statements. Cover points: the multi-hart interleaving covergroup reaches 24 of its 63 bins;
-  the points not hit are listed in `build/coverage/uncovered.txt` and `uncovered_bins.txt`.
-- Mutation check: two faults are waived (`dv/mutants/mutants.tsv`): the D-cache victim mark of
-  a fill whose valid bit is not yet written (one extra refill, no wrong data; no test checks
-  refill counts of two fills of one set) and the I-cache hit way of a matching tag with a tag
-  parity error (the I-cache chapter does not say whether that data is checked).
-- SEU campaign: the full `make seu` (about 2,460 injections, hours on 8 cores) was not run; a
-  reduced campaign of 205 injections (5 bits per group) found no failure, so every P_FAIL is 0
-  with a 95 % interval of 0 to 0.52; most array upsets were never read before the end.
-- Fast page: a pop waiting on the fast-page bus holds the responder, so other harts' fast-page
-  accesses (status reads, heartbeat writes) wait behind it (the bus response carries no hart).
-  Broadcast pops take the hit path; a shared-stream transfer serializes its pops.
-- Context queue: a push held on a full queue holds the control core's private register port, so
-  an abort cannot pass it; firmware reads STATUS.level before pushing far ahead.
-- Error management unit: an event of higher severity arriving between the firmware's read of a
-  record and its write-one-to-clear is lost from the record (overflow is set when a record is
-  overwritten).
-- Interrupt controller: meip lags a claim by up to two cycles (a claim in that window returns 0);
-  a read of T_CLAIM by any master claims, the debug bus included.
-- Watchdog: the two domain resets must be asserted together; a reset of one domain alone may
-  leave a crossing half done (not supported, not tested).
-- AXI manager: with all eight entries of the timed-out ID table and all slots held by
-  subordinates that never answer, the manager stalls until reset.
-- Error injection: the 6-bit bit index cannot reach the I-cache data parity bits 64 and 65; the
-  register-file injection's done pulse comes one cycle after its write.
-- Control core: a TCM load costs two cycles before a dependent use (one load-use stall was the
-  aim and is not built): the TCM answers two cycles after its grant (RAM read, then SECDED
-  correction) and the operand network sits in decode, so one stall needs the response bypassed
-  into the execute stage's ALU and branch compare in its arrival cycle (response multiplexer,
-  alignment, bypass, 32-bit add, redirect in one cycle): judged too long for 2500 ps by
-  estimate, not built or synthesized; the early TCM read of a load is not gated by PMP (a denied read is performed and
-  discarded); a backward branch that falls through pays 5 cycles; `idscp_cc_wb.sv` and
-  `idscp_cc_fetch.sv` are near or over the 600-line guideline.
-- `idscp_dc_top.sv` is about 1,000 lines (mostly wiring), over the 600-line guideline.
-- Test code: the bench top of `dv/unit/mut_cc` repeats that of `dv/unit/cc` (68 lines) instead
-  of sharing it; the SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
-- Register-bus fabric: a requester switching blocks waits for its earlier responses; the
-  request-to-response latency is four cycles.
-- Tests: the top-level EMU test runs in server-main only; the EMU same-cycle clear at the top
-  level is not tested, the threshold test uses bank 0 only and one event at a time; the
-  cache-injection records are checked to the line address; the interrupt-controller threshold
-  test uses edge sources and one compute target; in the LR/SC test every write from another
-  core is ordered before the SC by the program (the race of a write against an SC is not
-  tested).
+  toggle coverage is not measured, so the line figure says little about `assign` statements.
+  The cover property CoverStarvedGrant of the AXI manager's arbiter in the complex is not
+  reached by any test (each control-core source has one ID, so at most one transaction in
+  flight; not proved unreachable, so not excluded).
+- Tests: the new top-level tests of the error path, the watchdog reboot and the AXI time-out
+  table run in server-main only; the register-file injection's done cycle is not compared by a
+  test; `dc_victim` checks allocation into an empty set only; near a full time-out table the
+  AXI manager's random phases accept either error cause; the D-cache fast-page bench never holds
+  its fast-page ready low; the random phases of the context-queue bench rarely pass over a
+  ready slot (the directed phase does); the top-level EMU threshold test uses bank 0 only and one
+  event at a time; in the LR/SC test every write from another core is ordered before the SC by
+  the program; D-cache disabled (`dc_enable_i` = 0) and changes of the segment table or the
+  firewall window under traffic are not tested.
 - Debug: halting the control core again within 35 cycles of every resume keeps restarting a
   multiply or divide in flight.
-- Untested: D-cache disabled (`dc_enable_i` = 0), changes of the segment table or the firewall
-  window under traffic.
-- CI time: `bash .ci/run` took 28 minutes 36 seconds on 8 cores (shared with other builds) on this revision (lint, test,
-  elab, formal and mutants in one parallel make, then coverage), against the half-hour aim for
-  the full set; the critical path is the fault-injection bench build followed by the five-minute
-  `top_seu` run. The time of lint, test and elab alone against their ten-minute aim was not
-  measured on its own (the mutation runs share the cores with the tests).
+- Register-bus fabric: a requester switching blocks waits for its earlier responses; the
+  request-to-response latency is four cycles.
+- `idscp_dc_park.sv` is 621 lines, over the 600-line guideline.
+- Test code: the bench top of `dv/unit/mut_cc` repeats that of `dv/unit/cc` (68 lines); the
+  SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
+- Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
+  packed-struct field; the benches index through an integer.
+- CI time: «CITIME»
+- Not built in this release: the next release's features (recovery unit with checkpoint and
+  rollback, redundant-thread mode, write-back D-cache with SECDED tags, AXI exclusives, packed
+  SIMD, instruction trace encoder).
