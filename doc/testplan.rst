@@ -1468,9 +1468,9 @@ netlist of the bring-up configuration (``idscp_top_bringup_min``, OpenROAD-flow 
 ``make synth SYNTH_TOP=idscp_top_bringup_min``, which the target runs when the netlist is
 missing) in Icarus Verilog (``iverilog -g2012``) with the flow's ASAP7 cell models (the RVT
 files and ``empty.v`` of the flow's ``platforms/asap7/verilog/stdcell``, read in place) and the
-bench's own models of the three SRAM macros the netlist instantiates (``fakeram_512x8``: ITCM
-and DTCM, ``fakeram_64x22``: I-cache data, one port, no write mask; ``fakeregfile_32x46``:
-D-cache data, one read and one write port, written from the macro port lists and the behaviour
+bench's own models of the three SRAM macros the netlist instantiates (``fakeram_256x64`` and
+``fakeram7_64x25``: one port, no write mask; ``fakeregfile_32x46``: one read and one write
+port; written from the macro port lists and the behaviour
 that ``idscp_ram_macro_1p`` and ``idscp_ram_1r1w`` document; read data unknown after a cycle
 without a read). Nothing is initialised: the cell models and the macro models hold no initial
 value, so every flop and RAM word starts unknown (X); the bench checks that some control

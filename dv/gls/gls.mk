@@ -15,7 +15,7 @@ GLS_TOP := idscp_top_bringup_min
 GLS_NETLIST ?= build/syn/results/asap7/$(GLS_TOP)/base/1_2_yosys.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
-GLS_BENCH := dv/gls/tb_gls.sv dv/gls/fakeram_512x8.sv dv/gls/fakeram_64x22.sv \
+GLS_BENCH := dv/gls/tb_gls.sv dv/gls/fakeram7_64x25.sv dv/gls/fakeram_256x64.sv \
   dv/gls/fakeregfile_32x46.sv
 GLS_OUT := build/gls
 GLS_CC_PROG := cc_boot_tcm_2

@@ -1,5 +1,6 @@
-// fakeram_64x22: bench model of the ASAP7 one-port SRAM macro fakeram_64x22 (64 words of 22 bits)
-// for the gate-level simulation of the synthesized netlist (dv/gls), written from the macro's port
+// fakeram_256x64: bench model of the ASAP7 one-port SRAM macro fakeram_256x64
+// (256 words of 64 bits) for the gate-level simulation of the synthesized
+// netlist (dv/gls), written from the macro's port
 // list and the behaviour that idscp_ram_macro_1p documents. Function: on a rising clk with ce_in
 // high, we_in high writes wd_in at addr_in and also drives rd_out with wd_in; we_in low reads
 // addr_in onto rd_out. A cycle without access leaves rd_out unknown (X), and an unknown ce_in,
@@ -7,20 +8,20 @@
 // Array and read data start unknown: nothing is initialised.
 // Latency: one cycle from the access to rd_out.
 // The module carries the macro's name and port names (the netlist instantiates it by them).
-module fakeram_64x22 (
+module fakeram_256x64 (
     // Clock
     input  logic        clk,
     // Access: enable, write, address, data
     input  logic        ce_in,
     input  logic        we_in,
-    input  logic [ 5:0] addr_in,
-    input  logic [21:0] wd_in,
-    output logic [21:0] rd_out
+    input  logic [ 7:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
 );
 
-  localparam int unsigned Depth = 64;
+  localparam int unsigned Depth = 256;
 
-  logic [21:0] mem_q[Depth];
+  logic [63:0] mem_q[Depth];
 
   always @(posedge clk) begin
     if (ce_in === 1'b1 && we_in === 1'b1 && !$isunknown(addr_in)) begin
