@@ -236,23 +236,33 @@ period):
 
 | Top (server-main) | Cells | Worst slack, ps | Worst register-to-register slack, ps | Command |
 |---|---|---|---|---|
-| `idscp_top` (the complex, 68 SRAM macros) | 430,897 | 36.63 | 36.63 | `make synth` |
+| `idscp_top` (the complex, 68 SRAM macros) | 427,711 | 345.53 | 345.53 | `make synth` |
 | `idscp_emu_top` | 20,189 | 785.17 | 1,413.34 | `make synth SYNTH_TOP=idscp_emu_top` |
-| `idscp_ctq_top` | 15,511 | 718.09 | 1,403.81 | `make synth SYNTH_TOP=idscp_ctq_top` |
+| `idscp_ctq_top` | 16,125 | 587.42 | 1,235.62 | `make synth SYNTH_TOP=idscp_ctq_top` |
 | `idscp_intc_top` | 21,114 | 1,027.71 | 1,532.02 | `make synth SYNTH_TOP=idscp_intc_top` |
 | `idscp_wdt_top` | 1,307 | 1,448.03 | 2,160.37 | `make synth SYNTH_TOP=idscp_wdt_top` |
 | `idscp_dm_top` | 12,356 | 833.11 | 1,953.09 | `make synth SYNTH_TOP=idscp_dm_top` |
 | `idscp_rb_fabric` | 19,425 | 1,276.09 | 1,718.34 | `make synth SYNTH_TOP=idscp_rb_fabric` |
 
-The complex row is of this revision's RTL. Of the unit rows, the interrupt controller's was
-measured before its control-core bus-error bit was added, the debug module's before its last
-trigger and system-bus change, and the interrupt controller's and the watchdog's before their
-declarations were split one per line (no logic change). Recovery and removal of the asynchronous
-resets are not in these figures (reset nets are not buffered before placement); the first flops
-of the synchronizers, fed from the other clock group, are listed as crossings and not timed.
-Placement, routing, hold and the fast corner are not run (`make pnr` does not exist yet). The
-report (`build/syn/<top>/report.txt`) groups failing endpoints by the units their worst paths
-run between.
+The complex row was measured on this revision's RTL before its last four RTL changes (the
+fast-page responder's passed-over rule, the held privilege of the control core's external fetch
+request, the reset of the AXI subordinate's burst state and the narrowest-macro rule of the RAM
+wrappers); its worst path runs from the AXI subordinate's write beat counter through the DTCM
+arbiter into a DTCM macro's write data (345.53 ps), where the earlier worst path (36.63 ps, the
+compute pipeline's W-stage valid through the execute stage into the D-cache's M-stage line
+register enable) was re-pipelined: a load or store trigger hit no longer holds the load-store
+request back. The context queue's row is of its per-hart fast page before the passed-over rule;
+the EMU, interrupt controller, watchdog, debug module and fabric rows are of the earlier
+revision (before the sequence number, the debug claim read and the always-on reset rework).
+Recovery and removal of the asynchronous resets are not in these figures (reset nets are not
+buffered before placement); the first flops of the synchronizers, fed from the other clock
+group, are listed as crossings and not timed. The report (`build/syn/<top>/report.txt`) groups
+failing endpoints by the units their worst paths run between.
+
+Layout of the bring-up configuration (`make pnr`, unit by unit, both corners, placement, clock
+tree, routing and extraction of the stock flow):
+
+«PNRTABLE»
 
 ## Known issues
 
@@ -270,7 +280,11 @@ corruption of the release.
   run unread (the sample of `make test TESTS=top_seu` classes 9 of 10 as not read).
 - Layout (`make pnr`, bring-up, unit by unit): «PNR»
 - Gate-level checks (`make gls`): «GLS»
-- Timing margin: «SYNTH»
+- Timing margin: the complex meets 2500 ps before placement by 345.53 ps (`make synth`,
+  13.8 % of the period; measured before the last four RTL changes, see the synthesis table);
+  wire delays after placement are not in the figure. The D-cache array's read-row multiplexer
+  (one cell driving 21 RAM address pins) takes 674 ps before placement and relies on the
+  buffering that placement adds (not checked).
 - Control core: a TCM load costs two cycles before a dependent use (4 for a load and its
   dependent ALU instruction), a taken forward branch 6 cycles, JAL 5, JALR 6
   (`make test TESTS=cc_directed`), against the aim of one load-use stall, at most 4 for a taken
