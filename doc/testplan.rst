@@ -1369,6 +1369,14 @@ goal met; test-plan cover points 81.4 % (245 of 301; the multi-hart interleaving
 63, cover properties 8 of 12). The points not hit are in ``build/coverage/uncovered.txt`` and
 ``uncovered_bins.txt``.
 
+Result of this revision (``make coverage`` after the ``make test`` of CI, seed 1, 120 tests; the
+fault-injection sample ``top_seu`` failed as a listed known issue and wrote no data, so it is left
+out): lines 99.6 %, branches 98.6 %, goal met; test-plan cover points 98.0 % (247 of 252, 47 bins
+excluded). Not hit: the four ``cg_irq`` bins of local interrupt 16 (the context-queue hand-over)
+on compute harts 1..4, since the broadcast test's compute harts wait for their context with a
+fast-page pop instead of the hand-over interrupt, and ``CoverStarvedGrant`` of the AXI manager's
+arbiter in the complex (below).
+
 Cover points with the bin exclusions and ``top_cov_cc`` (``make coverage TESTS="..."`` after
 ``make test`` of the same selection, seed 1: every top-level test but ``top_seu``, with
 ``top_cov_cc``, and the unit tests ``tcm``, ``axim`` and ``common_arb``, which hold the other

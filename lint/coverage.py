@@ -52,7 +52,7 @@ CODE_TYPES = ("line", "branch")
 COVER_TYPES = ("covergroup", "user")
 SUMMARY_RE = re.compile(
     r"^\s*(?P<type>\w+)\s*:\s*[\d.]+%\s*\(\s*(?P<hit>\d+)\s*/\s*(?P<total>\d+)\)")
-RESULT_RE = re.compile(r"^(?P<status>PASS|FAIL) (?P<name>\S+)")
+RESULT_RE = re.compile(r"^(?P<status>PASS|FAIL|KNOWN) (?P<name>\S+)")
 
 
 class CoverageError(Exception):
@@ -73,7 +73,8 @@ def parse_args():
 
 
 def read_tests(args):
-    """Returns [(test, status)], status PASS, FAIL or '' (not known)."""
+    """Returns [(test, status)], status PASS, FAIL, KNOWN (a failing test of a listed known issue)
+    or '' (not known)."""
     if args.tests is not None:
         return [(name, "") for name in args.tests]
     if not os.path.isfile(args.results):
@@ -289,10 +290,15 @@ def main():
         raise CoverageError("no test in the run")
     missing = []
     files = []
+    known_without_data = []
     for name, status in tests:
         data = os.path.join(args.unit_dir, name, "coverage.dat")
         if os.path.isfile(data):
             files.append(data)
+        elif status == "KNOWN":
+            # A failing test of a listed known issue that stopped before writing its data: named
+            # in the report as left out of the figures.
+            known_without_data.append(name)
         else:
             missing.append(f"{name} ({status or 'no result'}, no {data})")
     if missing:
@@ -407,6 +413,9 @@ def main():
     out.append(f"coverage of {len(tests)} tests ({len(files)} data files)"
                + (f"; {len(failed)} failed, their data included: {' '.join(failed)}"
                   if failed else ""))
+    if known_without_data:
+        out.append("left out of the figures: failing tests of known issues that wrote no data: "
+                   + " ".join(known_without_data))
     out.append("")
     out.append("line and branch coverage of rtl/ (a point counts once per source position)")
     out.append(f"  {'folder':<20} {'lines (statement blocks)':<28} {'branches':<28}")

@@ -225,10 +225,10 @@ The customer's targets are at server-main.
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 2.3 `clk_aon` cycles; 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Control-core flops after Yosys synthesis: three copies of every bit | all | 7551 flops = 3 x 2517 bits, no other flop | `make elab` |
 | Formal proofs | all proved | 36 of 36 | `make formal` |
-| Mutation check: 30 deliberate faults | killed, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % | 99.6 % (1,578 of 1,584) / 98.8 % (1,842 of 1,864) | `make coverage` |
-| Test-plan cover points (covergroup and cover-property bins) | - | 81.4 % (245 of 301) | `make coverage` |
-| SEU sample: control-core upsets changing a result / array upsets not logged | 0 | 0 of 5 / 0 of 1 read (9 not read) | `make test TESTS=top_seu` |
+| Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
+| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but `top_seu`, a known issue) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
+| Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 98.0 % (247 of 252) | `make coverage` |
+| SEU sample: control-core upsets changing a result / array upsets not logged | 0 | 0 of 5 / of 10 array upsets: 1 logged, 8 not read, 1 classed not logged (an I-cache data word read only by lookups of its set; known issue) | `make test TESTS=top_seu` |
 
 Synthesis and timing before placement (ASAP7, slow corner, ideal clocks, no wire parasitics,
 `clk_core` 2500 ps, `clk_aon` 10000 ps; units with inputs and outputs constrained at 30 % of the
@@ -262,7 +262,18 @@ failing endpoints by the units their worst paths run between.
 Layout of the bring-up configuration (`make pnr`, unit by unit, both corners, placement, clock
 tree, routing and extraction of the stock flow):
 
-«PNRTABLE»
+| Unit (bring-up) | Cells after synthesis | Result | WC setup / hold worst slack, ps | BC setup / hold worst slack, ps | Revision |
+|---|---|---|---|---|---|
+| `idscp_axis_top` (AXI subordinate) | 5,682 | pass: every net routed, 0 DRC | 997.67 / 67.19 | 1,442.39 / 23.22 | before the release corrections and the burst-state reset |
+| `idscp_axim_top` (AXI manager) | 14,355 | pass: every net routed, 0 DRC | 54.95 / 82.51 | 567.24 / 37.15 | before the release corrections (time-out table escalation) |
+| `idscp_tcm_top` | 17,298 | not finished: first run failed at the power grid (macros narrower than the M5 stripe pitch), RAM wrappers fixed; second run in detailed routing at this revision's landing | - | - | this revision but the last three RTL changes |
+| `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs) | - | - | before the release corrections |
+| `idscp_periph` | 41,352 | not finished: stopped in global routing to free memory for the checks of this revision | - | - | this revision but the last three RTL changes |
+| `idscp_cmp_core` | about 115,000 (the complex's synthesis report) | not run: over the memory and time left | - | - | - |
+
+All figures from `make pnr` runs of single units (`make pnr PNR_TOPS=<unit>`); worst setup slack
+includes the outputs' 30 % output delay, worst hold slack the recovery and removal checks of the
+buffered resets.
 
 ## Known issues
 
@@ -278,7 +289,11 @@ corruption of the release.
   revision (every P_FAIL 0, 95 % interval 0 to 0.52). Also not built: the end of each campaign
   run with a TCM scrubber pass and a read sweep of both caches, so an array upset can still end a
   run unread (the sample of `make test TESTS=top_seu` classes 9 of 10 as not read).
-- Layout (`make pnr`, bring-up, unit by unit): «PNR»
+- Layout (`make pnr`, bring-up, unit by unit): the AXI manager and subordinate pass at both
+  corners (at a revision before the release corrections); the TCM subsystem, control core and
+  periphery did not finish (power-grid failure fixed in the RAM wrappers and run again, out of
+  memory, stopped), and the compute core (about 115,000 cells) was not run (layout table). The
+  release's sign-off layout is therefore not complete.
 - Gate-level checks (`make gls`): «GLS»
 - Timing margin: the complex meets 2500 ps before placement by 345.53 ps (`make synth`,
   13.8 % of the period; measured before the last four RTL changes, see the synthesis table);
@@ -351,7 +366,16 @@ corruption of the release.
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
-- CI time: «CITIME»
+- CI time: `bash .ci/run` on a clean clone of this revision took 1,198 s (20.0 minutes) for
+  `make test elab lint` against the ten-minute aim, and 1,641 s (27.4 minutes) in all against the
+  half-hour aim, on 8 cores shared with two layout runs and the gate-level run (the last step,
+  `make coverage`, was run again after a fix of its known-issue parsing). The critical path is the
+  fault-injection bench build followed by the `top_seu` run.
+- Cover points: the four hand-over interrupt bins of the compute harts (`cg_irq`, local
+  interrupt 16 on harts 1..4) are no longer hit: the broadcast test's compute harts now wait for
+  their context with a fast-page pop instead of the hand-over interrupt, and no other top-level
+  test takes that interrupt on a compute hart (the context-queue unit bench still checks the
+  interrupt output).
 - Not built in this release: the next release's features (recovery unit with checkpoint and
   rollback, redundant-thread mode, write-back D-cache with SECDED tags, AXI exclusives, packed
   SIMD, instruction trace encoder).
