@@ -192,8 +192,25 @@ How to run
 Results
 =======
 
-Run on the RTL of the counts above (server-main, seeds: test sample 1, campaign sample 2,
-``+verilator+seed+1``), on a shared 8-core machine.
+This revision (the release corrections of the context queue, EMU, watchdog and AXI manager):
+
+* ``make test TESTS=top_seu`` (targets drawn from this revision's netlist, so a different set of
+  injections than below): 5 ctrl upsets, each CLS_PASS (no result change) and counted by the
+  voter; 15 flop upsets of the other groups, each CLS_PASS; 10 array words: 1 logged (and
+  recovered by the watchdog restart), 8 not read, 1 classed not logged: I-cache way 1 data
+  word 45 bit 3, read four times by lookups of its set with no event. The read detection of the
+  known limitations below counts a lookup that does not hit that way as a read, so this is not
+  by itself a missing record; the run was not examined further. The test is recorded as a known
+  issue (``dv/unit/top_seu/known_issue``).
+* The full campaign (``make seu``) was not run on this revision. A golden run took 19 s of CPU
+  time on the bench of this revision; at that cost the default campaign (2,460 injections) needs
+  about 14 CPU-hours, more than the machine had free beside the layout runs. The figures below
+  are of the earlier revision and its reduced campaign.
+* Not built: ending each campaign run with a TCM scrubber pass and a read sweep of both caches,
+  which would turn every not-read array upset into logged or overwritten.
+
+Earlier revision (the RTL of the counts above; server-main, seeds: test sample 1, campaign
+sample 2, ``+verilator+seed+1``), on a shared 8-core machine.
 
 * ``make test TESTS=top_seu`` sample (one simulation, golden run and 30 injections: 5 ctrl,
   5 cmp, 5 ctq, 5 other flop bits and 10 array words): passes; golden run 29,214 cycles, voter
