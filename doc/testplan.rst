@@ -1526,12 +1526,18 @@ Results (``make gls``):
   cycles after the boot release (retired: control core 944, hart 1 675, hart 2 623 records, no
   trap); 3,487 ``clk_core`` cycles in all. Icarus compiles the bench in 57 s and runs it in
   1,173 s of wall-clock time (about 3 cycles per second, on 8 cores shared with other jobs).
-* Netlist of this revision: fail (known issue). The host's first read (status TCM, 36 cycles
-  after the reset release) gets an unknown response, the AXI subordinate's error event is
-  unknown and ``err_fatal_o`` is unknown from cycle 44 after the release to the end; the
-  programs do not complete. Cause, traced in the netlist: the read address register ``addr_q``
-  of ``idscp_axis_rd`` (a datapath register without reset, loaded from AR or stepped to the
-  next beat) is synthesized for bit 3 as ``a | ~a`` of its own unknown old value when AR loads
-  it, which zero-delay four-state simulation cannot resolve (the silicon loads the AR address);
-  its unknown address bit reaches the status block through the register-bus fabric. The
-  register-transfer design is the same in both revisions; the synthesis result differs.
+* Netlist of a later revision: fail. The host's first read (status TCM, 36 cycles after the
+  reset release) got an unknown response, the AXI subordinate's error event was unknown and
+  ``err_fatal_o`` unknown from cycle 44 after the release to the end. Cause, traced in the
+  netlist: the read address register ``addr_q`` of ``idscp_axis_rd``, then without reset, was
+  synthesized for bit 3 as ``a | ~a`` of its own unknown old value when AR loaded it, which
+  zero-delay four-state simulation cannot resolve; its unknown address bit reached the status
+  block through the register-bus fabric. The subordinate's burst state (read and write channels)
+  is now reset.
+* Netlist of this revision (the burst-state reset, the RAM wrappers' narrowest-macro rule, so the
+  netlist instantiates ``fakeram_256x64``, ``fakeram7_64x25`` and ``fakeregfile_32x46``): pass.
+  13 of the 17 checked outputs unknown before the reset, none unknown in the 3,435 samples from
+  cycle 32 after the release; both harts return 0xCBF43926, the verdict 2,379 cycles after the
+  boot release (control core 944, hart 1 675, hart 2 623 retire records, no trap); 3,487
+  ``clk_core`` cycles; compile 331 s and run 1,580 s of wall-clock time on 8 cores shared with
+  the checks of this revision and two layout runs.

@@ -225,6 +225,7 @@ The customer's targets are at server-main.
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 2.3 `clk_aon` cycles; 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Control-core flops after Yosys synthesis: three copies of every bit | all | 7551 flops = 3 x 2517 bits, no other flop | `make elab` |
 | Formal proofs | all proved | 36 of 36 | `make formal` |
+| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but `top_seu`, a known issue) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 98.0 % (247 of 252) | `make coverage` |
@@ -294,7 +295,6 @@ corruption of the release.
   periphery did not finish (power-grid failure fixed in the RAM wrappers and run again, out of
   memory, stopped), and the compute core (about 115,000 cells) was not run (layout table). The
   release's sign-off layout is therefore not complete.
-- Gate-level checks (`make gls`): «GLS»
 - Timing margin: the complex meets 2500 ps before placement by 345.53 ps (`make synth`,
   13.8 % of the period; measured before the last four RTL changes, see the synthesis table);
   wire delays after placement are not in the figure. The D-cache array's read-row multiplexer
