@@ -9,18 +9,25 @@
  * page is the top 2 KB): word 0 goes to mepc, words 1..31 to x1..x31, and mret jumps to it.
  * ctq_wait_context polls the fast-page CTQ_STATUS until the hart is a destination and then pops:
  * the first pop waits in the hart's responder slot for the first word (a blocking pop, allowed
- * by the context-queue chapter, Fast-page responder), so the hart takes no interrupt.
- * ctq_load_entry (the run-controller restart PC of the restart phase) first polls its fast-page
- * CTQ_STATUS until the hart is a destination with a word available, then loads the context the
- * same way. ctq_resume (the resume PC of every context) stores x1..x31 into the save area (x1
- * through mscratch) and calls ctq_resume_c(hart). With CTQ_BRINGUP_MIN the wait and the pops go
- * to section .text.ctq_fast, which ctq_cmp_2.ld places in the ITCM (the rest of .text is in
- * external memory), so that the broadcast runs from the ITCM as in server-main. */
+ * by the context-queue chapter, Fast-page responder), so the broadcast takes no interrupt.
+ * ctq_load_entry (the run-controller restart PC of the restart phase) waits for the context with
+ * the hand-over interrupt (the context-queue chapter, Hand-over interrupt: it rises for each
+ * destination when the transfer's first word is valid): it sets mtvec to ctq_irq_entry, mie to
+ * the hand-over interrupt's bit 16 and mstatus.MIE, and waits in WFI; ctq_irq_entry masks every
+ * interrupt and loads the context the same way. ctq_resume (the resume PC of every context)
+ * stores x1..x31 into the save area (x1 through mscratch) and calls ctq_resume_c(hart). With
+ * CTQ_BRINGUP_MIN the broadcast wait and the pops go to section .text.ctq_fast, which
+ * ctq_cmp_2.ld places in the ITCM (the rest of .text is in external memory), so that the
+ * broadcast runs from the ITCM as in server-main; the resume, context-load and trap-vector code
+ * of section .resume is in the ITCM too. */
 #include "idscp_regs.h"
 #include "ctq_test.h"
 
 #define CMP_EXIT_BASE 0x001008A0
-#define CTQ_STATUS_DEST_SHIFT 8
+/* mie bit of the hand-over interrupt (local interrupt IDSCP_CMP_LOCAL_CTQ = 0, mip bit 16). */
+#define CTQ_MIE_HANDOVER (1 << (IDSCP_MIP_LOCAL_BASE + IDSCP_CMP_LOCAL_CTQ))
+/* mstatus.MIE (bit 3; IDSCP_MSTATUS_MIE_MASK carries a C suffix). */
+#define CTQ_MSTATUS_MIE 0x8
 /* STATUS reads per loop of ctq_wait_context (the bring-up ITCM section has room for 4). */
 #ifdef CTQ_BRINGUP_MIN
 #define CTQ_POLL_UNROLL 4
@@ -221,13 +228,23 @@ ctq_resume:
   .globl ctq_load_entry
 ctq_load_entry:
   call ctq_setup
+  la t0, ctq_irq_entry
+  csrw mtvec, t0
+  li t0, CTQ_MIE_HANDOVER
+  csrw mie, t0
+  csrsi mstatus, CTQ_MSTATUS_MIE
 1:
-  lw t0, IDSCP_FP_X0_CTQ_STATUS(x0)
-  srli t1, t0, CTQ_STATUS_DEST_SHIFT
-  andi t1, t1, 1
-  beqz t1, 1b
-  andi t0, t0, 0xFF
-  beqz t0, 1b
+  wfi
+  j 1b
+
+/* Machine trap vector of the restart phase (direct mode, 4-byte aligned): the hand-over
+ * interrupt. It masks every interrupt (mie = 0) before the first pop, so the interrupt, which
+ * falls after the first pop is answered, is not taken again; mret to word 0 sets mstatus.MIE
+ * from MPIE with mie still 0. */
+  .align 2
+  .globl ctq_irq_entry
+ctq_irq_entry:
+  csrw mie, x0
   j ctq_pop_context
 
   .section .tohost, "aw", @progbits

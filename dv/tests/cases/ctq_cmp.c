@@ -8,9 +8,14 @@
  *   pushed words, marks CTQ_MARK_B_HALF and pops once more (the pop waits; the control core then
  *   aborts: the waiting pop must fault). The other harts wait for the abort flag, read their
  *   CTQ_STATUS (not a destination, aborted) and pop once (a fault). Each fault must be a load
- *   access fault with mtval = the pop address; the handler skips the load.
- * Phase C (restart): the control core restarts the hart at ctq_load_entry and sends it its own
- *   context; the hart resumes with every register at its context word.
+ *   access fault with mtval = the pop address; the handler skips the load. The first push of
+ *   the transfer raised every destination's hand-over interrupt; hart 1's first pop cleared its
+ *   own, the abort the others' (the context-queue chapter, Hand-over interrupt): after the abort
+ *   each hart enables the interrupt (mie bit 16, mstatus.MIE) for a few cycles before its pop
+ *   (hart 1 after its faulting pop) and must find mip bit 16 clear and take no interrupt.
+ * Phase C (restart): the control core restarts the hart at ctq_load_entry, which waits with the
+ *   hand-over interrupt (ctq_cmp.S), and sends it its own context; the interrupt loads it and
+ *   the hart resumes with every register at its context word.
  * The hart's verdict: RESULT(h) = the CRC32 check value and DONE(h) = done magic when every
  * check held (else RESULT(h) = 0xBAD00000 | the failed checks). */
 #include "idscp_sw.h"
@@ -25,6 +30,7 @@
 #define PHASE_BROADCAST 0u
 #define PHASE_RESTART 1u
 #define SAVE_WORDS (1u << (CTQ_SAVE_BYTES_LOG2 - 2))
+#define HANDOVER_OPEN_READS 8u
 
 extern void ctq_wait_context(void) __attribute__((noreturn));
 extern void ctq_resume(void);
@@ -68,6 +74,8 @@ int ctq_main(unsigned h) {
   ctq_wait_context();
 }
 
+static unsigned handover_dropped(void);
+
 static void phase_abort(unsigned h) {
   unsigned f = 0;
   unsigned st;
@@ -81,6 +89,7 @@ static void phase_abort(unsigned h) {
     for (i = 0; i < CTQ_B_WORDS; i++) half_words[i] = idscp_fp_ctq_pop();
     IDSCP_MARK(h) = CTQ_MARK_B_HALF;
     (void)idscp_fp_ctq_pop();
+    f |= handover_dropped();
     for (i = 0; i < CTQ_B_WORDS; i++) {
       unsigned exp = (i == 0u) ? CTQ_RESUME_PC : ctq_ctx_value(CTQ_SEED_B, 0, i);
       if (half_words[i] != exp) f |= CTQ_FAIL_B_WORDS;
@@ -90,6 +99,7 @@ static void phase_abort(unsigned h) {
     }
     st = idscp_fp_ctq_avail();
     if (st != FP_STATUS_ABORTED_MASK) f |= CTQ_FAIL_B_AVAIL;
+    f |= handover_dropped();
     (void)idscp_fp_ctq_pop();
   }
   if (trap_count[h] != before + 1u) f |= CTQ_FAIL_B_TRAPS;
@@ -117,4 +127,34 @@ int ctq_resume_c(unsigned h) {
   IDSCP_MBOX_RESULT(h) = fails[h] ? (RESULT_FAIL_BASE | fails[h]) : IDSCP_CRC32_CHECK;
   IDSCP_MBOX_DONE(h) = IDSCP_DONE_MAGIC;
   return fails[h] != 0u;
+}
+
+/* Trap vector while the hand-over interrupt is enabled after the abort (not expected to be
+ * taken: it fails the trap count and cause checks of phase B): records the cause, masks every
+ * interrupt and returns to the interrupted instruction. It is in its own section, which the
+ * linker scripts place after this file's .text, so that the code up to the broadcast wait keeps
+ * its addresses (the measured broadcast depends on the harts' code layout: their STATUS polls
+ * share the context queue with the control core's pushes). */
+void __attribute__((interrupt("machine"), aligned(4), section(".text.ctq_b")))
+ctq_b_irq_handler(void) {
+  unsigned h = idscp_hart_id();
+  trap_cause[h] = IDSCP_CSR_READ(mcause);
+  trap_tval[h] = IDSCP_CSR_READ(mtval);
+  IDSCP_CSR_WRITE(mie, 0u);
+  trap_count[h] = trap_count[h] + 1u;
+}
+
+/* After the abort: the hand-over interrupt, enabled for HANDOVER_OPEN_READS reads of mip, must
+ * be low (a pending one would be taken here, by ctq_b_irq_handler). */
+static unsigned handover_dropped(void) {
+  unsigned pend = 0;
+  unsigned i;
+  IDSCP_CSR_WRITE(mtvec, (unsigned)ctq_b_irq_handler);
+  IDSCP_CSR_WRITE(mie, IDSCP_MIP_LOCAL(IDSCP_CMP_LOCAL_CTQ));
+  idscp_irq_global_enable();
+  for (i = 0; i < HANDOVER_OPEN_READS; i++) pend |= IDSCP_CSR_READ(mip);
+  idscp_irq_global_disable();
+  IDSCP_CSR_WRITE(mie, 0u);
+  IDSCP_CSR_WRITE(mtvec, (unsigned)ctq_exc_handler);
+  return (pend & IDSCP_MIP_LOCAL(IDSCP_CMP_LOCAL_CTQ)) ? CTQ_FAIL_B_IRQ : 0u;
 }

@@ -72,5 +72,6 @@ static inline unsigned ctq_ctx_value(unsigned seed, unsigned hart, unsigned i) {
 #define CTQ_FAIL_B_AVAIL 0x020u
 #define CTQ_FAIL_C_VALUE 0x040u
 #define CTQ_FAIL_PHASE 0x080u
+#define CTQ_FAIL_B_IRQ 0x100u /* hand-over interrupt pending after the abort */
 
 #endif

@@ -21,13 +21,18 @@
 //   bring-up queue's 4 entries there), then waits in a pop; the control core aborts; the
 //   waiting pop and every later pop of the other harts take a load access fault with mtval =
 //   the pop address, CTQ_STATUS of the other harts reads aborted and no destination, the
-//   control core's STATUS reads aborted, not busy, level 0; nothing hangs (the cycle watchdog
-//   of the base test);
+//   control core's STATUS reads aborted, not busy, level 0; the abort drops the hand-over
+//   interrupts the transfer's first push raised (each hart then enables it for a few cycles and
+//   must find mip bit 16 clear and take no interrupt; checked by the hart); nothing hangs (the
+//   cycle watchdog of the base test);
 // * restart from a context: each hart is restarted by the run controller at the context-load
-//   entry, receives its own 32-word context and resumes with every register at its word;
+//   entry, waits in WFI with the hand-over interrupt enabled (mie bit 16, mstatus.MIE), takes
+//   it when its own 32-word context's first word is valid, masks it before the first pop and
+//   resumes with every register at its word;
 // * the retire streams of every hart against the reference model (idscp_top_sys_sb: one
-//   access fault and one restart per compute hart, no interrupt: the harts wait for the
-//   broadcast in a pop, not for the hand-over interrupt).
+//   hand-over interrupt (the restart phase's; the broadcast is waited for in a pop and the
+//   interrupt of the aborted transfer is dropped), one access fault and one restart per
+//   compute hart).
 class idscp_top_ctq_test extends idscp_top_sys_test;
 
   localparam longint unsigned LatencyTarget = 200;
@@ -175,10 +180,10 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
   function void check_adopted();
     for (int unsigned h = FirstHart; h <= LastHart; h++) begin
       void'(idscp_report::check(
-          sys_sb.irq_taken[h] == 0 && sys_sb.faults_adopted[h] == 1 && sys_sb.restarts[h] == 1,
+          sys_sb.irq_taken[h] == 1 && sys_sb.faults_adopted[h] == 1 && sys_sb.restarts[h] == 1,
           name,
           $sformatf(
-              "hart %0d: %0d interrupts, %0d access faults, %0d restarts; expected 0, 1, 1",
+              "hart %0d: %0d interrupts, %0d access faults, %0d restarts; expected 1 each",
               h,
               sys_sb.irq_taken[h],
               sys_sb.faults_adopted[h],
