@@ -325,8 +325,9 @@ corruption of the release.
 - Weakness: the 32-word broadcast meets its target by 14 cycles (186 of 200,
   `make test TESTS=top_ctq`), and during development code-layout changes of the test firmware
   alone moved it between 186 and 214 cycles (fetch alignment and branch costs of the control
-  core). The queue takes one pop per cycle across the harts, so a broadcast to k harts needs at
-  least k cycles per word.
+  core), and the compute program's layout matters too (a 4-byte shift of the compute code before
+  the broadcast wait moved it to 225 cycles). The queue takes one pop per cycle across the
+  harts, so a broadcast to k harts needs at least k cycles per word.
 - AXI manager: after sixteen transactions to subordinates that never answer (eight entries of
   the timed-out ID table, eight held slots, eight fatal events) no request is accepted until a
   late response arrives or firmware writes the XTAB retire command, which it may do only after
@@ -371,11 +372,6 @@ corruption of the release.
   half-hour aim, on 8 cores shared with two layout runs and the gate-level run (the last step,
   `make coverage`, was run again after a fix of its known-issue parsing). The critical path is the
   fault-injection bench build followed by the `top_seu` run.
-- Cover points: the four hand-over interrupt bins of the compute harts (`cg_irq`, local
-  interrupt 16 on harts 1..4) are no longer hit: the broadcast test's compute harts now wait for
-  their context with a fast-page pop instead of the hand-over interrupt, and no other top-level
-  test takes that interrupt on a compute hart (the context-queue unit bench still checks the
-  interrupt output).
 - Not built in this release: the next release's features (recovery unit with checkpoint and
   rollback, redundant-thread mode, write-back D-cache with SECDED tags, AXI exclusives, packed
   SIMD, instruction trace encoder).
