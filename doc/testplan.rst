@@ -1372,10 +1372,12 @@ goal met; test-plan cover points 81.4 % (245 of 301; the multi-hart interleaving
 Result of this revision (``make coverage`` after the ``make test`` of CI, seed 1, 120 tests; the
 fault-injection sample ``top_seu`` failed as a listed known issue and wrote no data, so it is left
 out): lines 99.6 %, branches 98.6 %, goal met; test-plan cover points 98.0 % (247 of 252, 47 bins
-excluded). Not hit: the four ``cg_irq`` bins of local interrupt 16 (the context-queue hand-over)
-on compute harts 1..4, since the broadcast test's compute harts wait for their context with a
-fast-page pop instead of the hand-over interrupt, and ``CoverStarvedGrant`` of the AXI manager's
-arbiter in the complex (below).
+excluded). Not hit in that run: the four ``cg_irq`` bins of local interrupt 16 (the
+context-queue hand-over) on compute harts 1..4, since the broadcast test's compute harts then
+waited for every context with a fast-page pop, and ``CoverStarvedGrant`` of the AXI manager's
+arbiter in the complex (below). The restart phase of ``top_ctq`` now waits with the hand-over
+interrupt: ``make coverage TESTS=top_ctq`` shows those four bins hit (the figure over all tests
+was not made again).
 
 Cover points with the bin exclusions and ``top_cov_cc`` (``make coverage TESTS="..."`` after
 ``make test`` of the same selection, seed 1: every top-level test but ``top_seu``, with

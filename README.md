@@ -228,7 +228,7 @@ The customer's targets are at server-main.
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but `top_seu`, a known issue) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
-| Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 98.0 % (247 of 252) | `make coverage` |
+| Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 98.0 % (247 of 252) in the CI run of this revision before its last test change; that change (the broadcast test's restart phase takes the hand-over interrupt) hits four of the five bins left, shown with `make coverage TESTS=top_ctq`; the fifth is the AXI arbiter's starvation cover (known issues) | `make coverage` |
 | SEU sample: control-core upsets changing a result / array upsets not logged | 0 | 0 of 5 / of 10 array upsets: 1 logged, 8 not read, 1 classed not logged (an I-cache data word read only by lookups of its set; known issue) | `make test TESTS=top_seu` |
 
 Synthesis and timing before placement (ASAP7, slow corner, ideal clocks, no wire parasitics,
