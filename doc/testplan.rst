@@ -1376,8 +1376,9 @@ excluded). Not hit in that run: the four ``cg_irq`` bins of local interrupt 16 (
 context-queue hand-over) on compute harts 1..4, since the broadcast test's compute harts then
 waited for every context with a fast-page pop, and ``CoverStarvedGrant`` of the AXI manager's
 arbiter in the complex (below). The restart phase of ``top_ctq`` now waits with the hand-over
-interrupt: ``make coverage TESTS=top_ctq`` shows those four bins hit (the figure over all tests
-was not made again).
+interrupt; with that test run again and merged with the other tests of the same run (no RTL
+changed between them): cover points 99.6 % (251 of 252), only ``CoverStarvedGrant`` of the AXI
+manager's arbiter not hit.
 
 Cover points with the bin exclusions and ``top_cov_cc`` (``make coverage TESTS="..."`` after
 ``make test`` of the same selection, seed 1: every top-level test but ``top_seu``, with

@@ -228,7 +228,7 @@ The customer's targets are at server-main.
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but `top_seu`, a known issue) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
-| Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 98.0 % (247 of 252) in the CI run of this revision before its last test change; that change (the broadcast test's restart phase takes the hand-over interrupt) hits four of the five bins left, shown with `make coverage TESTS=top_ctq`; the fifth is the AXI arbiter's starvation cover (known issues) | `make coverage` |
+| Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.6 % (251 of 252; not hit: the AXI arbiter's starvation cover, known issues) | `make coverage` |
 | SEU sample: control-core upsets changing a result / array upsets not logged | 0 | 0 of 5 / of 10 array upsets: 1 logged, 8 not read, 1 classed not logged (an I-cache data word read only by lookups of its set; known issue) | `make test TESTS=top_seu` |
 
 Synthesis and timing before placement (ASAP7, slow corner, ideal clocks, no wire parasitics,
@@ -267,7 +267,7 @@ tree, routing and extraction of the stock flow):
 |---|---|---|---|---|---|
 | `idscp_axis_top` (AXI subordinate) | 5,682 | pass: every net routed, 0 DRC | 997.67 / 67.19 | 1,442.39 / 23.22 | before the release corrections and the burst-state reset |
 | `idscp_axim_top` (AXI manager) | 14,355 | pass: every net routed, 0 DRC | 54.95 / 82.51 | 567.24 / 37.15 | before the release corrections (time-out table escalation) |
-| `idscp_tcm_top` | 17,298 | not finished: first run failed at the power grid (macros narrower than the M5 stripe pitch), RAM wrappers fixed; second run in detailed routing at this revision's landing | - | - | this revision but the last three RTL changes |
+| `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | this revision but the last three RTL changes (none in the TCM subsystem) |
 | `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs) | - | - | before the release corrections |
 | `idscp_periph` | 41,352 | not finished: stopped in global routing to free memory for the checks of this revision | - | - | this revision but the last three RTL changes |
 | `idscp_cmp_core` | about 115,000 (the complex's synthesis report) | not run: over the memory and time left | - | - | - |
@@ -290,11 +290,12 @@ corruption of the release.
   revision (every P_FAIL 0, 95 % interval 0 to 0.52). Also not built: the end of each campaign
   run with a TCM scrubber pass and a read sweep of both caches, so an array upset can still end a
   run unread (the sample of `make test TESTS=top_seu` classes 9 of 10 as not read).
-- Layout (`make pnr`, bring-up, unit by unit): the AXI manager and subordinate pass at both
-  corners (at a revision before the release corrections); the TCM subsystem, control core and
-  periphery did not finish (power-grid failure fixed in the RAM wrappers and run again, out of
-  memory, stopped), and the compute core (about 115,000 cells) was not run (layout table). The
-  release's sign-off layout is therefore not complete.
+- Layout (`make pnr`, bring-up, unit by unit): the TCM subsystem (second run, after the RAM
+  wrappers' narrowest-macro fix; fast-corner hold slack 0.28 ps), the AXI manager and the AXI
+  subordinate (both at a revision before the release corrections) pass at both corners; the
+  control core (detailed routing killed by the machine running out of memory) and the periphery
+  (stopped to free memory) did not finish, and the compute core (about 115,000 cells) was not run
+  (layout table). The release's sign-off layout is therefore not complete.
 - Timing margin: the complex meets 2500 ps before placement by 345.53 ps (`make synth`,
   13.8 % of the period; measured before the last four RTL changes, see the synthesis table);
   wire delays after placement are not in the figure. The D-cache array's read-row multiplexer
