@@ -116,8 +116,9 @@ rtl/axi          ``idscp_axim_top``,     AXI4 manager (64-bit) and subordinate (
                  ``idscp_axis_top``
 rtl/regbus       ``idscp_rb_fabric``     register bus: shared and private segments
 rtl/runctl       ``idscp_rc_top``        hart run controller
-rtl/top          ``idscp_top``,          the complex; the compute core with its caches
-                 ``idscp_cmp_core``
+rtl/top          ``idscp_top``,          the complex; the compute core with its caches; the
+                 ``idscp_cmp_core``,     compute fetch unit (front end and I-cache)
+                 ``idscp_cmp_fetch``
 ================ ======================= =====================================================
 
 All internal interfaces are packed structs of ``idscp_pkg`` (and ``idscp_cmp_pkg`` inside the

@@ -11,6 +11,12 @@ checks ``cfg_check(Cfg)`` at elaboration. Interface structs are those of ``idscp
 (``fe_insn_t``, ``fe_redirect_t``, ``fe_update_t``, ``ic_req_t``, ``ic_rsp_t``) and
 ``idscp_pkg`` (``tcm_req_t``, ``tcm_rsp_t``, ``seg_attr_t``, ``epoch_t``).
 
+The fetch unit ``idscp_cmp_fetch`` (``rtl/top``) joins the front end and the I-cache
+(``idscp_ic_top``) through the lookup and refill-done ports and ORs the I-cache invalidate
+command of the control register with the FENCE.I request of the load-store unit;
+``idscp_cmp_core`` instantiates it beside the pipeline and the load-store unit, and it is one of
+the three layout parts of the compute core (integration chapter, synthesis and layout).
+
 ``N`` = ``Cfg.num_cmp_harts``. Per-hart arrays are indexed by ``h = hart_id - 1``; struct fields
 carry the real hart id (1..N).
 

@@ -41,7 +41,7 @@ PROTECTED_SRC = ("idscp_ram_1p.sv", "idscp_ram_1r1w.sv", "idscp_cp_regfile.sv")
 EMU_SRC = (
     (re.compile(r"^u_tcm\.u_itcm\."), 0),
     (re.compile(r"^u_tcm\.gen_dtcm_bank"), 1),
-    (re.compile(r"^u_cmp\.u_ic\."), 2),
+    (re.compile(r"^u_cmp\.u_fetch\.u_ic\."), 2),
     (re.compile(r"^u_cmp\.u_dc\."), 3),
     (re.compile(r"\.u_rf\.mem_q$"), 4),
 )

@@ -133,14 +133,7 @@ module idscp_cmp_core #(
     assign restart[h] = rc_ctrl_i[h].restart;
   end
 
-  // ------------------------------- front end <-> I-cache -----------------------------------
-  logic ic_req_valid;
-  logic ic_req_ready;
-  ic_req_t ic_req;
-  logic ic_rsp_valid;
-  ic_rsp_t ic_rsp;
-  logic [NumHarts-1:0] ic_refill_done;
-  logic ic_invalidate;
+  // ------------------------------- fetch unit <-> load-store unit (FENCE.I) ---------------
   logic ic_invalidate_busy;
   logic fence_i_invalidate;
 
@@ -160,65 +153,41 @@ module idscp_cmp_core #(
   logic [NumHarts-1:0] lsu_flush;
   logic [NumHarts-1:0] lsu_idle;
 
-  idscp_fe_top #(
+  idscp_cmp_fetch #(
       .Cfg(Cfg)
-  ) u_fe (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .fetch_en_i      (fetch_en),
-      .redirect_x_i    (redirect_x),
-      .redirect_w_i    (redirect_w),
-      .update_i        (update),
-      .insn_valid_o    (insn_valid),
-      .insn_o          (insn),
-      .insn_pop_i      (insn_pop),
-      .ic_req_valid_o  (ic_req_valid),
-      .ic_req_ready_i  (ic_req_ready),
-      .ic_req_o        (ic_req),
-      .ic_rsp_valid_i  (ic_rsp_valid),
-      .ic_rsp_i        (ic_rsp),
-      .ic_refill_done_i(ic_refill_done),
-      .tcm_req_valid_o (tcmi_req_valid_o),
-      .tcm_req_ready_i (tcmi_req_ready_i),
-      .tcm_req_o       (tcmi_req_o),
-      .tcm_rsp_valid_i (tcmi_rsp_valid_i),
-      .tcm_rsp_i       (tcmi_rsp_i),
-      .seg_attr_i      (seg_attr_i),
-      .epoch_i         (epoch),
-      .idle_o          (fe_idle)
+  ) u_fetch (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .fetch_en_i          (fetch_en),
+      .redirect_x_i        (redirect_x),
+      .redirect_w_i        (redirect_w),
+      .update_i            (update),
+      .insn_valid_o        (insn_valid),
+      .insn_o              (insn),
+      .insn_pop_i          (insn_pop),
+      .idle_o              (fe_idle),
+      .seg_attr_i          (seg_attr_i),
+      .epoch_i             (epoch),
+      .ic_enable_i         (ic_enable_i),
+      .ic_invalidate_i     (ic_invalidate_i),
+      .fence_i_invalidate_i(fence_i_invalidate),
+      .ic_invalidate_busy_o(ic_invalidate_busy),
+      .tcm_req_valid_o     (tcmi_req_valid_o),
+      .tcm_req_ready_i     (tcmi_req_ready_i),
+      .tcm_req_o           (tcmi_req_o),
+      .tcm_rsp_valid_i     (tcmi_rsp_valid_i),
+      .tcm_rsp_i           (tcmi_rsp_i),
+      .mem_req_valid_o     (icm_req_valid_o),
+      .mem_req_ready_i     (icm_req_ready_i),
+      .mem_req_o           (icm_req_o),
+      .mem_rsp_valid_i     (icm_rsp_valid_i),
+      .mem_rsp_i           (icm_rsp_i),
+      .err_o               (err_ic_o),
+      .inj_data_i          (ic_data_inj_i),
+      .inj_tag_i           (ic_tag_inj_i),
+      .inj_data_done_o     (ic_data_inj_done_o),
+      .inj_tag_done_o      (ic_tag_inj_done_o)
   );
-
-  // FENCE.I from any hart and the control register's invalidate command share the I-cache's
-  // invalidate input; the busy flag holds both requesters until the walk is done.
-  assign ic_invalidate = ic_invalidate_i || fence_i_invalidate;
-
-  idscp_ic_top #(
-      .Cfg(Cfg)
-  ) u_ic (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .req_valid_i      (ic_req_valid),
-      .req_ready_o      (ic_req_ready),
-      .req_i            (ic_req),
-      .rsp_valid_o      (ic_rsp_valid),
-      .rsp_o            (ic_rsp),
-      .refill_done_o    (ic_refill_done),
-      .invalidate_i     (ic_invalidate),
-      .invalidate_busy_o(ic_invalidate_busy),
-      .enable_i         (ic_enable_i),
-      .epoch_i          (epoch),
-      .mem_req_valid_o  (icm_req_valid_o),
-      .mem_req_ready_i  (icm_req_ready_i),
-      .mem_req_o        (icm_req_o),
-      .mem_rsp_valid_i  (icm_rsp_valid_i),
-      .mem_rsp_i        (icm_rsp_i),
-      .inj_data_i       (ic_data_inj_i),
-      .inj_tag_i        (ic_tag_inj_i),
-      .inj_data_done_o  (ic_data_inj_done_o),
-      .inj_tag_done_o   (ic_tag_inj_done_o),
-      .err_o            (err_ic_o)
-  );
-
 
   idscp_cp_top #(
       .Cfg(Cfg)
