@@ -67,8 +67,10 @@ Boot flow
 Structure of the top level
 ==========================
 
-``idscp_top`` instantiates the control core, the compute core (``idscp_cmp_core``), the TCM
-subsystem, the AXI manager and subordinate, the debug module, and ``idscp_periph``, which holds
+``idscp_top`` instantiates the control core, the compute core (``idscp_cmp_core``: the fetch
+unit ``idscp_cmp_fetch`` with the front end and the I-cache, the pipeline ``idscp_cp_top`` and
+the load-store unit with the D-cache ``idscp_dc_top``), the TCM subsystem, the AXI manager and
+subordinate, the debug module, and ``idscp_periph``, which holds
 the register-bus fabric and the register blocks: run controller, error management unit with the
 error-injection registers, context transfer queue, interrupt controller with the timer, watchdog
 with the heartbeat block, and the status block. ``idscp_periph`` also assembles the sixteen error
@@ -124,3 +126,34 @@ Timing constraints
 -asynchronous``). Inputs and outputs have delays relative to their clock (30 % of the period);
 straps and ``test_en_i`` are static and constrained as false paths; ``irq_i`` is asynchronous and
 enters through synchronizers (false path to the first flop).
+
+Synthesis and layout
+====================
+
+``make synth [SYNTH_TOP=<top>]`` (``syn/synth.mk``) runs the synthesis of the OpenROAD flow on
+ASAP7 (``syn/config.mk``) for one top of ``lint/tops.txt`` in its default configuration
+(server-main) and times the netlist before placement (``syn/sta.tcl``; report
+``build/syn/<top>/report.txt``). ``make pnr`` (``syn/pnr.mk``) lays out the bring-up
+configuration with the stock flow at both corners and checks each routed design
+(``syn/pnr_check.tcl``). One constraint file (``syn/idscp.sdc``) serves every top.
+
+The bring-up complex is laid out unit by unit, each unit a module of the design with its
+ports constrained at 30 % of the clock period: the control core (``idscp_cc_core``), the TCM
+subsystem (``idscp_tcm_top``), the periphery (``idscp_periph``), the AXI manager
+(``idscp_axim_top``) and subordinate (``idscp_axis_top``), and the compute core (about 115,000
+cells after synthesis, too large for one layout run) as its three units:
+
+* ``idscp_cmp_fetch`` (``rtl/top``): the front end (``idscp_fe_top``) and the I-cache
+  (``idscp_ic_top``) with the ITCM fetch port and the I-cache refill port;
+* ``idscp_cp_top``: the pipeline with the per-hart register files;
+* ``idscp_dc_top``: the load-store unit with the store buffer and the D-cache.
+
+``idscp_cmp_core`` instantiates these three and adds only the per-hart epoch and restart fan-out
+of the run controller's control words. Paths between the parts are timed in each part's layout
+against the 30 % input or output budget of its side, not end to end. The FENCE.I invalidate
+request of the load-store unit passes the fetch unit without a register (its OR with the control
+register's command, back as the I-cache's busy flag).
+
+``make pnr-synth.<top>`` runs only the synthesis step of ``make pnr`` for one top (bring-up,
+the same flow folder) and times its netlist before placement
+(``build/pnr/<top>/synth_report.txt``).

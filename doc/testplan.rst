@@ -1544,3 +1544,39 @@ Results (``make gls``):
   boot release (control core 944, hart 1 675, hart 2 623 retire records, no trap); 3,487
   ``clk_core`` cycles; compile 331 s and run 1,580 s of wall-clock time on 8 cores shared with
   the checks of this revision and two layout runs.
+
+Layout checks
+-------------
+
+``make pnr`` (``syn/pnr.mk``; outside CI) lays out the bring-up configuration unit by unit with
+the stock OpenROAD flow on ASAP7 (``syn/config.mk``, ``syn/idscp.sdc``: synthesis, floorplan,
+placement, clock tree, routing, extraction) and runs ``syn/pnr_check.tcl`` on each routed
+design. A unit passes when every signal net with two or more pins is routed, the router's last
+DRC count and its DRC report are both zero, and the setup and hold slack (recovery and removal
+included) is not negative at the slow (WC) and the fast (BC) corner; a missing input file or an
+unreadable figure fails. The units: ``idscp_cc_core``, the compute core's three parts
+``idscp_cmp_fetch`` (front end and I-cache), ``idscp_cp_top`` (pipeline and register files) and
+``idscp_dc_top`` (load-store unit and D-cache), ``idscp_tcm_top``, ``idscp_periph``,
+``idscp_axim_top`` and ``idscp_axis_top``. ``make pnr-synth.<top>`` runs the synthesis step
+alone and times the netlist before placement (``syn/sta.tcl``).
+
+Not covered: the paths between two units, each timed only against the 30 % port budget of its
+side; the assembled compute core and the complex after placement.
+
+Results (``make pnr-synth.<top>``, bring-up, before placement, slow corner):
+
+* ``idscp_cmp_fetch``: 22,869 cells (6 macros), worst slack 388.52 ps, worst
+  register-to-register slack 929.23 ps.
+* ``idscp_cp_top``: 48,822 cells, worst slack -182.18 ps (two failing endpoints), worst
+  register-to-register slack 551.75 ps. The failing path is combinational through the part:
+  ``insn_i`` (the front end's head instruction) through decode and the issue select to
+  ``insn_pop_o``, 1,182 ps against the 1,000 ps that the input and the output budget leave. In
+  the assembled core the loop meets the period before placement: front-end flop to ``insn_o``
+  481 ps and ``insn_pop_i`` to the fetch-buffer flop 396 ps in the ``idscp_cmp_fetch`` netlist,
+  so 2,059 ps and the flop's setup in all. With the present constraints the layout of this
+  part cannot pass its setup check; the constraints have to split this loop's period between
+  the two parts (known issue).
+* ``idscp_dc_top``: 45,658 cells (14 macros), worst slack 590.37 ps, worst register-to-register
+  slack 823.97 ps.
+
+Not run at this revision: the layout of the three compute-core parts.

@@ -5,8 +5,10 @@ IDSCP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # server_main (its default parameter) or bringup_min (the parameter Cfg set to CfgBringupMin).
 IDSCP_TOP ?= idscp_top_bringup_min
 IDSCP_CFG ?= server_main
-# Unit tops of the layout that lint/tops.txt does not list (they are checked as part of
-# idscp_top): the compute core and the periphery.
+# The layout parts of the compute core (idscp_cmp_fetch, idscp_cp_top, idscp_dc_top) take their
+# file lists from lint/tops.txt. Unit tops that lint/tops.txt does not list (they are checked as
+# part of idscp_top): the whole compute core (synthesis only: over the size of one layout) and
+# the periphery.
 IDSCP_CMP_CORE_LISTS := rtl/pkg.f rtl/common.f rtl/cmp_frontend.f rtl/cmp_pipeline.f \
   rtl/icache.f rtl/dcache.f rtl/top.f
 IDSCP_PERIPH_LISTS := rtl/pkg.f rtl/common.f rtl/regbus.f rtl/runctl.f rtl/emu.f rtl/ctq.f \

@@ -4,12 +4,13 @@
 # setup or hold slack at the slow (WC) and fast (BC) corners, clk_core 2500 ps and clk_aon
 # 10000 ps, input and output delays on every port (syn/idscp.sdc). Outside the per-landing CI.
 # bringup-min is over 40,000 cells after synthesis, so it is laid out unit by unit from the same
-# config and constraints: control core, compute core, TCM subsystem, periphery (register fabric,
-# run controller, context queue, EMU, interrupt controller, watchdog), AXI manager and
-# subordinate. Reports: build/pnr/<top>/report.txt; the target fails on any miss or missing
-# report.
-PNR_TOPS ?= idscp_cc_core idscp_cmp_core idscp_tcm_top idscp_periph idscp_axim_top \
-  idscp_axis_top
+# config and constraints: control core, TCM subsystem, periphery (register fabric, run
+# controller, context queue, EMU, interrupt controller, watchdog), AXI manager and subordinate,
+# and the compute core (over 100,000 cells) as its three units: the fetch unit (front end and
+# I-cache), the pipeline with its register files, and the load-store unit with the D-cache.
+# Reports: build/pnr/<top>/report.txt; the target fails on any miss or missing report.
+PNR_TOPS ?= idscp_cc_core idscp_cmp_fetch idscp_cp_top idscp_dc_top idscp_tcm_top \
+  idscp_periph idscp_axim_top idscp_axis_top
 PNR_CORES ?= 4
 PNR_WORK := $(CURDIR)/build/pnr
 PNR_ORFS = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL TMPDIR=/tmp \
@@ -38,3 +39,20 @@ pnr.%:
 	  tail -n 20 $(PNR_WORK)/$*/check.log; echo "pnr: $* misses a sign-off check"; exit 1; }
 	@test -s $(PNR_WORK)/$*/report.txt || { echo "pnr: $(PNR_WORK)/$*/report.txt missing"; exit 1; }
 	@cat $(PNR_WORK)/$*/report.txt
+
+# make pnr-synth.<top>: the synthesis step of make pnr alone (same flow folder, so a later
+# pnr.<top> goes on from its netlist), then syn/sta.tcl on the netlist: cells and timing before
+# placement of the bring-up configuration in build/pnr/<top>/synth_report.txt.
+pnr-synth.%:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: set FLOW_HOME to the flow's folder"; exit 1; }
+	@mkdir -p $(PNR_WORK)/$*
+	@rm -f $(PNR_WORK)/$*/synth_report.txt
+	@echo "pnr-synth: $* (log $(PNR_WORK)/$*/synth.log)"
+	@$(PNR_ORFS) IDSCP_TOP=$* synth > $(PNR_WORK)/$*/synth.log 2>&1 || { \
+	  tail -n 40 $(PNR_WORK)/$*/synth.log; echo "pnr-synth: synthesis of $* failed"; exit 1; }
+	@IDSCP_REPORT=$(PNR_WORK)/$*/synth_report.txt $(PNR_ORFS) IDSCP_TOP=$* run \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=idscp_sta > $(PNR_WORK)/$*/sta.log 2>&1 || { \
+	  tail -n 40 $(PNR_WORK)/$*/sta.log; echo "pnr-synth: timing of $* failed"; exit 1; }
+	@grep -q '^status: timed' $(PNR_WORK)/$*/synth_report.txt || { \
+	  echo "pnr-synth: $(PNR_WORK)/$*/synth_report.txt missing or not timed"; exit 1; }
+	@sed -n '/^==== summary/,/^$$/p' $(PNR_WORK)/$*/synth_report.txt
