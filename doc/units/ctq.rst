@@ -460,8 +460,9 @@ Run on this revision:
 * Triplication: the Yosys synthesis of ``make elab-tmr`` and ``lint/tmr_check.py`` run on
   ``idscp_ctq_top`` (server-main parameters; ``make elab-tmr`` itself covers the control core
   only): 2070 flops, 690 triplicated bits, no flop outside a triplicated register.
-* ``make synth SYNTH_TOP=idscp_ctq_top``: 16,125 cells, worst setup slack 587 ps, worst
-  register-to-register slack 1,236 ps at 2,500 ps (before placement).
+* ``make synth SYNTH_TOP=idscp_ctq_top`` (with the passed-over rule): 15,976 cells, worst setup
+  slack 633.08 ps (register-bus request input to the hand-over state register), worst
+  register-to-register slack 1,237.38 ps at 2,500 ps (before placement).
 * Tests, seed 1, both configurations, with the benches and reference model written from this
   chapter: ``make test TESTS=ctq`` passes (server-main 81,046 cycles: 7,646 pushes, 8,544
   hit-path and 3,848 fast-page pops, 1,777 upsets, 52 resets; bringup-min 20,299 cycles);
@@ -481,5 +482,5 @@ Run on this revision:
   over) was added after the runs above except ``ctq`` (its model and bench have the rule, and a
   directed phase in which every other hart requests in every cycle: each word pushed in cycle p
   answers the waiting pop by p + 3), ``dc_ctq``, ``top_fp_wait``, ``top_ctq_deadlock`` and
-  ``top_ctq_full``, which were run again on it and pass; ``make synth SYNTH_TOP=idscp_ctq_top``
-  was not run again.
+  ``top_ctq_full``, which were run again on it and pass, and ``make synth
+  SYNTH_TOP=idscp_ctq_top`` (figures above).

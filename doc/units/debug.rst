@@ -133,3 +133,8 @@ Tests
 =====
 
 The debug features are tested at the top level through the APB agent (test plan).
+
+``make synth SYNTH_TOP=idscp_dm_top`` (server-main, before placement, slow corner): 13,051
+cells, worst setup slack 833.11 ps (``penable_i`` to ``prdata_o``, through the unit without a
+register, between the 30 % input and output delays), worst register-to-register slack
+1,939.73 ps at 2,500 ps.

@@ -372,6 +372,9 @@ Failing, with the test side to be brought up to this chapter:
   giving number 3, EMU_STALE_CLEARS + 1) agree with this chapter; the run fails on the retire
   comparison of one control-core load of the word the bench writes into the firmware's mailbox.
 
-Not run: synthesis and timing (``make synth``), formal proof of the assertions. The
-register-file injection with its done pulse in the write cycle was not reached by a passing test
-(``top_emu`` stops before its register-file step).
+``make synth SYNTH_TOP=idscp_emu_top`` (server-main, before placement, slow corner): 19,148
+cells, worst setup slack 753.91 ps (register-bus request input to a bank's corrected-error
+counter), worst register-to-register slack 1,322.31 ps at 2,500 ps.
+
+Not run: formal proof of the assertions. The register-file injection with its done pulse in the
+write cycle was not reached by a passing test (``top_emu`` stops before its register-file step).

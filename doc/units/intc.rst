@@ -231,3 +231,7 @@ branch merged for the run; the model's debug T_CLAIM read returns the claim valu
 nothing), and ``make test TESTS=top_intc`` passes in both configurations. The top-level test of
 the debug read of T_CLAIM (``top_dbg_claim``) was not run: its bench did not build in that
 merged tree (a probe of another unit's fast-page response).
+
+``make synth SYNTH_TOP=idscp_intc_top`` (server-main, before placement, slow corner): 21,172
+cells, worst setup slack 1,027.71 ps (timer register request input to the timer's carry flop),
+worst register-to-register slack 1,454.73 ps at 2,500 ps.

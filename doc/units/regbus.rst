@@ -155,5 +155,9 @@ Tests of record (``make test TESTS="rb_fabric rb_status"``, Verilator 5.052 with
 * Lint (Verilator ``-Wall``, slang) and Yosys ``check -assert`` of ``idscp_rb_fabric`` and
   ``idscp_rb_status`` in both configurations; Verible format.
 
+``make synth SYNTH_TOP=idscp_rb_fabric`` (server-main, the fabric alone, before placement, slow
+corner): 19,425 cells, worst setup slack 1,276.09 ps (debug requester input to its input queue),
+worst register-to-register slack 1,718.34 ps at 2,500 ps.
+
 The fabric runs inside the complex in every top-level test. Not run: formal proofs of the
 fabric; synthesis timing inside the complex.

@@ -279,3 +279,7 @@ Runs of this revision (Verilator 5.052 with assertions, seed 1, both configurati
   issues of the bench.
 * ``make test TESTS="top_wdt top_reset"`` (top-level watchdog and reset tests) passes in both
   configurations.
+* ``make synth SYNTH_TOP=idscp_wdt_top`` (server-main, before placement, slow corner): 1,630
+  cells, worst setup slack 1,450.59 ps (register-bus request input to the busy flag of the
+  register access in flight), worst register-to-register slack 2,125.62 ps (clk_core 2,500 ps,
+  clk_aon 10,000 ps).
