@@ -91,3 +91,26 @@ if {[llength $static_inputs]} {
   set_input_delay 0 -clock clk_core $static_inputs
   set_false_path -from $static_inputs
 }
+
+# Budget of the one combinational loop between two layout parts of the compute core: the fetch
+# unit's fetch-buffer head (insn_valid_o, insn_o, from flops) runs through the pipeline's
+# decode and issue select into the pop (insn_pop_o) that the fetch unit's fetch-buffer flops take
+# (insn_pop_i). Assembled, the loop takes about 2,080 ps before placement (about 480 ps to the
+# fetch unit's outputs, 1,180 ps through the pipeline, 420 ps from the pop input to the flops),
+# so the generic 30 % budgets (1,000 ps through the pipeline) do not fit it. The period is split
+# instead along the loop: 600 ps to the fetch unit's outputs, 1,350 ps through the pipeline,
+# 550 ps from the pop input. Every other port of both parts keeps the generic budget.
+set insn_out_budget 600
+set insn_pop_budget 550
+set insn_head_ports [get_ports -quiet {insn_valid_i* insn_i*}]
+set insn_pop_out [get_ports -quiet {insn_pop_o*}]
+if {[llength $insn_head_ports] && [llength $insn_pop_out]} {
+  set_input_delay $insn_out_budget -clock clk_core $insn_head_ports
+  set_output_delay $insn_pop_budget -clock clk_core $insn_pop_out
+}
+set insn_head_out [get_ports -quiet {insn_valid_o* insn_o*}]
+set insn_pop_in [get_ports -quiet {insn_pop_i*}]
+if {[llength $insn_head_out] && [llength $insn_pop_in]} {
+  set_output_delay [expr {$core_period - $insn_out_budget}] -clock clk_core $insn_head_out
+  set_input_delay [expr {$core_period - $insn_pop_budget}] -clock clk_core $insn_pop_in
+}
