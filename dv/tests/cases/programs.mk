@@ -241,10 +241,15 @@ $(eval $(call sw_program,emu_seq_cc,CC,link_cc.ld,crt0_cc.S emu_seq_cc.c,,$(SW_D
 $(eval $(call sw_program,wdt_reboot_cc,CC,link_cc.ld,crt0_cc.S wdt_reboot_cc.c,,$(SW_DRV)))
 # Error-injection reach (top_inject_reach: the control core with emu_cmp on harts 1..4).
 $(eval $(call sw_program,inject_reach_cc,CC,link_cc.ld,crt0_cc.S inject_reach_cc.c,,$(SW_DRV)))
-# Timed-out ID table of the AXI manager (top_axi_xtab: control core and harts 1..4).
+# Timed-out ID table of the AXI manager (top_axi_xtab: control core and harts 1..4; the _2
+# builds for bring-up: harts 1 and 2, compute code in external memory).
 $(eval $(call sw_program,xtab_cc,CC,link_cc.ld,crt0_cc.S xtab_cc.c,,$(SW_DRV)))
 $(eval $(call sw_program,xtab_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S xtab_cmp.c,-DCMP_HARTS=0x1E,\
   $(SW_DRV)))
+$(eval $(call sw_program,xtab_cc_2,CC,link_cc.ld,crt0_cc.S xtab_cc.c,-DXTAB_BRINGUP_MIN,\
+  $(SW_DRV)))
+$(eval $(call sw_program,xtab_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S xtab_cmp.c,\
+  -DCMP_HARTS=0x6 -DXTAB_BRINGUP_MIN,$(SW_DRV)))
 
 # Threshold tests (top_emu_thresh: control core alone; top_intc_thresh: the control core starts
 # hart 1 on external memory). One source file gives both programs of the interrupt test.

@@ -1,8 +1,10 @@
 /* xtab_cc.c: control-core firmware of the timed-out ID table test (top_axi_xtab; xtab_test.h,
  * xtab_cmp.c; expected values from doc/units/axi.rst, Response timeout and Errors, and
  * doc/units/emu.rst). Response time-out XTAB_TIMEOUT cycles.
- * 1. Harts 1..4 run their first run: eight IDs time out against silent subordinates; XTAB
- *    reads 8 entries, full, no held slot.
+ * 1. The compute harts run XTAB_ROUNDS silent rounds (server-main: harts 1..4, one round;
+ *    bring-up: harts 1 and 2, two rounds, the second after a restart of both, so in a new
+ *    epoch): eight IDs time out against silent subordinates; after each round but the last
+ *    XTAB reads two entries per hart and round, not full; then 8 entries, full, no held slot.
  * 2. The control core loads from its silent device word: the ninth time-out finds the table
  *    full, holds its slot and raises the fatal event (cause 5, the ID); the load faults (the
  *    trap handler steps over it). XTAB reads 8 entries, full, one held slot; the AXI bank of the
@@ -26,7 +28,12 @@
 #define XTAB_FULL(v) (((v) >> 8) & 1u)
 #define XTAB_HELD(v) (((v) >> 16) & 0x1Fu)
 #define MCAUSE_LOAD_FAULT 5u
+/* Record bank of the AXI manager's events (register chapter, bank of each error source). */
+#ifdef XTAB_BRINGUP_MIN
+#define BANK_AXI IDSCP_EMU_BANK2_OTHER
+#else
 #define BANK_AXI IDSCP_EMU_BANK8_AXI
+#endif
 #define EMU_REG(off) IDSCP_REG32(IDSCP_EMU_BASE + (off))
 #define ST_VALID 0x1u
 #define ST_SEV_SHIFT 1u
@@ -70,6 +77,16 @@ static unsigned harts_at(unsigned step) {
   return 1u;
 }
 
+/* Waits until XTAB reads want entries; returns the value read, or ~0 after MAX_POLLS. */
+static unsigned xtab_wait(unsigned want) {
+  unsigned n;
+  unsigned v;
+  for (n = 0; XTAB_N(v = XTAB_REG) != want; n++) {
+    if (n >= MAX_POLLS) return ~0u;
+  }
+  return v;
+}
+
 int main(void) {
   unsigned n;
   unsigned v;
@@ -85,15 +102,18 @@ int main(void) {
   IDSCP_MBOX_AUX(XTAB_AUX_GO) = 0;
   for (n = 1; n <= XTAB_NUM_HARTS; n++) IDSCP_MBOX_AUX(XTAB_AUX_HART(n)) = 0;
 
-  /* 1. Eight time-outs of the harts fill the table. */
+  /* 1. Eight time-outs of the harts fill the table, two per hart and round. */
   IDSCP_MARK(0) = XTAB_PHASE_SILENT;
-  for (n = 1; n <= XTAB_NUM_HARTS; n++) idscp_rc_set_restart_pc(n, 0x2000u);
+  for (n = 1; n <= XTAB_NUM_HARTS; n++) idscp_rc_set_restart_pc(n, XTAB_ENTRY);
   idscp_rc_set_run(XTAB_HARTS);
-  for (n = 0; !harts_at(2u); n++) {
-    if (n >= MAX_POLLS) return 3;
-  }
-  for (n = 0; XTAB_N(v = XTAB_REG) != 8u; n++) {
-    if (n >= MAX_POLLS) return 4;
+  for (unsigned r = 1; r <= XTAB_ROUNDS; r++) {
+    if (r > 1u && !idscp_rc_restart_harts(XTAB_HARTS, XTAB_ENTRY, MAX_POLLS)) return 17;
+    for (n = 0; !harts_at(2u * r); n++) {
+      if (n >= MAX_POLLS) return 3;
+    }
+    v = xtab_wait(2u * XTAB_NUM_HARTS * r);
+    if (v == ~0u) return 4;
+    if (r < XTAB_ROUNDS && (XTAB_FULL(v) || XTAB_HELD(v) != 0u)) return 18;
   }
   IDSCP_MBOX_AUX(XTAB_AUX_FULL) = v;
   if (!XTAB_FULL(v) || XTAB_HELD(v) != 0u) return 5;
@@ -118,7 +138,7 @@ int main(void) {
   /* 3. New IDs keep flowing: the harts' second run. */
   IDSCP_MARK(0) = XTAB_PHASE_WORK;
   IDSCP_MBOX_AUX(XTAB_AUX_CMD) = XTAB_CMD_WORK;
-  if (!idscp_rc_restart_harts(XTAB_HARTS, 0x2000u, MAX_POLLS)) return 11;
+  if (!idscp_rc_restart_harts(XTAB_HARTS, XTAB_ENTRY, MAX_POLLS)) return 11;
   for (n = 1; n <= XTAB_NUM_HARTS; n++) {
     unsigned k;
     for (k = 0; IDSCP_MBOX_RESULT(n) != XTAB_RESULT(n); k++) {

@@ -1,12 +1,13 @@
 /* xtab_cmp.c: compute harts of the timed-out ID table test (top_axi_xtab; xtab_test.h,
- * xtab_cc.c). First run (command 0): the hart loads from its silent D-cache line (a refill that
+ * xtab_cc.c). Silent rounds (command 0; XTAB_ROUNDS of them, each from a start or restart of
+ * the hart, so each in a new epoch): the hart loads from its silent D-cache line (a refill that
  * times out: the poisoned fill faults the load) and then from its silent device word (an
- * uncached load that times out and faults); the trap handler steps over each faulting load.
- * Each hart's two IDs go into the timed-out ID table, eight in all; the hart then waits. Second
- * run (command 1, after the control core's restart: a new epoch, so new IDs): the hart writes
- * and reads back a buffer in the cacheable segment (its requests are not blocked by the full
- * table) and reports XTAB_RESULT(h). Passes when both faults were taken in the first run and
- * the buffer read back. */
+ * uncached load that times out and faults); the trap handler steps over each faulting load and
+ * the hart reports its fault count after each. Each round's two IDs go into the timed-out ID
+ * table, eight in all; the hart then waits. Work run (command 1, after the control core's
+ * restart: a new epoch, so new IDs): the hart writes and reads back a buffer in the cacheable
+ * segment (its requests are not blocked by the full table) and reports XTAB_RESULT(h). Passes
+ * when both faults of every silent round were taken and the buffer read back. */
 #include "idscp_sw.h"
 #include "idscp_drv.h"
 #include "xtab_test.h"
@@ -42,9 +43,9 @@ int main(void) {
   IDSCP_CSR_WRITE(mtvec, (unsigned)xtab_trap);
   if (IDSCP_MBOX_AUX(XTAB_AUX_CMD) != XTAB_CMD_WORK) {
     (void)load32(XTAB_SILENT_LINE(h));
-    IDSCP_MBOX_AUX(XTAB_AUX_HART(h)) = 1u;
+    IDSCP_MBOX_AUX(XTAB_AUX_HART(h)) = faults[h];
     (void)load32(XTAB_SILENT_DEV(h));
-    IDSCP_MBOX_AUX(XTAB_AUX_HART(h)) = 2u;
+    IDSCP_MBOX_AUX(XTAB_AUX_HART(h)) = faults[h];
     for (;;) {
     }
   }
@@ -53,5 +54,5 @@ int main(void) {
   for (i = 0; i < XTAB_WORK_WORDS; i++) sum += (buf[i] == (h << 24) + i);
   IDSCP_MBOX_RESULT(h) = (sum == XTAB_WORK_WORDS) ? XTAB_RESULT(h) : sum;
   IDSCP_MBOX_DONE(h) = IDSCP_DONE_MAGIC;
-  return (faults[h] != 2u) || (bad_traps[h] != 0u) || (sum != XTAB_WORK_WORDS);
+  return (faults[h] != 2u * XTAB_ROUNDS) || (bad_traps[h] != 0u) || (sum != XTAB_WORK_WORDS);
 }

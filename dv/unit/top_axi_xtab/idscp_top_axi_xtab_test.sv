@@ -1,8 +1,11 @@
-// idscp_top_axi_xtab_test: the AXI manager's timed-out ID table at the top level (server-main;
-// firmware xtab_cc, compute program xtab_cmp on harts 1..4; constants of xtab_test.h). The AXI
+// idscp_top_axi_xtab_test: the AXI manager's timed-out ID table at the top level (server-main:
+// firmware xtab_cc, compute program xtab_cmp on harts 1..4 from the ITCM; bring-up: xtab_cc_2
+// and xtab_cmp_2 on harts 1 and 2 from external memory; constants of xtab_test.h). The AXI
 // memory agent holds silent ranges: reads to them are accepted and never answered. Each hart
-// times out twice (a D-cache refill and an uncached load): eight IDs fill the table; the control
-// core's own load to a silent word is the ninth time-out, which finds the table full. The
+// times out twice per silent round (a D-cache refill and an uncached load; one round in
+// server-main, two in bring-up, the second after a restart, so with new IDs): eight IDs fill the
+// table; the control core's own load to a silent word is the ninth time-out, which finds the
+// table full. The
 // firmware checks, with the expected values of doc/units/axi.rst (Response timeout, Errors,
 // XTAB): XTAB 8 entries and full; after the ninth time-out the fatal EMU record with the control
 // core's ID (cause 5) and the address, XTAB one held slot; the restarted harts (new epoch, new
@@ -21,7 +24,6 @@ class idscp_top_axi_xtab_test extends idscp_top_sys_test;
   localparam int unsigned AuxHeld = 6;
   localparam int unsigned AuxGo = 7;
   localparam word_t GoMagic = 32'h7AB1_E5E7;
-  localparam int unsigned NumHarts = 4;
   localparam int unsigned WorkWords = 64;
   localparam int unsigned NumSilent = 9;
   localparam int unsigned PollGap = 100;
@@ -39,12 +41,14 @@ class idscp_top_axi_xtab_test extends idscp_top_sys_test;
   endfunction
 
   virtual function void configure();
-    cc_prog = "xtab_cc";
-    cmp_prog = "xtab_cmp";
-    cmp_entry = CmpEntryTcm;
-    hart_mask = 32'h1E;
+    int unsigned n = env.cfg.num_cmp_harts;
+    if (n != 2 && n != 4) idscp_report::fatal(name, $sformatf("no programs for %0d harts", n));
+    cc_prog = (n == 4) ? "xtab_cc" : "xtab_cc_2";
+    cmp_prog = (n == 4) ? "xtab_cmp" : "xtab_cmp_2";
+    cmp_entry = (n == 4) ? CmpEntryTcm : CmpEntryExt;
+    hart_mask = ((1 << n) - 1) << 1;
     max_cycles = 800000;
-    for (int unsigned h = 1; h <= NumHarts; h++) begin
+    for (int unsigned h = 1; h <= n; h++) begin
       env.axi_mem.add_silent(40'h00_8008_0000 + 40'h100 * h, 32);
       env.axi_mem.add_silent(40'h00_9008_0000 + 40'h100 * h, 8);
     end
