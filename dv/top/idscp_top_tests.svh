@@ -41,6 +41,10 @@
 `include "top_rand_mt_dcoff/idscp_top_rand_mt_dcoff_probes.svh"
 `include "top_rand_mt_dcoff/idscp_top_dcoff_axi_sb.sv"
 `include "top_rand_mt_dcoff/idscp_top_rand_mt_dcoff_test.sv"
+// LR/SC with writes of other cores landing without program order: probes, scoreboard, class.
+`include "top_lrsc_race/idscp_top_lrsc_race_probes.svh"
+`include "top_lrsc_race/idscp_top_lrsc_race_sb.sv"
+`include "top_lrsc_race/idscp_top_lrsc_race_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -165,6 +169,11 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_inject_reach": begin
       idscp_top_inject_reach_test t = new(name, env);
+      return t;
+    end
+    "top_lrsc_race": begin
+      idscp_top_lrsc_race_test t = new(name, env);
+      race_test = t;
       return t;
     end
     "top_rand_mt_dcoff": begin

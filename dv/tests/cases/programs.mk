@@ -278,6 +278,16 @@ $(eval $(call sw_program,lrsc_mt_4,CMP,link_cmp_ext.ld,$(SW_LRSC),\
 $(eval $(call sw_program,lrsc_mt_2,CMP,link_cmp_ext.ld,$(SW_LRSC),\
   -DCMP_HARTS=0x6 -DLRSC_PART=2,$(SW_DRV)))
 
+# LR/SC while other cores write without program order (top_lrsc_race): firmware lrsc_race_cc_<n>
+# and compute program lrsc_race_cmp_<n> for n = 4 (server-main) and n = 2 (bring-up), compute code
+# in external memory; compared with the reference model only (the SC outcomes depend on timing).
+$(eval $(call sw_program,lrsc_race_cc_4,CC,link_cc.ld,crt0_cc.S lrsc_race_cc.c,-DCMP_HARTS=0x1E))
+$(eval $(call sw_program,lrsc_race_cc_2,CC,link_cc.ld,crt0_cc.S lrsc_race_cc.c,-DCMP_HARTS=0x6))
+$(eval $(call sw_program,lrsc_race_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S lrsc_race_cmp.c,\
+  -DCMP_HARTS=0x1E))
+$(eval $(call sw_program,lrsc_race_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S lrsc_race_cmp.c,\
+  -DCMP_HARTS=0x6))
+
 # Store bus errors (top_buserr): control-core posted register-bus stores answered with an error,
 # compute stores to external memory whose AXI write is answered with an error. buserr_cc_<n> and
 # buserr_cmp_<n> for n = 4 (server-main, harts 1..4) and n = 2 (bring-up, harts 1 and 2), compute
