@@ -4,9 +4,11 @@ Formal proofs of control blocks
 
 A few small control blocks are proved with SymbiYosys: the three arbiters and the FIFO of
 ``rtl/common``, the TCM port multiplexer of ``rtl/top``, and the timed-out ID table of the AXI
-manager (``rtl/axi``). Every proof is unbounded: either k-induction (engine ``smtbmc``) or
-property-directed reachability (engine ``abc pdr``). Each parameter set is proved with both
-engines, except two sets of the ID table (see below). A bounded check alone, a timeout or an
+manager (``rtl/axi``). One proof covers a property of a whole unit: the AXI manager
+(``idscp_axim_top``) never sets a starved flag of its top-level arbiter in the complex. Every
+proof is unbounded: either k-induction (engine ``smtbmc``) or property-directed reachability
+(engine ``abc pdr``). Each parameter set is proved with both engines, except two sets of the ID
+table and the AXI manager (see below). A bounded check alone, a timeout or an
 undecided induction never counts as a pass. The files are in
 ``dv/formal`` (wrappers, ``.sby`` files, ``formal.mk``) and ``dv/unit/formal_<block>``
 (simulation benches of the same properties, run by ``make test``).
@@ -284,6 +286,60 @@ direction; a reference count tracks the number of entries.
    * - ``WatchedEntry`` (lemma)
      - the reference bit and direction match the table
 
+idscp_axim_top arbiter
+----------------------
+
+The AXI manager's top-level arbiter ``u_top_arb`` (``idscp_starve_arb`` over control-core
+fetch, control-core data and the group of the other five sources, limit 8) carries the cover
+point ``CoverStarvedGrant`` (a grant while a starved flag is set). No test of the complex
+reaches it; this proof shows that no input sequence can. Wrapper ``idscp_fv_axim_starve``
+instantiates ``idscp_axim_top`` unchanged in a shipped configuration (tasks ``sm_ind``:
+server-main, ``bu_ind``: bring-up). k = 8, solver bitwuzla. ``abc pdr`` did not decide the
+property within the task's timeout of 280 s (two runs of server-main; the slot table holds eight
+24-bit timers and the IDs), so the unit is proved by k-induction alone.
+
+Assumed: reset first; the control-core sources present hart 0, epoch 0 and tag 0 (what the
+control core's fetch and load-store units drive: they set no other value), so each has one AXI
+ID; an R or B whose ID carries a control-core source follows AXI4: it has that source's ID,
+comes in a cycle after an AR (R) or AW (B) handshake of the ID that has not had its final
+response, and an R beat of these single-beat reads has RLAST; the XTAB retire command is not
+written (its precondition, that the SoC has reset the path, is not modelled). Everything else is
+free in every cycle: request valid and payload of all seven sources (a request may be
+withdrawn), TIMEOUT and segment writes, AXI ready inputs, and R and B of the other sources with
+any ID at any time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``NoStarvedFlag``
+     - the arbiter never sets a starved flag, so ``CoverStarvedGrant``
+       (``starved_any && gnt_o != 0``) is unreachable
+   * - ``GrpWaitBound``
+     - the group's wait counter stays at 2 or below: the group waits only in a cycle in which a
+       control-core source is accepted, and a source accepted in cycle t keeps its ID blocked
+       (a busy slot that owes the response, or the timed-out ID table) until its final response
+       arrives after its AR or AW handshake at t + 2 or later, so it is not accepted again
+       before t + 4; two sources cannot fill three consecutive cycles
+   * - ``CcdWaitBound``
+     - control-core data's wait counter stays at 1 or below
+   * - ``CcInflightOne``, ``CcInflightHeld``, ``CcRspRegistered`` (lemmas)
+     - per control-core source: at most one transaction in flight (issue register, AR or AW
+       slice, or handshaken without its final response); while one is, a busy slot with its ID
+       owes the response or the timed-out ID table holds the ID; a registered response of the
+       ID leaves nothing in flight
+   * - ``ArSliceCount``, ``AwSliceCount`` (lemmas)
+     - the AR and AW slices hold at most two entries and their pointers follow the count
+
+Checks of the proof itself (runs of copies of the wrapper in ``build/``, not jobs of
+``make formal``): the bound is tight (``GrpWaitBound`` with 1 instead of 2 fails in the base
+case at step 3, a trace in which the group waits two cycles), and with the ID assumptions alone (no AXI4
+rule for the control-core responses, so an R may come before its AR is sent) the base case fails
+at step 4:
+a response that arrives in the acceptance cycle frees the slot two cycles later, and
+alternating control-core fetch and data then starve the group.
+
 Running
 =======
 
@@ -317,7 +373,9 @@ multiplexer, a full ID table, and hits of the watched ID. Each bench ends with
 Results
 =======
 
-All 36 jobs pass: 6 blocks with 3 parameter sets each (4 for ``idscp_starve_arb``), each set
+The two jobs of ``idscp_axim_top`` pass (``make formal FORMAL_JOBS="axim_starve.sm_ind
+axim_starve.bu_ind"``: 22 s and 19 s). All 36 jobs of the other blocks pass: 6 blocks with 3
+parameter sets each (4 for ``idscp_starve_arb``), each set
 proved with both engines except the 3- and 8-entry ID tables (k-induction only). The whole
 ``make formal`` takes about 130 s when run sequentially on a loaded 8-core machine. The longest
 jobs are ``abc pdr`` on ``idscp_starve_arb`` (4, 3) (26 s to 38 s), on ``idscp_tcm_port_mux``
@@ -353,7 +411,8 @@ Not covered
   input to any output", and the latency of the multiplexer beyond the properties above.
 * X propagation (the ``IDSCP_ASSERT_KNOWN`` checks) is not part of the proofs, which are
   two-valued. These checks run in simulation only.
-* In ``rtl/axi``, only the timed-out ID table is proved. The transaction table
-  ``idscp_axim_txn`` is not proved: it holds the credit pool (free slot mask), the time-out
-  counters and the beat counters, and it is too large for this set. The segment table is not
-  proved either.
+* In ``rtl/axi``, only the timed-out ID table is proved, and of the whole manager only that
+  its top-level arbiter never starves a requester in the complex (with the lemmas above). The
+  transaction table ``idscp_axim_txn`` is not proved otherwise: it holds the credit pool (free
+  slot mask), the time-out counters and the beat counters. The segment table is not proved
+  either. The starvation proof has no simulation bench in ``dv/unit``.
