@@ -45,6 +45,9 @@
 `include "top_lrsc_race/idscp_top_lrsc_race_probes.svh"
 `include "top_lrsc_race/idscp_top_lrsc_race_sb.sv"
 `include "top_lrsc_race/idscp_top_lrsc_race_test.sv"
+// Counters and threshold interrupts of every EMU bank: probes, class.
+`include "top_emu_banks/idscp_top_emu_banks_probes.svh"
+`include "top_emu_banks/idscp_top_emu_banks_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -169,6 +172,11 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_inject_reach": begin
       idscp_top_inject_reach_test t = new(name, env);
+      return t;
+    end
+    "top_emu_banks": begin
+      idscp_top_emu_banks_test t = new(name, env);
+      eb_test = t;
       return t;
     end
     "top_lrsc_race": begin

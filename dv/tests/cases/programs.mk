@@ -251,6 +251,16 @@ $(eval $(call sw_program,xtab_cc_2,CC,link_cc.ld,crt0_cc.S xtab_cc.c,-DXTAB_BRIN
 $(eval $(call sw_program,xtab_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S xtab_cmp.c,\
   -DCMP_HARTS=0x6 -DXTAB_BRINGUP_MIN,$(SW_DRV)))
 
+# Counters and threshold interrupts of every record bank with events of several sources in one
+# cycle (top_emu_banks: the control core, harts 1 and 2 from external memory; _2: bring-up).
+$(eval $(call sw_program,emu_banks_cc,CC,link_cc.ld,crt0_cc.S emu_banks_cc.c,,$(SW_DRV)))
+$(eval $(call sw_program,emu_banks_cmp,CMP,link_cmp_ext.ld,crt0_cmp.S emu_banks_cmp.c,\
+  -DCMP_HARTS=0x6,$(SW_DRV)))
+$(eval $(call sw_program,emu_banks_cc_2,CC,link_cc.ld,crt0_cc.S emu_banks_cc.c,-DEB_BRINGUP_MIN,\
+  $(SW_DRV)))
+$(eval $(call sw_program,emu_banks_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S emu_banks_cmp.c,\
+  -DCMP_HARTS=0x6 -DEB_BRINGUP_MIN,$(SW_DRV)))
+
 # Threshold tests (top_emu_thresh: control core alone; top_intc_thresh: the control core starts
 # hart 1 on external memory). One source file gives both programs of the interrupt test.
 $(eval $(call sw_program,emu_thresh_cc,CC,link_cc.ld,crt0_cc.S emu_thresh_cc.c,,$(SW_DRV)))
