@@ -48,6 +48,11 @@
 // Counters and threshold interrupts of every EMU bank: probes, class.
 `include "top_emu_banks/idscp_top_emu_banks_probes.svh"
 `include "top_emu_banks/idscp_top_emu_banks_test.sv"
+// Segment-table and firewall-window changes under traffic: probes, scoreboards, class.
+`include "top_seg_fw/idscp_top_seg_fw_probes.svh"
+`include "top_seg_fw/idscp_top_seg_fw_sb.sv"
+`include "top_seg_fw/idscp_top_seg_fw_axi_sb.sv"
+`include "top_seg_fw/idscp_top_seg_fw_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -177,6 +182,11 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     "top_emu_banks": begin
       idscp_top_emu_banks_test t = new(name, env);
       eb_test = t;
+      return t;
+    end
+    "top_seg_fw": begin
+      idscp_top_seg_fw_test t = new(name, env);
+      sf_test = t;
       return t;
     end
     "top_lrsc_race": begin

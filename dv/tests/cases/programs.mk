@@ -298,6 +298,18 @@ $(eval $(call sw_program,lrsc_race_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S lrsc_rac
 $(eval $(call sw_program,lrsc_race_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S lrsc_race_cmp.c,\
   -DCMP_HARTS=0x6))
 
+# Segment-table and firewall-window changes under traffic (top_seg_fw): firmware seg_fw_cc_<n> and
+# compute program seg_fw_cmp_<n> (n = 4: server-main, n = 2: bring-up), compute code in external
+# memory; compared with the reference model only.
+$(eval $(call sw_program,seg_fw_cc_4,CC,link_cc.ld,crt0_cc.S seg_fw_cc.c,-DCMP_HARTS=0x1E,\
+  $(SW_DRV)))
+$(eval $(call sw_program,seg_fw_cc_2,CC,link_cc.ld,crt0_cc.S seg_fw_cc.c,\
+  -DCMP_HARTS=0x6 -DSF_BRINGUP_MIN,$(SW_DRV)))
+$(eval $(call sw_program,seg_fw_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S seg_fw_cmp.c,\
+  -DCMP_HARTS=0x1E,$(SW_DRV)))
+$(eval $(call sw_program,seg_fw_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S seg_fw_cmp.c,\
+  -DCMP_HARTS=0x6 -DSF_BRINGUP_MIN,$(SW_DRV)))
+
 # Store bus errors (top_buserr): control-core posted register-bus stores answered with an error,
 # compute stores to external memory whose AXI write is answered with an error. buserr_cc_<n> and
 # buserr_cmp_<n> for n = 4 (server-main, harts 1..4) and n = 2 (bring-up, harts 1 and 2), compute
