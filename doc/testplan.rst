@@ -514,6 +514,123 @@ with up to four AXI transactions outstanding. ``top_errors`` sees the five expec
 record, one changed hart-3 record makes ``top_ipc4`` fail there, one DTCM word written behind the
 model's back makes ``top_rand_cmp`` fail.
 
+D-cache disabled, changes under traffic, EMU banks, unordered writes to LR/SC granules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four top-level tests of cases that the tests above leave out. Each runs in server-main and
+bringup-min on fixed seeds; the expected values come from the unit chapters, the reference model
+of the EMU (``dv/ref/idscp_ref_emu.sv``) and the instruction-set model. The checks of these
+tests have names, printed as ``check <name>`` in their error lines (the checks they inherit from
+the shared base classes, such as the verdicts and the retire comparison, print theirs without a
+name).
+
+* ``top_rand_mt_dcoff`` (programs ``rand_mt_1`` and ``rand_mt_2`` with ``rand_cc_mt4_1/2``,
+  bring-up ``rand_cc_mt2_1/2``, of ``top_rand_mt``): before each boot release the bench writes
+  DC_CTRL through the AXI subordinate with the enable bit 0 and the prefetch bit 1 and reads it
+  back (``dcoff_ctrl_write``, ``dcoff_ctrl_read``; ``dc_enable`` of the complex low,
+  ``dcoff_enable_low``). The D-cache chapter then treats every cacheable segment as
+  non-cacheable (loads through the uncached port after commit), and the prefetcher, which serves
+  cacheable demand loads only, has nothing to prefetch. Checks: every record of every hart
+  against the reference model and Spike and the DTCM blocks read back, as ``top_rand_mt``; the
+  AXI checks of ``idscp_top_axi_sb``; no transaction of the D-cache's fill source
+  (``dcoff_no_fill``); at least 100 uncached loads of the cacheable segment 8 in each run
+  (``dcoff_uncached_seen``).
+* ``top_seg_fw`` (firmware ``seg_fw_cc_<n>``, compute program ``seg_fw_cmp_<n>`` on every compute
+  hart, ``seg_fw_test.h``): while the harts load from segment 10, store to segment 11 and to
+  their firewall words in the DTCM, the control core runs eight steps, each writing segment 10's
+  attributes (cacheable, device, non-cacheable, cacheable with compute access off), segment 11's
+  compute access enable and the private window (moved down over the firewall words or back),
+  reading them back and publishing an odd epoch word, then 64 quick changes. An iteration of a
+  hart that reads the same odd epoch before and after its accesses checks them against that
+  step (load fault iff segment 10 closed, else its pattern; store fault iff segment 11 closed or
+  the window covers the word; ``segfw_stable``; ``segfw_steps_seen``: every step seen by every
+  hart). After each iteration the hart also makes racing accesses (four device stores, four
+  firewall-word stores, a load) that stay in the store buffer while a change lands. The probes
+  keep their own copy of the segment table and the window from the accepted register writes and
+  check every accepted AXI request and every compute DTCM write (AXI chapter: the compute-enable
+  check at acceptance, the address extension and AxCACHE one cycle later, a denied request
+  completed with an error and a cause-4 event; TCM chapter: a window change acts on grants from
+  the cycle after the write; ``segfw_axi_deny``, ``segfw_axi_order``, ``segfw_axcache``,
+  ``segfw_deny_event``, ``segfw_fw_block``, ``segfw_fw_event``, ``segfw_fw_content``,
+  ``segfw_open_at_end``). The scoreboard explains every access fault of a compute hart by the
+  history (segment closed or word in the window at some cycle from the hart's previous retire
+  to the trap, or a denial of the hart's request; ``segfw_fault_explained``), and every precise
+  firewall fault must have the load-store unit's firewall event of its hart and address (D-cache
+  chapter, Errors; ``segfw_lsu_fw_event``). ``segfw_races`` requires all three AxCACHE kinds of
+  segment 10, a denial at the AXI manager and a write blocked by the TCM's window.
+* ``top_emu_banks`` (firmware ``emu_banks_cc``, compute program ``emu_banks_cmp`` on harts 1 and 2,
+  their ``_2`` builds for bring-up, ``emu_banks_test.h``): every bank first reaches its threshold
+  through a count write (``B_CE_COUNT`` = threshold - 1 raises nothing, = threshold one
+  interrupt). Then words that keep a single-bit error (a check bit flipped by the injection
+  registers; the scrubber is off) are read at once by the control core (ITCM), hart 1 (DTCM bank
+  0), hart 2 (a D-cache line filled with the data injection armed, then hit) and the bench
+  (16-beat FIXED bursts of the AXI subordinate on a DTCM bank 1 word), so corrected events of
+  several sources meet in one cycle: server-main banks 0, 1 and 3, bank 1 from its two DTCM
+  ports; bring-up all of them in bank 0. The busiest bank counts from 0xFFF0 with threshold
+  0xFFFF (saturating adds of several events). The handler serves every bank whose flag is set
+  (count write 0). The probes step the EMU's reference model in every cycle with the events and
+  register requests that reach the EMU and compare every bank's record, sequence number, count,
+  threshold, control and flag, ``irq_o`` and every EMU register response (``emu_model``).
+  Checks besides: at least 10 cycles with two or more corrected events in one bank and (server-main)
+  10 with events in two or more banks (``emu_same_cycle``); a threshold-flag rise with the
+  interrupt enabled in every bank, three or more in each bank with a source
+  (``emu_thr_every_bank``); the handler's interrupt count per bank equal to the flag rises
+  (``emu_irq_count``); the bursts read the corrected value (``emu_burst_data``). Banks without a
+  source that software can drive (server-main 2, 4 to 7, bring-up 1: I-cache, register file,
+  voters, AXI, firewall, watchdog and quiesce sources, whose events are uncorrected or need an
+  upset) reach their threshold through count writes only.
+* ``top_lrsc_race`` (firmware ``lrsc_race_cc_<n>``, compute program ``lrsc_race_cmp_<n>``,
+  ``lrsc_race_test.h``): every compute hart runs 40 iterations of LR.W, a wait of 0 to 66 loop
+  turns and SC.W on its own granule; the control core (word and byte stores to the granules,
+  word stores to the neighbouring words), the other harts (a word store to the next hart's
+  granule or neighbouring word after some of their SCs) and the bench (word and byte writes
+  through the AXI subordinate at random gaps) write at times that no program orders with the
+  LR and SC. The probes take every grant of the TCM's ccd, ext and cmpd ports and the
+  pipeline's reservation clears and apply the TCM chapter's reservation rule (set by LR at its
+  grant; cleared for every hart on the word by a write with a byte enabled in it, an AMO or a
+  successful SC; an SC clears its own; ``resv_clear`` at the edge, winning over an LR of the
+  cycle; an SC sees the grants up to the cycle before it). Each SC's verdict is compared with
+  the sc_fail bit of its TCM response (``race_sc_fail_bit``), with its retire record
+  (``race_sc_result``) and with the result word the hart stores (``race_res_word``); each LR's
+  value with the word at its grant (``race_lr_value``); the granules' final contents with the
+  writes in grant order (DTCM read back). Two runs with different AXI timing. ``race_cases``
+  requires successes, successes with a neighbouring write between LR and SC, and failures
+  through a write of the control core, of the subordinate and of another hart in each
+  configuration; ``race_no_other_clear`` requires that no SC failed without such a write.
+
+Results (``make test TESTS="top_rand_mt_dcoff top_seg_fw top_emu_banks top_lrsc_race"``, seed 1):
+
+* ``top_rand_mt_dcoff``: both configurations pass; server-main 2,333 and 2,201 uncached loads of
+  the cacheable segment in the two runs, no D-cache fill, 48,056 AXI checks; bring-up 1,144 and
+  952.
+* ``top_emu_banks``: both configurations pass; no mismatch against the model in 30,015
+  (server-main) and 10,497 (bring-up) cycles and 244 / 120 register responses; server-main 46
+  cycles with two events in bank 1, 263 cycles with events in two or more banks, flag rises per
+  bank 3, 8, 1, 4, 1, 1, 1, 1; bring-up 190 cycles with two or three events in bank 0, 15 and 1
+  flag rises. Its first run found a race of the firmware (the busiest bank's count written
+  before its threshold raised a flag that the threshold write removed before the handler ran),
+  not of the design.
+* ``top_lrsc_race``: both configurations pass; server-main 320 SCs: 151 successes (56 with a
+  neighbouring write between LR and SC), failures through the control core 37, the subordinate
+  78, another hart 54; bring-up 160 SCs: 76 (25), 15, 46, 23. The shortest distance from an LR's
+  grant to the write that cleared its reservation was 1 cycle, from that write to the SC's
+  grant 6 (server-main) and 3 (bring-up) cycles.
+* ``top_seg_fw``: fails in both configurations at ``segfw_lsu_fw_event`` alone (a listed
+  known issue, ``dv/unit/top_seg_fw/known_issue``): no precise firewall fault of a compute hart
+  (server-main 418, bring-up 290) has the load-store unit's firewall event, and the probes count
+  0 firewall faults committed in the load-store unit's W stage and 0 events at the EMU's compute
+  firewall port. The compute pipeline answers a FAULT response with ``lsu_commit`` = 0 (compute
+  pipeline chapter: commit = 1 only for DONE or PARKED without a trap), while the load-store unit
+  raises ``fw_err_o`` only for a FAULT answered with commit = 1 (D-cache chapter, Pipeline
+  handshake and timing, Errors): the two chapters disagree. Every other check passes:
+  server-main 1,091 AXI requests accepted, 30 denied (each with its cause-4 event), 1,061 AR/AW
+  checked against the table of their cycle, segment 10 transactions with AxCACHE device 113,
+  non-cacheable 97, cacheable 33; 12 compute DTCM writes blocked by the window of their grant
+  cycle and 5,659 written; faults explained: 89 loads of a closed segment, 496 stores to a closed
+  segment, 418 stores to the window (no load fault from a denial occurred); 45 or 46 iterations
+  per hart inside a step, every step seen by every hart. Bring-up: 842 accepted, 33 denied, 30
+  writes blocked, 69 or 70 iterations per hart inside a step.
+
 TCM subsystem (idscp_tcm_top)
 -----------------------------
 
@@ -800,8 +917,9 @@ every responder), sample (handshakes, completions, error outputs).
      - ``dc_victim``
      - ``victim two fills of one set`` (8 per configuration)
 
-Not covered: ``dc_enable_i`` = 0, changes of the segment table or the firewall window under
-traffic, the starvation guard of ``lsu_req_ready_o`` (not observed directly), TCM
+Not covered in this bench: ``dc_enable_i`` = 0, changes of the segment table or the firewall
+window under traffic (both run at the top level: ``top_rand_mt_dcoff``, ``top_seg_fw``), the
+starvation guard of ``lsu_req_ready_o`` (not observed directly), TCM
 anti-starvation against other masters (the TCM model has only this port), prefetch behaviour
 beyond its effect on bandwidth. The D-cache bench has no covergroups: its cover lines are
 counters printed by the testbench.
@@ -1132,7 +1250,11 @@ Formal proofs
 ``make formal`` (``dv/formal``, chapter ``doc/formal.rst``): SymbiYosys proofs by k-induction
 (smtbmc) and by pdr of the priority, round-robin and anti-starvation arbiters, the FIFO, the TCM
 port merge and the AXI manager's table of timed-out IDs, at two or three parameter sets each
-(36 proofs). Each property is also a concurrent assertion in a Verilator bench with random
+(36 proofs), and of the AXI manager (``idscp_axim_top``, both configurations, k-induction
+alone: ``dv/formal/axim_starve``) that its top-level arbiter never sets a starved flag in the
+complex, which makes the cover point ``CoverStarvedGrant`` of that instance unreachable (2
+proofs; ``make formal FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"``: both pass, 22 s and
+19 s; no simulation bench). Each property of the 36 proofs is also a concurrent assertion in a Verilator bench with random
 stimulus (``dv/unit/formal_<block>``, run by ``make test``). The table of timed-out IDs has the
 retire command and the occupancy output: CountOut, FullMatches, RetireEmpties and RetirePush
 (``dv/formal/axim_xtab``) are proved at 1, 3 and 8 entries (``make formal
@@ -1251,7 +1373,8 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   read-and-clear empties the record and counts nothing. Result (``make test
   TESTS=top_emu_seq``, seed 1): passes (numbers 1, 2, 3; stale clears 0, 1, 1); on the first
   release's RTL it fails (the read of EMU_STALE_CLEARS is answered with an error).
-* ``top_wdt_reboot`` (server-main; firmware ``wdt_reboot_cc`` on the control core alone): a
+* ``top_wdt_reboot`` (server-main, bringup-min; firmware ``wdt_reboot_cc`` on the control core
+  alone, harts 1 and 2 monitored in both configurations): a
   watchdog reset. The firmware configures and locks the watchdog (harts 1 and 2 monitored,
   never started) and stops kicking; at the stage-2 expiry the SoC reset model of
   ``idscp_tb_sys_if`` answers ``wdt_reset_req_o`` with ``rst_core_ni`` alone (never
@@ -1260,19 +1383,25 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   the configuration, lock and STATUS kept, clears RESET_CAUSE and STATUS. The bench checks one
   watchdog reset, no ``rst_aon_ni``, the request falling 2 to 3 clk_aon cycles after
   ``rst_core_ni`` fell and low at the end (printed, "wdt_reset_req_o fall after rst_core_ni
-  fall"). Result (``make test TESTS=top_wdt_reboot``, seed 1): passes, RESET_CAUSE 0x80010006,
+  fall"). Result (``make test TESTS=top_wdt_reboot``, seed 1): both configurations pass (bring-up
+  from this revision on); server-main: RESET_CAUSE 0x80010006,
   the request fell 23.2 ns after ``rst_core_ni``; on the first release's RTL it fails (the
   RESET_CAUSE read is answered with an error).
-* ``top_axi_xtab`` (server-main; firmware ``xtab_cc``, compute program ``xtab_cmp`` on harts
-  1..4): the AXI memory agent's silent ranges accept reads and never answer. Each hart times out
-  twice (a D-cache refill and an uncached load, both faults stepped over by its handler): eight
-  IDs fill the timed-out ID table (XTAB 8 entries, full). The control core's own silent load is
+* ``top_axi_xtab`` (server-main: firmware ``xtab_cc``, compute program ``xtab_cmp`` on harts
+  1..4 from the ITCM; bringup-min: ``xtab_cc_2``, ``xtab_cmp_2`` on harts 1 and 2 from external
+  memory): the AXI memory agent's silent ranges accept reads and never answer. Each hart times
+  out twice per silent round (a D-cache refill and an uncached load, both faults stepped over by
+  its handler; server-main one round, bring-up two, the second after a restart of both harts, so
+  in a new epoch with new IDs; after the first bring-up round XTAB reads 4 entries, not full):
+  eight IDs fill the timed-out ID table (XTAB 8 entries, full). The AXI manager's record is read
+  from its source's bank (server-main bank 6, bring-up bank 1). The control core's own silent load is
   the ninth time-out: the fatal EMU record of the AXI bank with its ID (cause 5) and address,
   XTAB one held slot, ``err_fatal_o`` rises once. The restarted harts (new epoch, new IDs) do
   their work in the cacheable segment; after the bench has dropped the silent transactions (the
   SoC reset of the path) the retire command empties the table and a load with the retired ID is
-  served. Result (``make test TESTS=top_axi_xtab``, seed 1): passes, nine silent transactions;
-  on the first release's RTL it fails (the XTAB read is answered with an error).
+  served. Result (``make test TESTS=top_axi_xtab``, seed 1): both configurations pass, nine
+  silent transactions each (bring-up from this revision on); on the first release's RTL it fails
+  (the XTAB read is answered with an error).
 * ``top_inject_reach`` (server-main; firmware ``inject_reach_cc``, compute program ``emu_cmp``
   from its normal entry): the 7-bit injection index reaches the I-cache data parity bits 64 and
   65 (a code line refilled with the parity bit flipped, run twice): the injection register
@@ -1324,7 +1453,7 @@ when any instance, configuration or test hit it).
   exists, whose covergroup, coverpoint, cross or cover property no source of ``rtl/`` or ``dv/``
   declares, or whose bin the data of its covergroup does not hold fails the report; an excluded
   point or bin that a test hits is reported as an exclusion whose reason does not hold.
-* Bin exclusions (47), by reason:
+* Bin exclusions (48), by reason:
 
   - ``cg_interleave``, 39 bins: the bins of compute harts 5, 6 and 7 (``cp_prev`` and
     ``cp_hart`` ``h[4]`` to ``h[6]``, and the 33 bins of ``x_switch`` with either hart above 4).
@@ -1339,6 +1468,13 @@ when any instance, configuration or test hit it).
     WRAP (refill bursts) only (AXI chapter, Transactions).
   - ``cg_axi`` ``x_resp`` ``wr_x_poison``: poison is the RUSER bit of a read beat; a write
     response has no user bit, so no write is counted as poisoned.
+  - cover property ``CoverStarvedGrant`` of ``tb_top_tests.u_tb.u_dut.u_axim.u_top_arb`` (the
+    AXI manager's top-level arbiter in the complex): proved unreachable (``make formal
+    FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"``, ``doc/formal.rst``, idscp_axim_top
+    arbiter). Each control-core source has one AXI ID, so it is not accepted again before the
+    fourth cycle after an acceptance, and the group waits only in cycles that accept a
+    control-core source: no starved flag is ever set. The other instances of the property (TCM
+    RAM arbiters, the unit benches) are not excluded.
 
 * ``top_cov_cc`` (server-main, bringup-min; firmware ``cov_cc``, control core alone): the
   control-core exception causes and the interrupt that no other top-level program takes. The
@@ -1393,8 +1529,9 @@ the top-level bench in the TCM RAM arbiters (``u_tcm.*.u_arb``, by the second ru
 (``u_axim.u_top_arb``). There the counted requesters are control-core data and the group of
 compute sources; each control-core source has one ID, so one transaction in flight, and the
 group waits only while a control-core source is accepted, which no top-level program does in 8
-consecutive cycles. A proof that it cannot happen (denied control-core fetches, which take no
-slot, are an open case) was not made, so the point is not excluded and stays open. Line and
+consecutive cycles. A control-core source is never denied (the segment check applies to the
+compute sources only). The point is now proved unreachable and excluded (``dv/formal/axim_starve``,
+bin exclusions above). Line and
 branch figures of this selection are not those of the whole suite and are not quoted; the whole
 ``make test`` was not run with these changes.
 
