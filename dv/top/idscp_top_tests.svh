@@ -37,6 +37,22 @@
 `include "top_wdt_reboot/idscp_top_wdt_reboot_test.sv"
 `include "top_axi_xtab/idscp_top_axi_xtab_test.sv"
 `include "top_inject_reach/idscp_top_inject_reach_test.sv"
+// D-cache disabled under the random multi-hart programs: probe, scoreboard, class.
+`include "top_rand_mt_dcoff/idscp_top_rand_mt_dcoff_probes.svh"
+`include "top_rand_mt_dcoff/idscp_top_dcoff_axi_sb.sv"
+`include "top_rand_mt_dcoff/idscp_top_rand_mt_dcoff_test.sv"
+// LR/SC with writes of other cores landing without program order: probes, scoreboard, class.
+`include "top_lrsc_race/idscp_top_lrsc_race_probes.svh"
+`include "top_lrsc_race/idscp_top_lrsc_race_sb.sv"
+`include "top_lrsc_race/idscp_top_lrsc_race_test.sv"
+// Counters and threshold interrupts of every EMU bank: probes, class.
+`include "top_emu_banks/idscp_top_emu_banks_probes.svh"
+`include "top_emu_banks/idscp_top_emu_banks_test.sv"
+// Segment-table and firewall-window changes under traffic: probes, scoreboards, class.
+`include "top_seg_fw/idscp_top_seg_fw_probes.svh"
+`include "top_seg_fw/idscp_top_seg_fw_sb.sv"
+`include "top_seg_fw/idscp_top_seg_fw_axi_sb.sv"
+`include "top_seg_fw/idscp_top_seg_fw_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -161,6 +177,25 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_inject_reach": begin
       idscp_top_inject_reach_test t = new(name, env);
+      return t;
+    end
+    "top_emu_banks": begin
+      idscp_top_emu_banks_test t = new(name, env);
+      eb_test = t;
+      return t;
+    end
+    "top_seg_fw": begin
+      idscp_top_seg_fw_test t = new(name, env);
+      sf_test = t;
+      return t;
+    end
+    "top_lrsc_race": begin
+      idscp_top_lrsc_race_test t = new(name, env);
+      race_test = t;
+      return t;
+    end
+    "top_rand_mt_dcoff": begin
+      idscp_top_rand_mt_dcoff_test t = new(name, env);
       return t;
     end
     default: return null;

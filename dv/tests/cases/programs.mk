@@ -241,10 +241,25 @@ $(eval $(call sw_program,emu_seq_cc,CC,link_cc.ld,crt0_cc.S emu_seq_cc.c,,$(SW_D
 $(eval $(call sw_program,wdt_reboot_cc,CC,link_cc.ld,crt0_cc.S wdt_reboot_cc.c,,$(SW_DRV)))
 # Error-injection reach (top_inject_reach: the control core with emu_cmp on harts 1..4).
 $(eval $(call sw_program,inject_reach_cc,CC,link_cc.ld,crt0_cc.S inject_reach_cc.c,,$(SW_DRV)))
-# Timed-out ID table of the AXI manager (top_axi_xtab: control core and harts 1..4).
+# Timed-out ID table of the AXI manager (top_axi_xtab: control core and harts 1..4; the _2
+# builds for bring-up: harts 1 and 2, compute code in external memory).
 $(eval $(call sw_program,xtab_cc,CC,link_cc.ld,crt0_cc.S xtab_cc.c,,$(SW_DRV)))
 $(eval $(call sw_program,xtab_cmp,CMP,link_cmp_itcm.ld,crt0_cmp.S xtab_cmp.c,-DCMP_HARTS=0x1E,\
   $(SW_DRV)))
+$(eval $(call sw_program,xtab_cc_2,CC,link_cc.ld,crt0_cc.S xtab_cc.c,-DXTAB_BRINGUP_MIN,\
+  $(SW_DRV)))
+$(eval $(call sw_program,xtab_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S xtab_cmp.c,\
+  -DCMP_HARTS=0x6 -DXTAB_BRINGUP_MIN,$(SW_DRV)))
+
+# Counters and threshold interrupts of every record bank with events of several sources in one
+# cycle (top_emu_banks: the control core, harts 1 and 2 from external memory; _2: bring-up).
+$(eval $(call sw_program,emu_banks_cc,CC,link_cc.ld,crt0_cc.S emu_banks_cc.c,,$(SW_DRV)))
+$(eval $(call sw_program,emu_banks_cmp,CMP,link_cmp_ext.ld,crt0_cmp.S emu_banks_cmp.c,\
+  -DCMP_HARTS=0x6,$(SW_DRV)))
+$(eval $(call sw_program,emu_banks_cc_2,CC,link_cc.ld,crt0_cc.S emu_banks_cc.c,-DEB_BRINGUP_MIN,\
+  $(SW_DRV)))
+$(eval $(call sw_program,emu_banks_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S emu_banks_cmp.c,\
+  -DCMP_HARTS=0x6 -DEB_BRINGUP_MIN,$(SW_DRV)))
 
 # Threshold tests (top_emu_thresh: control core alone; top_intc_thresh: the control core starts
 # hart 1 on external memory). One source file gives both programs of the interrupt test.
@@ -272,6 +287,28 @@ $(eval $(call sw_program,lrsc_mt_4,CMP,link_cmp_ext.ld,$(SW_LRSC),\
   -DCMP_HARTS=0x1E -DLRSC_PART=2,$(SW_DRV)))
 $(eval $(call sw_program,lrsc_mt_2,CMP,link_cmp_ext.ld,$(SW_LRSC),\
   -DCMP_HARTS=0x6 -DLRSC_PART=2,$(SW_DRV)))
+
+# LR/SC while other cores write without program order (top_lrsc_race): firmware lrsc_race_cc_<n>
+# and compute program lrsc_race_cmp_<n> for n = 4 (server-main) and n = 2 (bring-up), compute code
+# in external memory; compared with the reference model only (the SC outcomes depend on timing).
+$(eval $(call sw_program,lrsc_race_cc_4,CC,link_cc.ld,crt0_cc.S lrsc_race_cc.c,-DCMP_HARTS=0x1E))
+$(eval $(call sw_program,lrsc_race_cc_2,CC,link_cc.ld,crt0_cc.S lrsc_race_cc.c,-DCMP_HARTS=0x6))
+$(eval $(call sw_program,lrsc_race_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S lrsc_race_cmp.c,\
+  -DCMP_HARTS=0x1E))
+$(eval $(call sw_program,lrsc_race_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S lrsc_race_cmp.c,\
+  -DCMP_HARTS=0x6))
+
+# Segment-table and firewall-window changes under traffic (top_seg_fw): firmware seg_fw_cc_<n> and
+# compute program seg_fw_cmp_<n> (n = 4: server-main, n = 2: bring-up), compute code in external
+# memory; compared with the reference model only.
+$(eval $(call sw_program,seg_fw_cc_4,CC,link_cc.ld,crt0_cc.S seg_fw_cc.c,-DCMP_HARTS=0x1E,\
+  $(SW_DRV)))
+$(eval $(call sw_program,seg_fw_cc_2,CC,link_cc.ld,crt0_cc.S seg_fw_cc.c,\
+  -DCMP_HARTS=0x6 -DSF_BRINGUP_MIN,$(SW_DRV)))
+$(eval $(call sw_program,seg_fw_cmp_4,CMP,link_cmp_ext.ld,crt0_cmp.S seg_fw_cmp.c,\
+  -DCMP_HARTS=0x1E,$(SW_DRV)))
+$(eval $(call sw_program,seg_fw_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S seg_fw_cmp.c,\
+  -DCMP_HARTS=0x6 -DSF_BRINGUP_MIN,$(SW_DRV)))
 
 # Store bus errors (top_buserr): control-core posted register-bus stores answered with an error,
 # compute stores to external memory whose AXI write is answered with an error. buserr_cc_<n> and
