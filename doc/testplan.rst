@@ -147,8 +147,15 @@ interrupt).
        injections
      - cc_upset ``upset_random``, ``upset_crc32``
      - injections per register table entry
+   * - Debug halt requests at irregular points of six TCM programs, and 20 cycles after every
+       resume in the multiply/divide program (shorter than one multiply or divide): latency
+       (at most 4 cycles, at most 35 right after a multiply/divide), cause, dpc against the
+       model, no retire record while halted, the program completes
+     - cc_directed ``*_halt``, ``muldiv_halt20``
+     - halts right after a multiply/divide (printed)
 
-Not yet covered: debug access port (halt, resume, step, abstract access, triggers),
+Not yet covered: debug access port beyond halt, resume and the dpc read (step, abstract writes,
+triggers),
 ``err_o`` event checking beyond the voter count, and the cycle targets of the control-core
 chapter's performance section (measured and printed, not yet compared).
 

@@ -321,8 +321,10 @@ is U; fetch continues at ``mepc``.
 
 Checks of one instruction, highest priority first (the first that applies wins):
 
-1. debug halt request (``dbg_req_i.halt_req``): halt before the instruction;
-2. interrupt (not while single-stepping);
+1. debug halt request (``dbg_req_i.halt_req``): halt before the instruction, unless the
+   instruction is a multiply/divide or execute holds a multiply/divide that has started (see
+   Debug: the halt then follows the multiply/divide);
+2. interrupt (not while single-stepping, not while a debug halt request is present);
 3. execute trigger: debug halt (cause trigger) or breakpoint exception (cause 3, mtval = pc);
 4. instruction access fault (cause 1, mtval = pc, or pc + 2 when only the upper half of a
    32-bit instruction is in a faulting granule or block);
@@ -375,22 +377,35 @@ Debug
 * ``halt_req`` (level): the core halts at the next instruction boundary. If writeback holds
   an instruction in its first cycle, that instruction is not executed and ``dpc`` = its pc. If
   writeback is empty, the core halts at once before the oldest instruction in the pipeline
-  (execute, else decode, else the next pc of fetch), which is then flushed; a multiply/divide
-  in progress in execute is abandoned and redone after the resume. If writeback holds a data
-  access in flight, the halt follows its completion. ``dcsr.cause`` = 3 (halt request),
+  (execute, else decode, else the next pc of fetch), which is then flushed. If writeback holds
+  a data access in flight, the halt follows its completion. ``dcsr.cause`` = 3 (halt request),
   ``dcsr.prv`` = current mode. ``dbg_rsp_o.halted`` is high from the cycle after the halt.
+  While a halt request is present no interrupt is taken.
+
+  A multiply/divide that has started (the unit's first cycle in execute is over) is never
+  abandoned by a halt request: the request waits while execute holds one, and a
+  multiply/divide in writeback completes (or takes its own exception) and the core halts after
+  it, before the next instruction (``dpc`` = its next pc, or the trap vector), as after a
+  single step, with cause 3. A multiply/divide still in its first execute cycle is flushed by
+  the halt with nothing lost. A debugger that halts the core more often than a multiply/divide
+  takes (35 cycles) therefore still sees the program advance by at least one instruction per
+  halt and resume.
 
   Promised latency (halt_req high from cycle h on, boot release seen): ``halted`` is high in
-  cycle h + 1 whenever writeback holds no data access in flight (any instruction mix, including
-  a multiply/divide in execute and a fetch that has not returned); with a data access in
-  flight, in the cycle after the access completes and the next boundary is reached, i.e. h + 4
-  at most for a TCM access without back-pressure. Register-bus loads and external accesses add
-  their response latency (a register-bus load behind posted stores also theirs); posted
-  stores do not delay a halt (they are not in writeback and complete while the core is
-  halted). A WFI in writeback completes at once on a halt request. Checked by
-  ``cc_directed`` (864 halts at irregular points of five TCM programs, both configurations:
-  862 within one cycle, worst 4 cycles; ``dpc`` equal to the reference model's next pc each
-  time; the programs then complete and match the model).
+  cycle h + 1 whenever writeback holds no data access in flight and execute no multiply/divide
+  that has started (any other instruction mix, including a fetch that has not returned); with
+  a data access in flight, in the cycle after the access completes and the next boundary is
+  reached, i.e. h + 4 at most for a TCM access without back-pressure; with a started
+  multiply/divide in execute, in the cycle after it completes in writeback, i.e. h + 35 at
+  most (it has spent at least one of its 35 execute cycles) unless an access ahead of it
+  holds writeback longer. Register-bus loads and external accesses add their response latency
+  (a register-bus load behind posted stores also theirs); posted stores do not delay a halt
+  (they are not in writeback and complete while the core is halted). A WFI in writeback
+  completes at once on a halt request. Checked by ``cc_directed`` (halts at irregular points
+  of six TCM programs and at every 20 cycles after each resume in the multiply/divide
+  program, both configurations: latency, cause and ``dpc`` equal to the reference model's next
+  pc each time, a latency over 4 cycles only right after a multiply/divide and at most 35; the
+  programs then complete and match the model) and at the top level by ``top_dbg_muldiv``.
 * ``resume_req`` (pulse, only while halted): the core leaves halt, mode = ``dcsr.prv``,
   fetch restarts at ``dpc``. ``halted`` falls in the next cycle. If ``dbg_req_i.step`` or
   ``dcsr.step`` is set at the resume, exactly one instruction then retires (or traps) with
@@ -410,8 +425,6 @@ Debug
   ``acc_rdata`` (0 on error) and ``acc_error``; a write takes effect at the same time. While
   running, every access completes the same way with ``acc_error`` = 1.
 * A halt entry is not a trap: no retire record, no CSR other than ``dpc``/``dcsr`` changes.
-* A debugger that halts again less than 35 cycles after every resume keeps restarting a
-  multiply/divide that sits in execute (it is abandoned at each halt).
 
 Retire record
 ~~~~~~~~~~~~~
@@ -755,7 +768,11 @@ Pipeline and hazards
   write the CSR file in writeback, so no CSR hazard exists with older instructions; a CSR write
   refetches, so none exists with younger ones either. Traps, MRET, FENCE.I, debug entry and
   resume flush decode and execute.
-* Multiply/divide: radix-2, one shared 33-bit adder, magnitudes and a final sign cycle.
+* Multiply/divide: radix-2, one shared 33-bit adder, magnitudes and a final sign cycle. The
+  unit's ``busy_o`` (state flop not idle: started, not yet taken by writeback) goes to
+  writeback, which holds a debug halt request while it is set; the multiply/divide then halts
+  the core after it completes in writeback (``md_halt``, the same redirect as the end of a
+  single step).
 
 Timing
 ~~~~~~
@@ -766,7 +783,11 @@ deserve attention at 400 MHz:
 * Execute-to-decode bypass: ALU adder, result mux, bypass mux into the decode/execute
   register (one adder plus about 4 gate levels, plus the voter of the source flops).
 * Writeback completion: data response valid -> ``wb_ready`` -> execute advance -> decode
-  fire -> IR load / queue pop / decode pc. A control chain of roughly 15 gate levels.
+  fire -> IR load / queue pop / decode pc. A control chain of roughly 15 gate levels. The
+  debug halt request joins it only at the head of the first-cycle decision, gated by two flop
+  terms (writeback holds a multiply/divide, the multiply/divide unit is busy); the halt after
+  a multiply/divide adds one flop term to the redirect of a completion, as the single step
+  does.
 * Load data: response flop (in the TCM subsystem) -> word/byte select and extension ->
   register write data and decode bypass -> decode/execute register.
 * First writeback cycle: address flop -> PMP compares (no adder) and region decode -> trap
@@ -820,7 +841,7 @@ record compared with the reference model, final memory images compared), both co
 Verilator with random initial state, seed 1, ``make test TESTS="cc cc_directed cc_random
 cc_upset"``:
 
-* ``cc_directed``: 84 of 84 programs pass in both configurations: 31 programs once with ideal
+* ``cc_directed``: 85 of 85 programs pass in both configurations: 31 programs once with ideal
   responders and once with back-pressure and random latency (among them ``jal_first_boot0``,
   ``jal_first_boot6``, ``jal_first_ext``, ``jal_first_late_fe`` and ``jal_first_late_fe_ext``:
   a JAL as the first instruction at the boot address, over a NOP and data words (at boot
@@ -842,8 +863,11 @@ cc_upset"``:
   port, the other port behind posted stores, sub-word register stores, TCM and external
   accesses and ``FENCE`` between them, a store loop, a store right before an interrupt, and
   three error responses to posted stores on both ports; ``ldst_private_reg_pipelined``), the
-  17 cycle measurement programs of Performance, and 5 TCM programs run under repeated debug
-  halts (see Debug). Up to 4 (ideal) and 6 (random) posted stores were outstanding on one
+  17 cycle measurement programs of Performance, and 6 runs of TCM programs under repeated
+  debug halts (see Debug): 960 halts in each configuration, 197 within one cycle, 761 right
+  after a multiply/divide, worst 35 cycles; ``muldiv_halt20`` (a halt 20 cycles after every
+  resume) fails on the earlier core, whose halt abandoned a multiply/divide in flight (no
+  retirement for 5,000 cycles at the first multiply). Up to 4 (ideal) and 6 (random) posted stores were outstanding on one
   port. For every program the test checks that the number of ``bus_err_o`` cycles equals the
   number of store error responses the register-bus responders gave, and that this number is
   the one the program planned (2 in ``mem_errors``, 3 in ``rb_post``, else 0). The reference

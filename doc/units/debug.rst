@@ -81,7 +81,9 @@ Halt, resume and step
   holds it instead).
 * Halt latency: the compute pipeline and the control core take a halt at the next instruction
   boundary at writeback (the units' chapters give the cycles); the request leaves this module
-  one cycle after the APB write.
+  one cycle after the APB write. The control core lets a multiply or divide that has started
+  finish and halts after it (up to 35 cycles, the control-core chapter), so a debugger that
+  halts it again soon after every resume still sees the program advance.
 
 Abstract access
 ===============
@@ -132,4 +134,7 @@ outputs; APB protocol checks on the port (setup before access, stable address).
 Tests
 =====
 
-The debug features are tested at the top level through the APB agent (test plan).
+The debug features are tested at the top level through the APB agent (test plan): ``top_dbg``
+on every hart, and ``top_dbg_muldiv``, which halts the control core 20 cycles after every
+resume while its firmware runs multiplies and divides and checks that the firmware finishes
+with the right results.

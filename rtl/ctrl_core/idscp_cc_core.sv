@@ -102,6 +102,7 @@ module idscp_cc_core #(
   logic ex_ready;
   logic ex_fwd_ok;
   word_t ex_fwd_data;
+  logic ex_md_busy;
   logic ex_redirect_valid;
   addr_t ex_redirect_pc;
   logic exwb_valid;
@@ -321,6 +322,7 @@ module idscp_cc_core #(
       .ex_ready_o      (ex_ready),
       .fwd_ok_o        (ex_fwd_ok),
       .fwd_data_o      (ex_fwd_data),
+      .md_busy_o       (ex_md_busy),
       .redirect_valid_o(ex_redirect_valid),
       .redirect_pc_o   (ex_redirect_pc),
       .wb_ready_i      (wb_ready),
@@ -398,6 +400,7 @@ module idscp_cc_core #(
       .lsu_load_data_i    (lsu_load_data),
       .released_i         (fetch_released),
       .pipe_pc_i          (pipe_pc),
+      .ex_md_busy_i       (ex_md_busy),
       .dbg_req_i          (dbg_req_i),
       .dbg_rsp_o          (wb_dbg_rsp),
       .dbg_trig_i         (dbg_trig_i),

@@ -19,6 +19,8 @@ module idscp_cc_ex #(
     // Hazard and bypass information for decode
     output logic                fwd_ok_o,
     output idscp_pkg::word_t    fwd_data_o,
+    // A multiply/divide in execute has started (writeback defers a debug halt, see idscp_cc_wb)
+    output logic                md_busy_o,
     // Redirect of a taken branch or jump
     output logic                redirect_valid_o,
     output idscp_pkg::addr_t    redirect_pc_o,
@@ -98,6 +100,7 @@ module idscp_cc_ex #(
       .ack_i    (ex_advance && dec.muldiv),
       .kill_i   (flush_i),
       .done_o   (md_done),
+      .busy_o   (md_busy_o),
       .result_o (md_result),
       .tmr_err_o(err[0])
   );

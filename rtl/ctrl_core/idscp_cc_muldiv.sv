@@ -4,7 +4,8 @@
 // (quotient) and the dividend (remainder); the signed overflow -2^31 / -1 returns -2^31 and 0,
 // as the ISA defines.
 // Latency: 1 setup + 32 iteration + 1 sign cycle; done_o rises in the 35th cycle after req_i
-// rises and stays high until ack_i. kill_i abandons the operation at once.
+// rises and stays high until ack_i. busy_o (the operation has started) is high from the cycle
+// after req_i rises up to the cycle of ack_i; kill_i abandons the operation at once.
 // Handshake: req_i is held with stable operands until ack_i (the instruction stays in execute).
 `include "idscp_assert.svh"
 
@@ -22,6 +23,7 @@ module idscp_cc_muldiv #(
     input  logic                   kill_i,    // pipeline flush
     // Result
     output logic                   done_o,
+    output logic                   busy_o,    // started, not yet acknowledged (from flops)
     output idscp_pkg::word_t       result_o,
     // Voter disagreement
     output logic                   tmr_err_o
@@ -210,6 +212,7 @@ module idscp_cc_muldiv #(
   end
 
   assign done_o = (state_q == MD_DONE);
+  assign busy_o = (state_q != MD_IDLE);
 
   always_comb begin
     unique case (op_i)

@@ -12,6 +12,8 @@
 // (idscp_cc_retire). Traps, MRET, FENCE.I and CSR writes redirect fetch and flush the younger
 // stages. Debug: halt entry, resume, single step and the abstract register/CSR access while halted;
 // a halt request with writeback empty halts at once before the oldest instruction of the pipeline.
+// A halt request never abandons a multiply/divide that has started: it waits while one is busy in
+// execute, and with one in writeback it lets it complete (or trap) and halts after it.
 // Latency: one cycle for non-memory instructions and posted stores; a data access takes request
 // + response time; the retire record follows one cycle after the commit.
 `include "idscp_assert.svh"
@@ -93,6 +95,8 @@ module idscp_cc_wb #(
     // Oldest instruction not yet in writeback (halt with writeback empty)
     input  logic                                                       released_i,
     input  idscp_pkg::addr_t                                           pipe_pc_i,
+    // A multiply/divide in execute has started (from flops)
+    input  logic                                                       ex_md_busy_i,
     // Debug access port and triggers
     input  idscp_pkg::dbg_req_t                                        dbg_req_i,
     output idscp_pkg::dbg_rsp_t                                        dbg_rsp_o,
@@ -318,6 +322,22 @@ module idscp_cc_wb #(
   assign illegal = exwb_i.illegal || (is_csr && csr_illegal_i) ||
                    (exwb_i.mret && (priv_i == PRIV_U));
 
+  // Debug halt request and a multiply/divide: one that has started in execute is never abandoned
+  // (a debugger halting more often than every 35 cycles would otherwise restart it for ever), so
+  // the request waits while execute holds a busy one (halt_wait), and a multiply/divide in
+  // writeback (its 35 cycles spent) completes or traps and the core halts after it (halt_after),
+  // as after a single step. All terms come from flops; they only gate the request at the head of
+  // the decision below.
+  logic md_wb;  // writeback holds a multiply/divide
+  logic halt_wait;
+  logic halt_before;  // halt before the instruction in writeback
+  logic halt_after;  // halt after the instruction in writeback
+
+  assign md_wb = (exwb_i.res_sel == RES_MULDIV);
+  assign halt_wait = ex_md_busy_i;
+  assign halt_before = dbg_req_i.halt_req && !md_wb && !halt_wait;
+  assign halt_after = dbg_req_i.halt_req && md_wb;
+
   // Decision of the first cycle, highest priority first.
   logic        pre_halt;  // enter debug before the instruction
   logic  [2:0] pre_halt_cause;
@@ -331,9 +351,9 @@ module idscp_cc_wb #(
     pre_trap = 1'b0;
     pre_cause = '0;
     pre_tval = '0;
-    if (dbg_req_i.halt_req) begin
+    if (halt_before) begin
       pre_halt = 1'b1;
-    end else if (irq_take_i && !step_q) begin
+    end else if (irq_take_i && !step_q && !dbg_req_i.halt_req) begin
       pre_trap  = 1'b1;
       pre_cause = irq_cause_i;
     end else if (exwb_i.trig_exec) begin
@@ -387,6 +407,7 @@ module idscp_cc_wb #(
   word_t cause;
   word_t tval;
   logic  step_halt;  // single step finished: halt after this instruction or trap
+  logic  md_halt;  // halt request: halt after this multiply/divide or its trap
   logic  resume;
   addr_t trap_vector;
   addr_t next_pc;
@@ -418,13 +439,15 @@ module idscp_cc_wb #(
                              word_t'(EXC_LOAD_ACCESS)) : pre_cause;
   assign tval = rsp_trap ? addr : pre_tval;
   assign step_halt = step_q && (complete || trap);
+  assign md_halt = halt_after && (complete || trap);
   // A halt request with writeback empty halts at once, before the oldest instruction in the
   // pipeline (pipe_pc_i: execute, else the IR, else the next pc of fetch); the redirect flushes
-  // decode and execute (a multiply/divide in progress is abandoned and redone after resume).
+  // decode and execute. A multiply/divide in execute that has not started yet is flushed with
+  // nothing lost; a busy one holds the halt until it reaches writeback (halt_after).
   logic idle_halt;
 
   assign idle_halt = dbg_req_i.halt_req && released_i && !halted_q && !exwb_valid_i &&
-                     (state_q == WB_IDLE);
+                     (state_q == WB_IDLE) && !halt_wait;
   assign resume = halted_q && dbg_req_i.resume_req;
 
   // Vectored mode adds 4 * cause for interrupts.
@@ -449,13 +472,22 @@ module idscp_cc_wb #(
       redirect_valid_o = 1'b1;
       redirect_pc_o = trap_vector;
     end else if (complete) begin
-      redirect_valid_o = exwb_i.mret || exwb_i.fence_i || (is_csr && exwb_i.csr_we) || step_q;
+      redirect_valid_o = exwb_i.mret || exwb_i.fence_i || (is_csr && exwb_i.csr_we) || step_q ||
+                         halt_after;
       redirect_pc_o = next_pc;
     end
   end
 
-  assign dbg_halt_o  = (first && pre_halt) || step_halt || idle_halt;
-  assign dbg_cause_o = step_halt ? DBG_CAUSE_STEP : pre_halt_cause;
+  assign dbg_halt_o = (first && pre_halt) || step_halt || md_halt || idle_halt;
+  always_comb begin
+    if (step_halt) begin
+      dbg_cause_o = DBG_CAUSE_STEP;
+    end else if (md_halt) begin
+      dbg_cause_o = DBG_CAUSE_HALTREQ;
+    end else begin
+      dbg_cause_o = pre_halt_cause;
+    end
+  end
   always_comb begin
     if (idle_halt) begin
       dbg_dpc_o = pipe_pc_i;
@@ -675,6 +707,9 @@ module idscp_cc_wb #(
   `IDSCP_ASSERT(LoadOrStore, exwb_valid_i |-> !(exwb_i.load && exwb_i.store), clk_i, rst_ni)
   `IDSCP_ASSERT(NoCompleteAndTrap, !(complete && trap), clk_i, rst_ni)
   `IDSCP_ASSERT(IdleHaltAlone, idle_halt |-> !(complete || trap || step_halt), clk_i, rst_ni)
+  // No halt flushes a multiply/divide that has started, but the end of a single step.
+  `IDSCP_ASSERT(HaltKeepsMulDiv, (dbg_halt_o && !step_halt) |-> !ex_md_busy_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(MdHaltAfterMulDiv, md_halt |-> (first && md_wb), clk_i, rst_ni)
   // A response comes only to an access waiting for it, or to an early load in its first cycle.
   logic rsp_expected;
   assign rsp_expected = (state_q == WB_RSP) ||

@@ -3,10 +3,15 @@
 // the cycle-measurement programs (ideal responders) and prints the cycles per instruction of
 // each class, and finally runs TCM programs while a debug driver halts the core at irregular
 // intervals: the halt must take effect within HaltMaxCycles of halt_req (no access other than
-// TCM in flight, ideal responders), dpc must be the model's next pc, and after resume the
-// program continues and must still match the model. Plusarg +cc_prog=<name> runs only the
-// program of that name.
+// TCM in flight, ideal responders), or within MulDivHaltCycles when it follows a multiply/divide
+// that had started (the last record before the halt is one), dpc must be the model's next pc, and
+// after resume the program continues and must still match the model. The multiply/divide program
+// runs once more with a halt every HaltGapMulDiv cycles after each resume, less than a multiply
+// or divide takes: it must still finish. Plusarg +cc_prog=<name> runs only the program of that
+// name.
 class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
+
+  typedef idscp_ref_pkg::idscp_ref_hart H;
 
   idscp_cc_env env;
   int unsigned passed = 0;
@@ -42,22 +47,30 @@ class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
   endtask
 
   // Promised bound: halted is seen in the cycle after halt_req when writeback holds no data
-  // access in flight; a TCM access in flight (ideal responders) delays it by at most 3 cycles.
+  // access in flight and execute no multiply/divide that has started; a TCM access in flight
+  // (ideal responders) delays it by at most 3 cycles. A started multiply/divide is finished
+  // first: it has spent at least one of its 35 execute cycles (the unit's latency), completes in
+  // writeback and the core halts after it, so halted is seen at most 35 cycles after halt_req.
   localparam int unsigned HaltMaxCycles = 4;
   localparam int unsigned HaltIdleCycles = 1;
+  localparam int unsigned MulDivHaltCycles = 35;
+  // Halt gap of the multiply/divide run: shorter than one multiply/divide (35 cycles in execute).
+  localparam int unsigned HaltGapMulDiv = 20;
 
   int unsigned halt_count;
   int unsigned halt_worst;
   int unsigned halt_fast;
+  int unsigned halt_after_md;
 
-  // Halts the core every few cycles until the program has ended; checks latency, cause and dpc.
-  task halt_driver();
+  // Halts the core every few cycles (the irregular gaps, or every gap cycles when gap is not
+  // 0) until the program has ended; checks latency, cause and dpc.
+  task halt_driver(int unsigned gap = 0);
     int unsigned gaps[7] = '{23, 41, 67, 19, 97, 31, 53};
     int unsigned k = 0;
     virtual idscp_cc_ctrl_if c = env.cvif;
     forever begin
       int unsigned lat = 0;
-      repeat (gaps[k%7]) @(negedge c.clk_i);
+      repeat (gap != 0 ? gap : gaps[k%7]) @(negedge c.clk_i);
       k++;
       if (env.sb.done) break;
       c.dbg_req.halt_req = 1'b1;
@@ -69,15 +82,26 @@ class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
       halt_count++;
       if (lat > halt_worst) halt_worst = lat;
       if (lat <= HaltIdleCycles) halt_fast++;
-      if (lat > HaltMaxCycles) begin
-        idscp_dv_pkg::idscp_report::error(name, $sformatf(
-                                          "halt took %0d cycles (bound %0d)", lat, HaltMaxCycles));
-      end
       if (c.dbg_rsp.halt_cause !== idscp_riscv_pkg::DBG_CAUSE_HALTREQ) begin
         idscp_dv_pkg::idscp_report::error(name, $sformatf("halt cause %0d", c.dbg_rsp.halt_cause));
       end
-      // Let the last retire records reach the scoreboard, then read dpc.
+      // Let the last retire records reach the scoreboard, then check the latency (a long one
+      // only after a multiply/divide) and read dpc.
       repeat (4) @(negedge c.clk_i);
+      if (lat > HaltMaxCycles) begin
+        bit after_md = !env.sb.done && (env.model.last_class == H::CLS_MUL ||
+                                        env.model.last_class == H::CLS_DIV);
+        if (after_md) halt_after_md++;
+        if (!after_md || lat > MulDivHaltCycles) begin
+          idscp_dv_pkg::idscp_report::error(name, $sformatf(
+                                            "halt took %0d cycles (bound %0d, %0d after a %s)",
+                                            lat,
+                                            HaltMaxCycles,
+                                            MulDivHaltCycles,
+                                            "multiply/divide"
+                                            ));
+        end
+      end
       c.dbg_req.acc_valid = 1'b1;
       c.dbg_req.acc_csr   = 1'b1;
       c.dbg_req.acc_write = 1'b0;
@@ -108,24 +132,31 @@ class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
     q.push_back(dp.muldiv());
     q.push_back(dp.ldst("ldst_dtcm", 32'h0010_0040));
     q.push_back(dp.crc32("crc32_itcm", 32'h0000_0100, 32'h0010_0400, 64));
+    q.push_back(dp.muldiv());
     halt_count = 0;
     halt_worst = 0;
-    halt_fast  = 0;
+    halt_fast = 0;
+    halt_after_md = 0;
     foreach (q[i]) begin
-      q[i].name = {q[i].name, "_halt"};
+      int unsigned gap = (i == q.size() - 1) ? HaltGapMulDiv : 0;
+      q[i].name = {q[i].name, gap != 0 ? $sformatf("_halt%0d", gap) : "_halt"};
       if (only != "" && q[i].name != only) continue;
       fork
         env.run_program(q[i], 0, ok);
-        halt_driver();
+        halt_driver(gap);
       join
       if (ok) passed++;
       else failed++;
     end
     idscp_dv_pkg::idscp_report::info(name, $sformatf(
-                                     "debug halts: %0d, %0d within %0d cycle, worst %0d cycles",
+                                     {
+                                       "debug halts: %0d, %0d within %0d cycle, %0d after a",
+                                       " multiply/divide, worst %0d cycles"
+                                     },
                                      halt_count,
                                      halt_fast,
                                      HaltIdleCycles,
+                                     halt_after_md,
                                      halt_worst
                                      ));
     if (halt_count == 0 && only == "") begin
