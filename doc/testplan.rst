@@ -155,9 +155,8 @@ interrupt).
      - halts right after a multiply/divide (printed)
 
 Not yet covered: debug access port beyond halt, resume and the dpc read (step, abstract writes,
-triggers),
-``err_o`` event checking beyond the voter count, and the cycle targets of the control-core
-chapter's performance section (measured and printed, not yet compared).
+triggers), ``err_o`` event checking beyond the voter count, and the cycle targets of the
+control-core chapter's performance section (measured and printed, not yet compared).
 
 Results
 ~~~~~~~
@@ -1306,6 +1305,14 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   every GPR and a set of CSRs, system bus accesses to the TCMs, register blocks and external
   memory with auto-increment, sizes and error cases, each trigger type with both actions, halt on
   restart, unassigned addresses.
+* ``top_dbg_muldiv`` (server-main, bringup-min; firmware ``dbg_muldiv_cc``, constants of
+  ``dbg_muldiv_test.h``): the control core halted through the APB agent 20 cycles after every
+  resume while its firmware runs the eight M operations on LFSR operands (division by zero and
+  the signed overflow among them); at each halt cause 3, dpc against the reference model's next
+  PC and no retire record while halted; the firmware must finish, its checksum and iteration
+  count equal to the values the test computes, every retire record equal to the model's, and at
+  least one halt right after a multiply or divide. The test fails on a core whose halt abandons
+  a multiply/divide in flight (the firmware never finishes).
 
 Coverage
 --------

@@ -32,6 +32,7 @@
 `include "top_ctq_full/idscp_top_ctq_full_probes.svh"
 `include "top_ctq_full/idscp_top_ctq_full_test.sv"
 `include "top_dbg_claim/idscp_top_dbg_claim_test.sv"
+`include "top_dbg_muldiv/idscp_top_dbg_muldiv_test.sv"
 `include "top_cov_cc/idscp_top_cov_cc_test.sv"
 `include "top_emu_seq/idscp_top_emu_seq_test.sv"
 `include "top_wdt_reboot/idscp_top_wdt_reboot_test.sv"
@@ -139,6 +140,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_dbg_claim": begin
       idscp_top_dbg_claim_test t = new(name, env);
+      return t;
+    end
+    "top_dbg_muldiv": begin
+      idscp_top_dbg_muldiv_test t = new(name, env);
       return t;
     end
     "top_cov_cc": begin
