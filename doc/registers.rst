@@ -342,7 +342,9 @@ INJ[k]             0x000 + 4k   0           RW    RO    [0] armed (cleared by ha
                                                         [8:2] bit_a, [15:9] bit_b
 ================== ============ =========== ===== ===== =================================
 
-A write of byte 0 in the cycle the array takes the flip wins: armed takes the written value.
+A write of byte 0 in the cycle of the array's done pulse wins: armed takes the written value.
+The done pulse is in the cycle the array takes the flip, except for the compute register files,
+whose done pulse comes from a flop in the next cycle (EMU and compute pipeline chapters).
 bit_a and bit_b are 7-bit codeword bit indices; the codeword numbering of each array is in its
 unit chapter (the widest, the I-cache data codeword, has 66 bits, 0..65). An index past the
 codeword flips nothing.

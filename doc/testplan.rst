@@ -250,8 +250,9 @@ compared with the models' image and unexpected error events fail the test.
      - cmp_directed phases "forced restart of a hart parked past the quiesce timeout" and
        "forced restarts at every point of a loop"
      - restarted hart against the restarted reference model; the old response dropped
-   * - Register-file parity error via ``rf_inject_i``: stop before commit, error event with hart,
-       PC and register, status not running, restart clears it
+   * - Register-file parity error via ``rf_inject_i``: done pulse in the cycle of the retire
+       record of the write that took the flip (the cycle after that write), stop before commit,
+       error event with hart, PC and register, status not running, restart clears it
      - cmp_directed ``parity_loop``
      - one ``ERR_SRC_CMP_RF`` event
    * - FENCE after stores; FENCE.I after rewriting external code
@@ -1285,8 +1286,9 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   clears itself, the I-cache bank holds one corrected record of hart 1 with the line's address
   and syndrome bit 1 (bit 64) or bit 2 (bit 65). Result (``make test TESTS=top_inject_reach``,
   seed 1): passes (syndromes 0x2 and 0x4). On the first release's RTL it fails its check 26
-  (bit 65 flips data bit 1: syndrome 0x2). The register-file injection's done pulse in the write
-  cycle is exercised by ``top_emu`` (record, armed cleared) but its cycle is not compared.
+  (bit 65 flips data bit 1: syndrome 0x2). The register-file injection's done pulse (from a flop,
+  in the cycle after the flipped write) is exercised by ``top_emu`` (record, armed cleared); its
+  cycle is compared exactly by ``cmp_directed`` (``parity_loop``).
 * ``top_intc_thresh`` (server-main, bringup-min; firmware ``intc_thresh_cc``, compute program
   ``intc_thresh_cmp`` on hart 1 from external memory): four edge sources of priorities 2, 4, 6
   and 4 for target 1; the hart asks the bench for edges and uses the driver calls. Sources at or

@@ -45,15 +45,15 @@ Port                                Dir     Meaning
 ``retire_o`` (retire_t)             out     one record per cycle: retired instruction or taken trap
 ``err_o`` (err_event_t)             out     register-file parity error event
 ``rf_inj_i[N-1:0]`` (inj_ctrl_t)    in      error injection into hart h's register file (next write)
-``rf_inj_done_o[N-1:0]``            out     the injected write of hart h is done (in its write cycle)
+``rf_inj_done_o[N-1:0]``            out     the injected write of hart h is done (the cycle after it)
 ``resv_clear_o[N-1:0]``             out     one-cycle pulse: a trap of hart h clears its reservation
 ==================================  ======  ========================================================
 
 Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o`` and
 ``resv_clear_o`` are driven from flops (``retire_o.mem_wdata`` of an AMO through the AMO
 function after its flops): they are valid in the cycle after the event at X or W.
-``rf_inj_done_o`` is combinational, in the cycle of the register write (the write enable AND
-the armed control), and ends in the EMU's injection register. The front end must drop the
+``rf_inj_done_o`` is driven from a flop too, one cycle after the register write that took the
+flip, and ends in the EMU's injection register. The front end must drop the
 redirected hart's fetched instructions at the edge that ends the cycle in which it sees the
 redirect. When both redirects name the same hart in the same cycle, ``redirect_w_o`` wins (the
 pipeline already suppresses a redirect from X when W flushes the same hart in the same cycle, so
@@ -281,10 +281,12 @@ Error injection: the codeword of a register is 33 bits, bits 0..31 the data bits
 the even parity bit. While ``rf_inj_i[h].armed`` is set, hart h's next register write (W, the
 reset walk or a debug access write) is written with codeword bit ``bit_a`` flipped, and ``bit_b``
 too when ``two`` is set (the 7-bit index covers all 33 bits; an index past 32 flips nothing).
-``rf_inj_done_o[h]`` is high in the cycle of that write, aligned with the write it corrupts (the
-register file's write enable AND the armed control). The injection register clears ``armed`` at
-the end of that cycle, so the hart's next write, at the earliest in the following cycle, is not
-flipped. The flip and the done pulse are formed in ``idscp_cp_regfile``.
+``rf_inj_done_o[h]`` is high in the cycle after that write, from a flop (the write enable AND
+the armed control, registered), that is in the cycle of the write's retire record for a W-stage
+write. The injection register clears ``armed`` at the end of the done cycle; in the done cycle
+the register file masks the still-armed control with its done flop, so a write in that cycle is
+not flipped and exactly one write takes the injection. The flip and the done pulse are formed
+in ``idscp_cp_regfile``.
 
 LR/SC reservation and traps
 ---------------------------
@@ -359,10 +361,10 @@ idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-wa
   ``lsu_commit`` and the flush; load data goes to the register file and the D write-through mux.
   The W write-through into D (LSU data, then a mux into the D/X flop) and ``lsu_rsp`` to
   ``lsu_commit`` are the paths to watch in synthesis. The register-file injection adds one XOR
-  on the write codeword; its mask comes from the injection control and a flop, not from the late
-  write enable. ``rf_inj_done_o`` is the late write enable AND the armed control: a path from the
-  W-stage write enable to the armed flop of the EMU's injection register (one AND gate, then
-  that flop's next-state multiplexer), not yet confirmed by a synthesis run.
+  on the write codeword; its mask comes from the injection control and the done flop, not from
+  the late write enable. The late write enable ends in the register file's done flop (one AND
+  gate); ``rf_inj_done_o`` leaves from that flop, so no path runs from the W stage into the
+  EMU's injection register.
   ``resv_clear_o`` is registered.
 * TCM response slot: the prediction (``tcm_slot``) is the forwarded rs1 value's upper bits
   (``[31:21]`` zero) from the X-stage forwarding mux, not from the adder; it masks the issue
@@ -411,8 +413,10 @@ either outcome agrees with the model.
 The compute-core bench checks in every ``cmp`` test that ``resv_clear_o[h]`` pulses exactly in the
 cycles in which a trap record of hart h is presented on ``retire_o`` (the scoreboard checks every
 trap record against the model). ``cmp_directed`` arms the register-file injection control
-(parity bit 32 of hart 1) and checks the done pulse, the parity stop and the error event; data-bit
-flips and the two-bit form are not run.
+(parity bit 32 of hart 1) and checks the done pulse (exactly in the cycle of the retire record of
+the hart's first register write after the arming, none of its register-writing records before
+it; it fails on the earlier design, whose done pulse came in the write cycle), the parity stop and
+the error event; data-bit flips and the two-bit form are not run.
 
 TCM response slot (this revision): ``cmp_directed``, ``cmp_random`` and ``cmp_ipc`` pass in both
 configurations and the top-level tests with data in the DTCM (``top_ipc``, ``top_ipc4``,

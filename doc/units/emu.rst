@@ -292,12 +292,18 @@ INJ[k]             0x000 + 4k   0         RW    RO       [0] armed, [1] two, [8:
 ================== ============ ========= ===== ======== ========================================
 
 * ``inj_o[k]`` is the register's value (``armed``, ``two``, ``bit_a``, ``bit_b``), from flops.
-* ``inj_done_i[k]`` in cycle d clears armed from cycle d + 1. Every array pulses done in the
-  cycle of the array write that takes the flip (the D-cache in the RAM write cycle that follows
-  the load of its write register), so the array's next write, in cycle d + 1 or later, sees
-  armed clear. A write of INJ[k] accepted in the
+* ``inj_done_i[k]`` in cycle d clears armed from cycle d + 1. The TCMs and the caches pulse
+  done in the cycle of the array write that takes the flip (the D-cache in the RAM write cycle
+  that follows the load of its write register), so the array's next write, in cycle d + 1 or
+  later, sees armed clear. A compute hart's register file (``InjCmpRfBase + h - 1``) pulses
+  done from a flop in the cycle after the write w that takes the flip (d = w + 1): armed is
+  still set in cycle d and the register file masks it then (a register write in cycle d is
+  not flipped), so exactly one write takes the injection. A write of INJ[k] accepted in the
   same cycle d that writes byte 0 (strobe 0) wins: armed takes ``wdata[0]`` (re-arming is kept).
-  A write in cycle d without strobe 0 leaves the clear by ``inj_done_i`` in effect.
+  A write in cycle d without strobe 0 leaves the clear by ``inj_done_i`` in effect. For a
+  register file a write of INJ[k] accepted in cycle w itself is visible in cycle d and is then
+  cleared by the done pulse like the old value: firmware re-arms after it has read armed
+  clear.
 * A write accepted in cycle w is visible on ``inj_o`` and to reads from cycle w + 1.
 * Strobes, byte by byte: byte 0 holds armed, two and bit_a[5:0] (``wdata[7:2]``); byte 1 holds
   bit_a[6] (``wdata[8]``) and bit_b (``wdata[15:9]``).
@@ -345,7 +351,8 @@ decreases except by a write and never wraps; the sequence number changes exactly
 in which the record changes, by one; a stale clear removes no bit of the record (the events of
 its cycle meet the record as it was); a stale clear increments the stale-clear count unless it is saturated. Register blocks: handshake stability, exactly one
 response one cycle after each request. Injection: ``inj_done_i[k]`` only while ``inj_o[k]`` is
-armed.
+armed (the compute register files: while armed or in the cycle after an armed cycle, since
+their done pulse follows the flipped write by one cycle).
 
 Verification status
 ===================
@@ -372,6 +379,15 @@ Failing, with the test side to be brought up to this chapter:
   giving number 3, EMU_STALE_CLEARS + 1) agree with this chapter; the run fails on the retire
   comparison of one control-core load of the word the bench writes into the firmware's mailbox.
 
-Not run: synthesis and timing (``make synth``), formal proof of the assertions. The
-register-file injection with its done pulse in the write cycle was not reached by a passing test
-(``top_emu`` stops before its register-file step).
+Not run: synthesis and timing (``make synth``), formal proof of the assertions.
+
+Register-file injection done pulse registered (one flop in each compute register file, so the
+W-stage write enable no longer reaches the armed flop of INJ[k]): ``cmp_directed`` checks that
+the done pulse of hart 1's register-file injection comes exactly in the cycle of the retire
+record of the register write that took the flip (the cycle after that write, as the compute
+pipeline chapter gives it) and that no register-writing record of the hart comes before it
+(``make test TESTS=cmp_directed``: passes in both configurations, the pulse with the record 4
+cycles after the arming in server-main and 11 in bringup-min; on the earlier register file,
+whose pulse came in the write cycle, it fails in server-main). ``make test TESTS="emu top_emu
+top_emu_seq top_emu_thresh top_inject_reach"`` passes with it (``emu`` and ``top_emu_thresh`` in
+both configurations).

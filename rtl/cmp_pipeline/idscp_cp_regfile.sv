@@ -1,12 +1,13 @@
 // idscp_cp_regfile: register file of one compute hart, x1..x31 of 32 bits plus even parity.
 // Function: flops, two combinational read ports, one write port. x0 reads zero. Each read port
 // reports a parity mismatch of the word read (never for x0). Codeword of a register: data bits
-// 0..31, even parity bit 32. Error injection: while inj_i is armed, the write of the cycle takes
-// codeword bit bit_a (and bit_b with two) flipped and inj_done_o is high in that same cycle; the
-// injection register clears armed at its end, so the next write is not flipped. An index past
-// bit 32 flips nothing.
+// 0..31, even parity bit 32. Error injection: while inj_i is armed, the first write takes
+// codeword bit bit_a (and bit_b with two) flipped and inj_done_o is high in the next cycle, from a
+// flop; the injection register clears armed at the end of that cycle. A write in the done cycle
+// is not flipped (armed is still set then), so exactly one write takes the injection. An index
+// past bit 32 flips nothing.
 // Latency: read combinational from the flops; a write is visible on the read ports after the edge
-// (the caller bypasses the value being written). inj_done_o is combinational from we_i.
+// (the caller bypasses the value being written). inj_done_o one cycle after the flipped write.
 `include "idscp_assert.svh"
 
 module idscp_cp_regfile
@@ -28,6 +29,7 @@ module idscp_cp_regfile
     input  reg_idx_t  waddr_i,
     input  word_t     wdata_i,
     // Error injection: control (from the injection register) and done pulse of the flipped write
+    // (in the cycle after it, from a flop)
     input  inj_ctrl_t inj_i,
     output logic      inj_done_o
 );
@@ -38,22 +40,39 @@ module idscp_cp_regfile
   `IDSCP_STATIC_ASSERT(g_inj_reach, (1 << InjBitW) >= WordW,
                        "idscp_cp_regfile: injection index narrower than the codeword")
 
-  logic [WordW-1:0] mem_q [NumRegs];
+  logic [WordW-1:0] mem_q                                           [NumRegs];
   logic [WordW-1:0] wword;
   logic [WordW-1:0] flip;
+  logic             inj_live;  // armed and not yet taken by a write
+  logic             done_d;
+  logic             done_q;
 
-  // The flip mask comes from the injection register only, never from the late write enable;
-  // the done pulse is the write enable gated by armed.
+  // The flip mask comes from the injection register and the done flop only, never from the late
+  // write enable. In the done cycle the control is still armed (the injection register clears it
+  // at the end of that cycle), so the done flop masks it.
+  assign inj_live = inj_i.armed && !done_q;
+
   always_comb begin : p_flip
     flip = '0;
-    if (inj_i.armed) begin
+    if (inj_live) begin
       for (int unsigned b = 0; b < WordW; b++) begin
         flip[b] = (32'(inj_i.bit_a) == b) || (inj_i.two && (32'(inj_i.bit_b) == b));
       end
     end
   end
 
-  assign inj_done_o = inj_i.armed && we_i;
+  // Done flop: the late write enable ends in this flop, not in the EMU's injection register.
+  assign done_d = inj_live && we_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_done_q
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= done_d;
+    end
+  end
+
+  assign inj_done_o = done_q;
   assign wword = {(^wdata_i), wdata_i} ^ flip;
 
   // Datapath storage without reset: the hart's reset walk writes zero into every register.
@@ -75,6 +94,7 @@ module idscp_cp_regfile
   `IDSCP_ASSERT_KNOWN(WriteAddrKnown, we_i ? waddr_i : '0, clk_i, rst_ni)
   `IDSCP_ASSERT(NoWriteX0, we_i |-> (waddr_i != '0), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o, clk_i, rst_ni)
-  `IDSCP_ASSERT_IMPLY(InjDoneIsWrite, inj_done_o, we_i && inj_i.armed, clk_i, rst_ni)
+  `IDSCP_ASSERT(InjDoneAfterWrite, inj_done_o |-> $past(we_i && inj_i.armed), clk_i, rst_ni)
+  `IDSCP_ASSERT(InjNoFlipInDone, inj_done_o |-> (flip == '0), clk_i, rst_ni)
 
 endmodule

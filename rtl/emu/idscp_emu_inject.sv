@@ -2,8 +2,9 @@
 // One register per protected array k at offset 4 * k (idscp_pkg::InjItcm .. InjCmpRfBase +
 // hart - 1): [0] armed, [1] two, [8:2] bit_a, [15:9] bit_b (7-bit codeword bit indices). inj_o[k]
 // is the register, from flops. Writes honour the strobes byte by byte. inj_done_i[k] (the array's
-// write that took the flip, in that write's cycle) clears armed at the next edge; a control-core
-// write of byte 0 of the register in the same cycle wins.
+// write that took the flip: in that write's cycle, or in the next cycle from a flop for the
+// compute register files, k >= InjCmpRfBase) clears armed at the next edge; a control-core write
+// of byte 0 of the register in the same cycle wins.
 // Handshake: request always accepted (ready = 1); response exactly one cycle after each accepted
 // request, from flops. Offsets past the last array, and writes by a master other than the
 // control core, answer an error; a write accepted in cycle w is visible from cycle w + 1.
@@ -112,7 +113,14 @@ module idscp_emu_inject #(
       end
     end
 
-    `IDSCP_ASSERT_IMPLY(a_done_while_armed, inj_done_i[k], inj_q[k].armed, clk_i, rst_ni)
+    // The arrays pulse done in the write that took the flip, while armed; the compute register
+    // files one cycle later, from a flop (a write of the register may have cleared armed then).
+    if (k >= InjCmpRfBase) begin : gen_done_late
+      `IDSCP_ASSERT(a_done_after_armed, inj_done_i[k] |-> (inj_q[k].armed || $past(inj_q[k].armed)),
+                    clk_i, rst_ni)
+    end else begin : gen_done_now
+      `IDSCP_ASSERT_IMPLY(a_done_while_armed, inj_done_i[k], inj_q[k].armed, clk_i, rst_ni)
+    end
     // The write terms are spelled out from module-level signals: Verilator 5.052 was seen to
     // sample the continuous assignments of this generate block late in assertions.
     `IDSCP_ASSERT(a_done_clears,

@@ -251,23 +251,50 @@ module tb_cmp_directed;
     repeat (200) @(negedge clk);
     // Arm the parity bit (codeword bit 32) of hart 1's next register write. The control changes
     // as the EMU's injection register does: set by a nonblocking assignment at a rising edge,
-    // armed cleared at the rising edge that ends the cycle of the done pulse (done is high in the
-    // cycle of the write it corrupts, which takes the flip at that edge). The pulse is sampled at
-    // the falling edge of every cycle from the first armed one, so a write in that first cycle
-    // is seen too.
+    // armed cleared at the rising edge that ends the cycle of the done pulse. The pipeline
+    // chapter puts the done pulse in the cycle after the write that takes the flip, and the
+    // retire record of a W-stage write in the cycle after that write too: the done cycle must be
+    // the cycle of the record of hart 1's first register write after the arming (the loop's
+    // addi x7, x0, 0; its NOPs write x0), and no record of hart 1 writing a register may come
+    // between them (a record in the first armed cycle is of a write made before the arming).
+    // Both are sampled at the falling edge of every cycle from the first armed one, so a write
+    // in that first cycle is seen too.
     @(posedge clk);
     tb.rf_inj[0] <= '{armed: 1'b1, two: 1'b0, bit_a: idscp_pkg::InjBitW'(32), bit_b: '0};
     begin
       int unsigned wait_cnt = 0;
+      int unsigned early_writes = 0;
+      bit rec_here;
       do begin
         @(negedge clk);
         wait_cnt++;
+        rec_here = tb.retire.valid === 1'b1 && tb.retire.hart == 1 && !tb.retire.trap &&
+            tb.retire.rd_we === 1'b1;
+        // A record in the first armed cycle is of a write made before the arming.
+        if (rec_here && wait_cnt > 1 && tb.rf_inj_done[0] !== 1'b1) early_writes++;
       end while (tb.rf_inj_done[0] !== 1'b1 && wait_cnt < 1000);
       void'(idscp_dv_pkg::idscp_report::check(
           tb.rf_inj_done[0] === 1'b1,
           "parity",
           "no injection done pulse from hart 1's register file"
       ));
+      if (idscp_dv_pkg::idscp_report::check(
+              rec_here && tb.retire.rd == 5'd7 && early_writes == 0,
+              "parity",
+              $sformatf(
+                  {
+                    "done pulse %0d cycles after the arming: expected in the cycle of the retire",
+                    " record of hart 1's first register write (x7), record of a register write",
+                    " here %0d (rd x%0d), %0d register-writing records of hart 1 before it"
+                  },
+                  wait_cnt,
+                  rec_here,
+                  tb.retire.rd,
+                  early_writes)
+          ))
+        idscp_dv_pkg::idscp_report::info(
+            "parity", $sformatf(
+            "done pulse with the retire record of x7, %0d cycles after the arming", wait_cnt));
     end
     @(posedge clk);
     tb.rf_inj[0] <= '0;
