@@ -51,10 +51,11 @@ static inline unsigned idscp_emu_summary(void) {
 static inline unsigned idscp_emu_status(unsigned bank) {
   return IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank));
 }
-/* Clears the record's valid bit and its overflow bit (W1C). */
-/* Clears valid and overflow of the record that B_STATUS read as status (its sequence number
- * goes with the write). If the record changed after that read, the clear is stale: the
- * hardware ignores it and counts it in EMU_STALE_CLEARS, and the new record stays valid. */
+/* Clears valid and overflow (W1C) of the record that B_STATUS read as status: the write carries
+ * that read's sequence number. If the record changed after that read, the clear is stale: the
+ * hardware ignores it and counts it in EMU_STALE_CLEARS, and the new record stays valid. Every
+ * clear of the driver goes through here with a value the caller read; there is no clear of
+ * whatever the record holds at the time of the write. */
 static inline void idscp_emu_clear_seq(unsigned bank, unsigned status) {
   IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank)) =
       IDSCP_EMU_B_STATUS_VALID_MASK | IDSCP_EMU_B_STATUS_OVERFLOW_MASK |
@@ -63,12 +64,6 @@ static inline void idscp_emu_clear_seq(unsigned bank, unsigned status) {
 /* Clears the record read into rec by idscp_emu_read (loss free, see idscp_emu_clear_seq). */
 static inline void idscp_emu_clear_rec(unsigned bank, const idscp_err_record_t *rec) {
   idscp_emu_clear_seq(bank, rec->status);
-}
-/* Clears whatever the record holds now (reads B_STATUS and clears with its sequence number).
- * An event recorded after the caller's own last read is lost: use idscp_emu_clear_rec or
- * idscp_emu_take where that matters. */
-static inline void idscp_emu_clear(unsigned bank) {
-  idscp_emu_clear_seq(bank, IDSCP_REG(IDSCP_EMU_BASE, IDSCP_EMU_B_STATUS(bank)));
 }
 /* Stale B_STATUS clears of all banks since reset (saturating at 0xFFFF). */
 static inline unsigned idscp_emu_stale_clears(void) {

@@ -123,7 +123,7 @@ static int expect_record(unsigned h, unsigned addr, unsigned cause) {
   unsigned n;
   for (n = 0; n < MAX_POLLS && !idscp_emu_read(EMU_BANK_AXI, &rec); n++) {
   }
-  idscp_emu_clear(EMU_BANK_AXI);
+  idscp_emu_clear_rec(EMU_BANK_AXI, &rec);
   return (rec.status & ~IDSCP_EMU_B_STATUS_SEQ_MASK) == want && rec.addr == addr &&
          rec.syndrome == (cause | BUSERR_SYN_WRITE | BUSERR_SYN_SRC_SB);
 }
@@ -137,6 +137,7 @@ static int cmp_step(unsigned h, unsigned step, unsigned addr, unsigned cause) {
 }
 
 int main(void) {
+  idscp_err_record_t rec;
   unsigned k;
   unsigned h;
   IDSCP_CSR_WRITE(mtvec, (unsigned)buserr_cc_trap);
@@ -160,7 +161,7 @@ int main(void) {
   IDSCP_SEG(8) = SEG8_VALUE;
   IDSCP_SEG(9) = SEG9_VALUE;
   if (IDSCP_SEG(8) != SEG8_VALUE || IDSCP_SEG(9) != SEG9_VALUE) return 23;
-  idscp_emu_clear(EMU_BANK_AXI);
+  (void)idscp_emu_take(EMU_BANK_AXI, &rec);
   for (h = 1; h < 8u; h++) {
     if (((CMP_HARTS >> h) & 1u) == 0u) continue;
     IDSCP_MBOX_DONE(h) = 0;

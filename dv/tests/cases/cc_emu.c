@@ -386,7 +386,7 @@ static int start_banks(void) {
   for (b = 0; b < NUM_BANKS; b++) {
     unsigned s = idscp_emu_status(b);
     if ((s & IDSCP_EMU_B_STATUS_VALID_MASK) == 0u && s != 0u) return 2;
-    idscp_emu_clear(b);
+    idscp_emu_clear_seq(b, s);
     s = idscp_emu_status(b);
     bank_seq[b] = (s & IDSCP_EMU_B_STATUS_SEQ_MASK) >> IDSCP_EMU_B_STATUS_SEQ_SHIFT;
     idscp_emu_set_ce_count(b, 0);

@@ -53,7 +53,7 @@ static int expect_wdt_record(unsigned sev, unsigned hart) {
   unsigned n;
   for (n = 0; n < MAX_POLLS && !idscp_emu_read(EMU_BANK_WDT, &rec); n++) {
   }
-  idscp_emu_clear(EMU_BANK_WDT);
+  idscp_emu_clear_rec(EMU_BANK_WDT, &rec);
   return (rec.status & ~(IDSCP_EMU_B_STATUS_OVERFLOW_MASK | IDSCP_EMU_B_STATUS_SEQ_MASK)) == want &&
          rec.addr == 0u &&
          rec.syndrome == 0u;
@@ -62,6 +62,7 @@ static int expect_wdt_record(unsigned sev, unsigned hart) {
 static unsigned cycles(void) { return IDSCP_CSR_READ(mcycle); }
 
 int main(void) {
+  idscp_err_record_t rec;
   unsigned n;
   unsigned k;
   unsigned p;
@@ -74,7 +75,7 @@ int main(void) {
   IDSCP_MBOX_DONE(WDT_HART) = 0;
   IDSCP_MBOX_RESULT(WDT_HART) = 0;
   IDSCP_MBOX_EXIT(WDT_HART) = 0;
-  idscp_emu_clear(EMU_BANK_WDT);
+  (void)idscp_emu_take(EMU_BANK_WDT, &rec);
   IDSCP_CSR_WRITE(mtvec, (unsigned)wdt_trap);
   IDSCP_CSR_WRITE(mie, WDT_IRQ(WDT_HART));
   idscp_irq_global_enable();
@@ -114,14 +115,14 @@ int main(void) {
   }
   if ((idscp_wdt_status() & (1u << WDT_IDLE_HART)) == 0u) return 6;
   idscp_wdt_clear_status(1u << WDT_IDLE_HART);
-  idscp_emu_clear(EMU_BANK_WDT);
+  (void)idscp_emu_take(EMU_BANK_WDT, &rec);
 
   /* Phase 3: stage 2, no more kicks. */
   IDSCP_MARK(0) = WDT_PHASE_STAGE2;
   IDSCP_REG32(IDSCP_WDT_BASE + IDSCP_WDT_MONITOR) = 0;
   IDSCP_REG32(IDSCP_WDT_BASE + IDSCP_WDT_STAGE1) = IDSCP_WDT_STAGE1_RESET;
   IDSCP_REG32(IDSCP_WDT_BASE + IDSCP_WDT_STAGE2) = WDT_STAGE2_END;
-  idscp_emu_clear(EMU_BANK_WDT);
+  (void)idscp_emu_take(EMU_BANK_WDT, &rec);
   idscp_wdt_kick();
   for (n = 0; (idscp_wdt_status() & IDSCP_WDT_STATUS_STAGE2_MASK) == 0u; n++) {
     if (n >= MAX_POLLS) return 7;

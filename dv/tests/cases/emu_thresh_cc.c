@@ -219,13 +219,14 @@ static int run_phases(void) {
 }
 
 int main(void) {
+  idscp_err_record_t rec;
   unsigned k;
   int r;
   IDSCP_MBOX_AUX(AUX_IRQS) = 0;
   for (k = 0; k < LOG_MAX; k++) IDSCP_MBOX_AUX(AUX_LOG + k) = 0;
   IDSCP_MBOX_AUX(AUX_EVENTS) = 0;
   idscp_emu_set_ctrl(BANK, 0u);
-  idscp_emu_clear(BANK);
+  (void)idscp_emu_take(BANK, &rec);
   idscp_emu_set_threshold(BANK, 0u);
   idscp_emu_set_ce_count(BANK, 0u);
   word_store(WORD_ADDR, WORD_VALUE);

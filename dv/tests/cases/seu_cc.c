@@ -32,12 +32,13 @@ static void emu_service(void) {
   for (unsigned bank = 0; summary != 0; bank++, summary >>= 1) {
     idscp_err_record_t rec;
     if (!(summary & 1u)) continue;
-    if (idscp_emu_read(bank, &rec)) {
+    /* Read and clear with the record's sequence number: a record that changes in between stays
+     * valid for the next turn. */
+    if (idscp_emu_take(bank, &rec)) {
       SEU_LOG(SEU_LOG_EMU_RECORDS) += 1u;
       SEU_LOG(SEU_LOG_EMU_SOURCES) |= 1u << rec.src;
       if (rec.overflow) SEU_LOG(SEU_LOG_OVERFLOWS) += 1u;
     }
-    idscp_emu_clear(bank);
   }
 }
 
