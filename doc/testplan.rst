@@ -1250,14 +1250,17 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   latency"). Result (``make test TESTS=top_emu_thresh``, seed 1): both configurations pass, every
   measured latency equal to the chapter's figure.
 * ``top_emu_seq`` (server-main; firmware ``emu_seq_cc`` on the control core alone): loss-free
-  clear. The firmware provokes a corrected DTCM event and reads B_STATUS (sequence number n0);
-  the bench then reads, through the AXI subordinate, a DTCM word the firmware stored with two
-  check bits flipped, so that an uncorrected event lands in the record between the read and the
-  clear. The clear with n0 is stale: the record stays valid (uncorrected, overflow, the
-  uncorrectable word's address, a new number) and EMU_STALE_CLEARS is one more; the next
-  read-and-clear empties the record and counts nothing. Result (``make test
-  TESTS=top_emu_seq``, seed 1): passes (numbers 1, 2, 3; stale clears 0, 1, 1); on the first
-  release's RTL it fails (the read of EMU_STALE_CLEARS is answered with an error).
+  clear. The firmware provokes a corrected DTCM event and reads the record with the driver
+  (``idscp_emu_read``, sequence number n0); the bench then reads, through the AXI subordinate, a
+  DTCM word the firmware stored with two check bits flipped, so that an uncorrected event lands
+  in the record between the read and the clear. The driver's clear of the record read
+  (``idscp_emu_clear_rec``, number n0) is stale: the record stays valid (uncorrected, overflow,
+  the uncorrectable word's address, a new number) and EMU_STALE_CLEARS is one more; the
+  driver's read-and-clear (``idscp_emu_take``) returns that record and empties it, counting
+  nothing. Result (``make test TESTS=top_emu_seq``, seed 1): passes (numbers 1, 2, 3; stale
+  clears 0, 1, 1); on the first release's RTL it fails (the read of EMU_STALE_CLEARS is
+  answered with an error); with the driver's former ``idscp_emu_clear`` (a clear with the
+  number it read itself) in the clear step it fails check 7 (the record is emptied).
 * ``top_wdt_reboot`` (server-main; firmware ``wdt_reboot_cc`` on the control core alone): a
   watchdog reset. The firmware configures and locks the watchdog (harts 1 and 2 monitored,
   never started) and stops kicking; at the stage-2 expiry the SoC reset model of

@@ -5,12 +5,16 @@
  *    stores the uncorrectable word with two check bits flipped (DTCM bank 0 injection, two = 1)
  *    and the corrected word with one check bit flipped, then loads the corrected word: one
  *    corrected event of ERR_SRC_DTCM.
- * 2. Read: the firmware reads B_STATUS (valid, corrected, DTCM; number n0) and signals the
- *    testbench, which reads the uncorrectable word through the AXI subordinate: an uncorrected
- *    event overwrites the record (overflow set, number changed) between the read and the clear.
- * 3. Clear: the firmware clears valid and overflow with n0: the clear is stale; the record stays
- *    valid, uncorrected, with overflow; EMU_STALE_CLEARS is one more. The firmware reads B_STATUS
- *    again and clears with that number: the record is empty, the count unchanged.
+ * 2. Read: the firmware reads the record with the driver (idscp_emu_read: valid, corrected,
+ *    DTCM; number n0) and signals the testbench, which reads the uncorrectable word through the
+ *    AXI subordinate: an uncorrected event overwrites the record (overflow set, number changed)
+ *    between the read and the clear.
+ * 3. Clear: the firmware clears the record it read with the driver (idscp_emu_clear_rec, number
+ *    n0): the clear is stale; the record stays valid, uncorrected, with overflow;
+ *    EMU_STALE_CLEARS is one more. The firmware then reads and clears with the driver
+ *    (idscp_emu_take: the uncorrected record, with overflow): the record is empty, the count
+ *    unchanged. A clear that reads B_STATUS itself and clears with that number, as the driver's
+ *    former idscp_emu_clear did, empties the record in step 3 and fails check 7.
  * The uncorrectable word is then stored clean. Returns 0 when every check held, else the number
  * of the failed check; the values read go to the mailbox (testbench report). */
 #include "idscp_sw.h"
@@ -65,6 +69,8 @@ static unsigned inj_wait_done(void) {
 int main(void) {
   volatile unsigned *ce = (volatile unsigned *)EMU_SEQ_WORD_CE;
   volatile unsigned *ue = (volatile unsigned *)EMU_SEQ_WORD_UE;
+  idscp_err_record_t rec;
+  idscp_err_record_t rec2;
   unsigned s0;
   unsigned s1;
   unsigned s2;
@@ -94,7 +100,9 @@ int main(void) {
   *ce = EMU_SEQ_VALUE_CE;
 
   /* Read of the record, then the event of higher severity from the testbench. */
-  s0 = wait_status(IDSCP_SEV_CORRECTED);
+  (void)wait_status(IDSCP_SEV_CORRECTED);
+  (void)idscp_emu_read(BANK, &rec);
+  s0 = rec.status;
   IDSCP_MBOX_AUX(EMU_SEQ_AUX_SEQ0) = s0;
   if ((s0 & (ST_VALID | ST_SEV_MASK | ST_SRC_MASK | ST_OVERFLOW)) !=
       (ST_VALID | (IDSCP_SEV_CORRECTED << ST_SEV_SHIFT) | (IDSCP_ERR_SRC_DTCM << ST_SRC_SHIFT)))
@@ -104,9 +112,10 @@ int main(void) {
     if (n >= MAX_POLLS) return 6;
   }
 
-  /* The clear with the number of the first read is stale. */
+  /* The driver's clear of the record read first carries its number: it is stale. */
   IDSCP_MARK(0) = EMU_SEQ_PHASE_CLEAR;
-  s1 = clear_with(s0);
+  idscp_emu_clear_rec(BANK, &rec);
+  s1 = STATUS;
   stale1 = EMU_REG(STALE_CLEARS);
   IDSCP_MBOX_AUX(EMU_SEQ_AUX_SEQ1) = s1;
   IDSCP_MBOX_AUX(EMU_SEQ_AUX_STALE + 1u) = stale1;
@@ -118,8 +127,10 @@ int main(void) {
   if (stale1 != stale0 + 1u) return 9;
   if (EMU_REG(IDSCP_EMU_B_ADDR(BANK)) != EMU_SEQ_WORD_UE) return 10;
 
-  /* Read again and clear with the current number: the record is empty, nothing counted. */
-  s2 = clear_with(STATUS);
+  /* Read again and clear with the current number (driver): the record is empty, nothing
+   * counted. */
+  if (!idscp_emu_take(BANK, &rec2) || !rec2.overflow || rec2.status != s1) return 14;
+  s2 = STATUS;
   IDSCP_MBOX_AUX(EMU_SEQ_AUX_END) = s2;
   if (s2 & (ST_VALID | ST_OVERFLOW)) return 11;
   if ((s2 & SEQ_MASK) == (s1 & SEQ_MASK)) return 12;

@@ -1,13 +1,14 @@
 // idscp_top_emu_seq_test: loss-free clear of an error record at the top level (server-main;
 // firmware emu_seq_cc on the control core alone, constants of emu_seq_test.h). The firmware
-// reads B_STATUS of the DTCM bank with a corrected record and signals it (phase marker); this
+// reads the DTCM bank's corrected record with the driver and signals it (phase marker); this
 // class then reads a DTCM word that the firmware stored with two check bits flipped, through the
 // AXI subordinate, so that an uncorrected event lands in the record between the firmware's read
 // and its clear, and lets the firmware go on once the record has changed. The firmware checks,
 // with the expected values of doc/units/emu.rst (Record sequence number, Clear, Stale-clear
-// counter): the clear carrying the number of its read is stale (record still valid, uncorrected,
-// overflow set, a new number, the address of the uncorrectable word; EMU_STALE_CLEARS one more);
-// the next read-and-clear empties the record and counts nothing. This class checks the
+// counter): the driver's clear of the record it read (idscp_emu_clear_rec) is stale (record
+// still valid, uncorrected, overflow set, a new number, the address of the uncorrectable word;
+// EMU_STALE_CLEARS one more); the driver's read-and-clear (idscp_emu_take) empties the record and
+// counts nothing. This class checks the
 // firmware's verdict and phase, the subordinate's answer to the poisoned read (SLVERR), and
 // prints the values the firmware reported; the retire stream is compared with the reference
 // model (idscp_top_sys_sb).
