@@ -809,6 +809,17 @@ deserve attention at 400 MHz:
   presented flags, both counters, the TCM idle flops); the response counters take the
   response valid into a 3-bit decrement, and ``bus_err_o`` comes from the pending-count flop.
 
+Synthesis of the unit alone (``make synth SYNTH_TOP=idscp_cc_core``, server-main, ASAP7 slow
+corner before placement, 2500 ps, inputs and outputs constrained at 30 % of the period), on the
+revision with the multiply/divide halt rule and, for comparison, on the revision before it:
+48,787 cells (48,823 before), worst register-to-register slack 313.22 ps (273.54 before), from
+``u_wb.u_halted_q`` through the CSR address multiplexer, the CSR legality check, the completion
+chain and decode into the fetch stage's decode-pc register; worst slack -135.77 ps (-183.40
+before), from the debug port's abstract-access address ``dbg_req_i.acc_addr`` (input delay
+750 ps) along the same chain. That input path is structural only (an abstract access is served
+while the core is halted, when writeback holds no instruction), but it is timed and fails at
+the unit's input constraint (in the complex the request comes from the debug module's flops).
+
 Verification status
 -------------------
 
