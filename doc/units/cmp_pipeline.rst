@@ -415,8 +415,8 @@ cycles in which a trap record of hart h is presented on ``retire_o`` (the scoreb
 trap record against the model). ``cmp_directed`` arms the register-file injection control
 (parity bit 32 of hart 1) and checks the done pulse (exactly in the cycle of the retire record of
 the hart's first register write after the arming, none of its register-writing records before
-it; it fails on the earlier design, whose done pulse came in the write cycle), the parity stop and
-the error event; data-bit flips and the two-bit form are not run.
+it; it fails in server-main on the earlier design, whose done pulse came in the write cycle), the
+parity stop and the error event; data-bit flips and the two-bit form are not run.
 
 TCM response slot (this revision): ``cmp_directed``, ``cmp_random`` and ``cmp_ipc`` pass in both
 configurations and the top-level tests with data in the DTCM (``top_ipc``, ``top_ipc4``,
