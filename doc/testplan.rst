@@ -147,10 +147,16 @@ interrupt).
        injections
      - cc_upset ``upset_random``, ``upset_crc32``
      - injections per register table entry
+   * - Debug halt requests at irregular points of six TCM programs, and 20 cycles after every
+       resume in the multiply/divide program (shorter than one multiply or divide): latency
+       (at most 4 cycles, at most 35 right after a multiply/divide), cause, dpc against the
+       model, no retire record while halted, the program completes
+     - cc_directed ``*_halt``, ``muldiv_halt20``
+     - halts right after a multiply/divide (printed)
 
-Not yet covered: debug access port (halt, resume, step, abstract access, triggers),
-``err_o`` event checking beyond the voter count, and the cycle targets of the control-core
-chapter's performance section (measured and printed, not yet compared).
+Not yet covered: debug access port beyond halt, resume and the dpc read (step, abstract writes,
+triggers), ``err_o`` event checking beyond the voter count, and the cycle targets of the
+control-core chapter's performance section (measured and printed, not yet compared).
 
 Results
 ~~~~~~~
@@ -244,8 +250,9 @@ compared with the models' image and unexpected error events fail the test.
      - cmp_directed phases "forced restart of a hart parked past the quiesce timeout" and
        "forced restarts at every point of a loop"
      - restarted hart against the restarted reference model; the old response dropped
-   * - Register-file parity error via ``rf_inject_i``: stop before commit, error event with hart,
-       PC and register, status not running, restart clears it
+   * - Register-file parity error via ``rf_inject_i``: done pulse in the cycle of the retire
+       record of the write that took the flip (the cycle after that write), stop before commit,
+       error event with hart, PC and register, status not running, restart clears it
      - cmp_directed ``parity_loop``
      - one ``ERR_SRC_CMP_RF`` event
    * - FENCE after stores; FENCE.I after rewriting external code
@@ -1365,14 +1372,17 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   latency"). Result (``make test TESTS=top_emu_thresh``, seed 1): both configurations pass, every
   measured latency equal to the chapter's figure.
 * ``top_emu_seq`` (server-main; firmware ``emu_seq_cc`` on the control core alone): loss-free
-  clear. The firmware provokes a corrected DTCM event and reads B_STATUS (sequence number n0);
-  the bench then reads, through the AXI subordinate, a DTCM word the firmware stored with two
-  check bits flipped, so that an uncorrected event lands in the record between the read and the
-  clear. The clear with n0 is stale: the record stays valid (uncorrected, overflow, the
-  uncorrectable word's address, a new number) and EMU_STALE_CLEARS is one more; the next
-  read-and-clear empties the record and counts nothing. Result (``make test
-  TESTS=top_emu_seq``, seed 1): passes (numbers 1, 2, 3; stale clears 0, 1, 1); on the first
-  release's RTL it fails (the read of EMU_STALE_CLEARS is answered with an error).
+  clear. The firmware provokes a corrected DTCM event and reads the record with the driver
+  (``idscp_emu_read``, sequence number n0); the bench then reads, through the AXI subordinate, a
+  DTCM word the firmware stored with two check bits flipped, so that an uncorrected event lands
+  in the record between the read and the clear. The driver's clear of the record read
+  (``idscp_emu_clear_rec``, number n0) is stale: the record stays valid (uncorrected, overflow,
+  the uncorrectable word's address, a new number) and EMU_STALE_CLEARS is one more; the
+  driver's read-and-clear (``idscp_emu_take``) returns that record and empties it, counting
+  nothing. Result (``make test TESTS=top_emu_seq``, seed 1): passes (numbers 1, 2, 3; stale
+  clears 0, 1, 1); on the first release's RTL it fails (the read of EMU_STALE_CLEARS is
+  answered with an error); with the driver's former ``idscp_emu_clear`` (a clear with the
+  number it read itself) in the clear step it fails check 7 (the record is emptied).
 * ``top_wdt_reboot`` (server-main, bringup-min; firmware ``wdt_reboot_cc`` on the control core
   alone, harts 1 and 2 monitored in both configurations): a
   watchdog reset. The firmware configures and locks the watchdog (harts 1 and 2 monitored,
@@ -1408,8 +1418,9 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   clears itself, the I-cache bank holds one corrected record of hart 1 with the line's address
   and syndrome bit 1 (bit 64) or bit 2 (bit 65). Result (``make test TESTS=top_inject_reach``,
   seed 1): passes (syndromes 0x2 and 0x4). On the first release's RTL it fails its check 26
-  (bit 65 flips data bit 1: syndrome 0x2). The register-file injection's done pulse in the write
-  cycle is exercised by ``top_emu`` (record, armed cleared) but its cycle is not compared.
+  (bit 65 flips data bit 1: syndrome 0x2). The register-file injection's done pulse (from a flop,
+  in the cycle after the flipped write) is exercised by ``top_emu`` (record, armed cleared); its
+  cycle is compared exactly by ``cmp_directed`` (``parity_loop``).
 * ``top_intc_thresh`` (server-main, bringup-min; firmware ``intc_thresh_cc``, compute program
   ``intc_thresh_cmp`` on hart 1 from external memory): four edge sources of priorities 2, 4, 6
   and 4 for target 1; the hart asks the bench for edges and uses the driver calls. Sources at or
@@ -1428,6 +1439,14 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   every GPR and a set of CSRs, system bus accesses to the TCMs, register blocks and external
   memory with auto-increment, sizes and error cases, each trigger type with both actions, halt on
   restart, unassigned addresses.
+* ``top_dbg_muldiv`` (server-main, bringup-min; firmware ``dbg_muldiv_cc``, constants of
+  ``dbg_muldiv_test.h``): the control core halted through the APB agent 20 cycles after every
+  resume while its firmware runs the eight M operations on LFSR operands (division by zero and
+  the signed overflow among them); at each halt cause 3, dpc against the reference model's next
+  PC and no retire record while halted; the firmware must finish, its checksum and iteration
+  count equal to the values the test computes, every retire record equal to the model's, and at
+  least one halt right after a multiply or divide. The test fails on a core whose halt abandons
+  a multiply/divide in flight (the firmware never finishes).
 
 Coverage
 --------
