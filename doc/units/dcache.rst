@@ -192,11 +192,13 @@ Ordering rules
   four cycles after its lookup grant (lookups wait while the pipeline issues every cycle), so a
   store acknowledge per cycle updates the cache. A line fill of that line in flight at the
   acknowledge is not allocated (its data may predate the write), and its fill buffer takes no new
-  hits; this marking reaches the MSHRs two cycles after the acknowledge arrives, so a fill
-  requested up to two cycles after it may be dropped too, and a fill already handed to the
-  arrays' write stage by then is written (the store update finds it in the cache and merges the
-  store). A fill requested later is allocated normally. An acknowledge with an error updates
-  nothing.
+  hits; this marking (the stale marking) reaches the MSHRs and the line-write register two cycles
+  after the acknowledge arrives, so a fill requested up to two cycles after it may be dropped too.
+  It drops a fill still receiving beats, a complete line waiting in its MSHR, and a line waiting
+  in the line-write register; a line whose array write was granted by then, in that cycle
+  included, is written (the store update finds it in the cache and merges the store: see the
+  write stage). A fill requested later is allocated normally. An acknowledge with an error
+  updates nothing.
 * FENCE completes when every store of the hart is acknowledged. FENCE.I does the same, then
   pulses ``ic_invalidate_o`` for one cycle (one invalidation at a time across harts) and completes
   at the first cycle, from the second cycle after the pulse on, with ``ic_invalidate_busy_i`` low;
@@ -207,16 +209,19 @@ Ordering rules
 Memory, TCM and register-bus ports
 ----------------------------------
 
-* ``fill_req``: ``src`` ``MEM_SRC_DC``, ``tag`` = a fill tag, ``hart``/``epoch`` of the
-  requesting hart, ``addr`` = critical doubleword, ``burst`` = 1, ``size`` = 3, ``privileged`` =
-  1. There are min(``Cfg.mshrs``, 4) fill tags (the port's tag has two bits): a request is
-  presented only with a free tag (the lowest, kept until the request is accepted), and the tag is
-  free again after the fill's last beat, so at most four fills are in flight and their AXI IDs
-  stay unique; the response's tag names the MSHR. Requests follow each other at least four cycles
-  apart (the four beats of a burst on the read data channel; closer requests only interleave the
-  beats of the bursts and delay the earlier lines). Beats arrive critical doubleword first; a
-  shortened completion (``last`` early, with ``error``) marks the missing beats bad. Fill
-  responses are used whatever their epoch.
+* ``fill_req``: ``src`` ``MEM_SRC_DC``, ``tag`` = the MSHR index, ``hart``/``epoch`` of the
+  requesting hart, ``addr`` = critical doubleword, ``burst`` = 1, ``size`` = 3,
+  ``privileged`` = 1. ``Cfg.mshrs`` is at most four, the values of the port's two-bit ``tag``
+  (``MemTagW``; checked at elaboration), so every MSHR has its own fill tag: an entry is reused
+  only after its last beat (see Fill path), when the AXI manager has freed the transaction's ID,
+  so the fills' AXI IDs stay unique; the response's tag names the MSHR. Requests leave in
+  allocation order; an entry's request is presented from the cycle after its allocation (when no
+  older request waits for the port) and held until accepted. Requests are not spaced: up to four
+  fills are in flight, and their beats may arrive interleaved in any order between fills (AXI
+  allows read data of different IDs to interleave); the unit takes one beat per cycle, from any
+  fill, in every cycle. The beats of one fill arrive critical doubleword first, in wrapping
+  order; a shortened completion (``last`` early, with ``error``) marks the missing beats bad.
+  Fill responses are used whatever their epoch.
 * ``sb_req``: ``src`` ``MEM_SRC_SB``, ``write`` = 1, single beat, ``wdata``/``wstrb`` lane aligned;
   an unmerged entry keeps the store's exact address and size, a merged one is sent with
   ``size`` = 3 at the doubleword address. ``tag`` is the entry index (mod 4), 0 for device
@@ -326,7 +331,9 @@ Module structure
 
 ``idscp_dc_top`` holds the cache arrays (``u_array``, ``idscp_dc_array``), the store buffer
 (``u_sb``, ``idscp_dc_sb``), the store update (``u_stupd``, ``idscp_dc_stupd``), the parked slots
-(``u_park``, ``idscp_dc_park``) and the load-store pipeline (``u_lsu``, ``idscp_dc_lsu``).
+(``u_park``, ``idscp_dc_park``: the slots' state machines, FENCE.I, replay and completion
+selection; their port output registers and response routing in ``idscp_dc_park_port``) and the
+load-store pipeline (``u_lsu``, ``idscp_dc_lsu``).
 ``idscp_dc_lsu`` holds the stages and the units that serve them:
 
 * ``idscp_dc_issue``: stage X (acceptance, ``lsu_req_ready_o``, the primary array port's grant to
@@ -336,7 +343,8 @@ Module structure
 * ``idscp_dc_mstage``: stage M, combinational (address decode in ``idscp_dc_decode``, the
   store hazards, the context-queue pop in ``idscp_dc_ctq_pop``, the data source select, the
   next-line check).
-* ``idscp_dc_mshr``: the MSHRs with their fill buffers and the fill port.
+* ``idscp_dc_mshr``: the MSHRs with their fill buffers and the fill port, and the line-write
+  register (``idscp_dc_lwr``).
 * ``idscp_dc_wstage``: stage W (response, parking, MSHR allocation, prefetch in
   ``idscp_dc_prefetch``, store commit, context-queue pop).
 * ``idscp_dc_rslot``: the response slot (the TCM data of a slot load in W + 1).
@@ -372,16 +380,16 @@ Write stage
 -----------
 
 * One write register (index, way, tag with parity, row, fill or update) loaded in one cycle and
-  written into the RAMs in the next: a store update row (first) or a complete line of an MSHR
-  (victim way: an invalid way, else the round-robin way; a way with a fill write in flight counts
-  as valid). RAM write address, data and enables come only from this register.
+  written into the RAMs in the next: a store update row (first) or the line of the line-write
+  register (victim way: an invalid way, else the round-robin way; a way with a fill write in
+  flight counts as valid). RAM write address, data and enables come only from this register.
 * A read of a row in its write cycle returns the old row. So a fill's valid bit is set one cycle
   after its RAM write (a lookup of the write cycle sees the old tag with the old valid bits), and
-  its MSHR entry stays valid for fill-buffer hits, secondary misses and next-line matches until
-  the end of that cycle; a lookup of the write cycle therefore finds the line in the fill buffer,
-  a later one in the cache, and the line is never filled twice. A store update reports done one
-  cycle after its row write: loads that read the old row still see the store-buffer entry and
-  wait or forward.
+  the line-write register keeps the line for fill-buffer hits, secondary misses and next-line
+  matches until the end of that cycle; a lookup of the write cycle therefore finds the line in
+  the line-write register, a later one in the cache, and the line is never filled twice. A store
+  update reports done one cycle after its row write: loads that read the old row still see the
+  store-buffer entry and wait or forward.
 * Store updates follow each other at one per cycle. An update reads its row before the writes
   of the (at most three) older updates still in merge, in the write register or in the cycle
   after it; their doublewords, as written (injected flips included), are forwarded into its
@@ -393,22 +401,97 @@ Write stage
 * An invalidate-all cancels the valid bit of a fill in the write register or in its valid-bit
   cycle, and no fill is taken into the write register in its cycle.
 
+Fill path
+---------
+
+Cycles are counted from the allocation cycle A: the W cycle in which a demand miss or a prefetch
+allocates the lowest free MSHR entry (valid from A + 1) and pushes its index into the request
+FIFO.
+
+* Request: presented on ``fill_req`` from A + 1 (later only behind older requests still waiting
+  for the port), held until accepted; no spacing between requests and no wait for a tag (the
+  entry's index is its tag).
+* Beats: written into the entry's fill buffer as they arrive, SECDED-encoded, in any order
+  between fills and one per cycle; the beats already received and the beat arriving in a cycle
+  serve the M-stage fill-buffer lookup, and each beat is broadcast to the parked slots (early
+  restart).
+* Last beat, in cycle F (the final beat of a shortened completion too): the entry frees at the
+  end of F without writing when its line is bad (a poisoned or error beat, this one included)
+  or stale (stale marking or invalidate-all before or in F). Otherwise the line moves into the
+  line-write register at the end of F and the entry frees, when the register can take a line in
+  F and no complete line waits for it in another entry. Otherwise the entry keeps the complete
+  line (done) and waits: it serves hits and matches as before, and moves at the end of the first
+  cycle in which the register can take a line (waiting entries before an arriving last beat,
+  lowest index first), freeing then; a waiting line that turns stale frees without moving. A
+  freed entry is free for the W stage of the next cycle.
+* Entry life, allocation to free: with the register free and the request accepted at once, at
+  20 cycles from the AR handshake to the first R beat (the AXI manager presents AR two cycles
+  after accepting a request and delivers a beat two cycles after it arrives at the pins), the
+  first beat is on ``fill_rsp`` in A + 25 and the last in F = A + 28 when the bursts do not
+  interleave: the entry is valid in the 28 cycles A + 1 .. A + 28 and allocated again in A + 29
+  at the earliest. A burst interrupted by other fills' beats ends later by the beats that
+  interrupted it. Before this revision an entry stayed valid until two cycles after its array
+  write (31 cycles at the least), and its request waited for a free tag and for a four-cycle
+  spacing between requests.
+* Line-write register (``idscp_dc_lwr``): states hold (the line waits for its write:
+  ``wr_valid`` to the write stage, which grants it when no store update row is written, no store
+  update holds the set and no invalidate-all is in the cycle), write (the cycle in which the
+  arrays' write register writes it) and show (the cycle after: its valid bit is set, and the
+  lookup that read the old row in the write cycle is in M), then empty. Lookups find the line in
+  all three states unless it is stale: the M-stage fill-buffer lookup (data of the addressed
+  doubleword), the W-stage secondary-miss match (the line is complete: the load replays), and
+  the next-line matches of the prefetcher in M and W. From the cycle after show on, lookups find
+  the line in the cache. The register takes a new line in a cycle in which it is empty, in show,
+  or in hold with its line dropped in that cycle; the line is loaded at the end of that cycle.
+  It therefore holds a line at least three cycles, and last beats at least three cycles apart
+  pass without a wait when no store update takes the write port in between.
+* Back-pressure, not a second register: while the register is occupied a complete line waits
+  in its MSHR entry (the fill port is never held; the beats go on at one per cycle), so an
+  entry lives longer by its wait; at most three lines wait, one per other entry. Last beats less
+  than three cycles apart need interleaved bursts (requests less than four cycles apart) or a
+  long store-update hold of the set; a second register would cost about 340 flops for a wait of
+  one or two cycles in those cases.
+
+Hazards of the line-write register:
+
+* Store acknowledge of the line while it waits (stale marking, registered, two cycles after the
+  acknowledge arrives): a line in hold is dropped (the register empties at the end of the cycle
+  without writing) unless the write stage grants it in that cycle; a line in write or show is
+  not affected: its write precedes every lookup of the store update (a store update does not
+  look up a set while the write register holds a fill of the set, and a fill is not granted
+  while a store update of its set is between its lookup request and its write), so the update
+  finds the line in the cache and merges the store. The same marking drops a line waiting in
+  its MSHR, and a line whose last beat arrives in the marking's cycle (it does not move).
+* A second fill's last beat while the register is occupied: the line waits in its entry
+  (back-pressure, above).
+* A load of the line between the entry's free and the line's visibility in the cache: served by
+  the register (fill-buffer hit in M; a miss that reaches W after the free matches the register
+  and replays; the prefetcher does not prefetch it again).
+* Invalidate-all: fills still receiving beats turn stale (they free at their last beat), waiting
+  lines free without moving, a line in hold is dropped (no fill is granted in the invalidate
+  cycle), a line in write or show turns stale (no more hits; the arrays cancel its valid bit).
+* Restart or epoch change of the hart that started the fill: the fill completes and is written
+  through the register as any other (lookups of other harts in that set see the old line or the
+  new one, never a partial line: a line is written in one cycle); the hart's cancelled slot does
+  not take the beat broadcast.
+* Poisoned or error beat: the line never enters the register (never installed); its entry frees
+  at the last beat; fill-buffer hits on a poisoned doubleword before that answer FAULT, later
+  loads miss and refill.
+
 Structures
 ----------
 
 * Valid bits are flops (reset and invalidate-all in one cycle); tag parity covers the tag bits.
-* MSHRs (``idscp_dc_mshr``, ``Cfg.mshrs``: 6 in server-main, 2 in bring-up; with the
-  requirement's four in server-main, ``make test TESTS=top_stream`` measured 3.78 bytes/cycle
-  for the four-hart stream, 232 stall cycles in its window, against the target of 4): line address,
+* MSHRs (``idscp_dc_mshr``, ``Cfg.mshrs``: 4 in server-main, 2 in bring-up): line address,
   hart, epoch, critical doubleword, beat counter, per-beat valid and bad bits, the line already
-  SECDED-encoded (encoded on arrival), stale bit. Fill requests leave in allocation order through
-  a FIFO, each with a free fill tag (four tags; a table of four entries maps a tag to its MSHR)
-  and at most one per four cycles (see ``fill_req``); with more MSHRs than tags, entries whose
-  line is complete or waiting for a tag do not hold one. A load's M-stage fill-buffer lookup also
-  hits on the beat arriving in that cycle. A complete clean line is handed to the
-  write stage when the store update does not take it, and the entry frees two cycles later (see
-  the write stage); a bad or stale line frees without writing. The stale marking of a store
-  acknowledge arrives registered and leaves alone a line already handed to the write stage.
+  SECDED-encoded (encoded on arrival), stale bit, a done bit (complete line waiting for the
+  line-write register); the entry's index is its fill tag. Fill requests leave in allocation
+  order through a FIFO of entry indices (see ``fill_req``). Life of an entry, the fill path and
+  its hazards: see Fill path below.
+* Line-write register (``idscp_dc_lwr``, inside ``idscp_dc_mshr``): one complete line, already
+  SECDED-encoded (eight (39,32) words), its line address, a state (hold, write, show) and a stale
+  bit; it offers the line to the write stage and serves lookups as a fill buffer until the line
+  is visible in the cache (Fill path).
 * Context-queue pop (``idscp_dc_ctq_pop``): the M-stage peek read of a pop (see Context-queue
   pop).
 * Parked slots (``idscp_dc_park``): one per hart; states replay, need-MSHR, wait-store-buffer,
@@ -459,11 +542,18 @@ Timing notes
   flops; decode and store-buffer compares run from flops in parallel. The prefetch target (27-bit
   add of 1 or 3) is computed from the M flops in parallel with the RAM access; its tag compare and
   the MSHR compares end in a flop. The fill-buffer hit on an arriving beat: the response's tag
-  (from the AXI manager's response register) selects the MSHR index in a 4:1 table, which selects
-  the entry's critical doubleword and beat count (2-bit add) for the compare with the load's
-  doubleword, beside the line compares from flops; then a 2:1 multiplexer of the 64 data bits
-  before the source multiplexer into the W register. The same tag-to-index step precedes the beat
-  broadcast to the parked slots and the fill-buffer write.
+  (from the AXI manager's response register) is the MSHR index; it selects the entry's critical
+  doubleword and beat count (2-bit add) for the compare with the load's doubleword, beside the
+  line compares from flops (the entries' and the line-write register's); then a 2:1 multiplexer
+  of the 64 data bits before the source multiplexer into the W register. The same index drives
+  the beat broadcast to the parked slots and the fill-buffer write.
+* Fill path into the arrays: the line-write register is loaded from the fill response register
+  (two SECDED encoders, the doubleword select, a 2:1 multiplexer per doubleword against the
+  entry's encoded line) and from the entries' encoded lines (a 4:1 multiplexer); its move
+  decision uses the last-beat flag, the entry's bad and stale bits and the registered stale
+  marking's 27-bit line compare. The arrays' write register loads the line from the line-write
+  register's flops, so a beat passes two register stages (line-write register, write register)
+  before the RAM write.
 * Writes: RAM write ports from the write register only. Store update: SECDED decode, byte merge
   and encode of one doubleword run from the held row (flops) into the write register and, for
   forwarding, into the next update's row register (a 2:1 multiplexer after the RAM output and
