@@ -2,6 +2,7 @@
 rtl/dcache/idscp_dc_pkg.sv
 rtl/dcache/idscp_dc_decode.sv
 rtl/dcache/idscp_dc_array.sv
+rtl/dcache/idscp_dc_lwr.sv
 rtl/dcache/idscp_dc_mshr.sv
 rtl/dcache/idscp_dc_sb.sv
 rtl/dcache/idscp_dc_stupd.sv

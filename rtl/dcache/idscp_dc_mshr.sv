@@ -1,19 +1,21 @@
-// idscp_dc_mshr: miss status holding registers with their line fill buffers.
+// idscp_dc_mshr: miss status holding registers with their line fill buffers, and the fill port.
 // Function: Cfg.mshrs entries, each tracking one line refill (4-beat wrapping burst, critical
-// doubleword first) and holding the received beats, already SECDED-encoded. Fill requests leave in
-// allocation order, each with a free fill tag (the memory port's tag; at most 2**MemTagW fills in
-// flight, so more entries than tags can hold allocated or completed lines) and at most one per
-// four cycles (a burst's beats on the read data channel). Loads look up the fill buffers in M (hit
-// when their doubleword has arrived or arrives in that cycle); the W stage matches a miss against
-// the entries (secondary miss) or allocates a free one; the prefetch target of a load (line + 1 or
-// + 3) is matched in M and W for the prefetcher. Each arriving beat is broadcast to the parked
-// slots (early restart). A complete, clean line is handed to the array's write stage (wr_valid_o
-// until wr_gnt_i); the entry stays valid, serving hits and matches, until the line is visible to
-// lookups (two cycles after the grant), then frees. A line with a poisoned or error beat, or one
-// made stale by a store acknowledge (registered event) or an invalidate-all while it was
-// outstanding, is not written. Stale entries take no new hits, secondary misses or next-line
-// matches; a line already handed to the write stage is not made stale by a store acknowledge.
-// Latency: fill request the cycle after allocation at the earliest; fill-buffer hit data in M.
+// doubleword first) and holding the received beats, already SECDED-encoded; the entry's index is
+// its fill tag (the memory port's tag), so Cfg.mshrs is at most 2**MemTagW. Fill requests leave
+// in allocation order, from the cycle after the allocation; beats of different fills may arrive
+// interleaved, one per cycle. Loads look up the fill buffers in M (hit when their doubleword has
+// arrived or arrives in that cycle); the W stage matches a miss against the entries (secondary
+// miss) or allocates a free one; the prefetch target of a load (line + 1 or + 3) is matched in M
+// and W for the prefetcher. Each arriving beat is broadcast to the parked slots (early restart).
+// At its last beat an entry frees: a clean line moves into the line-write register
+// (idscp_dc_lwr), which writes it into the arrays and serves the lookups until the cache does;
+// while that register is occupied the line waits in its entry (complete, still serving hits) and
+// moves at the first cycle the register takes a line. A line with a poisoned or error beat, or
+// one made stale by a store acknowledge (registered event) or an invalidate-all while it was
+// outstanding or waiting, frees without a write. Stale entries take no new hits, secondary misses
+// or next-line matches.
+// Latency: fill request the cycle after allocation at the earliest; fill-buffer hit data in M;
+// entry free at the end of its last beat's cycle when the line-write register takes the line.
 `include "idscp_assert.svh"
 
 module idscp_dc_mshr #(
@@ -81,29 +83,20 @@ module idscp_dc_mshr #(
   import idscp_dc_pkg::*;
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_mshr: bad Cfg")
+  `IDSCP_STATIC_ASSERT(g_tag_check, Cfg.mshrs <= (1 << MemTagW),
+                       "idscp_dc_mshr: every MSHR needs its own fill tag")
 
   localparam int unsigned M = Cfg.mshrs;
   localparam int unsigned DwordCodeW = 2 * CodeW;
-  // Fill tags: the tag of a fill in flight names its entry (the fills' AXI IDs stay unique); an
-  // entry takes a free tag when its request is accepted and gives it back with the last beat.
-  localparam int unsigned MaxTags = 1 << MemTagW;
-  localparam int unsigned Tags = (M < MaxTags) ? M : MaxTags;
-  localparam int unsigned TagIdxW = (Tags > 1) ? $clog2(Tags) : 1;
-  // Request spacing: a burst takes the read data channel for DwordsPerLine cycles; requests
-  // closer than that only interleave the bursts' beats and delay the earlier lines' completion.
-  localparam int unsigned PaceW = $clog2(DwordsPerLine);
-  localparam logic [PaceW-1:0] PaceDone = PaceW'(DwordsPerLine - 1);
 
   // ---------------------------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------------------------
   logic [M-1:0] valid_q;
-  logic [M-1:0] done_q;  // last beat received
+  logic [M-1:0] done_q;  // complete clean line waiting for the line-write register
   logic [M-1:0] bad_q;  // a beat was poisoned or in error
   logic [M-1:0] stale_q;
   logic [M-1:0] sent_q;
-  logic [M-1:0] wr_q;  // handed to the write stage: the array writes it in the next cycle
-  logic [M-1:0] linger_q;  // written: still matched until the lookups of that cycle are done
   line_addr_t line_q[M];
   hart_id_t hart_q[M];
   epoch_t epoch_q[M];
@@ -114,33 +107,126 @@ module idscp_dc_mshr #(
   logic [LineCodeW-1:0] code_q[M];
 
   // ---------------------------------------------------------------------------------------------
-  // Fill response: entry (by its tag) and doubleword
+  // Fill response: entry (its tag) and doubleword
   // ---------------------------------------------------------------------------------------------
-  logic [MshrIdxW-1:0] tag_owner_q[Tags];
-  logic [TagIdxW-1:0] rsp_tag;
   logic [MshrIdxW-1:0] rsp_idx;
   dword_sel_t rsp_dword;
   logic rsp_bad;
+  logic rsp_last;
   logic [DwordCodeW-1:0] rsp_code;
   logic [M-1:0] rsp_at;  // the entry receiving the beat of this cycle
 
-  assign rsp_tag   = fill_rsp_i.tag[TagIdxW-1:0];
-  assign rsp_idx   = tag_owner_q[rsp_tag];
+  assign rsp_idx   = MshrIdxW'(fill_rsp_i.tag);
   assign rsp_dword = crit_q[rsp_idx] + cnt_q[rsp_idx];
   assign rsp_bad   = fill_rsp_i.poison || fill_rsp_i.error;
+  assign rsp_last  = fill_rsp_valid_i && fill_rsp_i.last;
 
   for (genvar i = 0; i < M; i++) begin : g_rsp_at
     assign rsp_at[i] = fill_rsp_valid_i && (rsp_idx == MshrIdxW'(i));
   end
 
+  idscp_secded_39_32_enc u_enc_lo (
+      .data_i(fill_rsp_i.rdata[31:0]),
+      .code_o(rsp_code[CodeW-1:0])
+  );
+  idscp_secded_39_32_enc u_enc_hi (
+      .data_i(fill_rsp_i.rdata[63:32]),
+      .code_o(rsp_code[DwordCodeW-1:CodeW])
+  );
+
   // ---------------------------------------------------------------------------------------------
-  // Lookups
+  // Line-write register and the move of a complete line into it
   // ---------------------------------------------------------------------------------------------
-  logic [MshrIdxW-1:0] wr_idx;
+  // An entry with its line complete (waiting, or its last beat arriving now) frees in this cycle:
+  // without a write when the line is bad or stale (a stale marking or invalidate-all of this
+  // cycle included: such a line was not handed to the write stage), else when it moves into the
+  // line-write register. Waiting lines move first, the lowest index first; a last beat arriving
+  // while the register cannot take a line, or behind a waiting line, leaves its line waiting.
+  logic [M-1:0] stale_hit;
+  logic [M-1:0] fin;  // line complete: waiting, or the last beat arrives in this cycle
+  logic [M-1:0] drop;  // complete line not to be written: frees now
+  logic [M-1:0] keep;  // complete clean line: moves into the line-write register
+  logic [M-1:0] waiting;
+  logic [M-1:0] moved;
+  logic [M-1:0] free_here;
+  logic [MshrIdxW-1:0] wait_idx;
+  logic [MshrIdxW-1:0] mv_idx;
+  logic mv_rsp;  // the line moving is the one whose last beat arrives now
+  logic mv_valid;
+  logic lwr_take;
+  logic [LineCodeW-1:0] mv_data;
+
+  for (genvar i = 0; i < M; i++) begin : g_move
+    assign stale_hit[i] = stale_valid_i && valid_q[i] && (line_q[i] == stale_line_i);
+    assign fin[i] = valid_q[i] && (done_q[i] || (rsp_at[i] && fill_rsp_i.last));
+    assign drop[i] = fin[i] && (bad_q[i] || (rsp_at[i] && rsp_bad) || stale_q[i] || stale_hit[i]
+                                || inv_all_i);
+    assign keep[i] = fin[i] && !drop[i];
+    assign waiting[i] = keep[i] && done_q[i];
+    assign moved[i] = mv_valid && (mv_idx == MshrIdxW'(i));
+    assign free_here[i] = drop[i] || moved[i];
+  end
+
+  always_comb begin
+    wait_idx = '0;
+    for (int i = M - 1; i >= 0; i--) begin
+      if (waiting[i]) begin
+        wait_idx = MshrIdxW'(i);
+      end
+    end
+  end
+
+  assign mv_rsp   = (waiting == '0);
+  assign mv_idx   = mv_rsp ? rsp_idx : wait_idx;
+  assign mv_valid = lwr_take && (mv_rsp ? (rsp_last && keep[rsp_idx]) : 1'b1);
+
+  // The arriving last beat is merged into its entry's encoded line on the way.
+  always_comb begin
+    mv_data = code_q[mv_idx];
+    if (mv_rsp) begin
+      mv_data[2*rsp_dword*CodeW+:DwordCodeW] = rsp_code;
+    end
+  end
+
+  logic   lwr_m_hit;
+  dword_t lwr_m_data;
+  logic   lwr_w_match;
+  logic   lwr_m_next;
+  logic   lwr_w_next;
+
+  idscp_dc_lwr #(
+      .Cfg(Cfg)
+  ) u_lwr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (mv_valid),
+      .load_line_i   (line_q[mv_idx]),
+      .load_data_i   (mv_data),
+      .take_o        (lwr_take),
+      .wr_valid_o    (wr_valid_o),
+      .wr_line_o     (wr_line_o),
+      .wr_data_o     (wr_data_o),
+      .wr_gnt_i      (wr_gnt_i),
+      .stale_valid_i (stale_valid_i),
+      .stale_line_i  (stale_line_i),
+      .inv_all_i     (inv_all_i),
+      .m_line_i      (m_line_i),
+      .m_dword_i     (m_dword_i),
+      .m_hit_o       (lwr_m_hit),
+      .m_data_o      (lwr_m_data),
+      .w_line_i      (w_line_i),
+      .w_match_o     (lwr_w_match),
+      .m_next_line_i (m_next_line_i),
+      .m_next_match_o(lwr_m_next),
+      .w_next_line_i (w_next_line_i),
+      .w_next_match_o(lwr_w_next)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Lookups: the entries and the line-write register (a line is in one of them at most)
+  // ---------------------------------------------------------------------------------------------
   logic [M-1:0] m_match;
   logic [M-1:0] w_match;
-  logic [M-1:0] wr_cand;
-  logic [M-1:0] stale_hit;
   logic [M-1:0] m_next_match;
   logic [M-1:0] w_next_match;
 
@@ -149,21 +235,15 @@ module idscp_dc_mshr #(
     assign w_next_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == w_next_line_i);
     assign m_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == m_line_i);
     assign w_match[i] = valid_q[i] && !stale_q[i] && (line_q[i] == w_line_i);
-    // A line handed to the write stage in this cycle or before is written whatever the store
-    // acknowledge: the store update looks it up after the write.
-    assign stale_hit[i] = stale_valid_i && valid_q[i] && (line_q[i] == stale_line_i)
-                          && !wr_q[i] && !linger_q[i] && !(wr_gnt_i && (wr_idx == MshrIdxW'(i)));
-    assign wr_cand[i] = valid_q[i] && done_q[i] && !bad_q[i] && !stale_q[i] && !wr_q[i]
-                        && !linger_q[i];
   end
 
-  assign m_next_match_o = |m_next_match;
-  assign w_next_match_o = |w_next_match;
+  assign m_next_match_o = (|m_next_match) || lwr_m_next;
+  assign w_next_match_o = (|w_next_match) || lwr_w_next;
 
   always_comb begin
-    m_fb_hit_o  = 1'b0;
+    m_fb_hit_o  = lwr_m_hit;
     m_fb_bad_o  = 1'b0;
-    m_fb_data_o = '0;
+    m_fb_data_o = lwr_m_data;
     for (int unsigned i = 0; i < M; i++) begin
       if (m_match[i] && beat_valid_q[i][m_dword_i]) begin
         m_fb_hit_o  = 1'b1;
@@ -179,10 +259,11 @@ module idscp_dc_mshr #(
     end
   end
 
+  // A line in the line-write register is complete: the miss replays.
   always_comb begin
-    w_match_o = 1'b0;
+    w_match_o = lwr_w_match;
     w_match_idx_o = '0;
-    w_beat_ready_o = 1'b0;
+    w_beat_ready_o = lwr_w_match;
     for (int unsigned i = 0; i < M; i++) begin
       if (w_match[i]) begin
         w_match_o = 1'b1;
@@ -205,9 +286,9 @@ module idscp_dc_mshr #(
   end
 
   // Far prefetches of hart h: a free entry and a second one free or about to free (its line
-  // complete, waiting for its array write), so that one stays for a near prefetch or a demand
-  // miss; and no entry in use by another hart (several streams share the entries one line ahead
-  // each).
+  // complete, waiting for the line-write register), so that one stays for a near prefetch or a
+  // demand miss; and no entry in use by another hart (several streams share the entries one line
+  // ahead each).
   logic [M-1:0] soon_vec;
   logic         free2;
   assign soon_vec = ~valid_q | done_q;
@@ -221,34 +302,13 @@ module idscp_dc_mshr #(
     assign far_ok_o[h] = free2 && (other == '0);
   end
 
-  // Line write: the lowest complete, clean entry not yet handed to the write stage.
-  always_comb begin
-    wr_valid_o = 1'b0;
-    wr_idx = '0;
-    for (int i = M - 1; i >= 0; i--) begin
-      if (wr_cand[i]) begin
-        wr_valid_o = 1'b1;
-        wr_idx = MshrIdxW'(i);
-      end
-    end
-  end
-  assign wr_line_o = line_q[wr_idx];
-  assign wr_data_o = code_q[wr_idx];
-
   // ---------------------------------------------------------------------------------------------
-  // Fill requests in allocation order, each with a free tag, one per PaceDone + 1 cycles
+  // Fill requests in allocation order, from the cycle after the allocation
   // ---------------------------------------------------------------------------------------------
   logic                rq_valid;
   logic [MshrIdxW-1:0] rq_idx;
   logic                rq_in_ready;
   logic                rq_fire;
-  logic [    Tags-1:0] tag_busy_q;
-  logic                held_q;  // the request was presented and not accepted
-  logic [ TagIdxW-1:0] held_tag_q;
-  logic                tag_free;
-  logic [ TagIdxW-1:0] pick_tag;
-  logic [ TagIdxW-1:0] rq_tag;
-  logic [   PaceW-1:0] pace_q;  // cycles since the last request, saturating at PaceDone
 
   idscp_fifo #(
       .Width(MshrIdxW),
@@ -266,23 +326,8 @@ module idscp_dc_mshr #(
       .count_o    ()
   );
 
-  // The lowest free tag. A request presented and not accepted keeps its tag, so that a lower tag
-  // freed in the meantime does not change the payload; no other request can take it.
-  always_comb begin
-    tag_free = 1'b0;
-    pick_tag = '0;
-    for (int i = Tags - 1; i >= 0; i--) begin
-      if (!tag_busy_q[i]) begin
-        tag_free = 1'b1;
-        pick_tag = TagIdxW'(i);
-      end
-    end
-  end
-
-  // Valid from flops only; once presented it stays (only the handshake takes a tag or restarts
-  // the spacing count).
-  assign rq_tag = held_q ? held_tag_q : pick_tag;
-  assign fill_req_valid_o = rq_valid && tag_free && (pace_q == PaceDone);
+  // Valid and payload from flops (the FIFO and the entry); the entry's index is its tag.
+  assign fill_req_valid_o = rq_valid;
   assign rq_fire = fill_req_valid_o && fill_req_ready_i;
 
   always_comb begin
@@ -290,7 +335,7 @@ module idscp_dc_mshr #(
     fill_req_o.src = MEM_SRC_DC;
     fill_req_o.hart = hart_q[rq_idx];
     fill_req_o.epoch = epoch_q[rq_idx];
-    fill_req_o.tag = MemTagW'(rq_tag);
+    fill_req_o.tag = MemTagW'(rq_idx);
     fill_req_o.addr = {line_q[rq_idx], crit_q[rq_idx], 3'b000};
     fill_req_o.write = 1'b0;
     fill_req_o.burst = 1'b1;
@@ -299,63 +344,19 @@ module idscp_dc_mshr #(
     fill_req_o.instr = 1'b0;
   end
 
-  // Tags: taken at the request handshake, given back with the last beat (also of a shortened
-  // completion), when the manager has freed the transaction's ID.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_busy_q <= '0;
-      held_q <= 1'b0;
-      pace_q <= PaceDone;
-    end else begin
-      held_q <= fill_req_valid_o && !fill_req_ready_i;
-      if (rq_fire) begin
-        pace_q <= '0;
-      end else if (pace_q != PaceDone) begin
-        pace_q <= pace_q + 1'b1;
-      end
-      for (int unsigned t = 0; t < Tags; t++) begin
-        if (rq_fire && (rq_tag == TagIdxW'(t))) begin
-          tag_busy_q[t] <= 1'b1;
-        end else if (fill_rsp_valid_i && fill_rsp_i.last && (rsp_tag == TagIdxW'(t))) begin
-          tag_busy_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_req_valid_o) begin
-      held_tag_q <= rq_tag;
-    end
-    for (int unsigned t = 0; t < Tags; t++) begin
-      if (rq_fire && (rq_tag == TagIdxW'(t))) begin
-        tag_owner_q[t] <= rq_idx;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
-  // Fill responses
+  // Beat broadcast and poison event
   // ---------------------------------------------------------------------------------------------
   logic rsp_expected;
-  assign rsp_expected = tag_busy_q[rsp_tag] && valid_q[rsp_idx] && sent_q[rsp_idx]
-                        && !done_q[rsp_idx] && !fill_rsp_i.write;
-
-  idscp_secded_39_32_enc u_enc_lo (
-      .data_i(fill_rsp_i.rdata[31:0]),
-      .code_o(rsp_code[CodeW-1:0])
-  );
-  idscp_secded_39_32_enc u_enc_hi (
-      .data_i(fill_rsp_i.rdata[63:32]),
-      .code_o(rsp_code[DwordCodeW-1:CodeW])
-  );
+  assign rsp_expected = valid_q[rsp_idx] && sent_q[rsp_idx] && !done_q[rsp_idx]
+                        && !fill_rsp_i.write;
 
   assign beat_valid_o = fill_rsp_valid_i;
   assign beat_mshr_o = rsp_idx;
   assign beat_dword_o = rsp_dword;
   assign beat_data_o = fill_rsp_i.rdata;
   assign beat_bad_o = rsp_bad;
-  assign beat_abort_o = fill_rsp_valid_i && fill_rsp_i.last && (cnt_q[rsp_idx] != 2'd3);
+  assign beat_abort_o = rsp_last && (cnt_q[rsp_idx] != 2'd3);
 
   assign poison_o = fill_rsp_valid_i && rsp_bad && !bad_q[rsp_idx];
   assign poison_addr_o = {line_q[rsp_idx], rsp_dword, 3'b000};
@@ -367,14 +368,9 @@ module idscp_dc_mshr #(
   for (genvar i = 0; i < M; i++) begin : g_entry
     logic alloc_here;
     logic rsp_here;
-    logic free_here;
 
     assign alloc_here = alloc_i && (free_idx_o == MshrIdxW'(i));
     assign rsp_here   = rsp_at[i];
-    // A finished entry frees when its written line is visible to lookups (the cycle after the
-    // array write), or at once when it must not be allocated (an invalidate-all also cancels a
-    // write in flight, see the array).
-    assign free_here  = valid_q[i] && done_q[i] && (linger_q[i] || bad_q[i] || stale_q[i]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -383,14 +379,10 @@ module idscp_dc_mshr #(
         bad_q[i] <= 1'b0;
         stale_q[i] <= 1'b0;
         sent_q[i] <= 1'b0;
-        wr_q[i] <= 1'b0;
-        linger_q[i] <= 1'b0;
         cnt_q[i] <= '0;
         beat_valid_q[i] <= '0;
         beat_bad_q[i] <= '0;
       end else begin
-        wr_q[i] <= wr_gnt_i && (wr_idx == MshrIdxW'(i));
-        linger_q[i] <= wr_q[i] && !free_here;
         if (alloc_here) begin
           valid_q[i] <= 1'b1;
           done_q[i] <= 1'b0;
@@ -401,8 +393,11 @@ module idscp_dc_mshr #(
           beat_valid_q[i] <= '0;
           beat_bad_q[i] <= '0;
         end else begin
-          if (free_here) begin
+          if (free_here[i]) begin
             valid_q[i] <= 1'b0;
+            done_q[i]  <= 1'b0;
+          end else if (keep[i]) begin
+            done_q[i] <= 1'b1;
           end
           if (rq_fire && (rq_idx == MshrIdxW'(i))) begin
             sent_q[i] <= 1'b1;
@@ -416,9 +411,6 @@ module idscp_dc_mshr #(
             beat_bad_q[i][rsp_dword] <= rsp_bad;
             if (rsp_bad) begin
               bad_q[i] <= 1'b1;
-            end
-            if (fill_rsp_i.last) begin
-              done_q[i] <= 1'b1;
             end
           end
         end
@@ -442,19 +434,18 @@ module idscp_dc_mshr #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(a_alloc_free, alloc_i |-> (free_o && rq_in_ready), clk_i, rst_ni)
-  `IDSCP_ASSERT_ONEHOT0(a_w_match_onehot, w_match, clk_i, rst_ni)
-  `IDSCP_ASSERT_ONEHOT0(a_m_match_onehot, m_match, clk_i, rst_ni)
-  `IDSCP_ASSERT_ONEHOT0(a_w_next_onehot, w_next_match, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_w_match_onehot, {w_match, lwr_w_match}, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_m_match_onehot, {m_match, lwr_m_hit}, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_w_next_onehot, {w_next_match, lwr_w_next}, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_owner, fill_rsp_valid_i |-> rsp_expected, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_src, fill_rsp_valid_i |-> (fill_rsp_i.src == MEM_SRC_DC), clk_i, rst_ni)
   `IDSCP_ASSERT(a_last_beat, (fill_rsp_valid_i && (cnt_q[rsp_idx] == 2'd3)) |-> fill_rsp_i.last,
                 clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_fill_req_hs, fill_req_valid_o, fill_req_ready_i, fill_req_o, clk_i,
                           rst_ni)
-  `IDSCP_ASSERT(a_wr_gnt, wr_gnt_i |-> wr_valid_o, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_rsp_tag, fill_rsp_valid_i |-> (32'(fill_rsp_i.tag) < Tags), clk_i, rst_ni)
-  `IDSCP_ASSERT(a_held_tag_free, held_q |-> !tag_busy_q[held_tag_q], clk_i, rst_ni)
-  `IDSCP_ASSERT(a_fire_tag_free, rq_fire |-> !tag_busy_q[rq_tag], clk_i, rst_ni)
-  `IDSCP_ASSERT(a_writing_valid, ((wr_q | linger_q) & ~valid_q) == '0, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rsp_tag, fill_rsp_valid_i |-> (32'(fill_rsp_i.tag) < M), clk_i, rst_ni)
+  // A waiting line moves before any arriving one; a line is never both waiting and receiving.
+  `IDSCP_ASSERT(a_wait_no_beat, (rsp_at & done_q) == '0, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_wait_clean, (done_q & (bad_q | stale_q)) == '0, clk_i, rst_ni)
 
 endmodule

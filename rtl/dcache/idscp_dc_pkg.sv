@@ -53,6 +53,14 @@ package idscp_dc_pkg;
     SLOT_WAIT_TCM  = 4'd11   // TCM load issued from X, waiting for its response
   } slot_state_e;
 
+  // State of the line-write register of the fill path.
+  typedef enum logic [1:0] {
+    LWR_EMPTY = 2'd0,
+    LWR_HOLD  = 2'd1,  // waits for its array write (offered to the write stage)
+    LWR_WRITE = 2'd2,  // the arrays' write register writes the line in this cycle
+    LWR_SHOW  = 2'd3   // the line's valid bit is set in this cycle
+  } lwr_state_e;
+
   // Port used by a non-speculative access of a parked slot.
   typedef enum logic [1:0] {
     PORT_TCM = 2'd0,

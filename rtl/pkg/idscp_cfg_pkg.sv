@@ -101,7 +101,7 @@ package idscp_cfg_pkg;
       ras_entries: 4,
       fetch_buf_entries: 2,
       ctq_entries: 16,
-      mshrs: 6,
+      mshrs: 4,
       sb_entries: 8,
       emu_banks: 8,
       irq_sources: 64,
