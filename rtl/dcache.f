@@ -6,6 +6,7 @@ rtl/dcache/idscp_dc_lwr.sv
 rtl/dcache/idscp_dc_mshr.sv
 rtl/dcache/idscp_dc_sb.sv
 rtl/dcache/idscp_dc_stupd.sv
+rtl/dcache/idscp_dc_park_port.sv
 rtl/dcache/idscp_dc_park.sv
 rtl/dcache/idscp_dc_prefetch.sv
 rtl/dcache/idscp_dc_ctq_pop.sv

@@ -1,12 +1,12 @@
-// idscp_dc_park: parked-request slots (one per compute hart) and their ports.
+// idscp_dc_park: parked-request slots (one per compute hart).
 // Function: a committed PARKED request of hart h is written into slot h by the W stage, which
 // gives its first state. Loads wait for their fill-buffer doubleword (captured from the beat
 // broadcast: early restart), for the response of their TCM read issued from X, for a free MSHR,
 // or for a store-buffer acknowledge, and replay through the cache pipeline (rp_*).
 // Non-speculative accesses wait until the hart's stores are acknowledged (ordering), then issue
-// once into the output register of their port: TCM (AMO, LR, SC; then through the TCM port's
-// own output register), register bus, fast page, or uncached load port; one request per hart is
-// outstanding.
+// once into the output register of their port (idscp_dc_park_port): TCM (AMO, LR, SC; then
+// through the TCM port's own output register), register bus, fast page, or uncached load port;
+// one request per hart is outstanding.
 // FENCE waits for the stores; FENCE.I then pulses ic_invalidate_o and waits for the I-cache.
 // Results are completed through lsu_cpl (round-robin over harts, registered). An epoch change
 // or a restart pulse of the hart cancels its slot (also one whose result is ready); an issued
@@ -98,215 +98,77 @@ module idscp_dc_park #(
   import idscp_riscv_pkg::*;
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_dc_park: bad Cfg")
-  `IDSCP_STATIC_ASSERT(g_tag_check, N < 8, "idscp_dc_park: slot tags need N < 8")
 
-  localparam int unsigned NumPorts = 4;
-
-  slot_state_e                state_q     [       N];
-  slot_state_e                state_d     [       N];
-  slot_port_e                 port_q      [       N];
-  lsu_req_t                   req_q       [       N];
-  epoch_t                     epoch_q     [       N];
-  logic        [MshrIdxW-1:0] mshr_q      [       N];
-  word_t                      rdata_q     [       N];
-  logic                       fault_q     [       N];
-  exc_cause_e                 cause_q     [       N];
-  logic        [       N-1:0] outst_q;
+  slot_state_e                state_q     [N];
+  slot_state_e                state_d     [N];
+  slot_port_e                 port_q      [N];
+  lsu_req_t                   req_q       [N];
+  epoch_t                     epoch_q     [N];
+  logic        [MshrIdxW-1:0] mshr_q      [N];
+  word_t                      rdata_q     [N];
+  logic                       fault_q     [N];
+  exc_cause_e                 cause_q     [N];
 
   // ---------------------------------------------------------------------------------------------
-  // Port requests: fixed priority over harts into one output register per port
+  // Port output registers and response routing
   // ---------------------------------------------------------------------------------------------
-  // A slot issues when its request is loaded into the port's output register; the register holds
-  // valid and payload until the port accepts, also when the slot is cancelled meanwhile (an epoch
-  // change), so that a request once presented is never withdrawn. Its response then only clears
-  // the hart's outstanding flag.
-  logic        [       N-1:0] port_req    [NumPorts];
-  logic        [NumPorts-1:0] port_load;
-  logic        [NumPorts-1:0] port_fire;
-  logic        [NumPorts-1:0] out_valid_q;
-  logic        [   HIdxW-1:0] out_idx_q   [NumPorts];
-  logic        [   HIdxW-1:0] port_sel    [NumPorts];
-  logic        [NumPorts-1:0] port_ready;
   logic        [       N-1:0] cancel;
+  logic        [       N-1:0] issue_req;
+  logic        [       N-1:0] issued;
+  logic        [       N-1:0] outst;
+  slot_port_e  [       N-1:0] port_vec;
+  lsu_req_t    [       N-1:0] req_vec;
+  epoch_t      [       N-1:0] epoch_vec;
+  logic        [       N-1:0] rsp_here;
+  dword_t      [       N-1:0] rsp_data;
+  logic        [       N-1:0] rsp_bad;
+  logic        [       N-1:0] rsp_sc_fail;
 
-  for (genvar h = 0; h < N; h++) begin : g_port_req
-    for (genvar p = 0; p < NumPorts; p++) begin : g_p
-      assign port_req[p][h] = (state_q[h] == SLOT_ISSUE) && (port_q[h] == slot_port_e'(p))
-                              && !sb_hart_busy_i[h] && !outst_q[h] && !cancel[h];
-    end
+  for (genvar h = 0; h < N; h++) begin : g_port_vec
+    assign issue_req[h] = (state_q[h] == SLOT_ISSUE) && !sb_hart_busy_i[h] && !cancel[h];
+    assign port_vec[h]  = port_q[h];
+    assign req_vec[h]   = req_q[h];
+    assign epoch_vec[h] = epoch_q[h];
   end
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port_sel
-    always_comb begin
-      port_sel[p] = '0;
-      for (int h = N - 1; h >= 0; h--) begin
-        if (port_req[p][h]) begin
-          port_sel[p] = HIdxW'(h);
-        end
-      end
-    end
-    assign port_fire[p] = out_valid_q[p] && port_ready[p];
-    assign port_load[p] = (|port_req[p]) && (!out_valid_q[p] || port_ready[p]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        out_valid_q[p] <= 1'b0;
-        out_idx_q[p]   <= '0;
-      end else begin
-        if (port_load[p]) begin
-          out_valid_q[p] <= 1'b1;
-          out_idx_q[p]   <= port_sel[p];
-        end else if (port_fire[p]) begin
-          out_valid_q[p] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign port_ready[PORT_TCM] = tcm_gnt_i;
-  assign port_ready[PORT_RB]  = rb_req_ready_i;
-  assign port_ready[PORT_FP]  = fp_req_ready_i;
-  assign port_ready[PORT_UNC] = unc_req_ready_i;
-
-  // Request payloads, built from the selected slot and registered at the load
-  lsu_req_t tcm_src;
-  lsu_req_t rb_src;
-  lsu_req_t fp_src;
-  lsu_req_t unc_src;
-  tcm_req_t tcm_req_d;
-  mem_req_t unc_req_d;
-  tcm_req_t tcm_req_q;
-  rb_req_t  rb_req_q;
-  rb_req_t  fp_req_q;
-  mem_req_t unc_req_q;
-  assign tcm_src = req_q[port_sel[PORT_TCM]];
-  assign rb_src  = req_q[port_sel[PORT_RB]];
-  assign fp_src  = req_q[port_sel[PORT_FP]];
-  assign unc_src = req_q[port_sel[PORT_UNC]];
-
-  always_comb begin
-    tcm_req_d = '0;
-    tcm_req_d.master = TCM_MST_CMP;
-    tcm_req_d.hart = tcm_src.hart;
-    tcm_req_d.addr = tcm_src.addr;
-    tcm_req_d.op = (tcm_src.op == LSU_LR) ? TCM_OP_LR
-                 : (tcm_src.op == LSU_SC) ? TCM_OP_SC : TCM_OP_AMO;
-    tcm_req_d.amo = tcm_src.amo;
-    tcm_req_d.be = lane_be(tcm_src.addr[2:0], 2'd2);
-    tcm_req_d.wdata = lane_data(tcm_src.wdata, tcm_src.addr[2:0]);
-    tcm_req_d.tag = TcmTagW'(port_sel[PORT_TCM]);
-  end
-
-  function automatic rb_req_t make_rb(lsu_req_t r);
-    rb_req_t q;
-    logic [7:0] be;
-    q = '0;
-    be = lane_be({1'b0, r.addr[1:0]}, r.size);
-    q.master = RB_MST_CMP;
-    q.hart = r.hart;
-    q.addr = r.addr;
-    q.write = (r.op == LSU_STORE);
-    q.strb = be[3:0];
-    q.wdata = r.wdata << {r.addr[1:0], 3'b000};
-    return q;
-  endfunction
-
-  always_comb begin
-    unc_req_d = '0;
-    unc_req_d.src = MEM_SRC_UNC;
-    unc_req_d.hart = unc_src.hart;
-    unc_req_d.epoch = epoch_q[port_sel[PORT_UNC]];
-    unc_req_d.tag = '0;
-    unc_req_d.addr = unc_src.addr;
-    unc_req_d.write = 1'b0;
-    unc_req_d.burst = 1'b0;
-    unc_req_d.size = unc_src.size;
-    unc_req_d.privileged = 1'b1;
-    unc_req_d.instr = 1'b0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (port_load[PORT_TCM]) begin
-      tcm_req_q <= tcm_req_d;
-    end
-    if (port_load[PORT_RB]) begin
-      rb_req_q <= make_rb(rb_src);
-    end
-    if (port_load[PORT_FP]) begin
-      fp_req_q <= make_rb(fp_src);
-    end
-    if (port_load[PORT_UNC]) begin
-      unc_req_q <= unc_req_d;
-    end
-  end
-
-  assign tcm_valid_o = out_valid_q[PORT_TCM];
-  assign tcm_req_o = tcm_req_q;
-  assign rb_req_valid_o = out_valid_q[PORT_RB];
-  assign rb_req_o = rb_req_q;
-  assign fp_req_valid_o = out_valid_q[PORT_FP];
-  assign fp_req_o = fp_req_q;
-  assign unc_req_valid_o = out_valid_q[PORT_UNC];
-  assign unc_req_o = unc_req_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Responses: register bus in order (hart FIFO); fast page by the hart it names (responses of
-  // different harts in any order); TCM by tag; uncached by hart and epoch
-  // ---------------------------------------------------------------------------------------------
-  logic             rb_head_valid;
-  logic [HIdxW-1:0] rb_head;
-  logic             rb_fifo_ready;
-
-  idscp_fifo #(
-      .Width(HIdxW),
-      .Depth(N)
-  ) u_rb_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (port_fire[PORT_RB]),
-      .in_ready_o (rb_fifo_ready),
-      .in_data_i  (out_idx_q[PORT_RB]),
-      .out_valid_o(rb_head_valid),
-      .out_ready_i(rb_rsp_valid_i),
-      .out_data_o (rb_head),
-      .count_o    ()
+  idscp_dc_park_port #(
+      .Cfg(Cfg)
+  ) u_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_req_i    (issue_req),
+      .port_i         (port_vec),
+      .req_i          (req_vec),
+      .epoch_i        (epoch_vec),
+      .issued_o       (issued),
+      .outstanding_o  (outst),
+      .rsp_here_o     (rsp_here),
+      .rsp_data_o     (rsp_data),
+      .rsp_bad_o      (rsp_bad),
+      .rsp_sc_fail_o  (rsp_sc_fail),
+      .tcm_valid_o    (tcm_valid_o),
+      .tcm_req_o      (tcm_req_o),
+      .tcm_gnt_i      (tcm_gnt_i),
+      .tcm_rsp_valid_i(tcm_rsp_valid_i),
+      .tcm_rsp_i      (tcm_rsp_i),
+      .unc_req_valid_o(unc_req_valid_o),
+      .unc_req_ready_i(unc_req_ready_i),
+      .unc_req_o      (unc_req_o),
+      .unc_rsp_valid_i(unc_rsp_valid_i),
+      .unc_rsp_i      (unc_rsp_i),
+      .rb_req_valid_o (rb_req_valid_o),
+      .rb_req_ready_i (rb_req_ready_i),
+      .rb_req_o       (rb_req_o),
+      .rb_rsp_valid_i (rb_rsp_valid_i),
+      .rb_rsp_i       (rb_rsp_i),
+      .fp_req_valid_o (fp_req_valid_o),
+      .fp_req_ready_i (fp_req_ready_i),
+      .fp_req_o       (fp_req_o),
+      .fp_rsp_valid_i (fp_rsp_valid_i),
+      .fp_rsp_i       (fp_rsp_i)
   );
 
-  logic   [N-1:0] rsp_here;
-  dword_t         rsp_data    [N];
-  logic   [N-1:0] rsp_bad;
-  logic   [N-1:0] rsp_sc_fail;
-
-  always_comb begin
-    for (int unsigned h = 0; h < N; h++) begin
-      rsp_here[h] = 1'b0;
-      rsp_data[h] = '0;
-      rsp_bad[h] = 1'b0;
-      rsp_sc_fail[h] = 1'b0;
-      if (tcm_rsp_valid_i && (tcm_rsp_i.tag == TcmTagW'(h))) begin
-        rsp_here[h] = 1'b1;
-        rsp_data[h] = tcm_rsp_i.rdata;
-        rsp_bad[h] = tcm_rsp_i.poison || tcm_rsp_i.error;
-        rsp_sc_fail[h] = tcm_rsp_i.sc_fail;
-      end
-      if (unc_rsp_valid_i && (unc_rsp_i.hart == hart_id_t'(h + 1))) begin
-        rsp_here[h] = 1'b1;
-        rsp_data[h] = unc_rsp_i.rdata;
-        rsp_bad[h]  = unc_rsp_i.poison || unc_rsp_i.error;
-      end
-      if (rb_rsp_valid_i && (rb_head == HIdxW'(h))) begin
-        rsp_here[h] = 1'b1;
-        rsp_data[h] = {rb_rsp_i.rdata, rb_rsp_i.rdata};
-        rsp_bad[h]  = rb_rsp_i.error;
-      end
-      if (fp_rsp_valid_i && (fp_rsp_i.hart == hart_id_t'(h + 1))) begin
-        rsp_here[h] = 1'b1;
-        rsp_data[h] = {fp_rsp_i.rdata, fp_rsp_i.rdata};
-        rsp_bad[h]  = fp_rsp_i.error;
-      end
-    end
-  end
+  assign outstanding_o = outst;
 
   // ---------------------------------------------------------------------------------------------
   // FENCE.I: one invalidation at a time; busy is sampled from the second cycle after the pulse
@@ -430,7 +292,6 @@ module idscp_dc_park #(
   // ---------------------------------------------------------------------------------------------
   for (genvar h = 0; h < N; h++) begin : g_slot
     logic       wr_here;
-    logic       issued;
     logic       beat_mine;
     logic       take_rsp;
     logic       take_xrsp;
@@ -444,8 +305,6 @@ module idscp_dc_park #(
     assign wr_here = wr_valid_i && (wr_idx_i == HIdxW'(h))
                      && (!wr_replay_i || (state_q[h] == SLOT_LOOKUP));
     assign cancel[h] = (state_q[h] != SLOT_IDLE) && ((epoch_i[h] != epoch_q[h]) || restart_i[h]);
-    assign issued = port_load[port_q[h]] && (port_sel[port_q[h]] == HIdxW'(h))
-                    && port_req[port_q[h]][h];
     assign beat_mine = beat_valid_i && (beat_mshr_i == mshr_q[h]);
     assign take_rsp = rsp_here[h] && (state_q[h] == SLOT_WAIT_RSP);
     assign take_xrsp = tcm_xrsp_valid_i && (tcm_xrsp_idx_i == HIdxW'(h))
@@ -495,7 +354,7 @@ module idscp_dc_park #(
           end
         end
         SLOT_ISSUE: begin
-          if (issued) begin
+          if (issued[h]) begin
             state_d[h] = SLOT_WAIT_RSP;
           end
         end
@@ -544,14 +403,8 @@ module idscp_dc_park #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q[h] <= SLOT_IDLE;
-        outst_q[h] <= 1'b0;
       end else begin
         state_q[h] <= state_d[h];
-        if (issued) begin
-          outst_q[h] <= 1'b1;
-        end else if (rsp_here[h]) begin
-          outst_q[h] <= 1'b0;
-        end
       end
     end
 
@@ -573,8 +426,7 @@ module idscp_dc_park #(
       end
     end
 
-    assign slot_idle_o[h]   = (state_q[h] == SLOT_IDLE);
-    assign outstanding_o[h] = outst_q[h];
+    assign slot_idle_o[h] = (state_q[h] == SLOT_IDLE);
 
     // A slot is written by the pipeline only while idle, by a replay only while in lookup.
     `IDSCP_ASSERT(a_wr_state,
@@ -589,20 +441,7 @@ module idscp_dc_park #(
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(a_rb_order_room, port_fire[PORT_RB] |-> rb_fifo_ready, clk_i, rst_ni)
-  `IDSCP_ASSERT(a_rb_rsp_expected, rb_rsp_valid_i |-> rb_head_valid, clk_i, rst_ni)
-  // A fast-page response names a hart with a request outstanding (its slot may have been
-  // cancelled meanwhile); a hart never has a register-bus and a fast-page request outstanding.
-  for (genvar h = 0; h < N; h++) begin : g_fp_rsp_check
-    `IDSCP_ASSERT_IMPLY(a_fp_rsp_expected, fp_rsp_valid_i && (fp_rsp_i.hart == hart_id_t'(h + 1)),
-                        outst_q[h] && !(rb_rsp_valid_i && (rb_head == HIdxW'(h))), clk_i, rst_ni)
-  end
-  `IDSCP_ASSERT_IMPLY(a_fp_rsp_hart, fp_rsp_valid_i,
-                      (fp_rsp_i.hart != '0) && (32'(fp_rsp_i.hart) <= N), clk_i, rst_ni)
   `IDSCP_ASSERT_ONEHOT0(a_cpl_gnt_onehot, cpl_gnt, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_cpl_hs, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
-  `IDSCP_ASSERT_HANDSHAKE(a_rb_hs, rb_req_valid_o, rb_req_ready_i, rb_req_o, clk_i, rst_ni)
-  `IDSCP_ASSERT_HANDSHAKE(a_fp_hs, fp_req_valid_o, fp_req_ready_i, fp_req_o, clk_i, rst_ni)
-  `IDSCP_ASSERT_HANDSHAKE(a_unc_hs, unc_req_valid_o, unc_req_ready_i, unc_req_o, clk_i, rst_ni)
 
 endmodule
