@@ -3,7 +3,7 @@
 // Function: per way and per bank (even and odd sets) one tag RAM (tag + even parity) and one data
 // RAM holding a whole line as eight SECDED (39,32) words, both one-read one-write. Valid bits are
 // flops. In X the primary lookup (rd_*) reads tag and data of its bank and the tags of the
-// prefetch target (line + 1, or line + 3 with far) in the other bank; the read rows of both
+// prefetch target (line + 1, or line + 5 with far) in the other bank; the read rows of both
 // address sources (pipeline request, internal user) are formed apart and selected last, by the
 // late acceptance of the pipeline request (rd_pipe_i). Writes go through the write stage: a store
 // update row (up_*, first) or a line fill (wr_*, victim way) is loaded into the write register
@@ -100,22 +100,22 @@ module idscp_dc_array #(
   // X: read addresses
   // ---------------------------------------------------------------------------------------------
   // Tag RAM row of bank b for a lookup at addr: its own row in the lookup's bank; in the other
-  // bank the row of the checked line, line + 1 or line + 3 (far). Line + 1 of an even set is in
-  // the same row of the odd bank, of an odd set in the next row of the even bank; line + 3 one
-  // row further (the last sets wrap to row 0). The increments run in parallel with the bank and
-  // far selects (RowW-bit increments by 1 and 2 after the address adder).
+  // bank the row of the checked line, line + 1 or line + 5 (far, PfFar). Line + 1 of an even set
+  // is in the same row of the odd bank, of an odd set in the next row of the even bank; line + 5
+  // two rows further (the last sets wrap to row 0). The increments run in parallel with the bank
+  // and far selects (RowW-bit increments by 1, 2 and 3 after the address adder).
   function automatic row_t tag_row(addr_t addr, logic far, logic bank);
     row_t row;
     logic odd;
     row = addr[LineOffW+1+:RowW];
     odd = addr[LineOffW];
     if (bank) begin
-      return (odd || !far) ? row : row + row_t'(1);
+      return (odd || !far) ? row : row + row_t'(PfFar / 2);
     end
     if (!odd) begin
       return row;
     end
-    return far ? row + row_t'(2) : row + row_t'(1);
+    return far ? row + row_t'(PfFar / 2 + 1) : row + row_t'(1);
   endfunction
 
   addr_t rd_addr;
@@ -340,7 +340,7 @@ module idscp_dc_array #(
   end
 
   // The incremented line runs from flops, in parallel with the RAM access.
-  assign m_next_line = m_line_q + (m_far_q ? LineAddrW'(3) : LineAddrW'(1));
+  assign m_next_line = m_line_q + (m_far_q ? LineAddrW'(PfFar) : LineAddrW'(PfNear));
   assign m_idx = m_line_q[IdxW-1:0];
   assign m_next_idx = m_next_line[IdxW-1:0];
   assign m_bank = m_idx[0];

@@ -136,7 +136,7 @@ module idscp_dc_issue #(
 
   assign arr_rd_o = x_accept || rp_gnt_o || up_lk_gnt_o;
   assign x_accept_o = x_accept;
-  // Prefetch target of the lookup: line + 3 (far) for a load of an odd word while the MSHRs allow
+  // Prefetch target of the lookup: line + 5 (far) for a load of an odd word while the MSHRs allow
   // far prefetches for its hart, else line + 1 (from flops and the low address bits). The array
   // forms the read rows of the pipeline request and of the internal user apart and selects them
   // by x_accept last: the pipeline's valid arrives as late as its address.

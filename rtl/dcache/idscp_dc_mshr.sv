@@ -5,7 +5,7 @@
 // in allocation order, from the cycle after the allocation; beats of different fills may arrive
 // interleaved, one per cycle. Loads look up the fill buffers in M (hit when their doubleword has
 // arrived or arrives in that cycle); the W stage matches a miss against the entries (secondary
-// miss) or allocates a free one; the prefetch target of a load (line + 1 or + 3) is matched in M
+// miss) or allocates a free one; the prefetch target of a load (line + 1 or + 5) is matched in M
 // and W for the prefetcher. Each arriving beat is broadcast to the parked slots (early restart).
 // At its last beat an entry frees: a clean line moves into the line-write register
 // (idscp_dc_lwr), which writes it into the arrays and serves the lookups until the cache does;
@@ -285,21 +285,14 @@ module idscp_dc_mshr #(
     end
   end
 
-  // Far prefetches of hart h: a free entry and a second one free or about to free (its line
-  // complete, waiting for the line-write register), so that one stays for a near prefetch or a
-  // demand miss; and no entry in use by another hart (several streams share the entries one line
-  // ahead each).
-  logic [M-1:0] soon_vec;
-  logic         free2;
-  assign soon_vec = ~valid_q | done_q;
-  assign free2 = free_o && ((soon_vec & (soon_vec - 1'b1)) != '0);
-
+  // Far prefetches of hart h: a free entry and no entry in use by another hart (a single stream
+  // may use every entry; several streams share them one line ahead each).
   for (genvar h = 0; h < N; h++) begin : g_far_ok
     logic [M-1:0] other;
     for (genvar i = 0; i < M; i++) begin : g_other
       assign other[i] = valid_q[i] && (hart_q[i] != hart_id_t'(h + 1));
     end
-    assign far_ok_o[h] = free2 && (other == '0);
+    assign far_ok_o[h] = free_o && (other == '0);
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -14,6 +14,11 @@ package idscp_dc_pkg;
   localparam int unsigned LineCodeW = WordsPerLine * CodeW;  // 312
   localparam int unsigned DwordAddrW = AddrW - 3;
 
+  // Prefetch targets: line + PfNear, or line + PfFar (far, a single stream). Both are odd, so a
+  // target lies in the other bank of the tag arrays (checked beside the lookup's own bank).
+  localparam int unsigned PfNear = 1;
+  localparam int unsigned PfFar = 5;
+
   typedef logic [LineAddrW-1:0] line_addr_t;
   typedef logic [DwordAddrW-1:0] dword_addr_t;
   typedef logic [1:0] dword_sel_t;  // doubleword in a line

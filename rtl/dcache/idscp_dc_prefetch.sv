@@ -1,18 +1,19 @@
 // idscp_dc_prefetch: line prefetcher (allocation decision in stage W).
 // Function: every cacheable demand load (pipeline request or replay) of line L that reaches W is
-// a trigger. A load of an even word targets line L + 1 (near), a load of an odd word line L + 3
-// (far) when the MSHRs allow far prefetches for its hart (checked in X), else L + 1: a single
-// stream keeps up to three lines ahead of its loads. The target may lie in the next 4 KB page
-// (there is no address translation; a line burst never crosses a page), not in the next 256 MB
-// segment (other attributes). The lookup checked the target for free in the other tag bank and
-// against the MSHRs in M (next_free_i: checked, not found); in W the MSHRs are matched again
-// (entries allocated since M). The prefetch allocates an MSHR for the target (critical doubleword
-// 0, the trigger's hart) when the check found nothing, a free MSHR exists (for a far target two,
-// so that one stays for a near target or a demand miss, and no MSHR in use by another hart), the
-// W-stage demand request does not allocate in the same cycle and no parked load waits for an
-// MSHR: a prefetch never displaces a demand miss. Every lookup makes the check (the tag RAMs have
-// their own write ports).
-// Latency: combinational; the allocation takes effect at the clock edge.
+// a trigger. A load of an even word targets line L + PfNear (1), a load of an odd word line
+// L + PfFar (5) when the MSHRs allow far prefetches for its hart (checked in X: a free MSHR and
+// none in use by another hart), else L + 1: a single stream keeps up to five lines ahead of its
+// loads, several streams one line each. The target may lie in the next 4 KB page (there is no
+// address translation; a line burst never crosses a page), not in the next 256 MB segment (other
+// attributes). The lookup checked the target for free in the other tag bank and against the
+// MSHRs in M (next_free_i: checked, not found); in W the MSHRs are matched again (entries
+// allocated since M). The prefetch allocates an MSHR for the target (critical doubleword 0, the
+// trigger's hart) when the check found nothing, the room rule holds, the W-stage demand request
+// does not allocate in the same cycle, no parked load waits for an MSHR (a prefetch never
+// displaces a demand miss) and no MSHR was allocated in the last three cycles (prefetch requests
+// a burst apart, so that their bursts do not interleave with the fill before them). Every lookup
+// makes the check (the tag RAMs have their own write ports).
+// Latency: combinational from the trigger; the allocation takes effect at the clock edge.
 `include "idscp_assert.svh"
 
 module idscp_dc_prefetch #(
@@ -44,12 +45,27 @@ module idscp_dc_prefetch #(
 
   // Line bits inside a segment (the segment table's unit)
   localparam int unsigned SegLineBits = idscp_pkg::SegmentBits - LineOffW;
-  // Last line of a segment whose line + 1 (near), line + 3 (far) is still in the segment
+  // Last line of a segment whose line + 1 (near), line + 5 (far) is still in the segment
   localparam logic [SegLineBits-1:0] LastNear = '1;
-  localparam logic [SegLineBits-1:0] LastFar = LastNear - SegLineBits'(3);
+  localparam logic [SegLineBits-1:0] LastFar = LastNear - SegLineBits'(PfFar);
+  // Cycles a prefetch keeps after any allocation: a burst's beats (DwordsPerLine). A prefetch
+  // requested closer to the fill before it would interleave its burst with that one's, which
+  // delays the earlier line's last beat and so keeps its MSHR longer.
+  localparam int unsigned SpaceW = $clog2(DwordsPerLine);
 
-  logic same_seg;
-  logic room;
+  logic              same_seg;
+  logic              room;
+  logic [SpaceW-1:0] space_q;  // cycles to wait after the last allocation
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      space_q <= '0;
+    end else if (demand_alloc_i || pf_alloc_o) begin
+      space_q <= SpaceW'(DwordsPerLine - 1);
+    end else if (space_q != '0) begin
+      space_q <= space_q - 1'b1;
+    end
+  end
 
   // From the trigger's flops, in parallel with the target's add.
   assign same_seg = trig_far_i ? (trig_line_i[SegLineBits-1:0] <= LastFar)
@@ -58,9 +74,10 @@ module idscp_dc_prefetch #(
   // several streams share the MSHRs one line ahead each, a single stream takes them for the lines
   // further ahead.
   assign room = trig_far_i ? mshr_far_ok_i : mshr_free_i;
-  assign pf_line_o = trig_line_i + (trig_far_i ? LineAddrW'(3) : LineAddrW'(1));
+  assign pf_line_o = trig_line_i + (trig_far_i ? LineAddrW'(PfFar) : LineAddrW'(PfNear));
   assign pf_alloc_o = enable_i && trig_valid_i && same_seg && next_free_i
-                      && !next_mshr_match_i && room && !demand_alloc_i && !mshr_waiting_i;
+                      && !next_mshr_match_i && room && !demand_alloc_i && !mshr_waiting_i
+                      && (space_q == '0);
 
   `IDSCP_ASSERT(a_alloc_free, pf_alloc_o |-> (mshr_free_i && !demand_alloc_i), clk_i, rst_ni)
 

@@ -180,8 +180,8 @@ module idscp_dc_wstage #(
   assign w_cls_o = w_cls_q;
   assign w_hidx_o = w_hidx;
   assign w_line_o = w_line;
-  // Line checked for the prefetcher in X (line + 1, or line + 3 when far).
-  assign w_next_line_o = w_line + (w_far_q ? LineAddrW'(3) : LineAddrW'(1));
+  // Line checked for the prefetcher in X (line + 1, or line + 5 when far).
+  assign w_next_line_o = w_line + (w_far_q ? LineAddrW'(PfFar) : LineAddrW'(PfNear));
   assign w_way_o = w_way_q;
 
   // ---------------------------------------------------------------------------------------------
