@@ -359,9 +359,9 @@ Stages
   write port). A data RAM row is a whole line, eight (39,32) words, so that a fill is written in
   a single cycle. The primary lookup (the pipeline request; in cycles without one a replay of a
   parked load, then a store update lookup) reads tag and data of its bank; the next-line check
-  reads the tags of the prefetch target, line + 1 or line + 3, both in the other bank (line + 1
+  reads the tags of the prefetch target, line + 1 or line + 5, both in the other bank (line + 1
   of an even set is in the same row of the odd bank, of an odd set in the next row of the even
-  bank; line + 3 one row further). Every lookup makes the check. Writes use the write ports
+  bank; line + 5 two rows further). Every lookup makes the check. Writes use the write ports
   (write stage below) and never wait for lookups. A TCM load is loaded into the TCM port's output
   register (``idscp_dc_tcm_arb``).
 * M: address decode (``idscp_dc_decode``), tag compare with parity, way and word select (39 bits
@@ -511,15 +511,23 @@ Structures
   is clear (bits clear at the acknowledges).
 * Prefetcher (``idscp_dc_prefetch``): every cacheable demand load (pipeline or replay) of line L
   in W triggers a target line in the same 256 MB segment (the segment table's unit; a target in
-  the next 4 KB page is taken, a line burst never crosses a page): L + 3 (far) when the load reads
-  an odd word and, in X, the MSHRs allowed far prefetches for its hart; else L + 1 (near). Far
-  prefetches are allowed for hart h when an MSHR is free, a second one is free or has its line
-  complete, and no MSHR is in use by another hart: a single stream keeps up to three lines ahead
-  of its loads, several streams share the MSHRs one line ahead each. The prefetch allocates an
-  MSHR (critical doubleword 0) when the load's check found the target neither cached (a tag with
-  bad parity counts as present) nor in an MSHR (in M and again in W), the room rule above holds
-  again in W, the W request does not allocate in the same cycle and no parked load waits for an
-  MSHR or replays. No probe cycles and no per-hart stream state.
+  the next 4 KB page is taken, a line burst never crosses a page): L + 5 (far) when the load reads
+  an odd word and, in X, the MSHRs allowed far prefetches for its hart; else L + 1 (near). Both
+  distances are odd, so the target's tags are in the other bank. Far prefetches are allowed for
+  hart h when an MSHR is free and no MSHR is in use by another hart: a single stream may use all
+  four entries and keeps up to five lines ahead of its loads (an entry lives 28 cycles, a hart
+  alone loads a line in 8 cycles at best, so its fills need 3.5 entries on average and must be
+  requested more than three lines ahead); several streams share the MSHRs one line ahead each
+  (a hart loading a word every fourth cycle takes 32 cycles for a line, more than an entry's
+  life, so each stream holds about one entry). The prefetch allocates an MSHR (critical
+  doubleword 0) when the load's check found the target neither cached (a tag with bad parity
+  counts as present) nor in an MSHR or the line-write register (in M and again in W), the room
+  rule above holds again in W, the W request does not allocate in the same cycle, no parked
+  load waits for an MSHR or replays, and no MSHR was allocated in the three cycles before:
+  prefetch requests stay a burst's four beats apart, so that a prefetched line's burst does not
+  interleave with the fill before it (an interleaved burst ends later by the other's beats and
+  keeps its entry longer). A demand miss allocates at once. No probe cycles and no per-hart
+  stream state.
 * Store update (``idscp_dc_stupd``): a pipeline X (lookup of the oldest store-buffer entry
   acknowledged OKAY, cacheable and not taken, on the primary port), M (row captured with the
   forwarded doublewords), G (the doubleword corrected, bytes inserted, re-encoded, loaded into
@@ -535,12 +543,12 @@ Timing notes
 * X: adder output to the RAM read addresses (set index) and to the TCM port's output register (a
   11-bit compare for the TCM window, the arbitration and a 3:1 payload multiplexer). The tag
   read rows are formed for the pipeline request and for the internal user apart (bank select,
-  and for the next-line row (log2(Sets) - 1)-bit increments by 1 and 2 in parallel, selected by
+  and for the next-line row (log2(Sets) - 1)-bit increments by 1, 2 and 3 in parallel, selected by
   address bits 5 and 2 and a per-hart far-prefetch flag from the MSHR flops); the acceptance of
   the pipeline request (as late as its address) selects between them last.
 * M: RAM output, tag compare (19 bits), way and word multiplexers (bank 2:1, 16:1 + 2:1) into
   flops; decode and store-buffer compares run from flops in parallel. The prefetch target (27-bit
-  add of 1 or 3) is computed from the M flops in parallel with the RAM access; its tag compare and
+  add of 1 or 5) is computed from the M flops in parallel with the RAM access; its tag compare and
   the MSHR compares end in a flop. The fill-buffer hit on an arriving beat: the response's tag
   (from the AXI manager's response register) is the MSHR index; it selects the entry's critical
   doubleword and beat count (2-bit add) for the compare with the load's doubleword, beside the
