@@ -24,6 +24,7 @@
 `include "top_rand_mt/idscp_top_rand_mt_test.sv"
 `include "top_reset/idscp_top_reset_test.sv"
 `include "top_stream/idscp_top_stream_test.sv"
+`include "top_stream/idscp_top_stream_probes.svh"
 `include "top_wdt/idscp_top_wdt_test.sv"
 // Per-hart fast page, non-blocking context-queue push and debug reads: probes, then classes.
 `include "top_fp_wait/idscp_top_fp_probes.svh"
@@ -115,6 +116,7 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_stream": begin
       idscp_top_stream_test t = new(name, env);
+      stream_test = t;
       return t;
     end
     "top_wdt": begin

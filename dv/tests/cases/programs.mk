@@ -105,6 +105,15 @@ $(eval $(call sw_spike,stream_1,$(SPIKE_MEM_EXT)))
 $(eval $(call sw_program,stream_4,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,\
   -DCMP_HARTS=0x1E -DSTREAM_BYTES=8192))
 $(eval $(call sw_spike,stream_4,$(SPIKE_MEM_EXT),1 2 3 4))
+# Harts 1..3 stream while hart 4 makes other read traffic (I-cache refills, uncached loads from
+# the device segment, which the Spike memory maps too; hart 4's log is not compared: its
+# control flow follows mcycle); stream_3: the same three streams, hart 4 idle.
+$(eval $(call sw_program,stream_3,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,\
+  -DCMP_HARTS=0x1E -DSTREAM_BYTES=8192 -DSTREAM_IDLE -mno-relax))
+$(eval $(call sw_spike,stream_3,$(SPIKE_MEM_EXT),1 2 3 4))
+$(eval $(call sw_program,stream_t,CMP,link_cmp_ext.ld,crt0_cmp.S stream.c,\
+  -DCMP_HARTS=0x1E -DSTREAM_BYTES=8192 -DSTREAM_TRAFFIC -mno-relax))
+$(eval $(call sw_spike,stream_t,$(SPIKE_MEM_EXT)$(SW_COMMA)0x90000000:0x1000,1 2 3 4))
 # Bus-error faults are a property of the SoC's memory, which Spike does not model: these programs
 # are compared with the reference model only. err_load_<n> runs on every compute hart (n = 4:
 # server-main, firmware cc_boot_ext4; n = 2: bring-up, firmware cc_boot_ext2).

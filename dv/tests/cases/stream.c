@@ -19,7 +19,16 @@
  *    stored words; AUX(h) = the sum, RESULT(h) = CRC32 of "123456789", DONE(h).
  * Buffers are their size + 2 KB apart, so at equal progress the harts' lines fall into
  * different sets of the 2-way D-cache.
- * Build parameter: STREAM_BYTES (default 8192, a multiple of 128, at least LINE_BYTES). */
+ * Build parameters: STREAM_BYTES (default 8192, a multiple of 128, at least LINE_BYTES);
+ * STREAM_TRAFFIC (other read traffic during the streams): hart TRAFFIC_HART does not stream, it
+ * runs traffic() instead: one uncached load from the device segment (TRAFFIC_DEV, segment 9)
+ * every 64 cycles (or as fast as it can make them) and, after each, one 32-byte line of cold
+ * code from cacheable external memory (an I-cache refill), in I-cache sets that the other
+ * harts' straight-line sequence (aligned to 8 KB) does not use, so that their warmed sequence
+ * stays cached; it stops
+ * when mcycle reaches TRAFFIC_END (past the other harts' sequences). Its AUX word is the number
+ * of uncached loads. STREAM_IDLE: the same harts, hart TRAFFIC_HART ends at once (the figure
+ * of three harts without the traffic). */
 #include "idscp_sw.h"
 #include "crc32.h"
 
@@ -34,6 +43,15 @@
 #define STREAM_WARM_BYTES 128
 #define LINE_BASE 0x80030000u
 #define LINE_BYTES 4096u /* one base register: offsets -2048 .. 2044 */
+
+#if defined(STREAM_TRAFFIC) || defined(STREAM_IDLE)
+#define TRAFFIC_HART 4u
+#define TRAFFIC_DEV 0x90000000u
+#define TRAFFIC_END 200000u
+#define LINE_ALIGN __attribute__((aligned(8192)))
+#else
+#define LINE_ALIGN
+#endif
 
 #if (STREAM_BYTES % 128) != 0
 #error "STREAM_BYTES must be a multiple of 128"
@@ -78,7 +96,7 @@ static void __attribute__((noinline)) stream_loads(const volatile unsigned *p,
 
 /* Marker stores around the straight-line sequence of LINE_BYTES / 4 word loads of consecutive
  * words from base - 2048 to base + 2044 (eight destinations in turn, values not used). */
-static void __attribute__((noinline)) stream_line(const volatile unsigned *base,
+static void __attribute__((noinline)) LINE_ALIGN stream_line(const volatile unsigned *base,
                                                   volatile unsigned *mark, unsigned first,
                                                   unsigned last) {
   __asm__ volatile(
@@ -97,6 +115,69 @@ static void __attribute__((noinline)) stream_line(const volatile unsigned *base,
       : "t0", "t1", "t2", "t3", "t4", "t5", "t6", "a7", "memory");
 }
 
+#ifdef STREAM_TRAFFIC
+/* Traffic: a poll loop (warm in the I-cache) makes one uncached load from TRAFFIC_DEV at each
+ * deadline (every 64 cycles, the next deadline 64 cycles after the last one, so that a late load
+ * is caught up: the hart waits for each load's data, so they follow each other as fast as the
+ * hart can make them when that takes longer) and, after each load, runs one cold block: a
+ * 32-byte line of straight-line code (an I-cache refill) that steps s5 to the next block and
+ * returns. A chunk
+ * holds 116 blocks (3,712 bytes) after an offset of 4,352 bytes from its 8 KB boundary (I-cache
+ * sets 136 to 251; the 4,108-byte straight-line sequence, aligned to 8 KB, uses sets 0 to 128);
+ * the last block of a chunk steps to the next chunk, the last of the last chunk to the first.
+ * s1 = next deadline, s2 = device address, s3 = uncached loads, s4 = end, s5 = next block. */
+static unsigned __attribute__((noinline)) traffic(void) {
+  unsigned loads;
+  __asm__ volatile(
+      ".option push\n"
+      ".option norvc\n"
+      ".option norelax\n"
+      "li s2, %[dev]\n"
+      "li s3, 0\n"
+      "li s4, %[end]\n"
+      "la s5, .Ltraffic_block0\n"
+      "csrr s1, mcycle\n"
+      ".Ltraffic_poll:\n"
+      "csrr t0, mcycle\n"
+      "bltu t0, s1, .Ltraffic_poll\n"
+      "lw t1, 0(s2)\n"
+      "addi s3, s3, 1\n"
+      "addi s1, s1, 64\n"
+      "jr s5\n"
+      ".Ltraffic_next:\n"
+      "bltu t0, s4, .Ltraffic_poll\n"
+      "j .Ltraffic_done\n"
+      ".irp chunk, 0, 1, 2\n"
+      ".balign 8192\n"
+      ".skip 4352, 0\n"
+      ".if \\chunk == 0\n"
+      ".Ltraffic_block0:\n"
+      ".endif\n"
+      ".rept 115\n"
+      "addi s5, s5, 32\n"
+      "j .Ltraffic_next\n"
+      "nop\n nop\n nop\n nop\n nop\n nop\n"
+      ".endr\n"
+      ".if \\chunk == 2\n"
+      "la s5, .Ltraffic_block0\n"
+      "nop\n"
+      ".else\n"
+      "li t1, 8192 - 3680\n"
+      "add s5, s5, t1\n"
+      ".endif\n"
+      "j .Ltraffic_next\n"
+      "nop\n nop\n nop\n nop\n"
+      ".endr\n"
+      ".Ltraffic_done:\n"
+      "mv %[n], s3\n"
+      ".option pop\n"
+      : [n] "=r"(loads)
+      : [dev] "i"(TRAFFIC_DEV), [end] "i"(TRAFFIC_END)
+      : "t0", "t1", "s1", "s2", "s3", "s4", "s5", "memory");
+  return loads;
+}
+#endif
+
 int main(void) {
   unsigned hart;
   unsigned seed;
@@ -108,6 +189,19 @@ int main(void) {
   int fail = 0;
   __asm__ volatile("csrr %0, mhartid" : "=r"(hart));
   if (hart < 1 || hart > STREAM_HARTS) return 2;
+#if defined(STREAM_TRAFFIC) || defined(STREAM_IDLE)
+  if (hart == TRAFFIC_HART) {
+#ifdef STREAM_TRAFFIC
+    IDSCP_MBOX_AUX(hart) = traffic();
+#else
+    IDSCP_MBOX_AUX(hart) = 1;
+#endif
+    check = crc32_bitwise(check_str, sizeof(check_str), 0);
+    IDSCP_MBOX_RESULT(hart) = check;
+    IDSCP_MBOX_DONE(hart) = IDSCP_DONE_MAGIC;
+    return check != IDSCP_CRC32_CHECK;
+  }
+#endif
   buf = (volatile unsigned *)stream_base(hart);
   lbuf = (volatile unsigned *)line_base(hart);
   seed = STREAM_SEED + hart * STREAM_SEED_STEP;
