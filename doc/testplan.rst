@@ -383,10 +383,16 @@ mtval.
        each hart's buffer CRC against an independent calculation
    * - Streaming loads at 20-cycle AXI latency, target 4 bytes/cycle
      - ``top_stream`` (server-main)
-     - hart 1 alone, then harts 1..4, 8 KB cold buffer each, 32 unrolled word loads per loop;
-       the AXI agent's fixed mode (first beat exactly 20 cycles after the AR handshake, no
-       back-pressure) checked by a monitor; prints ``STREAM 4-hart``, ``STREAM 1-hart`` and
-       ``STREAM target 4.00 bytes/cycle: met|missed`` (a miss is a known issue, not a failure)
+     - hart 1 alone, harts 1..4, harts 1..3 (hart 4 idle), harts 1..3 while hart 4 makes
+       other read traffic (an uncached device load every 64 cycles or as fast as it can, each
+       followed by an I-cache refill of cold code; the refills and loads inside the window are
+       counted and must cover it); per hart an 8 KB cold buffer (32 unrolled word loads per
+       loop) and a 4 KB cold buffer read by a straight-line sequence of word loads (the
+       architecture's figure: steady-state window, stall cycles); the AXI agent's fixed mode
+       (first beat exactly 20 cycles after the AR handshake, no back-pressure) checked by a
+       monitor; a probe reports the D-cache MSHR entries' lives (allocation to free) in the
+       window; prints ``STREAM line 4-hart`` and the other rows and ``STREAM target 4.00
+       bytes/cycle: met|missed`` (a miss is a known issue, not a failure)
    * - Random instruction programs for each ISA (``dv/tests/gen_rand_prog.py``, fixed seeds):
        compute programs on hart 1 from ITCM and external memory with AMOs, LR/SC, FENCE.I on
        patched code, M-extension corner cases, CSR writes; control-core firmware with traps
@@ -505,9 +511,12 @@ Run on the RTL of this revision by ``make test`` (seed 1, assertions on,
 ``top_ipc4`` ``IPC 4-hart 1.000`` (target 0.85); with table and buffer in the DTCM 0.513 (one
 hart) and 0.833 (four). ``top_stream`` measures the architecture's figure (four harts, each a
 straight-line sequence of word loads over its own cold buffer, steady-state window from the last
-hart's first load retire to the first hart's last load retire): 3.92 bytes/cycle with 85 stall
-cycles in a 4,160-cycle window (target 4: missed, a known issue); one hart 3.05; the unrolled-loop
-figures (first issue to last retire) 3.70 (four harts) and 2.38 (one hart).
+hart's first load retire to the first hart's last load retire), with the four MSHRs of the
+requirements: 3.99 bytes/cycle with 8 stall cycles in a 4,094-cycle window, all at the start of
+the four cold streams (target 4: missed, a known issue); one hart 3.61; three harts 3.55, and
+3.32 while hart 4 makes uncached loads and I-cache refills (no target); the unrolled-loop figures
+(first issue to last retire) 3.75 (four harts) and 2.40 (one hart); MSHR entry lives 28 cycles
+(four harts: 28 to 38, mean 28.0).
 ``top_crc_ext`` retires 57,041 compute instructions, all compared with the model and with Spike,
 with up to four AXI transactions outstanding. ``top_errors`` sees the five expected traps
 (SLVERR, DECERR, poison, device SLVERR, firewall) on every compute hart (four, two in bring-up). Sensitivity: a single changed register value in the Spike log makes ``top_boot`` fail at that

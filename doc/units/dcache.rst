@@ -588,8 +588,61 @@ Timing notes
 Status (what was run)
 =====================
 
-This revision (streaming loads: fill tags and six MSHRs, paced fill requests, prefetches into the
-next 4 KB page, fill-buffer hits on arriving beats):
+This revision (four MSHRs in server-main: an entry frees at its last beat, the line-write
+register, the fill tag is the MSHR index, fill requests unspaced from the cycle after the
+allocation, the prefetcher's far target line + 5 and its rules; ``idscp_dc_park`` split):
+
+* Streaming (``make test TESTS=top_stream``, the performance-targets figure: four harts,
+  straight-line word loads, steady-state window): 3.99 bytes per cycle, 16,344 bytes in the
+  4,094-cycle window with 8 stall cycles (no load retired), against the target of 4, which needs no
+  stall cycle. The stall cycles all fall in the window's first 115 cycles, the start of four cold
+  streams in step: their four demand misses hold every MSHR, the entries free 29 to 36 cycles after
+  their allocation (the four bursts interleave on the read data channel), and the four next lines,
+  needed about 33 cycles after the harts' first loads, cannot all be requested in time; from the
+  third line on the harts are out of step and no cycle is lost. Before: 3.78 with four MSHRs (232
+  stall cycles), 4.00 with six. One hart 3.61 (112 stall cycles in 1,136; 3.05 before), unrolled
+  loop 4-hart / 1-hart 3.75 / 2.40 (3.75 / 2.41).
+* Entry life, allocation to free (the probe of ``top_stream`` on the entries' valid bits): 28 cycles
+  for each of the 129 entries freed in the one-hart window; in the four-hart window 28 to 38 cycles,
+  mean 28.0, over 512 entries (28 unless a burst was interleaved). Before this revision at least 31
+  cycles (until two cycles after the array write), plus the waits for a free tag and for the request
+  spacing.
+* Each change measured on the four-hart straight-line window: free at the last beat, the line-write
+  register, the fill tag as the MSHR index and unspaced requests: 9 stall cycles (3.99; entry lives
+  28 to 38, mean 29.3); adding the prefetch spacing (no prefetch within three cycles of an
+  allocation), the far target line + 5 and the far rule with one free entry: 8 stall cycles (mean
+  life 28.0), and the one-hart figure from 3.05 to 3.61 (with line + 3 a lone stream cannot request
+  its lines 25 cycles ahead).
+* Other read traffic (the same test, no target): harts 1..3 stream while hart 4 makes an uncached
+  device load as often as every 64 cycles (it waits for each one's data, so it makes one per 108
+  cycles) and an I-cache refill after each: 3.32 bytes per cycle (624 cycles without a load retire
+  in the 3,679-cycle window, the traffic hart's retires among them; 34 uncached loads and 33 I-cache
+  refills in the window; entry lives 28 to 36, mean 28.1). The same three harts with hart 4 idle:
+  3.55 (391 stall cycles in 3,454: three streams share the MSHRs one line ahead each, and a hart
+  loading a word every third cycle needs its next line 24 cycles after the prefetch, less than the
+  25 cycles to the first beat).
+* Area: two MSHRs fewer than the six of the previous revision (each 363 flops), the line-write
+  register (312 bits of line, 27 of line address, 3 of state: 342 flops), the tag table, tag busy
+  bits, held tag and request spacing counter gone (21 flops), the prefetch spacing counter (2
+  flops): about 400 flops fewer in server-main; in bring-up (two MSHRs) about 320 more.
+* Unit tests ``make test TESTS="dc dc_ctq dc_errors dc_fence dc_flush dc_inject dc_order dc_restart
+  dc_stream dc_stupd dc_victim"``: 21 of 21 pass (every configuration they have; ``dc_stream``
+  prints 3.94 bytes per cycle with four harts and 3.35 with one, before 3.94 and 3.67); line
+  coverage of ``rtl/dcache`` from these tests alone 100 % (198 of 198 points), branches 97.9 %,
+  every point of ``idscp_dc_lwr``, ``idscp_dc_mshr`` and ``idscp_dc_park_port`` reached. Top-level
+  ``top_stream`` (server-main), ``top_rand_mt``, ``top_rand_cmp``, ``top_crc_ext``, ``top_errors``,
+  ``top_lrsc``, ``top_buserr`` (both configurations) and ``top_ipc4`` (server-main, aggregate IPC
+  1.000): pass. ``make lint.idscp_dc_top lint.idscp_top lint.idscp_top_bringup_min lint-format
+  lint-structure``, ``make elab.idscp_dc_top elab.idscp_top``, ``make mutants-check``: pass.
+* Synthesis (``make synth SYNTH_TOP=idscp_dc_top``, ASAP7, slow corner, unit constraints with inputs
+  and outputs at 30 % of the 2500 ps period): no failing endpoint; worst slack 103.32 ps (input
+  ``lsu_req_valid_i`` through the acceptance into a tag RAM's read row), worst register-to-register
+  slack 226.54 ps (the store buffer's head pointer through the free-entry count and the acceptance
+  into the same read row); no path of the fill path (fill response, MSHR entries, line-write
+  register, write register) among the worst 20; 118,284 cells, 21,359.8 um2.
+
+Previous revision (streaming loads: fill tags and six MSHRs, paced fill requests, prefetches into
+the next 4 KB page, fill-buffer hits on arriving beats):
 
 * Streaming (``top_stream``, the performance-targets figure: four harts, straight-line word
   loads, steady-state window): 4.00 bytes per cycle, no cycle without a load retire in the
@@ -702,12 +755,15 @@ Known limitations
 =================
 
 * Streaming bandwidth: the target (4 bytes per cycle, four harts) needs a load retired in every
-  cycle of the window, so the figure has no margin. It relies on the paced fill requests (the
-  AXI memory model of ``top_stream`` answers each read's first beat exactly 20 cycles after its
-  AR and lets a new burst interrupt an older one) and on at most four fills in flight (the
-  memory port's two-bit tag): each hart needs a line every 32 cycles and a tag is held about 28
-  cycles. Other traffic on the read channel (I-cache refills, uncached loads) is not covered by
-  the measurement.
+  cycle of the window; with four MSHRs ``top_stream`` measures 3.99 bytes per cycle (8 stall cycles
+  in a 4,094-cycle window), all of them at the start of four cold streams in step (Status): the
+  target is missed. In the steady state each hart holds one MSHR 28 cycles of every 32 (a line per
+  32 cycles at a load every fourth cycle), so a stream whose next-line prefetch waits more than
+  about six cycles for an entry, or whose fill is delayed that much by interleaved bursts, waits for
+  its data; the AXI memory model answers each read's first beat exactly 20 cycles after its AR and
+  lets a new burst interrupt an older one. Fewer harts are slower (three harts 3.55: one line ahead
+  is too little at a load every third cycle), and other read traffic costs bandwidth (Status;
+  reported, no target).
 * TCM loads: their request leaves the unit from the TCM port's output register in M, so the data
   arrives one cycle after W. With the pipeline's response slot a load accepted in M completes in
   W + 1 (the slot costs the pipeline one issue cycle); without it (a load the pipeline did not
