@@ -430,7 +430,9 @@ FIFO.
   first beat is on ``fill_rsp`` in A + 25 and the last in F = A + 28 when the bursts do not
   interleave: the entry is valid in the 28 cycles A + 1 .. A + 28 and allocated again in A + 29
   at the earliest. A burst interrupted by other fills' beats ends later by the beats that
-  interrupted it. Before this revision an entry stayed valid until two cycles after its array
+  interrupted it. Measured (``make test TESTS=top_stream``, its probe on the entries' valid
+  bits): 28 cycles for each entry freed in the one-hart window; 28 to 38 cycles, mean 28.0, in
+  the four-hart window. Before this revision an entry stayed valid until two cycles after its array
   write (31 cycles at the least), and its request waited for a free tag and for a four-cycle
   spacing between requests.
 * Line-write register (``idscp_dc_lwr``): states hold (the line waits for its write:
