@@ -528,8 +528,10 @@ Structures
   load waits for an MSHR or replays, and no MSHR was allocated in the three cycles before:
   prefetch requests stay a burst's four beats apart, so that a prefetched line's burst does not
   interleave with the fill before it (an interleaved burst ends later by the other's beats and
-  keeps its entry longer). A demand miss allocates at once. No probe cycles and no per-hart
-  stream state.
+  keeps its entry longer). A demand miss allocates at once; one that finds every entry taken
+  (a single stream's prefetches may hold all four) waits for the next free entry, at the latest
+  the next last beat of those fills, and no prefetch allocates while it waits. No probe cycles
+  and no per-hart stream state.
 * Store update (``idscp_dc_stupd``): a pipeline X (lookup of the oldest store-buffer entry
   acknowledged OKAY, cacheable and not taken, on the primary port), M (row captured with the
   forwarded doublewords), G (the doubleword corrected, bytes inserted, re-encoded, loaded into
