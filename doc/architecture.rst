@@ -66,7 +66,7 @@ BTB entries                 32               8
 return stack per hart       4                4
 fetch buffer per hart       2 x 64 bits      2 x 64 bits
 context queue entries       16               4
-MSHRs                       6                2
+MSHRs                       4                2
 store buffer entries        8                8
 error record banks          8                2
 interrupt sources           64               16
