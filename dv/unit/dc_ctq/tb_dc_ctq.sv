@@ -1,8 +1,9 @@
 // tb_dc_ctq: fast-page context-queue pop of the load-store unit (DUT idscp_dc_top).
-// Plays the compute pipeline for fast-page accesses only (requests in X, commit or kill in W with
-// a hart flush of the younger requests, parked completions) and models the context queue: per
-// hart a list of words and a destination flag, shown on ctq_peek_i as word[0], word[1] and their
-// avail bits; a pulse on ctq_pop_valid_o removes the hart's first word at the clock edge. The
+// Plays the compute pipeline for fast-page accesses and cacheable word loads (requests in X,
+// commit or kill in W with a hart flush of the younger requests, parked completions) and models
+// the context queue: per hart a list of words and a destination flag, shown on ctq_peek_i as
+// word[0], word[1] and their avail bits; a pulse on ctq_pop_valid_o removes the hart's first word
+// at the clock edge. The
 // fast-page bus responder keeps one slot per hart, like the queue's: it answers a pop with the
 // hart's first word once one is available (removing it), a status read with the word count and
 // a heartbeat write with zero; each response (fp_rsp_t) names its hart, and the responder picks
@@ -15,6 +16,15 @@
 // arriving later, interleaved harts, killed pops, a hart that is not a destination, status reads
 // and heartbeat writes, one hart parked on an empty queue while the other harts' fast-page
 // accesses complete (responses out of request order), random traffic with arriving words.
+// Fast-page ready held low (the fabric's back-pressure): the presented request stays presented
+// with its payload until accepted; every parked fast-page access of a hart is sent exactly once,
+// with the address and direction of that hart's parked access, in the hart's program order, and
+// completed once with its own response; meanwhile the other harts' pops answered from the peek
+// and their cache hits (a cacheable segment with a line-fill responder, data a function of the
+// address) answer DONE at hit latency, one request accepted per cycle. Phases: one hart's pop held
+// at the port while the other harts pop from the peek and hit; every hart's bus access queued
+// behind a held request, then released with random ready; random traffic with pops, loads,
+// status reads and heartbeats under random ready with long low stretches.
 // Checked per cycle: at most one fast-page request per hart outstanding (the load-store unit's
 // rule the queue's responder relies on), every response delivered to its hart's parked access.
 `include "idscp_tb_cfg.svh"
@@ -29,6 +39,8 @@ module tb_dc_ctq;
   localparam int unsigned OpPop = 0;
   localparam int unsigned OpStatus = 1;
   localparam int unsigned OpHeartbeat = 2;
+  localparam int unsigned OpLoad = 3;  // cacheable word load (segment 1)
+  localparam idscp_pkg::addr_t CacheBase = 32'h1000_0000;
 
   logic clk;
   logic rst_n;
@@ -48,7 +60,13 @@ module tb_dc_ctq;
   logic        [          N-1:0] idle;
   seg_attr_t   [NumSegments-1:0] seg_attr;
   logic                          fp_req_valid;
+  logic                          fp_req_ready;
   rb_req_t                       fp_req;
+  logic                          fill_req_valid;
+  logic                          fill_req_ready;
+  mem_req_t                      fill_req;
+  logic                          fill_rsp_valid;
+  mem_rsp_t                      fill_rsp;
   logic                          fp_rsp_valid;
   fp_rsp_t                       fp_rsp;
   ctq_peek_t   [          N-1:0] ctq_peek;
@@ -58,12 +76,18 @@ module tb_dc_ctq;
   err_event_t  [            2:0] unused_err;
   logic        [            5:0] unused_valid;
   tcm_req_t                      unused_tcm_req;
-  mem_req_t    [            2:0] unused_mem_req;
+  mem_req_t    [            1:0] unused_mem_req;
   rb_req_t                       unused_rb_req;
   logic        [            2:0] unused_misc;
 
+  // Segment 1 cacheable (the other harts' hits), every other segment closed.
   for (genvar s = 0; s < NumSegments; s++) begin : g_seg
-    assign seg_attr[s] = '{axi_base: 12'(s), cacheable: 1'b0, device: 1'b1, cmp_enable: 1'b0};
+    assign seg_attr[s] = '{
+            axi_base: 12'(s),
+            cacheable: (s == 1),
+            device: (s != 1),
+            cmp_enable: (s == 1)
+        };
   end
 
   idscp_dc_top #(
@@ -99,19 +123,19 @@ module tb_dc_ctq;
       .tcm_req_o           (unused_tcm_req),
       .tcm_rsp_valid_i     (1'b0),
       .tcm_rsp_i           ('0),
-      .fill_req_valid_o    (unused_valid[1]),
-      .fill_req_ready_i    (1'b1),
-      .fill_req_o          (unused_mem_req[0]),
-      .fill_rsp_valid_i    (1'b0),
-      .fill_rsp_i          ('0),
+      .fill_req_valid_o    (fill_req_valid),
+      .fill_req_ready_i    (fill_req_ready),
+      .fill_req_o          (fill_req),
+      .fill_rsp_valid_i    (fill_rsp_valid),
+      .fill_rsp_i          (fill_rsp),
       .sb_req_valid_o      (unused_valid[2]),
       .sb_req_ready_i      (1'b1),
-      .sb_req_o            (unused_mem_req[1]),
+      .sb_req_o            (unused_mem_req[0]),
       .sb_rsp_valid_i      (1'b0),
       .sb_rsp_i            ('0),
       .unc_req_valid_o     (unused_valid[3]),
       .unc_req_ready_i     (1'b1),
-      .unc_req_o           (unused_mem_req[2]),
+      .unc_req_o           (unused_mem_req[1]),
       .unc_rsp_valid_i     (1'b0),
       .unc_rsp_i           ('0),
       .rb_req_valid_o      (unused_valid[4]),
@@ -120,7 +144,7 @@ module tb_dc_ctq;
       .rb_rsp_valid_i      (1'b0),
       .rb_rsp_i            ('0),
       .fp_req_valid_o      (fp_req_valid),
-      .fp_req_ready_i      (1'b1),
+      .fp_req_ready_i      (fp_req_ready),
       .fp_req_o            (fp_req),
       .fp_rsp_valid_i      (fp_rsp_valid),
       .fp_rsp_i            (fp_rsp),
@@ -144,6 +168,7 @@ module tb_dc_ctq;
     int unsigned kind;
     bit          kill;  // answered with commit 0 in W (then replayed)
     int unsigned id;
+    addr_t       addr;  // OpLoad: the word's address
   } op_t;
 
   typedef struct {
@@ -153,6 +178,7 @@ module tb_dc_ctq;
     bit          dropped;     // flushed: no response, or commit 0
     bit          exp_set;
     lsu_status_e exp_status;
+    bit          exp_any;     // OpLoad: DONE (hit) or PARKED (miss), data exp_word either way
     word_t       exp_word;
   } rec_t;
 
@@ -188,6 +214,30 @@ module tb_dc_ctq;
   } fp_item_t;
   fp_item_t fp_wait[$];
   int unsigned n_ooo;  // responses that overtook an older request of another hart
+  // Fast-page port back-pressure and the per-hart bookkeeping of its requests
+  int unsigned fp_ready_pct;
+  bit fp_hold;  // ready held low
+  bit fp_prev_stall;  // presented and not accepted in the previous cycle
+  rb_req_t fp_prev;
+  op_t park_op[N];  // the parked access of each hart
+  bit fp_sent[N];  // its request was accepted
+  op_t fp_seq[N][$];  // per hart: the bus accesses in program order (parked order)
+  op_t fp_acc[N][$];  // per hart: the accepted requests in acceptance order
+  int unsigned n_stall;  // cycles with a request presented and ready low
+  int unsigned n_hold_done;  // DONE answers of other harts while a request was held
+  int unsigned n_hold_acc;  // requests of other harts accepted while a request was held
+  // Line-fill responder: beats of accepted fills, data a function of the address
+  typedef struct {
+    longint   t;
+    mem_rsp_t rsp;
+  } fill_item_t;
+  fill_item_t fill_q[$];
+  int unsigned fill_ready_pct;
+  int unsigned n_fills;
+  int unsigned n_hit;
+  bit fp_held_now;  // this cycle: a request presented since an earlier cycle, ready low
+  int unsigned fp_prev_h;  // hart of the held request
+  int unsigned n_hold_notready;  // cycles of a held request with lsu_req_ready low
 
   function automatic void fail(string msg);
     n_err++;
@@ -203,11 +253,12 @@ module tb_dc_ctq;
     repeat (n) qw[h].push_back(new_word());
   endfunction
 
-  function automatic void add_op(int unsigned h, int unsigned kind, bit kill);
+  function automatic void add_op(int unsigned h, int unsigned kind, bit kill, addr_t a = '0);
     op_t o;
     o.kind = kind;
     o.kill = kill;
     o.id   = op_id++;
+    o.addr = a;
     prog[h].push_back(o);
   endfunction
 
@@ -215,8 +266,48 @@ module tb_dc_ctq;
     case (o.kind)
       OpPop: return FastPageBase + 32'(idscp_regmap_pkg::FP_CTQ_POP);
       OpStatus: return FastPageBase + 32'(idscp_regmap_pkg::FP_CTQ_STATUS);
+      OpLoad: return o.addr;
       default: return FastPageBase + 32'(idscp_regmap_pkg::FP_HEARTBEAT);
     endcase
+  endfunction
+
+  // Cacheable memory: every word a function of its address (nothing stores there).
+  function automatic word_t cdata(addr_t a);
+    addr_t wa;
+    wa = {a[31:2], 2'b00};
+    return (wa * 32'h9E37_79B1) ^ 32'h5A5A_0000;
+  endfunction
+
+  // Line of hart h's cacheable pool: line k of a pool of four lines per hart in distinct sets.
+  function automatic addr_t pool_line(int unsigned h, int unsigned k);
+    return CacheBase + 32'h0001_0000 + 32'h100 * h + 32'h20 * k;
+  endfunction
+
+  // Line-fill responder: four beats, critical doubleword first, two to five cycles after the
+  // request, one beat per cycle.
+  function automatic void accept_fill(mem_req_t r);
+    fill_item_t it;
+    addr_t line;
+    longint t;
+    n_fills++;
+    if ((r.src != MEM_SRC_DC) || r.write || !r.burst || (r.addr[31:28] != 4'h1))
+      fail($sformatf("bad fill request addr %08h", r.addr));
+    line = {r.addr[31:5], 5'b00000};
+    t = cyc + 2 + ($urandom % 4);
+    foreach (fill_q[i]) if (fill_q[i].t >= t) t = fill_q[i].t + 1;
+    for (int i = 0; i < 4; i++) begin
+      addr_t d;
+      d = line + 8 * ((r.addr[4:3] + i) % 4);
+      it.t = t + i;
+      it.rsp = '0;
+      it.rsp.src = MEM_SRC_DC;
+      it.rsp.hart = r.hart;
+      it.rsp.epoch = r.epoch;
+      it.rsp.tag = r.tag;
+      it.rsp.rdata = {cdata(d + 4), cdata(d)};
+      it.rsp.last = (i == 3);
+      fill_q.push_back(it);
+    end
   endfunction
 
   function automatic void drive_peek();
@@ -250,6 +341,7 @@ module tb_dc_ctq;
   task automatic cycle_start();
     bit found;
     int unsigned h;
+    fp_held_now = fp_hold && fp_prev_stall;
     lsu_req_valid = 0;
     lsu_req = '0;
     hart_flush = '0;
@@ -257,6 +349,18 @@ module tb_dc_ctq;
     lsu_commit = '0;
     fp_rsp_valid = 0;
     fp_rsp = '0;
+    fill_rsp_valid = 0;
+    fill_rsp = '0;
+    foreach (fill_q[i]) begin
+      if (fill_q[i].t <= cyc) begin
+        fill_rsp_valid = 1;
+        fill_rsp = fill_q[i].rsp;
+        fill_q.delete(i);
+        break;
+      end
+    end
+    fp_req_ready   = !fp_hold && (($urandom % 100) < fp_ready_pct);
+    fill_req_ready = ($urandom % 100) < fill_ready_pct;
     // Pop at the last edge: the queue removes the hart's first word
     if (pop_seen) begin
       if (qw[pop_seen_h].size() == 0) fail("pop of an empty queue");
@@ -310,6 +414,37 @@ module tb_dc_ctq;
         lsu_commit.commit = 0;
         n_kill++;
         flush_younger(ws.h, 1);
+      end else if (ws.exp_any) begin
+        // Cacheable load: a hit answers DONE with the word, a miss parks
+        lsu_commit.commit = 1;
+        if (lsu_rsp.status == LSU_DONE) begin
+          n_hit++;
+          if (fp_held_now) n_hold_done++;
+          if (lsu_rsp.rdata != ws.exp_word)
+            fail($sformatf(
+                 "op %0d hart %0d: load %08h data %08h, expected %08h",
+                 ws.op.id,
+                 ws.h + 1,
+                 ws.op.addr,
+                 lsu_rsp.rdata,
+                 ws.exp_word
+                 ));
+        end else if (lsu_rsp.status == LSU_PARKED) begin
+          parked[ws.h] = 1;
+          park_op[ws.h] = ws.op;
+          park_word[ws.h] = ws.exp_word;
+          park_word_ok[ws.h] = 1;
+          flush_younger(ws.h, 0);
+        end else begin
+          fail($sformatf(
+               "op %0d hart %0d: load %08h answered %s",
+               ws.op.id,
+               ws.h + 1,
+               ws.op.addr,
+               lsu_rsp.status.name()
+               ));
+          flush_younger(ws.h, 0);
+        end
       end else begin
         lsu_commit.commit = 1;
         if (lsu_rsp.status != ws.exp_status) begin
@@ -325,6 +460,7 @@ module tb_dc_ctq;
           case (lsu_rsp.status)
             LSU_DONE: begin
               n_done++;
+              if (fp_held_now) n_hold_done++;
               if (lsu_rsp.rdata != ws.exp_word) begin
                 fail($sformatf(
                      "op %0d hart %0d: pop data %08h, expected %08h",
@@ -339,7 +475,10 @@ module tb_dc_ctq;
             end
             LSU_PARKED: begin
               n_park++;
-              parked[ws.h] = 1;
+              parked[ws.h]  = 1;
+              park_op[ws.h] = ws.op;
+              fp_sent[ws.h] = 0;
+              fp_seq[ws.h].push_back(ws.op);
               park_word_ok[ws.h] = 0;
               flush_younger(ws.h, 0);
             end
@@ -359,7 +498,11 @@ module tb_dc_ctq;
     // M: expected result from the model
     if (ms.valid && !ms.dropped) begin
       ms.exp_set = 1;
-      if (ms.op.kind != OpPop) begin
+      ms.exp_any = 0;
+      if (ms.op.kind == OpLoad) begin
+        ms.exp_any  = 1;
+        ms.exp_word = cdata(ms.op.addr);
+      end else if (ms.op.kind != OpPop) begin
         ms.exp_status = LSU_PARKED;
       end else if (!qdest[ms.h]) begin
         ms.exp_status = LSU_FAULT;
@@ -390,6 +533,7 @@ module tb_dc_ctq;
         lsu_req_valid = 1;
         lsu_req.hart = hart_id_t'(h + 1);
         lsu_req.op = (xs.op.kind == OpHeartbeat) ? LSU_STORE : LSU_LOAD;
+        xs.exp_any = 0;
         lsu_req.size = 2'd2;
         lsu_req.addr = op_addr(xs.op);
         lsu_req.wdata = 32'h1;
@@ -407,16 +551,58 @@ module tb_dc_ctq;
     end
     pop_exp = 0;
     if (xs.valid) begin
-      if (lsu_req_ready) void'(prog[xs.h].pop_front());
-      else xs.valid = 0;
+      if (lsu_req_ready) begin
+        void'(prog[xs.h].pop_front());
+        if (fp_held_now && (xs.h != fp_prev_h)) n_hold_acc++;
+      end else begin
+        xs.valid = 0;
+        if (fp_held_now) n_hold_notready++;
+      end
     end
-    if (fp_req_valid) begin
+    if (fill_req_valid && fill_req_ready) accept_fill(fill_req);
+    // A request presented and not accepted stays presented, with the same payload.
+    if (fp_prev_stall && (!fp_req_valid || (fp_req != fp_prev)))
+      fail($sformatf(
+           "fast-page request of hart %0d (%08h) withdrawn or changed, ready low",
+           fp_prev.hart,
+           fp_prev.addr
+           ));
+    fp_prev_stall = fp_req_valid && !fp_req_ready;
+    fp_prev = fp_req;
+    if (fp_prev_stall) begin
+      n_stall++;
+      fp_prev_h = int'(fp_req.hart) - 1;
+    end
+    if (fp_req_valid && fp_req_ready) begin
       fp_item_t it;
+      int unsigned hh;
       foreach (fp_wait[i]) begin
         if (fp_wait[i].h == int'(fp_req.hart) - 1) begin
           fail($sformatf(
                "second fast-page request of hart %0d while one is outstanding", fp_req.hart));
         end
+      end
+      // Exactly one request per parked access, with its address and direction.
+      hh = int'(fp_req.hart) - 1;
+      if ((hh >= N) || !parked[hh] || (park_op[hh].kind == OpLoad))
+        fail($sformatf(
+             "fast-page request of hart %0d without a parked fast-page access", fp_req.hart));
+      else if (fp_sent[hh])
+        fail($sformatf("fast-page access op %0d of hart %0d sent twice", park_op[hh].id, hh + 1));
+      else begin
+        fp_sent[hh] = 1;
+        fp_acc[hh].push_back(park_op[hh]);
+        if ((fp_req.addr != op_addr(
+                park_op[hh]
+            )) || (fp_req.write != (park_op[hh].kind == OpHeartbeat)))
+          fail($sformatf(
+               "hart %0d: fast-page request addr %08h write %0d for op %0d (kind %0d)",
+               hh + 1,
+               fp_req.addr,
+               fp_req.write,
+               park_op[hh].id,
+               park_op[hh].kind
+               ));
       end
       it.h = int'(fp_req.hart) - 1;
       it.write = fp_req.write;
@@ -428,6 +614,8 @@ module tb_dc_ctq;
       int unsigned h;
       h = int'(lsu_cpl.hart) - 1;
       if (!parked[h]) fail($sformatf("completion of hart %0d, not parked", h + 1));
+      else if ((park_op[h].kind != OpLoad) && !fp_sent[h])
+        fail($sformatf("completion of hart %0d before its fast-page request", h + 1));
       else if (!park_word_ok[h])
         fail($sformatf("completion of hart %0d before its bus response", h + 1));
       else if (lsu_cpl.fault || (lsu_cpl.rdata != park_word[h]))
@@ -438,7 +626,8 @@ module tb_dc_ctq;
              lsu_cpl.rdata,
              park_word[h]
              ));
-      parked[h] = 0;
+      parked[h]  = 0;
+      fp_sent[h] = 0;
     end
   endtask
 
@@ -450,7 +639,7 @@ module tb_dc_ctq;
       @(posedge clk);
       busy = 0;
       for (int h = 0; h < N; h++) busy |= parked[h] || (prog[h].size() != 0);
-      busy |= xs.valid || ms.valid || ws.valid || (fp_wait.size() != 0);
+      busy |= xs.valid || ms.valid || ws.valid || (fp_wait.size() != 0) || (fill_q.size() != 0);
       if (!busy && (idle == {N{1'b1}})) break;
       if (cyc - t0 > limit) begin
         fail($sformatf("%s did not finish in %0d cycles", what, limit));
@@ -468,6 +657,118 @@ module tb_dc_ctq;
       cycle_sample();
     end
   end
+
+  // Every parked fast-page access was sent once, in the hart's program order (no loss, no
+  // duplicate, no reordering within a hart).
+  function automatic void check_fp_order(string what);
+    for (int h = 0; h < N; h++) begin
+      if (fp_acc[h].size() != fp_seq[h].size())
+        fail($sformatf(
+             "%s: hart %0d parked %0d fast-page accesses, %0d requests accepted",
+             what,
+             h + 1,
+             fp_seq[h].size(),
+             fp_acc[h].size()
+             ));
+      foreach (fp_acc[h][i]) begin
+        if ((i < fp_seq[h].size()) && (fp_acc[h][i].id != fp_seq[h][i].id))
+          fail($sformatf(
+               "%s: hart %0d request %0d is op %0d, program order gives op %0d",
+               what,
+               h + 1,
+               i,
+               fp_acc[h][i].id,
+               fp_seq[h][i].id
+               ));
+      end
+    end
+  endfunction
+
+  // Fast-page ready held low.
+  // 1. Hart 1 pops an empty queue (parks; its request is presented and held at the port); while
+  //    ready stays low for 60 cycles the other harts pop words available in the peek and load
+  //    words of lines they warmed before: every one of those requests is accepted in its cycle
+  //    and answers DONE with its data. A word for hart 1 arrives while its request is held;
+  //    after the release hart 1 completes with it.
+  // 2. Every hart queues a heartbeat, a status read and a pop of an empty queue behind a held
+  //    request (40 cycles low), then ready is released at random (30 %); words arrive later.
+  task automatic fp_back_pressure();
+    int unsigned n0;
+    int unsigned acc0;
+    int unsigned exp_done;
+    int unsigned stall0;
+    if (N < 2) return;
+    // Warm the other harts' lines (misses, fills with back-pressure)
+    fill_ready_pct = 50;
+    for (int h = 1; h < N; h++) begin
+      for (int k = 0; k < 2; k++) add_op(h, OpLoad, 0, pool_line(h, k) + 4 * k);
+    end
+    run_until_idle(2000, "warm lines");
+    // Phase 1
+    qw[0].delete();
+    fp_hold = 1;
+    add_op(0, OpPop, 0);
+    repeat (12) @(posedge clk);
+    if (!parked[0] || !fp_req_valid || (fp_req.hart != 1))
+      fail("hart 1's pop of an empty queue is not presented on the fast page");
+    n0 = n_hold_done;
+    acc0 = n_hold_acc;
+    stall0 = n_stall;
+    n_hold_notready = 0;
+    exp_done = 0;
+    for (int h = 1; h < N; h++) begin
+      add_words(h, 6);
+      for (int i = 0; i < 6; i++) begin
+        add_op(h, OpPop, 0);
+        add_op(h, OpLoad, 0, pool_line(h, i % 2) + 4 * i);
+        exp_done += 2;
+      end
+    end
+    repeat (30) @(posedge clk);
+    #0.5;
+    add_words(0, 1);
+    repeat (30) @(posedge clk);
+    for (int h = 1; h < N; h++) begin
+      if ((prog[h].size() != 0) || parked[h])
+        fail($sformatf("hart %0d: pops and hits not done while hart 1's request was held", h + 1));
+    end
+    if (n_hold_done - n0 != exp_done)
+      fail($sformatf(
+           "%0d of the other harts' %0d pops and hits DONE while hart 1's request was held",
+           n_hold_done - n0,
+           exp_done
+           ));
+    if (n_hold_notready != 0)
+      fail($sformatf(
+           "lsu_req_ready low in %0d cycles while hart 1's request was held", n_hold_notready));
+    if (n_stall - stall0 < 55) fail($sformatf("request held only %0d cycles", n_stall - stall0));
+    if (!parked[0] || fp_sent[0]) fail("hart 1's pop left its parked state while ready was low");
+    fp_hold = 0;
+    run_until_idle(500, "hart 1's held pop released");
+    check_fp_order("held pop");
+    // Phase 2
+    for (int h = 0; h < N; h++) qw[h].delete();
+    fp_hold = 1;
+    for (int h = 0; h < N; h++) begin
+      add_op(h, OpHeartbeat, 0);
+      add_op(h, OpStatus, 0);
+      add_op(h, OpPop, 0);
+      add_op(h, OpStatus, ($urandom % 100) < 50);
+      add_op(h, OpLoad, 0, pool_line(h, 2) + 4 * h);
+      add_op(h, OpHeartbeat, 0);
+    end
+    repeat (40) @(posedge clk);
+    #0.5;
+    fp_ready_pct = 30;
+    fp_hold = 0;
+    repeat (60) @(posedge clk);
+    #0.5;
+    for (int h = 0; h < N; h++) add_words(h, 2);
+    run_until_idle(2000, "every hart's access queued behind a held request");
+    check_fp_order("queued behind a held request");
+    fp_ready_pct   = 100;
+    fill_ready_pct = 100;
+  endtask
 
   // ------------------------------------------------------------------------------------------
   // Phases
@@ -487,7 +788,14 @@ module tb_dc_ctq;
     hart_flush = '0;
     fp_rsp_valid = 0;
     fp_rsp = '0;
+    fp_req_ready = 0;
+    fill_req_ready = 0;
+    fill_rsp_valid = 0;
+    fill_rsp = '0;
     issue_pct = 100;
+    fp_ready_pct = 100;
+    fp_hold = 0;
+    fill_ready_pct = 100;
     for (int h = 0; h < N; h++) qdest[h] = 1;
     drive_peek();
     repeat (5) @(posedge clk);
@@ -551,6 +859,7 @@ module tb_dc_ctq;
       add_words(0, 1);
       run_until_idle(500, "hart 1 parked while the others run");
     end
+    fp_back_pressure();
     // Random traffic, words arriving over time, issue gaps
     issue_pct = 70;
     for (int h = 0; h < N; h++) begin
@@ -567,6 +876,34 @@ module tb_dc_ctq;
     end
     for (int h = 0; h < N; h++) add_words(h, 8);
     run_until_idle(5000, "random traffic");
+    // Random traffic with cacheable loads under fast-page back-pressure: ready at random, and
+    // held low for 40 cycles every 200 cycles.
+    fp_ready_pct   = 40;
+    fill_ready_pct = 60;
+    for (int h = 0; h < N; h++) begin
+      for (int i = 0; i < 80; i++) begin
+        int unsigned r;
+        r = $urandom % 100;
+        if (r < 35)
+          add_op(h, OpLoad, ($urandom % 100) < 10, pool_line(h, $urandom % 4) + 4 * ($urandom % 8));
+        else
+          add_op(h, (r < 80) ? OpPop : ((r < 90) ? OpStatus : OpHeartbeat), ($urandom % 100) < 15);
+      end
+    end
+    for (int t = 0; t < 4000; t++) begin
+      @(posedge clk);
+      #0.5;
+      fp_hold = ((t % 200) >= 160);
+      if (($urandom % 100) < 20) add_words($urandom % N, 1 + $urandom % 3);
+    end
+    fp_hold = 0;
+    for (int h = 0; h < N; h++) add_words(h, 8);
+    run_until_idle(5000, "random traffic under fast-page back-pressure");
+    check_fp_order("random traffic under fast-page back-pressure");
+    $display("fast-page back-pressure: %0d cycles held, %0d requests of other harts accepted then",
+             n_stall, n_hold_acc);
+    $display("cacheable loads: %0d fills, %0d hits", n_fills, n_hit);
+    if (n_stall < 100) fail($sformatf("only %0d cycles with a fast-page request held", n_stall));
     $display("pops DONE %0d (word[1] %0d), parked %0d, faults %0d, killed %0d, out of order %0d",
              n_done, n_second, n_park, n_fault, n_kill, n_ooo);
     if (n_fault == 0) fail("no not-destination fault");
