@@ -22,6 +22,7 @@ class dc_op;
   // Runtime
   longint t_acc;
   longint t_commit;
+  longint t_cpl;  // completion (lsu_cpl accepted) of a parked request
   longint st_seq_at_commit;  // own stores with a lower sequence number are older
   // Responder bookkeeping of parked register / uncached / atomic accesses
   bit issued;

@@ -191,8 +191,12 @@ function automatic void accept_sb(mem_req_t r);
     foreach (it.covered[i]) it.covered[i].p = cyc + 1;
   end
   key = {8'd2, 8'(r.hart), 8'(r.epoch), 8'(r.tag)};
-  t = cyc + longint'(k_sb_lat_min + rnd(k_sb_lat_max - k_sb_lat_min + 1));
-  it.t = id_time(key, t);
+  t   = cyc + longint'(k_sb_lat_min + rnd(k_sb_lat_max - k_sb_lat_min + 1));
+  if (k_sb_hold) begin
+    // Directed schedule: the test gives the acknowledge its cycle (release_sb)
+    it.t = Inf;
+    sb_held.push_back(it);
+  end else it.t = id_time(key, t);
   sb_q.push_back(it);
 endfunction
 

@@ -221,6 +221,11 @@ module tb_dc_tests;
   int unsigned k_inv_pm;  // per mille: dc_invalidate pulse
   int unsigned k_busy_max;  // I-cache invalidation busy cycles 0..k_busy_max
   bit k_fixed_lat;  // streaming: fill latency exactly 20, beats back to back
+  // Fill beats of different fills: 0 the oldest due beat first (a burst is interleaved only by
+  // beats due earlier), 1 round-robin over the fills with a due beat, 2 at random among them; one
+  // beat per cycle in every cycle with a due beat, in order within a fill.
+  int unsigned k_fill_ilv;
+  bit k_sb_hold;  // store-buffer acknowledges wait in sb_held until the test schedules them
   bit k_cpl_slot;  // an accepted completion takes the X slot of the next cycle (injection)
   bit k_rr_issue;  // issue select round-robin over the harts (as the pipeline), else random
   bit k_small_pool;  // few doublewords: merging, forwarding and overlap
@@ -289,6 +294,8 @@ module tb_dc_tests;
   // Inf) until the test gives them their cycles.
   bit fill_hold[addr_t];
   dc_item fill_held[$];
+  int unsigned fill_ilv_last;  // fill tag of the last interleaved beat (round-robin)
+  dc_item sb_held[$];  // held store-buffer acknowledges (k_sb_hold), in acceptance order
   dc_item sb_cur_item;  // delivered this cycle (for the sample phase)
   dc_item tcm_cur_item;
   dc_item fill_cur_item;
@@ -474,6 +481,39 @@ module tb_dc_tests;
     return it;
   endfunction
 
+  // Interleaved fill beats (k_fill_ilv): the oldest due beat of each fill tag competes, one of
+  // them is delivered, round-robin over the tags or at random.
+  function automatic dc_item pop_fill_ilv();
+    int first[4];
+    int cand[$];
+    int pick;
+    dc_item it;
+    for (int k = 0; k < 4; k++) first[k] = -1;
+    foreach (fill_q[i]) begin
+      if ((fill_q[i].t <= cyc) && (fill_q[i].id_key < 4)) begin
+        int k;
+        k = fill_q[i].id_key;
+        if ((first[k] < 0) || (fill_q[i].seq < fill_q[first[k]].seq)) first[k] = i;
+      end
+    end
+    for (int k = 0; k < 4; k++) if (first[k] >= 0) cand.push_back(k);
+    if (cand.size() == 0) return null;
+    if (k_fill_ilv == 2) pick = cand[rnd(cand.size())];
+    else begin
+      pick = cand[0];
+      foreach (cand[i]) begin
+        if (cand[i] > int'(fill_ilv_last)) begin
+          pick = cand[i];
+          break;
+        end
+      end
+    end
+    fill_ilv_last = pick;
+    it = fill_q[first[pick]];
+    fill_q.delete(first[pick]);
+    return it;
+  endfunction
+
   function automatic void phase_drive();
     int unsigned start;
     int unsigned h;
@@ -484,7 +524,7 @@ module tb_dc_tests;
     hart_flush = '0;
     lsu_commit_valid = 0;
     lsu_commit = '0;
-    fill_cur_item = pop_due(fill_q);
+    fill_cur_item = (k_fill_ilv != 0) ? pop_fill_ilv() : pop_due(fill_q);
     sb_cur_item = pop_due(sb_q);
     unc_cur_item = pop_due(unc_q);
     rb_cur_item = pop_due(rb_q);
@@ -735,6 +775,7 @@ module tb_dc_tests;
     o = parked[h];
     parked[h] = null;
     o.done = 1;
+    o.t_cpl = cyc;
     if (trace) info($sformatf("cpl %s %s", o.sprint(), cpl_s(c)));
     n_cpl++;
     last_progress = cyc;
@@ -1026,6 +1067,7 @@ module tb_dc_tests;
     for (int h = 0; h < N; h++) stale_op[h] = null;
     fill_q.delete();
     sb_q.delete();
+    sb_held.delete();
     unc_q.delete();
     rb_q.delete();
     fp_q.delete();
@@ -1229,6 +1271,8 @@ module tb_dc_tests;
     k_inv_pm = 2;
     k_busy_max = 4;
     k_fixed_lat = 0;
+    k_fill_ilv = 0;
+    k_sb_hold = 0;
     k_cpl_slot = 0;
     k_rr_issue = 0;
     k_small_pool = 0;
@@ -1363,6 +1407,35 @@ module tb_dc_tests;
     return 0;
   endfunction
 
+  // Reference value of line l (eight words, word 0 in bits 31:0).
+  function automatic logic [255:0] line_ref(addr_t l);
+    logic [255:0] v;
+    for (int i = 0; i < 32; i++) v[8*i+:8] = mem.rd(l + i);
+    return v;
+  endfunction
+
+  // Ways of line l's set whose data RAM row holds the value v in the data bits of its eight code
+  // words (one bit per way; the valid bits and tags are not read).
+  function automatic int unsigned ram_ways(addr_t l, logic [255:0] v);
+    logic [DataRowW-1:0] row;
+    int unsigned s;
+    int unsigned m;
+    bit ok;
+    s = (l / 32) % Sets;
+    m = 0;
+    for (int unsigned way = 0; way < Cfg.dc_ways; way++) begin
+      row = g_ramacc.data_rd(s % 2, way, s / 2);
+      ok  = 1;
+      for (int i = 0; i < 8; i++) if (row[39*i+:32] != v[32*i+:32]) ok = 0;
+      if (ok) m |= 1 << way;
+    end
+    return m;
+  endfunction
+
+  function automatic bit ram_holds(addr_t l, logic [255:0] v);
+    return ram_ways(l, v) != 0;
+  endfunction
+
   function automatic void flip_data(int unsigned word, int unsigned b0, int unsigned nbits);
     logic [DataRowW-1:0] row;
     row = g_ramacc.data_rd(loc_bank, loc_way, loc_row);
@@ -1406,6 +1479,52 @@ module tb_dc_tests;
     n = 0;
     foreach (err_log[i]) if ((err_log[i].sev == sev) && (err_log[i].addr == a)) n++;
     return n;
+  endfunction
+
+  // Delivers the held beats of line l's fill at the cycles given, in beat order.
+  function automatic void release_fill(addr_t l, longint when[4]);
+    dc_item q[$];
+    held_beats(l, q);
+    if (q.size() != 4)
+      fail("fill-hold", $sformatf("%0d held beats of line %08h, expected 4", q.size(), l));
+    foreach (q[k]) if (k < 4) set_beat(q[k], when[k]);
+  endfunction
+
+  // The held beats of line l's fill, in beat order; they leave fill_held (their cycle is Inf until
+  // set_beat gives them one) and later fills of l are no longer held.
+  function automatic void held_beats(addr_t l, ref dc_item q[$]);
+    q.delete();
+    for (int i = 0; i < fill_held.size(); i++) begin
+      if (line_of(fill_held[i].mreq.addr) != l) continue;
+      q.push_back(fill_held[i]);
+      fill_held.delete(i);
+      i--;
+    end
+    fill_hold.delete(l);
+  endfunction
+
+  // Gives a queued beat (or acknowledge) its delivery cycle, keeping the order per ID.
+  function automatic void set_beat(dc_item it, longint t);
+    int unsigned key;
+    it.t = t;
+    if (t == Inf) return;
+    key = {8'd1, 8'(it.mrsp.hart), 8'(it.mrsp.epoch), 8'(it.mrsp.tag)};
+    if (!id_last.exists(key) || (id_last[key] < t)) id_last[key] = t;
+  endfunction
+
+  // Gives a held store-buffer acknowledge its delivery cycle (the test keeps the order per ID).
+  function automatic void set_ack(dc_item it, longint t);
+    int unsigned key;
+    it.t = t;
+    key  = {8'd2, 8'(it.mrsp.hart), 8'(it.mrsp.epoch), 8'(it.mrsp.tag)};
+    if (!id_last.exists(key) || (id_last[key] < t)) id_last[key] = t;
+  endfunction
+
+  // Delivers the held store-buffer acknowledges from cycle t0 on, one per cycle, in acceptance
+  // order (the order per ID is kept).
+  function automatic void release_sb(longint t0);
+    foreach (sb_held[i]) set_ack(sb_held[i], t0 + i);
+    sb_held.delete();
   endfunction
 
   task automatic run_op(dc_op o, int unsigned limit = 3000);
@@ -1505,7 +1624,11 @@ module tb_dc_tests;
   // the set that the restarted hart's refill fills; inject: the injection controls of the data and
   // tag arrays (fill and store update), store-update corrections on err_upd_o, TCM poison of a
   // killed load; stupd: store updates at one store acknowledge per cycle, same-set order; victim:
-  // two fills of one set written back to back, refills counted against the victim rules.
+  // fills of an empty and of a full set, refills counted against the victim rules, random
+  // replacement traffic; lwr: the line-write register of the fill path (loads served from it,
+  // the MSHR freed at the last beat, store acknowledges and stale markings while a line waits);
+  // interleave: the read data beats of up to four fills interleaved at one beat per cycle,
+  // critical doubleword first, fill requests in the cycle after allocation.
 
   `include "dc/tb_dc_test_random.svh"
   `include "dc_order/tb_dc_test_order.svh"
@@ -1517,6 +1640,8 @@ module tb_dc_tests;
   `include "dc_inject/tb_dc_test_inject.svh"
   `include "dc_stupd/tb_dc_test_stupd.svh"
   `include "dc_victim/tb_dc_test_victim.svh"
+  `include "dc_lwr/tb_dc_test_lwr.svh"
+  `include "dc_interleave/tb_dc_test_interleave.svh"
 
   // Test kind of a test name (+test=<name>): dc runs random, dc_<kind> runs <kind>.
   function automatic string test_kind_of(string name);
@@ -1527,17 +1652,19 @@ module tb_dc_tests;
 
   task automatic run_test();
     case (test_kind)
-      "random":  test_random();
-      "order":   test_order();
-      "errors":  test_errors();
-      "fence":   test_fence();
-      "flush":   test_flush();
-      "stream":  test_stream();
-      "restart": test_restart();
-      "inject":  test_inject();
-      "stupd":   test_stupd();
-      "victim":  test_victim();
-      default:   fail("test", {"unknown test kind ", test_kind});
+      "random":     test_random();
+      "order":      test_order();
+      "errors":     test_errors();
+      "fence":      test_fence();
+      "flush":      test_flush();
+      "stream":     test_stream();
+      "restart":    test_restart();
+      "inject":     test_inject();
+      "stupd":      test_stupd();
+      "victim":     test_victim();
+      "lwr":        test_lwr();
+      "interleave": test_interleave();
+      default:      fail("test", {"unknown test kind ", test_kind});
     endcase
   endtask
 
@@ -1623,17 +1750,19 @@ module tb_dc_tests;
     tcm_poison[DtcmBase+32'h104] = 1;
     knobs_default();
     case (test_kind)
-      "random":  void'($urandom(32'd101));
-      "order":   void'($urandom(32'd202));
-      "errors":  void'($urandom(32'd303));
-      "fence":   void'($urandom(32'd404));
-      "flush":   void'($urandom(32'd505));
-      "stream":  void'($urandom(32'd606));
-      "restart": void'($urandom(32'd808));
-      "inject":  void'($urandom(32'd909));
-      "stupd":   void'($urandom(32'd1010));
-      "victim":  void'($urandom(32'd1111));
-      default:   void'($urandom(32'd707));
+      "random":     void'($urandom(32'd101));
+      "order":      void'($urandom(32'd202));
+      "errors":     void'($urandom(32'd303));
+      "fence":      void'($urandom(32'd404));
+      "flush":      void'($urandom(32'd505));
+      "stream":     void'($urandom(32'd606));
+      "restart":    void'($urandom(32'd808));
+      "inject":     void'($urandom(32'd909));
+      "stupd":      void'($urandom(32'd1010));
+      "victim":     void'($urandom(32'd1111));
+      "lwr":        void'($urandom(32'd1212));
+      "interleave": void'($urandom(32'd1313));
+      default:      void'($urandom(32'd707));
     endcase
     repeat (4) @(posedge clk);
     #0.5;
