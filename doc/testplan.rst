@@ -709,13 +709,20 @@ restart with a parked device load, random traffic with restarts), ``dv/unit/dc_i
 injection kind, the store-update correction event, a poisoned fill whose load a restart cancels, a
 killed poisoned DTCM load), ``dv/unit/dc_stupd`` (back-to-back store acknowledges updating cached
 lines, the same word by every hart in a row, two lines of one set interleaved; prints the updates
-per cycle), ``dv/unit/dc_victim`` (two fills of one set written back to back, refills counted)
+per cycle), ``dv/unit/dc_victim`` (fills of an empty and of a full set, refills counted against
+the victim rules, random replacement traffic), ``dv/unit/dc_lwr`` (the line-write register of the
+fill path), ``dv/unit/dc_interleave`` (fill beats of up to four fills interleaved at full rate)
 (server-main and bringup-min) and ``dv/unit/dc_stream`` (server-main); the fast-page pop path has
 its own bench ``dv/unit/dc_ctq`` with a model of the context queue's view and a fast-page
 responder with one slot per hart whose responses (``fp_rsp_t``, with the hart) come in any order
 across harts (back-to-back pops of one hart, interleaved harts, killed pops, empty, not a
 destination, one hart parked on an empty queue while the other harts' pops, status reads and
-heartbeats complete; at most one fast-page request per hart outstanding). Each cycle is played in
+heartbeats complete; at most one fast-page request per hart outstanding), and with fast-page ready
+held low: a presented request stays presented with its payload until accepted, each parked
+fast-page access is sent exactly once with its address and direction, in its hart's program
+order, and completed once with its own response, while the other harts' pops answered from the
+peek and their cache hits (a cacheable segment with a line-fill responder) answer DONE, one
+request accepted per cycle. Each cycle is played in
 four phases: drive (requests in X only while ``lsu_req_ready_o`` is high, responses), commit
 (every ``lsu_rsp`` answered in the same cycle with commit or kill), acceptance (random ready of
 every responder), sample (handshakes, completions, error outputs).
@@ -731,7 +738,10 @@ every responder), sample (handshakes, completions, error outputs).
   by doubleword, read error on every beat or shortened completion); store-buffer writes
   (acknowledges reordered across IDs, in order per ID, write error by address, the write
   performed at acceptance or only at the acknowledge); uncached loads; register bus and fast
-  page (in order, error by address). Latency 1..40, random acceptance.
+  page (in order, error by address). Latency 1..40, random acceptance. Directed tests hold a
+  fill's beats or the store-buffer acknowledges and give each its cycle; the fill beats of
+  different fills can be delivered interleaved, one per cycle, round-robin over the fills with a
+  due beat or at random among them.
 * Reference: a byte memory with the history of every byte. A load byte must be the youngest
   older own store to it while that store is not acknowledged, or a memory value current at some
   cycle between the load's acceptance and its delivery, no earlier than the perform cycle of
@@ -796,9 +806,48 @@ every responder), sample (handshakes, completions, error outputs).
        fill port), then a load of each line; W status (DONE when the set holds the line, PARKED
        on a miss) and fill requests per line against a model of the set (two ways: both lines
        stay, one fill each; direct-mapped: the second fill replaces the first, which is filled
-       again); prefetcher off, so every fill request is a refill
+       again); prefetcher off, so every fill request is a refill. Full set: every way holds a
+       line, two more lines of the set miss with their last beats 1 to 8 cycles apart
+       (back-pressure on the fill port and on ``lsu_cpl``), then every line is loaded again;
+       the model keeps each way's line and the round-robin pointer (the first victim may be any
+       way, the chapter does not fix the pointer's start; every later one follows), W status,
+       the way each fill is written to (data RAM row equal to the reference line), no line in
+       two ways, fill requests per line, every word of every line loaded. Random loads and
+       stores of every hart over Ways + 2 lines in each of two sets with back-pressure, kills
+       and flushes, then every word loaded and no line in two ways
      - ``dc_victim``
-     - ``victim two fills of one set`` (8 per configuration)
+     - ``victim two fills of one set``, ``victim two fills of a full set`` (8 each per
+       configuration), ``victim random traffic``
+   * - line-write register of the fill path (unit chapter, Fill path): store-update bursts
+       (acknowledges held, then released in consecutive cycles, timed from a measured
+       acknowledge-to-RAM latency) keep a line waiting in the register after its last beat.
+       Every MSHR in use and a further miss waiting: its request within 8 cycles of a line's
+       last beat (the entry frees at the last beat), loads of the line whose M stage falls
+       between its last beat and its array write answer DONE with the reference data, the line
+       requested once. Store to the line acknowledged -4 to 12 cycles around its last beat, the
+       line alone or behind a second fill that holds the register (the line waits in its MSHR):
+       no load after the acknowledge returns the old bytes (reference model); a stale marking in
+       or before the last beat's cycle drops the line, a written line was granted no later than
+       the marking's cycle; at the end the data RAM holds the line
+       with the store's bytes, requested once when written and merged, twice when dropped; both
+       outcomes reached for markings after the last beat. Random traffic with interleaved beats
+       and short acknowledge latencies
+     - ``dc_lwr``
+     - ``lwr hit in the register`` (4), ``lwr stale marking``, ``lwr stale marking behind a
+       fill`` (17 each), ``lwr random traffic``; prints per run the last beat, the array write
+       and the waiting miss's request cycle
+   * - interleaved fills (unit chapter, ``fill_req`` and Fill path): min(N, ``Cfg.mshrs``) harts
+       miss cold lines, the fills held until all are accepted and their beats then delivered in
+       consecutive cycles, round-robin or in a random order (lines in distinct sets, or two in
+       one set); the request's address is the load's doubleword, each load completes within
+       F + 3 cycles of its fill's first beat, the other words of each line loaded while the beats
+       arrive, every line in the data RAM with the reference data and requested once. Request
+       timing: a miss's fill request presented in the cycle after its allocation (acceptance +
+       3), fill latency 20, beats interleaved as they come. Streams of every hart with round-robin
+       beats and the prefetcher on, random traffic with random interleaving
+     - ``dc_interleave``
+     - ``ilv round`` (10, or 12 direct-mapped), ``ilv round one set`` (2 with two ways),
+       ``ilv request timing`` (4), ``ilv streams``, ``ilv random traffic``
 
 Not covered: ``dc_enable_i`` = 0, changes of the segment table or the firewall window under
 traffic, the starvation guard of ``lsu_req_ready_o`` (not observed directly), TCM
