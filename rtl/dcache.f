@@ -2,9 +2,11 @@
 rtl/dcache/idscp_dc_pkg.sv
 rtl/dcache/idscp_dc_decode.sv
 rtl/dcache/idscp_dc_array.sv
+rtl/dcache/idscp_dc_lwr.sv
 rtl/dcache/idscp_dc_mshr.sv
 rtl/dcache/idscp_dc_sb.sv
 rtl/dcache/idscp_dc_stupd.sv
+rtl/dcache/idscp_dc_park_port.sv
 rtl/dcache/idscp_dc_park.sv
 rtl/dcache/idscp_dc_prefetch.sv
 rtl/dcache/idscp_dc_ctq_pop.sv

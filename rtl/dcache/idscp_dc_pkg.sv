@@ -14,6 +14,11 @@ package idscp_dc_pkg;
   localparam int unsigned LineCodeW = WordsPerLine * CodeW;  // 312
   localparam int unsigned DwordAddrW = AddrW - 3;
 
+  // Prefetch targets: line + PfNear, or line + PfFar (far, a single stream). Both are odd, so a
+  // target lies in the other bank of the tag arrays (checked beside the lookup's own bank).
+  localparam int unsigned PfNear = 1;
+  localparam int unsigned PfFar = 5;
+
   typedef logic [LineAddrW-1:0] line_addr_t;
   typedef logic [DwordAddrW-1:0] dword_addr_t;
   typedef logic [1:0] dword_sel_t;  // doubleword in a line
@@ -52,6 +57,14 @@ package idscp_dc_pkg;
     SLOT_LOOKUP    = 4'd10,  // replay lookup in flight through X, M and W
     SLOT_WAIT_TCM  = 4'd11   // TCM load issued from X, waiting for its response
   } slot_state_e;
+
+  // State of the line-write register of the fill path.
+  typedef enum logic [1:0] {
+    LWR_EMPTY = 2'd0,
+    LWR_HOLD  = 2'd1,  // waits for its array write (offered to the write stage)
+    LWR_WRITE = 2'd2,  // the arrays' write register writes the line in this cycle
+    LWR_SHOW  = 2'd3   // the line's valid bit is set in this cycle
+  } lwr_state_e;
 
   // Port used by a non-speculative access of a parked slot.
   typedef enum logic [1:0] {
