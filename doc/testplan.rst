@@ -828,14 +828,17 @@ every responder), sample (handshakes, completions, error outputs).
        line alone or behind a second fill that holds the register (the line waits in its MSHR):
        no load after the acknowledge returns the old bytes (reference model); a stale marking in
        or before the last beat's cycle drops the line, a written line was granted no later than
-       the marking's cycle; at the end the data RAM holds the line
+       the marking's cycle, a line whose last beat comes while the register holds the other
+       fill in hold or write waits in its MSHR and a marking in that wait drops it (reached at
+       least once); at the end the data RAM holds the line
        with the store's bytes, requested once when written and merged, twice when dropped; both
        outcomes reached for markings after the last beat. Random traffic with interleaved beats
        and short acknowledge latencies
      - ``dc_lwr``
      - ``lwr hit in the register`` (4), ``lwr stale marking``, ``lwr stale marking behind a
        fill`` (17 each), ``lwr random traffic``; prints per run the last beat, the array write
-       and the waiting miss's request cycle
+       and the waiting miss's request cycle, and per stale run the marking, the outcome and the
+       wait in the MSHR
    * - interleaved fills (unit chapter, ``fill_req`` and Fill path): min(N, ``Cfg.mshrs``) harts
        miss cold lines, the fills held until all are accepted and their beats then delivered in
        consecutive cycles, round-robin or in a random order (lines in distinct sets, or two in

@@ -24,7 +24,10 @@
 //    accepted after the acknowledge returns L's old bytes. Rules: a marking (two cycles after the
 //    acknowledge) in or before the last beat's cycle drops the line (never written); a written
 //    line was granted no later than the marking's cycle (its old data in the RAM at most two
-//    cycles after the marking); at the end L
+//    cycles after the marking); behind a fill, a last beat of L while the register holds the
+//    other line in hold or write (before its show cycle, the first in which the RAM holds it)
+//    leaves L waiting in its MSHR entry, and a marking in that wait drops L (such a run must
+//    occur); hart 2 adds three more store-update rows to the burst; at the end L
 //    is in the data RAM with the store's bytes (after a reload that refills it if it was
 //    dropped), requested once when it was written (the store update merged the store) and twice
 //    when it was dropped. Both outcomes must occur for a marking after the last beat.
@@ -257,9 +260,12 @@ task automatic lwr_hit(int o, int unsigned tg, addr_t s[3]);
   count("lwr hit in the register");
 endtask
 
-// Outcomes of lwr_stale with a marking after the last beat
+// Outcomes of lwr_stale with a marking after the last beat; runs behind a fill in which the line
+// waited in its MSHR, and those with the marking in that wait
 int unsigned lwr_n_dropped;
 int unsigned lwr_n_merged;
+int unsigned lwr_n_waited;
+int unsigned lwr_n_wait_marked;
 
 task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   addr_t l;
@@ -277,6 +283,7 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   longint mk;
   logic [255:0] old_v;
   bit written;
+  bit waited;
   addr_t sx;
   int unsigned extra;
   l  = lwr_line(tg, 9);
@@ -293,6 +300,9 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   zit = sb_held[$];
   lwr_store(0, sx + 8, 32'h3300_0000 + 32'(k + 16));
   for (int i = 0; i < 2; i++) lwr_store(0, s[i], 32'h3400_0000 + 32'(i) + 32'(k << 8));
+  // Three more of hart 2 (its own tags): six store-update rows in a row
+  lwr_store(1, s[2] + 8, 32'h3500_0000 + 32'(k + 16));
+  for (int i = 0; i < 2; i++) lwr_store(1, s[i] + 16, 32'h3600_0000 + 32'(i) + 32'(k << 8));
   // L's fill (data before the store) and, behind = 1, a fill of L0 that reaches the register first
   fill_hold[l] = 1;
   if (behind) fill_hold[l0] = 1;
@@ -306,6 +316,7 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   old_v = line_ref(l);
   mon_reset();
   mon_val[l] = old_v;
+  if (behind) mon_val[l0] = line_ref(l0);
   lwr_mon = 1;
   held_beats(l, q);
   c = cyc + 3;
@@ -341,6 +352,31 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   lwr_mon = 0;
   written = mon_seen.exists(l);
   k_issue_pct = 100;
+  // Behind a fill: L0's grant two cycles before the RAM holds it, its show cycle when the RAM
+  // does (seen0). A last beat of L while the register holds L0 in hold or write (f < seen0)
+  // leaves L waiting in its MSHR entry until the end of seen0; a marking in that wait drops it.
+  waited = 0;
+  if (behind) begin
+    if (!mon_seen.exists(l0)) fail("lwr", $sformatf("k = %0d: %08h never written", k, l0));
+    else waited = (f < mon_seen[l0]);
+  end
+  if (waited) begin
+    lwr_n_waited++;
+    if ((mk > f) && (mk <= mon_seen[l0])) begin
+      lwr_n_wait_marked++;
+      if (written)
+        fail("lwr-stale", $sformatf(
+             "k = %0d behind: marking %0d, %08h in its MSHR (%0d, %08h shown %0d), written %0d",
+             k,
+             mk,
+             l,
+             f,
+             l0,
+             mon_seen[l0],
+             mon_seen[l]
+             ));
+    end
+  end
   // Marking in or before the last beat's cycle: the line is dropped
   if ((mk <= f) && written)
     fail("lwr-stale", $sformatf(
@@ -366,10 +402,13 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
     else lwr_n_dropped++;
   end
   info($sformatf(
-       "lwr stale k = %0d%s: last beat %0d, marking %0d: %s",
+       "lwr stale k = %0d%s: last beat %0d%s, marking %0d: %s",
        k,
        behind ? " behind a fill" : "",
        f,
+       waited ? $sformatf(
+           " (waited in its MSHR to %0d)", mon_seen[l0]
+       ) : "",
        mk,
        written ? $sformatf(
            "written at %0d, store merged", mon_seen[l]
@@ -435,6 +474,13 @@ task automatic test_lwr();
        ));
   if (lwr_n_dropped == 0) fail("lwr-stale", "no waiting line was dropped by a stale marking");
   if (lwr_n_merged == 0) fail("lwr-stale", "no written line took a store update's merge");
+  info($sformatf(
+       "lwr stale behind a fill: %0d runs waited in the MSHR, %0d marked meanwhile",
+       lwr_n_waited,
+       lwr_n_wait_marked
+       ));
+  if (lwr_n_wait_marked == 0)
+    fail("lwr-stale", "no line waiting in its MSHR behind the register was marked stale");
   // 3. Random traffic
   lwr_random();
 endtask
