@@ -829,8 +829,8 @@ every responder), sample (handshakes, completions, error outputs).
        no load after the acknowledge returns the old bytes (reference model); a stale marking in
        or before the last beat's cycle drops the line, a written line was granted no later than
        the marking's cycle, a line whose last beat comes while the register holds the other
-       fill in hold or write waits in its MSHR and a marking in that wait drops it (reached at
-       least once); at the end the data RAM holds the line
+       fill in hold or write waits in its MSHR (written after that fill) and a marking in that
+       wait drops it (reached at least once); at the end the data RAM holds the line
        with the store's bytes, requested once when written and merged, twice when dropped; both
        outcomes reached for markings after the last beat. Random traffic with interleaved beats
        and short acknowledge latencies

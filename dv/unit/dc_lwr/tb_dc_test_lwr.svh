@@ -26,13 +26,15 @@
 //    line was granted no later than the marking's cycle (its old data in the RAM at most two
 //    cycles after the marking); behind a fill, a last beat of L while the register holds the
 //    other line in hold or write (before its show cycle, the first in which the RAM holds it)
-//    leaves L waiting in its MSHR entry, and a marking in that wait drops L (such a run must
-//    occur); hart 2 adds three more store-update rows to the burst; at the end L
-//    is in the data RAM with the store's bytes (after a reload that refills it if it was
-//    dropped), requested once when it was written (the store update merged the store) and twice
-//    when it was dropped. Both outcomes must occur for a marking after the last beat.
-// 3. Random traffic (lwr_random) of every hart on few lines of few sets, stores acknowledged at
-//    short latencies, fill beats interleaved at random, back-pressure on every port.
+//    leaves L waiting in its MSHR entry (so L is written after the other line), and a marking
+//    in that wait drops L (such a run must occur); hart 2 adds three store-update rows to the
+//    burst; at the end L is in the data RAM with the store's bytes (after a reload that refills
+//    it if it was dropped), requested once when it was written (the store update merged the
+//    store) and twice when it was dropped. Both outcomes must occur for a marking after the last
+//    beat.
+// 3. Random traffic (lwr_random) of every hart over 4 lines in each of 4 sets, stores
+//    acknowledged at short latencies and performed at the acknowledge, fill beats interleaved
+//    at random, back-pressure on every port, the prefetcher on.
 
 // Monitor: first cycle in which a data RAM row holds a given line value, and first cycle in which
 // a fill request of a line is presented.
@@ -360,7 +362,18 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
     if (!mon_seen.exists(l0)) fail("lwr", $sformatf("k = %0d: %08h never written", k, l0));
     else waited = (f < mon_seen[l0]);
   end
-  if (waited) begin
+  if (waited && written && (mon_seen[l] <= mon_seen[l0])) begin
+    // The register holds one line: L, complete while L0 was in it, is written after L0
+    fail("lwr-order", $sformatf(
+         "k = %0d behind: %08h (last beat %0d) in the RAM at %0d, before %08h (in the RAM at %0d)",
+         k,
+         l,
+         f,
+         mon_seen[l],
+         l0,
+         mon_seen[l0]
+         ));
+  end else if (waited) begin
     lwr_n_waited++;
     if ((mk > f) && (mk <= mon_seen[l0])) begin
       lwr_n_wait_marked++;
