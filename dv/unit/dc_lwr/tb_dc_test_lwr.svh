@@ -286,6 +286,7 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   logic [255:0] old_v;
   bit written;
   bit waited;
+  string bs;  // " (behind a fill)" in the messages of a run behind a fill
   addr_t sx;
   int unsigned extra;
   l  = lwr_line(tg, 9);
@@ -293,6 +294,8 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   sx = lwr_line(tg + 1, 9);
   z  = l + 24;
   lwr_prepare(s, sx);
+  if (behind) bs = " (behind a fill)";
+  else bs = "";
   zv = 32'h5A00_0000 + 32'(k + 16) + (behind ? 32'h0010_0000 : 32'h0);
   // The store to L first, then three hold stores (four consecutive store-buffer entries: four
   // different tags, so their acknowledges may come in any order)
@@ -395,7 +398,7 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
     fail("lwr-stale", $sformatf(
          "k = %0d%s: marking at %0d, last beat at %0d, yet the fill's old line was written at %0d",
          k,
-         behind ? " (behind a fill)" : "",
+         bs,
          mk,
          f,
          mon_seen[l]
@@ -406,7 +409,7 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
     fail("lwr-stale", $sformatf(
          "k = %0d%s: marking at %0d, yet the fill's old line was written at %0d (granted after it)",
          k,
-         behind ? " (behind a fill)" : "",
+         bs,
          mk,
          mon_seen[l]
          ));
@@ -417,7 +420,7 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   info($sformatf(
        "lwr stale k = %0d%s: last beat %0d%s, marking %0d: %s",
        k,
-       behind ? " behind a fill" : "",
+       bs,
        f,
        waited ? $sformatf(
            " (waited in its MSHR to %0d)", mon_seen[l0]
@@ -432,11 +435,7 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
   wait_cycles(10);
   if (!ram_holds(l, line_ref(l)))
     fail("lwr-stale", $sformatf(
-         "k = %0d%s: the data RAM does not hold %08h with the store's bytes",
-         k,
-         behind ? " (behind a fill)" : "",
-         l
-         ));
+         "k = %0d%s: the data RAM does not hold %08h with the store's bytes", k, bs, l));
   // A refill requested up to two cycles after the acknowledge may be dropped too
   extra = 0;
   if (req_acc.exists(l))
@@ -445,7 +444,7 @@ task automatic lwr_stale(int k, bit behind, int unsigned tg, addr_t s[3]);
     fail("lwr-refill", $sformatf(
          "k = %0d%s: %0d fill requests of %08h, expected %0d (%s)",
          k,
-         behind ? " (behind a fill)" : "",
+         bs,
          fills_of(
              l
          ),
