@@ -855,7 +855,13 @@ every responder), sample (handshakes, completions, error outputs).
 Not covered: ``dc_enable_i`` = 0, changes of the segment table or the firewall window under
 traffic, the starvation guard of ``lsu_req_ready_o`` (not observed directly), TCM
 anti-starvation against other masters (the TCM model has only this port), prefetch behaviour
-beyond its effect on bandwidth. The D-cache bench has no covergroups: its cover lines are
+beyond its effect on bandwidth; an invalidate-all, a restart and a poisoned beat while a line
+waits in the line-write register or in its MSHR are reached only by the random phases, not
+timed on purpose. The line-write register's windows of ``dc_lwr`` are short (the register held
+a line 6 to 13 cycles; 0 to 6 loads per run had their M stage in it), and its 8-cycle bound
+for the waiting miss's request assumes the replay waits at most three cycles for X (the chapter
+fixes no replay latency); the bound of ``dc_interleave`` on the completion after the critical
+beat (F + 3 cycles) is likewise the bench's, the chapter fixes no early-restart latency. The D-cache bench has no covergroups: its cover lines are
 counters printed by the testbench.
 
 Instruction cache parity (idscp_ic_top)
