@@ -154,12 +154,15 @@ interrupts (in vectored mode mtvec bits [6:2] read as zero). Only hart h's young
 are flushed; other harts are not affected. Interrupt priority: MEI (11), MSI (3), MTI (7), then
 local interrupts 16..31, lower number first.
 
-``lsu_commit`` is driven for every ``lsu_rsp``: commit = 1 if the instruction commits (DONE or
-PARKED, no trap, no interrupt, no parity error, no debug entry), else 0. ``lsu_flush_o[h]`` is high
-in a cycle in which W kills hart h's younger instructions (trap, park, WFI, MRET, FENCE.I, debug
-entry, parity stop). Requests of hart h accepted in that cycle or the one before are answered with
-commit = 0 when their responses arrive; the LSU may drop them earlier (cancel misses) and may omit
-their responses. Every other accepted request must be answered by ``lsu_rsp`` two cycles later.
+``lsu_commit`` is driven for every ``lsu_rsp``: commit = 1 if no interrupt, parity stop, debug
+entry or exception found before the LSU (a load or store trigger with action exception) is taken
+for the instruction: it then commits (DONE, PARKED) or traps with the LSU fault (FAULT; for a
+firewall fault the load-store unit logs an event, D-cache chapter, Errors); else 0, as for every
+response of a killed instruction (flush, restart). The answer does not depend on the response's
+status. ``lsu_flush_o[h]`` is high in a cycle in which W kills hart h's younger instructions
+(trap, park, WFI, MRET, FENCE.I, debug entry, parity stop). Requests of hart h accepted in that
+cycle or the one before are answered with commit = 0 when their responses arrive; the LSU may
+drop them earlier (cancel misses) and may omit their responses. Every other accepted request must be answered by ``lsu_rsp`` two cycles later.
 
 Parked completion: ``lsu_cpl`` for a parked hart is accepted (``lsu_cpl_ready_o``) when no divider
 completion is injected. It writes rd (load, LR, AMO old value, SC result) three cycles later at W
@@ -355,10 +358,12 @@ idscp_cp_hart_ctrl          per-hart run, sleep, park, error, debug and reset-wa
   one more early input of the kill terms, of W's live term and of the issue permission and does
   not lengthen the late paths (not yet confirmed by a synthesis run). The multiplier puts the
   17x17 products after the forwarding mux in X and two carry-save layers plus three parallel
-  32-bit adders in M. W: the LSU response status drives commit, the register write enable,
-  ``lsu_commit`` and the flush; load data goes to the register file and the D write-through mux.
-  The W write-through into D (LSU data, then a mux into the D/X flop) and ``lsu_rsp`` to
-  ``lsu_commit`` are the paths to watch in synthesis. The register-file injection adds one XOR
+  32-bit adders in M. W: the LSU response status drives commit, the register write enable and
+  the flush; ``lsu_commit`` takes only the response's valid and next flags (flops of the LSU)
+  and the W hart's event terms, not its status; load data goes to the register file and the D
+  write-through mux. The W write-through into D (LSU data, then a mux into the D/X flop) and
+  ``lsu_commit`` into the LSU's W-stage enables are the paths to watch in synthesis (not yet
+  confirmed by a synthesis run). The register-file injection adds one XOR
   on the write codeword; its mask comes from the injection control and a flop, not from the late
   write enable. ``rf_inj_done_o`` is the late write enable AND the armed control: a path from the
   W-stage write enable to the armed flop of the EMU's injection register (one AND gate, then

@@ -4,7 +4,9 @@
 // or retirement. Produces the register write, the CSR commit (write, trap entry, MRET, retire
 // count), the lsu_commit answer for the LSU response of this cycle, the flush of the hart's
 // younger instructions, the W redirect, the hart events (park, sleep, error, debug halt), the
-// retire record and the error event (both registered by the caller).
+// retire record and the error event (both registered by the caller). lsu_commit = 1 answers a
+// response that the instruction acts on: DONE or PARKED that commits, or a FAULT whose trap is
+// taken (for a firewall fault the load-store unit logs an event); 0 when another event wins.
 // kill_i (a restart of the W hart, from a flop) makes the instruction not live. A TCM load whose
 // response says that its data follows in the next cycle (lsu_rsp_next_i) is held: nothing is
 // decided, it is answered with commit = 1 (kept) and stays in W for the data.
@@ -81,6 +83,7 @@ module idscp_cp_wstage
   logic take_dbg;
   logic dbg_ebreak;
   logic take_exc;
+  logic own_event;
   logic commit;
   logic retire;
   exc_cause_e exc_cause;
@@ -105,7 +108,10 @@ module idscp_cp_wstage
   assign dbg_ebreak = w_i.exc && w_i.is_ebreak && (w_i.cause == EXC_BREAKPOINT) && ebreakm_i;
   assign take_dbg = act && !take_irq && !take_perr && (w_i.trig_halt || dbg_ebreak);
   assign take_exc = act && !take_irq && !take_perr && !take_dbg && (w_i.exc || lsu_fault);
-  assign commit = act && !take_irq && !take_perr && !take_dbg && !take_exc;
+  // The instruction reaches its own LSU response: no interrupt, parity stop, debug entry or
+  // exception of its own wins over it; it then commits (DONE, PARKED) or traps with the LSU fault.
+  assign own_event = act && !take_irq && !take_perr && !take_dbg && !w_i.exc;
+  assign commit = own_event && !lsu_fault;
   assign retire = commit && !lsu_parked && !w_i.is_div;
 
   always_comb begin
@@ -137,7 +143,8 @@ module idscp_cp_wstage
   always_comb begin
     lsu_commit_o = '0;
     lsu_commit_o.hart = lsu_rsp_i.hart;
-    lsu_commit_o.commit = (commit || hold) && w_i.lsu_wait;
+    // Independent of the response status: a FAULT whose trap is taken is answered with 1.
+    lsu_commit_o.commit = (own_event || hold) && w_i.lsu_wait;
   end
 
   // ------------------------------------------------------------------ flush and redirect
