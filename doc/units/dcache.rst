@@ -84,8 +84,12 @@ Pipeline handshake and timing
   in t+1, so W holds none then), answered again with ``lsu_commit``.
 * The pipeline answers every ``lsu_rsp`` in the same cycle with ``lsu_commit_valid_i`` and the
   same hart. Commit 1 with DONE: the instruction retires; with PARKED: the instruction waits for
-  its completion; with FAULT: the trap is taken (a firewall event is then reported). Commit 0:
-  the request has no architectural effect (a started line fill still completes into the cache).
+  its completion; with FAULT: the instruction traps with this fault (its trap is taken); the only
+  effect in the unit is the firewall event of a firewall fault (no store-buffer entry, park,
+  queue pop or response-slot load). Commit 0: the request has no architectural effect and logs no
+  firewall event (the instruction was flushed or restarted, or an interrupt, a parity stop, a
+  debug entry or an exception of its own was taken; a started line fill still completes into the
+  cache).
 * Stores, AMO, LR, SC, FENCE, FENCE.I and every register, fast-page and uncached access take
   effect only after commit 1.
 * A hart has at most one parked request. The pipeline does not commit any other request of that
@@ -317,6 +321,7 @@ here (the AXI manager logs bus errors): they pulse ``bus_err_irq_o[h]`` for one 
 entry's epoch is stale); the interrupt side latches it. ``fw_err_o`` (``ERR_SRC_FIREWALL``,
 ``SEV_UNCORRECTED``, hart, address) is raised in the cycle after a committed store, AMO or SC that
 faults on the firewall (ITCM, private DTCM window), because such a store never reaches the TCM.
+A firewall fault answered with commit = 0 (not taken) raises nothing.
 
 Microarchitecture
 =================

@@ -391,5 +391,10 @@ module idscp_dc_wstage #(
   `IDSCP_ASSERT(a_no_update_in_w, w_valid_q |-> (w_kind_q != XOP_UPDATE), clk_i, rst_ni)
   `IDSCP_ASSERT(a_alloc_onehot, !(demand_alloc && pf_alloc), clk_i, rst_ni)
   `IDSCP_ASSERT(a_next_granted, w_next |-> w_tcm_gnt_q, clk_i, rst_ni)
+  // A committed FAULT (its trap is taken) has no effect but the firewall event.
+  `IDSCP_ASSERT_IMPLY(a_fault_commit_no_effect,
+                      lsu_rsp_valid_o && w_commit && (w_status == LSU_FAULT),
+                      !(pipe_park_o || st_valid_o || ctq_pop_valid_o || w_next), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_fw_is_fault, w_valid_q && w_fw_q |-> (w_status == LSU_FAULT), clk_i, rst_ni)
 
 endmodule
