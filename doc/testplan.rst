@@ -615,21 +615,22 @@ Results (``make test TESTS="top_rand_mt_dcoff top_seg_fw top_emu_banks top_lrsc_
   78, another hart 54; bring-up 160 SCs: 76 (25), 15, 46, 23. The shortest distance from an LR's
   grant to the write that cleared its reservation was 1 cycle, from that write to the SC's
   grant 6 (server-main) and 3 (bring-up) cycles.
-* ``top_seg_fw``: fails in both configurations at ``segfw_lsu_fw_event`` alone (a listed
-  known issue, ``dv/unit/top_seg_fw/known_issue``): no precise firewall fault of a compute hart
-  (server-main 418, bring-up 290) has the load-store unit's firewall event, and the probes count
-  0 firewall faults committed in the load-store unit's W stage and 0 events at the EMU's compute
-  firewall port. The compute pipeline answers a FAULT response with ``lsu_commit`` = 0 (compute
-  pipeline chapter: commit = 1 only for DONE or PARKED without a trap), while the load-store unit
-  raises ``fw_err_o`` only for a FAULT answered with commit = 1 (D-cache chapter, Pipeline
-  handshake and timing, Errors): the two chapters disagree. Every other check passes:
-  server-main 1,091 AXI requests accepted, 30 denied (each with its cause-4 event), 1,061 AR/AW
-  checked against the table of their cycle, segment 10 transactions with AxCACHE device 113,
-  non-cacheable 97, cacheable 33; 12 compute DTCM writes blocked by the window of their grant
-  cycle and 5,659 written; faults explained: 89 loads of a closed segment, 496 stores to a closed
-  segment, 418 stores to the window (no load fault from a denial occurred); 45 or 46 iterations
-  per hart inside a step, every step seen by every hart. Bring-up: 842 accepted, 33 denied, 30
-  writes blocked, 69 or 70 iterations per hart inside a step.
+* ``top_seg_fw``: both configurations pass (``make test TESTS=top_seg_fw``); every precise
+  firewall fault of a compute hart (server-main 418, bring-up 290) has the load-store unit's
+  firewall event of its hart and address, the probes count as many firewall faults committed in
+  the load-store unit's W stage and events at the EMU's compute firewall port, and no event is
+  left without its fault. On the RTL before the commit rule was settled (the compute pipeline
+  answered every FAULT with ``lsu_commit`` = 0, the load-store unit reports the event only for a
+  FAULT answered with 1) the server-main run failed at ``segfw_lsu_fw_event`` alone with 0 of
+  418 matched. The other figures: server-main 1,091 AXI requests accepted, 30 denied (each with
+  its cause-4 event), 1,061 AR/AW checked against the table of their cycle, segment 10
+  transactions with AxCACHE device 113, non-cacheable 97, cacheable 33; 12 compute DTCM writes
+  blocked by the window of their grant cycle and 5,659 written; faults explained: 89 loads of a
+  closed segment, 496 stores to a closed segment, 418 stores to the window (no load fault from a
+  denial occurred); 45 or 46 iterations per hart inside a step, every step seen by every hart.
+  Bring-up: 842 accepted, 33 denied, 30 writes blocked, 69 or 70 iterations per hart inside a
+  step. The test does not count firewall stores that an older event killed at W (their absence
+  of an event is checked only as part of "no event without its fault").
 
 TCM subsystem (idscp_tcm_top)
 -----------------------------
