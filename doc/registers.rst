@@ -152,7 +152,9 @@ register           offset       reset     CC    CMP   EXT   DBG   fields
 ================== ============ ========= ===== ===== ===== ===== ===================================
 TCM                0x000        0         RO    RO    RO    RO    [0] TCM initialisation done
 IC_CTRL            0x010        0x1       RW    RO    RW    RW    [0] I-cache enable, [1] invalidate
-                                                                  all (command, reads 0)
+                                                                  all (command, reads 0), [2] check
+                                                                  walk (command, reads 0), [3]
+                                                                  check walk busy (RO)
 DC_CTRL            0x014        0x3       RW    RO    RW    RW    [0] D-cache enable, [1] prefetch
                                                                   enable, [2] invalidate all
                                                                   (command, reads 0)
@@ -164,6 +166,12 @@ VOTER              0x020        0         RO    RO    RO    RO    [31:0] control
 * A command bit written as 1 starts the invalidation of the whole cache (a one-cycle pulse to the
   cache, in the cycle after the write); writing 0 does nothing. The enable and prefetch bits are
   written by the same write.
+* IC_CTRL[2] written as 1 starts the I-cache check walk (a one-cycle pulse to the cache in the
+  cycle after the write): every valid line of every way is read through the parity checks, a
+  failing way is invalidated and logged as a corrected I-cache error (instruction cache chapter,
+  Check walk). IC_CTRL[3] is 1 from the cycle of that pulse until the last word is checked; a
+  read accepted in the cycle after the write already returns 1. A check command while the walk
+  runs is ignored. Fetches wait while the walk runs (about 4 x sets cycles).
 * A compute-hart write is ignored without error; writes to TCM and VOTER are ignored without
   error. Any other offset in the block returns a register-bus error.
 * TCM and VOTER show the inputs of the block in the cycle of the read.

@@ -27,6 +27,9 @@ port                         dir   type                      function
 ``invalidate_busy_o``        out   logic                     invalidation not yet complete
 ``enable_i``                 in    logic                     0: no line is looked up or allocated
 ``epoch_i``                  in    ``epoch_t [N-1:0]``       current epoch of each hart
+``check_i``                  in    logic                     pulse: start the check walk
+                                                             (default: 0)
+``check_busy_o``             out   logic                     check walk not yet complete
 ``mem_req_valid_o``          out   logic                     refill request to the AXI manager
 ``mem_req_ready_i``          in    logic                     refill request accepted
 ``mem_req_o``                out   ``mem_req_t``             refill request
@@ -48,8 +51,9 @@ Lookup
 
 * A lookup is accepted in a cycle with ``req_valid_i`` and ``req_ready_o`` high; ``req_i.addr``
   bits [2:0] are ignored. ``rsp_valid_o`` is high exactly in the next cycle, and only then.
-* ``req_ready_o`` is driven from a register: it is low in every cycle in which a refill beat is
-  written into the arrays, high otherwise. It does not depend on ``req_valid_i``.
+* ``req_ready_o`` is driven from registers: it is low in every cycle in which a refill beat is
+  written into the arrays and in every cycle of a check walk (below), high otherwise. It does not
+  depend on ``req_valid_i``.
 * Answer, in this order of precedence:
 
   1. The hart has a delivery record (below) whose address matches: ``hit = 1``; an error record
@@ -120,6 +124,36 @@ bus errors are logged by the AXI manager, not here.
 
 ``syndrome[3]`` is 1 when the error is in way 1 only.
 
+Check walk
+----------
+
+The check walk reads every stored line through the parity checks, so that an error in a line
+that no lookup reaches (a way that does not hit, a doubleword that is not fetched) is found and
+logged. It is started by ``check_i`` (register IC_CTRL[2], register chapter) and takes
+``Sets * 4`` reads (server-main 1,024, bringup-min 128).
+
+* ``check_i`` high while no walk runs starts a walk; while one runs it is ignored.
+* The walk visits the indices {set, doubleword} 0 to ``Sets * 4 - 1`` in order. From the cycle
+  after ``check_i`` until its last read, lookups are refused (``req_ready_o`` low). In each of
+  these cycles in which no refill beat is written, the walk reads the tag of the set and the
+  doubleword from every way; a refill beat write takes the arrays first and the walk waits one
+  cycle. Refills in progress therefore complete; no new miss starts, as no lookup is accepted.
+* In the cycle after a read the words are checked on every way that is valid in that cycle
+  (valid bit set; no tag compare, ``enable_i`` ignored): the tag's parity and both data parity
+  groups. A way with an error is invalidated; a later lookup of the line misses and refetches it.
+  Invalid ways are not checked (their contents are not defined; a refill writes tag and data
+  before it sets the valid bit).
+* Errors of one read give one ``err_o`` event, one cycle after the check: ``src =
+  ERR_SRC_IC``, ``sev = SEV_CORRECTED``, ``hart = 0``, ``addr`` = {the stored tag of the lowest
+  failing way, set, doubleword, 0}, ``syndrome[0]`` a tag parity error in any way,
+  ``syndrome[2:1]`` the data parity groups of the lowest way with a data error, ``syndrome[3]``
+  1 when the errors are in way 1 only, ``syndrome[4]`` 1 (found by the check walk; 0 in lookup
+  events), other bits 0.
+* ``check_busy_o`` is high from the cycle of ``check_i`` to the cycle of the last check, so the
+  event of the last check is on ``err_o`` in the first cycle with ``check_busy_o`` low.
+* An ``invalidate_i`` during the walk clears the valid bits as usual; the walk then finds no
+  valid way.
+
 Error injection
 ---------------
 
@@ -137,6 +171,8 @@ data bits [63:32] with bit 65): two flips in one group are not detected.
 Microarchitecture
 =================
 
+* ``idscp_ic_check``: the check walk's state (active flag, index counter), the read of each
+  cycle and the registered index of the words being checked; ``busy_o``.
 * ``idscp_ic_top``: per way one tag RAM (``Sets`` x ``TagW + 1``) and one data RAM
   (``4 * Sets`` x 66), ``idscp_ram_1p``; valid bits (``Ways * Sets`` flops) and replacement bits
   (``Sets`` flops); F2 compare, parity, way select, delivery-record match, victim choice; error
@@ -149,8 +185,12 @@ Microarchitecture
   answer. The data parity (33-bit XOR per half) runs in parallel with the compare. The miss
   decision, slot search (two line compares, registered lookup address) and victim choice follow
   the compare but end in registers of the cache; the front end's F2 logic follows the answer.
-* The arrays are never read and written in the same cycle: ``req_ready_o`` is the inverse of the
-  registered-beat valid.
+* The arrays are never read and written in the same cycle: ``req_ready_o`` is low with the
+  registered-beat valid, and the check walk reads only in cycles without it.
+* Check walk: the RAM address multiplexers take the walk's index when the walk's active flag (a
+  flop) is set; the lookup address passes one more 2:1 multiplexer. The walk's check uses the
+  same parity trees as a lookup, from the RAM outputs, and ends in the valid bits and the error
+  event register.
 
 Verification status
 -------------------

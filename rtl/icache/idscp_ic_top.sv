@@ -9,6 +9,9 @@
 // Parity errors invalidate the way, answer a miss and raise a corrected error event (err_o, one
 // cycle after the answer). Error injection: while inj_data_i / inj_tag_i is armed, the next
 // refill write of the data / tag array flips codeword bits; the done output pulses in that cycle.
+// Check walk (idscp_ic_check): check_i starts a read of every set and doubleword of every way
+// through the parity checks of a lookup (valid ways only); lookups are refused meanwhile;
+// check_busy_o stays high until the last word is checked.
 `include "idscp_assert.svh"
 
 module idscp_ic_top
@@ -34,6 +37,9 @@ module idscp_ic_top
     output logic                      invalidate_busy_o,
     input  logic                      enable_i,
     input  epoch_t     [NumHarts-1:0] epoch_i,
+    // Check walk: command pulse (input defaults to 0) and busy
+    input  logic                      check_i = 1'b0,
+    output logic                      check_busy_o,
     // Memory port (refills)
     output logic                      mem_req_valid_o,
     input  logic                      mem_req_ready_i,
@@ -88,7 +94,32 @@ module idscp_ic_top
   block_addr_t                req_block;
   logic        [    SetW-1:0] req_set;
 
-  assign req_ready_o = !arr_busy;
+  // ------------------------------------------------------------------ check walk
+  typedef logic [DataAddrW-1:0] data_idx_t;  // {set, doubleword}: a data array word
+
+  logic      chk_active;
+  logic      chk_rd;
+  data_idx_t chk_rd_idx;
+  logic      chk_valid;
+  data_idx_t chk_idx;
+
+  idscp_ic_check #(
+      .Depth(DataDepth)
+  ) u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .check_i    (check_i),
+      .busy_o     (check_busy_o),
+      .arr_busy_i (arr_busy),
+      .active_o   (chk_active),
+      .rd_o       (chk_rd),
+      .rd_idx_o   (chk_rd_idx),
+      .chk_valid_o(chk_valid),
+      .chk_idx_o  (chk_idx)
+  );
+
+  // Both terms come from flops: a refill beat write or a running check walk holds the arrays.
+  assign req_ready_o = !arr_busy && !chk_active;
   assign req_fire    = req_valid_i && req_ready_o;
   assign req_block   = req_i.addr[AddrW-1:BlockOffW];
   assign req_set     = req_block[DwIdxW+:SetW];
@@ -146,6 +177,11 @@ module idscp_ic_top
     end
   end
 
+  // Array address: the refill write, else the check walk (lookups are refused while it runs, so
+  // its select is a flop), else the lookup.
+  data_idx_t data_rd_idx;
+  assign data_rd_idx = chk_active ? chk_rd_idx : DataAddrW'(req_block[DataAddrW-1:0]);
+
   // Every refill beat writes the data array of one way; the first beat also writes the tag.
   assign data_inj = inj_data_i.armed && wr_valid;
   assign tag_inj = inj_tag_i.armed && wr_valid && wr_tag;
@@ -167,9 +203,9 @@ module idscp_ic_top
     ) u_tag_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .req_i  (req_fire || (way_wr && wr_tag)),
+        .req_i  (req_fire || chk_rd || (way_wr && wr_tag)),
         .we_i   (way_wr && wr_tag),
-        .addr_i (way_wr ? wr_set : req_set),
+        .addr_i (way_wr ? wr_set : (chk_active ? chk_rd_idx[DwIdxW+:SetW] : req_set)),
         .wdata_i(tag_wdata),
         .rdata_o(tag_rdata[w])
     );
@@ -180,9 +216,9 @@ module idscp_ic_top
     ) u_data_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .req_i  (req_fire || way_wr),
+        .req_i  (req_fire || chk_rd || way_wr),
         .we_i   (way_wr),
-        .addr_i (way_wr ? DataAddrW'({wr_set, wr_dw}) : DataAddrW'(req_block[DataAddrW-1:0])),
+        .addr_i (way_wr ? DataAddrW'({wr_set, wr_dw}) : data_rd_idx),
         .wdata_i(data_wdata),
         .rdata_o(data_rdata[w])
     );
@@ -239,6 +275,29 @@ module idscp_ic_top
   // another way of the set invalidates that way and is logged, but does not turn the hit into a
   // miss (a miss would refill the line into the failing way, leaving it in both ways).
   assign arr_hit  = ((way_hit & ~data_perr) != '0);
+
+  // Check walk F2: the words read in the previous cycle, on every valid way (no tag compare):
+  // the tag's parity and both data parity groups. Lookups and walk reads never share a cycle,
+  // so the arrays' outputs belong to one of them.
+  logic [SetW-1:0] chk_set;
+  logic [Ways-1:0] chk_way_valid;
+  logic [Ways-1:0] chk_tag_perr;
+  logic [Ways-1:0] chk_data_perr;
+  logic [Ways-1:0] chk_perr_way;
+  logic            chk_perr;
+
+  assign chk_set = chk_idx[DwIdxW+:SetW];
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      chk_way_valid[w] = chk_valid && valid_q[w][chk_set];
+      chk_tag_perr[w]  = chk_way_valid[w] && (^tag_rdata[w]);
+      chk_data_perr[w] = chk_way_valid[w] && (data_perr_bits[w] != '0);
+    end
+  end
+
+  assign chk_perr_way = chk_tag_perr | chk_data_perr;
+  assign chk_perr     = chk_perr_way != '0;
 
   // Delivery record of the hart: an error record matches the line, a data record the block.
   always_comb begin
@@ -304,6 +363,9 @@ module idscp_ic_top
       end
       if (perr && perr_way[w]) begin
         valid_d[w][lk_set] = 1'b0;
+      end
+      if (chk_perr_way[w]) begin
+        valid_d[w][chk_set] = 1'b0;
       end
       if (invalidate_i) begin
         valid_d[w] = '0;
@@ -380,20 +442,39 @@ module idscp_ic_top
   err_event_t err_q;
   err_event_t err_d;
 
+  // A lookup's event names its hart and block; a check walk's event names hart 0, the block of
+  // the lowest failing way (its stored tag, the walk's set and doubleword) and sets syndrome[4].
+  // The two never share a cycle.
   always_comb begin
-    err_d             = '0;
-    err_d.valid       = perr;
-    err_d.src         = ERR_SRC_IC;
-    err_d.sev         = SEV_CORRECTED;
-    err_d.hart        = hart_id_t'(lk_q.hart + 1'b1);
-    err_d.addr        = {lk_q.block, BlockOffW'(0)};
-    err_d.syndrome[0] = |tag_perr;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (data_perr[w]) begin
-        err_d.syndrome[2:1] = data_perr_bits[w];
+    err_d     = '0;
+    err_d.src = ERR_SRC_IC;
+    err_d.sev = SEV_CORRECTED;
+    if (chk_valid) begin
+      err_d.valid       = chk_perr;
+      err_d.hart        = '0;
+      err_d.syndrome[0] = |chk_tag_perr;
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (chk_perr_way[w]) begin
+          err_d.addr = {tag_rdata[w][TagW-1:0], chk_idx, BlockOffW'(0)};
+        end
+        if (chk_data_perr[w]) begin
+          err_d.syndrome[2:1] = data_perr_bits[w];
+        end
       end
+      err_d.syndrome[3] = (Ways > 1) && (chk_perr_way[Ways-1] && !chk_perr_way[0]);
+      err_d.syndrome[4] = 1'b1;
+    end else begin
+      err_d.valid       = perr;
+      err_d.hart        = hart_id_t'(lk_q.hart + 1'b1);
+      err_d.addr        = {lk_q.block, BlockOffW'(0)};
+      err_d.syndrome[0] = |tag_perr;
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (data_perr[w]) begin
+          err_d.syndrome[2:1] = data_perr_bits[w];
+        end
+      end
+      err_d.syndrome[3] = (Ways > 1) && (perr_way[Ways-1] && !perr_way[0]);
     end
-    err_d.syndrome[3] = (Ways > 1) && (perr_way[Ways-1] && !perr_way[0]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -411,6 +492,9 @@ module idscp_ic_top
   // earlier lookup of another set while the valid bits are those of lk_q's set.
   `IDSCP_ASSERT(WayHitOneHot0, lk_q.valid |-> $onehot0(way_hit), clk_i, rst_ni)
   `IDSCP_ASSERT(NoReadDuringWrite, wr_valid |-> !req_fire, clk_i, rst_ni)
+  `IDSCP_ASSERT(NoLookupDuringCheck, chk_active |-> !req_fire, clk_i, rst_ni)
+  `IDSCP_ASSERT(NoCheckReadDuringWrite, chk_rd |-> !wr_valid, clk_i, rst_ni)
+  `IDSCP_ASSERT(CheckNotWithLookup, !(chk_valid && lk_q.valid), clk_i, rst_ni)
   `IDSCP_ASSERT(ReqHartLegal,
                 req_fire |-> ((req_i.hart != '0) && (req_i.hart <= hart_id_t'(NumHarts))), clk_i,
                 rst_ni)

@@ -1,8 +1,9 @@
 // idscp_rb_status: status and control register block (shared segment, BLK_STATUS).
 // TCM (RO): [0] TCM initialisation done. IC_CTRL: [0] I-cache enable (reset 1), [1] invalidate
-// all (command: a write of 1 pulses ic_invalidate_o, reads 0). DC_CTRL: [0] D-cache enable and
-// [1] prefetch enable (reset 1 each), [2] invalidate all (command, pulses dc_invalidate_o, reads
-// 0). VOTER (RO): the control core's voter disagreement count. All fields sit in byte 0 and are
+// all (command: a write of 1 pulses ic_invalidate_o, reads 0), [2] check walk (command: a write
+// of 1 pulses ic_check_o, reads 0), [3] check walk busy (RO: ic_check_busy_i). DC_CTRL: [0]
+// D-cache enable and [1] prefetch enable (reset 1 each), [2] invalidate all (command, pulses
+// dc_invalidate_o, reads 0). VOTER (RO): the control core's voter disagreement count. All fields sit in byte 0 and are
 // written only with strobe 0; a compute-hart write is ignored (the block is read-only for it);
 // writes to read-only registers are ignored; any other offset answers with error.
 // Latency: ready is constantly high; the response and the command pulses come from flops in the
@@ -30,6 +31,8 @@ module idscp_rb_status #(
     // Cache controls (invalidate: one-cycle command pulses)
     output logic ic_enable_o,
     output logic ic_invalidate_o,
+    output logic ic_check_o,
+    input  logic ic_check_busy_i,
     output logic dc_enable_o,
     output logic prefetch_enable_o,
     output logic dc_invalidate_o
@@ -44,6 +47,8 @@ module idscp_rb_status #(
   localparam int unsigned TcmInitDoneBit = 0;
   localparam int unsigned IcEnableBit = 0;
   localparam int unsigned IcInvalidateBit = 1;
+  localparam int unsigned IcCheckBit = 2;
+  localparam int unsigned IcCheckBusyBit = 3;
   localparam int unsigned DcEnableBit = 0;
   localparam int unsigned DcPrefetchBit = 1;
   localparam int unsigned DcInvalidateBit = 2;
@@ -81,6 +86,7 @@ module idscp_rb_status #(
   logic dc_enable_q;
   logic prefetch_q;
   logic ic_inv_q;
+  logic ic_chk_q;
   logic dc_inv_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,9 +108,11 @@ module idscp_rb_status #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ic_inv_q <= 1'b0;
+      ic_chk_q <= 1'b0;
       dc_inv_q <= 1'b0;
     end else begin
       ic_inv_q <= wr_en && sel_ic && rb_req_i.wdata[IcInvalidateBit];
+      ic_chk_q <= wr_en && sel_ic && rb_req_i.wdata[IcCheckBit];
       dc_inv_q <= wr_en && sel_dc && rb_req_i.wdata[DcInvalidateBit];
     end
   end
@@ -113,6 +121,7 @@ module idscp_rb_status #(
   assign dc_enable_o = dc_enable_q;
   assign prefetch_enable_o = prefetch_q;
   assign ic_invalidate_o = ic_inv_q;
+  assign ic_check_o = ic_chk_q;
   assign dc_invalidate_o = dc_inv_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -127,7 +136,8 @@ module idscp_rb_status #(
     if (sel_tcm) begin
       rsp_d.rdata[TcmInitDoneBit] = tcm_init_done_i;
     end else if (sel_ic) begin
-      rsp_d.rdata[IcEnableBit] = ic_enable_q;
+      rsp_d.rdata[IcEnableBit]    = ic_enable_q;
+      rsp_d.rdata[IcCheckBusyBit] = ic_check_busy_i;
     end else if (sel_dc) begin
       rsp_d.rdata[DcEnableBit]   = dc_enable_q;
       rsp_d.rdata[DcPrefetchBit] = prefetch_q;

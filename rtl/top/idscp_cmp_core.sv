@@ -55,6 +55,9 @@ module idscp_cmp_core #(
     input idscp_pkg::fw_window_t fw_window_i,
     input logic ic_enable_i,
     input logic ic_invalidate_i,
+    // I-cache check walk: command pulse (input defaults to 0) and busy
+    input logic ic_check_i = 1'b0,
+    output logic ic_check_busy_o,
     input logic dc_enable_i,
     input logic dc_invalidate_i,
     input logic prefetch_enable_i,
@@ -207,6 +210,8 @@ module idscp_cmp_core #(
       .invalidate_busy_o(ic_invalidate_busy),
       .enable_i         (ic_enable_i),
       .epoch_i          (epoch),
+      .check_i          (ic_check_i),
+      .check_busy_o     (ic_check_busy_o),
       .mem_req_valid_o  (icm_req_valid_o),
       .mem_req_ready_i  (icm_req_ready_i),
       .mem_req_o        (icm_req_o),

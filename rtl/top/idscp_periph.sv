@@ -102,6 +102,8 @@ module idscp_periph #(
     input  logic                  [               31:0] voter_count_i,
     output logic                                        ic_enable_o,
     output logic                                        ic_invalidate_o,
+    output logic                                        ic_check_o,
+    input  logic                                        ic_check_busy_i,
     output logic                                        dc_enable_o,
     output logic                                        prefetch_enable_o,
     output logic                                        dc_invalidate_o,
@@ -364,6 +366,8 @@ module idscp_periph #(
       .voter_count_i    (voter_count_i),
       .ic_enable_o      (ic_enable_o),
       .ic_invalidate_o  (ic_invalidate_o),
+      .ic_check_o       (ic_check_o),
+      .ic_check_busy_i  (ic_check_busy_i),
       .dc_enable_o      (dc_enable_o),
       .prefetch_enable_o(prefetch_enable_o),
       .dc_invalidate_o  (dc_invalidate_o)

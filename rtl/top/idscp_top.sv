@@ -225,6 +225,8 @@ module idscp_top #(
   logic                                         cc_fetch_enable;
   logic                                         ic_enable;
   logic                                         ic_invalidate;
+  logic                                         ic_check;
+  logic                                         ic_check_busy;
   logic                                         dc_enable;
   logic                                         dc_invalidate;
   logic                                         prefetch_enable;
@@ -346,6 +348,8 @@ module idscp_top #(
       .fw_window_i       (fw_window),
       .ic_enable_i       (ic_enable),
       .ic_invalidate_i   (ic_invalidate),
+      .ic_check_i        (ic_check),
+      .ic_check_busy_o   (ic_check_busy),
       .dc_enable_i       (dc_enable),
       .dc_invalidate_i   (dc_invalidate),
       .prefetch_enable_i (prefetch_enable),
@@ -662,6 +666,8 @@ module idscp_top #(
       .voter_count_i      (voter_count),
       .ic_enable_o        (ic_enable),
       .ic_invalidate_o    (ic_invalidate),
+      .ic_check_o         (ic_check),
+      .ic_check_busy_i    (ic_check_busy),
       .dc_enable_o        (dc_enable),
       .prefetch_enable_o  (prefetch_enable),
       .dc_invalidate_o    (dc_invalidate),

@@ -5,8 +5,9 @@
 //   ready constantly high; one response per request in the next cycle; read data of TCM, IC_CTRL,
 //   DC_CTRL and VOTER; error for unassigned offsets; writes return rdata 0;
 //   writes honour strobe 0 and are ignored from compute harts and on read-only registers;
-//   enable outputs follow a write in the next cycle; each invalidate command pulses its output
-//   for exactly one cycle, in the cycle after the write, and reads back 0; reset values.
+//   enable outputs follow a write in the next cycle; each invalidate command and the I-cache
+//   check command pulse their output for exactly one cycle, in the cycle after the write, and
+//   read back 0; IC_CTRL bit 3 reads the check-busy input of the request's cycle; reset values.
 `include "idscp_tb_cfg.svh"
 
 module tb_rb_status;
@@ -35,6 +36,8 @@ module tb_rb_status;
   logic [31:0] voter_cnt;
   logic ic_en;
   logic ic_inv;
+  logic ic_chk;
+  logic ic_chk_busy;
   logic dc_en;
   logic pf_en;
   logic dc_inv;
@@ -53,6 +56,8 @@ module tb_rb_status;
       .voter_count_i    (voter_cnt),
       .ic_enable_o      (ic_en),
       .ic_invalidate_o  (ic_inv),
+      .ic_check_o       (ic_chk),
+      .ic_check_busy_i  (ic_chk_busy),
       .dc_enable_o      (dc_en),
       .prefetch_enable_o(pf_en),
       .dc_invalidate_o  (dc_inv)
@@ -76,6 +81,7 @@ module tb_rb_status;
   bit m_dc_en;
   bit m_pf_en;
   bit exp_ic_inv;
+  bit exp_ic_chk;
   bit exp_dc_inv;
   bit exp_v;
   rb_rsp_t exp_rsp;
@@ -83,6 +89,7 @@ module tb_rb_status;
   int unsigned n_wr;
   int unsigned n_err;
   int unsigned n_ic_inv;
+  int unsigned n_ic_chk;
   int unsigned n_dc_inv;
 
   function automatic void model_reset();
@@ -90,6 +97,7 @@ module tb_rb_status;
     m_dc_en = 1;
     m_pf_en = 1;
     exp_ic_inv = 0;
+    exp_ic_chk = 0;
     exp_dc_inv = 0;
     exp_v = 0;
   endfunction
@@ -102,14 +110,16 @@ module tb_rb_status;
     we = q.write && q.strb[0] && (q.master != RB_MST_CMP);
     exp_rsp = '0;
     exp_ic_inv = 0;
+    exp_ic_chk = 0;
     exp_dc_inv = 0;
     case (o)
       OffTcm:   exp_rsp.rdata = {31'h0, tcm_done};
       OffIc: begin
-        exp_rsp.rdata = {31'h0, m_ic_en};
+        exp_rsp.rdata = {28'h0, ic_chk_busy, 2'b00, m_ic_en};
         if (we) begin
           m_ic_en = q.wdata[0];
           exp_ic_inv = q.wdata[1];
+          exp_ic_chk = q.wdata[2];
         end
       end
       OffDc: begin
@@ -152,6 +162,7 @@ module tb_rb_status;
     @(negedge clk);
     if (($urandom % 4) == 0) tcm_done = $urandom % 2;
     if (($urandom % 4) == 0) voter_cnt = $urandom;
+    if (($urandom % 4) == 0) ic_chk_busy = $urandom % 2;
     // Outputs of the previous cycle's request.
     if (exp_v) begin
       if (!rb_rsp_valid) fail("no response in the cycle after the request");
@@ -159,6 +170,7 @@ module tb_rb_status;
     end else if (rb_rsp_valid) fail("response without request");
     if (ic_inv != exp_ic_inv)
       fail($sformatf("ic_invalidate_o %0b, expected %0b", ic_inv, exp_ic_inv));
+    if (ic_chk != exp_ic_chk) fail($sformatf("ic_check_o %0b, expected %0b", ic_chk, exp_ic_chk));
     if (dc_inv != exp_dc_inv)
       fail($sformatf("dc_invalidate_o %0b, expected %0b", dc_inv, exp_dc_inv));
     if ((ic_en != m_ic_en) || (dc_en != m_dc_en) || (pf_en != m_pf_en))
@@ -172,9 +184,11 @@ module tb_rb_status;
            m_pf_en
            ));
     n_ic_inv += ic_inv;
+    n_ic_chk += ic_chk;
     n_dc_inv += dc_inv;
     exp_v = 0;
     exp_ic_inv = 0;
+    exp_ic_chk = 0;
     exp_dc_inv = 0;
     rb_valid = send;
     rb_req = send ? q : rb_req_t'({$urandom, $urandom, $urandom});
@@ -206,15 +220,17 @@ module tb_rb_status;
     rb_req = '0;
     tcm_done = 0;
     voter_cnt = 0;
+    ic_chk_busy = 0;
     n_rd = 0;
     n_wr = 0;
     n_err = 0;
     n_ic_inv = 0;
+    n_ic_chk = 0;
     n_dc_inv = 0;
     model_reset();
     repeat (3) @(negedge clk);
     #1;
-    if (ic_inv || dc_inv || rb_rsp_valid) fail("outputs active during reset");
+    if (ic_inv || ic_chk || dc_inv || rb_rsp_valid) fail("outputs active during reset");
     if (!ic_en || !dc_en || !pf_en) fail("enables not at their reset value during reset");
     rst_n = 1;
     // Reset values.
@@ -226,6 +242,8 @@ module tb_rb_status;
     // Commands: pulse, read back 0; compute writes ignored; strobe 0 required.
     access (1, OffIc, 4'h1, 32'h2, RB_MST_CC);
     access (0, OffIc, 4'hF, 0, RB_MST_CC);
+    access (1, OffIc, 4'h1, 32'h5, RB_MST_CC);
+    access (0, OffIc, 4'hF, 0, RB_MST_CC);
     access (1, OffDc, 4'h1, 32'h4, RB_MST_EXT);
     access (1, OffDc, 4'h1, 32'h7, RB_MST_DBG);
     access (1, OffDc, 4'h1, 32'h0, RB_MST_CMP);
@@ -234,7 +252,8 @@ module tb_rb_status;
     access (1, OffTcm, 4'hF, 32'hFFFF_FFFF, RB_MST_CC);
     access (1, OffVoter, 4'hF, 32'hFFFF_FFFF, RB_MST_CC);
     repeat (2) step(0, '0);
-    if ((n_ic_inv != 1) || (n_dc_inv != 2)) fail("directed command pulses not seen");
+    if ((n_ic_inv != 1) || (n_ic_chk != 1) || (n_dc_inv != 2))
+      fail("directed command pulses not seen");
     // Random traffic.
     for (int i = 0; i < 20000; i++) begin
       if (($urandom % 3) != 0) step(1, gen());
@@ -247,13 +266,14 @@ module tb_rb_status;
     rb_valid = 0;
     model_reset();
     #1;
-    if (ic_inv || dc_inv || !ic_en || !dc_en || !pf_en) fail("reset values after reset");
+    if (ic_inv || ic_chk || dc_inv || !ic_en || !dc_en || !pf_en) fail("reset values after reset");
     @(negedge clk);
     rst_n = 1;
     repeat (2000) step(($urandom % 2) == 0, gen());
     step(0, '0);
-    $display("rb_status: reads %0d writes %0d errors %0d, ic invalidates %0d, dc invalidates %0d",
-             n_rd, n_wr, n_err, n_ic_inv, n_dc_inv);
+    $display(
+        "rb_status: reads %0d writes %0d errors %0d, ic invalidates %0d, ic checks %0d, %s %0d",
+        n_rd, n_wr, n_err, n_ic_inv, n_ic_chk, "dc invalidates", n_dc_inv);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,2 @@
++incdir+dv/base
+dv/unit/ic_check/tb_ic_check.sv
