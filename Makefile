@@ -110,7 +110,7 @@ lint-structure:
 include dv/tests/cases/programs.mk
 # make formal: SymbiYosys proofs of small control blocks (dv/formal).
 include dv/formal/formal.mk
-# make seu: the single-event-upset campaign (dv/seu); its small sample is the test top_seu.
+# make seu: the single-event-upset campaign (dv/seu); its small samples are the tests top_seu_*.
 include dv/seu/seu.mk
 # make synth: synthesis and timing of one top (not part of make lint test elab).
 include syn/synth.mk
@@ -126,11 +126,42 @@ include dv/mutants/mutants.mk
 # (tb.f, rtl_lists, top tb_<b>_tests) that is built once per configuration and runs the test
 # with +test=<name>; optionally configs (server_main and/or bringup_min) and programs (the
 # programs of dv/tests/cases it loads). Folders without rtl_lists or bench hold classes that
-# several tests share. A test whose folder holds a file known_issue (first line: the README's
-# known issue it shows) still runs; when it fails it is recorded as KNOWN and counted apart, and
-# when it passes it counts as passed (the file is then to be removed with the known issue).
+# several tests share.
+#
+# Known-issue mark: a file dv/unit/<name>/known_issue. Its first line is the README's known issue
+# that the test shows; a line "check: <check>" names the one failing check it covers (a name of
+# letters, digits and underscores). A marked test that fails is recorded as KNOWN, and counted
+# apart, only when that check is its only failure: the simulation exited with status 1 after its
+# final verdict line (TEST FAILED: ...), followed only by the simulator's own end-of-run lines;
+# every error line ("[<time>] ERROR <id>: ...") contains "check <check>:" and there is at least
+# one; no simulator error, fatal or warning line (an assertion) comes before the verdict. Any
+# other failure of a marked test is a FAIL: a build failure, a wall-clock time-out (exit status
+# 124), a crash, an assertion, another check, a missing verdict line, a mark without a check.
+# A marked test that passes counts as passed (the mark is then to be removed with the known
+# issue). The tests of NO_MARK_TESTS never take a mark: one that has a known_issue file fails.
 UNITS := $(sort $(patsubst dv/unit/%/rtl_lists,%,$(wildcard dv/unit/*/rtl_lists)) \
   $(patsubst dv/unit/%/bench,%,$(wildcard dv/unit/*/bench)))
+# Tests whose failure always fails make test: the control-core fault-injection sample (an upset
+# of the triplicated control core that changes a result is a failure of the design's protection).
+NO_MARK_TESTS := top_seu_ctrl
+# Cover test of a known-issue mark ($(1) the mark, $(2) the run log): prints nothing when the
+# log's only failure is the mark's check, else the reason it is not (see above).
+known_cover = check=$$(sed -n 's/^check: *//p' $(1) | head -n 1); \
+  if ! [[ "$$check" =~ ^[A-Za-z0-9_]+$$ ]]; then echo "the known-issue mark names no check"; \
+  else awk -v chk="check $$check:" ' \
+    /^- / { next } \
+    verdict && !fatal && /^(\[[^]]*\] )?%Fatal: / { fatal = 1; next } \
+    verdict && (/^%Error: .*Verilog \$$stop$$/ || /^Aborting\.\.\.$$/) { next } \
+    verdict { after = 1; next } \
+    /^TEST FAILED: / { verdict = 1; next } \
+    /%(Error|Fatal|Warning)/ { sim = 1 } \
+    /^\[[^]]*\] ERROR / { errors++; if (index($$0, chk) == 0) other++ } \
+    END { \
+      if (!verdict || after) print "no final verdict line"; \
+      else if (sim) print "a simulator error or assertion before the verdict"; \
+      else if (errors == 0) print "no error line of check " substr(chk, 7, length(chk) - 7); \
+      else if (other) print other " error line(s) of other checks"; \
+    }' $(2); fi
 TESTS ?= $(UNITS)
 SELECTED_UNITS := $(sort $(foreach t,$(TESTS),\
   $(or $(filter $(t),$(UNITS)),$(filter $(t)_%,$(UNITS)))))
@@ -167,7 +198,7 @@ VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign 
   --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet \
   --coverage-user lint/coverage.vlt --output-split-cfuncs 2000
 LINE_COVERAGE := --coverage-line
-# The fault-injection bench (test top_seu, and the make seu campaign) records its covergroups but
+# The fault-injection bench (tests top_seu_*, and the make seu campaign) records its covergroups but
 # not line coverage: its one run is the longest job of make test (390 CPU seconds), line
 # coverage lengthens it by about half (600 s, over TEST_TIMEOUT), and the points that it alone
 # reached were few (doc/testplan.rst, Coverage).
@@ -279,13 +310,26 @@ test.%: $$(call t_bench_stamp,$$*) $$(if $$(call t_bench,$$*),,$(VLIB))
 	  fi; \
 	fi; \
 	known=dv/unit/$(call t_unit,$*)/known_issue; \
+	uncovered=""; \
+	if [ -f $$known ] && [ -n "$(filter $(call t_unit,$*),$(NO_MARK_TESTS))" ]; then \
+	  reason="$${reason:+$$reason; }a known-issue mark is not allowed for this test"; \
+	  uncovered="no mark allowed"; \
+	elif [ -n "$$reason" ] && [ -f $$known ]; then \
+	  case "$$reason" in \
+	    "exit status 1") uncovered=$$($(call known_cover,$$known,$$d/run.log)) ;; \
+	    *) uncovered="$$reason" ;; \
+	  esac; \
+	fi; \
 	if [ -z "$$reason" ]; then \
 	  echo "PASS $(call t_name,$*)" > $$d/result; \
 	  echo "PASS $(call t_name,$*)"; \
-	elif [ -f $$known ]; then \
+	elif [ -f $$known ] && [ -z "$$uncovered" ]; then \
 	  echo "KNOWN $(call t_name,$*) ($$reason; known issue: $$(head -n 1 $$known))" > $$d/result; \
 	  cat $$d/result; \
 	else \
+	  if [ -f $$known ] && [ "$$uncovered" != "no mark allowed" ]; then \
+	    reason="$$reason; not the known issue's check: $$uncovered"; \
+	  fi; \
 	  echo "FAIL $(call t_name,$*) ($$reason)" > $$d/result; \
 	  echo "FAIL $(call t_name,$*) ($$reason)"; \
 	  case "$$reason" in \
@@ -299,10 +343,10 @@ test.%: $$(call t_bench_stamp,$$*) $$(if $$(call t_bench,$$*),,$(VLIB))
 
 # Order in which make -j starts the tests (build/results.txt keeps the order of TEST_IDS). The
 # critical path of a parallel run is a shared bench build followed by its longest test, so the
-# longest chains start first: the fault-injection sample (netlist, bench build, a run of several
+# longest chains start first: the fault-injection samples (netlist, bench build, runs of a few
 # minutes), then the top-level tests, longest run first, then the unit tests, longest build
 # first. Names without % are tests, with % patterns; the tests not named keep their order.
-TEST_FIRST := top_seu top_rand_cmp top_ipc4 top_rand_mt top_rand_cc top_ipc top_stream top_emu \
+TEST_FIRST := top_seu_array top_seu_ctrl top_rand_cmp top_ipc4 top_rand_mt top_rand_cc top_ipc top_stream top_emu \
   top_crc_ext top_dbg top_intc top_ctq top_% rb_fabric cmp_% dc_% cc_% intc emu tcm
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 TEST_ORDER := $(call uniq,$(foreach p,$(TEST_FIRST),\

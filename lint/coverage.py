@@ -20,9 +20,10 @@ verilator_coverage --write and reports:
 
 The goal (default 90 %) applies to the total line and the total branch figure; a missed goal is
 reported and listed, and does not change the exit status. The report fails (exit status 1) when it
-cannot be made: no test, a test without its coverage.dat, a line of the data it cannot parse, a
-verilator_coverage error or a disagreement with verilator_coverage's own summary, no RTL line or
-branch point, or an exclusion that is malformed, names a source line that does not exist, or
+cannot be made: no test, a test without its coverage.dat (a KNOWN test, whose only failure is the
+check its known-issue mark names, writes none and is left out and named; a KNOWN line that is not
+such a failure is refused), a line of the data it cannot parse, a verilator_coverage error or a
+disagreement with verilator_coverage's own summary, no RTL line or branch point, or an exclusion that is malformed, names a source line that does not exist, or
 names a bin that does not exist (a covergroup, coverpoint or cross, or cover property that no
 source declares, or a bin that the data of its covergroup does not hold). An excluded point or
 bin that a test hits is reported as an exclusion whose reason does not hold.
@@ -53,6 +54,10 @@ COVER_TYPES = ("covergroup", "user")
 SUMMARY_RE = re.compile(
     r"^\s*(?P<type>\w+)\s*:\s*[\d.]+%\s*\(\s*(?P<hit>\d+)\s*/\s*(?P<total>\d+)\)")
 RESULT_RE = re.compile(r"^(?P<status>PASS|FAIL|KNOWN) (?P<name>\S+)")
+# A KNOWN result of make test: the test's only failure is the check its known-issue mark names,
+# so it ended at its final verdict (exit status 1, no data written). Any other KNOWN line (a
+# time-out, a crash recorded as KNOWN by an older make test) is refused.
+KNOWN_RE = re.compile(r"^KNOWN \S+ \(exit status 1; known issue: .+\)$")
 
 
 class CoverageError(Exception):
@@ -73,8 +78,8 @@ def parse_args():
 
 
 def read_tests(args):
-    """Returns [(test, status)], status PASS, FAIL, KNOWN (a failing test of a listed known issue)
-    or '' (not known)."""
+    """Returns [(test, status)], status PASS, FAIL, KNOWN (a test whose only failure is the check
+    its known-issue mark names) or '' (not known)."""
     if args.tests is not None:
         return [(name, "") for name in args.tests]
     if not os.path.isfile(args.results):
@@ -87,6 +92,9 @@ def read_tests(args):
             match = RESULT_RE.match(line)
             if not match:
                 raise CoverageError(f"{args.results}:{number}: cannot parse '{line.rstrip()}'")
+            if match["status"] == "KNOWN" and not KNOWN_RE.match(line.rstrip("\n")):
+                raise CoverageError(f"{args.results}:{number}: a KNOWN result that is not a "
+                                    f"failure of its mark's check: '{line.rstrip()}'")
             tests.append((match["name"], match["status"]))
     return tests
 
@@ -296,8 +304,8 @@ def main():
         if os.path.isfile(data):
             files.append(data)
         elif status == "KNOWN":
-            # A failing test of a listed known issue that stopped before writing its data: named
-            # in the report as left out of the figures.
+            # A test whose only failure is its known-issue mark's check ends at its verdict
+            # without writing its data: named in the report as left out of the figures.
             known_without_data.append(name)
         else:
             missing.append(f"{name} ({status or 'no result'}, no {data})")
