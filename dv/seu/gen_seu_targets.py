@@ -48,7 +48,8 @@ EMU_SRC = (
 # Hold time of a force in ns: from 0.1 ns after a rising clk_core edge to 0.1 ns before the
 # next one (clk_core period 2.5 ns).
 FORCE_HOLD_NS = 2.3
-# TCM words sampled from the start of each lane or bank (4 KB).
+# TCM words sampled from the start of each lane or bank (4 KB): the words the control core reads
+# in the sweep at the end of every run (SEU_TCM_SWEEP_WORDS of dv/tests/cases/seu_test.h).
 TCM_FOOTPRINT_WORDS = 1024
 
 
@@ -137,6 +138,113 @@ def wrapper_of(path):
     return path[:-len(".g_flops.mem_q")] if path.endswith(".g_flops.mem_q") else path[:-6]
 
 
+# Protected array families: (family, indices) from the storage path. The checks, from the unit
+# chapters (doc/seu.rst, "Classification of an array upset"):
+#   tcm  ITCM lane or DTCM bank: every RAM read is SECDED-decoded and an error is logged.
+#   icd  I-cache data of way W: the parity of the hit way's doubleword at a lookup (F2), and of
+#        every valid way's doubleword in the check walk.
+#   ict  I-cache tag of way W: the parity of every valid way's tag at a lookup and in the walk.
+#   dcd  D-cache data of bank B, way W (one row is a line of eight (39,32) words): the W-stage
+#        decode of the word a cacheable load takes from the cache, and the store update's decode
+#        of the two words of its doubleword.
+#   dct  D-cache tag of bank B, way W: the tag parity of every valid way of the lookup's set (M).
+#   rf   register file of hart H: the issue stage's parity check of a source read from the
+#        array, taken by the W stage (an instruction killed before W or taken by an interrupt
+#        there has no effect; it is issued again).
+FAMILIES = (
+    (re.compile(r"^u_tcm\..*\.u_ram\.g_flops\.mem_q$"), "tcm"),
+    (re.compile(r"^u_cmp\.u_ic\.g_way\[(\d+)\]\.u_data_ram\.g_flops\.mem_q$"), "icd"),
+    (re.compile(r"^u_cmp\.u_ic\.g_way\[(\d+)\]\.u_tag_ram\.g_flops\.mem_q$"), "ict"),
+    (re.compile(r"^u_cmp\.u_dc\.u_array\.g_bank\[(\d+)\]\.g_way\[(\d+)\]\.u_data_ram\.g_flops"
+                r"\.mem_q$"), "dcd"),
+    (re.compile(r"^u_cmp\.u_dc\.u_array\.g_bank\[(\d+)\]\.g_way\[(\d+)\]\.u_tag_ram\.g_flops"
+                r"\.mem_q$"), "dct"),
+    (re.compile(r"^u_cmp\.u_cp\.g_hart\[(\d+)\]\.u_rf\.mem_q$"), "rf"),
+)
+# Width of a D-cache data word (a row holds eight).
+DC_CODE_W = 39
+
+
+def array_family(path):
+    for rx, fam in FAMILIES:
+        m = rx.match(path)
+        if m:
+            return (fam,) + tuple(int(g) for g in m.groups())
+    raise ValueError(f"protected array of unknown family: {path}")
+
+
+def check_case(t):
+    """Lines of the seu_check case of array t."""
+    fam = array_family(t["path"])
+    i = t["index"]
+    d = "`SEU_DUT"
+    ic = f"{d}.u_cmp.u_ic"
+    lines = [f"    {i}: begin"]
+    if fam[0] == "tcm":
+        wp = d + "." + wrapper_of(t["path"])
+        lines.append(f"      chk = {wp}.req_i && !{wp}.we_i && (32'({wp}.addr_i) == w);")
+    elif fam[0] == "icd":
+        way = fam[1]
+        aw = (t["depth"] - 1).bit_length()
+        lines.append(f"      chk = ({ic}.lk_q.valid && {ic}.way_hit[{way}] &&")
+        lines.append(f"             (32'({ic}.lk_q.block[{aw - 1}:0]) == w)) ||")
+        lines.append(f"            ({ic}.chk_way_valid[{way}] && (32'({ic}.chk_idx) == w));")
+        lines.append("      lat = 1;")
+    elif fam[0] == "ict":
+        way = fam[1]
+        lines.append(f"      chk = ({ic}.lk_q.valid && {ic}.way_valid[{way}] && (32'({ic}.lk_set) == w)) ||")
+        lines.append(f"            ({ic}.chk_way_valid[{way}] && (32'({ic}.chk_set) == w));")
+        lines.append("      lat = 1;")
+    elif fam[0] == "dcd":
+        bank, way = fam[1], fam[2]
+        ws = f"{d}.u_cmp.u_dc.u_lsu.u_wstage"
+        su = f"{d}.u_cmp.u_dc.u_stupd"
+        lines.append(f"      int unsigned k = b / {DC_CODE_W};  // word of the line")
+        lines.append(f"      int unsigned set = 2 * w + {bank};")
+        lines.append(f"      chk = ({ws}.cache_word_o && ({ws}.w_way_o == 1'({way})) &&")
+        lines.append(f"             (32'({ws}.w_line_o) % 32'(2 * {t['depth']}) == set) &&")
+        lines.append(f"             (32'({ws}.w_req_o.addr[4:2]) == k)) ||")
+        lines.append(f"            ({su}.g_valid_q && {su}.g_hit_q && ({su}.g_way_q == 1'({way})) &&")
+        lines.append(f"             (32'({su}.g_line) % 32'(2 * {t['depth']}) == set) &&")
+        lines.append(f"             (32'({su}.dsel) == k / 2));")
+        lines.append("      lat = 2;")
+    elif fam[0] == "dct":
+        bank, way = fam[1], fam[2]
+        ar = f"{d}.u_cmp.u_dc.u_array"
+        lines.append(f"      chk = {ar}.m_lookup_q && {ar}.valid_q[{ar}.m_idx][{way}] &&")
+        lines.append(f"            (32'({ar}.m_idx) == 2 * w + {bank});")
+        lines.append("      lat = 1;")
+    elif fam[0] == "rf":
+        hart = fam[1]
+        wst = f"{d}.u_cmp.u_cp.u_wstage"
+        lines.append(f"      chk = {wst}.take_perr && (32'({wst}.w_i.hidx) == {hart}) &&")
+        lines.append(f"            (32'({wst}.w_i.par_reg) == w);")
+    lines.append("    end")
+    return lines
+
+
+def write_case(t):
+    """Lines of the seu_write case of array t."""
+    fam = array_family(t["path"])
+    i = t["index"]
+    wp = "`SEU_DUT." + wrapper_of(t["path"])
+    lines = [f"    {i}: begin"]
+    if fam[0] == "rf":
+        lines.append(f"      wr = {wp}.we_i && (32'({wp}.waddr_i) == w);")
+    elif fam[0] == "dcd":
+        # A store update writes the whole row back: only the words it merged are new.
+        mem = "`SEU_DUT." + t["path"]
+        lines.append(f"      int unsigned g = (b / {DC_CODE_W}) * {DC_CODE_W};")
+        lines.append(f"      wr = {wp}.we_i && (32'({wp}.waddr_i) == w) &&")
+        lines.append(f"           ({wp}.wdata_i[g+:{DC_CODE_W}] != {mem}[w][g+:{DC_CODE_W}]);")
+    elif fam[0] == "dct":
+        lines.append(f"      wr = {wp}.we_i && (32'({wp}.waddr_i) == w);")
+    else:
+        lines.append(f"      wr = {wp}.req_i && {wp}.we_i && (32'({wp}.addr_i) == w);")
+    lines.append("    end")
+    return lines
+
+
 def write_cases(all_targets, used, fname):
     # Cases only for the targets of the samples: a forceable variable costs simulation speed
     # (Verilator adds a force enable and value to it and to every read of it; with every flop
@@ -187,56 +295,67 @@ def write_cases(all_targets, used, fname):
     out.append("  endcase")
     out.append("endtask")
     out.append("")
-    out.append("// Accesses of word w of protected array t at the coming clock edge, sampled at")
-    out.append("// the falling edge (the ports are stable then): rd = a read, wr = a write.")
-    out.append("function automatic void seu_access(int unsigned t, int unsigned w, output bit rd,")
-    out.append("                                   output bit wr);")
-    out.append("  rd = 1'b0;")
+    out.append("// Check of word w, bit b of protected array t in this cycle (sampled at the falling")
+    out.append("// edge): chk when the array's check examined the bit, lat the cycles from the array")
+    out.append("// read that the check examined to this cycle (see array_family for the checks).")
+    out.append("function automatic void seu_check(int unsigned t, int unsigned w, int unsigned b,")
+    out.append("                               output bit chk, output int unsigned lat);")
+    out.append("  chk = 1'b0;")
+    out.append("  lat = 0;")
+    out.append("  case (t)")
+    for t in targets:
+        if t["kind"] != "array":
+            continue
+        out.extend(check_case(t))
+    out.append("    default: ;")
+    out.append("  endcase")
+    out.append("endfunction")
+    out.append("")
+    out.append("// Write of word w, bit b of protected array t at the coming clock edge that replaces")
+    out.append("// the bit's protection group (a fresh codeword, not the stored one copied back).")
+    out.append("function automatic void seu_write(int unsigned t, int unsigned w, int unsigned b,")
+    out.append("                               output bit wr);")
     out.append("  wr = 1'b0;")
     out.append("  case (t)")
     for t in targets:
         if t["kind"] != "array":
             continue
-        wp = "`SEU_DUT." + wrapper_of(t["path"])
-        i = t["index"]
-        if t["path"].endswith(".u_rf.mem_q"):
-            # A register is read when an instruction of its hart issues with the register as an
-            # enabled, not bypassed source: the issue stage checks the parity exactly then
-            # (idscp_cp_issue); the read ports themselves follow every decoded field.
-            hart = re.search(r"g_hart\[(\d+)\]", t["path"]).group(1)
-            iss = "`SEU_DUT." + t["path"].split(".g_hart[")[0] + ".u_issue"
-            out.append(f"    {i}: begin")
-            out.append(f"      rd = {iss}.x_o.valid && !{iss}.inject_i &&")
-            out.append(f"           (32'({iss}.x_o.hidx) == {hart}) && !{iss}.head.fetch_error &&")
-            out.append(f"           (({iss}.head_dec.rs1_en && !{iss}.bypass_a &&")
-            out.append(f"             (32'({iss}.head_dec.rs1) == w)) ||")
-            out.append(f"            ({iss}.head_dec.rs2_en && !{iss}.bypass_b &&")
-            out.append(f"             (32'({iss}.head_dec.rs2) == w)));")
-            out.append(f"      wr = {wp}.we_i && (32'({wp}.waddr_i) == w);")
-            out.append("    end")
-        elif "idscp_ram_1r1w" in t.get("srcfile", "") or ".u_dc." in t["path"]:
-            out.append(f"    {i}: begin")
-            out.append(f"      rd = {wp}.re_i && (32'({wp}.raddr_i) == w);")
-            out.append(f"      wr = {wp}.we_i && (32'({wp}.waddr_i) == w);")
-            out.append("    end")
-        else:
-            out.append(f"    {i}: begin")
-            out.append(f"      rd = {wp}.req_i && !{wp}.we_i && (32'({wp}.addr_i) == w);")
-            out.append(f"      wr = {wp}.req_i && {wp}.we_i && (32'({wp}.addr_i) == w);")
-            out.append("    end")
+        out.extend(write_case(t))
     out.append("    default: ;")
+    out.append("  endcase")
+    out.append("endfunction")
+    out.append("")
+    out.append("// Line of word w, bit b of cache array t valid now (1 for arrays that are not cache")
+    out.append("// lines: TCM words and registers are always state).")
+    out.append("function automatic bit seu_line_valid(int unsigned t, int unsigned w, int unsigned b);")
+    out.append("  case (t)")
+    for t in targets:
+        if t["kind"] != "array":
+            continue
+        fam = array_family(t["path"])
+        v = None
+        if fam[0] in ("icd", "ict"):
+            st = "w / 4" if fam[0] == "icd" else "w"
+            v = f"`SEU_DUT.u_cmp.u_ic.valid_q[{fam[1]}][{st}]"
+        elif fam[0] in ("dcd", "dct"):
+            v = f"`SEU_DUT.u_cmp.u_dc.u_array.valid_q[2 * w + {fam[1]}][{fam[2]}]"
+        if v is not None:
+            out.append(f"    {t['index']}: return {v};")
+    out.append("    default: return 1'b1;")
     out.append("  endcase")
     out.append("endfunction")
     with open(fname, "w") as f:
         f.write("\n".join(out) + "\n")
 
 
-def sample(targets, per_group, arrays, seed):
-    """Bits drawn uniformly over the flop bits of each group (a bit of a wide target is as
-    likely as a bit of a narrow one), and words of the protected arrays."""
+def sample(targets, per_group, arrays, seed, groups=GROUPS):
+    """Bits drawn uniformly over the flop bits of each group of groups (a bit of a wide target is
+    as likely as a bit of a narrow one), and words of the protected arrays."""
     rng = random.Random(seed)
     rows = []
     for g in GROUPS:
+        if g not in groups:
+            continue
         pool = [t for t in targets if t["group"] == g and t["kind"] != "array"]
         total = sum(t["width"] * t["depth"] for t in pool)
         if total == 0 or per_group == 0:
@@ -253,9 +372,9 @@ def sample(targets, per_group, arrays, seed):
             acc += n
     # Protected arrays: round robin over the EMU sources (ITCM, DTCM, I-cache, D-cache, compute
     # register files), a random array of the source, a random bit and word. TCM words are drawn
-    # from the first TCM_FOOTPRINT_WORDS words of each lane or bank (the workload's footprint:
-    # firmware code, data, stacks and mailbox page); cache and register-file words from the
-    # whole array.
+    # from the first TCM_FOOTPRINT_WORDS words of each lane or bank (they hold the firmware's
+    # code, data, stacks and mailbox page, and the sweep reads them); cache and register-file
+    # words from the whole array but x0 of a register file (a constant, no storage).
     by_src = {}
     for t in targets:
         if t["kind"] == "array":
@@ -264,7 +383,8 @@ def sample(targets, per_group, arrays, seed):
     for j in range(arrays if srcs else 0):
         t = rng.choice(by_src[srcs[j % len(srcs)]])
         depth = t["depth"] if t["src"] > 1 else min(t["depth"], TCM_FOOTPRINT_WORDS)
-        rows.append(("array", t["index"], rng.randrange(t["width"]), rng.randrange(depth)))
+        first = 1 if array_family(t["path"])[0] == "rf" else 0
+        rows.append(("array", t["index"], rng.randrange(t["width"]), rng.randrange(first, depth)))
     return rows
 
 
@@ -273,8 +393,12 @@ def main():
     ap.add_argument("netlist", help="Yosys JSON netlist of the top")
     ap.add_argument("--top", default="idscp_top")
     ap.add_argument("--out", required=True, help="output folder")
+    ap.add_argument("--directed", action="append", default=[],
+                    help="name:file: directed array upsets (path bit word frame) appended to "
+                    "sample <name> with their frame (repeatable)")
     ap.add_argument("--sample", action="append", default=[],
-                    help="name:bits_per_group:array_words:seed (repeatable)")
+                    help="name:bits_per_group:array_words:seed[:group+group...] (repeatable; "
+                    "the flop groups default to all)")
     args = ap.parse_args()
     with open(args.netlist) as f:
         netlist = json.load(f)
@@ -298,13 +422,38 @@ def main():
             f.write(f"#   {s}\n")
     used = set()
     for spec in args.sample:
-        name, bits, words, seed = spec.split(":")
-        rows = sample(targets, int(bits), int(words), int(seed))
+        fields = spec.split(":")
+        name, bits, words, seed = fields[:4]
+        groups = fields[4].split("+") if len(fields) > 4 else GROUPS
+        if any(g not in GROUPS for g in groups):
+            print(f"gen_seu_targets: unknown group in sample {spec}", file=sys.stderr)
+            return 1
+        rows = sample(targets, int(bits), int(words), int(seed), groups)
+        for spec_d in args.directed:
+            dname, dfile = spec_d.split(":", 1)
+            if dname != name:
+                continue
+            by_path = {t["path"]: t for t in targets if t["kind"] == "array"}
+            for number, line in enumerate(open(dfile), 1):
+                f = line.split("#", 1)[0].split()
+                if not f:
+                    continue
+                if len(f) != 4 or f[0] not in by_path:
+                    print(f"gen_seu_targets: {dfile}:{number}: not an array upset of the netlist: "
+                          f"{line.strip()}", file=sys.stderr)
+                    return 1
+                t = by_path[f[0]]
+                b, w, fr = int(f[1]), int(f[2]), int(f[3])
+                if b >= t["width"] or w >= t["depth"]:
+                    print(f"gen_seu_targets: {dfile}:{number}: bit or word out of range",
+                          file=sys.stderr)
+                    return 1
+                rows.append(("array", t["index"], b, w, fr))
         with open(f"{args.out}/sample_{name}.txt", "w") as f:
             f.write(f"# GENERATED by dv/seu/gen_seu_targets.py (seed {seed}); group target bit"
                     " word\n")
             for r in rows:
-                f.write(f"{r[0]} {r[1]} {r[2]} {r[3]}\n")
+                f.write(" ".join(str(x) for x in r) + "\n")
                 used.add(r[1])
     write_cases(targets, used, f"{args.out}/idscp_seu_cases.svh")
     return 0

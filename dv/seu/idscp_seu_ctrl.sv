@@ -1,13 +1,22 @@
-// idscp_seu_ctrl: hand-over between a test class and the upset injector module
-// (idscp_seu_injector). The test fills the request (target index, bit, word) and raises req in
-// the clk_core cycle in which the upset is due; the injector performs it after the next rising
-// edge, clears req and raises done. For a protected array the injector then watches the word:
-// reads before the first write (overwritten) are counted. The injector counts every EMU event
-// by source (err_src_e) from clear() on. restore asks the injector to invert the array bit back
-// when the word was not overwritten (no upset is carried into the next run of the simulation).
+// idscp_seu_ctrl: hand-over between the test class and the modules of the SEU bench: the upset
+// injector (idscp_seu_injector) and the back-door TCM loader (idscp_seu_backdoor).
+// Upset: the test fills the request (target index, bit, word) and raises req in the clk_core
+// cycle in which the upset is due; the injector performs it after the next rising edge, records
+// the cycle (upset_cycle, the injector's cycle count), clears req and raises done. For a protected
+// array the injector then follows the upset bit: the first check that examined it (checked,
+// check_cycle: the cycle of the array read the check examined; checks counts them) and the first
+// write that replaced its protection group (overwritten, write_cycle). query asks for the valid
+// bit of the bit's cache line (line_valid). The injector counts every EMU event by source
+// (err_src_e) from clear() on. restore asks it to invert the array bit back when the word was not
+// overwritten (no upset is carried into the next run of a simulation).
+// Back door: bd_word[r] holds every codeword of TCM RAM r (0, 1: ITCM lanes 0 and 1 by row;
+// 2, 3: DTCM banks 0 and 1 by word). bd_req with bd_compare = 0 writes them into the RAMs and ends
+// the init engine; with bd_compare = 1 it compares the RAMs with them (bd_mismatches, bd_first).
 class idscp_seu_ctrl;
 
   localparam int unsigned NumSources = 16;
+  localparam int unsigned NumTcmRams = 4;
+  localparam int unsigned CodeW = 39;
 
   static bit req = 1'b0;
   static bit done = 1'b0;
@@ -17,11 +26,24 @@ class idscp_seu_ctrl;
   static int unsigned target = 0;
   static int unsigned bit_idx = 0;
   static int unsigned word = 0;
-  // Array watch
-  static int unsigned reads = 0;
+  static longint unsigned upset_cycle = 0;
+  // Array upset: first check, first overwrite, line valid at the query
+  static bit checked = 1'b0;
+  static longint unsigned check_cycle = 0;
+  static int unsigned checks = 0;
   static bit overwritten = 1'b0;
+  static longint unsigned write_cycle = 0;
+  static bit query = 1'b0;
+  static bit line_valid = 1'b0;
   // EMU events by source since clear()
   static int unsigned emu_events[NumSources];
+  // Back-door TCM load
+  static bit bd_req = 1'b0;
+  static bit bd_compare = 1'b0;
+  static bit bd_done = 1'b0;
+  static logic [CodeW-1:0] bd_word[NumTcmRams][$];
+  static int unsigned bd_mismatches = 0;
+  static string bd_first = "";
 
   static function void clear();
     req = 1'b0;
@@ -29,8 +51,13 @@ class idscp_seu_ctrl;
     found = 1'b0;
     restore = 1'b0;
     watch = 1'b0;
-    reads = 0;
+    checked = 1'b0;
+    check_cycle = 0;
+    checks = 0;
     overwritten = 1'b0;
+    write_cycle = 0;
+    query = 1'b0;
+    line_valid = 1'b0;
     foreach (emu_events[s]) emu_events[s] = 0;
   endfunction
 
@@ -41,6 +68,14 @@ class idscp_seu_ctrl;
     watch = is_array;
     done = 1'b0;
     req = 1'b1;
+  endfunction
+
+  // (39,32) SECDED codeword of the TCMs (idscp_secded_pkg: data bits 0..31, check bit r the
+  // parity of the data bits of row r).
+  static function logic [CodeW-1:0] tcm_code(logic [31:0] data);
+    logic [6:0] check;
+    for (int unsigned r = 0; r < 7; r++) check[r] = ^(data & idscp_secded_pkg::HRow[r]);
+    return {check, data};
   endfunction
 
 endclass

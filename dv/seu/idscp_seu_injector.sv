@@ -1,6 +1,6 @@
 // idscp_seu_injector: single-event-upset injector of the top-level SEU bench. Performs the
 // upsets that a test requests through idscp_seu_ctrl, with the generated cases of
-// idscp_seu_cases.svh (one per target of the target list, built into build/seu/ by
+// idscp_seu_cases.svh (one per target of the samples, built into build/seu/ by
 // dv/seu/gen_seu_targets.py from the Yosys netlist of idscp_top; SEU_DUT names the DUT
 // instance):
 //   - a whole packed flop variable is forced to its value with the bit inverted for one clk_core
@@ -9,11 +9,15 @@
 //   - a field or element of a flop variable, a flop array and a protected array word get the bit
 //     inverted by a hierarchical write at the same time (Verilator 5.052 gives an unpacked
 //     element its pre-force value back at release).
-// Ordering: a request raised in cycle c is performed 0.1 ns after the rising edge that ends c.
-// Array watch: at every falling edge (the RAM ports are stable then) the ports of the upset
-// word are sampled: a read before the first write counts in reads, a write sets overwritten
-// (in a cycle with both, the read comes first: it returns the old word). EMU intake: every
-// valid event on the EMU's event ports is counted by source at the falling edge.
+// Ordering: a request raised in cycle c is performed 0.1 ns after the rising edge that ends c;
+// the upset's cycle is the cycle that edge starts (a read captured at its end sees the upset).
+// Array upsets: at every falling edge (ports and check signals are stable then) the generated
+// seu_check tells whether the array's check examines the upset bit in this cycle and how many
+// cycles earlier the array read it examined took place; seu_write whether the word's protection
+// group is replaced at the coming edge. A check counts when its read came after the upset and no
+// later than the first overwrite (a read in the cycle of a write returns the old word); checks
+// are still sampled for MaxCheckLat cycles after that write. EMU intake: every valid event on the
+// EMU's event ports is counted by source at the falling edge.
 `ifndef SEU_DUT
 `define SEU_DUT tb_seu_tests.u_tb.u_dut
 `endif
@@ -25,8 +29,14 @@ module idscp_seu_injector (
   import idscp_seu_pkg::*;
 
   localparam realtime EdgeDelay = 0.1ns;
+  // Longest delay from an array read to its check (the D-cache's W-stage decode).
+  localparam int unsigned MaxCheckLat = 3;
 
   `include "idscp_seu_cases.svh"
+
+  longint unsigned cyc = 0;
+
+  always @(posedge clk_i) cyc <= cyc + 1;
 
   initial begin
     bit found;
@@ -36,8 +46,15 @@ module idscp_seu_injector (
         #(EdgeDelay);
         seu_flip(idscp_seu_ctrl::target, idscp_seu_ctrl::bit_idx, idscp_seu_ctrl::word, found);
         idscp_seu_ctrl::found = found;
-        idscp_seu_ctrl::req   = 1'b0;
-        idscp_seu_ctrl::done  = 1'b1;
+        idscp_seu_ctrl::upset_cycle = cyc;
+        idscp_seu_ctrl::req = 1'b0;
+        idscp_seu_ctrl::done = 1'b1;
+      end
+      if (idscp_seu_ctrl::query) begin
+        #(EdgeDelay);
+        idscp_seu_ctrl::line_valid =
+            seu_line_valid(idscp_seu_ctrl::target, idscp_seu_ctrl::word, idscp_seu_ctrl::bit_idx);
+        idscp_seu_ctrl::query = 1'b0;
       end
       if (idscp_seu_ctrl::restore) begin
         #(EdgeDelay);
@@ -51,11 +68,30 @@ module idscp_seu_injector (
   end
 
   always @(negedge clk_i) begin
-    bit rd, wr;
-    if (idscp_seu_ctrl::watch && idscp_seu_ctrl::done && !idscp_seu_ctrl::overwritten) begin
-      seu_access(idscp_seu_ctrl::target, idscp_seu_ctrl::word, rd, wr);
-      if (rd) idscp_seu_ctrl::reads++;
-      if (wr) idscp_seu_ctrl::overwritten = 1'b1;
+    bit chk;
+    bit wr;
+    int unsigned lat;
+    longint unsigned rd_cyc;
+    if (idscp_seu_ctrl::watch && idscp_seu_ctrl::done) begin
+      if (!idscp_seu_ctrl::overwritten || (cyc <= idscp_seu_ctrl::write_cycle + MaxCheckLat)) begin
+        seu_check(idscp_seu_ctrl::target, idscp_seu_ctrl::word, idscp_seu_ctrl::bit_idx, chk, lat);
+        rd_cyc = cyc - lat;
+        if (chk && (rd_cyc >= idscp_seu_ctrl::upset_cycle) &&
+            (!idscp_seu_ctrl::overwritten || (rd_cyc <= idscp_seu_ctrl::write_cycle))) begin
+          idscp_seu_ctrl::checks++;
+          if (!idscp_seu_ctrl::checked) begin
+            idscp_seu_ctrl::checked = 1'b1;
+            idscp_seu_ctrl::check_cycle = rd_cyc;
+          end
+        end
+      end
+      if (!idscp_seu_ctrl::overwritten) begin
+        seu_write(idscp_seu_ctrl::target, idscp_seu_ctrl::word, idscp_seu_ctrl::bit_idx, wr);
+        if (wr) begin
+          idscp_seu_ctrl::overwritten = 1'b1;
+          idscp_seu_ctrl::write_cycle = cyc;
+        end
+      end
     end
     for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
       if (`SEU_DUT.u_periph.u_emu.events_i[p].valid === 1'b1) begin

@@ -1,14 +1,28 @@
 #!/usr/bin/env python3
 """run_seu.py: campaign runner of the single-event-upset campaign (doc/seu.rst).
 
-Runs the SEU bench (build/bench/seu_server_main/obj/Vtb, test top_seu) once without upset (the
-golden run, which gives the run length L in clk_core cycles from the boot release), then once
-per injection: for every sampled bit j of the sample file and every time frame f = 0..m-1
-(frames of L/m cycles), one simulation with one upset at a seeded uniform cycle of frame f.
-Simulations run in parallel (--jobs), each independent (a fresh process). A run that crashes,
-times out or prints no SEU_RESULT line is counted as unclassified and fails the campaign.
+Runs the campaign's SEU bench (build/seu/campaign/bench/obj/Vtb, test top_seu) once for the
+golden run (through the AXI subordinate, and again through the back door: the run length L of
+the workload in clk_core cycles from the boot release, the total length and the back door's boot
+parameters), then once per injection: for every sampled flop bit j and every time frame
+f = 0..m-1 (frames of L/m cycles) one simulation with one upset at a seeded uniform cycle of
+frame f; for every sampled array word one simulation in one seeded frame. Simulations run in
+parallel (--jobs), each a fresh process, booted through the back door (--boot backdoor) or the
+AXI subordinate (--boot full).
 
-Report (--report, also printed), per group (ctrl, cmp, ctq, other) over the sampled flop bits:
+Resumable: the output folder keeps golden.txt, results.tsv (one line per finished injection, with
+the revision it ran on) and logs/. A new run with the same sample continues with the injections
+that have no classified result yet (an unclassified one is run again); a folder of another
+revision, sample, seed or boot is refused (use a new --out). --report-only writes the report of
+the folder without running.
+
+A run is classified when its log has exactly one SEU_RESULT line that parses, a final verdict line
+(TEST PASSED, or TEST FAILED with only the campaign's own checks failing: ctrl_result,
+ctrl_voter, array_logged, array_swept) and no simulator error before it. A crash, a time-out, an
+unparsed log, a missing verdict or any other failing check leaves it unclassified, which fails the
+campaign.
+
+Report (--report, also printed), per group over the sampled flop bits:
   P_e(j) = m_F(j) / m, m_F(j) = frames in which the upset of bit j caused a failure
   P_FAIL = mean of P_e(j) over the n sampled bits (the estimate of (1/N_FF) sum_j P_e(j)),
   95 % interval: normal interval of the mean of P_e over the bits; when every P_e is 0, the
@@ -16,13 +30,18 @@ Report (--report, also printed), per group (ctrl, cmp, ctq, other) over the samp
   which bounds P_FAIL.
 Failure of a run: ctrl: any class but CLS_PASS (a control-core result change); other groups,
 "before recovery": any class but CLS_PASS; "after recovery": CLS_NOT_RECOVERED or CLS_HANG.
-Arrays: logged / not_read / not_logged per array, not_logged fails the campaign.
-Exit status 0 only when no control-core upset changed a result or went uncounted by the voter,
-no array upset went unlogged and every run was classified.
+Arrays: per protected array the counts of logged, overwritten, invalid_line, not_logged and
+not_read upsets.
+Pass (exit status 0): every injection of the sample classified, no control-core upset changed a
+result or went uncounted by the voter, no array upset not_logged or not_read.
+--compare DIR compares the classes of this folder's injections with those of DIR (the same
+sample run with the other boot).
 Python 3 standard library only.
 """
 import argparse
 import concurrent.futures
+import fcntl
+import hashlib
 import math
 import os
 import random
@@ -32,7 +51,17 @@ import sys
 
 GROUPS = ("ctrl", "cmp", "ctq", "other")
 SOURCES = {0: "ITCM", 1: "DTCM", 2: "I-cache", 3: "D-cache", 4: "compute RF"}
+ARRAY_CLASSES = ("logged", "overwritten", "invalid_line", "not_logged", "not_read")
+CAMPAIGN_CHECKS = ("ctrl_result", "ctrl_voter", "array_logged", "array_swept")
 Z95 = 1.959964
+RESULT_FIELDS = ("group", "target", "bit", "word", "frame", "cycle", "class", "cc_change",
+                 "voter", "restarts", "sweep", "array", "first_check", "checks", "emu", "work",
+                 "cycles", "boot",
+                 "path")
+
+
+class CampaignError(Exception):
+    """The campaign cannot go on (refused folder, golden run failed)."""
 
 
 def run_sim(binary, args, log, timeout):
@@ -53,6 +82,36 @@ def parse_kv(line):
     return dict(kv.split("=", 1) for kv in line.split()[1:] if "=" in kv)
 
 
+def verdict_problem(rc, out, allowed):
+    """None when the log ends with its verdict and every failing check is one of allowed; else
+    the reason."""
+    if rc == "timeout":
+        return "wall-clock time-out"
+    if not isinstance(rc, int) or rc < 0:
+        return f"crashed (status {rc})"
+    lines = [ln for ln in out.splitlines() if not ln.startswith("- ")]
+    idx = [i for i, ln in enumerate(lines) if ln.startswith("TEST PASSED")
+           or ln.startswith("TEST FAILED: ")]
+    if not idx:
+        return f"no final verdict line (status {rc})"
+    last = idx[-1]
+    tail = lines[last + 1:]
+    simulator_end = re.compile(r"^(\[[^]]*\] )?%Fatal: |^%Error: .*Verilog \$stop$|^Aborting\.\.\.$")
+    if any(not simulator_end.match(ln) for ln in tail):
+        return "output after the final verdict line"
+    if lines[last].startswith("TEST PASSED") and rc != 0:
+        return f"TEST PASSED with status {rc}"
+    if lines[last].startswith("TEST FAILED") and rc != 1:
+        return f"TEST FAILED with status {rc}"
+    for ln in lines[:last]:
+        if re.search(r"%(Error|Fatal|Warning)", ln):
+            return "simulator error or assertion: " + ln.strip()[:160]
+        m = re.match(r"^\[[^]]*\] ERROR +\S+: check (\w+): ", ln)
+        if re.match(r"^\[[^]]*\] ERROR ", ln) and (m is None or m.group(1) not in allowed):
+            return "failing check: " + ln.strip()[:160]
+    return None
+
+
 def interval(pe):
     n = len(pe)
     if n == 0:
@@ -65,115 +124,152 @@ def interval(pe):
     return (mean, max(0.0, mean - half), min(1.0, mean + half))
 
 
-def main():
-    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    ap.add_argument("--bin", required=True)
-    ap.add_argument("--out", required=True, help="folder of the run logs")
-    ap.add_argument("--sample", required=True)
-    ap.add_argument("--targets", required=True)
-    ap.add_argument("--groups", required=True)
-    ap.add_argument("--frames", type=int, default=10)
-    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    ap.add_argument("--seed", type=int, default=2)
-    ap.add_argument("--timeout", type=int, default=900)
-    ap.add_argument("--limit", type=int, default=0,
-                    help="at most this many sampled bits or words per group (0: all)")
-    ap.add_argument("--report", required=True)
-    ap.add_argument("plusargs", nargs="*")
-    args = ap.parse_args()
-    os.makedirs(args.out, exist_ok=True)
-    base = ["+test=top_seu", "+verilator+coverage+file+/dev/null"] + args.plusargs
+def read_tsv_kv(path):
+    """Lines of key=value fields separated by tabs."""
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            line = line.rstrip("\n")
+            if not line:
+                continue
+            fields = dict(kv.split("=", 1) for kv in line.split("\t") if "=" in kv)
+            if "key" not in fields or "status" not in fields or "revision" not in fields:
+                raise CampaignError(f"{path}:{number}: cannot parse '{line[:120]}'")
+            rows.append(fields)
+    return rows
 
+
+def read_targets(path):
     kinds = {}
-    for line in open(args.targets):
+    for line in open(path):
         if line.startswith("#") or not line.strip():
             continue
         f = line.rstrip("\n").split("\t")
         kinds[int(f[0])] = (f[2], int(f[5]), f[6])
+    return kinds
+
+
+def read_groups(path):
     nff = {}
-    for line in open(args.groups):
+    for line in open(path):
         if line.startswith("#") or not line.strip():
             continue
         g, _, ff, ar = line.split()[:4]
         nff[g] = (int(ff), int(ar))
+    return nff
 
-    rc, out = run_sim(args.bin, base + ["+seu_golden"], f"{args.out}/golden.log", args.timeout)
-    m = re.search(r"^SEU_GOLDEN cycles=(\d+) class=(\w+)", out, re.M)
-    if rc != 0 or not m or m.group(2) != "CLS_PASS":
-        print(f"seu: golden run failed (status {rc}), see {args.out}/golden.log")
-        return 1
-    length = int(m.group(1))
-    frame_len = length // args.frames
-    print(f"seu: golden run {length} cycles, {args.frames} frames of {frame_len} cycles")
 
+def golden(args, base, plan):
+    """The golden run of the folder (kept in golden.txt); returns its fields."""
+    path = os.path.join(args.out, "golden.txt")
+    if os.path.exists(path):
+        fields = dict(kv.split("=", 1) for kv in open(path).read().split())
+        for k, v in plan.items():
+            if fields.get(k) != v:
+                raise CampaignError(
+                    f"{args.out} holds a campaign of {k} {fields.get(k)}, this one has {v}: "
+                    f"use another SEU_RUN_DIR (--out) or remove the folder")
+        return fields
+    plus = base + ["+seu_golden"] + (["+seu_boot=full"] if args.boot == "full" else [])
+    rc, out = run_sim(args.bin, plus, os.path.join(args.out, "golden.log"), args.timeout)
+    problem = verdict_problem(rc, out, ())
+    m = re.search(r"^SEU_GOLDEN (.*)$", out, re.M)
+    if problem or not m:
+        raise CampaignError(f"golden run failed ({problem or 'no SEU_GOLDEN line'}), see "
+                            f"{args.out}/golden.log")
+    kv = parse_kv("SEU_GOLDEN " + m.group(1))
+    if kv.get("class") != "CLS_PASS" or not kv.get("work", "0").isdigit() or \
+            int(kv["work"]) == 0:
+        raise CampaignError(f"golden run: {m.group(0)}")
+    fields = dict(plan)
+    for k in ("work", "cycles", "boot_phase", "boot_id"):
+        fields[k] = kv[k]
+    with open(path, "w") as f:
+        f.write(" ".join(f"{k}={v}" for k, v in fields.items()) + "\n")
+    return fields
+
+
+def plan_jobs(args, length):
+    """The injections of the sample: (key, group, target, bit, word, frame, cycle), the groups'
+    bits interleaved (a partial campaign covers every group)."""
     rows = []
     for line in open(args.sample):
         if line.startswith("#") or not line.strip():
             continue
         g, t, b, w = line.split()
         rows.append((g, int(t), int(b), int(w)))
+    by_group = {}
+    for k, r in enumerate(rows):
+        by_group.setdefault(r[0], []).append((k, r))
     if args.limit:
-        kept = {}
-        rows = [r for r in rows if kept.setdefault(r[0], []).append(r) or
-                len(kept[r[0]]) <= args.limit]
+        by_group = {g: v[:args.limit] for g, v in by_group.items()}
+    frame_len = length // args.frames
     rng = random.Random(args.seed)
     jobs = []
     for k, (g, t, b, w) in enumerate(rows):
         frames = range(args.frames) if g != "array" else [rng.randrange(args.frames)]
         for f in frames:
             cyc = f * frame_len + rng.randrange(max(1, frame_len))
-            jobs.append((k, g, t, b, w, f, cyc))
+            jobs.append((f"{k}:{f}:{t}:{b}:{w}:{cyc}", g, t, b, w, f, cyc, k))
+    kept = {k for v in by_group.values() for k, _ in v}
+    jobs = [j for j in jobs if j[7] in kept]
+    order = {}
+    for g, v in by_group.items():
+        for pos, (k, _) in enumerate(v):
+            order[k] = (pos, GROUPS.index(g) if g in GROUPS else len(GROUPS))
+    jobs.sort(key=lambda j: (order[j[7]], j[5]))
+    return [j[:7] for j in jobs]
 
-    def one(job):
-        k, g, t, b, w, f, cyc = job
-        plus = base + [f"+seu_target={t}", f"+seu_bit={b}", f"+seu_word={w}", f"+seu_group={g}",
-                       f"+seu_frame={f}", f"+seu_cycle={cyc}", f"+seu_run_cycles={length}"]
-        rc, out = run_sim(args.bin, plus, f"{args.out}/inj_{k}_{f}.log", args.timeout)
-        m = re.search(r"^SEU_RESULT .*$", out, re.M)
-        return job, rc, (parse_kv(m.group(0)) if m else None)
 
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as ex:
-        for n, res in enumerate(ex.map(one, jobs), 1):
-            results.append(res)
-            if n % 50 == 0 or n == len(jobs):
-                print(f"seu: {n}/{len(jobs)} injections run", flush=True)
-
+def report(args, jobs, results, revision):
+    kinds = read_targets(args.targets)
+    nff = read_groups(args.groups)
     lines = []
     fail = False
-    unclassified = [r for r in results if r[2] is None]
-    lines.append(f"SEU campaign: golden run {length} cycles, m = {args.frames} frames, "
-                 f"{len(jobs)} injections, {len(unclassified)} unclassified")
+    done = {r["key"]: r for r in results if r["status"] == "ok"}
+    unclassified = [r for r in results if r["status"] != "ok" and r["key"] not in done]
+    missing = [j for j in jobs if j[0] not in done] if jobs is not None else []
+    lines.append(f"SEU campaign of revision {revision}: {len(done)} injections classified"
+                 + (f" of {len(jobs)}" if jobs is not None else "")
+                 + f", {len(unclassified)} unclassified")
     if unclassified:
         fail = True
-        for job, rc, _ in unclassified[:20]:
-            lines.append(f"  unclassified: bit {job[:5]} frame {job[5]} status {rc}")
+        for r in unclassified[:20]:
+            lines.append(f"  unclassified: injection {r['key']}: {r.get('reason', '?')}")
+    if jobs is not None and missing:
+        fail = True
+        lines.append(f"  incomplete: {len(missing)} injections not run yet")
     for g in GROUPS:
         bits = {}
-        for job, rc, kv in results:
-            if job[1] != g or kv is None:
+        counts = {}
+        for r in done.values():
+            if r["group"] != g:
                 continue
-            cls = kv["class"]
-            before = cls != "CLS_PASS"
-            after = cls in ("CLS_NOT_RECOVERED", "CLS_HANG")
-            e = bits.setdefault(job[0], {"before": 0, "after": 0, "n": 0, "novoter": 0})
+            cls = r["class"]
+            counts[cls] = counts.get(cls, 0) + 1
+            e = bits.setdefault(r["key"].split(":")[0],
+                                {"before": 0, "after": 0, "n": 0, "novoter": 0})
             e["n"] += 1
-            e["before"] += before
-            e["after"] += after
-            if g == "ctrl" and int(kv["voter"]) == 0:
+            e["before"] += cls != "CLS_PASS"
+            e["after"] += cls in ("CLS_NOT_RECOVERED", "CLS_HANG")
+            if g == "ctrl" and int(r["voter"]) == 0:
                 e["novoter"] += 1
         n = len(bits)
         inj = sum(e["n"] for e in bits.values())
         ff, _ = nff.get(g, (0, 0))
-        lines.append(f"group {g}: N_FF {ff}, {n} sampled bits, {inj} injections")
+        lines.append(f"group {g}: N_FF {ff}, n = {n} sampled bits, {inj} injections")
+        if n == 0:
+            continue
         if g == "ctrl":
             pe = [e["before"] / args.frames for e in bits.values()]
             est, lo, hi = interval(pe)
             nv = sum(e["novoter"] for e in bits.values())
+            changes = sum(e["before"] for e in bits.values())
             lines.append(f"  P_FAIL {est:.5f} (95 % interval {lo:.5f} .. {hi:.5f}); "
-                         f"result changes {sum(e['before'] for e in bits.values())}; "
-                         f"upsets not counted by the voter {nv}")
-            if est != 0 or nv != 0:
+                         f"result changes {changes}; upsets not counted by the voter {nv}")
+            if changes or nv:
                 fail = True
         else:
             for tag in ("before", "after"):
@@ -181,28 +277,156 @@ def main():
                 est, lo, hi = interval(pe)
                 lines.append(f"  P_FAIL {tag} recovery {est:.5f} (95 % interval {lo:.5f} .. "
                              f"{hi:.5f})")
-        counts = {}
-        for job, rc, kv in results:
-            if job[1] == g and kv is not None:
-                counts[kv["class"]] = counts.get(kv["class"], 0) + 1
         lines.append("  classes: " + ", ".join(f"{c} {v}" for c, v in sorted(counts.items())))
     arr = {}
-    for job, rc, kv in results:
-        if job[1] != "array" or kv is None:
+    for r in done.values():
+        if r["group"] != "array":
             continue
-        src = SOURCES.get(kinds.get(job[2], ("", -1, ""))[1], "?")
-        a = arr.setdefault(src, {"logged": 0, "not_read": 0, "not_logged": 0})
-        a[kv["array"]] = a.get(kv["array"], 0) + 1
-        if kv["array"] == "not_logged":
+        kind = kinds.get(int(r["target"]), ("", -1, r.get("path", "?")))
+        name = f"{SOURCES.get(kind[1], '?')} {kind[2]}"
+        a = arr.setdefault(name, {c: 0 for c in ARRAY_CLASSES})
+        if r["array"] not in a:
             fail = True
-    for src, a in sorted(arr.items()):
-        lines.append(f"array {src}: logged {a['logged']}, not read {a['not_read']}, "
-                     f"not logged {a['not_logged']}")
+            lines.append(f"  injection {r['key']}: unknown array class {r['array']}")
+            continue
+        a[r["array"]] += 1
+        if r["array"] in ("not_logged", "not_read"):
+            fail = True
+    lines.append(f"arrays: {sum(sum(a.values()) for a in arr.values())} upsets "
+                 "(classes: doc/seu.rst, Classification of an array upset)")
+    for name, a in sorted(arr.items()):
+        lines.append(f"  {name}: " + ", ".join(f"{c} {a[c]}" for c in ARRAY_CLASSES))
     lines.append("SEU campaign " + ("FAILED" if fail else "PASSED"))
     with open(args.report, "w") as f:
         f.write("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 1 if fail else 0
+
+
+def compare(args, results):
+    other = read_tsv_kv(os.path.join(args.compare, "results.tsv"))
+    mine = {r["key"]: r for r in results if r["status"] == "ok"}
+    theirs = {r["key"]: r for r in other if r["status"] == "ok"}
+    common = sorted(set(mine) & set(theirs), key=lambda k: [int(x) for x in k.split(":")])
+    differ = [k for k in common if any(mine[k][f] != theirs[k][f]
+                                        for f in ("class", "cc_change", "array"))]
+    print(f"compare {args.out} with {args.compare}: {len(common)} injections in both, "
+          f"{len(differ)} with a different class")
+    for k in differ[:40]:
+        print(f"  {k}: {mine[k]['class']} {mine[k]['array']} / {theirs[k]['class']} "
+              f"{theirs[k]['array']}")
+    return 1 if differ or not common else 0
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--bin")
+    ap.add_argument("--out", required=True, help="run folder (results, logs, golden run)")
+    ap.add_argument("--dir", help="folder of the target list and sample (+seu_dir)")
+    ap.add_argument("--sample")
+    ap.add_argument("--targets", required=True)
+    ap.add_argument("--groups", required=True)
+    ap.add_argument("--revision", help="git describe of the tree the bench was built from")
+    ap.add_argument("--frames", type=int, default=10)
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--seed", type=int, default=2)
+    ap.add_argument("--boot", choices=("backdoor", "full"), default="backdoor")
+    ap.add_argument("--timeout", type=int, default=900)
+    ap.add_argument("--limit", type=int, default=0,
+                    help="at most this many sampled bits or words per group (0: all)")
+    ap.add_argument("--report", required=True)
+    ap.add_argument("--report-only", action="store_true")
+    ap.add_argument("--compare", help="run folder of the same sample with the other boot")
+    ap.add_argument("plusargs", nargs="*")
+    args = ap.parse_args()
+    results_path = os.path.join(args.out, "results.tsv")
+    try:
+        results = read_tsv_kv(results_path)
+        if args.report_only or args.compare:
+            if not results:
+                raise CampaignError(f"no results in {results_path}")
+            revs = sorted({r["revision"] for r in results})
+            if len(revs) != 1:
+                raise CampaignError(f"{results_path} mixes revisions: {', '.join(revs)}")
+            if args.compare:
+                return compare(args, results)
+            return report(args, None, results, revs[0])
+        for opt in ("bin", "dir", "sample", "revision"):
+            if not getattr(args, opt):
+                raise CampaignError(f"--{opt} missing")
+        os.makedirs(os.path.join(args.out, "logs"), exist_ok=True)
+        # One runner per folder (make seu also holds the campaign's lock).
+        lock = open(os.path.join(args.out, "lock"), "w")
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except OSError:
+            raise CampaignError(f"another runner works in {args.out}")
+        revs = {r["revision"] for r in results}
+        if revs - {args.revision}:
+            raise CampaignError(f"{results_path} holds results of revision "
+                                f"{', '.join(sorted(revs - {args.revision}))}, the bench is of "
+                                f"{args.revision}: use another SEU_RUN_DIR or remove the folder")
+        base = ["+test=top_seu", "+verilator+coverage+file+/dev/null",
+                f"+seu_dir={args.dir}"] + args.plusargs
+        with open(args.sample, "rb") as f:
+            sample_hash = hashlib.sha1(f.read()).hexdigest()[:12]
+        plan = {"revision": args.revision, "sample": sample_hash,
+                "seed": str(args.seed), "frames": str(args.frames), "boot": args.boot}
+        gold = golden(args, base, plan)
+        length = int(gold["work"])
+        jobs = plan_jobs(args, length)
+        done = {r["key"] for r in results if r["status"] == "ok"}
+        todo = [j for j in jobs if j[0] not in done]
+        print(f"seu: revision {args.revision}, golden run: workload {length} cycles, run "
+              f"{gold['cycles']} cycles, {args.frames} frames of {length // args.frames} cycles; "
+              f"{len(jobs)} injections, {len(jobs) - len(todo)} done, {len(todo)} to run "
+              f"({args.boot} boot)", flush=True)
+    except CampaignError as e:
+        print(f"seu: {e}")
+        return 2
+
+    boot_args = ["+seu_boot=full"] if args.boot == "full" else \
+        [f"+seu_boot_phase={gold['boot_phase']}", f"+seu_boot_id={gold['boot_id']}"]
+
+    def one(job):
+        key, g, t, b, w, f, cyc = job
+        plus = base + boot_args + [
+            f"+seu_target={t}", f"+seu_bit={b}", f"+seu_word={w}", f"+seu_group={g}",
+            f"+seu_frame={f}", f"+seu_cycle={cyc}", f"+seu_run_cycles={length}",
+            f"+seu_total_cycles={gold['cycles']}"]
+        log = os.path.join(args.out, "logs", f"inj_{key.replace(':', '_')}.log")
+        rc, out = run_sim(args.bin, plus, log, args.timeout)
+        found = re.findall(r"^SEU_RESULT .*$", out, re.M)
+        problem = verdict_problem(rc, out, CAMPAIGN_CHECKS)
+        kv = parse_kv(found[0]) if len(found) == 1 else {}
+        if problem is None and len(found) != 1:
+            problem = f"{len(found)} SEU_RESULT lines"
+        if problem is None and any(f not in kv for f in RESULT_FIELDS):
+            problem = "SEU_RESULT line without " + \
+                ", ".join(f for f in RESULT_FIELDS if f not in kv)
+        row = {"key": key, "revision": args.revision}
+        if problem is None:
+            row["status"] = "ok"
+            row.update({f: kv[f] for f in RESULT_FIELDS})
+        else:
+            row.update({"status": "unclassified", "group": g, "reason": problem})
+        return row
+
+    appended = 0
+    with open(results_path, "a") as res, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as ex:
+        for fut in concurrent.futures.as_completed([ex.submit(one, j) for j in todo]):
+            row = fut.result()
+            # One line per finished injection, written at once (a stopped runner loses none).
+            res.write("\t".join(f"{k}={str(v).replace(chr(9), ' ')}" for k, v in row.items())
+                      + "\n")
+            res.flush()
+            os.fsync(res.fileno())
+            results.append(row)
+            appended += 1
+            if appended % 25 == 0 or appended == len(todo):
+                print(f"seu: {appended}/{len(todo)} injections run", flush=True)
+    return report(args, jobs, results, args.revision)
 
 
 if __name__ == "__main__":

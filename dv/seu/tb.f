@@ -18,4 +18,5 @@ dv/top/idscp_top_tb_pkg.sv
 dv/top/tb_top.sv
 dv/seu/idscp_seu_pkg.sv
 dv/seu/idscp_seu_injector.sv
+dv/seu/idscp_seu_backdoor.sv
 dv/seu/tb_seu_tests.sv

@@ -10,6 +10,12 @@
  *     words cleared, run-controller RESTART with restart PC SEU_CMP_ENTRY); at most
  *     SEU_MAX_RESTARTS per hart, after which the hart is abandoned;
  *   - a hart that wrote its done word leaves the monitored set.
+ * Sweep, when every hart is done or abandoned (the end of the workload): SEU_SWEEP_GO tells the
+ * compute harts to read their register files and the D-cache; the control core starts the
+ * I-cache check walk (IC_CTRL), reads the TCM words the campaign draws from (SECDED checked on
+ * every read), waits for the walk and the harts' SEU_SWEPT words (SEU_SWEEP_POLLS polls; a hart
+ * stopped by a register-file parity error never answers), services the EMU once more and
+ * writes SEU_SWEEP_STATUS.
  * Verdict: 0 when every hart's result word is the CRC32 check value, 4 otherwise, 5 when a
  * hart was abandoned; STATUS.VOTER is logged last. */
 #include "seu_test.h"
@@ -41,6 +47,53 @@ static void emu_service(void) {
   }
 }
 
+/* Reads words of [p, end), one every STEP bytes, eight per loop turn (volatile: every read is
+ * performed; constant offsets keep the loop at one load per instruction but two). */
+#define SEU_SWEEP_LOOP(STEP)                                                                  \
+  static void sweep_##STEP(const volatile unsigned char *p, const volatile unsigned char *end) { \
+    for (; p < end; p += 8u * (STEP)) {                                                       \
+      (void)*(const volatile unsigned *)(p + 0u * (STEP));                                    \
+      (void)*(const volatile unsigned *)(p + 1u * (STEP));                                    \
+      (void)*(const volatile unsigned *)(p + 2u * (STEP));                                    \
+      (void)*(const volatile unsigned *)(p + 3u * (STEP));                                    \
+      (void)*(const volatile unsigned *)(p + 4u * (STEP));                                    \
+      (void)*(const volatile unsigned *)(p + 5u * (STEP));                                    \
+      (void)*(const volatile unsigned *)(p + 6u * (STEP));                                    \
+      (void)*(const volatile unsigned *)(p + 7u * (STEP));                                    \
+    }                                                                                         \
+  }
+SEU_SWEEP_LOOP(4)
+SEU_SWEEP_LOOP(8)
+
+static unsigned sweep(unsigned done) {
+  unsigned status = 0;
+  unsigned polls = 0;
+  unsigned h;
+  SEU_SWEEP_GO = SEU_SWEEP_MAGIC;
+  IDSCP_REG(IDSCP_STATUS_BASE, IDSCP_STATUS_IC_CTRL) =
+      IDSCP_STATUS_IC_CTRL_ENABLE_MASK | IDSCP_STATUS_IC_CTRL_CHECK_MASK;
+  /* One load per ITCM row (8 bytes: it reads both lanes), one per DTCM word. */
+  sweep_8((const volatile unsigned char *)IDSCP_ITCM_BASE,
+          (const volatile unsigned char *)(IDSCP_ITCM_BASE + 8u * SEU_TCM_SWEEP_WORDS));
+  sweep_4((const volatile unsigned char *)IDSCP_DTCM_BASE,
+          (const volatile unsigned char *)(IDSCP_DTCM_BASE + 4u * SEU_TCM_SWEEP_WORDS));
+  sweep_4((const volatile unsigned char *)SEU_DTCM_BANK1_BASE,
+          (const volatile unsigned char *)(SEU_DTCM_BANK1_BASE + 4u * SEU_TCM_SWEEP_WORDS));
+  status |= SEU_SWEPT_TCM;
+  for (;;) {
+    for (h = SEU_FIRST_HART; h <= SEU_LAST_HART; h++) {
+      if (SEU_SWEPT(h) == SEU_SWEEP_MAGIC) status |= 1u << h;
+    }
+    if (!(IDSCP_REG(IDSCP_STATUS_BASE, IDSCP_STATUS_IC_CTRL) &
+          IDSCP_STATUS_IC_CTRL_CHECK_BUSY_MASK)) {
+      status |= SEU_SWEPT_IC;
+    }
+    if (((status & done) == done && (status & SEU_SWEPT_IC)) || ++polls >= SEU_SWEEP_POLLS) break;
+  }
+  emu_service();
+  return status;
+}
+
 static void clear_hart_words(unsigned h) {
   IDSCP_MBOX_DONE(h) = 0;
   IDSCP_MBOX_RESULT(h) = 0;
@@ -54,6 +107,7 @@ int main(void) {
   unsigned restarts[SEU_LAST_HART + 1];
   unsigned seed = SEU_CC_SEED;
   unsigned h;
+  unsigned done;
   int verdict = 0;
   IDSCP_SEG(8) = SEG8_VALUE;
   IDSCP_SEG(9) = SEG9_VALUE;
@@ -65,8 +119,11 @@ int main(void) {
     cc_buf[i] = (unsigned char)(seed >> 24);
   }
   SEU_LOG(SEU_LOG_CC_CRC) = crc32_bitwise(cc_buf, SEU_CC_BYTES, 0);
+  SEU_SWEEP_GO = 0;
+  SEU_SWEEP_STATUS = 0;
   for (h = SEU_FIRST_HART; h <= SEU_LAST_HART; h++) {
     restarts[h] = 0;
+    SEU_SWEPT(h) = 0;
     clear_hart_words(h);
     idscp_rc_set_restart_pc(h, SEU_CMP_ENTRY);
   }
@@ -109,6 +166,11 @@ int main(void) {
     }
   }
   emu_service();
+  done = 0;
+  for (h = SEU_FIRST_HART; h <= SEU_LAST_HART; h++) {
+    if (IDSCP_MBOX_DONE(h) == IDSCP_DONE_MAGIC) done |= 1u << h;
+  }
+  SEU_SWEEP_STATUS = sweep(done);
   for (h = SEU_FIRST_HART; h <= SEU_LAST_HART; h++) {
     if (IDSCP_MBOX_RESULT(h) != IDSCP_CRC32_CHECK) verdict = 4;
   }

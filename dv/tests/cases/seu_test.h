@@ -33,6 +33,30 @@
 /* Heartbeat of a compute hart every SEU_HB_BYTES bytes checksummed. */
 #define SEU_HB_BYTES 16u
 
+/* Sweep (doc/seu.rst, "Sweep"): after the workload every protected array is read through its
+ * check. Mailbox words of the sweep (free in the SEU programs: 0x44..0x5F follow the control
+ * core's verdict word, 0x60..0x7F are other tests' marker words): */
+#define SEU_SWEEP_GO IDSCP_REG32(IDSCP_MBOX_BASE + 0x44u)     /* the workload is over */
+#define SEU_SWEEP_STATUS IDSCP_REG32(IDSCP_MBOX_BASE + 0x48u) /* what the sweep completed */
+#define SEU_SWEPT(h) IDSCP_REG32(IDSCP_MBOX_BASE + 0x60u + 4u * (h)) /* hart h swept */
+#define SEU_SWEEP_MAGIC 0x5EE95EE9u
+/* SEU_SWEEP_STATUS: bit h hart h swept its register file and the D-cache, SEU_SWEPT_IC the
+ * I-cache check walk ended, SEU_SWEPT_TCM the control core read the TCM words. */
+#define SEU_SWEPT_IC (1u << 8)
+#define SEU_SWEPT_TCM (1u << 9)
+/* Polls of the control core for the end of the compute sweeps and the I-cache check walk, after
+ * its TCM reads (one poll reads four mailbox words and IC_CTRL: some 40 cycles; the golden run's
+ * sweep ends some 3,000 cycles after the TCM reads). */
+#define SEU_SWEEP_POLLS 200u
+/* TCM words read by the control core: the first SEU_TCM_SWEEP_WORDS words of each ITCM lane
+ * (one load per 64-bit row reads both lanes) and of each DTCM bank (server-main: bank 1 is the
+ * upper 64 KB), the words the campaign draws its TCM upsets from (dv/seu/gen_seu_targets.py). */
+#define SEU_TCM_SWEEP_WORDS 1024u
+#define SEU_DTCM_BANK1_BASE (IDSCP_DTCM_BASE + 0x10000u)
+/* D-cache sweep: every word from the program's start to its last data line plus
+ * SEU_DC_SWEEP_TAIL bytes (a demand load of line L prefetches line L + 1 or L + 3). */
+#define SEU_DC_SWEEP_TAIL 128u
+
 static inline unsigned seu_lcg(unsigned s) { return s * 1664525u + 1013904223u; }
 
 #endif

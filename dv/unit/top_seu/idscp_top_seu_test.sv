@@ -1,23 +1,47 @@
-// idscp_top_seu_test: single-event-upset (SEU) injection into the complex (doc/seu.rst).
+// idscp_top_seu_test: single-event-upset (SEU) injection into the complex (doc/seu.rst), the
+// class of the samples top_seu_ctrl and top_seu_array (make test) and of the campaign runs
+// (top_seu, make seu).
 // Workload: the supervision firmware seu_cc on the control core (EMU handler, watchdog kicks
 // gated by the heartbeat flags, restart of a timed-out hart from its known-good context) and the
-// CRC32 program seu_crc on compute harts 1..4. Each run resets the complex, loads the images,
-// releases the control core and, for an injection, raises the injector's request (idscp_seu_ctrl)
-// in the cycle of the upset (counted from the boot release); the run ends with the firmware's
-// verdict or at the hang limit. The mailbox and STATUS.VOTER are then read through the AXI
-// subordinate and the run is classified (class_e). The retire scoreboard is not run: an upset or
-// a restart changes the instruction streams on purpose; the results decide.
+// CRC32 program seu_crc on compute harts 1..4; when every hart is done (the end of the workload,
+// the firmware's store of SEU_SWEEP_GO) the sweep reads every protected array through its check
+// (the harts their register files and the D-cache, the control core the TCM words and the I-cache
+// check walk); then the firmware's verdict.
+// Boot: a run starts with a reset at a fixed phase of both clocks. The golden run boots through
+// the AXI subordinate (TCM init engine, images loaded in INCR bursts); the injection runs boot
+// through the back door (idscp_seu_backdoor: the same TCM words written directly, the init
+// engine ended) and release the control core at the same clk_aon phase and with the same next
+// AXI ID as the golden run, so that from the release on both boots give the same run (checked:
+// the back-door golden run must have the golden run's lengths). +seu_boot=full boots every run
+// through the AXI subordinate.
+// An injection raises the injector's request (idscp_seu_ctrl) in the cycle of the upset, counted
+// from the boot release; the run ends with the firmware's verdict or at the hang limit; the
+// mailbox, STATUS.VOTER and the sweep status are read through the AXI subordinate and the run is
+// classified (class_e), an array upset in addition (arr_class). The retire scoreboard is not run:
+// an upset or a restart changes the instruction streams on purpose; the results decide.
 // Modes (plusargs):
-//   +seu_golden                        one run without upset: prints SEU_GOLDEN with its length
-//   +seu_target=<i> +seu_bit=<b> +seu_word=<w> +seu_cycle=<c> +seu_run_cycles=<golden length>
-//   [+seu_group=<g>] [+seu_frame=<f>]  one injection (the campaign runner dv/seu/run_seu.py);
-//                                      no plusarg of this mode starts with "seu_golden", which
-//                                      $test$plusargs would take for the golden mode
-//   default (make test): a golden run, then every line of +seu_sample=<file> (default
-//   build/seu/sample_test.txt) in turn, line k in time frame k mod SeuFrames.
-// Every injection prints one SEU_RESULT line. The test fails on a golden run that does not pass,
-// on any control-core upset that changes a result or is not counted by the voter, on an
-// unlogged upset of a protected array, and on a target the injector does not know.
+//   +seu_golden                        (top_seu) the golden run through the AXI subordinate and
+//                                      the back door: prints SEU_GOLDEN with the lengths and the
+//                                      boot parameters of the back door
+//   +seu_target=<i> +seu_bit=<b> +seu_word=<w> +seu_cycle=<c> +seu_run_cycles=<work length>
+//   +seu_total_cycles=<run length> +seu_boot_phase=<p> +seu_boot_id=<id> [+seu_group=<g>]
+//   [+seu_frame=<f>] [+seu_boot=full]  (top_seu) one injection (the campaign runner
+//                                      dv/seu/run_seu.py); no plusarg of this mode starts with
+//                                      "seu_golden", which $test$plusargs would take for it
+//   default (top_seu_ctrl, top_seu_array): the golden run, the back-door golden run, then every
+//   line of build/seu/sample_<ctrl|array>.txt in turn, line k of n in time frame k * m / n (a
+//   directed line names its frame in a fifth field).
+//   +seu_dir=<folder> names the folder of targets.tsv and the samples (default build/seu).
+// Every injection prints one SEU_RESULT line. Each failure is reported as "check <name>: ...":
+//   golden          the golden run does not pass or logs an EMU record
+//   backdoor        the back door does not write what the AXI load wrote, or its golden run
+//                   differs from the golden run
+//   injector        a target the injector or the target list does not know
+//   ctrl_result     a control-core upset changed a result (any class but CLS_PASS)
+//   ctrl_voter      a control-core upset not counted by the voter (STATUS.VOTER 0)
+//   array_logged    an array upset that its check examined, with no EMU event of its source
+//   array_swept     an array upset neither examined nor overwritten in a valid line (the sweep
+//                   did not reach it)
 class idscp_top_seu_test extends idscp_top_test;
 
   typedef enum int {
@@ -39,8 +63,17 @@ class idscp_top_seu_test extends idscp_top_test;
   localparam int unsigned SeuHarts = 32'h1E;
   localparam int unsigned SeuFirstHart = 1;
   localparam int unsigned SeuLastHart = 4;
-  // seu_test.h: log words and CRC parameters.
+  // Reset: cycles held, and the release delays after a clk_aon edge (rst_aon_ni first).
+  localparam int unsigned ResetCycles = 20;
+  localparam realtime AonRelease = 1.3ns;
+  localparam realtime CoreRelease = 3.1ns;
+  // clk_core cycles per clk_aon cycle (tb_top: 2.5 ns and 10 ns).
+  localparam int unsigned AonRatio = 4;
+  // seu_test.h: log and sweep words, CRC parameters.
   localparam word_t SeuLogBase = MboxBase + 32'hE0;
+  localparam word_t SeuSweepGo = MboxBase + 32'h44;
+  localparam word_t SeuSweepStatus = MboxBase + 32'h48;
+  localparam word_t SeuSweepMagic = 32'h5EE9_5EE9;
   localparam int unsigned LogCcCrc = 0;
   localparam int unsigned LogEmuRecords = 1;
   localparam int unsigned LogEmuSources = 2;
@@ -59,6 +92,7 @@ class idscp_top_seu_test extends idscp_top_test;
     int unsigned target;
     int unsigned bit_idx;
     int unsigned word;
+    int frame;  // frame of a directed sample line, -1: by the line's position
   } inj_t;
 
   typedef struct {
@@ -67,13 +101,24 @@ class idscp_top_seu_test extends idscp_top_test;
     bit              cmp_ok;            // every compute hart's words right
     word_t           verdict;
     word_t           voter;
+    word_t           sweep;             // SEU_SWEEP_STATUS
     word_t           log[NumLogWords];
-    longint unsigned cycles;
+    longint unsigned work;              // cycles from the release to the end of the workload
+    longint unsigned cycles;            // cycles from the release to the verdict
   } run_t;
 
+  // Golden run and the back door's boot parameters.
+  longint unsigned golden_work = 0;
   longint unsigned golden_cycles = 0;
+  int unsigned boot_phase = 0;  // cycle of the release write's start, modulo AonRatio
+  int unsigned boot_id = 0;  // the host agent's next AXI ID at that write
+  longint unsigned boot_start;  // cycle of the release write's start in this run
+  bit cheap = 1'b1;  // injection runs boot through the back door
+  bit image_ready = 1'b0;
   int unsigned num_fail = 0;
-  // Target kinds by index, from build/seu/targets.tsv.
+  // Folder of the target list and the samples (+seu_dir; the campaign's is build/seu/campaign).
+  string seu_dir = "build/seu";
+  // Target kinds by index, from <seu_dir>/targets.tsv.
   string tgt_kind[int unsigned];
   int unsigned tgt_src[int unsigned];
   string tgt_path[int unsigned];
@@ -88,6 +133,11 @@ class idscp_top_seu_test extends idscp_top_test;
     cmp_entry = CmpEntryExt;
     hart_mask = SeuHarts;
     use_spike = 1'b0;
+  endfunction
+
+  // A failure of check chk (the known-issue mechanism of make test matches the name).
+  function void fail(string chk, string msg);
+    idscp_report::error(name, $sformatf("check %s: %s", chk, msg));
   endfunction
 
   // ------------------------------------------------------------------------------ models
@@ -110,9 +160,9 @@ class idscp_top_seu_test extends idscp_top_test;
   endfunction
 
   function void read_targets();
-    int fd = $fopen("build/seu/targets.tsv", "r");
+    int fd = $fopen({seu_dir, "/targets.tsv"}, "r");
     string line;
-    if (fd == 0) idscp_report::fatal(name, "build/seu/targets.tsv missing");
+    if (fd == 0) idscp_report::fatal(name, {"check injector: missing ", seu_dir, "/targets.tsv"});
     while ($fgets(
         line, fd
     )) begin
@@ -129,6 +179,119 @@ class idscp_top_seu_test extends idscp_top_test;
     $fclose(fd);
   endfunction
 
+  // ------------------------------------------------------------------------------ boot
+  // The words of image img in [base, base + bytes), by address, into value.
+  function void add_runs(idscp_top_image img, word_t base, int unsigned bytes,
+                         ref word_t value[word_t]);
+    word_t starts[$];
+    int unsigned lens[$];
+    word_t words[$];
+    int unsigned n = 0;
+    img.word_runs(base, base + bytes, starts, lens, words);
+    foreach (starts[i]) begin
+      for (int unsigned j = 0; j < lens[i]; j++) begin
+        value[starts[i]+4*j] = words[n];
+        n++;
+      end
+    end
+  endfunction
+
+  // Back-door image: every codeword of the ITCM lanes and DTCM banks after the init engine and
+  // the image load through the AXI subordinate (load_tcm: the firmware's words, then the compute
+  // program's; bytes of a loaded word that no image holds are 0; other words 0).
+  function void build_image();
+    int unsigned itcm_rows = env.cfg.itcm_bytes / 8;
+    int unsigned bank_words = env.cfg.dtcm_bytes / 8;
+    word_t value[word_t];
+    idscp_top_image imgs[2];
+    imgs[0] = cc_img;
+    imgs[1] = cmp_img;
+    foreach (imgs[k]) begin
+      add_runs(imgs[k], idscp_pkg::ItcmBase, env.cfg.itcm_bytes, value);
+      add_runs(imgs[k], idscp_pkg::DtcmBase, env.cfg.dtcm_bytes, value);
+    end
+    for (int unsigned r = 0; r < idscp_seu_ctrl::NumTcmRams; r++) begin
+      idscp_seu_ctrl::bd_word[r].delete();
+    end
+    for (int unsigned i = 0; i < itcm_rows; i++) begin
+      for (int unsigned l = 0; l < 2; l++) begin
+        word_t a = idscp_pkg::ItcmBase + 8 * i + 4 * l;
+        word_t d = value.exists(a) ? value[a] : '0;
+        idscp_seu_ctrl::bd_word[l].push_back(idscp_seu_ctrl::tcm_code(d));
+      end
+    end
+    for (int unsigned b = 0; b < 2; b++) begin
+      for (int unsigned i = 0; i < bank_words; i++) begin
+        word_t a = idscp_pkg::DtcmBase + b * (env.cfg.dtcm_bytes / 2) + 4 * i;
+        word_t d = value.exists(a) ? value[a] : '0;
+        idscp_seu_ctrl::bd_word[2+b].push_back(idscp_seu_ctrl::tcm_code(d));
+      end
+    end
+    image_ready = 1'b1;
+  endfunction
+
+  // Reset at a fixed phase of clk_aon and clk_core (the environment's reset draws its delays),
+  // so that every run of a simulation and of the campaign sees the same clock relation.
+  task seu_reset();
+    env.sys.boot_addr = BootAddr;
+    env.sys.boot_hold = 1'b1;
+    env.sys.test_en   = 1'b0;
+    @(posedge env.sys.clk_aon);
+    env.sys.rst_core_n = 1'b0;
+    env.sys.rst_aon_n  = 1'b0;
+    repeat (ResetCycles) @(posedge env.sys.clk_aon);
+    #(AonRelease);
+    env.sys.rst_aon_n = 1'b1;
+    #(CoreRelease - AonRelease);
+    env.sys.rst_core_n = 1'b1;
+  endtask
+
+  // Boot through the AXI subordinate (init engine, image bursts), then the release; with
+  // compare, the back-door image is compared with the TCMs before the release.
+  task boot_full(bit compare);
+    seu_reset();
+    prepare_models();
+    env.wait_cycles(5);
+    load_tcm(cc_img);
+    load_tcm(cmp_img);
+    if (compare) begin
+      idscp_seu_ctrl::bd_compare = 1'b1;
+      idscp_seu_ctrl::bd_done = 1'b0;
+      idscp_seu_ctrl::bd_req = 1'b1;
+      wait (idscp_seu_ctrl::bd_done);
+      if (idscp_seu_ctrl::bd_mismatches != 0) begin
+        fail("backdoor", $sformatf(
+             "%0d TCM words differ from the back-door image, first: %s",
+             idscp_seu_ctrl::bd_mismatches,
+             idscp_seu_ctrl::bd_first
+             ));
+      end
+    end
+    boot_start = env.cycle();
+    boot_phase = boot_start % AonRatio;
+    boot_id = env.host.next_id;
+    env.host.release_boot();
+    release_cycle = env.cycle();
+  endtask
+
+  // Boot through the back door: the TCM words and the end of the init engine, then the release
+  // write started at the golden run's phase with its AXI ID.
+  task boot_backdoor();
+    seu_reset();
+    prepare_models();
+    env.wait_cycles(2);
+    idscp_seu_ctrl::bd_compare = 1'b0;
+    idscp_seu_ctrl::bd_done = 1'b0;
+    idscp_seu_ctrl::bd_req = 1'b1;
+    wait (idscp_seu_ctrl::bd_done);
+    env.wait_cycles(3);
+    while (env.cycle() % AonRatio != boot_phase) env.wait_cycles(1);
+    boot_start = env.cycle();
+    env.host.next_id = boot_id;
+    env.host.release_boot();
+    release_cycle = env.cycle();
+  endtask
+
   // ------------------------------------------------------------------------------ one run
   // Agents only: no retire or AXI scoreboard (see the header).
   task start_agents();
@@ -144,28 +307,38 @@ class idscp_top_seu_test extends idscp_top_test;
 
   bit cc_seen;
   word_t cc_value;
+  bit work_seen;
+  longint unsigned work_cycle;
 
+  // The control core's stores of its verdict and of SEU_SWEEP_GO (the end of the workload).
   task watch_retire();
     idscp_top_retire_item it;
     forever begin
       env.mon.out_mbx.get(it);
-      if (it.r.hart == 0 && !it.r.trap && it.r.mem_valid && it.r.mem_write &&
-          it.r.mem_addr == CcStatus && !cc_seen) begin
-        cc_seen  = 1'b1;
-        cc_value = it.r.mem_wdata;
+      if (it.r.hart == 0 && !it.r.trap && it.r.mem_valid && it.r.mem_write) begin
+        if (it.r.mem_addr == CcStatus && !cc_seen) begin
+          cc_seen  = 1'b1;
+          cc_value = it.r.mem_wdata;
+        end
+        if (it.r.mem_addr == SeuSweepGo && it.r.mem_wdata == SeuSweepMagic && !work_seen) begin
+          work_seen  = 1'b1;
+          work_cycle = env.cycle();
+        end
       end
     end
   endtask
 
   // One run: an injection at offset inj_cycle after the boot release when do_inj is set.
   task run_once(bit do_inj, inj_t inj, longint unsigned inj_cycle, longint unsigned limit,
-                output run_t r);
+                bit backdoor, output run_t r);
     idscp_axi_pkg::axi_resp_e resp;
     word_t v;
-    cc_seen  = 1'b0;
-    cc_value = '0;
+    cc_seen   = 1'b0;
+    cc_value  = '0;
+    work_seen = 1'b0;
     idscp_seu_ctrl::clear();
-    reset_and_boot();
+    if (backdoor) boot_backdoor();
+    else boot_full(!do_inj && image_ready);
     if (do_inj) begin
       while (env.cycle() < release_cycle + inj_cycle) env.wait_cycles(1);
       idscp_seu_ctrl::request(inj.target, inj.bit_idx, inj.word, tgt_kind[inj.target] == "array");
@@ -173,9 +346,11 @@ class idscp_top_seu_test extends idscp_top_test;
     end
     while (!cc_seen && env.cycle() < release_cycle + limit) env.wait_cycles(1);
     r.cycles = env.cycle() - release_cycle;
+    r.work   = work_seen ? work_cycle - release_cycle : 0;
     env.wait_cycles(drain_cycles);
     r.verdict = cc_value;
     env.host.read32(StatusVoter, r.voter, resp);
+    env.host.read32(SeuSweepStatus, r.sweep, resp);
     for (int unsigned i = 0; i < NumLogWords; i++) begin
       env.host.read32(SeuLogBase + 4 * i, r.log[i], resp);
     end
@@ -193,6 +368,10 @@ class idscp_top_seu_test extends idscp_top_test;
     else if (!r.cc_ok || !r.cmp_ok || r.log[LogGaveUp] != 0) r.cls = CLS_NOT_RECOVERED;
     else if (r.log[LogRestarts] != 0) r.cls = CLS_RECOVERED;
     else r.cls = CLS_PASS;
+    if (do_inj && idscp_seu_ctrl::watch) begin
+      idscp_seu_ctrl::query = 1'b1;
+      wait (!idscp_seu_ctrl::query);
+    end
     // No upset is carried into the next run of this simulation.
     if (do_inj) begin
       idscp_seu_ctrl::restore = 1'b1;
@@ -200,55 +379,90 @@ class idscp_top_seu_test extends idscp_top_test;
     end
   endtask
 
+  function string run_s(run_t r);
+    return $sformatf(
+        "class %s, verdict 0x%0h, voter %0d, EMU records %0d, restarts %0d, sweep 0x%0h, %s %0d",
+        r.cls.name(),
+        r.verdict,
+        r.voter,
+        r.log[LogEmuRecords],
+        r.log[LogRestarts],
+        r.sweep,
+        "cycles",
+        r.cycles
+    );
+  endfunction
+
+  // The golden run through the AXI subordinate (with the back-door image compare), then, for
+  // injections through the back door, the same run booted through it: both must pass with
+  // equal lengths.
   task golden();
     run_t r;
+    run_t rb;
     inj_t none;
-    run_once(1'b0, none, 0, GoldenLimit, r);
+    build_image();
+    run_once(1'b0, none, 0, GoldenLimit, 1'b0, r);
+    golden_work   = r.work;
     golden_cycles = r.cycles;
-    $display("SEU_GOLDEN cycles=%0d class=%s voter=%0d emu_records=%0d restarts=%0d", r.cycles,
-             r.cls.name(), r.voter, r.log[LogEmuRecords], r.log[LogRestarts]);
-    void'(idscp_report::check(
-        r.cls == CLS_PASS && r.voter == 0 && r.log[LogEmuRecords] == 0,
-        name,
-        $sformatf(
-            "golden run: class %s, verdict 0x%0h, voter %0d, EMU records %0d",
-            r.cls.name(),
-            r.verdict,
-            r.voter,
-            r.log[LogEmuRecords])
-    ));
+    if (r.cls != CLS_PASS || r.voter != 0 || r.log[LogEmuRecords] != 0 || r.work == 0 ||
+        r.sweep != 32'h31E) begin
+      fail("golden", {"golden run: ", run_s(r)});
+    end
+    if (cheap) begin
+      run_once(1'b0, none, 0, GoldenLimit, 1'b1, rb);
+      if (rb.cls != r.cls || rb.work != r.work || rb.cycles != r.cycles || rb.sweep != r.sweep ||
+          rb.log[LogEmuRecords] != r.log[LogEmuRecords]) begin
+        fail("backdoor", $sformatf(
+             "golden run through the back door: %s, work %0d; %s %0d",
+             run_s(
+                 rb
+             ),
+             rb.work,
+             "through the AXI subordinate: work",
+             r.work
+             ));
+      end
+    end
+    $display("SEU_GOLDEN work=%0d cycles=%0d class=%s voter=%0d emu_records=%0d restarts=%0d %s",
+             r.work, r.cycles, r.cls.name(), r.voter, r.log[LogEmuRecords], r.log[LogRestarts],
+             $sformatf("sweep=0x%0h boot_phase=%0d boot_id=%0d", r.sweep, boot_phase, boot_id));
   endtask
 
-  // One injection and its SEU_RESULT line; returns 0 when it fails the campaign.
+  // Class of an array upset (doc/seu.rst, "Classification of an array upset").
+  function string arr_class(int unsigned src);
+    if (idscp_seu_ctrl::emu_events[src] != 0) return "logged";
+    if (idscp_seu_ctrl::checked) return "not_logged";
+    if (idscp_seu_ctrl::overwritten) return "overwritten";
+    if (!idscp_seu_ctrl::line_valid) return "invalid_line";
+    return "not_read";
+  endfunction
+
+  // One injection and its SEU_RESULT line.
   task inject_one(inj_t inj, int unsigned frame, longint unsigned off);
     run_t r;
     string arr = "-";
     string cc_change = "-";
+    string first_check = "-";
     string line;
-    bit ok = 1'b1;
     int unsigned src;
+    bit is_array;
     if (!tgt_kind.exists(inj.target)) begin
-      idscp_report::error(name, $sformatf("target %0d not in the target list", inj.target));
+      fail("injector", $sformatf("target %0d not in the target list", inj.target));
       return;
     end
     src = tgt_src[inj.target];
-    run_once(1'b1, inj, off, HangFactor * golden_cycles + RecoveryCycles, r);
+    is_array = tgt_kind[inj.target] == "array";
+    run_once(1'b1, inj, off, HangFactor * golden_cycles + RecoveryCycles, cheap, r);
     if (!idscp_seu_ctrl::found) begin
-      idscp_report::error(name, $sformatf("target %0d unknown to the injector", inj.target));
-      ok = 1'b0;
+      fail("injector", $sformatf("target %0d unknown to the injector", inj.target));
     end
-    if (tgt_kind[inj.target] == "array") begin
-      if (idscp_seu_ctrl::emu_events[src] != 0) arr = "logged";
-      else if (idscp_seu_ctrl::reads == 0) arr = "not_read";
-      else begin
-        arr = "not_logged";
-        ok  = 1'b0;
-      end
+    if (is_array) arr = arr_class(src);
+    // The phase of the first check: the workload, or the sweep after it.
+    if (idscp_seu_ctrl::checked) begin
+      first_check = (off + idscp_seu_ctrl::check_cycle - idscp_seu_ctrl::upset_cycle >= r.work) ?
+          "sweep" : "workload";
     end
-    if (inj.group == "ctrl") begin
-      cc_change = (r.cls == CLS_PASS) ? "no" : "yes";
-      if (r.cls != CLS_PASS || r.voter == 0) ok = 1'b0;
-    end
+    if (inj.group == "ctrl") cc_change = (r.cls == CLS_PASS) ? "no" : "yes";
     // One result line, built in pieces (a format string must be a single literal).
     line = $sformatf(
         "SEU_RESULT group=%s target=%0d bit=%0d word=%0d frame=%0d cycle=%0d",
@@ -262,98 +476,169 @@ class idscp_top_seu_test extends idscp_top_test;
     line = {
       line,
       $sformatf(
-          " class=%s cc_change=%s voter=%0d restarts=%0d",
+          " class=%s cc_change=%s voter=%0d restarts=%0d sweep=0x%0h",
           r.cls.name(),
           cc_change,
           r.voter,
-          r.log[LogRestarts]
+          r.log[LogRestarts],
+          r.sweep
       )
     };
     line = {
       line,
       $sformatf(
-          " array=%s reads=%0d emu=%0d cycles=%0d path=%s",
+          " array=%s first_check=%s checks=%0d check_cycle=%0d write_cycle=%0d emu=%0d",
           arr,
-          idscp_seu_ctrl::reads,
-          idscp_seu_ctrl::emu_events[src],
+          first_check,
+          idscp_seu_ctrl::checks,
+          idscp_seu_ctrl::checked ? idscp_seu_ctrl::check_cycle - idscp_seu_ctrl::upset_cycle : -1,
+          idscp_seu_ctrl::overwritten ?
+              idscp_seu_ctrl::write_cycle - idscp_seu_ctrl::upset_cycle : -1,
+          idscp_seu_ctrl::emu_events[src]
+      )
+    };
+    line = {
+      line,
+      $sformatf(
+          " work=%0d cycles=%0d boot=%s path=%s",
+          r.work,
           r.cycles,
+          cheap ? "backdoor" : "full",
           tgt_path[inj.target]
       )
     };
     $display("%s", line);
-    if (!ok) begin
+    if (inj.group == "ctrl") begin
+      if (r.cls != CLS_PASS) begin
+        num_fail++;
+        fail("ctrl_result", $sformatf(
+             "upset of target %0d bit %0d changed a result: %s", inj.target, inj.bit_idx, run_s(r)
+             ));
+      end
+      if (r.voter == 0) begin
+        num_fail++;
+        fail("ctrl_voter", $sformatf(
+             "upset of target %0d bit %0d not counted by the voter", inj.target, inj.bit_idx));
+      end
+    end
+    if (arr == "not_logged") begin
       num_fail++;
-      idscp_report::error(name, $sformatf(
-                          "upset group %s target %0d bit %0d word %0d: class %s voter %0d array %s",
-                          inj.group,
-                          inj.target,
-                          inj.bit_idx,
-                          inj.word,
-                          r.cls.name(),
-                          r.voter,
-                          arr
-                          ));
+      fail("array_logged", $sformatf(
+           "upset of %s word %0d bit %0d examined by its check (read %0d cycles after it) and %s",
+           tgt_path[inj.target],
+           inj.word,
+           inj.bit_idx,
+           idscp_seu_ctrl::check_cycle - idscp_seu_ctrl::upset_cycle,
+           "not logged"
+           ));
+    end
+    if (arr == "not_read") begin
+      num_fail++;
+      fail("array_swept", $sformatf(
+           "upset of %s word %0d bit %0d in a valid line neither examined nor overwritten (%s)",
+           tgt_path[inj.target],
+           inj.word,
+           inj.bit_idx,
+           $sformatf(
+               "sweep 0x%0h", r.sweep
+           )
+           ));
     end
   endtask
 
-  // Cycle of frame f: a fixed-seed uniform offset inside the f-th of SeuFrames equal frames.
+  // Cycle of frame f: a fixed-seed uniform offset inside the f-th of SeuFrames equal frames of
+  // the workload.
   function longint unsigned frame_cycle(int unsigned f);
-    longint unsigned len = golden_cycles / SeuFrames;
+    longint unsigned len = golden_work / SeuFrames;
     return f * len + ($urandom % (len == 0 ? 1 : len));
   endfunction
 
-  virtual task run();
+  // The sample of this test: <seu_dir>/sample_<kind>.txt.
+  task run_sample(string kind);
+    inj_t rows[$];
     inj_t inj;
-    int unsigned frame = 0;
-    longint unsigned cyc;
+    int fd;
+    string line;
+    string group;
+    int unsigned target, bit_idx, word;
+    int frame;
+    string path = {seu_dir, "/sample_", kind, ".txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) idscp_report::fatal(name, {"check injector: sample file missing: ", path});
+    while ($fgets(
+        line, fd
+    )) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %d %d %d", inj.group, inj.target, inj.bit_idx, inj.word) != 4) begin
+        fail("injector", {"unparsed sample line: ", line});
+        continue;
+      end
+      if ($sscanf(line, "%s %d %d %d %d", group, target, bit_idx, word, frame) != 5) frame = -1;
+      if (frame >= int'(SeuFrames)) fail("injector", {"frame out of range: ", line});
+      inj.frame = frame;
+      rows.push_back(inj);
+    end
+    $fclose(fd);
+    if (rows.size() == 0) fail("injector", {"no injection in ", path});
+    golden();
+    foreach (rows[k]) begin
+      int unsigned frame = (rows[k].frame >= 0) ? rows[k].frame : (k * SeuFrames) / rows.size();
+      inject_one(rows[k], frame, frame_cycle(frame));
+    end
+    idscp_report::info(name, $sformatf("%0d injections, %0d failing", rows.size(), num_fail));
+  endtask
+
+  // One injection of the campaign runner (plusargs of the header).
+  task run_campaign_injection();
+    inj_t inj;
     int unsigned target;
     int unsigned arg;
+    int unsigned frame;
+    longint unsigned cyc;
     string group;
-    string sample = "build/seu/sample_test.txt";
+    string boot;
+    inj.target = $value$plusargs("seu_target=%d", target) ? target : 0;
+    if (!$value$plusargs("seu_group=%s", group)) group = "";
+    inj.group = group;
+    inj.bit_idx = $value$plusargs("seu_bit=%d", arg) ? arg : 0;
+    inj.word = $value$plusargs("seu_word=%d", arg) ? arg : 0;
+    if (!$value$plusargs("seu_frame=%d", frame)) frame = 0;
+    if (!$value$plusargs("seu_run_cycles=%d", golden_work))
+      idscp_report::fatal(name, "+seu_run_cycles=<n> missing");
+    if (!$value$plusargs("seu_total_cycles=%d", golden_cycles))
+      idscp_report::fatal(name, "+seu_total_cycles=<n> missing");
+    if (!$value$plusargs("seu_cycle=%d", cyc)) idscp_report::fatal(name, "+seu_cycle missing");
+    if (cheap) begin
+      if (!$value$plusargs(
+              "seu_boot_phase=%d", boot_phase
+          ) || !$value$plusargs(
+              "seu_boot_id=%d", boot_id
+          ))
+        idscp_report::fatal(name, "+seu_boot_phase and +seu_boot_id missing");
+      build_image();
+    end
+    inject_one(inj, frame, cyc);
+  endtask
+
+  virtual task run();
+    string boot;
     configure();
+    void'($value$plusargs("seu_dir=%s", seu_dir));
     load_files();
     read_targets();
     start_agents();
-    if ($test$plusargs("seu_golden")) begin
+    if ($value$plusargs("seu_boot=%s", boot)) begin
+      if (boot == "full") cheap = 1'b0;
+      else if (boot != "backdoor") idscp_report::fatal(name, {"unknown +seu_boot=", boot});
+    end
+    if (name == "top_seu_ctrl") begin
+      run_sample("ctrl");
+    end else if (name == "top_seu_array") begin
+      run_sample("array");
+    end else if ($test$plusargs("seu_golden")) begin
       golden();
-      return;
-    end
-    if ($value$plusargs("seu_target=%d", target)) begin
-      // Plusargs are read into plain variables, then copied into the request.
-      inj.target = target;
-      if (!$value$plusargs("seu_group=%s", group)) group = "";
-      inj.group = group;
-      if ($value$plusargs("seu_bit=%d", arg)) inj.bit_idx = arg;
-      else inj.bit_idx = 0;
-      if ($value$plusargs("seu_word=%d", arg)) inj.word = arg;
-      else inj.word = 0;
-      if (!$value$plusargs("seu_frame=%d", frame)) frame = 0;
-      if (!$value$plusargs("seu_run_cycles=%d", golden_cycles))
-        idscp_report::fatal(name, "+seu_run_cycles=<n> missing");
-      if (!$value$plusargs("seu_cycle=%d", cyc)) idscp_report::fatal(name, "+seu_cycle missing");
-      inject_one(inj, frame, cyc);
-      return;
-    end
-    void'($value$plusargs("seu_sample=%s", sample));
-    golden();
-    begin
-      int fd = $fopen(sample, "r");
-      string line;
-      int unsigned k = 0;
-      if (fd == 0) idscp_report::fatal(name, {"sample file missing: ", sample});
-      while ($fgets(
-          line, fd
-      )) begin
-        if (line.len() == 0 || line[0] == "#") continue;
-        if ($sscanf(line, "%s %d %d %d", inj.group, inj.target, inj.bit_idx, inj.word) != 4)
-          continue;
-        frame = k % SeuFrames;
-        inject_one(inj, frame, frame_cycle(frame));
-        k++;
-      end
-      $fclose(fd);
-      idscp_report::info(name, $sformatf("%0d injections, %0d failing the campaign", k, num_fail));
-      if (k == 0) idscp_report::error(name, "no injection in the sample");
+    end else begin
+      run_campaign_injection();
     end
   endtask
 
