@@ -3,9 +3,10 @@
 // all (command: a write of 1 pulses ic_invalidate_o, reads 0), [2] check walk (command: a write
 // of 1 pulses ic_check_o, reads 0), [3] check walk busy (RO: ic_check_busy_i). DC_CTRL: [0]
 // D-cache enable and [1] prefetch enable (reset 1 each), [2] invalidate all (command, pulses
-// dc_invalidate_o, reads 0). VOTER (RO): the control core's voter disagreement count. All fields sit in byte 0 and are
-// written only with strobe 0; a compute-hart write is ignored (the block is read-only for it);
-// writes to read-only registers are ignored; any other offset answers with error.
+// dc_invalidate_o, reads 0). VOTER (RO): the control core's voter disagreement count. All
+// fields sit in byte 0 and are written only with strobe 0; a compute-hart write is ignored (the
+// block is read-only for it); writes to read-only registers are ignored; any other offset answers
+// with error.
 // Latency: ready is constantly high; the response and the command pulses come from flops in the
 // cycle after acceptance; an enable write shows on its output in the cycle after acceptance.
 // Handshakes: valid/ready request, valid-only response (one per accepted request, in order).
