@@ -96,7 +96,8 @@ def verdict_problem(rc, out, allowed):
         return f"no final verdict line (status {rc})"
     last = idx[-1]
     tail = lines[last + 1:]
-    simulator_end = re.compile(r"^(\[[^]]*\] )?%Fatal: |^%Error: .*Verilog \$stop$|^Aborting\.\.\.$")
+    simulator_end = re.compile(r"^(\[[^]]*\] )?%Fatal: |^%Error: .*Verilog \$stop$"
+                               r"|^Aborting\.\.\.$")
     if any(not simulator_end.match(ln) for ln in tail):
         return "output after the final verdict line"
     if lines[last].startswith("TEST PASSED") and rc != 0:
