@@ -317,7 +317,8 @@ test.%: $$(call t_bench_stamp,$$*) $$(if $$(call t_bench,$$*),,$(VLIB))
 	elif [ -n "$$reason" ] && [ -f $$known ]; then \
 	  case "$$reason" in \
 	    "exit status 1") uncovered=$$($(call known_cover,$$known,$$d/run.log)) ;; \
-	    *) uncovered="$$reason" ;; \
+	    "exit status 124") uncovered="a wall-clock time-out is never a known issue" ;; \
+	    *) uncovered="only a failing check at the final verdict can be a known issue" ;; \
 	  esac; \
 	fi; \
 	if [ -z "$$reason" ]; then \
