@@ -8,7 +8,9 @@
 // write that replaced its protection group (overwritten, write_cycle). query asks for the valid
 // bit of the bit's cache line (line_valid). The injector counts every EMU event by source
 // (err_src_e) from clear() on. restore asks it to invert the array bit back when the word was not
-// overwritten (no upset is carried into the next run of a simulation).
+// overwritten (no upset is carried into the next run of a simulation). The injector turns the
+// DUT's assertions off with the upset (an upset may break an invariant that an assertion states;
+// the run is classified by its results); asserts_on asks it to turn them on again.
 // Back door: bd_word[r] holds every codeword of TCM RAM r (0, 1: ITCM lanes 0 and 1 by row;
 // 2, 3: DTCM banks 0 and 1 by word). bd_req with bd_compare = 0 writes them into the RAMs and ends
 // the init engine; with bd_compare = 1 it compares the RAMs with them (bd_mismatches, bd_first).
@@ -23,6 +25,7 @@ class idscp_seu_ctrl;
   static bit found = 1'b0;
   static bit restore = 1'b0;
   static bit watch = 1'b0;
+  static bit asserts_on = 1'b0;
   static int unsigned target = 0;
   static int unsigned bit_idx = 0;
   static int unsigned word = 0;

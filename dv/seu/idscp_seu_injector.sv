@@ -17,7 +17,9 @@
 // group is replaced at the coming edge. A check counts when its read came after the upset and no
 // later than the first overwrite (a read in the cycle of a write returns the old word); checks
 // are still sampled for MaxCheckLat cycles after that write. EMU intake: every valid event on the
-// EMU's event ports is counted by source at the falling edge.
+// EMU's event ports is counted by source at the falling edge. Assertions: the DUT's assertions
+// are turned off with the upset ($assertoff of the DUT instance) and on again on request
+// (idscp_seu_ctrl::asserts_on, at the start of the next run).
 `ifndef SEU_DUT
 `define SEU_DUT tb_seu_tests.u_tb.u_dut
 `endif
@@ -45,10 +47,15 @@ module idscp_seu_injector (
       if (idscp_seu_ctrl::req) begin
         #(EdgeDelay);
         seu_flip(idscp_seu_ctrl::target, idscp_seu_ctrl::bit_idx, idscp_seu_ctrl::word, found);
+        $assertoff(0, `SEU_DUT);
         idscp_seu_ctrl::found = found;
         idscp_seu_ctrl::upset_cycle = cyc;
         idscp_seu_ctrl::req = 1'b0;
         idscp_seu_ctrl::done = 1'b1;
+      end
+      if (idscp_seu_ctrl::asserts_on) begin
+        $asserton(0, `SEU_DUT);
+        idscp_seu_ctrl::asserts_on = 1'b0;
       end
       if (idscp_seu_ctrl::query) begin
         #(EdgeDelay);

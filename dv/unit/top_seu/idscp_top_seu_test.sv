@@ -15,7 +15,8 @@
 // the back-door golden run must have the golden run's lengths). +seu_boot=full boots every run
 // through the AXI subordinate.
 // An injection raises the injector's request (idscp_seu_ctrl) in the cycle of the upset, counted
-// from the boot release; the run ends with the firmware's verdict or at the hang limit; the
+// from the boot release (the DUT's assertions are off from the upset on: the results decide);
+// the run ends with the firmware's verdict or at the hang limit; the
 // mailbox, STATUS.VOTER and the sweep status are read through the AXI subordinate and the run is
 // classified (class_e), an array upset in addition (arr_class). The retire scoreboard is not run:
 // an upset or a restart changes the instruction streams on purpose; the results decide.
@@ -337,6 +338,9 @@ class idscp_top_seu_test extends idscp_top_test;
     cc_value  = '0;
     work_seen = 1'b0;
     idscp_seu_ctrl::clear();
+    // The DUT's assertions, off since the previous run's upset, are on for this run's boot.
+    idscp_seu_ctrl::asserts_on = 1'b1;
+    wait (!idscp_seu_ctrl::asserts_on);
     if (backdoor) boot_backdoor();
     else boot_full(!do_inj && image_ready);
     if (do_inj) begin
