@@ -46,8 +46,10 @@ import math
 import os
 import random
 import re
+import signal
 import subprocess
 import sys
+import threading
 
 GROUPS = ("ctrl", "cmp", "ctq", "other")
 SOURCES = {0: "ITCM", 1: "DTCM", 2: "I-cache", 3: "D-cache", 4: "compute RF"}
@@ -64,18 +66,41 @@ class CampaignError(Exception):
     """The campaign cannot go on (refused folder, golden run failed)."""
 
 
+# Simulations running now: a stopped runner (SIGTERM, SIGINT) ends them with itself.
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
+STOPPING = threading.Event()
+
+
 def run_sim(binary, args, log, timeout):
     """Runs one simulation; returns (exit status or 'timeout', output text)."""
+    p = subprocess.Popen([binary] + args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                         text=True, errors="replace")
+    with RUNNING_LOCK:
+        RUNNING.add(p)
     try:
-        p = subprocess.run([binary] + args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                           timeout=timeout, text=True, errors="replace")
-        out, rc = p.stdout, p.returncode
-    except subprocess.TimeoutExpired as e:
-        out = e.stdout.decode(errors="replace") if isinstance(e.stdout, bytes) else (e.stdout or "")
+        out, _ = p.communicate(timeout=timeout)
+        rc = p.returncode
+    except subprocess.TimeoutExpired:
+        p.kill()
+        out, _ = p.communicate()
         rc = "timeout"
+    finally:
+        with RUNNING_LOCK:
+            RUNNING.discard(p)
     with open(log, "w") as f:
-        f.write(out)
-    return rc, out
+        f.write(out or "")
+    return rc, out or ""
+
+
+def stop(signum, frame):
+    """Ends the running simulations; their injections stay to be run (nothing is written)."""
+    STOPPING.set()
+    with RUNNING_LOCK:
+        for p in RUNNING:
+            p.kill()
+    print(f"seu: stopped (signal {signum}); a new run continues", flush=True)
+    os._exit(3)
 
 
 def parse_kv(line):
@@ -185,7 +210,7 @@ def golden(args, base, plan):
             int(kv["work"]) == 0:
         raise CampaignError(f"golden run: {m.group(0)}")
     fields = dict(plan)
-    for k in ("work", "cycles", "boot_phase", "boot_id"):
+    for k in ("work", "cycles", "boot_id"):
         fields[k] = kv[k]
     with open(path, "w") as f:
         f.write(" ".join(f"{k}={v}" for k, v in fields.items()) + "\n")
@@ -311,8 +336,11 @@ def compare(args, results):
     common = sorted(set(mine) & set(theirs), key=lambda k: [int(x) for x in k.split(":")])
     differ = [k for k in common if any(mine[k][f] != theirs[k][f]
                                         for f in ("class", "cc_change", "array"))]
+    same_len = [k for k in common if all(mine[k][f] == theirs[k][f] for f in ("work", "cycles"))]
+    diff_len = [abs(int(mine[k]["cycles"]) - int(theirs[k]["cycles"])) for k in common]
     print(f"compare {args.out} with {args.compare}: {len(common)} injections in both, "
-          f"{len(differ)} with a different class")
+          f"{len(differ)} with a different class; {len(same_len)} with the same workload and run "
+          f"lengths, run lengths at most {max(diff_len, default=0)} cycles apart")
     for k in differ[:40]:
         print(f"  {k}: {mine[k]['class']} {mine[k]['array']} / {theirs[k]['class']} "
               f"{theirs[k]['array']}")
@@ -386,8 +414,10 @@ def main():
         print(f"seu: {e}")
         return 2
 
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     boot_args = ["+seu_boot=full"] if args.boot == "full" else \
-        [f"+seu_boot_phase={gold['boot_phase']}", f"+seu_boot_id={gold['boot_id']}"]
+        [f"+seu_boot_id={gold['boot_id']}"]
 
     def one(job):
         key, g, t, b, w, f, cyc = job

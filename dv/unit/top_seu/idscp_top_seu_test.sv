@@ -10,8 +10,8 @@
 // Boot: a run starts with a reset at a fixed phase of both clocks. The golden run boots through
 // the AXI subordinate (TCM init engine, images loaded in INCR bursts); the injection runs boot
 // through the back door (idscp_seu_backdoor: the same TCM words written directly, the init
-// engine ended) and release the control core at the same clk_aon phase and with the same next
-// AXI ID as the golden run, so that from the release on both boots give the same run (checked:
+// engine ended) with the golden run's next AXI ID; both boots start the release write in the
+// same cycle of the clk_aon period, so that from the release on both give the same run (checked:
 // the back-door golden run must have the golden run's lengths). +seu_boot=full boots every run
 // through the AXI subordinate.
 // An injection raises the injector's request (idscp_seu_ctrl) in the cycle of the upset, counted
@@ -25,7 +25,7 @@
 //                                      the back door: prints SEU_GOLDEN with the lengths and the
 //                                      boot parameters of the back door
 //   +seu_target=<i> +seu_bit=<b> +seu_word=<w> +seu_cycle=<c> +seu_run_cycles=<work length>
-//   +seu_total_cycles=<run length> +seu_boot_phase=<p> +seu_boot_id=<id> [+seu_group=<g>]
+//   +seu_total_cycles=<run length> +seu_boot_id=<id> [+seu_group=<g>]
 //   [+seu_frame=<f>] [+seu_boot=full]  (top_seu) one injection (the campaign runner
 //                                      dv/seu/run_seu.py); no plusarg of this mode starts with
 //                                      "seu_golden", which $test$plusargs would take for it
@@ -68,8 +68,10 @@ class idscp_top_seu_test extends idscp_top_test;
   localparam int unsigned ResetCycles = 20;
   localparam realtime AonRelease = 1.3ns;
   localparam realtime CoreRelease = 3.1ns;
-  // clk_core cycles per clk_aon cycle (tb_top: 2.5 ns and 10 ns).
+  // clk_core cycles per clk_aon cycle (tb_top: 2.5 ns and 10 ns), and the cycle of that period
+  // (counted from the reset release) in which every boot's release write starts.
   localparam int unsigned AonRatio = 4;
+  localparam int unsigned ReleasePhase = 0;
   // seu_test.h: log and sweep words, CRC parameters.
   localparam word_t SeuLogBase = MboxBase + 32'hE0;
   localparam word_t SeuSweepGo = MboxBase + 32'h44;
@@ -108,11 +110,10 @@ class idscp_top_seu_test extends idscp_top_test;
     longint unsigned cycles;            // cycles from the release to the verdict
   } run_t;
 
-  // Golden run and the back door's boot parameters.
+  // Golden run and the back door's boot parameter.
   longint unsigned golden_work = 0;
   longint unsigned golden_cycles = 0;
-  int unsigned boot_phase = 0;  // cycle of the release write's start, modulo AonRatio
-  int unsigned boot_id = 0;  // the host agent's next AXI ID at that write
+  int unsigned boot_id = 0;  // the host agent's next AXI ID at the golden run's release write
   longint unsigned boot_start;  // cycle of the release write's start in this run
   bit cheap = 1'b1;  // injection runs boot through the back door
   bit image_ready = 1'b0;
@@ -247,8 +248,9 @@ class idscp_top_seu_test extends idscp_top_test;
     env.sys.rst_core_n = 1'b1;
   endtask
 
-  // Boot through the AXI subordinate (init engine, image bursts), then the release; with
-  // compare, the back-door image is compared with the TCMs before the release.
+  // Boot through the AXI subordinate (init engine, image bursts), then the release write, started
+  // at ReleasePhase of the clk_aon period; with compare, the back-door image is compared with the
+  // TCMs before the release.
   task boot_full(bit compare);
     seu_reset();
     prepare_models();
@@ -268,15 +270,15 @@ class idscp_top_seu_test extends idscp_top_test;
              ));
       end
     end
+    while (env.cycle() % AonRatio != ReleasePhase) env.wait_cycles(1);
     boot_start = env.cycle();
-    boot_phase = boot_start % AonRatio;
     boot_id = env.host.next_id;
     env.host.release_boot();
     release_cycle = env.cycle();
   endtask
 
   // Boot through the back door: the TCM words and the end of the init engine, then the release
-  // write started at the golden run's phase with its AXI ID.
+  // write started at ReleasePhase with the golden run's AXI ID.
   task boot_backdoor();
     seu_reset();
     prepare_models();
@@ -286,7 +288,7 @@ class idscp_top_seu_test extends idscp_top_test;
     idscp_seu_ctrl::bd_req = 1'b1;
     wait (idscp_seu_ctrl::bd_done);
     env.wait_cycles(3);
-    while (env.cycle() % AonRatio != boot_phase) env.wait_cycles(1);
+    while (env.cycle() % AonRatio != ReleasePhase) env.wait_cycles(1);
     boot_start = env.cycle();
     env.host.next_id = boot_id;
     env.host.release_boot();
@@ -429,7 +431,7 @@ class idscp_top_seu_test extends idscp_top_test;
     end
     $display("SEU_GOLDEN work=%0d cycles=%0d class=%s voter=%0d emu_records=%0d restarts=%0d %s",
              r.work, r.cycles, r.cls.name(), r.voter, r.log[LogEmuRecords], r.log[LogRestarts],
-             $sformatf("sweep=0x%0h boot_phase=%0d boot_id=%0d", r.sweep, boot_phase, boot_id));
+             $sformatf("sweep=0x%0h boot_id=%0d", r.sweep, boot_id));
   endtask
 
   // Class of an array upset (doc/seu.rst, "Classification of an array upset").
@@ -613,12 +615,8 @@ class idscp_top_seu_test extends idscp_top_test;
       idscp_report::fatal(name, "+seu_total_cycles=<n> missing");
     if (!$value$plusargs("seu_cycle=%d", cyc)) idscp_report::fatal(name, "+seu_cycle missing");
     if (cheap) begin
-      if (!$value$plusargs(
-              "seu_boot_phase=%d", boot_phase
-          ) || !$value$plusargs(
-              "seu_boot_id=%d", boot_id
-          ))
-        idscp_report::fatal(name, "+seu_boot_phase and +seu_boot_id missing");
+      if (!$value$plusargs("seu_boot_id=%d", boot_id))
+        idscp_report::fatal(name, "+seu_boot_id missing");
       build_image();
     end
     inject_one(inj, frame, cyc);
