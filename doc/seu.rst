@@ -6,9 +6,11 @@ The single-event-upset (SEU) campaign injects single-bit upsets into the flops a
 arrays of the complex while a CRC32 workload runs, and estimates the failure probability
 P_FAIL of each core with the time-frame method of the paper "A RISC-V Fault-Tolerant
 Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Protection", section V.B "Time
-frame span methodology". The files are in ``dv/seu`` (generator, injector, bench, runner,
-``seu.mk``), ``dv/unit/top_seu`` (the small sample run by ``make test``) and
-``dv/tests/cases`` (``seu_cc.c``, ``seu_crc.c``, ``seu_test.h``, ``seu_programs.mk``).
+frame span methodology". The files are in ``dv/seu`` (generator, injector, back-door loader,
+bench, runner, ``seu.mk``), ``dv/unit/top_seu`` (the test class), ``dv/unit/top_seu_ctrl`` and
+``dv/unit/top_seu_array`` (the two samples run by ``make test``) and ``dv/tests/cases``
+(``seu_cc.c``, ``seu_crc.c``, ``seu_test.h``, ``seu_array_directed.txt``,
+``seu_programs.mk``).
 
 .. contents::
    :local:
@@ -23,10 +25,12 @@ P_FAIL = (1 / N_FF) * sum_j P_e(j) over the N_FF flop bits of the core.
 
 As implemented:
 
-* m = 10. The frames split the golden run (the workload without an upset) from the boot
-  release to the control core's verdict; its length L in ``clk_core`` cycles is measured by the
-  runner's first simulation. Frame f covers cycles [f * L/10, (f + 1) * L/10) after the boot
-  release; the upset of a frame happens at a uniformly drawn cycle of the frame (seeded).
+* m = 10. The frames split the workload of the golden run (the run without an upset) from the
+  boot release to the end of the workload (the control core's store of ``SEU_SWEEP_GO``, when
+  every compute hart is done); its length L in ``clk_core`` cycles is measured by the golden
+  run. Frame f covers cycles [f * L/10, (f + 1) * L/10) after the boot release; the upset of a
+  frame happens at a uniformly drawn cycle of the frame (seeded). The sweep that follows the
+  workload (below) is not in the frames: it is the measurement's read-out, not the workload.
 * One upset per bit and frame, one simulation per upset (``make seu``): every injection starts
   from a reset complex, so injections are independent.
 * Every bit of the complex cannot be simulated: the campaign draws n bits per group uniformly
@@ -46,10 +50,10 @@ Yosys reads the RTL with ``read_slang -D SYNTHESIS`` (top ``idscp_top``, server-
 (``build/seu/top.json``). Each flop cell (``$dff``, ``$adff``, ``$aldff``) is named after the
 variable it drives (``$driver$<path>``, a whole variable, a struct field, an unpacked element or
 a slice); each memory of the netlist is an array. Paths are mapped to SystemVerilog names below
-the DUT instance of the harness (``tb_seu_tests.u_tb.u_dut``). Outputs in ``build/seu``:
-``targets.tsv`` (one line per target), ``groups.txt`` (bit counts), ``idscp_seu_cases.svh``
-(injector cases) and the samples ``sample_test.txt`` and ``sample_campaign.txt``. Nothing is
-committed.
+the DUT instance of the harness (``tb_seu_tests.u_tb.u_dut``). Outputs: ``targets.tsv`` (one line
+per target), ``groups.txt`` (bit counts), ``idscp_seu_cases.svh`` (injector cases) and the
+samples: in ``build/seu`` those of the tests (``sample_ctrl.txt``, ``sample_array.txt``), in
+``build/seu/campaign`` the campaign's (``sample_campaign.txt``). Nothing is committed.
 
 Target kinds:
 
@@ -62,31 +66,31 @@ ffsel    a struct field, an element or a slice of a flop variable: bit inverted 
 ffmem    a flop array that is not a protected array (FIFO storage, BTB, MSHR, store buffer):
          one bit of one word inverted by a hierarchical write
 array    a protected array behind a RAM wrapper (TCM words, cache tags and data) or a compute
-         register file: one bit of one word inverted by a hierarchical write; the EMU must log
-         it
+         register file: one bit of one word inverted by a hierarchical write; classified as in
+         "Classification of an array upset"
 ======== =================================================================================
 
-Groups and flop counts (``build/seu/groups.txt``, server-main, the RTL of the campaign run
-below): flop bits count ff, ffsel and ffmem targets (each array word bit of an ffmem counts);
-array bits are the protected arrays.
+Groups and flop counts (``build/seu/groups.txt``, server-main, this revision): flop bits count
+ff, ffsel and ffmem targets (each array word bit of an ffmem counts); array bits are the
+protected arrays.
 
 ======== =================================== ========= ============ ============
 group    hierarchy                           targets   flop bits    array bits
 ======== =================================== ========= ============ ============
-ctrl     ``u_cc`` (every ``idscp_tmr_reg``   255       7,308        0
+ctrl     ``u_cc`` (every ``idscp_tmr_reg``   276       7,557        0
          copy ``copy_a_q/_b_q/_c_q``)
-cmp      ``u_cmp`` (compute core, caches)    1,597     18,708       319,616
-ctq      ``u_periph.u_ctq``                  123       2,037        0
-other    TCM subsystem, AXI, debug, register 1,491     14,626       1,916,928
+cmp      ``u_cmp`` (compute core, caches)    1,639     19,855       319,616
+ctq      ``u_periph.u_ctq``                  129       2,073        0
+other    TCM subsystem, AXI, debug, register 1,528     14,877       1,916,928
          blocks (EMU, watchdog, run
          controller, interrupt controller)
 ======== =================================== ========= ============ ============
 
-By kind: ctrl and ctq are whole variables only (255 and 123 ff targets: the copies of their
-triplicated registers); cmp has 223 ff (4,398 bits), 1,331 ffsel (8,102 bits), 27 ffmem (6,208
-bits) and 16 arrays (the two caches' tag and data RAMs, four register files); other has 387 ff
-(2,355 bits), 1,064 ffsel (8,675 bits), 36 ffmem (3,596 bits) and 4 arrays (ITCM lanes, DTCM
-banks). The counts follow the RTL: they are those of the version the campaign below ran on.
+By kind: ctrl and ctq are whole variables only (276 and 129 ff targets: the copies of their
+triplicated registers); cmp has 231 ff (4,351 bits), 1,364 ffsel (8,370 bits), 28 ffmem (7,134
+bits) and 16 arrays (the two caches' tag and data RAMs, four register files); other has 412 ff
+(2,505 bits), 1,076 ffsel (8,776 bits), 36 ffmem (3,596 bits) and 4 arrays (ITCM lanes, DTCM
+banks).
 
 The ctrl group holds only copies of triplicated registers (no other flop in ``u_cc``), as the
 structure check of the build requires.
@@ -95,9 +99,9 @@ Injection
 =========
 
 ``dv/seu/idscp_seu_injector.sv`` (a module of the SEU bench ``dv/seu/tb_seu_tests.sv``, beside
-the harness ``tb_top``) includes the generated cases: one case per target index, the bit and
-the word given at run time. A test raises the request through ``idscp_seu_ctrl`` in the cycle of
-the upset; the injector acts 0.1 ns after the next rising edge of ``clk_core``:
+the harness ``tb_top``) includes the generated cases: one case per sampled target index, the bit
+and the word given at run time. A test raises the request through ``idscp_seu_ctrl`` in the
+cycle of the upset; the injector acts 0.1 ns after the next rising edge of ``clk_core``:
 
 * ff: ``force`` of the variable to its value with the bit inverted, ``release`` 2.3 ns later
   (0.1 ns before the next rising edge). The variable keeps the inverted bit after the release
@@ -109,15 +113,25 @@ the upset; the injector acts 0.1 ns after the next rising edge of ``clk_core``:
   next edge), so force is not usable there; the write has the same effect as the force of a
   whole variable.
 
+With the upset the injector turns the DUT's assertions off (``$assertoff`` of the DUT instance)
+until the start of the next run: an upset may break an invariant that an assertion states (in
+the first reduced campaign of this revision an upset of a store-buffer valid bit broke its
+overflow assertion, which stopped the simulation before the verdict), and the run is classified
+by its results.
+
 Both mechanisms were tried first on a small design (enable flop, free-running flop, packed
 struct, enum, struct field, unpacked element, array word in generate blocks of two instances):
 the upset reached only the addressed instance and bit, and persisted as described.
 
-The bench is separate from the shared top-level bench: the generated cases make every flop
-variable of the complex forceable, which costs simulation speed (see Results).
+The bench is separate from the shared top-level bench, and the cases are generated for the
+sampled targets only: a forceable variable costs simulation speed (with a force case for every
+whole flop variable of the complex, 967 variables, a golden run took 23.2 s against 5.0 s with
+no case, on an earlier revision). The bench of ``make test`` therefore has the cases of the
+tests' samples only (5 forced variables), and the campaign builds its own copy of the bench with
+the cases of its sample (``build/seu/campaign/bench``).
 
-Workload and supervision
-========================
+Workload, supervision and sweep
+===============================
 
 * Compute harts 1..4 (``seu_crc.c``, cacheable external memory, so the I-cache and D-cache are
   used): each hart fills a 32-byte buffer from a linear congruential sequence, checksums it
@@ -130,16 +144,70 @@ Workload and supervision
   flag is set; on a stage-1 time-out of hart h (STATUS), a restart of h from its known-good
   context (mailbox words cleared, run-controller RESTART with restart PC 0x8000_0000: the
   program and its constants in memory, registers cleared by ``crt0_cmp.S``, buffer rebuilt),
-  at most two per hart; a hart that is done leaves the monitored set. Verdict 1 (pass) when
-  every result word is right; STATUS.VOTER is logged last.
+  at most two per hart; a hart that is done leaves the monitored set.
+* Sweep. When every hart is done or abandoned the workload is over: the control core writes
+  ``SEU_SWEEP_GO`` (the end of the frames). Every protected array is then read through its
+  check:
+
+  - each compute hart that is done loads every word of the program's cacheable image, from
+    0x8000_0000 to its last data line plus 128 bytes (the next-line prefetcher fills line + 1
+    or line + 3 of a loaded line): every valid D-cache line is looked up (tag parity of both
+    ways) and every word of it delivered through the W-stage SECDED decode; then it reads x1 to
+    x31 twice as sources of ``xor x0`` instructions (the second pass reads no value in flight,
+    so every read is a parity-checked array read), and writes ``SEU_SWEPT(h)``;
+  - the control core starts the I-cache check walk (IC_CTRL[2], instruction cache chapter:
+    every valid line of both ways through the tag and data parity checks) and reads the TCM
+    words the campaign draws from: one load per ITCM row of the first 8 KB (both lanes are
+    decoded), one per word of the first 4 KB of each DTCM bank (3,072 loads; every TCM read is
+    SECDED-decoded and an error logged);
+  - it waits for the walk (IC_CTRL[3]) and every done hart's ``SEU_SWEPT`` word (at most 200
+    polls: a hart stopped by a register-file parity error never answers), services the EMU
+    once more and writes ``SEU_SWEEP_STATUS`` (bit h: hart h swept, bit 8: walk done, bit 9:
+    TCM read).
+
+  Verdict 1 (pass) when every result word is right; STATUS.VOTER is logged last. The sweep of
+  the golden run takes 7,143 cycles (workload 29,321, verdict at 36,464).
+
+  The TCM part is a read of the words the campaign draws from, not a scrubber pass: the
+  scrubber walks all 40,960 TCM words (8,192 ITCM rows, 2 x 16,384 DTCM words) at one read per
+  2 cycles at the least (TCM chapter, Scrubber), at least 81,920 cycles, 2.8 times the
+  workload, for words that no sample draws; the loads check the same 3,072 rows and words that
+  the sample can hit, in about 4,000 cycles.
 
 Watchdog stage 1 is 3,000 ``clk_aon`` cycles (12,000 ``clk_core`` cycles); stage 2 is not used.
+
+Boot
+====
+
+Each run starts with a reset at a fixed phase of both clocks (``rst_aon_ni`` 1.3 ns and
+``rst_core_ni`` 3.1 ns after a ``clk_aon`` edge), so that every run of a simulation and of the
+campaign sees the same clock relation from its reset on.
+
+* The golden run boots through the AXI subordinate as the other top-level tests do: the TCM init
+  engine (16,385 cycles at server-main) and the images in INCR bursts, then BOOT_CTRL.release
+  (some 17,000 cycles from the reset release).
+* The injection runs boot through the bench's back door (``dv/seu/idscp_seu_backdoor.sv``): two
+  cycles after the reset release it writes every codeword of the ITCM lanes and DTCM banks (the
+  images' words as the AXI load writes them, every other word zero with valid check bits, as the
+  init engine leaves it) and clears the busy flag of each RAM's init engine, so the TCM reports
+  init done at the next edge. The release write then starts with the host agent's AXI ID of the
+  golden run. From the release on the run is that of a boot through the AXI subordinate; the
+  boot costs some 30 cycles instead of 17,000.
+* Both boots start the release write in the first cycle of a ``clk_aon`` period (cycle 0 modulo
+  4 from the reset release), so the always-on domain sees the release at the same phase.
+* Checks (``check backdoor``): after the golden run's AXI load every TCM word is compared with
+  the back door's codeword (49,152 words, none may differ), and the golden run is repeated with
+  the back-door boot: its workload and run lengths, class, sweep status and EMU records must be
+  those of the golden run.
+* ``make seu`` boots its injections the same way (``SEU_BOOT=full`` boots each through the AXI
+  subordinate); see Results for the comparison of both.
 
 Classification of a run
 =======================
 
-The bench ends a run at the control core's verdict or at the hang limit (4 golden lengths plus
-30,000 cycles), reads the mailbox and STATUS.VOTER through the AXI subordinate, and classifies:
+The bench ends a run at the control core's verdict or at the hang limit (4 golden run lengths
+plus 30,000 cycles), reads the mailbox, the sweep status and STATUS.VOTER through the AXI
+subordinate, and classifies:
 
 ===================== ==========================================================================
 class                 meaning
@@ -151,12 +219,67 @@ CLS_NOT_RECOVERED     a result wrong or a hart abandoned (compute failure not re
 CLS_HANG              no verdict of the control core within the hang limit
 ===================== ==========================================================================
 
-Array upsets are classified in addition: *logged* when the EMU received an event of the
-array's source (``err_src_e``: ITCM, DTCM, I-cache, D-cache, compute register file) after the
-upset; *not read* when no event came and no read of the word happened before it was overwritten
-or the run ended; *not logged* when the word was read before any overwrite and no event came (a
-failure of the campaign). Reads and writes are those of the array's ports (RAM wrapper request,
-address and write enable; register-file read and write addresses), sampled at the falling edge.
+Classification of an array upset
+================================
+
+The injector follows the upset bit of a protected array from its upset to the end of the run
+(after the sweep). At each falling edge of ``clk_core`` it samples, for the upset word, whether
+the array's check examined the bit in that cycle (and which array read the check examined), and
+whether the word's protection group was written:
+
+===================== ==============================================================================
+array                 the check that examines the bit (read), the write that replaces it
+===================== ==============================================================================
+ITCM lane, DTCM bank  every RAM read of the word (demand read of any port, read-modify-write, the
+                      sweep's loads): the word is SECDED-decoded and an error logged; a write of the
+                      lane replaces it
+I-cache data          a lookup whose hit way is the upset's way, of the upset's doubleword (F2: the
+                      hit way's data parity); the check walk's read of the doubleword while the way
+                      is valid. Lookups that do not hit that way read the word without a check and
+                      do not count. A refill beat write replaces it
+I-cache tag           a lookup of the set while the way is valid (the tag parity of every valid
+                      way); the check walk's read of the set while the way is valid. A refill's
+                      first beat replaces it
+D-cache data          the W-stage SECDED decode of the word that a cacheable load takes from the
+                      cache (the word of the hit way that the M stage selected), and the store
+                      update's decode of the two words of its doubleword. A row write replaces the
+                      upset's 39-bit word only when it writes a different codeword there: a fill
+                      writes the line; a store update writes its row back with the other words as
+                      read, which leaves the upset in place
+D-cache tag           an M-stage lookup of the set while the way is valid (the tag parity of every
+                      valid way; the next-line check's parity is not reported, so it does not
+                      count). A fill replaces it
+compute register file an instruction whose source read the register from the array with its parity
+                      error and that the W stage takes (an instruction killed before W, or taken by
+                      an interrupt in W, has no effect; it is issued again). A write of the register
+                      replaces it
+===================== ==============================================================================
+
+A check counts when the array read it examined came after the upset and no later than the first
+write of the word (a read in the cycle of a write returns the old word). The EMU events are
+counted by source (``err_src_e``) at the EMU's event ports. The class at the end of the run, in
+this order:
+
+============== ==================================================================================
+class          meaning
+============== ==================================================================================
+logged         the EMU received an event of the array's source after the upset
+not_logged     a check examined the upset bit and no event of the source came (a failure)
+overwritten    the bit's protection group was written before any check examined it
+invalid_line   a cache bit never examined nor written, whose line is invalid at the end of the
+               run: a lookup checks only valid ways and the check walk only valid lines, and
+               the next fill of the line writes the bit before the line is made valid, so the
+               bit is not state and cannot reach a result. It is "overwritten" once that fill
+               comes; until the end of the run it is counted apart. Upsets of invalid D-cache
+               lines are outside what loads can reach; the I-cache walk does not read them
+               either (their contents are not defined)
+not_read       a bit never examined nor written in a valid line or register, or a TCM word: the
+               sweep did not reach it (a failure)
+============== ==================================================================================
+
+Pass rule of the arrays: no not_logged and no not_read upset; every upset is logged,
+overwritten or invalid_line. With the sweep, every upset of a valid line, a register or a
+swept TCM word is examined before the end of the run, so it ends as logged or overwritten.
 
 What "failure" means per core
 -----------------------------
@@ -172,85 +295,150 @@ What "failure" means per core
 Confidence
 ==========
 
-See Method as implemented. The report also lists the class counts per group and, per array
-source, the logged, not read and not logged counts.
+See Method as implemented. The report also lists the class counts per group and, per protected
+array, the counts of each array class.
 
 How to run
 ==========
 
-* ``make test TESTS=top_seu``: the bench and the small sample ``build/seu/sample_test.txt``
-  (fixed seed 1: five flop bits per group and ten array words, each in one time frame, frames
-  spread over the sample) in one simulation after a golden run; fails on a golden run that does
-  not pass, on any control-core result change or voter miss, on any unlogged array upset.
-* ``make seu``: the campaign (the bench is rebuilt when the sample changes), ``SEU_BITS``
-  bits per group (default 60) times ``SEU_FRAMES``
+* ``make test TESTS=top_seu`` runs the two samples of ``make test`` (each one simulation on the
+  bench ``build/bench/seu_server_main``; the golden run through the AXI subordinate and through
+  the back door, then one injection per sample line, line k of n in frame k * 10 / n, booted
+  through the back door):
+
+  - ``top_seu_ctrl``: 5 flop bits of the control core (``build/seu/sample_ctrl.txt``, seed 1).
+    Fails on any control-core result change (``check ctrl_result``) or voter miss (``check
+    ctrl_voter``). This test never takes a known-issue mark (``NO_MARK_TESTS`` of the
+    Makefile): a failure of it always fails ``make test``.
+  - ``top_seu_array``: 10 array words drawn as below (seed 1) and the 5 directed upsets of
+    ``dv/tests/cases/seu_array_directed.txt`` (an I-cache data and tag word, a D-cache data and
+    tag word of lines the workload has used and a register of hart 2, each in frame 9, where
+    only the sweep reaches them). Fails on a not_logged (``check array_logged``) or not_read
+    (``check array_swept``) upset.
+  - Both fail on a golden run that does not pass (``check golden``), a back door that does not
+    reproduce it (``check backdoor``) and a target the injector does not know (``check
+    injector``). A third sample, of the supervision units (watchdog, EMU, run controller), is to
+    follow as ``top_seu_<name>`` on the same bench and class (``make test TESTS=top_seu`` will
+    select it too).
+
+* ``make seu``: the campaign, ``SEU_BITS`` bits per group (default 60) times ``SEU_FRAMES``
   frames (10) plus ``SEU_ARRAY_WORDS`` array words (60, one frame each), seed ``SEU_SEED`` (2),
-  on ``SEU_JOBS`` processes (``nproc``), each simulation limited to ``SEU_RUN_TIMEOUT`` seconds;
-  logs in ``build/seu/campaign``, report in ``build/seu/report.txt``. A run that crashes, times
-  out or prints no result line is counted as unclassified and fails the campaign.
+  on ``SEU_JOBS`` processes (``nproc``), each simulation limited to ``SEU_RUN_TIMEOUT`` seconds
+  (900), booted through the back door (``SEU_BOOT=full``: through the AXI subordinate).
+
+  - Resumable: the run folder ``build/seu/campaign/run`` (``SEU_RUN_DIR``) keeps
+    ``golden.txt``, ``results.tsv`` (one line per finished injection, written when it ends)
+    and ``logs/``; a new ``make seu`` with the same sample continues with the injections
+    without a classified result (an unclassified one runs again). The injections of all groups
+    are interleaved, so a partial campaign covers every group. The full campaign (2,460
+    injections) can so run in the background over days.
+  - Each result line names the revision of its bench: ``git describe --always --dirty`` of the
+    tree the campaign bench was built from, with a hash of the difference of ``rtl/`` from the
+    commit when there is one (``build/seu/campaign/bench/revision.txt``). A folder of another
+    revision, sample, seed or boot is refused (use another ``SEU_RUN_DIR``); the report refuses
+    a results file that mixes revisions.
+  - A run is classified when its log has one SEU_RESULT line that parses and a final verdict
+    line with no other failure than the campaign's own checks (ctrl_result, ctrl_voter,
+    array_logged, array_swept); a crash, a time-out, an unparsed log, a missing verdict or any
+    other failing check leaves it unclassified, which fails the campaign.
+  - Report ``build/seu/report.txt`` (``SEU_REPORT``): per group n, the injections, P_FAIL and
+    its 95 % interval (control core: result changes and voter misses; compute core, ctq and
+    other: before and after recovery) and the class counts; per protected array the counts of
+    logged, overwritten, invalid_line, not_logged and not_read. Passes when every injection is
+    classified, no control-core upset changed a result or went uncounted, and no array upset is
+    not_logged or not_read. ``SEU_REPORT_ONLY=1`` writes the report of a run folder without
+    running; ``dv/seu/run_seu.py --compare`` compares the classes of two run folders.
+  - The campaign's lock (``build/seu/campaign/lock``) is held by the runner and by the campaign
+    bench's build: a second ``make seu`` while one runs stops at once.
 
 Results
 =======
 
-This revision (the release corrections of the context queue, EMU, watchdog and AXI manager):
+This revision (the I-cache check walk, the sweep, the back-door boot, the array classes by
+check; server-main, seed 1 for the samples and 2 for the campaign, ``+verilator+seed+1``; on the
+shared 8-core machine):
 
-* ``make test TESTS=top_seu`` (targets drawn from this revision's netlist, so a different set of
-  injections than below): 5 ctrl upsets, each CLS_PASS (no result change) and counted by the
-  voter; 15 flop upsets of the other groups, each CLS_PASS; 10 array words: 1 logged (and
-  recovered by the watchdog restart), 8 not read, 1 classed not logged: I-cache way 1 data
-  word 45 bit 3, read four times by lookups of its set with no event. The read detection of the
-  known limitations below counts a lookup that does not hit that way as a read, so this is not
-  by itself a missing record; the run was not examined further. The test is recorded as a known
-  issue (``dv/unit/top_seu/known_issue``).
-* The full campaign (``make seu``) was not run on this revision. A golden run took 19 s of CPU
-  time on the bench of this revision; at that cost the default campaign (2,460 injections) needs
-  about 14 CPU-hours, more than the machine had free beside the layout runs. The figures below
-  are of the earlier revision and its reduced campaign.
-* Not built: ending each campaign run with a TCM scrubber pass and a read sweep of both caches,
-  which would turn every not-read array upset into logged or overwritten.
+* Golden run: workload 29,321 cycles, verdict at 36,464 (the sweep 7,143 cycles), no EMU
+  record, STATUS.VOTER 0; the back-door golden run has the same lengths, and every TCM word
+  after the AXI load equals the back door's (49,152 words).
+* ``make test TESTS=top_seu``: both samples pass.
 
-Earlier revision (the RTL of the counts above; server-main, seeds: test sample 1, campaign
-sample 2, ``+verilator+seed+1``), on a shared 8-core machine.
+  - ``top_seu_ctrl``: 5 upsets of control-core flop bits (frames 0, 2, 4, 6, 8), each
+    CLS_PASS with STATUS.VOTER 1 (the run 36,342 cycles: 122 fewer than the golden run).
+  - ``top_seu_array``: 15 upsets: 10 logged (ITCM 2: one by the workload's fetches, one by the
+    sweep's reads; DTCM 2, by the sweep; a register of hart 4 by the workload, repaired by the
+    watchdog restart, CLS_RECOVERED; the 5 directed upsets, each by the sweep: the I-cache
+    check walk 2, the D-cache loads 2, the register read 1), 2 overwritten (a register of hart
+    1, a D-cache data word), 3 invalid_line (an I-cache tag and data word and a D-cache tag of
+    sets the program does not use), none not_logged or not_read. The I-cache way 1 data word 45
+    bit 3 that the previous revision's sample classed "read, not logged" (its read detection
+    took every lookup of the set as a read) is invalid_line: way 1 of set 11 is never valid in
+    this workload (its 30 code lines take way 0 of sets 0 to 29), so no check reads it; the
+    known issue of that sample is removed. The directed register upset stops hart 2 in its
+    sweep; the control core waits its 200 polls (a run of 45,036 cycles).
+  - Run time, both samples side by side as ``make -j`` runs them, the machine at a load
+    average of 15 to 16 (other builds and simulations on 8 cores): ``top_seu_ctrl`` 35 s (32 s
+    CPU), ``top_seu_array`` 80 s (76 s CPU); at a load of 10 to 12 on another run, 45 s and
+    96 s. TEST_TIMEOUT is 600 s. The sample of the previous revision (one simulation, 30
+    injections, each with the 17,000-cycle boot, on a bench with the campaign's cases) ran 16
+    injections in 600 s beside ``make -j8 test`` and timed out. ``make -j8 test`` itself was not
+    run for this measurement (the machine is shared); the load above was higher than its eight
+    jobs.
 
-* ``make test TESTS=top_seu`` sample (one simulation, golden run and 30 injections: 5 ctrl,
-  5 cmp, 5 ctq, 5 other flop bits and 10 array words): passes; golden run 29,214 cycles, voter
-  0, no EMU record; every ctrl upset CLS_PASS with STATUS.VOTER = 1; every flop upset of the
-  other groups CLS_PASS; array words: 9 not read, 1 logged (compute register file of hart 4,
-  x11: parity error taken, the hart stopped its heartbeats, the watchdog restart repaired it:
-  CLS_RECOVERED with one restart). 5 min 11 s wall-clock (the campaign below: golden run
-  29,214 cycles, the RTL of a few minutes earlier).
-* Campaign sample, first 5 bits of each group of ``sample_campaign.txt`` (SEU_BITS=15,
-  SEU_ARRAY_WORDS=40, runner ``--limit 5``), m = 10: 205 injections, 0 unclassified, 23 min on
-  8 processes.
+* Cost of one run: the golden process (boot through the AXI subordinate, 17,000 cycles, plus
+  the run, then the run booted through the back door) took 36 s of CPU time on the bench with
+  a campaign's cases; an injection booted through the back door costs one run (36,464 cycles
+  plus some 30 of boot) against 46,000 cycles before (boot and run).
 
-======== ====== ======== ========== ============================= ============================
-group    N_FF   bits     injections P_FAIL before recovery (95 %) P_FAIL after recovery (95 %)
-======== ====== ======== ========== ============================= ============================
-ctrl     7,308  5        50         0 (0 .. 0.522)                voter count > 0 in 50 of 50
-cmp      18,708 5        50         0 (0 .. 0.522)                0 (0 .. 0.522)
-ctq      2,037  5        50         0 (0 .. 0.522)                0 (0 .. 0.522)
-other    14,626 5        50         0 (0 .. 0.522)                0 (0 .. 0.522)
-======== ====== ======== ========== ============================= ============================
+* Back-door boot against the boot through the AXI subordinate (``make seu SEU_BITS=5
+  SEU_ARRAY_WORDS=5``, revision 6c676f2): the 82 injections of the first two bits of each flop
+  group (each in all 10 frames) and the first two array words, run both ways (the second with
+  ``SEU_BOOT=full SEU_LIMIT=2`` in its own run folder, on the same campaign bench;
+  ``dv/seu/run_seu.py --compare``): every injection has the same class (and control-core
+  result change and array class) both ways, and the same workload and run lengths to the
+  cycle. On the 2-job runs beside other work, an injection took 11.8 s of wall clock through
+  the back door (205 injections in 20.1 minutes) and 21.3 s through the AXI subordinate (82 in
+  14.5 minutes).
 
-Array words of that run: 5 (ITCM, DTCM, I-cache, D-cache, compute register file), each not
-read. With 5 bits per group the interval says little; the full default campaign (60 bits per
-group, 2,460 injections) narrows the bound to 0.06 when no bit fails.
+* Reduced campaign (``make seu SEU_BITS=5 SEU_ARRAY_WORDS=5 SEU_JOBS=2``, revision 6c676f2,
+  back-door boot, m = 10): 205 injections, all classified, report ``build/seu/report.txt``:
 
-Simulation cost: with a force case for every whole flop variable of the complex (967 variables)
-a golden run took 23.2 s against 5.0 s with no case at all (same machine, same load); the cases
-are therefore generated for the sampled targets only, and a change of sample rebuilds the bench.
+  ======== ====== ===== ========== ============================= ============================
+  group    N_FF   n     injections P_FAIL before recovery (95 %) P_FAIL after recovery (95 %)
+  ======== ====== ===== ========== ============================= ============================
+  ctrl     7,557  5     50         0 (0 .. 0.522), no result     voter count > 0 in 50 of 50
+                                   change
+  cmp      19,855 5     50         0 (0 .. 0.522)                0 (0 .. 0.522)
+  ctq      2,073  5     50         0 (0 .. 0.522)                0 (0 .. 0.522)
+  other    14,877 5     50         0 (0 .. 0.522)                0 (0 .. 0.522)
+  ======== ====== ===== ========== ============================= ============================
+
+  Array words (5, one per EMU source): ITCM lane 0 logged, DTCM bank 1 logged, compute register
+  file of hart 1 logged, I-cache way 1 tag invalid_line, D-cache bank 0 way 1 data
+  invalid_line; none not_logged or not_read: the campaign passes. The store-buffer valid bit of
+  the sample (``u_cmp.u_dc.u_sb.valid_q`` bit 3) broke the buffer's overflow assertion in a
+  first run of this campaign (revision 0f47dc7 of this branch), which stopped those 10
+  simulations before their verdict (unclassified: the campaign failed); with the assertions off
+  from the upset on they are CLS_PASS.
+* Resuming: a run of the same reduced campaign on revision fc05d95 of this branch was stopped
+  after 64 injections; ``make seu`` again continued with the 141 others ("205 injections, 64
+  done, 141 to run"). ``make seu`` after a change of the tree (revision 6c676f2-dirty) refuses
+  the run folder of 6c676f2.
+* The full campaign (``make seu``, 2,460 injections) was not run: at 11.8 s of wall clock per
+  injection per job (measured above, the machine shared) it takes about 8 CPU-hours; it is to
+  be started on the release RTL.
 
 Known limitations
 =================
 
 * Sampling: P_FAIL is estimated over the drawn bits, not over all N_FF bits.
-* The array read detection uses the array's ports: a cache lookup reads the ways of a set even
-  when a way is invalid or does not hit, and the parity check is then (by design) not applied;
-  such an upset is classified as read and not logged although the corrupted word was never
-  used. A not-logged cache upset must therefore be examined in its log before it is called a
-  missing record.
-* TCM words are drawn from the first 4 KB of each lane or bank (the workload's footprint);
-  the rest of the TCMs is not read by the workload and would only add not-read upsets.
+* TCM words are drawn from the first 4 KB of each lane or bank, the words the sweep reads (they
+  hold the workload's code, data, stacks and mailbox page); the rest of the TCMs is neither
+  drawn nor swept.
+* The classification's checks are named by the hierarchical signals of the units (the cache
+  lookups' hit and valid terms, the D-cache W stage and store update, the compute pipeline's W
+  stage, the RAM wrappers' ports): a renamed signal stops the bench build; a changed check (a new
+  path that checks a word) must be added to the generator's families.
 * Only server-main is targeted (the generator reads the default parameter of ``idscp_top``).
 * The bench's file list ``dv/seu/tb.f`` repeats the one of the top-level bench without its test
   module; a file added to ``dv/top/tb.f`` must be added there too.

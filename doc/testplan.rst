@@ -850,6 +850,36 @@ with a parity error (a probe of it, not kept as a test, answered a miss on this 
 refetched the line into the failing way; the line then sat in both ways and the next lookup
 failed the cache's ``WayHitOneHot0`` assertion).
 
+Instruction cache check walk (idscp_ic_top)
+-------------------------------------------
+
+Testbench ``dv/unit/ic_check`` (top ``tb_ic_check``), server-main and bringup-min, written from
+the I-cache chapter (Check walk), on the harness of ``ic_parity``. Errors are planted where no
+lookup looks: a refill with an armed injection control whose hart changes its epoch before the
+refill completes, so the line is written and made valid without a ``refill_done`` pulse and is
+never looked up again. For every walk (``check_i`` in cycle c0) the bench checks
+``check_busy_o`` high from c0 through the cycle of the last check and low after it,
+``req_ready_o`` low in every walk read cycle and only then or in refill beat write cycles,
+``Sets * 4`` reads one per cycle except the beat write cycles, and exactly the expected
+``err_o`` events, each two cycles after its read: src ``ERR_SRC_IC``, ``SEV_CORRECTED``, hart 0,
+the stored tag of the lowest failing way with the set and doubleword, syndrome bits 0 (tag),
+2:1 (data groups), 3 (way 1 only) and 4 (the walk); afterwards a line with an error misses once
+and is refetched, every clean line hits without a read.
+
+Phases: an empty cache and clean lines in the first, a middle and the last set (no event);
+planted errors (data bit 5 and parity bit 65 at doublewords 2 and 3, tag bit 0 found at
+doubleword 0 with the flipped tag in the address, tag parity bit and data bit 40 in one line:
+one event, the way invalid for the rest of the set; with two ways, data errors in both ways of
+a set at one doubleword: one event with way 0's address and syndrome bit 3 0, and a tag parity
+error in way 1 beside a clean way 0: syndrome bit 3 1); a walk started with a refill in flight
+and its hart's retry lookup waiting (accepted in the cycle after the last read, a hit) and a
+second ``check_i`` in the middle (ignored); an invalidation during the walk before it reaches a
+planted error (no event). Result (``make test TESTS=ic_check``): both configurations pass
+(server-main 299 checks, 5 walks, 6 events). ``rb_status`` checks the IC_CTRL check command
+(one pulse in the cycle after the write, reads 0) and the busy bit read back (``make test
+TESTS=rb_status``: both configurations pass). On the RTL before the walk neither test builds
+(no ``check_i`` port, no ``ic_check_o``).
+
 Run controller (idscp_rc_top)
 -----------------------------
 
@@ -1300,6 +1330,94 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   memory with auto-increment, sizes and error cases, each trigger type with both actions, halt on
   restart, unassigned addresses.
 
+Fault-injection samples (top_seu_ctrl, top_seu_array)
+------------------------------------------------------
+
+Two samples of the single-event-upset campaign run in ``make test`` (``make test TESTS=top_seu``
+selects both), each one simulation on the SEU bench (``dv/seu``, ``doc/seu.rst``): the golden
+run booted through the AXI subordinate, the same run booted through the back door (its lengths
+must be equal, ``check backdoor``; the TCM words after the AXI load are compared with the back
+door's), then one injection per sample line, booted through the back door, each followed by the
+sweep of every protected array. Every failure is reported as ``check <name>: ...``.
+
+* ``top_seu_ctrl``: five flop bits of the control core (``build/seu/sample_ctrl.txt``, seed 1,
+  frames 0, 2, 4, 6, 8). Checks ``ctrl_result`` (any class but CLS_PASS) and ``ctrl_voter``
+  (STATUS.VOTER 0 after the upset). It never takes a known-issue mark (``NO_MARK_TESTS``): its
+  failure always fails ``make test``.
+* ``top_seu_array``: ten array words (seed 1, two per EMU source: ITCM, DTCM, I-cache, D-cache,
+  compute register files; TCM words from the first 4 KB of each lane or bank) and five directed
+  upsets (``dv/tests/cases/seu_array_directed.txt``: an I-cache data and tag word, a D-cache
+  data and tag word of lines the workload has used, a register of hart 2, all in frame 9, where
+  only the sweep reaches them). Checks ``array_logged`` (an upset its check examined with no
+  EMU event) and ``array_swept`` (an upset of a valid line, a register or a swept TCM word
+  neither examined nor overwritten). The array classes are those of ``doc/seu.rst``,
+  "Classification of an array upset".
+* Both check ``golden``, ``backdoor`` and ``injector`` (a target the injector does not know).
+* The upsets of the compute core, the context queue and the other units (15 flop bits in the
+  former single sample) have no pass criterion and are no longer in ``make test``; the campaign
+  (``make seu``) measures them. A sample of the supervision units is to come as a third test
+  ``top_seu_<name>`` of the same bench.
+
+Results (``make test TESTS=top_seu``, seed 1, this revision): both pass. Golden run: workload
+29,321 cycles, verdict at 36,464 (sweep 7,143 cycles), back-door golden run equal, no TCM word
+different from the back door's. ``top_seu_ctrl``: 5 upsets, each CLS_PASS with STATUS.VOTER 1.
+``top_seu_array``: 15 upsets, 10 logged (ITCM 2, DTCM 2, a register of hart 4 by the workload
+with a watchdog restart, and every directed upset by the sweep: the I-cache check walk 2, the
+D-cache loads 2, the register read 1), 2 overwritten (a register, a D-cache data word), 3
+invalid_line (an I-cache tag and data word and a D-cache tag word of sets the program does not
+use; among them the I-cache way 1 data word 45 bit 3 that the former sample classed not logged:
+its way is never valid, so no check reads it), none not_logged or not_read. The directed
+register upset stops hart 2 in its sweep (parity error taken); the control core waits its 200
+polls, so that run takes 45,036 cycles. On the former sample's classification (a read at the
+RAM ports) that I-cache word was "read, not logged", which its known-issue mark covered.
+
+Run time, both samples run side by side as ``make -j`` runs them, on the shared 8-core machine
+at a load average of 15 to 16 (other builds and simulations): ``top_seu_ctrl`` 35 s (32 s CPU),
+``top_seu_array`` 80 s (76 s CPU); on an earlier run at a load of 10 to 12, 45 s and 96 s;
+TEST_TIMEOUT is 600 s. The former single sample ran 16 of its 30 injections in 600 s beside
+the jobs of ``make -j8 test`` and timed out. A run of ``make -j8 test`` was not made for this
+figure (the machine is shared); the load it was measured at was above that of eight jobs.
+
+Known-issue marks in make test
+------------------------------
+
+A test whose folder holds ``known_issue`` (the mark) is recorded as KNOWN, and not counted as a
+failure, only when its one failure is the check the mark names (Makefile, test rule): the mark's
+first line is the README's known issue, a line ``check: <name>`` names the check; the simulation
+must have exited with status 1 after its final verdict line (``TEST FAILED: ...``), followed only
+by the simulator's own end-of-run lines, every error line (``[<time>] ERROR <id>: ...``) must
+contain ``check <name>:`` and one at least must; no simulator error, fatal or warning (an
+assertion) may come before the verdict. Any other failure of a marked test is a FAIL: a build
+failure, the wall-clock time-out (exit status 124), a crash, an assertion, another check, a
+missing verdict line or a mark that names no check. A marked test that passes counts as passed.
+Tests of ``NO_MARK_TESTS`` (``top_seu_ctrl``) fail whenever they carry a mark.
+``lint/coverage.py`` takes a KNOWN test as one that ended at its verdict without writing data
+and refuses a KNOWN line of any other form.
+
+Demonstration (a copy of the tree in ``build/kidemo/tree``, never the product): the copy's array
+sample reduced to one injection (``array:0:1:1``, no directed upsets) and its test class given
+three deliberate failures behind plusargs (``+ki_marked``: an error of check ``array_logged``;
+``+ki_other``: an error of check ``array_swept``; ``+ki_assert``: a failing immediate assertion),
+``dv/unit/top_seu_array/known_issue`` with ``check: array_logged``; each case one ``make test
+TESTS=top_seu_array`` (or ``top_seu_ctrl``) in the copy, ``TEST_PLUSARGS`` given on the command
+line:
+
+* the marked check alone fails: ``KNOWN top_seu_array_server_main (exit status 1; known issue:
+  ...)``;
+* the marked check and another check fail: ``FAIL (exit status 1; not the known issue's check: 1
+  error line(s) of other checks)``;
+* the marked check fails and ``TEST_TIMEOUT=5`` cuts the run off: ``FAIL (exit status 124; not
+  the known issue's check: a wall-clock time-out is never a known issue)``;
+* the marked check fails, then an assertion stops the simulation: ``FAIL (exit status 1; not the
+  known issue's check: no final verdict line)``;
+* nothing fails: ``PASS``;
+* a mark without a ``check:`` line: ``FAIL (exit status 1; not the known issue's check: the
+  known-issue mark names no check)``;
+* a mark on ``top_seu_ctrl``, which passes: ``FAIL (a known-issue mark is not allowed for this
+  test)``;
+* the time-out case with the Makefile of the previous revision: ``KNOWN (exit status 124; known
+  issue: ...)``: the time-out passed as a known issue, as in the CI run that this change answers.
+
 Coverage
 --------
 
@@ -1360,8 +1478,9 @@ when any instance, configuration or test hit it).
 * The goal is 90 % of the line and of the branch points. A missed goal is printed and listed as
   a missed target; the target fails only when the report cannot be made (no test, a test without
   its data file, an unparsed line, a tool error).
-* The fault-injection bench (``top_seu``) records its covergroups only: line coverage lengthens
-  its run, the longest of ``make test``, by about half.
+* The fault-injection bench (``top_seu_ctrl``, ``top_seu_array``) records its covergroups only:
+  line coverage lengthened the run of the former single sample, the longest of ``make test``, by
+  about half.
 
 Result (``make coverage`` after the ``make test`` of CI, seed 1, 102 tests, before the bin
 exclusions and ``top_cov_cc``): lines 99.6 % (1,578 of 1,584), branches 98.8 % (1,842 of 1,864),

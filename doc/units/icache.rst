@@ -205,3 +205,12 @@ The injection inputs are run by the I-cache test ``ic_parity`` (``make test TEST
 tag, data and tag-and-data parity errors injected into a refill, and a clean hit with a tag
 parity error in the other way of the set) and the top-level ``top_inject_reach`` (data parity
 bits 64 and 65).
+
+The check walk is run by ``ic_check`` (``make test TESTS=ic_check``, both configurations: walks
+of an empty cache and of clean lines, errors planted in lines no lookup reaches, a walk with a
+refill in flight and a waiting lookup, a second command, an invalidation during the walk; the
+test plan lists its checks), by ``rb_status`` (the IC_CTRL command and busy bit) and, in the
+complex, by the fault-injection samples and campaign, whose sweep starts it at the end of every
+run (``doc/seu.rst``). ``make test TESTS="ic_parity top_ipc top_crc_ext top_rand_cmp"`` passes
+with it. ``make synth SYNTH_TOP=idscp_ic_top`` (ASAP7, 2500 ps, before placement): worst setup
+slack 830 ps, register to register 1,047 ps; 13,429 cells (18 RAM macros), 1,635 registers.
