@@ -55,6 +55,9 @@ module idscp_cmp_core #(
     input idscp_pkg::fw_window_t fw_window_i,
     input logic ic_enable_i,
     input logic ic_invalidate_i,
+    // I-cache check walk: command pulse and busy
+    input logic ic_check_i,
+    output logic ic_check_busy_o,
     input logic dc_enable_i,
     input logic dc_invalidate_i,
     input logic prefetch_enable_i,
@@ -170,6 +173,8 @@ module idscp_cmp_core #(
       .epoch_i             (epoch),
       .ic_enable_i         (ic_enable_i),
       .ic_invalidate_i     (ic_invalidate_i),
+      .ic_check_i          (ic_check_i),
+      .ic_check_busy_o     (ic_check_busy_o),
       .fence_i_invalidate_i(fence_i_invalidate),
       .ic_invalidate_busy_o(ic_invalidate_busy),
       .tcm_req_valid_o     (tcmi_req_valid_o),

@@ -42,6 +42,9 @@ module idscp_cmp_fetch
     input  logic                           ic_invalidate_i,
     input  logic                           fence_i_invalidate_i,
     output logic                           ic_invalidate_busy_o,
+    // I-cache check walk: command pulse (control register) and busy
+    input  logic                           ic_check_i,
+    output logic                           ic_check_busy_o,
     // TCM port: instruction fetch (ITCM)
     output logic                           tcm_req_valid_o,
     input  logic                           tcm_req_ready_i,
@@ -122,6 +125,8 @@ module idscp_cmp_fetch
       .invalidate_busy_o(ic_invalidate_busy_o),
       .enable_i         (ic_enable_i),
       .epoch_i          (epoch_i),
+      .check_i          (ic_check_i),
+      .check_busy_o     (ic_check_busy_o),
       .mem_req_valid_o  (mem_req_valid_o),
       .mem_req_ready_i  (mem_req_ready_i),
       .mem_req_o        (mem_req_o),
