@@ -887,7 +887,9 @@ every responder), sample (handshakes, completions, error outputs).
   are acknowledged.
 * Expected status of every response from the unit chapter's status table (address region,
   segment attributes, TCM sizes, firewall window, injected errors); completions checked for
-  data, fault and cause; firewall events in the cycle after a committed faulting store;
+  data, fault and cause; firewall events in the cycle after a committed firewall fault (a store,
+  AMO or SC to the ITCM or to the private DTCM window; an LR is a read), exactly one each and none
+  otherwise;
   ``bus_err_irq_o`` once per write error; ``err_o`` events against the injected errors;
   ``idle_o`` never high while the hart has work in the unit; FENCE / FENCE.I completion rules,
   one invalidation at a time.
@@ -915,11 +917,14 @@ every responder), sample (handshakes, completions, error outputs).
        ``u_tag_ram``); poisoned fills for a committed, a killed and a cancelled load (fault only
        if committed, logged, not allocated); fill read errors and shortened completions; write,
        uncached, register, fast-page errors; DTCM poison; precise faults and firewall events;
+       AMOs and SCs to the ITCM and to the private window (fault 7, one firewall event each, the
+       count checked against the directed list), an LR of each, AMO / SC to device and
+       cacheable memory (fault 7, no event);
        LR / SC success and failure, reservation cleared by another hart's store, all AMOs
      - ``dc_errors``
      - ``ecc single``, ``ecc double``, ``tag parity``, ``poison committed``,
        ``poison killed / cancelled``, ``atomics directed``, ``fill error beat``,
-       ``poison one hart``
+       ``poison one hart``, ``fw atomic directed``
    * - FENCE with buffered stores, FENCE without, FENCE.I with and without I-cache busy and
        stores in flight, FENCE.I of every hart at once, random traffic with many fences
      - ``dc_fence``

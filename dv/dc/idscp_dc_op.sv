@@ -14,8 +14,7 @@ class dc_op;
   int unsigned cause;  // CL_FAULT: expected cause
   bit cause_alt;  // CL_FAULT of an LR: cause 5 or 7 accepted (chapter gives both rows)
   bit fw_req;  // committed fault must raise fw_err_o in the next cycle
-  bit fw_opt;  // committed fault may raise fw_err_o (AMO/SC to the ITCM)
-  bit win_atomic;  // AMO/SC to the private window: precise fault 7 or completion fault 7
+  bit fw_opt;  // committed fault may raise fw_err_o (write past the configured ITCM)
   bit dev;  // device segment
   bit tcm;  // DTCM store (store buffer drains to the TCM port)
   bit exp_fault;  // completion (or W) must fault: error or poison injected at its address

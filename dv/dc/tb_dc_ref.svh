@@ -19,7 +19,6 @@ function automatic void classify(dc_op o);
   o.cause_alt = 0;
   o.fw_req = 0;
   o.fw_opt = 0;
-  o.win_atomic = 0;
   o.dev = 0;
   o.tcm = 0;
   o.exp_fault = 0;
@@ -31,15 +30,23 @@ function automatic void classify(dc_op o);
     o.cls = CL_FENCE_I;
     return;
   end
+  // An AMO or SC is a write attempt: to the ITCM or to the private DTCM window it is a firewall
+  // fault (cause 7) with its event, as a store there; an LR is a read and is never one.
   if (atom) begin
+    o.cause = 7;
     if ((r == REGION_DTCM) && (off < Cfg.dtcm_bytes)) begin
-      o.cls = CL_ATOMIC;
-      o.win_atomic = (o.op != LSU_LR) && in_window(o.addr);
-      o.exp_fault = tcm_poison.exists(word_of(o.addr)) || o.win_atomic;
+      if ((o.op != LSU_LR) && in_window(o.addr)) begin
+        o.fw_req = 1;
+      end else begin
+        o.cls = CL_ATOMIC;
+        o.exp_fault = tcm_poison.exists(word_of(o.addr));
+      end
     end else begin
-      o.cause = 7;
       o.cause_alt = (o.op == LSU_LR);
-      o.fw_opt = (r == REGION_ITCM);
+      if ((r == REGION_ITCM) && (o.op != LSU_LR)) begin
+        o.fw_req = (off < Cfg.itcm_bytes);
+        o.fw_opt = (off >= Cfg.itcm_bytes);
+      end
     end
     return;
   end

@@ -336,6 +336,8 @@ module tb_dc_tests;
   int unsigned n_kill;
   int unsigned n_flush;
   int unsigned n_fault;
+  int unsigned n_fw_req;  // committed faults the model requires a firewall event for
+  int unsigned n_fw_ev;  // firewall events matched to a committed firewall fault
   int unsigned n_fwd_done;
   int unsigned st_cnt[string];
 
@@ -623,7 +625,7 @@ module tb_dc_tests;
           ((s == LSU_FAULT) && o.exp_fault && (r.cause == 5));
       CL_UNC_LD, CL_RB, CL_FP, CL_FENCE_I: ok = (s == LSU_PARKED);
       CL_ST_BUF: ok = (s == LSU_DONE);
-      CL_ATOMIC: ok = (s == LSU_PARKED) || (o.win_atomic && (s == LSU_FAULT) && (r.cause == 7));
+      CL_ATOMIC: ok = (s == LSU_PARKED);
       CL_FENCE: ok = (s == LSU_DONE) || (s == LSU_PARKED);
       default: ok = 0;
     endcase
@@ -721,7 +723,8 @@ module tb_dc_tests;
               if (o.fw_req) begin
                 fw_exp[cyc+1] = 1;
                 fw_exp_op[cyc+1] = o;
-              end else if (o.fw_opt || o.win_atomic) begin
+                n_fw_req++;
+              end else if (o.fw_opt) begin
                 fw_exp[cyc+1] = 2;
                 fw_exp_op[cyc+1] = o;
               end
@@ -926,6 +929,7 @@ module tb_dc_tests;
             (fw_err.hart != o.hart) || (fw_err.addr != o.addr))
           fail("fw-err", $sformatf("%s: event %s", o.sprint(), ev_s(fw_err)));
         count("fw_err");
+        n_fw_ev++;
       end else if (fw_exp[cyc] == 1) fail("fw-err", $sformatf("%s: no firewall event", o.sprint()));
       fw_exp.delete(cyc);
       fw_exp_op.delete(cyc);

@@ -11,6 +11,49 @@ task automatic warm_line(addr_t l);
   expect_status(o, LSU_DONE, "warm line hit");
 endtask
 
+// Compute AMOs and SCs are write attempts: to the ITCM or to the private DTCM window each one
+// takes a precise fault 7 with exactly one firewall event; an LR there is a read (no event), and
+// an AMO or SC elsewhere outside the DTCM is a plain access fault. The expected event count is
+// this list's, checked against the events matched at fw_err_o and the model's count.
+task automatic test_fw_atomics();
+  dc_op o;
+  int unsigned fw0;
+  int unsigned ev0;
+  int unsigned n_exp;
+  lsu_op_e ops[9] = '{LSU_AMO, LSU_AMO, LSU_SC, LSU_LR, LSU_AMO, LSU_SC, LSU_LR, LSU_AMO, LSU_SC};
+  addr_t adr[9] = '{
+      ItcmBase + 32'h44,
+      ItcmBase + 32'h48,
+      ItcmBase + 32'h4c,
+      ItcmBase + 32'h50,
+      DtcmBase + fw_window.base,
+      DtcmBase + fw_window.base + 4,
+      DtcmBase + fw_window.base + 8,
+      DevBase + 32'h10,
+      CacheBase + 32'h104
+  };
+  bit fw[9] = '{1, 1, 1, 0, 1, 1, 0, 0, 0};
+  fw0   = n_fw_req;
+  ev0   = n_fw_ev;
+  n_exp = 0;
+  for (int i = 0; i < 9; i++) begin
+    o = new_op(0, ops[i], 2, adr[i], 32'h5a + i, 0, (i == 1) ? AMO_SWAP : AMO_ADD);
+    run_op(o);
+    // An LR of the window is an ordinary DTCM LR; every other access here faults in W.
+    if (!((ops[i] == LSU_LR) && in_window(adr[i]))) expect_status(o, LSU_FAULT, "fw atomic");
+    if (fw[i]) n_exp++;
+  end
+  wait_cycles(4);
+  if ((n_fw_ev - ev0 != n_exp) || (n_fw_req - fw0 != n_exp))
+    fail("fw-atomic", $sformatf(
+         "%0d firewall events and %0d model firewall faults for %0d AMO / SC write attempts",
+         n_fw_ev - ev0,
+         n_fw_req - fw0,
+         n_exp
+         ));
+  count("fw atomic directed");
+endtask
+
 task automatic test_errors();
   dc_op o;
   dc_op o2;
@@ -192,6 +235,7 @@ task automatic test_errors();
   run_op(new_op(0, LSU_LOAD, 2, DtcmBase + Cfg.dtcm_bytes));
   run_op(new_op(0, LSU_AMO, 2, CacheBase + 32'h100, 32'h1, 0, AMO_ADD));
   run_op(new_op(0, LSU_SC, 2, NcBase, 32'h1));
+  test_fw_atomics();
   // Atomics: LR/SC success and failure, reservation cleared by another hart's store, AMO
   o = new_op(0, LSU_LR, 2, DtcmBase + 32'h40);
   run_op(o);
