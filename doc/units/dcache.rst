@@ -146,10 +146,10 @@ context-queue pop, no word available               PARKED    fast-page bus after
 other load or store of the hart fast page          PARKED    fast-page bus after commit
 load, external non-cacheable or device segment     PARKED    ``unc`` port after commit (1)
 store, DTCM or external segment                    DONE      enters the store buffer at commit
-store to the ITCM                                  FAULT     7 (store/AMO access), firewall event
-store to the private DTCM window                   FAULT     7, firewall event
-AMO, LR, SC to the DTCM                            PARKED    TCM port after commit and drain
-AMO, LR, SC elsewhere                              FAULT     7
+store, AMO or SC to the ITCM                       FAULT     7 (store/AMO access), firewall event
+store, AMO or SC to the private DTCM window        FAULT     7, firewall event
+other AMO, LR, SC to the DTCM                      PARKED    TCM port after commit and drain
+LR to the ITCM; AMO, LR, SC elsewhere              FAULT     7, no firewall event (2)
 FENCE, no unacknowledged store of the hart         DONE
 FENCE otherwise                                    PARKED    when the hart's stores are acked
 FENCE.I                                            PARKED    after stores, I-cache invalidation
@@ -161,6 +161,11 @@ external segment with ``cmp_enable`` = 0           FAULT     5 / 7
 (1) An uncached load that overlaps an unacknowledged store-buffer entry of another hart waits
 and replays after the next acknowledge, as a cacheable load does; its own hart's stores are all
 acknowledged before it issues.
+
+(2) A compute AMO or SC is a write attempt, so the firewall rows apply to it as to a store (the
+architecture's error table: the firewall keeps the compute core from writing the ITCM and the
+private DTCM window, and the attempt is logged). An LR is a read: it is allowed in the private
+window and is a plain access fault at the ITCM.
 
 A parked load or register access that receives an error or poisoned data completes with
 ``fault = 1``, cause 5 (loads, LR) or 7 (stores, AMO, SC). With ``dc_enable_i`` = 0 cacheable

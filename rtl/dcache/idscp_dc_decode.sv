@@ -73,13 +73,17 @@ module idscp_dc_decode #(
     end else if (req_i.op == LSU_FENCE_I) begin
       cls_o = CLS_FENCE_I;
     end else if (is_atomic) begin
-      // The TCM AMO unit is the only place that executes atomics in this release.
+      // The TCM AMO unit is the only place that executes atomics in this release. An AMO or SC
+      // is a write attempt: to the ITCM or to the private window it is a firewall fault, as a
+      // store there; an LR is a read.
       if ((region == REGION_DTCM) && dtcm_in_range) begin
         if ((req_i.op != LSU_LR) && in_fw_window) begin
           firewall_o = 1'b1;
         end else begin
           cls_o = CLS_ATOMIC;
         end
+      end else if ((region == REGION_ITCM) && (req_i.op != LSU_LR)) begin
+        firewall_o = 1'b1;
       end
     end else begin
       case (region)
