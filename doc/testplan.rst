@@ -991,6 +991,13 @@ every responder), sample (handshakes, completions, error outputs).
      - ``ilv round`` (10, or 12 direct-mapped), ``ilv round one set`` (2 with two ways),
        ``ilv request timing`` (4), ``ilv streams``, ``ilv random traffic``
 
+Firewall events of compute AMOs and SCs (``make test TESTS=dc_errors``, both configurations
+pass): the directed list of ``dc_errors`` (AMO and SC to the ITCM and to the private window, an
+LR of each, AMO / SC to device and cacheable memory) matched 5 firewall events to its 5 taken
+firewall faults; ``fw_err`` events over the whole run: server-main 35, bring-up 22. On the RTL
+before an ITCM AMO or SC carried the firewall flag, both configurations failed at ``fw-err`` for
+the ITCM AMOs and SC (no firewall event) and at ``fw-atomic`` (2 events for 5).
+
 Not covered in this bench: ``dc_enable_i`` = 0, changes of the segment table or the firewall
 window under traffic (both run at the top level: ``top_rand_mt_dcoff``, ``top_seg_fw``), the
 starvation guard of ``lsu_req_ready_o`` (not observed directly), TCM
