@@ -56,14 +56,16 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   4 PMP regions (OFF/TOR/NA4/NAPOT, lock, MPRV), precise exceptions, local interrupts, a
   four-stage interlocked pipeline with a fetch buffer and RVC aligner, JAL and backward branches
   redirected from decode, TCM loads requested from decode, posted full-word TCM stores and posted
-  register-bus stores (an erroring posted store raises the store bus-error interrupt), debug halt,
-  step and abstract access, retire interface; a presented external fetch request keeps its
+  register-bus stores (an erroring posted store raises the store bus-error interrupt), debug halt
+  (a halt request lets a multiply or divide that has started finish and halts after it), step
+  and abstract access, retire interface; a presented external fetch request keeps its
   payload until its grant. Every flop is an `idscp_tmr_reg` (three copies with
   keep attributes, majority vote, voted value written back each cycle); disagreements drive an
   error event and the saturating `mvoterr` counter. `make lint` fails on any other flop in the
   folder; `make elab` shows that the three copies of every flop survive Yosys synthesis.
 - **Compute core** (`rtl/cmp_frontend`, `rtl/cmp_pipeline`, `rtl/icache`, `rtl/dcache`,
-  `rtl/top/idscp_cmp_core.sv`): four harts (two in bringup-min), fetch thread select, gshare with
+  `rtl/top/idscp_cmp_core.sv`, the fetch unit `rtl/top/idscp_cmp_fetch.sv` holding the front end
+  and the I-cache): four harts (two in bringup-min), fetch thread select, gshare with
   per-hart history, BTB tagged by hart, return stack per hart, two-entry fetch buffer per hart,
   RVC aligner; six-stage pipeline F1 F2 D X M W with per-hart scoreboard and forwarding,
   two-stage multiplier, shared radix-4 divider with per-hart ownership and kill on flush, per-hart
@@ -73,8 +75,12 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   without waiting.
 - **Caches**: I-cache 16 KB 2-way with parity (a parity error invalidates, refetches and is
   logged; a tag parity error in another way of the set leaves a clean hit a hit), wrapping
-  critical-word-first refills. D-cache 16 KB 2-way write-through with SECDED
-  data and parity tags, MSHRs with fill buffers and hit-under-miss across harts, next-line
+  critical-word-first refills, a check walk (IC_CTRL[2]) that reads every valid line through the
+  parity checks and logs what it finds. D-cache 16 KB 2-way write-through with SECDED
+  data and parity tags, four MSHRs (two in bringup-min) with fill buffers, each free at its
+  line's last beat (28 cycles at 20 cycles of AXI latency), a line-write register that writes the
+  line into the array and serves hits meanwhile, fill requests in the cycle after allocation and
+  interleaved fill beats taken at one per cycle, hit-under-miss across harts, next-line
   prefetcher, 8-entry merging store buffer, a store update pipeline of one acknowledge per cycle,
   poisoned fills never installed (a poisoned load faults on its hart only, if it commits), paths
   to the TCMs (AMO, LR/SC), register bus, fast page (context-queue pops at hit latency, and
@@ -99,7 +105,9 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   with threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
   error-injection register per protected array with a 7-bit bit index that reaches every stored
   bit (the I-cache data parity bits 64 and 65 included; the register-file injection's done pulse
-  in its write cycle).
+  from a flop, in the cycle after the flipped write). A compute store, AMO or SC that faults on
+  the firewall (ITCM or the private DTCM window) is logged as a firewall event when its trap is
+  taken.
 - **Interrupt controller and timer** (`rtl/intc`): 64 level or edge sources (16 in bringup-min),
   7 priorities, per-target enables, threshold and race-free claim/complete for all harts, a
   pipelined priority search, 64-bit timer with per-hart compare and software interrupts, latched
@@ -134,18 +142,12 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
 | I-cache / D-cache | 16 KB 2-way | 1 KB direct-mapped |
 | gshare / BTB | 512 / 32 | 128 / 8 |
 | context queue entries | 16 | 4 |
-| MSHRs | 6 (deviation from the requirements' four, below) | 2 |
+| MSHRs | 4 | 2 |
 | error record banks | 8 | 2 |
 | interrupt sources | 64 | 16 |
 
 `idscp_top` takes one parameter `Cfg` (`idscp_cfg_pkg::CfgServerMain` or `CfgBringupMin`); the
 build selects the bring-up value with the define `IDSCP_BRINGUP_MIN`.
-
-Deviation: server-main has six MSHRs where the requirements name four. With four
-(`Cfg.mshrs = 4`), `make test TESTS=top_stream` measured 3.78 bytes/cycle (232 stall cycles in a
-4,265-cycle window) against the streaming target of 4; with six it measures 4.00. Each entry is
-held until two cycles after its line is written, so with four entries one hart's next miss or
-prefetch waits for another hart's entry at line boundaries.
 
 ## Build and test
 
@@ -163,12 +165,16 @@ make lint test elab formal mutants coverage
   selects that test or, where no test has that name, every test named `<name>_*`). The D-cache
   tests share the bench `dv/dc` (built once per configuration, the test kind from `+test=`).
   Results in `build/results.txt`, last line `N passed, M failed`. A test whose folder holds a
-  file `known_issue` (naming a line of "Known issues") is recorded as KNOWN when it fails and is
-  counted apart; the summary prints that count on the line before the last.
+  file `known_issue` (first line: a line of "Known issues"; a line `check: <name>`: the failing
+  check it shows) is recorded as KNOWN, and counted apart, only when that check is its only
+  failure at its final verdict; a time-out, a crash, an assertion, another check or a missing
+  verdict is a FAIL, and `top_seu_ctrl` never takes a mark. The summary prints the KNOWN count on
+  the line before the last.
 - `make elab`: Yosys (`read_slang`) of every top in both configurations; fails on a latch, a
   combinational loop, an undriven or a multiply driven net; plus the triplication check.
 - `make formal`: SymbiYosys proofs (k-induction and pdr) of the arbiters, the FIFO, the TCM port
-  merge and the AXI manager's table of timed-out IDs (`doc/formal.rst`).
+  merge, the AXI manager's table of timed-out IDs and the unreachability of the AXI manager
+  arbiter's starved grant in the complex's use (`doc/formal.rst`).
 - `make mutants`: the mutation check (`dv/mutants`, `doc/testplan.rst` "Mutation check"): 30
   deliberate one-line faults of the RTL in `dv/mutants/mutants.tsv`, each applied to a copy of
   the tree and run against the test that kills it; two proved equivalent with eqy, at most two
@@ -178,8 +184,12 @@ make lint test elab formal mutants coverage
   is instrumented with `--coverage-line --coverage-user`; `dv/` is not instrumented); report in
   `build/coverage/report.txt`, exclusions with reasons in `lint/coverage_exclusions.txt` (RTL
   line and branch points, and cover-point bins that no shipped configuration can reach).
-- `make seu`: the full single-event-upset campaign (`doc/seu.rst`; outside CI, hours); its small
-  sample is the test `top_seu`.
+- `make seu`: the single-event-upset campaign (`doc/seu.rst`; outside CI, about 8 CPU-hours): one
+  simulation per injection, booted through a back-door TCM load, each run ended by the sweep of
+  the protected arrays; results kept per injection with the revision in `build/seu/campaign/run`
+  (a new `make seu` continues where the last stopped), report `build/seu/report.txt`. Its small
+  samples are the tests `top_seu_ctrl` (control-core flops; no known-issue mark can apply) and
+  `top_seu_array` (protected arrays).
 - `make synth [SYNTH_TOP=<top>]`: OpenROAD-flow-scripts synthesis and timing (outside CI), with
   the one constraint file `syn/idscp.sdc` of every top.
 - `make pnr [PNR_TOPS="<top> ..."]`: the stock OpenROAD flow (`syn/config.mk`, `syn/idscp.sdc`)
@@ -187,8 +197,10 @@ make lint test elab formal mutants coverage
   routed design: every net routed, no router DRC violation, no negative setup or hold slack
   (recovery and removal included) at the slow (WC) and fast (BC) corners; fails on any miss or a
   missing report (outside CI). bringup-min is 250,836 cells after synthesis, over 40,000, so it is
-  laid out unit by unit: control core, compute core, TCM subsystem, periphery, AXI manager and
-  subordinate.
+  laid out unit by unit: control core, the compute core as its three units (fetch unit
+  `idscp_cmp_fetch`, pipeline `idscp_cp_top`, load-store unit with the D-cache `idscp_dc_top`),
+  TCM subsystem, periphery, AXI manager and subordinate. `make pnr-synth.<top>` runs the
+  synthesis step alone and times the netlist before placement.
 - `make gls`: the gate-level checks of the synthesized bring-up netlist in Icarus (`dv/gls`,
   outside CI).
 - `bash .ci/run` installs the packages (Debian: `gcc-riscv64-unknown-elf`,
@@ -212,8 +224,10 @@ The customer's targets are at server-main.
 | Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.513 / 0.833 | `make test TESTS="top_ipc top_ipc4"` |
 | 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch (firmware reads STATUS before each refill round; pushes to a full queue are refused) | <= 200 cycles | 186 cycles | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
-| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window | >= 4 bytes/cycle | 4.00 (no stall cycle in a 4,076-cycle window) | `make test TESTS=top_stream` |
-| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.05 / 3.75 / 2.41 | `make test TESTS=top_stream` |
+| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.99 (8 stall cycles in a 4,094-cycle window, all in its first 115 cycles; missed, known issues) | `make test TESTS=top_stream` |
+| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.61 / 3.75 / 2.40 | `make test TESTS=top_stream` |
+| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.32 | `make test TESTS=top_stream` |
+| D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 512 entries in the 4-hart window) | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
 | Control-core cycles: ALU / TCM load / TCM word store / register store / taken forward branch / JAL / JALR / mul, div | - | 1 / 1.5 (4 with a dependent use) / 1 / 1 / 6 / 5 / 6 / 35 | `make test TESTS=cc_directed` |
 | Interrupt controller: input to meip / claim to next claim | - | 5 / 3 cycles | `make test TESTS=intc` |
@@ -229,7 +243,10 @@ The customer's targets are at server-main.
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but `top_seu`, a known issue) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.6 % (251 of 252; not hit: the AXI arbiter's starvation cover, known issues) | `make coverage` |
-| SEU sample: control-core upsets changing a result / array upsets not logged | 0 | 0 of 5 / of 10 array upsets: 1 logged, 8 not read, 1 classed not logged (an I-cache data word read only by lookups of its set; known issue) | `make test TESTS=top_seu` |
+| SEU samples: control-core upsets changing a result / array upsets neither logged nor overwritten | 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 15 (10 logged, 2 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
+| SEU samples, run time beside other jobs (load 15 to 16 on 8 cores) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 35 s, `top_seu_array` 80 s | `make test TESTS=top_seu` |
+| SEU reduced campaign (5 bits per group, 5 words per array, 10 frames: 205 injections): P_FAIL control core / compute core before and after recovery / array upsets neither logged nor overwritten | 0 / - / 0 | 0 (95 % interval 0 to 0.52) / 0 and 0 (0 to 0.52) / 0 | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
+| Fault-injection runs with the back-door boot against full AXI boots, 82 injections | identical classes | 0 differences, identical run lengths | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
 
 Synthesis and timing before placement (ASAP7, slow corner, ideal clocks, no wire parasitics,
 `clk_core` 2500 ps, `clk_aon` 10000 ps; units with inputs and outputs constrained at 30 % of the
@@ -238,23 +255,31 @@ period):
 | Top (server-main) | Cells | Worst slack, ps | Worst register-to-register slack, ps | Command |
 |---|---|---|---|---|
 | `idscp_top` (the complex, 68 SRAM macros) | 427,711 | 345.53 | 345.53 | `make synth` |
-| `idscp_emu_top` | 20,189 | 785.17 | 1,413.34 | `make synth SYNTH_TOP=idscp_emu_top` |
-| `idscp_ctq_top` | 16,125 | 587.42 | 1,235.62 | `make synth SYNTH_TOP=idscp_ctq_top` |
-| `idscp_intc_top` | 21,114 | 1,027.71 | 1,532.02 | `make synth SYNTH_TOP=idscp_intc_top` |
-| `idscp_wdt_top` | 1,307 | 1,448.03 | 2,160.37 | `make synth SYNTH_TOP=idscp_wdt_top` |
-| `idscp_dm_top` | 12,356 | 833.11 | 1,953.09 | `make synth SYNTH_TOP=idscp_dm_top` |
+| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, 20 SRAM macros) | 118,284 | 103.32 | 226.54 | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_emu_top` | 19,148 | 753.91 | 1,322.31 | `make synth SYNTH_TOP=idscp_emu_top` |
+| `idscp_ctq_top` | 15,976 | 633.08 | 1,237.38 | `make synth SYNTH_TOP=idscp_ctq_top` |
+| `idscp_intc_top` | 21,172 | 1,027.71 | 1,454.73 | `make synth SYNTH_TOP=idscp_intc_top` |
+| `idscp_wdt_top` | 1,630 | 1,450.59 | 2,125.62 | `make synth SYNTH_TOP=idscp_wdt_top` |
+| `idscp_dm_top` | 13,051 | 833.11 | 1,939.73 | `make synth SYNTH_TOP=idscp_dm_top` |
 | `idscp_rb_fabric` | 19,425 | 1,276.09 | 1,718.34 | `make synth SYNTH_TOP=idscp_rb_fabric` |
 
-The complex row was measured on this revision's RTL before its last four RTL changes (the
-fast-page responder's passed-over rule, the held privilege of the control core's external fetch
-request, the reset of the AXI subordinate's burst state and the narrowest-macro rule of the RAM
-wrappers); its worst path runs from the AXI subordinate's write beat counter through the DTCM
-arbiter into a DTCM macro's write data (345.53 ps), where the earlier worst path (36.63 ps, the
-compute pipeline's W-stage valid through the execute stage into the D-cache's M-stage line
-register enable) was re-pipelined: a load or store trigger hit no longer holds the load-store
-request back. The context queue's row is of its per-hart fast page before the passed-over rule;
-the EMU, interrupt controller, watchdog, debug module and fabric rows are of the earlier
-revision (before the sequence number, the debug claim read and the always-on reset rework).
+The complex row is of an older revision: it was measured before the last RTL changes of the
+previous release state (the fast-page responder's passed-over rule, the held privilege of the
+control core's external fetch request, the reset of the AXI subordinate's burst state and the
+narrowest-macro rule of the RAM wrappers) and before every RTL change of this revision (the
+four-MSHR fill path, the fetch unit, the I-cache check walk, the debug halt rule, the registered
+register-file injection done pulse, the firewall events); `make synth` of this revision was not
+run. Its worst path then ran from the AXI subordinate's write beat counter through the DTCM
+arbiter into a DTCM macro's write data (345.53 ps). The D-cache row is of this revision (its worst
+path: the load-store request's valid input through the X-stage acceptance into the tag RAMs'
+read-data registers; its worst register-to-register path, 226.54 ps, is under the 10 % margin); the EMU, context queue, interrupt controller,
+watchdog, debug module and fabric rows are of this revision before the I-cache check walk's
+status bits and the firewall-event fixes (neither touches those units); each unit's worst path
+starts at an input port (30 % input delay): EMU register-bus request to a bank's
+corrected-error counter, context queue register-bus request to the hand-over state register,
+interrupt controller timer request to the timer's carry flop, watchdog register-bus request to
+the busy flag of its register access, debug module `penable_i` to `prdata_o` (through the unit
+without a register), fabric debug requester to its input queue.
 Recovery and removal of the asynchronous resets are not in these figures (reset nets are not
 buffered before placement); the first flops of the synchronizers, fed from the other clock
 group, are listed as crossings and not timed. The report (`build/syn/<top>/report.txt`) groups
@@ -282,25 +307,37 @@ One list: features not yet built, targets missed, tests that are missing, and we
 by review or by the tests. Each line gives its reason. No line is a known hang or data
 corruption of the release.
 
-- Not run: the full fault-injection campaign (`make seu`, about 2,460 injections). One
-  injection run costs about 20 CPU-seconds (the golden run measured 19 s of user time on this
-  revision's bench; runs that recover through the watchdog are longer), so the campaign needs
-  about 14 CPU-hours, more than this revision's work left free beside the layout runs. The
-  fault-injection chapter's figures are those of the reduced 205-injection campaign of an earlier
-  revision (every P_FAIL 0, 95 % interval 0 to 0.52). Also not built: the end of each campaign
-  run with a TCM scrubber pass and a read sweep of both caches, so an array upset can still end a
-  run unread (the sample of `make test TESTS=top_seu` classes 9 of 10 as not read).
+- Not run: the full fault-injection campaign (`make seu`, about 2,460 injections at about 12 s
+  each with the back-door boot: some 8 CPU-hours), because the layout runs held the machine; it
+  resumes where it stops and is to run on the release RTL. The reduced campaign of this revision
+  (205 injections, `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5`) passes: every P_FAIL 0 (95 % interval
+  0 to 0.52), every array upset logged, overwritten or in an invalid cache line.
+- Fault injection: the TCM part of the end-of-run sweep is a firmware read of the first 4 KB of
+  each TCM lane and bank (the words the campaign draws its TCM upsets from), not a scrubber pass
+  of the whole TCM, which takes at least 81,920 cycles per run (2.8 times the workload).
+- Fault injection: most cache upsets end in lines that hold no valid data (class `invalid_line`:
+  no check reads them and the next fill rewrites them; the workload fills about 30 of the 512
+  lines of each cache); the directed upsets of `top_seu_array` cover valid lines. The upsets of
+  the compute core, the context queue and the other units are measured by `make seu` only, no
+  longer by a sample in `make test`. The design's assertions are off from the upset to the end of
+  its run. A register-file upset that stops a hart in the sweep makes the control core wait its
+  200 polls (about 8,500 cycles). The array classification names internal signals of the caches,
+  the compute pipeline and the RAM wrappers, so a rename there stops the fault-injection bench's
+  build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
+  `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
 - Layout (`make pnr`, bring-up, unit by unit): the TCM subsystem (second run, after the RAM
   wrappers' narrowest-macro fix; fast-corner hold slack 0.28 ps), the AXI manager and the AXI
   subordinate (both at a revision before the release corrections) pass at both corners; the
   control core (detailed routing killed by the machine running out of memory) and the periphery
   (stopped to free memory) did not finish, and the compute core (about 115,000 cells) was not run
   (layout table). The release's sign-off layout is therefore not complete.
-- Timing margin: the complex meets 2500 ps before placement by 345.53 ps (`make synth`,
-  13.8 % of the period; measured before the last four RTL changes, see the synthesis table);
-  wire delays after placement are not in the figure. The D-cache array's read-row multiplexer
-  (one cell driving 21 RAM address pins) takes 674 ps before placement and relies on the
-  buffering that placement adds (not checked).
+- Timing margin: the complex met 2500 ps before placement by 345.53 ps (`make synth`, 13.8 % of
+  the period) at an older revision (synthesis table); `make synth` of this revision was not run,
+  and wire delays after placement are not in the figure. The D-cache alone
+  (`make synth SYNTH_TOP=idscp_dc_top`, this revision) has a worst register-to-register slack of
+  226.54 ps, under the 10 % margin (X-stage tag-RAM read). The D-cache array's read-row
+  multiplexer (one cell driving 21 RAM address pins) takes 674 ps before placement and relies on
+  the buffering that placement adds (not checked).
 - Control core: a TCM load costs two cycles before a dependent use (4 for a load and its
   dependent ALU instruction), a taken forward branch 6 cycles, JAL 5, JALR 6
   (`make test TESTS=cc_directed`), against the aim of one load-use stall, at most 4 for a taken
@@ -312,17 +349,24 @@ corruption of the release.
   through execute advance and decode into the fetch stage's decode-pc register), so neither is in
   the design. The speculative use of the raw TCM word with a replay on a non-zero syndrome is not
   built (the TCM's control-core port answers only with the corrected word). The early TCM read of
-  a load is not gated by PMP (a denied read is performed and discarded). `idscp_cc_wb.sv` (689
-  lines) and `idscp_cc_fetch.sv` (602) are over the 600-line guideline; their split was part of
-  the faster design and did not land with it.
-- Deviation: six MSHRs in server-main against the requirements' four (configuration section:
-  3.78 bytes/cycle with four, `make test TESTS=top_stream`).
-- Weakness: the streaming target is met without margin (`make test TESTS=top_stream`: 4.00
-  bytes/cycle needs a load retired in every cycle of the window). It relies on the D-cache's
-  fill requests being paced four cycles apart (the test's AXI memory lets a new burst interrupt
-  an older one, which delays the older line's later beats) and on at most four fills in flight
-  (the memory port's two-bit tag; each hart needs a line every 32 cycles, a fill holds its tag
-  about 28). Other read traffic (I-cache refills, uncached loads) is not in the measurement.
+  a load is not gated by PMP (a denied read is performed and discarded). `idscp_cc_wb.sv` (724
+  lines, 592 without comments and blank lines) and `idscp_cc_fetch.sv` (602) are over the
+  600-line guideline; their split was part of the faster design and did not land with it (a split
+  of `idscp_cc_wb.sv` into a check module measured 0.03 ps worse in
+  `make synth SYNTH_TOP=idscp_cc_core` and was not kept).
+- Target missed: streaming loads, four harts, four MSHRs, 3.99 bytes/cycle against 4
+  (`make test TESTS=top_stream`: 8 stall cycles in the 4,094-cycle window, all in its first 115
+  cycles). The four cold streams start in step, their four demand misses hold all four MSHRs,
+  and the last hart's next line is requested after an entry frees; from the third line on the
+  harts drift apart and no cycle is lost. Two designs were measured: the earlier fill path
+  (entry held until two cycles after its array write, paced requests) gave 3.78, the present one
+  (entry free at its last beat, line-write register, unspaced requests) 3.99; other prefetch
+  rules tried with it gave 9 and 8 stall cycles. In the steady state each hart holds an MSHR 28
+  of every 32 cycles. Three harts measure 3.55 and, while hart 4 makes uncached loads and I-cache
+  refills, 3.32; the `dc_stream` one-hart figure fell from 3.67 to 3.35 with the prefetch
+  distance of line + 5 (its 2 KB stream is dominated by its start). A demand miss of another
+  hart can wait up to about 8 cycles behind a single stream's prefetches, which may hold all four
+  entries (D-cache chapter).
 - Weakness: the 32-word broadcast meets its target by 14 cycles (186 of 200,
   `make test TESTS=top_ctq`), and during development code-layout changes of the test firmware
   alone moved it between 186 and 214 cycles (fetch alignment and branch costs of the control
@@ -338,32 +382,46 @@ corruption of the release.
   interrupts or error events (STATUS and RESET_CAUSE keep them); a stage-2 expiry during a core
   reset raises no new reset request. No reset-domain-crossing tool was run.
 - Error management unit: a B_STATUS clear must be a word write (the sequence number's byte
-  strobe); the driver's `idscp_emu_clear` still clears whatever the record holds (use
-  `idscp_emu_take`, which reads and clears without loss). The register-file injection's done
-  pulse is combinational from the write stage's write enable into the injection register.
+  strobe). A write of a compute register-file injection register accepted in the cycle of the
+  flipped write is cleared by the done pulse of the next cycle (firmware re-arms after reading
+  armed clear); the EMU's assertion for those arrays accepts a done pulse while armed or in the
+  cycle after.
 - Compute core: a load or store with a trigger hit sends its load-store request, which W
   discards; a cacheable load may start a line fill (no architectural effect).
 - Interrupt controller: meip lags a claim by up to two cycles (a claim in that window returns 0).
 - Coverage: Verilator's line coverage has one point per statement block of procedural code (an
   always body, an if or case arm); continuous assignments and expressions have no point and
   toggle coverage is not measured, so the line figure says little about `assign` statements.
-  The cover property CoverStarvedGrant of the AXI manager's arbiter in the complex is not
-  reached by any test (each control-core source has one ID, so at most one transaction in
-  flight; not proved unreachable, so not excluded).
-- Tests: the new top-level tests of the error path, the watchdog reboot and the AXI time-out
-  table run in server-main only; the register-file injection's done cycle is not compared by a
-  test; `dc_victim` checks allocation into an empty set only; near a full time-out table the
-  AXI manager's random phases accept either error cause; the D-cache fast-page bench never holds
-  its fast-page ready low; the random phases of the context-queue bench rarely pass over a
-  ready slot (the directed phase does); the top-level EMU threshold test uses bank 0 only and one
-  event at a time; in the LR/SC test every write from another core is ordered before the SC by
-  the program; D-cache disabled (`dc_enable_i` = 0) and changes of the segment table or the
-  firewall window under traffic are not tested.
-- Debug: halting the control core again within 35 cycles of every resume keeps restarting a
-  multiply or divide in flight.
+  The cover property CoverStarvedGrant of the AXI manager's arbiter in the complex is proved
+  unreachable (`make formal`, proof `axim_starve`, k-induction in both configurations, under
+  assumptions of the control core's fixed IDs, AXI response order per ID and no XTAB retire
+  command; pdr did not finish within its time-out, so the proof has no pdr task) and excluded.
+- Tests: the top-level tests of the loss-free record clear (`top_emu_seq`) and of the injection
+  reach (`top_inject_reach`) run in server-main only; near a full time-out table the AXI
+  manager's random phases accept either error cause; the random phases of the context-queue
+  bench rarely pass over a ready slot (the directed phase does). In `top_emu_banks` the banks
+  with no source software can drive (server-main 2 and 4 to 7, bring-up 1) reach their
+  thresholds through count writes only; in `top_seg_fw` the races are few (30 of 33 AXI denials,
+  12 of 30 window-blocked writes) and no load fault came from an AXI denial. The firewall event
+  of a compute AMO or SC to the ITCM or the private DTCM window is checked at the load-store
+  unit's `fw_err_o` (`dc_errors`), not at the EMU in a top-level test; whether a compute write
+  past the configured ITCM size (inside the ITCM window) is a firewall event is left open by the
+  D-cache chapter (the decode logs one, the bench accepts either). An invalidate-all, a restart
+  or a poisoned beat while a D-cache line waits in the line-write register or its MSHR is reached
+  only by random traffic (`dc_lwr`, `dc_interleave`); `dc_lwr`'s 8-cycle bound for the waiting
+  miss and `dc_interleave`'s bound of 3 cycles after the critical beat are the bench's, since
+  the chapter fixes neither latency. A firewall store killed at W by an interrupt, a parity stop
+  or a debug entry is not counted by a test. Debug halts: a halt request while an interrupt is
+  pending at a multiply or divide, an execute-trigger halt on a multiply or divide, and the
+  20-cycle halt gap on programs other than the multiply/divide one are not tested.
+- Compute pipeline chapter: its W-stage list puts exceptions before debug entry, but W takes
+  debug entry first; a store trigger with action halt on a firewall store therefore halts with no
+  fault and no firewall event.
+- Control core: an interrupt taken while a multiply or divide is in writeback discards its
+  finished result, which costs the 35 cycles again after MRET.
+- I-cache: the check walk refuses fetches for about 1,030 cycles (server-main) while it runs.
 - Register-bus fabric: a requester switching blocks waits for its earlier responses; the
   request-to-response latency is four cycles.
-- `idscp_dc_park.sv` is 621 lines, over the 600-line guideline.
 - Test code: the bench top of `dv/unit/mut_cc` repeats that of `dv/unit/cc` (68 lines); the
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
