@@ -10,6 +10,7 @@ package idscp_fe_pkg;
   localparam int unsigned HwIdxW = 2;  // halfword index inside a block
   localparam int unsigned BlockOffW = 3;  // byte offset bits of a block
   localparam int unsigned BlockAddrW = AddrW - BlockOffW;  // block address bits [31:3]
+  localparam logic [15:0] CEbreak = 16'h9002;  // C.EBREAK
 
   typedef logic [BlockAddrW-1:0] block_addr_t;
   typedef logic [HwIdxW-1:0] hw_idx_t;
@@ -45,6 +46,7 @@ package idscp_fe_pkg;
     dword_t                data;
     logic [HwPerBlock-1:0] hw_valid;  // halfwords still to be delivered (contiguous)
     logic [HwPerBlock-1:0] is32;      // predecode: halfword bits [1:0] are 2'b11
+    logic [HwPerBlock-1:0] sys;       // predecode: starts an instruction that W redirects
     logic                  error;     // instruction access fault for the whole block
     fe_pred_t              pred;
   } fe_buf_entry_t;
@@ -73,6 +75,20 @@ package idscp_fe_pkg;
       default: src = FETCH_FAULT;
     endcase
     return src;
+  endfunction
+
+  // Predecode of one halfword taken as the first halfword of an instruction: 1 for the
+  // instructions after which the hart's stream never continues at the next address without a
+  // redirect from W: SYSTEM with funct3 0 (ECALL, EBREAK, MRET, WFI; the other encodings are
+  // illegal and trap), FENCE.I, and C.EBREAK. Opcode and funct3 of a 32-bit instruction are in
+  // its first halfword, so the halfword alone decides.
+  function automatic logic hw_redirects(logic [15:0] hw);
+    logic is32;
+    is32 = (hw[1:0] == 2'b11);
+    return (is32 && (hw[6:0] == idscp_riscv_pkg::OPC_SYSTEM) &&
+            (hw[14:12] == idscp_riscv_pkg::F3_PRIV)) ||
+        (is32 && (hw[6:0] == idscp_riscv_pkg::OPC_MISC_MEM) &&
+         (hw[14:12] == idscp_riscv_pkg::F3_FENCE_I)) || (hw == CEbreak);
   endfunction
 
   // Halfwords [start, last] of a block.

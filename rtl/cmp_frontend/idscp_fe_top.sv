@@ -83,6 +83,7 @@ module idscp_fe_top
   logic [NumHarts-1:0] buf_wr;
   fe_buf_entry_t buf_wr_entry[NumHarts];
   logic [1:0] buf_count[NumHarts];
+  logic [NumHarts-1:0] buf_stopped;  // the head was an instruction that W redirects
   addr_t mf_pc[NumHarts];
   logic [GhrW-1:0] mf_ghr[NumHarts];
   logic [RasPtrW-1:0] mf_ras_ptr[NumHarts];
@@ -170,7 +171,7 @@ module idscp_fe_top
       // Buffer room counts blocks in flight: the buffer can never overflow.
       room[h] = ({1'b0, buf_count[h]} + {2'b0, f2_live_hart[h]} + {1'b0, itcm_live_cnt[h]}) <
                 3'(BufBlocks);
-      eligible[h] = fetch_en_i[h] && !wait_q[h] && !stop_q[h] && room[h];
+      eligible[h] = fetch_en_i[h] && !wait_q[h] && !stop_q[h] && !buf_stopped[h] && room[h];
       case (src[h])
         FETCH_CACHE: eligible[h] &= ic_req_ready_i && !itcm_live[h];
         FETCH_ITCM:  eligible[h] &= !itcm_hold_busy;
@@ -348,6 +349,7 @@ module idscp_fe_top
     entry.hw_valid = hw_range(start, last);
     for (int unsigned i = 0; i < HwPerBlock; i++) begin
       entry.is32[i] = (data[16*i+:2] == 2'b11);
+      entry.sys[i]  = hw_redirects(data[16*i+:16]);
     end
     entry.error = error;
     entry.pred  = pred;
@@ -411,6 +413,7 @@ module idscp_fe_top
         .head_o            (insn_o[h]),
         .pop_i             (insn_pop_i[h]),
         .count_o           (buf_count[h]),
+        .stopped_o         (buf_stopped[h]),
         .misfetch_o        (misfetch[h]),
         .misfetch_pc_o     (mf_pc[h]),
         .misfetch_ghr_o    (mf_ghr[h]),
