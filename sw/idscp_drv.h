@@ -168,14 +168,29 @@ static inline unsigned idscp_ctq_room(void) {
 static inline unsigned idscp_ctq_overflow(void) {
   return (idscp_ctq_status() & IDSCP_CTQ_STATUS_OVERFLOW_MASK) != 0u;
 }
-/* Results of idscp_ctq_push_n (0: every word pushed, no overflow). */
+/* Results of idscp_ctq_push_n and idscp_ctq_broadcast (0: every word pushed, no overflow). */
 #define IDSCP_CTQ_PUSH_OVERFLOW 0x1u /* STATUS.overflow is set: a push was refused */
 #define IDSCP_CTQ_PUSH_STOPPED 0x2u  /* the transfer stopped running before the last word */
-/* Pushes n words of words[]: reads STATUS, pushes as many words as the level leaves room for
- * (unrolled by four, posted stores back to back), and reads STATUS again, until every word is
- * pushed or the transfer is no longer running (aborted). Waits for room while the destinations
- * pop. Returns 0 or IDSCP_CTQ_PUSH_* flags from the final STATUS read. */
+#define IDSCP_CTQ_PUSH_BUSY 0x4u     /* broadcast: a transfer was running, no CONFIG written */
+/* Pushes n words of words[] into the running transfer: reads STATUS, pushes as many words as
+ * the level leaves room for, and reads STATUS again, until every word is pushed or the
+ * transfer is no longer running (aborted). Waits for room while the destinations pop (the
+ * level a STATUS read returns counts every earlier push, and pops only lower it until the next
+ * push, so no push finds the queue full). Reads STATUS once more after the last push. Returns 0
+ * or IDSCP_CTQ_PUSH_OVERFLOW / _STOPPED from the last STATUS read. Control core only. */
 unsigned idscp_ctq_push_n(const unsigned *words, unsigned n);
+/* Broadcast of n words of words[] to the compute harts of mask (bit h = hart h, harts that
+ * exist): reads STATUS and returns IDSCP_CTQ_PUSH_BUSY without writing anything while a
+ * transfer runs; else writes CONFIG (broadcast, mask, count n), pushes the first
+ * IDSCP_CTQ_ENTRIES words at once (an accepted CONFIG empties the queue) and the rest as
+ * idscp_ctq_push_n does. Returns as idscp_ctq_push_n: a refused CONFIG (bad mask) or an abort
+ * gives IDSCP_CTQ_PUSH_STOPPED, and the pushes of the round under way then are answered with
+ * errors (bus-error interrupt). The first words are loaded before the CONFIG write, so the
+ * transfer starts with back-to-back pushes. Both routines are in the section
+ * .text.idscp_ctq_broadcast (a linker script may place it at any halfword; no alignment
+ * directive); their push block is entered at fixed offsets and is assembled without compressed
+ * instructions. Control core only (registers x1..x15). */
+unsigned idscp_ctq_broadcast(unsigned mask, const unsigned *words, unsigned n);
 /* Waits until the transfer is done (STATUS.done) or max_polls reads passed; returns done. */
 unsigned idscp_ctq_wait_done(unsigned max_polls);
 
@@ -193,6 +208,20 @@ static inline unsigned idscp_fp_ctq_avail(void) {
 static inline void idscp_fp_heartbeat(void) {
   __asm__ volatile("sw x0, %0(x0)" : : "i"(IDSCP_FP_X0_HEARTBEAT) : "memory");
 }
+/* Words of a hart context: word 0 the resume pc, word i (1..31) the value of x<i>. */
+#define IDSCP_CTQ_CTX_WORDS 32u
+#if !defined(__riscv_32e)
+/* Context restore of a compute hart (machine mode, RV32I registers): waits in WFI with mie = the
+ * hand-over interrupt alone and mstatus.MIE = 0 (the interrupt wakes the hart, rising when the
+ * hart's first word of a transfer is valid, and is not taken), pops IDSCP_CTQ_CTX_WORDS words
+ * (word 0 into mepc, words 1..31 into x1..x31), clears mie and returns to word 0 with MRET
+ * (mstatus.MIE = MPIE). Never returns; nothing of the caller's state survives. Call it before
+ * or after the control core starts the transfer, or from the hand-over interrupt's handler (the
+ * interrupt stays pending until the hart's first pop). Only the hand-over interrupt wakes it:
+ * other interrupts stay pending for the resumed context. In the section .text.idscp_ctq_restore
+ * (a linker script may place it at any halfword; no alignment directive). */
+void idscp_ctq_restore(void) __attribute__((noreturn));
+#endif
 
 /* ------------------------------------------------------------------ run controller */
 static inline void idscp_rc_set_restart_pc(unsigned hart, unsigned pc) {
