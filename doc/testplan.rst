@@ -1158,14 +1158,26 @@ faults and restarts to the reference model.
   with control-core stores leave the stores' values.
 * ``top_ctq`` (server-main, bringup-min): the 32-word context broadcast to every compute hart
   (four; two in bring-up, where the programs ``cc_ctq_2`` and ``ctq_cmp_2`` keep the trap
-  vector, the pops and the resume code in the 4 KB ITCM and the rest in external memory): the
-  firmware writes CONFIG and 32 words, each hart takes the hand-over interrupt, pops 32 words
-  from its fast page and jumps to the restart PC. Measured from the cycle the queue accepts the
-  configuration write to the cycle the last hart fetches its restart PC, checked against 200
-  cycles in server-main (the customer's target is for four harts; bring-up prints the figure
-  only). Also an abort mid-broadcast after one hart has consumed the pushed part of the context
-  (16 words, the 4 entries of the bring-up queue), and a restart of each hart from a context.
-  Result (``make test TESTS=top_ctq``, seed 1): server-main 187 cycles, bring-up 124 cycles.
+  vector, the driver's restore routine and the resume code in the 4 KB ITCM and the rest in
+  external memory), with the driver's routines as shipped: the firmware's broadcast is
+  ``idscp_ctq_broadcast`` (STATUS, CONFIG, 32 pushes in rounds that read STATUS), each hart
+  waits in ``idscp_ctq_restore`` (WFI until its hand-over interrupt is pending, no trap), pops
+  32 words from its fast page and returns to the restart PC, where it checks every register.
+  Measured from the cycle the queue accepts the configuration write to the cycle the last hart
+  fetches its restart PC; the figure is the worst of sixteen runs in server-main, the broadcast
+  routine in the firmware and the restore routine in the compute program each at 0, 2, 4 and 6
+  bytes from an 8-byte boundary (images ``cc_ctq_p<o>`` and ``ctq_cmp_p<o>`` of
+  ``programs.mk``: linker scripts ``link_cc_ctq.ld`` and ``link_cmp_ctq.ld`` place the routine's
+  section with ``CTQ_PLACE``, nothing else moves; built with ``CTQ_BROADCAST_ONLY``, they end
+  after the broadcast), each run printed, the worst checked against 200 cycles (the customer's
+  target is for four harts; bring-up runs once and prints its figure only). The first
+  server-main run and the bring-up run also abort a second broadcast after one hart has consumed
+  the pushed part of the context (16 words, the 4 entries of the bring-up queue) and restart each
+  hart from a context (hand-over interrupt taken). ``+ctq_trace`` prints a cycle trace of each
+  run's broadcast (both cores' fetch, decode and issue, the queue's pushes, STATUS reads and
+  pops). Result (``make test TESTS=top_ctq``, seed 1): server-main worst 188 cycles (178 to
+  188), bring-up 283 cycles; the same test on the front end before its residue register and
+  redirect stop measured a worst of 221 cycles and failed.
 * ``top_fp_wait`` (server-main, bringup-min; programs ``cc_fp_wait``, ``fp_wait_cmp`` and their
   ``_2`` builds, constants of ``fp_test.h``): hart 1 pops the E pushed words and waits in a pop
   on its empty view for thousands of cycles while harts 2..N run 240 iterations of a fast-page

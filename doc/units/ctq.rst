@@ -412,6 +412,14 @@ A 32-word broadcast to 4 harts with hit-path pops: CONFIG in cycle 0, the first 
 than cycle 1 (the control core's bus), each hart can pop a word per cycle once it is visible, and
 the four harts share one pop per cycle: about 4 x 32 = 128 pop cycles after the words are pushed.
 
+Broadcast figure (the customer's target: at most 200 cycles in server-main): from the cycle the
+queue accepts the CONFIG write to the cycle the last of the four harts fetches the context's
+restart PC (its ITCM fetch request granted), with the software driver's routines as shipped
+(``sw/idscp_drv.c``: ``idscp_ctq_broadcast`` on the control core, ``idscp_ctq_restore`` on each
+compute hart). The figure is the worst of sixteen runs: each of the two routines placed at 0, 2,
+4 and 6 bytes from an 8-byte boundary (4 x 4; the placement of the fetch blocks in the code
+changes the fetch of both cores), measured by ``make test TESTS=top_ctq``.
+
 Microarchitecture
 =================
 
@@ -471,12 +479,18 @@ Run on this revision:
   the deadlock argument above completes); ``make test TESTS=top_ctq_full`` passes (a refused
   push, an abort, a watchdog kick and an EMU read with the queue full answered in 4, 4, 15 and 4
   cycles of their own latency).
-* ``make test TESTS=top_ctq`` passes in both configurations. The firmware reads STATUS before
-  CONFIG, pushes the first E words (the queue depth) right after it without a STATUS read, then
-  one STATUS read per refill round; compute harts poll their CTQ_STATUS and then pop (the first
-  pop waits in the hart's own slot). No push is refused. 32-word broadcast, CONFIG accepted to the
-  last hart's restart-PC fetch: 186 cycles at server-main (4 harts; target 200), 397 cycles at
-  bringup-min (2 harts, 4 entries: the control core's refill rounds are the limit).
+* ``make test TESTS=top_ctq`` passes in both configurations. The firmware and the compute
+  program use the driver's routines as shipped: ``idscp_ctq_broadcast`` reads STATUS before
+  CONFIG, loads the first eight words, writes CONFIG and pushes the first E words (the queue
+  depth) back to back without a STATUS read, then one group of eight words per refill round,
+  loaded before the round's STATUS reads; each compute hart waits in ``idscp_ctq_restore``
+  (WFI, woken by its hand-over interrupt without a trap) and pops its 32 words. No push is
+  refused. Broadcast figure (above), server-main, each routine at offset 0, 2, 4 and 6: worst
+  188 cycles of the sixteen runs (178 to 188; target 200); bring-up (2 harts, 4 entries, one
+  run at the programs' own placement): 283 cycles. On the front end before its residue
+  register and redirect stop (compute-core front-end chapter) the same test measured a worst of
+  221 cycles (restore routine at offset 6: the straddling pops halved the useful depth of each
+  hart's fetch buffer while the control core's fetches took the ITCM) and failed.
 * The passed-over rule of the fast-page responder (a held cycle after a ready slot was passed
   over) was added after the runs above except ``ctq`` (its model and bench have the rule, and a
   directed phase in which every other hart requests in every cycle: each word pushed in cycle p

@@ -2,24 +2,24 @@
  * program (compute harts 1..CTQ_LAST_HART, ctq_test.h).
  * _start clears x1..x31, sets the stack of hart h at __stack_top - (h - 1) * 256, points
  * mscratch at the hart's register save area and calls ctq_main(hart) (ctq_cmp.c), which marks
- * the hart ready and waits for the broadcast in ctq_wait_context. ctq_exit ends the hart like
- * crt0_cmp.S with CMP_HARTS: the hart writes (verdict << 1) | 1 to its exit word; hart 1 then
- * waits for every other hart's exit word and writes tohost.
- * A context is loaded by popping 32 words from the fast page with x0-relative loads (the fast
- * page is the top 2 KB): word 0 goes to mepc, words 1..31 to x1..x31, and mret jumps to it.
- * ctq_wait_context polls the fast-page CTQ_STATUS until the hart is a destination and then pops:
- * the first pop waits in the hart's responder slot for the first word (a blocking pop, allowed
- * by the context-queue chapter, Fast-page responder), so the broadcast takes no interrupt.
- * ctq_load_entry (the run-controller restart PC of the restart phase) waits for the context with
- * the hand-over interrupt (the context-queue chapter, Hand-over interrupt: it rises for each
- * destination when the transfer's first word is valid): it sets mtvec to ctq_irq_entry, mie to
- * the hand-over interrupt's bit 16 and mstatus.MIE, and waits in WFI; ctq_irq_entry masks every
- * interrupt and loads the context the same way. ctq_resume (the resume PC of every context)
- * stores x1..x31 into the save area (x1 through mscratch) and calls ctq_resume_c(hart). With
- * CTQ_BRINGUP_MIN the broadcast wait and the pops go to section .text.ctq_fast, which
- * ctq_cmp_2.ld places in the ITCM (the rest of .text is in external memory), so that the
- * broadcast runs from the ITCM as in server-main; the resume, context-load and trap-vector code
- * of section .resume is in the ITCM too. */
+ * the hart ready and waits for the broadcast in the driver's idscp_ctq_restore. ctq_exit ends
+ * the hart like crt0_cmp.S with CMP_HARTS: the hart writes (verdict << 1) | 1 to its exit word;
+ * hart 1 then waits for every other hart's exit word and writes tohost.
+ * A context is loaded by the driver's restore routine (idscp_ctq_restore, sw/idscp_drv.c): it
+ * waits in WFI until the hand-over interrupt is pending (mie = its bit 16 alone, mstatus.MIE = 0:
+ * the interrupt wakes the hart and is not taken; the context-queue chapter, Hand-over interrupt:
+ * it rises for each destination when the transfer's first word is valid), pops 32 words (word 0
+ * into mepc, words 1..31 into x1..x31) and returns to word 0 with mret, so the broadcast takes
+ * no interrupt. ctq_load_entry (the run-controller
+ * restart PC of the restart phase) waits for the context with the hand-over interrupt (the
+ * context-queue chapter, Hand-over interrupt: it rises for each destination when the transfer's
+ * first word is valid): it sets mtvec to ctq_irq_entry, mie to the hand-over interrupt's bit 16
+ * and mstatus.MIE, and waits in WFI; ctq_irq_entry masks every interrupt and calls the restore
+ * routine. ctq_resume (the resume PC of every context) stores x1..x31 into the save area (x1
+ * through mscratch) and calls ctq_resume_c(hart). The linker scripts place the restore routine's
+ * section: link_cmp_ctq.ld at CTQ_PLACE bytes past an 8-byte boundary, ctq_cmp_2.ld (bring-up)
+ * in the ITCM with the resume, context-load and trap-vector code of section .resume (the rest of
+ * the program is in external memory there). */
 #include "idscp_regs.h"
 #include "ctq_test.h"
 
@@ -28,12 +28,6 @@
 #define CTQ_MIE_HANDOVER (1 << (IDSCP_MIP_LOCAL_BASE + IDSCP_CMP_LOCAL_CTQ))
 /* mstatus.MIE (bit 3; IDSCP_MSTATUS_MIE_MASK carries a C suffix). */
 #define CTQ_MSTATUS_MIE 0x8
-/* STATUS reads per loop of ctq_wait_context (the bring-up ITCM section has room for 4). */
-#ifdef CTQ_BRINGUP_MIN
-#define CTQ_POLL_UNROLL 4
-#else
-#define CTQ_POLL_UNROLL 16
-#endif
 
   .option norvc
   .section .text.start, "ax"
@@ -124,59 +118,6 @@ ctq_exit:
   wfi
   j 3b
 
-/* Waits for the broadcast: polls the fast-page CTQ_STATUS until the hart is a destination (a pop
- * before the control core's CONFIG is an error), then pops the context. The first pop waits in
- * the hart's own responder slot until the first word is valid (it delays no other hart) and is
- * answered in the cycle after; the hand-over interrupt is not used. */
-#ifdef CTQ_BRINGUP_MIN
-  .section .text.ctq_fast, "ax"
-#endif
-  .globl ctq_wait_context
-ctq_wait_context:
-1:
-  .rept CTQ_POLL_UNROLL
-  lw t0, IDSCP_FP_X0_CTQ_STATUS(x0)
-  bnez t0, ctq_pop_context
-  .endr
-  j 1b
-
-/* Pops word 0 into mepc and words 1..31 into x1..x31, then returns to word 0. */
-ctq_pop_context:
-  lw x31, IDSCP_FP_X0_CTQ_POP(x0)
-  csrw mepc, x31
-  lw x1, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x2, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x3, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x4, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x5, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x6, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x7, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x8, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x9, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x10, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x11, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x12, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x13, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x14, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x15, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x16, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x17, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x18, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x19, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x20, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x21, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x22, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x23, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x24, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x25, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x26, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x27, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x28, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x29, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x30, IDSCP_FP_X0_CTQ_POP(x0)
-  lw x31, IDSCP_FP_X0_CTQ_POP(x0)
-  mret
-
 /* Fixed addresses: CTQ_RESUME_PC (section start) and CTQ_LOAD_PC (+ 0x100). */
   .section .resume, "ax"
   .globl ctq_resume
@@ -245,7 +186,7 @@ ctq_load_entry:
   .globl ctq_irq_entry
 ctq_irq_entry:
   csrw mie, x0
-  j ctq_pop_context
+  j idscp_ctq_restore
 
   .section .tohost, "aw", @progbits
   .align 3

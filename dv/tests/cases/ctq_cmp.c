@@ -1,9 +1,10 @@
 /* ctq_cmp.c: checks of the context-queue test on compute harts 1..CTQ_LAST_HART (ctq_test.h,
  * ctq_cmp.S).
- * Phase A: ctq_main marks CTQ_MARK_READY and waits for the broadcast in ctq_wait_context
- *   (ctq_cmp.S: a blocking pop once the hart is a destination), which loads the broadcast
+ * Phase A: ctq_main marks CTQ_MARK_READY and waits for the broadcast in the driver's
+ *   idscp_ctq_restore (a blocking pop once the hart is a destination), which loads the broadcast
  *   context and resumes at ctq_resume, which calls ctq_resume_c: every register must hold its
- *   context word.
+ *   context word. Built with CTQ_BROADCAST_ONLY (the placement runs of top_ctq) the hart ends
+ *   there with its verdict.
  * Phase B (abort): hart 1 waits until its first word is available and pops the CTQ_B_WORDS
  *   pushed words, marks CTQ_MARK_B_HALF and pops once more (the pop waits; the control core then
  *   aborts: the waiting pop must fault). The other harts wait for the abort flag, read their
@@ -32,7 +33,6 @@
 #define SAVE_WORDS (1u << (CTQ_SAVE_BYTES_LOG2 - 2))
 #define HANDOVER_OPEN_READS 8u
 
-extern void ctq_wait_context(void) __attribute__((noreturn));
 extern void ctq_resume(void);
 extern void ctq_load_entry(void);
 
@@ -71,7 +71,7 @@ static unsigned check_context(unsigned h, unsigned seed, unsigned hart_part) {
 int ctq_main(unsigned h) {
   IDSCP_MARK(h) = CTQ_MARK_READY;
   /* The broadcast context resumes elsewhere (ctq_resume). */
-  ctq_wait_context();
+  idscp_ctq_restore();
 }
 
 static unsigned handover_dropped(void);
@@ -108,6 +108,13 @@ static void phase_abort(unsigned h) {
   fails[h] = fails[h] | f;
 }
 
+/* The hart's verdict in its mailbox words; returns 1 when a check failed. */
+static int verdict(unsigned h) {
+  IDSCP_MBOX_RESULT(h) = fails[h] ? (RESULT_FAIL_BASE | fails[h]) : IDSCP_CRC32_CHECK;
+  IDSCP_MBOX_DONE(h) = IDSCP_DONE_MAGIC;
+  return fails[h] != 0u;
+}
+
 /* Called at the resume PC with the context's registers in ctq_save[h]. */
 int ctq_resume_c(unsigned h) {
   unsigned r = resumes[h];
@@ -115,6 +122,9 @@ int ctq_resume_c(unsigned h) {
   if (r == PHASE_BROADCAST) {
     if (check_context(h, CTQ_SEED_A, 0)) fails[h] = fails[h] | CTQ_FAIL_A_VALUE;
     IDSCP_MARK(h) = CTQ_MARK_A_DONE;
+#ifdef CTQ_BROADCAST_ONLY
+    return verdict(h);
+#endif
     IDSCP_CSR_WRITE(mtvec, (unsigned)ctq_exc_handler);
     phase_abort(h);
     IDSCP_MARK(h) = CTQ_MARK_B_DONE;
@@ -124,19 +134,13 @@ int ctq_resume_c(unsigned h) {
   if (r != PHASE_RESTART) fails[h] = fails[h] | CTQ_FAIL_PHASE;
   if (check_context(h, CTQ_SEED_C, h)) fails[h] = fails[h] | CTQ_FAIL_C_VALUE;
   IDSCP_MARK(h) = CTQ_MARK_C_DONE;
-  IDSCP_MBOX_RESULT(h) = fails[h] ? (RESULT_FAIL_BASE | fails[h]) : IDSCP_CRC32_CHECK;
-  IDSCP_MBOX_DONE(h) = IDSCP_DONE_MAGIC;
-  return fails[h] != 0u;
+  return verdict(h);
 }
 
 /* Trap vector while the hand-over interrupt is enabled after the abort (not expected to be
  * taken: it fails the trap count and cause checks of phase B): records the cause, masks every
- * interrupt and returns to the interrupted instruction. It is in its own section, which the
- * linker scripts place after this file's .text, so that the code up to the broadcast wait keeps
- * its addresses (the measured broadcast depends on the harts' code layout: their STATUS polls
- * share the context queue with the control core's pushes). */
-void __attribute__((interrupt("machine"), aligned(4), section(".text.ctq_b")))
-ctq_b_irq_handler(void) {
+ * interrupt and returns to the interrupted instruction. */
+void __attribute__((interrupt("machine"), aligned(4))) ctq_b_irq_handler(void) {
   unsigned h = idscp_hart_id();
   trap_cause[h] = IDSCP_CSR_READ(mcause);
   trap_tval[h] = IDSCP_CSR_READ(mtval);

@@ -1,9 +1,10 @@
 /* ctq_cmp_2.ld: compute program of the context-queue test in bringup-min (ctq_test.h with
  * CTQ_BRINGUP_MIN). The 4 KB ITCM holds the control-core firmware below 0xC00, so the program's
- * code is in cacheable external memory (segment 8, from 0x8000_0000) except the broadcast wait and
- * the pops (.text.ctq_fast at 0xC00) and the resume and context-load code at the fixed addresses
- * CTQ_RESUME_PC and CTQ_LOAD_PC = CTQ_RESUME_PC + 0x100, which stay in the ITCM as in
- * server-main. Data and stacks in the DTCM below the mailbox page, tohost in the mailbox page. */
+ * code is in cacheable external memory (segment 8, from 0x8000_0000) except the driver's restore
+ * routine (.text.idscp_ctq_restore at 0xC00: the broadcast wait and the pops) and the resume and
+ * context-load code at the fixed addresses CTQ_RESUME_PC and CTQ_LOAD_PC = CTQ_RESUME_PC + 0x100,
+ * which stay in the ITCM as in server-main. Data and stacks in the DTCM below the mailbox page,
+ * tohost in the mailbox page. */
 OUTPUT_ARCH(riscv)
 ENTRY(_start)
 MEMORY
@@ -16,7 +17,7 @@ MEMORY
 }
 SECTIONS
 {
-  .fast : { KEEP(*(.text.ctq_fast)) } > FAST
+  .fast : { KEEP(*(.text.idscp_ctq_restore)) } > FAST
   .text : { KEEP(*(.text.start)) *(.text .text.*) } > EXT
   .resume : { KEEP(*(.resume)) } > RESUME
   .rodata : { *(.rodata .rodata.* .srodata .srodata.*) } > DTCM

@@ -208,10 +208,21 @@ $(eval $(call sw_rand,rand_cc_mt2_3,CC,link_cc.ld,$(SW_RAND_CC_MT) --start-harts
 # control-core firmware and compute programs use the driver of sw/ (SW_DRV).
 # The context-queue programs are built with the driver's queue depth of their configuration
 # (IDSCP_CTQ_ENTRIES: 16 entries in server-main, 4 in bring-up).
-$(eval $(call sw_program,cc_ctq,CC,link_cc.ld,crt0_cc.S cc_ctq.c,-DIDSCP_CTQ_ENTRIES=16u,\
+$(eval $(call sw_program,cc_ctq,CC,link_cc_ctq.ld,crt0_cc.S cc_ctq.c,-DIDSCP_CTQ_ENTRIES=16u,\
   $(SW_DRV)))
 $(eval $(call sw_program,ctq_cmp,CMP,link_cmp_ctq.ld,ctq_cmp.S ctq_cmp.c,\
   -DIDSCP_CTQ_ENTRIES=16u,$(SW_DRV)))
+# Placement builds of top_ctq (server-main): the driver's broadcast routine in the firmware and
+# its restore routine in the compute program at o = 0, 2, 4 and 6 bytes from an 8-byte boundary
+# (CTQ_PLACE of link_cc_ctq.ld and link_cmp_ctq.ld; nothing else moves), the programs ending
+# after the broadcast (CTQ_BROADCAST_ONLY).
+CTQ_PLACEMENTS := 0 2 4 6
+$(foreach o,$(CTQ_PLACEMENTS),$(eval $(call sw_program,cc_ctq_p$(o),CC,link_cc_ctq.ld,\
+  crt0_cc.S cc_ctq.c,-DIDSCP_CTQ_ENTRIES=16u -DCTQ_BROADCAST_ONLY \
+  -Wl$(SW_COMMA)--defsym=CTQ_PLACE=$(o),$(SW_DRV))))
+$(foreach o,$(CTQ_PLACEMENTS),$(eval $(call sw_program,ctq_cmp_p$(o),CMP,link_cmp_ctq.ld,\
+  ctq_cmp.S ctq_cmp.c,-DIDSCP_CTQ_ENTRIES=16u -DCTQ_BROADCAST_ONLY \
+  -Wl$(SW_COMMA)--defsym=CTQ_PLACE=$(o),$(SW_DRV))))
 $(eval $(call sw_program,cc_emu,CC,link_cc.ld,crt0_cc.S cc_emu.c,,$(SW_DRV)))
 $(eval $(call sw_program,emu_cmp,CMP,link_cmp_emu.ld,crt0_cmp.S emu_cmp.c emu_cmp_rf.S,\
   -DCMP_HARTS=0x1E))

@@ -37,18 +37,100 @@ longint unsigned ctq_last_pop_cycle[MaxHarts];
 bit ctq_rsp_is_push[$];
 // Kind of each hart's fast-page request not answered yet (a hart has at most one): 1 a CTQ_POP.
 bit ctq_fp_is_pop[MaxHarts];
-// +ctq_trace: print the retired instructions of the control core and of the compute harts in the
-// first transfer (diagnosis of where the cycles of the broadcast go; no check depends on it).
+// +ctq_trace: print a cycle trace of the first transfer (diagnosis of where the cycles of the
+// broadcast go; no check depends on it): the retired instructions of the control core and of the
+// compute harts, the control core's ITCM fetch grants and decode, the compute front end's ITCM
+// fetch grants and requests not granted, each hart's issue, and the queue's pushes, STATUS reads
+// and pops (ctq_trace_cycle).
 bit ctq_trace = 1'b0;
 localparam longint unsigned CtqTraceCycles = 1000;
 int unsigned ctq_push_refused = 0;
 int unsigned ctq_push_answered = 0;
+
+// Empties the records for the next run (called before its reset).
+function automatic void ctq_probe_clear();
+  ctq_cfg_cycles.delete();
+  ctq_push_cycles.delete();
+  ctq_status_cycles.delete();
+  ctq_rsp_is_push.delete();
+  ctq_push_refused  = 0;
+  ctq_push_answered = 0;
+  foreach (ctq_resume_fetch_seen[h]) begin
+    ctq_resume_fetch_seen[h] = 1'b0;
+    ctq_resume_fetch_cycle[h] = 0;
+    ctq_handover_seen[h] = 1'b0;
+    ctq_handover_cycle[h] = 0;
+    ctq_pops[h] = 0;
+    ctq_first_pop_cycle[h] = 0;
+    ctq_last_pop_cycle[h] = 0;
+    ctq_fp_is_pop[h] = 1'b0;
+  end
+endfunction
 
 function automatic void ctq_note_pop(int unsigned h);
   if (h >= MaxHarts) return;
   if (ctq_pops[h] == 0) ctq_first_pop_cycle[h] = ctq_probe_cycle;
   ctq_pops[h]++;
   ctq_last_pop_cycle[h] = ctq_probe_cycle;
+endfunction
+
+// One line of the cycle trace: fetch, decode and issue of both cores and the queue's accesses in
+// the cycle that ends at this edge (+ctq_trace).
+function automatic void ctq_trace_cycle(longint unsigned c);
+  string line = "";
+  if (u_tb.u_dut.cci_req_valid)
+    line = {
+      line,
+      $sformatf(" ccif %08h%s", u_tb.u_dut.cci_req.addr, u_tb.u_dut.cci_req_ready ? "" : " wait")
+    };
+  if (u_tb.u_dut.u_cc.u_fetch.ir_taken_i)
+    line = {line, $sformatf(" ccid %08h", u_tb.u_dut.u_cc.u_fetch.ir_q.pc)};
+  if (u_tb.u_dut.cmpi_req_valid)
+    line = {
+      line,
+      $sformatf(
+          " fe h%0d %08h%s",
+          u_tb.u_dut.cmpi_req.hart,
+          u_tb.u_dut.cmpi_req.addr,
+          u_tb.u_dut.cmpi_req_ready ? "" : " wait"
+      )
+    };
+  for (int unsigned i = 0; i < CtqCfg.num_cmp_harts; i++) begin
+    if (u_tb.u_dut.u_cmp.insn_pop[i])
+      line = {line, $sformatf(" is h%0d %08h", i + 1, u_tb.u_dut.u_cmp.insn[i].pc)};
+  end
+  if (u_tb.u_dut.u_periph.blk_req_valid[idscp_regmap_pkg::BLK_CTQ] &&
+      u_tb.u_dut.u_periph.blk_req_ready[idscp_regmap_pkg::BLK_CTQ])
+    line = {
+      line,
+      $sformatf(
+          " ctq %s %03h",
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].write ? "wr" : "rd",
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_CTQ].addr[11:0]
+      )
+    };
+  if (u_tb.u_dut.u_periph.ctq_pop_valid_i)
+    line = {line, $sformatf(" pop h%0d", u_tb.u_dut.u_periph.ctq_pop_hart_i)};
+  if (u_tb.u_dut.u_periph.fp_req_valid_i)
+    line = {
+      line,
+      $sformatf(
+          " fp h%0d %03h%s",
+          u_tb.u_dut.u_periph.fp_req_i.hart,
+          u_tb.u_dut.u_periph.fp_req_i.addr[10:0],
+          u_tb.u_dut.u_periph.fp_req_ready_o ? "" : " wait"
+      )
+    };
+  if (u_tb.u_dut.u_periph.fp_rsp_valid_o)
+    line = {
+      line,
+      $sformatf(
+          " fprsp h%0d%s",
+          u_tb.u_dut.u_periph.fp_rsp_o.hart,
+          u_tb.u_dut.u_periph.fp_rsp_o.error ? " err" : ""
+      )
+    };
+  if (line != "") $display("ctq_trace +%0d cyc%s", c, line);
 endfunction
 
 // Sampled at the rising edge: the values of the cycle that ends there.
@@ -98,6 +180,9 @@ always @(posedge u_tb.clk_core) begin
         ctq_fp_is_pop[u_tb.u_dut.u_periph.fp_req_i.hart] = !u_tb.u_dut.u_periph.fp_req_i.write &&
             u_tb.u_dut.u_periph.fp_req_i.addr[10:0] == idscp_regmap_pkg::FP_CTQ_POP;
       if (ctq_trace && ctq_cfg_cycles.size() == 1 &&
+          ctq_probe_cycle - ctq_cfg_cycles[0] < CtqTraceCycles)
+        ctq_trace_cycle(ctq_probe_cycle - ctq_cfg_cycles[0]);
+      if (ctq_trace && ctq_cfg_cycles.size() == 1 &&
           ctq_probe_cycle - ctq_cfg_cycles[0] < CtqTraceCycles && u_tb.retire_if.cc.valid)
         $display(
             "ctq_trace +%0d cc pc %08h insn %08h%s",
@@ -143,10 +228,5 @@ end
 
 initial begin
   ctq_trace = $test$plusargs("ctq_trace");
-  foreach (ctq_resume_fetch_seen[h]) begin
-    ctq_resume_fetch_seen[h] = 1'b0;
-    ctq_handover_seen[h] = 1'b0;
-    ctq_pops[h] = 0;
-    ctq_fp_is_pop[h] = 1'b0;
-  end
+  ctq_probe_clear();
 end
