@@ -74,8 +74,16 @@ eligible in that cycle; ineligible harts are skipped without a bubble. A hart is
 
 * ``fetch_en_i[h]`` is high (selection may happen in any cycle in which it is high, so fetching
   resumes at the latest in the cycle after it rises);
-* its fetch buffer has room: valid buffer entries plus its live in-flight blocks < 2;
-* it is not waiting for an I-cache refill, and it has not stopped after a faulting block;
+* its fetch buffer has room: valid buffer entries plus its live in-flight blocks < 2 (the
+  residue register of the aligner, below, takes no entry);
+* it is not waiting for an I-cache refill, it has not stopped after a faulting block, and it
+  has not had as its head instruction one after which its stream continues only by a redirect
+  from W
+  (ECALL, EBREAK, C.EBREAK, MRET, WFI, the other SYSTEM encodings with funct3 0, which trap as
+  illegal, and FENCE.I; a predecode bit per halfword, from the halfword that starts the
+  instruction, marks them): the blocks after such an instruction are never used, and a fetch of
+  one would hold the ITCM request port (below) that the redirected stream needs (the stop is registered: it applies from the cycle after
+  the instruction became the head, and ends with the hart's next redirect or flush);
 * for an I-cache block: ``ic_req_ready_i`` is high and no ITCM fetch of that hart is in flight;
   for a faulting block: no ITCM fetch of that hart is in flight; for an ITCM block: the TCM
   request holding register is empty (see below).
@@ -126,6 +134,18 @@ in the same cycle as a redirect of its hart is from the old path (the pipeline d
 Aligner: 16-bit instructions at any halfword, 32-bit instructions at any halfword including one
 straddling two consecutive blocks (presented when both blocks are in the buffer). Instructions
 after a predicted-taken instruction in the same block are discarded.
+
+Residue register: when the head block is left with only its last halfword and that halfword
+starts a 32-bit instruction (not faulting, the block not cut by a predicted-taken entry), the
+halfword moves into a 16-bit residue register of the hart (with its block address and predecode
+bit) and the block's entry is freed; a block written into an empty buffer with only that
+halfword valid (a redirect or predicted target at offset 6) goes to the residue directly. While
+the residue is valid, the head instruction is the residue with halfword 0 of the head block (the
+next block), its ``pc`` the residue's address, its prediction fields those of the head block.
+So a block of code whose 32-bit instructions straddle blocks (code at offset 2 or 6 of an 8-byte
+boundary) holds its entry only for the halfwords it still delivers, and the hart can have two
+blocks in the buffer or in flight ahead of the straddling instruction, as with aligned code; a
+redirect, misfetch or flush of the hart empties the residue with the buffer.
 
 Redirects
 ---------
@@ -203,7 +223,8 @@ module                     function
 ``idscp_fe_btb``           fully associative BTB in flops (CAM compare in F1), allocation
 ``idscp_fe_gshare``        two-bit counters in flops (512 x 2 bits at server-main)
 ``idscp_fe_ras``           return stack of one hart
-``idscp_fe_fetch_buf``     two-block fetch buffer and RVC aligner of one hart
+``idscp_fe_fetch_buf``     two-block fetch buffer, residue register, RVC aligner and the stop
+                           after an instruction that W redirects, of one hart
 ``idscp_fe_itcm_fetch``    TCM request holding register and fixed-latency response pipeline
 ``idscp_fe_pkg``           private types: fetch descriptor, prediction, buffer entry
 ========================== ==================================================================
@@ -219,11 +240,15 @@ Pipeline and timing
   computed from the selected PC in parallel with the lookups. The same selected PC drives the
   I-cache RAM address and the TCM request.
 * F2 path: I-cache answer (after tag compare, way select and parity in the cache) -> hit/miss
-  decision -> fetch-buffer write enable and PC-replay multiplexer. Predecode (one bit per
-  halfword: 32-bit or compressed) is written with the block.
+  decision -> fetch-buffer write enable and PC-replay multiplexer. Predecode (two bits per
+  halfword: 32-bit or compressed, and the redirect predecode of the opcode and funct3 bits) is
+  written with the block.
 * D path: the aligner is combinational from the buffer registers: priority encoder of the first
-  valid halfword, two 16-bit multiplexers, the straddle select. ``insn_pop_i`` only updates
-  halfword-valid masks and the compaction multiplexer into the buffer registers.
+  valid halfword, two 16-bit multiplexers, the straddle select, then a 2:1 multiplexer on the
+  residue's valid flop. ``insn_pop_i`` only updates halfword-valid masks, the compaction
+  multiplexer into the buffer registers and the residue's load. The stop flop takes the head's
+  valid and redirect predecode bit; being registered, the stop adds no logic to thread select
+  but one input of each hart's eligibility.
 * Predictor update: stage 1 registers ``update_i``; stage 2 registers the instruction's end
   address (one incrementer), the gshare index and a call's return address (a second adder in
   parallel); stage 2 drives the BTB compare-and-write, the counter write and the return-stack
@@ -259,3 +284,30 @@ Lint: Verilator ``-Wall`` and slang clean at server-main and (through a wrapper)
 Verible format; Yosys ``proc; check -assert`` clean. Not run: conditional branches through
 gshare, return-stack prediction, faulting regions and ITCM errors in simulation, the misfetch
 refetch path; the unit test of record is written by verification from this chapter.
+
+Residue register and redirect stop (this revision), run on the tree with both, seed 1:
+
+* ``make test TESTS=cmp`` (``cmp_directed`` and ``cmp_random`` in both configurations,
+  ``cmp_ipc`` in server-main; the compute core against its reference model): pass. Line coverage
+  of those runs reaches both loads of the residue (from the head block after a pop: 12,512
+  times; from a written block: 17,148 times).
+* ``make test TESTS="top_ipc top_ipc4"``: pass; one hart 0.767 IPC from the I-cache (0.713
+  before: its CRC32 loop has 32-bit instructions straddling blocks), 0.518 from the DTCM; four
+  harts 1.000 and 0.833, as before.
+* ``make test TESTS=top_ctq`` (the context broadcast with the driver's restore routine at
+  offsets 0, 2, 4 and 6 on the compute harts): worst 188 cycles of the sixteen runs; 221 cycles
+  on the front end before this change (restore routine at offset 6, where every pop straddles
+  two blocks: the head block held an entry for one halfword, and the harts ran out of fetched
+  pops whenever the control core's fetches took the ITCM).
+* ``make lint.idscp_fe_top`` (both configurations), ``make lint-format lint-structure``,
+  ``make elab.idscp_fe_top``: clean.
+* ``make synth SYNTH_TOP=idscp_fe_top`` (server-main, slow corner, before placement, inputs and
+  outputs at 30 % of the period): 45,597 cells, 6,165.5 um^2, worst setup slack 61.77 ps (from
+  the input ``seg_attr_i`` through thread select, the BTB and the next-PC multiplexer into a PC
+  register), worst register-to-register slack 673.44 ps. The same run on the front end before
+  this change: 36,833 cells, 5,240.4 um^2, worst slack -7.15 ps (from the input ``fetch_en_i``
+  on the same path), register-to-register 561.40 ps. The fetch buffers grew from 246 to 304
+  um^2 each; the rest of the difference is the BTB and gshare (unchanged code) sized differently
+  by the synthesis of the thread-select path. The unit alone therefore has less than 250 ps of
+  margin on the paths from its inputs at the 30 % budget, before and after this change; in the
+  complex those inputs come from flops.
