@@ -310,4 +310,5 @@ Residue register and redirect stop (this revision), run on the tree with both, s
   um^2 each; the rest of the difference is the BTB and gshare (unchanged code) sized differently
   by the synthesis of the thread-select path. The unit alone therefore has less than 250 ps of
   margin on the paths from its inputs at the 30 % budget, before and after this change; in the
-  complex those inputs come from flops.
+  complex those inputs come from registers (the segment table) or a few gates after them (the
+  hart control's fetch enable).
