@@ -151,9 +151,9 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
     end
     if (!seen) return;
     figure = last - ctq_cfg_cycles[0];
-    $display({"CTQ broadcast latency, %0d harts, run %0d ",
-              "(broadcast routine +%0d, restore routine +%0d): %0d cycles"}, LastHart, i,
-               runs[i].cc_place, runs[i].cmp_place, figure);
+    $display("%s", $sformatf({"CTQ broadcast latency, %0d harts, run %0d ",
+                              "(broadcast routine +%0d, restore routine +%0d): %0d cycles"},
+                               LastHart, i, runs[i].cc_place, runs[i].cmp_place, figure));
   endtask
 
   // The push rounds of the firmware: runs of pushes accepted in consecutive cycles.
