@@ -53,8 +53,8 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
   typedef struct {
     string cc_prog;
     string cmp_prog;
-    int unsigned cc_place;  // bytes of the broadcast routine past an 8-byte boundary
-    int unsigned cmp_place;  // the same for the restore routine
+    int cc_place;  // bytes of the broadcast routine past an 8-byte boundary (-1: as linked)
+    int cmp_place;  // the same for the restore routine
     bit full;  // phases A, B and C (else the broadcast alone)
   } run_t;
 
@@ -68,8 +68,7 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
     super.new(name, env);
   endfunction
 
-  function void add_run(string cc_prog, string cmp_prog, int unsigned cc_place,
-                        int unsigned cmp_place, bit full);
+  function void add_run(string cc_prog, string cmp_prog, int cc_place, int cmp_place, bit full);
     run_t r;
     r.cc_prog = cc_prog;
     r.cmp_prog = cmp_prog;
@@ -83,7 +82,7 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
     if (LastHart != 2 && LastHart != 4)
       idscp_report::fatal(name, $sformatf("no programs for %0d harts", LastHart));
     if (CtqBringup) begin
-      add_run("cc_ctq_2", "ctq_cmp_2", 0, 0, 1'b1);
+      add_run("cc_ctq_2", "ctq_cmp_2", -1, -1, 1'b1);
     end else begin
       add_run("cc_ctq", "ctq_cmp", 0, 0, 1'b1);
       for (int unsigned c = 0; c < 8; c += 2) begin
@@ -103,6 +102,7 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
   task check_latency(int unsigned i, output longint unsigned figure);
     longint unsigned last = 0;
     bit seen = 1'b1;
+    string where;
     figure = 0;
     if (ctq_cfg_cycles.size() == 0) begin
       idscp_report::error(name, "no CONFIG write reached the context queue");
@@ -151,10 +151,18 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
     end
     if (!seen) return;
     figure = last - ctq_cfg_cycles[0];
-    $display("%s", $sformatf({"CTQ broadcast latency, %0d harts, run %0d ",
-                              "(broadcast routine +%0d, restore routine +%0d): %0d cycles"},
-                               LastHart, i, runs[i].cc_place, runs[i].cmp_place, figure));
+    where  = placement(i);
+    $display("CTQ broadcast latency, %0d harts, run %0d (%s): %0d cycles", LastHart, i, where,
+             figure);
   endtask
+
+  // The placement of run i's routines, as printed.
+  function string placement(int unsigned i);
+    if (runs[i].cc_place < 0) return "routines as linked";
+    return $sformatf(
+        "broadcast routine +%0d, restore routine +%0d", runs[i].cc_place, runs[i].cmp_place
+    );
+  endfunction
 
   // The push rounds of the firmware: runs of pushes accepted in consecutive cycles.
   function void print_pushes();
@@ -266,7 +274,9 @@ class idscp_top_ctq_test extends idscp_top_sys_test;
         worst   = latency[i];
         worst_i = i;
       end
-      line = {line, $sformatf(" %0d/%0d:%0d", runs[i].cc_place, runs[i].cmp_place, latency[i])};
+      if (runs[i].cc_place < 0) line = {line, $sformatf(" as linked:%0d", latency[i])};
+      else
+        line = {line, $sformatf(" %0d/%0d:%0d", runs[i].cc_place, runs[i].cmp_place, latency[i])};
     end
     $display("CTQ broadcast latency per placement (broadcast/restore routine offset:cycles):%s",
              line);
