@@ -66,8 +66,9 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
 - **Compute core** (`rtl/cmp_frontend`, `rtl/cmp_pipeline`, `rtl/icache`, `rtl/dcache`,
   `rtl/top/idscp_cmp_core.sv`, the fetch unit `rtl/top/idscp_cmp_fetch.sv` holding the front end
   and the I-cache): four harts (two in bringup-min), fetch thread select, gshare with
-  per-hart history, BTB tagged by hart, return stack per hart, two-entry fetch buffer per hart,
-  RVC aligner; six-stage pipeline F1 F2 D X M W with per-hart scoreboard and forwarding,
+  per-hart history, BTB tagged by hart, return stack per hart, two-entry fetch buffer per hart
+  with a residue register for a 32-bit instruction that straddles two fetch blocks, RVC aligner,
+  no fetch past an instruction after which only a redirect continues (MRET, ECALL, FENCE.I); six-stage pipeline F1 F2 D X M W with per-hart scoreboard and forwarding,
   two-stage multiplier, shared radix-4 divider with per-hart ownership and kill on flush, per-hart
   register files with word parity (a parity error stops the hart before commit), parked loads,
   a W-stage response slot for predicted TCM loads, precise traps, WFI, FENCE and FENCE.I; a trap
@@ -219,10 +220,10 @@ The customer's targets are at server-main.
 
 | Figure | Target | Measured | Command |
 |---|---|---|---|
-| One compute hart alone, CRC32 loop from cache, IPC | >= 0.55 | 0.713 | `make test TESTS=top_ipc` |
+| One compute hart alone, CRC32 loop from cache, IPC | >= 0.55 | 0.767 | `make test TESTS=top_ipc` |
 | Four harts, independent CRC32 loops from cache, aggregate IPC | >= 0.85 | 1.000 | `make test TESTS=top_ipc4` |
-| Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.513 / 0.833 | `make test TESTS="top_ipc top_ipc4"` |
-| 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch (firmware reads STATUS before each refill round; pushes to a full queue are refused) | <= 200 cycles | 186 cycles | `make test TESTS=top_ctq` |
+| Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.518 / 0.833 | `make test TESTS="top_ipc top_ipc4"` |
+| 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch, the driver's `idscp_ctq_broadcast` and `idscp_ctq_restore`, worst of 16 placements (each routine at 0, 2, 4 and 6 bytes from an 8-byte boundary) | <= 200 cycles | 188 cycles (178 to 188) | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
 | Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.99 (8 stall cycles in a 4,094-cycle window, all in its first 115 cycles; missed, known issues) | `make test TESTS=top_stream` |
 | Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.61 / 3.75 / 2.40 | `make test TESTS=top_stream` |
@@ -233,7 +234,7 @@ The customer's targets are at server-main.
 | Interrupt controller: input to meip / claim to next claim | - | 5 / 3 cycles | `make test TESTS=intc` |
 | Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
 | EMU corrected event to threshold interrupt (`irq_o`) / to control-core mip | - | 4 / 5 cycles | `make test TESTS=top_emu_thresh` |
-| Bring-up: 32-word context broadcast to 2 harts (4-entry queue), configuration write to the last restart-PC fetch | - | 397 cycles | `make test TESTS=top_ctq` |
+| Bring-up: 32-word context broadcast to 2 harts (4-entry queue), configuration write to the last restart-PC fetch, driver routines as linked | - | 283 cycles | `make test TESTS=top_ctq` |
 | Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 15 cycles (kick 18 in bring-up) | `make test TESTS=top_ctq_full` |
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 2.3 `clk_aon` cycles; 0x80010006 | `make test TESTS=top_wdt_reboot` |
@@ -367,12 +368,16 @@ corruption of the release.
   distance of line + 5 (its 2 KB stream is dominated by its start). A demand miss of another
   hart can wait up to about 8 cycles behind a single stream's prefetches, which may hold all four
   entries (D-cache chapter).
-- Weakness: the 32-word broadcast meets its target by 14 cycles (186 of 200,
-  `make test TESTS=top_ctq`), and during development code-layout changes of the test firmware
-  alone moved it between 186 and 214 cycles (fetch alignment and branch costs of the control
-  core), and the compute program's layout matters too (a 4-byte shift of the compute code before
-  the broadcast wait moved it to 225 cycles). The queue takes one pop per cycle across the
-  harts, so a broadcast to k harts needs at least k cycles per word.
+- Weakness: the 32-word broadcast meets its target by 12 cycles at its worst placement (188 of
+  200, `make test TESTS=top_ctq`: 178 to 188 over the 16 placements). The control core sets the
+  pace (a TCM load and a register store per word, about 16 cycles per refill round). What
+  placement still costs: a control-core jump to a 32-bit instruction at offset 6 needs two fetch
+  blocks (its 64-bit fetch has no response bypass), and its fetch bursts have ITCM priority over
+  the compute harts' last fetches. The queue takes one pop per cycle across the harts, so a
+  broadcast to k harts needs at least k cycles per word.
+- Compute front end alone (`make synth SYNTH_TOP=idscp_fe_top`): worst slack 61.77 ps on the
+  thread-select path from its inputs at the 30 % budget through the BTB into the PC registers
+  (-7.15 ps before the residue register); register-to-register 673.44 ps.
 - AXI manager: after sixteen transactions to subordinates that never answer (eight entries of
   the timed-out ID table, eight held slots, eight fatal events) no request is accepted until a
   late response arrives or firmware writes the XTAB retire command, which it may do only after
