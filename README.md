@@ -294,9 +294,11 @@ tree, routing and extraction of the stock flow):
 | `idscp_axis_top` (AXI subordinate) | 5,682 | pass: every net routed, 0 DRC | 997.67 / 67.19 | 1,442.39 / 23.22 | before the release corrections and the burst-state reset |
 | `idscp_axim_top` (AXI manager) | 14,355 | pass: every net routed, 0 DRC | 54.95 / 82.51 | 567.24 / 37.15 | before the release corrections (time-out table escalation) |
 | `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | this revision but the last three RTL changes (none in the TCM subsystem) |
-| `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs) | - | - | before the release corrections |
+| `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs); not run again since (the debug halt rule of this revision changes it, and its unit synthesis misses 2500 ps at its debug-request input, known issues) | - | - | before the release corrections |
 | `idscp_periph` | 41,352 | not finished: stopped in global routing to free memory for the checks of this revision | - | - | this revision but the last three RTL changes |
-| `idscp_cmp_core` | about 115,000 (the complex's synthesis report) | not run: over the memory and time left | - | - | - |
+| `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not run | - | - | - |
+| `idscp_cp_top` (compute pipeline and register files) | 48,822 (`make pnr-synth.idscp_cp_top`: worst slack 167.82 ps before placement with the split budget of the fetch-buffer loop in `syn/idscp.sdc`) | not run | - | - | - |
+| `idscp_dc_top` (load-store unit and D-cache) | 45,658 (`make pnr-synth.idscp_dc_top`, before the four-MSHR fill path) | not run | - | - | - |
 
 All figures from `make pnr` runs of single units (`make pnr PNR_TOPS=<unit>`); worst setup slack
 includes the outputs' 30 % output delay, worst hold slack the recovery and removal checks of the
@@ -326,12 +328,21 @@ corruption of the release.
   the compute pipeline and the RAM wrappers, so a rename there stops the fault-injection bench's
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
-- Layout (`make pnr`, bring-up, unit by unit): the TCM subsystem (second run, after the RAM
-  wrappers' narrowest-macro fix; fast-corner hold slack 0.28 ps), the AXI manager and the AXI
-  subordinate (both at a revision before the release corrections) pass at both corners; the
-  control core (detailed routing killed by the machine running out of memory) and the periphery
-  (stopped to free memory) did not finish, and the compute core (about 115,000 cells) was not run
-  (layout table). The release's sign-off layout is therefore not complete.
+- Layout (`make pnr`, bring-up, unit by unit; layout table): the release's sign-off layout is
+  not complete. The TCM subsystem, the AXI manager and the AXI subordinate passed at both corners
+  at earlier revisions (the AXI units before the release corrections, not run again); the
+  periphery was laid out at the revision before this one's I-cache check-walk status bits
+  (layout table); the control core (not run again: the debug halt rule changed it, and its
+  debug-request input path misses 2500 ps in unit synthesis) and the compute core's three parts
+  (22,869, 48,822 and 45,658 cells in `make pnr-synth.<top>`; the pipeline part meets its
+  constraints before placement only with the split budget of the fetch-buffer loop in
+  `syn/idscp.sdc`, 167.82 ps) were not run. One layout runs at a time on this machine (about
+  13 GB peak), and each takes one to three hours.
+- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`): worst slack -135.77 ps, from the
+  debug port's abstract-access address input (30 % input delay) through the writeback's CSR check
+  and completion chain into the fetch stage's decode-PC register (-183.40 ps before the debug
+  halt rule); register-to-register 313.22 ps. Abstract accesses are served only while the core is
+  halted, but the path exists and the unit's layout would fail its setup check on it.
 - Timing margin: the complex met 2500 ps before placement by 345.53 ps (`make synth`, 13.8 % of
   the period) at an older revision (synthesis table); `make synth` of this revision was not run,
   and wire delays after placement are not in the figure. The D-cache alone
