@@ -153,8 +153,8 @@ def wrapper_of(path):
 #        there has no effect; it is issued again).
 FAMILIES = (
     (re.compile(r"^u_tcm\..*\.u_ram\.g_flops\.mem_q$"), "tcm"),
-    (re.compile(r"^u_cmp\.u_ic\.g_way\[(\d+)\]\.u_data_ram\.g_flops\.mem_q$"), "icd"),
-    (re.compile(r"^u_cmp\.u_ic\.g_way\[(\d+)\]\.u_tag_ram\.g_flops\.mem_q$"), "ict"),
+    (re.compile(r"^u_cmp\.u_fetch\.u_ic\.g_way\[(\d+)\]\.u_data_ram\.g_flops\.mem_q$"), "icd"),
+    (re.compile(r"^u_cmp\.u_fetch\.u_ic\.g_way\[(\d+)\]\.u_tag_ram\.g_flops\.mem_q$"), "ict"),
     (re.compile(r"^u_cmp\.u_dc\.u_array\.g_bank\[(\d+)\]\.g_way\[(\d+)\]\.u_data_ram\.g_flops"
                 r"\.mem_q$"), "dcd"),
     (re.compile(r"^u_cmp\.u_dc\.u_array\.g_bank\[(\d+)\]\.g_way\[(\d+)\]\.u_tag_ram\.g_flops"
@@ -178,7 +178,7 @@ def check_case(t):
     fam = array_family(t["path"])
     i = t["index"]
     d = "`SEU_DUT"
-    ic = f"{d}.u_cmp.u_ic"
+    ic = f"{d}.u_cmp.u_fetch.u_ic"
     lines = [f"    {i}: begin"]
     if fam[0] == "tcm":
         wp = d + "." + wrapper_of(t["path"])
@@ -341,7 +341,7 @@ def write_cases(all_targets, used, fname):
         v = None
         if fam[0] in ("icd", "ict"):
             st = "w / 4" if fam[0] == "icd" else "w"
-            v = f"`SEU_DUT.u_cmp.u_ic.valid_q[{fam[1]}][{st}]"
+            v = f"`SEU_DUT.u_cmp.u_fetch.u_ic.valid_q[{fam[1]}][{st}]"
         elif fam[0] in ("dcd", "dct"):
             v = f"`SEU_DUT.u_cmp.u_dc.u_array.valid_q[2 * w + {fam[1]}][{fam[2]}]"
         if v is not None:
