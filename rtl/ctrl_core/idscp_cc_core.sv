@@ -9,8 +9,9 @@
 // requests outstanding on the data TCM port (posted store, early load, writeback access); on each
 // register-bus port up to RbPostDepth posted stores plus one writeback access, one on external
 // memory; up to seven fetches per port. bus_err_o pulses once per posted register-bus store
-// answered with an error (imprecise; loads and other stores fault precisely). Reset: fetch
-// starts at boot_addr_i once fetch_enable_i has been seen high (sticky until reset).
+// answered with an error (imprecise; loads and other stores fault precisely). Debug: the
+// abstract-access request is registered at the port, acc_done pulses two cycles after acc_valid.
+// Reset: fetch starts at boot_addr_i once fetch_enable_i has been seen high (sticky until reset).
 `include "idscp_assert.svh"
 
 module idscp_cc_core #(
@@ -83,7 +84,7 @@ module idscp_cc_core #(
   // ------------------------------------------------------------------------------------------
   // Interconnect
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned NumUnitErr = 9;
+  localparam int unsigned NumUnitErr = 11;
 
   logic [NumUnitErr-1:0] unit_err;
 
@@ -180,6 +181,12 @@ module idscp_cc_core #(
   logic lsu_rsp_err;
   word_t lsu_load_data;
 
+  // Debug access port: abstract-access request as registered at the port
+  logic dbg_acc_valid_q;
+  dbg_acc_t dbg_acc_d;
+  dbg_acc_t dbg_acc_q;
+  dbg_req_t dbg_req;
+
   // Disagreement counter
   logic err_event_q;
   logic [31:0] voter_count_d;
@@ -218,6 +225,53 @@ module idscp_cc_core #(
     end else if (ex_redirect_valid) begin
       fetch_redirect_pc = ex_redirect_pc;
     end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Debug access port
+  // ------------------------------------------------------------------------------------------
+  // The abstract-access request (valid pulse, command and write data) is registered here, so
+  // the CSR address multiplexer, the CSR legality check and the register-file debug port start
+  // from flops: the CSR check of the instruction in writeback shares the multiplexer and feeds
+  // the completion chain into fetch, and an input there would take the whole chain after the
+  // port's input delay. The access is served one cycle after the port's acc_valid (acc_done two
+  // cycles after it). Halt request, resume and step go to writeback unregistered (halt latency).
+  always_comb begin
+    dbg_acc_d.write = dbg_req_i.acc_write;
+    dbg_acc_d.csr   = dbg_req_i.acc_csr;
+    dbg_acc_d.addr  = dbg_req_i.acc_addr;
+    dbg_acc_d.wdata = dbg_req_i.acc_wdata;
+  end
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_dbg_acc_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (dbg_req_i.acc_valid),
+      .q_o   (dbg_acc_valid_q),
+      .err_o (unit_err[9])
+  );
+
+  idscp_tmr_reg #(
+      .Width($bits(dbg_acc_t))
+  ) u_dbg_acc_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (dbg_req_i.acc_valid),
+      .d_i   (dbg_acc_d),
+      .q_o   (dbg_acc_q),
+      .err_o (unit_err[10])
+  );
+
+  always_comb begin
+    dbg_req = dbg_req_i;
+    dbg_req.acc_valid = dbg_acc_valid_q;
+    dbg_req.acc_write = dbg_acc_q.write;
+    dbg_req.acc_csr = dbg_acc_q.csr;
+    dbg_req.acc_addr = dbg_acc_q.addr;
+    dbg_req.acc_wdata = dbg_acc_q.wdata;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -325,6 +379,7 @@ module idscp_cc_core #(
       .md_busy_o       (ex_md_busy),
       .redirect_valid_o(ex_redirect_valid),
       .redirect_pc_o   (ex_redirect_pc),
+      .trig_i          (dbg_trig_i),
       .wb_ready_i      (wb_ready),
       .flush_i         (wb_redirect_valid),
       .exwb_valid_o    (exwb_valid),
@@ -401,9 +456,8 @@ module idscp_cc_core #(
       .released_i         (fetch_released),
       .pipe_pc_i          (pipe_pc),
       .ex_md_busy_i       (ex_md_busy),
-      .dbg_req_i          (dbg_req_i),
+      .dbg_req_i          (dbg_req),
       .dbg_rsp_o          (wb_dbg_rsp),
-      .dbg_trig_i         (dbg_trig_i),
       .retire_rec_o       (retire_o),
       .tmr_err_o          (unit_err[4])
   );
@@ -551,6 +605,9 @@ module idscp_cc_core #(
 
   assign voter_count_o = voter_count_q;
 
+  // Abstract access: acc_done follows the registered request by one cycle (two after the port).
+  `IDSCP_ASSERT(AccDoneAfterReq, dbg_acc_valid_q |=> dbg_rsp_o.acc_done, clk_i, rst_ni)
+  `IDSCP_ASSERT(AccDoneOnlyAfterReq, dbg_rsp_o.acc_done |-> $past(dbg_acc_valid_q), clk_i, rst_ni)
   `IDSCP_ASSERT(CountSaturates, (voter_count_q == '1) |=> (voter_count_q == '1), clk_i, rst_ni)
   `IDSCP_ASSERT(CountOnEvent, !err_event_q |=> $stable(voter_count_q), clk_i, rst_ni)
   // The data TCM port may carry a request next to a posted register-bus store.

@@ -2,36 +2,40 @@
 // Function: ALU, branch resolution, JAL/JALR targets, data address generation (the ALU adder)
 // and the iterative multiply/divide unit. A taken branch or jump redirects fetch once, in its
 // first execute cycle, independent of writeback back-pressure; the younger instruction in decode
-// is flushed in that cycle. The instruction moves to writeback when its result is ready and
-// writeback accepts it. Store data and CSR operands pass through.
+// is flushed in that cycle. Load/store triggers are compared against the data address here and
+// their match travels to writeback in the execute/writeback register. The instruction moves to
+// writeback when its result is ready and writeback accepts it. Store data and CSR operands pass
+// through.
 // Latency: one cycle for everything except multiply/divide (35 cycles in execute).
 `include "idscp_assert.svh"
 
 module idscp_cc_ex #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Decode/execute register
-    input  logic                idex_valid_i,
-    input  idscp_cc_pkg::idex_t idex_i,
-    output logic                ex_ready_o,        // execute accepts a new instruction
+    input logic idex_valid_i,
+    input idscp_cc_pkg::idex_t idex_i,
+    output logic ex_ready_o,  // execute accepts a new instruction
     // Hazard and bypass information for decode
-    output logic                fwd_ok_o,
-    output idscp_pkg::word_t    fwd_data_o,
+    output logic fwd_ok_o,
+    output idscp_pkg::word_t fwd_data_o,
     // A multiply/divide in execute has started (writeback defers a debug halt, see idscp_cc_wb)
-    output logic                md_busy_o,
+    output logic md_busy_o,
     // Redirect of a taken branch or jump
-    output logic                redirect_valid_o,
-    output idscp_pkg::addr_t    redirect_pc_o,
+    output logic redirect_valid_o,
+    output idscp_pkg::addr_t redirect_pc_o,
+    // Debug triggers (load/store address match)
+    input idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0] trig_i,
     // Writeback acceptance and flush
-    input  logic                wb_ready_i,
-    input  logic                flush_i,
+    input logic wb_ready_i,
+    input logic flush_i,
     // Execute/writeback register
-    output logic                exwb_valid_o,
+    output logic exwb_valid_o,
     output idscp_cc_pkg::exwb_t exwb_o,
     // Voter disagreement
-    output logic                tmr_err_o
+    output logic tmr_err_o
 );
 
   import idscp_pkg::*;
@@ -122,6 +126,29 @@ module idscp_cc_ex #(
                     (dec.res_sel == RES_LINK) || ((dec.res_sel == RES_MULDIV) && md_done);
   assign fwd_data_o = result;
 
+  // Load/store triggers on the data byte address (the ALU adder's sum): the lowest-numbered
+  // matching trigger selects the action. Matched here so that writeback's first-cycle decision,
+  // which feeds the completion chain into fetch, takes the match from a flop rather than from
+  // the trigger inputs and a 32-bit masked compare.
+  logic [NumTriggers-1:0] trig_ls_hit;
+  logic trig_ls_halt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTriggers; i++) begin
+      trig_ls_hit[i] = ((dec.load && trig_i[i].load) || (dec.store && trig_i[i].store)) &&
+                       (((alu_result ^ trig_i[i].addr) & ~trig_i[i].mask) == '0);
+    end
+  end
+
+  always_comb begin
+    trig_ls_halt = 1'b0;
+    for (int i = NumTriggers - 1; i >= 0; i--) begin
+      if (trig_ls_hit[i]) begin
+        trig_ls_halt = trig_i[i].action_halt;
+      end
+    end
+  end
+
   // Redirect once per instruction, in its first cycle in execute, when decode's prediction
   // (taken for JAL and backward branches, not taken otherwise) was wrong.
   logic redirected_d;
@@ -168,6 +195,8 @@ module idscp_cc_ex #(
     exwb_d.fault_addr = idex_i.pc_imm;
     exwb_d.trig_exec = idex_i.trig_exec;
     exwb_d.trig_exec_halt = idex_i.trig_exec_halt;
+    exwb_d.trig_ls = |trig_ls_hit;
+    exwb_d.trig_ls_halt = trig_ls_halt;
     exwb_d.rd_we = dec.rd_we;
     exwb_d.rd = dec.rd;
     exwb_d.res_sel = dec.res_sel;
@@ -230,6 +259,8 @@ module idscp_cc_ex #(
   `IDSCP_ASSERT(RedirectOnMispredict, redirect_valid_o |-> mispredict, clk_i, rst_ni)
   `IDSCP_ASSERT(JalPredicted, (idex_valid_i && dec.jal) |-> idex_i.predicted, clk_i, rst_ni)
   `IDSCP_ASSERT(TargetHalfwordAligned, redirect_valid_o |-> !redirect_pc_o[0], clk_i, rst_ni)
+  `IDSCP_ASSERT(TrigLsOnlyLoadStore, (idex_valid_i && (|trig_ls_hit)) |-> (dec.load || dec.store),
+                clk_i, rst_ni)
   `IDSCP_ASSERT(EarlyIsLoad, (idex_valid_i && idex_i.early) |-> dec.load, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(ExwbKnown, exwb_valid_q ? exwb_q : '0, clk_i, rst_ni)
 

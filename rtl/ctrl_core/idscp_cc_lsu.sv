@@ -514,13 +514,16 @@ module idscp_cc_lsu #(
   // Responses. A TCM response is the writeback access's when own_pipe_q says so (an early load
   // may receive it in its first writeback cycle); the other ports answer writeback, and on a
   // register-bus port only once the posted stores of that port are answered (counter zero).
+  // The TCM answers at a fixed latency, so the owner flop alone selects the response source:
+  // the response valid inputs only pass through the final multiplexer to rsp_valid_o (they feed
+  // writeback's completion chain into fetch) and select no data.
   word_t rsp_word;
   logic  tcm_rsp_wb;
 
-  assign tcm_rsp_wb = dtcm_rsp_valid_i && own_pipe_q[TcmRspLatency-1];
+  assign tcm_rsp_wb = own_pipe_q[TcmRspLatency-1];
 
   always_comb begin
-    rsp_valid_o = tcm_rsp_wb;
+    rsp_valid_o = dtcm_rsp_valid_i;
     rsp_err_o = dtcm_rsp_i.error || dtcm_rsp_i.poison;
     rsp_word = addr_i[2] ? dtcm_rsp_i.rdata[63:32] : dtcm_rsp_i.rdata[31:0];
     if (!tcm_rsp_wb) begin
@@ -592,6 +595,7 @@ module idscp_cc_lsu #(
                 clk_i, rst_ni)
   // The TCM answers every granted request after exactly TcmRspLatency cycles.
   `IDSCP_ASSERT(PostedRspOnTime, post_pipe_q[TcmRspLatency-1] |-> dtcm_rsp_valid_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(OwnRspOnTime, own_pipe_q[TcmRspLatency-1] |-> dtcm_rsp_valid_i, clk_i, rst_ni)
   // A full-lane TCM write replaces the SECDED word and is never answered with an error (only
   // read-modify-write lanes of sub-word stores are); a posted store therefore cannot fault.
   `IDSCP_ASSERT(PostedStoreNoError,

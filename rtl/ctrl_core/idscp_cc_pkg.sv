@@ -152,6 +152,8 @@ package idscp_cc_pkg;
     addr_t     fault_addr;      // instruction access fault address
     logic      trig_exec;
     logic      trig_exec_halt;
+    logic      trig_ls;         // a load/store trigger matched the data address
+    logic      trig_ls_halt;    // the first matching load/store trigger halts (else breakpoint)
     logic      rd_we;
     reg_idx_t  rd;
     res_sel_e  res_sel;
@@ -188,5 +190,14 @@ package idscp_cc_pkg;
     logic       cause_irq;   // mcause[31]
     logic [4:0] cause_code;  // mcause[4:0]
   } ret_rec_t;
+
+  // Abstract-access request of the debug port as registered at the core's port (the fields of
+  // idscp_pkg::dbg_req_t that come with the acc_valid pulse).
+  typedef struct packed {
+    logic        write;
+    logic        csr;
+    logic [11:0] addr;
+    word_t       wdata;
+  } dbg_acc_t;
 
 endpackage

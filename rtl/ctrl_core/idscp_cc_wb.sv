@@ -1,12 +1,13 @@
 // idscp_cc_wb: memory/writeback stage of the control core (MEM/WB): commit, traps and debug.
 // Function: in the first cycle of an instruction in writeback it decides, in priority order: debug
 // halt request, interrupt, execute trigger, fetch fault, illegal instruction (decoder, CSR check,
-// MRET in U mode), ECALL/EBREAK, load/store trigger, misaligned address, access fault (region or
-// PMP). A full-word TCM store is posted to the LSU store buffer and a store to a register segment
-// to the LSU register-bus store buffer; both retire at once (FENCE and FENCE.I wait until every
-// posted store is answered); an early load (read requested from decode) waits for its response
-// (state RSP); other accesses present their request from flops (state REQ), wait for the response
-// and complete or take a precise access fault in the response cycle. Other instructions complete in
+// MRET in U mode), ECALL/EBREAK, load/store trigger (matched in execute), misaligned address,
+// access fault (region or PMP). A full-word TCM store is posted to the LSU store buffer and a
+// store to a register segment to the LSU register-bus store buffer; both retire at once (FENCE
+// and FENCE.I wait until every posted store is answered); an early load (read requested from
+// decode) waits for its response (state RSP); other accesses present their request from flops
+// (state REQ), wait for the response and complete or take a precise access fault in the response
+// cycle. Other instructions complete in
 // the first cycle; WFI waits for a pending interrupt (when mie enables any). Completion writes rd
 // and performs the CSR access; the retire record of a completion or trap is registered
 // (idscp_cc_retire). Traps, MRET, FENCE.I and CSR writes redirect fetch and flush the younger
@@ -21,90 +22,89 @@
 module idscp_cc_wb #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain
 ) (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     // Execute/writeback register
-    input  logic                                                       exwb_valid_i,
-    input  idscp_cc_pkg::exwb_t                                        exwb_i,
-    output logic                                                       wb_ready_o,
+    input  logic                                               exwb_valid_i,
+    input  idscp_cc_pkg::exwb_t                                exwb_i,
+    output logic                                               wb_ready_o,
     // Hazard and bypass information for decode
-    output logic                                                       wb_valid_o,
-    output logic                                                       wb_write_o,
-    output idscp_pkg::word_t                                           wb_wdata_o,
+    output logic                                               wb_valid_o,
+    output logic                                               wb_write_o,
+    output idscp_pkg::word_t                                   wb_wdata_o,
     // Redirect and flush of the younger stages, fetch hold while halted
-    output logic                                                       redirect_valid_o,
-    output idscp_pkg::addr_t                                           redirect_pc_o,
-    output logic                                                       halted_o,
+    output logic                                               redirect_valid_o,
+    output idscp_pkg::addr_t                                   redirect_pc_o,
+    output logic                                               halted_o,
     // Register file write port and debug read port
-    output logic                                                       rf_we_o,
-    output idscp_cc_pkg::reg_idx_t                                     rf_waddr_o,
-    output idscp_pkg::word_t                                           rf_wdata_o,
-    output idscp_cc_pkg::reg_idx_t                                     rf_dbg_raddr_o,
-    input  idscp_pkg::word_t                                           rf_dbg_rdata_i,
+    output logic                                               rf_we_o,
+    output idscp_cc_pkg::reg_idx_t                             rf_waddr_o,
+    output idscp_pkg::word_t                                   rf_wdata_o,
+    output idscp_cc_pkg::reg_idx_t                             rf_dbg_raddr_o,
+    input  idscp_pkg::word_t                                   rf_dbg_rdata_i,
     // CSR file access
-    output logic                    [                      11:0]       csr_addr_o,
-    output idscp_cc_pkg::csr_op_e                                      csr_op_o,
-    output logic                                                       csr_we_o,
-    output idscp_pkg::word_t                                           csr_wdata_o,
-    output logic                                                       csr_dbg_o,
-    output logic                                                       csr_commit_o,
-    input  idscp_pkg::word_t                                           csr_rdata_i,
-    input  logic                                                       csr_illegal_i,
+    output logic                   [               11:0]       csr_addr_o,
+    output idscp_cc_pkg::csr_op_e                              csr_op_o,
+    output logic                                               csr_we_o,
+    output idscp_pkg::word_t                                   csr_wdata_o,
+    output logic                                               csr_dbg_o,
+    output logic                                               csr_commit_o,
+    input  idscp_pkg::word_t                                   csr_rdata_i,
+    input  logic                                               csr_illegal_i,
     // CSR state updates
-    output logic                                                       trap_o,
-    output idscp_pkg::word_t                                           trap_cause_o,
-    output idscp_pkg::word_t                                           trap_tval_o,
-    output idscp_pkg::addr_t                                           trap_epc_o,
-    output logic                                                       mret_o,
-    output logic                                                       retire_o,
-    output logic                                                       dbg_halt_o,
-    output idscp_pkg::addr_t                                           dbg_dpc_o,
-    output logic                    [                       2:0]       dbg_cause_o,
-    output logic                                                       dbg_resume_o,
+    output logic                                               trap_o,
+    output idscp_pkg::word_t                                   trap_cause_o,
+    output idscp_pkg::word_t                                   trap_tval_o,
+    output idscp_pkg::addr_t                                   trap_epc_o,
+    output logic                                               mret_o,
+    output logic                                               retire_o,
+    output logic                                               dbg_halt_o,
+    output idscp_pkg::addr_t                                   dbg_dpc_o,
+    output logic                   [                2:0]       dbg_cause_o,
+    output logic                                               dbg_resume_o,
     // CSR state
-    input  idscp_riscv_pkg::priv_e                                     priv_i,
-    input  logic                                                       data_priv_m_i,
-    input  idscp_pkg::addr_t                                           mtvec_i,
-    input  idscp_pkg::addr_t                                           mepc_i,
-    input  idscp_pkg::addr_t                                           dpc_i,
-    input  logic                                                       dcsr_step_i,
-    input  logic                                                       dcsr_ebreakm_i,
-    input  logic                                                       dcsr_ebreaku_i,
-    input  logic                    [       Cfg.pmp_regions-1:0][ 7:0] pmp_cfg_i,
-    input  logic                    [       Cfg.pmp_regions-1:0][31:0] pmp_addr_i,
-    input  logic                                                       irq_pending_i,
-    input  logic                                                       irq_enabled_i,
-    input  logic                                                       irq_take_i,
-    input  idscp_pkg::word_t                                           irq_cause_i,
+    input  idscp_riscv_pkg::priv_e                             priv_i,
+    input  logic                                               data_priv_m_i,
+    input  idscp_pkg::addr_t                                   mtvec_i,
+    input  idscp_pkg::addr_t                                   mepc_i,
+    input  idscp_pkg::addr_t                                   dpc_i,
+    input  logic                                               dcsr_step_i,
+    input  logic                                               dcsr_ebreakm_i,
+    input  logic                                               dcsr_ebreaku_i,
+    input  logic                   [Cfg.pmp_regions-1:0][ 7:0] pmp_cfg_i,
+    input  logic                   [Cfg.pmp_regions-1:0][31:0] pmp_addr_i,
+    input  logic                                               irq_pending_i,
+    input  logic                                               irq_enabled_i,
+    input  logic                                               irq_take_i,
+    input  idscp_pkg::word_t                                   irq_cause_i,
     // Data access through the LSU
-    output logic                                                       lsu_req_valid_o,
-    output logic                                                       lsu_rsp_wait_o,
-    output idscp_cc_pkg::dport_e                                       lsu_port_o,
-    output logic                                                       lsu_post_o,
-    input  logic                                                       lsu_post_ready_i,
-    output logic                                                       lsu_post_rb_o,
-    output idscp_cc_pkg::dport_e                                       lsu_post_port_o,
-    input  logic                                                       lsu_post_rb_ready_i,
-    input  logic                                                       lsu_all_idle_i,
-    output logic                                                       lsu_early_block_o,
-    output logic                                                       early_allow_o,
-    input  logic                                                       lsu_grant_i,
-    input  logic                                                       lsu_rsp_valid_i,
-    input  logic                                                       lsu_rsp_err_i,
-    input  idscp_pkg::word_t                                           lsu_load_data_i,
+    output logic                                               lsu_req_valid_o,
+    output logic                                               lsu_rsp_wait_o,
+    output idscp_cc_pkg::dport_e                               lsu_port_o,
+    output logic                                               lsu_post_o,
+    input  logic                                               lsu_post_ready_i,
+    output logic                                               lsu_post_rb_o,
+    output idscp_cc_pkg::dport_e                               lsu_post_port_o,
+    input  logic                                               lsu_post_rb_ready_i,
+    input  logic                                               lsu_all_idle_i,
+    output logic                                               lsu_early_block_o,
+    output logic                                               early_allow_o,
+    input  logic                                               lsu_grant_i,
+    input  logic                                               lsu_rsp_valid_i,
+    input  logic                                               lsu_rsp_err_i,
+    input  idscp_pkg::word_t                                   lsu_load_data_i,
     // Oldest instruction not yet in writeback (halt with writeback empty)
-    input  logic                                                       released_i,
-    input  idscp_pkg::addr_t                                           pipe_pc_i,
+    input  logic                                               released_i,
+    input  idscp_pkg::addr_t                                   pipe_pc_i,
     // A multiply/divide in execute has started (from flops)
-    input  logic                                                       ex_md_busy_i,
-    // Debug access port and triggers
-    input  idscp_pkg::dbg_req_t                                        dbg_req_i,
-    output idscp_pkg::dbg_rsp_t                                        dbg_rsp_o,
-    input  idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0]       dbg_trig_i,
+    input  logic                                               ex_md_busy_i,
+    // Debug access port (abstract-access request registered by idscp_cc_core)
+    input  idscp_pkg::dbg_req_t                                dbg_req_i,
+    output idscp_pkg::dbg_rsp_t                                dbg_rsp_o,
     // Retire record
-    output idscp_pkg::retire_t                                         retire_rec_o,
+    output idscp_pkg::retire_t                                 retire_rec_o,
     // Voter disagreement
-    output logic                                                       tmr_err_o
+    output logic                                               tmr_err_o
 );
 
   import idscp_pkg::*;
@@ -230,7 +230,6 @@ module idscp_cc_wb #(
   logic region_fault;
   dport_e port_sel;
   logic pmp_deny;
-  logic [NumTriggers-1:0] trig_ls_hit;
   logic trig_ls;
   logic trig_ls_halt;
   logic ebreak_dbg;
@@ -288,24 +287,9 @@ module idscp_cc_wb #(
       .deny_o       (pmp_deny)
   );
 
-  always_comb begin
-    for (int unsigned i = 0; i < NumTriggers; i++) begin
-      trig_ls_hit[i] = ((exwb_i.load && dbg_trig_i[i].load) ||
-                        (exwb_i.store && dbg_trig_i[i].store)) &&
-                       (((addr ^ dbg_trig_i[i].addr) & ~dbg_trig_i[i].mask) == '0);
-    end
-  end
-
-  always_comb begin
-    trig_ls_halt = 1'b0;
-    for (int i = NumTriggers - 1; i >= 0; i--) begin
-      if (trig_ls_hit[i]) begin
-        trig_ls_halt = dbg_trig_i[i].action_halt;
-      end
-    end
-  end
-
-  assign trig_ls = |trig_ls_hit;
+  // Load/store triggers are matched in execute on the data address (exwb_i.trig_ls).
+  assign trig_ls = exwb_i.trig_ls;
+  assign trig_ls_halt = exwb_i.trig_ls_halt;
 
   // A full-word TCM store is posted to the store buffer and retires in its first cycle: the TCM
   // cannot answer a full-lane write with an error, so nothing is lost by not waiting. Sub-word
@@ -416,9 +400,11 @@ module idscp_cc_wb #(
   // the wait (a debug halt aside), so it completes at once, as the ISA permits.
   assign wfi_wake = irq_pending_i || !irq_enabled_i || dbg_req_i.halt_req || step_q;
   // An early load may receive its response already in its first cycle.
-  assign rsp_done = lsu_rsp_valid_i && ((state_q == WB_RSP) ||
-                                        (first && exwb_i.early && !pre_halt && !pre_trap));
-  assign rsp_trap = rsp_done && lsu_rsp_err_i;
+  logic rsp_expect;  // a data response arriving now is writeback's
+
+  assign rsp_expect = (state_q == WB_RSP) || (first && exwb_i.early && !pre_halt && !pre_trap);
+  assign rsp_done   = lsu_rsp_valid_i && rsp_expect;
+  assign rsp_trap   = rsp_done && lsu_rsp_err_i;
   logic post;
   logic post_rb;
   logic is_fence;
@@ -430,11 +416,19 @@ module idscp_cc_wb #(
   assign fence_wait = (exwb_i.fence_i || is_fence) && !lsu_all_idle_i;
   assign post = first && !pre_halt && !pre_trap && is_mem && post_cand && lsu_post_ready_i;
   assign post_rb = first && !pre_halt && !pre_trap && is_mem && post_rb_cand && lsu_post_rb_ready_i;
-  assign complete = (first && !pre_halt && !pre_trap && !is_mem && (!exwb_i.wfi || wfi_wake) &&
-                     !fence_wait) || post || post_rb ||
-                    (rsp_done && !lsu_rsp_err_i) ||
-                    ((state_q == WB_WFI) && wfi_wake);
-  assign trap = (first && pre_trap && !pre_halt) || rsp_trap;
+  // Completion and trap apart from a data response (complete_base, trap_base): the response
+  // valid joins them last, and wb_ready_o takes it in a single term (a response ends the
+  // instruction either way, by completion or by an access fault), because it is the head of the
+  // completion chain through execute and decode into fetch.
+  logic complete_base;
+  logic trap_base;
+
+  assign complete_base = (first && !pre_halt && !pre_trap && !is_mem &&
+                          (!exwb_i.wfi || wfi_wake) && !fence_wait) || post || post_rb ||
+                         ((state_q == WB_WFI) && wfi_wake);
+  assign trap_base = first && pre_trap && !pre_halt;
+  assign complete = complete_base || (rsp_done && !lsu_rsp_err_i);
+  assign trap = trap_base || rsp_trap;
   assign cause = rsp_trap ? (exwb_i.store ? word_t'(EXC_STORE_ACCESS) :
                              word_t'(EXC_LOAD_ACCESS)) : pre_cause;
   assign tval = rsp_trap ? addr : pre_tval;
@@ -508,7 +502,8 @@ module idscp_cc_wb #(
   assign mret_o = complete && exwb_i.mret;
   assign retire_o = complete;
 
-  assign wb_ready_o = !exwb_valid_i || complete || trap || (first && pre_halt);
+  assign wb_ready_o = !exwb_valid_i || complete_base || trap_base || (first && pre_halt) ||
+                      rsp_done;
   assign wb_valid_o = exwb_valid_i && !halted_q;
   assign halted_o = halted_q;
 

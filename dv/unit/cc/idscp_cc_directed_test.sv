@@ -54,6 +54,9 @@ class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
   localparam int unsigned HaltMaxCycles = 4;
   localparam int unsigned HaltIdleCycles = 1;
   localparam int unsigned MulDivHaltCycles = 35;
+  // Abstract access: acc_done pulses two cycles after acc_valid (request registered at the port,
+  // response registered in writeback).
+  localparam int unsigned AccDoneCycles = 2;
   // Halt gap of the multiply/divide run: shorter than one multiply/divide (35 cycles in execute).
   localparam int unsigned HaltGapMulDiv = 20;
 
@@ -102,14 +105,27 @@ class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
                                             ));
         end
       end
+      // Abstract read of dpc: the command is driven with the acc_valid pulse only (the core
+      // must capture it), acc_done is due AccDoneCycles cycles after acc_valid and not before.
       c.dbg_req.acc_valid = 1'b1;
       c.dbg_req.acc_csr   = 1'b1;
       c.dbg_req.acc_write = 1'b0;
       c.dbg_req.acc_addr  = 12'h7B1;
       @(negedge c.clk_i);
       c.dbg_req.acc_valid = 1'b0;
+      c.dbg_req.acc_csr   = 1'b0;
+      c.dbg_req.acc_addr  = 12'h000;
+      for (int unsigned w = 1; w < AccDoneCycles; w++) begin
+        if (c.dbg_rsp.acc_done !== 1'b0) begin
+          idscp_dv_pkg::idscp_report::error(name, $sformatf(
+                                            "dpc read: acc_done %0d cycles after acc_valid", w));
+        end
+        @(negedge c.clk_i);
+      end
       if (c.dbg_rsp.acc_done !== 1'b1 || c.dbg_rsp.acc_error !== 1'b0) begin
-        idscp_dv_pkg::idscp_report::error(name, "dpc read: no acc_done or acc_error");
+        idscp_dv_pkg::idscp_report::error(
+            name, $sformatf(
+            "dpc read: no acc_done or acc_error %0d cycles after acc_valid", AccDoneCycles));
       end else if (!env.sb.done && c.dbg_rsp.acc_rdata !== env.model.pc) begin
         idscp_dv_pkg::idscp_report::error(
             name, $sformatf("dpc 0x%08h, model next pc 0x%08h", c.dbg_rsp.acc_rdata, env.model.pc));

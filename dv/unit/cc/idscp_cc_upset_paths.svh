@@ -4,7 +4,7 @@
 // expands (in tb_cc) to the force/release of one bit of copy_a_q, copy_b_q or copy_c_q.
 // IDSCP_CC_UPSET_NUM is the number of entries. The paths follow the instance naming of the
 // control-core chapter of the documentation.
-`define IDSCP_CC_UPSET_NUM 88
+`define IDSCP_CC_UPSET_NUM 90
 `ifdef IDSCP_CC_UPSET_REG
 `IDSCP_CC_UPSET_REG(0, u_fetch.u_released_q)
 `IDSCP_CC_UPSET_REG(1, u_fetch.u_fetch_blk_q)
@@ -94,4 +94,6 @@
 `IDSCP_CC_UPSET_REG(85, u_lsu.u_rbs_cnt_q)
 `IDSCP_CC_UPSET_REG(86, u_lsu.u_rbp_cnt_q)
 `IDSCP_CC_UPSET_REG(87, u_lsu.u_err_pend_q)
+`IDSCP_CC_UPSET_REG(88, u_dbg_acc_valid_q)
+`IDSCP_CC_UPSET_REG(89, u_dbg_acc_q)
 `endif
