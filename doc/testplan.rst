@@ -150,7 +150,9 @@ interrupt).
    * - Debug halt requests at irregular points of six TCM programs, and 20 cycles after every
        resume in the multiply/divide program (shorter than one multiply or divide): latency
        (at most 4 cycles, at most 35 right after a multiply/divide), cause, dpc against the
-       model, no retire record while halted, the program completes
+       model (abstract CSR read with the command driven only during ``acc_valid``:
+       ``acc_done`` two cycles after ``acc_valid`` and not one), no retire record while
+       halted, the program completes
      - cc_directed ``*_halt``, ``muldiv_halt20``
      - halts right after a multiply/divide (printed)
 

@@ -86,7 +86,10 @@ combinational path from any input to any request output).
      - Value returned by ``time``/``timeh`` (combinational).
    * - ``dbg_req_i`` (dbg_req_t), ``dbg_rsp_o`` (dbg_rsp_t), ``dbg_trig_i`` (dbg_trigger_t x4)
      - in/out
-     - Debug access port and triggers, see Debug.
+     - Debug access port and triggers, see Debug. The abstract-access fields of ``dbg_req_i``
+       (``acc_valid``, ``acc_write``, ``acc_csr``, ``acc_addr``, ``acc_wdata``) are registered
+       at the port; the command and write data need to be valid only with the ``acc_valid``
+       pulse.
    * - ``retire_o`` (retire_t)
      - out
      - One record per retired instruction or taken trap, driven from flops one cycle after
@@ -413,17 +416,30 @@ Debug
   (branch target, ``mepc`` after MRET, trap vector after a trap).
 * EBREAK with ``dcsr.ebreakm``/``ebreaku`` set for the current mode: halt with cause 1 and
   ``dpc`` = pc of the EBREAK; no trap and no retire record.
-* Triggers ``dbg_trig_i[i]``: an execute trigger compares the instruction pc, a load/store
-  trigger the data byte address: match when ``((x ^ addr) & ~mask) == 0``. The lowest-numbered
-  matching trigger selects the action: ``action_halt`` = 1 halts before the instruction
-  executes (cause 2, ``dpc`` = its pc), else breakpoint exception (cause 3). Triggers are active
-  in both modes.
+* Triggers ``dbg_trig_i[i]``: an execute trigger compares the instruction pc (in decode), a
+  load/store trigger the data byte address (in execute, on the address adder's sum): match when
+  ``((x ^ addr) & ~mask) == 0``. The lowest-numbered matching trigger selects the action:
+  ``action_halt`` = 1 halts before the instruction executes (cause 2, ``dpc`` = its pc), else
+  breakpoint exception (cause 3). The match travels with the instruction to writeback, which
+  takes the action in its first cycle; a trigger written while the core runs applies to the
+  instructions that leave decode (execute trigger) or execute (load/store trigger) after the
+  write. Triggers are active in both modes.
 * Abstract access (``acc_valid`` pulse): only while halted. GPR access uses ``acc_addr[4:0]``
   (x0 reads 0, writes to x0 are ignored, x16..x31 -> error); CSR access uses ``acc_addr[11:0]``
   with machine privilege and reaches ``dcsr``/``dpc`` as well; a nonexistent CSR or a write to a
-  read-only CSR -> error. ``acc_done`` pulses in the cycle after ``acc_valid``, with
-  ``acc_rdata`` (0 on error) and ``acc_error``; a write takes effect at the same time. While
-  running, every access completes the same way with ``acc_error`` = 1.
+  read-only CSR -> error. The request (``acc_valid`` with its command and write data) is
+  registered at the port and served in the next cycle; ``acc_done`` pulses two cycles after
+  ``acc_valid`` (``acc_valid`` in cycle t, access in t + 1, ``acc_done`` in t + 2, as on the
+  compute harts), with ``acc_rdata`` (0 on error) and ``acc_error``; a write takes effect at
+  the same time. The access is served if the core is halted in cycle t + 1: a ``resume_req``
+  in cycle t itself would end the halt first and the access would end with ``acc_error``; the
+  debug module cannot send both in one cycle (each takes its own APB write). While running,
+  every access completes the same way with ``acc_error`` = 1. Registering the request keeps
+  the port off the CSR address multiplexer and legality check, which the instruction in
+  writeback shares and which feed the completion chain into fetch (see Timing). Checked by
+  ``cc_directed`` (``acc_done`` low one cycle and high two cycles after ``acc_valid`` at every
+  dpc read after a halt, with the command driven only during the pulse) and through the debug
+  module by ``top_dbg``.
 * A halt entry is not a trap: no retire record, no CSR other than ``dpc``/``dcsr`` changes.
 
 Retire record
@@ -460,8 +476,8 @@ Triplicated registers (upset injection)
 There is no flop in ``rtl/ctrl_core`` other than ``idscp_tmr_reg`` instances: ``make lint``
 fails on any ``always_ff`` in the folder, and ``make elab`` (target ``elab-tmr``) synthesizes and
 flattens the core with Yosys in both configurations and fails unless every flop of the netlist is
-one of the three copies of an ``idscp_tmr_reg`` bit and every bit still has three (measured: 7308
-flops, 2436 triplicated bits, in both configurations). Each instance is
+one of the three copies of an ``idscp_tmr_reg`` bit and every bit still has three (measured: 7704
+flops, 2568 triplicated bits, in both configurations). Each instance is
 named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q``. A test forces
 ``<path>.copy_b_q[bit]`` for one cycle. Instances (path below ``idscp_cc_core``, width):
 
@@ -513,6 +529,10 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
    * - ``u_wb.u_state_q``, ``u_port_q``, ``u_halted_q``, ``u_step_q``
      - 2, 2, 1, 1
      - writeback and debug state
+   * - ``u_dbg_acc_valid_q``, ``u_dbg_acc_q``
+     - 1, 46
+     - debug access request registered at the port (valid; {write, csr, address, write
+       data})
    * - ``u_wb.u_acc_done_q``, ``u_acc_error_q``, ``u_acc_rdata_q``
      - 1, 1, 32
      - debug access response
@@ -697,7 +717,8 @@ Modules
      - Function
    * - ``idscp_cc_core``
      - Top: stage interconnect, redirect priority (writeback over execute over decode), pc of
-       the oldest instruction not in writeback (halt), disagreement event and counter.
+       the oldest instruction not in writeback (halt), debug access request register,
+       disagreement event and counter.
    * - ``idscp_cc_fetch``
      - IF: fetch address, port selection, 4-entry fetch queue, drop counters, aligner,
        instruction register. Two ``idscp_cc_pmp`` instances check both granules of the block
@@ -711,8 +732,8 @@ Modules
      - x1..x15 as ``gen_rf[i].u_rf_q``; two decode read ports, one debug read port, one write
        port.
    * - ``idscp_cc_ex``
-     - EX: ``idscp_cc_alu``, branch condition, jump targets, ``idscp_cc_muldiv``,
-       execute/writeback register.
+     - EX: ``idscp_cc_alu``, branch condition, jump targets, ``idscp_cc_muldiv``, load/store
+       trigger compare, execute/writeback register.
    * - ``idscp_cc_wb``
      - MEM/WB: exception/interrupt/debug decision, data access state machine, register
        write, CSR access, retire record, debug halt/resume/step and abstract access.
@@ -758,7 +779,9 @@ Pipeline and hazards
 * EX: a branch or jump whose outcome differs from decode's prediction (taken for JAL and
   backward branches, else not taken; JALR always) redirects fetch in its first cycle in
   execute, once (``u_redirected_q``), to the target or to pc + length; the instruction in
-  decode is dropped in that cycle only.
+  decode is dropped in that cycle only. The load/store triggers are compared with the data
+  address here; the match and its action go to writeback in ``exwb.trig_ls`` and
+  ``exwb.trig_ls_halt``.
 * WB: the first cycle performs every check; a posted store retires in it; an early load waits
   for its response (``u_state_q`` = response) unless the response arrives in that cycle; any
   other data access presents its request in the next cycle from flops (``u_state_q`` =
@@ -784,15 +807,25 @@ deserve attention at 400 MHz:
   register (one adder plus about 4 gate levels, plus the voter of the source flops).
 * Writeback completion: data response valid -> ``wb_ready`` -> execute advance -> decode
   fire -> IR load / queue pop / decode pc. A control chain of roughly 15 gate levels. The
-  debug halt request joins it only at the head of the first-cycle decision, gated by two flop
-  terms (writeback holds a multiply/divide, the multiply/divide unit is busy); the halt after
-  a multiply/divide adds one flop term to the redirect of a completion, as the single step
-  does.
+  response valid joins ``wb_ready`` in one term (a response ends the instruction, by
+  completion or by an access fault); the response source (TCM or the port writeback waits
+  on) and so the data and error multiplexers are selected by flops (the TCM response owner,
+  the port register), not by the response valid. The debug halt request joins the chain only
+  at the head of the first-cycle decision, gated by two flop terms (writeback holds a
+  multiply/divide, the multiply/divide unit is busy); the halt after a multiply/divide adds
+  one flop term to the redirect of a completion, as the single step does. No other input of
+  the debug port reaches the chain: the abstract-access request is registered at the port
+  (it shares the CSR address multiplexer and legality check with the instruction in
+  writeback), and the load/store trigger match comes from the execute/writeback register.
 * Load data: response flop (in the TCM subsystem) -> word/byte select and extension ->
   register write data and decode bypass -> decode/execute register.
 * First writeback cycle: address flop -> PMP compares (no adder) and region decode -> trap
   decision -> trap vector adder (``mtvec`` + 4 x cause for vectored interrupts) -> fetch
-  address register.
+  address register; and PMP address flop -> PMP compare -> trap decision -> completion chain
+  (the unit's worst path after synthesis, below).
+* Load/store trigger: ALU adder -> masked 32-bit compare with the trigger inputs -> lowest
+  matching trigger -> execute/writeback register (in parallel with the execute-to-decode
+  bypass, about as deep).
 * Branch redirect: 32-bit comparator on execute operands -> fetch address mux and queue
   control.
 * Early load address: IR flop -> register file read mux -> writeback-result select -> 32-bit
@@ -810,15 +843,23 @@ deserve attention at 400 MHz:
   response valid into a 3-bit decrement, and ``bus_err_o`` comes from the pending-count flop.
 
 Synthesis of the unit alone (``make synth SYNTH_TOP=idscp_cc_core``, server-main, ASAP7 slow
-corner before placement, 2500 ps, inputs and outputs constrained at 30 % of the period), on the
-revision with the multiply/divide halt rule and, for comparison, on the revision before it:
-48,787 cells (48,823 before), worst register-to-register slack 313.22 ps (273.54 before), from
-``u_wb.u_halted_q`` through the CSR address multiplexer, the CSR legality check, the completion
-chain and decode into the fetch stage's decode-pc register; worst slack -135.77 ps (-183.40
-before), from the debug port's abstract-access address ``dbg_req_i.acc_addr`` (input delay
-750 ps) along the same chain. That input path is structural only (an abstract access is served
-while the core is halted, when writeback holds no instruction), but it is timed and fails at
-the unit's input constraint (in the complex the request comes from the debug module's flops).
+corner before placement, 2500 ps, inputs and outputs constrained at 30 % of the period, i.e. 750
+ps of input delay), this revision: 49,585 cells, 7,704 registers, no failing endpoint; worst
+slack 271.62 ps, register to register, from a PMP address flop
+(``u_csr.gen_pmp[1].u_pmpaddr_q``) through the PMP compare of the first writeback cycle, the
+trap decision and the completion chain into the fetch stage's decode-pc register; the worst path
+from an input among the report's worst 20 is 282.52 ps, from ``rbp_rsp_valid_i`` along the
+completion chain into the instruction register. On the revision before (abstract-access request,
+trigger inputs and response valid as described above not yet separated from the chain; 48,787
+cells): worst slack -135.77 ps (420 failing endpoints) from the abstract-access address
+``dbg_req_i.acc_addr`` through the CSR address multiplexer, the CSR legality check and the
+completion chain into the decode-pc and instruction registers, a path that was structural only
+(an access is served while writeback holds no instruction) but timed; worst register-to-register
+slack 313.22 ps (from ``u_wb.u_halted_q`` along the same chain). A run with only the request
+register and the trigger compare in execute gave 150.29 ps from ``dtcm_rsp_valid_i`` (no change
+of the logic on that path), hence the response-valid restructuring: the chain's figures vary
+from one synthesis run to the next without a change of its logic, so the margin of one run is
+not a bound.
 
 Verification status
 -------------------
@@ -886,15 +927,25 @@ cc_upset"``:
   the erroring stores write zero so that the model's write leaves the same image.
 * ``cc_upset``: 2 of 2 programs pass in both configurations (every injected upset counted
   once; the table of upset targets includes the store buffer, the early-load registers, the
-  register-bus store buffer, both posted-store counters and the pending bus-error count).
+  register-bus store buffer, both posted-store counters, the pending bus-error count and the
+  debug access request register).
 * ``cc_random``: 12 of 12 programs pass in both configurations.
 * ``make lint.idscp_cc_core``, ``make elab.idscp_cc_core`` and ``make elab-tmr.idscp_cc_core``
-  pass (triplication measured: 7551 flops, 2517 triplicated bits, no other flop, in both
-  configurations; the register-bus store buffer, counters and pending count add 81 bits).
+  pass (triplication measured: 7704 flops, 2568 triplicated bits, no other flop, in both
+  configurations; the register-bus store buffer, counters and pending count add 81 bits, the
+  debug access request register 47 and the load/store trigger match in the execute/writeback
+  register 2).
 * ``make test TESTS="top_ctq top_boot top_rand_cc top_errors"`` (the control core in the
   complex with the real TCM subsystem, register fabric, CTQ and interrupt controller) passes:
   ``top_ctq`` (server-main, broadcast figure in Performance), ``top_boot`` (server-main),
   ``top_rand_cc`` and ``top_errors`` in both configurations.
+* On this revision (abstract-access request registered at the port, load/store triggers
+  matched in execute, response valid last in the completion chain) ``make test TESTS="cc
+  cc_directed cc_random cc_upset mut_cc top_dbg top_dbg_muldiv top_boot top_rand_cc"`` passes,
+  14 of 14 (every test in both configurations where it has them; ``top_boot`` server-main,
+  ``mut_cc`` bringup-min); ``top_ctq`` and ``top_errors`` were not rerun. The new
+  ``cc_directed`` check of the abstract-access latency fails on the revision before (1,920
+  errors in server-main, the first ``acc_done`` one cycle after ``acc_valid``).
 * The TCM responder of the testbench reports a test error if it would answer a full-word store
   with an error (the real TCM cannot, and the core relies on it); the assertion
   ``PostedStoreNoError`` of ``idscp_cc_lsu`` checks the same in every simulation.

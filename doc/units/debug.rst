@@ -95,6 +95,13 @@ while the hart runs or while an access is busy is refused: no access is sent and
 is set. Which registers exist is the core's (control core: x0..x15 and its CSRs, DPC at 0x7B1;
 compute harts: x0..x31 and their CSRs); an access to one that does not exist ends with an error.
 
+Latency: every hart answers ``acc_done`` two cycles after ``acc_valid`` (the control core
+registers the request at its port and performs the access in the next cycle; the compute harts
+likewise, see their chapters). With ``acc_valid`` one cycle after the APB access cycle of the
+ACC_CMD write, HART_STATUS[4] (busy) is set in the three cycles after that access cycle (read
+data is taken in an APB setup cycle, so the status reads of the next two transfers see it set);
+a debugger polls busy before it reads ACC_DATA.
+
 Triggers
 ========
 
