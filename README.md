@@ -58,7 +58,8 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   redirected from decode, TCM loads requested from decode, posted full-word TCM stores and posted
   register-bus stores (an erroring posted store raises the store bus-error interrupt), debug halt
   (a halt request lets a multiply or divide that has started finish and halts after it), step
-  and abstract access, retire interface; a presented external fetch request keeps its
+  and abstract access (the access request registered at the core's port, done two cycles after
+  it), load/store triggers matched in execute, retire interface; a presented external fetch request keeps its
   payload until its grant. Every flop is an `idscp_tmr_reg` (three copies with
   keep attributes, majority vote, voted value written back each cycle); disagreements drive an
   error event and the saturating `mvoterr` counter. `make lint` fails on any other flop in the
@@ -238,7 +239,7 @@ The customer's targets are at server-main.
 | Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 15 cycles (kick 18 in bring-up) | `make test TESTS=top_ctq_full` |
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 2.3 `clk_aon` cycles; 0x80010006 | `make test TESTS=top_wdt_reboot` |
-| Control-core flops after Yosys synthesis: three copies of every bit | all | 7551 flops = 3 x 2517 bits, no other flop | `make elab` |
+| Control-core flops after Yosys synthesis: three copies of every bit | all | 7704 flops = 3 x 2568 bits, no other flop | `make elab` |
 | Formal proofs | all proved | 36 of 36 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
@@ -256,6 +257,7 @@ period):
 | Top (server-main) | Cells | Worst slack, ps | Worst register-to-register slack, ps | Command |
 |---|---|---|---|---|
 | `idscp_top` (the complex, 68 SRAM macros) | 427,711 | 345.53 | 345.53 | `make synth` |
+| `idscp_cc_core` (control core) | 49,585 | 271.62 | 271.62 | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_dc_top` (load-store unit and D-cache, four MSHRs, 20 SRAM macros) | 118,284 | 103.32 | 226.54 | `make synth SYNTH_TOP=idscp_dc_top` |
 | `idscp_emu_top` | 19,148 | 753.91 | 1,322.31 | `make synth SYNTH_TOP=idscp_emu_top` |
 | `idscp_ctq_top` | 15,976 | 633.08 | 1,237.38 | `make synth SYNTH_TOP=idscp_ctq_top` |
@@ -294,7 +296,7 @@ tree, routing and extraction of the stock flow):
 | `idscp_axis_top` (AXI subordinate) | 5,682 | pass: every net routed, 0 DRC | 997.67 / 67.19 | 1,442.39 / 23.22 | before the release corrections and the burst-state reset |
 | `idscp_axim_top` (AXI manager) | 14,355 | pass: every net routed, 0 DRC | 54.95 / 82.51 | 567.24 / 37.15 | before the release corrections (time-out table escalation) |
 | `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | this revision but the last three RTL changes (none in the TCM subsystem) |
-| `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs); not run again since (the debug halt rule of this revision changes it, and its unit synthesis misses 2500 ps at its debug-request input, known issues) | - | - | before the release corrections |
+| `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs); not run again since (the debug halt rule and the registered debug access of this revision change it) | - | - | before the release corrections |
 | `idscp_periph` | 41,352 | not finished: stopped in global routing to free memory for the checks of this revision | - | - | this revision but the last three RTL changes |
 | `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not run | - | - | - |
 | `idscp_cp_top` (compute pipeline and register files) | 48,822 (`make pnr-synth.idscp_cp_top`: worst slack 167.82 ps before placement with the split budget of the fetch-buffer loop in `syn/idscp.sdc`) | not run | - | - | - |
@@ -332,17 +334,18 @@ corruption of the release.
   not complete. The TCM subsystem, the AXI manager and the AXI subordinate passed at both corners
   at earlier revisions (the AXI units before the release corrections, not run again); the
   periphery was laid out at the revision before this one's I-cache check-walk status bits
-  (layout table); the control core (not run again: the debug halt rule changed it, and its
-  debug-request input path misses 2500 ps in unit synthesis) and the compute core's three parts
+  (layout table); the control core (not run again: this revision's debug halt rule and registered debug
+  access change it) and the compute core's three parts
   (22,869, 48,822 and 45,658 cells in `make pnr-synth.<top>`; the pipeline part meets its
   constraints before placement only with the split budget of the fetch-buffer loop in
   `syn/idscp.sdc`, 167.82 ps) were not run. One layout runs at a time on this machine (about
   13 GB peak), and each takes one to three hours.
-- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`): worst slack -135.77 ps, from the
-  debug port's abstract-access address input (30 % input delay) through the writeback's CSR check
-  and completion chain into the fetch stage's decode-PC register (-183.40 ps before the debug
-  halt rule); register-to-register 313.22 ps. Abstract accesses are served only while the core is
-  halted, but the path exists and the unit's layout would fail its setup check on it.
+- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`): 271.62 ps of worst slack (a
+  register-to-register path from a PMP address register through the PMP compare and the trap
+  decision into the fetch stage's decode-PC register) in one synthesis run; the completion chain
+  into fetch moved by about 150 ps between synthesis runs without a change of its logic, so
+  layout may lose part of the margin. Before the debug access request was registered at the
+  core's port, the unit missed by 135.77 ps from that input.
 - Timing margin: the complex met 2500 ps before placement by 345.53 ps (`make synth`, 13.8 % of
   the period) at an older revision (synthesis table); `make synth` of this revision was not run,
   and wire delays after placement are not in the figure. The D-cache alone
