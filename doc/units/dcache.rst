@@ -415,8 +415,18 @@ Fill path
 ---------
 
 Cycles are counted from the allocation cycle A: the W cycle in which a demand miss or a prefetch
-allocates the lowest free MSHR entry (valid from A + 1) and pushes its index into the request
-FIFO.
+allocates a free MSHR entry (valid from A + 1) and pushes its index into the request FIFO.
+
+* Entry choice: the lowest free entry, except that an entry whose last fill ended with an error
+  or poisoned beat and was of the allocating hart and its current epoch is taken only when no
+  other entry is free. The entry's index is its fill tag, so that fill's AXI ID was {D-cache,
+  hart, epoch, index}; if its error was a response time-out, the AXI manager keeps that ID
+  blocked until the late response or the retire command (AXI chapter), and a new fill with the
+  same ID would wait at the fill port with every later fill of every hart behind it. When every
+  free entry is such an entry (one time-out per entry for that hart and epoch), the next fill of
+  the hart does wait so, with the fills of the other harts behind it, until the late response
+  arrives or firmware retires the table (a restart of the hart does not release it: the
+  presented request keeps its epoch).
 
 * Request: presented on ``fill_req`` from A + 1 (later only behind older requests still waiting
   for the port), held until accepted; no spacing between requests and no wait for a tag (the

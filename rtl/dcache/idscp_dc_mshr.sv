@@ -273,17 +273,45 @@ module idscp_dc_mshr #(
     end
   end
 
-  // Free entries: the lowest free index.
+  // Free entries: the lowest free index, preferring an entry whose last fill could not have left
+  // its AXI ID blocked for the allocating hart. The entry's index is its fill tag, so a fill of
+  // hart h in epoch e through entry i has the AXI ID {D-cache, h, e, i}. When such a fill ended
+  // with an error beat (bad_q stays set after the entry frees, until its next allocation), the
+  // error may have been a response time-out: the AXI manager then keeps that ID blocked until the
+  // late response or the retire command, and a new fill with it would wait at the fill port and
+  // hold every later fill behind it. An entry whose last fill was in error and of the same hart
+  // and epoch is therefore taken only when no other entry is free. hart_q and epoch_q keep the
+  // last fill's values after the entry frees. The terms come from flops (the W request, the run
+  // controller's epoch and the entries' registers).
+  logic [       M-1:0] free_entry;
+  logic [       M-1:0] id_suspect;
+  logic                clean_free;
+  logic [MshrIdxW-1:0] clean_idx;
+  logic [MshrIdxW-1:0] any_idx;
+
+  for (genvar i = 0; i < M; i++) begin : g_free
+    assign free_entry[i] = !valid_q[i];
+    assign id_suspect[i] = bad_q[i] && (hart_q[i] == alloc_hart_i) && (epoch_q[i] == alloc_epoch_i);
+  end
+
   always_comb begin
     free_o = 1'b0;
-    free_idx_o = '0;
+    any_idx = '0;
+    clean_free = 1'b0;
+    clean_idx = '0;
     for (int i = M - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
-        free_o = 1'b1;
-        free_idx_o = MshrIdxW'(i);
+      if (free_entry[i]) begin
+        free_o  = 1'b1;
+        any_idx = MshrIdxW'(i);
+      end
+      if (free_entry[i] && !id_suspect[i]) begin
+        clean_free = 1'b1;
+        clean_idx  = MshrIdxW'(i);
       end
     end
   end
+
+  assign free_idx_o = clean_free ? clean_idx : any_idx;
 
   // Far prefetches of hart h: a free entry and no entry in use by another hart (a single stream
   // may use every entry; several streams share them one line ahead each).
