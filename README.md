@@ -297,7 +297,7 @@ tree, routing and extraction of the stock flow):
 | `idscp_axim_top` (AXI manager) | 14,355 | pass: every net routed, 0 DRC | 54.95 / 82.51 | 567.24 / 37.15 | before the release corrections (time-out table escalation) |
 | `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | this revision but the last three RTL changes (none in the TCM subsystem) |
 | `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs); not run again since (the debug halt rule and the registered debug access of this revision change it) | - | - | before the release corrections |
-| `idscp_periph` | 41,352 | not finished: stopped in global routing to free memory for the checks of this revision | - | - | this revision but the last three RTL changes |
+| `idscp_periph` | 41,300 | pass: every net routed (42,230 signal nets), 0 DRC | 696.89 / 65.03 | 881.22 / 20.08 | the previous revision: this one adds the status block's two I-cache check-walk bits (IC_CTRL[3:2]) and their two ports |
 | `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not run | - | - | - |
 | `idscp_cp_top` (compute pipeline and register files) | 48,822 (`make pnr-synth.idscp_cp_top`: worst slack 167.82 ps before placement with the split budget of the fetch-buffer loop in `syn/idscp.sdc`) | not run | - | - | - |
 | `idscp_dc_top` (load-store unit and D-cache) | 45,658 (`make pnr-synth.idscp_dc_top`, before the four-MSHR fill path) | not run | - | - | - |
@@ -333,8 +333,8 @@ corruption of the release.
 - Layout (`make pnr`, bring-up, unit by unit; layout table): the release's sign-off layout is
   not complete. The TCM subsystem, the AXI manager and the AXI subordinate passed at both corners
   at earlier revisions (the AXI units before the release corrections, not run again); the
-  periphery was laid out at the revision before this one's I-cache check-walk status bits
-  (layout table); the control core (not run again: this revision's debug halt rule and registered debug
+  periphery passes at both corners at the previous revision (before this one's two I-cache
+  check-walk status bits, not run again); the control core (not run again: this revision's debug halt rule and registered debug
   access change it) and the compute core's three parts
   (22,869, 48,822 and 45,658 cells in `make pnr-synth.<top>`; the pipeline part meets its
   constraints before placement only with the split budget of the fetch-buffer loop in
