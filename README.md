@@ -392,6 +392,14 @@ corruption of the release.
 - Compute front end alone (`make synth SYNTH_TOP=idscp_fe_top`): worst slack 61.77 ps on the
   thread-select path from its inputs at the 30 % budget through the BTB into the PC registers
   (-7.15 ps before the residue register); register-to-register 673.44 ps.
+- D-cache and AXI manager: a fill whose AXI ID is blocked by the timed-out ID table (the same
+  hart, epoch and fill tag as a fill that timed out) waits at the D-cache's one fill port and
+  holds the fills of every hart behind it until the late response arrives or firmware retires
+  the table; a restart of the hart does not release it. The D-cache takes another free entry
+  (tag) for a hart whose fill through an entry ended in error in the same epoch, so this needs
+  one time-out per entry (four in server-main, two in bring-up) by one hart in one epoch
+  (D-cache chapter, Fill path). The bring-up run of `top_axi_xtab` hung on it (the trap handler's
+  first fill after the timed-out one reused tag 0) before the entry choice was added.
 - AXI manager: after sixteen transactions to subordinates that never answer (eight entries of
   the timed-out ID table, eight held slots, eight fatal events) no request is accepted until a
   late response arrives or firmware writes the XTAB retire command, which it may do only after
