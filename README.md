@@ -226,9 +226,9 @@ The customer's targets are at server-main.
 | Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.518 / 0.833 | `make test TESTS="top_ipc top_ipc4"` |
 | 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch, the driver's `idscp_ctq_broadcast` and `idscp_ctq_restore`, worst of 16 placements (each routine at 0, 2, 4 and 6 bytes from an 8-byte boundary) | <= 200 cycles | 188 cycles (178 to 188) | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
-| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.99 (8 stall cycles in a 4,094-cycle window, all in its first 115 cycles; missed, known issues) | `make test TESTS=top_stream` |
-| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.61 / 3.75 / 2.40 | `make test TESTS=top_stream` |
-| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.32 | `make test TESTS=top_stream` |
+| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.98 (19 stall cycles in a 4,094-cycle window; missed, known issues) | `make test TESTS=top_stream` |
+| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.61 / 3.75 / 3.33 | `make test TESTS=top_stream` |
+| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.27 | `make test TESTS=top_stream` |
 | D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 512 entries in the 4-hart window) | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
 | Control-core cycles: ALU / TCM load / TCM word store / register store / taken forward branch / JAL / JALR / mul, div | - | 1 / 1.5 (4 with a dependent use) / 1 / 1 / 6 / 5 / 6 / 35 | `make test TESTS=cc_directed` |
@@ -369,19 +369,21 @@ corruption of the release.
   600-line guideline; their split was part of the faster design and did not land with it (a split
   of `idscp_cc_wb.sv` into a check module measured 0.03 ps worse in
   `make synth SYNTH_TOP=idscp_cc_core` and was not kept).
-- Target missed: streaming loads, four harts, four MSHRs, 3.99 bytes/cycle against 4
-  (`make test TESTS=top_stream`: 8 stall cycles in the 4,094-cycle window, all in its first 115
-  cycles). The four cold streams start in step, their four demand misses hold all four MSHRs,
-  and the last hart's next line is requested after an entry frees; from the third line on the
-  harts drift apart and no cycle is lost. Two designs were measured: the earlier fill path
-  (entry held until two cycles after its array write, paced requests) gave 3.78, the present one
-  (entry free at its last beat, line-write register, unspaced requests) 3.99; other prefetch
-  rules tried with it gave 9 and 8 stall cycles. In the steady state each hart holds an MSHR 28
-  of every 32 cycles. Three harts measure 3.55 and, while hart 4 makes uncached loads and I-cache
-  refills, 3.32; the `dc_stream` one-hart figure fell from 3.67 to 3.35 with the prefetch
-  distance of line + 5 (its 2 KB stream is dominated by its start). A demand miss of another
-  hart can wait up to about 8 cycles behind a single stream's prefetches, which may hold all four
-  entries (D-cache chapter).
+- Target missed: streaming loads, four harts, four MSHRs, 3.98 bytes/cycle against 4
+  (`make test TESTS=top_stream`: 19 stall cycles in the 4,094-cycle window). Measured on the
+  D-cache alone before this revision's compute front-end change (residue register, fetch stop),
+  the same design gave 3.99 with 8 stall cycles, all in the window's first 115 cycles: the four
+  cold streams start in step, their four demand misses hold all four MSHRs, and the last hart's
+  next line is requested after an entry frees; from the third line on the harts drift apart and
+  no cycle is lost. Where the 19 stall cycles of this revision fall was not traced. Two designs
+  were measured: the earlier fill path (entry held until two cycles after its array write, paced
+  requests) gave 3.78, the present one (entry free at its last beat, line-write register,
+  unspaced requests) 3.99 and 3.98; other prefetch rules tried with it gave 9 and 8 stall cycles.
+  In the steady state each hart holds an MSHR 28 of every 32 cycles. Three harts measure 3.55
+  and, while hart 4 makes uncached loads and I-cache refills, 3.27; the `dc_stream` one-hart
+  figure fell from 3.67 to 3.35 with the prefetch distance of line + 5 (its 2 KB stream is
+  dominated by its start). A demand miss of another hart can wait up to about 8 cycles behind a
+  single stream's prefetches, which may hold all four entries (D-cache chapter).
 - Weakness: the 32-word broadcast meets its target by 12 cycles at its worst placement (188 of
   200, `make test TESTS=top_ctq`: 178 to 188 over the 16 placements). The control core sets the
   pace (a TCM load and a register store per word, about 16 cycles per refill round). What
