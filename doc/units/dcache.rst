@@ -617,7 +617,9 @@ register, the fill tag is the MSHR index, fill requests unspaced from the cycle 
 allocation, the prefetcher's far target line + 5 and its rules; ``idscp_dc_park`` split):
 
 * Streaming (``make test TESTS=top_stream``, the performance-targets figure: four harts,
-  straight-line word loads, steady-state window): 3.99 bytes per cycle, 16,344 bytes in the
+  straight-line word loads, steady-state window), with the compute front end of the revision
+  before its residue register: 3.99 bytes per cycle (with the residue register: 3.98, 19 stall
+  cycles in the same 4,094-cycle window, not traced), 16,344 bytes in the
   4,094-cycle window with 8 stall cycles (no load retired), against the target of 4, which needs no
   stall cycle. The stall cycles all fall in the window's first 115 cycles, the start of four cold
   streams in step: their four demand misses hold every MSHR, the entries free 29 to 36 cycles after
