@@ -245,8 +245,8 @@ The customer's targets are at server-main.
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but `top_seu`, a known issue) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.6 % (251 of 252; not hit: the AXI arbiter's starvation cover, known issues) | `make coverage` |
-| SEU samples: control-core upsets changing a result / array upsets neither logged nor overwritten | 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 15 (10 logged, 2 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
-| SEU samples, run time beside other jobs (load 15 to 16 on 8 cores) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 35 s, `top_seu_array` 80 s | `make test TESTS=top_seu` |
+| SEU samples: control-core upsets changing a result / array upsets neither logged nor overwritten | 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 15 (9 logged, 3 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
+| SEU samples, run time of the two side by side beside the proofs and mutants of a `.ci/run` (load about 8 on 8 cores) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 39 s, `top_seu_array` 95 s | `make test TESTS=top_seu` (the bench binary timed alone) |
 | SEU reduced campaign (5 bits per group, 5 words per array, 10 frames: 205 injections): P_FAIL control core / compute core before and after recovery / array upsets neither logged nor overwritten | 0 / - / 0 | 0 (95 % interval 0 to 0.52) / 0 and 0 (0 to 0.52) / 0 | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
 | Fault-injection runs with the back-door boot against full AXI boots, 82 injections | identical classes | 0 differences, identical run lengths | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
 
@@ -455,11 +455,13 @@ corruption of the release.
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
-- CI time: `bash .ci/run` on a clean clone of this revision took 1,198 s (20.0 minutes) for
-  `make test elab lint` against the ten-minute aim, and 1,641 s (27.4 minutes) in all against the
-  half-hour aim, on 8 cores shared with two layout runs and the gate-level run (the last step,
-  `make coverage`, was run again after a fix of its known-issue parsing). The critical path is the
-  fault-injection bench build followed by the `top_seu` run.
+- CI time: not measured whole at this revision. The last `bash .ci/run` on a clean clone took
+  788 s (13.1 minutes) for `make test elab lint` on 8 cores, but its fault-injection bench did not
+  build (a path of the directed upsets' list still named the I-cache outside the fetch unit; fixed
+  after it, and `make test TESTS=top_seu` then passed), so the critical path of a full run, that
+  bench's build followed by the `top_seu_array` run (95 s), was not in it. The run before it took
+  1,210 s beside a layout run. The previous revision's full run took 1,198 s for
+  `make test elab lint` and 1,641 s in all.
 - Not built in this release: the next release's features (recovery unit with checkpoint and
   rollback, redundant-thread mode, write-back D-cache with SECDED tags, AXI exclusives, packed
   SIMD, instruction trace encoder).
