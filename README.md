@@ -240,11 +240,11 @@ The customer's targets are at server-main.
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 2.3 `clk_aon` cycles; 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Control-core flops after Yosys synthesis: three copies of every bit | all | 7704 flops = 3 x 2568 bits, no other flop | `make elab` |
-| Formal proofs | all proved | 36 of 36 | `make formal` |
+| Formal proofs | all proved | 36 of 36 at the previous revision; the new proof `axim_starve` 2 of 2 (`make formal FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"`) | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
-| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but `top_seu`, a known issue) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
-| Test-plan cover points (covergroup and cover-property bins; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.6 % (251 of 252; not hit: the AXI arbiter's starvation cover, known issues) | `make coverage` |
+| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but the fault-injection sample; previous revision, not measured at this one: the last `.ci/run` ended its `make test` without a summary, see CI time) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
+| Test-plan cover points (covergroup and cover-property bins; bins that no shipped configuration can reach excluded with their reasons; previous revision, not measured at this one) | every bin | 99.6 % (251 of 252; not hit then: the AXI arbiter's starvation cover, now proved unreachable and excluded) | `make coverage` |
 | SEU samples: control-core upsets changing a result / array upsets neither logged nor overwritten | 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 15 (9 logged, 3 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
 | SEU samples, run time of the two side by side beside the proofs and mutants of a `.ci/run` (load about 8 on 8 cores) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 39 s, `top_seu_array` 95 s | `make test TESTS=top_seu` (the bench binary timed alone) |
 | SEU reduced campaign (5 bits per group, 5 words per array, 10 frames: 205 injections): P_FAIL control core / compute core before and after recovery / array upsets neither logged nor overwritten | 0 / - / 0 | 0 (95 % interval 0 to 0.52) / 0 and 0 (0 to 0.52) / 0 | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
