@@ -242,7 +242,7 @@ The customer's targets are at server-main.
 | Control-core flops after Yosys synthesis: three copies of every bit | all | 7704 flops = 3 x 2568 bits, no other flop | `make elab` |
 | Formal proofs | all proved | 36 of 36 at the previous revision; the new proof `axim_starve` 2 of 2 (`make formal FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"`) | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
-| Mutation check: 30 deliberate faults | killed, at most 2 waived | 28 killed, 2 proved equivalent, none waived | `make mutants` |
+| Mutation check: 30 deliberate faults | killed, at most 2 waived | 27 killed, 2 proved equivalent, 1 waived (m14, known issues) | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but the fault-injection sample; previous revision, not measured at this one: the last `.ci/run` ended its `make test` without a summary, see CI time) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins; bins that no shipped configuration can reach excluded with their reasons; previous revision, not measured at this one) | every bin | 99.6 % (251 of 252; not hit then: the AXI arbiter's starvation cover, now proved unreachable and excluded) | `make coverage` |
 | SEU samples: control-core upsets changing a result / array upsets neither logged nor overwritten | 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 15 (9 logged, 3 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
@@ -449,6 +449,11 @@ corruption of the release.
 - Control core: an interrupt taken while a multiply or divide is in writeback discards its
   finished result, which costs the 35 cycles again after MRET.
 - I-cache: the check walk refuses fetches for about 1,030 cycles (server-main) while it runs.
+- Mutation check: m14 (the D-cache array's victim mark of a fill in its valid-bit cycle) is no
+  longer killed by `dc_victim` since the array write moved into the line-write register
+  (`make mutants` of this revision, before the waiver: 27 killed, 2 equivalent, m14 survived);
+  it is waived in `dv/mutants/mutants.tsv` (one of at most two) until a test kills it or a proof
+  shows it equivalent.
 - Register-bus fabric: a requester switching blocks waits for its earlier responses; the
   request-to-response latency is four cycles.
 - Test code: the bench top of `dv/unit/mut_cc` repeats that of `dv/unit/cc` (68 lines); the
