@@ -243,8 +243,8 @@ The customer's targets are at server-main.
 | Formal proofs | all proved | 36 of 36 at the previous revision; the new proof `axim_starve` 2 of 2 (`make formal FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"`) | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 27 killed, 2 proved equivalent, 1 waived (m14, known issues) | `make mutants` |
-| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged but the fault-injection sample; previous revision, not measured at this one: the last `.ci/run` ended its `make test` without a summary, see CI time) | >= 90 % | 99.6 % / 98.6 % | `make coverage` |
-| Test-plan cover points (covergroup and cover-property bins; bins that no shipped configuration can reach excluded with their reasons; previous revision, not measured at this one) | every bin | 99.6 % (251 of 252; not hit then: the AXI arbiter's starvation cover, now proved unreachable and excluded) | `make coverage` |
+| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % | 99.6 % / 98.7 % | `make coverage` |
+| Test-plan cover points (covergroup and cover-property bins; 48 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.2 % (251 of 253; not hit: the starvation covers of the AXI manager's and a TCM arbiter in the fault-injection bench, whose instances the exclusions do not name) | `make coverage` |
 | SEU samples: control-core upsets changing a result / array upsets neither logged nor overwritten | 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 15 (9 logged, 3 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
 | SEU samples, run time of the two side by side beside the proofs and mutants of a `.ci/run` (load about 8 on 8 cores) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 39 s, `top_seu_array` 95 s | `make test TESTS=top_seu` (the bench binary timed alone) |
 | SEU reduced campaign (5 bits per group, 5 words per array, 10 frames: 205 injections): P_FAIL control core / compute core before and after recovery / array upsets neither logged nor overwritten | 0 / - / 0 | 0 (95 % interval 0 to 0.52) / 0 and 0 (0 to 0.52) / 0 | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
@@ -460,13 +460,12 @@ corruption of the release.
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
-- CI time: not measured whole at this revision. The last `bash .ci/run` on a clean clone took
-  788 s (13.1 minutes) for `make test elab lint` on 8 cores, but its fault-injection bench did not
-  build (a path of the directed upsets' list still named the I-cache outside the fetch unit; fixed
-  after it, and `make test TESTS=top_seu` then passed), so the critical path of a full run, that
-  bench's build followed by the `top_seu_array` run (95 s), was not in it. The run before it took
-  1,210 s beside a layout run. The previous revision's full run took 1,198 s for
-  `make test elab lint` and 1,641 s in all.
+- CI time: `make -k -j8 test` on a clean clone of this revision took 1,067 s (17.8 minutes, 139
+  passed, 0 failed) against the ten-minute aim, and `make coverage` after it passed; a whole
+  `bash .ci/run` of this revision was not timed (the last one, one commit earlier, took 788 s for
+  `make test elab lint` without the fault-injection bench, whose build then failed on a stale
+  path, fixed since). The critical path is the fault-injection bench build followed by the
+  `top_seu_array` run (95 s).
 - Not built in this release: the next release's features (recovery unit with checkpoint and
   rollback, redundant-thread mode, write-back D-cache with SECDED tags, AXI exclusives, packed
   SIMD, instruction trace encoder).
