@@ -86,7 +86,7 @@ Banks b = 0..B-1 (B = 8 in server-main, 2 in bringup-min) at 0x40 * b. The unit 
 register           offset       reset     CC    CMP   EXT   DBG   fields
 ================== ============ ========= ===== ===== ===== ===== ===================================
 B_STATUS[b]        0x00 + 0x40b 0         RW    RO    RO    RO    [0] valid (W1C clears the
-                                                                  record), [2:1] severity, [7:4]
+                                                                  record), [2:1] severity, [7:3]
                                                                   source, [10:8] hart, [11]
                                                                   overflow (W1C), [23:16] record
                                                                   sequence number (RO); a clear
@@ -134,7 +134,12 @@ source (``err_src_e``)       bank, server-main         bank, bringup-min
 9 watchdog                   7                         1
 10 quiesce time-out          7                         1
 11 AXI subordinate           6                         1
-12..15 (not assigned)        7                         1
+12 watchdog voters           5                         1
+13 run-controller voters     5                         1
+14 EMU voters                5                         1
+15 interrupt-ctrl voters     5                         1
+16 register-bus voters       5                         1
+17..31 (not assigned)        7                         1
 ============================ ========================= =========================
 
 Severity order for overwrite: fatal > uncorrected > deferred > corrected. Per bank and cycle the

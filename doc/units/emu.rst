@@ -5,7 +5,7 @@ Error management unit
 The folder ``rtl/emu`` holds the error management unit (EMU) of the complex and the error
 injection register block. The top module is ``idscp_emu_top``; every module takes
 ``parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain``. The EMU takes the error
-events of the complex on 16 event ports, keeps one error record per record bank, counts the
+events of the complex on 21 event ports, keeps one error record per record bank, counts the
 corrected events of each bank, interrupts the control core (firmware first) and drives the two
 error levels of the SoC error aggregator. The injection block holds one injection control per
 protected array.
@@ -18,7 +18,7 @@ signal                dir   type                   meaning
 ===================== ===== ====================== =========================================
 ``clk_i``             in    logic                  ``clk_core``
 ``rst_ni``            in    logic                  asynchronous active-low reset
-``events_i[p]``       in    ``err_event_t`` [16]   event port p (``err_port_e``); any number
+``events_i[p]``       in    ``err_event_t`` [21]   event port p (``err_port_e``); any number
                                                    of ports may be valid in a cycle
 ``rb_req_valid_i``    in    logic                  register bus, EMU block (shared segment)
 ``rb_req_ready_o``    out   logic                  always 1
@@ -242,7 +242,7 @@ word; the strobes select the bytes written).
 ================== ============ ========= ===== ====== ==========================================
 register           offset       reset     CC    others fields
 ================== ============ ========= ===== ====== ==========================================
-B_STATUS[b]        0x00 + 0x40b 0         RW    RO     [0] valid (W1C), [2:1] severity, [7:4]
+B_STATUS[b]        0x00 + 0x40b 0         RW    RO     [0] valid (W1C), [2:1] severity, [7:3]
                                                        source, [10:8] hart, [11] overflow (W1C),
                                                        [23:16] record sequence number (RO; a
                                                        clear takes effect only when the write
@@ -320,7 +320,7 @@ INJ[k]             0x000 + 4k   0         RW    RO       [0] armed, [1] two, [8:
 Microarchitecture
 =================
 
-``idscp_emu_top`` registers the 16 event ports (valid bits reset, payload flops enabled by
+``idscp_emu_top`` registers the 21 event ports (valid bits reset, payload flops enabled by
 valid). One ``idscp_emu_bank`` per bank computes, from the registered events, the bank-match
 vector (a 4-bit table look-up and a 3-bit compare per port), the highest severity of the cycle
 (four 16-input ORs), the winner (lowest set bit of the candidates of that severity) and its

@@ -26,7 +26,7 @@ class idscp_ref_emu;
   // Register field positions of the EMU block (register chapter).
   localparam int unsigned StValid = 0;
   localparam int unsigned StSevLo = 1;
-  localparam int unsigned StSrcLo = 4;
+  localparam int unsigned StSrcLo = 3;
   localparam int unsigned StHartLo = 8;
   localparam int unsigned StOverflow = 11;
   localparam int unsigned CtrlRecIrq = 0;
@@ -62,7 +62,7 @@ class idscp_ref_emu;
   typedef struct {
     bit valid;
     idscp_pkg::err_sev_e sev;
-    logic [3:0] src;
+    logic [4:0] src;
     logic [2:0] hart;
     word_t addr;
     logic [15:0] syndrome;
@@ -143,7 +143,7 @@ class idscp_ref_emu;
     inj[k] = '{armed: 0, two: 0, bit_a: '0, bit_b: '0};
   endfunction
 
-  function int unsigned bank_of(logic [3:0] src);
+  function int unsigned bank_of(logic [4:0] src);
     return int'(idscp_pkg::emu_bank_of(cfg, idscp_pkg::err_src_e'(src)));
   endfunction
 
@@ -316,7 +316,7 @@ class idscp_ref_emu;
     v = '0;
     v[StValid] = rec[b].valid;
     v[StSevLo+:2] = rec[b].sev;
-    v[StSrcLo+:4] = rec[b].src;
+    v[StSrcLo+:5] = rec[b].src;
     v[StHartLo+:3] = rec[b].hart;
     v[StOverflow] = rec[b].overflow;
     v[SeqLo+:SeqW] = seq[b];

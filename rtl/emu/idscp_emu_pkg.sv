@@ -68,7 +68,7 @@ package idscp_emu_pkg;
   // B_STATUS fields.
   localparam int unsigned StatusValid = 0;
   localparam int unsigned StatusSevLo = 1;
-  localparam int unsigned StatusSrcLo = 4;
+  localparam int unsigned StatusSrcLo = 3;
   localparam int unsigned StatusHartLo = 8;
   localparam int unsigned StatusOverflow = 11;
   localparam int unsigned StatusSeqLo = idscp_regmap_pkg::EMU_SEQ_LO;

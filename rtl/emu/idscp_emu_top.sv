@@ -1,5 +1,5 @@
 // idscp_emu_top: error management unit and error injection register block.
-// Registers the 16 error event ports, keeps one record and one corrected-event counter per bank
+// Registers the 21 error event ports, keeps one record and one corrected-event counter per bank
 // (idscp_emu_bank), interrupts the control core (firmware first) and drives the uncorrected and
 // fatal levels of the SoC error aggregator. Holds the injection controls of the protected arrays
 // (idscp_emu_inject).
@@ -40,7 +40,10 @@ module idscp_emu_top #(
     output logic                                               irq_o,
     // Outputs to the SoC error aggregator, levels
     output logic                                               err_uncorrected_o,
-    output logic                                               err_fatal_o
+    output logic                                               err_fatal_o,
+    // Voter disagreements as corrected error events (ERR_SRC_EMU_VOTER), from a flop; the
+    // complex feeds it back into events_i[ERR_PORT_EMU_VOTER]
+    output idscp_pkg::err_event_t                              voter_err_o
 );
 
   import idscp_pkg::*;
@@ -190,5 +193,9 @@ module idscp_emu_top #(
   end
   `IDSCP_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_err_known, {err_uncorrected_o, err_fatal_o}, clk_i, rst_ni)
+
+  // Voter disagreement event (ERR_SRC_EMU_VOTER): not driven until the unit's registers are
+  // triplicated.
+  assign voter_err_o = '0;
 
 endmodule

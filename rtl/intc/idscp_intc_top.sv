@@ -16,32 +16,34 @@ module idscp_intc_top #(
     localparam int unsigned N = Cfg.num_cmp_harts
 ) (
     // Clock and reset
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // External interrupt sources (asynchronous)
-    input  logic               [Cfg.irq_sources-1:0] irq_i,
+    input  logic                  [Cfg.irq_sources-1:0] irq_i,
     // Register bus: interrupt controller block (shared segment)
-    input  logic                                     rb_req_valid_i,
-    output logic                                     rb_req_ready_o,
-    input  idscp_pkg::rb_req_t                       rb_req_i,
-    output logic                                     rb_rsp_valid_o,
-    output idscp_pkg::rb_rsp_t                       rb_rsp_o,
+    input  logic                                        rb_req_valid_i,
+    output logic                                        rb_req_ready_o,
+    input  idscp_pkg::rb_req_t                          rb_req_i,
+    output logic                                        rb_rsp_valid_o,
+    output idscp_pkg::rb_rsp_t                          rb_rsp_o,
     // Register bus: timer block (shared segment)
-    input  logic                                     tmr_req_valid_i,
-    output logic                                     tmr_req_ready_o,
-    input  idscp_pkg::rb_req_t                       tmr_req_i,
-    output logic                                     tmr_rsp_valid_o,
-    output idscp_pkg::rb_rsp_t                       tmr_rsp_o,
+    input  logic                                        tmr_req_valid_i,
+    output logic                                        tmr_req_ready_o,
+    input  idscp_pkg::rb_req_t                          tmr_req_i,
+    output logic                                        tmr_rsp_valid_o,
+    output idscp_pkg::rb_rsp_t                          tmr_rsp_o,
     // Store bus-error pulses per hart (index hart id: 0 control core, 1..N compute harts)
-    input  logic               [                N:0] bus_err_i,
+    input  logic                  [                N:0] bus_err_i,
     // Interrupt lines per hart (index hart id: 0 control core, 1..N compute harts)
-    output logic               [                N:0] meip_o,
-    output logic               [                N:0] mtip_o,
-    output logic               [                N:0] msip_o,
+    output logic                  [                N:0] meip_o,
+    output logic                  [                N:0] mtip_o,
+    output logic                  [                N:0] msip_o,
     // Latched store bus-error interrupts (index hart id, INTC BUSERR bit h)
-    output logic               [                N:0] bus_err_irq_o,
+    output logic                  [                N:0] bus_err_irq_o,
     // Time base
-    output logic               [               63:0] mtime_o
+    output logic                  [               63:0] mtime_o,
+    // Voter disagreements as corrected error events (ERR_SRC_INTC_VOTER), from a flop
+    output idscp_pkg::err_event_t                       voter_err_o
 );
 
   import idscp_intc_pkg::*;
@@ -151,5 +153,9 @@ module idscp_intc_top #(
   `IDSCP_ASSERT_KNOWN(a_bus_err_irq_known, bus_err_irq_o, clk_i, rst_ni)
   // A claim takes a source of its own target's candidates (checked again in the gateway).
   `IDSCP_ASSERT_IMPLY(a_claim_enabled, claim_valid, enable[claim_tgt][claim_src], clk_i, rst_ni)
+
+  // Voter disagreement event (ERR_SRC_INTC_VOTER): not driven until the unit's registers are
+  // triplicated.
+  assign voter_err_o = '0;
 
 endmodule

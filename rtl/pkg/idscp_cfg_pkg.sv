@@ -13,7 +13,7 @@ package idscp_cfg_pkg;
   localparam int unsigned MaxMshrs = 8;  // D-cache miss status holding registers
   localparam int unsigned MaxGshareEntries = 512;
   localparam int unsigned MaxRasEntries = 8;
-  localparam int unsigned MaxErrSrcs = 16;  // error source ids (idscp_pkg::err_src_e)
+  localparam int unsigned MaxErrSrcs = 32;  // error source ids (idscp_pkg::err_src_e)
   localparam int unsigned EmuBankIdxW = 3;  // bank index of an error source
 
   // Fixed geometry shared by both configurations.
@@ -47,14 +47,32 @@ package idscp_cfg_pkg;
 
   // Source-to-bank tables. Source ids (idscp_pkg::err_src_e): 0 ITCM, 1 DTCM, 2 I-cache,
   // 3 D-cache, 4 compute register files, 5 control-core voters, 6 context-queue voters, 7 AXI
-  // manager, 8 firewall, 9 watchdog, 10 quiesce time-out, 11 AXI subordinate.
+  // manager, 8 firewall, 9 watchdog, 10 quiesce time-out, 11 AXI subordinate, 12 watchdog
+  // voters, 13 run-controller voters, 14 EMU voters, 15 interrupt-controller voters,
+  // 16 register-bus voters; 17..31 are not assigned.
   // Eight banks: 0 ITCM, 1 DTCM, 2 I-cache, 3 D-cache, 4 register files, 5 voters, 6 AXI,
   // 7 firewall, watchdog and quiesce.
   localparam logic [MaxErrSrcs-1:0][EmuBankIdxW-1:0] EmuBankMap8 = '{
-      15: 3'd7,
-      14: 3'd7,
-      13: 3'd7,
-      12: 3'd7,
+      31: 3'd7,
+      30: 3'd7,
+      29: 3'd7,
+      28: 3'd7,
+      27: 3'd7,
+      26: 3'd7,
+      25: 3'd7,
+      24: 3'd7,
+      23: 3'd7,
+      22: 3'd7,
+      21: 3'd7,
+      20: 3'd7,
+      19: 3'd7,
+      18: 3'd7,
+      17: 3'd7,
+      16: 3'd5,
+      15: 3'd5,
+      14: 3'd5,
+      13: 3'd5,
+      12: 3'd5,
       11: 3'd6,
       10: 3'd7,
       9: 3'd7,
@@ -70,6 +88,22 @@ package idscp_cfg_pkg;
   };
   // Two banks: 0 the protected arrays (TCMs, caches, register files), 1 everything else.
   localparam logic [MaxErrSrcs-1:0][EmuBankIdxW-1:0] EmuBankMap2 = '{
+      31: 3'd1,
+      30: 3'd1,
+      29: 3'd1,
+      28: 3'd1,
+      27: 3'd1,
+      26: 3'd1,
+      25: 3'd1,
+      24: 3'd1,
+      23: 3'd1,
+      22: 3'd1,
+      21: 3'd1,
+      20: 3'd1,
+      19: 3'd1,
+      18: 3'd1,
+      17: 3'd1,
+      16: 3'd1,
       15: 3'd1,
       14: 3'd1,
       13: 3'd1,

@@ -245,22 +245,28 @@ package idscp_pkg;
   // ---------------------------------------------------------------------------------------------
   // Error events into the error management unit: at most one per source per cycle.
   // ---------------------------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    ERR_SRC_ITCM      = 4'd0,
-    ERR_SRC_DTCM      = 4'd1,
-    ERR_SRC_IC        = 4'd2,
-    ERR_SRC_DC        = 4'd3,
-    ERR_SRC_CMP_RF    = 4'd4,
-    ERR_SRC_CC_VOTER  = 4'd5,
-    ERR_SRC_CTQ_VOTER = 4'd6,
-    ERR_SRC_AXI       = 4'd7,
-    ERR_SRC_FIREWALL  = 4'd8,
-    ERR_SRC_WDT       = 4'd9,
-    ERR_SRC_QUIESCE   = 4'd10,
-    ERR_SRC_AXIS      = 4'd11
+  typedef enum logic [4:0] {
+    ERR_SRC_ITCM       = 5'd0,
+    ERR_SRC_DTCM       = 5'd1,
+    ERR_SRC_IC         = 5'd2,
+    ERR_SRC_DC         = 5'd3,
+    ERR_SRC_CMP_RF     = 5'd4,
+    ERR_SRC_CC_VOTER   = 5'd5,
+    ERR_SRC_CTQ_VOTER  = 5'd6,
+    ERR_SRC_AXI        = 5'd7,
+    ERR_SRC_FIREWALL   = 5'd8,
+    ERR_SRC_WDT        = 5'd9,
+    ERR_SRC_QUIESCE    = 5'd10,
+    ERR_SRC_AXIS       = 5'd11,
+    // Voter disagreements of the triplicated supervision units (corrected errors)
+    ERR_SRC_WDT_VOTER  = 5'd12,  // watchdog, both clock domains
+    ERR_SRC_RC_VOTER   = 5'd13,  // run controller
+    ERR_SRC_EMU_VOTER  = 5'd14,  // error management unit and injection block
+    ERR_SRC_INTC_VOTER = 5'd15,  // interrupt controller and timer
+    ERR_SRC_RB_VOTER   = 5'd16   // register-bus private segment and status block
   } err_src_e;
 
-  localparam int unsigned NumErrSrcs = 12;
+  localparam int unsigned NumErrSrcs = 17;
 
   typedef enum logic [1:0] {
     SEV_CORRECTED   = 2'd0,
@@ -287,26 +293,31 @@ package idscp_pkg;
   // any number of ports may carry an event in the same cycle. The record bank of an event comes
   // from its src field (emu_bank_of), not from the port, so one port may carry several sources
   // (the scrubber reports ITCM and DTCM words).
-  typedef enum logic [3:0] {
-    ERR_PORT_ITCM      = 4'd0,   // ITCM SECDED on a read (both lanes folded into one event)
-    ERR_PORT_DTCM0     = 4'd1,   // DTCM bank 0 SECDED on a read
-    ERR_PORT_DTCM1     = 4'd2,   // DTCM bank 1 SECDED on a read
-    ERR_PORT_SCRUB     = 4'd3,   // background scrubber (src ITCM or DTCM)
-    ERR_PORT_TCM_FW    = 4'd4,   // TCM firewall (compute write to ITCM or private window)
-    ERR_PORT_IC        = 4'd5,   // I-cache tag or data parity, refill bus error
-    ERR_PORT_DC        = 4'd6,   // D-cache tag parity and data SECDED on lookups
-    ERR_PORT_DC_UPD    = 4'd7,   // D-cache store update merge (read of the line's old word)
-    ERR_PORT_CMP_FW    = 4'd8,   // load-store unit precise firewall fault
-    ERR_PORT_RF        = 4'd9,   // compute register-file parity (with the hart)
-    ERR_PORT_CC_VOTER  = 4'd10,  // control-core voter disagreement (one per cycle)
-    ERR_PORT_CTQ_VOTER = 4'd11,  // context-queue voter disagreement (one per cycle)
-    ERR_PORT_AXIM      = 4'd12,  // AXI manager SLVERR, DECERR, response time-out
-    ERR_PORT_AXIS      = 4'd13,  // AXI subordinate denied or poisoned access
-    ERR_PORT_WDT       = 4'd14,  // watchdog stage-1 or stage-2 expiry
-    ERR_PORT_QUIESCE   = 4'd15   // run-controller quiesce time-out
+  typedef enum logic [4:0] {
+    ERR_PORT_ITCM       = 5'd0,   // ITCM SECDED on a read (both lanes folded into one event)
+    ERR_PORT_DTCM0      = 5'd1,   // DTCM bank 0 SECDED on a read
+    ERR_PORT_DTCM1      = 5'd2,   // DTCM bank 1 SECDED on a read
+    ERR_PORT_SCRUB      = 5'd3,   // background scrubber (src ITCM or DTCM)
+    ERR_PORT_TCM_FW     = 5'd4,   // TCM firewall (compute write to ITCM or private window)
+    ERR_PORT_IC         = 5'd5,   // I-cache tag or data parity, refill bus error
+    ERR_PORT_DC         = 5'd6,   // D-cache tag parity and data SECDED on lookups
+    ERR_PORT_DC_UPD     = 5'd7,   // D-cache store update merge (read of the line's old word)
+    ERR_PORT_CMP_FW     = 5'd8,   // load-store unit precise firewall fault
+    ERR_PORT_RF         = 5'd9,   // compute register-file parity (with the hart)
+    ERR_PORT_CC_VOTER   = 5'd10,  // control-core voter disagreement (one per cycle)
+    ERR_PORT_CTQ_VOTER  = 5'd11,  // context-queue voter disagreement (one per cycle)
+    ERR_PORT_AXIM       = 5'd12,  // AXI manager SLVERR, DECERR, response time-out
+    ERR_PORT_AXIS       = 5'd13,  // AXI subordinate denied or poisoned access
+    ERR_PORT_WDT        = 5'd14,  // watchdog stage-1 or stage-2 expiry
+    ERR_PORT_QUIESCE    = 5'd15,  // run-controller quiesce time-out
+    ERR_PORT_WDT_VOTER  = 5'd16,  // watchdog voter disagreement (one per cycle)
+    ERR_PORT_RC_VOTER   = 5'd17,  // run-controller voter disagreement (one per cycle)
+    ERR_PORT_EMU_VOTER  = 5'd18,  // EMU voter disagreement, fed back into its own intake
+    ERR_PORT_INTC_VOTER = 5'd19,  // interrupt-controller voter disagreement (one per cycle)
+    ERR_PORT_RB_VOTER   = 5'd20   // register-bus private segment and status voter disagreement
   } err_port_e;
 
-  localparam int unsigned NumErrPorts = 16;
+  localparam int unsigned NumErrPorts = 21;
 
   // ---------------------------------------------------------------------------------------------
   // Error injection into the protected arrays. One control per array (error injection register

@@ -61,7 +61,9 @@ module idscp_rb_fabric #(
     input  logic               [idscp_regmap_pkg::NumRbBlocks-1:0] blk_req_ready_i,
     output idscp_pkg::rb_req_t [idscp_regmap_pkg::NumRbBlocks-1:0] blk_req_o,
     input  logic               [idscp_regmap_pkg::NumRbBlocks-1:0] blk_rsp_valid_i,
-    input  idscp_pkg::rb_rsp_t [idscp_regmap_pkg::NumRbBlocks-1:0] blk_rsp_i
+    input  idscp_pkg::rb_rsp_t [idscp_regmap_pkg::NumRbBlocks-1:0] blk_rsp_i,
+    // Voter disagreement of the private segment's registers in this cycle (to the status block)
+    output logic                                                   voter_flag_o
 );
 
   import idscp_pkg::*;
@@ -405,5 +407,8 @@ module idscp_rb_fabric #(
     `IDSCP_ASSERT_IMPLY(a_answer_blk, blk_rsp_valid_i[b], out_blk_q[own_head[b]] == blk_idx_t'(b),
                         clk_i, rst_ni)
   end
+
+  // Private-segment voter disagreement: not driven until its registers are triplicated.
+  assign voter_flag_o = 1'b0;
 
 endmodule

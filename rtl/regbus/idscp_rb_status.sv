@@ -33,10 +33,15 @@ module idscp_rb_status #(
     output logic ic_enable_o,
     output logic ic_invalidate_o,
     output logic ic_check_o,
-    input  logic ic_check_busy_i,
+    input logic ic_check_busy_i,
     output logic dc_enable_o,
     output logic prefetch_enable_o,
-    output logic dc_invalidate_o
+    output logic dc_invalidate_o,
+    // Voter disagreement of the fabric's private segment in this cycle
+    input logic fabric_voter_flag_i,
+    // Voter disagreements of the status block and the private segment as corrected error
+    // events (ERR_SRC_RB_VOTER), from a flop
+    output idscp_pkg::err_event_t voter_err_o
 );
 
   import idscp_pkg::*;
@@ -186,5 +191,29 @@ module idscp_rb_status #(
                       rst_ni)
   `IDSCP_ASSERT_IMPLY(a_dc_inv_cause, dc_inv_q, $past(rb_req_valid_i && rb_req_i.write), clk_i,
                       rst_ni)
+
+  // Voter disagreements of the private segment (and, once triplicated, of this block), one
+  // event per cycle from a flop. The event register's own disagreement is folded into the next
+  // cycle's event.
+  logic voter_valid_q;
+  logic voter_self;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_voter_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (fabric_voter_flag_i || voter_self),
+      .q_o   (voter_valid_q),
+      .err_o (voter_self)
+  );
+
+  always_comb begin : p_voter_err
+    voter_err_o       = '0;
+    voter_err_o.valid = voter_valid_q;
+    voter_err_o.src   = idscp_pkg::ERR_SRC_RB_VOTER;
+    voter_err_o.sev   = idscp_pkg::SEV_CORRECTED;
+  end
 
 endmodule

@@ -29,7 +29,9 @@ module idscp_rc_top #(
     output logic                  [Cfg.num_cmp_harts-1:0] resv_clear_o,
     // Events: control-core local interrupt (any EVENT bit set) and quiesce-timeout error
     output logic                                          irq_o,
-    output idscp_pkg::err_event_t                         err_o
+    output idscp_pkg::err_event_t                         err_o,
+    // Voter disagreements as corrected error events (ERR_SRC_RC_VOTER), from a flop
+    output idscp_pkg::err_event_t                         voter_err_o
 );
 
   import idscp_pkg::*;
@@ -371,5 +373,9 @@ module idscp_rc_top #(
 
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_ctrl_known, rc_ctrl_o, clk_i, rst_ni)
+
+  // Voter disagreement event (ERR_SRC_RC_VOTER): not driven until the unit's registers are
+  // triplicated.
+  assign voter_err_o = '0;
 
 endmodule

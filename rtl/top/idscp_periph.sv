@@ -133,6 +133,7 @@ module idscp_periph #(
   rb_req_t [NumRbBlocks-1:0] blk_req;
   logic    [NumRbBlocks-1:0] blk_rsp_valid;
   rb_rsp_t [NumRbBlocks-1:0] blk_rsp;
+  logic                      rb_voter_flag;
 
   idscp_rb_fabric #(
       .Cfg(Cfg)
@@ -173,7 +174,8 @@ module idscp_periph #(
       .blk_req_ready_i (blk_req_ready),
       .blk_req_o       (blk_req),
       .blk_rsp_valid_i (blk_rsp_valid),
-      .blk_rsp_i       (blk_rsp)
+      .blk_rsp_i       (blk_rsp),
+      .voter_flag_o    (rb_voter_flag)
   );
 
   // Blocks held by other units.
@@ -191,6 +193,7 @@ module idscp_periph #(
   // ------------------------------- run controller --------------------------------------------
   logic       rc_irq;
   err_event_t err_quiesce;
+  err_event_t err_rc_voter;
 
   idscp_rc_top #(
       .Cfg(Cfg)
@@ -206,7 +209,8 @@ module idscp_periph #(
       .rc_status_i   (rc_status_i),
       .resv_clear_o  (rc_resv_clear_o),
       .irq_o         (rc_irq),
-      .err_o         (err_quiesce)
+      .err_o         (err_quiesce),
+      .voter_err_o   (err_rc_voter)
   );
 
   // ------------------------------- context transfer queue ------------------------------------
@@ -249,6 +253,7 @@ module idscp_periph #(
   // ------------------------------- watchdog and heartbeat ------------------------------------
   logic       [N-1:0] wdt_timeout_irq;
   err_event_t         err_wdt;
+  err_event_t         err_wdt_voter;
 
   idscp_wdt_top #(
       .Cfg(Cfg)
@@ -271,31 +276,42 @@ module idscp_periph #(
       .hb_set_i      (hb_set),
       .timeout_irq_o (wdt_timeout_irq),
       .reset_req_o   (wdt_reset_req_o),
-      .err_o         (err_wdt)
+      .err_o         (err_wdt),
+      .voter_err_o   (err_wdt_voter)
   );
 
   // ------------------------------- error management unit -------------------------------------
+  // The voter events of the EMU, the interrupt controller and the status block are declared here,
+  // with the event vector that takes them; the EMU's own voter event re-enters its intake.
   err_event_t [NumErrPorts-1:0] events;
   logic                         emu_irq;
+  err_event_t                   err_emu_voter;
+  err_event_t                   err_intc_voter;
+  err_event_t                   err_rb_voter;
 
   always_comb begin : p_events
-    events                     = '0;
-    events[ERR_PORT_ITCM]      = err_itcm_i;
-    events[ERR_PORT_DTCM0]     = err_dtcm0_i;
-    events[ERR_PORT_DTCM1]     = err_dtcm1_i;
-    events[ERR_PORT_SCRUB]     = err_scrub_i;
-    events[ERR_PORT_TCM_FW]    = err_tcm_fw_i;
-    events[ERR_PORT_IC]        = err_ic_i;
-    events[ERR_PORT_DC]        = err_dc_i;
-    events[ERR_PORT_DC_UPD]    = err_dc_upd_i;
-    events[ERR_PORT_CMP_FW]    = err_cmp_fw_i;
-    events[ERR_PORT_RF]        = err_rf_i;
-    events[ERR_PORT_CC_VOTER]  = err_cc_voter_i;
-    events[ERR_PORT_CTQ_VOTER] = err_ctq_voter;
-    events[ERR_PORT_AXIM]      = err_axim_i;
-    events[ERR_PORT_AXIS]      = err_axis_i;
-    events[ERR_PORT_WDT]       = err_wdt;
-    events[ERR_PORT_QUIESCE]   = err_quiesce;
+    events                      = '0;
+    events[ERR_PORT_ITCM]       = err_itcm_i;
+    events[ERR_PORT_DTCM0]      = err_dtcm0_i;
+    events[ERR_PORT_DTCM1]      = err_dtcm1_i;
+    events[ERR_PORT_SCRUB]      = err_scrub_i;
+    events[ERR_PORT_TCM_FW]     = err_tcm_fw_i;
+    events[ERR_PORT_IC]         = err_ic_i;
+    events[ERR_PORT_DC]         = err_dc_i;
+    events[ERR_PORT_DC_UPD]     = err_dc_upd_i;
+    events[ERR_PORT_CMP_FW]     = err_cmp_fw_i;
+    events[ERR_PORT_RF]         = err_rf_i;
+    events[ERR_PORT_CC_VOTER]   = err_cc_voter_i;
+    events[ERR_PORT_CTQ_VOTER]  = err_ctq_voter;
+    events[ERR_PORT_AXIM]       = err_axim_i;
+    events[ERR_PORT_AXIS]       = err_axis_i;
+    events[ERR_PORT_WDT]        = err_wdt;
+    events[ERR_PORT_QUIESCE]    = err_quiesce;
+    events[ERR_PORT_WDT_VOTER]  = err_wdt_voter;
+    events[ERR_PORT_RC_VOTER]   = err_rc_voter;
+    events[ERR_PORT_EMU_VOTER]  = err_emu_voter;
+    events[ERR_PORT_INTC_VOTER] = err_intc_voter;
+    events[ERR_PORT_RB_VOTER]   = err_rb_voter;
   end
 
   idscp_emu_top #(
@@ -318,7 +334,8 @@ module idscp_periph #(
       .inj_done_i       (inj_done_i),
       .irq_o            (emu_irq),
       .err_uncorrected_o(err_uncorrected_o),
-      .err_fatal_o      (err_fatal_o)
+      .err_fatal_o      (err_fatal_o),
+      .voter_err_o      (err_emu_voter)
   );
 
   // ------------------------------- interrupt controller and timer ----------------------------
@@ -348,29 +365,32 @@ module idscp_periph #(
       .mtip_o         (mtip),
       .msip_o         (msip),
       .bus_err_irq_o  (bus_err_irq),
-      .mtime_o        (mtime_o)
+      .mtime_o        (mtime_o),
+      .voter_err_o    (err_intc_voter)
   );
 
   // ------------------------------- status block ----------------------------------------------
   idscp_rb_status #(
       .Cfg(Cfg)
   ) u_status (
-      .clk_i            (clk_core_i),
-      .rst_ni           (rst_core_ni),
-      .rb_req_valid_i   (blk_req_valid[BLK_STATUS]),
-      .rb_req_ready_o   (blk_req_ready[BLK_STATUS]),
-      .rb_req_i         (blk_req[BLK_STATUS]),
-      .rb_rsp_valid_o   (blk_rsp_valid[BLK_STATUS]),
-      .rb_rsp_o         (blk_rsp[BLK_STATUS]),
-      .tcm_init_done_i  (tcm_init_done_i),
-      .voter_count_i    (voter_count_i),
-      .ic_enable_o      (ic_enable_o),
-      .ic_invalidate_o  (ic_invalidate_o),
-      .ic_check_o       (ic_check_o),
-      .ic_check_busy_i  (ic_check_busy_i),
-      .dc_enable_o      (dc_enable_o),
-      .prefetch_enable_o(prefetch_enable_o),
-      .dc_invalidate_o  (dc_invalidate_o)
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_ni),
+      .rb_req_valid_i     (blk_req_valid[BLK_STATUS]),
+      .rb_req_ready_o     (blk_req_ready[BLK_STATUS]),
+      .rb_req_i           (blk_req[BLK_STATUS]),
+      .rb_rsp_valid_o     (blk_rsp_valid[BLK_STATUS]),
+      .rb_rsp_o           (blk_rsp[BLK_STATUS]),
+      .tcm_init_done_i    (tcm_init_done_i),
+      .voter_count_i      (voter_count_i),
+      .ic_enable_o        (ic_enable_o),
+      .ic_invalidate_o    (ic_invalidate_o),
+      .ic_check_o         (ic_check_o),
+      .ic_check_busy_i    (ic_check_busy_i),
+      .dc_enable_o        (dc_enable_o),
+      .prefetch_enable_o  (prefetch_enable_o),
+      .dc_invalidate_o    (dc_invalidate_o),
+      .fabric_voter_flag_i(rb_voter_flag),
+      .voter_err_o        (err_rb_voter)
   );
 
   // ------------------------------- interrupt lines -------------------------------------------

@@ -44,7 +44,10 @@ module idscp_wdt_top #(
     // Core reset request (clk_aon), held until the core domain is seen in reset
     output logic                          reset_req_o,
     // Expiry events (clk_core)
-    output idscp_pkg::err_event_t         err_o
+    output idscp_pkg::err_event_t         err_o,
+    // Voter disagreements of both domains as corrected error events (ERR_SRC_WDT_VOTER,
+    // clk_core), from a flop
+    output idscp_pkg::err_event_t         voter_err_o
 );
 
   import idscp_pkg::*;
@@ -234,5 +237,9 @@ module idscp_wdt_top #(
 
   `IDSCP_ASSERT_KNOWN(a_reset_req_known, reset_req_o, clk_aon_i, rst_aon_ni)
   `IDSCP_ASSERT_KNOWN(a_timeout_irq_known, timeout_irq_o, clk_core_i, rst_core_ni)
+
+  // Voter disagreement event (ERR_SRC_WDT_VOTER): not driven until the unit's registers are
+  // triplicated.
+  assign voter_err_o = '0;
 
 endmodule

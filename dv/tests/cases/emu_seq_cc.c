@@ -30,8 +30,8 @@
 #define ST_VALID 0x1u
 #define ST_SEV_SHIFT 1u
 #define ST_SEV_MASK 0x6u
-#define ST_SRC_SHIFT 4u
-#define ST_SRC_MASK 0xF0u
+#define ST_SRC_SHIFT 3u
+#define ST_SRC_MASK 0xF8u
 #define ST_OVERFLOW 0x800u
 #define INJ_ARMED 0x1u
 #define INJ_TWO 0x2u

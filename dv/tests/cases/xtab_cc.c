@@ -38,8 +38,8 @@
 #define ST_VALID 0x1u
 #define ST_SEV_SHIFT 1u
 #define ST_SEV_MASK 0x6u
-#define ST_SRC_SHIFT 4u
-#define ST_SRC_MASK 0xF0u
+#define ST_SRC_SHIFT 3u
+#define ST_SRC_MASK 0xF8u
 #define ST_HART_MASK 0x700u
 #define ST_OVERFLOW 0x800u
 #define ST_SEQ_MASK 0x00FF0000u

@@ -21,7 +21,7 @@ class idscp_emu_item extends idscp_transaction;
     rst = 1'b0;
   endfunction
 
-  function void add_event(idscp_pkg::err_port_e port, logic [3:0] src, idscp_pkg::err_sev_e sev,
+  function void add_event(idscp_pkg::err_port_e port, logic [4:0] src, idscp_pkg::err_sev_e sev,
                           idscp_pkg::hart_id_t hart = '0, idscp_pkg::addr_t addr = '0,
                           logic [15:0] syndrome = '0);
     ev[port] = '{

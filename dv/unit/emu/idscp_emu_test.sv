@@ -13,7 +13,7 @@ class idscp_emu_test extends idscp_test;
   localparam int unsigned ResetOneIn = 4000;  // random phase: a reset about every so many cycles
   localparam logic [15:0] CountMax = 16'hFFFF;
   localparam int unsigned NumSevs = 4;
-  localparam int unsigned NumSrcIds = 16;
+  localparam int unsigned NumSrcIds = 32;
   localparam int unsigned SeqLo = idscp_ref_emu::SeqLo;
   localparam int unsigned SeqW = idscp_ref_emu::SeqW;
 
@@ -30,7 +30,7 @@ class idscp_emu_test extends idscp_test;
     nbanks = b.m.num_banks;
     ninj = b.m.num_inj;
     src_of_bank = new[nbanks];
-    for (int s = NumSrcIds - 1; s >= 0; s--) src_of_bank[b.m.bank_of(4'(s))] = s;
+    for (int s = NumSrcIds - 1; s >= 0; s--) src_of_bank[b.m.bank_of(5'(s))] = s;
   endfunction
 
   // ------------------------------------------------------------------------------ utilities
@@ -69,7 +69,7 @@ class idscp_emu_test extends idscp_test;
     b.step(it);
   endtask
 
-  task one_event(logic [3:0] src, idscp_pkg::err_sev_e sev,
+  task one_event(logic [4:0] src, idscp_pkg::err_sev_e sev,
                  idscp_pkg::err_port_e port = idscp_pkg::ERR_PORT_ITCM);
     idscp_emu_item it;
     it = new();
@@ -176,7 +176,7 @@ class idscp_emu_test extends idscp_test;
       e = b.cycle;
       b.obs_q.delete();
       it = new();
-      it.add_event(idscp_pkg::ERR_PORT_DTCM0, 4'(src_of_bank[bk]), idscp_pkg::SEV_UNCORRECTED, 3'd1,
+      it.add_event(idscp_pkg::ERR_PORT_DTCM0, 5'(src_of_bank[bk]), idscp_pkg::SEV_UNCORRECTED, 3'd1,
                    32'h1000_0000 + bk, 16'h00A5);
       b.step(it);  // cycle e
       irq_lat = -1;
@@ -221,7 +221,7 @@ class idscp_emu_test extends idscp_test;
       for (int rep = 0; rep < 3; rep++) begin
         it = new();
         for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
-          it.add_event(idscp_pkg::err_port_e'(p), 4'(src_of_bank[bk]),
+          it.add_event(idscp_pkg::err_port_e'(p), 5'(src_of_bank[bk]),
                        idscp_pkg::err_sev_e'(rep == 2 ? 2 : $urandom_range(NumSevs - 1)), 3'(p),
                        32'h2000_0000 + p, 16'(p));
         end
@@ -236,7 +236,7 @@ class idscp_emu_test extends idscp_test;
       it = new();
       for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
         if ($urandom_range(1)) begin
-          it.add_event(idscp_pkg::err_port_e'(p), 4'($urandom_range(NumSrcIds - 1)),
+          it.add_event(idscp_pkg::err_port_e'(p), 5'($urandom_range(NumSrcIds - 1)),
                        idscp_pkg::err_sev_e'($urandom_range(NumSevs - 1)), 3'($urandom()),
                        $urandom(), 16'($urandom()));
         end
@@ -253,9 +253,9 @@ class idscp_emu_test extends idscp_test;
 
   // Overwrite by severity, and overflow, one event at a time into bank 0.
   task phase_severity();
-    logic [3:0] s;
+    logic [4:0] s;
     b.phase = "severity";
-    s = 4'(src_of_bank[0]);
+    s = 5'(src_of_bank[0]);
     one_event(s, idscp_pkg::SEV_CORRECTED);
     b.idle(2);
     read_bank(0);
@@ -286,7 +286,7 @@ class idscp_emu_test extends idscp_test;
       wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), 32'h2);  // threshold interrupt only
       wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_THRESH), 5);
       for (int i = 0; i < 8; i++) begin
-        one_event(4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED, idscp_pkg::err_port_e'(i));
+        one_event(5'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED, idscp_pkg::err_port_e'(i));
         rd(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT));
         rd(EmuBase + idscp_regmap_pkg::EMU_SUMMARY);
       end
@@ -298,7 +298,7 @@ class idscp_emu_test extends idscp_test;
       for (int rep = 0; rep < 3; rep++) begin
         it = new();
         for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
-          it.add_event(idscp_pkg::err_port_e'(p), 4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
+          it.add_event(idscp_pkg::err_port_e'(p), 5'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
         end
         b.step(it);
       end
@@ -320,11 +320,11 @@ class idscp_emu_test extends idscp_test;
     b.phase = "clear_race";
     for (int unsigned bk = 0; bk < nbanks; bk++) begin
       for (int variant = 0; variant < 4; variant++) begin
-        one_event(4'(src_of_bank[bk]), idscp_pkg::SEV_DEFERRED);
-        one_event(4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);  // overflow
+        one_event(5'(src_of_bank[bk]), idscp_pkg::SEV_DEFERRED);
+        one_event(5'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);  // overflow
         b.idle(2);
         // Event on events_i in cycle w - 1, clear accepted in cycle w: same intake cycle.
-        one_event(4'(src_of_bank[bk]), idscp_pkg::err_sev_e'(variant));
+        one_event(5'(src_of_bank[bk]), idscp_pkg::err_sev_e'(variant));
         it = new();
         // The clear carries the number of the record before the event (the same-cycle case).
         case (variant)
@@ -341,8 +341,8 @@ class idscp_emu_test extends idscp_test;
       end
       // Count write racing the increment of the events of cycle w - 2.
       it = new();
-      it.add_event(idscp_pkg::ERR_PORT_IC, 4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
-      it.add_event(idscp_pkg::ERR_PORT_DC, 4'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
+      it.add_event(idscp_pkg::ERR_PORT_IC, 5'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
+      it.add_event(idscp_pkg::ERR_PORT_DC, 5'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
       b.step(it);
       b.idle(1);
       wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 32'h100);
@@ -364,9 +364,9 @@ class idscp_emu_test extends idscp_test;
     b.phase = "seq";
     rd(EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS);
     for (int unsigned bk = 0; bk < nbanks; bk++) begin
-      logic [3:0] s;
+      logic [4:0] s;
       logic [SeqW-1:0] n_read;
-      s = 4'(src_of_bank[bk]);
+      s = 5'(src_of_bank[bk]);
       // Firmware's sequence: read, event of higher severity in between, clear with the old number.
       one_event(s, idscp_pkg::SEV_CORRECTED);
       b.idle(2);
@@ -470,7 +470,7 @@ class idscp_emu_test extends idscp_test;
       for (int c = 0; c < 8; c++) begin
         wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), c);
         wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_THRESH), 1);
-        one_event(4'(src_of_bank[bk]), idscp_pkg::err_sev_e'(c % NumSevs));
+        one_event(5'(src_of_bank[bk]), idscp_pkg::err_sev_e'(c % NumSevs));
         b.idle(5);
         wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), c ^ 7);
         b.idle(3);
@@ -580,7 +580,7 @@ class idscp_emu_test extends idscp_test;
         n = $urandom_range(7) == 0 ? $urandom_range(idscp_pkg::NumErrPorts) : $urandom_range(1, 3);
         repeat (n) begin
           it.add_event(idscp_pkg::err_port_e'($urandom_range(idscp_pkg::NumErrPorts - 1)),
-                       4'($urandom_range(NumSrcIds - 1)), idscp_pkg::err_sev_e'($urandom_range(2
+                       5'($urandom_range(NumSrcIds - 1)), idscp_pkg::err_sev_e'($urandom_range(2
                        ) == 0 ? $urandom_range(NumSevs - 1) : 0), 3'($urandom()), $urandom(),
                        16'($urandom()));
         end
