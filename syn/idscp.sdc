@@ -44,11 +44,27 @@ if {[idscp_port_exists clk_core_i]} {
 } else {
   set core_clock_port clk_i
 }
+# Port timing is referenced to virtual clocks (clk_core_io, clk_aon_io) that stand for the clock
+# as it arrives at the flops outside the top: their source latency is the budgeted clock
+# insertion delay. Before the clock tree is built the real clocks carry the same ideal latency,
+# so timing before placement is as with no latency at all; after the clock tree the part's real
+# insertion delay replaces the budget, and a port path is timed as it runs between two flops of
+# the assembled design (both clocked through an insertion delay), not from a delayed flop to an
+# undelayed port. The budget is about the insertion delay of a part's clock tree after
+# placement (323 ps at the slow corner in the fetch unit's layout, `make pnr`).
+set core_insertion 300
+set aon_insertion 300
 create_clock -name clk_core -period $core_period [get_ports $core_clock_port]
+create_clock -name clk_core_io -period $core_period
+set_clock_latency $core_insertion [get_clocks clk_core]
+set_clock_latency -source $core_insertion [get_clocks clk_core_io]
 set has_aon [idscp_port_exists clk_aon_i]
 if {$has_aon} {
   create_clock -name clk_aon -period $aon_period [get_ports clk_aon_i]
-  set_clock_groups -asynchronous -group {clk_core} -group {clk_aon}
+  create_clock -name clk_aon_io -period $aon_period
+  set_clock_latency $aon_insertion [get_clocks clk_aon]
+  set_clock_latency -source $aon_insertion [get_clocks clk_aon_io]
+  set_clock_groups -asynchronous -group {clk_core clk_core_io} -group {clk_aon clk_aon_io}
 }
 
 # Ports of the always-on domain: its reset and the system reset request (complex:
@@ -65,11 +81,11 @@ foreach port [all_outputs] {
 set special_inputs {clk_core_i clk_aon_i clk_i rst_core_ni rst_aon_ni rst_ni test_en_i \
     boot_addr_i* boot_hold_i irq_i*}
 set core_inputs [idscp_filter_ports [all_inputs] $special_inputs]
-set_input_delay [expr {$core_period * $io_fraction}] -clock clk_core $core_inputs
+set_input_delay [expr {$core_period * $io_fraction}] -clock clk_core_io $core_inputs
 set core_outputs [idscp_filter_ports [all_outputs] [idscp_full_names $aon_outputs]]
-set_output_delay [expr {$core_period * $io_fraction}] -clock clk_core $core_outputs
+set_output_delay [expr {$core_period * $io_fraction}] -clock clk_core_io $core_outputs
 if {[llength $aon_outputs]} {
-  set_output_delay [expr {$aon_period * $io_fraction}] -clock clk_aon $aon_outputs
+  set_output_delay [expr {$aon_period * $io_fraction}] -clock clk_aon_io $aon_outputs
 }
 
 # Resets are asserted asynchronously and released through idscp_reset_sync (in the complex) or
@@ -77,18 +93,18 @@ if {[llength $aon_outputs]} {
 # the recovery and removal checks of the reset tree once placement has buffered it.
 foreach reset {rst_core_ni rst_ni} {
   if {[idscp_port_exists $reset]} {
-    set_input_delay 0 -clock clk_core [get_ports $reset]
+    set_input_delay 0 -clock clk_core_io [get_ports $reset]
   }
 }
 if {$has_aon && [idscp_port_exists rst_aon_ni]} {
-  set_input_delay 0 -clock clk_aon [get_ports rst_aon_ni]
+  set_input_delay 0 -clock clk_aon_io [get_ports rst_aon_ni]
 }
 
 # Straps and test enable are static in functional mode (straps are sampled while the complex is
 # in reset); interrupt inputs are asynchronous and enter through two-flop synchronizers.
 set static_inputs [get_ports -quiet {boot_addr_i* boot_hold_i test_en_i irq_i*}]
 if {[llength $static_inputs]} {
-  set_input_delay 0 -clock clk_core $static_inputs
+  set_input_delay 0 -clock clk_core_io $static_inputs
   set_false_path -from $static_inputs
 }
 
@@ -105,12 +121,12 @@ set insn_pop_budget 550
 set insn_head_ports [get_ports -quiet {insn_valid_i* insn_i*}]
 set insn_pop_out [get_ports -quiet {insn_pop_o*}]
 if {[llength $insn_head_ports] && [llength $insn_pop_out]} {
-  set_input_delay $insn_out_budget -clock clk_core $insn_head_ports
-  set_output_delay $insn_pop_budget -clock clk_core $insn_pop_out
+  set_input_delay $insn_out_budget -clock clk_core_io $insn_head_ports
+  set_output_delay $insn_pop_budget -clock clk_core_io $insn_pop_out
 }
 set insn_head_out [get_ports -quiet {insn_valid_o* insn_o*}]
 set insn_pop_in [get_ports -quiet {insn_pop_i*}]
 if {[llength $insn_head_out] && [llength $insn_pop_in]} {
-  set_output_delay [expr {$core_period - $insn_out_budget}] -clock clk_core $insn_head_out
-  set_input_delay [expr {$core_period - $insn_pop_budget}] -clock clk_core $insn_pop_in
+  set_output_delay [expr {$core_period - $insn_out_budget}] -clock clk_core_io $insn_head_out
+  set_input_delay [expr {$core_period - $insn_pop_budget}] -clock clk_core_io $insn_pop_in
 }
