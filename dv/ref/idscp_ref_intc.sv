@@ -1,15 +1,18 @@
 // idscp_ref_intc: cycle-accurate model of the interrupt controller and timer (INTC and TIMER
 // register blocks), written from the interrupt-controller chapter and the interrupt-controller
 // and timer tables of the register chapter.
-// State: per source the two synchronizer stages, the previous value, pending, in service and
-// owner; priorities, edge bits, per-target enables and thresholds, the bus-error latch, the
-// two-stage search result of every target, the claim in flight, the 64-bit timer, the compare
-// registers, the two-stage compare pipeline and the software-interrupt bits.
+// State: per source the two synchronizer stages, the two later samples of the input filter, the
+// previous filtered value, pending, in service and owner; priorities, edge bits, per-target
+// enables and thresholds, the bus-error latch, the two-stage search result of every target, the
+// claim in flight, the 64-bit timer, the compare registers, the two-stage compare pipeline and
+// the software-interrupt bits.
 // Use: reset() while the reset is asserted; then once per clock edge step() with the inputs of
 // the cycle that edge ends (requests accepted in that cycle, bus-error pulses and the irq_i value
 // sampled at that edge). Between two steps the exp_* functions give the outputs of the cycle.
+// Input filter: the gateway sees the majority of the last three synchronized samples (sync2 and
+// the two samples before it).
 // Readings where the chapter leaves a choice (listed in the test's header): the previous-value
-// flop follows the synchronizer in every cycle; the gateway rule of a cycle is the EDGE value of
+// flop follows the filtered input in every cycle; the gateway rule of a cycle is the EDGE value of
 // that cycle; a T_CLAIM read answered with error is not a claim (one-cycle error response, ready
 // stays high); the unwritten bytes of a written MTIME half keep their value (the written half
 // does not count in the write cycle; only the other half counts on).
@@ -49,7 +52,9 @@ class idscp_ref_intc;
   // Gateway and source state.
   src_vec_t sync1;
   src_vec_t sync2;
-  src_vec_t prev;
+  src_vec_t samp1;  // sync2 one cycle back
+  src_vec_t samp2;  // sync2 two cycles back
+  src_vec_t prev;  // filtered input one cycle back
   src_vec_t pending;
   src_vec_t insvc;
   logic [2:0] owner[64];
@@ -117,6 +122,8 @@ class idscp_ref_intc;
   function void reset();
     sync1 = '0;
     sync2 = '0;
+    samp1 = '0;
+    samp2 = '0;
     prev = '0;
     pending = '0;
     insvc = '0;
@@ -303,6 +310,15 @@ class idscp_ref_intc;
     return buserr;
   endfunction
 
+  // ------------------------------- synchronizer upset -----------------------------------------
+  // An upset of one synchronizer stage of source s in the current cycle: stage 0 is the first
+  // flop (its wrong value reaches sync2 at the next edge), stage 1 the second (sync2 now, seen by
+  // the input filter at the next edge). Both flops reload at the next edge.
+  function void upset_sync(int stage, int s);
+    if (stage == 0) sync1[s] = !sync1[s];
+    else sync2[s] = !sync2[s];
+  endfunction
+
   // ------------------------------- one clock edge ---------------------------------------------
   // Advances the state from cycle c to cycle c + 1. rb_acc / tmr_acc: a request of the block was
   // accepted in cycle c (valid and ready); irq: the input value sampled at the edge.
@@ -316,6 +332,7 @@ class idscp_ref_intc;
     src_vec_t rise;
     src_vec_t pend_n;
     src_vec_t edge_c;
+    src_vec_t filt;
     logic [7:0] buserr_clr;
     logic [7:0] cmp_now;
     logic [63:0] mtime_n;
@@ -326,6 +343,7 @@ class idscp_ref_intc;
     complete_m = '0;
     buserr_clr = '0;
     edge_c = edge_mode;  // gateway rule of this cycle (a write of EDGE applies from the next)
+    filt = (sync2 & samp1) | (sync2 & samp2) | (samp1 & samp2);  // input filter of this cycle
     // Search of the state of this cycle.
     for (int t = 0; t <= int'(num_cmp); t++) b_v[t] = best(t, b_s[t]);
     // Timer compare of the state of this cycle (stage 1).
@@ -350,7 +368,7 @@ class idscp_ref_intc;
           owner[claim_s] = 3'(claim_t);
           rsp_rdata = 32'(1 << ClaimValidBit) | 32'(claim_s);
           n_claims_valid++;
-          if (edge_mode[claim_s] && sync2[claim_s] && !prev[claim_s]) n_edge_at_commit++;
+          if (edge_mode[claim_s] && filt[claim_s] && !prev[claim_s]) n_edge_at_commit++;
         end else if (claim_v) begin
           n_claims_lost++;
         end
@@ -380,14 +398,16 @@ class idscp_ref_intc;
     end
     // Source state of the next cycle.
     insvc_n = (insvc | commit_m) & ~complete_m;
-    rise = sync2 & ~prev;
+    rise = filt & ~prev;
     for (int s = 0; s < int'(num_src); s++) begin
       if (edge_c[s] && rise[s] && insvc[s]) n_edge_in_service++;
     end
-    pend_n = (edge_c & (rise | (pending & ~commit_m))) | (~edge_c & sync2 & ~insvc_n);
+    pend_n = (edge_c & (rise | (pending & ~commit_m))) | (~edge_c & filt & ~insvc_n);
     pending = pend_n & src_mask();
     insvc = insvc_n & src_mask();
-    prev = sync2;
+    prev = filt;
+    samp2 = samp1;
+    samp1 = sync2;
     sync2 = sync1;
     sync1 = irq & src_mask();
     // Bus-error latch: a pulse wins over a clear of the same cycle.

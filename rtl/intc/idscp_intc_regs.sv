@@ -6,6 +6,8 @@
 // target, commits it and answers in cycle c + 3; ready is low in cycles c + 1 and c + 2. A claim
 // read by the debug system bus (RB_MST_DBG) runs the same way and returns the same value but
 // commits nothing (no read side effect for the debugger).
+// Every register is an idscp_tmr_reg; err_o is high in a cycle in which the copies of one of them
+// differ.
 // Latency: every other request is answered one cycle after it is accepted.
 // Handshakes: valid/ready request, valid-only response.
 `include "idscp_assert.svh"
@@ -42,7 +44,9 @@ module idscp_intc_regs #(
     output logic [idscp_intc_pkg::TgtW-1:0] claim_tgt_o,
     output logic complete_valid_o,
     output logic [idscp_intc_pkg::SrcIdW-1:0] complete_src_o,
-    output logic [idscp_intc_pkg::TgtW-1:0] complete_tgt_o
+    output logic [idscp_intc_pkg::TgtW-1:0] complete_tgt_o,
+    // Voter disagreement of a register of this module in this cycle
+    output logic err_o
 );
 
   import idscp_pkg::*;
@@ -67,6 +71,24 @@ module idscp_intc_regs #(
     return result;
   endfunction
 
+  // Voter flags of the registers outside the per-target blocks.
+  typedef enum int unsigned {
+    ErrPrio,
+    ErrEdge,
+    ErrBuserr,
+    ErrClaimP1,
+    ErrClaimP2,
+    ErrClaimTgt,
+    ErrClaimDbg,
+    ErrRspValid,
+    ErrRsp,
+    NumErr
+  } err_idx_e;
+
+  logic [NumErr-1:0] err;
+  logic [NumTgts-1:0] err_enable;
+  logic [NumTgts-1:0] err_thr;
+
   // ------------------------------- registers -----------------------------------------------
   prio_t [NumSrcs-1:0] prio_d;
   prio_t [NumSrcs-1:0] prio_q;
@@ -78,6 +100,10 @@ module idscp_intc_regs #(
   prio_t [NumTgts-1:0] thr_q;
   logic [NumCmp:0] buserr_d;
   logic [NumCmp:0] buserr_q;
+  logic prio_wr;
+  logic edge_wr;
+  logic [NumTgts-1:0] enable_wr;
+  logic [NumTgts-1:0] thr_wr;
   logic claim_p1_q;
   logic claim_p2_q;
   logic [TgtW-1:0] claim_tgt_q;
@@ -163,9 +189,12 @@ module idscp_intc_regs #(
 
   // ------------------------------- source configuration ------------------------------------
   // PRIO and EDGE are read only for the compute harts.
+  assign prio_wr = wr_en && prio_sel && !is_cmp && rb_req_i.strb[0];
+  assign edge_wr = wr_en && edge_sel && !is_cmp;
+
   always_comb begin : p_prio
     prio_d = prio_q;
-    if (wr_en && prio_sel && !is_cmp && rb_req_i.strb[0]) begin
+    if (prio_wr) begin
       for (int unsigned s = 0; s < NumSrcs; s++) begin
         if (prio_idx == SrcIdW'(s)) begin
           prio_d[s] = rb_req_i.wdata[PrioW-1:0];
@@ -179,7 +208,7 @@ module idscp_intc_regs #(
     logic [MaxSrcs-1:0] edge_next;
     edge_next = edge_pad;
     merged = apply_strb(edge_pad[WordBits*word_idx+:WordBits], rb_req_i.wdata, rb_req_i.strb);
-    if (wr_en && edge_sel && !is_cmp) begin
+    if (edge_wr) begin
       edge_next[WordBits*word_idx+:WordBits] = merged;
     end
     edge_d = edge_next[NumSrcs-1:0];
@@ -189,6 +218,9 @@ module idscp_intc_regs #(
   for (genvar t = 0; t < NumTgts; t++) begin : gen_tgt
     logic tgt_hit;
     assign tgt_hit = wr_en && tgt_sel && (tgt_idx == TgtW'(t));
+    assign enable_wr[t] = tgt_hit && ((tgt_reg == INTC_T_ENABLE_LO[TgtRegBits-1:0])
+                                      || (tgt_reg == INTC_T_ENABLE_HI[TgtRegBits-1:0]));
+    assign thr_wr[t] = tgt_hit && (tgt_reg == INTC_T_THRESHOLD[TgtRegBits-1:0]) && rb_req_i.strb[0];
 
     always_comb begin : p_enable
       logic [MaxSrcs-1:0] enable_next;
@@ -206,10 +238,32 @@ module idscp_intc_regs #(
 
     always_comb begin : p_thr
       thr_d[t] = thr_q[t];
-      if (tgt_hit && tgt_reg == INTC_T_THRESHOLD[TgtRegBits-1:0] && rb_req_i.strb[0]) begin
+      if (thr_wr[t]) begin
         thr_d[t] = rb_req_i.wdata[PrioW-1:0];
       end
     end
+
+    idscp_tmr_reg #(
+        .Width(NumSrcs)
+    ) u_enable_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (enable_wr[t]),
+        .d_i   (enable_d[t]),
+        .q_o   (enable_q[t]),
+        .err_o (err_enable[t])
+    );
+
+    idscp_tmr_reg #(
+        .Width(PrioW)
+    ) u_thr_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (thr_wr[t]),
+        .d_i   (thr_d[t]),
+        .q_o   (thr_q[t]),
+        .err_o (err_thr[t])
+    );
   end
 
   // ------------------------------- complete ------------------------------------------------
@@ -288,35 +342,109 @@ module idscp_intc_regs #(
 
   assign rsp_valid_d = (accept && !claim_start) || claim_p2_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs_q
-    if (!rst_ni) begin
-      prio_q <= '0;
-      edge_q <= '0;
-      enable_q <= '0;
-      thr_q <= '0;
-      buserr_q <= '0;
-      claim_p1_q <= 1'b0;
-      claim_p2_q <= 1'b0;
-      claim_tgt_q <= '0;
-      claim_dbg_q <= 1'b0;
-      rsp_valid_q <= 1'b0;
-      rsp_q <= '0;
-    end else begin
-      prio_q <= prio_d;
-      edge_q <= edge_d;
-      enable_q <= enable_d;
-      thr_q <= thr_d;
-      buserr_q <= buserr_d;
-      claim_p1_q <= claim_start;
-      claim_p2_q <= claim_p1_q;
-      if (claim_start) begin
-        claim_tgt_q <= tgt_idx;
-        claim_dbg_q <= is_dbg;
-      end
-      rsp_valid_q <= rsp_valid_d;
-      rsp_q <= rsp_d;
-    end
-  end
+  // ------------------------------- registers (triplicated) --------------------------------
+  idscp_tmr_reg #(
+      .Width(NumSrcs * PrioW)
+  ) u_prio_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (prio_wr),
+      .d_i   (prio_d),
+      .q_o   (prio_q),
+      .err_o (err[ErrPrio])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumSrcs)
+  ) u_edge_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (edge_wr),
+      .d_i   (edge_d),
+      .q_o   (edge_q),
+      .err_o (err[ErrEdge])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumCmp + 1)
+  ) u_buserr_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (buserr_d),
+      .q_o   (buserr_q),
+      .err_o (err[ErrBuserr])
+  );
+
+  // Claim in flight: accepted (stage 1), commit cycle (stage 2), its target and debug flag.
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_claim_p1_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (claim_start),
+      .q_o   (claim_p1_q),
+      .err_o (err[ErrClaimP1])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_claim_p2_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (claim_p1_q),
+      .q_o   (claim_p2_q),
+      .err_o (err[ErrClaimP2])
+  );
+
+  idscp_tmr_reg #(
+      .Width(TgtW)
+  ) u_claim_tgt_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (claim_start),
+      .d_i   (tgt_idx),
+      .q_o   (claim_tgt_q),
+      .err_o (err[ErrClaimTgt])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_claim_dbg_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (claim_start),
+      .d_i   (is_dbg),
+      .q_o   (claim_dbg_q),
+      .err_o (err[ErrClaimDbg])
+  );
+
+  // Response registers.
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_valid_d),
+      .q_o   (rsp_valid_q),
+      .err_o (err[ErrRspValid])
+  );
+
+  idscp_tmr_reg #(
+      .Width($bits(rb_rsp_t))
+  ) u_rsp_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_d),
+      .q_o   (rsp_q),
+      .err_o (err[ErrRsp])
+  );
+
+  assign err_o = (|err) || (|err_enable) || (|err_thr);
 
   assign prio_o = prio_q;
   assign edge_o = edge_q;
@@ -342,18 +470,10 @@ module idscp_intc_regs #(
   `IDSCP_ASSERT_IMPLY(a_no_complete_in_claim, complete_valid_o, !claim_p1_q && !claim_p2_q, clk_i,
                       rst_ni)
 
-`ifndef SYNTHESIS
-  // Every accepted request gets exactly one response, in order: at most one is outstanding.
-  int unsigned outstanding_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_outstanding_q
-    if (!rst_ni) begin
-      outstanding_q <= 0;
-    end else begin
-      outstanding_q <= outstanding_q + 32'(accept) - 32'(rb_rsp_valid_o);
-    end
-  end
-  `IDSCP_ASSERT(a_rsp_after_req, rb_rsp_valid_o |-> (outstanding_q == 1), clk_i, rst_ni)
-  `IDSCP_ASSERT(a_one_outstanding, outstanding_q <= 1, clk_i, rst_ni)
-`endif
+  // Every accepted request gets exactly one response, in order: a response follows an accepted
+  // request one cycle later (a claim three cycles later), and nothing else is answered.
+  `IDSCP_ASSERT(a_rsp_one_cycle, (accept && !claim_start) |=> rb_rsp_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_rsp_after_req, rb_rsp_valid_o |-> ($past(accept && !claim_start) || $past
+                                 (claim_start, 3)), clk_i, rst_ni)
 
 endmodule

@@ -3,6 +3,8 @@
 // mtip_o[h] = (mtime >= MTIMECMP[h]), compared in two registered stages (32-bit halves).
 // Registers decoded on addr[11:2] of the TIMER block; strobes byte by byte. A compute hart
 // writes only its own MTIMECMP and MSIP (other slots: error) and cannot write mtime.
+// Every register is an idscp_tmr_reg; err_o is high in a cycle in which the copies of one of them
+// differ.
 // Latency: request always accepted, response one cycle later. mtip_o in cycle c + 2 is the
 // compare of the values of cycle c; msip_o follows MSIP from the cycle after the write.
 // Handshakes: valid/ready request (always ready), valid-only response.
@@ -23,7 +25,9 @@ module idscp_intc_timer #(
     // Interrupt lines (index hart id) and time base
     output logic               [NumHarts-1:0] mtip_o,
     output logic               [NumHarts-1:0] msip_o,
-    output logic               [        63:0] mtime_o
+    output logic               [        63:0] mtime_o,
+    // Voter disagreement of a register of this module in this cycle
+    output logic                              err_o
 );
 
   import idscp_pkg::*;
@@ -46,6 +50,19 @@ module idscp_intc_timer #(
     end
     return result;
   endfunction
+
+  // Voter flags of the registers outside the per-hart blocks.
+  typedef enum int unsigned {
+    ErrMtimeLo,
+    ErrMtimeHi,
+    ErrCarry,
+    ErrRspValid,
+    ErrRsp,
+    NumErr
+  } err_idx_e;
+
+  logic [NumErr-1:0] err;
+  logic [NumHarts-1:0] err_hart;
 
   // ------------------------------- decode --------------------------------------------------
   logic [RegBlockBits-1:0] reg_offset;
@@ -122,17 +139,38 @@ module idscp_intc_timer #(
     carry_d = (mtime_lo_d == HalfOnes);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_mtime_q
-    if (!rst_ni) begin
-      mtime_lo_q <= '0;
-      mtime_hi_q <= '0;
-      carry_q <= 1'b0;
-    end else begin
-      mtime_lo_q <= mtime_lo_d;
-      mtime_hi_q <= mtime_hi_d;
-      carry_q <= carry_d;
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(TimerHalfW)
+  ) u_mtime_lo_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (mtime_lo_d),
+      .q_o   (mtime_lo_q),
+      .err_o (err[ErrMtimeLo])
+  );
+
+  idscp_tmr_reg #(
+      .Width(TimerHalfW)
+  ) u_mtime_hi_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (mtime_hi_d),
+      .q_o   (mtime_hi_q),
+      .err_o (err[ErrMtimeHi])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_carry_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (carry_d),
+      .q_o   (carry_q),
+      .err_o (err[ErrCarry])
+  );
 
   assign mtime_o = {mtime_hi_q, mtime_lo_q};
 
@@ -149,44 +187,79 @@ module idscp_intc_timer #(
     logic cmp_lo_wr;
     logic cmp_hi_wr;
     logic msip_wr;
+    half_t cmp_lo_d;
+    half_t cmp_hi_d;
+    logic [4:0] hart_err;
 
     assign cmp_lo_wr = write_allowed && cmp_area && (cmp_slot == CmpSlotW'(h)) && !cmp_hi_half;
     assign cmp_hi_wr = write_allowed && cmp_area && (cmp_slot == CmpSlotW'(h)) && cmp_hi_half;
     assign msip_wr = write_allowed && msip_area && (msip_slot == MsipSlotW'(h))
                      && tmr_req_i.strb[0];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin : p_cmp_q
-      if (!rst_ni) begin
-        cmp_lo_q[h] <= HalfOnes;
-        cmp_hi_q[h] <= HalfOnes;
-        msip_q[h]   <= 1'b0;
-      end else begin
-        if (cmp_lo_wr) begin
-          cmp_lo_q[h] <= apply_strb(cmp_lo_q[h], tmr_req_i.wdata, tmr_req_i.strb);
-        end
-        if (cmp_hi_wr) begin
-          cmp_hi_q[h] <= apply_strb(cmp_hi_q[h], tmr_req_i.wdata, tmr_req_i.strb);
-        end
-        if (msip_wr) begin
-          msip_q[h] <= tmr_req_i.wdata[0];
-        end
-      end
-    end
+    // The write data of a compare half: the written bytes replace the old ones.
+    assign cmp_lo_d = apply_strb(cmp_lo_q[h], tmr_req_i.wdata, tmr_req_i.strb);
+    assign cmp_hi_d = apply_strb(cmp_hi_q[h], tmr_req_i.wdata, tmr_req_i.strb);
 
-    // Stage 1: 32-bit compares of the halves; stage 2: combine.
-    always_ff @(posedge clk_i or negedge rst_ni) begin : p_mtip_q
-      if (!rst_ni) begin
-        hi_gt_q[h] <= 1'b0;
-        hi_eq_q[h] <= 1'b0;
-        lo_ge_q[h] <= 1'b0;
-        mtip_q[h]  <= 1'b0;
-      end else begin
-        hi_gt_q[h] <= (mtime_hi_q > cmp_hi_q[h]);
-        hi_eq_q[h] <= (mtime_hi_q == cmp_hi_q[h]);
-        lo_ge_q[h] <= (mtime_lo_q >= cmp_lo_q[h]);
-        mtip_q[h]  <= hi_gt_q[h] || (hi_eq_q[h] && lo_ge_q[h]);
-      end
-    end
+    idscp_tmr_reg #(
+        .Width     (TimerHalfW),
+        .ResetValue(HalfOnes)
+    ) u_cmp_lo_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (cmp_lo_wr),
+        .d_i   (cmp_lo_d),
+        .q_o   (cmp_lo_q[h]),
+        .err_o (hart_err[0])
+    );
+
+    idscp_tmr_reg #(
+        .Width     (TimerHalfW),
+        .ResetValue(HalfOnes)
+    ) u_cmp_hi_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (cmp_hi_wr),
+        .d_i   (cmp_hi_d),
+        .q_o   (cmp_hi_q[h]),
+        .err_o (hart_err[1])
+    );
+
+    idscp_tmr_reg #(
+        .Width(1)
+    ) u_msip_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (msip_wr),
+        .d_i   (tmr_req_i.wdata[0]),
+        .q_o   (msip_q[h]),
+        .err_o (hart_err[2])
+    );
+
+    // Stage 1: 32-bit compares of the halves (high greater, high equal, low greater or equal);
+    // stage 2: combine into mtip.
+    idscp_tmr_reg #(
+        .Width(3)
+    ) u_cmp_s1_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .d_i   ({mtime_hi_q > cmp_hi_q[h], mtime_hi_q == cmp_hi_q[h], mtime_lo_q >= cmp_lo_q[h]}),
+        .q_o   ({hi_gt_q[h], hi_eq_q[h], lo_ge_q[h]}),
+        .err_o (hart_err[3])
+    );
+
+    idscp_tmr_reg #(
+        .Width(1)
+    ) u_mtip_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .d_i   (hi_gt_q[h] || (hi_eq_q[h] && lo_ge_q[h])),
+        .q_o   (mtip_q[h]),
+        .err_o (hart_err[4])
+    );
+
+    assign err_hart[h] = |hart_err;
   end
 
   assign mtip_o = mtip_q;
@@ -213,15 +286,29 @@ module idscp_intc_timer #(
     rsp_d.error = tmr_req_valid_i && !offset_valid;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rsp_q
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_q <= '0;
-    end else begin
-      rsp_valid_q <= tmr_req_valid_i;
-      rsp_q <= rsp_d;
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (tmr_req_valid_i),
+      .q_o   (rsp_valid_q),
+      .err_o (err[ErrRspValid])
+  );
+
+  idscp_tmr_reg #(
+      .Width($bits(rb_rsp_t))
+  ) u_rsp_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_d),
+      .q_o   (rsp_q),
+      .err_o (err[ErrRsp])
+  );
+
+  assign err_o = (|err) || (|err_hart);
 
   assign tmr_rsp_valid_o = rsp_valid_q;
   assign tmr_rsp_o = rsp_q;

@@ -5,9 +5,11 @@
 // MTIMECMP and MSIP per hart (TIMER block). Store bus-error pulses of every hart (bit 0 the
 // control core's posted register-bus stores) are latched in INTC BUSERR and drive
 // bus_err_irq_o.
-// Latency: irq_i stable before the edge ending cycle c gives meip_o in cycle c + 5. INTC claim
+// Latency: irq_i stable before the edge ending cycle c gives meip_o in cycle c + 6. INTC claim
 // read: response 3 cycles after acceptance (ready low meanwhile); other INTC and all TIMER
 // requests: response 1 cycle after acceptance. mtip_o: 2 cycles after the compared values.
+// Every flop after the input synchronizers is an idscp_tmr_reg; their disagreements form one
+// corrected error event per cycle on voter_err_o, one cycle after the disagreement.
 // Handshakes: valid/ready requests, valid-only responses (never back-pressured).
 `include "idscp_assert.svh"
 
@@ -69,6 +71,14 @@ module idscp_intc_top #(
   logic complete_valid;
   logic [SrcIdW-1:0] complete_src;
   logic [TgtW-1:0] complete_tgt;
+  // Voter flags
+  logic err_gateway;
+  logic [NumTgts-1:0] err_search;
+  logic err_regs;
+  logic err_timer;
+  logic err_self;
+  logic err_any;
+  logic voter_err_q;
 
   idscp_intc_gateway #(
       .NumSrcs(NumSrcs)
@@ -84,7 +94,8 @@ module idscp_intc_top #(
       .complete_src_i  (complete_src),
       .complete_tgt_i  (complete_tgt),
       .pending_o       (pending),
-      .eligible_o      (eligible)
+      .eligible_o      (eligible),
+      .err_o           (err_gateway)
   );
 
   for (genvar t = 0; t < NumTgts; t++) begin : gen_target
@@ -98,7 +109,8 @@ module idscp_intc_top #(
         .prio_i     (prio),
         .threshold_i(threshold[t]),
         .valid_o    (best_valid[t]),
-        .id_o       (best_id[t])
+        .id_o       (best_id[t]),
+        .err_o      (err_search[t])
     );
   end
 
@@ -131,7 +143,8 @@ module idscp_intc_top #(
       .claim_tgt_o     (claim_tgt),
       .complete_valid_o(complete_valid),
       .complete_src_o  (complete_src),
-      .complete_tgt_o  (complete_tgt)
+      .complete_tgt_o  (complete_tgt),
+      .err_o           (err_regs)
   );
 
   idscp_intc_timer #(
@@ -146,7 +159,8 @@ module idscp_intc_top #(
       .tmr_rsp_o      (tmr_rsp_o),
       .mtip_o         (mtip_o),
       .msip_o         (msip_o),
-      .mtime_o        (mtime_o)
+      .mtime_o        (mtime_o),
+      .err_o          (err_timer)
   );
 
   `IDSCP_ASSERT_KNOWN(a_meip_known, meip_o, clk_i, rst_ni)
@@ -154,8 +168,28 @@ module idscp_intc_top #(
   // A claim takes a source of its own target's candidates (checked again in the gateway).
   `IDSCP_ASSERT_IMPLY(a_claim_enabled, claim_valid, enable[claim_tgt][claim_src], clk_i, rst_ni)
 
-  // Voter disagreement event (ERR_SRC_INTC_VOTER): not driven until the unit's registers are
-  // triplicated.
-  assign voter_err_o = '0;
+  // Voter disagreements of every register of the unit, one event per cycle, from a flop. The
+  // event register's own disagreement is folded into the next cycle's event.
+  assign err_any = err_gateway || (|err_search) || err_regs || err_timer || err_self;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_voter_err_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (err_any),
+      .q_o   (voter_err_q),
+      .err_o (err_self)
+  );
+
+  always_comb begin : p_voter_err
+    voter_err_o = '0;
+    voter_err_o.valid = voter_err_q;
+    voter_err_o.src = idscp_pkg::ERR_SRC_INTC_VOTER;
+    voter_err_o.sev = idscp_pkg::SEV_CORRECTED;
+  end
+
+  `IDSCP_ASSERT_KNOWN(a_voter_err_known, voter_err_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -17,6 +17,17 @@
 // before the commit; completes by the wrong target; bus-error latch against its clear; the
 // timer carry, compare pipeline and MSIP. Then random traffic with enables, priorities and
 // thresholds changed under traffic, claim/complete from every target, timer traffic and resets.
+// Upsets (doc/units/intc.rst, Triplication): one bit of one copy of a triplicated register is
+// forced for one cycle (force at a falling edge, release at the next rising edge), for every
+// register of tb_intc_upset_paths.svh and every copy in a directed phase, then at random under
+// the random traffic. The model is not told: every output must stay the model's, and
+// voter_err_o must carry exactly one event (src ERR_SRC_INTC_VOTER, sev SEV_CORRECTED, other
+// fields 0) in the cycle after each upset and none in any other cycle of the test. Synchronizer
+// stages (idscp_sync, single): a flipped stage of a source whose input is stable changes nothing
+// (model not told, no event); a flipped stage around a pulse of the chapter's minimum width
+// (three samples) on an edge source still gives exactly one claimable request (the model is told
+// of the wrong sample, and the claim result is checked against the source number). The
+// synchronizer's own delay assertion is switched off for the three edges after such a flip.
 // Readings of the chapter taken here:
 // * The previous-value flop of a gateway follows the synchronizer output in every cycle, also
 //   for a level source. EDGE is changed only while the priority of the source is 0 (the
@@ -31,6 +42,7 @@
 // Checks are counted per category and printed; a category without any check, a coverage point
 // never hit, or any mismatch fails the test.
 `include "idscp_tb_cfg.svh"
+`include "tb_intc_upset_paths.svh"
 
 module tb_intc;
 
@@ -51,7 +63,7 @@ module tb_intc;
   localparam int FirstRisePs = 1250;
   localparam int EdgeGuardPs = 20;  // irq_i never changes this close to a rising edge
   localparam logic [31:0] ClaimValid = 32'h8000_0000;
-  localparam int ExpIrqToMeip = 5;  // chapter: change before edge of cycle c, meip in c + 5
+  localparam int ExpIrqToMeip = 6;  // chapter: change before edge of cycle c, meip in c + 6
   localparam int ExpWriteToMeip = 3;
   localparam int ExpClaimToClaim = 3;
   localparam int ExpClaimToMeip = 5;
@@ -75,6 +87,9 @@ module tb_intc;
   logic [N:0] msip;
   logic [N:0] bus_err_irq;
   logic [63:0] mtime;
+  err_event_t voter_err;
+  localparam int LastGroup = (S + 7) / 8 - 1;  // last group of the priority search
+  localparam int MinPulse = 3;  // chapter: minimum pulse width of an edge source (samples)
 
   idscp_intc_top #(
       .Cfg(Cfg)
@@ -97,7 +112,8 @@ module tb_intc;
       .mtip_o         (mtip),
       .msip_o         (msip),
       .bus_err_irq_o  (bus_err_irq),
-      .mtime_o        (mtime)
+      .mtime_o        (mtime),
+      .voter_err_o    (voter_err)
   );
 
   initial clk = 1'b0;
@@ -203,6 +219,17 @@ module tb_intc;
   int lat_cc_max;
   int lat_cm;
   int last_claim_cycle;
+  // Upsets: the event expected in the next cycle, counts per register and the last upset.
+  bit ups_expect;
+  bit ups_random;  // random upsets of copies under traffic
+  int unsigned ups_n[`TB_INTC_UPSET_NUM];
+  int unsigned ups_total;
+  int unsigned ups_sync_stable;
+  int unsigned ups_sync_pulse;
+  int unsigned n_voter_events;
+  int unsigned n_voter_expected;
+  string ups_last;
+  logic [31:0] claim_last;  // rdata of the last claim response
   int unsigned edge_cnt;  // rising edges since the start
   int unsigned irq_edge;  // edge_cnt when irq_set changed its source
 
@@ -522,6 +549,22 @@ module tb_intc;
     chk(msip === '0, "reset values", $sformatf("msip_o %b in reset", msip));
     chk(bus_err_irq === '0, "reset values", $sformatf("bus_err_irq_o %b in reset", bus_err_irq));
     chk(mtime === '0, "reset values", $sformatf("mtime_o 0x%016h in reset", mtime));
+    chk(voter_err.valid === 1'b0, "reset values", "voter_err_o.valid high in reset");
+  endfunction
+
+  // Voter event of this cycle: exactly one event in the cycle after each upset of a copy.
+  function automatic void check_voter(input bit exp_v);
+    err_event_t e;
+    e = '0;
+    e.valid = exp_v;
+    e.src = ERR_SRC_INTC_VOTER;
+    e.sev = SEV_CORRECTED;
+    chk(voter_err.valid === exp_v, "voter_err_o.valid", $sformatf(
+        "%b, expected %b (%s)", voter_err.valid, exp_v, exp_v ? ups_last : "no upset"));
+    if (voter_err.valid === 1'b1) begin
+      chk(voter_err === e, "voter_err_o fields", $sformatf("0x%0h, expected 0x%0h", voter_err, e));
+      n_voter_events++;
+    end
   endfunction
 
   function automatic void check_outputs();
@@ -634,6 +677,7 @@ module tb_intc;
       rst_n = 1'b0;
       m.reset();
       rsp_cat_q.delete();
+      ups_expect = 1'b0;
       in_reset = 1'b1;
       cur_v = 1'b0;
       cur_acc = 1'b0;
@@ -653,6 +697,10 @@ module tb_intc;
     rst_n = 1'b1;
     in_reset = 1'b0;
     check_outputs();
+    check_voter(ups_expect);
+    if (ups_expect) n_voter_expected++;
+    ups_expect = 1'b0;
+    if (m.rsp_v && (rsp_cat == "claim") && (rb_rsp_valid === 1'b1)) claim_last = rb_rsp.rdata;
     e_meip = m.exp_meip();
     e_mtip = m.exp_mtip();
     for (int t = 0; t <= N; t++) if (e_meip[t] && !prev_meip[t]) cv_meip_rise++;
@@ -718,14 +766,123 @@ module tb_intc;
 
   always @(negedge clk) step();
 
+  // ------------------------------- upsets -------------------------------------------------
+  // One upset of a copy: called right after the engine's step at a falling edge; forces copy
+  // (0 a, 1 b, 2 c) of register idx to its value with bit bit_idx (modulo the width) inverted,
+  // and releases it at the next rising edge, after which the copy is rewritten with the voted
+  // value. The disagreement is seen at exactly one rising edge.
+  logic [255:0] upset_val;
+
+  `define TB_INTC_UPSET_COPY(PATH, COPY) \
+  begin \
+    upset_val = '0; \
+    upset_val[$bits(u_dut.PATH.COPY)-1:0] = u_dut.PATH.COPY; \
+    upset_val[bit_idx % $bits(u_dut.PATH.COPY)] = ~upset_val[bit_idx % $bits(u_dut.PATH.COPY)]; \
+    force u_dut.PATH.COPY = upset_val[$bits(u_dut.PATH.COPY)-1:0]; \
+    @(posedge clk); \
+    release u_dut.PATH.COPY; \
+  end
+
+  `define TB_INTC_UPSET_REG(IDX, PATH) \
+  IDX: begin \
+    case (copy) \
+      0: `TB_INTC_UPSET_COPY(PATH, copy_a_q) \
+      1: `TB_INTC_UPSET_COPY(PATH, copy_b_q) \
+      default: `TB_INTC_UPSET_COPY(PATH, copy_c_q) \
+    endcase \
+  end
+
+  task automatic inject_copy(input int unsigned idx, input int unsigned copy,
+                             input int unsigned bit_idx);
+    ups_last = $sformatf(
+        "upset of register %0d (%s) copy %0d bit %0d in cycle %0d",
+        idx,
+        upset_kind(
+            idx
+        ),
+        copy,
+        bit_idx,
+        cycle
+    );
+    ups_n[idx]++;
+    ups_total++;
+    ups_expect = 1'b1;
+    case (idx)
+      `include "tb_intc_upset_paths.svh"
+      default: ;
+    endcase
+  endtask
+
+  function automatic string upset_kind(input int unsigned idx);
+    if (idx <= 2) return "input filter sample";
+    if (idx == 3) return "pending bit";
+    if (idx <= 5) return "claim state (in service, owner)";
+    if (idx <= 7) return "control (priority, edge)";
+    if (idx == 8) return "record (bus-error latch)";
+    if (idx <= 12) return "claim state (claim in flight)";
+    if (idx <= 14) return "response register";
+    if (idx <= 18) return "control (enable, threshold)";
+    if (idx <= 24) return "search stage";
+    if (idx <= 27) return "counter (mtime)";
+    if (idx <= 32) return "timer compare, MSIP, mtip";
+    if (idx <= 34) return "response register";
+    return "voter event";
+  endfunction
+
+  // One upset of synchronizer stage (0 first flop, 1 second) of source s, for one cycle. The
+  // stage is not triplicated: no event. tell_model: the model's stage takes the same wrong value
+  // (for a source whose input changes nearby, where the wrong sample moves the filter's decision
+  // by a cycle); otherwise the model is not told and nothing may change.
+  task automatic inject_sync(input int stage, input int s, input bit tell_model);
+    logic [S-1:0] v;
+    $assertoff(0, u_dut.u_gateway.u_sync);
+    if (tell_model) m.upset_sync(stage, s);
+    if (stage == 0) begin
+      v = u_dut.u_gateway.u_sync.meta_q;
+      v[s] = !v[s];
+      force u_dut.u_gateway.u_sync.meta_q = v;
+      @(posedge clk);
+      release u_dut.u_gateway.u_sync.meta_q;
+    end else begin
+      v = u_dut.u_gateway.u_sync.sync_q;
+      v[s] = !v[s];
+      force u_dut.u_gateway.u_sync.sync_q = v;
+      @(posedge clk);
+      release u_dut.u_gateway.u_sync.sync_q;
+    end
+    // The synchronizer's delay assertion sees the wrong value for up to two more edges.
+    repeat (3) @(posedge clk);
+    $asserton(0, u_dut.u_gateway.u_sync);
+  endtask
+
+  // Random upsets of copies under traffic: one every 4..40 cycles, never with a reset pending.
+  initial begin
+    forever begin
+      @(ev_cycle);
+      if (ups_random && !rst_ctl && !in_reset && ($urandom_range(20) == 0)) begin
+        inject_copy($urandom_range(`TB_INTC_UPSET_NUM - 1), $urandom_range(2), $urandom);
+        @(ev_cycle);
+      end
+    end
+  end
+
   // ------------------------------- directed helpers ---------------------------------------
   task automatic cycles(input int n);
     repeat (n) @(ev_cycle);
   endtask
 
+  // A request is queued, waiting or in flight. A request accepted in this cycle reaches the
+  // model at the next step, so a claim accepted now counts as in flight.
+  function automatic bit busy();
+    bit claim_now;
+    claim_now = cur_acc && m.is_claim(cur_r);
+    return (q_intc.size() != 0) || (q_tmr.size() != 0) || (cur_v && !cur_acc) || m.claim_act ||
+        claim_now;
+  endfunction
+
+  // Waits until every queued request is answered.
   task automatic drain();
-    while ((q_intc.size() != 0) || (q_tmr.size() != 0) || (cur_v && !cur_acc) || m.claim_act)
-      @(ev_cycle);
+    while (busy()) @(ev_cycle);
     cycles(2);
   endtask
 
@@ -1125,6 +1282,111 @@ module tb_intc;
     read_all();
   endtask
 
+  // ------------------------------- upset phases -------------------------------------------
+  // Every register of the table, every copy, twice, under random traffic.
+  task automatic dir_upsets();
+    phase = "upsets of copies";
+    quiet();
+    random_config();
+    drain();
+    irq_auto  = 1'b1;
+    rand_mode = 1'b1;
+    rand_rate = 60;
+    tmr_rate  = 30;
+    berr_rate = 2;
+    for (int unsigned idx = 0; idx < `TB_INTC_UPSET_NUM; idx++) begin
+      for (int unsigned copy = 0; copy < 3; copy++) begin
+        repeat (2) begin
+          @(ev_cycle);
+          inject_copy(idx, copy, $urandom);
+          cycles($urandom_range(4, 1));
+        end
+      end
+    end
+    rand_mode = 1'b0;
+    drain();
+    read_all();
+    quiet();
+  endtask
+
+  // Synchronizer upsets of sources whose inputs stay at a random level: nothing may change (the
+  // model is not told) and no event may fire.
+  task automatic dir_sync_stable();
+    phase = "synchronizer upsets, stable inputs";
+    random_config();
+    drain();
+    irq_val = '0;
+    for (int s = 0; s < S; s++) irq_val[s] = 1'($urandom);
+    irq = irq_val;
+    cycles(8);
+    rand_mode = 1'b1;
+    rand_rate = 40;
+    repeat (400) begin
+      @(ev_cycle);
+      inject_sync($urandom_range(1), $urandom_range(S - 1), 1'b0);
+      ups_sync_stable++;
+      cycles($urandom_range(3));
+    end
+    rand_mode = 1'b0;
+    drain();
+    ir(INTC_PENDING);
+    ir(INTC_PENDING + 12'h4);
+    drain();
+    quiet();
+  endtask
+
+  // An edge source pulses for the chapter's minimum width (MinPulse samples, driven half a cycle
+  // before the rising edges), and one synchronizer stage of it is flipped for one cycle at every
+  // offset from before the pulse to after it. The model takes the same wrong sample; the pulse
+  // must still give exactly one request: a claim returns the source, the next claim after its
+  // complete returns nothing.
+  task automatic dir_sync_pulse();
+    int s;
+    phase = "synchronizer upsets around a minimum-width pulse";
+    quiet();
+    for (int stage = 0; stage < 2; stage++) begin
+      for (int off = 0; off <= MinPulse + 2; off++) begin
+        s = $urandom_range(S - 1);
+        iw((s < 32) ? INTC_EDGE : INTC_EDGE + 12'h4, 32'(1 << (s % 32)));
+        iw(INTC_PRIO + 12'(4 * s), 32'h5);
+        iw((s < 32) ? tgt(0, INTC_T_ENABLE_LO) : tgt(0, INTC_T_ENABLE_HI), 32'(1 << (s % 32)));
+        drain();
+        cycles(4);
+        for (int j = 0; j < MinPulse + 6; j++) begin
+          if (j == 0) irq_val[s] = 1'b1;
+          if (j == MinPulse) irq_val[s] = 1'b0;
+          irq = irq_val;
+          if (j == off) begin
+            fork
+              inject_sync(stage, s, 1'b1);
+            join_none
+          end
+          @(ev_cycle);
+        end
+        ups_sync_pulse++;
+        cycles(8);
+        claim_last = 32'hDEAD_BEEF;
+        ir(tgt(0, INTC_T_CLAIM));
+        drain();
+        chk(claim_last == (ClaimValid | 32'(s)), "minimum-width pulse with a synchronizer upset",
+            $sformatf("stage %0d offset %0d source %0d: claim 0x%08h", stage, off, s, claim_last));
+        iw(tgt(0, INTC_T_CLAIM), 32'(s));
+        ir(tgt(0, INTC_T_CLAIM));
+        drain();
+        chk(claim_last == 32'h0, "minimum-width pulse with a synchronizer upset", $sformatf(
+            "stage %0d offset %0d source %0d: second claim 0x%08h", stage, off, s, claim_last));
+        iw(INTC_PRIO + 12'(4 * s), 32'h0);
+        iw((s < 32) ? tgt(0, INTC_T_ENABLE_LO) : tgt(0, INTC_T_ENABLE_HI), 32'h0);
+        drain();
+        cycles(4);
+        iw(INTC_EDGE, 32'h0);
+        iw(INTC_EDGE + 12'h4, 32'h0);
+        drain();
+      end
+    end
+    quiet();
+  endtask
+
   // ------------------------------- random phase -------------------------------------------
   task automatic random_config();
     // Random priorities, enables and thresholds; edge bits only where the priority is 0.
@@ -1149,6 +1411,7 @@ module tb_intc;
     drain();
     irq_auto = 1'b1;
     rand_mode = 1'b1;
+    ups_random = 1'b1;
     done = 0;
     next_reset = $urandom_range(ResetGapMax, ResetGapMin);
     while (done < RandomCycles) begin
@@ -1171,7 +1434,8 @@ module tb_intc;
         end
       end
     end
-    rand_mode = 1'b0;
+    rand_mode  = 1'b0;
+    ups_random = 1'b0;
     drain();
     read_all();
   endtask
@@ -1193,7 +1457,10 @@ module tb_intc;
         "tmr_rsp_valid_o",
         "latency bounds",
         "INTC response data, claim",
-        "INTC response error, claim"
+        "INTC response error, claim",
+        "voter_err_o.valid",
+        "voter_err_o fields",
+        "minimum-width pulse with a synchronizer upset"
     };
     ok = 1'b1;
     foreach (need[i]) begin
@@ -1207,9 +1474,11 @@ module tb_intc;
 
   task automatic finish();
     bit cov_ok;
+    bit cov_ups;
     bit ran_ok;
     int unsigned total;
-    total = 0;
+    total   = 0;
+    cov_ups = 1'b1;
     $display("checks per category:");
     foreach (chk_n[key]) begin
       $display("  %9d  %s", chk_n[key], key);
@@ -1236,13 +1505,25 @@ module tb_intc;
              m.n_buserr_set_clr, cv_denied, cv_subword);
     $display("coverage: meip rises %0d, mtip rises %0d, resets with a claim in flight %0d",
              cv_meip_rise, cv_mtip_rise, cv_reset_claim);
+    $display("upsets: %0d of copies (%0d voter events, %0d expected); synchronizer stages: %0d",
+             ups_total, n_voter_events, n_voter_expected, ups_sync_stable,
+             " with a stable input, %0d around a minimum-width pulse", ups_sync_pulse);
+    for (int unsigned i = 0; i < `TB_INTC_UPSET_NUM; i++) begin
+      if (ups_n[i] == 0) begin
+        $display("coverage: register %0d (%s) never upset", i, upset_kind(i));
+        cov_ups = 1'b0;
+      end
+    end
+    chk(n_voter_events == n_voter_expected, "voter_err_o.valid", $sformatf(
+        "%0d events for %0d upsets", n_voter_events, n_voter_expected));
     chk(lat_cc_min == ExpClaimToClaim, "latency bounds", $sformatf(
         "claim to next claim min %0d, chapter %0d", lat_cc_min, ExpClaimToClaim));
     cov_ok = (m.n_claims_valid > 500) && (m.n_claims_lost > 0) && (cv_spurious > 10) &&
         (cv_race > 50) && (cv_race_targets > 10) && (m.n_completes_ignored > 10) &&
         (m.n_edge_in_service > 10) && (m.n_edge_at_commit > 0) && (m.n_buserr_set_clr > 0) &&
         (cv_denied > 100) && (cv_subword > 20) && (cv_meip_rise > 100) && (cv_mtip_rise > 50) &&
-        (cv_reset_claim > 0) && (cv_cmp_own > 20);
+        (cv_reset_claim > 0) && (cv_cmp_own > 20) && cov_ups && (n_voter_expected > 1000) &&
+        (ups_sync_stable >= 400) && (ups_sync_pulse == 2 * (MinPulse + 3));
     ran_ok = checks_ran();
     if (n_errors != 0) begin
       $display("mismatches per phase and check:");
@@ -1283,6 +1564,16 @@ module tb_intc;
     rb_valid = 1'b0;
     tmr_valid = 1'b0;
     bus_err = '0;
+    ups_expect = 1'b0;
+    ups_random = 1'b0;
+    ups_total = 0;
+    ups_sync_stable = 0;
+    ups_sync_pulse = 0;
+    n_voter_events = 0;
+    n_voter_expected = 0;
+    ups_last = "";
+    claim_last = '0;
+    foreach (ups_n[i]) ups_n[i] = 0;
     lat_irq_min = 1000;
     lat_irq_max = -1;
     lat_cc_min = 1000;
@@ -1302,6 +1593,9 @@ module tb_intc;
     dir_gateways_races();
     dir_buserr();
     dir_timer();
+    dir_upsets();
+    dir_sync_stable();
+    dir_sync_pulse();
     last_claim_cycle = -1;
     random_phase();
     finish();
