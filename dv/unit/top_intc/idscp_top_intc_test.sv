@@ -25,7 +25,9 @@ class idscp_top_intc_test extends idscp_top_sys_test;
   localparam int unsigned PrioLevels = 7;
   localparam int unsigned EdgeEvery = IntcBringup ? 4 : 3;
   localparam int unsigned BurstSize = 3;
-  localparam int unsigned PulsePs = 4000;
+  // Edge pulses: at least the chapter's minimum pulse width of an edge source (three clk_core
+  // periods, Gateway).
+  localparam int unsigned PulsePs = 8000;
   localparam int unsigned AckTimeoutCycles = 20000;
   localparam int unsigned ReadyTimeoutCycles = 100000;
   localparam word_t MarkReady = 32'h31;

@@ -13,7 +13,7 @@
 //   cycles after it is accepted (Delivery and claim), at least the six claims with valid clear
 //   of the program;
 // * latencies (Latencies): an input change stable before the edge that ends cycle c raises
-//   meip_o in c + 5; a T_THRESHOLD write accepted in cycle c changes meip_o from c + 3 (rise and
+//   meip_o in c + 6; a T_THRESHOLD write accepted in cycle c changes meip_o from c + 3 (rise and
 //   fall); a valid claim accepted in cycle c that leaves no candidate drops meip_o from c + 5;
 // * the hart's verdict and result word, and the retire streams against the reference model
 //   (idscp_top_sys_sb applies the interrupts the design takes).
@@ -27,7 +27,7 @@ class idscp_top_intc_thresh_test extends idscp_top_sys_test;
   localparam int unsigned PulseCycles = 2;
   localparam logic [15:0] SrcFieldMask = 16'hFFFF;
   // doc/units/intc.rst, Latencies and Delivery and claim (cycles).
-  localparam longint unsigned LatInputToMeip = 5;
+  localparam longint unsigned LatInputToMeip = 6;
   localparam longint unsigned LatWriteToMeip = 3;
   localparam longint unsigned LatClaimToMeip = 5;
   localparam longint unsigned LatClaimResponse = 3;
