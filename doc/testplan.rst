@@ -1314,8 +1314,27 @@ to the clock, priorities, thresholds, claim and complete races between targets (
 consecutive cycles from different targets), enables changed under traffic, per-master access
 rules (a compute hart only its own target block, MTIMECMP and MSIP), the store bus-error latch,
 MTIME writes, resets under traffic. Measured (``make test TESTS=intc``): input change to
-``meip_o`` 5 cycles, register write to ``meip_o`` 3, claim to ``meip_o`` falling 5, claim to the
-next accepted claim 3. Both configurations pass (1,674,907 checks in server-main).
+``meip_o`` 6 cycles (the input filter's sample included), register write to ``meip_o`` 3, claim
+to ``meip_o`` falling 5, claim to the next accepted claim 3.
+
+Upsets in the same test (Triplication in the chapter): one bit of one copy of an
+``idscp_tmr_reg`` is forced for one cycle (force at a falling edge, release at the next rising
+edge). A directed phase hits each of 36 registers (tb_intc_upset_paths.svh: filter samples,
+previous value, pending, in service, owner, priorities, edge bits, enables and thresholds of
+targets 0 and N, BUSERR, the four claim-in-flight registers, both response registers of each
+block, stage-1 and stage-2 search registers of targets 0 and N, mtime halves and carry, compare,
+MSIP, compare stage and mtip registers, the voter event register) twice in each copy under
+random traffic; the random phase adds an upset every 21 cycles on average. The model is not
+told: every output must stay the model's (no dropped or invented interrupt, claims and
+responses unchanged), and ``voter_err_o`` must carry exactly one event (``ERR_SRC_INTC_VOTER``,
+``SEV_CORRECTED``, other fields 0) in the cycle after each upset and none in any other cycle.
+Synchronizer stages (single ``idscp_sync`` flops): 400 one-cycle flips of either stage of a
+random source whose input stays at a random level, under register traffic, with the model not
+told (no visible change, no event); and flips of either stage at each of six offsets around an
+edge pulse of the minimum width (three samples), with the model given the wrong sample: the
+claim returns the source and the claim after its complete returns nothing (no pulse lost, none
+invented). The synchronizer's delay assertion is switched off (``$assertoff``) for the edges
+after a flip.
 
 Watchdog (idscp_wdt_top)
 ------------------------
@@ -1463,9 +1482,9 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   and time-outs on the same always-on edge (eight cases in each configuration at seed 1).
 * ``top_intc`` (server-main, bringup-min; bring-up programs ``cc_intc_2``, ``intc_cmp_2``: 16
   sources, targets 0..2, edge sources every fourth so that each target owns some): the interrupt
-  agent drives sources, every hart (control core and compute) claims and completes its enabled
-  sources; timer and software interrupts on every hart; the WFI wake latency is printed per
-  hart.
+  agent drives sources (edge pulses of 8 ns, above the chapter's minimum pulse width of three
+  periods), every hart (control core and compute) claims and completes its enabled sources;
+  timer and software interrupts on every hart; the WFI wake latency is printed per hart.
 * ``top_buserr`` (server-main, bringup-min; firmware ``buserr_cc_<n>``, compute program
   ``buserr_cmp_<n>`` on every compute hart from external memory): six posted register-bus stores
   of the control core that the fabric or the block answers with an error (CTQ PUSH without a
@@ -1555,7 +1574,7 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   sources together are claimed in the handler in priority order (the lowest index on a tie) and
   the one below the threshold waits for the threshold to drop. The bench checks the sequence of
   valid claims, that no meip rises in the masked step, every claim response 3 cycles after the
-  claim, and the latencies of the chapter: input to meip 5 cycles, T_THRESHOLD write to meip 3
+  claim, and the latencies of the chapter: input to meip 6 cycles, T_THRESHOLD write to meip 3
   (rise and fall), a claim that leaves no candidate to meip falling 5 (printed, "INTC threshold
   latency"). Result (``make test TESTS=top_intc_thresh``, seed 1): both configurations pass, every
   measured latency equal to the chapter's figure.

@@ -10,6 +10,10 @@ two register blocks of the shared segment: the interrupt controller (INTC, ``0x0
 the timer (TIMER, ``0x0020_1000``). One clock (``clk_core``), one asynchronous active-low
 reset.
 
+Every flop of the unit is an ``idscp_tmr_reg`` (three copies, bitwise vote, voted value written
+back every cycle), except the two-flop input synchronizers (``idscp_sync``), which stay single and
+are made harmless by the input filter (see Gateway and Triplication).
+
 S is ``Cfg.irq_sources`` (64 in server-main, 16 in bringup-min), N is ``Cfg.num_cmp_harts``
 (4 and 2). Cycle numbers below are ``clk_core`` cycles; "cycle c" is the clock period that ends
 with a rising edge, and a register written at that edge shows its new value from cycle c + 1.
@@ -22,7 +26,8 @@ port               direction description
 ================== ========= ================================================================
 clk_i, rst_ni      in        core clock, active-low asynchronous reset
 irq_i[S-1:0]       in        external interrupt sources, asynchronous to ``clk_i``;
-                             synchronized inside by ``idscp_sync`` (two flops)
+                             synchronized inside by ``idscp_sync`` (two flops) and
+                             filtered (majority of three samples)
 rb_req_valid_i     in        INTC block request (block offset in addr[11:0], decoded on
                              addr[11:2])
 rb_req_ready_o     out       low for the two cycles after an accepted claim, high otherwise
@@ -45,6 +50,9 @@ bus_err_irq_o[N:0] out       latched store bus error of hart h at index h (INTC_
                              bit h), from a flop; bit 0 drives the control core's local
                              interrupt ``CcLocalBusErr``
 mtime_o[63:0]      out       current timer value, from flops
+voter_err_o        out       ``err_event_t``: voter disagreements of the unit's registers,
+                             one corrected event per cycle (``ERR_SRC_INTC_VOTER``), from a
+                             flop
 ================== ========= ================================================================
 
 No output depends combinationally on an input.
@@ -107,22 +115,51 @@ TIMER block
 Gateway
 =======
 
-Each source has a two-flop synchronizer, a previous-value flop (edge detection), a pending bit,
-an in-service bit and the number of the target that claimed it (owner). ``sync[s]`` is the
-synchronizer output. A source is *eligible* when pending and not in service. In every cycle:
+Each source has a two-flop synchronizer, an input filter, a previous-value flop (edge
+detection), a pending bit, an in-service bit and the number of the target that claimed it
+(owner). ``sync[s]`` is the synchronizer output in a cycle; ``sample1[s]`` and ``sample2[s]`` are
+the values it had one and two cycles earlier (two registers). The gateway sees the *filtered
+input*
 
-* Level source (EDGE bit 0): the pending bit follows the input: ``pending`` becomes
-  ``sync && !in_service`` (with the in-service value of the next cycle, so a claimed level
+  ``in = (sync && sample1) || (sync && sample2) || (sample1 && sample2)``
+
+(the majority of the last three synchronized samples), and the previous-value flop holds the
+filtered input of the cycle before (``previous``). A source is *eligible* when pending and not
+in service. In every cycle:
+
+* Level source (EDGE bit 0): the pending bit follows the filtered input: ``pending`` becomes
+  ``in && !in_service`` (with the in-service value of the next cycle, so a claimed level
   source is not pending, and after its complete it is pending again in the next cycle if the
   input is still high). A level source whose input falls before a claim is no longer pending.
-* Edge source (EDGE bit 1): a rising edge of ``sync`` (``sync && !previous``) sets the pending
-  bit; a claim clears it. A rising edge in the claim cycle keeps the bit set (the new edge is
-  remembered). An edge while the source is in service sets the pending bit, but the source is
-  not eligible until its complete: it becomes claimable again after the complete. Several edges
-  before a claim merge into one pending request.
+* Edge source (EDGE bit 1): a rising edge of the filtered input (``in && !previous``) sets the
+  pending bit; a claim clears it. A rising edge in the claim cycle keeps the bit set (the new
+  edge is remembered). An edge while the source is in service sets the pending bit, but the
+  source is not eligible until its complete: it becomes claimable again after the complete.
+  Several edges before a claim merge into one pending request.
 * Changing EDGE applies the other rule from the next cycle; a pending bit left over from the old
   rule is not cleared by the change for an edge source. Change EDGE while the priority of the
   source is 0.
+
+Input filter rule and minimum widths:
+
+* A change of an input is taken when two of the last three synchronized samples show the new
+  value; the filtered input changes only to the value of the newest sample. A level seen in only
+  one sample between two samples of the other level is ignored.
+* Without an upset, a level held for two consecutive samples is taken. An asynchronous input
+  that holds a level for two clock periods plus the synchronizer's setup-and-hold window is
+  sampled twice and is always taken.
+* One upset of one synchronizer stage (either flop of ``idscp_sync``) corrupts one sample of
+  ``sync``. One wrong sample can neither make nor hide a majority among samples that the source
+  held steady: an input that did not change gives no edge and no level change, and an input
+  level held for three consecutive samples is still taken (a window of three with one wrong
+  sample keeps two right ones). The wrong sample can only move a change of the input by one
+  cycle, or let a source pulse that was sampled once count as two samples.
+* Minimum pulse width of an edge source: three ``clk_core`` periods (7.5 ns at 400 MHz) high,
+  and as long low between two pulses that must both count. Such a pulse is sampled at least
+  three times (two periods plus the setup-and-hold window suffice), so it is taken even with one
+  synchronizer upset; a pulse of two samples is taken when no upset hits it. The same width
+  applies to a level source's high and low phases.
+* The filter adds one cycle to the input-to-pending latency (see Latencies).
 
 Delivery and claim
 ==================
@@ -163,9 +200,11 @@ Latencies
 =========
 
 * Input to meip: an ``irq_i`` change stable before the rising edge that ends cycle c (no
-  metastability) reaches the synchronizer output in cycle c + 2, PENDING in cycle c + 3 (a
-  PENDING read accepted in cycle c + 3 returns it), and ``meip_o`` in cycle c + 5. For a truly
-  asynchronous input add up to one cycle.
+  metastability) reaches the synchronizer output in cycle c + 2 and the filtered input in cycle
+  c + 3 (two samples agree), PENDING in cycle c + 4 (a PENDING read accepted in cycle c + 4
+  returns it), and ``meip_o`` in cycle c + 6. For a truly asynchronous input add up to one
+  cycle; an upset of a synchronizer stage at the change moves it by at most one cycle (earlier
+  or later).
 * Register write to meip: a PRIO, EDGE, T_ENABLE, T_THRESHOLD or complete write accepted in
   cycle c changes the state from cycle c + 1 and ``meip_o`` from cycle c + 3.
 * Claim to meip: a claim accepted in cycle c commits at the end of cycle c + 2; ``meip_o[t]``
@@ -192,46 +231,140 @@ Timer
 Microarchitecture
 =================
 
-* Source state: synchronizer, previous value, pending, in service and a 3-bit owner per source.
+* Source state: synchronizer (single), two filter samples, previous filtered value, pending, in
+  service and a 3-bit owner per source.
 * Search: per target, the candidate vector is formed from flops and split into groups of eight
   sources; stage 1 finds the highest priority of each group (an 8-source comparator tree of 3-bit
-  priorities, lowest index on ties) and registers priority and index; stage 2 reduces the up to
-  eight group results the same way and registers the claimable source and its valid bit, which
-  is ``meip_o``. Every path is at most three levels of 3-bit compares and multiplexers.
+  priorities, lowest index on ties) and registers the priority and the index inside the group
+  (3 bits; the group number is a constant); stage 2 reduces the up to eight group results the
+  same way and registers the claimable source and its valid bit, which is ``meip_o``. Every path
+  is at most three levels of 3-bit compares and multiplexers after a voter.
 * Claim: one claim at a time; a flop taken with the claim holds whether the request came from
-  DBG and gates the commit (the response is formed as for a claim); the commit compares the registered search result against the
-  current state of that one source (a multiplexer per state bit and one 3-bit compare), so a
-  claim never takes a source that a previous claim took or that stopped being a candidate.
+  DBG and gates the commit (the response is formed as for a claim); the commit compares the
+  registered search result against the current state of that one source (a multiplexer per
+  state bit and one 3-bit compare), so a claim never takes a source that a previous claim took or
+  that stopped being a candidate. The two-stage search and the two cycles of ``rb_req_ready_o``
+  low belong together: the next claim is accepted at the earliest in c + 3, and the result it
+  uses (the state of c + 3) already holds the commit of c + 2. A deeper search would need ready
+  low for as many more cycles; the commit check alone keeps a claim race-free at any depth.
 * Timer: the low half increments every cycle; the carry into the high half is registered one
   cycle ahead (``low == all ones``), so each half is a 32-bit increment. The compare is split
   into 32-bit halves (high greater, high equal, low greater or equal) registered in stage 1 and
   combined in stage 2.
 * Register reads are a decode of addr[11:2] registered into the response.
 
+Triplication
+============
+
+Every flop of ``rtl/intc`` is an ``idscp_tmr_reg`` (three copies with keep attributes, a bitwise
+majority vote, the voted value or the new value written to all three copies at every edge), with
+one exception: the two flops per source of ``idscp_sync`` in the gateway (``u_gateway.u_sync``).
+Next-state logic is single and reads the voted values. The unit keeps no array: every register
+is flops, so no SECDED or scrubbing is needed.
+
+The synchronizer stays single because three chains would resolve a changing input in different
+cycles and report false disagreements. The input filter of the gateway (Gateway, Input filter
+rule) makes one upset of either synchronizer flop harmless: it corrupts one sample, and the
+majority of three samples ignores one wrong sample. The filter samples, the previous value and
+everything after them are triplicated. A synchronizer upset is therefore never reported (the
+copies after it all take the same wrong sample) and never visible.
+
+Registers (server-main: S = 64, N = 4; bits per register, each held three times):
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance (below ``idscp_intc_top``)
+     - kind
+     - bits
+   * - ``u_gateway.u_sample1_q``, ``u_gateway.u_sample2_q``
+     - input filter samples
+     - 64 + 64
+   * - ``u_gateway.u_level_q``
+     - previous filtered
+     - 64
+   * - ``u_gateway.u_pending_q``
+     - pending bits
+     - 64
+   * - ``u_gateway.u_in_service_q``, ``u_gateway.u_owner_q``
+     - claim state
+     - 64 + 192
+   * - ``u_regs.u_prio_q``, ``u_regs.u_edge_q``
+     - control
+     - 192 + 64
+   * - ``u_regs.gen_tgt[t].u_enable_q``, ``.u_thr_q``
+     - control (per target)
+     - 5 x (64 + 3)
+   * - ``u_regs.u_buserr_q``
+     - record (BUSERR)
+     - 5
+   * - ``u_regs.u_claim_p1_q``, ``u_claim_p2_q``, ``u_claim_tgt_q``, ``u_claim_dbg_q``
+     - claim in flight
+     - 1 + 1 + 3 + 1
+   * - ``u_regs.u_rsp_valid_q``, ``u_regs.u_rsp_q``
+     - INTC response
+     - 1 + 33
+   * - ``gen_target[t].u_search.gen_group[g].u_grp_prio_q``, ``.u_grp_leaf_q``
+     - search stage 1
+     - 5 x 8 x (3 + 3)
+   * - ``gen_target[t].u_search.u_valid_q``, ``.u_id_q``
+     - search stage 2
+     - 5 x (1 + 6)
+   * - ``u_timer.u_mtime_lo_q``, ``u_mtime_hi_q``, ``u_carry_q``
+     - counter
+     - 32 + 32 + 1
+   * - ``u_timer.gen_hart[h].u_cmp_lo_q``, ``u_cmp_hi_q``, ``u_msip_q``, ``u_cmp_s1_q``,
+       ``u_mtip_q``
+     - compare, MSIP, mtip
+     - 5 x (32 + 32 + 1 + 3 + 1)
+   * - ``u_timer.u_rsp_valid_q``, ``u_timer.u_rsp_q``
+     - TIMER response
+     - 1 + 33
+   * - ``u_voter_err_q``
+     - voter event
+     - 1
+
+Total 1,868 triplicated bits (5,604 flops) and the 128 single synchronizer flops: 5,732 flops
+in the Yosys synthesis of ``lint/tmr_check.py`` (run on ``idscp_intc_top`` with the
+``elab-tmr`` rule, ``make elab-tmr.idscp_intc_top.main TMR_TOPS=idscp_intc_top``): 1,868
+triplicated bits, no bit with a missing copy, and 128 flops outside a triplicated register,
+which are the 64 ``meta_q`` and 64 ``sync_q`` flops of ``u_gateway.u_sync``.
+
+Voter event (``voter_err_o``): the ``err_o`` of every ``idscp_tmr_reg`` of the unit is ORed into
+one disagreement flag per cycle and registered in ``u_voter_err_q``. A disagreement in cycle t
+gives ``voter_err_o.valid`` = 1 in cycle t + 1, with ``src`` = ``ERR_SRC_INTC_VOTER``, ``sev`` =
+``SEV_CORRECTED``, ``hart``, ``addr`` and ``syndrome`` 0; the event register's own disagreement
+is folded into the next cycle's event. An upset of one copy is masked by the vote and
+overwritten at the next edge, so one upset gives exactly one event, whatever the register and
+whether or not it is loaded in that cycle. ``valid`` is 0 in reset.
+
 Verification status
 ===================
 
-``make lint.idscp_intc_top`` (Verilator -Wall, slang, both configurations) and
-``make elab.idscp_intc_top`` (Yosys) are clean. The directed smoke bench ``dv/unit/intc_smoke``
-(``make test TESTS=intc_smoke``, server-main only) passes: input-to-meip latency (5 cycles),
-claim latency (3 cycles), the tie rule, three claims in a row returning 5, 9, 3 and then 0, a
-claim of a target without candidates, complete by a foreign target (ignored) and by the owner,
-BUSERR set and clear, one decode hole. Not run: a unit test with a reference model, the timer
-(no check at all), edge-triggered sources, compute-hart access rules, bringup-min simulation.
-The concurrent assertions of the modules ran in the smoke bench only.
+Run on this revision:
 
-Since the smoke bench, the unit test ``dv/unit/intc`` (``make test TESTS=intc``, both
-configurations, against the reference model ``dv/ref/idscp_ref_intc.sv``) passes; for BUSERR it
-drives and checks bits 0..N, bit 0 included: a pulse on every bit, compute-hart clears (own bit
-only, never bit 0), control-core clears, random pulses.
+* ``make lint.idscp_intc_top`` (Verilator -Wall and slang, with and without
+  ``IDSCP_BRINGUP_MIN``), ``make lint-format lint-structure`` and ``make elab.idscp_intc_top``
+  (Yosys): clean. ``grep -rnE 'always_ff|always_latch|always *@' rtl/intc`` finds nothing (the
+  two flops per source of ``idscp_sync`` are in ``rtl/common``).
+* Triplication (see Triplication): 5,732 flops, 1,868 triplicated bits with three copies each,
+  the 128 synchronizer flops the only others. ``lint/tmr_check.py`` as it stands exits 1 on
+  them, since it does not yet know the crossing cells.
+* ``make test TESTS=intc`` (seed 1), both configurations, against the reference model
+  ``dv/ref/idscp_ref_intc.sv`` (with the input filter of this chapter): passes. Server-main:
+  1,894,102 checks, 11,063 valid claims, 7,035 upsets of copies with 7,035 voter events and none
+  in any other cycle, 400 synchronizer flips of stable inputs and 12 around a minimum-width
+  pulse; bringup-min: 1,867,734 checks, 9,319 valid claims, 7,069 upsets, 7,069 events. Measured
+  latencies: input change to ``meip_o`` 6 cycles, register write to ``meip_o`` 3, claim to
+  ``meip_o`` falling 5, claim to the next accepted claim 3.
+* Planted faults, each applied to a copy of the tree (server-main run of ``tb_intc``): the input
+  filter replaced by the one-cycle-delayed synchronizer output (``in = sample1``, latency
+  unchanged) fails in the synchronizer-upset phases (claims and PENDING of stable inputs that a
+  flipped stage changed, and pulses lost around a flip); ``voter_err_o.valid`` tied to 0 fails
+  (7,035 missing events); the timer's disagreement left out of the event fails.
+* Top level, both configurations (``make test TESTS="top_intc top_intc_thresh top_dbg_claim
+  top_emu_thresh"``, seed 1): all pass; ``top_intc_thresh`` measures input to ``meip_o`` 6
+  cycles, T_THRESHOLD write to ``meip_o`` 3, claim to ``meip_o`` 5, claim to its response 3.
 
-For the debug claim read: ``make lint.idscp_intc_top`` is clean; ``make test TESTS=intc`` passes
-in both configurations with the reference model updated to this chapter (another engineer's
-branch merged for the run; the model's debug T_CLAIM read returns the claim value and commits
-nothing), and ``make test TESTS=top_intc`` passes in both configurations. The top-level test of
-the debug read of T_CLAIM (``top_dbg_claim``) was not run: its bench did not build in that
-merged tree (a probe of another unit's fast-page response).
-
-``make synth SYNTH_TOP=idscp_intc_top`` (server-main, before placement, slow corner): 21,172
-cells, worst setup slack 1,027.71 ps (timer register request input to the timer's carry flop),
-worst register-to-register slack 1,454.73 ps at 2,500 ps.
+Not run on this revision: other seeds, the fault-injection campaign (its target list does not
+yet hold the unit's copies), formal proofs of the unit.
