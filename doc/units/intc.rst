@@ -362,6 +362,11 @@ Run on this revision:
   unchanged) fails in the synchronizer-upset phases (claims and PENDING of stable inputs that a
   flipped stage changed, and pulses lost around a flip); ``voter_err_o.valid`` tied to 0 fails
   (7,035 missing events); the timer's disagreement left out of the event fails.
+* ``make synth SYNTH_TOP=idscp_intc_top`` (server-main, before placement, slow corner, at
+  2,500 ps): 37,861 cells, 5,732 registers, worst setup slack 1,108.65 ps (register-bus request
+  input through a complete to a pending bit), worst register-to-register slack 1,372.14 ps
+  (the claim's target register through the commit check to the owner register). Both keep more
+  than the 250 ps margin with the voters, so the priority search keeps its two stages.
 * Top level, both configurations (``make test TESTS="top_intc top_intc_thresh top_dbg_claim
   top_emu_thresh"``, seed 1): all pass; ``top_intc_thresh`` measures input to ``meip_o`` 6
   cycles, T_THRESHOLD write to ``meip_o`` 3, claim to ``meip_o`` 5, claim to its response 3.
