@@ -1333,8 +1333,9 @@ random source whose input stays at a random level, under register traffic, with 
 told (no visible change, no event); and flips of either stage at each of six offsets around an
 edge pulse of the minimum width (three samples), with the model given the wrong sample: the
 claim returns the source and the claim after its complete returns nothing (no pulse lost, none
-invented). The synchronizer's delay assertion is switched off (``$assertoff``) for the edges
-after a flip.
+invented). The synchronizer's delay assertion is switched off (``$assertoff``) for the four
+edges after a flip; Verilator ignores the scope of ``$assertoff``, so every concurrent assertion
+of the unit is off in those edges (the model's checks still run).
 
 Watchdog (idscp_wdt_top)
 ------------------------

@@ -27,7 +27,8 @@
 // (model not told, no event); a flipped stage around a pulse of the chapter's minimum width
 // (three samples) on an edge source still gives exactly one claimable request (the model is told
 // of the wrong sample, and the claim result is checked against the source number). The
-// synchronizer's own delay assertion is switched off for the three edges after such a flip.
+// synchronizer's own delay assertion is switched off for the edges after such a flip; Verilator
+// ignores the scope of $assertoff, so every concurrent assertion is off for those four edges.
 // Readings of the chapter taken here:
 // * The previous-value flop of a gateway follows the synchronizer output in every cycle, also
 //   for a level source. EDGE is changed only while the priority of the source is 0 (the
