@@ -6,10 +6,11 @@
 // strobe 2), and then before the events of the same cycle; any other clear is stale (stale_o,
 // no effect). The sequence number is incremented in every cycle in which the record changes.
 // The number of corrected events is registered and added to the saturating counter in the next
-// cycle; the threshold compare is registered once more.
+// cycle; the threshold compare is registered once more. Every register is an idscp_tmr_reg;
+// err_o reports a copy disagreement of any of them in the same cycle.
 // Latency from ev_i: record, overflow and sequence number 1 edge; counter 2 edges; threshold
 // flag 3 edges. Register writes (wr_i with wdata_i, strb_i) take effect at the next edge;
-// stale_o is combinational in the write's cycle.
+// stale_o and err_o are combinational in their cycle.
 `include "idscp_assert.svh"
 
 module idscp_emu_bank #(
@@ -28,7 +29,9 @@ module idscp_emu_bank #(
     // Bank state, from flops
     output idscp_emu_pkg::emu_bank_view_t                              view_o,
     // The B_STATUS write of this cycle requests a clear without the current sequence number
-    output logic                                                       stale_o
+    output logic                                                       stale_o,
+    // A copy of a register of this bank disagrees in this cycle (combinational)
+    output logic                                                       err_o
 );
 
   import idscp_pkg::*;
@@ -185,9 +188,7 @@ module idscp_emu_bank #(
   assign rec_change = (clr_valid && rec_valid_q) || (clr_ovf && rec_ovf_q) || take
                       || (ovf_set && !rec_ovf_eff);
 
-  always_comb begin : p_seq
-    seq_d = rec_change ? (seq_q + emu_seq_t'(1)) : seq_q;
-  end
+  assign seq_d = seq_q + emu_seq_t'(1);
 
   // ------------------------------- corrected-event counter ---------------------------------
   always_comb begin : p_ce_inc
@@ -217,16 +218,11 @@ module idscp_emu_bank #(
 
   assign thresh_merged = apply_strb(word_t'(thresh_q), wdata_i, strb_i);
 
-  always_comb begin : p_thresh
-    thresh_d = wr_i.thresh ? thresh_merged[CeCountW-1:0] : thresh_q;
-  end
+  logic ctrl_we;
 
-  always_comb begin : p_ctrl
-    ctrl_d = ctrl_q;
-    if (wr_i.ctrl && strb_i[0]) begin
-      ctrl_d = emu_ctrl_t'(wdata_i[CtrlW-1:0]);
-    end
-  end
+  assign thresh_d = thresh_merged[CeCountW-1:0];
+  assign ctrl_we = wr_i.ctrl && strb_i[0];
+  assign ctrl_d = emu_ctrl_t'(wdata_i[CtrlW-1:0]);
 
   assign th_reached_d = (thresh_q != '0) && (count_q >= thresh_q);
 
@@ -234,51 +230,186 @@ module idscp_emu_bank #(
   logic unused_merged;
   assign unused_merged = ^{count_merged[31:CeCountW], thresh_merged[31:CeCountW]};
 
-  // ------------------------------- flops ---------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_q
-    if (!rst_ni) begin
-      rec_valid_q <= 1'b0;
-      rec_ovf_q <= 1'b0;
-      ce_inc_q <= '0;
-      thresh_q <= '0;
-      ctrl_q <= CtrlReset;
-      th_reached_q <= 1'b0;
-      seq_q <= '0;
-    end else begin
-      rec_valid_q <= rec_valid_d;
-      rec_ovf_q <= rec_ovf_d;
-      ce_inc_q <= ce_inc_d;
-      thresh_q <= thresh_d;
-      ctrl_q <= ctrl_d;
-      th_reached_q <= th_reached_d;
-      seq_q <= seq_d;
-    end
-  end
+  // ------------------------------- registers (triplicated) --------------------------------
+  // Every register is an idscp_tmr_reg: three copies, majority vote, the voted value written
+  // back in every cycle. The next-state logic above is single and sees only voted values.
+  logic err_rec_valid;
+  logic err_rec_ovf;
+  logic err_rec_sev;
+  logic err_rec_src;
+  logic err_rec_hart;
+  logic err_rec_addr;
+  logic err_rec_syndrome;
+  logic err_ce_inc;
+  logic err_count;
+  logic err_thresh;
+  logic err_ctrl;
+  logic err_th_reached;
+  logic err_seq;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_count_q
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else if (count_en) begin
-      count_q <= count_d;
-    end
-  end
+  // Record flags: control state, loaded every cycle.
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rec_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rec_valid_d),
+      .q_o   (rec_valid_q),
+      .err_o (err_rec_valid)
+  );
 
-  // Record payload: datapath registers, loaded when the winner is written into the record.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rec_q
-    if (!rst_ni) begin
-      rec_sev_q <= SEV_CORRECTED;
-      rec_src_q <= ERR_SRC_ITCM;
-      rec_hart_q <= '0;
-      rec_addr_q <= '0;
-      rec_syndrome_q <= '0;
-    end else if (take) begin
-      rec_sev_q <= max_sev;
-      rec_src_q <= win_src;
-      rec_hart_q <= win_hart;
-      rec_addr_q <= win_addr;
-      rec_syndrome_q <= win_syndrome;
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rec_ovf_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rec_ovf_d),
+      .q_o   (rec_ovf_q),
+      .err_o (err_rec_ovf)
+  );
+
+  // Record payload: datapath registers, loaded when the winner is written into the record. The
+  // enumerated fields are held as plain vectors.
+  logic [$bits(err_sev_e)-1:0] rec_sev_bits;
+  logic [$bits(err_src_e)-1:0] rec_src_bits;
+
+  idscp_tmr_reg #(
+      .Width     ($bits(err_sev_e)),
+      .ResetValue(SEV_CORRECTED)
+  ) u_rec_sev_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (take),
+      .d_i   (max_sev),
+      .q_o   (rec_sev_bits),
+      .err_o (err_rec_sev)
+  );
+
+  assign rec_sev_q = err_sev_e'(rec_sev_bits);
+
+  idscp_tmr_reg #(
+      .Width     ($bits(err_src_e)),
+      .ResetValue(ERR_SRC_ITCM)
+  ) u_rec_src_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (take),
+      .d_i   (win_src),
+      .q_o   (rec_src_bits),
+      .err_o (err_rec_src)
+  );
+
+  assign rec_src_q = err_src_e'(rec_src_bits);
+
+  idscp_tmr_reg #(
+      .Width(HartIdW)
+  ) u_rec_hart_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (take),
+      .d_i   (win_hart),
+      .q_o   (rec_hart_q),
+      .err_o (err_rec_hart)
+  );
+
+  idscp_tmr_reg #(
+      .Width(AddrW)
+  ) u_rec_addr_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (take),
+      .d_i   (win_addr),
+      .q_o   (rec_addr_q),
+      .err_o (err_rec_addr)
+  );
+
+  idscp_tmr_reg #(
+      .Width(SyndromeW)
+  ) u_rec_syndrome_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (take),
+      .d_i   (win_syndrome),
+      .q_o   (rec_syndrome_q),
+      .err_o (err_rec_syndrome)
+  );
+
+  // Sequence number: loaded with its increment in the cycles in which the record changes.
+  idscp_tmr_reg #(
+      .Width(SeqW)
+  ) u_seq_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (rec_change),
+      .d_i   (seq_d),
+      .q_o   (seq_q),
+      .err_o (err_seq)
+  );
+
+  // Corrected events of the cycle (registered every cycle, 0 without one), counter, threshold,
+  // control and threshold flag.
+  idscp_tmr_reg #(
+      .Width(CeIncW)
+  ) u_ce_inc_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (ce_inc_d),
+      .q_o   (ce_inc_q),
+      .err_o (err_ce_inc)
+  );
+
+  idscp_tmr_reg #(
+      .Width(CeCountW)
+  ) u_count_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (count_en),
+      .d_i   (count_d),
+      .q_o   (count_q),
+      .err_o (err_count)
+  );
+
+  idscp_tmr_reg #(
+      .Width(CeCountW)
+  ) u_thresh_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (wr_i.thresh),
+      .d_i   (thresh_d),
+      .q_o   (thresh_q),
+      .err_o (err_thresh)
+  );
+
+  idscp_tmr_reg #(
+      .Width     (CtrlW),
+      .ResetValue(CtrlReset)
+  ) u_ctrl_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (ctrl_we),
+      .d_i   (ctrl_d),
+      .q_o   (ctrl_q),
+      .err_o (err_ctrl)
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_th_reached_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (th_reached_d),
+      .q_o   (th_reached_q),
+      .err_o (err_th_reached)
+  );
+
+  // Disagreement of any copy of this bank in this cycle.
+  assign err_o = err_rec_valid || err_rec_ovf || err_rec_sev || err_rec_src || err_rec_hart
+                 || err_rec_addr || err_rec_syndrome || err_seq || err_ce_inc || err_count
+                 || err_thresh || err_ctrl || err_th_reached;
 
   always_comb begin : p_view
     view_o.rec.valid = rec_valid_q;

@@ -8,6 +8,7 @@
 // Handshake: request always accepted (ready = 1); response exactly one cycle after each accepted
 // request, from flops. Offsets past the last array, and writes by a master other than the
 // control core, answer an error; a write accepted in cycle w is visible from cycle w + 1.
+// Every register is an idscp_tmr_reg; err_o reports a copy disagreement in the same cycle.
 `include "idscp_assert.svh"
 
 module idscp_emu_inject #(
@@ -25,7 +26,9 @@ module idscp_emu_inject #(
     output idscp_pkg::rb_rsp_t                rb_rsp_o,
     // Injection controls to the protected arrays
     output idscp_pkg::inj_ctrl_t [NumInj-1:0] inj_o,
-    input  logic                 [NumInj-1:0] inj_done_i
+    input  logic                 [NumInj-1:0] inj_done_i,
+    // A copy of a register of this block disagrees in this cycle (combinational)
+    output logic                              err_o
 );
 
   import idscp_pkg::*;
@@ -75,6 +78,7 @@ module idscp_emu_inject #(
   // ------------------------------- registers -----------------------------------------------
   inj_ctrl_t [NumInj-1:0] inj_d;
   inj_ctrl_t [NumInj-1:0] inj_q;
+  logic [NumInj-1:0] err_inj;
 
   for (genvar k = 0; k < NumInj; k++) begin : gen_inj
     logic we;
@@ -105,13 +109,18 @@ module idscp_emu_inject #(
       inj_d[k].bit_b = merged[INJ_BIT_B_LO+:BitIdxW];
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin : p_inj_q
-      if (!rst_ni) begin
-        inj_q[k] <= '0;
-      end else begin
-        inj_q[k] <= inj_d[k];
-      end
-    end
+    // Loaded by a write of the register or by the done pulse; otherwise the voted value is
+    // written back.
+    idscp_tmr_reg #(
+        .Width($bits(inj_ctrl_t))
+    ) u_inj_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (we || inj_done_i[k]),
+        .d_i   (inj_d[k]),
+        .q_o   (inj_q[k]),
+        .err_o (err_inj[k])
+    );
 
     // The arrays pulse done in the write that took the flip, while armed; the compute register
     // files one cycle later, from a flop (a write of the register may have cleared armed then).
@@ -148,23 +157,43 @@ module idscp_emu_inject #(
     end
   end
 
+  // Loaded every cycle: without a request the response reads valid 0, rdata 0, error 0.
   logic rsp_valid_q;
+  rb_rsp_t rsp_d;
   rb_rsp_t rsp_q;
+  logic err_rsp_valid;
+  logic err_rsp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rsp_q
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_q <= '0;
-    end else begin
-      rsp_valid_q <= rb_req_valid_i;
-      rsp_q.rdata <= rdata_d;
-      // Private segment: only the control core writes (the fabric normally denies the others).
-      rsp_q.error <= rb_req_valid_i && (!offset_valid || (wr_req && !cc_write));
-    end
-  end
+  assign rsp_d.rdata = rdata_d;
+  // Private segment: only the control core writes (the fabric normally denies the others).
+  assign rsp_d.error = rb_req_valid_i && (!offset_valid || (wr_req && !cc_write));
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rb_req_valid_i),
+      .q_o   (rsp_valid_q),
+      .err_o (err_rsp_valid)
+  );
+
+  idscp_tmr_reg #(
+      .Width($bits(rb_rsp_t))
+  ) u_rsp_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_d),
+      .q_o   (rsp_q),
+      .err_o (err_rsp)
+  );
 
   assign rb_rsp_valid_o = rsp_valid_q;
   assign rb_rsp_o = rsp_q;
+
+  assign err_o = (|err_inj) || err_rsp_valid || err_rsp;
 
   // ------------------------------- assertions ----------------------------------------------
   `IDSCP_ASSERT_HANDSHAKE(a_req_handshake, rb_req_valid_i, rb_req_ready_o, rb_req_i, clk_i, rst_ni)

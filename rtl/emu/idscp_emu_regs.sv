@@ -6,7 +6,8 @@
 // effect for any master.
 // Handshake: request always accepted (ready = 1); response exactly one cycle after each accepted
 // request, from flops. A read accepted in cycle r returns the bank state of cycle r; a write
-// accepted in cycle w takes effect at the end of cycle w.
+// accepted in cycle w takes effect at the end of cycle w. Every register is an idscp_tmr_reg;
+// err_o reports a copy disagreement of any of them in the same cycle.
 `include "idscp_assert.svh"
 
 module idscp_emu_regs #(
@@ -27,7 +28,9 @@ module idscp_emu_regs #(
     output idscp_pkg::word_t                                  wdata_o,
     output logic                          [              3:0] strb_o,
     // Stale B_STATUS clears of the banks (in the write's cycle)
-    input  logic                          [Cfg.emu_banks-1:0] stale_i
+    input  logic                          [Cfg.emu_banks-1:0] stale_i,
+    // A copy of a register of this block disagrees in this cycle (combinational)
+    output logic                                              err_o
 );
 
   import idscp_pkg::*;
@@ -109,13 +112,18 @@ module idscp_emu_regs #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_stale_cnt_q
-    if (!rst_ni) begin
-      stale_cnt_q <= '0;
-    end else begin
-      stale_cnt_q <= stale_cnt_d;
-    end
-  end
+  logic err_stale_cnt;
+
+  idscp_tmr_reg #(
+      .Width(StaleCountW)
+  ) u_stale_cnt_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (stale_cnt_d),
+      .q_o   (stale_cnt_q),
+      .err_o (err_stale_cnt)
+  );
 
   // ------------------------------- read data -----------------------------------------------
   emu_bank_view_t view_sel;
@@ -176,22 +184,42 @@ module idscp_emu_regs #(
   end
 
   // ------------------------------- response ------------------------------------------------
+  // Loaded every cycle: without a request the response reads valid 0, rdata 0, error 0.
   logic rsp_valid_q;
+  rb_rsp_t rsp_d;
   rb_rsp_t rsp_q;
+  logic err_rsp_valid;
+  logic err_rsp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rsp_q
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_q <= '0;
-    end else begin
-      rsp_valid_q <= rb_req_valid_i;
-      rsp_q.rdata <= rdata_d;
-      rsp_q.error <= rb_req_valid_i && !offset_valid;
-    end
-  end
+  assign rsp_d.rdata = rdata_d;
+  assign rsp_d.error = rb_req_valid_i && !offset_valid;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rb_req_valid_i),
+      .q_o   (rsp_valid_q),
+      .err_o (err_rsp_valid)
+  );
+
+  idscp_tmr_reg #(
+      .Width($bits(rb_rsp_t))
+  ) u_rsp_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_d),
+      .q_o   (rsp_q),
+      .err_o (err_rsp)
+  );
 
   assign rb_rsp_valid_o = rsp_valid_q;
   assign rb_rsp_o = rsp_q;
+
+  assign err_o = err_stale_cnt || err_rsp_valid || err_rsp;
 
   // ------------------------------- assertions ----------------------------------------------
   `IDSCP_ASSERT_HANDSHAKE(a_req_handshake, rb_req_valid_i, rb_req_ready_o, rb_req_i, clk_i, rst_ni)

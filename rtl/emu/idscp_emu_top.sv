@@ -2,8 +2,9 @@
 // Registers the 21 error event ports, keeps one record and one corrected-event counter per bank
 // (idscp_emu_bank), interrupts the control core (firmware first) and drives the uncorrected and
 // fatal levels of the SoC error aggregator. Holds the injection controls of the protected arrays
-// (idscp_emu_inject).
-// A B_STATUS clear acts only with the record's sequence number; a stale clear is counted.
+// (idscp_emu_inject). A B_STATUS clear acts only with the record's sequence number; a stale
+// clear is counted. Every register is an idscp_tmr_reg; their copy disagreements of a cycle
+// give one corrected event (ERR_SRC_EMU_VOTER) on voter_err_o in the next cycle.
 // Latency from events_i in cycle e: record valid, overflow, sequence number and irq_o (record)
 // in e + 2 (two edges: input register, record); err_uncorrected_o and err_fatal_o in e + 3
 // (from a flop); corrected count in e + 3; threshold flag and irq_o (threshold) in e + 4.
@@ -55,33 +56,40 @@ module idscp_emu_top #(
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
 
   // ------------------------------- event input register ------------------------------------
-  // Valid bits are control state (reset); the payload flops load only with a valid event.
+  // Valid bits are control state (loaded every cycle); the payload registers load only with a
+  // valid event. The payload is the event without its valid bit (the struct's top bit).
+  localparam int unsigned EvPayloadW = $bits(err_event_t) - 1;
+
   err_event_t [NumPorts-1:0] ev_q;
+  logic [NumPorts-1:0] err_ev;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_ev_q
-    always_ff @(posedge clk_i or negedge rst_ni) begin : p_ev_valid_q
-      if (!rst_ni) begin
-        ev_q[p].valid <= 1'b0;
-      end else begin
-        ev_q[p].valid <= events_i[p].valid;
-      end
-    end
+    logic err_valid;
+    logic err_payload;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin : p_ev_payload_q
-      if (!rst_ni) begin
-        ev_q[p].src <= ERR_SRC_ITCM;
-        ev_q[p].sev <= SEV_CORRECTED;
-        ev_q[p].hart <= '0;
-        ev_q[p].addr <= '0;
-        ev_q[p].syndrome <= '0;
-      end else if (events_i[p].valid) begin
-        ev_q[p].src <= events_i[p].src;
-        ev_q[p].sev <= events_i[p].sev;
-        ev_q[p].hart <= events_i[p].hart;
-        ev_q[p].addr <= events_i[p].addr;
-        ev_q[p].syndrome <= events_i[p].syndrome;
-      end
-    end
+    idscp_tmr_reg #(
+        .Width(1)
+    ) u_ev_valid_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .d_i   (events_i[p].valid),
+        .q_o   (ev_q[p].valid),
+        .err_o (err_valid)
+    );
+
+    idscp_tmr_reg #(
+        .Width(EvPayloadW)
+    ) u_ev_payload_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (events_i[p].valid),
+        .d_i   (events_i[p][EvPayloadW-1:0]),
+        .q_o   (ev_q[p][EvPayloadW-1:0]),
+        .err_o (err_payload)
+    );
+
+    assign err_ev[p] = err_valid || err_payload;
   end
 
   // ------------------------------- register block ------------------------------------------
@@ -90,6 +98,7 @@ module idscp_emu_top #(
   word_t bank_wdata;
   logic [3:0] bank_strb;
   logic [NumBanks-1:0] bank_stale;
+  logic err_regs;
 
   idscp_emu_regs #(
       .Cfg(Cfg)
@@ -105,10 +114,13 @@ module idscp_emu_top #(
       .wr_o          (bank_wr),
       .wdata_o       (bank_wdata),
       .strb_o        (bank_strb),
-      .stale_i       (bank_stale)
+      .stale_i       (bank_stale),
+      .err_o         (err_regs)
   );
 
   // ------------------------------- record banks --------------------------------------------
+  logic [NumBanks-1:0] err_bank;
+
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
     idscp_emu_bank #(
         .Cfg (Cfg),
@@ -121,7 +133,8 @@ module idscp_emu_top #(
         .wdata_i(bank_wdata),
         .strb_i (bank_strb),
         .view_o (view[b]),
-        .stale_o(bank_stale[b])
+        .stale_o(bank_stale[b]),
+        .err_o  (err_bank[b])
     );
   end
 
@@ -144,20 +157,37 @@ module idscp_emu_top #(
   // interrupt at two edges from events_i. The aggregator levels leave from flops (glitch free).
   assign irq_o = |irq_bank;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_err_q
-    if (!rst_ni) begin
-      err_uncorrected_q <= 1'b0;
-      err_fatal_q <= 1'b0;
-    end else begin
-      err_uncorrected_q <= |ue_bank;
-      err_fatal_q <= |fatal_bank;
-    end
-  end
+  logic err_uncorrected_cp;
+  logic err_fatal_cp;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_err_uncorrected_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (|ue_bank),
+      .q_o   (err_uncorrected_q),
+      .err_o (err_uncorrected_cp)
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_err_fatal_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (|fatal_bank),
+      .q_o   (err_fatal_q),
+      .err_o (err_fatal_cp)
+  );
 
   assign err_uncorrected_o = err_uncorrected_q;
   assign err_fatal_o = err_fatal_q;
 
   // ------------------------------- error injection block -----------------------------------
+  logic err_inject;
+
   idscp_emu_inject #(
       .Cfg(Cfg)
   ) u_inject (
@@ -169,8 +199,40 @@ module idscp_emu_top #(
       .rb_rsp_valid_o(inj_rsp_valid_o),
       .rb_rsp_o      (inj_rsp_o),
       .inj_o         (inj_o),
-      .inj_done_i    (inj_done_i)
+      .inj_done_i    (inj_done_i),
+      .err_o         (err_inject)
   );
+
+  // ------------------------------- voter event ---------------------------------------------
+  // Copy disagreements of every register of the unit, one corrected event per cycle, from a
+  // triplicated register; that register's own disagreement is folded into the next cycle's
+  // event. The complex feeds the event back into events_i[ERR_PORT_EMU_VOTER]: it reaches the
+  // record of the voters' bank three edges after the disagreement (this register, the input
+  // register, the record), through registers whose one-copy upsets the vote masks.
+  logic err_any;
+  logic err_self;
+  logic voter_valid_q;
+
+  assign err_any = (|err_ev) || (|err_bank) || err_regs || err_inject || err_uncorrected_cp
+                   || err_fatal_cp || err_self;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_voter_err_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (err_any),
+      .q_o   (voter_valid_q),
+      .err_o (err_self)
+  );
+
+  always_comb begin : p_voter_err
+    voter_err_o = '0;
+    voter_err_o.valid = voter_valid_q;
+    voter_err_o.src = ERR_SRC_EMU_VOTER;
+    voter_err_o.sev = SEV_CORRECTED;
+  end
 
   // ------------------------------- assertions ----------------------------------------------
   // Every valid event reaches the bank stage in the next cycle.
@@ -193,9 +255,8 @@ module idscp_emu_top #(
   end
   `IDSCP_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_err_known, {err_uncorrected_o, err_fatal_o}, clk_i, rst_ni)
-
-  // Voter disagreement event (ERR_SRC_EMU_VOTER): not driven until the unit's registers are
-  // triplicated.
-  assign voter_err_o = '0;
+  `IDSCP_ASSERT_KNOWN(a_voter_known, voter_err_o.valid, clk_i, rst_ni)
+  // Every disagreement of a cycle gives the voter event of the next cycle.
+  `IDSCP_ASSERT(a_voter_follows, err_any |=> voter_err_o.valid, clk_i, rst_ni)
 
 endmodule
