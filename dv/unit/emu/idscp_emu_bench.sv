@@ -7,6 +7,10 @@
 // Timing applied here (EMU chapter, Latency): events_i in cycle e -> input register in e + 1 ->
 // record in e + 2; corrected count in e + 3; threshold flag in e + 4; err_uncorrected_o and
 // err_fatal_o one cycle after the record; every register response one cycle after its request.
+// Upsets (EMU chapter, Triplication): a one-copy upset requested with the stimulus of cycle u
+// gives exactly one voter event on voter_err_o in cycle u + 1 (ERR_SRC_EMU_VOTER, corrected,
+// other fields 0); the bench feeds voter_err_o back into events_i[ERR_PORT_EMU_VOTER] as the
+// complex does, so the model takes that event on its port in cycle u + 1; nothing else changes.
 class idscp_emu_bench;
 
   typedef idscp_ref_emu::events_t events_t;
@@ -37,6 +41,9 @@ class idscp_emu_bench;
   bit in_reset;
   obs_rsp_t obs_q[$];
   bit irq_seen;  // irq_o as compared in the last cycle
+  bit exp_voter;  // voter_err_o.valid expected in the next compared cycle
+  int unsigned n_upsets;
+  int unsigned n_voter_events;  // voter events seen on voter_err_o
 
   function new(virtual idscp_emu_if vif, idscp_emu_checks chk);
     this.vif = vif;
@@ -55,6 +62,17 @@ class idscp_emu_bench;
     exp_fatal_q = 1'b0;
     exp_rsp_valid = 1'b0;
     exp_inj_valid = 1'b0;
+    exp_voter = 1'b0;
+  endfunction
+
+  // The unit's voter event as the chapter gives it.
+  function idscp_pkg::err_event_t voter_event();
+    idscp_pkg::err_event_t e;
+    e = '0;
+    e.valid = 1'b1;
+    e.src = idscp_pkg::ERR_SRC_EMU_VOTER;
+    e.sev = idscp_pkg::SEV_CORRECTED;
+    return e;
   endfunction
 
   // Idle values of every input, driven before the first cycle.
@@ -153,6 +171,14 @@ class idscp_emu_bench;
               "err_uncorrected_o %0b expected %0b, %s", vif.err_uncorrected, exp_unc_q, ctx));
     chk.check(vif.err_fatal === exp_fatal_q, "err_fatal", $sformatf(
               "err_fatal_o %0b expected %0b, %s", vif.err_fatal, exp_fatal_q, ctx));
+    if (exp_voter) begin
+      chk.check(vif.voter_err === voter_event(), "voter_event", $sformatf(
+                "voter_err_o %p expected %p, %s", vif.voter_err, voter_event(), ctx));
+    end else begin
+      chk.check(vif.voter_err.valid === 1'b0, "voter_event", $sformatf(
+                "voter_err_o valid without an upset, %s", ctx));
+    end
+    if (vif.voter_err.valid === 1'b1) n_voter_events++;
     irq_seen = vif.irq;
   endfunction
 
@@ -165,6 +191,13 @@ class idscp_emu_bench;
     vif.inj_req = it.inj_req;
     vif.inj_done = it.inj_done;
     vif.rst_n = !it.rst;
+    if (it.upset && !it.rst) begin
+      vif.upset_reg  = it.upset_reg;
+      vif.upset_copy = it.upset_copy;
+      vif.upset_bit  = it.upset_bit;
+      vif.upset_stb  = !vif.upset_stb;
+      n_upsets++;
+    end
   endfunction
 
   // ------------------------------------------------------------------------------ model step
@@ -311,7 +344,10 @@ class idscp_emu_bench;
     for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
       ev_q[p] = it.ev[p];
     end
-    exp_unc_q   = unc_n;
+    // The port of the unit's own voter event: the event of this cycle, fed back.
+    ev_q[idscp_pkg::ERR_PORT_EMU_VOTER] = exp_voter ? voter_event() : '0;
+    exp_voter = it.upset;
+    exp_unc_q = unc_n;
     exp_fatal_q = fatal_n;
   endfunction
 

@@ -1,6 +1,7 @@
 // idscp_emu_if: signals of the error management unit's top (idscp_emu_top) as seen by its bench:
 // clock and reset, the event ports, the EMU and injection register-bus ports, the injection
-// controls and their done pulses, and the three error outputs.
+// controls and their done pulses, the three error outputs, the voter event, and the request of
+// a one-copy upset that the top module forces into a triplicated register.
 `include "idscp_tb_cfg.svh"
 
 interface idscp_emu_if;
@@ -25,5 +26,13 @@ interface idscp_emu_if;
   logic irq;
   logic err_uncorrected;
   logic err_fatal;
+  idscp_pkg::err_event_t voter_err;
+  // Upset request: each change of upset_stb forces one bit (upset_bit, modulo the register's
+  // width) of copy upset_copy (0 a, 1 b, 2 c) of register upset_reg of the upset table, from
+  // the falling edge at which it is driven to the next rising edge.
+  bit upset_stb;
+  int unsigned upset_reg;
+  int unsigned upset_copy;
+  int unsigned upset_bit;
 
 endinterface

@@ -1,5 +1,7 @@
-// idscp_emu_item: stimulus of one clock cycle of the EMU bench: the sixteen event ports, one
-// optional request on each register-bus port, the injection done pulses and the reset level.
+// idscp_emu_item: stimulus of one clock cycle of the EMU bench: the event ports (all but
+// ERR_PORT_EMU_VOTER, which carries the unit's own voter event), one optional request on each
+// register-bus port, the injection done pulses, an optional one-copy upset of a triplicated
+// register and the reset level.
 class idscp_emu_item extends idscp_transaction;
 
   idscp_ref_emu::events_t ev;
@@ -9,6 +11,10 @@ class idscp_emu_item extends idscp_transaction;
   idscp_pkg::rb_req_t inj_req;
   logic [NumInj-1:0] inj_done;
   bit rst;  // hold rst_ni low in this cycle
+  bit upset;  // force one bit of one copy of a register from this falling edge to the next edge
+  int unsigned upset_reg;  // index into idscp_emu_upset_paths.svh
+  int unsigned upset_copy;  // 0 a, 1 b, 2 c
+  int unsigned upset_bit;  // bit index, modulo the register's width
 
   function new();
     super.new();
@@ -19,11 +25,24 @@ class idscp_emu_item extends idscp_transaction;
     inj_req = '0;
     inj_done = '0;
     rst = 1'b0;
+    upset = 1'b0;
+    upset_reg = 0;
+    upset_copy = 0;
+    upset_bit = 0;
+  endfunction
+
+  function void set_upset(int unsigned reg_idx, int unsigned copy, int unsigned bit_idx);
+    upset = 1'b1;
+    upset_reg = reg_idx;
+    upset_copy = copy;
+    upset_bit = bit_idx;
   endfunction
 
   function void add_event(idscp_pkg::err_port_e port, logic [4:0] src, idscp_pkg::err_sev_e sev,
                           idscp_pkg::hart_id_t hart = '0, idscp_pkg::addr_t addr = '0,
                           logic [15:0] syndrome = '0);
+    // The unit's own voter event occupies this port (fed back as in the complex).
+    if (port == idscp_pkg::ERR_PORT_EMU_VOTER) return;
     ev[port] = '{
         valid: 1'b1,
         src: idscp_pkg::err_src_e'(src),
@@ -51,7 +70,7 @@ class idscp_emu_item extends idscp_transaction;
     n = 0;
     foreach (ev[p]) n += ev[p].valid;
     return $sformatf(
-        "events %0d rb %0d(%s 0x%08h) inj %0d(%s 0x%08h) done 0x%0h rst %0d",
+        "events %0d rb %0d(%s 0x%08h) inj %0d(%s 0x%08h) done 0x%0h rst %0d upset %0d:%0d",
         n,
         rb_valid,
         rb_req.write ? "W" : "R",
@@ -60,7 +79,9 @@ class idscp_emu_item extends idscp_transaction;
         inj_req.write ? "W" : "R",
         inj_req.addr,
         inj_done,
-        rst
+        rst,
+        upset,
+        upset_reg
     );
   endfunction
 

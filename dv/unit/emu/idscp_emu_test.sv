@@ -16,12 +16,17 @@ class idscp_emu_test extends idscp_test;
   localparam int unsigned NumSrcIds = 32;
   localparam int unsigned SeqLo = idscp_ref_emu::SeqLo;
   localparam int unsigned SeqW = idscp_ref_emu::SeqW;
+  localparam int unsigned NumUpsetRegs = `IDSCP_EMU_UPSET_NUM;
+  localparam int unsigned UpsetOneIn = 64;  // random phase: an upset about every so many cycles
+  // Edges from an upset to the voter event's record: voter_err_o, input register, record.
+  localparam int unsigned UpsetToRecord = 3;
 
   idscp_emu_bench b;
   idscp_emu_checks chk;
   int unsigned nbanks;
   int unsigned ninj;
   int unsigned src_of_bank[];  // one source id of each bank
+  int unsigned voter_bank;  // bank of ERR_SRC_EMU_VOTER
 
   function new(idscp_emu_bench b, idscp_emu_checks chk);
     super.new("emu_test");
@@ -31,6 +36,26 @@ class idscp_emu_test extends idscp_test;
     ninj = b.m.num_inj;
     src_of_bank = new[nbanks];
     for (int s = NumSrcIds - 1; s >= 0; s--) src_of_bank[b.m.bank_of(5'(s))] = s;
+    voter_bank = b.m.bank_of(idscp_pkg::ERR_SRC_EMU_VOTER);
+  endfunction
+
+  // Kind and path of a register of the upset table.
+  function string upset_kind(int unsigned idx);
+    case (idx)
+      `define IDSCP_EMU_UPSET_REG(IDX, KIND, PATH) IDX: return KIND;
+      `include "idscp_emu_upset_paths.svh"
+      `undef IDSCP_EMU_UPSET_REG
+      default: return "";
+    endcase
+  endfunction
+
+  function string upset_path(int unsigned idx);
+    case (idx)
+      `define IDSCP_EMU_UPSET_REG(IDX, KIND, PATH) IDX: return `"PATH`";
+      `include "idscp_emu_upset_paths.svh"
+      `undef IDSCP_EMU_UPSET_REG
+      default: return "";
+    endcase
   endfunction
 
   // ------------------------------------------------------------------------------ utilities
@@ -527,6 +552,119 @@ class idscp_emu_test extends idscp_test;
     b.idle(4);
   endtask
 
+  // One-copy upsets of every register of the upset table (idscp_emu_upset_paths.svh), each
+  // copy in turn, one bit, in a cycle without other stimulus (the register is not loaded with a
+  // new value), over records in the banks, counts, a threshold, a control and an armed
+  // injection register; the bench compares every output with the model in every cycle. Per
+  // upset: exactly one voter event on voter_err_o, and the voter bank, emptied before, reads a
+  // valid corrected record with source ERR_SRC_EMU_VOTER (the event went through the input
+  // register and the bank whose copies may hold the upset). Then upsets under traffic: in the
+  // cycle of an event of the same bank, of a write of the same register, and of a read.
+  task phase_upset();
+    idscp_emu_item it;
+    b.phase = "upset";
+    for (int unsigned r = 0; r < NumUpsetRegs; r++) begin
+      // State for the upset to hit: records of banks 0 and 1 (1 only where it is not the voter
+      // bank), counts, threshold and control of bank 1, an armed injection register, a stale
+      // clear counted.
+      for (int unsigned bk = 0; bk < 2 && bk < nbanks; bk++) begin
+        if (bk == voter_bank) continue;
+        one_event(5'(src_of_bank[bk]), idscp_pkg::SEV_UNCORRECTED);
+        one_event(5'(src_of_bank[bk]), idscp_pkg::SEV_CORRECTED);
+      end
+      if (nbanks > 1) begin
+        wr(bank_reg(1, idscp_regmap_pkg::EMU_B_CE_THRESH), 32'h0000_8001);
+        wr(bank_reg(1, idscp_regmap_pkg::EMU_B_CTRL), 32'h5);
+      end
+      inj_wr(0, inj_word(1'b1, 1'b1, 7'($urandom()), 7'($urandom())));
+      status_wr(0, 32'h801, 4'hF, 1'b1);
+      for (int unsigned copy = 0; copy < 3; copy++) begin
+        int unsigned n0;
+        int found;
+        clear_bank(voter_bank);
+        b.idle(3);
+        rd(bank_reg(voter_bank, idscp_regmap_pkg::EMU_B_STATUS));
+        n0 = b.n_voter_events;
+        it = new();
+        it.set_upset(r, copy, $urandom());
+        b.step(it);
+        chk.hit({"upset_", upset_kind(r)});
+        b.idle(UpsetToRecord);
+        b.obs_q.delete();
+        rd(bank_reg(voter_bank, idscp_regmap_pkg::EMU_B_STATUS));
+        b.idle(2);
+        chk.check(
+            b.n_voter_events - n0 == 1, "upset_voter_once", $sformatf(
+            "%s copy %0d: %0d voter events, expected 1", upset_path(r), copy, b.n_voter_events - n0
+            ));
+        found = 0;
+        foreach (b.obs_q[i]) begin
+          if (!b.obs_q[i].inj && b.obs_q[i].rsp.rdata[0] &&
+              b.obs_q[i].rsp.rdata[idscp_ref_emu::StSrcLo+:5] == 5'(idscp_pkg::ERR_SRC_EMU_VOTER)
+              && b.obs_q[i].rsp.rdata[idscp_ref_emu::StSevLo+:2] == 2'(idscp_pkg::SEV_CORRECTED))
+            found++;
+        end
+        chk.check(found == 1, "upset_voter_record", $sformatf(
+                  "%s copy %0d: voter bank %0d read back without the voter record %0d",
+                  upset_path(
+                      r
+                  ),
+                  copy,
+                  voter_bank,
+                  UpsetToRecord
+                  ));
+        // Every register of the hit banks and the injection register read back (compared with
+        // the model: nothing lost, invented or changed).
+        read_bank(0);
+        if (nbanks > 1) read_bank(1);
+        read_bank(voter_bank);
+        inj_rd(0);
+        rd(EmuBase + idscp_regmap_pkg::EMU_STALE_CLEARS);
+      end
+      for (int unsigned bk = 0; bk < nbanks; bk++) clear_bank(bk);
+    end
+    // Upsets in a cycle that loads the register: an event of bank 0, a count write, a B_CTRL
+    // write, an injection write, a read (response registers).
+    for (int unsigned rep = 0; rep < 30; rep++) begin
+      int unsigned r;
+      r  = $urandom_range(NumUpsetRegs - 1);
+      it = new();
+      it.add_event(idscp_pkg::ERR_PORT_ITCM, 5'(src_of_bank[0]), idscp_pkg::SEV_FATAL,
+                   3'($urandom()), $urandom(), 16'($urandom()));
+      it.add_event(idscp_pkg::ERR_PORT_DTCM0, 5'(src_of_bank[0]), idscp_pkg::SEV_CORRECTED);
+      it.add_event(idscp_pkg::ERR_PORT_SCRUB, 5'(src_of_bank[nbanks-1]), idscp_pkg::SEV_CORRECTED);
+      case (rep % 4)
+        0:
+        it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(0, idscp_regmap_pkg::EMU_B_CE_COUNT), 1'b1,
+                  32'h10);
+        1:
+        it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(1 % nbanks, idscp_regmap_pkg::EMU_B_CTRL), 1'b1,
+                  32'h3);
+        2: it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(0, idscp_regmap_pkg::EMU_B_STATUS), 1'b0);
+        default:
+        it.set_rb(idscp_pkg::RB_MST_CC, bank_reg(0, idscp_regmap_pkg::EMU_B_STATUS), 1'b1, seq_bits(
+                  0, 32'h801));
+      endcase
+      it.set_inj(idscp_pkg::RB_MST_CC, InjBase, 1'b1, $urandom());
+      it.set_upset(r, $urandom_range(2), $urandom());
+      b.step(it);
+      chk.hit("upset_loaded");
+      b.idle(UpsetToRecord + 1);
+      read_bank(0);
+      read_bank(voter_bank);
+      clear_bank(0);
+      clear_bank(voter_bank);
+    end
+    inj_wr(0, 0);
+    for (int unsigned bk = 0; bk < nbanks; bk++) begin
+      clear_bank(bk);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_COUNT), 0);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CE_THRESH), 0);
+      wr(bank_reg(bk, idscp_regmap_pkg::EMU_B_CTRL), 1);
+    end
+    b.idle(4);
+  endtask
+
   // ------------------------------------------------------------------------------ random
   function idscp_pkg::addr_t rand_emu_addr();
     int unsigned r;
@@ -598,6 +736,9 @@ class idscp_emu_test extends idscp_test;
       for (int unsigned k = 0; k < ninj; k++) begin
         if (b.m.inj[k].armed && $urandom_range(15) == 0) it.inj_done[k] = 1'b1;
       end
+      if ($urandom_range(UpsetOneIn - 1) == 0) begin
+        it.set_upset($urandom_range(NumUpsetRegs - 1), $urandom_range(2), $urandom());
+      end
       if ($urandom_range(ResetOneIn - 1) == 0) begin
         b.step(it);
         b.reset($urandom_range(1, 3));
@@ -621,6 +762,7 @@ class idscp_emu_test extends idscp_test;
     phase_enables();
     phase_injection();
     phase_seq();
+    phase_upset();
     phase_random();
     b.phase = "reset_end";
     b.reset(2);
@@ -629,6 +771,8 @@ class idscp_emu_test extends idscp_test;
 
   virtual function void report();
     idscp_report::info(name, $sformatf("%0d cycles", b.cycle));
+    idscp_report::info(name, $sformatf("%0d upsets, %0d voter events", b.n_upsets, b.n_voter_events
+                       ));
     chk.report();
   endfunction
 

@@ -39,12 +39,21 @@ module tb_emu;
 
   idscp_emu_if u_if ();
 
+  // The complex feeds the unit's voter event back into its own port ERR_PORT_EMU_VOTER
+  // (idscp_periph); the bench does the same, and its stimulus never drives that port.
+  idscp_pkg::err_event_t [idscp_pkg::NumErrPorts-1:0] dut_events;
+
+  always_comb begin
+    dut_events = u_if.events;
+    dut_events[idscp_pkg::ERR_PORT_EMU_VOTER] = u_if.voter_err;
+  end
+
   idscp_emu_top #(
       .Cfg(Cfg)
   ) u_dut (
       .clk_i            (u_if.clk),
       .rst_ni           (u_if.rst_n),
-      .events_i         (u_if.events),
+      .events_i         (dut_events),
       .rb_req_valid_i   (u_if.rb_req_valid),
       .rb_req_ready_o   (u_if.rb_req_ready),
       .rb_req_i         (u_if.rb_req),
@@ -59,8 +68,48 @@ module tb_emu;
       .inj_done_i       (u_if.inj_done),
       .irq_o            (u_if.irq),
       .err_uncorrected_o(u_if.err_uncorrected),
-      .err_fatal_o      (u_if.err_fatal)
+      .err_fatal_o      (u_if.err_fatal),
+      .voter_err_o      (u_if.voter_err)
   );
+
+  // ------------------------------------------------------------------------------ upsets
+  // One upset: from the falling edge at which the bench requests it, copy upset_copy of
+  // register upset_reg (idscp_emu_upset_paths.svh) holds its value with one bit inverted; it is
+  // released at the next rising edge, where every copy loads the voted next state. The copies
+  // thus disagree at exactly one rising edge.
+  localparam int unsigned VB = idscp_pkg::emu_bank_of(Cfg, idscp_pkg::ERR_SRC_EMU_VOTER);
+  logic [1023:0] upset_val;
+
+  `define IDSCP_EMU_UPSET_COPY(PATH, COPY) \
+  begin \
+    upset_val = '0; \
+    upset_val[$bits(u_dut.PATH.COPY)-1:0] = u_dut.PATH.COPY; \
+    upset_val[bit_idx % $bits(u_dut.PATH.COPY)] = ~upset_val[bit_idx % $bits(u_dut.PATH.COPY)]; \
+    force u_dut.PATH.COPY = upset_val[$bits(u_dut.PATH.COPY)-1:0]; \
+    @(posedge u_if.clk); \
+    release u_dut.PATH.COPY; \
+  end
+
+  `define IDSCP_EMU_UPSET_REG(IDX, KIND, PATH) \
+  IDX: begin \
+    case (copy) \
+      0: `IDSCP_EMU_UPSET_COPY(PATH, copy_a_q) \
+      1: `IDSCP_EMU_UPSET_COPY(PATH, copy_b_q) \
+      default: `IDSCP_EMU_UPSET_COPY(PATH, copy_c_q) \
+    endcase \
+  end
+
+  task automatic inject(int unsigned idx, int unsigned copy, int unsigned bit_idx);
+    case (idx)
+      `include "idscp_emu_upset_paths.svh"
+      default: idscp_dv_pkg::idscp_report::fatal("tb_emu", "upset register out of range");
+    endcase
+  endtask
+
+  `undef IDSCP_EMU_UPSET_REG
+  `undef IDSCP_EMU_UPSET_COPY
+
+  always @(u_if.upset_stb) inject(u_if.upset_reg, u_if.upset_copy, u_if.upset_bit);
 
   initial u_if.clk = 1'b0;
   always #(HalfPeriod) u_if.clk = ~u_if.clk;
@@ -98,6 +147,7 @@ module tb_emu;
   a_outputs_known :
   assert property (@(posedge u_if.clk) disable iff (!u_if.rst_n) !$isunknown(
       {
+        u_if.voter_err,
         u_if.irq,
         u_if.err_uncorrected,
         u_if.err_fatal,
@@ -128,7 +178,7 @@ module tb_emu;
     $finish;
   end
 
-  localparam string Categories[13] = '{
+  localparam string Categories[16] = '{
       "ready",
       "rsp_valid",
       "rsp_error",
@@ -141,9 +191,12 @@ module tb_emu;
       "err_uncorrected",
       "err_fatal",
       "latency",
-      "latency_budget"
+      "latency_budget",
+      "voter_event",
+      "upset_voter_once",
+      "upset_voter_record"
   };
-  localparam string CoverPoints[27] = '{
+  localparam string CoverPoints[35] = '{
       "same_cycle_one_bank",
       "same_cycle_8plus_one_bank",
       "same_cycle_several_banks",
@@ -170,7 +223,15 @@ module tb_emu;
       "clear_stale_record_empty",
       "seq_wraps",
       "clear_stale_no_strobe2",
-      "event_meets_overflowed_record"
+      "event_meets_overflowed_record",
+      "upset_intake",
+      "upset_record",
+      "upset_control",
+      "upset_counter",
+      "upset_sequence",
+      "upset_injection",
+      "upset_voter",
+      "upset_loaded"
   };
 
 endmodule
