@@ -157,16 +157,18 @@ module idscp_emu_inject #(
     end
   end
 
-  // Loaded every cycle: without a request the response reads valid 0, rdata 0, error 0.
+  // Loaded every cycle: without a request the response reads valid 0, rdata 0, error 0. Only
+  // the register bits [FieldsW-1:0] of the read data are held; the others read 0.
   logic rsp_valid_q;
-  rb_rsp_t rsp_d;
-  rb_rsp_t rsp_q;
+  logic [FieldsW-1:0] rsp_rdata_q;
+  logic rsp_error_d;
+  logic rsp_error_q;
   logic err_rsp_valid;
-  logic err_rsp;
+  logic err_rsp_rdata;
+  logic err_rsp_error;
 
-  assign rsp_d.rdata = rdata_d;
   // Private segment: only the control core writes (the fabric normally denies the others).
-  assign rsp_d.error = rb_req_valid_i && (!offset_valid || (wr_req && !cc_write));
+  assign rsp_error_d = rb_req_valid_i && (!offset_valid || (wr_req && !cc_write));
 
   idscp_tmr_reg #(
       .Width(1)
@@ -180,20 +182,39 @@ module idscp_emu_inject #(
   );
 
   idscp_tmr_reg #(
-      .Width($bits(rb_rsp_t))
-  ) u_rsp_q (
+      .Width(FieldsW)
+  ) u_rsp_rdata_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (rsp_d),
-      .q_o   (rsp_q),
-      .err_o (err_rsp)
+      .d_i   (rdata_d[FieldsW-1:0]),
+      .q_o   (rsp_rdata_q),
+      .err_o (err_rsp_rdata)
   );
 
-  assign rb_rsp_valid_o = rsp_valid_q;
-  assign rb_rsp_o = rsp_q;
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_error_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_error_d),
+      .q_o   (rsp_error_q),
+      .err_o (err_rsp_error)
+  );
 
-  assign err_o = (|err_inj) || err_rsp_valid || err_rsp;
+  // Bits of the register word above the fields are 0 (inj_word).
+  logic unused_rdata_hi;
+  assign unused_rdata_hi = ^rdata_d[31:FieldsW];
+
+  assign rb_rsp_valid_o  = rsp_valid_q;
+  always_comb begin : p_rsp
+    rb_rsp_o = '0;
+    rb_rsp_o.rdata[FieldsW-1:0] = rsp_rdata_q;
+    rb_rsp_o.error = rsp_error_q;
+  end
+
+  assign err_o = (|err_inj) || err_rsp_valid || err_rsp_rdata || err_rsp_error;
 
   // ------------------------------- assertions ----------------------------------------------
   `IDSCP_ASSERT_HANDSHAKE(a_req_handshake, rb_req_valid_i, rb_req_ready_o, rb_req_i, clk_i, rst_ni)

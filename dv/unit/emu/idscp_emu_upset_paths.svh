@@ -35,7 +35,7 @@
 `IDSCP_EMU_UPSET_REG(22, "control", u_regs.u_rsp_valid_q)
 `IDSCP_EMU_UPSET_REG(23, "record", u_regs.u_rsp_q)
 `IDSCP_EMU_UPSET_REG(24, "injection", u_inject.gen_inj[0].u_inj_q)
-`IDSCP_EMU_UPSET_REG(25, "injection", u_inject.u_rsp_q)
+`IDSCP_EMU_UPSET_REG(25, "injection", u_inject.u_rsp_rdata_q)
 `IDSCP_EMU_UPSET_REG(26, "control", u_err_fatal_q)
 `IDSCP_EMU_UPSET_REG(27, "voter", u_voter_err_q)
 `IDSCP_EMU_UPSET_REG(28, "control", u_err_uncorrected_q)
