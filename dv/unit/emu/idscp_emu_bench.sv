@@ -173,7 +173,16 @@ class idscp_emu_bench;
               "err_fatal_o %0b expected %0b, %s", vif.err_fatal, exp_fatal_q, ctx));
     if (exp_voter) begin
       chk.check(vif.voter_err === voter_event(), "voter_event", $sformatf(
-                "voter_err_o %p expected %p, %s", vif.voter_err, voter_event(), ctx));
+                "voter_err_o valid %0b src %0d sev %0d hart %0d addr 0x%08h syndrome 0x%04h, %s%s",
+                vif.voter_err.valid,
+                vif.voter_err.src,
+                vif.voter_err.sev,
+                vif.voter_err.hart,
+                vif.voter_err.addr,
+                vif.voter_err.syndrome,
+                "expected an event of source 14, corrected, other fields 0, ",
+                ctx
+                ));
     end else begin
       chk.check(vif.voter_err.valid === 1'b0, "voter_event", $sformatf(
                 "voter_err_o valid without an upset, %s", ctx));

@@ -3,7 +3,8 @@
 // The bench (idscp_emu_bench) drives every input at the falling clock edge and compares, in
 // every cycle, every output with the reference model dv/ref/idscp_ref_emu.sv advanced with the
 // chapter's timing: register responses (valid one cycle after the request, error, rdata),
-// inj_o, irq_o, err_uncorrected_o, err_fatal_o, and rb/inj ready (always 1).
+// inj_o, irq_o, err_uncorrected_o, err_fatal_o, voter_err_o, and rb/inj ready (always 1). As
+// in the complex, voter_err_o is fed back into events_i[ERR_PORT_EMU_VOTER].
 // Phases (idscp_emu_test): reset values for every master; the whole 4 KB of both blocks read by
 // every master and written by every master (holes, read-only registers, writes of masters other
 // than the control core, byte addresses, strobes); the latency from events_i to a record read
@@ -16,7 +17,8 @@
 // severities, register reads and writes of every master, injection traffic, done pulses on
 // armed arrays) with resets under traffic; the record sequence number and stale clears (a clear
 // after an event landed between read and clear, the same-cycle cases, 260 changes of a record,
-// EMU_STALE_CLEARS), and 7-bit injection bit indices (64, 65, 127, byte strobes).
+// EMU_STALE_CLEARS), 7-bit injection bit indices (64, 65, 127, byte strobes), and one-copy
+// upsets of the triplicated registers (idscp_emu_upset_paths.svh; also under random traffic).
 // Readings of the chapter taken here:
 // * The block decodes addr[11:2] only; the bench drives full addresses inside the block.
 // * The register chapter lists 0x804..0xFFF as holes; the unit chapter also lists 0x40 * B ..
