@@ -1229,11 +1229,38 @@ pulses, resets under traffic.
      - record and number after each case; cover point ``clear_matching_meets_event``
    * - 7-bit injection indices ([8:2], [15:9]; bit_a[6] in byte 1): 64, 65 and 127
      - ``inj_o`` every cycle, register read-back, byte strobes
+   * - Voter event fed back: the bench connects ``voter_err_o`` to
+       ``events_i[ERR_PORT_EMU_VOTER]`` as the complex does (its stimulus never drives port 18)
+     - ``voter_err_o`` every cycle: valid exactly in the cycle after each upset, with source 14,
+       corrected, other fields 0, never without an upset; the model takes that event on port 18
+   * - One-copy upsets (a bit of one copy forced from a falling edge to the next rising edge,
+       ``idscp_emu_upset_paths.svh``): event input registers (valid and payload, port 18
+       included), record fields (address, syndrome, severity, source, hart), record valid and
+       overflow, control, threshold and threshold flag, corrected counter and increment,
+       sequence number, stale-clear counter, response registers of both blocks, an injection
+       control, the error outputs and the voter register itself; each copy in turn, in a cycle
+       without other stimulus, then 30 upsets in cycles that load the register, then upsets
+       under the random traffic (one in 64 cycles)
+     - every output against the model in every cycle (no record lost, invented or changed,
+       counts unchanged but for the voter event's own count); exactly one voter event per
+       upset; the voters' bank, emptied before, read back with a valid corrected record of
+       source 14 three cycles after the upset; every register of the hit banks and the
+       injection register read back; cover points ``upset_intake``, ``upset_record``,
+       ``upset_control``, ``upset_counter``, ``upset_sequence``, ``upset_injection``,
+       ``upset_voter``, ``upset_loaded``
 
 Result (``make test TESTS=emu``, seeds 1, 2 and 3): both configurations pass (seed 1,
-server-main 77,269 cycles, 849,959 ``inj_o`` comparisons, eight wraps of a sequence number, 305
-stale clears); the latency is 2 cycles. On the first release's RTL the test fails
-(EMU_STALE_CLEARS answered with an error, bit_b read back from [13:8]).
+server-main 81,554 cycles, 897,094 ``inj_o`` comparisons, 1,081 upsets and as many voter
+events, none missing or extra in 81,554 ``voter_err_o`` comparisons; bring-up 75,315 cycles and
+1,060 upsets); the latency is 2 cycles; in each configuration the 90 directed upsets (30
+registers, three copies each) give one voter event each and the voters' bank's record of source
+14. On the first release's RTL the test fails (EMU_STALE_CLEARS answered with an error, bit_b
+read back from [13:8]); on the revision before triplication the upset phase cannot be built
+(the registers have no copies). With planted faults on copies of the RTL (server-main, seed 1)
+it fails: ``voter_err_o`` tied to 0 and the event driven without its register (``voter_event``),
+the banks' disagreements left out of the event (``voter_event``, ``upset_voter_once``, the voter
+bank's read-back), every triplicated register reduced to one plain flop (read-back of a count
+and ``irq_o``: an upset of an input register's valid bit invents an event).
 
 Context transfer queue (idscp_ctq_top)
 --------------------------------------

@@ -36,12 +36,18 @@ signal                dir   type                   meaning
                                                    ``CcLocalEmu``
 ``err_uncorrected_o`` out   logic                  level, from a flop
 ``err_fatal_o``       out   logic                  level, from a flop
+``voter_err_o``       out   ``err_event_t``        copy disagreement of the unit's triplicated
+                                                   registers (``ERR_SRC_EMU_VOTER``), from a
+                                                   flop; fed back into ``events_i[18]``
 ===================== ===== ====================== =========================================
 
 K = ``NumInjFixed + Cfg.num_cmp_harts`` (11 in server-main, 9 in bringup-min). B =
 ``Cfg.emu_banks`` (8 in server-main, 2 in bringup-min). No output depends combinationally on an
 input: ``rb_rsp_*``, ``inj_rsp_*``, ``inj_o``, ``err_uncorrected_o`` and ``err_fatal_o`` are
-flops; ``irq_o`` is an OR of flops.
+flops; ``irq_o`` is an OR of flops. ``voter_err_o`` carries ``src`` = ``ERR_SRC_EMU_VOTER``
+(14), ``sev`` = ``SEV_CORRECTED`` and 0 in ``hart``, ``addr`` and ``syndrome``; only its valid
+bit changes. The complex (``idscp_periph``) connects it to ``events_i[ERR_PORT_EMU_VOTER]``
+(port 18), so the unit logs its own disagreements like any other event.
 
 Record banks
 ============
@@ -64,7 +70,12 @@ source id  ``err_src_e``              bank (server-main)  bank (bringup-min)
 9          ``ERR_SRC_WDT``            7                   1
 10         ``ERR_SRC_QUIESCE``        7                   1
 11         ``ERR_SRC_AXIS``           6                   1
-12..15     (not assigned)             7                   1
+12         ``ERR_SRC_WDT_VOTER``      5                   1
+13         ``ERR_SRC_RC_VOTER``       5                   1
+14         ``ERR_SRC_EMU_VOTER``      5                   1
+15         ``ERR_SRC_INTC_VOTER``     5                   1
+16         ``ERR_SRC_RB_VOTER``       5                   1
+17..31     (not assigned)             7                   1
 ========== ========================== =================== ===================
 
 Each bank holds:
@@ -96,7 +107,7 @@ Clear and event in the same cycle).
 4. If E is not empty, the record is valid and the winner's severity is equal to or lower than
    the record's, the record keeps its fields and overflow is set.
 5. If E holds two or more events, overflow is set (every event but the winner is not recorded).
-6. The counter adds the number of corrected events in E (0..16) in one step, saturating at
+6. The counter adds the number of corrected events in E (0..21) in one step, saturating at
    0xFFFF. Corrected events take part in rules 1..5 like any other event.
 
 In short: overflow is set when an event of the bank is not kept in the record, or when the
@@ -209,6 +220,11 @@ corrected count incremented (readable)          e + 3              3
 threshold-reached flag, ``irq_o`` (threshold)   e + 4              4
 =============================================== ================== =========================
 
+A copy disagreement of the unit's own registers in cycle u (see Triplication) gives
+``voter_err_o`` valid in cycle u + 1, that event in the input register of port 18 in u + 2
+and the voters' bank's record in u + 3 (three edges; ``irq_o`` with the bank's record
+interrupt enabled, the count of the bank in u + 4).
+
 With the TCM raising its event 2 cycles after the RAM read (cycle 0 read, event in cycle 2), the
 record is valid and ``irq_o`` high in cycle 4; the control core's interrupt register holds it
 pending in cycle 5.
@@ -317,25 +333,95 @@ INJ[k]             0x000 + 4k   0         RW    RO       [0] armed, [1] two, [8:
   normally denies it first). Reads by any master are answered.
 * Responses: ``rdata`` = 0 for writes and error responses.
 
+Triplication
+============
+
+Every register of the unit is an ``idscp_tmr_reg`` (``rtl/common``): three copies with keep
+attributes, a bitwise majority vote and the voted value written back in every cycle, so a
+one-copy upset is masked at once and rewritten at the next edge. The next-state logic is
+single and reads only voted values. The unit has one clock and no clock crossing, hence no
+synchronizer flop, and no array: every stored bit is in a triplicated register (no SECDED or
+scrubbing is needed here).
+
+Registers (instance paths below ``idscp_emu_top``; p = port 0..20, b = bank 0..B-1,
+k = injection array 0..K-1; widths in bits):
+
+======================================= ==== ===================================================
+register                                bits loaded
+======================================= ==== ===================================================
+``gen_ev_q[p].u_ev_valid_q``            1    every cycle (control)
+``gen_ev_q[p].u_ev_payload_q``          58   with a valid event (src, sev, hart, addr, syndrome)
+``gen_bank[b].u_bank.u_rec_valid_q``    1    every cycle (control)
+``gen_bank[b].u_bank.u_rec_ovf_q``      1    every cycle (control)
+``gen_bank[b].u_bank.u_rec_sev_q``      2    when the winner is written into the record
+``gen_bank[b].u_bank.u_rec_src_q``      5    same
+``gen_bank[b].u_bank.u_rec_hart_q``     3    same
+``gen_bank[b].u_bank.u_rec_addr_q``     32   same
+``gen_bank[b].u_bank.u_rec_syndrome_q`` 16   same
+``gen_bank[b].u_bank.u_seq_q``          8    when the record changes
+``gen_bank[b].u_bank.u_ce_inc_q``       5    every cycle
+``gen_bank[b].u_bank.u_count_q``        16   a B_CE_COUNT write or an increment
+``gen_bank[b].u_bank.u_thresh_q``       16   a B_CE_THRESH write
+``gen_bank[b].u_bank.u_ctrl_q``         3    a B_CTRL write with strobe 0
+``gen_bank[b].u_bank.u_th_reached_q``   1    every cycle
+``u_regs.u_stale_cnt_q``                16   every cycle
+``u_regs.u_rsp_valid_q``                1    every cycle (control)
+``u_regs.u_rsp_q``                      33   every cycle (rdata, error)
+``u_inject.gen_inj[k].u_inj_q``         16   a write of INJ[k] or its done pulse
+``u_inject.u_rsp_valid_q``              1    every cycle (control)
+``u_inject.u_rsp_rdata_q``              16   every cycle (register bits [15:0])
+``u_inject.u_rsp_error_q``              1    every cycle
+``u_err_uncorrected_q``                 1    every cycle
+``u_err_fatal_q``                       1    every cycle
+``u_voter_err_q``                       1    every cycle
+======================================= ==== ===================================================
+
+Server-main (21 ports, 8 banks, 11 injection arrays): 1,239 (input registers) + 872 (banks,
+109 each) + 50 (register block) + 194 (injection block) + 3 = 2,358 triplicated bits, 7,074
+flops, as ``lint/tmr_check.py`` counts them in the Yosys netlist of ``idscp_emu_top`` (``make
+elab-tmr TMR_TOPS=idscp_emu_top``: every flop is a copy of a triplicated register, no bit lost a
+copy). Bring-up (2 banks, 9 arrays), from the table: 1,239 + 218 + 50 + 162 + 3 = 1,672 bits,
+5,016 flops.
+
+Voter event. Each ``idscp_tmr_reg`` reports a copy disagreement of the cycle on its
+``err_o``; the bank, the register block and the injection block OR theirs into one flag each,
+and the top ORs these with the input registers', the error outputs' and its own into the
+triplicated register ``u_voter_err_q``: one corrected event per cycle however many registers
+disagree, in the cycle after the disagreement. An upset of ``u_voter_err_q`` itself is
+reported by the next cycle's event. A one-copy upset of a register that does not load a new
+value in that cycle (and of one that does: the copies load the same next state at the edge)
+is seen at one edge and gives exactly one event. The event re-enters the unit through port 18
+and is logged in the voters' bank (server-main bank 5, bring-up bank 1) and counted there as a
+corrected event. Its path (``u_voter_err_q``, the input register of port 18, the bank's record)
+is itself triplicated, so an upset anywhere in the intake or in a bank, the voters' bank
+included, does not stop the event that reports it: it reaches the record three edges after the
+disagreement. An event of the unit's voter in a cycle in which the bank takes another event
+follows the intake rule (overflow).
+
 Microarchitecture
 =================
 
-``idscp_emu_top`` registers the 21 event ports (valid bits reset, payload flops enabled by
-valid). One ``idscp_emu_bank`` per bank computes, from the registered events, the bank-match
-vector (a 4-bit table look-up and a 3-bit compare per port), the highest severity of the cycle
-(four 16-input ORs), the winner (lowest set bit of the candidates of that severity) and its
-payload (one-hot AND-OR of 55 bits: source, hart, address, syndrome), the compare with the record and the record, overflow and
-valid next state; this is the only logic between the input register and the record. The number
-of corrected events (a 16-input population count) is registered and added to the counter in the
-next cycle (17-bit add with saturation); the threshold compare of the counter is registered once
-more. The sequence number is an 8-bit register per bank, loaded with its incremented value when
-the record changes: the increment is computed from the flop, and the change is an OR of the
-take signal, the overflow rise and the two matching clears of a set bit, so the event path gains
-one OR and one multiplexer select. The clear match is an 8-bit equality of the write data with the flop.
-The stale-clear counter is a 16-bit saturating increment in ``idscp_emu_regs``, fed by the
-banks' stale flags (at most one per cycle). ``idscp_emu_regs`` decodes the EMU block, produces the per-bank write commands and
-registers the read data. ``idscp_emu_inject`` holds the injection registers. No RAM, no search
-loop, no divide.
+``idscp_emu_top`` registers the 21 event ports (valid bits reset, payload registers enabled by
+valid). One ``idscp_emu_bank`` per bank computes, from the registered events, the bank-match vector
+(a 4-bit table look-up and a 3-bit compare per port), the highest severity of the cycle (four
+21-input ORs), the winner (lowest set bit of the candidates of that severity) and its payload
+(one-hot AND-OR of 56 bits: source, hart, address, syndrome), the compare with the record and the
+record, overflow and valid next state; this is the only logic between the input register and the
+record. The number of corrected events (a 21-input population count) is registered and added to the
+counter in the next cycle (17-bit add with saturation); the threshold compare of the counter is
+registered once more. The sequence number is an 8-bit register per bank, loaded with its incremented
+value when the record changes: the increment is computed from the flop, and the change is an OR of
+the take signal, the overflow rise and the two matching clears of a set bit, so the event path gains
+one OR and one multiplexer select. The clear match is an 8-bit equality of the write data with the
+flop. The stale-clear counter is a 16-bit saturating increment in ``idscp_emu_regs``, fed by the
+banks' stale flags (at most one per cycle). ``idscp_emu_regs`` decodes the EMU block, produces the
+per-bank write commands and registers the read data. ``idscp_emu_inject`` holds the injection
+registers. No RAM, no search loop, no divide.
+
+Every register is triplicated (see Triplication): the vote adds one gate level (a
+three-input majority) after every flop and the write-back a two-input multiplexer before it;
+the OR of the copy disagreements (about 4,700 two-input XOR terms) ends in the one flop of
+``u_voter_err_q``.
 
 Files: ``idscp_emu_pkg.sv`` (record and control types, field positions), ``idscp_emu_bank.sv``,
 ``idscp_emu_regs.sv``, ``idscp_emu_inject.sv``, ``idscp_emu_top.sv``.
@@ -343,50 +429,49 @@ Files: ``idscp_emu_pkg.sv`` (record and control types, field positions), ``idscp
 Assertions
 ==========
 
-Per bank: the winner select is one-hot or zero and non-zero exactly when an event of the bank is
-present; an event of the bank leaves the record valid in the next cycle; two or more events, or
-an event meeting a valid record, leave overflow set in the next cycle; an event of higher
-severity than the valid record leaves the record at the winner's severity; the counter never
-decreases except by a write and never wraps; the sequence number changes exactly in the cycles
-in which the record changes, by one; a stale clear removes no bit of the record (the events of
-its cycle meet the record as it was); a stale clear increments the stale-clear count unless it is saturated. Register blocks: handshake stability, exactly one
-response one cycle after each request. Injection: ``inj_done_i[k]`` only while ``inj_o[k]`` is
-armed (the compute register files: while armed or in the cycle after an armed cycle, since
-their done pulse follows the flipped write by one cycle).
+Top: every cycle with a copy disagreement is followed by a voter event; ``voter_err_o.valid`` known
+out of reset. Each ``idscp_tmr_reg``: the copies agree unless ``err_o`` is high, and the voted value
+is the state loaded at the previous edge. Per bank: the winner select is one-hot or zero and
+non-zero exactly when an event of the bank is present; an event of the bank leaves the record valid
+in the next cycle; two or more events, or an event meeting a valid record, leave overflow set in the
+next cycle; an event of higher severity than the valid record leaves the record at the winner's
+severity; the counter never decreases except by a write and never wraps; the sequence number changes
+exactly in the cycles in which the record changes, by one; a stale clear removes no bit of the
+record (the events of its cycle meet the record as it was); a stale clear increments the stale-clear
+count unless it is saturated. Register blocks: handshake stability, exactly one response one cycle
+after each request. Injection: ``inj_done_i[k]`` only while ``inj_o[k]`` is armed (the compute
+register files: while armed or in the cycle after an armed cycle, since their done pulse follows the
+flipped write by one cycle).
 
 Verification status
 ===================
 
-Run for the revision with the record sequence number, the stale-clear counter and the 7-bit
-injection index:
+Run for the revision with every register triplicated and the voter event:
 
-* ``make lint.idscp_emu_top`` (Verilator -Wall and slang, with and without
-  ``IDSCP_BRINGUP_MIN``), ``make lint.idscp_top lint.idscp_top_bringup_min lint-format
-  lint-structure``: clean. ``make elab`` (Yosys, every top and the triplication check): clean.
-* With this unit merged with the unit test's branch (its bench and cycle model written from this
-  chapter by another engineer): ``make test TESTS="emu top_inject_reach"`` passes (``emu`` in
-  server-main and bringup-min; ``top_inject_reach`` flips the I-cache data parity bits 64 and 65
-  through INJ[3]). The concurrent assertions of the unit ran in the ``emu`` bench without a
-  failure.
-* ``make test TESTS="top_emu_thresh"`` passes in both configurations on this unit's own tree.
+* ``make lint.idscp_emu_top lint.idscp_top lint.idscp_top_bringup_min lint-format
+  lint-structure`` (Verilator -Wall and slang, with and without ``IDSCP_BRINGUP_MIN``): clean.
+  ``make elab.idscp_emu_top``: clean. ``make elab-tmr TMR_TOPS=idscp_emu_top``: 7,074 flops,
+  2,358 triplicated bits, no flop outside a triplicated register, no bit with a missing copy.
+* ``make test TESTS=emu`` (seeds 1, 2 and 3, both configurations): passes; see the test plan for
+  the upset phase and its figures. With planted faults on copies of the RTL (server-main, seed
+  1) the test fails: the voter event tied to 0 (the stub of the earlier revision), the banks'
+  disagreements left out of the event, the event driven without its register (a cycle early),
+  and every triplicated register reduced to one plain flop (copy a drives and is written back:
+  an upset of the event input register's valid bit invents an event, counted in bank 1).
+* ``make test TESTS="top_emu top_emu_seq top_emu_thresh top_emu_banks top_inject_reach"`` (the
+  top-level bench; ``top_emu_thresh`` and ``top_emu_banks`` in both configurations): passes.
+  ``top_emu`` measures 4 cycles from the RAM read of an uncorrectable ITCM, DTCM bank 0 and
+  DTCM bank 1 word to the record and 5 to ``mip`` of the control core (limit 6).
 
-* ``make test TESTS="top_emu top_emu_seq"`` passes (server-main): the firmware's record checks
-  include the sequence number, and ``top_emu_seq`` shows the stale clear of the loss-free rule.
+``make synth SYNTH_TOP=idscp_emu_top`` (server-main, before placement, slow corner): 44,518
+cells (7,074 registers), worst setup slack 662.97 ps (register-bus request input to a bank's
+corrected-error counter), worst register-to-register slack 1,188.67 ps (a port's payload input
+register through the vote and the severity selection into a bank's record source) at 2,500
+ps; the 250 ps margin holds without a change of the pipeline, and the latencies above are
+unchanged.
 
-``make synth SYNTH_TOP=idscp_emu_top`` (server-main, before placement, slow corner): 19,148
-cells, worst setup slack 753.91 ps (register-bus request input to a bank's corrected-error
-counter), worst register-to-register slack 1,322.31 ps at 2,500 ps.
-
-Not run: formal proof of the assertions. The EMU's register-file injection register is not reached
-by a passing top-level test (``top_emu`` stops before its register-file step).
-
-Register-file injection done pulse registered (one flop in each compute register file, so the
-W-stage write enable no longer reaches the armed flop of INJ[k]): ``cmp_directed`` checks that
-the done pulse of hart 1's register-file injection comes exactly in the cycle of the retire
-record of the register write that took the flip (the cycle after that write, as the compute
-pipeline chapter gives it) and that no register-writing record of the hart comes before it
-(``make test TESTS=cmp_directed``: passes in both configurations, the pulse with the record 4
-cycles after the arming in server-main and 11 in bringup-min; on the earlier register file,
-whose pulse came in the write cycle, it fails in server-main). ``make test TESTS="emu top_emu
-top_emu_seq top_emu_thresh top_inject_reach"`` passes with it (``emu`` and ``top_emu_thresh`` in
-both configurations).
+Not run: formal proof of the assertions; upsets of the unit's registers in a top-level test or
+in the fault-injection campaign. The EMU's register-file injection register is not reached by a passing
+top-level test (``top_emu`` stops before its register-file step); ``cmp_directed``, which checks
+the register-file done pulse, was not run for this revision (the unit's injection block keeps
+its behaviour).
