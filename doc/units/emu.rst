@@ -463,7 +463,7 @@ Run for the revision with every register triplicated and the voter event:
   ``top_emu`` measures 4 cycles from the RAM read of an uncorrectable ITCM, DTCM bank 0 and
   DTCM bank 1 word to the record and 5 to ``mip`` of the control core (limit 6).
 
-``make synth SYNTH_TOP=idscp_emu_top`` (server-main, before placement, slow corner): 44,518
+``make synth SYNTH_TOP=idscp_emu_top`` (server-main, before placement, slow corner): 44,662
 cells (7,074 registers), worst setup slack 662.97 ps (register-bus request input to a bank's
 corrected-error counter), worst register-to-register slack 1,188.67 ps (a port's payload input
 register through the vote and the severity selection into a bank's record source) at 2,500
