@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/dcache/idscp_dc_pkg.sv
 rtl/dcache/idscp_dc_decode.sv
+rtl/dcache/idscp_dc_rd_sel.sv
 rtl/dcache/idscp_dc_array.sv
 rtl/dcache/idscp_dc_lwr.sv
 rtl/dcache/idscp_dc_mshr.sv

@@ -339,7 +339,8 @@ Microarchitecture
 Module structure
 ----------------
 
-``idscp_dc_top`` holds the cache arrays (``u_array``, ``idscp_dc_array``), the store buffer
+``idscp_dc_top`` holds the cache arrays (``u_array``, ``idscp_dc_array``, with one read select
+``idscp_dc_rd_sel`` per data RAM), the store buffer
 (``u_sb``, ``idscp_dc_sb``), the store update (``u_stupd``, ``idscp_dc_stupd``), the parked slots
 (``u_park``, ``idscp_dc_park``: the slots' state machines, FENCE.I, replay and completion
 selection; their port output registers and response routing in ``idscp_dc_park_port``) and the
@@ -570,6 +571,13 @@ Timing notes
   and for the next-line row (log2(Sets) - 1)-bit increments by 1, 2 and 3 in parallel, selected by
   address bits 5 and 2 and a per-hart far-prefetch flag from the MSHR flops); the acceptance of
   the pipeline request (as late as its address) selects between them last.
+* RAM address and enable pins: each data RAM (five macro tiles in server-main) has its own read
+  select (``idscp_dc_rd_sel``: the row and the enable of the pipeline request or of the internal
+  user, selected by the acceptance), which synthesis keeps as a hierarchy of its own, and its own
+  register copy of the write row, loaded with the write register; each tag RAM has its own
+  write-row copy too. So a cell drives the address or enable pins of one RAM's tiles only
+  (identical copies merged would put one cell on the pins of all 20 tiles and on the tag RAMs'
+  read rows, about 700 ps before placement).
 * M: RAM output, tag compare (19 bits), way and word multiplexers (bank 2:1, 16:1 + 2:1) into
   flops; decode and store-buffer compares run from flops in parallel. The prefetch target (27-bit
   add of 1 or 5) is computed from the M flops in parallel with the RAM access; its tag compare and

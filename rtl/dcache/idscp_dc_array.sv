@@ -118,17 +118,21 @@ module idscp_dc_array #(
     return far ? row + row_t'(PfFar / 2 + 1) : row + row_t'(1);
   endfunction
 
+  // The data RAMs' rows and banks of both address sources; each data RAM selects its own copy
+  // (idscp_dc_rd_sel), so that no cell drives the macro pins of more than one RAM.
   addr_t rd_addr;
-  idx_t  rd_idx;
-  row_t  rd_row;
-  logic  rd_bank;
   logic  rd_far;
+  row_t  rd_pipe_row;
+  logic  rd_pipe_bank;
+  row_t  rd_int_row;
+  logic  rd_int_bank;
 
-  assign rd_addr = rd_pipe_i ? rd_pipe_addr_i : rd_int_addr_i;
-  assign rd_far  = rd_pipe_i ? rd_pipe_far_i : rd_int_far_i;
-  assign rd_idx  = rd_addr[LineOffW+:IdxW];
-  assign rd_bank = rd_idx[0];
-  assign rd_row  = rd_idx[IdxW-1:1];
+  assign rd_addr      = rd_pipe_i ? rd_pipe_addr_i : rd_int_addr_i;
+  assign rd_far       = rd_pipe_i ? rd_pipe_far_i : rd_int_far_i;
+  assign rd_pipe_row  = rd_pipe_addr_i[LineOffW+1+:RowW];
+  assign rd_pipe_bank = rd_pipe_addr_i[LineOffW];
+  assign rd_int_row   = rd_int_addr_i[LineOffW+1+:RowW];
+  assign rd_int_bank  = rd_int_addr_i[LineOffW];
 
   // ---------------------------------------------------------------------------------------------
   // Write stage: the write register is loaded in one cycle and written in the next
@@ -156,6 +160,9 @@ module idscp_dc_array #(
   idx_t                 vs_idx_q;
   logic                 vs_way_q;
   logic [     Ways-1:0] pend_ways;  // ways of the fill's set with a fill write in flight
+  logic                 wq_load;
+  idx_t                 wq_idx_d;
+  row_t                 wq_row_d;
 
   assign wr_idx   = wr_line_i[IdxW-1:0];
   assign wr_tag   = wr_line_i[LineAddrW-1:IdxW];
@@ -234,6 +241,12 @@ module idscp_dc_array #(
   assign up_inj_mask_o = dinj_word;
   assign inj_tag_done_o = wq_valid_q && wq_tinj_q;
 
+  // Index of the write loaded into the write register; its row also loads the RAMs' write row
+  // copies.
+  assign wq_load = up_gnt_o || wr_gnt_o;
+  assign wq_idx_d = up_gnt_o ? up_idx : wr_idx;
+  assign wq_row_d = wq_idx_d[IdxW-1:1];
+
   always_ff @(posedge clk_i) begin
     if (up_gnt_o) begin
       wq_idx_q  <= up_idx;
@@ -261,13 +274,11 @@ module idscp_dc_array #(
   logic [LineCodeW-1:0] data_rdata[Banks][Ways];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    logic prim;  // primary lookup in this bank (else the next-line check)
     row_t trow_pipe;
     row_t trow_int;
     row_t trow;
     logic wq_here;
 
-    assign prim = (rd_bank == b[0]);
     assign trow_pipe = tag_row(rd_pipe_addr_i, rd_pipe_far_i, b[0]);
     assign trow_int = tag_row(rd_int_addr_i, rd_int_far_i, b[0]);
     assign trow = rd_pipe_i ? trow_pipe : trow_int;
@@ -275,8 +286,50 @@ module idscp_dc_array #(
 
     for (genvar w = 0; w < Ways; w++) begin : g_way
       logic wsel;
+      row_t drow;
+      logic dre;
+      // Write rows: one register copy per RAM, loaded with the write register's index, so that
+      // each copy drives one RAM's write address pins only.
+      (* keep = "true" *)
+      row_t wrow_tag_q;
+      (* keep = "true" *)
+      row_t wrow_data_q;
 
       assign wsel = wq_here && ((Ways == 1) || (wq_way_q == w[0]));
+
+      // The keep attribute on each process keeps the copies as separate flops (identical flops
+      // are merged otherwise).
+      (* keep = "true" *)
+      always_ff @(posedge clk_i) begin
+        if (wq_load) begin
+          wrow_tag_q <= wq_row_d;
+        end
+      end
+
+      (* keep = "true" *)
+      always_ff @(posedge clk_i) begin
+        if (wq_load) begin
+          wrow_data_q <= wq_row_d;
+        end
+      end
+
+      // One read select per data RAM, kept as its own hierarchy by synthesis (see
+      // idscp_dc_rd_sel).
+      (* keep_hierarchy = "true" *)
+      idscp_dc_rd_sel #(
+          .RowW(RowW)
+      ) u_rd_sel (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .rd_valid_i (rd_valid_i),
+          .sel_pipe_i (rd_pipe_i),
+          .pipe_row_i (rd_pipe_row),
+          .pipe_prim_i(rd_pipe_bank == b[0]),
+          .int_row_i  (rd_int_row),
+          .int_prim_i (rd_int_bank == b[0]),
+          .row_o      (drow),
+          .en_o       (dre)
+      );
 
       idscp_ram_1r1w #(
           .Width(TagRamW),
@@ -288,7 +341,7 @@ module idscp_dc_array #(
           .raddr_i(trow),
           .rdata_o(tag_rdata[b][w]),
           .we_i   (wsel && wq_fill_q),
-          .waddr_i(wq_idx_q[IdxW-1:1]),
+          .waddr_i(wrow_tag_q),
           .wdata_i(wq_tag_q)
       );
 
@@ -298,13 +351,16 @@ module idscp_dc_array #(
       ) u_data_ram (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .re_i   (rd_valid_i && prim),
-          .raddr_i(rd_row),
+          .re_i   (dre),
+          .raddr_i(drow),
           .rdata_o(data_rdata[b][w]),
           .we_i   (wsel),
-          .waddr_i(wq_idx_q[IdxW-1:1]),
+          .waddr_i(wrow_data_q),
           .wdata_i(wq_data_q)
       );
+
+      `IDSCP_ASSERT(a_wrow_tag, wq_valid_q |-> (wrow_tag_q == wq_idx_q[IdxW-1:1]), clk_i, rst_ni)
+      `IDSCP_ASSERT(a_wrow_data, wq_valid_q |-> (wrow_data_q == wq_idx_q[IdxW-1:1]), clk_i, rst_ni)
     end
   end
 
