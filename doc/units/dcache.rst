@@ -620,7 +620,35 @@ Timing notes
 Status (what was run)
 =====================
 
-This revision (four MSHRs in server-main: an entry frees at its last beat, the line-write
+This revision (one read select and one write-row register per RAM of the arrays; no change of
+any cycle):
+
+* Synthesis (``make synth SYNTH_TOP=idscp_dc_top``, ASAP7, slow corner, unit constraints with inputs
+  and outputs at 30 % of the 2500 ps period): no failing endpoint; worst slack 602.10 ps (input
+  ``fw_window_i`` through the M-stage address decode into the W register's data), worst
+  register-to-register slack 657.82 ps (the store buffer's head pointer through the store update
+  lookup request, the X-stage issue logic and the parked slots' port logic into a slot's state);
+  119,615 cells, 21,461.2 um2, 17,781 registers. The same target on the previous revision
+  (measured again beside this one): worst slack 106.99 ps (``lsu_req_valid_i`` through the
+  acceptance and the shared read-row cell, 713 ps with 31 pins, into a tag RAM's read data),
+  worst register-to-register slack 227.23 ps (the store buffer's head pointer through the same
+  cell), 118,376 cells, 21,381.6 um2, 17,730 registers.
+* RAM pins (the synthesized netlist of the same run, counted per net in OpenROAD): each of the
+  64 nets that drive a macro address or enable pin drives at most 6 pins (the five tiles of one
+  data RAM and one flop or load-enable multiplexer beside them); before, one cell drove up to 31
+  read-address pins and one write-index flop 56 pins.
+* Unit tests ``make test TESTS="dc dc_ctq dc_errors dc_fence dc_flush dc_inject dc_interleave
+  dc_lwr dc_order dc_restart dc_stream dc_stupd dc_victim"``: 25 of 25 pass (every configuration
+  they have). Top-level ``top_stream top_ipc top_ipc4 top_rand_cmp top_rand_mt top_rand_mt_dcoff
+  top_lrsc top_lrsc_race top_errors top_seg_fw``: 17 of 17 pass (every configuration they have);
+  streaming (``top_stream``, four harts, straight-line) 3.98 bytes per cycle, 19 stall cycles in
+  the 4,094-cycle window (unchanged; target 4), one hart 3.61; ``top_ipc`` IPC 1-hart 0.767
+  (cache) and 0.518 (DTCM), ``top_ipc4`` 4-hart 1.000 and 0.833. ``make lint.idscp_dc_top
+  lint.idscp_top lint-format lint-structure``, ``make elab.idscp_dc_top``, ``make mutants-check``:
+  pass. Not run: ``make synth`` of the complex, ``elab.idscp_top``, the remaining unit and
+  top-level tests.
+
+Previous revision (four MSHRs in server-main: an entry frees at its last beat, the line-write
 register, the fill tag is the MSHR index, fill requests unspaced from the cycle after the
 allocation, the prefetcher's far target line + 5 and its rules; ``idscp_dc_park`` split):
 
