@@ -703,7 +703,7 @@ allocation, the prefetcher's far target line + 5 and its rules; ``idscp_dc_park`
   into the same read row); no path of the fill path (fill response, MSHR entries, line-write
   register, write register) among the worst 20; 118,284 cells, 21,359.8 um2.
 
-Previous revision (streaming loads: fill tags and six MSHRs, paced fill requests, prefetches into
+Revision before that (streaming loads: fill tags and six MSHRs, paced fill requests, prefetches into
 the next 4 KB page, fill-buffer hits on arriving beats):
 
 * Streaming (``top_stream``, the performance-targets figure: four harts, straight-line word
