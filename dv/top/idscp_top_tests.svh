@@ -39,6 +39,7 @@
 `include "top_wdt_reboot/idscp_top_wdt_reboot_test.sv"
 `include "top_axi_xtab/idscp_top_axi_xtab_test.sv"
 `include "top_inject_reach/idscp_top_inject_reach_test.sv"
+`include "top_cc_ecc/idscp_top_cc_ecc_test.sv"
 // D-cache disabled under the random multi-hart programs: probe, scoreboard, class.
 `include "top_rand_mt_dcoff/idscp_top_rand_mt_dcoff_probes.svh"
 `include "top_rand_mt_dcoff/idscp_top_dcoff_axi_sb.sv"
@@ -184,6 +185,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_inject_reach": begin
       idscp_top_inject_reach_test t = new(name, env);
+      return t;
+    end
+    "top_cc_ecc": begin
+      idscp_top_cc_ecc_test t = new(name, env);
       return t;
     end
     "top_emu_banks": begin

@@ -257,6 +257,9 @@ $(eval $(call sw_program,intc_cmp_2,CMP,link_cmp_ext.ld,crt0_cmp.S intc_cmp.c in
 
 # Loss-free record clear (top_emu_seq: control core alone).
 $(eval $(call sw_program,emu_seq_cc,CC,link_cc.ld,crt0_cc.S emu_seq_cc.c,,$(SW_DRV)))
+# TCM errors under the control core (top_cc_ecc): single- and double-bit injections fetched and
+# loaded, with the probes whose instruction order matters in assembly.
+$(eval $(call sw_program,cc_ecc,CC,link_cc.ld,crt0_cc.S cc_ecc.c cc_ecc_probes.S,,$(SW_DRV)))
 # Watchdog reset and reboot (top_wdt_reboot: control core alone).
 $(eval $(call sw_program,wdt_reboot_cc,CC,link_cc.ld,crt0_cc.S wdt_reboot_cc.c,,$(SW_DRV)))
 # Error-injection reach (top_inject_reach: the control core with emu_cmp on harts 1..4).
