@@ -8,7 +8,8 @@
 // after resume the program continues and must still match the model. The multiply/divide program
 // runs once more with a halt every HaltGapMulDiv cycles after each resume, less than a multiply
 // or divide takes: it must still finish. Plusarg +cc_prog=<name> runs only the program of that
-// name.
+// name. Last, idscp_cc_cycle_check measures the figures of the chapter's performance table and
+// checks them.
 class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
 
   typedef idscp_ref_pkg::idscp_ref_hart H;
@@ -44,6 +45,12 @@ class idscp_cc_directed_test extends idscp_dv_pkg::idscp_test;
     end
     run_perf(only);
     run_halt(only);
+    begin
+      idscp_cc_cycle_check cc = new(env);
+      cc.run(only);
+      passed += cc.passed;
+      failed += cc.failed;
+    end
   endtask
 
   // Promised bound: halted is seen in the cycle after halt_req when writeback holds no data

@@ -17,6 +17,7 @@ package idscp_cc_tb_pkg;
   `include "idscp_cc_env.sv"
   `include "idscp_cc_dir_progs.sv"
   `include "idscp_cc_prog_gen.sv"
+  `include "idscp_cc_cycle_check.sv"
   `include "idscp_cc_directed_test.sv"
   `include "idscp_cc_random_test.sv"
   `include "idscp_cc_upset_test.sv"
