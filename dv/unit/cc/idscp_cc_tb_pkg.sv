@@ -21,5 +21,7 @@ package idscp_cc_tb_pkg;
   `include "idscp_cc_directed_test.sv"
   `include "idscp_cc_random_test.sv"
   `include "idscp_cc_upset_test.sv"
+  `include "idscp_cc_redirect_progs.sv"
+  `include "idscp_cc_redirect_test.sv"
 
 endpackage

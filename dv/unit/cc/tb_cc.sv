@@ -2,7 +2,8 @@
 // of the build, the interfaces of its ports, the clock, the cycle counter and mtime, and the
 // upset injector (hierarchical force of one bit of one copy of a TMR register for one cycle,
 // from the path table idscp_cc_upset_paths.svh). TestKind selects the test class:
-// "directed", "random" or "upset". A cycle watchdog ends a hung simulation as a failure.
+// "directed", "random", "upset" or "redirect". A cycle watchdog ends a hung simulation as a
+// failure.
 `include "idscp_tb_cfg.svh"
 
 module tb_cc #(
@@ -140,6 +141,7 @@ module tb_cc #(
     idscp_cc_directed_test t_dir;
     idscp_cc_random_test t_rnd;
     idscp_cc_upset_test t_ups;
+    idscp_cc_redirect_test t_red;
     string kind = TestKind;
     void'($value$plusargs("cc_test=%s", kind));
     env = new("cc_env", Cfg, u_ctrl_if, u_itcm_if, u_dtcm_if, u_imem_if, u_dmem_if, u_rbs_if,
@@ -152,6 +154,10 @@ module tb_cc #(
       "upset": begin
         t_ups = new(env);
         test  = t_ups;
+      end
+      "redirect": begin
+        t_red = new(env);
+        test  = t_red;
       end
       default: begin
         t_dir = new(env);
