@@ -1,12 +1,14 @@
 // idscp_cc_redirect_progs: programs of the redirect test (cc_redirect). Every redirect source of
 // the control core (doc/units/ctrl_core.rst, Pipeline and hazards, Traps and interrupts, Debug)
-// is taken with the fetch queue in three states, set by the code right before the redirect:
+// is taken with the fetch queue in four states, set by the code right before the redirect:
 // * empty: the redirecting instruction is the first one at the target of a JAL (a redirect right
 //   after another; the queue was flushed one instruction earlier);
 // * half: it follows a JAL target by a TCM load and an instruction that uses the load (fetch
 //   runs ahead during the two cycles of the load-use stall only);
 // * full: it follows a DIV (35 cycles in execute, fetch fills the queue behind it); branches
-//   then compare the DIV result.
+//   then compare the DIV result;
+// * full behind loads: it follows a run of four TCM loads, each used by the next instruction
+//   (four load-use stalls, fetch runs ahead by about eight cycles).
 // After a taken redirect lie data words that redirect or trap if executed (idscp_cc_dir_progs::
 // data_words), and targets sit at varying offsets of a fetch block. Expected values come from
 // the reference model (every retire record compared). Register use: x1 link and fetch-fault
@@ -19,8 +21,10 @@ class idscp_cc_redirect_progs;
   typedef enum int {
     Q_EMPTY,
     Q_HALF,
-    Q_FULL
+    Q_FULL,
+    Q_FULL_LD
   } qstate_e;
+  localparam int NumStates = 4;
 
   localparam word_t Dtcm = 32'h0010_0000;
   localparam word_t DenyOff = 32'h600;  // DTCM word denied by a locked PMP entry (trap program)
@@ -63,7 +67,8 @@ class idscp_cc_redirect_progs;
     case (s)
       Q_EMPTY: return "empty";
       Q_HALF:  return "half";
-      default: return "full";
+      Q_FULL:  return "full";
+      default: return "full_loads";
     endcase
   endfunction
 
@@ -82,7 +87,13 @@ class idscp_cc_redirect_progs;
         p.emit(A::lw(5, 10, 0));
         p.emit(A::addi(6, 5, 1));
       end
-      default: p.emit(A::div(4, 2, 3));
+      Q_FULL: p.emit(A::div(4, 2, 3));
+      default: begin
+        for (int k = 0; k < 4; k++) begin
+          p.emit(A::lw(5, 10, 4 * k));
+          p.emit(A::add(6, 6, 5));
+        end
+      end
     endcase
     p.label(r);
   endfunction
@@ -91,7 +102,7 @@ class idscp_cc_redirect_progs;
   // block offset, which differs by queue state.
   function void skip(A p, qstate_e s, int unsigned n = 2);
     idscp_cc_dir_progs::data_words(p, n);
-    idscp_cc_dir_progs::pad_to(p, (s == Q_EMPTY) ? 4 : (s == Q_HALF) ? 2 : 6);
+    idscp_cc_dir_progs::pad_to(p, (s == Q_EMPTY) ? 4 : (s == Q_HALF) ? 2 : (s == Q_FULL) ? 6 : 0);
   endfunction
 
   function idscp_cc_program start(string name);
@@ -118,7 +129,7 @@ class idscp_cc_redirect_progs;
     p.label("bad_lo");
     idscp_cc_dir_progs::data_words(p, 4);
     p.label("lo_over");
-    for (int si = 0; si < 3; si++) begin
+    for (int si = 0; si < NumStates; si++) begin
       qstate_e s = qstate_e'(si);
       string   t;
       string   d;
@@ -177,6 +188,91 @@ class idscp_cc_redirect_progs;
     return g;
   endfunction
 
+  // ------------------------------------------------------------------------------ compressed
+  // The compressed jumps and branches: C.J, C.JAL, C.BEQZ backward taken, C.BNEZ backward not
+  // taken, C.BEQZ forward taken, C.BNEZ forward not taken, C.JR, C.JALR (x8 = 0 is the branch
+  // operand; the not-taken targets are data words near the block, within the C.B range).
+  function idscp_cc_program rvc();
+    idscp_cc_program g = start("redirect_rvc");
+    A p = g.code;
+    p.emit(A::addi(8, 0, 0));
+    for (int si = 0; si < NumStates; si++) begin
+      qstate_e s = qstate_e'(si);
+      string   t;
+      string   lo = uname("c_lo");
+      string   hi = uname("c_hi");
+      p.j_to(0, {lo, "_over"});
+      p.label(lo);
+      idscp_cc_dir_progs::data_words(p, 2);
+      p.label({lo, "_over"});
+      // C.J and C.JAL (decode redirect).
+      t = uname("cj_t");
+      prefix(p, s, uname("cj"));
+      p.cj_to(t);
+      skip(p, s);
+      p.label(t);
+      p.emit(A::addi(9, 9, 1));
+      t = uname("cjal_t");
+      prefix(p, s, uname("cjal"));
+      p.cjal_to(t);
+      skip(p, s);
+      p.label(t);
+      p.emit(A::addi(9, 9, 2));
+      // C.BEQZ backward taken, to code laid out before it.
+      t = uname("cbb_t");
+      p.cj_to({t, "_s"});
+      skip(p, s, 1);
+      p.label(t);
+      p.emit(A::addi(9, 9, 3));
+      p.j_to(0, {t, "_d"});
+      idscp_cc_dir_progs::data_words(p, 1);
+      p.label({t, "_s"});
+      prefix(p, s, uname("cbb"));
+      p.cbeqz_to(8, t);
+      idscp_cc_dir_progs::data_words(p, 2);
+      p.label({t, "_d"});
+      // C.BNEZ backward not taken.
+      prefix(p, s, uname("cbbn"));
+      p.cbnez_to(8, lo);
+      p.emit(A::addi(9, 9, 4));
+      // C.BEQZ forward taken, C.BNEZ forward not taken.
+      t = uname("cbf_t");
+      prefix(p, s, uname("cbf"));
+      p.cbeqz_to(8, t);
+      skip(p, s);
+      p.label(t);
+      p.emit(A::addi(9, 9, 5));
+      prefix(p, s, uname("cbfn"));
+      p.cbnez_to(8, hi);
+      p.emit(A::addi(9, 9, 6));
+      p.j_to(0, {hi, "_over"});
+      p.label(hi);
+      idscp_cc_dir_progs::data_words(p, 2);
+      p.label({hi, "_over"});
+      // C.JR and C.JALR (execute redirect).
+      t = uname("cjr_t");
+      p.la_to(7, t);
+      prefix(p, s, uname("cjr"));
+      p.emit(A::c_jr(7));
+      skip(p, s);
+      p.label(t);
+      p.emit(A::addi(9, 9, 7));
+      t = uname("cjalr_t");
+      p.la_to(7, t);
+      prefix(p, s, uname("cjalr"));
+      p.emit(A::c_jalr(7));
+      skip(p, s);
+      p.label(t);
+      p.emit(A::addi(9, 9, 8));
+      p.emit(A::sw(9, 10, 4 * si + 16));
+      p.emit(A::sw(1, 10, 4 * si + 32));
+    end
+    p.label("end");
+    p.j_to(0, "end");
+    g.finish();
+    return g;
+  endfunction
+
   // ------------------------------------------------------------------------------ traps
   // Illegal instruction, ECALL, load access fault from a locked PMP entry (the early TCM read of
   // the denied word must not reach the register), a write of mtvec followed by a trap (which
@@ -189,7 +285,7 @@ class idscp_cc_redirect_progs;
     p.emit(A::csrrw(0, 12'h3B0, 7));
     p.li(7, 32'(PmpNa4LockedNone));
     p.emit(A::csrrw(0, 12'h3A0, 7));
-    for (int si = 0; si < 3; si++) begin
+    for (int si = 0; si < NumStates; si++) begin
       qstate_e s = qstate_e'(si);
       string   t;
       // Illegal instruction (all ones, 32-bit): the handler resumes after it.
@@ -245,13 +341,13 @@ class idscp_cc_redirect_progs;
   // ------------------------------------------------------------------------------ fetch effects
   // FENCE.I after a store that replaces the next instruction in the ITCM (the new instruction
   // must execute), and a PMP configuration write that denies the fetch of the next instruction
-  // (a locked NA4 entry without X per queue state: the instruction must fault with cause 1,
-  // mtval = its pc; the handler resumes at x1).
+  // (a locked NA4 entry without X per queue state, entries 1, 2, 3, 0: the instruction must
+  // fault with cause 1, mtval = its pc; the handler resumes at x1).
   function idscp_cc_program fetch();
     idscp_cc_program g = start("redirect_fetch");
     A p = g.code;
     logic [31:0] cfg0 = '0;
-    for (int si = 0; si < 3; si++) begin
+    for (int si = 0; si < NumStates; si++) begin
       qstate_e s = qstate_e'(si);
       string   pt = uname("patch");
       string   dn = uname("deny");
@@ -264,12 +360,12 @@ class idscp_cc_redirect_progs;
       p.label(pt);
       p.emit(A::addi(5, 0, 1));
       p.emit(A::sw(5, 10, 4 * si + 16));
-      // PMP entry si + 1 over the word after the configuration write.
-      cfg0[8*(si+1)+:8] = PmpNa4LockedRw;
+      // PMP entry (si + 1) mod 4 over the word after the configuration write.
+      cfg0[8*((si+1)%4)+:8] = PmpNa4LockedRw;
       p.la_to(1, rs);
       p.la_to(7, dn);
       p.emit(A::srli(7, 7, 2));
-      p.emit(A::csrrw(0, 12'h3B1 + si, 7));
+      p.emit(A::csrrw(0, 12'h3B0 + (si + 1) % 4, 7));
       p.li(8, cfg0);
       prefix(p, s, uname("pmpx"));
       p.emit(A::csrrw(0, 12'h3A0, 8));
@@ -298,7 +394,7 @@ class idscp_cc_redirect_progs;
     p.emit(A::csrrw(0, 12'h304, 7));
     p.emit(A::csrrsi(0, 12'h300, 8));
     for (int d = 0; d < NumDelays; d++) begin
-      for (int si = 0; si < 3; si++) begin
+      for (int si = 0; si < NumStates; si++) begin
         qstate_e s = qstate_e'(si);
         string   t = uname("irq_t");
         string   tr = uname("irq_trig");
@@ -317,8 +413,8 @@ class idscp_cc_redirect_progs;
     p.j_to(0, "end");
     g.finish();
     foreach (trig[i]) begin
-      int unsigned d = i / 3;
-      int unsigned si = i % 3;
+      int unsigned d = i / NumStates;
+      int unsigned si = i % NumStates;
       // The full state waits for the DIV: raise it while the DIV executes.
       g.add_irq(p.addr_of(trig[i]), d + ((si == Q_FULL) ? 8 : 0), LocalIrq);
     end
@@ -339,7 +435,7 @@ class idscp_cc_redirect_progs;
     halt_delay.delete();
     halt_dpc.delete();
     for (int d = 0; d < NumDelays; d++) begin
-      for (int si = 0; si < 3; si++) begin
+      for (int si = 0; si < NumStates; si++) begin
         qstate_e s = qstate_e'(si);
         string   t = uname("dbg_t");
         string   tr = uname("dbg_trig");
@@ -366,7 +462,7 @@ class idscp_cc_redirect_progs;
     g.finish();
     foreach (trig[i]) begin
       halt_pc.push_back(p.addr_of(trig[i]));
-      halt_delay.push_back(i / 3);
+      halt_delay.push_back(i / NumStates);
       halt_dpc.push_back((i % 2) ? p.addr_of(tgt[i]) : '0);
     end
     return g;

@@ -1,15 +1,17 @@
 // idscp_cc_redirect_test: every redirect source of the control core with the fetch queue empty,
-// half full and full (programs of idscp_cc_redirect_progs): JAL, backward and forward branches
-// taken and not taken, JALR, traps (illegal instruction, ECALL, a load access fault from a
-// locked PMP entry, a trap right after an mtvec write), MRET, FENCE.I after a store that
-// replaces the next instruction, a PMP write that denies the next fetch, a local interrupt
-// raised by the bench at six delays, and debug halts at six delays with a resume at the halted
-// pc or at a dpc written through the abstract access. Each program runs with ideal responders,
-// then with random back-pressure and latency (suffix _bp). Every retire record is compared with
-// the reference model and the final memory images too (idscp_cc_env). The debug driver checks
-// each halt: within HaltMaxCycles of the request (a DIV in execute is completed first), cause
-// halt request, dpc equal to the model's next pc; after a dpc write the model continues at the
-// new dpc. Plusarg +cc_prog=<name> runs only the program of that name.
+// half full and full, behind a DIV and behind a run of loads (programs of
+// idscp_cc_redirect_progs): JAL, backward and forward branches taken and not taken, JALR, their
+// compressed forms, traps (illegal instruction, ECALL, a load access fault from a locked PMP
+// entry, a trap right after an mtvec write), MRET, FENCE.I after a store that replaces the next
+// instruction, a PMP write that denies the next fetch, a local interrupt raised by the bench at
+// six delays, and debug halts at six delays with a resume at the halted pc or at a dpc written
+// through the abstract access. Each program runs with ideal responders, then with random
+// back-pressure and latency (suffix _bp). Every retire record is compared with the reference
+// model and the final memory images too (idscp_cc_env); the exceptions and interrupts taken
+// must be the planned ones. The debug driver checks each halt: within HaltMaxCycles of the
+// request (a DIV in execute is completed first), cause halt request, dpc equal to the model's
+// next pc; after a dpc write the model continues at the new dpc. Plusarg +cc_prog=<name> runs
+// only the program of that name.
 class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
 
   // A halt waits for a started DIV (35 cycles in execute) and for a TCM access in flight.
@@ -17,6 +19,7 @@ class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
   localparam int unsigned AccDoneCycles = 2;
   localparam int unsigned SettleCycles = 4;
   localparam logic [11:0] CsrDpc = 12'h7B1;
+  localparam int NumStates = idscp_cc_redirect_progs::NumStates;
 
   idscp_cc_env env;
   int unsigned passed = 0;
@@ -113,8 +116,8 @@ class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
   // ECALL, a load access fault and the ECALL behind the mtvec write; redirect_fetch the denied
   // fetch.
   function int unsigned exp_exceptions(string pname);
-    if (pname inside {"redirect_trap", "redirect_trap_bp"}) return 3 * 4;
-    if (pname inside {"redirect_fetch", "redirect_fetch_bp"}) return 3;
+    if (pname inside {"redirect_trap", "redirect_trap_bp"}) return 4 * NumStates;
+    if (pname inside {"redirect_fetch", "redirect_fetch_bp"}) return NumStates;
     return 0;
   endfunction
 
@@ -125,6 +128,7 @@ class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
       idscp_cc_redirect_progs rp = new(env.cfg);
       idscp_cc_program q[$];
       q.push_back(rp.ctl());
+      q.push_back(rp.rvc());
       q.push_back(rp.traps());
       q.push_back(rp.fetch());
       q.push_back(rp.irq());
