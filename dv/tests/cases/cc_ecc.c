@@ -31,7 +31,8 @@
 #define CAUSE_LOAD_ACCESS 5u
 
 /* RV32 encodings of the snippet (registers x6 t1, x7 t2, x10 a0, x11 a1). */
-#define ENC_ADDI(rd, rs1, imm) ((((unsigned)(imm)&0xFFFu) << 20) | ((rs1) << 15) | ((rd) << 7) | 0x13u)
+#define ENC_ADDI(rd, rs1, imm) \
+  ((((unsigned)(imm)&0xFFFu) << 20) | ((rs1) << 15) | ((rd) << 7) | 0x13u)
 #define ENC_ADD(rd, a, b) (((b) << 20) | ((a) << 15) | ((rd) << 7) | 0x33u)
 #define ENC_SW(rs2, rs1, imm) \
   (((((unsigned)(imm) >> 5) & 0x7Fu) << 25) | ((rs2) << 20) | ((rs1) << 15) | (2u << 12) | \
