@@ -155,19 +155,62 @@ interrupt).
        halted, the program completes
      - cc_directed ``*_halt``, ``muldiv_halt20``
      - halts right after a multiply/divide (printed)
+   * - Every redirect source with the fetch queue empty (the redirecting instruction is the first
+       at a JAL target), half full (behind a TCM load and its use after a JAL target), full
+       behind a DIV (branches comparing its result) and full behind four TCM loads each used by
+       the next instruction: JAL, backward branch taken and not taken, forward branch taken and
+       not taken, JALR, and their compressed forms (C.J, C.JAL, C.BEQZ, C.BNEZ, C.JR, C.JALR);
+       illegal instruction, ECALL, load access fault from a locked PMP entry (the early read of
+       the denied word never reaches the register), an mtvec write followed by an ECALL (taken
+       to the new vector), MRET; FENCE.I after a store that replaces the next instruction (the
+       new one executes); a PMP write that denies the fetch of the next instruction (cause 1 at
+       that pc); a local interrupt raised at six delays around a JAL per state; debug halts at
+       six delays per state, resumed at the halted pc or at a dpc written through the abstract
+       access (halt within 40 cycles, cause, dpc against the model). Data words that redirect
+       or trap lie behind every taken redirect; targets at block offsets 0, 2, 4 and 6. The
+       exceptions and interrupts taken must be the planned ones
+     - cc_redirect ``redirect_ctl``, ``redirect_rvc``, ``redirect_trap``, ``redirect_fetch``,
+       ``redirect_irq``, ``redirect_dbg``, each again with ``_bp``
+     - halts and dpc writes (printed)
+   * - Cycle figures of the chapter's performance table from the retire interface (cycles
+       between retirements in a stream of 16): TCM load and dependent add, independent TCM loads,
+       taken forward and backward branch, JAL, JALR, MUL, DIV; each printed as
+       ``cc_directed: <name> <cycles> (chapter <value>, aim <aim>)`` and checked equal to the
+       chapter's value of the present design (check ``cycle_table``); the aims of the pipeline
+       redesign are printed, not checked
+     - cc_directed ``cycles_*``
+     - every figure equal to the chapter's
 
-Not yet covered: debug access port beyond halt, resume and the dpc read (step, abstract writes,
-triggers), ``err_o`` event checking beyond the voter count, and the cycle targets of the
-control-core chapter's performance section (measured and printed, not yet compared).
+Not yet covered: debug access port beyond halt, resume, the dpc read and the dpc write of
+``cc_redirect`` (step, other abstract writes, triggers) and ``err_o`` event checking beyond the
+voter count. The unit bench compares with the reference model (``dv/ref``), not with Spike: its
+programs are assembled by the testbench, not built as ELF files. The queue states are set by
+the code as described; the bench does not observe the queue's occupancy. TCM errors under the
+control core need the real TCM and EMU: ``top_cc_ecc`` (top-level tests).
 
 Results
 ~~~~~~~
 
-Runs of this revision (server-main, seed 1): ``ref_iss`` passes. ``cc_directed``: 8 of 46
-programs pass (``branches`` and ``irq`` in every variant); all programs with a load or store
-fail because the design gives no retire record for loads and stores, and division by zero
-returns 0 instead of all ones. ``cc_random`` and ``cc_upset`` fail for the same reason.
-bringup-min was not run.
+Runs of this revision (seed 1, both configurations): ``make test TESTS="cc cc_directed"``
+(``cc_directed``, ``cc_random``, ``cc_upset``, ``cc_redirect``): 8 of 8 pass; ``cc_directed``
+93 of 93 programs in each configuration (85 and the 8 cycle programs).
+
+* ``cc_redirect``: 12 of 12 programs pass in each configuration; per run 16 exceptions in
+  ``redirect_trap``, 4 in ``redirect_fetch`` and 24 interrupts in ``redirect_irq``, and 48
+  debug halts over both runs of ``redirect_dbg``, 24 of them resumed at a new dpc.
+* ``cc_directed`` cycle figures (``make test TESTS=cc_directed``, both configurations the
+  same), each equal to the chapter's value: TCM load and dependent add 4.00 (aim 3), independent
+  TCM loads 1.50, taken forward branch 6.00 (aim 4), taken backward branch 5.00 (aim 4), JAL
+  5.00 (aim 3), JALR 6.00 (aim 4), MUL 35.00 (aim 10), DIV 35.00 (aim 35).
+* Sensitivity, each a one-line fault in a copy of the RTL (server-main): a CSR write that does
+  not refetch (``idscp_cc_wb``, redirect of a completion) fails ``cc_redirect`` in
+  ``redirect_fetch`` (the instruction behind the PMP write executes instead of faulting);
+  FENCE.I that does not refetch fails it there too (the old instruction executes); backward
+  branches not predicted in decode (``idscp_cc_id``, ``predict``) fail ``cc_directed`` by its
+  check ``cycle_table`` alone (taken backward branch 6.00 cycles, chapter 5.00), which no other
+  check of ``cc_directed`` notices. A fault that drops poison from the data TCM response
+  (``idscp_cc_lsu``) against ``top_cc_ecc`` was prepared but not run (no free slot for the
+  top-level bench in the time of this revision).
 
 Compute core (idscp_cmp_core)
 -----------------------------
@@ -1546,6 +1589,23 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   (bit 65 flips data bit 1: syndrome 0x2). The register-file injection's done pulse (from a flop,
   in the cycle after the flipped write) is exercised by ``top_emu`` (record, armed cleared); its
   cycle is compared exactly by ``cmp_directed`` (``parity_loop``).
+* ``top_cc_ecc`` (server-main; firmware ``cc_ecc`` with the probes ``cc_ecc_probes.S``, control
+  core alone, constants of ``cc_ecc_test.h``): single- and double-bit TCM errors under the
+  control core, twelve cases: the DTCM (bank 0) and the ITCM, one and two flipped codeword bits
+  (EMU injection register armed by the firmware, taken by the store of the word), and the
+  instruction that uses the affected value right behind it, behind one and behind two other
+  instructions. DTCM: a load of the word, a dependent add and stores of both values. ITCM: a
+  code snippet whose first word (``addi a0, x0, imm``, the flipped bits in the immediate) is
+  the affected one, called after FENCE.I. One bit: the right value (model comparison of every
+  retire record), no trap, one corrected record in the bank (severity, source, hart 0, address,
+  no overflow) and B_CE_COUNT one higher. Two bits: load access fault (cause 5, mtval the word,
+  mepc the load) or instruction access fault (cause 1, mtval and mepc the snippet), the load's
+  register and the sink keep their earlier values, one uncorrected record, B_CE_COUNT
+  unchanged; the bench applies the instruction access faults to the model (as the base test
+  does for load faults) and fails on any control-core record whose register or store value is
+  the uncorrected word or twice it. Result (``make test TESTS=top_cc_ecc``, seed 1): passes, six
+  traps (three of each cause), no record with an uncorrected value. bringup-min is not run (its
+  EMU maps both TCMs to bank 0; the firmware's bank numbers are server-main's).
 * ``top_intc_thresh`` (server-main, bringup-min; firmware ``intc_thresh_cc``, compute program
   ``intc_thresh_cmp`` on hart 1 from external memory): four edge sources of priorities 2, 4, 6
   and 4 for target 1; the hart asks the bench for edges and uses the driver calls. Sources at or
