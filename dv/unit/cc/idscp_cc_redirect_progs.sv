@@ -26,7 +26,10 @@ class idscp_cc_redirect_progs;
   } qstate_e;
   localparam int NumStates = 4;
 
+  localparam word_t ItcmCode = 32'h0000_0100;
+  localparam word_t ExtCode = 32'h8000_0000;
   localparam word_t Dtcm = 32'h0010_0000;
+  localparam word_t ExtBlock = 32'h80;  // bytes per block of the port-switch program
   localparam word_t DenyOff = 32'h600;  // DTCM word denied by a locked PMP entry (trap program)
   localparam word_t DenyWord = 32'hDEAD_BEEF;
   // x4 = x2 / x3 = x3: the DIV of the full prefix leaves x4 equal to x3.
@@ -105,8 +108,8 @@ class idscp_cc_redirect_progs;
     idscp_cc_dir_progs::pad_to(p, (s == Q_EMPTY) ? 4 : (s == Q_HALF) ? 2 : (s == Q_FULL) ? 6 : 0);
   endfunction
 
-  function idscp_cc_program start(string name);
-    idscp_cc_program g = dp.begin_prog(name);
+  function idscp_cc_program start(string name, word_t base = ItcmCode);
+    idscp_cc_program g = dp.begin_prog(name, base);
     A p = g.code;
     // Each program needs a few thousand cycles; a runaway one fails early.
     g.max_cycles = MaxCycles;
@@ -121,8 +124,8 @@ class idscp_cc_redirect_progs;
   // ------------------------------------------------------------------------------ control flow
   // JAL, backward branch taken (predicted) and not taken (corrected), forward branch taken
   // (corrected) and not taken, JALR.
-  function idscp_cc_program ctl();
-    idscp_cc_program g = start("redirect_ctl");
+  function idscp_cc_program ctl(word_t base = ItcmCode);
+    idscp_cc_program g = start((base == ItcmCode) ? "redirect_ctl" : "redirect_ctl_ext", base);
     A p = g.code;
     // Targets of the not-taken branches: never executed.
     p.j_to(0, "lo_over");
@@ -192,8 +195,8 @@ class idscp_cc_redirect_progs;
   // The compressed jumps and branches: C.J, C.JAL, C.BEQZ backward taken, C.BNEZ backward not
   // taken, C.BEQZ forward taken, C.BNEZ forward not taken, C.JR, C.JALR (x8 = 0 is the branch
   // operand; the not-taken targets are data words near the block, within the C.B range).
-  function idscp_cc_program rvc();
-    idscp_cc_program g = start("redirect_rvc");
+  function idscp_cc_program rvc(word_t base = ItcmCode);
+    idscp_cc_program g = start((base == ItcmCode) ? "redirect_rvc" : "redirect_rvc_ext", base);
     A p = g.code;
     p.emit(A::addi(8, 0, 0));
     for (int si = 0; si < NumStates; si++) begin
@@ -270,6 +273,36 @@ class idscp_cc_redirect_progs;
     p.label("end");
     p.j_to(0, "end");
     g.finish();
+    return g;
+  endfunction
+
+  // ------------------------------------------------------------------------------ port switch
+  // JALR from ITCM code to external code and back (a redirect to the other fetch port), with
+  // the queue state set before each jump on both sides.
+  function idscp_cc_program ports();
+    idscp_cc_program g = start("redirect_ports");
+    A p = g.code;
+    A e = new(ExtCode);
+    for (int si = 0; si < NumStates; si++) begin
+      qstate_e s = qstate_e'(si);
+      word_t   blk = ExtCode + ExtBlock * si;
+      p.li(7, blk);
+      prefix(p, s, uname("to_ext"));
+      p.emit(A::jalr(1, 7, 0));
+      p.emit(A::addi(9, 9, 1));
+      p.emit(A::sw(9, 10, 4 * si + 16));
+      while (e.here() < blk) e.half(16'h0000);
+      e.emit(A::addi(9, 9, 2));
+      prefix(e, s, uname("to_itcm"));
+      e.emit(A::jalr(0, 1, 0));
+      idscp_cc_dir_progs::data_words(e, 2);
+      if (e.here() > blk + ExtBlock) $fatal(1, "redirect_ports: external block too long");
+    end
+    p.label("end");
+    p.j_to(0, "end");
+    g.finish();
+    e.finish();
+    g.init.load_bytes(e.base, e.bytes);
     return g;
   endfunction
 

@@ -1,17 +1,17 @@
 // idscp_cc_redirect_test: every redirect source of the control core with the fetch queue empty,
 // half full and full, behind a DIV and behind a run of loads (programs of
-// idscp_cc_redirect_progs): JAL, backward and forward branches taken and not taken, JALR, their
-// compressed forms, traps (illegal instruction, ECALL, a load access fault from a locked PMP
-// entry, a trap right after an mtvec write), MRET, FENCE.I after a store that replaces the next
-// instruction, a PMP write that denies the next fetch, a local interrupt raised by the bench at
-// six delays, and debug halts at six delays with a resume at the halted pc or at a dpc written
-// through the abstract access. Each program runs with ideal responders, then with random
-// back-pressure and latency (suffix _bp). Every retire record is compared with the reference
-// model and the final memory images too (idscp_cc_env); the exceptions and interrupts taken
-// must be the planned ones. The debug driver checks each halt: within HaltMaxCycles of the
-// request (a DIV in execute is completed first), cause halt request, dpc equal to the model's
-// next pc; after a dpc write the model continues at the new dpc. Plusarg +cc_prog=<name> runs
-// only the program of that name.
+// idscp_cc_redirect_progs): JAL, backward and forward branches taken and not taken, JALR and
+// their compressed forms, from the ITCM and from external memory, JALR between the two fetch
+// ports, traps (illegal instruction, ECALL, a load access fault from a locked PMP entry, a trap
+// right after an mtvec write), MRET, FENCE.I after a store that replaces the next instruction,
+// a PMP write that denies the next fetch, a local interrupt raised by the bench at six delays,
+// and debug halts at six delays with a resume at the halted pc or at a dpc written through the
+// abstract access. Each program runs with ideal responders, then with random back-pressure and
+// latency (suffix _bp). Every retire record is compared with the reference model and the final
+// memory images too (idscp_cc_env); the exceptions and interrupts taken must be the planned
+// ones. The debug driver checks each halt: within HaltMaxCycles of the request (a DIV in
+// execute is completed first), cause halt request, dpc equal to the model's next pc; after a
+// dpc write the model continues at the new dpc. Plusarg +cc_prog=<name> runs only that program.
 class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
 
   // A halt waits for a started DIV (35 cycles in execute) and for a TCM access in flight.
@@ -129,6 +129,9 @@ class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
       idscp_cc_program q[$];
       q.push_back(rp.ctl());
       q.push_back(rp.rvc());
+      q.push_back(rp.ctl(idscp_cc_redirect_progs::ExtCode));
+      q.push_back(rp.rvc(idscp_cc_redirect_progs::ExtCode));
+      q.push_back(rp.ports());
       q.push_back(rp.traps());
       q.push_back(rp.fetch());
       q.push_back(rp.irq());
