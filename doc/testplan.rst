@@ -159,7 +159,9 @@ interrupt).
        at a JAL target), half full (behind a TCM load and its use after a JAL target), full
        behind a DIV (branches comparing its result) and full behind four TCM loads each used by
        the next instruction: JAL, backward branch taken and not taken, forward branch taken and
-       not taken, JALR, and their compressed forms (C.J, C.JAL, C.BEQZ, C.BNEZ, C.JR, C.JALR);
+       not taken, JALR, and their compressed forms (C.J, C.JAL, C.BEQZ, C.BNEZ, C.JR, C.JALR),
+       from the ITCM and from external memory, and JALR from ITCM code to external code and
+       back;
        illegal instruction, ECALL, load access fault from a locked PMP entry (the early read of
        the denied word never reaches the register), an mtvec write followed by an ECALL (taken
        to the new vector), MRET; FENCE.I after a store that replaces the next instruction (the
@@ -169,7 +171,8 @@ interrupt).
        access (halt within 40 cycles, cause, dpc against the model). Data words that redirect
        or trap lie behind every taken redirect; targets at block offsets 0, 2, 4 and 6. The
        exceptions and interrupts taken must be the planned ones
-     - cc_redirect ``redirect_ctl``, ``redirect_rvc``, ``redirect_trap``, ``redirect_fetch``,
+     - cc_redirect ``redirect_ctl``, ``redirect_rvc``, ``redirect_ctl_ext``,
+       ``redirect_rvc_ext``, ``redirect_ports``, ``redirect_trap``, ``redirect_fetch``,
        ``redirect_irq``, ``redirect_dbg``, each again with ``_bp``
      - halts and dpc writes (printed)
    * - Cycle figures of the chapter's performance table from the retire interface (cycles
@@ -195,7 +198,7 @@ Runs of this revision (seed 1, both configurations): ``make test TESTS="cc cc_di
 (``cc_directed``, ``cc_random``, ``cc_upset``, ``cc_redirect``): 8 of 8 pass; ``cc_directed``
 93 of 93 programs in each configuration (85 and the 8 cycle programs).
 
-* ``cc_redirect``: 12 of 12 programs pass in each configuration; per run 16 exceptions in
+* ``cc_redirect``: 18 of 18 programs pass in each configuration; per run 16 exceptions in
   ``redirect_trap``, 4 in ``redirect_fetch`` and 24 interrupts in ``redirect_irq``, and 48
   debug halts over both runs of ``redirect_dbg``, 24 of them resumed at a new dpc.
 * ``cc_directed`` cycle figures (``make test TESTS=cc_directed``, both configurations the
