@@ -9,8 +9,8 @@
 #                              bins, from the coverage data of the last make test (or of the
 #                              tests TESTS selects); report in build/coverage/report.txt
 #   make elab                  Yosys elaboration of every top: no latch, loop, undriven or
-#                              multiply driven net; triplication of the control core survives
-#                              synthesis
+#                              multiply driven net; triplication of the TMR-only units
+#                              (TMR_ONLY) survives synthesis
 #   make formal                SymbiYosys proofs of the arbiters, the FIFO, the TCM port merge and
 #                              the AXI manager's table of timed-out IDs (dv/formal)
 #   make seu                   the single-event-upset campaign (dv/seu, doc/seu.rst; outside CI)
@@ -61,8 +61,23 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --quiet lint/verilator.vlt
 SLANG_LINT := $(SLANG) -q -Werror
 VERIBLE_FLAGS := $(if $(wildcard .verible-format),--flagfile=.verible-format)
 FORMAT_FILES = $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \) | sort)
-# Every flop of the control core and of the context transfer queue is an idscp_tmr_reg.
-TMR_ONLY_DIRS = $(wildcard rtl/ctrl_core rtl/ctq)
+# Triplicated units: every flop of these folders and files is an idscp_tmr_reg or a synchronizer
+# stage of a crossing cell (idscp_sync, idscp_reset_sync, the stages of idscp_cdc_handshake).
+# lint-structure finds no process of their own in them; elab-tmr synthesizes the tops that
+# tmr_top.<path> names for each and lint/tmr_check.py finds three copies of every register bit
+# and no flop but those copies and the synchronizer stages. One list for both checks, extended
+# as each unit's triplication lands (the tops of the units to come are defined below):
+# rtl/wdt rtl/runctl rtl/emu rtl/intc rtl/regbus/idscp_rb_status.sv rtl/regbus/idscp_rb_priv.sv
+# (the register bus's private segment and status block; its shared part stays plain).
+TMR_ONLY := rtl/ctrl_core rtl/ctq
+tmr_top.rtl/ctrl_core := idscp_cc_core
+tmr_top.rtl/ctq := idscp_ctq_top
+tmr_top.rtl/wdt := idscp_wdt_top
+tmr_top.rtl/runctl := idscp_rc_top
+tmr_top.rtl/emu := idscp_emu_top
+tmr_top.rtl/intc := idscp_intc_top
+tmr_top.rtl/regbus/idscp_rb_status.sv := idscp_rb_status
+tmr_top.rtl/regbus/idscp_rb_priv.sv := idscp_rb_priv
 MAX_COLUMNS := 100
 
 .PHONY: all lint lint-format lint-structure test coverage elab elab-tmr clean
@@ -89,14 +104,17 @@ lint-format:
 	exit $$fail
 
 lint-structure:
-	@echo "lint: structure (TMR-only folders, line length)"
+	@echo "lint: structure (TMR-only folders and files: $(TMR_ONLY); line length)"
 	@fail=0; \
+	for p in $(TMR_ONLY); do \
+	  [ -e $$p ] || { echo "structure: $$p (TMR_ONLY) does not exist"; fail=1; }; \
+	done; \
 	hits=$$(grep -rnE '^[^/]*\b(always_ff|always_latch|always[[:space:]]*@)' \
-	  --include='*.sv' --include='*.svh' $(TMR_ONLY_DIRS) /dev/null || true); \
+	  --include='*.sv' --include='*.svh' $(TMR_ONLY) /dev/null 2>/dev/null || true); \
 	if [ -n "$$hits" ]; then \
 	  echo "$$hits"; \
-	  echo "structure: rtl/ctrl_core and rtl/ctq hold no flops of their own;" \
-	       "every register there is an idscp_tmr_reg instance"; \
+	  echo "structure: the TMR-only folders and files hold no flops of their own;" \
+	       "every register there is an idscp_tmr_reg instance (synchronizers: the common cells)"; \
 	  fail=1; \
 	fi; \
 	long=$$(LC_ALL=C.UTF-8 grep -rnE --exclude-dir=__pycache__ '^.{$(shell echo $$(($(MAX_COLUMNS)+1))),}' rtl dv || true); \
@@ -408,10 +426,11 @@ find_x_drivers = awk '/^ *cell \$$buf /{buf=1} buf && /connect \\A [0-9]+.x+$$/{
 # The largest tops and the triplication synthesis first (make -j starts them in this order).
 elab: elab-tmr $(addprefix elab.,$(TOPS_BY_SIZE))
 
-# Triplication survives synthesis: Yosys synthesizes and flattens the control core (both
-# configurations) and lint/tmr_check.py finds three flops for every bit of every idscp_tmr_reg
-# and no other flop. One job per top and configuration: elab-tmr.<top>.<main|bringup_min>.
-TMR_TOPS := idscp_cc_core
+# Triplication survives synthesis: Yosys synthesizes and flattens each top of the TMR-only units
+# (TMR_ONLY, both configurations) and lint/tmr_check.py finds three flops for every bit of every
+# idscp_tmr_reg and no other flop but the synchronizer stages of the crossing cells, which it
+# lists by instance. One job per top and configuration: elab-tmr.<top>.<main|bringup_min>.
+TMR_TOPS := $(foreach p,$(TMR_ONLY),$(or $(tmr_top.$(p)),$(error TMR_ONLY: no tmr_top.$(p))))
 TMR_CFGS := main bringup_min
 TMR_JOBS := $(foreach t,$(TMR_TOPS),$(addprefix elab-tmr.$(t).,$(TMR_CFGS)))
 elab-tmr: $(addprefix elab-tmr.,$(TMR_TOPS))
