@@ -39,6 +39,8 @@ YOSYS ?= yosys
 
 hash := \#
 comma := ,
+empty :=
+space := $(empty) $(empty)
 
 # ---------------------------------------------------------------------------------------------
 # Tops: one line "<top> <list> [<list> ...]" each, stored as "top,list,list".
@@ -78,6 +80,14 @@ tmr_top.rtl/emu := idscp_emu_top
 tmr_top.rtl/intc := idscp_intc_top
 tmr_top.rtl/regbus/idscp_rb_status.sv := idscp_rb_status
 tmr_top.rtl/regbus/idscp_rb_priv.sv := idscp_rb_priv
+# The supervision units among them, by the names of the fault-injection generator
+# (dv/seu/gen_seu_targets.py, SUP_UNITS): the sample of top_seu_sup draws from these.
+seu_unit.rtl/wdt := wdt
+seu_unit.rtl/runctl := rc
+seu_unit.rtl/emu := emu
+seu_unit.rtl/intc := intc
+seu_unit.rtl/regbus/idscp_rb_status.sv := status
+seu_unit.rtl/regbus/idscp_rb_priv.sv := priv
 MAX_COLUMNS := 100
 
 .PHONY: all lint lint-format lint-structure test coverage elab elab-tmr clean
@@ -159,9 +169,10 @@ include dv/mutants/mutants.mk
 # issue). The tests of NO_MARK_TESTS never take a mark: one that has a known_issue file fails.
 UNITS := $(sort $(patsubst dv/unit/%/rtl_lists,%,$(wildcard dv/unit/*/rtl_lists)) \
   $(patsubst dv/unit/%/bench,%,$(wildcard dv/unit/*/bench)))
-# Tests whose failure always fails make test: the control-core fault-injection sample (an upset
-# of the triplicated control core that changes a result is a failure of the design's protection).
-NO_MARK_TESTS := top_seu_ctrl
+# Tests whose failure always fails make test: the fault-injection samples of the control core and
+# of the supervision units (an upset of a triplicated unit that changes a result, loses or
+# invents a record, an interrupt or a time-out is a failure of the design's protection).
+NO_MARK_TESTS := top_seu_ctrl top_seu_sup
 # Cover test of a known-issue mark ($(1) the mark, $(2) the run log): prints nothing when the
 # log's only failure is the mark's check, else the reason it is not (see above).
 known_cover = check=$$(sed -n 's/^check: *//p' $(1) | head -n 1); \
@@ -365,7 +376,7 @@ test.%: $$(call t_bench_stamp,$$*) $$(if $$(call t_bench,$$*),,$(VLIB))
 # longest chains start first: the fault-injection samples (netlist, bench build, runs of a few
 # minutes), then the top-level tests, longest run first, then the unit tests, longest build
 # first. Names without % are tests, with % patterns; the tests not named keep their order.
-TEST_FIRST := top_seu_array top_seu_ctrl top_rand_cmp top_ipc4 top_rand_mt top_rand_cc top_ipc top_stream top_emu \
+TEST_FIRST := top_seu_array top_seu_ctrl top_seu_sup top_rand_cmp top_ipc4 top_rand_mt top_rand_cc top_ipc top_stream top_emu \
   top_crc_ext top_dbg top_intc top_ctq top_% rb_fabric cmp_% dc_% cc_% intc emu tcm
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 TEST_ORDER := $(call uniq,$(foreach p,$(TEST_FIRST),\

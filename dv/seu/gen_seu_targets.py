@@ -25,7 +25,10 @@ or unpacked element, named "$driver$<path>") and the memories of the netlist:
   array   a protected array (TCM, cache tag and data RAMs, compute register files): deposit
           into one word; the EMU must log it when the word is read
 
-Groups: ctrl (u_cc, every idscp_tmr_reg copy), cmp (u_cmp), ctq (u_periph.u_ctq), other.
+Groups: ctrl (u_cc, every idscp_tmr_reg copy), cmp (u_cmp), ctq (u_periph.u_ctq), sup (the
+supervision units: watchdog, run controller, EMU, interrupt controller, status block and the
+register bus's private segment; every copy of their triplicated registers and their
+synchronizer flops), other.
 Python 3 standard library only.
 """
 import argparse
@@ -34,7 +37,16 @@ import random
 import re
 import sys
 
-GROUPS = ("ctrl", "cmp", "ctq", "other")
+GROUPS = ("ctrl", "cmp", "ctq", "sup", "other")
+# Supervision units of the sup group: name (as a sample names it) and instance path below the DUT.
+SUP_UNITS = (
+    ("wdt", "u_periph.u_wdt."),
+    ("rc", "u_periph.u_rc."),
+    ("emu", "u_periph.u_emu."),
+    ("intc", "u_periph.u_intc."),
+    ("status", "u_periph.u_status."),
+    ("priv", "u_periph.u_rb.u_priv."),
+)
 FLOP_CELLS = ("$dff", "$adff", "$aldff", "$dffe", "$adffe")
 # Protected arrays: source file of the storage, EMU source (err_src_e) by path.
 PROTECTED_SRC = ("idscp_ram_1p.sv", "idscp_ram_1r1w.sv", "idscp_cp_regfile.sv")
@@ -60,7 +72,17 @@ def group_of(path):
         return "cmp"
     if path.startswith("u_periph.u_ctq."):
         return "ctq"
+    if sup_unit_of(path):
+        return "sup"
     return "other"
+
+
+def sup_unit_of(path):
+    """Name of the supervision unit that holds path, or None."""
+    for name, prefix in SUP_UNITS:
+        if path.startswith(prefix):
+            return name
+    return None
 
 
 def emu_src_of(path):
@@ -353,15 +375,17 @@ def write_cases(all_targets, used, fname):
         f.write("\n".join(out) + "\n")
 
 
-def sample(targets, per_group, arrays, seed, groups=GROUPS):
+def sample(targets, per_group, arrays, seed, groups=GROUPS, units=None):
     """Bits drawn uniformly over the flop bits of each group of groups (a bit of a wide target is
-    as likely as a bit of a narrow one), and words of the protected arrays."""
+    as likely as a bit of a narrow one), and words of the protected arrays. units, when given,
+    keeps the sup group's pool to the flops of those supervision units."""
     rng = random.Random(seed)
     rows = []
     for g in GROUPS:
         if g not in groups:
             continue
-        pool = [t for t in targets if t["group"] == g and t["kind"] != "array"]
+        pool = [t for t in targets if t["group"] == g and t["kind"] != "array" and
+                (g != "sup" or units is None or sup_unit_of(t["path"]) in units)]
         total = sum(t["width"] * t["depth"] for t in pool)
         if total == 0 or per_group == 0:
             continue
@@ -402,8 +426,9 @@ def main():
                     help="name:file: directed array upsets (path bit word frame) appended to "
                     "sample <name> with their frame (repeatable)")
     ap.add_argument("--sample", action="append", default=[],
-                    help="name:bits_per_group:array_words:seed[:group+group...] (repeatable; "
-                    "the flop groups default to all)")
+                    help="name:bits_per_group:array_words:seed[:group+group...[:unit+unit...]] "
+                    "(repeatable; the flop groups default to all; the units, names of SUP_UNITS "
+                    "or none, keep the sup group to their flops)")
     args = ap.parse_args()
     with open(args.netlist) as f:
         netlist = json.load(f)
@@ -421,6 +446,10 @@ def main():
             ff = sum(t["width"] * t["depth"] for t in ts if t["kind"] != "array")
             ar = sum(t["width"] * t["depth"] for t in ts if t["kind"] == "array")
             f.write(f"{g}\t{len(ts)}\t{ff}\t{ar}\n")
+        for u, prefix in SUP_UNITS:
+            ts = [t for t in targets if sup_unit_of(t["path"]) == u]
+            ff = sum(t["width"] * t["depth"] for t in ts)
+            f.write(f"# sup unit {u} ({prefix[:-1]}): {len(ts)} targets, {ff} flop bits\n")
         f.write(f"# names without a SystemVerilog hierarchical form (not injected): "
                 f"{len(skipped)}\n")
         for s in skipped:
@@ -433,7 +462,19 @@ def main():
         if any(g not in GROUPS for g in groups):
             print(f"gen_seu_targets: unknown group in sample {spec}", file=sys.stderr)
             return 1
-        rows = sample(targets, int(bits), int(words), int(seed), groups)
+        units = None
+        if len(fields) > 5:
+            units = [] if fields[5] == "none" else fields[5].split("+")
+            if any(u not in dict(SUP_UNITS) for u in units):
+                print(f"gen_seu_targets: unknown supervision unit in sample {spec}",
+                      file=sys.stderr)
+                return 1
+        for u in units or []:
+            if not any(sup_unit_of(t["path"]) == u for t in targets):
+                print(f"gen_seu_targets: supervision unit {u} of sample {spec} has no flop in "
+                      f"the netlist (instance {dict(SUP_UNITS)[u]})", file=sys.stderr)
+                return 1
+        rows = sample(targets, int(bits), int(words), int(seed), groups, units)
         for spec_d in args.directed:
             dname, dfile = spec_d.split(":", 1)
             if dname != name:

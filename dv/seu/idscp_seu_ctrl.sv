@@ -7,7 +7,8 @@
 // check_cycle: the cycle of the array read the check examined; checks counts them) and the first
 // write that replaced its protection group (overwritten, write_cycle). query asks for the valid
 // bit of the bit's cache line (line_valid). The injector counts every EMU event by source
-// (err_src_e) from clear() on. restore asks it to invert the array bit back when the word was not
+// (err_src_e) from clear() on, and the rising edges of the interrupt lines of every hart and of
+// the watchdog's reset request (irq_edges, by line: see the injector). restore asks it to invert the array bit back when the word was not
 // overwritten (no upset is carried into the next run of a simulation). The injector turns the
 // DUT's assertions off with the upset (an upset may break an invariant that an assertion states;
 // the run is classified by its results); asserts_on asks it to turn them on again.
@@ -16,7 +17,11 @@
 // the init engine; with bd_compare = 1 it compares the RAMs with them (bd_mismatches, bd_first).
 class idscp_seu_ctrl;
 
-  localparam int unsigned NumSources = 16;
+  localparam int unsigned NumSources = 32;
+  // Interrupt lines counted: hart_irq_t of the control core and of each compute hart (19 bits
+  // each) and the watchdog's reset request, at most MaxIrqLines.
+  localparam int unsigned IrqLineBits = 19;
+  localparam int unsigned MaxIrqLines = 128;
   localparam int unsigned NumTcmRams = 4;
   localparam int unsigned CodeW = 39;
 
@@ -40,6 +45,9 @@ class idscp_seu_ctrl;
   static bit line_valid = 1'b0;
   // EMU events by source since clear()
   static int unsigned emu_events[NumSources];
+  // Rising edges of the interrupt lines since clear(); irq_lines: lines counted
+  static int unsigned irq_edges[MaxIrqLines];
+  static int unsigned irq_lines = 0;
   // Back-door TCM load
   static bit bd_req = 1'b0;
   static bit bd_compare = 1'b0;
@@ -62,6 +70,7 @@ class idscp_seu_ctrl;
     query = 1'b0;
     line_valid = 1'b0;
     foreach (emu_events[s]) emu_events[s] = 0;
+    foreach (irq_edges[i]) irq_edges[i] = 0;
   endfunction
 
   static function void request(int unsigned t, int unsigned b, int unsigned w, bit is_array);

@@ -17,9 +17,13 @@
 // group is replaced at the coming edge. A check counts when its read came after the upset and no
 // later than the first overwrite (a read in the cycle of a write returns the old word); checks
 // are still sampled for MaxCheckLat cycles after that write. EMU intake: every valid event on the
-// EMU's event ports is counted by source at the falling edge. Assertions: the DUT's assertions
-// are turned off with the upset ($assertoff of the DUT instance) and on again on request
-// (idscp_seu_ctrl::asserts_on, at the start of the next run).
+// EMU's event ports is counted by source at the falling edge. Interrupt lines: at every falling
+// edge the line vector {reset request of the watchdog, interrupt lines of compute harts N..1,
+// interrupt lines of the control core} (each hart's hart_irq_t: bit 0 is local interrupt 0, the
+// EMU's line of the control core) is compared with its value at the previous falling edge and
+// every rise is counted (the watchdog's clk_aon output is slower than the sampling clock).
+// Assertions: the DUT's assertions are turned off with the upset ($assertoff of the DUT instance)
+// and on again on request (idscp_seu_ctrl::asserts_on, at the start of the next run).
 `ifndef SEU_DUT
 `define SEU_DUT tb_seu_tests.u_tb.u_dut
 `endif
@@ -37,6 +41,22 @@ module idscp_seu_injector (
   `include "idscp_seu_cases.svh"
 
   longint unsigned cyc = 0;
+
+  localparam int unsigned NumIrqLines = $bits(
+      `SEU_DUT.u_periph.cc_irq_o
+  ) + $bits(
+      `SEU_DUT.u_periph.cmp_irq_o
+  ) + 1;
+  logic [NumIrqLines-1:0] irq_now;
+  logic [NumIrqLines-1:0] irq_prev = '0;
+
+  initial begin
+    if (NumIrqLines > idscp_seu_ctrl::MaxIrqLines) begin
+      $fatal(1, "idscp_seu_injector: %0d interrupt lines, at most %0d counted", NumIrqLines,
+             idscp_seu_ctrl::MaxIrqLines);
+    end
+    idscp_seu_ctrl::irq_lines = NumIrqLines;
+  end
 
   always @(posedge clk_i) cyc <= cyc + 1;
 
@@ -102,9 +122,16 @@ module idscp_seu_injector (
     end
     for (int p = 0; p < idscp_pkg::NumErrPorts; p++) begin
       if (`SEU_DUT.u_periph.u_emu.events_i[p].valid === 1'b1) begin
-        idscp_seu_ctrl::emu_events[int'(`SEU_DUT.u_periph.u_emu.events_i[p].src)%16]++;
+        idscp_seu_ctrl::emu_events[int'(`SEU_DUT.u_periph.u_emu.events_i[p].src)]++;
       end
     end
+    irq_now = {
+      `SEU_DUT.u_periph.wdt_reset_req_o, `SEU_DUT.u_periph.cmp_irq_o, `SEU_DUT.u_periph.cc_irq_o
+    };
+    for (int unsigned i = 0; i < NumIrqLines; i++) begin
+      if (irq_now[i] === 1'b1 && irq_prev[i] !== 1'b1) idscp_seu_ctrl::irq_edges[i]++;
+    end
+    irq_prev = irq_now;
   end
 
 endmodule

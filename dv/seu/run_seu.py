@@ -18,7 +18,7 @@ the folder without running.
 
 A run is classified when its log has exactly one SEU_RESULT line that parses, a final verdict line
 (TEST PASSED, or TEST FAILED with only the campaign's own checks failing: ctrl_result,
-ctrl_voter, array_logged, array_swept) and no simulator error before it. A crash, a time-out, an
+ctrl_voter, sup_result, sup_voter, array_logged, array_swept) and no simulator error before it. A crash, a time-out, an
 unparsed log, a missing verdict or any other failing check leaves it unclassified, which fails the
 campaign.
 
@@ -28,12 +28,16 @@ Report (--report, also printed), per group over the sampled flop bits:
   95 % interval: normal interval of the mean of P_e over the bits; when every P_e is 0, the
   exact binomial (Clopper-Pearson) upper bound 1 - 0.025^(1/n) on the fraction of failing bits,
   which bounds P_FAIL.
-Failure of a run: ctrl: any class but CLS_PASS (a control-core result change); other groups,
-"before recovery": any class but CLS_PASS; "after recovery": CLS_NOT_RECOVERED or CLS_HANG.
+Failure of a run: ctrl: any class but CLS_PASS (a control-core result change); sup: a broken
+supervision rule (the bench's sup field: a result, an EMU event or record, an interrupt edge or a
+watchdog time-out or reset request other than the golden run's); other groups, "before
+recovery": any class but CLS_PASS; "after recovery": CLS_NOT_RECOVERED or CLS_HANG.
 Arrays: per protected array the counts of logged, overwritten, invalid_line, not_logged and
 not_read upsets.
 Pass (exit status 0): every injection of the sample classified, no control-core upset changed a
-result or went uncounted by the voter, no array upset not_logged or not_read.
+result or went uncounted by the voter, no supervision-unit upset broke a supervision rule or (an
+upset of a triplicated copy) went without its unit's voter event, no array upset not_logged or
+not_read.
 --compare DIR compares the classes of this folder's injections with those of DIR (the same
 sample run with the other boot).
 Python 3 standard library only.
@@ -51,15 +55,15 @@ import subprocess
 import sys
 import threading
 
-GROUPS = ("ctrl", "cmp", "ctq", "other")
+GROUPS = ("ctrl", "cmp", "ctq", "sup", "other")
 SOURCES = {0: "ITCM", 1: "DTCM", 2: "I-cache", 3: "D-cache", 4: "compute RF"}
 ARRAY_CLASSES = ("logged", "overwritten", "invalid_line", "not_logged", "not_read")
-CAMPAIGN_CHECKS = ("ctrl_result", "ctrl_voter", "array_logged", "array_swept")
+CAMPAIGN_CHECKS = ("ctrl_result", "ctrl_voter", "sup_result", "sup_voter", "array_logged",
+                   "array_swept")
 Z95 = 1.959964
 RESULT_FIELDS = ("group", "target", "bit", "word", "frame", "cycle", "class", "cc_change",
-                 "voter", "restarts", "sweep", "array", "first_check", "checks", "emu", "work",
-                 "cycles", "boot",
-                 "path")
+                 "voter", "restarts", "sweep", "array", "first_check", "checks", "emu", "sup",
+                 "sup_voter", "irq", "work", "cycles", "boot", "path")
 
 
 class CampaignError(Exception):
@@ -210,7 +214,7 @@ def golden(args, base, plan):
             int(kv["work"]) == 0:
         raise CampaignError(f"golden run: {m.group(0)}")
     fields = dict(plan)
-    for k in ("work", "cycles", "boot_id"):
+    for k in ("work", "cycles", "boot_id", "irq"):
         fields[k] = kv[k]
     with open(path, "w") as f:
         f.write(" ".join(f"{k}={v}" for k, v in fields.items()) + "\n")
@@ -276,12 +280,18 @@ def report(args, jobs, results, revision):
             cls = r["class"]
             counts[cls] = counts.get(cls, 0) + 1
             e = bits.setdefault(r["key"].split(":")[0],
-                                {"before": 0, "after": 0, "n": 0, "novoter": 0})
+                                {"before": 0, "after": 0, "n": 0, "novoter": 0, "sup": 0})
             e["n"] += 1
             e["before"] += cls != "CLS_PASS"
             e["after"] += cls in ("CLS_NOT_RECOVERED", "CLS_HANG")
             if g == "ctrl" and int(r["voter"]) == 0:
                 e["novoter"] += 1
+            if g == "sup":
+                e["sup"] += r["sup"] != "ok"
+                e["novoter"] += r["sup_voter"] == "missed"
+                for rule in r["sup"].split(","):
+                    if rule != "ok":
+                        counts[f"rule {rule}"] = counts.get(f"rule {rule}", 0) + 1
         n = len(bits)
         inj = sum(e["n"] for e in bits.values())
         ff, _ = nff.get(g, (0, 0))
@@ -296,6 +306,16 @@ def report(args, jobs, results, revision):
             lines.append(f"  P_FAIL {est:.5f} (95 % interval {lo:.5f} .. {hi:.5f}); "
                          f"result changes {changes}; upsets not counted by the voter {nv}")
             if changes or nv:
+                fail = True
+        elif g == "sup":
+            pe = [e["sup"] / args.frames for e in bits.values()]
+            est, lo, hi = interval(pe)
+            nv = sum(e["novoter"] for e in bits.values())
+            broken = sum(e["sup"] for e in bits.values())
+            lines.append(f"  P_FAIL {est:.5f} (95 % interval {lo:.5f} .. {hi:.5f}); upsets that "
+                         f"broke a supervision rule {broken}; copy upsets without a voter event "
+                         f"{nv}")
+            if broken or nv:
                 fail = True
         else:
             for tag in ("before", "after"):
@@ -424,7 +444,7 @@ def main():
         plus = base + boot_args + [
             f"+seu_target={t}", f"+seu_bit={b}", f"+seu_word={w}", f"+seu_group={g}",
             f"+seu_frame={f}", f"+seu_cycle={cyc}", f"+seu_run_cycles={length}",
-            f"+seu_total_cycles={gold['cycles']}"]
+            f"+seu_total_cycles={gold['cycles']}", f"+seu_golden_irq={gold['irq']}"]
         log = os.path.join(args.out, "logs", f"inj_{key.replace(':', '_')}.log")
         rc, out = run_sim(args.bin, plus, log, args.timeout)
         found = re.findall(r"^SEU_RESULT .*$", out, re.M)

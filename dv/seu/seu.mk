@@ -10,7 +10,7 @@
 #
 # The bench build/bench/seu_server_main (dv/seu/tb.f, top tb_seu_tests) includes the generated
 # cases, so its stamp depends on them; make test TESTS=top_seu builds both and runs the samples
-# top_seu_ctrl and top_seu_array. It records its covergroups but not line coverage
+# top_seu_ctrl, top_seu_sup and top_seu_array. It records its covergroups but not line coverage
 # (NO_LINE_COVERAGE_BENCHES in the root Makefile), and its build and the runs of the samples are
 # the critical path of make -j test (CRITICAL_BENCHES).
 SEU_OUT := $(BUILD)/seu
@@ -18,10 +18,14 @@ SEU_GEN := dv/seu/gen_seu_targets.py
 SEU_RUN := dv/seu/run_seu.py
 SEU_RTL_LISTS := $(shell sed -e 's/$(hash).*//' dv/seu/rtl_lists)
 SEU_RTL := $(shell sed -e 's/$(hash).*//' -e '/^+/d' $(SEU_RTL_LISTS))
-# Samples: <name>:<flop bits per group>:<array words>:<seed>[:<groups>]. The tests' samples are
-# small (one simulation each: the control core's flop bits, the protected arrays' words, each
-# injected once); the campaign's bits each get SEU_FRAMES injections, its array words one.
-SEU_TEST_SAMPLES := ctrl:5:0:1:ctrl array:0:10:1
+# Samples: <name>:<flop bits per group>:<array words>:<seed>[:<groups>[:<units>]]. The tests'
+# samples are small (one simulation each: the control core's flop bits, the supervision units'
+# flop bits, the protected arrays' words, each injected once); the campaign's bits each get
+# SEU_FRAMES injections, its array words one. The supervision sample draws only from the units
+# whose triplication has landed (the supervision units of TMR_ONLY in the root Makefile; none:
+# the sample is empty and top_seu_sup fails).
+SEU_SUP_LANDED := $(or $(subst $(space),+,$(strip $(foreach p,$(TMR_ONLY),$(seu_unit.$(p))))),none)
+SEU_TEST_SAMPLES := ctrl:5:0:1:ctrl sup:5:0:1:sup:$(SEU_SUP_LANDED) array:0:10:1
 # Directed upsets appended to the array sample (lines the workload no longer uses: the sweep's
 # checks reach them).
 SEU_DIRECTED := dv/tests/cases/seu_array_directed.txt

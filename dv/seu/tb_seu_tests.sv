@@ -1,7 +1,7 @@
 // tb_seu_tests: bench of the single-event-upset campaign (doc/seu.rst). Instantiates the
 // top-level harness tb_top, the upset injector and the back-door TCM loader, and runs the test
-// that +test=<name> names: top_seu_ctrl and top_seu_array (the samples of make test) or top_seu
-// (the runs of the campaign runner, make seu). A bench of its own: the injector's generated cases
+// that +test=<name> names: top_seu_ctrl, top_seu_sup and top_seu_array (the samples of make test)
+// or top_seu (the runs of the campaign runner, make seu). A bench of its own: the injector's generated cases
 // make the sampled flop variables forceable, which the other top-level tests need not pay for.
 `include "idscp_tb_cfg.svh"
 
@@ -27,7 +27,7 @@ tb_top u_tb ();
     if (!$value$plusargs("test=%s", name)) begin
       idscp_report::fatal("tb_seu_tests", "no test named: run with +test=<name>");
     end
-    if (!(name inside {"top_seu", "top_seu_ctrl", "top_seu_array"})) begin
+    if (!(name inside {"top_seu", "top_seu_ctrl", "top_seu_sup", "top_seu_array"})) begin
       idscp_report::fatal("tb_seu_tests", $sformatf("no SEU test named %s", name));
     end
     test = new(name, g_env);

@@ -1,6 +1,6 @@
 // idscp_top_seu_test: single-event-upset (SEU) injection into the complex (doc/seu.rst), the
-// class of the samples top_seu_ctrl and top_seu_array (make test) and of the campaign runs
-// (top_seu, make seu).
+// class of the samples top_seu_ctrl, top_seu_sup and top_seu_array (make test) and of the
+// campaign runs (top_seu, make seu).
 // Workload: the supervision firmware seu_cc on the control core (EMU handler, watchdog kicks
 // gated by the heartbeat flags, restart of a timed-out hart from its known-good context) and the
 // CRC32 program seu_crc on compute harts 1..4; when every hart is done (the end of the workload,
@@ -25,21 +25,27 @@
 //                                      the back door: prints SEU_GOLDEN with the lengths and the
 //                                      boot parameters of the back door
 //   +seu_target=<i> +seu_bit=<b> +seu_word=<w> +seu_cycle=<c> +seu_run_cycles=<work length>
-//   +seu_total_cycles=<run length> +seu_boot_id=<id> [+seu_group=<g>]
+//   +seu_total_cycles=<run length> +seu_boot_id=<id> +seu_golden_irq=<edges> [+seu_group=<g>]
 //   [+seu_frame=<f>] [+seu_boot=full]  (top_seu) one injection (the campaign runner
 //                                      dv/seu/run_seu.py); no plusarg of this mode starts with
 //                                      "seu_golden", which $test$plusargs would take for it
-//   default (top_seu_ctrl, top_seu_array): the golden run, the back-door golden run, then every
-//   line of build/seu/sample_<ctrl|array>.txt in turn, line k of n in time frame k * m / n (a
-//   directed line names its frame in a fifth field).
+//   default (top_seu_ctrl, top_seu_sup, top_seu_array): the golden run, the back-door golden run,
+//   then every line of build/seu/sample_<ctrl|sup|array>.txt in turn, line k of n in time frame
+//   k * m / n (a directed line names its frame in a fifth field).
 //   +seu_dir=<folder> names the folder of targets.tsv and the samples (default build/seu).
 // Every injection prints one SEU_RESULT line. Each failure is reported as "check <name>: ...":
-//   golden          the golden run does not pass or logs an EMU record
+//   golden          the golden run does not pass, logs an EMU record or has an EMU event
 //   backdoor        the back door does not write what the AXI load wrote, or its golden run
 //                   differs from the golden run
 //   injector        a target the injector or the target list does not know
 //   ctrl_result     a control-core upset changed a result (any class but CLS_PASS)
 //   ctrl_voter      a control-core upset not counted by the voter (STATUS.VOTER 0)
+//   sup_result      a supervision-unit upset (group sup) that changed a result, lost or invented
+//                   an EMU record or event, or changed the rising edges of an interrupt line of
+//                   a hart or of the watchdog's reset request (the watchdog's time-outs are
+//                   interrupt lines of the control core) against the golden run (see sup_rules)
+//   sup_voter       an upset of a copy of a triplicated supervision register without a voter
+//                   event of its unit
 //   array_logged    an array upset that its check examined, with no EMU event of its source
 //   array_swept     an array upset neither examined nor overwritten in a valid line (the sweep
 //                   did not reach it)
@@ -89,6 +95,26 @@ class idscp_top_seu_test extends idscp_top_test;
   localparam word_t SeuCmpSeed = 32'h1234_5678;
   localparam word_t SeuCmpStep = 32'h9E37_79B9;
   localparam word_t StatusVoter = 32'h0020_3020;
+  // Supervision units of the sup group (instance path below the DUT) and their voter sources.
+  localparam int unsigned NumSupUnits = 6;
+  localparam string SupPrefix[NumSupUnits] = '{
+      "u_periph.u_wdt.",
+      "u_periph.u_rc.",
+      "u_periph.u_emu.",
+      "u_periph.u_intc.",
+      "u_periph.u_status.",
+      "u_periph.u_rb.u_priv."
+  };
+  localparam idscp_pkg::err_src_e SupVoterSrc[NumSupUnits] = '{
+      idscp_pkg::ERR_SRC_WDT_VOTER,
+      idscp_pkg::ERR_SRC_RC_VOTER,
+      idscp_pkg::ERR_SRC_EMU_VOTER,
+      idscp_pkg::ERR_SRC_INTC_VOTER,
+      idscp_pkg::ERR_SRC_RB_VOTER,
+      idscp_pkg::ERR_SRC_RB_VOTER
+  };
+  // The control core's EMU interrupt line in the injector's line vector (local interrupt 0).
+  localparam int unsigned CcEmuLine = idscp_pkg::CcLocalEmu;
 
   typedef struct {
     string group;
@@ -120,6 +146,8 @@ class idscp_top_seu_test extends idscp_top_test;
   int unsigned num_fail = 0;
   // Folder of the target list and the samples (+seu_dir; the campaign's is build/seu/campaign).
   string seu_dir = "build/seu";
+  // Rising edges of every interrupt line in the golden run (idscp_seu_ctrl::irq_edges).
+  int unsigned golden_irq[idscp_seu_ctrl::MaxIrqLines];
   // Target kinds by index, from <seu_dir>/targets.tsv.
   string tgt_kind[int unsigned];
   int unsigned tgt_src[int unsigned];
@@ -410,9 +438,16 @@ class idscp_top_seu_test extends idscp_top_test;
     run_once(1'b0, none, 0, GoldenLimit, 1'b0, r);
     golden_work   = r.work;
     golden_cycles = r.cycles;
+    foreach (golden_irq[i]) golden_irq[i] = idscp_seu_ctrl::irq_edges[i];
     if (r.cls != CLS_PASS || r.voter != 0 || r.log[LogEmuRecords] != 0 || r.work == 0 ||
         r.sweep != 32'h31E) begin
       fail("golden", {"golden run: ", run_s(r)});
+    end
+    foreach (idscp_seu_ctrl::emu_events[s]) begin
+      if (idscp_seu_ctrl::emu_events[s] != 0) begin
+        fail("golden", $sformatf(
+             "golden run: %0d EMU events of source %0d", idscp_seu_ctrl::emu_events[s], s));
+      end
     end
     if (cheap) begin
       run_once(1'b0, none, 0, GoldenLimit, 1'b1, rb);
@@ -431,8 +466,97 @@ class idscp_top_seu_test extends idscp_top_test;
     end
     $display("SEU_GOLDEN work=%0d cycles=%0d class=%s voter=%0d emu_records=%0d restarts=%0d %s",
              r.work, r.cycles, r.cls.name(), r.voter, r.log[LogEmuRecords], r.log[LogRestarts],
-             $sformatf("sweep=0x%0h boot_id=%0d", r.sweep, boot_id));
+             $sformatf("sweep=0x%0h boot_id=%0d irq=%s", r.sweep, boot_id, irq_s(golden_irq)));
   endtask
+
+  // Interrupt edges as "<line>:<edges>,..." (lines with edges only; "none" when there are none).
+  function string irq_s(int unsigned edges[idscp_seu_ctrl::MaxIrqLines]);
+    string out = "";
+    for (int unsigned i = 0; i < idscp_seu_ctrl::irq_lines; i++) begin
+      if (edges[i] != 0) out = {out, (out == "") ? "" : ",", $sformatf("%0d:%0d", i, edges[i])};
+    end
+    return (out == "") ? "none" : out;
+  endfunction
+
+  // The golden run's interrupt edges from irq_s() form (+seu_golden_irq of the campaign runner).
+  function void parse_irq(string text);
+    int unsigned line = 0;
+    int unsigned value = 0;
+    bit in_value = 1'b0;
+    foreach (golden_irq[i]) golden_irq[i] = 0;
+    if (text == "none") return;
+    for (int i = 0; i <= text.len(); i++) begin
+      byte c = (i < text.len()) ? text[i] : 8'h2C;
+      if (c >= "0" && c <= "9") begin
+        value = value * 10 + int'(c - "0");
+      end else if (c == ":" && !in_value) begin
+        line = value;
+        value = 0;
+        in_value = 1'b1;
+      end else if (c == "," && in_value && line < idscp_seu_ctrl::MaxIrqLines) begin
+        golden_irq[line] = value;
+        value = 0;
+        in_value = 1'b0;
+      end else begin
+        idscp_report::fatal(name, {"check injector: cannot parse +seu_golden_irq=", text});
+      end
+    end
+  endfunction
+
+  // Supervision unit (index of SupPrefix) that holds a target path, -1 for none.
+  function int sup_unit(string path);
+    foreach (SupPrefix[u]) begin
+      string p = SupPrefix[u];
+      if (path.len() >= p.len() && path.substr(0, p.len() - 1) == p) return u;
+    end
+    return -1;
+  endfunction
+
+  // A copy (copy_a_q, copy_b_q or copy_c_q) of an idscp_tmr_reg.
+  function bit is_copy(string path);
+    int n = path.len();
+    if (n < 9) return 1'b0;
+    return path.substr(n - 9, n - 1) inside {".copy_a_q", ".copy_b_q", ".copy_c_q"};
+  endfunction
+
+  // Pass rule of a supervision-unit upset against the golden run (doc/seu.rst, "What failure
+  // means per core"). Returns "ok" or the broken rules, comma separated: result (any class but
+  // CLS_PASS: a changed result, a watchdog restart or a hang), emu_event (an event at the EMU's
+  // intake other than the upset unit's voter event; the golden run has none), emu_record (the
+  // records the firmware read: exactly the voter's source, at least one and at most one per
+  // voter event when the voter fired, none otherwise), irq (rising edges of a hart's interrupt
+  // line or of the watchdog's reset request other than the golden run's; the control core's EMU
+  // line may rise once more per voter record). voter_miss: an upset of a copy without a voter
+  // event of its unit.
+  function string sup_rules(string path, run_t r, output bit voter_miss);
+    int u = sup_unit(path);
+    bit copy = is_copy(path);
+    int vsrc = (u >= 0 && copy) ? int'(SupVoterSrc[u]) : -1;
+    int unsigned voter_events = (vsrc >= 0) ? idscp_seu_ctrl::emu_events[vsrc] : 0;
+    word_t want_sources = (voter_events != 0) ? (word_t'(1) << vsrc) : '0;
+    word_t records = r.log[LogEmuRecords];
+    bit bad_event = 1'b0;
+    bit bad_irq = 1'b0;
+    string why = "";
+    if (r.cls != CLS_PASS) why = {why, ",result"};
+    foreach (idscp_seu_ctrl::emu_events[s]) begin
+      if (s != vsrc && idscp_seu_ctrl::emu_events[s] != 0) bad_event = 1'b1;
+    end
+    if (bad_event) why = {why, ",emu_event"};
+    if (r.log[LogEmuSources] != want_sources || records > voter_events ||
+        (voter_events != 0 && records == 0)) begin
+      why = {why, ",emu_record"};
+    end
+    for (int unsigned i = 0; i < idscp_seu_ctrl::irq_lines; i++) begin
+      int unsigned n = idscp_seu_ctrl::irq_edges[i];
+      int unsigned g = golden_irq[i];
+      if (i == CcEmuLine) bad_irq |= (n < g) || (n > g + records);
+      else bad_irq |= (n != g);
+    end
+    if (bad_irq) why = {why, ",irq"};
+    voter_miss = copy && (voter_events == 0);
+    return (why == "") ? "ok" : why.substr(1, why.len() - 1);
+  endfunction
 
   // Class of an array upset (doc/seu.rst, "Classification of an array upset").
   function string arr_class(int unsigned src);
@@ -449,6 +573,8 @@ class idscp_top_seu_test extends idscp_top_test;
     string arr = "-";
     string cc_change = "-";
     string first_check = "-";
+    string sup = "-";
+    bit sup_voter_miss = 1'b0;
     string line;
     int unsigned src;
     bit is_array;
@@ -469,6 +595,7 @@ class idscp_top_seu_test extends idscp_top_test;
           "sweep" : "workload";
     end
     if (inj.group == "ctrl") cc_change = (r.cls == CLS_PASS) ? "no" : "yes";
+    if (inj.group == "sup") sup = sup_rules(tgt_path[inj.target], r, sup_voter_miss);
     // One result line, built in pieces (a format string must be a single literal).
     line = $sformatf(
         "SEU_RESULT group=%s target=%0d bit=%0d word=%0d frame=%0d cycle=%0d",
@@ -506,6 +633,17 @@ class idscp_top_seu_test extends idscp_top_test;
     line = {
       line,
       $sformatf(
+          " sup=%s sup_voter=%s irq=%s",
+          sup,
+          (inj.group != "sup") ? "-" : (sup_voter_miss ? "missed" : "ok"),
+          irq_s(
+              idscp_seu_ctrl::irq_edges
+          )
+      )
+    };
+    line = {
+      line,
+      $sformatf(
           " work=%0d cycles=%0d boot=%s path=%s",
           r.work,
           r.cycles,
@@ -526,6 +664,24 @@ class idscp_top_seu_test extends idscp_top_test;
         fail("ctrl_voter", $sformatf(
              "upset of target %0d bit %0d not counted by the voter", inj.target, inj.bit_idx));
       end
+    end
+    if (sup != "-" && sup != "ok") begin
+      num_fail++;
+      fail("sup_result", $sformatf(
+           "upset of %s bit %0d broke the supervision rules (%s): %s, EMU sources 0x%0h",
+           tgt_path[inj.target],
+           inj.bit_idx,
+           sup,
+           run_s(
+               r
+           ),
+           r.log[LogEmuSources]
+           ));
+    end
+    if (sup_voter_miss) begin
+      num_fail++;
+      fail("sup_voter", $sformatf(
+           "upset of %s bit %0d: no voter event of its unit", tgt_path[inj.target], inj.bit_idx));
     end
     if (arr == "not_logged") begin
       num_fail++;
@@ -614,6 +770,9 @@ class idscp_top_seu_test extends idscp_top_test;
     if (!$value$plusargs("seu_total_cycles=%d", golden_cycles))
       idscp_report::fatal(name, "+seu_total_cycles=<n> missing");
     if (!$value$plusargs("seu_cycle=%d", cyc)) idscp_report::fatal(name, "+seu_cycle missing");
+    if (!$value$plusargs("seu_golden_irq=%s", boot))
+      idscp_report::fatal(name, "+seu_golden_irq missing");
+    parse_irq(boot);
     if (cheap) begin
       if (!$value$plusargs("seu_boot_id=%d", boot_id))
         idscp_report::fatal(name, "+seu_boot_id missing");
@@ -635,6 +794,8 @@ class idscp_top_seu_test extends idscp_top_test;
     end
     if (name == "top_seu_ctrl") begin
       run_sample("ctrl");
+    end else if (name == "top_seu_sup") begin
+      run_sample("sup");
     end else if (name == "top_seu_array") begin
       run_sample("array");
     end else if ($test$plusargs("seu_golden")) begin
