@@ -8,8 +8,9 @@
 // write that replaced its protection group (overwritten, write_cycle). query asks for the valid
 // bit of the bit's cache line (line_valid). The injector counts every EMU event by source
 // (err_src_e) from clear() on, and the rising edges of the interrupt lines of every hart and of
-// the watchdog's reset request (irq_edges, by line: see the injector). restore asks it to invert the array bit back when the word was not
-// overwritten (no upset is carried into the next run of a simulation). The injector turns the
+// the watchdog's reset request (irq_edges, by line: see the injector). restore asks it to invert
+// the array bit back when the word was not overwritten (no upset is carried into the next run of
+// a simulation). The injector turns the
 // DUT's assertions off with the upset (an upset may break an invariant that an assertion states;
 // the run is classified by its results); asserts_on asks it to turn them on again.
 // Back door: bd_word[r] holds every codeword of TCM RAM r (0, 1: ITCM lanes 0 and 1 by row;
