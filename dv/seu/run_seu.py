@@ -18,9 +18,9 @@ the folder without running.
 
 A run is classified when its log has exactly one SEU_RESULT line that parses, a final verdict line
 (TEST PASSED, or TEST FAILED with only the campaign's own checks failing: ctrl_result,
-ctrl_voter, sup_result, sup_voter, array_logged, array_swept) and no simulator error before it. A crash, a time-out, an
-unparsed log, a missing verdict or any other failing check leaves it unclassified, which fails the
-campaign.
+ctrl_voter, sup_result, sup_voter, array_logged, array_swept) and no simulator error before it.
+A crash, a time-out, an unparsed log, a missing verdict or any other failing check leaves it
+unclassified, which fails the campaign.
 
 Report (--report, also printed), per group over the sampled flop bits:
   P_e(j) = m_F(j) / m, m_F(j) = frames in which the upset of bit j caused a failure

@@ -1,8 +1,9 @@
 // tb_seu_tests: bench of the single-event-upset campaign (doc/seu.rst). Instantiates the
 // top-level harness tb_top, the upset injector and the back-door TCM loader, and runs the test
 // that +test=<name> names: top_seu_ctrl, top_seu_sup and top_seu_array (the samples of make test)
-// or top_seu (the runs of the campaign runner, make seu). A bench of its own: the injector's generated cases
-// make the sampled flop variables forceable, which the other top-level tests need not pay for.
+// or top_seu (the runs of the campaign runner, make seu). A bench of its own: the injector's
+// generated cases make the sampled flop variables forceable, which the other top-level tests need
+// not pay for.
 `include "idscp_tb_cfg.svh"
 
 module tb_seu_tests;
