@@ -55,6 +55,8 @@
 `include "top_seg_fw/idscp_top_seg_fw_sb.sv"
 `include "top_seg_fw/idscp_top_seg_fw_axi_sb.sv"
 `include "top_seg_fw/idscp_top_seg_fw_test.sv"
+// Upsets of the triplicated supervision units (probes in tb_top_tests), class.
+`include "top_sup_upset/idscp_top_sup_upset_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -199,6 +201,11 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     "top_lrsc_race": begin
       idscp_top_lrsc_race_test t = new(name, env);
       race_test = t;
+      return t;
+    end
+    "top_sup_upset": begin
+      idscp_top_sup_upset_test t = new(name, env);
+      sup_test = t;
       return t;
     end
     "top_rand_mt_dcoff": begin

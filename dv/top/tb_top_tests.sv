@@ -25,6 +25,7 @@ module tb_top_tests;
   `include "top_wdt/idscp_top_wdt_probes.svh"
   `include "top_wdt_reboot/idscp_top_wdt_reboot_probes.svh"
   `include "top_axi_xtab/idscp_top_axi_xtab_probes.svh"
+  `include "top_sup_upset/idscp_top_sup_upset_probes.svh"
 
   `include "idscp_top_tests.svh"
 
