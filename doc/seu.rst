@@ -7,8 +7,9 @@ arrays of the complex while a CRC32 workload runs, and estimates the failure pro
 P_FAIL of each core with the time-frame method of the paper "A RISC-V Fault-Tolerant
 Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Protection", section V.B "Time
 frame span methodology". The files are in ``dv/seu`` (generator, injector, back-door loader,
-bench, runner, ``seu.mk``), ``dv/unit/top_seu`` (the test class), ``dv/unit/top_seu_ctrl`` and
-``dv/unit/top_seu_array`` (the two samples run by ``make test``) and ``dv/tests/cases``
+bench, runner, ``seu.mk``), ``dv/unit/top_seu`` (the test class), ``dv/unit/top_seu_ctrl``,
+``dv/unit/top_seu_sup`` and ``dv/unit/top_seu_array`` (the three samples run by ``make test``)
+and ``dv/tests/cases``
 (``seu_cc.c``, ``seu_crc.c``, ``seu_test.h``, ``seu_array_directed.txt``,
 ``seu_programs.mk``).
 
@@ -51,8 +52,9 @@ Yosys reads the RTL with ``read_slang -D SYNTHESIS`` (top ``idscp_top``, server-
 variable it drives (``$driver$<path>``, a whole variable, a struct field, an unpacked element or
 a slice); each memory of the netlist is an array. Paths are mapped to SystemVerilog names below
 the DUT instance of the harness (``tb_seu_tests.u_tb.u_dut``). Outputs: ``targets.tsv`` (one line
-per target), ``groups.txt`` (bit counts), ``idscp_seu_cases.svh`` (injector cases) and the
-samples: in ``build/seu`` those of the tests (``sample_ctrl.txt``, ``sample_array.txt``), in
+per target), ``groups.txt`` (bit counts, and the flop bits of each supervision unit),
+``idscp_seu_cases.svh`` (injector cases) and the samples: in ``build/seu`` those of the tests
+(``sample_ctrl.txt``, ``sample_sup.txt``, ``sample_array.txt``), in
 ``build/seu/campaign`` the campaign's (``sample_campaign.txt``). Nothing is committed.
 
 Target kinds:
@@ -70,27 +72,41 @@ array    a protected array behind a RAM wrapper (TCM words, cache tags and data)
          "Classification of an array upset"
 ======== =================================================================================
 
-Groups and flop counts (``build/seu/groups.txt``, server-main, this revision): flop bits count
-ff, ffsel and ffmem targets (each array word bit of an ffmem counts); array bits are the
-protected arrays.
+Groups and flop counts (``build/seu/groups.txt``, server-main, this revision, before the
+supervision units are triplicated): flop bits count ff, ffsel and ffmem targets (each array word
+bit of an ffmem counts); array bits are the protected arrays.
 
 ======== =================================== ========= ============ ============
 group    hierarchy                           targets   flop bits    array bits
 ======== =================================== ========= ============ ============
-ctrl     ``u_cc`` (every ``idscp_tmr_reg``   276       7,557        0
+ctrl     ``u_cc`` (every ``idscp_tmr_reg``   282       7,704        0
          copy ``copy_a_q/_b_q/_c_q``)
-cmp      ``u_cmp`` (compute core, caches)    1,639     19,855       319,616
+cmp      ``u_cmp`` (compute core, caches)    1,634     19,663       319,616
 ctq      ``u_periph.u_ctq``                  129       2,073        0
-other    TCM subsystem, AXI, debug, register 1,528     14,877       1,916,928
-         blocks (EMU, watchdog, run
-         controller, interrupt controller)
+sup      the supervision units:              691       5,204        0
+         ``u_periph.u_wdt``, ``u_rc``,
+         ``u_emu``, ``u_intc``, ``u_status``
+         and the register bus's private
+         segment ``u_periph.u_rb.u_priv``
+other    TCM subsystem, AXI, debug, the      870       10,005       1,916,928
+         register bus's shared part
 ======== =================================== ========= ============ ============
 
-By kind: ctrl and ctq are whole variables only (276 and 129 ff targets: the copies of their
-triplicated registers); cmp has 231 ff (4,351 bits), 1,364 ffsel (8,370 bits), 28 ffmem (7,134
-bits) and 16 arrays (the two caches' tag and data RAMs, four register files); other has 412 ff
-(2,505 bits), 1,076 ffsel (8,776 bits), 36 ffmem (3,596 bits) and 4 arrays (ITCM lanes, DTCM
-banks).
+By kind: ctrl and ctq are whole variables only (282 and 129 ff targets: the copies of their
+triplicated registers); cmp has 238 ff (4,353 bits), 1,353 ffsel (8,862 bits), 27 ffmem (6,448
+bits) and 16 arrays (the two caches' tag and data RAMs, four register files); sup has 167 ff
+(1,460 bits) and 524 ffsel (3,744 bits); other has 248 ff (1,056 bits), 582 ffsel (5,353 bits),
+36 ffmem (3,596 bits) and 4 arrays (ITCM lanes, DTCM banks).
+
+The supervision units by flop bits (``groups.txt``, this revision): watchdog 435, run controller
+366, EMU 2,373, interrupt controller 1,987, status block 43; the private segment is not yet a
+module of its own (0: its flops are counted in other, as part of ``u_periph.u_rb``). The
+synchronizer stages of the watchdog's crossings and of the interrupt controller's inputs
+(``idscp_sync`` instances: ``u_periph.u_wdt.u_cdc_*.u_sync_req``/``u_sync_ack``,
+``u_periph.u_wdt.u_sync_*``, ``u_periph.u_wdt.u_rst.*``, ``u_periph.u_intc.u_gateway.u_sync``)
+are targets of the group like every other flop. As each unit is triplicated its plain registers
+become the three copies of its ``idscp_tmr_reg`` instances, and the group's count grows
+accordingly.
 
 The ctrl group holds only copies of triplicated registers (no other flop in ``u_cc``), as the
 structure check of the build requires.
@@ -290,6 +306,39 @@ What "failure" means per core
 * Compute core (cmp), before recovery: any class other than CLS_PASS (a wrong result or a hang
   that the watchdog caught counts). After recovery: CLS_NOT_RECOVERED or CLS_HANG (failures the
   watchdog restart did not repair). No target value is set for either.
+* Supervision units (sup): P_FAIL must be 0. An upset fails when it changes a result, loses or
+  invents an EMU record or event, or drops or invents an interrupt or a time-out; a flop of a
+  crossing cell is held to the same rule (an upset of one synchronizer stage must be
+  harmless). The bench compares each injection run with the golden run of the same bench
+  (``sup_rules`` of the test class; the result's ``sup`` field names the broken rules):
+
+  - result: the class is CLS_PASS (every result word right, no watchdog restart, no abandoned
+    hart, no hang);
+  - EMU events: the injector counts every valid event at the EMU's event ports by source
+    (``err_src_e``) from the boot release to the end of the run. The golden run has none (check
+    ``golden``); an injection run may have events only of the upset unit's voter source (12
+    watchdog, 13 run controller, 14 EMU, 15 interrupt controller, 16 status block and private
+    segment), and only when the upset was of a copy of an ``idscp_tmr_reg``. A synchronizer
+    upset may give none (a false disagreement would be one);
+  - EMU records: the state the firmware sees, through its handler, which reads and clears every
+    valid record during and at the end of the run (``seu_cc.c``; its log words): the sources of
+    the records it read are exactly the voter source of the upset when that voter fired, none
+    otherwise; the number of records it read is at least one and at most the number of voter
+    events when the voter fired (a lost voter record, an EMU upset that drops a record, fails),
+    and zero otherwise (the golden run reads none);
+  - interrupts and time-outs: the injector counts the rising edges of every interrupt line of
+    the control core and of each compute hart (``hart_irq_t``: external, timer, software and
+    local lines; the watchdog's per-hart time-outs are local lines of the control core) and of
+    the watchdog's reset request (``wdt_reset_req_o``), sampled at each falling edge of
+    ``clk_core``. Each count must equal the golden run's (passed to the campaign's injections
+    from ``golden.txt`` as ``+seu_golden_irq``), except the control core's EMU line, which may
+    rise once more per voter record (the record interrupt, B_CTRL[0], is on from reset).
+
+  An upset of a copy without any voter event of its unit is counted apart (``sup_voter``) and
+  fails as well. What this does not observe: the cycle of an edge (a voter record changes the
+  control core's timing, so the edges' cycles are not compared), records of a golden run that
+  has records (this workload's has none), and the register values that the workload does not
+  read.
 * ctq and other: reported like the compute core (before and after recovery), no target.
 
 Confidence
@@ -301,7 +350,7 @@ array, the counts of each array class.
 How to run
 ==========
 
-* ``make test TESTS=top_seu`` runs the two samples of ``make test`` (each one simulation on the
+* ``make test TESTS=top_seu`` runs the three samples of ``make test`` (each one simulation on the
   bench ``build/bench/seu_server_main``; the golden run through the AXI subordinate and through
   the back door, then one injection per sample line, line k of n in frame k * 10 / n, booted
   through the back door):
@@ -315,11 +364,17 @@ How to run
     tag word of lines the workload has used and a register of hart 2, each in frame 9, where
     only the sweep reaches them). Fails on a not_logged (``check array_logged``) or not_read
     (``check array_swept``) upset.
-  - Both fail on a golden run that does not pass (``check golden``), a back door that does not
+  - ``top_seu_sup``: 5 flop bits of the supervision units (``build/seu/sample_sup.txt``, seed
+    1), drawn only from the units whose triplication has landed: the supervision units of
+    ``TMR_ONLY`` in the root Makefile (the list the structure and triplication checks use;
+    ``SEU_SUP_LANDED`` of ``seu.mk`` names them for the generator). While none has landed the
+    sample is empty and the test fails (``check injector``: no injection). Fails on a broken
+    supervision rule (``check sup_result``, What "failure" means per core) or a copy upset
+    without a voter event (``check sup_voter``). Like ``top_seu_ctrl`` it never takes a
+    known-issue mark (``NO_MARK_TESTS``).
+  - All fail on a golden run that does not pass (``check golden``), a back door that does not
     reproduce it (``check backdoor``) and a target the injector does not know (``check
-    injector``). A third sample, of the supervision units (watchdog, EMU, run controller), is to
-    follow as ``top_seu_<name>`` on the same bench and class (``make test TESTS=top_seu`` will
-    select it too).
+    injector``).
 
 * ``make seu``: the campaign, ``SEU_BITS`` bits per group (default 60) times ``SEU_FRAMES``
   frames (10) plus ``SEU_ARRAY_WORDS`` array words (60, one frame each), seed ``SEU_SEED`` (2),
@@ -330,8 +385,9 @@ How to run
     ``golden.txt``, ``results.tsv`` (one line per finished injection, written when it ends)
     and ``logs/``; a new ``make seu`` with the same sample continues with the injections
     without a classified result (an unclassified one runs again). The injections of all groups
-    are interleaved, so a partial campaign covers every group. The full campaign (2,460
-    injections) can so run in the background over days.
+    are interleaved, so a partial campaign covers every group. The full campaign (3,060
+    injections: five flop groups of 600 and 60 array words; 2,460 before the supervision
+    group) can so run in the background over days.
   - Each result line names the revision of its bench: ``git describe --always --dirty`` of the
     tree the campaign bench was built from, with a hash of the difference of ``rtl/`` from the
     commit when there is one (``build/seu/campaign/bench/revision.txt``). A folder of another
@@ -339,14 +395,18 @@ How to run
     a results file that mixes revisions.
   - A run is classified when its log has one SEU_RESULT line that parses and a final verdict
     line with no other failure than the campaign's own checks (ctrl_result, ctrl_voter,
-    array_logged, array_swept); a crash, a time-out, an unparsed log, a missing verdict or any
+    sup_result, sup_voter, array_logged, array_swept); a crash, a time-out, an unparsed log, a missing verdict or any
     other failing check leaves it unclassified, which fails the campaign.
   - Report ``build/seu/report.txt`` (``SEU_REPORT``): per group n, the injections, P_FAIL and
-    its 95 % interval (control core: result changes and voter misses; compute core, ctq and
-    other: before and after recovery) and the class counts; per protected array the counts of
-    logged, overwritten, invalid_line, not_logged and not_read. Passes when every injection is
-    classified, no control-core upset changed a result or went uncounted, and no array upset is
-    not_logged or not_read. ``SEU_REPORT_ONLY=1`` writes the report of a run folder without
+    its 95 % interval (control core: result changes and voter misses; supervision units:
+    upsets that broke a supervision rule and copy upsets without a voter event, with the count
+    of each broken rule; compute core, ctq and other: before and after recovery) and the class
+    counts; per protected array the counts of logged, overwritten, invalid_line, not_logged and
+    not_read. Passes when every injection is classified, no control-core upset changed a result
+    or went uncounted, no supervision-unit upset broke a rule or went without its voter event,
+    and no array upset is not_logged or not_read. The campaign draws the sup group's bits from
+    all five units, whether triplicated or not: before a unit is triplicated its upsets measure
+    the plain design. ``SEU_REPORT_ONLY=1`` writes the report of a run folder without
     running; ``dv/seu/run_seu.py --compare`` compares the classes of two run folders.
   - The campaign's lock (``build/seu/campaign/lock``) is held by the runner and by the campaign
     bench's build: a second ``make seu`` while one runs stops at once.
@@ -424,9 +484,9 @@ shared 8-core machine):
   after 64 injections; ``make seu`` again continued with the 141 others ("205 injections, 64
   done, 141 to run"). ``make seu`` after a change of the tree (revision 6c676f2-dirty) refuses
   the run folder of 6c676f2.
-* The full campaign (``make seu``, 2,460 injections) was not run: at 11.8 s of wall clock per
-  injection per job (measured above, the machine shared) it takes about 8 CPU-hours; it is to
-  be started on the release RTL.
+* The full campaign (``make seu``, 2,460 injections before the supervision group, 3,060 with it)
+  was not run on this tree: at 11.8 s of wall clock per injection per job (measured above, the
+  machine shared) it takes about 8 CPU-hours (10 with the supervision group).
 
 Known limitations
 =================

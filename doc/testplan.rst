@@ -1620,11 +1620,43 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   least one halt right after a multiply or divide. The test fails on a core whose halt abandons
   a multiply/divide in flight (the firmware never finishes).
 
-Fault-injection samples (top_seu_ctrl, top_seu_array)
-------------------------------------------------------
+Triplication checks (make lint, make elab)
+------------------------------------------
 
-Two samples of the single-event-upset campaign run in ``make test`` (``make test TESTS=top_seu``
-selects both), each one simulation on the SEU bench (``dv/seu``, ``doc/seu.rst``): the golden
+One list of the root Makefile, ``TMR_ONLY``, names the folders and files whose every flop is an
+``idscp_tmr_reg`` copy or a synchronizer stage of a crossing cell: today ``rtl/ctrl_core`` and
+``rtl/ctq``; each supervision unit joins it when its triplication lands (``rtl/wdt``,
+``rtl/runctl``, ``rtl/emu``, ``rtl/intc``, and of ``rtl/regbus`` the status block
+``idscp_rb_status.sv`` and the private segment ``idscp_rb_priv.sv``; the fabric's shared part
+stays plain). Two checks read it:
+
+* ``make lint-structure``: no ``always_ff``, ``always_latch`` or ``always @`` in the listed
+  folders and files; a listed path that does not exist fails.
+* ``make elab-tmr`` (part of ``make elab``): Yosys synthesizes and flattens each listed unit's top
+  (``tmr_top.<path>`` of the Makefile: ``idscp_cc_core``, ``idscp_ctq_top``, and at their
+  landing ``idscp_wdt_top``, ``idscp_rc_top``, ``idscp_emu_top``, ``idscp_intc_top``,
+  ``idscp_rb_status``, ``idscp_rb_priv``) in both configurations, one Yosys run per top and
+  configuration, and ``lint/tmr_check.py`` classifies every flop of the netlist: a copy of an
+  ``idscp_tmr_reg`` (all three copies of each bit must survive), a synchronizer flop (the flop
+  cell's source is ``idscp_sync.sv`` or ``idscp_reset_sync.sv`` and its output is the
+  instance's ``meta_q`` or ``sync_q``: the instances of ``idscp_sync`` and ``idscp_reset_sync``,
+  among them the two synchronizer stages of each ``idscp_cdc_handshake``), or any other flop,
+  which fails. It prints the counts ("N synchronizer flops") and lists the synchronizer flops by
+  instance path with their count; the handshake's own request, acknowledge and data registers
+  are not synchronizer stages and must be triplicated.
+
+Results (this revision, ``make lint-structure elab-tmr``): ``idscp_cc_core`` 7,704 flops = 3 x
+2,568 bits, ``idscp_ctq_top`` 2,073 = 3 x 691 bits, no synchronizer flop and no other flop in
+either, both configurations. Checked against the plain units (``make elab-tmr.<top>.main
+TMR_ONLY=...``, not committed): ``idscp_wdt_top`` fails with 315 flops outside a triplicated
+register, 38 synchronizer flops listed (13 instances); ``make lint-structure`` with ``rtl/wdt``
+in the list fails on its ``always_ff`` blocks, and with a listed file that does not exist.
+
+Fault-injection samples (top_seu_ctrl, top_seu_sup, top_seu_array)
+--------------------------------------------------------------------
+
+Three samples of the single-event-upset campaign run in ``make test`` (``make test TESTS=top_seu``
+selects them), each one simulation on the SEU bench (``dv/seu``, ``doc/seu.rst``): the golden
 run booted through the AXI subordinate, the same run booted through the back door (its lengths
 must be equal, ``check backdoor``; the TCM words after the AXI load are compared with the back
 door's), then one injection per sample line, booted through the back door, each followed by the
@@ -1642,11 +1674,20 @@ sweep of every protected array. Every failure is reported as ``check <name>: ...
   EMU event) and ``array_swept`` (an upset of a valid line, a register or a swept TCM word
   neither examined nor overwritten). The array classes are those of ``doc/seu.rst``,
   "Classification of an array upset".
-* Both check ``golden``, ``backdoor`` and ``injector`` (a target the injector does not know).
+* ``top_seu_sup``: five flop bits of the supervision units whose triplication has landed
+  (``build/seu/sample_sup.txt``, seed 1; the supervision units of ``TMR_ONLY``), every copy of
+  their triplicated registers and their synchronizer flops being targets. Checks ``sup_result``
+  (the upset changed a result, gave an EMU event other than its unit's voter event, changed the
+  records the firmware read, or changed the rising edges of an interrupt line of a hart or of
+  the watchdog's reset request against the golden run: ``doc/seu.rst``, What "failure" means
+  per core) and ``sup_voter`` (a copy upset without a voter event of its unit). It never takes a
+  known-issue mark (``NO_MARK_TESTS``). While no supervision unit has landed its sample is empty
+  and it fails (``check injector``).
+* All three check ``golden`` (now also: no EMU event at all in the golden run), ``backdoor`` and
+  ``injector`` (a target the injector does not know).
 * The upsets of the compute core, the context queue and the other units (15 flop bits in the
-  former single sample) have no pass criterion and are no longer in ``make test``; the campaign
-  (``make seu``) measures them. A sample of the supervision units is to come as a third test
-  ``top_seu_<name>`` of the same bench.
+  former single sample) have no pass criterion and are not in ``make test``; the campaign
+  (``make seu``) measures them.
 
 Results (``make test TESTS=top_seu``, seed 1, this revision): both pass. Golden run: workload
 29,321 cycles, verdict at 36,464 (sweep 7,143 cycles), back-door golden run equal, no TCM word
@@ -1668,6 +1709,38 @@ TEST_TIMEOUT is 600 s. The former single sample ran 16 of its 30 injections in 6
 the jobs of ``make -j8 test`` and timed out. A run of ``make -j8 test`` was not made for this
 figure (the machine is shared); the load it was measured at was above that of eight jobs.
 
+Supervision-unit upsets at the top level (top_sup_upset)
+--------------------------------------------------------
+
+``top_sup_upset`` (shared top-level bench, server-main; ``dv/unit/top_sup_upset``, probes in
+``idscp_top_sup_upset_probes.svh``) inverts one bit of one copy of four triplicated registers
+for one cycle of the unit's clock (forced 0.1 ns after a rising edge, released 0.1 ns before the
+next), each at its own time: the watchdog count (``clk_aon``), an EMU record field (the record
+address of bank 0), an interrupt-controller pending bit and a run-controller run bit, whose voter
+sources are 12, 14, 15 and 13. Two runs, each from a reset:
+
+* run 1, the supervised CRC32 workload of the campaign (``seu_cc``: EMU handler reading and
+  clearing every record, watchdog monitoring with kicks gated by the heartbeats; ``seu_crc`` on
+  harts 1..4 from cacheable external memory), the upsets 4,000, 9,000, 14,000 and 19,000
+  cycles after the boot release, while the harts run their CRC loops;
+* run 2, the 32-word context broadcast to the four harts (``cc_ctq_p0``, ``ctq_cmp_p0``, the
+  programs of ``top_ctq``'s broadcast-only run), the upsets 10, 50, 90 and 130 cycles after the
+  queue accepts the CONFIG write.
+
+Checks: ``result`` (each run's verdicts and result words, the CRC32 words against the test's own
+computation, no watchdog restart or abandoned hart, the retire streams against the reference
+model), ``voter`` (exactly one event on the upset unit's voter port of the EMU within 64 cycles,
+with its source and the corrected severity, no other voter port; over a run, one voter event per
+upset), ``record`` (run 1: the firmware read one record per upset, with exactly the upsets'
+sources and no overflow; both runs: the voter bank's B_CE_COUNT, bank 5 in server-main, counts
+one per upset; run 2: the voter bank's record is valid, corrected, of the first upset's source,
+with overflow set by the later ones, and SUMMARY shows that bank only; no event on any other
+EMU port), expected values from the register chapter. The copies are named in the probes by the
+unit chapters' instance paths; the upset of a unit whose triplication has not landed is compiled
+out (its define ``SUP_UPSET_WDT``, ``_EMU``, ``_INTC`` or ``_RC`` in the probes is not set) and
+fails the check ``waiting``, which the test's known-issue mark covers until the four units have
+landed; every other check runs in every state.
+
 Known-issue marks in make test
 ------------------------------
 
@@ -1680,7 +1753,7 @@ contain ``check <name>:`` and one at least must; no simulator error, fatal or wa
 assertion) may come before the verdict. Any other failure of a marked test is a FAIL: a build
 failure, the wall-clock time-out (exit status 124), a crash, an assertion, another check, a
 missing verdict line or a mark that names no check. A marked test that passes counts as passed.
-Tests of ``NO_MARK_TESTS`` (``top_seu_ctrl``) fail whenever they carry a mark.
+Tests of ``NO_MARK_TESTS`` (``top_seu_ctrl``, ``top_seu_sup``) fail whenever they carry a mark.
 ``lint/coverage.py`` takes a KNOWN test as one that ended at its verdict without writing data
 and refuses a KNOWN line of any other form.
 
