@@ -29,6 +29,9 @@ SEU_TEST_SAMPLES := ctrl:5:0:1:ctrl sup:5:0:1:sup:$(SEU_SUP_LANDED) array:0:10:1
 # Directed upsets appended to the array sample (lines the workload no longer uses: the sweep's
 # checks reach them).
 SEU_DIRECTED := dv/tests/cases/seu_array_directed.txt
+# More directed upsets, <sample>:<file> each (a file of the same form, of array words or flops;
+# none by default): for a run by hand, for example upsets of the plain supervision flops.
+SEU_MORE_DIRECTED ?=
 SEU_BITS ?= 60
 SEU_ARRAY_WORDS ?= 60
 SEU_SEED ?= 2
@@ -53,13 +56,14 @@ $(SEU_OUT)/top.json: $(SEU_RTL) $(SEU_RTL_LISTS) dv/seu/seu.mk
 # campaign leaves the campaign's binary alone.
 $(SEU_OUT)/samples.cfg: FORCE
 	@mkdir -p $(@D)
-	@echo "$(SEU_TEST_SAMPLES)" | cmp -s - $@ || echo "$(SEU_TEST_SAMPLES)" > $@
+	@echo "$(strip $(SEU_TEST_SAMPLES) $(SEU_MORE_DIRECTED))" | cmp -s - $@ || \
+	  echo "$(strip $(SEU_TEST_SAMPLES) $(SEU_MORE_DIRECTED))" > $@
 
 $(SEU_OUT)/idscp_seu_cases.svh: $(SEU_OUT)/top.json $(SEU_GEN) $(SEU_OUT)/samples.cfg \
-  $(SEU_DIRECTED)
+  $(SEU_DIRECTED) $(foreach d,$(SEU_MORE_DIRECTED),$(lastword $(subst :, ,$(d))))
 	@echo "seu: target list and injector cases of the test samples"
 	@$(PYTHON) $(SEU_GEN) $< --out $(@D) $(addprefix --sample ,$(SEU_TEST_SAMPLES)) \
-	  --directed array:$(SEU_DIRECTED)
+	  --directed array:$(SEU_DIRECTED) $(addprefix --directed ,$(SEU_MORE_DIRECTED))
 
 $(BUILD)/bench/seu_server_main/build.ok: $(SEU_OUT)/idscp_seu_cases.svh
 

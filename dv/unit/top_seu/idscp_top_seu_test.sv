@@ -473,7 +473,9 @@ class idscp_top_seu_test extends idscp_top_test;
   function string irq_s(int unsigned edges[idscp_seu_ctrl::MaxIrqLines]);
     string out = "";
     for (int unsigned i = 0; i < idscp_seu_ctrl::irq_lines; i++) begin
-      if (edges[i] != 0) out = {out, (out == "") ? "" : ",", $sformatf("%0d:%0d", i, edges[i])};
+      if (edges[i] == 0) continue;
+      if (out != "") out = {out, ","};
+      out = {out, $sformatf("%0d:%0d", i, edges[i])};
     end
     return (out == "") ? "none" : out;
   endfunction
@@ -574,6 +576,7 @@ class idscp_top_seu_test extends idscp_top_test;
     string cc_change = "-";
     string first_check = "-";
     string sup = "-";
+    string sup_voter = "-";
     bit sup_voter_miss = 1'b0;
     string line;
     int unsigned src;
@@ -595,7 +598,12 @@ class idscp_top_seu_test extends idscp_top_test;
           "sweep" : "workload";
     end
     if (inj.group == "ctrl") cc_change = (r.cls == CLS_PASS) ? "no" : "yes";
-    if (inj.group == "sup") sup = sup_rules(tgt_path[inj.target], r, sup_voter_miss);
+    if (inj.group == "sup") begin
+      sup = sup_rules(tgt_path[inj.target], r, sup_voter_miss);
+      // Separate assignments: a string ?: of literals is padded to its longest operand.
+      if (sup_voter_miss) sup_voter = "missed";
+      else sup_voter = "ok";
+    end
     // One result line, built in pieces (a format string must be a single literal).
     line = $sformatf(
         "SEU_RESULT group=%s target=%0d bit=%0d word=%0d frame=%0d cycle=%0d",
@@ -632,14 +640,7 @@ class idscp_top_seu_test extends idscp_top_test;
     };
     line = {
       line,
-      $sformatf(
-          " sup=%s sup_voter=%s irq=%s",
-          sup,
-          (inj.group != "sup") ? "-" : (sup_voter_miss ? "missed" : "ok"),
-          irq_s(
-              idscp_seu_ctrl::irq_edges
-          )
-      )
+      $sformatf(" sup=%s sup_voter=%s irq=%s", sup, sup_voter, irq_s(idscp_seu_ctrl::irq_edges))
     };
     line = {
       line,
