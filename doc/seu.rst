@@ -375,6 +375,10 @@ How to run
   - All fail on a golden run that does not pass (``check golden``), a back door that does not
     reproduce it (``check backdoor``) and a target the injector does not know (``check
     injector``).
+  - ``SEU_MORE_DIRECTED="<sample>:<file> ..."`` appends directed upsets of the same form as
+    ``seu_array_directed.txt`` (path, bit, word, frame; an array word or a flop) to a sample, for
+    a run by hand (for example upsets of chosen supervision flops in ``top_seu_sup``); the
+    samples of ``make test`` have none.
 
 * ``make seu``: the campaign, ``SEU_BITS`` bits per group (default 60) times ``SEU_FRAMES``
   frames (10) plus ``SEU_ARRAY_WORDS`` array words (60, one frame each), seed ``SEU_SEED`` (2),
