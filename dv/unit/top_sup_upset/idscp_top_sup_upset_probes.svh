@@ -29,8 +29,9 @@ localparam int unsigned SupUpEmu = 1;
 localparam int unsigned SupUpIntc = 2;
 localparam int unsigned SupUpRc = 3;
 // The upset bit of each copy: count bit 3, record address bit 5, pending bit of source 5 (no
-// source is pending in the workloads), run bit of hart 1.
-localparam int unsigned SupUpBit[SupNumUpsets] = '{3, 5, 5, 1};
+// source is pending in the workloads), run bit of hart 1 (the run register holds the compute
+// harts' bits, hart 1 at bit 0).
+localparam int unsigned SupUpBit[SupNumUpsets] = '{3, 5, 5, 0};
 localparam realtime SupEdgeDelay = 0.1ns;
 localparam realtime SupCoreHold = 2.3ns;  // clk_core period 2.5 ns
 localparam realtime SupAonHold = 9.8ns;  // clk_aon period 10 ns
