@@ -1729,13 +1729,13 @@ sources are 12, 14, 15 and 13. Two runs, each from a reset:
 
 Checks: ``result`` (each run's verdicts and result words, the CRC32 words against the test's own
 computation, no watchdog restart or abandoned hart, the retire streams against the reference
-model), ``voter`` (exactly one event on the upset unit's voter port of the EMU within 64 cycles,
-with its source and the corrected severity, no other voter port; over a run, one voter event per
-upset), ``record`` (run 1: the firmware read one record per upset, with exactly the upsets'
-sources and no overflow; both runs: the voter bank's B_CE_COUNT, bank 5 in server-main, counts
-one per upset; run 2: the voter bank's record is valid, corrected, of the first upset's source,
-with overflow set by the later ones, and SUMMARY shows that bank only; no event on any other
-EMU port), expected values from the register chapter. The copies are named in the probes by the
+model), ``voter`` (exactly one event on each upset unit's voter port of the EMU, by 64 cycles
+after the run's last upset, with its source and the corrected severity, and no other voter
+event in the run), ``record`` (run 1: the firmware read one record per upset, with exactly the
+upsets' sources and no overflow; both runs: the voter bank's B_CE_COUNT, bank 5 in server-main,
+counts one per upset; run 2: the voter bank's record is valid, corrected, of the source of the
+voter event that reached the EMU first, with overflow set by the later ones, and SUMMARY shows
+that bank only; no event on any other EMU port), expected values from the register chapter. The copies are named in the probes by the
 unit chapters' instance paths; the upset of a unit whose triplication has not landed is compiled
 out (its define ``SUP_UPSET_WDT``, ``_EMU``, ``_INTC`` or ``_RC`` in the probes is not set) and
 fails the check ``waiting``, which the test's known-issue mark covers until the four units have

@@ -4,7 +4,7 @@
 // register of a unit inverted in one bit for one cycle of the unit's clock: forced 0.1 ns after a
 // rising edge, released 0.1 ns before the next; the copy's next load, the voted value at every
 // edge, scrubs it), count the events at the EMU's event ports (each voter port apart, with the
-// source and severity of its last event, and every other port together), pass the run
+// source and severity of its last event and the cycle of its first), pass the run
 // controller's restart pulses to the scoreboard and note the cycle of the context queue's CONFIG
 // write. They only watch, and only while top_sup_upset runs (sup_test is set by make_test()).
 // Cycles count clk_core edges after the reset release.
@@ -52,6 +52,7 @@ idscp_top_sys_test sup_test = null;
 longint unsigned sup_probe_cycle = 0;
 int unsigned sup_port_events[idscp_pkg::NumErrPorts];
 idscp_pkg::err_event_t sup_port_last[idscp_pkg::NumErrPorts];
+longint unsigned sup_port_first[idscp_pkg::NumErrPorts];  // cycle of the port's first event
 longint unsigned sup_cfg_cycle = 0;
 bit sup_cfg_seen = 1'b0;
 logic [63:0] sup_v;
@@ -60,6 +61,7 @@ function automatic void sup_probe_clear();
   foreach (sup_port_events[p]) begin
     sup_port_events[p] = 0;
     sup_port_last[p]   = '0;
+    sup_port_first[p]  = 0;
   end
   sup_cfg_seen  = 1'b0;
   sup_cfg_cycle = 0;
@@ -155,6 +157,7 @@ always @(posedge u_tb.clk_core) begin
       sup_probe_cycle++;
       for (int unsigned p = 0; p < idscp_pkg::NumErrPorts; p++) begin
         if (u_tb.u_dut.u_periph.u_emu.events_i[p].valid === 1'b1) begin
+          if (sup_port_events[p] == 0) sup_port_first[p] = sup_probe_cycle;
           sup_port_events[p]++;
           sup_port_last[p] = u_tb.u_dut.u_periph.u_emu.events_i[p];
         end

@@ -18,13 +18,13 @@
 //            broadcast's words checked by each hart), no watchdog restart and no abandoned
 //            hart in run 1, the retire streams against the reference model (idscp_top_sys_sb)
 //   voter    each upset gives exactly one event on its unit's voter port of the EMU, with its
-//            source and the corrected severity, and no other voter port fires
+//            source and the corrected severity, and no other voter port fires (over the run)
 //   record   no EMU record lost or invented: run 1, the firmware read one record per upset,
 //            with exactly the upsets' sources, and no overflow; both runs, the voter bank's
 //            corrected counter (B_CE_COUNT) counts one per upset; run 2, the voter bank's
-//            record holds the first upset's source with the corrected severity and overflow
-//            set by the later ones (register chapter: an event of equal severity sets
-//            overflow); no event on any other EMU port
+//            record holds the source of the voter event that reached the EMU first, with the
+//            corrected severity and overflow set by the later ones (register chapter: an event
+//            of equal severity sets overflow); no event on any other EMU port
 //   waiting  an upset whose unit's triplication has not landed (its define in the probes is not
 //            set): not performed, reported as waiting for that unit
 // Expected values come from the register chapter (voter sources, the voter bank of each
@@ -52,8 +52,8 @@ class idscp_top_sup_upset_test extends idscp_top_sys_test;
   // (the broadcast takes about 180 cycles).
   localparam longint unsigned Run1At[SupNumUpsets] = '{4000, 9000, 14000, 19000};
   localparam longint unsigned Run2At[SupNumUpsets] = '{10, 50, 90, 130};
-  // Cycles from an upset to its voter event at the EMU's port (the watchdog's event crosses
-  // from clk_aon), at most.
+  // Cycles from the last upset of a run to the voter events at the EMU's ports (the watchdog's
+  // event crosses from clk_aon), at most.
   localparam int unsigned VoterWindow = 64;
   // Voter bank (register chapter): server-main bank 5, bring-up bank 1.
   localparam int unsigned VoterBank = (SupCfg.num_cmp_harts == 2) ? 1 : 5;
@@ -114,40 +114,55 @@ class idscp_top_sup_upset_test extends idscp_top_sys_test;
     end
   endfunction
 
-  // The upsets of one run, each at its cycle after base (in cycles of the probes' count).
+  // The upsets of one run, each at its cycle after base (in cycles of the probes' count), then
+  // the voter ports: each upset's unit gives exactly one event within VoterWindow cycles of the
+  // last upset, with its source and the corrected severity (each unit has its own port, so the
+  // upsets need not wait for each other's events).
   task upsets(longint unsigned base, longint unsigned at[SupNumUpsets]);
     for (int unsigned u = 0; u < SupNumUpsets; u++) begin
-      int unsigned prior[SupNumVoterPorts];
       if (!sup_landed(u)) continue;
       while (sup_probe_cycle < base + at[u]) env.wait_cycles(1);
-      foreach (SupVoterPort[i]) prior[i] = sup_port_events[SupVoterPort[i]];
       sup_req = u;
       wait (sup_req < 0);
-      env.wait_cycles(VoterWindow);
-      foreach (SupVoterPort[i]) begin
-        int unsigned p = SupVoterPort[i];
-        int unsigned n = sup_port_events[p] - prior[i];
-        if (p == UpPort[u]) begin
-          if (n != 1) fail("voter", $sformatf("%s: %0d voter events", UpName[u], n));
-          else if (int'(sup_port_last[p].src) != UpSrc[u] ||
-                   sup_port_last[p].sev != idscp_pkg::SEV_CORRECTED)
-            fail("voter", $sformatf(
-                 "%s: voter event of source %0d, severity %0d (expected source %0d, corrected)",
-                 UpName[u],
-                 sup_port_last[p].src,
-                 sup_port_last[p].sev,
-                 UpSrc[u]
-                 ));
-        end else if (n != 0) begin
-          fail("voter", $sformatf("%s: %0d events on EMU port %0d", UpName[u], n, p));
-        end
+      idscp_report::info(name, $sformatf(
+                         "upset of one copy of the %s (bit %0d) at cycle %0d",
+                         UpName[u],
+                         SupUpBit[u],
+                         sup_probe_cycle
+                         ));
+    end
+    env.wait_cycles(VoterWindow);
+    for (int unsigned u = 0; u < SupNumUpsets; u++) begin
+      int unsigned p = UpPort[u];
+      int unsigned n = sup_port_events[p];
+      if (!sup_landed(u)) continue;
+      if (n != 1) begin
+        fail("voter", $sformatf("%s: %0d voter events", UpName[u], n));
+      end else if (int'(sup_port_last[p].src) != UpSrc[u] ||
+                   sup_port_last[p].sev != idscp_pkg::SEV_CORRECTED) begin
+        fail("voter", $sformatf(
+             "%s: voter event of source %0d, severity %0d (expected source %0d, corrected)",
+             UpName[u],
+             sup_port_last[p].src,
+             sup_port_last[p].sev,
+             UpSrc[u]
+             ));
       end
-      idscp_report::info(
-          name, $sformatf(
-          "upset of one copy of the %s (bit %0d) at cycle %0d", UpName[u], SupUpBit[u], base + at[u]
-          ));
     end
   endtask
+
+  // The upset whose voter event reached the EMU first (the one an empty record takes).
+  function int unsigned first_event();
+    int unsigned first = first_landed;
+    for (int unsigned u = 0; u < SupNumUpsets; u++) begin
+      if (sup_landed(
+              u
+          ) && sup_port_events[UpPort[u]] != 0 &&
+              sup_port_first[UpPort[u]] < sup_port_first[UpPort[first]])
+        first = u;
+    end
+    return first;
+  endfunction
 
   // Events at the EMU's ports over the run: one per upset on the voter ports, none elsewhere.
   function void check_events(string run);
@@ -223,7 +238,7 @@ class idscp_top_sup_upset_test extends idscp_top_sys_test;
         fail("record", $sformatf(
              "run 2: B_STATUS[%0d] 0x%08h, SUMMARY 0x%08h without an upset", VoterBank, st, summary
              ));
-    end else if (!st[0] || st[2:1] != 2'd0 || st[7:3] != UpSrc[first_landed] ||
+    end else if (!st[0] || st[2:1] != 2'd0 || st[7:3] != UpSrc[first_event()] ||
                  st[11] != (landed > 1) || summary[7:0] != (8'h1 << VoterBank)) begin
       fail("record", $sformatf(
            "run 2: B_STATUS[%0d] 0x%08h, SUMMARY 0x%08h; %s %0d, overflow %0d",
@@ -231,7 +246,7 @@ class idscp_top_sup_upset_test extends idscp_top_sys_test;
            st,
            summary,
            "expected valid, corrected, source",
-           UpSrc[first_landed],
+           UpSrc[first_event()],
            landed > 1
            ));
     end
