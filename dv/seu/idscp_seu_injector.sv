@@ -66,8 +66,9 @@ module idscp_seu_injector (
       @(posedge clk_i);
       if (idscp_seu_ctrl::req) begin
         #(EdgeDelay);
-        seu_flip(idscp_seu_ctrl::target, idscp_seu_ctrl::bit_idx, idscp_seu_ctrl::word, found);
+        // Assertions off first: an upset may break an immediate assertion while it is forced.
         $assertoff(0, `SEU_DUT);
+        seu_flip(idscp_seu_ctrl::target, idscp_seu_ctrl::bit_idx, idscp_seu_ctrl::word, found);
         idscp_seu_ctrl::found = found;
         idscp_seu_ctrl::upset_cycle = cyc;
         idscp_seu_ctrl::req = 1'b0;
