@@ -106,7 +106,12 @@ class idscp_top_sup_upset_test extends idscp_top_sys_test;
     return crc32(b);
   endfunction
 
+  // The programs of run 1 (load_files() of the base run() reads them before body()).
   virtual function void configure();
+    cc_prog   = "seu_cc";
+    cmp_prog  = "seu_crc";
+    cmp_entry = CmpEntryExt;
+    hart_mask = SeuHarts;
     for (int unsigned u = 0; u < SupNumUpsets; u++) begin
       if (!sup_landed(u)) continue;
       if (landed == 0) first_landed = u;
