@@ -449,6 +449,18 @@ shared 8-core machine):
     run for this measurement (the machine is shared); the load above was higher than its eight
     jobs.
 
+* ``top_seu_sup`` (the supervision sample): on a merge of this branch with the branches of the
+  five triplicated units (every unit in ``TMR_ONLY``; not this tree), the 5 upsets of its sample
+  (copies of an EMU record address, of two EMU event registers, of an interrupt-controller owner
+  register and of a watchdog response register) each CLS_PASS with a voter event of its unit,
+  one record read by the firmware and one rise of the control core's EMU line (``irq=0:1``), no
+  other EMU event and no other interrupt edge: the test passes (91 s of wall clock at a load
+  average of about 10). The golden run has no interrupt edge at all (``irq=none``). On the tree
+  before the triplication (the units plain, the sample drawn from all of them by hand), its 5
+  upsets of EMU event registers and of a run-controller counter left the results and the rules
+  unbroken. The groups of that merge (``groups.txt``): sup 18,809 flop bits (watchdog 1,125, run
+  controller 1,065, EMU 7,122, interrupt controller 5,732, status block 123, private segment
+  3,642).
 * Cost of one run: the golden process (boot through the AXI subordinate, 17,000 cycles, plus
   the run, then the run booted through the back door) took 36 s of CPU time on the bench with
   a campaign's cases; an injection booted through the back door costs one run (36,464 cycles

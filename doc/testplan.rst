@@ -1624,9 +1624,9 @@ Triplication checks (make lint, make elab)
 ------------------------------------------
 
 One list of the root Makefile, ``TMR_ONLY``, names the folders and files whose every flop is an
-``idscp_tmr_reg`` copy or a synchronizer stage of a crossing cell: today ``rtl/ctrl_core`` and
-``rtl/ctq``; each supervision unit joins it when its triplication lands (``rtl/wdt``,
-``rtl/runctl``, ``rtl/emu``, ``rtl/intc``, and of ``rtl/regbus`` the status block
+``idscp_tmr_reg`` copy or a synchronizer stage of a crossing cell: ``rtl/ctrl_core``,
+``rtl/ctq``, ``rtl/emu`` and ``rtl/intc`` in this revision; each other supervision unit joins it
+when its triplication lands (``rtl/wdt``, ``rtl/runctl``, and of ``rtl/regbus`` the status block
 ``idscp_rb_status.sv`` and the private segment ``idscp_rb_priv.sv``; the fabric's shared part
 stays plain). Two checks read it:
 
@@ -1645,12 +1645,19 @@ stays plain). Two checks read it:
   instance path with their count; the handshake's own request, acknowledge and data registers
   are not synchronizer stages and must be triplicated.
 
-Results (this revision, ``make lint-structure elab-tmr``): ``idscp_cc_core`` 7,704 flops = 3 x
-2,568 bits, ``idscp_ctq_top`` 2,073 = 3 x 691 bits, no synchronizer flop and no other flop in
-either, both configurations. Checked against the plain units (``make elab-tmr.<top>.main
-TMR_ONLY=...``, not committed): ``idscp_wdt_top`` fails with 315 flops outside a triplicated
-register, 38 synchronizer flops listed (13 instances); ``make lint-structure`` with ``rtl/wdt``
-in the list fails on its ``always_ff`` blocks, and with a listed file that does not exist.
+Results (this revision, ``make lint-structure elab-tmr``, both configurations): the structure
+check passes on the four listed folders; ``idscp_cc_core`` 7,704 flops = 3 x 2,568 bits,
+``idscp_ctq_top`` 2,073 = 3 x 691, ``idscp_emu_top`` 7,074 = 3 x 2,358, ``idscp_intc_top``
+5,732 = 3 x 1,868 bits and 128 synchronizer flops (``u_gateway.u_sync``, the 64 inputs' two
+stages), no other flop. On a merge of this branch with the watchdog's and the run controller's
+and register bus's branches (not this tree; ``TMR_ONLY`` with every unit): ``idscp_wdt_top``
+1,125 = 3 x 361 bits and 42 synchronizer flops in 15 instances, ``idscp_rc_top`` 1,065 = 3 x 355,
+``idscp_rb_status`` 123 = 3 x 41, ``idscp_rb_priv`` 3,642 = 3 x 1,214, and the structure check
+passes on all eight entries. Against the plain units (before their triplication, ``make
+elab-tmr.idscp_wdt_top.main TMR_ONLY=rtl/wdt``): the check fails with 315 flops outside a
+triplicated register and lists 38 synchronizer flops (13 instances); ``make lint-structure``
+with ``rtl/wdt`` listed fails on its ``always_ff`` blocks, and with a listed file that does not
+exist.
 
 Fault-injection samples (top_seu_ctrl, top_seu_sup, top_seu_array)
 --------------------------------------------------------------------
@@ -1701,6 +1708,14 @@ its way is never valid, so no check reads it), none not_logged or not_read. The 
 register upset stops hart 2 in its sweep (parity error taken); the control core waits its 200
 polls, so that run takes 45,036 cycles. On the former sample's classification (a read at the
 RAM ports) that I-cache word was "read, not logged", which its known-issue mark covered.
+
+``top_seu_sup``: not run on this tree (it draws from the EMU and the interrupt controller here).
+On a merge with the branches of all five triplicated units (``make test TESTS=top_seu_sup``
+there): 5 upsets of copies (EMU record address and event registers, an interrupt-controller
+owner register, a watchdog response register), each CLS_PASS with its unit's voter event, one
+firmware record and one rise of the control core's EMU line; passes in 91 s of wall clock (load
+average about 10; ``top_seu_ctrl`` took 42 s on the tree before the triplication, on another
+run).
 
 Run time, both samples run side by side as ``make -j`` runs them, on the shared 8-core machine
 at a load average of 15 to 16 (other builds and simulations): ``top_seu_ctrl`` 35 s (32 s CPU),
