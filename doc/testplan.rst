@@ -1907,8 +1907,11 @@ Mutation check
 --------------
 
 ``make mutants`` (``dv/mutants``: ``mutants.mk``, ``run_mutants.py``) measures whether the tests
-catch deliberate faults. The table ``dv/mutants/mutants.tsv`` holds 30 one-line faults of the
-RTL; its header says that they are deliberate test bugs. A fault is applied only to a copy of the
+catch deliberate faults. The table ``dv/mutants/mutants.tsv`` holds 30 drawn one-line faults of
+the RTL and, not drawn, one fault per triplicated supervision unit on its voter error-OR (the
+line that ORs the disagreements of the unit's registers into its voter event; ``m31`` EMU,
+``m32`` interrupt controller, the others as their units land), each killed by the unit bench's
+upset test; its header says that they are deliberate test bugs. A fault is applied only to a copy of the
 tree, never to ``rtl/`` and never as a switch of the product.
 
 * Lines: ``python3 dv/mutants/list_candidates.py`` lists the candidate lines of ``rtl/`` per unit
