@@ -1756,6 +1756,16 @@ out (its define ``SUP_UPSET_WDT``, ``_EMU``, ``_INTC`` or ``_RC`` in the probes 
 fails the check ``waiting``, which the test's known-issue mark covers until the four units have
 landed; every other check runs in every state.
 
+Results (``make test TESTS=top_sup_upset``, seed 1, this revision: the EMU and the interrupt
+controller triplicated, the watchdog and the run controller not): KNOWN, the two ``waiting``
+errors (watchdog count, run bit) its only failures. The EMU record field and the pending bit
+were upset in run 1 at 9,000 and 14,000 cycles after the release and in run 2 at 10 and 50
+cycles after the CONFIG write; each gave one voter event of source 14 and 15; the firmware read
+two records (sources 14 and 15, no overflow); the voter bank's counter read 2 in both runs; run
+2's voter record held source 14 with overflow set; the CRC32 words, the broadcast's words and
+every retire record (against the reference model) were right. 29 s of wall clock (load average
+about 10).
+
 Known-issue marks in make test
 ------------------------------
 
