@@ -449,7 +449,12 @@ shared 8-core machine):
     run for this measurement (the machine is shared); the load above was higher than its eight
     jobs.
 
-* ``top_seu_sup`` (the supervision sample): on a merge of this branch with the branches of the
+* ``top_seu_sup`` (the supervision sample), this revision (EMU and interrupt controller
+  triplicated, the sample drawn from them): passes; 5 upsets of copies (an EMU bank's corrected
+  counter and record syndrome, an EMU event register, an interrupt-controller input filter
+  sample, the timer's upper half), each CLS_PASS with its unit's voter event, one firmware
+  record and one rise of the control core's EMU line; 56 s of wall clock at a load average of
+  about 10. On a merge of this branch with the branches of the
   five triplicated units (every unit in ``TMR_ONLY``; not this tree), the 5 upsets of its sample
   (copies of an EMU record address, of two EMU event registers, of an interrupt-controller owner
   register and of a watchdog response register) each CLS_PASS with a voter event of its unit,

@@ -1709,8 +1709,12 @@ register upset stops hart 2 in its sweep (parity error taken); the control core 
 polls, so that run takes 45,036 cycles. On the former sample's classification (a read at the
 RAM ports) that I-cache word was "read, not logged", which its known-issue mark covered.
 
-``top_seu_sup``: not run on this tree (it draws from the EMU and the interrupt controller here).
-On a merge with the branches of all five triplicated units (``make test TESTS=top_seu_sup``
+``top_seu_sup`` (this revision: it draws from the EMU and the interrupt controller): passes, 5
+upsets of copies (an EMU bank's corrected counter and record syndrome, an EMU event register,
+an interrupt-controller input filter sample, the timer's upper half), each CLS_PASS with its
+unit's voter event, one firmware record and one rise of the control core's EMU line, no other
+EMU event or interrupt edge; 56 s of wall clock at a load average of about 10 (``top_seu_ctrl``
+75 s in the run before it, at the same load). On a merge with the branches of all five triplicated units (``make test TESTS=top_seu_sup``
 there): 5 upsets of copies (EMU record address and event registers, an interrupt-controller
 owner register, a watchdog response register), each CLS_PASS with its unit's voter event, one
 firmware record and one rise of the control core's EMU line; passes in 91 s of wall clock (load
