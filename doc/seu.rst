@@ -72,8 +72,8 @@ array    a protected array behind a RAM wrapper (TCM words, cache tags and data)
          "Classification of an array upset"
 ======== =================================================================================
 
-Groups and flop counts (``build/seu/groups.txt``, server-main, this revision, before the
-supervision units are triplicated): flop bits count ff, ffsel and ffmem targets (each array word
+Groups and flop counts (``build/seu/groups.txt``, server-main, this revision: the EMU and the
+interrupt controller triplicated, the watchdog, the run controller and the register bus not yet): flop bits count ff, ffsel and ffmem targets (each array word
 bit of an ffmem counts); array bits are the protected arrays.
 
 ======== =================================== ========= ============ ============
@@ -83,7 +83,7 @@ ctrl     ``u_cc`` (every ``idscp_tmr_reg``   282       7,704        0
          copy ``copy_a_q/_b_q/_c_q``)
 cmp      ``u_cmp`` (compute core, caches)    1,634     19,663       319,616
 ctq      ``u_periph.u_ctq``                  129       2,073        0
-sup      the supervision units:              691       5,204        0
+sup      the supervision units:              1,047     13,650       0
          ``u_periph.u_wdt``, ``u_rc``,
          ``u_emu``, ``u_intc``, ``u_status``
          and the register bus's private
@@ -94,13 +94,15 @@ other    TCM subsystem, AXI, debug, the      870       10,005       1,916,928
 
 By kind: ctrl and ctq are whole variables only (282 and 129 ff targets: the copies of their
 triplicated registers); cmp has 238 ff (4,353 bits), 1,353 ffsel (8,862 bits), 27 ffmem (6,448
-bits) and 16 arrays (the two caches' tag and data RAMs, four register files); sup has 167 ff
-(1,460 bits) and 524 ffsel (3,744 bits); other has 248 ff (1,056 bits), 582 ffsel (5,353 bits),
+bits) and 16 arrays (the two caches' tag and data RAMs, four register files); sup has 998 ff
+(13,078 bits) and 49 ffsel (572 bits: the plain watchdog, run controller and status block);
+other has 248 ff (1,056 bits), 582 ffsel (5,353 bits),
 36 ffmem (3,596 bits) and 4 arrays (ITCM lanes, DTCM banks).
 
 The supervision units by flop bits (``groups.txt``, this revision): watchdog 435, run controller
-366, EMU 2,373, interrupt controller 1,987, status block 43; the private segment is not yet a
-module of its own (0: its flops are counted in other, as part of ``u_periph.u_rb``). The
+366, EMU 7,074 (2,373 before its triplication), interrupt controller 5,732 (1,987 before), status
+block 43; the private segment is not yet a module of its own (0: its flops are counted in
+other, as part of ``u_periph.u_rb``). The
 synchronizer stages of the watchdog's crossings and of the interrupt controller's inputs
 (``idscp_sync`` instances: ``u_periph.u_wdt.u_cdc_*.u_sync_req``/``u_sync_ack``,
 ``u_periph.u_wdt.u_sync_*``, ``u_periph.u_wdt.u_rst.*``, ``u_periph.u_intc.u_gateway.u_sync``)
