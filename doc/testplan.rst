@@ -2035,8 +2035,11 @@ tree, never to ``rtl/`` and never as a switch of the product.
     SB_DATA; size 3 sets error 2 and sends no request, for a read and for a write; a word write
     and read of the DTCM through the TCM port. These faults need no top-level bench build.
   - Proved equivalent (eqy, sby with PDR, from the reset state): the reset value of the watchdog
-    counter (held at 0 while CTRL.enable is 0, read only when enabled) and the reset value of
-    the source field of the EMU's registered events (read only with their valid bit).
+    counter (held at 0 while CTRL.enable is 0, read only when enabled). The second proved entry,
+    m29 (the reset value of the source field of the EMU's registered events, read only with
+    their valid bit), lost its line when the EMU's registers were triplicated (the payload
+    register resets as a whole); m29 was drawn again from the EMU's datapath lines with shuf:
+    the position of the source field in a B_STATUS read, killed by ``emu``.
   - Two faults were first waived and are now killed by new directed tests, so no entry is
     waived: the D-cache victim mark of a fill whose valid bit is not yet written (two-way sets
     only; one extra refill, no wrong data) by ``dc_victim`` (server-main: two fills of one set
