@@ -9,6 +9,8 @@
 // RUN bit is set. A timeout is reported on err_o, from flops, in the hart's restart-pulse cycle.
 // Register block: request always accepted, response one cycle later from flops; registers are
 // decoded on addr[11:2] (byte and halfword accesses reach the word, strobes select the bytes).
+// Every flop is a triplicated register (idscp_tmr_reg); a disagreement of any copy is reported on
+// voter_err_o in the next cycle.
 // Latency: restart command to restart pulse = quiesce time + 2 cycles.
 `include "idscp_assert.svh"
 
@@ -73,7 +75,7 @@ module idscp_rc_top #(
     ST_RESTART = 2'd2
   } rc_state_e;
 
-  // ------------------------------- registers -----------------------------------------------
+  // ------------------------------- registers (voted values) --------------------------------
   logic [HartBits-1:0] run_d;
   logic [HartBits-1:0] run_q;
   logic [HartBits-1:0] event_done_d;
@@ -81,8 +83,10 @@ module idscp_rc_top #(
   logic [HartBits-1:0] event_timeout_d;
   logic [HartBits-1:0] event_timeout_q;
   logic [NumHarts-1:0] timed_out_q;
+  logic [NumHarts-1:0] timed_out_d;
   word_t quiesce_timeout_d;
   word_t quiesce_timeout_q;
+  addr_t [NumHarts-1:0] restart_pc_d;
   addr_t [NumHarts-1:0] restart_pc_q;
   logic [NumHarts-1:0] restart_pc_en;
   rc_state_e [NumHarts-1:0] state_d;
@@ -94,6 +98,21 @@ module idscp_rc_top #(
   logic rsp_valid_q;
   rb_rsp_t rsp_d;
   rb_rsp_t rsp_q;
+
+  // Voter disagreements of this cycle, one flag per register instance.
+  typedef enum int unsigned {
+    ErrRun          = 0,
+    ErrEventDone    = 1,
+    ErrEventTimeout = 2,
+    ErrQuiesceTo    = 3,
+    ErrTimedOut     = 4,
+    ErrRspValid     = 5,
+    ErrRsp          = 6,
+    NumErrFixed     = 7
+  } err_idx_e;
+
+  logic [NumErrFixed-1:0] err_fixed;
+  logic [NumHarts-1:0] err_hart;
 
   // ------------------------------- register access decode ----------------------------------
   logic [RegBlockBits-1:0] reg_offset;
@@ -144,11 +163,22 @@ module idscp_rc_top #(
     if (wr_en && reg_offset == RC_RUN) begin
       run_d = wdata_masked_run[HartFieldLsb+:HartBits];
     end
-    run_d[CtrlHartId] = 1'b0;
-    for (int h = NumHarts + 1; h < HartBits; h++) begin
-      run_d[h] = 1'b0;
-    end
   end
+
+  // RUN and EVENT store the bits of the configured compute harts only (hart ids 1 .. NumHarts);
+  // bit 0 (the control core) and the bits above the hart count read as 0 and ignore writes.
+  logic [NumHarts-1:0] run_hart_q;
+  logic [NumHarts-1:0] event_done_hart_q;
+  logic [NumHarts-1:0] event_timeout_hart_q;
+
+  assign run_q = HartBits'({run_hart_q, 1'b0});
+  assign event_done_q = HartBits'({event_done_hart_q, 1'b0});
+  assign event_timeout_q = HartBits'({event_timeout_hart_q, 1'b0});
+
+  // Bits of the next-state vectors that are not stored.
+  localparam logic [HartBits-1:0] StoredBits = HartBits'(((1 << NumHarts) - 1) << 1);
+  logic unused_hart_bits;
+  assign unused_hart_bits = ^((run_d | event_done_d | event_timeout_d) & ~StoredBits);
 
   always_comb begin : p_quiesce_timeout
     quiesce_timeout_d = quiesce_timeout_q;
@@ -162,23 +192,17 @@ module idscp_rc_top #(
     localparam int unsigned HartId = h + 1;
     localparam logic [RegBlockBits-1:0] PcOffset = RC_RESTART_PC
         + RegBlockBits'(SlotBytes * HartId);
-    word_t restart_pc_d;
+    word_t restart_pc_wr;
+    logic [3:0] hart_err;
+    logic [$bits(rc_state_e)-1:0] state_raw_q;
 
     assign restart_pc_en[h] = wr_en && reg_offset == PcOffset;
-    assign restart_pc_d = apply_strb(restart_pc_q[h], rb_req_i.wdata, rb_req_i.strb);
-
+    assign restart_pc_wr = apply_strb(restart_pc_q[h], rb_req_i.wdata, rb_req_i.strb);
     // Bit 0 of a PC is always zero.
-    logic unused_pc_bit;
-    assign unused_pc_bit = restart_pc_d[0];
+    assign restart_pc_d[h] = {restart_pc_wr[AddrW-1:1], 1'b0};
 
-    // Restart PC: datapath register, written only by the control core.
-    always_ff @(posedge clk_i or negedge rst_ni) begin : p_restart_pc_q
-      if (!rst_ni) begin
-        restart_pc_q[h] <= '0;
-      end else if (restart_pc_en[h]) begin
-        restart_pc_q[h] <= {restart_pc_d[AddrW-1:1], 1'b0};
-      end
-    end
+    logic unused_pc_bit;
+    assign unused_pc_bit  = restart_pc_wr[0];
 
     assign timeout_hit[h] = (quiesce_timeout_q != '0) && (wait_cnt_q[h] >= quiesce_timeout_q);
 
@@ -223,17 +247,57 @@ module idscp_rc_top #(
 
     assign resv_clear_o[h] = restart_done[h];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin : p_hart_q
-      if (!rst_ni) begin
-        state_q[h] <= ST_IDLE;
-        wait_cnt_q[h] <= '0;
-        epoch_q[h] <= '0;
-      end else begin
-        state_q[h] <= state_d[h];
-        wait_cnt_q[h] <= wait_cnt_d[h];
-        epoch_q[h] <= epoch_d[h];
-      end
-    end
+    // Restart PC: datapath register, written only by the control core.
+    idscp_tmr_reg #(
+        .Width(AddrW)
+    ) u_restart_pc_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (restart_pc_en[h]),
+        .d_i   (restart_pc_d[h]),
+        .q_o   (restart_pc_q[h]),
+        .err_o (hart_err[0])
+    );
+
+    idscp_tmr_reg #(
+        .Width($bits(rc_state_e)),
+        .ResetValue(ST_IDLE)
+    ) u_state_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .d_i   (state_d[h]),
+        .q_o   (state_raw_q),
+        .err_o (hart_err[1])
+    );
+
+    // The two unused state encodings decode to idle in p_state (default branch).
+    assign state_q[h] = rc_state_e'(state_raw_q);
+
+    // Quiesce wait counter: cycles since quiesce_req rose.
+    idscp_tmr_reg #(
+        .Width(XLen)
+    ) u_wait_cnt_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .d_i   (wait_cnt_d[h]),
+        .q_o   (wait_cnt_q[h]),
+        .err_o (hart_err[2])
+    );
+
+    idscp_tmr_reg #(
+        .Width($bits(epoch_t))
+    ) u_epoch_q (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .d_i   (epoch_d[h]),
+        .q_o   (epoch_q[h]),
+        .err_o (hart_err[3])
+    );
+
+    assign err_hart[h] = |hart_err;
 
     `IDSCP_ASSERT(a_restart_one_cycle, restart_done[h] |=> !restart_done[h], clk_i, rst_ni)
     `IDSCP_ASSERT_IMPLY(a_timed_out_restart, timed_out_q[h], restart_done[h], clk_i, rst_ni)
@@ -246,6 +310,9 @@ module idscp_rc_top #(
     assign timeout_event[h] = (state_q[h] == ST_QUIESCE) && timeout_hit[h]
                               && !rc_status_i[h].quiesced;
   end
+
+  // Sequences that ended by a timeout: set in the restart-pulse cycle of the hart.
+  assign timed_out_d = timeout_event;
 
   always_comb begin : p_events
     event_done_d = event_done_q;
@@ -270,15 +337,6 @@ module idscp_rc_top #(
 
   assign irq_o = (event_done_q != '0) || (event_timeout_q != '0);
 
-  // Sequences that ended by a timeout: set in the restart-pulse cycle of the hart.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_timed_out_q
-    if (!rst_ni) begin
-      timed_out_q <= '0;
-    end else begin
-      timed_out_q <= timeout_event;
-    end
-  end
-
   // Quiesce timeout error, from flops, in the restart-pulse cycle: address = the restart_pc of
   // that pulse. Timeouts of several harts in one cycle report the lowest hart id (the EVENT
   // register keeps every hart's bit).
@@ -297,8 +355,23 @@ module idscp_rc_top #(
   end
 
   // ------------------------------- read data -----------------------------------------------
+  // Offsets that exist; anything else answers with an error.
+  logic offset_valid;
+
+  always_comb begin : p_offset_valid
+    offset_valid = (reg_offset == RC_RUN) || (reg_offset == RC_RESTART)
+                   || (reg_offset == RC_QUIESCE_TIMEOUT) || (reg_offset == RC_EVENT);
+    for (int h = 0; h < NumHarts; h++) begin
+      if ((reg_offset == RC_RESTART_PC + RegBlockBits'(SlotBytes * (h + 1)))
+          || (reg_offset == RC_STATUS + RegBlockBits'(SlotBytes * (h + 1)))) begin
+        offset_valid = 1'b1;
+      end
+    end
+  end
+
   always_comb begin : p_read
     rsp_d = '0;
+    rsp_d.error = !offset_valid;
     if (rd_en) begin
       case (reg_offset)
         RC_RUN:             rsp_d.rdata = word_t'(run_q);
@@ -335,38 +408,85 @@ module idscp_rc_top #(
     end
   end
 
-  // Offsets that exist; anything else answers with an error.
-  logic offset_valid;
+  // ------------------------------- registers -----------------------------------------------
+  idscp_tmr_reg #(
+      .Width(NumHarts)
+  ) u_run_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (run_d[NumHarts:1]),
+      .q_o   (run_hart_q),
+      .err_o (err_fixed[ErrRun])
+  );
 
-  always_comb begin : p_offset_valid
-    offset_valid = (reg_offset == RC_RUN) || (reg_offset == RC_RESTART)
-                   || (reg_offset == RC_QUIESCE_TIMEOUT) || (reg_offset == RC_EVENT);
-    for (int h = 0; h < NumHarts; h++) begin
-      if ((reg_offset == RC_RESTART_PC + RegBlockBits'(SlotBytes * (h + 1)))
-          || (reg_offset == RC_STATUS + RegBlockBits'(SlotBytes * (h + 1)))) begin
-        offset_valid = 1'b1;
-      end
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(NumHarts)
+  ) u_event_done_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (event_done_d[NumHarts:1]),
+      .q_o   (event_done_hart_q),
+      .err_o (err_fixed[ErrEventDone])
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs_q
-    if (!rst_ni) begin
-      run_q <= '0;
-      event_done_q <= '0;
-      event_timeout_q <= '0;
-      quiesce_timeout_q <= QuiesceTimeoutReset;
-      rsp_valid_q <= 1'b0;
-      rsp_q <= '0;
-    end else begin
-      run_q <= run_d;
-      event_done_q <= event_done_d;
-      event_timeout_q <= event_timeout_d;
-      quiesce_timeout_q <= quiesce_timeout_d;
-      rsp_valid_q <= rb_req_valid_i;
-      rsp_q <= rsp_d;
-      rsp_q.error <= rb_req_valid_i && !offset_valid;
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(NumHarts)
+  ) u_event_timeout_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (event_timeout_d[NumHarts:1]),
+      .q_o   (event_timeout_hart_q),
+      .err_o (err_fixed[ErrEventTimeout])
+  );
+
+  idscp_tmr_reg #(
+      .Width(XLen),
+      .ResetValue(QuiesceTimeoutReset)
+  ) u_quiesce_timeout_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (quiesce_timeout_d),
+      .q_o   (quiesce_timeout_q),
+      .err_o (err_fixed[ErrQuiesceTo])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumHarts)
+  ) u_timed_out_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (timed_out_d),
+      .q_o   (timed_out_q),
+      .err_o (err_fixed[ErrTimedOut])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rb_req_valid_i),
+      .q_o   (rsp_valid_q),
+      .err_o (err_fixed[ErrRspValid])
+  );
+
+  // Response: datapath register, loaded by every accepted request.
+  idscp_tmr_reg #(
+      .Width($bits(rb_rsp_t))
+  ) u_rsp_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (rb_req_valid_i),
+      .d_i   (rsp_d),
+      .q_o   (rsp_q),
+      .err_o (err_fixed[ErrRsp])
+  );
 
   assign rb_rsp_valid_o = rsp_valid_q;
   assign rb_rsp_o = rsp_q;
@@ -374,8 +494,32 @@ module idscp_rc_top #(
   `IDSCP_ASSERT_KNOWN(a_rsp_valid_known, rb_rsp_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_ctrl_known, rc_ctrl_o, clk_i, rst_ni)
 
-  // Voter disagreement event (ERR_SRC_RC_VOTER): not driven until the unit's registers are
-  // triplicated.
-  assign voter_err_o = '0;
+  // Voter disagreements of every register of the unit, one event per cycle, from a flop. The
+  // event register's own disagreement is folded into the next cycle's event.
+  logic voter_any;
+  logic voter_self;
+  logic voter_valid_q;
+
+  assign voter_any = (|err_fixed) || (|err_hart) || voter_self;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_voter_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (voter_any),
+      .q_o   (voter_valid_q),
+      .err_o (voter_self)
+  );
+
+  always_comb begin : p_voter_err
+    voter_err_o = '0;
+    voter_err_o.valid = voter_valid_q;
+    voter_err_o.src = ERR_SRC_RC_VOTER;
+    voter_err_o.sev = SEV_CORRECTED;
+  end
+
+  `IDSCP_ASSERT_KNOWN(a_voter_known, voter_err_o.valid, clk_i, rst_ni)
 
 endmodule

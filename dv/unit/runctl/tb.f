@@ -1,2 +1,3 @@
 +incdir+dv/base
++incdir+dv/unit/runctl
 dv/unit/runctl/tb_runctl.sv

@@ -10,6 +10,13 @@
 // Directed phases: reset values, holes, slots and bits of harts that do not exist, RUN, strobes,
 // restart sequences, restart during a sequence, timeouts, EVENT W1C, byte and halfword
 // addresses, reset in a sequence; then a random phase with register traffic and resets.
+// Upsets (every register of the unit is triplicated): one bit of ONE copy (copy_a_q, copy_b_q or
+// copy_c_q) of an idscp_tmr_reg of the design is forced from a falling edge to the next rising
+// edge, directed (a run bit, a quiesce wait-counter bit in a sequence, a restart-PC bit before
+// its restart pulse, the state, the epoch, the timeout register, a response) and at random in a
+// second random phase. Every output stays that of the model, and each upset gives exactly one
+// voter_err_o event (ERR_SRC_RC_VOTER, SEV_CORRECTED, other fields 0) in the next cycle; no
+// event in any other cycle.
 // Checks are counted per category and printed; a category without any check fails the test, as
 // does any mismatch (counted per phase and category) or a coverage goal not reached.
 `include "idscp_tb_cfg.svh"
@@ -23,6 +30,7 @@ module tb_runctl;
   localparam int N = Cfg.num_cmp_harts;
   localparam int unsigned MaxCycles = 600_000;
   localparam int unsigned RandomCycles = 200_000;
+  localparam int unsigned UpsetCycles = 60_000;
   localparam logic [7:0] HartMask = 8'(((1 << N) - 1) << 1);  // bit h = hart id h
   localparam int StIdle = 0;
   localparam int StQuiesce = 1;
@@ -56,6 +64,7 @@ module tb_runctl;
   logic [N-1:0] resv_clear;
   logic irq;
   err_event_t err;
+  err_event_t voter_err;
 
   idscp_rc_top #(
       .Cfg(Cfg)
@@ -71,11 +80,111 @@ module tb_runctl;
       .rc_status_i   (rc_status),
       .resv_clear_o  (resv_clear),
       .irq_o         (irq),
-      .err_o         (err)
+      .err_o         (err),
+      .voter_err_o   (voter_err)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // ------------------------------- upsets -------------------------------------------------
+  // Registers that an upset may hit (idscp_tmr_reg instances below u_dut); the per-hart ones of
+  // the harts ids 1 and 2, which exist in both configurations.
+  localparam int NumUpsetRegs = 16;
+  localparam int UpRun = 0;
+  localparam int UpEventDone = 1;
+  localparam int UpEventTimeout = 2;
+  localparam int UpQuiesceTimeout = 3;
+  localparam int UpTimedOut = 4;
+  localparam int UpRspValid = 5;
+  localparam int UpRsp = 6;
+  localparam int UpVoter = 7;
+  localparam int UpRestartPc0 = 8;  // + 4 * hart index: restart PC, state, wait count, epoch
+  localparam int UpState0 = 9;
+  localparam int UpWaitCnt0 = 10;
+  localparam int UpEpoch0 = 11;
+
+  bit upset_req;  // set by the test: inject at the next falling edge
+  int upset_reg;
+  int upset_copy;
+  int upset_bit;
+  bit upset_now;  // an upset was forced in this cycle (cleared by the engine)
+  int unsigned n_upsets;
+  int unsigned upset_n[NumUpsetRegs];
+  logic [63:0] upset_val;
+
+  `define RC_UPSET_COPY(PATH, COPY) \
+  begin \
+    upset_val = '0; \
+    upset_val[$bits(u_dut.PATH.COPY)-1:0] = u_dut.PATH.COPY; \
+    upset_val[bit_idx % $bits(u_dut.PATH.COPY)] = ~upset_val[bit_idx % $bits(u_dut.PATH.COPY)]; \
+    force u_dut.PATH.COPY = upset_val[$bits(u_dut.PATH.COPY)-1:0]; \
+    upset_now = 1'b1; \
+    #1; \
+    check_masked(); \
+    @(posedge clk); \
+    release u_dut.PATH.COPY; \
+  end
+
+  `define RC_UPSET_REG(IDX, PATH) \
+  IDX: begin \
+    case (copy) \
+      0: `RC_UPSET_COPY(PATH, copy_a_q) \
+      1: `RC_UPSET_COPY(PATH, copy_b_q) \
+      default: `RC_UPSET_COPY(PATH, copy_c_q) \
+    endcase \
+  end
+
+  // Outputs at the falling edge (after the engine's drive), and their check while a copy is
+  // forced: the vote masks the upset, so no output changes.
+  logic snap_rsp_valid;
+  rb_rsp_t snap_rsp;
+  rc_ctrl_t [N-1:0] snap_ctrl;
+  logic [N-1:0] snap_resv;
+  logic snap_irq;
+  err_event_t snap_err;
+  err_event_t snap_voter;
+
+  task automatic snapshot();
+    snap_rsp_valid = rsp_valid;
+    snap_rsp = rsp;
+    snap_ctrl = rc_ctrl;
+    snap_resv = resv_clear;
+    snap_irq = irq;
+    snap_err = err;
+    snap_voter = voter_err;
+  endtask
+
+  function automatic void check_masked();
+    chk(
+        (rsp_valid === snap_rsp_valid) && (rsp === snap_rsp) && (rc_ctrl === snap_ctrl) &&
+        (resv_clear === snap_resv) && (irq === snap_irq) && (err === snap_err) &&
+        (voter_err === snap_voter),
+        "outputs under a forced copy", $sformatf(
+        "register %0d copy %0d bit %0d changed an output", upset_reg, upset_copy, upset_bit));
+  endfunction
+
+  task automatic inject(input int idx, input int copy, input int bit_idx);
+    case (idx)
+      `include "idscp_rc_upset_paths.svh"
+      default: ;
+    endcase
+  endtask
+
+  // After the engine's falling-edge drive and checks (it checks at +1), before the rising edge.
+  initial begin
+    forever begin
+      @(negedge clk);
+      #2;
+      if (upset_req && rst_n) begin
+        upset_req = 1'b0;
+        n_upsets++;
+        upset_n[upset_reg]++;
+        snapshot();
+        inject(upset_reg, upset_copy, upset_bit);
+      end
+    end
+  end
 
   // ------------------------------- reporting ----------------------------------------------
   int unsigned cycle;
@@ -376,6 +485,7 @@ module tb_runctl;
     chk(rsp_valid === 1'b0, "reset values", "rb_rsp_valid_o high in reset");
     chk(irq === 1'b0, "reset values", "irq_o high in reset");
     chk(err.valid === 1'b0, "reset values", "err_o.valid high in reset");
+    chk(voter_err.valid === 1'b0, "reset values", "voter_err_o.valid high in reset");
     for (int h = 0; h < N; h++) begin
       chk(rc_ctrl[h].run === 1'b0, "reset values", $sformatf("run[%0d] in reset", h));
       chk(rc_ctrl[h].quiesce_req === 1'b0, "reset values", $sformatf("quiesce_req[%0d] in reset", h
@@ -457,6 +567,26 @@ module tb_runctl;
           m_rpc[exp_h+1]
           ));
     end
+  endfunction
+
+  // Voter event: exactly in the cycle after each upset, with the unit's source.
+  function automatic void check_voter();
+    chk(voter_err.valid === upset_now, "voter_err_o.valid", $sformatf(
+        "%b, expected %b (upset in the previous cycle)", voter_err.valid, upset_now));
+    if (upset_now && (voter_err.valid === 1'b1)) begin
+      chk(
+          (voter_err.src === ERR_SRC_RC_VOTER) && (voter_err.sev === SEV_CORRECTED) &&
+          (voter_err.hart === '0) && (voter_err.addr === '0) && (voter_err.syndrome === '0),
+          "voter_err_o fields", $sformatf(
+          "src %0d sev %0d hart %0d addr 0x%08h syndrome 0x%04h",
+          voter_err.src,
+          voter_err.sev,
+          voter_err.hart,
+          voter_err.addr,
+          voter_err.syndrome
+          ));
+    end
+    upset_now = 1'b0;
   endfunction
 
   // ------------------------------- model: next state --------------------------------------
@@ -580,6 +710,7 @@ module tb_runctl;
       #1;
       model_reset();
       check_reset();
+      upset_now = 1'b0;
       cycle++;
       ->ev_cycle;
       return;
@@ -603,6 +734,7 @@ module tb_runctl;
                r.addr[11:0], r.strb, r.wdata, quiesced_vec());
     end
     check_outputs();
+    check_voter();
     model_next(v, r);
     cycle++;
     ->ev_cycle;
@@ -1009,20 +1141,113 @@ module tb_runctl;
     read_all();
   endtask
 
+  // ------------------------------- upsets -------------------------------------------------
+  // One upset in this cycle (one copy, one bit), then one cycle without: an upset never meets
+  // the voter event of the previous one.
+  task automatic upset_at(input int reg_idx, input int copy, input int bit_idx);
+    upset_reg  = reg_idx;
+    upset_copy = copy;
+    upset_bit  = bit_idx;
+    upset_req  = 1'b1;
+    cycles(2);
+  endtask
+
+  task automatic upset_any(input int reg_idx, input int bit_idx);
+    upset_at(reg_idx, $urandom_range(2), bit_idx);
+  endtask
+
+  task automatic dir_upsets();
+    phase = "upsets: run bits";
+    wr(RC_RUN, {24'h0, HartMask});
+    drain();
+    for (int c = 0; c < 3; c++) begin
+      for (int h = 0; h < N; h++) upset_at(UpRun, c, h);  // bit h = hart id h + 1
+    end
+    wr(RC_RUN, 32'h2);
+    drain();
+    for (int h = 0; h < N; h++) upset_any(UpRun, h);
+    read_all();
+    phase = "upsets: restart PC, wait counter, state and epoch in a sequence";
+    wr(RC_RESTART_PC + 12'h4, 32'h0000_5A5C);
+    wr(RC_RESTART_PC + 12'h8, 32'h0000_A5A0);
+    drain();
+    for (int bit_idx = 1; bit_idx < 32; bit_idx += 6) begin
+      upset_any(UpRestartPc0, bit_idx);
+      upset_any(UpRestartPc0 + 4, bit_idx);
+    end
+    hm_force[0] = 40;
+    hm_force[1] = 40;
+    wr(RC_RESTART, 32'h6);
+    cycles(4);
+    for (int bit_idx = 0; bit_idx < 8; bit_idx++) begin
+      upset_any(UpWaitCnt0, bit_idx);
+      upset_any(UpRestartPc0 + 4, bit_idx + 2);
+    end
+    upset_any(UpState0, 0);
+    upset_any(UpState0 + 4, 1);
+    upset_any(UpEpoch0, 0);
+    upset_any(UpEpoch0 + 4, 1);
+    upset_any(UpWaitCnt0 + 4, 31);
+    // The restart pulse carries the (upset) restart PC: the model compares it.
+    while (m_st[0] == StQuiesce) begin
+      upset_any(UpRestartPc0, $urandom_range(31));
+    end
+    wait_idle(100);
+    read_all();
+    phase = "upsets: quiesce timeout, timed-out flag and EVENT";
+    wr(RC_QUIESCE_TIMEOUT, 32'd12);
+    set_force(Never);
+    wr(RC_RESTART, 32'h4);
+    cycles(3);
+    upset_any(UpQuiesceTimeout, 2);  // 12 -> 8 in one copy
+    upset_any(UpWaitCnt0 + 4, 3);  // a count past the timeout in one copy
+    upset_any(UpQuiesceTimeout, 3);
+    while (m_st[1] == StQuiesce) @(ev_cycle);
+    upset_any(UpTimedOut, 1);
+    upset_any(UpEventTimeout, 1);
+    upset_any(UpEventDone, 1);
+    upset_any(UpEventDone, 0);
+    wait_idle(100);
+    upset_any(UpEventTimeout, 0);
+    read_all();
+    wr(RC_EVENT, 32'hFFFF);
+    wr(RC_QUIESCE_TIMEOUT, 32'h400);
+    drain();
+    phase = "upsets: response and voter event registers";
+    for (int i = 0; i < 24; i++) begin
+      rd(RC_RESTART_PC + 12'h4);
+      @(ev_cycle);  // the read's response is in the next cycle
+      upset_any(i % 2 == 0 ? UpRsp : UpRspValid, $urandom_range(32));
+    end
+    for (int c = 0; c < 3; c++) upset_at(UpVoter, c, 0);
+    set_force(RandomDelay);
+    read_all();
+  endtask
+
   // ------------------------------- random phase -------------------------------------------
-  task automatic random_phase();
+  // With upsets: one upset at a random register, copy and bit every 2 to 40 cycles.
+  task automatic random_phase(input int unsigned n_cycles, input bit with_upsets);
     int unsigned done;
     int unsigned next_reset;
-    phase = "random";
+    int unsigned next_upset;
+    phase = with_upsets ? "random with upsets" : "random";
     set_force(RandomDelay);
     rand_mode = 1'b1;
     done = 0;
     next_reset = $urandom_range(30_000, 8_000);
-    while (done < RandomCycles) begin
+    next_upset = $urandom_range(40, 2);
+    while (done < n_cycles) begin
       rand_rate = $urandom_range(95, 20);
       repeat (500) begin
         @(ev_cycle);
         done++;
+        if (with_upsets && (done >= next_upset) && !rst_ctl) begin
+          upset_reg  = $urandom_range(NumUpsetRegs - 1);
+          upset_copy = $urandom_range(2);
+          upset_bit  = $urandom_range(63);
+          upset_req  = 1'b1;
+          next_upset = done + $urandom_range(40, 2);
+        end
         if (done == next_reset) begin
           rst_ctl = 1'b1;
           cycles($urandom_range(4, 1));
@@ -1057,6 +1282,9 @@ module tb_runctl;
         "irq_o",
         "err_o.valid",
         "err_o fields",
+        "voter_err_o.valid",
+        "voter_err_o fields",
+        "outputs under a forced copy",
         "sequence completion",
         "stimulus"
     };
@@ -1080,7 +1308,8 @@ module tb_runctl;
     bit cov_ok;
     bit ran_ok;
     int unsigned total;
-    total = 0;
+    cov_ok = 1'b1;
+    total  = 0;
     $display("checks per category:");
     foreach (chk_n[key]) begin
       $display("  %9d  %s", chk_n[key], key);
@@ -1101,7 +1330,15 @@ module tb_runctl;
              cv_multi_restart, cv_subword);
     $display("coverage: RESTART bits without strobe 0 %0d, timeouts lowered below the count %0d",
              cv_restart_nostrb, cv_qt_cut);
-    cov_ok = (cv_restart > 100) && (cv_timeout > 50) && (cv_multi_timeout > 0) &&
+    $display("upsets: %0d forced (per register: %p)", n_upsets, upset_n);
+    for (int i = 0; i < NumUpsetRegs; i++) begin
+      if (upset_n[i] == 0) begin
+        $display("no upset of register %0d", i);
+        cov_ok = 1'b0;
+      end
+    end
+    cov_ok = cov_ok && (n_upsets > 1000);
+    cov_ok = cov_ok && (cv_restart > 100) && (cv_timeout > 50) && (cv_multi_timeout > 0) &&
         (cv_cmd_busy_q > 0) && (cv_cmd_busy_r > 0) && (cv_quiesce0 > 0) && (cv_simul > 0) &&
         (cv_set_clr > 0) && (cv_reset_busy > 2) && (cv_err_rsp > 100) && (cv_multi_restart > 0) &&
         (cv_subword > 100) && (cv_restart_nostrb > 10) && (cv_qt_cut > 10);
@@ -1153,7 +1390,9 @@ module tb_runctl;
     dir_timeout();
     dir_corner_cases();
     dir_reset_mid();
-    random_phase();
+    random_phase(RandomCycles, 1'b0);
+    dir_upsets();
+    random_phase(UpsetCycles, 1'b1);
     finish();
   end
 
