@@ -8,6 +8,8 @@
 // in-order responses return to their requesters. A requester sends further requests only to the
 // block its unanswered requests went to, so its responses stay in order; a denied request waits
 // until the requester has nothing outstanding and is answered with error by the fabric.
+// The private segment (the control core's private port and the private blocks' arbiters and
+// queues) is idscp_rb_priv, in triplicated registers; voter_flag_o carries its disagreements.
 // Latency: accepted at t, block request at t+2, block response at u >= t+3, requester response at
 // u+1 from a register; denied request answered at t+2. One request per cycle per block.
 // Handshakes: valid/ready on requests (ready from flops), valid-only responses.
@@ -71,19 +73,24 @@ module idscp_rb_fabric #(
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
 
-  // Requester indices.
+  // Requesters of the shared part (the private port is in idscp_rb_priv). The last NumExt of
+  // them may also read the private segment, in this order: AXI write, AXI read, debug.
   localparam int unsigned ReqCc = 0;
-  localparam int unsigned ReqCcp = 1;
-  localparam int unsigned ReqCmp = 2;
-  localparam int unsigned ReqExtw = 3;
-  localparam int unsigned ReqExtr = 4;
-  localparam int unsigned ReqDbg = 5;
-  localparam int unsigned NumReqs = 6;
+  localparam int unsigned ReqCmp = 1;
+  localparam int unsigned ReqExtw = 2;
+  localparam int unsigned ReqExtr = 3;
+  localparam int unsigned ReqDbg = 4;
+  localparam int unsigned NumReqs = 5;
   localparam int unsigned ReqIdxW = $clog2(NumReqs);
+  localparam int unsigned NumExt = 3;
+  localparam int unsigned ReqExt0 = ReqExtw;
 
   localparam int unsigned NumBlks = NumRbBlocks;
   localparam int unsigned BlkIdxW = $clog2(NumBlks);
   localparam int unsigned BlkPageW = AddrW - RegBlockBits;
+  // Shared blocks 0 .. PrivFirst - 1 are served here, the private blocks by idscp_rb_priv.
+  localparam int unsigned PrivFirst = int'(BLK_RUNCTL);
+  localparam int unsigned NumPriv = NumBlks - PrivFirst;
   // Input queue and block request queue: two entries each (full throughput, ready from flops).
   localparam int unsigned InDepth = 2;
   localparam int unsigned BlkDepth = 2;
@@ -95,18 +102,20 @@ module idscp_rb_fabric #(
   localparam int unsigned InW = RbReqW + BlkIdxW + 1;
 
   `IDSCP_STATIC_ASSERT(gen_blk_count, NumBlks >= 2, "register block count")
+  `IDSCP_STATIC_ASSERT(gen_ext_order, (ReqExt0 + NumExt == NumReqs) && (ReqDbg == NumReqs - 1),
+                       "the private-segment readers are the last requesters")
 
   typedef logic [BlkPageW-1:0] blk_page_t;
   typedef logic [BlkIdxW-1:0] blk_idx_t;
 
-  // Access rights of a requester port on a block.
+  // Access rights of a shared-part requester port on a block (the private port has its own
+  // decode in idscp_rb_priv).
   function automatic logic blk_allowed(int unsigned req_idx, int unsigned blk_idx, logic write);
     logic priv;
     logic allowed;
     priv = rb_block_private(rb_block_e'(blk_idx));
     case (req_idx)
       ReqCc, ReqCmp: allowed = !priv;
-      ReqCcp:        allowed = priv;
       default:       allowed = !priv || !write;  // ext write/read, debug: private read only
     endcase
     return allowed;
@@ -122,30 +131,22 @@ module idscp_rb_fabric #(
   rb_rsp_t [NumReqs-1:0] rsp_q;
 
   assign req_valid = {
-    dbg_req_valid_i,
-    extr_req_valid_i,
-    extw_req_valid_i,
-    cmp_req_valid_i,
-    ccp_req_valid_i,
-    cc_req_valid_i
+    dbg_req_valid_i, extr_req_valid_i, extw_req_valid_i, cmp_req_valid_i, cc_req_valid_i
   };
-  assign req = {dbg_req_i, extr_req_i, extw_req_i, cmp_req_i, ccp_req_i, cc_req_i};
+  assign req = {dbg_req_i, extr_req_i, extw_req_i, cmp_req_i, cc_req_i};
 
   assign cc_req_ready_o = req_ready[ReqCc];
-  assign ccp_req_ready_o = req_ready[ReqCcp];
   assign cmp_req_ready_o = req_ready[ReqCmp];
   assign extw_req_ready_o = req_ready[ReqExtw];
   assign extr_req_ready_o = req_ready[ReqExtr];
   assign dbg_req_ready_o = req_ready[ReqDbg];
 
   assign cc_rsp_valid_o = rsp_valid_q[ReqCc];
-  assign ccp_rsp_valid_o = rsp_valid_q[ReqCcp];
   assign cmp_rsp_valid_o = rsp_valid_q[ReqCmp];
   assign extw_rsp_valid_o = rsp_valid_q[ReqExtw];
   assign extr_rsp_valid_o = rsp_valid_q[ReqExtr];
   assign dbg_rsp_valid_o = rsp_valid_q[ReqDbg];
   assign cc_rsp_o = rsp_q[ReqCc];
-  assign ccp_rsp_o = rsp_q[ReqCcp];
   assign cmp_rsp_o = rsp_q[ReqCmp];
   assign extw_rsp_o = rsp_q[ReqExtw];
   assign extr_rsp_o = rsp_q[ReqExtr];
@@ -252,16 +253,16 @@ module idscp_rb_fabric #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Per-block arbitration, request queue and owner queue
+  // Per shared block: arbitration, request queue and owner queue
   // ---------------------------------------------------------------------------------------------
-  logic [NumBlks-1:0][NumReqs-1:0] arb_req;
-  logic [NumBlks-1:0][NumReqs-1:0] arb_gnt;
-  logic [NumBlks-1:0][ReqIdxW-1:0] arb_gnt_idx;
-  logic [NumBlks-1:0]              blk_load;
-  logic [NumBlks-1:0]              own_valid;
-  logic [NumBlks-1:0][ReqIdxW-1:0] own_head;
+  logic [PrivFirst-1:0][NumReqs-1:0] arb_req;
+  logic [PrivFirst-1:0][NumReqs-1:0] arb_gnt;
+  logic [PrivFirst-1:0][ReqIdxW-1:0] arb_gnt_idx;
+  logic [PrivFirst-1:0]              blk_load;
+  logic [PrivFirst-1:0]              own_valid;
+  logic [PrivFirst-1:0][ReqIdxW-1:0] own_head;
 
-  for (genvar b = 0; b < NumBlks; b++) begin : gen_blk
+  for (genvar b = 0; b < PrivFirst; b++) begin : gen_blk
     logic                             blk_q_ready;
     logic                             own_ready;
     logic    [$clog2(BlkDepth+1)-1:0] blk_count;
@@ -345,16 +346,60 @@ module idscp_rb_fabric #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Private segment: the private port and the private blocks
+  // ---------------------------------------------------------------------------------------------
+  rb_req_t [NumExt-1:0]              ext_head;
+  logic    [NumExt-1:0][NumPriv-1:0] ext_elig;
+  logic    [NumExt-1:0]              ext_gnt;
+  logic    [NumExt-1:0]              ext_answer_valid;
+  rb_rsp_t [NumExt-1:0]              ext_answer;
+
+  always_comb begin : p_ext
+    for (int unsigned k = 0; k < NumExt; k++) begin
+      ext_head[k] = head_req[ReqExt0+k];
+      for (int unsigned p = 0; p < NumPriv; p++) begin
+        ext_elig[k][p] = elig[ReqExt0+k][PrivFirst+p];
+      end
+    end
+  end
+
+  idscp_rb_priv #(
+      .Cfg(Cfg)
+  ) u_priv (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ccp_req_valid_i   (ccp_req_valid_i),
+      .ccp_req_ready_o   (ccp_req_ready_o),
+      .ccp_req_i         (ccp_req_i),
+      .ccp_rsp_valid_o   (ccp_rsp_valid_o),
+      .ccp_rsp_o         (ccp_rsp_o),
+      .ext_head_i        (ext_head),
+      .ext_elig_i        (ext_elig),
+      .ext_gnt_o         (ext_gnt),
+      .ext_answer_valid_o(ext_answer_valid),
+      .ext_answer_o      (ext_answer),
+      .blk_req_valid_o   (blk_req_valid_o[NumBlks-1:PrivFirst]),
+      .blk_req_ready_i   (blk_req_ready_i[NumBlks-1:PrivFirst]),
+      .blk_req_o         (blk_req_o[NumBlks-1:PrivFirst]),
+      .blk_rsp_valid_i   (blk_rsp_valid_i[NumBlks-1:PrivFirst]),
+      .blk_rsp_i         (blk_rsp_i[NumBlks-1:PrivFirst]),
+      .voter_flag_o      (voter_flag_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Grants, answers and response registers
   // ---------------------------------------------------------------------------------------------
   rb_rsp_t [NumReqs-1:0] answer_rsp;
 
   always_comb begin
     granted = '0;
-    for (int unsigned b = 0; b < NumBlks; b++) begin
+    for (int unsigned b = 0; b < PrivFirst; b++) begin
       if (blk_load[b]) begin
         granted = granted | arb_gnt[b];
       end
+    end
+    for (int unsigned k = 0; k < NumExt; k++) begin
+      granted[ReqExt0+k] = granted[ReqExt0+k] | ext_gnt[k];
     end
   end
 
@@ -366,11 +411,17 @@ module idscp_rb_fabric #(
     answered   = '0;
     answer_rsp = '0;
     for (int unsigned m = 0; m < NumReqs; m++) begin
-      for (int unsigned b = 0; b < NumBlks; b++) begin
+      for (int unsigned b = 0; b < PrivFirst; b++) begin
         if (blk_rsp_valid_i[b] && (own_head[b] == ReqIdxW'(m))) begin
           answered[m]   = 1'b1;
           answer_rsp[m] = answer_rsp[m] | blk_rsp_i[b];
         end
+      end
+    end
+    for (int unsigned k = 0; k < NumExt; k++) begin
+      if (ext_answer_valid[k]) begin
+        answered[ReqExt0+k]   = 1'b1;
+        answer_rsp[ReqExt0+k] = answer_rsp[ReqExt0+k] | ext_answer[k];
       end
     end
   end
@@ -403,12 +454,15 @@ module idscp_rb_fabric #(
   end
 
   // Blocks answer requesters with requests outstanding at that block only.
-  for (genvar b = 0; b < NumBlks; b++) begin : gen_answer_checks
+  for (genvar b = 0; b < PrivFirst; b++) begin : gen_answer_checks
     `IDSCP_ASSERT_IMPLY(a_answer_blk, blk_rsp_valid_i[b], out_blk_q[own_head[b]] == blk_idx_t'(b),
                         clk_i, rst_ni)
   end
-
-  // Private-segment voter disagreement: not driven until its registers are triplicated.
-  assign voter_flag_o = 1'b0;
+  // The private segment answers the readers of the private segment only for requests
+  // outstanding at a private block.
+  for (genvar k = 0; k < NumExt; k++) begin : gen_ext_answer_checks
+    `IDSCP_ASSERT_IMPLY(a_ext_answer_blk, ext_answer_valid[k],
+                        32'(out_blk_q[ReqExt0+k]) >= PrivFirst, clk_i, rst_ni)
+  end
 
 endmodule

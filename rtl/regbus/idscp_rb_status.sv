@@ -7,6 +7,8 @@
 // fields sit in byte 0 and are written only with strobe 0; a compute-hart write is ignored (the
 // block is read-only for it); writes to read-only registers are ignored; any other offset answers
 // with error.
+// Every flop is a triplicated register (idscp_tmr_reg). voter_err_o reports, one cycle later, the
+// disagreements of this block's registers and those of the fabric's private segment.
 // Latency: ready is constantly high; the response and the command pulses come from flops in the
 // cycle after acceptance; an enable write shows on its output in the cycle after acceptance.
 // Handshakes: valid/ready request, valid-only response (one per accepted request, in order).
@@ -94,34 +96,97 @@ module idscp_rb_status #(
   logic ic_inv_q;
   logic ic_chk_q;
   logic dc_inv_q;
+  logic ic_wr;  // accepted write of IC_CTRL that changes fields
+  logic dc_wr;  // accepted write of DC_CTRL that changes fields
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ic_enable_q <= IcEnableReset;
-      dc_enable_q <= DcEnableReset;
-      prefetch_q  <= PrefetchReset;
-    end else begin
-      if (wr_en && sel_ic) begin
-        ic_enable_q <= rb_req_i.wdata[IcEnableBit];
-      end
-      if (wr_en && sel_dc) begin
-        dc_enable_q <= rb_req_i.wdata[DcEnableBit];
-        prefetch_q  <= rb_req_i.wdata[DcPrefetchBit];
-      end
-    end
-  end
+  // Voter flags, one per register instance.
+  typedef enum int unsigned {
+    ErrIcEnable = 0,
+    ErrDcEnable = 1,
+    ErrPrefetch = 2,
+    ErrIcInv    = 3,
+    ErrIcChk    = 4,
+    ErrDcInv    = 5,
+    ErrRspValid = 6,
+    ErrRsp      = 7,
+    NumErr      = 8
+  } err_idx_e;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ic_inv_q <= 1'b0;
-      ic_chk_q <= 1'b0;
-      dc_inv_q <= 1'b0;
-    end else begin
-      ic_inv_q <= wr_en && sel_ic && rb_req_i.wdata[IcInvalidateBit];
-      ic_chk_q <= wr_en && sel_ic && rb_req_i.wdata[IcCheckBit];
-      dc_inv_q <= wr_en && sel_dc && rb_req_i.wdata[DcInvalidateBit];
-    end
-  end
+  logic [NumErr-1:0] err_reg;
+
+  assign ic_wr = wr_en && sel_ic;
+  assign dc_wr = wr_en && sel_dc;
+
+  // Enables: control registers, loaded by a write of their register.
+  idscp_tmr_reg #(
+      .Width(1),
+      .ResetValue(IcEnableReset)
+  ) u_ic_enable_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (ic_wr),
+      .d_i   (rb_req_i.wdata[IcEnableBit]),
+      .q_o   (ic_enable_q),
+      .err_o (err_reg[ErrIcEnable])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1),
+      .ResetValue(DcEnableReset)
+  ) u_dc_enable_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (dc_wr),
+      .d_i   (rb_req_i.wdata[DcEnableBit]),
+      .q_o   (dc_enable_q),
+      .err_o (err_reg[ErrDcEnable])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1),
+      .ResetValue(PrefetchReset)
+  ) u_prefetch_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (dc_wr),
+      .d_i   (rb_req_i.wdata[DcPrefetchBit]),
+      .q_o   (prefetch_q),
+      .err_o (err_reg[ErrPrefetch])
+  );
+
+  // Command pulses: high for the one cycle after the write that sets the command bit.
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_ic_inv_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (ic_wr && rb_req_i.wdata[IcInvalidateBit]),
+      .q_o   (ic_inv_q),
+      .err_o (err_reg[ErrIcInv])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_ic_chk_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (ic_wr && rb_req_i.wdata[IcCheckBit]),
+      .q_o   (ic_chk_q),
+      .err_o (err_reg[ErrIcChk])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_dc_inv_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (dc_wr && rb_req_i.wdata[DcInvalidateBit]),
+      .q_o   (dc_inv_q),
+      .err_o (err_reg[ErrDcInv])
+  );
 
   assign ic_enable_o = ic_enable_q;
   assign dc_enable_o = dc_enable_q;
@@ -157,19 +222,28 @@ module idscp_rb_status #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= rb_req_valid_i;
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rb_req_valid_i),
+      .q_o   (rsp_valid_q),
+      .err_o (err_reg[ErrRspValid])
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (rb_req_valid_i) begin
-      rsp_q <= rsp_d;
-    end
-  end
+  // Response: datapath register, loaded by every accepted request.
+  idscp_tmr_reg #(
+      .Width($bits(rb_rsp_t))
+  ) u_rsp_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (rb_req_valid_i),
+      .d_i   (rsp_d),
+      .q_o   (rsp_q),
+      .err_o (err_reg[ErrRsp])
+  );
 
   assign rb_rsp_valid_o = rsp_valid_q;
   assign rb_rsp_o = rsp_q;
@@ -192,9 +266,9 @@ module idscp_rb_status #(
   `IDSCP_ASSERT_IMPLY(a_dc_inv_cause, dc_inv_q, $past(rb_req_valid_i && rb_req_i.write), clk_i,
                       rst_ni)
 
-  // Voter disagreements of the private segment (and, once triplicated, of this block), one
-  // event per cycle from a flop. The event register's own disagreement is folded into the next
-  // cycle's event.
+  // Voter disagreements of the private segment and of this block's registers, one event per
+  // cycle from a flop. The event register's own disagreement is folded into the next cycle's
+  // event.
   logic voter_valid_q;
   logic voter_self;
 
@@ -204,7 +278,7 @@ module idscp_rb_status #(
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b1),
-      .d_i   (fabric_voter_flag_i || voter_self),
+      .d_i   (fabric_voter_flag_i || (|err_reg) || voter_self),
       .q_o   (voter_valid_q),
       .err_o (voter_self)
   );

@@ -14,6 +14,12 @@
 //   denial at t+2; back to back accesses from one and from several requesters to one block and
 //   to several blocks: measured requests per cycle per block (printed), one per cycle expected
 //   with blocks that never back-pressure; reset under traffic.
+// Upsets of the private segment (triplicated): one bit of ONE copy of an idscp_tmr_reg of the
+// private port or of a private block (idscp_rbf_upset_paths.svh) forced from after the falling
+// edge's drive to the next rising edge, directed (requests held in the private port's input
+// queue and in a private block's request queue by back-pressure, the port's response register)
+// and at random under traffic: no output changes while the copy is forced, voter_flag_o is high
+// then and low in every other cycle, and every check above still holds.
 `include "idscp_tb_cfg.svh"
 
 module tb_rb_fabric;
@@ -47,6 +53,7 @@ module tb_rb_fabric;
   rb_req_t [NB-1:0] s_req;
   logic [NB-1:0] s_rsp_valid;
   rb_rsp_t [NB-1:0] s_rsp;
+  logic voter_flag;
 
   idscp_rb_fabric #(
       .Cfg(Cfg)
@@ -87,7 +94,8 @@ module tb_rb_fabric;
       .blk_req_ready_i (s_ready),
       .blk_req_o       (s_req),
       .blk_rsp_valid_i (s_rsp_valid),
-      .blk_rsp_i       (s_rsp)
+      .blk_rsp_i       (s_rsp),
+      .voter_flag_o    (voter_flag)
   );
 
   initial clk = 1'b0;
@@ -101,6 +109,84 @@ module tb_rb_fabric;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > MaxCycles) fail("watchdog: cycle limit reached");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Upsets: after the bench's drive and checks of the cycle (+3), to the rising edge (+5)
+  // ---------------------------------------------------------------------------------------------
+  `include "idscp_rbf_upset_paths.svh"
+
+  bit upset_req;
+  int upset_idx;
+  int upset_copy;
+  int upset_bit;
+  int unsigned upset_rate;  // percent of cycles with a random upset
+  int unsigned upset_n[`RBF_UPSET_NUM];
+  int unsigned n_upsets;
+  logic [127:0] upset_val;
+  logic [NM-1:0] snap_ready;
+  logic [NM-1:0] snap_rsp_valid;
+  rb_rsp_t [NM-1:0] snap_rsp;
+  logic [NB-1:0] snap_valid;
+  rb_req_t [NB-1:0] snap_req;
+
+  function automatic bit outputs_held();
+    return (m_ready === snap_ready) && (m_rsp_valid === snap_rsp_valid) && (m_rsp === snap_rsp) &&
+        (s_valid === snap_valid) && (s_req === snap_req);
+  endfunction
+
+  `define RBF_UPSET_COPY(PATH, COPY) \
+  begin \
+    upset_val = '0; \
+    upset_val[$bits(u_dut.PATH.COPY)-1:0] = u_dut.PATH.COPY; \
+    upset_val[bit_idx % $bits(u_dut.PATH.COPY)] = ~upset_val[bit_idx % $bits(u_dut.PATH.COPY)]; \
+    force u_dut.PATH.COPY = upset_val[$bits(u_dut.PATH.COPY)-1:0]; \
+    #1; \
+    if (voter_flag !== 1'b1) fail($sformatf("upset %0d: voter_flag_o not high", idx)); \
+    if (!outputs_held()) fail($sformatf("upset %0d copy %0d bit %0d changed an output", idx, \
+                              copy, bit_idx)); \
+    @(posedge clk); \
+    release u_dut.PATH.COPY; \
+  end
+
+  `define RBF_UPSET_REG(IDX, PATH) \
+  IDX: begin \
+    case (copy) \
+      0: `RBF_UPSET_COPY(PATH, copy_a_q) \
+      1: `RBF_UPSET_COPY(PATH, copy_b_q) \
+      default: `RBF_UPSET_COPY(PATH, copy_c_q) \
+    endcase \
+  end
+
+  task automatic inject(input int idx, input int copy, input int bit_idx);
+    case (idx)
+      `include "idscp_rbf_upset_paths.svh"
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      #3;
+      if (!upset_req && (upset_rate != 0) && (($urandom % 100) < upset_rate)) begin
+        upset_idx  = $urandom % `RBF_UPSET_NUM;
+        upset_copy = $urandom % 3;
+        upset_bit  = $urandom % 128;
+        upset_req  = 1'b1;
+      end
+      if (upset_req && rst_n) begin
+        upset_req = 1'b0;
+        upset_n[upset_idx]++;
+        n_upsets++;
+        snap_ready = m_ready;
+        snap_rsp_valid = m_rsp_valid;
+        snap_rsp = m_rsp;
+        snap_valid = s_valid;
+        snap_req = s_req;
+        inject(upset_idx, upset_copy, upset_bit);
+      end
+    end
   end
 
   // Block bases, written from the register chapter (independent of idscp_regmap_pkg).
@@ -230,6 +316,7 @@ module tb_rb_fabric;
     logic [NB-1:0] sv_before;
     @(negedge clk);
     #1;
+    if (voter_flag !== 1'b0) fail("voter_flag_o high without an upset in the cycle");
     rdy_before = m_ready;
     sv_before  = s_valid;
     // Requesters.
@@ -403,8 +490,71 @@ module tb_rb_fabric;
     drain();
   endtask
 
+  // Upsets of the private segment: requests held by back-pressure in the private port's input
+  // queue and in the request and owner queues of private blocks 5 (first) and 10 (last), every
+  // register of the list and copy; then random traffic with random upsets.
+  task automatic upset_now(input int idx, input int copy, input int bit_idx);
+    upset_idx  = idx;
+    upset_copy = copy;
+    upset_bit  = bit_idx;
+    upset_req  = 1'b1;
+    step(0);
+  endtask
+
+  task automatic phase_upsets();
+    for (int blk = 5; blk <= 10; blk += 5) begin
+      for (int m = 0; m < NM; m++) begin
+        rate[m] = 0;
+        force_blk[m] = -1;
+      end
+      rate[M_CCP] = 100;
+      rate[M_DBG] = 100;
+      force_blk[M_CCP] = blk;
+      force_blk[M_DBG] = blk;
+      for (int b = 0; b < NB; b++) s_cap[b] = MaxBlkHold;
+      s_rdy_rate = 0;  // the blocks hold their ready low: the queues fill
+      repeat (12) step(1);
+      rate[M_CCP] = 0;
+      rate[M_DBG] = 0;
+      for (int i = 0; i < `RBF_UPSET_NUM; i++) begin
+        for (int c = 0; c < 3; c++) upset_now(i, c, $urandom % 128);
+      end
+      s_rdy_rate = 100;
+      drain();
+      // The private port's response register holding a response.
+      for (int i = 0; i < 20; i++) begin
+        rate[M_CCP] = 100;
+        step(1);
+        rate[M_CCP] = 0;
+        upset_now(8, $urandom % 3, $urandom % 64);
+        upset_now(7, $urandom % 3, 0);
+      end
+      drain();
+    end
+    for (int m = 0; m < NM; m++) force_blk[m] = -1;
+    // Random traffic with upsets in one cycle of four.
+    upset_rate = 25;
+    for (int ph = 0; ph < 4; ph++) begin
+      for (int m = 0; m < NM; m++) rate[m] = $urandom_range(30, 100);
+      for (int b = 0; b < NB; b++) s_cap[b] = $urandom_range(1, MaxBlkHold);
+      s_rdy_rate = $urandom_range(20, 100);
+      s_lat_max  = $urandom_range(1, 8);
+      repeat (3000) step(1);
+    end
+    upset_rate = 0;
+    drain();
+    for (int i = 0; i < `RBF_UPSET_NUM; i++) begin
+      if (upset_n[i] < 6)
+        fail($sformatf("register %0d of the upset list: %0d upsets", i, upset_n[i]));
+    end
+    $display("rb_fabric: %0d upsets of the private segment", n_upsets);
+  endtask
+
   initial begin
     int blk_of[NM];
+    upset_req = 1'b0;
+    upset_rate = 0;
+    n_upsets = 0;
     rst_n = 0;
     fast = 0;
     serial = 0;
@@ -458,6 +608,7 @@ module tb_rb_fabric;
       end
     end
     drain();
+    phase_upsets();
     // All requesters on one block with a slow block: constant back-pressure.
     for (int m = 0; m < NM; m++) begin
       rate[m] = 100;

@@ -8,6 +8,11 @@
 //   enable outputs follow a write in the next cycle; each invalidate command and the I-cache
 //   check command pulse their output for exactly one cycle, in the cycle after the write, and
 //   read back 0; IC_CTRL bit 3 reads the check-busy input of the request's cycle; reset values.
+// Voter event: voter_err_o is valid (ERR_SRC_RB_VOTER, SEV_CORRECTED, other fields 0) exactly in
+// the cycle after a cycle with fabric_voter_flag_i high (driven at random) or with an upset of
+// this block: one bit of ONE copy of an idscp_tmr_reg of the block (the IC_CTRL enable
+// directed, then every register at random) forced from a falling edge to the next rising edge;
+// the outputs do not change while the copy is forced and the register model still holds.
 `include "idscp_tb_cfg.svh"
 
 module tb_rb_status;
@@ -41,26 +46,30 @@ module tb_rb_status;
   logic dc_en;
   logic pf_en;
   logic dc_inv;
+  logic fabric_flag;
+  err_event_t voter_err;
 
   idscp_rb_status #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .rb_req_valid_i   (rb_valid),
-      .rb_req_ready_o   (rb_ready),
-      .rb_req_i         (rb_req),
-      .rb_rsp_valid_o   (rb_rsp_valid),
-      .rb_rsp_o         (rb_rsp),
-      .tcm_init_done_i  (tcm_done),
-      .voter_count_i    (voter_cnt),
-      .ic_enable_o      (ic_en),
-      .ic_invalidate_o  (ic_inv),
-      .ic_check_o       (ic_chk),
-      .ic_check_busy_i  (ic_chk_busy),
-      .dc_enable_o      (dc_en),
-      .prefetch_enable_o(pf_en),
-      .dc_invalidate_o  (dc_inv)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .rb_req_valid_i     (rb_valid),
+      .rb_req_ready_o     (rb_ready),
+      .rb_req_i           (rb_req),
+      .rb_rsp_valid_o     (rb_rsp_valid),
+      .rb_rsp_o           (rb_rsp),
+      .tcm_init_done_i    (tcm_done),
+      .voter_count_i      (voter_cnt),
+      .ic_enable_o        (ic_en),
+      .ic_invalidate_o    (ic_inv),
+      .ic_check_o         (ic_chk),
+      .ic_check_busy_i    (ic_chk_busy),
+      .dc_enable_o        (dc_en),
+      .prefetch_enable_o  (pf_en),
+      .dc_invalidate_o    (dc_inv),
+      .fabric_voter_flag_i(fabric_flag),
+      .voter_err_o        (voter_err)
   );
 
   initial clk = 1'b0;
@@ -91,6 +100,86 @@ module tb_rb_status;
   int unsigned n_ic_inv;
   int unsigned n_ic_chk;
   int unsigned n_dc_inv;
+  // Voter event model: an event is due in the next cycle.
+  bit exp_voter;
+  int unsigned flag_rate;  // percent of cycles with fabric_voter_flag_i high
+  int unsigned n_flags;
+  int unsigned n_events;
+
+  // ---------------------------------------------------------------------------------------------
+  // Upsets: one bit of one copy of a register, from the falling edge (after the drive) to the
+  // rising edge.
+  // ---------------------------------------------------------------------------------------------
+  localparam int NumUpsetRegs = 9;
+  localparam int UpIcEnable = 0;
+  localparam int UpDcEnable = 1;
+  localparam int UpPrefetch = 2;
+  localparam int UpIcInv = 3;
+  localparam int UpIcChk = 4;
+  localparam int UpDcInv = 5;
+  localparam int UpRspValid = 6;
+  localparam int UpRsp = 7;
+  localparam int UpVoter = 8;
+
+  bit upset_req;
+  int upset_reg;
+  int upset_copy;
+  int upset_bit;
+  int unsigned upset_n[NumUpsetRegs];
+  logic [63:0] upset_val;
+  logic [7:0] snap;
+  rb_rsp_t snap_rsp;
+  err_event_t snap_voter;
+
+  function automatic logic [7:0] outputs();
+    return {rb_ready, rb_rsp_valid, ic_en, ic_inv, ic_chk, dc_en, pf_en, dc_inv};
+  endfunction
+
+  `define RBS_UPSET_COPY(PATH, COPY) \
+  begin \
+    upset_val = '0; \
+    upset_val[$bits(u_dut.PATH.COPY)-1:0] = u_dut.PATH.COPY; \
+    upset_val[bit_idx % $bits(u_dut.PATH.COPY)] = ~upset_val[bit_idx % $bits(u_dut.PATH.COPY)]; \
+    force u_dut.PATH.COPY = upset_val[$bits(u_dut.PATH.COPY)-1:0]; \
+    exp_voter = 1; \
+    #1; \
+    if ((outputs() != snap) || (rb_rsp != snap_rsp) || (voter_err != snap_voter)) \
+      fail($sformatf("register %0d copy %0d bit %0d: an output changed under the upset", \
+           idx, copy, bit_idx)); \
+    @(posedge clk); \
+    release u_dut.PATH.COPY; \
+  end
+
+  `define RBS_UPSET_REG(IDX, PATH) \
+  IDX: begin \
+    case (copy) \
+      0: `RBS_UPSET_COPY(PATH, copy_a_q) \
+      1: `RBS_UPSET_COPY(PATH, copy_b_q) \
+      default: `RBS_UPSET_COPY(PATH, copy_c_q) \
+    endcase \
+  end
+
+  task automatic inject(input int idx, input int copy, input int bit_idx);
+    case (idx)
+      `include "idscp_rbs_upset_paths.svh"
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      #2;
+      if (upset_req && rst_n) begin
+        upset_req = 0;
+        upset_n[upset_reg]++;
+        snap = outputs();
+        snap_rsp = rb_rsp;
+        snap_voter = voter_err;
+        inject(upset_reg, upset_copy, upset_bit);
+      end
+    end
+  end
 
   function automatic void model_reset();
     m_ic_en = 1;
@@ -100,6 +189,8 @@ module tb_rb_status;
     exp_ic_chk = 0;
     exp_dc_inv = 0;
     exp_v = 0;
+    exp_voter = 0;
+    fabric_flag = 0;
   endfunction
 
   // Expected response and state change of one request (status inputs of the same cycle).
@@ -186,6 +277,17 @@ module tb_rb_status;
     n_ic_inv += ic_inv;
     n_ic_chk += ic_chk;
     n_dc_inv += dc_inv;
+    // Voter event of the previous cycle's flag or upset.
+    if (voter_err.valid !== exp_voter)
+      fail($sformatf("voter_err_o.valid %0b, expected %0b", voter_err.valid, exp_voter));
+    if (exp_voter && ((voter_err.src !== ERR_SRC_RB_VOTER) || (voter_err.sev !== SEV_CORRECTED) ||
+                      (voter_err.hart !== '0) || (voter_err.addr !== '0) ||
+                      (voter_err.syndrome !== '0)))
+      fail($sformatf("voter_err_o %p", voter_err));
+    n_events += exp_voter;
+    fabric_flag = (($urandom % 100) < flag_rate);
+    n_flags += fabric_flag;
+    exp_voter = fabric_flag;
     exp_v = 0;
     exp_ic_inv = 0;
     exp_ic_chk = 0;
@@ -200,6 +302,14 @@ module tb_rb_status;
       else n_rd++;
       if (exp_rsp.error) n_err++;
     end
+  endtask
+
+  // Upset in the cycle of the next step (or of the step just done, when called after it).
+  task automatic set_upset(input int idx, input int copy, input int bit_idx);
+    upset_reg  = idx;
+    upset_copy = copy;
+    upset_bit  = bit_idx;
+    upset_req  = 1;
   endtask
 
   task automatic access (input bit wr, input logic [11:0] off, input logic [3:0] strb,
@@ -227,11 +337,16 @@ module tb_rb_status;
     n_ic_inv = 0;
     n_ic_chk = 0;
     n_dc_inv = 0;
+    flag_rate = 0;
+    n_flags = 0;
+    n_events = 0;
+    upset_req = 0;
     model_reset();
     repeat (3) @(negedge clk);
     #1;
     if (ic_inv || ic_chk || dc_inv || rb_rsp_valid) fail("outputs active during reset");
     if (!ic_en || !dc_en || !pf_en) fail("enables not at their reset value during reset");
+    if (voter_err.valid) fail("voter event during reset");
     rst_n = 1;
     // Reset values.
     access (0, OffTcm, 4'hF, 0, RB_MST_CC);
@@ -254,8 +369,39 @@ module tb_rb_status;
     repeat (2) step(0, '0);
     if ((n_ic_inv != 1) || (n_ic_chk != 1) || (n_dc_inv != 2))
       fail("directed command pulses not seen");
-    // Random traffic.
+    // Upsets of the IC_CTRL enable, every copy, at 1 and at 0, in an idle cycle, in the cycle
+    // of a read of IC_CTRL and in the cycle of a write that loads it.
+    for (int c = 0; c < 3; c++) begin
+      set_upset(UpIcEnable, c, 0);
+      step(0, '0);
+      set_upset(UpIcEnable, c, 0);
+      access (0, OffIc, 4'hF, 0, RB_MST_CC);
+      step(0, '0);
+    end
+    access (1, OffIc, 4'h1, 32'h0, RB_MST_CC);
+    for (int c = 0; c < 3; c++) begin
+      set_upset(UpIcEnable, c, 0);
+      step(0, '0);
+      set_upset(UpIcEnable, c, 0);
+      access (0, OffIc, 4'hF, 0, RB_MST_CC);
+      step(0, '0);
+    end
+    for (int c = 0; c < 3; c++) begin
+      set_upset(UpIcEnable, c, 0);
+      access (1, OffIc, 4'h1, 32'(c % 2 == 0), RB_MST_CC);
+      access (0, OffIc, 4'hF, 0, RB_MST_CC);
+    end
+    access (1, OffIc, 4'h1, 32'h1, RB_MST_CC);
+    step(0, '0);
+    if (n_events != 15) fail($sformatf("%0d voter events for 15 upsets", n_events));
+    // Random traffic, then random traffic with upsets of every register and random fabric flags.
     for (int i = 0; i < 20000; i++) begin
+      if (($urandom % 3) != 0) step(1, gen());
+      else step(0, '0);
+    end
+    flag_rate = 5;
+    for (int i = 0; i < 20000; i++) begin
+      if (($urandom % 8) == 0) set_upset($urandom % NumUpsetRegs, $urandom % 3, $urandom % 64);
       if (($urandom % 3) != 0) step(1, gen());
       else step(0, '0);
     end
@@ -270,7 +416,15 @@ module tb_rb_status;
     @(negedge clk);
     rst_n = 1;
     repeat (2000) step(($urandom % 2) == 0, gen());
+    flag_rate = 0;
     step(0, '0);
+    step(0, '0);
+    for (int i = 0; i < NumUpsetRegs; i++) begin
+      if (upset_n[i] == 0) fail($sformatf("no upset of register %0d", i));
+    end
+    if (n_flags == 0) fail("no fabric voter flag driven");
+    $display("rb_status: upsets per register %p, fabric flags %0d, voter events %0d", upset_n,
+             n_flags, n_events);
     $display(
         "rb_status: reads %0d writes %0d errors %0d, ic invalidates %0d, ic checks %0d, %s %0d",
         n_rd, n_wr, n_err, n_ic_inv, n_ic_chk, "dc invalidates", n_dc_inv);

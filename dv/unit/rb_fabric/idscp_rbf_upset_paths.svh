@@ -1,0 +1,43 @@
+// idscp_rbf_upset_paths.svh: the triplicated registers (idscp_tmr_reg instances below the
+// design instance) of the fabric's private segment that tb_rb_fabric upsets: every register of
+// the private port and of the first and the last private block. Each line
+//   `RBF_UPSET_REG(<index>, <path of an idscp_tmr_reg instance>)
+// expands to one case item: the force and release of one bit of copy_a_q, copy_b_q or copy_c_q.
+`define RBF_UPSET_NUM 35
+`ifdef RBF_UPSET_REG
+`RBF_UPSET_REG(0, u_priv.u_ccp_in_queue.gen_entry[0].u_entry_q)
+`RBF_UPSET_REG(1, u_priv.u_ccp_in_queue.gen_entry[1].u_entry_q)
+`RBF_UPSET_REG(2, u_priv.u_ccp_in_queue.u_wr_ptr_q)
+`RBF_UPSET_REG(3, u_priv.u_ccp_in_queue.u_rd_ptr_q)
+`RBF_UPSET_REG(4, u_priv.u_ccp_in_queue.u_count_q)
+`RBF_UPSET_REG(5, u_priv.u_ccp_out_cnt_q)
+`RBF_UPSET_REG(6, u_priv.u_ccp_out_blk_q)
+`RBF_UPSET_REG(7, u_priv.u_ccp_rsp_valid_q)
+`RBF_UPSET_REG(8, u_priv.u_ccp_rsp_q)
+`RBF_UPSET_REG(9, u_priv.gen_blk[0].u_arb_ptr_q)
+`RBF_UPSET_REG(10, u_priv.gen_blk[0].u_blk_queue.gen_entry[0].u_entry_q)
+`RBF_UPSET_REG(11, u_priv.gen_blk[0].u_blk_queue.gen_entry[1].u_entry_q)
+`RBF_UPSET_REG(12, u_priv.gen_blk[0].u_blk_queue.u_wr_ptr_q)
+`RBF_UPSET_REG(13, u_priv.gen_blk[0].u_blk_queue.u_rd_ptr_q)
+`RBF_UPSET_REG(14, u_priv.gen_blk[0].u_blk_queue.u_count_q)
+`RBF_UPSET_REG(15, u_priv.gen_blk[0].u_own_queue.gen_entry[0].u_entry_q)
+`RBF_UPSET_REG(16, u_priv.gen_blk[0].u_own_queue.gen_entry[1].u_entry_q)
+`RBF_UPSET_REG(17, u_priv.gen_blk[0].u_own_queue.gen_entry[2].u_entry_q)
+`RBF_UPSET_REG(18, u_priv.gen_blk[0].u_own_queue.gen_entry[3].u_entry_q)
+`RBF_UPSET_REG(19, u_priv.gen_blk[0].u_own_queue.u_wr_ptr_q)
+`RBF_UPSET_REG(20, u_priv.gen_blk[0].u_own_queue.u_rd_ptr_q)
+`RBF_UPSET_REG(21, u_priv.gen_blk[0].u_own_queue.u_count_q)
+`RBF_UPSET_REG(22, u_priv.gen_blk[5].u_arb_ptr_q)
+`RBF_UPSET_REG(23, u_priv.gen_blk[5].u_blk_queue.gen_entry[0].u_entry_q)
+`RBF_UPSET_REG(24, u_priv.gen_blk[5].u_blk_queue.gen_entry[1].u_entry_q)
+`RBF_UPSET_REG(25, u_priv.gen_blk[5].u_blk_queue.u_wr_ptr_q)
+`RBF_UPSET_REG(26, u_priv.gen_blk[5].u_blk_queue.u_rd_ptr_q)
+`RBF_UPSET_REG(27, u_priv.gen_blk[5].u_blk_queue.u_count_q)
+`RBF_UPSET_REG(28, u_priv.gen_blk[5].u_own_queue.gen_entry[0].u_entry_q)
+`RBF_UPSET_REG(29, u_priv.gen_blk[5].u_own_queue.gen_entry[1].u_entry_q)
+`RBF_UPSET_REG(30, u_priv.gen_blk[5].u_own_queue.gen_entry[2].u_entry_q)
+`RBF_UPSET_REG(31, u_priv.gen_blk[5].u_own_queue.gen_entry[3].u_entry_q)
+`RBF_UPSET_REG(32, u_priv.gen_blk[5].u_own_queue.u_wr_ptr_q)
+`RBF_UPSET_REG(33, u_priv.gen_blk[5].u_own_queue.u_rd_ptr_q)
+`RBF_UPSET_REG(34, u_priv.gen_blk[5].u_own_queue.u_count_q)
+`endif
