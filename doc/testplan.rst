@@ -805,8 +805,9 @@ read (answered with an error).
 Register bus fabric (idscp_rb_fabric)
 -------------------------------------
 
-Test ``dv/unit/rb_fabric`` (server-main and bring-up). Six random requesters (random master field),
-eleven responder models with random ready (also while busy) and latency 1..5.
+Test ``dv/unit/rb_fabric`` (server-main and bring-up). Six random requesters (random master field,
+several requests in a row without waiting), eleven responder models with random ready (also while
+busy), a random number of requests held (1..6) and random in-order answer latency (1..8).
 
 .. list-table::
    :header-rows: 1
@@ -815,23 +816,47 @@ eleven responder models with random ready (also while busy) and latency 1..5.
      - Test phase
      - Check / cover point
    * - Decode to the eleven blocks, holes of both segments, addresses outside
-     - random (30,000 cycles, rates varied)
+     - random (12 phases of 3,000 cycles, rates varied)
      - request forwarded unchanged to the right block
    * - Denial by port: private from cc/cmp, shared from ccp, private writes from ext/dbg
      - random
-     - error, rdata 0, at t+1, no block access
-   * - One response per request, in order; one request per requester in the fabric
+     - error, rdata 0, no block access
+   * - One response per request, in order per requester, several outstanding
      - random
      - response equals the block's answer, after it
-   * - One outstanding request per block, request held until ready, round robin
-     - random, all requesters on one block
-     - no second acceptance while busy; nobody served twice while another waits
+   * - Request held until ready, two queued per block, round robin
+     - random, all requesters on one slow block
+     - no request dropped or changed before ready; worst wait printed (limit 400 cycles)
+   * - Ready and block valid from flops
+     - every cycle
+     - unchanged by the inputs of the same cycle
    * - Latency
      - latency (block ready at once, answer next cycle)
-     - block request t+1, response t+3, denial t+1
+     - block request t+2, response t+4, denial t+2
+   * - Throughput
+     - back to back, blocks without back-pressure
+     - requests per cycle per block printed; 1.0 expected (0.79 with latency 3)
+   * - Private segment triplicated: one-copy upsets of every register of the private port and
+       of the first and last private block, with requests held by back-pressure, with a response
+       held, and at random under traffic
+     - upsets (directed), random with upsets (one cycle of four)
+     - no output changes while a copy is forced; ``voter_flag_o`` high then and low in every
+       other cycle; every check above holds; each register hit at least six times
    * - Reset under traffic
      - random
      - outputs idle during reset
+
+Status and control block (idscp_rb_status)
+------------------------------------------
+
+Test ``dv/unit/rb_status`` (server-main and bring-up) against a register model of the register
+chapter (status and control): reset values, command pulses, compute and strobe rules, 20,000
+random accesses from every master, reset under traffic. Triplication: one-copy upsets of the
+IC_CTRL enable (each copy, at 1 and at 0, in an idle cycle, with a read of IC_CTRL and with a
+write that loads it), then of every register at random (one cycle of eight) while
+``fabric_voter_flag_i`` is high in 5 % of the cycles; ``voter_err_o`` is checked in every cycle:
+valid exactly in the cycle after a flag or an upset, ``ERR_SRC_RB_VOTER``, ``SEV_CORRECTED``,
+other fields 0; no output changes while a copy is forced; the register model still holds.
 
 Load-store unit and data cache (idscp_dc_top)
 ---------------------------------------------
@@ -1165,6 +1190,15 @@ and check; the test fails at the end if there is any, or if a coverage goal was 
        timeouts (also changed during a sequence), random resets
      - ``random``
      - cycles with several sequences running
+   * - Triplicated registers: one-copy upsets of a run bit (each copy, each hart), of restart-PC
+       bits before and during a sequence, of wait-counter bits in a sequence, of the state and
+       epoch, of QUIESCE_TIMEOUT and of a wait-counter bit past the timeout in one copy, of the
+       timed-out flag, of EVENT, of the response and of the voter event register
+     - ``upsets: ...`` phases; ``random with upsets`` (60,000 cycles, an upset at a random
+       register, copy and bit every 2..40 cycles)
+     - no output changes while a copy is forced (``outputs under a forced copy``); every
+       reference check holds; ``voter_err_o`` valid exactly in the cycle after each upset,
+       ``ERR_SRC_RC_VOTER``, ``SEV_CORRECTED``, other fields 0; each of the 16 registers hit
 
 ``err_o`` is checked in the restart-pulse cycle of the timed-out hart, as the chapter fixes it.
 Random traffic includes RESTART writes without strobe 0, W1C writes that collide with a
@@ -1174,12 +1208,11 @@ a sequence.
 Results
 ~~~~~~~
 
-``make test TESTS=runctl`` (seed 1): server-main and bringup-min pass (5,235,415 and 3,152,809
-checks); every coverage goal is reached. Each check category was seen to fail on a scratch copy
-of the test with one expected value changed and on scratch copies of the RTL with one-line
-faults (not part of the suite).
-
-``err_o`` is raised in the expiry cycle (combinational from ``rc_status_i``).
+``make test TESTS=runctl`` (seed 1): server-main and bringup-min pass (7,034,794 and 4,337,681
+checks, 2,950 and 2,922 upsets); every coverage goal is reached. Each check category except the
+upset ones was seen to fail on a scratch copy of the test with one expected value changed and on
+scratch copies of the RTL with one-line faults (not part of the suite); the voter event check
+fails on a copy of the RTL whose voter event leaves out the per-hart registers' disagreements.
 
 Error management unit (idscp_emu_top)
 -------------------------------------

@@ -3,10 +3,13 @@ Register bus fabric
 ==========================
 
 The folder ``rtl/regbus`` holds ``idscp_rb_fabric``, which connects six register-bus requesters
-to the 4 KB register blocks of the shared and the private register segments; ``idscp_rb_status``,
-and the status and control block of the shared segment. Both
-take ``parameter idscp_cfg_pkg::cfg_t Cfg`` and check ``cfg_check(Cfg)`` at elaboration.
-Requests and responses are ``rb_req_t`` and ``rb_rsp_t`` of ``idscp_pkg``.
+to the 4 KB register blocks of the shared and the private register segments, and
+``idscp_rb_status``, the status and control block of the shared segment. The fabric instantiates
+``idscp_rb_priv`` (``u_priv``), its private segment in triplicated registers, which uses
+``idscp_rb_queue``, a queue of triplicated registers. All take
+``parameter idscp_cfg_pkg::cfg_t Cfg`` (the queue takes width and depth) and check
+``cfg_check(Cfg)`` at elaboration. Requests and responses are ``rb_req_t`` and ``rb_rsp_t`` of
+``idscp_pkg``.
 
 Interface
 =========
@@ -38,6 +41,10 @@ port                    dir    type                                   function
 ``blk_rsp_valid_i``     in     ``logic [NumRbBlocks-1:0]``            response valid per block
 ``blk_rsp_i``           in     ``rb_rsp_t [NumRbBlocks-1:0]``         response per block
 ======================= ====== ====================================== ============================
+``voter_flag_o``        out    ``logic``                              a copy of a private-segment
+                                                                      register differs in this
+                                                                      cycle (to the status block)
+======================= ====== ====================================== ============================
 
 Block ``b`` occupies the 4 KB window at ``rb_block_base(b)``; ``rb_block_private(b)`` tells the
 private-segment blocks. The index map and the bases are written once, in ``idscp_regmap_pkg``;
@@ -46,7 +53,10 @@ the fabric derives its decode from them.
 ``idscp_rb_status`` ports: ``clk_i``, ``rst_ni``; the register-bus responder port
 ``rb_req_valid_i``, ``rb_req_ready_o``, ``rb_req_i``, ``rb_rsp_valid_o``, ``rb_rsp_o``; status
 inputs ``tcm_init_done_i`` and ``voter_count_i[31:0]``; cache controls ``ic_enable_o``,
-``ic_invalidate_o``, ``dc_enable_o``, ``prefetch_enable_o``, ``dc_invalidate_o``.
+``ic_invalidate_o``, ``ic_check_o``, ``ic_check_busy_i``, ``dc_enable_o``,
+``prefetch_enable_o``, ``dc_invalidate_o``; ``fabric_voter_flag_i`` (the fabric's
+``voter_flag_o``) and ``voter_err_o`` (``err_event_t``: the one ``ERR_SRC_RB_VOTER`` event of the
+folder, see below).
 
 Fabric behaviour
 ================
@@ -112,8 +122,62 @@ Fabric microarchitecture
   round-robin grant, 6:1 request multiplexer into the block queue, and the pop of the granted
   input queue (OR over 11 blocks). The address decode sits between the requester inputs and the
   input queue.
-* Cost per block: two request entries (about 75 bits each) and four 3-bit owner entries; per
-  requester two entries of about 80 bits.
+* Cost per block: two request entries (74 bits each) and four 3-bit owner entries (2-bit in the
+  private segment); per requester two entries of 79 bits (78 for the private port).
+
+Private segment (``idscp_rb_priv``)
+-----------------------------------
+
+The private segment carries every control-core access to the supervision units' registers (run
+controller, watchdog, context queue, TCM configuration, segment table, error injection), so one
+upset in it must not drop, invent, redirect or alter such an access. Its logic is the module
+``idscp_rb_priv``, in which every flop is an ``idscp_tmr_reg`` (three copies with keep
+attributes, majority vote, the voted value written back on every edge; single next-state logic
+reading the voted values):
+
+* the control core's private port (``ccp``): its decode (the six private blocks only; a shared
+  or unassigned address is denied), its two-entry input queue, its ordering state (count and
+  block of granted, unanswered requests) and its response register;
+* per private block (``BLK_RUNCTL`` .. ``BLK_INJECT``): the round-robin pointer, the two-entry
+  request queue and the four-entry owner queue. The arbiter's requesters are the private port and
+  the three fabric requesters that may read the private segment (AXI write and read channel,
+  debug bus), in that index order; the fabric hands in their head requests and eligibility and
+  takes their grants and answers back, so their input queues, ordering state and response
+  registers stay in the fabric's shared part.
+
+The queues are ``idscp_rb_queue``: the ports and timing of ``idscp_fifo`` (no flush), with every
+entry, both pointers and the count an ``idscp_tmr_reg``. The private segment's ordering rule,
+decode, latencies (accepted at t, block request at t+2, response at t+4 with a block answering
+in the next cycle, denial at t+2) and throughput are those of the fabric above; arbitration over
+four requesters grants in the order the six-requester arbiter did (the control core's shared
+port and the compute port never request a private block).
+
+``voter_flag_o`` is the OR of the disagreement outputs of every register of the segment in this
+cycle; it is combinational and goes to the status block, which turns it into the folder's voter
+event. The segment keeps no array and has no clock crossing: no SECDED storage and no
+synchronizer flop.
+
+Register instances (below ``idscp_rb_fabric.u_priv``), with their bits:
+
+========================================================= ===== ==================================
+instance                                                  bits  register
+========================================================= ===== ==================================
+``u_ccp_in_queue.gen_entry[i].u_entry_q`` (i = 0, 1)      78    private port request with decode
+``u_ccp_in_queue.u_wr_ptr_q``, ``u_rd_ptr_q``,            1, 1, input queue pointers and count
+``u_count_q``                                             2
+``u_ccp_out_cnt_q``, ``u_ccp_out_blk_q``                  3, 3  ordering state
+``u_ccp_rsp_valid_q``, ``u_ccp_rsp_q``                    1, 33 private port response register
+``gen_blk[p].u_arb_ptr_q``                                2     round-robin pointer of block p
+``gen_blk[p].u_blk_queue.gen_entry[i].u_entry_q``         74    request queue entries
+(i = 0, 1), its pointers and count
+``gen_blk[p].u_own_queue.gen_entry[i].u_entry_q``         2     owner queue entries
+(i = 0 .. 3), its pointers and count
+========================================================= ===== ==================================
+
+p = rb_block_e - ``BLK_RUNCTL``. Register bits: 1,214, three copies each: 3,642 flops and no other
+flop in the Yosys netlist of ``idscp_rb_priv`` (``lint/tmr_check.py``, ``make elab-tmr`` with
+``idscp_rb_priv`` among the triplication tops), the same in both configurations. The fabric's
+shared part (the other five requesters and the five shared blocks) is not triplicated.
 
 Status and control block (``idscp_rb_status``)
 ==============================================
@@ -133,6 +197,18 @@ register chapter (status and control). Behaviour:
 * ``ic_enable_o``, ``dc_enable_o`` and ``prefetch_enable_o`` come from flops (reset 1) and change
   in the cycle after the write's acceptance. ``tcm_init_done_i`` and ``voter_count_i`` are read in
   the acceptance cycle.
+* Every flop of the block is an ``idscp_tmr_reg``: ``u_ic_enable_q``, ``u_dc_enable_q``,
+  ``u_prefetch_q`` (the enables, loaded by a write of their register), ``u_ic_inv_q``,
+  ``u_ic_chk_q``, ``u_dc_inv_q`` (the command pulses), ``u_rsp_valid_q`` and ``u_rsp_q`` (the
+  response, loaded by each accepted request) and ``u_voter_valid``: 41 register bits, 123 flops
+  and no other flop in the Yosys netlist (``lint/tmr_check.py``, ``make elab-tmr`` with
+  ``idscp_rb_status`` among the triplication tops).
+* Voter event: ``voter_err_o.valid`` comes from ``u_voter_valid``, loaded every cycle with the OR
+  of ``fabric_voter_flag_i``, the disagreement of any register of the block and the disagreement
+  of ``u_voter_valid`` itself; so it is high in the cycle after any cycle with a disagreement in
+  the private segment or in the block, one event per cycle. ``src`` = ``ERR_SRC_RB_VOTER``,
+  ``sev`` = ``SEV_CORRECTED``, the other fields 0. A one-copy upset is masked by the vote in its
+  cycle and scrubbed at the next edge: no output changes, and exactly one event follows.
 
 Verification status
 ===================
@@ -148,12 +224,32 @@ Tests of record (``make test TESTS="rb_fabric rb_status"``, Verilator 5.052 with
   readies and block valids independent of the inputs of the same cycle, latency (t+2, t+4,
   denial t+2), reset under traffic. Measured requests per cycle per block, with blocks that never
   back-pressure: one requester to one block 1.000; five requesters to one block 1.000 (latency 1);
-  five requesters to one block with latency 1..3: 0.859; six requesters to six blocks 1.000 each;
-  six requesters to two blocks 1.000 each (latency 1..2).
+  five requesters to one block with latency 1..3: 0.862; six requesters to six blocks 1.000 each;
+  six requesters to two blocks 1.000 each (latency 1..2). Upsets of the private segment: one bit
+  of one copy of a register forced from after the falling edge's drive to the next rising edge,
+  for every register of the private port and of the first and the last private block (35
+  registers, ``dv/unit/rb_fabric/idscp_rbf_upset_paths.svh``): each register in each copy while
+  requests of the private port and of the debug bus are held in the queues by back-pressure, the
+  port's response register while it holds a response, then 12,000 cycles of random traffic with
+  an upset in one cycle of four (3,277 upsets in all); no output changes while the copy is
+  forced, ``voter_flag_o`` is high then and low at every other cycle's check, and every check
+  above still holds.
 * ``dv/unit/rb_status``: reset values, directed commands, compute and strobe rules, 20,000 random
-  accesses from every master against a register model, reset under traffic.
-* Lint (Verilator ``-Wall``, slang) and Yosys ``check -assert`` of ``idscp_rb_fabric`` and
-  ``idscp_rb_status`` in both configurations; Verible format.
+  accesses from every master against a register model, reset under traffic. Upsets: the IC_CTRL
+  enable in each copy, at 1 and at 0, in an idle cycle, in the cycle of a read of IC_CTRL and in
+  the cycle of a write that loads it (15 upsets, 15 events); then 20,000 cycles of random traffic
+  with an upset of a random register, copy and bit in one cycle of eight and
+  ``fabric_voter_flag_i`` high in 5 % of the cycles. ``voter_err_o`` is checked in every cycle:
+  valid exactly in the cycle after a flag or an upset, with ``ERR_SRC_RB_VOTER``,
+  ``SEV_CORRECTED`` and the other fields 0; no output changes while a copy is forced; the register
+  model still holds.
+* Lint (Verilator ``-Wall``, slang) and Yosys ``check -assert`` of ``idscp_rb_fabric``,
+  ``idscp_rb_priv``, ``idscp_rb_queue`` and ``idscp_rb_status`` in both configurations; Verible
+  format. ``idscp_rb_priv`` and ``idscp_rb_queue`` were linted and elaborated as tops through a
+  local copy of the top list (they are not in ``lint/tops.txt``).
+* Planted faults on copies of the tree (not part of the suite): the private segment's voter flag
+  without the blocks' disagreements makes ``rb_fabric`` fail; the status block's event without its
+  own registers' disagreements makes ``rb_status`` fail.
 
 ``make synth SYNTH_TOP=idscp_rb_fabric`` (server-main, the fabric alone, before placement, slow
 corner): 19,425 cells, worst setup slack 1,276.09 ps (debug requester input to its input queue),

@@ -27,6 +27,9 @@ irq_o              out       level: some EVENT bit is set (control-core local in
 err_o              out       quiesce timeout event, from flops: ``ERR_SRC_QUIESCE``,
                              ``SEV_UNCORRECTED``, hart id, address = the hart's restart PC,
                              syndrome 0
+voter_err_o        out       voter disagreement event, from a triplicated flop:
+                             ``ERR_SRC_RC_VOTER``, ``SEV_CORRECTED``, other fields 0; valid in
+                             the cycle after any cycle in which a copy of a register differs
 ================== ========= ================================================================
 
 Registers
@@ -89,20 +92,75 @@ Microarchitecture
 
 One three-state machine per hart (idle, quiesce, restart) with a 32-bit wait counter, a 2-bit
 epoch and a timed-out flag (set at the expiry, it drives ``err_o`` in the restart-pulse cycle);
-the registers are flops; reads are a decode of addr[11:2] registered into the response. The only
-arithmetic is the wait-counter increment and its compare with the timeout register, one 32-bit
-comparison per hart. No output depends combinationally on an input.
+reads are a decode of addr[11:2] registered into the response. The only arithmetic is the
+wait-counter increment and its compare with the timeout register, one 32-bit comparison per hart.
+No output depends combinationally on an input.
+
+Triplicated registers
+---------------------
+
+The run controller supervises the compute harts, so one upset must neither start, stop nor
+restart a hart, nor lose or invent a timeout. Every flop of the unit is an ``idscp_tmr_reg``
+(three copies with keep attributes, bitwise majority vote, the voted value written back on every
+edge); the next-state logic is single and reads the voted values. The unit keeps no array and
+has no clock crossing (every input is in the core clock), so it has no synchronizer flop and no
+SECDED storage.
+
+=================================== ============ ==================================================
+instance (below ``idscp_rc_top``)   bits         register
+=================================== ============ ==================================================
+``u_run_q``                         N            RUN bits of hart ids 1..N (run bits)
+``u_event_done_q``                  N            EVENT done bits
+``u_event_timeout_q``               N            EVENT timeout bits
+``u_quiesce_timeout_q``             32           QUIESCE_TIMEOUT (reset 0x400)
+``u_timed_out_q``                   N            sequence ended by a timeout (drives ``err_o``)
+``u_rsp_valid_q``, ``u_rsp_q``      1, 33        register response (the response is loaded only
+                                                 by an accepted request)
+``gen_hart[h].u_restart_pc_q``      32           RESTART_PC of hart id h + 1 (loaded only by its
+                                                 write)
+``gen_hart[h].u_state_q``           2            restart-sequence state
+``gen_hart[h].u_wait_cnt_q``        32           quiesce wait counter
+``gen_hart[h].u_epoch_q``           2            epoch
+``u_voter_valid``                   1            voter event register
+=================================== ============ ==================================================
+
+N is the configured compute-hart count: RUN and EVENT store only the bits of existing harts
+(bit 0 and the bits above N are constant 0 and are not flops). Register bits: 355 in
+server-main (N = 4), three copies each: 1,065 flops and no other flop in the Yosys netlist
+(``lint/tmr_check.py``, ``make elab-tmr`` with ``idscp_rc_top`` among the triplication tops);
+211 bits in bringup-min (N = 2).
+
+Each register's ``err_o`` (a copy differs in this cycle) is ORed into one flag; ``u_voter_valid``
+registers it, so ``voter_err_o`` is valid in the cycle after the disagreement, one event per
+cycle whatever the number of disagreeing registers. The disagreement of ``u_voter_valid`` itself
+is ORed into its own input (reported in the next cycle). A one-copy upset is masked by the vote in
+the cycle it occurs and scrubbed at the next edge: no output changes, and it gives exactly one
+event.
 
 Verification status
 ===================
 
 ``make lint.idscp_rc_top`` (Verilator -Wall, slang, both configurations) and
 ``make elab.idscp_rc_top`` (Yosys) are clean. The unit test ``dv/unit/runctl``
-(``make test TESTS=runctl``, seed 1) passes in server-main (5,235,415 checks) and bringup-min
-(3,152,809 checks); it compares every output in every cycle with a reference model of this
+(``make test TESTS=runctl``, seed 1) passes in server-main (7,034,794 checks) and bringup-min
+(4,337,681 checks); it compares every output in every cycle with a reference model of this
 chapter and the register chapter, prints the number of checks per category and fails if a
 category has none. Each category was seen to fail: 26 copies of the test with one expected
 value changed and 28 copies of the RTL with a one-line fault (epoch, timeout compare, strobes,
 RUN masking, restart during a sequence, RESTART read, RESTART_PC bit 0, ``err_o`` timing, hart
 and address, ``irq_o``, reset values, decode of holes, slots and byte addresses, STATUS bits,
 ``resv_clear_o``, ``quiesce_req``, response valid) each made the test fail.
+
+Upsets (same test): one bit of one copy of a register (16 registers: every register outside the
+per-hart ones, and every per-hart register of hart ids 1 and 2; list in
+``dv/unit/runctl/idscp_rc_upset_paths.svh``) is forced from just after the falling edge to the
+next rising edge. Directed phases hit a run bit in each copy for each hart, restart-PC bits
+before and during a sequence, wait-counter bits during a sequence, the state and epoch,
+QUIESCE_TIMEOUT and a wait-counter bit above the timeout (in one copy), the timed-out flag,
+EVENT, the response and the voter event register; a random phase of 60,000 cycles hits a random
+register, copy and bit every 2 to 40 cycles (2,950 upsets in server-main, 2,922 in bringup-min).
+Checks: no output changes while the copy is forced, every check of the reference model holds,
+and ``voter_err_o`` is valid exactly in the cycle after each upset (``ERR_SRC_RC_VOTER``,
+``SEV_CORRECTED``, other fields 0) and in no other cycle. A copy of the RTL whose voter event
+leaves out the per-hart registers' disagreements fails the test (planted fault, not part of the
+suite).
