@@ -837,7 +837,7 @@ busy), a random number of requests held (1..6) and random in-order answer latenc
      - back to back, blocks without back-pressure
      - requests per cycle per block printed; 1.0 expected (0.79 with latency 3)
    * - Private segment triplicated: one-copy upsets of every register of the private port and
-       of the first and last private block, with requests held by back-pressure, with a response
+       of every private block, with requests held by back-pressure, with a response
        held, and at random under traffic
      - upsets (directed), random with upsets (one cycle of four)
      - no output changes while a copy is forced; ``voter_flag_o`` high then and low in every
@@ -1198,7 +1198,8 @@ and check; the test fails at the end if there is any, or if a coverage goal was 
        register, copy and bit every 2..40 cycles)
      - no output changes while a copy is forced (``outputs under a forced copy``); every
        reference check holds; ``voter_err_o`` valid exactly in the cycle after each upset,
-       ``ERR_SRC_RC_VOTER``, ``SEV_CORRECTED``, other fields 0; each of the 16 registers hit
+       ``ERR_SRC_RC_VOTER``, ``SEV_CORRECTED``, other fields 0; each register of the unit hit
+       (24 in server-main, 16 in bringup-min)
 
 ``err_o`` is checked in the restart-pulse cycle of the timed-out hart, as the chapter fixes it.
 Random traffic includes RESTART writes without strobe 0, W1C writes that collide with a

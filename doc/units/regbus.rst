@@ -227,11 +227,12 @@ Tests of record (``make test TESTS="rb_fabric rb_status"``, Verilator 5.052 with
   five requesters to one block with latency 1..3: 0.862; six requesters to six blocks 1.000 each;
   six requesters to two blocks 1.000 each (latency 1..2). Upsets of the private segment: one bit
   of one copy of a register forced from after the falling edge's drive to the next rising edge,
-  for every register of the private port and of the first and the last private block (35
-  registers, ``dv/unit/rb_fabric/idscp_rbf_upset_paths.svh``): each register in each copy while
-  requests of the private port and of the debug bus are held in the queues by back-pressure, the
+  for every register of the private port and of the six private blocks (87 registers,
+  ``dv/unit/rb_fabric/idscp_rbf_upset_paths.svh``): each register in each copy while requests of
+  the private port and of the debug bus are held in the queues of the first and of the last
+  private block by back-pressure, the
   port's response register while it holds a response, then 12,000 cycles of random traffic with
-  an upset in one cycle of four (3,277 upsets in all); no output changes while the copy is
+  an upset in one cycle of four (3,613 upsets in all); no output changes while the copy is
   forced, ``voter_flag_o`` is high then and low at every other cycle's check, and every check
   above still holds.
 * ``dv/unit/rb_status``: reset values, directed commands, compute and strobe rules, 20,000 random

@@ -151,9 +151,8 @@ RUN masking, restart during a sequence, RESTART read, RESTART_PC bit 0, ``err_o`
 and address, ``irq_o``, reset values, decode of holes, slots and byte addresses, STATUS bits,
 ``resv_clear_o``, ``quiesce_req``, response valid) each made the test fail.
 
-Upsets (same test): one bit of one copy of a register (16 registers: every register outside the
-per-hart ones, and every per-hart register of hart ids 1 and 2; list in
-``dv/unit/runctl/idscp_rc_upset_paths.svh``) is forced from just after the falling edge to the
+Upsets (same test): one bit of one copy of a register (every register of the unit: 24 in
+server-main, 16 in bringup-min; list in ``dv/unit/runctl/idscp_rc_upset_paths.svh``) is forced from just after the falling edge to the
 next rising edge. Directed phases hit a run bit in each copy for each hart, restart-PC bits
 before and during a sequence, wait-counter bits during a sequence, the state and epoch,
 QUIESCE_TIMEOUT and a wait-counter bit above the timeout (in one copy), the timed-out flag,

@@ -88,9 +88,10 @@ module tb_runctl;
   always #5 clk = ~clk;
 
   // ------------------------------- upsets -------------------------------------------------
-  // Registers that an upset may hit (idscp_tmr_reg instances below u_dut); the per-hart ones of
-  // the harts ids 1 and 2, which exist in both configurations.
-  localparam int NumUpsetRegs = 16;
+  // Registers that an upset may hit (idscp_tmr_reg instances below u_dut): the indices of the
+  // list idscp_rc_upset_paths.svh; the per-hart registers of hart index h at UpRestartPc0 + 4 h.
+  `include "idscp_rc_upset_paths.svh"
+  localparam int NumUpsetRegs = `RC_UPSET_NUM;
   localparam int UpRun = 0;
   localparam int UpEventDone = 1;
   localparam int UpEventTimeout = 2;
