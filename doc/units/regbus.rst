@@ -253,8 +253,11 @@ Tests of record (``make test TESTS="rb_fabric rb_status"``, Verilator 5.052 with
   own registers' disagreements makes ``rb_status`` fail.
 
 ``make synth SYNTH_TOP=idscp_rb_fabric`` (server-main, the fabric alone, before placement, slow
-corner): 19,425 cells, worst setup slack 1,276.09 ps (debug requester input to its input queue),
-worst register-to-register slack 1,718.34 ps at 2,500 ps.
+corner), measured on the revision before the private segment and the status block were
+triplicated: 19,425 cells, worst setup slack 1,276.09 ps (debug requester input to its input
+queue), worst register-to-register slack 1,718.34 ps at 2,500 ps. It has not been run on the
+triplicated fabric (the target is 250 ps of slack); the triplication adds a majority gate after
+every flop of the private segment and leaves the shared part's paths unchanged.
 
 The fabric runs inside the complex in every top-level test. Not run: formal proofs of the
 fabric; synthesis timing inside the complex.

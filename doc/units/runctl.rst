@@ -163,3 +163,8 @@ and ``voter_err_o`` is valid exactly in the cycle after each upset (``ERR_SRC_RC
 ``SEV_CORRECTED``, other fields 0) and in no other cycle. A copy of the RTL whose voter event
 leaves out the per-hart registers' disagreements fails the test (planted fault, not part of the
 suite).
+
+``make synth SYNTH_TOP=idscp_rc_top`` (server-main, before placement, slow corner), measured on the
+revision before the triplication: 2,652 cells, worst setup slack 1,311.09 ps, worst
+register-to-register slack 1,812.34 ps at 2,500 ps. It has not been run on the triplicated unit
+(the target is 250 ps of slack); the triplication adds a majority gate after every flop.
