@@ -164,7 +164,8 @@ and ``voter_err_o`` is valid exactly in the cycle after each upset (``ERR_SRC_RC
 leaves out the per-hart registers' disagreements fails the test (planted fault, not part of the
 suite).
 
-``make synth SYNTH_TOP=idscp_rc_top`` (server-main, before placement, slow corner), measured on the
-revision before the triplication: 2,652 cells, worst setup slack 1,311.09 ps, worst
-register-to-register slack 1,812.34 ps at 2,500 ps. It has not been run on the triplicated unit
-(the target is 250 ps of slack); the triplication adds a majority gate after every flop.
+``make synth SYNTH_TOP=idscp_rc_top`` (server-main, before placement, slow corner, 2,500 ps):
+5,790 cells, 1,065 registers, worst setup slack 1,287.07 ps (register-bus request input to the
+QUIESCE_TIMEOUT copies), worst register-to-register slack 1,770.28 ps (a hart's wait counter,
+increment into its own copies); target: 250 ps of slack. The revision before the triplication:
+2,652 cells, 358 registers, 1,311.09 ps and 1,812.34 ps.
