@@ -253,11 +253,12 @@ Tests of record (``make test TESTS="rb_fabric rb_status"``, Verilator 5.052 with
   own registers' disagreements makes ``rb_status`` fail.
 
 ``make synth SYNTH_TOP=idscp_rb_fabric`` (server-main, the fabric alone, before placement, slow
-corner), measured on the revision before the private segment and the status block were
-triplicated: 19,425 cells, worst setup slack 1,276.09 ps (debug requester input to its input
-queue), worst register-to-register slack 1,718.34 ps at 2,500 ps. It has not been run on the
-triplicated fabric (the target is 250 ps of slack); the triplication adds a majority gate after
-every flop of the private segment and leaves the shared part's paths unchanged.
+corner, 2,500 ps, inputs and outputs at 30 % of the period): 28,735 cells, 5,521 registers,
+worst setup slack 1,067.96 ps (a private-segment copy through the disagreement OR tree to
+``voter_flag_o``), worst register-to-register slack 1,369.74 ps (an input-queue read pointer of
+the shared part to its requester's ordering state); target: 250 ps of slack. The revision before
+the triplication: 19,425 cells, 1,276.09 ps (debug requester input to its input queue) and
+1,718.34 ps.
 
 The fabric runs inside the complex in every top-level test. Not run: formal proofs of the
 fabric; synthesis timing inside the complex.
