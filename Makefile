@@ -71,7 +71,8 @@ FORMAT_FILES = $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \) |
 # as each unit's triplication lands (the tops of the units to come are defined below):
 # rtl/wdt rtl/runctl rtl/emu rtl/intc rtl/regbus/idscp_rb_status.sv rtl/regbus/idscp_rb_priv.sv
 # (the register bus's private segment and status block; its shared part stays plain).
-TMR_ONLY := rtl/ctrl_core rtl/ctq rtl/emu rtl/intc
+TMR_ONLY := rtl/ctrl_core rtl/ctq rtl/emu rtl/intc rtl/runctl rtl/regbus/idscp_rb_status.sv \
+  rtl/regbus/idscp_rb_priv.sv rtl/regbus/idscp_rb_queue.sv
 tmr_top.rtl/ctrl_core := idscp_cc_core
 tmr_top.rtl/ctq := idscp_ctq_top
 tmr_top.rtl/wdt := idscp_wdt_top
@@ -80,6 +81,8 @@ tmr_top.rtl/emu := idscp_emu_top
 tmr_top.rtl/intc := idscp_intc_top
 tmr_top.rtl/regbus/idscp_rb_status.sv := idscp_rb_status
 tmr_top.rtl/regbus/idscp_rb_priv.sv := idscp_rb_priv
+# The private segment's queues are checked inside the private segment's top.
+tmr_top.rtl/regbus/idscp_rb_queue.sv := idscp_rb_priv
 # The supervision units among them, by the names of the fault-injection generator
 # (dv/seu/gen_seu_targets.py, SUP_UNITS): the sample of top_seu_sup draws from these.
 seu_unit.rtl/wdt := wdt
@@ -441,7 +444,7 @@ elab: elab-tmr $(addprefix elab.,$(TOPS_BY_SIZE))
 # (TMR_ONLY, both configurations) and lint/tmr_check.py finds three flops for every bit of every
 # idscp_tmr_reg and no other flop but the synchronizer stages of the crossing cells, which it
 # lists by instance. One job per top and configuration: elab-tmr.<top>.<main|bringup_min>.
-TMR_TOPS := $(foreach p,$(TMR_ONLY),$(or $(tmr_top.$(p)),$(error TMR_ONLY: no tmr_top.$(p))))
+TMR_TOPS := $(sort $(foreach p,$(TMR_ONLY),$(or $(tmr_top.$(p)),$(error TMR_ONLY: no tmr_top.$(p)))))
 TMR_CFGS := main bringup_min
 TMR_JOBS := $(foreach t,$(TMR_TOPS),$(addprefix elab-tmr.$(t).,$(TMR_CFGS)))
 elab-tmr: $(addprefix elab-tmr.,$(TMR_TOPS))

@@ -18,6 +18,7 @@
 //   SUP_UPSET_RC    run-controller run bit
 `define SUP_UPSET_EMU
 `define SUP_UPSET_INTC
+`define SUP_UPSET_RC
 `define SUP_UPSET_WDT_COPY u_tb.u_dut.u_periph.u_wdt.u_aon.u_count_q.copy_a_q
 `define SUP_UPSET_EMU_COPY u_tb.u_dut.u_periph.u_emu.gen_bank[0].u_bank.u_rec_addr_q.copy_b_q
 `define SUP_UPSET_INTC_COPY u_tb.u_dut.u_periph.u_intc.u_gateway.u_pending_q.copy_c_q
