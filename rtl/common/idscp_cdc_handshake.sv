@@ -1,73 +1,107 @@
 // idscp_cdc_handshake: clock-domain crossing of a data word with a four-phase req/ack handshake.
 // Function: the source accepts a word (src_valid_i && src_ready_o), captures it in a register and
 // raises req. req crosses to the destination through a two-flop synchronizer; the destination
-// presents the held word (dst_valid_o) until dst_ready_i, then raises ack. ack crosses back; the
-// source drops req, the destination drops ack when it sees req low, and the source is ready
-// again when it sees ack low. The captured word does not change from req rising until ack is seen
-// low, so the multi-bit data path needs no synchronizer (constrain it as a bounded-delay path).
-// Latency: about two destination cycles from acceptance to dst_valid_o; a new word is accepted
-// about two round trips (four synchronizer delays) after the previous one.
+// takes the majority of its last three synchronized samples, presents the held word
+// (dst_valid_o) until dst_ready_i, then raises ack. ack crosses back the same way; the source
+// drops req, the destination drops ack when it sees req low, and the source is ready again when
+// it sees ack low. The captured word does not change from req rising until ack is seen low, so
+// the multi-bit data path needs no synchronizer (constrain it as a bounded-delay path).
+// Every register but the synchronizer stages is triplicated (idscp_tmr_reg); src_err_o and
+// dst_err_o report their disagreements per domain. One flipped synchronizer stage changes one
+// sample, which the majority of three samples masks: no request or acknowledge is invented or
+// lost, a change is taken at most one cycle earlier or later than without the flip.
+// Latency: about three destination cycles from acceptance to dst_valid_o; a new word is accepted
+// about two round trips (four synchronizer-and-majority delays) after the previous one.
 // Both resets must be asserted together (one reset source, synchronized per domain).
 `include "idscp_assert.svh"
 
 module idscp_cdc_handshake #(
     parameter int unsigned Width = 1
 ) (
-    // Source domain: valid/ready input port
+    // Source domain: valid/ready input port, voter disagreement of the source registers
     input  logic             src_clk_i,
     input  logic             src_rst_ni,
     input  logic             src_valid_i,
     output logic             src_ready_o,
     input  logic [Width-1:0] src_data_i,
-    // Destination domain: valid/ready output port
+    output logic             src_err_o,
+    // Destination domain: valid/ready output port, voter disagreement of the destination registers
     input  logic             dst_clk_i,
     input  logic             dst_rst_ni,
     output logic             dst_valid_o,
     input  logic             dst_ready_i,
-    output logic [Width-1:0] dst_data_o
+    output logic [Width-1:0] dst_data_o,
+    output logic             dst_err_o
 );
 
   `IDSCP_STATIC_ASSERT(g_width_check, Width >= 1, "idscp_cdc_handshake: Width must be at least 1")
+
+  // Samples kept after the synchronizer: with its output they form the three-sample majority.
+  localparam int unsigned HistW = 2;
+
+  function automatic logic maj3(logic a, logic b, logic c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
 
   // Source domain
   logic             src_req_q;
   logic             src_req_d;
   logic             src_ack_sync;
+  logic [HistW-1:0] src_ack_hist_q;
+  logic             src_ack_seen;
   logic [Width-1:0] src_data_q;
   logic             src_accept;
+  logic             src_err_req;
+  logic             src_err_hist;
+  logic             src_err_data;
 
   // Destination domain
   logic             dst_ack_q;
   logic             dst_ack_d;
   logic             dst_req_sync;
+  logic [HistW-1:0] dst_req_hist_q;
+  logic             dst_req_seen;
+  logic             dst_err_ack;
+  logic             dst_err_hist;
 
   // Source: ready when both handshake phases of the previous word have completed.
-  assign src_ready_o = !src_req_q && !src_ack_sync;
+  assign src_ready_o = !src_req_q && !src_ack_seen;
   assign src_accept  = src_valid_i && src_ready_o;
 
-  always_comb begin
+  always_comb begin : p_src_req
     src_req_d = src_req_q;
     if (src_accept) begin
       src_req_d = 1'b1;
-    end else if (src_req_q && src_ack_sync) begin
+    end else if (src_req_q && src_ack_seen) begin
       src_req_d = 1'b0;
     end
   end
 
-  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
-    if (!src_rst_ni) begin
-      src_req_q <= 1'b0;
-    end else begin
-      src_req_q <= src_req_d;
-    end
-  end
+  // req drives the destination's synchronizer through the vote of its three copies. All copies
+  // load the same value at one edge and the majority is monotonic, so the vote changes once per
+  // transition and does not glitch when one copy is upset.
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_src_req_q (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (src_req_d),
+      .q_o   (src_req_q),
+      .err_o (src_err_req)
+  );
 
   // Held data register: loads only while no request is pending.
-  always_ff @(posedge src_clk_i) begin
-    if (src_accept) begin
-      src_data_q <= src_data_i;
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(Width)
+  ) u_src_data_q (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .en_i  (src_accept),
+      .d_i   (src_data_i),
+      .q_o   (src_data_q),
+      .err_o (src_err_data)
+  );
 
   idscp_sync #(
       .Width     (1),
@@ -79,26 +113,42 @@ module idscp_cdc_handshake #(
       .q_o   (dst_req_sync)
   );
 
-  // Destination: the word is valid while req is seen high and not yet acknowledged.
-  assign dst_valid_o = dst_req_sync && !dst_ack_q;
-  assign dst_data_o  = src_data_q;
+  idscp_tmr_reg #(
+      .Width(HistW)
+  ) u_dst_req_hist_q (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({dst_req_hist_q[0], dst_req_sync}),
+      .q_o   (dst_req_hist_q),
+      .err_o (dst_err_hist)
+  );
 
-  always_comb begin
+  assign dst_req_seen = maj3(dst_req_sync, dst_req_hist_q[0], dst_req_hist_q[1]);
+
+  // Destination: the word is valid while req is seen high and not yet acknowledged.
+  assign dst_valid_o  = dst_req_seen && !dst_ack_q;
+  assign dst_data_o   = src_data_q;
+
+  always_comb begin : p_dst_ack
     dst_ack_d = dst_ack_q;
     if (dst_valid_o && dst_ready_i) begin
       dst_ack_d = 1'b1;
-    end else if (!dst_req_sync) begin
+    end else if (!dst_req_seen) begin
       dst_ack_d = 1'b0;
     end
   end
 
-  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
-    if (!dst_rst_ni) begin
-      dst_ack_q <= 1'b0;
-    end else begin
-      dst_ack_q <= dst_ack_d;
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_dst_ack_q (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .en_i  (1'b1),
+      .d_i   (dst_ack_d),
+      .q_o   (dst_ack_q),
+      .err_o (dst_err_ack)
+  );
 
   idscp_sync #(
       .Width     (1),
@@ -109,6 +159,22 @@ module idscp_cdc_handshake #(
       .d_i   (dst_ack_q),
       .q_o   (src_ack_sync)
   );
+
+  idscp_tmr_reg #(
+      .Width(HistW)
+  ) u_src_ack_hist_q (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({src_ack_hist_q[0], src_ack_sync}),
+      .q_o   (src_ack_hist_q),
+      .err_o (src_err_hist)
+  );
+
+  assign src_ack_seen = maj3(src_ack_sync, src_ack_hist_q[0], src_ack_hist_q[1]);
+
+  assign src_err_o = src_err_req || src_err_data || src_err_hist;
+  assign dst_err_o = dst_err_ack || dst_err_hist;
 
   // Source port protocol and held data.
   `IDSCP_ASSERT_HANDSHAKE(SrcHandshake, src_valid_i, src_ready_o, src_data_i, src_clk_i, src_rst_ni)

@@ -40,7 +40,12 @@ module idscp_wdt_aon #(
     output logic                    [NumCmp-1:0] flags_o,
     output logic                    [NumCmp-1:0] status_o,
     // Reset request of the core domain
-    output logic                                 reset_req_o
+    output logic                                 reset_req_o,
+    // Voter events: the other always-on disagreements of this cycle (crossing and reset
+    // registers), and the sticky disagreement flag towards the voter-event crossing
+    input  logic                                 verr_ext_i,
+    output logic                                 verr_valid_o,
+    input  logic                                 verr_ready_i
 );
 
   import idscp_pkg::*;
@@ -98,6 +103,9 @@ module idscp_wdt_aon #(
   logic rsp_hold_d;
   logic rsp_hold_q;
   word_t rsp_hold_data_q;
+  // Always-on voter disagreement not yet handed to the voter-event crossing.
+  logic verr_pend_d;
+  logic verr_pend_q;
 
   // ------------------------------- access execution ----------------------------------------
   logic exec;
@@ -295,51 +303,261 @@ module idscp_wdt_aon #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : p_rsp_hold_data_q
-    if (exec && !rdata_ready_i) begin
-      rsp_hold_data_q <= rdata_d;
-    end
-  end
+  // ------------------------------- voter events ------------------------------------------
+  // Any disagreement of an always-on register sets the sticky flag; the crossing takes it in the
+  // same cycle when it is free (one event in clk_core per transfer), otherwise it waits in the
+  // flag, where later disagreements merge with it. The flag's own disagreement sets it as well.
+  // Nothing is handed over while the crossing is in reset: the flag is kept and sent afterwards.
+  logic verr_any;
+  logic verr_send;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs_q
-    if (!rst_ni) begin
-      enable_q <= 1'b0;
-      lock_q <= 1'b0;
-      stage1_q <= Stage1Reset;
-      stage2_q <= Stage2Reset;
-      monitor_q <= '0;
-      flags_q <= '0;
-      status_q <= '0;
-      stage2_st_q <= 1'b0;
-      count_q <= '0;
-      s1_done_q <= 1'b0;
-      s2_done_q <= 1'b0;
-      reset_req_q <= 1'b0;
-      cause_s2_q <= 1'b0;
-      cause_missed_q <= '0;
-      cause_count_q <= '0;
-      evt_pend_q <= '0;
-      rsp_hold_q <= 1'b0;
-    end else begin
-      enable_q <= enable_d;
-      lock_q <= lock_d || lock_q;
-      stage1_q <= stage1_d;
-      stage2_q <= stage2_d;
-      monitor_q <= monitor_d;
-      flags_q <= flags_d;
-      status_q <= status_d;
-      stage2_st_q <= stage2_st_d;
-      count_q <= count_d;
-      s1_done_q <= s1_done_d;
-      s2_done_q <= s2_done_d;
-      reset_req_q <= reset_req_d;
-      cause_s2_q <= cause_s2_d;
-      cause_missed_q <= cause_missed_d;
-      cause_count_q <= cause_count_d;
-      evt_pend_q <= evt_pend_d;
-      rsp_hold_q <= rsp_hold_d;
-    end
-  end
+  assign verr_valid_o = (verr_pend_q || verr_any) && verr_ready_i && core_up_i;
+  assign verr_send = verr_valid_o;
+  assign verr_pend_d = (verr_pend_q || verr_any) && !verr_send;
+
+  // ------------------------------- registers (triplicated) --------------------------------
+  // One idscp_tmr_reg per register; ErrXxx indexes its disagreement flag.
+  typedef enum int unsigned {
+    ErrEnable = 0,
+    ErrLock,
+    ErrStage1,
+    ErrStage2,
+    ErrMonitor,
+    ErrFlags,
+    ErrStatus,
+    ErrStage2St,
+    ErrCount,
+    ErrS1Done,
+    ErrS2Done,
+    ErrResetReq,
+    ErrCauseS2,
+    ErrCauseMissed,
+    ErrCauseCount,
+    ErrEvtPend,
+    ErrRspHold,
+    ErrRspHoldData,
+    ErrVerrPend
+  } err_idx_e;
+
+  localparam int unsigned NumErr = 19;
+
+  logic [NumErr-1:0] err_reg;
+
+  // CTRL.enable.
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_enable_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (enable_d),
+      .q_o   (enable_q),
+      .err_o (err_reg[ErrEnable])
+  );
+
+  // CTRL.lock: set only, cleared by rst_aon_ni.
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_lock_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (lock_d || lock_q),
+      .q_o   (lock_q),
+      .err_o (err_reg[ErrLock])
+  );
+
+  idscp_tmr_reg #(
+      .Width     ($bits(word_t)),
+      .ResetValue(Stage1Reset)
+  ) u_stage1_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (stage1_d),
+      .q_o   (stage1_q),
+      .err_o (err_reg[ErrStage1])
+  );
+
+  idscp_tmr_reg #(
+      .Width     ($bits(word_t)),
+      .ResetValue(Stage2Reset)
+  ) u_stage2_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (stage2_d),
+      .q_o   (stage2_q),
+      .err_o (err_reg[ErrStage2])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumCmp)
+  ) u_monitor_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (monitor_d),
+      .q_o   (monitor_q),
+      .err_o (err_reg[ErrMonitor])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumCmp)
+  ) u_flags_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (flags_d),
+      .q_o   (flags_q),
+      .err_o (err_reg[ErrFlags])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumCmp)
+  ) u_status_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (status_d),
+      .q_o   (status_q),
+      .err_o (err_reg[ErrStatus])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_stage2_st_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (stage2_st_d),
+      .q_o   (stage2_st_q),
+      .err_o (err_reg[ErrStage2St])
+  );
+
+  idscp_tmr_reg #(
+      .Width($bits(word_t))
+  ) u_count_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (count_d),
+      .q_o   (count_q),
+      .err_o (err_reg[ErrCount])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_s1_done_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (s1_done_d),
+      .q_o   (s1_done_q),
+      .err_o (err_reg[ErrS1Done])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_s2_done_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (s2_done_d),
+      .q_o   (s2_done_q),
+      .err_o (err_reg[ErrS2Done])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_reset_req_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (reset_req_d),
+      .q_o   (reset_req_q),
+      .err_o (err_reg[ErrResetReq])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_cause_s2_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (cause_s2_d),
+      .q_o   (cause_s2_q),
+      .err_o (err_reg[ErrCauseS2])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumCmp)
+  ) u_cause_missed_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (cause_missed_d),
+      .q_o   (cause_missed_q),
+      .err_o (err_reg[ErrCauseMissed])
+  );
+
+  idscp_tmr_reg #(
+      .Width(CauseCountW)
+  ) u_cause_count_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (cause_count_d),
+      .q_o   (cause_count_q),
+      .err_o (err_reg[ErrCauseCount])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumCmp + 1)
+  ) u_evt_pend_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (evt_pend_d),
+      .q_o   (evt_pend_q),
+      .err_o (err_reg[ErrEvtPend])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_hold_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_hold_d),
+      .q_o   (rsp_hold_q),
+      .err_o (err_reg[ErrRspHold])
+  );
+
+  // datapath: loaded with the response it holds.
+  idscp_tmr_reg #(
+      .Width($bits(word_t))
+  ) u_rsp_hold_data_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (exec && !rdata_ready_i),
+      .d_i   (rdata_d),
+      .q_o   (rsp_hold_data_q),
+      .err_o (err_reg[ErrRspHoldData])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_verr_pend_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (verr_pend_d),
+      .q_o   (verr_pend_q),
+      .err_o (err_reg[ErrVerrPend])
+  );
+
+  assign verr_any = (|err_reg) || verr_ext_i;
 
   assign flags_o = flags_q;
   assign status_o = status_q;
@@ -348,29 +566,16 @@ module idscp_wdt_aon #(
   // ------------------------------- assertions ----------------------------------------------
   // Kick and expiry at the same edge: the expiry's status, events and reset request are raised
   // and the count restarts from 0.
-`ifndef SYNTHESIS
-  // Timeouts of the previous cycle, for the kick-and-expiry rule.
-  hart_mask_t timeouts_prev_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_timeouts_prev_q
-    if (!rst_ni) begin
-      timeouts_prev_q <= '0;
-    end else begin
-      timeouts_prev_q <= timeouts;
-    end
-  end
-  logic s1_raised;
-  logic s2_raised;
-  assign s1_raised = ((status_q & timeouts_prev_q) == timeouts_prev_q)
-                     && ((evt_pend_q[NumCmp:1] & timeouts_prev_q) == timeouts_prev_q);
-  assign s2_raised = reset_req_q && stage2_st_q && cause_s2_q && evt_pend_q[EvtStage2Bit];
-`endif
   // With the core domain in reset the events and the request are not raised (checked below).
-  `IDSCP_ASSERT(a_kick_expiry_s1,
-                (kick && s1_expire && core_up_i) |=> (count_q == '0) && !s1_done_q && s1_raised,
-                clk_i, rst_ni)
-  `IDSCP_ASSERT(a_kick_expiry_s2,
-                (kick && s2_expire && core_up_i) |=> (count_q == '0) && !s2_done_q && s2_raised,
-                clk_i, rst_ni)
+  `IDSCP_ASSERT(
+      a_kick_expiry_s1,
+      (kick && s1_expire && core_up_i) |=> (count_q == '0) && !s1_done_q && ((status_q & $past
+      (timeouts)) == $past(timeouts)) && ((evt_pend_q[NumCmp:1] & $past(timeouts)) == $past
+      (timeouts)), clk_i, rst_ni)
+  `IDSCP_ASSERT(
+      a_kick_expiry_s2,
+      (kick && s2_expire && core_up_i) |=> (count_q == '0) && !s2_done_q && reset_req_q && stage2_st_q && cause_s2_q && evt_pend_q[EvtStage2Bit],
+      clk_i, rst_ni)
   `IDSCP_ASSERT(a_kick_clears_flags, kick |=> ((flags_q & ~$past(hb_valid_i ? hb_i : '0)) == '0),
                 clk_i, rst_ni)
   // The reset request, once raised, stays until the core domain is seen in reset, and it falls
@@ -394,6 +599,9 @@ module idscp_wdt_aon #(
   // Crossing ports: valid only while ready, so a payload never waits.
   `IDSCP_ASSERT_IMPLY(a_evt_valid_ready, evt_valid_o, evt_ready_i, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_rdata_valid_ready, rdata_valid_o, rdata_ready_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_verr_valid_ready, verr_valid_o, verr_ready_i, clk_i, rst_ni)
+  // A disagreement is handed over at once or kept in the flag.
+  `IDSCP_ASSERT_IMPLY(a_verr_kept, verr_any && !verr_send, verr_pend_d, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_acc_handshake, acc_valid_i, acc_ready_o, acc_i, clk_i, rst_ni)
   `IDSCP_ASSERT(a_acc_idx_valid, acc_valid_i |-> (int'(acc_i.idx) < int'(NumWdtRegs)), clk_i,
                 rst_ni)

@@ -50,10 +50,18 @@ module idscp_wdt_core #(
     // Expiry events from clk_aon (bit 0 stage 2, bit h stage 1 of hart h)
     input  logic                                 evt_valid_i,
     input  logic                    [  NumCmp:0] evt_i,
-    // Synchronized flags (index hart id - 1)
-    input  logic                    [NumCmp-1:0] flags_sync_i,
+    // FLAGS and STATUS levels of the always-on domain, asynchronous (index hart id - 1)
+    input  logic                    [NumCmp-1:0] flags_aon_i,
+    input  logic                    [NumCmp-1:0] status_aon_i,
+    // Stage-1 timeout interrupts (index hart id - 1)
+    output logic                    [NumCmp-1:0] timeout_irq_o,
     // Expiry events
-    output idscp_pkg::err_event_t                err_o
+    output idscp_pkg::err_event_t                err_o,
+    // Voter events: always-on disagreement transfers (from the voter-event crossing), the other
+    // core-domain disagreements of this cycle (crossing and reset registers), the event output
+    input  logic                                 verr_aon_valid_i,
+    input  logic                                 verr_ext_i,
+    output idscp_pkg::err_event_t                voter_err_o
 );
 
   import idscp_pkg::*;
@@ -62,6 +70,94 @@ module idscp_wdt_core #(
 
   `IDSCP_STATIC_ASSERT(g_cmp_check, (NumCmp >= 1) && (NumCmp <= idscp_cfg_pkg::MaxCmpHarts),
                        "idscp_wdt_core: NumCmp out of range")
+
+  localparam int unsigned RspW = $bits(rb_rsp_t);
+  // Samples kept after a synchronizer: with its output they form the three-sample majority.
+  localparam int unsigned HistW = 2;
+
+  // Voter flags, one per register instance.
+  typedef enum int unsigned {
+    ErrBusy       = 0,
+    ErrRspValid   = 1,
+    ErrRsp        = 2,
+    ErrHbRspValid = 3,
+    ErrHbRsp      = 4,
+    ErrHbPend     = 5,
+    ErrHbFly      = 6,
+    ErrEvt        = 7,
+    ErrErrEvt     = 8,
+    ErrFlagsHist  = 9,
+    ErrStatusHist = 10,
+    ErrVoterEvt   = 11,
+    NumErr        = 12
+  } err_idx_e;
+
+  logic [NumErr-1:0] err_reg;
+
+  function automatic logic [NumCmp-1:0] maj3(logic [NumCmp-1:0] a, logic [NumCmp-1:0] b,
+                                             logic [NumCmp-1:0] c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  // ------------------------------- FLAGS and STATUS levels -------------------------------
+  // Each bit is an independent level: a two-flop synchronizer per bit, then the majority of the
+  // last three samples, so that one flipped synchronizer stage (one wrong sample) changes
+  // neither the heartbeat FLAGS read nor timeout_irq_o. A level held for at least three clk_core
+  // samples is taken one cycle after the synchronizer shows it (a flip next to the change moves
+  // that by one cycle either way).
+  logic [NumCmp-1:0] flags_sync;
+  logic [NumCmp-1:0] flags_hist0_q;
+  logic [NumCmp-1:0] flags_hist1_q;
+  logic [NumCmp-1:0] flags_seen;
+  logic [NumCmp-1:0] status_sync;
+  logic [NumCmp-1:0] status_hist0_q;
+  logic [NumCmp-1:0] status_hist1_q;
+
+  idscp_sync #(
+      .Width     (NumCmp),
+      .ResetValue('0)
+  ) u_sync_flags (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (flags_aon_i),
+      .q_o   (flags_sync)
+  );
+
+  idscp_tmr_reg #(
+      .Width(HistW * NumCmp)
+  ) u_flags_hist_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({flags_hist0_q, flags_sync}),
+      .q_o   ({flags_hist1_q, flags_hist0_q}),
+      .err_o (err_reg[ErrFlagsHist])
+  );
+
+  assign flags_seen = maj3(flags_sync, flags_hist0_q, flags_hist1_q);
+
+  idscp_sync #(
+      .Width     (NumCmp),
+      .ResetValue('0)
+  ) u_sync_status (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (status_aon_i),
+      .q_o   (status_sync)
+  );
+
+  idscp_tmr_reg #(
+      .Width(HistW * NumCmp)
+  ) u_status_hist_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({status_hist0_q, status_sync}),
+      .q_o   ({status_hist1_q, status_hist0_q}),
+      .err_o (err_reg[ErrStatusHist])
+  );
+
+  assign timeout_irq_o = maj3(status_sync, status_hist0_q, status_hist1_q);
 
   // ------------------------------- WDT block -----------------------------------------------
   logic [RegBlockBits-1:RegIdxLsb] reg_offset;
@@ -111,22 +207,54 @@ module idscp_wdt_core #(
     hb_req_i.wdata
   };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_wdt_q
-    if (!rst_ni) begin
-      busy_q <= 1'b0;
-      rsp_valid_q <= 1'b0;
-      rsp_q <= '0;
-    end else begin
-      if (acc_valid_o) begin
-        busy_q <= 1'b1;
-      end else if (rdata_valid_i || drop) begin
-        busy_q <= 1'b0;
-      end
-      rsp_valid_q <= (accept && decode_err) || rdata_valid_i || drop;
-      rsp_q.error <= (accept && decode_err) || drop;
-      rsp_q.rdata <= rdata_valid_i ? rdata_i : '0;
+  logic busy_d;
+  logic rsp_valid_d;
+  rb_rsp_t rsp_d;
+
+  always_comb begin : p_wdt
+    busy_d = busy_q;
+    if (acc_valid_o) begin
+      busy_d = 1'b1;
+    end else if (rdata_valid_i || drop) begin
+      busy_d = 1'b0;
     end
+    rsp_valid_d = (accept && decode_err) || rdata_valid_i || drop;
+    rsp_d.error = (accept && decode_err) || drop;
+    rsp_d.rdata = rdata_valid_i ? rdata_i : '0;
   end
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_busy_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (busy_d),
+      .q_o   (busy_q),
+      .err_o (err_reg[ErrBusy])
+  );
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_rsp_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_valid_d),
+      .q_o   (rsp_valid_q),
+      .err_o (err_reg[ErrRspValid])
+  );
+
+  idscp_tmr_reg #(
+      .Width(RspW)
+  ) u_rsp_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (rsp_d),
+      .q_o   (rsp_q),
+      .err_o (err_reg[ErrRsp])
+  );
 
   assign rb_rsp_valid_o = rsp_valid_q;
   assign rb_rsp_o = rsp_q;
@@ -160,20 +288,45 @@ module idscp_wdt_core #(
   always_comb begin : p_hb_read
     hb_rsp_d = '0;
     if (hb_req_valid_i && !hb_req_i.write && hb_flags_sel) begin
-      hb_rsp_d.rdata[NumCmp:1] = flags_sync_i;
+      hb_rsp_d.rdata[NumCmp:1] = flags_seen;
     end
     hb_rsp_d.error = hb_req_valid_i && !(hb_set_sel || hb_flags_sel);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_hb_rsp_q
-    if (!rst_ni) begin
-      hb_rsp_valid_q <= 1'b0;
-      hb_rsp_q <= '0;
-    end else begin
-      hb_rsp_valid_q <= hb_req_valid_i;
-      hb_rsp_q <= hb_rsp_d;
-    end
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_hb_rsp_valid_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (hb_req_valid_i),
+      .q_o   (hb_rsp_valid_q),
+      .err_o (err_reg[ErrHbRspValid])
+  );
+
+  // Only the error bit and the flag bits of the response can be non-zero.
+  logic [NumCmp-1:0] hb_rsp_flags_q;
+  logic hb_rsp_error_q;
+
+  idscp_tmr_reg #(
+      .Width(NumCmp + 1)
+  ) u_hb_rsp_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({hb_rsp_d.error, hb_rsp_d.rdata[NumCmp:1]}),
+      .q_o   ({hb_rsp_error_q, hb_rsp_flags_q}),
+      .err_o (err_reg[ErrHbRsp])
+  );
+
+  always_comb begin : p_hb_rsp_q
+    hb_rsp_q = '0;
+    hb_rsp_q.error = hb_rsp_error_q;
+    hb_rsp_q.rdata[NumCmp:1] = hb_rsp_flags_q;
   end
+
+  logic unused_hb_rsp_d;
+  assign unused_hb_rsp_d = ^{hb_rsp_d.rdata[31:NumCmp+1], hb_rsp_d.rdata[0]};
 
   assign hb_rsp_valid_o = hb_rsp_valid_q;
   assign hb_rsp_o = hb_rsp_q;
@@ -211,15 +364,27 @@ module idscp_wdt_core #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_hb_pend_q
-    if (!rst_ni) begin
-      hb_pend_q <= '0;
-      hb_fly_q  <= '0;
-    end else begin
-      hb_pend_q <= hb_pend_d;
-      hb_fly_q  <= hb_fly_d;
-    end
-  end
+  idscp_tmr_reg #(
+      .Width(NumCmp)
+  ) u_hb_pend_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (hb_pend_d),
+      .q_o   (hb_pend_q),
+      .err_o (err_reg[ErrHbPend])
+  );
+
+  idscp_tmr_reg #(
+      .Width(NumCmp)
+  ) u_hb_fly_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (hb_fly_d),
+      .q_o   (hb_fly_q),
+      .err_o (err_reg[ErrHbFly])
+  );
 
   // ------------------------------- expiry events -------------------------------------------
   // Sticky per kind and hart; the lowest set bit leaves first (bit 0: stage 2).
@@ -259,17 +424,75 @@ module idscp_wdt_core #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_evt_q
-    if (!rst_ni) begin
-      evt_q <= '0;
-      err_q <= '0;
-    end else begin
-      evt_q <= evt_d;
-      err_q <= err_d;
-    end
+  idscp_tmr_reg #(
+      .Width(NumCmp + 1)
+  ) u_evt_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (evt_d),
+      .q_o   (evt_q),
+      .err_o (err_reg[ErrEvt])
+  );
+
+  // The source of every event is ERR_SRC_WDT, address and syndrome are 0: only valid, severity
+  // and hart are stored.
+  localparam int unsigned ErrStoreW = 1 + $bits(err_sev_e) + $bits(hart_id_t);
+  logic err_valid_q;
+  err_sev_e err_sev_q;
+  hart_id_t err_hart_q;
+
+  idscp_tmr_reg #(
+      .Width(ErrStoreW)
+  ) u_err_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   ({err_d.valid, err_d.sev, err_d.hart}),
+      .q_o   ({err_valid_q, err_sev_q, err_hart_q}),
+      .err_o (err_reg[ErrErrEvt])
+  );
+
+  always_comb begin : p_err_q
+    err_q = '0;
+    err_q.valid = err_valid_q;
+    err_q.src = err_valid_q ? ERR_SRC_WDT : err_src_e'('0);
+    err_q.sev = err_sev_q;
+    err_q.hart = err_hart_q;
   end
 
+  logic unused_err_d;
+  assign unused_err_d = ^{err_d.src, err_d.addr, err_d.syndrome};
+
   assign err_o = err_q;
+
+  // ------------------------------- voter events ------------------------------------------
+  // One event per cycle in which a core-domain register disagrees, and one per transfer of the
+  // always-on disagreement flag (a transfer in a cycle with a core-domain disagreement gives one
+  // event for both), from a triplicated flop. The event register's own disagreement is folded
+  // into the next cycle's event.
+  logic verr_any;
+  logic voter_valid_q;
+
+  assign verr_any = (|err_reg) || verr_ext_i || verr_aon_valid_i;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_voter_evt_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (verr_any),
+      .q_o   (voter_valid_q),
+      .err_o (err_reg[ErrVoterEvt])
+  );
+
+  always_comb begin : p_voter_err
+    voter_err_o = '0;
+    voter_err_o.valid = voter_valid_q;
+    voter_err_o.src = ERR_SRC_WDT_VOTER;
+    voter_err_o.sev = SEV_CORRECTED;
+  end
 
   // ------------------------------- assertions ----------------------------------------------
   `IDSCP_ASSERT_HANDSHAKE(a_rb_handshake, rb_req_valid_i, rb_req_ready_o, rb_req_i, clk_i, rst_ni)
@@ -295,17 +518,22 @@ module idscp_wdt_core #(
   `IDSCP_ASSERT_KNOWN(a_err_valid_known, err_o.valid, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Every accepted WDT request gets exactly one response: at most one is outstanding.
-  int unsigned outstanding_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_outstanding_q
-    if (!rst_ni) begin
-      outstanding_q <= 0;
-    end else begin
-      outstanding_q <= outstanding_q + 32'(accept) - 32'(rb_rsp_valid_o);
-    end
-  end
-  `IDSCP_ASSERT(a_rsp_after_req, rb_rsp_valid_o |-> (outstanding_q == 1), clk_i, rst_ni)
-  `IDSCP_ASSERT(a_one_outstanding, outstanding_q <= 1, clk_i, rst_ni)
+  // Every accepted WDT request gets exactly one response: at most one is outstanding (a check
+  // counter, not part of the design).
+  logic [1:0] outstanding_q;
+  logic unused_outstanding_err;
+  idscp_tmr_reg #(
+      .Width(2)
+  ) u_chk_outstanding_q (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b1),
+      .d_i   (outstanding_q + 2'(accept) - 2'(rb_rsp_valid_o)),
+      .q_o   (outstanding_q),
+      .err_o (unused_outstanding_err)
+  );
+  `IDSCP_ASSERT(a_rsp_after_req, rb_rsp_valid_o |-> (outstanding_q == 2'd1), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_one_outstanding, outstanding_q <= 2'd1, clk_i, rst_ni)
 `endif
 
 endmodule

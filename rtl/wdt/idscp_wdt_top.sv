@@ -86,10 +86,29 @@ module idscp_wdt_top #(
   // Levels, clk_aon to clk_core.
   logic [N-1:0] flags_aon;
   logic [N-1:0] status_aon;
-  logic [N-1:0] flags_core;
+  // Always-on voter disagreement transfers, clk_aon to clk_core.
+  logic verr_aon_valid;
+  logic verr_aon_ready;
+  logic verr_core_valid;
+  logic verr_core_data;
   // Crossing resets: clk_core side and clk_aon side.
   logic xrst_core_n;
   logic xrst_aon_n;
+  // Voter disagreements of the crossing cells and the reset registers, per domain.
+  logic err_rst_aon;
+  logic err_rst_core;
+  logic err_acc_core;
+  logic err_acc_aon;
+  logic err_rdata_aon;
+  logic err_rdata_core;
+  logic err_hb_core;
+  logic err_hb_aon;
+  logic err_evt_aon;
+  logic err_evt_core;
+  logic err_verr_aon;
+  logic err_verr_core;
+  logic err_xing_aon;
+  logic err_xing_core;
 
   idscp_wdt_rst u_rst (
       .clk_core_i  (clk_core_i),
@@ -98,38 +117,45 @@ module idscp_wdt_top #(
       .rst_aon_ni  (rst_aon_ni),
       .test_en_i   (test_en_i),
       .xrst_aon_no (xrst_aon_n),
-      .xrst_core_no(xrst_core_n)
+      .xrst_core_no(xrst_core_n),
+      .err_aon_o   (err_rst_aon),
+      .err_core_o  (err_rst_core)
   );
 
   idscp_wdt_core #(
       .NumCmp(N)
   ) u_core (
-      .clk_i         (clk_core_i),
-      .rst_ni        (rst_core_ni),
-      .xing_up_i     (xrst_core_n),
-      .rb_req_valid_i(rb_req_valid_i),
-      .rb_req_ready_o(rb_req_ready_o),
-      .rb_req_i      (rb_req_i),
-      .rb_rsp_valid_o(rb_rsp_valid_o),
-      .rb_rsp_o      (rb_rsp_o),
-      .hb_req_valid_i(hb_req_valid_i),
-      .hb_req_ready_o(hb_req_ready_o),
-      .hb_req_i      (hb_req_i),
-      .hb_rsp_valid_o(hb_rsp_valid_o),
-      .hb_rsp_o      (hb_rsp_o),
-      .hb_set_i      (hb_set_i),
-      .acc_valid_o   (acc_core_valid),
-      .acc_ready_i   (acc_core_ready),
-      .acc_o         (acc_core),
-      .rdata_valid_i (rdata_core_valid),
-      .rdata_i       (rdata_core),
-      .hb_valid_o    (hb_core_valid),
-      .hb_ready_i    (hb_core_ready),
-      .hb_o          (hb_core),
-      .evt_valid_i   (evt_core_valid),
-      .evt_i         (evt_core),
-      .flags_sync_i  (flags_core),
-      .err_o         (err_o)
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_core_ni),
+      .xing_up_i       (xrst_core_n),
+      .rb_req_valid_i  (rb_req_valid_i),
+      .rb_req_ready_o  (rb_req_ready_o),
+      .rb_req_i        (rb_req_i),
+      .rb_rsp_valid_o  (rb_rsp_valid_o),
+      .rb_rsp_o        (rb_rsp_o),
+      .hb_req_valid_i  (hb_req_valid_i),
+      .hb_req_ready_o  (hb_req_ready_o),
+      .hb_req_i        (hb_req_i),
+      .hb_rsp_valid_o  (hb_rsp_valid_o),
+      .hb_rsp_o        (hb_rsp_o),
+      .hb_set_i        (hb_set_i),
+      .acc_valid_o     (acc_core_valid),
+      .acc_ready_i     (acc_core_ready),
+      .acc_o           (acc_core),
+      .rdata_valid_i   (rdata_core_valid),
+      .rdata_i         (rdata_core),
+      .hb_valid_o      (hb_core_valid),
+      .hb_ready_i      (hb_core_ready),
+      .hb_o            (hb_core),
+      .evt_valid_i     (evt_core_valid),
+      .evt_i           (evt_core),
+      .flags_aon_i     (flags_aon),
+      .status_aon_i    (status_aon),
+      .timeout_irq_o   (timeout_irq_o),
+      .err_o           (err_o),
+      .verr_aon_valid_i(verr_core_valid),
+      .verr_ext_i      (err_xing_core),
+      .voter_err_o     (voter_err_o)
   );
 
   idscp_cdc_handshake #(
@@ -139,12 +165,14 @@ module idscp_wdt_top #(
       .src_rst_ni (xrst_core_n),
       .src_valid_i(acc_core_valid),
       .src_ready_o(acc_core_ready),
+      .src_err_o  (err_acc_core),
       .src_data_i (acc_core),
       .dst_clk_i  (clk_aon_i),
       .dst_rst_ni (xrst_aon_n),
       .dst_valid_o(acc_aon_valid),
       .dst_ready_i(acc_aon_ready),
-      .dst_data_o (acc_aon)
+      .dst_data_o (acc_aon),
+      .dst_err_o  (err_acc_aon)
   );
 
   idscp_cdc_handshake #(
@@ -154,12 +182,14 @@ module idscp_wdt_top #(
       .src_rst_ni (xrst_aon_n),
       .src_valid_i(rdata_aon_valid),
       .src_ready_o(rdata_aon_ready),
+      .src_err_o  (err_rdata_aon),
       .src_data_i (rdata_aon),
       .dst_clk_i  (clk_core_i),
       .dst_rst_ni (xrst_core_n),
       .dst_valid_o(rdata_core_valid),
       .dst_ready_i(1'b1),
-      .dst_data_o (rdata_core)
+      .dst_data_o (rdata_core),
+      .dst_err_o  (err_rdata_core)
   );
 
   idscp_cdc_handshake #(
@@ -169,12 +199,14 @@ module idscp_wdt_top #(
       .src_rst_ni (xrst_core_n),
       .src_valid_i(hb_core_valid),
       .src_ready_o(hb_core_ready),
+      .src_err_o  (err_hb_core),
       .src_data_i (hb_core),
       .dst_clk_i  (clk_aon_i),
       .dst_rst_ni (xrst_aon_n),
       .dst_valid_o(hb_aon_valid),
       .dst_ready_i(1'b1),
-      .dst_data_o (hb_aon)
+      .dst_data_o (hb_aon),
+      .dst_err_o  (err_hb_aon)
   );
 
   idscp_cdc_handshake #(
@@ -184,34 +216,42 @@ module idscp_wdt_top #(
       .src_rst_ni (xrst_aon_n),
       .src_valid_i(evt_aon_valid),
       .src_ready_o(evt_aon_ready),
+      .src_err_o  (err_evt_aon),
       .src_data_i (evt_aon),
       .dst_clk_i  (clk_core_i),
       .dst_rst_ni (xrst_core_n),
       .dst_valid_o(evt_core_valid),
       .dst_ready_i(1'b1),
-      .dst_data_o (evt_core)
+      .dst_data_o (evt_core),
+      .dst_err_o  (err_evt_core)
   );
 
-  // Each bit is an independent level, so a per-bit two-flop synchronizer is enough.
-  idscp_sync #(
-      .Width     (N),
-      .ResetValue('0)
-  ) u_sync_flags (
-      .clk_i (clk_core_i),
-      .rst_ni(rst_core_ni),
-      .d_i   (flags_aon),
-      .q_o   (flags_core)
+  // Always-on disagreements: the flag of idscp_wdt_aon crosses as a one-bit transfer; each
+  // transfer gives one voter event in clk_core.
+  idscp_cdc_handshake #(
+      .Width(1)
+  ) u_cdc_verr (
+      .src_clk_i  (clk_aon_i),
+      .src_rst_ni (xrst_aon_n),
+      .src_valid_i(verr_aon_valid),
+      .src_ready_o(verr_aon_ready),
+      .src_err_o  (err_verr_aon),
+      .src_data_i (1'b1),
+      .dst_clk_i  (clk_core_i),
+      .dst_rst_ni (xrst_core_n),
+      .dst_valid_o(verr_core_valid),
+      .dst_ready_i(1'b1),
+      .dst_data_o (verr_core_data),
+      .dst_err_o  (err_verr_core)
   );
 
-  idscp_sync #(
-      .Width     (N),
-      .ResetValue('0)
-  ) u_sync_status (
-      .clk_i (clk_core_i),
-      .rst_ni(rst_core_ni),
-      .d_i   (status_aon),
-      .q_o   (timeout_irq_o)
-  );
+  logic unused_verr_data;
+  assign unused_verr_data = verr_core_data;
+
+  assign err_xing_aon = err_rst_aon || err_acc_aon || err_rdata_aon || err_hb_aon || err_evt_aon
+      || err_verr_aon;
+  assign err_xing_core = err_rst_core || err_acc_core || err_rdata_core || err_hb_core
+      || err_evt_core || err_verr_core;
 
   idscp_wdt_aon #(
       .NumCmp(N)
@@ -232,14 +272,13 @@ module idscp_wdt_top #(
       .evt_o        (evt_aon),
       .flags_o      (flags_aon),
       .status_o     (status_aon),
-      .reset_req_o  (reset_req_o)
+      .reset_req_o  (reset_req_o),
+      .verr_ext_i   (err_xing_aon),
+      .verr_valid_o (verr_aon_valid),
+      .verr_ready_i (verr_aon_ready)
   );
 
   `IDSCP_ASSERT_KNOWN(a_reset_req_known, reset_req_o, clk_aon_i, rst_aon_ni)
   `IDSCP_ASSERT_KNOWN(a_timeout_irq_known, timeout_irq_o, clk_core_i, rst_core_ni)
-
-  // Voter disagreement event (ERR_SRC_WDT_VOTER): not driven until the unit's registers are
-  // triplicated.
-  assign voter_err_o = '0;
 
 endmodule

@@ -5,13 +5,13 @@
 // asserted together (power-on) and released each synchronously to its own clock, in a random
 // order, and each asserted alone (phases below).
 // Register accesses are checked against the model dv/unit/wdt/idscp_wdt_model.sv (values,
-// errors), and their timing against the chapter's bounds: WDT responses 2 to 3 clk_aon plus 3 to
-// 4 clk_core cycles after acceptance (error offsets answered without the crossing),
+// errors), and their timing against the chapter's bounds: WDT responses 3 to 4 clk_aon plus 4 to
+// 5 clk_core cycles after acceptance (error offsets answered without the crossing),
 // rb_req_ready_o low from acceptance to the response, heartbeat responses exactly one cycle later
 // and ready always 1, no response without an accepted request. Events are checked against
 // windows computed from the kick's acceptance and response times (the kick executes at a clk_aon
 // edge in between): stage-1 expiry k + 1 + STAGE1, stage-2 expiry k + 1 + STAGE2, timeout_irq_o
-// 2 to 3 clk_core cycles after STATUS, err_o 1 clk_aon plus 3 to 4 clk_core cycles after the
+// 3 to 4 clk_core cycles after STATUS, err_o 1 clk_aon plus 4 to 5 clk_core cycles after the
 // expiry (stage 2 first, then stage 1 by ascending hart), reset_req_o changing only at clk_aon
 // edges and held until the core reset is seen. Monitors that run in every phase: every err_o
 // event has the chapter's fields, every stage-1 event comes with its timeout_irq_o level, every
@@ -33,10 +33,10 @@
 // under that traffic (nothing from before the reset comes out after it); RESET_CAUSE (stage-2
 // expiry, missed harts, the count of watchdog resets saturating at 255, W1C by strobe) with a
 // SoC model that answers the reset request with rst_core_ni alone after a random delay and for
-// a random time (pulses shorter than a clk_aon cycle included): the request falls 2 to 3 clk_aon
+// a random time (pulses shorter than a clk_aon cycle included): the request falls 3 to 4 clk_aon
 // cycles after rst_core_ni falls, the counter keeps counting (stage 1 expires on the kick's
-// schedule), configuration, lock, flags and STATUS are kept, the first access is accepted 3 to
-// 4 clk_aon plus 2 to 3 clk_core cycles after the release; a stage-2 expiry during the core
+// schedule), configuration, lock, flags and STATUS are kept, the first access is accepted 4 to
+// 5 clk_aon plus 3 to 4 clk_core cycles after the release; a stage-2 expiry during the core
 // reset (recorded, no request, no event); the core reset alone under traffic at a random phase
 // (the access in flight as a whole or not at all, heartbeats in flight kept or dropped, nothing
 // from before comes out after); the always-on reset alone under traffic, with the request high
@@ -51,8 +51,8 @@
 // * A WDT write answers with rdata 0.
 // * An expiry sets STATUS at the end of the expiry cycle; windows allow one clk_aon cycle more
 //   on either side.
-// * A heartbeat reaches the always-on flags at most 10 clk_aon plus 4 clk_core cycles after its
-//   pulse (3 to 4 cycles, plus up to one more round trip, with margin).
+// * A heartbeat reaches the always-on flags at most 13 clk_aon plus 8 clk_core cycles after its
+//   pulse (4 to 5 cycles, plus up to one more round trip, with margin).
 // Checks are counted per category and printed; a category without any check or any mismatch
 // fails the test.
 `include "idscp_tb_cfg.svh"
@@ -72,7 +72,10 @@ module tb_wdt;
   localparam int MaxReports = 4;
   localparam logic [7:0] HartMask = 8'(((1 << N) - 1) << 1);
   localparam logic [31:0] Stage2Bit = 32'h8000_0000;
-  localparam real HbMaxAon = 10.0;  // heartbeat to the always-on flags, in clk_aon cycles
+  // Heartbeat to the always-on flags: 4 to 5 clk_aon cycles, plus up to one round trip of the
+  // crossing (8 clk_aon plus 8 clk_core cycles) when it is busy, with margin.
+  localparam real HbMaxAon = 13.0;
+  localparam real HbMaxCore = 8.0;
   localparam realtime Never = 1.0e15;
 
   logic clk_core;
@@ -218,10 +221,10 @@ module tb_wdt;
   int unsigned reset_epoch;  // counts the resets: accesses in flight at a reset end there
   int unsigned cv_flag_bounds;  // FLAGS reads checked against the heartbeat bounds
 
-  // Bound from a STATUS rise to its err_o event (1 clk_aon plus 3 to 4 clk_core cycles, the
+  // Bound from a STATUS rise to its err_o event (1 clk_aon plus 4 to 5 clk_core cycles, the
   // events ahead of it and one more round trip of a busy crossing), with margin.
   function automatic realtime ev_bound();
-    return 4.0 * aon_ns + real'(12 + N) * CoreNs;
+    return 5.0 * aon_ns + real'(14 + N) * CoreNs;
   endfunction
 
   always @(posedge clk_core) begin
@@ -282,7 +285,7 @@ module tb_wdt;
     end
   endfunction
 
-  // The reset request changes only at clk_aon edges; it falls (rst_aon_ni high) only 2 to 3
+  // The reset request changes only at clk_aon edges; it falls (rst_aon_ni high) only 3 to 4
   // clk_aon cycles after rst_core_ni fell, and that fall is a watchdog reset (RESET_CAUSE
   // counts it).
   realtime core_fall_t;
@@ -296,8 +299,8 @@ module tb_wdt;
       if (reset_req === 1'b1) rreq_rise = $realtime;
       if (reset_req === 1'b0) begin
         chk(
-            (core_fall_t >= 0.0) && ($realtime - core_fall_t >= 2.0 * aon_ns - CoreNs) &&
-                ($realtime - core_fall_t <= 3.0 * aon_ns + CoreNs),
+            (core_fall_t >= 0.0) && ($realtime - core_fall_t >= 3.0 * aon_ns - CoreNs) &&
+                ($realtime - core_fall_t <= 4.0 * aon_ns + CoreNs),
             "reset_req_o held until the core reset is seen", $sformatf(
             "fell at %0t, rst_core_ni fell at %0t", $realtime, core_fall_t));
         m.count_reset();
@@ -344,7 +347,7 @@ module tb_wdt;
   end
 
   function automatic realtime hb_bound();
-    return HbMaxAon * aon_ns + 4.0 * CoreNs;
+    return HbMaxAon * aon_ns + HbMaxCore * CoreNs;
   endfunction
 
   function automatic void hist_reset(input realtime t);
@@ -541,12 +544,12 @@ module tb_wdt;
     rsp = rb_rsp;
     if ((aon_ep != aon_epoch) ||
         ((aon_fall_t >= 0.0) && (last_tr > aon_fall_t) &&
-         (last_ta < aon_fall_t + 4.0 * CoreNs))) begin
+         (last_ta < aon_fall_t + 5.0 * CoreNs))) begin
       // The always-on domain was reset while the access was outstanding (accepted before the
-      // crossing's core side entered reset, 2 to 3 clk_core cycles after rst_aon_ni fell):
+      // crossing's core side entered reset, 3 to 4 clk_core cycles after rst_aon_ni fell):
       // answered at once with error and rdata 0 once the crossing is in reset; the reset erased
       // its effect either way.
-      if (last_tr > aon_fall_t + 4.0 * CoreNs) begin
+      if (last_tr > aon_fall_t + 5.0 * CoreNs) begin
         chk((rsp.error === 1'b1) && (rsp.rdata === '0), "access outstanding at the always-on reset",
             $sformatf("error %b rdata 0x%08h", rsp.error, rsp.rdata));
       end
@@ -582,8 +585,8 @@ module tb_wdt;
       chk((last_tr - last_ta) < hi, "WDT error latency (no crossing)", $sformatf(
           "%0t", last_tr - last_ta));
     end else begin
-      lo = 2.0 * aon_ns + 2.0 * CoreNs;
-      hi = 3.0 * aon_ns + 5.0 * CoreNs;
+      lo = 3.0 * aon_ns + 3.0 * CoreNs;
+      hi = 4.0 * aon_ns + 6.0 * CoreNs;
       chk(((last_tr - last_ta) >= lo) && ((last_tr - last_ta) <= hi), "WDT access latency",
           $sformatf("%0t, bounds %0t..%0t", last_tr - last_ta, lo, hi));
       if ((last_tr - last_ta) < lat_acc_min) lat_acc_min = last_tr - last_ta;
@@ -679,7 +682,7 @@ module tb_wdt;
         exp_err
         ));
     if (loose_fs && !r.write && !exp_err && is_off(r, HEARTBEAT_FLAGS)) begin
-      check_flag_bounds(hb_rsp.rdata, t_acc - 4.0 * CoreNs, t_acc + CoreNs, "heartbeat FLAGS");
+      check_flag_bounds(hb_rsp.rdata, t_acc - 5.0 * CoreNs, t_acc + CoreNs, "heartbeat FLAGS");
     end else if (!hb_poll) begin
       chk(hb_rsp.rdata === exp_rdata, "heartbeat response data", $sformatf(
           "%s 0x%03h: 0x%08h, expected 0x%08h",
@@ -697,7 +700,7 @@ module tb_wdt;
   task automatic wait_flags(input logic [7:0] want, input realtime t0);
     realtime bound;
     bit seen;
-    bound = 10.0 * aon_ns + 4.0 * CoreNs;
+    bound = hb_bound() + 4.0 * CoreNs;
     seen  = 1'b0;
     while (!seen && (($realtime - t0) < bound + 4.0 * aon_ns)) begin
       hb_poll = 1'b1;
@@ -972,7 +975,7 @@ module tb_wdt;
     exp_window(ka, kr, s1, lo, hi);
     for (int h = 1; h <= N; h++) begin
       if (harts[h]) begin
-        chk((irq_rise[h] >= lo + 2.0 * CoreNs) && (irq_rise[h] <= hi + 4.0 * CoreNs),
+        chk((irq_rise[h] >= lo + 3.0 * CoreNs) && (irq_rise[h] <= hi + 5.0 * CoreNs),
             "stage-1 expiry to timeout_irq_o", $sformatf(
             "hart %0d: rise %0t, window %0t..%0t", h, irq_rise[h], lo, hi));
       end else begin
@@ -1001,8 +1004,8 @@ module tb_wdt;
               h
               ));
           chk(
-              (ev[idx].t >= lo + aon_ns + 2.0 * CoreNs) &&
-              (ev[idx].t <= hi + aon_ns + (5.0 + real'(N)) * CoreNs),
+              (ev[idx].t >= lo + aon_ns + 3.0 * CoreNs) &&
+              (ev[idx].t <= hi + aon_ns + (6.0 + real'(N)) * CoreNs),
               "expiry to err_o latency", $sformatf(
               "hart %0d at %0t, window %0t..%0t", h, ev[idx].t, lo, hi));
           idx++;
@@ -1135,8 +1138,8 @@ module tb_wdt;
       for (int i = n_exp - N; i < n_exp; i++) begin
         if (i < 0) continue;
         chk(
-            (err_q[i].t >= lo + aon_ns + 2.0 * CoreNs) &&
-            (err_q[i].t <= hi + aon_ns + (5.0 + real'(N)) * CoreNs),
+            (err_q[i].t >= lo + aon_ns + 3.0 * CoreNs) &&
+            (err_q[i].t <= hi + aon_ns + (6.0 + real'(N)) * CoreNs),
             "expiry after the kick", $sformatf("event at %0t, window %0t..%0t", err_q[i].t, lo, hi
             ));
       end
@@ -1144,7 +1147,7 @@ module tb_wdt;
         // Two expiries: the first one in the window of the first kick; the distance is STAGE1 + 1
         // cycles (kick on the expiry edge) or more (kick later), never less.
         exp_window(ka, kr, s1, lo, hi);
-        chk((t1 >= lo + aon_ns + 2.0 * CoreNs) && (t1 <= hi + aon_ns + (5.0 + real'(N)) * CoreNs),
+        chk((t1 >= lo + aon_ns + 3.0 * CoreNs) && (t1 <= hi + aon_ns + (6.0 + real'(N)) * CoreNs),
             "expiry after the kick", $sformatf("first event at %0t, window %0t..%0t", t1, lo, hi));
         gap = t2 - t1;
         chk(gap >= real'(s1 + 1) * aon_ns - 1.5 * CoreNs, "kick and expiry on one edge: count",
@@ -1324,7 +1327,7 @@ module tb_wdt;
             (err_q[i].e.src == ERR_SRC_WDT) && (err_q[i].e.hart == '0) &&
             (err_q[i].e.addr == '0) && (err_q[i].e.syndrome == '0),
             "err_o stage-2 event", $sformatf("src %0d hart %0d", err_q[i].e.src, err_q[i].e.hart));
-        chk((err_q[i].t >= lo + aon_ns) && (err_q[i].t <= hi + aon_ns + 6.0 * CoreNs),
+        chk((err_q[i].t >= lo + aon_ns) && (err_q[i].t <= hi + aon_ns + 7.0 * CoreNs),
             "expiry to err_o latency", $sformatf("stage 2 at %0t", err_q[i].t));
       end
     end
@@ -1636,10 +1639,10 @@ module tb_wdt;
         "ready %0t after the release, chapter %0t..%0t", $realtime - t0, lo, hi));
   endtask
 
-  // The chapter counts clk_aon cycles as edges: after a release at any phase the third clk_aon
-  // edge comes 2 to 3 periods later, the fourth 3 to 4.
+  // The chapter counts clk_aon cycles as edges: after a release at any phase the fourth clk_aon
+  // edge comes 3 to 4 periods later, the fifth 4 to 5.
   task automatic ready_after_core_reset();
-    check_ready_after(core_rel_t, 2.0 * aon_ns + 2.0 * CoreNs, 4.0 * aon_ns + 3.0 * CoreNs,
+    check_ready_after(core_rel_t, 3.0 * aon_ns + 3.0 * CoreNs, 5.0 * aon_ns + 4.0 * CoreNs,
                       "first access after the core reset");
   endtask
 
@@ -1981,16 +1984,16 @@ module tb_wdt;
       join_none
       wait fork;
       disable fork;
-      // Released at a falling clk_aon edge: the second rising edge comes 1.5 periods later, then
-      // 2 to 3 clk_core cycles (one cycle of margin each side).
+      // Released at a falling clk_aon edge: the third rising edge comes 2.5 periods later, then
+      // 3 to 4 clk_core cycles (one cycle of margin each side).
       chk(
-          (first_ready_t >= t_rel + 1.5 * aon_ns + CoreNs) &&
-              (first_ready_t <= t_rel + 1.5 * aon_ns + 4.0 * CoreNs),
+          (first_ready_t >= t_rel + 2.5 * aon_ns + 2.0 * CoreNs) &&
+              (first_ready_t <= t_rel + 2.5 * aon_ns + 5.0 * CoreNs),
           "first access after the always-on reset", $sformatf(
           "ready %0t after the release, chapter %0t..%0t",
           first_ready_t - t_rel,
-          1.5 * aon_ns + 2.0 * CoreNs,
-          1.5 * aon_ns + 3.0 * CoreNs
+          2.5 * aon_ns + 3.0 * CoreNs,
+          2.5 * aon_ns + 4.0 * CoreNs
           ));
       // The always-on reset acts as a kick for the history; the heartbeats sent during the reset
       // are pending and set their flags afterwards.
