@@ -567,15 +567,20 @@ module idscp_wdt_aon #(
   // Kick and expiry at the same edge: the expiry's status, events and reset request are raised
   // and the count restarts from 0.
   // With the core domain in reset the events and the request are not raised (checked below).
-  `IDSCP_ASSERT(
-      a_kick_expiry_s1,
-      (kick && s1_expire && core_up_i) |=> (count_q == '0) && !s1_done_q && ((status_q & $past
-      (timeouts)) == $past(timeouts)) && ((evt_pend_q[NumCmp:1] & $past(timeouts)) == $past
-      (timeouts)), clk_i, rst_ni)
-  `IDSCP_ASSERT(
-      a_kick_expiry_s2,
-      (kick && s2_expire && core_up_i) |=> (count_q == '0) && !s2_done_q && reset_req_q && stage2_st_q && cause_s2_q && evt_pend_q[EvtStage2Bit],
-      clk_i, rst_ni)
+`ifndef SYNTHESIS
+  // The time-outs t of the expiry edge are recorded in STATUS and in the event bits.
+  function automatic logic s1_raised(hart_mask_t t);
+    return ((status_q & t) == t) && ((evt_pend_q[NumCmp:1] & t) == t);
+  endfunction
+  logic s2_raised;
+  assign s2_raised = reset_req_q && stage2_st_q && cause_s2_q && evt_pend_q[EvtStage2Bit];
+`endif
+  `IDSCP_ASSERT(a_kick_expiry_s1,
+                (kick && s1_expire && core_up_i) |=> (count_q == '0) && !s1_done_q && s1_raised(
+                $past(timeouts)), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_kick_expiry_s2,
+                (kick && s2_expire && core_up_i) |=> (count_q == '0) && !s2_done_q && s2_raised,
+                clk_i, rst_ni)
   `IDSCP_ASSERT(a_kick_clears_flags, kick |=> ((flags_q & ~$past(hb_valid_i ? hb_i : '0)) == '0),
                 clk_i, rst_ni)
   // The reset request, once raised, stays until the core domain is seen in reset, and it falls
