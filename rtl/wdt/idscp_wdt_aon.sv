@@ -57,6 +57,7 @@ module idscp_wdt_aon #(
   typedef logic [NumCmp:1] hart_mask_t;
 
   localparam word_t CountMax = '1;
+  localparam word_t CountReset = '0;
 
   function automatic word_t apply_strb(word_t old_value, word_t new_value, logic [3:0] strb);
     word_t result;
@@ -436,7 +437,8 @@ module idscp_wdt_aon #(
   );
 
   idscp_tmr_reg #(
-      .Width($bits(word_t))
+      .Width     ($bits(word_t)),
+      .ResetValue(CountReset)
   ) u_count_q (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

@@ -82,7 +82,9 @@ module idscp_wdt_rst (
   // takes two, so a flip next to a reset of at least one clk_aon cycle does not hide it. The
   // majority of three monotonic inputs of which at most one differs does not glitch.
   assign core_up_aon = maj3(core_up_sync, core_up_hist_q[0], core_up_hist_q[1]);
-  assign xrst_aon_no = test_en_i ? rst_aon_ni : core_up_aon;
+  // rst_aon_ni also gates the output, so that it is low from the start of the reset, before the
+  // first clk_aon edge (as in idscp_reset_sync).
+  assign xrst_aon_no = test_en_i ? rst_aon_ni : (rst_aon_ni && core_up_aon);
 
   // ------------------------------- clk_core side -------------------------------------------
   logic aon_up_sync;  // xrst_aon_no sampled at clk_core edges
@@ -148,7 +150,7 @@ module idscp_wdt_rst (
       .err_o (err_core_up)
   );
 
-  assign xrst_core_no = test_en_i ? rst_core_ni : core_up_q;
+  assign xrst_core_no = test_en_i ? rst_core_ni : (rst_core_ni && core_up_q);
   assign err_core_o   = err_hist || err_seen_low || err_core_up;
 
   // ------------------------------- assertions ----------------------------------------------

@@ -56,6 +56,7 @@
 // Checks are counted per category and printed; a category without any check or any mismatch
 // fails the test.
 `include "idscp_tb_cfg.svh"
+`include "idscp_wdt_upset_paths.svh"
 
 module tb_wdt;
 
@@ -96,6 +97,7 @@ module tb_wdt;
   logic [N-1:0] timeout_irq;
   logic reset_req;
   err_event_t err;
+  err_event_t verr;
 
   idscp_wdt_top #(
       .Cfg(Cfg)
@@ -118,7 +120,8 @@ module tb_wdt;
       .hb_set_i      (hb_set),
       .timeout_irq_o (timeout_irq),
       .reset_req_o   (reset_req),
-      .err_o         (err)
+      .err_o         (err),
+      .voter_err_o   (verr)
   );
 
   // ------------------------------- clocks -------------------------------------------------
@@ -167,13 +170,16 @@ module tb_wdt;
   end
 
   // ------------------------------- protocol assertions ------------------------------------
-  property p_pulse(v);
-    @(posedge clk_core) disable iff (!rst_core_n) v |=> !v;
+  // The drivers send one request at a time, apart from the back-to-back heartbeat FLAGS reads
+  // of the upset phase (hb_burst).
+  bit hb_burst;
+  property p_pulse(v, burst);
+    @(posedge clk_core) disable iff (!rst_core_n || burst) v |=> !v;
   endproperty
   a_rb_rsp_pulse :
-  assert property (p_pulse(rb_rsp_valid));
+  assert property (p_pulse(rb_rsp_valid, 1'b0));
   a_hb_rsp_pulse :
-  assert property (p_pulse(hb_rsp_valid));
+  assert property (p_pulse(hb_rsp_valid, hb_burst));
   property p_hb_ready;
     @(posedge clk_core) disable iff (!rst_core_n) hb_ready;
   endproperty
@@ -585,8 +591,10 @@ module tb_wdt;
       chk((last_tr - last_ta) < hi, "WDT error latency (no crossing)", $sformatf(
           "%0t", last_tr - last_ta));
     end else begin
+      // Back to back, the read-data cell may still complete the previous handshake: up to 1
+      // clk_aon plus 2 clk_core cycles more.
       lo = 3.0 * aon_ns + 3.0 * CoreNs;
-      hi = 4.0 * aon_ns + 6.0 * CoreNs;
+      hi = 5.0 * aon_ns + 8.0 * CoreNs;
       chk(((last_tr - last_ta) >= lo) && ((last_tr - last_ta) <= hi), "WDT access latency",
           $sformatf("%0t, bounds %0t..%0t", last_tr - last_ta, lo, hi));
       if ((last_tr - last_ta) < lat_acc_min) lat_acc_min = last_tr - last_ta;
@@ -1613,15 +1621,29 @@ module tb_wdt;
   // clocks) for dur_ps, released synchronously to clk_core. Accesses in flight end there; the
   // always-on state (model) is kept. Returns the release time.
   realtime core_rel_t;
+  int unsigned n_core_edges;
+  always @(posedge clk_core) n_core_edges++;
+
   task automatic core_reset(input realtime dur);
+    int unsigned n_edges0;
     reset_epoch++;
     mon_on = 1'b0;
     #(real'($urandom_range(2499)) / 1000.0);
+    n_edges0   = n_core_edges;
     rst_core_n = 1'b0;
     rb_valid   = 1'b0;
     hb_valid   = 1'b0;
     #(dur);
-    @(negedge clk_core);
+    // Released at a falling edge, or, for a pulse that has not seen a rising edge yet, just
+    // after the next rising edge (a reset released synchronously to clk_core). A pulse between
+    // two rising edges is not released synchronously, and the triplicated registers' assertion
+    // that the voted value is the state loaded at the previous edge does not hold for it.
+    if (n_core_edges == n_edges0) begin
+      @(posedge clk_core);
+      #(0.1);
+    end else begin
+      @(negedge clk_core);
+    end
     rst_core_n = 1'b1;
     core_rel_t = $realtime;
     io_open = 1'b0;
@@ -1704,7 +1726,7 @@ module tb_wdt;
     int s1;
     int s2;
     phase = "RESET_CAUSE and the core reset alone";
-    s1 = 120;
+    s1 = 200;
     s2 = 40;
     wr(WDT_RESET_CAUSE);
     ww(WDT_STAGE1, 32'(s1));
@@ -2008,6 +2030,290 @@ module tb_wdt;
     ww(WDT_CTRL, 32'h0);
   endtask
 
+  // ------------------------------- upsets -------------------------------------------------
+  // One bit of one copy of a triplicated register, or one synchronizer stage, flipped from a
+  // falling edge of its clock to the next rising edge (idscp_wdt_upset_paths.svh). Expected
+  // (the chapter): the watchdog's behaviour is unchanged (the model and the bounds of every
+  // check hold); a core-domain register gives exactly one voter event, in the next clk_core
+  // cycle; an always-on register exactly one, 4 to 5 clk_core cycles after the clk_aon edge that
+  // ends the disagreement (the voter-event crossing is idle: upsets are further apart than its
+  // round trip); a synchronizer stage none, and in a quiet window no port changes.
+  typedef enum int unsigned {
+    UpsetAon,
+    UpsetCore,
+    UpsetSyncAon,
+    UpsetSyncCore
+  } upset_kind_e;
+
+  localparam int unsigned NumUpsets = `IDSCP_WDT_UPSET_NUM;
+  localparam int unsigned FirstSyncUpset = 42;
+  localparam real UpsetGapAon = 30.0;  // clk_aon cycles from one upset to the next
+
+  logic [1023:0] upset_val;
+  bit upset_on;  // voter events are expected only while set
+  realtime verr_t[$];
+  int unsigned n_upsets[4];
+
+  // Voter events: fields, and none outside the upset phase.
+  always @(posedge clk_core) begin
+    if ((rst_core_n === 1'b1) && mon_on && (verr.valid !== 1'b0)) begin
+      chk(
+          (verr.valid === 1'b1) && (verr.src == ERR_SRC_WDT_VOTER) &&
+          (verr.sev == SEV_CORRECTED) && (verr.hart == '0) && (verr.addr == '0) &&
+          (verr.syndrome == '0),
+          "voter event fields", $sformatf(
+          "valid %b src %0d sev %0d hart %0d addr 0x%08h syndrome 0x%04h",
+          verr.valid,
+          verr.src,
+          verr.sev,
+          verr.hart,
+          verr.addr,
+          verr.syndrome
+          ));
+      chk(upset_on, "no voter event without an upset", "voter event");
+      verr_t.push_back($realtime);
+    end
+  end
+
+  function automatic upset_kind_e upset_kind(input int unsigned idx);
+    case (idx)
+      `define IDSCP_WDT_UPSET(IDX, KIND, PATH) IDX: return KIND;
+      `include "idscp_wdt_upset_paths.svh"
+      `undef IDSCP_WDT_UPSET
+      default: return UpsetAon;
+    endcase
+  endfunction
+
+  function automatic string upset_name(input int unsigned idx);
+    case (idx)
+      `define IDSCP_WDT_UPSET(IDX, KIND, PATH) IDX: return `"PATH`";
+      `include "idscp_wdt_upset_paths.svh"
+      `undef IDSCP_WDT_UPSET
+      default: return "?";
+    endcase
+  endfunction
+
+  `define IDSCP_WDT_FLIP(SIG, CLK) \
+  begin \
+    @(negedge CLK); \
+    upset_val = '0; \
+    upset_val[$bits(u_dut.SIG)-1:0] = u_dut.SIG; \
+    upset_val[bit_idx % $bits(u_dut.SIG)] = ~upset_val[bit_idx % $bits(u_dut.SIG)]; \
+    force u_dut.SIG = upset_val[$bits(u_dut.SIG)-1:0]; \
+    @(posedge CLK); \
+    release u_dut.SIG; \
+  end
+
+  `define IDSCP_WDT_FLIP_TMR(PATH, CLK) \
+  case (copy) \
+    0: `IDSCP_WDT_FLIP(PATH.copy_a_q, CLK) \
+    1: `IDSCP_WDT_FLIP(PATH.copy_b_q, CLK) \
+    default: `IDSCP_WDT_FLIP(PATH.copy_c_q, CLK) \
+  endcase
+
+  // Flips one bit (bit_idx modulo the width) of entry idx; returns at the rising edge at which
+  // the flip ends.
+  task automatic inject(input int unsigned idx, input int unsigned copy,
+                        input int unsigned bit_idx);
+    case (idx)
+      `define IDSCP_WDT_INJ_UpsetAon(PATH) `IDSCP_WDT_FLIP_TMR(PATH, clk_aon)
+      `define IDSCP_WDT_INJ_UpsetCore(PATH) `IDSCP_WDT_FLIP_TMR(PATH, clk_core)
+      `define IDSCP_WDT_INJ_UpsetSyncAon(PATH) `IDSCP_WDT_FLIP(PATH, clk_aon)
+      `define IDSCP_WDT_INJ_UpsetSyncCore(PATH) `IDSCP_WDT_FLIP(PATH, clk_core)
+      `define IDSCP_WDT_UPSET(IDX, KIND, PATH) IDX: `IDSCP_WDT_INJ_``KIND(PATH)
+      `include "idscp_wdt_upset_paths.svh"
+      `undef IDSCP_WDT_UPSET
+      default: ;
+    endcase
+  endtask
+
+  // One upset and its voter events. The synchronizer's own check (its output is its input two
+  // edges earlier) does not hold for a flipped stage: assertions are off from the flip until
+  // three edges later (Verilator applies $assertoff to the whole design).
+  task automatic upset_one(input int unsigned idx);
+    realtime t_rel;
+    upset_kind_e kind;
+    int n;
+    int n_in;
+    realtime lo;
+    realtime hi;
+    kind = upset_kind(idx);
+    verr_t.delete();
+    if ((kind == UpsetSyncAon) || (kind == UpsetSyncCore)) $assertoff;
+    inject(idx, $urandom_range(2), $urandom);
+    t_rel = $realtime;
+    if ((kind == UpsetSyncAon) || (kind == UpsetSyncCore)) begin
+      if (kind == UpsetSyncAon) repeat (3) @(posedge clk_aon);
+      else repeat (3) @(posedge clk_core);
+      $asserton;
+    end
+    n_upsets[kind]++;
+    wait_until(t_rel + UpsetGapAon * aon_ns);
+    n = verr_t.size();
+    case (kind)
+      UpsetCore: begin
+        lo = t_rel + 0.5 * CoreNs;
+        hi = t_rel + 1.5 * CoreNs;
+      end
+      UpsetAon: begin
+        lo = t_rel + 3.5 * CoreNs;
+        hi = t_rel + 5.5 * CoreNs;
+      end
+      default: begin
+        lo = t_rel;
+        hi = t_rel;
+      end
+    endcase
+    n_in = 0;
+    foreach (verr_t[i]) if ((verr_t[i] >= lo) && (verr_t[i] <= hi)) n_in++;
+    if ((kind == UpsetSyncAon) || (kind == UpsetSyncCore)) begin
+      chk(n == 0, "synchronizer flip: no voter event", $sformatf(
+          "%s: %0d voter events", upset_name(idx), n));
+    end else begin
+      chk((n == 1) && (n_in == 1), "one-copy upset: one voter event", $sformatf(
+          "%s: %0d voter events, %0d in %0t..%0t (first at %0t)",
+          upset_name(
+              idx
+          ),
+          n,
+          n_in,
+          lo,
+          hi,
+          (n > 0) ? verr_t[0] : -1.0
+          ));
+    end
+  endtask
+
+  // A synchronizer flip while nothing crosses: no port changes in the next 4 clk_aon plus 8
+  // clk_core cycles; the FLAGS synchronizer's flip is read through back-to-back heartbeat FLAGS
+  // reads, each equal to the settled flags.
+  task automatic upset_quiet(input int unsigned idx);
+    logic [N-1:0] irq0;
+    logic rr0;
+    bit changed;
+    bit bad_flags;
+    realtime t_end;
+    string what;
+    // Quiet: the crossings have completed their last handshakes.
+    while (rb_ready !== 1'b1) @(posedge clk_core);
+    repeat (12) @(posedge clk_aon);
+    irq0 = timeout_irq;
+    rr0 = reset_req;
+    changed = 1'b0;
+    what = "";
+    bad_flags = 1'b0;
+    fork
+      upset_one(idx);
+      begin
+        @(negedge clk_core);
+        t_end = $realtime + 4.0 * aon_ns + 8.0 * CoreNs;
+        hb_valid = 1'b1;
+        hb_req = mk(RB_MST_CC, 0, HeartbeatBase, HEARTBEAT_FLAGS, 1'b0, 0, 4'hF);
+        hb_poll = 1'b1;
+        hb_burst = 1'b1;
+        while ($realtime < t_end) begin
+          @(posedge clk_core);
+          if ((timeout_irq !== irq0) || (reset_req !== rr0) || (rb_ready !== 1'b1) ||
+              (rb_rsp_valid !== 1'b0) || (err.valid !== 1'b0)) begin
+            if (!changed)
+              what = $sformatf(
+                  "at %0t: timeout_irq_o %b (was %b), reset_req_o %b, ready %b, rsp %b, err %b",
+                  $realtime,
+                  timeout_irq,
+                  irq0,
+                  reset_req,
+                  rb_ready,
+                  rb_rsp_valid,
+                  err.valid
+              );
+            changed = 1'b1;
+          end
+          if ((hb_rsp_valid === 1'b1) && (hb_rsp.rdata !== {24'h0, m.flags})) bad_flags = 1'b1;
+        end
+        @(negedge clk_core);
+        hb_valid = 1'b0;
+        hb_poll  = 1'b0;
+        @(negedge clk_core);
+        hb_burst = 1'b0;
+      end
+    join
+    chk(!changed, "synchronizer flip in a quiet window: ports unchanged", $sformatf(
+        "%s: a port changed %s", upset_name(idx), what));
+    chk(!bad_flags, "synchronizer flip in a quiet window: FLAGS unchanged", $sformatf(
+        "%s: FLAGS read differs from 0x%02h", upset_name(idx), m.flags));
+  endtask
+
+  // Periods of the stage-1 limit with monitored harts, some flagged, register reads and
+  // heartbeats; in each one synchronizer flip in a quiet window, then upsets under traffic,
+  // every entry in turn. Each period ends with the stage-1 check against the model (no missed or
+  // false time-out, events, interrupts), a read of every register and no reset request.
+  task automatic dir_upsets();
+    realtime ka;
+    realtime kr;
+    logic [7:0] flagged;
+    int unsigned next_idx;
+    int unsigned next_sync;
+    int s1;
+    bit traffic_done;
+    phase = "upsets";
+    do_reset();
+    upset_on = 1'b1;
+    s1 = 320;
+    next_idx = 0;
+    next_sync = FirstSyncUpset;
+    ww(WDT_STAGE1, 32'(s1));
+    ww(WDT_STAGE2, 32'h000F_FFFF);
+    ww(WDT_MONITOR, {24'h0, HartMask});
+    ww(WDT_CTRL, 32'h1);
+    for (int round = 0; round < 12; round++) begin
+      clear_irq_log();
+      kick();
+      ka = last_ta;
+      kr = last_tr;
+      flagged = 8'($urandom) & HartMask;
+      for (int h = 1; h <= N; h++) if (flagged[h]) hb_once[h-1] = 1'b1;
+      wait_flags(flagged, $realtime);
+      repeat (4) @(posedge clk_aon);
+      upset_quiet(next_sync);
+      next_sync = (next_sync + 1 < NumUpsets) ? next_sync + 1 : FirstSyncUpset;
+      // Under traffic: reads of the WDT block (checked exactly: nothing changes but the count)
+      // and heartbeat FLAGS reads, up to some clk_aon cycles before the expiry.
+      traffic_done = 1'b0;
+      fork
+        begin
+          while ($realtime < kr + real'(s1 - 10) * aon_ns - UpsetGapAon * aon_ns) begin
+            upset_one(next_idx);
+            next_idx = (next_idx + 1) % NumUpsets;
+          end
+          traffic_done = 1'b1;
+        end
+        begin
+          while (!traffic_done) begin
+            case ($urandom_range(
+                5
+            ))
+              0: wr(WDT_CTRL);
+              1: wr(WDT_STAGE1);
+              2: wr(WDT_MONITOR);
+              3: wr(WDT_FLAGS);
+              4: wr(WDT_RESET_CAUSE);
+              default: hb_io(mk(RB_MST_CC, 0, HeartbeatBase, HEARTBEAT_FLAGS, 1'b0, 0, 4'hF));
+            endcase
+            repeat ($urandom_range(6)) @(posedge clk_core);
+          end
+        end
+      join
+      wait_until(kr + real'(s1 + 8) * aon_ns + aon_ns + 20.0 * CoreNs);
+      check_stage1(ka, kr, s1, m.stage1_harts());
+      m.expire_stage1();
+      chk(rreq_rise < 0.0, "upsets: no reset request", $sformatf("rose at %0t", rreq_rise));
+      read_all();
+      ww(WDT_STATUS, '1);
+    end
+    ww(WDT_CTRL, 32'h0);
+    upset_on = 1'b0;
+  endtask
+
   // ------------------------------- sequence -----------------------------------------------
   task automatic run_ratio(input real aon);
     int unsigned cv_k;
@@ -2040,6 +2346,7 @@ module tb_wdt;
     dir_reset_cause();
     dir_core_reset_traffic();
     dir_aon_reset_alone();
+    dir_upsets();
     phase = "coverage";
     chk(cv_kick_edge[1] > cv_k, "coverage: a kick on the stage-1 expiry edge", $sformatf(
         "no sweep point met the edge at clk_aon %0.1f ns", aon_ns));
@@ -2104,7 +2411,13 @@ module tb_wdt;
         "core reset: the access in flight as a whole or not at all",
         "core reset: STATUS kept",
         "always-on reset: request cleared",
-        "first access after the always-on reset"
+        "first access after the always-on reset",
+        "voter event fields",
+        "one-copy upset: one voter event",
+        "synchronizer flip: no voter event",
+        "synchronizer flip in a quiet window: ports unchanged",
+        "synchronizer flip in a quiet window: FLAGS unchanged",
+        "upsets: no reset request"
     };
     ok = 1'b1;
     foreach (need[i]) begin
@@ -2154,6 +2467,9 @@ module tb_wdt;
     aon_fall_t = -1.0;
     core_fall_t = -1.0;
     n_rreq_falls = 0;
+    upset_on = 1'b0;
+    n_upsets = '{0, 0, 0, 0};
+    hb_burst = 1'b0;
     clear_monitors();
     hist_reset(0.0);
     run_ratio(AonNs4);
@@ -2171,6 +2487,9 @@ module tb_wdt;
              cv_kick_edge[0], cv_kick_edge[1], cv_kick_edge[2]);
     $display("coverage: STATUS clear sweep kept/cleared %0d/%0d, bounded FLAGS reads %0d",
              cv_clear_edge[0], cv_clear_edge[1], cv_flag_bounds);
+    $display("upsets: always-on registers %0d, core registers %0d, synchronizer stages %0d + %0d",
+             n_upsets[UpsetAon], n_upsets[UpsetCore], n_upsets[UpsetSyncAon],
+             n_upsets[UpsetSyncCore]);
     if (n_errors != 0) begin
       $display("mismatches per phase and check:");
       foreach (cat_n[key]) $display("  %6d  %s", cat_n[key], key);
