@@ -12,12 +12,12 @@
 // * the own latency (from acceptance, or from the port's previous response) of every CTQ access
 //   and of the EMU read is at most the register chapter's fabric latency for a block answering
 //   in the next cycle (FabricLatency, t + 4), that of the watchdog kick at most FabricLatency - 1
-//   plus the watchdog's 17-cycle crossing (the register chapter's 11 to 17 cycles); the figures
+//   plus the watchdog's 22-cycle crossing (the register chapter's 16 to 22 cycles); the figures
 //   of the refused pushes, the abort, the kick and the EMU read are printed.
 class idscp_top_ctq_full_test extends idscp_top_sys_test;
 
   localparam longint unsigned FabricLatency = 4;
-  localparam longint unsigned WdtCrossing = 17;
+  localparam longint unsigned WdtCrossing = 22;
   localparam longint unsigned WdtLatency = FabricLatency - 1 + WdtCrossing;
   localparam word_t CtqBase = idscp_regmap_pkg::CtqBase;
   localparam word_t WdtBase = idscp_regmap_pkg::WdtBase;

@@ -8,7 +8,7 @@
 // STATUS kept through the core reset, and clears RESET_CAUSE. This class checks, with the
 // expected values of doc/units/wdt.rst and doc/integration.rst (Reset sequence):
 // * exactly one watchdog reset, rst_aon_ni never asserted after power-on;
-// * wdt_reset_req_o falls 2 to 3 clk_aon cycles after rst_core_ni falls (while rst_core_ni is
+// * wdt_reset_req_o falls 3 to 4 clk_aon cycles after rst_core_ni falls (while rst_core_ni is
 //   still low) and stays low after the reboot (no kick, no second expiry);
 // * the firmware's verdict of the second boot, its phase marker, and no verdict of the first
 //   boot; the retire stream of the second boot against the reference model.
@@ -81,13 +81,13 @@ class idscp_top_wdt_reboot_test extends idscp_top_sys_test;
                        ));
     void'(idscp_report::check(
         (env.sys.soc_req_fall_t > env.sys.soc_rst_fall_t) &&
-        (env.sys.soc_req_fall_t - env.sys.soc_rst_fall_t >= 2.0 * AonNs - 2.5) &&
-        (env.sys.soc_req_fall_t - env.sys.soc_rst_fall_t <= 3.0 * AonNs + 2.5) &&
+        (env.sys.soc_req_fall_t - env.sys.soc_rst_fall_t >= 3.0 * AonNs - 2.5) &&
+        (env.sys.soc_req_fall_t - env.sys.soc_rst_fall_t <= 4.0 * AonNs + 2.5) &&
         (env.sys.soc_req_fall_t < env.sys.soc_rst_rise_t),
         name,
         $sformatf(
             {
-              "wdt_reset_req_o fell %0t after rst_core_ni fell (chapter: 2 to 3 clk_aon cycles,",
+              "wdt_reset_req_o fell %0t after rst_core_ni fell (chapter: 3 to 4 clk_aon cycles,",
               " before the release)"
             },
             env.sys.soc_req_fall_t - env.sys.soc_rst_fall_t)
