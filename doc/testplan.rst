@@ -1341,8 +1341,8 @@ The same test covers the always-on domain independent of the core reset:
 * Reset request handshake: a SoC model answers ``reset_req_o`` with ``rst_core_ni`` alone after 0
   to 20 clk_core cycles at a random phase, for a random time (pulses of 1 to 3 ns, shorter than a
   clk_core cycle, included). A monitor checks every fall of ``reset_req_o`` with ``rst_aon_ni``
-  high: 2 to 3 clk_aon cycles after ``rst_core_ni`` fell. The first access after the release is
-  accepted within 3 to 4 clk_aon plus 2 to 3 clk_core cycles.
+  high: 3 to 4 clk_aon cycles after ``rst_core_ni`` fell. The first access after the release is
+  accepted within 4 to 5 clk_aon plus 3 to 4 clk_core cycles.
 * Kept through ``rst_core_ni``: the counter (stage 1 expires on the kick's schedule after the
   core reset, no second stage-2 request without a kick), CTRL, the lock, the limits, MONITOR,
   FLAGS, STATUS and RESET_CAUSE; a stage-2 expiry while the core domain is in reset sets STATUS
@@ -1355,7 +1355,23 @@ The same test covers the always-on domain independent of the core reset:
 * Always-on reset alone (six trials, under WDT traffic, half of them with the request high):
   every register at its reset value, the request cleared, an access outstanding at the reset
   answered with error and rdata 0, heartbeats sent during the reset set their flags afterwards,
-  the first access accepted 2 clk_aon plus 2 to 3 clk_core cycles after the release.
+  the first access accepted 3 clk_aon plus 3 to 4 clk_core cycles after the release.
+* Upsets (phase "upsets", twelve stage-1 periods per clock ratio: monitored harts, some flagged,
+  a limit of 320 clk_aon cycles): one bit of one copy of a triplicated register, or one
+  synchronizer stage, flipped from a falling edge of its clock to the next rising edge, every
+  entry of ``dv/unit/wdt/idscp_wdt_upset_paths.svh`` in turn (the always-on counter, CTRL.enable
+  and lock, STATUS, the limits, MONITOR, FLAGS, RESET_CAUSE, the expiry state, the reset request,
+  the event bits, the voter flag; the core half's registers; both sides of the cells and of the
+  crossing resets; synchronizer stages of both kinds of ``idscp_sync`` flop and of
+  ``idscp_reset_sync`` in both domains), under WDT reads and heartbeat FLAGS reads, 30 clk_aon
+  cycles apart. Expected from the chapter: every period's stage-1 check of the model (the
+  time-outs of the unflagged harts, their events and interrupts in the windows, none of the
+  flagged harts), every register read equal to the model, no reset request; a one-copy upset of
+  a core-domain register gives exactly one voter event in the next cycle, one of an always-on
+  register exactly one, 4 to 5 clk_core cycles after the clk_aon edge that ends it; a flipped
+  synchronizer stage none. In each period one synchronizer flip in a quiet window: no port
+  changes for 4 clk_aon plus 8 clk_core cycles, back-to-back heartbeat FLAGS reads equal to the
+  model. Outside this phase no voter event may occur.
 
 On the first release's RTL (with the scan-test input left unconnected, which that RTL lacks) the
 test fails: RESET_CAUSE reads are answered with an error, ``reset_req_o`` stays high after a core
