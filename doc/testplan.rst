@@ -1371,7 +1371,11 @@ The same test covers the always-on domain independent of the core reset:
   register exactly one, 4 to 5 clk_core cycles after the clk_aon edge that ends it; a flipped
   synchronizer stage none. In each period one synchronizer flip in a quiet window: no port
   changes for 4 clk_aon plus 8 clk_core cycles, back-to-back heartbeat FLAGS reads equal to the
-  model. Outside this phase no voter event may occur.
+  model. Then synchronizer flips on the edges of a crossing: the access request stages (clk_aon),
+  the read-data request and the access acknowledge (clk_core) flipped at ten delays after the
+  acceptance of a STAGE1 write, so that flips meet the rising and the falling edge of the level:
+  the write executes once (one response within the bounds, the read-back equal to it), no voter
+  event. Outside this phase no voter event may occur.
 
 On the first release's RTL (with the scan-test input left unconnected, which that RTL lacks) the
 test fails: RESET_CAUSE reads are answered with an error, ``reset_req_o`` stays high after a core

@@ -432,10 +432,12 @@ Runs of this revision (Verilator 5.052 with assertions, seed 1, both configurati
 * ``make test TESTS=wdt`` (``dv/unit/wdt``: the registers and RESET_CAUSE, the reset request
   answered by a core reset alone of random length, each domain reset alone under traffic at a
   random phase, two clock ratios, and the upset phase of section Upsets) passes in both
-  configurations (382,147 checks in server-main, 375,154 in bringup-min; per configuration 104
+  configurations (399,867 checks in server-main, 393,469 in bringup-min; per configuration 104
   always-on and 62 core-domain one-copy upsets, each with exactly one voter event at the stated
-  time, and 50 synchronizer flips without any, 24 of them in quiet windows without a port
-  change). The longest register access measured is 51.25 ns in server-main and 61.25 ns in
+  time, and 130 synchronizer flips without any: 24 in quiet windows without a port change, 80 on
+  the edges of the access request and acknowledge and of the read-data request, each write
+  executed once). Seed 2 (``make test TESTS=wdt SEED=2``) passed before the edge sweep was
+  added. The longest register access measured is 51.25 ns in server-main and 61.25 ns in
   bringup-min (back to back at clk_aon 10 ns), within the table's bounds.
 * The upset phase on a copy of this RTL without the majority (the synchronizer outputs taken
   directly): the first synchronizer flip in a quiet window (``u_cdc_acc.u_sync_req.meta_q``)

@@ -2311,7 +2311,37 @@ module tb_wdt;
       ww(WDT_STATUS, '1);
     end
     ww(WDT_CTRL, 32'h0);
+    dir_sync_edges();
     upset_on = 1'b0;
+  endtask
+
+  // Synchronizer flips on the edges of a crossing's request and acknowledge: the request stages
+  // of the access crossing (clk_aon), the read-data request and the access acknowledge (clk_core)
+  // flipped at a sweep of delays after the acceptance of a STAGE1 write, so that flips meet the
+  // rising and the falling edge of the level they carry. Expected: the write executes once (one
+  // response, within the latency bounds; the read-back equals it), no voter event.
+  task automatic dir_sync_edges();
+    int unsigned idx[4] = '{42, 43, 49, 51};
+    logic [31:0] v;
+    logic [31:0] rv;
+    phase = "synchronizer flips on crossing edges";
+    foreach (idx[e]) begin
+      for (int k = 0; k < 10; k++) begin
+        v = $urandom;
+        fork
+          ww(WDT_STAGE1, v);
+          begin
+            do @(posedge clk_core); while (!((rb_valid === 1'b1) && (rb_ready === 1'b1)));
+            if (upset_kind(idx[e]) == UpsetSyncAon) repeat (k) @(posedge clk_aon);
+            else repeat (8 + 2 * k) @(posedge clk_core);
+            upset_one(idx[e]);
+          end
+        join
+        wr_v(WDT_STAGE1, rv);
+        chk(rv == v, "synchronizer flip on a crossing edge: the write executed once", $sformatf(
+            "%s, delay %0d: STAGE1 0x%08h, written 0x%08h", upset_name(idx[e]), k, rv, v));
+      end
+    end
   endtask
 
   // ------------------------------- sequence -----------------------------------------------
@@ -2417,7 +2447,8 @@ module tb_wdt;
         "synchronizer flip: no voter event",
         "synchronizer flip in a quiet window: ports unchanged",
         "synchronizer flip in a quiet window: FLAGS unchanged",
-        "upsets: no reset request"
+        "upsets: no reset request",
+        "synchronizer flip on a crossing edge: the write executed once"
     };
     ok = 1'b1;
     foreach (need[i]) begin
