@@ -446,6 +446,9 @@ Runs of this revision (Verilator 5.052 with assertions, seed 1, both configurati
 * ``make test TESTS=common_cdc`` (the handshake cell alone) passes.
 * ``make test TESTS="top_ctq_full top_wdt top_wdt_reboot top_fp_wait"``: not run on this
   revision.
-* ``make synth SYNTH_TOP=idscp_wdt_top``: not run on this revision (the figures of the previous
-  revision, before the triplication: 1,630 cells, worst setup slack 1,450.59 ps, worst
-  register-to-register slack 2,125.62 ps).
+* ``make synth SYNTH_TOP=idscp_wdt_top`` (server-main, before placement, slow corner): 5,096
+  cells (761.0 um^2), 1,125 registers (448 on clk_core, 677 on clk_aon), worst setup slack
+  901.97 ps (the voted clk_core crossing reset ``u_rst.u_core_up_q`` to ``rb_req_ready_o``),
+  worst register-to-register slack 1,403.20 ps (the same register to the access cell's data
+  copies), no failing endpoint: above the 250 ps margin. Before the triplication: 1,630 cells,
+  1,450.59 ps, 2,125.62 ps.
