@@ -1459,9 +1459,11 @@ faults and restarts to the reference model.
   overflow, level and words to push as the chapter says, CMD bit 2; then a watchdog kick, an EMU
   read and an abort. The bench probes the control core's fabric ports: every CTQ access and the
   EMU read within the fabric's latency for a block answering in the next cycle (t + 4), the kick
-  within that latency plus the watchdog's crossing (17 cycles). Result (``make test
-  TESTS=top_ctq_full``): both configurations pass; refused push, abort and EMU read 4 cycles,
-  kick 15 cycles (server-main) and 18 cycles (bring-up).
+  within that latency plus the watchdog's crossing (22 cycles since the majority of three
+  samples behind every synchronizer; 17 before). Result (``make test TESTS=top_ctq_full``) of the
+  revision before the watchdog's triplication: both configurations pass; refused push, abort and
+  EMU read 4 cycles, kick 15 cycles (server-main) and 18 cycles (bring-up). Not run on the
+  triplicated watchdog.
 * ``top_dbg_claim`` (server-main, bringup-min; ``cc_dbg_claim``, ``dbg_claim_cmp``): source 5
   pending at hart 1 (meip polled, interrupts disabled); the APB debug agent reads T_CLAIM[1]
   twice through the debug module's system bus (both return valid and source 5) and PENDING
@@ -1536,12 +1538,13 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   ``rst_aon_ni``) after a random delay; the bench boots the complex again (images, BOOT_CTRL).
   After the reboot the firmware checks RESET_CAUSE (stage 2, missed harts 1 and 2, count 1),
   the configuration, lock and STATUS kept, clears RESET_CAUSE and STATUS. The bench checks one
-  watchdog reset, no ``rst_aon_ni``, the request falling 2 to 3 clk_aon cycles after
+  watchdog reset, no ``rst_aon_ni``, the request falling 3 to 4 clk_aon cycles (2 to 3 before the
+  watchdog's triplication) after
   ``rst_core_ni`` fell and low at the end (printed, "wdt_reset_req_o fall after rst_core_ni
-  fall"). Result (``make test TESTS=top_wdt_reboot``, seed 1): both configurations pass (bring-up
-  from this revision on); server-main: RESET_CAUSE 0x80010006,
-  the request fell 23.2 ns after ``rst_core_ni``; on the first release's RTL it fails (the
-  RESET_CAUSE read is answered with an error).
+  fall"). Result (``make test TESTS=top_wdt_reboot``, seed 1) of the revision before the
+  watchdog's triplication: both configurations pass; server-main: RESET_CAUSE 0x80010006, the
+  request fell 23.2 ns after ``rst_core_ni``; on the first release's RTL it fails (the
+  RESET_CAUSE read is answered with an error). Not run on the triplicated watchdog.
 * ``top_axi_xtab`` (server-main: firmware ``xtab_cc``, compute program ``xtab_cmp`` on harts
   1..4 from the ITCM; bringup-min: ``xtab_cc_2``, ``xtab_cmp_2`` on harts 1 and 2 from external
   memory): the AXI memory agent's silent ranges accept reads and never answer. Each hart times
