@@ -1462,8 +1462,8 @@ faults and restarts to the reference model.
   within that latency plus the watchdog's crossing (22 cycles since the majority of three
   samples behind every synchronizer; 17 before). Result (``make test TESTS=top_ctq_full``) of the
   revision before the watchdog's triplication: both configurations pass; refused push, abort and
-  EMU read 4 cycles, kick 15 cycles (server-main) and 18 cycles (bring-up). Not run on the
-  triplicated watchdog.
+  EMU read 4 cycles, kick 15 cycles (server-main) and 18 cycles (bring-up). With the triplicated
+  watchdog: server-main passes, kick 22 cycles; bring-up not run.
 * ``top_dbg_claim`` (server-main, bringup-min; ``cc_dbg_claim``, ``dbg_claim_cmp``): source 5
   pending at hart 1 (meip polled, interrupts disabled); the APB debug agent reads T_CLAIM[1]
   twice through the debug module's system bus (both return valid and source 5) and PENDING
