@@ -1463,7 +1463,7 @@ faults and restarts to the reference model.
   samples behind every synchronizer; 17 before). Result (``make test TESTS=top_ctq_full``) of the
   revision before the watchdog's triplication: both configurations pass; refused push, abort and
   EMU read 4 cycles, kick 15 cycles (server-main) and 18 cycles (bring-up). With the triplicated
-  watchdog: server-main passes, kick 22 cycles; bring-up not run.
+  watchdog: both pass, kick 22 cycles (server-main) and 21 (bring-up).
 * ``top_dbg_claim`` (server-main, bringup-min; ``cc_dbg_claim``, ``dbg_claim_cmp``): source 5
   pending at hart 1 (meip polled, interrupts disabled); the APB debug agent reads T_CLAIM[1]
   twice through the debug module's system bus (both return valid and source 5) and PENDING
@@ -1544,7 +1544,8 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   fall"). Result (``make test TESTS=top_wdt_reboot``, seed 1) of the revision before the
   watchdog's triplication: both configurations pass; server-main: RESET_CAUSE 0x80010006, the
   request fell 23.2 ns after ``rst_core_ni``; on the first release's RTL it fails (the
-  RESET_CAUSE read is answered with an error). Not run on the triplicated watchdog.
+  RESET_CAUSE read is answered with an error). With the triplicated watchdog both configurations
+  pass; the request fell 32.4 ns (server-main) and 33.7 ns after ``rst_core_ni``.
 * ``top_axi_xtab`` (server-main: firmware ``xtab_cc``, compute program ``xtab_cmp`` on harts
   1..4 from the ITCM; bringup-min: ``xtab_cc_2``, ``xtab_cmp_2`` on harts 1 and 2 from external
   memory): the AXI memory agent's silent ranges accept reads and never answer. Each hart times
