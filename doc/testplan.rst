@@ -1468,8 +1468,8 @@ The same test covers the always-on domain independent of the core reset:
 * Reset request handshake: a SoC model answers ``reset_req_o`` with ``rst_core_ni`` alone after 0
   to 20 clk_core cycles at a random phase, for a random time (pulses of 1 to 3 ns, shorter than a
   clk_core cycle, included). A monitor checks every fall of ``reset_req_o`` with ``rst_aon_ni``
-  high: 2 to 3 clk_aon cycles after ``rst_core_ni`` fell. The first access after the release is
-  accepted within 3 to 4 clk_aon plus 2 to 3 clk_core cycles.
+  high: 3 to 4 clk_aon cycles after ``rst_core_ni`` fell. The first access after the release is
+  accepted within 4 to 5 clk_aon plus 3 to 4 clk_core cycles.
 * Kept through ``rst_core_ni``: the counter (stage 1 expires on the kick's schedule after the
   core reset, no second stage-2 request without a kick), CTRL, the lock, the limits, MONITOR,
   FLAGS, STATUS and RESET_CAUSE; a stage-2 expiry while the core domain is in reset sets STATUS
@@ -1482,7 +1482,27 @@ The same test covers the always-on domain independent of the core reset:
 * Always-on reset alone (six trials, under WDT traffic, half of them with the request high):
   every register at its reset value, the request cleared, an access outstanding at the reset
   answered with error and rdata 0, heartbeats sent during the reset set their flags afterwards,
-  the first access accepted 2 clk_aon plus 2 to 3 clk_core cycles after the release.
+  the first access accepted 3 clk_aon plus 3 to 4 clk_core cycles after the release.
+* Upsets (phase "upsets", twelve stage-1 periods per clock ratio: monitored harts, some flagged,
+  a limit of 320 clk_aon cycles): one bit of one copy of a triplicated register, or one
+  synchronizer stage, flipped from a falling edge of its clock to the next rising edge, every
+  entry of ``dv/unit/wdt/idscp_wdt_upset_paths.svh`` in turn (the always-on counter, CTRL.enable
+  and lock, STATUS, the limits, MONITOR, FLAGS, RESET_CAUSE, the expiry state, the reset request,
+  the event bits, the voter flag; the core half's registers; both sides of the cells and of the
+  crossing resets; synchronizer stages of both kinds of ``idscp_sync`` flop and of
+  ``idscp_reset_sync`` in both domains), under WDT reads and heartbeat FLAGS reads, 30 clk_aon
+  cycles apart. Expected from the chapter: every period's stage-1 check of the model (the
+  time-outs of the unflagged harts, their events and interrupts in the windows, none of the
+  flagged harts), every register read equal to the model, no reset request; a one-copy upset of
+  a core-domain register gives exactly one voter event in the next cycle, one of an always-on
+  register exactly one, 4 to 5 clk_core cycles after the clk_aon edge that ends it; a flipped
+  synchronizer stage none. In each period one synchronizer flip in a quiet window: no port
+  changes for 4 clk_aon plus 8 clk_core cycles, back-to-back heartbeat FLAGS reads equal to the
+  model. Then synchronizer flips on the edges of a crossing: the access request stages (clk_aon),
+  the read-data request and the access acknowledge (clk_core) flipped at ten delays after the
+  acceptance of a STAGE1 write, so that flips meet the rising and the falling edge of the level:
+  the write executes once (one response within the bounds, the read-back equal to it), no voter
+  event. Outside this phase no voter event may occur.
 
 On the first release's RTL (with the scan-test input left unconnected, which that RTL lacks) the
 test fails: RESET_CAUSE reads are answered with an error, ``reset_req_o`` stays high after a core
@@ -1566,9 +1586,11 @@ faults and restarts to the reference model.
   overflow, level and words to push as the chapter says, CMD bit 2; then a watchdog kick, an EMU
   read and an abort. The bench probes the control core's fabric ports: every CTQ access and the
   EMU read within the fabric's latency for a block answering in the next cycle (t + 4), the kick
-  within that latency plus the watchdog's crossing (17 cycles). Result (``make test
-  TESTS=top_ctq_full``): both configurations pass; refused push, abort and EMU read 4 cycles,
-  kick 15 cycles (server-main) and 18 cycles (bring-up).
+  within that latency plus the watchdog's crossing (22 cycles since the majority of three
+  samples behind every synchronizer; 17 before). Result (``make test TESTS=top_ctq_full``) of the
+  revision before the watchdog's triplication: both configurations pass; refused push, abort and
+  EMU read 4 cycles, kick 15 cycles (server-main) and 18 cycles (bring-up). With the triplicated
+  watchdog: both pass, kick 22 cycles (server-main) and 21 (bring-up).
 * ``top_dbg_claim`` (server-main, bringup-min; ``cc_dbg_claim``, ``dbg_claim_cmp``): source 5
   pending at hart 1 (meip polled, interrupts disabled); the APB debug agent reads T_CLAIM[1]
   twice through the debug module's system bus (both return valid and source 5) and PENDING
@@ -1643,12 +1665,14 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   ``rst_aon_ni``) after a random delay; the bench boots the complex again (images, BOOT_CTRL).
   After the reboot the firmware checks RESET_CAUSE (stage 2, missed harts 1 and 2, count 1),
   the configuration, lock and STATUS kept, clears RESET_CAUSE and STATUS. The bench checks one
-  watchdog reset, no ``rst_aon_ni``, the request falling 2 to 3 clk_aon cycles after
+  watchdog reset, no ``rst_aon_ni``, the request falling 3 to 4 clk_aon cycles (2 to 3 before the
+  watchdog's triplication) after
   ``rst_core_ni`` fell and low at the end (printed, "wdt_reset_req_o fall after rst_core_ni
-  fall"). Result (``make test TESTS=top_wdt_reboot``, seed 1): both configurations pass (bring-up
-  from this revision on); server-main: RESET_CAUSE 0x80010006,
-  the request fell 23.2 ns after ``rst_core_ni``; on the first release's RTL it fails (the
-  RESET_CAUSE read is answered with an error).
+  fall"). Result (``make test TESTS=top_wdt_reboot``, seed 1) of the revision before the
+  watchdog's triplication: both configurations pass; server-main: RESET_CAUSE 0x80010006, the
+  request fell 23.2 ns after ``rst_core_ni``; on the first release's RTL it fails (the
+  RESET_CAUSE read is answered with an error). With the triplicated watchdog both configurations
+  pass; the request fell 32.4 ns (server-main) and 33.7 ns after ``rst_core_ni``.
 * ``top_axi_xtab`` (server-main: firmware ``xtab_cc``, compute program ``xtab_cmp`` on harts
   1..4 from the ITCM; bringup-min: ``xtab_cc_2``, ``xtab_cmp_2`` on harts 1 and 2 from external
   memory): the AXI memory agent's silent ranges accept reads and never answer. Each hart times
