@@ -71,7 +71,7 @@ FORMAT_FILES = $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \) |
 # as each unit's triplication lands (the tops of the units to come are defined below):
 # rtl/wdt rtl/runctl rtl/emu rtl/intc rtl/regbus/idscp_rb_status.sv rtl/regbus/idscp_rb_priv.sv
 # (the register bus's private segment and status block; its shared part stays plain).
-TMR_ONLY := rtl/ctrl_core rtl/ctq rtl/emu rtl/intc rtl/runctl rtl/regbus/idscp_rb_status.sv \
+TMR_ONLY := rtl/ctrl_core rtl/ctq rtl/wdt rtl/emu rtl/intc rtl/runctl rtl/regbus/idscp_rb_status.sv \
   rtl/regbus/idscp_rb_priv.sv rtl/regbus/idscp_rb_queue.sv
 tmr_top.rtl/ctrl_core := idscp_cc_core
 tmr_top.rtl/ctq := idscp_ctq_top

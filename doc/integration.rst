@@ -103,7 +103,7 @@ Reset sequence
   which keeps counting with its configuration and lock. The SoC asserts it for its own reasons
   (a software reset) and in answer to ``wdt_reset_req_o``.
 * Watchdog reset: a stage-2 expiry raises ``wdt_reset_req_o`` (clk_aon). The SoC answers with
-  ``rst_core_ni`` (not ``rst_aon_ni``). The request falls 2 to 3 clk_aon cycles after
+  ``rst_core_ni`` (not ``rst_aon_ni``). The request falls 3 to 4 clk_aon cycles after
   ``rst_core_ni`` falls; the SoC may release ``rst_core_ni`` at any time (a reset pulse of any
   length is seen), usually once the request has fallen. The watchdog counts the reset in
   RESET_CAUSE (stage-2 expiry, the harts that missed their heartbeat, the number of watchdog

@@ -246,7 +246,7 @@ RESET_CAUSE        0x01C        0         W1C   RO    bit h: hart h monitored an
                                                       bit 31: stage-2 expiry (W1C)
 ================== ============ ========= ===== ===== ===================================
 
-An access crosses to the always-on domain and takes about 11 to 17 clk_core cycles. With lock
+An access crosses to the always-on domain and takes about 16 to 22 clk_core cycles. With lock
 set, writes to CTRL, STAGE1, STAGE2 and MONITOR are ignored until the always-on reset. Stage-1
 expiry sets STATUS bit h for every monitored hart h without its flag; stage-2 expiry requests the
 system reset. Every register of the block is in the always-on domain: ``rst_core_ni`` leaves

@@ -16,6 +16,7 @@
 //   SUP_UPSET_EMU   EMU record field (the record address of bank 0)
 //   SUP_UPSET_INTC  interrupt-controller pending bit
 //   SUP_UPSET_RC    run-controller run bit
+`define SUP_UPSET_WDT
 `define SUP_UPSET_EMU
 `define SUP_UPSET_INTC
 `define SUP_UPSET_RC
