@@ -101,7 +101,7 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   read or heartbeat; a ready pop passed over for another hart's request is answered in the next
   cycle), status, heartbeat.
 - **Error management unit** (`rtl/emu`): record banks by the configuration's source table,
-  loss-free intake of 16 event ports, severity overwrite and overflow, a record sequence number
+  loss-free intake of 21 event ports, severity overwrite and overflow, a record sequence number
   in B_STATUS[23:16] (a write-one-to-clear acts only with the current number; stale clears are
   ignored and counted in EMU_STALE_CLEARS, so no unread record is cleared), corrected counters
   with threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
@@ -111,6 +111,8 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   the firewall (ITCM or the private DTCM window) is logged as a firewall event when its trap is
   taken.
 - **Interrupt controller and timer** (`rtl/intc`): 64 level or edge sources (16 in bringup-min),
+  each input taken as the majority of its last three synchronized samples (an edge source is
+  held for at least three `clk_core` cycles, and as long low between two pulses),
   7 priorities, per-target enables, threshold and race-free claim/complete for all harts, a
   pipelined priority search, 64-bit timer with per-hart compare and software interrupts, latched
   store bus errors; a debug-bus read of T_CLAIM returns the claim value without claiming (the
@@ -132,8 +134,22 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   register (occupancy, full flag) retires the table on command. 32-bit subordinate
   with INCR, WRAP and FIXED bursts, narrow transfers and strobes, boot release, error events.
 - **Register bus** (`rtl/regbus`): registered fabric (ready from flops, one request per cycle per
-  block, in order), shared and control-core private segments, status block; **hart run
+  block, in order), shared and control-core private segments (the private segment in its own
+  module `idscp_rb_priv` with its queues `idscp_rb_queue`), status block; **hart run
   controller** (`rtl/runctl`).
+- **Supervision units triplicated**: every flop of the watchdog (both clock domains), the run
+  controller, the EMU with its injection block, the interrupt controller with its timer, the
+  register bus's private segment and the status block is an `idscp_tmr_reg`, as in the control
+  core and the context queue; next-state logic is single. The synchronizer stages of the
+  crossings stay single, and the destination takes the majority of its last three samples (the
+  synchronizer output and two triplicated sample registers), so one flipped stage changes
+  nothing. Each unit's disagreements give one corrected voter event per cycle with its own EMU
+  source (12 watchdog, 13 run controller, 14 EMU, 15 interrupt controller, 16 register bus; the
+  EMU's own event re-enters its intake); an always-on disagreement is held in a triplicated
+  sticky flag and crosses to `clk_core` as one event. `make lint` fails on any other flop in
+  these folders and files (`TMR_ONLY` in the Makefile), and `make elab` shows that the three
+  copies of every flop survive synthesis and lists the synchronizer flops by instance. The
+  register bus's shared segment is not triplicated (known issues).
 
 ## Configurations
 
@@ -231,14 +247,14 @@ The customer's targets are at server-main.
 | Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.27 | `make test TESTS=top_stream` |
 | D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 512 entries in the 4-hart window) | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
-| Control-core cycles: ALU / TCM load / TCM word store / register store / taken forward branch / JAL / JALR / mul, div | - | 1 / 1.5 (4 with a dependent use) / 1 / 1 / 6 / 5 / 6 / 35 | `make test TESTS=cc_directed` |
-| Interrupt controller: input to meip / claim to next claim | - | 5 / 3 cycles | `make test TESTS=intc` |
+| Control-core cycles: ALU / TCM load / TCM word store / register store / taken forward branch / taken backward branch / JAL / JALR / mul, div (each checked against the control-core chapter's table) | - | 1 / 1.5 (4 with a dependent use) / 1 / 1 / 6 / 5 / 5 / 6 / 35 | `make test TESTS=cc_directed` |
+| Interrupt controller: input to meip / claim to next claim | - | 6 / 3 cycles | `make test TESTS=intc` |
 | Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
 | EMU corrected event to threshold interrupt (`irq_o`) / to control-core mip | - | 4 / 5 cycles | `make test TESTS=top_emu_thresh` |
 | Bring-up: 32-word context broadcast to 2 harts (4-entry queue), configuration write to the last restart-PC fetch, driver routines as linked | - | 283 cycles | `make test TESTS=top_ctq` |
-| Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 15 cycles (kick 18 in bring-up) | `make test TESTS=top_ctq_full` |
+| Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 22 cycles (kick 21 in bring-up) | `make test TESTS=top_ctq_full` |
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
-| Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 2.3 `clk_aon` cycles; 0x80010006 | `make test TESTS=top_wdt_reboot` |
+| Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Control-core flops after Yosys synthesis: three copies of every bit | all | 7704 flops = 3 x 2568 bits, no other flop | `make elab` |
 | Formal proofs | all proved | 36 of 36 at the previous revision; the new proof `axim_starve` 2 of 2 (`make formal FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"`) | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
@@ -312,11 +328,16 @@ One list: features not yet built, targets missed, tests that are missing, and we
 by review or by the tests. Each line gives its reason. No line is a known hang or data
 corruption of the release.
 
-- Not run: the full fault-injection campaign (`make seu`, about 2,460 injections at about 12 s
-  each with the back-door boot: some 8 CPU-hours), because the layout runs held the machine; it
-  resumes where it stops and is to run on the release RTL. The reduced campaign of this revision
-  (205 injections, `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5`) passes: every P_FAIL 0 (95 % interval
-  0 to 0.52), every array upset logged, overwritten or in an invalid cache line.
+- Not run: the full fault-injection campaign (`make seu`, about 3,060 injections with the
+  supervision group). A run at the previous revision (2,460 injections) was started in a copy
+  of the tree and stopped after 204 injections (all passing: `make seu SEU_REPORT_ONLY=1` of that
+  run folder), because on a machine shared with the other jobs it ran at about 1.5 injections a
+  minute; on an idle 8-core machine it takes about 4.5 hours. Neither of the ways to make it
+  cheaper that keep what it measures (a saved golden state per frame, or stopping a run once its
+  state matches the golden run at a frame boundary) is built. The reduced campaign
+  (205 injections, `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5`) passed at the previous revision:
+  every P_FAIL 0 (95 % interval 0 to 0.52), every array upset logged, overwritten or in an
+  invalid cache line; it was not run at this revision.
 - Fault injection: the TCM part of the end-of-run sweep is a firmware read of the first 4 KB of
   each TCM lane and bank (the words the campaign draws its TCM upsets from), not a scrubber pass
   of the whole TCM, which takes at least 81,920 cycles per run (2.8 times the workload).
@@ -333,13 +354,19 @@ corruption of the release.
 - Layout (`make pnr`, bring-up, unit by unit; layout table): the release's sign-off layout is
   not complete. The TCM subsystem, the AXI manager and the AXI subordinate passed at both corners
   at earlier revisions (the AXI units before the release corrections, not run again); the
-  periphery passes at both corners at the previous revision (before this one's two I-cache
-  check-walk status bits, not run again); the control core (not run again: this revision's debug halt rule and registered debug
-  access change it) and the compute core's three parts
-  (22,869, 48,822 and 45,658 cells in `make pnr-synth.<top>`; the pipeline part meets its
-  constraints before placement only with the split budget of the fetch-buffer loop in
-  `syn/idscp.sdc`, 167.82 ps) were not run. One layout runs at a time on this machine (about
-  13 GB peak), and each takes one to three hours.
+  periphery passed at both corners before the triplication of its supervision units, which
+  changes it (not run again); the control core was not run again. The fetch unit
+  (`idscp_cmp_fetch`, RTL unchanged since the last release state) was run twice: with port
+  delays referenced to the ideal clock it failed after the clock tree on its fetch-buffer outputs
+  (`insn_o`, worst setup slack -262.11 ps at WC: the launching flops' 323 ps clock insertion
+  delay counted against the output budget), so `syn/idscp.sdc` now references port delays to
+  virtual clocks carrying a 300 ps insertion budget (timing before placement unchanged: `make
+  synth SYNTH_TOP=idscp_wdt_top` gave the same slacks before and after); the second run reached
+  global routing with a worst setup slack of -1.11 ps at WC (10 endpoints, after the flow's
+  repair) and was stopped in detailed routing after 80 minutes to free the machine for the
+  per-landing checks. The pipeline and the load-store unit with the D-cache (48,822 and 45,658
+  cells in `make pnr-synth.<top>` at earlier revisions) were not run. One layout runs at a time
+  on this machine (13 GB peak), and each takes one to three hours.
 - Control core alone (`make synth SYNTH_TOP=idscp_cc_core`): 271.62 ps of worst slack (a
   register-to-register path from a PMP address register through the PMP compare and the trap
   decision into the fetch stage's decode-PC register) in one synthesis run; the completion chain
@@ -354,21 +381,28 @@ corruption of the release.
   multiplexer (one cell driving 21 RAM address pins) takes 674 ps before placement and relies on
   the buffering that placement adds (not checked).
 - Control core: a TCM load costs two cycles before a dependent use (4 for a load and its
-  dependent ALU instruction), a taken forward branch 6 cycles, JAL 5, JALR 6
-  (`make test TESTS=cc_directed`), against the aim of one load-use stall, at most 4 for a taken
-  branch or JALR and 3 for JAL. Two attempts at a faster design (a fetch response bypass to the
-  aligner, JAL and backward-branch prediction at the instruction-register load, a JALR
-  redirected from decode, a late load operand taken in execute) reached a load-use pair of 3,
-  JAL 3, JALR 4 and a forward branch 5 and passed the control-core and top-level tests, but missed
-  2500 ps before placement by 326.01 ps and 497.89 ps (`make synth`: from write-back completion
-  through execute advance and decode into the fetch stage's decode-pc register), so neither is in
-  the design. The speculative use of the raw TCM word with a replay on a non-zero syndrome is not
-  built (the TCM's control-core port answers only with the corrected word). The early TCM read of
-  a load is not gated by PMP (a denied read is performed and discarded). `idscp_cc_wb.sv` (724
-  lines, 592 without comments and blank lines) and `idscp_cc_fetch.sv` (602) are over the
-  600-line guideline; their split was part of the faster design and did not land with it (a split
-  of `idscp_cc_wb.sv` into a check module measured 0.03 ps worse in
-  `make synth SYNTH_TOP=idscp_cc_core` and was not kept).
+  dependent ALU instruction), a taken forward branch 6 cycles, a taken backward branch 5, JAL 5,
+  JALR 6, MUL and DIV 35 (`make test TESTS=cc_directed`), against the aims of the second pipeline
+  design (a load and its dependent use at most 3, a taken branch and JALR at most 4, JAL at most
+  3, MUL at most 10, DIV at most 35). Two attempts at a faster design of the present organisation
+  (a fetch response bypass to the aligner, JAL and backward-branch prediction at the
+  instruction-register load, a JALR redirected from decode, a late load operand taken in
+  execute) reached a load-use pair of 3, JAL 3, JALR 4 and a forward branch 5, but missed 2500
+  ps before placement by 326.01 ps and 497.89 ps (from write-back completion through execute
+  advance and decode into the fetch stage's decode-pc register). A first attempt at the second
+  design (radix-16 multiplier, the TCM's raw word one cycle after the grant with its
+  non-zero-syndrome flag used speculatively and a load replayed in one cycle, a fetch queue
+  with an instruction buffer before decode, `idscp_cc_wb.sv` and `idscp_cc_fetch.sv` split)
+  met every cycle aim (loads 1 per cycle, load and use 3, taken forward branch 4, JAL 3, JALR 4,
+  MUL 10, DIV 34; a replayed load 1 extra cycle) and passed the control-core unit tests, but
+  gave 122.73 ps of worst slack (203.27 ps register to register) in `make synth
+  SYNTH_TOP=idscp_cc_core`, under the 250 ps margin (the halt-request input or a PMP address
+  through the trap decision and the write-back redirect into the fetch queue's counts: the
+  registered redirect and the predecode at queue entry were not built), and a broadcast worst
+  case of 211 cycles in `top_ctq` (target 200; measured before its instruction buffer; cause not
+  traced); it is not in the design. The early TCM read of a load is not gated by PMP (a denied
+  read is performed and discarded). `idscp_cc_wb.sv` (724 lines, 592 without comments and blank
+  lines) and `idscp_cc_fetch.sv` (602) are over the 600-line guideline.
 - Target missed: streaming loads, four harts, four MSHRs, 3.98 bytes/cycle against 4
   (`make test TESTS=top_stream`: 19 stall cycles in the 4,094-cycle window). Measured on the
   D-cache alone before this revision's compute front-end change (residue register, fetch stop),
@@ -418,6 +452,51 @@ corruption of the release.
 - Compute core: a load or store with a trigger hit sends its load-store request, which W
   discards; a cacheable load may start a line fill (no architectural effect).
 - Interrupt controller: meip lags a claim by up to two cycles (a claim in that window returns 0).
+- Interrupt controller: an edge source must be held high for three `clk_core` cycles, and low as
+  long between two pulses (the input is the majority of three synchronized samples); a level seen
+  in one sample only is ignored. The minimum-width test drives clean, clock-aligned samples;
+  metastable resolution at an input change is not simulated.
+- Watchdog: a core reset pulse shorter than one `clk_aon` cycle gives the always-on side only
+  two samples, and a synchronizer stage flipped at the same time hides it (the reset request
+  stays high and the core half waits for the next core reset). The crossing resets are majority
+  outputs driving asynchronous resets: glitch-free only while each majority stays one gate, which
+  the flow does not constrain. Always-on disagreements closer together than the voter event's
+  crossing round trip (about 8 `clk_aon` and 8 `clk_core` cycles) give one voter event. Each
+  crossing leg is one destination cycle longer than before the triplication (kick 15 to 22
+  cycles); back-to-back register accesses can take up to one `clk_aon` and two `clk_core`
+  cycles more than a single access.
+- `idscp_tmr_reg`: its assertion QFollowsNextState fails for an asynchronous reset asserted and
+  released between two rising edges (the watchdog bench releases such pulses just after an
+  edge).
+- Register bus: the shared segment (the control core's shared port, the compute, AXI and debug
+  ports, the shared blocks' queues) is not triplicated: an upset there can drop or alter an
+  access to the interrupt controller, timer, EMU, status or heartbeat registers, or an AXI or
+  debug read of the private segment. The architecture's decision covers the private segment and
+  the status block only.
+- EMU: in bring-up the voters' bank (bank 1) is shared with the AXI, firewall, watchdog and
+  quiesce sources, so a voter event that meets a valid record there sets overflow and is counted.
+- Triplication check (`make elab`): the bring-up run of a unit top synthesizes the top's default
+  parameters (server-main), so both configurations give the same counts; the bring-up flop
+  counts of the supervision units are not measured.
+- top_sup_upset: under the supervised CRC32 workload the firmware reads three voter records, one with overflow, instead of four
+  (`make test TESTS=top_sup_upset`, server-main, known-issue mark on its check `record`): the
+  voters' bank counts all four one-copy upsets (B_CE_COUNT), but the EMU's own voter event met a
+  valid record of the shared voters' bank and set its overflow; not traced. The broadcast run of
+  the same test passes.
+- Supervision upset tests: the unit benches force one copy from the falling edge to the rising
+  edge (no upset at another point of the cycle); Verilator's `$assertoff` acts on the whole
+  design, so the unit benches switch every assertion off for a few cycles around each
+  synchronizer flip. In the fault-injection group the cycles of interrupt edges are not
+  compared, and the golden run has no EMU record, so a lost record is seen only for the voters'
+  own records. The fault-injection netlist is rebuilt by file time only (after a rebase, delete
+  `build/seu/top.json`).
+- Control-core tests: `cc_redirect` and the cycle checks of `cc_directed` compare with the
+  reference model (`dv/ref`), not with Spike (the unit bench assembles its programs); the queue
+  states of `cc_redirect` are set by the code (the bench does not observe the queue);
+  `top_cc_ecc` runs in server-main only.
+- D-cache: the fan-out of the RAM address and enable pins (at most 6 pins per net, counted once
+  on the synthesized netlist) relies on the `keep_hierarchy` and `keep` attributes being kept;
+  no check of the flow counts it.
 - Coverage: Verilator's line coverage has one point per statement block of procedural code (an
   always body, an if or case arm); continuous assignments and expressions have no point and
   toggle coverage is not measured, so the line figure says little about `assign` statements.
