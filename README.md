@@ -193,9 +193,11 @@ make lint test elab formal mutants coverage
 - `make formal`: SymbiYosys proofs (k-induction and pdr) of the arbiters, the FIFO, the TCM port
   merge, the AXI manager's table of timed-out IDs and the unreachability of the AXI manager
   arbiter's starved grant in the complex's use (`doc/formal.rst`).
-- `make mutants`: the mutation check (`dv/mutants`, `doc/testplan.rst` "Mutation check"): 30
-  deliberate one-line faults of the RTL in `dv/mutants/mutants.tsv`, each applied to a copy of
-  the tree and run against the test that kills it; two proved equivalent with eqy, at most two
+- `make mutants`: the mutation check (`dv/mutants`, `doc/testplan.rst` "Mutation check"): 35
+  deliberate one-line faults of the RTL in `dv/mutants/mutants.tsv` (30 drawn at random, two of
+  them drawn again when their lines went with the triplication of their units, and one on the
+  voter OR of each triplicated supervision unit), each applied to a copy of the tree and run
+  against the test that kills it; an entry may instead be proved equivalent with eqy; at most two
   waived.
 - `make coverage`: line and branch coverage of `rtl/` and the test plan's covergroup and
   cover-property bins, merged from the `coverage.dat` of the last `make test` (every test build
@@ -205,9 +207,14 @@ make lint test elab formal mutants coverage
 - `make seu`: the single-event-upset campaign (`doc/seu.rst`; outside CI, about 8 CPU-hours): one
   simulation per injection, booted through a back-door TCM load, each run ended by the sweep of
   the protected arrays; results kept per injection with the revision in `build/seu/campaign/run`
-  (a new `make seu` continues where the last stopped), report `build/seu/report.txt`. Its small
-  samples are the tests `top_seu_ctrl` (control-core flops; no known-issue mark can apply) and
-  `top_seu_array` (protected arrays).
+  (a new `make seu` continues where the last stopped), report `build/seu/report.txt`. Its groups:
+  the control core, the compute core, the context queue, the supervision units (`sup`: every
+  copy of every triplicated flop and the synchronizer stages of the watchdog, the run
+  controller, the EMU, the interrupt controller, the private segment and the status block; pass:
+  no upset changes a result, loses or invents a record, or drops or invents an interrupt or a
+  time-out), the other flops and the protected arrays. Its small samples are the tests
+  `top_seu_ctrl` (control-core flops), `top_seu_sup` (supervision units; for both no known-issue
+  mark can apply) and `top_seu_array` (protected arrays).
 - `make synth [SYNTH_TOP=<top>]`: OpenROAD-flow-scripts synthesis and timing (outside CI), with
   the one constraint file `syn/idscp.sdc` of every top.
 - `make pnr [PNR_TOPS="<top> ..."]`: the stock OpenROAD flow (`syn/config.mk`, `syn/idscp.sdc`)
@@ -255,7 +262,7 @@ The customer's targets are at server-main.
 | Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 22 cycles (kick 21 in bring-up) | `make test TESTS=top_ctq_full` |
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
-| Control-core flops after Yosys synthesis: three copies of every bit | all | 7704 flops = 3 x 2568 bits, no other flop | `make elab` |
+| Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 7,704 = 3 x 2,568; context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,074 = 3 x 2,358; interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,065 = 3 x 355; register-bus private segment 3,642 = 3 x 1,214; status block 123 = 3 x 41 (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 36 of 36 at the previous revision; the new proof `axim_starve` 2 of 2 (`make formal FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"`) | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 30 deliberate faults | killed, at most 2 waived | 27 killed, 2 proved equivalent, 1 waived (m14, known issues) | `make mutants` |
@@ -268,37 +275,41 @@ The customer's targets are at server-main.
 
 Synthesis and timing before placement (ASAP7, slow corner, ideal clocks, no wire parasitics,
 `clk_core` 2500 ps, `clk_aon` 10000 ps; units with inputs and outputs constrained at 30 % of the
-period):
+period, referenced to virtual clocks with the same insertion budget as the real clocks, which
+before placement is the same as no latency):
 
-| Top (server-main) | Cells | Worst slack, ps | Worst register-to-register slack, ps | Command |
-|---|---|---|---|---|
-| `idscp_top` (the complex, 68 SRAM macros) | 427,711 | 345.53 | 345.53 | `make synth` |
-| `idscp_cc_core` (control core) | 49,585 | 271.62 | 271.62 | `make synth SYNTH_TOP=idscp_cc_core` |
-| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, 20 SRAM macros) | 118,284 | 103.32 | 226.54 | `make synth SYNTH_TOP=idscp_dc_top` |
-| `idscp_emu_top` | 19,148 | 753.91 | 1,322.31 | `make synth SYNTH_TOP=idscp_emu_top` |
-| `idscp_ctq_top` | 15,976 | 633.08 | 1,237.38 | `make synth SYNTH_TOP=idscp_ctq_top` |
-| `idscp_intc_top` | 21,172 | 1,027.71 | 1,454.73 | `make synth SYNTH_TOP=idscp_intc_top` |
-| `idscp_wdt_top` | 1,630 | 1,450.59 | 2,125.62 | `make synth SYNTH_TOP=idscp_wdt_top` |
-| `idscp_dm_top` | 13,051 | 833.11 | 1,939.73 | `make synth SYNTH_TOP=idscp_dm_top` |
-| `idscp_rb_fabric` | 19,425 | 1,276.09 | 1,718.34 | `make synth SYNTH_TOP=idscp_rb_fabric` |
+| Top (server-main) | Cells (before the supervision units' triplication) | Worst slack, ps | Worst register-to-register slack, ps | Revision | Command |
+|---|---|---|---|---|---|
+| `idscp_top` (the complex, 62 SRAM macros) | 476,253 | 212.12 (margin missed) | 212.12 | bc80e07 (see below) | `make synth` |
+| `idscp_cc_core` (control core) | 49,585 | 271.62 | 271.62 | previous (RTL unchanged since) | `make synth SYNTH_TOP=idscp_cc_core` |
+| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, 20 SRAM macros) | 119,615 | 602.10 | 657.82 | this (was 103.32 / 226.54) | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_emu_top` (triplicated) | 44,662 (19,148) | 662.97 | 1,188.67 | this | `make synth SYNTH_TOP=idscp_emu_top` |
+| `idscp_intc_top` (triplicated) | 37,861 (21,172) | 1,108.65 | 1,372.14 | this | `make synth SYNTH_TOP=idscp_intc_top` |
+| `idscp_wdt_top` (triplicated) | 5,096 (1,630) | 901.97 | 1,403.20 | this | `make synth SYNTH_TOP=idscp_wdt_top` |
+| `idscp_rc_top` (triplicated) | 5,790 (2,652) | 1,287.07 | 1,770.28 | this | `make synth SYNTH_TOP=idscp_rc_top` |
+| `idscp_rb_fabric` (private segment triplicated) | 28,735 (19,425) | 1,067.96 | 1,369.74 | this | `make synth SYNTH_TOP=idscp_rb_fabric` |
+| `idscp_ctq_top` | 15,976 | 633.08 | 1,237.38 | previous (re-measured; RTL unchanged since) | `make synth SYNTH_TOP=idscp_ctq_top` |
+| `idscp_dm_top` | 13,051 | 833.11 | 1,939.73 | previous (re-measured; RTL unchanged since) | `make synth SYNTH_TOP=idscp_dm_top` |
 
-The complex row is of an older revision: it was measured before the last RTL changes of the
-previous release state (the fast-page responder's passed-over rule, the held privilege of the
-control core's external fetch request, the reset of the AXI subordinate's burst state and the
-narrowest-macro rule of the RAM wrappers) and before every RTL change of this revision (the
-four-MSHR fill path, the fetch unit, the I-cache check walk, the debug halt rule, the registered
-register-file injection done pulse, the firewall events); `make synth` of this revision was not
-run. Its worst path then ran from the AXI subordinate's write beat counter through the DTCM
-arbiter into a DTCM macro's write data (345.53 ps). The D-cache row is of this revision (its worst
-path: the load-store request's valid input through the X-stage acceptance into the tag RAMs'
-read-data registers; its worst register-to-register path, 226.54 ps, is under the 10 % margin); the EMU, context queue, interrupt controller,
-watchdog, debug module and fabric rows are of this revision before the I-cache check walk's
-status bits and the firewall-event fixes (neither touches those units); each unit's worst path
-starts at an input port (30 % input delay): EMU register-bus request to a bank's
-corrected-error counter, context queue register-bus request to the hand-over state register,
-interrupt controller timer request to the timer's carry flop, watchdog register-bus request to
-the busy flag of its register access, debug module `penable_i` to `prdata_o` (through the unit
-without a register), fabric debug requester to its input queue.
+The complex row is of revision bc80e07: the triplicated EMU and interrupt controller and the
+D-cache's read-select fix are in it; the triplication of the run controller, the register bus's
+private segment and the watchdog, which came after it, is not (their own rows keep over 900 ps
+of slack). It meets 2500 ps but misses the 250 ps margin: its worst path, 212.12 ps, runs from
+the control core's write-back port register through the load-store unit, the DTCM bank 0
+arbiter's grant and back through write-back completion, execute and decode into the fetch
+stage's instruction register (the completion chain into fetch that the control core's second
+pipeline design is to remove; known issues). Worst paths of the units (each from an input port at the 30 % input delay unless
+named register to register): D-cache `fw_window_i` through the M-stage address decode into the
+W stage's data register (register to register: the store buffer's head pointer into a parked
+slot's state); EMU register-bus request to a bank's counter (register to register: an intake
+register through the vote and the severity selection into a bank's record); interrupt
+controller register-bus request through a complete to a pending bit (register to register: the
+claim target register through the commit check to the owner register); watchdog the voted
+core-up flag of its reset generator to `rb_req_ready_o`; run controller its wait counter; fabric
+a private-segment copy through the disagreement OR to `voter_flag_o`; context queue
+register-bus request to the hand-over state register; debug module `penable_i` to `prdata_o`.
+The control-core row's worst path runs from a PMP address register through the PMP compare and
+the trap decision into the fetch stage's decode-PC register.
 Recovery and removal of the asynchronous resets are not in these figures (reset nets are not
 buffered before placement); the first flops of the synchronizers, fed from the other clock
 group, are listed as crossings and not timed. The report (`build/syn/<top>/report.txt`) groups
@@ -313,8 +324,8 @@ tree, routing and extraction of the stock flow):
 | `idscp_axim_top` (AXI manager) | 14,355 | pass: every net routed, 0 DRC | 54.95 / 82.51 | 567.24 / 37.15 | before the release corrections (time-out table escalation) |
 | `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | this revision but the last three RTL changes (none in the TCM subsystem) |
 | `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs); not run again since (the debug halt rule and the registered debug access of this revision change it) | - | - | before the release corrections |
-| `idscp_periph` | 41,300 | pass: every net routed (42,230 signal nets), 0 DRC | 696.89 / 65.03 | 881.22 / 20.08 | the previous revision: this one adds the status block's two I-cache check-walk bits (IC_CTRL[3:2]) and their two ports |
-| `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not run | - | - | - |
+| `idscp_periph` | 41,300 | pass: every net routed (42,230 signal nets), 0 DRC | 696.89 / 65.03 | 881.22 / 20.08 | two revisions back: since then the status block's two I-cache check-walk bits and the triplication of the supervision units changed it |
+| `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not finished: the first run (port delays referenced to the ideal clock) missed after the clock tree on `insn_o` (WC setup -262.11 ps: the part's 323 ps clock insertion delay counted against the output budget); the second run, with the virtual-clock references of `syn/idscp.sdc`, reached global routing at WC setup -1.11 ps (10 endpoints) and was stopped in detailed routing | - | - | this (RTL unchanged since the previous revision) |
 | `idscp_cp_top` (compute pipeline and register files) | 48,822 (`make pnr-synth.idscp_cp_top`: worst slack 167.82 ps before placement with the split budget of the fetch-buffer loop in `syn/idscp.sdc`) | not run | - | - | - |
 | `idscp_dc_top` (load-store unit and D-cache) | 45,658 (`make pnr-synth.idscp_dc_top`, before the four-MSHR fill path) | not run | - | - | - |
 
@@ -373,13 +384,16 @@ corruption of the release.
   into fetch moved by about 150 ps between synthesis runs without a change of its logic, so
   layout may lose part of the margin. Before the debug access request was registered at the
   core's port, the unit missed by 135.77 ps from that input.
-- Timing margin: the complex met 2500 ps before placement by 345.53 ps (`make synth`, 13.8 % of
-  the period) at an older revision (synthesis table); `make synth` of this revision was not run,
-  and wire delays after placement are not in the figure. The D-cache alone
-  (`make synth SYNTH_TOP=idscp_dc_top`, this revision) has a worst register-to-register slack of
-  226.54 ps, under the 10 % margin (X-stage tag-RAM read). The D-cache array's read-row
-  multiplexer (one cell driving 21 RAM address pins) takes 674 ps before placement and relies on
-  the buffering that placement adds (not checked).
+- Timing margin missed: `make synth` of the complex (revision bc80e07, synthesis table) meets
+  2500 ps before placement by 212.12 ps, under the 250 ps (10 %) margin (it was 345.53 ps at an
+  older revision). The worst path is the control core's: from its write-back port register
+  through the load-store unit and the DTCM bank 0 arbiter's grant, back through write-back
+  completion, execute and decode into the fetch stage's instruction register. The control core
+  alone keeps 271.62 ps (`make synth SYNTH_TOP=idscp_cc_core`, where the TCM arbiter is outside
+  and its grant arrives at the input budget). One measurement; no fix attempted yet (the
+  second pipeline design removes the completion chain into fetch). Wire delays after placement
+  are not in the figure. The D-cache's margin is met since its RAMs got their own read selects
+  and write-row registers (602.10 / 657.82 ps, was 103.32 / 226.54).
 - Control core: a TCM load costs two cycles before a dependent use (4 for a load and its
   dependent ALU instruction), a taken forward branch 6 cycles, a taken backward branch 5, JAL 5,
   JALR 6, MUL and DIV 35 (`make test TESTS=cc_directed`), against the aims of the second pipeline
