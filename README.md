@@ -263,13 +263,13 @@ The customer's targets are at server-main.
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 7,704 = 3 x 2,568; context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,074 = 3 x 2,358; interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,065 = 3 x 355; register-bus private segment 3,642 = 3 x 1,214; status block 123 = 3 x 41 (server-main parameters; known issues) | `make elab` |
-| Formal proofs | all proved | 36 of 36 at the previous revision; the new proof `axim_starve` 2 of 2 (`make formal FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"`) | `make formal` |
+| Formal proofs | all proved | 38 of 38 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
-| Mutation check: 30 deliberate faults | killed, at most 2 waived | 27 killed, 2 proved equivalent, 1 waived (m14, known issues) | `make mutants` |
-| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % | 99.6 % / 98.7 % | `make coverage` |
+| Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, known issues) | `make mutants` |
+| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % | 99.5 % / 98.7 % | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins; 48 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.2 % (251 of 253; not hit: the starvation covers of the AXI manager's and a TCM arbiter in the fault-injection bench, whose instances the exclusions do not name) | `make coverage` |
-| SEU samples: control-core upsets changing a result / array upsets neither logged nor overwritten | 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 15 (9 logged, 3 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
-| SEU samples, run time of the two side by side beside the proofs and mutants of a `.ci/run` (load about 8 on 8 cores) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 39 s, `top_seu_array` 95 s | `make test TESTS=top_seu` (the bench binary timed alone) |
+| SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 2 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
+| SEU samples, run time beside the proofs and mutants of a `.ci/run` (load about 8 on 8 cores) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 39 s, `top_seu_array` 95 s (previous revision, the bench binary timed alone); `top_seu_sup` 56 s in one run at a load of about 10 | `make test TESTS=top_seu` |
 | SEU reduced campaign (5 bits per group, 5 words per array, 10 frames: 205 injections): P_FAIL control core / compute core before and after recovery / array upsets neither logged nor overwritten | 0 / - / 0 | 0 (95 % interval 0 to 0.52) / 0 and 0 (0 to 0.52) / 0 | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
 | Fault-injection runs with the back-door boot against full AXI boots, 82 injections | identical classes | 0 differences, identical run lengths | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
 
@@ -492,11 +492,11 @@ corruption of the release.
 - Triplication check (`make elab`): the bring-up run of a unit top synthesizes the top's default
   parameters (server-main), so both configurations give the same counts; the bring-up flop
   counts of the supervision units are not measured.
-- top_sup_upset: under the supervised CRC32 workload the firmware reads three voter records, one with overflow, instead of four
-  (`make test TESTS=top_sup_upset`, server-main, known-issue mark on its check `record`): the
-  voters' bank counts all four one-copy upsets (B_CE_COUNT), but the EMU's own voter event met a
-  valid record of the shared voters' bank and set its overflow; not traced. The broadcast run of
-  the same test passes.
+- top_sup_upset: the firmware reads three voter records, one with overflow, instead of four
+  under the supervised CRC32 workload (`make test TESTS=top_sup_upset`, server-main, known-issue
+  mark on its check `record`): the voters' bank counts all four one-copy upsets (B_CE_COUNT),
+  but the EMU's own voter event met a valid record of the shared voters' bank and set its
+  overflow; not traced. The broadcast run of the same test passes.
 - Supervision upset tests: the unit benches force one copy from the falling edge to the rising
   edge (no upset at another point of the cycle); Verilator's `$assertoff` acts on the whole
   design, so the unit benches switch every assertion off for a few cycles around each
@@ -553,12 +553,12 @@ corruption of the release.
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
-- CI time: `make -k -j8 test` on a clean clone of this revision took 1,067 s (17.8 minutes, 139
-  passed, 0 failed) against the ten-minute aim, and `make coverage` after it passed; a whole
-  `bash .ci/run` of this revision was not timed (the last one, one commit earlier, took 788 s for
-  `make test elab lint` without the fault-injection bench, whose build then failed on a stale
-  path, fixed since). The critical path is the fault-injection bench build followed by the
-  `top_seu_array` run (95 s).
+- CI time: a whole `bash .ci/run` on a clean clone of this revision's tests (one commit before
+  the known-issue mark of `top_sup_upset`, which then failed) took 4,117 s on 8 cores shared
+  with a synthesis of the complex and other builds: `make test elab lint` 2,944 s (143 passed),
+  then the proofs and the mutation check (38 of 38 proved; 34 killed, 1 waived); `make coverage`
+  on its results, with that test as KNOWN, passed. Against the ten-minute aim it is slow; the
+  machine was not idle, and the run was not timed alone.
 - Not built in this release: the next release's features (recovery unit with checkpoint and
   rollback, redundant-thread mode, write-back D-cache with SECDED tags, AXI exclusives, packed
   SIMD, instruction trace encoder).
