@@ -37,7 +37,10 @@ m_aw/w/b/ar/r        out/in    core     AXI4 manager, 64-bit data, 40-bit addres
                                         ``idscp_pkg::AxiIdW``, RUSER[0] = poison
 s_aw/w/b/ar/r        in/out    core     AXI4 subordinate, 32-bit data and address, ID width 4
 apb_*                in/out    core     APB4 debug port (12-bit address)
-irq_i                in        async    external interrupt sources (synchronized inside)
+irq_i                in        async    external interrupt sources (synchronized inside; each
+                                        level is taken as the majority of three samples, so an
+                                        edge source holds a pulse, and the gap before the next
+                                        one, for at least three ``clk_core`` cycles)
 err_uncorrected_o    out       core     to the SoC error aggregator: uncorrected error recorded
 err_fatal_o          out       core     to the SoC error aggregator: fatal error recorded
 wdt_reset_req_o      out       aon      watchdog stage-2 expiry: core reset request, held
