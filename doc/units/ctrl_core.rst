@@ -204,6 +204,80 @@ Data accesses and ordering
   register store next to a TCM access); at most one of the register-bus and external ports
   carries a request in a cycle.
 
+TCM ports: raw word, syndrome flag and replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the interface of the second pipeline design (status at the end of this section). The
+control core's two TCM ports (``cci`` for fetch, ``ccd`` for data) carry, besides the response
+of Ports, an early copy of the word read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Behaviour
+   * - ``itcm_raw_valid_i``, ``itcm_raw_rdata_i`` (64 bit), ``itcm_raw_syn_i``
+     - in
+     - Cycle g + 1 (g = grant cycle): the row as read from the RAM, before correction,
+       lane-aligned as ``rdata``; ``syn`` = 1 when the syndrome of either lane is non-zero.
+       ``valid`` is 1 for every granted request that reads a RAM and 0 for the error answers
+       (address decode), which have no raw word. Not from flops (RAM output, one syndrome
+       tree); the core registers it or uses it within about 1 ns.
+   * - ``dtcm_raw_valid_i``, ``dtcm_raw_rdata_i`` (64 bit), ``dtcm_raw_syn_i``
+     - in
+     - The same for the data port: cycle g + 1, ``syn`` = 1 when the syndrome of the word the
+       request enables (any byte enabled in the lane) is non-zero; 0 for writes.
+   * - ``itcm_rsp_*``, ``dtcm_rsp_*``
+     - in
+     - Unchanged: cycle g + 2, corrected word, ``error``/``poison``, from flops. The SECDED
+       event of a corrected or uncorrectable word is logged by the TCM as before (one event per
+       read, at g + 2).
+
+Rules of use:
+
+* The raw word is used speculatively: a fetch block fills its queue entry at g + 1, a TCM load
+  result is bypassed to decode at g + 1.
+* When ``syn`` is 1, the instruction (fetch) or the load (data) is replayed with the corrected
+  word of g + 2: no instruction decoded from a raw block with ``syn`` set leaves decode, and no
+  value of a load with ``syn`` set is written to a register, retired, used by an executed
+  instruction or stored; the load's retire record and register write carry the corrected word.
+  A replay costs at most 3 cycles over the same sequence without the error.
+* A double-bit error (``poison`` at g + 2) is, as before, an instruction access fault when the
+  instruction executes and a precise load access fault for a load (``mtval`` = address, rd not
+  written); the speculatively used raw word never commits, retires or reaches a store.
+* The compute ports (``cmpi``, ``cmpd``) and ``ext`` are unchanged (response only at g + 2).
+
+Redirect rules (second pipeline design):
+
+* Sources, oldest first: writeback (trap, MRET, FENCE.I, CSR write, debug halt, resume, end of
+  a single step, load replay), execute (branch or jump outcome that differs from the
+  prediction: taken for JAL and backward conditional branches, not taken for forward ones;
+  JALR always), fetch predecode (JAL and backward conditional branch predicted taken). An
+  older redirect wins over a younger one in the same cycle.
+* A writeback or execute redirect in cycle t flushes the younger stages in cycle t (decode and
+  the instruction queue; writeback also execute), as before. Its target is registered once at
+  the end of t; the fetch request for the target is presented from that register in t + 1. No
+  fetch-side register takes its next value from a same-cycle writeback completion or execute
+  stall: the fetch stage writes its instruction queue under a credit count returned by
+  decode, registered.
+* Predecode: as a fetch block enters the instruction queue, the instruction boundaries of the
+  block are known from the entry pc; the first JAL (``jal``, ``c.j``, ``c.jal``) or
+  conditional branch with a negative offset (``beq`` .. ``bgeu``, ``c.beqz``, ``c.bnez``) at or
+  after the entry pc is predicted taken: its target (pc + imm, fetch's own adder) is the next
+  fetch address and the rest of the block is not delivered. Forward branches and JALR are
+  predicted not taken. The instruction carries its prediction to decode, which confirms it
+  (the full decoder), and execute corrects a misprediction with the redirect above.
+* Responses of requests outstanding at a redirect are dropped (per-port counts as before).
+
+Cycle aims of this design (measured by ``make test TESTS=cc_directed``, table of Performance,
+ideal responders, from the ITCM): a TCM load and its dependent ALU instruction at most 3 cycles
+as a pair; independent TCM loads one per cycle; a taken branch at most 4 cycles; JALR at most 4;
+JAL at most 3; MUL at most 10; DIV at most 35; a replayed fetch or load (single-bit error
+injected in the word) at most 3 cycles more than without the error.
+
+Status in this revision: see Known limitations (which rules and aims are built).
+
 Reset and boot
 ~~~~~~~~~~~~~~
 
