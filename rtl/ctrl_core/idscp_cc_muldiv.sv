@@ -1,11 +1,15 @@
 // idscp_cc_muldiv: iterative multiply/divide unit of the control core (all eight M operations).
-// Function: radix-2 shift-add multiply and restoring divide on operand magnitudes, sharing one
-// 33-bit adder; the sign is applied in a final cycle. Division by zero returns all ones
-// (quotient) and the dividend (remainder); the signed overflow -2^31 / -1 returns -2^31 and 0,
-// as the ISA defines.
-// Latency: 1 setup + 32 iteration + 1 sign cycle; done_o rises in the 35th cycle after req_i
-// rises and stays high until ack_i. busy_o (the operation has started) is high from the cycle
-// after req_i rises up to the cycle of ack_i; kill_i abandons the operation at once.
+// Function: radix-16 shift-add multiply (four multiplier bits per cycle: four partial products
+// and the accumulator reduced by three carry-save levels, then one 36-bit adder) and radix-2
+// restoring divide (33-bit adder), both on operand magnitudes; MUL and MULHU use the operands
+// as they are. The sign is applied in a final cycle, skipped when nothing is negated. Division
+// by zero returns all ones (quotient) and the dividend (remainder); the signed overflow
+// -2^31 / -1 returns -2^31 and 0, as the ISA defines.
+// Latency: 1 setup + 8 (multiply) or 32 (divide) iteration cycles + 1 sign cycle when a result
+// is negated; done_o rises in the 10th cycle after req_i rises for MUL, MULHU and a non-negative
+// MULH/MULHSU product (11th for a negative one), in the 34th or 35th for a divide, and stays high
+// until ack_i. busy_o (the operation has started) is high from the cycle after req_i rises up
+// to the cycle of ack_i; kill_i abandons the operation at once.
 // Handshake: req_i is held with stable operands until ack_i (the instruction stays in execute).
 `include "idscp_assert.svh"
 
@@ -35,6 +39,7 @@ module idscp_cc_muldiv #(
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cc_muldiv: illegal Cfg")
 
   localparam int unsigned CntW = 5;
+  localparam int unsigned MulDigitW = 4;  // multiplier bits per cycle
 
   typedef enum logic [1:0] {
     MD_IDLE = 2'd0,
@@ -134,18 +139,55 @@ module idscp_cc_muldiv #(
   assign b_mag = b_neg ? (~b_i + 1'b1) : b_i;
   assign div_by_zero = (b_i == '0);
 
-  // Shared adder: multiply adds the multiplicand to the high word, divide subtracts the divisor
-  // from the shifted partial remainder.
+  // Divide: subtract the divisor from the shifted partial remainder (33-bit adder).
   logic [XLen:0] rem_shift;
-  logic [XLen:0] add_a;
-  logic [XLen:0] add_b;
   logic [XLen:0] sum;
-  logic          carry;  // divide: no borrow, the divisor fits
+  logic          carry;  // no borrow: the divisor fits
 
   assign rem_shift = {hi_q, lo_q[XLen-1]};
-  assign add_a = is_div ? rem_shift : {1'b0, hi_q};
-  assign add_b = is_div ? ~{1'b0, opnd_q} : ((lo_q[0]) ? {1'b0, opnd_q} : '0);
-  assign {carry, sum} = {1'b0, add_a} + {1'b0, add_b} + (XLen + 2)'(is_div);
+  assign {carry, sum} = {1'b0, rem_shift} + {1'b0, ~{1'b0, opnd_q}} + (XLen + 2)'(1);
+
+  // The partial remainder stays below the divisor, so the difference's top bit is zero
+  // whenever it is taken (carry).
+  logic unused_md;
+  assign unused_md = sum[XLen];
+
+  // Multiply, radix 16: hi + opnd * lo[3:0]. The four partial products and the accumulator are
+  // reduced to two vectors by three carry-save levels (one full adder each), then added once;
+  // the sum is below 2^36, so no carry leaves bit 35 at any level.
+  localparam int unsigned MulW = XLen + MulDigitW;
+  localparam int unsigned MulIter = XLen / MulDigitW;
+
+  logic [MulDigitW-1:0][MulW-1:0] pp;
+  logic [MulW-1:0] acc;
+  logic [MulW-1:0] s1;
+  logic [MulW-1:0] c1;
+  logic [MulW-1:0] s2;
+  logic [MulW-1:0] c2;
+  logic [MulW-1:0] s3;
+  logic [MulW-1:0] c3;
+  logic [MulW-1:0] msum;
+
+  always_comb begin
+    for (int unsigned k = 0; k < MulDigitW; k++) begin
+      pp[k] = lo_q[k] ? (MulW'(opnd_q) << k) : '0;
+    end
+  end
+
+  assign acc  = MulW'(hi_q);
+  assign s1   = acc ^ pp[0] ^ pp[1];
+  assign c1   = ((acc & pp[0]) | (acc & pp[1]) | (pp[0] & pp[1])) << 1;
+  assign s2   = s1 ^ c1 ^ pp[2];
+  assign c2   = ((s1 & c1) | (s1 & pp[2]) | (c1 & pp[2])) << 1;
+  assign s3   = s2 ^ c2 ^ pp[3];
+  assign c3   = ((s2 & c2) | (s2 & pp[3]) | (c2 & pp[3])) << 1;
+  assign msum = s3 + c3;
+
+  logic last_iter;
+  logic need_sign;
+
+  assign last_iter = is_div ? (cnt_q == CntW'(XLen - 1)) : (cnt_q == CntW'(MulIter - 1));
+  assign need_sign = neg_hi_q || neg_lo_q;
 
   always_comb begin
     state_d = state_q;
@@ -184,11 +226,11 @@ module idscp_cc_muldiv #(
           end
           lo_d = {lo_q[XLen-2:0], carry};
         end else begin
-          hi_d = sum[XLen:1];
-          lo_d = {sum[0], lo_q[XLen-1:1]};
+          hi_d = msum[MulW-1:MulDigitW];
+          lo_d = {msum[MulDigitW-1:0], lo_q[XLen-1:MulDigitW]};
         end
-        if (cnt_q == '1) begin
-          state_d = MD_SIGN;
+        if (last_iter) begin
+          state_d = need_sign ? MD_SIGN : MD_DONE;
         end
       end
       MD_SIGN: begin
