@@ -172,6 +172,7 @@ module idscp_tcm_ctrl #(
   // ---------------------------------------------------------------------------------------------
   logic [Lanes-1:0][LaneW-1:0] dec_word;
   logic [Lanes-1:0][SyndW-1:0] dec_syndrome;
+  logic [Lanes-1:0][LaneW-1:0] raw_word;
   logic [Lanes-1:0] lane_single;
   logic [Lanes-1:0] lane_double;
   logic [Lanes-1:0] rmw_we;
@@ -277,6 +278,9 @@ module idscp_tcm_ctrl #(
         .rdata_o(rd_code)
     );
 
+    // Codeword bits 0..31 are the data bits: the word as read, for the control core's raw copy.
+    assign raw_word[l] = rd_code[LaneW-1:0];
+
     idscp_secded_39_32_dec u_dec (
         .code_i      (rd_code),
         .data_o      (dec_word[l]),
@@ -355,6 +359,10 @@ module idscp_tcm_ctrl #(
     rsp_o.poison  = |(lane_double & s1_q.lane_en[Lanes-1:0]);
     rsp_o.error   = s1_q.fw || (|(lane_double & write_lanes));
     rsp_o.sc_fail = s1_q.sc && !s1_q.sc_ok;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      rsp_o.raw[l] = s1_q.fw ? '0 : raw_word[l];
+    end
+    rsp_o.syn = |((lane_single | lane_double) & s1_q.lane_en[Lanes-1:0]);
   end
 
   err_event_t err_ev;

@@ -64,12 +64,15 @@ package idscp_tcm_pkg;
   } tcm_dreq_t;
 
   // Response of a RAM controller in the cycle after the grant (combinational, after the SECDED
-  // decoders); the port registers it.
+  // decoders); the port registers it. raw and syn are the RAM output and the syndrome check only
+  // (no correction), passed on unregistered to the control core's ports.
   typedef struct packed {
     logic [MaxLanes-1:0][LaneW-1:0] rdata;    // corrected lanes
     logic                           poison;
     logic                           error;
     logic                           sc_fail;
+    logic [MaxLanes-1:0][LaneW-1:0] raw;      // lanes as read, before correction
+    logic                           syn;      // a lane the request enables has a non-zero syndrome
   } tcm_ram_rsp_t;
 
   // Result of the read granted in the previous cycle, for the scrubber (cycle g+1).

@@ -4,7 +4,10 @@
 // the firewall (compute ports) and the SC reservation check. ready is the grant of the target
 // RAM's arbiter, or valid for an error answer; nothing is granted before init_done_i.
 // Response: the target RAM's corrected result of cycle g+1 is registered; rsp_valid_o is high in
-// g+2 from a flop. Firewall events (compute data port) are registered in g+1.
+// g+2 from a flop. Raw copy (used by the control core's ports): raw_valid_o in g+1 with the row or
+// word as read (lane-aligned like rsp_o.rdata, not corrected) and raw_syn_o, a non-zero syndrome
+// in a lane the request enables; unregistered (RAM output and syndrome tree). Error answers have
+// no raw copy. Firewall events (compute data port) are registered in g+1.
 // Access rights follow the port (parameters), never the request's master field.
 `include "idscp_assert.svh"
 
@@ -26,6 +29,10 @@ module idscp_tcm_port #(
     input  idscp_pkg::tcm_req_t                                                 req_i,
     output logic                                                                rsp_valid_o,
     output idscp_pkg::tcm_rsp_t                                                 rsp_o,
+    // Raw copy of the read, cycle g+1
+    output logic                                                                raw_valid_o,
+    output idscp_pkg::dword_t                                                   raw_rdata_o,
+    output logic                                                                raw_syn_o,
     // RAM controllers: ITCM, DTCM bank 0, DTCM bank 1
     output logic                        [idscp_tcm_pkg::NumRams-1:0]            ram_req_o,
     output idscp_tcm_pkg::tcm_dreq_t                                            dreq_o,
@@ -272,6 +279,26 @@ module idscp_tcm_port #(
 
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
+
+  // Raw copy: the RAM output of g+1 before correction, selected by the stage-1 target flop.
+  always_comb begin
+    raw_valid_o = 1'b0;
+    raw_rdata_o = '0;
+    raw_syn_o   = 1'b0;
+    unique case (s1_tgt_q)
+      TGT_ITCM: begin
+        raw_valid_o = s1_valid_q;
+        raw_rdata_o = {ram_rsp_i[TGT_ITCM].raw[1], ram_rsp_i[TGT_ITCM].raw[0]};
+        raw_syn_o   = ram_rsp_i[TGT_ITCM].syn;
+      end
+      TGT_DTCM0, TGT_DTCM1: begin
+        raw_valid_o = s1_valid_q;
+        raw_rdata_o = {2{ram_rsp_i[s1_tgt_q].raw[0]}};
+        raw_syn_o   = ram_rsp_i[s1_tgt_q].syn;
+      end
+      default: ;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Firewall event

@@ -6,6 +6,8 @@
 // events and the TCMCFG register block.
 // TCM ports ccd, cci, ext, cmpd, cmpi: ready is the combinational grant; every granted request is
 // answered exactly TcmRspLatency = 2 cycles after the grant, from flops, never back-pressured.
+// The control core's ports (ccd, cci) also carry the raw copy of every RAM read in grant + 1
+// (not corrected, with a non-zero-syndrome flag, unregistered); the other ports have none.
 // Register bus: ready = 1, response in the next cycle.
 // Error events: one output per RAM and one for the scrubber, SECDED in grant + 2 (the RAM read
 // cycle + 2), firewall in grant + 1; each output carries at most one event per cycle, no event is
@@ -23,12 +25,18 @@ module idscp_tcm_top #(
     input  idscp_pkg::tcm_req_t                           ccd_req_i,
     output logic                                          ccd_rsp_valid_o,
     output idscp_pkg::tcm_rsp_t                           ccd_rsp_o,
+    output logic                                          ccd_raw_valid_o,
+    output idscp_pkg::dword_t                             ccd_raw_rdata_o,
+    output logic                                          ccd_raw_syn_o,
     // Control-core instruction fetch port
     input  logic                                          cci_req_valid_i,
     output logic                                          cci_req_ready_o,
     input  idscp_pkg::tcm_req_t                           cci_req_i,
     output logic                                          cci_rsp_valid_o,
     output idscp_pkg::tcm_rsp_t                           cci_rsp_o,
+    output logic                                          cci_raw_valid_o,
+    output idscp_pkg::dword_t                             cci_raw_rdata_o,
+    output logic                                          cci_raw_syn_o,
     // AXI subordinate and debug system bus port
     input  logic                                          ext_req_valid_i,
     output logic                                          ext_req_ready_o,
@@ -128,6 +136,9 @@ module idscp_tcm_top #(
   tcm_req_t [NumPorts-1:0] port_req;
   logic [NumPorts-1:0] port_rsp_valid;
   tcm_rsp_t [NumPorts-1:0] port_rsp;
+  logic [NumPorts-1:0] port_raw_valid;
+  dword_t [NumPorts-1:0] port_raw_rdata;
+  logic [NumPorts-1:0] port_raw_syn;
   logic [NumPorts-1:0][NumRams-1:0] port_ram_req;
   tcm_dreq_t [NumPorts-1:0] port_dreq;
   logic [NumPorts-1:0][NumRams-1:0] port_ram_gnt;
@@ -141,12 +152,18 @@ module idscp_tcm_top #(
   assign ccd_req_ready_o = port_ready[ReqCcd];
   assign ccd_rsp_valid_o = port_rsp_valid[ReqCcd];
   assign ccd_rsp_o = port_rsp[ReqCcd];
+  assign ccd_raw_valid_o = port_raw_valid[ReqCcd];
+  assign ccd_raw_rdata_o = port_raw_rdata[ReqCcd];
+  assign ccd_raw_syn_o = port_raw_syn[ReqCcd];
 
   assign port_valid[ReqCci] = cci_req_valid_i;
   assign port_req[ReqCci] = cci_req_i;
   assign cci_req_ready_o = port_ready[ReqCci];
   assign cci_rsp_valid_o = port_rsp_valid[ReqCci];
   assign cci_rsp_o = port_rsp[ReqCci];
+  assign cci_raw_valid_o = port_raw_valid[ReqCci];
+  assign cci_raw_rdata_o = port_raw_rdata[ReqCci];
+  assign cci_raw_syn_o = port_raw_syn[ReqCci];
 
   assign port_valid[ReqExt] = ext_req_valid_i;
   assign port_req[ReqExt] = ext_req_i;
@@ -189,6 +206,9 @@ module idscp_tcm_top #(
         .req_i       (port_req[p]),
         .rsp_valid_o (port_rsp_valid[p]),
         .rsp_o       (port_rsp[p]),
+        .raw_valid_o (port_raw_valid[p]),
+        .raw_rdata_o (port_raw_rdata[p]),
+        .raw_syn_o   (port_raw_syn[p]),
         .ram_req_o   (port_ram_req[p]),
         .dreq_o      (port_dreq[p]),
         .ram_gnt_i   (port_ram_gnt[p]),

@@ -111,11 +111,17 @@ module idscp_top #(
   logic     cci_rsp_valid;
   tcm_req_t cci_req;
   tcm_rsp_t cci_rsp;
+  logic     cci_raw_valid;
+  dword_t   cci_raw_rdata;
+  logic     cci_raw_syn;
   logic     ccd_req_valid;
   logic     ccd_req_ready;
   logic     ccd_rsp_valid;
   tcm_req_t ccd_req;
   tcm_rsp_t ccd_rsp;
+  logic     ccd_raw_valid;
+  dword_t   ccd_raw_rdata;
+  logic     ccd_raw_syn;
   logic     cmpi_req_valid;
   logic     cmpi_req_ready;
   logic     cmpi_rsp_valid;
@@ -274,6 +280,9 @@ module idscp_top #(
       .itcm_req_o      (cci_req),
       .itcm_rsp_valid_i(cci_rsp_valid),
       .itcm_rsp_i      (cci_rsp),
+      .itcm_raw_valid_i(cci_raw_valid),
+      .itcm_raw_rdata_i(cci_raw_rdata),
+      .itcm_raw_syn_i  (cci_raw_syn),
       .imem_req_valid_o(mem_req_valid[MEM_SRC_CC_I]),
       .imem_req_ready_i(mem_req_ready[MEM_SRC_CC_I]),
       .imem_req_o      (mem_req[MEM_SRC_CC_I]),
@@ -284,6 +293,9 @@ module idscp_top #(
       .dtcm_req_o      (ccd_req),
       .dtcm_rsp_valid_i(ccd_rsp_valid),
       .dtcm_rsp_i      (ccd_rsp),
+      .dtcm_raw_valid_i(ccd_raw_valid),
+      .dtcm_raw_rdata_i(ccd_raw_rdata),
+      .dtcm_raw_syn_i  (ccd_raw_syn),
       .dmem_req_valid_o(mem_req_valid[MEM_SRC_CC_D]),
       .dmem_req_ready_i(mem_req_ready[MEM_SRC_CC_D]),
       .dmem_req_o      (mem_req[MEM_SRC_CC_D]),
@@ -426,11 +438,17 @@ module idscp_top #(
       .cci_req_i       (cci_req),
       .cci_rsp_valid_o (cci_rsp_valid),
       .cci_rsp_o       (cci_rsp),
+      .cci_raw_valid_o (cci_raw_valid),
+      .cci_raw_rdata_o (cci_raw_rdata),
+      .cci_raw_syn_o   (cci_raw_syn),
       .ccd_req_valid_i (ccd_req_valid),
       .ccd_req_ready_o (ccd_req_ready),
       .ccd_req_i       (ccd_req),
       .ccd_rsp_valid_o (ccd_rsp_valid),
       .ccd_rsp_o       (ccd_rsp),
+      .ccd_raw_valid_o (ccd_raw_valid),
+      .ccd_raw_rdata_o (ccd_raw_rdata),
+      .ccd_raw_syn_o   (ccd_raw_syn),
       .ext_req_valid_i (ext_req_valid),
       .ext_req_ready_o (ext_req_ready),
       .ext_req_i       (ext_req),
