@@ -28,6 +28,9 @@ module idscp_cc_core #(
     output idscp_pkg::tcm_req_t                                  itcm_req_o,
     input  logic                                                 itcm_rsp_valid_i,
     input  idscp_pkg::tcm_rsp_t                                  itcm_rsp_i,
+    input  logic                                                 itcm_raw_valid_i,
+    input  idscp_pkg::dword_t                                    itcm_raw_rdata_i,
+    input  logic                                                 itcm_raw_syn_i,
     // Instruction memory port (uncached external fetch)
     output logic                                                 imem_req_valid_o,
     input  logic                                                 imem_req_ready_i,
@@ -40,6 +43,9 @@ module idscp_cc_core #(
     output idscp_pkg::tcm_req_t                                  dtcm_req_o,
     input  logic                                                 dtcm_rsp_valid_i,
     input  idscp_pkg::tcm_rsp_t                                  dtcm_rsp_i,
+    input  logic                                                 dtcm_raw_valid_i,
+    input  idscp_pkg::dword_t                                    dtcm_raw_rdata_i,
+    input  logic                                                 dtcm_raw_syn_i,
     // Data memory port (uncached external)
     output logic                                                 dmem_req_valid_o,
     input  logic                                                 dmem_req_ready_i,
@@ -180,6 +186,16 @@ module idscp_cc_core #(
   logic lsu_rsp_valid;
   logic lsu_rsp_err;
   word_t lsu_load_data;
+  logic lsu_raw_own;
+  word_t lsu_raw_data;
+  logic lsu_raw_syn;
+  logic lsu_raw_take;
+  dword_t lsu_tcm_rdata;
+  logic lsu_tcm_err;
+  logic wb_raw;
+  logic replay;
+  word_t replay_data;
+  logic unretire;
 
   // Debug access port: abstract-access request as registered at the port
   logic dbg_acc_valid_q;
@@ -296,6 +312,9 @@ module idscp_cc_core #(
       .itcm_req_o        (itcm_req_o),
       .itcm_rsp_valid_i  (itcm_rsp_valid_i),
       .itcm_rsp_i        (itcm_rsp_i),
+      .itcm_raw_valid_i  (itcm_raw_valid_i),
+      .itcm_raw_rdata_i  (itcm_raw_rdata_i),
+      .itcm_raw_syn_i    (itcm_raw_syn_i),
       .imem_req_valid_o  (imem_req_valid_o),
       .imem_req_ready_i  (imem_req_ready_i),
       .imem_req_o        (imem_req_o),
@@ -351,6 +370,9 @@ module idscp_cc_core #(
       .wb_wdata_i      (wb_wdata),
       .wb_result_i     (exwb.result),
       .wb_result_ok_i  ((exwb.res_sel != RES_LOAD) && (exwb.res_sel != RES_CSR)),
+      .wb_raw_i        (wb_raw),
+      .replay_i        (replay),
+      .replay_data_i   (replay_data),
       .early_free_i    (early_free),
       .early_allow_i   (early_allow),
       .early_load_o    (early_load),
@@ -381,6 +403,7 @@ module idscp_cc_core #(
       .redirect_pc_o   (ex_redirect_pc),
       .trig_i          (dbg_trig_i),
       .wb_ready_i      (wb_ready),
+      .hold_i          (replay),
       .flush_i         (wb_redirect_valid),
       .exwb_valid_o    (exwb_valid),
       .exwb_o          (exwb),
@@ -453,6 +476,16 @@ module idscp_cc_core #(
       .lsu_rsp_valid_i    (lsu_rsp_valid),
       .lsu_rsp_err_i      (lsu_rsp_err),
       .lsu_load_data_i    (lsu_load_data),
+      .lsu_raw_own_i      (lsu_raw_own),
+      .lsu_raw_data_i     (lsu_raw_data),
+      .lsu_raw_syn_i      (lsu_raw_syn),
+      .lsu_raw_take_o     (lsu_raw_take),
+      .lsu_tcm_rdata_i    (lsu_tcm_rdata),
+      .lsu_tcm_err_i      (lsu_tcm_err),
+      .wb_raw_o           (wb_raw),
+      .replay_o           (replay),
+      .replay_data_o      (replay_data),
+      .unretire_o         (unretire),
       .released_i         (fetch_released),
       .pipe_pc_i          (pipe_pc),
       .ex_md_busy_i       (ex_md_busy),
@@ -492,11 +525,20 @@ module idscp_cc_core #(
       .rsp_valid_o     (lsu_rsp_valid),
       .rsp_err_o       (lsu_rsp_err),
       .load_data_o     (lsu_load_data),
+      .raw_take_i      (lsu_raw_take),
+      .raw_own_o       (lsu_raw_own),
+      .raw_load_data_o (lsu_raw_data),
+      .raw_syn_o       (lsu_raw_syn),
+      .tcm_rdata_o     (lsu_tcm_rdata),
+      .tcm_rsp_err_o   (lsu_tcm_err),
       .dtcm_req_valid_o(dtcm_req_valid_o),
       .dtcm_req_ready_i(dtcm_req_ready_i),
       .dtcm_req_o      (dtcm_req_o),
       .dtcm_rsp_valid_i(dtcm_rsp_valid_i),
       .dtcm_rsp_i      (dtcm_rsp_i),
+      .dtcm_raw_valid_i(dtcm_raw_valid_i),
+      .dtcm_raw_rdata_i(dtcm_raw_rdata_i),
+      .dtcm_raw_syn_i  (dtcm_raw_syn_i),
       .dmem_req_valid_o(dmem_req_valid_o),
       .dmem_req_ready_i(dmem_req_ready_i),
       .dmem_req_o      (dmem_req_o),
@@ -535,6 +577,7 @@ module idscp_cc_core #(
       .trap_epc_i    (trap_epc),
       .mret_i        (mret),
       .retire_i      (retire),
+      .unretire_i    (unretire),
       .dbg_halt_i    (dbg_halt),
       .dbg_dpc_i     (dbg_dpc),
       .dbg_cause_i   (dbg_cause),

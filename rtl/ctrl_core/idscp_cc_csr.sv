@@ -29,8 +29,10 @@ module idscp_cc_csr #(
     input idscp_pkg::word_t trap_tval_i,
     input idscp_pkg::addr_t trap_epc_i,
     input logic mret_i,
-    // Retirement (minstret)
+    // Retirement (minstret); unretire: a load that retired with its raw TCM word takes an access
+    // fault in its replay (one cycle later), so its count is taken back
     input logic retire_i,
+    input logic unretire_i,
     // Debug mode entry and exit
     input logic dbg_halt_i,
     input idscp_pkg::addr_t dbg_dpc_i,
@@ -519,7 +521,7 @@ module idscp_cc_csr #(
   // Counters: a write replaces the half it names and suppresses that cycle's increment.
   always_comb begin
     mcycle_d   = mcycle_q + 64'd1;
-    minstret_d = minstret_q + 64'(retire_i);
+    minstret_d = minstret_q + (unretire_i ? '1 : 64'(retire_i));
     if (wr && (addr_i == CSR_MCYCLE)) mcycle_d = {mcycle_q[63:32], wval};
     if (wr && (addr_i == CSR_MCYCLEH)) mcycle_d = {wval, mcycle_q[31:0]};
     if (wr && (addr_i == CSR_MINSTRET)) minstret_d = {minstret_q[63:32], wval};
@@ -563,5 +565,6 @@ module idscp_cc_csr #(
   `IDSCP_ASSERT(MppLegal, (mstatus_q.mpp == PRIV_M) || (mstatus_q.mpp == PRIV_U), clk_i, rst_ni)
   `IDSCP_ASSERT(OneStateEvent, $onehot0({trap_i, mret_i, dbg_resume_i, wr}), clk_i, rst_ni)
   `IDSCP_ASSERT(MepcAligned, !mepc_q[0], clk_i, rst_ni)
+  `IDSCP_ASSERT(UnretireAlone, unretire_i |-> (!retire_i && !wr), clk_i, rst_ni)
 
 endmodule

@@ -28,8 +28,10 @@ module idscp_cc_ex #(
     output idscp_pkg::addr_t redirect_pc_o,
     // Debug triggers (load/store address match)
     input idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0] trig_i,
-    // Writeback acceptance and flush
+    // Writeback acceptance and flush; replay of a load (operands being replaced: no redirect, no
+    // multiply/divide start in this cycle)
     input logic wb_ready_i,
+    input logic hold_i,
     input logic flush_i,
     // Execute/writeback register
     output logic exwb_valid_o,
@@ -97,7 +99,7 @@ module idscp_cc_ex #(
   ) u_muldiv (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (idex_valid_i && dec.muldiv),
+      .req_i    (idex_valid_i && dec.muldiv && !hold_i),
       .op_i     (dec.funct3),
       .a_i      (idex_i.rs1_val),
       .b_i      (idex_i.rs2_val),
@@ -156,7 +158,7 @@ module idscp_cc_ex #(
   logic mispredict;
 
   assign mispredict = (taken != idex_i.predicted);
-  assign redirect_valid_o = idex_valid_i && mispredict && !redirected_q;
+  assign redirect_valid_o = idex_valid_i && mispredict && !redirected_q && !hold_i;
   assign redirect_pc_o = taken ? target : idex_i.pc_next;
 
   always_comb begin
@@ -248,15 +250,16 @@ module idscp_cc_ex #(
       .err_o(err[3])
   );
 
-  // Source register fields are used in decode only.
+  // Source register fields are used in decode only, the raw-operand flags by decode's replay.
   logic unused_ex;
-  assign unused_ex = ^{dec.rs1_re, dec.rs1, dec.rs2_re, dec.rs2};
+  assign unused_ex = ^{dec.rs1_re, dec.rs1, dec.rs2_re, dec.rs2, idex_i.raw_a, idex_i.raw_b};
 
   assign exwb_valid_o = exwb_valid_q;
   assign exwb_o = exwb_q;
   assign tmr_err_o = |err;
 
   `IDSCP_ASSERT(RedirectOnMispredict, redirect_valid_o |-> mispredict, clk_i, rst_ni)
+  `IDSCP_ASSERT(HoldNoAdvance, hold_i |-> !ex_advance, clk_i, rst_ni)
   `IDSCP_ASSERT(JalPredicted, (idex_valid_i && dec.jal) |-> idex_i.predicted, clk_i, rst_ni)
   `IDSCP_ASSERT(TargetHalfwordAligned, redirect_valid_o |-> !redirect_pc_o[0], clk_i, rst_ni)
   `IDSCP_ASSERT(TrigLsOnlyLoadStore, (idex_valid_i && (|trig_ls_hit)) |-> (dec.load || dec.store),

@@ -37,6 +37,9 @@ module idscp_cc_fetch #(
     output idscp_pkg::tcm_req_t itcm_req_o,
     input logic itcm_rsp_valid_i,
     input idscp_pkg::tcm_rsp_t itcm_rsp_i,
+    input logic itcm_raw_valid_i,
+    input idscp_pkg::dword_t itcm_raw_rdata_i,
+    input logic itcm_raw_syn_i,
     // Instruction memory port (uncached external)
     output logic imem_req_valid_o,
     input logic imem_req_ready_i,
@@ -62,7 +65,7 @@ module idscp_cc_fetch #(
   localparam int unsigned BlkW = AddrW - BlockOffW;  // block address bits [31:3]
   localparam int unsigned HwW = AddrW - 1;  // halfword address bits [31:1]
   localparam logic [FetchOutW-1:0] OutMax = '1;
-  localparam int unsigned NumErr = 16 + 2 * FetchQueueDepth;
+  localparam int unsigned NumErr = 17 + 3 * FetchQueueDepth;
   localparam logic [TcmWindowBits:0] ItcmLimit = (TcmWindowBits + 1)'(Cfg.itcm_bytes);
 
   typedef struct packed {
@@ -107,10 +110,16 @@ module idscp_cc_fetch #(
   ir_t ir_q;
   logic [FetchQueueDepth-1:0] fq_data_en;
   logic [FetchQueueDepth-1:0] fq_fault_en;
+  dword_t [FetchQueueDepth-1:0] fq_data_d;
   dword_t [FetchQueueDepth-1:0] fq_data_q;
   fq_fault_t [FetchQueueDepth-1:0] fq_fault_d;
   fq_fault_t [FetchQueueDepth-1:0] fq_fault_q;
+  logic [FetchQueueDepth-1:0] fq_pend_d;
+  logic [FetchQueueDepth-1:0] fq_pend_q;
   dword_t fill_data;
+  logic itcm_due_q;  // an ITCM fetch was granted in the last cycle: its raw word is here
+  logic fix_d;
+  logic fix_q;  // the entry filled last from a raw word waits for its corrected word
 
   idscp_tmr_reg #(
       .Width(1)
@@ -270,9 +279,9 @@ module idscp_cc_fetch #(
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .en_i(fq_data_en[i]),
-        .d_i(fill_data),
+        .d_i(fq_data_d[i]),
         .q_o(fq_data_q[i]),
-        .err_o(err[16+2*i])
+        .err_o(err[17+3*i])
     );
     idscp_tmr_reg #(
         .Width($bits(fq_fault_t))
@@ -282,7 +291,17 @@ module idscp_cc_fetch #(
         .en_i(fq_fault_en[i]),
         .d_i(fq_fault_d[i]),
         .q_o(fq_fault_q[i]),
-        .err_o(err[17+2*i])
+        .err_o(err[18+3*i])
+    );
+    idscp_tmr_reg #(
+        .Width(1)
+    ) u_fq_pend_q (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .en_i(fq_data_en[i]),
+        .d_i(fq_pend_d[i]),
+        .q_o(fq_pend_q[i]),
+        .err_o(err[19+3*i])
     );
   end
 
@@ -384,28 +403,54 @@ module idscp_cc_fetch #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Response side: drop or fill in order
+  // Response side: drop or fill in order. An ITCM block fills its entry with the raw word of
+  // grant + 1 (the TCM answers every grant then; itcm_due_q, a flop, marks the cycle, so no
+  // input valid reaches the queue control). A raw word with a non-zero syndrome, or none (an
+  // error answer), leaves the entry pending: the aligner does not use it, and in the next cycle
+  // (fix_q) the corrected word and the error/poison flags of grant + 2 rewrite it. An external
+  // block fills at its response.
   // ------------------------------------------------------------------------------------------
   logic drop_rsp_itcm;
   logic drop_rsp_imem;
+  logic fill_itcm;
   logic fill;
   logic fill_err;
+  logic fill_pend;
+  logic [FetchPtrW-1:0] fix_ptr;
 
-  assign drop_rsp_itcm = itcm_rsp_valid_i && (drop_itcm_q != '0);
+  assign drop_rsp_itcm = itcm_due_q && (drop_itcm_q != '0);
   assign drop_rsp_imem = imem_rsp_valid_i && (drop_imem_q != '0);
-  assign fill = !redirect_valid_i && ((itcm_rsp_valid_i && !drop_rsp_itcm) ||
-                                      (imem_rsp_valid_i && !drop_rsp_imem));
-  assign fill_data = (itcm_rsp_valid_i && !drop_rsp_itcm) ? itcm_rsp_i.rdata : imem_rsp_i.rdata;
-  assign fill_err = (itcm_rsp_valid_i && !drop_rsp_itcm) ?
-                    (itcm_rsp_i.error || itcm_rsp_i.poison) :
-                    (imem_rsp_i.error || imem_rsp_i.poison);
+  assign fill_itcm = itcm_due_q && !drop_rsp_itcm;
+  assign fill = !redirect_valid_i && (fill_itcm || (imem_rsp_valid_i && !drop_rsp_imem));
+  assign fill_data = fill_itcm ? itcm_raw_rdata_i : imem_rsp_i.rdata;
+  assign fill_err = !fill_itcm && (imem_rsp_i.error || imem_rsp_i.poison);
+  assign fill_pend = fill_itcm && (itcm_raw_syn_i || !itcm_raw_valid_i);
+  assign fix_d = fill && fill_pend;
+  assign fix_ptr = fill_ptr_q - 1'b1;
+
+  idscp_tmr_reg #(
+      .Width(2)
+  ) u_raw_flags_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i({grant_itcm, fix_d}),
+      .q_o({itcm_due_q, fix_q}),
+      .err_o(err[16])
+  );
+
 
   always_comb begin
     for (int unsigned i = 0; i < FetchQueueDepth; i++) begin
-      fq_data_en[i] = fill && (fill_ptr_q == FetchPtrW'(i));
+      logic fix_here;
+      fix_here = fix_q && !redirect_valid_i && (fix_ptr == FetchPtrW'(i));
+      fq_data_en[i] = (fill && (fill_ptr_q == FetchPtrW'(i))) || fix_here;
+      fq_data_d[i] = fix_here ? itcm_rsp_i.rdata : fill_data;
+      fq_pend_d[i] = !fix_here && fill_pend;
       fq_fault_en[i] = (alloc && (alloc_ptr_q == FetchPtrW'(i))) || fq_data_en[i];
       fq_fault_d[i] = (alloc && (alloc_ptr_q == FetchPtrW'(i))) ? alloc_fault :
-                      (fq_fault_q[i] | {fill_err, fill_err});
+                      (fq_fault_q[i] | {2{fix_here ? (itcm_rsp_i.error || itcm_rsp_i.poison) :
+                                             fill_err}});
     end
   end
 
@@ -464,7 +509,9 @@ module idscp_cc_fetch #(
   // A faulted lower half is delivered alone: its length is unknown and the trap flushes.
   assign is32 = !hw0_fault && (hw0[1:0] == 2'b11);
   assign need_next = is32 && (hw_off == 2'd3);
-  assign insn_avail = (n_fill_q != '0) && (!need_next || (n_fill_q >= FetchCntW'(2)));
+  // A pending entry (raw word with a non-zero syndrome) is used once its corrected word is in.
+  assign insn_avail = (n_fill_q != '0) && !fq_pend_q[rd_ptr_q] &&
+                      (!need_next || ((n_fill_q >= FetchCntW'(2)) && !fq_pend_q[next_ptr]));
   assign ends_block = (hw_off == 2'd3) || (is32 && (hw_off == 2'd2));
   assign ir_load = insn_avail && (!ir_valid_q || ir_taken_i) && !redirect_valid_i;
   assign raw = hw0_fault ? 32'b0 : is32 ? {hw1, hw0} : {16'b0, hw0};
@@ -509,7 +556,7 @@ module idscp_cc_fetch #(
   logic rsp_imem;
 
   assign pop = ir_load && ends_block;
-  assign rsp_itcm = itcm_rsp_valid_i;
+  assign rsp_itcm = itcm_due_q;
   assign rsp_imem = imem_rsp_valid_i;
 
   always_comb begin
@@ -589,7 +636,10 @@ module idscp_cc_fetch #(
                           rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(ImemReqHold, imem_req_valid_o, imem_req_ready_i, imem_req_o, clk_i,
                           rst_ni)
-  `IDSCP_ASSERT(ItcmRspExpected, itcm_rsp_valid_i |-> (out_itcm_q != '0), clk_i, rst_ni)
+  `IDSCP_ASSERT(ItcmRspExpected, itcm_due_q |-> (out_itcm_q != '0), clk_i, rst_ni)
+  `IDSCP_ASSERT(ItcmRspAfterRaw, itcm_rsp_valid_i |-> $past(itcm_due_q), clk_i, rst_ni)
+  // A block is pending for one cycle only: its fix follows at once (or a redirect drops it).
+  `IDSCP_ASSERT(FixOnResponse, fix_q |-> itcm_rsp_valid_i, clk_i, rst_ni)
   `IDSCP_ASSERT(ImemRspExpected, imem_rsp_valid_i |-> (out_imem_q != '0), clk_i, rst_ni)
   `IDSCP_ASSERT(OnePortValid, !(itcm_req_valid_o && imem_req_valid_o), clk_i, rst_ni)
   `IDSCP_ASSERT(NoFillOverflow, fill |-> (n_fill_q < n_alloc_q), clk_i, rst_ni)

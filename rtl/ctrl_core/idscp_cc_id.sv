@@ -42,6 +42,11 @@ module idscp_cc_id #(
     input idscp_pkg::word_t wb_wdata_i,
     input idscp_pkg::word_t wb_result_i,  // writeback result flop (not load or CSR data)
     input logic wb_result_ok_i,  // the writeback result is the value rd gets
+    input logic wb_raw_i,  // the writeback data is a TCM load's raw word (speculative)
+    // Replay of that load (from flops): decode holds, and an operand of the instruction in
+    // execute that came from the raw word takes the corrected data
+    input logic replay_i,
+    input idscp_pkg::word_t replay_data_i,
     // Early load request (LSU request register) and the conditions that allow it
     input logic early_free_i,  // the request register takes a load at this edge
     input logic early_allow_i,  // no older access, WFI or FENCE.I holds the pipeline
@@ -226,7 +231,7 @@ module idscp_cc_id #(
   idex_t idex_q;
   logic [1:0] err;
 
-  assign id_fire = ir_valid_i && !stall && ex_ready_i && !flush_i;
+  assign id_fire = ir_valid_i && !stall && ex_ready_i && !flush_i && !replay_i;
   assign ir_taken_o = id_fire;
   assign early_load_o = id_fire && early;
 
@@ -255,6 +260,16 @@ module idscp_cc_id #(
     idex_d.trig_exec_halt = trig_halt;
     idex_d.early = early;
     idex_d.predicted = ir_i.predicted || redirect_valid_o;
+    idex_d.raw_a = dec.rs1_re && (dec.rs1 != '0) && !ex_match_a && wb_match_a && wb_raw_i;
+    idex_d.raw_b = dec.rs2_re && (dec.rs2 != '0) && !ex_match_b && wb_match_b && wb_raw_i;
+    // Replay: execute holds its instruction; operands taken from the raw word are replaced.
+    if (replay_i) begin
+      idex_d = idex_q;
+      idex_d.raw_a = 1'b0;
+      idex_d.raw_b = 1'b0;
+      if (idex_q.raw_a) idex_d.rs1_val = replay_data_i;
+      if (idex_q.raw_b) idex_d.rs2_val = replay_data_i;
+    end
   end
 
   idscp_tmr_reg #(
@@ -272,7 +287,7 @@ module idscp_cc_id #(
   ) u_idex_q (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .en_i(id_fire),
+      .en_i(id_fire || replay_i),
       .d_i(idex_d),
       .q_o(idex_q),
       .err_o(err[1])
@@ -283,6 +298,8 @@ module idscp_cc_id #(
   assign tmr_err_o = |err;
 
   `IDSCP_ASSERT(NoFireOnStall, id_fire |-> !stall, clk_i, rst_ni)
+  // Execute does not take a new instruction in a replay cycle (writeback holds it).
+  `IDSCP_ASSERT(ReplayHoldsExecute, replay_i |-> !ex_ready_i || !idex_valid_q, clk_i, rst_ni)
   `IDSCP_ASSERT(PredictOnlyJumps, (ir_valid_i && ir_i.predicted) |-> predict, clk_i, rst_ni)
   `IDSCP_ASSERT(PredictTargetAligned, redirect_valid_o |-> !redirect_pc_o[0], clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(IdexKnown, idex_valid_q ? idex_q : '0, clk_i, rst_ni)

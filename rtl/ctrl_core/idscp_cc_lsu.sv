@@ -59,12 +59,23 @@ module idscp_cc_lsu #(
     output logic                    rsp_valid_o,
     output logic                    rsp_err_o,
     output idscp_pkg::word_t        load_data_o,
+    // Raw TCM word (grant + 1) for writeback's speculative load completion, and the corrected
+    // response of grant + 2 for its replay
+    input  logic                    raw_take_i,        // writeback completes with the raw word
+    output logic                    raw_own_o,         // this cycle's raw word is writeback's
+    output idscp_pkg::word_t        raw_load_data_o,
+    output logic                    raw_syn_o,         // its syndrome is non-zero
+    output idscp_pkg::dword_t       tcm_rdata_o,       // corrected data of this cycle's response
+    output logic                    tcm_rsp_err_o,     // its error or poison
     // Data TCM port
     output logic                    dtcm_req_valid_o,
     input  logic                    dtcm_req_ready_i,
     output idscp_pkg::tcm_req_t     dtcm_req_o,
     input  logic                    dtcm_rsp_valid_i,
     input  idscp_pkg::tcm_rsp_t     dtcm_rsp_i,
+    input  logic                    dtcm_raw_valid_i,
+    input  idscp_pkg::dword_t       dtcm_raw_rdata_i,
+    input  logic                    dtcm_raw_syn_i,
     // Data memory port
     output logic                    dmem_req_valid_o,
     input  logic                    dmem_req_ready_i,
@@ -234,10 +245,12 @@ module idscp_cc_lsu #(
   assign ereq_d.addr = early_addr_i;
   assign ereq_d.size = early_size_i;
 
+  // A load that writeback completes with the raw word (one cycle before the corrected response)
+  // gives up its corrected response: it is not writeback's (a replay takes it by its own rule).
   always_comb begin
     own_pipe_d = '0;
     for (int unsigned i = 1; i < TcmRspLatency; i++) begin
-      own_pipe_d[i] = own_pipe_q[i-1] && !cancel_i;
+      own_pipe_d[i] = own_pipe_q[i-1] && !cancel_i && !((i == TcmRspLatency - 1) && raw_take_i);
     end
     own_pipe_d[0] = wb_tcm_grant || (ereq_grant && !ereq_drop_q && !cancel_i);
   end
@@ -549,17 +562,17 @@ module idscp_cc_lsu #(
   end
 
   // Load alignment and extension.
-  word_t shifted;
+  assign load_data_o = load_align({rsp_word, rsp_word}, {1'b0, addr_i[1:0]}, size_i, unsigned_i);
 
-  assign shifted = rsp_word >> {addr_i[1:0], 3'b000};
-
-  always_comb begin
-    unique case (size_i)
-      MEM_SIZE_B: load_data_o = {{24{!unsigned_i && shifted[7]}}, shifted[7:0]};
-      MEM_SIZE_H: load_data_o = {{16{!unsigned_i && shifted[15]}}, shifted[15:0]};
-      default:    load_data_o = shifted;
-    endcase
-  end
+  // Raw word of grant + 1: the TCM answers every granted read, so the owner flop of the cycle
+  // before the response says whether it is writeback's (never the input valid).
+  assign raw_own_o = own_pipe_q[TcmRspLatency-2] && !own_pipe_q[TcmRspLatency-1];
+  assign raw_load_data_o = load_align(dtcm_raw_rdata_i, addr_i[2:0], size_i, unsigned_i);
+  // A read answered without a raw word (an error answer) is replayed like one with a non-zero
+  // syndrome: the replay then takes the error of the response.
+  assign raw_syn_o = dtcm_raw_syn_i || !dtcm_raw_valid_i;
+  assign tcm_rdata_o = dtcm_rsp_i.rdata;
+  assign tcm_rsp_err_o = dtcm_rsp_i.error || dtcm_rsp_i.poison;
 
   // Tags and routing fields of the responses: responses return in request order per port, so
   // they carry nothing.
@@ -596,6 +609,7 @@ module idscp_cc_lsu #(
   // The TCM answers every granted request after exactly TcmRspLatency cycles.
   `IDSCP_ASSERT(PostedRspOnTime, post_pipe_q[TcmRspLatency-1] |-> dtcm_rsp_valid_i, clk_i, rst_ni)
   `IDSCP_ASSERT(OwnRspOnTime, own_pipe_q[TcmRspLatency-1] |-> dtcm_rsp_valid_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(RawTakeOwned, raw_take_i |-> raw_own_o, clk_i, rst_ni)
   // A full-lane TCM write replaces the SECDED word and is never answered with an error (only
   // read-modify-write lanes of sub-word stores are); a posted store therefore cannot fault.
   `IDSCP_ASSERT(PostedStoreNoError,

@@ -74,6 +74,21 @@ package idscp_cc_pkg;
   // Pending bus-error pulses: at most every posted store of both ports at once plus one.
   localparam int unsigned RbErrCntW = $clog2(2 * RbPostDepth + 2);
 
+  // Load data of a lane-aligned 64-bit response: the word at addr[2], shifted by addr[1:0],
+  // sign- or zero-extended to its size.
+  function automatic word_t load_align(dword_t data, logic [2:0] off, mem_size_e size,
+                                       logic is_unsigned);
+    word_t word;
+    word_t shifted;
+    word = off[2] ? data[63:32] : data[31:0];
+    shifted = word >> {off[1:0], 3'b000};
+    unique case (size)
+      MEM_SIZE_B: return {{24{!is_unsigned && shifted[7]}}, shifted[7:0]};
+      MEM_SIZE_H: return {{16{!is_unsigned && shifted[15]}}, shifted[15:0]};
+      default:    return shifted;
+    endcase
+  endfunction
+
   // Register-bus store buffer entry (the request fields that vary; master and hart are fixed).
   typedef struct packed {
     logic       priv;   // 1: private segment port (rbp), 0: shared segment port (rbs)
@@ -139,6 +154,8 @@ package idscp_cc_pkg;
     logic  trig_exec_halt;  // the first matching execute trigger halts (else breakpoint)
     logic  early;           // TCM load whose read was requested from decode
     logic  predicted;       // decode redirected fetch to pc_imm (JAL, backward branch)
+    logic  raw_a;           // rs1_val is a TCM load's raw word (replaced if it is replayed)
+    logic  raw_b;           // rs2_val likewise
   } idex_t;
 
   // Execute -> memory/writeback.

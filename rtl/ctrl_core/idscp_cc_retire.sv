@@ -6,6 +6,9 @@
 // The payload register loads only with a record (valid_i); the fields are meaningful while
 // retire_o.valid is set. Constant fields (hart, mcause bits 30..5, rd bit 4) are not stored, and
 // the byte enables are rebuilt from the access size.
+// A record of a load completed with its raw TCM word is withdrawn in the cycle it is shown when
+// the load is replayed (cancel_i, from flops of writeback); the replay's record follows in the
+// next cycle. rec_o (the registered record) gives the replay the load's fields.
 // Latency: one cycle from valid_i to retire_o.valid. No handshake: one record per cycle at most.
 `include "idscp_assert.svh"
 
@@ -17,6 +20,8 @@ module idscp_cc_retire #(
     // Record of this cycle's completion or trap
     input  logic                   valid_i,
     input  idscp_cc_pkg::ret_rec_t rec_i,
+    input  logic                   cancel_i,  // withdraw the record shown in this cycle
+    output idscp_cc_pkg::ret_rec_t rec_o,
     // Retire interface
     output idscp_pkg::retire_t     retire_o,
     // Voter disagreement
@@ -55,10 +60,11 @@ module idscp_cc_retire #(
   );
 
   assign tmr_err_o = |err;
+  assign rec_o = rec_q;
 
   always_comb begin
     retire_o = '0;
-    retire_o.valid = valid_q;
+    retire_o.valid = valid_q && !cancel_i;
     retire_o.hart = CtrlHartId;
     retire_o.pc = rec_q.pc;
     retire_o.insn = rec_q.insn;
@@ -81,6 +87,7 @@ module idscp_cc_retire #(
   end
 
   `IDSCP_ASSERT_KNOWN(ValidKnown, valid_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(CancelOnRecord, cancel_i |-> valid_q, clk_i, rst_ni)
   `IDSCP_ASSERT(RecordKnown, valid_q |-> !$isunknown(rec_q), clk_i, rst_ni)
   `IDSCP_ASSERT(TrapHasNoAccess, valid_q && rec_q.trap |-> !rec_q.mem_valid && !rec_q.rd_we, clk_i,
                 rst_ni)

@@ -93,6 +93,17 @@ module idscp_cc_wb #(
     input  logic                                               lsu_rsp_valid_i,
     input  logic                                               lsu_rsp_err_i,
     input  idscp_pkg::word_t                                   lsu_load_data_i,
+    // Raw TCM word (speculative load completion) and the corrected response (replay)
+    input  logic                                               lsu_raw_own_i,
+    input  idscp_pkg::word_t                                   lsu_raw_data_i,
+    input  logic                                               lsu_raw_syn_i,
+    output logic                                               lsu_raw_take_o,
+    input  idscp_pkg::dword_t                                  lsu_tcm_rdata_i,
+    input  logic                                               lsu_tcm_err_i,
+    output logic                                               wb_raw_o,
+    output logic                                               replay_o,
+    output idscp_pkg::word_t                                   replay_data_o,
+    output logic                                               unretire_o,
     // Oldest instruction not yet in writeback (halt with writeback empty)
     input  logic                                               released_i,
     input  idscp_pkg::addr_t                                   pipe_pc_i,
@@ -141,7 +152,11 @@ module idscp_cc_wb #(
   logic acc_error_q;
   word_t acc_rdata_d;
   word_t acc_rdata_q;
-  logic [7:0] err;
+  logic spec_d;
+  logic spec_q;
+  logic syn_q;
+  word_t old_q;
+  logic [9:0] err;
 
   idscp_tmr_reg #(
       .Width(2),
@@ -217,7 +232,50 @@ module idscp_cc_wb #(
       .err_o(err[6])
   );
 
+  // Speculative load completion: spec_q (the load of the last cycle completed with its raw TCM
+  // word), syn_q (that word's syndrome was non-zero), old_q (the value rd had before it).
+  idscp_tmr_reg #(
+      .Width(2)
+  ) u_spec_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i({spec_d, lsu_raw_syn_i}),
+      .q_o({spec_q, syn_q}),
+      .err_o(err[8])
+  );
+  idscp_tmr_reg #(
+      .Width(XLen)
+  ) u_old_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(spec_d),
+      .d_i(rf_dbg_rdata_i),
+      .q_o(old_q),
+      .err_o(err[9])
+  );
+
   assign tmr_err_o = |err;
+
+  // ------------------------------------------------------------------------------------------
+  // Replay of a load completed with its raw TCM word whose syndrome was non-zero: in the next
+  // cycle (replay) writeback, execute and decode hold; the load's record and register get the
+  // corrected word, or, for an uncorrectable word, the load takes its access fault: the record
+  // becomes the trap's, rd gets its old value back and minstret its count. All from flops.
+  // ------------------------------------------------------------------------------------------
+  logic     replay;
+  logic     rep_trap;
+  logic     rep_unsigned;
+  word_t    rep_data;
+  ret_rec_t ret_q;  // record of the load (registered in idscp_cc_retire)
+
+  assign replay = spec_q && syn_q;
+  assign rep_trap = replay && lsu_tcm_err_i;
+  assign rep_unsigned = (ret_q.insn[1:0] == 2'b11) && ret_q.insn[14];
+  assign rep_data = load_align(lsu_tcm_rdata_i, ret_q.mem_addr[2:0], ret_q.mem_size, rep_unsigned);
+  assign replay_o = replay;
+  assign replay_data_o = rep_data;
+  assign unretire_o = rep_trap;
 
   // ------------------------------------------------------------------------------------------
   // Checks of the instruction in its first writeback cycle
@@ -238,7 +296,7 @@ module idscp_cc_wb #(
 
   logic exwb_i_valid_mem;
 
-  assign first = exwb_valid_i && (state_q == WB_IDLE) && !halted_q;
+  assign first = exwb_valid_i && (state_q == WB_IDLE) && !halted_q && !replay;
   assign exwb_i_valid_mem = exwb_valid_i && (exwb_i.load || exwb_i.store);
   assign is_mem = exwb_i.load || exwb_i.store;
   assign addr = exwb_i.result;
@@ -387,6 +445,7 @@ module idscp_cc_wb #(
   logic  rsp_done;
   logic  complete;  // the instruction retires this cycle
   logic  rsp_trap;
+  logic  trap_wb;  // the instruction in writeback traps
   logic  trap;
   word_t cause;
   word_t tval;
@@ -402,9 +461,21 @@ module idscp_cc_wb #(
   // An early load may receive its response already in its first cycle.
   logic rsp_expect;  // a data response arriving now is writeback's
 
+  // The raw word of an early load arrives in its first cycle when execute did not hold it: the
+  // load completes with it (raw_use and the owner flop are flops; not while single-stepping, so
+  // that a replay never follows a halt).
+  logic raw_use;
+  logic raw_spec;
+
+  assign raw_use = (state_q == WB_IDLE) && exwb_i.early && lsu_raw_own_i && !step_q;
+  assign raw_spec = first && raw_use && !pre_halt && !pre_trap;
+  assign spec_d = raw_spec;
+  assign lsu_raw_take_o = raw_spec;
+  assign wb_raw_o = raw_use;
+
   assign rsp_expect = (state_q == WB_RSP) || (first && exwb_i.early && !pre_halt && !pre_trap);
-  assign rsp_done   = lsu_rsp_valid_i && rsp_expect;
-  assign rsp_trap   = rsp_done && lsu_rsp_err_i;
+  assign rsp_done = lsu_rsp_valid_i && rsp_expect;
+  assign rsp_trap = rsp_done && lsu_rsp_err_i;
   logic post;
   logic post_rb;
   logic is_fence;
@@ -425,15 +496,24 @@ module idscp_cc_wb #(
 
   assign complete_base = (first && !pre_halt && !pre_trap && !is_mem &&
                           (!exwb_i.wfi || wfi_wake) && !fence_wait) || post || post_rb ||
-                         ((state_q == WB_WFI) && wfi_wake);
+                         ((state_q == WB_WFI) && wfi_wake) || raw_spec;
   assign trap_base = first && pre_trap && !pre_halt;
   assign complete = complete_base || (rsp_done && !lsu_rsp_err_i);
-  assign trap = trap_base || rsp_trap;
-  assign cause = rsp_trap ? (exwb_i.store ? word_t'(EXC_STORE_ACCESS) :
-                             word_t'(EXC_LOAD_ACCESS)) : pre_cause;
-  assign tval = rsp_trap ? addr : pre_tval;
-  assign step_halt = step_q && (complete || trap);
-  assign md_halt = halt_after && (complete || trap);
+  assign trap_wb = trap_base || rsp_trap;
+  assign trap = trap_wb || rep_trap;
+  always_comb begin
+    cause = pre_cause;
+    tval  = pre_tval;
+    if (rep_trap) begin
+      cause = word_t'(EXC_LOAD_ACCESS);
+      tval  = ret_q.mem_addr;
+    end else if (rsp_trap) begin
+      cause = exwb_i.store ? word_t'(EXC_STORE_ACCESS) : word_t'(EXC_LOAD_ACCESS);
+      tval  = addr;
+    end
+  end
+  assign step_halt = step_q && (complete || trap_wb);
+  assign md_halt   = halt_after && (complete || trap_wb);
   // A halt request with writeback empty halts at once, before the oldest instruction in the
   // pipeline (pipe_pc_i: execute, else the IR, else the next pc of fetch); the redirect flushes
   // decode and execute. A multiply/divide in execute that has not started yet is flushed with
@@ -441,7 +521,7 @@ module idscp_cc_wb #(
   logic idle_halt;
 
   assign idle_halt = dbg_req_i.halt_req && released_i && !halted_q && !exwb_valid_i &&
-                     (state_q == WB_IDLE) && !halt_wait;
+                     (state_q == WB_IDLE) && !halt_wait && !replay;
   assign resume = halted_q && dbg_req_i.resume_req;
 
   // Vectored mode adds 4 * cause for interrupts.
@@ -498,12 +578,12 @@ module idscp_cc_wb #(
   assign trap_o = trap;
   assign trap_cause_o = cause;
   assign trap_tval_o = tval;
-  assign trap_epc_o = exwb_i.pc;
+  assign trap_epc_o = rep_trap ? ret_q.pc : exwb_i.pc;
   assign mret_o = complete && exwb_i.mret;
   assign retire_o = complete;
 
-  assign wb_ready_o = !exwb_valid_i || complete_base || trap_base || (first && pre_halt) ||
-                      rsp_done;
+  assign wb_ready_o = (!exwb_valid_i && !replay) || complete_base || trap_base ||
+                      (first && pre_halt) || rsp_done;
   assign wb_valid_o = exwb_valid_i && !halted_q;
   assign halted_o = halted_q;
 
@@ -517,7 +597,7 @@ module idscp_cc_wb #(
       WB_IDLE: begin
         if (first && !pre_halt && !pre_trap) begin
           if (is_mem && exwb_i.early) begin
-            state_d = lsu_rsp_valid_i ? WB_IDLE : WB_RSP;
+            state_d = (lsu_rsp_valid_i || raw_use) ? WB_IDLE : WB_RSP;
             port_d  = DPORT_TCM;
           end else if (is_mem && !post_cand && !post_rb_cand) begin
             state_d = WB_REQ;
@@ -582,7 +662,7 @@ module idscp_cc_wb #(
 
   always_comb begin
     unique case (exwb_i.res_sel)
-      RES_LOAD: wb_wdata = lsu_load_data_i;
+      RES_LOAD: wb_wdata = raw_use ? lsu_raw_data_i : lsu_load_data_i;
       RES_CSR:  wb_wdata = csr_rdata_i;
       default:  wb_wdata = exwb_i.result;
     endcase
@@ -599,14 +679,20 @@ module idscp_cc_wb #(
     rf_we_o = wb_write_o;
     rf_waddr_o = exwb_i.rd;
     rf_wdata_o = wb_wdata;
-    if (halted_q) begin
+    if (replay) begin
+      rf_we_o = ret_q.rd_we;
+      rf_waddr_o = ret_q.rd;
+      rf_wdata_o = rep_trap ? old_q : rep_data;
+    end else if (halted_q) begin
       rf_we_o = acc_gpr && dbg_req_i.acc_write && !acc_gpr_bad;
       rf_waddr_o = dbg_req_i.acc_addr[RegIdxW-1:0];
       rf_wdata_o = dbg_req_i.acc_wdata;
     end
   end
 
-  assign rf_dbg_raddr_o = dbg_req_i.acc_addr[RegIdxW-1:0];
+  // The debug read port serves the abstract access while halted, else it reads the old value of
+  // the rd of the instruction in writeback (old_q, for a replayed load's access fault).
+  assign rf_dbg_raddr_o = halted_q ? dbg_req_i.acc_addr[RegIdxW-1:0] : exwb_i.rd;
 
   always_comb begin
     csr_addr_o = exwb_i.raw[31:20];
@@ -661,26 +747,39 @@ module idscp_cc_wb #(
     endcase
   end
 
-  assign ret_valid_d = complete || trap;
+  assign ret_valid_d = complete || trap || replay;
 
   always_comb begin
     ret_d = '0;
-    ret_d.pc = exwb_i.pc;
-    ret_d.insn = exwb_i.raw;
-    ret_d.trap = trap;
-    ret_d.cause_irq = trap && cause[XLen-1];
-    ret_d.cause_code = trap ? cause[4:0] : '0;
-    ret_d.mem_size = exwb_i.mem_size;
-    if (complete) begin
-      ret_d.rd_we = exwb_i.rd_we;
-      ret_d.rd = exwb_i.rd_we ? exwb_i.rd : '0;
-      ret_d.rd_wdata = exwb_i.rd_we ? wb_wdata : '0;
-      ret_d.mem_valid = is_mem;
-      ret_d.mem_write = exwb_i.store;
-      ret_d.mem_addr = is_mem ? addr : '0;
-      ret_d.mem_wdata = exwb_i.store ?
+    if (replay) begin
+      ret_d = ret_q;
+      ret_d.rd_wdata = ret_q.rd_we ? rep_data : '0;
+      if (rep_trap) begin
+        ret_d = '0;
+        ret_d.pc = ret_q.pc;
+        ret_d.insn = ret_q.insn;
+        ret_d.trap = 1'b1;
+        ret_d.cause_code = cause[4:0];
+        ret_d.mem_size = ret_q.mem_size;
+      end
+    end else begin
+      ret_d.pc = exwb_i.pc;
+      ret_d.insn = exwb_i.raw;
+      ret_d.trap = trap;
+      ret_d.cause_irq = trap && cause[XLen-1];
+      ret_d.cause_code = trap ? cause[4:0] : '0;
+      ret_d.mem_size = exwb_i.mem_size;
+      if (complete) begin
+        ret_d.rd_we = exwb_i.rd_we;
+        ret_d.rd = exwb_i.rd_we ? exwb_i.rd : '0;
+        ret_d.rd_wdata = exwb_i.rd_we ? wb_wdata : '0;
+        ret_d.mem_valid = is_mem;
+        ret_d.mem_write = exwb_i.store;
+        ret_d.mem_addr = is_mem ? addr : '0;
+        ret_d.mem_wdata = exwb_i.store ?
                         (exwb_i.sdata & {{8{ret_be[3]}}, {8{ret_be[2]}},
                                          {8{ret_be[1]}}, {8{ret_be[0]}}}) : '0;
+      end
     end
   end
 
@@ -691,6 +790,8 @@ module idscp_cc_wb #(
       .rst_ni   (rst_ni),
       .valid_i  (ret_valid_d),
       .rec_i    (ret_d),
+      .cancel_i (replay),
+      .rec_o    (ret_q),
       .retire_o (retire_rec_o),
       .tmr_err_o(err[7])
   );
@@ -705,6 +806,11 @@ module idscp_cc_wb #(
   // No halt flushes a multiply/divide that has started, but the end of a single step.
   `IDSCP_ASSERT(HaltKeepsMulDiv, (dbg_halt_o && !step_halt) |-> !ex_md_busy_i, clk_i, rst_ni)
   `IDSCP_ASSERT(MdHaltAfterMulDiv, md_halt |-> (first && md_wb), clk_i, rst_ni)
+  // A replay follows a load completed with its raw word; it never follows a halt or a replay.
+  `IDSCP_ASSERT(ReplayAfterSpec, replay |-> (!halted_q && (state_q == WB_IDLE) && !step_q), clk_i,
+                rst_ni)
+  `IDSCP_ASSERT(SpecIsLoad, raw_spec |-> (exwb_i.load && (exwb_i.res_sel == RES_LOAD)), clk_i,
+                rst_ni)
   // A response comes only to an access waiting for it, or to an early load in its first cycle.
   logic rsp_expected;
   assign rsp_expected = (state_q == WB_RSP) ||

@@ -5,13 +5,19 @@
 class idscp_cc_knobs;
   int unsigned tcm_ready_pct = 100;  // probability (percent) that a TCM port grants in a cycle
   int unsigned mem_ready_pct = 100;
-  int unsigned mem_lat_min   = 1;  // cycles from acceptance to the response
-  int unsigned mem_lat_max   = 1;
-  int unsigned rb_ready_pct  = 100;
-  int unsigned rb_lat_min    = 1;
-  int unsigned rb_lat_max    = 1;
-  bit          rb_pipelined  = 0;  // accept while earlier requests are unanswered
-  int unsigned rb_depth      = 8;  // requests outstanding at most when pipelined
+  int unsigned mem_lat_min = 1;  // cycles from acceptance to the response
+  int unsigned mem_lat_max = 1;
+  int unsigned rb_ready_pct = 100;
+  int unsigned rb_lat_min = 1;
+  int unsigned rb_lat_max = 1;
+  bit rb_pipelined = 0;  // accept while earlier requests are unanswered
+  int unsigned rb_depth = 8;  // requests outstanding at most when pipelined
+  // TCM raw copy: reads of the 8-byte blocks in [raw_flip_lo, raw_flip_hi) get a raw word with
+  // bit raw_flip_bit flipped and the syndrome flag set (a corrected single-bit error: the
+  // response of the next cycle carries the right data). Empty range: every raw word is right.
+  logic [31:0] raw_flip_lo = '0;
+  logic [31:0] raw_flip_hi = '0;
+  int unsigned raw_flip_bit = 0;
 
   function void set_random_traffic();
     tcm_ready_pct = 60;

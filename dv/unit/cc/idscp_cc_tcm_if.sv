@@ -7,4 +7,8 @@ interface idscp_cc_tcm_if (
   idscp_pkg::tcm_req_t req;
   logic rsp_valid;
   idscp_pkg::tcm_rsp_t rsp;
+  // Raw copy of the read, one cycle before the response
+  logic raw_valid;
+  idscp_pkg::dword_t raw_rdata;
+  logic raw_syn;
 endinterface

@@ -5,7 +5,9 @@
 // past the configured TCM size and error ranges of the image answer error; a load in an error
 // range of an odd doubleword answers poison instead; a full-word store into an error range is
 // reported as a test error (the TCM never answers it with an error). Checks the request
-// protocol and routing.
+// protocol and routing. Raw copy: one cycle after the grant, the word read before correction
+// with its syndrome flag; it equals the response data except in the knobs' flip range (one bit
+// flipped, flag set) and for poisoned answers (two bits flipped, flag set).
 class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
 
   virtual idscp_cc_tcm_if vif;
@@ -15,6 +17,9 @@ class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
   bit fetch_port;
   idscp_pkg::tcm_rsp_t pipe_rsp[2];
   bit pipe_valid[2];
+  idscp_pkg::dword_t pipe_raw[2];
+  bit pipe_syn[2];
+  int unsigned num_raw_flips = 0;
   bit prev_wait;
   idscp_pkg::tcm_req_t prev_req;
   int unsigned num_grants = 0;
@@ -101,6 +106,9 @@ class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
     vif.req_ready = 1'b0;
     vif.rsp_valid = 1'b0;
     vif.rsp = '0;
+    vif.raw_valid = 1'b0;
+    vif.raw_rdata = '0;
+    vif.raw_syn = 1'b0;
     forever begin
       bit ready;
       @(negedge vif.clk_i);
@@ -108,6 +116,7 @@ class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
         reset();
         vif.req_ready = 1'b0;
         vif.rsp_valid = 1'b0;
+        vif.raw_valid = 1'b0;
         continue;
       end
       // Response of the request granted two cycles ago.
@@ -115,7 +124,13 @@ class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
       vif.rsp = pipe_valid[1] ? pipe_rsp[1] : '0;
       pipe_valid[1] = pipe_valid[0];
       pipe_rsp[1] = pipe_rsp[0];
+      pipe_raw[1] = pipe_raw[0];
+      pipe_syn[1] = pipe_syn[0];
       pipe_valid[0] = 1'b0;
+      // Raw copy of the request granted one cycle ago (error answers have none).
+      vif.raw_valid = pipe_valid[1] && !pipe_rsp[1].error;
+      vif.raw_rdata = vif.raw_valid ? pipe_raw[1] : '0;
+      vif.raw_syn = vif.raw_valid && pipe_syn[1];
       if (prev_wait && (!vif.req_valid || vif.req !== prev_req)) begin
         idscp_dv_pkg::idscp_report::error(name, "request withdrawn or changed before the grant");
       end
@@ -136,6 +151,17 @@ class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
           );
         pipe_rsp[0]   = serve(vif.req);
         pipe_valid[0] = 1'b1;
+        pipe_raw[0]   = pipe_rsp[0].rdata;
+        pipe_syn[0]   = 1'b0;
+        if (pipe_rsp[0].poison) begin
+          pipe_raw[0] = pipe_rsp[0].rdata ^ 64'h0000_0101_0000_0101;
+          pipe_syn[0] = 1'b1;
+        end else if (!pipe_rsp[0].error && vif.req.op == idscp_pkg::TCM_OP_READ &&
+                     vif.req.addr >= knobs.raw_flip_lo && vif.req.addr < knobs.raw_flip_hi) begin
+          pipe_raw[0] = pipe_rsp[0].rdata ^ (64'd1 << knobs.raw_flip_bit);
+          pipe_syn[0] = 1'b1;
+          num_raw_flips++;
+        end
       end
     end
   endtask

@@ -2,8 +2,8 @@
 // of the build, the interfaces of its ports, the clock, the cycle counter and mtime, and the
 // upset injector (hierarchical force of one bit of one copy of a TMR register for one cycle,
 // from the path table idscp_cc_upset_paths.svh). TestKind selects the test class:
-// "directed", "random", "upset" or "redirect". A cycle watchdog ends a hung simulation as a
-// failure.
+// "directed", "random", "upset", "redirect" or "replay". A cycle watchdog ends a hung simulation
+// as a failure.
 `include "idscp_tb_cfg.svh"
 
 module tb_cc #(
@@ -46,6 +46,9 @@ module tb_cc #(
       .itcm_req_o      (u_itcm_if.req),
       .itcm_rsp_valid_i(u_itcm_if.rsp_valid),
       .itcm_rsp_i      (u_itcm_if.rsp),
+      .itcm_raw_valid_i(u_itcm_if.raw_valid),
+      .itcm_raw_rdata_i(u_itcm_if.raw_rdata),
+      .itcm_raw_syn_i  (u_itcm_if.raw_syn),
       .imem_req_valid_o(u_imem_if.req_valid),
       .imem_req_ready_i(u_imem_if.req_ready),
       .imem_req_o      (u_imem_if.req),
@@ -56,6 +59,9 @@ module tb_cc #(
       .dtcm_req_o      (u_dtcm_if.req),
       .dtcm_rsp_valid_i(u_dtcm_if.rsp_valid),
       .dtcm_rsp_i      (u_dtcm_if.rsp),
+      .dtcm_raw_valid_i(u_dtcm_if.raw_valid),
+      .dtcm_raw_rdata_i(u_dtcm_if.raw_rdata),
+      .dtcm_raw_syn_i  (u_dtcm_if.raw_syn),
       .dmem_req_valid_o(u_dmem_if.req_valid),
       .dmem_req_ready_i(u_dmem_if.req_ready),
       .dmem_req_o      (u_dmem_if.req),
@@ -142,6 +148,7 @@ module tb_cc #(
     idscp_cc_random_test t_rnd;
     idscp_cc_upset_test t_ups;
     idscp_cc_redirect_test t_red;
+    idscp_cc_replay_test t_rep;
     string kind = TestKind;
     void'($value$plusargs("cc_test=%s", kind));
     env = new("cc_env", Cfg, u_ctrl_if, u_itcm_if, u_dtcm_if, u_imem_if, u_dmem_if, u_rbs_if,
@@ -158,6 +165,10 @@ module tb_cc #(
       "redirect": begin
         t_red = new(env);
         test  = t_red;
+      end
+      "replay": begin
+        t_rep = new(env);
+        test  = t_rep;
       end
       default: begin
         t_dir = new(env);
