@@ -1,22 +1,15 @@
 // idscp_cc_wb: memory/writeback stage of the control core (MEM/WB): commit, traps and debug.
-// Function: in the first cycle of an instruction in writeback it decides, in priority order: debug
-// halt request, interrupt, execute trigger, fetch fault, illegal instruction (decoder, CSR check,
-// MRET in U mode), ECALL/EBREAK, load/store trigger (matched in execute), misaligned address,
-// access fault (region or PMP). A full-word TCM store is posted to the LSU store buffer and a
-// store to a register segment to the LSU register-bus store buffer; both retire at once (FENCE
-// and FENCE.I wait until every posted store is answered); an early load (read requested from
-// decode) waits for its response (state RSP); other accesses present their request from flops
-// (state REQ), wait for the response and complete or take a precise access fault in the response
-// cycle. Other instructions complete in
-// the first cycle; WFI waits for a pending interrupt (when mie enables any). Completion writes rd
-// and performs the CSR access; the retire record of a completion or trap is registered
-// (idscp_cc_retire). Traps, MRET, FENCE.I and CSR writes redirect fetch and flush the younger
-// stages. Debug: halt entry, resume, single step and the abstract register/CSR access while halted;
-// a halt request with writeback empty halts at once before the oldest instruction of the pipeline.
-// A halt request never abandons a multiply/divide that has started: it waits while one is busy in
-// execute, and with one in writeback it lets it complete (or trap) and halts after it.
-// Latency: one cycle for non-memory instructions and posted stores; a data access takes request
-// + response time; the retire record follows one cycle after the commit.
+// Function: the first cycle of an instruction in writeback takes the decision of
+// idscp_cc_wb_check (halt, interrupt, triggers, faults in priority order); its data access runs
+// in idscp_cc_wb_mem (posted stores, early loads with the raw TCM word and its replay, requests,
+// WFI, FENCE). Completion writes rd and performs the CSR access; the retire record of a
+// completion or trap is registered (idscp_cc_retire). Traps, MRET, FENCE.I and CSR writes
+// redirect fetch and flush the younger stages. Debug: halt entry (with writeback empty, before
+// the oldest instruction; never abandoning a started multiply/divide), resume, single step and
+// the abstract register/CSR access while halted.
+// Latency: one cycle for non-memory instructions, posted stores and TCM loads answered in their
+// first cycle; other accesses take request + response time; a replay adds one cycle; the retire
+// record follows one cycle after the commit.
 `include "idscp_assert.svh"
 
 module idscp_cc_wb #(
@@ -124,24 +117,8 @@ module idscp_cc_wb #(
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cc_wb: illegal Cfg")
 
-  localparam logic [TcmWindowBits:0] ItcmLimit = (TcmWindowBits + 1)'(Cfg.itcm_bytes);
-  localparam logic [TcmWindowBits:0] DtcmLimit = (TcmWindowBits + 1)'(Cfg.dtcm_bytes);
   localparam int unsigned NumGpr = 16;
 
-  typedef enum logic [1:0] {
-    WB_IDLE = 2'd0,  // first cycle of the instruction in writeback
-    WB_REQ  = 2'd1,  // data request presented
-    WB_RSP  = 2'd2,  // waiting for the data response
-    WB_WFI  = 2'd3   // WFI waiting for an interrupt
-  } wb_state_e;
-
-  wb_state_e state_d;
-
-  wb_state_e state_q;
-  logic [1:0] state_bits;
-  logic [1:0] port_bits;
-  dport_e port_d;
-  dport_e port_q;
   logic halted_d;
   logic halted_q;
   logic step_d;
@@ -152,35 +129,8 @@ module idscp_cc_wb #(
   logic acc_error_q;
   word_t acc_rdata_d;
   word_t acc_rdata_q;
-  logic spec_d;
-  logic spec_q;
-  logic syn_q;
-  word_t old_q;
-  logic [9:0] err;
+  logic [6:0] err;
 
-  idscp_tmr_reg #(
-      .Width(2),
-      .ResetValue(WB_IDLE)
-  ) u_state_q (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .en_i(1'b1),
-      .d_i(state_d),
-      .q_o(state_bits),
-      .err_o(err[0])
-  );
-  assign state_q = wb_state_e'(state_bits);
-  idscp_tmr_reg #(
-      .Width(2)
-  ) u_port_q (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .en_i(1'b1),
-      .d_i(port_d),
-      .q_o(port_bits),
-      .err_o(err[1])
-  );
-  assign port_q = dport_e'(port_bits);
   idscp_tmr_reg #(
       .Width(1)
   ) u_halted_q (
@@ -189,7 +139,7 @@ module idscp_cc_wb #(
       .en_i(1'b1),
       .d_i(halted_d),
       .q_o(halted_q),
-      .err_o(err[2])
+      .err_o(err[0])
   );
   idscp_tmr_reg #(
       .Width(1)
@@ -199,7 +149,7 @@ module idscp_cc_wb #(
       .en_i(1'b1),
       .d_i(step_d),
       .q_o(step_q),
-      .err_o(err[3])
+      .err_o(err[1])
   );
   idscp_tmr_reg #(
       .Width(1)
@@ -209,7 +159,7 @@ module idscp_cc_wb #(
       .en_i(1'b1),
       .d_i(acc_done_d),
       .q_o(acc_done_q),
-      .err_o(err[4])
+      .err_o(err[2])
   );
   idscp_tmr_reg #(
       .Width(1)
@@ -219,7 +169,7 @@ module idscp_cc_wb #(
       .en_i(1'b1),
       .d_i(acc_error_d),
       .q_o(acc_error_q),
-      .err_o(err[5])
+      .err_o(err[3])
   );
   idscp_tmr_reg #(
       .Width(XLen)
@@ -229,222 +179,139 @@ module idscp_cc_wb #(
       .en_i(1'b1),
       .d_i(acc_rdata_d),
       .q_o(acc_rdata_q),
-      .err_o(err[6])
-  );
-
-  // Speculative load completion: spec_q (the load of the last cycle completed with its raw TCM
-  // word), syn_q (that word's syndrome was non-zero), old_q (the value rd had before it).
-  idscp_tmr_reg #(
-      .Width(2)
-  ) u_spec_q (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .en_i(1'b1),
-      .d_i({spec_d, lsu_raw_syn_i}),
-      .q_o({spec_q, syn_q}),
-      .err_o(err[8])
-  );
-  idscp_tmr_reg #(
-      .Width(XLen)
-  ) u_old_q (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .en_i(spec_d),
-      .d_i(rf_dbg_rdata_i),
-      .q_o(old_q),
-      .err_o(err[9])
+      .err_o(err[4])
   );
 
   assign tmr_err_o = |err;
 
   // ------------------------------------------------------------------------------------------
-  // Replay of a load completed with its raw TCM word whose syndrome was non-zero: in the next
-  // cycle (replay) writeback, execute and decode hold; the load's record and register get the
-  // corrected word, or, for an uncorrectable word, the load takes its access fault: the record
-  // becomes the trap's, rd gets its old value back and minstret its count. All from flops.
+  // First-cycle decision and data access
   // ------------------------------------------------------------------------------------------
-  logic     replay;
-  logic     rep_trap;
-  logic     rep_unsigned;
-  word_t    rep_data;
-  ret_rec_t ret_q;  // record of the load (registered in idscp_cc_retire)
+  logic           first;
+  logic           is_mem;
+  logic           is_csr;
+  dport_e         port_sel;
+  logic           post_cand;
+  logic           post_rb_cand;
+  logic           halt_wait;
+  logic           halt_after;
+  logic           pre_halt;  // enter debug before the instruction
+  logic     [2:0] pre_halt_cause;
+  logic           pre_trap;  // take a trap instead of the instruction
+  word_t          pre_cause;
+  word_t          pre_tval;
+  logic           wfi_wake;
+  logic           wb_idle;
+  logic           wfi_done;
+  logic           post_any;
+  logic           raw_use;
+  logic           raw_spec;
+  logic           rsp_done;
+  logic           rsp_trap;
+  logic           fence_wait;
+  logic           replay;
+  logic           rep_trap;
+  word_t          rep_data;
+  word_t          old_val;
+  ret_rec_t       ret_q;  // last registered retire record (idscp_cc_retire): a replayed load's
 
-  assign replay = spec_q && syn_q;
-  assign rep_trap = replay && lsu_tcm_err_i;
-  assign rep_unsigned = (ret_q.insn[1:0] == 2'b11) && ret_q.insn[14];
-  assign rep_data = load_align(lsu_tcm_rdata_i, ret_q.mem_addr[2:0], ret_q.mem_size, rep_unsigned);
+  idscp_cc_wb_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .exwb_i          (exwb_i),
+      .priv_i          (priv_i),
+      .data_priv_m_i   (data_priv_m_i),
+      .dcsr_ebreakm_i  (dcsr_ebreakm_i),
+      .dcsr_ebreaku_i  (dcsr_ebreaku_i),
+      .pmp_cfg_i       (pmp_cfg_i),
+      .pmp_addr_i      (pmp_addr_i),
+      .csr_illegal_i   (csr_illegal_i),
+      .irq_take_i      (irq_take_i),
+      .irq_cause_i     (irq_cause_i),
+      .halt_req_i      (dbg_req_i.halt_req),
+      .step_i          (step_q),
+      .ex_md_busy_i    (ex_md_busy_i),
+      .is_mem_o        (is_mem),
+      .is_csr_o        (is_csr),
+      .port_sel_o      (port_sel),
+      .post_cand_o     (post_cand),
+      .post_rb_cand_o  (post_rb_cand),
+      .halt_wait_o     (halt_wait),
+      .halt_after_o    (halt_after),
+      .pre_halt_o      (pre_halt),
+      .pre_halt_cause_o(pre_halt_cause),
+      .pre_trap_o      (pre_trap),
+      .pre_cause_o     (pre_cause),
+      .pre_tval_o      (pre_tval)
+  );
+
+  // WFI sleeps only while some interrupt is enabled in mie: with none enabled nothing could end
+  // the wait (a debug halt aside), so it completes at once, as the ISA permits.
+  assign wfi_wake = irq_pending_i || !irq_enabled_i || dbg_req_i.halt_req || step_q;
+
+  idscp_cc_wb_mem #(
+      .Cfg(Cfg)
+  ) u_mem (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .exwb_valid_i       (exwb_valid_i),
+      .exwb_i             (exwb_i),
+      .halted_i           (halted_q),
+      .step_i             (step_q),
+      .pre_ok_i           (!pre_halt && !pre_trap),
+      .is_mem_i           (is_mem),
+      .port_sel_i         (port_sel),
+      .post_cand_i        (post_cand),
+      .post_rb_cand_i     (post_rb_cand),
+      .wfi_wake_i         (wfi_wake),
+      .first_o            (first),
+      .idle_o             (wb_idle),
+      .wfi_done_o         (wfi_done),
+      .post_o             (post_any),
+      .raw_use_o          (raw_use),
+      .raw_spec_o         (raw_spec),
+      .rsp_done_o         (rsp_done),
+      .rsp_trap_o         (rsp_trap),
+      .fence_wait_o       (fence_wait),
+      .ret_i              (ret_q),
+      .rd_old_i           (rf_dbg_rdata_i),
+      .replay_o           (replay),
+      .rep_trap_o         (rep_trap),
+      .rep_data_o         (rep_data),
+      .old_o              (old_val),
+      .lsu_req_valid_o    (lsu_req_valid_o),
+      .lsu_rsp_wait_o     (lsu_rsp_wait_o),
+      .lsu_port_o         (lsu_port_o),
+      .lsu_post_o         (lsu_post_o),
+      .lsu_post_ready_i   (lsu_post_ready_i),
+      .lsu_post_rb_o      (lsu_post_rb_o),
+      .lsu_post_port_o    (lsu_post_port_o),
+      .lsu_post_rb_ready_i(lsu_post_rb_ready_i),
+      .lsu_all_idle_i     (lsu_all_idle_i),
+      .lsu_early_block_o  (lsu_early_block_o),
+      .early_allow_o      (early_allow_o),
+      .lsu_grant_i        (lsu_grant_i),
+      .lsu_rsp_valid_i    (lsu_rsp_valid_i),
+      .lsu_rsp_err_i      (lsu_rsp_err_i),
+      .lsu_raw_own_i      (lsu_raw_own_i),
+      .lsu_raw_syn_i      (lsu_raw_syn_i),
+      .lsu_raw_take_o     (lsu_raw_take_o),
+      .lsu_tcm_rdata_i    (lsu_tcm_rdata_i),
+      .lsu_tcm_err_i      (lsu_tcm_err_i),
+      .tmr_err_o          (err[6])
+  );
+
+  assign wb_raw_o = raw_use;
   assign replay_o = replay;
   assign replay_data_o = rep_data;
   assign unretire_o = rep_trap;
 
   // ------------------------------------------------------------------------------------------
-  // Checks of the instruction in its first writeback cycle
-  // ------------------------------------------------------------------------------------------
-  logic first;
-  logic is_mem;
-  addr_t addr;
-  region_e region;
-  logic misaligned;
-  logic region_fault;
-  dport_e port_sel;
-  logic pmp_deny;
-  logic trig_ls;
-  logic trig_ls_halt;
-  logic ebreak_dbg;
-  logic is_csr;
-  logic illegal;
-
-  logic exwb_i_valid_mem;
-
-  assign first = exwb_valid_i && (state_q == WB_IDLE) && !halted_q && !replay;
-  assign exwb_i_valid_mem = exwb_valid_i && (exwb_i.load || exwb_i.store);
-  assign is_mem = exwb_i.load || exwb_i.store;
-  assign addr = exwb_i.result;
-  assign region = decode_region(addr);
-  assign is_csr = (exwb_i.csr_op != CSR_OP_NONE);
-
-  always_comb begin
-    unique case (exwb_i.mem_size)
-      MEM_SIZE_B: misaligned = 1'b0;
-      MEM_SIZE_H: misaligned = addr[0];
-      default:    misaligned = (addr[1:0] != 2'b00);
-    endcase
-  end
-
-  always_comb begin
-    port_sel = DPORT_MEM;
-    region_fault = 1'b0;
-    unique case (region)
-      REGION_ITCM: begin
-        port_sel = DPORT_TCM;
-        region_fault = ({1'b0, addr[TcmWindowBits-1:0]} >= ItcmLimit);
-      end
-      REGION_DTCM: begin
-        port_sel = DPORT_TCM;
-        region_fault = ({1'b0, addr[TcmWindowBits-1:0]} >= DtcmLimit);
-      end
-      REGION_SHARED:   port_sel = DPORT_RBS;
-      REGION_PRIVATE:  port_sel = DPORT_RBP;
-      REGION_EXTERNAL: port_sel = DPORT_MEM;
-      default:         region_fault = 1'b1;  // AXI subordinate registers, fast page, hole
-    endcase
-  end
-
-  idscp_cc_pmp #(
-      .Cfg(Cfg)
-  ) u_pmp (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (pmp_cfg_i),
-      .addr_i       (pmp_addr_i),
-      .access_addr_i(addr),
-      .priv_m_i     (data_priv_m_i),
-      .read_i       (exwb_i.load),
-      .write_i      (exwb_i.store),
-      .exec_i       (1'b0),
-      .deny_o       (pmp_deny)
-  );
-
-  // Load/store triggers are matched in execute on the data address (exwb_i.trig_ls).
-  assign trig_ls = exwb_i.trig_ls;
-  assign trig_ls_halt = exwb_i.trig_ls_halt;
-
-  // A full-word TCM store is posted to the store buffer and retires in its first cycle: the TCM
-  // cannot answer a full-lane write with an error, so nothing is lost by not waiting. Sub-word
-  // TCM stores (read-modify-write in the TCM, which answers an uncorrectable word with an error),
-  // loads and external stores wait for their response and stay precise. A store of any size to
-  // a register segment is posted to the register-bus store buffer and retires in its first
-  // cycle; its error response can no longer fault precisely and pulses bus_err_o instead.
-  logic post_cand;
-  logic post_rb_cand;
-
-  assign post_cand = exwb_i.store && (port_sel == DPORT_TCM) && (exwb_i.mem_size == MEM_SIZE_W);
-  assign post_rb_cand = exwb_i.store && ((port_sel == DPORT_RBS) || (port_sel == DPORT_RBP));
-  assign ebreak_dbg = exwb_i.ebreak && ((priv_i == PRIV_M) ? dcsr_ebreakm_i : dcsr_ebreaku_i);
-  assign illegal = exwb_i.illegal || (is_csr && csr_illegal_i) ||
-                   (exwb_i.mret && (priv_i == PRIV_U));
-
-  // Debug halt request and a multiply/divide: one that has started in execute is never abandoned
-  // (a debugger halting more often than every 35 cycles would otherwise restart it for ever), so
-  // the request waits while execute holds a busy one (halt_wait), and a multiply/divide in
-  // writeback (its 35 cycles spent) completes or traps and the core halts after it (halt_after),
-  // as after a single step. All terms come from flops; they only gate the request at the head of
-  // the decision below.
-  logic md_wb;  // writeback holds a multiply/divide
-  logic halt_wait;
-  logic halt_before;  // halt before the instruction in writeback
-  logic halt_after;  // halt after the instruction in writeback
-
-  assign md_wb = (exwb_i.res_sel == RES_MULDIV);
-  assign halt_wait = ex_md_busy_i;
-  assign halt_before = dbg_req_i.halt_req && !md_wb && !halt_wait;
-  assign halt_after = dbg_req_i.halt_req && md_wb;
-
-  // Decision of the first cycle, highest priority first.
-  logic        pre_halt;  // enter debug before the instruction
-  logic  [2:0] pre_halt_cause;
-  logic        pre_trap;  // take a trap instead of the instruction
-  word_t       pre_cause;
-  word_t       pre_tval;
-
-  always_comb begin
-    pre_halt = 1'b0;
-    pre_halt_cause = DBG_CAUSE_HALTREQ;
-    pre_trap = 1'b0;
-    pre_cause = '0;
-    pre_tval = '0;
-    if (halt_before) begin
-      pre_halt = 1'b1;
-    end else if (irq_take_i && !step_q && !dbg_req_i.halt_req) begin
-      pre_trap  = 1'b1;
-      pre_cause = irq_cause_i;
-    end else if (exwb_i.trig_exec) begin
-      pre_halt = exwb_i.trig_exec_halt;
-      pre_halt_cause = DBG_CAUSE_TRIGGER;
-      pre_trap = !exwb_i.trig_exec_halt;
-      pre_cause = word_t'(EXC_BREAKPOINT);
-      pre_tval = exwb_i.pc;
-    end else if (exwb_i.fetch_fault) begin
-      pre_trap  = 1'b1;
-      pre_cause = word_t'(EXC_INSN_ACCESS);
-      pre_tval  = exwb_i.fault_addr;
-    end else if (illegal) begin
-      pre_trap  = 1'b1;
-      pre_cause = word_t'(EXC_ILLEGAL_INSN);
-      pre_tval  = exwb_i.raw;
-    end else if (exwb_i.ecall) begin
-      pre_trap  = 1'b1;
-      pre_cause = (priv_i == PRIV_M) ? word_t'(EXC_ECALL_M) : word_t'(EXC_ECALL_U);
-    end else if (exwb_i.ebreak) begin
-      pre_halt = ebreak_dbg;
-      pre_halt_cause = DBG_CAUSE_EBREAK;
-      pre_trap = !ebreak_dbg;
-      pre_cause = word_t'(EXC_BREAKPOINT);
-      pre_tval = exwb_i.pc;
-    end else if (is_mem && trig_ls) begin
-      pre_halt = trig_ls_halt;
-      pre_halt_cause = DBG_CAUSE_TRIGGER;
-      pre_trap = !trig_ls_halt;
-      pre_cause = word_t'(EXC_BREAKPOINT);
-      pre_tval = addr;
-    end else if (is_mem && misaligned) begin
-      pre_trap  = 1'b1;
-      pre_cause = exwb_i.store ? word_t'(EXC_STORE_MISALIGNED) : word_t'(EXC_LOAD_MISALIGNED);
-      pre_tval  = addr;
-    end else if (is_mem && (region_fault || pmp_deny)) begin
-      pre_trap  = 1'b1;
-      pre_cause = exwb_i.store ? word_t'(EXC_STORE_ACCESS) : word_t'(EXC_LOAD_ACCESS);
-      pre_tval  = addr;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
   // Completion, trap and debug events of this cycle
   // ------------------------------------------------------------------------------------------
-  logic  wfi_wake;
-  logic  rsp_done;
   logic  complete;  // the instruction retires this cycle
-  logic  rsp_trap;
   logic  trap_wb;  // the instruction in writeback traps
   logic  trap;
   word_t cause;
@@ -455,48 +322,15 @@ module idscp_cc_wb #(
   addr_t trap_vector;
   addr_t next_pc;
 
-  // WFI sleeps only while some interrupt is enabled in mie: with none enabled nothing could end
-  // the wait (a debug halt aside), so it completes at once, as the ISA permits.
-  assign wfi_wake = irq_pending_i || !irq_enabled_i || dbg_req_i.halt_req || step_q;
-  // An early load may receive its response already in its first cycle.
-  logic rsp_expect;  // a data response arriving now is writeback's
-
-  // The raw word of an early load arrives in its first cycle when execute did not hold it: the
-  // load completes with it (raw_use and the owner flop are flops; not while single-stepping, so
-  // that a replay never follows a halt).
-  logic raw_use;
-  logic raw_spec;
-
-  assign raw_use = (state_q == WB_IDLE) && exwb_i.early && lsu_raw_own_i && !step_q;
-  assign raw_spec = first && raw_use && !pre_halt && !pre_trap;
-  assign spec_d = raw_spec;
-  assign lsu_raw_take_o = raw_spec;
-  assign wb_raw_o = raw_use;
-
-  assign rsp_expect = (state_q == WB_RSP) || (first && exwb_i.early && !pre_halt && !pre_trap);
-  assign rsp_done = lsu_rsp_valid_i && rsp_expect;
-  assign rsp_trap = rsp_done && lsu_rsp_err_i;
-  logic post;
-  logic post_rb;
-  logic is_fence;
-  logic fence_wait;  // FENCE and FENCE.I wait until every posted store is answered
-
-  // FENCE (any pred/succ) from the raw bits: a legal MISC-MEM instruction with funct3 FENCE (a
-  // compressed instruction has raw[1:0] != 2'b11 and never matches; illegal ones trap first).
-  assign is_fence = (exwb_i.raw[6:0] == OPC_MISC_MEM) && (exwb_i.raw[14:12] == F3_FENCE);
-  assign fence_wait = (exwb_i.fence_i || is_fence) && !lsu_all_idle_i;
-  assign post = first && !pre_halt && !pre_trap && is_mem && post_cand && lsu_post_ready_i;
-  assign post_rb = first && !pre_halt && !pre_trap && is_mem && post_rb_cand && lsu_post_rb_ready_i;
   // Completion and trap apart from a data response (complete_base, trap_base): the response
-  // valid joins them last, and wb_ready_o takes it in a single term (a response ends the
-  // instruction either way, by completion or by an access fault), because it is the head of the
-  // completion chain through execute and decode into fetch.
-  logic complete_base;
-  logic trap_base;
+  // valid, head of the completion chain into execute, decode and fetch, joins wb_ready_o last in
+  // a single term (a response ends the instruction, by completion or by an access fault).
+  logic  complete_base;
+  logic  trap_base;
 
   assign complete_base = (first && !pre_halt && !pre_trap && !is_mem &&
-                          (!exwb_i.wfi || wfi_wake) && !fence_wait) || post || post_rb ||
-                         ((state_q == WB_WFI) && wfi_wake) || raw_spec;
+                          (!exwb_i.wfi || wfi_wake) && !fence_wait) || post_any || wfi_done ||
+                         raw_spec;
   assign trap_base = first && pre_trap && !pre_halt;
   assign complete = complete_base || (rsp_done && !lsu_rsp_err_i);
   assign trap_wb = trap_base || rsp_trap;
@@ -509,7 +343,7 @@ module idscp_cc_wb #(
       tval  = ret_q.mem_addr;
     end else if (rsp_trap) begin
       cause = exwb_i.store ? word_t'(EXC_STORE_ACCESS) : word_t'(EXC_LOAD_ACCESS);
-      tval  = addr;
+      tval  = exwb_i.result;
     end
   end
   assign step_halt = step_q && (complete || trap_wb);
@@ -521,7 +355,7 @@ module idscp_cc_wb #(
   logic idle_halt;
 
   assign idle_halt = dbg_req_i.halt_req && released_i && !halted_q && !exwb_valid_i &&
-                     (state_q == WB_IDLE) && !halt_wait && !replay;
+                     wb_idle && !halt_wait && !replay;
   assign resume = halted_q && dbg_req_i.resume_req;
 
   // Vectored mode adds 4 * cause for interrupts.
@@ -591,41 +425,6 @@ module idscp_cc_wb #(
   // State
   // ------------------------------------------------------------------------------------------
   always_comb begin
-    state_d = state_q;
-    port_d  = port_q;
-    unique case (state_q)
-      WB_IDLE: begin
-        if (first && !pre_halt && !pre_trap) begin
-          if (is_mem && exwb_i.early) begin
-            state_d = (lsu_rsp_valid_i || raw_use) ? WB_IDLE : WB_RSP;
-            port_d  = DPORT_TCM;
-          end else if (is_mem && !post_cand && !post_rb_cand) begin
-            state_d = WB_REQ;
-            port_d  = port_sel;
-          end else if (exwb_i.wfi && !wfi_wake) begin
-            state_d = WB_WFI;
-          end
-        end
-      end
-      WB_REQ: begin
-        if (lsu_grant_i) begin
-          state_d = WB_RSP;
-        end
-      end
-      WB_RSP: begin
-        if (lsu_rsp_valid_i) begin
-          state_d = WB_IDLE;
-        end
-      end
-      default: begin  // WB_WFI
-        if (wfi_wake) begin
-          state_d = WB_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always_comb begin
     halted_d = halted_q;
     step_d   = step_q;
     if (dbg_halt_o) begin
@@ -636,21 +435,6 @@ module idscp_cc_wb #(
       step_d   = dcsr_step_i || dbg_req_i.step;
     end
   end
-
-  assign lsu_req_valid_o = (state_q == WB_REQ);
-  assign lsu_rsp_wait_o = (state_q == WB_RSP);
-  assign lsu_port_o = port_q;
-  assign lsu_post_o = post;
-  assign lsu_post_rb_o = post_rb;
-  assign lsu_post_port_o = port_sel;
-
-  // Early loads (requested from decode): the request waits while writeback holds an access that
-  // is older and not yet granted, or any access to another port (program order). A load is
-  // requested early only when nothing can hold it in execute past its response: no WFI or
-  // FENCE.I ahead of it (execute is checked by decode's caller, see idscp_cc_core).
-  assign lsu_early_block_o = exwb_i_valid_mem && !exwb_i.early &&
-                             ((state_q != WB_RSP) || (port_q != DPORT_TCM));
-  assign early_allow_o = !(exwb_valid_i && (exwb_i.wfi || exwb_i.fence_i)) && (state_q != WB_WFI);
 
   // ------------------------------------------------------------------------------------------
   // Register write, CSR access and debug abstract access
@@ -682,7 +466,7 @@ module idscp_cc_wb #(
     if (replay) begin
       rf_we_o = ret_q.rd_we;
       rf_waddr_o = ret_q.rd;
-      rf_wdata_o = rep_trap ? old_q : rep_data;
+      rf_wdata_o = rep_trap ? old_val : rep_data;
     end else if (halted_q) begin
       rf_we_o = acc_gpr && dbg_req_i.acc_write && !acc_gpr_bad;
       rf_waddr_o = dbg_req_i.acc_addr[RegIdxW-1:0];
@@ -775,7 +559,7 @@ module idscp_cc_wb #(
         ret_d.rd_wdata = exwb_i.rd_we ? wb_wdata : '0;
         ret_d.mem_valid = is_mem;
         ret_d.mem_write = exwb_i.store;
-        ret_d.mem_addr = is_mem ? addr : '0;
+        ret_d.mem_addr = is_mem ? exwb_i.result : '0;
         ret_d.mem_wdata = exwb_i.store ?
                         (exwb_i.sdata & {{8{ret_be[3]}}, {8{ret_be[2]}},
                                          {8{ret_be[1]}}, {8{ret_be[0]}}}) : '0;
@@ -793,7 +577,7 @@ module idscp_cc_wb #(
       .cancel_i (replay),
       .rec_o    (ret_q),
       .retire_o (retire_rec_o),
-      .tmr_err_o(err[7])
+      .tmr_err_o(err[5])
   );
 
   // Length and load extension are handled by execute and the LSU; mtvec bit 1 reads zero.
@@ -805,19 +589,9 @@ module idscp_cc_wb #(
   `IDSCP_ASSERT(IdleHaltAlone, idle_halt |-> !(complete || trap || step_halt), clk_i, rst_ni)
   // No halt flushes a multiply/divide that has started, but the end of a single step.
   `IDSCP_ASSERT(HaltKeepsMulDiv, (dbg_halt_o && !step_halt) |-> !ex_md_busy_i, clk_i, rst_ni)
-  `IDSCP_ASSERT(MdHaltAfterMulDiv, md_halt |-> (first && md_wb), clk_i, rst_ni)
-  // A replay follows a load completed with its raw word; it never follows a halt or a replay.
-  `IDSCP_ASSERT(ReplayAfterSpec, replay |-> (!halted_q && (state_q == WB_IDLE) && !step_q), clk_i,
+  `IDSCP_ASSERT(MdHaltAfterMulDiv, md_halt |-> (first && (exwb_i.res_sel == RES_MULDIV)), clk_i,
                 rst_ni)
-  `IDSCP_ASSERT(SpecIsLoad, raw_spec |-> (exwb_i.load && (exwb_i.res_sel == RES_LOAD)), clk_i,
-                rst_ni)
-  // A response comes only to an access waiting for it, or to an early load in its first cycle.
-  logic rsp_expected;
-  assign rsp_expected = (state_q == WB_RSP) ||
-                        (exwb_valid_i && exwb_i.early && (state_q == WB_IDLE));
-  `IDSCP_ASSERT(RspOnlyWhenWaiting, lsu_rsp_valid_i |-> rsp_expected, clk_i, rst_ni)
   `IDSCP_ASSERT(NoInsnWhileHalted, halted_q |-> !exwb_valid_i, clk_i, rst_ni)
-  `IDSCP_ASSERT(IdleWhileHalted, halted_q |-> (state_q == WB_IDLE), clk_i, rst_ni)
   `IDSCP_ASSERT(RetireKnown, !$isunknown(retire_rec_o.valid), clk_i, rst_ni)
   // mcause of this core: bit 31 and a 5-bit code, so the record keeps only those bits.
   `IDSCP_ASSERT(TrapCauseFits, trap |-> (cause[XLen-2:5] == '0), clk_i, rst_ni)
