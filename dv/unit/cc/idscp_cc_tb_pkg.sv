@@ -23,5 +23,6 @@ package idscp_cc_tb_pkg;
   `include "idscp_cc_upset_test.sv"
   `include "idscp_cc_redirect_progs.sv"
   `include "idscp_cc_redirect_test.sv"
+  `include "idscp_cc_replay_test.sv"
 
 endpackage
