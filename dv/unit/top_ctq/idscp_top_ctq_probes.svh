@@ -84,7 +84,7 @@ function automatic void ctq_trace_cycle(longint unsigned c);
       $sformatf(" ccif %08h%s", u_tb.u_dut.cci_req.addr, u_tb.u_dut.cci_req_ready ? "" : " wait")
     };
   if (u_tb.u_dut.u_cc.u_fetch.ir_taken_i)
-    line = {line, $sformatf(" ccid %08h", u_tb.u_dut.u_cc.u_fetch.ir_q.pc)};
+    line = {line, $sformatf(" ccid %08h", u_tb.u_dut.u_cc.u_fetch.ir_o.pc)};
   if (u_tb.u_dut.cmpi_req_valid)
     line = {
       line,
