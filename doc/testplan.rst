@@ -69,9 +69,12 @@ fail.
 Control core (idscp_cc_core)
 ----------------------------
 
-Testbench ``dv/unit/cc`` (top ``tb_cc``), run by ``dv/unit/cc_directed``, ``dv/unit/cc_random``
-and ``dv/unit/cc_upset`` in server-main and bringup-min. Responders: ITCM fetch and data TCM ports
-(random grant, fixed 2-cycle response, error and poison by address), external fetch and data
+Testbench ``dv/unit/cc`` (top ``tb_cc``), run by ``dv/unit/cc_directed``, ``dv/unit/cc_random``,
+``dv/unit/cc_upset`` and ``dv/unit/cc_replay`` in server-main and bringup-min. Responders: ITCM
+fetch and data TCM ports (random grant, fixed 2-cycle response, error and poison by address, the
+raw copy one cycle after the grant: equal to the response data, with one bit flipped and the
+syndrome flag set in a knob's address range, two bits flipped and the flag set for a poisoned
+answer, none for an error answer), external fetch and data
 memory ports (random acceptance and latency, in-order responses, error by address), shared and
 private register-bus ports (one outstanding request, random latency, error by address), an
 interrupt driver and a retire monitor. The scoreboard steps the reference model on every retire
@@ -147,6 +150,21 @@ interrupt).
        injections
      - cc_upset ``upset_random``, ``upset_crc32``
      - injections per register table entry
+   * - Raw TCM word used speculatively and replayed: TCM loads of every size with their
+       consumer (ALU, store data, store and load address, branch, multiply, JALR target) at the
+       first, second and third position behind them and back-to-back loads, raw bit flipped in
+       both lanes (6 bit positions), also with random back-pressure; fetch blocks of two
+       directed programs all flipped (6 bit positions); a poisoned load followed at once by a
+       store of its value, a dependent ALU instruction and a load through it (rd keeps its old
+       value, nothing derived from the raw word stored); every record against the model, which
+       sees no error
+     - cc_replay ``replay_load_bit*``, ``replay_load_random``, ``replay_fetch_*``,
+       ``replay_poison``
+     - replays per program (printed)
+   * - Replay cost: 16 load + dependent add pairs and a 64-instruction ALU block with and
+       without flips, at most 3 extra cycles per replayed load or fetch block (chapter bound)
+     - cc_replay ``replay_cost_load_*``, ``replay_cost_alu_*``
+     - extra cycles printed
    * - Debug halt requests at irregular points of six TCM programs, and 20 cycles after every
        resume in the multiply/divide program (shorter than one multiply or divide): latency
        (at most 4 cycles, at most 35 right after a multiply/divide), cause, dpc against the

@@ -44,7 +44,9 @@ combinational path from any input to any request output).
      - Instruction fetch from the ITCM: master ``TCM_MST_CC``, hart 0, op ``TCM_OP_READ``,
        ``be`` all ones, tag 0, 8-byte aligned address. Response exactly ``TcmRspLatency`` (2)
        cycles after the grant; ``error`` or ``poison`` marks the whole block as faulted. Up
-       to seven requests outstanding (four in practice with the 2-cycle latency).
+       to seven requests outstanding (four in practice with the 2-cycle latency). Raw copy
+       ``itcm_raw_*`` one cycle after the grant (TCM ports: raw word, syndrome flag and
+       replay).
    * - ``imem_req_valid_o/_ready_i/_o`` (mem_req_t), ``imem_rsp_valid_i/_i`` (mem_rsp_t)
      - out/in
      - Uncached external fetch (boot ROM): src ``MEM_SRC_CC_I``, hart 0, epoch 0, tag 0,
@@ -57,7 +59,7 @@ combinational path from any input to any request output).
        ``TCM_MST_CC``, hart 0, op ``TCM_OP_READ`` or ``TCM_OP_WRITE``, exact byte address,
        ``be`` = the accessed bytes at lane ``addr[2:0]``, ``wdata`` = the store value
        replicated over all lanes (byte x8, halfword x4, word x2), tag 0. Same timing as the
-       instruction TCM port. Response data is lane-aligned; the word is taken from
+       instruction TCM port, raw copy ``dtcm_raw_*`` included. Response data is lane-aligned; the word is taken from
        ``rdata[32*addr[2] +: 32]``. At most two requests are outstanding on this port (one
        granted in each of the last two cycles). A read may be requested for a load that then
        does not execute (early load, see Pipeline); its response is discarded, and a TCM read
@@ -276,7 +278,18 @@ as a pair; independent TCM loads one per cycle; a taken branch at most 4 cycles;
 JAL at most 3; MUL at most 10; DIV at most 35; a replayed fetch or load (single-bit error
 injected in the word) at most 3 cycles more than without the error.
 
-Status in this revision: see Known limitations (which rules and aims are built).
+Status in this revision. Built: the raw-word ports (TCM subsystem and core), the speculative
+use of the raw word by loads (completion in the first writeback cycle, decode bypass) and by
+fetch (queue fill at grant + 1), the load replay (one cycle) and the fetch hold of a pending
+block (one cycle), the radix-16 multiply, and the split of the writeback stage (decision, data
+access) and of the fetch stage (queue and aligner). Not built: the registered redirect (an
+execute or writeback redirect still loads the fetch address register in its own cycle), the
+instruction queue under a credit count between fetch and decode (the IR still loads when
+decode takes the previous instruction in the same cycle), and the predecode of JAL and backward
+branches as a block enters the queue (they are still predicted from the IR in decode); with
+them the JAL, taken-branch and JALR aims are not reached (Performance). A raw ITCM word or a
+raw data word without a valid copy (an error answer) is treated like one with a non-zero
+syndrome.
 
 Reset and boot
 ~~~~~~~~~~~~~~
@@ -567,27 +580,32 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
    * - ``u_fetch.u_fetch_blk_q``
      - 29
      - next fetch block address [31:3]
-   * - ``u_fetch.u_dec_pc_q``
+   * - ``u_fetch.u_queue.u_dec_pc_q``
      - 31
      - pc of the next instruction to align [31:1]
    * - ``u_fetch.u_defer_q``
      - 1
      - a redirect waits for a presented request
-   * - ``u_fetch.u_rd_ptr_q``, ``u_alloc_ptr_q``, ``u_fill_ptr_q``
+   * - ``u_fetch.u_queue.u_rd_ptr_q``, ``u_alloc_ptr_q``, ``u_fill_ptr_q``
      - 2 each
      - fetch queue pointers
-   * - ``u_fetch.u_n_alloc_q``, ``u_n_fill_q``
+   * - ``u_fetch.u_queue.u_n_alloc_q``, ``u_n_fill_q``
      - 3 each
      - fetch queue counts
    * - ``u_fetch.u_out_itcm_q``, ``u_drop_itcm_q``, ``u_out_imem_q``, ``u_drop_imem_q``
      - 3 each
      - outstanding and to-be-dropped fetches per port
-   * - ``u_fetch.u_ir_valid_q``, ``u_fetch.u_ir_q``
+   * - ``u_fetch.u_itcm_due_q``, ``u_fetch.u_queue.u_fix_q``
+     - 1, 1
+     - an ITCM fetch was granted in the last cycle (its raw word is here); the entry filled
+       last waits for its corrected word
+   * - ``u_fetch.u_queue.u_ir_valid_q``, ``u_fetch.u_queue.u_ir_q``
      - 1, 101
      - instruction register
-   * - ``u_fetch.gen_fq[i].u_fq_data_q``, ``u_fetch.gen_fq[i].u_fq_fault_q`` (i = 0..3)
-     - 64, 2
-     - fetch queue entries
+   * - ``u_fetch.u_queue.gen_fq[i].u_fq_data_q``, ``u_fq_fault_q``, ``u_fq_pend_q``
+       (i = 0..3)
+     - 64, 2, 1
+     - fetch queue entries (data, granule faults, pending its corrected word)
    * - ``u_regfile.gen_rf[i].u_rf_q`` (i = 1..15)
      - 32
      - x1..x15
@@ -600,9 +618,13 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
    * - ``u_ex.u_muldiv.u_state_q``, ``u_cnt_q``, ``u_hi_q``, ``u_lo_q``, ``u_opnd_q``
      - 2, 5, 32, 32, 34
      - multiply/divide unit
-   * - ``u_wb.u_state_q``, ``u_port_q``, ``u_halted_q``, ``u_step_q``
+   * - ``u_wb.u_mem.u_state_q``, ``u_wb.u_mem.u_port_q``, ``u_wb.u_halted_q``, ``u_wb.u_step_q``
      - 2, 2, 1, 1
      - writeback and debug state
+   * - ``u_wb.u_mem.u_spec_q``, ``u_wb.u_mem.u_old_q``
+     - 2, 32
+     - a load of the last cycle completed with its raw TCM word, and that word's syndrome
+       flag; the value its rd had before it (for the access fault of its replay)
    * - ``u_dbg_acc_valid_q``, ``u_dbg_acc_q``
      - 1, 46
      - debug access request registered at the port (valid; {write, csr, address, write
@@ -651,92 +673,110 @@ measured by ``cc_directed`` with ``make test TESTS=cc_directed``: each measureme
 retires 16 instances of its class between two marker instructions, and the test prints
 (cycles between the markers' retire records - 1) / 16 as "cycles per instruction class" in
 ``build/unit/cc_directed_<config>/run.log``. Both configurations give the same figures. The
-"before" column was measured with the same test on the core without the store buffer, the
-early load, the decode prediction and the empty-writeback halt.
+"before" column was measured with the same test on the core before the raw TCM word and the
+radix-16 multiply (corrected TCM word only, loads and fetch blocks taken at grant + 2); "aim"
+is the customer's figure for the second pipeline design.
 
 .. list-table::
    :header-rows: 1
 
    * - Class
      - Before
-     - After
+     - This revision
+     - Aim
    * - ALU (independent ``add``)
      - 1.00
      - 1.00
+     - -
    * - ALU, each dependent on the previous
      - 1.00
      - 1.00
+     - -
    * - load word, DTCM, independent
-     - 4.00
      - 1.50
-   * - load word, DTCM + dependent ``add`` (pair)
-     - 6.00
-     - 4.00
-   * - load, independent ``add``, dependent ``add`` (triple)
-     - 6.00
-     - 4.00
-   * - store word, DTCM (posted)
-     - 4.00
      - 1.00
+     - 1 per cycle
+   * - load word, DTCM + dependent ``add`` (pair)
+     - 4.00
+     - 3.00
+     - at most 3
+   * - load, independent ``add``, dependent ``add`` (triple)
+     - 4.00
+     - 3.00
+     - -
+   * - store word, DTCM (posted)
+     - 1.00
+     - 1.00
+     - -
    * - store byte, DTCM (not posted)
      - 4.00
      - 4.00
+     - -
    * - store word + load of the same word (pair)
-     - 8.00
      - 5.00
+     - 5.00
+     - -
    * - load word, shared register segment
      - 3.00
      - 3.00
+     - -
    * - store word, shared register segment (posted)
-     - 3.00
      - 1.00
+     - 1.00
+     - -
    * - conditional branch, taken, forward
      - 6.00
-     - 6.00
+     - 5.00
+     - at most 4
    * - conditional branch, not taken
      - 1.00
      - 1.00
+     - -
    * - loop iteration: ``addi`` + backward ``bne`` taken
-     - 6.69
      - 6.06
+     - 5.06
+     - -
    * - JAL
-     - 6.00
      - 5.00
+     - 4.00
+     - at most 3
    * - JALR
      - 6.00
-     - 6.00
+     - 5.00
+     - at most 4
    * - MUL
      - 35.00
-     - 35.00
+     - 10.00
+     - at most 10
    * - DIV
      - 35.00
-     - 35.00
+     - 34.00
+     - at most 35
 
 Notes on the figures:
 
-* A TCM load occupies writeback for two cycles (its check cycle and the response cycle, the
-  response coming two cycles after the grant in execute), so a load costs 2 cycles followed by
-  any instruction; a stream of independent loads averages 1.5 because the response of every
-  second load arrives in its first writeback cycle. The value reaches decode in the response
-  cycle, so the instruction right after a load executes two cycles after it would without
-  the load (pair = 4 cycles) and the instruction after the next one cycle late (triple = 4
-  cycles). A bypass of the TCM response into the execute operands would save one more cycle
-  but puts load alignment, the operand mux, the 32-bit adder and the decode bypass into one
-  cycle after the TCM output flops, too long for 2.5 ns; it is not done.
+* A TCM load completes in its first writeback cycle with the raw word of grant + 1 (the early
+  request is granted while the load is in execute), so independent loads retire one per cycle
+  and the value reaches decode's bypass one cycle earlier than the corrected response: the
+  instruction right after a load executes one cycle later than without the load (pair = 3
+  cycles). A replay (non-zero syndrome) adds one cycle, measured by ``cc_replay``.
 * A load whose base comes from the instruction just before it (or from a load or CSR read
   still in writeback), a misaligned or non-TCM load, or a load behind WFI or FENCE.I is not
-  requested early and costs 4 cycles as before. A load right behind a TCM store is requested
-  early but presented after the store's request, which it follows by two cycles (pair of
-  store and load = 5 cycles).
-* Taken JAL and backward branches are redirected from decode: 4 cycles of penalty remain
-  (request, two cycles of TCM latency, queue fill to IR). JALR, forward taken branches and
-  mispredicted backward branches are redirected from execute (5 cycles of penalty). A branch
-  target buffer would remove more, but each entry is about 60 triplicated bits (180 flops)
-  with its compare in the fetch address path; it is not done. Passing a fetch response
-  straight to the aligner (instead of through the queue) would save one cycle on every
-  redirect; it is not done.
-* Multiply/divide: 35 cycles in execute (iterative, unchanged). CSR write, FENCE.I, MRET and
-  traps: refetch.
+  requested early and takes its check, request and response cycles in writeback (the
+  corrected response, no raw word). A load right behind a TCM store is requested early but
+  presented after the store's request, which it follows by two cycles (pair of store and load
+  = 5 cycles).
+* Taken JAL and backward branches are redirected from decode: 3 cycles of penalty remain
+  (request, the raw word one cycle after the grant into the queue, queue to IR). JALR, forward
+  taken branches and mispredicted backward branches are redirected from execute (4 cycles of
+  penalty). The aims (JAL 3, taken branch and JALR 4) need one cycle less on each redirect:
+  the raw word straight into the IR (the aligner and RVC expansion behind the RAM output in
+  the raw word's cycle) and the predecode of JAL and backward branches as a block enters the
+  queue; neither is built (see Known limitations). A branch target buffer is not done either
+  (about 60 triplicated bits per entry with its compare in the fetch address path).
+* Multiply: 10 cycles in execute (setup, 8 radix-16 steps, result; a negative MULH/MULHSU
+  product adds its sign cycle, 11). Divide: 34 cycles, 35 when the quotient or remainder is
+  negated. CSR write, FENCE.I, MRET and traps: refetch.
 * Register-bus stores retire in their first writeback cycle (posted, see Data accesses and
   ordering); with the fabric (one request per cycle, answer about 4 cycles after the grant)
   a run of stores to one port issues one per cycle, up to six responses outstanding. A
@@ -794,9 +834,13 @@ Modules
        the oldest instruction not in writeback (halt), debug access request register,
        disagreement event and counter.
    * - ``idscp_cc_fetch``
-     - IF: fetch address, port selection, 4-entry fetch queue, drop counters, aligner,
-       instruction register. Two ``idscp_cc_pmp`` instances check both granules of the block
-       being requested; ``idscp_cc_rvc`` expands compressed instructions.
+     - IF: fetch address, port selection, drop counters, the grant flop that marks the cycle
+       of an ITCM block's raw word. Two ``idscp_cc_pmp`` instances check both granules of the
+       block being requested.
+   * - ``idscp_cc_fetch_queue``
+     - 4-entry fetch queue (fill with the raw word, pending entries and their fix with the
+       corrected word), aligner, decode pc, instruction register; ``idscp_cc_rvc`` expands
+       compressed instructions.
    * - ``idscp_cc_id``
      - ID: ``idscp_cc_decoder``, register read, interlock and bypass, pc + imm and pc +
        length adders, early-load address adder (rs1 + imm) and TCM range check, static
@@ -806,13 +850,21 @@ Modules
      - x1..x15 as ``gen_rf[i].u_rf_q``; two decode read ports, one debug read port, one write
        port.
    * - ``idscp_cc_ex``
-     - EX: ``idscp_cc_alu``, branch condition, jump targets, ``idscp_cc_muldiv``, load/store
-       trigger compare, execute/writeback register.
+     - EX: ``idscp_cc_alu``, branch condition, jump targets, ``idscp_cc_muldiv`` (radix-16
+       multiply, radix-2 divide), load/store trigger compare, execute/writeback register.
    * - ``idscp_cc_wb``
-     - MEM/WB: exception/interrupt/debug decision, data access state machine, register
-       write, CSR access, retire record, debug halt/resume/step and abstract access.
+     - MEM/WB: completion, trap and redirect, register write, CSR access, retire record,
+       debug halt/resume/step and abstract access.
+   * - ``idscp_cc_wb_check``
+     - Trap and debug decision of the first writeback cycle (halt request, interrupt,
+       triggers, fetch fault, illegal, ECALL/EBREAK, misaligned, region and PMP faults), the
+       data port and the posting of stores.
+   * - ``idscp_cc_wb_mem``
+     - Data-access state machine of writeback (posted stores, early loads and their raw-word
+       completion, request/response, WFI, FENCE wait) and the replay of a raw-word load.
    * - ``idscp_cc_retire``
-     - Retire record register: captures the record at the commit edge, drives ``retire_o``.
+     - Retire record register: captures the record at the commit edge, drives ``retire_o``;
+       withdraws a raw-word load's record in its replay cycle.
    * - ``idscp_cc_lsu``
      - Data port formatting, routing and load alignment; store buffer (one posted full-word
        TCM store), register-bus store buffer (one posted register store) with the counters of
@@ -828,7 +880,13 @@ Pipeline and hazards
 
 * IF: a block request is presented from the fetch address flop when the queue has room and
   the other port has no live request (so responses of both ports return in program order).
-  The entry is allocated at the grant with its two PMP fault bits; the response fills it.
+  The entry is allocated at the grant with its two PMP fault bits. An ITCM block fills it with
+  the raw word of grant + 1 (``u_itcm_due_q``, the grant registered, marks that cycle; the
+  port's valid inputs do not reach the queue control); when the raw word's syndrome is
+  non-zero, or the answer has no raw word, the entry is pending (``u_fq_pend_q``): the aligner
+  does not read it, and in the next cycle (``u_fix_q``) the corrected word and the
+  error/poison flags of grant + 2 rewrite it, one cycle later than without the error. An
+  external block fills its entry at its response.
   A redirect resets the queue and sets the drop count of each port to its outstanding count;
   a request presented but not granted at a redirect stays presented (``u_defer_q``) and is
   counted as dropped when granted, after which fetch continues at the redirect target. The
@@ -856,8 +914,11 @@ Pipeline and hazards
   decode is dropped in that cycle only. The load/store triggers are compared with the data
   address here; the match and its action go to writeback in ``exwb.trig_ls`` and
   ``exwb.trig_ls_halt``.
-* WB: the first cycle performs every check; a posted store retires in it; an early load waits
-  for its response (``u_state_q`` = response) unless the response arrives in that cycle; any
+* WB: the first cycle performs every check; a posted store retires in it; an early load whose
+  raw TCM word arrives in that cycle (the load was granted while in execute and execute did not
+  hold it) completes with it: rd is written, the value bypassed to decode and the record
+  captured from the raw word, and writeback takes the next instruction; else it waits for its
+  corrected response (``u_state_q`` = response) unless that arrives in the first cycle; any
   other data access presents its request in the next cycle from flops (``u_state_q`` =
   request), waits for the response, and completes in the response cycle. The retire record of
   each completion or trap is captured at that edge (``idscp_cc_retire``) and shown on
@@ -865,7 +926,23 @@ Pipeline and hazards
   write the CSR file in writeback, so no CSR hazard exists with older instructions; a CSR write
   refetches, so none exists with younger ones either. Traps, MRET, FENCE.I, debug entry and
   resume flush decode and execute.
-* Multiply/divide: radix-2, one shared 33-bit adder, magnitudes and a final sign cycle. The
+* Replay: when the raw word of a load completed in cycle t had a non-zero syndrome (registered
+  flag), cycle t + 1 is its replay: writeback does not start its instruction, execute does not
+  advance or redirect or start a multiply/divide, decode does not issue; the operands of the
+  instruction in execute that decode took from the raw word (``idex.raw_a``, ``idex.raw_b``)
+  are replaced by the corrected word of t + 1; the load's record shown in t + 1 is withdrawn
+  and shown again in t + 2 with the corrected value, and rd is written again. When the
+  corrected response has ``error`` or ``poison``, the load takes its load access fault in
+  t + 1 instead (from the registered record: ``mepc`` = its pc, ``mtval`` = its address), rd
+  gets back its old value (read through the debug read port at t, ``u_old_q``), minstret its
+  count, and the trap redirect flushes the younger instructions, none of which has completed
+  (nothing derived from the raw word is stored or retires). A replay costs one cycle; a debug
+  halt request or an interrupt waits for it. A load is not completed from its raw word while
+  single-stepping.
+* Multiply/divide: radix-16 multiply (the four partial products of four multiplier bits and
+  the accumulator in three carry-save levels, then one 36-bit adder; 8 cycles), radix-2
+  divide with a 33-bit adder (32 cycles), magnitudes for the signed high products and the
+  divide, a final sign cycle only when a result is negated. The
   unit's ``busy_o`` (state flop not idle: started, not yet taken by writeback) goes to
   writeback, which holds a debug halt request while it is set; the multiply/divide then halts
   the core after it completes in writeback (``md_halt``, the same redirect as the end of a
@@ -891,8 +968,17 @@ deserve attention at 400 MHz:
   the debug port reaches the chain: the abstract-access request is registered at the port
   (it shares the CSR address multiplexer and legality check with the instruction in
   writeback), and the load/store trigger match comes from the execute/writeback register.
-* Load data: response flop (in the TCM subsystem) -> word/byte select and extension ->
-  register write data and decode bypass -> decode/execute register.
+* Load data: raw TCM word (the RAM output of grant + 1 through the TCM's port multiplexer, not
+  from a flop) -> word/byte select and extension -> register write data and decode bypass ->
+  decode/execute register. The completion of a raw-word load comes from flops (the owner flop
+  of grant + 1, the writeback state); the syndrome flag only loads a flop. In the core's unit
+  synthesis the raw word is an input at 30 % of the period; in the complex the path starts at
+  the RAM macro and crosses the TCM port multiplexer (not checked).
+* Raw fetch word: RAM output -> queue entry data (one 2:1 multiplexer) and the syndrome flag
+  -> pending bit; the fill enable comes from a flop (``u_itcm_due_q``).
+* Replay: corrected response flop -> word/byte select (address and size from the retire
+  record register) -> register write data, retire record, and the operand replacement
+  multiplexer in front of the decode/execute register (selected by flops).
 * First writeback cycle: address flop -> PMP compares (no adder) and region decode -> trap
   decision -> trap vector adder (``mtvec`` + 4 x cause for vectored interrupts) -> fetch
   address register; and PMP address flop -> PMP compare -> trap decision -> completion chain
@@ -1020,6 +1106,21 @@ cc_upset"``:
   ``mut_cc`` bringup-min); ``top_ctq`` and ``top_errors`` were not rerun. The new
   ``cc_directed`` check of the abstract-access latency fails on the revision before (1,920
   errors in server-main, the first ``acc_done`` one cycle after ``acc_valid``).
+* Raw TCM word, replay, radix-16 multiply and the split of writeback and fetch (this revision):
+  ``make test TESTS="cc_directed cc_random cc_upset cc_replay mut_cc"`` passes, 9 of 9 (both
+  configurations, ``mut_cc`` bringup-min; ``cc_upset``: 273 and 776 upsets, each counted once;
+  the upset table includes the new registers). ``cc_replay`` (24 programs per configuration):
+  every load replay program, the poisoned load and the fetch programs with all ITCM blocks
+  flipped match the model; the 16 replayed load + use pairs take 64 cycles against 48 without
+  the flips (one cycle per replay); the 64-instruction ALU block takes 64 cycles with and
+  without its 84 flipped fetch words (the queue hides the one-cycle hold). The replay test was
+  checked against a core with the syndrome flags tied to zero (raw words used without replay):
+  see the report of this revision. ``make lint.idscp_cc_core``, ``lint.idscp_top``,
+  ``lint.idscp_tcm_top``, ``lint-format``, ``lint-structure`` and
+  ``make elab-tmr.idscp_cc_core`` pass: 7830 flops, 2610 triplicated bits, no other flop, in
+  both configurations (42 bits more: the ITCM grant flag, the fix flag and four pending bits of
+  the fetch queue, the raw-load completion and syndrome flags, the 32-bit old rd value, two
+  raw-operand flags of the decode/execute register).
 * The TCM responder of the testbench reports a test error if it would answer a full-word store
   with an error (the real TCM cannot, and the core relies on it); the assertion
   ``PostedStoreNoError`` of ``idscp_cc_lsu`` checks the same in every simulation.
@@ -1053,5 +1154,14 @@ Known limitations
   waits for the TCM response, so alternating TCM and register stores gain little.
 * A TCM load may be performed before an earlier register-bus store (no ``FENCE`` implied).
 * A load right after the instruction producing its base register is not requested early.
-* Taken-jump penalty: 4 cycles from decode (JAL, backward branches), 5 from execute (JALR,
-  forward taken branches, mispredicted backward branches); no branch target buffer.
+* Taken-jump penalty: 3 cycles from decode (JAL, backward branches), 4 from execute (JALR,
+  forward taken branches, mispredicted backward branches); no branch target buffer. Against
+  the aims of the second design: JAL 4 cycles (aim 3), taken branch 5 (aim 4), JALR 5 (aim 4);
+  the registered redirect, the credit-count instruction queue and the predecode at the queue
+  entry are not built (see TCM ports: raw word, syndrome flag and replay).
+* A load completed with its raw word writes rd before its syndrome is known; for an
+  uncorrectable word the replay writes the old value back one cycle later. No instruction reads
+  the register in between (decode and execute hold in the replay cycle), but a register-file
+  upset test sees two writes.
+* A replay holds a debug halt request and an interrupt by one cycle; the halt latency with a
+  TCM load in its replay is one cycle more than the figures of Debug.

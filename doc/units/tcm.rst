@@ -22,6 +22,9 @@ signal                   dir   type                    meaning
 ``<p>_req_i``            in    ``tcm_req_t``           request payload
 ``<p>_rsp_valid_o``      out   logic                   response valid, grant cycle + 2
 ``<p>_rsp_o``            out   ``tcm_rsp_t``           response payload
+``cc<x>_raw_valid_o``    out   logic                   raw copy of a read, grant cycle + 1 (ccd, cci)
+``cc<x>_raw_rdata_o``    out   ``dword_t``             the row or word as read, not corrected
+``cc<x>_raw_syn_o``      out   logic                   non-zero syndrome in an enabled lane
 ``rb_req_valid_i``       in    logic                   register bus, TCM configuration block
 ``rb_req_ready_o``       out   logic                   always 1
 ``rb_req_i``             in    ``rb_req_t``            only ``addr[11:0]`` is decoded
@@ -69,6 +72,16 @@ Port handshake and latency
   cycle g+2 (g = grant cycle), for one cycle, from flops. ``rsp.tag`` echoes ``req.tag``. A port
   may be granted in every cycle; responses come back in grant order. There is no response
   back-pressure.
+* Raw copy (control-core ports ccd and cci only): in cycle g+1, for every granted request that
+  reaches a RAM (not the error answers of the next section), ``cc<x>_raw_valid_o`` is 1 with
+  ``cc<x>_raw_rdata_o``, the data bits of the codewords as read (lane-aligned like ``rdata``,
+  a DTCM word in both halves, 0 for a firewall-blocked request), and ``cc<x>_raw_syn_o``, 1
+  when the SECDED syndrome of a lane the request enables is non-zero. The signals come from
+  the RAM output and the syndrome tree of cycle g+1, unregistered (the RAM's output timing
+  plus the decoder's syndrome XOR tree and the port's 3:1 target multiplexer). The response of
+  g+2 is unchanged; the error events are written as before. The compute, external and
+  scrubber paths have no raw copy. Writes give a raw copy too (the RAM output of the grant
+  cycle: a read-modify-write lane's old word, else unspecified).
 * Data is lane-aligned: byte i of ``wdata``, ``rdata`` and ``be`` is the byte at address
   ``{addr[31:3], i}``. An ITCM access covers the 64-bit row at ``addr[31:3]``: lane 0 is bits
   [31:0] (``be[3:0]``), lane 1 bits [63:32] (``be[7:4]``). A DTCM access covers the 32-bit word at
@@ -369,8 +382,9 @@ Pipeline
   error cases, lane byte enables, firewall window compare, SC reservation check). The arbiter's
   grant is the port's ready. The granted request is selected by an AND-OR mux and drives the
   RAM address, enable and, for full-lane writes, the encoded write data.
-* Cycle g+1: RAM output, one SECDED decoder per lane, correction. The port that was granted in g
-  loads its response flop from the corrected data; the error event flops load; the scrubber's
+* Cycle g+1: RAM output, one SECDED decoder per lane, correction. The control-core ports pass
+  the RAM output (data bits) and the non-zero-syndrome flag on as their raw copy. The port
+  that was granted in g loads its response flop from the corrected data; the error event flops load; the scrubber's
   write-back entry of the RAM loads correctable lanes. For a
   read-modify-write the corrected word is merged with the write data, re-encoded and written in
   this cycle (decoder, byte mux and encoder after the macro output). For an AMO the corrected
