@@ -315,6 +315,7 @@ module idscp_cc_fetch #(
       .fill_data_i       (fill_data),
       .fill_err_i        (fill_err),
       .fill_pend_i       (fill_pend),
+      .fill_raw_i        (fill_itcm),
       .itcm_rsp_i        (itcm_rsp_i),
       .queue_room_o      (queue_room),
       .all_filled_o      (all_filled),

@@ -31,6 +31,7 @@ module idscp_cc_fetch_queue #(
     input idscp_pkg::dword_t fill_data_i,
     input logic fill_err_i,
     input logic fill_pend_i,  // raw word not usable
+    input logic fill_raw_i,  // the fill is a raw ITCM word
     input idscp_pkg::tcm_rsp_t itcm_rsp_i,  // corrected word (fix)
     output logic queue_room_o,
     output logic all_filled_o,  // no fill outstanding
@@ -271,7 +272,13 @@ module idscp_cc_fetch_queue #(
   logic rvc_illegal;
 
   assign next_ptr = rd_ptr_q + 1'b1;
-  assign head_data = fq_data_q[rd_ptr_q];
+  // Raw bypass: with the queue empty, the raw word filling the head entry in this cycle is
+  // also the aligner's input, so the IR loads in the cycle the raw word arrives; a raw word
+  // with a non-zero syndrome (pending) is not bypassed: its entry waits for the corrected word.
+  logic bypass;
+
+  assign bypass = (n_fill_q == '0) && fill_i && fill_raw_i && !fill_pend_i;
+  assign head_data = bypass ? fill_data_i : fq_data_q[rd_ptr_q];
   assign next_data = fq_data_q[next_ptr];
   assign head_fault = fq_fault_q[rd_ptr_q];
   assign next_fault = fq_fault_q[next_ptr];
@@ -303,8 +310,8 @@ module idscp_cc_fetch_queue #(
   assign is32 = !hw0_fault && (hw0[1:0] == 2'b11);
   assign need_next = is32 && (hw_off == 2'd3);
   // A pending entry (raw word with a non-zero syndrome) is used once its corrected word is in.
-  assign insn_avail = (n_fill_q != '0) && !fq_pend_q[rd_ptr_q] &&
-                      (!need_next || ((n_fill_q >= FetchCntW'(2)) && !fq_pend_q[next_ptr]));
+  assign insn_avail = (bypass && !need_next) || ((n_fill_q != '0) && !fq_pend_q[rd_ptr_q] &&
+                      (!need_next || ((n_fill_q >= FetchCntW'(2)) && !fq_pend_q[next_ptr])));
   assign ends_block = (hw_off == 2'd3) || (is32 && (hw_off == 2'd2));
   assign ir_load = insn_avail && (!ir_valid_q || ir_taken_i) && !redirect_valid_i;
   assign raw = hw0_fault ? 32'b0 : is32 ? {hw1, hw0} : {16'b0, hw0};
