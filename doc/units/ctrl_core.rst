@@ -281,13 +281,15 @@ injected in the word) at most 3 cycles more than without the error.
 Status in this revision. Built: the raw-word ports (TCM subsystem and core), the speculative
 use of the raw word by loads (completion in the first writeback cycle, decode bypass) and by
 fetch (queue fill at grant + 1), the load replay (one cycle) and the fetch hold of a pending
-block (one cycle), the radix-16 multiply, and the split of the writeback stage (decision, data
-access) and of the fetch stage (queue and aligner). Not built: the registered redirect (an
-execute or writeback redirect still loads the fetch address register in its own cycle), the
-instruction queue under a credit count between fetch and decode (the IR still loads when
-decode takes the previous instruction in the same cycle), and the predecode of JAL and backward
-branches as a block enters the queue (they are still predicted from the IR in decode); with
-them the JAL, taken-branch and JALR aims are not reached (Performance). A raw ITCM word or a
+block (one cycle in the queue; two cycles against the raw-word bypass of an empty queue), the radix-16 multiply, and the split of the writeback stage (decision, data
+access) and of the fetch stage (queue and aligner). Also built: the raw
+fetch word of an empty queue straight into the aligner (the IR loads in the raw word's cycle
+when its syndrome is zero), which gives the JAL, taken-branch and JALR figures of
+Performance. Not built: the registered redirect (an execute or writeback redirect still loads
+the fetch address register in its own cycle), the instruction queue under a credit count
+between fetch and decode (the IR still loads when decode takes the previous instruction in the
+same cycle), and the predecode of JAL and backward branches as a block enters the queue (they
+are still predicted from the IR in decode). A raw ITCM word or a
 raw data word without a valid copy (an error answer) is treated like one with a non-zero
 syndrome.
 
@@ -726,7 +728,7 @@ is the customer's figure for the second pipeline design.
      - -
    * - conditional branch, taken, forward
      - 6.00
-     - 5.00
+     - 4.00
      - at most 4
    * - conditional branch, not taken
      - 1.00
@@ -734,15 +736,15 @@ is the customer's figure for the second pipeline design.
      - -
    * - loop iteration: ``addi`` + backward ``bne`` taken
      - 6.06
-     - 5.06
+     - 4.06
      - -
    * - JAL
      - 5.00
-     - 4.00
+     - 3.00
      - at most 3
    * - JALR
      - 6.00
-     - 5.00
+     - 4.00
      - at most 4
    * - MUL
      - 35.00
@@ -766,13 +768,12 @@ Notes on the figures:
   corrected response, no raw word). A load right behind a TCM store is requested early but
   presented after the store's request, which it follows by two cycles (pair of store and load
   = 5 cycles).
-* Taken JAL and backward branches are redirected from decode: 3 cycles of penalty remain
-  (request, the raw word one cycle after the grant into the queue, queue to IR). JALR, forward
-  taken branches and mispredicted backward branches are redirected from execute (4 cycles of
-  penalty). The aims (JAL 3, taken branch and JALR 4) need one cycle less on each redirect:
-  the raw word straight into the IR (the aligner and RVC expansion behind the RAM output in
-  the raw word's cycle) and the predecode of JAL and backward branches as a block enters the
-  queue; neither is built (see Known limitations). A branch target buffer is not done either
+* Taken JAL and backward branches are redirected from decode: 2 cycles of penalty remain
+  (request, the raw word one cycle after the grant straight into the IR: with the queue empty,
+  as after every redirect, the aligner takes the raw word of that cycle). JALR, forward taken
+  branches and mispredicted backward branches are redirected from execute (3 cycles of
+  penalty). A raw word with a non-zero syndrome is not bypassed; its block waits one cycle in
+  the queue for the corrected word (2 cycles more than the bypass). No branch target buffer
   (about 60 triplicated bits per entry with its compare in the fetch address path).
 * Multiply: 10 cycles in execute (setup, 8 radix-16 steps, result; a negative MULH/MULHSU
   product adds its sign cycle, 11). Divide: 34 cycles, 35 when the quotient or remainder is
@@ -885,8 +886,10 @@ Pipeline and hazards
   port's valid inputs do not reach the queue control); when the raw word's syndrome is
   non-zero, or the answer has no raw word, the entry is pending (``u_fq_pend_q``): the aligner
   does not read it, and in the next cycle (``u_fix_q``) the corrected word and the
-  error/poison flags of grant + 2 rewrite it, one cycle later than without the error. An
-  external block fills its entry at its response.
+  error/poison flags of grant + 2 rewrite it, one cycle later than without the error. When
+  the queue is empty and the raw word's syndrome is zero, the aligner reads the raw word in the
+  cycle it arrives (the IR loads then, one cycle before the entry could be read). An external
+  block fills its entry at its response.
   A redirect resets the queue and sets the drop count of each port to its outstanding count;
   a request presented but not granted at a redirect stays presented (``u_defer_q``) and is
   counted as dropped when granted, after which fetch continues at the redirect target. The
@@ -975,7 +978,12 @@ deserve attention at 400 MHz:
   synthesis the raw word is an input at 30 % of the period; in the complex the path starts at
   the RAM macro and crosses the TCM port multiplexer (not checked).
 * Raw fetch word: RAM output -> queue entry data (one 2:1 multiplexer) and the syndrome flag
-  -> pending bit; the fill enable comes from a flop (``u_itcm_due_q``).
+  -> pending bit; the fill enable comes from a flop (``u_itcm_due_q``). With the queue empty
+  also RAM output -> aligner halfword multiplexer -> RVC expansion -> IR, and -> length
+  (``is32``) -> IR load -> decode pc, queue pointers and counts; the syndrome flag gates the
+  bypass, so it joins the IR load as well. Unit synthesis: inputs at 30 % of the period; in
+  the complex the path starts at the RAM macro (syndrome tree included for the flag) and was
+  not checked.
 * Replay: corrected response flop -> word/byte select (address and size from the retire
   record register) -> register write data, retire record, and the operand replacement
   multiplexer in front of the decode/execute register (selected by flops).
@@ -1113,9 +1121,9 @@ cc_upset"``:
   every load replay program, the poisoned load and the fetch programs with all ITCM blocks
   flipped match the model; the 16 replayed load + use pairs take 64 cycles against 48 without
   the flips (one cycle per replay); the 64-instruction ALU block takes 64 cycles with and
-  without its 84 flipped fetch words (the queue hides the one-cycle hold). The replay test was
-  checked against a core with the syndrome flags tied to zero (raw words used without replay):
-  see the report of this revision. ``make lint.idscp_cc_core``, ``lint.idscp_top``,
+  without its 84 flipped fetch words (the queue hides the one-cycle hold). The replay test fails
+  on a copy of the core whose syndrome flags are tied to zero (raw words used without replay,
+  server-main): 22 of 24 programs fail (all but the two runs without flips), 123 errors. ``make lint.idscp_cc_core``, ``lint.idscp_top``,
   ``lint.idscp_tcm_top``, ``lint-format``, ``lint-structure`` and
   ``make elab-tmr.idscp_cc_core`` pass: 7830 flops, 2610 triplicated bits, no other flop, in
   both configurations (42 bits more: the ITCM grant flag, the fix flag and four pending bits of
@@ -1154,11 +1162,10 @@ Known limitations
   waits for the TCM response, so alternating TCM and register stores gain little.
 * A TCM load may be performed before an earlier register-bus store (no ``FENCE`` implied).
 * A load right after the instruction producing its base register is not requested early.
-* Taken-jump penalty: 3 cycles from decode (JAL, backward branches), 4 from execute (JALR,
-  forward taken branches, mispredicted backward branches); no branch target buffer. Against
-  the aims of the second design: JAL 4 cycles (aim 3), taken branch 5 (aim 4), JALR 5 (aim 4);
-  the registered redirect, the credit-count instruction queue and the predecode at the queue
-  entry are not built (see TCM ports: raw word, syndrome flag and replay).
+* Taken-jump penalty: 2 cycles from decode (JAL, backward branches), 3 from execute (JALR,
+  forward taken branches, mispredicted backward branches); no branch target buffer. The
+  registered redirect, the credit-count instruction queue and the predecode at the queue entry
+  of the second design are not built (see TCM ports: raw word, syndrome flag and replay).
 * A load completed with its raw word writes rd before its syndrome is known; for an
   uncorrectable word the replay writes the old value back one cycle later. No instruction reads
   the register in between (decode and execute hold in the replay cycle), but a register-file
