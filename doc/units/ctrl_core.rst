@@ -285,11 +285,15 @@ block (one cycle in the queue; two cycles against the raw-word bypass of an empt
 access) and of the fetch stage (queue and aligner). Also built: the raw
 fetch word of an empty queue straight into the aligner (the IR loads in the raw word's cycle
 when its syndrome is zero), which gives the JAL, taken-branch and JALR figures of
-Performance. Not built: the registered redirect (an execute or writeback redirect still loads
-the fetch address register in its own cycle), the instruction queue under a credit count
-between fetch and decode (the IR still loads when decode takes the previous instruction in the
-same cycle), and the predecode of JAL and backward branches as a block enters the queue (they
-are still predicted from the IR in decode). A raw ITCM word or a
+Performance. Built as
+well: a two-entry instruction buffer between the aligner and decode, written while it had a
+free entry at the start of the cycle (its registered count is the aligner's credit), so
+decode's take of a cycle reaches only the buffer's control register and no fetch-side register
+takes its next value from a same-cycle writeback completion or execute stall. Not built: the
+registered redirect (an execute or writeback redirect still loads the fetch address register
+and flushes the queue in its own cycle), and the predecode of JAL and backward branches as a
+block enters the queue (they are still predicted in decode from the head of the instruction
+buffer). A raw ITCM word or a
 raw data word without a valid copy (an error answer) is treated like one with a non-zero
 syndrome.
 
@@ -601,9 +605,9 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
      - 1, 1
      - an ITCM fetch was granted in the last cycle (its raw word is here); the entry filled
        last waits for its corrected word
-   * - ``u_fetch.u_queue.u_ir_valid_q``, ``u_fetch.u_queue.u_ir_q``
-     - 1, 101
-     - instruction register
+   * - ``u_fetch.u_queue.u_ib_ctl_q``, ``u_fetch.u_queue.gen_ib[i].u_ib_q`` (i = 0, 1)
+     - 4, 101 each
+     - instruction buffer: {count, read entry, write entry} and the two instruction registers
    * - ``u_fetch.u_queue.gen_fq[i].u_fq_data_q``, ``u_fq_fault_q``, ``u_fq_pend_q``
        (i = 0..3)
      - 64, 2, 1
@@ -840,8 +844,8 @@ Modules
        block being requested.
    * - ``idscp_cc_fetch_queue``
      - 4-entry fetch queue (fill with the raw word, pending entries and their fix with the
-       corrected word), aligner, decode pc, instruction register; ``idscp_cc_rvc`` expands
-       compressed instructions.
+       corrected word, the raw-word bypass of an empty queue), aligner, decode pc, two-entry
+       instruction buffer read by decode; ``idscp_cc_rvc`` expands compressed instructions.
    * - ``idscp_cc_id``
      - ID: ``idscp_cc_decoder``, register read, interlock and bypass, pc + imm and pc +
        length adders, early-load address adder (rs1 + imm) and TCM range check, static
@@ -893,8 +897,10 @@ Pipeline and hazards
   A redirect resets the queue and sets the drop count of each port to its outstanding count;
   a request presented but not granted at a redirect stays presented (``u_defer_q``) and is
   counted as dropped when granted, after which fetch continues at the redirect target. The
-  aligner reads the head (and next) entry and loads the IR when decode takes the previous
-  instruction.
+  aligner reads the head (and next) entry and writes the instruction buffer (two
+  instruction registers) when the buffer had a free entry at the start of the cycle; decode
+  reads the buffer's head. In steady state one entry is held: the aligner writes and decode
+  takes one per cycle.
 * ID: an instruction that reads a register written by the instruction in execute takes the
   execute result when it is final there (ALU, link, AUIPC, finished multiply/divide) and
   otherwise waits; a register written by the instruction in writeback is taken from the
@@ -902,7 +908,8 @@ Pipeline and hazards
   cost no extra cycle once their writeback completes.
 * ID prediction: a JAL, and a conditional branch with a negative offset, redirect fetch to
   pc + imm from decode as soon as they are in the IR (whether or not decode can pass them on
-  in that cycle), once (``ir.predicted``); the fetch queue is flushed and the IR kept. Older
+  in that cycle), once (``ir.predicted``); the fetch queue is flushed and the jump (the head of
+  the instruction buffer) kept, a younger entry of the buffer dropped. Older
   redirects (writeback, execute) win in the same cycle.
 * ID early load: for a load whose base register is not produced by the instruction in
   execute and is not a load or CSR result in writeback, a second adder computes rs1 + imm
@@ -960,7 +967,12 @@ deserve attention at 400 MHz:
 * Execute-to-decode bypass: ALU adder, result mux, bypass mux into the decode/execute
   register (one adder plus about 4 gate levels, plus the voter of the source flops).
 * Writeback completion: data response valid -> ``wb_ready`` -> execute advance -> decode
-  fire -> IR load / queue pop / decode pc. A control chain of roughly 15 gate levels. The
+  fire -> the instruction buffer's count and read pointer (4 bits) and the decode/execute
+  register enable; the aligner, the fetch queue and the decode pc do not depend on decode's
+  take of the same cycle. The CSR legality check of the instruction in writeback has its own
+  address input from the execute/writeback register (the debug port's check keeps the
+  multiplexer selected by the halted flop), so the chain starts at flops without that
+  multiplexer. The
   response valid joins ``wb_ready`` in one term (a response ends the instruction, by
   completion or by an access fault); the response source (TCM or the port writeback waits
   on) and so the data and error multiplexers are selected by flops (the TCM response owner,

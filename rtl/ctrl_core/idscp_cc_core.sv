@@ -139,6 +139,7 @@ module idscp_cc_core #(
   logic csr_commit;
   word_t csr_rdata;
   logic csr_illegal;
+  logic csr_insn_illegal;
   logic trap;
   word_t trap_cause;
   word_t trap_tval;
@@ -437,6 +438,7 @@ module idscp_cc_core #(
       .csr_commit_o       (csr_commit),
       .csr_rdata_i        (csr_rdata),
       .csr_illegal_i      (csr_illegal),
+      .csr_insn_illegal_i (csr_insn_illegal),
       .trap_o             (trap),
       .trap_cause_o       (trap_cause),
       .trap_tval_o        (trap_tval),
@@ -571,6 +573,9 @@ module idscp_cc_core #(
       .commit_i      (csr_commit),
       .rdata_o       (csr_rdata),
       .illegal_o     (csr_illegal),
+      .insn_addr_i   (exwb.raw[31:20]),
+      .insn_we_i     (exwb.csr_we),
+      .insn_illegal_o(csr_insn_illegal),
       .trap_i        (trap),
       .trap_cause_i  (trap_cause),
       .trap_tval_i   (trap_tval),

@@ -23,6 +23,11 @@ module idscp_cc_csr #(
     input logic commit_i,  // perform the write now
     output idscp_pkg::word_t rdata_o,
     output logic illegal_o,
+    // Legality of the CSR access of the instruction in writeback (its own address, never the
+    // debug port's, so the check starts from the execute/writeback register)
+    input logic [11:0] insn_addr_i,
+    input logic insn_we_i,
+    output logic insn_illegal_o,
     // Trap entry and return
     input logic trap_i,
     input idscp_pkg::word_t trap_cause_i,
@@ -433,6 +438,34 @@ module idscp_cc_csr #(
   assign illegal_o = !exists || !priv_ok || (we_i && read_only);
   assign rdata_o   = rdata;
 
+  // The same check for the instruction in writeback alone (no debug access: dcsr and dpc do not
+  // exist for it). It does not pass the address multiplexer of the debug port, which is
+  // selected by the halted flop: that check feeds the completion chain into execute and decode.
+  logic insn_exists;
+  logic insn_counter_ok;
+
+  always_comb begin
+    insn_exists = 1'b1;
+    insn_counter_ok = 1'b1;
+    unique case (insn_addr_i)
+      CSR_MSTATUS, CSR_MISA, CSR_MIE, CSR_MTVEC, CSR_MCOUNTEREN, CSR_MSTATUSH, CSR_MSCRATCH,
+      CSR_MEPC, CSR_MCAUSE, CSR_MTVAL, CSR_MIP, CSR_PMPCFG0, CSR_PMPADDR0, CSR_PMPADDR1,
+      CSR_PMPADDR2, CSR_PMPADDR3, CSR_MCYCLE, CSR_MCYCLEH, CSR_MINSTRET, CSR_MINSTRETH,
+      CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID, CSR_MVOTERR:
+      insn_exists = 1'b1;
+      CSR_CYCLE, CSR_CYCLEH: insn_counter_ok = mcounteren_q[CntCy];
+      CSR_TIME, CSR_TIMEH: insn_counter_ok = mcounteren_q[CntTm];
+      CSR_INSTRET, CSR_INSTRETH: insn_counter_ok = mcounteren_q[CntIr];
+      default: insn_exists = 1'b0;
+    endcase
+  end
+
+  logic insn_priv_ok;
+
+  assign insn_priv_ok = (priv_q == PRIV_M) || ((insn_addr_i[9:8] == 2'b00) && insn_counter_ok);
+  assign insn_illegal_o = !insn_exists || !insn_priv_ok ||
+                          (insn_we_i && (insn_addr_i[11:10] == 2'b11));
+
   // Value to write: the operation applied to the current value.
   word_t wval;
 
@@ -565,6 +598,11 @@ module idscp_cc_csr #(
   `IDSCP_ASSERT(MppLegal, (mstatus_q.mpp == PRIV_M) || (mstatus_q.mpp == PRIV_U), clk_i, rst_ni)
   `IDSCP_ASSERT(OneStateEvent, $onehot0({trap_i, mret_i, dbg_resume_i, wr}), clk_i, rst_ni)
   `IDSCP_ASSERT(MepcAligned, !mepc_q[0], clk_i, rst_ni)
+  // Outside the debug port both checks see the same access.
+  `IDSCP_ASSERT(
+      InsnCheckSame,
+      (!dbg_i && (addr_i == insn_addr_i) && (we_i == insn_we_i)) |-> (illegal_o == insn_illegal_o),
+      clk_i, rst_ni)
   `IDSCP_ASSERT(UnretireAlone, unretire_i |-> (!retire_i && !wr), clk_i, rst_ni)
 
 endmodule

@@ -54,7 +54,7 @@ module idscp_cc_fetch_queue #(
                        "idscp_cc_fetch_queue: illegal Cfg")
 
   localparam int unsigned HwW = AddrW - 1;  // halfword address bits [31:1]
-  localparam int unsigned NumErr = 9 + 3 * FetchQueueDepth;
+  localparam int unsigned NumErr = 10 + 3 * FetchQueueDepth;
 
   typedef struct packed {
     logic lo;  // granule {blk, 0..3} faults
@@ -75,10 +75,21 @@ module idscp_cc_fetch_queue #(
   logic [FetchCntW-1:0] n_alloc_q;
   logic [FetchCntW-1:0] n_fill_d;
   logic [FetchCntW-1:0] n_fill_q;
-  logic ir_valid_d;
-  logic ir_valid_q;
-  ir_t ir_d;
-  ir_t ir_q;
+  // Instruction buffer (two IR entries) written by the aligner while it had a free entry at
+  // the start of the cycle (ib_cnt_q), read by decode at ib_rd_q.
+  localparam int unsigned IbDepth = 2;
+
+  typedef struct packed {
+    logic [1:0] cnt;  // entries held, 0..IbDepth
+    logic       rd;   // entry decode reads
+    logic       wr;   // entry the aligner writes
+  } ib_ctl_t;
+
+  ib_ctl_t ib_ctl_d;
+  ib_ctl_t ib_ctl_q;
+  logic [IbDepth-1:0] ib_en;
+  ir_t [IbDepth-1:0] ib_d;
+  ir_t [IbDepth-1:0] ib_q;
   logic fix_d;
   logic fix_q;  // the entry filled last waits for its corrected word
   logic [FetchQueueDepth-1:0] fq_data_en;
@@ -151,25 +162,27 @@ module idscp_cc_fetch_queue #(
       .err_o(err[5])
   );
   idscp_tmr_reg #(
-      .Width(1)
-  ) u_ir_valid_q (
+      .Width($bits(ib_ctl_t))
+  ) u_ib_ctl_q (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .en_i(1'b1),
-      .d_i(ir_valid_d),
-      .q_o(ir_valid_q),
+      .d_i(ib_ctl_d),
+      .q_o(ib_ctl_q),
       .err_o(err[6])
   );
-  idscp_tmr_reg #(
-      .Width($bits(ir_t))
-  ) u_ir_q (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .en_i(1'b1),
-      .d_i(ir_d),
-      .q_o(ir_q),
-      .err_o(err[7])
-  );
+  for (genvar i = 0; i < IbDepth; i++) begin : gen_ib
+    idscp_tmr_reg #(
+        .Width($bits(ir_t))
+    ) u_ib_q (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .en_i(ib_en[i]),
+        .d_i(ib_d[i]),
+        .q_o(ib_q[i]),
+        .err_o(err[7+i])
+    );
+  end
   idscp_tmr_reg #(
       .Width(1)
   ) u_fix_q (
@@ -178,7 +191,7 @@ module idscp_cc_fetch_queue #(
       .en_i(1'b1),
       .d_i(fix_d),
       .q_o(fix_q),
-      .err_o(err[8])
+      .err_o(err[9])
   );
 
   for (genvar i = 0; i < FetchQueueDepth; i++) begin : gen_fq
@@ -190,7 +203,7 @@ module idscp_cc_fetch_queue #(
         .en_i(fq_data_en[i]),
         .d_i(fq_data_d[i]),
         .q_o(fq_data_q[i]),
-        .err_o(err[9+3*i])
+        .err_o(err[10+3*i])
     );
     idscp_tmr_reg #(
         .Width($bits(fq_fault_t))
@@ -200,7 +213,7 @@ module idscp_cc_fetch_queue #(
         .en_i(fq_fault_en[i]),
         .d_i(fq_fault_d[i]),
         .q_o(fq_fault_q[i]),
-        .err_o(err[10+3*i])
+        .err_o(err[11+3*i])
     );
     idscp_tmr_reg #(
         .Width(1)
@@ -210,7 +223,7 @@ module idscp_cc_fetch_queue #(
         .en_i(fq_fault_en[i]),
         .d_i(fq_pend_d[i]),
         .q_o(fq_pend_q[i]),
-        .err_o(err[11+3*i])
+        .err_o(err[12+3*i])
     );
   end
 
@@ -313,7 +326,10 @@ module idscp_cc_fetch_queue #(
   assign insn_avail = (bypass && !need_next) || ((n_fill_q != '0) && !fq_pend_q[rd_ptr_q] &&
                       (!need_next || ((n_fill_q >= FetchCntW'(2)) && !fq_pend_q[next_ptr])));
   assign ends_block = (hw_off == 2'd3) || (is32 && (hw_off == 2'd2));
-  assign ir_load = insn_avail && (!ir_valid_q || ir_taken_i) && !redirect_valid_i;
+  // The aligner writes the instruction buffer while it had a free entry at the start of the
+  // cycle: decode's take of this cycle (the end of the writeback completion chain) reaches only
+  // the buffer's control register, never the aligner, the queue or the decode pc.
+  assign ir_load = insn_avail && (ib_ctl_q.cnt != 2'(IbDepth)) && !redirect_valid_i;
   assign raw = hw0_fault ? 32'b0 : is32 ? {hw1, hw0} : {16'b0, hw0};
 
   idscp_cc_rvc #(
@@ -327,24 +343,46 @@ module idscp_cc_fetch_queue #(
       .illegal_o   (rvc_illegal)
   );
 
+  ir_t  ir_new;
+  logic keep_head;  // a decode redirect keeps its jump (the head), marked predicted
+
   always_comb begin
-    ir_d = ir_q;
-    ir_valid_d = ir_valid_q && !ir_taken_i;
-    if (ir_load) begin
-      ir_valid_d = 1'b1;
-      ir_d.pc = {dec_pc_q, 1'b0};
-      ir_d.raw = raw;
-      ir_d.insn = expanded;
-      ir_d.compressed = rvc_compressed;
-      ir_d.rvc_illegal = rvc_illegal && !hw0_fault;
-      ir_d.fetch_fault = hw0_fault || (is32 && hw1_fault);
-      ir_d.fault_hi = !hw0_fault && is32 && hw1_fault;
-      ir_d.predicted = 1'b0;
+    ir_new = '0;
+    ir_new.pc = {dec_pc_q, 1'b0};
+    ir_new.raw = raw;
+    ir_new.insn = expanded;
+    ir_new.compressed = rvc_compressed;
+    ir_new.rvc_illegal = rvc_illegal && !hw0_fault;
+    ir_new.fetch_fault = hw0_fault || (is32 && hw1_fault);
+    ir_new.fault_hi = !hw0_fault && is32 && hw1_fault;
+    ir_new.predicted = 1'b0;
+  end
+
+  assign keep_head = redirect_valid_i && redirect_keep_ir_i;
+
+  always_comb begin
+    for (int unsigned i = 0; i < IbDepth; i++) begin
+      ib_en[i] = (ir_load && (ib_ctl_q.wr == 1'(i))) || (keep_head && (ib_ctl_q.rd == 1'(i)));
+      ib_d[i]  = ir_new;
+      if (!ir_load) begin
+        ib_d[i] = ib_q[i];
+        ib_d[i].predicted = 1'b1;
+      end
     end
-    if (redirect_valid_i && redirect_keep_ir_i) begin
-      ir_d.predicted = 1'b1;
+  end
+
+  always_comb begin
+    ib_ctl_d.cnt = ib_ctl_q.cnt + 2'(ir_load) - 2'(ir_taken_i);
+    ib_ctl_d.rd  = ib_ctl_q.rd ^ ir_taken_i;
+    ib_ctl_d.wr  = ib_ctl_q.wr ^ ir_load;
+    if (keep_head) begin
+      // The jump stays (unless decode takes it now); a younger entry is dropped.
+      ib_ctl_d.cnt = ir_taken_i ? 2'd0 : 2'd1;
+      ib_ctl_d.rd  = ib_ctl_q.rd ^ ir_taken_i;
+      ib_ctl_d.wr  = ib_ctl_q.rd ^ 1'b1;
     end else if (redirect_valid_i) begin
-      ir_valid_d = 1'b0;
+      ib_ctl_d.cnt = 2'd0;
+      ib_ctl_d.wr  = ib_ctl_q.rd ^ ir_taken_i;
     end
   end
 
@@ -387,11 +425,14 @@ module idscp_cc_fetch_queue #(
   assign unused_queue = ^{boot_addr_i[0], redirect_pc_i[0], itcm_rsp_i.sc_fail, itcm_rsp_i.tag,
                           next_data[63:16], next_fault.hi};
 
-  assign ir_valid_o = ir_valid_q;
-  assign ir_o = ir_q;
+  assign ir_valid_o = (ib_ctl_q.cnt != 2'd0);
+  assign ir_o = ib_q[ib_ctl_q.rd];
   assign dec_pc_o = {dec_pc_q, 1'b0};
 
   `IDSCP_ASSERT(NoFillOverflow, fill_i |-> (n_fill_q < n_alloc_q), clk_i, rst_ni)
+  `IDSCP_ASSERT(IbBound, ib_ctl_q.cnt <= 2'(IbDepth), clk_i, rst_ni)
+  `IDSCP_ASSERT(IbTakeHeld, ir_taken_i |-> (ib_ctl_q.cnt != 2'd0), clk_i, rst_ni)
+  `IDSCP_ASSERT(IbPointers, ib_ctl_q.wr == (ib_ctl_q.rd ^ ib_ctl_q.cnt[0]), clk_i, rst_ni)
   `IDSCP_ASSERT(FillBelowAlloc, n_fill_q <= n_alloc_q, clk_i, rst_ni)
   `IDSCP_ASSERT(AllocBound, n_alloc_q <= FetchCntW'(FetchQueueDepth), clk_i, rst_ni)
   // A pending entry is never popped: it stays filled until its fix.

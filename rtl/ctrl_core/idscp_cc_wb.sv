@@ -43,7 +43,8 @@ module idscp_cc_wb #(
     output logic                                               csr_dbg_o,
     output logic                                               csr_commit_o,
     input  idscp_pkg::word_t                                   csr_rdata_i,
-    input  logic                                               csr_illegal_i,
+    input  logic                                               csr_illegal_i,        // debug access
+    input  logic                                               csr_insn_illegal_i,
     // CSR state updates
     output logic                                               trap_o,
     output idscp_pkg::word_t                                   trap_cause_o,
@@ -227,7 +228,7 @@ module idscp_cc_wb #(
       .dcsr_ebreaku_i  (dcsr_ebreaku_i),
       .pmp_cfg_i       (pmp_cfg_i),
       .pmp_addr_i      (pmp_addr_i),
-      .csr_illegal_i   (csr_illegal_i),
+      .csr_illegal_i   (csr_insn_illegal_i),
       .irq_take_i      (irq_take_i),
       .irq_cause_i     (irq_cause_i),
       .halt_req_i      (dbg_req_i.halt_req),
@@ -580,8 +581,7 @@ module idscp_cc_wb #(
       .tmr_err_o(err[5])
   );
 
-  // Length and load extension are handled by execute and the LSU; mtvec bit 1 reads zero.
-  logic unused_wb;
+  logic unused_wb;  // length and load extension: execute and LSU; mtvec bit 1 reads zero
   assign unused_wb = ^{exwb_i.compressed, exwb_i.mem_unsigned, mtvec_i[1]};
 
   `IDSCP_ASSERT(LoadOrStore, exwb_valid_i |-> !(exwb_i.load && exwb_i.store), clk_i, rst_ni)

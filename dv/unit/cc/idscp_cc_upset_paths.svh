@@ -4,7 +4,7 @@
 // expands (in tb_cc) to the force/release of one bit of copy_a_q, copy_b_q or copy_c_q.
 // IDSCP_CC_UPSET_NUM is the number of entries. The paths follow the instance naming of the
 // control-core chapter of the documentation.
-`define IDSCP_CC_UPSET_NUM 98
+`define IDSCP_CC_UPSET_NUM 99
 `ifdef IDSCP_CC_UPSET_REG
 `IDSCP_CC_UPSET_REG(0, u_fetch.u_released_q)
 `IDSCP_CC_UPSET_REG(1, u_fetch.u_fetch_blk_q)
@@ -19,8 +19,8 @@
 `IDSCP_CC_UPSET_REG(10, u_fetch.u_drop_itcm_q)
 `IDSCP_CC_UPSET_REG(11, u_fetch.u_out_imem_q)
 `IDSCP_CC_UPSET_REG(12, u_fetch.u_drop_imem_q)
-`IDSCP_CC_UPSET_REG(13, u_fetch.u_queue.u_ir_valid_q)
-`IDSCP_CC_UPSET_REG(14, u_fetch.u_queue.u_ir_q)
+`IDSCP_CC_UPSET_REG(13, u_fetch.u_queue.u_ib_ctl_q)
+`IDSCP_CC_UPSET_REG(14, u_fetch.u_queue.gen_ib[0].u_ib_q)
 `IDSCP_CC_UPSET_REG(15, u_fetch.u_queue.gen_fq[0].u_fq_data_q)
 `IDSCP_CC_UPSET_REG(16, u_fetch.u_queue.gen_fq[1].u_fq_data_q)
 `IDSCP_CC_UPSET_REG(17, u_fetch.u_queue.gen_fq[2].u_fq_data_q)
@@ -104,4 +104,5 @@
 `IDSCP_CC_UPSET_REG(95, u_fetch.u_queue.gen_fq[3].u_fq_pend_q)
 `IDSCP_CC_UPSET_REG(96, u_wb.u_mem.u_spec_q)
 `IDSCP_CC_UPSET_REG(97, u_wb.u_mem.u_old_q)
+`IDSCP_CC_UPSET_REG(98, u_fetch.u_queue.gen_ib[1].u_ib_q)
 `endif
