@@ -1137,10 +1137,12 @@ cc_upset"``:
   on a copy of the core whose syndrome flags are tied to zero (raw words used without replay,
   server-main): 22 of 24 programs fail (all but the two runs without flips), 123 errors. ``make lint.idscp_cc_core``, ``lint.idscp_top``,
   ``lint.idscp_tcm_top``, ``lint-format``, ``lint-structure`` and
-  ``make elab-tmr.idscp_cc_core`` pass: 7830 flops, 2610 triplicated bits, no other flop, in
-  both configurations (42 bits more: the ITCM grant flag, the fix flag and four pending bits of
-  the fetch queue, the raw-load completion and syndrome flags, the 32-bit old rd value, two
-  raw-operand flags of the decode/execute register).
+  ``make elab-tmr.idscp_cc_core`` pass: 8142 flops, 2714 triplicated bits, no other flop
+  (both configurations), 146 bits
+  more than before: the ITCM grant flag, the fix flag and four pending bits of the fetch queue,
+  the raw-load completion and syndrome flags, the 32-bit old rd value, two raw-operand flags of
+  the decode/execute register (42), the second instruction register and the buffer's control
+  (104).
 * The TCM responder of the testbench reports a test error if it would answer a full-word store
   with an error (the real TCM cannot, and the core relies on it); the assertion
   ``PostedStoreNoError`` of ``idscp_cc_lsu`` checks the same in every simulation.

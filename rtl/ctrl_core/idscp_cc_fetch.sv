@@ -274,7 +274,12 @@ module idscp_cc_fetch #(
   assign drop_rsp_itcm = itcm_due_q && (drop_itcm_q != '0);
   assign drop_rsp_imem = imem_rsp_valid_i && (drop_imem_q != '0);
   assign fill_itcm = itcm_due_q && !drop_rsp_itcm;
-  assign fill = !redirect_valid_i && (fill_itcm || (imem_rsp_valid_i && !drop_rsp_imem));
+  // fill_wr writes the entry whatever a redirect of this cycle does (the counts drop it then);
+  // fill, which the counts take, excludes the redirect.
+  logic fill_wr;
+
+  assign fill_wr = fill_itcm || (imem_rsp_valid_i && !drop_rsp_imem);
+  assign fill = !redirect_valid_i && fill_wr;
   assign fill_data = fill_itcm ? itcm_raw_rdata_i : imem_rsp_i.rdata;
   assign fill_err = !fill_itcm && (imem_rsp_i.error || imem_rsp_i.poison);
   assign fill_pend = fill_itcm && (itcm_raw_syn_i || !itcm_raw_valid_i);
@@ -312,6 +317,7 @@ module idscp_cc_fetch #(
       .alloc_phantom_i   (alloc_phantom),
       .alloc_fault_i     (alloc_fault),
       .fill_i            (fill),
+      .fill_wr_i         (fill_wr),
       .fill_data_i       (fill_data),
       .fill_err_i        (fill_err),
       .fill_pend_i       (fill_pend),

@@ -28,6 +28,7 @@ module idscp_cc_fetch_queue #(
     input logic alloc_phantom_i,  // faulted, no request
     input logic [1:0] alloc_fault_i,  // {hi, lo} granules
     input logic fill_i,
+    input logic fill_wr_i,  // the same without a redirect of this cycle (entry write)
     input idscp_pkg::dword_t fill_data_i,
     input logic fill_err_i,
     input logic fill_pend_i,  // raw word not usable
@@ -80,9 +81,10 @@ module idscp_cc_fetch_queue #(
   localparam int unsigned IbDepth = 2;
 
   typedef struct packed {
-    logic [1:0] cnt;  // entries held, 0..IbDepth
-    logic       rd;   // entry decode reads
-    logic       wr;   // entry the aligner writes
+    logic [1:0] cnt;   // entries held, 0..IbDepth
+    logic       rd;    // entry decode reads
+    logic       wr;    // entry the aligner writes
+    logic       pred;  // decode has redirected fetch to the head's target (predicted jump)
   } ib_ctl_t;
 
   ib_ctl_t ib_ctl_d;
@@ -246,7 +248,7 @@ module idscp_cc_fetch_queue #(
       logic alloc_here;
       fix_here = fix_q && !redirect_valid_i && (fix_ptr == FetchPtrW'(i));
       alloc_here = alloc_i && (alloc_ptr_q == FetchPtrW'(i));
-      fq_data_en[i] = (fill_i && (fill_ptr_q == FetchPtrW'(i))) || fix_here;
+      fq_data_en[i] = (fill_wr_i && (fill_ptr_q == FetchPtrW'(i))) || fix_here;
       fq_data_d[i] = fix_here ? itcm_rsp_i.rdata : fill_data_i;
       fq_pend_d[i] = !alloc_here && !fix_here && fill_pend_i;
       fq_fault_en[i] = alloc_here || fq_data_en[i];
@@ -290,7 +292,7 @@ module idscp_cc_fetch_queue #(
   // with a non-zero syndrome (pending) is not bypassed: its entry waits for the corrected word.
   logic bypass;
 
-  assign bypass = (n_fill_q == '0) && fill_i && fill_raw_i && !fill_pend_i;
+  assign bypass = (n_fill_q == '0) && fill_wr_i && fill_raw_i && !fill_pend_i;
   assign head_data = bypass ? fill_data_i : fq_data_q[rd_ptr_q];
   assign next_data = fq_data_q[next_ptr];
   assign head_fault = fq_fault_q[rd_ptr_q];
@@ -329,7 +331,10 @@ module idscp_cc_fetch_queue #(
   // The aligner writes the instruction buffer while it had a free entry at the start of the
   // cycle: decode's take of this cycle (the end of the writeback completion chain) reaches only
   // the buffer's control register, never the aligner, the queue or the decode pc.
-  assign ir_load = insn_avail && (ib_ctl_q.cnt != 2'(IbDepth)) && !redirect_valid_i;
+  // A redirect of this cycle does not gate the load: the entry written is dropped by the
+  // buffer's control, and pointers, counts and the decode pc take the redirect first, so the
+  // late redirect reaches no data register.
+  assign ir_load = insn_avail && (ib_ctl_q.cnt != 2'(IbDepth));
   assign raw = hw0_fault ? 32'b0 : is32 ? {hw1, hw0} : {16'b0, hw0};
 
   idscp_cc_rvc #(
@@ -362,27 +367,26 @@ module idscp_cc_fetch_queue #(
 
   always_comb begin
     for (int unsigned i = 0; i < IbDepth; i++) begin
-      ib_en[i] = (ir_load && (ib_ctl_q.wr == 1'(i))) || (keep_head && (ib_ctl_q.rd == 1'(i)));
+      ib_en[i] = ir_load && (ib_ctl_q.wr == 1'(i));
       ib_d[i]  = ir_new;
-      if (!ir_load) begin
-        ib_d[i] = ib_q[i];
-        ib_d[i].predicted = 1'b1;
-      end
     end
   end
 
   always_comb begin
-    ib_ctl_d.cnt = ib_ctl_q.cnt + 2'(ir_load) - 2'(ir_taken_i);
-    ib_ctl_d.rd  = ib_ctl_q.rd ^ ir_taken_i;
-    ib_ctl_d.wr  = ib_ctl_q.wr ^ ir_load;
+    ib_ctl_d.cnt  = ib_ctl_q.cnt + 2'(ir_load) - 2'(ir_taken_i);
+    ib_ctl_d.rd   = ib_ctl_q.rd ^ ir_taken_i;
+    ib_ctl_d.wr   = ib_ctl_q.wr ^ ir_load;
+    ib_ctl_d.pred = ib_ctl_q.pred && !ir_taken_i;
     if (keep_head) begin
       // The jump stays (unless decode takes it now); a younger entry is dropped.
-      ib_ctl_d.cnt = ir_taken_i ? 2'd0 : 2'd1;
-      ib_ctl_d.rd  = ib_ctl_q.rd ^ ir_taken_i;
-      ib_ctl_d.wr  = ib_ctl_q.rd ^ 1'b1;
+      ib_ctl_d.cnt  = ir_taken_i ? 2'd0 : 2'd1;
+      ib_ctl_d.rd   = ib_ctl_q.rd ^ ir_taken_i;
+      ib_ctl_d.wr   = ib_ctl_q.rd ^ 1'b1;
+      ib_ctl_d.pred = !ir_taken_i;
     end else if (redirect_valid_i) begin
-      ib_ctl_d.cnt = 2'd0;
-      ib_ctl_d.wr  = ib_ctl_q.rd ^ ir_taken_i;
+      ib_ctl_d.cnt  = 2'd0;
+      ib_ctl_d.wr   = ib_ctl_q.rd ^ ir_taken_i;
+      ib_ctl_d.pred = 1'b0;
     end
   end
 
@@ -426,7 +430,10 @@ module idscp_cc_fetch_queue #(
                           next_data[63:16], next_fault.hi};
 
   assign ir_valid_o = (ib_ctl_q.cnt != 2'd0);
-  assign ir_o = ib_q[ib_ctl_q.rd];
+  always_comb begin
+    ir_o = ib_q[ib_ctl_q.rd];
+    ir_o.predicted = ib_ctl_q.pred;
+  end
   assign dec_pc_o = {dec_pc_q, 1'b0};
 
   `IDSCP_ASSERT(NoFillOverflow, fill_i |-> (n_fill_q < n_alloc_q), clk_i, rst_ni)
