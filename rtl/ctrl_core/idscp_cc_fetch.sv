@@ -207,6 +207,14 @@ module idscp_cc_fetch #(
   assign alloc_phantom = can_alloc && !defer_q && !redirect_valid_i && !region_itcm &&
                          !region_ext && !live_itcm && !live_imem && all_filled;
   assign alloc = alloc_req || alloc_phantom;
+  // The entry's fault bits are written at a grant whatever a redirect of this cycle does (the
+  // counts drop the entry then): the late redirect reaches no queue data register.
+  logic phantom_wr;
+  logic alloc_wr;
+
+  assign phantom_wr = can_alloc && !defer_q && !region_itcm && !region_ext && !live_itcm &&
+                      !live_imem && all_filled;
+  assign alloc_wr = (grant && !defer_q) || phantom_wr;
 
   idscp_cc_pmp #(
       .Cfg(Cfg)
@@ -238,7 +246,7 @@ module idscp_cc_fetch #(
       .deny_o       (pmp_deny_hi)
   );
 
-  assign alloc_fault = {pmp_deny_hi || alloc_phantom, pmp_deny_lo || alloc_phantom};
+  assign alloc_fault = {pmp_deny_hi || phantom_wr, pmp_deny_lo || phantom_wr};
 
   // Request payloads; a presented external request keeps its privilege until its grant.
   idscp_cc_fetch_req #(
@@ -314,6 +322,7 @@ module idscp_cc_fetch #(
       .redirect_pc_i     (redirect_pc_i),
       .redirect_keep_ir_i(redirect_keep_ir_i),
       .alloc_i           (alloc),
+      .alloc_wr_i        (alloc_wr),
       .alloc_phantom_i   (alloc_phantom),
       .alloc_fault_i     (alloc_fault),
       .fill_i            (fill),

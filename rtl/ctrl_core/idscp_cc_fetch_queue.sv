@@ -25,6 +25,7 @@ module idscp_cc_fetch_queue #(
     input logic redirect_keep_ir_i,
     // Allocation and fill, in program order
     input logic alloc_i,
+    input logic alloc_wr_i,  // the same without a redirect of this cycle (entry write)
     input logic alloc_phantom_i,  // faulted, no request
     input logic [1:0] alloc_fault_i,  // {hi, lo} granules
     input logic fill_i,
@@ -247,7 +248,7 @@ module idscp_cc_fetch_queue #(
       logic fix_here;
       logic alloc_here;
       fix_here = fix_q && !redirect_valid_i && (fix_ptr == FetchPtrW'(i));
-      alloc_here = alloc_i && (alloc_ptr_q == FetchPtrW'(i));
+      alloc_here = alloc_wr_i && (alloc_ptr_q == FetchPtrW'(i));
       fq_data_en[i] = (fill_wr_i && (fill_ptr_q == FetchPtrW'(i))) || fix_here;
       fq_data_d[i] = fix_here ? itcm_rsp_i.rdata : fill_data_i;
       fq_pend_d[i] = !alloc_here && !fix_here && fill_pend_i;
