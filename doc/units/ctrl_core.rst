@@ -1024,7 +1024,27 @@ deserve attention at 400 MHz:
 
 Synthesis of the unit alone (``make synth SYNTH_TOP=idscp_cc_core``, server-main, ASAP7 slow
 corner before placement, 2500 ps, inputs and outputs constrained at 30 % of the period, i.e. 750
-ps of input delay), this revision: 49,585 cells, 7,704 registers, no failing endpoint; worst
+ps of input delay), steps of the second design, one run each: with the raw TCM word, the
+replay, the radix-16 multiply and the split stages (IR loaded when decode takes the previous
+instruction): 53,933 cells, 7,830 registers, worst slack 20.05 ps, register to register, from
+``u_wb.u_halted_q`` through the debug port's CSR address multiplexer, the CSR check, the trap
+decision and the completion chain (execute advance, decode take) into the IR; with the raw-word
+bypass into the aligner, the instruction buffer and the instruction's own CSR check: 55,643
+cells, 8,142 registers, worst slack -440.14 ps (1,152 failing endpoints, from the halt request
+input ``dbg_req_i`` through the first-cycle decision and the writeback redirect into the
+instruction buffer entries; register to register -353.21 ps from a PMP address flop along the
+same redirect), the buffer and queue entries then still written under the redirect of the same
+cycle; with the entries written without it (the counts and the buffer control drop them):
+55,130 cells, 8,145 registers, no failing endpoint, worst slack 42.03 ps (from ``dbg_req_i``
+into a fetch queue fault entry, through the allocation's redirect term), register to register
+124.89 ps (PMP address flop, trap decision, redirect, allocation, fault entry). With the fault
+entries written without it as well (this revision): 55,297 cells, 8,145 registers, no failing
+endpoint, worst slack 122.73 ps, from the halt request input ``dbg_req_i`` (750 ps input delay)
+through the first-cycle decision and the writeback redirect into the fetch queue's allocation
+count (``u_fetch.u_queue.u_n_alloc_q``); register to register 203.27 ps, from a PMP address flop
+(``u_csr.gen_pmp[1].u_pmpaddr_q``) through the PMP compare, the trap decision, the redirect and
+the allocation into the same count. Both miss the customer's margin of 250 ps (the revision
+before the second design had 271.62 ps). The revision before the second design: 49,585 cells, 7,704 registers, no failing endpoint; worst
 slack 271.62 ps, register to register, from a PMP address flop
 (``u_csr.gen_pmp[1].u_pmpaddr_q``) through the PMP compare of the first writeback cycle, the
 trap decision and the completion chain into the fetch stage's decode-pc register; the worst path
@@ -1184,5 +1204,11 @@ Known limitations
   uncorrectable word the replay writes the old value back one cycle later. No instruction reads
   the register in between (decode and execute hold in the replay cycle), but a register-file
   upset test sees two writes.
+* Timing margin missed: ``make synth SYNTH_TOP=idscp_cc_core`` gives 122.73 ps of worst slack
+  (203.27 ps register to register) against the margin of 250 ps; the worst paths end in the
+  fetch queue's counts, reached by the writeback redirect of the first-cycle decision (halt
+  request input, PMP compare, trap decision). The registered redirect of the second design
+  (the redirect loaded into a register before it reaches fetch) is not built and would take
+  these paths off the fetch side.
 * A replay holds a debug halt request and an interrupt by one cycle; the halt latency with a
   TCM load in its replay is one cycle more than the figures of Debug.
