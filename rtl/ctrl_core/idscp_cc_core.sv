@@ -212,16 +212,17 @@ module idscp_cc_core #(
   // An early load needs execute free of WFI and FENCE.I as well (they can hold writeback).
   assign early_allow = wb_early_allow && !(idex_valid && (idex.dec.wfi || idex.dec.fence_i));
 
-  // Redirects: writeback (oldest) wins over execute, execute over decode. Decode and execute
-  // see only the older ones (older_redirect); fetch sees all.
-  logic  older_redirect;
-  logic  id_redirect_valid;
-  addr_t id_redirect_pc;
-  logic  fetch_redirect_valid;
+  // Redirects: writeback (oldest) wins over execute. Both flush the younger stages in their own
+  // cycle (older_redirect); fetch registers the redirect and applies it in the next cycle. The
+  // prediction of JAL and backward branches is fetch's own (predecode).
+  logic older_redirect;
+  logic fetch_redirect_valid;
   addr_t fetch_redirect_pc;
-  logic  fetch_released;
+  logic fetch_released;
   addr_t fetch_next_pc;
   addr_t pipe_pc;
+  logic [FetchCntW-1:0] fetch_queue_cnt;
+  logic fetch_pred_valid;
 
   // Oldest instruction that has not reached writeback.
   always_comb begin
@@ -234,15 +235,8 @@ module idscp_cc_core #(
   end
 
   assign older_redirect = wb_redirect_valid || ex_redirect_valid;
-  assign fetch_redirect_valid = older_redirect || id_redirect_valid;
-  always_comb begin
-    fetch_redirect_pc = id_redirect_pc;
-    if (wb_redirect_valid) begin
-      fetch_redirect_pc = wb_redirect_pc;
-    end else if (ex_redirect_valid) begin
-      fetch_redirect_pc = ex_redirect_pc;
-    end
-  end
+  assign fetch_redirect_valid = older_redirect;
+  assign fetch_redirect_pc = wb_redirect_valid ? wb_redirect_pc : ex_redirect_pc;
 
   // ------------------------------------------------------------------------------------------
   // Debug access port
@@ -297,36 +291,37 @@ module idscp_cc_core #(
   idscp_cc_fetch #(
       .Cfg(Cfg)
   ) u_fetch (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .boot_addr_i       (boot_addr_i),
-      .fetch_enable_i    (fetch_enable_i),
-      .redirect_valid_i  (fetch_redirect_valid),
-      .redirect_pc_i     (fetch_redirect_pc),
-      .redirect_keep_ir_i(!older_redirect),
-      .hold_i            (halted),
-      .priv_m_i          (priv == PRIV_M),
-      .pmp_cfg_i         (pmp_cfg),
-      .pmp_addr_i        (pmp_addr),
-      .itcm_req_valid_o  (itcm_req_valid_o),
-      .itcm_req_ready_i  (itcm_req_ready_i),
-      .itcm_req_o        (itcm_req_o),
-      .itcm_rsp_valid_i  (itcm_rsp_valid_i),
-      .itcm_rsp_i        (itcm_rsp_i),
-      .itcm_raw_valid_i  (itcm_raw_valid_i),
-      .itcm_raw_rdata_i  (itcm_raw_rdata_i),
-      .itcm_raw_syn_i    (itcm_raw_syn_i),
-      .imem_req_valid_o  (imem_req_valid_o),
-      .imem_req_ready_i  (imem_req_ready_i),
-      .imem_req_o        (imem_req_o),
-      .imem_rsp_valid_i  (imem_rsp_valid_i),
-      .imem_rsp_i        (imem_rsp_i),
-      .ir_valid_o        (ir_valid),
-      .ir_o              (ir),
-      .ir_taken_i        (ir_taken),
-      .released_o        (fetch_released),
-      .next_pc_o         (fetch_next_pc),
-      .tmr_err_o         (unit_err[0])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boot_addr_i     (boot_addr_i),
+      .fetch_enable_i  (fetch_enable_i),
+      .redirect_valid_i(fetch_redirect_valid),
+      .redirect_pc_i   (fetch_redirect_pc),
+      .hold_i          (halted),
+      .priv_m_i        (priv == PRIV_M),
+      .pmp_cfg_i       (pmp_cfg),
+      .pmp_addr_i      (pmp_addr),
+      .itcm_req_valid_o(itcm_req_valid_o),
+      .itcm_req_ready_i(itcm_req_ready_i),
+      .itcm_req_o      (itcm_req_o),
+      .itcm_rsp_valid_i(itcm_rsp_valid_i),
+      .itcm_rsp_i      (itcm_rsp_i),
+      .itcm_raw_valid_i(itcm_raw_valid_i),
+      .itcm_raw_rdata_i(itcm_raw_rdata_i),
+      .itcm_raw_syn_i  (itcm_raw_syn_i),
+      .imem_req_valid_o(imem_req_valid_o),
+      .imem_req_ready_i(imem_req_ready_i),
+      .imem_req_o      (imem_req_o),
+      .imem_rsp_valid_i(imem_rsp_valid_i),
+      .imem_rsp_i      (imem_rsp_i),
+      .ir_valid_o      (ir_valid),
+      .ir_o            (ir),
+      .ir_taken_i      (ir_taken),
+      .released_o      (fetch_released),
+      .next_pc_o       (fetch_next_pc),
+      .queue_cnt_o     (fetch_queue_cnt),
+      .pred_valid_o    (fetch_pred_valid),
+      .tmr_err_o       (unit_err[0])
   );
 
   idscp_cc_regfile #(
@@ -349,44 +344,42 @@ module idscp_cc_core #(
   idscp_cc_id #(
       .Cfg(Cfg)
   ) u_id (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ir_valid_i      (ir_valid),
-      .ir_i            (ir),
-      .ir_taken_o      (ir_taken),
-      .rf_raddr_a_o    (rf_raddr_a),
-      .rf_rdata_a_i    (rf_rdata_a),
-      .rf_raddr_b_o    (rf_raddr_b),
-      .rf_rdata_b_i    (rf_rdata_b),
-      .ex_valid_i      (idex_valid),
-      .ex_rd_we_i      (idex.dec.rd_we),
-      .ex_rd_i         (idex.dec.rd),
-      .ex_fwd_ok_i     (ex_fwd_ok),
-      .ex_fwd_data_i   (ex_fwd_data),
-      .ex_ready_i      (ex_ready),
-      .wb_valid_i      (wb_valid),
-      .wb_rd_we_i      (exwb.rd_we),
-      .wb_rd_i         (exwb.rd),
-      .wb_write_i      (wb_write),
-      .wb_wdata_i      (wb_wdata),
-      .wb_result_i     (exwb.result),
-      .wb_result_ok_i  ((exwb.res_sel != RES_LOAD) && (exwb.res_sel != RES_CSR)),
-      .wb_raw_i        (wb_raw),
-      .replay_i        (replay),
-      .replay_data_i   (replay_data),
-      .early_free_i    (early_free),
-      .early_allow_i   (early_allow),
-      .early_load_o    (early_load),
-      .early_addr_o    (early_addr),
-      .early_size_o    (early_size),
-      .flush_i         (older_redirect),
-      .wb_flush_i      (wb_redirect_valid),
-      .redirect_valid_o(id_redirect_valid),
-      .redirect_pc_o   (id_redirect_pc),
-      .trig_i          (dbg_trig_i),
-      .idex_valid_o    (idex_valid),
-      .idex_o          (idex),
-      .tmr_err_o       (unit_err[2])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ir_valid_i    (ir_valid),
+      .ir_i          (ir),
+      .ir_taken_o    (ir_taken),
+      .rf_raddr_a_o  (rf_raddr_a),
+      .rf_rdata_a_i  (rf_rdata_a),
+      .rf_raddr_b_o  (rf_raddr_b),
+      .rf_rdata_b_i  (rf_rdata_b),
+      .ex_valid_i    (idex_valid),
+      .ex_rd_we_i    (idex.dec.rd_we),
+      .ex_rd_i       (idex.dec.rd),
+      .ex_fwd_ok_i   (ex_fwd_ok),
+      .ex_fwd_data_i (ex_fwd_data),
+      .ex_ready_i    (ex_ready),
+      .wb_valid_i    (wb_valid),
+      .wb_rd_we_i    (exwb.rd_we),
+      .wb_rd_i       (exwb.rd),
+      .wb_write_i    (wb_write),
+      .wb_wdata_i    (wb_wdata),
+      .wb_result_i   (exwb.result),
+      .wb_result_ok_i((exwb.res_sel != RES_LOAD) && (exwb.res_sel != RES_CSR)),
+      .wb_raw_i      (wb_raw),
+      .replay_i      (replay),
+      .replay_data_i (replay_data),
+      .early_free_i  (early_free),
+      .early_allow_i (early_allow),
+      .early_load_o  (early_load),
+      .early_addr_o  (early_addr),
+      .early_size_o  (early_size),
+      .flush_i       (older_redirect),
+      .wb_flush_i    (wb_redirect_valid),
+      .trig_i        (dbg_trig_i),
+      .idex_valid_o  (idex_valid),
+      .idex_o        (idex),
+      .tmr_err_o     (unit_err[2])
   );
 
   idscp_cc_ex #(
@@ -652,6 +645,85 @@ module idscp_cc_core #(
   end
 
   assign voter_count_o = voter_count_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Cover properties: every redirect source with the fetch queue empty, half full (one to three
+  // of its four entries allocated) and full in the redirect's cycle. Writeback sources are
+  // named by their decision, execute corrections by the instruction, predictions by the head
+  // of the instruction buffer; a replay (load whose raw word had a non-zero syndrome) holds the
+  // pipeline instead of redirecting fetch and is covered in its cycle.
+`ifndef SYNTHESIS
+  logic q_empty;
+  logic q_half;
+  logic q_full;
+  logic src_jal;
+  logic src_branch_back;
+  logic src_branch_fwd;
+  logic src_jalr;
+  logic src_trap;
+  logic src_irq;
+  logic src_mret;
+  logic src_fence_i;
+  logic src_csr;
+  logic src_resume;
+  logic src_replay;
+  logic ex_only;
+  logic wb_insn;
+
+  assign q_empty = (fetch_queue_cnt == '0);
+  assign q_full = (fetch_queue_cnt == FetchCntW'(FetchQueueDepth));
+  assign q_half = !q_empty && !q_full;
+  assign ex_only = ex_redirect_valid && !wb_redirect_valid;
+  assign wb_insn = wb_redirect_valid && !trap && !dbg_resume && !dbg_halt;
+  // Predecode (JAL, backward branch) and execute's corrections (a mispredicted backward branch
+  // counts as a backward-branch source).
+  assign src_jal = fetch_pred_valid && ir.insn[2];
+  assign src_branch_back = (fetch_pred_valid && !ir.insn[2]) ||
+                           (ex_only && idex.dec.branch && idex.dec.imm[XLen-1]);
+  assign src_branch_fwd = ex_only && idex.dec.branch && !idex.dec.imm[XLen-1];
+  assign src_jalr = ex_only && idex.dec.jalr;
+  assign src_trap = trap && !trap_cause[XLen-1];
+  assign src_irq = trap && trap_cause[XLen-1];
+  assign src_mret = wb_insn && exwb.mret;
+  assign src_fence_i = wb_insn && exwb.fence_i;
+  assign src_csr = wb_insn && exwb.csr_we && !exwb.mret && !exwb.fence_i;
+  assign src_resume = dbg_resume;
+  assign src_replay = replay;
+
+  `IDSCP_COVER(CovJalEmpty, src_jal && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovJalHalf, src_jal && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovJalFull, src_jal && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovBranchBackEmpty, src_branch_back && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovBranchBackHalf, src_branch_back && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovBranchBackFull, src_branch_back && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovBranchFwdEmpty, src_branch_fwd && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovBranchFwdHalf, src_branch_fwd && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovBranchFwdFull, src_branch_fwd && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovJalrEmpty, src_jalr && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovJalrHalf, src_jalr && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovJalrFull, src_jalr && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovTrapEmpty, src_trap && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovTrapHalf, src_trap && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovTrapFull, src_trap && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovIrqEmpty, src_irq && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovIrqHalf, src_irq && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovIrqFull, src_irq && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovMretEmpty, src_mret && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovMretHalf, src_mret && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovMretFull, src_mret && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovFenceIEmpty, src_fence_i && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovFenceIHalf, src_fence_i && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovFenceIFull, src_fence_i && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovCsrEmpty, src_csr && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovCsrHalf, src_csr && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovCsrFull, src_csr && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovResumeEmpty, src_resume && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovResumeHalf, src_resume && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovResumeFull, src_resume && q_full, clk_i, rst_ni)
+  `IDSCP_COVER(CovReplayEmpty, src_replay && q_empty, clk_i, rst_ni)
+  `IDSCP_COVER(CovReplayHalf, src_replay && q_half, clk_i, rst_ni)
+  `IDSCP_COVER(CovReplayFull, src_replay && q_full, clk_i, rst_ni)
+`endif
 
   // Abstract access: acc_done follows the registered request by one cycle (two after the port).
   `IDSCP_ASSERT(AccDoneAfterReq, dbg_acc_valid_q |=> dbg_rsp_o.acc_done, clk_i, rst_ni)

@@ -1,17 +1,17 @@
 // idscp_cc_fetch: fetch stage of the control core (IF): block requests, drop counters and the
-// fetch queue (idscp_cc_fetch_queue: entries, RVC aligner, instruction register).
+// fetch queue (idscp_cc_fetch_queue: entries, RVC aligner, predecode, instruction buffer).
 // Function: requests 64-bit blocks in program order from the ITCM (TCM port) or uncached external
 // memory (memory port); other regions get no request and a faulted queue entry. A queue entry is
-// allocated at the grant (PMP X check of both 4-byte granules of the block) and filled in order:
-// an ITCM block with the raw word of grant + 1 (the TCM answers every grant then; a flop marks
-// the cycle, so no input valid reaches the queue control), held pending for its corrected word
-// when the raw word's syndrome is non-zero; an external block at its response. A redirect
-// flushes queue and IR; blocks of requests outstanding at the redirect are dropped by per-port
-// counters. A request presented and not yet granted at a redirect keeps being presented
-// (valid/ready rule) and is dropped when it returns. The pc of the next IR load is an output
-// (halt with empty pipeline).
-// Latency: request from flops; ITCM block usable one cycle after the grant + 1 raw word (two when
-// pending), external block one cycle after its response; IR one cycle later.
+// allocated at the grant (PMP X check of both 4-byte granules) and filled in order: an ITCM block
+// with the raw word of grant + 1 (a flop marks the cycle), pending for its corrected word when the
+// raw word's syndrome is non-zero; an external block at its response. A redirect of writeback or
+// execute is registered here first: in the next cycle the request for its target is presented
+// from that register, the queue and the instruction buffer restart and the buffer's stale
+// contents are not delivered. A taken prediction of the queue's predecode (JAL, backward branch
+// at the buffer's head) restarts fetch at its target in its own cycle (flops only). Blocks of
+// requests outstanding at a restart are dropped by per-port counters; a request presented and not
+// yet granted keeps being presented (valid/ready) and is dropped when it returns.
+// Latency: redirect to request one cycle (the register); ITCM block usable with its raw word.
 // Handshakes: itcm/imem valid/ready requests (payloads: idscp_cc_fetch_req), responses never
 // back-pressured.
 `include "idscp_assert.svh"
@@ -24,10 +24,10 @@ module idscp_cc_fetch #(
     // Boot strap and release
     input idscp_pkg::addr_t boot_addr_i,
     input logic fetch_enable_i,
-    // Redirect (applied at the next edge) and debug hold
+    // Redirect of writeback or execute (registered here, applied in the next cycle) and debug
+    // hold
     input logic redirect_valid_i,
     input idscp_pkg::addr_t redirect_pc_i,
-    input logic redirect_keep_ir_i,  // redirect from decode: the IR (the jump) stays
     input logic hold_i,
     // Fetch protection state
     input logic priv_m_i,
@@ -55,6 +55,9 @@ module idscp_cc_fetch #(
     // Boot release seen, and the pc the next IR load takes (for a halt with an empty pipeline)
     output logic released_o,
     output idscp_pkg::addr_t next_pc_o,
+    // Queue state and restarts of this cycle (cover properties of the core)
+    output logic [idscp_cc_pkg::FetchCntW-1:0] queue_cnt_o,
+    output logic pred_valid_o,
     // Voter disagreement of this stage's registers
     output logic tmr_err_o
 );
@@ -66,7 +69,8 @@ module idscp_cc_fetch #(
 
   localparam int unsigned BlkW = AddrW - BlockOffW;  // block address bits [31:3]
   localparam logic [FetchOutW-1:0] OutMax = '1;
-  localparam int unsigned NumErr = 9;
+  localparam int unsigned NumErr = 12;
+  localparam int unsigned HwW = AddrW - 1;  // halfword address bits [31:1]
   localparam logic [TcmWindowBits:0] ItcmLimit = (TcmWindowBits + 1)'(Cfg.itcm_bytes);
 
   logic [NumErr-1:0] err;
@@ -89,6 +93,44 @@ module idscp_cc_fetch #(
   logic [FetchOutW-1:0] drop_imem_d;
   logic [FetchOutW-1:0] drop_imem_q;
   logic itcm_due_q;  // an ITCM fetch was granted in the last cycle: its raw word is here
+  logic redir_q;  // a writeback or execute redirect of the last cycle is applied now
+  logic [HwW-1:0] redir_pc_q;
+  logic req_wait_d;
+  logic req_wait_q;  // a request was presented and not granted in the last cycle
+
+  // The redirect of writeback and execute is registered before it reaches the fetch address, the
+  // queue's counts or the instruction buffer's control: its decision (trap, halt, PMP, branch
+  // compare) ends at these flops. The younger stages are flushed by the unregistered redirect.
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_redir_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(redirect_valid_i),
+      .q_o(redir_q),
+      .err_o(err[9])
+  );
+  idscp_tmr_reg #(
+      .Width(HwW)
+  ) u_redir_pc_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(redirect_valid_i),
+      .d_i(redirect_pc_i[AddrW-1:1]),
+      .q_o(redir_pc_q),
+      .err_o(err[10])
+  );
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_req_wait_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i(req_wait_d),
+      .q_o(req_wait_q),
+      .err_o(err[11])
+  );
 
   idscp_tmr_reg #(
       .Width(1)
@@ -182,39 +224,56 @@ module idscp_cc_fetch #(
   logic pmp_deny_hi;
   logic [1:0] alloc_fault;  // {hi, lo} granules
 
-  assign fetch_addr = {fetch_blk_q, {BlockOffW{1'b0}}};
+  // Restarts: the registered redirect (redir_q, oldest) and the predecode's taken prediction
+  // (pred_valid, from the instruction buffer's head; never with redir_q).
+  logic pred_valid;
+  addr_t pred_pc;
+  logic defer;  // a presented request of the old stream is still waiting for its grant
+  logic use_redir;  // the request of this cycle is for the registered redirect's target
+  logic pending;  // a request is presented and not granted in this cycle
+
+  assign defer = defer_q || (redir_q && req_wait_q);
+  assign use_redir = redir_q && !defer;
+  assign fetch_addr = use_redir ? {redir_pc_q[HwW-1:BlockOffW-1], {BlockOffW{1'b0}}} :
+                                  {fetch_blk_q, {BlockOffW{1'b0}}};
   assign fetch_region = decode_region(fetch_addr);
   assign region_itcm = (fetch_region == REGION_ITCM) &&
                        ({1'b0, fetch_addr[TcmWindowBits-1:0]} < ItcmLimit);
   assign region_ext = (fetch_region == REGION_EXTERNAL);
-  assign live_itcm = (out_itcm_q != drop_itcm_q);
-  assign live_imem = (out_imem_q != drop_imem_q);
+  // Live requests of the old stream do not count at a redirect: all are dropped at this edge.
+  assign live_itcm = (out_itcm_q != drop_itcm_q) && !use_redir;
+  assign live_imem = (out_imem_q != drop_imem_q) && !use_redir;
 
-  // A presented request that a redirect overtook (defer_q) stays valid until granted.
+  // A presented request that a restart overtook (defer) stays valid until granted.
   logic queue_room;
   logic all_filled;
 
-  assign can_alloc = released_q && (defer_q || (!hold_i && queue_room));
+  assign can_alloc = released_q && (defer || (!hold_i && (queue_room || use_redir)));
   assign itcm_req_valid_o = can_alloc && region_itcm && !live_imem && (out_itcm_q != OutMax);
   assign imem_req_valid_o = can_alloc && region_ext && !live_itcm && (out_imem_q != OutMax);
   assign grant_itcm = itcm_req_valid_o && itcm_req_ready_i;
   assign grant_imem = imem_req_valid_o && imem_req_ready_i;
   assign grant = grant_itcm || grant_imem;
-  // A grant that belongs to the stream before a redirect allocates nothing; it is dropped.
-  assign kill_grant = defer_q || redirect_valid_i;
+  assign pending = (itcm_req_valid_o && !itcm_req_ready_i) ||
+                   (imem_req_valid_o && !imem_req_ready_i);
+  assign req_wait_d = pending;
+  // A grant that belongs to the stream before a restart allocates nothing; it is dropped.
+  assign kill_grant = defer || pred_valid;
   assign alloc_req = grant && !kill_grant;
   // Blocks outside ITCM and external memory get a faulted entry in order, without a request.
-  assign alloc_phantom = can_alloc && !defer_q && !redirect_valid_i && !region_itcm &&
-                         !region_ext && !live_itcm && !live_imem && all_filled;
+  logic phantom_ok;
+
+  assign phantom_ok = can_alloc && !defer && !region_itcm && !region_ext &&
+                      (use_redir || (!live_itcm && !live_imem && all_filled));
+  assign alloc_phantom = phantom_ok && !pred_valid;
   assign alloc = alloc_req || alloc_phantom;
-  // The entry's fault bits are written at a grant whatever a redirect of this cycle does (the
-  // counts drop the entry then): the late redirect reaches no queue data register.
+  // The entry's fault bits are written at a grant whatever a prediction of this cycle does (the
+  // counts drop the entry then).
   logic phantom_wr;
   logic alloc_wr;
 
-  assign phantom_wr = can_alloc && !defer_q && !region_itcm && !region_ext && !live_itcm &&
-                      !live_imem && all_filled;
-  assign alloc_wr = (grant && !defer_q) || phantom_wr;
+  assign phantom_wr = phantom_ok;
+  assign alloc_wr   = (grant && !defer) || phantom_wr;
 
   idscp_cc_pmp #(
       .Cfg(Cfg)
@@ -282,12 +341,12 @@ module idscp_cc_fetch #(
   assign drop_rsp_itcm = itcm_due_q && (drop_itcm_q != '0);
   assign drop_rsp_imem = imem_rsp_valid_i && (drop_imem_q != '0);
   assign fill_itcm = itcm_due_q && !drop_rsp_itcm;
-  // fill_wr writes the entry whatever a redirect of this cycle does (the counts drop it then);
-  // fill, which the counts take, excludes the redirect.
+  // fill_wr writes the entry whatever a restart of this cycle does (the counts drop it then);
+  // fill, which the counts take, excludes the restart (a fill then is of the old stream).
   logic fill_wr;
 
   assign fill_wr = fill_itcm || (imem_rsp_valid_i && !drop_rsp_imem);
-  assign fill = !redirect_valid_i && fill_wr;
+  assign fill = !redir_q && !pred_valid && fill_wr;
   assign fill_data = fill_itcm ? itcm_raw_rdata_i : imem_rsp_i.rdata;
   assign fill_err = !fill_itcm && (imem_rsp_i.error || imem_rsp_i.poison);
   assign fill_pend = fill_itcm && (itcm_raw_syn_i || !itcm_raw_valid_i);
@@ -314,33 +373,34 @@ module idscp_cc_fetch #(
   idscp_cc_fetch_queue #(
       .Cfg(Cfg)
   ) u_queue (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .released_i        (released_q),
-      .boot_addr_i       (boot_addr_i),
-      .redirect_valid_i  (redirect_valid_i),
-      .redirect_pc_i     (redirect_pc_i),
-      .redirect_keep_ir_i(redirect_keep_ir_i),
-      .alloc_i           (alloc),
-      .alloc_wr_i        (alloc_wr),
-      .alloc_phantom_i   (alloc_phantom),
-      .alloc_fault_i     (alloc_fault),
-      .fill_i            (fill),
-      .fill_wr_i         (fill_wr),
-      .fill_data_i       (fill_data),
-      .fill_err_i        (fill_err),
-      .fill_pend_i       (fill_pend),
-      .fill_raw_i        (fill_itcm),
-      .itcm_rsp_i        (itcm_rsp_i),
-      .queue_room_o      (queue_room),
-      .all_filled_o      (all_filled),
-      .n_alloc_o         (n_alloc),
-      .n_fill_o          (n_fill),
-      .ir_valid_o        (ir_valid_o),
-      .ir_o              (ir_o),
-      .ir_taken_i        (ir_taken_i),
-      .dec_pc_o          (dec_pc),
-      .tmr_err_o         (queue_err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .released_i     (released_q),
+      .boot_addr_i    (boot_addr_i),
+      .flush_i        (redir_q),
+      .flush_pc_i     ({redir_pc_q, 1'b0}),
+      .pred_valid_o   (pred_valid),
+      .pred_pc_o      (pred_pc),
+      .alloc_i        (alloc),
+      .alloc_wr_i     (alloc_wr),
+      .alloc_phantom_i(alloc_phantom),
+      .alloc_fault_i  (alloc_fault),
+      .fill_i         (fill),
+      .fill_wr_i      (fill_wr),
+      .fill_data_i    (fill_data),
+      .fill_err_i     (fill_err),
+      .fill_pend_i    (fill_pend),
+      .fill_raw_i     (fill_itcm),
+      .itcm_rsp_i     (itcm_rsp_i),
+      .queue_room_o   (queue_room),
+      .all_filled_o   (all_filled),
+      .n_alloc_o      (n_alloc),
+      .n_fill_o       (n_fill),
+      .ir_valid_o     (ir_valid_o),
+      .ir_o           (ir_o),
+      .ir_taken_i     (ir_taken_i),
+      .dec_pc_o       (dec_pc),
+      .tmr_err_o      (queue_err)
   );
 
   assign tmr_err_o = |err || queue_err;
@@ -355,39 +415,43 @@ module idscp_cc_fetch #(
   assign rsp_imem = imem_rsp_valid_i;
 
   always_comb begin
-    out_itcm_d = out_itcm_q + FetchOutW'(grant_itcm) - FetchOutW'(rsp_itcm);
-    out_imem_d = out_imem_q + FetchOutW'(grant_imem) - FetchOutW'(rsp_imem);
-    drop_itcm_d = drop_itcm_q - FetchOutW'(drop_rsp_itcm) +
-                  FetchOutW'(grant_itcm && defer_q && !redirect_valid_i);
-    drop_imem_d = drop_imem_q - FetchOutW'(drop_rsp_imem) +
-                  FetchOutW'(grant_imem && defer_q && !redirect_valid_i);
-    if (redirect_valid_i) begin
+    out_itcm_d  = out_itcm_q + FetchOutW'(grant_itcm) - FetchOutW'(rsp_itcm);
+    out_imem_d  = out_imem_q + FetchOutW'(grant_imem) - FetchOutW'(rsp_imem);
+    drop_itcm_d = drop_itcm_q - FetchOutW'(drop_rsp_itcm) + FetchOutW'(grant_itcm && defer);
+    drop_imem_d = drop_imem_q - FetchOutW'(drop_rsp_imem) + FetchOutW'(grant_imem && defer);
+    if (pred_valid) begin
       // Everything in flight after this edge belongs to the old stream.
       drop_itcm_d = out_itcm_d;
       drop_imem_d = out_imem_d;
+    end else if (redir_q) begin
+      // Everything but a grant of the redirect's target.
+      drop_itcm_d = out_itcm_d - FetchOutW'(grant_itcm && !defer);
+      drop_imem_d = out_imem_d - FetchOutW'(grant_imem && !defer);
     end
   end
 
   always_comb begin
     released_d = released_q || fetch_enable_i;
-    fetch_blk_d = fetch_blk_q;
-    defer_d = defer_q;
+    fetch_blk_d = fetch_addr[AddrW-1:BlockOffW] + BlkW'(alloc);
+    defer_d = defer;
     if (!released_q) begin
       fetch_blk_d = boot_addr_i[AddrW-1:BlockOffW];
-    end else if (redirect_valid_i) begin
-      if ((itcm_req_valid_o && !itcm_req_ready_i) || (imem_req_valid_o && !imem_req_ready_i)) begin
+    end else if (redir_q && defer) begin
+      // The old stream's request waits for its grant; the target is fetched after it.
+      fetch_blk_d = grant ? redir_pc_q[HwW-1:BlockOffW-1] : fetch_blk_q;
+      defer_d = !grant;
+    end else if (pred_valid) begin
+      if (pending) begin
         defer_d = 1'b1;
+        fetch_blk_d = fetch_blk_q;
       end else begin
-        fetch_blk_d = redirect_pc_i[AddrW-1:BlockOffW];
+        fetch_blk_d = pred_pc[AddrW-1:BlockOffW];
         defer_d = 1'b0;
       end
-    end else begin
-      if (defer_q && grant) begin
-        fetch_blk_d = dec_pc[AddrW-1:BlockOffW];
-        defer_d = 1'b0;
-      end else if (alloc) begin
-        fetch_blk_d = fetch_blk_q + 1'b1;
-      end
+    end else if (defer_q && grant) begin
+      // The target of the restart waits in the queue's decode pc.
+      fetch_blk_d = dec_pc[AddrW-1:BlockOffW];
+      defer_d = 1'b0;
     end
   end
 
@@ -395,12 +459,14 @@ module idscp_cc_fetch #(
   // routing fields of the external response, the response valid of the ITCM (its raw word's
   // cycle is known from the grant).
   logic unused_fetch;
-  assign unused_fetch = ^{boot_addr_i[BlockOffW-1:0], redirect_pc_i[BlockOffW-1:0],
+  assign unused_fetch = ^{boot_addr_i[BlockOffW-1:0], redirect_pc_i[0], pred_pc[BlockOffW-1:0],
                           imem_rsp_i.src, imem_rsp_i.hart, imem_rsp_i.epoch, imem_rsp_i.tag,
                           imem_rsp_i.write, imem_rsp_i.last, dec_pc[BlockOffW-1:0]};
 
   assign released_o = released_q;
-  assign next_pc_o = dec_pc;
+  assign next_pc_o = redir_q ? {redir_pc_q, 1'b0} : dec_pc;
+  assign queue_cnt_o = n_alloc;
+  assign pred_valid_o = pred_valid;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -417,5 +483,8 @@ module idscp_cc_fetch #(
                 rst_ni)
   `IDSCP_ASSERT(LiveOnOnePort, !(live_itcm && live_imem), clk_i, rst_ni)
   `IDSCP_ASSERT(FillAllocated, fill |-> (n_fill < n_alloc), clk_i, rst_ni)
+  // The prediction reads a buffer that a registered redirect has made stale: never both.
+  `IDSCP_ASSERT(PredNotStale, pred_valid |-> !redir_q, clk_i, rst_ni)
+  `IDSCP_ASSERT(DeferWaits, defer_q |-> (itcm_req_valid_o || imem_req_valid_o), clk_i, rst_ni)
 
 endmodule

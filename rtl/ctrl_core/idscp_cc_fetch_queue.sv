@@ -1,15 +1,20 @@
-// idscp_cc_fetch_queue: fetch queue, RVC aligner and instruction register of the control core.
-// Function: four 64-bit entries allocated in program order when fetch requests a block (with
-// the PMP fault bits of its two granules) and filled in the same order: an ITCM block with the
-// raw word of grant + 1, an external block at its response. An ITCM block whose raw word had a
+// idscp_cc_fetch_queue: fetch queue, RVC aligner, predecode and instruction buffer of the
+// control core.
+// Function: four 64-bit entries allocated in program order when fetch requests a block (with the
+// PMP fault bits of its two granules) and filled in the same order: an ITCM block with the raw
+// word of grant + 1, an external block at its response. An ITCM block whose raw word had a
 // non-zero syndrome (or none) is pending: the aligner does not use it, and in the next cycle the
 // corrected word and the error/poison flags of grant + 2 rewrite it. The aligner takes the
 // instruction at the decode pc from the head block (a 32-bit instruction at offset 6 also takes
-// the next block), expands RVC and loads the instruction register (IR) when decode takes the
-// previous one. A redirect empties queue and IR; a redirect from decode (a predicted jump in the
-// IR) keeps the IR, marked as predicted.
-// Latency: block usable in the cycle after its raw word (two after a pending one); IR one cycle
-// later. Handshakes: none (allocation and fills come from idscp_cc_fetch, in order).
+// the next block), expands RVC, predecodes it (JAL and backward conditional branch: predicted
+// taken) and writes it into the two-entry instruction buffer while the buffer had a free entry at
+// the start of the cycle (its registered count is the aligner's credit). A predicted jump at the
+// buffer's head restarts fetch at its target (this module's adder) in the cycle it is there; the
+// jump stays, younger entries are dropped. A registered redirect (flush_i) restarts queue and
+// buffer and withholds the buffer's stale contents from decode in that cycle.
+// Latency: block usable in the cycle of its raw word (bypass into the aligner when the queue is
+// empty) or the next; two cycles after a pending one. Handshakes: none (allocation and fills come
+// from idscp_cc_fetch, in order; decode takes the buffer's head with ir_taken_i).
 `include "idscp_assert.svh"
 
 module idscp_cc_fetch_queue #(
@@ -20,16 +25,18 @@ module idscp_cc_fetch_queue #(
     // Boot address (until the release) and redirect
     input logic released_i,
     input idscp_pkg::addr_t boot_addr_i,
-    input logic redirect_valid_i,
-    input idscp_pkg::addr_t redirect_pc_i,
-    input logic redirect_keep_ir_i,
+    // Registered redirect of writeback or execute, and the prediction of this cycle
+    input logic flush_i,
+    input idscp_pkg::addr_t flush_pc_i,
+    output logic pred_valid_o,
+    output idscp_pkg::addr_t pred_pc_o,
     // Allocation and fill, in program order
     input logic alloc_i,
-    input logic alloc_wr_i,  // the same without a redirect of this cycle (entry write)
+    input logic alloc_wr_i,  // the same without a prediction of this cycle (entry write)
     input logic alloc_phantom_i,  // faulted, no request
     input logic [1:0] alloc_fault_i,  // {hi, lo} granules
     input logic fill_i,
-    input logic fill_wr_i,  // the same without a redirect of this cycle (entry write)
+    input logic fill_wr_i,  // the same without a restart of this cycle (entry write)
     input idscp_pkg::dword_t fill_data_i,
     input logic fill_err_i,
     input logic fill_pend_i,  // raw word not usable
@@ -85,7 +92,7 @@ module idscp_cc_fetch_queue #(
     logic [1:0] cnt;   // entries held, 0..IbDepth
     logic       rd;    // entry decode reads
     logic       wr;    // entry the aligner writes
-    logic       pred;  // decode has redirected fetch to the head's target (predicted jump)
+    logic       pred;  // fetch has restarted at the head's target (predicted jump)
   } ib_ctl_t;
 
   ib_ctl_t ib_ctl_d;
@@ -237,18 +244,24 @@ module idscp_cc_fetch_queue #(
   // after its raw word, i.e. in the cycle of its corrected response)
   // ------------------------------------------------------------------------------------------
   logic [FetchPtrW-1:0] fix_ptr;
+  logic [FetchPtrW-1:0] alloc_idx;
   logic fill_any;
+  logic restart;  // the registered redirect or the prediction: the old stream is dropped
+  logic pred_valid;
 
+  assign restart = flush_i || pred_valid;
   assign fill_any = fill_i || alloc_phantom_i;
-  assign fix_d = fill_i && fill_pend_i && !redirect_valid_i;
+  assign fix_d = fill_i && fill_pend_i;
   assign fix_ptr = fill_ptr_q - 1'b1;
+  // At a registered redirect the target's block takes the first entry.
+  assign alloc_idx = flush_i ? '0 : alloc_ptr_q;
 
   always_comb begin
     for (int unsigned i = 0; i < FetchQueueDepth; i++) begin
       logic fix_here;
       logic alloc_here;
-      fix_here = fix_q && !redirect_valid_i && (fix_ptr == FetchPtrW'(i));
-      alloc_here = alloc_wr_i && (alloc_ptr_q == FetchPtrW'(i));
+      fix_here = fix_q && !restart && (fix_ptr == FetchPtrW'(i));
+      alloc_here = alloc_wr_i && (alloc_idx == FetchPtrW'(i));
       fq_data_en[i] = (fill_wr_i && (fill_ptr_q == FetchPtrW'(i))) || fix_here;
       fq_data_d[i] = fix_here ? itcm_rsp_i.rdata : fill_data_i;
       fq_pend_d[i] = !alloc_here && !fix_here && fill_pend_i;
@@ -332,9 +345,8 @@ module idscp_cc_fetch_queue #(
   // The aligner writes the instruction buffer while it had a free entry at the start of the
   // cycle: decode's take of this cycle (the end of the writeback completion chain) reaches only
   // the buffer's control register, never the aligner, the queue or the decode pc.
-  // A redirect of this cycle does not gate the load: the entry written is dropped by the
-  // buffer's control, and pointers, counts and the decode pc take the redirect first, so the
-  // late redirect reaches no data register.
+  // A restart of this cycle does not gate the load: the entry written is dropped by the
+  // buffer's control, and pointers, counts and the decode pc take the restart first.
   assign ir_load = insn_avail && (ib_ctl_q.cnt != 2'(IbDepth));
   assign raw = hw0_fault ? 32'b0 : is32 ? {hw1, hw0} : {16'b0, hw0};
 
@@ -349,8 +361,35 @@ module idscp_cc_fetch_queue #(
       .illegal_o   (rvc_illegal)
   );
 
-  ir_t  ir_new;
-  logic keep_head;  // a decode redirect keeps its jump (the head), marked predicted
+  // Predecode, from the instruction bits beside the RVC expansion: JAL, C.J, C.JAL and a
+  // conditional branch (BEQ..BGEU, C.BEQZ, C.BNEZ) with a negative offset are predicted taken.
+  // An illegal encoding that looks like one is predicted too; execute corrects it (decode
+  // marks it illegal and writeback traps).
+  localparam logic [6:0] OpJal = 7'b1101111;
+  localparam logic [6:0] OpBranch = 7'b1100011;
+  localparam logic [1:0] RvcQ1 = 2'b01;
+  localparam logic [2:0] RvcJal = 3'b001;
+  localparam logic [2:0] RvcJ = 3'b101;
+  localparam logic [2:0] RvcBeqz = 3'b110;
+  localparam logic [2:0] RvcBnez = 3'b111;
+
+  logic pre_jal;
+  logic pre_branch_back;
+  logic pre_taken;
+
+  always_comb begin
+    if (is32) begin
+      pre_jal = (hw0[6:0] == OpJal);
+      pre_branch_back = (hw0[6:0] == OpBranch) && hw1[15];
+    end else begin
+      pre_jal = (hw0[1:0] == RvcQ1) && ((hw0[15:13] == RvcJal) || (hw0[15:13] == RvcJ));
+      pre_branch_back = (hw0[1:0] == RvcQ1) && hw0[12] &&
+                        ((hw0[15:13] == RvcBeqz) || (hw0[15:13] == RvcBnez));
+    end
+  end
+  assign pre_taken = (pre_jal || pre_branch_back) && !hw0_fault && !(is32 && hw1_fault);
+
+  ir_t ir_new;
 
   always_comb begin
     ir_new = '0;
@@ -361,10 +400,21 @@ module idscp_cc_fetch_queue #(
     ir_new.rvc_illegal = rvc_illegal && !hw0_fault;
     ir_new.fetch_fault = hw0_fault || (is32 && hw1_fault);
     ir_new.fault_hi = !hw0_fault && is32 && hw1_fault;
-    ir_new.predicted = 1'b0;
+    ir_new.predicted = pre_taken;
   end
 
-  assign keep_head = redirect_valid_i && redirect_keep_ir_i;
+  // The prediction of the buffer's head, once per instruction (ib_ctl_q.pred afterwards): the
+  // target from this module's adder (pc + the J or B immediate of the expanded form).
+  ir_t   head;
+  word_t pred_imm;
+
+  assign head = ib_q[ib_ctl_q.rd];
+  assign pred_valid = !flush_i && (ib_ctl_q.cnt != 2'd0) && head.predicted && !ib_ctl_q.pred;
+  assign pred_imm = head.insn[2] ?
+      {{12{head.insn[31]}}, head.insn[19:12], head.insn[20], head.insn[30:21], 1'b0} :
+      {{20{head.insn[31]}}, head.insn[7], head.insn[30:25], head.insn[11:8], 1'b0};
+  assign pred_pc_o = head.pc + pred_imm;
+  assign pred_valid_o = pred_valid;
 
   always_comb begin
     for (int unsigned i = 0; i < IbDepth; i++) begin
@@ -378,16 +428,17 @@ module idscp_cc_fetch_queue #(
     ib_ctl_d.rd   = ib_ctl_q.rd ^ ir_taken_i;
     ib_ctl_d.wr   = ib_ctl_q.wr ^ ir_load;
     ib_ctl_d.pred = ib_ctl_q.pred && !ir_taken_i;
-    if (keep_head) begin
+    if (flush_i) begin
+      // Stale: decode took nothing (ir_valid_o is low).
+      ib_ctl_d.cnt  = 2'd0;
+      ib_ctl_d.wr   = ib_ctl_q.rd;
+      ib_ctl_d.pred = 1'b0;
+    end else if (pred_valid) begin
       // The jump stays (unless decode takes it now); a younger entry is dropped.
       ib_ctl_d.cnt  = ir_taken_i ? 2'd0 : 2'd1;
       ib_ctl_d.rd   = ib_ctl_q.rd ^ ir_taken_i;
       ib_ctl_d.wr   = ib_ctl_q.rd ^ 1'b1;
       ib_ctl_d.pred = !ir_taken_i;
-    end else if (redirect_valid_i) begin
-      ib_ctl_d.cnt  = 2'd0;
-      ib_ctl_d.wr   = ib_ctl_q.rd ^ ir_taken_i;
-      ib_ctl_d.pred = 1'b0;
     end
   end
 
@@ -404,12 +455,14 @@ module idscp_cc_fetch_queue #(
     fill_ptr_d = fill_ptr_q + FetchPtrW'(fill_any);
     n_alloc_d = n_alloc_q + FetchCntW'(alloc_i) - FetchCntW'(pop);
     n_fill_d = n_fill_q + FetchCntW'(fill_any) - FetchCntW'(pop);
-    if (redirect_valid_i) begin
+    if (restart) begin
+      // The old stream's entries are dropped; an allocation of this cycle is the target's (a
+      // prediction kills the grant of its cycle, so it allocates nothing).
       rd_ptr_d = '0;
-      alloc_ptr_d = '0;
-      fill_ptr_d = '0;
-      n_alloc_d = '0;
-      n_fill_d = '0;
+      alloc_ptr_d = FetchPtrW'(alloc_i);
+      fill_ptr_d = FetchPtrW'(alloc_phantom_i);
+      n_alloc_d = FetchCntW'(alloc_i);
+      n_fill_d = FetchCntW'(alloc_phantom_i);
     end
   end
 
@@ -417,8 +470,10 @@ module idscp_cc_fetch_queue #(
     dec_pc_d = dec_pc_q;
     if (!released_i) begin
       dec_pc_d = boot_addr_i[AddrW-1:1];
-    end else if (redirect_valid_i) begin
-      dec_pc_d = redirect_pc_i[AddrW-1:1];
+    end else if (flush_i) begin
+      dec_pc_d = flush_pc_i[AddrW-1:1];
+    end else if (pred_valid) begin
+      dec_pc_d = pred_pc_o[AddrW-1:1];
     end else if (ir_load) begin
       dec_pc_d = dec_pc_q + (is32 ? HwW'(2) : HwW'(1));
     end
@@ -427,14 +482,12 @@ module idscp_cc_fetch_queue #(
   // Bits not needed here: halfword alignment, response tag and flags, the data of the second
   // block beyond its first halfword, and its upper granule.
   logic unused_queue;
-  assign unused_queue = ^{boot_addr_i[0], redirect_pc_i[0], itcm_rsp_i.sc_fail, itcm_rsp_i.tag,
+  assign unused_queue = ^{boot_addr_i[0], flush_pc_i[0], itcm_rsp_i.sc_fail, itcm_rsp_i.tag,
                           next_data[63:16], next_fault.hi};
 
-  assign ir_valid_o = (ib_ctl_q.cnt != 2'd0);
-  always_comb begin
-    ir_o = ib_q[ib_ctl_q.rd];
-    ir_o.predicted = ib_ctl_q.pred;
-  end
+  // The buffer's contents are stale in the cycle of a registered redirect.
+  assign ir_valid_o = (ib_ctl_q.cnt != 2'd0) && !flush_i;
+  assign ir_o = head;
   assign dec_pc_o = {dec_pc_q, 1'b0};
 
   `IDSCP_ASSERT(NoFillOverflow, fill_i |-> (n_fill_q < n_alloc_q), clk_i, rst_ni)
@@ -445,6 +498,10 @@ module idscp_cc_fetch_queue #(
   `IDSCP_ASSERT(AllocBound, n_alloc_q <= FetchCntW'(FetchQueueDepth), clk_i, rst_ni)
   // A pending entry is never popped: it stays filled until its fix.
   `IDSCP_ASSERT(NoPopPending, pop |-> !fq_pend_q[rd_ptr_q], clk_i, rst_ni)
-  `IDSCP_ASSERT(FixFilled, fix_q |-> (n_fill_q != '0) || redirect_valid_i, clk_i, rst_ni)
+  `IDSCP_ASSERT(FixFilled, fix_q |-> (n_fill_q != '0) || restart, clk_i, rst_ni)
+  // Decode sees a predicted head only after fetch restarted at its target (or in that cycle).
+  `IDSCP_ASSERT(PredBeforeTake, (ir_taken_i && head.predicted) |-> (ib_ctl_q.pred || pred_valid),
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(PredTargetAligned, pred_valid |-> !pred_pc_o[0], clk_i, rst_ni)
 
 endmodule

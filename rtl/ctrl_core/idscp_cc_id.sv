@@ -10,6 +10,8 @@
 // the LSU is loaded when the load moves to execute, so the TCM answers while the load is in
 // writeback. The base comes from the register file or from a writeback result held in a flop
 // (never from a bypass after an adder), so the path is one adder plus the region compare.
+// Prediction: fetch's predecode has restarted fetch at the target of a JAL or backward branch
+// (ir.predicted); decode carries the prediction to execute, which corrects a wrong one.
 // Latency: one cycle (IR to the idex register); stalls hold the IR.
 `include "idscp_assert.svh"
 
@@ -56,9 +58,6 @@ module idscp_cc_id #(
     // Redirects of older stages: any drops the IR; a writeback redirect also kills execute
     input logic flush_i,
     input logic wb_flush_i,
-    // Redirect of fetch from decode: JAL and backward conditional branches (predicted taken)
-    output logic redirect_valid_o,
-    output idscp_pkg::addr_t redirect_pc_o,
     // Debug triggers
     input idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0] trig_i,
     // Decode/execute register
@@ -214,14 +213,12 @@ module idscp_cc_id #(
   assign early_addr_o = agu_addr;
   assign early_size_o = mem_size_e'(dec.funct3[1:0]);
 
-  // Static prediction in decode: JAL always, a conditional branch when it jumps backward. The
-  // redirect is made once per IR (ir_i.predicted afterwards) and does not wait for the
-  // instruction to leave decode; execute corrects a wrong prediction.
+  // Static prediction, made by fetch's predecode: JAL always, a conditional branch when it
+  // jumps backward. Decode confirms it with the full decoder (assertions below); execute
+  // corrects a prediction of an encoding that decodes as illegal.
   logic predict;
 
   assign predict = dec.jal || (dec.branch && dec.imm[XLen-1]);
-  assign redirect_valid_o = ir_valid_i && predict && !ir_i.predicted && !flush_i;
-  assign redirect_pc_o = pc_imm;
 
   // Pipeline register.
   logic id_fire;
@@ -231,8 +228,14 @@ module idscp_cc_id #(
   idex_t idex_q;
   logic [1:0] err;
 
-  assign id_fire = ir_valid_i && !stall && ex_ready_i && !flush_i && !replay_i;
-  assign ir_taken_o = id_fire;
+  // The instruction buffer's take does not wait for the redirect of older stages: a redirect
+  // of this cycle restarts the buffer in the next (registered in fetch), so an entry taken now
+  // is dropped with it, and the redirect's decision does not reach the buffer's control.
+  logic take;
+
+  assign take = ir_valid_i && !stall && ex_ready_i && !replay_i;
+  assign id_fire = take && !flush_i;
+  assign ir_taken_o = take;
   assign early_load_o = id_fire && early;
 
   always_comb begin
@@ -259,7 +262,7 @@ module idscp_cc_id #(
     idex_d.trig_exec = |trig_hit;
     idex_d.trig_exec_halt = trig_halt;
     idex_d.early = early;
-    idex_d.predicted = ir_i.predicted || redirect_valid_o;
+    idex_d.predicted = ir_i.predicted;
     idex_d.raw_a = dec.rs1_re && (dec.rs1 != '0) && !ex_match_a && wb_match_a && wb_raw_i;
     idex_d.raw_b = dec.rs2_re && (dec.rs2 != '0) && !ex_match_b && wb_match_b && wb_raw_i;
     // Replay: execute holds its instruction; operands taken from the raw word are replaced.
@@ -300,8 +303,10 @@ module idscp_cc_id #(
   `IDSCP_ASSERT(NoFireOnStall, id_fire |-> !stall, clk_i, rst_ni)
   // Execute does not take a new instruction in a replay cycle (writeback holds it).
   `IDSCP_ASSERT(ReplayHoldsExecute, replay_i |-> !ex_ready_i || !idex_valid_q, clk_i, rst_ni)
-  `IDSCP_ASSERT(PredictOnlyJumps, (ir_valid_i && ir_i.predicted) |-> predict, clk_i, rst_ni)
-  `IDSCP_ASSERT(PredictTargetAligned, redirect_valid_o |-> !redirect_pc_o[0], clk_i, rst_ni)
+  // Decode confirms fetch's predecode: the same jumps, the same target.
+  `IDSCP_ASSERT(PredictOnlyJumps, (ir_valid_i && ir_i.predicted && !dec.illegal) |-> predict,
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(PredictEveryJump, (ir_valid_i && predict) |-> ir_i.predicted, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(IdexKnown, idex_valid_q ? idex_q : '0, clk_i, rst_ni)
 
 endmodule

@@ -4,7 +4,7 @@
 // expands (in tb_cc) to the force/release of one bit of copy_a_q, copy_b_q or copy_c_q.
 // IDSCP_CC_UPSET_NUM is the number of entries. The paths follow the instance naming of the
 // control-core chapter of the documentation.
-`define IDSCP_CC_UPSET_NUM 99
+`define IDSCP_CC_UPSET_NUM 102
 `ifdef IDSCP_CC_UPSET_REG
 `IDSCP_CC_UPSET_REG(0, u_fetch.u_released_q)
 `IDSCP_CC_UPSET_REG(1, u_fetch.u_fetch_blk_q)
@@ -105,4 +105,7 @@
 `IDSCP_CC_UPSET_REG(96, u_wb.u_mem.u_spec_q)
 `IDSCP_CC_UPSET_REG(97, u_wb.u_mem.u_old_q)
 `IDSCP_CC_UPSET_REG(98, u_fetch.u_queue.gen_ib[1].u_ib_q)
+`IDSCP_CC_UPSET_REG(99, u_fetch.u_redir_q)
+`IDSCP_CC_UPSET_REG(100, u_fetch.u_redir_pc_q)
+`IDSCP_CC_UPSET_REG(101, u_fetch.u_req_wait_q)
 `endif
