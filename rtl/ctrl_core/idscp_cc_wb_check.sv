@@ -167,7 +167,8 @@ module idscp_cc_wb_check #(
     pre_tval = '0;
     if (halt_before) begin
       pre_halt = 1'b1;
-    end else if (irq_take_i && !step_i && !halt_req_i) begin
+    end else if (irq_take_i && !step_i && !halt_req_i && !md_wb) begin
+      // Not on a multiply/divide: its finished result is kept, the next instruction takes it.
       pre_trap  = 1'b1;
       pre_cause = irq_cause_i;
     end else if (exwb_i.trig_exec) begin

@@ -3,7 +3,9 @@
 // interrupt trap, the model's mip gets the lines that were stable for IrqStableCycles plus the
 // reported one, and must take the same interrupt; an enabled, stable interrupt that the core does
 // not take within IrqMaxRetires retirements is an error. Register values the model cannot know
-// (counters, mip, mvoterr) are adopted from the core. Counts cycles per instruction class.
+// (counters, mip, mvoterr) are adopted from the core. An interrupt taken on a multiply/divide
+// (the instruction in writeback) is an error: the core takes it on the next instruction. Counts
+// cycles per instruction class.
 class idscp_cc_scoreboard extends idscp_dv_pkg::idscp_scoreboard;
 
   localparam int unsigned IrqStableCycles = 4;
@@ -145,6 +147,16 @@ class idscp_cc_scoreboard extends idscp_dv_pkg::idscp_scoreboard;
       if (m.mem_write) void'(cmp(r.mem_wdata & be_mask, m.mem_wdata & be_mask, "mem_wdata", ctx));
     end
     if (dut_irq) begin
+      // An interrupt is never taken on a multiply/divide in writeback (its finished result
+      // would be discarded and the whole operation repeated after MRET): the chapter's rule.
+      if (r.insn[6:0] == 7'b0110011 && r.insn[31:25] == 7'b0000001) begin
+        idscp_dv_pkg::idscp_report::error(name, $sformatf(
+                                          "%s: interrupt taken on the multiply/divide at 0x%08h",
+                                          prog.name,
+                                          r.pc
+                                          ));
+        prog_mismatches++;
+      end
       irq.taken(r.cause[4:0]);
       num_irqs++;
     end else if (r.trap) begin
