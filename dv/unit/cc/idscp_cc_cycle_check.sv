@@ -5,7 +5,10 @@
 // retire cycle of perf_begin - 1) / Count, the cycles between retirements of one instance in a
 // steady stream (the 1 is the closing single-cycle ALU instruction). The programs are those of
 // idscp_cc_dir_progs::perf() and a chain of taken backward branches (each branch the first
-// instruction at the target of the one before). Each figure is printed on one line,
+// instruction at the target of the one before). The replay figures run the same programs with a
+// single-bit error in the raw TCM word of every block read in their data (load) or code (fetch)
+// range: the TCM responder flips one raw bit and sets the syndrome flag, the response carries
+// the right word. Each figure is printed on one line,
 // "cc_directed: <name> <cycles> (chapter <value>, aim <aim>)", and must equal the chapter's value
 // of the present design; the aims are the targets of the pipeline redesign, printed next to the
 // figure and not checked.
@@ -19,7 +22,13 @@ class idscp_cc_cycle_check;
     string cls;      // idscp_cc_dir_progs::perf() class, or "branch_taken_bwd"
     real   chapter;  // cycles per instance in the chapter's table (present design)
     real   aim;      // aim of the redesign (0: none)
+    int    flip;     // single-bit raw-word errors: 0 none, 1 in the data, 2 in the code
   } figure_t;
+
+  localparam int FlipNone = 0;
+  localparam int FlipData = 1;
+  localparam int FlipCode = 2;
+  localparam word_t PerfData = idscp_cc_dir_progs::Dtcm + 32'h40;  // perf programs' load data
 
   localparam int unsigned Count = 16;
   localparam real Tolerance = 0.005;
@@ -29,18 +38,23 @@ class idscp_cc_cycle_check;
   int unsigned passed = 0;
   int unsigned failed = 0;
 
-  // Chapter values: load word DTCM + dependent add 4.00, independent DTCM loads 1.50, taken
-  // forward branch 6.00, JAL 5.00, JALR 6.00, MUL 35.00, DIV 35.00; a taken backward branch is
-  // redirected from decode like a JAL (Notes on the figures: 4 cycles of penalty), 5.00.
+  // Chapter values (Performance table, second pipeline design): TCM load + dependent add 3.00,
+  // independent TCM loads 1.00, taken forward branch 4.00, a taken backward branch (predicted by
+  // fetch's predecode like a JAL) 3.00, JAL 3.00, JALR 4.00, MUL 10.00, DIV 34.00; with a
+  // single-bit raw-word error in every load 4.00 (one replay cycle), in every fetch block of a
+  // JAL chain 5.00 (the target block waits for its corrected word). The replay aims are the
+  // error-free figure plus 3.
   figure_t figures[$] = '{
-      '{"load_use_pair", "load_tcm_use", 4.0, 3.0},
-      '{"load_independent", "load_tcm", 1.5, 0.0},
-      '{"branch_taken_fwd", "branch_taken_fwd", 6.0, 4.0},
-      '{"branch_taken_bwd", "branch_taken_bwd", 5.0, 4.0},
-      '{"jal", "jal", 5.0, 3.0},
-      '{"jalr", "jalr", 6.0, 4.0},
-      '{"mul", "mul", 35.0, 10.0},
-      '{"div", "div", 35.0, 35.0}
+      '{"load_use_pair", "load_tcm_use", 3.0, 3.0, FlipNone},
+      '{"load_independent", "load_tcm", 1.0, 1.0, FlipNone},
+      '{"branch_taken_fwd", "branch_taken_fwd", 4.0, 4.0, FlipNone},
+      '{"branch_taken_bwd", "branch_taken_bwd", 3.0, 4.0, FlipNone},
+      '{"jal", "jal", 3.0, 3.0, FlipNone},
+      '{"jalr", "jalr", 4.0, 4.0, FlipNone},
+      '{"mul", "mul", 10.0, 10.0, FlipNone},
+      '{"div", "div", 34.0, 35.0, FlipNone},
+      '{"load_use_pair_replay", "load_tcm_use", 4.0, 6.0, FlipData},
+      '{"jal_replay", "jal", 5.0, 6.0, FlipCode}
   };
 
   function new(idscp_cc_env env);
@@ -82,7 +96,16 @@ class idscp_cc_cycle_check;
         g = bwd_chain(dp);
       end else begin
         g = dp.perf(figures[i].cls);
-        g.name = {"cycles_", figures[i].cls};
+        g.name = {"cycles_", figures[i].name};
+      end
+      if (figures[i].flip == FlipData) begin
+        g.knobs.raw_flip_lo  = PerfData;
+        g.knobs.raw_flip_hi  = PerfData + 32'h100;
+        g.knobs.raw_flip_bit = 5;
+      end else if (figures[i].flip == FlipCode) begin
+        g.knobs.raw_flip_lo  = idscp_cc_dir_progs::ItcmCode;
+        g.knobs.raw_flip_hi  = idscp_cc_dir_progs::ItcmCode + 32'h4000;
+        g.knobs.raw_flip_bit = 3;
       end
       if (only != "" && g.name != only) continue;
       env.run_program(g, 0, ok);
