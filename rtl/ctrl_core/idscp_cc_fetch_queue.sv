@@ -249,6 +249,11 @@ module idscp_cc_fetch_queue #(
   logic restart;  // the registered redirect or the prediction: the old stream is dropped
   logic pred_valid;
 
+  // The allocation's fault bits by granule (the input is {hi, lo}).
+  fq_fault_t alloc_fault;
+
+  assign alloc_fault.lo = alloc_fault_i[0];
+  assign alloc_fault.hi = alloc_fault_i[1];
   assign restart = flush_i || pred_valid;
   assign fill_any = fill_i || alloc_phantom_i;
   assign fix_d = fill_i && fill_pend_i;
@@ -266,7 +271,7 @@ module idscp_cc_fetch_queue #(
       fq_data_d[i] = fix_here ? itcm_rsp_i.rdata : fill_data_i;
       fq_pend_d[i] = !alloc_here && !fix_here && fill_pend_i;
       fq_fault_en[i] = alloc_here || fq_data_en[i];
-      fq_fault_d[i] = alloc_here ? fq_fault_t'(alloc_fault_i) :
+      fq_fault_d[i] = alloc_here ? alloc_fault :
                       (fq_fault_q[i] | {2{fix_here ? (itcm_rsp_i.error || itcm_rsp_i.poison) :
                                              fill_err_i}});
     end
