@@ -171,6 +171,7 @@ module idscp_cc_core #(
   logic lsu_rsp_wait;
   dport_e lsu_port;
   logic early_load;
+  logic early_wr;
   addr_t early_addr;
   mem_size_e early_size;
   logic early_free;
@@ -372,6 +373,7 @@ module idscp_cc_core #(
       .early_free_i  (early_free),
       .early_allow_i (early_allow),
       .early_load_o  (early_load),
+      .early_wr_o    (early_wr),
       .early_addr_o  (early_addr),
       .early_size_o  (early_size),
       .flush_i       (older_redirect),
@@ -511,6 +513,7 @@ module idscp_cc_core #(
       .post_rb_ready_o (lsu_post_rb_ready),
       .all_idle_o      (lsu_all_idle),
       .early_load_i    (early_load),
+      .early_wr_i      (early_wr),
       .early_addr_i    (early_addr),
       .early_size_i    (early_size),
       .early_block_i   (lsu_early_block),
@@ -651,7 +654,8 @@ module idscp_cc_core #(
   // of its four entries allocated) and full in the redirect's cycle. Writeback sources are
   // named by their decision, execute corrections by the instruction, predictions by the head
   // of the instruction buffer; a replay (load whose raw word had a non-zero syndrome) holds the
-  // pipeline instead of redirecting fetch and is covered in its cycle.
+  // pipeline instead of redirecting fetch and is covered in its cycle. A debug resume always
+  // meets the queue empty (asserted instead of covered).
 `ifndef SYNTHESIS
   logic q_empty;
   logic q_half;
@@ -718,8 +722,8 @@ module idscp_cc_core #(
   `IDSCP_COVER(CovCsrHalf, src_csr && q_half, clk_i, rst_ni)
   `IDSCP_COVER(CovCsrFull, src_csr && q_full, clk_i, rst_ni)
   `IDSCP_COVER(CovResumeEmpty, src_resume && q_empty, clk_i, rst_ni)
-  `IDSCP_COVER(CovResumeHalf, src_resume && q_half, clk_i, rst_ni)
-  `IDSCP_COVER(CovResumeFull, src_resume && q_full, clk_i, rst_ni)
+  // Fetch is held while halted and the halt restarted the queue: a resume meets it empty.
+  `IDSCP_ASSERT(ResumeQueueEmpty, src_resume |-> q_empty, clk_i, rst_ni)
   `IDSCP_COVER(CovReplayEmpty, src_replay && q_empty, clk_i, rst_ni)
   `IDSCP_COVER(CovReplayHalf, src_replay && q_half, clk_i, rst_ni)
   `IDSCP_COVER(CovReplayFull, src_replay && q_full, clk_i, rst_ni)

@@ -113,7 +113,9 @@ module idscp_cc_ex #(
 
   assign ex_done = !dec.muldiv || md_done;
   assign ex_advance = idex_valid_i && ex_done && wb_ready_i && !flush_i;
-  assign ex_ready_o = !idex_valid_i || ex_advance;
+  // Decode's take does not wait for the writeback flush: a flush kills what it loads (the
+  // decode/execute valid), so the flush's decision does not reach the take and its fan-out.
+  assign ex_ready_o = !idex_valid_i || (ex_done && wb_ready_i);
 
   always_comb begin
     unique case (dec.res_sel)

@@ -53,6 +53,7 @@ module idscp_cc_id #(
     input logic early_free_i,  // the request register takes a load at this edge
     input logic early_allow_i,  // no older access, WFI or FENCE.I holds the pipeline
     output logic early_load_o,
+    output logic early_wr_o,  // write the request register's address (valid: early_load_o)
     output idscp_pkg::addr_t early_addr_o,
     output idscp_cc_pkg::mem_size_e early_size_o,
     // Redirects of older stages: any drops the IR; a writeback redirect also kills execute
@@ -96,18 +97,25 @@ module idscp_cc_id #(
   end
 
   // Operand read with bypass and interlock.
-  logic  ex_match_a;
-  logic  ex_match_b;
-  logic  wb_match_a;
-  logic  wb_match_b;
-  logic  stall_a;
-  logic  stall_b;
-  logic  stall;
+  logic ex_match_a;
+  logic ex_match_b;
+  logic wb_match_a;
+  logic wb_match_b;
+  logic stall_a;
+  logic stall_b;
+  logic stall;
   word_t rs1_val;
   word_t rs2_val;
 
-  assign rf_raddr_a_o = dec.rs1;
-  assign rf_raddr_b_o = dec.rs2;
+  // The register file is read at the instruction's source fields (the expanded form has them at
+  // fixed bits); the decoded enables and fields select the read data below.
+  reg_idx_t rs1_f;
+  reg_idx_t rs2_f;
+
+  assign rs1_f = ir_i.insn[15+:RegIdxW];
+  assign rs2_f = ir_i.insn[20+:RegIdxW];
+  assign rf_raddr_a_o = rs1_f;
+  assign rf_raddr_b_o = rs2_f;
   assign ex_match_a = ex_valid_i && ex_rd_we_i && (ex_rd_i == dec.rs1);
   assign ex_match_b = ex_valid_i && ex_rd_we_i && (ex_rd_i == dec.rs2);
   assign wb_match_a = wb_valid_i && wb_rd_we_i && (wb_rd_i == dec.rs1);
@@ -180,11 +188,15 @@ module idscp_cc_id #(
   logic early_src_ok;
   logic early;
 
+  // The base from the rs1 field (a load's rs1 is the field), beside the decoder.
+  logic wb_match_f;
+
+  assign wb_match_f = wb_valid_i && wb_rd_we_i && (wb_rd_i == rs1_f);
   always_comb begin
     agu_base = rf_rdata_a_i;
-    if (dec.rs1 == '0) begin
+    if (rs1_f == '0) begin
       agu_base = '0;
-    end else if (wb_match_a) begin
+    end else if (wb_match_f) begin
       agu_base = wb_result_i;
     end
   end
@@ -237,6 +249,9 @@ module idscp_cc_id #(
   assign id_fire = take && !flush_i;
   assign ir_taken_o = take;
   assign early_load_o = id_fire && early;
+  // The address register is written for any load in decode while it is free, so that its
+  // enable waits for neither the range check after the adder nor the completion chain.
+  assign early_wr_o = ir_valid_i && dec.load && early_free_i;
 
   always_comb begin
     idex_valid_d = idex_valid_q && !ex_ready_i;
@@ -290,7 +305,7 @@ module idscp_cc_id #(
   ) u_idex_q (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .en_i(id_fire || replay_i),
+      .en_i(take || replay_i),
       .d_i(idex_d),
       .q_o(idex_q),
       .err_o(err[1])

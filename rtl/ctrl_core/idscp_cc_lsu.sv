@@ -50,6 +50,7 @@ module idscp_cc_lsu #(
     output logic                    all_idle_o,        // no posted store on any port (FENCE)
     // Early load from decode
     input  logic                    early_load_i,      // load the request register now
+    input  logic                    early_wr_i,        // write its address (any load while free)
     input  idscp_pkg::addr_t        early_addr_i,
     input  idscp_cc_pkg::mem_size_e early_size_i,
     input  logic                    early_block_i,     // writeback holds an older access
@@ -280,7 +281,7 @@ module idscp_cc_lsu #(
   ) u_ereq_q (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .en_i(early_load_i),
+      .en_i(early_wr_i),
       .d_i(ereq_d),
       .q_o(ereq_q),
       .err_o(err[5])

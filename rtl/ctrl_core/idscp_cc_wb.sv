@@ -210,6 +210,7 @@ module idscp_cc_wb #(
   logic           rsp_done;
   logic           rsp_trap;
   logic           fence_wait;
+  logic           rsp_ready;
   logic           replay;
   logic           rep_trap;
   word_t          rep_data;
@@ -250,7 +251,13 @@ module idscp_cc_wb #(
 
   // WFI sleeps only while some interrupt is enabled in mie: with none enabled nothing could end
   // the wait (a debug halt aside), so it completes at once, as the ISA permits.
-  assign wfi_wake = irq_pending_i || !irq_enabled_i || dbg_req_i.halt_req || step_q;
+  // A halt request wakes a waiting WFI, but not one in its first cycle: that one halts before
+  // (halt_before) or, behind a busy multiply/divide in execute, enters the wait and wakes in the
+  // next cycle, so that the request does not reach the first cycle's completion (wb_ready_o).
+  logic wfi_wake_first;
+
+  assign wfi_wake_first = irq_pending_i || !irq_enabled_i || step_q;
+  assign wfi_wake = wfi_wake_first || dbg_req_i.halt_req;
 
   idscp_cc_wb_mem #(
       .Cfg(Cfg)
@@ -267,6 +274,7 @@ module idscp_cc_wb #(
       .post_cand_i        (post_cand),
       .post_rb_cand_i     (post_rb_cand),
       .wfi_wake_i         (wfi_wake),
+      .wfi_wake_first_i   (wfi_wake_first),
       .first_o            (first),
       .idle_o             (wb_idle),
       .wfi_done_o         (wfi_done),
@@ -274,6 +282,7 @@ module idscp_cc_wb #(
       .raw_use_o          (raw_use),
       .raw_spec_o         (raw_spec),
       .rsp_done_o         (rsp_done),
+      .rsp_ready_o        (rsp_ready),
       .rsp_trap_o         (rsp_trap),
       .fence_wait_o       (fence_wait),
       .ret_i              (ret_q),
@@ -330,7 +339,7 @@ module idscp_cc_wb #(
   logic  trap_base;
 
   assign complete_base = (first && !pre_halt && !pre_trap && !is_mem &&
-                          (!exwb_i.wfi || wfi_wake) && !fence_wait) || post_any || wfi_done ||
+                          (!exwb_i.wfi || wfi_wake_first) && !fence_wait) || post_any || wfi_done ||
                          raw_spec;
   assign trap_base = first && pre_trap && !pre_halt;
   assign complete = complete_base || (rsp_done && !lsu_rsp_err_i);
@@ -417,8 +426,18 @@ module idscp_cc_wb #(
   assign mret_o = complete && exwb_i.mret;
   assign retire_o = complete;
 
-  assign wb_ready_o = (!exwb_valid_i && !replay) || complete_base || trap_base ||
-                      (first && pre_halt) || rsp_done;
+  // Writeback takes the next instruction: the completion terms without the first cycle's
+  // decision (halt request, interrupt, PMP and trap checks). Where they differ, writeback
+  // redirects, which kills execute (its advance is gated by the flush), so the decision does not
+  // enter the completion chain into execute and decode.
+  logic ready_first;
+  logic post_now;
+
+  assign post_now = is_mem && ((post_cand && lsu_post_ready_i) ||
+                               (post_rb_cand && lsu_post_rb_ready_i));
+  assign ready_first = first && ((!is_mem && (!exwb_i.wfi || wfi_wake_first) && !fence_wait) ||
+                                 post_now || raw_use);
+  assign wb_ready_o = (!exwb_valid_i && !replay) || ready_first || wfi_done || rsp_ready;
   assign wb_valid_o = exwb_valid_i && !halted_q;
   assign halted_o = halted_q;
 

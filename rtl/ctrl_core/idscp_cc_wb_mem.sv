@@ -30,6 +30,7 @@ module idscp_cc_wb_mem #(
     input  logic                   post_cand_i,
     input  logic                   post_rb_cand_i,
     input  logic                   wfi_wake_i,
+    input  logic                   wfi_wake_first_i,     // the same without the halt request
     // State of the instruction in writeback
     output logic                   first_o,              // its first cycle (checks and decision)
     output logic                   idle_o,               // no access or WFI in progress
@@ -38,6 +39,7 @@ module idscp_cc_wb_mem #(
     output logic                   raw_use_o,            // an early load's raw word is here (flops)
     output logic                   raw_spec_o,           // the load completes with it now
     output logic                   rsp_done_o,           // the access's response ends it now
+    output logic                   rsp_ready_o,          // the same before the decision
     output logic                   rsp_trap_o,           // with an error
     output logic                   fence_wait_o,         // a FENCE waits for posted stores
     // Replay of the raw-word load of the last cycle
@@ -186,6 +188,7 @@ module idscp_cc_wb_mem #(
   // An early load may receive its corrected response already in its first cycle.
   assign rsp_expect = (state_q == WB_RSP) || (go && exwb_i.early);
   assign rsp_done_o = lsu_rsp_valid_i && rsp_expect;
+  assign rsp_ready_o = lsu_rsp_valid_i && ((state_q == WB_RSP) || (first && exwb_i.early));
   assign rsp_trap_o = rsp_done_o && lsu_rsp_err_i;
   // FENCE (any pred/succ) from the raw bits: a legal MISC-MEM instruction with funct3 FENCE (a
   // compressed instruction has raw[1:0] != 2'b11 and never matches; illegal ones trap first).
@@ -221,7 +224,7 @@ module idscp_cc_wb_mem #(
           end else if (is_mem_i && !post_cand_i && !post_rb_cand_i) begin
             state_d = WB_REQ;
             port_d  = port_sel_i;
-          end else if (exwb_i.wfi && !wfi_wake_i) begin
+          end else if (exwb_i.wfi && !wfi_wake_first_i) begin
             state_d = WB_WFI;
           end
         end
