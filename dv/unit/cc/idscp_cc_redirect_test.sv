@@ -11,7 +11,13 @@
 // memory images too (idscp_cc_env); the exceptions and interrupts taken must be the planned
 // ones. The debug driver checks each halt: within HaltMaxCycles of the request (a DIV in
 // execute is completed first), cause halt request, dpc equal to the model's next pc; after a
-// dpc write the model continues at the new dpc. Plusarg +cc_prog=<name> runs only that program.
+// dpc write the model continues at the new dpc. A third pass runs the control and trap
+// programs with a single-bit error in the raw TCM word of every load of their data area (suffix
+// _flip: replays under each queue state) and the trap and fetch programs with a fetch port that
+// grants in one cycle of five (suffix _slow: the queue drains, so redirects also meet it empty).
+// The core's cover properties (idscp_cc_core, Cov*) count every redirect source against the
+// fetch queue's occupancy at the redirect; make coverage reports the bins reached.
+// Plusarg +cc_prog=<name> runs only that program.
 class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
 
   // A halt waits for a started DIV (35 cycles in execute) and for a TCM access in flight.
@@ -116,26 +122,49 @@ class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
   // ECALL, a load access fault and the ECALL behind the mtvec write; redirect_fetch the denied
   // fetch.
   function int unsigned exp_exceptions(string pname);
-    if (pname inside {"redirect_trap", "redirect_trap_bp"}) return 4 * NumStates;
-    if (pname inside {"redirect_fetch", "redirect_fetch_bp"}) return NumStates;
+    if (pname.substr(0, 12) == "redirect_trap") return 4 * NumStates;
+    if (pname.substr(0, 13) == "redirect_fetch") return NumStates;
     return 0;
   endfunction
+
+  // Data area of the programs' loads (x10 and the offsets of the prefixes).
+  localparam logic [31:0] FlipLo = idscp_cc_redirect_progs::Dtcm + 32'h100;
+  localparam logic [31:0] FlipHi = idscp_cc_redirect_progs::Dtcm + 32'h140;
+  localparam int unsigned SlowTcmReadyPct = 20;
 
   virtual task run();
     string only = "";
     void'($value$plusargs("cc_prog=%s", only));
-    for (int pass = 0; pass < 2; pass++) begin
+    for (int pass = 0; pass < 3; pass++) begin
       idscp_cc_redirect_progs rp = new(env.cfg);
       idscp_cc_program q[$];
-      q.push_back(rp.ctl());
-      q.push_back(rp.rvc());
-      q.push_back(rp.ctl(idscp_cc_redirect_progs::ExtCode));
-      q.push_back(rp.rvc(idscp_cc_redirect_progs::ExtCode));
-      q.push_back(rp.ports());
-      q.push_back(rp.traps());
-      q.push_back(rp.fetch());
-      q.push_back(rp.irq());
-      q.push_back(rp.dbg());
+      if (pass < 2) begin
+        q.push_back(rp.ctl());
+        q.push_back(rp.rvc());
+        q.push_back(rp.ctl(idscp_cc_redirect_progs::ExtCode));
+        q.push_back(rp.rvc(idscp_cc_redirect_progs::ExtCode));
+        q.push_back(rp.ports());
+        q.push_back(rp.traps());
+        q.push_back(rp.fetch());
+        q.push_back(rp.irq());
+        q.push_back(rp.dbg());
+      end else begin
+        q.push_back(rp.ctl());
+        q.push_back(rp.traps());
+        q.push_back(rp.traps());
+        q.push_back(rp.fetch());
+        foreach (q[i]) begin
+          if (i < 2) begin
+            q[i].knobs.raw_flip_lo = FlipLo;
+            q[i].knobs.raw_flip_hi = FlipHi;
+            q[i].knobs.raw_flip_bit = 7;
+            q[i].name = {q[i].name, "_flip"};
+          end else begin
+            q[i].knobs.tcm_ready_pct = SlowTcmReadyPct;
+            q[i].name = {q[i].name, "_slow"};
+          end
+        end
+      end
       foreach (q[i]) begin
         bit ok;
         if (pass == 1) begin

@@ -150,11 +150,9 @@ class idscp_cc_scoreboard extends idscp_dv_pkg::idscp_scoreboard;
       // An interrupt is never taken on a multiply/divide in writeback (its finished result
       // would be discarded and the whole operation repeated after MRET): the chapter's rule.
       if (r.insn[6:0] == 7'b0110011 && r.insn[31:25] == 7'b0000001) begin
-        idscp_dv_pkg::idscp_report::error(name, $sformatf(
-                                          "%s: interrupt taken on the multiply/divide at 0x%08h",
-                                          prog.name,
-                                          r.pc
-                                          ));
+        idscp_dv_pkg::idscp_report::error(
+            name, $sformatf("%s: interrupt taken on the multiply/divide at 0x%08h", prog.name, r.pc
+            ));
         prog_mismatches++;
       end
       irq.taken(r.cause[4:0]);
