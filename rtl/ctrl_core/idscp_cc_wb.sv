@@ -201,16 +201,11 @@ module idscp_cc_wb #(
   logic           pre_trap;  // take a trap instead of the instruction
   word_t          pre_cause;
   word_t          pre_tval;
-  logic           wfi_wake;
   logic           wb_idle;
-  logic           wfi_done;
-  logic           post_any;
+  logic           complete_base;  // completion apart from a data response
   logic           raw_use;
-  logic           raw_spec;
   logic           rsp_done;
   logic           rsp_trap;
-  logic           fence_wait;
-  logic           rsp_ready;
   logic           replay;
   logic           rep_trap;
   word_t          rep_data;
@@ -249,16 +244,6 @@ module idscp_cc_wb #(
       .pre_tval_o      (pre_tval)
   );
 
-  // WFI sleeps only while some interrupt is enabled in mie: with none enabled nothing could end
-  // the wait (a debug halt aside), so it completes at once, as the ISA permits.
-  // A halt request wakes a waiting WFI, but not one in its first cycle: that one halts before
-  // (halt_before) or, behind a busy multiply/divide in execute, enters the wait and wakes in the
-  // next cycle, so that the request does not reach the first cycle's completion (wb_ready_o).
-  logic wfi_wake_first;
-
-  assign wfi_wake_first = irq_pending_i || !irq_enabled_i || step_q;
-  assign wfi_wake = wfi_wake_first || dbg_req_i.halt_req;
-
   idscp_cc_wb_mem #(
       .Cfg(Cfg)
   ) u_mem (
@@ -273,18 +258,16 @@ module idscp_cc_wb #(
       .port_sel_i         (port_sel),
       .post_cand_i        (post_cand),
       .post_rb_cand_i     (post_rb_cand),
-      .wfi_wake_i         (wfi_wake),
-      .wfi_wake_first_i   (wfi_wake_first),
+      .irq_pending_i      (irq_pending_i),
+      .irq_enabled_i      (irq_enabled_i),
+      .halt_req_i         (dbg_req_i.halt_req),
       .first_o            (first),
       .idle_o             (wb_idle),
-      .wfi_done_o         (wfi_done),
-      .post_o             (post_any),
+      .complete_o         (complete_base),
       .raw_use_o          (raw_use),
-      .raw_spec_o         (raw_spec),
       .rsp_done_o         (rsp_done),
-      .rsp_ready_o        (rsp_ready),
+      .ready_o            (wb_ready_o),
       .rsp_trap_o         (rsp_trap),
-      .fence_wait_o       (fence_wait),
       .ret_i              (ret_q),
       .rd_old_i           (rf_dbg_rdata_i),
       .replay_o           (replay),
@@ -332,15 +315,10 @@ module idscp_cc_wb #(
   addr_t trap_vector;
   addr_t next_pc;
 
-  // Completion and trap apart from a data response (complete_base, trap_base): the response
-  // valid, head of the completion chain into execute, decode and fetch, joins wb_ready_o last in
-  // a single term (a response ends the instruction, by completion or by an access fault).
-  logic  complete_base;
+  // Completion and trap apart from a data response (complete_base from idscp_cc_wb_mem,
+  // trap_base); a response ends the instruction, by completion or by an access fault.
   logic  trap_base;
 
-  assign complete_base = (first && !pre_halt && !pre_trap && !is_mem &&
-                          (!exwb_i.wfi || wfi_wake_first) && !fence_wait) || post_any || wfi_done ||
-                         raw_spec;
   assign trap_base = first && pre_trap && !pre_halt;
   assign complete = complete_base || (rsp_done && !lsu_rsp_err_i);
   assign trap_wb = trap_base || rsp_trap;
@@ -426,18 +404,6 @@ module idscp_cc_wb #(
   assign mret_o = complete && exwb_i.mret;
   assign retire_o = complete;
 
-  // Writeback takes the next instruction: the completion terms without the first cycle's
-  // decision (halt request, interrupt, PMP and trap checks). Where they differ, writeback
-  // redirects, which kills execute (its advance is gated by the flush), so the decision does not
-  // enter the completion chain into execute and decode.
-  logic ready_first;
-  logic post_now;
-
-  assign post_now = is_mem && ((post_cand && lsu_post_ready_i) ||
-                               (post_rb_cand && lsu_post_rb_ready_i));
-  assign ready_first = first && ((!is_mem && (!exwb_i.wfi || wfi_wake_first) && !fence_wait) ||
-                                 post_now || raw_use);
-  assign wb_ready_o = (!exwb_valid_i && !replay) || ready_first || wfi_done || rsp_ready;
   assign wb_valid_o = exwb_valid_i && !halted_q;
   assign halted_o = halted_q;
 

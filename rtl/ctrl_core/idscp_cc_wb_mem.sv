@@ -8,7 +8,9 @@
 // until every posted store is answered. A load completed with a raw word whose syndrome was
 // non-zero is replayed in the next cycle: replay_o holds writeback, execute and decode, the
 // corrected data (rep_data_o) or, for an uncorrectable word, the access fault (rep_trap_o) and
-// the old value of rd (old_o, read at the raw completion) are given to writeback.
+// the old value of rd (old_o, read at the raw completion) are given to writeback. Also here:
+// the completion apart from a response (complete_o), and writeback's ready for the next
+// instruction without the first-cycle decision (ready_o, the head of the completion chain).
 // Latency: posted stores and raw-word loads complete in the first cycle; other accesses after
 // request + response time; a replay takes one cycle after the completion.
 // Handshakes: the LSU request is presented from the state flops until its grant.
@@ -29,19 +31,17 @@ module idscp_cc_wb_mem #(
     input  idscp_cc_pkg::dport_e   port_sel_i,
     input  logic                   post_cand_i,
     input  logic                   post_rb_cand_i,
-    input  logic                   wfi_wake_i,
-    input  logic                   wfi_wake_first_i,     // the same without the halt request
+    input  logic                   irq_pending_i,        // an interrupt pending and enabled in mie
+    input  logic                   irq_enabled_i,        // some interrupt enabled in mie
+    input  logic                   halt_req_i,
     // State of the instruction in writeback
     output logic                   first_o,              // its first cycle (checks and decision)
     output logic                   idle_o,               // no access or WFI in progress
-    output logic                   wfi_done_o,           // a waiting WFI wakes up
-    output logic                   post_o,               // a store posted now (completes)
+    output logic                   complete_o,           // completes now, apart from a response
     output logic                   raw_use_o,            // an early load's raw word is here (flops)
-    output logic                   raw_spec_o,           // the load completes with it now
     output logic                   rsp_done_o,           // the access's response ends it now
-    output logic                   rsp_ready_o,          // the same before the decision
+    output logic                   ready_o,              // writeback takes the next instruction
     output logic                   rsp_trap_o,           // with an error
-    output logic                   fence_wait_o,         // a FENCE waits for posted stores
     // Replay of the raw-word load of the last cycle
     input  idscp_cc_pkg::ret_rec_t ret_i,                // its retire record
     input  idscp_pkg::word_t       rd_old_i,             // value of rd before it (debug read port)
@@ -172,6 +172,7 @@ module idscp_cc_wb_mem #(
   logic go;  // first cycle, no halt or trap before the instruction
   logic raw_use;
   logic raw_spec;
+  logic fence_wait;  // a FENCE or FENCE.I waits for posted stores
   logic rsp_expect;  // a data response arriving now is writeback's
   logic post;
   logic post_rb;
@@ -188,12 +189,36 @@ module idscp_cc_wb_mem #(
   // An early load may receive its corrected response already in its first cycle.
   assign rsp_expect = (state_q == WB_RSP) || (go && exwb_i.early);
   assign rsp_done_o = lsu_rsp_valid_i && rsp_expect;
-  assign rsp_ready_o = lsu_rsp_valid_i && ((state_q == WB_RSP) || (first && exwb_i.early));
+  // Writeback takes the next instruction: the completion terms without the first cycle's
+  // decision (halt request, interrupt, PMP and trap checks; pre_ok_i). Where they differ,
+  // writeback redirects, which kills execute (its advance is gated by the flush), so the
+  // decision does not enter the completion chain into execute and decode.
+  logic ready_first;
+  logic rsp_ready;
+  logic wfi_done;  // a waiting WFI wakes up
+  logic wfi_wake;
+  logic wfi_wake_first;
+
+  // WFI sleeps only while some interrupt is enabled in mie: with none enabled nothing could end
+  // the wait (a debug halt aside), so it completes at once, as the ISA permits. A halt request
+  // wakes a waiting WFI, but not one in its first cycle: that one halts before (the decision)
+  // or, behind a busy multiply/divide in execute, enters the wait and wakes in the next cycle,
+  // so that the request does not reach the first cycle's completion (ready_o).
+  assign wfi_wake_first = irq_pending_i || !irq_enabled_i || step_i;
+  assign wfi_wake = wfi_wake_first || halt_req_i;
+  assign wfi_done = (state_q == WB_WFI) && wfi_wake;
+
+  assign ready_first = first && ((!is_mem_i && (!exwb_i.wfi || wfi_wake_first) &&
+                                  !fence_wait) || raw_use ||
+                                 (is_mem_i && post_cand_i && lsu_post_ready_i) ||
+                                 (is_mem_i && post_rb_cand_i && lsu_post_rb_ready_i));
+  assign rsp_ready = lsu_rsp_valid_i && ((state_q == WB_RSP) || (first && exwb_i.early));
+  assign ready_o = (!exwb_valid_i && !replay) || ready_first || wfi_done || rsp_ready;
   assign rsp_trap_o = rsp_done_o && lsu_rsp_err_i;
   // FENCE (any pred/succ) from the raw bits: a legal MISC-MEM instruction with funct3 FENCE (a
   // compressed instruction has raw[1:0] != 2'b11 and never matches; illegal ones trap first).
   assign is_fence = (exwb_i.raw[6:0] == OPC_MISC_MEM) && (exwb_i.raw[14:12] == F3_FENCE);
-  assign fence_wait_o = (exwb_i.fence_i || is_fence) && !lsu_all_idle_i;
+  assign fence_wait = (exwb_i.fence_i || is_fence) && !lsu_all_idle_i;
   assign post = go && is_mem_i && post_cand_i && lsu_post_ready_i;
   assign post_rb = go && is_mem_i && post_rb_cand_i && lsu_post_rb_ready_i;
 
@@ -203,10 +228,9 @@ module idscp_cc_wb_mem #(
 
   assign first_o = first;
   assign idle_o = (state_q == WB_IDLE);
-  assign wfi_done_o = (state_q == WB_WFI) && wfi_wake_i;
-  assign post_o = post || post_rb;
+  assign complete_o = (go && !is_mem_i && (!exwb_i.wfi || wfi_wake_first) && !fence_wait) ||
+                      post || post_rb || wfi_done || raw_spec;
   assign raw_use_o = raw_use;
-  assign raw_spec_o = raw_spec;
   assign lsu_raw_take_o = raw_spec;
 
   // ------------------------------------------------------------------------------------------
@@ -224,7 +248,7 @@ module idscp_cc_wb_mem #(
           end else if (is_mem_i && !post_cand_i && !post_rb_cand_i) begin
             state_d = WB_REQ;
             port_d  = port_sel_i;
-          end else if (exwb_i.wfi && !wfi_wake_first_i) begin
+          end else if (exwb_i.wfi && !wfi_wake_first) begin
             state_d = WB_WFI;
           end
         end
@@ -240,7 +264,7 @@ module idscp_cc_wb_mem #(
         end
       end
       default: begin  // WB_WFI
-        if (wfi_wake_i) begin
+        if (wfi_wake) begin
           state_d = WB_IDLE;
         end
       end
