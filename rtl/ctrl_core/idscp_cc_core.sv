@@ -224,6 +224,7 @@ module idscp_cc_core #(
   addr_t pipe_pc;
   logic [FetchCntW-1:0] fetch_queue_cnt;
   logic fetch_pred_valid;
+  logic fetch_queue_full;
 
   // Oldest instruction that has not reached writeback.
   always_comb begin
@@ -321,6 +322,7 @@ module idscp_cc_core #(
       .released_o      (fetch_released),
       .next_pc_o       (fetch_next_pc),
       .queue_cnt_o     (fetch_queue_cnt),
+      .queue_full_o    (fetch_queue_full),
       .pred_valid_o    (fetch_pred_valid),
       .tmr_err_o       (unit_err[0])
   );
@@ -650,8 +652,9 @@ module idscp_cc_core #(
   assign voter_count_o = voter_count_q;
 
   // ------------------------------------------------------------------------------------------
-  // Cover properties: every redirect source with the fetch queue empty, half full (one to three
-  // of its four entries allocated) and full in the redirect's cycle. Writeback sources are
+  // Cover properties: every redirect source with the fetch queue empty, half full (some entries
+  // allocated, room for another block) and full (no room for a block of the region fetched: two
+  // blocks of ITCM code, four of external code) in the redirect's cycle. Writeback sources are
   // named by their decision, execute corrections by the instruction, predictions by the head
   // of the instruction buffer; a replay (load whose raw word had a non-zero syndrome) holds the
   // pipeline instead of redirecting fetch and is covered in its cycle. A debug resume always
@@ -675,7 +678,7 @@ module idscp_cc_core #(
   logic wb_insn;
 
   assign q_empty = (fetch_queue_cnt == '0);
-  assign q_full = (fetch_queue_cnt == FetchCntW'(FetchQueueDepth));
+  assign q_full = fetch_queue_full && !q_empty;
   assign q_half = !q_empty && !q_full;
   assign ex_only = ex_redirect_valid && !wb_redirect_valid;
   assign wb_insn = wb_redirect_valid && !trap && !dbg_resume && !dbg_halt;

@@ -57,6 +57,7 @@ module idscp_cc_fetch #(
     output idscp_pkg::addr_t next_pc_o,
     // Queue state and restarts of this cycle (cover properties of the core)
     output logic [idscp_cc_pkg::FetchCntW-1:0] queue_cnt_o,
+    output logic queue_full_o,  // no room for another block of the region fetched
     output logic pred_valid_o,
     // Voter disagreement of this stage's registers
     output logic tmr_err_o
@@ -66,6 +67,8 @@ module idscp_cc_fetch #(
   import idscp_cc_pkg::*;
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cc_fetch: illegal Cfg")
+  `IDSCP_STATIC_ASSERT(g_ahead_check, (FetchItcmAhead >= 2) && (FetchItcmAhead <= FetchQueueDepth),
+                       "idscp_cc_fetch: ITCM run-ahead of 2 to FetchQueueDepth blocks")
 
   localparam int unsigned BlkW = AddrW - BlockOffW;  // block address bits [31:3]
   localparam logic [FetchOutW-1:0] OutMax = '1;
@@ -247,8 +250,12 @@ module idscp_cc_fetch #(
   // A presented request that a restart overtook (defer) stays valid until granted.
   logic queue_room;
   logic all_filled;
+  logic [FetchCntW-1:0] n_alloc;
+  logic room;  // the queue takes another block of this region
 
-  assign can_alloc = released_q && (defer || (!hold_i && (queue_room || use_redir)));
+  assign room = region_itcm ? (n_alloc < FetchCntW'(FetchItcmAhead)) : queue_room;
+
+  assign can_alloc = released_q && (defer || (!hold_i && (room || use_redir)));
   assign itcm_req_valid_o = can_alloc && region_itcm && !live_imem && (out_itcm_q != OutMax);
   assign imem_req_valid_o = can_alloc && region_ext && !live_itcm && (out_imem_q != OutMax);
   assign grant_itcm = itcm_req_valid_o && itcm_req_ready_i;
@@ -366,7 +373,6 @@ module idscp_cc_fetch #(
   // Fetch queue, aligner and instruction register
   // ------------------------------------------------------------------------------------------
   logic queue_err;
-  logic [FetchCntW-1:0] n_alloc;
   logic [FetchCntW-1:0] n_fill;
   addr_t dec_pc;
 
@@ -466,6 +472,7 @@ module idscp_cc_fetch #(
   assign released_o = released_q;
   assign next_pc_o = redir_q ? {redir_pc_q, 1'b0} : dec_pc;
   assign queue_cnt_o = n_alloc;
+  assign queue_full_o = !room;
   assign pred_valid_o = pred_valid;
 
   // ------------------------------------------------------------------------------------------

@@ -11,9 +11,14 @@ package idscp_cc_pkg;
   localparam int unsigned NumRegs = 16;
   typedef logic [RegIdxW-1:0] reg_idx_t;
 
-  // Fetch queue geometry: 64-bit blocks, four entries so that three TCM fetches can be in flight
-  // while the aligner drains the head block (one instruction per cycle for 32-bit code).
+  // Fetch queue geometry: 64-bit blocks, four entries, all used for external code (latency of
+  // several cycles). ITCM blocks are allocated while fewer than FetchItcmAhead are held or in
+  // flight: the ITCM answers every grant with the raw word of the next cycle, so two blocks keep
+  // the aligner fed (one block per two cycles of 32-bit code), and a deeper run-ahead only adds
+  // fetches that a redirect drops, at a port that the ITCM arbiter serves before the compute
+  // core's instruction port.
   localparam int unsigned FetchQueueDepth = 4;
+  localparam int unsigned FetchItcmAhead = 2;
   localparam int unsigned FetchPtrW = 2;
   localparam int unsigned FetchCntW = 3;  // 0..FetchQueueDepth
   localparam int unsigned FetchOutW = 3;  // outstanding fetches per port, 0..7

@@ -148,6 +148,7 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
     // does not see (the core retires such a store and reports the error on bus_err_o).
     foreach (prog.dut_errs.err_ranges[i]) dut_img.err_ranges.push_back(prog.dut_errs.err_ranges[i]);
     knobs.tcm_ready_pct = prog.knobs.tcm_ready_pct;
+    knobs.fetch_ready_pct = prog.knobs.fetch_ready_pct;
     knobs.mem_ready_pct = prog.knobs.mem_ready_pct;
     knobs.mem_lat_min = prog.knobs.mem_lat_min;
     knobs.mem_lat_max = prog.knobs.mem_lat_max;

@@ -4,6 +4,7 @@
 // cycle, answered in order) instead of holding ready low until each response.
 class idscp_cc_knobs;
   int unsigned tcm_ready_pct = 100;  // probability (percent) that a TCM port grants in a cycle
+  int unsigned fetch_ready_pct = 100;  // the same for the fetch port alone (both must grant)
   int unsigned mem_ready_pct = 100;
   int unsigned mem_lat_min = 1;  // cycles from acceptance to the response
   int unsigned mem_lat_max = 1;

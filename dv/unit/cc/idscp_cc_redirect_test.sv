@@ -14,7 +14,9 @@
 // dpc write the model continues at the new dpc. A third pass runs the control and trap
 // programs with a single-bit error in the raw TCM word of every load of their data area (suffix
 // _flip: replays under each queue state) and the trap and fetch programs with a fetch port that
-// grants in one cycle of five (suffix _slow: the queue drains, so redirects also meet it empty).
+// grants in one cycle of five (the data port at full rate), with the same raw-word errors (suffix
+// _slow: the queue drains, so redirects and replays also meet it empty), and the control and
+// fetch programs with one grant in twenty (suffix _starved).
 // The core's cover properties (idscp_cc_core, Cov*) count every redirect source against the
 // fetch queue's occupancy at the redirect; make coverage reports the bins reached.
 // Plusarg +cc_prog=<name> runs only that program.
@@ -130,7 +132,8 @@ class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
   // Data area of the programs' loads (x10 and the offsets of the prefixes).
   localparam logic [31:0] FlipLo = idscp_cc_redirect_progs::Dtcm + 32'h100;
   localparam logic [31:0] FlipHi = idscp_cc_redirect_progs::Dtcm + 32'h140;
-  localparam int unsigned SlowTcmReadyPct = 20;
+  localparam int unsigned SlowFetchReadyPct = 20;
+  localparam int unsigned StarvedFetchReadyPct = 5;
 
   virtual task run();
     string only = "";
@@ -153,6 +156,9 @@ class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
         q.push_back(rp.traps());
         q.push_back(rp.traps());
         q.push_back(rp.fetch());
+        q.push_back(rp.ctl());
+        q.push_back(rp.fetch());
+        q.push_back(rp.ctl());
         foreach (q[i]) begin
           if (i < 2) begin
             q[i].knobs.raw_flip_lo = FlipLo;
@@ -160,8 +166,12 @@ class idscp_cc_redirect_test extends idscp_dv_pkg::idscp_test;
             q[i].knobs.raw_flip_bit = 7;
             q[i].name = {q[i].name, "_flip"};
           end else begin
-            q[i].knobs.tcm_ready_pct = SlowTcmReadyPct;
-            q[i].name = {q[i].name, "_slow"};
+            // The raw-word errors too: replays while the queue is drained.
+            q[i].knobs.fetch_ready_pct = (i < 5) ? SlowFetchReadyPct : StarvedFetchReadyPct;
+            q[i].knobs.raw_flip_lo = FlipLo;
+            q[i].knobs.raw_flip_hi = FlipHi;
+            q[i].knobs.raw_flip_bit = 9;
+            q[i].name = {q[i].name, (i < 5) ? "_slow" : "_starved"};
           end
         end
       end

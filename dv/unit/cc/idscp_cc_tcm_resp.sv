@@ -134,7 +134,8 @@ class idscp_cc_tcm_resp extends idscp_dv_pkg::idscp_driver #(int);
       if (prev_wait && (!vif.req_valid || vif.req !== prev_req)) begin
         idscp_dv_pkg::idscp_report::error(name, "request withdrawn or changed before the grant");
       end
-      ready = ($urandom_range(99) < knobs.tcm_ready_pct);
+      ready = ($urandom_range(99) < knobs.tcm_ready_pct) &&
+          (!fetch_port || ($urandom_range(99) < knobs.fetch_ready_pct));
       vif.req_ready = ready;
       prev_wait = vif.req_valid && !ready;
       prev_req = vif.req;
