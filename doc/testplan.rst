@@ -188,14 +188,28 @@ interrupt).
        six delays per state, resumed at the halted pc or at a dpc written through the abstract
        access (halt within 40 cycles, cause, dpc against the model). Data words that redirect
        or trap lie behind every taken redirect; targets at block offsets 0, 2, 4 and 6. The
-       exceptions and interrupts taken must be the planned ones
+       exceptions and interrupts taken must be the planned ones. A third pass runs the control
+       and trap programs with a single-bit error in the raw word of every load of their data
+       area (replays under each queue state, ``_flip``), the trap, fetch and control programs with
+       a fetch port that grants one cycle in five and the same raw-word errors (``_slow``: the
+       queue drains), and the fetch and control programs with one fetch grant in twenty
+       (``_starved``)
      - cc_redirect ``redirect_ctl``, ``redirect_rvc``, ``redirect_ctl_ext``,
        ``redirect_rvc_ext``, ``redirect_ports``, ``redirect_trap``, ``redirect_fetch``,
-       ``redirect_irq``, ``redirect_dbg``, each again with ``_bp``
-     - halts and dpc writes (printed)
+       ``redirect_irq``, ``redirect_dbg``, each again with ``_bp``; ``redirect_ctl_flip``,
+       ``redirect_trap_flip``, ``redirect_trap_slow``, ``redirect_fetch_slow``,
+       ``redirect_ctl_slow``, ``redirect_fetch_starved``, ``redirect_ctl_starved``
+     - halts and dpc writes (printed); cover properties ``Cov<source><state>`` of
+       ``idscp_cc_core``: each redirect source (JAL, backward branch, forward branch, JALR,
+       trap, interrupt, MRET, FENCE.I, CSR write, debug resume, load replay) with the fetch
+       queue empty, half full (entries allocated, room for another block) and full (no room: two
+       blocks of ITCM code, four of external code) in the redirect's cycle, counted in
+       ``coverage.dat`` (``make coverage``); a resume is asserted to meet an empty queue
+       (``ResumeQueueEmpty``)
    * - Cycle figures of the chapter's performance table from the retire interface (cycles
        between retirements in a stream of 16): TCM load and dependent add, independent TCM loads,
-       taken forward and backward branch, JAL, JALR, MUL, DIV; each printed as
+       taken forward and backward branch, JAL, JALR, MUL, DIV, and the load pair and JAL with a
+       single-bit raw-word error in every load and every fetch block (replays); each printed as
        ``cc_directed: <name> <cycles> (chapter <value>, aim <aim>)`` and checked equal to the
        chapter's value of the present design (check ``cycle_table``); the aims of the pipeline
        redesign are printed, not checked
@@ -206,32 +220,38 @@ Not yet covered: debug access port beyond halt, resume, the dpc read and the dpc
 ``cc_redirect`` (step, other abstract writes, triggers) and ``err_o`` event checking beyond the
 voter count. The unit bench compares with the reference model (``dv/ref``), not with Spike: its
 programs are assembled by the testbench, not built as ELF files. The queue states are set by
-the code as described; the bench does not observe the queue's occupancy. TCM errors under the
+the code as described; the bench itself does not check the queue's occupancy: the core's cover
+properties count it at every redirect (coverage data, not a pass/fail check). TCM errors under the
 control core need the real TCM and EMU: ``top_cc_ecc`` (top-level tests).
 
 Results
 ~~~~~~~
 
-Runs of this revision (seed 1, both configurations): ``make test TESTS="cc cc_directed"``
-(``cc_directed``, ``cc_random``, ``cc_upset``, ``cc_redirect``): 8 of 8 pass; ``cc_directed``
-93 of 93 programs in each configuration (85 and the 8 cycle programs).
+Runs of this revision (seed 1, both configurations; ``mut_cc`` bringup-min): ``make test
+TESTS="cc_directed cc_random cc_upset cc_redirect cc_replay mut_cc"``: 11 of 11 pass.
 
-* ``cc_redirect``: 18 of 18 programs pass in each configuration; per run 16 exceptions in
-  ``redirect_trap``, 4 in ``redirect_fetch`` and 24 interrupts in ``redirect_irq``, and 48
-  debug halts over both runs of ``redirect_dbg``, 24 of them resumed at a new dpc.
-* ``cc_directed`` cycle figures (``make test TESTS=cc_directed``, both configurations the
-  same), each equal to the chapter's value: TCM load and dependent add 4.00 (aim 3), independent
-  TCM loads 1.50, taken forward branch 6.00 (aim 4), taken backward branch 5.00 (aim 4), JAL
-  5.00 (aim 3), JALR 6.00 (aim 4), MUL 35.00 (aim 10), DIV 35.00 (aim 35).
-* Sensitivity, each a one-line fault in a copy of the RTL (server-main): a CSR write that does
-  not refetch (``idscp_cc_wb``, redirect of a completion) fails ``cc_redirect`` in
-  ``redirect_fetch`` (the instruction behind the PMP write executes instead of faulting);
-  FENCE.I that does not refetch fails it there too (the old instruction executes); backward
-  branches not predicted in decode (``idscp_cc_id``, ``predict``) fail ``cc_directed`` by its
-  check ``cycle_table`` alone (taken backward branch 6.00 cycles, chapter 5.00), which no other
-  check of ``cc_directed`` notices. A fault that drops poison from the data TCM response
-  (``idscp_cc_lsu``) against ``top_cc_ecc`` was prepared but not run (no free slot for the
-  top-level bench in the time of this revision).
+* ``cc_directed``: 95 of 95 programs in each configuration (85 and the 10 cycle programs); cycle
+  figures (both configurations the same), each equal to the chapter's value: TCM load and
+  dependent add 3.00 (aim 3), independent TCM loads 1.00 (aim 1), taken forward branch 4.00
+  (aim 4), taken backward branch 3.00 (aim 4), JAL 3.00 (aim 3), JALR 4.00 (aim 4), MUL 10.00
+  (aim 10), DIV 34.00 (aim 35), the load pair with a single-bit raw-word error in every load
+  4.00 (aim 6), JAL with one in every fetch block 5.00 (aim 6).
+* ``cc_redirect``: 25 of 25 programs in each configuration; per run 16 exceptions in each ``redirect_trap*`` program, 4 in
+  each ``redirect_fetch*`` program and 24 interrupts in ``redirect_irq``, and 48 debug halts over
+  both runs of ``redirect_dbg``, 24 of them resumed at a new dpc. Cover properties reached
+  (both configurations summed): all 31 (ten sources with the queue empty, half full and full,
+  6 to 1,056 hits per bin, and the resume with the queue empty; ``ResumeQueueEmpty`` held). Before the fault-bit fix of this revision the
+  ``redirect_fetch`` programs failed (the instruction behind a PMP write that denies the upper
+  granule of its block executed: the queue entry's granule fault bits were swapped).
+* The interrupt rule (no interrupt taken on a multiply/divide in writeback, checked by the
+  scoreboard in every program): on the revision before it, ``cc_random`` (server-main) fails 4
+  of its 12 programs with 54 such interrupts.
+* ``cc_replay``: 24 of 24 programs in each configuration; 16 load + use pairs take 64 cycles
+  against 48 without the flips, the 64-instruction ALU block 64 cycles with and without its 84
+  flipped fetch words. ``cc_upset``: 265 and 676 upsets, each counted once.
+* Top-level tests of this revision: ``make test TESTS="top_ctq top_emu top_fp_wait top_ctq_full
+  top_rand_cc top_dbg top_dbg_muldiv top_boot top_cc_ecc top_seu_ctrl"``: 16 of 16 pass
+  (``top_ctq`` worst of 16 placements 190 cycles).
 
 Compute core (idscp_cmp_core)
 -----------------------------

@@ -250,52 +250,87 @@ Rules of use:
   written); the speculatively used raw word never commits, retires or reaches a store.
 * The compute ports (``cmpi``, ``cmpd``) and ``ext`` are unchanged (response only at g + 2).
 
-Redirect rules (second pipeline design):
+Redirect rules (second pipeline design, as built):
 
-* Sources, oldest first: writeback (trap, MRET, FENCE.I, CSR write, debug halt, resume, end of
-  a single step, load replay), execute (branch or jump outcome that differs from the
-  prediction: taken for JAL and backward conditional branches, not taken for forward ones;
-  JALR always), fetch predecode (JAL and backward conditional branch predicted taken). An
-  older redirect wins over a younger one in the same cycle.
-* A writeback or execute redirect in cycle t flushes the younger stages in cycle t (decode and
-  the instruction queue; writeback also execute), as before. Its target is registered once at
-  the end of t; the fetch request for the target is presented from that register in t + 1. No
-  fetch-side register takes its next value from a same-cycle writeback completion or execute
-  stall: the fetch stage writes its instruction queue under a credit count returned by
-  decode, registered.
-* Predecode: as a fetch block enters the instruction queue, the instruction boundaries of the
-  block are known from the entry pc; the first JAL (``jal``, ``c.j``, ``c.jal``) or
-  conditional branch with a negative offset (``beq`` .. ``bgeu``, ``c.beqz``, ``c.bnez``) at or
-  after the entry pc is predicted taken: its target (pc + imm, fetch's own adder) is the next
-  fetch address and the rest of the block is not delivered. Forward branches and JALR are
-  predicted not taken. The instruction carries its prediction to decode, which confirms it
-  (the full decoder), and execute corrects a misprediction with the redirect above.
-* Responses of requests outstanding at a redirect are dropped (per-port counts as before).
+* Sources, oldest first: writeback (trap, interrupt, MRET, FENCE.I, CSR write, debug halt,
+  resume, end of a single step, halt after a multiply/divide; a load replay whose corrected
+  response has ``error`` or ``poison`` takes its trap), execute (branch or jump outcome that
+  differs from fetch's prediction: taken for JAL and backward conditional branches, not taken
+  for forward ones; JALR always), fetch's predecode (JAL and backward conditional branch,
+  predicted taken). Writeback wins over execute in the same cycle; neither reaches fetch in
+  its own cycle, so a prediction of that cycle is overridden one cycle later.
+* A writeback or execute redirect in cycle t flushes the younger stages in cycle t: decode
+  (not loaded into execute) and, for writeback, execute. Fetch registers the redirect at the
+  end of t (``u_fetch.u_redir_q``, target ``u_fetch.u_redir_pc_q``). In t + 1:
+
+  * the request for the target's block is presented from that register (the fetch address
+    multiplexer selects it), on the port of the target's region, regardless of the stale
+    queue's counts and of requests of the old stream outstanding on the other port; a request
+    of the old stream presented and not granted in t (``u_fetch.u_req_wait_q``) or deferred
+    earlier (``u_fetch.u_defer_q``) stays presented until its grant (valid/ready rule), is
+    dropped when it returns, and the target's request follows in the cycle after that grant;
+  * the instruction buffer's contents are stale: ``ir_valid`` to decode is low, decode takes
+    nothing; a prediction is not made;
+  * at the end of t + 1 the queue's pointers and counts restart (a grant of t + 1 for the
+    target allocates the first entry), every fill and response of the old stream is dropped
+    (per-port drop counts: all requests outstanding after t + 1 except a grant for the
+    target), the buffer is emptied and the decode pc takes the target.
+
+  A second writeback or execute redirect in t + 1 is registered in turn and applied in t + 2.
+  No fetch-side register takes its next value from a same-cycle writeback or execute decision:
+  the fetch address, the queue's counts, pointers and entries, the drop counts and the decode
+  pc take a writeback or execute redirect only through ``u_redir_q``. Decode's take of the
+  buffer's head is not gated by the same-cycle redirect either (an entry taken then is dropped
+  with the buffer in t + 1); the buffer's control register takes decode's take, which waits
+  for execute (``ex_ready``), the one path of the writeback completion chain into fetch.
+* The instruction buffer (two entries) is the instruction queue of the design: the aligner
+  writes it while it had a free entry at the start of the cycle (its registered count is the
+  credit), so fetch runs ahead of decode by the buffer and the fetch queue: ITCM blocks are
+  requested while fewer than two (``idscp_cc_pkg::FetchItcmAhead``) are allocated, external
+  blocks while fewer than four (``FetchQueueDepth``). Two ITCM blocks keep the aligner fed (the
+  raw word arrives in the cycle after the grant); more would only add fetches that a redirect
+  drops, on the control core's ITCM port, which the TCM arbiter serves before the compute
+  core's instruction port (see Performance, context broadcast).
+* Predecode: as the aligner writes an instruction into the instruction buffer, it marks it
+  predicted taken (``ir.predicted``) when it is ``jal``, ``c.j`` or ``c.jal``, or a
+  conditional branch (``beq`` .. ``bgeu`` opcode, ``c.beqz``, ``c.bnez``) whose offset is
+  negative (sign bit of the instruction), and neither of its granules faulted; the test uses
+  the instruction bits beside the RVC expansion (opcode and sign bit only: an illegal encoding
+  with that opcode, such as a JAL naming x16 or a branch with funct3 2, is predicted too).
+  In the first cycle a predicted instruction is the buffer's head (the instruction decode
+  sees) and no registered redirect is applied, fetch restarts at its target, pc + imm (the J
+  or B immediate of the expanded instruction, fetch's own adder), in that cycle: the fetch
+  address (or, with a request presented and not granted, the deferred request as above), the
+  queue's counts and the decode pc take the target at the end of the cycle, a grant of that
+  cycle is dropped, the jump stays at the buffer's head (marked, ``ib_ctl.pred``, so it is
+  predicted once) and a younger buffer entry is dropped. The prediction does not wait for
+  decode to take the jump. Forward branches and JALR are predicted not taken.
+* Decode confirms: the decoder's prediction rule (JAL, or a branch with a negative immediate)
+  holds exactly for the instructions fetch marked, illegal ones excepted (assertions
+  ``PredictEveryJump``, ``PredictOnlyJumps`` of ``idscp_cc_id``); decode carries the mark to
+  execute (``idex.predicted``). Execute corrects: in its first execute cycle an instruction
+  whose outcome (taken for a taken branch or a jump, not taken otherwise, an illegal
+  instruction included) differs from the mark redirects to the target or to pc + length, as
+  above.
+* Responses of requests outstanding at a restart are dropped (per-port counts).
 
 Cycle aims of this design (measured by ``make test TESTS=cc_directed``, table of Performance,
-ideal responders, from the ITCM): a TCM load and its dependent ALU instruction at most 3 cycles
-as a pair; independent TCM loads one per cycle; a taken branch at most 4 cycles; JALR at most 4;
-JAL at most 3; MUL at most 10; DIV at most 35; a replayed fetch or load (single-bit error
-injected in the word) at most 3 cycles more than without the error.
+ideal responders, from the ITCM; the figures reached are in Performance): a TCM load and its
+dependent ALU instruction at most 3 cycles as a pair; independent TCM loads one per cycle; a
+taken branch at most 4 cycles; JALR at most 4; JAL at most 3; MUL at most 10; DIV at most 35; a
+replayed fetch or load (single-bit error injected in the word) at most 3 cycles more than
+without the error.
 
 Status in this revision. Built: the raw-word ports (TCM subsystem and core), the speculative
 use of the raw word by loads (completion in the first writeback cycle, decode bypass) and by
-fetch (queue fill at grant + 1), the load replay (one cycle) and the fetch hold of a pending
-block (one cycle in the queue; two cycles against the raw-word bypass of an empty queue), the radix-16 multiply, and the split of the writeback stage (decision, data
-access) and of the fetch stage (queue and aligner). Also built: the raw
-fetch word of an empty queue straight into the aligner (the IR loads in the raw word's cycle
-when its syndrome is zero), which gives the JAL, taken-branch and JALR figures of
-Performance. Built as
-well: a two-entry instruction buffer between the aligner and decode, written while it had a
-free entry at the start of the cycle (its registered count is the aligner's credit), so
-decode's take of a cycle reaches only the buffer's control register and no fetch-side register
-takes its next value from a same-cycle writeback completion or execute stall. Not built: the
-registered redirect (an execute or writeback redirect still loads the fetch address register
-and flushes the queue in its own cycle), and the predecode of JAL and backward branches as a
-block enters the queue (they are still predicted in decode from the head of the instruction
-buffer). A raw ITCM word or a
-raw data word without a valid copy (an error answer) is treated like one with a non-zero
-syndrome.
+fetch (queue fill at grant + 1, and the raw word straight into the aligner when the queue is
+empty and its syndrome is zero), the load replay (one cycle) and the fetch hold of a pending
+block (its entry waits one cycle for the corrected word), the radix-16 multiply, the split of
+the writeback stage (decision, data access) and of the fetch stage (requests, queue), the
+two-entry instruction buffer written under its registered credit, the registered redirect of
+writeback and execute and the predecode with fetch's own target adder (rules above). A raw
+ITCM word or a raw data word without a valid copy (an error answer) is treated like one with a
+non-zero syndrome.
 
 Reset and boot
 ~~~~~~~~~~~~~~
@@ -443,8 +478,9 @@ is U, or the mode is M and ``mstatus.MIE`` is set. Priority among pending interr
 MSI (3) > MTI (7) > local 16, 17, ..., 31 (lowest index first). ``mcause`` = 0x80000000 | code,
 ``mtval`` = 0, ``mepc`` = pc of the instruction in writeback that did not execute. An interrupt is
 only taken on an instruction that has reached writeback; with an empty pipeline it waits for the
-next instruction. From the input pin: irq_i registered (1 cycle), then taken on the next
-instruction in writeback.
+next instruction. It is not taken on a multiply/divide in writeback (whose result is finished
+there): the multiply/divide completes and the interrupt is taken on the next instruction. From
+the input pin: irq_i registered (1 cycle), then taken on the next instruction in writeback.
 
 WFI (allowed in U mode, TW is 0) retires when any interrupt is pending and enabled in mie
 (``mip & mie != 0``), regardless of ``mstatus.MIE``, or when a debug halt request is present, or
@@ -489,16 +525,18 @@ Debug
 
   Promised latency (halt_req high from cycle h on, boot release seen): ``halted`` is high in
   cycle h + 1 whenever writeback holds no data access in flight and execute no multiply/divide
-  that has started (any other instruction mix, including a fetch that has not returned); with
-  a data access in flight, in the cycle after the access completes and the next boundary is
+  that has started (any other instruction mix, including a fetch that has not returned); with a
+  data access in flight, in the cycle after the access completes and the next boundary is
   reached, i.e. h + 4 at most for a TCM access without back-pressure; with a started
-  multiply/divide in execute, in the cycle after it completes in writeback, i.e. h + 35 at
-  most (it has spent at least one of its 35 execute cycles) unless an access ahead of it
-  holds writeback longer. Register-bus loads and external accesses add their response latency
-  (a register-bus load behind posted stores also theirs); posted stores do not delay a halt
-  (they are not in writeback and complete while the core is halted). A WFI in writeback
-  completes at once on a halt request. Checked by ``cc_directed`` (halts at irregular points
-  of six TCM programs and at every 20 cycles after each resume in the multiply/divide
+  multiply/divide in execute, in the cycle after it completes in writeback, i.e. h + 35 at most
+  (it has spent at least one of its 35 execute cycles) unless an access ahead of it holds
+  writeback longer. Register-bus loads and external accesses add their response latency (a
+  register-bus load behind posted stores also theirs); posted stores do not delay a halt (they
+  are not in writeback and complete while the core is halted). A WFI waiting in writeback
+  completes at once on a halt request; a WFI in its first writeback cycle is halted before
+  (``dpc`` = its pc), or, while execute holds a busy multiply/divide (the request waits), enters
+  its wait and completes in the next cycle. Checked by ``cc_directed`` (halts at irregular
+  points of six TCM programs and at every 20 cycles after each resume in the multiply/divide
   program, both configurations: latency, cause and ``dpc`` equal to the reference model's next
   pc each time, a latency over 4 cycles only right after a multiply/divide and at most 35; the
   programs then complete and match the model) and at the top level by ``top_dbg_muldiv``.
@@ -569,8 +607,8 @@ Triplicated registers (upset injection)
 There is no flop in ``rtl/ctrl_core`` other than ``idscp_tmr_reg`` instances: ``make lint``
 fails on any ``always_ff`` in the folder, and ``make elab`` (target ``elab-tmr``) synthesizes and
 flattens the core with Yosys in both configurations and fails unless every flop of the netlist is
-one of the three copies of an ``idscp_tmr_reg`` bit and every bit still has three (measured: 7704
-flops, 2568 triplicated bits, in both configurations). Each instance is
+one of the three copies of an ``idscp_tmr_reg`` bit and every bit still has three (measured on
+this revision: 8244 flops, 2748 triplicated bits, in both configurations). Each instance is
 named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q``. A test forces
 ``<path>.copy_b_q[bit]`` for one cycle. Instances (path below ``idscp_cc_core``, width):
 
@@ -591,7 +629,13 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
      - pc of the next instruction to align [31:1]
    * - ``u_fetch.u_defer_q``
      - 1
-     - a redirect waits for a presented request
+     - a restart waits for a presented request
+   * - ``u_fetch.u_redir_q``, ``u_fetch.u_redir_pc_q``
+     - 1, 31
+     - a writeback or execute redirect of the last cycle, applied now; its target [31:1]
+   * - ``u_fetch.u_req_wait_q``
+     - 1
+     - a fetch request was presented and not granted in the last cycle
    * - ``u_fetch.u_queue.u_rd_ptr_q``, ``u_alloc_ptr_q``, ``u_fill_ptr_q``
      - 2 each
      - fetch queue pointers
@@ -738,6 +782,11 @@ is the customer's figure for the second pipeline design.
      - 1.00
      - 1.00
      - -
+   * - conditional branch, taken, backward (each the first instruction at the target of the
+       one before)
+     - 5.00
+     - 3.00
+     - at most 4
    * - loop iteration: ``addi`` + backward ``bne`` taken
      - 6.06
      - 4.06
@@ -758,6 +807,16 @@ is the customer's figure for the second pipeline design.
      - 35.00
      - 34.00
      - at most 35
+   * - load word, DTCM + dependent ``add`` (pair), a single-bit error in the raw word of every
+       load (replay)
+     - -
+     - 4.00
+     - at most 6 (3 more than without the error)
+   * - JAL, a single-bit error in the raw word of every fetch block (the target's block waits
+       for its corrected word)
+     - -
+     - 5.00
+     - at most 6 (3 more than without the error)
 
 Notes on the figures:
 
@@ -772,13 +831,16 @@ Notes on the figures:
   corrected response, no raw word). A load right behind a TCM store is requested early but
   presented after the store's request, which it follows by two cycles (pair of store and load
   = 5 cycles).
-* Taken JAL and backward branches are redirected from decode: 2 cycles of penalty remain
-  (request, the raw word one cycle after the grant straight into the IR: with the queue empty,
-  as after every redirect, the aligner takes the raw word of that cycle). JALR, forward taken
-  branches and mispredicted backward branches are redirected from execute (3 cycles of
-  penalty). A raw word with a non-zero syndrome is not bypassed; its block waits one cycle in
-  the queue for the corrected word (2 cycles more than the bypass). No branch target buffer
-  (about 60 triplicated bits per entry with its compare in the fetch address path).
+* Taken JAL and backward branches are predicted by fetch when they reach the instruction
+  buffer's head (the cycle decode sees them): 2 cycles of penalty remain (request, the raw
+  word one cycle after the grant straight into the aligner and the buffer: with the queue
+  empty, as after every restart, the aligner takes the raw word of that cycle). JALR, forward
+  taken branches and mispredicted backward branches are redirected from execute (3 cycles of
+  penalty: the redirect register adds no cycle, the target's request is presented from it in
+  the cycle after the redirect, as the fetch address register was loaded before). A raw word
+  with a non-zero syndrome is not bypassed; its block waits one cycle in the queue for the
+  corrected word (2 cycles more than the bypass). No branch target buffer (about 60
+  triplicated bits per entry with its compare in the fetch address path).
 * Multiply: 10 cycles in execute (setup, 8 radix-16 steps, result; a negative MULH/MULHSU
   product adds its sign cycle, 11). Divide: 34 cycles, 35 when the quotient or remainder is
   negated. CSR write, FENCE.I, MRET and traps: refetch.
@@ -823,6 +885,22 @@ the figure: faster pushes would not shorten it, an earlier first push does. With
 straight-line code grouped 8, 8, 8, 8 (first push at +14, hand-over at +15) the figure was 193
 cycles.
 
+Second pipeline design (this revision, the driver's ``idscp_ctq_broadcast`` and
+``idscp_ctq_restore`` as linked, worst of 16 placements: each routine at 0, 2, 4 and 6 bytes
+from an 8-byte boundary, ``make test TESTS=top_ctq``, server-main): worst 190 cycles (174 to
+190; routine offsets 0/2 and 0/4 the worst), target met by 10 cycles. With the fetch
+queue's four blocks of ITCM run-ahead the worst placement took 212 cycles (187 to 212), the
+revision before the second design 188 (178 to 188). Traced with the test's per-run lines: the
+control core's pushes and STATUS reads came as early as or earlier than before (pushes from +1,
+groups at +1, +22, +93 and +128 for the routine at offset 0; STATUS every 18 cycles instead of
+22 to 41), but the compute harts popped their 32 words at 5.2 cycles per word instead of 4.3
+(first pop at +29 to +32, last at +188 to +195, against +27 to +34 and +161 to +167): the
+restore routine runs from the ITCM, and each control-core redirect (two per STATUS poll: the
+mispredicted loop-exit branch and the jump back) restarted a run-ahead of four blocks, most of
+them dropped, on the ITCM port that the TCM arbiter serves before the compute instruction
+port. With the run-ahead of ITCM code limited to two blocks (no cycle of the Performance table
+changes) the compute pops and the figure are as listed.
+
 Microarchitecture
 -----------------
 
@@ -835,22 +913,23 @@ Modules
    * - Module
      - Function
    * - ``idscp_cc_core``
-     - Top: stage interconnect, redirect priority (writeback over execute over decode), pc of
-       the oldest instruction not in writeback (halt), debug access request register,
-       disagreement event and counter.
+     - Top: stage interconnect, redirect priority (writeback over execute), pc of the oldest
+       instruction not in writeback (halt), debug access request register, disagreement event
+       and counter, cover properties of the redirect sources.
    * - ``idscp_cc_fetch``
-     - IF: fetch address, port selection, drop counters, the grant flop that marks the cycle
-       of an ITCM block's raw word. Two ``idscp_cc_pmp`` instances check both granules of the
-       block being requested.
+     - IF: the redirect register (writeback and execute redirects), fetch address and its
+       multiplexer (registered redirect target), port selection, drop counters, deferred
+       requests, the grant flop that marks the cycle of an ITCM block's raw word. Two
+       ``idscp_cc_pmp`` instances check both granules of the block being requested.
    * - ``idscp_cc_fetch_queue``
      - 4-entry fetch queue (fill with the raw word, pending entries and their fix with the
-       corrected word, the raw-word bypass of an empty queue), aligner, decode pc, two-entry
-       instruction buffer read by decode; ``idscp_cc_rvc`` expands compressed instructions.
+       corrected word, the raw-word bypass of an empty queue), aligner, predecode (JAL,
+       backward branch) and the prediction's target adder, decode pc, two-entry instruction
+       buffer read by decode; ``idscp_cc_rvc`` expands compressed instructions.
    * - ``idscp_cc_id``
      - ID: ``idscp_cc_decoder``, register read, interlock and bypass, pc + imm and pc +
-       length adders, early-load address adder (rs1 + imm) and TCM range check, static
-       prediction (JAL, backward branch) with the fetch redirect, execute-trigger compare,
-       decode/execute register.
+       length adders, early-load address adder (rs1 + imm) and TCM range check, check of
+       fetch's prediction mark, execute-trigger compare, decode/execute register.
    * - ``idscp_cc_regfile``
      - x1..x15 as ``gen_rf[i].u_rf_q``; two decode read ports, one debug read port, one write
        port.
@@ -866,7 +945,9 @@ Modules
        data port and the posting of stores.
    * - ``idscp_cc_wb_mem``
      - Data-access state machine of writeback (posted stores, early loads and their raw-word
-       completion, request/response, WFI, FENCE wait) and the replay of a raw-word load.
+       completion, request/response, WFI and its wake, FENCE wait), the replay of a raw-word
+       load, writeback's completion apart from a response and its ready for the next
+       instruction (without the first-cycle decision).
    * - ``idscp_cc_retire``
      - Retire record register: captures the record at the commit edge, drives ``retire_o``;
        withdraws a raw-word load's record in its replay cycle.
@@ -883,8 +964,9 @@ Modules
 Pipeline and hazards
 ~~~~~~~~~~~~~~~~~~~~
 
-* IF: a block request is presented from the fetch address flop when the queue has room and
-  the other port has no live request (so responses of both ports return in program order).
+* IF: a block request is presented from the fetch address flop when the queue has room (ITCM:
+  fewer than two blocks allocated; external memory: fewer than four) and the other port has no
+  live request (so responses of both ports return in program order).
   The entry is allocated at the grant with its two PMP fault bits. An ITCM block fills it with
   the raw word of grant + 1 (``u_itcm_due_q``, the grant registered, marks that cycle; the
   port's valid inputs do not reach the queue control); when the raw word's syndrome is
@@ -894,9 +976,11 @@ Pipeline and hazards
   the queue is empty and the raw word's syndrome is zero, the aligner reads the raw word in the
   cycle it arrives (the IR loads then, one cycle before the entry could be read). An external
   block fills its entry at its response.
-  A redirect resets the queue and sets the drop count of each port to its outstanding count;
-  a request presented but not granted at a redirect stays presented (``u_defer_q``) and is
-  counted as dropped when granted, after which fetch continues at the redirect target. The
+  A writeback or execute redirect reaches fetch one cycle later through its register (see
+  Redirect rules); a restart (that register, or a prediction) resets the queue and sets the
+  drop count of each port to its outstanding count (less a grant for the target); a request
+  presented but not granted at a restart stays presented (``u_defer_q``) and is counted as
+  dropped when granted, after which fetch continues at the target. The
   aligner reads the head (and next) entry and writes the instruction buffer (two
   instruction registers) when the buffer had a free entry at the start of the cycle; decode
   reads the buffer's head. In steady state one entry is held: the aligner writes and decode
@@ -906,22 +990,26 @@ Pipeline and hazards
   otherwise waits; a register written by the instruction in writeback is taken from the
   writeback data in the cycle it is written, otherwise it waits. Loads and CSR reads thus
   cost no extra cycle once their writeback completes.
-* ID prediction: a JAL, and a conditional branch with a negative offset, redirect fetch to
-  pc + imm from decode as soon as they are in the IR (whether or not decode can pass them on
-  in that cycle), once (``ir.predicted``); the fetch queue is flushed and the jump (the head of
-  the instruction buffer) kept, a younger entry of the buffer dropped. Older
-  redirects (writeback, execute) win in the same cycle.
+* Prediction (fetch): the aligner's predecode marks a JAL, and a conditional branch with a
+  negative offset, as it writes it into the instruction buffer (``ir.predicted``); when the
+  marked instruction is the buffer's head, fetch restarts at pc + imm from its own adder, once
+  (``ib_ctl.pred``), whether or not decode takes it in that cycle; the fetch queue is restarted
+  and the jump kept, a younger entry of the buffer dropped. A writeback or execute redirect of
+  the same cycle overrides it in the next cycle (registered). Decode checks the mark against
+  its decoder and passes it to execute.
 * ID early load: for a load whose base register is not produced by the instruction in
   execute and is not a load or CSR result in writeback, a second adder computes rs1 + imm
   from the register file or the writeback result flop; when that address is an aligned
-  address inside the configured TCMs, the LSU request register is loaded as the load moves to
-  execute (``idex.early``), provided the register is free, and execute and writeback hold no
+  address inside the configured TCMs, the LSU request register is made valid as the load moves
+  to execute (``idex.early``), provided the register is free (its address and size are written
+  in every cycle a load is in decode and the register is free), and execute and writeback hold no
   WFI or FENCE.I (which could keep the load in execute beyond its response). The TCM answers
   while the load is in writeback, in its first or second cycle.
-* EX: a branch or jump whose outcome differs from decode's prediction (taken for JAL and
+* EX: a branch or jump whose outcome differs from fetch's prediction mark (taken for JAL and
   backward branches, else not taken; JALR always) redirects fetch in its first cycle in
   execute, once (``u_redirected_q``), to the target or to pc + length; the instruction in
-  decode is dropped in that cycle only. The load/store triggers are compared with the data
+  decode is dropped in that cycle (fetch applies the redirect in the next, see Redirect
+  rules). The load/store triggers are compared with the data
   address here; the match and its action go to writeback in ``exwb.trig_ls`` and
   ``exwb.trig_ls_halt``.
 * WB: the first cycle performs every check; a posted store retires in it; an early load whose
@@ -966,23 +1054,36 @@ deserve attention at 400 MHz:
 
 * Execute-to-decode bypass: ALU adder, result mux, bypass mux into the decode/execute
   register (one adder plus about 4 gate levels, plus the voter of the source flops).
-* Writeback completion: data response valid -> ``wb_ready`` -> execute advance -> decode
-  fire -> the instruction buffer's count and read pointer (4 bits) and the decode/execute
+* Writeback completion: data response valid -> ``wb_ready`` -> execute ready -> decode
+  take -> the instruction buffer's count and read pointer (4 bits) and the decode/execute
   register enable; the aligner, the fetch queue and the decode pc do not depend on decode's
-  take of the same cycle. The CSR legality check of the instruction in writeback has its own
-  address input from the execute/writeback register (the debug port's check keeps the
-  multiplexer selected by the halted flop), so the chain starts at flops without that
-  multiplexer. The
-  response valid joins ``wb_ready`` in one term (a response ends the instruction, by
-  completion or by an access fault); the response source (TCM or the port writeback waits
-  on) and so the data and error multiplexers are selected by flops (the TCM response owner,
-  the port register), not by the response valid. The debug halt request joins the chain only
-  at the head of the first-cycle decision, gated by two flop terms (writeback holds a
-  multiply/divide, the multiply/divide unit is busy); the halt after a multiply/divide adds
-  one flop term to the redirect of a completion, as the single step does. No other input of
-  the debug port reaches the chain: the abstract-access request is registered at the port
-  (it shares the CSR address multiplexer and legality check with the instruction in
-  writeback), and the load/store trigger match comes from the execute/writeback register.
+  take of the same cycle. ``wb_ready`` is the completion of the instruction in writeback
+  without the first cycle's decision (halt request, interrupt, trigger, fault and illegal
+  checks): where the two differ writeback redirects and kills execute, whose advance (not its
+  ready) is gated by the flush; execute's ready and decode's take do not wait for the flush
+  either (the flush clears the decode/execute valid and the buffer restarts one cycle later),
+  and a WFI in its first cycle does not complete on the halt request alone (Debug). So neither
+  the halt request input, nor the PMP compares, nor the trap decision reach the decode/execute
+  register's enable, the early-load request or the instruction buffer's control: they end at
+  the valid flops of decode/execute and execute/writeback, the execute/writeback register's
+  enable, the multiply/divide kill, the LSU's cancel, the redirect register and the CSR file.
+  The CSR legality check of the instruction in writeback has its own address input from the
+  execute/writeback register (the debug port's check keeps the multiplexer selected by the
+  halted flop). The response valid joins ``wb_ready`` in one term (a response ends the
+  instruction, by completion or by an access fault); the response source (TCM or the port
+  writeback waits on) and so the data and error multiplexers are selected by flops (the TCM
+  response owner, the port register), not by the response valid. The debug halt request joins
+  the first-cycle decision only (halt before, gated by two flop terms: writeback holds a
+  multiply/divide, the multiply/divide unit is busy; the halt after a multiply/divide adds one
+  flop term to the redirect of a completion, as the single step does) and the wake of a
+  waiting WFI. No other input of the debug port reaches the chain: the abstract-access request
+  is registered at the port (it shares the CSR address multiplexer and legality check with the
+  instruction in writeback), and the load/store trigger match comes from the execute/writeback
+  register.
+* Writeback and execute redirect: first-cycle decision (halt request, PMP compare, trap
+  decision) or branch compare -> redirect valid and target (trap vector adder) -> the redirect
+  register in fetch (32 bits) and the flush of decode and execute (their valid flops, the
+  multiply/divide kill, the LSU's cancel of an early load). Nothing else of fetch.
 * Load data: raw TCM word (the RAM output of grant + 1 through the TCM's port multiplexer, not
   from a flop) -> word/byte select and extension -> register write data and decode bypass ->
   decode/execute register. The completion of a raw-word load comes from flops (the owner flop
@@ -1006,13 +1107,19 @@ deserve attention at 400 MHz:
 * Load/store trigger: ALU adder -> masked 32-bit compare with the trigger inputs -> lowest
   matching trigger -> execute/writeback register (in parallel with the execute-to-decode
   bypass, about as deep).
-* Branch redirect: 32-bit comparator on execute operands -> fetch address mux and queue
-  control.
-* Early load address: IR flop -> register file read mux -> writeback-result select -> 32-bit
-  adder (rs1 + imm) -> region and size compare -> request register enable. One adder plus
-  about 8 gate levels; the base never comes from the execute bypass.
-* Decode redirect: IR flop -> decoder (JAL, branch sign) -> redirect valid -> fetch queue
-  control; pc + imm adder -> fetch address register.
+* Branch redirect: 32-bit comparator on execute operands -> redirect register.
+* Early load address: instruction buffer flops (head select) -> register file read mux (read
+  at the instruction's rs1 field, not at the decoder's output) -> writeback-result select
+  (compared with the same field) -> 32-bit adder (rs1 + imm) -> request address register (its
+  enable is "a load in decode and the register free", from the decoder, not the range check)
+  and -> region and size compare -> request valid flop. The base never comes from the execute
+  bypass.
+* Prediction: instruction buffer flops (head select by the read pointer flop) -> mark and
+  ``ib_ctl.pred`` -> queue counts, pointers and buffer control; head pc + J/B immediate (one
+  32-bit adder) -> fetch address register and decode pc. Registered redirect: redirect
+  register -> fetch address multiplexer -> region decode and PMP compares -> request valid
+  (port outputs) and the queue entry's fault bits; the grant of that request -> allocation and
+  counts, as for any request.
 * Early-load grant: ``dtcm_req_ready_i`` -> ``early_free`` -> decode fire (joins the existing
   writeback completion chain).
 * Register-bus post: ``rbs_req_ready_i``/``rbp_req_ready_i`` -> buffer grant -> buffer free
@@ -1024,7 +1131,25 @@ deserve attention at 400 MHz:
 
 Synthesis of the unit alone (``make synth SYNTH_TOP=idscp_cc_core``, server-main, ASAP7 slow
 corner before placement, 2500 ps, inputs and outputs constrained at 30 % of the period, i.e. 750
-ps of input delay), steps of the second design, one run each: with the raw TCM word, the
+ps of input delay), this revision: 55,880 cells, 8,244 registers, no failing endpoint, worst
+slack 421.19 ps, from the halt request input ``dbg_req_i`` through the first-cycle decision and
+the writeback redirect into the redirect register's target (``u_fetch.u_redir_pc_q``, through
+the trap vector multiplexer), next 424.94 ps from the same input through the flush into the
+multiply/divide unit's state (``u_ex.u_muldiv.u_state_q``, its kill); register to register
+550.39 ps, from a PMP address flop (``u_csr.gen_pmp[1].u_pmpaddr_q``) through the PMP compare
+and the same decision into the same target register. The customer's margin of 250 ps is met,
+inputs and outputs included. The design before the ITCM run-ahead limit (and before
+writeback's ready moved into ``idscp_cc_wb_mem``, a change of no logic): 55,931 cells, worst
+slack 459.33 ps (same start, into the multiply/divide state), register to register 570.39 ps.
+A run with the registered
+redirect and the predecode but the completion chain still carrying the decision gave 55,434
+cells, 8,244 registers, worst slack 175.17 ps: from the instruction buffer's read pointer
+through decode, the register file read and the early-load adder and range check into the
+early-load address register (its enable), and from ``dbg_req_i`` through the decision, the
+writeback ready, execute and decode into the early-load flags and (178.27 ps) into the
+decode/execute register's enable; hence the restructuring of Timing (writeback ready without the
+decision, take without the flush, the address register's own enable, the register file read at
+the source fields). Earlier steps of the second design, one run each: with the raw TCM word, the
 replay, the radix-16 multiply and the split stages (IR loaded when decode takes the previous
 instruction): 53,933 cells, 7,830 registers, worst slack 20.05 ps, register to register, from
 ``u_wb.u_halted_q`` through the debug port's CSR address multiplexer, the CSR check, the trap
@@ -1034,32 +1159,32 @@ cells, 8,142 registers, worst slack -440.14 ps (1,152 failing endpoints, from th
 input ``dbg_req_i`` through the first-cycle decision and the writeback redirect into the
 instruction buffer entries; register to register -353.21 ps from a PMP address flop along the
 same redirect), the buffer and queue entries then still written under the redirect of the same
-cycle; with the entries written without it (the counts and the buffer control drop them):
-55,130 cells, 8,145 registers, no failing endpoint, worst slack 42.03 ps (from ``dbg_req_i``
-into a fetch queue fault entry, through the allocation's redirect term), register to register
-124.89 ps (PMP address flop, trap decision, redirect, allocation, fault entry). With the fault
-entries written without it as well (this revision): 55,297 cells, 8,145 registers, no failing
-endpoint, worst slack 122.73 ps, from the halt request input ``dbg_req_i`` (750 ps input delay)
-through the first-cycle decision and the writeback redirect into the fetch queue's allocation
-count (``u_fetch.u_queue.u_n_alloc_q``); register to register 203.27 ps, from a PMP address flop
+cycle; with the entries written without it (the counts and the buffer control drop them): 55,130
+cells, 8,145 registers, no failing endpoint, worst slack 42.03 ps (from ``dbg_req_i`` into a
+fetch queue fault entry, through the allocation's redirect term), register to register 124.89 ps
+(PMP address flop, trap decision, redirect, allocation, fault entry). With the fault entries
+written without it as well (this revision): 55,297 cells, 8,145 registers, no failing endpoint,
+worst slack 122.73 ps, from the halt request input ``dbg_req_i`` (750 ps input delay) through
+the first-cycle decision and the writeback redirect into the fetch queue's allocation count
+(``u_fetch.u_queue.u_n_alloc_q``); register to register 203.27 ps, from a PMP address flop
 (``u_csr.gen_pmp[1].u_pmpaddr_q``) through the PMP compare, the trap decision, the redirect and
 the allocation into the same count. Both miss the customer's margin of 250 ps (the revision
-before the second design had 271.62 ps). The revision before the second design: 49,585 cells, 7,704 registers, no failing endpoint; worst
-slack 271.62 ps, register to register, from a PMP address flop
-(``u_csr.gen_pmp[1].u_pmpaddr_q``) through the PMP compare of the first writeback cycle, the
-trap decision and the completion chain into the fetch stage's decode-pc register; the worst path
-from an input among the report's worst 20 is 282.52 ps, from ``rbp_rsp_valid_i`` along the
-completion chain into the instruction register. On the revision before (abstract-access request,
-trigger inputs and response valid as described above not yet separated from the chain; 48,787
-cells): worst slack -135.77 ps (420 failing endpoints) from the abstract-access address
-``dbg_req_i.acc_addr`` through the CSR address multiplexer, the CSR legality check and the
-completion chain into the decode-pc and instruction registers, a path that was structural only
-(an access is served while writeback holds no instruction) but timed; worst register-to-register
-slack 313.22 ps (from ``u_wb.u_halted_q`` along the same chain). A run with only the request
-register and the trigger compare in execute gave 150.29 ps from ``dtcm_rsp_valid_i`` (no change
-of the logic on that path), hence the response-valid restructuring: the chain's figures vary
-from one synthesis run to the next without a change of its logic, so the margin of one run is
-not a bound.
+before the second design had 271.62 ps). The revision before the second design: 49,585 cells,
+7,704 registers, no failing endpoint; worst slack 271.62 ps, register to register, from a PMP
+address flop (``u_csr.gen_pmp[1].u_pmpaddr_q``) through the PMP compare of the first writeback
+cycle, the trap decision and the completion chain into the fetch stage's decode-pc register; the
+worst path from an input among the report's worst 20 is 282.52 ps, from ``rbp_rsp_valid_i``
+along the completion chain into the instruction register. On the revision before
+(abstract-access request, trigger inputs and response valid as described above not yet separated
+from the chain; 48,787 cells): worst slack -135.77 ps (420 failing endpoints) from the
+abstract-access address ``dbg_req_i.acc_addr`` through the CSR address multiplexer, the CSR
+legality check and the completion chain into the decode-pc and instruction registers, a path
+that was structural only (an access is served while writeback holds no instruction) but timed;
+worst register-to-register slack 313.22 ps (from ``u_wb.u_halted_q`` along the same chain). A
+run with only the request register and the trigger compare in execute gave 150.29 ps from
+``dtcm_rsp_valid_i`` (no change of the logic on that path), hence the response-valid
+restructuring: the chain's figures vary from one synthesis run to the next without a change of
+its logic, so the margin of one run is not a bound.
 
 Verification status
 -------------------
@@ -1167,6 +1292,31 @@ cc_upset"``:
   with an error (the real TCM cannot, and the core relies on it); the assertion
   ``PostedStoreNoError`` of ``idscp_cc_lsu`` checks the same in every simulation.
 
+* Registered redirect, predecode at the instruction buffer, completion chain without the
+  first-cycle decision, interrupt kept off a multiply/divide (this revision, seed 1, both
+  configurations, ``mut_cc`` bringup-min): ``make test TESTS="cc_directed cc_random cc_upset
+  cc_redirect cc_replay mut_cc"`` passes, 11 of 11; ``cc_directed`` 95 of 95 programs per
+  configuration with the cycle figures of Performance (two replay figures added),
+  ``cc_redirect`` 25 of 25 (the third pass added), ``cc_replay`` 24 of 24 (16 load + use pairs
+  64 cycles against 48 without flips; the ALU block 64 cycles with and without its 84 flipped
+  fetch words), ``cc_upset`` 265 and 676 upsets, each counted once (the upset table includes
+  the redirect register and the request-wait flag). ``cc_redirect`` failed before this
+  revision's fault-bit fix (``redirect_fetch``: the instruction behind a PMP write that denies
+  its upper granule executed instead of faulting, on the revision with the split fetch queue
+  and on the first step of this one). Cover bins of ``cc_redirect`` (both configurations summed,
+  ``coverage.dat`` of each run): all 31 reached, each redirect source (JAL, backward branch,
+  forward branch, JALR, trap, interrupt, MRET, FENCE.I, CSR write, load replay) with the queue
+  empty, half full and full, and the debug resume with the queue empty (6 to 1,056 hits per
+  bin; a resume with the queue half full or full cannot occur, asserted by
+  ``ResumeQueueEmpty``, which held). ``make test TESTS="top_ctq top_emu
+  top_fp_wait top_ctq_full top_rand_cc top_dbg top_dbg_muldiv top_boot top_cc_ecc
+  top_seu_ctrl"`` passes, 16 of 16 (every configuration each runs in); ``top_ctq`` figure in
+  Performance. ``make lint.idscp_cc_core``,
+  ``lint-format``, ``lint-structure``, ``make elab.idscp_cc_core`` and ``make
+  elab-tmr.idscp_cc_core`` pass: 8244 flops, 2748 triplicated bits, no other flop (both
+  configurations), 33 bits more than the last revision before (8,145 registers in its unit
+  synthesis): the redirect register (32) and the request-wait flag (1).
+
 Not exercised by the unit testbench of record: resume with single step, abstract GPR/CSR
 writes, the triggers, halt requests with register-bus or external accesses in flight or with
 back-pressure; not run at all: step over a trapping instruction, halt during WFI, a posted
@@ -1185,7 +1335,11 @@ Known limitations
   returns no longer blocks a halt.
 * Fetch requests are not gated by PMP: a denied block is read and discarded, and the
   instruction faults when it reaches writeback. Early TCM loads are not gated by PMP either:
-  a denied read is performed and its data discarded.
+  a denied read is performed and its data discarded (the register, the retire record and the
+  bypass never see it; the load takes its access fault in writeback). Gating it would put the
+  PMP compares (four entries, TOR/NAPOT) after the early-load adder in decode, or between the
+  request register and the request valid, whose grant joins the decode take through the
+  register's free flag; neither was built or timed in this revision.
 * Sub-word TCM stores, register-bus loads and external accesses still occupy writeback for at
   least three cycles (check, request, response), TCM sub-word stores four.
 * An error response to a register-bus store is imprecise (``bus_err_o`` and INTC BUSERR bit
@@ -1196,19 +1350,17 @@ Known limitations
   waits for the TCM response, so alternating TCM and register stores gain little.
 * A TCM load may be performed before an earlier register-bus store (no ``FENCE`` implied).
 * A load right after the instruction producing its base register is not requested early.
-* Taken-jump penalty: 2 cycles from decode (JAL, backward branches), 3 from execute (JALR,
-  forward taken branches, mispredicted backward branches); no branch target buffer. The
-  registered redirect, the credit-count instruction queue and the predecode at the queue entry
-  of the second design are not built (see TCM ports: raw word, syndrome flag and replay).
+* Taken-jump penalty: 2 cycles from fetch's prediction at the instruction buffer's head (JAL,
+  backward branches), 3 from execute (JALR, forward taken branches, mispredicted backward
+  branches); no branch target buffer. The prediction is made at the buffer's head, not as the
+  block enters the fetch queue, so a jump costs its 2 cycles even when the queue ran ahead.
 * A load completed with its raw word writes rd before its syndrome is known; for an
   uncorrectable word the replay writes the old value back one cycle later. No instruction reads
   the register in between (decode and execute hold in the replay cycle), but a register-file
   upset test sees two writes.
-* Timing margin missed: ``make synth SYNTH_TOP=idscp_cc_core`` gives 122.73 ps of worst slack
-  (203.27 ps register to register) against the margin of 250 ps; the worst paths end in the
-  fetch queue's counts, reached by the writeback redirect of the first-cycle decision (halt
-  request input, PMP compare, trap decision). The registered redirect of the second design
-  (the redirect loaded into a register before it reaches fetch) is not built and would take
-  these paths off the fetch side.
 * A replay holds a debug halt request and an interrupt by one cycle; the halt latency with a
   TCM load in its replay is one cycle more than the figures of Debug.
+* An interrupt is not taken on a multiply/divide in writeback: the interrupt latency is one
+  instruction longer when it becomes pending while one is there.
+* The unit's timing is measured in the core's own synthesis (inputs at 30 % of the period); the
+  complex's synthesis was not rerun on this revision.
