@@ -240,9 +240,13 @@ TESTS="cc_directed cc_random cc_upset cc_redirect cc_replay mut_cc"``: 11 of 11 
   each ``redirect_fetch*`` program and 24 interrupts in ``redirect_irq``, and 48 debug halts over
   both runs of ``redirect_dbg``, 24 of them resumed at a new dpc. Cover properties reached
   (both configurations summed): all 31 (ten sources with the queue empty, half full and full,
-  6 to 1,056 hits per bin, and the resume with the queue empty; ``ResumeQueueEmpty`` held). Before the fault-bit fix of this revision the
-  ``redirect_fetch`` programs failed (the instruction behind a PMP write that denies the upper
-  granule of its block executed: the queue entry's granule fault bits were swapped).
+  6 to 1,056 hits per bin, and the resume with the queue empty; ``ResumeQueueEmpty`` held).
+  Before the fault-bit fix of this revision the ``redirect_fetch`` programs failed (first step
+  of this revision: the instruction behind a PMP write that denies the upper granule of its
+  block executed, the queue entry's granule fault bits being swapped).
+* Mutation rows of ``rtl/ctrl_core`` (``dv/mutants/mutants.tsv`` m11, m16, m17, m22, m24, each
+  run with ``dv/mutants/run_mutants.py run <id>`` after its named test passed on this
+  revision): 5 of 5 killed.
 * The interrupt rule (no interrupt taken on a multiply/divide in writeback, checked by the
   scoreboard in every program): on the revision before it, ``cc_random`` (server-main) fails 4
   of its 12 programs with 54 such interrupts.

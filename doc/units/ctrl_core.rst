@@ -1302,8 +1302,8 @@ cc_upset"``:
   fetch words), ``cc_upset`` 265 and 676 upsets, each counted once (the upset table includes
   the redirect register and the request-wait flag). ``cc_redirect`` failed before this
   revision's fault-bit fix (``redirect_fetch``: the instruction behind a PMP write that denies
-  its upper granule executed instead of faulting, on the revision with the split fetch queue
-  and on the first step of this one). Cover bins of ``cc_redirect`` (both configurations summed,
+  its upper granule executed instead of faulting; seen on the first step of this revision; the
+  swap dates from the split of the fetch stage, after which ``cc_redirect`` had not been run). Cover bins of ``cc_redirect`` (both configurations summed,
   ``coverage.dat`` of each run): all 31 reached, each redirect source (JAL, backward branch,
   forward branch, JALR, trap, interrupt, MRET, FENCE.I, CSR write, load replay) with the queue
   empty, half full and full, and the debug resume with the queue empty (6 to 1,056 hits per
