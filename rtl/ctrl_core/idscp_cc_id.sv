@@ -10,6 +10,8 @@
 // the LSU is loaded when the load moves to execute, so the TCM answers while the load is in
 // writeback. The base comes from the register file or from a writeback result held in a flop
 // (never from a bypass after an adder), so the path is one adder plus the region compare.
+// Prediction: fetch's predecode has restarted fetch at the target of a JAL or backward branch
+// (ir.predicted); decode carries the prediction to execute, which corrects a wrong one.
 // Latency: one cycle (IR to the idex register); stalls hold the IR.
 `include "idscp_assert.svh"
 
@@ -42,18 +44,21 @@ module idscp_cc_id #(
     input idscp_pkg::word_t wb_wdata_i,
     input idscp_pkg::word_t wb_result_i,  // writeback result flop (not load or CSR data)
     input logic wb_result_ok_i,  // the writeback result is the value rd gets
+    input logic wb_raw_i,  // the writeback data is a TCM load's raw word (speculative)
+    // Replay of that load (from flops): decode holds, and an operand of the instruction in
+    // execute that came from the raw word takes the corrected data
+    input logic replay_i,
+    input idscp_pkg::word_t replay_data_i,
     // Early load request (LSU request register) and the conditions that allow it
     input logic early_free_i,  // the request register takes a load at this edge
     input logic early_allow_i,  // no older access, WFI or FENCE.I holds the pipeline
     output logic early_load_o,
+    output logic early_wr_o,  // write the request register's address (valid: early_load_o)
     output idscp_pkg::addr_t early_addr_o,
     output idscp_cc_pkg::mem_size_e early_size_o,
     // Redirects of older stages: any drops the IR; a writeback redirect also kills execute
     input logic flush_i,
     input logic wb_flush_i,
-    // Redirect of fetch from decode: JAL and backward conditional branches (predicted taken)
-    output logic redirect_valid_o,
-    output idscp_pkg::addr_t redirect_pc_o,
     // Debug triggers
     input idscp_pkg::dbg_trigger_t [idscp_pkg::NumTriggers-1:0] trig_i,
     // Decode/execute register
@@ -92,18 +97,25 @@ module idscp_cc_id #(
   end
 
   // Operand read with bypass and interlock.
-  logic  ex_match_a;
-  logic  ex_match_b;
-  logic  wb_match_a;
-  logic  wb_match_b;
-  logic  stall_a;
-  logic  stall_b;
-  logic  stall;
+  logic ex_match_a;
+  logic ex_match_b;
+  logic wb_match_a;
+  logic wb_match_b;
+  logic stall_a;
+  logic stall_b;
+  logic stall;
   word_t rs1_val;
   word_t rs2_val;
 
-  assign rf_raddr_a_o = dec.rs1;
-  assign rf_raddr_b_o = dec.rs2;
+  // The register file is read at the instruction's source fields (the expanded form has them at
+  // fixed bits); the decoded enables and fields select the read data below.
+  reg_idx_t rs1_f;
+  reg_idx_t rs2_f;
+
+  assign rs1_f = ir_i.insn[15+:RegIdxW];
+  assign rs2_f = ir_i.insn[20+:RegIdxW];
+  assign rf_raddr_a_o = rs1_f;
+  assign rf_raddr_b_o = rs2_f;
   assign ex_match_a = ex_valid_i && ex_rd_we_i && (ex_rd_i == dec.rs1);
   assign ex_match_b = ex_valid_i && ex_rd_we_i && (ex_rd_i == dec.rs2);
   assign wb_match_a = wb_valid_i && wb_rd_we_i && (wb_rd_i == dec.rs1);
@@ -176,11 +188,15 @@ module idscp_cc_id #(
   logic early_src_ok;
   logic early;
 
+  // The base from the rs1 field (a load's rs1 is the field), beside the decoder.
+  logic wb_match_f;
+
+  assign wb_match_f = wb_valid_i && wb_rd_we_i && (wb_rd_i == rs1_f);
   always_comb begin
     agu_base = rf_rdata_a_i;
-    if (dec.rs1 == '0) begin
+    if (rs1_f == '0) begin
       agu_base = '0;
-    end else if (wb_match_a) begin
+    end else if (wb_match_f) begin
       agu_base = wb_result_i;
     end
   end
@@ -209,14 +225,12 @@ module idscp_cc_id #(
   assign early_addr_o = agu_addr;
   assign early_size_o = mem_size_e'(dec.funct3[1:0]);
 
-  // Static prediction in decode: JAL always, a conditional branch when it jumps backward. The
-  // redirect is made once per IR (ir_i.predicted afterwards) and does not wait for the
-  // instruction to leave decode; execute corrects a wrong prediction.
+  // Static prediction, made by fetch's predecode: JAL always, a conditional branch when it
+  // jumps backward. Decode confirms it with the full decoder (assertions below); execute
+  // corrects a prediction of an encoding that decodes as illegal.
   logic predict;
 
   assign predict = dec.jal || (dec.branch && dec.imm[XLen-1]);
-  assign redirect_valid_o = ir_valid_i && predict && !ir_i.predicted && !flush_i;
-  assign redirect_pc_o = pc_imm;
 
   // Pipeline register.
   logic id_fire;
@@ -226,9 +240,18 @@ module idscp_cc_id #(
   idex_t idex_q;
   logic [1:0] err;
 
-  assign id_fire = ir_valid_i && !stall && ex_ready_i && !flush_i;
-  assign ir_taken_o = id_fire;
+  // The instruction buffer's take does not wait for the redirect of older stages: a redirect
+  // of this cycle restarts the buffer in the next (registered in fetch), so an entry taken now
+  // is dropped with it, and the redirect's decision does not reach the buffer's control.
+  logic take;
+
+  assign take = ir_valid_i && !stall && ex_ready_i && !replay_i;
+  assign id_fire = take && !flush_i;
+  assign ir_taken_o = take;
   assign early_load_o = id_fire && early;
+  // The address register is written for any load in decode while it is free, so that its
+  // enable waits for neither the range check after the adder nor the completion chain.
+  assign early_wr_o = ir_valid_i && dec.load && early_free_i;
 
   always_comb begin
     idex_valid_d = idex_valid_q && !ex_ready_i;
@@ -254,7 +277,17 @@ module idscp_cc_id #(
     idex_d.trig_exec = |trig_hit;
     idex_d.trig_exec_halt = trig_halt;
     idex_d.early = early;
-    idex_d.predicted = ir_i.predicted || redirect_valid_o;
+    idex_d.predicted = ir_i.predicted;
+    idex_d.raw_a = dec.rs1_re && (dec.rs1 != '0) && !ex_match_a && wb_match_a && wb_raw_i;
+    idex_d.raw_b = dec.rs2_re && (dec.rs2 != '0) && !ex_match_b && wb_match_b && wb_raw_i;
+    // Replay: execute holds its instruction; operands taken from the raw word are replaced.
+    if (replay_i) begin
+      idex_d = idex_q;
+      idex_d.raw_a = 1'b0;
+      idex_d.raw_b = 1'b0;
+      if (idex_q.raw_a) idex_d.rs1_val = replay_data_i;
+      if (idex_q.raw_b) idex_d.rs2_val = replay_data_i;
+    end
   end
 
   idscp_tmr_reg #(
@@ -272,7 +305,7 @@ module idscp_cc_id #(
   ) u_idex_q (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .en_i(id_fire),
+      .en_i(take || replay_i),
       .d_i(idex_d),
       .q_o(idex_q),
       .err_o(err[1])
@@ -283,8 +316,12 @@ module idscp_cc_id #(
   assign tmr_err_o = |err;
 
   `IDSCP_ASSERT(NoFireOnStall, id_fire |-> !stall, clk_i, rst_ni)
-  `IDSCP_ASSERT(PredictOnlyJumps, (ir_valid_i && ir_i.predicted) |-> predict, clk_i, rst_ni)
-  `IDSCP_ASSERT(PredictTargetAligned, redirect_valid_o |-> !redirect_pc_o[0], clk_i, rst_ni)
+  // Execute does not take a new instruction in a replay cycle (writeback holds it).
+  `IDSCP_ASSERT(ReplayHoldsExecute, replay_i |-> !ex_ready_i || !idex_valid_q, clk_i, rst_ni)
+  // Decode confirms fetch's predecode: the same jumps, the same target.
+  `IDSCP_ASSERT(PredictOnlyJumps, (ir_valid_i && ir_i.predicted && !dec.illegal) |-> predict,
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(PredictEveryJump, (ir_valid_i && predict) |-> ir_i.predicted, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(IdexKnown, idex_valid_q ? idex_q : '0, clk_i, rst_ni)
 
 endmodule

@@ -11,9 +11,14 @@ package idscp_cc_pkg;
   localparam int unsigned NumRegs = 16;
   typedef logic [RegIdxW-1:0] reg_idx_t;
 
-  // Fetch queue geometry: 64-bit blocks, four entries so that three TCM fetches can be in flight
-  // while the aligner drains the head block (one instruction per cycle for 32-bit code).
+  // Fetch queue geometry: 64-bit blocks, four entries, all used for external code (latency of
+  // several cycles). ITCM blocks are allocated while fewer than FetchItcmAhead are held or in
+  // flight: the ITCM answers every grant with the raw word of the next cycle, so two blocks keep
+  // the aligner fed (one block per two cycles of 32-bit code), and a deeper run-ahead only adds
+  // fetches that a redirect drops, at a port that the ITCM arbiter serves before the compute
+  // core's instruction port.
   localparam int unsigned FetchQueueDepth = 4;
+  localparam int unsigned FetchItcmAhead = 2;
   localparam int unsigned FetchPtrW = 2;
   localparam int unsigned FetchCntW = 3;  // 0..FetchQueueDepth
   localparam int unsigned FetchOutW = 3;  // outstanding fetches per port, 0..7
@@ -73,6 +78,21 @@ package idscp_cc_pkg;
   localparam int unsigned RbPostCntW = $clog2(RbPostDepth + 1);
   // Pending bus-error pulses: at most every posted store of both ports at once plus one.
   localparam int unsigned RbErrCntW = $clog2(2 * RbPostDepth + 2);
+
+  // Load data of a lane-aligned 64-bit response: the word at addr[2], shifted by addr[1:0],
+  // sign- or zero-extended to its size.
+  function automatic word_t load_align(dword_t data, logic [2:0] off, mem_size_e size,
+                                       logic is_unsigned);
+    word_t word;
+    word_t shifted;
+    word = off[2] ? data[63:32] : data[31:0];
+    shifted = word >> {off[1:0], 3'b000};
+    unique case (size)
+      MEM_SIZE_B: return {{24{!is_unsigned && shifted[7]}}, shifted[7:0]};
+      MEM_SIZE_H: return {{16{!is_unsigned && shifted[15]}}, shifted[15:0]};
+      default:    return shifted;
+    endcase
+  endfunction
 
   // Register-bus store buffer entry (the request fields that vary; master and hart are fixed).
   typedef struct packed {
@@ -139,6 +159,8 @@ package idscp_cc_pkg;
     logic  trig_exec_halt;  // the first matching execute trigger halts (else breakpoint)
     logic  early;           // TCM load whose read was requested from decode
     logic  predicted;       // decode redirected fetch to pc_imm (JAL, backward branch)
+    logic  raw_a;           // rs1_val is a TCM load's raw word (replaced if it is replayed)
+    logic  raw_b;           // rs2_val likewise
   } idex_t;
 
   // Execute -> memory/writeback.

@@ -148,6 +148,7 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
     // does not see (the core retires such a store and reports the error on bus_err_o).
     foreach (prog.dut_errs.err_ranges[i]) dut_img.err_ranges.push_back(prog.dut_errs.err_ranges[i]);
     knobs.tcm_ready_pct = prog.knobs.tcm_ready_pct;
+    knobs.fetch_ready_pct = prog.knobs.fetch_ready_pct;
     knobs.mem_ready_pct = prog.knobs.mem_ready_pct;
     knobs.mem_lat_min = prog.knobs.mem_lat_min;
     knobs.mem_lat_max = prog.knobs.mem_lat_max;
@@ -156,6 +157,9 @@ class idscp_cc_env extends idscp_dv_pkg::idscp_env;
     knobs.rb_lat_max = prog.knobs.rb_lat_max;
     knobs.rb_pipelined = prog.knobs.rb_pipelined;
     knobs.rb_depth = prog.knobs.rb_depth;
+    knobs.raw_flip_lo = prog.knobs.raw_flip_lo;
+    knobs.raw_flip_hi = prog.knobs.raw_flip_hi;
+    knobs.raw_flip_bit = prog.knobs.raw_flip_bit;
     model.reset(prog.boot);
     irq.reset();
     irq.rand_mask   = prog.rand_irq_mask;
