@@ -10,6 +10,9 @@
 // high again, so the clk_core side leaves reset after the clk_aon side. One flipped synchronizer
 // stage changes one sample, which the majority masks. Every other register is triplicated.
 // test_en_i (scan) bypasses both: the domain resets drive the cells directly.
+// up_aon_o and up_core_o are the same levels for logic: they leave out the domain reset nets
+// (whose registers are in reset then anyway), so no reset net with its fan-out reaches a data
+// path; both are high in scan test mode.
 // Latency: xrst_aon_no falls 2 to 3 clk_aon cycles after rst_core_ni falls and rises 4 to 5
 // after it rises (3 after rst_aon_ni rises); xrst_core_no follows xrst_aon_no 3 to 4 clk_core
 // cycles later. No handshake.
@@ -27,6 +30,9 @@ module idscp_wdt_rst (
     // Crossing resets, active low: clk_aon side and clk_core side
     output logic xrst_aon_no,
     output logic xrst_core_no,
+    // The crossing-up levels for logic, without the domain resets: clk_aon side, clk_core side
+    output logic up_aon_o,
+    output logic up_core_o,
     // Voter disagreements of the registers of each side
     output logic err_aon_o,
     output logic err_core_o
@@ -85,6 +91,8 @@ module idscp_wdt_rst (
   // rst_aon_ni also gates the output, so that it is low from the start of the reset, before the
   // first clk_aon edge (as in idscp_reset_sync).
   assign xrst_aon_no = test_en_i ? rst_aon_ni : (rst_aon_ni && core_up_aon);
+  // core_up_aon is low while rst_aon_ni is asserted (its registers reset to 0).
+  assign up_aon_o    = test_en_i || core_up_aon;
 
   // ------------------------------- clk_core side -------------------------------------------
   logic aon_up_sync;  // xrst_aon_no sampled at clk_core edges
@@ -151,6 +159,8 @@ module idscp_wdt_rst (
   );
 
   assign xrst_core_no = test_en_i ? rst_core_ni : (rst_core_ni && core_up_q);
+  // core_up_q is low while rst_core_ni is asserted (reset value 0).
+  assign up_core_o    = test_en_i || core_up_q;
   assign err_core_o   = err_hist || err_seen_low || err_core_up;
 
   // ------------------------------- assertions ----------------------------------------------
@@ -164,5 +174,9 @@ module idscp_wdt_rst (
   `IDSCP_ASSERT(a_aon_follows, !core_rst_aon_n [* 2] |-> ##2 !core_up_aon, clk_aon_i, rst_aon_ni)
   `IDSCP_ASSERT_KNOWN(a_xrst_aon_known, xrst_aon_no, clk_aon_i, rst_aon_ni)
   `IDSCP_ASSERT_KNOWN(a_xrst_core_known, xrst_core_no, clk_core_i, rst_core_ni)
+  // Outside scan test mode each logic level is its crossing reset while the domain is out of
+  // reset.
+  `IDSCP_ASSERT(a_up_aon_eq, !test_en_i |-> (up_aon_o == xrst_aon_no), clk_aon_i, rst_aon_ni)
+  `IDSCP_ASSERT(a_up_core_eq, !test_en_i |-> (up_core_o == xrst_core_no), clk_core_i, rst_core_ni)
 
 endmodule

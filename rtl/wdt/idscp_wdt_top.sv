@@ -94,6 +94,8 @@ module idscp_wdt_top #(
   // Crossing resets: clk_core side and clk_aon side.
   logic xrst_core_n;
   logic xrst_aon_n;
+  logic up_core;  // xrst_core_n without rst_core_ni, for logic
+  logic up_aon;  // xrst_aon_n without rst_aon_ni, for logic
   // Voter disagreements of the crossing cells and the reset registers, per domain.
   logic err_rst_aon;
   logic err_rst_core;
@@ -118,6 +120,8 @@ module idscp_wdt_top #(
       .test_en_i   (test_en_i),
       .xrst_aon_no (xrst_aon_n),
       .xrst_core_no(xrst_core_n),
+      .up_aon_o    (up_aon),
+      .up_core_o   (up_core),
       .err_aon_o   (err_rst_aon),
       .err_core_o  (err_rst_core)
   );
@@ -127,7 +131,7 @@ module idscp_wdt_top #(
   ) u_core (
       .clk_i           (clk_core_i),
       .rst_ni          (rst_core_ni),
-      .xing_up_i       (xrst_core_n),
+      .xing_up_i       (up_core),
       .rb_req_valid_i  (rb_req_valid_i),
       .rb_req_ready_o  (rb_req_ready_o),
       .rb_req_i        (rb_req_i),
@@ -258,7 +262,7 @@ module idscp_wdt_top #(
   ) u_aon (
       .clk_i        (clk_aon_i),
       .rst_ni       (rst_aon_ni),
-      .core_up_i    (xrst_aon_n),
+      .core_up_i    (up_aon),
       .acc_valid_i  (acc_aon_valid),
       .acc_ready_o  (acc_aon_ready),
       .acc_i        (acc_aon),
