@@ -6,8 +6,10 @@
 // edge, scrubs it), count the events at the EMU's event ports (each voter port apart, with the
 // source and severity of its last event and the cycle of its first), pass the run
 // controller's restart pulses to the scoreboard and note the cycle of the context queue's CONFIG
-// write. They only watch, and only while top_sup_upset runs (sup_test is set by make_test()).
-// Cycles count clk_core edges after the reset release.
+// write and of the run controller's first RC_RUN write that starts a compute hart. They only
+// watch, and only while top_sup_upset runs (sup_test is set by make_test()). Cycles count
+// clk_core edges after the reset release. With +sup_trace they print the voters' bank's record
+// changes, the EMU block's register requests and responses and every EMU event (lines SUPTR).
 //
 // Units whose triplication has landed: the copies named below exist only then, so each unit's
 // upset is compiled in by its define (the test reports the others as waiting). Define one at the
@@ -36,6 +38,8 @@ localparam int unsigned SupUpRc = 3;
 // source is pending in the workloads), run bit of hart 1 (the run register holds the compute
 // harts' bits, hart 1 at bit 0).
 localparam int unsigned SupUpBit[SupNumUpsets] = '{3, 5, 5, 0};
+// Voters' bank of the EMU (register chapter): server-main bank 5, bring-up bank 1.
+localparam int unsigned SupVoterBank = (SupCfg.num_cmp_harts == 2) ? 1 : 5;
 localparam realtime SupEdgeDelay = 0.1ns;
 localparam realtime SupCoreHold = 2.3ns;  // clk_core period 2.5 ns
 localparam realtime SupAonHold = 9.8ns;  // clk_aon period 10 ns
@@ -59,6 +63,8 @@ idscp_pkg::err_event_t sup_port_last[idscp_pkg::NumErrPorts];
 longint unsigned sup_port_first[idscp_pkg::NumErrPorts];  // cycle of the port's first event
 longint unsigned sup_cfg_cycle = 0;
 bit sup_cfg_seen = 1'b0;
+longint unsigned sup_run_cycle = 0;  // cycle of the RC_RUN write that starts the compute harts
+bit sup_run_seen = 1'b0;
 logic [63:0] sup_v;
 
 function automatic void sup_probe_clear();
@@ -69,6 +75,8 @@ function automatic void sup_probe_clear();
   end
   sup_cfg_seen  = 1'b0;
   sup_cfg_cycle = 0;
+  sup_run_seen  = 1'b0;
+  sup_run_cycle = 0;
 endfunction
 
 // Whether the unit of upset u has landed (its copy exists and its upset is compiled in).
@@ -88,6 +96,11 @@ function automatic bit sup_landed(int unsigned u);
 `endif
     default:   return 1'b0;
   endcase
+endfunction
+
+// Whether the voters' bank holds a valid record (one that the firmware has not cleared).
+function automatic bit sup_voter_valid();
+  return u_tb.u_dut.u_periph.u_emu.view[SupVoterBank].rec.valid;
 endfunction
 
 // Inverts bit b of the copy of upset u for one cycle of the unit's clock (nothing for a unit
@@ -174,10 +187,65 @@ always @(posedge u_tb.clk_core) begin
         sup_cfg_seen  = 1'b1;
         sup_cfg_cycle = sup_probe_cycle;
       end
+      if (!sup_run_seen && u_tb.u_dut.u_periph.blk_req_valid[idscp_regmap_pkg::BLK_RUNCTL] &&
+          u_tb.u_dut.u_periph.blk_req_ready[idscp_regmap_pkg::BLK_RUNCTL] &&
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_RUNCTL].write &&
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_RUNCTL].addr[11:0] ==
+          idscp_regmap_pkg::RC_RUN &&
+          u_tb.u_dut.u_periph.blk_req[idscp_regmap_pkg::BLK_RUNCTL].wdata != '0) begin
+        sup_run_seen  = 1'b1;
+        sup_run_cycle = sup_probe_cycle;
+      end
       for (int unsigned i = 0; i < SupCfg.num_cmp_harts; i++) begin
         if (u_tb.u_dut.rc_ctrl[i].restart)
           sup_test.sys_sb.note_restart(i + 1, u_tb.u_dut.rc_ctrl[i].restart_pc);
       end
     end
+  end
+end
+
+// Trace (+sup_trace): the voters' bank's record, sequence number and count when they change, the
+// EMU block's register requests and responses, and the events at every EMU port.
+bit sup_trace = 1'b0;
+initial sup_trace = $test$plusargs("sup_trace");
+idscp_emu_pkg::emu_bank_view_t sup_tr_last;
+always @(posedge u_tb.clk_core) begin
+  if (sup_test != null && sup_trace && u_tb.sys_if.rst_core_n) begin
+    idscp_emu_pkg::emu_bank_view_t v;
+    v = u_tb.u_dut.u_periph.u_emu.view[SupVoterBank];
+    if (v.rec != sup_tr_last.rec || v.seq != sup_tr_last.seq || v.count != sup_tr_last.count)
+      $display(
+          "SUPTR %0d voter bank valid %0d ovf %0d src %0d seq %0d count %0d",
+          sup_probe_cycle,
+          v.rec.valid,
+          v.rec.overflow,
+          v.rec.src,
+          v.seq,
+          v.count
+      );
+    sup_tr_last = v;
+    if (u_tb.u_dut.u_periph.u_emu.rb_req_valid_i)
+      $display(
+          "SUPTR %0d req mst %0d addr %08h wr %0d strb %h wdata %08h",
+          sup_probe_cycle,
+          u_tb.u_dut.u_periph.u_emu.rb_req_i.master,
+          u_tb.u_dut.u_periph.u_emu.rb_req_i.addr,
+          u_tb.u_dut.u_periph.u_emu.rb_req_i.write,
+          u_tb.u_dut.u_periph.u_emu.rb_req_i.strb,
+          u_tb.u_dut.u_periph.u_emu.rb_req_i.wdata
+      );
+    if (u_tb.u_dut.u_periph.u_emu.rb_rsp_valid_o)
+      $display(
+          "SUPTR %0d rsp rdata %08h", sup_probe_cycle, u_tb.u_dut.u_periph.u_emu.rb_rsp_o.rdata
+      );
+    for (int unsigned p = 0; p < idscp_pkg::NumErrPorts; p++)
+    if (u_tb.u_dut.u_periph.u_emu.events_i[p].valid === 1'b1)
+      $display(
+          "SUPTR %0d event port %0d src %0d sev %0d",
+          sup_probe_cycle,
+          p,
+          u_tb.u_dut.u_periph.u_emu.events_i[p].src,
+          u_tb.u_dut.u_periph.u_emu.events_i[p].sev
+      );
   end
 end

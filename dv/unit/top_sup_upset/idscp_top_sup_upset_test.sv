@@ -7,8 +7,11 @@
 // Run 1: the supervised CRC32 workload of the fault-injection campaign (firmware seu_cc: the EMU
 // handler that reads and clears every record and logs its source, the watchdog monitoring the
 // harts with kicks gated by their heartbeats; program seu_crc: CRC32 on compute harts 1..4 from
-// cacheable external memory, with heartbeats), the upsets at fixed cycles after the boot
-// release, while the harts run their CRC loops.
+// cacheable external memory, with heartbeats), the upsets at fixed cycles after the control
+// core's RC_RUN write that starts the harts, while the harts run their CRC loops and the
+// firmware's supervision loop polls the EMU (it starts with that write; the firmware's setup
+// before it, its own CRC32 and the watchdog's configuration, takes some 9,700 cycles after the
+// boot release, and a record that arrives then stays valid until the loop's first turn).
 // Run 2: the control core's 32-word context broadcast to the compute harts (the programs of
 // top_ctq's placement run cc_ctq_p0 and ctq_cmp_p0), the upsets at fixed cycles after the
 // queue accepts the CONFIG write, while the broadcast runs.
@@ -20,11 +23,12 @@
 //   voter    each upset gives exactly one event on its unit's voter port of the EMU, with its
 //            source and the corrected severity, and no other voter port fires (over the run)
 //   record   no EMU record lost or invented: run 1, the firmware read one record per upset,
-//            with exactly the upsets' sources, and no overflow; both runs, the voter bank's
-//            corrected counter (B_CE_COUNT) counts one per upset; run 2, the voter bank's
-//            record holds the source of the voter event that reached the EMU first, with the
-//            corrected severity and overflow set by the later ones (register chapter: an event
-//            of equal severity sets overflow); no event on any other EMU port
+//            with exactly the upsets' sources, and no overflow, and at each upset the voters'
+//            bank held no valid record (the handler had taken the previous one); both runs, the
+//            voter bank's corrected counter (B_CE_COUNT) counts one per upset; run 2, the voter
+//            bank's record holds the source of the voter event that reached the EMU first, with
+//            the corrected severity and overflow set by the later ones (register chapter: an
+//            event of equal severity sets overflow); no event on any other EMU port
 //   waiting  an upset whose unit's triplication has not landed (its define in the probes is not
 //            set): not performed, reported as waiting for that unit
 // Expected values come from the register chapter (voter sources, the voter bank of each
@@ -47,16 +51,18 @@ class idscp_top_sup_upset_test extends idscp_top_sys_test;
       "run-controller run bit"
   };
   localparam string UpUnit[SupNumUpsets] = '{"rtl/wdt", "rtl/emu", "rtl/intc", "rtl/runctl"};
-  // Upset cycles: run 1 after the boot release (its workload takes about 29,000 cycles; the
-  // compute harts run their CRC loops from about 2,000 cycles on), run 2 after the CONFIG write
-  // (the broadcast takes about 180 cycles).
-  localparam longint unsigned Run1At[SupNumUpsets] = '{4000, 9000, 14000, 19000};
+  // Upset cycles: run 1 after the RC_RUN write that starts the compute harts (their CRC loops
+  // and the supervision loop take about 19,500 cycles from there; the firmware's handler has
+  // read and cleared a record at most about 400 cycles after its event, a loop turn of 190 to
+  // 240 cycles and about 170 for the read and the clear, so 5,000 cycles apart each upset's
+  // record is taken before the next one's event), run 2 after the CONFIG write (the broadcast
+  // takes about 180 cycles).
+  localparam longint unsigned Run1At[SupNumUpsets] = '{1000, 6000, 11000, 16000};
   localparam longint unsigned Run2At[SupNumUpsets] = '{10, 50, 90, 130};
   // Cycles from the last upset of a run to the voter events at the EMU's ports (the watchdog's
   // event crosses from clk_aon), at most.
   localparam int unsigned VoterWindow = 64;
-  // Voter bank (register chapter): server-main bank 5, bring-up bank 1.
-  localparam int unsigned VoterBank = (SupCfg.num_cmp_harts == 2) ? 1 : 5;
+  localparam int unsigned VoterBank = SupVoterBank;
   localparam word_t EmuBase = 32'h0020_2000;
   localparam word_t EmuBankStride = 32'h40;
   localparam word_t EmuCeCount = 32'h0C;
@@ -122,11 +128,19 @@ class idscp_top_sup_upset_test extends idscp_top_sys_test;
   // The upsets of one run, each at its cycle after base (in cycles of the probes' count), then
   // the voter ports: each upset's unit gives exactly one event within VoterWindow cycles of the
   // last upset, with its source and the corrected severity (each unit has its own port, so the
-  // upsets need not wait for each other's events).
-  task upsets(longint unsigned base, longint unsigned at[SupNumUpsets]);
+  // upsets need not wait for each other's events). With serviced (run 1, the firmware's
+  // handler running) the voters' bank must hold no valid record at each upset.
+  task upsets(longint unsigned base, longint unsigned at[SupNumUpsets], bit serviced);
     for (int unsigned u = 0; u < SupNumUpsets; u++) begin
       if (!sup_landed(u)) continue;
       while (sup_probe_cycle < base + at[u]) env.wait_cycles(1);
+      if (serviced && sup_voter_valid())
+        fail("record", $sformatf(
+             "%s: the voters' bank holds a valid record at the upset (cycle %0d): %s",
+             UpName[u],
+             sup_probe_cycle,
+             "the firmware's handler has not taken the previous one"
+             ));
       sup_req = u;
       wait (sup_req < 0);
       idscp_report::info(name, $sformatf(
@@ -272,11 +286,17 @@ class idscp_top_sup_upset_test extends idscp_top_sys_test;
     fork
       begin
         if (run == 1) begin
-          upsets(sup_probe_cycle, Run1At);
+          while (!sup_run_seen && env.cycle() < max_cycles) env.wait_cycles(1);
+          if (!sup_run_seen) begin
+            fail("result", "run 1: no RC_RUN write started the compute harts");
+          end else begin
+            idscp_report::info(name, $sformatf("run 1: RC_RUN write at cycle %0d", sup_run_cycle));
+            upsets(sup_run_cycle, Run1At, 1'b1);
+          end
         end else begin
           while (!sup_cfg_seen && env.cycle() < max_cycles) env.wait_cycles(1);
           if (!sup_cfg_seen) fail("result", "run 2: no CONFIG write reached the context queue");
-          else upsets(sup_cfg_cycle, Run2At);
+          else upsets(sup_cfg_cycle, Run2At, 1'b0);
         end
       end
       wait_verdicts(all_in);
