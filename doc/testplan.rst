@@ -1861,8 +1861,11 @@ sources are 12, 14, 15 and 13. Two runs, each from a reset:
 
 * run 1, the supervised CRC32 workload of the campaign (``seu_cc``: EMU handler reading and
   clearing every record, watchdog monitoring with kicks gated by the heartbeats; ``seu_crc`` on
-  harts 1..4 from cacheable external memory), the upsets 4,000, 9,000, 14,000 and 19,000
-  cycles after the boot release, while the harts run their CRC loops;
+  harts 1..4 from cacheable external memory), the upsets 1,000, 6,000, 11,000 and 16,000
+  cycles after the control core's ``RC_RUN`` write that starts the harts, while the harts run
+  their CRC loops and the firmware's supervision loop polls the EMU (it starts with that write,
+  some 9,700 cycles after the boot release, after the firmware's own CRC32 and the watchdog's
+  configuration; the harts' loops and the supervision loop last about 19,500 cycles from it);
 * run 2, the 32-word context broadcast to the four harts (``cc_ctq_p0``, ``ctq_cmp_p0``, the
   programs of ``top_ctq``'s broadcast-only run), the upsets 10, 50, 90 and 130 cycles after the
   queue accepts the CONFIG write.
@@ -1872,24 +1875,36 @@ computation, no watchdog restart or abandoned hart, the retire streams against t
 model), ``voter`` (exactly one event on each upset unit's voter port of the EMU, by 64 cycles
 after the run's last upset, with its source and the corrected severity, and no other voter
 event in the run), ``record`` (run 1: the firmware read one record per upset, with exactly the
-upsets' sources and no overflow; both runs: the voter bank's B_CE_COUNT, bank 5 in server-main,
-counts one per upset; run 2: the voter bank's record is valid, corrected, of the source of the
-voter event that reached the EMU first, with overflow set by the later ones, and SUMMARY shows
-that bank only; no event on any other EMU port), expected values from the register chapter. The copies are named in the probes by the
-unit chapters' instance paths; the upset of a unit whose triplication has not landed is compiled
-out (its define ``SUP_UPSET_WDT``, ``_EMU``, ``_INTC`` or ``_RC`` in the probes is not set) and
-fails the check ``waiting``, which the test's known-issue mark covers until the four units have
-landed; every other check runs in every state.
+upsets' sources and no overflow, and at each upset the voters' bank held no valid record, the
+handler having taken the previous one; both runs: the voter bank's B_CE_COUNT, bank 5 in
+server-main, counts one per upset; run 2: the voter bank's record is valid, corrected, of the
+source of the voter event that reached the EMU first, with overflow set by the later ones, and
+SUMMARY shows that bank only; no event on any other EMU port), expected values from the register
+chapter. The copies are named in the probes by the unit chapters' instance paths; the upset of a
+unit whose triplication has not landed is compiled out (its define ``SUP_UPSET_WDT``, ``_EMU``,
+``_INTC`` or ``_RC`` in the probes is not set) and fails the check ``waiting``; the four units
+have landed and every check runs. With ``+sup_trace`` the probes print the voters' bank's record,
+sequence number and count at each change, the EMU block's register requests and responses and
+every EMU event (lines ``SUPTR``).
 
-Results (``make test TESTS=top_sup_upset``, seed 1, this revision: the EMU and the interrupt
-controller triplicated, the watchdog and the run controller not): KNOWN, the two ``waiting``
-errors (watchdog count, run bit) its only failures. The EMU record field and the pending bit
-were upset in run 1 at 9,000 and 14,000 cycles after the release and in run 2 at 10 and 50
-cycles after the CONFIG write; each gave one voter event of source 14 and 15; the firmware read
-two records (sources 14 and 15, no overflow); the voter bank's counter read 2 in both runs; run
-2's voter record held source 14 with overflow set; the CRC32 words, the broadcast's words and
-every retire record (against the reference model) were right. 29 s of wall clock (load average
-about 10).
+Run 1's timing. The firmware's EMU handler is a call of its supervision loop, which starts with
+the ``RC_RUN`` write; before it the record of an event stays valid, and a second event of the
+bank meets it and sets overflow (register chapter, intake rule 4). Traced with ``+sup_trace``
+(seed 1): the handler read and cleared each record 232 to 344 cycles after its event (a loop
+turn of 192 to 240 cycles, 170 cycles from the SUMMARY read to the clear), far inside the 5,000
+cycles between upsets. An earlier revision of the test placed the upsets 4,000, 9,000, 14,000
+and 19,000 cycles after the boot release: the first two, of sources 12 and 14, came before the
+loop's first turn (9,665 cycles after the release), so the record of source 12 was still valid
+when the EMU's event arrived; the bank set overflow and counted both, as specified, and the
+firmware read three records, one with overflow. That was the test's timing, not a lost record.
+
+Results (``make test TESTS=top_sup_upset``, seed 1, server-main): PASS. Run 1: ``RC_RUN``
+write 9,665 cycles after the boot release, the four upsets 1,000, 6,000, 11,000 and 16,000
+cycles after it; one voter event each (sources 12, 14, 15, 13); the firmware read four records
+(sources 12 to 15, no overflow); B_CE_COUNT[5] read 4. Run 2: the upsets 10, 50, 90 and 130
+cycles after the CONFIG write; B_CE_COUNT[5] read 4 and the record held source 12, the first
+event's, with overflow set. The CRC32 words, the broadcast's words and every retire record
+(against the reference model) were right.
 
 Known-issue marks in make test
 ------------------------------

@@ -470,8 +470,9 @@ register through the vote and the severity selection into a bank's record source
 ps; the 250 ps margin holds without a change of the pipeline, and the latencies above are
 unchanged.
 
-Not run: formal proof of the assertions; upsets of the unit's registers in a top-level test or
-in the fault-injection campaign. The EMU's register-file injection register is not reached by a passing
-top-level test (``top_emu`` stops before its register-file step); ``cmp_directed``, which checks
-the register-file done pulse, was not run for this revision (the unit's injection block keeps
-its behaviour).
+At the top level ``top_sup_upset`` upsets one copy of bank 0's record address (test plan,
+Supervision-unit upsets at the top level) and ``top_seu_sup`` draws upsets from the unit's
+flops (test plan, Fault-injection samples). Not run: formal proof of the assertions. The EMU's
+register-file injection register is not reached by a passing top-level test (``top_emu`` stops
+before its register-file step); ``cmp_directed``, which checks the register-file done pulse, was
+not run for this revision (the unit's injection block keeps its behaviour).
