@@ -1890,7 +1890,7 @@ every EMU event (lines ``SUPTR``).
 Run 1's timing. The firmware's EMU handler is a call of its supervision loop, which starts with
 the ``RC_RUN`` write; before it the record of an event stays valid, and a second event of the
 bank meets it and sets overflow (register chapter, intake rule 4). Traced with ``+sup_trace``
-(seed 1): the handler read and cleared each record 232 to 344 cycles after its event (a loop
+(seed 1): the handler read and cleared each record 247 to 353 cycles after its event (a loop
 turn of 192 to 240 cycles, 170 cycles from the SUMMARY read to the clear), far inside the 5,000
 cycles between upsets. An earlier revision of the test placed the upsets 4,000, 9,000, 14,000
 and 19,000 cycles after the boot release: the first two, of sources 12 and 14, came before the
