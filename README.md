@@ -54,8 +54,13 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
 
 - **Control core** (`rtl/ctrl_core`): RV32EMC with Zicsr and Zifencei, machine and user modes,
   4 PMP regions (OFF/TOR/NA4/NAPOT, lock, MPRV), precise exceptions, local interrupts, a
-  four-stage interlocked pipeline with a fetch buffer and RVC aligner, JAL and backward branches
-  redirected from decode, TCM loads requested from decode, posted full-word TCM stores and posted
+  four-stage interlocked pipeline with a decoupled fetch (an instruction queue filled under a
+  credit count, an RVC aligner and a two-entry instruction buffer; JAL and backward branches
+  predecoded into the buffer and redirected by fetch's own adder, predicted taken; forward
+  branches predicted not taken and corrected in execute; every execute or writeback redirect
+  registered once before the fetch PC), TCM fetch words and loads used from the raw RAM word
+  with a replay when its syndrome is non-zero, a radix-16 multiplier (MUL 10 cycles, DIV 34),
+  TCM loads requested from decode, posted full-word TCM stores and posted
   register-bus stores (an erroring posted store raises the store bus-error interrupt), debug halt
   (a halt request lets a multiply or divide that has started finish and halts after it), step
   and abstract access (the access request registered at the core's port, done two cycles after
@@ -247,14 +252,14 @@ The customer's targets are at server-main.
 | One compute hart alone, CRC32 loop from cache, IPC | >= 0.55 | 0.767 | `make test TESTS=top_ipc` |
 | Four harts, independent CRC32 loops from cache, aggregate IPC | >= 0.85 | 1.000 | `make test TESTS=top_ipc4` |
 | Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.518 / 0.833 | `make test TESTS="top_ipc top_ipc4"` |
-| 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch, the driver's `idscp_ctq_broadcast` and `idscp_ctq_restore`, worst of 16 placements (each routine at 0, 2, 4 and 6 bytes from an 8-byte boundary) | <= 200 cycles | 188 cycles (178 to 188) | `make test TESTS=top_ctq` |
+| 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch, the driver's `idscp_ctq_broadcast` and `idscp_ctq_restore`, worst of 16 placements (each routine at 0, 2, 4 and 6 bytes from an 8-byte boundary) | <= 200 cycles | 190 cycles (174 to 190) | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
 | Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.98 (19 stall cycles in a 4,094-cycle window; missed, known issues) | `make test TESTS=top_stream` |
 | Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.61 / 3.75 / 3.33 | `make test TESTS=top_stream` |
 | Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.27 | `make test TESTS=top_stream` |
 | D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 512 entries in the 4-hart window) | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
-| Control-core cycles: ALU / TCM load / TCM word store / register store / taken forward branch / taken backward branch / JAL / JALR / mul, div (each checked against the control-core chapter's table) | - | 1 / 1.5 (4 with a dependent use) / 1 / 1 / 6 / 5 / 5 / 6 / 35 | `make test TESTS=cc_directed` |
+| Control-core cycles (aims of the second pipeline design: load and dependent use <= 3, taken branch and JALR <= 4, JAL <= 3, MUL <= 10, DIV <= 35, replay <= 3 extra): ALU / TCM load / TCM word store / register store / taken forward branch / taken backward branch / JAL / JALR / mul, div (each checked against the control-core chapter's table) | - | 1 / 1 (3 with a dependent use) / 1 / 1 / 4 / 3 / 3 / 4 / 10, 34; a load pair with a single-bit error in each raw word 4, JAL with one in each fetch block 5 | `make test TESTS=cc_directed` |
 | Interrupt controller: input to meip / claim to next claim | - | 6 / 3 cycles | `make test TESTS=intc` |
 | Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
 | EMU corrected event to threshold interrupt (`irq_o`) / to control-core mip | - | 4 / 5 cycles | `make test TESTS=top_emu_thresh` |
@@ -262,7 +267,7 @@ The customer's targets are at server-main.
 | Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 22 cycles (kick 21 in bring-up) | `make test TESTS=top_ctq_full` |
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
-| Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 7,704 = 3 x 2,568; context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,074 = 3 x 2,358; interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,065 = 3 x 355; register-bus private segment 3,642 = 3 x 1,214; status block 123 = 3 x 41 (server-main parameters; known issues) | `make elab` |
+| Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 8,244 = 3 x 2,748; context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,074 = 3 x 2,358; interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,065 = 3 x 355; register-bus private segment 3,642 = 3 x 1,214; status block 123 = 3 x 41 (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, known issues) | `make mutants` |
@@ -281,7 +286,7 @@ before placement is the same as no latency):
 | Top (server-main) | Cells (before the supervision units' triplication) | Worst slack, ps | Worst register-to-register slack, ps | Revision | Command |
 |---|---|---|---|---|---|
 | `idscp_top` (the complex, 62 SRAM macros) | 476,253 | 212.12 (margin missed) | 212.12 | bc80e07 (see below) | `make synth` |
-| `idscp_cc_core` (control core) | 49,585 | 271.62 | 271.62 | previous (RTL unchanged since) | `make synth SYNTH_TOP=idscp_cc_core` |
+| `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | this | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_dc_top` (load-store unit and D-cache, four MSHRs, 20 SRAM macros) | 119,615 | 602.10 | 657.82 | this (was 103.32 / 226.54) | `make synth SYNTH_TOP=idscp_dc_top` |
 | `idscp_emu_top` (triplicated) | 44,662 (19,148) | 662.97 | 1,188.67 | this | `make synth SYNTH_TOP=idscp_emu_top` |
 | `idscp_intc_top` (triplicated) | 37,861 (21,172) | 1,108.65 | 1,372.14 | this | `make synth SYNTH_TOP=idscp_intc_top` |
@@ -308,8 +313,9 @@ claim target register through the commit check to the owner register); watchdog 
 core-up flag of its reset generator to `rb_req_ready_o`; run controller its wait counter; fabric
 a private-segment copy through the disagreement OR to `voter_flag_o`; context queue
 register-bus request to the hand-over state register; debug module `penable_i` to `prdata_o`.
-The control-core row's worst path runs from a PMP address register through the PMP compare and
-the trap decision into the fetch stage's decode-PC register.
+The control-core row's worst path runs from the debug halt-request input through writeback's
+first-cycle decision into fetch's redirect register (register to register: a PMP address
+register into the same register).
 Recovery and removal of the asynchronous resets are not in these figures (reset nets are not
 buffered before placement); the first flops of the synchronizers, fed from the other clock
 group, are listed as crossings and not timed. The report (`build/syn/<top>/report.txt`) groups
@@ -378,12 +384,9 @@ corruption of the release.
   per-landing checks. The pipeline and the load-store unit with the D-cache (48,822 and 45,658
   cells in `make pnr-synth.<top>` at earlier revisions) were not run. One layout runs at a time
   on this machine (13 GB peak), and each takes one to three hours.
-- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`): 271.62 ps of worst slack (a
-  register-to-register path from a PMP address register through the PMP compare and the trap
-  decision into the fetch stage's decode-PC register) in one synthesis run; the completion chain
-  into fetch moved by about 150 ps between synthesis runs without a change of its logic, so
-  layout may lose part of the margin. Before the debug access request was registered at the
-  core's port, the unit missed by 135.77 ps from that input.
+- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`): 421.19 ps of worst slack (the
+  halt-request input through writeback's first-cycle decision into fetch's redirect register),
+  550.39 ps register to register; one synthesis run, before placement.
 - Timing margin missed: `make synth` of the complex (revision bc80e07, synthesis table) meets
   2500 ps before placement by 212.12 ps, under the 250 ps (10 %) margin (it was 345.53 ps at an
   older revision). The worst path is the control core's: from its write-back port register
@@ -394,29 +397,21 @@ corruption of the release.
   second pipeline design removes the completion chain into fetch). Wire delays after placement
   are not in the figure. The D-cache's margin is met since its RAMs got their own read selects
   and write-row registers (602.10 / 657.82 ps, was 103.32 / 226.54).
-- Control core: a TCM load costs two cycles before a dependent use (4 for a load and its
-  dependent ALU instruction), a taken forward branch 6 cycles, a taken backward branch 5, JAL 5,
-  JALR 6, MUL and DIV 35 (`make test TESTS=cc_directed`), against the aims of the second pipeline
-  design (a load and its dependent use at most 3, a taken branch and JALR at most 4, JAL at most
-  3, MUL at most 10, DIV at most 35). Two attempts at a faster design of the present organisation
-  (a fetch response bypass to the aligner, JAL and backward-branch prediction at the
-  instruction-register load, a JALR redirected from decode, a late load operand taken in
-  execute) reached a load-use pair of 3, JAL 3, JALR 4 and a forward branch 5, but missed 2500
-  ps before placement by 326.01 ps and 497.89 ps (from write-back completion through execute
-  advance and decode into the fetch stage's decode-pc register). A first attempt at the second
-  design (radix-16 multiplier, the TCM's raw word one cycle after the grant with its
-  non-zero-syndrome flag used speculatively and a load replayed in one cycle, a fetch queue
-  with an instruction buffer before decode, `idscp_cc_wb.sv` and `idscp_cc_fetch.sv` split)
-  met every cycle aim (loads 1 per cycle, load and use 3, taken forward branch 4, JAL 3, JALR 4,
-  MUL 10, DIV 34; a replayed load 1 extra cycle) and passed the control-core unit tests, but
-  gave 122.73 ps of worst slack (203.27 ps register to register) in `make synth
-  SYNTH_TOP=idscp_cc_core`, under the 250 ps margin (the halt-request input or a PMP address
-  through the trap decision and the write-back redirect into the fetch queue's counts: the
-  registered redirect and the predecode at queue entry were not built), and a broadcast worst
-  case of 211 cycles in `top_ctq` (target 200; measured before its instruction buffer; cause not
-  traced); it is not in the design. The early TCM read of a load is not gated by PMP (a denied
-  read is performed and discarded). `idscp_cc_wb.sv` (724 lines, 592 without comments and blank
-  lines) and `idscp_cc_fetch.sv` (602) are over the 600-line guideline.
+- Control core, second pipeline design (control-core chapter): JAL and backward branches are
+  predecoded as each instruction enters the two-entry instruction buffer and redirected when it
+  reaches the buffer's head, not as a 64-bit block enters the fetch queue (that point is at most
+  about 1 ns after the RAM output), so JAL and a taken backward branch cost 3 cycles (aims met).
+  ITCM fetch runs at most two blocks ahead of the aligner (external code four): with four, each
+  redirect restarted four mostly dropped ITCM reads that the ITCM arbiter serves before the
+  compute harts' instruction port, and the broadcast's worst case was 212 cycles. The early TCM
+  read of a load is not gated by PMP (a denied read is performed and its data discarded). An
+  interrupt that becomes pending while a multiply or divide is in writeback is taken one
+  instruction later; a WFI in its first writeback cycle behind a busy multiply or divide
+  completes one cycle after a halt request. `idscp_cc_core.sv` is 745 lines (637 without
+  comments and blank lines, mostly instance connections and cover properties), over the
+  600-line guideline. Earlier attempts, for the record: two of the first organisation missed
+  2500 ps by 326.01 and 497.89 ps; a first attempt at this design without the registered
+  redirect gave 122.73 ps of worst slack and a broadcast of 211 cycles.
 - Target missed: streaming loads, four harts, four MSHRs, 3.98 bytes/cycle against 4
   (`make test TESTS=top_stream`: 19 stall cycles in the 4,094-cycle window). Measured on the
   D-cache alone before this revision's compute front-end change (residue register, fetch stop),
@@ -432,13 +427,11 @@ corruption of the release.
   figure fell from 3.67 to 3.35 with the prefetch distance of line + 5 (its 2 KB stream is
   dominated by its start). A demand miss of another hart can wait up to about 8 cycles behind a
   single stream's prefetches, which may hold all four entries (D-cache chapter).
-- Weakness: the 32-word broadcast meets its target by 12 cycles at its worst placement (188 of
-  200, `make test TESTS=top_ctq`: 178 to 188 over the 16 placements). The control core sets the
-  pace (a TCM load and a register store per word, about 16 cycles per refill round). What
-  placement still costs: a control-core jump to a 32-bit instruction at offset 6 needs two fetch
-  blocks (its 64-bit fetch has no response bypass), and its fetch bursts have ITCM priority over
-  the compute harts' last fetches. The queue takes one pop per cycle across the harts, so a
-  broadcast to k harts needs at least k cycles per word.
+- Weakness: the 32-word broadcast meets its target by 10 cycles at its worst placement (190 of
+  200, `make test TESTS=top_ctq`: 174 to 190 over the 16 placements). The compute harts' pops
+  set the pace, and the control core's ITCM fetches are served first at the ITCM arbiter. The
+  queue takes one pop per cycle across the harts, so a broadcast to k harts needs at least k
+  cycles per word.
 - Compute front end alone (`make synth SYNTH_TOP=idscp_fe_top`): worst slack 61.77 ps on the
   thread-select path from its inputs at the 30 % budget through the BTB into the PC registers
   (-7.15 ps before the residue register); register-to-register 673.44 ps.
@@ -487,16 +480,18 @@ corruption of the release.
   access to the interrupt controller, timer, EMU, status or heartbeat registers, or an AXI or
   debug read of the private segment. The architecture's decision covers the private segment and
   the status block only.
-- EMU: in bring-up the voters' bank (bank 1) is shared with the AXI, firewall, watchdog and
-  quiesce sources, so a voter event that meets a valid record there sets overflow and is counted.
+- EMU: in bring-up the voters' bank (bank 1) is shared with the AXI, firewall, watchdog, quiesce
+  and AXI-subordinate sources: a voter event that meets a valid record there sets overflow and is
+  counted (B_CE_COUNT[1]); their records (uncorrected, fatal or deferred) are never replaced by
+  it, but overflow then no longer tells a lost error from a voter event.
 - Triplication check (`make elab`): the bring-up run of a unit top synthesizes the top's default
   parameters (server-main), so both configurations give the same counts; the bring-up flop
   counts of the supervision units are not measured.
-- top_sup_upset: the firmware reads three voter records, one with overflow, instead of four
-  under the supervised CRC32 workload (`make test TESTS=top_sup_upset`, server-main, known-issue
-  mark on its check `record`): the voters' bank counts all four one-copy upsets (B_CE_COUNT),
-  but the EMU's own voter event met a valid record of the shared voters' bank and set its
-  overflow; not traced. The broadcast run of the same test passes.
+- Firmware `seu_cc` (the supervision program of the fault-injection and upset tests): the EMU
+  is polled only from the supervision loop, which starts with the RC_RUN write about 9,700
+  cycles after the boot release (after its own CRC32 and the watchdog's configuration); a second
+  event of one bank before then meets the first record and is seen only as overflow and in
+  B_CE_COUNT.
 - Supervision upset tests: the unit benches force one copy from the falling edge to the rising
   edge (no upset at another point of the cycle); Verilator's `$assertoff` acts on the whole
   design, so the unit benches switch every assertion off for a few cycles around each
@@ -539,8 +534,6 @@ corruption of the release.
 - Compute pipeline chapter: its W-stage list puts exceptions before debug entry, but W takes
   debug entry first; a store trigger with action halt on a firewall store therefore halts with no
   fault and no firewall event.
-- Control core: an interrupt taken while a multiply or divide is in writeback discards its
-  finished result, which costs the 35 cycles again after MRET.
 - I-cache: the check walk refuses fetches for about 1,030 cycles (server-main) while it runs.
 - Mutation check: m14 (the D-cache array's victim mark of a fill in its valid-bit cycle) is no
   longer killed by `dc_victim` since the array write moved into the line-write register
