@@ -230,6 +230,18 @@ VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign 
   --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet \
   --coverage-user lint/coverage.vlt --output-split-cfuncs 2000
 LINE_COVERAGE := --coverage-line
+# Compiler cache: when ccache is installed (.ci/run installs it), every C++ compile of a Verilator
+# build goes through it (Verilator's OBJCACHE). ccache returns an object only for the same
+# preprocessed source, compiler and options, so every model is the one a build without it makes.
+# A mutant build (make mutants) differs from the test build of the same bench in the few files
+# that hold the mutated module and recompiles only those (make mutant.m02, the D-cache bench in
+# bring-up: 3 of 49 files compiled, 24 CPU seconds with its run, against 196 for the bench build
+# alone without cached objects); the run-time objects that the shared benches and the mutant
+# trees compile are compiled once. The cache is build/ccache unless CCACHE_DIR names another; the mutant trees
+# inherit it through the environment.
+CCACHE ?= $(shell command -v ccache 2> /dev/null)
+export OBJCACHE := $(if $(CCACHE),$(CCACHE))
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 # The fault-injection bench (tests top_seu_*, and the make seu campaign) records its covergroups but
 # not line coverage: its one run is the longest job of make test (390 CPU seconds), line
 # coverage lengthens it by about half (600 s, over TEST_TIMEOUT), and the points that it alone
