@@ -397,7 +397,24 @@ uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(
 TEST_ORDER := $(call uniq,$(foreach p,$(TEST_FIRST),\
   $(filter $(if $(findstring %,$(p)),$(p),$(p).%),$(TEST_IDS))) $(TEST_IDS))
 
-test: $(addprefix test.,$(TEST_ORDER))
+# make -j starts, in one pass over the prerequisites, every target that can start, waiting for a
+# free job slot before each; a target whose prerequisites were still being made when the pass
+# reached it waits for the next pass, which begins only when this one has started everything
+# else. In one make the tests of a shared bench would therefore start only after every unit test,
+# elaboration and lint job had started, though they are the critical path. The tests of each
+# shared bench and configuration run in a make of their own (test-bench.<bench>_<config>, sharing
+# the job slots through the job server): its first pass starts the bench build, its second the
+# tests, as soon as the build is done, in the order of TEST_ORDER.
+t_bench_key = $(notdir $(call t_bench_dir,$(1)))
+BENCH_TEST_IDS := $(foreach i,$(TEST_ORDER),$(if $(call t_bench,$(i)),$(i)))
+UNIT_TEST_IDS := $(filter-out $(BENCH_TEST_IDS),$(TEST_ORDER))
+BENCH_KEYS := $(call uniq,$(foreach i,$(BENCH_TEST_IDS),$(call t_bench_key,$(i))))
+.PHONY: $(addprefix test-bench.,$(BENCH_KEYS))
+$(addprefix test-bench.,$(BENCH_KEYS)): test-bench.%:
+	+@$(MAKE) --no-print-directory \
+	  $(addprefix test.,$(foreach i,$(BENCH_TEST_IDS),$(if $(filter $*,$(call t_bench_key,$(i))),$(i))))
+
+test: $(addprefix test-bench.,$(BENCH_KEYS)) $(addprefix test.,$(UNIT_TEST_IDS))
 	@mkdir -p $(BUILD); \
 	: > $(BUILD)/results.txt; \
 	for d in $(foreach i,$(TEST_IDS),$(call t_dir,$(i))); do \
