@@ -404,17 +404,21 @@ TEST_ORDER := $(call uniq,$(foreach p,$(TEST_FIRST),\
 # elaboration and lint job had started, though they are the critical path. The tests of each
 # shared bench and configuration run in a make of their own (test-bench.<bench>_<config>, sharing
 # the job slots through the job server): its first pass starts the bench build, its second the
-# tests, as soon as the build is done, in the order of TEST_ORDER.
+# tests, as soon as the build is done, in the order of TEST_ORDER. The unit tests, which wait for
+# the run-time library, run in one more (test-units), so that they start beside the elaboration
+# and lint jobs of the same make instead of after them.
 t_bench_key = $(notdir $(call t_bench_dir,$(1)))
 BENCH_TEST_IDS := $(foreach i,$(TEST_ORDER),$(if $(call t_bench,$(i)),$(i)))
 UNIT_TEST_IDS := $(filter-out $(BENCH_TEST_IDS),$(TEST_ORDER))
 BENCH_KEYS := $(call uniq,$(foreach i,$(BENCH_TEST_IDS),$(call t_bench_key,$(i))))
-.PHONY: $(addprefix test-bench.,$(BENCH_KEYS))
+.PHONY: test-units $(addprefix test-bench.,$(BENCH_KEYS))
 $(addprefix test-bench.,$(BENCH_KEYS)): test-bench.%:
 	+@$(MAKE) --no-print-directory \
 	  $(addprefix test.,$(foreach i,$(BENCH_TEST_IDS),$(if $(filter $*,$(call t_bench_key,$(i))),$(i))))
+test-units:
+	+@$(if $(UNIT_TEST_IDS),$(MAKE) --no-print-directory $(addprefix test.,$(UNIT_TEST_IDS)),:)
 
-test: $(addprefix test-bench.,$(BENCH_KEYS)) $(addprefix test.,$(UNIT_TEST_IDS))
+test: $(addprefix test-bench.,$(BENCH_KEYS)) test-units
 	@mkdir -p $(BUILD); \
 	: > $(BUILD)/results.txt; \
 	for d in $(foreach i,$(TEST_IDS),$(call t_dir,$(i))); do \
