@@ -237,11 +237,11 @@ LINE_COVERAGE := --coverage-line
 # that hold the mutated module and recompiles only those (make mutant.m02, the D-cache bench in
 # bring-up: 3 of 49 files compiled, 24 CPU seconds with its run, against 196 for the bench build
 # alone without cached objects); the run-time objects that the shared benches and the mutant
-# trees compile are compiled once. The cache is build/ccache unless CCACHE_DIR names another; the mutant trees
-# inherit it through the environment.
+# trees compile are compiled once. The cache is ccache's own folder (~/.cache/ccache, or
+# CCACHE_DIR), shared by every build on the machine: a later run, in any clone, recompiles only
+# the models whose generated code changed.
 CCACHE ?= $(shell command -v ccache 2> /dev/null)
-export OBJCACHE := $(if $(CCACHE),$(CCACHE))
-export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export OBJCACHE := $(CCACHE)
 # The fault-injection bench (tests top_seu_*, and the make seu campaign) records its covergroups but
 # not line coverage: its one run is the longest job of make test (390 CPU seconds), line
 # coverage lengthens it by about half (600 s, over TEST_TIMEOUT), and the points that it alone
