@@ -411,10 +411,10 @@ t_bench_key = $(notdir $(call t_bench_dir,$(1)))
 BENCH_TEST_IDS := $(foreach i,$(TEST_ORDER),$(if $(call t_bench,$(i)),$(i)))
 UNIT_TEST_IDS := $(filter-out $(BENCH_TEST_IDS),$(TEST_ORDER))
 BENCH_KEYS := $(call uniq,$(foreach i,$(BENCH_TEST_IDS),$(call t_bench_key,$(i))))
+bench_tests = $(foreach i,$(BENCH_TEST_IDS),$(if $(filter $(1),$(call t_bench_key,$(i))),$(i)))
 .PHONY: test-units $(addprefix test-bench.,$(BENCH_KEYS))
 $(addprefix test-bench.,$(BENCH_KEYS)): test-bench.%:
-	+@$(MAKE) --no-print-directory \
-	  $(addprefix test.,$(foreach i,$(BENCH_TEST_IDS),$(if $(filter $*,$(call t_bench_key,$(i))),$(i))))
+	+@$(MAKE) --no-print-directory $(addprefix test.,$(call bench_tests,$*))
 test-units:
 	+@$(if $(UNIT_TEST_IDS),$(MAKE) --no-print-directory $(addprefix test.,$(UNIT_TEST_IDS)),:)
 
