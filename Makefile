@@ -234,10 +234,10 @@ LINE_COVERAGE := --coverage-line
 # build goes through it (Verilator's OBJCACHE). ccache returns an object only for the same
 # preprocessed source, compiler and options, so every model is the one a build without it makes.
 # A mutant build (make mutants) differs from the test build of the same bench in the few files
-# that hold the mutated module and recompiles only those (make mutant.m02, the D-cache bench in
-# bring-up: 3 of 49 files compiled, 24 CPU seconds with its run, against 196 for the bench build
-# alone without cached objects); the run-time objects that the shared benches and the mutant
-# trees compile are compiled once. The cache is ccache's own folder (~/.cache/ccache, or
+# that hold the mutated module and recompiles only those (m02 on the D-cache bench in bring-up,
+# dv/mutants/run_mutants.py run m02 after the bench's test build: 3 of 49 files compiled, 24 CPU
+# seconds with its run, against 196 for the bench build alone without cached objects); the
+# run-time objects that the shared benches and the mutant trees compile are compiled once. The cache is ccache's own folder (~/.cache/ccache, or
 # CCACHE_DIR), shared by every build on the machine: a later run, in any clone, recompiles only
 # the models whose generated code changed.
 CCACHE ?= $(shell command -v ccache 2> /dev/null)
