@@ -230,6 +230,18 @@ VERILATOR_TEST := $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign 
   --x-initial unique -j 0 -Wno-lint -Wno-style -Werror-USERFATAL --timescale 1ns/1ps --quiet \
   --coverage-user lint/coverage.vlt --output-split-cfuncs 2000
 LINE_COVERAGE := --coverage-line
+# Compiler cache: when ccache is installed (.ci/run installs it), every C++ compile of a Verilator
+# build goes through it (Verilator's OBJCACHE). ccache returns an object only for the same
+# preprocessed source, compiler and options, so every model is the one a build without it makes.
+# A mutant build (make mutants) differs from the test build of the same bench in the few files
+# that hold the mutated module and recompiles only those (m02 on the D-cache bench in bring-up,
+# dv/mutants/run_mutants.py run m02 after the bench's test build: 3 of 49 files compiled, 24 CPU
+# seconds with its run, against 196 for the bench build alone without cached objects); the
+# run-time objects that the shared benches and the mutant trees compile are compiled once. The cache is ccache's own folder (~/.cache/ccache, or
+# CCACHE_DIR), shared by every build on the machine: a later run, in any clone, recompiles only
+# the models whose generated code changed.
+CCACHE ?= $(shell command -v ccache 2> /dev/null)
+export OBJCACHE := $(CCACHE)
 # The fault-injection bench (tests top_seu_*, and the make seu campaign) records its covergroups but
 # not line coverage: its one run is the longest job of make test (390 CPU seconds), line
 # coverage lengthens it by about half (600 s, over TEST_TIMEOUT), and the points that it alone
@@ -385,7 +397,28 @@ uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(
 TEST_ORDER := $(call uniq,$(foreach p,$(TEST_FIRST),\
   $(filter $(if $(findstring %,$(p)),$(p),$(p).%),$(TEST_IDS))) $(TEST_IDS))
 
-test: $(addprefix test.,$(TEST_ORDER))
+# make -j starts, in one pass over the prerequisites, every target that can start, waiting for a
+# free job slot before each; a target whose prerequisites were still being made when the pass
+# reached it waits for the next pass, which begins only when this one has started everything
+# else. In one make the tests of a shared bench would therefore start only after every unit test,
+# elaboration and lint job had started, though they are the critical path. The tests of each
+# shared bench and configuration run in a make of their own (test-bench.<bench>_<config>, sharing
+# the job slots through the job server): its first pass starts the bench build, its second the
+# tests, as soon as the build is done, in the order of TEST_ORDER. The unit tests, which wait for
+# the run-time library, run in one more (test-units), so that they start beside the elaboration
+# and lint jobs of the same make instead of after them.
+t_bench_key = $(notdir $(call t_bench_dir,$(1)))
+BENCH_TEST_IDS := $(foreach i,$(TEST_ORDER),$(if $(call t_bench,$(i)),$(i)))
+UNIT_TEST_IDS := $(filter-out $(BENCH_TEST_IDS),$(TEST_ORDER))
+BENCH_KEYS := $(call uniq,$(foreach i,$(BENCH_TEST_IDS),$(call t_bench_key,$(i))))
+bench_tests = $(foreach i,$(BENCH_TEST_IDS),$(if $(filter $(1),$(call t_bench_key,$(i))),$(i)))
+.PHONY: test-units $(addprefix test-bench.,$(BENCH_KEYS))
+$(addprefix test-bench.,$(BENCH_KEYS)): test-bench.%:
+	+@$(MAKE) --no-print-directory $(addprefix test.,$(call bench_tests,$*))
+test-units:
+	+@$(if $(UNIT_TEST_IDS),$(MAKE) --no-print-directory $(addprefix test.,$(UNIT_TEST_IDS)),:)
+
+test: $(addprefix test-bench.,$(BENCH_KEYS)) test-units
 	@mkdir -p $(BUILD); \
 	: > $(BUILD)/results.txt; \
 	for d in $(foreach i,$(TEST_IDS),$(call t_dir,$(i))); do \
