@@ -12,10 +12,10 @@
  *   - a hart that wrote its done word leaves the monitored set.
  * Sweep, when every hart is done or abandoned (the end of the workload): SEU_SWEEP_GO tells the
  * compute harts to read their register files and the D-cache; the control core starts the
- * I-cache check walk (IC_CTRL), reads the TCM words the campaign draws from (SECDED checked on
- * every read), waits for the walk and the harts' SEU_SWEPT words (SEU_SWEEP_POLLS polls; a hart
- * stopped by a register-file parity error never answers), services the EMU once more and
- * writes SEU_SWEEP_STATUS.
+ * I-cache check walk (IC_CTRL), runs a scrubber pass over the TCM words the campaign draws from
+ * (every ITCM row, the first 4 KB of DTCM bank 0; SECDED checked on every read), waits for the
+ * walk and the harts' SEU_SWEPT words (SEU_SWEEP_POLLS polls; a hart stopped by a register-file
+ * parity error never answers), services the EMU once more and writes SEU_SWEEP_STATUS.
  * Verdict: 0 when every hart's result word is the CRC32 check value, 4 otherwise, 5 when a
  * hart was abandoned; STATUS.VOTER is logged last. */
 #include "seu_test.h"
@@ -48,23 +48,22 @@ static void emu_service(void) {
   }
 }
 
-/* Reads words of [p, end), one every STEP bytes, eight per loop turn (volatile: every read is
- * performed; constant offsets keep the loop at one load per instruction but two). */
-#define SEU_SWEEP_LOOP(STEP)                                                                  \
-  static void sweep_##STEP(const volatile unsigned char *p, const volatile unsigned char *end) { \
-    for (; p < end; p += 8u * (STEP)) {                                                       \
-      (void)*(const volatile unsigned *)(p + 0u * (STEP));                                    \
-      (void)*(const volatile unsigned *)(p + 1u * (STEP));                                    \
-      (void)*(const volatile unsigned *)(p + 2u * (STEP));                                    \
-      (void)*(const volatile unsigned *)(p + 3u * (STEP));                                    \
-      (void)*(const volatile unsigned *)(p + 4u * (STEP));                                    \
-      (void)*(const volatile unsigned *)(p + 5u * (STEP));                                    \
-      (void)*(const volatile unsigned *)(p + 6u * (STEP));                                    \
-      (void)*(const volatile unsigned *)(p + 7u * (STEP));                                    \
-    }                                                                                         \
+/* Scrubber pass of the sweep: the walk starts at ITCM row 0 (its reset position; the workload
+ * never enables it) and reads every ITCM row, then DTCM bank 0 from word 0; the pass ends when
+ * the walk's next word is at or past SEU_SCRUB_END (the first SEU_SCRUB_DTCM_WORDS words of bank
+ * 0 read). The position grows through the pass (ITCM addresses lie below the DTCM's) and moves
+ * by one word every two cycles or more, faster than one poll: the poll compares, it does not
+ * wait for the exact address.
+ * Every word the walk reads is SECDED-checked and an error logged (TCM chapter, Scrubber). The
+ * poll reads TCMCFG_SCRUB_POS over the register bus; the walk is granted only in cycles in which
+ * no port requests the RAM, and the poll loop's fetches leave it those. */
+static void scrub_pass(void) {
+  IDSCP_REG(IDSCP_TCMCFG_BASE, IDSCP_TCMCFG_SCRUB) =
+      (SEU_SCRUB_INTERVAL << IDSCP_TCMCFG_SCRUB_INTERVAL_SHIFT) | IDSCP_TCMCFG_SCRUB_ENABLE_MASK;
+  while (IDSCP_REG(IDSCP_TCMCFG_BASE, IDSCP_TCMCFG_SCRUB_POS) < SEU_SCRUB_END) {
   }
-SEU_SWEEP_LOOP(4)
-SEU_SWEEP_LOOP(8)
+  IDSCP_REG(IDSCP_TCMCFG_BASE, IDSCP_TCMCFG_SCRUB) = 0;
+}
 
 static unsigned sweep(unsigned done) {
   unsigned status = 0;
@@ -73,13 +72,7 @@ static unsigned sweep(unsigned done) {
   SEU_SWEEP_GO = SEU_SWEEP_MAGIC;
   IDSCP_REG(IDSCP_STATUS_BASE, IDSCP_STATUS_IC_CTRL) =
       IDSCP_STATUS_IC_CTRL_ENABLE_MASK | IDSCP_STATUS_IC_CTRL_CHECK_MASK;
-  /* One load per ITCM row (8 bytes: it reads both lanes), one per DTCM word. */
-  sweep_8((const volatile unsigned char *)IDSCP_ITCM_BASE,
-          (const volatile unsigned char *)(IDSCP_ITCM_BASE + 8u * SEU_TCM_SWEEP_WORDS));
-  sweep_4((const volatile unsigned char *)IDSCP_DTCM_BASE,
-          (const volatile unsigned char *)(IDSCP_DTCM_BASE + 4u * SEU_TCM_SWEEP_WORDS));
-  sweep_4((const volatile unsigned char *)SEU_DTCM_BANK1_BASE,
-          (const volatile unsigned char *)(SEU_DTCM_BANK1_BASE + 4u * SEU_TCM_SWEEP_WORDS));
+  scrub_pass();
   status |= SEU_SWEPT_TCM;
   for (;;) {
     for (h = SEU_FIRST_HART; h <= SEU_LAST_HART; h++) {

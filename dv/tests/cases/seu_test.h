@@ -45,14 +45,17 @@
 #define SEU_SWEPT_IC (1u << 8)
 #define SEU_SWEPT_TCM (1u << 9)
 /* Polls of the control core for the end of the compute sweeps and the I-cache check walk, after
- * its TCM reads (one poll reads four mailbox words and IC_CTRL: some 40 cycles; the golden run's
- * sweep ends some 3,000 cycles after the TCM reads). */
+ * its scrubber pass (one poll reads four mailbox words and IC_CTRL: some 40 cycles; the compute
+ * sweeps and the walk end during the pass). */
 #define SEU_SWEEP_POLLS 200u
-/* TCM words read by the control core: the first SEU_TCM_SWEEP_WORDS words of each ITCM lane
- * (one load per 64-bit row reads both lanes) and of each DTCM bank (server-main: bank 1 is the
- * upper 64 KB), the words the campaign draws its TCM upsets from (dv/seu/gen_seu_targets.py). */
-#define SEU_TCM_SWEEP_WORDS 1024u
-#define SEU_DTCM_BANK1_BASE (IDSCP_DTCM_BASE + 0x10000u)
+/* Scrubber pass of the sweep (TCM chapter, Scrubber): the walk from its reset position, ITCM row
+ * 0, over every ITCM row and the first SEU_SCRUB_DTCM_WORDS words of DTCM bank 0 (the firmware's
+ * data, stack and mailbox page: link_cc.ld), at the walk's shortest interval. These are the TCM
+ * words the campaign draws its upsets from (dv/seu/gen_seu_targets.py); DTCM bank 1, which the
+ * walk reaches only after the whole of bank 0, holds nothing of the workload. */
+#define SEU_SCRUB_INTERVAL 2u
+#define SEU_SCRUB_DTCM_WORDS 1024u
+#define SEU_SCRUB_END (IDSCP_DTCM_BASE + 4u * SEU_SCRUB_DTCM_WORDS)
 /* D-cache sweep: every word from the program's start to its last data line plus
  * SEU_DC_SWEEP_TAIL bytes (a demand load of line L prefetches line L + 1 or L + 3). */
 #define SEU_DC_SWEEP_TAIL 128u
