@@ -60,9 +60,12 @@ EMU_SRC = (
 # Hold time of a force in ns: from 0.1 ns after a rising clk_core edge to 0.1 ns before the
 # next one (clk_core period 2.5 ns).
 FORCE_HOLD_NS = 2.3
-# TCM words sampled from the start of each lane or bank (4 KB): the words the control core reads
-# in the sweep at the end of every run (SEU_TCM_SWEEP_WORDS of dv/tests/cases/seu_test.h).
-TCM_FOOTPRINT_WORDS = 1024
+# TCM words sampled: the words the sweep's scrubber pass reads at the end of every run (its walk
+# from ITCM row 0: every ITCM row, then the first SCRUB_DTCM_WORDS words of DTCM bank 0;
+# SEU_SCRUB_DTCM_WORDS of dv/tests/cases/seu_test.h). DTCM bank 1 is not drawn: the walk reaches
+# it only after the whole of bank 0, and the workload keeps nothing there.
+SCRUB_DTCM_WORDS = 1024
+DTCM_BANK = re.compile(r"^u_tcm\.gen_dtcm_bank\[(\d+)\]\.")
 
 
 def group_of(path):
@@ -148,11 +151,41 @@ def extract(netlist, top):
             continue
         kind = "array" if any(s in srcfile for s in PROTECTED_SRC) else "ffmem"
         targets.append({"kind": kind, "path": name, "width": mem["width"], "depth": mem["size"],
-                        "src": emu_src_of(name) if kind == "array" else -1})
+                        "src": emu_src_of(name) if kind == "array" else -1,
+                        "inner": inner_dims(name, srcfile)})
     for i, t in enumerate(targets):
         t["index"] = i
         t["group"] = group_of(t["path"])
     return targets, skipped
+
+
+def drawn_words(t):
+    """Words of protected array t that the campaign draws from (from word 0)."""
+    if t["src"] == 0:
+        return t["depth"]
+    if t["src"] == 1:
+        m = DTCM_BANK.match(t["path"])
+        if m is None:
+            raise ValueError(f"DTCM array without a bank index: {t['path']}")
+        return min(t["depth"], SCRUB_DTCM_WORDS) if int(m.group(1)) == 0 else 0
+    return t["depth"]
+
+
+def inner_dims(path, src):
+    """1 when the memory's word is itself an unpacked array (a variable declared with two unpacked
+    dimensions, which the netlist folds into one word), else 0: read from its declaration (the
+    netlist's src attribute, file:line)."""
+    m = re.match(r"([^:]+):(\d+)", src)
+    if not m:
+        return 0
+    try:
+        with open(m.group(1)) as f:
+            line = f.read().splitlines()[int(m.group(2)) - 1]
+    except (OSError, IndexError):
+        return 0
+    var = path.split(".")[-1]
+    d = re.search(r"\b" + re.escape(var) + r"\b\s*((\[[^\]]*\]\s*)+)", line)
+    return 1 if d and d.group(1).count("[") > 1 else 0
 
 
 def wrapper_of(path):
@@ -269,7 +302,58 @@ def write_case(t):
     return lines
 
 
-def write_cases(all_targets, used, fname):
+def state_hash_lines(all_targets, on):
+    """The function seu_state_hash: a 64-bit hash of every flop and memory word of the netlist
+    (every target of every kind: the whole state of the complex but the simulation models'
+    checker registers, which the netlist does not hold). With on false, a stub (the bench of make
+    test, which does not stop runs early)."""
+    out = ["// State hash (doc/seu.rst, Cost of a campaign): every flop variable, field and slice",
+           "// and every word of every memory of the netlist, folded 64 bits at a time."]
+    if not on:
+        out += ["localparam bit SeuStateHashOn = 1'b0;",
+                "function automatic longint unsigned seu_state_hash();",
+                "  return 64'd0;",
+                "endfunction"]
+        return out
+    maxw = max(t["width"] for t in all_targets) + 64
+    out += ["localparam bit SeuStateHashOn = 1'b1;",
+            f"localparam int unsigned SeuStateW = {maxw};",
+            "function automatic longint unsigned seu_fold(longint unsigned h,",
+            "    logic [SeuStateW-1:0] v, int unsigned w);",
+            "  for (int unsigned k = 0; k < w; k += 64) h = seu_mix(h, v[k+:64]);",
+            "  return h;",
+            "endfunction",
+            "function automatic longint unsigned seu_state_hash();",
+            "  logic [SeuStateW-1:0] v;",
+            "  longint unsigned h = 64'h6A09_E667_F3BC_C908;"]
+    for t in all_targets:
+        p = "`SEU_DUT." + t["path"]
+        w = t["width"]
+        if t["kind"] in ("ff", "ffsel"):
+            o = t.get("off", 0)
+            src = f"{p}[{o + w - 1}:{o}]" if o else p
+            out.append(f"  v = '0;")
+            out.append(f"  v[{w - 1}:0] = {src};")
+            out.append(f"  h = seu_fold(h, v, {w});")
+        else:
+            first = 1 if t["kind"] == "array" and array_family(t["path"])[0] == "rf" else 0
+            out.append(f"  for (int unsigned i = {first}; i < {t['depth']}; i++) begin")
+            if t.get("inner"):
+                # A word that is an unpacked array: each of its elements.
+                out.append(f"    for (int unsigned j = 0; j < $size({p}, 2); j++) begin")
+                out.append(f"      v = SeuStateW'({p}[i][j]);")
+                out.append(f"      h = seu_fold(h, v, {w});")
+                out.append("    end")
+            else:
+                out.append(f"    v = '0;")
+                out.append(f"    v[{w - 1}:0] = {p}[i];")
+                out.append(f"    h = seu_fold(h, v, {w});")
+            out.append("  end")
+    out += ["  return h;", "endfunction"]
+    return out
+
+
+def write_cases(all_targets, used, fname, state_hash):
     # Cases only for the targets of the samples: a forceable variable costs simulation speed
     # (Verilator adds a force enable and value to it and to every read of it; with every flop
     # variable of the complex forceable a run was about 4.7 times slower).
@@ -310,6 +394,10 @@ def write_cases(all_targets, used, fname):
                 out.append(f"    {i}: {p} = ~{p};")
             else:
                 out.append(f"    {i}: {p}[b] = ~{p}[b];")
+        elif t.get("inner"):
+            # A word that is an unpacked array: bit b of the word is bit b % e of element b / e.
+            e = f"$bits({p}[0][0])"
+            out.append(f"    {i}: {p}[w][b / {e}][b % {e}] = ~{p}[w][b / {e}][b % {e}];")
         else:
             if w == 1:
                 out.append(f"    {i}: {p}[w] = ~{p}[w];")
@@ -371,6 +459,8 @@ def write_cases(all_targets, used, fname):
     out.append("    default: return 1'b1;")
     out.append("  endcase")
     out.append("endfunction")
+    out.append("")
+    out.extend(state_hash_lines(all_targets, state_hash))
     with open(fname, "w") as f:
         f.write("\n".join(out) + "\n")
 
@@ -401,17 +491,18 @@ def sample(targets, per_group, arrays, seed, groups=GROUPS, units=None):
             acc += n
     # Protected arrays: round robin over the EMU sources (ITCM, DTCM, I-cache, D-cache, compute
     # register files), a random array of the source, a random bit and word. TCM words are drawn
-    # from the first TCM_FOOTPRINT_WORDS words of each lane or bank (they hold the firmware's
-    # code, data, stacks and mailbox page, and the sweep reads them); cache and register-file
-    # words from the whole array but x0 of a register file (a constant, no storage).
+    # from the words the sweep's scrubber pass reads (drawn_words: every ITCM row, the first
+    # SCRUB_DTCM_WORDS words of DTCM bank 0, which hold the firmware's code, data, stack and
+    # mailbox page); cache and register-file words from the whole array but x0 of a register
+    # file (a constant, no storage).
     by_src = {}
     for t in targets:
-        if t["kind"] == "array":
+        if t["kind"] == "array" and drawn_words(t) > 0:
             by_src.setdefault(t["src"], []).append(t)
     srcs = sorted(by_src)
     for j in range(arrays if srcs else 0):
         t = rng.choice(by_src[srcs[j % len(srcs)]])
-        depth = t["depth"] if t["src"] > 1 else min(t["depth"], TCM_FOOTPRINT_WORDS)
+        depth = drawn_words(t)
         first = 1 if array_family(t["path"])[0] == "rf" else 0
         rows.append(("array", t["index"], rng.randrange(t["width"]), rng.randrange(first, depth)))
     return rows
@@ -429,6 +520,8 @@ def main():
                     help="name:bits_per_group:array_words:seed[:group+group...[:unit+unit...]] "
                     "(repeatable; the flop groups default to all; the units, names of SUP_UNITS "
                     "or none, keep the sup group to their flops)")
+    ap.add_argument("--state-hash", action="store_true",
+                    help="emit seu_state_hash over every flop and memory (the campaign's bench)")
     args = ap.parse_args()
     with open(args.netlist) as f:
         netlist = json.load(f)
@@ -502,7 +595,7 @@ def main():
             for r in rows:
                 f.write(" ".join(str(x) for x in r) + "\n")
                 used.add(r[1])
-    write_cases(targets, used, f"{args.out}/idscp_seu_cases.svh")
+    write_cases(targets, used, f"{args.out}/idscp_seu_cases.svh", args.state_hash)
     return 0
 
 

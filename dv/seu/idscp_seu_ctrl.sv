@@ -6,13 +6,21 @@
 // array the injector then follows the upset bit: the first check that examined it (checked,
 // check_cycle: the cycle of the array read the check examined; checks counts them) and the first
 // write that replaced its protection group (overwritten, write_cycle). query asks for the valid
-// bit of the bit's cache line (line_valid). The injector counts every EMU event by source
-// (err_src_e) from clear() on, and the rising edges of the interrupt lines of every hart and of
-// the watchdog's reset request (irq_edges, by line: see the injector). restore asks it to invert
-// the array bit back when the word was not overwritten (no upset is carried into the next run of
-// a simulation). The injector turns the
-// DUT's assertions off with the upset (an upset may break an invariant that an assertion states;
-// the run is classified by its results); asserts_on asks it to turn them on again.
+// bit of the bit's cache line (line_valid). Until the write, it also follows that valid bit:
+// seen_invalid once the line was invalid after the upset, fill_unwritten when the line became
+// valid after that without the bit written (a fill makes a line valid only after it has written
+// the whole line: doc/seu.rst, "Classification of an array upset"). The injector counts every
+// EMU event by source (err_src_e) from clear() on, and the rising edges of the interrupt lines of
+// every hart and of the watchdog's reset request (irq_edges, by line: see the injector). restore
+// asks it to invert the array bit back when the word was not overwritten (no upset is carried
+// into the next run of a simulation). The injector turns the DUT's assertions off with the upset
+// (an upset may break an invariant that an assertion states; the run is classified by its
+// results); asserts_on asks it to turn them on again.
+// State hash: hash_req asks the injector for the hash of the complex's state at the next falling
+// edge (hash_val: seu_state_hash of the generated cases and the injector's interrupt-line
+// samples; hash_on: the cases hold the whole state, not a stub) and whether an array upset is
+// settled then (settled: none is followed, or its word was written more than the check latency
+// ago, so no later check can count; and the upset's force has ended).
 // Back door: bd_word[r] holds every codeword of TCM RAM r (0, 1: ITCM lanes 0 and 1 by row;
 // 2, 3: DTCM banks 0 and 1 by word). bd_req with bd_compare = 0 writes them into the RAMs and ends
 // the init engine; with bd_compare = 1 it compares the RAMs with them (bd_mismatches, bd_first).
@@ -44,6 +52,13 @@ class idscp_seu_ctrl;
   static longint unsigned write_cycle = 0;
   static bit query = 1'b0;
   static bit line_valid = 1'b0;
+  static bit seen_invalid = 1'b0;
+  static bit fill_unwritten = 1'b0;
+  // State hash
+  static bit hash_req = 1'b0;
+  static bit hash_on = 1'b0;
+  static longint unsigned hash_val = 0;
+  static bit settled = 1'b0;
   // EMU events by source since clear()
   static int unsigned emu_events[NumSources];
   // Rising edges of the interrupt lines since clear(); irq_lines: lines counted
@@ -70,6 +85,8 @@ class idscp_seu_ctrl;
     write_cycle = 0;
     query = 1'b0;
     line_valid = 1'b0;
+    seen_invalid = 1'b0;
+    fill_unwritten = 1'b0;
     foreach (emu_events[s]) emu_events[s] = 0;
     foreach (irq_edges[i]) irq_edges[i] = 0;
   endfunction
@@ -81,6 +98,15 @@ class idscp_seu_ctrl;
     watch = is_array;
     done = 1'b0;
     req = 1'b1;
+  endfunction
+
+  // One step of the state hash: a bijective 64-bit mix (the finalizer of splitmix64) of the hash
+  // so far with the next 64 bits of state.
+  static function longint unsigned mix(longint unsigned h, longint unsigned v);
+    longint unsigned x = h ^ v;
+    x = (x ^ (x >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return x ^ (x >> 31);
   endfunction
 
   // (39,32) SECDED codeword of the TCMs (idscp_secded_pkg: data bits 0..31, check bit r the

@@ -14,14 +14,16 @@
 // Array upsets: at every falling edge (ports and check signals are stable then) the generated
 // seu_check tells whether the array's check examines the upset bit in this cycle and how many
 // cycles earlier the array read it examined took place; seu_write whether the word's protection
-// group is replaced at the coming edge. A check counts when its read came after the upset and no
-// later than the first overwrite (a read in the cycle of a write returns the old word); checks
-// are still sampled for MaxCheckLat cycles after that write. EMU intake: every valid event on the
-// EMU's event ports is counted by source at the falling edge. Interrupt lines: at every falling
-// edge the line vector {reset request of the watchdog, interrupt lines of compute harts N..1,
-// interrupt lines of the control core} (each hart's hart_irq_t: bit 0 is local interrupt 0, the
-// EMU's line of the control core) is compared with its value at the previous falling edge and
-// every rise is counted (the watchdog's clk_aon output is slower than the sampling clock).
+// group is replaced at the coming edge, and seu_line_valid whether the bit's cache line is valid
+// (until the write: seen_invalid, fill_unwritten of idscp_seu_ctrl). A check counts when its read
+// came after the upset and no later than the first overwrite (a read in the cycle of a write
+// returns the old word); checks are still sampled for MaxCheckLat cycles after that write. EMU
+// intake: every valid event on the EMU's event ports is counted by source at the falling edge.
+// Interrupt lines: at every falling edge the line vector {reset request of the watchdog, interrupt
+// lines of compute harts N..1, interrupt lines of the control core} (each hart's hart_irq_t: bit 0
+// is local interrupt 0, the EMU's line of the control core) is compared with its value at the
+// previous falling edge and every rise is counted (the watchdog's clk_aon output is slower than the
+// sampling clock).
 // Assertions: the DUT's assertions are turned off with the upset ($assertoff of the DUT instance)
 // and on again on request (idscp_seu_ctrl::asserts_on, at the start of the next run).
 `ifndef SEU_DUT
@@ -37,6 +39,10 @@ module idscp_seu_injector (
   localparam realtime EdgeDelay = 0.1ns;
   // Longest delay from an array read to its check (the D-cache's W-stage decode).
   localparam int unsigned MaxCheckLat = 3;
+
+  function automatic longint unsigned seu_mix(longint unsigned h, longint unsigned v);
+    return idscp_seu_ctrl::mix(h, v);
+  endfunction
 
   `include "idscp_seu_cases.svh"
 
@@ -56,6 +62,7 @@ module idscp_seu_injector (
              idscp_seu_ctrl::MaxIrqLines);
     end
     idscp_seu_ctrl::irq_lines = NumIrqLines;
+    idscp_seu_ctrl::hash_on   = SeuStateHashOn;
   end
 
   always @(posedge clk_i) cyc <= cyc + 1;
@@ -113,6 +120,17 @@ module idscp_seu_injector (
           end
         end
       end
+      // The line's valid bit until the write (the state of this cycle; the write below is the
+      // one at the coming edge).
+      if (!idscp_seu_ctrl::overwritten) begin
+        if (!seu_line_valid(
+                idscp_seu_ctrl::target, idscp_seu_ctrl::word, idscp_seu_ctrl::bit_idx
+            )) begin
+          idscp_seu_ctrl::seen_invalid = 1'b1;
+        end else if (idscp_seu_ctrl::seen_invalid) begin
+          idscp_seu_ctrl::fill_unwritten = 1'b1;
+        end
+      end
       if (!idscp_seu_ctrl::overwritten) begin
         seu_write(idscp_seu_ctrl::target, idscp_seu_ctrl::word, idscp_seu_ctrl::bit_idx, wr);
         if (wr) begin
@@ -133,6 +151,19 @@ module idscp_seu_injector (
       if (irq_now[i] === 1'b1 && irq_prev[i] !== 1'b1) idscp_seu_ctrl::irq_edges[i]++;
     end
     irq_prev = irq_now;
+    // State hash, after this edge's samples (the same point in every run).
+    if (idscp_seu_ctrl::hash_req) begin
+      logic [255:0] irq_wide;
+      longint unsigned h;
+      irq_wide = 256'(irq_prev);
+      h = seu_state_hash();
+      for (int unsigned k = 0; k < NumIrqLines; k += 64) h = seu_mix(h, irq_wide[k+:64]);
+      idscp_seu_ctrl::hash_val = h;
+      idscp_seu_ctrl::settled = idscp_seu_ctrl::done && (cyc > idscp_seu_ctrl::upset_cycle + 1) &&
+          (!idscp_seu_ctrl::watch || (idscp_seu_ctrl::overwritten &&
+                                      (cyc > idscp_seu_ctrl::write_cycle + MaxCheckLat)));
+      idscp_seu_ctrl::hash_req = 1'b0;
+    end
   end
 
 endmodule

@@ -6,9 +6,20 @@ golden run (through the AXI subordinate, and again through the back door: the ru
 the workload in clk_core cycles from the boot release, the total length and the back door's boot
 parameters), then once per injection: for every sampled flop bit j and every time frame
 f = 0..m-1 (frames of L/m cycles) one simulation with one upset at a seeded uniform cycle of
-frame f; for every sampled array word one simulation in one seeded frame. Simulations run in
-parallel (--jobs), each a fresh process, booted through the back door (--boot backdoor) or the
-AXI subordinate (--boot full).
+frame f; for every sampled array word one simulation in one seeded frame; every run booted
+through the back door (--boot backdoor) or the AXI subordinate (--boot full).
+
+Method (--method): fork (default) runs the injections in batches (--batch injections each): one
+simulation of the golden run per batch, copied (fork) at the cycle of each of its injections; the
+copy performs the upset and goes on as that injection's run, so the workload before the upset is
+simulated once per batch instead of once per injection (the bench's batch mode, doc/seu.rst).
+At most --jobs copies run at a time. fresh runs each injection in a simulation of its own from
+the reset, --jobs at a time. Both give the same runs (--compare of a run folder of each).
+Early stop (--early-stop 1, default): the golden run records its state hash at checkpoints near
+the frame boundaries (checkpoints.txt); an injection run whose state matches the golden run's at
+a checkpoint after its upset stops there with the golden run's results (the bench's early stop,
+doc/seu.rst). --early-stop 0 runs every injection to its end and fails one that matched a
+checkpoint and then ended otherwise.
 
 Resumable: the output folder keeps golden.txt, results.tsv (one line per finished injection, with
 the revision it ran on) and logs/. A new run with the same sample continues with the injections
@@ -32,14 +43,14 @@ Failure of a run: ctrl: any class but CLS_PASS (a control-core result change); s
 supervision rule (the bench's sup field: a result, an EMU event or record, an interrupt edge or a
 watchdog time-out or reset request other than the golden run's); other groups, "before
 recovery": any class but CLS_PASS; "after recovery": CLS_NOT_RECOVERED or CLS_HANG.
-Arrays: per protected array the counts of logged, overwritten, invalid_line, not_logged and
-not_read upsets.
+Arrays: per protected array the counts of logged, overwritten (and how many of those are bits of
+an invalid line that the line's next fill writes), not_logged and not_read upsets.
 Pass (exit status 0): every injection of the sample classified, no control-core upset changed a
 result or went uncounted by the voter, no supervision-unit upset broke a supervision rule or (an
 upset of a triplicated copy) went without its unit's voter event, no array upset not_logged or
 not_read.
---compare DIR compares the classes of this folder's injections with those of DIR (the same
-sample run with the other boot).
+--compare DIR compares every field of the result lines of this folder's injections with those
+of DIR (the same sample run with the other method or boot) but the method and the boot.
 Python 3 standard library only.
 """
 import argparse
@@ -50,20 +61,24 @@ import math
 import os
 import random
 import re
+import resource
 import signal
 import subprocess
 import sys
 import threading
+import time
 
 GROUPS = ("ctrl", "cmp", "ctq", "sup", "other")
 SOURCES = {0: "ITCM", 1: "DTCM", 2: "I-cache", 3: "D-cache", 4: "compute RF"}
-ARRAY_CLASSES = ("logged", "overwritten", "invalid_line", "not_logged", "not_read")
+ARRAY_CLASSES = ("logged", "overwritten", "not_logged", "not_read")
 CAMPAIGN_CHECKS = ("ctrl_result", "ctrl_voter", "sup_result", "sup_voter", "array_logged",
                    "array_swept")
 Z95 = 1.959964
 RESULT_FIELDS = ("group", "target", "bit", "word", "frame", "cycle", "class", "cc_change",
-                 "voter", "restarts", "sweep", "array", "first_check", "checks", "emu", "sup",
-                 "sup_voter", "irq", "work", "cycles", "boot", "path")
+                 "voter", "restarts", "sweep", "array", "written", "first_check", "checks", "emu",
+                 "sup", "sup_voter", "irq", "stop", "work", "cycles", "boot", "method", "path")
+# Fields that may differ between two run folders of the same sample (--compare).
+COMPARE_SKIP = ("boot", "method")
 
 
 class CampaignError(Exception):
@@ -79,14 +94,14 @@ STOPPING = threading.Event()
 def run_sim(binary, args, log, timeout):
     """Runs one simulation; returns (exit status or 'timeout', output text)."""
     p = subprocess.Popen([binary] + args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                         text=True, errors="replace")
+                         text=True, errors="replace", start_new_session=True)
     with RUNNING_LOCK:
         RUNNING.add(p)
     try:
         out, _ = p.communicate(timeout=timeout)
         rc = p.returncode
     except subprocess.TimeoutExpired:
-        p.kill()
+        kill_group(p)
         out, _ = p.communicate()
         rc = "timeout"
     finally:
@@ -97,12 +112,20 @@ def run_sim(binary, args, log, timeout):
     return rc, out or ""
 
 
+def kill_group(p):
+    """Ends a simulation and the copies it made (its process group)."""
+    try:
+        os.killpg(p.pid, signal.SIGKILL)
+    except OSError:
+        p.kill()
+
+
 def stop(signum, frame):
     """Ends the running simulations; their injections stay to be run (nothing is written)."""
     STOPPING.set()
     with RUNNING_LOCK:
         for p in RUNNING:
-            p.kill()
+            kill_group(p)
     print(f"seu: stopped (signal {signum}); a new run continues", flush=True)
     os._exit(3)
 
@@ -216,6 +239,25 @@ def golden(args, base, plan):
     fields = dict(plan)
     for k in ("work", "cycles", "boot_id", "irq"):
         fields[k] = kv[k]
+    # The checkpoints of the early stop: the golden run once more, booted as the injections are
+    # and in a simulation of its own as they are (+seu_record), which must be the golden run.
+    plus = base + (["+seu_boot=full"] if args.boot == "full" else
+                   [f"+seu_boot_id={fields['boot_id']}"]) + [
+        f"+seu_run_cycles={fields['work']}", f"+seu_total_cycles={fields['cycles']}",
+        f"+seu_golden_irq={fields['irq']}", "+seu_record"]
+    rc, out = run_sim(args.bin, plus, os.path.join(args.out, "checkpoints.log"), args.timeout)
+    problem = verdict_problem(rc, out, ())
+    ckpts = [parse_kv("SEU_CHECKPOINT " + m.group(1))
+             for m in re.finditer(r"^SEU_CHECKPOINT (.*)$", out, re.M)]
+    if problem or not ckpts or \
+            any(any(k not in c for k in ("cycle", "hash", "irq")) for c in ckpts):
+        raise CampaignError(f"checkpoint run failed ({problem or 'no or unparsed checkpoints'}), "
+                            f"see {args.out}/checkpoints.log")
+    with open(os.path.join(args.out, "checkpoints.txt"), "w") as f:
+        f.write("# cycle hash irq: the golden run's checkpoints (dv/seu/run_seu.py)\n")
+        for c in ckpts:
+            f.write(f"{c['cycle']} {c['hash']} {c['irq']}\n")
+    fields["checkpoints"] = str(len(ckpts))
     with open(path, "w") as f:
         f.write(" ".join(f"{k}={v}" for k, v in fields.items()) + "\n")
     return fields
@@ -295,7 +337,9 @@ def report(args, jobs, results, revision):
         n = len(bits)
         inj = sum(e["n"] for e in bits.values())
         ff, _ = nff.get(g, (0, 0))
-        lines.append(f"group {g}: N_FF {ff}, n = {n} sampled bits, {inj} injections")
+        stops = sum(1 for r in done.values() if r["group"] == g and r["stop"] != "-")
+        lines.append(f"group {g}: N_FF {ff}, n = {n} sampled bits, {inj} injections ({stops} "
+                     "matched the golden run at a checkpoint)")
         if n == 0:
             continue
         if g == "ctrl":
@@ -330,18 +374,26 @@ def report(args, jobs, results, revision):
             continue
         kind = kinds.get(int(r["target"]), ("", -1, r.get("path", "?")))
         name = f"{SOURCES.get(kind[1], '?')} {kind[2]}"
-        a = arr.setdefault(name, {c: 0 for c in ARRAY_CLASSES})
-        if r["array"] not in a:
+        a = arr.setdefault(name, {c: 0 for c in ARRAY_CLASSES + ("fill",)})
+        if r["array"] not in ARRAY_CLASSES:
             fail = True
             lines.append(f"  injection {r['key']}: unknown array class {r['array']}")
             continue
         a[r["array"]] += 1
+        a["fill"] += r["array"] == "overwritten" and r["written"] == "fill"
         if r["array"] in ("not_logged", "not_read"):
             fail = True
-    lines.append(f"arrays: {sum(sum(a.values()) for a in arr.values())} upsets "
-                 "(classes: doc/seu.rst, Classification of an array upset)")
+    total = sum(sum(a[c] for c in ARRAY_CLASSES) for a in arr.values())
+    lines.append(f"arrays: {total} upsets (classes: doc/seu.rst, Classification of an array "
+                 "upset); pass: each logged or overwritten")
     for name, a in sorted(arr.items()):
-        lines.append(f"  {name}: " + ", ".join(f"{c} {a[c]}" for c in ARRAY_CLASSES))
+        lines.append(f"  {name}: logged {a['logged']}, overwritten {a['overwritten']} ("
+                     f"{a['fill']} in an invalid line, written by its next fill), not_logged "
+                     f"{a['not_logged']}, not_read {a['not_read']}")
+    cost = os.path.join(args.out, "cost.txt")
+    if os.path.exists(cost):
+        lines.append("cost (cost.txt, one line per runner invocation):")
+        lines.extend("  " + ln.rstrip("\n") for ln in open(cost) if ln.strip())
     lines.append("SEU campaign " + ("FAILED" if fail else "PASSED"))
     with open(args.report, "w") as f:
         f.write("\n".join(lines) + "\n")
@@ -354,16 +406,15 @@ def compare(args, results):
     mine = {r["key"]: r for r in results if r["status"] == "ok"}
     theirs = {r["key"]: r for r in other if r["status"] == "ok"}
     common = sorted(set(mine) & set(theirs), key=lambda k: [int(x) for x in k.split(":")])
-    differ = [k for k in common if any(mine[k][f] != theirs[k][f]
-                                        for f in ("class", "cc_change", "array"))]
-    same_len = [k for k in common if all(mine[k][f] == theirs[k][f] for f in ("work", "cycles"))]
-    diff_len = [abs(int(mine[k]["cycles"]) - int(theirs[k]["cycles"])) for k in common]
-    print(f"compare {args.out} with {args.compare}: {len(common)} injections in both, "
-          f"{len(differ)} with a different class; {len(same_len)} with the same workload and run "
-          f"lengths, run lengths at most {max(diff_len, default=0)} cycles apart")
-    for k in differ[:40]:
-        print(f"  {k}: {mine[k]['class']} {mine[k]['array']} / {theirs[k]['class']} "
-              f"{theirs[k]['array']}")
+    fields = [f for f in RESULT_FIELDS if f not in COMPARE_SKIP]
+    differ = {k: [f for f in fields if mine[k].get(f) != theirs[k].get(f)] for k in common}
+    differ = {k: v for k, v in differ.items() if v}
+    groups = sorted({mine[k]["group"] for k in common})
+    print(f"compare {args.out} with {args.compare}: {len(common)} injections in both (groups "
+          f"{', '.join(groups)}; {len(mine)} and {len(theirs)} classified), {len(differ)} with a "
+          f"difference in the fields {', '.join(fields)}")
+    for k, v in list(differ.items())[:40]:
+        print(f"  {k}: " + ", ".join(f"{f} {mine[k].get(f)} / {theirs[k].get(f)}" for f in v))
     return 1 if differ or not common else 0
 
 
@@ -385,7 +436,13 @@ def main():
                     help="at most this many sampled bits or words per group (0: all)")
     ap.add_argument("--report", required=True)
     ap.add_argument("--report-only", action="store_true")
-    ap.add_argument("--compare", help="run folder of the same sample with the other boot")
+    ap.add_argument("--compare", help="run folder of the same sample with the other method or "
+                    "boot")
+    ap.add_argument("--method", choices=("fork", "fresh"), default="fork")
+    ap.add_argument("--batch", type=int, default=100, help="injections per batch (fork)")
+    ap.add_argument("--early-stop", type=int, choices=(0, 1), default=1,
+                    help="1: stop a run at a checkpoint where it matches the golden run; 0: run "
+                    "it to its end and check that it ends as the match says")
     ap.add_argument("plusargs", nargs="*")
     args = ap.parse_args()
     results_path = os.path.join(args.out, "results.tsv")
@@ -417,11 +474,15 @@ def main():
                                 f"{args.revision}: use another SEU_RUN_DIR or remove the folder")
         base = ["+test=top_seu", "+verilator+coverage+file+/dev/null",
                 f"+seu_dir={args.dir}"] + args.plusargs
+        base_golden = list(base)
         with open(args.sample, "rb") as f:
             sample_hash = hashlib.sha1(f.read()).hexdigest()[:12]
         plan = {"revision": args.revision, "sample": sample_hash,
-                "seed": str(args.seed), "frames": str(args.frames), "boot": args.boot}
-        gold = golden(args, base, plan)
+                "seed": str(args.seed), "frames": str(args.frames), "boot": args.boot,
+                "method": args.method, "early_stop": str(args.early_stop)}
+        gold = golden(args, base_golden, plan)
+        base += [f"+seu_checkpoints={os.path.join(args.out, 'checkpoints.txt')}",
+                 f"+seu_early_stop={args.early_stop}"]
         length = int(gold["work"])
         jobs = plan_jobs(args, length)
         done = {r["key"] for r in results if r["status"] == "ok"}
@@ -438,15 +499,15 @@ def main():
     signal.signal(signal.SIGINT, stop)
     boot_args = ["+seu_boot=full"] if args.boot == "full" else \
         [f"+seu_boot_id={gold['boot_id']}"]
+    golden_args = [f"+seu_run_cycles={length}", f"+seu_total_cycles={gold['cycles']}",
+                   f"+seu_golden_irq={gold['irq']}"]
 
-    def one(job):
-        key, g, t, b, w, f, cyc = job
-        plus = base + boot_args + [
-            f"+seu_target={t}", f"+seu_bit={b}", f"+seu_word={w}", f"+seu_group={g}",
-            f"+seu_frame={f}", f"+seu_cycle={cyc}", f"+seu_run_cycles={length}",
-            f"+seu_total_cycles={gold['cycles']}", f"+seu_golden_irq={gold['irq']}"]
-        log = os.path.join(args.out, "logs", f"inj_{key.replace(':', '_')}.log")
-        rc, out = run_sim(args.bin, plus, log, args.timeout)
+    def log_of(key):
+        return os.path.join(args.out, "logs", f"inj_{key.replace(':', '_')}.log")
+
+    def classify(job, rc, out):
+        """The result row of an injection from its simulation's status and output."""
+        key, g = job[0], job[1]
         found = re.findall(r"^SEU_RESULT .*$", out, re.M)
         problem = verdict_problem(rc, out, CAMPAIGN_CHECKS)
         kv = parse_kv(found[0]) if len(found) == 1 else {}
@@ -463,20 +524,84 @@ def main():
             row.update({"status": "unclassified", "group": g, "reason": problem})
         return row
 
+    def one(job):
+        """fresh: one injection in a simulation of its own."""
+        key, g, t, b, w, f, cyc = job
+        plus = base + boot_args + golden_args + [
+            f"+seu_target={t}", f"+seu_bit={b}", f"+seu_word={w}", f"+seu_group={g}",
+            f"+seu_frame={f}", f"+seu_cycle={cyc}"]
+        rc, out = run_sim(args.bin, plus, log_of(key), args.timeout)
+        return [classify(job, rc, out)]
+
+    def batch(number, chunk):
+        """fork: the injections of chunk as copies of one golden run (the bench's batch mode)."""
+        chunk = sorted(chunk, key=lambda j: j[6])
+        path = os.path.join(args.out, f"batch_{number}.txt")
+        with open(path, "w") as f:
+            for key, g, t, b, w, fr, cyc in chunk:
+                f.write(f"{key} {g} {t} {b} {w} {fr} {cyc} {log_of(key)}\n")
+        plus = base + boot_args + golden_args + [
+            f"+seu_batch={path}", f"+seu_jobs={args.jobs}", f"+seu_job_timeout={args.timeout}"]
+        # The batch's wall-clock limit: its copies, jobs at a time, and its own run.
+        limit = args.timeout * (2 + (len(chunk) + args.jobs - 1) // args.jobs)
+        rc, out = run_sim(args.bin, plus, os.path.join(args.out, f"batch_{number}.log"), limit)
+        ends = {m.group(1): int(m.group(2))
+                for m in re.finditer(r"^SEU_CHILD key=(\S+) pid=\d+ status=(-?\d+)$", out, re.M)}
+        problem = verdict_problem(rc, out, ())
+        rows = []
+        for job in chunk:
+            key = job[0]
+            if problem is not None:
+                rows.append({"key": key, "revision": args.revision, "status": "unclassified",
+                             "group": job[1], "reason": f"batch {number} failed: {problem}"})
+                continue
+            if key not in ends:
+                rows.append({"key": key, "revision": args.revision, "status": "unclassified",
+                             "group": job[1], "reason": "no end of its copy recorded"})
+                continue
+            st = ends[key]
+            crc = st if st < 256 else ("timeout" if st == 256 + signal.SIGALRM else -(st - 256))
+            try:
+                with open(log_of(key), errors="replace") as f:
+                    out_j = f.read()
+            except OSError:
+                out_j = ""
+            rows.append(classify(job, crc, out_j))
+        return rows
+
+    if args.method == "fork":
+        chunks = [todo[i:i + args.batch] for i in range(0, len(todo), args.batch)]
+        tasks = [(batch, (n, c)) for n, c in enumerate(chunks)]
+        workers = 1
+    else:
+        tasks = [(one, (j,)) for j in todo]
+        workers = args.jobs
     appended = 0
+    wall0 = time.monotonic()
+    cpu0 = resource.getrusage(resource.RUSAGE_CHILDREN)
     with open(results_path, "a") as res, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as ex:
-        for fut in concurrent.futures.as_completed([ex.submit(one, j) for j in todo]):
-            row = fut.result()
-            # One line per finished injection, written at once (a stopped runner loses none).
-            res.write("\t".join(f"{k}={str(v).replace(chr(9), ' ')}" for k, v in row.items())
-                      + "\n")
-            res.flush()
-            os.fsync(res.fileno())
-            results.append(row)
-            appended += 1
-            if appended % 25 == 0 or appended == len(todo):
-                print(f"seu: {appended}/{len(todo)} injections run", flush=True)
+            concurrent.futures.ThreadPoolExecutor(max_workers=workers) as ex:
+        for fut in concurrent.futures.as_completed([ex.submit(fn, *a) for fn, a in tasks]):
+            for row in fut.result():
+                # One line per finished injection, written at once (a stopped runner loses none).
+                res.write("\t".join(f"{k}={str(v).replace(chr(9), ' ')}" for k, v in row.items())
+                          + "\n")
+                res.flush()
+                os.fsync(res.fileno())
+                results.append(row)
+                appended += 1
+                if appended % 25 == 0 or appended == len(todo):
+                    print(f"seu: {appended}/{len(todo)} injections run", flush=True)
+    if todo:
+        cpu1 = resource.getrusage(resource.RUSAGE_CHILDREN)
+        cpu = (cpu1.ru_utime + cpu1.ru_stime) - (cpu0.ru_utime + cpu0.ru_stime)
+        wall = time.monotonic() - wall0
+        line = (f"method {args.method}, {len(todo)} injections, jobs {args.jobs}: {wall:.0f} s of "
+                f"wall clock, {cpu:.0f} CPU seconds, {cpu / len(todo):.2f} CPU seconds and "
+                f"{wall / len(todo):.2f} s of wall clock per injection")
+        print(f"seu: {line}", flush=True)
+        with open(os.path.join(args.out, "cost.txt"), "a") as f:
+            f.write(line + "\n")
     return report(args, jobs, results, args.revision)
 
 

@@ -77,10 +77,17 @@ $(BUILD)/bench/seu_server_main/build.ok: $(SEU_OUT)/idscp_seu_cases.svh
 #   build/seu/report.txt                 the report of the finished injections
 # The campaign's lock (build/seu/campaign/lock) is held by the runner and by the bench build: a
 # second make seu while one runs fails at once instead of rebuilding its bench.
-# SEU_BOOT=full boots every injection through the AXI subordinate (the comparison with the
-# back-door boot, doc/seu.rst); SEU_RUN_DIR and SEU_REPORT name another run folder and report;
-# SEU_LIMIT keeps the first bits (words) of each group of the sample; SEU_REPORT_ONLY=1 writes
-# the report of the run folder without running anything.
+# SEU_METHOD=fork (default) runs the injections in batches of SEU_BATCH, each one golden run copied
+# at the cycle of each of its injections (the bench's batch mode); SEU_METHOD=fresh runs each
+# injection in a simulation of its own from the reset (the comparison of both: run_seu.py
+# --compare, doc/seu.rst). SEU_BOOT=full boots every injection through the AXI subordinate (the
+# comparison with the back-door boot, doc/seu.rst). SEU_EARLY_STOP=1 (default) stops an injection
+# run at the first checkpoint after its upset at which its state hash equals the golden run's
+# (the campaign's cases hold the hash of every flop and memory word: --state-hash); 0 runs it to
+# its end and checks that it ends as the match said (doc/seu.rst, Cost of a campaign).
+# SEU_RUN_DIR and SEU_REPORT name another run folder and report; SEU_LIMIT keeps the first bits
+# (words) of each group of the sample; SEU_REPORT_ONLY=1 writes the report of the run folder
+# without running anything.
 SEU_CAMP := $(SEU_OUT)/campaign
 SEU_CAMP_SAMPLE := campaign:$(SEU_BITS):$(SEU_ARRAY_WORDS):$(SEU_SEED)
 SEU_BOOT ?= backdoor
@@ -88,6 +95,9 @@ SEU_RUN_DIR ?= $(SEU_CAMP)/run
 SEU_REPORT ?= $(SEU_OUT)/report.txt
 SEU_LIMIT ?= 0
 SEU_REPORT_ONLY ?= 0
+SEU_METHOD ?= fork
+SEU_BATCH ?= 100
+SEU_EARLY_STOP ?= 1
 SEU_CAMP_BENCH := $(SEU_CAMP)/bench
 
 $(SEU_CAMP)/samples.cfg: FORCE
@@ -96,7 +106,7 @@ $(SEU_CAMP)/samples.cfg: FORCE
 
 $(SEU_CAMP)/idscp_seu_cases.svh: $(SEU_OUT)/top.json $(SEU_GEN) $(SEU_CAMP)/samples.cfg
 	@echo "seu: target list and injector cases of the campaign sample"
-	@$(PYTHON) $(SEU_GEN) $< --out $(@D) --sample $(SEU_CAMP_SAMPLE)
+	@$(PYTHON) $(SEU_GEN) $< --out $(@D) --sample $(SEU_CAMP_SAMPLE) --state-hash
 
 # The bench rule of the root Makefile with the campaign's cases first on the include path.
 $(SEU_CAMP_BENCH)/build.ok: $(SEU_CAMP)/idscp_seu_cases.svh FORCE
@@ -128,6 +138,7 @@ seu: $(SEU_CAMP_BENCH)/build.ok sw.seu_cc sw.seu_crc
 	  --dir $(SEU_CAMP) --sample $(SEU_CAMP)/sample_campaign.txt \
 	  --targets $(SEU_CAMP)/targets.tsv --groups $(SEU_CAMP)/groups.txt \
 	  --frames $(SEU_FRAMES) --jobs $(SEU_JOBS) --seed $(SEU_SEED) --boot $(SEU_BOOT) \
+	  --method $(SEU_METHOD) --batch $(SEU_BATCH) --early-stop $(SEU_EARLY_STOP) \
 	  --limit $(SEU_LIMIT) --timeout $(SEU_RUN_TIMEOUT) --report $(SEU_REPORT) \
 	  -- $(TEST_PLUSARGS) || { rc=$$?; \
 	  [ $$rc -ne 75 ] || echo "seu: $(SEU_CAMP)/lock is held: a make seu runs"; exit 1; }

@@ -16,6 +16,7 @@ dv/top/idscp_tb_retire_if.sv
 dv/agents/idscp_agents_pkg.sv
 dv/top/idscp_top_tb_pkg.sv
 dv/top/tb_top.sv
+dv/seu/idscp_seu_fork.cpp
 dv/seu/idscp_seu_pkg.sv
 dv/seu/idscp_seu_injector.sv
 dv/seu/idscp_seu_backdoor.sv

@@ -27,8 +27,11 @@
 //   +seu_target=<i> +seu_bit=<b> +seu_word=<w> +seu_cycle=<c> +seu_run_cycles=<work length>
 //   +seu_total_cycles=<run length> +seu_boot_id=<id> +seu_golden_irq=<edges> [+seu_group=<g>]
 //   [+seu_frame=<f>] [+seu_boot=full]  (top_seu) one injection (the campaign runner
-//                                      dv/seu/run_seu.py); no plusarg of this mode starts with
-//                                      "seu_golden", which $test$plusargs would take for it
+//                                      dv/seu/run_seu.py, method fresh)
+//   +seu_batch=<file> +seu_jobs=<n> +seu_job_timeout=<s> and the golden parameters above
+//                                      (top_seu) a batch: the golden run copied at the cycle of
+//                                      each injection of the file (method fork; see the batch
+//                                      mode below)
 //   default (top_seu_ctrl, top_seu_sup, top_seu_array): the golden run, the back-door golden run,
 //   then every line of build/seu/sample_<ctrl|sup|array>.txt in turn, line k of n in time frame
 //   k * m / n (a directed line names its frame in a fifth field).
@@ -47,8 +50,9 @@
 //   sup_voter       an upset of a copy of a triplicated supervision register without a voter
 //                   event of its unit
 //   array_logged    an array upset that its check examined, with no EMU event of its source
-//   array_swept     an array upset neither examined nor overwritten in a valid line (the sweep
-//                   did not reach it)
+//   array_swept     an array upset neither examined nor overwritten (the sweep did not reach
+//                   it), but for a bit of a line left invalid (arr_class)
+//   batch           a batch's own run failed before a copy or is not the golden run
 class idscp_top_seu_test extends idscp_top_test;
 
   typedef enum int {
@@ -95,6 +99,8 @@ class idscp_top_seu_test extends idscp_top_test;
   localparam word_t SeuCmpSeed = 32'h1234_5678;
   localparam word_t SeuCmpStep = 32'h9E37_79B9;
   localparam word_t StatusVoter = 32'h0020_3020;
+  // SEU_SWEEP_STATUS of a complete sweep: harts 1..4 swept, I-cache walk and TCM pass done.
+  localparam word_t GoldenSweep = 32'h31E;
   // Supervision units of the sup group (instance path below the DUT) and their voter sources.
   localparam int unsigned NumSupUnits = 6;
   localparam string SupPrefix[NumSupUnits] = '{
@@ -359,11 +365,14 @@ class idscp_top_seu_test extends idscp_top_test;
     end
   endtask
 
-  // One run: an injection at offset inj_cycle after the boot release when do_inj is set.
+  // One run: an injection at offset inj_cycle after the boot release when do_inj is set. In the
+  // batch mode (a run without do_inj) the run copies itself at each job's cycle (fork_jobs); in
+  // a copy the run goes on as the job's injection (child_job).
   task run_once(bit do_inj, inj_t inj, longint unsigned inj_cycle, longint unsigned limit,
                 bit backdoor, output run_t r);
     idscp_axi_pkg::axi_resp_e resp;
     word_t v;
+    bit injected;
     cc_seen   = 1'b0;
     cc_value  = '0;
     work_seen = 1'b0;
@@ -372,13 +381,30 @@ class idscp_top_seu_test extends idscp_top_test;
     idscp_seu_ctrl::asserts_on = 1'b1;
     wait (!idscp_seu_ctrl::asserts_on);
     if (backdoor) boot_backdoor();
-    else boot_full(!do_inj && image_ready);
+    else boot_full(!do_inj && !batch && image_ready);
     if (do_inj) begin
       while (env.cycle() < release_cycle + inj_cycle) env.wait_cycles(1);
       idscp_seu_ctrl::request(inj.target, inj.bit_idx, inj.word, tgt_kind[inj.target] == "array");
       wait (idscp_seu_ctrl::done);
+    end else if (batch) begin
+      fork_jobs();
     end
-    while (!cc_seen && env.cycle() < release_cycle + limit) env.wait_cycles(1);
+    injected   = do_inj || (child_job >= 0);
+    ckpt_next  = 0;
+    stop_cycle = -1;
+    while (!cc_seen && env.cycle() < release_cycle + limit) begin
+      env.wait_cycles(1);
+      if (ckpt_record) record_checkpoint();
+      else if (injected && ckpt_next < ckpt_cycle.size()) begin
+        match_checkpoint((child_job >= 0) ? jobs[child_job].cycle : inj_cycle);
+      end
+      if (stop_cycle >= 0 && early_stop) break;
+    end
+    if (stop_cycle >= 0 && early_stop) begin
+      golden_rest(r);
+      foreach (stop_irq[i]) idscp_seu_ctrl::irq_edges[i] = stop_irq[i];
+      return;
+    end
     r.cycles = env.cycle() - release_cycle;
     r.work   = work_seen ? work_cycle - release_cycle : 0;
     env.wait_cycles(drain_cycles);
@@ -402,12 +428,13 @@ class idscp_top_seu_test extends idscp_top_test;
     else if (!r.cc_ok || !r.cmp_ok || r.log[LogGaveUp] != 0) r.cls = CLS_NOT_RECOVERED;
     else if (r.log[LogRestarts] != 0) r.cls = CLS_RECOVERED;
     else r.cls = CLS_PASS;
-    if (do_inj && idscp_seu_ctrl::watch) begin
+    if (stop_cycle >= 0) check_prediction(r);
+    if (injected && idscp_seu_ctrl::watch) begin
       idscp_seu_ctrl::query = 1'b1;
       wait (!idscp_seu_ctrl::query);
     end
     // No upset is carried into the next run of this simulation.
-    if (do_inj) begin
+    if (injected) begin
       idscp_seu_ctrl::restore = 1'b1;
       wait (!idscp_seu_ctrl::restore);
     end
@@ -427,6 +454,144 @@ class idscp_top_seu_test extends idscp_top_test;
     );
   endfunction
 
+  // ------------------------------------------------------------------------------ early stop
+  // Checkpoints (doc/seu.rst, Cost of a campaign): the golden run's state hash at a cycle near
+  // each frame boundary (the first cycle from k * L/10 on, k = 1, 2, ..., up to the verdict, at
+  // which the AXI memory has no transaction outstanding), with its interrupt edges so far. An
+  // injection run whose hash at a checkpoint after its upset equals the golden run's, with its
+  // array upset settled, is the golden run from there on: its results are the golden run's and
+  // its counts are its own so far plus the golden run's from the checkpoint on (the golden run
+  // has no EMU event). With +seu_early_stop=1 it stops there; otherwise it runs to its end and
+  // its results must be those (check early_stop).
+  longint unsigned ckpt_cycle[$];
+  longint unsigned ckpt_hash[$];
+  string ckpt_irq[$];
+  int unsigned ckpt_next = 0;
+  bit ckpt_record = 1'b0;
+  bit early_stop = 1'b0;
+  longint stop_cycle = -1;  // the checkpoint of the match, -1: none
+  int unsigned stop_irq[idscp_seu_ctrl::MaxIrqLines];  // the counts the run must end with
+  int unsigned stop_emu[idscp_seu_ctrl::NumSources];
+
+  // Hash of the state of this cycle: the complex (at the falling edge) and the bench's part that
+  // acts on the rest of the run (the external memory's contents and outstanding transactions,
+  // the end of the workload seen).
+  task state_hash(output longint unsigned h);
+    idscp_seu_ctrl::hash_req = 1'b1;
+    wait (!idscp_seu_ctrl::hash_req);
+    h = idscp_seu_ctrl::hash_val;
+    foreach (env.axi_mem.mem[a]) begin
+      h = idscp_seu_ctrl::mix(h, 64'(a));
+      h = idscp_seu_ctrl::mix(h, 64'(env.axi_mem.mem[a]));
+    end
+    h = idscp_seu_ctrl::mix(h, 64'(env.axi_mem.outstanding()));
+    h = idscp_seu_ctrl::mix(h, work_seen ? 64'(work_cycle - release_cycle) : '1);
+    h = idscp_seu_ctrl::mix(h, 64'(cc_seen));
+  endtask
+
+  task record_checkpoint();
+    longint unsigned off = env.cycle() - release_cycle;
+    longint unsigned flen = golden_work / SeuFrames;
+    longint unsigned h;
+    if (flen == 0 || off < (ckpt_next + 1) * flen || env.axi_mem.outstanding() != 0) return;
+    state_hash(h);
+    ckpt_cycle.push_back(off);
+    ckpt_hash.push_back(h);
+    ckpt_irq.push_back(irq_s(idscp_seu_ctrl::irq_edges));
+    $display("SEU_CHECKPOINT cycle=%0d hash=%016h irq=%s", off, h, ckpt_irq[$]);
+    ckpt_next = off / flen;
+  endtask
+
+  task match_checkpoint(longint unsigned inj_cycle);
+    longint unsigned off = env.cycle() - release_cycle;
+    longint unsigned h;
+    int unsigned at_ckpt[idscp_seu_ctrl::MaxIrqLines];
+    while (ckpt_next < ckpt_cycle.size() &&
+           (ckpt_cycle[ckpt_next] <= inj_cycle + 1 || ckpt_cycle[ckpt_next] < off)) begin
+      ckpt_next++;
+    end
+    if (ckpt_next >= ckpt_cycle.size() || off != ckpt_cycle[ckpt_next]) return;
+    ckpt_next++;
+    state_hash(h);
+    if (!idscp_seu_ctrl::settled || h != ckpt_hash[ckpt_next-1]) return;
+    stop_cycle = off;
+    parse_edges(ckpt_irq[ckpt_next-1], at_ckpt);
+    foreach (stop_irq[i]) stop_irq[i] = idscp_seu_ctrl::irq_edges[i] + golden_irq[i] - at_ckpt[i];
+    foreach (stop_emu[s]) stop_emu[s] = idscp_seu_ctrl::emu_events[s];
+    ckpt_next = ckpt_cycle.size();
+  endtask
+
+  // The rest of a run stopped at its checkpoint: the golden run's results (golden() requires
+  // them: CLS_PASS, STATUS.VOTER 0, no record, no restart, a complete sweep) and the counts.
+  function void golden_rest(output run_t r);
+    r.cls = CLS_PASS;
+    r.cc_ok = 1'b1;
+    r.cmp_ok = 1'b1;
+    r.verdict = 32'h1;
+    r.voter = '0;
+    r.sweep = GoldenSweep;
+    foreach (r.log[i]) r.log[i] = '0;
+    r.log[LogCcCrc] = lcg_crc(SeuCcSeed, SeuCcBytes);
+    r.work = golden_work;
+    r.cycles = golden_cycles;
+  endfunction
+
+  // A run that matched a checkpoint and ran to its end must end as golden_rest() says.
+  function void check_prediction(run_t r);
+    run_t g;
+    bit   same = 1'b1;
+    golden_rest(g);
+    foreach (stop_irq[i]) same &= idscp_seu_ctrl::irq_edges[i] == stop_irq[i];
+    foreach (stop_emu[s]) same &= idscp_seu_ctrl::emu_events[s] == stop_emu[s];
+    foreach (g.log[i]) same &= r.log[i] == g.log[i];
+    same &= r.cls == g.cls && r.voter == g.voter && r.sweep == g.sweep && r.work == g.work &&
+        r.cycles == g.cycles;
+    if (!same) begin
+      fail("early_stop", $sformatf(
+           "the run matched the golden run at cycle %0d and then differed: %s, work %0d, irq %s",
+           stop_cycle,
+           run_s(
+               r
+           ),
+           r.work,
+           irq_s(
+               idscp_seu_ctrl::irq_edges
+           )
+           ));
+    end
+  endfunction
+
+  // The golden checkpoints of a campaign (+seu_checkpoints=<file>: lines "cycle hash irq").
+  function void read_checkpoints(string path);
+    int fd = $fopen(path, "r");
+    string line;
+    if (fd == 0) idscp_report::fatal(name, {"check injector: missing checkpoint file ", path});
+    if (!idscp_seu_ctrl::hash_on) begin
+      idscp_report::fatal(name, "check injector: checkpoints given to a bench without state hash");
+    end
+    // The memory agent's state outside the hash is its random choices: none may be on.
+    if (env.axi_mem.ar_bp_pct != 0 || env.axi_mem.aw_bp_pct != 0 || env.axi_mem.w_bp_pct != 0 ||
+        env.axi_mem.r_gap_pct != 0 || env.axi_mem.out_of_order ||
+        env.axi_mem.rd_lat_min != env.axi_mem.rd_lat_max ||
+        env.axi_mem.wr_lat_min != env.axi_mem.wr_lat_max) begin
+      idscp_report::fatal(name, "check injector: checkpoints with random AXI memory timing");
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      longint unsigned c, h;
+      string irq;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %h %s", c, h, irq) != 3) begin
+        idscp_report::fatal(name, {"check injector: unparsed checkpoint line: ", line});
+      end
+      ckpt_cycle.push_back(c);
+      ckpt_hash.push_back(h);
+      ckpt_irq.push_back(irq);
+    end
+    $fclose(fd);
+  endfunction
+
   // The golden run through the AXI subordinate (with the back-door image compare), then, for
   // injections through the back door, the same run booted through it: both must pass with
   // equal lengths.
@@ -440,7 +605,7 @@ class idscp_top_seu_test extends idscp_top_test;
     golden_cycles = r.cycles;
     foreach (golden_irq[i]) golden_irq[i] = idscp_seu_ctrl::irq_edges[i];
     if (r.cls != CLS_PASS || r.voter != 0 || r.log[LogEmuRecords] != 0 || r.work == 0 ||
-        r.sweep != 32'h31E) begin
+        r.sweep != GoldenSweep) begin
       fail("golden", {"golden run: ", run_s(r)});
     end
     foreach (idscp_seu_ctrl::emu_events[s]) begin
@@ -482,10 +647,14 @@ class idscp_top_seu_test extends idscp_top_test;
 
   // The golden run's interrupt edges from irq_s() form (+seu_golden_irq of the campaign runner).
   function void parse_irq(string text);
+    parse_edges(text, golden_irq);
+  endfunction
+
+  function void parse_edges(string text, output int unsigned edges[idscp_seu_ctrl::MaxIrqLines]);
     int unsigned line = 0;
     int unsigned value = 0;
     bit in_value = 1'b0;
-    foreach (golden_irq[i]) golden_irq[i] = 0;
+    foreach (edges[i]) edges[i] = 0;
     if (text == "none") return;
     for (int i = 0; i <= text.len(); i++) begin
       byte c = (i < text.len()) ? text[i] : 8'h2C;
@@ -496,11 +665,11 @@ class idscp_top_seu_test extends idscp_top_test;
         value = 0;
         in_value = 1'b1;
       end else if (c == "," && in_value && line < idscp_seu_ctrl::MaxIrqLines) begin
-        golden_irq[line] = value;
+        edges[line] = value;
         value = 0;
         in_value = 1'b0;
       end else begin
-        idscp_report::fatal(name, {"check injector: cannot parse +seu_golden_irq=", text});
+        idscp_report::fatal(name, {"check injector: cannot parse interrupt edges ", text});
       end
     end
   endfunction
@@ -560,38 +729,59 @@ class idscp_top_seu_test extends idscp_top_test;
     return (why == "") ? "ok" : why.substr(1, why.len() - 1);
   endfunction
 
-  // Class of an array upset (doc/seu.rst, "Classification of an array upset").
-  function string arr_class(int unsigned src);
+  // Class of an array upset (doc/seu.rst, "Classification of an array upset") and, for an
+  // overwritten one, its write (written): "run", a write in the run; "fill", a bit of a cache
+  // line that is invalid at the end and has not been valid since it was last invalid without
+  // the bit written (the fill that makes it valid writes the bit before any check can read it).
+  function string arr_class(int unsigned src, output string written);
+    written = "-";
     if (idscp_seu_ctrl::emu_events[src] != 0) return "logged";
     if (idscp_seu_ctrl::checked) return "not_logged";
+    written = "run";
     if (idscp_seu_ctrl::overwritten) return "overwritten";
-    if (!idscp_seu_ctrl::line_valid) return "invalid_line";
+    written = "fill";
+    if (!idscp_seu_ctrl::line_valid && !idscp_seu_ctrl::fill_unwritten) return "overwritten";
+    written = "-";
     return "not_read";
   endfunction
 
-  // One injection and its SEU_RESULT line.
+  // Hang limit of an injection run.
+  function longint unsigned inj_limit();
+    return HangFactor * golden_cycles + RecoveryCycles;
+  endfunction
+
+  // One injection in a run of its own and its SEU_RESULT line.
   task inject_one(inj_t inj, int unsigned frame, longint unsigned off);
     run_t r;
+    if (!tgt_kind.exists(inj.target)) begin
+      fail("injector", $sformatf("target %0d not in the target list", inj.target));
+      return;
+    end
+    run_once(1'b1, inj, off, inj_limit(), cheap, r);
+    report_injection(inj, frame, off, r);
+  endtask
+
+  // Classification of an injection's run r and its SEU_RESULT line.
+  function void report_injection(inj_t inj, int unsigned frame, longint unsigned off, run_t r);
     string arr = "-";
+    string written = "-";
     string cc_change = "-";
     string first_check = "-";
     string sup = "-";
     string sup_voter = "-";
     bit sup_voter_miss = 1'b0;
     string line;
-    int unsigned src;
-    bit is_array;
-    if (!tgt_kind.exists(inj.target)) begin
-      fail("injector", $sformatf("target %0d not in the target list", inj.target));
-      return;
-    end
-    src = tgt_src[inj.target];
-    is_array = tgt_kind[inj.target] == "array";
-    run_once(1'b1, inj, off, HangFactor * golden_cycles + RecoveryCycles, cheap, r);
+    string boot_s = "backdoor";
+    string method_s = "fresh";
+    int unsigned src = tgt_src[inj.target];
+    bit is_array = tgt_kind[inj.target] == "array";
     if (!idscp_seu_ctrl::found) begin
       fail("injector", $sformatf("target %0d unknown to the injector", inj.target));
     end
-    if (is_array) arr = arr_class(src);
+    if (is_array) arr = arr_class(src, written);
+    // Separate assignments: a string ?: of literals is padded to its longest operand.
+    if (!cheap) boot_s = "full";
+    if (child_job >= 0) method_s = "fork";
     // The phase of the first check: the workload, or the sweep after it.
     if (idscp_seu_ctrl::checked) begin
       first_check = (off + idscp_seu_ctrl::check_cycle - idscp_seu_ctrl::upset_cycle >= r.work) ?
@@ -628,8 +818,9 @@ class idscp_top_seu_test extends idscp_top_test;
     line = {
       line,
       $sformatf(
-          " array=%s first_check=%s checks=%0d check_cycle=%0d write_cycle=%0d emu=%0d",
+          " array=%s written=%s first_check=%s checks=%0d check_cycle=%0d write_cycle=%0d emu=%0d",
           arr,
+          written,
           first_check,
           idscp_seu_ctrl::checks,
           idscp_seu_ctrl::checked ? idscp_seu_ctrl::check_cycle - idscp_seu_ctrl::upset_cycle : -1,
@@ -640,15 +831,26 @@ class idscp_top_seu_test extends idscp_top_test;
     };
     line = {
       line,
-      $sformatf(" sup=%s sup_voter=%s irq=%s", sup, sup_voter, irq_s(idscp_seu_ctrl::irq_edges))
+      $sformatf(
+          " sup=%s sup_voter=%s irq=%s stop=%s",
+          sup,
+          sup_voter,
+          irq_s(
+              idscp_seu_ctrl::irq_edges
+          ),
+          (stop_cycle >= 0) ? $sformatf(
+              "%0d", stop_cycle
+          ) : "-"
+      )
     };
     line = {
       line,
       $sformatf(
-          " work=%0d cycles=%0d boot=%s path=%s",
+          " work=%0d cycles=%0d boot=%s method=%s path=%s",
           r.work,
           r.cycles,
-          cheap ? "backdoor" : "full",
+          boot_s,
+          method_s,
           tgt_path[inj.target]
       )
     };
@@ -698,16 +900,19 @@ class idscp_top_seu_test extends idscp_top_test;
     if (arr == "not_read") begin
       num_fail++;
       fail("array_swept", $sformatf(
-           "upset of %s word %0d bit %0d in a valid line neither examined nor overwritten (%s)",
+           "upset of %s word %0d bit %0d neither examined nor overwritten (%s)",
            tgt_path[inj.target],
            inj.word,
            inj.bit_idx,
            $sformatf(
-               "sweep 0x%0h", r.sweep
+               "sweep 0x%0h, line valid at the end %0d, made valid without the write %0d",
+               r.sweep,
+               idscp_seu_ctrl::line_valid,
+               idscp_seu_ctrl::fill_unwritten
            )
            ));
     end
-  endtask
+  endfunction
 
   // Cycle of frame f: a fixed-seed uniform offset inside the f-th of SeuFrames equal frames of
   // the workload.
@@ -751,7 +956,26 @@ class idscp_top_seu_test extends idscp_top_test;
     idscp_report::info(name, $sformatf("%0d injections, %0d failing", rows.size(), num_fail));
   endtask
 
-  // One injection of the campaign runner (plusargs of the header).
+  // The golden run's parameters of a campaign injection (plusargs of the header).
+  task campaign_params();
+    string irq;
+    if (!$value$plusargs("seu_run_cycles=%d", golden_work))
+      idscp_report::fatal(name, "+seu_run_cycles=<n> missing");
+    if (!$value$plusargs("seu_total_cycles=%d", golden_cycles))
+      idscp_report::fatal(name, "+seu_total_cycles=<n> missing");
+    if (!$value$plusargs("seu_golden_irq=%s", irq))
+      idscp_report::fatal(name, "+seu_golden_irq missing");
+    parse_irq(irq);
+    if ($value$plusargs("seu_checkpoints=%s", irq)) read_checkpoints(irq);
+    early_stop = $test$plusargs("seu_early_stop=1");
+    if (cheap) begin
+      if (!$value$plusargs("seu_boot_id=%d", boot_id))
+        idscp_report::fatal(name, "+seu_boot_id missing");
+      build_image();
+    end
+  endtask
+
+  // One injection of the campaign runner in a run of its own (plusargs of the header).
   task run_campaign_injection();
     inj_t inj;
     int unsigned target;
@@ -759,27 +983,180 @@ class idscp_top_seu_test extends idscp_top_test;
     int unsigned frame;
     longint unsigned cyc;
     string group;
-    string boot;
     inj.target = $value$plusargs("seu_target=%d", target) ? target : 0;
     if (!$value$plusargs("seu_group=%s", group)) group = "";
     inj.group = group;
     inj.bit_idx = $value$plusargs("seu_bit=%d", arg) ? arg : 0;
     inj.word = $value$plusargs("seu_word=%d", arg) ? arg : 0;
     if (!$value$plusargs("seu_frame=%d", frame)) frame = 0;
-    if (!$value$plusargs("seu_run_cycles=%d", golden_work))
-      idscp_report::fatal(name, "+seu_run_cycles=<n> missing");
-    if (!$value$plusargs("seu_total_cycles=%d", golden_cycles))
-      idscp_report::fatal(name, "+seu_total_cycles=<n> missing");
     if (!$value$plusargs("seu_cycle=%d", cyc)) idscp_report::fatal(name, "+seu_cycle missing");
-    if (!$value$plusargs("seu_golden_irq=%s", boot))
-      idscp_report::fatal(name, "+seu_golden_irq missing");
-    parse_irq(boot);
-    if (cheap) begin
-      if (!$value$plusargs("seu_boot_id=%d", boot_id))
-        idscp_report::fatal(name, "+seu_boot_id missing");
-      build_image();
-    end
+    campaign_params();
     inject_one(inj, frame, cyc);
+  endtask
+
+  // The golden run's checkpoints (+seu_record and the golden parameters): the run of an
+  // injection without its upset, in a simulation of its own (the state of a run that follows
+  // another in one simulation differs in what the reset does not clear: the caches' and the
+  // register files' words, the flops without reset), which must be the golden run.
+  task run_campaign_record();
+    run_t r;
+    inj_t none;
+    campaign_params();
+    if (!idscp_seu_ctrl::hash_on) idscp_report::fatal(name, "check golden: no state hash");
+    ckpt_record = 1'b1;
+    run_once(1'b0, none, 0, inj_limit(), cheap, r);
+    ckpt_record = 1'b0;
+    if (r.cls != CLS_PASS || r.work != golden_work || r.cycles != golden_cycles ||
+        r.sweep != GoldenSweep || ckpt_cycle.size() == 0) begin
+      fail("golden", $sformatf(
+           "the checkpoint run is not the golden run: %s, work %0d, %0d checkpoints",
+           run_s(
+               r
+           ),
+           r.work,
+           ckpt_cycle.size()
+           ));
+    end
+  endtask
+
+  // ------------------------------------------------------------------------------ batch mode
+  // +seu_batch=<file>: one golden run that is copied (idscp_seu_fork) at the cycle of each
+  // injection of the file; the copy performs the injection and goes on as the injection's run,
+  // so that the workload before the upset is simulated once for all injections instead of once
+  // for each. The copy's state at the upset is that of a run of its own (the runs are
+  // deterministic from the reset to the upset; checked by the runner's --compare against runs
+  // of their own). Lines of the file, in cycle order: key group target bit word frame cycle log.
+  // At most +seu_jobs=<n> copies run at a time (the original waits for one to end), each ended
+  // after +seu_job_timeout=<s> seconds; each copy's end is printed as an SEU_CHILD line with its
+  // status. The original's run must then be the golden run (check batch).
+  typedef struct {
+    string key;
+    inj_t inj;
+    int unsigned frame;
+    longint unsigned cycle;
+    string log;
+  } job_t;
+  job_t jobs[$];
+  bit batch = 1'b0;
+  int child_job = -1;  // in a copy: its job
+  int unsigned jobs_max = 2;
+  int unsigned job_timeout = 900;
+  int unsigned running = 0;
+  string pid_key[int];
+
+  function void read_batch(string path);
+    int fd = $fopen(path, "r");
+    string line;
+    if (fd == 0) idscp_report::fatal(name, {"check injector: missing batch file ", path});
+    while ($fgets(
+        line, fd
+    )) begin
+      job_t j;
+      string key, group, log;
+      int unsigned target, bit_idx, word, frame;
+      longint unsigned cyc;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(
+              line, "%s %s %d %d %d %d %d %s", key, group, target, bit_idx, word, frame, cyc, log
+          ) != 8) begin
+        idscp_report::fatal(name, {"check injector: unparsed batch line: ", line});
+      end
+      if (jobs.size() != 0 && cyc < jobs[$].cycle) begin
+        idscp_report::fatal(name, {"check injector: batch line out of cycle order: ", line});
+      end
+      if (!tgt_kind.exists(target)) begin
+        idscp_report::fatal(name, $sformatf(
+                            "check injector: target %0d not in the target list", target));
+      end
+      j.key = key;
+      j.inj.group = group;
+      j.inj.target = target;
+      j.inj.bit_idx = bit_idx;
+      j.inj.word = word;
+      j.inj.frame = int'(frame);
+      j.frame = frame;
+      j.cycle = cyc;
+      j.log = log;
+      jobs.push_back(j);
+    end
+    $fclose(fd);
+    if (jobs.size() == 0) idscp_report::fatal(name, {"check injector: no job in ", path});
+  endfunction
+
+  // Waits for one copy to end (block) or collects those that have ended, and prints their ends.
+  function void reap(bit block);
+    int status;
+    int pid;
+    do begin
+      pid = idscp_seu_reap(int'(block), status);
+      if (pid > 0) begin
+        $display("SEU_CHILD key=%s pid=%0d status=%0d", pid_key.exists(pid) ? pid_key[pid] : "?",
+                 pid, status);
+        if (pid_key.exists(pid)) pid_key.delete(pid);
+        if (running != 0) running--;
+        block = 1'b0;
+      end
+    end while (pid > 0);
+  endfunction
+
+  // In the original run: a copy at each job's cycle. Returns in a copy with child_job set, after
+  // its upset.
+  task fork_jobs();
+    foreach (jobs[i]) begin
+      int pid;
+      while (env.cycle() < release_cycle + jobs[i].cycle) env.wait_cycles(1);
+      // No copy may inherit a failure of the original (its log would not show it).
+      if (idscp_report::failed()) begin
+        idscp_report::fatal(name, $sformatf("check batch: failure before job %s", jobs[i].key));
+      end
+      while (running >= jobs_max) reap(1'b1);
+      pid = idscp_seu_fork(jobs[i].log, int'(job_timeout));
+      if (pid == 0) begin
+        child_job = i;
+        pid_key.delete();
+        running = 0;
+        idscp_seu_ctrl::request(jobs[i].inj.target, jobs[i].inj.bit_idx, jobs[i].inj.word,
+                                tgt_kind[jobs[i].inj.target] == "array");
+        wait (idscp_seu_ctrl::done);
+        return;
+      end
+      if (pid < 0) idscp_report::fatal(name, {"check batch: no copy for job ", jobs[i].key});
+      pid_key[pid] = jobs[i].key;
+      running++;
+    end
+  endtask
+
+  task run_campaign_batch(string path);
+    run_t r;
+    inj_t none;
+    int unsigned arg;
+    if ($value$plusargs("seu_jobs=%d", arg)) jobs_max = (arg == 0) ? 1 : arg;
+    if ($value$plusargs("seu_job_timeout=%d", arg)) job_timeout = arg;
+    read_batch(path);
+    campaign_params();
+    batch = 1'b1;
+    run_once(1'b0, none, 0, inj_limit(), cheap, r);
+    if (child_job >= 0) begin
+      job_t j = jobs[child_job];
+      report_injection(j.inj, j.frame, j.cycle, r);
+      return;
+    end
+    while (running != 0) reap(1'b1);
+    reap(1'b0);
+    if (r.cls != CLS_PASS || r.work != golden_work || r.cycles != golden_cycles ||
+        r.sweep != GoldenSweep) begin
+      fail("batch", $sformatf(
+           "the batch's own run is not the golden run: %s, work %0d (golden: work %0d, %s %0d)",
+           run_s(
+               r
+           ),
+           r.work,
+           golden_work,
+           "cycles",
+           golden_cycles
+           ));
+    end
+    idscp_report::info(name, $sformatf("batch of %0d injections", jobs.size()));
   endtask
 
   virtual task run();
@@ -799,10 +1176,18 @@ class idscp_top_seu_test extends idscp_top_test;
       run_sample("sup");
     end else if (name == "top_seu_array") begin
       run_sample("array");
+    end else if ($value$plusargs("seu_batch=%s", boot)) begin
+      run_campaign_batch(boot);
+    end else if ($test$plusargs("seu_target=")) begin
+      // Before the golden mode: $test$plusargs matches a prefix, and +seu_golden_irq of an
+      // injection starts with "seu_golden".
+      run_campaign_injection();
+    end else if ($test$plusargs("seu_record")) begin
+      run_campaign_record();
     end else if ($test$plusargs("seu_golden")) begin
       golden();
     end else begin
-      run_campaign_injection();
+      idscp_report::fatal(name, "no mode: +seu_golden, +seu_record, +seu_target=, +seu_batch=");
     end
   endtask
 
