@@ -7,7 +7,7 @@ arrays of the complex while a CRC32 workload runs, and estimates the failure pro
 P_FAIL of each core with the time-frame method of the paper "A RISC-V Fault-Tolerant
 Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Protection", section V.B "Time
 frame span methodology". The files are in ``dv/seu`` (generator, injector, back-door loader,
-bench, runner, ``seu.mk``), ``dv/unit/top_seu`` (the test class), ``dv/unit/top_seu_ctrl``,
+bench, the process control of its batch mode ``idscp_seu_fork.cpp``, runner, ``seu.mk``), ``dv/unit/top_seu`` (the test class), ``dv/unit/top_seu_ctrl``,
 ``dv/unit/top_seu_sup`` and ``dv/unit/top_seu_array`` (the three samples run by ``make test``)
 and ``dv/tests/cases``
 (``seu_cc.c``, ``seu_crc.c``, ``seu_test.h``, ``seu_array_directed.txt``,
@@ -32,8 +32,11 @@ As implemented:
   run. Frame f covers cycles [f * L/10, (f + 1) * L/10) after the boot release; the upset of a
   frame happens at a uniformly drawn cycle of the frame (seeded). The sweep that follows the
   workload (below) is not in the frames: it is the measurement's read-out, not the workload.
-* One upset per bit and frame, one simulation per upset (``make seu``): every injection starts
-  from a reset complex, so injections are independent.
+* One upset per bit and frame, one run per upset (``make seu``): every injection's run is the
+  golden run up to the upset's cycle and its own from there, so injections are independent. The
+  run up to the upset is either simulated from the reset for that injection alone (method
+  ``fresh``) or a copy of one golden run made at that cycle (method ``fork``, the default; see
+  Cost of a campaign); both give the same state at the upset.
 * Every bit of the complex cannot be simulated: the campaign draws n bits per group uniformly
   over the group's flop bits (a bit of a wide register is as likely as a bit of a narrow one)
   and reports the mean of P_e over the drawn bits as the estimate of P_FAIL, with n, the number
@@ -98,6 +101,14 @@ bits) and 16 arrays (the two caches' tag and data RAMs, four register files); su
 (13,078 bits) and 49 ffsel (572 bits: the plain watchdog, run controller and status block);
 other has 248 ff (1,056 bits), 582 ffsel (5,353 bits),
 36 ffmem (3,596 bits) and 4 arrays (ITCM lanes, DTCM banks).
+
+Array words are drawn round robin over the five EMU sources (ITCM, DTCM, I-cache, D-cache,
+compute register files), then a random array of the source and a random bit and word. TCM words
+are drawn from the words the sweep's scrubber pass reads (Workload, supervision and sweep): every
+row of both ITCM lanes and the first 1,024 words of DTCM bank 0 (the firmware's data, stack and
+mailbox page, ``link_cc.ld``). DTCM bank 1 is not drawn: the scrubber's walk reaches it only
+after the whole of bank 0 (16,384 more reads, 32,768 cycles at the least), and the workload
+keeps nothing there. Cache and register-file words are drawn from the whole array but x0.
 
 The supervision units by flop bits (``groups.txt``, this revision): watchdog 435, run controller
 366, EMU 7,074 (2,373 before its triplication), interrupt controller 5,732 (1,987 before), status
@@ -174,23 +185,28 @@ Workload, supervision and sweep
     x31 twice as sources of ``xor x0`` instructions (the second pass reads no value in flight,
     so every read is a parity-checked array read), and writes ``SEU_SWEPT(h)``;
   - the control core starts the I-cache check walk (IC_CTRL[2], instruction cache chapter:
-    every valid line of both ways through the tag and data parity checks) and reads the TCM
-    words the campaign draws from: one load per ITCM row of the first 8 KB (both lanes are
-    decoded), one per word of the first 4 KB of each DTCM bank (3,072 loads; every TCM read is
-    SECDED-decoded and an error logged);
+    every valid line of both ways through the tag and data parity checks) and runs a scrubber
+    pass over the TCM words the campaign draws from (TCM chapter, Scrubber): it enables the
+    scrubber at its shortest interval (``TCMCFG_SCRUB`` = interval 2, enable), polls
+    ``TCMCFG_SCRUB_POS`` until the walk's next word is at or past DTCM word 1,024 (0x0010_1000:
+    the position grows through the pass, and it moves faster than one poll, so an exact match
+    would be missed) and disables it. The walk starts at its reset position, ITCM row 0 (the workload never enables
+    the scrubber), and reads every ITCM row (both lanes) and then DTCM bank 0 from word 0: 9,216
+    reads, each SECDED-decoded with its error logged on the scrubber's event port (``hart`` 0)
+    and a corrected word written back;
   - it waits for the walk (IC_CTRL[3]) and every done hart's ``SEU_SWEPT`` word (at most 200
     polls: a hart stopped by a register-file parity error never answers), services the EMU
     once more and writes ``SEU_SWEEP_STATUS`` (bit h: hart h swept, bit 8: walk done, bit 9:
-    TCM read).
+    TCM scrubber pass done).
 
   Verdict 1 (pass) when every result word is right; STATUS.VOTER is logged last. The sweep of
-  the golden run takes 7,143 cycles (workload 29,321, verdict at 36,464).
+  the golden run takes 35,034 cycles (workload 29,378, verdict at 64,412).
 
-  The TCM part is a read of the words the campaign draws from, not a scrubber pass: the
-  scrubber walks all 40,960 TCM words (8,192 ITCM rows, 2 x 16,384 DTCM words) at one read per
-  2 cycles at the least (TCM chapter, Scrubber), at least 81,920 cycles, 2.8 times the
-  workload, for words that no sample draws; the loads check the same 3,072 rows and words that
-  the sample can hit, in about 4,000 cycles.
+  The pass is not of the whole TCM: a walk of all 40,960 TCM words (8,192 ITCM rows, 2 x 16,384
+  DTCM words) takes at least 81,920 cycles (one read per 2 cycles, the scrubber's shortest
+  interval), 2.8 times the workload, and its position cannot be set, so the walk reaches DTCM
+  bank 1 only after all of bank 0. The pass covers the words the campaign draws from (Target
+  list) in 9,216 reads: at least 18,432 cycles.
 
 Watchdog stage 1 is 3,000 ``clk_aon`` cycles (12,000 ``clk_core`` cycles); stage 2 is not used.
 
@@ -275,8 +291,9 @@ compute register file an instruction whose source read the register from the arr
 
 A check counts when the array read it examined came after the upset and no later than the first
 write of the word (a read in the cycle of a write returns the old word). The EMU events are
-counted by source (``err_src_e``) at the EMU's event ports. The class at the end of the run, in
-this order:
+counted by source (``err_src_e``) at the EMU's event ports. Until the write the injector also
+samples the valid bit of the upset bit's cache line at each falling edge (TCM words and registers
+count as valid). The class at the end of the run, in this order:
 
 ============== ==================================================================================
 class          meaning
@@ -284,20 +301,38 @@ class          meaning
 logged         the EMU received an event of the array's source after the upset
 not_logged     a check examined the upset bit and no event of the source came (a failure)
 overwritten    the bit's protection group was written before any check examined it
-invalid_line   a cache bit never examined nor written, whose line is invalid at the end of the
-               run: a lookup checks only valid ways and the check walk only valid lines, and
-               the next fill of the line writes the bit before the line is made valid, so the
-               bit is not state and cannot reach a result. It is "overwritten" once that fill
-               comes; until the end of the run it is counted apart. Upsets of invalid D-cache
-               lines are outside what loads can reach; the I-cache walk does not read them
-               either (their contents are not defined)
-not_read       a bit never examined nor written in a valid line or register, or a TCM word: the
-               sweep did not reach it (a failure)
+               (``written=run``), or the bit is in a cache line that is invalid at the end of the
+               run and that has not become valid without the bit written since it was invalid
+               (``written=fill``; see below)
+not_read       a bit never examined nor written in a valid line, a register or a TCM word: the
+               sweep did not reach it (a failure); also a bit of an invalid line whose line was
+               made valid again without the bit written
 ============== ==================================================================================
 
-Pass rule of the arrays: no not_logged and no not_read upset; every upset is logged,
-overwritten or invalid_line. With the sweep, every upset of a valid line, a register or a
-swept TCM word is examined before the end of the run, so it ends as logged or overwritten.
+Pass rule of the arrays: every upset is logged or overwritten (no not_logged and no not_read
+upset).
+
+A bit of an invalid line (``written=fill``). The caches' checks do not read invalid lines, by
+design: an I-cache lookup checks the tags of the valid ways and the data of the hit way, its
+check walk checks only the ways that are valid (instruction cache chapter, Check walk: "their
+contents are not defined"); a D-cache lookup checks the tags of the valid ways and a load decodes
+a word of the hit way only. No other path reads an invalid line: the D-cache is write-through
+(a line is never written back), an invalid way never hits, and the I-cache's and the D-cache's
+victim choice reads only valid bits. So the sweep cannot make them logged. Such a bit is not state: the
+contents of an invalid line are undefined (random at power-up in the simulation model), and a
+line becomes valid only through a fill that writes the bit first. The I-cache sets a line's
+valid bit in the cycle of its last refill beat's write, after all four doublewords and, with the
+first beat, the tag are written, and only if no beat had an error; the D-cache writes a fill's
+whole line (the eight words of the data row) and its tag in one row write and sets the valid bit
+in the next cycle. The next access of the bit is therefore a write, before any check can examine
+it: by the decision's definition ("an upset bit written before any check") it is overwritten,
+the write being the fill that the line needs before it holds data again. The campaign checks the
+premise in every run: from the upset to the first write of the bit, a line seen invalid that
+becomes valid again without the bit written makes the upset not_read (a failure), and so does a
+valid line at the end whose bit no check examined.
+
+With the sweep, every upset of a valid line, a register or a drawn TCM word is examined before
+the end of the run, so each array upset ends as logged or overwritten.
 
 What "failure" means per core
 -----------------------------
@@ -384,8 +419,12 @@ How to run
 
 * ``make seu``: the campaign, ``SEU_BITS`` bits per group (default 60) times ``SEU_FRAMES``
   frames (10) plus ``SEU_ARRAY_WORDS`` array words (60, one frame each), seed ``SEU_SEED`` (2),
-  on ``SEU_JOBS`` processes (``nproc``), each simulation limited to ``SEU_RUN_TIMEOUT`` seconds
-  (900), booted through the back door (``SEU_BOOT=full``: through the AXI subordinate).
+  ``SEU_JOBS`` injection runs at a time (``nproc``), each limited to ``SEU_RUN_TIMEOUT``
+  seconds of wall clock (900), booted through the back door (``SEU_BOOT=full``: through the AXI
+  subordinate), by the method ``SEU_METHOD`` (``fork``, batches of ``SEU_BATCH`` = 100
+  injections; ``fresh``: one simulation from the reset per injection), with the early stop
+  (``SEU_EARLY_STOP=1``; 0: every run to its end, checked against its match); see Cost of a
+  campaign.
 
   - Resumable: the run folder ``build/seu/campaign/run`` (``SEU_RUN_DIR``) keeps
     ``golden.txt``, ``results.tsv`` (one line per finished injection, written when it ends)
@@ -397,127 +436,222 @@ How to run
   - Each result line names the revision of its bench: ``git describe --always --dirty`` of the
     tree the campaign bench was built from, with a hash of the difference of ``rtl/`` from the
     commit when there is one (``build/seu/campaign/bench/revision.txt``). A folder of another
-    revision, sample, seed or boot is refused (use another ``SEU_RUN_DIR``); the report refuses
-    a results file that mixes revisions.
+    revision, sample, seed, boot or method is refused (use another ``SEU_RUN_DIR``); the report
+    refuses a results file that mixes revisions.
   - A run is classified when its log has one SEU_RESULT line that parses and a final verdict
     line with no other failure than the campaign's own checks (ctrl_result, ctrl_voter,
-    sup_result, sup_voter, array_logged, array_swept); a crash, a time-out, an unparsed log, a missing verdict or any
-    other failing check leaves it unclassified, which fails the campaign.
+    sup_result, sup_voter, array_logged, array_swept); a crash, a time-out, an unparsed log, a
+    missing verdict or any other failing check leaves it unclassified, which fails the
+    campaign. In the method ``fork`` a run is also unclassified when its copy's end is not
+    recorded or its batch's own run fails (check ``batch``: it must be the golden run).
   - Report ``build/seu/report.txt`` (``SEU_REPORT``): per group n, the injections, P_FAIL and
     its 95 % interval (control core: result changes and voter misses; supervision units:
     upsets that broke a supervision rule and copy upsets without a voter event, with the count
     of each broken rule; compute core, ctq and other: before and after recovery) and the class
-    counts; per protected array the counts of logged, overwritten, invalid_line, not_logged and
-    not_read. Passes when every injection is classified, no control-core upset changed a result
+    counts; per protected array the counts of logged, overwritten (and how many of those are
+    bits of an invalid line, ``written=fill``), not_logged and not_read; the cost of each runner
+    invocation (``cost.txt`` of the run folder: wall clock and CPU seconds per injection). Passes when every injection is classified, no control-core upset changed a result
     or went uncounted, no supervision-unit upset broke a rule or went without its voter event,
     and no array upset is not_logged or not_read. The campaign draws the sup group's bits from
     all five units, whether triplicated or not: before a unit is triplicated its upsets measure
     the plain design. ``SEU_REPORT_ONLY=1`` writes the report of a run folder without
-    running; ``dv/seu/run_seu.py --compare`` compares the classes of two run folders.
+    running; ``dv/seu/run_seu.py --compare`` compares every field of the result lines of two run
+    folders of the same sample but the method and the boot (class, control-core change, voter
+    count, restarts, sweep, array class and write, first check, check count, EMU events,
+    supervision rules, interrupt edges, workload and run lengths).
   - The campaign's lock (``build/seu/campaign/lock``) is held by the runner and by the campaign
     bench's build: a second ``make seu`` while one runs stops at once.
+
+Cost of a campaign
+==================
+
+An injection costs the simulation of its run: the workload up to the upset, the rest of the
+workload and the sweep. The campaign makes it cheaper in two ways, neither of which changes what
+a run measures:
+
+* the run up to the upset is not simulated for each injection: a saved state of the golden run
+  is restored instead, by copying the golden run's simulation process (``fork``) at the cycle
+  of each upset; the copy performs the upset and goes on as that injection's run (method
+  ``fork``, below). Verilator's own save and restore (``--savable``) does not serve: Verilator
+  does not support it together with ``--timing``, which the class-based bench needs;
+* the rest of a run is not simulated once it is known: a run whose whole state equals the golden
+  run's at a checkpoint after its upset is the golden run from there on, and it stops there
+  (early stop, below).
+
+* Batch mode of the bench (``+seu_batch=<file>``, ``run_campaign_batch`` of the test class): one
+  golden run booted as the injections are, with the hang limit of an injection; at each job's
+  cycle (the jobs in cycle order) the run calls ``idscp_seu_fork`` (``dv/seu/idscp_seu_fork.cpp``,
+  DPI-C): the copy sends its output to the job's log, sets its wall-clock limit (SIGALRM after
+  ``SEU_RUN_TIMEOUT`` seconds), raises the upset request at exactly the point where a run of its
+  own raises it (the same statement of ``run_once``, in the same cycle) and goes on as the
+  injection's run, with the classification and ``SEU_RESULT`` line of a run of its own. The
+  original goes on to the next job; while ``SEU_JOBS`` copies run it waits for one to end
+  (``idscp_seu_reap``) and prints an ``SEU_CHILD`` line with its status (exit status, or 256 +
+  the signal). The model is single-threaded (no ``--threads``), so the copy holds the whole
+  simulation: model, testbench objects, scheduler and the random-number state.
+* Checks: no copy is made after a failure of the original (``check batch``: the copy's log would
+  not show it); the original's run must be the golden run (class, workload and run lengths,
+  sweep); a copy's log must hold its verdict like a run of its own. The runner
+  (``run_seu.py --method fork``) writes the batch file (the next ``SEU_BATCH`` injections of the
+  interleaved order, sorted by cycle), runs the batch and classifies each injection from its
+  copy's log and ``SEU_CHILD`` status as it does a run of its own (a copy without a recorded
+  end, a killed copy or a failed batch leaves its injections unclassified).
+* What it saves: the run up to the upset, on average half the workload (frames 0 to 9 with
+  their upsets drawn uniformly), once per injection, against the golden run once per batch.
+* Identity with runs of their own: a state copied at cycle c is the state a run of its own has at
+  c, as the runs are deterministic from the reset to the upset (same reset phase, same back-door
+  image and AXI ID, same plusargs and seed; the random power-up contents of the RAM models are
+  drawn at time 0). This is checked by ``run_seu.py --compare`` of a run folder of each method
+  (Results).
+
+Early stop (``SEU_EARLY_STOP=1``, the default):
+
+* State hash: the campaign's cases (generator option ``--state-hash``) hold ``seu_state_hash``,
+  a 64-bit hash (a bijective 64-bit mix, the finalizer of splitmix64, folded over the state 64
+  bits at a time) of every flop of the netlist (every ``ff``, ``ffsel`` and ``ffmem`` target)
+  and every word of every memory (TCM lanes and banks, cache tag and data arrays, register
+  files): the whole state of the complex. The netlist holds every flop of the RTL but the
+  simulation models' checker registers (``ifndef SYNTHESIS``: assertion counters, which do not
+  act on the design). The injector adds its interrupt-line samples; the test adds the bench's
+  state that acts on the rest of the run: every byte of the external memory with its address,
+  the AXI memory's outstanding transactions, and whether the end of the workload and the
+  verdict have been seen (with the cycle). The other agents are idle during the run (the host
+  agent between the boot and the final reads; the interrupt and APB agents are not started on
+  any line), and the memory agent's random choices are off (fixed latencies, no back-pressure).
+* Checkpoints: the golden run booted as the injections are records its hash (``SEU_CHECKPOINT``
+  lines; the runner keeps them in ``checkpoints.txt`` of the run folder) at the first cycle from
+  each k * L/10 on (k = 1, 2, ..., over the workload and the sweep) at which the AXI memory has
+  no transaction outstanding, with its interrupt edges so far.
+* Match: an injection run computes its hash at each checkpoint after its upset. When it equals
+  the golden run's and the upset is settled (the force has ended; an array upset's word was
+  written more than the check latency before, so no later check counts), the run from there is
+  the golden run's: the verdict, the mailbox words, STATUS.VOTER, the sweep status and the
+  lengths are the golden run's (which ``golden`` requires: CLS_PASS, voter 0, no EMU record or
+  event, sweep complete), the EMU events and interrupt edges are the run's own so far plus the
+  golden run's from the checkpoint on, and the array class is fixed (the word was overwritten).
+  The result line names the checkpoint (``stop=<cycle>``; ``-`` for none).
+* ``SEU_EARLY_STOP=0`` runs every injection to its end and checks, for a run that matched, that
+  it ends as the match said (``check early_stop``, a failure that leaves the injection
+  unclassified): the comparison of the two is Results.
+* What it saves: the runs whose upset leaves no trace (masked and overwritten upsets that no
+  check logged) stop within a frame or two of their upset. A run that keeps a trace runs to its
+  end: a control-core upset (STATUS.VOTER counts it), an upset of a triplicated copy (its voter
+  record), a logged upset (the EMU record and the firmware's log words), an upset in state that
+  the workload never rewrites (a configuration register, a branch-target entry, a TCM or cache
+  word that no write replaces).
 
 Results
 =======
 
-This revision (the I-cache check walk, the sweep, the back-door boot, the array classes by
-check; server-main, seed 1 for the samples and 2 for the campaign, ``+verilator+seed+1``; on the
-shared 8-core machine):
+This revision (the scrubber pass of the sweep, the fill class, the batch mode and the early stop;
+server-main, seed 1 for the samples and 2 for the campaign, ``+verilator+seed+1``; on the shared
+8-core machine at a load average of about 20 to 22, beside synthesis runs and other jobs):
 
-* Golden run: workload 29,321 cycles, verdict at 36,464 (the sweep 7,143 cycles), no EMU
-  record, STATUS.VOTER 0; the back-door golden run has the same lengths, and every TCM word
-  after the AXI load equals the back door's (49,152 words).
-* ``make test TESTS=top_seu``: both samples pass.
+* Golden run: workload 29,378 cycles, verdict at 64,412 (the sweep 35,034 cycles), no EMU record or event, STATUS.VOTER 0, no interrupt edge; the back-door
+  golden run has the same lengths; the checkpoint run is the golden run, with 21 checkpoints.
+* ``make test TESTS="top_seu_ctrl top_seu_sup top_seu_array"`` (``make -j2``): all three pass.
 
-  - ``top_seu_ctrl``: 5 upsets of control-core flop bits (frames 0, 2, 4, 6, 8), each
-    CLS_PASS with STATUS.VOTER 1 (the run 36,342 cycles: 122 fewer than the golden run).
-  - ``top_seu_array``: 15 upsets: 10 logged (ITCM 2: one by the workload's fetches, one by the
-    sweep's reads; DTCM 2, by the sweep; a register of hart 4 by the workload, repaired by the
-    watchdog restart, CLS_RECOVERED; the 5 directed upsets, each by the sweep: the I-cache
-    check walk 2, the D-cache loads 2, the register read 1), 2 overwritten (a register of hart
-    1, a D-cache data word), 3 invalid_line (an I-cache tag and data word and a D-cache tag of
-    sets the program does not use), none not_logged or not_read. The I-cache way 1 data word 45
-    bit 3 that the previous revision's sample classed "read, not logged" (its read detection
-    took every lookup of the set as a read) is invalid_line: way 1 of set 11 is never valid in
-    this workload (its 30 code lines take way 0 of sets 0 to 29), so no check reads it; the
-    known issue of that sample is removed. The directed register upset stops hart 2 in its
-    sweep; the control core waits its 200 polls (a run of 45,036 cycles).
-  - Run time, both samples side by side as ``make -j`` runs them, the machine at a load
-    average of 15 to 16 (other builds and simulations on 8 cores): ``top_seu_ctrl`` 35 s (32 s
-    CPU), ``top_seu_array`` 80 s (76 s CPU); at a load of 10 to 12 on another run, 45 s and
-    96 s. TEST_TIMEOUT is 600 s. The sample of the previous revision (one simulation, 30
-    injections, each with the 17,000-cycle boot, on a bench with the campaign's cases) ran 16
-    injections in 600 s beside ``make -j8 test`` and timed out. ``make -j8 test`` itself was not
-    run for this measurement (the machine is shared); the load above was higher than its eight
-    jobs.
-
-* ``top_seu_sup`` (the supervision sample), this revision (EMU and interrupt controller
-  triplicated, the sample drawn from them): passes; 5 upsets of copies (an EMU bank's corrected
-  counter and record syndrome, an EMU event register, an interrupt-controller input filter
-  sample, the timer's upper half), each CLS_PASS with its unit's voter event, one firmware
-  record and one rise of the control core's EMU line; 56 s of wall clock at a load average of
-  about 10. On a merge of this branch with the branches of the
-  five triplicated units (every unit in ``TMR_ONLY``; not this tree), the 5 upsets of its sample
-  (copies of an EMU record address, of two EMU event registers, of an interrupt-controller owner
-  register and of a watchdog response register) each CLS_PASS with a voter event of its unit,
-  one record read by the firmware and one rise of the control core's EMU line (``irq=0:1``), no
-  other EMU event and no other interrupt edge: the test passes (91 s of wall clock at a load
-  average of about 10). The golden run has no interrupt edge at all (``irq=none``). On the tree
-  before the triplication (the units plain, the sample drawn from all of them by hand), its 5
-  upsets of EMU event registers and of a run-controller counter left the results and the rules
-  unbroken. The groups of that merge (``groups.txt``): sup 18,809 flop bits (watchdog 1,125, run
-  controller 1,065, EMU 7,122, interrupt controller 5,732, status block 123, private segment
-  3,642).
-* Cost of one run: the golden process (boot through the AXI subordinate, 17,000 cycles, plus
-  the run, then the run booted through the back door) took 36 s of CPU time on the bench with
-  a campaign's cases; an injection booted through the back door costs one run (36,464 cycles
-  plus some 30 of boot) against 46,000 cycles before (boot and run).
-
-* Back-door boot against the boot through the AXI subordinate (``make seu SEU_BITS=5
-  SEU_ARRAY_WORDS=5``, revision 6c676f2): the 82 injections of the first two bits of each flop
-  group (each in all 10 frames) and the first two array words, run both ways (the second with
-  ``SEU_BOOT=full SEU_LIMIT=2`` in its own run folder, on the same campaign bench;
-  ``dv/seu/run_seu.py --compare``): every injection has the same class (and control-core
-  result change and array class) both ways, and the same workload and run lengths to the
-  cycle. On the 2-job runs beside other work, an injection took 11.8 s of wall clock through
-  the back door (205 injections in 20.1 minutes) and 21.3 s through the AXI subordinate (82 in
-  14.5 minutes).
-
-* Reduced campaign (``make seu SEU_BITS=5 SEU_ARRAY_WORDS=5 SEU_JOBS=2``, revision 6c676f2,
-  back-door boot, m = 10): 205 injections, all classified, report ``build/seu/report.txt``:
+  - ``top_seu_ctrl``: 5 upsets of control-core copies (frames 0, 2, 4, 6, 8), each CLS_PASS
+    with STATUS.VOTER 1; 67 s of wall clock.
+  - ``top_seu_sup``: 5 upsets of supervision-unit copies, each CLS_PASS with its unit's voter
+    event, no rule broken; 67 s.
+  - ``top_seu_array``: 15 upsets: 10 logged (ITCM lane 0 rows 1,033 and 4,363 and DTCM words
+    1,014 and 209, all by the sweep's scrubber pass; a register of hart 4 by the workload,
+    repaired by a watchdog restart, CLS_RECOVERED; the 5 directed upsets by the sweep: the
+    I-cache check walk 2, the D-cache loads 2, the register read 1), 5 overwritten (a register
+    of hart 1 and a D-cache data word written in the run; an I-cache tag, an I-cache way 1
+    data word and a D-cache tag in lines invalid at the end, ``written=fill``), none
+    not_logged or not_read; 162 s. The two ITCM rows lie outside the firmware's 4 KB: before
+    this revision they were neither drawn nor swept.
+  - The wall clock is that of ``make -j2`` (two simulations side by side) at a load average of
+    about 20; TEST_TIMEOUT is 600 s, so each is within half of it.
+* Comparison of the methods (``run_seu.py --compare``): the first bit of each flop group of the
+  reduced campaign's sample in all 10 frames and its first array word (``SEU_LIMIT=1``: 51
+  injections over every group: ctrl, cmp, ctq, sup, other and an ITCM word), run as runs of
+  their own to their end (``SEU_METHOD=fresh SEU_EARLY_STOP=0``, folder ``cmp_fresh``) and as
+  copied golden runs with the early stop (the reduced campaign below): 51 injections in both, 0
+  with a difference in any field of the result line (group, target, bit, word, frame, cycle,
+  class, control-core change, voter count, restarts, sweep, array class and write, first check,
+  check count, EMU events, supervision rules, interrupt edges, checkpoint of the match,
+  workload and run lengths). 20 of the 51 (the 10 of cmp, the 10 of other) matched the golden
+  run at a checkpoint; run to their end they ended as the match said (no ``check early_stop``
+  failure), with the golden run's lengths to the cycle.
+* Reduced campaign (``make seu SEU_BITS=5 SEU_ARRAY_WORDS=5 SEU_JOBS=2``, method fork with the
+  early stop, in its own run folder; m = 10): 255 injections, all classified, the campaign
+  passes (report of ``run_seu.py``):
 
   ======== ====== ===== ========== ============================= ============================
   group    N_FF   n     injections P_FAIL before recovery (95 %) P_FAIL after recovery (95 %)
   ======== ====== ===== ========== ============================= ============================
-  ctrl     7,557  5     50         0 (0 .. 0.522), no result     voter count > 0 in 50 of 50
+  ctrl     7,704  5     50         0 (0 .. 0.522), no result     voter count > 0 in 50 of 50
                                    change
-  cmp      19,855 5     50         0 (0 .. 0.522)                0 (0 .. 0.522)
+  cmp      19,719 5     50         0.10 (0 .. 0.296)             0 (0 .. 0.522)
   ctq      2,073  5     50         0 (0 .. 0.522)                0 (0 .. 0.522)
-  other    14,877 5     50         0 (0 .. 0.522)                0 (0 .. 0.522)
+  sup      18,761 5     50         0 (0 .. 0.522), no rule       no copy upset without its
+                                   broken                        voter event
+  other    8,758  5     50         0 (0 .. 0.522)                0 (0 .. 0.522)
   ======== ====== ===== ========== ============================= ============================
 
-  Array words (5, one per EMU source): ITCM lane 0 logged, DTCM bank 1 logged, compute register
-  file of hart 1 logged, I-cache way 1 tag invalid_line, D-cache bank 0 way 1 data
-  invalid_line; none not_logged or not_read: the campaign passes. The store-buffer valid bit of
-  the sample (``u_cmp.u_dc.u_sb.valid_q`` bit 3) broke the buffer's overflow assertion in a
-  first run of this campaign (revision 0f47dc7 of this branch), which stopped those 10
-  simulations before their verdict (unclassified: the campaign failed); with the assertions off
-  from the upset on they are CLS_PASS.
-* Resuming: a run of the same reduced campaign on revision fc05d95 of this branch was stopped
-  after 64 injections; ``make seu`` again continued with the 141 others ("205 injections, 64
-  done, 141 to run"). ``make seu`` after a change of the tree (revision 6c676f2-dirty) refuses
-  the run folder of 6c676f2.
-* The full campaign (``make seu``, 2,460 injections before the supervision group, 3,060 with it)
-  was not run on this tree: at 11.8 s of wall clock per injection per job (measured above, the
-  machine shared) it takes about 8 CPU-hours (10 with the supervision group).
+  The cmp failures before recovery are the 5 upsets of bit 31 of hart 3's fetch PC
+  (``u_cmp.u_fetch.u_fe.pc_q[2]``) in frames 3, 5, 6, 8 and 9: the hart leaves its program,
+  the watchdog's stage 1 expires and the firmware restarts the hart (CLS_RECOVERED, one
+  restart each). Array words (5, one
+  per EMU source): ITCM lane 1 word 2,694 (outside the firmware's 4 KB: only the scrubber pass
+  reads it) logged by the sweep, DTCM bank 0 word 472 logged by the sweep, a register of hart 2
+  logged by the sweep, an I-cache way 0 data word and a D-cache bank 0 way 1 data word
+  overwritten (``written=fill``: their lines are invalid at the end); none not_logged or
+  not_read. Early stop: 60 of the 255 runs matched the golden run at a checkpoint (30 of 50 in
+  cmp, 30 of 50 in other; none in ctrl, ctq, sup and the arrays, whose upsets leave a voter
+  count, a voter record or an EMU record), a median 2,805 cycles after their upset (at most
+  15,615); the others ran to their end, 50,327 cycles after the upset on average.
+* Cost per injection, ``SEU_JOBS=2``, on the machine as above (``cost.txt`` of the run
+  folders; CPU seconds of the simulations, wall clock of the runner): runs of their own to
+  their end (method fresh, no early stop; 38 injections of the comparison) 14.29 CPU seconds
+  and 7.17 s of wall clock per injection; the reduced campaign by copied golden runs with the
+  early stop 8.93 CPU seconds and 5.47 s (255 injections in 1,394 s). In simulated cycles: a
+  run of its own simulates the boot and the whole run (64,412 cycles); a copy simulates the run
+  from its upset, 39,505 cycles on average over the 255 (50,327 for the 195 that ran to their
+  end, 4,333 for the 60 that stopped), and each batch of 100 one golden run.
+* Full campaign (``make seu``: 3,060 injections, the groups in the proportions of the reduced
+  campaign): estimated 3,060 x 8.93 = 27,300 CPU seconds (7.6 CPU-hours), 4.6 hours of wall
+  clock at ``SEU_JOBS=2`` beside a layout run (5.47 s per injection), against 12.1 CPU-hours
+  and 6.1 hours by runs of their own with this sweep. Not run.
+
+Results of earlier revisions (their sweep read the TCM words with firmware loads; the sweep
+took 7,143 cycles and a run 36,464):
+
+* Back-door boot against the boot through the AXI subordinate (``make seu SEU_BITS=5
+  SEU_ARRAY_WORDS=5``, revision 6c676f2): the 82 injections of the first two bits of each flop
+  group (each in all 10 frames) and the first two array words, run both ways, had the same
+  class (and control-core result change and array class) and the same workload and run lengths
+  to the cycle. An injection took 11.8 s of wall clock through the back door and 21.3 s through
+  the AXI subordinate (2 jobs beside other work).
+* Reduced campaign of revision 6c676f2 (205 injections, before the supervision group): every
+  P_FAIL 0 (95 % interval 0 to 0.522), all array upsets logged or in invalid lines. Its run
+  mode of the injections was that of a run of its own; after that revision the golden
+  interrupt edges were passed as ``+seu_golden_irq``, which ``$test$plusargs("seu_golden")``
+  also matches, so a campaign injection ran the golden mode instead (no result line; every
+  injection unclassified) until this revision, which selects the injection mode first.
 
 Known limitations
 =================
 
 * Sampling: P_FAIL is estimated over the drawn bits, not over all N_FF bits.
-* TCM words are drawn from the first 4 KB of each lane or bank, the words the sweep reads (they
-  hold the workload's code, data, stacks and mailbox page); the rest of the TCMs is neither
-  drawn nor swept.
+* TCM words are drawn from the words the sweep's scrubber pass reads: every ITCM row and the
+  first 4 KB of DTCM bank 0 (the workload's code, data, stack and mailbox page). DTCM bank 1 is
+  neither drawn nor swept: the walk reaches it only after the whole of bank 0 (at least 32,768
+  more cycles per run).
+* The scrubber pass takes about 35,000 cycles, not its 18,432-cycle minimum: the walk is
+  granted only in cycles in which no port requests the RAM, and the control core's poll loop
+  fetches from the ITCM in most cycles.
+* Method fork needs a single-threaded model (no ``--threads``) and a POSIX ``fork``; the copies
+  of one batch share the golden run's process group (the runner ends them with it).
+* Early stop: only runs whose whole state returns to the golden run's stop early. A
+  control-core upset (STATUS.VOTER), an upset of a triplicated copy (its voter record), a
+  logged upset (the EMU record and the firmware's log words) and an upset in state the
+  workload never rewrites run to the end. The hash is 64 bits: two different states could
+  give the same hash (about 2^-64 per comparison); the runs of the comparison (Results) ran to
+  their end and matched what their checkpoints said.
 * The classification's checks are named by the hierarchical signals of the units (the cache
   lookups' hit and valid terms, the D-cache W stage and store update, the compute pipeline's W
   stage, the RAM wrappers' ports): a renamed signal stops the bench build; a changed check (a new

@@ -1795,12 +1795,15 @@ sweep of every protected array. Every failure is reported as ``check <name>: ...
   (STATUS.VOTER 0 after the upset). It never takes a known-issue mark (``NO_MARK_TESTS``): its
   failure always fails ``make test``.
 * ``top_seu_array``: ten array words (seed 1, two per EMU source: ITCM, DTCM, I-cache, D-cache,
-  compute register files; TCM words from the first 4 KB of each lane or bank) and five directed
-  upsets (``dv/tests/cases/seu_array_directed.txt``: an I-cache data and tag word, a D-cache
-  data and tag word of lines the workload has used, a register of hart 2, all in frame 9, where
-  only the sweep reaches them). Checks ``array_logged`` (an upset its check examined with no
-  EMU event) and ``array_swept`` (an upset of a valid line, a register or a swept TCM word
-  neither examined nor overwritten). The array classes are those of ``doc/seu.rst``,
+  compute register files; TCM words from those the sweep's scrubber pass reads: every ITCM row
+  and the first 4 KB of DTCM bank 0) and five directed upsets
+  (``dv/tests/cases/seu_array_directed.txt``: an I-cache data and tag word, a D-cache data and
+  tag word of lines the workload has used, a register of hart 2, all in frame 9, where only the
+  sweep reaches them). Checks ``array_logged`` (an upset its check examined with no EMU event)
+  and ``array_swept`` (an upset neither examined nor overwritten: of a valid line, a register or
+  a TCM word, or of an invalid line that became valid again without the bit written). Every
+  upset must end logged or overwritten; a bit of a line left invalid is overwritten by the
+  line's next fill (``written=fill``). The array classes are those of ``doc/seu.rst``,
   "Classification of an array upset".
 * ``top_seu_sup``: five flop bits of the supervision units whose triplication has landed
   (``build/seu/sample_sup.txt``, seed 1; the supervision units of ``TMR_ONLY``), every copy of
@@ -1817,37 +1820,24 @@ sweep of every protected array. Every failure is reported as ``check <name>: ...
   former single sample) have no pass criterion and are not in ``make test``; the campaign
   (``make seu``) measures them.
 
-Results (``make test TESTS=top_seu``, seed 1, this revision): both pass. Golden run: workload
-29,321 cycles, verdict at 36,464 (sweep 7,143 cycles), back-door golden run equal, no TCM word
-different from the back door's. ``top_seu_ctrl``: 5 upsets, each CLS_PASS with STATUS.VOTER 1.
-``top_seu_array``: 15 upsets, 10 logged (ITCM 2, DTCM 2, a register of hart 4 by the workload
-with a watchdog restart, and every directed upset by the sweep: the I-cache check walk 2, the
-D-cache loads 2, the register read 1), 2 overwritten (a register, a D-cache data word), 3
-invalid_line (an I-cache tag and data word and a D-cache tag word of sets the program does not
-use; among them the I-cache way 1 data word 45 bit 3 that the former sample classed not logged:
-its way is never valid, so no check reads it), none not_logged or not_read. The directed
-register upset stops hart 2 in its sweep (parity error taken); the control core waits its 200
-polls, so that run takes 45,036 cycles. On the former sample's classification (a read at the
-RAM ports) that I-cache word was "read, not logged", which its known-issue mark covered.
+Results (``make -j2 test TESTS="top_seu_ctrl top_seu_sup top_seu_array"``, seed 1, this
+revision: the scrubber pass of the sweep, the fill class): all three pass. Golden run: workload
+29,378 cycles, verdict at 64,412 (the sweep 35,034 cycles), back-door golden run equal, no TCM
+word different from the back door's. ``top_seu_ctrl``: 5 upsets, each CLS_PASS with
+STATUS.VOTER 1 (67 s of wall clock). ``top_seu_sup``: 5 upsets of copies, each CLS_PASS with its
+unit's voter event, no rule broken (67 s). ``top_seu_array``: 15 upsets, 10 logged (two ITCM
+rows outside the firmware's 4 KB and two DTCM words, by the scrubber pass; a register of hart 4
+by the workload with a watchdog restart; every directed upset by the sweep), 5 overwritten (two
+written in the run; an I-cache tag, an I-cache data word and a D-cache tag in lines invalid at
+the end, ``written=fill``), none not_logged or not_read (162 s). The wall clock is that of
+``make -j2`` at a load average of about 20; TEST_TIMEOUT is 600 s.
 
-``top_seu_sup`` (this revision: it draws from the EMU and the interrupt controller): passes, 5
-upsets of copies (an EMU bank's corrected counter and record syndrome, an EMU event register,
-an interrupt-controller input filter sample, the timer's upper half), each CLS_PASS with its
-unit's voter event, one firmware record and one rise of the control core's EMU line, no other
-EMU event or interrupt edge; 56 s of wall clock at a load average of about 10 (``top_seu_ctrl``
-75 s in the run before it, at the same load). On a merge with the branches of all five triplicated units (``make test TESTS=top_seu_sup``
-there): 5 upsets of copies (EMU record address and event registers, an interrupt-controller
-owner register, a watchdog response register), each CLS_PASS with its unit's voter event, one
-firmware record and one rise of the control core's EMU line; passes in 91 s of wall clock (load
-average about 10; ``top_seu_ctrl`` took 42 s on the tree before the triplication, on another
-run).
-
-Run time, both samples run side by side as ``make -j`` runs them, on the shared 8-core machine
-at a load average of 15 to 16 (other builds and simulations): ``top_seu_ctrl`` 35 s (32 s CPU),
-``top_seu_array`` 80 s (76 s CPU); on an earlier run at a load of 10 to 12, 45 s and 96 s;
-TEST_TIMEOUT is 600 s. The former single sample ran 16 of its 30 injections in 600 s beside
-the jobs of ``make -j8 test`` and timed out. A run of ``make -j8 test`` was not made for this
-figure (the machine is shared); the load it was measured at was above that of eight jobs.
+The campaign's methods (``make seu``, ``doc/seu.rst``, Cost of a campaign) are checked against
+each other: ``run_seu.py --compare`` of a run folder of runs of their own, each run to its end
+(``SEU_METHOD=fresh SEU_EARLY_STOP=0``, which also fails a run that matched a golden checkpoint
+and then ended otherwise), and one of copied golden runs with the early stop (the default), on
+the same sample; every field of every result line but the method must be equal. Results in
+``doc/seu.rst``.
 
 Supervision-unit upsets at the top level (top_sup_upset)
 --------------------------------------------------------
