@@ -204,17 +204,22 @@ make lint test elab formal mutants coverage
   is instrumented with `--coverage-line --coverage-user`; `dv/` is not instrumented); report in
   `build/coverage/report.txt`, exclusions with reasons in `lint/coverage_exclusions.txt` (RTL
   line and branch points, and cover-point bins that no shipped configuration can reach).
-- `make seu`: the single-event-upset campaign (`doc/seu.rst`; outside CI, about 8 CPU-hours): one
-  simulation per injection, booted through a back-door TCM load, each run ended by the sweep of
-  the protected arrays; results kept per injection with the revision in `build/seu/campaign/run`
-  (a new `make seu` continues where the last stopped), report `build/seu/report.txt`. Its groups:
+- `make seu`: the single-event-upset campaign (`doc/seu.rst`; outside CI, about 7.6 CPU-hours,
+  4.6 hours at `SEU_JOBS=2`, estimated from `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5`): each
+  injection's run booted through a back-door TCM load, ended by the sweep of the protected arrays
+  (the TCM part a scrubber pass), by default a copy of one golden run per batch made at the
+  upset's cycle (`SEU_METHOD=fork`; `fresh`: a simulation from the reset per injection) and
+  stopped once its state hash equals the golden run's at a checkpoint (`SEU_EARLY_STOP=1`);
+  results kept per injection with the revision in `build/seu/campaign/run` (a new `make seu`
+  continues where the last stopped), report `build/seu/report.txt`. Its groups:
   the control core, the compute core, the context queue, the supervision units (`sup`: every
   copy of every triplicated flop and the synchronizer stages of the watchdog, the run
   controller, the EMU, the interrupt controller, the private segment and the status block; pass:
   no upset changes a result, loses or invents a record, or drops or invents an interrupt or a
-  time-out), the other flops and the protected arrays. Its small samples are the tests
-  `top_seu_ctrl` (control-core flops), `top_seu_sup` (supervision units; for both no known-issue
-  mark can apply) and `top_seu_array` (protected arrays).
+  time-out), the other flops and the protected arrays (pass: every upset logged or overwritten).
+  Its small samples are the tests `top_seu_ctrl` (control-core flops), `top_seu_sup`
+  (supervision units; for both no known-issue mark can apply) and `top_seu_array` (protected
+  arrays).
 - `make synth [SYNTH_TOP=<top>]`: OpenROAD-flow-scripts synthesis and timing (outside CI), with
   the one constraint file `syn/idscp.sdc` of every top.
 - `make pnr [PNR_TOPS="<top> ..."]`: the stock OpenROAD flow (`syn/config.mk`, `syn/idscp.sdc`)
