@@ -18,6 +18,27 @@ class idscp_cc_knobs;
   logic [31:0] raw_flip_lo = '0;
   logic [31:0] raw_flip_hi = '0;
   int unsigned raw_flip_bit = 0;
+  // Random raw-word errors (both TCM ports, reads only): each read grant outside the flip range
+  // gets a single-bit error with probability raw_rand_pct percent, at least raw_rand_gap cycles
+  // after the previous one on either port (isolated errors for the cycle-cost check). Kinds, by
+  // raw_rand_check_pct and the access: a data bit of an enabled word flipped (a DTCM word in both
+  // halves; both lanes of a fetch row may each get one), a check bit (raw word right, syndrome
+  // flag set), or for a data access to the ITCM a bit of the other lane (no flag). Set by the
+  // tests directly; run_program() does not copy them from the program.
+  int unsigned raw_rand_pct = 0;
+  int unsigned raw_rand_gap = 0;
+  int unsigned raw_rand_check_pct = 10;
+  longint unsigned raw_last_flip_cycle = 0;
+  // Double-bit (uncorrectable) words: with poison_all, every read of an error range of the image
+  // (fetch or load) is answered with poison and a raw copy whose enabled words (a DTCM word in
+  // both halves) are the stored data XOR poison_xor, syndrome flag set; the response data is the
+  // same uncorrected word. Without it, the responder's own rule applies (see idscp_cc_tcm_resp).
+  bit poison_all = 0;
+  logic [63:0] poison_xor = 64'h0000_1004_0000_1004;
+  // Reads of the error ranges inside [error_lo, error_hi) are answered with an error (no raw
+  // copy) even with poison_all.
+  logic [31:0] error_lo = '0;
+  logic [31:0] error_hi = '0;
 
   function void set_random_traffic();
     tcm_ready_pct = 60;
