@@ -33,5 +33,7 @@ package idscp_cc_tb_pkg;
   `include "idscp_cc_spike_sb.sv"
   `include "idscp_cc_spike_progs.sv"
   `include "idscp_cc_spike_test.sv"
+  `include "idscp_cc_replay_gen.sv"
+  `include "idscp_cc_replay_random_test.sv"
 
 endpackage
