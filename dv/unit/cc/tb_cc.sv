@@ -3,7 +3,7 @@
 // upset injector (hierarchical force of one bit of one copy of a TMR register for one cycle,
 // from the path table idscp_cc_upset_paths.svh). TestKind selects the test class:
 // "directed", "random", "upset", "redirect", "replay", or one compared with Spike:
-// "replay_random". A cycle watchdog ends a hung simulation as a failure.
+// "replay_random", "replay_poison". A cycle watchdog ends a hung simulation as a failure.
 `include "idscp_tb_cfg.svh"
 
 module tb_cc #(
@@ -150,6 +150,7 @@ module tb_cc #(
     idscp_cc_redirect_test t_red;
     idscp_cc_replay_test t_rep;
     idscp_cc_replay_random_test t_rrn;
+    idscp_cc_replay_poison_test t_rps;
     string kind = TestKind;
     void'($value$plusargs("cc_test=%s", kind));
     env = new("cc_env", Cfg, u_ctrl_if, u_itcm_if, u_dtcm_if, u_imem_if, u_dmem_if, u_rbs_if,
@@ -174,6 +175,10 @@ module tb_cc #(
       "replay_random": begin
         t_rrn = new(env);
         test  = t_rrn;
+      end
+      "replay_poison": begin
+        t_rps = new(env);
+        test  = t_rps;
       end
       default: begin
         t_dir = new(env);
