@@ -36,5 +36,6 @@ package idscp_cc_tb_pkg;
   `include "idscp_cc_replay_gen.sv"
   `include "idscp_cc_replay_random_test.sv"
   `include "idscp_cc_replay_poison_test.sv"
+  `include "idscp_cc_replay_redirect_test.sv"
 
 endpackage

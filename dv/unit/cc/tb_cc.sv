@@ -3,7 +3,8 @@
 // upset injector (hierarchical force of one bit of one copy of a TMR register for one cycle,
 // from the path table idscp_cc_upset_paths.svh). TestKind selects the test class:
 // "directed", "random", "upset", "redirect", "replay", or one compared with Spike:
-// "replay_random", "replay_poison". A cycle watchdog ends a hung simulation as a failure.
+// "replay_random", "replay_poison", "replay_redirect". A cycle watchdog ends a hung simulation
+// as a failure.
 `include "idscp_tb_cfg.svh"
 
 module tb_cc #(
@@ -151,6 +152,7 @@ module tb_cc #(
     idscp_cc_replay_test t_rep;
     idscp_cc_replay_random_test t_rrn;
     idscp_cc_replay_poison_test t_rps;
+    idscp_cc_replay_redirect_test t_rrd;
     string kind = TestKind;
     void'($value$plusargs("cc_test=%s", kind));
     env = new("cc_env", Cfg, u_ctrl_if, u_itcm_if, u_dtcm_if, u_imem_if, u_dmem_if, u_rbs_if,
@@ -179,6 +181,10 @@ module tb_cc #(
       "replay_poison": begin
         t_rps = new(env);
         test  = t_rps;
+      end
+      "replay_redirect": begin
+        t_rrd = new(env);
+        test  = t_rrd;
       end
       default: begin
         t_dir = new(env);

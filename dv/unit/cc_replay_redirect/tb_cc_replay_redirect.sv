@@ -1,0 +1,6 @@
+// tb_cc_replay_redirect: control-core unit test "replay_redirect" (see
+// dv/unit/cc/idscp_cc_replay_redirect_test.sv). Server-main only: the programs run from ITCM offset
+// 0x2000 (Spike's debug module and boot ROM occupy 0x0..0x1FFF), past the bring-up ITCM.
+module tb_cc_replay_redirect;
+  tb_cc #(.TestKind("replay_redirect")) u_tb ();
+endmodule
