@@ -19,7 +19,9 @@
 //   poison_fetch: poisoned ITCM pages entered sequentially (the block before is good), behind a
 //   DIV (the queue holds the poisoned block for 35 cycles), through a 32-bit instruction
 //   straddling into the page, behind a load with a single-bit raw error, and as the target of a
-//   JALR (empty queue, offsets 0, 4 and 2 of a block), a taken forward branch, a JAL and a C.J.
+//   JALR (empty queue, offsets 0, 4 and 2 of a block), a taken forward branch, a JAL and a C.J;
+//   and a taken JALR or JAL in the last block before a poisoned page (the poisoned block fetched
+//   behind it is dropped and must not fault).
 // Every program runs with ideal responders and again with random back-pressure and latency.
 class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
 
@@ -35,8 +37,13 @@ class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
   localparam word_t FetchPage1 = 32'h0000_7000;
   localparam word_t FetchPage2 = 32'h0000_9000;
   localparam word_t FetchPage3 = 32'h0000_B000;
+  localparam word_t DropPage0 = 32'h0000_D000;  // poisoned pages behind a taken jump
+  localparam word_t DropPage1 = 32'h0000_F000;
   localparam word_t FlipWord = 32'h0010_0F00;  // single-bit raw error (fetch program)
   localparam int unsigned PadBytes = 128;  // beyond sequential prefetch of a jump
+  // The raw copies of the pointer words of kinds 3 and 4 ((GoodData + 32 + 16 d) ^ PoisonXor).
+  localparam word_t RawPtrLo = (GoodData + 32'h30) ^ 32'h1004;
+  localparam word_t RawPtrHi = RawPtrLo + 32'h30;
 
   int unsigned planned;
   int unsigned uid;
@@ -78,16 +85,22 @@ class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
     string t = uname("T");
     string o = uname("O");
     planned++;
+    // The address is written two instructions before the load, so that the load is requested
+    // early (from decode) and completes with its raw word (a load right behind the producer of
+    // its base is not, chapter Data accesses); old is written in between.
     if (size == 3) begin
       p.li(8, addr);
+      p.emit(A::addi(7, 0, 1));
+      p.emit(A::addi(7, 7, 1));
       p.emit(A::c_lw(8, 8, 0));
       fillers(p, d - 1);
       p.emit(A::sw(8, 9, 4 * (planned % 64)));
       p.emit(A::add(7, 8, 3));
       return;
     end
-    p.li(6, old);
     p.li(5, addr);
+    p.emit(A::lui(6, old[31:12] + old[11]));
+    p.emit(A::addi(6, 6, int'({{20{old[11]}}, old[11:0]})));
     case (size)
       1: p.emit(A::lb(6, 5, 0));
       2: p.emit(A::lhu(6, 5, 0));
@@ -158,8 +171,8 @@ class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
         endcase
         if (kind == 6) begin
           string o = $sformatf("J%0d_%0d", kind, d);
-          p.la_to(6, o);
           p.li(5, a);
+          p.la_to(6, o);
           p.emit(A::lw(6, 5, 0));
           planned++;
           fillers(p, d - 1);
@@ -186,6 +199,8 @@ class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
     p.li(5, PoisonData + 32'h300);
     p.emit(A::sw(5, 6, 0));  // good word: the poisoned address
     p.emit(A::lw(6, 6, 0));  // x6 = poisoned address
+    p.emit(A::addi(7, 0, 1));
+    p.emit(A::addi(7, 7, 1));
     p.emit(A::lw(6, 6, 0));  // poisoned, base = destination: x6 keeps the address
     planned++;
     p.emit(A::sw(6, 9, 0));
@@ -235,11 +250,20 @@ class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
     p.emit(A::sw(7, 9, 4 * (uid % 64)));
   endfunction
 
+  word_t drop_entries[6] = '{
+      DropPage0 - 32'h20,
+      DropPage0 - 32'h10,
+      DropPage0 - 32'h8,
+      DropPage1 - 32'h20,
+      DropPage1 - 32'h10,
+      DropPage1 - 32'h8
+  };
+
   function idscp_cc_program fetch_prog();
     idscp_cc_program g = sp.begin_prog("poison_fetch");
     A p = g.code;
     A r;
-    word_t pages[4] = '{FetchPage0, FetchPage1, FetchPage2, FetchPage3};
+    word_t pages[6] = '{FetchPage0, FetchPage1, FetchPage2, FetchPage3, DropPage0, DropPage1};
     foreach (pages[i]) begin
       fill_poison_code(g, pages[i]);
       g.init.add_error(pages[i], 32'h1000, 1'b1, 1'b1, 1'b0);
@@ -287,9 +311,25 @@ class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
     r.emit(A::addi(7, 7, 1));
     r.emit(A::c_j(32'h112 - 4));
     place(g, r);
+    // A taken JALR and a taken JAL in the last block before a poisoned page: the poisoned block
+    // fetched behind them is dropped and must not fault; entered 24, 8 and 0 bytes before.
+    r = routine(DropPage0 - 32);
+    for (int i = 0; i < 6; i++) r.emit(A::addi(7, 7, 3));
+    r.emit(A::jalr(0, 1, 0));
+    r.emit(A::addi(7, 7, 50));  // skipped
+    place(g, r);
+    r = routine(DropPage1 - 32'h1000);
+    r.emit(A::jalr(0, 1, 0));
+    place(g, r);
+    r = routine(DropPage1 - 32);
+    for (int i = 0; i < 6; i++) r.emit(A::addi(7, 7, 3));
+    r.emit(A::jal(0, -int'(32'hFF8)));  // to DropPage1 - 0x1000
+    r.emit(A::addi(7, 7, 50));  // skipped
+    place(g, r);
     p.li(9, StoreArea);
     p.li(2, 32'h0001_0000);
     p.li(3, 7);
+    foreach (drop_entries[i]) call(p, drop_entries[i]);
     call(p, FetchPage0 - 16);
     call(p, FetchPage1 - 32);
     call(p, FetchPage2 - 16);
@@ -313,8 +353,8 @@ class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
     clear_raw_knobs();
     env.knobs.poison_all = 1;
     env.knobs.poison_xor = PoisonXor;
-    env.knobs.error_lo = ErrorData;
-    env.knobs.error_hi = ErrorData + 32'h1000;
+    env.knobs.error_lo   = ErrorData;
+    env.knobs.error_hi   = ErrorData + 32'h1000;
     if (bp) begin
       g.knobs.set_random_traffic();
       g.name = {g.name, "_bp"};
@@ -332,6 +372,19 @@ class idscp_cc_replay_poison_test extends idscp_cc_spike_test;
           error("faults", $sformatf("%s: exception cause %0d at pc 0x%08h", g.name, r.cause, r.pc));
         end
       end
+    // Reads at the addresses that only the raw copies of the pointers give (kinds 3 and 4): an
+    // early read with a raw base would be one (printed; the chapter lets an early read be
+    // discarded, so it is not an error by itself).
+    if (last_ran) begin
+      int unsigned n = 0;
+      foreach (env.dtcm.grants[i]) begin
+        if (!env.dtcm.grants[i].write && env.dtcm.grants[i].addr >= RawPtrLo &&
+            env.dtcm.grants[i].addr < RawPtrHi)
+          n++;
+      end
+      idscp_dv_pkg::idscp_report::info(
+          name, $sformatf("%s: %0d data reads at raw-derived pointer addresses", g.name, n));
+    end
     clear_raw_knobs();
   endtask
 

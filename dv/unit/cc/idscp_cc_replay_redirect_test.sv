@@ -181,9 +181,12 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
   // The load-and-use sequence of the interrupt and debug programs: trigger pc, then a load with
   // the loaded value as its base's destination, a second load through it, and their uses.
   function void sweep_body(idscp_cc_program g, A p, int unsigned i, bit halt);
-    word_t trig = p.here();
-    p.emit(A::addi(3, 3, 1));  // trigger
+    word_t trig;
+    // The base is written two instructions before the load, which is then requested early.
     p.li(6, DataArea + doff(40 + i));
+    p.emit(A::addi(4, 4, 1));
+    trig = p.here();
+    p.emit(A::addi(3, 3, 1));  // trigger
     p.emit(A::lw(6, 6, 0));  // a pointer to the data area
     p.emit(A::lw(4, 6, 0));
     p.emit(A::add(7, 7, 4));
