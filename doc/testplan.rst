@@ -70,11 +70,22 @@ Control core (idscp_cc_core)
 ----------------------------
 
 Testbench ``dv/unit/cc`` (top ``tb_cc``), run by ``dv/unit/cc_directed``, ``dv/unit/cc_random``,
-``dv/unit/cc_upset`` and ``dv/unit/cc_replay`` in server-main and bringup-min. Responders: ITCM
+``dv/unit/cc_upset`` and ``dv/unit/cc_replay`` in server-main and bringup-min, and by
+``dv/unit/cc_replay_random``, ``dv/unit/cc_replay_poison`` and ``dv/unit/cc_replay_redirect``
+(compared with Spike, server-main only: their programs start at ITCM offset 0x2000, since
+Spike's debug module and boot ROM occupy 0x0 to 0x1FFF, past the bring-up ITCM of 4 KB).
+Responders: ITCM
 fetch and data TCM ports (random grant, fixed 2-cycle response, error and poison by address, the
 raw copy one cycle after the grant: equal to the response data, with one bit flipped and the
 syndrome flag set in a knob's address range, two bits flipped and the flag set for a poisoned
-answer, none for an error answer), external fetch and data
+answer, none for an error answer; as further modes, random single-bit errors on a share of the
+reads, optionally at least a given number of cycles apart: a data bit of the enabled word (a
+DTCM word in both halves of the copy; lane 0, lane 1 or both of a fetch row), a check bit (raw
+word right, flag set), or for a data access to the ITCM a bit of the lane it does not enable
+(no flag), with random raw data on writes and on answers without a raw copy; a double-bit mode
+in which every read of an error range is answered with poison and a raw copy equal to the
+stored data XOR a mask, fetch and load alike, with a range kept as error answers; and a log of
+every grant), external fetch and data
 memory ports (random acceptance and latency, in-order responses, error by address), shared and
 private register-bus ports (one outstanding request, random latency, error by address), an
 interrupt driver and a retire monitor. The scoreboard steps the reference model on every retire
@@ -85,6 +96,27 @@ an interrupt and must take the same one; an enabled stable interrupt not taken w
 retirements is an error. Each program prints cycles, retired instructions and cycles per
 instruction per class (ALU, branch, jump, load, store, mul, div, CSR, system, exception,
 interrupt).
+
+Comparison with Spike (``cc_replay_random``, ``cc_replay_poison``, ``cc_replay_redirect``): the
+test writes each program's initial image as an assembly file with a linker script, builds the
+ELF with the RISC-V GCC and runs Spike on it (M mode, RV32EMC with Zicsr and Zifencei,
+``--log-commits``) from the simulation; a missing tool, a failing build or run or an unreadable
+log fails the program (check ``spike_run``). Spike's memory is the 4 KB pages the image touches,
+less the pages given as holes: the tests' uncorrectable TCM pages are holes, so Spike takes the
+access fault the chapter gives the design. A second retire monitor feeds a scoreboard that
+compares every record with Spike's next entry (pc, instruction, register number and value,
+memory address, load or store, store data under the byte enables); an exception record consumes
+no entry (Spike logs no trapping instruction) and an interrupt opens a window, up to and
+including the next MRET, that is not compared (the programs' interrupt vectors are an MRET:
+Spike takes no interrupt); the comparison ends at the program's end (check ``spike``). The
+reference model's scoreboard and the final image comparison run as in the other tests. Port
+checks: every write granted on the data TCM port is, in order, a retired TCM store with its
+address, byte enables and data (check ``store_port``), and no fetch is granted in a program's
+forbidden ranges, blocks that only a branch or JALR evaluated with an uncorrected raw value would
+reach (check ``spec_fetch``). The programs' frame: code from ITCM offset 0x2000, a vectored trap
+table (exceptions to a handler that resumes behind the trapping instruction, or at x1 after an
+instruction access fault; x13 and x14 take mtval and mcause and so are compared with Spike's),
+every register written before use, no counter read, and a store to tohost at the end.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +205,51 @@ interrupt).
        halted, the program completes
      - cc_directed ``*_halt``, ``muldiv_halt20``
      - halts right after a multiply/divide (printed)
+   * - Random single-bit raw-word errors of every kind on fetch and load (a data bit, a check bit,
+       the other lane of an ITCM data access), random RV32EMC programs with a fifth of their
+       items a TCM load and a consumer after zero, one or two instructions (ALU, multiply, store
+       data, branch, mscratch write, load or store through a loaded pointer, loaded base, JALR
+       through a loaded code pointer), loops, forward jumps, FENCE.I, ECALL, EBREAK, data in the
+       DTCM or the ITCM; each program without errors, with isolated errors (one read in four, at
+       least 60 cycles apart, ideal responders) and with dense errors (one read in three) under
+       back-pressure, random latency and, in every fourth program, random interrupts; every
+       record against Spike and the model. Replay cost: in the isolated run each record retires
+       at most 3 cycles later per error granted since the last record before it than in the run
+       without errors, and no record is later before the first error (check ``cost``). Replay
+       counts: errors granted per kind, retired loads that read a flagged word, flagged fetch
+       blocks with retired instructions; none at all fails (check ``replays``)
+     - cc_replay_random ``rnd<i>_clean``, ``rnd<i>_isolated``, ``rnd<i>_dense_bp`` (i = 0..7)
+     - counts and worst replay cost (printed)
+   * - Uncorrectable raw words (two bits flipped, flag set, poison at g + 2) on early loads: word,
+       halfword, byte and compressed loads of poisoned DTCM words (both halves of a doubleword)
+       and of poisoned ITCM words, each followed at the first, second and third position by an
+       ALU instruction, a multiply, a store of the value, a store and a load through it (its raw
+       copy points to another page), a branch on it (the raw value's target is a forbidden
+       block), a JALR through it (the raw target lies in a forbidden page) and a CSR write of it
+       (read back); loads whose base is their destination; loads answered with an error and no
+       raw copy. Poisoned code pages entered sequentially, behind a DIV, through a 32-bit
+       instruction straddling into the page (mtval pc + 2), behind a replayed load, and as the
+       target of a JALR (offsets 0, 4, 2 of a block), a taken forward branch, a JAL and a C.J;
+       a taken JALR or JAL in the last block before a poisoned page (the dropped block must not
+       fault). Load access fault and instruction access fault as in Spike (pages that are holes
+       in Spike's memory), the exceptions taken equal to the planned ones (check ``faults``),
+       data-port writes and forbidden fetches checked; ideal responders and back-pressure
+     - cc_replay_poison ``poison_loads``, ``poison_fetch``, each again with ``_bp``
+     - exceptions per program, reads at raw-derived pointer addresses (printed)
+   * - Replays meeting every redirect source: loads with a single-bit raw error one, two and
+       three instructions before, right behind and at the target of a taken forward branch, a
+       taken and a not-taken backward branch, a JAL, a C.J, a JALR, an ECALL with its MRET, an
+       mscratch write and a FENCE.I; a branch comparing a flipped load with its correct value
+       and a JALR through a flipped code pointer (forbidden targets); a local interrupt and a
+       debug halt request raised 0 to 7 cycles after the instruction before a replayed load
+       (interrupts taken equal to those raised, check ``irqs``; halt within 5 cycles of the
+       request with ideal responders, a TCM access in flight plus a replay, cause, dpc equal to
+       Spike's and the model's next pc, no record while halted, check ``halt``); each program
+       with every data word flipped (bit 12), every fetch block flipped (bit 12) and random
+       errors on half of the reads, ideal responders and back-pressure
+     - cc_replay_redirect ``redirect_ctl_*``, ``redirect_irq_*``, ``redirect_dbg_*`` (variants
+       ``data``, ``fetch``, ``random``, each with ``_bp``)
+     - halts and worst halt latency (printed)
    * - Every redirect source with the fetch queue empty (the redirecting instruction is the first
        at a JAL target), half full (behind a TCM load and its use after a JAL target), full
        behind a DIV (branches comparing its result) and full behind four TCM loads each used by
@@ -204,8 +281,11 @@ interrupt).
 
 Not yet covered: debug access port beyond halt, resume, the dpc read and the dpc write of
 ``cc_redirect`` (step, other abstract writes, triggers) and ``err_o`` event checking beyond the
-voter count. The unit bench compares with the reference model (``dv/ref``), not with Spike: its
-programs are assembled by the testbench, not built as ELF files. The queue states are set by
+voter count. The unit tests other than ``cc_replay_random``, ``cc_replay_poison`` and
+``cc_replay_redirect`` compare with the reference model (``dv/ref``) only; those three compare
+with Spike as well, in server-main only. The replay itself is not observable at the core's
+ports: the tests see its results (records, stores, fetches) and its cycles, and count the
+flagged words that reached a retired instruction, not the replays. The queue states are set by
 the code as described; the bench does not observe the queue's occupancy. TCM errors under the
 control core need the real TCM and EMU: ``top_cc_ecc`` (top-level tests).
 
