@@ -244,11 +244,13 @@ every register written before use, no counter read, and a store to tohost at the
        debug halt request raised 0 to 7 cycles after the instruction before a replayed load
        (interrupts taken equal to those raised, check ``irqs``; halt within 5 cycles of the
        request with ideal responders, a TCM access in flight plus a replay, cause, dpc equal to
-       Spike's and the model's next pc, no record while halted, check ``halt``); each program
-       with every data word flipped (bit 12), every fetch block flipped (bit 12) and random
-       errors on half of the reads, ideal responders and back-pressure
+       the model's next pc and to the first record after the resume, no record while halted,
+       check ``halt``); each program with every data word flipped (bit 12), every fetch block
+       flipped (bit 12) and random errors on half of the reads, and the interrupt and halt
+       programs also with every data word uncorrectable (each load faults in its replay; the
+       page is a hole in Spike's memory), ideal responders and back-pressure
      - cc_replay_redirect ``redirect_ctl_*``, ``redirect_irq_*``, ``redirect_dbg_*`` (variants
-       ``data``, ``fetch``, ``random``, each with ``_bp``)
+       ``data``, ``fetch``, ``random``, ``poison`` (not for ``ctl``), each with ``_bp``)
      - halts and worst halt latency (printed)
    * - Every redirect source with the fetch queue empty (the redirecting instruction is the first
        at a JAL target), half full (behind a TCM load and its use after a JAL target), full

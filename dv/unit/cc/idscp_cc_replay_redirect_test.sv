@@ -4,7 +4,10 @@
 //   data: every read of the data area has a single-bit raw error in bit 12 (flag set; a JALR
 //   target or branch operand taken from the raw word would differ by 4 KB or in value);
 //   fetch: every ITCM fetch block has one in bit 12 (targets, wrong paths and fall-through);
-//   random: half of all reads on both ports, random kinds (idscp_cc_knobs raw_rand_*).
+//   random: half of all reads on both ports, random kinds (idscp_cc_knobs raw_rand_*);
+//   poison (interrupt and debug programs): every data word uncorrectable (two bits flipped in
+//   the raw copy, poison in the response; the page is a hole in Spike's memory), so that every
+//   load of the sweep takes its access fault in its replay.
 // Programs:
 //   redirect_ctl: for a taken forward branch, a taken and a not-taken backward branch, a JAL,
 //   a C.J, a JALR, an ECALL (trap and MRET), an mscratch write (refetch) and a FENCE.I: a load
@@ -18,14 +21,16 @@
 //   an MRET; the interrupts taken must be the ones raised (check irqs);
 //   redirect_dbg: the same sequence with a debug halt request at delays 0..7: halted within
 //   HaltBound cycles of the request with ideal responders (a TCM access in flight: 4, plus 1 for
-//   a replay, chapter Debug and TCM ports), cause halt request, dpc equal to the pc of the next
-//   record in Spike's log and to the model's next pc, no record while halted (check halt).
+//   a replay, chapter Debug and TCM ports), cause halt request, dpc equal to the model's next pc
+//   and to the pc of the first record after the resume (that record and all later ones against
+//   Spike), no record while halted (check halt).
 class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
 
   typedef idscp_ref_pkg::idscp_rv_asm A;
 
   localparam word_t DataArea = idscp_cc_spike_progs::Dtcm + 32'h400;
-  localparam word_t StoreArea = idscp_cc_spike_progs::Dtcm + 32'h800;
+  localparam word_t StoreArea = idscp_cc_spike_progs::Dtcm + 32'h3000;  // its own page
+  localparam word_t DataPage = idscp_cc_spike_progs::Dtcm;  // DataArea's page
   localparam word_t ForbidPage = 32'h0000_3000;
   localparam int unsigned FlipBit = 12;
   localparam int unsigned NumDelays = 8;
@@ -254,7 +259,6 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
         int unsigned lat = 0;
         int unsigned recs;
         logic [31:0] dpc;
-        word_t spc;
         c.dbg_req.halt_req = 1'b1;
         while (c.dbg_rsp.halted !== 1'b1 && lat < 1000) begin
           @(negedge c.clk_i);
@@ -273,20 +277,25 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
         repeat (SettleCycles) @(negedge c.clk_i);
         recs = ssb.records.size();
         dbg_dpc(dpc);
-        spc = ssb.log.at_end() ? '1 : ssb.log.entries[ssb.log.next].pc;
-        if (!env.sb.done && (dpc !== env.model.pc || dpc !== spc)) begin
-          error("halt", $sformatf(
-                "halt %0d: dpc 0x%08h, model next pc 0x%08h, Spike next pc 0x%08h",
-                k,
-                dpc,
-                env.model.pc,
-                spc
+        if (!env.sb.done && dpc !== env.model.pc) begin
+          error("halt", $sformatf("halt %0d: dpc 0x%08h, model next pc 0x%08h", k, dpc, env.model.pc
                 ));
         end
         if (ssb.records.size() != recs) error("halt", "a record retired while halted");
         c.dbg_req.resume_req = 1'b1;
         @(negedge c.clk_i);
         c.dbg_req.resume_req = 1'b0;
+        // The first record after the resume is dpc's: the instruction, or its trap (Spike logs
+        // no trapping instruction, so Spike's next entry is the trap's handler then).
+        while (ssb.records.size() == recs && !env.sb.done) @(negedge c.clk_i);
+        if (!env.sb.done && ssb.records[recs].rec.pc !== dpc) begin
+          error("halt", $sformatf(
+                "halt %0d: first record after the resume at 0x%08h, dpc 0x%08h",
+                k,
+                ssb.records[recs].rec.pc,
+                dpc
+                ));
+        end
       end
     end
     foreach (done[i]) begin
@@ -295,7 +304,7 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
     end
   endtask
 
-  // Sets the error variant v (0 data, 1 fetch, 2 random) for program g.
+  // Sets the error variant v (0 data, 1 fetch, 2 random, 3 poison) for program g.
   function void set_variant(idscp_cc_program g, int unsigned v);
     clear_raw_knobs();
     g.knobs.raw_flip_lo = '0;
@@ -309,15 +318,25 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
         g.knobs.raw_flip_lo = idscp_cc_spike_progs::Code;
         g.knobs.raw_flip_hi = idscp_cc_spike_progs::Code + 32'h1000;
       end
-      default: env.knobs.raw_rand_pct = 50;
+      2: env.knobs.raw_rand_pct = 50;
+      default: begin
+        // Every data word uncorrectable: each load of the sweep takes its access fault (a hole
+        // of Spike's memory), and the interrupts and halts meet the faulting replays.
+        env.knobs.poison_all = 1;
+        g.init.add_error(DataPage, 32'h1000, 1'b0, 1'b1, 1'b0);
+        spike.holes.push_back(DataPage);
+        planned_exc = 3 * 2 * NumDelays;
+      end
     endcase
     g.knobs.raw_flip_bit = FlipBit;
   endfunction
 
   task run_variants(string kind);
-    string vname[3] = '{"data", "fetch", "random"};
+    string vname[4] = '{"data", "fetch", "random", "poison"};
     for (int unsigned bp = 0; bp < 2; bp++) begin
-      for (int unsigned v = 0; v < 3; v++) begin
+      // The poison variant only for the sweeps (the control program jumps through loaded
+      // pointers).
+      for (int unsigned v = 0; v < ((kind == "ctl") ? 3 : 4); v++) begin
         idscp_cc_program g;
         bit ok;
         bit ran;
