@@ -164,7 +164,8 @@ class idscp_cc_replay_gen;
     end
   endfunction
 
-  function void bind_later(int unsigned item, int unsigned skip, string prefix = "L");
+  // A label L<n> for a forward target, bound at item + skip.
+  function void bind_later(int unsigned item, int unsigned skip);
     pending.push_back(lbl);
     at.push_back(item + skip);
     lbl++;

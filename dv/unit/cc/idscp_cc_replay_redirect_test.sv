@@ -50,6 +50,7 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
   int unsigned halt_delay[$];
   int unsigned halts = 0;
   int unsigned worst_halt = 0;
+  bit halt_stop;  // the debug program's run has ended (also when its Spike log failed)
 
   function new(idscp_cc_env env);
     super.new("cc_replay_redirect", env);
@@ -246,8 +247,8 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
     virtual idscp_cc_ctrl_if c = env.cvif;
     bit done[$];
     foreach (halt_pc[i]) done.push_back(1'b0);
-    wait (env.sb.enabled && !env.sb.done);
-    while (!env.sb.done) begin
+    wait ((env.sb.enabled && !env.sb.done) || halt_stop);
+    while (!env.sb.done && !halt_stop) begin
       int k = -1;
       @(negedge c.clk_i);
       if (c.rst_n !== 1'b1 || c.retire.valid !== 1'b1 || c.retire.trap) continue;
@@ -287,7 +288,7 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
         c.dbg_req.resume_req = 1'b0;
         // The first record after the resume is dpc's: the instruction, or its trap (Spike logs
         // no trapping instruction, so Spike's next entry is the trap's handler then).
-        while (ssb.records.size() == recs && !env.sb.done) @(negedge c.clk_i);
+        while (ssb.records.size() == recs && !env.sb.done && !halt_stop) @(negedge c.clk_i);
         if (!env.sb.done && ssb.records[recs].rec.pc !== dpc) begin
           error("halt", $sformatf(
                 "halt %0d: first record after the resume at 0x%08h, dpc 0x%08h",
@@ -298,10 +299,11 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
         end
       end
     end
-    foreach (done[i]) begin
-      if (!done[i])
-        error("halt", $sformatf("halt %0d: trigger pc 0x%08h never retired", i, halt_pc[i]));
-    end
+    if (last_ran)
+      foreach (done[i]) begin
+        if (!done[i])
+          error("halt", $sformatf("halt %0d: trigger pc 0x%08h never retired", i, halt_pc[i]));
+      end
   endtask
 
   // Sets the error variant v (0 data, 1 fetch, 2 random, 3 poison) for program g.
@@ -360,8 +362,12 @@ class idscp_cc_replay_redirect_test extends idscp_cc_spike_test;
         g.name = {g.name, "_", vname[v]};
         if (bp != 0) g.name = {g.name, "_bp"};
         if (kind == "dbg") begin
+          halt_stop = 0;
           fork
-            run_spike(g, ok);
+            begin
+              run_spike(g, ok);
+              halt_stop = 1;
+            end
             halt_driver(bp != 0);
           join
         end else begin
