@@ -314,6 +314,32 @@ Runs of this revision (seed 1, both configurations): ``make test TESTS="cc cc_di
   check of ``cc_directed`` notices. A fault that drops poison from the data TCM response
   (``idscp_cc_lsu``) against ``top_cc_ecc`` was prepared but not run (no free slot for the
   top-level bench in the time of this revision).
+* Tests compared with Spike (``make test TESTS="cc_replay_random cc_replay_poison
+  cc_replay_redirect"``, server-main, seed 1): all pass. ``cc_replay_random``: 24 of 24 runs
+  (8 programs, each without errors, with isolated errors and with dense errors under
+  back-pressure); 2,581 raw errors granted (2,306 data bit, 275 check bit, 56 in the other
+  lane of an ITCM data access); 320 retired loads read a flagged word, 56 a word with an
+  other-lane error, 1,036 flagged fetch blocks had retired instructions; the worst cost of
+  one isolated replay is 2 cycles over 181 windows (bound 3). ``cc_replay_poison``: 4 of 4
+  programs, 38 load access faults per load program and 10 instruction access faults per fetch
+  program, as planned; no data read at an address only a raw pointer copy gives.
+  ``cc_replay_redirect``: 22 of 22 programs; 16 interrupts taken per interrupt program as
+  raised; 128 debug halts, the worst latency with ideal responders 4 cycles (bound 5).
+* Planted bugs (one-line faults in a copy of the RTL outside the repository, server-main; each
+  run against ``cc_replay_random``, ``cc_replay_poison``, ``cc_replay_redirect`` and the older
+  ``cc_replay``): of 18, the three new tests together fail on 17; ``cc_replay`` alone on 12.
+  Caught only by the new tests: an error answer without a raw copy taken as a correct raw word
+  (``idscp_cc_lsu``, ``raw_syn_o``; ``cc_replay_poison``), a replayed unsigned sub-word load
+  sign-extended (``idscp_cc_wb_mem``, ``rep_unsigned``; ``cc_replay_random``), decode not held
+  in the replay cycle (``idscp_cc_id``, ``id_fire``; ``cc_replay_random`` and
+  ``cc_replay_redirect``), the fix of a pending fetch block without its poison
+  (``idscp_cc_fetch_queue``; ``cc_replay_poison``) and a halt with an empty writeback taken
+  in the replay cycle (``idscp_cc_wb``, ``idle_halt``; ``cc_replay_redirect``, by the design's
+  assertion ``IdleHaltAlone`` in ``redirect_dbg_poison``). Not caught by any: the fix of a
+  pending block armed in a redirect cycle (``idscp_cc_fetch_queue``, ``fix_d``), which writes
+  only an entry that is written again at its allocation after the redirect (equivalent by
+  reading, not proved). Several faults end the run on one of the design's assertions after the
+  scoreboards' first mismatch.
 
 Compute core (idscp_cmp_core)
 -----------------------------
