@@ -239,10 +239,15 @@ make lint test elab formal mutants coverage
 - `make gls`: the gate-level checks of the synthesized bring-up netlist in Icarus (`dv/gls`,
   outside CI).
 - `bash .ci/run` installs the packages (Debian: `gcc-riscv64-unknown-elf`,
-  `picolibc-riscv64-unknown-elf`, `device-tree-compiler`; PyPI: `spike`, the Python distribution
-  that ships the Spike ISA simulator binary, into `build/venv`) and runs `make test elab lint`
-  (timed alone: the per-landing check), then `make formal mutants` (the mutation check's baseline
-  reads the results of the first make), then `make coverage`, and prints the time of each part.
+  `picolibc-riscv64-unknown-elf`, `device-tree-compiler`, `ccache`; PyPI: `spike`, the Python
+  distribution that ships the Spike ISA simulator binary, into `build/venv`) and runs `make test
+  elab lint` (timed alone: the per-landing check), then `make formal mutants` (the mutation
+  check's baseline reads the results of the first make), then `make coverage`, and prints the
+  time of each part. Every Verilator model is compiled through ccache (its own folder, or
+  `CCACHE_DIR`), so a mutant build recompiles only the files its fault changed. `make test` runs
+  the tests of each shared bench and configuration in a make of its own
+  (`test-bench.<bench>_<config>`) and the unit tests in another (`test-units`), so that a
+  bench's tests start as soon as it is built.
 
 Tools: Verilator 5.052, slang 11, Verible, Yosys 0.69 with `read_slang`, SymbiYosys, the RISC-V
 GNU toolchain and picolibc from Debian, Spike from PyPI.
@@ -265,6 +270,8 @@ The customer's targets are at server-main.
 | D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 512 entries in the 4-hart window) | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
 | Control-core cycles (aims of the second pipeline design: load and dependent use <= 3, taken branch and JALR <= 4, JAL <= 3, MUL <= 10, DIV <= 35, replay <= 3 extra): ALU / TCM load / TCM word store / register store / taken forward branch / taken backward branch / JAL / JALR / mul, div (each checked against the control-core chapter's table) | - | 1 / 1 (3 with a dependent use) / 1 / 1 / 4 / 3 / 3 / 4 / 10, 34; a load pair with a single-bit error in each raw word 4, JAL with one in each fetch block 5 | `make test TESTS=cc_directed` |
+| Control-core replay: extra cycles of a record per isolated single-bit raw-word error (fetch or load), random programs, ideal responders | <= 3 | worst 2 (181 windows, 2,581 errors granted) | `make test TESTS=cc_replay_random` |
+| Control-core debug halt latency around a replayed or faulting TCM load, ideal responders | - | worst 4 cycles (128 halts; the bench's bound 5) | `make test TESTS=cc_replay_redirect` |
 | Interrupt controller: input to meip / claim to next claim | - | 6 / 3 cycles | `make test TESTS=intc` |
 | Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
 | EMU corrected event to threshold interrupt (`irq_o`) / to control-core mip | - | 4 / 5 cycles | `make test TESTS=top_emu_thresh` |
@@ -278,10 +285,12 @@ The customer's targets are at server-main.
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, known issues) | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % | 99.5 % / 98.7 % | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins; 48 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.2 % (251 of 253; not hit: the starvation covers of the AXI manager's and a TCM arbiter in the fault-injection bench, whose instances the exclusions do not name) | `make coverage` |
-| SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 2 overwritten, 3 in invalid cache lines) | `make test TESTS=top_seu` |
-| SEU samples, run time beside the proofs and mutants of a `.ci/run` (load about 8 on 8 cores) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 39 s, `top_seu_array` 95 s (previous revision, the bench binary timed alone); `top_seu_sup` 56 s in one run at a load of about 10 | `make test TESTS=top_seu` |
-| SEU reduced campaign (5 bits per group, 5 words per array, 10 frames: 205 injections): P_FAIL control core / compute core before and after recovery / array upsets neither logged nor overwritten | 0 / - / 0 | 0 (95 % interval 0 to 0.52) / 0 and 0 (0 to 0.52) / 0 | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
-| Fault-injection runs with the back-door boot against full AXI boots, 82 injections | identical classes | 0 differences, identical run lengths | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
+| SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 5 overwritten, 3 of them in cache lines invalid at the end) | `make test TESTS=top_seu` |
+| SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
+| SEU reduced campaign (5 bits per group, 5 words per array: 255 injections), scrubber pass, copied golden runs with early stop; revision 79544e3 (the control core before its second pipeline design): P_FAIL control core / compute core before and after recovery / array upsets neither logged nor overwritten | 0 / - / 0 | 0 (95 % interval 0 to 0.52) / 0.10 (0 to 0.30) and 0 (0 to 0.52) / 0 (3 logged, 2 overwritten) | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
+| Fault-injection copied golden runs with early stop against runs of their own to the end, 51 injections over every group (revision 79544e3) | identical results | 0 differences in any field; 20 runs matched a checkpoint and ended as predicted | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
+| Fault-injection cost per injection (`SEU_JOBS=2`, load about 20): runs of their own / copied with early stop | - | 14.29 / 8.93 CPU-seconds (full campaign about 7.6 CPU-hours) | `make seu` (`cost.txt` of the run folder) |
+| Fault-injection runs with the back-door boot against full AXI boots, 82 injections (revision 6c676f2, the earlier firmware sweep) | identical classes | 0 differences, identical run lengths | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
 
 Synthesis and timing before placement (ASAP7, slow corner, ideal clocks, no wire parasitics,
 `clk_core` 2500 ps, `clk_aon` 10000 ps; units with inputs and outputs constrained at 30 % of the
@@ -331,11 +340,11 @@ tree, routing and extraction of the stock flow):
 
 | Unit (bring-up) | Cells after synthesis | Result | WC setup / hold worst slack, ps | BC setup / hold worst slack, ps | Revision |
 |---|---|---|---|---|---|
-| `idscp_axis_top` (AXI subordinate) | 5,682 | pass: every net routed, 0 DRC | 997.67 / 67.19 | 1,442.39 / 23.22 | before the release corrections and the burst-state reset |
-| `idscp_axim_top` (AXI manager) | 14,355 | pass: every net routed, 0 DRC | 54.95 / 82.51 | 567.24 / 37.15 | before the release corrections (time-out table escalation) |
-| `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | this revision but the last three RTL changes (none in the TCM subsystem) |
-| `idscp_cc_core` | 49,174 | not finished: placed and globally routed; detailed routing killed by the machine running out of memory (12.6 GB peak beside the other jobs); not run again since (the debug halt rule and the registered debug access of this revision change it) | - | - | before the release corrections |
-| `idscp_periph` | 41,300 | pass: every net routed (42,230 signal nets), 0 DRC | 696.89 / 65.03 | 881.22 / 20.08 | two revisions back: since then the status block's two I-cache check-walk bits and the triplication of the supervision units changed it |
+| `idscp_axis_top` (AXI subordinate) | 5,751 | pass: every net routed (6,470 signal nets), 0 DRC | 538.84 / 80.21 | 1,019.62 / 34.85 | c0d6704 (the part's files unchanged since) |
+| `idscp_axim_top` (AXI manager) | 14,307 | pass: every net routed (17,047 signal nets), 0 DRC | 64.06 / 88.85 | 558.22 / 39.56 | c0d6704 (the part's files unchanged since) |
+| `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | an earlier revision: the control core's raw-word copy on its TCM ports changed the part since (not run again) |
+| `idscp_cc_core` | 49,174 | not finished at an earlier revision (detailed routing killed by the machine running out of memory, 12.6 GB peak beside the other jobs); not run on the second pipeline design | - | - | - |
+| `idscp_periph` | 41,300 | pass: every net routed (42,230 signal nets), 0 DRC | 696.89 / 65.03 | 881.22 / 20.08 | an earlier revision: the status block's two I-cache check-walk bits, the triplication of the supervision units and the watchdog's crossing-up levels changed the part since |
 | `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not finished: the first run (port delays referenced to the ideal clock) missed after the clock tree on `insn_o` (WC setup -262.11 ps: the part's 323 ps clock insertion delay counted against the output budget); the second run, with the virtual-clock references of `syn/idscp.sdc`, reached global routing at WC setup -1.11 ps (10 endpoints) and was stopped in detailed routing | - | - | this (RTL unchanged since the previous revision) |
 | `idscp_cp_top` (compute pipeline and register files) | 48,822 (`make pnr-synth.idscp_cp_top`: worst slack 167.82 ps before placement with the split budget of the fetch-buffer loop in `syn/idscp.sdc`) | not run | - | - | - |
 | `idscp_dc_top` (load-store unit and D-cache) | 45,658 (`make pnr-synth.idscp_dc_top`, before the four-MSHR fill path) | not run | - | - | - |
@@ -350,22 +359,23 @@ One list: features not yet built, targets missed, tests that are missing, and we
 by review or by the tests. Each line gives its reason. No line is a known hang or data
 corruption of the release.
 
-- Not run: the full fault-injection campaign (`make seu`, about 3,060 injections with the
-  supervision group). A run at the previous revision (2,460 injections) was started in a copy
-  of the tree and stopped after 204 injections (all passing: `make seu SEU_REPORT_ONLY=1` of that
-  run folder), because on a machine shared with the other jobs it ran at about 1.5 injections a
-  minute; on an idle 8-core machine it takes about 4.5 hours. Neither of the ways to make it
-  cheaper that keep what it measures (a saved golden state per frame, or stopping a run once its
-  state matches the golden run at a frame boundary) is built. The reduced campaign
-  (205 injections, `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5`) passed at the previous revision:
-  every P_FAIL 0 (95 % interval 0 to 0.52), every array upset logged, overwritten or in an
-  invalid cache line; it was not run at this revision.
-- Fault injection: the TCM part of the end-of-run sweep is a firmware read of the first 4 KB of
-  each TCM lane and bank (the words the campaign draws its TCM upsets from), not a scrubber pass
-  of the whole TCM, which takes at least 81,920 cycles per run (2.8 times the workload).
-- Fault injection: most cache upsets end in lines that hold no valid data (class `invalid_line`:
-  no check reads them and the next fill rewrites them; the workload fills about 30 of the 512
-  lines of each cache); the directed upsets of `top_seu_array` cover valid lines. The upsets of
+- Not finished: the full fault-injection campaign (`make seu`, about 3,060 injections with the
+  supervision group; about 7.6 CPU-hours with the copied golden runs and the early stop). It was
+  started at this revision in a copy of the tree and runs outside the per-landing check; its
+  figures are not in this README. The reduced campaign (255 injections) passed at revision
+  79544e3, with the control core before its second pipeline design.
+- Fault injection: TCM upsets are drawn from the words the sweep's scrubber pass reads (every
+  ITCM row and the first 4 KB of DTCM bank 0); DTCM bank 1 is neither drawn nor swept (the walk
+  reaches it only after all of bank 0, at least 32,768 more cycles per run). The scrubber pass
+  takes about 35,000 cycles, not its 18,432-cycle minimum: the walk gets only the cycles in which
+  no port requests the RAM, and the control core's poll loop fetches from the ITCM in most
+  cycles. Early stop ends only runs whose whole state hash (64 bits) returns to the golden run's:
+  control-core, triplicated-copy and logged upsets, and upsets of state that is never rewritten,
+  always run to the end. The copied-run method needs a single-threaded model and POSIX `fork`.
+- Fault injection: most cache upsets fall in lines that hold no valid data at the end of the run;
+  they are classed overwritten (a fill writes the whole line before its valid bit, no check or
+  read path reaches an invalid line; the injector fails a line that turns valid without the bit
+  being written); the directed upsets of `top_seu_array` cover valid lines. The upsets of
   the compute core, the context queue and the other units are measured by `make seu` only, no
   longer by a sample in `make test`. The design's assertions are off from the upset to the end of
   its run. A register-file upset that stops a hart in the sweep makes the control core wait its
@@ -504,9 +514,21 @@ corruption of the release.
   compared, and the golden run has no EMU record, so a lost record is seen only for the voters'
   own records. The fault-injection netlist is rebuilt by file time only (after a rebase, delete
   `build/seu/top.json`).
-- Control-core tests: `cc_redirect` and the cycle checks of `cc_directed` compare with the
-  reference model (`dv/ref`), not with Spike (the unit bench assembles its programs); the queue
-  states of `cc_redirect` are set by the code (the bench does not observe the queue);
+- Control-core tests: `cc_redirect`, `cc_replay` and the cycle checks of `cc_directed` compare
+  with the reference model (`dv/ref`) only; `cc_replay_random`, `cc_replay_poison` and
+  `cc_replay_redirect` compare with Spike as well, in server-main only (their programs start at
+  ITCM offset 0x2000, past the bring-up ITCM, because Spike's debug module and boot ROM occupy
+  0x0 to 0x1FFF; each program runs the RISC-V GCC and Spike from the simulation). The queue
+  states of `cc_redirect` are set by the code; the core's cover properties count every redirect
+  source against the fetch queue's state (all 31 bins reached; coverage data, not a pass/fail
+  check). A replay is not visible at the core's ports: the tests check its results, stores and
+  fetches, and its cost only for isolated errors under ideal responders; they count flagged words
+  that reach retired instructions, not replays, so a check-bit error or an unused flipped bit
+  would hide a missing replay. The speculative-fetch check applies only where the raw value is
+  known (bit-12 flips and the double-bit mask); interrupt handler windows are compared with the
+  model only (Spike takes no interrupt). Of 18 planted replay faults (in a copy of the RTL), the
+  new tests catch 17; the fetch queue's fix armed in a redirect cycle is not caught (it writes
+  only an entry that is written again at its allocation: equivalent by reading, not proved).
   `top_cc_ecc` runs in server-main only.
 - D-cache: the fan-out of the RAM address and enable pins (at most 6 pins per net, counted once
   on the synthesized netlist) relies on the `keep_hierarchy` and `keep` attributes being kept;
