@@ -287,7 +287,7 @@ The customer's targets are at server-main.
 | Test-plan cover points (covergroup and cover-property bins; 48 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.2 % (251 of 253; not hit: the starvation covers of the AXI manager's and a TCM arbiter in the fault-injection bench, whose instances the exclusions do not name) | `make coverage` |
 | SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 5 overwritten, 3 of them in cache lines invalid at the end) | `make test TESTS=top_seu` |
 | SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
-| SEU reduced campaign (5 bits per group, 5 words per array: 255 injections), scrubber pass, copied golden runs with early stop; revision 79544e3 (the control core before its second pipeline design): P_FAIL control core / compute core before and after recovery / array upsets neither logged nor overwritten | 0 / - / 0 | 0 (95 % interval 0 to 0.52) / 0.10 (0 to 0.30) and 0 (0 to 0.52) / 0 (3 logged, 2 overwritten) | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
+| SEU reduced campaign (5 bits per group, 5 words per array: 255 injections), scrubber pass, copied golden runs with early stop, revision 0db8e44 (RTL and campaign files as in this revision): P_FAIL control core / compute core before and after recovery / supervision units / array upsets neither logged nor overwritten | 0 / - / 0 / 0 | 0 (95 % interval 0 to 0.52) / 0.12 (0 to 0.36) and 0.02 (0 to 0.06; one upset not recovered, known issues) / 0 (0 to 0.52) / 0 (2 logged, 3 overwritten) | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
 | Fault-injection copied golden runs with early stop against runs of their own to the end, 51 injections over every group (revision 79544e3) | identical results | 0 differences in any field; 20 runs matched a checkpoint and ended as predicted | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
 | Fault-injection cost per injection (`SEU_JOBS=2`, load about 20): runs of their own / copied with early stop | - | 14.29 / 8.93 CPU-seconds (full campaign about 7.6 CPU-hours) | `make seu` (`cost.txt` of the run folder) |
 | Fault-injection runs with the back-door boot against full AXI boots, 82 injections (revision 6c676f2, the earlier firmware sweep) | identical classes | 0 differences, identical run lengths | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
@@ -299,32 +299,31 @@ before placement is the same as no latency):
 
 | Top (server-main) | Cells (before the supervision units' triplication) | Worst slack, ps | Worst register-to-register slack, ps | Revision | Command |
 |---|---|---|---|---|---|
-| `idscp_top` (the complex, 62 SRAM macros) | 476,253 | 212.12 (margin missed) | 212.12 | bc80e07 (see below) | `make synth` |
+| `idscp_top` (the complex, 62 SRAM macros) | 499,650 | 315.25 | 315.25 | 8ec37ef (RTL as in this revision) | `make synth` |
 | `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | this | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_dc_top` (load-store unit and D-cache, four MSHRs, 20 SRAM macros) | 119,615 | 602.10 | 657.82 | this (was 103.32 / 226.54) | `make synth SYNTH_TOP=idscp_dc_top` |
 | `idscp_emu_top` (triplicated) | 44,662 (19,148) | 662.97 | 1,188.67 | this | `make synth SYNTH_TOP=idscp_emu_top` |
 | `idscp_intc_top` (triplicated) | 37,861 (21,172) | 1,108.65 | 1,372.14 | this | `make synth SYNTH_TOP=idscp_intc_top` |
-| `idscp_wdt_top` (triplicated) | 5,096 (1,630) | 901.97 | 1,403.20 | this | `make synth SYNTH_TOP=idscp_wdt_top` |
+| `idscp_wdt_top` (triplicated) | 5,081 (1,630) | 1,350.83 | 1,888.86 | this (was 901.97 / 1,403.20 before the crossing-up levels) | `make synth SYNTH_TOP=idscp_wdt_top` |
 | `idscp_rc_top` (triplicated) | 5,790 (2,652) | 1,287.07 | 1,770.28 | this | `make synth SYNTH_TOP=idscp_rc_top` |
 | `idscp_rb_fabric` (private segment triplicated) | 28,735 (19,425) | 1,067.96 | 1,369.74 | this | `make synth SYNTH_TOP=idscp_rb_fabric` |
 | `idscp_ctq_top` | 15,976 | 633.08 | 1,237.38 | previous (re-measured; RTL unchanged since) | `make synth SYNTH_TOP=idscp_ctq_top` |
 | `idscp_dm_top` | 13,051 | 833.11 | 1,939.73 | previous (re-measured; RTL unchanged since) | `make synth SYNTH_TOP=idscp_dm_top` |
 
-The complex row is of revision bc80e07: the triplicated EMU and interrupt controller and the
-D-cache's read-select fix are in it; the triplication of the run controller, the register bus's
-private segment and the watchdog, which came after it, is not (their own rows keep over 900 ps
-of slack). It meets 2500 ps but misses the 250 ps margin: its worst path, 212.12 ps, runs from
-the control core's write-back port register through the load-store unit, the DTCM bank 0
-arbiter's grant and back through write-back completion, execute and decode into the fetch
-stage's instruction register (the completion chain into fetch that the control core's second
-pipeline design is to remove; known issues). Worst paths of the units (each from an input port at the 30 % input delay unless
+The complex row is of revision 8ec37ef, whose RTL is this revision's: it meets 2500 ps with
+more than the 250 ps margin. Its worst path, 315.25 ps, runs from the compute pipeline's X-stage
+hart register through completion and issue into a fetch buffer's residue register (hart 3). At
+revision bc80e07, before the control core's second pipeline design, the complex gave 212.12 ps on
+the control core's completion chain into fetch; at c0d6704, before the watchdog's crossing-up
+levels, -107,780 ps on the core reset net (37,440 loads, not buffered before placement) used as
+data in the watchdog's register-bus ready. Worst paths of the units (each from an input port at the 30 % input delay unless
 named register to register): D-cache `fw_window_i` through the M-stage address decode into the
 W stage's data register (register to register: the store buffer's head pointer into a parked
 slot's state); EMU register-bus request to a bank's counter (register to register: an intake
 register through the vote and the severity selection into a bank's record); interrupt
 controller register-bus request through a complete to a pending bit (register to register: the
-claim target register through the commit check to the owner register); watchdog the voted
-core-up flag of its reset generator to `rb_req_ready_o`; run controller its wait counter; fabric
+claim target register through the commit check to the owner register); watchdog a register-bus
+request into the access crossing's source data register; run controller its wait counter; fabric
 a private-segment copy through the disagreement OR to `voter_flag_o`; context queue
 register-bus request to the hand-over state register; debug module `penable_i` to `prdata_o`.
 The control-core row's worst path runs from the debug halt-request input through writeback's
@@ -362,8 +361,13 @@ corruption of the release.
 - Not finished: the full fault-injection campaign (`make seu`, about 3,060 injections with the
   supervision group; about 7.6 CPU-hours with the copied golden runs and the early stop). It was
   started at this revision in a copy of the tree and runs outside the per-landing check; its
-  figures are not in this README. The reduced campaign (255 injections) passed at revision
-  79544e3, with the control core before its second pipeline design.
+  figures are not in this README. The reduced campaign (255 injections, 9.11 CPU-seconds and
+  3.07 s of wall clock per injection at 3 jobs) passed at revision 0db8e44.
+- Fault injection, compute core: in the reduced campaign one upset of hart 3's fetch PC (bit
+  31 of `u_cmp.u_fetch.u_fe.pc_q[2]`, frame 2) was not recovered by the watchdog restart (class
+  `CLS_NOT_RECOVERED`: a result wrong or the hart abandoned after one restart; the same bit in
+  five later frames was recovered). Not traced. The compute core is not triplicated; its
+  recovery is the watchdog's restart, and the figure after recovery has no target.
 - Fault injection: TCM upsets are drawn from the words the sweep's scrubber pass reads (every
   ITCM row and the first 4 KB of DTCM bank 0); DTCM bank 1 is neither drawn nor swept (the walk
   reaches it only after all of bank 0, at least 32,768 more cycles per run). The scrubber pass
@@ -402,16 +406,6 @@ corruption of the release.
 - Control core alone (`make synth SYNTH_TOP=idscp_cc_core`): 421.19 ps of worst slack (the
   halt-request input through writeback's first-cycle decision into fetch's redirect register),
   550.39 ps register to register; one synthesis run, before placement.
-- Timing margin missed: `make synth` of the complex (revision bc80e07, synthesis table) meets
-  2500 ps before placement by 212.12 ps, under the 250 ps (10 %) margin (it was 345.53 ps at an
-  older revision). The worst path is the control core's: from its write-back port register
-  through the load-store unit and the DTCM bank 0 arbiter's grant, back through write-back
-  completion, execute and decode into the fetch stage's instruction register. The control core
-  alone keeps 271.62 ps (`make synth SYNTH_TOP=idscp_cc_core`, where the TCM arbiter is outside
-  and its grant arrives at the input budget). One measurement; no fix attempted yet (the
-  second pipeline design removes the completion chain into fetch). Wire delays after placement
-  are not in the figure. The D-cache's margin is met since its RAMs got their own read selects
-  and write-row registers (602.10 / 657.82 ps, was 103.32 / 226.54).
 - Control core, second pipeline design (control-core chapter): JAL and backward branches are
   predecoded as each instruction enters the two-entry instruction buffer and redirected when it
   reaches the buffer's head, not as a 64-bit block enters the fetch queue (that point is at most
