@@ -275,9 +275,9 @@ The customer's targets are at server-main.
 | Interrupt controller: input to meip / claim to next claim | - | 6 / 3 cycles | `make test TESTS=intc` |
 | Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
 | EMU corrected event to threshold interrupt (`irq_o`) / to control-core mip | - | 4 / 5 cycles | `make test TESTS=top_emu_thresh` |
-| Bring-up: 32-word context broadcast to 2 harts (4-entry queue), configuration write to the last restart-PC fetch, driver routines as linked | - | 283 cycles | `make test TESTS=top_ctq` |
-| Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 22 cycles (kick 21 in bring-up) | `make test TESTS=top_ctq_full` |
-| Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 11,522 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
+| Bring-up: 32-word context broadcast to 2 harts (4-entry queue), configuration write to the last restart-PC fetch, driver routines as linked | - | 353 cycles (283 before the control core's second pipeline design; known issues) | `make test TESTS=top_ctq` |
+| Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 21 cycles (kick 20 in bring-up) | `make test TESTS=top_ctq_full` |
+| Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 10,984 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 8,244 = 3 x 2,748; context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,074 = 3 x 2,358; interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,065 = 3 x 355; register-bus private segment 3,642 = 3 x 1,214; status block 123 = 3 x 41 (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
@@ -436,6 +436,10 @@ corruption of the release.
   figure fell from 3.67 to 3.35 with the prefetch distance of line + 5 (its 2 KB stream is
   dominated by its start). A demand miss of another hart can wait up to about 8 cycles behind a
   single stream's prefetches, which may hold all four entries (D-cache chapter).
+- Bring-up: the 32-word broadcast to 2 harts (4-entry queue, routines as linked) takes 353
+  cycles with the control core's second pipeline design, 283 before (`make test TESTS=top_ctq`,
+  bring-up run; no target in bring-up). Not traced; the two-block ITCM run-ahead and the
+  registered redirect are the changes on that path.
 - Weakness: the 32-word broadcast meets its target by 10 cycles at its worst placement (190 of
   200, `make test TESTS=top_ctq`: 174 to 190 over the 16 placements). The compute harts' pops
   set the pace, and the control core's ITCM fetches are served first at the ITCM arbiter. The
