@@ -1715,8 +1715,10 @@ faults and restarts to the reference model.
   hart from a context (hand-over interrupt taken). ``+ctq_trace`` prints a cycle trace of each
   run's broadcast (both cores' fetch, decode and issue, the queue's pushes, STATUS reads and
   pops). Result (``make test TESTS=top_ctq``, seed 1): server-main worst 188 cycles (178 to
-  188), bring-up 283 cycles; the same test on the front end before its residue register and
-  redirect stop measured a worst of 221 cycles and failed.
+  188), bring-up 283 cycles (353 with the control core's second pipeline design: each refill
+  round's first STATUS read comes one cycle before the queue is empty and the round polls twice;
+  control-core chapter, Performance); the same test on the front end before its residue
+  register and redirect stop measured a worst of 221 cycles and failed.
 * ``top_fp_wait`` (server-main, bringup-min; programs ``cc_fp_wait``, ``fp_wait_cmp`` and their
   ``_2`` builds, constants of ``fp_test.h``): hart 1 pops the E pushed words and waits in a pop
   on its empty view for thousands of cycles while harts 2..N run 240 iterations of a fast-page

@@ -488,7 +488,8 @@ Run on this revision:
   (WFI, woken by its hand-over interrupt without a trap) and pops its 32 words. No push is
   refused. Broadcast figure (above), server-main, each routine at offset 0, 2, 4 and 6: worst
   188 cycles of the sixteen runs (178 to 188; target 200); bring-up (2 harts, 4 entries, one
-  run at the programs' own placement): 283 cycles. On the front end before its residue
+  run at the programs' own placement): 283 cycles (353 with the control core's second pipeline
+  design, control-core chapter, Performance). On the front end before its residue
   register and redirect stop (compute-core front-end chapter) the same test measured a worst of
   221 cycles (restore routine at offset 6: the straddling pops halved the useful depth of each
   hart's fetch buffer while the control core's fetches took the ITCM) and failed.

@@ -901,6 +901,32 @@ them dropped, on the ITCM port that the TCM arbiter serves before the compute in
 port. With the run-ahead of ITCM code limited to two blocks (no cycle of the Performance table
 changes) the compute pops and the figure are as listed.
 
+Bring-up (two compute harts, a 4-entry queue, routines as linked, ``make test TESTS=top_ctq``,
+bring-up run): 353 cycles, 283 with the revision before the second design. The per-run lines
+and ``+ctq_trace`` of both revisions (seed 1) locate the 70 cycles in the refill rounds. With a
+queue of four entries the push group is the whole queue, so a refill round may push only when
+STATUS reads level 0. After the first push of a round (cycle p) the compute side is the same in
+both revisions: each hart's waiting pop is answered at p + 2 and p + 3, the other three words
+are popped at p + 9 to p + 14 (the second hart's last at p + 14), and the compute fetches wait
+on the ITCM arbiter in one cycle of that window (p + 10) in both. The control core is faster
+from its pushes to its STATUS read: it retires the next group's four DTCM loads in four
+consecutive cycles (p + 6 to p + 9, against p + 7, p + 8, p + 10 and p + 11 before), and its
+first STATUS read of the round is accepted at p + 13 instead of p + 15. That read is one cycle
+before the second hart's last pop and returns level 1 (a read in the cycle of the last pop,
+p + 14, still returns 1); the round then takes a second poll, 18 cycles later (the loop's
+backward ``bltz`` to the stores is predicted taken and mispredicted, then the ``j`` back), and
+pushes at p + 45 instead of p + 31. Six refill rounds at 14 cycles more each (84) less 12 in the
+first round (its third STATUS read succeeds in both revisions; the poll period is 18 cycles
+instead of 22) and 2 after the last push give the 70. With two ``nop`` before the round's first
+STATUS read in ``idscp_ctq_broadcast`` (a scratch build of the bring-up firmware only) the read
+is accepted at p + 15, every refill round takes one poll and 29 cycles, and the figure is 259
+cycles (the test passes); with one ``nop`` (read at p + 14) it is 361; with the poll loop
+unrolled once (a second STATUS read after the mispredicted branch, without the jump back) it is
+332. Built only where the group is the whole queue, the ``nop`` pair leaves the server-main
+images byte for byte as they are (compared; not run). The ITCM run-ahead, the ITCM arbiter and
+the DTCM banks add none of the 70 cycles: the compute pops and their ITCM waits are the same in
+both traces, and the DTCM loads retire sooner.
+
 Microarchitecture
 -----------------
 
