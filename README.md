@@ -284,7 +284,7 @@ The customer's targets are at server-main.
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, known issues) | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % | 99.5 % / 98.7 % | `make coverage` |
-| Test-plan cover points (covergroup and cover-property bins; 48 bins that no shipped configuration can reach excluded with their reasons) | every bin | 99.2 % (251 of 253; not hit: the starvation covers of the AXI manager's and a TCM arbiter in the fault-injection bench, whose instances the exclusions do not name) | `make coverage` |
+| Test-plan cover points (covergroup and cover-property bins, a cover property counted per instance; 48 bins that no shipped configuration can reach excluded with their reasons) | every bin | 78.1 % (464 of 594; not hit: 128 instances of the control core's 31 redirect-source cover properties in the benches other than `cc_redirect`, whose instance reaches all 31, and the starvation covers of the AXI manager's and a TCM arbiter in the fault-injection bench, whose instances the exclusions do not name; known issues) | `make coverage` |
 | SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 5 overwritten, 3 of them in cache lines invalid at the end) | `make test TESTS=top_seu` |
 | SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
 | SEU reduced campaign (5 bits per group, 5 words per array: 255 injections), scrubber pass, copied golden runs with early stop, revision 0db8e44 (RTL and campaign files as in this revision): P_FAIL control core / compute core before and after recovery / supervision units / array upsets neither logged nor overwritten | 0 / - / 0 / 0 | 0 (95 % interval 0 to 0.52) / 0.12 (0 to 0.36) and 0.02 (0 to 0.06; one upset not recovered, known issues) / 0 (0 to 0.52) / 0 (2 logged, 3 overwritten) | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
@@ -438,8 +438,11 @@ corruption of the release.
   single stream's prefetches, which may hold all four entries (D-cache chapter).
 - Bring-up: the 32-word broadcast to 2 harts (4-entry queue, routines as linked) takes 353
   cycles with the control core's second pipeline design, 283 before (`make test TESTS=top_ctq`,
-  bring-up run; no target in bring-up). Not traced; the two-block ITCM run-ahead and the
-  registered redirect are the changes on that path.
+  bring-up run; no target in bring-up). A refill round may push only into an empty queue; the
+  core now reads STATUS 2 cycles sooner after its pushes (p+13 instead of p+15), one cycle before
+  the second hart's last pop (p+14), so every refill round polls twice (45 cycles instead of 31;
+  control-core chapter, Performance). Two `nop` before that read in `idscp_ctq_broadcast` gave
+  259 cycles in a trial build, with no cycle of margin; not adopted.
 - Weakness: the 32-word broadcast meets its target by 10 cycles at its worst placement (190 of
   200, `make test TESTS=top_ctq`: 174 to 190 over the 16 placements). The compute harts' pops
   set the pace, and the control core's ITCM fetches are served first at the ITCM arbiter. The
@@ -571,12 +574,19 @@ corruption of the release.
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
-- CI time: a whole `bash .ci/run` on a clean clone of this revision's tests (one commit before
-  the known-issue mark of `top_sup_upset`, which then failed) took 4,117 s on 8 cores shared
-  with a synthesis of the complex and other builds: `make test elab lint` 2,944 s (143 passed),
-  then the proofs and the mutation check (38 of 38 proved; 34 killed, 1 waived); `make coverage`
-  on its results, with that test as KNOWN, passed. Against the ten-minute aim it is slow; the
-  machine was not idle, and the run was not timed alone.
+- CI time: a whole `bash .ci/run` on a clean clone of this revision's tests (empty HOME, cold
+  compiler cache) took 2,813 s on 8 cores, with a reduced fault-injection campaign (3 jobs) and a
+  synthesis of the complex running beside it for its first part: `make test elab lint` 1,917 s
+  (149 passed), then the proofs and the mutation check (38 of 38 proved; 34 killed, 1 waived),
+  then `make coverage`. Against the ten-minute aim it is slow; the machine was not idle. Wall-clock
+  limits (`BUILD_TIMEOUT`, `TEST_TIMEOUT`, Spike's) fail tests on a machine loaded far beyond its
+  cores (seen at loads of 12 to 25). A full `make test` leaves about 8 GB of Verilator objects in
+  `build/unit`. The `cc_*` and `cmp_*` tests each build their own model of the same RTL.
+- Coverage: a cover property is counted once per instance: the control core's 31 redirect-source
+  cover properties are instantiated in 12 benches, and only `cc_redirect` aims at them, so 128
+  bins of the other instances stay unreached and the cover-point figure fell to 78.1 % (from
+  251 of 253 before these covers). Counting them per source position, or naming the other
+  instances in the exclusions, is not done.
 - Not built in this release: the next release's features (recovery unit with checkpoint and
   rollback, redundant-thread mode, write-back D-cache with SECDED tags, AXI exclusives, packed
   SIMD, instruction trace encoder).
