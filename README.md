@@ -344,7 +344,7 @@ tree, routing and extraction of the stock flow):
 | `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | an earlier revision: the control core's raw-word copy on its TCM ports changed the part since (not run again) |
 | `idscp_cc_core` | 49,174 | not finished at an earlier revision (detailed routing killed by the machine running out of memory, 12.6 GB peak beside the other jobs); not run on the second pipeline design | - | - | - |
 | `idscp_periph` | 41,300 | pass: every net routed (42,230 signal nets), 0 DRC | 696.89 / 65.03 | 881.22 / 20.08 | an earlier revision: the status block's two I-cache check-walk bits, the triplication of the supervision units and the watchdog's crossing-up levels changed the part since |
-| `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not finished: the first run (port delays referenced to the ideal clock) missed after the clock tree on `insn_o` (WC setup -262.11 ps: the part's 323 ps clock insertion delay counted against the output budget); the second run, with the virtual-clock references of `syn/idscp.sdc`, reached global routing at WC setup -1.11 ps (10 endpoints) and was stopped in detailed routing | - | - | this (RTL unchanged since the previous revision) |
+| `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not finished in three runs: the first (port delays referenced to the ideal clock) missed after the clock tree on `insn_o` (WC setup -262.11 ps: the part's 323 ps clock insertion delay counted against the output budget); the second, with the virtual-clock references of `syn/idscp.sdc`, reached global routing at WC setup -1.11 ps (10 endpoints) and was stopped in detailed routing; the third (revision c0d6704, the part's files unchanged since) reached global routing at -8.42 ps WC after the flow's repair and was stopped in detailed routing to free the machine | - | - | c0d6704 |
 | `idscp_cp_top` (compute pipeline and register files) | 48,822 (`make pnr-synth.idscp_cp_top`: worst slack 167.82 ps before placement with the split budget of the fetch-buffer loop in `syn/idscp.sdc`) | not run | - | - | - |
 | `idscp_dc_top` (load-store unit and D-cache) | 45,658 (`make pnr-synth.idscp_dc_top`, before the four-MSHR fill path) | not run | - | - | - |
 
@@ -388,21 +388,19 @@ corruption of the release.
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
 - Layout (`make pnr`, bring-up, unit by unit; layout table): the release's sign-off layout is
-  not complete. The TCM subsystem, the AXI manager and the AXI subordinate passed at both corners
-  at earlier revisions (the AXI units before the release corrections, not run again); the
-  periphery passed at both corners before the triplication of its supervision units, which
-  changes it (not run again); the control core was not run again. The fetch unit
-  (`idscp_cmp_fetch`, RTL unchanged since the last release state) was run twice: with port
-  delays referenced to the ideal clock it failed after the clock tree on its fetch-buffer outputs
-  (`insn_o`, worst setup slack -262.11 ps at WC: the launching flops' 323 ps clock insertion
-  delay counted against the output budget), so `syn/idscp.sdc` now references port delays to
-  virtual clocks carrying a 300 ps insertion budget (timing before placement unchanged: `make
-  synth SYNTH_TOP=idscp_wdt_top` gave the same slacks before and after); the second run reached
-  global routing with a worst setup slack of -1.11 ps at WC (10 endpoints, after the flow's
-  repair) and was stopped in detailed routing after 80 minutes to free the machine for the
-  per-landing checks. The pipeline and the load-store unit with the D-cache (48,822 and 45,658
-  cells in `make pnr-synth.<top>` at earlier revisions) were not run. One layout runs at a time
-  on this machine (13 GB peak), and each takes one to three hours.
+  not complete. The AXI manager and subordinate pass at both corners at revision c0d6704, whose
+  files of those parts are this revision's. The TCM subsystem passed at an earlier revision and
+  the control core's raw-word ports changed it since; the control core (second pipeline design)
+  and the periphery (triplicated supervision units, the watchdog's crossing-up levels) were not
+  run at this revision. The fetch unit (`idscp_cmp_fetch`) was run three times and never
+  finished: with port delays referenced to the ideal clock it failed after the clock tree on its
+  fetch-buffer outputs (-262.11 ps), so `syn/idscp.sdc` references port delays to virtual clocks
+  with a 300 ps insertion budget; the next two runs reached global routing at -1.11 ps and -8.42
+  ps of WC setup slack after the flow's repair and were stopped in detailed routing (80 minutes
+  or more on this machine beside the other jobs). The pipeline and the load-store unit with the
+  D-cache (48,822 and 45,658 cells in `make pnr-synth.<top>` at earlier revisions) were not run.
+  One layout runs at a time on this machine (13 GB peak), each takes one to three hours, and a
+  full disk stopped this revision's chain once.
 - Control core alone (`make synth SYNTH_TOP=idscp_cc_core`): 421.19 ps of worst slack (the
   halt-request input through writeback's first-cycle decision into fetch's redirect register),
   550.39 ps register to register; one synthesis run, before placement.
