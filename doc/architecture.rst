@@ -105,7 +105,11 @@ rtl/pkg          (packages)              configuration, RISC-V encodings, interf
                                          register map
 rtl/common       ``idscp_*``             TMR register and voter, synchronizers, handshake CDC,
                                          FIFO, arbiters, RAM and clock-gate wrappers, SECDED,
-                                         parity, assertion macros
+                                         parity, assertion macros; ``idscp_clock_gate``:
+                                         ``clk_o`` pulses when ``en_i`` or ``test_en_i`` was
+                                         high at the falling edge before; ``en_i`` comes from
+                                         rising-edge flops and must not change while ``clk_i``
+                                         is low
 rtl/ctrl_core    ``idscp_cc_core``       control core, RV32EMC, fully triplicated
 rtl/cmp_frontend ``idscp_fe_top``        compute front end
 rtl/cmp_pipeline ``idscp_cp_top``        compute decode, issue, execute, commit

@@ -52,7 +52,8 @@ cmp_retire_o         out       core     compute-core retire records (trace, test
 AXI channels are a payload struct from ``idscp_axi_pkg`` with separate valid and ready.
 
 Manager AXI ID: ``{source[2:0], hart[2:0], epoch[1:0], tag[1:0]}``; sources are the values of
-``idscp_pkg::mem_src_e``. The manager drives RREADY and BREADY high at all times.
+``idscp_pkg::mem_src_e``: 0 control-core fetch, 1 control-core data, 2 I-cache refill, 3 D-cache
+fill and prefetch, 4 store buffer, 5 uncached load, 6 debug system bus. The manager drives RREADY and BREADY high at all times.
 
 Boot flow
 =========

@@ -14,7 +14,9 @@ Denied accesses:
   into a load or store access fault (cores) or SLVERR/DECERR (AXI subordinate: DECERR for holes,
   SLVERR for denied access).
 * Writes to read-only registers are ignored without error; reads of write-only registers return 0.
-* Byte strobes: registers honour strobes byte by byte; command registers act on any write.
+* Byte strobes: registers honour strobes byte by byte; command registers act on any write. A
+  byte or halfword access reaches the word that holds it, except in the TCM configuration block,
+  which answers one at byte offset 1 to 3 with an error.
 
 Shared segment (0x0020_0000)
 ============================
@@ -194,7 +196,7 @@ FLAGS              0x004        0         RO    RO    RO    RO    bit h: heartbe
 ================== ============ ========= ===== ===== ===== ===== ===================================
 
 SET reads return 0; writes by other masters are ignored. FLAGS is the always-on flag register
-synchronized to clk_core (two to three cycles old). The fast-page HEARTBEAT write sets the same
+synchronized to clk_core (three to four clk_core cycles old). The fast-page HEARTBEAT write sets the same
 flag. Details: ``doc/units/wdt.rst``.
 
 Private segment (0x0021_0000)

@@ -182,6 +182,8 @@ Retire record
 taken trap: hart, PC, raw instruction (compressed in [15:0]), rd_we/rd/rd_wdata (x0 writes are not
 reported as writes), mem_valid/mem_write/mem_addr/mem_wdata/mem_be for loads, stores, AMO, LR and
 SC, trap = 1 and cause = mcause value for a trap (the PC is that of the trapping instruction).
+mem_wdata: rs2 as read, not masked to the access size (mem_be gives the bytes); undefined for
+loads and LR.
 For an AMO, mem_wdata is the value written (the AMO function of the old word, which is rd_wdata,
 and rs2), computed from the registered record between its flops and the output; a failed SC
 (rd = 1) reports no memory access. minstret counts retired instructions, not traps.
@@ -189,14 +191,14 @@ and rs2), computed from the registered record between its flops and the output; 
 CSRs
 ----
 
-mstatus (MIE, MPIE writable; MPP reads 11), mstatush (0), misa (MISA_CMP, writes ignored),
+mstatus (MIE, MPIE writable; MPP reads 11), mstatush (0), misa (0x4000_1105: RV32 I, M, A, C; writes ignored),
 mvendorid, marchid, mimpid (0), mhartid (1..N), mtvec (MODE bit 0: 0 direct, 1 vectored), mepc
 (bit 0 reads 0), mcause, mtval, mscratch, mie (bits 3, 7, 11, 16..31), mip (read-only: MSIP,
 MTIP, MEIP and local bits 16..31 from ``irq_i``, one flop delay), mcycle(h), minstret(h),
 cycle(h), time(h) (from ``mtime_i``), instret(h). Writes to read-only CSRs (address bits
 [11:10] = 11) and accesses to any other address are illegal instructions; dcsr (0x7B0) and dpc
-(0x7B1) are reachable only through the debug access port. All CSRs except the counters reset to
-0 (mstatus.MPP reads 11); mcycle counts every cycle of the hart while it is not held in reset.
+(0x7B1) are reachable only through the debug access port. All CSRs, the counters included, reset
+to 0, at reset and at a restart (mstatus.MPP reads 11); mcycle counts every cycle of the hart while it is not held in reset.
 
 Run control
 -----------

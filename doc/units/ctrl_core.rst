@@ -588,7 +588,8 @@ fields are meaningful only while ``valid`` is high (they hold the last record ot
   ``mem_write``, ``mem_addr`` (byte address), ``mem_wdata`` (store value masked to its size,
   bit 0 aligned, 0 for loads), ``mem_be`` (0001/0011/1111), ``trap`` 0, ``cause`` 0.
 * Taken trap (exception or interrupt): ``pc`` = ``mepc``, ``insn`` = the instruction bits (0 for
-  an instruction access fault on the first half), ``trap`` 1, ``cause`` = ``mcause``, no register
+  an instruction access fault on the first half; for a fault on the second half, bits [15:0] are
+  the first half and bits [31:16] are undefined), ``trap`` 1, ``cause`` = ``mcause``, no register
   or memory fields.
 * Debug halt entry: no record.
 

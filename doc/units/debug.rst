@@ -44,7 +44,9 @@ SB_CTRL           0x040      0x2      [1:0] size: 0 byte, 1 halfword, 2 word (3:
                                       requested while busy
 SB_ADDR           0x044      0        address of the next access
 SB_DATA           0x048      0        write: data of a write access, which starts at once;
-                                      read: data of the last read access
+                                      read: data of the last read access, its bytes
+                                      in the low bits; bits above the access size are
+                                      undefined
 HART_CTRL[h]      0x100+0x40h 0       [0] halt request (level), [1] resume (command, reads 0),
                                       [2] step, [3] halt on restart (compute harts; reads 0 on
                                       hart 0)
