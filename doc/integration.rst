@@ -52,7 +52,9 @@ cmp_retire_o         out       core     compute-core retire records (trace, test
 AXI channels are a payload struct from ``idscp_axi_pkg`` with separate valid and ready.
 
 Manager AXI ID: ``{source[2:0], hart[2:0], epoch[1:0], tag[1:0]}``; sources are the values of
-``idscp_pkg::mem_src_e``. The manager drives RREADY and BREADY high at all times.
+``idscp_pkg::mem_src_e``. The manager drives RREADY and BREADY high at all times, in reset as
+well: no response is owed to it then (it presents AR and AW only after its reset), so a beat that
+arrives in reset answers no transaction of the manager and is dropped.
 
 Boot flow
 =========
@@ -61,7 +63,9 @@ Boot flow
 2. The TCM init engine writes every TCM word with valid check bits; TCM accesses wait until it is
    done (a few thousand cycles: one word per cycle per RAM).
 3. With ``boot_hold_i`` = 1 the SoC loads the ITCM and DTCM through the AXI subordinate and writes
-   BOOT_CTRL.release (``0x0022_0000`` bit 0). With ``boot_hold_i`` = 0 the control core starts at
+   BOOT_CTRL.release (``0x0022_0000`` bit 0). It may present the first request at once after the
+   release of ``rst_core_ni``: the port holds its readies low until it can take it (reset
+   sequence, below). With ``boot_hold_i`` = 0 the control core starts at
    once (boot ROM in external memory at ``boot_addr_i``).
 4. The control core starts at ``boot_addr_i``, programs the segment table, the firewall and the
    restart PCs, and starts compute harts by setting their RUN bits. Compute harts are held after
@@ -111,6 +115,16 @@ Reset sequence
   length is seen), usually once the request has fallen. The watchdog counts the reset in
   RESET_CAUSE (stage-2 expiry, the harts that missed their heartbeat, the number of watchdog
   resets).
+* Ports after ``rst_core_ni`` rises: let C be the first rising ``clk_core_i`` edge after it. The
+  internal reset is released at edge C+1 (two-stage reset synchronizer). The AXI subordinate's
+  AWREADY, WREADY and ARREADY and the APB port's PREADY are low until edge C+2, when the port
+  gate of each unit opens (AXI and debug chapters). A manager may raise ARVALID, AWVALID and
+  WVALID from edge C (AMBA AXI, A3.1.2) and the APB requester may start a transfer at any time:
+  each waits for its ready and completes at edge C+3 at the earliest, with its full effect (an
+  R beat or B for every accepted AXI request, the register's value for an APB read). BVALID and
+  RVALID are low until a request has been accepted. The AXI manager's RREADY and BREADY are 1
+  throughout (above); its AWVALID, WVALID and ARVALID are low in reset. ``irq_i`` and the straps
+  have no handshake.
 * After ``rst_core_ni`` rises the boot flow above runs again (TCM initialisation, BOOT_CTRL).
   Firmware reads RESET_CAUSE and clears it (``idscp_wdt_reset_cause_take()``), then kicks or
   reconfigures the watchdog (a locked configuration stays locked). Watchdog register accesses

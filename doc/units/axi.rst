@@ -79,7 +79,11 @@ Transactions
 * ``AxPROT = {instr, 1'b0, privileged}`` (secure). ``AxLOCK = 0``, ``AxQOS = 0``.
 * ``m_r_ready_o`` and ``m_b_ready_o`` are constantly 1: every response is consumed in the cycle
   it arrives (sources never back-pressure, and write acknowledges are held in the transaction
-  table, which has room for every outstanding write).
+  table, which has room for every outstanding write). They are 1 in reset as well: no R beat or
+  B is owed then, since every slot is free and AR and AW are presented only from the manager's
+  register slices, which are empty in reset and fill only after it. A beat that arrives then
+  answers no transaction of the manager (a late response to one from before a core reset) and
+  is dropped, as a late response is.
 
 Outstanding transactions and ordering
 -------------------------------------
@@ -301,6 +305,18 @@ AXI subordinate: behaviour
   waits until the beats in flight have answered, so responses stay in order.
 * Protocol assumptions, checked by assertions: size <= 2, WRAP length 2/4/8/16 with an aligned
   start, no burst crossing 4 KB, WLAST on the last beat only.
+* Reset: ``s_aw_ready_o``, ``s_w_ready_o`` and ``s_ar_ready_o`` are low while ``rst_ni`` is low
+  and in the first cycle after its release. A port gate (a flop reset by ``rst_ni``) is set at
+  the first rising edge after the release, when the register slices have left reset; the three
+  readies are gated with it, and so are the valids into the slices, so no beat is taken or half
+  taken before it. A request presented earlier waits for its ready (AMBA AXI, A3.1.2, allows a
+  manager to raise ARVALID, AWVALID and WVALID from the first rising edge after the reset) and
+  is answered like any other. ``s_b_valid_o`` and ``s_r_valid_o`` are low until a request has
+  been accepted. Assertions check that no ready is high before the gate opens, in reset as
+  well. At the top level the internal reset is released two edges after ``rst_core_ni`` rises
+  (integration chapter, reset sequence): with C the first rising ``clk_core`` edge after
+  ``rst_core_ni`` rises, the gate opens at edge C+2 and the first handshake completes at edge
+  C+3 at the earliest.
 
 Error events
 ------------
@@ -385,6 +401,9 @@ AXI subordinate: microarchitecture
 Files: ``idscp_axis_top`` (engines, BOOT_CTRL), ``idscp_axis_rd`` (read engine),
 ``idscp_axis_wr`` (write engine), ``idscp_axis_pkg`` (target decode, next-beat address).
 
+* Port gate in ``idscp_axis_top``: one flop, reset to 0, loaded with 1 at every edge; AWREADY,
+  WREADY and ARREADY are the slices' readies ANDed with it (still from flops), the slices'
+  valids the AXI valids ANDed with it.
 * Each engine: a depth-2 ``idscp_fifo`` on AR (AW and W), an active-burst register (address,
   size, burst, remaining beats, ID, target), and the next-beat address with a 12-bit adder
   (AXI bursts stay in a 4 KB page). A new burst loads in the cycle the last beat of the previous
@@ -425,8 +444,8 @@ Runs of this revision (Verilator 5.052 with assertions, seed 1, both configurati
 * ``make lint.idscp_axim_top`` (Verilator ``-Wall``, slang) and ``make elab.idscp_axim_top``
   (Yosys ``check -assert``) are clean in both configurations; Verible format.
 
-Earlier revision, not rerun in this one (the subordinate is unchanged): ``make test
-TESTS=axis`` passed.
+``make test TESTS=axis`` passes in both configurations; ``make lint.idscp_axis_top`` and
+``make elab.idscp_axis_top`` are clean.
 
 * ``dv/unit/axis``: random bursts over every region, TCM and register-bus models, R and B per
   beat and burst; error events compared per channel, in order, with the events expected from

@@ -20,11 +20,22 @@ Structure
 APB port
 ========
 
-Every transfer is one setup and one access cycle: ``pready_o`` is always 1. Read data is taken
-from the registers in the setup cycle and returned in the access cycle; a write takes effect at
-the end of its access cycle. An address that names no register (a hole, a hart block past hart N,
-an unused offset) answers ``pslverr_o`` = 1 in the access cycle; its write is ignored and its read
-data is 0. All registers honour the byte strobes ``pstrb_i`` of a write, except commands (RESUME,
+Every transfer is one setup and one access cycle (``pready_o`` = 1 in the access cycle), except
+one that starts while the module is in reset (below). Read data is taken from the registers in
+the setup cycle and returned in the access cycle; a write takes effect at the end of its access
+cycle. An address that names no register (a hole, a hart block past hart N, an unused offset)
+answers ``pslverr_o`` = 1 in the completing access cycle; its write is ignored and its read data
+is 0. ``pready_o`` comes from flops; outside the access phase it is 0.
+
+Reset: ``pready_o`` is 0 while ``rst_ni`` is low and in the first cycle after its release; a
+port gate (a flop reset by ``rst_ni``) opens at the first rising edge after the release. A
+transfer whose setup cycle ended while the module was in reset waits in its access phase (APB4
+wait states): the module takes its read data and decode in that first cycle after the release
+and completes it in the next one, with its register's value. No write, read side effect or
+access start happens in a waiting cycle. At the top level, with C the first rising ``clk_core``
+edge after ``rst_core_ni`` rises, the internal reset is released at edge C+1 and a transfer
+completes at edge C+3 at the earliest (integration chapter, reset sequence). An assertion checks
+that ``pready_o`` is 0 before the gate opens, in reset as well. All registers honour the byte strobes ``pstrb_i`` of a write, except commands (RESUME,
 ACC_CMD, the SB_DATA and SB_ADDR access starts), which act on any write.
 
 Register map
@@ -136,7 +147,8 @@ Assertions
 
 Handshakes of the three requester ports, at most one request at a time, no response without a
 request, abstract accesses and resumes only to halted harts, one-cycle access pulses, known
-outputs; APB protocol checks on the port (setup before access, stable address).
+outputs; APB protocol checks on the port (setup or a wait cycle before each access cycle, stable
+address), no ``pready_o`` before the port gate opens.
 
 Tests
 =====
@@ -146,7 +158,9 @@ on every hart, and ``top_dbg_muldiv``, which halts the control core 20 cycles af
 resume while its firmware runs multiplies and divides and checks that the firmware finishes
 with the right results.
 
-``make synth SYNTH_TOP=idscp_dm_top`` (server-main, before placement, slow corner): 13,051
-cells, worst setup slack 833.11 ps (``penable_i`` to ``prdata_o``, through the unit without a
-register, between the 30 % input and output delays), worst register-to-register slack
-1,939.73 ps at 2,500 ps.
+``make synth SYNTH_TOP=idscp_dm_top`` (server-main, before placement, slow corner), measured
+before the port gate and not rerun since: 13,051 cells, worst setup slack 833.11 ps
+(``penable_i`` to ``prdata_o``, through the unit without a register, between the 30 % input and
+output delays), worst register-to-register slack 1,939.73 ps at 2,500 ps. The gate adds two
+flops and puts the ``pready_o`` flops into the ``prdata_o``, ``pslverr_o`` and write-strobe
+paths through one AND each.

@@ -13,7 +13,9 @@
 // Latency: AR/AW accepted at t, first access request at t+2; one beat per cycle on TCM bursts;
 // event at t+2 after the SLVERR beat's response (later when the other engine's event waits).
 // Handshakes: AXI4 valid/ready on all channels; TCM and register-bus requests valid/ready,
-// their responses valid-only (buffer space is reserved before a request issues).
+// their responses valid-only (buffer space is reserved before a request issues). AWREADY,
+// WREADY and ARREADY are low until the first edge after the reset is released (port gate), and
+// the valids reach the register slices only then, so no beat is taken while a slice is in reset.
 `include "idscp_assert.svh"
 
 module idscp_axis_top #(
@@ -83,20 +85,44 @@ module idscp_axis_top #(
 
   logic       boot_set;
   logic       boot_release_q;
+  logic       port_open_q;  // the AXI request channels take beats
+  logic       aw_valid;
+  logic       aw_ready;
+  logic       w_valid;
+  logic       w_ready;
+  logic       ar_valid;
+  logic       ar_ready;
   word_t      own_rdata;
   err_event_t wr_ev;
   err_event_t rd_ev;
+
+  // Port gate: set at the first edge after the reset is released, when the register slices of
+  // both engines have left reset. Before it no ready is high and no valid enters a slice.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_open_q <= 1'b0;
+    end else begin
+      port_open_q <= 1'b1;
+    end
+  end
+
+  assign aw_valid     = s_aw_valid_i && port_open_q;
+  assign w_valid      = s_w_valid_i && port_open_q;
+  assign ar_valid     = s_ar_valid_i && port_open_q;
+  assign s_aw_ready_o = aw_ready && port_open_q;
+  assign s_w_ready_o  = w_ready && port_open_q;
+  assign s_ar_ready_o = ar_ready && port_open_q;
 
   idscp_axis_wr #(
       .Cfg(Cfg)
   ) u_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .s_aw_valid_i   (s_aw_valid_i),
-      .s_aw_ready_o   (s_aw_ready_o),
+      .s_aw_valid_i   (aw_valid),
+      .s_aw_ready_o   (aw_ready),
       .s_aw_i         (s_aw_i),
-      .s_w_valid_i    (s_w_valid_i),
-      .s_w_ready_o    (s_w_ready_o),
+      .s_w_valid_i    (w_valid),
+      .s_w_ready_o    (w_ready),
       .s_w_i          (s_w_i),
       .s_b_valid_o    (s_b_valid_o),
       .s_b_ready_i    (s_b_ready_i),
@@ -120,8 +146,8 @@ module idscp_axis_top #(
   ) u_rd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .s_ar_valid_i   (s_ar_valid_i),
-      .s_ar_ready_o   (s_ar_ready_o),
+      .s_ar_valid_i   (ar_valid),
+      .s_ar_ready_o   (ar_ready),
       .s_ar_i         (s_ar_i),
       .s_r_valid_o    (s_r_valid_o),
       .s_r_ready_i    (s_r_ready_i),
@@ -229,5 +255,12 @@ module idscp_axis_top #(
   `IDSCP_ASSERT_ONEHOT0(a_ev_take_onehot, ev_take, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_err_src, err_o.valid, err_o.src == ERR_SRC_AXIS, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_boot_sticky, $past(boot_release_q), boot_release_q, clk_i, rst_ni)
+  // No ready before the port gate opens; checked in reset as well.
+  `IDSCP_ASSERT(a_aw_ready_gated, !port_open_q |-> !s_aw_ready_o, clk_i, 1'b1)
+  `IDSCP_ASSERT(a_w_ready_gated, !port_open_q |-> !s_w_ready_o, clk_i, 1'b1)
+  `IDSCP_ASSERT(a_ar_ready_gated, !port_open_q |-> !s_ar_ready_o, clk_i, 1'b1)
+  // No response before the gate opens: nothing can have been accepted.
+  `IDSCP_ASSERT(a_b_gated, !port_open_q |-> !s_b_valid_o, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_r_gated, !port_open_q |-> !s_r_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -3,10 +3,13 @@
 // halted summary), system bus access block (idscp_dm_sba) and one block per hart
 // (idscp_dm_hart: halt, resume, step, halt-on-restart, status, abstract register and CSR access,
 // four triggers); hart 0 is the control core, harts 1..N the compute harts.
-// APB: every transfer takes one wait-free access phase (pready_o is 1): read data is captured
-// from the registers in the setup phase and returned from a register in the access phase; writes
-// take effect at the end of the access phase. An address that names no register answers
-// pslverr_o in the access phase (writes ignored, read data 0).
+// APB: read data and the decode result are captured from the registers at the end of the
+// setup phase and returned from a register in the access phase; writes take effect at the end
+// of the access phase. pready_o comes from flops: it is high in an access cycle whose transfer
+// was captured out of reset, so every transfer has one wait-free access phase, except one whose
+// setup phase fell in reset: it waits in its access phase, is captured at the first edge after
+// the reset is released (port gate) and completes in the next cycle. An address that names no
+// register answers pslverr_o in the completing cycle (writes ignored, read data 0).
 // Latency: debug requests and triggers leave from flops one cycle after the APB write.
 `include "idscp_assert.svh"
 
@@ -77,10 +80,16 @@ module idscp_dm_top #(
   logic [HartIdxW-1:0] hart_idx;
   logic                hart_exists;
 
+  logic                port_open_q;  // the port takes transfers (from the cycle after reset)
+  logic                capture;  // read data and decode are captured at the end of this cycle
+  logic                held_q;  // the captured read data and decode are this transfer's
+  logic                complete;  // last access cycle of a transfer (PREADY high)
+
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
-  assign wr = access && pwrite_i;
-  assign rd = access && !pwrite_i;
+  assign complete = access && pready_o;
+  assign wr = complete && pwrite_i;
+  assign rd = complete && !pwrite_i;
 
   assign sel_module = (paddr_i == DM_ID) || (paddr_i == DM_HARTS) || (paddr_i == DM_HALTED);
   assign sel_sb = (paddr_i & SbBlockMask) == DM_SB_CTRL;
@@ -188,29 +197,54 @@ module idscp_dm_top #(
   word_t rdata_q;
   logic  err_q;
 
-  // Setup phase: capture the read data and the decode result for the access phase. Register
-  // contents written by the previous transfer are visible, because that write ended before this
-  // setup phase.
+  // Port gate: set at the first edge after the reset is released; the port completes no transfer
+  // before it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_port_open
+    if (!rst_ni) begin
+      port_open_q <= 1'b0;
+    end else begin
+      port_open_q <= 1'b1;
+    end
+  end
+
+  // Capture in the setup phase, and in an access cycle that does not complete (the setup phase
+  // fell in reset): the read data and the decode result for the completing access cycle.
+  // Register contents written by the previous transfer are visible, because that write ended
+  // before this setup phase.
+  assign capture = setup || (access && !pready_o);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_apb_regs
     if (!rst_ni) begin
       rdata_q <= '0;
       err_q   <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
       rdata_q <= hit && !pwrite_i ? read_mux : '0;
       err_q   <= !hit;
     end
   end
 
-  assign pready_o  = 1'b1;
-  assign prdata_o  = (access && !pwrite_i) ? rdata_q : '0;
-  assign pslverr_o = access && err_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_apb_held
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= capture;
+    end
+  end
+
+  assign pready_o  = port_open_q && held_q;
+  assign prdata_o  = (complete && !pwrite_i) ? rdata_q : '0;
+  assign pslverr_o = complete && err_q;
 
   // ------------------------------- assertions ------------------------------------------------
-  // APB: the access phase follows a setup phase with the same address and direction.
-  `IDSCP_ASSERT(a_apb_setup_first, (psel_i && penable_i) |-> $past(psel_i && !penable_i), clk_i,
-                rst_ni)
+  // APB: an access cycle follows a setup phase or an access cycle that did not complete, with the
+  // same address and direction.
+  logic before_access;
+  assign before_access = psel_i && (!penable_i || !pready_o);
+  `IDSCP_ASSERT(a_apb_setup_first, (psel_i && penable_i) |-> $past(before_access), clk_i, rst_ni)
   `IDSCP_ASSERT(a_apb_stable, (psel_i && penable_i) |-> ($stable(paddr_i) && $stable(pwrite_i)),
                 clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_apb_out_known, {pready_o, pslverr_o}, clk_i, rst_ni)
+  // No PREADY before the port gate opens; checked in reset as well.
+  `IDSCP_ASSERT(a_pready_gated, !port_open_q |-> !pready_o, clk_i, 1'b1)
 
 endmodule
