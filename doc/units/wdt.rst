@@ -174,9 +174,11 @@ flipped synchronizer stage changes nothing (section Upsets):
 Crossing resets
 ---------------
 
-The common handshake cell requires both of its sides to be in reset together. The five
-handshake cells therefore do not take ``rst_core_ni`` and ``rst_aon_ni`` directly but one derived
-reset per domain, generated in ``idscp_wdt_rst``:
+The common handshake cell requires the resets of its two sides to overlap: once one side is in
+reset, the other must enter reset before the first leaves it (otherwise a request or
+acknowledge of the side that was not reset survives into the next exchange). Either side may
+enter reset first. The five handshake cells therefore do not take ``rst_core_ni`` and
+``rst_aon_ni`` directly but one derived reset per domain, generated in ``idscp_wdt_rst``:
 
 * ``xrst_aon_n`` (clk_aon side of every cell): ``rst_core_ni`` through ``idscp_reset_sync``
   (clk_aon) and ``idscp_sync`` (clk_aon, reset by ``rst_aon_ni`` to 0), then the majority of
@@ -184,11 +186,13 @@ reset per domain, generated in ``idscp_wdt_rst``:
   and from 2 to 3 clk_aon cycles after ``rst_core_ni`` falls until 4 to 5 clk_aon cycles after
   it rises. Apart from ``rst_aon_ni`` it changes only just after a clk_aon edge, so the always-on
   registers never see an access or an event disappear within a cycle.
-* ``xrst_core_n`` (clk_core side of every cell): a triplicated clk_core register, reset by
-  ``rst_core_ni``, fed by ``xrst_aon_n`` through ``idscp_sync`` (clk_core, reset value 1) and the
-  majority of three samples (reset value 1). It falls 3 to 4 clk_core cycles after ``xrst_aon_n``
-  falls and rises 3 to 4 clk_core cycles after ``xrst_aon_n`` rises; after ``rst_core_ni`` it
-  rises only once the filtered ``xrst_aon_n`` has been seen low since the reset and high again.
+* ``xrst_core_n`` (clk_core side of every cell): ``rst_core_ni`` AND a triplicated clk_core
+  register, reset by ``rst_core_ni``, fed by ``xrst_aon_n`` through ``idscp_sync`` (clk_core,
+  reset value 1) and the majority of three samples (reset value 1). It falls at once with
+  ``rst_core_ni``, and 3 to 4 clk_core cycles after ``xrst_aon_n`` falls otherwise (a reset of
+  the always-on domain); it rises 3 to 4 clk_core cycles after ``xrst_aon_n`` rises; after
+  ``rst_core_ni`` it rises only once the filtered ``xrst_aon_n`` has been seen low since the reset
+  and high again.
 
 Both crossing resets are voter outputs (majority of three samples, or of three copies) that
 drive asynchronous resets: every input of such a majority is a flop loaded at one edge, and
@@ -199,8 +203,18 @@ not constrain this (README, Known issues).
 
 Hence after a reset of either domain each cell is in reset on both sides at the same time, the
 clk_aon side leaves reset first and the clk_core side last, and no cell carries a word across
-the reset. With ``test_en_i`` = 1 (scan) ``xrst_aon_n`` is ``rst_aon_ni`` and ``xrst_core_n`` is
-``rst_core_ni``.
+the reset. The side of the domain that was reset enters reset first: the clk_core side at once
+for ``rst_core_ni``, the clk_aon side 2 to 3 clk_aon cycles later; the clk_aon side at once for
+``rst_aon_ni``, the clk_core side 3 to 4 clk_core cycles later. In that interval the destination
+side of a cell whose source side is already in reset may still see the request and take the
+word. The word a cell presents is its held data register, a triplicated datapath register
+without reset that is loaded only when the source accepts a word: a reset of the source side
+clears the request but not the word, so an executed access, heartbeat, read response, event
+or voter event is always the accepted word, whole, in every reset order. No source offers a
+word while its side of the cell is in reset (the core half waits for ``xrst_core_n``, the
+always-on half for ``xrst_aon_n``), so the held word does not change while a destination may
+still take it. With ``test_en_i`` = 1 (scan) ``xrst_aon_n`` is ``rst_aon_ni`` and ``xrst_core_n``
+is ``rst_core_ni``.
 
 While ``xrst_core_n`` is low the core half presents nothing to the cells: a WDT block request
 waits (``rb_req_ready_o`` low), heartbeat requests stay pending in their sticky bits. While
@@ -213,8 +227,10 @@ Core-domain reset alone (``rst_core_ni``):
   STATUS levels 2 to 3 clk_core cycles after the release).
 * An access accepted by the WDT block before ``rst_core_ni`` fell either executes in the
   always-on domain as a whole (every written byte, or the kick) before ``xrst_aon_n`` falls, or
-  not at all; its response is discarded. A heartbeat accepted before the reset sets its flag or
-  is dropped in the same way.
+  not at all; its response is discarded. The always-on side can still execute it in the 2 to 3
+  clk_aon cycles between the fall of ``rst_core_ni`` and that of ``xrst_aon_n``; it then
+  executes the accepted word, which the core reset does not clear (held data register, above).
+  A heartbeat accepted before the reset sets its flags or is dropped in the same way.
 * Expiry events collected in the always-on domain and not yet delivered are discarded while
   ``xrst_aon_n`` is low; expiries of that time raise no event. STATUS and RESET_CAUSE keep them.
 * The counter, configuration, lock, flags, STATUS and RESET_CAUSE are unchanged; the reset
@@ -254,8 +270,10 @@ the voter flag, the crossing-reset samples and the always-on side of each cell) 
 ``clk_aon`` with ``rst_aon_ni`` (the cells with ``xrst_aon_n``); the core half (WDT block
 response, heartbeat block, sticky heartbeat requests, events, level samples, the voter event,
 the crossing-reset registers and the core side of each cell) on ``clk_core`` with
-``rst_core_ni`` (the cells with ``xrst_core_n``). Next-state logic is single. The unit holds no
-array.
+``rst_core_ni`` (the cells with ``xrst_core_n``). The held data register of each cell is the
+exception: it has no reset (section Crossing resets; ``idscp_tmr_reg`` with ``HasReset`` = 0,
+the copies agree from the first edge of their clock). Next-state logic is single. The unit holds
+no array.
 
 Registers of ``idscp_wdt_top`` (server-main, N = 4; bits, each held three times):
 

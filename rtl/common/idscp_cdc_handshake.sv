@@ -5,14 +5,19 @@
 // (dst_valid_o) until dst_ready_i, then raises ack. ack crosses back the same way; the source
 // drops req, the destination drops ack when it sees req low, and the source is ready again when
 // it sees ack low. The captured word does not change from req rising until ack is seen low, so
-// the multi-bit data path needs no synchronizer (constrain it as a bounded-delay path).
+// the multi-bit data path needs no synchronizer (constrain it as a bounded-delay path). The
+// captured word is a datapath register without reset, loaded only at acceptance: a reset of the
+// source side clears the request but not the word, so a destination that still sees the request
+// presents the accepted word whole. src_ready_o is high in reset: the source offers no word
+// while its side is in reset (it would be lost and would replace the held word).
 // Every register but the synchronizer stages is triplicated (idscp_tmr_reg); src_err_o and
 // dst_err_o report their disagreements per domain. One flipped synchronizer stage changes one
 // sample, which the majority of three samples masks: no request or acknowledge is invented or
 // lost, a change is taken at most one cycle earlier or later than without the flip.
 // Latency: about three destination cycles from acceptance to dst_valid_o; a new word is accepted
 // about two round trips (four synchronizer-and-majority delays) after the previous one.
-// Both resets must be asserted together (one reset source, synchronized per domain).
+// Resets: either side may enter reset first, but the two must overlap: once one side's reset is
+// asserted, the other's is asserted before the first is released.
 `include "idscp_assert.svh"
 
 module idscp_cdc_handshake #(
@@ -91,9 +96,11 @@ module idscp_cdc_handshake #(
       .err_o (src_err_req)
   );
 
-  // Held data register: loads only while no request is pending.
+  // Held data register: a datapath register without reset, loaded only at acceptance (no request
+  // pending). It keeps the accepted word through a reset of either side.
   idscp_tmr_reg #(
-      .Width(Width)
+      .Width   (Width),
+      .HasReset(1'b0)
   ) u_src_data_q (
       .clk_i (src_clk_i),
       .rst_ni(src_rst_ni),

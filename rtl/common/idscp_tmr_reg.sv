@@ -5,13 +5,17 @@
 // once and scrubbed on the next rising edge. err_o is high in every cycle in which any copy
 // differs from the others (combinational).
 // The copies carry keep attributes and sit in separate processes so that synthesis keeps three
-// distinct flops per bit. Asynchronous active-low reset to ResetValue.
+// distinct flops per bit. Asynchronous active-low reset to ResetValue; with HasReset = 0 the
+// copies have no reset (a datapath register: its value is undefined until the first load, the
+// write-back makes the copies agree at the first edge, err_o may be high before it; rst_ni only
+// qualifies the assertions).
 // Latency: one cycle from d_i (with en_i) to q_o; no handshake.
 `include "idscp_assert.svh"
 
 module idscp_tmr_reg #(
     parameter int unsigned             Width      = 1,
-    parameter logic        [Width-1:0] ResetValue = '0
+    parameter logic        [Width-1:0] ResetValue = '0,
+    parameter bit                      HasReset   = 1'b1
 ) (
     // Clock and reset
     input  logic             clk_i,
@@ -40,31 +44,52 @@ module idscp_tmr_reg #(
   // Single next-state logic shared by the three copies: load or write back the voted value.
   assign copy_d = en_i ? d_i : q_o;
 
-  (* keep = "true" *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_a_q <= ResetValue;
-    end else begin
+  if (HasReset) begin : g_reset
+    (* keep = "true" *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_a_q <= ResetValue;
+      end else begin
+        copy_a_q <= copy_d;
+      end
+    end
+
+    (* keep = "true" *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_b_q <= ResetValue;
+      end else begin
+        copy_b_q <= copy_d;
+      end
+    end
+
+    (* keep = "true" *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_c_q <= ResetValue;
+      end else begin
+        copy_c_q <= copy_d;
+      end
+    end
+  end else begin : g_no_reset
+    (* keep = "true" *)
+    always_ff @(posedge clk_i) begin
       copy_a_q <= copy_d;
     end
-  end
 
-  (* keep = "true" *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_b_q <= ResetValue;
-    end else begin
+    (* keep = "true" *)
+    always_ff @(posedge clk_i) begin
       copy_b_q <= copy_d;
     end
-  end
 
-  (* keep = "true" *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_c_q <= ResetValue;
-    end else begin
+    (* keep = "true" *)
+    always_ff @(posedge clk_i) begin
       copy_c_q <= copy_d;
     end
+
+    // ResetValue is not used without a reset.
+    logic [Width-1:0] unused_reset_value;
+    assign unused_reset_value = ResetValue;
   end
 
   idscp_tmr_vote #(
@@ -77,7 +102,10 @@ module idscp_tmr_reg #(
       .err_o(err_o)
   );
 
-  `IDSCP_ASSERT_KNOWN(QKnown, q_o, clk_i, rst_ni)
+  // A register without reset is unknown until its first load; its users check what they use.
+  if (HasReset) begin : g_q_known
+    `IDSCP_ASSERT_KNOWN(QKnown, q_o, clk_i, rst_ni)
+  end
   `IDSCP_ASSERT_KNOWN(ErrKnown, err_o, clk_i, rst_ni)
   // The copies agree except in cycles where the disagreement is reported.
   `IDSCP_ASSERT(CopiesAgreeOrErr, err_o || ((copy_a_q == copy_b_q) && (copy_b_q == copy_c_q)),

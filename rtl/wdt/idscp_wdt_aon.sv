@@ -288,8 +288,9 @@ module idscp_wdt_aon #(
 
   // The return cell captures the read data at the execution edge when it is free, otherwise
   // from the response register as soon as it is free. The register is cleared while the
-  // crossing is in reset (the core half has dropped the access).
-  assign rdata_valid_o = (exec || rsp_hold_q) && rdata_ready_i;
+  // crossing is in reset (the core half has dropped the access), and nothing is offered to the
+  // cell then.
+  assign rdata_valid_o = (exec || rsp_hold_q) && rdata_ready_i && core_up_i;
   assign rdata_o = rsp_hold_q ? rsp_hold_data_q : rdata_d;
 
   always_comb begin : p_rsp_hold
@@ -600,6 +601,8 @@ module idscp_wdt_aon #(
   `IDSCP_ASSERT_IMPLY(a_no_exec_core_rst, acc_valid_i, core_up_i, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_no_hb_core_rst, hb_valid_i, core_up_i, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_no_evt_core_rst, evt_valid_o, core_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_no_rdata_core_rst, rdata_valid_o, core_up_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_no_verr_core_rst, verr_valid_o, core_up_i, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rsp_hold_core_rst, !core_up_i |=> !rsp_hold_q, clk_i, rst_ni)
   // The response register is free when an access is presented (one access at a time).
   `IDSCP_ASSERT_IMPLY(a_rsp_hold_free, acc_valid_i, !rsp_hold_q, clk_i, rst_ni)
