@@ -58,6 +58,8 @@
 `include "top_seg_fw/idscp_top_seg_fw_test.sv"
 // Upsets of the triplicated supervision units (probes in tb_top_tests), class.
 `include "top_sup_upset/idscp_top_sup_upset_test.sv"
+// Transfers on the SoC-facing ports from the first edge after the core reset release.
+`include "top_reset_ports/idscp_top_reset_ports_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -211,6 +213,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     "top_sup_upset": begin
       idscp_top_sup_upset_test t = new(name, env);
       sup_test = t;
+      return t;
+    end
+    "top_reset_ports": begin
+      idscp_top_reset_ports_test t = new(name, env);
       return t;
     end
     "top_rand_mt_dcoff": begin
