@@ -581,6 +581,19 @@ mtval.
        boot and run
      - ``top_reset`` (server-main, bringup-min)
      - second run checked like ``top_crc_ext``; cover: reset with outstanding transactions
+   * - Transfers from the first ``clk_core`` edge after the core reset release (AMBA AXI,
+       A3.1.2; integration chapter: no wait between the release and the boot load),
+       ``boot_hold_i`` = 1: an AXI subordinate read of BOOT_CTRL (ARLEN 0, ARSIZE 2), an AXI write
+       of BOOT_CTRL (AW and W together) and an APB read of the debug module's ID register, each
+       in its own reset (the power-on release first, then ``rst_core_ni`` alone), started right
+       after the edge that follows the rise of ``rst_core_ni`` or 1, 2 or 3 edges later, the
+       rise at three phases of the cycle (36 cases); the bench drives the pins itself
+     - ``top_reset_ports`` (server-main, bringup-min)
+     - every valid held until its handshake, within 64 cycles; every handshake answered once
+       within 64 cycles with its effect: one R beat (OKAY, RLAST, its RID, data 0x2: release 0,
+       boot-hold strap 1), one B (OKAY, its BID) and BOOT_CTRL read back 0x3, PRDATA 0x1D5C_D000
+       with PSLVERR 0 (wait states allowed); no further R or B in the next 64 cycles; a cycle
+       watchdog over the run
    * - Four harts on independent CRC32 loops from cache, aggregate IPC target 0.85
      - ``top_ipc4`` (server-main)
      - ``IPC 4-hart`` from the last hart's start of pass 2 to the first hart's end of pass 8;
@@ -1660,6 +1673,23 @@ reset, and the RTL assertion ``a_rdata_in_flight`` of ``idscp_wdt_core`` fires i
 reset alone. Not run: a set or a count by the hardware at the same clk_aon edge as a clearing
 write of RESET_CAUSE (no directed sweep), expiry events collected in the core half kept through
 an always-on reset alone.
+
+Test ``dv/unit/wdt_xrst`` (server-main and bringup-min, its own bench): a core reset while a
+register access crosses (chapter, crossing resets and core-domain reset alone). ``clk_core``
+2.5 ns, ``clk_aon`` 10 ns; the watchdog runs enabled with limits it never reaches and no
+monitored hart. Each case writes STAGE1, STAGE2, CTRL (enable flipped, lock clear) or KICK with
+random data and strobes; the write is accepted at each of the four ``clk_core`` edges of a
+``clk_aon`` period, at two ``clk_aon`` phases, and ``rst_core_ni`` falls 20.1 to 37.1 ns after
+the acceptance in steps of 0.5 ns (before the write's response), for 2 to 40 ``clk_core``
+cycles (1,120 cases). Checks: a probe of the access cell's always-on port (``u_cdc_acc``:
+``dst_valid_o`` and ``dst_ready_i`` at a ``clk_aon`` edge, ``dst_data_o``) finds every executed
+word equal to the last accepted access not yet executed ({write, index, strobes, data}; for a
+read the write flag and the index), each at most once; after the reset CTRL, STAGE1, STAGE2,
+MONITOR, FLAGS, STATUS and RESET_CAUSE read back through the register port: the written
+register holds the new value when the probe saw the write executed and the old one otherwise,
+the others (CTRL's enable among them) are unchanged; no response without an accepted request;
+the first access after the reset is accepted within 400 cycles and every response comes within
+100 cycles of its acceptance.
 
 Formal proofs
 -------------
