@@ -445,7 +445,9 @@ Runs of this revision (Verilator 5.052 with assertions, seed 1, both configurati
   (Yosys ``check -assert``) are clean in both configurations; Verible format.
 
 ``make test TESTS=axis`` passes in both configurations; ``make lint.idscp_axis_top`` and
-``make elab.idscp_axis_top`` are clean.
+``make elab.idscp_axis_top`` are clean. ``make test TESTS=top_reset_ports`` (an AXI read and an
+AXI write of BOOT_CTRL presented 0 to 3 edges after the edge that follows the rise of
+``rst_core_ni``, each answered once with its effect) passes in both configurations.
 
 * ``dv/unit/axis``: random bursts over every region, TCM and register-bus models, R and B per
   beat and burst; error events compared per channel, in order, with the events expected from

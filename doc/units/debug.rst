@@ -156,7 +156,9 @@ Tests
 The debug features are tested at the top level through the APB agent (test plan): ``top_dbg``
 on every hart, and ``top_dbg_muldiv``, which halts the control core 20 cycles after every
 resume while its firmware runs multiplies and divides and checks that the firmware finishes
-with the right results.
+with the right results. ``top_reset_ports`` starts an APB read of ID 0 to 3 edges after the edge
+that follows the rise of ``rst_core_ni`` and requires PRDATA 0x1D5C_D000. ``make test
+TESTS="top_dbg top_dbg_claim top_dbg_muldiv top_reset_ports"`` passes in both configurations.
 
 ``make synth SYNTH_TOP=idscp_dm_top`` (server-main, before placement, slow corner), measured
 before the port gate and not rerun since: 13,051 cells, worst setup slack 833.11 ps

@@ -462,12 +462,17 @@ Runs of this revision (Verilator 5.052 with assertions, seed 1, both configurati
   executes the held access again and the WDT block answers without a request (the bench's
   response check and the RTL assertion ``a_one_outstanding`` fail).
 * ``make test TESTS=common_cdc`` (the handshake cell alone) passes.
+* ``make test TESTS=wdt_xrst`` (a core reset 20.1 to 37.1 ns after a write of STAGE1, STAGE2,
+  CTRL or KICK was accepted, 1,120 cases) passes in both configurations: every executed access
+  is the accepted word (768 of the 1,120 writes execute after ``rst_core_ni`` fell), and the
+  registers read back after the reset hold the written value exactly when the write executed.
 * ``make test TESTS="top_ctq_full top_wdt top_wdt_reboot top_fp_wait"`` passes in both
   configurations: kick 22 cycles in server-main and 21 in bring-up (bound 25); reset request
   fall 32.4 ns (server-main) and 33.7 ns after ``rst_core_ni`` falls (3.2 and 3.4 clk_aon cycles),
   RESET_CAUSE 0x80010006 after the reboot.
-* ``make synth SYNTH_TOP=idscp_wdt_top`` (server-main, before placement, slow corner): 5,096
-  cells (761.0 um^2), 1,125 registers (448 on clk_core, 677 on clk_aon), worst setup slack
+* ``make synth SYNTH_TOP=idscp_wdt_top`` (server-main, before placement, slow corner), measured
+  with a reset on the cells' held data registers (246 flops, which now have none; not rerun):
+  5,096 cells (761.0 um^2), 1,125 registers (448 on clk_core, 677 on clk_aon), worst setup slack
   901.97 ps (the voted clk_core crossing reset ``u_rst.u_core_up_q`` to ``rb_req_ready_o``),
   worst register-to-register slack 1,403.20 ps (the same register to the access cell's data
   copies), no failing endpoint: above the 250 ps margin. Before the triplication: 1,630 cells,
