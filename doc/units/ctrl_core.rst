@@ -826,9 +826,9 @@ Notes on the figures:
   instruction right after a load executes one cycle later than without the load (pair = 3
   cycles). A replay (non-zero syndrome) adds one cycle, measured by ``cc_replay``.
 * A load whose base comes from the instruction just before it (or from a load or CSR read
-  still in writeback), a misaligned or non-TCM load, or a load behind WFI or FENCE.I is not
-  requested early and takes its check, request and response cycles in writeback (the
-  corrected response, no raw word). A load right behind a TCM store is requested early but
+  still in writeback), a misaligned or non-TCM load, or a load behind WFI, FENCE or FENCE.I
+  (in execute or writeback) is not requested early and takes its check, request and response
+  cycles in writeback (the corrected response, no raw word). A load right behind a TCM store is requested early but
   presented after the store's request, which it follows by two cycles (pair of store and load
   = 5 cycles).
 * Taken JAL and backward branches are predicted by fetch when they reach the instruction
@@ -1029,7 +1029,7 @@ Pipeline and hazards
   address inside the configured TCMs, the LSU request register is made valid as the load moves
   to execute (``idex.early``), provided the register is free (its address and size are written
   in every cycle a load is in decode and the register is free), and execute and writeback hold no
-  WFI or FENCE.I (which could keep the load in execute beyond its response). The TCM answers
+  WFI, FENCE or FENCE.I (which could keep the load in execute beyond its response). The TCM answers
   while the load is in writeback, in its first or second cycle.
 * EX: a branch or jump whose outcome differs from fetch's prediction mark (taken for JAL and
   backward branches, else not taken; JALR always) redirects fetch in its first cycle in

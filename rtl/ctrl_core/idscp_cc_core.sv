@@ -210,8 +210,14 @@ module idscp_cc_core #(
   logic [31:0] voter_count_d;
   logic [31:0] voter_count_q;
 
-  // An early load needs execute free of WFI and FENCE.I as well (they can hold writeback).
-  assign early_allow = wb_early_allow && !(idex_valid && (idex.dec.wfi || idex.dec.fence_i));
+  // An early load needs execute free of WFI, FENCE and FENCE.I as well (they can hold
+  // writeback). FENCE has no decoded flag: it is taken from the raw bits, as writeback does
+  // (idscp_cc_wb_mem; a compressed instruction never matches).
+  logic ex_fence;
+
+  assign ex_fence = (idex.raw[6:0] == OPC_MISC_MEM) && (idex.raw[14:12] == F3_FENCE);
+  assign early_allow = wb_early_allow &&
+                       !(idex_valid && (idex.dec.wfi || idex.dec.fence_i || ex_fence));
 
   // Redirects: writeback (oldest) wins over execute. Both flush the younger stages in their own
   // cycle (older_redirect); fetch registers the redirect and applies it in the next cycle. The

@@ -161,7 +161,8 @@ module idscp_cc_decoder #(
         end
       end
       OPC_MISC_MEM: begin
-        // FENCE needs no action: every data access completes before the next one issues.
+        // FENCE has no flag here: writeback (its wait for posted stores) and the early-load
+        // check take it from the raw bits (idscp_cc_wb_mem, idscp_cc_core).
         dec.fence_i = (funct3 == F3_FENCE_I);
         illegal = (funct3 != F3_FENCE) && (funct3 != F3_FENCE_I);
       end

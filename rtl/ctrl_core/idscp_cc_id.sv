@@ -51,7 +51,7 @@ module idscp_cc_id #(
     input idscp_pkg::word_t replay_data_i,
     // Early load request (LSU request register) and the conditions that allow it
     input logic early_free_i,  // the request register takes a load at this edge
-    input logic early_allow_i,  // no older access, WFI or FENCE.I holds the pipeline
+    input logic early_allow_i,  // no WFI, FENCE or FENCE.I ahead (they can hold writeback)
     output logic early_load_o,
     output logic early_wr_o,  // write the request register's address (valid: early_load_o)
     output idscp_pkg::addr_t early_addr_o,

@@ -280,11 +280,14 @@ module idscp_cc_wb_mem #(
 
   // Early loads (requested from decode): the request waits while writeback holds an access that
   // is older and not yet granted, or any access to another port (program order). A load is
-  // requested early only when nothing can hold it in execute past its response: no WFI or
-  // FENCE.I ahead of it (execute is checked by decode's caller, see idscp_cc_core).
+  // requested early only when nothing can hold it in execute past its response: no WFI, FENCE
+  // or FENCE.I ahead of it (execute is checked by decode's caller, see idscp_cc_core). The other
+  // holds of writeback are its data accesses (the request waits behind them, and their response
+  // comes first) and the one-cycle replay (the load then takes its response in its first cycle).
   assign lsu_early_block_o = exwb_valid_i && is_mem_i && !exwb_i.early &&
                              ((state_q != WB_RSP) || (port_q != DPORT_TCM));
-  assign early_allow_o = !(exwb_valid_i && (exwb_i.wfi || exwb_i.fence_i)) && (state_q != WB_WFI);
+  assign early_allow_o = !(exwb_valid_i && (exwb_i.wfi || exwb_i.fence_i || is_fence)) &&
+                         (state_q != WB_WFI);
 
   // A response comes only to an access waiting for it, or to an early load in its first cycle.
   logic rsp_expected;
