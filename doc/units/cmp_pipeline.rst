@@ -203,6 +203,11 @@ Run control
 
 * After reset every hart is held. When ``run`` is 1 and the hart has not been started since reset
   or restart, the pipeline presents ``redirect_w_o`` to ``restart_pc`` and the hart starts.
+* A hart halted by the debugger before that start: dpc reads ``restart_pc`` (the value the run
+  controller presents now, the PC the hart will start at) and an abstract write of dpc is
+  ignored; a resume only leaves the halt (no redirect), and the hart starts at ``restart_pc``
+  when ``run`` is 1. A start taken while the hart is halted (``run`` set during the halt) loads
+  dpc with ``restart_pc`` and the hart stays halted, so a resume continues there.
 * ``run`` = 0: fetch gated (``fetch_en_o`` = 0) and issue stops at an instruction boundary;
   instructions in flight complete. Setting ``run`` resumes issue in the next cycle.
 * ``quiesce_req``: fetch gated, issue stopped; the hart's in-flight instructions drain (at most
@@ -259,9 +264,10 @@ Debug
   divide, then halts (``halted`` = 1, cause 3, dpc = PC of the next instruction).
 * EBREAK with dcsr.ebreakm, trigger with action halt: halt at W as above with dpc = the
   instruction's PC (not executed).
-* ``resume_req`` pulse on a halted hart: leaves halt and redirects to dpc. If ``step`` is 1 the
-  hart issues exactly one instruction (interrupts disabled) and halts again with cause 4 after it
-  retires or traps (dpc = next PC, the handler's entry after a trap).
+* ``resume_req`` pulse on a halted hart: leaves halt and redirects to dpc (a hart not yet
+  started: see Run control). If ``step`` is 1 the hart issues exactly one instruction
+  (interrupts disabled) and halts again with cause 4 after it retires or traps (dpc = next PC,
+  the handler's entry after a trap).
 * Abstract access (``acc_valid`` pulse) on a halted hart: GPR (``acc_csr`` = 0, ``acc_addr[4:0]``,
   x0 reads 0 and ignores writes) or CSR (``acc_csr`` = 1, any CSR of the list above plus dcsr and
   dpc; read-only CSRs ignore writes). ``acc_done`` pulses two cycles later with ``acc_rdata`` (the

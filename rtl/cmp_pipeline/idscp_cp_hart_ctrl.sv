@@ -10,7 +10,8 @@
 // accepted (within the walk). Enters debug halt on a halt
 // request (after draining), on EBREAK/trigger at W and after a single step; resumes at dpc;
 // performs abstract GPR/CSR accesses on a halted hart (request in cycle t, access in t + 1,
-// acc_done in t + 2). Holds dcsr and dpc.
+// acc_done in t + 2). Holds dcsr and dpc; until the hart's start, dpc reads restart_pc and
+// ignores writes, a resume does not redirect, and the start loads dpc with restart_pc.
 // Latency: state changes at the edge; start and resume redirects wait for a free W redirect slot.
 `include "idscp_assert.svh"
 
@@ -227,15 +228,9 @@ module idscp_cp_hart_ctrl
       step_used_q <= 1'b0;
       resume_pend_q <= 1'b0;
       cause_q <= '0;
-      // A halt requested before the restarted hart fetches (halt on restart) halts at the
-      // restart PC.
-      next_pc_q <= rc_ctrl_i.restart_pc;
     end else begin
       if (w_done_i || w_park_i) begin
         next_pc_q <= w_next_pc_i;
-      end
-      if (start_req && redir_gnt_i) begin
-        next_pc_q <= rc_ctrl_i.restart_pc;
       end
       if (issued_i && step_q) begin
         step_used_q <= 1'b1;
@@ -249,8 +244,9 @@ module idscp_cp_hart_ctrl
         cause_q <= dbg_req_i.halt_req ? DBG_CAUSE_HALTREQ : DBG_CAUSE_STEP;
         dpc_q <= next_pc_q;
       end else if (halted_q && dbg_req_i.resume_req) begin
+        // A hart not yet started leaves halt without a redirect: it starts at restart_pc.
         halted_q <= 1'b0;
-        resume_pend_q <= 1'b1;
+        resume_pend_q <= started_q;
         step_q <= dbg_req_i.step || dcsr_step_q;
         step_used_q <= 1'b0;
       end
@@ -258,8 +254,14 @@ module idscp_cp_hart_ctrl
         resume_pend_q <= 1'b0;
         next_pc_q <= dpc_q;
       end
-      if (acc_q && acc_ok && acc_write_q && acc_is_dpc) begin
+      if (acc_q && acc_ok && acc_write_q && acc_is_dpc && started_q) begin
         dpc_q <= {acc_wdata_q[XLen-1:1], 1'b0};
+      end
+      // The start: the hart continues at restart_pc, also when it is halted (or halts in this
+      // cycle), so that the resume redirects there.
+      if (start_req && redir_gnt_i) begin
+        next_pc_q <= rc_ctrl_i.restart_pc;
+        dpc_q <= rc_ctrl_i.restart_pc;
       end
     end
   end
@@ -287,7 +289,7 @@ module idscp_cp_hart_ctrl
     if (acc_is_dcsr) begin
       acc_rdata = dcsr;
     end else if (acc_is_dpc) begin
-      acc_rdata = dpc_q;
+      acc_rdata = started_q ? dpc_q : rc_ctrl_i.restart_pc;
     end else if (acc_csr_q) begin
       acc_rdata = acc_csr_rdata_i;
     end
