@@ -129,8 +129,10 @@ Head instruction and pop (D)
   ``log2(Cfg.ras_entries)`` bits used, upper bits zero).
 * ``fetch_error``: instruction access fault. An instruction whose first halfword comes from a
   faulting block is presented with ``insn = 0``, ``compressed = 1``; a 32-bit instruction whose
-  second halfword comes from a faulting block is presented with its first halfword in [15:0],
-  ``compressed = 0``, and ``pc`` of the instruction.
+  second halfword comes from a faulting block is presented with its first halfword in [15:0]
+  (bits [31:16] zero), ``compressed = 0``, ``fault_hi = 1`` and ``pc`` of the instruction.
+* ``fault_hi``: the fault is on the second half of a 32-bit instruction only (0 for every other
+  instruction, faulting or not).
 
 ``insn_pop_i[h]`` (at most one bit set) consumes the head of hart ``h`` in that cycle; the next
 instruction of that hart, if in the buffer, is presented in the next cycle, so one hart alone can

@@ -148,11 +148,15 @@ In priority order, for the instruction of hart h in W (not killed):
    MIE = MPIE, MPIE = 1), WFI (sleep; younger killed; redirect to pc + length), FENCE.I DONE
    (redirect to pc + length), divide (commits; retires at its completion).
 
-A trap writes mepc, mcause (interrupts with bit 31 set), mtval (0 where not listed), MPIE = MIE,
-MIE = 0, and redirects hart h to mtvec: direct mode BASE, vectored mode {BASE[31:7], cause, 00} for
-interrupts (in vectored mode mtvec bits [6:2] read as zero). Only hart h's younger instructions
-are flushed; other harts are not affected. Interrupt priority: MEI (11), MSI (3), MTI (7), then
-local interrupts 16..31, lower number first.
+A trap writes mepc, mcause (interrupts with bit 31 set), mtval, MPIE = MIE, MIE = 0, and
+redirects hart h to mtvec: direct mode BASE, vectored mode {BASE[31:7], cause, 00} for interrupts
+(in vectored mode mtvec bits [6:2] read as zero). Only hart h's younger instructions are
+flushed; other harts are not affected. Interrupt priority: MEI (11), MSI (3), MTI (7), then local
+interrupts 16..31, lower number first.
+
+mtval: the instruction bits for an illegal instruction (a compressed one in [15:0]), the PC for an
+EBREAK, the address of the faulting halfword for an instruction access fault (the PC, or PC + 2
+when only the second half of a 32-bit instruction faults); 0 where not listed.
 
 ``lsu_commit`` is driven for every ``lsu_rsp``: commit = 1 if no interrupt, parity stop, debug
 entry or exception found before the LSU (a load or store trigger with action exception) is taken
@@ -182,6 +186,9 @@ Retire record
 taken trap: hart, PC, raw instruction (compressed in [15:0]), rd_we/rd/rd_wdata (x0 writes are not
 reported as writes), mem_valid/mem_write/mem_addr/mem_wdata/mem_be for loads, stores, AMO, LR and
 SC, trap = 1 and cause = mcause value for a trap (the PC is that of the trapping instruction).
+The raw instruction of an instruction access fault is 0 when its first halfword faults; when only
+the second half of a 32-bit instruction faults, bits [15:0] hold the first half and bits [31:16]
+are 0.
 For an AMO, mem_wdata is the value written (the AMO function of the old word, which is rd_wdata,
 and rs2), computed from the registered record between its flops and the output; a failed SC
 (rd = 1) reports no memory access. minstret counts retired instructions, not traps.

@@ -156,6 +156,8 @@ module idscp_fe_fetch_buf
     end
     e0_head.ras_ptr     = end_pred.ras_ptr;
     e0_head.fetch_error = entry_q[0].error || (straddle && entry_q[1].error);
+    // A straddling head's first half is from entry 0, which has no error (head_is32).
+    e0_head.fault_hi    = straddle && entry_q[1].error;
     if (entry_q[0].error) begin
       e0_head.insn = '0;
     end else if (straddle && entry_q[1].error) begin
@@ -176,6 +178,8 @@ module idscp_fe_fetch_buf
     res_head.ghr         = entry_q[0].pred.ghr;
     res_head.ras_ptr     = entry_q[0].pred.ras_ptr;
     res_head.fetch_error = entry_q[0].error;
+    // The residue never holds a faulting halfword: a fault of entry 0 is on the second half.
+    res_head.fault_hi    = entry_q[0].error;
     if (entry_q[0].error) begin
       res_head.insn = {16'd0, res_q.data};
     end

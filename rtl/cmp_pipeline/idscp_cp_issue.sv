@@ -185,6 +185,7 @@ module idscp_cp_issue
       x_o.ghr = head.ghr;
       x_o.ras_ptr = head.ras_ptr;
       x_o.fetch_error = head.fetch_error;
+      x_o.fault_hi = head.fault_hi;
       x_o.dec = head_dec;
       x_o.rs1_val = bypass_a ? wb_data_i : rs1_data_i[gnt_idx];
       x_o.rs2_val = bypass_b ? wb_data_i : rs2_data_i[gnt_idx];

@@ -137,6 +137,7 @@ package idscp_cp_pkg;
     logic [GhrW-1:0]             ghr;
     logic [RasPtrW-1:0]          ras_ptr;
     logic                        fetch_error;
+    logic                        fault_hi;     // the fetch error is on the second half only
     dec_t                        dec;
     word_t                       rs1_val;
     word_t                       rs2_val;

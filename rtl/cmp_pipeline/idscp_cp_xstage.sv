@@ -144,7 +144,9 @@ module idscp_cp_xstage
   end
 
   // ------------------------------------------------------------------ control flow
-  assign pc_next = x_i.pc + (x_i.compressed ? InsnBytes16 : InsnBytes32);
+  // pc + length; for a fetch fault on the second half of a 32-bit instruction pc + 2, the
+  // faulting halfword's address (mtval): that instruction traps, its next PC is not used.
+  assign pc_next = x_i.pc + ((x_i.compressed || x_i.fault_hi) ? InsnBytes16 : InsnBytes32);
   assign br_target = x_i.pc + x_i.dec.imm;
   assign br_eq = (rs1 == rs2);
   assign br_lt = $signed(rs1) < $signed(rs2);
@@ -328,7 +330,7 @@ module idscp_cp_xstage
       m_o.tval = x_i.pc;
     end else if (x_i.fetch_error) begin
       m_o.cause = EXC_INSN_ACCESS;
-      m_o.tval  = x_i.pc;
+      m_o.tval  = x_i.fault_hi ? pc_next : x_i.pc;
     end else if (x_i.dec.illegal) begin
       m_o.cause = EXC_ILLEGAL_INSN;
       m_o.tval  = x_i.insn;

@@ -42,6 +42,7 @@ package idscp_cmp_pkg;
     logic [GhrW-1:0]    ghr;          // hart's global history before this instruction's prediction
     logic [RasPtrW-1:0] ras_ptr;      // hart's return-stack pointer before this instruction
     logic               fetch_error;  // instruction access fault (bus error, denied, poisoned ITCM)
+    logic               fault_hi;     // fetch_error of the second half of a 32-bit instruction only
   } fe_insn_t;
 
   // ------------------------------- pipeline -> front end ---------------------------------------
