@@ -1892,6 +1892,19 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   count equal to the values the test computes, every retire record equal to the model's, and at
   least one halt right after a multiply or divide. The test fails on a core whose halt abandons
   a multiply/divide in flight (the firmware never finishes).
+* ``top_cc_fence`` (server-main, bringup-min; firmware ``cc_fence``, ``cc_fence_2`` in bring-up,
+  control core alone): ``FENCE`` right behind a control-core TCM store (control-core chapter,
+  Data accesses and ordering). 40 probes from the ITCM, each a word or halfword store to the
+  DTCM, nothing, a ``nop`` or a ``c.nop``, a ``FENCE`` and two loads requested from decode (word,
+  halfword and byte, signed and unsigned, at several offsets) of the stored word and of the next
+  word; in bank 0, in bank 1, and with the store in one bank and the loads in the other. The
+  firmware checks every loaded value against the value the assembler computed from the stored
+  value and the word's pattern (verdict); every retire record is compared with the reference
+  model; both loads of every probe must complete within the run's cycle budget; the design's
+  assertions are on (``RspOnlyWhenWaiting`` of the writeback memory stage among them); both
+  DTCM areas are read back through the AXI subordinate and compared with the model memory. A
+  second run repeats the probes while the AXI subordinate reads the same areas, so that the
+  control core's accesses meet the subordinate's in the DTCM arbiters.
 
 Triplication checks (make lint, make elab)
 ------------------------------------------

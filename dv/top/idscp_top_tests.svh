@@ -58,6 +58,8 @@
 `include "top_seg_fw/idscp_top_seg_fw_test.sv"
 // Upsets of the triplicated supervision units (probes in tb_top_tests), class.
 `include "top_sup_upset/idscp_top_sup_upset_test.sv"
+// FENCE right behind a control-core TCM store.
+`include "top_cc_fence/idscp_top_cc_fence_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -215,6 +217,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_rand_mt_dcoff": begin
       idscp_top_rand_mt_dcoff_test t = new(name, env);
+      return t;
+    end
+    "top_cc_fence": begin
+      idscp_top_cc_fence_test t = new(name, env);
       return t;
     end
     default: return null;

@@ -385,6 +385,12 @@ $(eval $(call sw_program,cov_starve_cc,CC,link_cc.ld,crt0_cc.S cov_starve_cc.c,\
   -DCMP_ENTRY=0x80000000u))
 $(eval $(call sw_program,cov_starve_cmp,CMP,link_cmp_ext.ld,crt0_cmp.S cov_starve_cmp.c,))
 
+# FENCE right behind a TCM store, then TCM loads (top_cc_fence: control core alone; reference
+# model only). BANK1_AREA: a 512-byte area in DTCM bank 1 of the configuration (cc_fence_2:
+# bring-up).
+$(eval $(call sw_program,cc_fence,CC,link_cc.ld,crt0_cc.S cc_fence.S,-DBANK1_AREA=0x00110100))
+$(eval $(call sw_program,cc_fence_2,CC,link_cc.ld,crt0_cc.S cc_fence.S,-DBANK1_AREA=0x00100C00))
+
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
 include $(SW_SRC)/seu_programs.mk
