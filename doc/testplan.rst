@@ -1905,6 +1905,17 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   DTCM areas are read back through the AXI subordinate and compared with the model memory. A
   second run repeats the probes while the AXI subordinate reads the same areas, so that the
   control core's accesses meet the subordinate's in the DTCM arbiters.
+* ``top_cmp_ifault`` (server-main; firmware ``cc_boot_ifault``, program ``ifault_cmp`` on hart 1
+  from ITCM 0x2000): instruction access faults on the second halfword of a 32-bit instruction
+  (RISC-V privileged specification, Machine Trap Value Register: mtval is the address of the
+  portion that faulted). Three words hold ``c.nop`` (0x0001) and 0x0013, the low halfword of
+  ``addi x0, x0, 0``: ITCM 0xFFFC (0x1_0000 is past the ITCM), external 0x8000_0FFC (the bench
+  answers the line 0x8000_1000 with SLVERR) and 0x8FFF_FFFC (0x9000_0000 is in the device
+  segment, which is not fetched). At each the ``c.nop`` retires and the next instruction traps
+  with cause 1, mepc = word + 2, mtval = word + 4: the handler's CSR reads are compared with the
+  reference model and with Spike (whose memory ends at the same addresses), the trap records
+  are counted, and the trap log is read back through the AXI subordinate and compared with these
+  values.
 
 Triplication checks (make lint, make elab)
 ------------------------------------------

@@ -60,6 +60,8 @@
 `include "top_sup_upset/idscp_top_sup_upset_test.sv"
 // FENCE right behind a control-core TCM store.
 `include "top_cc_fence/idscp_top_cc_fence_test.sv"
+// Instruction access faults on the second halfword of a 32-bit compute instruction.
+`include "top_cmp_ifault/idscp_top_cmp_ifault_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -221,6 +223,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_cc_fence": begin
       idscp_top_cc_fence_test t = new(name, env);
+      return t;
+    end
+    "top_cmp_ifault": begin
+      idscp_top_cmp_ifault_test t = new(name, env);
       return t;
     end
     default: return null;

@@ -4,7 +4,8 @@
  * (result, done, exit) of each started hart, writes its restart PC and sets its RUN bit
  * through the private segment, then waits for every started hart's done word and checks its
  * result word.
- * Build parameters: CMP_ENTRY (restart PC), CMP_HARTS (RUN mask, bit h = hart h). */
+ * Build parameters: CMP_ENTRY (restart PC), CMP_HARTS (RUN mask, bit h = hart h), CMP_RESULT
+ * (the result word each hart must leave; default the CRC32 check value). */
 #include "idscp_sw.h"
 
 #ifndef CMP_ENTRY
@@ -12,6 +13,9 @@
 #endif
 #ifndef CMP_HARTS
 #define CMP_HARTS 0x2u
+#endif
+#ifndef CMP_RESULT
+#define CMP_RESULT IDSCP_CRC32_CHECK
 #endif
 
 #define SEG8_VALUE (0x008u | IDSCP_SEG_CACHEABLE | IDSCP_SEG_CMP_ENABLE)
@@ -36,7 +40,7 @@ int main(void) {
     if ((CMP_HARTS >> h) & 1u) {
       while (IDSCP_MBOX_DONE(h) != IDSCP_DONE_MAGIC) {
       }
-      if (IDSCP_MBOX_RESULT(h) != IDSCP_CRC32_CHECK) return 4;
+      if (IDSCP_MBOX_RESULT(h) != CMP_RESULT) return 4;
     }
   }
   return 0;

@@ -391,6 +391,16 @@ $(eval $(call sw_program,cov_starve_cmp,CMP,link_cmp_ext.ld,crt0_cmp.S cov_starv
 $(eval $(call sw_program,cc_fence,CC,link_cc.ld,crt0_cc.S cc_fence.S,-DBANK1_AREA=0x00110100))
 $(eval $(call sw_program,cc_fence_2,CC,link_cc.ld,crt0_cc.S cc_fence.S,-DBANK1_AREA=0x00100C00))
 
+# Instruction access faults on the second halfword of a 32-bit instruction (top_cmp_ifault,
+# server-main: hart 1 from ITCM 0x2000, faults at the ITCM end and in external memory). Spike's
+# memory ends where the design's fetch faults: after ITCM 0xFFFF, before 0x8000_1000 (an erroring
+# line in the bench) and at the end of segment 8.
+SPIKE_MEM_IFAULT := 0x2000:0xe000,0x100000:0x1000,0x80000000:0x1000,0x8ffff000:0x1000
+$(eval $(call sw_program,cc_boot_ifault,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0x2000u -DCMP_RESULT=0u))
+$(eval $(call sw_program,ifault_cmp,CMP,link_cmp_ifault.ld,crt0_cmp.S ifault_cmp.S,))
+$(eval $(call sw_spike,ifault_cmp,$(SPIKE_MEM_IFAULT)))
+
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
 include $(SW_SRC)/seu_programs.mk
