@@ -62,6 +62,8 @@
 `include "top_cc_fence/idscp_top_cc_fence_test.sv"
 // Instruction access faults on the second halfword of a 32-bit compute instruction.
 `include "top_cmp_ifault/idscp_top_cmp_ifault_test.sv"
+// Compute harts halted by the debugger before their first start.
+`include "top_dbg_prestart/idscp_top_dbg_prestart_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -227,6 +229,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_cmp_ifault": begin
       idscp_top_cmp_ifault_test t = new(name, env);
+      return t;
+    end
+    "top_dbg_prestart": begin
+      idscp_top_dbg_prestart_test t = new(name, env);
       return t;
     end
     default: return null;

@@ -401,6 +401,11 @@ $(eval $(call sw_program,cc_boot_ifault,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
 $(eval $(call sw_program,ifault_cmp,CMP,link_cmp_ifault.ld,crt0_cmp.S ifault_cmp.S,))
 $(eval $(call sw_spike,ifault_cmp,$(SPIKE_MEM_IFAULT)))
 
+# CRC32 on compute harts 1 and 2 at once from external memory (bring-up; top_dbg_prestart with
+# the firmware cc_boot_ext2).
+$(eval $(call sw_program,crc_mt_2,CMP,link_cmp_ext.ld,crt0_cmp.S crc_mt.c,-DCMP_HARTS=0x6))
+$(eval $(call sw_spike,crc_mt_2,$(SPIKE_MEM_EXT),1 2))
+
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
 include $(SW_SRC)/seu_programs.mk
