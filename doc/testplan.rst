@@ -1892,6 +1892,41 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   count equal to the values the test computes, every retire record equal to the model's, and at
   least one halt right after a multiply or divide. The test fails on a core whose halt abandons
   a multiply/divide in flight (the firmware never finishes).
+* ``top_cc_fence`` (server-main, bringup-min; firmware ``cc_fence``, ``cc_fence_2`` in bring-up,
+  control core alone): ``FENCE`` right behind a control-core TCM store (control-core chapter,
+  Data accesses and ordering). 40 probes from the ITCM, each a word or halfword store to the
+  DTCM, nothing, a ``nop`` or a ``c.nop``, a ``FENCE`` and two loads requested from decode (word,
+  halfword and byte, signed and unsigned, at several offsets) of the stored word and of the next
+  word; in bank 0, in bank 1, and with the store in one bank and the loads in the other. The
+  firmware checks every loaded value against the value the assembler computed from the stored
+  value and the word's pattern (verdict); every retire record is compared with the reference
+  model; both loads of every probe must complete within the run's cycle budget; the design's
+  assertions are on (``RspOnlyWhenWaiting`` of the writeback memory stage among them); both
+  DTCM areas are read back through the AXI subordinate and compared with the model memory. A
+  second run repeats the probes while the AXI subordinate reads the same areas, so that the
+  control core's accesses meet the subordinate's in the DTCM arbiters.
+* ``top_cmp_ifault`` (server-main; firmware ``cc_boot_ifault``, program ``ifault_cmp`` on hart 1
+  from ITCM 0x2000): instruction access faults on the second halfword of a 32-bit instruction
+  (RISC-V privileged specification, Machine Trap Value Register: mtval is the address of the
+  portion that faulted). Three words hold ``c.nop`` (0x0001) and 0x0013, the low halfword of
+  ``addi x0, x0, 0``: ITCM 0xFFFC (0x1_0000 is past the ITCM), external 0x8000_0FFC (the bench
+  answers the line 0x8000_1000 with SLVERR) and 0x8FFF_FFFC (0x9000_0000 is in the device
+  segment, which is not fetched). At each the ``c.nop`` retires and the next instruction traps
+  with cause 1, mepc = word + 2, mtval = word + 4: the handler's CSR reads are compared with the
+  reference model and with Spike (whose memory ends at the same addresses), the trap records
+  are counted, and the trap log is read back through the AXI subordinate and compared with these
+  values.
+* ``top_dbg_prestart`` (server-main, bringup-min; firmware ``cc_boot_tcm`` or ``cc_boot_ext``
+  with ``crc_tcm`` or ``crc_ext`` on hart 1, then ``cc_boot_ext4`` with ``crc_ipc4`` or
+  ``cc_boot_ext2`` with ``crc_mt_2`` on every compute hart): compute harts halted by the
+  debugger before their first start (compute-pipeline chapter, Run control; debug chapter). With
+  the harts held and the control core not yet released, the debugger halts each hart of the run
+  (HART_STATUS halted, cause 3, HALTED bit); the firmware writes RESTART_PC and sets RUN; once
+  the system bus reads the RUN bits set, each hart must still be halted with cause 3, have
+  retired nothing, and read dpc equal to its restart PC; after the resume (HART_CTRL = 2, the
+  harts from the highest down) its first retire record must come after the resume at the
+  restart PC. The programs then run to their verdicts, every record compared with the
+  reference model and Spike's commit log.
 
 Triplication checks (make lint, make elab)
 ------------------------------------------
