@@ -828,9 +828,9 @@ Notes on the figures:
 * A load whose base comes from the instruction just before it (or from a load or CSR read
   still in writeback), a misaligned or non-TCM load, or a load behind WFI, FENCE or FENCE.I
   (in execute or writeback) is not requested early and takes its check, request and response
-  cycles in writeback (the corrected response, no raw word). A load right behind a TCM store is requested early but
-  presented after the store's request, which it follows by two cycles (pair of store and load
-  = 5 cycles).
+  cycles in writeback (the corrected response, no raw word). A load right behind a TCM store
+  is requested early but presented after the store's request, which it follows by two cycles
+  (pair of store and load = 5 cycles).
 * Taken JAL and backward branches are predicted by fetch when they reach the instruction
   buffer's head (the cycle decode sees them): 2 cycles of penalty remain (request, the raw
   word one cycle after the grant straight into the aligner and the buffer: with the queue
