@@ -1916,17 +1916,22 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   reference model and with Spike (whose memory ends at the same addresses), the trap records
   are counted, and the trap log is read back through the AXI subordinate and compared with these
   values.
-* ``top_dbg_prestart`` (server-main, bringup-min; firmware ``cc_boot_tcm`` or ``cc_boot_ext``
-  with ``crc_tcm`` or ``crc_ext`` on hart 1, then ``cc_boot_ext4`` with ``crc_ipc4`` or
-  ``cc_boot_ext2`` with ``crc_mt_2`` on every compute hart): compute harts halted by the
-  debugger before their first start (compute-pipeline chapter, Run control; debug chapter). With
-  the harts held and the control core not yet released, the debugger halts each hart of the run
-  (HART_STATUS halted, cause 3, HALTED bit); the firmware writes RESTART_PC and sets RUN; once
-  the system bus reads the RUN bits set, each hart must still be halted with cause 3, have
-  retired nothing, and read dpc equal to its restart PC; after the resume (HART_CTRL = 2, the
-  harts from the highest down) its first retire record must come after the resume at the
-  restart PC. The programs then run to their verdicts, every record compared with the
-  reference model and Spike's commit log.
+* ``top_dbg_prestart`` (server-main, bringup-min; firmware ``cc_boot_tcm_g`` or ``cc_boot_ext_g``
+  with ``crc_tcm`` or ``crc_ext`` on hart 1, then ``cc_boot_ext4_g`` with ``crc_ipc4`` or
+  ``cc_boot_ext2_g`` with ``crc_mt_2`` on every compute hart; the ``_g`` builds of ``cc_boot.c``
+  set RUN only after the bench's go word): compute harts halted by the debugger before their
+  first start (compute-pipeline chapter, Run control; debug chapter). With the harts held and
+  the control core not yet released, the debugger halts each hart of the run (HART_STATUS
+  halted, cause 3, HALTED bit; dpc reads 0, the reset value of RESTART_PC). Once the system bus
+  reads RESTART_PC written and RUN still 0, dpc reads the restart PC; in the second run a
+  debugger write of dpc leaves it reading the restart PC, and hart 1 is resumed before RUN (it
+  leaves the halt and retires nothing). After the go word the firmware sets RUN; once the
+  system bus reads the RUN bits set, each hart still halted must be halted with cause 3, have
+  retired nothing and read dpc equal to its restart PC, and the hart resumed before RUN must
+  start at the restart PC; after the resume (HART_CTRL = 2, the harts from the highest down)
+  each hart's first retire record must come after the resume at the restart PC. The programs
+  then run to their verdicts, every record compared with the reference model and Spike's
+  commit log.
 
 Triplication checks (make lint, make elab)
 ------------------------------------------

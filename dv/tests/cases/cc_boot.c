@@ -5,7 +5,9 @@
  * through the private segment, then waits for every started hart's done word and checks its
  * result word.
  * Build parameters: CMP_ENTRY (restart PC), CMP_HARTS (RUN mask, bit h = hart h), CMP_RESULT
- * (the result word each hart must leave; default the CRC32 check value). */
+ * (the result word each hart must leave; default the CRC32 check value), CMP_RUN_GATE (when
+ * defined, RUN is set only once the mailbox word AUX(0) holds this value, which the bench
+ * writes). */
 #include "idscp_sw.h"
 
 #ifndef CMP_ENTRY
@@ -35,6 +37,10 @@ int main(void) {
       IDSCP_RC_RESTART_PC_REG(h) = CMP_ENTRY;
     }
   }
+#ifdef CMP_RUN_GATE
+  while (IDSCP_MBOX_AUX(0) != CMP_RUN_GATE) {
+  }
+#endif
   IDSCP_RC_RUN_REG = CMP_HARTS;
   for (h = 1; h < 8; h++) {
     if ((CMP_HARTS >> h) & 1u) {

@@ -401,8 +401,18 @@ $(eval $(call sw_program,cc_boot_ifault,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
 $(eval $(call sw_program,ifault_cmp,CMP,link_cmp_ifault.ld,crt0_cmp.S ifault_cmp.S,))
 $(eval $(call sw_spike,ifault_cmp,$(SPIKE_MEM_IFAULT)))
 
-# CRC32 on compute harts 1 and 2 at once from external memory (bring-up; top_dbg_prestart with
-# the firmware cc_boot_ext2).
+# Compute harts halted before their first start (top_dbg_prestart): the boot firmware sets RUN
+# only once the bench writes the go word (CMP_RUN_GATE); crc_mt_2: CRC32 on compute harts 1 and
+# 2 at once from external memory (bring-up).
+SW_RUN_GATE := -DCMP_RUN_GATE=0x52554E21u
+$(eval $(call sw_program,cc_boot_tcm_g,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0x2000u $(SW_RUN_GATE)))
+$(eval $(call sw_program,cc_boot_ext_g,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0x80000000u $(SW_RUN_GATE)))
+$(eval $(call sw_program,cc_boot_ext4_g,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0x80000000u -DCMP_HARTS=0x1E $(SW_RUN_GATE)))
+$(eval $(call sw_program,cc_boot_ext2_g,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0x80000000u -DCMP_HARTS=0x6 $(SW_RUN_GATE)))
 $(eval $(call sw_program,crc_mt_2,CMP,link_cmp_ext.ld,crt0_cmp.S crc_mt.c,-DCMP_HARTS=0x6))
 $(eval $(call sw_spike,crc_mt_2,$(SPIKE_MEM_EXT),1 2))
 

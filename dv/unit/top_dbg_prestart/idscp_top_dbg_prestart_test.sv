@@ -1,22 +1,34 @@
 // idscp_top_dbg_prestart_test: compute harts halted by the debugger before their first start
 // (compute-pipeline chapter, Run control: when run is 1 and the hart has not been started since
-// reset or restart, it starts at restart_pc; debug chapter: a resume continues at dpc). Each run
-// resets the complex with the compute harts held; before the control core is released the
-// debugger writes HART_CTRL[h] = 1 for every hart h of the run and waits for HART_STATUS[h]
-// halted with cause 3 (and HALTED bit h). The firmware writes RESTART_PC[h] and sets RUN bit h
-// (cc_boot.c); the test polls RUN through the system bus until the run's bits are set, waits,
-// and then checks for each hart: still halted with cause 3, no retire record, dpc (abstract read
-// of CSR 0x7B1) equal to the restart PC. It resumes each hart (HART_CTRL[h] = 2, halt request
-// cleared) and checks that the hart's first retire record comes after the resume at the restart
-// PC. The programs then run to their verdicts: every retire record is compared with the
-// reference model started at the restart PC and with Spike's commit log, and the firmware's
-// verdict and each hart's result and done words are checked.
-//   run 0: hart 1 alone (server-main: cc_boot_tcm, crc_tcm from ITCM 0x2000; bring-up:
-//          cc_boot_ext, crc_ext from external memory 0x8000_0000);
-//   run 1: every compute hart (cc_boot_ext4 with crc_ipc4, or cc_boot_ext2 with crc_mt_2, from
-//          external memory), resumed from the highest hart down, 40 cycles apart.
-// Uses the register map and helpers of idscp_top_dbg_test; records pass through a filter that
-// notes each hart's first record before the scoreboard compares it.
+// reset or restart, it starts at restart_pc; until that start a halted hart's dpc reads
+// restart_pc, an abstract write of dpc is ignored and a resume only leaves the halt; a start
+// taken while the hart is halted loads dpc with restart_pc; debug chapter: a resume continues at
+// dpc). Each run resets the complex with the compute harts held:
+//  1. Before the control core is released the debugger writes HART_CTRL[h] = 1 for every hart h
+//     of the run and waits for HART_STATUS[h] halted with cause 3 (and HALTED bit h); dpc reads
+//     the reset value of RESTART_PC (0).
+//  2. The firmware (cc_boot.c built with CMP_RUN_GATE) writes RESTART_PC[h] and waits for the
+//     go word. Once the system bus reads RESTART_PC[h] equal to the entry and RUN still 0, dpc
+//     of each hart reads the restart PC. In run 1 a debugger write of dpc (restart PC + 0x100)
+//     on each hart leaves it reading the restart PC, and hart 1 is resumed here, before RUN: it
+//     must leave the halt and retire nothing.
+//  3. The test writes the go word (mailbox AUX(0), through the system bus); the firmware sets
+//     RUN. Once the system bus reads the run's RUN bits set, each hart still halted must be
+//     halted with cause 3, have retired nothing and read dpc equal to the restart PC; a hart
+//     resumed before RUN must start at the restart PC.
+//  4. The test resumes each halted hart (HART_CTRL[h] = 2, halt request cleared; the highest
+//     hart first, 40 cycles apart): its first retire record comes after the resume at the
+//     restart PC.
+// The programs then run to their verdicts: every retire record is compared with the reference
+// model started at the restart PC and with Spike's commit log, and the firmware's verdict and
+// each hart's result and done words are checked.
+//   run 0: hart 1 alone (server-main: cc_boot_tcm_g, crc_tcm from ITCM 0x2000; bring-up:
+//          cc_boot_ext_g, crc_ext from external memory 0x8000_0000);
+//   run 1: every compute hart (cc_boot_ext4_g with crc_ipc4, or cc_boot_ext2_g with crc_mt_2,
+//          from external memory), hart 1 resumed before RUN.
+// +prestart_run=<i> runs run i alone. Uses the register map and helpers of idscp_top_dbg_test;
+// records pass through a filter that notes each hart's first record before the scoreboard
+// compares it.
 class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
 
   typedef struct {
@@ -24,8 +36,14 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     string cmp_prog;
     word_t entry;
     int unsigned mask;
+    int unsigned early_resume;  // harts resumed before RUN
+    bit dpc_write;  // a debugger write of dpc before RUN on every hart of the run
   } prestart_run_t;
 
+  localparam word_t RcRestartPc = 32'h040;  // + 4 * hart
+  localparam word_t RunGo = MboxBase + 32'hC0;  // AUX(0): the firmware's go word
+  localparam word_t RunGoValue = 32'h5255_4E21;  // CMP_RUN_GATE of the _g firmware builds
+  localparam word_t DpcWriteOfs = 32'h100;
   // Cycles after RUN is seen set before the harts are inspected (the run bit reaches the
   // pipeline in the cycle after the write; the start is taken a few cycles later).
   localparam int unsigned RunSettle = 40;
@@ -42,12 +60,15 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     super.new(name, env);
   endfunction
 
-  function void add_prestart_run(string cc, string cmp, word_t entry, int unsigned mask);
+  function void add_prestart_run(string cc, string cmp, word_t entry, int unsigned mask,
+                                 int unsigned early_resume, bit dpc_write);
     prestart_run_t r;
     r.cc_prog = cc;
     r.cmp_prog = cmp;
     r.entry = entry;
     r.mask = mask;
+    r.early_resume = early_resume;
+    r.dpc_write = dpc_write;
     pruns.push_back(r);
   endfunction
 
@@ -57,11 +78,11 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
       idscp_report::fatal(name, $sformatf("no programs for %0d harts", env.cfg.num_cmp_harts));
     num_harts = env.cfg.num_cmp_harts + 1;
     if (main_cfg) begin
-      add_prestart_run("cc_boot_tcm", "crc_tcm", CmpEntryTcm, 32'h2);
-      add_prestart_run("cc_boot_ext4", "crc_ipc4", CmpEntryExt, 32'h1E);
+      add_prestart_run("cc_boot_tcm_g", "crc_tcm", CmpEntryTcm, 32'h2, 32'h0, 1'b0);
+      add_prestart_run("cc_boot_ext4_g", "crc_ipc4", CmpEntryExt, 32'h1E, 32'h2, 1'b1);
     end else begin
-      add_prestart_run("cc_boot_ext", "crc_ext", CmpEntryExt, 32'h2);
-      add_prestart_run("cc_boot_ext2", "crc_mt_2", CmpEntryExt, 32'h6);
+      add_prestart_run("cc_boot_ext_g", "crc_ext", CmpEntryExt, 32'h2, 32'h0, 1'b0);
+      add_prestart_run("cc_boot_ext2_g", "crc_mt_2", CmpEntryExt, 32'h6, 32'h2, 1'b1);
     end
     select_prestart_run(0);
     use_spike = 1'b1;
@@ -69,7 +90,8 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     env.axi_mem.rd_lat_min = 2;
     env.axi_mem.rd_lat_max = 10;
     foreach (checks[c]) checks[c] = 0;
-    checks["prestart"] = 0;
+    checks["prestart"]   = 0;
+    checks["before_run"] = 0;
   endfunction
 
   // The CRC32 programs leave the check value in their result words.
@@ -111,23 +133,168 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     join_none
   endtask
 
+  // ------------------------------------------------------------------ helpers
+  // Reads a word through the system bus (no error allowed).
+  task sba_read_word(word_t a, output word_t v);
+    int unsigned err;
+    sba_read(a, SbSize32, v, err);
+    if (err != 0) begin
+      void'(chk("prestart", 1'b0, $sformatf("system bus read at 0x%08h error %0d", a, err)));
+      sba_clear_error(SbSize32);
+    end
+  endtask
+
+  // dpc of hart h against exp (abstract read, no model update).
+  task check_dpc_is(int unsigned h, word_t exp, string cat, string when);
+    word_t dpc;
+    read_csr(h, CsrDpc, dpc, cat);
+    void'(chk(
+        cat, dpc == exp, $sformatf("hart %0d %s: dpc 0x%08h, expected 0x%08h", h, when, dpc, exp)
+    ));
+  endtask
+
+  // Halted with cause 3 and nothing retired.
+  task check_still_halted(int unsigned h, string cat, string when);
+    word_t st;
+    status(h, st);
+    void'(chk(
+        cat,
+        st[0] && cause_of(
+            st
+        ) == CauseHaltReq,
+        $sformatf(
+            "hart %0d %s: HART_STATUS 0x%0h (halted, cause 3)", h, when, st)
+    ));
+    void'(chk(
+        cat,
+        !first_seen[h],
+        $sformatf(
+            "hart %0d retired nothing %s (first record at 0x%08h, cycle %0d)",
+            h,
+            when,
+            first_pc[h],
+            first_cycle_of[h])
+    ));
+  endtask
+
+  // Waits for hart h's first record after cycle from and checks it is at the restart PC. A hart
+  // that did not start at its restart PC runs other code and never reaches its verdict: the run
+  // ends here.
+  task check_first_record(int unsigned h, longint unsigned from, string what);
+    int unsigned n = 0;
+    while (!first_seen[h] && n < FirstRecordCycles) begin
+      env.wait_cycles(1);
+      n++;
+    end
+    if (!chk(
+            "prestart",
+            first_seen[h],
+            $sformatf(
+                "hart %0d retires within %0d cycles of the %s", h, FirstRecordCycles, what)
+        ))
+      idscp_report::fatal(name, $sformatf("hart %0d did not start", h));
+    if (!chk(
+            "prestart",
+            first_pc[h] == cmp_entry && first_cycle_of[h] > from,
+            $sformatf(
+                "hart %0d first record at 0x%08h (cycle %0d, %s at %0d), expected 0x%08h",
+                h,
+                first_pc[h],
+                first_cycle_of[h],
+                what,
+                from,
+                cmp_entry)
+        ))
+      idscp_report::fatal(name, $sformatf("hart %0d did not start at its restart PC", h));
+  endtask
+
   // ------------------------------------------------------------------ flow
-  // Every hart of the run is halted while the harts are held and the control core is not yet
-  // released.
+  // Step 1: every hart of the run is halted while the harts are held and the control core is
+  // not yet released; RESTART_PC still holds its reset value 0.
   virtual task before_release();
     for (int unsigned h = 1; h < num_harts; h++) begin
       if (!hart_mask[h]) continue;
       halt_hart(h, "prestart");
+      check_dpc_is(h, 32'h0, "before_run", "halted after reset, RESTART_PC at its reset value");
     end
   endtask
 
-  task wait_run_bits();
+  // Step 2: RESTART_PC written, RUN not yet set.
+  task before_run(int unsigned i);
+    word_t v;
+    for (int unsigned h = 1; h < num_harts; h++) begin
+      int unsigned n = 0;
+      if (!hart_mask[h]) continue;
+      do begin
+        sba_read_word(RcBase + RcRestartPc + 4 * h, v);
+        n++;
+      end while (v != cmp_entry && n < PollLimit);
+      if (!chk(
+              "before_run",
+              v == cmp_entry,
+              $sformatf(
+                  "RESTART_PC[%0d] 0x%08h, expected 0x%08h", h, v, cmp_entry)
+          ))
+        idscp_report::fatal(name, "the firmware never wrote the restart PC");
+    end
+    sba_read_word(RcBase + RcRun, v);
+    if (!chk("before_run", (v & hart_mask) == 0, $sformatf("RUN 0x%0h before the go word", v)))
+      idscp_report::fatal(name, "RUN set before the go word");
+    for (int unsigned h = 1; h < num_harts; h++) begin
+      word_t d;
+      bit err;
+      if (!hart_mask[h]) continue;
+      check_still_halted(h, "before_run", "before RUN");
+      check_dpc_is(h, cmp_entry, "before_run", "before RUN");
+      if (!pruns[i].dpc_write) continue;
+      acc(h, AccCsr | AccWrite | CsrDpc, cmp_entry + DpcWriteOfs, d, err);
+      void'(chk("before_run", !err, $sformatf("hart %0d dpc write without error", h)));
+      check_dpc_is(h, cmp_entry, "before_run", "before RUN after a dpc write");
+    end
+    for (int unsigned h = 1; h < num_harts; h++) begin
+      word_t st;
+      bit ok;
+      if (!pruns[i].early_resume[h]) continue;
+      wr(hreg(h, HartCtrlOfs), CtrlResume);
+      env.wait_cycles(ResumeSettle);
+      wait_halted(h, 1'b0, st, ok);
+      void'(chk(
+          "before_run",
+          ok,
+          $sformatf(
+              "hart %0d resumed before RUN leaves the halt (status 0x%0h)", h, st)
+      ));
+    end
+    env.wait_cycles(RunSettle);
+    for (int unsigned h = 1; h < num_harts; h++) begin
+      if (!pruns[i].early_resume[h]) continue;
+      void'(chk(
+          "before_run",
+          !first_seen[h],
+          $sformatf(
+              "hart %0d resumed before RUN retires nothing (first record at 0x%08h)",
+              h,
+              first_pc[h])
+      ));
+    end
+  endtask
+
+  // Step 3: the go word (written after go_cycle), then RUN.
+  task set_run(output longint unsigned go_cycle);
     word_t v = '0;
-    int unsigned err = 0;
     int unsigned n = 0;
+    // The scoreboard's history of the go word holds the new value before the write, so that a
+    // firmware load that sees it before the model memory is written is accepted.
+    begin
+      word_t q[$];
+      if (env.sb.mbox_hist.exists(RunGo)) q = env.sb.mbox_hist[RunGo];
+      q.push_back(RunGoValue);
+      env.sb.mbox_hist[RunGo] = q;
+    end
+    go_cycle = env.cycle();
+    sba_write_ok(RunGo, RunGoValue, SbSize32, "prestart");
     do begin
-      sba_read(RcBase + RcRun, SbSize32, v, err);
-      if (err != 0) sba_clear_error(SbSize32);
+      sba_read_word(RcBase + RcRun, v);
       n++;
     end while ((v & hart_mask) != hart_mask && n < PollLimit);
     if (!chk(
@@ -140,93 +307,49 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     idscp_report::info(name, $sformatf("RUN 0x%0h seen at cycle %0d", v, env.cycle()));
   endtask
 
-  task check_held(int unsigned h);
-    word_t st;
-    word_t dpc;
-    status(h, st);
-    void'(chk(
-        "prestart",
-        st[0] && cause_of(
-            st
-        ) == CauseHaltReq,
-        $sformatf(
-            "hart %0d after RUN: HART_STATUS 0x%0h (halted, cause 3)", h, st)
-    ));
-    void'(chk(
-        "prestart",
-        !first_seen[h],
-        $sformatf(
-            "hart %0d retired nothing while halted (first record at 0x%08h, cycle %0d)",
-            h,
-            first_pc[h],
-            first_cycle_of[h])
-    ));
-    read_csr(h, CsrDpc, dpc, "prestart");
-    void'(chk(
-        "prestart",
-        dpc == cmp_entry,
-        $sformatf(
-            "hart %0d halted after RUN: dpc 0x%08h, expected the restart PC 0x%08h",
-            h,
-            dpc,
-            cmp_entry)
-    ));
-  endtask
-
-  task resume_and_check(int unsigned h);
-    longint unsigned resume_cycle;
-    int unsigned n = 0;
-    wr(hreg(h, HartCtrlOfs), CtrlResume);
-    resume_cycle = env.cycle();
-    while (!first_seen[h] && n < FirstRecordCycles) begin
-      env.wait_cycles(1);
-      n++;
-    end
-    void'(chk(
-        "prestart",
-        first_seen[h],
-        $sformatf(
-            "hart %0d retires within %0d cycles of the resume", h, FirstRecordCycles)
-    ));
-    // A hart that did not start at its restart PC runs other code and never reaches its verdict:
-    // the run ends here.
-    if (!first_seen[h]) idscp_report::fatal(name, $sformatf("hart %0d did not start", h));
-    if (!chk(
-            "prestart",
-            first_pc[h] == cmp_entry && first_cycle_of[h] > resume_cycle,
-            $sformatf(
-                "hart %0d first record at 0x%08h (cycle %0d, resume at %0d), expected the %s 0x%08h",
-                h,
-                first_pc[h],
-                first_cycle_of[h],
-                resume_cycle,
-                "restart PC",
-                cmp_entry)
-        ))
-      idscp_report::fatal(name, $sformatf("hart %0d did not start at its restart PC", h));
-  endtask
-
   virtual task body();
+    int only = -1;
+    // +prestart_run=<i> runs run i alone (for reading one run's failure).
+    void'($value$plusargs("prestart_run=%d", only));
     insert_first_filter();
     foreach (pruns[i]) begin
-      if (i != 0) begin
+      longint unsigned go_cycle;
+      if (only >= 0 && i != only) continue;
+      if (i != 0 && only < 0) begin
         print_stats();
         env.final_check();
       end
       select_prestart_run(i);
-      idscp_report::info(
-          name, $sformatf(
-          "run %0d: firmware %s, compute %s, harts 0x%0h", i, cc_prog, cmp_prog, hart_mask));
+      idscp_report::info(name, $sformatf(
+                         "run %0d: firmware %s, compute %s, harts 0x%0h, resumed before RUN 0x%0h",
+                         i,
+                         cc_prog,
+                         cmp_prog,
+                         hart_mask,
+                         pruns[i].early_resume
+                         ));
       foreach (first_seen[h]) first_seen[h] = 1'b0;
       load_files();
       env.axi_mem.mem.delete();
       reset_and_boot();
-      wait_run_bits();
+      before_run(i);
+      set_run(go_cycle);
       env.wait_cycles(RunSettle);
-      for (int unsigned h = 1; h < num_harts; h++) if (hart_mask[h]) check_held(h);
-      for (int unsigned h = num_harts - 1; h >= 1; h--) begin
+      for (int unsigned h = 1; h < num_harts; h++) begin
         if (!hart_mask[h]) continue;
-        resume_and_check(h);
+        if (pruns[i].early_resume[h]) begin
+          check_first_record(h, go_cycle, "go word");
+        end else begin
+          check_still_halted(h, "prestart", "after RUN");
+          check_dpc_is(h, cmp_entry, "prestart", "halted after RUN");
+        end
+      end
+      for (int unsigned h = num_harts - 1; h >= 1; h--) begin
+        longint unsigned resume_cycle;
+        if (!hart_mask[h] || pruns[i].early_resume[h]) continue;
+        wr(hreg(h, HartCtrlOfs), CtrlResume);
+        resume_cycle = env.cycle();
+        check_first_record(h, resume_cycle, "resume");
         env.wait_cycles(ResumeGap);
       end
       wait_done();
