@@ -148,11 +148,15 @@ In priority order, for the instruction of hart h in W (not killed):
    MIE = MPIE, MPIE = 1), WFI (sleep; younger killed; redirect to pc + length), FENCE.I DONE
    (redirect to pc + length), divide (commits; retires at its completion).
 
-A trap writes mepc, mcause (interrupts with bit 31 set), mtval (0 where not listed), MPIE = MIE,
-MIE = 0, and redirects hart h to mtvec: direct mode BASE, vectored mode {BASE[31:7], cause, 00} for
-interrupts (in vectored mode mtvec bits [6:2] read as zero). Only hart h's younger instructions
-are flushed; other harts are not affected. Interrupt priority: MEI (11), MSI (3), MTI (7), then
-local interrupts 16..31, lower number first.
+A trap writes mepc, mcause (interrupts with bit 31 set), mtval, MPIE = MIE, MIE = 0, and
+redirects hart h to mtvec: direct mode BASE, vectored mode {BASE[31:7], cause, 00} for interrupts
+(in vectored mode mtvec bits [6:2] read as zero). Only hart h's younger instructions are
+flushed; other harts are not affected. Interrupt priority: MEI (11), MSI (3), MTI (7), then local
+interrupts 16..31, lower number first.
+
+mtval: the instruction bits for an illegal instruction (a compressed one in [15:0]), the PC for an
+EBREAK, the address of the faulting halfword for an instruction access fault (the PC, or PC + 2
+when only the second half of a 32-bit instruction faults); 0 where not listed.
 
 ``lsu_commit`` is driven for every ``lsu_rsp``: commit = 1 if no interrupt, parity stop, debug
 entry or exception found before the LSU (a load or store trigger with action exception) is taken
@@ -182,6 +186,9 @@ Retire record
 taken trap: hart, PC, raw instruction (compressed in [15:0]), rd_we/rd/rd_wdata (x0 writes are not
 reported as writes), mem_valid/mem_write/mem_addr/mem_wdata/mem_be for loads, stores, AMO, LR and
 SC, trap = 1 and cause = mcause value for a trap (the PC is that of the trapping instruction).
+The raw instruction of an instruction access fault is 0 when its first halfword faults; when only
+the second half of a 32-bit instruction faults, bits [15:0] hold the first half and bits [31:16]
+are 0.
 For an AMO, mem_wdata is the value written (the AMO function of the old word, which is rd_wdata,
 and rs2), computed from the registered record between its flops and the output; a failed SC
 (rd = 1) reports no memory access. minstret counts retired instructions, not traps.
@@ -203,6 +210,11 @@ Run control
 
 * After reset every hart is held. When ``run`` is 1 and the hart has not been started since reset
   or restart, the pipeline presents ``redirect_w_o`` to ``restart_pc`` and the hart starts.
+* A hart halted by the debugger before that start: dpc reads ``restart_pc`` (the value the run
+  controller presents now, the PC the hart will start at) and an abstract write of dpc is
+  ignored; a resume only leaves the halt (no redirect), and the hart starts at ``restart_pc``
+  when ``run`` is 1. A start taken while the hart is halted (``run`` set during the halt) loads
+  dpc with ``restart_pc`` and the hart stays halted, so a resume continues there.
 * ``run`` = 0: fetch gated (``fetch_en_o`` = 0) and issue stops at an instruction boundary;
   instructions in flight complete. Setting ``run`` resumes issue in the next cycle.
 * ``quiesce_req``: fetch gated, issue stopped; the hart's in-flight instructions drain (at most
@@ -259,9 +271,10 @@ Debug
   divide, then halts (``halted`` = 1, cause 3, dpc = PC of the next instruction).
 * EBREAK with dcsr.ebreakm, trigger with action halt: halt at W as above with dpc = the
   instruction's PC (not executed).
-* ``resume_req`` pulse on a halted hart: leaves halt and redirects to dpc. If ``step`` is 1 the
-  hart issues exactly one instruction (interrupts disabled) and halts again with cause 4 after it
-  retires or traps (dpc = next PC, the handler's entry after a trap).
+* ``resume_req`` pulse on a halted hart: leaves halt and redirects to dpc (a hart not yet
+  started: see Run control). If ``step`` is 1 the hart issues exactly one instruction
+  (interrupts disabled) and halts again with cause 4 after it retires or traps (dpc = next PC,
+  the handler's entry after a trap).
 * Abstract access (``acc_valid`` pulse) on a halted hart: GPR (``acc_csr`` = 0, ``acc_addr[4:0]``,
   x0 reads 0 and ignores writes) or CSR (``acc_csr`` = 1, any CSR of the list above plus dcsr and
   dpc; read-only CSRs ignore writes). ``acc_done`` pulses two cycles later with ``acc_rdata`` (the
