@@ -1895,16 +1895,19 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
 * ``top_cc_fence`` (server-main, bringup-min; firmware ``cc_fence``, ``cc_fence_2`` in bring-up,
   control core alone): ``FENCE`` right behind a control-core TCM store (control-core chapter,
   Data accesses and ordering). 40 probes from the ITCM, each a word or halfword store to the
-  DTCM, nothing, a ``nop`` or a ``c.nop``, a ``FENCE`` and two loads requested from decode (word,
-  halfword and byte, signed and unsigned, at several offsets) of the stored word and of the next
-  word; in bank 0, in bank 1, and with the store in one bank and the loads in the other. The
+  DTCM, nothing, a ``nop`` or a ``c.nop``, a ``FENCE`` and two aligned TCM loads whose base
+  register is ready in decode (word, halfword and byte, signed and unsigned, at several offsets)
+  of the stored word and of the next word; in bank 0, in bank 1, and with the store in one bank and the loads in the other. The
   firmware checks every loaded value against the value the assembler computed from the stored
   value and the word's pattern (verdict); every retire record is compared with the reference
   model; both loads of every probe must complete within the run's cycle budget; the design's
   assertions are on (``RspOnlyWhenWaiting`` of the writeback memory stage among them); both
   DTCM areas are read back through the AXI subordinate and compared with the model memory. A
   second run repeats the probes while the AXI subordinate reads the same areas, so that the
-  control core's accesses meet the subordinate's in the DTCM arbiters.
+  control core's accesses meet the subordinate's in the DTCM arbiters. Result (``make test
+  TESTS=top_cc_fence``, seed 1): both configurations pass; a core that requests a load's read
+  from decode while writeback still holds the ``FENCE`` fails ``RspOnlyWhenWaiting`` at the
+  first probe.
 * ``top_cmp_ifault`` (server-main; firmware ``cc_boot_ifault``, program ``ifault_cmp`` on hart 1
   from ITCM 0x2000): instruction access faults on the second halfword of a 32-bit instruction
   (RISC-V privileged specification, Machine Trap Value Register: mtval is the address of the
@@ -1915,7 +1918,8 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   with cause 1, mepc = word + 2, mtval = word + 4: the handler's CSR reads are compared with the
   reference model and with Spike (whose memory ends at the same addresses), the trap records
   are counted, and the trap log is read back through the AXI subordinate and compared with these
-  values.
+  values. Result (``make test TESTS=top_cmp_ifault``, seed 1): passes; a pipeline that gives
+  such a fault mtval = PC fails all three.
 * ``top_dbg_prestart`` (server-main, bringup-min; firmware ``cc_boot_tcm_g`` or ``cc_boot_ext_g``
   with ``crc_tcm`` or ``crc_ext`` on hart 1, then ``cc_boot_ext4_g`` with ``crc_ipc4`` or
   ``cc_boot_ext2_g`` with ``crc_mt_2`` on every compute hart; the ``_g`` builds of ``cc_boot.c``
@@ -1931,7 +1935,9 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   start at the restart PC; after the resume (HART_CTRL = 2, the harts from the highest down)
   each hart's first retire record must come after the resume at the restart PC. The programs
   then run to their verdicts, every record compared with the reference model and Spike's
-  commit log.
+  commit log. Result (``make test TESTS=top_dbg_prestart``, seed 1): both configurations pass
+  (96 checks in server-main, 58 in bring-up); a pipeline whose halt before the first start
+  leaves dpc at 0 fails (dpc 0 before and after RUN, first record at 0).
 
 Triplication checks (make lint, make elab)
 ------------------------------------------
