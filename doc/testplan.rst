@@ -1938,18 +1938,38 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
   TESTS=top_cc_fence``, seed 1): both configurations pass; a core that requests a load's read
   from decode while writeback still holds the ``FENCE`` fails ``RspOnlyWhenWaiting`` at the
   first probe.
-* ``top_cmp_ifault`` (server-main; firmware ``cc_boot_ifault``, program ``ifault_cmp`` on hart 1
-  from ITCM 0x2000): instruction access faults on the second halfword of a 32-bit instruction
-  (RISC-V privileged specification, Machine Trap Value Register: mtval is the address of the
-  portion that faulted). Three words hold ``c.nop`` (0x0001) and 0x0013, the low halfword of
-  ``addi x0, x0, 0``: ITCM 0xFFFC (0x1_0000 is past the ITCM), external 0x8000_0FFC (the bench
-  answers the line 0x8000_1000 with SLVERR) and 0x8FFF_FFFC (0x9000_0000 is in the device
-  segment, which is not fetched). At each the ``c.nop`` retires and the next instruction traps
-  with cause 1, mepc = word + 2, mtval = word + 4: the handler's CSR reads are compared with the
-  reference model and with Spike (whose memory ends at the same addresses), the trap records
-  are counted, and the trap log is read back through the AXI subordinate and compared with these
-  values. Result (``make test TESTS=top_cmp_ifault``, seed 1): passes; a pipeline that gives
-  such a fault mtval = PC fails all three.
+* ``top_cmp_ifault`` (server-main; firmware ``cc_boot_ifault`` with program ``ifault_cmp`` on
+  hart 1, then ``cc_boot_ifault4`` with ``ifault_cmp4`` on harts 1..4 at once, from ITCM 0x2000):
+  instruction access faults on the second halfword of a 32-bit instruction (RISC-V privileged
+  specification, Machine Trap Value Register: mtval is the address of the portion that faulted;
+  compute-pipeline chapter, Commit). Three 256-byte areas end where fetching ends: at ITCM
+  0x1_0000 (past the ITCM), at external 0x8000_1000 (the bench answers that line with SLVERR) and
+  at 0x9000_0000 (the device segment, which is not fetched); each ends with ``c.nop`` at E - 4
+  and 0x0013, the low halfword of ``addi x0, x0, 0``, at E - 2. Each hart calls the 16 probes of
+  each area twice: jumps to E - 2 or E - 4 that the branch target buffer predicts on the second
+  pass (a ``c.j`` alone in its block or behind a divide whose result the next instruction needs,
+  in the jump's block or the block before; a 32-bit ``jal`` that itself straddles two blocks, one
+  at halfword 1; a taken ``beq``), and a straight-line run of mixed 16- and 32-bit code that
+  falls through into E - 2, entered at nine points from E - 192 to E - 2, across a divide and its
+  dependent add at E - 24 (the fetch buffer fills behind the stall). Each probe traps at F =
+  E - 2 with cause 1, mepc = F and mtval = F + 2: every retire record (the trap record and the
+  handler's CSR reads among them) is compared with the reference model and with Spike (whose
+  memory ends at the same addresses), each hart's trap records are counted (96), its trap log is
+  read back through the AXI subordinate and compared with these values, and the programs check
+  the log after every probe. Probes of the fetch buffers (``idscp_top_cmp_ifault_probes.svh``)
+  count the pops of straddling heads by the way the buffer presents them (residue register or
+  the two entries; front-end chapter, Head instruction and pop), the pops of such heads whose
+  second block faults (at least one per trap) and how the residue of those was loaded (at a pop,
+  at the head, from a write; each reached). Result (``make test TESTS=top_cmp_ifault``, seed 1):
+  passes. Every straddling head of both runs was presented through the residue register (run 0:
+  940 pops, 96 with a faulting second block, their residue loaded at a pop 54 times, at the head
+  6, from a write 36; run 1: 940 to 960 pops per hart, 96 faulting, 54 at a pop and 42 from a
+  write); none through the two entries, which with this front end does not occur: a head block
+  left by a pop with only the first half of a straddling instruction moves it to the residue at
+  that edge, a block that reaches the head with only that halfword moves it there in the next
+  cycle, and the room rule (two blocks buffered or in flight) keeps the next block out of the
+  buffer until then. Each probe checks mtval = F + 2, so a pipeline that gives such a fault
+  mtval = PC fails every probe.
 * ``top_dbg_prestart`` (server-main, bringup-min; firmware ``cc_boot_tcm_g`` or ``cc_boot_ext_g``
   with ``crc_tcm`` or ``crc_ext`` on hart 1, then ``cc_boot_ext4_g`` with ``crc_ipc4`` or
   ``cc_boot_ext2_g`` with ``crc_mt_2`` on every compute hart; the ``_g`` builds of ``cc_boot.c``

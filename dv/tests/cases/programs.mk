@@ -392,14 +392,20 @@ $(eval $(call sw_program,cc_fence,CC,link_cc.ld,crt0_cc.S cc_fence.S,-DBANK1_ARE
 $(eval $(call sw_program,cc_fence_2,CC,link_cc.ld,crt0_cc.S cc_fence.S,-DBANK1_AREA=0x00100C00))
 
 # Instruction access faults on the second halfword of a 32-bit instruction (top_cmp_ifault,
-# server-main: hart 1 from ITCM 0x2000, faults at the ITCM end and in external memory). Spike's
-# memory ends where the design's fetch faults: after ITCM 0xFFFF, before 0x8000_1000 (an erroring
-# line in the bench) and at the end of segment 8.
-SPIKE_MEM_IFAULT := 0x2000:0xe000,0x100000:0x1000,0x80000000:0x1000,0x8ffff000:0x1000
+# server-main: from ITCM 0x2000, faults at the ITCM end and in external memory; ifault_cmp on
+# hart 1, ifault_cmp4 on harts 1..4 at once). Spike's memory ends where the design's fetch
+# faults: after ITCM 0xFFFF, before 0x8000_1000 (an erroring line in the bench) and at the end of
+# segment 8; it holds the first 12 KB of the DTCM (the trap logs from offset 0x1000).
+SPIKE_MEM_IFAULT := 0x2000:0xe000,0x100000:0x3000,0x80000000:0x1000,0x8ffff000:0x1000
 $(eval $(call sw_program,cc_boot_ifault,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
   -DCMP_ENTRY=0x2000u -DCMP_RESULT=0u))
 $(eval $(call sw_program,ifault_cmp,CMP,link_cmp_ifault.ld,crt0_cmp.S ifault_cmp.S,))
 $(eval $(call sw_spike,ifault_cmp,$(SPIKE_MEM_IFAULT)))
+$(eval $(call sw_program,cc_boot_ifault4,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
+  -DCMP_ENTRY=0x2000u -DCMP_HARTS=0x1E -DCMP_RESULT=0u))
+$(eval $(call sw_program,ifault_cmp4,CMP,link_cmp_ifault.ld,crt0_cmp.S ifault_cmp.S,\
+  -DCMP_HARTS=0x1E))
+$(eval $(call sw_spike,ifault_cmp4,$(SPIKE_MEM_IFAULT),1 2 3 4))
 
 # Compute harts halted before their first start (top_dbg_prestart): the boot firmware sets RUN
 # only once the bench writes the go word (CMP_RUN_GATE); crc_mt_2: CRC32 on compute harts 1 and
