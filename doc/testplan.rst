@@ -1973,21 +1973,24 @@ debug claim read (a time-out of the watchdog, a deadlock, a held push, a claimed
 * ``top_dbg_prestart`` (server-main, bringup-min; firmware ``cc_boot_tcm_g`` or ``cc_boot_ext_g``
   with ``crc_tcm`` or ``crc_ext`` on hart 1, then ``cc_boot_ext4_g`` with ``crc_ipc4`` or
   ``cc_boot_ext2_g`` with ``crc_mt_2`` on every compute hart; the ``_g`` builds of ``cc_boot.c``
-  set RUN only after the bench's go word): compute harts halted by the debugger before their
-  first start (compute-pipeline chapter, Run control; debug chapter). With the harts held and
-  the control core not yet released, the debugger halts each hart of the run (HART_STATUS
-  halted, cause 3, HALTED bit; dpc reads 0, the reset value of RESTART_PC). Once the system bus
-  reads RESTART_PC written and RUN still 0, dpc reads the restart PC; in the second run a
-  debugger write of dpc leaves it reading the restart PC, and hart 1 is resumed before RUN (it
-  leaves the halt and retires nothing). After the go word the firmware sets RUN; once the
-  system bus reads the RUN bits set, each hart still halted must be halted with cause 3, have
-  retired nothing and read dpc equal to its restart PC, and the hart resumed before RUN must
-  start at the restart PC; after the resume (HART_CTRL = 2, the harts from the highest down)
-  each hart's first retire record must come after the resume at the restart PC. The programs
-  then run to their verdicts, every record compared with the reference model and Spike's
-  commit log. Result (``make test TESTS=top_dbg_prestart``, seed 1): both configurations pass
-  (96 checks in server-main, 58 in bring-up); a pipeline whose halt before the first start
-  leaves dpc at 0 fails (dpc 0 before and after RUN, first record at 0).
+  write each started hart's RESTART_PC first as the entry + 0xA40, then, after the bench's first
+  gate word, as the entry, and set RUN only after the bench's go word): compute harts halted by
+  the debugger before their first start (compute-pipeline chapter, Run control; debug chapter).
+  With the harts held and the control core not yet released, the debugger halts each hart of the
+  run (HART_STATUS halted, cause 3, HALTED bit; dpc reads 0, the reset value of RESTART_PC). Once
+  the system bus reads the first restart PC written and RUN still 0, dpc reads that value; after
+  the first gate word, once the system bus reads the entry in RESTART_PC, dpc reads the entry
+  (dpc follows RESTART_PC before the start). In the second run a debugger write of dpc leaves it
+  reading the present restart PC in both phases, hart 1 is resumed in the first phase and, in
+  server-main, hart 2 in the second (each leaves the halt and retires nothing). After the go word
+  the firmware sets RUN; once the system bus reads the RUN bits set, each hart still halted must
+  be halted with cause 3, have retired nothing and read dpc equal to the entry, and the harts
+  resumed before RUN must start at the entry, the last restart PC; after the resume (HART_CTRL =
+  2, the harts from the highest down) each hart's first retire record must come after the resume
+  at the entry. The programs then run to their verdicts, every record compared with the
+  reference model and Spike's commit log. Result (``make test TESTS=top_dbg_prestart``, seed 1):
+  both configurations pass (128 checks in server-main, 76 in bring-up); a pipeline whose halt
+  before the first start leaves dpc at 0 fails (dpc 0 before and after RUN, first record at 0).
 
 Triplication checks (make lint, make elab)
 ------------------------------------------

@@ -407,10 +407,11 @@ $(eval $(call sw_program,ifault_cmp4,CMP,link_cmp_ifault.ld,crt0_cmp.S ifault_cm
   -DCMP_HARTS=0x1E))
 $(eval $(call sw_spike,ifault_cmp4,$(SPIKE_MEM_IFAULT),1 2 3 4))
 
-# Compute harts halted before their first start (top_dbg_prestart): the boot firmware sets RUN
-# only once the bench writes the go word (CMP_RUN_GATE); crc_mt_2: CRC32 on compute harts 1 and
-# 2 at once from external memory (bring-up).
-SW_RUN_GATE := -DCMP_RUN_GATE=0x52554E21u
+# Compute harts halted before their first start (top_dbg_prestart): the boot firmware writes the
+# restart PCs CMP_ENTRY + 0xA40 first and CMP_ENTRY once the bench writes the first gate word
+# (CMP_PRE_GATE), and sets RUN only once the bench writes the go word (CMP_RUN_GATE); crc_mt_2:
+# CRC32 on compute harts 1 and 2 at once from external memory (bring-up).
+SW_RUN_GATE := -DCMP_PRE_GATE=0x50524531u -DCMP_RUN_GATE=0x52554E21u
 $(eval $(call sw_program,cc_boot_tcm_g,CC,link_cc.ld,crt0_cc.S cc_boot.c,\
   -DCMP_ENTRY=0x2000u $(SW_RUN_GATE)))
 $(eval $(call sw_program,cc_boot_ext_g,CC,link_cc.ld,crt0_cc.S cc_boot.c,\

@@ -7,25 +7,30 @@
 //  1. Before the control core is released the debugger writes HART_CTRL[h] = 1 for every hart h
 //     of the run and waits for HART_STATUS[h] halted with cause 3 (and HALTED bit h); dpc reads
 //     the reset value of RESTART_PC (0).
-//  2. The firmware (cc_boot.c built with CMP_RUN_GATE) writes RESTART_PC[h] and waits for the
-//     go word. Once the system bus reads RESTART_PC[h] equal to the entry and RUN still 0, dpc
-//     of each hart reads the restart PC. In run 1 a debugger write of dpc (restart PC + 0x100)
-//     on each hart leaves it reading the restart PC, and hart 1 is resumed here, before RUN: it
-//     must leave the halt and retire nothing.
-//  3. The test writes the go word (mailbox AUX(0), through the system bus); the firmware sets
-//     RUN. Once the system bus reads the run's RUN bits set, each hart still halted must be
-//     halted with cause 3, have retired nothing and read dpc equal to the restart PC; a hart
-//     resumed before RUN must start at the restart PC.
-//  4. The test resumes each halted hart (HART_CTRL[h] = 2, halt request cleared; the highest
+//  2. The firmware (cc_boot.c built with CMP_PRE_GATE and CMP_RUN_GATE) writes RESTART_PC[h] =
+//     entry + 0xA40 and waits for the first gate word. Once the system bus reads that value in
+//     RESTART_PC[h] and RUN still 0, dpc of each hart reads it. In run 1 a debugger write of dpc
+//     (the value + 0x100) on each hart leaves it reading the value, and hart 1 is resumed here,
+//     before RUN: it must leave the halt and retire nothing.
+//  3. The test writes the first gate word (mailbox AUX(0), through the system bus); the firmware
+//     writes RESTART_PC[h] = entry and waits for the go word. Once the system bus reads the entry
+//     in RESTART_PC[h] and RUN still 0, dpc of each hart still halted reads the entry; in run 1
+//     a dpc write (entry + 0x100) leaves it reading the entry, and in server-main hart 2 is
+//     resumed here (it leaves the halt and retires nothing).
+//  4. The test writes the go word (AUX(0)); the firmware sets RUN. Once the system bus reads the
+//     run's RUN bits set, each hart still halted must be halted with cause 3, have retired
+//     nothing and read dpc equal to the entry; a hart resumed before RUN must start at the entry,
+//     the last restart PC.
+//  5. The test resumes each halted hart (HART_CTRL[h] = 2, halt request cleared; the highest
 //     hart first, 40 cycles apart): its first retire record comes after the resume at the
-//     restart PC.
+//     entry.
 // The programs then run to their verdicts: every retire record is compared with the reference
 // model started at the restart PC and with Spike's commit log, and the firmware's verdict and
 // each hart's result and done words are checked.
 //   run 0: hart 1 alone (server-main: cc_boot_tcm_g, crc_tcm from ITCM 0x2000; bring-up:
 //          cc_boot_ext_g, crc_ext from external memory 0x8000_0000);
 //   run 1: every compute hart (cc_boot_ext4_g with crc_ipc4, or cc_boot_ext2_g with crc_mt_2,
-//          from external memory), hart 1 resumed before RUN.
+//          from external memory), hart 1 resumed in step 2, in server-main hart 2 in step 3.
 // +prestart_run=<i> runs run i alone. Uses the register map and helpers of idscp_top_dbg_test;
 // records pass through a filter that notes each hart's first record before the scoreboard
 // compares it.
@@ -36,13 +41,16 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     string cmp_prog;
     word_t entry;
     int unsigned mask;
-    int unsigned early_resume;  // harts resumed before RUN
-    bit dpc_write;  // a debugger write of dpc before RUN on every hart of the run
+    int unsigned pre_resume;  // harts resumed while RESTART_PC holds its first value
+    int unsigned early_resume;  // harts resumed once RESTART_PC holds the entry, before RUN
+    bit dpc_write;  // debugger writes of dpc before RUN on every halted hart of the run
   } prestart_run_t;
 
   localparam word_t RcRestartPc = 32'h040;  // + 4 * hart
   localparam word_t RunGo = MboxBase + 32'hC0;  // AUX(0): the firmware's go word
   localparam word_t RunGoValue = 32'h5255_4E21;  // CMP_RUN_GATE of the _g firmware builds
+  localparam word_t PreGateValue = 32'h5052_4531;  // CMP_PRE_GATE of the _g firmware builds
+  localparam word_t PreEntryOfs = 32'hA40;  // first restart PC = entry + this (cc_boot.c)
   localparam word_t DpcWriteOfs = 32'h100;
   // Cycles after RUN is seen set before the harts are inspected (the run bit reaches the
   // pipeline in the cycle after the write; the start is taken a few cycles later).
@@ -61,12 +69,13 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
   endfunction
 
   function void add_prestart_run(string cc, string cmp, word_t entry, int unsigned mask,
-                                 int unsigned early_resume, bit dpc_write);
+                                 int unsigned pre_resume, int unsigned early_resume, bit dpc_write);
     prestart_run_t r;
     r.cc_prog = cc;
     r.cmp_prog = cmp;
     r.entry = entry;
     r.mask = mask;
+    r.pre_resume = pre_resume;
     r.early_resume = early_resume;
     r.dpc_write = dpc_write;
     pruns.push_back(r);
@@ -78,11 +87,11 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
       idscp_report::fatal(name, $sformatf("no programs for %0d harts", env.cfg.num_cmp_harts));
     num_harts = env.cfg.num_cmp_harts + 1;
     if (main_cfg) begin
-      add_prestart_run("cc_boot_tcm_g", "crc_tcm", CmpEntryTcm, 32'h2, 32'h0, 1'b0);
-      add_prestart_run("cc_boot_ext4_g", "crc_ipc4", CmpEntryExt, 32'h1E, 32'h2, 1'b1);
+      add_prestart_run("cc_boot_tcm_g", "crc_tcm", CmpEntryTcm, 32'h2, 32'h0, 32'h0, 1'b0);
+      add_prestart_run("cc_boot_ext4_g", "crc_ipc4", CmpEntryExt, 32'h1E, 32'h2, 32'h4, 1'b1);
     end else begin
-      add_prestart_run("cc_boot_ext_g", "crc_ext", CmpEntryExt, 32'h2, 32'h0, 1'b0);
-      add_prestart_run("cc_boot_ext2_g", "crc_mt_2", CmpEntryExt, 32'h6, 32'h2, 1'b1);
+      add_prestart_run("cc_boot_ext_g", "crc_ext", CmpEntryExt, 32'h2, 32'h0, 32'h0, 1'b0);
+      add_prestart_run("cc_boot_ext2_g", "crc_mt_2", CmpEntryExt, 32'h6, 32'h2, 32'h0, 1'b1);
     end
     select_prestart_run(0);
     use_spike = 1'b1;
@@ -91,6 +100,7 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     env.axi_mem.rd_lat_max = 10;
     foreach (checks[c]) checks[c] = 0;
     checks["prestart"]   = 0;
+    checks["first_pc"]   = 0;
     checks["before_run"] = 0;
   endfunction
 
@@ -219,8 +229,12 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     end
   endtask
 
-  // Step 2: RESTART_PC written, RUN not yet set.
-  task before_run(int unsigned i);
+  // Steps 2 and 3: RESTART_PC[h] of every hart of the run holds pc (the firmware's first value,
+  // then the entry), RUN is not yet set. The harts of halted_mask are still halted and read dpc
+  // equal to pc (also after a dpc write when the run makes them); those of resume_mask are then
+  // resumed, leave the halt and retire nothing. cat: the check category.
+  task restart_pc_phase(int unsigned i, word_t pc, int unsigned halted_mask,
+                        int unsigned resume_mask, string cat, string when);
     word_t v;
     for (int unsigned h = 1; h < num_harts; h++) begin
       int unsigned n = 0;
@@ -228,48 +242,40 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
       do begin
         sba_read_word(RcBase + RcRestartPc + 4 * h, v);
         n++;
-      end while (v != cmp_entry && n < PollLimit);
-      if (!chk(
-              "before_run",
-              v == cmp_entry,
-              $sformatf(
-                  "RESTART_PC[%0d] 0x%08h, expected 0x%08h", h, v, cmp_entry)
-          ))
+      end while (v != pc && n < PollLimit);
+      if (!chk(cat, v == pc, $sformatf("RESTART_PC[%0d] 0x%08h, expected 0x%08h", h, v, pc)))
         idscp_report::fatal(name, "the firmware never wrote the restart PC");
     end
     sba_read_word(RcBase + RcRun, v);
-    if (!chk("before_run", (v & hart_mask) == 0, $sformatf("RUN 0x%0h before the go word", v)))
+    if (!chk(cat, (v & hart_mask) == 0, $sformatf("RUN 0x%0h before the go word", v)))
       idscp_report::fatal(name, "RUN set before the go word");
     for (int unsigned h = 1; h < num_harts; h++) begin
       word_t d;
       bit err;
-      if (!hart_mask[h]) continue;
-      check_still_halted(h, "before_run", "before RUN");
-      check_dpc_is(h, cmp_entry, "before_run", "before RUN");
+      if (!halted_mask[h]) continue;
+      check_still_halted(h, cat, when);
+      check_dpc_is(h, pc, cat, when);
       if (!pruns[i].dpc_write) continue;
-      acc(h, AccCsr | AccWrite | CsrDpc, cmp_entry + DpcWriteOfs, d, err);
-      void'(chk("before_run", !err, $sformatf("hart %0d dpc write without error", h)));
-      check_dpc_is(h, cmp_entry, "before_run", "before RUN after a dpc write");
+      acc(h, AccCsr | AccWrite | CsrDpc, pc + DpcWriteOfs, d, err);
+      void'(chk(cat, !err, $sformatf("hart %0d dpc write without error", h)));
+      check_dpc_is(h, pc, cat, {when, " after a dpc write"});
     end
     for (int unsigned h = 1; h < num_harts; h++) begin
       word_t st;
       bit ok;
-      if (!pruns[i].early_resume[h]) continue;
+      if (!resume_mask[h]) continue;
       wr(hreg(h, HartCtrlOfs), CtrlResume);
       env.wait_cycles(ResumeSettle);
       wait_halted(h, 1'b0, st, ok);
       void'(chk(
-          "before_run",
-          ok,
-          $sformatf(
-              "hart %0d resumed before RUN leaves the halt (status 0x%0h)", h, st)
+          cat, ok, $sformatf("hart %0d resumed before RUN leaves the halt (status 0x%0h)", h, st)
       ));
     end
     env.wait_cycles(RunSettle);
     for (int unsigned h = 1; h < num_harts; h++) begin
-      if (!pruns[i].early_resume[h]) continue;
+      if (!resume_mask[h]) continue;
       void'(chk(
-          "before_run",
+          cat,
           !first_seen[h],
           $sformatf(
               "hart %0d resumed before RUN retires nothing (first record at 0x%08h)",
@@ -279,20 +285,23 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
     end
   endtask
 
-  // Step 3: the go word (written after go_cycle), then RUN.
+  // Writes a gate word of the firmware (mailbox AUX(0), through the system bus). The
+  // scoreboard's history of the word holds the new value before the write, so that a firmware
+  // load that sees it before the model memory is written is accepted.
+  task write_gate(word_t value, string cat);
+    word_t q[$];
+    if (env.sb.mbox_hist.exists(RunGo)) q = env.sb.mbox_hist[RunGo];
+    q.push_back(value);
+    env.sb.mbox_hist[RunGo] = q;
+    sba_write_ok(RunGo, value, SbSize32, cat);
+  endtask
+
+  // Step 4: the go word (written after go_cycle), then RUN.
   task set_run(output longint unsigned go_cycle);
     word_t v = '0;
     int unsigned n = 0;
-    // The scoreboard's history of the go word holds the new value before the write, so that a
-    // firmware load that sees it before the model memory is written is accepted.
-    begin
-      word_t q[$];
-      if (env.sb.mbox_hist.exists(RunGo)) q = env.sb.mbox_hist[RunGo];
-      q.push_back(RunGoValue);
-      env.sb.mbox_hist[RunGo] = q;
-    end
     go_cycle = env.cycle();
-    sba_write_ok(RunGo, RunGoValue, SbSize32, "prestart");
+    write_gate(RunGoValue, "prestart");
     do begin
       sba_read_word(RcBase + RcRun, v);
       n++;
@@ -321,23 +330,31 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
       end
       select_prestart_run(i);
       idscp_report::info(name, $sformatf(
-                         "run %0d: firmware %s, compute %s, harts 0x%0h, resumed before RUN 0x%0h",
+                         {
+                           "run %0d: firmware %s, compute %s, harts 0x%0h, resumed before RUN ",
+                           "0x%0h (at the first restart PC) and 0x%0h (at the entry)"
+                         },
                          i,
                          cc_prog,
                          cmp_prog,
                          hart_mask,
+                         pruns[i].pre_resume,
                          pruns[i].early_resume
                          ));
       foreach (first_seen[h]) first_seen[h] = 1'b0;
       load_files();
       env.axi_mem.mem.delete();
       reset_and_boot();
-      before_run(i);
+      restart_pc_phase(i, cmp_entry + PreEntryOfs, hart_mask, pruns[i].pre_resume, "first_pc",
+                       "at the first restart PC");
+      write_gate(PreGateValue, "first_pc");
+      restart_pc_phase(i, cmp_entry, hart_mask & ~pruns[i].pre_resume, pruns[i].early_resume,
+                       "before_run", "before RUN");
       set_run(go_cycle);
       env.wait_cycles(RunSettle);
       for (int unsigned h = 1; h < num_harts; h++) begin
         if (!hart_mask[h]) continue;
-        if (pruns[i].early_resume[h]) begin
+        if (pruns[i].pre_resume[h] || pruns[i].early_resume[h]) begin
           check_first_record(h, go_cycle, "go word");
         end else begin
           check_still_halted(h, "prestart", "after RUN");
@@ -346,7 +363,7 @@ class idscp_top_dbg_prestart_test extends idscp_top_dbg_test;
       end
       for (int unsigned h = num_harts - 1; h >= 1; h--) begin
         longint unsigned resume_cycle;
-        if (!hart_mask[h] || pruns[i].early_resume[h]) continue;
+        if (!hart_mask[h] || pruns[i].pre_resume[h] || pruns[i].early_resume[h]) continue;
         wr(hreg(h, HartCtrlOfs), CtrlResume);
         resume_cycle = env.cycle();
         check_first_record(h, resume_cycle, "resume");
