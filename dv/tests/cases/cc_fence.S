@@ -19,8 +19,9 @@
  * loads are assembled uncompressed, with the loads' base register written four or more
  * instructions earlier: aligned TCM loads that only the FENCE ahead of them keeps from being
  * requested from decode (control-core chapter, Pipeline and hazards). The expected values are
- * computed by the assembler from the pattern, the stored value and the RISC-V load semantics. On the first wrong value main returns
- * 2 * probe + 1 (first load) or 2 * probe + 2 (second load). Registers: x1..x15 only (RV32E).
+ * computed by the assembler from the pattern, the stored value and the RISC-V load semantics. On
+ * the first wrong value main returns 2 * probe + 1 (first load) or 2 * probe + 2 (second load).
+ * Registers: x1..x15 only (RV32E).
  * Build parameter: BANK1_AREA, the area in DTCM bank 1 (the bank bit is offset bit
  * log2(dtcm_bytes) - 1: 0x0011_0100 in server-main, 0x0010_0C00 in bring-up). */
 #ifndef BANK1_AREA

@@ -33,9 +33,10 @@
  * mcause, mepc, mtval and s6 to the hart's trap log (count, then 16 bytes per trap) and returns to
  * ra. After each call main checks that the log holds one more trap with mcause 1, mepc = the
  * faulting instruction's address F, mtval = F + 2 and the probe number. It writes its verdict (0
- * pass, else 8 * probe + the failing check: 1 count, 2 mcause, 3 mepc, 4 mtval, 5 probe number)
- * to the hart's mailbox result word, sets the done word and returns the verdict. Registers: s0 log, s1 saved ra, s6 probe number, s2..s5 counters of the
- * runs, t5/t6 divide operands, t1..t4 the handler's. */
+ * pass, else 8 * probe + the failing check: 1 count, 2 mcause, 3 mepc, 4 mtval, 5 probe number) to
+ * the hart's mailbox result word, sets the done word and returns the verdict. Registers: s0 log,
+ * s1 saved ra, s6 probe number, s2..s5 counters of the runs, t5/t6 divide operands, t1..t4 the
+ * handler's. */
 #define MBOX_RESULT 0x00100800
 #define MBOX_DONE 0x00100820
 #define DONE_MAGIC 0xD0E5D0E5
