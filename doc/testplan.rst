@@ -1691,6 +1691,42 @@ the others (CTRL's enable among them) are unchanged; no response without an acce
 the first access after the reset is accepted within 400 cycles and every response comes within
 100 cycles of its acceptance.
 
+Test ``dv/unit/wdt_xrst_cells`` (server-main and bringup-min, its own bench): a reset of one
+domain alone while a word crosses any of the watchdog's five handshake cells (chapter, domain
+crossings, crossing resets, core-domain and always-on-domain reset alone, voter events; the
+cell's header). ``clk_core`` 2.5 ns, ``clk_aon`` 10 ns at two phases; ``rst_core_ni`` alone
+(held 1 to 40 ``clk_core`` cycles) and ``rst_aon_ni`` alone (1 to 8 ``clk_aon`` cycles), each a
+pulse of one rising edge included, asserted d ns after the time named and released at a falling
+edge of its clock; d from 0.1 ns in steps of 0.5 ns over the crossing's window. Phases: a read
+of STAGE1 accepted at each of the four ``clk_core`` edges of a ``clk_aon`` period, d up to
+59.6 ns after the acceptance (access and read-data cells, both resets; 1,920 cases); a write of
+STAGE1 under ``rst_aon_ni`` (960); the read under both resets together, ``rst_aon_ni`` released
+first (power-on; d in steps of 2 ns, 240); a stage-1 expiry of a random set of monitored harts,
+with or without a stage-2 expiry at the same edge, d up to 99.6 ns after the event cell
+accepted the word (1,600); a heartbeat pulse of random harts, d up to 99.6 ns after the
+heartbeat cell accepted the word (800); one copy of STAGE2 flipped for half a ``clk_aon``
+cycle, d up to 99.6 ns after the voter-event cell accepted the transfer (800). Checks: probes
+on the five cells' ports (``u_cdc_acc``, ``u_cdc_rdata``, ``u_cdc_hb``, ``u_cdc_evt``,
+``u_cdc_verr``: ``src_valid_i``, ``src_ready_o``, ``src_data_i`` at a source edge,
+``dst_valid_o``, ``dst_ready_i``, ``dst_data_o`` at a destination edge) find every word a
+destination takes equal to the last word its source accepted and not yet taken, each at most
+once, and none taken after both sides were in reset together; no source offers a word while its
+side is in reset; the two crossing resets overlap and the ``clk_core`` side is released after
+the ``clk_aon`` side. At the WDT block port: no response without an accepted request; after a
+core reset no response for the outstanding access; an access outstanding at ``rst_aon_ni`` gets
+one response, its normal one (read data the register's value) only before ``xrst_core_n`` falls,
+otherwise error with rdata 0 in the two cycles after it falls. After the reset the unit
+recovers: the first access is accepted within 400 cycles and every response comes within 100
+cycles; the first read (in the access phases of STAGE2, from which a stale STAGE1 word differs in
+every byte) and the reads after it (STAGE1 in the read phase under ``rst_core_ni``, all seven
+registers otherwise) equal the chapter: kept through ``rst_core_ni`` (STATUS and RESET_CAUSE
+with the expiries, COUNT 1 after a stage-2 request), reset values after ``rst_aon_ni``; FLAGS the
+harts whose heartbeat word the always-on side took after ``rst_core_ni``, after ``rst_aon_ni``
+those whose heartbeat was still in flight when the ``clk_core`` side entered reset, sent again.
+Every ``err_o`` event and every ``voter_err_o`` event belongs to a bit or transfer the
+``clk_core`` side took, once, with the chapter's fields, and every taken one leaves unless
+``rst_core_ni`` falls first; ``reset_req_o`` low after every case.
+
 Formal proofs
 -------------
 
