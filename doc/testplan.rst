@@ -583,17 +583,25 @@ mtval.
      - second run checked like ``top_crc_ext``; cover: reset with outstanding transactions
    * - Transfers from the first ``clk_core`` edge after the core reset release (AMBA AXI,
        A3.1.2; integration chapter: no wait between the release and the boot load),
-       ``boot_hold_i`` = 1: an AXI subordinate read of BOOT_CTRL (ARLEN 0, ARSIZE 2), an AXI write
-       of BOOT_CTRL (AW and W together) and an APB read of the debug module's ID register, each
-       in its own reset (the power-on release first, then ``rst_core_ni`` alone), started right
-       after the edge that follows the rise of ``rst_core_ni`` or 1, 2 or 3 edges later, the
-       rise at three phases of the cycle (36 cases); the bench drives the pins itself
+       ``boot_hold_i`` = 1, each in its own reset (the power-on release first, then
+       ``rst_core_ni`` alone), started right after the edge C that follows the rise of
+       ``rst_core_ni`` or 1, 2 or 3 edges later, the rise at three phases of the cycle: an AXI
+       subordinate read and write of BOOT_CTRL and of the timer's MTIMECMP_LO[0] (register bus),
+       an APB read of the debug module's ID register and an APB write of SB_ADDR (12 cases each);
+       an AXI write of an ITCM word with a read of a DTCM word, and a write of a DTCM word with a
+       read of an ITCM word (AW, W and AR presented together; the ITCM lane and the DTCM bank
+       alternate), 4 cases each (one rise phase per start edge: each waits for the TCM init
+       engine); 80 cases. Single beats (ARLEN/AWLEN 0, SIZE 2, WSTRB 0xF); the bench drives the
+       pins itself
      - ``top_reset_ports`` (server-main, bringup-min)
-     - every valid held until its handshake, within 64 cycles; every handshake answered once
-       within 64 cycles with its effect: one R beat (OKAY, RLAST, its RID, data 0x2: release 0,
-       boot-hold strap 1), one B (OKAY, its BID) and BOOT_CTRL read back 0x3, PRDATA 0x1D5C_D000
-       with PSLVERR 0 (wait states allowed); no further R or B in the next 64 cycles; a cycle
-       watchdog over the run
+     - every valid held until its handshake, within 64 cycles; no handshake and no completed APB
+       transfer before edge C+3; every handshake answered once with its effect: one R beat (OKAY,
+       RLAST, its RID; BOOT_CTRL 0x2: release 0, boot-hold strap 1; MTIMECMP_LO[0] 0xFFFF_FFFF,
+       its reset value; a TCM word 0, written by the init engine) within 64 cycles (a TCM access:
+       the init engine's D + 1 cycles plus 64), one B (OKAY, its BID) and the written value read
+       back through the subordinate (BOOT_CTRL 0x3); PRDATA 0x1D5C_D000 with PSLVERR 0 (wait
+       states allowed), the APB write completed with PSLVERR 0 and SB_ADDR read back through the
+       APB port; no further R or B in the next 64 cycles; a cycle watchdog over the run
    * - Four harts on independent CRC32 loops from cache, aggregate IPC target 0.85
      - ``top_ipc4`` (server-main)
      - ``IPC 4-hart`` from the last hart's start of pass 2 to the first hart's end of pass 8;
