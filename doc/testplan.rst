@@ -583,17 +583,25 @@ mtval.
      - second run checked like ``top_crc_ext``; cover: reset with outstanding transactions
    * - Transfers from the first ``clk_core`` edge after the core reset release (AMBA AXI,
        A3.1.2; integration chapter: no wait between the release and the boot load),
-       ``boot_hold_i`` = 1: an AXI subordinate read of BOOT_CTRL (ARLEN 0, ARSIZE 2), an AXI write
-       of BOOT_CTRL (AW and W together) and an APB read of the debug module's ID register, each
-       in its own reset (the power-on release first, then ``rst_core_ni`` alone), started right
-       after the edge that follows the rise of ``rst_core_ni`` or 1, 2 or 3 edges later, the
-       rise at three phases of the cycle (36 cases); the bench drives the pins itself
+       ``boot_hold_i`` = 1, each in its own reset (the power-on release first, then
+       ``rst_core_ni`` alone), started right after the edge C that follows the rise of
+       ``rst_core_ni`` or 1, 2 or 3 edges later, the rise at three phases of the cycle: an AXI
+       subordinate read and write of BOOT_CTRL and of the timer's MTIMECMP_LO[0] (register bus),
+       an APB read of the debug module's ID register and an APB write of SB_ADDR (12 cases each);
+       an AXI write of an ITCM word with a read of a DTCM word, and a write of a DTCM word with a
+       read of an ITCM word (AW, W and AR presented together; the ITCM lane and the DTCM bank
+       alternate), 4 cases each (one rise phase per start edge: each waits for the TCM init
+       engine); 80 cases. Single beats (ARLEN/AWLEN 0, SIZE 2, WSTRB 0xF); the bench drives the
+       pins itself
      - ``top_reset_ports`` (server-main, bringup-min)
-     - every valid held until its handshake, within 64 cycles; every handshake answered once
-       within 64 cycles with its effect: one R beat (OKAY, RLAST, its RID, data 0x2: release 0,
-       boot-hold strap 1), one B (OKAY, its BID) and BOOT_CTRL read back 0x3, PRDATA 0x1D5C_D000
-       with PSLVERR 0 (wait states allowed); no further R or B in the next 64 cycles; a cycle
-       watchdog over the run
+     - every valid held until its handshake, within 64 cycles; no handshake and no completed APB
+       transfer before edge C+3; every handshake answered once with its effect: one R beat (OKAY,
+       RLAST, its RID; BOOT_CTRL 0x2: release 0, boot-hold strap 1; MTIMECMP_LO[0] 0xFFFF_FFFF,
+       its reset value; a TCM word 0, written by the init engine) within 64 cycles (a TCM access:
+       the init engine's D + 1 cycles plus 64), one B (OKAY, its BID) and the written value read
+       back through the subordinate (BOOT_CTRL 0x3); PRDATA 0x1D5C_D000 with PSLVERR 0 (wait
+       states allowed), the APB write completed with PSLVERR 0 and SB_ADDR read back through the
+       APB port; no further R or B in the next 64 cycles; a cycle watchdog over the run
    * - Four harts on independent CRC32 loops from cache, aggregate IPC target 0.85
      - ``top_ipc4`` (server-main)
      - ``IPC 4-hart`` from the last hart's start of pass 2 to the first hart's end of pass 8;
@@ -1690,6 +1698,42 @@ register holds the new value when the probe saw the write executed and the old o
 the others (CTRL's enable among them) are unchanged; no response without an accepted request;
 the first access after the reset is accepted within 400 cycles and every response comes within
 100 cycles of its acceptance.
+
+Test ``dv/unit/wdt_xrst_cells`` (server-main and bringup-min, its own bench): a reset of one
+domain alone while a word crosses any of the watchdog's five handshake cells (chapter, domain
+crossings, crossing resets, core-domain and always-on-domain reset alone, voter events; the
+cell's header). ``clk_core`` 2.5 ns, ``clk_aon`` 10 ns at two phases; ``rst_core_ni`` alone
+(held 1 to 40 ``clk_core`` cycles) and ``rst_aon_ni`` alone (1 to 8 ``clk_aon`` cycles), each a
+pulse of one rising edge included, asserted d ns after the time named and released at a falling
+edge of its clock; d from 0.1 ns in steps of 0.5 ns over the crossing's window. Phases: a read
+of STAGE1 accepted at each of the four ``clk_core`` edges of a ``clk_aon`` period, d up to
+59.6 ns after the acceptance (access and read-data cells, both resets; 1,920 cases); a write of
+STAGE1 under ``rst_aon_ni`` (960); the read under both resets together, ``rst_aon_ni`` released
+first (power-on; d in steps of 2 ns, 240); a stage-1 expiry of a random set of monitored harts,
+with or without a stage-2 expiry at the same edge, d up to 99.6 ns after the event cell
+accepted the word (1,600); a heartbeat pulse of random harts, d up to 99.6 ns after the
+heartbeat cell accepted the word (800); one copy of STAGE2 flipped for half a ``clk_aon``
+cycle, d up to 99.6 ns after the voter-event cell accepted the transfer (800). Checks: probes
+on the five cells' ports (``u_cdc_acc``, ``u_cdc_rdata``, ``u_cdc_hb``, ``u_cdc_evt``,
+``u_cdc_verr``: ``src_valid_i``, ``src_ready_o``, ``src_data_i`` at a source edge,
+``dst_valid_o``, ``dst_ready_i``, ``dst_data_o`` at a destination edge) find every word a
+destination takes equal to the last word its source accepted and not yet taken, each at most
+once, and none taken after both sides were in reset together; no source offers a word while its
+side is in reset; the two crossing resets overlap and the ``clk_core`` side is released after
+the ``clk_aon`` side. At the WDT block port: no response without an accepted request; after a
+core reset no response for the outstanding access; an access outstanding at ``rst_aon_ni`` gets
+one response, its normal one (read data the register's value) only before ``xrst_core_n`` falls,
+otherwise error with rdata 0 in the two cycles after it falls. After the reset the unit
+recovers: the first access is accepted within 400 cycles and every response comes within 100
+cycles; the first read (in the access phases of STAGE2, from which a stale STAGE1 word differs in
+every byte) and the reads after it (STAGE1 in the read phase under ``rst_core_ni``, all seven
+registers otherwise) equal the chapter: kept through ``rst_core_ni`` (STATUS and RESET_CAUSE
+with the expiries, COUNT 1 after a stage-2 request), reset values after ``rst_aon_ni``; FLAGS the
+harts whose heartbeat word the always-on side took after ``rst_core_ni``, after ``rst_aon_ni``
+those whose heartbeat was still in flight when the ``clk_core`` side entered reset, sent again.
+Every ``err_o`` event and every ``voter_err_o`` event belongs to a bit or transfer the
+``clk_core`` side took, once, with the chapter's fields, and every taken one leaves unless
+``rst_core_ni`` falls first; ``reset_req_o`` low after every case.
 
 Formal proofs
 -------------
