@@ -5,9 +5,10 @@
 #                              configurations, Verible format check, structural checks
 #   make test [TESTS="a b"]    build and run the tests dv/unit/<name>/ (a name that is not a test
 #                              selects every test named <name>_*); results in build/results.txt
-#   make coverage              line and branch coverage of rtl/ (goal 90 %) and the covergroup
-#                              bins, from the coverage data of the last make test (or of the
-#                              tests TESTS selects); report in build/coverage/report.txt
+#   make coverage              line and branch coverage of rtl/ (goal 90 %) and the cover-point
+#                              bins (goal every bin), from the coverage data of the last make
+#                              test (or of the tests TESTS selects); report in
+#                              build/coverage/report.txt; fails on a missed goal
 #   make elab                  Yosys elaboration of every top: no latch, loop, undriven or
 #                              multiply driven net; triplication of the TMR-only units
 #                              (TMR_ONLY) survives synthesis
@@ -443,10 +444,12 @@ test: $(addprefix test-bench.,$(BENCH_KEYS)) test-units
 # the line and branch figures over rtl/ per unit folder and in total against COVERAGE_GOAL, the
 # exclusions of lint/coverage_exclusions.txt with their reasons, and the covergroup and
 # cover-property bins hit; build/coverage/uncovered.txt lists the points not hit and
-# build/coverage/annotated/ the annotated sources. It fails when the report cannot be made (no
-# test, a test without its coverage.dat, data it cannot parse, a tool error, a stale exclusion);
-# a missed goal is reported and listed, and is not a failure. On one command line with test it
-# runs after the tests (a failing test then stops it under -k; CI runs it as a step of its own).
+# build/coverage/annotated/ the annotated sources. It fails on a missed goal (the total line or
+# branch figure below COVERAGE_GOAL, a cover-point bin neither hit nor excluded, an excluded
+# point or bin that a test hits) and when the report cannot be made (no test, a test without
+# its coverage.dat, data it cannot parse, a tool error, a stale exclusion). On one command line
+# with test it runs after the tests (a failing test then stops it under -k; CI runs it as a step
+# of its own).
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_GOAL ?= 90
 COVERAGE_EXCLUSIONS := lint/coverage_exclusions.txt

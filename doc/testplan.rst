@@ -2097,22 +2097,26 @@ is instrumented with ``--coverage-user`` (covergroups and cover properties) and,
 fault-injection bench, ``--coverage-line``; ``lint/coverage.vlt`` leaves ``dv/`` uninstrumented,
 so the figures are of ``rtl/`` only. Each test writes ``build/unit/<test>/coverage.dat``; the
 script merges them with ``verilator_coverage`` and counts a point once per source position (hit
-when any instance, configuration or test hit it).
+when any instance, configuration or test hit it). The line and branch totals are over the
+points of the RTL files that the run's benches compile.
 
 * Line points are Verilator's statement blocks of procedural code (an always body, an if or
   else arm, a case item); branch points are the arms of if statements and of ``?:``. Continuous
   assignments and expressions have no point and toggle coverage is not measured.
+* Cover points are the bins of the covergroups and the cover properties. A cover property is
+  one bin per source position, named ``<module>.<property>`` and hit when any instance of its
+  module hits it, like a line point: the control core's 31 redirect-source properties are 31
+  bins whichever benches instantiate the core (``cc_redirect`` aims at them).
 * Exclusions (``lint/coverage_exclusions.txt``), each with its reason, left out of both the hit
   and the total count. A line or branch exclusion names a file of ``rtl/``, the text of the line
   and the point kinds; none are listed. A bin exclusion (``bin | <covergroup> | <coverpoint or
   cross> | <bin> | <reason>``) names one bin of a covergroup by Verilator's bin name (``h[0]``
   is the first bin of the array bin ``h[]``, counted from the first value of its range;
   ``a_x_b`` the cross bin of the bins ``a`` and ``b``), or one cover property (``bin | cover
-  property | <hierarchical name> | <property> | <reason>``). An exclusion whose line no longer
-  exists, whose covergroup, coverpoint, cross or cover property no source of ``rtl/`` or ``dv/``
-  declares, or whose bin the data of its covergroup does not hold fails the report; an excluded
-  point or bin that a test hits is reported as an exclusion whose reason does not hold.
-* Bin exclusions (48), by reason:
+  property | <module> | <property> | <reason>``). An exclusion whose line no longer exists, whose
+  covergroup, coverpoint, cross, module or cover property no source of ``rtl/`` or ``dv/``
+  declares, or whose bin the data of its covergroup or module does not hold fails the report.
+* Bin exclusions (47), by reason:
 
   - ``cg_interleave``, 39 bins: the bins of compute harts 5, 6 and 7 (``cp_prev`` and
     ``cp_hart`` ``h[4]`` to ``h[6]``, and the 33 bins of ``x_switch`` with either hart above 4).
@@ -2127,13 +2131,6 @@ when any instance, configuration or test hit it).
     WRAP (refill bursts) only (AXI chapter, Transactions).
   - ``cg_axi`` ``x_resp`` ``wr_x_poison``: poison is the RUSER bit of a read beat; a write
     response has no user bit, so no write is counted as poisoned.
-  - cover property ``CoverStarvedGrant`` of ``tb_top_tests.u_tb.u_dut.u_axim.u_top_arb`` (the
-    AXI manager's top-level arbiter in the complex): proved unreachable (``make formal
-    FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"``, ``doc/formal.rst``, idscp_axim_top
-    arbiter). Each control-core source has one AXI ID, so it is not accepted again before the
-    fourth cycle after an acceptance, and the group waits only in cycles that accept a
-    control-core source: no starved flag is ever set. The other instances of the property (TCM
-    RAM arbiters, the unit benches) are not excluded.
 
 * ``top_cov_cc`` (server-main, bringup-min; firmware ``cov_cc``, control core alone): the
   control-core exception causes and the interrupt that no other top-level program takes. The
@@ -2152,48 +2149,36 @@ when any instance, configuration or test hit it).
   check their data and the DTCM areas are read back. At server-main both buffers are in bank 0;
   at bringup-min (4 KB DTCM, banks split at offset 0x800) the firmware's buffer is in bank 1, so
   that run does not contend there.
-* The goal is 90 % of the line and of the branch points. A missed goal is printed and listed as
-  a missed target; the target fails only when the report cannot be made (no test, a test without
-  its data file, an unparsed line, a tool error).
+* ``CoverStarvedGrant`` of ``idscp_starve_arb`` is one bin for all the arbiter's instances. It
+  is hit in the benches of the AXI manager, the TCM and the arbiters, and in the top-level bench
+  in the TCM RAM arbiters (``u_tcm.*.u_arb``, by the second run of
+  ``top_cov_cc`` at server-main only). In the AXI manager's arbiter of the complex
+  (``u_axim.u_top_arb``) no input sequence reaches it (proof ``axim_starve``,
+  ``doc/formal.rst``, idscp_axim_top arbiter).
+* Goal (the requirements' coverage goal): 90 % of the line and of the branch points (total,
+  ``COVERAGE_GOAL``), and every cover-point bin that is not excluded hit. ``make coverage``
+  fails on a missed goal: the total line or branch figure below 90 %, a bin neither hit nor
+  excluded (listed in ``build/coverage/uncovered_bins.txt``), no cover-point bin in the data, or
+  an excluded point or bin that a test hits (its reason does not hold; the report names the
+  exclusion). It also fails when the report cannot be made: no test, a test without its data
+  file, a data file that is empty, lacks Verilator's header or holds a line that does not parse,
+  a tool error, a disagreement with ``verilator_coverage``'s own summary. The report is written
+  in every case of a missed goal, and its last lines list each miss. CI (``.ci/run``) fails when
+  ``make coverage`` fails. A selection (``make coverage TESTS="..."``) is held to the same goal.
 * The fault-injection bench (``top_seu_ctrl``, ``top_seu_array``) records its covergroups only:
   line coverage lengthened the run of the former single sample, the longest of ``make test``, by
   about half.
 
-Result (``make coverage`` after the ``make test`` of CI, seed 1, 102 tests, before the bin
-exclusions and ``top_cov_cc``): lines 99.6 % (1,578 of 1,584), branches 98.8 % (1,842 of 1,864),
-goal met; test-plan cover points 81.4 % (245 of 301; the multi-hart interleaving covergroup 24 of
-63, cover properties 8 of 12). The points not hit are in ``build/coverage/uncovered.txt`` and
-``uncovered_bins.txt``.
-
-Result of this revision (``make coverage`` after the ``make test`` of CI, seed 1, 120 tests; the
-fault-injection sample ``top_seu`` failed as a listed known issue and wrote no data, so it is left
-out): lines 99.6 %, branches 98.6 %, goal met; test-plan cover points 98.0 % (247 of 252, 47 bins
-excluded). Not hit in that run: the four ``cg_irq`` bins of local interrupt 16 (the
-context-queue hand-over) on compute harts 1..4, since the broadcast test's compute harts then
-waited for every context with a fast-page pop, and ``CoverStarvedGrant`` of the AXI manager's
-arbiter in the complex (below). The restart phase of ``top_ctq`` now waits with the hand-over
-interrupt; with that test run again and merged with the other tests of the same run (no RTL
-changed between them): cover points 99.6 % (251 of 252), only ``CoverStarvedGrant`` of the AXI
-manager's arbiter not hit.
-
-Cover points with the bin exclusions and ``top_cov_cc`` (``make coverage TESTS="..."`` after
-``make test`` of the same selection, seed 1: every top-level test but ``top_seu``, with
-``top_cov_cc``, and the unit tests ``tcm``, ``axim`` and ``common_arb``, which hold the other
-instances of the one cover property; 40 tests, all passed): 99.6 % (247 of 248, 47 bins
-excluded). Every covergroup bin that is not excluded is hit (242 of 242); ``top_cov_cc`` alone
-hits five of them (``cp_cause`` ``ecall_u``; hart 0 with ``ecall_u``, ``fetch_access`` and
-``store_access``; hart 0 with ``local17``). Cover properties: 5 of 6. ``CoverStarvedGrant`` of
-``idscp_starve_arb`` is hit in the benches of the AXI manager, the TCM and the arbiters, and in
-the top-level bench in the TCM RAM arbiters (``u_tcm.*.u_arb``, by the second run of
-``top_cov_cc`` at server-main only), but not in the AXI manager's arbiter of the complex
-(``u_axim.u_top_arb``). There the counted requesters are control-core data and the group of
-compute sources; each control-core source has one ID, so one transaction in flight, and the
-group waits only while a control-core source is accepted, which no top-level program does in 8
-consecutive cycles. A control-core source is never denied (the segment check applies to the
-compute sources only). The point is now proved unreachable and excluded (``dv/formal/axim_starve``,
-bin exclusions above). Line and
-branch figures of this selection are not those of the whole suite and are not quoted; the whole
-``make test`` was not run with these changes.
+Result (``make coverage TESTS="cc_redirect cc_directed common_arb"`` after ``make test`` of the
+same selection, seed 1, 5 tests, all passed): lines 98.9 % (345 of 349), branches 96.3 % (316 of
+328) of the files of these benches (``rtl/common`` and ``rtl/ctrl_core``); cover properties 32 of
+32 (the 31 of ``idscp_cc_core`` and ``CoverStarvedGrant``); no covergroup is in this selection;
+goal met. ``cc_directed`` alone reaches 30 of the 31 control-core properties (not
+``CovFenceIHalf``). The whole ``make test`` was not run with this counting; CI measures it. The
+last whole run (README figures) counted a cover property per instance and missed no
+covergroup bin; the 130 bins it missed were instances of the 31 control-core properties outside
+``cc_redirect`` and the instances of ``CoverStarvedGrant`` in the AXI manager's and a TCM
+arbiter of the fault-injection bench, each property hit by another instance.
 
 Mutation check
 --------------

@@ -14,27 +14,30 @@ verilator_coverage --write and reports:
 * the exclusions of the exclusion file, each with its reason; excluded points are left out of
   both counts.
 * the test plan's cover points: covergroup bins and cover properties (Verilator types
-  "covergroup" and "user"), bins hit / total per covergroup and in total. A bin exclusion of the
-  exclusion file leaves the bin out of both counts of its covergroup and of the total; the
-  report lists it with its reason.
+  "covergroup" and "user"), bins hit / total per covergroup and in total. A cover property is
+  one bin per source position, named <module>.<property>: hit when any instance of its module
+  hit it. A bin exclusion of the exclusion file leaves the bin out of both counts of its
+  covergroup and of the total; the report lists it with its reason.
 
-The goal (default 90 %) applies to the total line and the total branch figure; a missed goal is
-reported and listed, and does not change the exit status. The report fails (exit status 1) when it
-cannot be made: no test, a test without its coverage.dat (a KNOWN test, whose only failure is the
-check its known-issue mark names, writes none and is left out and named; a KNOWN line that is not
-such a failure is refused), a line of the data it cannot parse, a verilator_coverage error or a
-disagreement with verilator_coverage's own summary, no RTL line or branch point, or an exclusion that is malformed, names a source line that does not exist, or
+The report fails (exit status 1) when the goal is missed: the total line or the total branch
+figure below the goal (default 90 %), a cover-point bin that is neither hit nor excluded, no
+cover-point bin in the data, or an excluded point or bin that a test hits (its reason does not
+hold); the report is written and the failures are listed at its end. It also fails when it cannot be made: no test, a test
+without its coverage.dat (a KNOWN test, whose only failure is the check its known-issue mark
+names, writes none and is left out and named; a KNOWN line that is not such a failure is
+refused), a data file without Verilator's header or with a line it cannot parse, a
+verilator_coverage error or a disagreement with verilator_coverage's own summary, no RTL line or
+branch point, or an exclusion that is malformed, names a source line that does not exist, or
 names a bin that does not exist (a covergroup, coverpoint or cross, or cover property that no
-source declares, or a bin that the data of its covergroup does not hold). An excluded point or
-bin that a test hits is reported as an exclusion whose reason does not hold.
+source declares, or a bin that the data of its covergroup or module does not hold).
 
 Exclusion file lines (blank lines and lines starting with # are ignored):
   <file> | <source line> | <point kinds> | <reason>          RTL line or branch points
   bin | <covergroup> | <coverpoint or cross> | <bin> | <reason>   one cover-point bin
 <bin> is Verilator's bin name: h[0] for the first bin of an array bin h[] (the index counts from
 the first value of the range), a_x_b for the cross bin of bins a and b. A cover property is named
-'bin | cover property | <hierarchical name> | <property name> | <reason>', the two as the
-property's line of uncovered_bins.txt gives them ('cover property <hierarchical name>.<name>').
+'bin | cover property | <module> | <property name> | <reason>', as the property's line of
+uncovered_bins.txt gives them ('cover property <module>.<name>').
 
 Usage: coverage.py --out DIR --exclusions FILE [--goal PCT] [--verilator-coverage EXE]
                    (--results build/results.txt | --tests NAME ...) [--unit-dir build/unit]
@@ -111,12 +114,14 @@ def run_tool(command):
 def read_data(path):
     """Returns [(fields, count)] of a coverage data file."""
     points = []
+    number = 0
     with open(path, encoding="utf-8", errors="strict") as data:
         for number, line in enumerate(data, 1):
             line = line.rstrip("\n")
-            if number == 1 and line.startswith("#"):
+            if number == 1:
                 if line != HEADER:
-                    raise CoverageError(f"{path}:1: unknown format '{line}'")
+                    raise CoverageError(f"{path}:1: not Verilator coverage data "
+                                        f"(first line '{line[:60]}', expected '{HEADER}')")
                 continue
             match = DATA_RE.match(line)
             if not match:
@@ -133,6 +138,8 @@ def read_data(path):
                 if key not in fields:
                     raise CoverageError(f"{path}:{number}: point without field '{key}'")
             points.append((fields, int(match["count"])))
+    if number == 0:
+        raise CoverageError(f"{path}: empty (no '{HEADER}' line)")
     return points
 
 
@@ -181,6 +188,13 @@ class BinExclusion:
             return f"{self.item}.{self.name}"
         return f"{self.group}.{self.item}.{self.name}"
 
+    def prefix(self):
+        """The start of the point names of the bin's module (cover property) or of its
+        coverpoint or cross (covergroup)."""
+        if self.group == COVER_PROPERTY:
+            return f"{self.item}."
+        return f"{self.group}.{self.item}."
+
     def label(self):
         return f"{self.group} {self.item} {self.name}"
 
@@ -204,13 +218,17 @@ def read_sources():
 
 def check_declared(exclusion, sources):
     """Fails unless a source declares the covergroup and its coverpoint or cross label, or the
-    cover property."""
+    module and its cover property."""
     if exclusion.group == COVER_PROPERTY:
+        module = re.compile(rf"^\s*module\s+{re.escape(exclusion.item)}\b", re.M)
         name = re.escape(exclusion.name)
         declared = re.compile(rf"(\bIDSCP_COVER\(\s*{name}\s*,)|(\b{name}\s*:\s*cover\b)")
-        if not any(declared.search(text) for text in sources):
-            raise CoverageError(f"{exclusion.origin}: no cover property {exclusion.name} in rtl/ "
-                                "or dv/")
+        texts = [text for text in sources if module.search(text)]
+        if not texts:
+            raise CoverageError(f"{exclusion.origin}: no module {exclusion.item} in rtl/ or dv/")
+        if not any(declared.search(text) for text in texts):
+            raise CoverageError(f"{exclusion.origin}: module {exclusion.item} has no cover "
+                                f"property {exclusion.name}")
         return
     group = re.compile(rf"\bcovergroup\s+{re.escape(exclusion.group)}\b(.*?)\bendgroup\b",
                        re.S)
@@ -346,8 +364,13 @@ def main():
                 group = fields.get("page", "").split("/", 1)[-1].replace("__vlAnonCG_", "")
                 name = fields.get("h", "").replace("__vlAnonCG_", "")
             else:
+                # One bin per source position: Verilator's module name (page v_user/<module>,
+                # with __<suffix> for a parameter set) and the property's name.
                 group = COVER_PROPERTY
-                name = fields.get("h", "") + "." + fields.get("o", "")
+                module = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
+                if not module or not fields.get("o"):
+                    raise CoverageError(f"cover property without module or name: {fields}")
+                name = f"{module}.{fields['o']}"
             key = (fields["f"], fields["l"], fields.get("n", ""), name)
             covers.setdefault(group, {}).setdefault(key, 0)
             covers[group][key] += count
@@ -355,19 +378,16 @@ def main():
         raise CoverageError("no line or branch point of rtl/ in the data "
                             "(builds without --coverage-line?)")
 
-    # Apply the bin exclusions: a bin of a covergroup in the data must exist in it; a covergroup
-    # that no test of the run sampled (declared, checked when the file was read) is only listed.
+    # Apply the bin exclusions: a bin of a covergroup, or of a module's cover properties, in the
+    # data must exist in it; a covergroup or module that no test of the run has in its data
+    # (declared, checked when the file was read) is only listed.
     excluded_bins = {}
     names = {group: [key[3] for key in bins] for group, bins in covers.items()}
     for exclusion in bin_exclusions:
         bins = covers.get(exclusion.group, {})
         matching = [key for key in bins if key[3] == exclusion.key_name()]
-        if exclusion.group == COVER_PROPERTY:
-            present = any(name.endswith("." + exclusion.name)
-                          for name in names.get(exclusion.group, []))
-        else:
-            present = any(name.startswith(f"{exclusion.group}.{exclusion.item}.")
-                          for name in names.get(exclusion.group, []))
+        present = any(name.startswith(exclusion.prefix())
+                      for name in names.get(exclusion.group, []))
         if present and not matching:
             raise CoverageError(f"{exclusion.origin}: no bin {exclusion.label()} in the data "
                                 f"(bins of {exclusion.group} {exclusion.item} are named as in "
@@ -487,19 +507,35 @@ def main():
                     listing.write(f"{group} {name}\n")
     out.append(f"uncovered points: {args.out}/uncovered.txt ({len(uncovered)}), annotated "
                f"sources: {args.out}/annotated/, uncovered bins: {args.out}/uncovered_bins.txt")
-    status = "met" if not missed else "missed (" + ", ".join(missed) + ")"
-    out.append(f"goal {args.goal:g} % of lines and branches: {status}"
+    failures = [f"{name} {value:.1f} % below the goal of {args.goal:g} %"
+                for name, value in (("lines", line_pct), ("branches", branch_pct))
+                if value < args.goal]
+    if not cover_total:
+        failures.append("no cover-point bin in the data")
+    elif cover_hit < cover_total:
+        failures.append(f"{cover_total - cover_hit} cover-point bins neither hit nor excluded "
+                        "(uncovered_bins.txt)")
+    if wrong:
+        failures.append(f"{len(wrong)} exclusions hit, their reasons do not hold: "
+                        + "; ".join(e.origin for e in wrong))
+    out.append(f"goal {args.goal:g} % of lines and branches: "
+               + ("met" if not missed else "missed (" + ", ".join(missed) + ")")
                + (f"; folders below it: {' '.join(below)}" if below else ""))
     out.append(f"coverage: lines {line_pct:.1f} %, branches {branch_pct:.1f} %, "
                f"cover points {figure(cover_hit, cover_total).strip()}"
-               f" ({len(excluded_bins)} bins excluded), "
-               f"goal {args.goal:g} %: {status}")
+               f" ({len(excluded_bins)} bins excluded): "
+               + ("goal met" if not failures else "FAILED"))
+    for failure in failures:
+        out.append(f"  {failure}")
     text = "\n".join(out) + "\n"
     with open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8") as report:
         report.write(text)
     sys.stdout.write(text)
+    if failures:
+        print(f"coverage: FAILED: goal missed ({len(failures)}; {args.out}/report.txt)",
+              file=sys.stderr)
+        return 1
     return 0
-
 
 if __name__ == "__main__":
     try:
