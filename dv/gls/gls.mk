@@ -1,9 +1,10 @@
 # make gls: gate-level checks of the synthesized bring-up netlist in Icarus Verilog (outside CI).
 # The netlist is the OpenROAD-flow synthesis of idscp_top_bringup_min (make synth
 # SYNTH_TOP=idscp_top_bringup_min) of the current sources: dv/gls/netlist.sh records, beside the
-# netlist (GLS_RECORD), the revision (git describe --always --dirty) and the SHA-256 of the
-# netlist and of every synthesis input (lint/tops.txt, the top's RTL lists and their files, the
-# include files of rtl/common, syn/config.mk, syn/idscp.sdc). The target synthesizes the netlist
+# netlist (GLS_RECORD), the revision whose files the synthesis read (git describe --always, with
+# -dirty when an input differs from it) and the SHA-256 of the netlist and of every input
+# (lint/tops.txt, the top's RTL lists and their files, the include files of rtl/common,
+# syn/config.mk, syn/idscp.sdc). The target synthesizes the netlist
 # when it is missing or when GLS_SYNTH=1 (the flow's synthesis results of the top are deleted
 # first), and refuses a netlist without its record, replaced after its synthesis, or whose
 # inputs differ from the current files (it lists them). GLS_NETLIST names another copy, with its

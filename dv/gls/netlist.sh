@@ -8,9 +8,10 @@
 # The inputs are the files that syn/config.mk gives the synthesis of <top>: lint/tops.txt, the
 # RTL lists of <top> there and every file they name, the include files of rtl/common, the design
 # configuration syn/config.mk and the constraints syn/idscp.sdc. record writes <record> after a
-# synthesis: the top, the revision of the tree (git describe --always --dirty), the SHA-256 of
-# the netlist and of every input; it fails when the inputs differ from <before> (the inputs
-# taken when the synthesis started). check fails unless <record> exists, names <top>, and the
+# synthesis: the top, the revision whose inputs the netlist is of (git describe --always, with
+# -dirty when an input differs from that revision's files), the SHA-256 of the netlist and of
+# every input; it fails when the inputs differ from <before> (the inputs taken when the
+# synthesis started). check fails unless <record> exists, names <top>, and the
 # netlist and every input are those it records: a netlist without its record, replaced after its
 # synthesis, or of other sources is refused, with the inputs that differ. check prints the
 # revision of the record.
@@ -51,7 +52,13 @@ case "${1:-}" in
       die "inputs of $top changed during the synthesis:" \
         "$(diff <(echo "$now") "$before" | sed -n 's/^< [0-9a-f]*  //p' | xargs)"
     fi
-    revision=$(git describe --always --dirty 2> /dev/null) || die "git describe failed"
+    revision=$(git describe --always 2> /dev/null) || die "git describe failed"
+    files=$(echo "$now" | sed 's/^[0-9a-f]*  //' | xargs)
+    # shellcheck disable=SC2086
+    if ! git diff --quiet HEAD -- $files ||
+      [ -n "$(git ls-files --others --exclude-standard -- $files)" ]; then
+      revision="$revision-dirty"
+    fi
     {
       echo "top $top"
       echo "revision $revision"
