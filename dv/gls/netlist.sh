@@ -8,13 +8,12 @@
 # The inputs are the files that syn/config.mk gives the synthesis of <top>: lint/tops.txt, the
 # RTL lists of <top> there and every file they name, the include files of rtl/common, the design
 # configuration syn/config.mk and the constraints syn/idscp.sdc. record writes <record> after a
-# synthesis: the top, the revision whose inputs the netlist is of (git describe --always, with
-# -dirty when an input differs from that revision's files), the SHA-256 of the netlist and of
-# every input; it fails when the inputs differ from <before> (the inputs taken when the
-# synthesis started). check fails unless <record> exists, names <top>, and the
-# netlist and every input are those it records: a netlist without its record, replaced after its
-# synthesis, or of other sources is refused, with the inputs that differ. check prints the
-# revision of the record.
+# synthesis: the top, the time, the revision whose inputs the netlist is of (git describe --always,
+# with -dirty when an input differs from that revision's files), the SHA-256 of the netlist and of
+# every input; it fails when the inputs differ from <before> (the inputs taken when the synthesis
+# started). check fails unless <record> exists, names <top>, and the netlist and every input are
+# those it records: a netlist without its record, replaced after its synthesis, or of other sources
+# is refused, with the inputs that differ. check prints the revision of the record.
 set -euo pipefail
 
 die() {
@@ -62,7 +61,7 @@ case "${1:-}" in
     {
       echo "top $top"
       echo "revision $revision"
-      echo "synthesized $(date -u +%Y-%m-%dT%H:%M:%SZ)"
+      echo "recorded $(date -u +%Y-%m-%dT%H:%M:%SZ)"
       echo "netlist $(sha256sum "$netlist" | cut -d ' ' -f 1)"
       echo "$now"
     } > "$record.tmp"
