@@ -2264,17 +2264,16 @@ Gate-level checks
 
 ``make gls`` (``dv/gls``: ``gls.mk``, bench ``tb_gls.sv``; outside CI) runs the synthesized
 netlist of the bring-up configuration (``idscp_top_bringup_min``, OpenROAD-flow synthesis of
-``make synth SYNTH_TOP=idscp_top_bringup_min``, which the target runs when the netlist is
-missing) in Icarus Verilog (``iverilog -g2012``) with the flow's ASAP7 cell models (the RVT
-files and ``empty.v`` of the flow's ``platforms/asap7/verilog/stdcell``, read in place) and the
-bench's own models of the three SRAM macros the netlist instantiates (``fakeram_256x64`` and
-``fakeram7_64x25``: one port, no write mask; ``fakeregfile_32x46``: one read and one write
-port; written from the macro port lists and the behaviour
-that ``idscp_ram_macro_1p`` and ``idscp_ram_1r1w`` document; read data unknown after a cycle
-without a read). Nothing is initialised: the cell models and the macro models hold no initial
-value, so every flop and RAM word starts unknown (X); the bench checks that some control
-outputs are unknown before the reset is first asserted. The simulation has no delays (the cell
-models' path delays are not used; Icarus reports their state-dependent edge paths as
+``make synth SYNTH_TOP=idscp_top_bringup_min``) in Icarus Verilog (``iverilog -g2012``) with the
+flow's ASAP7 cell models (the RVT files and ``empty.v`` of the flow's
+``platforms/asap7/verilog/stdcell``, read in place) and the bench's own models of the three SRAM
+macros the netlist instantiates (``fakeram_256x64`` and ``fakeram7_64x25``: one port, no write
+mask; ``fakeregfile_32x46``: one read and one write port; written from the macro port lists and
+the behaviour that ``idscp_ram_macro_1p`` and ``idscp_ram_1r1w`` document; read data unknown
+after a cycle without a read). Nothing is initialised: the cell models and the macro models hold
+no initial value, so every flop and RAM word starts unknown (X); the bench checks that some
+control outputs are unknown before the reset is first asserted. The simulation has no delays
+(the cell models' path delays are not used; Icarus reports their state-dependent edge paths as
 unsupported, the only compile message the target accepts).
 
 One run holds both checks:
@@ -2297,41 +2296,47 @@ One run holds both checks:
   the published check value 0xCBF43926. The AXI manager port is not used (a request fails the
   run), the APB port and the interrupts are idle, and no retire record may be a trap.
 
-The target fails on a missing netlist, cell model or program, a compile message other than the
-accepted one, a wall-clock time-out (``GLS_TIMEOUT``, 3,000 s), the bench's cycle watchdog
-(``GLS_MAX_CYCLES``, 8,000 cycles) and unless the run's last line is ``GLS PASSED``; it prints
-the cycles and the wall-clock time.
+The netlist is of the current sources. After a synthesis, ``dv/gls/netlist.sh`` records beside
+the netlist (``<netlist>.sources``) the revision whose files the synthesis read (``git describe
+--always``, with ``-dirty`` when an input differs from that revision's file) and the SHA-256 of
+the netlist and of every synthesis input: ``lint/tops.txt``, the top's RTL lists and every file
+they name, the include files of ``rtl/common``, ``syn/config.mk`` and ``syn/idscp.sdc``. The
+target synthesizes when the netlist is missing or when ``GLS_SYNTH=1`` (the flow's synthesis
+results of the top are deleted first), and refuses, naming the files that differ, a netlist
+without its record, a netlist replaced after its synthesis, and one whose inputs differ from the
+current files; a synthesis whose inputs change while it runs fails. The run prints the netlist's
+revision and ``build/gls/result`` names it.
+
+The target fails on a missing or refused netlist, a missing cell model or program, a compile
+message other than the accepted one, a wall-clock time-out (``GLS_TIMEOUT``, 3,000 s), the
+bench's cycle watchdog (``GLS_MAX_CYCLES``, 8,000 cycles) and unless the run's last line is
+``GLS PASSED``; it prints the cycles and the wall-clock times.
 
 Not covered: timing (no delays, no SDF; the netlist is the synthesis result before placement
 and clock-tree insertion), the AXI manager, the APB debug port, interrupts, the watchdog
 beyond its reset state, and the data outputs of the ports (only their control bits are
 checked for X). The macro models are the bench's, not the macro vendor's.
 
-Results (``make gls``):
-
-* Netlist of ``make synth SYNTH_TOP=idscp_top_bringup_min`` at an earlier revision (before the
-  watchdog's always-on reset rework and the error-record sequence numbers): pass. Before the
-  reset, 13 of the 17 checked outputs are unknown; after the release every one is known from
-  the first sample on (3,435 samples from cycle 32, none unknown: they come from flops with
-  asynchronous reset). Both harts return 0xCBF43926; the control core's verdict is seen 2,379
-  cycles after the boot release (retired: control core 944, hart 1 675, hart 2 623 records, no
-  trap); 3,487 ``clk_core`` cycles in all. Icarus compiles the bench in 57 s and runs it in
-  1,173 s of wall-clock time (about 3 cycles per second, on 8 cores shared with other jobs).
-* Netlist of a later revision: fail. The host's first read (status TCM, 36 cycles after the
-  reset release) got an unknown response, the AXI subordinate's error event was unknown and
-  ``err_fatal_o`` unknown from cycle 44 after the release to the end. Cause, traced in the
-  netlist: the read address register ``addr_q`` of ``idscp_axis_rd``, then without reset, was
-  synthesized for bit 3 as ``a | ~a`` of its own unknown old value when AR loaded it, which
-  zero-delay four-state simulation cannot resolve; its unknown address bit reached the status
-  block through the register-bus fabric. The subordinate's burst state (read and write channels)
-  is now reset.
-* Netlist of this revision (the burst-state reset, the RAM wrappers' narrowest-macro rule, so the
-  netlist instantiates ``fakeram_256x64``, ``fakeram7_64x25`` and ``fakeregfile_32x46``): pass.
-  13 of the 17 checked outputs unknown before the reset, none unknown in the 3,435 samples from
-  cycle 32 after the release; both harts return 0xCBF43926, the verdict 2,379 cycles after the
-  boot release (control core 944, hart 1 675, hart 2 623 retire records, no trap); 3,487
-  ``clk_core`` cycles; compile 331 s and run 1,580 s of wall-clock time on 8 cores shared with
-  the checks of this revision and two layout runs.
+Result (``make gls``, netlist synthesized at revision e88c203, whose RTL, lists and constraints
+are those of the release 813eed7): fail. Before the reset 13 of the 17 checked outputs are
+unknown. The host's TCM initialisation (cycle 591), image load and boot release (cycle 852, 832
+after the reset release) pass; the control core retires 119 records, the last at pc 0x0fc of
+``cc_boot_tcm_2``, and its next instruction, the poll load of hart 1's done word (0x0010_0824,
+DTCM bank 1), gets a raw copy whose non-zero-syndrome flag is unknown (cycle 1035): the word was
+written with unknown bits. The writes into DTCM bank 1 from cycle 840 to 1035 (four host AXI
+writes before the boot release, six control-core stores after it) all reach the SRAM macro with
+unknown bits in the hex digits of macro bits 28 to 31 and 36 to 39, though the request that the
+bank grants to a control-core store is known and its injection control is 0; the source inside
+the bank (controller or RAM wrapper) is not traced. From cycle 1036 the control core's
+write-back stage turns the unknown flag into unknown trap, redirect, register-write and retire
+controls; ``cc_retire_o.valid`` is unknown from cycle 1037, the AXI manager's valids from 1039,
+and at the end ``cc_retire_o.valid``, ``cmp_retire_o.valid``, the AXI manager's valids,
+``s_r_valid_o``, ``err_uncorrected_o``, ``err_fatal_o`` and ``wdt_reset_req_o`` are still
+unknown; the compute harts retire 3 and 7 records. The run ends at the cycle watchdog (8,000
+cycles): ``GLS FAILED (1 errors, 64342 unknown outputs, 0 AXI manager requests)``. Synthesis
+1,698 s, Icarus compile 65 s and run 2,746 s of wall-clock time (``make gls SYNTH_CORES=2`` at
+nice 10, 1 h 15 min in all, largest process 3.8 GB) on 8 cores shared with other jobs (load 13
+to 17).
 
 Layout checks
 -------------
