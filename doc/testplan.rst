@@ -2240,22 +2240,26 @@ is instrumented with ``--coverage-user`` (covergroups and cover properties) and,
 fault-injection bench, ``--coverage-line``; ``lint/coverage.vlt`` leaves ``dv/`` uninstrumented,
 so the figures are of ``rtl/`` only. Each test writes ``build/unit/<test>/coverage.dat``; the
 script merges them with ``verilator_coverage`` and counts a point once per source position (hit
-when any instance, configuration or test hit it).
+when any instance, configuration or test hit it). The line and branch totals are over the
+points of the RTL files that the run's benches compile.
 
 * Line points are Verilator's statement blocks of procedural code (an always body, an if or
   else arm, a case item); branch points are the arms of if statements and of ``?:``. Continuous
   assignments and expressions have no point and toggle coverage is not measured.
+* Cover points are the bins of the covergroups and the cover properties. A cover property is
+  one bin per source position, named ``<module>.<property>`` and hit when any instance of its
+  module hits it, like a line point: the control core's 31 redirect-source properties are 31
+  bins whichever benches instantiate the core (``cc_redirect`` aims at them).
 * Exclusions (``lint/coverage_exclusions.txt``), each with its reason, left out of both the hit
   and the total count. A line or branch exclusion names a file of ``rtl/``, the text of the line
   and the point kinds; none are listed. A bin exclusion (``bin | <covergroup> | <coverpoint or
   cross> | <bin> | <reason>``) names one bin of a covergroup by Verilator's bin name (``h[0]``
   is the first bin of the array bin ``h[]``, counted from the first value of its range;
   ``a_x_b`` the cross bin of the bins ``a`` and ``b``), or one cover property (``bin | cover
-  property | <hierarchical name> | <property> | <reason>``). An exclusion whose line no longer
-  exists, whose covergroup, coverpoint, cross or cover property no source of ``rtl/`` or ``dv/``
-  declares, or whose bin the data of its covergroup does not hold fails the report; an excluded
-  point or bin that a test hits is reported as an exclusion whose reason does not hold.
-* Bin exclusions (48), by reason:
+  property | <module> | <property> | <reason>``). An exclusion whose line no longer exists, whose
+  covergroup, coverpoint, cross, module or cover property no source of ``rtl/`` or ``dv/``
+  declares, or whose bin the data of its covergroup or module does not hold fails the report.
+* Bin exclusions (47), by reason:
 
   - ``cg_interleave``, 39 bins: the bins of compute harts 5, 6 and 7 (``cp_prev`` and
     ``cp_hart`` ``h[4]`` to ``h[6]``, and the 33 bins of ``x_switch`` with either hart above 4).
@@ -2270,13 +2274,6 @@ when any instance, configuration or test hit it).
     WRAP (refill bursts) only (AXI chapter, Transactions).
   - ``cg_axi`` ``x_resp`` ``wr_x_poison``: poison is the RUSER bit of a read beat; a write
     response has no user bit, so no write is counted as poisoned.
-  - cover property ``CoverStarvedGrant`` of ``tb_top_tests.u_tb.u_dut.u_axim.u_top_arb`` (the
-    AXI manager's top-level arbiter in the complex): proved unreachable (``make formal
-    FORMAL_JOBS="axim_starve.sm_ind axim_starve.bu_ind"``, ``doc/formal.rst``, idscp_axim_top
-    arbiter). Each control-core source has one AXI ID, so it is not accepted again before the
-    fourth cycle after an acceptance, and the group waits only in cycles that accept a
-    control-core source: no starved flag is ever set. The other instances of the property (TCM
-    RAM arbiters, the unit benches) are not excluded.
 
 * ``top_cov_cc`` (server-main, bringup-min; firmware ``cov_cc``, control core alone): the
   control-core exception causes and the interrupt that no other top-level program takes. The
@@ -2295,48 +2292,36 @@ when any instance, configuration or test hit it).
   check their data and the DTCM areas are read back. At server-main both buffers are in bank 0;
   at bringup-min (4 KB DTCM, banks split at offset 0x800) the firmware's buffer is in bank 1, so
   that run does not contend there.
-* The goal is 90 % of the line and of the branch points. A missed goal is printed and listed as
-  a missed target; the target fails only when the report cannot be made (no test, a test without
-  its data file, an unparsed line, a tool error).
+* ``CoverStarvedGrant`` of ``idscp_starve_arb`` is one bin for all the arbiter's instances. It
+  is hit in the benches of the AXI manager, the TCM and the arbiters, and in the top-level bench
+  in the TCM RAM arbiters (``u_tcm.*.u_arb``, by the second run of
+  ``top_cov_cc`` at server-main only). In the AXI manager's arbiter of the complex
+  (``u_axim.u_top_arb``) no input sequence reaches it (proof ``axim_starve``,
+  ``doc/formal.rst``, idscp_axim_top arbiter).
+* Goal (the requirements' coverage goal): 90 % of the line and of the branch points (total,
+  ``COVERAGE_GOAL``), and every cover-point bin that is not excluded hit. ``make coverage``
+  fails on a missed goal: the total line or branch figure below 90 %, a bin neither hit nor
+  excluded (listed in ``build/coverage/uncovered_bins.txt``), no cover-point bin in the data, or
+  an excluded point or bin that a test hits (its reason does not hold; the report names the
+  exclusion). It also fails when the report cannot be made: no test, a test without its data
+  file, a data file that is empty, lacks Verilator's header or holds a line that does not parse,
+  a tool error, a disagreement with ``verilator_coverage``'s own summary. The report is written
+  in every case of a missed goal, and its last lines list each miss. CI (``.ci/run``) fails when
+  ``make coverage`` fails. A selection (``make coverage TESTS="..."``) is held to the same goal.
 * The fault-injection bench (``top_seu_ctrl``, ``top_seu_array``) records its covergroups only:
   line coverage lengthened the run of the former single sample, the longest of ``make test``, by
   about half.
 
-Result (``make coverage`` after the ``make test`` of CI, seed 1, 102 tests, before the bin
-exclusions and ``top_cov_cc``): lines 99.6 % (1,578 of 1,584), branches 98.8 % (1,842 of 1,864),
-goal met; test-plan cover points 81.4 % (245 of 301; the multi-hart interleaving covergroup 24 of
-63, cover properties 8 of 12). The points not hit are in ``build/coverage/uncovered.txt`` and
-``uncovered_bins.txt``.
-
-Result of this revision (``make coverage`` after the ``make test`` of CI, seed 1, 120 tests; the
-fault-injection sample ``top_seu`` failed as a listed known issue and wrote no data, so it is left
-out): lines 99.6 %, branches 98.6 %, goal met; test-plan cover points 98.0 % (247 of 252, 47 bins
-excluded). Not hit in that run: the four ``cg_irq`` bins of local interrupt 16 (the
-context-queue hand-over) on compute harts 1..4, since the broadcast test's compute harts then
-waited for every context with a fast-page pop, and ``CoverStarvedGrant`` of the AXI manager's
-arbiter in the complex (below). The restart phase of ``top_ctq`` now waits with the hand-over
-interrupt; with that test run again and merged with the other tests of the same run (no RTL
-changed between them): cover points 99.6 % (251 of 252), only ``CoverStarvedGrant`` of the AXI
-manager's arbiter not hit.
-
-Cover points with the bin exclusions and ``top_cov_cc`` (``make coverage TESTS="..."`` after
-``make test`` of the same selection, seed 1: every top-level test but ``top_seu``, with
-``top_cov_cc``, and the unit tests ``tcm``, ``axim`` and ``common_arb``, which hold the other
-instances of the one cover property; 40 tests, all passed): 99.6 % (247 of 248, 47 bins
-excluded). Every covergroup bin that is not excluded is hit (242 of 242); ``top_cov_cc`` alone
-hits five of them (``cp_cause`` ``ecall_u``; hart 0 with ``ecall_u``, ``fetch_access`` and
-``store_access``; hart 0 with ``local17``). Cover properties: 5 of 6. ``CoverStarvedGrant`` of
-``idscp_starve_arb`` is hit in the benches of the AXI manager, the TCM and the arbiters, and in
-the top-level bench in the TCM RAM arbiters (``u_tcm.*.u_arb``, by the second run of
-``top_cov_cc`` at server-main only), but not in the AXI manager's arbiter of the complex
-(``u_axim.u_top_arb``). There the counted requesters are control-core data and the group of
-compute sources; each control-core source has one ID, so one transaction in flight, and the
-group waits only while a control-core source is accepted, which no top-level program does in 8
-consecutive cycles. A control-core source is never denied (the segment check applies to the
-compute sources only). The point is now proved unreachable and excluded (``dv/formal/axim_starve``,
-bin exclusions above). Line and
-branch figures of this selection are not those of the whole suite and are not quoted; the whole
-``make test`` was not run with these changes.
+Result (``make coverage TESTS="cc_redirect cc_directed common_arb"`` after ``make test`` of the
+same selection, seed 1, 5 tests, all passed): lines 98.9 % (345 of 349), branches 96.3 % (316 of
+328) of the files of these benches (``rtl/common`` and ``rtl/ctrl_core``); cover properties 32 of
+32 (the 31 of ``idscp_cc_core`` and ``CoverStarvedGrant``); no covergroup is in this selection;
+goal met. ``cc_directed`` alone reaches 30 of the 31 control-core properties (not
+``CovFenceIHalf``). The whole ``make test`` was not run with this counting; CI measures it. The
+last whole run (README figures) counted a cover property per instance and missed no
+covergroup bin; the 130 bins it missed were instances of the 31 control-core properties outside
+``cc_redirect`` and the instances of ``CoverStarvedGrant`` in the AXI manager's and a TCM
+arbiter of the fault-injection bench, each property hit by another instance.
 
 Mutation check
 --------------
@@ -2422,17 +2407,16 @@ Gate-level checks
 
 ``make gls`` (``dv/gls``: ``gls.mk``, bench ``tb_gls.sv``; outside CI) runs the synthesized
 netlist of the bring-up configuration (``idscp_top_bringup_min``, OpenROAD-flow synthesis of
-``make synth SYNTH_TOP=idscp_top_bringup_min``, which the target runs when the netlist is
-missing) in Icarus Verilog (``iverilog -g2012``) with the flow's ASAP7 cell models (the RVT
-files and ``empty.v`` of the flow's ``platforms/asap7/verilog/stdcell``, read in place) and the
-bench's own models of the three SRAM macros the netlist instantiates (``fakeram_256x64`` and
-``fakeram7_64x25``: one port, no write mask; ``fakeregfile_32x46``: one read and one write
-port; written from the macro port lists and the behaviour
-that ``idscp_ram_macro_1p`` and ``idscp_ram_1r1w`` document; read data unknown after a cycle
-without a read). Nothing is initialised: the cell models and the macro models hold no initial
-value, so every flop and RAM word starts unknown (X); the bench checks that some control
-outputs are unknown before the reset is first asserted. The simulation has no delays (the cell
-models' path delays are not used; Icarus reports their state-dependent edge paths as
+``make synth SYNTH_TOP=idscp_top_bringup_min``) in Icarus Verilog (``iverilog -g2012``) with the
+flow's ASAP7 cell models (the RVT files and ``empty.v`` of the flow's
+``platforms/asap7/verilog/stdcell``, read in place) and the bench's own models of the three SRAM
+macros the netlist instantiates (``fakeram_256x64`` and ``fakeram7_64x25``: one port, no write
+mask; ``fakeregfile_32x46``: one read and one write port; written from the macro port lists and
+the behaviour that ``idscp_ram_macro_1p`` and ``idscp_ram_1r1w`` document; read data unknown
+after a cycle without a read). Nothing is initialised: the cell models and the macro models hold
+no initial value, so every flop and RAM word starts unknown (X); the bench checks that some
+control outputs are unknown before the reset is first asserted. The simulation has no delays
+(the cell models' path delays are not used; Icarus reports their state-dependent edge paths as
 unsupported, the only compile message the target accepts).
 
 One run holds both checks:
@@ -2455,41 +2439,47 @@ One run holds both checks:
   the published check value 0xCBF43926. The AXI manager port is not used (a request fails the
   run), the APB port and the interrupts are idle, and no retire record may be a trap.
 
-The target fails on a missing netlist, cell model or program, a compile message other than the
-accepted one, a wall-clock time-out (``GLS_TIMEOUT``, 3,000 s), the bench's cycle watchdog
-(``GLS_MAX_CYCLES``, 8,000 cycles) and unless the run's last line is ``GLS PASSED``; it prints
-the cycles and the wall-clock time.
+The netlist is of the current sources. After a synthesis, ``dv/gls/netlist.sh`` records beside
+the netlist (``<netlist>.sources``) the revision whose files the synthesis read (``git describe
+--always``, with ``-dirty`` when an input differs from that revision's file) and the SHA-256 of
+the netlist and of every synthesis input: ``lint/tops.txt``, the top's RTL lists and every file
+they name, the include files of ``rtl/common``, ``syn/config.mk`` and ``syn/idscp.sdc``. The
+target synthesizes when the netlist is missing or when ``GLS_SYNTH=1`` (the flow's synthesis
+results of the top are deleted first), and refuses, naming the files that differ, a netlist
+without its record, a netlist replaced after its synthesis, and one whose inputs differ from the
+current files; a synthesis whose inputs change while it runs fails. The run prints the netlist's
+revision and ``build/gls/result`` names it.
+
+The target fails on a missing or refused netlist, a missing cell model or program, a compile
+message other than the accepted one, a wall-clock time-out (``GLS_TIMEOUT``, 3,000 s), the
+bench's cycle watchdog (``GLS_MAX_CYCLES``, 8,000 cycles) and unless the run's last line is
+``GLS PASSED``; it prints the cycles and the wall-clock times.
 
 Not covered: timing (no delays, no SDF; the netlist is the synthesis result before placement
 and clock-tree insertion), the AXI manager, the APB debug port, interrupts, the watchdog
 beyond its reset state, and the data outputs of the ports (only their control bits are
 checked for X). The macro models are the bench's, not the macro vendor's.
 
-Results (``make gls``):
-
-* Netlist of ``make synth SYNTH_TOP=idscp_top_bringup_min`` at an earlier revision (before the
-  watchdog's always-on reset rework and the error-record sequence numbers): pass. Before the
-  reset, 13 of the 17 checked outputs are unknown; after the release every one is known from
-  the first sample on (3,435 samples from cycle 32, none unknown: they come from flops with
-  asynchronous reset). Both harts return 0xCBF43926; the control core's verdict is seen 2,379
-  cycles after the boot release (retired: control core 944, hart 1 675, hart 2 623 records, no
-  trap); 3,487 ``clk_core`` cycles in all. Icarus compiles the bench in 57 s and runs it in
-  1,173 s of wall-clock time (about 3 cycles per second, on 8 cores shared with other jobs).
-* Netlist of a later revision: fail. The host's first read (status TCM, 36 cycles after the
-  reset release) got an unknown response, the AXI subordinate's error event was unknown and
-  ``err_fatal_o`` unknown from cycle 44 after the release to the end. Cause, traced in the
-  netlist: the read address register ``addr_q`` of ``idscp_axis_rd``, then without reset, was
-  synthesized for bit 3 as ``a | ~a`` of its own unknown old value when AR loaded it, which
-  zero-delay four-state simulation cannot resolve; its unknown address bit reached the status
-  block through the register-bus fabric. The subordinate's burst state (read and write channels)
-  is now reset.
-* Netlist of this revision (the burst-state reset, the RAM wrappers' narrowest-macro rule, so the
-  netlist instantiates ``fakeram_256x64``, ``fakeram7_64x25`` and ``fakeregfile_32x46``): pass.
-  13 of the 17 checked outputs unknown before the reset, none unknown in the 3,435 samples from
-  cycle 32 after the release; both harts return 0xCBF43926, the verdict 2,379 cycles after the
-  boot release (control core 944, hart 1 675, hart 2 623 retire records, no trap); 3,487
-  ``clk_core`` cycles; compile 331 s and run 1,580 s of wall-clock time on 8 cores shared with
-  the checks of this revision and two layout runs.
+Result (``make gls``, netlist synthesized at revision e88c203, whose RTL, lists and constraints
+are those of the release 813eed7): fail. Before the reset 13 of the 17 checked outputs are
+unknown. The host's TCM initialisation (cycle 591), image load and boot release (cycle 852, 832
+after the reset release) pass; the control core retires 119 records, the last at pc 0x0fc of
+``cc_boot_tcm_2``, and its next instruction, the poll load of hart 1's done word (0x0010_0824,
+DTCM bank 1), gets a raw copy whose non-zero-syndrome flag is unknown (cycle 1035): the word was
+written with unknown bits. The writes into DTCM bank 1 from cycle 840 to 1035 (four host AXI
+writes before the boot release, six control-core stores after it) all reach the SRAM macro with
+unknown bits in the hex digits of macro bits 28 to 31 and 36 to 39, though the request that the
+bank grants to a control-core store is known and its injection control is 0; the source inside
+the bank (controller or RAM wrapper) is not traced. From cycle 1036 the control core's
+write-back stage turns the unknown flag into unknown trap, redirect, register-write and retire
+controls; ``cc_retire_o.valid`` is unknown from cycle 1037, the AXI manager's valids from 1039,
+and at the end ``cc_retire_o.valid``, ``cmp_retire_o.valid``, the AXI manager's valids,
+``s_r_valid_o``, ``err_uncorrected_o``, ``err_fatal_o`` and ``wdt_reset_req_o`` are still
+unknown; the compute harts retire 3 and 7 records. The run ends at the cycle watchdog (8,000
+cycles): ``GLS FAILED (1 errors, 64342 unknown outputs, 0 AXI manager requests)``. Synthesis
+1,698 s, Icarus compile 65 s and run 2,746 s of wall-clock time (``make gls SYNTH_CORES=2`` at
+nice 10, 1 h 15 min in all, largest process 3.8 GB) on 8 cores shared with other jobs (load 13
+to 17).
 
 Layout checks
 -------------
