@@ -847,6 +847,37 @@ Results (``make test TESTS="top_rand_mt_dcoff top_seg_fw top_emu_banks top_lrsc_
   step. The test does not count firewall stores that an older event killed at W (their absence
   of an event is checked only as part of "no event without its fault").
 
+A restart behind a silent uncached load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A top-level test of the customer's requirement that a per-hart restart quiesces the hart,
+cancelling its requests and dropping late responses by ID. Its programs are compared with the
+reference model only (code below ITCM offset 0x2000: firmware linked by ``link_cc_lo.ld`` below
+0xC00, compute code by ``link_cmp_lo.ld`` from 0xC00, which fits both configurations).
+
+* ``top_restart_unc`` (server-main, bringup-min; firmware ``restart_unc_cc``, compute program
+  ``restart_unc_cmp``, ``restart_unc_test.h``): segment 9 device memory open to compute, the AXI
+  memory agent holding 0x90F0_0000 silent (reads accepted, never answered). Hart 1 loads from it;
+  the bench writes the go word 60 cycles after the load's AR, and the firmware writes
+  RESTART_PC[1] and RESTART bit 1 (checked 70 to 100 cycles after the AR). The new program's
+  first access reads INTC T_THRESHOLD[1] (set to 5 by the firmware); each iteration then writes
+  the fast-page HEARTBEAT, makes an AMOADD.W in the DTCM and loads an answered device word, and
+  checks the three values. Four phases from a reset: AXI TIMEOUT 0 and 3,000, each with the
+  silent subordinate never answering and with a late answer (the agent's ``release_silent``,
+  the marker 0xBAD001D0, released when the new program's own device load has gone out). With
+  TIMEOUT 3,000 the loop runs until 600 cycles past the old load's time-out. Checks: every
+  record of the new program within 64 cycles of the one before (the first within 31 + 64 of the
+  restart pulse; 64 is about twice the longest per-access sum of the chapters' latencies, the
+  DTCM AMO behind the control core's polls), its first record at the restart PC and its first
+  access the T_THRESHOLD read, its values, no register write of the marker after the restart,
+  the AMO word equal to the iteration count, hart 1's heartbeat flag set (firmware), the exit
+  word and the firmware's verdict within 4,000 cycles of the stop word (cycle watchdog).
+
+Results (``make test TESTS=top_restart_unc``, seed 1): both configurations fail on the RTL of
+this revision: the new program waits at its first access in every phase: for ever with TIMEOUT
+0 (watchdog), with TIMEOUT 3,000 until the old load's time-out (1,906 cycles after the restart
+pulse, which came by the 1,024-cycle quiesce time-out); with a late answer until the answer.
+
 TCM subsystem (idscp_tcm_top)
 -----------------------------
 

@@ -8,10 +8,11 @@
 // after it (read data of different IDs interleave); other beats follow each other without
 // gaps. Silent ranges (add_silent): a read or write to them is accepted (AR, or AW and its W
 // beats) and never answered, as a subordinate that hangs; drop_silent() forgets them (the SoC
-// has reset the path), and they do not count as outstanding. Checks: outstanding transactions
-// never exceed the configured limit, WLAST on the last beat only, W strobes inside the beat's
-// size. Every accepted read and every completed write that is answered goes to txn_mbx;
-// reset() drops all transactions in flight.
+// has reset the path), and they do not count as outstanding; release_silent() answers the
+// reads held from a silent range after all, with the memory's data (a subordinate that answers
+// late). Checks: outstanding transactions never exceed the configured limit, WLAST on the last
+// beat only, W strobes inside the beat's size. Every accepted read and every completed write
+// that is answered goes to txn_mbx; reset() drops all transactions in flight.
 class idscp_axi_mem_agent extends idscp_agent;
 
   virtual idscp_tb_axim_if vif;
@@ -127,6 +128,22 @@ class idscp_axi_mem_agent extends idscp_agent;
   // The SoC has reset the path to the silent subordinates: their transactions are forgotten.
   function void drop_silent();
     silent_q.delete();
+  endfunction
+
+  // Reads held from [base, base + size) are answered after all: each is queued, ahead of the
+  // reads accepted since (it is the oldest), with its first beat due delay cycles from now.
+  // Returns the number of reads released.
+  function int unsigned release_silent(axi_addr_t base, axi_addr_t size, int unsigned delay);
+    int unsigned n = 0;
+    for (int i = silent_q.size() - 1; i >= 0; i--) begin
+      idscp_axim_txn t = silent_q[i];
+      if (t.write || t.addr < base || t.addr >= base + size) continue;
+      silent_q.delete(i);
+      t.ready_cycle = cycle + delay;
+      rd_q.push_front(t);
+      n++;
+    end
+    return n;
   endfunction
 
   function int unsigned outstanding();

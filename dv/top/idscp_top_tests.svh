@@ -58,6 +58,9 @@
 `include "top_seg_fw/idscp_top_seg_fw_test.sv"
 // Upsets of the triplicated supervision units (probes in tb_top_tests), class.
 `include "top_sup_upset/idscp_top_sup_upset_test.sv"
+// A restart behind a silent uncached load: probes, class.
+`include "top_restart_unc/idscp_top_restart_unc_probes.svh"
+`include "top_restart_unc/idscp_top_restart_unc_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -215,6 +218,11 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_rand_mt_dcoff": begin
       idscp_top_rand_mt_dcoff_test t = new(name, env);
+      return t;
+    end
+    "top_restart_unc": begin
+      idscp_top_restart_unc_test t = new(name, env);
+      rc_probe_test = t;
       return t;
     end
     default: return null;

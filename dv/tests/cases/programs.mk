@@ -385,6 +385,12 @@ $(eval $(call sw_program,cov_starve_cc,CC,link_cc.ld,crt0_cc.S cov_starve_cc.c,\
   -DCMP_ENTRY=0x80000000u))
 $(eval $(call sw_program,cov_starve_cmp,CMP,link_cmp_ext.ld,crt0_cmp.S cov_starve_cmp.c,))
 
+# Restart behind a silent uncached load (top_restart_unc, both configurations, hart 1). Firmware
+# below ITCM offset 0xC00, compute code from 0xC00 (no Spike log: code below 0x2000); compared
+# with the reference model only.
+$(eval $(call sw_program,restart_unc_cc,CC,link_cc_lo.ld,crt0_cc.S restart_unc_cc.c,))
+$(eval $(call sw_program,restart_unc_cmp,CMP,link_cmp_lo.ld,restart_unc_cmp.S,))
+
 # Programs of the debug-module and fault-injection tests (their own fragments).
 include $(SW_SRC)/dbg_programs.mk
 include $(SW_SRC)/seu_programs.mk
