@@ -847,14 +847,30 @@ Results (``make test TESTS="top_rand_mt_dcoff top_seg_fw top_emu_banks top_lrsc_
   step. The test does not count firewall stores that an older event killed at W (their absence
   of an event is checked only as part of "no event without its fault").
 
-A restart behind a silent uncached load
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Fetch fairness at the ITCM and a restart behind a silent uncached load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A top-level test of the customer's requirement that a per-hart restart quiesces the hart,
-cancelling its requests and dropping late responses by ID. Its programs are compared with the
-reference model only (code below ITCM offset 0x2000: firmware linked by ``link_cc_lo.ld`` below
-0xC00, compute code by ``link_cmp_lo.ld`` from 0xC00, which fits both configurations).
+Two top-level tests of the customer's requirements that thread select skips stalled or sleeping
+harts and a release has no hang, and that a per-hart restart quiesces the hart, cancelling its
+requests and dropping late responses by ID. Their programs are compared with the reference
+model only (code below ITCM offset 0x2000: firmware linked by ``link_cc_lo.ld`` below 0xC00,
+compute code by ``link_cmp_lo.ld`` from 0xC00, which fits both configurations).
 
+* ``top_itcm_fair`` (server-main; firmware ``itcm_fair_cc``, compute program ``itcm_fair_cmp``,
+  ``itcm_fair_test.h``): the control core polls a DTCM word from its ITCM code; harts 1 and 2
+  spin in a ``j .`` in cacheable segment 8 (I-cache hits), hart 3 in a ``j .`` in the ITCM, hart
+  4 runs a loop in the ITCM (twelve ``addi``, a ``sw`` to the DTCM, a ``j`` back). Two runs,
+  undisturbed and with a run-controller restart of hart 4 at 20,000 cycles; each counts every
+  hart's retire records in eight windows of 5,000 cycles from hart 4's first record. Bounds,
+  derived in the test class from the chapters: a compute ITCM request is granted within L + 7
+  cycles (TCM chapter, L = 16 the reset value of STARVE), a hart waiting for an ITCM block gets
+  one within N = 4 such requests (round-robin, front-end chapter), an iteration of hart 4 needs
+  at most 9 blocks, N x 14 issue cycles, the store's L + 3 and 16 for the redirect: at most 919
+  cycles, so at least 70 records of hart 4 per window (the restart sequence's overlap, RESTART
+  write to the end of the register walk, taken out of its window), and at least 16 of each
+  ``j .`` hart (at most 3 blocks per instruction). At the end the firmware clears every RUN bit
+  and the DTCM word holds hart 4's last retired store, 12 times its stores since its last start.
+  Bring-up has two compute harts, one per fetch source at most: the pattern needs server-main.
 * ``top_restart_unc`` (server-main, bringup-min; firmware ``restart_unc_cc``, compute program
   ``restart_unc_cmp``, ``restart_unc_test.h``): segment 9 device memory open to compute, the AXI
   memory agent holding 0x90F0_0000 silent (reads accepted, never answered). Hart 1 loads from it;
@@ -873,10 +889,13 @@ reference model only (code below ITCM offset 0x2000: firmware linked by ``link_c
   the AMO word equal to the iteration count, hart 1's heartbeat flag set (firmware), the exit
   word and the firmware's verdict within 4,000 cycles of the stop word (cycle watchdog).
 
-Results (``make test TESTS=top_restart_unc``, seed 1): both configurations fail on the RTL of
-this revision: the new program waits at its first access in every phase: for ever with TIMEOUT
-0 (watchdog), with TIMEOUT 3,000 until the old load's time-out (1,906 cycles after the restart
-pulse, which came by the 1,024-cycle quiesce time-out); with a late answer until the answer.
+Results (``make test TESTS="top_itcm_fair top_restart_unc"``, seed 1): both tests fail on the RTL
+of this revision. ``top_itcm_fair``: hart 4 retires 8 records in its first window and none in
+the next seven (harts 1 and 2 1,875 and hart 3 1,250 per window); the restart gives it 2
+records. ``top_restart_unc``: the new program waits at its first access in every phase: for
+ever with TIMEOUT 0 (watchdog), with TIMEOUT 3,000 until the old load's time-out (1,906 cycles
+after the restart pulse, which came by the 1,024-cycle quiesce time-out); with a late answer
+until the answer.
 
 TCM subsystem (idscp_tcm_top)
 -----------------------------

@@ -58,9 +58,10 @@
 `include "top_seg_fw/idscp_top_seg_fw_test.sv"
 // Upsets of the triplicated supervision units (probes in tb_top_tests), class.
 `include "top_sup_upset/idscp_top_sup_upset_test.sv"
-// A restart behind a silent uncached load: probes, class.
+// Fetch fairness at the ITCM and a restart behind a silent uncached load: probes, classes.
 `include "top_restart_unc/idscp_top_restart_unc_probes.svh"
 `include "top_restart_unc/idscp_top_restart_unc_test.sv"
+`include "top_itcm_fair/idscp_top_itcm_fair_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -222,6 +223,11 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_restart_unc": begin
       idscp_top_restart_unc_test t = new(name, env);
+      rc_probe_test = t;
+      return t;
+    end
+    "top_itcm_fair": begin
+      idscp_top_itcm_fair_test t = new(name, env);
       rc_probe_test = t;
       return t;
     end

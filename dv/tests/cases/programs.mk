@@ -385,9 +385,13 @@ $(eval $(call sw_program,cov_starve_cc,CC,link_cc.ld,crt0_cc.S cov_starve_cc.c,\
   -DCMP_ENTRY=0x80000000u))
 $(eval $(call sw_program,cov_starve_cmp,CMP,link_cmp_ext.ld,crt0_cmp.S cov_starve_cmp.c,))
 
-# Restart behind a silent uncached load (top_restart_unc, both configurations, hart 1). Firmware
-# below ITCM offset 0xC00, compute code from 0xC00 (no Spike log: code below 0x2000); compared
-# with the reference model only.
+# ITCM fetch fairness (top_itcm_fair, server-main): the control core polls the DTCM from its ITCM
+# code while harts 1 and 2 spin in cacheable external memory, hart 3 in the ITCM and hart 4 runs
+# a store loop in the ITCM. Restart behind a silent uncached load (top_restart_unc, both
+# configurations, hart 1). Firmware below ITCM offset 0xC00, compute code from 0xC00 (no Spike
+# log: code below 0x2000); compared with the reference model only.
+$(eval $(call sw_program,itcm_fair_cc,CC,link_cc_lo.ld,crt0_cc.S itcm_fair_cc.c,))
+$(eval $(call sw_program,itcm_fair_cmp,CMP,link_cmp_lo.ld,itcm_fair_cmp.S,))
 $(eval $(call sw_program,restart_unc_cc,CC,link_cc_lo.ld,crt0_cc.S restart_unc_cc.c,))
 $(eval $(call sw_program,restart_unc_cmp,CMP,link_cmp_lo.ld,restart_unc_cmp.S,))
 

@@ -1,11 +1,11 @@
-// idscp_top_restart_unc_probes: probes of the top-level test top_restart_unc
-// (idscp_top_restart_unc_test). Included in the module tb_top_tests
+// idscp_top_restart_unc_probes: probes of the top-level tests top_restart_unc and top_itcm_fair
+// (idscp_top_restart_unc_test, idscp_top_itcm_fair_test). Included in the module tb_top_tests
 // (through idscp_top_tests.svh), whose harness instance is u_tb. Per compute hart they record
 // the run controller's restart sequences from its outputs (rc_ctrl of idscp_top): the cycle
 // quiesce_req rose (the cycle after the RESTART write, the epoch change), the cycle of the
 // restart pulse and the number of pulses, and they pass each pulse to the scoreboard (the next
-// record of the hart starts its model at the restart PC). They only watch, and only while the
-// test runs (rc_probe_test is set by make_test()). Cycles are those of the retire
+// record of the hart starts its model at the restart PC). They only watch, and only while one of
+// the two tests runs (rc_probe_test is set by make_test()). Cycles are those of the retire
 // monitor (idscp_top_env::cycle()). rc_host_mbox_write() writes a mailbox word through the AXI
 // subordinate, the model memory and the scoreboard's history of the word first.
 
