@@ -106,24 +106,33 @@ Pipeline handshake and timing
   discarded. A completion already presented on ``lsu_cpl`` stays until accepted: the run
   controller changes the epoch when it raises ``quiesce_req``, and the pipeline accepts and drops
   such a completion. Committed stores of hart h in the store buffer still drain.
-* ``restart_i[h]`` pulse (the run controller's restart, also one forced by the quiesce timeout):
-  the same cancel as an epoch change, in the current epoch. The parked request of hart h is
-  cancelled in any state (waiting for a fill, an MSHR, the store buffer, its TCM response, its
-  port, or with its result ready): no completion follows. A request already in its port's output
-  register stays presented until accepted; its late response only clears the hart's outstanding
-  flag, and the hart's next request of that port issues after it. A TCM load issued from X keeps
-  the hart's X-load flag until its response, which completes nothing. A replay of the cancelled
-  slot still in M or W does not write the slot. Committed stores drain; a line fill that the hart
-  started completes into the cache (its line is written and made valid only after its last beat,
-  so lookups of other harts in that set see the old line or the new one, never a partial line).
-  The pipeline answers the hart's responses after the pulse with commit = 0.
+* ``restart_i[h]`` pulse (the run controller's restart, also one forced by the quiesce timeout): the
+  same cancel as an epoch change, in the current epoch. The parked request of hart h is cancelled in
+  any state (waiting for a fill, an MSHR, the store buffer, its TCM response, its port, or with its
+  result ready): no completion follows. A request already in its port's output register stays
+  presented until accepted, and its late response completes nothing. The hart's new accesses
+  proceed: one of another port at once; one of the same TCM, register-bus or fast-page port after
+  the old response (these ports answer a hart in request order and in bounded time: the TCM at its
+  fixed latency after the grant, the register bus from its on-chip register blocks, and the context
+  queue's responder ends a waiting pop with an error while the hart is cancelled); an uncached load
+  at once when the old uncached load is of an earlier epoch (an epoch change precedes every restart
+  of the run controller), as its response is recognized by its AXI ID's epoch and dropped, whether
+  it comes or not (with the AXI time-out off it may never come). Only an old uncached load of the
+  present epoch (one cancelled by a restart pulse without an epoch change, such as one that the hart
+  committed while it drained after the epoch change, or one of four epochs earlier: the epoch has
+  two bits) holds the hart's next uncached load until its response, as the two have the same AXI ID.
+  A TCM load issued from X keeps the hart's X-load flag until its response, which completes nothing.
+  A replay of the cancelled slot still in M or W does not write the slot. Committed stores drain; a
+  line fill that the hart started completes into the cache (its line is written and made valid only
+  after its last beat, so lookups of other harts in that set see the old line or the new one, never
+  a partial line). The pipeline answers the hart's responses after the pulse with commit = 0.
 * ``idle_o[h]`` is high when hart h has no request in M or W, no parked request, no completion
-  waiting on ``lsu_cpl``, no issued register, fast-page, uncached or TCM request without its
-  response, and no store-buffer entry
-  whose write is not yet acknowledged (for a cacheable store: acknowledged and its cache line
-  updated, see the ordering rules); a TCM read issued from X counts until its response arrives,
-  also when its load did not commit. Line fills and prefetches are not counted (they complete on
-  their own).
+  waiting on ``lsu_cpl``, no issued register, fast-page or TCM request without its response, no
+  issued uncached load of its present epoch without its response (an uncached load of an earlier
+  epoch is not waited for: its response is dropped), and no store-buffer entry whose write is not
+  yet acknowledged (for a cacheable store: acknowledged and its cache line updated, see the ordering
+  rules); a TCM read issued from X counts until its response arrives, also when its load did not
+  commit. Line fills and prefetches are not counted (they complete on their own).
 
 Response status
 ---------------
@@ -213,7 +222,10 @@ Ordering rules
   at the first cycle, from the second cycle after the pulse on, with ``ic_invalidate_busy_i`` low;
   the I-cache must raise busy by the cycle after the pulse if it needs more than one cycle.
 * Register-bus, fast-page and uncached accesses, AMO, LR and SC issue after commit and after every
-  store of their hart is acknowledged. One such access per hart is outstanding.
+  store of their hart is acknowledged. A hart has at most one such access of its program
+  outstanding (one parked request); after a cancel its accesses issued earlier stay outstanding
+  until their responses, at most one per TCM, register-bus and fast-page port and one uncached
+  load per epoch (restart bullet above).
 
 Memory, TCM and register-bus ports
 ----------------------------------
@@ -255,9 +267,10 @@ Memory, TCM and register-bus ports
 * ``rb_req`` / ``fp_req``: ``master`` ``RB_MST_CMP``, hart, full address, ``strb`` and ``wdata``
   in the word lane of the address. Register-bus responses are taken in request order. A
   fast-page response (``fp_rsp_t``) names its hart: it is delivered to that hart's parked access
-  (or, for a slot cancelled meanwhile, only clears the hart's outstanding flag); responses of
-  different harts come in any order (a pop waiting in the queue's responder delays no other
-  hart).
+  (for a slot cancelled meanwhile it completes nothing); responses of different harts come in any
+  order (a pop waiting in the queue's responder delays no other hart). A response of any port
+  reaches the hart's slot only when the slot waits on that port (an uncached one also only in its
+  epoch): a late response of a cancelled access never completes the hart's next access.
 
 Context-queue pop
 -----------------
@@ -273,7 +286,7 @@ high with ``ctq_pop_hart_o`` in that cycle (combinational from ``lsu_commit_i``;
 cycle, there is one W stage); otherwise the pop parks and issues on the fast-page bus after
 commit, where it waits in its hart's own slot of the queue's responder until a word is
 available; other harts' fast-page accesses go on. A hart's fast-page request is presented only
-when the hart has no fast-page or register-bus access outstanding, so the responder's ready
+when the hart has no fast-page access outstanding, so the responder's ready
 (low only while that hart's own pop waits) is high for every request the port presents, and the
 port's one output register is never held by a waiting pop. A pop answered from the
 peek does not wait for the hart's stores (it reads no memory). A change of the queue between the

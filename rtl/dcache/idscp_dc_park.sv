@@ -5,14 +5,15 @@
 // or for a store-buffer acknowledge, and replay through the cache pipeline (rp_*).
 // Non-speculative accesses wait until the hart's stores are acknowledged (ordering), then issue
 // once into the output register of their port (idscp_dc_park_port): TCM (AMO, LR, SC; then
-// through the TCM port's own output register), register bus, fast page, or uncached load port;
-// one request per hart is outstanding.
+// through the TCM port's own output register), register bus, fast page, or uncached load port.
 // FENCE waits for the stores; FENCE.I then pulses ic_invalidate_o and waits for the I-cache.
 // Results are completed through lsu_cpl (round-robin over harts, registered). An epoch change
 // or a restart pulse of the hart cancels its slot (also one whose result is ready); an issued
-// request stays presented until accepted and its late response only clears the hart's
-// outstanding flag, which holds the hart's next issue. The result of a replay still in flight
-// when its slot is cancelled is dropped (a replay writes only a slot in lookup).
+// request stays presented until accepted and its late response completes nothing: the hart's
+// next access of the same TCM, register-bus or fast-page port issues after it, one of the
+// uncached port only when the old one is of the same epoch (the port's rules). The result of a
+// replay still in flight when its slot is cancelled is dropped (a replay writes only a slot in
+// lookup).
 // Latency: port request one cycle after issue, from flops, held until accepted; a response is
 // written into the slot in its arrival cycle; lsu_cpl follows one cycle later.
 `include "idscp_assert.svh"
@@ -118,7 +119,6 @@ module idscp_dc_park #(
   logic        [       N-1:0] outst;
   slot_port_e  [       N-1:0] port_vec;
   lsu_req_t    [       N-1:0] req_vec;
-  epoch_t      [       N-1:0] epoch_vec;
   logic        [       N-1:0] rsp_here;
   dword_t      [       N-1:0] rsp_data;
   logic        [       N-1:0] rsp_bad;
@@ -128,7 +128,6 @@ module idscp_dc_park #(
     assign issue_req[h] = (state_q[h] == SLOT_ISSUE) && !sb_hart_busy_i[h] && !cancel[h];
     assign port_vec[h]  = port_q[h];
     assign req_vec[h]   = req_q[h];
-    assign epoch_vec[h] = epoch_q[h];
   end
 
   idscp_dc_park_port #(
@@ -139,7 +138,7 @@ module idscp_dc_park #(
       .issue_req_i    (issue_req),
       .port_i         (port_vec),
       .req_i          (req_vec),
-      .epoch_i        (epoch_vec),
+      .epoch_i        (epoch_i),
       .issued_o       (issued),
       .outstanding_o  (outst),
       .rsp_here_o     (rsp_here),

@@ -3,11 +3,14 @@
 // stores acknowledged) is loaded, fixed priority over harts, into the output register of its
 // port: TCM (AMO, LR, SC), register bus, fast page or uncached load. The register presents
 // valid and payload from flops until the port accepts, also when the slot is cancelled
-// meanwhile, so that a request once presented is never withdrawn. One access per hart is
-// outstanding (outstanding_o, from issue to its response), which holds the hart's next issue.
-// Responses are routed to their hart: register bus in request order (a FIFO of harts), fast
-// page by the hart it names (any order between harts), TCM by tag (the slot's hart index),
-// uncached by hart.
+// meanwhile, so that a request once presented is never withdrawn. An issued access is pending
+// from its issue to its response, also when its slot is cancelled meanwhile. A hart's access
+// waits only for a pending access of the same port whose response it could take: on the TCM,
+// register-bus and fast-page ports (answered in order per hart, in bounded time) any of the
+// hart, on the uncached port one of the same epoch (the same AXI ID). A response is routed to
+// its hart only for the port the hart's slot uses: register bus in request order (a FIFO of
+// harts), fast page by the hart it names, TCM by tag (the slot's hart index), uncached by hart
+// and epoch; any other response only ends its pending access.
 // Latency: port request one cycle after the issue, from flops; a response is routed in its
 // arrival cycle (rsp_here_o).
 // Handshakes: valid/ready on every request port, payload stable until accepted; responses are
@@ -21,12 +24,13 @@ module idscp_dc_park_port #(
     // Clock and reset
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    // Slots: ready to issue, port, request and epoch of each hart; issue and responses
+    // Slots: ready to issue, port, request and present epoch of each hart; issue and responses
     input  logic                     [N-1:0] issue_req_i,
     input  idscp_dc_pkg::slot_port_e [N-1:0] port_i,
     input  idscp_cmp_pkg::lsu_req_t  [N-1:0] req_i,
     input  idscp_pkg::epoch_t        [N-1:0] epoch_i,
     output logic                     [N-1:0] issued_o,
+    // A pending access of the hart, but for an uncached one of an earlier epoch
     output logic                     [N-1:0] outstanding_o,
     output logic                     [N-1:0] rsp_here_o,
     output idscp_pkg::dword_t        [N-1:0] rsp_data_o,
@@ -66,23 +70,29 @@ module idscp_dc_park_port #(
 
   localparam int unsigned NumPorts = 4;
   localparam int unsigned HIdxW = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned NumEpochs = 2 ** EpochW;
 
-  logic [       N-1:0] outst_q;
+  // Pending accesses: per hart and in-order port (the uncached bit unused), and per hart and
+  // epoch on the uncached port.
+  logic [ NumPorts-1:0] pend_q      [       N];
+  logic [NumEpochs-1:0] unc_pend_q  [       N];
+  logic [        N-1:0] blocked;
 
   // ---------------------------------------------------------------------------------------------
   // Port requests: fixed priority over harts into one output register per port
   // ---------------------------------------------------------------------------------------------
-  logic [       N-1:0] port_req    [NumPorts];
-  logic [NumPorts-1:0] port_load;
-  logic [NumPorts-1:0] port_fire;
-  logic [NumPorts-1:0] out_valid_q;
-  logic [   HIdxW-1:0] out_idx_q   [NumPorts];
-  logic [   HIdxW-1:0] port_sel    [NumPorts];
-  logic [NumPorts-1:0] port_ready;
+  logic [        N-1:0] port_req    [NumPorts];
+  logic [ NumPorts-1:0] port_load;
+  logic [ NumPorts-1:0] port_fire;
+  logic [ NumPorts-1:0] out_valid_q;
+  logic [    HIdxW-1:0] out_idx_q   [NumPorts];
+  logic [    HIdxW-1:0] port_sel    [NumPorts];
+  logic [ NumPorts-1:0] port_ready;
 
   for (genvar h = 0; h < N; h++) begin : g_port_req
+    assign blocked[h] = (port_i[h] == PORT_UNC) ? unc_pend_q[h][epoch_i[h]] : pend_q[h][port_i[h]];
     for (genvar p = 0; p < NumPorts; p++) begin : g_p
-      assign port_req[p][h] = issue_req_i[h] && (port_i[h] == slot_port_e'(p)) && !outst_q[h];
+      assign port_req[p][h] = issue_req_i[h] && (port_i[h] == slot_port_e'(p)) && !blocked[h];
     end
     assign issued_o[h] = port_load[port_i[h]] && (port_sel[port_i[h]] == HIdxW'(h))
                          && port_req[port_i[h]][h];
@@ -203,7 +213,8 @@ module idscp_dc_park_port #(
 
   // ---------------------------------------------------------------------------------------------
   // Responses: register bus in order (hart FIFO); fast page by the hart it names (responses of
-  // different harts in any order); TCM by tag; uncached by hart
+  // different harts in any order); TCM by tag; uncached by hart and epoch. Each ends its pending
+  // access; it reaches the slot only for the slot's port (and, uncached, its epoch).
   // ---------------------------------------------------------------------------------------------
   logic             rb_head_valid;
   logic [HIdxW-1:0] rb_head;
@@ -225,64 +236,95 @@ module idscp_dc_park_port #(
       .count_o    ()
   );
 
+  logic [NumPorts-1:0] rsp_port         [N];  // a response of each port for the hart in this cycle
+  logic [       N-1:0] unc_rsp_epoch_ok;
+
+  always_comb begin
+    for (int unsigned h = 0; h < N; h++) begin
+      rsp_port[h] = '0;
+      rsp_port[h][PORT_TCM] = tcm_rsp_valid_i && (tcm_rsp_i.tag == TcmTagW'(h));
+      rsp_port[h][PORT_RB] = rb_rsp_valid_i && (rb_head == HIdxW'(h));
+      rsp_port[h][PORT_FP] = fp_rsp_valid_i && (fp_rsp_i.hart == hart_id_t'(h + 1));
+      rsp_port[h][PORT_UNC] = unc_rsp_valid_i && (unc_rsp_i.hart == hart_id_t'(h + 1));
+      unc_rsp_epoch_ok[h] = (unc_rsp_i.epoch == epoch_i[h]);
+    end
+  end
+
   always_comb begin
     for (int unsigned h = 0; h < N; h++) begin
       rsp_here_o[h] = 1'b0;
       rsp_data_o[h] = '0;
       rsp_bad_o[h] = 1'b0;
       rsp_sc_fail_o[h] = 1'b0;
-      if (tcm_rsp_valid_i && (tcm_rsp_i.tag == TcmTagW'(h))) begin
-        rsp_here_o[h] = 1'b1;
-        rsp_data_o[h] = tcm_rsp_i.rdata;
-        rsp_bad_o[h] = tcm_rsp_i.poison || tcm_rsp_i.error;
-        rsp_sc_fail_o[h] = tcm_rsp_i.sc_fail;
-      end
-      if (unc_rsp_valid_i && (unc_rsp_i.hart == hart_id_t'(h + 1))) begin
-        rsp_here_o[h] = 1'b1;
-        rsp_data_o[h] = unc_rsp_i.rdata;
-        rsp_bad_o[h]  = unc_rsp_i.poison || unc_rsp_i.error;
-      end
-      if (rb_rsp_valid_i && (rb_head == HIdxW'(h))) begin
-        rsp_here_o[h] = 1'b1;
-        rsp_data_o[h] = {rb_rsp_i.rdata, rb_rsp_i.rdata};
-        rsp_bad_o[h]  = rb_rsp_i.error;
-      end
-      if (fp_rsp_valid_i && (fp_rsp_i.hart == hart_id_t'(h + 1))) begin
-        rsp_here_o[h] = 1'b1;
-        rsp_data_o[h] = {fp_rsp_i.rdata, fp_rsp_i.rdata};
-        rsp_bad_o[h]  = fp_rsp_i.error;
-      end
+      case (port_i[h])
+        PORT_TCM: begin
+          rsp_here_o[h] = rsp_port[h][PORT_TCM];
+          rsp_data_o[h] = tcm_rsp_i.rdata;
+          rsp_bad_o[h] = tcm_rsp_i.poison || tcm_rsp_i.error;
+          rsp_sc_fail_o[h] = tcm_rsp_i.sc_fail;
+        end
+        PORT_RB: begin
+          rsp_here_o[h] = rsp_port[h][PORT_RB];
+          rsp_data_o[h] = {rb_rsp_i.rdata, rb_rsp_i.rdata};
+          rsp_bad_o[h]  = rb_rsp_i.error;
+        end
+        PORT_FP: begin
+          rsp_here_o[h] = rsp_port[h][PORT_FP];
+          rsp_data_o[h] = {fp_rsp_i.rdata, fp_rsp_i.rdata};
+          rsp_bad_o[h]  = fp_rsp_i.error;
+        end
+        default: begin
+          rsp_here_o[h] = rsp_port[h][PORT_UNC] && unc_rsp_epoch_ok[h];
+          rsp_data_o[h] = unc_rsp_i.rdata;
+          rsp_bad_o[h]  = unc_rsp_i.poison || unc_rsp_i.error;
+        end
+      endcase
     end
   end
 
-  // Outstanding access of a hart: from its issue to its response (also one whose slot was
-  // cancelled meanwhile).
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outst_q <= '0;
-    end else begin
-      for (int unsigned h = 0; h < N; h++) begin
-        if (issued_o[h]) begin
-          outst_q[h] <= 1'b1;
-        end else if (rsp_here_o[h]) begin
-          outst_q[h] <= 1'b0;
+  // Pending accesses: set at the issue, cleared by the response of the same port (uncached: of
+  // the same epoch), also for a slot cancelled meanwhile.
+  for (genvar h = 0; h < N; h++) begin : g_pend
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_q[h]     <= '0;
+        unc_pend_q[h] <= '0;
+      end else begin
+        for (int unsigned p = 0; p < NumPorts; p++) begin
+          if (issued_o[h] && (port_i[h] == slot_port_e'(p)) && (port_i[h] != PORT_UNC)) begin
+            pend_q[h][p] <= 1'b1;
+          end else if (rsp_port[h][p]) begin
+            pend_q[h][p] <= 1'b0;
+          end
+        end
+        for (int unsigned e = 0; e < NumEpochs; e++) begin
+          if (issued_o[h] && (port_i[h] == PORT_UNC) && (epoch_i[h] == epoch_t'(e))) begin
+            unc_pend_q[h][e] <= 1'b1;
+          end else if (rsp_port[h][PORT_UNC] && (unc_rsp_i.epoch == epoch_t'(e))) begin
+            unc_pend_q[h][e] <= 1'b0;
+          end
         end
       end
     end
-  end
 
-  assign outstanding_o = outst_q;
+    // An uncached access of an earlier epoch holds nothing: its response is dropped by its ID.
+    assign outstanding_o[h] = (pend_q[h] != '0) || unc_pend_q[h][epoch_i[h]];
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(a_rb_order_room, port_fire[PORT_RB] |-> rb_fifo_ready, clk_i, rst_ni)
   `IDSCP_ASSERT(a_rb_rsp_expected, rb_rsp_valid_i |-> rb_head_valid, clk_i, rst_ni)
-  // A fast-page response names a hart with a request outstanding (its slot may have been
-  // cancelled meanwhile); a hart never has a register-bus and a fast-page request outstanding.
-  for (genvar h = 0; h < N; h++) begin : g_fp_rsp_check
-    `IDSCP_ASSERT_IMPLY(a_fp_rsp_expected, fp_rsp_valid_i && (fp_rsp_i.hart == hart_id_t'(h + 1)),
-                        outst_q[h] && !(rb_rsp_valid_i && (rb_head == HIdxW'(h))), clk_i, rst_ni)
+  // Every response ends a pending access of its hart and port (its slot may have been cancelled
+  // meanwhile); the uncached response one of its epoch.
+  for (genvar h = 0; h < N; h++) begin : g_rsp_check
+    `IDSCP_ASSERT_IMPLY(a_tcm_rsp_expected, rsp_port[h][PORT_TCM], pend_q[h][PORT_TCM], clk_i,
+                        rst_ni)
+    `IDSCP_ASSERT_IMPLY(a_rb_rsp_pending, rsp_port[h][PORT_RB], pend_q[h][PORT_RB], clk_i, rst_ni)
+    `IDSCP_ASSERT_IMPLY(a_fp_rsp_expected, rsp_port[h][PORT_FP], pend_q[h][PORT_FP], clk_i, rst_ni)
+    `IDSCP_ASSERT_IMPLY(a_unc_rsp_expected, rsp_port[h][PORT_UNC], unc_pend_q[h][unc_rsp_i.epoch],
+                        clk_i, rst_ni)
   end
   `IDSCP_ASSERT_IMPLY(a_fp_rsp_hart, fp_rsp_valid_i,
                       (fp_rsp_i.hart != '0) && (32'(fp_rsp_i.hart) <= N), clk_i, rst_ni)
