@@ -90,9 +90,25 @@ eligible in that cycle; ineligible harts are skipped without a bubble. A hart is
   instruction, marks them): the blocks after such an instruction are never used, and a fetch of
   one would hold the ITCM request port (below) that the redirected stream needs (the stop is registered: it applies from the cycle after
   the instruction became the head, and ends with the hart's next redirect or flush);
-* for an I-cache block: ``ic_req_ready_i`` is high and no ITCM fetch of that hart is in flight;
-  for a faulting block: no ITCM fetch of that hart is in flight; for an ITCM block: the TCM
-  request holding register is empty (see below).
+* for an I-cache block: ``ic_req_ready_i`` is high, no ITCM fetch of that hart is in flight and
+  no other hart holds the lookup port's turn; for a faulting block: no ITCM fetch of that hart is
+  in flight; for an ITCM block: the TCM request holding register is empty (see below), no other
+  hart holds the ITCM turn, and no hart holds the lookup port's turn while ``ic_req_ready_i`` is
+  high.
+
+Port turns: the ITCM request (its holding register) and the I-cache lookup port each have a turn and
+a round-robin pointer of their own. A hart that meets every condition above except that its port is
+free (the holding register is full, ``ic_req_ready_i`` is low) is waiting; in a cycle in which no
+hart holds that port's turn, the first waiting hart at or after the port's pointer is given it (from
+the next cycle) and the pointer moves past it. The hart keeps the turn until it is selected for that
+port or stops meeting the other conditions (sleeping, stalled, its buffer full, its PC moved to
+another source); meanwhile no other hart is selected for that port. A port that is free only in
+single cycles between long holds (the holding register behind the control core's fixed priority at
+the ITCM, the lookup port between refill writes) is therefore shared round-robin among the harts
+waiting for it, whatever the position of the fetch pointer: an ITCM turn holder is the only hart
+that can take the empty holding register, which stays empty until the round-robin select reaches it;
+a lookup turn holder competes, in the cycles with ``ic_req_ready_i`` high, only with harts fetching
+a faulting block.
 
 TCM request handshake: the F1 request is presented combinationally on ``tcm_req_*``. If it is not
 granted in that cycle it moves into a holding register and is presented from there, unchanged,
@@ -238,13 +254,14 @@ module                     function
 Pipeline and timing
 -------------------
 
-* F1 path: eligibility (all inputs from flops, ``fetch_en_i``, ``ic_req_ready_i``) ->
-  round-robin grant -> PC multiplexer -> in parallel: BTB compare (hart, 29-bit block, offset),
-  gshare index XOR and 512:1 counter multiplexer, return-stack top multiplexer, ``PC + 8``
-  incrementer -> next-PC multiplexer -> PC register. The only arithmetic after the compare is the
-  2-bit halfword increment of a call's return address (a multiplexer in practice); ``PC + 8`` is
-  computed from the selected PC in parallel with the lookups. The same selected PC drives the
-  I-cache RAM address and the TCM request.
+* F1 path: eligibility (all inputs from flops, ``fetch_en_i``, ``ic_req_ready_i``; the port turns
+  are flops, and their next state, the turn pointers' pick of the waiting harts, is computed beside
+  the PC path and ends in the turn registers) -> round-robin grant -> PC multiplexer -> in parallel:
+  BTB compare (hart, 29-bit block, offset), gshare index XOR and 512:1 counter multiplexer,
+  return-stack top multiplexer, ``PC + 8`` incrementer -> next-PC multiplexer -> PC register. The
+  only arithmetic after the compare is the 2-bit halfword increment of a call's return address (a
+  multiplexer in practice); ``PC + 8`` is computed from the selected PC in parallel with the
+  lookups. The same selected PC drives the I-cache RAM address and the TCM request.
 * F2 path: I-cache answer (after tag compare, way select and parity in the cache) -> hit/miss
   decision -> fetch-buffer write enable and PC-replay multiplexer. Predecode (two bits per
   halfword: 32-bit or compressed, and the redirect predecode of the opcode and funct3 bits) is
@@ -291,7 +308,8 @@ Verible format; Yosys ``proc; check -assert`` clean. Not run: conditional branch
 gshare, return-stack prediction, faulting regions and ITCM errors in simulation, the misfetch
 refetch path; the unit test of record is written by verification from this chapter.
 
-Residue register and redirect stop (this revision), run on the tree with both, seed 1:
+Residue register and redirect stop (the revision before the port turns), run on the tree with
+both, seed 1:
 
 * ``make test TESTS=cmp`` (``cmp_directed`` and ``cmp_random`` in both configurations,
   ``cmp_ipc`` in server-main; the compute core against its reference model): pass. Line coverage
@@ -318,3 +336,19 @@ Residue register and redirect stop (this revision), run on the tree with both, s
   margin on the paths from its inputs at the 30 % budget, before and after this change; in the
   complex those inputs come from registers (the segment table) or a few gates after them (the
   hart control's fetch enable).
+
+Port turns (this revision), seed 1:
+
+* ``make test TESTS="top_itcm_fair"`` (harts 1 and 2 spinning in cached code, hart 3 spinning
+  and hart 4 looping in the ITCM under the control core's ITCM fetches): pass; hart 4 retires
+  1,240 to 1,251 records per 5,000-cycle window, hart 3 622 to 632.
+* ``make test TESTS="top_ctq top_ipc top_ipc4 top_stream"``: pass; broadcast worst of the
+  sixteen placements 192 cycles, IPC 0.767 (one hart) and 1.000 (four harts), streaming 3.98
+  bytes/cycle.
+* ``make synth SYNTH_TOP=idscp_fe_top`` (as above): 45,264 cells, 6,029.2 um^2, worst setup slack
+  -18.04 ps on the same path (from the input ``seg_attr_i`` through the source decode, thread
+  select, the select's buffer tree, the PC multiplexer, the BTB and the next-PC multiplexer into
+  a PC register; 27 failing endpoints, all PC register bits), worst register-to-register slack
+  588.84 ps. The turn registers enter the eligibility terms as side inputs from flops; their
+  next state ends in the turn registers. In the complex the source decode's inputs come from the
+  segment table's registers.

@@ -53,7 +53,8 @@ Lookup
   bits [2:0] are ignored. ``rsp_valid_o`` is high exactly in the next cycle, and only then.
 * ``req_ready_o`` is driven from registers: it is low in every cycle in which a refill beat is
   written into the arrays and in every cycle of a check walk (below), high otherwise. It does not
-  depend on ``req_valid_i``.
+  depend on ``req_valid_i``. The front end gives the port round-robin to the harts that wait for
+  it while it is low (the lookup port's turn, front-end chapter, fetch thread select).
 * Answer, in this order of precedence:
 
   1. The hart has a delivery record (below) whose address matches: ``hit = 1``; an error record

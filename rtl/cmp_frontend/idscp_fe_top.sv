@@ -1,6 +1,8 @@
 // idscp_fe_top: instruction fetch front end of the multithreaded compute core (F1, F2).
 // F1: round-robin fetch thread select over eligible harts, the hart's PC, I-cache lookup or ITCM
-// request or fault block, BTB and gshare lookup, return-stack top, next-PC multiplexer.
+// request or fault block, BTB and gshare lookup, return-stack top, next-PC multiplexer. The ITCM
+// request and the I-cache lookup port each have a registered turn, given round-robin to a hart
+// that waits for the port, so that a port free only in single cycles is shared fairly.
 // F2: I-cache answer (hit, data) or fault block, predecode, write the hart's fetch buffer; a
 // miss returns the hart's PC to the block and waits for refill_done. ITCM blocks are written in
 // the cycle of their TCM response (TcmRspLatency cycles after the grant).
@@ -154,6 +156,15 @@ module idscp_fe_top
   logic                      f1_live;
   logic       [NumHarts-1:0] f2_live_hart;
 
+  // Eligible but for the state of the port of its source, and the port turns (below).
+  logic       [NumHarts-1:0] want;
+  logic       [NumHarts-1:0] itcm_want;
+  logic       [NumHarts-1:0] ic_want;
+  logic       [NumHarts-1:0] itcm_allow;
+  logic       [NumHarts-1:0] ic_allow;
+  logic       [NumHarts-1:0] itcm_turn_q;
+  logic       [NumHarts-1:0] ic_turn_q;
+
   typedef struct packed {
     logic      valid;
     logic      kill;
@@ -171,14 +182,23 @@ module idscp_fe_top
       // Buffer room counts blocks in flight: the buffer can never overflow.
       room[h] = ({1'b0, buf_count[h]} + {2'b0, f2_live_hart[h]} + {1'b0, itcm_live_cnt[h]}) <
                 3'(BufBlocks);
-      eligible[h] = fetch_en_i[h] && !wait_q[h] && !stop_q[h] && !buf_stopped[h] && room[h];
+      want[h] = fetch_en_i[h] && !wait_q[h] && !stop_q[h] && !buf_stopped[h] && room[h];
+      itcm_want[h] = want[h] && (src[h] == FETCH_ITCM);
+      ic_want[h] = want[h] && (src[h] == FETCH_CACHE) && !itcm_live[h];
+      // A port's turn (below) lets only its hart use the port; a cache turn also keeps the ITCM
+      // harts out while the lookup port is ready. The masks come from flops.
+      eligible[h] = want[h];
       case (src[h])
-        FETCH_CACHE: eligible[h] &= ic_req_ready_i && !itcm_live[h];
-        FETCH_ITCM:  eligible[h] &= !itcm_hold_busy;
-        default:     eligible[h] &= !itcm_live[h];
+        FETCH_CACHE: eligible[h] &= ic_req_ready_i && !itcm_live[h] && ic_allow[h];
+        FETCH_ITCM:
+        eligible[h] &= !itcm_hold_busy && itcm_allow[h] && !((ic_turn_q != '0) && ic_req_ready_i);
+        default: eligible[h] &= !itcm_live[h];
       endcase
     end
   end
+
+  assign itcm_allow = (itcm_turn_q == '0) ? '1 : itcm_turn_q;
+  assign ic_allow   = (ic_turn_q == '0) ? '1 : ic_turn_q;
 
   idscp_rr_arb #(
       .N(NumHarts)
@@ -192,6 +212,68 @@ module idscp_fe_top
   );
 
   assign f1_fire = |eligible;
+
+  // Port turns. A hart that wants a port that is not free (the ITCM holding register busy, the
+  // I-cache lookup port not ready) may be given that port's turn, round-robin among the waiting
+  // harts by a pointer of the port's own, while no turn of that port is held. The turn is kept
+  // until the hart is selected for that port or no longer wants it (stalled, sleeping,
+  // redirected elsewhere); meanwhile no other hart may use the port. So a hart cannot lose a port
+  // that is free only in single cycles to the harts that the fetch pointer reaches first.
+  logic [NumHarts-1:0] itcm_take;
+  logic [NumHarts-1:0] ic_take;
+  logic [NumHarts-1:0] itcm_wait;
+  logic [NumHarts-1:0] ic_wait;
+  logic [NumHarts-1:0] itcm_turn_new;
+  logic [NumHarts-1:0] ic_turn_new;
+  logic [NumHarts-1:0] itcm_turn_d;
+  logic [NumHarts-1:0] ic_turn_d;
+  logic [    SelW-1:0] unused_itcm_turn_idx;
+  logic [    SelW-1:0] unused_ic_turn_idx;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      itcm_take[h] = f1_fire && (f1_sel == SelW'(h)) && (src[h] == FETCH_ITCM);
+      ic_take[h]   = f1_fire && (f1_sel == SelW'(h)) && (src[h] == FETCH_CACHE);
+    end
+  end
+
+  assign itcm_wait = (itcm_turn_q == '0) ? (itcm_want & {NumHarts{itcm_hold_busy}}) : '0;
+  assign ic_wait   = (ic_turn_q == '0) ? (ic_want & {NumHarts{!ic_req_ready_i}}) : '0;
+
+  idscp_rr_arb #(
+      .N(NumHarts)
+  ) u_itcm_turn_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (itcm_wait),
+      .advance_i(1'b1),
+      .gnt_o    (itcm_turn_new),
+      .gnt_idx_o(unused_itcm_turn_idx)
+  );
+
+  idscp_rr_arb #(
+      .N(NumHarts)
+  ) u_ic_turn_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ic_wait),
+      .advance_i(1'b1),
+      .gnt_o    (ic_turn_new),
+      .gnt_idx_o(unused_ic_turn_idx)
+  );
+
+  assign itcm_turn_d = (itcm_turn_q & itcm_want & ~itcm_take) | itcm_turn_new;
+  assign ic_turn_d   = (ic_turn_q & ic_want & ~ic_take) | ic_turn_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itcm_turn_q <= '0;
+      ic_turn_q   <= '0;
+    end else begin
+      itcm_turn_q <= itcm_turn_d;
+      ic_turn_q   <= ic_turn_d;
+    end
+  end
 
   // ------------------------------------------------------------------ F1: prediction
   addr_t                 sel_pc;
@@ -634,7 +716,7 @@ module idscp_fe_top
   end
 
   logic unused_gnt;  // the grant index selects; the one-hot grant is only checked
-  assign unused_gnt = ^f1_gnt;
+  assign unused_gnt = ^{f1_gnt, unused_itcm_turn_idx, unused_ic_turn_idx};
 
   // ------------------------------------------------------------------ assertions
   `IDSCP_ASSERT_ONEHOT0(PopOneHot0, insn_pop_i, clk_i, rst_ni)
@@ -642,6 +724,15 @@ module idscp_fe_top
   `IDSCP_ASSERT(IcReqOnlyReady, ic_req_valid_o |-> ic_req_ready_i, clk_i, rst_ni)
   `IDSCP_ASSERT(IcRspInStep, ic_rsp_valid_i == (f2_q.valid && !f2_q.fault), clk_i, rst_ni)
   `IDSCP_ASSERT(GrantMatchesSel, f1_fire |-> f1_gnt[f1_sel], clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(ItcmTurnOneHot0, itcm_turn_q, clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(IcTurnOneHot0, ic_turn_q, clk_i, rst_ni)
+  // While a port's turn is held only its hart is selected for that port.
+  `IDSCP_ASSERT(ItcmTurnKept,
+                ((itcm_turn_q != '0) && (itcm_take != '0)) |-> ((itcm_take & ~itcm_turn_q) == '0),
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(IcTurnKept,
+                ((ic_turn_q != '0) && (ic_take != '0)) |-> ((ic_take & ~ic_turn_q) == '0), clk_i,
+                rst_ni)
   `IDSCP_ASSERT(
       OneWriterPerHart,
       !(f2_live && f2_hit && itcm_rsp_valid && (f2_q.fetch.hart_idx == itcm_rsp_fetch.hart_idx)),
