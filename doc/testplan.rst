@@ -889,13 +889,16 @@ compute code by ``link_cmp_lo.ld`` from 0xC00, which fits both configurations).
   the AMO word equal to the iteration count, hart 1's heartbeat flag set (firmware), the exit
   word and the firmware's verdict within 4,000 cycles of the stop word (cycle watchdog).
 
-Results (``make test TESTS="top_itcm_fair top_restart_unc"``, seed 1): both tests fail on the RTL
-of this revision. ``top_itcm_fair``: hart 4 retires 8 records in its first window and none in
-the next seven (harts 1 and 2 1,875 and hart 3 1,250 per window); the restart gives it 2
-records. ``top_restart_unc``: the new program waits at its first access in every phase: for
-ever with TIMEOUT 0 (watchdog), with TIMEOUT 3,000 until the old load's time-out (1,906 cycles
-after the restart pulse, which came by the 1,024-cycle quiesce time-out); with a late answer
-until the answer.
+Results (``make test TESTS="top_itcm_fair top_restart_unc"``, seed 1): both pass.
+``top_itcm_fair``: hart 4 retires 1,235 to 1,251 records per window (bound 70), harts 1 and 2
+about 1,562, hart 3 about 625 (bound 16), with and without the restart (RESTART write to the
+pulse 5 cycles). ``top_restart_unc``, both configurations, every phase: the restart completes
+without a quiesce time-out (run-controller EVENT 0x002), the new program's first access retires
+69 cycles after the restart pulse, its longest wait between records is 19 cycles (bound 64).
+On the RTL before the front end's per-port turns and the park port's per-epoch pending flags
+both fail: hart 4 retires 8 records in its first window and none after it (the restart gives it
+2); the new program waits at its first access for ever with TIMEOUT 0, until the old load's
+time-out with TIMEOUT 3,000 (1,906 cycles after the restart pulse), until the answer otherwise.
 
 TCM subsystem (idscp_tcm_top)
 -----------------------------

@@ -44,7 +44,8 @@ class idscp_axi_mem_agent extends idscp_agent;
   int unsigned num_r_beats = 0;
   int unsigned num_err_resp = 0;
   int unsigned num_poison = 0;
-  int unsigned num_silent = 0;  // transactions accepted and never answered
+  int unsigned num_silent = 0;  // transactions accepted to silent ranges
+  int unsigned num_released = 0;  // of them, reads answered late (release_silent)
   int unsigned peak_outstanding = 0;
   longint unsigned cycle = 0;
   // Per response kind and burst type, for coverage: [write][resp][burst].
@@ -142,6 +143,7 @@ class idscp_axi_mem_agent extends idscp_agent;
       t.ready_cycle = cycle + delay;
       rd_q.push_front(t);
       n++;
+      num_released++;
     end
     return n;
   endfunction
@@ -424,8 +426,10 @@ class idscp_axi_mem_agent extends idscp_agent;
                        ));
     idscp_report::info(name, $sformatf("peak %0d transactions outstanding", peak_outstanding));
     if (num_silent != 0) begin
-      idscp_report::info(name, $sformatf(
-                         "%0d transactions to silent ranges, never answered", num_silent));
+      idscp_report::info(
+          name, $sformatf(
+          "%0d transactions to silent ranges, %0d of them answered late", num_silent, num_released
+          ));
     end
   endfunction
 
