@@ -868,6 +868,59 @@ Results (``make test TESTS="top_rand_mt_dcoff top_seg_fw top_emu_banks top_lrsc_
   step. The test does not count firewall stores that an older event killed at W (their absence
   of an event is checked only as part of "no event without its fault").
 
+Fetch fairness at the ITCM and a restart behind a silent uncached load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two top-level tests of the customer's requirements that thread select skips stalled or sleeping
+harts and a release has no hang, and that a per-hart restart quiesces the hart, cancelling its
+requests and dropping late responses by ID. Their programs are compared with the reference
+model only (code below ITCM offset 0x2000: firmware linked by ``link_cc_lo.ld`` below 0xC00,
+compute code by ``link_cmp_lo.ld`` from 0xC00, which fits both configurations).
+
+* ``top_itcm_fair`` (server-main; firmware ``itcm_fair_cc``, compute program ``itcm_fair_cmp``,
+  ``itcm_fair_test.h``): the control core polls a DTCM word from its ITCM code; harts 1 and 2
+  spin in a ``j .`` in cacheable segment 8 (I-cache hits), hart 3 in a ``j .`` in the ITCM, hart
+  4 runs a loop in the ITCM (twelve ``addi``, a ``sw`` to the DTCM, a ``j`` back). Two runs,
+  undisturbed and with a run-controller restart of hart 4 at 20,000 cycles; each counts every
+  hart's retire records in eight windows of 5,000 cycles from hart 4's first record. Bounds,
+  derived in the test class from the chapters: a compute ITCM request is granted within L + 7
+  cycles (TCM chapter, L = 16 the reset value of STARVE), a hart waiting for an ITCM block gets
+  one within N = 4 such requests (round-robin, front-end chapter), an iteration of hart 4 needs
+  at most 9 blocks, N x 14 issue cycles, the store's L + 3 and 16 for the redirect: at most 919
+  cycles, so at least 70 records of hart 4 per window (the restart sequence's overlap, RESTART
+  write to the end of the register walk, taken out of its window), and at least 16 of each
+  ``j .`` hart (at most 3 blocks per instruction). At the end the firmware clears every RUN bit
+  and the DTCM word holds hart 4's last retired store, 12 times its stores since its last start.
+  Bring-up has two compute harts, one per fetch source at most: the pattern needs server-main.
+* ``top_restart_unc`` (server-main, bringup-min; firmware ``restart_unc_cc``, compute program
+  ``restart_unc_cmp``, ``restart_unc_test.h``): segment 9 device memory open to compute, the AXI
+  memory agent holding 0x90F0_0000 silent (reads accepted, never answered). Hart 1 loads from it;
+  the bench writes the go word 60 cycles after the load's AR, and the firmware writes
+  RESTART_PC[1] and RESTART bit 1 (checked 70 to 100 cycles after the AR). The new program's
+  first access reads INTC T_THRESHOLD[1] (set to 5 by the firmware); each iteration then writes
+  the fast-page HEARTBEAT, makes an AMOADD.W in the DTCM and loads an answered device word, and
+  checks the three values. Four phases from a reset: AXI TIMEOUT 0 and 3,000, each with the
+  silent subordinate never answering and with a late answer (the agent's ``release_silent``,
+  the marker 0xBAD001D0, released when the new program's own device load has gone out). With
+  TIMEOUT 3,000 the loop runs until 600 cycles past the old load's time-out. Checks: every
+  record of the new program within 64 cycles of the one before (the first within 31 + 64 of the
+  restart pulse; 64 is about twice the longest per-access sum of the chapters' latencies, the
+  DTCM AMO behind the control core's polls), its first record at the restart PC and its first
+  access the T_THRESHOLD read, its values, no register write of the marker after the restart,
+  the AMO word equal to the iteration count, hart 1's heartbeat flag set (firmware), the exit
+  word and the firmware's verdict within 4,000 cycles of the stop word (cycle watchdog).
+
+Results (``make test TESTS="top_itcm_fair top_restart_unc"``, seed 1): both pass.
+``top_itcm_fair``: hart 4 retires 1,235 to 1,251 records per window (bound 70), harts 1 and 2
+about 1,562, hart 3 about 625 (bound 16), with and without the restart (RESTART write to the
+pulse 5 cycles). ``top_restart_unc``, both configurations, every phase: the restart completes
+without a quiesce time-out (run-controller EVENT 0x002), the new program's first access retires
+69 cycles after the restart pulse, its longest wait between records is 19 cycles (bound 64).
+On the RTL before the front end's per-port turns and the park port's per-epoch pending flags
+both fail: hart 4 retires 8 records in its first window and none after it (the restart gives it
+2); the new program waits at its first access for ever with TIMEOUT 0, until the old load's
+time-out with TIMEOUT 3,000 (1,906 cycles after the restart pulse), until the answer otherwise.
+
 TCM subsystem (idscp_tcm_top)
 -----------------------------
 

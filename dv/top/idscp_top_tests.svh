@@ -66,6 +66,10 @@
 `include "top_cmp_ifault/idscp_top_cmp_ifault_test.sv"
 // Compute harts halted by the debugger before their first start.
 `include "top_dbg_prestart/idscp_top_dbg_prestart_test.sv"
+// Fetch fairness at the ITCM and a restart behind a silent uncached load: probes, classes.
+`include "top_restart_unc/idscp_top_restart_unc_probes.svh"
+`include "top_restart_unc/idscp_top_restart_unc_test.sv"
+`include "top_itcm_fair/idscp_top_itcm_fair_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   case (name)
@@ -239,6 +243,16 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_dbg_prestart": begin
       idscp_top_dbg_prestart_test t = new(name, env);
+      return t;
+    end
+    "top_restart_unc": begin
+      idscp_top_restart_unc_test t = new(name, env);
+      rc_probe_test = t;
+      return t;
+    end
+    "top_itcm_fair": begin
+      idscp_top_itcm_fair_test t = new(name, env);
+      rc_probe_test = t;
       return t;
     end
     default: return null;
