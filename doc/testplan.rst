@@ -442,11 +442,12 @@ compared with the models' image and unexpected error events fail the test.
      - cmp_directed phase "restart of harts parked on a held miss and a held device load"
      - both restart at their restart PC with x1..x31 and the restart-reset CSRs zero; the other
        harts keep retiring
-   * - Restart forced by the quiesce timeout (hart parked on a device load held 1500 cycles,
-       timeout 200), and 106 restarts with timeouts of 1 and 3 cycles at every point of a loop
-       with a divide, a store and a held device load
-     - cmp_directed phases "forced restart of a hart parked past the quiesce timeout" and
-       "forced restarts at every point of a loop"
+   * - Restart of a hart parked on a device load held 1500 cycles, quiesce timeout 200 (the load
+       of the earlier epoch is not waited for: quiesced before the timeout), and 106 restarts
+       with timeouts of 1 and 3 cycles at every point of a loop with a divide, a store and a held
+       device load
+     - cmp_directed phases "restart of a hart parked on a device load held past the quiesce
+       timeout" and "forced restarts at every point of a loop"
      - restarted hart against the restarted reference model; the old response dropped
    * - Register-file parity error via ``rf_inject_i``: done pulse in the cycle of the retire
        record of the write that took the flip (the cycle after that write), stop before commit,

@@ -7,8 +7,9 @@
 // contention with a restart of one hart; register-file parity stop through rf_inj_i and
 // restart; restarts of harts parked on a held cacheable miss and on a held device load while the
 // others run; a restart of a hart during its refill into the set that another hart's loads hit;
-// restarts forced by the quiesce timeout (a hart parked on an access held past the timeout, and
-// a sweep over every point of a loop with a divide and a device load); FENCE and FENCE.I (last,
+// a restart of a hart parked on a device load held past the quiesce timeout (the load is of the
+// earlier epoch: the hart quiesces without it); restarts forced by the quiesce timeout in a
+// sweep over every point of a loop with a divide and a device load; FENCE and FENCE.I (last,
 // see the report).
 `include "idscp_tb_cfg.svh"
 
@@ -458,13 +459,15 @@ module tb_cmp_directed;
       ));
     end
 
-    // ---------------------------------------------------------------- forced restart, parked
-    // Hart 1 parks on a device load that the memory holds for 1500 cycles; the run-controller
-    // model's quiesce timeout (200 cycles) expires first and the restart is forced on the parked
-    // hart. It must run its restart program from the reset state while the response of the old
-    // epoch is still due; the program's own device load is answered after it. The other harts
-    // run divide loops meanwhile.
-    new_env("forced restart of a hart parked past the quiesce timeout");
+    // ---------------------------------------------------------------- restart, parked
+    // Hart 1 parks on a device load that the memory holds for 1500 cycles and is restarted with
+    // the run-controller model's quiesce timeout of 200 cycles. The load was issued in the
+    // earlier epoch: the LSU does not wait for it (D-cache chapter, idle_o), so the hart
+    // quiesces before the timeout. It must run its restart program from the reset state while
+    // the response of the old epoch is still due; the program's own device load, of the new
+    // epoch, does not wait for it, and the old response is dropped. The other harts run divide
+    // loops meanwhile.
+    new_env("restart of a hart parked on a device load held past the quiesce timeout");
     env.max_cycles = 60000;
     begin
       int unsigned hold_dev = env.sys.add_hold(env.lay.dev_data(0) + 32'h80, 4, 1500);
@@ -487,7 +490,7 @@ module tb_cmp_directed;
       go(all_mask);
       wait_held_park(0, hold_dev);
       env.sb.end_pc[0] = prog.end_pc;
-      restart_while_running(0, rpc, 200, 1'b1);
+      restart_while_running(0, rpc, 200, 1'b0);
       finish_phase(all_mask);
     end
 
