@@ -388,7 +388,11 @@ Pipeline
   write-back entry of the RAM loads correctable lanes. For a
   read-modify-write the corrected word is merged with the write data, re-encoded and written in
   this cycle (decoder, byte mux and encoder after the macro output). For an AMO the corrected
-  old word is registered.
+  old word is registered, with the operand, function, index and write-back flag. These AMO
+  registers are reset although they are read only in the AMO's g+2: the synthesized write-data
+  mux of a DTCM bank can share terms of the AMO adder with its select, so in a gate-level
+  simulation that starts with unknown flops, unknown AMO registers make the write data of every
+  later write unknown (the logic is x OR NOT x on them; the netlist's values are correct).
 * Cycle g+2: response valid. For an AMO the ALU works on the registered old word and the encoded
   result is written to the RAM (the 32-bit add is not placed behind the decoder, so the AMO holds
   the bank one cycle longer than a read-modify-write).

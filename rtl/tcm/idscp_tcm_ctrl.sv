@@ -312,8 +312,18 @@ module idscp_tcm_ctrl #(
     end
 
     // An uncorrectable old word is not written back.
-    always_ff @(posedge clk_i) begin
-      if (amo_cycle1) begin
+    // Reset although only read while s2_amo_q is 1: the synthesized write-data mux shares terms of
+    // the AMO adder (old + operand) with its select, so unknown power-up values here make the
+    // selected write data of every later write unknown in a gate-level simulation that starts
+    // with unknown flops (the logic computes x | !x on them). Silicon is not affected.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        s2_ok_q <= 1'b0;
+        s2_idx_q <= '0;
+        s2_op_q <= AMO_SWAP;
+        s2_old_q <= '0;
+        s2_operand_q <= '0;
+      end else if (amo_cycle1) begin
         s2_ok_q <= !lane_double[0];
         s2_idx_q <= s1_q.idx[AddrBits-1:0];
         s2_op_q <= s1_q.amo_op;
