@@ -140,11 +140,14 @@ ASAP7 (``syn/config.mk``) for one top of ``lint/tops.txt`` in its default config
 configuration with the stock flow at both corners and checks each routed design
 (``syn/pnr_check.tcl``). One constraint file (``syn/idscp.sdc``) serves every top.
 
-The bring-up complex is laid out unit by unit, each unit a module of the design with its
-ports constrained at 30 % of the clock period: the control core (``idscp_cc_core``), the TCM
-subsystem (``idscp_tcm_top``), the periphery (``idscp_periph``), the AXI manager
-(``idscp_axim_top``) and subordinate (``idscp_axis_top``), and the compute core (about 115,000
-cells after synthesis, too large for one layout run) as its three units:
+The bring-up complex is laid out part by part, each part a module of the design with its ports
+constrained at 30 % of the clock period, and the parts hold every module of ``idscp_top``: the
+control core (``idscp_cc_core``), the TCM subsystem (``idscp_tcm_top``) and the merge of its
+external port (``idscp_tcm_port_mux``, three requesters), the periphery (``idscp_periph``), the
+AXI manager (``idscp_axim_top``) and subordinate (``idscp_axis_top``), the debug module
+(``idscp_dm_top``), the reset synchronizer (``idscp_reset_sync``, one layout for both
+instances), and the compute core (about 115,000 cells after synthesis, too large for one layout
+run) as its three units:
 
 * ``idscp_cmp_fetch`` (``rtl/top``): the front end (``idscp_fe_top``) and the I-cache
   (``idscp_ic_top``) with the ITCM fetch port and the I-cache refill port;
@@ -155,7 +158,9 @@ cells after synthesis, too large for one layout run) as its three units:
 of the run controller's control words. Paths between the parts are timed in each part's layout
 against the 30 % input or output budget of its side, not end to end. The FENCE.I invalidate
 request of the load-store unit passes the fetch unit without a register (its OR with the control
-register's command, back as the I-cache's busy flag).
+register's command, back as the I-cache's busy flag). The top level's own cells between the
+parts, in no part: the OR of the boot-hold strap into the control core's fetch enable and the
+per-hart OR of the two reservation clears.
 
 ``make pnr-synth.<top>`` runs only the synthesis step of ``make pnr`` for one top (bring-up,
 the same flow folder) and times its netlist before placement

@@ -5,10 +5,9 @@ IDSCP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # server_main (its default parameter) or bringup_min (the parameter Cfg set to CfgBringupMin).
 IDSCP_TOP ?= idscp_top_bringup_min
 IDSCP_CFG ?= server_main
-# The layout parts of the compute core (idscp_cmp_fetch, idscp_cp_top, idscp_dc_top) take their
-# file lists from lint/tops.txt. Unit tops that lint/tops.txt does not list (they are checked as
-# part of idscp_top): the whole compute core (synthesis only: over the size of one layout) and
-# the periphery.
+# The layout parts (syn/pnr.mk) take their file lists from lint/tops.txt, except the periphery.
+# Unit tops that lint/tops.txt does not list (they are checked as part of idscp_top): the whole
+# compute core (synthesis only: over the size of one layout) and the periphery.
 IDSCP_CMP_CORE_LISTS := rtl/pkg.f rtl/common.f rtl/cmp_frontend.f rtl/cmp_pipeline.f \
   rtl/icache.f rtl/dcache.f rtl/top.f
 IDSCP_PERIPH_LISTS := rtl/pkg.f rtl/common.f rtl/regbus.f rtl/runctl.f rtl/emu.f rtl/ctq.f \
@@ -31,8 +30,14 @@ export VERILOG_FILES = $(foreach l,$(IDSCP_LISTS),$(addprefix $(IDSCP_ROOT)/,\
   $(shell grep -v '^+' $(IDSCP_ROOT)/$(l))))
 export VERILOG_INCLUDE_DIRS = $(IDSCP_ROOT)/rtl/common
 export VERILOG_DEFINES = -D IDSCP_ASAP7_MACROS
-ifeq ($(IDSCP_CFG),bringup_min)
-  ifeq ($(filter idscp_top idscp_top_bringup_min,$(IDSCP_TOP)),)
+# Tops not given Cfg: the complex (its own configuration), the reset synchronizer (no parameter),
+# and the TCM port merge, which takes the complex's three requesters of the external TCM port
+# (AXI subordinate write and read, debug system bus) in both configurations.
+IDSCP_NO_CFG_TOPS := idscp_top idscp_top_bringup_min idscp_reset_sync idscp_tcm_port_mux
+ifeq ($(IDSCP_TOP),idscp_tcm_port_mux)
+  export VERILOG_TOP_PARAMS = NumPorts 3
+else ifeq ($(IDSCP_CFG),bringup_min)
+  ifeq ($(filter $(IDSCP_NO_CFG_TOPS),$(IDSCP_TOP)),)
     export VERILOG_TOP_PARAMS = Cfg idscp_cfg_pkg::CfgBringupMin
   endif
 endif

@@ -3,14 +3,19 @@
 # syn/pnr_check.tcl on each routed design: every net routed, no router DRC violation, no negative
 # setup or hold slack at the slow (WC) and fast (BC) corners, clk_core 2500 ps and clk_aon
 # 10000 ps, input and output delays on every port (syn/idscp.sdc). Outside the per-landing CI.
-# bringup-min is over 40,000 cells after synthesis, so it is laid out unit by unit from the same
-# config and constraints: control core, TCM subsystem, periphery (register fabric, run
-# controller, context queue, EMU, interrupt controller, watchdog), AXI manager and subordinate,
-# and the compute core (over 100,000 cells) as its three units: the fetch unit (front end and
-# I-cache), the pipeline with its register files, and the load-store unit with the D-cache.
+# bringup-min is over 40,000 cells after synthesis, so it is laid out part by part from the same
+# config and constraints; the parts hold every module of idscp_top: control core, TCM subsystem
+# and the TCM port merge of its external port, periphery (register fabric, run controller,
+# context queue, EMU, interrupt controller, watchdog), AXI manager and subordinate, debug module,
+# the top level's reset synchronizer (one part for both instances), and the compute core (over
+# 100,000 cells) as its three units: the fetch unit (front end and I-cache), the pipeline with its
+# register files, and the load-store unit with the D-cache. Only the top level's gates between
+# the parts (the boot-hold OR of the control core's fetch enable, the per-hart OR of the
+# reservation clears) are in no part.
 # Reports: build/pnr/<top>/report.txt; the target fails on any miss or missing report.
-PNR_TOPS ?= idscp_cc_core idscp_cmp_fetch idscp_cp_top idscp_dc_top idscp_tcm_top \
-  idscp_periph idscp_axim_top idscp_axis_top
+PNR_PARTS := idscp_cc_core idscp_cmp_fetch idscp_cp_top idscp_dc_top idscp_tcm_top \
+  idscp_tcm_port_mux idscp_periph idscp_axim_top idscp_axis_top idscp_dm_top idscp_reset_sync
+PNR_TOPS ?= $(PNR_PARTS)
 PNR_CORES ?= 4
 PNR_WORK := $(CURDIR)/build/pnr
 PNR_ORFS = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL TMPDIR=/tmp \
