@@ -17,6 +17,8 @@
 #   make synth [SYNTH_TOP=t]   OpenROAD-flow-scripts synthesis and timing report (syn/synth.mk)
 #   make pnr                   layout of the bring-up configuration and its sign-off checks
 #                              (syn/pnr.mk; outside CI)
+#   make budgets               port budgets of the layout parts from the bring-up complex's
+#                              synthesis (syn/pnr.mk, syn/gen_budgets.tcl; outside CI)
 #   make clean
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c

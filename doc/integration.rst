@@ -125,10 +125,60 @@ Reset sequence
 Timing constraints
 ==================
 
-``syn/`` holds the SDC. The two clocks are declared asynchronous (``set_clock_groups
--asynchronous``). Inputs and outputs have delays relative to their clock (30 % of the period);
-straps and ``test_en_i`` are static and constrained as false paths; ``irq_i`` is asynchronous and
-enters through synchronizers (false path to the first flop).
+``syn/idscp.sdc`` constrains every top of the flow: the complex, each unit and each layout part.
+``clk_core`` (2500 ps) and ``clk_aon`` (10000 ps) are asynchronous. Port delays refer to virtual
+clocks that carry the budgeted clock insertion delay (300 ps).
+
+* Data ports, maximum delays: each layout part of the bring-up configuration takes the budgets
+  of its ports from ``syn/idscp_budgets.sdc`` (below), in which the two sides of every path
+  between two parts add up to the period. Every other top (the complex towards the SoC, the
+  server-main units of ``make synth``) takes the plain default of 30 % of its clock period at
+  each input and output; that is no budget between units (the two sides of a path between units
+  add up to 1.4 periods; the complex's own synthesis times those paths end to end), except the
+  fetch-buffer loop between the fetch unit and the pipeline, split along the loop (600 ps to the
+  fetch unit's outputs, 1,350 ps through the pipeline, 550 ps from the pop input).
+* Minimum delays 0 at every input and output: a signal between two parts changes no earlier
+  than the clock edge at the flops; the driving part guarantees it, the receiving part assumes
+  no more.
+* Every input but the clocks is driven by a ``BUFx2_ASAP7_75t_R``; every output drives four of
+  its input pins.
+* Resets: ``rst_core_ni`` and ``rst_aon_ni`` of the complex are asynchronous (false paths:
+  their release is taken by ``idscp_reset_sync``). The reset tree between the parts has a
+  budget per period of its clock: 250 ps from the clock edge to the synchronizer part's output,
+  750 ps for the top level's buffer tree between the parts, so each part's reset port has an
+  input delay of 1,000 ps (minimum 0) and the part's own tree the rest of the period (recovery
+  and removal of its flops).
+* Straps and ``test_en_i`` are static (false paths); ``irq_i`` is asynchronous and enters
+  through synchronizers.
+* Crossings between the domains (no clock groups): false paths from the other domain into the
+  first stage (``meta_q``) of every ``idscp_sync`` and to the asynchronous set/reset pins of
+  every ``idscp_reset_sync`` stage; the held word of every ``idscp_cdc_handshake``
+  (``u_src_data_q``) bounded to one period of the destination clock without clock latency
+  (``set_max_delay -ignore_clock_latency``), its hold check false. Any other path between the
+  domains is timed.
+
+Port budgets
+------------
+
+``make budgets`` (``syn/pnr.mk``) writes ``syn/idscp_budgets.sdc`` with ``syn/gen_budgets.tcl``
+(OpenSTA) from the assembled complex: the top level of
+``make synth SYNTH_TOP=idscp_top_bringup_min`` (each layout part kept a module; the connections
+between the parts and the top level's own cells) with each part's own netlist of
+``make pnr-synth.<part>``, which is what ``make pnr`` lays out (the complex's synthesis flattens the
+inside of a part that it keeps by name, so its parts time differently). The file's header names the
+revisions of those netlists' sources. The assembled complex is timed at the slow corner; for every
+net between two parts (a boundary net) the generator takes the worst arrival A at its driver, the
+worst required time of its loads beyond the driving part's boundary (slack S of the paths through
+it), and the largest numbers of parts U before and D after it along any path (a part counted once
+per crossing). The budget ``B = A + S * U / (U + D)``, from the clock edge at the flops, is the
+driver's output delay (``T - B``) and every receiver's input delay (``B``). A path between two parts
+gives each side half of its slack; a path through a part from an input to an output (the FENCE.I
+invalidate through the fetch unit, the requests through the TCM port merge) gives each of its three
+parts a third. A net with no timed path through it (a constant driver, or loads that reach no
+capture) takes the floor, a delay of 0 on both sides; nets to the complex's ports keep the complex's
+port budgets. The generator then times each part's netlist alone with its budgets and writes the
+result into the header. A part whose ports and the file's disagree stops its flow with an error once
+its netlist is written: the file is regenerated after a change of a part's ports or timing.
 
 Synthesis and layout
 ====================
@@ -140,14 +190,13 @@ ASAP7 (``syn/config.mk``) for one top of ``lint/tops.txt`` in its default config
 configuration with the stock flow at both corners and checks each routed design
 (``syn/pnr_check.tcl``). One constraint file (``syn/idscp.sdc``) serves every top.
 
-The bring-up complex is laid out part by part, each part a module of the design with its ports
-constrained at 30 % of the clock period, and the parts hold every module of ``idscp_top``: the
-control core (``idscp_cc_core``), the TCM subsystem (``idscp_tcm_top``) and the merge of its
-external port (``idscp_tcm_port_mux``, three requesters), the periphery (``idscp_periph``), the
-AXI manager (``idscp_axim_top``) and subordinate (``idscp_axis_top``), the debug module
-(``idscp_dm_top``), the reset synchronizer (``idscp_reset_sync``, one layout for both
-instances), and the compute core (about 115,000 cells after synthesis, too large for one layout
-run) as its three units:
+The bring-up complex is laid out part by part, each part a module of the design with the port
+budgets above, and the parts hold every module of ``idscp_top``: the control core
+(``idscp_cc_core``), the TCM subsystem (``idscp_tcm_top``) and the merge of its external port
+(``idscp_tcm_port_mux``, three requesters), the periphery (``idscp_periph``), the AXI manager
+(``idscp_axim_top``) and subordinate (``idscp_axis_top``), the debug module (``idscp_dm_top``),
+the reset synchronizer (``idscp_reset_sync``, one layout for both instances), and the compute
+core (about 115,000 cells after synthesis, too large for one layout run) as its three units:
 
 * ``idscp_cmp_fetch`` (``rtl/top``): the front end (``idscp_fe_top``) and the I-cache
   (``idscp_ic_top``) with the ITCM fetch port and the I-cache refill port;
@@ -155,12 +204,11 @@ run) as its three units:
 * ``idscp_dc_top``: the load-store unit with the store buffer and the D-cache.
 
 ``idscp_cmp_core`` instantiates these three and adds only the per-hart epoch and restart fan-out
-of the run controller's control words. Paths between the parts are timed in each part's layout
-against the 30 % input or output budget of its side, not end to end. The FENCE.I invalidate
-request of the load-store unit passes the fetch unit without a register (its OR with the control
-register's command, back as the I-cache's busy flag). The top level's own cells between the
-parts, in no part: the OR of the boot-hold strap into the control core's fetch enable and the
-per-hart OR of the two reservation clears.
+of the run controller's control words. The FENCE.I invalidate request of the load-store unit
+passes the fetch unit without a register (its OR with the control register's command, back as
+the I-cache's busy flag). The top level's own cells between the parts, in no part: the OR of
+the boot-hold strap into the control core's fetch enable and the per-hart OR of the two
+reservation clears.
 
 ``make pnr-synth.<top>`` runs only the synthesis step of ``make pnr`` for one top (bring-up,
 the same flow folder) and times its netlist before placement

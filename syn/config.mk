@@ -41,8 +41,26 @@ else ifeq ($(IDSCP_CFG),bringup_min)
     export VERILOG_TOP_PARAMS = Cfg idscp_cfg_pkg::CfgBringupMin
   endif
 endif
+# The bring-up complex keeps each layout part of syn/pnr.mk a module: make budgets takes the
+# connections between the parts from its netlist (and the parts' insides from their own
+# netlists: the flow's size threshold, SYNTH_MINIMUM_KEEP_SIZE, keeps no module inside a module
+# kept by name). The threshold alone flattens the smaller parts into the level above. Part and
+# instance, as the synthesis names the modules.
+IDSCP_PART_INSTS := idscp_cc_core:u_top.u_cc idscp_cmp_fetch:u_top.u_cmp.u_fetch \
+  idscp_cp_top:u_top.u_cmp.u_cp idscp_dc_top:u_top.u_cmp.u_dc idscp_tcm_top:u_top.u_tcm \
+  idscp_tcm_port_mux:u_top.u_ext_tcm_mux idscp_periph:u_top.u_periph \
+  idscp_axim_top:u_top.u_axim idscp_axis_top:u_top.u_axis idscp_dm_top:u_top.u_dm \
+  idscp_reset_sync:u_top.u_rst_core_sync idscp_reset_sync:u_top.u_rst_aon_sync
+ifeq ($(IDSCP_TOP),idscp_top_bringup_min)
+  idscp_part_module = $(word 1,$(subst :, ,$(1)))$$$(IDSCP_TOP).$(word 2,$(subst :, ,$(1)))
+  export SYNTH_KEEP_MODULES = $(foreach p,$(IDSCP_PART_INSTS),$(call idscp_part_module,$(p)))
+endif
 # One constraint file for every top (clock ports clk_core_i or clk_i, clk_aon_i where present).
+# It takes the configuration and, in the bring-up configuration, the layout parts' port budgets
+# (syn/idscp_budgets.sdc, make budgets) from the environment.
 export SDC_FILE = $(IDSCP_ROOT)/syn/idscp.sdc
+export IDSCP_CFG
+export IDSCP_BUDGETS = $(IDSCP_ROOT)/syn/idscp_budgets.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

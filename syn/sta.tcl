@@ -7,7 +7,7 @@
 # or macro data pin is unconstrained although registers drive it (a clock that does not reach its
 # registers) or when no register-to-register path is timed. A data pin that only constants or
 # inputs with a false path drive is listed, not failed; so is the first flop of a synchronizer,
-# whose input comes from the other, asynchronous clock group.
+# whose input comes from the other, asynchronous clock domain (a false path of syn/idscp.sdc).
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
@@ -123,8 +123,8 @@ foreach pin $data_pins {
     continue
   }
   # The first flop of a common synchronizer (idscp_sync meta_q, also inside the handshake
-  # cells) takes a signal of the other, asynchronous clock group: the clock groups leave that
-  # path untimed on purpose. Listed, not failed.
+  # cells) takes a signal of the other, asynchronous clock domain: the constraints leave that
+  # path untimed on purpose (a false path). Listed, not failed.
   if {[string match "*meta_q*" [get_full_name $pin]]} {
     lappend sync_inputs [get_full_name $pin]
     continue
@@ -226,7 +226,7 @@ foreach key [lsort [dict keys $groups]] {
 foreach {title names} [list "registers not clocked" $unclocked \
     "unconstrained register data pins with register fan-in" $untimed_regs \
     "register data pins driven by constants or untimed inputs only" $untimed_other \
-    "synchronizer inputs of clock-domain crossings (asynchronous clock groups)" $sync_inputs \
+    "synchronizer inputs of clock-domain crossings (false paths)" $sync_inputs \
     "unconstrained outputs" $untimed_outputs] {
   if {[llength $names]} {
     rpt_puts "\n==== $title"

@@ -6,6 +6,7 @@
 # The target fails when synthesis fails, when a register endpoint is not constrained by a clock or
 # when the report is missing; negative slack is reported, not failed. Timing before placement: no
 # wire parasitics, ideal clocks, no recovery/removal checks. FLOW_HOME names the flow's folder.
+# build/syn/<top>/revision.txt records the revision of the sources (make budgets names it).
 SYNTH_TOP ?= idscp_top
 SYNTH_CORES ?= 4
 SYNTH_WORK := $(CURDIR)/build/syn
@@ -23,6 +24,9 @@ synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: set FLOW_HOME to the flow's folder"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)/$(SYNTH_TOP)
 	@rm -f $(SYNTH_REPORT)
+	@r=$$(git rev-parse --short=12 HEAD 2>/dev/null || echo unknown); \
+	  test -z "$$(git status --porcelain -- rtl 2>/dev/null)" || \
+	  r="$$r with uncommitted changes in rtl/"; echo "$$r" > $(SYNTH_WORK)/$(SYNTH_TOP)/revision.txt
 	@echo "synth: $(SYNTH_TOP) (log $(SYNTH_WORK)/$(SYNTH_TOP)/flow.log)"
 	@$(SYNTH_ORFS) synth > $(SYNTH_WORK)/$(SYNTH_TOP)/flow.log 2>&1 || { \
 	  tail -n 40 $(SYNTH_WORK)/$(SYNTH_TOP)/flow.log; echo "synth: $(SYNTH_TOP) failed"; exit 1; }
