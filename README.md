@@ -60,7 +60,8 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   branches predicted not taken and corrected in execute; every execute or writeback redirect
   registered once before the fetch PC), TCM fetch words and loads used from the raw RAM word
   with a replay when its syndrome is non-zero, a radix-16 multiplier (MUL 10 cycles, DIV 34),
-  TCM loads requested from decode, posted full-word TCM stores and posted
+  TCM loads requested from decode (not behind a WFI, FENCE or FENCE.I in execute or writeback),
+  posted full-word TCM stores and posted
   register-bus stores (an erroring posted store raises the store bus-error interrupt), debug halt
   (a halt request lets a multiply or divide that has started finish and halts after it), step
   and abstract access (the access request registered at the core's port, done two cycles after
@@ -74,12 +75,16 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   and the I-cache): four harts (two in bringup-min), fetch thread select, gshare with
   per-hart history, BTB tagged by hart, return stack per hart, two-entry fetch buffer per hart
   with a residue register for a 32-bit instruction that straddles two fetch blocks, RVC aligner,
-  no fetch past an instruction after which only a redirect continues (MRET, ECALL, FENCE.I); six-stage pipeline F1 F2 D X M W with per-hart scoreboard and forwarding,
+  no fetch past an instruction after which only a redirect continues (MRET, ECALL, FENCE.I), a
+  registered turn per fetch port (ITCM request, I-cache lookup) given round-robin to a hart that
+  waits for the port, so that a port free only in single cycles is shared; six-stage pipeline F1 F2 D X M W with per-hart scoreboard and forwarding,
   two-stage multiplier, shared radix-4 divider with per-hart ownership and kill on flush, per-hart
   register files with word parity (a parity error stops the hart before commit), parked loads,
   a W-stage response slot for predicted TCM loads, precise traps, WFI, FENCE and FENCE.I; a trap
   clears the hart's LR/SC reservation; a restart cancels the hart's parked access and starts it
-  without waiting.
+  without waiting; mtval of an instruction access fault is the faulting halfword's address (PC
+  + 2 when only the second half of a 32-bit instruction faults); a hart halted by the debugger
+  before its first start reads restart_pc as dpc and starts there.
 - **Caches**: I-cache 16 KB 2-way with parity (a parity error invalidates, refetches and is
   logged; a tag parity error in another way of the set leaves a clean hit a hit), wrapping
   critical-word-first refills, a check walk (IC_CTRL[2]) that reads every valid line through the
@@ -92,7 +97,9 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   poisoned fills never installed (a poisoned load faults on its hart only, if it commits), paths
   to the TCMs (AMO, LR/SC), register bus, fast page (context-queue pops at hit latency, and
   hart-tagged fast-page responses delivered to their hart's parked access) and uncached device
-  memory.
+  memory; a hart's access waits only for a pending access of its own port that it could take the
+  response of (in order on the TCM, register-bus and fast-page ports, the same epoch on the
+  uncached port), so a restarted hart never waits for its old epoch's uncached load.
 - **TCM subsystem** (`rtl/tcm`): ITCM with two SECDED lanes per 64-bit row, two-bank DTCM,
   fixed-priority arbiters with anti-starvation, firewall, AMO unit with one reservation per
   compute hart, init engine, one error event per RAM, error injection, background scrubber with
@@ -128,16 +135,20 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   in reset; the always-on domain is independent of the core reset (`rst_core_ni` alone keeps the
   count, configuration, lock and status), RESET_CAUSE (stage-2 expiry, missed harts, saturating
   count of watchdog resets); every crossing through the common cells, recovering from a reset of
-  either domain alone.
+  either domain alone; the held word of every handshake cell is a triplicated register without
+  reset, loaded at acceptance, so a word is executed whole or not at all in every reset order.
 - **Debug module** (`rtl/debug`): APB4 port with the project's register map, per-hart halt,
   resume, step and halt on restart, abstract GPR and CSR access, four triggers per hart, system
-  bus access to the TCMs, the register segments and external memory.
+  bus access to the TCMs, the register segments and external memory; PREADY from flops, low
+  until the first edge after the reset release (a transfer started earlier waits).
 - **AXI** (`rtl/axi`): 64-bit manager with 40-bit addresses, IDs {source, hart, epoch, tag}, up to
   8 outstanding transactions, segment table, RUSER poison, SLVERR/DECERR returned and logged, a
   response time-out that frees the slot and drops the late response by ID; a time-out that
   finds the timed-out ID table full raises a fatal bus-error event with the ID, and the XTAB
   register (occupancy, full flag) retires the table on command. 32-bit subordinate
-  with INCR, WRAP and FIXED bursts, narrow transfers and strobes, boot release, error events.
+  with INCR, WRAP and FIXED bursts, narrow transfers and strobes, boot release, error events;
+  AWREADY, WREADY and ARREADY low until the first edge after the reset release, so a transfer
+  presented from the first edge after `rst_core_ni` rises waits and is answered.
 - **Register bus** (`rtl/regbus`): registered fabric (ready from flops, one request per cycle per
   block, in order), shared and control-core private segments (the private segment in its own
   module `idscp_rb_priv` with its queues `idscp_rb_queue`), status block; **hart run
@@ -208,7 +219,11 @@ make lint test elab formal mutants coverage
   cover-property bins, merged from the `coverage.dat` of the last `make test` (every test build
   is instrumented with `--coverage-line --coverage-user`; `dv/` is not instrumented); report in
   `build/coverage/report.txt`, exclusions with reasons in `lint/coverage_exclusions.txt` (RTL
-  line and branch points, and cover-point bins that no shipped configuration can reach).
+  line and branch points, and cover-point bins that no shipped configuration can reach). A cover
+  property counts once per source position (module and name), hit when any instance hits it.
+  The target fails on a line or branch figure under 90 %, on a cover-point bin neither hit nor
+  excluded, on an excluded point or bin that a test hits, and on a missing or unreadable
+  coverage file.
 - `make seu`: the single-event-upset campaign (`doc/seu.rst`; outside CI, about 7.6 CPU-hours,
   4.6 hours at `SEU_JOBS=2`, estimated from `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5`): each
   injection's run booted through a back-door TCM load, ended by the sweep of the protected arrays
@@ -231,13 +246,28 @@ make lint test elab formal mutants coverage
   of the bring-up configuration through routing and extraction, then `syn/pnr_check.tcl` on each
   routed design: every net routed, no router DRC violation, no negative setup or hold slack
   (recovery and removal included) at the slow (WC) and fast (BC) corners; fails on any miss or a
-  missing report (outside CI). bringup-min is 250,836 cells after synthesis, over 40,000, so it is
-  laid out unit by unit: control core, the compute core as its three units (fetch unit
-  `idscp_cmp_fetch`, pipeline `idscp_cp_top`, load-store unit with the D-cache `idscp_dc_top`),
-  TCM subsystem, periphery, AXI manager and subordinate. `make pnr-synth.<top>` runs the
-  synthesis step alone and times the netlist before placement.
+  missing report (outside CI). bringup-min is 280,274 cells after synthesis (`make synth
+  SYNTH_TOP=idscp_top_bringup_min`, parts kept as modules), over 40,000, so it is laid out part
+  by part: control core, the compute core as its three units (fetch unit `idscp_cmp_fetch`,
+  pipeline `idscp_cp_top`, load-store unit with the D-cache `idscp_dc_top`), TCM subsystem and
+  its external-port merge (`idscp_tcm_port_mux`), periphery, AXI manager and subordinate, debug
+  module (`idscp_dm_top`) and reset synchronizer (`idscp_reset_sync`, one layout for both
+  instances); only the top level's four gates between the parts are in no part. `make
+  pnr-synth.<top>` runs the synthesis step alone and times the netlist before placement.
+- `make budgets`: the port budgets between the layout parts (`syn/idscp_budgets.sdc`, generated
+  by `syn/gen_budgets.tcl` in OpenSTA from the top level of `make synth
+  SYNTH_TOP=idscp_top_bringup_min` and the parts' netlists of `make pnr-synth.<part>`): each
+  path between parts gives each part on it an equal share of its slack before placement, so
+  the two sides of every path add up to 2,500 ps (checked by the generator on all 5,903
+  driver-receiver pairs). `syn/idscp.sdc` also sets minimum input and output delays of 0, a
+  BUFx2 driver on every input and four BUFx2 input pins on every output, a reset-tree budget
+  (1,000 ps input delay on a part's reset port), and bounds the handshake cells' held words
+  with `set_max_delay -ignore_clock_latency` of one destination period (false paths only into
+  the synchronizers' first stages). Outside CI.
 - `make gls`: the gate-level checks of the synthesized bring-up netlist in Icarus (`dv/gls`,
-  outside CI).
+  outside CI). The netlist carries a record of the revision and of the hashes of every source it
+  was synthesized from (`dv/gls/netlist.sh`); the target synthesizes when the netlist is missing
+  or with `GLS_SYNTH=1`, and refuses a netlist whose sources differ from the tree's.
 - `bash .ci/run` installs the packages (Debian: `gcc-riscv64-unknown-elf`,
   `picolibc-riscv64-unknown-elf`, `device-tree-compiler`, `ccache`; PyPI: `spike`, the Python
   distribution that ships the Spike ISA simulator binary, into `build/venv`) and runs `make test
@@ -261,14 +291,17 @@ The customer's targets are at server-main.
 |---|---|---|---|
 | One compute hart alone, CRC32 loop from cache, IPC | >= 0.55 | 0.767 | `make test TESTS=top_ipc` |
 | Four harts, independent CRC32 loops from cache, aggregate IPC | >= 0.85 | 1.000 | `make test TESTS=top_ipc4` |
-| Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.518 / 0.833 | `make test TESTS="top_ipc top_ipc4"` |
-| 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch, the driver's `idscp_ctq_broadcast` and `idscp_ctq_restore`, worst of 16 placements (each routine at 0, 2, 4 and 6 bytes from an 8-byte boundary) | <= 200 cycles | 190 cycles (174 to 190) | `make test TESTS=top_ctq` |
+| Same loops with table and buffer in the DTCM, 1 hart / 4 harts | - | 0.624 / 0.811 | `make test TESTS="top_ipc top_ipc4"` |
+| 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch, the driver's `idscp_ctq_broadcast` and `idscp_ctq_restore`, worst of 16 placements (each routine at 0, 2, 4 and 6 bytes from an 8-byte boundary) | <= 200 cycles | 192 cycles (174 to 192) | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
 | Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.98 (19 stall cycles in a 4,094-cycle window; missed, known issues) | `make test TESTS=top_stream` |
 | Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.61 / 3.75 / 3.33 | `make test TESTS=top_stream` |
-| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.27 | `make test TESTS=top_stream` |
+| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.25 | `make test TESTS=top_stream` |
 | D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 512 entries in the 4-hart window) | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
+| Fetch fairness at the ITCM: hart 4 looping in the ITCM beside a `j .` hart in the ITCM, two `j .` harts in the I-cache and the control core's ITCM polling, hart 4's records per 5,000-cycle window | no starvation | 1,240 to 1,251 (the test's bound 70) | `make test TESTS=top_itcm_fair` |
+| Restart behind an uncached load that is never answered (TIMEOUT 0 and 3,000): restart pulse to the new program's first access / longest gap between its records | - | 69 / 19 cycles (the test's bound 64) | `make test TESTS=top_restart_unc` |
+| AXI subordinate and APB transfers presented from the first `clk_core` edge C after `rst_core_ni` rises (BOOT_CTRL, MTIMECMP, ITCM and DTCM words, debug ID and SB_ADDR): first handshake, each answered once with its effect | - | edge C+3 | `make test TESTS=top_reset_ports` |
 | Control-core cycles (aims of the second pipeline design: load and dependent use <= 3, taken branch and JALR <= 4, JAL <= 3, MUL <= 10, DIV <= 35, replay <= 3 extra): ALU / TCM load / TCM word store / register store / taken forward branch / taken backward branch / JAL / JALR / mul, div (each checked against the control-core chapter's table) | - | 1 / 1 (3 with a dependent use) / 1 / 1 / 4 / 3 / 3 / 4 / 10, 34; a load pair with a single-bit error in each raw word 4, JAL with one in each fetch block 5 | `make test TESTS=cc_directed` |
 | Control-core replay: extra cycles of a record per isolated single-bit raw-word error (fetch or load), random programs, ideal responders | <= 3 | worst 2 (181 windows, 2,581 errors granted) | `make test TESTS=cc_replay_random` |
 | Control-core debug halt latency around a replayed or faulting TCM load, ideal responders | - | worst 4 cycles (128 halts; the bench's bound 5) | `make test TESTS=cc_replay_redirect` |
@@ -283,8 +316,8 @@ The customer's targets are at server-main.
 | Formal proofs | all proved | 38 of 38 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, known issues) | `make mutants` |
-| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % | 99.5 % / 98.7 % | `make coverage` |
-| Test-plan cover points (covergroup and cover-property bins, a cover property counted per instance; 48 bins that no shipped configuration can reach excluded with their reasons) | every bin | 78.1 % (464 of 594; not hit: 128 instances of the control core's 31 redirect-source cover properties in the benches other than `cc_redirect`, whose instance reaches all 31, and the starvation covers of the AXI manager's and a TCM arbiter in the fault-injection bench, whose instances the exclusions do not name; known issues) | `make coverage` |
+| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.5 % / 98.7 % | `make coverage` |
+| Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (274 of 274) | `make coverage` |
 | SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 5 overwritten, 3 of them in cache lines invalid at the end) | `make test TESTS=top_seu` |
 | SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
 | SEU reduced campaign (5 bits per group, 5 words per array: 255 injections), scrubber pass, copied golden runs with early stop, revision 0db8e44 (RTL and campaign files as in this revision): P_FAIL control core / compute core before and after recovery / supervision units / array upsets neither logged nor overwritten | 0 / - / 0 / 0 | 0 (95 % interval 0 to 0.52) / 0.12 (0 to 0.36) and 0.02 (0 to 0.06; one upset not recovered, known issues) / 0 (0 to 0.52) / 0 (2 logged, 3 overwritten) | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
@@ -342,15 +375,23 @@ tree, routing and extraction of the stock flow):
 | `idscp_axis_top` (AXI subordinate) | 5,751 | pass: every net routed (6,470 signal nets), 0 DRC | 538.84 / 80.21 | 1,019.62 / 34.85 | c0d6704 (the part's files unchanged since) |
 | `idscp_axim_top` (AXI manager) | 14,307 | pass: every net routed (17,047 signal nets), 0 DRC | 64.06 / 88.85 | 558.22 / 39.56 | c0d6704 (the part's files unchanged since) |
 | `idscp_tcm_top` | 17,298 | pass on the second run: every net routed, 0 DRC (the first run failed at the power grid: macros narrower than the M5 stripe pitch; the RAM wrappers now never choose one) | 30.29 / 54.62 | 523.18 / 0.28 | an earlier revision: the control core's raw-word copy on its TCM ports changed the part since (not run again) |
-| `idscp_cc_core` | 49,174 | not finished at an earlier revision (detailed routing killed by the machine running out of memory, 12.6 GB peak beside the other jobs); not run on the second pipeline design | - | - | - |
+| `idscp_cc_core` | 49,174 (an earlier revision) | not finished: a run at revision 813eed7 (second pipeline design, before the FENCE hold of early loads, with the earlier port constraints) reached WC setup slack 139.64 ps after placement, 112.31 ps after the clock tree and 43.24 ps after global routing (TNS 0), and was stopped at 90 % of detailed routing's first pass (51 minutes, 8,496 violations open, 16.2 GB) to free the machine; an earlier run was killed by the machine running out of memory | - | - | 813eed7 |
 | `idscp_periph` | 41,300 | pass: every net routed (42,230 signal nets), 0 DRC | 696.89 / 65.03 | 881.22 / 20.08 | an earlier revision: the status block's two I-cache check-walk bits, the triplication of the supervision units and the watchdog's crossing-up levels changed the part since |
 | `idscp_cmp_fetch` (compute front end and I-cache) | 22,869 (`make pnr-synth.idscp_cmp_fetch`, before the residue register) | not finished in three runs: the first (port delays referenced to the ideal clock) missed after the clock tree on `insn_o` (WC setup -262.11 ps: the part's 323 ps clock insertion delay counted against the output budget); the second, with the virtual-clock references of `syn/idscp.sdc`, reached global routing at WC setup -1.11 ps (10 endpoints) and was stopped in detailed routing; the third (revision c0d6704, the part's files unchanged since) reached global routing at -8.42 ps WC after the flow's repair and was stopped in detailed routing to free the machine | - | - | c0d6704 |
 | `idscp_cp_top` (compute pipeline and register files) | 48,822 (`make pnr-synth.idscp_cp_top`: worst slack 167.82 ps before placement with the split budget of the fetch-buffer loop in `syn/idscp.sdc`) | not run | - | - | - |
 | `idscp_dc_top` (load-store unit and D-cache) | 45,658 (`make pnr-synth.idscp_dc_top`, before the four-MSHR fill path) | not run | - | - | - |
 
-All figures from `make pnr` runs of single units (`make pnr PNR_TOPS=<unit>`); worst setup slack
-includes the outputs' 30 % output delay, worst hold slack the recovery and removal checks of the
-buffered resets.
+All figures from `make pnr` runs of single units (`make pnr PNR_TOPS=<unit>`) under the earlier
+constraints (every port at a 30 % budget); worst setup slack includes the outputs' 30 % output
+delay, worst hold slack the recovery and removal checks of the buffered resets. No part has been
+laid out with the present constraints (generated budgets, minimum delays, drive and load,
+reset-tree budget, crossing bounds). Before placement with them (`make pnr-synth.<part>`,
+bring-up, slow corner, budgets of revision 813eed7), worst setup slack in ps: `idscp_cc_core`
+161.62 (55,446 cells), `idscp_cmp_fetch` 123.54 (23,992), `idscp_cp_top` 113.22 (49,116),
+`idscp_dc_top` 169.05 (48,361), `idscp_tcm_top` 48.61 (19,067), `idscp_tcm_port_mux` 134.70
+(701), `idscp_periph` 127.73 (78,358), `idscp_axim_top` 184.38 (14,307), `idscp_axis_top` 136.11
+(5,751), `idscp_dm_top` 156.80 (8,604), `idscp_reset_sync` 119.90 (6); the assembled netlist of
+the parts with the top level gives 436.94 ps.
 
 ## Known issues
 
@@ -387,8 +428,17 @@ corruption of the release.
   the compute pipeline and the RAM wrappers, so a rename there stops the fault-injection bench's
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
-- Layout (`make pnr`, bring-up, unit by unit; layout table): the release's sign-off layout is
-  not complete. The AXI manager and subordinate pass at both corners at revision c0d6704, whose
+- Layout (`make pnr`, bring-up, part by part; layout table): the release's sign-off layout is
+  not complete, and no part has been laid out with the present constraints; every row of the
+  layout table is of an earlier revision or of the earlier 30 % budgets. The budgets are from
+  timing before placement without wire parasitics (the wires between the parts are not
+  budgeted); the top level's four gates between the parts keep their own delay on the three
+  nets they drive; hold before placement with minimum delays of 0 is down to -14.74 ps (fetch
+  unit), left to the flow's hold repair; the reset-tree split (250 ps to the synchronizer's
+  output, 750 ps between the parts) is a fixed budget, not measured; after an RTL change the
+  budgets are regenerated by `make synth SYNTH_TOP=idscp_top_bringup_min`, `make
+  pnr-synth.<part>` of every part and `make budgets`. The server-main unit rows of the synthesis
+  table were not re-measured under the new drive and load constraints. Earlier runs: The AXI manager and subordinate pass at both corners at revision c0d6704, whose
   files of those parts are this revision's. The TCM subsystem passed at an earlier revision and
   the control core's raw-word ports changed it since; the control core (second pipeline design)
   and the periphery (triplicated supervision units, the watchdog's crossing-up levels) were not
@@ -441,14 +491,38 @@ corruption of the release.
   the second hart's last pop (p+14), so every refill round polls twice (45 cycles instead of 31;
   control-core chapter, Performance). Two `nop` before that read in `idscp_ctq_broadcast` gave
   259 cycles in a trial build, with no cycle of margin; not adopted.
-- Weakness: the 32-word broadcast meets its target by 10 cycles at its worst placement (190 of
-  200, `make test TESTS=top_ctq`: 174 to 190 over the 16 placements). The compute harts' pops
+- Weakness: the 32-word broadcast meets its target by 8 cycles at its worst placement (192 of
+  200, `make test TESTS=top_ctq`; 190 before the fetch-port turns). The compute harts' pops
   set the pace, and the control core's ITCM fetches are served first at the ITCM arbiter. The
   queue takes one pop per cycle across the harts, so a broadcast to k harts needs at least k
   cycles per word.
-- Compute front end alone (`make synth SYNTH_TOP=idscp_fe_top`): worst slack 61.77 ps on the
-  thread-select path from its inputs at the 30 % budget through the BTB into the PC registers
-  (-7.15 ps before the residue register); register-to-register 673.44 ps.
+- Compute front end alone (`make synth SYNTH_TOP=idscp_fe_top`, server-main, generic 30 %
+  port budgets): worst slack -18.04 ps (61.77 ps before the fetch-port turns) on the
+  thread-select path from `seg_attr_i` at the 30 % input budget through the BTB into a PC
+  register; register to register 588.84 ps (673.44 before); 45,264 cells. The turns add
+  eligibility terms from flops and, for the ITCM harts, the lookup port's ready; one synthesis
+  run, before placement, not rerun with the layout parts' budgets.
+- Compute front end: a 32-bit instruction that straddles two fetch blocks is always presented
+  through the residue register; the fetch buffer's two-entry straddle path (with its second-half
+  fault flag) is never reached (`make test TESTS=top_cmp_ifault`: 0 of about 4,700 straddling
+  pops counted by a probe; a pdr proof of `idscp_fe_top` in a scratch tree, not in `make
+  formal`, agrees): dead logic, kept; the front-end chapter describes that path.
+- Compute front end: no top-level test creates the starvation pattern at the I-cache lookup
+  port (its turn is exercised by the random multi-hart tests only); `top_itcm_fair`'s bound (70
+  records per 5,000-cycle window, about 1,240 measured) catches a starvation, not a smaller loss
+  of fairness.
+- D-cache park port: an uncached load of a hart's present epoch (after a restart pulse without
+  an epoch change, or four epochs earlier: the epoch has 2 bits) still holds the hart's next
+  uncached load, as the two share the AXI ID. A committed device store that is never
+  acknowledged (a subordinate that never answers, with TIMEOUT 0, which disables the time-out)
+  keeps the hart's store-buffer busy flag up: after a restart the hart's FENCE and
+  non-speculative accesses wait for it (committed stores drain by design; with a non-zero
+  TIMEOUT the time-out ends the wait).
+- Watchdog crossing cell: `idscp_cdc_handshake`'s `src_ready_o` is high while its source side is
+  in reset; the watchdog halves offer no word then (assertions in `idscp_wdt_aon`), which keeps
+  the held word whole. Its triplicated held word has no reset: its copies may disagree before
+  the first clock edge (in reset). `wdt_xrst_cells` takes some expected values (FLAGS after a
+  reset, whether an event crossed) from its probes of the cells.
 - D-cache and AXI manager: a fill whose AXI ID is blocked by the timed-out ID table (the same
   hart, epoch and fill tag as a fill that timed out) waits at the D-cache's one fill port and
   holds the fills of every hart behind it until the late response arrives or firmware retires
@@ -538,7 +612,8 @@ corruption of the release.
   The cover property CoverStarvedGrant of the AXI manager's arbiter in the complex is proved
   unreachable (`make formal`, proof `axim_starve`, k-induction in both configurations, under
   assumptions of the control core's fixed IDs, AXI response order per ID and no XTAB retire
-  command; pdr did not finish within its time-out, so the proof has no pdr task) and excluded.
+  command; pdr did not finish within its time-out, so the proof has no pdr task); with cover
+  properties counted per source position its bin is hit by the arbiter's other instances.
 - Tests: the top-level tests of the loss-free record clear (`top_emu_seq`) and of the injection
   reach (`top_inject_reach`) run in server-main only; near a full time-out table the AXI
   manager's random phases accept either error cause; the random phases of the context-queue
@@ -557,6 +632,14 @@ corruption of the release.
   or a debug entry is not counted by a test. Debug halts: a halt request while an interrupt is
   pending at a multiply or divide, an execute-trigger halt on a multiply or divide, and the
   20-cycle halt gap on programs other than the multiply/divide one are not tested.
+- Tests of the reset-release ports and the crossings: `top_reset_ports` runs its ITCM and DTCM
+  transfers at 4 of the 12 start-edge and release-phase combinations (each waits for the TCM
+  init engine); only the AXI subordinate and the APB port are driven from the first edge (the
+  AXI manager port owes no response in reset). `top_cc_fence` runs at the top level only (the
+  control-core unit bench chooses its tests inside `tb_cc.sv`), with the AXI subordinate, not
+  the compute harts, competing for the DTCM. A zero-delay simulation cannot show a reset that
+  reaches the copies of a held word at different times; `wdt_xrst` and `wdt_xrst_cells` check
+  the words executed and the registers read back.
 - Compute pipeline chapter: its W-stage list puts exceptions before debug entry, but W takes
   debug entry first; a store trigger with action halt on a firewall store therefore halts with no
   fault and no firewall event.
@@ -572,19 +655,17 @@ corruption of the release.
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
-- CI time: a whole `bash .ci/run` on a clean clone of this revision's tests (empty HOME, cold
-  compiler cache) took 2,813 s on 8 cores, with a reduced fault-injection campaign (3 jobs) and a
-  synthesis of the complex running beside it for its first part: `make test elab lint` 1,917 s
-  (149 passed), then the proofs and the mutation check (38 of 38 proved; 34 killed, 1 waived),
-  then `make coverage`. Against the ten-minute aim it is slow; the machine was not idle. Wall-clock
-  limits (`BUILD_TIMEOUT`, `TEST_TIMEOUT`, Spike's) fail tests on a machine loaded far beyond its
-  cores (seen at loads of 12 to 25). A full `make test` leaves about 8 GB of Verilator objects in
+- CI time: `bash .ci/run` on a clean clone of this revision's tests but for two later
+  changes (empty HOME, warm compiler cache, a gate-level synthesis on 3 cores beside it): `make
+  test elab lint` 2,061 s on 8 cores (161 passed; the 2 `cmp_directed` runs failed there on the
+  restart expectation that this revision changes), the proofs 38 of 38; the mutation check and
+  `make coverage` stopped on those two failures. After the two changes, `make test` of the
+  affected tests (`cmp_directed`, `tcm`, `top_lrsc`, `top_lrsc_race`, `top_boot`, `top_cc_ecc`,
+  `top_seu_array`: 11 passed), `make coverage` over all 163 results, and `make mutants` were
+  run in the same clone. Against the ten-minute aim it is slow. Wall-clock limits
+  (`BUILD_TIMEOUT`, `TEST_TIMEOUT`, Spike's) fail tests on a machine loaded far beyond its cores
+  (seen at loads of 12 to 25). A full `make test` leaves about 8 GB of Verilator objects in
   `build/unit`. The `cc_*` and `cmp_*` tests each build their own model of the same RTL.
-- Coverage: a cover property is counted once per instance: the control core's 31 redirect-source
-  cover properties are instantiated in 12 benches, and only `cc_redirect` aims at them, so 128
-  bins of the other instances stay unreached and the cover-point figure fell to 78.1 % (from
-  251 of 253 before these covers). Counting them per source position, or naming the other
-  instances in the exclusions, is not done.
 - Not built in this release: the next release's features (recovery unit with checkpoint and
   rollback, redundant-thread mode, write-back D-cache with SECDED tags, AXI exclusives, packed
   SIMD, instruction trace encoder).
