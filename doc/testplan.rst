@@ -2544,29 +2544,22 @@ placement, clock tree, routing, extraction) and runs ``syn/pnr_check.tcl`` on ea
 design. A unit passes when every signal net with two or more pins is routed, the router's last
 DRC count and its DRC report are both zero, and the setup and hold slack (recovery and removal
 included) is not negative at the slow (WC) and the fast (BC) corner; a missing input file or an
-unreadable figure fails. The units: ``idscp_cc_core``, the compute core's three parts
+unreadable figure fails. The parts: ``idscp_cc_core``, the compute core's three parts
 ``idscp_cmp_fetch`` (front end and I-cache), ``idscp_cp_top`` (pipeline and register files) and
-``idscp_dc_top`` (load-store unit and D-cache), ``idscp_tcm_top``, ``idscp_periph``,
-``idscp_axim_top`` and ``idscp_axis_top``. ``make pnr-synth.<top>`` runs the synthesis step
-alone and times the netlist before placement (``syn/sta.tcl``).
+``idscp_dc_top`` (load-store unit and D-cache), ``idscp_tcm_top``, ``idscp_tcm_port_mux``,
+``idscp_periph``, ``idscp_axim_top``, ``idscp_axis_top``, ``idscp_dm_top`` and
+``idscp_reset_sync`` (one layout for both instances); only the top level's four gates between
+the parts are in no part. ``make pnr-synth.<top>`` runs the synthesis step alone and times the
+netlist before placement (``syn/sta.tcl``). The port budgets between the parts are generated
+(``make budgets``, ``syn/gen_budgets.tcl``, ``syn/idscp_budgets.sdc``, integration chapter): the
+two sides of every path between parts add up to the period.
 
-Not covered: the paths between two units, each timed only against the 30 % port budget of its
-side; the assembled compute core and the complex after placement.
+Not covered: the wires between the parts (the budgets are from timing before placement); the
+assembled complex after placement.
 
-Results (``make pnr-synth.<top>``, bring-up, before placement, slow corner):
-
-* ``idscp_cmp_fetch``: 22,869 cells (6 macros), worst slack 388.52 ps, worst
-  register-to-register slack 929.23 ps.
-* ``idscp_cp_top``: 48,822 cells, worst slack -182.18 ps (two failing endpoints), worst
-  register-to-register slack 551.75 ps. The failing path is combinational through the part:
-  ``insn_i`` (the front end's head instruction) through decode and the issue select to
-  ``insn_pop_o``, 1,182 ps against the 1,000 ps that the input and the output budget leave. In
-  the assembled core the loop meets the period before placement: front-end flop to ``insn_o``
-  481 ps and ``insn_pop_i`` to the fetch-buffer flop 396 ps in the ``idscp_cmp_fetch`` netlist,
-  so 2,059 ps and the flop's setup in all. With the present constraints the layout of this
-  part cannot pass its setup check; the constraints have to split this loop's period between
-  the two parts (known issue).
-* ``idscp_dc_top``: 45,658 cells (14 macros), worst slack 590.37 ps, worst register-to-register
-  slack 823.97 ps.
-
-Not run at this revision: the layout of the three compute-core parts.
+Results (``make pnr-synth.<part>``, bring-up, before placement, slow corner, generated budgets of
+revision 813eed7): worst setup slack ``idscp_cc_core`` 161.62 ps, ``idscp_cmp_fetch`` 123.54,
+``idscp_cp_top`` 113.22, ``idscp_dc_top`` 169.05, ``idscp_tcm_top`` 48.61,
+``idscp_tcm_port_mux`` 134.70, ``idscp_periph`` 127.73, ``idscp_axim_top`` 184.38,
+``idscp_axis_top`` 136.11, ``idscp_dm_top`` 156.80, ``idscp_reset_sync`` 119.90. No part has been
+laid out with these constraints.
