@@ -314,7 +314,7 @@ The customer's targets are at server-main.
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 8,244 = 3 x 2,748; context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,074 = 3 x 2,358; interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,065 = 3 x 355; register-bus private segment 3,642 = 3 x 1,214; status block 123 = 3 x 41 (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
-| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 3,435 samples from cycle 32 after the release / both 0xCBF43926, 3,487 cycles (1,580 s wall clock) | `make gls` |
+| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,370 s wall clock); netlist synthesized at revision 1922964, whose RTL is this revision's (this revision's `syn/config.mk` keeps the layout parts as modules in that synthesis, so `make gls` here synthesizes again; not run with it) | `make gls` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, known issues) | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.5 % / 98.7 % | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (274 of 274) | `make coverage` |
