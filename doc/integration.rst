@@ -55,10 +55,10 @@ AXI channels are a payload struct from ``idscp_axi_pkg`` with separate valid and
 
 Manager AXI ID: ``{source[2:0], hart[2:0], epoch[1:0], tag[1:0]}``; sources are the values of
 ``idscp_pkg::mem_src_e``: 0 control-core fetch, 1 control-core data, 2 I-cache refill, 3 D-cache
-fill and prefetch, 4 store buffer, 5 uncached load, 6 debug system bus. The manager drives RREADY
-and BREADY high at all times, in reset as well: no response is owed to it then (it presents AR
-and AW only after its reset), so a beat that arrives in reset answers no transaction of the
-manager and is dropped.
+fill and prefetch, 4 store buffer, 5 uncached load, 6 debug system bus, 7 instruction trace
+(system-memory sink, with ``Cfg.trace``). The manager drives RREADY and BREADY high at all times, in
+reset as well: no response is owed to it then (it presents AR and AW only after its reset), so a
+beat that arrives in reset answers no transaction of the manager and is dropped.
 
 Boot flow
 =========

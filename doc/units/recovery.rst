@@ -226,8 +226,7 @@ in two cases:
   pop waiting on an empty queue ends with a word, the queue's abort (an error completion) or a
   restart. With TIMEOUT = 0 an AXI access to a subordinate that never answers, and a pop of a
   transfer that never delivers, wait until firmware restarts the hart through the run
-  controller (the parked access keeps the hart from quiescing, so the quiesce time-out forces
-  the restart) or the watchdog's stage-2 expiry resets the core; a restart drops the pending
+  controller (the restart cancels the parked access; its late answer is dropped by its epoch) or the watchdog's stage-2 expiry resets the core; a restart drops the pending
   trigger;
 * while the hart is halted by the debugger (a trigger that was accepted in the cycle in which a
   W-stage debug entry halted the hart): the trigger waits for the resume (an unconditional

@@ -1075,13 +1075,6 @@ corruption of the release.
   minstret with Spike after adding Spike's five boot-ROM records per hart. No test expects a
   positive MSHR-full count (the chapter guarantees none for a given program); the counts that
   depend on timing are bounded from both sides, not exact (test plan, Performance monitors).
-- Memory self-test, design: with `mbist_strap_i` = 1 and `boot_hold_i` = 0 the control core is
-  not held during the strap's run. In `top_mbist_strap_nohold` (reset vector in external memory,
-  where the AXI memory holds a jump to itself) it retires its first instruction 15 cycles after
-  the reset release, about 245,760 cycles before busy falls; the memory self-test chapter holds
-  it (fetch enable low) until the run ends. With the boot hold set (the boot flow of the
-  integration chapter) the core waits for the release anyway. Known-issue mark on
-  `top_mbist_strap_nohold` (check `hold`).
 - Memory self-test, tests (`top_mbist_*`, server-main; `top_mbist_off`, bring-up): written from
   the memory self-test chapter; the expected results come from the tests' own model of the
   algorithms (`dv/unit/top_mbist_common/idscp_mbist_model.sv`), itself checked against ten cases
@@ -1096,7 +1089,7 @@ corruption of the release.
   time is found by polling MBIST_STATUS through the APB port, to within a window of about six
   cycles (2 cycles of tolerance, 4 for the strap). Not tested: an I-cache lookup refused and a
   D-cache fill cancelled by a run (no hart can run during one: a debug start needs the boot
-  hold, and the strap's case is the design issue above), a debug read of the trace data register
+  hold, and the strap holds the control core), a debug read of the trace data register
   during a run, the 0x0021_7000 hole. The tests and the model take the chapter's word for every
   timing; a design that agrees with a misreading of the chapter shared by test and designer
   would pass. Two faults planted in a scratch copy of the RTL were caught: the controller's
@@ -1105,7 +1098,7 @@ corruption of the release.
   does not load the spare with zero (`top_mbist_remap`: the spare kept its old words when the
   remap moved away and back). Run at this revision (`make test TESTS="top_mbist_strap
   top_mbist_strap_nohold top_mbist_fence"`, then the other seven and `top_mbist`): every test
-  passes but `top_mbist_strap_nohold` (KNOWN, above); the measured busy times contain the
+  passes; the measured busy times contain the
   chapter's 163,849, 81,929 and 245,769 cycles.
 - Clock gating, tests: `top_cg_dm` fails its check `dm_halt` in bring-up (known-issue mark; it
   passes in server-main): after the HART_CTRL[1] halt write the probe sees no rise of hart 1's
