@@ -2770,6 +2770,68 @@ busy), a random number of requests held (1..6) and random in-order answer latenc
      - random
      - outputs idle during reset
 
+Top-level test ``top_rb_unlisted`` (server-main and bring-up; shared top bench, firmware
+``cc_boot_ext`` with ``crc_ext`` on hart 1): the offsets that no register occupies, in every
+register block of the configuration, read through the AXI subordinate, and the debug port's
+windows read through the APB port. Expected values from the register chapter and the unit
+chapters only: an unassigned offset answers ``error = 1``, ``rdata = 0`` (register bus fabric
+chapter), which the subordinate returns as SLVERR with that data (AXI chapter, AXI subordinate:
+behaviour); an address the debug port does not assign answers PSLVERR with PRDATA 0 (debug module
+chapter, APB port; memory self-test chapter, Registers). Each read is one single-beat word read
+(ARLEN 0, size 2). Every offset is read twice: after the reset with the boot hold set (the
+images loaded, before the release) and after the program has run (firmware values in the
+segment table and the run controller, interrupt-controller registers written through the
+subordinate with non-zero values), so that a block that answers an unlisted offset from a
+register shows that register's data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test phase
+     - Check / cover point
+   * - Unlisted offsets of every block: interrupt controller, timer, EMU, status and control,
+       heartbeat; run controller, watchdog, context queue, TCM configuration, segment table,
+       error injection, compute core and memory self-test (server-main: ``Cfg.recovery``,
+       ``Cfg.zihpm``, ``Cfg.mbist``); the subordinate's own block. Per block: the word after
+       each listed register and the three past the last, every offset 0x100..0xFFC whose low
+       byte is a listed register's (0x104, 0x204, ..., 0xF04 for a register at 0x004: a
+       decoder that ignores upper offset bits), the slots, banks, targets, windows and fields
+       the chapters name as unassigned in the configuration (hart 0 and harts past N of the run
+       controller, banks past B, target blocks past N, the redundant-thread offsets without
+       ``Cfg.rtm``, DC_SCRUB, ROLLBACK and REMAP without their features, ...), and 0xFFC
+       (server-main 3,895 offsets, bring-up 2,150)
+     - before the release; after the program
+     - SLVERR with RDATA 0 (check ``<block>_unlisted``); the failing offsets and answers are
+       summed up per block
+   * - Listed registers still answer: documented reset values (PRIO, PENDING, EDGE, BUSERR,
+       MTIMECMP all ones, B_CTRL 0x1, IC_CTRL, DC_CTRL, QUIESCE_TIMEOUT 0x400, STAGE1, STAGE2,
+       PRIV_BASE, PRIV_SIZE, STARVE, SEG[i] ``i | 1 << 17``, TIMEOUT 0x1000, RCV_ENABLE,
+       RCV_INTERVAL, MBIST_STATUS with the array count, RESULT.present per array, BOOT_CTRL
+       0x2, ...); after the program the firmware's SEG[8], SEG[9], RUN and RESTART_PC[1],
+       BOOT_CTRL 0x3 and the written interrupt-controller values (absent sources read 0)
+     - before the release; after the program
+     - OKAY with the value (check ``<block>_listed``)
+   * - Unassigned 4 KB windows of both segments (bring-up: the compute-core and memory
+       self-test windows too); addresses outside every region of the subordinate
+     - before the release; after the program
+     - SLVERR with RDATA 0 (``seg_holes``); DECERR with RDATA 0 (``map_holes``)
+   * - Debug port: the module and system-bus blocks' holes, the hart block past hart N,
+       0x300..0xFFF at every window register's low byte; the trace window past TR_AXI_WPTR
+       (server-main) or all of it (bring-up); the memory self-test window's 0x40C and its
+       byte addresses (server-main) or all of it (bring-up)
+     - before the release; after the program
+     - PSLVERR with PRDATA 0 (``apb_dm_unlisted``, ``apb_trace_unlisted``,
+       ``apb_mbist_unlisted``); ID, HARTS, HALTED, SB_CTRL, HART_STATUS[0], the trace reset
+       values and TR_CFG, the self-test registers (``apb_dm_listed``, ``apb_trace_listed``,
+       ``apb_mbist_listed``)
+
+Not checked by ``top_rb_unlisted``: writes to unlisted offsets (their error and that they
+change nothing), byte and halfword reads through the subordinate, reads by the control core
+and the compute harts (their access faults), the EMU records that the error responses raise,
+and the registers whose value the bench cannot know (counters, MTIME_LO, status inputs) or whose
+read has a side effect (T_CLAIM).
+
 Status and control block (idscp_rb_status)
 ------------------------------------------
 

@@ -158,6 +158,8 @@
 `include "top_cg_dm/idscp_top_cg_dm_test.sv"
 `include "top_cg_scan/idscp_top_cg_scan_test.sv"
 `include "top_cg_rand/idscp_top_cg_rand_test.sv"
+// Unlisted offsets of every register block and of the debug port's windows.
+`include "top_rb_unlisted/idscp_top_rb_unlisted_test.sv"
 
 function automatic idscp_top_test make_test(string name, idscp_top_env env);
   if (name.len() > 8 && name.substr(0, 7) == "top_hpm_") return make_hpm_test(name, env);
@@ -587,6 +589,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_cg_rand": begin
       idscp_top_cg_rand_test t = new(name, env);
+      return t;
+    end
+    "top_rb_unlisted": begin
+      idscp_top_rb_unlisted_test t = new(name, env);
       return t;
     end
     default: return null;
