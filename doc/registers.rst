@@ -13,6 +13,7 @@ Denied accesses:
   access to an unassigned block or offset returns a register-bus error. The requester turns it
   into a load or store access fault (cores) or SLVERR/DECERR (AXI subordinate: DECERR for holes,
   SLVERR for denied access).
+* A register-bus response with error carries read data 0, whether a block or the fabric gives it.
 * Writes to read-only registers are ignored without error; reads of write-only registers return 0.
 * Byte strobes: registers honour strobes byte by byte; command registers act on any write. A
   byte or halfword access reaches the word that holds it, except in the TCM configuration block,

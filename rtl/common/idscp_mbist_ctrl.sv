@@ -484,44 +484,52 @@ module idscp_mbist_ctrl #(
     end
   end
 
-  // Offset decode: the header words, then RESULT and FAIL_BIT of array k at 0x10 + 8k.
-  function automatic logic [32:0] reg_pick(logic [7:0] off, word_t ctrl, word_t status, word_t sel,
-                                           word_t [NumArr-1:0] res, word_t [NumArr-1:0] fbit);
+  // Offset decode: the header words, then RESULT and FAIL_BIT of array k at 0x10 + 8k. The block
+  // bits above the 256-byte window and the byte bits are part of every select, in parallel with
+  // the word decode, so an offset that names no register gives hit 0 and data 0.
+  function automatic logic [32:0] reg_pick(logic [RegBlockBits-1:0] off, word_t ctrl, word_t status,
+                                           word_t sel, word_t [NumArr-1:0] res,
+                                           word_t [NumArr-1:0] fbit);
     word_t d;
     logic  hit;
-    d   = '0;
-    hit = (off[1:0] == 2'b00);
-    if (off == RegCtrl) begin
-      d = ctrl;
-    end else if (off == RegStatus) begin
-      d = status;
-    end else if (off == RegSel) begin
-      d = sel;
-    end else if (off >= RegResult) begin
-      for (int unsigned k = 0; k < NumArr; k++) begin
-        if (off[7:3] == 5'(k + 2)) begin
-          d = off[2] ? fbit[k] : res[k];
+    logic  word_ok;
+    d       = '0;
+    hit     = 1'b0;
+    word_ok = (off[RegBlockBits-1:8] == '0) && (off[1:0] == 2'b00);
+    if (word_ok) begin
+      if (off[7:0] == RegCtrl) begin
+        d   = ctrl;
+        hit = 1'b1;
+      end else if (off[7:0] == RegStatus) begin
+        d   = status;
+        hit = 1'b1;
+      end else if (off[7:0] == RegSel) begin
+        d   = sel;
+        hit = 1'b1;
+      end else if (off[7:0] >= RegResult) begin
+        for (int unsigned k = 0; k < NumArr; k++) begin
+          if (off[7:3] == 5'(k + 2)) begin
+            d   = off[2] ? fbit[k] : res[k];
+            hit = 1'b1;
+          end
         end
       end
-      hit = hit && (32'(off[7:3]) < NumArr + 2);
-    end else begin
-      hit = 1'b0;
     end
     return {hit, d};
   endfunction
 
   assign {dbg_hit_o, dbg_rdata_o} = reg_pick(
-      dbg_addr_i, ctrl_word, status_word, sel_word, result_word, fail_bit_word
+      RegBlockBits'(dbg_addr_i), ctrl_word, status_word, sel_word, result_word, fail_bit_word
   );
 
-  logic    rb_rsp_valid_q;
-  rb_rsp_t rb_rsp_q;
-  logic    [32:0] rb_read;
+  logic                       rb_rsp_valid_q;
+  rb_rsp_t                    rb_rsp_q;
+  logic    [            32:0] rb_read;
+  logic    [RegBlockBits-1:0] rb_off;
 
   // A byte or halfword access reaches the word that holds it (register-bus rule).
-  assign rb_read = reg_pick(
-      {rb_req_i.addr[7:2], 2'b00}, ctrl_word, status_word, sel_word, result_word, fail_bit_word
-  );
+  assign rb_off = {rb_req_i.addr[RegBlockBits-1:2], 2'b00};
+  assign rb_read = reg_pick(rb_off, ctrl_word, status_word, sel_word, result_word, fail_bit_word);
   assign rb_req_ready_o = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -532,10 +540,11 @@ module idscp_mbist_ctrl #(
     end
   end
 
-  // Every write and every offset outside the registers answers with error.
+  // Every write and every offset that names no register answers with error and read data 0
+  // (the decode's data is 0 when it does not hit).
   always_ff @(posedge clk_i) begin
     if (rb_req_valid_i) begin
-      rb_rsp_q.error <= rb_req_i.write || !rb_read[32] || (rb_req_i.addr[RegBlockBits-1:8] != '0);
+      rb_rsp_q.error <= rb_req_i.write || !rb_read[32];
       rb_rsp_q.rdata <= rb_req_i.write ? '0 : rb_read[31:0];
     end
   end
@@ -560,5 +569,9 @@ module idscp_mbist_ctrl #(
   `IDSCP_ASSERT_IMPLY(a_rsp_in_run, rsp_valid != '0, busy, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_rsp_tested, rsp_valid != '0, (rsp_valid & ~run_sel_q) == '0, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_rsp_known, rsp_valid, clk_i, rst_ni)
+  // An error answer and a miss of the APB window carry read data 0.
+  `IDSCP_ASSERT_IMPLY(a_rb_err_zero, rb_rsp_valid_o && rb_rsp_o.error, rb_rsp_o.rdata == '0, clk_i,
+                      rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_dbg_miss_zero, !dbg_hit_o, dbg_rdata_o == '0, clk_i, rst_ni)
 
 endmodule
