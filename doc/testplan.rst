@@ -2815,7 +2815,8 @@ register shows that register's data.
    * - Unassigned 4 KB windows of both segments (bring-up: the compute-core and memory
        self-test windows too); addresses outside every region of the subordinate
      - before the release; after the program
-     - SLVERR with RDATA 0 (``seg_holes``); DECERR with RDATA 0 (``map_holes``)
+     - SLVERR with RDATA 0 (``seg_holes``: the AXI chapter's SLVERR for a register-bus error,
+       the fabric answering holes inside a segment); DECERR with RDATA 0 (``map_holes``)
    * - Debug port: the module and system-bus blocks' holes, the hart block past hart N,
        0x300..0xFFF at every window register's low byte; the trace window past TR_AXI_WPTR
        (server-main) or all of it (bring-up); the memory self-test window's 0x40C and its
@@ -2831,6 +2832,13 @@ change nothing), byte and halfword reads through the subordinate, reads by the c
 and the compute harts (their access faults), the EMU records that the error responses raise,
 and the registers whose value the bench cannot know (counters, MTIME_LO, status inputs) or whose
 read has a side effect (T_CLAIM).
+
+Results (``make test TESTS=top_rb_unlisted``, Verilator 5.052, seed 1): both configurations
+pass. On the revision before the memory self-test block's read data fix, server-main failed
+check ``mbist_unlisted`` alone, 750 reads: every offset 0x100..0xFFC of ``BLK_MBIST`` whose low
+byte names a non-zero register answered SLVERR with that register's data (MBIST_STATUS,
+0x001E_0000, at 0x104, 0x204, ..., 0xF04; RESULT[k] of the 24 present arrays, 0x0000_0001, at
+0x110 + 8k + 0x100 p), 375 offsets in each sweep; bring-up (no ``BLK_MBIST``) passed.
 
 Status and control block (idscp_rb_status)
 ------------------------------------------
