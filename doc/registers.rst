@@ -11,8 +11,8 @@ Denied accesses:
 
 * A compute access to the private segment, a write by EXT or DBG to the private segment, or any
   access to an unassigned block or offset returns a register-bus error. The requester turns it
-  into a load or store access fault (cores) or SLVERR/DECERR (AXI subordinate: DECERR for holes,
-  SLVERR for denied access).
+  into a load or store access fault (cores) or SLVERR (AXI subordinate; its DECERR is for
+  addresses outside every region it serves, AXI chapter).
 * A register-bus response with error carries read data 0, whether a block or the fabric gives it.
 * Writes to read-only registers are ignored without error; reads of write-only registers return 0.
 * Byte strobes: registers honour strobes byte by byte; command registers act on any write. A

@@ -2834,11 +2834,7 @@ and the registers whose value the bench cannot know (counters, MTIME_LO, status 
 read has a side effect (T_CLAIM).
 
 Results (``make test TESTS=top_rb_unlisted``, Verilator 5.052, seed 1): both configurations
-pass. On the revision before the memory self-test block's read data fix, server-main failed
-check ``mbist_unlisted`` alone, 750 reads: every offset 0x100..0xFFC of ``BLK_MBIST`` whose low
-byte names a non-zero register answered SLVERR with that register's data (MBIST_STATUS,
-0x001E_0000, at 0x104, 0x204, ..., 0xF04; RESULT[k] of the 24 present arrays, 0x0000_0001, at
-0x110 + 8k + 0x100 p), 375 offsets in each sweep; bring-up (no ``BLK_MBIST``) passed.
+pass.
 
 Status and control block (idscp_rb_status)
 ------------------------------------------
