@@ -134,20 +134,20 @@ register file of compute hart h  reset or restart walk, recovery restore    the 
                                  abstract access on h                       asleep, held, halted,
                                                                             stopped, between its W
                                                                             cycles
-fetch-buffer entries and         h may fetch (``fetch_en``), a block of h   the hart may not fetch
-residue, return-stack entries of in F2 or in the ITCM fetch pipeline, a     and nothing of it is
-hart h (``idscp_fe_fetch_buf``,  return-stack update of h                   in flight
-``idscp_fe_ras``)
+fetch-buffer entries and         the reset asserted, h may fetch            out of reset, the hart
+residue, return-stack entries of (``fetch_en``), a block of h in F2 or in   may not fetch and
+hart h (``idscp_fe_fetch_buf``,  the ITCM fetch pipeline, a return-stack    nothing of it is in
+``idscp_fe_ras``)                update of h                                flight
 divider datapath                 a divide in X, or the unit between its     idle, or holding a
 (``idscp_cp_div``)               operand and sign steps                     result
 fill buffer of MSHR entry i      entry valid and its line not complete      the entry is free, or
 (``idscp_dc_mshr``)                                                         its line waits
                                                                             complete
-debug module registers           an APB access cycle (``pready_o``), or the no debugger attached
-(``idscp_dm_hart`` per hart,     block's own activity: halt on restart      (debug chapter)
-``idscp_dm_sba``)                armed or pending, abstract access in
-                                 flight, resume pulse, system bus access in
-                                 flight
+debug module registers           the reset asserted, an APB access cycle    out of reset, no
+(``idscp_dm_hart`` per hart,     (``pready_o``), or the block's own         debugger attached
+``idscp_dm_sba``)                activity: halt on restart armed or         (debug chapter)
+                                 pending, abstract access in flight, resume
+                                 pulse, system bus access in flight
 ================================ ========================================== ======================
 
 * Timing: the cell captures its enable while ``clk_i`` is low (the ASAP7 ICG cell with
@@ -156,9 +156,13 @@ debug module registers           an APB access cycle (``pready_o``), or the no d
   the rising edge through a few gates (a compare of a hart index, a state decode, ORs), well
   inside the first half of the cycle.
 * Scan test: ``test_en_i`` of ``idscp_top`` goes to every gate and forces it open.
-* Reset: the gated flops keep their asynchronous reset on the free reset (the reset acts without
-  a clock) or have none and are written before they are read (the register file's walk after
-  reset runs with its gate open). No gate is forced open by reset.
+* Reset: the gates in front of flops with an asynchronous reset (front end, debug module) are
+  open while the reset is asserted, so every flop behind them takes its reset, at a clock edge
+  too when the reset is low from power-up without a falling edge (a simulator then takes an
+  asynchronous reset only at an edge); the reset term falls from the reset synchronizer's flop,
+  and its asynchronous rise reaches a gate whose flops are already held in reset. The other
+  gated flops have no reset and are written before they are read (the register file's walk after
+  reset runs with its gate open); their gates have no reset term.
 * Never gated: the control core, the context queue and the supervision units (watchdog, run
   controller, error management unit, interrupt controller, the register bus's private segment
   and status block). Their flops are triplicated with the voted value written back at every

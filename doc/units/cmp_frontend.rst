@@ -255,10 +255,10 @@ the same enable. ``test_en_i`` (the top level's scan-test input) forces them ope
   the stop flop, the return-stack pointer; so do the hart's PC, history, refill-wait, stop and
   no-prediction flops, the F2 register, the ITCM fetch pipeline, the BTB, the gshare counters
   and the update pipeline, which all harts share.
-* Enable ``fe_cg_en[h]`` (``cg_en_i`` of both modules), formed in ``idscp_fe_top``:
-  ``fetch_en_i[h]`` (from the compute pipeline: its started, halted, sleep, error, walk and
-  recovery flops and the run controller's run and quiesce flops, through an AND), or the F2
-  register holds a block of the hart (``f2_q.valid`` and its hart index, killed or not), or an
+* Enable ``fe_cg_en[h]`` (``cg_en_i`` of both modules), formed in ``idscp_fe_top``: the reset
+  (below), or ``fetch_en_i[h]`` (from the compute pipeline: its started, halted, sleep, error,
+  walk and recovery flops and the run controller's run and quiesce flops, through an AND), or the
+  F2 register holds a block of the hart (``f2_q.valid`` and its hart index, killed or not), or an
   ITCM fetch of the hart is held or in flight (``itcm_busy[h]``, flops of the ITCM fetch
   pipeline), or the update pipeline's second stage writes a return-stack entry of the hart
   (``u2_q.ras_wr`` and its hart index). A hart pops its head only while it may issue, which
@@ -276,13 +276,14 @@ the same enable. ``test_en_i`` (the top level's scan-test input) forces them ope
   unchanged.
 * Flushes while the gate is closed act on the valid bits only (the entries' contents are not
   written on a flush).
-* Reset: the return-stack entries keep their asynchronous reset on the free reset (it acts
-  without a clock); the buffer entries and the residue have no reset and are read only while
-  valid. No gate is forced open by reset.
+* Reset: the gates are open while the unit's reset is asserted (``!rst_ni``, a term of
+  ``fe_cg_en[h]``), so every flop behind them takes its reset: the return-stack entries their
+  asynchronous reset, at a clock edge too when the reset is low from power-up without a falling
+  edge; the buffer entries and the residue have no reset and are read only while valid.
 * Assertions: ``BufGateComplete`` (fetch buffer): with the enable low there is no write and no
   pop, the residue is not loaded, and every entry that is valid in the next cycle has its
   present contents as next state; ``RasGateComplete``: with the enable low there is no push and
-  no entry write.
+  no entry write; ``RasGateOpenInReset``: the enable is high while the reset is asserted.
 
 Run with the gates (server-main), the assertions active: ``make test TESTS="fe_fair cmp
 top_cmp_ifault top_rand_mt top_rand_cmp top_ipc top_ipc4"`` passes, and the cover properties

@@ -839,7 +839,9 @@ Divider (``u_div``, ``idscp_cp_div``):
 
 Reset: the gated flops have no reset. The register file's walk after reset and after every
 restart writes every register with its gate open; the divider's datapath is written at the start
-of every operation before it is read. No gate is forced open by reset.
+of every operation before it is read. With no reset flop behind them, these gates need no edge
+in reset and have no reset term (the front end's and the debug module's gates, whose flops have
+an asynchronous reset, are open while the reset is asserted).
 
 Run with the gates (server-main), the assertions above active: ``make test TESTS="cmp
 top_rand_mt top_rand_cmp top_ipc top_ipc4 top_dbg_muldiv top_restart_unc"`` passes, and the

@@ -939,7 +939,8 @@ exists) the fill buffer of each MSHR entry i sits behind its own gate of the com
   of wake-up, and the fill path's figures (request from A + 1, the entry's life, early restart,
   fill-buffer hits in M) are unchanged.
 * Reset: the fill buffers have no reset; an entry's buffer is read only for beats it has
-  received. No gate is forced open by reset.
+  received. With no reset flop behind them, the gates need no edge in reset and have no reset
+  term.
 * Assertion (``a_fb_gate_complete``): no beat arrives for an entry whose enable is low, that is,
   the buffer's next state equals its present state while its gate is closed.
 

@@ -190,9 +190,10 @@ access block (``u_sba``, ``idscp_dm_sba``), each clocking its block's flops (``c
     (busy, or its request pulse), or its resume pulse;
   * the system bus access block has an access in flight (state not idle).
 
-  The enable of a hart block's gate is the first term or its own terms; that of the system bus
-  access block the first term or its own. All are flops, through an OR of six inputs. Outside
-  these cycles no register of the module changes, whatever its inputs do.
+  The enable of a hart block's gate is the reset (below), the first term or its own terms; that
+  of the system bus access block the reset, the first term or its own. All are flops (the reset
+  is released by the reset synchronizer's flop), through an OR of seven inputs. Outside these
+  cycles and the reset no register of the module changes, whatever its inputs do.
 * A halt request, a step request, a halted hart, a programmed trigger or an enabled trace action
   do not open the gate: they are levels held in the gated flops, which drive the cores' debug
   and trigger inputs from flops whether or not they are clocked. The trace window's registers
@@ -207,8 +208,9 @@ access block (``u_sba``, ``idscp_dm_sba``), each clocking its block's flops (``c
   outputs leave from flops one cycle after the APB write as without gating, abstract accesses
   and system bus accesses start one cycle after it, and the wait states of a transfer that
   started in reset are unchanged.
-* Reset: every gated flop of the module has the free asynchronous reset, which acts without a
-  clock. No gate is forced open by reset.
+* Reset: the gates are open while the module's reset is asserted (``!rst_ni``, a term of each
+  block's enable), so every flop behind them takes its asynchronous reset, at a clock edge too
+  when the reset is low from power-up without a falling edge.
 * Assertions (``a_gate_complete`` in each block): with the block's enable low, the next state of
   every register of the block equals its present state.
 

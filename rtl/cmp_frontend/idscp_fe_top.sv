@@ -13,7 +13,8 @@
 // Performance-monitor taps (Cfg.zihpm): hpm_o per hart, registered (the F2 lookup, its miss and
 // an empty fetch buffer of an enabled hart in cycle t are on hpm_o in t+1); 0 without zihpm.
 // Clock gating (Cfg.clock_gating): each hart's fetch-buffer entries and return-stack entries are
-// clocked through clock gates opened by fe_cg_en (front end chapter, section Clock gating).
+// clocked through clock gates opened by fe_cg_en, open while rst_ni is low (front end chapter,
+// section Clock gating).
 `include "idscp_assert.svh"
 
 module idscp_fe_top
@@ -489,14 +490,17 @@ module idscp_fe_top
   end
 
   // ------------------------------------------------------------------ fetch buffers, RAS
-  // Clock gate of a hart's buffer and return-stack entries, from flops: the hart may fetch (and
-  // so pop), a block of the hart is in F2 or in the ITCM fetch pipeline (killed or not), or the
-  // update pipeline's second stage rewrites one of its return-stack entries.
+  // Clock gate of a hart's buffer and return-stack entries, from flops: the reset is asserted
+  // (rst_ni, released by the reset synchronizer's flop), the hart may fetch (and so pop), a block
+  // of the hart is in F2 or in the ITCM fetch pipeline (killed or not), or the update pipeline's
+  // second stage rewrites one of its return-stack entries. The reset term gives the return-stack
+  // entries clock edges in reset: a reset low from power-up has no falling edge, and the
+  // simulator then takes their asynchronous reset only at an edge of their clock.
   logic [NumHarts-1:0] fe_cg_en;
 
   for (genvar h = 0; h < NumHarts; h++) begin : g_fe_cg
     if (Cfg.clock_gating) begin : g_cg
-      assign fe_cg_en[h] = fetch_en_i[h] || itcm_busy[h] || ras_wr[h] ||
+      assign fe_cg_en[h] = !rst_ni || fetch_en_i[h] || itcm_busy[h] || ras_wr[h] ||
                            (f2_q.valid && (f2_q.fetch.hart_idx == hart_idx_t'(h)));
     end else begin : g_no_cg
       assign fe_cg_en[h] = 1'b1;

@@ -10,9 +10,9 @@
 // reg_rdata_o is combinational from the registers for the addressed offset; reg_hit_o tells
 // whether the offset exists. A trigger with a trace action (HasTrace) goes to the core with its
 // match bits clear and to the trace unit whole (trace_trig_o).
-// Clock gating (ClockGating): the registers are clocked through a clock gate open in an APB
-// access cycle (access_i, from the port's flops) and while halt on restart, a pending halt, an
-// abstract access or a resume pulse can change them without a register write.
+// Clock gating (ClockGating): the registers are clocked through a clock gate open while rst_ni
+// is low, in an APB access cycle (access_i, from the port's flops) and while halt on restart, a
+// pending halt, an abstract access or a resume pulse can change them without a register write.
 // Latency: dbg_req_o and trig_o are driven from flops, one cycle after the write.
 `include "idscp_assert.svh"
 
@@ -206,12 +206,16 @@ module idscp_dm_hart #(
   // Outside APB access cycles the registers change only through halt on restart (a restart
   // pulse), a pending halt (the hart's halted status), an abstract access in flight (acc_done)
   // and the end of a resume pulse (a_gate_complete). Halt and step requests, the access error
-  // and the triggers are levels that the stopped clock holds.
+  // and the triggers are levels that the stopped clock holds. The gate is open while the reset
+  // is asserted (rst_ni, released by the reset synchronizer's flop), so that the registers see
+  // clock edges in reset: a reset low from power-up has no falling edge, and the simulator then
+  // takes their asynchronous reset only at an edge of their clock.
   logic cg_en;
   logic clk_gated;
 
   if (ClockGating) begin : g_cg
-    assign cg_en = access_i || hor_q || halt_pend_q || acc_busy_q || acc_valid_q || resume_q;
+    assign cg_en = !rst_ni || access_i || hor_q || halt_pend_q || acc_busy_q || acc_valid_q ||
+                   resume_q;
 
     idscp_clock_gate u_cg (
         .clk_i    (clk_i),

@@ -241,15 +241,16 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
 - **Architectural clock gating** (`Cfg.clock_gating`, server-main; architecture chapter, section
   Clock gating, and the unit chapters): the common clock-gate cell `idscp_clock_gate` clocks
   each compute hart's register file (open in the cycles with a write source of the hart: W,
-  walk, restore, abstract access), its fetch-buffer and return-stack entries (open while the hart
-  may fetch or has a fetch or return-stack update in flight), the divider's datapath (a divide
-  in X or in progress), each MSHR's fill buffer (while it receives a line) and the debug
-  module's hart and system-bus blocks (APB access cycles, halt on restart, abstract and
-  system-bus accesses in flight). Every enable comes from flops and is a superset of the
-  writes it gates, so no latency changes (zero cycles of wake-up); each gated module asserts
-  that its flops' next state equals their present state while its gate is closed. `test_en_i`
-  forces every gate open. The triplicated units are never gated. Without the field no gate and
-  no enable logic exists.
+  walk, restore, abstract access), its fetch-buffer and return-stack entries (open in reset and
+  while the hart may fetch or has a fetch or return-stack update in flight), the divider's
+  datapath (a divide in X or in progress), each MSHR's fill buffer (while it receives a line) and
+  the debug module's hart and system-bus blocks (in reset, APB access cycles, halt on restart,
+  abstract and system-bus accesses in flight); the gates open in reset are those in front of
+  flops with an asynchronous reset, so that these take it at a clock edge too. Every enable comes
+  from flops and is a superset of the writes it gates, so no latency changes (zero cycles of
+  wake-up); each gated module asserts that its flops' next state equals their present state
+  while its gate is closed. `test_en_i` forces every gate open. The triplicated units are never
+  gated. Without the field no gate and no enable logic exists.
 - **Write-back D-cache** (`Cfg.wb_dcache`, server-main; `rtl/dcache`, `rtl/axi`): a segment
   marked cacheable and write-back (SEG[i] bit 20) keeps compute stores in the D-cache (dirty bit
   per line; the tag word with the dirty bit under SECDED); a store miss allocates the line and
@@ -588,19 +589,6 @@ One list: features not yet built, targets missed, tests that are missing, and we
 by review or by the tests. Each line gives its reason. No line is a known hang or data
 corruption of the release.
 
-- Clock gating: top_trace_ram_drop, the traced run's harts retire later than the untraced run's.
-  With the clock gating (and not on the tree without it, where the test passes), the test's
-  check that tracing holds no hart (`no_hold`: every hart's records at the same cycles, counted
-  from its first record, in the traced run as in the untraced run from the same reset) fails:
-  the compute harts' records come up to 19 cycles later in the traced run and the control core
-  retires 15,669 records there against 17,325 (known-issue mark, check `no_hold`). The other
-  trace tests pass. Traced after this revision's runs: the traced run is the first after power-up,
-  whose reset is low from time zero without a falling edge, so the return-stack entries behind
-  the closed front-end gate (asynchronous reset, taken in simulation only at a clock edge) keep
-  their random power-up values, and a `jr t0` predicted as a return pops them; tracing holds no
-  hart. Opening the front-end and debug-module gates while the reset is asserted makes the test
-  pass in a trial; that change is not in this revision (not run through lint and the other
-  tests).
 - Clock gating, timing and synthesis: the enables are a few gates after flops (the chapters
   name them), so that they settle in the first half of the cycle as the cell needs; no
   synthesis or timing run of this revision confirms it (no `make synth` of server-main), and the
@@ -1015,7 +1003,7 @@ corruption of the release.
   beside it: `make test elab lint` 3,612 s on 8 cores (256 passed, 13 failed: `axim`,
   `cmp_directed`, `cmp_ipc` and `cmp_rand_zb`, whose benches did not drive the new segment
   bits, nine `top_mbist_*` tests, whose model had the D-cache tag width without the write-back
-  cache, and `top_trace_ram_drop`, now a known issue; `make lint` failed on the known-issue
+  cache, and `top_trace_ram_drop`; `make lint` failed on the known-issue
   lines' length and two bring-up sinks), `make formal mutants` to 6,405 s (12 proofs failed on
   their file lists; m14 survived after its 46-minute eqy proof failed), 6,411 s in all. Since
   corrected: the 13 tests rerun on the corrected tree pass (one of them KNOWN), `make lint`
