@@ -2379,10 +2379,9 @@ this revision failed on errors of the tests, since corrected: the first W cycle 
 W holds for its data, the divide's record latency with other harts' loads in the pipeline, windows
 that ended before their last loop, the run-bit toggles of the wake loop, the cycles right after a
 reset release. Bring-up (seed 1, ``make test.top_cg_<name>.bringup_min``, no gate: the
-architectural and functional checks only): ``top_cg_hart`` and ``top_cg_div`` pass;
-``top_cg_dm`` fails only its check ``dm_halt`` (known issue: no rise of the halt request after
-the HART_CTRL[1] access cycle seen by the probe, not analysed); ``top_cg_rand`` was not run in
-bring-up in this revision.
+architectural and functional checks only): ``top_cg_hart``, ``top_cg_div`` and ``top_cg_dm``
+pass (the halt request at the pipeline in a + 1); ``top_cg_rand`` was not run in bring-up in
+this revision.
 
 Fault checks (one-line faults in a copy of the RTL, outside the repository, server-main):
 

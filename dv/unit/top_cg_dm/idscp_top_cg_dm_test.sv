@@ -38,6 +38,7 @@ class idscp_top_cg_dm_test extends idscp_top_cg_test;
   localparam int unsigned ReadRounds = 6;
   localparam int unsigned AccQuiet = 40;
   localparam int unsigned HorWindow = 100;
+  localparam int unsigned HaltReqWait = 8;  // cycles to wait for the halt request's log entry
   localparam word_t NeverPc = 32'hFFFF_FFF0;
   localparam word_t DtcmWord = 32'h0010_0000;  // hart 0's data block (unused by the firmware)
 
@@ -209,7 +210,9 @@ class idscp_top_cg_dm_test extends idscp_top_cg_test;
     env.wait_cycles(200);
     xfer(1'b1, hreg(1, HartCtrlOfs), CtrlHalt, v, t, a);
     check_xfer_gates(t, a, 1'b0, "HART_CTRL halt write");
-    q = ev_first(CG_EV_HALT_REQ, 0, a);
+    // The request of a + 1 enters the probes' log at the edge that ends a + 1, after xfer()
+    // returns at the edge that ends a: wait for it (check_xfer_gates waits only with the gates).
+    wait_ev(CG_EV_HALT_REQ, 0, a, HaltReqWait, q);
     void'(chk(
         "dm_halt",
         q == a + 1,

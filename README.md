@@ -1088,11 +1088,6 @@ corruption of the release.
   top_mbist_strap_nohold top_mbist_fence"`, then the other seven and `top_mbist`): every test
   passes; the measured busy times contain the
   chapter's 163,849, 81,929 and 245,769 cycles.
-- Clock gating, tests: `top_cg_dm` fails its check `dm_halt` in bring-up (known-issue mark; it
-  passes in server-main): after the HART_CTRL[1] halt write the probe sees no rise of hart 1's
-  halt request at the compute pipeline from the access cycle on, although the hart halts (its
-  status reads halted). Not analysed: either the request rose earlier than the chapter's one cycle
-  after the access cycle in that configuration, or the probe misses it.
 - Clock gating, tests: `top_cg_rand` fails its check `cg_cover` (known-issue mark): in its
   random runs (four harts that sleep often, cached loads in three windows) at most three MSHR
   entries are in use at once, so the fill-buffer gate of entry 3 never opens there; the stimulus
