@@ -2354,8 +2354,14 @@ halts and restarts the harts); ``top_cg_rand`` compares with Spike.
        ``rand_cg_2`` also ``--irq``, with the interrupt agent's bursts) under the firmware
        ``rand_cc_cg4_*`` or ``rand_cc_cg2_*`` (``--waker``: a wake loop that arms the harts'
        timers, raises their MSIPs and toggles their run bits until every hart is done), AXI
-       timing profiles 0 and 2; an APB read of ID every 5,000 cycles. ``cg_activity``: every hart
-       slept and was held by its run bit in every run, the divider started, the ID reads right;
+       timing profiles 0 and 2; an APB read of ID every 5,000 cycles; in server-main every 2,000
+       cycles a D-cache invalidate-all (DC_CTRL[2], through the AXI subordinate; the programs'
+       cacheable segment is write-through) and 600 cycles in which the AXI memory answers every
+       read 300 cycles after its AR, so that the running harts miss together and hold their
+       fills: the random streams alone never have four fills in flight, and only four open the
+       fourth entry's fill-buffer gate (the lowest free entry is allocated). ``cg_activity``:
+       every hart slept and was held by its run bit in every run, the divider started, the ID
+       reads right, every invalidation write is answered OKAY;
        ``cg_cover`` (server-main): every gate was closed in some cycle and opened again after it.
        The sleep slot (mstatus.MIE clear, mie.MSIE and MTIE set, WFI, then MSIP and MTIMECMP
        cleared and MTIE cleared) passes in Spike, whose own timer interrupt is pending, so that
@@ -2371,17 +2377,15 @@ the other harts asleep. ``top_cg_fb``: entry life 28 cycles for every single mis
 AXI latency, the first fill-buffer edge in A + 1.
 
 Results (seed 1, server-main, ``make test.top_cg_<name>.server_main`` for each test):
-``top_cg_hart``, ``top_cg_div``, ``top_cg_fb``, ``top_cg_dm`` and ``top_cg_scan`` pass;
-``top_cg_rand`` fails only its check ``cg_cover`` (known issue: its random runs never use the
-fourth MSHR entry, whose gate therefore never opens there; the retire streams of both runs agree
-with the reference model and with Spike, and the cell and rf_write checks pass). Earlier runs of
-this revision failed on errors of the tests, since corrected: the first W cycle of a TCM load that
-W holds for its data, the divide's record latency with other harts' loads in the pipeline, windows
-that ended before their last loop, the run-bit toggles of the wake loop, the cycles right after a
-reset release. Bring-up (seed 1, ``make test.top_cg_<name>.bringup_min``, no gate: the
-architectural and functional checks only): ``top_cg_hart``, ``top_cg_div`` and ``top_cg_dm``
-pass (the halt request at the pipeline in a + 1); ``top_cg_rand`` was not run in bring-up in
-this revision.
+``top_cg_hart``, ``top_cg_div``, ``top_cg_fb``, ``top_cg_dm`` and ``top_cg_scan`` pass, and
+``top_cg_rand`` passes (the fill-buffer gates of MSHR entries 0 to 3 open 1,725, 464, 70 and 11
+times over its two runs; the retire streams of both runs agree with the reference model and with
+Spike). Earlier runs of this revision failed on errors of the tests, since corrected: the first W
+cycle of a TCM load that W holds for its data, the divide's record latency with other harts' loads
+in the pipeline, windows that ended before their last loop, the run-bit toggles of the wake loop,
+the cycles right after a reset release. Bring-up (seed 1, ``make test.top_cg_<name>.bringup_min``,
+no gate: the architectural and functional checks only): ``top_cg_hart``, ``top_cg_div`` and
+``top_cg_dm`` pass (the halt request at the pipeline in a + 1), and so does ``top_cg_rand``.
 
 Fault checks (one-line faults in a copy of the RTL, outside the repository, server-main):
 

@@ -11,24 +11,43 @@
 // model and with Spike (the sleep slots pass in Spike, whose own timer interrupt is pending: the
 // design's sleep is invisible to the commit log), the DTCM areas are read back (base test). An
 // APB read of the debug module's ID every 5,000 cycles (value checked) opens the debug blocks.
+// With the gates, every 2,000 cycles a D-cache invalidate-all (DC_CTRL[2], through the AXI
+// subordinate) followed by 600 cycles of slow memory (every read answered 300 cycles after its
+// AR) makes the harts that run miss together and hold their fills: the streams alone miss seldom
+// (the first MSHR entry's gate opens about once in 500 cycles) and never four times at once, and
+// only four fills at once open the fill-buffer gate of the fourth entry (the lowest free entry
+// is allocated). The programs' cacheable segment is write-through, so no line is dirty and the
+// invalidation is invisible to the retire streams (a fill in flight is not installed); the slow
+// reads stay far below the AXI manager's response time-out (4,096 cycles at reset).
 // Checks of this test beyond the base test's:
 //  cg_activity  every hart slept (WFI records) and was held by its run bit (run-bit falls) in
-//               every run, and the divider started;
+//               every run, and the divider started; every invalidation write answered OKAY;
 //  cg_cover     (server-main) every gate of the complex was closed in some cycle and opened again
 //               after a closed cycle, so that the comparison ran with every gate switching;
 //  the probes' continuous checks cell and rf_write (every register write of a compute hart in a
 //  cycle with an edge of its register-file clock).
-// In bring-up (no clock gate) the functional part runs the same (the programs for two harts).
+// In bring-up (no clock gate) the functional part runs the same, without the invalidations and
+// the slow-memory windows (the programs for two harts).
 // Faults this test catches: any enable that misses a write of its flops (the retire streams
 // against the model and Spike, rf_write), an enable that never falls (cg_cover).
 class idscp_top_cg_rand_test extends idscp_top_rand_mt_test;
 
   localparam int unsigned ApbEvery = 5000;
   localparam word_t DmIdValue = 32'h1D5C_D000;
+  localparam int unsigned InvalEvery = 2000;
+  localparam int unsigned SlowWindow = 600;
+  localparam int unsigned SlowLatency = 300;
+  localparam word_t DcCtrlAddr = idscp_pkg::SharedRegBase + 32'h3000 +
+      word_t'(idscp_regmap_pkg::STATUS_DC_CTRL);
+  // D-cache and prefetch enables kept set (the reset value), invalidate all.
+  localparam word_t DcCtrlInval = 32'h7;
 
   int unsigned apb_epoch = 0;
   int unsigned apb_reads = 0;
   int unsigned apb_bad = 0;
+  int unsigned inval_writes = 0;
+  int unsigned inval_bad = 0;
+  bit slow_on = 1'b0;  // the AXI memory's read latency is SlowLatency
   int unsigned act_checks = 0;
   int unsigned wfi0[MaxHarts];
   int unsigned falls0[MaxHarts];
@@ -73,6 +92,31 @@ class idscp_top_cg_rand_test extends idscp_top_rand_mt_test;
     end
   endtask
 
+  // D-cache invalidations and slow-memory windows of the run with epoch epoch (with the gates
+  // only: they serve cg_cover). The run's read latencies are restored at the end of each window,
+  // and at once when the run ends (run_finished waits for it).
+  protected task inval_loop(int unsigned epoch);
+    while (CgOn && epoch == apb_epoch) begin
+      idscp_axi_pkg::axi_resp_e resp;
+      int unsigned lat_min;
+      int unsigned lat_max;
+      env.wait_cycles(InvalEvery + $urandom % 64);
+      if (epoch != apb_epoch) break;
+      lat_min = env.axi_mem.rd_lat_min;
+      lat_max = env.axi_mem.rd_lat_max;
+      env.axi_mem.rd_lat_min = SlowLatency;
+      env.axi_mem.rd_lat_max = SlowLatency;
+      slow_on = 1'b1;
+      env.host.write32(DcCtrlAddr, DcCtrlInval, resp);
+      inval_writes++;
+      if (resp != idscp_axi_pkg::AXI_RESP_OKAY) inval_bad++;
+      for (int unsigned c = 0; c < SlowWindow && epoch == apb_epoch; c++) env.wait_cycles(1);
+      env.axi_mem.rd_lat_min = lat_min;
+      env.axi_mem.rd_lat_max = lat_max;
+      slow_on = 1'b0;
+    end
+  endtask
+
   virtual task run_started(int unsigned i);
     super.run_started(i);
     for (int unsigned h = 0; h < CgN; h++) begin
@@ -84,12 +128,14 @@ class idscp_top_cg_rand_test extends idscp_top_rand_mt_test;
     fork
       automatic int unsigned e = apb_epoch;
       apb_reads_loop(e);
+      inval_loop(e);
     join_none
   endtask
 
   virtual task run_finished(int unsigned i);
     super.run_finished(i);
     apb_epoch++;
+    while (slow_on) env.wait_cycles(1);
     for (int unsigned h = 0; h < CgN; h++) begin
       act_checks++;
       void'(idscp_report::check(
@@ -124,6 +170,17 @@ class idscp_top_cg_rand_test extends idscp_top_rand_mt_test;
         $sformatf(
             "check cg_activity: %0d APB reads of ID, %0d with a wrong value", apb_reads, apb_bad)
     ));
+    if (CgOn) begin
+      idscp_report::info(name, $sformatf("%0d D-cache invalidations", inval_writes));
+      void'(idscp_report::check(
+          inval_writes > 0 && inval_bad == 0,
+          name,
+          $sformatf(
+              "check cg_activity: %0d D-cache invalidations, %0d not answered OKAY",
+              inval_writes,
+              inval_bad)
+      ));
+    end
     void'(idscp_report::check(
         act_checks > 0, name, "check cg_activity: the category ran no check"
     ));

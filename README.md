@@ -1088,11 +1088,12 @@ corruption of the release.
   top_mbist_strap_nohold top_mbist_fence"`, then the other seven and `top_mbist`): every test
   passes; the measured busy times contain the
   chapter's 163,849, 81,929 and 245,769 cycles.
-- Clock gating, tests: `top_cg_rand` fails its check `cg_cover` (known-issue mark): in its
-  random runs (four harts that sleep often, cached loads in three windows) at most three MSHR
-  entries are in use at once, so the fill-buffer gate of entry 3 never opens there; the stimulus
-  misses it, not the design (`top_cg_fb` opens every entry with a miss on every hart at once,
-  with its wake-up and life checks). The architectural wake-up figures of `top_cg_hart` (run bit
+- Clock gating, tests: the random streams of `top_cg_rand` alone never have four fills in flight
+  at once, so the fill-buffer gate of MSHR entry 3 (the lowest free entry is allocated) opens
+  there only through the test's D-cache invalidations and slow-memory windows, 11 times in the
+  two runs with seed 1: a change of the design's timing can leave it closed and fail `cg_cover`
+  without a fault (`top_cg_fb` opens every entry with a miss on every hart at once, with its
+  wake-up and life checks). The architectural wake-up figures of `top_cg_hart` (run bit
   to the first record at most 6 cycles, WFI line rise to the trap record 2 to 9, trap record to
   the handler's first record at most 7) are bounds composed from the chapters' stage figures,
   which state no single figure for a WFI wake-up: measured 4 (5 behind a held TCM load), 8 and 7,
