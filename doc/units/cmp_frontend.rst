@@ -287,8 +287,8 @@ the same enable. ``test_en_i`` (the top level's scan-test input) forces them ope
 
 Run with the gates (server-main), the assertions active: ``make test TESTS="fe_fair cmp
 top_cmp_ifault top_rand_mt top_rand_cmp top_ipc top_ipc4"`` passes, and the cover properties
-``CovBufGateWake`` and ``CovRasGateWake`` record gates that close and open again. The wake-up
-measurement of the test plan (``top_cg_fe``) is not yet written.
+``CovBufGateWake`` and ``CovRasGateWake`` record gates that close and open again. The test
+plan's ``top_cg_hart`` measures the closed gates and the wake-up (section Clock gating).
 
 Microarchitecture
 =================

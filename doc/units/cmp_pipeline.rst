@@ -846,8 +846,8 @@ an asynchronous reset, are open while the reset is asserted).
 Run with the gates (server-main), the assertions above active: ``make test TESTS="cmp
 top_rand_mt top_rand_cmp top_ipc top_ipc4 top_dbg_muldiv top_restart_unc"`` passes, and the
 cover properties ``CovRfGateWake`` and ``CovDivGateWake`` record gates that close and open
-again. The wake-up measurements of the test plan (``top_cg_rf``, ``top_cg_div``) are not yet
-written.
+again. The test plan's ``top_cg_hart`` (register files) and ``top_cg_div`` (divider) measure the
+closed gates and the wake-up (section Clock gating).
 
 Microarchitecture
 -----------------

@@ -947,7 +947,8 @@ exists) the fill buffer of each MSHR entry i sits behind its own gate of the com
 Run with the gates (server-main), the assertion active: the D-cache bench's tests (``make test
 TESTS="dc dc_..."``, every ``dc_*`` test) and ``top_stream`` pass (the streaming figure is
 unchanged), and the cover property ``c_fb_gate_wake`` records gates that close and open again.
-The wake-up measurement of the test plan (``top_cg_fb``) is not yet written.
+The test plan's ``top_cg_fb`` measures the closed gates, the wake-up and the entry's life
+(section Clock gating).
 
 Structures
 ----------

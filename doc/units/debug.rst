@@ -216,8 +216,8 @@ access block (``u_sba``, ``idscp_dm_sba``), each clocking its block's flops (``c
 
 Run with the gates (server-main), the assertions active: ``make test TESTS="top_dbg top_dbg_claim
 top_dbg_gap top_dbg_md top_dbg_muldiv top_dbg_prestart top_reset_ports"`` passes, and the cover
-property ``c_gate_wake`` records gates that close and open again. The wake-up
-measurement of the test plan (``top_cg_dm``) is not yet written.
+property ``c_gate_wake`` records gates that close and open again. The test plan's
+``top_cg_dm`` measures the closed gates and the wake-up (section Clock gating).
 
 Assertions
 ==========
