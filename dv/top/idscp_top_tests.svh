@@ -149,6 +149,7 @@
 `include "top_wb_excl/idscp_top_wb_excl_test.sv"
 `include "top_wb_dbg/idscp_top_wb_dbg_test.sv"
 `include "top_wb_excl_st/idscp_top_wb_excl_st_test.sv"
+`include "top_wb_excl_ord/idscp_top_wb_excl_ord_test.sv"
 // Redundant-thread mode: the tests top_rtm_* and their constructor make_rtm_test().
 `include "top_rtm/idscp_top_rtm_tests.svh"
 // Clock gating: base class (probes in tb_top_tests), then the tests.
@@ -568,6 +569,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_wb_excl_st": begin
       idscp_top_wb_excl_st_test t = new(name, env);
+      return t;
+    end
+    "top_wb_excl_ord": begin
+      idscp_top_wb_excl_ord_test t = new(name, env);
       return t;
     end
     "top_cg_hart": begin

@@ -25,9 +25,12 @@ $(eval $(call sw_program,wb_cbo_1,CMP_CBO,link_cmp_ext.ld,crt0_cmp.S wb_cbo.c,))
 # A store to the reserved line between LR.W and SC.W (top_wb_excl_st; model only: the SC's
 # outcome is the subordinate's).
 $(eval $(call sw_program,wb_excl_st_1,CMP,link_cmp_ext.ld,crt0_cmp.S wb_excl_st.c,))
+# LR.W right behind a store of its hart to the word (top_wb_excl_ord; model only).
+$(eval $(call sw_program,wb_excl_ord_1,CMP,link_cmp_ext.ld,crt0_cmp.S wb_excl_ord.c,))
 SW_OUT_WB_DEPS := $(SW_SRC)/wb_test.h $(SW_SRC)/wb_programs.mk
 $(SW_OUT)/wb_cc_4.elf $(SW_OUT)/wb_cc_1.elf $(SW_OUT)/wb_mt_4.elf $(SW_OUT)/wb_fence_1.elf \
-  $(SW_OUT)/wb_excl_1.elf $(SW_OUT)/wb_cbo_1.elf $(SW_OUT)/wb_excl_st_1.elf: $(SW_OUT_WB_DEPS)
+  $(SW_OUT)/wb_excl_1.elf $(SW_OUT)/wb_cbo_1.elf $(SW_OUT)/wb_excl_st_1.elf \
+  $(SW_OUT)/wb_excl_ord_1.elf: $(SW_OUT_WB_DEPS)
 
 # Spike commit log of wb_cbo_1 (hart 1, M mode): the one log of the program (server-main).
 SW_SPIKE_PROGRAMS += wb_cbo_1
