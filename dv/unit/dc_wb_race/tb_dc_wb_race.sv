@@ -14,11 +14,11 @@
 // data RAM row, hart 2 stores a word to word 0, hart 4 loads a warm line of another set in the d
 // cycles after it and hart 3 loads word 5 in the next cycle (for one d the store's update
 // lookup follows that load's lookup by one cycle). Then hart 1 loads word 0.
-// Check wb_race_store: no store update writes its row and sets the dirty bit of a way whose
-// valid bit is cleared in the same cycle (the store would be lost: acknowledged, not in the
-// cache, never written back); the run ends at the first such cycle, before the unit's own
-// dirty-implies-valid assertion samples the state. With +continue it goes on, and the load of
-// word 0 shows the outcome (check wb_race_store: the value read is the store's).
+// Check wb_race_store: no store update writes its row and sets the dirty bit of a way that is not
+// valid (the store would be lost: acknowledged, not in the cache, never written back); the run
+// ends at the first such cycle, before the unit's own dirty-implies-valid assertion samples the
+// state. With +continue it goes on, and the load of word 0 shows the outcome (check
+// wb_race_store: the value read is the store's).
 `include "idscp_tb_cfg.svh"
 
 module tb_dc_wb_race;
@@ -292,12 +292,14 @@ module tb_dc_wb_race;
       fail($sformatf(
            {
              "check wb_race_store: the store update of hart %0d writes its row and the ",
-             "dirty bit into way %0d of set %0d, whose valid bit is cleared in this cycle ",
-             "(a load's double-bit error): the acknowledged store is lost"
+             "dirty bit into way %0d of set %0d, which is not valid (valid bit %0d now, ",
+             "cleared after the update's lookup by a load's double-bit error): the ",
+             "acknowledged store is lost"
            },
            u_dut.u_stupd.g_q.hart,
            u_dut.u_array.up_way_w,
-           u_dut.u_array.up_idx
+           u_dut.u_array.up_idx,
+           u_dut.u_array.valid_q[u_dut.u_array.up_idx][u_dut.u_array.up_way_w]
            ));
       if (!cont) finish();
     end
