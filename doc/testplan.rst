@@ -1945,15 +1945,36 @@ in the record; a store/AMO access fault outside the TCMs and external memory).
        dirty line is written back before the first exclusive read; two exclusive reads and
        writes of the first word, six or more exclusive writes of the counter; the line in memory
        after the flush-all. Records against the model and Spike.
+   * - ``top_wb_excl_st`` (server-main)
+     - ``wb_excl_st.c`` on hart 1, segment 12: stores to a counter and a second word of one line,
+       FENCE, LR.W of the counter, a store to the second word (the reserved line is kept out of
+       the cache: a partial line write), SC.W of the counter. After a successful SC the counter
+       in the AXI memory is the SC's value (check ``excl_sc_kept``: the flush after the SC writes
+       no older copy of the line over it); the line after the flush-all. Records against the
+       model.
+   * - ``top_wb_excl_ord`` (server-main)
+     - ``wb_excl_ord.c`` on hart 1, segment 12: a store to a word of a line that is not cached
+       (write-allocate miss) right before LR.W of the word. Every write of the line that carries
+       the store's bytes has its B before the exclusive read's AR (check ``excl_read_order``).
+       Records against the model.
+   * - ``dc_wb_race`` (server-main, own bench)
+     - Ten steps, each on a clean write-back line with a double-bit error placed in word 5: a
+       store of hart 2 to word 0, 0 to 9 loads of hart 4 to another set, then hart 3's load of
+       word 5 (in one step the store's update lookup follows that load's lookup by one cycle,
+       so the load clears the way after the update's read). No update writes its row and dirty
+       bit into a way that is not valid (check ``wb_race_store``), and word 0 then reads the
+       store's value.
 
 Results (seed 1, server-main, this revision, with the recovery unit and the performance
 monitors; checkpointing is on from reset, so every store of the ``top_wb_*`` programs is held
 and released before it reaches the cache): every ``top_wb_*`` test passes (``make test
-TESTS="top_wb_mt top_wb_cbo top_wb_dbg top_wb_excl top_wb_fence"``; ``top_wb_mt`` saw 4,170
+TESTS="top_wb_mt top_wb_cbo top_wb_dbg top_wb_excl top_wb_excl_st top_wb_excl_ord
+top_wb_fence"``; ``top_wb_mt`` saw 4,170
 write-back bursts, none with WUSER), and so do ``top_rcv_wb``, ``top_rcv_seq`` (with its
 cache-block operations) and ``top_rcv_hold`` (recovery unit section) and ``rb_status`` in both
 configurations. Every ``dc_wb_*`` unit test passes (``make test TESTS="dc_wb_alloc dc_wb_cbo
-dc_wb_cmd dc_wb_ecc dc_wb_evict dc_wb_random dc_wb_sb dc_wb_scrub dc_wb_stfill"``), and so does
+dc_wb_cmd dc_wb_ecc dc_wb_evict dc_wb_race dc_wb_random dc_wb_sb dc_wb_scrub dc_wb_stfill"``),
+and so does
 every other ``dc_*`` test in every configuration it has. The failure of ``dc_wb_cmd`` seen before (part 3: a FENCE of hart 2 answered
 DONE at cycle 15,940 while the bench counted a store of the hart as not acknowledged) was the
 bench's: the unit acknowledges a write-back store when its store-buffer entry's acknowledge

@@ -22,6 +22,7 @@ rtl/dcache/idscp_dc_mstage.sv
 rtl/dcache/idscp_dc_rslot.sv
 rtl/dcache/idscp_dc_status.sv
 rtl/dcache/idscp_dc_evb.sv
+rtl/dcache/idscp_dc_wbev.sv
 rtl/dcache/idscp_dc_lop_arb.sv
 rtl/dcache/idscp_dc_maint.sv
 rtl/dcache/idscp_dc_scrub.sv

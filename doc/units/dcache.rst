@@ -336,16 +336,18 @@ Line invalidation (the cache is write-through: a line is never dirty, so cleanin
 back):
 
 * Before each exclusive read, and after each exclusive write answered EXOKAY, the line of the
-  address is invalidated: (1) a stale marking of the line, the one that a cacheable store
-  acknowledge makes (Ordering rules), taken in the first cycle in which the store buffer raises
-  no marking: it drops every fill of the line still receiving beats, waiting in its MSHR or
-  waiting in the line-write register, so no fill whose read may predate the exclusive write
-  installs the line; (2) from the next cycle a lookup of the line through the store update
-  pipeline, with priority over the store-buffer entries, under the store update's rules (fills
-  of the set wait from the lookup request to its write, the lookup waits while the write
-  register holds a fill of the set): if the line is present its way is invalidated (no error
-  event). The invalidation completes in the cycle after the way clear (done of the store update
-  pipeline).
+  address is invalidated. The invalidation starts when no store of the hart in the store buffer is
+  unacknowledged, so its marking drops no fill that such a store waits for (stores that the recovery
+  unit still holds are not waited for here; the exclusive read waits for them, as for every store of
+  the hart). It has two steps: (1) a stale marking of the line, the one that a cacheable store
+  acknowledge makes (Ordering rules), taken in the first cycle in which the store buffer raises no
+  marking: it drops every fill of the line still receiving beats, waiting in its MSHR or waiting in
+  the line-write register, so no fill whose read may predate the exclusive write installs the line;
+  (2) from the next cycle a lookup of the line through the store update pipeline, with priority over
+  the store-buffer entries, under the store update's rules (fills of the set wait from the lookup
+  request to its write, the lookup waits while the write register holds a fill of the set): if the
+  line is present its way is invalidated (no error event). The invalidation completes in the cycle
+  after the way clear (done of the store update pipeline).
 * One invalidation is in progress at a time; slots that wait for one are served lowest hart
   first. A fill of the line requested after the marking is performed after the exclusive write's
   acknowledge and reads its data. Lines of other harts' stores are not affected.
@@ -488,18 +490,21 @@ Stores to write-back segments:
 * Update hit: the bytes are merged into the line (SECDED words corrected, merged and re-encoded,
   as before), the way becomes dirty, and the entry is acknowledged. No bus access.
 * Write-allocate: a store of a write-back segment whose line misses in M, is in no MSHR or the
-  line-write register and in no eviction buffer entry allocates a free MSHR for its line in W
-  (critical doubleword = the store's), as a demand miss does, whether or not it commits, unless
-  a parked load waits for an MSHR. Its store update then finds the fill in flight, is retried,
-  and waits (no store update of a write-back segment is looked up, up to 63 cycles) until that
-  line is written into the arrays; it then hits and merges.
-* Update miss with no fill of the line in flight (no free MSHR at the store's W, a fill dropped
-  as poisoned, or the line evicted before the update): the bytes go to the eviction buffer as a
-  partial line write (a 4-beat write burst of the line whose strobes are the store's bytes),
-  fills of the line still in flight are marked stale (as by a write-through acknowledge), and the
-  entry is acknowledged. The line is not allocated; a later miss of it waits for the write-back
-  and refills it with the store's bytes. An update miss while the eviction buffer is full is
-  retried.
+  line-write register and in no eviction buffer entry, and is not kept out of the cache by an
+  exclusive sequence (Interplay), allocates a free MSHR for its line in W (critical doubleword =
+  the store's), as a demand miss does, whether or not it commits, unless a parked load waits for an
+  MSHR. Its store update then finds the fill in flight, is retried, and waits (no store update of a
+  write-back segment is looked up, up to 63 cycles) until that line is written into the arrays; it
+  then hits and merges.
+* Update miss with no fill of the line in flight (no free MSHR at the store's W, a line kept out
+  of the cache by an exclusive sequence, a fill dropped as poisoned or stale, or the line evicted
+  or cleared before the update): the bytes go to the eviction buffer as a partial line write (a
+  4-beat write burst of the line whose strobes are the store's bytes), fills of the line still in
+  flight are marked stale (as by a write-through acknowledge), and the entry is acknowledged; the
+  eviction buffer entry keeps the store's hart until its write-back is acknowledged (its hart's
+  FENCE and non-speculative accesses wait for it: Cache maintenance). The line is not allocated;
+  a later miss of it waits for the write-back and refills it with the store's bytes. An update
+  miss while the eviction buffer is full is retried.
 * Order: store updates keep the age order of the store buffer. When one is retried, every update
   that reaches G in the four cycles after it is retried too (they were taken before the retried
   entry is offered again). Only a retry for a reason of its own, outside those four cycles, starts
@@ -571,12 +576,15 @@ Cache maintenance:
 * Invalidate-all (``STATUS_DC_CTRL`` bit 2) clears every valid and dirty bit in one cycle: dirty
   lines are discarded without write-back. Flush-all is the command that keeps memory up to date;
   invalidate-all is for start-up and for recovery when the cache content is not trusted.
-* FENCE and FENCE.I complete only when every store of the hart is acknowledged and every
-  eviction buffer entry held when the request parked is acknowledged: write-backs taken before
-  the fence are in memory before any later device or uncached access of the hart. The same wait
-  applies to every access that waits for the hart's stores (register-bus, fast-page, uncached and
-  atomic accesses, cache-block operations). Entries pushed after the request parked are not waited
-  for, so the wait is bounded. A FENCE does not clean the cache.
+* FENCE and FENCE.I complete only when every store of the hart is acknowledged, every eviction
+  buffer entry held when the request parked is acknowledged, and no eviction buffer entry holds
+  bytes of a store of the hart (the partial line write of an earlier store whose update missed, also
+  one pushed after the request parked; each entry keeps the hart of the store whose bytes it holds):
+  write-backs taken before the fence, and the hart's own stores, are in memory before any later
+  device or uncached access of the hart. The same wait applies to every access that waits for the
+  hart's stores (register-bus, fast-page, uncached and atomic accesses, cache-block operations).
+  Other entries pushed after the request parked are not waited for, so the wait is bounded (the hart
+  commits no store while its request is parked). A FENCE does not clean the cache.
 
 Scrubber (``idscp_dc_scrub``; ``STATUS_DC_SCRUB``: [0] enable, [31:16] interval):
 
@@ -625,8 +633,27 @@ Interplay:
   stores before it are released and acknowledged, and its completion ends its interval.
 * AXI exclusives to a write-back exclusive-capable segment: the line invalidation before the
   exclusive read and after an EXOKAY exclusive write is a flush (a dirty copy is written back and
-  invalidated) and completes when the eviction buffer no longer holds the line, so the exclusive
-  read sees the hart's earlier stores in memory.
+  invalidated); it starts when the hart's stores in the store buffer are acknowledged (their
+  updates done) and completes when the eviction buffer no longer holds the line, and the exclusive
+  read issues only when every earlier store of the hart is acknowledged, the partial line writes
+  of those that missed included (Cache maintenance), so the exclusive read sees the hart's earlier
+  stores in memory.
+* The line of an exclusive sequence is kept out of the cache: from the cycle after the LR, SC or AMO
+  is written into its parked slot to the cycle after its last invalidation ends (the slot
+  completes), and while the hart's reservation of the line is valid in the present epoch (between an
+  LR and its SC), no MSHR is allocated for the line. A store to it (of any hart) is not
+  write-allocated: its update misses and its bytes go to memory as a partial line write through the
+  eviction buffer, where the subordinate's exclusive monitor sees them (write-through behaviour for
+  that line). A load of any hart that misses it is not cached: it parks and reads memory on the
+  ``unc`` port after commit and after its hart's stores, as an uncached load (a load of a line that
+  the eviction buffer holds still waits for the write-back first). The prefetcher does not take it.
+  The invalidation before the exclusive read starts only once the W stage sees the line kept out, so
+  its stale marking drops every fill allocated before; a line present before the flush is served as
+  usual until the flush (which writes a dirty copy back). So no copy of the line that may predate
+  the exclusive write is cached when the flush after the write runs, and none is made dirty and
+  written back over the write. A restart or epoch change that cancels the slot while its exclusive
+  write is outstanding keeps the line out until the write's acknowledge arrives; the hart's next
+  exclusive sequence starts its invalidation after it. Write-through segments are not affected.
 * Invalidate-all and error recovery: see above; the EMU records are in section Errors.
 * Bring-up (``Cfg.wb_dcache`` = 0): the segment bit reads 0, the tag word is the tag with its
   parity, ``STATUS_DC_CTRL`` bits 3, 4 and 8 read 0 and ignore writes, ``STATUS_DC_SCRUB`` is not
@@ -717,7 +744,11 @@ the scrubber; tag word of a clean way lost
 ``addr`` is the doubleword of the word (data events) or the line address with the set index and
 tag known (tag events; for an uncorrectable tag word the tag bits are 0); ``syndrome[6:0]`` the
 SECDED syndrome. Each kind has one pending record; an event of a kind already pending is dropped
-(counted by the EMU as overflow only when it reaches it).
+(counted by the EMU as overflow only when it reaches it). The eviction buffer and the store update
+pipeline (line operations, scrubber) raise events of both kinds; when both raise one of a kind in
+the same cycle, the eviction buffer's reaches the record first and the pipeline's is held and
+follows in the next cycle without an eviction buffer event (``idscp_dc_wbev``; a further pipeline
+event of the kind while one is held is dropped).
 
 The exclusive-access event (``Cfg.axi_exclusive`` = 1 only) is a record of the AXI manager's
 source (``src = ERR_SRC_AXI``, AXI chapter, syndrome table): ``syndrome[2:0]`` 6 when an
@@ -772,8 +803,8 @@ load-store pipeline (``u_lsu``, ``idscp_dc_lsu``).
 * ``idscp_dc_status``: the error events (serialised in ``idscp_dc_errlog``), the store update
   and firewall event ports, the bus error interrupts and ``idle_o``.
 * ``idscp_dc_excl`` (in ``idscp_dc_park``, ``Cfg.axi_exclusive`` only): the exclusive
-  sequences' per-slot state and per-hart reservations, with ``idscp_dc_xinv``, the line
-  invalidation of the exclusive accesses.
+  sequences' per-slot state and per-hart reservations, with ``Cfg.wb_dcache`` the per-hart line
+  kept out of the cache, and ``idscp_dc_xinv``, the line invalidation of the exclusive accesses.
 
 Stages
 ------
@@ -818,7 +849,13 @@ Write stage
   of the (at most three) older updates still in merge, in the write register or in the cycle
   after it; their doublewords, as written (injected flips included), are forwarded into its
   captured row youngest first, and an older invalidation of its line makes it a miss. So a later
-  update of a line or word always merges into the earlier one's result.
+  update of a line or word always merges into the earlier one's result. A clear of the hit way by
+  the arrays in the update's M cycle, which its read did not see (the double-bit error of a load
+  looked up in the cycle before it, found in W in a clean line; an invalidate-all), makes it a
+  miss as well: no update writes a row or sets the dirty bit of a way that is no longer valid (a
+  store of a write-back segment then goes to the eviction buffer, Write-back segments). The same
+  holds for every lookup of the store update pipeline (line operations, the exclusive accesses'
+  invalidations).
 * A store update does not look its line up while the write register holds a fill of that set,
   and fills to a set with a store update from its lookup request to its write are not taken
   into the write register, so the way it holds cannot be replaced and no fill overtakes it.
@@ -1043,13 +1080,13 @@ With ``Cfg.wb_dcache`` = 1 (none of it exists otherwise):
   when the pipeline is empty and no lookup follows it until it is done, so that no forwarding
   between updates and line operations is needed. In G a way to be written back is pushed into
   the eviction buffer with its tag word, and cleared (clean) or invalidated (flush).
-* Eviction buffer (``idscp_dc_evb``): ``EvbEntries`` entries (line address, encoded line,
-  strobes, state), a push port from the store update's G stage (the line address already
-  corrected from the tag word there), the line match for the MSHR allocation (demand, prefetch,
-  write-allocate) and for the cache-block operations, the data decoders of the outgoing beat (two
-  (39,32) decoders, into a beat register that drives the port), and the merge of its write-back
-  requests with the MSHRs' fill requests onto the ``fill_req`` port (a presented request stays
-  selected until accepted; fills first otherwise; the four beats of a burst in consecutive
+* Eviction buffer (``idscp_dc_evb``): ``EvbEntries`` entries (line address, encoded line, strobes,
+  state, the hart of a store's bytes), a push port from the store update's G stage (the line address
+  already corrected from the tag word there), the line match for the MSHR allocation (demand,
+  prefetch, write-allocate) and for the cache-block operations, the data decoders of the outgoing
+  beat (two (39,32) decoders, into a beat register that drives the port), and the merge of its
+  write-back requests with the MSHRs' fill requests onto the ``fill_req`` port (a presented request
+  stays selected until accepted; fills first otherwise; the four beats of a burst in consecutive
   handshakes).
 * Maintenance walk (``idscp_dc_maint``): the clean-all / flush-all walk over sets and ways (a way
   without an operation in one cycle; for clean-all a dirty way, for flush-all every valid way,
@@ -1059,7 +1096,16 @@ With ``Cfg.wb_dcache`` = 1 (none of it exists otherwise):
   one at a time for all harts), the walk, the scrubber (``idscp_dc_scrub``: interval counter and
   position); the requester that a line operation belongs to receives its done.
 * Write-back waits in the parked slots: per hart a mask of the eviction buffer entries held when
-  the request parked, cleared as they free.
+  the request parked, cleared as they free, and the eviction buffer's per-hart flag of entries
+  that hold bytes of the hart's stores.
+* Lines kept out of the cache (``idscp_dc_excl``, with ``Cfg.wb_dcache`` and
+  ``Cfg.axi_exclusive``): per hart a valid flop, the line (27 flops) and a flag of a cancelled
+  slot's outstanding exclusive write, registered from the slot write, the slot state and the
+  reservation; the W stage compares the W line and the prefetch target with the N lines (beside the
+  eviction buffer's line compares) and does not allocate a match.
+* Error events (``idscp_dc_wbev``, two instances): the eviction buffer's and the store update
+  pipeline's events of the uncorrected and of the corrected kind, with a one-entry hold for the
+  pipeline's event.
 
 Timing notes
 ------------
@@ -1394,7 +1440,10 @@ Known limitations
   or firmware retires the table (the MSHRs avoid such an ID, the eviction buffer does not).
 * Write-back: the timing of the new paths (the victim's dirty check in the write stage's grant,
   the tag word's syndrome beside the tag compare in M, the scrubber's eight decoders and encoders
-  in G, the eviction buffer's beat register) has not been measured by synthesis.
+  in G, the eviction buffer's beat register, the W stage's compares with the lines kept out of
+  the cache by exclusive sequences beside those with the eviction buffer's lines, and the arrays'
+  clear of the M-stage way: the W-stage load's double-bit decode, one compare and an AND into the
+  store update's hit flop) has not been measured by synthesis.
 
 * Streaming bandwidth: the target (4 bytes per cycle, four harts) needs a load retired in every
   cycle of the window; with four MSHRs ``top_stream`` measures 3.99 bytes per cycle (8 stall cycles
@@ -1418,6 +1467,12 @@ Known limitations
   result (section Exclusive accesses). Every exclusive read and every successful exclusive
   write costs a line invalidation, also in a non-cacheable exclusive-capable segment, where no
   line can be present. One invalidation runs at a time for all harts.
+* Exclusive accesses to a write-back segment: while a line is kept out of the cache (Interplay),
+  also between an LR and its SC and as long as a reservation stays valid, every load miss of it
+  is an uncached read (it waits for its hart's stores) and every store to it a partial line
+  write. A cancelled slot's exclusive write that is never acknowledged (a subordinate that never
+  answers, with the AXI time-out off) keeps its line out of the cache and holds the hart's next
+  exclusive sequence before its invalidation.
 * Exclusive accesses: the timing of the new paths (the exclusive write's word, one adder from
   the slot's flops into the uncached port register; the store update's lookup select between
   the store-buffer entry and the line invalidation) has not been measured by synthesis.

@@ -15,8 +15,10 @@
 // Injection flips codeword bits of the next write loaded into the write register (data: word 0 of
 // a fill, word up_word_i of an update, shown on up_inj_*; tag of a fill); done pulses in the write
 // cycle. In M: hit, way, the addressed word and the hit way's row; a tag with bad parity never
-// hits, its way is invalidated (m_tag_err_o); m_next_present_o: the prefetch target is cached or
-// has a bad tag.
+// hits, its way is invalidated (m_tag_err_o); m_cleared_o: the way shown is cleared in this very
+// cycle by another request (a load's double-bit error found in W, an invalidate-all), so a writer
+// that looked it up must not take the hit; m_next_present_o: the prefetch target is cached or has
+// a bad tag.
 // Write-back (Cfg.wb_dcache): dirty flops beside the valid flops; the tag RAM word is {dirty, tag}
 // under SECDED (check bits stored, zero bits not); a store update may write the tag word (up_twr_i:
 // dirty up_tdirty_i) with or without its row; a line operation clears a way (up_linv_i). A tag word
@@ -95,6 +97,9 @@ module idscp_dc_array #(
     output logic                     [    idscp_dc_pkg::CodeW-1:0] m_word_o,
     output logic                     [idscp_dc_pkg::LineCodeW-1:0] m_row_o,
     output logic                                                   m_tag_err_o,
+    // The way shown in M is cleared in this cycle (a W-stage load's double-bit error in a clean
+    // line, an invalidate-all)
+    output logic                                                   m_cleared_o,
     output logic                                                   m_next_valid_o,
     output logic                                                   m_next_present_o,
     output idscp_dc_pkg::line_addr_t                               m_next_line_o,
@@ -715,7 +720,11 @@ module idscp_dc_array #(
     assign perr_clear[w] = way_perr[w] && !(Wb && dirty_q[m_idx][w]);
   end
   assign inv_way_clear = inv_way_valid_i && !(Wb && dirty_q[inv_way_idx][inv_way_w]);
-  assign up_inv_clear  = up_inv_i && !(Wb && dirty_q[up_idx][up_way_w]);
+  assign up_inv_clear = up_inv_i && !(Wb && dirty_q[up_idx][up_way_w]);
+  // A W-stage clear of the way shown in M: the M lookup read its valid bit before the clear. The
+  // store update pipeline's own clears reach its younger lookups by its forwarding instead.
+  assign m_cleared_o = inv_all_i || (inv_way_clear && (inv_way_idx == m_idx)
+                                     && (inv_way_w == sel_way));
 
   // Clears first (ECC and parity errors of lines read earlier), then the valid bit of the fill
   // written in the previous cycle (its line was never the one being cleared), then

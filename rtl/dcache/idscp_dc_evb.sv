@@ -9,7 +9,9 @@
 // the MSHRs' fill requests: a presented request stays selected until accepted, the four beats of a
 // burst follow each other, and otherwise a fill goes first. Read responses pass to the MSHRs,
 // write acknowledges are taken here. Events: one corrected and one uncorrected event per entry at
-// most (first word found), from flops.
+// most (first word found), from flops. Each entry that holds a store's bytes (a store update that
+// missed) keeps the store's hart: store_harts_o names the harts with such an entry, whose waits
+// for their stores (FENCE, the non-speculative accesses) last until it is acknowledged.
 // Latency: push at t, first beat in the beat register at t+1 at the earliest, presented from t+2;
 // an entry frees in the cycle after its acknowledge arrives (freed_o pulses then).
 // Handshakes: the port's valid and payload come from flops (fill FIFO or beat register) and are
@@ -18,7 +20,8 @@
 
 module idscp_dc_evb #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
-    localparam int unsigned E = idscp_dc_pkg::EvbEntries
+    localparam int unsigned E = idscp_dc_pkg::EvbEntries,
+    localparam int unsigned N = Cfg.num_cmp_harts
 ) (
     // Clock and reset
     input  logic                                                    clk_i,
@@ -28,12 +31,16 @@ module idscp_dc_evb #(
     input  idscp_dc_pkg::line_addr_t                                push_line_i,
     input  logic                     [ idscp_dc_pkg::LineCodeW-1:0] push_row_i,
     input  logic                     [idscp_cfg_pkg::LineBytes-1:0] push_strb_i,
+    // The hart of a store's bytes (one-hot; 0 for a line)
+    input  logic                     [                       N-1:0] push_harts_i,
     // State: room for a push (flops), nothing held, an entry freed, the lines held
     output logic                                                    free_o,
     output logic                                                    empty_o,
     output logic                                                    freed_o,
     output logic                     [                       E-1:0] valid_o,
     output idscp_dc_pkg::line_addr_t [                       E-1:0] line_o,
+    // Harts of the stores whose bytes an entry holds (from flops)
+    output logic                     [                       N-1:0] store_harts_o,
     // Fill requests of the MSHRs and their responses
     input  logic                                                    fill_req_valid_i,
     output logic                                                    fill_req_ready_o,
@@ -74,6 +81,7 @@ module idscp_dc_evb #(
   line_addr_t line_q[E];
   logic [LineCodeW-1:0] row_q[E];
   logic [idscp_cfg_pkg::LineBytes-1:0] strb_q[E];
+  logic [N-1:0] harts_q[E];  // hart of the store whose bytes the entry holds
 
   // ---------------------------------------------------------------------------------------------
   // Push: the lowest free entry; its index enters the send order
@@ -94,6 +102,15 @@ module idscp_dc_evb #(
 
   assign free_o  = any_free;
   assign empty_o = (valid_q == '0);
+
+  always_comb begin
+    store_harts_o = '0;
+    for (int unsigned i = 0; i < E; i++) begin
+      if (valid_q[i]) begin
+        store_harts_o = store_harts_o | harts_q[i];
+      end
+    end
+  end
   for (genvar i = 0; i < E; i++) begin : g_view
     assign valid_o[i] = valid_q[i];
     assign line_o[i]  = line_q[i];
@@ -320,6 +337,7 @@ module idscp_dc_evb #(
         sent_q[i] <= 1'b0;
         corr_done_q[i] <= 1'b0;
         unc_done_q[i] <= 1'b0;
+        harts_q[i] <= '0;
       end else begin
         if (push_here) begin
           valid_q[i] <= 1'b1;
@@ -327,6 +345,7 @@ module idscp_dc_evb #(
           sent_q[i] <= 1'b0;
           corr_done_q[i] <= 1'b0;
           unc_done_q[i] <= 1'b0;
+          harts_q[i] <= push_harts_i;
         end else begin
           if (ack_q && (ack_idx_q == idx_t'(i))) begin
             valid_q[i] <= 1'b0;
@@ -360,6 +379,11 @@ module idscp_dc_evb #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(a_push_room, push_i |-> (any_free && so_in_ready), clk_i, rst_ni)
+  `IDSCP_ASSERT_ONEHOT0(a_push_harts_onehot, push_harts_i, clk_i, rst_ni)
+  // The send order pops only an entry it holds.
+  `IDSCP_ASSERT_IMPLY(a_so_pop_valid, so_pop, so_valid, clk_i, rst_ni)
+  // A write acknowledge's tag names an entry (the port's tag is wider than the entry index).
+  `IDSCP_ASSERT_IMPLY(a_ack_tag, ack, int'(mem_rsp_i.tag) < E, clk_i, rst_ni)
   // A write acknowledge belongs to an entry whose burst was sent.
   `IDSCP_ASSERT(a_ack_owner, ack |-> (valid_q[ack_idx] && sent_q[ack_idx]), clk_i, rst_ni)
   `IDSCP_ASSERT(a_ack_id, ack |-> ((mem_rsp_i.hart == '0) && (mem_rsp_i.epoch == '0)), clk_i,

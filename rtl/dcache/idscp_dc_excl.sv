@@ -10,7 +10,22 @@
 // trap (resv_clear_i), a restart, every exclusive access issued, the SC's own check, the commit
 // of an SC to the DTCM and an LR to the DTCM; a reservation of an earlier epoch is not valid.
 // The exclusive-access events of the slots (read answered OKAY, AMO attempts exhausted) leave
-// as one event per cycle.
+// as one event per cycle. A slot requests its line invalidation only once its hart has no store
+// in the store buffer that is not acknowledged (sb_busy_i), so that the invalidation's marking
+// does not drop the fill that an earlier store of the hart waits for (write-allocate) and its
+// flush writes back the line with that store merged. (Stores that reach the store buffer later,
+// released by the recovery unit, and partial line writes of stores that missed are waited for by
+// the exclusive read, with every wait for the hart's stores.)
+// Write-back (Cfg.wb_dcache): per hart the line of its exclusive sequence is kept out of the cache
+// (xl_valid_o, xl_line_o, from flops): the slot's line from the cycle after the slot write of its
+// LR, SC or AMO to the cycle after its last invalidation ends, and while the reservation is valid
+// in the present epoch the reserved line. The W stage allocates no MSHR for such a line, so no copy
+// of it read before an exclusive write is made dirty and written back over that write by the flush
+// after it; a slot's invalidation starts only when its line is kept out (the lock is visible to the
+// W stage before the invalidation's stale marking, which drops every fill allocated earlier). A
+// slot cancelled while its exclusive write is outstanding keeps its line out until the write's
+// acknowledge arrives (unc_rsp_*: the hart's next uncached write acknowledge); the invalidations of
+// the hart's next sequence wait for it.
 // Latency: every output but x_wdata_o and the events from flops; x_wdata_o one adder after the
 // slot's flops; events combinational from the slot's response handling.
 // Handshakes: idscp_dc_xinv's (request held until granted, done pulse).
@@ -31,6 +46,8 @@ module idscp_dc_excl #(
     input idscp_pkg::word_t [N-1:0] rdata_i,
     input logic [N-1:0] cancel_i,
     input logic [N-1:0] issued_i,
+    // The hart has a store-buffer entry not acknowledged
+    input logic [N-1:0] sb_busy_i,
     // Run control and traps
     input idscp_pkg::epoch_t [N-1:0] epoch_i,
     input logic [N-1:0] restart_i,
@@ -39,6 +56,7 @@ module idscp_dc_excl #(
     input logic wr_valid_i,
     input logic wr_replay_i,
     input logic [HIdxW-1:0] wr_idx_i,
+    input idscp_dc_pkg::line_addr_t wr_line_i,
     input idscp_dc_pkg::slot_port_e wr_port_i,
     input idscp_cmp_pkg::lsu_op_e wr_op_i,
     // Events of the slots' response handling
@@ -55,6 +73,9 @@ module idscp_dc_excl #(
     output logic [N-1:0] x_local_fail_o,
     output idscp_pkg::word_t [N-1:0] x_wdata_o,
     output logic [N-1:0] xi_done_o,
+    // Write-back: the line of each hart's exclusive sequence or reservation, not to be allocated
+    output logic [N-1:0] xl_valid_o,
+    output idscp_dc_pkg::line_addr_t [N-1:0] xl_line_o,
     // Line invalidation: stale marking and store update lookup
     input logic sb_stale_valid_i,
     output logic mark_valid_o,
@@ -66,6 +87,9 @@ module idscp_dc_excl #(
     input logic up_done_i,
     // Write-back (Cfg.wb_dcache): retry of the lookup, lines of the eviction buffer
     input logic up_retry_i,
+    // Write-back: uncached responses (the acknowledge of a cancelled slot's exclusive write)
+    input logic unc_rsp_valid_i,
+    input idscp_pkg::mem_rsp_t unc_rsp_i,
     input logic [idscp_dc_pkg::EvbEntries-1:0] evb_valid_i,
     input idscp_dc_pkg::line_addr_t [idscp_dc_pkg::EvbEntries-1:0] evb_line_i,
     // Exclusive access not granted
@@ -84,16 +108,17 @@ module idscp_dc_excl #(
 
   localparam int unsigned WordAddrW = AddrW - 2;
 
-  logic       [        N-1:0] wr_q;
-  logic       [        N-1:0] taken_q;
-  logic       [ ExclTryW-1:0] tries_q          [N];
-  logic       [        N-1:0] resv_valid_q;
-  logic       [WordAddrW-1:0] resv_addr_q      [N];
-  epoch_t                     resv_epoch_q     [N];
-  logic       [        N-1:0] tcm_resv_stale_q;
-  logic       [        N-1:0] xi_req;
-  logic       [        N-1:0] xi_gnt;
-  line_addr_t [        N-1:0] xi_lines;
+  logic [N-1:0] wr_q;
+  logic [N-1:0] taken_q;
+  logic [ExclTryW-1:0] tries_q[N];
+  logic [N-1:0] resv_valid_q;
+  logic [WordAddrW-1:0] resv_addr_q[N];
+  epoch_t resv_epoch_q[N];
+  logic [N-1:0] tcm_resv_stale_q;
+  logic [N-1:0] xi_req;
+  logic [N-1:0] xl_seq_q;  // the lock holds the slot's line (a sequence in progress)
+  logic [N-1:0] xi_gnt;
+  line_addr_t [N-1:0] xi_lines;
 
   for (genvar h = 0; h < N; h++) begin : g_hart
     lsu_req_t r;
@@ -118,7 +143,8 @@ module idscp_dc_excl #(
                                && ((x_op_o[h] && !resv_ok)
                                    || ((port_i[h] == PORT_TCM) && tcm_resv_stale_q[h]));
     assign x_wdata_o[h] = (r.op == LSU_AMO) ? amo_apply(r.amo, rdata_i[h], r.wdata) : r.wdata;
-    assign xi_req[h] = (state_i[h] == SLOT_XINV) && !taken_q[h] && !cancel_i[h];
+    assign xi_req[h] = (state_i[h] == SLOT_XINV) && !taken_q[h] && !cancel_i[h] && !sb_busy_i[h]
+                       && (!Cfg.wb_dcache || xl_seq_q[h]);
     assign xi_lines[h] = r.addr[AddrW-1:LineOffW];
     // Cleared by a trap or restart, by every exclusive access issued (an LR's read replaces it),
     // by the SC's own check, and by an LR or SC to the DTCM at its commit: every SC of the hart
@@ -179,11 +205,71 @@ module idscp_dc_excl #(
       end
     end
 
+    // Write-back: the line kept out of the cache. A sequence is in progress from the slot write of
+    // its request (seq_start: the W stage parks an exclusive access on the uncached port) to the
+    // end of its last invalidation (the slot completes then); an SC succeeds only with a valid
+    // reservation of the present epoch, so the reserved line stays kept out between an LR and its
+    // SC.
+    if (Cfg.wb_dcache) begin : g_lock
+      logic       seq_start;
+      logic       in_seq;
+      logic       resv_live;
+      logic       wr_cancel;  // the slot is cancelled with its exclusive write outstanding
+      logic       wr_ack;  // an uncached write acknowledge of the hart
+      logic       xw_pend;  // a cancelled slot's exclusive write is not yet acknowledged
+      logic       xw_pend_q;
+      logic       xl_valid_q;
+      line_addr_t xl_line_q;
+      assign seq_start = pipe_wr && (wr_port_i == PORT_UNC) && (wr_op_i != LSU_LOAD);
+      assign in_seq = x_op_o[h] && (state_i[h] != SLOT_IDLE) && (state_i[h] != SLOT_DONE);
+      assign resv_live = resv_valid_q[h] && (resv_epoch_q[h] == epoch_i[h]);
+      // Only exclusive writes are uncached writes, and the hart's next one waits for this one's
+      // acknowledge (its invalidation waits for xl_seq_q), so the next write acknowledge is its.
+      assign wr_cancel = cancel_i[h] && x_op_o[h] && wr_q[h] && (state_i[h] == SLOT_WAIT_RSP);
+      assign wr_ack = unc_rsp_valid_i && unc_rsp_i.write && (unc_rsp_i.hart == hart_id_t'(h + 1));
+      assign xw_pend = (xw_pend_q || wr_cancel) && !wr_ack;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          xw_pend_q   <= 1'b0;
+          xl_valid_q  <= 1'b0;
+          xl_seq_q[h] <= 1'b0;
+        end else begin
+          xw_pend_q   <= xw_pend;
+          xl_valid_q  <= seq_start || in_seq || resv_live || xw_pend;
+          xl_seq_q[h] <= (seq_start || in_seq) && !xw_pend_q;
+        end
+      end
+      // The line of a cancelled slot's outstanding write stays until its acknowledge; a new
+      // sequence or reservation of the hart takes the register after it.
+      always_ff @(posedge clk_i) begin
+        if (seq_start && !xw_pend_q) begin
+          xl_line_q <= wr_line_i;
+        end else if (in_seq && !xw_pend_q) begin
+          xl_line_q <= r.addr[AddrW-1:LineOffW];
+        end else if (resv_live && !xw_pend_q) begin
+          xl_line_q <= resv_addr_q[h][WordAddrW-1:LineOffW-2];
+        end
+      end
+      assign xl_valid_o[h] = xl_valid_q;
+      assign xl_line_o[h]  = xl_line_q;
+    end else begin : g_no_lock
+      assign xl_valid_o[h] = 1'b0;
+      assign xl_line_o[h]  = '0;
+      assign xl_seq_q[h]   = 1'b0;
+    end
+
     // Only exclusive sequences invalidate lines; an AMO never attempts more than the bound.
     `IDSCP_ASSERT_IMPLY(a_xinv_only_excl, state_i[h] == SLOT_XINV, x_op_o[h], clk_i, rst_ni)
     `IDSCP_ASSERT_IMPLY(a_retry_bound, ev_retry_i[h], !x_last_o[h], clk_i, rst_ni)
     // The write phase follows only an exclusive read answered EXOKAY (an SC starts in it).
     `IDSCP_ASSERT_IMPLY(a_wr_set_read, ev_wr_set_i[h], x_op_o[h] && !wr_q[h], clk_i, rst_ni)
+    // An invalidation is taken only with the hart's store-buffer entries acknowledged.
+    `IDSCP_ASSERT_IMPLY(a_gnt_stores_done, xi_gnt[h], !sb_busy_i[h], clk_i, rst_ni)
+  end
+
+  if (!Cfg.wb_dcache) begin : g_no_wb
+    logic unused_unc;
+    assign unused_unc = ^{unc_rsp_valid_i, unc_rsp_i};
   end
 
   idscp_dc_xinv #(

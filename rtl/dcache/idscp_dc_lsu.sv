@@ -183,6 +183,9 @@ module idscp_dc_lsu #(
     output logic                                                       st_wb_o,
     output logic                                                       m_inflight_o,
     input  logic                                                       evb_busy_i,
+    // Lines of the exclusive sequences (kept out of the cache), per hart
+    input  logic                        [                       N-1:0] xl_valid_i,
+    input  idscp_dc_pkg::line_addr_t    [                       N-1:0] xl_line_i,
     input  logic                                                       wb_unc_i,
     input  logic                                                       wb_corr_i,
     input  idscp_pkg::addr_t                                           wb_addr_i,
@@ -273,7 +276,22 @@ module idscp_dc_lsu #(
   logic evb_hold_w;
   logic evb_hold_pf;
   logic ev_block_w;
+  // The W-stage line and prefetch target against the lines of the exclusive sequences.
+  logic xl_hold_w;
+  logic xl_hold_pf;
   if (Cfg.wb_dcache) begin : g_wb_hold
+    always_comb begin
+      xl_hold_w  = 1'b0;
+      xl_hold_pf = 1'b0;
+      for (int unsigned h = 0; h < N; h++) begin
+        if (xl_valid_i[h] && (xl_line_i[h] == w_line_o)) begin
+          xl_hold_w = 1'b1;
+        end
+        if (xl_valid_i[h] && (xl_line_i[h] == w_next_line)) begin
+          xl_hold_pf = 1'b1;
+        end
+      end
+    end
     always_comb begin
       evb_hold_w  = evb_push_i && (evb_push_line_i == w_line_o);
       evb_hold_pf = evb_push_i && (evb_push_line_i == w_next_line);
@@ -291,8 +309,11 @@ module idscp_dc_lsu #(
     assign evb_hold_w  = 1'b0;
     assign evb_hold_pf = 1'b0;
     assign ev_block_w  = 1'b0;
+    assign xl_hold_w   = 1'b0;
+    assign xl_hold_pf  = 1'b0;
     logic unused_wb;
-    assign unused_wb = ^{evb_valid_i, evb_line_i, ev_req_i, ev_line_i, evb_push_i, evb_push_line_i};
+    assign unused_wb = ^{evb_valid_i, evb_line_i, ev_req_i, ev_line_i, evb_push_i, evb_push_line_i,
+                         xl_valid_i, xl_line_i};
   end
   assign w_store = w_valid && (w_kind_o == XOP_PIPE) && (w_req_o.op == LSU_STORE);
 
@@ -535,6 +556,8 @@ module idscp_dc_lsu #(
       .evb_hold_i        (evb_hold_w),
       .evb_hold_pf_i     (evb_hold_pf),
       .ev_block_i        (ev_block_w),
+      .xl_hold_i         (xl_hold_w),
+      .xl_hold_pf_i      (xl_hold_pf),
       .wb_wake_i         (wb_wake_i),
       .pk_wr_valid_o     (pk_wr_valid_o),
       .pk_wr_state_o     (pk_wr_state_o),

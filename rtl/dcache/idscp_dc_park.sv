@@ -21,7 +21,10 @@
 // Write-back (Cfg.wb_dcache): a cache-block operation waits for its stores, then runs its line
 // operation (idscp_dc_cbo) and completes; every wait for the hart's stores (FENCE, FENCE.I, the
 // non-speculative accesses, the cache-block operations) also waits for the eviction buffer
-// entries that were held when the request parked (their write-backs are acknowledged).
+// entries that were held when the request parked and for every entry that holds bytes of the
+// hart's own stores (an earlier store whose update missed after the park), until their
+// write-backs are acknowledged. The line of each hart's exclusive sequence or reservation is
+// shown to the W stage (xl_*), which does not allocate it.
 // Latency: port request one cycle after issue, from flops, held until accepted; a response is
 // written into the slot in its arrival cycle; lsu_cpl follows one cycle later.
 `include "idscp_assert.svh"
@@ -53,6 +56,8 @@ module idscp_dc_park #(
     output logic                        [                       N-1:0] slot_idle_o,
     output logic                        [                       N-1:0] outstanding_o,
     input  logic                        [                       N-1:0] sb_hart_busy_i,
+    // The hart has a store-buffer entry not acknowledged (no held interval of the recovery unit)
+    input  logic                        [                       N-1:0] sb_entry_busy_i,
     input  logic                                                       sb_ack_i,
     input  logic                                                       mshr_free_i,
     output logic                                                       mshr_waiting_o,
@@ -122,7 +127,11 @@ module idscp_dc_park #(
     input  logic                                                       cb_lop_retry_i,
     input  logic                        [idscp_dc_pkg::EvbEntries-1:0] evb_valid_i,
     input  idscp_dc_pkg::line_addr_t    [idscp_dc_pkg::EvbEntries-1:0] evb_line_i,
+    input  logic                        [                       N-1:0] evb_st_busy_i,
     input  logic                                                       wb_wake_i,
+    // Write-back and exclusives: the line of each hart's exclusive sequence, not to be allocated
+    output logic                        [                       N-1:0] xl_valid_o,
+    output idscp_dc_pkg::line_addr_t    [                       N-1:0] xl_line_o,
     // Completions
     output logic                                                       cpl_valid_o,
     input  logic                                                       cpl_ready_i,
@@ -583,7 +592,7 @@ module idscp_dc_park #(
           wbw_q[h] <= wbw_q[h] & evb_valid_i;
         end
       end
-      assign st_busy[h] = sb_hart_busy_i[h] || (wbw_q[h] != '0);
+      assign st_busy[h] = sb_hart_busy_i[h] || (wbw_q[h] != '0) || evb_st_busy_i[h];
       assign cb_req[h] = (state_q[h] == SLOT_CBO) && !st_busy[h] && !cancel[h] && !cb_taken_q[h];
       assign cb_line[h] = req_q[h].addr[AddrW-1:LineOffW];
       assign cb_kind[h] = (req_q[h].op == LSU_CBO_CLEAN) ? LOP_LINE_CLEAN
@@ -635,7 +644,7 @@ module idscp_dc_park #(
     assign cb_lop_line_o = '0;
     logic unused_wb;
     assign unused_wb = ^{cb_lop_take_i, cb_lop_done_i, cb_lop_retry_i, evb_valid_i, evb_line_i,
-                         wb_wake_i};
+                         evb_st_busy_i, wb_wake_i};
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -660,12 +669,14 @@ module idscp_dc_park #(
         .rdata_i         (rdata_vec),
         .cancel_i        (cancel),
         .issued_i        (issued),
+        .sb_busy_i       (sb_entry_busy_i),
         .epoch_i         (epoch_i),
         .restart_i       (restart_i),
         .resv_clear_i    (resv_clear_i),
         .wr_valid_i      (wr_valid_i),
         .wr_replay_i     (wr_replay_i),
         .wr_idx_i        (wr_idx_i),
+        .wr_line_i       (wr_req_i.addr[AddrW-1:LineOffW]),
         .wr_port_i       (wr_port_i),
         .wr_op_i         (wr_req_i.op),
         .ev_wr_set_i     (ev_wr_set),
@@ -680,6 +691,8 @@ module idscp_dc_park #(
         .x_local_fail_o  (x_local_fail),
         .x_wdata_o       (x_wdata),
         .xi_done_o       (xi_done),
+        .xl_valid_o      (xl_valid_o),
+        .xl_line_o       (xl_line_o),
         .sb_stale_valid_i(sb_stale_valid_i),
         .mark_valid_o    (xi_mark_valid_o),
         .mark_line_o     (xi_mark_line_o),
@@ -689,6 +702,8 @@ module idscp_dc_park #(
         .up_take_i       (xi_take_i),
         .up_done_i       (xi_done_i),
         .up_retry_i      (xi_retry_i),
+        .unc_rsp_valid_i (unc_rsp_valid_i),
+        .unc_rsp_i       (unc_rsp_i),
         .evb_valid_i     (evb_valid_i),
         .evb_line_i      (evb_line_i),
         .xev_valid_o     (xev_valid_o),
@@ -704,6 +719,8 @@ module idscp_dc_park #(
     assign x_local_fail = '0;
     assign x_wdata = '0;
     assign xi_done = '0;
+    assign xl_valid_o = '0;
+    assign xl_line_o = '0;
     assign xi_mark_valid_o = 1'b0;
     assign xi_mark_line_o = '0;
     assign xi_valid_o = 1'b0;
@@ -715,8 +732,8 @@ module idscp_dc_park #(
     assign xev_addr_o = '0;
     // Without AXI exclusives the uncached port carries loads only and nothing is invalidated.
     logic unused_excl;
-    assign unused_excl = ^{resv_clear_i, sb_stale_valid_i, xi_take_i, xi_done_i, xi_retry_i,
-                           rsp_exokay,
+    assign unused_excl = ^{resv_clear_i, sb_stale_valid_i, sb_entry_busy_i, xi_take_i, xi_done_i,
+                           xi_retry_i, rsp_exokay,
                            ev_wr_set, ev_retry, ev_resv_set, ev_noexcl, ev_retries};
   end
 

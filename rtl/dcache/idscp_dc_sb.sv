@@ -50,6 +50,8 @@ module idscp_dc_sb #(
     // Occupancy
     output logic                      [CntW-1:0] free_cnt_o,
     output logic                      [   N-1:0] hart_busy_o,
+    // The hart has an entry not yet acknowledged (hart_busy_o without the held interval)
+    output logic                      [   N-1:0] entry_busy_o,
     // Memory port (MEM_SRC_SB)
     output logic                                 sb_req_valid_o,
     input  logic                                 sb_req_ready_i,
@@ -452,6 +454,7 @@ module idscp_dc_sb #(
         end
       end
     end
+    entry_busy_o = hart_busy_o;
     // A hart's committed interval that is not yet released counts as unacknowledged stores.
     if (Cfg.recovery) begin
       hart_busy_o = hart_busy_o | rcv_busy_i;

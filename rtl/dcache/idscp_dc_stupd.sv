@@ -8,7 +8,9 @@
 // Ordering: an update reads its row in X, before the writes of the three older updates that are
 // still in G, W or one cycle past W. Their doublewords (as written, injected flips included) are
 // kept and forwarded into the row captured at the end of M, youngest first; a matching older
-// invalidation turns the lookup into a miss. From the lookup request to W the set counts as busy:
+// invalidation turns the lookup into a miss, and so does a clear of the hit way by the arrays in
+// the M cycle (m_cleared_i: a load's double-bit error in a clean line, an invalidate-all), which
+// the lookup's read did not see. From the lookup request to W the set counts as busy:
 // fills of the set wait (fill_block_o), so no fill overtakes an update of its line.
 // A single-bit error corrected by the merge is reported on corr_* in G (the lower word's when both
 // words have one); wr_word_o names the first word of the doubleword written (error injection).
@@ -17,18 +19,19 @@
 // stays low) and xi_done_o pulses in D instead of done_o.
 // Write-back (Cfg.wb_dcache): an entry of a write-back segment that hits writes its row and the
 // tag word with the dirty bit; one that misses goes to the eviction buffer as a partial line write
-// (evb_*, its line marked stale for the fill path, mark_*) and is done; it is retried (retry_o with
-// done_o) when a fill of its line is in flight (it merges into the line once written), when the
-// eviction buffer has no room, when its doubleword has a double-bit error (the way is invalidated,
-// or written back when dirty, first) or when a dirty way of the set has a tag word error; so is
-// every update that reaches G in the four cycles after a retry (updates stay in order). After a
-// retry for a fill in flight no entry of a write-back segment is looked up until that fill is
-// written into the arrays, or for HoldCycles (a fill dropped as bad or stale), so that the
-// retries do not keep the set busy and hold the fill out. Line operations (lop_*: write-back of
-// a named way, clean, flush or inval of a line) enter only when the pipeline is empty and the
-// eviction buffer has room, and no lookup follows them until they leave W: a dirty way is
-// pushed into the eviction buffer (its tag word corrected on the way; an uncorrectable one loses
-// the line: tev_* event) and then invalidated (linv_o) or made clean (its tag word rewritten).
+// (evb_*, with its hart, its line marked stale for the fill path, mark_*) and is done; it is
+// retried (retry_o with done_o) when a fill of its line is in flight (it merges into the line once
+// written), when the eviction buffer has no room, when its doubleword has a double-bit error (the
+// way is invalidated, or written back when dirty, first) or when a dirty way of the set has a tag
+// word error; so is every update that reaches G in the four cycles after a retry (updates stay in
+// order). After a retry for a fill in flight no entry of a write-back segment is looked up until
+// that fill is written into the arrays, or for HoldCycles (a fill dropped as bad or stale), so
+// that the retries do not keep the set busy and hold the fill out. Line operations (lop_*:
+// write-back of a named way, clean, flush or inval of a line) enter only when the pipeline is
+// empty and the eviction buffer has room, and no lookup follows them until they leave W: a dirty
+// way is pushed into the eviction buffer (its tag word corrected on the way; an uncorrectable one
+// loses the line: tev_* event) and then invalidated (linv_o) or made clean (its tag word
+// rewritten).
 // The exclusive accesses' invalidations are line flushes.
 // A scrubber check of a way corrects its words and tag word in place (cev_*), writes a dirty way
 // with an uncorrectable word back (the word poisoned) and drops a clean one or one whose tag word
@@ -86,6 +89,8 @@ module idscp_dc_stupd #(
     input  logic                      [     idscp_dc_pkg::CodeW-1:0] m_tag_code_i,
     input  logic                                                     m_terr_dirty_i,
     input  logic                                                     m_inflight_i,
+    // The hit way of the M-stage lookup is cleared by the arrays in this cycle
+    input  logic                                                     m_cleared_i,
     // Fill written into the arrays in this cycle (the write register) and its line
     input  logic                                                     wq_fill_i,
     input  idscp_dc_pkg::line_addr_t                                 wq_line_i,
@@ -118,6 +123,9 @@ module idscp_dc_stupd #(
     output idscp_dc_pkg::line_addr_t                                 evb_line_o,
     output logic                      [ idscp_dc_pkg::LineCodeW-1:0] evb_row_o,
     output logic                      [idscp_cfg_pkg::LineBytes-1:0] evb_strb_o,
+    // The push holds a store's bytes (a missed update), not a line; its hart
+    output logic                                                     evb_store_o,
+    output idscp_pkg::hart_id_t                                      evb_hart_o,
     // Stale marking of a pushed line (fills of it in flight are dropped)
     output logic                                                     mark_valid_o,
     output idscp_dc_pkg::line_addr_t                                 mark_line_o,
@@ -497,6 +505,8 @@ module idscp_dc_stupd #(
     assign evb_line_o = wb_miss ? g_line : op_line;
     assign evb_row_o = wb_miss ? merged : g_row_q;
     assign evb_strb_o = wb_miss ? (StrbW'(g_q.be) << (8 * dsel)) : '1;
+    assign evb_store_o = wb_miss;
+    assign evb_hart_o = g_q.hart;
     assign g_wr_line = op_line;
     // A cache-block flush or inval also drops the fills of its line in flight (a fill that read
     // memory before the operation does not install the line after it).
@@ -527,6 +537,8 @@ module idscp_dc_stupd #(
     assign evb_line_o = '0;
     assign evb_row_o = '0;
     assign evb_strb_o = '0;
+    assign evb_store_o = 1'b0;
+    assign evb_hart_o = '0;
     assign mark_valid_o = 1'b0;
     assign mark_line_o = '0;
     assign tev_valid_o = 1'b0;
@@ -610,12 +622,12 @@ module idscp_dc_stupd #(
   // Done: every update, hit or miss, completes in D (retried ones with retry)
   // ---------------------------------------------------------------------------------------------
   assign done_o = d_valid_q && !d_inv && !(Wb && d_lop_q);
-  assign retry_o = Wb && d_retry_q;
+  assign retry_o = Wb && d_valid_q && d_retry_q;
   assign done_idx_o = d_idx_q;
   assign xi_done_o = d_valid_q && d_inv;
-  assign xi_retry_o = Wb && d_retry_q;
+  assign xi_retry_o = Wb && d_valid_q && d_retry_q;
   assign lop_done_o = Wb && d_valid_q && d_lop_q;
-  assign lop_retry_o = Wb && d_retry_q;
+  assign lop_retry_o = Wb && d_valid_q && d_retry_q;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -659,7 +671,7 @@ module idscp_dc_stupd #(
     end
     if (m_valid_q) begin
       g_q     <= m_q;
-      g_hit_q <= m_hit_i && !m_inv;
+      g_hit_q <= m_hit_i && !m_inv && !m_cleared_i;
       g_way_q <= m_way_i;
       g_row_q <= m_row;
     end
@@ -682,13 +694,23 @@ module idscp_dc_stupd #(
         g_terr_q <= m_terr_dirty_i;
         g_inflight_q <= m_inflight_i;
       end
-      if (g_valid_q) begin
-        w_lop_q   <= g_q.lop;
-        w_retry_q <= g_retry;
-      end
-      if (w_valid_q) begin
-        d_lop_q   <= w_lop_q;
-        d_retry_q <= w_retry_q;
+    end
+    // The W and D kinds (line operation, retry) are control: they select the done outputs.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        w_lop_q   <= 1'b0;
+        w_retry_q <= 1'b0;
+        d_lop_q   <= 1'b0;
+        d_retry_q <= 1'b0;
+      end else begin
+        if (g_valid_q) begin
+          w_lop_q   <= g_q.lop;
+          w_retry_q <= g_retry;
+        end
+        if (w_valid_q) begin
+          d_lop_q   <= w_lop_q;
+          d_retry_q <= w_retry_q;
+        end
       end
     end
   end else begin : g_no_wb_regs

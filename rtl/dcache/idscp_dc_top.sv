@@ -162,6 +162,7 @@ module idscp_dc_top #(
   // Store buffer
   logic        [                  SbCntW-1:0] sb_free_cnt;
   logic        [                       N-1:0] sb_hart_busy;
+  logic        [                       N-1:0] sb_entry_busy;
   logic                                       sb_ld_overlap;
   logic                                       sb_ld_fwd;
   dword_t                                     sb_ld_fwd_data;
@@ -307,6 +308,7 @@ module idscp_dc_top #(
   logic                                       arr_m_dirty;
   logic        [                   CodeW-1:0] arr_m_tag_code;
   logic                                       arr_terr_dirty;
+  logic                                       arr_m_cleared;
   logic                                       arr_vic_req;
   line_addr_t                                 arr_vic_line;
   logic                                       arr_vic_way;
@@ -326,6 +328,11 @@ module idscp_dc_top #(
   line_addr_t                                 evb_push_line;
   logic        [               LineCodeW-1:0] evb_push_row;
   logic        [idscp_cfg_pkg::LineBytes-1:0] evb_push_strb;
+  logic                                       evb_push_store;
+  hart_id_t                                   evb_push_hart;
+  logic        [                       N-1:0] evb_st_harts;
+  logic        [                       N-1:0] xl_valid;
+  line_addr_t  [                       N-1:0] xl_line;
   logic                                       up_mark_valid;
   line_addr_t                                 up_mark_line;
   logic                                       tev_valid;
@@ -517,6 +524,8 @@ module idscp_dc_top #(
       .st_wb_o            (st_wb),
       .m_inflight_o       (m_inflight),
       .evb_busy_i         (!evb_empty),
+      .xl_valid_i         (xl_valid),
+      .xl_line_i          (xl_line),
       .wb_unc_i           (wb_unc),
       .wb_corr_i          (wb_corr),
       .wb_addr_i          (wb_addr),
@@ -582,6 +591,7 @@ module idscp_dc_top #(
       .m_word_o        (arr_word),
       .m_row_o         (arr_row),
       .m_tag_err_o     (arr_tag_err),
+      .m_cleared_o     (arr_m_cleared),
       .m_next_valid_o  (arr_next_valid),
       .m_next_present_o(arr_next_present),
       .m_next_line_o   (arr_next_line),
@@ -617,6 +627,7 @@ module idscp_dc_top #(
       .ld_fwd_data_o  (sb_ld_fwd_data),
       .free_cnt_o     (sb_free_cnt),
       .hart_busy_o    (sb_hart_busy),
+      .entry_busy_o   (sb_entry_busy),
       .sb_req_valid_o (sb_req_valid_o),
       .sb_req_ready_i (sb_req_ready_i),
       .sb_req_o       (sb_req_o),
@@ -697,6 +708,7 @@ module idscp_dc_top #(
       .m_tag_code_i   (arr_m_tag_code),
       .m_terr_dirty_i (arr_terr_dirty),
       .m_inflight_i   (m_inflight),
+      .m_cleared_i    (arr_m_cleared),
       .wq_fill_i      (arr_wq_fill),
       .wq_line_i      (arr_wq_line),
       .wr_valid_o     (up_wr_valid),
@@ -724,6 +736,8 @@ module idscp_dc_top #(
       .evb_line_o     (evb_push_line),
       .evb_row_o      (evb_push_row),
       .evb_strb_o     (evb_push_strb),
+      .evb_store_o    (evb_push_store),
+      .evb_hart_o     (evb_push_hart),
       .mark_valid_o   (up_mark_valid),
       .mark_line_o    (up_mark_line),
       .tev_valid_o    (tev_valid),
@@ -755,6 +769,7 @@ module idscp_dc_top #(
       .slot_idle_o         (slot_idle),
       .outstanding_o       (slot_outst),
       .sb_hart_busy_i      (sb_hart_busy),
+      .sb_entry_busy_i     (sb_entry_busy),
       .sb_ack_i            (sb_ack_any),
       .mshr_free_i         (ms_free),
       .mshr_waiting_o      (slot_mshr_waiting),
@@ -813,7 +828,10 @@ module idscp_dc_top #(
       .cb_lop_retry_i      (lop_retry),
       .evb_valid_i         (evb_valid),
       .evb_line_i          (evb_line),
+      .evb_st_busy_i       (evb_st_harts),
       .wb_wake_i           (wb_wake),
+      .xl_valid_o          (xl_valid),
+      .xl_line_o           (xl_line),
       .cpl_valid_o         (lsu_cpl_valid_o),
       .cpl_ready_i         (lsu_cpl_ready_i),
       .cpl_o               (lsu_cpl_o)
@@ -880,6 +898,12 @@ module idscp_dc_top #(
     logic                       evb_unc;
     addr_t                      evb_ev_addr;
     logic       [          6:0] evb_ev_syn;
+    logic       [        N-1:0] evb_push_harts;
+
+    // A push of a store's bytes carries the store's hart: its stores' waits include the entry.
+    for (genvar h = 0; h < N; h++) begin : g_push_hart
+      assign evb_push_harts[h] = evb_push_store && (evb_push_hart == hart_id_t'(h + 1));
+    end
 
     idscp_dc_evb #(
         .Cfg(Cfg)
@@ -890,11 +914,13 @@ module idscp_dc_top #(
         .push_line_i     (evb_push_line),
         .push_row_i      (evb_push_row),
         .push_strb_i     (evb_push_strb),
+        .push_harts_i    (evb_push_harts),
         .free_o          (evb_free),
         .empty_o         (evb_empty),
         .freed_o         (evb_freed),
         .valid_o         (evb_valid),
         .line_o          (evb_line),
+        .store_harts_o   (evb_st_harts),
         .fill_req_valid_i(ms_fill_req_valid),
         .fill_req_ready_o(ms_fill_req_ready),
         .fill_req_i      (ms_fill_req),
@@ -992,15 +1018,37 @@ module idscp_dc_top #(
     );
 
     // Loads waiting for a write-back or an eviction replay when an entry frees or an operation
-    // ends. Events: the eviction buffer's words first, then the store update pipeline's (a dirty
-    // line lost, a clean line dropped, a scrubber correction); one of a kind in a cycle.
+    // ends. Events of each kind: the eviction buffer's words first; the store update pipeline's (a
+    // dirty line lost, a clean line dropped, a scrubber correction) in the same cycle wait a cycle.
     assign wb_wake = evb_freed || lop_done;
-    assign wb_unc = evb_unc || tev_valid;
-    assign wb_corr = evb_corr || cev_valid;
-    assign wb_addr = evb_unc ? evb_ev_addr : {tev_line, LineOffW'(0)};
-    assign wb_syn = evb_unc ? evb_ev_syn : tev_syn;
-    assign wb_corr_addr = evb_corr ? evb_ev_addr : {cev_line, LineOffW'(0)};
-    assign wb_corr_syn = evb_corr ? evb_ev_syn : cev_syn;
+
+    idscp_dc_wbev u_wbev_unc (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .evb_valid_i   (evb_unc),
+        .evb_addr_i    (evb_ev_addr),
+        .evb_syndrome_i(evb_ev_syn),
+        .up_valid_i    (tev_valid),
+        .up_addr_i     ({tev_line, LineOffW'(0)}),
+        .up_syndrome_i (tev_syn),
+        .valid_o       (wb_unc),
+        .addr_o        (wb_addr),
+        .syndrome_o    (wb_syn)
+    );
+
+    idscp_dc_wbev u_wbev_corr (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .evb_valid_i   (evb_corr),
+        .evb_addr_i    (evb_ev_addr),
+        .evb_syndrome_i(evb_ev_syn),
+        .up_valid_i    (cev_valid),
+        .up_addr_i     ({cev_line, LineOffW'(0)}),
+        .up_syndrome_i (cev_syn),
+        .valid_o       (wb_corr),
+        .addr_o        (wb_corr_addr),
+        .syndrome_o    (wb_corr_syn)
+    );
 
     logic unused_lq;
     assign unused_lq = ^{lq_take[LopVictim], lq_done[LopVictim], lq_done[LopEvict]};
@@ -1015,6 +1063,7 @@ module idscp_dc_top #(
     assign evb_freed = 1'b0;
     assign evb_valid = '0;
     assign evb_line = '0;
+    assign evb_st_harts = '0;
     assign lop_valid = 1'b0;
     assign lop_kind = LOP_WAY_FLUSH;
     assign lop_line = '0;
@@ -1038,7 +1087,8 @@ module idscp_dc_top #(
                          up_wr_twr, up_wr_tdirty, up_linv, arr_m_dirty, arr_m_tag_code,
                          arr_terr_dirty, arr_vic_req, arr_vic_line, arr_vic_way, arr_ev_req,
                          arr_ev_line, arr_ev_way, vd_valid, vd_dirty, evb_push, evb_push_line,
-                         evb_push_row, evb_push_strb, up_mark_valid, up_mark_line, tev_valid,
+                         evb_push_row, evb_push_strb, evb_push_store, evb_push_hart,
+                         up_mark_valid, up_mark_line, tev_valid,
                          tev_line, tev_syn, cev_valid, cev_line, cev_syn, lop_take, lop_done,
                          lop_retry, cb_lop_valid,
                          cb_lop_kind, cb_lop_line};

@@ -9,6 +9,10 @@
 // into the store buffer, and decides the MSHR allocation: a demand miss (committed or not) or,
 // through the prefetcher, the next line of a cacheable demand load. Replays write their slot
 // whatever the commit (they are already committed). Lookups of the store update never reach W.
+// Write-back: a line of a write-back segment that an exclusive sequence keeps out of the cache
+// (xl_hold_i) is not allocated: its load miss parks for the uncached port (read after commit and
+// the hart's stores, not cached), its store is not write-allocated (its update misses and goes to
+// memory as a partial line write), and it is not prefetched (xl_hold_pf_i).
 // Latency: lsu_rsp in the cycle after M; every output is combinational from the W register, the
 // unit's flops and lsu_commit (the commit only drives enables of flops in other modules).
 `include "idscp_assert.svh"
@@ -95,6 +99,10 @@ module idscp_dc_wstage #(
     input  logic                                                  evb_hold_pf_i,
     input  logic                                                  ev_block_i,
     input  logic                                                  wb_wake_i,
+    // Write-back: the W line or the prefetch target is kept out of the cache by an exclusive
+    // sequence
+    input  logic                                                  xl_hold_i,
+    input  logic                                                  xl_hold_pf_i,
     // Parked slot write
     output logic                                                  pk_wr_valid_o,
     output idscp_dc_pkg::slot_state_e                             pk_wr_state_o,
@@ -201,8 +209,10 @@ module idscp_dc_wstage #(
   // operation done.
   logic wb_block;
   logic wb_wake;
+  logic xl_block;  // the line is kept out of the cache: not allocated
   assign wb_block = Cfg.wb_dcache && (evb_hold_i || ev_block_i || w_terr_q);
   assign wb_wake  = Cfg.wb_dcache && (wb_wake_i || wake_prev_q);
+  assign xl_block = Cfg.wb_dcache && w_wb_q && xl_hold_i;
 
   logic       [HIdxW-1:0] w_hidx;
   logic                   w_pop_peek;
@@ -302,6 +312,10 @@ module idscp_dc_wstage #(
           w_state = (ms_beat_ready_i || w_beat_now) ? SLOT_REPLAY : SLOT_WAIT_FILL;
         end else if (wb_block) begin
           w_state = (wb_wake || sb_ack_i || sb_ack_prev_q) ? SLOT_REPLAY : SLOT_WAIT_SB;
+        end else if (xl_block) begin
+          // Kept out of the cache by an exclusive sequence: read memory without allocating.
+          w_state = SLOT_ISSUE;
+          w_port  = PORT_UNC;
         end else if (ms_free_i) begin
           w_state = SLOT_WAIT_FILL;
           w_mshr  = ms_free_idx_i;
@@ -447,8 +461,10 @@ module idscp_dc_wstage #(
   logic st_alloc;
   logic pf_ok;
   assign st_alloc = Cfg.wb_dcache && w_valid_q && (w_kind_q == XOP_PIPE) && (w_cls_q == CLS_STORE)
-                    && w_wb_miss_q && !ms_match_i && ms_free_i && !wb_block && !ms_waiting_i;
-  assign pf_ok = !(Cfg.wb_dcache && evb_hold_pf_i);
+                    && w_wb_miss_q && !ms_match_i && ms_free_i && !wb_block && !xl_block
+                    && !ms_waiting_i;
+  // The target is in the trigger's segment: kept out when the trigger's segment is write-back.
+  assign pf_ok = !(Cfg.wb_dcache && (evb_hold_pf_i || (w_wb_q && xl_hold_pf_i)));
 
   assign ms_alloc_o = demand_alloc || (pf_alloc && pf_ok) || st_alloc;
   assign ms_alloc_line_o = (demand_alloc || st_alloc) ? w_line : pf_line;
@@ -464,6 +480,8 @@ module idscp_dc_wstage #(
   `IDSCP_ASSERT(a_alloc_onehot, $onehot0({demand_alloc, pf_alloc, st_alloc}), clk_i, rst_ni)
   // A miss to a line in the eviction buffer never allocates: it waits for the write-back.
   `IDSCP_ASSERT(a_no_alloc_evb, (demand_alloc || st_alloc) |-> !wb_block, clk_i, rst_ni)
+  // A line that an exclusive sequence keeps out of the cache is never allocated.
+  `IDSCP_ASSERT(a_no_alloc_excl, (demand_alloc || st_alloc) |-> !xl_block, clk_i, rst_ni)
   `IDSCP_ASSERT(a_next_granted, w_next |-> w_tcm_gnt_q, clk_i, rst_ni)
   // A committed FAULT (its trap is taken) has no effect but the firewall event.
   `IDSCP_ASSERT_IMPLY(a_fault_commit_no_effect,

@@ -2,8 +2,8 @@
  * exclusive-capable segment (segment 12; constants of wb_test.h), compute hart 1. The hart
  * stores the counter word and a second word of one line and waits for them with a FENCE, then
  * LR.W of the counter (the line invalidation is a flush: the stores are in memory before the
- * exclusive read), a store to the second word (a miss of a write-back segment: the line is
- * allocated from memory and made dirty, the counter word in it as the exclusive read saw it) and
+ * exclusive read), a store to the second word (a miss of the reserved line, which the D-cache
+ * does not allocate during the sequence: the store goes to memory as a partial line write) and
  * SC.W of the counter. Mark 1 when the SC succeeds, 3 when it fails. Then the counter is stored
  * again with the SC's value, so that the image after the firmware's flush-all is the model's
  * whatever the SC left in memory. Compared with the model only (the SC's outcome is the

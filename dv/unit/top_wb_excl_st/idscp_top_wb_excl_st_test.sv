@@ -3,14 +3,15 @@
 // D-cache chapter, sections Exclusive accesses and Write-back segments, Interplay: the line
 // invalidation before the exclusive read and after an EXOKAY exclusive write is a flush). Hart 1
 // stores the counter and a second word of one line and waits for them with a FENCE, runs LR.W of
-// the counter, stores to the second word (a write-back miss: the line is allocated from memory
-// and made dirty) and runs SC.W of the counter. When the SC succeeds (mark 1) the exclusive
-// write has put the SC's value into memory, and no store of any hart to the counter follows
-// until the hart's next store of it. This class lists the AXI writes of the line and reads the
-// counter in the AXI memory: check excl_sc_kept, the word is the SC's value (the flush after
-// the SC must not write the line's older copy of the counter over it). The program then stores
-// the counter again, so that the image after the flush-all is the model's (compare_image)
-// whatever the SC left in memory. Records against the model only.
+// the counter, stores to the second word (a write-back miss of the reserved line, which is not
+// allocated: the store goes to memory as a partial line write) and runs SC.W of the counter.
+// When the SC succeeds (mark 1) the exclusive write has put the SC's value into memory, and no
+// store of any hart to the counter follows until the hart's next store of it. This class lists
+// the AXI writes of the line and reads the counter in the AXI memory: check excl_sc_kept, the
+// word is the SC's value (the flush after the SC must not write an older copy of the line's
+// counter over it). The program then stores the counter again, so that the image after the
+// flush-all is the model's (compare_image) whatever the SC left in memory. Records against the
+// model only.
 class idscp_top_wb_excl_st_test extends idscp_top_wb_test;
 
   localparam word_t Cnt = WbExclBase + 32'h200;

@@ -253,7 +253,8 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
 - **Write-back D-cache** (`Cfg.wb_dcache`, server-main; `rtl/dcache`, `rtl/axi`): a segment
   marked cacheable and write-back (SEG[i] bit 20) keeps compute stores in the D-cache (dirty bit
   per line; the tag word with the dirty bit under SECDED); a store miss allocates the line and
-  merges into it, or, without a free MSHR, is written through as a partial line write; a
+  merges into it, or, without a free MSHR or to the line of an AXI exclusive sequence in progress
+  (not cached until it ends), is written through as a partial line write; a
   two-entry eviction buffer writes dirty victims back as 4-beat INCR bursts on the fill port
   (WUSER poison on a beat with an uncorrectable word, logged as uncorrected), without blocking
   the read miss that evicted them, and a later miss to a line it holds waits for the write-back;
@@ -1134,6 +1135,12 @@ corruption of the release.
   parked load waiting for one) is not allocated: it is written around as a partial line write
   (a 4-beat burst with the store's strobes through the eviction buffer), and the line is not
   cached (D-cache chapter, Known limitations).
+- Write-back D-cache and AXI exclusives: the line of an exclusive sequence in progress is kept out
+  of the cache, also between an LR and its SC and for as long as a reservation stays valid: its
+  load misses are uncached reads and its stores partial line writes. An SC's or AMO's exclusive
+  write whose slot a restart cancelled keeps its line out until the write is acknowledged; one
+  never acknowledged (a subordinate that never answers, with TIMEOUT 0) also holds the hart's
+  next LR or AMO before its line invalidation (D-cache chapter, Known limitations).
 - Write-back D-cache: a write-back whose AXI response timed out leaves its ID blocked in the AXI
   manager's timed-out ID table, and the next write-back from the same eviction buffer entry (the
   same ID: hart 0, epoch 0, the entry index) then waits at the D-cache's memory port with the
