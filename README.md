@@ -556,17 +556,20 @@ parts. The runs are one at a time.
 | `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,057 nets unrouted, 0 DRC | 9.78 / 92.04 | 130.94 / 32.70 | present flow |
 | `idscp_rb_fabric` (register fabric with the private segment) | 28,735 | pass: 0 of 34,631 nets unrouted, 0 DRC | 467.06 / 100.87 | 653.70 / 41.34 | present flow |
 | `idscp_dc_top` (load-store unit with the D-cache) | 47,927 | pass: 0 of 49,176 nets unrouted, 0 DRC | 52.03 / 86.74 | 260.51 / 29.50 | present flow |
+| `idscp_cp_top` (compute pipeline with its register files) | 49,111 | pass: 0 of 50,692 nets unrouted, 0 DRC | 29.96 / 53.19 | 126.57 / 25.98 | present flow |
+| `idscp_cc_core` (control core) | 55,496 | pass: 0 of 63,596 nets unrouted, 0 DRC | 4.93 / 123.77 | 357.85 / 47.97 | present flow |
 
-Not laid out at this revision: `idscp_cp_top` 108.90 ps (49,111 cells), `idscp_cc_core` 146.96 ps
-(55,496 cells) (worst setup slack of each part's netlist alone with its budgets before placement,
-`make budgets`; the assembled netlist of the parts with the top level gives 483.58 ps). The
-present flow's runs took 17 to 44 minutes from the clock tree on, 65 to 86 minutes for the whole
-layouts of the EMU, the register fabric and the fetch unit, and 4 hours 27 minutes for the
-load-store unit (3 hours 20 minutes of detailed routing, peak 17.3 GB), on 5 cores beside other
-work; the compute pipeline and the control core, of about the same size, need as long each. The
-control core (55,496 cells) is over the architecture's size of about 45,000 cells for one
-layout; it is kept whole because its core-level registers (the debug access register, the voter
-counter) sit in no sub-unit.
+Every part of `make pnr` is laid out. The present flow's runs took 17 to 44 minutes from the
+clock tree on, 65 to 86 minutes for the whole layouts of the EMU, the register fabric and the
+fetch unit, 1 hour 30 minutes for the compute pipeline (1 hour 6 minutes of detailed routing,
+peak 16.1 GB, 6 cores), 1 hour 44 minutes for the control core (1 hour 12 minutes of detailed
+routing, peak 19.2 GB, 5 cores) and 4 hours 27 minutes for the load-store unit (3 hours 20
+minutes of detailed routing, peak 17.3 GB, 5 cores), each beside other work. The control core
+(55,496 cells) is over the architecture's size of about 45,000 cells for one layout; it is kept
+whole because its core-level registers (the debug access register, the voter counter) sit in no
+sub-unit. Its worst WC setup slack, 4.93 ps, is at a PMP configuration register; the compute
+pipeline's, 29.96 ps, at the fetch-buffer pop output `insn_pop_o` (the loop between the
+pipeline and the fetch unit, split by the port budgets).
 
 The earlier sign-off check kept the source latency that the clock-tree step had set from its
 placement estimate of the part's tree (360 ps slow and 229 ps fast for the TCM subsystem, where
@@ -736,21 +739,19 @@ corruption of the release.
   the compute pipeline and the RAM wrappers, so a rename there stops the fault-injection bench's
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
-- Layout (`make pnr`, bring-up, part by part; layout table): the release's sign-off layout is
-  not complete. Fourteen of the 17 parts are laid out at the release RTL and pass the present
-  check. The TCM subsystem misses after two layouts: WC setup -29.60 ps (the first layout -49.11
+- Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
+  out at the release RTL; 16 pass the present check. The TCM subsystem misses after two layouts: WC setup -29.60 ps (the first layout -49.11
   ps) at data pins of ITCM macros, on the path from the compute fetch port's request input
   (`cmpi_req_i`) through the port's tag compare, the ITCM arbiter and the SECDED encoder; the
   part's own clock tree reaches the macros about 66 ps before its mean register clock (about
   202 ps against 268 ps at WC), and the timing repair after global routing ended at -46.49 ps
-  there (129 cells resized, 42 buffers). The compute pipeline and the control core were not
-  run at this revision (one layout at a time; the load-store unit, of about their size, took 4
-  hours 27 minutes). Seven of the passing parts were
+  there (129 cells resized, 42 buffers). Seven of the passing parts were
   laid out with the earlier clock model and checked with the present one (layout table). The
   layout is of the release 1.0 RTL, not of this revision's bring-up RTL (the next release's
   struct fields and ports, constant in bring-up, changed the parts' ports; no part was laid out
-  or compared netlist to netlist again). The control core is to be laid out whole at 55,496
-  cells, over the architecture's size of about 45,000 cells for one part. Method: the budgets are from
+  or compared netlist to netlist again). The control core is laid out whole at 55,496 cells,
+  over the architecture's size of about 45,000 cells for one part, and passes with 4.93 ps of
+  WC setup slack. Method: the budgets are from
   timing before placement without wire parasitics (the wires between the parts are not
   budgeted); the gates between the parts (four of the top level's, and the periphery's event and
   interrupt ORs: 7 cells in all) are in no part and keep their own delay; the reset-tree split
