@@ -4447,4 +4447,5 @@ slack ``idscp_cc_core`` 146.96 ps, ``idscp_cmp_fetch`` 114.92, ``idscp_cp_top`` 
 871.59, ``idscp_emu_top`` 131.91, ``idscp_intc_top`` 809.83, ``idscp_rb_status`` 600.21,
 ``idscp_axim_top`` 179.01, ``idscp_axis_top`` 119.68, ``idscp_dm_top`` 135.35,
 ``idscp_reset_sync`` 119.90; the assembled netlist 483.58 ps. The layouts of ``make pnr`` at that
-RTL, part by part, and the parts not laid out are in the README's layout table.
+RTL, part by part, are in the README's layout table: every part is laid out, and 16 of the 17
+pass (the TCM subsystem misses WC setup, README Known issues).
