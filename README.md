@@ -437,7 +437,7 @@ The customer's targets are at server-main.
 | Fetch fairness at the ITCM: hart 4 looping in the ITCM beside a `j .` hart in the ITCM, two `j .` harts in the I-cache and the control core's ITCM polling, hart 4's records per 5,000-cycle window | no starvation | 1,240 to 1,251 (the test's bound 70) | `make test TESTS=top_itcm_fair` |
 | Fetch fairness at the I-cache lookup port: hart 4 looping in cached code beside a cached `j .` hart, an ITCM `j .` hart and a hart whose blocks all miss in one set, read beats spread by gaps, hart 4's records per 5,000-cycle window | no starvation | 1,897 to 1,955 (the test's bound 154) | `make test TESTS=top_ic_fair` |
 | Fetch fairness at the I-cache lookup port, front end alone: the port ready in every second cycle, an ITCM hart selected in every other cycle, hart 4's straight-line code beside a cacheable hart that always wants the port, hart 4's heads per 4,000-cycle window | no starvation | 2,000 (the test's bound 362; none on a copy without the lookup port's turn) | `make test TESTS=fe_fair` |
-| AXI exclusives at 20 cycles of AXI latency (streaming mode of the AXI memory), non-cacheable exclusive-capable segment, hart 1 alone: LR/SC pair / AMOADD.W | - | 62 / 55 cycles (D-cache chapter's estimate: about 60 each) | `make test TESTS=top_excl_latency` |
+| AXI exclusives at 20 cycles of AXI latency (streaming mode of the AXI memory), non-cacheable exclusive-capable segment, hart 1 alone: LR/SC pair / AMOADD.W | - | 68 / 57 cycles (D-cache chapter's estimate: about 60 each) | `make test TESTS=top_excl_latency` |
 | Trace RAM sink overloaded by four harts in chains of predicted indirect jumps, full addresses and a timestamp in every frame: packets dropped; trace_lost packets and segments in the 1,024 words kept (stop mode) | - | 9,920; 89 and 93, every segment matching the retire records | `make test TESTS=top_trace_ram_drop` |
 | Restart behind an uncached load that is never answered (TIMEOUT 0 and 3,000): restart pulse to the new program's first access / longest gap between its records | - | 69 / 19 cycles (the test's bound 64) | `make test TESTS=top_restart_unc` |
 | AXI subordinate and APB transfers presented from the first `clk_core` edge C after `rst_core_ni` rises (BOOT_CTRL, MTIMECMP, ITCM and DTCM words, debug ID and SB_ADDR): first handshake, each answered once with its effect | - | edge C+3 | `make test TESTS=top_reset_ports` |
