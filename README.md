@@ -1126,6 +1126,18 @@ corruption of the release.
   write whose slot a restart cancelled keeps its line out until the write is acknowledged; one
   never acknowledged (a subordinate that never answers, with TIMEOUT 0) also holds the hart's
   next LR or AMO before its line invalidation (D-cache chapter, Known limitations).
+- Write-back D-cache, review findings not mended: a debugger that sets the scrubber's enable
+  during a debug-port memory self-test lets scrubber lookups reach the fenced arrays (the
+  arrays' assertion `a_no_access_bist` would fire), and the fence clears dirty bits without a
+  write-back (harmless while a self-test needs the boot hold, before any hart ran); the
+  eviction buffer's corrected and uncorrected events share one address and syndrome. Paths to
+  time first (none synthesized): the G-stage SECDED decode through the retry and eviction push
+  into the MSHRs' and line-write register's stale compares; the G-stage decode through the
+  update grant into the write register's injection masks; the scrubber's eight decoders and
+  eight encoders in one stage; the eviction buffer's request multiplexer through the AXI
+  manager's same-ID compare (its memory request is a multiplexer after flops, not flops as the
+  chapter says). Several internal names of the D-cache (`lq_*`, `mt_*`, `vd_*`, `wbw_q`,
+  `bq_*`, `so_*`) need the chapter to be read.
 - Write-back D-cache: a write-back whose AXI response timed out leaves its ID blocked in the AXI
   manager's timed-out ID table, and the next write-back from the same eviction buffer entry (the
   same ID: hart 0, epoch 0, the entry index) then waits at the D-cache's memory port with the
