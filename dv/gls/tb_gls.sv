@@ -53,10 +53,11 @@ module tb_gls;
   localparam int unsigned AxisBW = 6;  // id 4, resp 2
   localparam int unsigned AxisRW = 39;  // id 4, data 32, resp 2, last 1
   localparam int unsigned AximAxW = 75;
-  localparam int unsigned AximWW = 73;
+  localparam int unsigned AximWW = 74;  // data 64, strb 8, last 1, user 1
   localparam int unsigned AximBW = 12;
   localparam int unsigned AximRW = 78;
-  localparam int unsigned RetireW = 209;
+  localparam int unsigned RetireW = 244;
+  localparam int unsigned RetValid = RetireW - 1;  // retire_t.valid, the top bit
   localparam int unsigned NumIrq = 16;
   // Control outputs checked for unknown values.
   localparam int unsigned NumCtrl = 17;
@@ -178,8 +179,8 @@ module tb_gls;
 
   // ------------------------------------------------------------------------------ X check
   wire [NumCtrl-1:0] ctrl = {
-    cc_retire[208],
-    cmp_retire[208],
+    cc_retire[RetValid],
+    cmp_retire[RetValid],
     m_aw_valid,
     m_w_valid,
     m_b_ready,
@@ -277,11 +278,12 @@ module tb_gls;
   end
 
   // ------------------------------------------------------------------------------ retire records
-  // Fields of idscp_pkg::retire_t: valid, hart, pc, ..., trap (bit 32), cause (bits 31:0).
-  localparam int unsigned RetValid = 208;
-  localparam int unsigned RetHartLo = 205;
-  localparam int unsigned RetPcLo = 173;
-  localparam int unsigned RetTrap = 32;
+  // Fields of idscp_pkg::retire_t: valid (bit 243), hart, pc, ..., trap (bit 67), cause (bits
+  // 66:35), priv, tval, rollback (bit 0).
+  localparam int unsigned RetHartLo = 240;
+  localparam int unsigned RetPcLo = 208;
+  localparam int unsigned RetTrap = 67;
+  localparam int unsigned RetCauseLo = 35;
   localparam int unsigned MaxHarts = 8;
   logic trace = 1'b0;
   initial trace = $test$plusargs("trace");
@@ -299,7 +301,7 @@ module tb_gls;
     if (r[RetTrap] === 1'b1) begin
       traps++;
       $display("trap: %s hart %0d pc 0x%08h cause 0x%08h at cycle %0d", core, h, r[RetPcLo+:32],
-               r[31:0], cycle);
+               r[RetCauseLo+:32], cycle);
     end else if (trace) begin
       $display("retire: %s hart %0d pc 0x%08h at cycle %0d", core, h, r[RetPcLo+:32], cycle);
     end
