@@ -2462,41 +2462,51 @@ hart makes a real divergence without a force. Behaviours to test:
 #. Figures: IPC of one pair and of two pairs on the CRC32 loop (reported, no target); mismatch
    to kill and to rollback record latency.
 
-``top_rtm_smoke`` (designer's bring-up test, server-main): pair 0 in redundant mode runs the
-CRC32 passes of ``rcv_crc`` (firmware ``cc_rtm``) beside harts 3 and 4 in independent mode;
-hart 1's records are compared with the model and Spike, every record of hart 2 with hart 1's
-record of the same number (the retire scoreboard's twin check, ``set_twin``), the result words
-with the bench's CRC32; RTM_CTRL is set while the harts are held and a clear while they run is
-refused; no mismatch and no rollback may occur, and RTM_STATUS[0] shows empty queues at the
-end. Results: it has run only in an early form without the twin check (recovery unit
-chapter, Verification status: hart 2 retired as many records as hart 1, no mismatch, no
-rollback); the behaviour tests above are written separately from the chapter.
-
+``top_rtm_smoke`` (designer's bring-up test, server-main): the test sets pair 0 in redundant mode
+through RTM_CTRL while the harts are stopped after reset; the firmware ``cc_rtm_p1`` starts the
+pair by the chapter's start protocol (one RESTART write with both bits, then RUN) and harts 1..4
+run the CRC32 passes of ``rcv_crc_p1`` (``rcv_crc`` built for the threads 1, 3 and 4, so that
+hart 1 waits for the exit words of threads 3 and 4 only) beside harts 3 and 4 in independent
+mode; hart 1's records are compared with the model and Spike, every record of hart 2 with hart
+1's record of the same number (the retire scoreboard's twin check, ``set_twin``), the result
+words with the bench's CRC32; a clear of RTM_CTRL while the harts run is refused; no mismatch
+and no rollback may occur; once hart 1 has ended (tohost, its final WFI) hart 2 has retired as
+many records, and RTM_STATUS[0] is at rest (no mismatch, the bit, empty queues, a lag of 0).
 
 The tests as written (``dv/unit/top_rtm_*``; shared classes in ``dv/unit/top_rtm``: the base test
 ``idscp_top_rtm_test``, the scoreboard ``idscp_top_rtm_sb`` and the probes
-``idscp_top_rtm_probes.svh``; programs ``cc_rtm.c``, ``rtm_work.c``, ``rtm_irq.c``, ``rtm_mm.S``
-and ``rtm_test.h`` in ``dv/tests/cases``). A pair in the mode is one *thread*, whose id is its
-leading hart's. The firmware ``cc_rtm`` serves the command words of the recovery tests, starts a
-pair by one RESTART write with both bits and one RUN write, and counts the mismatch records it
-takes. The scoreboard checks the leading hart, and every hart alone, against the reference
-model and the thread's Spike log through the rollbacks (undo journal); the trailing hart is not
-stepped through a model (its stores are not memory writes, its loads are the leading hart's):
-its records are kept, a rollback record drops its last D, and at the end its kept records must
-equal the leading hart's record by record (PC, instruction, trap and cause, register and
-value, memory address, byte enables and store data) and the thread's Spike log. The k-th
-rollback records of the two harts must have the same checkpoint PC and trigger code and keep
-the same number of records (the common checkpoint). After every record of a pair the lead of
-the leading hart must be at most 128 records, Q records that make an LVQ entry and C stores that
-make an SCQ entry (section Slack and stalls). Common checks of every test: the firmware's
-verdict; per thread its result, done word, buffer CRC32, output words and their CRC32 in memory
-against values computed in the bench from the program's specification (IEEE 802.3 CRC32); every
-store of a thread into its external data written over AXI exactly once, per doubleword in order,
-with the byte enables and data of the leading hart's kept store; the mismatch events
-(``ERR_SRC_RTM``: corrected, the trailing hart, the kinds expected), one corrected recovery
-event of the trailing hart per rollback record, none of a leading hart, no escalation;
-RTM_STATUS of both pairs at rest after the run (the bit, the mismatch count and last kind, no
-lag, empty queues).
+``idscp_top_rtm_probes.svh``; programs ``cc_rtm.c``, ``rtm_work.c``, ``rtm_irq.c``, ``rtm_mm.S``,
+``rtm_csr.S`` and ``rtm_test.h`` in ``dv/tests/cases``). A pair in the mode is one *thread*, whose
+id is its leading hart's; the compute programs are built for the threads (``CMP_HARTS``), and the
+trailing hart, which reads the leading hart's ``mhartid``, stores to its thread's exit word, which
+ends its run for the bench as a hart's own exit word does. The firmware ``cc_rtm`` serves the
+command words of the recovery tests, starts a pair by one RESTART write with both bits and one RUN
+write, and counts the mismatch records it takes. The scoreboard checks the leading hart, and every
+hart alone, against the reference model and the thread's Spike log through the rollbacks (undo
+journal); the pair's start, a restart before the hart's first record at its entry, does not end
+the Spike comparison (a later restart does). The trailing hart is not stepped through a model
+(its stores are not memory writes, its loads are the leading hart's): its records are kept, a
+rollback record drops its last D, and at the end its kept records must equal the leading hart's
+record by record (PC, instruction, trap and cause, register and value, memory address, byte
+enables and store data) and the thread's Spike log. The k-th rollback records of the two harts
+must have the same checkpoint PC and trigger code and keep the same number of records (the common
+checkpoint). After every record of a pair the lead of the leading hart must be at most 128
+records, Q records that make an LVQ entry and C stores that make an SCQ entry (section Slack and
+stalls). A pair that a test puts out of step (a restart of one of its harts alone, whose results
+the chapter leaves undefined until both harts are restarted together) has its records counted,
+not checked, until each hart's first record after the restart of both; its mismatch events in
+that time are not among the expected ones (each must still be a corrected event of the trailing
+hart, and RTM_STATUS counts them). Common checks of every test: the firmware's verdict; per thread
+its result, done word, buffer CRC32, output words and their CRC32 in memory against values
+computed in the bench from the program's specification (IEEE 802.3 CRC32); every store of a
+thread into its external data written over AXI exactly once, per doubleword in order, with the
+byte enables and data of the leading hart's kept store; the mismatch events (``ERR_SRC_RTM``:
+corrected, the trailing hart, the kinds expected), one corrected recovery event of the trailing
+hart per rollback record, none of a leading hart, no escalation; RTM_STATUS of both pairs at rest
+after the run (the bit, the mismatch count and last kind, no lag, empty queues). Figures
+(reported, no target): per pair in the mode from start to end, the thread's IPC (the leading
+hart's records from its first record to the trailing hart's last) and the trailing hart's delay
+at the end.
 
 .. list-table::
    :header-rows: 1
@@ -2517,7 +2527,16 @@ lag, empty queues).
        rewrite of their word had reached the DTCM while the leading hart had loaded it before
        (the cases a trailing hart reading memory would get wrong); each pass's CRC32 and the
        results against CRC32s computed from the bytes that the leading hart loaded (the pair is
-       compared with the model, not with Spike, whose log holds the first buffer).
+       compared with the model, not with Spike, whose log holds the program's first buffer).
+   * - ``top_rtm_atomic``
+     - Pair (1,2) runs ``rtm_work_amo`` (``rtm_work_p1`` with, in each pass, an AMOADD.W, an
+       LR.W/SC.W increment, an SC.W without a reservation and an AMOSWAP.W on the thread's words
+       in the DTCM, and reads of mcycle, mcycleh and minstret) beside harts 3 and 4 alone: the
+       common checks (the trailing hart's AMO old values, LR values, SC results 0 and 1 and
+       counter values are the leading hart's, records compared, and Spike's), no mismatch, no
+       rollback; each thread's atomic words in the DTCM after the run as for atomics performed
+       once each; at least eight records of each kind (AMO, LR, successful SC, failed SC,
+       non-deterministic CSR read) of the trailing hart.
    * - ``top_rtm_mismatch``
      - Pair (1,2) alone runs ``rtm_mm.S``: a store loop, a load chase and a count-down in which
        every register write feeds one check; inside each loop the two-bit register-file
@@ -2526,7 +2545,17 @@ lag, empty queues).
        records of trigger 2 per hart at common checkpoints; the re-executions against Spike;
        the buffers right and every store written once (the mismatching ones never);
        RTM_STATUS[0] 3 mismatches, last kind 4; the firmware's last mismatch record (source 18,
-       hart 2, the PC). Figure: cycles from the event to the trailing hart's rollback record.
+       hart 2, the PC). Figures: cycles from each mismatch event to each hart's rollback record.
+   * - ``top_rtm_csr_mismatch``
+     - Pair (1,2) alone runs ``rtm_csr.S``: a loop of a DTCM load of a flag word (0), four NOPs,
+       a branch out when it is not 0 and a read of mcycle into x0; after the loop a read of
+       minstret. The two-bit injection into hart 2 hits the loop's only register write, the
+       load: the trailing hart leaves the loop, and its read of minstret has the record number
+       of the leading hart's read of mcycle. One mismatch event of kind 5 (CSR address) at the
+       read of minstret; one rollback record of trigger 2 per hart at the common checkpoint;
+       the re-execution against the model (the bench then sets the flag and both harts leave
+       the loop); RTM_STATUS[0] 1 mismatch, kind 5; the firmware's mismatch record (source 18,
+       hart 2, the PC, syndrome kind 5).
    * - ``top_rtm_irq``
      - Both pairs (``rtm_irq_p2``) take software (MSIP of the leading hart), external (a pulse
        of the thread's edge source) and timer interrupts (the handler re-arms six times) during
@@ -2545,31 +2574,60 @@ lag, empty queues).
        error while a hart of the pair (or of the pair that a write would set) runs, no error for
        a write that changes nothing; writes of RTM_STATUS, of the slot of a pair that does not
        exist and of 0x01C refused. A restart of both harts of the pair together (the pair
-       reruns, no mismatch), then a restart of the trailing hart alone (one mismatch, both harts
-       roll back to the trailing hart's checkpoint, the pair reruns and ends right), the stop
-       protocol (RUN of the leading hart cleared, RTM_STATUS lag 0 and SCQ 0, RUN of the
+       reruns, no mismatch); a restart of the trailing hart alone, after which the pair is out
+       of step (not checked, its mismatch events free) until, 4,000 cycles later, both harts are
+       restarted together: from then the pair reruns in step (records compared, no mismatch)
+       and ends right, and RTM_STATUS[0] is at rest with the out-of-step mismatches counted; the
+       stop protocol (RUN of the leading hart cleared, RTM_STATUS lag 0 and SCQ 0, RUN of the
        trailing hart cleared), RTM_CTRL = 0, and both harts restarted alone (hart 2 as its own
-       thread 2, results right).
+       thread 2, results right, its stores once over AXI, as those of threads 3 and 4).
 
 Each test names in its header the faults that it catches. Not covered by these tests: the
-mismatch kinds 3 (interrupt point) and 5 (CSR address), which the chapter provokes only by a
-force inside the unit; escalation of a pair; the rollback triggers other than a mismatch on a
-pair (ROLLBACK commands, parity errors, the watchdog); faults through the LVQ (``err_load_4``);
-context-queue pops, AMO, LR and SC under the mode; the figures of the section's last item.
+mismatch kind 3 (interrupt point), which no program of the tests can provoke: the trailing hart
+issues its instruction n only after the leading hart's record n has retired, so an IRQ entry n
+is in the LVQ when the first pass of a divide n is checked in M, and the trailing hart takes the
+interrupt there instead of at the divide's completion (a force inside the pair's checks would
+be needed);
+escalation of a pair; the rollback triggers other than a mismatch on a pair (ROLLBACK commands,
+parity errors, the watchdog); faults through the LVQ (``err_load_4``); context-queue pops,
+uncached loads and atomics to external memory (AXI exclusives) under the mode (of the device
+loads only the interrupt handler's reads of mtime and T_CLAIM in ``top_rtm_irq``); reads
+of mip through the LVQ (Spike's own timer sets its timer bit, so ``rtm_work_amo``, compared with
+Spike, does not read mip); the restart of the trailing hart some cycles after the leading hart's
+(the chapter leaves a restart of one hart alone undefined); the latency from the trailing
+hart's W cycle to the kill and to the mismatch event (the W cycle of a mismatching instruction
+has no record and no port shows it: the tests report the cycles from the event to the rollback
+records); the pair IPC of a pair alone and of two pairs without interrupts (the figures are of
+the tests' runs, with four harts sharing the core).
 
-Runs of these tests (seed 1, server-main):
+Runs of these tests (seed 1, server-main; ``make test TESTS=top_rtm``):
 
-* This tree before the mode was built (``Cfg.rtm`` = 0): every test fails its first check
-  (``rtm_built``).
-* A run on an earlier state of the mode's RTL (with these tests, outside this tree):
-  ``top_rtm_base`` passes: each hart of pair (1,2) 63,672 records, compared with each
-  other and 63,616 of them with Spike; 1,672 stores of each thread written once over AXI, after
-  the trailing hart retired them; the largest lead 6 records, 2 LVQ and 2 SCQ entries.
-  ``top_rtm_mismatch`` fails (README, Known issues): its three mismatch events have the
-  expected kinds and PCs, each with its two rollback records at a common checkpoint (trailing
-  hart 3, 13 and 3 cycles after the event), but the rollback after the kind-2 mismatch brings
-  the injected a0 into the leading hart (reference model), and the trailing hart's ``mhartid``
-  read reaches the next instruction with its own id (records compared).
+* With ``Cfg.rtm`` = 0 (this tree): every test fails its first check (``rtm_built``) and no
+  other (KNOWN).
+* With ``Cfg.rtm`` = 1 in server-main (set in a test tree only), on this revision's RTL:
+  ``top_rtm_smoke``, ``top_rtm_base``, ``top_rtm_other_writer``, ``top_rtm_atomic``,
+  ``top_rtm_irq``, ``top_rtm_slack`` and ``top_rtm_ctrl`` pass; ``top_rtm_mismatch`` and
+  ``top_rtm_csr_mismatch`` fail on the design faults of README, Known issues. Figures of that
+  run: ``top_rtm_base`` 63,672 records of each hart of pair (1,2), compared with each other and
+  63,616 of them with Spike, 1,672 stores of each thread written once over AXI, the largest lead
+  6 records, 2 LVQ and 2 SCQ entries, thread IPC 0.250 (harts 3 and 4 alone: 0.250, four harts
+  on the core); ``top_rtm_smoke`` 74,476 records of each hart of the pair; ``top_rtm_atomic``
+  16 AMO, 8 LR, 8 successful and 8 failed SC and 27 counter-read records of the trailing hart,
+  the atomic words right; ``top_rtm_other_writer`` 1,281 buffer words rewritten, 1,099 loads of
+  the trailing hart after a rewrite that followed the leading hart's load; ``top_rtm_irq`` 18
+  interrupts of each hart of each pair at the same record positions, thread IPC 0.249 and 0.248;
+  ``top_rtm_slack`` with hart 2 halted RTM_STATUS[0] LVQ 13 (a stall point, Q - 3), SCQ 0, lag
+  63, equal to the lead in the retire streams, the largest lead 68 records; ``top_rtm_ctrl`` one
+  mismatch (kind 4) and one rollback of each hart while the pair was out of step, none after.
+  ``top_rtm_mismatch``: its three mismatch events have the expected kinds and PCs, each with
+  its two rollback records at a common checkpoint (trailing hart 3, 13 and 3 cycles after the
+  event, leading hart 2, 12 and 2), but the trailing hart's ``mhartid`` read at the start reaches
+  the next instruction with its own id (records compared: its stack pointer is hart 2's) and the
+  rollback after the kind-2 mismatch brings the injected a0 into the leading hart (reference
+  model and Spike, hart 1's record 7,798: load address 0x8003_22E8 for 0x8003_22D8).
+  ``top_rtm_csr_mismatch``: its kind-5 event at the read of minstret, the two rollback records
+  (trailing hart 3 cycles after the event), the re-execution, RTM_STATUS[0] and the firmware's
+  record are right; it fails on the same ``mhartid`` read at the start (records compared).
 * Planted faults, each in a copy of this tree outside it: the store compare that never reports
   a mismatch (``idscp_rcv_pair``, the SCQ check) makes ``top_rtm_mismatch`` fail: no mismatch
   event in any of the three loops, no rollback, RTM_STATUS count 0, the pair's records differ.

@@ -19,11 +19,6 @@
 #ifndef CMP_HARTS
 #define CMP_HARTS 0x1Eu
 #endif
-/* Harts whose done word the firmware waits for (a trailing hart of a redundant-thread pair
- * writes none: its stores are compared, not performed). */
-#ifndef RCV_WAIT_HARTS
-#define RCV_WAIT_HARTS CMP_HARTS
-#endif
 
 #define MAX_POLLS 200000u
 #ifdef RCV_WB
@@ -126,7 +121,7 @@ int main(void) {
     take_records();
   }
   for (h = 1; h < 8; h++) {
-    if ((RCV_WAIT_HARTS >> h) & 1u) {
+    if ((CMP_HARTS >> h) & 1u) {
       while (IDSCP_MBOX_DONE(h) != IDSCP_DONE_MAGIC) take_records();
       if (IDSCP_MBOX_RESULT(h) != IDSCP_CRC32_CHECK) return RCV_FAIL_RESULT;
     }

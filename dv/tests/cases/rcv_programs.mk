@@ -36,7 +36,10 @@ $(eval $(call sw_rand,rand_rcv_1,CMP,link_cmp_ext.ld,$(SW_RAND_MT) --seed 21))
 $(eval $(call sw_spike_each,rand_rcv_1,$(SPIKE_MEM_RAND_MT),1 2 3 4))
 $(eval $(call sw_rand,rand_rcv_2,CMP,link_cmp_ext.ld,$(SW_RAND_MT) --seed 22))
 $(eval $(call sw_spike_each,rand_rcv_2,$(SPIKE_MEM_RAND_MT),1 2 3 4))
-# Redundant-thread smoke test (top_rtm_smoke): harts 1..4 run, pair (1, 2) in redundant mode,
-# so the firmware waits for the done words of harts 1, 3 and 4.
-$(eval $(call sw_program,cc_rtm,CC,link_cc.ld,crt0_cc.S cc_rcv.c,\
-  -DCMP_HARTS=0x1Eu -DRCV_WAIT_HARTS=0x1Au -DIDSCP_CTQ_ENTRIES=16u,$(SW_DRV)))
+# Redundant-thread smoke test (top_rtm_smoke, firmware cc_rtm_p1 of rtm_programs.mk): pair (1, 2)
+# in redundant mode is one thread, whose id is hart 1's, beside harts 3 and 4, so the program is
+# built for the threads 1, 3 and 4 (crt0_cmp.S: hart 1 waits for the exit words of threads 3
+# and 4 only; the trailing hart, with hart 1's mhartid, stores to thread 1's exit word).
+$(eval $(call sw_program,rcv_crc_p1,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_crc.c,\
+  -DCMP_HARTS=0x1A -DPASSES=16,$(SW_DRV)))
+$(eval $(call sw_spike,rcv_crc_p1,$(SPIKE_MEM_EXT),1 3 4))

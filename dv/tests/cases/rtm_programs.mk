@@ -6,7 +6,8 @@
 #   cc_rtm_p1, rtm_work_p1: harts 1..4 started, pair (1,2) as thread 1, harts 3 and 4 alone;
 #   cc_rtm_p2, rtm_work_p2: harts 1..4 started, pairs (1,2) and (3,4) as threads 1 and 3;
 #   rtm_work_dtcm: as rtm_work_p1 with every thread's input buffer in the DTCM (RTM_INPUT_DTCM);
-#   rtm_work_short: as rtm_work_p1 with three passes (a test that runs the program several times).
+#   rtm_work_short: as rtm_work_p1 with three passes (a test that runs the program several times);
+#   rtm_work_amo: as rtm_work_p1 with the atomics and CSR reads of RTM_ATOMIC (rtm_work.c).
 $(eval $(call sw_program,cc_rtm_p1,CC,link_cc.ld,crt0_cc.S cc_rtm.c,\
   -DCMP_HARTS=0x1Eu -DTHREADS=0x1Au,$(SW_DRV)))
 $(eval $(call sw_program,cc_rtm_p2,CC,link_cc.ld,crt0_cc.S cc_rtm.c,\
@@ -24,6 +25,11 @@ SPIKE_MEM_RTM_DTCM := 0x100000:0x4000,0x80000000:0x100000
 $(eval $(call sw_program,rtm_work_dtcm,CMP,link_cmp_rcv.ld,crt0_cmp.S rtm_work.c,\
   -DCMP_HARTS=0x1A -DPASSES=8 -DRTM_INPUT_DTCM,$(SW_DRV)))
 $(eval $(call sw_spike,rtm_work_dtcm,$(SPIKE_MEM_RTM_DTCM),1 3 4))
+# Atomics and non-deterministic CSR reads (top_rtm_atomic): as rtm_work_p1 with RTM_ATOMIC, whose
+# words are in the DTCM.
+$(eval $(call sw_program,rtm_work_amo,CMP,link_cmp_rcv.ld,crt0_cmp.S rtm_work.c,\
+  -DCMP_HARTS=0x1A -DPASSES=8 -DRTM_ATOMIC,$(SW_DRV)))
+$(eval $(call sw_spike,rtm_work_amo,$(SPIKE_MEM_RTM_DTCM),1 3 4))
 # Interrupts (top_rtm_irq): pairs (1,2) and (3,4) as threads 1 and 3 take timer, software and
 # external interrupts during eight passes (rtm_irq.c); Spike takes none, and maps the interrupt
 # controller and timer blocks as plain memory for the set-up stores.
@@ -36,8 +42,11 @@ $(eval $(call sw_program,cc_rtm_mm,CC,link_cc.ld,crt0_cc.S cc_rtm.c,\
   -DCMP_HARTS=0x6u -DTHREADS=0x2u,$(SW_DRV)))
 $(eval $(call sw_program,rtm_mm,CMP,link_cmp_rcv.ld,crt0_cmp.S rtm_mm.S,))
 $(eval $(call sw_spike,rtm_mm,$(SPIKE_MEM_EXT)))
+# CSR-address mismatch (top_rtm_csr_mismatch): pair (1,2) alone (firmware cc_rtm_mm), rtm_csr.S;
+# no Spike log (its loop ends by a testbench write).
+$(eval $(call sw_program,rtm_csr,CMP,link_cmp_rcv.ld,crt0_cmp.S rtm_csr.S,))
 # Every program of these tests also follows rtm_test.h and the flags of this file.
 RTM_PROGRAMS := cc_rtm_p1 cc_rtm_p2 cc_rtm_mm rtm_work_p1 rtm_work_p2 rtm_work_short rtm_work_dtcm \
-  rtm_irq_p2 rtm_mm
+  rtm_work_amo rtm_irq_p2 rtm_mm rtm_csr
 $(addprefix $(SW_OUT)/,$(addsuffix .elf,$(RTM_PROGRAMS))): $(SW_SRC)/rtm_test.h \
   $(SW_SRC)/rtm_programs.mk

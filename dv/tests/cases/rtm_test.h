@@ -47,10 +47,21 @@
 #define RTM_MM_WORDS 1024
 #define RTM_MM_COUNT 4000
 
+/* CSR-address mismatch program (rtm_csr.S): the DTCM word whose value ends its loop (the
+ * testbench writes it). */
+#define RTM_CSR_FLAG 0x00103100
+
 /* Input buffer of thread t in the DTCM (programs built with RTM_INPUT_DTCM): the testbench
  * rewrites it through the AXI subordinate while the thread reads it. */
 #define RTM_IN_DTCM_BASE 0x00102000u
 #define RTM_IN_DTCM(t) (RTM_IN_DTCM_BASE + RTM_BUF_BYTES * ((t) - 1u))
+
+/* Words of thread t in the DTCM for its atomics (programs built with RTM_ATOMIC): [0] an
+ * AMOADD counter, [1] an LR/SC counter, [2] the target of an SC without a reservation (keeps
+ * RTM_AMO_KEEP), [3] an AMOSWAP word. */
+#define RTM_AMO_BASE 0x00103000u
+#define RTM_AMO(t) (RTM_AMO_BASE + 16u * ((t) - 1u))
+#define RTM_AMO_KEEP 0x5C5C0FFEu
 
 /* Mailbox words (IDSCP_MBOX_BASE 0x0010_0800). AUX(t) holds thread t's last buffer CRC and
  * RTM_OUTCRC(t) the CRC32 of its output words after the last pass. */

@@ -14,7 +14,14 @@
  * verdict. With RTM_INPUT_DTCM the input buffer is at RTM_IN_DTCM(t) in the DTCM, and each pass's
  * c may differ (the testbench rewrites the buffer while the thread reads it): the checks of the
  * passes are then left out. With RTM_IRQ the thread takes interrupts during the passes
- * (rtm_irq.c). Build parameters: PASSES (default 8). */
+ * (rtm_irq.c). With RTM_ATOMIC each pass also runs atomics on the thread's words RTM_AMO(t) in
+ * the DTCM (cleared before the passes, word 2 set to RTM_AMO_KEEP): an AMOADD.W of 1 to word 0
+ * (old value = pass), an LR.W/SC.W increment of word 1 by 2 (retried until the SC succeeds; the
+ * LR's value = 2 * pass), an SC.W to word 2 right after it, without a reservation (it fails:
+ * rd = 1, nothing written), and an AMOSWAP.W of pass into word 3 (old value = pass - 1, 0 at pass
+ * 0), each value checked (exit verdict), then reads of the non-deterministic CSRs mcycle,
+ * mcycleh and minstret (values unused; not mip, whose timer bit the instruction-set simulator's
+ * own timer sets). Build parameters: PASSES (default 8). */
 #include "idscp_sw.h"
 #include "crc32.h"
 #include "rtm_test.h"
@@ -26,6 +33,52 @@
 #ifdef RTM_IRQ
 void rtm_irq_setup(unsigned t);
 void rtm_irq_stop(void);
+#endif
+
+#ifdef RTM_ATOMIC
+static inline unsigned amoadd_w(volatile unsigned *a, unsigned d) {
+  unsigned r;
+  __asm__ volatile("amoadd.w %0, %2, (%1)" : "=&r"(r) : "r"(a), "r"(d) : "memory");
+  return r;
+}
+
+static inline unsigned amoswap_w(volatile unsigned *a, unsigned d) {
+  unsigned r;
+  __asm__ volatile("amoswap.w %0, %2, (%1)" : "=&r"(r) : "r"(a), "r"(d) : "memory");
+  return r;
+}
+
+static inline unsigned lr_w(volatile unsigned *a) {
+  unsigned v;
+  __asm__ volatile("lr.w %0, (%1)" : "=r"(v) : "r"(a) : "memory");
+  return v;
+}
+
+static inline unsigned sc_w(volatile unsigned *a, unsigned d) {
+  unsigned r;
+  __asm__ volatile("sc.w %0, %2, (%1)" : "=&r"(r) : "r"(a), "r"(d) : "memory");
+  return r;
+}
+
+/* The atomics and CSR reads of one pass; returns 1 when a value differs from the expected. */
+static int atomic_pass(volatile unsigned *w, unsigned pass) {
+  int fail = 0;
+  unsigned v;
+  unsigned r;
+  unsigned c;
+  if (amoadd_w(&w[0], 1u) != pass) fail = 1;
+  do {
+    v = lr_w(&w[1]);
+    r = sc_w(&w[1], v + 2u);
+  } while (r != 0u);
+  if (v != 2u * pass) fail = 1;
+  if (sc_w(&w[2], pass) != 1u) fail = 1;
+  if (amoswap_w(&w[3], pass) != (pass == 0u ? 0u : pass - 1u)) fail = 1;
+  __asm__ volatile("csrr %0, mcycle" : "=r"(c));
+  __asm__ volatile("csrr %0, mcycleh" : "=r"(c));
+  __asm__ volatile("csrr %0, minstret" : "=r"(c));
+  return fail;
+}
 #endif
 
 static const unsigned char check_str[9] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
@@ -81,6 +134,13 @@ int main(void) {
 #ifdef RTM_IRQ
   rtm_irq_setup(t);
 #endif
+#ifdef RTM_ATOMIC
+  volatile unsigned *amo = (volatile unsigned *)RTM_AMO(t);
+  amo[0] = 0;
+  amo[1] = 0;
+  amo[2] = RTM_AMO_KEEP;
+  amo[3] = 0;
+#endif
   crc32_build_table(tab);
   for (unsigned i = 0; i < RTM_BUF_BYTES; i++) {
     seed = seed * 1664525u + 1013904223u;
@@ -91,6 +151,9 @@ int main(void) {
     crc = crc32_table(tab, (const unsigned char *)b, RTM_BUF_BYTES, 0);
     results[pass] = crc;
     store_pass(o, crc, pass);
+#ifdef RTM_ATOMIC
+    if (atomic_pass(amo, pass)) fail = 1;
+#endif
   }
   IDSCP_MARK(t) = PASSES;
 #ifdef RTM_IRQ

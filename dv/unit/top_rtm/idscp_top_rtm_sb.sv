@@ -30,13 +30,16 @@
 // the design detects and rolls back is the mode's function. A restart pulse of either hart of a
 // pair is a pair reset (pulse_restart(), from the probes): both harts' kept records and counts
 // start again with the first record after it (the model of a restarted hart restarts as in the
-// base class). A restart of the trailing hart alone (announced by trail_alone_restart()) makes
-// the harts diverge until the pair rolls back to the trailing hart's checkpoint, its start or a
-// point after it: at the leading hart's rollback record its model takes the trailing hart's
-// state there (reset values, the register writes of the trailing hart's kept records) and its
-// kept records become the trailing hart's (the records of the two harts before that point are
-// different instructions that no check of the chapter compares); the Spike comparison of the
-// leading hart ends there.
+// base class).
+// The trailing hart of a pair runs its thread with the leading hart's mhartid, so its exit store
+// is to the thread's exit word (the leading hart's): that record ends the hart's run as a hart's
+// own exit word does (tohost_seen, exit_seen).
+// Out of step (set_out_of_step(), before a restart of one hart of a pair alone): the chapter
+// leaves the pair's results undefined until both harts are restarted together (Start, stop,
+// restart). From then on the records of both harts are counted (marks, exit words, rollback
+// records for the event checks) but not checked, until each hart's first record after its
+// restart pulse that follows rejoin() (the test's restart of both harts together); the leading
+// hart's model restarts there as after every restart, and its Spike comparison has ended.
 class idscp_top_rtm_sb extends idscp_top_rcv_sb;
 
   typedef struct {
@@ -71,12 +74,19 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
   int unsigned scq_entries = 0;
   localparam int unsigned MaxLag = 128;
   int unsigned slack_errors = 0;
-  // Pair resets (restart pulses) not yet applied, per leading hart, with the pulse's cycle, and
-  // the restarts of a trailing hart alone.
+  // Pair resets (restart pulses) not yet applied, per leading hart, with the pulse's cycle.
   bit pair_reset_pending[MaxHarts];
   longint unsigned pair_reset_cycle[MaxHarts];
-  bit alone_restart[MaxHarts];
   int unsigned pair_resets[MaxHarts];
+  // Out of step (see the header): per leading hart the flag, the rejoin and its cycle; per hart
+  // the cycle of its restart pulse after the rejoin (0: none yet) and its records counted only.
+  bit out_of_step[MaxHarts];
+  bit rejoin_set[MaxHarts];
+  longint unsigned rejoin_cycle[MaxHarts];
+  longint unsigned back_cycle[MaxHarts];
+  int unsigned unchecked[MaxHarts];
+  // Per hart: the cycle of its latest record that stores its thread's exit word (0: none).
+  longint unsigned last_exit_cycle[MaxHarts];
 
   function new(string name, idscp_ref_pkg::idscp_ref_mem mem, idscp_top_cov cov);
     super.new(name, mem, cov);
@@ -91,8 +101,13 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
       n_scq[h] = 0;
       pair_reset_pending[h] = 1'b0;
       pair_reset_cycle[h] = 0;
-      alone_restart[h] = 1'b0;
       pair_resets[h] = 0;
+      out_of_step[h] = 1'b0;
+      rejoin_set[h] = 1'b0;
+      rejoin_cycle[h] = 0;
+      back_cycle[h] = 0;
+      unchecked[h] = 0;
+      last_exit_cycle[h] = 0;
       max_lvq_slack[h] = 0;
       max_scq_slack[h] = 0;
       max_rec_slack[h] = 0;
@@ -291,9 +306,59 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
     if (d.trap) traps[h]++;
     if (d.trap && d.cause[31]) irqs[h]++;
     note_events(h, it);
+    note_thread_exit(h, it);
     kept[h].push_back(it);
     count_kept(h, d, 1);
     sample_slack(h, it.cycle);
+  endfunction
+
+  // Thread id of hart h: its own, or the leading hart's for a trailing hart.
+  function int unsigned thread_id(int unsigned h);
+    return is_trailing(h) ? lead_of[h] : h;
+  endfunction
+
+  // A store of hart h to its thread's exit word: the hart's run has ended (its exit word, for a
+  // trailing hart the thread's, as the base class's note_events takes a hart's own).
+  protected function void note_thread_exit(int unsigned h, idscp_top_retire_item it);
+    idscp_pkg::retire_t d = it.r;
+    if (h == 0 || h >= MaxHarts || d.trap || !d.mem_valid || !d.mem_write || d.mem_be != 4'hF)
+      return;
+    if (d.mem_addr != ExitBase + 4 * thread_id(h)) return;
+    last_exit_cycle[h] = it.cycle;
+    if (exit_seen[h]) return;
+    exit_seen[h] = 1'b1;
+    if (!tohost_seen[h]) begin
+      tohost_seen[h]  = 1'b1;
+      tohost_value[h] = d.mem_wdata;
+    end
+  endfunction
+
+  // A record of a hart of a pair that is out of step: counted, not checked (see the header).
+  protected function void count_only(int unsigned h, idscp_top_retire_item it);
+    idscp_pkg::retire_t d = it.r;
+    unchecked[h]++;
+    if (d.rollback === 1'b1) begin
+      rcv_rollback_t rb;
+      rb.cycle = it.cycle;
+      rb.pc = d.pc;
+      rb.cause = d.cause;
+      rb.undone = d.tval;
+      rb.record = retired[h];
+      rb.reg_writes = 0;
+      rb.stores = 0;
+      rb_log[h].push_back(rb);
+      rollbacks[h]++;
+      discarded[h] += d.tval;
+      return;
+    end
+    if (retired[h] == 0) first_cycle[h] = it.cycle;
+    last_cycle[h] = it.cycle;
+    last_rec[h]   = d;
+    retired[h]++;
+    if (d.trap) traps[h]++;
+    if (d.trap && d.cause[31]) irqs[h]++;
+    note_events(h, it);
+    note_thread_exit(h, it);
   endfunction
 
   // Rollback record of the leading hart of a pair: the base class's rollback through the undo
@@ -374,12 +439,37 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
     l = is_trailing(h) ? lead_of[h] : h;
     pair_reset_pending[l] = 1'b1;
     pair_reset_cycle[l] = c;
+    if (out_of_step[l] && rejoin_set[l] && c >= rejoin_cycle[l] && back_cycle[h] == 0)
+      back_cycle[h] = c;
   endfunction
 
-  // The next restart pulse of the trailing hart of leading hart l comes without the leading
-  // hart's.
-  function void trail_alone_restart(int unsigned l);
-    alone_restart[l] = 1'b1;
+  // The pair of leading hart l goes out of step now (a restart of one of its harts alone
+  // follows): its records are counted only, until rejoin() and the restart of both harts.
+  function void set_out_of_step(int unsigned l);
+    int unsigned t = trail_of[l];
+    if (t == 0) return;
+    out_of_step[l] = 1'b1;
+    rejoin_set[l]  = 1'b0;
+    back_cycle[l]  = 0;
+    back_cycle[t]  = 0;
+    if (spike[l] != null) spike_ended[l] = 1'b1;
+  endfunction
+
+  // Both harts of the pair of leading hart l are restarted together from cycle c on: each hart
+  // is checked again from its first record after its restart pulse.
+  function void rejoin(int unsigned l, longint unsigned c);
+    rejoin_set[l]   = 1'b1;
+    rejoin_cycle[l] = c;
+  endfunction
+
+  // Hart h of a pair out of step: 1 while its records are counted only.
+  protected function bit unchecked_record(int unsigned h, idscp_top_retire_item it);
+    int unsigned l = is_trailing(h) ? lead_of[h] : h;
+    int unsigned t = trail_of[l];
+    if (!out_of_step[l]) return 1'b0;
+    if (back_cycle[h] == 0 || it.cycle <= back_cycle[h]) return 1'b1;
+    if (back_cycle[l] != 0 && back_cycle[t] != 0) out_of_step[l] = 1'b0;
+    return 1'b0;
   endfunction
 
   // Ends the pair of leading hart l (its RTM_CTRL bit cleared): its records are compared now, and
@@ -403,52 +493,20 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
     clear_counts(trail_of[l]);
   endfunction
 
-  // The leading hart's state after a pair rollback that follows a restart of the trailing hart
-  // alone: the trailing hart's state at the common checkpoint (see the header).
-  protected function void alone_rollback(int unsigned l, idscp_top_retire_item it);
-    int unsigned t = trail_of[l];
-    alone_restart[l] = 1'b0;
-    if (model[l] == null) return;
-    model[l].reset(it.r.pc);
-    foreach (kept[t][i]) begin
-      idscp_pkg::retire_t r = kept[t][i].r;
-      if (!r.trap && r.rd_we) model[l].set_reg(r.rd, r.rd_wdata);
-    end
-    model[l].pc = it.r.pc;
-    diverged[l] = 1'b0;
-    if (spike[l] != null) spike_ended[l] = 1'b1;
-    kept[l] = kept[t];
-    clear_counts(l);
-    foreach (kept[l][i]) count_kept(l, kept[l][i].r, 1);
-    journal[l].clear();
-  endfunction
-
   virtual function void check(idscp_top_retire_item it);
     int unsigned h = it.r.hart;
-    if (in_pair(h)) apply_pair_reset(h, it.cycle);
+    if (in_pair(h)) begin
+      if (unchecked_record(h, it)) begin
+        count_only(h, it);
+        return;
+      end
+      apply_pair_reset(h, it.cycle);
+    end
     if (is_trailing(h)) begin
       trailing_record(h, it);
       return;
     end
     if (h < MaxHarts && trail_of[h] != 0 && it.r.rollback === 1'b1) begin
-      if (alone_restart[h]) begin
-        rcv_rollback_t rb;
-        int unsigned   depth = journal[h].entries.size();
-        rb.cycle = it.cycle;
-        rb.pc = it.r.pc;
-        rb.cause = it.r.cause;
-        rb.undone = it.r.tval;
-        rb.record = retired[h];
-        rb.reg_writes = 0;
-        rb.stores = 0;
-        rb_log[h].push_back(rb);
-        // The model memory without the undone records' stores; the state comes after.
-        if (model[h] != null && !diverged[h] && it.r.tval != 0 && it.r.tval <= depth)
-          rollback(h, journal[h].entries[depth-it.r.tval].index, it.cycle);
-        pair_rollback(h, it);
-        alone_rollback(h, it);
-        return;
-      end
       if (model[h] != null && !diverged[h]) begin
         leading_rollback(h, it);
       end else begin
@@ -467,6 +525,7 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
       return;
     end
     super.check(it);
+    note_thread_exit(h, it);
     if (h < MaxHarts && trail_of[h] != 0) begin
       kept[h].push_back(it);
       count_kept(h, it.r, 1);

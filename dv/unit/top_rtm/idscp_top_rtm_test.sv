@@ -55,7 +55,12 @@ class idscp_top_rtm_test extends idscp_top_rcv_test;
   bit buf_in_dtcm = 1'b0;
   word_t rtm_pairs = 32'h1;  // bit p: pair p (harts 2p + 1 and 2p + 2) in redundant-thread mode
   word_t expected_kinds[$];  // kinds of the mismatch events of pair 0, in order
-  bit any_kind = 1'b0;  // expected_kinds gives the number of events only
+  // Cycles [free_lo, free_hi] in which a pair is out of step (a test's restart of one hart of a
+  // pair alone; free_hi 0: none): the chapter leaves its results undefined, so its mismatch
+  // events there are not in expected_kinds (each is still a corrected event of a trailing hart,
+  // and counted by RTM_STATUS).
+  longint unsigned free_lo = 0;
+  longint unsigned free_hi = 0;
   word_t pairs_at_start = '0;  // rtm_pairs at the release (a test may end the mode later)
   bit check_outputs = 1'b1;  // the thread's buffer is the program's own (not rewritten)
   bit pair_spike = 1'b1;  // the trailing harts compared with their thread's Spike log
@@ -421,8 +426,24 @@ class idscp_top_rtm_test extends idscp_top_rcv_test;
     ));
   endfunction
 
-  function void check_stores();
+  virtual function void check_stores();
     for (int unsigned t = 1; t < MaxHarts; t++) if (is_thread(t)) check_stores_once(t);
+  endfunction
+
+  // A mismatch event offered while a pair was out of step (free_lo, free_hi).
+  function bit free_event(rtm_emu_ev_t e);
+    return free_hi != 0 && e.cycle >= free_lo && e.cycle <= free_hi;
+  endfunction
+
+  // Mismatch events of trailing hart h: the number outside the free window, and in all.
+  function void count_mm_events(int unsigned h, output int unsigned fixed, output int unsigned all);
+    fixed = 0;
+    all   = 0;
+    foreach (rtm_emu_events[i]) begin
+      if (rtm_emu_events[i].hart != h) continue;
+      all++;
+      if (!free_event(rtm_emu_events[i])) fixed++;
+    end
   endfunction
 
   // EMU events at the EMU's ports (recovery unit chapter, Rollback of a pair, Events): every
@@ -433,22 +454,19 @@ class idscp_top_rtm_test extends idscp_top_rcv_test;
   // hart alone has none and no rollback; no escalation and no register-file parity stop.
   function void check_events();
     int unsigned k[MaxHarts];
+    int unsigned n_fixed = 0;
+    int unsigned n_free = 0;
     foreach (k[h]) k[h] = 0;
-    void'(idscp_report::check(
-        rtm_emu_events.size() == expected_kinds.size(),
-        name,
-        $sformatf(
-            "%0d mismatch events (source ERR_SRC_RTM), expected %0d",
-            rtm_emu_events.size(),
-            expected_kinds.size())
-    ));
     foreach (rtm_emu_events[i]) begin
       rtm_emu_ev_t e = rtm_emu_events[i];
+      bit fr = free_event(e);
+      int unsigned j = n_fixed;
+      if (fr) n_free++;
+      else n_fixed++;
       void'(idscp_report::check(
           e.sev == idscp_pkg::SEV_CORRECTED && e.hart < MaxHarts && was_trailing(
               e.hart
-          ) && (any_kind || i >= expected_kinds.size() ||
-                word_t'(e.syndrome[2:0]) == expected_kinds[i]),
+          ) && (fr || j >= expected_kinds.size() || word_t'(e.syndrome[2:0]) == expected_kinds[j]),
           name,
           $sformatf(
               "mismatch event %0d (cycle %0d): severity %0d hart %0d addr 0x%08h kind %0d%s",
@@ -458,11 +476,20 @@ class idscp_top_rtm_test extends idscp_top_rcv_test;
               e.hart,
               e.addr,
               e.syndrome[2:0],
-              (i < expected_kinds.size()) ? $sformatf(
-                  ", expected kind %0d", expected_kinds[i]
+              fr ? " (pair out of step)" : (j < expected_kinds.size()) ? $sformatf(
+                  ", expected kind %0d", expected_kinds[j]
               ) : "")
       ));
     end
+    void'(idscp_report::check(
+        n_fixed == expected_kinds.size(),
+        name,
+        $sformatf(
+            "%0d mismatch events (source ERR_SRC_RTM), expected %0d (and %0d while out of step)",
+            n_fixed,
+            expected_kinds.size(),
+            n_free)
+    ));
     foreach (rcv_emu_events[i]) begin
       rcv_emu_ev_t e = rcv_emu_events[i];
       int unsigned h = e.hart;
@@ -551,22 +578,41 @@ class idscp_top_rtm_test extends idscp_top_rcv_test;
   endfunction
 
   // RTM_STATUS of every pair after the run: the pair's bit, the mismatch count and last kind the
-  // test expects (pair 0: expected_kinds; another pair none), and at rest: no lag, empty queues.
+  // test expects (pair 0: expected_kinds and the events while out of step; another pair none),
+  // and at rest: no lag, empty queues.
   task check_status_end();
     for (int unsigned p = 0; p < NumPairs; p++) begin
       word_t v;
-      int unsigned n = (p == 0) ? expected_kinds.size() : 0;
-      int unsigned kind = (n != 0) ? expected_kinds[n-1] : 0;
-      bit kind_ok;
+      int unsigned n_fixed;
+      int unsigned n_all;
+      int unsigned n;
+      int unsigned kind = 0;
+      int unsigned j = 0;
+      count_mm_events(2 * p + 2, n_fixed, n_all);
+      n = (p == 0) ? expected_kinds.size() + (n_all - n_fixed) : 0;
+      // The last kind: the expected kind of the pair's last event (its own while out of step).
+      if (p == 0) begin
+        foreach (rtm_emu_events[i]) begin
+          if (rtm_emu_events[i].hart != 2) continue;
+          if (free_event(rtm_emu_events[i])) begin
+            kind = rtm_emu_events[i].syndrome[2:0];
+          end else begin
+            if (j < expected_kinds.size()) kind = expected_kinds[j];
+            j++;
+          end
+        end
+        if (j < expected_kinds.size()) kind = expected_kinds[$];
+      end
       read_rtm_status(p, v);
-      kind_ok = (p == 0 && any_kind && n != 0) ? st_kind(v) != 0 : st_kind(v) == kind;
       $display("pair %0d: RTM_STATUS 0x%08h (%0d mismatches, last kind %0d, bit %0d, %s", p, v,
                st_count(v), st_kind(v), v[11], $sformatf("LVQ %0d, SCQ %0d, lag %0d)", st_lvq(v),
                                                          st_scq(v), st_lag(v)));
       void'(idscp_report::check(
           v[11] == rtm_pairs[p] && st_count(
               v
-          ) == n && kind_ok && st_lvq(
+          ) == n && st_kind(
+              v
+          ) == kind && st_lvq(
               v
           ) == 0 && st_scq(
               v
@@ -605,6 +651,15 @@ class idscp_top_rtm_test extends idscp_top_rcv_test;
 
   task set_rtm_ctrl(word_t v);
     priv_write(RtmCtrl, v);
+  endtask
+
+  // Two-bit injection into the next register write of compute hart h (bits a and b of the
+  // codeword: the word parity stays right, so only the pair's checks can see the upset).
+  task inject2(int unsigned h, int unsigned a, int unsigned b);
+    word_t v = 32'h1 | (32'h1 << idscp_regmap_pkg::INJ_TWO) |
+        (word_t'(a) << idscp_regmap_pkg::INJ_BIT_A_LO) |
+        (word_t'(b) << idscp_regmap_pkg::INJ_BIT_B_LO);
+    priv_write(InjBase + 4 * (idscp_pkg::InjCmpRfBase + h - 1), v);
   endtask
 
   // ------------------------------------------------------------------ flow
@@ -677,6 +732,27 @@ class idscp_top_rtm_test extends idscp_top_rcv_test;
     end
   endtask
 
+  // Figures (reported, no target): per pair in the mode from the start to the end, the thread's
+  // IPC (the leading hart's records, from its first record to the trailing hart's last) and the
+  // trailing hart's delay behind it at the end of the run (cycles from the leading hart's last
+  // record to the trailing hart's).
+  function void print_pair_figures();
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      int unsigned l = lead_hart(p);
+      longint unsigned c0;
+      longint unsigned c1;
+      if (!pairs_at_start[p] || !rtm_pairs[p] || env.sb.retired[l] == 0 || env.sb.retired[l+1] == 0)
+        continue;
+      c0 = env.sb.first_cycle[l];
+      c1 = env.sb.last_cycle[l+1];
+      if (c1 <= c0) continue;
+      $display("pair (%0d,%0d): thread IPC %0.3f (%0d records in %0d cycles), %s", l, l + 1,
+               real'(env.sb.retired[l]) / real'(c1 - c0 + 1), env.sb.retired[l], c1 - c0 + 1,
+               $sformatf("the trailing hart's last record %0d cycles after the leading hart's",
+                         longint'(c1) - longint'(env.sb.last_cycle[l])));
+    end
+  endfunction
+
   virtual task run();
     configure();
     load_files();
@@ -698,6 +774,7 @@ class idscp_top_rtm_test extends idscp_top_rcv_test;
     body();
     print_stats();
     print_rcv_stats();
+    print_pair_figures();
     env.final_check();
     rtm_probe_on   = 1'b0;
     rtm_probe_sb   = null;

@@ -10,6 +10,8 @@
 `include "top_rtm_irq/idscp_top_rtm_irq_test.sv"
 `include "top_rtm_slack/idscp_top_rtm_slack_test.sv"
 `include "top_rtm_ctrl/idscp_top_rtm_ctrl_test.sv"
+`include "top_rtm_atomic/idscp_top_rtm_atomic_test.sv"
+`include "top_rtm_csr_mismatch/idscp_top_rtm_csr_mismatch_test.sv"
 
 function automatic idscp_top_test make_rtm_test(string name, idscp_top_env env);
   case (name)
@@ -35,6 +37,14 @@ function automatic idscp_top_test make_rtm_test(string name, idscp_top_env env);
     end
     "top_rtm_ctrl": begin
       idscp_top_rtm_ctrl_test t = new(name, env);
+      return t;
+    end
+    "top_rtm_atomic": begin
+      idscp_top_rtm_atomic_test t = new(name, env);
+      return t;
+    end
+    "top_rtm_csr_mismatch": begin
+      idscp_top_rtm_csr_mismatch_test t = new(name, env);
       return t;
     end
     default: return null;

@@ -11,29 +11,35 @@
 //   harts 3 and 4 run) answers with error and leaves 1; RTM_CTRL = 1 (no change) has no error.
 // * A restart of both harts of the pair together (one RESTART write) at pass 1: the pair runs
 //   the program again from the start as a pair, no mismatch.
-// * A restart of the trailing hart alone at pass 1 of the rerun: the harts diverge (the chapter:
-//   the next check finds a mismatch), one mismatch event, and the pair rolls back to the
-//   trailing hart's checkpoint, its start: both rollback records at the restart PC, after which
-//   the pair runs the program from the start once more and ends right.
-// * The stop protocol after the threads have ended: RUN of hart 1 cleared, RTM_STATUS[0] with a
-//   lag of 0 and an empty SCQ, RUN of hart 2 cleared; then RTM_CTRL = 0 is performed without
-//   error. Both harts are restarted and run alone (mode off): hart 1 as thread 1 again and hart 2
-//   as thread 2 (its own mhartid), each with its results right.
+// * A restart of the trailing hart alone at pass 1 of the rerun: the chapter leaves the pair's
+//   results undefined until both harts are restarted together, so nothing of the pair is checked
+//   from then (its records are counted, its mismatch events are free) until OutOfStep cycles
+//   later both harts are restarted together (one RESTART write): from their restart pulses on
+//   the pair runs the program from the start once more, in step (records compared, no mismatch
+//   event, no rollback) and ends right.
+// * The pair at rest after that run (RTM_STATUS[0]: the bit, the mismatches of the out-of-step
+//   time counted, no lag, empty queues), then the stop protocol: RUN of hart 1 cleared,
+//   RTM_STATUS[0] with a lag of 0 and an empty SCQ, RUN of hart 2 cleared; then RTM_CTRL = 0 is
+//   performed without error. Both harts are restarted and run alone (mode off): hart 1 as thread
+//   1 again and hart 2 as thread 2 (its own mhartid), each with its results right.
 // Checks besides: the records of both harts against each other and the reference model through
-// the restarts and the rollback (Spike up to the first restart), threads 3 and 4 against Spike,
-// every thread's results (thread 2 after its own run), the stores of threads 3 and 4 once over
-// AXI (the pair's stores are performed in several runs here), the events: exactly one mismatch,
-// its trailing hart's rollback event.
+// the restarts (not while out of step), the leading hart against Spike up to the restart of
+// pass 1, threads 3 and 4 against Spike, every thread's results (thread 1 and 2 after their runs
+// alone), the stores of threads 2, 3 and 4 once over AXI (each of their runs wrote its data once;
+// the pair's thread ran several times), the events: no mismatch outside the out-of-step time, a
+// recovery event of the trailing hart per rollback record.
 // Faults it catches: RTM_CTRL changed while a hart runs (read-back, the pair's records), no error
 // response, a pair that starts without the restart, a stop that loses the trailing hart's last
-// stores, a restart of one hart that is not rolled back.
+// stores, a pair that a restart of both harts does not bring back in step.
 class idscp_top_rtm_ctrl_test extends idscp_top_rtm_test;
 
   localparam word_t RcRestart = idscp_regmap_pkg::RunctlBase + idscp_regmap_pkg::RC_RESTART;
   localparam word_t RcRestartPc = idscp_regmap_pkg::RunctlBase + idscp_regmap_pkg::RC_RESTART_PC;
   localparam int unsigned PollLimit = 400;
-  // Cycles from the last mark of a run to its end (the result words, the exit and tohost).
+  // Cycles after the end of a run (the trailing hart's exit store) before RTM_STATUS is read.
   localparam int unsigned EndWait = 3000;
+  // Cycles between the restart of the trailing hart alone and the restart of both.
+  localparam int unsigned OutOfStep = 4000;
 
   // Register-rule results: name, expected error, error, value read back, expected value.
   typedef struct {
@@ -57,8 +63,7 @@ class idscp_top_rtm_ctrl_test extends idscp_top_rtm_test;
     passes = 3;
     max_cycles = 1200000;
     pair_spike = 1'b0;
-    expected_kinds = '{32'd0};
-    any_kind = 1'b1;
+    expected_kinds.delete();
   endfunction
 
   // One write with its error response; then RTM_CTRL read back.
@@ -80,7 +85,8 @@ class idscp_top_rtm_ctrl_test extends idscp_top_rtm_test;
   virtual task stimulus();
     word_t v;
     int unsigned n0;
-    longint unsigned c0;
+    int unsigned n1;
+    int unsigned n2;
     rule("RTM_CTRL = 1, harts stopped", RtmCtrl, 1, 1'b0, 1);
     rule("RTM_CTRL = 0, harts stopped", RtmCtrl, 0, 1'b0, 0);
     rule("RTM_CTRL = 1 again, harts stopped", RtmCtrl, 1, 1'b0, 1);
@@ -93,19 +99,25 @@ class idscp_top_rtm_ctrl_test extends idscp_top_rtm_test;
     rule("RTM_CTRL = 3, harts 3 and 4 running", RtmCtrl, 3, 1'b1, 1);
     rule("RTM_CTRL = 1, no change, pair running", RtmCtrl, 1, 1'b0, 1);
     // Both harts restarted together: the pair runs again from the start.
-    wait_mark(1, 1);
     n0 = rcv_restart_cycles[1].size();
     restart(32'h6);
-    // The trailing hart restarted alone: a mismatch, the pair rolls back to its start.
+    // The trailing hart restarted alone: the pair is out of step (its results undefined) until
+    // both harts are restarted together.
     wait_mark_after(1, 1, n0);
-    rtm_sb.trail_alone_restart(1);
-    c0 = env.cycle();
+    rtm_sb.set_out_of_step(1);
+    free_lo = env.cycle();
     restart(32'h4);
-    while (env.sb.rb_log[1].size() == 0 && env.cycle() < max_cycles) env.wait_cycles(16);
-    while (!(env.sb.mark_cycle[1].exists(
-        int'(passes)
-    ) && env.sb.mark_cycle[1][int'(passes)] > c0) && env.cycle() < max_cycles)
-      env.wait_cycles(16);
+    env.wait_cycles(OutOfStep);
+    n1 = rcv_restart_cycles[1].size();
+    n2 = rcv_restart_cycles[2].size();
+    rtm_sb.rejoin(1, env.cycle());
+    restart(32'h6);
+    while ((rcv_restart_cycles[1].size() == n1 || rcv_restart_cycles[2].size() == n2) &&
+           env.cycle() < max_cycles)
+      env.wait_cycles(4);
+    free_hi = env.cycle();
+    // The pair's run from the restart of both to its end: the trailing hart's exit store.
+    while (rtm_sb.last_exit_cycle[2] <= free_hi && env.cycle() < max_cycles) env.wait_cycles(16);
     env.wait_cycles(EndWait);
     check_status_end();
     // Stop protocol, then the bit cleared and both harts run alone.
@@ -143,7 +155,9 @@ class idscp_top_rtm_ctrl_test extends idscp_top_rtm_test;
     return env.mem.read(MboxDone + 4 * t, 4) == DoneMagic;
   endfunction
 
+  // The pair's thread ran several times: the stores of threads 2 (hart 2 alone), 3 and 4.
   virtual function void check_stores();
+    check_stores_once(2);
     check_stores_once(3);
     check_stores_once(4);
   endfunction

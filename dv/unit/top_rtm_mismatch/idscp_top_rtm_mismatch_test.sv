@@ -17,7 +17,7 @@
 // written over AXI once (the mismatching store and every discarded held store never);
 // RTM_STATUS[0] with 3 mismatches and last kind 4 at rest; the firmware's last mismatch record
 // (B_STATUS source 18, hart 2, B_ADDR the last event's PC). Figures: cycles from each mismatch
-// event to the trailing hart's rollback record.
+// event to the rollback record of each hart.
 // Faults it catches: a comparison that misses a difference of data, address or sequence (no
 // event, the pair's records differ, a wrong store in memory); a mismatching store released; a
 // rollback of one hart only, or to different checkpoints; a wrong kind or hart in the event.
@@ -56,14 +56,6 @@ class idscp_top_rtm_mismatch_test extends idscp_top_rtm_test;
   virtual function word_t expected_crc(int unsigned t);
     return 32'd3 * MmWords;
   endfunction
-
-  // Two-bit injection into the next register write of compute hart h.
-  task inject2(int unsigned h, int unsigned a, int unsigned b);
-    word_t v = 32'h1 | (32'h1 << idscp_regmap_pkg::INJ_TWO) |
-        (word_t'(a) << idscp_regmap_pkg::INJ_BIT_A_LO) |
-        (word_t'(b) << idscp_regmap_pkg::INJ_BIT_B_LO);
-    priv_write(InjBase + 4 * (idscp_pkg::InjCmpRfBase + h - 1), v);
-  endtask
 
   // Index in hart h's kept records of its store of value m to MARK(1) (-1: none yet).
   function int mark_index(int unsigned h, word_t m);
@@ -176,14 +168,20 @@ class idscp_top_rtm_mismatch_test extends idscp_top_rtm_test;
                 2, TrigMismatch
             ))
     ));
+    // Figures: cycles from each mismatch event (first offered at the EMU's port) to the next
+    // rollback record of each hart.
     foreach (rtm_emu_events[k]) begin
-      foreach (env.sb.rb_log[2][j]) begin
-        if (env.sb.rb_log[2][j].cycle < rtm_emu_events[k].cycle) continue;
-        $display("mismatch %0d (kind %0d, cycle %0d): trailing rollback record %0d cycles later",
-                 k, rtm_emu_events[k].syndrome[2:0], rtm_emu_events[k].cycle,
-                 env.sb.rb_log[2][j].cycle - rtm_emu_events[k].cycle);
-        break;
+      longint d[2] = '{-1, -1};
+      for (int unsigned h = 1; h <= 2; h++) begin
+        foreach (env.sb.rb_log[h][j]) begin
+          if (env.sb.rb_log[h][j].cycle < rtm_emu_events[k].cycle) continue;
+          d[h-1] = env.sb.rb_log[h][j].cycle - rtm_emu_events[k].cycle;
+          break;
+        end
       end
+      $display("mismatch %0d (kind %0d, cycle %0d): rollback records %0d (trailing) and %0d %s", k,
+               rtm_emu_events[k].syndrome[2:0], rtm_emu_events[k].cycle, d[1], d[0],
+               "(leading) cycles later");
     end
     for (int unsigned i = 0; i < MmWords; i++) begin
       word_t e1 = (i == 0) ? 32'h0 : 32'd3 * (i + 1);
