@@ -10,7 +10,8 @@
 // final sleep) hart 2 has retired every one of hart 1's records; no rollback and RTM_STATUS[0]
 // at rest at the end (no mismatch, the pair's bit, empty queues, a lag of 0); hart 1 against
 // the model and Spike, harts 3 and 4 likewise, every CRC32 exact, and each store of hart 1
-// performed once (the AXI scoreboard against the model: base test).
+// performed once (the AXI scoreboard against the model: base test). A configuration without the
+// mode fails the test (check rtm_built).
 class idscp_top_rtm_smoke_test extends idscp_top_rcv_test;
 
   localparam word_t RtmCtrl = RcvRegBase + 32'h00C;
@@ -33,12 +34,21 @@ class idscp_top_rtm_smoke_test extends idscp_top_rcv_test;
 
   virtual function void configure();
     super.configure();
-    cc_prog  = "cc_rtm_p1";
-    cmp_prog = "rcv_crc_p1";
-    // Harts 1, 3 and 4 are checked against the model and Spike; hart 2 against hart 1. Without
-    // the mode hart 2 runs its own thread and is checked like the others.
-    if (env.cfg.rtm) hart_mask = 32'h1A;
+    cc_prog   = "cc_rtm_p1";
+    cmp_prog  = "rcv_crc_p1";
+    // Harts 1, 3 and 4 are checked against the model and Spike; hart 2 against hart 1.
+    hart_mask = 32'h1A;
   endfunction
+
+  // A configuration without the mode fails the test (check rtm_built) and runs nothing: the
+  // program is built for the pair's thread.
+  virtual task body();
+    if (!env.cfg.rtm) begin
+      idscp_report::error(name, "check rtm_built: Cfg.rtm is 0, the mode has no logic");
+      return;
+    end
+    super.body();
+  endtask
 
   // The leading hart has stored tohost and retired its final WFI (crt0_cmp.S: it sleeps).
   function bit lead_ended();
@@ -47,13 +57,6 @@ class idscp_top_rtm_smoke_test extends idscp_top_rcv_test;
   endfunction
 
   virtual task stimulus();
-    // The check cannot run without the mode: it fails, and the harts run once without it.
-    if (!env.cfg.rtm) begin
-      idscp_report::error(name, "check rtm_built: Cfg.rtm is 0, the mode has no logic");
-      start();
-      finish();
-      return;
-    end
     priv_write(RtmCtrl, 32'h1);
     priv_read(RtmCtrl, ctrl_after_set);
     start();
@@ -73,7 +76,6 @@ class idscp_top_rtm_smoke_test extends idscp_top_rcv_test;
   endtask
 
   virtual task check_end();
-    if (!env.cfg.rtm) return;
     void'(idscp_report::check(
         ctrl_after_set == 32'h1,
         name,
