@@ -459,7 +459,10 @@ RCV_ENABLE         0x000          bits 1..N RW    RO    bit h: checkpointing of 
                                   set                   (taken at the hart's next start)
 RCV_INTERVAL       0x004          L / 2     RW    RO    [6:0] records per interval, 0 =
                                                         none (255 at most); above L - 5
-                                                        acts as L - 5
+                                                        acts as L - 5; for a pair in
+                                                        redundant-thread mode: records
+                                                        between two load value queue
+                                                        entries (0 acts as L - 5)
 RCV_WDT_ENABLE     0x008          0         RW    RO    bit h: the watchdog stage-1
                                                         time-out of hart h rolls it back
 RTM_CTRL           0x00C          0         RW    RO    bit p: pair p (harts 2p + 1 and
@@ -469,7 +472,11 @@ RTM_CTRL           0x00C          0         RW    RO    bit p: pair p (harts 2p 
                                                         leaves it and answers with error
                                                         (``Cfg.rtm`` only)
 RTM_STATUS[p]      0x010 + 4 p    0         RO    RO    [7:0] mismatches (saturating),
-                                                        [10:8] kind of the last mismatch,
+                                                        [10:8] kind of the last mismatch
+                                                        (0 none, 1 store, 2 access, 3
+                                                        interrupt point, 4 sequence, 5
+                                                        CSR, 6 register-write
+                                                        signature),
                                                         [11] the pair's RTM_CTRL bit,
                                                         [18:12] LVQ entries in use,
                                                         [23:19] SCQ entries in use,

@@ -93,6 +93,12 @@ Issue and hazards (stage D)
   - a source register (rs1/rs2 used, not x0) equals the destination of a load, LR, SC or AMO of
     hart h in X or M, of a load of hart h held in W for its TCM data, or of a multiply (MUL,
     MULH, MULHSU, MULHU, CLMUL, CLMULH, CLMULR) of hart h in X;
+  - with ``Cfg.rtm``, when hart h is the trailing hart of a pair in redundant mode: a source
+    register equals the destination of a CSR instruction of hart h in X or M on a CSR that the
+    trailing hart reads from the load value queue (``mhartid``, ``mip``, the counters; recovery
+    unit chapter, Redundant-thread mode): its value is the queue's, taken in W, and D reads it
+    there through the write-through path as a load's; its result in X and M is the hart's own
+    CSR value, which forwarding would pass on;
   - a CSR instruction (CSRRW/S/C and immediate forms) issues only when hart h has no instruction
     in X, M or W (CSR instructions are serializing; they read the CSRs in X with every older
     instruction committed);
@@ -102,7 +108,8 @@ Issue and hazards (stage D)
 
 * Result distances, in issue slots of one hart (1 = back-to-back): ALU, shift, compare, LUI,
   AUIPC, JAL/JALR link, CSR read, completions and the X-stage bit-manipulation instructions: 1;
-  multiply and carry-less multiply: 2; load/LR/SC/AMO data: 3 (the load
+  multiply and carry-less multiply: 2; load/LR/SC/AMO data and a trailing hart's read of a CSR
+  from the load value queue: 3 (the load
   is in W when the dependent instruction is in D; the value is written through to the register
   read). After a divide the hart issues nothing until the quotient or remainder is injected.
   Forwarding: X takes operands from M and W results; D takes the value being written in W.

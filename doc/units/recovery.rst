@@ -354,7 +354,9 @@ The recovery window of the compute-core register block (private segment, 0x0021_
   the hart's next start after reset or restart; until then the hart keeps its mode (a running
   hart never changes mode between two records).
 * RCV_INTERVAL (0x004, RW, reset L / 2): [6:0] records per interval; 0 disables interval commit
-  points (an interval still ends at 255 records); values above L - 5 act as L - 5.
+  points (an interval still ends at 255 records); values above L - 5 act as L - 5. For a pair in
+  redundant-thread mode it is K, the leading hart's records between two LVQ entries (0 acts as
+  L - 5; section Redundant-thread mode).
 * RCV_WDT_ENABLE (0x008, RW, reset 0): the watchdog stage-1 time-out of hart h triggers a rollback.
 * RCV_CKPT_PC[h] (0x100 + 0x10 (h - 1), RO): checkpoint PC of the newest commit point.
 * RCV_STATUS[h] (0x104 + 0x10 (h - 1), RO, reset 0): [1:0] state (0 run, 1 commit in progress,
@@ -429,8 +431,21 @@ FAULT        a trap whose cause comes from the load-store unit (load or store/AM
              fault of a completion): the address and the cause
 IRQ          an interrupt trap: the cause (mcause without the interrupt bit)
 CSR          a CSR instruction on a non-deterministic CSR (list below) that retires: the CSR
-             address and the value written to rd
+             address, the value written to rd, and the CSR write data with a flag that the
+             instruction writes the CSR
+MARK         a record that makes no other entry and is not a held store, and that either has a
+             CSR effect (a trap by the instruction's own exception, an MRET, a CSR write: a
+             *CSR mark*, with its class and, for a CSR write, the CSR address and write data),
+             or is the first such record after K records without an LVQ entry (an *interval
+             mark*; K below): the PC of the record
 ===========  ================================================================================
+
+Every LVQ entry also carries the leading hart's register-write signature at its record n
+(section Register-write signatures): the signature after record n (its own register write
+included), and for an interval mark the signature before record n (after record n - 1). K is
+the interval as the trailing hart's unit takes RCV_INTERVAL (section Recovery registers: at most
+L - 5), with 0 read as L - 5: so at most K records of the leading hart pass between two of its
+LVQ entries, apart from held stores (which write no register).
 
 Entries of the SCQ: a store of the leading hart that retires at W without a park (so that it
 enters the leading hart's held-store queue in that cycle): address, byte enables and write data.
@@ -442,7 +457,11 @@ Non-deterministic CSRs, whose reads the trailing hart takes from the LVQ: ``mhar
 halves (0xC80 to 0xC9F). So the trailing hart reads the leading hart's ``mhartid`` (its program
 takes the leading hart's path), the leading hart's interrupt-pending bits and counters. Every
 other CSR is read from the trailing hart's own CSR file (the two files hold the same values
-while the pair agrees).
+while the pair agrees). The trailing hart takes the entry's value in W; before W its CSR
+instruction carries its own CSR value, so an instruction of the trailing hart that reads that rd
+waits in D until the CSR instruction is in W and reads the value written there, as after a load
+(compute pipeline chapter, Issue and hazards): no forwarding from X or M gives it the trailing
+hart's own value.
 
 Interrupts: the trailing hart's interrupt lines (external, timer, software, local) never cause a
 trap of it and never wake it; its WFI retires without sleeping (a WFI may end at any time). The
@@ -450,12 +469,50 @@ trailing hart takes an interrupt trap exactly at the record number of the leadin
 interrupt trap, with the same cause, from the IRQ entry. The leading hart sleeps in WFI and
 takes its interrupts as an ordinary hart.
 
+Register-write signatures
+-------------------------
+
+Each hart of a pair in redundant mode keeps a *signature* of its register writes: a 32-bit
+multiple-input signature register S, cleared by the pair reset, that takes every register write
+of the hart's W stage (a record that writes rd, x1..x31: ALU, shift, multiply, divide
+completion, link, load, LR, SC, AMO, CSR read; the value that enters the register file). A write
+of value v to register r steps it:
+
+    S' = x * S + d (mod P), with d = v XOR (r << 27)
+
+that is, S shifted left by one bit, XORed with the primitive polynomial P = x^32 + x^22 + x^2 + x
++ 1 (0x0040_0007 below x^32) when the bit shifted out is set, and XORed with d. A record that
+writes no register leaves S as it is; a rollback's restore writes, the zero walk and the
+debugger's register writes do not enter it. The leading hart's signature after each of its
+records travels in its LVQ entries; the trailing hart's is compared with it at every commit point
+of the pair (below): the common checkpoint is written only from an interval whose register
+writes agree.
+
+* What a compare finds: the signature is linear, so after the harts' writes differ at one
+  record, the difference of the two signatures is the difference of that write multiplied by a
+  power of x modulo P, never 0 (P is primitive: x is invertible of order 2^32 - 1): a divergence
+  confined to one register write (a wrong value, a write to another register) is always found at
+  the next compare. A divergence of several writes escapes only when the differences cancel;
+  for differences that are independent and random the probability is 2^-32 (2.3 x 10^-10), and
+  the same difference in two writes never cancels (that needs 2^32 - 1 writes between them). A
+  write that one hart makes and the other does not changes the number of steps and is found
+  with the same probability.
+* What it does not see: a register-file word changed without a write (an upset) enters the
+  signature only through the writes that read it; the checkpoint file takes the log's values,
+  which are the written ones, so such a word never reaches the checkpoint by a commit, and a
+  rollback restores its last written value. Values that leave the hart without a register
+  write are compared by the other checks: stores and accesses (kinds 1, 2), CSR writes (kind 5).
+* Timing: the step is one XOR level (three inputs per bit, at most four on the bits of r and
+  of the taps) after the W-stage write data, into a register of the hart's pair.
+
 Checks at the trailing hart
 ---------------------------
 
 The trailing hart's instruction with record number n is checked while it is in M, against the
 oldest LVQ entry and the oldest SCQ entry that no older instruction of the trailing hart uses; the
-results are registered and act when the instruction is in W (cycle w). In priority order:
+results are registered and act when the instruction is in W (cycle w). A divide that has not
+completed (its record is its completion) is not checked, except for an interrupt (rule 1). In
+priority order:
 
 #. An IRQ entry numbered n: the trailing hart takes the interrupt trap with the entry's cause in
    place of the instruction (the trap record has number n), and the entry is consumed. If the
@@ -473,10 +530,20 @@ results are registered and act when the instruction is in W (cycle w). In priori
    * else: kind 4.
 
 #. The instruction is a CSR instruction on a non-deterministic CSR, without an exception of its
-   own: a CSR entry numbered n with the same CSR address (kind 5 otherwise; kind 4 without an
-   entry numbered n); rd takes the entry's value.
-#. Any other record (including an exception of the instruction itself): an entry numbered n in
+   own: a CSR entry numbered n with the same CSR address, and, when either instruction writes the
+   CSR, both writing it with the same write data (kind 5 otherwise; kind 4 without an entry
+   numbered n); rd takes the entry's value.
+#. Any other record (including an exception of the instruction itself): a MARK entry numbered n
+   with the PC of the instruction and the same class (interval mark; a trap by the instruction's
+   own exception; an MRET; a CSR write), kind 4 otherwise; for a CSR mark of a CSR write the same
+   CSR address and write data, kind 5 otherwise. Without a MARK entry, an entry numbered n in
    either queue is a mismatch of kind 4.
+#. A record that passes the rules above and consumes an LVQ entry (of any kind) is a commit point
+   of the pair: its signature must equal the entry's (kind 6 otherwise). For an interval mark
+   the compared signature is the one before record n (the trailing hart's W record of the same
+   cycle included), for every other entry the one after it: with rd's value, the entry's (ACCESS,
+   CSR) or the instruction's result in M (a CSR mark of a CSR instruction), and no write for a
+   trap or an MRET.
 
 Mismatch kinds (RTM_STATUS, EMU syndrome[2:0]):
 
@@ -487,9 +554,13 @@ kind   the trailing hart's record n and the leading hart's differ in
 2      an access of the LVQ: operation, address, size or write data; or a fault's address
 3      an interrupt point: the leading hart took an interrupt at a record number at which
        the trailing hart retires a completion
-4      the sequence: one hart's record n is an access, a fault, an interrupt or a
-       non-deterministic CSR read and the other hart's is not, or is of the other queue
-5      the CSR address of a non-deterministic CSR read
+4      the sequence: one hart's record n is an access, a fault, an interrupt, a
+       non-deterministic CSR read or a mark and the other hart's is not, or is of the other
+       queue, or of another PC or class of mark
+5      a CSR: the CSR address of a non-deterministic CSR read, or the address or write data of a
+       CSR write
+6      the register state: the signatures of the harts' register writes at a commit point of the
+       pair (rule 5, or the caught-up point below)
 =====  ======================================================================================
 
 A record that matches consumes its entries when it retires (or traps). A mismatching instruction
@@ -498,7 +569,9 @@ the mismatch is a rollback trigger (code 2, ``TRIG_MISMATCH``) of the trailing h
 unit in the same cycle, like a register-file parity error. The pair's harts are killed in w + 1
 (section Rollback of a pair). The W-stage priority of the trailing hart is: restart or rollback
 kill, interrupt from the LVQ, mismatch, register-file parity error, debug entry, exception,
-retirement.
+retirement. A mismatch of kind 6 at a caught-up point has no instruction: it is a trigger of the
+trailing hart's unit in the cycle of the compare. Either way the rollback returns both harts to
+the common checkpoint before the interval, so no commit takes the differing writes.
 
 Commit points, held stores and the common checkpoint
 ----------------------------------------------------
@@ -506,18 +579,29 @@ Commit points, held stores and the common checkpoint
 The trailing hart's recovery unit holds the pair's checkpoint; the leading hart's unit holds its
 stores.
 
-* The trailing hart's unit declares commit points by the rules of section Commit points, and in
-  addition:
+* The trailing hart's unit declares the pair's commit points, and only these (the rules of
+  section Commit points do not apply to it, apart from its start; a debug halt, a resume and a
+  cleared RUN bit of the trailing hart are no commit points):
 
+  - *at an entry*: after a record n that consumes an LVQ entry and passes its checks, the
+    signature compare of rule 5 included (so after every access, fault, interrupt,
+    non-deterministic CSR read and CSR mark of the leading hart, and after every access
+    performed after commit); for an interval mark before record n (between records n - 1 and
+    n, in the W cycle of record n);
   - *caught up*: while the lag is 0 and its open interval is not empty (the trailing hart then
     has nothing in flight: it has retired every record that the leading hart has), at its
-    current point;
-  - after a record that consumes an ACCESS entry with the performed flag (the pair's position
-    after an access that the leading hart performed after commit).
+    current point, when the harts' signatures are equal; when they differ, the trailing hart's
+    unit takes a mismatch of kind 6 instead (event addr: the trailing hart's next PC).
 
-  Its commits write its checkpoint file as in section Commit. Because the trailing hart checks
-  every record before it retires, an interval of the trailing hart contains only records that
-  agreed with the leading hart's records of the same numbers.
+  While a trigger is pending, only the point after an access performed after commit is declared
+  (the trigger waits for it, section Rollback of a pair). Its commits write its checkpoint file as
+  in section Commit. Because the trailing hart checks every record before it retires and every
+  commit point compares the register-write signatures, an interval of the trailing hart contains
+  only records that agreed with the leading hart's records of the same numbers, and register
+  writes that equal the leading hart's. An interval holds at most K + 1 register writes (K
+  records between two LVQ entries of the leading hart, and the record of the entry), which the
+  log holds once the commit before it has drained (K + 1 <= L - 4: the trailing hart's issue
+  stall of a nearly full log ends when that commit ends, which waits for nothing else).
 * The leading hart's unit keeps no log and declares no commit point of its own; its checkpoint
   file is not used. Its held stores are pushed at W as in section Held stores and the store
   buffer (each also makes an SCQ entry). A held store is *compared* when the trailing hart's
@@ -536,7 +620,9 @@ stores.
   FENCE.I), therefore waits until the trailing hart has retired every record before it and the
   commit point there has released the held stores before it. The access is then performed once,
   by the leading hart.
-* CSRs: the trailing hart's CSR writes happen only in records that agreed, so its CSR flops hold
+* CSRs: every record of the trailing hart with a CSR effect (a trap, an MRET, a CSR write)
+  consumes an LVQ entry, so it is checked (its PC, class, CSR address and write data) and its
+  signature compared before it executes, and it ends its interval. Its CSR flops therefore hold
   the CSR part of the common checkpoint (section State per hart). The leading hart's CSRs may be
   ahead; a rollback copies them from the trailing hart (below).
 
@@ -556,7 +642,10 @@ Slack and stalls
   entries are in the queues (written two cycles after the leading hart's W) before it reaches M
   (at the earliest three cycles after that W).
 * Bounds: LVQ use <= Q, SCQ use <= C, lag <= 128, the leading hart's held stores <= S, and the
-  trailing hart's log and interval by section Commit points.
+  trailing hart's log by the interval bound above (K + 1 register writes between two commit
+  points; a run of held stores, which writes no register, ends at the latest when the leading
+  hart's held-store queue is nearly full: the leading hart stops, the trailing hart catches up,
+  and the caught-up point releases them).
 
 Deadlock freedom. The trailing hart waits only for records that the leading hart has already
 retired (its issue condition); it never waits for a commit of the leading hart, for a queue
@@ -564,8 +653,10 @@ entry that the leading hart has not written, or for a memory access. The leading
 the trailing hart in three ways: a full queue or the lag bound (the trailing hart then has at
 least one record to retire, so it issues and consumes), its held-store queue nearly full, and the
 busy flag of an access performed after commit (in both the trailing hart catches up, the lag
-reaches 0, the caught-up commit point is declared and releases every compared store, and the
-trailing hart's commit never waits for the leading hart). So both harts progress while both run.
+reaches 0, the caught-up commit point is declared and releases every compared store, or its
+signature compare fails and the pair rolls back; the trailing hart's commit never waits for the
+leading hart). The trailing hart's log never blocks it for good: its interval ends within K + 1
+register writes at an entry (above). So both harts progress while both run.
 A hart of the pair that the debugger halts, or whose RUN bit is clear, stops the other one at the
 latest when the slack is used up; it resumes when the stopped hart runs again.
 
@@ -611,14 +702,17 @@ trigger of the pair is pending.
   hart's uncorrected event and no rollback record; the leading hart's open held stores are
   discarded. Firmware restarts both harts.
 * A rollback does not repeat an access performed after commit, except when the trigger is a
-  mismatch on that access itself (its address or data differ between the harts) or a parity
+  mismatch on that access itself (its address or data differ between the harts, or the
+  signatures at its record) or a parity
   error of the trailing hart before it has retired that access: the access was performed before
   the trailing hart could check it, and the re-execution performs it again.
 
 Events: every mismatch is an EMU event, source ``ERR_SRC_RTM``, severity corrected, hart = the
-trailing hart, addr = the PC of the trailing hart's mismatching instruction, syndrome[2:0] = the
-kind, offered from cycle w + 1 on the pipeline's error port (round-robin with the recovery
-unit's events, each waiting in its register until taken). The rollback itself is the trailing
+trailing hart, addr = the PC of the trailing hart's mismatching instruction (for kind 6 at a
+caught-up point: the trailing hart's next PC, the PC of the commit point that was not declared),
+syndrome[2:0] = the kind (1 to 6), offered from cycle w + 1 (from the cycle after a caught-up
+compare) on the pipeline's error port (round-robin with the recovery unit's events, each waiting
+in its register until taken). The rollback itself is the trailing
 hart's rollback event (source ``ERR_SRC_RCV``, trigger code) or its escalation, as in section EMU
 events; the leading hart reports no rollback event.
 
@@ -666,14 +760,15 @@ In the recovery window (``Cfg.rtm`` only; P = N / 2 pairs):
 * RTM_CTRL (0x00C, RW, reset 0): bit p (0 .. P - 1) = pair p in redundant mode (write rule above);
   other bits read 0 and ignore writes.
 * RTM_STATUS[p] (0x010 + 4 p, RO, reset 0): [7:0] mismatches of the pair since its bit was set
-  (saturating at 255), [10:8] the kind of the last mismatch (0: none), [11] the pair's bit,
+  (saturating at 255), [10:8] the kind of the last mismatch (1 to 6, section Checks at the
+  trailing hart; 0: none), [11] the pair's bit,
   [18:12] LVQ entries in use, [23:19] SCQ entries in use, [31:24] the lag. Offsets of pairs
   above P - 1, up to 0x01F, answer with error; writes answer with error.
 
 Timing
 ------
 
-* The LVQ (Q entries of 122 bits) and the SCQ (C entries of 76 bits) are flops, each written
+* The LVQ (Q entries of 155 bits) and the SCQ (C entries of 76 bits) are flops, each written
   from a push register that holds the leading hart's W-stage record for one cycle; the oldest
   and the next entry of each are read through the pointer multiplexer.
 * The checks are registered: in M the trailing hart's instruction is compared with the oldest
@@ -687,6 +782,19 @@ Timing
   earliest, the redirects about 40 cycles after k).
 * The leading hart's issue condition is a compare of flops (queue counts, push registers, lag);
   the trailing hart's a compare of the lag register with a count of three stage valid bits.
+* Signatures: each hart's signature register is stepped by its W-stage register write, one XOR
+  level after the register file's write data (beside the register file's own write, the same
+  path); the leading hart's stepped value also enters the LVQ push register. The compare of
+  rule 5 starts from flops only: the trailing hart's signature register, stepped (for the
+  candidates with a W record of the trailing hart in that cycle) by its W write as the W flops
+  give it (its result, or the LVQ value, with rd and the write enable from the W flags; an
+  assertion checks it against the register-file write), stepped by the M instruction's write
+  (its result in M, or the entry's value), a select of the before or after form, and the 32-bit
+  equality with the entry's signature (an XOR and a five-level AND tree): about twelve gate levels
+  before the late select by the W record that the other checks take, into the W flags; far within
+  the 2,500 ps cycle, with no path from the load-store unit's response and none into the kill.
+  The caught-up compare is an equality of the two signature registers with the lag's zero test,
+  into the trailing hart's commit point and its trigger register.
 
 Microarchitecture
 =================
@@ -706,6 +814,9 @@ idscp_rcv_pair      one hart pair in redundant mode (``Cfg.rtm``): push register
                     numbers, lag, issue conditions, the M-stage checks and their W flags,
                     the pair's triggers, the leading hart's rollback record, mismatch event
 idscp_rcv_rtmq      a queue of a pair (the LVQ or the SCQ) with its oldest and next entry
+idscp_rcv_sig       the register-write signatures of a pair: the leading hart's signature
+                    for the LVQ entries, the trailing hart's signatures that the M-stage
+                    checks compare, the compare of the two registers (caught up)
 ==================  ========================================================================
 
 Timing: the W-stage register-file write is registered, encoded in the next cycle and written
@@ -727,7 +838,12 @@ trailing hart never retires a record that the leading hart has not, and has no m
 instructions in X, M and W than the lag; a mismatching instruction has no record; a compare
 of a held store finds an open, uncompared one; the two kinds of commit point (own and led)
 never meet in one held-store queue; a CSR load of a leading hart never meets a trap, MRET or
-CSR write of it.
+CSR write of it; the trailing hart's W-stage write as its W flops give it equals its
+register-file write; a commit point of the pair lies either after or before its record, not
+both; the open interval of a trailing hart holds at most L - 4 log entries; the two harts'
+signatures never take a write in the same cycle. In the compute pipeline: no instruction of a
+trailing hart in X takes an operand forwarded from an older instruction of the hart in M or W
+whose result comes from the LVQ.
 
 Verification status
 ===================
