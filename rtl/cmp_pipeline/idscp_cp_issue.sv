@@ -5,6 +5,9 @@
 // hazard (load or multiply destination in flight, serializing CSR access, LSU not ready, divider
 // busy). The round-robin arbiter grants one candidate; its head is popped and its operands,
 // read from the hart's register file with write-through of the W write, enter the D/X register.
+// With RtmEn (redundant-thread pairs) a trailing hart's read of a CSR that it takes from the
+// load value queue (lvq_hart_i) is a hazard for its dependants as a load is: the value comes in
+// W, where D reads it through the write-through path; X and M hold the hart's own CSR value.
 // A completion (inject_i) takes the slot instead: no hart issues in that cycle.
 // Performance-monitor taps (combinational): hazard_o, a hart with a valid head that may issue is
 // held by a hazard; mem_wait_o, such a head is a memory instruction and the LSU is not ready.
@@ -22,7 +25,9 @@ module idscp_cp_issue
     // Performance-monitor CSRs are decoded
     parameter bit          HpmEn    = 1'b0,
     // Zicbom cache-block operations are decoded
-    parameter bit          CboEn    = 1'b0
+    parameter bit          CboEn    = 1'b0,
+    // Redundant-thread pairs (Cfg.rtm): lvq_hart_i is used
+    parameter bit          RtmEn    = 1'b0
 ) (
     // Clock and reset (arbiter pointer)
     input  logic                     clk_i,
@@ -41,6 +46,9 @@ module idscp_cp_issue
     input  logic                     lsu_ready_i,
     input  logic                     div_busy_i,
     input  logic                     w_hold_i,      // W holds a load for its TCM data
+    // Harts whose non-deterministic CSR reads take their value from the load value queue in W
+    // (the trailing harts of redundant pairs; RtmEn)
+    input  logic      [NumHarts-1:0] lvq_hart_i,
     // Register files: read addresses and data per hart
     output reg_idx_t  [NumHarts-1:0] rs1_addr_o,
     output reg_idx_t  [NumHarts-1:0] rs2_addr_o,
@@ -82,6 +90,8 @@ module idscp_cp_issue
   logic bypass_b;
   logic x_load;
   logic x_live;
+  logic x_lvq;
+  logic m_lvq;
 
   // ------------------------------------------------------------------ per-hart decode
   for (genvar h = 0; h < NumHarts; h++) begin : g_dec
@@ -122,6 +132,49 @@ module idscp_cp_issue
   assign x_load = x_i.dec.is_mem && (x_i.dec.lsu_op != LSU_STORE) &&
                   (x_i.dec.lsu_op != LSU_FENCE) && (x_i.dec.lsu_op != LSU_FENCE_I);
 
+  // A trailing hart's CSR instruction whose result the load value queue supplies in W: in X and
+  // M its result is the hart's own CSR value, so its dependants wait as a load's (no logic
+  // without RtmEn).
+  if (RtmEn) begin : g_lvq_csr
+    import idscp_rcv_pkg::rtm_csr_nondet;
+    logic x_nd;
+    logic m_nd;
+    logic w_nd;
+    logic w_lvq;
+    assign x_nd  = rtm_csr_nondet(x_i.dec.csr_addr);
+    assign m_nd  = rtm_csr_nondet(m_i.csr_addr);
+    assign w_nd  = rtm_csr_nondet(w_i.csr_addr);
+    assign x_lvq = x_live && x_i.dec.is_csr && x_nd && lvq_hart_i[x_i.hidx[IdxW-1:0]];
+    assign m_lvq = m_i.valid && !m_i.cpl && m_i.is_csr && m_nd && lvq_hart_i[m_i.hidx[IdxW-1:0]];
+    assign w_lvq = w_i.valid && !w_i.cpl && w_i.is_csr && w_nd && lvq_hart_i[w_i.hidx[IdxW-1:0]];
+
+    // No instruction of such a hart in X takes an operand forwarded from an older instruction
+    // of its hart in M or W whose result the queue supplies (the X stage forwards M and W
+    // results of the same hart).
+    logic x_fwd_lvq;
+    always_comb begin
+      x_fwd_lvq = 1'b0;
+      if (x_live && lvq_hart_i[x_i.hidx[IdxW-1:0]]) begin
+        if (m_lvq && (m_i.hidx == x_i.hidx) && m_i.rd_we &&
+            ((x_i.dec.rs1_en && (x_i.dec.rs1 == m_i.rd)) ||
+             (x_i.dec.rs2_en && (x_i.dec.rs2 == m_i.rd)))) begin
+          x_fwd_lvq = 1'b1;
+        end
+        if (w_lvq && (w_i.hidx == x_i.hidx) && w_i.rd_we &&
+            ((x_i.dec.rs1_en && (x_i.dec.rs1 == w_i.rd)) ||
+             (x_i.dec.rs2_en && (x_i.dec.rs2 == w_i.rd)))) begin
+          x_fwd_lvq = 1'b1;
+        end
+      end
+    end
+    `IDSCP_ASSERT(LvqResultNotForwarded, !x_fwd_lvq, clk_i, rst_ni)
+  end else begin : g_no_lvq_csr
+    assign x_lvq = 1'b0;
+    assign m_lvq = 1'b0;
+    logic unused_lvq;
+    assign unused_lvq = ^lvq_hart_i;
+  end
+
   always_comb begin
     hazard = '0;
     for (int unsigned h = 0; h < NumHarts; h++) begin
@@ -140,10 +193,10 @@ module idscp_cp_issue
                                (dec[h].rs2_en && (dec[h].rs2 == m_i.rd)));
       w_rd_hit = w_i.rd_we && ((dec[h].rs1_en && (dec[h].rs1 == w_i.rd)) ||
                                (dec[h].rs2_en && (dec[h].rs2 == w_i.rd)));
-      if (x_same && x_rd_hit && (x_load || x_i.dec.is_mul)) begin
+      if (x_same && x_rd_hit && (x_load || x_i.dec.is_mul || x_lvq)) begin
         hazard[h] = 1'b1;
       end
-      if (m_same && m_rd_hit && m_i.is_load) begin
+      if (m_same && m_rd_hit && (m_i.is_load || m_lvq)) begin
         hazard[h] = 1'b1;
       end
       // A load held in W writes its register in the next cycle (write-through from then on).

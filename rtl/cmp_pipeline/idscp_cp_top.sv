@@ -18,7 +18,8 @@
 // datapath are clocked through clock gates (compute pipeline chapter, section Clock gating).
 // With Cfg.rtm (redundant-thread pairs of the recovery unit) the trailing hart of a pair in
 // redundant mode sends no request to the load-store unit from X, takes its interrupts, load and
-// CSR values and faults in W from the pair's registered flags, and its WFI does not sleep; the
+// CSR values and faults in W from the pair's registered flags (its dependants of a CSR read
+// that the queue supplies wait for W in D, as a load's), and its WFI does not sleep; the
 // leading hart's register file takes the trailing hart's restore writes and its CSRs are loaded
 // from the trailing hart's by a rollback.
 `include "idscp_assert.svh"
@@ -347,7 +348,8 @@ module idscp_cp_top
       .NumHarts(N),
       .ZbEn    (Cfg.zb_ext),
       .HpmEn   (Cfg.zihpm),
-      .CboEn   (Cfg.wb_dcache)
+      .CboEn   (Cfg.wb_dcache),
+      .RtmEn   (Cfg.rtm)
   ) u_issue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -362,6 +364,7 @@ module idscp_cp_top
       .lsu_ready_i (lsu_req_ready_i),
       .div_busy_i  (div_busy),
       .w_hold_i    (w_hold),
+      .lvq_hart_i  (rtm_trail),
       .rs1_addr_o  (rs1_addr),
       .rs2_addr_o  (rs2_addr),
       .rs1_data_i  (rs1_data),
