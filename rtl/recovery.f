@@ -4,5 +4,7 @@ rtl/recovery/idscp_rcv_stq.sv
 rtl/recovery/idscp_rcv_regs.sv
 rtl/recovery/idscp_rcv_hart.sv
 rtl/recovery/idscp_rcv_rtmq.sv
+rtl/recovery/idscp_rcv_sig.sv
+rtl/recovery/idscp_rcv_chk.sv
 rtl/recovery/idscp_rcv_pair.sv
 rtl/recovery/idscp_rcv_top.sv

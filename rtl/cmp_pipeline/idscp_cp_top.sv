@@ -503,7 +503,8 @@ module idscp_cp_top
 
   // The flags' consumption and kind serve the pair itself.
   logic unused_w_flag;
-  assign unused_w_flag = ^{w_flag.kind, w_flag.sub, w_flag.pop_lvq, w_flag.pop_scq, w_flag.perf};
+  assign unused_w_flag = ^{w_flag.kind, w_flag.sub, w_flag.pop_lvq, w_flag.pop_scq, w_flag.perf,
+                          w_flag.bnd, w_flag.pre};
 
   idscp_cp_wstage #(
       .CboEn(Cfg.wb_dcache)
@@ -1148,7 +1149,15 @@ module idscp_cp_top
       rtm_w.wdata = w_q.mem_wdata;
       rtm_w.is_csr = w_q.is_csr;
       rtm_w.csr_addr = w_q.csr_addr;
+      rtm_w.csr_we = w_csr_we;
+      rtm_w.csr_wdata = w_q.csr_wdata;
+      rtm_w.mret = w_mret;
+      rtm_w.rf_we = w_rf_we;
+      rtm_w.rd = w_q.rd;
       rtm_w.rd_value = w_rf_wdata;
+      rtm_w.ins_rd_we = w_q.rd_we;
+      rtm_w.is_load = w_q.is_load;
+      rtm_w.result = w_q.result;
       rtm_m = '0;
       rtm_m.valid = m_q.valid && !hart_kill[m_h];
       rtm_m.hidx = 3'(m_q.hidx);
@@ -1162,6 +1171,14 @@ module idscp_cp_top
       rtm_m.wdata = m_q.mem_wdata;
       rtm_m.is_csr = m_q.is_csr;
       rtm_m.csr_addr = m_q.csr_addr;
+      rtm_m.csr_we = m_q.csr_we;
+      rtm_m.csr_wdata = m_q.csr_wdata;
+      rtm_m.pc = m_q.pc;
+      rtm_m.is_div = m_q.is_div;
+      rtm_m.is_mret = m_q.is_mret;
+      rtm_m.rd_we = m_q.rd_we;
+      rtm_m.rd = m_q.rd;
+      rtm_m.result = m_q.result;
     end
 
     // Records that end their interval: a trap, MRET, WFI, a CSR write, a completion and an

@@ -13,7 +13,9 @@
 // takes the pair's triggers (hold_trig_i delays them); as the leading hart (lead_i) it keeps no
 // log and declares no commit point: its held stores are compared by the trailing hart
 // (lead_cmp_i) and closed at the trailing hart's commit points (lead_bnd_i), and discarded with
-// the trailing hart's open interval (lead_discard_i). pair_o reports the state a pair needs.
+// the trailing hart's open interval (lead_discard_i). As the trailing hart (led_i) it declares
+// only the pair's commit points (pair_bnd_i after the W record or at the current point,
+// pair_pre_i before the W record) and its start. pair_o reports the state a pair needs.
 // Latency: commit of k entries k + 3 cycles (log read, decode, write; then the PC); rollback
 // from the kill: restore reads from the cycle after the commits end, 32 rows, writes two cycles
 // behind, redirect request after the last write. kill_o is combinational from flops.
@@ -64,6 +66,11 @@ module idscp_rcv_hart #(
     input logic lead_bnd_i,  // the trailing hart declares a commit point
     input logic lead_cmp_i,  // the trailing hart compares the oldest uncompared held store
     input logic lead_discard_i,  // the open held stores are discarded
+    // Trailing hart of a redundant pair: the pair declares its commit points
+    input logic led_i,
+    input logic pair_bnd_i,  // after the W record, or at the current point without one
+    input logic pair_pre_i,  // before the W record
+    input logic pair_perf_i,  // after an access performed after commit (also while a trigger waits)
     // Register-file writes to log (not the restore writes)
     input logic log_we_i,
     input logic [4:0] log_rd_i,
@@ -273,11 +280,21 @@ module idscp_rcv_hart #(
   // The start and a debug resume are commit points whatever is pending; the completion of a
   // performed access likewise ends its interval.
   assign start_bnd = redir_gnt_i && (state_q == RCV_RUN);
-  assign bnd = (state_q == RCV_RUN) && !restart_i && !lead_i &&
-               ((start_bnd && (started_q ? active_q : enable_i)) ||
-                (active_q && started_q &&
-                 ((!trig_q && (park_i || rec_bnd || int_bnd || full_bnd || lvl_bnd)) ||
-                  (rec_bnd && rec_cpl_i))));
+  // The trailing hart of a pair: its start, and the pair's points (whose signatures agreed);
+  // not a resume (its interval may hold records that no compare has covered yet).
+  logic own_bnd;
+  logic led_bnd;
+  assign own_bnd = (start_bnd && (started_q ? active_q : enable_i)) ||
+                   (active_q && started_q &&
+                    ((!trig_q && (park_i || rec_bnd || int_bnd || full_bnd || lvl_bnd)) ||
+                     (rec_bnd && rec_cpl_i)));
+  assign led_bnd = (start_bnd && !started_q && enable_i) ||
+                   (active_q && started_q && open_nonempty &&
+                    ((!trig_q && (pair_bnd_i || pair_pre_i)) || pair_perf_i));
+  assign bnd = (state_q == RCV_RUN) && !restart_i && !lead_i && (led_i ? led_bnd : own_bnd);
+  // A point before the W record leaves the record (and its log write) in the next interval.
+  logic bnd_pre;
+  assign bnd_pre = bnd && led_i && pair_pre_i && rec_i;
 
   // ------------------------------------------------------------------ log RAM
   logic log_fence;
@@ -593,8 +610,8 @@ module idscp_rcv_hart #(
       log_tail_q <= discard ? log_bnd_q : log_tail_next;
       log_head_q <= log_head_q + log_ptr_t'(dr_re);
       if (bnd) begin
-        log_bnd_q  <= log_tail_next;
-        open_rec_q <= '0;
+        log_bnd_q  <= bnd_pre ? log_tail_q : log_tail_next;
+        open_rec_q <= RecCntW'(bnd_pre);
       end else if (rec_i && active_q && (state_q == RCV_RUN)) begin
         open_rec_q <= open_rec_q + 1'b1;
       end
@@ -635,7 +652,7 @@ module idscp_rcv_hart #(
         cur_pc_q <= redir_pc_i;
       end
       if (bnd) begin
-        bnd_pc_q <= start_bnd ? redir_pc_i : (rec_i ? rec_next_pc_i : cur_pc_q);
+        bnd_pc_q <= start_bnd ? redir_pc_i : ((rec_i && !bnd_pre) ? rec_next_pc_i : cur_pc_q);
       end
     end
   end
@@ -801,6 +818,7 @@ module idscp_rcv_hart #(
     pair_o.open = (open_rec_q != '0);
     pair_o.open_rec = open_rec_q;
     pair_o.trig_code = trig_code_q;
+    pair_o.cur_pc = cur_pc_q;
   end
 
   logic unused;
@@ -824,6 +842,13 @@ module idscp_rcv_hart #(
   // The checkpoint file write port serves one source per cycle.
   `IDSCP_ASSERT(a_ckpt_write_one, !(walk_we_i && d2_valid_q), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_kill_known, kill_o, clk_i, rst_ni)
+  // The trailing hart of a pair: its open interval stays within the log (the leading hart's
+  // entries end it within MaxInterval + 1 register writes).
+  logic [LogCntW-1:0] open_log;
+  logic led_run;
+  assign open_log = LogCntW'(log_tail_q - log_bnd_q);
+  assign led_run  = led_i && active_q && started_q && (state_q == RCV_RUN);
+  `IDSCP_ASSERT(a_led_interval, led_run |-> (open_log <= LogCntW'(MaxInterval + 1)), clk_i, rst_ni)
 
   // The hart does not run while its arrays are under self-test: no commit reads the log.
   if (MbistEn) begin : g_bist_checks

@@ -1,10 +1,13 @@
 // idscp_rcv_pair: one hart pair in redundant-thread mode (Cfg.rtm): leading hart 2p + 1,
 // trailing hart 2p + 2. Function: the load value queue and the store compare queue, filled from
-// the leading hart's W-stage records through push registers; the record numbers of both harts
-// and the lag; the issue conditions of both harts; the checks of the trailing hart's M-stage
-// instruction against the oldest and next entries, registered as the flags of its W cycle
-// (interrupt, fault, substituted rd value, mismatch, consumption); the mismatch event, the
-// pair's trigger hold, the leading hart's rollback record, redirect and CSR load; status.
+// the leading hart's W-stage records through push registers (with the leading hart's
+// register-write signature, and a mark entry at a record with a CSR effect and after K records
+// without an entry); the record numbers of both harts and the lag; the issue conditions of both
+// harts; the checks of the trailing hart's M-stage instruction against the oldest and next
+// entries, registered as the flags of its W cycle (interrupt, fault, substituted rd value,
+// mismatch, consumption, the pair's commit point after or before the record); the caught-up
+// commit point and its signature compare; the mismatch event, the pair's trigger hold, the
+// leading hart's rollback record, redirect and CSR load; status.
 // Latency: a W record of the leading hart is in its queue two cycles later; a check in M acts in
 // the next cycle (W); a mismatch in W cycle w is a trigger in w (the caller's W stage) and an
 // event offered from w + 1. Handshakes: ev_valid_o/ev_take_i and l_rec_req_o/l_rec_take_i hold
@@ -15,6 +18,7 @@ module idscp_rcv_pair #(
     parameter int unsigned LvqEntries = 16,
     parameter int unsigned ScqEntries = 8,
     parameter int unsigned LeadIdx = 0,  // hart index (hart id - 1) of the leading hart
+    parameter int unsigned LogEntries = 32,  // the recovery log's entries (the interval bound)
     localparam int unsigned TrailIdx = LeadIdx + 1,
     localparam int unsigned LvqCntW = $clog2(LvqEntries + 1),
     localparam int unsigned ScqCntW = $clog2(ScqEntries + 1)
@@ -25,6 +29,8 @@ module idscp_rcv_pair #(
     // Mode: the pair's RTM_CTRL bit, and a write that changes it (pulse)
     input  logic                                on_i,
     input  logic                                ctrl_chg_i,
+    // RCV_INTERVAL (K: records of the leading hart between two load value queue entries)
+    input  logic                          [6:0] interval_i,
     // Hart state ([0] leading, [1] trailing)
     input  logic                          [1:0] restart_i,
     input  logic                                l_quiesce_req_i,
@@ -46,10 +52,16 @@ module idscp_rcv_pair #(
     output logic                                l_stall_o,
     output logic                                t_stall_o,
     output logic                                l_pair_busy_o,
-    output logic                                caught_up_o,
     // Trailing hart's unit: a held store compared, the pair's triggers wait
     output logic                                lead_cmp_o,
     output logic                                hold_trig_o,
+    // Trailing hart's unit: the pair's commit point after the W record (or at the current point
+    // when caught up), before the W record (interval mark), after an access performed after
+    // commit; a mismatch at the caught-up point
+    output logic                                pair_bnd_o,
+    output logic                                pair_pre_o,
+    output logic                                pair_perf_o,
+    output logic                                cu_mis_o,
     // Leading hart's rollback: record, redirect, restoring, CSR load
     output logic                                l_rec_req_o,
     output idscp_pkg::retire_t                  l_rec_o,
@@ -84,6 +96,13 @@ module idscp_rcv_pair #(
   localparam logic [7:0] LagStall = 8'(RtmLagMax - RtmReserve);
   localparam hart_id_t TrailId = hart_id_t'(TrailIdx + 1);
   localparam hart_id_t LeadId = hart_id_t'(LeadIdx + 1);
+  // The longest interval of the trailing hart's log (idscp_rcv_hart: L - RcvReserve - 1).
+  localparam int unsigned MaxInterval = LogEntries - RcvReserve - 1;
+
+  `IDSCP_STATIC_ASSERT(g_intw_check, RcvIntervalW == 7,
+                       "idscp_rcv_pair: interval_i is the 7-bit RCV_INTERVAL field")
+  `IDSCP_STATIC_ASSERT(g_interval_check, (MaxInterval >= 1) && (MaxInterval < 128),
+                       "idscp_rcv_pair: the log must hold an interval of 1 to 127 records")
 
   // ------------------------------------------------------------------ pair reset
   logic clear;
@@ -100,18 +119,79 @@ module idscp_rcv_pair #(
   rtm_cnt_t t_cnt_q;
   logic [7:0] lag_q;
 
+  // ------------------------------------------------------------------ signatures
+  logic l_we;
+  logic t_we;
+  logic t_pw_we;
+  word_t t_pw_data;
+  logic [1:0] m_sig_we;
+  word_t [1:0] m_sig_data;
+  logic [1:0] ent_pre;
+  word_t l_sig_after;
+  word_t l_sig_before;
+  word_t [2:0] sig_cand;
+  logic regs_eq;
+  rtm_wflag_t wflag_q;
+
+  assign l_we = l_rec && w_i.rf_we;
+  assign t_we = t_rec && w_i.rf_we;
+  // The trailing hart's W write as its W flops give it: rd unless the record traps; the value
+  // from the pair's flags (a load or a CSR read from the queue) or its result.
+  assign t_pw_we = w_i.ins_rd_we && !w_i.exc && !wflag_q.irq && !wflag_q.fault;
+  assign t_pw_data = (w_i.is_load || wflag_q.csr) ? wflag_q.value : w_i.result;
+
+  idscp_rcv_sig u_sig (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .l_we_i     (l_we),
+      .t_we_i     (t_we),
+      .w_rd_i     (w_i.rd),
+      .w_data_i   (w_i.rd_value),
+      .t_pw_we_i  (t_pw_we),
+      .t_pw_data_i(t_pw_data),
+      .m_rd_i     (m_i.rd),
+      .m_we_i     (m_sig_we),
+      .m_data_i   (m_sig_data),
+      .ent_pre_i  (ent_pre),
+      .l_sig_o    (l_sig_after),
+      .l_sig_pre_o(l_sig_before),
+      .cand_o     (sig_cand),
+      .regs_eq_o  (regs_eq)
+  );
+
   // ------------------------------------------------------------------ push classification
   // The leading hart's record: an interrupt, a fault of the load-store unit, an access other
-  // than a held store, a non-deterministic CSR read (LVQ); a held store (SCQ).
+  // than a held store, a non-deterministic CSR read, a mark (LVQ); a held store (SCQ). A mark:
+  // a record with a CSR effect (a trap by its own exception, MRET, CSR write), or the first
+  // record that may be one once K records of the trailing hart's interval have passed.
   logic lvq_push_d;
   lvq_ent_t lvq_ent_d;
   logic scq_push_d;
   scq_ent_t scq_ent_d;
   logic l_fault;
   logic l_held_st;
+  logic l_own_exc;
+  rtm_mark_e l_mark;
+  logic [7:0] mark_cnt_q;  // records of the trailing hart's interval as the leading hart counts
+  logic [6:0] mark_k;
 
-  assign l_fault   = w_i.trap && !w_i.trap_irq && w_i.is_mem && (w_i.cpl || !w_i.exc);
+  assign l_fault = w_i.trap && !w_i.trap_irq && w_i.is_mem && (w_i.cpl || !w_i.exc);
   assign l_held_st = !w_i.trap && w_i.is_mem && (w_i.op == LSU_STORE) && !w_i.cpl;
+  assign l_own_exc = w_i.trap && !w_i.trap_irq && !l_fault;
+  assign mark_k = ((interval_i == '0) || (interval_i > 7'(MaxInterval))) ?
+      7'(MaxInterval) : interval_i;
+
+  always_comb begin
+    l_mark = MARK_POINT;
+    if (l_own_exc) begin
+      l_mark = MARK_TRAP;
+    end else if (w_i.mret) begin
+      l_mark = MARK_MRET;
+    end else if (w_i.csr_we) begin
+      l_mark = MARK_CSR;
+    end
+  end
 
   always_comb begin
     lvq_ent_d = '0;
@@ -123,6 +203,7 @@ module idscp_rcv_pair #(
     lvq_ent_d.addr = w_i.addr;
     lvq_ent_d.wdata = w_i.wdata;
     lvq_ent_d.value = w_i.rd_value;
+    lvq_ent_d.sig = l_sig_after;
     lvq_push_d = 1'b0;
     if (w_i.trap && w_i.trap_irq) begin
       lvq_push_d = 1'b1;
@@ -142,8 +223,41 @@ module idscp_rcv_pair #(
       lvq_ent_d.kind = LVQ_CSR;
       lvq_ent_d.cpl = 1'b0;
       lvq_ent_d.addr = addr_t'(w_i.csr_addr);
+      lvq_ent_d.csr_we = w_i.csr_we;
+      lvq_ent_d.wdata = w_i.csr_wdata;
+    end else if (!l_held_st && ((l_mark != MARK_POINT) || (mark_cnt_q >= 8'(mark_k)))) begin
+      lvq_push_d = 1'b1;
+      lvq_ent_d.kind = LVQ_MARK;
+      lvq_ent_d.mark = l_mark;
+      lvq_ent_d.cpl = 1'b0;
+      lvq_ent_d.addr = addr_t'(w_i.csr_addr);
+      lvq_ent_d.csr_we = w_i.csr_we;
+      lvq_ent_d.wdata = w_i.csr_wdata;
+      lvq_ent_d.value = w_i.pc;
+      // An interval mark's commit point lies before the record: the signature before it.
+      if (l_mark == MARK_POINT) begin
+        lvq_ent_d.sig = l_sig_before;
+      end
     end
     lvq_push_d = lvq_push_d && l_rec;
+  end
+
+  // The interval as the trailing hart will have it: 0 after a record with an entry that ends
+  // it, 1 after an interval mark (the record opens the next interval), else one more per record
+  // (saturating).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_cnt_q <= '0;
+    end else if (clear) begin
+      mark_cnt_q <= '0;
+    end else if (l_rec) begin
+      if (lvq_push_d) begin
+        mark_cnt_q <= ((lvq_ent_d.kind == LVQ_MARK) && (lvq_ent_d.mark == MARK_POINT)) ? 8'd1 :
+            8'd0;
+      end else if (mark_cnt_q != 8'hFF) begin
+        mark_cnt_q <= mark_cnt_q + 8'd1;
+      end
+    end
   end
 
   always_comb begin
@@ -181,7 +295,6 @@ module idscp_rcv_pair #(
   end
 
   // ------------------------------------------------------------------ queues
-  rtm_wflag_t wflag_q;
   logic lvq_pop;
   logic scq_pop;
   logic lvq_hv;
@@ -245,141 +358,31 @@ module idscp_rcv_pair #(
   assign lead_cmp_o = scq_pop && !clear;
 
   // ------------------------------------------------------------------ checks in M
-  // Each candidate entry is compared with the M-stage instruction; the trailing hart's W record
-  // of this cycle selects the candidate at the edge (the next entry when the record consumes
-  // the oldest one, and the record number plus one when there is a record).
-  typedef struct packed {
-    logic      hit;      // the entry carries the instruction's record number
-    lvq_kind_e kind;
-    logic      acc_eq;   // operation, address, size and write data
-    logic      addr_eq;
-    logic      csr_eq;
-    logic      cpl;
-    word_t     value;
-  } lvq_res_t;
-
-  typedef struct packed {
-    logic hit;
-    logic st_eq;
-  } scq_res_t;
-
-  function automatic word_t be_mask(logic [3:0] be);
-    return {{8{be[3]}}, {8{be[2]}}, {8{be[1]}}, {8{be[0]}}};
-  endfunction
-
-  function automatic logic op_writes(lsu_op_e op);
-    return (op == LSU_STORE) || (op == LSU_SC) || (op == LSU_AMO);
-  endfunction
-
-  function automatic lvq_res_t lvq_check(lvq_ent_t e, logic v, rtm_cnt_t n, lsu_op_e op,
-                                         amo_op_e amo, logic [3:0] be, addr_t addr, word_t wdata,
-                                         logic [11:0] csr_addr);
-    lvq_res_t r;
-    logic data_eq;
-    data_eq = ((e.wdata ^ wdata) & be_mask(be)) == '0;
-    r.hit = v && (e.cnt == n);
-    r.kind = e.kind;
-    r.addr_eq = (e.addr == addr);
-    r.acc_eq = (e.op == op) && (e.amo == amo) && (e.be == be) && r.addr_eq &&
-        (!op_writes(op) || data_eq);
-    r.csr_eq = (e.addr[11:0] == csr_addr);
-    r.cpl = e.cpl;
-    r.value = e.value;
-    return r;
-  endfunction
-
-  function automatic scq_res_t scq_check(scq_ent_t e, logic v, rtm_cnt_t n, logic [3:0] be,
-                                         addr_t addr, word_t wdata);
-    scq_res_t r;
-    r.hit   = v && (e.cnt == n);
-    r.st_eq = (e.addr == addr) && (e.be == be) && (((e.wdata ^ wdata) & be_mask(be)) == '0);
-    return r;
-  endfunction
-
-  rtm_cnt_t t_cnt_inc;
-  lvq_res_t lvq_a0;
-  lvq_res_t lvq_a1;
-  lvq_res_t lvq_b1;
-  scq_res_t scq_a0;
-  scq_res_t scq_a1;
-  scq_res_t scq_b1;
-  lvq_res_t lvq_r;
-  scq_res_t scq_r;
-
-  assign t_cnt_inc = t_cnt_q + 1'b1;
-  assign lvq_a0 = lvq_check(
-      lvq_head, lvq_hv, t_cnt_q, m_i.op, m_i.amo, m_i.be, m_i.addr, m_i.wdata, m_i.csr_addr
-  );
-  assign lvq_a1 = lvq_check(
-      lvq_head, lvq_hv, t_cnt_inc, m_i.op, m_i.amo, m_i.be, m_i.addr, m_i.wdata, m_i.csr_addr
-  );
-  assign lvq_b1 = lvq_check(
-      lvq_next, lvq_nv, t_cnt_inc, m_i.op, m_i.amo, m_i.be, m_i.addr, m_i.wdata, m_i.csr_addr
-  );
-  assign scq_a0 = scq_check(scq_head, scq_hv, t_cnt_q, m_i.be, m_i.addr, m_i.wdata);
-  assign scq_a1 = scq_check(scq_head, scq_hv, t_cnt_inc, m_i.be, m_i.addr, m_i.wdata);
-  assign scq_b1 = scq_check(scq_next, scq_nv, t_cnt_inc, m_i.be, m_i.addr, m_i.wdata);
-
-  // Late select by the W record of this cycle.
-  assign lvq_r = !t_rec ? lvq_a0 : (wflag_q.pop_lvq ? lvq_b1 : lvq_a1);
-  assign scq_r = !t_rec ? scq_a0 : (wflag_q.pop_scq ? scq_b1 : scq_a1);
-
   logic m_here;
-  logic m_acc;
-  logic m_st;
-  logic m_csr;
   rtm_wflag_t wflag_d;
 
   assign m_here = on_i && m_i.valid && (m_i.hidx == 3'(TrailIdx));
-  assign m_acc  = !m_i.cpl && m_i.is_mem && !m_i.exc;
-  assign m_st   = m_acc && (m_i.op == LSU_STORE);
-  assign m_csr  = !m_i.cpl && m_i.is_csr && !m_i.exc && rtm_csr_nondet(m_i.csr_addr);
 
-  // Checks in the chapter's priority order.
-  always_comb begin
-    wflag_d = '0;
-    wflag_d.value = lvq_r.value;
-    wflag_d.cause = lvq_r.value[4:0];
-    if (lvq_r.hit && (lvq_r.kind == LVQ_IRQ)) begin
-      if (m_i.cpl) begin
-        wflag_d.mis  = 1'b1;
-        wflag_d.kind = MIS_IRQ;
-      end else begin
-        wflag_d.irq = 1'b1;
-        wflag_d.pop_lvq = 1'b1;
-      end
-    end else if (m_st && scq_r.hit) begin
-      wflag_d.pop_scq = 1'b1;
-      wflag_d.mis = !scq_r.st_eq;
-      wflag_d.kind = MIS_STORE;
-    end else if (m_acc && lvq_r.hit && (lvq_r.kind == LVQ_ACCESS)) begin
-      wflag_d.pop_lvq = 1'b1;
-      wflag_d.sub = 1'b1;
-      wflag_d.perf = lvq_r.cpl;
-      wflag_d.mis = !lvq_r.acc_eq;
-      wflag_d.kind = MIS_LOAD;
-    end else if (m_acc && lvq_r.hit && (lvq_r.kind == LVQ_FAULT)) begin
-      wflag_d.pop_lvq = 1'b1;
-      wflag_d.fault = 1'b1;
-      wflag_d.mis = !lvq_r.addr_eq;
-      wflag_d.kind = MIS_LOAD;
-    end else if (m_acc) begin
-      wflag_d.mis  = 1'b1;
-      wflag_d.kind = MIS_ORDER;
-    end else if (m_csr && lvq_r.hit && (lvq_r.kind == LVQ_CSR)) begin
-      wflag_d.pop_lvq = 1'b1;
-      wflag_d.sub = 1'b1;
-      wflag_d.csr = 1'b1;
-      wflag_d.mis = !lvq_r.csr_eq;
-      wflag_d.kind = MIS_CSR;
-    end else if (m_csr || lvq_r.hit || scq_r.hit) begin
-      wflag_d.mis  = 1'b1;
-      wflag_d.kind = MIS_ORDER;
-    end
-    if (!wflag_d.mis) begin
-      wflag_d.kind = MIS_NONE;
-    end
-  end
+  idscp_rcv_chk u_chk (
+      .m_i         (m_i),
+      .cnt_i       (t_cnt_q),
+      .w_rec_i     (t_rec),
+      .w_pop_lvq_i (wflag_q.pop_lvq),
+      .w_pop_scq_i (wflag_q.pop_scq),
+      .lvq_hv_i    (lvq_hv),
+      .lvq_head_i  (lvq_head),
+      .lvq_nv_i    (lvq_nv),
+      .lvq_next_i  (lvq_next),
+      .scq_hv_i    (scq_hv),
+      .scq_head_i  (scq_head),
+      .scq_nv_i    (scq_nv),
+      .scq_next_i  (scq_next),
+      .sig_cand_i  (sig_cand),
+      .m_sig_we_o  (m_sig_we),
+      .m_sig_data_o(m_sig_data),
+      .ent_pre_o   (ent_pre),
+      .wflag_o     (wflag_d)
+  );
 
   // W flags: reset control bits; the value is datapath.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -445,7 +448,23 @@ module idscp_rcv_pair #(
                               t_restoring_i || l_redir_pend_q);
   // The trailing hart issues only an instruction whose record the leading hart has retired.
   assign t_stall_o = on_i && (lag_q <= 8'(t_inflight_i));
-  assign caught_up_o = on_i && (lag_q == '0);
+
+  // ------------------------------------------------------------------ the pair's commit points
+  // After a W record of the trailing hart that consumed an entry and agreed (the flags), before
+  // it for an interval mark; when caught up (nothing of the trailing hart in flight, the lag 0)
+  // at its current point if the two signature registers are equal, else a mismatch of kind 6.
+  logic cu_here;
+  logic cu_mis;
+
+  assign cu_here = on_i && !clear && (lag_q == '0) && t_info_i.open && t_info_i.can_take &&
+                   !t_info_i.trig;
+  assign cu_mis = cu_here && !regs_eq;
+  assign pair_bnd_o = (t_rec && wflag_q.bnd) || (cu_here && regs_eq);
+  assign pair_pre_o = t_rec && wflag_q.pre;
+  // After an access that the leading hart performed after commit: declared also while a
+  // trigger waits for it (section Rollback of a pair).
+  assign pair_perf_o = t_rec && wflag_q.bnd && wflag_q.perf;
+  assign cu_mis_o = cu_mis;
   // The leading hart's accesses after commit wait until the trailing hart has caught up and
   // declared the commit point there; not while the leading hart quiesces for its restart.
   assign l_pair_busy_o = on_i && !l_quiesce_req_i && ((lag_q != '0) || t_info_i.open);
@@ -563,7 +582,7 @@ module idscp_rcv_pair #(
       mis_cnt_q   <= '0;
       last_kind_q <= MIS_NONE;
     end else begin
-      if (on_i && t_mis_take_i && !ev_valid_q) begin
+      if (on_i && (t_mis_take_i || cu_mis) && !ev_valid_q) begin
         ev_valid_q <= 1'b1;
       end else if (ev_take_i) begin
         ev_valid_q <= 1'b0;
@@ -571,22 +590,22 @@ module idscp_rcv_pair #(
       if (ctrl_chg_i && !on_i) begin
         mis_cnt_q   <= '0;
         last_kind_q <= MIS_NONE;
-      end else if (on_i && t_mis_take_i) begin
+      end else if (on_i && (t_mis_take_i || cu_mis)) begin
         mis_cnt_q   <= (mis_cnt_q == 8'hFF) ? mis_cnt_q : (mis_cnt_q + 8'd1);
-        last_kind_q <= wflag_q.kind;
+        last_kind_q <= t_mis_take_i ? wflag_q.kind : MIS_SIG;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (t_mis_take_i && !ev_valid_q) begin
+    if ((t_mis_take_i || cu_mis) && !ev_valid_q) begin
       ev_q <= '0;
       ev_q.valid <= 1'b1;
       ev_q.src <= ERR_SRC_RTM;
       ev_q.sev <= SEV_CORRECTED;
       ev_q.hart <= TrailId;
-      ev_q.addr <= w_i.pc;
-      ev_q.syndrome <= 16'(wflag_q.kind);
+      ev_q.addr <= t_mis_take_i ? w_i.pc : t_info_i.cur_pc;
+      ev_q.syndrome <= 16'(t_mis_take_i ? wflag_q.kind : MIS_SIG);
     end
   end
 
@@ -604,7 +623,7 @@ module idscp_rcv_pair #(
   end
 
   logic unused;
-  assign unused = ^{l_info_i, t_info_i.can_take, t_info_i.bnd, t_info_i.started};
+  assign unused = ^{l_info_i, t_info_i.bnd, t_info_i.started};
 
   // In step: both harts started after the last pair reset and the trailing hart had nothing in
   // flight at the lag of 0 (assertions only: a restart of one hart alone leaves the pair out
@@ -631,6 +650,14 @@ module idscp_rcv_pair #(
   `IDSCP_ASSERT(a_pop_flags, !(wflag_q.pop_lvq && wflag_q.pop_scq), clk_i, rst_ni)
   // A mismatching instruction has no record.
   `IDSCP_ASSERT(a_mis_no_rec, !(wflag_q.mis && t_rec), clk_i, rst_ni)
+  // The trailing hart's W write as its W flops give it (the signature compare's candidates) is
+  // its register-file write.
+  `IDSCP_ASSERT(a_pw_write,
+                t_rec |-> ((t_pw_we == w_i.rf_we) && (!t_pw_we || (t_pw_data == w_i.rd_value))),
+                clk_i, rst_ni)
+  // A commit point of the pair is either after or before the record.
+  `IDSCP_ASSERT(a_one_point, !(wflag_q.bnd && wflag_q.pre), clk_i, rst_ni)
+
   `IDSCP_ASSERT_HANDSHAKE(a_ev_hs, ev_valid_o, ev_take_i, ev_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_rec_hs, l_rec_req_o, l_rec_take_i, l_rec_o, clk_i, rst_ni)
 

@@ -91,12 +91,34 @@ package idscp_rcv_pkg;
   localparam int unsigned RtmReserve = 4;
 
   // Kinds of a load value queue entry.
-  typedef enum logic [1:0] {
-    LVQ_ACCESS = 2'd0,  // load, LR, SC, AMO, or a store performed after commit
-    LVQ_FAULT  = 2'd1,  // trap whose cause comes from the load-store unit
-    LVQ_IRQ    = 2'd2,  // interrupt trap
-    LVQ_CSR    = 2'd3   // read of a non-deterministic CSR
+  typedef enum logic [2:0] {
+    LVQ_ACCESS = 3'd0,  // load, LR, SC, AMO, or a store performed after commit
+    LVQ_FAULT  = 3'd1,  // trap whose cause comes from the load-store unit
+    LVQ_IRQ    = 3'd2,  // interrupt trap
+    LVQ_CSR    = 3'd3,  // read of a non-deterministic CSR
+    LVQ_MARK   = 3'd4   // a commit point of the pair: a record with a CSR effect, or an interval
   } lvq_kind_e;
+
+  // Class of a MARK entry: an interval mark (its commit point lies before the record, its
+  // signature is the one before the record) or a record with a CSR effect (after the record).
+  typedef enum logic [1:0] {
+    MARK_POINT = 2'd0,  // interval mark
+    MARK_TRAP  = 2'd1,  // trap by the instruction's own exception
+    MARK_MRET  = 2'd2,  // MRET
+    MARK_CSR   = 2'd3   // CSR write (of a CSR that is not read from the queue)
+  } rtm_mark_e;
+
+  // Register-write signature of a hart of a pair: a 32-bit multiple-input signature register
+  // with the primitive polynomial x^32 + x^22 + x^2 + x + 1 (the bits below x^32); a write of
+  // value v to register r steps it as S' = x * S + (v ^ (r << 27)) mod P.
+  localparam logic [31:0] RtmSigPoly = 32'h0040_0007;
+  localparam int unsigned RtmSigRdLsb = 27;
+
+  function automatic logic [31:0] rtm_sig_step(logic [31:0] s, logic [4:0] rd, logic [31:0] v);
+    logic [31:0] d;
+    d = v ^ {rd, RtmSigRdLsb'(0)};
+    return {s[30:0], 1'b0} ^ (s[31] ? RtmSigPoly : 32'h0) ^ d;
+  endfunction
 
   // Mismatch kinds (RTM_STATUS[10:8], EMU syndrome[2:0]).
   typedef enum logic [2:0] {
@@ -104,22 +126,28 @@ package idscp_rcv_pkg;
     MIS_STORE = 3'd1,  // held store: address, size or data
     MIS_LOAD  = 3'd2,  // an access of the load value queue, or a fault's address
     MIS_IRQ   = 3'd3,  // interrupt point at a completion of the trailing hart
-    MIS_ORDER = 3'd4,  // the sequence of accesses, faults, interrupts and CSR reads
-    MIS_CSR   = 3'd5   // CSR address of a non-deterministic CSR read
+    MIS_ORDER = 3'd4,  // the sequence of accesses, faults, interrupts, CSR reads and marks
+    MIS_CSR   = 3'd5,  // CSR address of a CSR read, address or data of a CSR write
+    MIS_SIG   = 3'd6   // register-write signatures at a commit point of the pair
   } rtm_mis_e;
 
-  // Load value queue entry. addr: the access address, or the CSR address; value: the rd value
-  // (load data, AMO old word, SC result, CSR value) or the trap cause.
+  // Load value queue entry. addr: the access address, or the CSR address; wdata: the store data,
+  // or the CSR write data; value: the rd value (load data, AMO old word, SC result, CSR value),
+  // the trap cause, or the PC of a MARK record; sig: the leading hart's register-write signature
+  // after the record (before it for an interval mark).
   typedef struct packed {
     rtm_cnt_t               cnt;
     lvq_kind_e              kind;
-    logic                   cpl;    // a completion (performed after the park)
+    rtm_mark_e              mark;
+    logic                   cpl;     // a completion (performed after the park)
+    logic                   csr_we;  // a CSR instruction that writes its CSR
     idscp_cmp_pkg::lsu_op_e op;
     amo_op_e                amo;
     logic [3:0]             be;
     addr_t                  addr;
     word_t                  wdata;
     word_t                  value;
+    word_t                  sig;
   } lvq_ent_t;
 
   // Store compare queue entry: a held store of the leading hart.
@@ -132,15 +160,15 @@ package idscp_rcv_pkg;
 
   // The W-stage record of one cycle, as the pair sees it (from the pipeline's W stage).
   typedef struct packed {
-    logic                   rec;       // a record (retire or trap) of the W hart
-    logic [2:0]             hidx;      // W hart index (hart id - 1)
+    logic                   rec;        // a record (retire or trap) of the W hart
+    logic [2:0]             hidx;       // W hart index (hart id - 1)
     addr_t                  pc;
     logic                   trap;
     logic                   trap_irq;
     logic [4:0]             cause;
     logic                   cpl;
-    logic                   exc;       // an exception of the instruction itself (or its fault)
-    logic                   is_mem;    // load, store, LR, SC, AMO (not FENCE, FENCE.I)
+    logic                   exc;        // an exception of the instruction itself (or its fault)
+    logic                   is_mem;     // load, store, LR, SC, AMO (not FENCE, FENCE.I)
     idscp_cmp_pkg::lsu_op_e op;
     amo_op_e                amo;
     logic [3:0]             be;
@@ -148,7 +176,16 @@ package idscp_rcv_pkg;
     word_t                  wdata;
     logic                   is_csr;
     logic [11:0]            csr_addr;
-    word_t                  rd_value;  // the value written to rd
+    logic                   csr_we;     // the record writes its CSR
+    word_t                  csr_wdata;
+    logic                   mret;       // the record is an MRET
+    logic                   rf_we;      // the record writes rd (the register-file write)
+    logic [4:0]             rd;
+    word_t                  rd_value;   // the value written to rd
+    // The W instruction's own fields (the trailing hart's write as its W flops give it)
+    logic                   ins_rd_we;
+    logic                   is_load;
+    word_t                  result;
   } rtm_w_t;
 
   // The M-stage instruction of one cycle, for the checks of a trailing hart.
@@ -165,6 +202,14 @@ package idscp_rcv_pkg;
     word_t                  wdata;
     logic                   is_csr;
     logic [11:0]            csr_addr;
+    logic                   csr_we;
+    word_t                  csr_wdata;
+    addr_t                  pc;
+    logic                   is_div;
+    logic                   is_mret;
+    logic                   rd_we;
+    logic [4:0]             rd;
+    word_t                  result;
   } rtm_m_t;
 
   // Flags for the trailing hart's instruction in W (registered from its check in M).
@@ -180,6 +225,8 @@ package idscp_rcv_pkg;
     logic       pop_lvq;  // the record consumes the oldest LVQ entry
     logic       pop_scq;  // the record consumes the oldest SCQ entry
     logic       perf;     // the consumed LVQ entry is a completion
+    logic       bnd;      // a commit point of the pair after the record
+    logic       pre;      // a commit point of the pair before the record (interval mark)
   } rtm_wflag_t;
 
   // Status of one pair for the recovery window.
@@ -213,6 +260,7 @@ package idscp_rcv_pkg;
     logic       open;       // the open interval holds records
     logic [7:0] open_rec;   // records of the open interval
     rcv_trig_e  trig_code;
+    addr_t      cur_pc;     // the PC after the hart's last record
   } rcv_pair_info_t;
 
 endpackage

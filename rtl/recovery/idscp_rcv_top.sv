@@ -172,6 +172,10 @@ module idscp_rcv_top #(
   logic [N-1:0] u_lead_bnd;
   logic [N-1:0] u_lead_cmp;
   logic [N-1:0] u_lead_discard;
+  logic [N-1:0] u_led;
+  logic [N-1:0] u_pair_bnd;
+  logic [N-1:0] u_pair_pre;
+  logic [N-1:0] u_pair_perf;
   logic [N-1:0] u_busy;
   logic [N-1:0] u_stall;
   logic [N-1:0] u_kill;
@@ -233,6 +237,10 @@ module idscp_rcv_top #(
         .lead_bnd_i    (u_lead_bnd[h]),
         .lead_cmp_i    (u_lead_cmp[h]),
         .lead_discard_i(u_lead_discard[h]),
+        .led_i         (u_led[h]),
+        .pair_bnd_i    (u_pair_bnd[h]),
+        .pair_pre_i    (u_pair_pre[h]),
+        .pair_perf_i   (u_pair_perf[h]),
         .log_we_i      (log_we_i[h]),
         .log_rd_i      (log_rd_i[h]),
         .log_data_i    (log_data_i[h]),
@@ -290,7 +298,6 @@ module idscp_rcv_top #(
     logic [P-1:0] p_l_stall;
     logic [P-1:0] p_t_stall;
     logic [P-1:0] p_l_busy;
-    logic [P-1:0] p_caught_up;
     logic [P-1:0] p_lead_cmp;
     logic [P-1:0] p_hold;
     logic [P-1:0] p_l_rec_req;
@@ -301,6 +308,10 @@ module idscp_rcv_top #(
     logic [P-1:0] p_l_csr_load;
     rtm_wflag_t [P-1:0] p_wflag;
     logic [P-1:0] p_l_busy_hold;
+    logic [P-1:0] p_pair_bnd;
+    logic [P-1:0] p_pair_pre;
+    logic [P-1:0] p_pair_perf;
+    logic [P-1:0] p_cu_mis;
 
     for (genvar p = 0; p < P; p++) begin : g_pair
       localparam int unsigned Li = 2 * p;
@@ -313,12 +324,14 @@ module idscp_rcv_top #(
       idscp_rcv_pair #(
           .LvqEntries(Cfg.rtm_lvq_entries),
           .ScqEntries(Cfg.rtm_scq_entries),
-          .LeadIdx   (Li)
+          .LeadIdx   (Li),
+          .LogEntries(L)
       ) u_pair (
           .clk_i          (clk_i),
           .rst_ni         (rst_ni),
           .on_i           (rtm_on[p]),
           .ctrl_chg_i     (rtm_chg[p]),
+          .interval_i     (interval),
           .restart_i      ({restart_i[Ti], restart_i[Li]}),
           .l_quiesce_req_i(quiesce_req_i[Li]),
           .l_parked_i     (parked_i[Li]),
@@ -337,9 +350,12 @@ module idscp_rcv_top #(
           .l_stall_o      (p_l_stall[p]),
           .t_stall_o      (p_t_stall[p]),
           .l_pair_busy_o  (p_l_busy[p]),
-          .caught_up_o    (p_caught_up[p]),
           .lead_cmp_o     (p_lead_cmp[p]),
           .hold_trig_o    (p_hold[p]),
+          .pair_bnd_o     (p_pair_bnd[p]),
+          .pair_pre_o     (p_pair_pre[p]),
+          .pair_perf_o    (p_pair_perf[p]),
+          .cu_mis_o       (p_cu_mis[p]),
           .l_rec_req_o    (p_l_rec_req[p]),
           .l_rec_o        (p_l_rec[p]),
           .l_rec_take_i   (rec_take_i && rec_gnt[Li]),
@@ -361,7 +377,7 @@ module idscp_rcv_top #(
     end
 
     // Unit inputs: each hart's own, but in redundant mode the trailing hart takes the pair's
-    // triggers (its commit points also at the caught-up point) and the leading hart is led.
+    // triggers and declares the pair's commit points only, and the leading hart is led.
     always_comb begin
       u_enable = enable;
       u_quiesce = quiesce_i;
@@ -375,7 +391,6 @@ module idscp_rcv_top #(
         if (rtm_on[p]) begin
           u_enable[2*p] = 1'b1;
           u_enable[2*p+1] = 1'b1;
-          u_quiesce[2*p+1] = quiesce_i[2*p+1] || p_caught_up[p];
           u_perr[2*p] = 1'b0;
           u_cmd[2*p] = 1'b0;
           u_wdt_to[2*p] = 1'b0;
@@ -385,7 +400,7 @@ module idscp_rcv_top #(
           u_wdt_to[2*p+1] = (wdt_timeout_i[2*p+1] && wdt_enable[2*p+1]) ||
                             (wdt_timeout_i[2*p] && wdt_enable[2*p]);
           u_wdt_en[2*p+1] = 1'b1;
-          u_mis[2*p+1] = mismatch_i[2*p+1] || rtm_mis_i[2*p+1];
+          u_mis[2*p+1] = mismatch_i[2*p+1] || rtm_mis_i[2*p+1] || p_cu_mis[p];
           u_hold[2*p+1] = p_hold[p];
         end
       end
@@ -397,8 +412,16 @@ module idscp_rcv_top #(
       u_lead_bnd = '0;
       u_lead_cmp = '0;
       u_lead_discard = '0;
+      u_led = '0;
+      u_pair_bnd = '0;
+      u_pair_pre = '0;
+      u_pair_perf = '0;
       for (int unsigned p = 0; p < P; p++) begin
         if (rtm_on[p]) begin
+          u_led[2*p+1] = 1'b1;
+          u_pair_bnd[2*p+1] = p_pair_bnd[p];
+          u_pair_pre[2*p+1] = p_pair_pre[p];
+          u_pair_perf[2*p+1] = p_pair_perf[p];
           u_lead[2*p] = 1'b1;
           u_lead_bnd[2*p] = info[2*p+1].bnd;
           u_lead_cmp[2*p] = p_lead_cmp[p];
@@ -468,6 +491,10 @@ module idscp_rcv_top #(
     assign u_lead_bnd = '0;
     assign u_lead_cmp = '0;
     assign u_lead_discard = '0;
+    assign u_led = '0;
+    assign u_pair_bnd = '0;
+    assign u_pair_pre = '0;
+    assign u_pair_perf = '0;
     assign busy_o = u_busy;
     assign stall_o = u_stall;
     assign kill_o = u_kill;
