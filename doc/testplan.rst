@@ -2437,7 +2437,9 @@ hart makes a real divergence without a force. Behaviours to test:
    ``mtval``.
 #. Mismatch of each kind: a store (kind 1, held store data differs), an access (kind 2: load
    address, AMO operand), an interrupt point (kind 3, by force), the sequence (kind 4) and a
-   CSR address (kind 5, by force): RTM_STATUS count and kind, the ``ERR_SRC_RTM`` event (hart,
+   CSR address (kind 5, by force) and the register state (kind 6: a register write of the
+   trailing hart that differs before a commit point, the register-write signatures): RTM_STATUS
+   count and kind, the ``ERR_SRC_RTM`` event (hart,
    PC, kind) and the trailing hart's rollback event (trigger 2), a rollback record of each hart
    with the common checkpoint PC, the mismatching store never performed, the kill one cycle
    after the trailing hart's W cycle, and the run's results right after the re-execution.
@@ -2520,12 +2522,15 @@ lag, empty queues).
        compared with the model, not with Spike, whose log holds the first buffer).
    * - ``top_rtm_mismatch``
      - Pair (1,2) alone runs ``rtm_mm.S``: a store loop, a load chase and a count-down in which
-       every register write feeds one check; inside each loop the two-bit register-file
-       injection (bits 4 and 5, parity unchanged) of hart 2. Three mismatch events of kinds 1,
-       2 and 4, at the loop's store, the loop's load and in the count-down; three rollback
+       every register write feeds one check, with three instructions between a write and its
+       first reader (the reader takes the word from the register file, not by forwarding or
+       write-through); inside each loop the two-bit register-file injection (bits 4 and 5,
+       parity unchanged) of hart 2. Three mismatch events of kinds 1, 2 and 6, at the loop's
+       store, the loop's load and in the count-down (a wrong t3 written before the pair's next
+       commit point: the signatures differ there, and no commit takes it); three rollback
        records of trigger 2 per hart at common checkpoints; the re-executions against Spike;
        the buffers right and every store written once (the mismatching ones never);
-       RTM_STATUS[0] 3 mismatches, last kind 4; the firmware's last mismatch record (source 18,
+       RTM_STATUS[0] 3 mismatches, last kind 6; the firmware's last mismatch record (source 18,
        hart 2, the PC). Figure: cycles from the event to the trailing hart's rollback record.
    * - ``top_rtm_irq``
      - Both pairs (``rtm_irq_p2``) take software (MSIP of the leading hart), external (a pulse

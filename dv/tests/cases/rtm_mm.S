@@ -7,8 +7,8 @@
  *                whose data or address differs: kind 1);
  *   MARK(1) = 2: the load chase over RTM_MM_BUF2, whose words are all 4 (filled before the mark):
  *                t0 = the word at a0, a0 += t0 (a load whose address differs: kind 2);
- *   MARK(1) = 3: the count-down: t3 from RTM_MM_COUNT to 0, then a store of t3 (the harts reach
- *                the store at different record numbers: kind 4);
+ *   MARK(1) = 3: the count-down: t3 from RTM_MM_COUNT to 0, then a store of t3 (the harts' t3
+ *                writes differ at the pair's next commit point: kind 6);
  *   MARK(1) = 4: the end: AUX(1) = t0 of the first loop, RESULT(1) = the CRC32 check value,
  *                DONE(1) = the done word; main returns 0.
  * Every other instruction between the marks writes no register. */
@@ -19,6 +19,11 @@
 #define AUX1 0x001008C4
 #define RESULT1 0x00100804
 #define DONE1 0x00100824
+/* Three instructions that write no register between a register write and its first reader, so
+ * that the reader takes the register from the register file (not through forwarding or the
+ * write-through of the write's W cycle) even when the hart issues in every cycle: an injected
+ * word is read. */
+#define SPACE nop; nop; nop
 
   .option norvc
   .section .text, "ax"
@@ -39,8 +44,10 @@ fill:
   sw t1, 0(s0)
 store_loop:
   addi t0, t0, 3
+  SPACE
   sw t0, 0(a0)
   addi a0, a0, 4
+  SPACE
   bne a0, a1, store_loop
   mv s1, t0
   li a0, RTM_MM_BUF2
@@ -49,13 +56,16 @@ store_loop:
   sw t1, 0(s0)
 chase:
   lw t0, 0(a0)
+  SPACE
   add a0, a0, t0
+  SPACE
   bne a0, a1, chase
   li t3, RTM_MM_COUNT
   li t1, 3
   sw t1, 0(s0)
 count:
   addi t3, t3, -1
+  SPACE
   bnez t3, count
   li a0, RTM_MM_BUF1
   sw t3, 0(a0)

@@ -3,24 +3,29 @@
 // (1,2) alone runs rtm_mm.S, three loops in which every register write feeds one check. When the
 // trailing hart has retired the mark of a loop, the firmware arms the register-file injection of
 // hart 2 with two bits (4 and 5: the word parity stays right, so nothing but the pair's checks
-// can see it): the trailing hart's next register write in the loop is wrong. Expected: the store
-// loop a mismatch of kind 1 (a held store whose data or address differs), the load chase kind 2
-// (a load address), the count-down kind 4 (the harts reach the store after the loop at
-// different record numbers).
-// Checks: three mismatch events (source ERR_SRC_RTM, corrected, hart 2) of kinds 1, 2 and 4 in
+// can see it): the trailing hart's next register write in the loop is wrong in its register file
+// (the program keeps three instructions between a write and its first reader, so that the reader
+// takes the word from the register file, not through forwarding or the write-through of the
+// write's W cycle). Expected: the store loop a mismatch of kind 1
+// (a held store whose data or address differs), the load chase kind 2 (a load address), the
+// count-down kind 6 (its register writes differ from the leading hart's at the next commit
+// point of the pair, before the commit: the register-write signatures).
+// Checks: three mismatch events (source ERR_SRC_RTM, corrected, hart 2) of kinds 1, 2 and 6 in
 // that order, each at the PC of the trailing hart's instruction that the chapter names (the
-// loop's store, the loop's load, an instruction of the count-down or its store); one rollback
+// loop's store, the loop's load, an instruction of the count-down); one rollback
 // record of each hart per mismatch, trigger 2, at the common checkpoint (the same PC, the same
 // records kept); the trailing hart's corrected recovery event per rollback, none of the leading
 // hart; both harts' records against Spike and each other through the rollbacks (the
 // re-execution agrees); the buffers in external memory right and every store of the pair
 // written over AXI once (the mismatching store and every discarded held store never);
-// RTM_STATUS[0] with 3 mismatches and last kind 4 at rest; the firmware's last mismatch record
+// RTM_STATUS[0] with 3 mismatches and last kind 6 at rest; the firmware's last mismatch record
 // (B_STATUS source 18, hart 2, B_ADDR the last event's PC). Figures: cycles from each mismatch
 // event to the trailing hart's rollback record.
 // Faults it catches: a comparison that misses a difference of data, address or sequence (no
 // event, the pair's records differ, a wrong store in memory); a mismatching store released; a
-// rollback of one hart only, or to different checkpoints; a wrong kind or hart in the event.
+// rollback of one hart only, or to different checkpoints; a wrong kind or hart in the event; a
+// commit of register values that differ between the harts (the count-down's wrong t3 in the
+// pair's checkpoint, restored into both harts: the records differ from Spike).
 class idscp_top_rtm_mismatch_test extends idscp_top_rtm_test;
 
   localparam word_t MmBuf1 = 32'h8003_0000;
@@ -45,7 +50,7 @@ class idscp_top_rtm_mismatch_test extends idscp_top_rtm_test;
     hart_mask = 32'h6;
     rtm_pairs = 32'h1;
     check_outputs = 1'b0;
-    expected_kinds = '{32'd1, 32'd2, 32'd4};
+    expected_kinds = '{32'd1, 32'd2, 32'd6};
   endfunction
 
   virtual function void store_range(int unsigned t, output word_t lo, output word_t hi);
@@ -144,7 +149,7 @@ class idscp_top_rtm_mismatch_test extends idscp_top_rtm_test;
           rtm_emu_events[2].addr > pc3_lo && rtm_emu_events[2].addr < pc3_hi,
           name,
           $sformatf(
-              "kind-4 event at 0x%08h, the count-down lies in (0x%08h, 0x%08h)",
+              "kind-6 event at 0x%08h, the count-down lies in (0x%08h, 0x%08h)",
               rtm_emu_events[2].addr,
               pc3_lo,
               pc3_hi)
