@@ -81,10 +81,9 @@ checkpoint and rollback     on, 32-entry     off
                             log per hart
 memory self-test, remap     on               off
 architectural clock gating  on               off
-redundant-thread mode       off (built; 16-  off
-                            entry LVQ and
-                            8-entry SCQ
-                            per pair)
+redundant-thread mode       on, 16-entry     off
+                            LVQ and 8-entry
+                            SCQ per pair
 write-back D-cache          on               off
 =========================== ================ ===============
 
@@ -211,7 +210,8 @@ rtl/recovery     ``idscp_rcv_top``       checkpoint and rollback of every comput
                                          SECDED checkpoint file, held stores
                                          (``Cfg.recovery``; inside ``idscp_cp_top``); the
                                          redundant-thread mode of hart pairs: load value and
-                                         store compare queues (``Cfg.rtm``)
+                                         store compare queues, register-write signatures
+                                         (``Cfg.rtm``)
 rtl/trace        ``idscp_trace_top``     instruction trace: an E-Trace branch-trace encoder
                                          per hart, funnel, trace RAM and system-memory sink
                                          (``Cfg.trace``)

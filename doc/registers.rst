@@ -492,9 +492,9 @@ RCV_STATUS[h]      0x104 +        0         RO    RO    [1:0] state (0 run, 1 co
 ================== ============== ========= ===== ===== =================================
 
 Writes to the read-only registers are ignored and answered with an error; the other bits of the
-RW registers read 0 and ignore writes. Without ``Cfg.rtm`` (both shipped configurations in this
-revision; bringup-min has no recovery window at all) the offsets 0x00C to 0x01F answer with
-error; with it, the RTM_STATUS slots of pairs above N / 2 - 1 do.
+RW registers read 0 and ignore writes. Without ``Cfg.rtm`` (bringup-min has no recovery window at
+all) the offsets 0x00C to 0x01F answer with error; with it (server-main), the RTM_STATUS slots of
+pairs above N / 2 - 1 do.
 
 Memory self-test (0x0021_8000)
 ------------------------------

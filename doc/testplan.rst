@@ -2593,6 +2593,9 @@ issues its instruction n only after the leading hart's record n has retired, so 
 is in the LVQ when the first pass of a divide n is checked in M, and the trailing hart takes the
 interrupt there instead of at the divide's completion (a force inside the pair's checks would
 be needed);
+a kind 6 directed at each of its two compares (an LVQ entry's, the caught-up point's: the
+count-down of ``top_rtm_mismatch`` does not tell which found it), the compares of a CSR write's
+data (kind 5) and of a mark's PC and class (kind 4);
 escalation of a pair; the rollback triggers other than a mismatch on a pair (ROLLBACK commands,
 parity errors, the watchdog); faults through the LVQ (``err_load_4``); context-queue pops,
 uncached loads and atomics to external memory (AXI exclusives) under the mode (of the device
@@ -2605,34 +2608,23 @@ has no record and no port shows it: the tests report the cycles from the event t
 records); the pair IPC of a pair alone and of two pairs without interrupts (the figures are of
 the tests' runs, with four harts sharing the core).
 
-Runs of these tests (seed 1, server-main; ``make test TESTS=top_rtm``):
-
-* With ``Cfg.rtm`` = 0 (this tree): every test fails its first check (``rtm_built``) and no
-  other (KNOWN).
-* With ``Cfg.rtm`` = 1 in server-main (set in a test tree only), on this revision's RTL:
-  ``top_rtm_smoke``, ``top_rtm_base``, ``top_rtm_other_writer``, ``top_rtm_atomic``,
-  ``top_rtm_irq``, ``top_rtm_slack`` and ``top_rtm_ctrl`` pass; ``top_rtm_mismatch`` and
-  ``top_rtm_csr_mismatch`` fail on the design faults of README, Known issues. Figures of that
-  run: ``top_rtm_base`` 63,672 records of each hart of pair (1,2), compared with each other and
-  63,616 of them with Spike, 1,672 stores of each thread written once over AXI, the largest lead
-  6 records, 2 LVQ and 2 SCQ entries, thread IPC 0.250 (harts 3 and 4 alone: 0.250, four harts
-  on the core); ``top_rtm_smoke`` 74,476 records of each hart of the pair; ``top_rtm_atomic``
-  16 AMO, 8 LR, 8 successful and 8 failed SC and 27 counter-read records of the trailing hart,
-  the atomic words right; ``top_rtm_other_writer`` 1,281 buffer words rewritten, 1,099 loads of
-  the trailing hart after a rewrite that followed the leading hart's load; ``top_rtm_irq`` 18
-  interrupts of each hart of each pair at the same record positions, thread IPC 0.249 and 0.248;
-  ``top_rtm_slack`` with hart 2 halted RTM_STATUS[0] LVQ 13 (a stall point, Q - 3), SCQ 0, lag
-  63, equal to the lead in the retire streams, the largest lead 68 records; ``top_rtm_ctrl`` one
-  mismatch (kind 4) and one rollback of each hart while the pair was out of step, none after.
-  ``top_rtm_mismatch``: its three mismatch events have the expected kinds and PCs, each with
-  its two rollback records at a common checkpoint (trailing hart 3, 13 and 3 cycles after the
-  event, leading hart 2, 12 and 2), but the trailing hart's ``mhartid`` read at the start reaches
-  the next instruction with its own id (records compared: its stack pointer is hart 2's) and the
-  rollback after the kind-2 mismatch brings the injected a0 into the leading hart (reference
-  model and Spike, hart 1's record 7,798: load address 0x8003_22E8 for 0x8003_22D8).
-  ``top_rtm_csr_mismatch``: its kind-5 event at the read of minstret, the two rollback records
-  (trailing hart 3 cycles after the event), the re-execution, RTM_STATUS[0] and the firmware's
-  record are right; it fails on the same ``mhartid`` read at the start (records compared).
+Runs of these tests (seed 1, server-main, ``Cfg.rtm`` = 1; ``make test TESTS=top_rtm``): all
+nine pass. Figures of the run: ``top_rtm_base`` 63,672 records of each hart of pair (1,2),
+compared with each other and 63,616 of them with Spike, 1,672 stores of each thread written once
+over AXI, thread IPC 0.250 (harts 3 and 4 alone: 0.250, four harts on the core), the trailing
+hart's last record 7 cycles after the leading hart's, 7,319 commit points of hart 2 (8.7 records
+per interval); ``top_rtm_smoke`` 74,476 records of each hart of the pair; ``top_rtm_atomic`` 16
+AMO, 8 LR, 8 successful and 8 failed SC and 27 counter-read records of the trailing hart, the
+atomic words right; ``top_rtm_other_writer`` 1,281 buffer words rewritten, 1,114 loads of the
+trailing hart after a rewrite that followed the leading hart's load; ``top_rtm_irq`` 18
+interrupts of each hart of each pair at the same record positions, thread IPC 0.249 for both
+pairs; ``top_rtm_slack`` with hart 2 halted RTM_STATUS[0] LVQ 13 (a stall point, Q - 3), SCQ 0,
+lag 63, equal to the lead in the retire streams; ``top_rtm_ctrl`` one mismatch (kind 4) and one
+rollback of each hart while the pair was out of step, none after; ``top_rtm_mismatch`` kinds
+1, 2 and 6 at the expected PCs, each rollback record 3 cycles (trailing hart) and 2 cycles
+(leading hart) after its event, 42,618 records of the trailing hart compared with the leading
+hart's and Spike; ``top_rtm_csr_mismatch`` kind 5 at the read of minstret, its rollback records
+and the re-execution right.
 * Planted faults, each in a copy of this tree outside it: the store compare that never reports
   a mismatch (``idscp_rcv_pair``, the SCQ check) makes ``top_rtm_mismatch`` fail: no mismatch
   event in any of the three loops, no rollback, RTM_STATUS count 0, the pair's records differ.

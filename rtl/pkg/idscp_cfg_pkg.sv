@@ -49,7 +49,7 @@ package idscp_cfg_pkg;
     int unsigned rcv_log_entries;  // recovery buffer entries per hart, used when recovery is set
     bit wb_dcache;  // write-back D-cache (write-back segments, eviction buffer, Zicbom)
     bit zihpm;  // hardware performance monitors (Zihpm) on every hart, the control core included
-    bit rtm;  // redundant-thread mode: harts (1,2), (3,4), ... paired (built; 0 in both for now)
+    bit rtm;  // redundant-thread mode: harts (1,2), (3,4), ... paired
     int unsigned rtm_lvq_entries;  // load value queue entries per pair, used when rtm is set
     int unsigned rtm_scq_entries;  // store compare queue entries per pair, used when rtm is set
     bit mbist;  // memory built-in self-test and TCM row remap
@@ -166,7 +166,7 @@ package idscp_cfg_pkg;
       rcv_log_entries: 32,
       wb_dcache: 1'b1,
       zihpm: 1'b1,
-      rtm: 1'b0,
+      rtm: 1'b1,
       rtm_lvq_entries: 16,
       rtm_scq_entries: 8,
       mbist: 1'b1,

@@ -16,9 +16,8 @@ the next release's features, each a field of the configuration, on in server-mai
 bringup-min: Zba, Zbb, Zbc and Zbs on the compute harts, AXI exclusives for LR.W, SC.W and AMOs,
 the instruction trace encoder, hardware performance monitors on every hart, the hardware
 checkpoint and rollback of the compute harts (recovery unit), the write-back D-cache, the memory
-built-in self-test with the TCM row remap, and the architectural clock gating; the
-redundant-thread mode of hart pairs is built with its field 0 in both configurations (Known
-issues), and packed SIMD is not built. The release's layout and gate-level figures
+built-in self-test with the TCM row remap, the architectural clock gating and the
+redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout and gate-level figures
 are of the release 1.0 RTL (bring-up, which has none of those features). Its measured figures,
 each with the make target that measured it, are under "Measured results"; what is missing or
 missed is under "Known issues".
@@ -215,14 +214,18 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   rollback to one checkpoint or a double-bit error escalates (uncorrected record, hart stopped
   until a restart). Registers in the compute-core block's recovery window (enable per hart,
   interval, watchdog enable, checkpoint PC and status per hart). Performance counters are not
-  part of the checkpoint. **Redundant-thread mode** (`Cfg.rtm`, built, 0 in both
-  configurations for now: Known issues; recovery chapter, section Redundant-thread mode): harts (1, 2) and (3, 4) pair as leading and trailing hart
+  part of the checkpoint. **Redundant-thread mode** (`Cfg.rtm`, server-main; recovery chapter,
+  section Redundant-thread mode): harts (1, 2) and (3, 4) pair as leading and trailing hart
   (RTM_CTRL, set while both are stopped); the trailing hart performs no data access and takes
   the leading hart's load values, atomic and SC results, faults, non-deterministic CSR reads
   (mhartid, mip, counters) and interrupt points from a 16-entry load value queue, and its stores
   are compared with the leading hart's held stores (8-entry store compare queue, address, bytes
-  and data); the leading hart's held stores are released once, at the trailing hart's commit
-  points; a mismatch (five kinds, ERR_SRC_RTM event, RTM_STATUS) rolls both harts back to the
+  and data); each hart's register writes enter a 32-bit signature, and the trailing hart
+  declares a commit point only where the pair has compared the two signatures (after each
+  load value queue entry, among them a mark at every trap, MRET and CSR write and after at
+  most RCV_INTERVAL records, and when caught up), so the pair's checkpoint takes only register
+  values that agree; the leading hart's held stores are released once, at those commit points;
+  a mismatch (six kinds, ERR_SRC_RTM event, RTM_STATUS) rolls both harts back to the
   trailing hart's checkpoint (the leading hart takes its registers and CSRs), the slack is
   bounded by the queues and a lag of 128 records.
 - **Memory self-test** (`Cfg.mbist`, server-main; `rtl/common/idscp_mbist_ctrl.sv` and one
@@ -302,7 +305,7 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
 | memory self-test and TCM row remap | on | off |
 | architectural clock gating | on | off |
 | write-back D-cache (write-back segments, SECDED tags, Zicbom) | on | off |
-| redundant-thread mode of hart pairs (16-entry load value queue, 8-entry store compare queue per pair) | off (built; Known issues) | off |
+| redundant-thread mode of hart pairs (16-entry load value queue, 8-entry store compare queue per pair) | on | off |
 
 `idscp_top` takes one parameter `Cfg` (`idscp_cfg_pkg::CfgServerMain` or `CfgBringupMin`); the
 build selects the bring-up value with the define `IDSCP_BRINGUP_MIN`.
@@ -618,32 +621,37 @@ corruption of the release.
   `top_rcv_parity` tests. Not tested: the SECDED correction of the log and the checkpoint file
   and the escalation by a double-bit error there. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
-- Redundant-thread mode, design: with the field set (in test trees), `top_rtm_mismatch` failed
-  on two faults. (1) The trailing hart's `csrr t1, mhartid` retires with the leading hart's id
-  from the load value queue, but its dependant `addi t2, t1, -1` takes the trailing hart's own
-  CSR value through the X-stage bypass (loads and atomics make their dependants wait for W, CSR
-  instructions do not). (2) An upset of a trailing hart's register-file word that no check sees
-  (a two-bit flip, which word parity misses) feeds an ALU result that nothing compares; a
-  commit point after it commits the wrong value into the pair's checkpoint, and the rollback at
-  the next mismatching load restores it into both harts: the recovery chapter's statement that
-  an interval holds only records that agreed is true only of the records it checks (loads,
-  stores, atomics, faults, interrupts, non-deterministic CSR reads), not of register values. A
-  compare of the register state before each commit (for example a signature of each hart's
-  register writes carried in the queue entries) is not designed. These faults are why the
-  field is 0.
+- Redundant-thread mode, design: the pair's checkpoint takes only register writes whose
+  signatures agree, CSR writes are compared (address and data), and so are the PC and the
+  class of every record with a CSR effect (recovery chapter, Register-write signatures and
+  Checks at the trailing hart). Not compared: the cause and `mtval` of a trap by the
+  instruction's own exception. A misaligned access at an address computed from a register word
+  that an upset changed without a write writes that address into the trailing hart's `mtval`,
+  which holds the pair's checkpoint CSRs; a later read of `mtval` makes the signatures differ
+  and rolls the pair back, but to a checkpoint after the trap, so both harts keep the wrong
+  value. A divergence of several register writes whose differences cancel in the signature
+  escapes (2^-32 for independent random differences; one differing write is always found). A
+  debug halt, a resume and a cleared RUN bit of the trailing hart are no commit points, and
+  the debugger's register writes enter neither hart's signature: an abstract write to one hart
+  makes the pair diverge until a compare finds it, or the register is written again first.
+  The trailing hart commits after every load value queue entry: `top_rtm_base` 7,319 commit
+  points of hart 2 for 63,672 records (8.7 records per interval, 15.6 with the interval rule of
+  a hart alone), the pair's run 16 cycles longer (254,888 cycles).
 - Redundant-thread mode, tests (`top_rtm_smoke`, `top_rtm_base`, `top_rtm_other_writer`,
   `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`, `top_rtm_irq`, `top_rtm_slack`,
   `top_rtm_ctrl`; `doc/testplan.rst`): they check a pair's one thread of work (records of both
   harts against each other, the leading hart against the model and Spike from its start, every
   store once over AXI, results), loads under another writer, AMO, LR and SC (success and
   failure) in the DTCM and counter reads through the load value queue, interrupts, the slack
-  bounds under debug halts, the mismatch kinds 1, 2, 4 and 5 with the pair's rollback, the
+  bounds under debug halts, the mismatch kinds 1, 2, 4, 5 and 6 with the pair's rollback, the
   register rules and the start, stop and restart protocol (a restart of the trailing hart alone
   leaves the pair unchecked until both harts are restarted together, as the chapter leaves its
   results undefined). Not covered: the mismatch kind 3 (interrupt point), which no program can
   provoke (the trailing hart issues instruction n only after the leading hart's record n, so an
   IRQ entry n is in the queue when a divide n first passes M, and the trailing hart takes the
-  interrupt there), an escalation of a pair, the rollback triggers of a pair other than a
+  interrupt there), a directed kind 6 at each of its two compares (the count-down of
+  `top_rtm_mismatch` does not record whether an entry's compare or the caught-up point's found
+  it), the compares of a CSR write's data and of a mark's PC and class, an escalation of a pair, the rollback triggers of a pair other than a
   mismatch (ROLLBACK commands, parity errors, the watchdog), faults, context-queue pops,
   uncached loads and atomics to external memory through the queue, mip read through the queue
   against Spike, a restart of the trailing hart after the leading hart's, and the latency from
@@ -703,27 +711,22 @@ corruption of the release.
   before): in bringup-min the absent BLK_MBIST block's queues are built too, and their
   triplicated registers carry keep attributes; whether synthesis removes them (their inputs are
   constant) was not measured.
-- Redundant-thread mode: built, with Cfg.rtm 0 in both configurations (faults of a pair's rollback).
-  No logic of the mode exists in the shipped configurations, so the nine tests `top_rtm_smoke`,
-  `top_rtm_base`, `top_rtm_other_writer`, `top_rtm_atomic`, `top_rtm_mismatch`,
-  `top_rtm_csr_mismatch`, `top_rtm_irq`, `top_rtm_slack` and `top_rtm_ctrl` fail their check
-  `rtm_built` (known-issue marks). With the field set in server-main (in a test tree, this
-  revision's RTL): seven of them pass; `top_rtm_mismatch` fails on the two design faults above
-  (its three mismatch events and the pair's rollback records are right), `top_rtm_csr_mismatch`
-  on the first (its kind-5 event and rollback are right); a rollback that waited for a commit
-  in progress left the leading hart without its rollback record (seen on an earlier state of
-  the mode's RTL). The existing tests run on the mode's hooks with the
-  field 0, where they reduce to constants (`make test` of this revision; test plan, section
-  Redundant-thread mode). By design: a mismatch on an access that the
-  leading hart performed after commit (and a parity error of the trailing hart before it
+- Redundant-thread mode (server-main): the nine tests `top_rtm_smoke`, `top_rtm_base`,
+  `top_rtm_other_writer`, `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`,
+  `top_rtm_irq`, `top_rtm_slack` and `top_rtm_ctrl` pass (test plan, section Redundant-thread
+  mode, with the runs), and so do, with the mode's logic in server-main, the top-level tests
+  listed there (the others of `make test` have not run with it). By design: a mismatch on an
+  access that the leading hart performed after commit (and a parity error of the trailing hart before it
   retires that access) re-executes the access; a restart of one hart of a pair alone, and an
   abstract register or CSR write of the debugger to one hart, leave the pair out of step; the
   stop order (leading hart first, then the trailing hart at a lag of 0) is the firmware's; the
   leading hart's own checkpoint file is not kept in the mode, so firmware restarts both harts
-  after clearing a pair's bit. The queues are flops (per pair 16 x 119 and 8 x 76 bits). No
-  synthesis or timing run of the mode; the paths to watch are the M-stage checks (three
-  candidate entries per queue) with their late select by the W record, and the trailing hart's
-  W-stage value and interrupt multiplexers.
+  after clearing a pair's bit. The queues are flops (per pair 16 x 155 and 8 x 76 bits, and two
+  32-bit signature registers). No synthesis or timing run of the mode; the paths to watch are
+  the M-stage checks (three candidate entries per queue, with the signature candidates: two
+  signature steps and a 32-bit equality) with their late select by the W record, the
+  signature step after the leading hart's W-stage write data (from the load-store unit's
+  response), and the trailing hart's W-stage value and interrupt multiplexers.
 - Not finished: the full fault-injection campaign (`make seu`, 3,060 injections with the
   supervision group; about 7.6 CPU-hours with the copied golden runs and the early stop). It ran
   at revision 8d9abab (the release 1.0 RTL as corrected) to 500 injections and at revision
@@ -1136,8 +1139,8 @@ corruption of the release.
   this revision (server-main only): Zba, Zbb, Zbc and Zbs, AXI exclusives, the instruction
   trace encoder, the hardware performance monitors, the recovery unit with checkpoint and
   rollback, the write-back D-cache, the memory built-in self-test with the TCM row remap, and
-  the architectural clock gating; the redundant-thread mode of hart pairs is built with its
-  field 0 in both configurations (above). Packed SIMD needs an instruction-set
+  the architectural clock gating, and the redundant-thread mode of hart pairs. Packed SIMD needs
+  an instruction-set
   simulator with the P extension draft for its commit-log comparison: the Spike of the PyPI
   package `spike` that the tests use (0.0.5.dev20) has none: it takes the letter P in its ISA
   string but decodes no P instruction (ADD8, encoding 0x48B50577, traps as illegal; checked by
