@@ -17,8 +17,8 @@ bringup-min: Zba, Zbb, Zbc and Zbs on the compute harts, AXI exclusives for LR.W
 the instruction trace encoder, hardware performance monitors on every hart, the hardware
 checkpoint and rollback of the compute harts (recovery unit), the write-back D-cache, the memory
 built-in self-test with the TCM row remap, the architectural clock gating and the
-redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout and gate-level figures
-are of the release 1.0 RTL (bring-up, which has none of those features). Its measured figures,
+redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout and
+gate-level figures are of the release 1.0 RTL (bring-up, which has none of those features). Its measured figures,
 each with the make target that measured it, are under "Measured results"; what is missing or
 missed is under "Known issues".
 
@@ -635,8 +635,8 @@ corruption of the release.
   the debugger's register writes enter neither hart's signature: an abstract write to one hart
   makes the pair diverge until a compare finds it, or the register is written again first.
   The trailing hart commits after every load value queue entry: `top_rtm_base` 7,319 commit
-  points of hart 2 for 63,672 records (8.7 records per interval, 15.6 with the interval rule of
-  a hart alone), the pair's run 16 cycles longer (254,888 cycles).
+  points of hart 2 for 63,672 records (8.7 records per interval; harts 3 and 4 alone in the
+  same run 15.9), with the thread's IPC that of the harts alone (0.250).
 - Redundant-thread mode, tests (`top_rtm_smoke`, `top_rtm_base`, `top_rtm_other_writer`,
   `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`, `top_rtm_irq`, `top_rtm_slack`,
   `top_rtm_ctrl`; `doc/testplan.rst`): they check a pair's one thread of work (records of both
@@ -651,8 +651,8 @@ corruption of the release.
   IRQ entry n is in the queue when a divide n first passes M, and the trailing hart takes the
   interrupt there), a directed kind 6 at each of its two compares (the count-down of
   `top_rtm_mismatch` does not record whether an entry's compare or the caught-up point's found
-  it), the compares of a CSR write's data and of a mark's PC and class, an escalation of a pair, the rollback triggers of a pair other than a
-  mismatch (ROLLBACK commands, parity errors, the watchdog), faults, context-queue pops,
+  it), the compares of a CSR write's data and of a mark's PC and class, an escalation of a
+  pair, the rollback triggers of a pair other than a mismatch (ROLLBACK commands, parity errors, the watchdog), faults, context-queue pops,
   uncached loads and atomics to external memory through the queue, mip read through the queue
   against Spike, a restart of the trailing hart after the leading hart's, and the latency from
   the trailing hart's W cycle to the kill or the mismatch event (no port shows that cycle; the
@@ -716,8 +716,8 @@ corruption of the release.
   `top_rtm_irq`, `top_rtm_slack` and `top_rtm_ctrl` pass (test plan, section Redundant-thread
   mode, with the runs), and so do, with the mode's logic in server-main, the top-level tests
   listed there (the others of `make test` have not run with it). By design: a mismatch on an
-  access that the leading hart performed after commit (and a parity error of the trailing hart before it
-  retires that access) re-executes the access; a restart of one hart of a pair alone, and an
+  access that the leading hart performed after commit (and a parity error of the trailing hart
+  before it retires that access) re-executes the access; a restart of one hart of a pair alone, and an
   abstract register or CSR write of the debugger to one hart, leave the pair out of step; the
   stop order (leading hart first, then the trailing hart at a lag of 0) is the firmware's; the
   leading hart's own checkpoint file is not kept in the mode, so firmware restarts both harts
@@ -735,7 +735,7 @@ corruption of the release.
   injections on 2 jobs at 84fe741), and was stopped to free the machine; every injection run
   passed (measured-results table). 2,060 injections remain at 84fe741 (the run folder resumes
   only in the same tree). No campaign ran with the write-back D-cache, the memory self-test, the
-  clock gating or the redundant-thread hooks: their new flops (among them each clock gate's
+  clock gating or the redundant-thread mode: their new flops (among them each clock gate's
   enable flop, whose upset opens or closes its gate for one cycle) are not in any figure. The
   reduced campaign (255 injections) passed at revision 0db8e44.
 - Fault injection, compute core: in the reduced campaign one upset of hart 3's fetch PC (bit
@@ -841,7 +841,7 @@ corruption of the release.
   flop arrays below the RAM wrapper's macro threshold, about 25,000 cells per hart; the
   performance monitors 10,817 cells per hart). The loop runs between two layout parts, so its
   real figure is the complex's; no `make synth` of the complex ran at this revision, and not
-  with the clock gating or the redundant-thread hooks.
+  with the clock gating or the redundant-thread mode.
 - Compute front end alone (`make synth SYNTH_TOP=idscp_fe_top`, server-main, generic 30 %
   port budgets): worst slack -18.04 ps (61.77 ps before the fetch-port turns) on the
   thread-select path from `seg_attr_i` at the 30 % input budget through the BTB into a PC
@@ -1138,11 +1138,10 @@ corruption of the release.
 - Not built: of the next release's features, packed SIMD; of its second set, none. Built in
   this revision (server-main only): Zba, Zbb, Zbc and Zbs, AXI exclusives, the instruction
   trace encoder, the hardware performance monitors, the recovery unit with checkpoint and
-  rollback, the write-back D-cache, the memory built-in self-test with the TCM row remap, and
-  the architectural clock gating, and the redundant-thread mode of hart pairs. Packed SIMD needs
-  an instruction-set
-  simulator with the P extension draft for its commit-log comparison: the Spike of the PyPI
-  package `spike` that the tests use (0.0.5.dev20) has none: it takes the letter P in its ISA
+  rollback, the write-back D-cache, the memory built-in self-test with the TCM row remap, the
+  architectural clock gating and the redundant-thread mode of hart pairs. Packed SIMD needs an
+  instruction-set simulator with the P extension draft for its commit-log comparison: the Spike
+  of the PyPI package `spike` that the tests use (0.0.5.dev20) has none: it takes the letter P in its ISA
   string but decodes no P instruction (ADD8, encoding 0x48B50577, traps as illegal; checked by
   hand), and it rejects the subset name Zpn.
 - Write-back D-cache: a store of a write-back segment whose W stage finds no free MSHR (or a
