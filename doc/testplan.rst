@@ -2485,30 +2485,31 @@ ends its run for the bench as a hart's own exit word does. The firmware ``cc_rtm
 command words of the recovery tests, starts a pair by one RESTART write with both bits and one RUN
 write, and counts the mismatch records it takes. The scoreboard checks the leading hart, and every
 hart alone, against the reference model and the thread's Spike log through the rollbacks (undo
-journal); the pair's start, a restart before the hart's first record at its entry, does not end
-the Spike comparison (a later restart does). The trailing hart is not stepped through a model
-(its stores are not memory writes, its loads are the leading hart's): its records are kept, a
-rollback record drops its last D, and at the end its kept records must equal the leading hart's
-record by record (PC, instruction, trap and cause, register and value, memory address, byte
-enables and store data) and the thread's Spike log. The k-th rollback records of the two harts
-must have the same checkpoint PC and trigger code and keep the same number of records (the common
-checkpoint). After every record of a pair the lead of the leading hart must be at most 128
-records, Q records that make an LVQ entry and C stores that make an SCQ entry (section Slack and
-stalls). A pair that a test puts out of step (a restart of one of its harts alone, whose results
-the chapter leaves undefined until both harts are restarted together) has its records counted,
-not checked, until each hart's first record after the restart of both; its mismatch events in
-that time are not among the expected ones (each must still be a corrected event of the trailing
-hart, and RTM_STATUS counts them). Common checks of every test: the firmware's verdict; per thread
-its result, done word, buffer CRC32, output words and their CRC32 in memory against values
-computed in the bench from the program's specification (IEEE 802.3 CRC32); every store of a
-thread into its external data written over AXI exactly once, per doubleword in order, with the
-byte enables and data of the leading hart's kept store; the mismatch events (``ERR_SRC_RTM``:
-corrected, the trailing hart, the kinds expected), one corrected recovery event of the trailing
-hart per rollback record, none of a leading hart, no escalation; RTM_STATUS of both pairs at rest
-after the run (the bit, the mismatch count and last kind, no lag, empty queues). Figures
-(reported, no target): per pair in the mode from start to end, the thread's IPC (the leading
-hart's records from its first record to the trailing hart's last) and the trailing hart's delay
-at the end.
+journal); the pair's start, a restart before the hart's first record at its entry, does not end the
+Spike comparison (a later restart does). The trailing hart is not stepped through a model (its
+stores are not memory writes, its loads are the leading hart's): its records are kept, a rollback
+record drops its last D, and at the end its kept records must equal the leading hart's record by
+record (PC, instruction, trap and cause, register and value, memory address, byte enables and store
+data) and the thread's Spike log. The k-th rollback records of the two harts must have the same
+checkpoint PC and trigger code and keep the same number of records (the common checkpoint). After
+every record of a pair the lead of the leading hart must be at most 128 records, Q records that make
+an LVQ entry (accesses, faults, interrupts, non-deterministic CSR reads and marks: CSR marks, and an
+interval mark after K = 16 records without an entry, held stores apart, the count starting again at
+a pair reset and a rollback) and C stores that make an SCQ entry (section Slack and stalls). A pair
+that a test puts out of step (a restart of one of its harts alone, whose results the chapter leaves
+undefined until both harts are restarted together) has its records counted, not checked, until each
+hart's first record after the restart of both; its mismatch events in that time are not among the
+expected ones (each must still be a corrected event of the trailing hart, and RTM_STATUS counts
+them). Common checks of every test: the firmware's verdict; per thread its result, done word, buffer
+CRC32, output words and their CRC32 in memory against values computed in the bench from the
+program's specification (IEEE 802.3 CRC32); every store of a thread into its external data written
+over AXI exactly once, per doubleword in order, with the byte enables and data of the leading hart's
+kept store; the mismatch events (``ERR_SRC_RTM``: corrected, the trailing hart, the kinds expected),
+one corrected recovery event of the trailing hart per rollback record, none of a leading hart, no
+escalation; RTM_STATUS of both pairs at rest after the run (the bit, the mismatch count and last
+kind, no lag, empty queues). Figures (reported, no target): per pair in the mode from start to end,
+the thread's IPC (the leading hart's records from its first record to the trailing hart's last) and
+the trailing hart's delay at the end.
 
 .. list-table::
    :header-rows: 1
@@ -2587,52 +2588,46 @@ at the end.
        trailing hart cleared), RTM_CTRL = 0, and both harts restarted alone (hart 2 as its own
        thread 2, results right, its stores once over AXI, as those of threads 3 and 4).
 
-Each test names in its header the faults that it catches. Not covered by these tests: the
-mismatch kind 3 (interrupt point), which no program of the tests can provoke: the trailing hart
-issues its instruction n only after the leading hart's record n has retired, so an IRQ entry n
-is in the LVQ when the first pass of a divide n is checked in M, and the trailing hart takes the
-interrupt there instead of at the divide's completion (a force inside the pair's checks would
-be needed);
-escalation of a pair; the rollback triggers other than a mismatch on a pair (ROLLBACK commands,
-parity errors, the watchdog); faults through the LVQ (``err_load_4``); context-queue pops,
-uncached loads and atomics to external memory (AXI exclusives) under the mode (of the device
-loads only the interrupt handler's reads of mtime and T_CLAIM in ``top_rtm_irq``); reads
-of mip through the LVQ (Spike's own timer sets its timer bit, so ``rtm_work_amo``, compared with
-Spike, does not read mip); the restart of the trailing hart some cycles after the leading hart's
-(the chapter leaves a restart of one hart alone undefined); the latency from the trailing
-hart's W cycle to the kill and to the mismatch event (the W cycle of a mismatching instruction
-has no record and no port shows it: the tests report the cycles from the event to the rollback
-records); the pair IPC of a pair alone and of two pairs without interrupts (the figures are of
-the tests' runs, with four harts sharing the core).
+Each test names in its header the faults that it catches. Not covered by these tests: the mismatch
+kind 3 (interrupt point), which no program of the tests can provoke: the trailing hart issues its
+instruction n only after the leading hart's record n has retired, so an IRQ entry n is in the LVQ
+when the first pass of a divide n is checked in M, and the trailing hart takes the interrupt there
+instead of at the divide's completion (a force inside the pair's checks would be needed); the kind 4
+(sequence) as an expected event (``top_rtm_ctrl``'s out-of-step time gives one, which it does not
+check); escalation of a pair; the rollback triggers other than a mismatch on a pair (ROLLBACK
+commands, parity errors, the watchdog); faults through the LVQ (``err_load_4``); context-queue pops,
+uncached loads and atomics to external memory (AXI exclusives) under the mode (of the device loads
+only the interrupt handler's reads of mtime and T_CLAIM in ``top_rtm_irq``); reads of mip through
+the LVQ (Spike's own timer sets its timer bit, so ``rtm_work_amo``, compared with Spike, does not
+read mip); the restart of the trailing hart some cycles after the leading hart's (the chapter leaves
+a restart of one hart alone undefined); the latency from the trailing hart's W cycle to the kill and
+to the mismatch event (the W cycle of a mismatching instruction has no record and no port shows it:
+the tests report the cycles from the event to the rollback records); the pair IPC of a pair alone
+and of two pairs without interrupts (the figures are of the tests' runs, with four harts sharing the
+core).
 
 Runs of these tests (seed 1, server-main; ``make test TESTS=top_rtm``):
 
 * With ``Cfg.rtm`` = 0 (this tree): every test fails its first check (``rtm_built``) and no
   other (KNOWN).
-* With ``Cfg.rtm`` = 1 in server-main (set in a test tree only), on this revision's RTL:
-  ``top_rtm_smoke``, ``top_rtm_base``, ``top_rtm_other_writer``, ``top_rtm_atomic``,
-  ``top_rtm_irq``, ``top_rtm_slack`` and ``top_rtm_ctrl`` pass; ``top_rtm_mismatch`` and
-  ``top_rtm_csr_mismatch`` fail on the design faults of README, Known issues. Figures of that
-  run: ``top_rtm_base`` 63,672 records of each hart of pair (1,2), compared with each other and
-  63,616 of them with Spike, 1,672 stores of each thread written once over AXI, the largest lead
-  6 records, 2 LVQ and 2 SCQ entries, thread IPC 0.250 (harts 3 and 4 alone: 0.250, four harts
-  on the core); ``top_rtm_smoke`` 74,476 records of each hart of the pair; ``top_rtm_atomic``
-  16 AMO, 8 LR, 8 successful and 8 failed SC and 27 counter-read records of the trailing hart,
-  the atomic words right; ``top_rtm_other_writer`` 1,281 buffer words rewritten, 1,099 loads of
-  the trailing hart after a rewrite that followed the leading hart's load; ``top_rtm_irq`` 18
-  interrupts of each hart of each pair at the same record positions, thread IPC 0.249 and 0.248;
-  ``top_rtm_slack`` with hart 2 halted RTM_STATUS[0] LVQ 13 (a stall point, Q - 3), SCQ 0, lag
-  63, equal to the lead in the retire streams, the largest lead 68 records; ``top_rtm_ctrl`` one
-  mismatch (kind 4) and one rollback of each hart while the pair was out of step, none after.
-  ``top_rtm_mismatch``: its three mismatch events have the expected kinds and PCs, each with
-  its two rollback records at a common checkpoint (trailing hart 3, 13 and 3 cycles after the
-  event, leading hart 2, 12 and 2), but the trailing hart's ``mhartid`` read at the start reaches
-  the next instruction with its own id (records compared: its stack pointer is hart 2's) and the
-  rollback after the kind-2 mismatch brings the injected a0 into the leading hart (reference
-  model and Spike, hart 1's record 7,798: load address 0x8003_22E8 for 0x8003_22D8).
-  ``top_rtm_csr_mismatch``: its kind-5 event at the read of minstret, the two rollback records
-  (trailing hart 3 cycles after the event), the re-execution, RTM_STATUS[0] and the firmware's
-  record are right; it fails on the same ``mhartid`` read at the start (records compared).
+* With ``Cfg.rtm`` = 1 in server-main (set in a test tree only), on this revision's RTL: all nine
+  pass. ``top_rtm_base``: 63,672 records of each hart of pair (1,2), compared with each other
+  and 63,616 of them with Spike (each hart), 1,672 stores of each thread written once over AXI,
+  the largest lead 6 records, 2 LVQ and 2 SCQ entries, thread IPC 0.250 (harts 3 and 4 alone:
+  0.250; four harts on the core). ``top_rtm_smoke``: 74,476 records of each hart of the pair.
+  ``top_rtm_atomic``: 16 AMO, 8 LR, 8 successful and 8 failed SC and 27 non-deterministic CSR
+  read records of the trailing hart, the atomic words right. ``top_rtm_other_writer``: 1,281
+  buffer words rewritten, 1,114 loads of the trailing hart after a rewrite that followed the
+  leading hart's load. ``top_rtm_mismatch``: events of kinds 1, 2 and 6 at the expected PCs,
+  each hart's rollback record 3 (trailing) and 2 (leading) cycles after each event, 42,618
+  records of the trailing hart compared with the leading hart's and with Spike, RTM_STATUS[0]
+  0x0000_0E03. ``top_rtm_csr_mismatch``: the kind-5 event at the read of minstret, the trailing
+  hart's rollback record 3 cycles after it, RTM_STATUS[0] 0x0000_0D01. ``top_rtm_irq``: 18
+  interrupts of each hart of each pair at the same record positions, thread IPC 0.249 per pair.
+  ``top_rtm_slack``: with hart 2 halted RTM_STATUS[0] LVQ 13 (a stall point, Q - 3), SCQ 0, lag
+  63, equal to the lead in the retire streams; the largest lead 68 records and 14 LVQ entries.
+  ``top_rtm_ctrl``: one mismatch (kind 4) and one rollback of each hart while the pair was out
+  of step, none after the restart of both.
 * Planted faults, each in a copy of this tree outside it: the store compare that never reports
   a mismatch (``idscp_rcv_pair``, the SCQ check) makes ``top_rtm_mismatch`` fail: no mismatch
   event in any of the three loops, no rollback, RTM_STATUS count 0, the pair's records differ.

@@ -24,8 +24,13 @@
 // * slack (section Slack and stalls), from the retire streams after every record of the pair:
 //   the leading hart's lead in records (the lag, at most 128), in records that make a load value
 //   queue entry (loads, AMO, LR, SC, stores performed after commit, access faults, interrupts,
-//   reads of the non-deterministic CSRs; at most Q) and in stores that make a store compare
-//   queue entry (at most C).
+//   reads of the non-deterministic CSRs, and the marks: a trap by the instruction's own
+//   exception, an MRET, a CSR write, and the first record after K records without an entry,
+//   held stores not counted, K = RCV_INTERVAL's reset value L / 2; at most Q) and in stores that
+//   make a store compare queue entry (at most C). Both harts' records are classified alike, the
+//   count since the last entry starting again at a pair reset and at a rollback (where the
+//   design's count may go on, the marks counted here are fewer: the bound is then checked on
+//   fewer entries, never on more).
 // A record that a later rollback drops is never compared between the harts: a divergence that
 // the design detects and rolls back is the mode's function. A restart pulse of either hart of a
 // pair is a pair reset (pulse_restart(), from the probes): both harts' kept records and counts
@@ -53,6 +58,7 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
   int unsigned lead_of[MaxHarts];  // trailing hart -> its leading hart (0: not a trailing hart)
   int unsigned trail_of[MaxHarts];  // leading hart -> its trailing hart (0: not a leading hart)
   idscp_top_retire_item kept[MaxHarts][$];  // records of a pair's hart not undone by a rollback
+  bit kept_lvq[MaxHarts][$];  // per kept record: it makes (consumes) an LVQ entry
   pair_rb_t pair_rb[MaxHarts][$];
   idscp_spike_log trail_spike[MaxHarts];  // Spike log of the trailing hart's thread
   int unsigned pair_compared[MaxHarts];  // per trailing hart: records compared with the leading's
@@ -67,6 +73,8 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
   // in each and in records (sampled after every record of either hart), with the bounds.
   int unsigned n_lvq[MaxHarts];
   int unsigned n_scq[MaxHarts];
+  int unsigned since_entry[MaxHarts];  // records since the last LVQ entry (held stores apart)
+  int unsigned mark_interval;  // K: records without an entry before an interval mark
   int unsigned max_lvq_slack[MaxHarts];
   int unsigned max_scq_slack[MaxHarts];
   int unsigned max_rec_slack[MaxHarts];
@@ -99,6 +107,7 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
       pair_checked[h] = 1'b0;
       n_lvq[h] = 0;
       n_scq[h] = 0;
+      since_entry[h] = 0;
       pair_reset_pending[h] = 1'b0;
       pair_reset_cycle[h] = 0;
       pair_resets[h] = 0;
@@ -112,8 +121,9 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
       max_scq_slack[h] = 0;
       max_rec_slack[h] = 0;
     end
-    lvq_entries = mem.cfg.rtm_lvq_entries;
-    scq_entries = mem.cfg.rtm_scq_entries;
+    lvq_entries   = mem.cfg.rtm_lvq_entries;
+    scq_entries   = mem.cfg.rtm_scq_entries;
+    mark_interval = mem.cfg.rcv_log_entries / 2;
   endfunction
 
   // A CSR instruction on a CSR whose reads the trailing hart takes from the LVQ (mhartid, mip,
@@ -148,15 +158,68 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
     return r.rollback !== 1'b1 && !r.trap && r.mem_valid && r.mem_write && !lvq_kind(r);
   endfunction
 
+  // A CSR instruction that writes a CSR (CSRRW and CSRRWI always; the set and clear forms with a
+  // source other than x0 or an immediate other than 0).
+  static function bit csr_write(word_t insn);
+    if (insn[1:0] != 2'b11 || insn[6:0] != 7'h73) return 1'b0;
+    case (insn[14:12])
+      3'b001, 3'b101: return 1'b1;
+      3'b010, 3'b011, 3'b110, 3'b111: return insn[19:15] != 5'd0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // The record is a CSR mark (a record with a CSR effect that makes no other entry): a trap by
+  // the instruction's own exception, an MRET, a CSR write.
+  static function bit csr_mark(idscp_pkg::retire_t r);
+    if (r.rollback === 1'b1 || lvq_kind(r)) return 1'b0;
+    if (r.trap) return 1'b1;
+    return r.insn == idscp_riscv_pkg::INSN_MRET || csr_write(r.insn);
+  endfunction
+
+  // The next record r of hart h makes (consumes) an LVQ entry: an access, fault, interrupt or
+  // CSR entry, a CSR mark, or an interval mark (the first record after K records without an
+  // entry, held stores apart).
+  protected function bit makes_entry(int unsigned h, idscp_pkg::retire_t r);
+    if (r.rollback === 1'b1) return 1'b0;
+    if (lvq_kind(r) || csr_mark(r)) begin
+      since_entry[h] = 0;
+      return 1'b1;
+    end
+    if (scq_kind(r)) return 1'b0;
+    if (since_entry[h] >= mark_interval) begin
+      since_entry[h] = 0;
+      return 1'b1;
+    end
+    since_entry[h]++;
+    return 1'b0;
+  endfunction
+
   // Kept-record counts of hart h: a record enters (dir = 1) or is dropped (dir = -1).
-  protected function void count_kept(int unsigned h, idscp_pkg::retire_t r, int dir);
-    if (lvq_kind(r)) n_lvq[h] += dir;
-    if (scq_kind(r)) n_scq[h] += dir;
+  protected function void count_kept(int unsigned h, bit lvq, bit scq, int dir);
+    if (lvq) n_lvq[h] += dir;
+    if (scq) n_scq[h] += dir;
+  endfunction
+
+  // A record of hart h kept, and one dropped by a rollback.
+  protected function void push_kept(int unsigned h, idscp_top_retire_item it);
+    bit e = makes_entry(h, it.r);
+    kept[h].push_back(it);
+    kept_lvq[h].push_back(e);
+    count_kept(h, e, scq_kind(it.r), 1);
+  endfunction
+
+  protected function void pop_kept(int unsigned h);
+    idscp_top_retire_item x = kept[h].pop_back();
+    bit e = kept_lvq[h].pop_back();
+    count_kept(h, e, scq_kind(x.r), -1);
   endfunction
 
   protected function void clear_counts(int unsigned h);
     n_lvq[h] = 0;
     n_scq[h] = 0;
+    kept_lvq[h].delete();
+    since_entry[h] = 0;
   endfunction
 
   protected static function int unsigned lead_by(int unsigned a, int unsigned b);
@@ -260,10 +323,8 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
                           )
                           ));
     end
-    repeat (d) begin
-      idscp_top_retire_item x = kept[h].pop_back();
-      count_kept(h, x.r, -1);
-    end
+    repeat (d) pop_kept(h);
+    since_entry[h] = 0;
     rb.kept = kept[h].size();
     pair_rb[h].push_back(rb);
   endfunction
@@ -307,8 +368,7 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
     if (d.trap && d.cause[31]) irqs[h]++;
     note_events(h, it);
     note_thread_exit(h, it);
-    kept[h].push_back(it);
-    count_kept(h, d, 1);
+    push_kept(h, it);
     sample_slack(h, it.cycle);
   endfunction
 
@@ -527,8 +587,7 @@ class idscp_top_rtm_sb extends idscp_top_rcv_sb;
     super.check(it);
     note_thread_exit(h, it);
     if (h < MaxHarts && trail_of[h] != 0) begin
-      kept[h].push_back(it);
-      count_kept(h, it.r, 1);
+      push_kept(h, it);
       sample_slack(trail_of[h], it.cycle);
     end
   endfunction

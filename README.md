@@ -637,24 +637,25 @@ corruption of the release.
   harts against each other, the leading hart against the model and Spike from its start, every
   store once over AXI, results), loads under another writer, AMO, LR and SC (success and
   failure) in the DTCM and counter reads through the load value queue, interrupts, the slack
-  bounds under debug halts, the mismatch kinds 1, 2, 4 and 5 with the pair's rollback, the
+  bounds under debug halts, the mismatch kinds 1, 2, 5 and 6 with the pair's rollback, the
   register rules and the start, stop and restart protocol (a restart of the trailing hart alone
   leaves the pair unchecked until both harts are restarted together, as the chapter leaves its
   results undefined). Not covered: the mismatch kind 3 (interrupt point), which no program can
   provoke (the trailing hart issues instruction n only after the leading hart's record n, so an
   IRQ entry n is in the queue when a divide n first passes M, and the trailing hart takes the
-  interrupt there), an escalation of a pair, the rollback triggers of a pair other than a
-  mismatch (ROLLBACK commands, parity errors, the watchdog), faults, context-queue pops,
-  uncached loads and atomics to external memory through the queue, mip read through the queue
-  against Spike, a restart of the trailing hart after the leading hart's, and the latency from
-  the trailing hart's W cycle to the kill or the mismatch event (no port shows that cycle; the
-  tests report the cycles from the event to each hart's rollback record, and the thread's IPC
-  with four harts on the core). The trailing hart is not stepped through a reference model: its
-  kept records are compared with the leading hart's and with Spike at the end of the run, so a
-  divergence is reported at the end, not at its record. `top_rtm_other_writer` and
-  `top_rtm_csr_mismatch` compare the pair with the reference model, not with Spike (a log of
-  the program's first buffer; a loop that a testbench write ends). In `top_rtm_ctrl` only the
-  stores of the harts alone are counted on AXI (the pair's thread runs several times there).
+  interrupt there), the kind 4 (sequence) as an expected event, an escalation of a pair, the
+  rollback triggers of a pair other than a mismatch (ROLLBACK commands, parity errors, the
+  watchdog), faults, context-queue pops, uncached loads and atomics to external memory through
+  the queue, mip read through the queue against Spike, a restart of the trailing hart after the
+  leading hart's, and the latency from the trailing hart's W cycle to the kill or the mismatch
+  event (no port shows that cycle; the tests report the cycles from the event to each hart's
+  rollback record, and the thread's IPC with four harts on the core). The trailing hart is not
+  stepped through a reference model: its kept records are compared with the leading hart's and
+  with Spike at the end of the run, so a divergence is reported at the end, not at its record.
+  `top_rtm_other_writer` and `top_rtm_csr_mismatch` compare the pair with the reference model,
+  not with Spike (a log of the program's first buffer; a loop that a testbench write ends). In
+  `top_rtm_ctrl` only the stores of the harts alone are counted on AXI (the pair's thread runs
+  several times there).
 - Recovery unit, design: the architecture places the writable CSRs in the SECDED checkpoint
   file; this revision does not copy them there. Every CSR change ends an interval, so the hart's
   CSR flops always hold the checkpoint's CSR values and a rollback needs no CSR restore, but
@@ -708,11 +709,10 @@ corruption of the release.
   `top_rtm_base`, `top_rtm_other_writer`, `top_rtm_atomic`, `top_rtm_mismatch`,
   `top_rtm_csr_mismatch`, `top_rtm_irq`, `top_rtm_slack` and `top_rtm_ctrl` fail their check
   `rtm_built` (known-issue marks). With the field set in server-main (in a test tree, this
-  revision's RTL): seven of them pass; `top_rtm_mismatch` fails on the two design faults above
-  (its three mismatch events and the pair's rollback records are right), `top_rtm_csr_mismatch`
-  on the first (its kind-5 event and rollback are right); a rollback that waited for a commit
-  in progress left the leading hart without its rollback record (seen on an earlier state of
-  the mode's RTL). The existing tests run on the mode's hooks with the
+  revision's RTL) all nine pass (test plan, section Redundant-thread mode: runs). A rollback that
+  waited for a commit in progress left the leading hart without its rollback record on an
+  earlier state of the mode's RTL (recovery chapter, Verification status; not seen in these
+  runs). The existing tests run on the mode's hooks with the
   field 0, where they reduce to constants (`make test` of this revision; test plan, section
   Redundant-thread mode). By design: a mismatch on an access that the
   leading hart performed after commit (and a parity error of the trailing hart before it
