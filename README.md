@@ -643,26 +643,27 @@ corruption of the release.
   harts against each other, the leading hart against the model and Spike from its start, every
   store once over AXI, results), loads under another writer, AMO, LR and SC (success and
   failure) in the DTCM and counter reads through the load value queue, interrupts, the slack
-  bounds under debug halts, the mismatch kinds 1, 2, 4, 5 and 6 with the pair's rollback, the
+  bounds under debug halts, the mismatch kinds 1, 2, 5 and 6 with the pair's rollback, the
   register rules and the start, stop and restart protocol (a restart of the trailing hart alone
   leaves the pair unchecked until both harts are restarted together, as the chapter leaves its
   results undefined). Not covered: the mismatch kind 3 (interrupt point), which no program can
   provoke (the trailing hart issues instruction n only after the leading hart's record n, so an
   IRQ entry n is in the queue when a divide n first passes M, and the trailing hart takes the
-  interrupt there), a directed kind 6 at each of its two compares (the count-down of
-  `top_rtm_mismatch` does not record whether an entry's compare or the caught-up point's found
-  it), the compares of a CSR write's data and of a mark's PC and class, an escalation of a
-  pair, the rollback triggers of a pair other than a mismatch (ROLLBACK commands, parity errors, the watchdog), faults, context-queue pops,
-  uncached loads and atomics to external memory through the queue, mip read through the queue
-  against Spike, a restart of the trailing hart after the leading hart's, and the latency from
-  the trailing hart's W cycle to the kill or the mismatch event (no port shows that cycle; the
-  tests report the cycles from the event to each hart's rollback record, and the thread's IPC
-  with four harts on the core). The trailing hart is not stepped through a reference model: its
-  kept records are compared with the leading hart's and with Spike at the end of the run, so a
-  divergence is reported at the end, not at its record. `top_rtm_other_writer` and
-  `top_rtm_csr_mismatch` compare the pair with the reference model, not with Spike (a log of
-  the program's first buffer; a loop that a testbench write ends). In `top_rtm_ctrl` only the
-  stores of the harts alone are counted on AXI (the pair's thread runs several times there).
+  interrupt there), the kind 4 (sequence) as an expected event, a directed kind 6 at each of its
+  two compares (the count-down of `top_rtm_mismatch` does not record whether an entry's compare
+  or the caught-up point's found it), the compares of a CSR write's data and of a mark's PC and
+  class, an escalation of a pair, the rollback triggers of a pair other than a mismatch
+  (ROLLBACK commands, parity errors, the watchdog), faults, context-queue pops, uncached loads
+  and atomics to external memory through the queue, mip read through the queue against Spike, a
+  restart of the trailing hart after the leading hart's, and the latency from the trailing
+  hart's W cycle to the kill or the mismatch event (no port shows that cycle; the tests report
+  the cycles from the event to each hart's rollback record, and the thread's IPC with four harts
+  on the core). The trailing hart is not stepped through a reference model: its kept records are
+  compared with the leading hart's and with Spike at the end of the run, so a divergence is
+  reported at the end, not at its record. `top_rtm_other_writer` and `top_rtm_csr_mismatch`
+  compare the pair with the reference model, not with Spike (a log of the program's first
+  buffer; a loop that a testbench write ends). In `top_rtm_ctrl` only the stores of the harts
+  alone are counted on AXI (the pair's thread runs several times there).
 - Recovery unit, design: the architecture places the writable CSRs in the SECDED checkpoint
   file; this revision does not copy them there. Every CSR change ends an interval, so the hart's
   CSR flops always hold the checkpoint's CSR values and a rollback needs no CSR restore, but
@@ -717,8 +718,9 @@ corruption of the release.
   mode, with the runs), and so do, with the mode's logic in server-main, the top-level tests
   listed there (the others of `make test` have not run with it). By design: a mismatch on an
   access that the leading hart performed after commit (and a parity error of the trailing hart
-  before it retires that access) re-executes the access; a restart of one hart of a pair alone, and an
-  abstract register or CSR write of the debugger to one hart, leave the pair out of step; the
+  before it retires that access) re-executes the access; a restart of one hart of a pair
+  alone, and an abstract register or CSR write of the debugger to one hart, leave the pair out
+  of step; the
   stop order (leading hart first, then the trailing hart at a lag of 0) is the firmware's; the
   leading hart's own checkpoint file is not kept in the mode, so firmware restarts both harts
   after clearing a pair's bit. The queues are flops (per pair 16 x 155 and 8 x 76 bits, and two
