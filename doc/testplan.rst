@@ -2625,7 +2625,8 @@ Runs of these tests (seed 1, server-main; ``make test TESTS=top_rtm``):
   rollback record 3 cycles after it, RTM_STATUS[0] 0x0000_0D01. ``top_rtm_irq``: 18 interrupts
   of each hart of each pair at the same record positions, thread IPC 0.249 per pair.
   ``top_rtm_slack``: with hart 2 halted RTM_STATUS[0] LVQ 13 (a stall point, Q - 3), SCQ 0, lag
-  63, equal to the lead in the retire streams. ``top_rtm_ctrl``: one mismatch (kind 4) and one
+  63, equal to the lead in the retire streams; the largest lead 68 records and 14 LVQ entries.
+  ``top_rtm_ctrl``: one mismatch (kind 4) and one
   rollback of each hart while the pair was out of step, none after the restart of both.
 * Planted faults, each in a copy of this tree outside it: the store compare that never reports
   a mismatch (``idscp_rcv_pair``, the SCQ check) makes ``top_rtm_mismatch`` fail: no mismatch

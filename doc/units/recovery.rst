@@ -901,9 +901,11 @@ Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
 * A rollback that waited for a commit in progress (one, in a run of ``top_rtm_mismatch``
   before the test's program kept its readers apart from the writes): both harts presented
   their rollback records and the pair's 18,330 records agreed with each other and Spike.
-* The existing top-level tests with the mode's logic in server-main (no pair in the mode):
-  ``top_rand_mt``, ``top_rand_cmp``, ``top_ipc4``, the eleven ``top_rcv_*`` tests,
-  ``top_crc_ext`` and ``top_dbg`` pass.
+* The existing tests with the mode's logic in server-main (no pair in the mode): every other
+  server-main top-level test (among them the eleven ``top_rcv_*`` tests and the fault-injection
+  samples ``top_seu_*``) and the compute pipeline's unit tests pass, but for the two that fail
+  only their known-issue checks (``top_cg_rand``, ``top_trace_ram_drop``; README, Known
+  issues).
 * Not run: a directed kind 6 at each of its two compares (an entry's, the caught-up point's),
   the compares of a CSR write's data and of a mark's PC and class, the behaviours that the test
   plan lists as not covered, and a synthesis or timing run of the pair logic.

@@ -715,16 +715,19 @@ corruption of the release.
 - Redundant-thread mode (server-main): the nine tests `top_rtm_smoke`, `top_rtm_base`,
   `top_rtm_other_writer`, `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`,
   `top_rtm_irq`, `top_rtm_slack` and `top_rtm_ctrl` pass (test plan, section Redundant-thread
-  mode, with the runs), and so do, with the mode's logic in server-main, the top-level tests
-  listed there (the others of `make test` have not run with it). By design: a mismatch on an
+  mode, with the runs). With the mode's logic in server-main every other server-main top-level
+  test passes but the two of known issues that fail their marked checks (`top_cg_rand`,
+  `top_trace_ram_drop`), and so do the compute pipeline's server-main unit tests (`cmp_*`) and
+  the fault-injection samples (`top_seu_*`); the bring-up tests have not run with this
+  revision's RTL (bring-up has no recovery unit, and the new terms of the compute pipeline are
+  generated only with `Cfg.rtm`). By design: a mismatch on an
   access that the leading hart performed after commit (and a parity error of the trailing hart
   before it retires that access) re-executes the access; a restart of one hart of a pair
   alone, and an abstract register or CSR write of the debugger to one hart, leave the pair out
-  of step; the
-  stop order (leading hart first, then the trailing hart at a lag of 0) is the firmware's; the
-  leading hart's own checkpoint file is not kept in the mode, so firmware restarts both harts
-  after clearing a pair's bit. The queues are flops (per pair 16 x 155 and 8 x 76 bits, and two
-  32-bit signature registers). No synthesis or timing run of the mode; the paths to watch are
+  of step; the stop order (leading hart first, then the trailing hart at a lag of 0) is the
+  firmware's; the leading hart's own checkpoint file is not kept in the mode, so firmware
+  restarts both harts after clearing a pair's bit. The queues are flops (per pair 16 x 155 and
+  8 x 76 bits, and two 32-bit signature registers). No synthesis or timing run of the mode; the paths to watch are
   the M-stage checks (three candidate entries per queue, with the signature candidates: two
   signature steps and a 32-bit equality) with their late select by the W record, the
   signature step after the leading hart's W-stage write data (from the load-store unit's
