@@ -460,7 +460,10 @@ RCV_ENABLE         0x000          bits 1..N RW    RO    bit h: checkpointing of 
                                   set                   (taken at the hart's next start)
 RCV_INTERVAL       0x004          L / 2     RW    RO    [6:0] records per interval, 0 =
                                                         none (255 at most); above L - 5
-                                                        acts as L - 5
+                                                        acts as L - 5; for a pair in
+                                                        redundant-thread mode: records
+                                                        between two load value queue
+                                                        entries (0 acts as L - 5)
 RCV_WDT_ENABLE     0x008          0         RW    RO    bit h: the watchdog stage-1
                                                         time-out of hart h rolls it back
 RTM_CTRL           0x00C          0         RW    RO    bit p: pair p (harts 2p + 1 and
@@ -470,7 +473,11 @@ RTM_CTRL           0x00C          0         RW    RO    bit p: pair p (harts 2p 
                                                         leaves it and answers with error
                                                         (``Cfg.rtm`` only)
 RTM_STATUS[p]      0x010 + 4 p    0         RO    RO    [7:0] mismatches (saturating),
-                                                        [10:8] kind of the last mismatch,
+                                                        [10:8] kind of the last mismatch
+                                                        (0 none, 1 store, 2 access, 3
+                                                        interrupt point, 4 sequence, 5
+                                                        CSR, 6 register-write
+                                                        signature),
                                                         [11] the pair's RTM_CTRL bit,
                                                         [18:12] LVQ entries in use,
                                                         [23:19] SCQ entries in use,
@@ -486,9 +493,9 @@ RCV_STATUS[h]      0x104 +        0         RO    RO    [1:0] state (0 run, 1 co
 ================== ============== ========= ===== ===== =================================
 
 Writes to the read-only registers are ignored and answered with an error; the other bits of the
-RW registers read 0 and ignore writes. Without ``Cfg.rtm`` (both shipped configurations in this
-revision; bringup-min has no recovery window at all) the offsets 0x00C to 0x01F answer with
-error; with it, the RTM_STATUS slots of pairs above N / 2 - 1 do.
+RW registers read 0 and ignore writes. Without ``Cfg.rtm`` (bringup-min has no recovery window at
+all) the offsets 0x00C to 0x01F answer with error; with it (server-main), the RTM_STATUS slots of
+pairs above N / 2 - 1 do.
 
 Memory self-test (0x0021_8000)
 ------------------------------
