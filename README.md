@@ -456,7 +456,7 @@ The customer's targets are at server-main.
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 10,161 = 3 x 3,387 (605 of the bits are the performance monitors); context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,074 = 3 x 2,358; interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,077 = 3 x 359; register-bus private segment 4,656 = 3 x 1,552 (with the memory self-test's block); status block 180 = 3 x 60 (19 of the bits are the write-back D-cache's commands and scrubber registers) (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
-| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,808 s of simulation, 4,153 s of synthesis, wall clock); netlist of 282,897 cells synthesized at revision c797c23 (the release 1.0 RTL as corrected, the layout parts kept as modules); this revision's bring-up RTL differs from it (the next release's struct fields and ports, constant in bring-up), so `make gls` here synthesizes again: not run | `make gls GLS_SYNTH=1` |
+| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,044 s of synthesis, 31 s of compilation, 2,912 s of simulation, wall clock, beside other work); netlist of 292,105 cells synthesized at revision 7a78236 (with the memory self-test block's read-data fix; later revisions change the RTL only by the redundant-thread mode, which bring-up does not build) | `make gls GLS_SYNTH=1` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, Known issues) | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.0 % / 97.9 % (all 278 test results, CI rehearsal with the corrected tests rerun) | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (281 of 281) | `make coverage` |
