@@ -17,8 +17,9 @@ bringup-min: Zba, Zbb, Zbc and Zbs on the compute harts, AXI exclusives for LR.W
 the instruction trace encoder, hardware performance monitors on every hart, the hardware
 checkpoint and rollback of the compute harts (recovery unit), the write-back D-cache, the memory
 built-in self-test with the TCM row remap, the architectural clock gating and the
-redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout and
-gate-level figures are of the release 1.0 RTL (bring-up, which has none of those features). Its measured figures,
+redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout is of
+the release 1.0 RTL, its gate-level run of this revision's bring-up RTL (bring-up has none of
+those features). Its measured figures,
 each with the make target that measured it, are under "Measured results"; what is missing or
 missed is under "Known issues".
 
