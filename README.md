@@ -466,6 +466,7 @@ The customer's targets are at server-main.
 | SEU reduced campaign (5 bits per group, 5 words per array: 255 injections), scrubber pass, copied golden runs with early stop, revision 0db8e44 (before the release corrections and the next-release features): P_FAIL control core / compute core before and after recovery / supervision units / array upsets neither logged nor overwritten | 0 / - / 0 / 0 | 0 (95 % interval 0 to 0.52) / 0.12 (0 to 0.36) and 0.02 (0 to 0.06; one upset not recovered, known issues) / 0 (0 to 0.52) / 0 (2 logged, 3 overwritten) | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
 | Fault-injection campaign `make seu`, stopped after 500 of its 3,060 injections (10 bits of each flop group, 10 frames each, and 9 array upsets), revision 8d9abab (the release 1.0 RTL as corrected): P_FAIL control core / compute core before and after recovery / context queue / supervision units / other flops; array upsets neither logged nor overwritten | 0 / - / - / 0 / - ; 0 | 0 (95 % interval 0 to 0.31) / 0 and 0 (0 to 0.31) / 0 (0 to 0.31) / 0 (0 to 0.31) / 0 (91 injections); 0 (4 logged, 5 overwritten) | `make seu SEU_JOBS=5` (stopped), `make seu SEU_REPORT_ONLY=1` |
 | Fault-injection campaign `make seu`, stopped after 1,000 of its 3,060 injections (20 bits of each flop group so far, 10 frames each, and 19 array upsets), revision 84fe741 (with the recovery unit and the performance monitors; before the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks): P_FAIL control core / compute core before and after recovery / context queue / supervision units / other flops; array upsets neither logged nor overwritten | 0 / - / - / 0 / - ; 0 | 0 (95 % interval 0 to 0.17, 200 injections) / 0 and 0 (0 to 0.17) / 0 (0 to 0.17) / 0 (0 to 0.17, 191 injections) / 0 (0 to 0.18, 190 injections); 0 (11 logged, 8 overwritten) | `make seu SEU_JOBS=2` (stopped), `make seu SEU_REPORT_ONLY=1` |
+| Fault-injection campaign `make seu`, stopped after 1,200 of its 3,060 injections (24 bits of each flop group so far, 10 frames each, and 23 array upsets), revision 1f8c94c (with the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks with the mode's field 0; before the memory self-test block's read-data fix, the clock gates' reset term, the write-back D-cache's exclusive-sequence fixes and the redundant-thread mode in server-main): P_FAIL control core / compute core before and after recovery / context queue / supervision units / other flops; array upsets neither logged nor overwritten | 0 / - / - / 0 / - ; 0 | 0 (95 % interval 0 to 0.14, 240 injections) / 0 and 0 (0 to 0.14, 240) / 0 (0 to 0.14, 237) / 0 (0 to 0.15, 230) / 0 (0 to 0.15, 230); 0 (14 logged, 9 overwritten) | `make seu SEU_JOBS=4` (stopped), `make seu SEU_REPORT_ONLY=1` |
 | Fault-injection copied golden runs with early stop against runs of their own to the end, 51 injections over every group (revision 79544e3) | identical results | 0 differences in any field; 20 runs matched a checkpoint and ended as predicted | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
 | Fault-injection cost per injection (`SEU_JOBS=2`, load about 20): runs of their own / copied with early stop | - | 14.29 / 8.93 CPU-seconds (full campaign about 7.6 CPU-hours) | `make seu` (`cost.txt` of the run folder) |
 | Fault-injection runs with the back-door boot against full AXI boots, 82 injections (revision 6c676f2, the earlier firmware sweep) | identical classes | 0 differences, identical run lengths | `dv/seu/run_seu.py --compare` (`doc/seu.rst`) |
@@ -728,14 +729,15 @@ corruption of the release.
 - Not finished: the full fault-injection campaign (`make seu`, 3,060 injections with the
   supervision group; about 7.6 CPU-hours with the copied golden runs and the early stop). It ran
   at revision 8d9abab (the release 1.0 RTL as corrected) to 500 injections and at revision
-  84fe741 (with the recovery unit and the performance monitors) to 1,000 injections, each time
-  in a copy of the tree beside a layout and other builds (about 10 minutes per batch of 100
-  injections on 2 jobs at 84fe741), and was stopped to free the machine; every injection run
-  passed (measured-results table). 2,060 injections remain at 84fe741 (the run folder resumes
-  only in the same tree). No campaign ran with the write-back D-cache, the memory self-test, the
-  clock gating or the redundant-thread mode: their new flops (among them each clock gate's
-  enable flop, whose upset opens or closes its gate for one cycle) are not in any figure. The
-  reduced campaign (255 injections) passed at revision 0db8e44.
+  84fe741 (with the recovery unit and the performance monitors) to 1,000 injections and at
+  revision 1f8c94c (with the write-back D-cache, the memory self-test, the clock gating and the
+  redundant-thread hooks, the mode's field 0) to 1,200 injections, each time in a copy of the
+  tree beside a layout and other builds (about 10 minutes per batch of 100 injections on 2 to 4
+  jobs), and was stopped to free the machine; every injection run passed (measured-results
+  table). 1,860 injections remain at 1f8c94c (the run folder resumes only in the same tree). No
+  campaign ran with the redundant-thread mode on (server-main sets it since): its queues,
+  signatures and checks are not in any figure. The reduced campaign (255 injections) passed at
+  revision 0db8e44.
 - Fault injection, compute core: in the reduced campaign one upset of hart 3's fetch PC (bit
   31 of `u_cmp.u_fetch.u_fe.pc_q[2]`, frame 2) was not recovered by the watchdog restart (class
   `CLS_NOT_RECOVERED`: a result wrong or the hart abandoned after one restart; the same bit in
