@@ -607,8 +607,9 @@ corruption of the release.
 - Clock gating, fault injection: the enable flop of each behavioural clock gate (a falling-edge
   flop) is a target of the campaign's flop groups like any other flop; an upset of it opens or
   closes its gate for one cycle (in the cell: a latch upset), which can drop one write of a
-  register file, fetch buffer, return stack, divider, fill buffer or debug register. The
-  campaign's figures have not been rerun with the gates.
+  register file, fetch buffer, return stack, divider, fill buffer or debug register. Of the
+  campaign, only its stopped run at revision 1f8c94c (1,200 of 3,060 injections, all passed)
+  had the gates; whether its sample drew an enable flop was not counted.
 - Recovery unit, tests: the parity-stop cases of `cmp_directed`, `top_fw_kill` and `top_emu`
   test the stop on harts started with checkpointing disabled (their RCV_ENABLE bit cleared
   before the start); a parity error on a hart with checkpointing active rolls it back, which
