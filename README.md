@@ -613,8 +613,8 @@ by review or by the tests. Each line gives its reason. No line is a known hang o
 corruption of the release.
 
 - Clock gating, timing and synthesis: the enables are a few gates after flops (the chapters
-  name them), so that they settle in the first half of the cycle as the cell needs; no
-  synthesis or timing run of this revision confirms it (no `make synth` of server-main), and the
+  name them), so that they settle in the first half of the cycle as the cell needs; in the complex's synthesis at 897ca17 (synthesis table) every
+  enable but the reset term (below it, with the unbuffered reset net) meets its check, and the
   layout flow's clock-tree synthesis through the ASAP7 ICG cells has not been run (bring-up,
   the laid-out configuration, has no gate). The simulation cannot show an enable that settles
   late: the behavioural cell samples it at the falling edge with zero delays.
@@ -684,8 +684,8 @@ corruption of the release.
   that may already be performed waits for that access's completion, without a bound of its own:
   an AXI access ends by the AXI manager's response time-out (none with TIMEOUT = 0), a
   context-queue pop on an empty queue by a word, the queue's abort or a restart (the quiesce
-  time-out forces a restart of a hart that does not quiesce). No synthesis or timing
-  run of the unit yet; the paths to watch are the held-store compare of the M-stage load (into
+  time-out forces a restart of a hart that does not quiesce). In the complex's synthesis at 897ca17 (synthesis table) the
+  redundant-thread path above runs through the unit; the paths to watch are the held-store compare of the M-stage load (into
   the store buffer's overlap output) and the rollback kill (into every kill term of its hart).
   Memory ordering with checkpointing: a hart's stores become visible to the other harts and the
   buses only at the commit of their interval (by default within 16 records, earlier at a park,
@@ -710,8 +710,8 @@ corruption of the release.
   lost). The result registers are single flops (an upset changes a reported result); the fence
   and the control-core hold each need two flops to flip. The spare rows, the register files,
   the predictor, the BTB and the cache valid bits (flops) are not in the test. One spare row per
-  TCM RAM; the remap moves no contents (firmware restores the row). Not synthesized or timed
-  (`make synth` not run); the paths to watch are the select broadcast from the controller into
+  TCM RAM; the remap moves no contents (firmware restores the row). In the complex's synthesis at 897ca17 (synthesis table)
+  no failing path runs through the self-test's logic; the paths to watch are the select broadcast from the controller into
   each collar's RAM-port multiplexer, the 312-bit compare and lowest-bit search of the D-cache
   data collars (two register stages) and the remap row compare on the TCM RAM address (into a
   flop). The layout's port budgets (`syn/idscp_budgets.sdc`) are not regenerated for the new
@@ -736,7 +736,8 @@ corruption of the release.
   of step; the stop order (leading hart first, then the trailing hart at a lag of 0) is the
   firmware's; the leading hart's own checkpoint file is not kept in the mode, so firmware
   restarts both harts after clearing a pair's bit. The queues are flops (per pair 16 x 155 and
-  8 x 76 bits, and two 32-bit signature registers). No synthesis or timing run of the mode; the paths to watch are
+  8 x 76 bits, and two 32-bit signature registers). In the complex's synthesis at 897ca17 (synthesis table) the mode's path from the run controller's hart state into a
+  recovery unit's held-store queue misses by 244.30 ps (46 endpoints); the paths to watch are
   the M-stage checks (three candidate entries per queue, with the signature candidates: two
   signature steps and a 32-bit equality) with their late select by the W record, the
   signature step after the leading hart's W-stage write data (from the load-store unit's
@@ -861,8 +862,8 @@ corruption of the release.
   226,316 cells, 28,335 flops (the recovery unit's held stores, logs and checkpoint files are
   flop arrays below the RAM wrapper's macro threshold, about 25,000 cells per hart; the
   performance monitors 10,817 cells per hart). The loop runs between two layout parts, so its
-  real figure is the complex's; no `make synth` of the complex ran at this revision, and not
-  with the clock gating or the redundant-thread mode.
+  real figure is the complex's: in the complex's synthesis at 897ca17 (synthesis table) no failing endpoint is on
+  it.
 - Compute front end alone (`make synth SYNTH_TOP=idscp_fe_top`, server-main, generic 30 %
   port budgets): worst slack -18.04 ps (61.77 ps before the fetch-port turns) on the
   thread-select path from `seg_attr_i` at the 30 % input budget through the BTB into a PC
@@ -1105,7 +1106,7 @@ corruption of the release.
   Sscofpmf extension lets software write it; here software clears the overflow bits instead, so
   that no overflow is lost: compute pipeline chapter, section Overflow). The counters and event
   taps were synthesized and timed before placement only as parts of `idscp_cc_core` and
-  `idscp_cp_top` (synthesis table; no `make synth` of the complex with them). In bring-up (no performance monitors) a whole-design Yosys synthesis, run by
+  `idscp_cp_top` (synthesis table) and in the complex's synthesis at 897ca17 (synthesis table), where no failing path ends in them. In bring-up (no performance monitors) a whole-design Yosys synthesis, run by
   hand, gives the same flops and 43 more gates than before the feature (565,019 against
   564,976; not traced): a disabled feature leaves a few cells. The retire scoreboard compares
   minstret with Spike after adding Spike's five boot-ROM records per hart. No test expects a
@@ -1188,7 +1189,8 @@ corruption of the release.
   same ID: hart 0, epoch 0, the entry index) then waits at the D-cache's memory port with the
   fills behind it until the late response arrives or firmware retires the table (D-cache
   chapter, Known limitations).
-- Write-back D-cache: the new paths are not timed (`make synth` not run), and the bring-up
+- Write-back D-cache: in the complex's synthesis at 897ca17 (synthesis table) no failing path runs through the D-cache's new
+  logic but the redundant-thread path's passage through its W stage; the bring-up
   netlist's seven generic gates more than before the feature were counted before the feature's
   last corrections and not traced. The fault-injection generator counts the scrubber's checks
   and the rows pushed into the eviction buffer as checks of the D-cache arrays, but no sample
