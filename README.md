@@ -1106,7 +1106,8 @@ corruption of the release.
   Sscofpmf extension lets software write it; here software clears the overflow bits instead, so
   that no overflow is lost: compute pipeline chapter, section Overflow). The counters and event
   taps were synthesized and timed before placement only as parts of `idscp_cc_core` and
-  `idscp_cp_top` (synthesis table) and in the complex's synthesis at 897ca17 (synthesis table), where no failing path ends in them. In bring-up (no performance monitors) a whole-design Yosys synthesis, run by
+  `idscp_cp_top` (synthesis table) and in the complex's synthesis at 897ca17, whose 54 failing endpoints in the
+  control core's CSRs (synthesis table) were not traced to or away from the counters. In bring-up (no performance monitors) a whole-design Yosys synthesis, run by
   hand, gives the same flops and 43 more gates than before the feature (565,019 against
   564,976; not traced): a disabled feature leaves a few cells. The retire scoreboard compares
   minstret with Spike after adding Spike's five boot-ROM records per hart. No test expects a
