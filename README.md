@@ -711,7 +711,8 @@ corruption of the release.
   and the control-core hold each need two flops to flip. The spare rows, the register files,
   the predictor, the BTB and the cache valid bits (flops) are not in the test. One spare row per
   TCM RAM; the remap moves no contents (firmware restores the row). In the complex's synthesis at 897ca17 (synthesis table)
-  no failing path runs through the self-test's logic; the paths to watch are the select broadcast from the controller into
+  20 endpoints at ITCM macro pins fail by up to 28.46 ps, on paths from the compute pipeline
+  that may pass the collars' RAM-port multiplexers (not traced); the paths to watch are the select broadcast from the controller into
   each collar's RAM-port multiplexer, the 312-bit compare and lowest-bit search of the D-cache
   data collars (two register stages) and the remap row compare on the TCM RAM address (into a
   flop). The layout's port budgets (`syn/idscp_budgets.sdc`) are not regenerated for the new
