@@ -1964,6 +1964,14 @@ in the record; a store/AMO access fault outside the TCMs and external memory).
        so the load clears the way after the update's read). No update writes its row and dirty
        bit into a way that is not valid (check ``wb_race_store``), and word 0 then reads the
        store's value.
+   * - ``dc_wbev`` (server-main, own bench)
+     - ``idscp_dc_wbev`` alone, 20,000 cycles of random eviction buffer and pipeline events in
+       phases of their own densities, a reset in the middle: every cycle's output against the
+       bench's model of the D-cache chapter's rule (the eviction buffer's event first; a
+       pipeline event at once, or held and sent whole in the first cycle without an eviction
+       buffer event; a further one takes the register as the held one leaves, or is dropped).
+       Fails when a case of the rule was never made. Not checked: the events' sources in the
+       D-cache (the merge alone).
 
 Results (seed 1, server-main, this revision, with the recovery unit and the performance
 monitors; checkpointing is on from reset, so every store of the ``top_wb_*`` programs is held

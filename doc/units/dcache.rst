@@ -747,8 +747,9 @@ SECDED syndrome. Each kind has one pending record; an event of a kind already pe
 (counted by the EMU as overflow only when it reaches it). The eviction buffer and the store update
 pipeline (line operations, scrubber) raise events of both kinds; when both raise one of a kind in
 the same cycle, the eviction buffer's reaches the record first and the pipeline's is held and
-follows in the next cycle without an eviction buffer event (``idscp_dc_wbev``; a further pipeline
-event of the kind while one is held is dropped).
+follows in the first cycle without an eviction buffer event (``idscp_dc_wbev``; a further pipeline
+event of the kind that arrives while one is held takes the register when the held one goes out in
+that cycle, and is dropped when the held one stays behind another eviction buffer event).
 
 The exclusive-access event (``Cfg.axi_exclusive`` = 1 only) is a record of the AXI manager's
 source (``src = ERR_SRC_AXI``, AXI chapter, syndrome table): ``syndrome[2:0]`` 6 when an
