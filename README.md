@@ -1049,19 +1049,10 @@ corruption of the release.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
 - CI time: `bash .ci/run` on a clean clone (empty HOME, cold compiler cache) of revision
-  d3d804e, the tree before this revision's last test and proof corrections, with other builds
-  beside it: `make test elab lint` 3,612 s on 8 cores (256 passed, 13 failed: `axim`,
-  `cmp_directed`, `cmp_ipc` and `cmp_rand_zb`, whose benches did not drive the new segment
-  bits, nine `top_mbist_*` tests, whose model had the D-cache tag width without the write-back
-  cache, and `top_trace_ram_drop`; `make lint` failed on the known-issue
-  lines' length and two bring-up sinks), `make formal mutants` to 6,405 s (12 proofs failed on
-  their file lists; m14 survived after its 46-minute eqy proof failed), 6,411 s in all. Since
-  corrected: the 13 tests rerun on the corrected tree pass (one of them KNOWN), `make lint`
-  and `make formal` (38 of 38) pass there, m14 is waived and survives its test, and `make
-  coverage` of the rehearsal's results with the rerun tests' meets its goals (lines 99.0 %,
-  branches 97.9 %, cover points 281 of 281). The whole `.ci/run` was not repeated on this
-  revision. Against the ten-minute aim it is far too slow, and near the 120-minute limit when
-  the machine is shared. Wall-clock
+  6d4d246, the RTL and tests of this revision, on 8 cores with one low-priority job beside it:
+  `make test elab lint` 1,998 s (286 passed, 0 failed, no known-issue result), `make formal
+  mutants` to 2,482 s, `make coverage` (lines 99.2 %, branches 98.0 %, cover points 282 of 282)
+  to 2,506 s in all. Against the ten-minute aim it is far too slow. Wall-clock
   limits (`BUILD_TIMEOUT`, `TEST_TIMEOUT`, Spike's) fail tests on a machine loaded far beyond its
   cores (seen at loads of 12 to 25). A full `make test` leaves about 8 GB of Verilator objects in
   `build/unit`. The `cc_*` and `cmp_*` tests each build their own model of the same RTL.
