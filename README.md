@@ -459,8 +459,8 @@ The customer's targets are at server-main.
 | Formal proofs | all proved | 38 of 38 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,044 s of synthesis, 31 s of compilation, 2,912 s of simulation, wall clock, beside other work); netlist of 292,105 cells synthesized at revision 7a78236 (with the memory self-test block's read-data fix; later revisions change the RTL only by the redundant-thread mode, which bring-up does not build) | `make gls GLS_SYNTH=1` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, Known issues) | `make mutants` |
-| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.0 % / 97.9 % (all 278 test results, CI rehearsal with the corrected tests rerun) | `make coverage` |
-| Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (281 of 281) | `make coverage` |
+| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.2 % / 98.0 % (all 286 test results of the CI run of 6d4d246) | `make coverage` |
+| Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (282 of 282) | `make coverage` |
 | SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 5 overwritten, 3 of them in cache lines invalid at the end) | `make test TESTS=top_seu` |
 | SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
 | SEU reduced campaign (5 bits per group, 5 words per array: 255 injections), scrubber pass, copied golden runs with early stop, revision 0db8e44 (before the release corrections and the next-release features): P_FAIL control core / compute core before and after recovery / supervision units / array upsets neither logged nor overwritten | 0 / - / 0 / 0 | 0 (95 % interval 0 to 0.52) / 0.12 (0 to 0.36) and 0.02 (0 to 0.06; one upset not recovered, known issues) / 0 (0 to 0.52) / 0 (2 logged, 3 overwritten) | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
