@@ -835,7 +835,13 @@ corruption of the release.
   the same design gave 3.99 with 8 stall cycles, all in the window's first 115 cycles: the four
   cold streams start in step, their four demand misses hold all four MSHRs, and the last hart's
   next line is requested after an entry frees; from the third line on the harts drift apart and
-  no cycle is lost. Where the 19 stall cycles of this revision fall was not traced. Two designs
+  no cycle is lost. The 19 stall cycles of this revision, traced by a probe, all fall in the
+  window's first 216 cycles: 12 loads parked in W 1 to 9 cycles before their doubleword arrives
+  (the four cold streams' demand misses hold every MSHR, the entries free 3 cycles apart, and
+  a stream's second line is requested 2 to 8 cycles after one frees: a prefetch waits for its
+  stream's next load in W, behind the request spacing), 3 younger loads of a hart issued before
+  its load parks, and 4 cycles of the replay guard (a load whose doubleword arrives in its own W
+  cycle parks and replays). Two designs
   were measured: the earlier fill path (entry held until two cycles after its array write, paced
   requests) gave 3.78, the present one (entry free at its last beat, line-write register,
   unspaced requests) 3.99 and 3.98; other prefetch rules tried with it gave 9 and 8 stall cycles.
