@@ -32,6 +32,7 @@ module tb_top_tests;
   `include "top_rcv/idscp_top_rcv_probes.svh"
   `include "top_mbist/idscp_top_mbist_probes.svh"
   `include "top_mbist_common/idscp_top_mbist_probes.svh"
+  `include "top_rcv_ecc/idscp_top_rcv_ecc_probes.svh"
   `include "top_rtm/idscp_top_rtm_probes.svh"
   `include "top_cg/idscp_top_cg_probes.svh"
 

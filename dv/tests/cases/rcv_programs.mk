@@ -30,6 +30,11 @@ $(eval $(call sw_program,rcv_seq,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_seq.S,,$(SW_
 # Full recovery buffer (top_rcv_full): hart 1 alone, with its Spike log.
 $(eval $(call sw_program,rcv_full,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_full.S,,$(SW_DRV)))
 $(eval $(call sw_spike,rcv_full,$(SPIKE_MEM_EXT)))
+# SECDED of the recovery log and the checkpoint file (top_rcv_ecc): harts 1..4, each started
+# alone by the testbench, no Spike log (the program waits in WFIs for the testbench's ROLLBACK
+# commands; Spike's WFI waits for an interrupt).
+$(eval $(call sw_program,rcv_ecc,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_ecc.S,-DCMP_HARTS=0x1E,\
+  $(SW_DRV)))
 # Random programs on harts 1..4 at once with rollbacks (top_rcv_rand): the generator's
 # multi-hart streams with traps (SW_RAND_MT, programs.mk), one Spike process per hart.
 $(eval $(call sw_rand,rand_rcv_1,CMP,link_cmp_ext.ld,$(SW_RAND_MT) --seed 21))
