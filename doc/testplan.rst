@@ -1735,6 +1735,34 @@ errors (right after an access until the rollback; permanently).
        record per command and hart, each with its EMU event; every record against the model and
        the hart's Spike log through the rollbacks (exceptions and SC outcomes as in
        ``top_rand_mt``); verdicts, result words, final external memory.
+   * - ``top_rcv_ecc``
+     - SECDED of the recovery log and the checkpoint file (``rcv_ecc.S`` on harts 1..4 under
+       ``cc_rcv``, each hart started alone by a RUN write so that its events meet no other hart's in
+       the EMU bank; no Spike log: the program sleeps in two WFIs, which Spike ends only by an
+       interrupt, until a ROLLBACK command wakes it at the checkpoint after the WFI). The
+       error-injection block has no control for these RAMs (Error management unit chapter, section
+       Registers (error injection block)), so the probes
+       (``dv/unit/top_rcv_ecc/idscp_top_rcv_ecc_probes.svh``) flip codeword bits of the behavioural
+       arrays: in the log entry of the one write of x10 in the interval before the first WFI,
+       between the entry's write and the commit's read, and, while the hart sleeps, in a checkpoint
+       word that the next restore reads. Hart 1: data bit 7 of the log entry, then data bit 20 of
+       checkpoint word 10; hart 2: check bit 3 of the log entry, then data bit 3 of word 0 (the
+       checkpoint PC). Checks: one corrected recovery event per error (syndrome [2:0] = 5 or 6,
+       [7:3] the register number, addr a checkpoint PC: for the log the commit point committed or
+       the one before it, which the chapter does not tell apart; for the checkpoint file the
+       rollback record's PC), the EMU bank's record (source, severity, hart, address, syndrome) and
+       its corrected count, the codeword of checkpoint word 10 and RCV_CKPT_PC after the commit, the
+       PC of the first record after the restore, and x3..x31 as each restore wrote them (the program
+       stores them after each wake-up) against the values the test computes from the program's
+       constants. Hart 3: data bits 4 and 30 of the log entry; hart 4: data bits 1 and 22 of
+       checkpoint word 10, read by the restore of a ROLLBACK command: one uncorrected recovery event
+       (syndrome [2:0] = 0, [8] = 1, for the checkpoint word [7:3] = 10; the commit's escalation
+       presents no rollback record), no corrected SECDED event, no record and no cycle of rc_status
+       running between the event and the firmware's restart through the context queue, the control
+       core's EMU interrupt pending at or after the event, the bank's record; the restarted harts
+       run the program again and their registers are right. Every rollback record has its corrected
+       event; every record against the reference model; the firmware took two escalation records and
+       made two restarts.
    * - ``top_ipc4``
      - With checkpointing on in server-main: the four-hart CRC32 figure and its target of 0.85
        aggregate IPC (Top level).
@@ -1777,6 +1805,23 @@ stores), harts that never resumed after a rollback (the log occupancy left at 32
 after a discard, RCV_STATUS), a rollback record whose D counted an interval's records modulo 64
 (``top_rcv_hold``: D = 19 after 275 records), and a ROLLBACK command to a halted hart dropped
 where the chapter then said it waited (the chapter now drops it; ``top_rcv_dbg`` follows it).
+
+``make test TESTS="top_rcv_ecc"`` (seed 1, server-main, this revision): passes, 103 checks;
+``make test TESTS="top_rcv top_rcv_parity top_rcv_rc4"`` then passes all twelve ``top_rcv_*``
+tests.
+The corrected event of a log entry carried the checkpoint PC of the commit point being
+committed (after the WFI), 5 cycles after the WFI's record (cycles of the EMU's event port);
+the restore's corrected event followed the rollback's by 4 cycles for word 0 and by 14 for
+word 10; the commit's escalation came 7 cycles after the WFI's record and the restore's 14
+cycles after the rollback's event, and the firmware's restarts 679 and 920 cycles after the
+escalations. The bank's records read by the test had their valid bit already cleared by the
+firmware, their fields kept. With three faults planted at once in a scratch copy of the RTL
+(the commit writing the log entry's data uncorrected, the restore writing the checkpoint
+word's data uncorrected, the commit's double-bit flag tied to 0) the test failed 18 of its 90
+checks that ran: ``ckpt_after_commit`` (checkpoint word 10 of hart 1 0x6d81b16dc9 for
+0x7481b16d49), ``snapshot`` (x10 of hart 1 0x81b16dc9 after the first restore), the retire
+scoreboard at the store of x10, ``ckpt_resume`` (hart 2 resumed at 0x800002a2 for 0x800002aa),
+``log_ue_escalation`` (no uncorrected event of hart 3), then the harts' verdicts.
 
 Tests of release 1.0's behaviour that the recovery chapter changes in server-main follow it
 there and keep what they tested (bringup-min, without the unit, is unchanged):
