@@ -3,20 +3,28 @@
  * memory, link_cmp_rcv.ld). Every hart runs the same code:
  * - x3..x31 but x10 (ra and sp are kept) take the values ECC_V(r), a CSR write (a commit point)
  *   after every four, so that no commit is long; twelve nops let the last commit end;
- * - a CSR write B0 (a commit point), two nops, the marker hint addi x0, x0, 0x5EC, then the one
- *   write of x10 of its interval (add x10, x8, x9: x10 = ECC_V(8) + ECC_V(9)), whose log entry
- *   the testbench corrupts, three nops, and a WFI (W1): its retire is the commit point whose
- *   commit reads that entry. The hart sleeps (no interrupt is enabled) until the testbench's
- *   ROLLBACK command rolls it back to the checkpoint after W1, which wakes it: the registers are
- *   then the checkpoint file's;
+ * - a CSR write B0 (a commit point), two nops and a WFI (W0): its commit writes only the
+ *   checkpoint PC. The hart sleeps (no interrupt is enabled) until the testbench's ROLLBACK
+ *   command rolls it back to the checkpoint after W0, which wakes it; meanwhile the testbench may
+ *   arm the injection registers of the hart's log and checkpoint file;
+ * - 160 nops: no register write and, with RCV_INTERVAL = 0 (set by the testbench), no commit
+ *   point, so that the firmware has taken the EMU record of the W0 rollback before the commit
+ *   below reports its event;
+ * - the marker hint addi x0, x0, 0x5EC, then the one write of x10 of its interval (add x10, x8,
+ *   x9: x10 = ECC_V(8) + ECC_V(9)), the first log write after W0, whose log entry the testbench
+ *   corrupts, three nops, and a WFI (W1): its retire is the commit point whose commit reads that
+ *   entry and writes checkpoint word 10 (the first checkpoint write after W0), then word 0. The
+ *   hart sleeps until a ROLLBACK command rolls it back to the checkpoint after W1: the registers
+ *   are then the checkpoint file's;
  * - snapshot 1: x3..x31 stored at sp - 256 + 4 (r - 3), then a second WFI (W2); the testbench
  *   corrupts a word of the checkpoint file while the hart sleeps and wakes it by a ROLLBACK
  *   command, whose restore reads the word;
  * - snapshot 2: x3..x31 stored at sp - 128 + 4 (r - 3); AUX(h) = x10, RESULT(h) = the CRC32 check
  *   value and DONE(h) = the done word, as the firmware expects; main returns 0.
- * Between the two WFIs and after W2 no register is written before the snapshot's stores, so each
- * snapshot holds the values the restore wrote. A hart restarted through the context queue (after
- * an escalation) runs all of it again. No Spike log: Spike's WFI waits for an interrupt. */
+ * Between W0 and the x10 write, between W1 and W2 and after W2 no register is written before the
+ * snapshot's stores, so each snapshot holds the values the restore wrote. A hart restarted
+ * through the context queue (after an escalation) runs all of it again. No Spike log: Spike's
+ * WFI waits for an interrupt. */
 #define ECC_MUL 0x9E3779B9
 #define ECC_XOR 0x5A0F3C00
 #define ECC_V(r) (((ECC_MUL * (r)) ^ ECC_XOR) & 0xFFFFFFFF)
@@ -55,6 +63,10 @@ main:
   csrw mscratch, zero       /* B0 */
   nop
   nop
+  wfi                       /* W0 */
+  .rept 160
+  nop
+  .endr
   addi x0, x0, 0x5EC        /* marker: the next log entry of x10 is corrupted */
   add x10, x8, x9
   nop

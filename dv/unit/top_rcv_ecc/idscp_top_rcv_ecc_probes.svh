@@ -1,11 +1,13 @@
 // idscp_top_rcv_ecc_probes: probes of top_rcv_ecc (idscp_top_rcv_ecc_test). Included in the
 // module tb_top_tests after the probes of top_rcv and top_mbist_common, whose harness instance
-// is u_tb; they run only while rcv_ecc_on is set (by the test). The error-injection block has
-// no control for the recovery unit's log and checkpoint RAMs (EMU chapter: one INJ register per
-// TCM, cache array and register file), so the test corrupts their words through the back door:
-// the behavioural arrays that mbist_get() and mbist_put() of top_mbist_common reach (memory
+// is u_tb; they run only while rcv_ecc_on is set (by the test). Besides the injection registers
+// of the recovery unit's log and checkpoint RAMs, the test corrupts their words through the back
+// door: the behavioural arrays that mbist_get() and mbist_put() of top_mbist_common reach (memory
 // self-test chapter's numbering: checkpoint file of hart h 16 + 2 (h - 1), codeword [38:0];
 // recovery log of hart h 17 + 2 (h - 1), codeword [38:0], destination register [43:39]).
+// * Log writes: after each marker record of hart h, the first write of the hart's log RAM whose
+//   destination register is rcv_ecc_log_rd is logged (rcv_ecc_log_writes: cycle, entry and the
+//   written word, as the RAM's write port carries it).
 // * Log plant (rcv_ecc_log_mask[h] != 0, one shot): after the record of the marker hint
 //   addi x0, x0, 0x5EC of hart h (rcv_ecc.S), the next write of the hart's log RAM whose
 //   destination register is rcv_ecc_log_rd is seen on the RAM's write port at a falling edge
@@ -14,9 +16,8 @@
 //   in its write cycle (recovery unit chapter, Commit), so the first read of the entry sees the
 //   flip. Each plant is logged (rcv_ecc_log_plants) with its cycle, entry and the entry's words
 //   before and after.
-// * Records of every compute hart: the cycles of the marker records, the PC after the last
-//   CSR-write barrier (csrw mscratch, zero) before each marker, every WFI record (cycle and PC)
-//   and the PC of the first record after each rollback record.
+// * Records of every compute hart: the cycles of the marker records, every WFI record (cycle
+//   and PC) and the PC of the first record after each rollback record.
 // Cycles are rcv_cycle (top_rcv probes: clk_core edges after the reset release).
 typedef struct {
   longint unsigned cycle;
@@ -32,7 +33,6 @@ typedef struct {
 
 localparam logic [31:0] RcvEccMarker = 32'h5EC0_0013;  // addi x0, x0, 0x5EC
 localparam logic [31:0] RcvEccWfi = 32'h1050_0073;
-localparam logic [31:0] RcvEccBarrier = 32'h3400_1073;  // csrw mscratch, zero
 localparam int unsigned RcvEccCkptArr = 16;  // + 2 (h - 1): memory self-test numbering
 localparam int unsigned RcvEccLogArr = 17;  // + 2 (h - 1)
 
@@ -43,9 +43,8 @@ bit rcv_ecc_log_watch[MaxHarts];  // marker seen, the entry's write not yet
 bit rcv_ecc_log_due[MaxHarts];  // entry written at the last rising edge: flip it now
 int unsigned rcv_ecc_log_entry[MaxHarts];
 rcv_ecc_plant_t rcv_ecc_log_plants[MaxHarts][$];
+rcv_ecc_plant_t rcv_ecc_log_writes[MaxHarts][$];  // word_old = word_new = the written word
 longint unsigned rcv_ecc_marker_cycles[MaxHarts][$];
-logic [31:0] rcv_ecc_barrier_next[MaxHarts];  // PC after the last barrier record
-logic [31:0] rcv_ecc_b0_pc[MaxHarts];  // that PC at the last marker (the checkpoint PC B0)
 rcv_ecc_rec_t rcv_ecc_wfis[MaxHarts][$];
 bit rcv_ecc_rb_open[MaxHarts];
 rcv_ecc_rec_t rcv_ecc_after_rb[MaxHarts][$];  // first record after each rollback record
@@ -57,9 +56,8 @@ function automatic void rcv_ecc_clear();
     rcv_ecc_log_due[h]   = 1'b0;
     rcv_ecc_log_entry[h] = 0;
     rcv_ecc_log_plants[h].delete();
+    rcv_ecc_log_writes[h].delete();
     rcv_ecc_marker_cycles[h].delete();
-    rcv_ecc_barrier_next[h] = '0;
-    rcv_ecc_b0_pc[h] = '0;
     rcv_ecc_wfis[h].delete();
     rcv_ecc_rb_open[h] = 1'b0;
     rcv_ecc_after_rb[h].delete();
@@ -84,11 +82,9 @@ always @(negedge u_tb.clk_core) begin
         rcv_ecc_after_rb[h].push_back(a);
         rcv_ecc_rb_open[h] = 1'b0;
       end
-      if (!r.trap && r.insn == RcvEccBarrier) rcv_ecc_barrier_next[h] = r.pc + 4;
       if (!r.trap && r.insn == RcvEccMarker) begin
         rcv_ecc_marker_cycles[h].push_back(rcv_cycle);
-        rcv_ecc_b0_pc[h] = rcv_ecc_barrier_next[h];
-        if (rcv_ecc_log_mask[h] != '0) rcv_ecc_log_watch[h] = 1'b1;
+        rcv_ecc_log_watch[h] = 1'b1;
       end
       if (!r.trap && r.insn == RcvEccWfi) begin
         rcv_ecc_rec_t w;
@@ -132,9 +128,16 @@ if (RcvCfg.recovery) begin : g_rcv_ecc_probes
             u_tb.u_dut.u_cmp.u_cp.g_rcv.u_rcv.g_hart[gh].u_hart.u_log.we_i &&
             int'(u_tb.u_dut.u_cmp.u_cp.g_rcv.u_rcv.g_hart[gh].u_hart.u_log.wdata_i[43:39]) ==
                 rcv_ecc_log_rd) begin
-          rcv_ecc_log_entry[gh+1] =
-              int'(u_tb.u_dut.u_cmp.u_cp.g_rcv.u_rcv.g_hart[gh].u_hart.u_log.waddr_i);
-          rcv_ecc_log_due[gh+1] = 1'b1;
+          rcv_ecc_plant_t w;
+          w.cycle = rcv_cycle;
+          w.entry = int'(u_tb.u_dut.u_cmp.u_cp.g_rcv.u_rcv.g_hart[gh].u_hart.u_log.waddr_i);
+          w.word_old = u_tb.u_dut.u_cmp.u_cp.g_rcv.u_rcv.g_hart[gh].u_hart.u_log.wdata_i[43:0];
+          w.word_new = w.word_old;
+          rcv_ecc_log_writes[gh+1].push_back(w);
+          if (rcv_ecc_log_mask[gh+1] != '0) begin
+            rcv_ecc_log_entry[gh+1] = w.entry;
+            rcv_ecc_log_due[gh+1]   = 1'b1;
+          end
           rcv_ecc_log_watch[gh+1] = 1'b0;
         end
       end

@@ -1,45 +1,62 @@
 // idscp_top_rcv_ecc_test: SECDED of the recovery log and the checkpoint file (recovery unit
-// chapter, Rollback: SECDED and Escalation; EMU events). Harts 1..4 run rcv_ecc under the
-// firmware cc_rcv, each started alone by a RUN write (so that the events of one hart do not meet
-// another's in the EMU bank), with checkpointing on and the default interval. The EMU's
-// injection block has no control for these RAMs (EMU chapter, injection registers: the TCMs,
-// the caches and the register files only), so the words are corrupted through the back door
-// (idscp_top_rcv_ecc_probes.svh). Each hart writes x10 once in the interval before a WFI (W1),
-// whose commit point commits it; the probes flip bits of that log entry before the commit reads
-// it. While the hart sleeps in W1 and in a second WFI (W2) the test may flip bits of a checkpoint
+// chapter, Rollback: SECDED and Escalation; EMU events; Error injection), with the errors
+// planted through the back door and through the recovery unit's error-injection registers
+// (EMU chapter, Registers (error injection block): INJ[7 + N + h - 1] the log of hart h,
+// INJ[7 + 2N + h - 1] its checkpoint file). Harts 1..4 run rcv_ecc under the firmware cc_rcv,
+// each started alone by a RUN write (so that the events of one hart do not meet another's in the
+// EMU bank), with checkpointing on and RCV_INTERVAL = 0 (no interval commit points: the
+// program's commit points are its CSR writes and WFIs). Each run of the program sleeps in a WFI
+// (W0) after a commit that writes only the checkpoint PC; the test arms the injections (if any)
+// and wakes the hart by a ROLLBACK command. The first log write after W0 is the one write of
+// x10 before a second WFI (W1), whose commit reads that entry and writes checkpoint word 10 (the
+// first checkpoint write after W0), then word 0; the back-door probes
+// (idscp_top_rcv_ecc_probes.svh) may instead flip bits of that log entry before the commit reads
+// it. While the hart sleeps in W1 and in a third WFI (W2) the test may flip bits of a checkpoint
 // word; a ROLLBACK command then wakes the hart at the checkpoint after the WFI, its restore
-// reading every word. The program stores x3..x31 after each wake-up (snapshots), so the
-// registers that each restore wrote are checked word by word against the values that rcv_ecc.S
-// gives them (computed here), besides the retire stream against the reference model.
-// * Hart 1: log entry of x10, data bit 7 (a single-bit error): the commit corrects it: one
-//   corrected recovery event (syndrome[2:0] = 5, [7:3] = 10, addr = a checkpoint PC: the one
-//   committed, after W1, or the previous one, B0), the EMU bank's record (source, severity,
-//   hart, address, syndrome, read by the firmware's register reads) and its corrected count;
-//   checkpoint word 10 holds the right codeword after the commit (back door) and RCV_CKPT_PC
-//   the PC after W1; the rollback from W1 restores x10 right (snapshot 1). Then checkpoint word
-//   10, data bit 20, flipped while the hart sleeps in W2: the rollback's restore corrects it:
-//   one corrected event (syndrome[2:0] = 6, [7:3] = 10, addr = the rollback record's PC) besides
-//   the rollback's own, the count up by two, snapshot 2 right.
+// reading every word. The program stores x3..x31 after the wake-ups from W1 and W2 (snapshots),
+// so the registers that each restore wrote are checked word by word against the values that
+// rcv_ecc.S gives them (computed here), besides the retire stream against the reference model.
+// Expected codewords are computed here from the SECDED matrix (TCM chapter's numbering: bits
+// 0..31 the data, 32..38 the check bits 0..6; the recovery unit chapter uses it for both RAMs).
+// * Hart 1: log entry of x10, data bit 7 (a single-bit error, back door): the commit corrects
+//   it: one corrected recovery event (syndrome[2:0] = 5, [7:3] = 10, addr = a checkpoint PC: the
+//   one committed, after W1, or the previous one, after W0), the EMU bank's record (source,
+//   severity, hart, address, syndrome, read by the firmware's register reads) and its corrected
+//   count; checkpoint word 10 holds the right codeword after the commit (back door) and
+//   RCV_CKPT_PC the PC after W1; the rollback from W1 restores x10 right (snapshot 1). Then
+//   checkpoint word 10, data bit 20, flipped while the hart sleeps in W2: the rollback's restore
+//   corrects it: one corrected event (syndrome[2:0] = 6, [7:3] = 10, addr = the rollback
+//   record's PC) besides the rollback's own, the count up by two, snapshot 2 right.
 // * Hart 2: the same with check bit 3 (codeword bit 35) of the log entry, and word 0 (the
 //   checkpoint PC), data bit 3, of the checkpoint file: the hart resumes at the right PC.
-// * Hart 3: log entry of x10, data bits 4 and 30 (a double-bit error): the commit escalates:
-//   one uncorrected recovery event (syndrome[2:0] = 0, [8] = 1, addr a checkpoint PC as above),
-//   no rollback record and no corrected SECDED event, no record and no rc_status.running (after
-//   the event's cycle) until the firmware's restart, the control core's EMU interrupt pending at
-//   or after the event, the bank's record; the restarted hart runs the program again (two
-//   wake-ups) and its snapshots are right.
-// * Hart 4: checkpoint word 10, data bits 1 and 22, flipped while the hart sleeps in W2: the
-//   rollback record (trigger 4) and its event, then the restore escalates: one uncorrected
-//   event (syndrome[2:0] = 0, [8] = 1, [7:3] = 10, addr = the rollback record's PC), then as
-//   for hart 3.
+// * Hart 3: log entry of x10, data bits 4 and 30 (a double-bit error, back door): the commit
+//   escalates: one uncorrected recovery event (syndrome[2:0] = 0, [8] = 1, addr a checkpoint PC
+//   as above), no rollback record for it and no corrected SECDED event, no record and no
+//   rc_status.running (after the event's cycle) until the firmware's restart, the control core's
+//   EMU interrupt pending at or after the event, the bank's record. Its second run (injection
+//   registers, armed in W0): the log injection with data bit 13 and the checkpoint injection with
+//   check bit 2 (codeword bit 34): the written log entry is the x10 codeword with bit 13 flipped,
+//   both registers read armed clear after the commit with their other fields kept, the commit's
+//   corrected log event and record as for hart 1, checkpoint word 10 after the commit the
+//   codeword of x10 with bit 34 flipped and word 0 the right codeword (one write took the flip);
+//   the rollback from W1 corrects word 10 (one corrected checkpoint event) and resumes at the PC
+//   after W1; snapshots 1 and 2 right.
+// * Hart 4: checkpoint word 10, data bits 1 and 22, flipped while the hart sleeps in W2 (back
+//   door): the rollback record (trigger 4) and its event, then the restore escalates: one
+//   uncorrected event (syndrome[2:0] = 0, [8] = 1, [7:3] = 10, addr = the rollback record's PC),
+//   then as for hart 3. Its second run: the log injection with data bits 6 and 25: the commit
+//   escalates as for hart 3. Its third run: the checkpoint injection with data bits 0 and 31:
+//   word 10 after the commit is the x10 codeword with both flipped, then the restore of the
+//   wake-up from W1 escalates as in the first run. Its fourth run has no error.
 // At the end: every rollback record has its corrected event (trigger 4) and no other corrected
-// event, escalation or parity event exists; the firmware took two escalation records and made
-// two restarts; the four harts' snapshots, AUX words (x10), verdicts and result words.
+// event, escalation or parity event exists; the firmware took four escalation records and made
+// four restarts; the four harts' snapshots, AUX words (x10), verdicts and result words.
 // Faults caught: a commit or restore that does not correct a single-bit error (a wrong
 // checkpoint word, snapshot or resume PC), a missing, misplaced or wrongly filled corrected
 // event or record, a double-bit error not escalated or escalated without its event, stop,
-// interrupt or record fields, an escalated hart that retires or runs before its restart, and a
-// restore that resumes the hart with a register it did not write from the checkpoint.
+// interrupt or record fields, an escalated hart that retires or runs before its restart, a
+// restore that resumes the hart with a register it did not write from the checkpoint, and an
+// injection register that flips no bit, the wrong bit or the wrong write, or that is not cleared.
 class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
 
   localparam word_t RcRun = idscp_regmap_pkg::RunctlBase + idscp_regmap_pkg::RC_RUN;
@@ -62,6 +79,8 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
   localparam int unsigned StatusPolls = 50;
 
   word_t run_mask = 0;
+  int unsigned esc_recs_seen[MaxHarts];
+  int unsigned esc_running_seen[MaxHarts];
   int unsigned n_checks = 0;
   int unsigned n_failed = 0;
 
@@ -74,7 +93,11 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     cmp_prog   = "rcv_ecc";
     use_spike  = 1'b0;
     check_crc  = 1'b0;
-    max_cycles = 400000;
+    max_cycles = 1000000;
+    foreach (esc_recs_seen[h]) begin
+      esc_recs_seen[h] = 0;
+      esc_running_seen[h] = 0;
+    end
     rcv_ecc_clear();
     rcv_ecc_on = 1'b1;
   endfunction
@@ -339,63 +362,201 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
                        ));
   endfunction
 
+  // ------------------------------------------------------------------ injection registers
+  // INJ[k] of the hart's log (kind 0) or checkpoint file (kind 1): EMU chapter, Registers (error
+  // injection block): 7 fixed arrays, N register files, then the N logs and the N checkpoint
+  // files (server-main: N = 4).
+  static function int unsigned inj_index(int unsigned h, bit ckpt);
+    return 7 + RcvHarts * (ckpt ? 2 : 1) + h - 1;
+  endfunction
+
+  // INJ value that flips the one or two codeword bits of mask: [0] armed, [1] two, [8:2] bit_a
+  // (the lower bit), [15:9] bit_b.
+  static function word_t inj_value(logic [38:0] mask);
+    word_t v = 32'h1;
+    int unsigned n = 0;
+    for (int unsigned i = 0; i < 39; i++) begin
+      if (!mask[i]) continue;
+      if (n == 0) v |= word_t'(i) << 2;
+      else v |= 32'h2 | (word_t'(i) << 9);
+      n++;
+    end
+    return v;
+  endfunction
+
+  // Arms INJ[k] from the control core (a firmware write) and reads it back.
+  task arm_inj(int unsigned h, bit ckpt, logic [38:0] mask);
+    word_t v;
+    word_t a = InjBase + 4 * inj_index(h, ckpt);
+    priv_write(a, inj_value(mask));
+    priv_read(a, v);
+    void'(chk(
+        v == inj_value(
+            mask
+        ),
+        "inj_arm",
+        $sformatf(
+            "hart %0d %s injection INJ[%0d] (0x%08h) reads 0x%08h after the write of 0x%08h",
+            h,
+            ckpt ? "checkpoint" : "log",
+            inj_index(
+                h, ckpt
+            ),
+            a,
+            v,
+            inj_value(
+                mask
+            ))
+    ));
+  endtask
+
+  // INJ[k] after the array's write took the flip: armed clear, the other fields kept.
+  task check_inj_taken(int unsigned h, bit ckpt, logic [38:0] mask);
+    word_t v;
+    priv_read(InjBase + 4 * inj_index(h, ckpt), v);
+    void'(chk(
+        v == (inj_value(
+            mask
+        ) & ~32'h1),
+        "inj_taken",
+        $sformatf(
+            "hart %0d %s injection INJ[%0d] reads 0x%08h after the commit, expected 0x%08h",
+            h,
+            ckpt ? "checkpoint" : "log",
+            inj_index(
+                h, ckpt
+            ),
+            v,
+            inj_value(
+                mask
+            ) & ~32'h1)
+    ));
+  endtask
+
   // ------------------------------------------------------------------ phases
-  // The log plant's commit (W1) of hart h, started now; returns the cycle of the start and W1.
-  task start_with_log_plant(int unsigned h, logic [38:0] mask, output longint unsigned c0,
-                            output rcv_ecc_rec_t w1, output bit ok);
-    c0 = rcv_cycle;
-    rcv_ecc_log_mask[h] = mask;
-    start_hart(h);
-    wait_wfi(h, c0, 1, w1, ok);
+  // The first WFI record of hart h after cycle c0 (W0 of the run that starts at c0).
+  task wait_first_wfi(int unsigned h, longint unsigned c0, output rcv_ecc_rec_t rec, output bit ok);
+    int unsigned t = 0;
+    ok = 1'b0;
+    rec.cycle = 0;
+    rec.pc = '0;
+    while (!ok && t < EventWait) begin
+      for (int i = 0; i < rcv_ecc_wfis[h].size(); i++) begin
+        if (rcv_ecc_wfis[h][i].cycle > c0) begin
+          rec = rcv_ecc_wfis[h][i];
+          ok  = 1'b1;
+          break;
+        end
+      end
+      if (!ok) begin
+        env.wait_cycles(1);
+        t++;
+      end
+    end
+  endtask
+
+  // W0 of the run of hart h that starts at c0: the hart asleep with W0 committed, the injections
+  // of the masks that are not zero armed, then the ROLLBACK command that wakes it.
+  task wake_w0(int unsigned h, longint unsigned c0, logic [38:0] log_mask, logic [38:0] ck_mask,
+               output rcv_ecc_rec_t w0, output bit ok);
+    longint unsigned rb_cycle;
+    word_t st;
+    wait_first_wfi(h, c0, w0, ok);
     void'(chk(
         ok,
         "reach_wfi",
         $sformatf(
-            "hart %0d: W1 retired at cycle %0d, pc 0x%08h", h, w1.cycle, w1.pc)
+            "hart %0d: W0 retired at cycle %0d, pc 0x%08h", h, w0.cycle, w0.pc)
     ));
-    void'(chk(
-        rcv_ecc_log_plants[h].size() == 1 &&
-            rcv_ecc_log_plants[h][0].word_old[43:39] == 5'(PlantReg),
-        "log_plant",
-        $sformatf(
-            "hart %0d: %0d log plant(s) in the entry of x%0d (mask 0x%010h)",
-            h,
-            rcv_ecc_log_plants[h].size(),
-            PlantReg,
-            mask)
-    ));
-  endtask
-
-  // Hart h: a single-bit error in the log entry of x10 (mask), then one in checkpoint word k.
-  task phase_single(int unsigned h, logic [38:0] log_mask, int unsigned k, logic [38:0] ck_mask);
-    longint unsigned c0;
-    longint unsigned c1;
-    longint unsigned rb_cycle;
-    rcv_ecc_rec_t w1;
-    rcv_ecc_rec_t w2;
-    rcv_emu_ev_t e;
-    word_t st;
-    word_t a;
-    word_t syn;
-    word_t cnt0;
-    word_t cnt;
-    word_t ckpt_pc;
-    bit ok;
-    int unsigned n_rb;
-    idscp_report::info(name, $sformatf(
-                       "hart %0d: single-bit log error (mask 0x%010h), then checkpoint word %0d %s",
-                       h,
-                       log_mask,
-                       k,
-                       $sformatf(
-                           "(mask 0x%010h)", ck_mask
-                       )
-                       ));
-    read_bank(st, a, syn, cnt0);
-    start_with_log_plant(h, log_mask, c0, w1, ok);
     if (!ok) return;
     settle(h, st);
-    // The commit's corrected event.
+    if (log_mask != '0) arm_inj(h, 1'b0, log_mask);
+    if (ck_mask != '0) arm_inj(h, 1'b1, ck_mask);
+    wake(h, w0.pc + 4, "W0", rb_cycle);
+  endtask
+
+  // The one log write of x10 after the last marker of hart h (probes): the entry holds x10 with
+  // the bits of mask flipped.
+  function void check_log_write(int unsigned h, logic [38:0] mask, int unsigned n0);
+    rcv_ecc_plant_t w;
+    logic [43:0] expected = {5'(PlantReg), codeword(reg_value(PlantReg)) ^ mask};
+    if (!chk(
+            rcv_ecc_log_writes[h].size() == n0 + 1,
+            "inj_log_write",
+            $sformatf(
+                "hart %0d: %0d log write(s) of x%0d after the marker, expected 1",
+                h,
+                rcv_ecc_log_writes[h].size() - n0,
+                PlantReg)
+        ))
+      return;
+    w = rcv_ecc_log_writes[h][n0];
+    void'(chk(
+        w.word_new == expected,
+        "inj_log_write",
+        $sformatf(
+            "hart %0d: log entry %0d written 0x%011h at cycle %0d, expected 0x%011h (mask 0x%010h)",
+            h,
+            w.entry,
+            w.word_new,
+            w.cycle,
+            expected,
+            mask)
+    ));
+  endfunction
+
+  // The commit of W1 has written checkpoint words 10 (x10 with the bits of mask flipped) and 0
+  // (the PC after W1, no flip).
+  function void check_ckpt_after_commit(int unsigned h, rcv_ecc_rec_t w1, logic [38:0] mask);
+    void'(chk(
+        ckpt_word(
+            h, PlantReg
+        ) == (codeword(
+            reg_value(PlantReg)
+        ) ^ mask),
+        "ckpt_after_commit",
+        $sformatf(
+            "hart %0d: checkpoint word %0d 0x%010h, expected 0x%010h (x%0d = 0x%08h, mask 0x%010h)",
+            h,
+            PlantReg,
+            ckpt_word(
+                h, PlantReg
+            ),
+            codeword(
+                reg_value(PlantReg)
+            ) ^ mask,
+            PlantReg,
+            reg_value(
+                PlantReg
+            ),
+            mask)
+    ));
+    void'(chk(
+        ckpt_word(
+            h, 0
+        ) == codeword(
+            w1.pc + 4
+        ),
+        "ckpt_after_commit",
+        $sformatf(
+            "hart %0d: checkpoint word 0 0x%010h, expected 0x%010h (PC 0x%08h after W1)",
+            h,
+            ckpt_word(
+                h, 0
+            ),
+            codeword(
+                w1.pc + 4
+            ),
+            w1.pc + 4)
+    ));
+  endfunction
+
+  // The corrected log event of the commit of W1 (from cycle c0 on): one, with the register number
+  // and a checkpoint PC (after W1 or after W0), no other SECDED or uncorrected event; the bank's
+  // record.
+  task check_log_ce(int unsigned h, longint unsigned c0, rcv_ecc_rec_t w0, rcv_ecc_rec_t w1);
+    rcv_emu_ev_t e;
+    bit ok;
     wait_event(h, KindLog, c0, ok);
     e = first_of(h, KindLog, c0);
     void'(chk(
@@ -421,93 +582,36 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
             ),
             "expected 1, 0, 0")
     ));
-    if (ok) begin
-      void'(chk(
-          e.syndrome[7:3] == 5'(PlantReg) && e.syndrome[8] == 1'b0 &&
-                    (e.addr == w1.pc + 4 || e.addr == rcv_ecc_b0_pc[h]),
-          "log_ce_event",
-          $sformatf(
-              "hart %0d: event cycle %0d addr 0x%08h syndrome 0x%04h; expected syndrome 0x%04h, %s",
-              h,
-              e.cycle,
-              e.addr,
-              e.syndrome,
-              16'(KindLog | (PlantReg << 3)),
-              $sformatf(
-                  "addr 0x%08h (after W1) or 0x%08h (B0, the checkpoint before)%s",
-                  w1.pc + 4,
-                  rcv_ecc_b0_pc[h],
-                  (e.addr == w1.pc + 4) ? ": after W1" : ((e.addr == rcv_ecc_b0_pc[h]) ?
-                        ": B0" : "")
-              ))
-      ));
-      check_record(h, e, "corrected log entry");
-    end
+    if (!ok) return;
     void'(chk(
-        env.sb.rb_log[h].size() == 0,
+        e.syndrome[7:3] == 5'(PlantReg) && e.syndrome[8] == 1'b0 &&
+                  (e.addr == w1.pc + 4 || e.addr == w0.pc + 4),
         "log_ce_event",
         $sformatf(
-            "hart %0d: %0d rollback records before the first ROLLBACK command",
+            "hart %0d: event cycle %0d addr 0x%08h syndrome 0x%04h; expected syndrome 0x%04h, %s",
             h,
-            env.sb.rb_log[h].size())
-    ));
-    priv_read(BCeCount, cnt);
-    void'(chk(
-        cnt == cnt0 + 1,
-        "ce_count",
-        $sformatf(
-            "hart %0d: bank %0d corrected count %0d after the commit, expected %0d",
-            h,
-            RcvBank,
-            cnt,
-            cnt0 + 1)
-    ));
-    // The checkpoint after the commit.
-    void'(chk(
-        ckpt_word(
-            h, PlantReg
-        ) == codeword(
-            reg_value(PlantReg)
-        ),
-        "ckpt_after_commit",
-        $sformatf(
-            "hart %0d: checkpoint word %0d 0x%010h, expected 0x%010h (x%0d = 0x%08h)",
-            h,
-            PlantReg,
-            ckpt_word(
-                h, PlantReg
-            ),
-            codeword(
-                reg_value(PlantReg)
-            ),
-            PlantReg,
-            reg_value(
-                PlantReg
+            e.cycle,
+            e.addr,
+            e.syndrome,
+            16'(KindLog | (PlantReg << 3)),
+            $sformatf(
+                "addr 0x%08h (after W1) or 0x%08h (after W0, the checkpoint before)%s",
+                w1.pc + 4,
+                w0.pc + 4,
+                (e.addr == w1.pc + 4) ? ": after W1" : ((e.addr == w0.pc + 4) ? ": after W0" : "")
             ))
     ));
-    priv_read(RcvCkptPc + RcvHartStride * (h - 1), ckpt_pc);
-    void'(chk(
-        ckpt_pc == w1.pc + 4,
-        "ckpt_after_commit",
-        $sformatf(
-            "hart %0d: RCV_CKPT_PC 0x%08h, expected 0x%08h (after W1)", h, ckpt_pc, w1.pc + 4)
-    ));
-    // Wake-up from W1: the restore writes the corrected x10 (snapshot 1, checked at the end).
-    wake(h, w1.pc + 4, "W1", rb_cycle);
-    wait_wfi(h, c0, 2, w2, ok);
-    void'(chk(
-        ok,
-        "reach_wfi",
-        $sformatf(
-            "hart %0d: W2 retired at cycle %0d, pc 0x%08h", h, w2.cycle, w2.pc)
-    ));
-    if (!ok) return;
-    settle(h, st);
-    // A single-bit error in checkpoint word k, read by the restore of the wake-up from W2.
-    priv_read(BCeCount, cnt0);
-    flip_ckpt(h, k, (k == 0) ? w2.pc + 4 : reg_value(k), ck_mask);
-    n_rb = rcv_ecc_after_rb[h].size();
-    wake(h, w2.pc + 4, "W2", c1);
+    check_record(h, e, "corrected log entry");
+  endtask
+
+  // The corrected checkpoint event of the restore of the wake-up from cycle c1 (word k, rollback
+  // record at pc), the count up by two from cnt0 (the rollback and the corrected word), the first
+  // record after the rollback at pc.
+  task check_ckpt_ce(int unsigned h, longint unsigned c1, int unsigned k, word_t pc, word_t cnt0,
+                     int unsigned n_rb);
+    rcv_emu_ev_t e;
+    word_t cnt;
+    bit ok;
     wait_event(h, KindCkpt, c1, ok);
     e = first_of(h, KindCkpt, c1);
     void'(chk(
@@ -535,7 +639,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     ));
     if (ok) begin
       void'(chk(
-          e.syndrome[7:3] == 5'(k) && e.syndrome[8] == 1'b0 && e.addr == w2.pc + 4,
+          e.syndrome[7:3] == 5'(k) && e.syndrome[8] == 1'b0 && e.addr == pc,
           "ckpt_ce_event",
           $sformatf(
               "hart %0d: event cycle %0d addr 0x%08h syndrome 0x%04h; expected %s",
@@ -545,7 +649,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
               e.syndrome,
               $sformatf(
                   "addr 0x%08h (the rollback record's) syndrome 0x%04h",
-                  w2.pc + 4,
+                  pc,
                   16'(KindCkpt | (k << 3))
               ))
       ));
@@ -564,153 +668,51 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
             "(the rollback and the corrected word)")
     ));
     void'(chk(
-        rcv_ecc_after_rb[h].size() > n_rb && rcv_ecc_after_rb[h][n_rb].pc == w2.pc + 4,
+        rcv_ecc_after_rb[h].size() > n_rb && rcv_ecc_after_rb[h][n_rb].pc == pc,
         "ckpt_resume",
         $sformatf(
             "hart %0d: first record after the rollback at pc 0x%08h, expected 0x%08h",
             h,
             (rcv_ecc_after_rb[h].size() > n_rb) ? rcv_ecc_after_rb[h][n_rb].pc : 32'h0,
-            w2.pc + 4)
+            pc)
     ));
   endtask
 
-  // The stop after an escalation of hart h (event e): no record and no running cycle until the
-  // firmware's restart, the EMU interrupt, the restart, the bank's record (read before the
-  // rerun's rollbacks replace it); then the rerun's wake-ups.
-  task after_escalation(int unsigned h, rcv_emu_ev_t e, string what);
-    int unsigned w = 0;
-    longint unsigned rs;
-    longint unsigned rb_cycle;
-    rcv_ecc_rec_t r1;
-    rcv_ecc_rec_t r2;
-    word_t st;
-    bit ok;
-    longint unsigned c = e.cycle;
-    while (rcv_restart_cycles[h].size() == 0 && w < EventWait) begin
-      env.wait_cycles(1);
-      w++;
-    end
-    void'(chk(
-        rcv_restart_cycles[h].size() == 1 && rcv_restart_cycles[h][0] > c,
-        "esc_restart",
-        $sformatf(
-            "hart %0d: %0d restart pulse(s), the first at cycle %0d, expected one after %0d",
-            h,
-            rcv_restart_cycles[h].size(),
-            (rcv_restart_cycles[h].size() != 0) ? rcv_restart_cycles[h][0] : 0,
-            c)
-    ));
-    void'(chk(
-        rcv_esc_recs[h] == 0 && rcv_esc_running[h] <= 1,
-        "esc_stop",
-        $sformatf(
-            "hart %0d from the escalation to its restart: %0d records, %0d cycles running %s",
-            h,
-            rcv_esc_recs[h],
-            rcv_esc_running[h],
-            "(expected 0 and at most the event's own cycle)")
-    ));
-    void'(chk(
-        irq_at_or_after(
-            c
-        ),
-        "esc_irq",
-        $sformatf(
-            "hart %0d: the control core's EMU interrupt pending at or after cycle %0d", h, c)
-    ));
-    check_record(h, e, what);
-    if (rcv_restart_cycles[h].size() == 0) return;
-    rs = rcv_restart_cycles[h][0];
-    wait_wfi(h, rs, 1, r1, ok);
-    void'(chk(
-        ok,
-        "reach_wfi",
-        $sformatf(
-            "hart %0d rerun: W1 retired at cycle %0d, pc 0x%08h", h, r1.cycle, r1.pc)
-    ));
-    if (!ok) return;
-    settle(h, st);
-    wake(h, r1.pc + 4, "rerun W1", rb_cycle);
-    wait_wfi(h, rs, 2, r2, ok);
-    void'(chk(
-        ok,
-        "reach_wfi",
-        $sformatf(
-            "hart %0d rerun: W2 retired at cycle %0d, pc 0x%08h", h, r2.cycle, r2.pc)
-    ));
-    if (!ok) return;
-    settle(h, st);
-    wake(h, r2.pc + 4, "rerun W2", rb_cycle);
-  endtask
-
-  // Hart 3: a double-bit error in the log entry of x10: the commit escalates.
-  task phase_log_double(int unsigned h, logic [38:0] mask);
-    longint unsigned c0;
-    rcv_ecc_rec_t w1;
-    rcv_emu_ev_t e;
-    bit ok;
-    idscp_report::info(name, $sformatf("hart %0d: double-bit log error (mask 0x%010h)", h, mask));
-    start_with_log_plant(h, mask, c0, w1, ok);
-    if (!ok) return;
-    wait_event(h, 0, c0, ok);
-    e = first_of(h, 0, c0);
-    void'(chk(
-        ok && count_of(
-            h, 0, c0
-        ) == 1 && count_of(
-            h, KindLog, c0
-        ) == 0 && count_of(
-            h, KindCkpt, c0
-        ) == 0 && env.sb.rb_log[h].size() == 0,
-        "log_ue_escalation",
-        $sformatf(
-            "hart %0d: %0d uncorrected event(s), %0d corrected SECDED, %0d rollback records; %s",
-            h,
-            count_of(
-                h, 0, c0
-            ),
-            count_of(
-                h, KindLog, c0
-            ) + count_of(
-                h, KindCkpt, c0
-            ),
-            env.sb.rb_log[h].size(),
-            "expected 1, 0, 0")
-    ));
-    if (!ok) return;
-    void'(chk(
-        e.syndrome[2:0] == 3'd0 && e.syndrome[8] == 1'b1 &&
-                  (e.addr == w1.pc + 4 || e.addr == rcv_ecc_b0_pc[h]),
-        "log_ue_escalation",
-        $sformatf(
-            "hart %0d: escalation cycle %0d addr 0x%08h syndrome 0x%04h; %s",
-            h,
-            e.cycle,
-            e.addr,
-            e.syndrome,
-            $sformatf(
-                "expected syndrome [2:0] = 0, [8] = 1, addr 0x%08h (after W1) or 0x%08h (B0)",
-                w1.pc + 4,
-                rcv_ecc_b0_pc[h]
-            ))
-    ));
-    after_escalation(h, e, "log escalation");
-  endtask
-
-  // Hart 4: a double-bit error in checkpoint word k, read by the restore of the wake-up from W2.
-  task phase_ckpt_double(int unsigned h, int unsigned k, logic [38:0] mask);
+  // Hart h: a single-bit error in the log entry of x10 (mask, back door), then one in checkpoint
+  // word k (back door, while the hart sleeps in W2).
+  task phase_single(int unsigned h, logic [38:0] log_mask, int unsigned k, logic [38:0] ck_mask);
     longint unsigned c0;
     longint unsigned c1;
+    longint unsigned rb_cycle;
+    rcv_ecc_rec_t w0;
     rcv_ecc_rec_t w1;
     rcv_ecc_rec_t w2;
-    rcv_emu_ev_t e;
     word_t st;
+    word_t a;
+    word_t syn;
+    word_t cnt0;
+    word_t cnt;
+    word_t ckpt_pc;
     bit ok;
-    idscp_report::info(
-        name, $sformatf(
-        "hart %0d: double-bit error in checkpoint word %0d (mask 0x%010h)", h, k, mask));
+    int unsigned n_rb;
+    int unsigned n_plants;
+    idscp_report::info(name, $sformatf(
+                       "hart %0d: single-bit log error (mask 0x%010h), then checkpoint word %0d %s",
+                       h,
+                       log_mask,
+                       k,
+                       $sformatf(
+                           "(mask 0x%010h)", ck_mask
+                       )
+                       ));
+    read_bank(st, a, syn, cnt0);
+    n_rb = env.sb.rb_log[h].size();
+    n_plants = rcv_ecc_log_plants[h].size();
     c0 = rcv_cycle;
+    rcv_ecc_log_mask[h] = log_mask;
     start_hart(h);
+    wake_w0(h, c0, '0, '0, w0, ok);
+    if (!ok) return;
     wait_wfi(h, c0, 1, w1, ok);
     void'(chk(
         ok,
@@ -719,8 +721,51 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
             "hart %0d: W1 retired at cycle %0d, pc 0x%08h", h, w1.cycle, w1.pc)
     ));
     if (!ok) return;
+    void'(chk(
+        rcv_ecc_log_plants[h].size() == n_plants + 1 &&
+            rcv_ecc_log_plants[h][n_plants].word_old[43:39] == 5'(PlantReg),
+        "log_plant",
+        $sformatf(
+            "hart %0d: %0d log plant(s) in the entry of x%0d (mask 0x%010h)",
+            h,
+            rcv_ecc_log_plants[h].size() - n_plants,
+            PlantReg,
+            log_mask)
+    ));
     settle(h, st);
-    wake(h, w1.pc + 4, "W1", c1);
+    // The commit's corrected event.
+    check_log_ce(h, c0, w0, w1);
+    void'(chk(
+        env.sb.rb_log[h].size() == n_rb + 1,
+        "log_ce_event",
+        $sformatf(
+            "hart %0d: %0d rollback records before the ROLLBACK command of W1, expected 1 (W0)",
+            h,
+            env.sb.rb_log[h].size() - n_rb)
+    ));
+    priv_read(BCeCount, cnt);
+    void'(chk(
+        cnt == cnt0 + 2,
+        "ce_count",
+        $sformatf(
+            "hart %0d: bank %0d corrected count %0d after the commit, expected %0d %s",
+            h,
+            RcvBank,
+            cnt,
+            cnt0 + 2,
+            "(the rollback of W0 and the corrected entry)")
+    ));
+    // The checkpoint after the commit.
+    check_ckpt_after_commit(h, w1, '0);
+    priv_read(RcvCkptPc + RcvHartStride * (h - 1), ckpt_pc);
+    void'(chk(
+        ckpt_pc == w1.pc + 4,
+        "ckpt_after_commit",
+        $sformatf(
+            "hart %0d: RCV_CKPT_PC 0x%08h, expected 0x%08h (after W1)", h, ckpt_pc, w1.pc + 4)
+    ));
+    // Wake-up from W1: the restore writes the corrected x10 (snapshot 1, checked at the end).
+    wake(h, w1.pc + 4, "W1", rb_cycle);
     wait_wfi(h, c0, 2, w2, ok);
     void'(chk(
         ok,
@@ -730,8 +775,336 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     ));
     if (!ok) return;
     settle(h, st);
-    flip_ckpt(h, k, reg_value(k), mask);
+    // A single-bit error in checkpoint word k, read by the restore of the wake-up from W2.
+    priv_read(BCeCount, cnt0);
+    flip_ckpt(h, k, (k == 0) ? w2.pc + 4 : reg_value(k), ck_mask);
+    n_rb = rcv_ecc_after_rb[h].size();
     wake(h, w2.pc + 4, "W2", c1);
+    check_ckpt_ce(h, c1, k, w2.pc + 4, cnt0, n_rb);
+  endtask
+
+  // A run of hart h from cycle c0 (its start or restart) with single-bit errors planted by the
+  // injection registers, both armed in W0: log (log_mask) and checkpoint file (ck_mask).
+  task run_inj_single(int unsigned h, longint unsigned c0, logic [38:0] log_mask,
+                      logic [38:0] ck_mask);
+    longint unsigned c1;
+    longint unsigned rb_cycle;
+    rcv_ecc_rec_t w0;
+    rcv_ecc_rec_t w1;
+    rcv_ecc_rec_t w2;
+    word_t st;
+    word_t a;
+    word_t syn;
+    word_t cnt0;
+    word_t cnt;
+    word_t ckpt_pc;
+    bit ok;
+    int unsigned n_rb;
+    int unsigned n_wr;
+    idscp_report::info(name, $sformatf(
+                       "hart %0d: injection registers, log mask 0x%010h, checkpoint mask 0x%010h",
+                       h,
+                       log_mask,
+                       ck_mask
+                       ));
+    read_bank(st, a, syn, cnt0);
+    n_rb = env.sb.rb_log[h].size();
+    n_wr = rcv_ecc_log_writes[h].size();
+    wake_w0(h, c0, log_mask, ck_mask, w0, ok);
+    if (!ok) return;
+    wait_wfi(h, c0, 1, w1, ok);
+    void'(chk(
+        ok,
+        "reach_wfi",
+        $sformatf(
+            "hart %0d: W1 retired at cycle %0d, pc 0x%08h", h, w1.cycle, w1.pc)
+    ));
+    if (!ok) return;
+    check_log_write(h, log_mask, n_wr);
+    settle(h, st);
+    check_log_ce(h, c0, w0, w1);
+    void'(chk(
+        env.sb.rb_log[h].size() == n_rb + 1,
+        "log_ce_event",
+        $sformatf(
+            "hart %0d: %0d rollback records before the ROLLBACK command of W1, expected 1 (W0)",
+            h,
+            env.sb.rb_log[h].size() - n_rb)
+    ));
+    priv_read(BCeCount, cnt);
+    void'(chk(
+        cnt == cnt0 + 2,
+        "ce_count",
+        $sformatf(
+            "hart %0d: bank %0d corrected count %0d after the commit, expected %0d %s",
+            h,
+            RcvBank,
+            cnt,
+            cnt0 + 2,
+            "(the rollback of W0 and the corrected entry)")
+    ));
+    check_inj_taken(h, 1'b0, log_mask);
+    check_inj_taken(h, 1'b1, ck_mask);
+    check_ckpt_after_commit(h, w1, ck_mask);
+    priv_read(RcvCkptPc + RcvHartStride * (h - 1), ckpt_pc);
+    void'(chk(
+        ckpt_pc == w1.pc + 4,
+        "ckpt_after_commit",
+        $sformatf(
+            "hart %0d: RCV_CKPT_PC 0x%08h, expected 0x%08h (after W1)", h, ckpt_pc, w1.pc + 4)
+    ));
+    // Wake-up from W1: the restore corrects word 10 (snapshot 1, checked at the end).
+    n_rb = rcv_ecc_after_rb[h].size();
+    wake(h, w1.pc + 4, "W1", c1);
+    check_ckpt_ce(h, c1, PlantReg, w1.pc + 4, cnt, n_rb);
+    wait_wfi(h, c0, 2, w2, ok);
+    void'(chk(
+        ok,
+        "reach_wfi",
+        $sformatf(
+            "hart %0d: W2 retired at cycle %0d, pc 0x%08h", h, w2.cycle, w2.pc)
+    ));
+    if (!ok) return;
+    settle(h, st);
+    wake(h, w2.pc + 4, "W2", rb_cycle);
+  endtask
+
+  // A run of hart h from cycle c0 without an error: the three wake-ups.
+  task run_plain(int unsigned h, longint unsigned c0);
+    longint unsigned rb_cycle;
+    rcv_ecc_rec_t w0;
+    rcv_ecc_rec_t w1;
+    rcv_ecc_rec_t w2;
+    word_t st;
+    bit ok;
+    wake_w0(h, c0, '0, '0, w0, ok);
+    if (!ok) return;
+    wait_wfi(h, c0, 1, w1, ok);
+    void'(chk(
+        ok,
+        "reach_wfi",
+        $sformatf(
+            "hart %0d run from cycle %0d: W1 retired at cycle %0d, pc 0x%08h",
+            h,
+            c0,
+            w1.cycle,
+            w1.pc)
+    ));
+    if (!ok) return;
+    settle(h, st);
+    wake(h, w1.pc + 4, "W1", rb_cycle);
+    wait_wfi(h, c0, 2, w2, ok);
+    void'(chk(
+        ok,
+        "reach_wfi",
+        $sformatf(
+            "hart %0d run from cycle %0d: W2 retired at cycle %0d, pc 0x%08h",
+            h,
+            c0,
+            w2.cycle,
+            w2.pc)
+    ));
+    if (!ok) return;
+    settle(h, st);
+    wake(h, w2.pc + 4, "W2", rb_cycle);
+  endtask
+
+  // The stop after an escalation of hart h (event e): no record and no running cycle until the
+  // firmware's restart, the EMU interrupt, the restart (returned in rs), the bank's record (read
+  // before the rerun's rollbacks replace it).
+  task after_escalation(int unsigned h, rcv_emu_ev_t e, string what, output longint unsigned rs,
+                        output bit ok);
+    int unsigned w = 0;
+    int unsigned n = 0;
+    longint unsigned c = e.cycle;
+    rs = 0;
+    while (w < EventWait) begin
+      for (int i = 0; i < rcv_restart_cycles[h].size(); i++)
+      if (rcv_restart_cycles[h][i] > c && rs == 0) rs = rcv_restart_cycles[h][i];
+      if (rs != 0) break;
+      env.wait_cycles(1);
+      w++;
+    end
+    for (int i = 0; i < rcv_restart_cycles[h].size(); i++) if (rcv_restart_cycles[h][i] > c) n++;
+    ok = chk(
+        n == 1,
+        "esc_restart",
+        $sformatf(
+            "hart %0d: %0d restart pulse(s) after the escalation at cycle %0d, the first at %0d%s",
+            h,
+            n,
+            c,
+            rs,
+            ", expected one")
+    );
+    void'(chk(
+        rcv_esc_recs[h] == esc_recs_seen[h] && rcv_esc_running[h] <= esc_running_seen[h] + 1,
+        "esc_stop",
+        $sformatf(
+            "hart %0d from the escalation to its restart: %0d records, %0d cycles running %s",
+            h,
+            rcv_esc_recs[h] - esc_recs_seen[h],
+            rcv_esc_running[h] - esc_running_seen[h],
+            "(expected 0 and at most the event's own cycle)")
+    ));
+    esc_recs_seen[h] = rcv_esc_recs[h];
+    esc_running_seen[h] = rcv_esc_running[h];
+    void'(chk(
+        irq_at_or_after(
+            c
+        ),
+        "esc_irq",
+        $sformatf(
+            "hart %0d: the control core's EMU interrupt pending at or after cycle %0d", h, c)
+    ));
+    check_record(h, e, what);
+  endtask
+
+  // A run of hart h from cycle c0 with a double-bit error in the log entry of x10 (back door, or
+  // the log's injection register armed in W0): the commit of W1 escalates; rs is the restart.
+  task run_log_double(int unsigned h, longint unsigned c0, logic [38:0] mask, bit inj,
+                      output longint unsigned rs, output bit ok);
+    rcv_ecc_rec_t w0;
+    rcv_ecc_rec_t w1;
+    rcv_emu_ev_t  e;
+    int unsigned  n_rb;
+    int unsigned  n_plants;
+    int unsigned  n_wr;
+    rs = 0;
+    idscp_report::info(name, $sformatf(
+                       "hart %0d: double-bit log error (mask 0x%010h, %s)",
+                       h,
+                       mask,
+                       inj ? "injection register" : "back door"
+                       ));
+    n_plants = rcv_ecc_log_plants[h].size();
+    n_wr = rcv_ecc_log_writes[h].size();
+    if (!inj) rcv_ecc_log_mask[h] = mask;
+    wake_w0(h, c0, inj ? mask : '0, '0, w0, ok);
+    if (!ok) return;
+    n_rb = env.sb.rb_log[h].size();
+    wait_event(h, 0, c0, ok);
+    e = first_of(h, 0, c0);
+    void'(chk(
+        ok && count_of(
+            h, 0, c0
+        ) == 1 && count_of(
+            h, KindLog, c0
+        ) == 0 && count_of(
+            h, KindCkpt, c0
+        ) == 0 && env.sb.rb_log[h].size() == n_rb,
+        "log_ue_escalation",
+        $sformatf(
+            "hart %0d: %0d uncorrected event(s), %0d corrected SECDED, %0d rollback records %s",
+            h,
+            count_of(
+                h, 0, c0
+            ),
+            count_of(
+                h, KindLog, c0
+            ) + count_of(
+                h, KindCkpt, c0
+            ),
+            env.sb.rb_log[h].size() - n_rb,
+            "after W0's; expected 1, 0, 0")
+    ));
+    if (!ok) return;
+    wait_wfi(h, c0, 1, w1, ok);
+    void'(chk(
+        ok,
+        "reach_wfi",
+        $sformatf(
+            "hart %0d: W1 retired at cycle %0d, pc 0x%08h", h, w1.cycle, w1.pc)
+    ));
+    if (!ok) return;
+    if (inj) begin
+      check_log_write(h, mask, n_wr);
+      check_inj_taken(h, 1'b0, mask);
+    end else begin
+      void'(chk(
+          rcv_ecc_log_plants[h].size() == n_plants + 1 &&
+              rcv_ecc_log_plants[h][n_plants].word_old[43:39] == 5'(PlantReg),
+          "log_plant",
+          $sformatf(
+              "hart %0d: %0d log plant(s) in the entry of x%0d (mask 0x%010h)",
+              h,
+              rcv_ecc_log_plants[h].size() - n_plants,
+              PlantReg,
+              mask)
+      ));
+    end
+    void'(chk(
+        e.syndrome[2:0] == 3'd0 && e.syndrome[8] == 1'b1 &&
+                  (e.addr == w1.pc + 4 || e.addr == w0.pc + 4),
+        "log_ue_escalation",
+        $sformatf(
+            "hart %0d: escalation cycle %0d addr 0x%08h syndrome 0x%04h; %s",
+            h,
+            e.cycle,
+            e.addr,
+            e.syndrome,
+            $sformatf(
+                "expected syndrome [2:0] = 0, [8] = 1, addr 0x%08h (after W1) or 0x%08h (W0)",
+                w1.pc + 4,
+                w0.pc + 4
+            ))
+    ));
+    after_escalation(h, e, "log escalation", rs, ok);
+  endtask
+
+  // A run of hart h from cycle c0 with a double-bit error in checkpoint word k: flipped through
+  // the back door while the hart sleeps in W2 and read by the restore of the wake-up from W2, or
+  // (inj, k = 10) written by the commit of W1 with the checkpoint file's injection register armed
+  // in W0 and read by the restore of the wake-up from W1. The restore escalates; rs is the
+  // restart.
+  task run_ckpt_double(int unsigned h, longint unsigned c0, int unsigned k, logic [38:0] mask,
+                       bit inj, output longint unsigned rs, output bit ok);
+    longint unsigned c1;
+    rcv_ecc_rec_t w0;
+    rcv_ecc_rec_t w1;
+    rcv_ecc_rec_t w2;
+    rcv_emu_ev_t e;
+    word_t st;
+    word_t pc;
+    rs = 0;
+    idscp_report::info(name, $sformatf(
+                       "hart %0d: double-bit error in checkpoint word %0d (mask 0x%010h, %s)",
+                       h,
+                       k,
+                       mask,
+                       inj ? "injection register" : "back door"
+                       ));
+    wake_w0(h, c0, '0, inj ? mask : '0, w0, ok);
+    if (!ok) return;
+    wait_wfi(h, c0, 1, w1, ok);
+    void'(chk(
+        ok,
+        "reach_wfi",
+        $sformatf(
+            "hart %0d: W1 retired at cycle %0d, pc 0x%08h", h, w1.cycle, w1.pc)
+    ));
+    if (!ok) return;
+    settle(h, st);
+    if (inj) begin
+      check_inj_taken(h, 1'b1, mask);
+      check_ckpt_after_commit(h, w1, mask);
+      pc = w1.pc + 4;
+      wake(h, pc, "W1", c1);
+    end else begin
+      wake(h, w1.pc + 4, "W1", c1);
+      wait_wfi(h, c0, 2, w2, ok);
+      void'(chk(
+          ok,
+          "reach_wfi",
+          $sformatf(
+              "hart %0d: W2 retired at cycle %0d, pc 0x%08h", h, w2.cycle, w2.pc)
+      ));
+      if (!ok) return;
+      settle(h, st);
+      flip_ckpt(h, k, reg_value(k), mask);
+      pc = w2.pc + 4;
+      wake(h, pc, "W2", c1);
+    end
     wait_event(h, 0, c1, ok);
     e = first_of(h, 0, c1);
     void'(chk(
@@ -758,7 +1131,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     if (!ok) return;
     void'(chk(
         e.syndrome[2:0] == 3'd0 && e.syndrome[8] == 1'b1 && e.syndrome[7:3] == 5'(k) &&
-                  e.addr == w2.pc + 4,
+                  e.addr == pc,
         "ckpt_ue_escalation",
         $sformatf(
             "hart %0d: escalation cycle %0d addr 0x%08h syndrome 0x%04h; expected %s",
@@ -767,19 +1140,33 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
             e.addr,
             e.syndrome,
             $sformatf(
-                "syndrome 0x%04h, addr 0x%08h (the rollback record's)",
-                16'h100 | 16'(k << 3),
-                w2.pc + 4
+                "syndrome 0x%04h, addr 0x%08h (the rollback record's)", 16'h100 | 16'(k << 3), pc
             ))
     ));
-    after_escalation(h, e, "checkpoint escalation");
+    after_escalation(h, e, "checkpoint escalation", rs, ok);
   endtask
 
   virtual task stimulus();
+    longint unsigned c0;
+    longint unsigned rs;
+    bit ok;
+    // No interval commit points (the program's commit points are its CSR writes and WFIs).
+    priv_write(RcvInterval, 0);
     phase_single(1, 39'h1 << 7, PlantReg, 39'h1 << 20);
     phase_single(2, 39'h1 << 35, 0, 39'h1 << 3);
-    phase_log_double(3, (39'h1 << 4) | (39'h1 << 30));
-    phase_ckpt_double(4, PlantReg, (39'h1 << 1) | (39'h1 << 22));
+    // Hart 3: back-door double-bit log error, then a run with both injection registers.
+    c0 = rcv_cycle;
+    start_hart(3);
+    run_log_double(3, c0, (39'h1 << 4) | (39'h1 << 30), 1'b0, rs, ok);
+    if (ok) run_inj_single(3, rs, 39'h1 << 13, 39'h1 << 34);
+    // Hart 4: back-door double-bit checkpoint error, then the two injection registers with two
+    // bits, then a run without an error.
+    c0 = rcv_cycle;
+    start_hart(4);
+    run_ckpt_double(4, c0, PlantReg, (39'h1 << 1) | (39'h1 << 22), 1'b0, rs, ok);
+    if (ok) run_log_double(4, rs, (39'h1 << 6) | (39'h1 << 25), 1'b1, rs, ok);
+    if (ok) run_ckpt_double(4, rs, PlantReg, (39'h1 << 0) | (39'h1 << 31), 1'b1, rs, ok);
+    if (ok) run_plain(4, rs);
     finish();
   endtask
 
@@ -821,8 +1208,10 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
         ));
       k[h]++;
     end
+    // Wake-ups of each run: W0, W1, W2, the last rollback of an escalating restore included.
+    // Hart 3: 1 (escalation at the commit) + 3; hart 4: 3 + 1 + 2 + 3.
     for (int unsigned h = 1; h <= RcvHarts; h++) begin
-      int unsigned expected = (h == 4) ? 4 : 2;
+      int unsigned expected = (h == 4) ? 9 : ((h == 3) ? 4 : 3);
       void'(chk(
           k[h] == env.sb.rb_log[h].size() && k[h] == expected,
           "rollback_events",
@@ -844,7 +1233,8 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     int unsigned bad;
     check_rollback_events_ecc();
     for (int unsigned h = 1; h <= RcvHarts; h++) begin
-      int unsigned secded = (h <= 2) ? 1 : 0;
+      int unsigned secded = (h <= 3) ? 1 : 0;
+      int unsigned escalations = (h == 4) ? 3 : ((h == 3) ? 1 : 0);
       void'(chk(
           count_of(
               h, KindLog, 0
@@ -852,7 +1242,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
               h, KindCkpt, 0
           ) == secded && count_of(
               h, 0, 0
-          ) == ((h >= 3) ? 1 : 0),
+          ) == escalations,
           "event_totals",
           $sformatf(
               "hart %0d: %0d corrected log, %0d corrected checkpoint, %0d uncorrected %s",
@@ -867,7 +1257,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
                   h, 0, 0
               ),
               $sformatf(
-                  "events; expected %0d, %0d, %0d", secded, secded, (h >= 3) ? 1 : 0
+                  "events; expected %0d, %0d, %0d", secded, secded, escalations
               ))
       ));
       // Snapshots: the registers after each wake-up (the last run of the hart).
@@ -930,10 +1320,10 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     read_word(RcvRestarts, restarts);
     read_word(RcvStage, stage);
     void'(chk(
-        ue == 2 && restarts == 2 && stage == 32'h18,
+        ue == 4 && restarts == 4 && stage == 32'h18,
         "firmware_restarts",
         $sformatf(
-            "firmware: %0d escalation records, %0d restarts, stage 0x%0h; expected 2, 2, 0x18",
+            "firmware: %0d escalation records, %0d restarts, stage 0x%0h; expected 4, 4, 0x18",
             ue,
             restarts,
             stage)
