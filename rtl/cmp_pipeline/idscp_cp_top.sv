@@ -102,6 +102,10 @@ module idscp_cp_top
     input  logic                                  rcv_rel_ready_i = 1'b0,
     input  rcv_ld_t                               rcv_ld_i = '0,
     output logic                                  rcv_ld_overlap_o,
+    // Error injection into the recovery unit's arrays (Cfg.recovery; the input defaults to
+    // disarmed): [h][0] the log, [h][1] the checkpoint file of hart h + 1, done pulses
+    input  inj_ctrl_t    [          N-1:0][  1:0] rcv_inj_i = '0,
+    output logic         [          N-1:0][  1:0] rcv_inj_done_o,
     // Memory self-test of the recovery unit's arrays (Cfg.mbist with Cfg.recovery; the input
     // defaults to idle): the checkpoint file of hart h + 1 at 2h, its log at 2h + 1
     input  mbist_req_t                            bist_req_i = '0,
@@ -1256,6 +1260,8 @@ module idscp_cp_top
         .rec_take_i   (rcv_rec_take),
         .ev_o         (rcv_ev),
         .ev_take_i    (rcv_ev_take),
+        .inj_i        (rcv_inj_i),
+        .inj_done_o   (rcv_inj_done_o),
         .bist_req_i   (bist_req_i),
         .bist_rsp_o   (bist_rsp_o)
     );
@@ -1295,6 +1301,9 @@ module idscp_cp_top
     assign rcv_rel_o = '0;
     assign rcv_ld_overlap_o = 1'b0;
     assign bist_rsp_o = '0;
+    assign rcv_inj_done_o = '0;
+    logic unused_rcv_inj;
+    assign unused_rcv_inj = ^rcv_inj_i;
     logic unused_rcv;
     assign unused_rcv = ^{wdt_timeout_i, rcv_st_valid_i, rcv_st_i, rcv_rel_ready_i, rcv_ld_i,
                           bist_req_i,

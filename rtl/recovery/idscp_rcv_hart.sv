@@ -106,6 +106,12 @@ module idscp_rcv_hart #(
     input logic ev_take_i,
     // Status
     output idscp_rcv_pkg::rcv_status_t status_o,
+    // Error injection (EMU injection registers): the next log write and the next commit write of
+    // the checkpoint file flip codeword bits; done in that RAM write cycle
+    input idscp_pkg::inj_ctrl_t log_inj_i,
+    output logic log_inj_done_o,
+    input idscp_pkg::inj_ctrl_t ck_inj_i,
+    output logic ck_inj_done_o,
     // Memory self-test (MbistEn; the input defaults to idle): broadcast request, responses of
     // the checkpoint file (0) and the log (1)
     input idscp_pkg::mbist_req_t bist_req_i = '0,
@@ -296,6 +302,23 @@ module idscp_rcv_hart #(
   logic bnd_pre;
   assign bnd_pre = bnd && led_i && pair_pre_i && rec_i;
 
+  // ------------------------------------------------------------------ error injection
+  // Codeword bits bit_a and, with two, bit_b of an armed control; an index past the codeword
+  // flips nothing. The controls come from the EMU's flops, so the masks settle long before the
+  // encoder outputs that they meet in one XOR per bit.
+  function automatic logic [CodeWidth-1:0] inj_flip(inj_ctrl_t c);
+    logic [CodeWidth-1:0] m;
+    for (int unsigned i = 0; i < CodeWidth; i++) begin
+      m[i] = c.armed && ((32'(c.bit_a) == i) || (c.two && (32'(c.bit_b) == i)));
+    end
+    return m;
+  endfunction
+
+  // Log: every write of the RAM is an entry's.
+  logic [CodeWidth-1:0] log_inj_flip;
+  assign log_inj_flip   = inj_flip(log_inj_i);
+  assign log_inj_done_o = log_inj_i.armed && log_wq_valid_q;
+
   // ------------------------------------------------------------------ log RAM
   logic log_fence;
   logic ck_fence;
@@ -307,7 +330,7 @@ module idscp_rcv_hart #(
       .data_i(log_wq_data_q),
       .code_o(log_wcode)
   );
-  assign log_wdata = {log_wq_rd_q, log_wcode};
+  assign log_wdata = {log_wq_rd_q, log_wcode ^ log_inj_flip};
 
   // Commit: read the entry at the head unless it is written in this cycle.
   assign dr_re = (log_head_q != log_bnd_q) &&
@@ -402,6 +425,11 @@ module idscp_rcv_hart #(
   assign pc_wr = pc_dirty_q && (log_head_q == log_bnd_q) && !d1_valid_q && !d2_valid_q &&
                  !walk_we_i;
 
+  // Error injection: a commit's write (an entry's word or the PC), not the zero walk's.
+  logic [CodeWidth-1:0] ck_inj_flip;
+  assign ck_inj_flip   = walk_we_i ? '0 : inj_flip(ck_inj_i);
+  assign ck_inj_done_o = ck_inj_i.armed && ck_we && !walk_we_i;
+
   idscp_secded_39_32_enc u_ck_enc (
       .data_i(ck_wdata),
       .code_o(ck_wcode)
@@ -430,7 +458,7 @@ module idscp_rcv_hart #(
       .func_raddr_i(ck_raddr),
       .func_we_i   (ck_we),
       .func_waddr_i(ck_waddr),
-      .func_wdata_i(ck_wcode),
+      .func_wdata_i(ck_wcode ^ ck_inj_flip),
       .ram_re_o    (ck_col_re),
       .ram_raddr_o (ck_col_raddr),
       .ram_we_o    (ck_col_we),
@@ -841,6 +869,11 @@ module idscp_rcv_hart #(
   `IDSCP_ASSERT(a_push_active, st_push_i |-> active_o, clk_i, rst_ni)
   // The checkpoint file write port serves one source per cycle.
   `IDSCP_ASSERT(a_ckpt_write_one, !(walk_we_i && d2_valid_q), clk_i, rst_ni)
+  // An injection is taken by the write of a log entry pushed in the previous cycle, or by a
+  // commit's write of the checkpoint file (an entry's word or the PC), never by the zero walk.
+  `IDSCP_ASSERT_KNOWN(a_inj_done_known, {log_inj_done_o, ck_inj_done_o}, clk_i, rst_ni)
+  `IDSCP_ASSERT(a_log_inj_entry, log_inj_done_o |-> $past(log_push), clk_i, rst_ni)
+  `IDSCP_ASSERT_IMPLY(a_ckpt_inj_commit, ck_inj_done_o, d2_valid_q || pc_wr, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_kill_known, kill_o, clk_i, rst_ni)
   // The trailing hart of a pair: its open interval stays within the log (the leading hart's
   // entries end it within MaxInterval + 1 register writes).

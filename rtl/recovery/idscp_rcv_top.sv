@@ -91,6 +91,10 @@ module idscp_rcv_top #(
     input  logic                                   rec_take_i,
     output idscp_pkg::err_event_t                  ev_o,
     input  logic                                   ev_take_i,
+    // Error injection: [h][0] into the log, [h][1] into the checkpoint file of each hart; done
+    // pulses in the cycle of the RAM write that takes the flip
+    input  idscp_pkg::inj_ctrl_t      [N-1:0][1:0] inj_i,
+    output logic                      [N-1:0][1:0] inj_done_o,
     // Memory self-test (Cfg.mbist; the input defaults to idle): broadcast request, responses of
     // hart h's checkpoint file (2 * (h - 1)) and log (2 * (h - 1) + 1)
     input  idscp_pkg::mbist_req_t                  bist_req_i = '0,
@@ -271,6 +275,10 @@ module idscp_rcv_top #(
         .ev_o          (u_ev[h]),
         .ev_take_i     (ev_take_i && ev_gnt[h]),
         .status_o      (status[h]),
+        .log_inj_i     (inj_i[h][0]),
+        .log_inj_done_o(inj_done_o[h][0]),
+        .ck_inj_i      (inj_i[h][1]),
+        .ck_inj_done_o (inj_done_o[h][1]),
         .pair_o        (info[h]),
         .bist_req_i    (bist_req_i),
         .bist_rsp_o    (bist_rsp_o[h])

@@ -44,6 +44,10 @@ module idscp_cmp_core #(
     output logic dc_data_inj_done_o,
     output logic dc_tag_inj_done_o,
     output logic [Cfg.num_cmp_harts-1:0] rf_inj_done_o,
+    // Error injection into the recovery unit's arrays (Cfg.recovery; the input defaults to
+    // disarmed): [h][0] the log, [h][1] the checkpoint file of hart h + 1, and done pulses
+    input idscp_pkg::inj_ctrl_t [Cfg.num_cmp_harts-1:0][1:0] rcv_inj_i = '0,
+    output logic [Cfg.num_cmp_harts-1:0][1:0] rcv_inj_done_o,
     // D-cache store-update merge corrections
     output idscp_pkg::err_event_t err_dc_upd_o,
     // Context queue hit path (index hart id - 1)
@@ -305,6 +309,8 @@ module idscp_cmp_core #(
       .rcv_rel_ready_i   (rcv_rel_ready),
       .rcv_ld_i          (rcv_ld),
       .rcv_ld_overlap_o  (rcv_ld_overlap),
+      .rcv_inj_i         (rcv_inj_i),
+      .rcv_inj_done_o    (rcv_inj_done_o),
       .bist_req_i        (bist_req_i),
       .bist_rsp_o        (rcv_bist_rsp),
       .rtm_pop_hold_o    (rtm_pop_hold)
