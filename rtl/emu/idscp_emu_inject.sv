@@ -1,10 +1,11 @@
 // idscp_emu_inject: error injection register block (private segment).
 // One register per protected array k at offset 4 * k (idscp_pkg::InjItcm .. InjCmpRfBase +
-// hart - 1): [0] armed, [1] two, [8:2] bit_a, [15:9] bit_b (7-bit codeword bit indices). inj_o[k]
-// is the register, from flops. Writes honour the strobes byte by byte. inj_done_i[k] (the array's
-// write that took the flip: in that write's cycle, or in the next cycle from a flop for the
-// compute register files, k >= InjCmpRfBase) clears armed at the next edge; a control-core write
-// of byte 0 of the register in the same cycle wins.
+// hart - 1, then with the recovery unit the logs and checkpoint files, inj_rcv_log_base() and
+// inj_rcv_ckpt_base() + hart - 1): [0] armed, [1] two, [8:2] bit_a, [15:9] bit_b (7-bit codeword
+// bit indices). inj_o[k] is the register, from flops. Writes honour the strobes byte by byte.
+// inj_done_i[k] (the array's write that took the flip: in that write's cycle, or in the next
+// cycle from a flop for the compute register files) clears armed at the next edge; a
+// control-core write of byte 0 of the register in the same cycle wins.
 // Handshake: request always accepted (ready = 1); response exactly one cycle after each accepted
 // request, from flops. Offsets past the last array, and writes by a master other than the
 // control core, answer an error; a write accepted in cycle w is visible from cycle w + 1.
@@ -13,7 +14,7 @@
 
 module idscp_emu_inject #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
-    localparam int unsigned NumInj = idscp_pkg::NumInjFixed + Cfg.num_cmp_harts
+    localparam int unsigned NumInj = idscp_pkg::num_inj_arrays(Cfg)
 ) (
     // Clock and reset
     input  logic                              clk_i,
@@ -37,10 +38,17 @@ module idscp_emu_inject #(
   localparam int unsigned BitIdxW = InjBitW;
   localparam int unsigned FieldsW = INJ_BIT_B_LO + BitIdxW;  // register bits [FieldsW-1:0]
   localparam int unsigned RegIdxW = RegBlockBits - 2;
+  // The compute register files: done one cycle after the flipped write.
+  localparam int unsigned RfLast = InjCmpRfBase + Cfg.num_cmp_harts - 1;
+  localparam int unsigned RcvLogBase = inj_rcv_log_base(Cfg);
+  localparam int unsigned RcvCkptBase = inj_rcv_ckpt_base(Cfg);
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
   `IDSCP_STATIC_ASSERT(gen_entry_base, INJ_ENTRY == 12'h000, "injection registers start at 0")
   `IDSCP_STATIC_ASSERT(gen_num_inj, NumInj == num_inj_arrays(Cfg), "injection array count")
+  `IDSCP_STATIC_ASSERT(
+      gen_rcv_base, (RcvLogBase == RfLast + 1) && (RcvCkptBase == RcvLogBase + Cfg.num_cmp_harts),
+      "recovery injection indices follow the register files")
   `IDSCP_STATIC_ASSERT(gen_fields, (INJ_BIT_A_LO + BitIdxW == INJ_BIT_B_LO) && (FieldsW <= 16),
                        "injection fields fill bytes 0 and 1")
 
@@ -124,7 +132,7 @@ module idscp_emu_inject #(
 
     // The arrays pulse done in the write that took the flip, while armed; the compute register
     // files one cycle later, from a flop (a write of the register may have cleared armed then).
-    if (k >= InjCmpRfBase) begin : gen_done_late
+    if ((k >= InjCmpRfBase) && (k <= RfLast)) begin : gen_done_late
       `IDSCP_ASSERT(a_done_after_armed, inj_done_i[k] |-> (inj_q[k].armed || $past(inj_q[k].armed)),
                     clk_i, rst_ni)
     end else begin : gen_done_now

@@ -15,7 +15,7 @@
 
 module idscp_emu_top #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
-    localparam int unsigned NumInj = idscp_pkg::NumInjFixed + Cfg.num_cmp_harts
+    localparam int unsigned NumInj = idscp_pkg::num_inj_arrays(Cfg)
 ) (
     // Clock and reset
     input  logic                                               clk_i,

@@ -359,9 +359,20 @@ package idscp_pkg;
   localparam int unsigned InjCmpRfBase = 7;  // + (hart id - 1)
   localparam int unsigned NumInjFixed = 7;
 
-  // Injection controls of a configuration: the fixed arrays and one register file per hart.
+  // With the recovery unit, after the register files: the recovery log of every compute hart,
+  // then its checkpoint file (+ (hart id - 1) each).
+  function automatic int unsigned inj_rcv_log_base(cfg_t cfg);
+    return InjCmpRfBase + cfg.num_cmp_harts;
+  endfunction
+
+  function automatic int unsigned inj_rcv_ckpt_base(cfg_t cfg);
+    return InjCmpRfBase + 2 * cfg.num_cmp_harts;
+  endfunction
+
+  // Injection controls of a configuration: the fixed arrays, one register file per hart and,
+  // with the recovery unit, one log and one checkpoint file per hart.
   function automatic int unsigned num_inj_arrays(cfg_t cfg);
-    return NumInjFixed + cfg.num_cmp_harts;
+    return NumInjFixed + (cfg.recovery ? 3 : 1) * cfg.num_cmp_harts;
   endfunction
 
   // ---------------------------------------------------------------------------------------------

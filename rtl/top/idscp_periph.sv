@@ -12,7 +12,7 @@
 module idscp_periph #(
     parameter idscp_cfg_pkg::cfg_t Cfg = idscp_cfg_pkg::CfgServerMain,
     localparam int unsigned N = Cfg.num_cmp_harts,
-    localparam int unsigned NumInj = idscp_pkg::NumInjFixed + Cfg.num_cmp_harts
+    localparam int unsigned NumInj = idscp_pkg::num_inj_arrays(Cfg)
 ) (
     // Clocks and synchronized resets
     input  logic                                        clk_core_i,

@@ -88,7 +88,7 @@ module idscp_top #(
   import idscp_cmp_pkg::hpm_corrected;
 
   localparam int unsigned NumHarts = Cfg.num_cmp_harts;
-  localparam int unsigned NumInj = NumInjFixed + Cfg.num_cmp_harts;
+  localparam int unsigned NumInj = num_inj_arrays(Cfg);
   localparam int unsigned NumMbist = idscp_mbist_pkg::NumMbistArrays;
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
@@ -267,6 +267,9 @@ module idscp_top #(
   // Error injection controls (index idscp_pkg::Inj*) and done pulses
   inj_ctrl_t    [     NumInj-1:0]               inj;
   logic         [     NumInj-1:0]               inj_done;
+  // The recovery unit's: [h][0] the log, [h][1] the checkpoint file of compute hart h + 1
+  inj_ctrl_t    [   NumHarts-1:0][         1:0] rcv_inj;
+  logic         [   NumHarts-1:0][         1:0] rcv_inj_done;
 
   // Error events
   err_event_t                                   err_cc_voter;
@@ -421,12 +424,14 @@ module idscp_top #(
       .ic_tag_inj_i      (inj[InjIcTag]),
       .dc_data_inj_i     (inj[InjDcData]),
       .dc_tag_inj_i      (inj[InjDcTag]),
-      .rf_inj_i          (inj[NumInj-1:InjCmpRfBase]),
+      .rf_inj_i          (inj[InjCmpRfBase+NumHarts-1:InjCmpRfBase]),
       .ic_data_inj_done_o(inj_done[InjIcData]),
       .ic_tag_inj_done_o (inj_done[InjIcTag]),
       .dc_data_inj_done_o(inj_done[InjDcData]),
       .dc_tag_inj_done_o (inj_done[InjDcTag]),
-      .rf_inj_done_o     (inj_done[NumInj-1:InjCmpRfBase]),
+      .rf_inj_done_o     (inj_done[InjCmpRfBase+NumHarts-1:InjCmpRfBase]),
+      .rcv_inj_i         (rcv_inj),
+      .rcv_inj_done_o    (rcv_inj_done),
       .err_dc_upd_o      (err_dc_upd),
       .ctq_peek_i        (ctq_peek),
       .ctq_pop_valid_o   (ctq_pop_valid),
@@ -496,6 +501,21 @@ module idscp_top #(
       .bist_req_i        (mbist_req),
       .bist_rsp_o        (cmp_mbist_rsp)
   );
+
+  // Injection controls of the recovery unit's arrays: INJ[inj_rcv_log_base + h] and
+  // INJ[inj_rcv_ckpt_base + h] (Cfg.recovery; without it neither exists).
+  if (Cfg.recovery) begin : g_rcv_inj
+    for (genvar h = 0; h < NumHarts; h++) begin : g_hart
+      assign rcv_inj[h][0] = inj[inj_rcv_log_base(Cfg)+h];
+      assign rcv_inj[h][1] = inj[inj_rcv_ckpt_base(Cfg)+h];
+      assign inj_done[inj_rcv_log_base(Cfg)+h] = rcv_inj_done[h][0];
+      assign inj_done[inj_rcv_ckpt_base(Cfg)+h] = rcv_inj_done[h][1];
+    end
+  end else begin : g_no_rcv_inj
+    assign rcv_inj = '0;
+    logic unused_rcv_inj_done;
+    assign unused_rcv_inj_done = ^rcv_inj_done;
+  end
 
   // ------------------------------- TCM subsystem --------------------------------------------
   idscp_tcm_port_mux #(
