@@ -3,7 +3,8 @@
 // State: per record bank the record (valid, severity, source, hart, address, syndrome, overflow),
 // its sequence number, the corrected-event counter, its threshold, the registered
 // threshold-reached flag and the bank control; the count of stale clears; one injection control
-// per protected array (7-bit bit indices).
+// per protected array (7-bit bit indices): the seven fixed arrays, the N compute register files
+// and, with the recovery unit, the N recovery logs and the N checkpoint files, in that order.
 // The model is cycle-free: every call is one architectural step. A cycle-accurate user applies
 // the steps in the order of one clock edge of the chapter:
 //   thr = thr_compare();                 // threshold compare of the current count (registered)
@@ -107,7 +108,7 @@ class idscp_ref_emu;
   function new(idscp_cfg_pkg::cfg_t cfg);
     this.cfg = cfg;
     num_banks = cfg.emu_banks;
-    num_inj = idscp_pkg::num_inj_arrays(cfg);
+    num_inj = num_inj_of(cfg);
     rec = new[num_banks];
     count = new[num_banks];
     thresh = new[num_banks];
@@ -395,6 +396,17 @@ class idscp_ref_emu;
   endfunction
 
   // ------------------------------------------------------------------------------ injection
+  // Protected arrays of a configuration (EMU chapter, Registers (error injection block)): K =
+  // 7 + N, plus 2N with the recovery unit.
+  static function int unsigned num_inj_of(idscp_cfg_pkg::cfg_t c);
+    return 7 + c.num_cmp_harts + (c.recovery ? 2 * c.num_cmp_harts : 0);
+  endfunction
+
+  // Index k of the recovery log (ckpt = 0) or checkpoint file (ckpt = 1) of compute hart h.
+  function int unsigned inj_rcv_index(int unsigned h, bit ckpt);
+    return 7 + cfg.num_cmp_harts * (ckpt ? 2 : 1) + h - 1;
+  endfunction
+
   function bit inj_decode(word_t addr, output int unsigned k);
     logic [BlockOffW-1:0] off;
     off = {addr[BlockOffW-1:2], 2'b00};
