@@ -3,19 +3,21 @@
  * memory, link_cmp_rcv.ld). Every hart runs the same code:
  * - x3..x31 but x10 (ra and sp are kept) take the values ECC_V(r), a CSR write (a commit point)
  *   after every four, so that no commit is long; twelve nops let the last commit end;
- * - a CSR write B0 (a commit point), two nops and a WFI (W0): its commit writes only the
- *   checkpoint PC. The hart sleeps (no interrupt is enabled) until the testbench's ROLLBACK
- *   command rolls it back to the checkpoint after W0, which wakes it; meanwhile the testbench may
- *   arm the injection registers of the hart's log and checkpoint file;
- * - 160 nops: no register write and, with RCV_INTERVAL = 0 (set by the testbench), no commit
- *   point, so that the firmware has taken the EMU record of the W0 rollback before the commit
- *   below reports its event;
+ * - x10 = the path word at sp - 8 (written by the testbench before the run), a CSR write B0 (a
+ *   commit point), two nops and a WFI (W0): its commit writes only the checkpoint PC. The hart
+ *   sleeps (no interrupt is enabled) until the testbench's ROLLBACK command rolls it back to the
+ *   checkpoint after W0, which wakes it; meanwhile the testbench may arm the injection registers
+ *   of the hart's log and checkpoint file;
+ * - with a path word other than 0, 1,500 nops: no register write (their interval commit points
+ *   write only the checkpoint PC), so that the firmware has taken the EMU record of the W0
+ *   rollback before the commit below reports its event; with 0 none, so that no commit point
+ *   lies between W0 and W1 (seven records, under the default RCV_INTERVAL of 16);
  * - the marker hint addi x0, x0, 0x5EC, then the one write of x10 of its interval (add x10, x8,
  *   x9: x10 = ECC_V(8) + ECC_V(9)), the first log write after W0, whose log entry the testbench
  *   corrupts, three nops, and a WFI (W1): its retire is the commit point whose commit reads that
- *   entry and writes checkpoint word 10 (the first checkpoint write after W0), then word 0. The
- *   hart sleeps until a ROLLBACK command rolls it back to the checkpoint after W1: the registers
- *   are then the checkpoint file's;
+ *   entry and writes checkpoint word 10 (on the path without nops the first checkpoint write
+ *   after W0), then word 0. The hart sleeps until a ROLLBACK command rolls it back to the
+ *   checkpoint after W1: the registers are then the checkpoint file's;
  * - snapshot 1: x3..x31 stored at sp - 256 + 4 (r - 3), then a second WFI (W2); the testbench
  *   corrupts a word of the checkpoint file while the hart sleeps and wakes it by a ROLLBACK
  *   command, whose restore reads the word;
@@ -60,13 +62,16 @@ main:
   .rept 12
   nop
   .endr
+  lw x10, -8(sp)            /* the path word */
   csrw mscratch, zero       /* B0 */
   nop
   nop
   wfi                       /* W0 */
-  .rept 160
+  beqz x10, 1f
+  .rept 1500
   nop
   .endr
+1:
   addi x0, x0, 0x5EC        /* marker: the next log entry of x10 is corrupted */
   add x10, x8, x9
   nop

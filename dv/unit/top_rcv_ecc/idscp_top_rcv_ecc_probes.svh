@@ -16,8 +16,8 @@
 //   in its write cycle (recovery unit chapter, Commit), so the first read of the entry sees the
 //   flip. Each plant is logged (rcv_ecc_log_plants) with its cycle, entry and the entry's words
 //   before and after.
-// * Records of every compute hart: the cycles of the marker records, every WFI record (cycle
-//   and PC) and the PC of the first record after each rollback record.
+// * Records of every compute hart: the cycles and PCs of the marker records, every WFI record
+//   (cycle and PC) and the PC of the first record after each rollback record.
 // Cycles are rcv_cycle (top_rcv probes: clk_core edges after the reset release).
 typedef struct {
   longint unsigned cycle;
@@ -45,6 +45,7 @@ int unsigned rcv_ecc_log_entry[MaxHarts];
 rcv_ecc_plant_t rcv_ecc_log_plants[MaxHarts][$];
 rcv_ecc_plant_t rcv_ecc_log_writes[MaxHarts][$];  // word_old = word_new = the written word
 longint unsigned rcv_ecc_marker_cycles[MaxHarts][$];
+logic [31:0] rcv_ecc_marker_pcs[MaxHarts][$];
 rcv_ecc_rec_t rcv_ecc_wfis[MaxHarts][$];
 bit rcv_ecc_rb_open[MaxHarts];
 rcv_ecc_rec_t rcv_ecc_after_rb[MaxHarts][$];  // first record after each rollback record
@@ -58,6 +59,7 @@ function automatic void rcv_ecc_clear();
     rcv_ecc_log_plants[h].delete();
     rcv_ecc_log_writes[h].delete();
     rcv_ecc_marker_cycles[h].delete();
+    rcv_ecc_marker_pcs[h].delete();
     rcv_ecc_wfis[h].delete();
     rcv_ecc_rb_open[h] = 1'b0;
     rcv_ecc_after_rb[h].delete();
@@ -84,6 +86,7 @@ always @(negedge u_tb.clk_core) begin
       end
       if (!r.trap && r.insn == RcvEccMarker) begin
         rcv_ecc_marker_cycles[h].push_back(rcv_cycle);
+        rcv_ecc_marker_pcs[h].push_back(r.pc);
         rcv_ecc_log_watch[h] = 1'b1;
       end
       if (!r.trap && r.insn == RcvEccWfi) begin

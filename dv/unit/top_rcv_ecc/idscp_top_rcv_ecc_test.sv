@@ -4,12 +4,14 @@
 // (EMU chapter, Registers (error injection block): INJ[7 + N + h - 1] the log of hart h,
 // INJ[7 + 2N + h - 1] its checkpoint file). Harts 1..4 run rcv_ecc under the firmware cc_rcv,
 // each started alone by a RUN write (so that the events of one hart do not meet another's in the
-// EMU bank), with checkpointing on and RCV_INTERVAL = 0 (no interval commit points: the
-// program's commit points are its CSR writes and WFIs). Each run of the program sleeps in a WFI
-// (W0) after a commit that writes only the checkpoint PC; the test arms the injections (if any)
-// and wakes the hart by a ROLLBACK command. The first log write after W0 is the one write of
-// x10 before a second WFI (W1), whose commit reads that entry and writes checkpoint word 10 (the
-// first checkpoint write after W0), then word 0; the back-door probes
+// EMU bank), with checkpointing on and the default interval. Each run of the program sleeps in a
+// WFI (W0) after a commit that writes only the checkpoint PC; the test arms the injections (if
+// any) and wakes the hart by a ROLLBACK command. The first log write after W0 is the one write
+// of x10 before a second WFI (W1), whose commit reads that entry and writes checkpoint word 10,
+// then word 0. A path word that the test writes before each run selects 1,500 nops after W0
+// (the long path: the firmware has taken the W0 rollback's EMU record before the commit's event
+// arrives, so the bank's record shows that event) or none (the commit of W1 is then the first
+// checkpoint write after W0, which a checkpoint injection needs); the back-door probes
 // (idscp_top_rcv_ecc_probes.svh) may instead flip bits of that log entry before the commit reads
 // it. While the hart sleeps in W1 and in a third WFI (W2) the test may flip bits of a checkpoint
 // word; a ROLLBACK command then wakes the hart at the checkpoint after the WFI, its restore
@@ -33,21 +35,23 @@
 //   escalates: one uncorrected recovery event (syndrome[2:0] = 0, [8] = 1, addr a checkpoint PC
 //   as above), no rollback record for it and no corrected SECDED event, no record and no
 //   rc_status.running (after the event's cycle) until the firmware's restart, the control core's
-//   EMU interrupt pending at or after the event, the bank's record. Its second run (injection
-//   registers, armed in W0): the log injection with data bit 13 and the checkpoint injection with
-//   check bit 2 (codeword bit 34): the written log entry is the x10 codeword with bit 13 flipped,
-//   both registers read armed clear after the commit with their other fields kept, the commit's
-//   corrected log event and record as for hart 1, checkpoint word 10 after the commit the
-//   codeword of x10 with bit 34 flipped and word 0 the right codeword (one write took the flip);
-//   the rollback from W1 corrects word 10 (one corrected checkpoint event) and resumes at the PC
-//   after W1; snapshots 1 and 2 right.
+//   EMU interrupt pending at or after the event, the bank's record. Its second run: the log
+//   injection register armed in W0 with data bit 13: the written log entry is the x10 codeword
+//   with bit 13 flipped, the register reads armed clear after the commit with its other fields
+//   kept, the commit's corrected log event, record and count as for hart 1, checkpoint word 10
+//   the right codeword; snapshots 1 and 2 right.
 // * Hart 4: checkpoint word 10, data bits 1 and 22, flipped while the hart sleeps in W2 (back
 //   door): the rollback record (trigger 4) and its event, then the restore escalates: one
 //   uncorrected event (syndrome[2:0] = 0, [8] = 1, [7:3] = 10, addr = the rollback record's PC),
 //   then as for hart 3. Its second run: the log injection with data bits 6 and 25: the commit
-//   escalates as for hart 3. Its third run: the checkpoint injection with data bits 0 and 31:
-//   word 10 after the commit is the x10 codeword with both flipped, then the restore of the
-//   wake-up from W1 escalates as in the first run. Its fourth run has no error.
+//   escalates as for hart 3. Its third run (no nops): the checkpoint injection with data bits 0
+//   and 31: word 10 after the commit is the x10 codeword with both flipped and word 0 the right
+//   codeword (one write took the flip), the register reads armed clear, then the restore of the
+//   wake-up from W1 escalates as in the first run. Its fourth run (no nops): the checkpoint
+//   injection with check bit 2 (codeword bit 34): word 10 flipped as above, the rollback from W1
+//   corrects it (one corrected checkpoint event, the count up by two) and resumes at the PC after
+//   W1; the word keeps the flip (no commit writes it again), so the rollback from W2 corrects it
+//   once more (a second corrected event); snapshots 1 and 2 right.
 // At the end: every rollback record has its corrected event (trigger 4) and no other corrected
 // event, escalation or parity event exists; the firmware took four escalation records and made
 // four restarts; the four harts' snapshots, AUX words (x10), verdicts and result words.
@@ -434,7 +438,16 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
   endtask
 
   // ------------------------------------------------------------------ phases
-  // The first WFI record of hart h after cycle c0 (W0 of the run that starts at c0).
+  // The path word of hart h's next run (rcv_ecc.S, at sp - 8): 1,500 nops after W0 (long), so
+  // that the firmware has taken the W0 rollback's record before the commit's event, or none, so
+  // that the commit of W1 is the first checkpoint write after W0.
+  task set_path(int unsigned h, bit long_path);
+    mbox_write(StackTop - 32'h100 * word_t'(h - 1) - 8, word_t'(long_path));
+  endtask
+
+  // The first WFI record of hart h after cycle c0 in the program (W0 of the run that starts at
+  // c0); a restarted hart first waits in a WFI of the driver's restore routine (rcv_test.h:
+  // RCV_RESTORE_PC 0x8000_F000 on) for its context.
   task wait_first_wfi(int unsigned h, longint unsigned c0, output rcv_ecc_rec_t rec, output bit ok);
     int unsigned t = 0;
     ok = 1'b0;
@@ -442,7 +455,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     rec.pc = '0;
     while (!ok && t < EventWait) begin
       for (int i = 0; i < rcv_ecc_wfis[h].size(); i++) begin
-        if (rcv_ecc_wfis[h][i].cycle > c0) begin
+        if (rcv_ecc_wfis[h][i].cycle > c0 && rcv_ecc_wfis[h][i].pc < RcvRestorePc) begin
           rec = rcv_ecc_wfis[h][i];
           ok  = 1'b1;
           break;
@@ -455,10 +468,11 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     end
   endtask
 
-  // W0 of the run of hart h that starts at c0: the hart asleep with W0 committed, the injections
-  // of the masks that are not zero armed, then the ROLLBACK command that wakes it.
+  // W0 of the run of hart h that starts at c0: the hart asleep with W0 committed (the path word
+  // of the next run is written then), the injections of the masks that are not zero armed, then
+  // the ROLLBACK command that wakes it.
   task wake_w0(int unsigned h, longint unsigned c0, logic [38:0] log_mask, logic [38:0] ck_mask,
-               output rcv_ecc_rec_t w0, output bit ok);
+               bit next_long, output rcv_ecc_rec_t w0, output bit ok);
     longint unsigned rb_cycle;
     word_t st;
     wait_first_wfi(h, c0, w0, ok);
@@ -469,6 +483,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
             "hart %0d: W0 retired at cycle %0d, pc 0x%08h", h, w0.cycle, w0.pc)
     ));
     if (!ok) return;
+    set_path(h, next_long);
     settle(h, st);
     if (log_mask != '0) arm_inj(h, 1'b0, log_mask);
     if (ck_mask != '0) arm_inj(h, 1'b1, ck_mask);
@@ -551,8 +566,23 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     ));
   endfunction
 
-  // The corrected log event of the commit of W1 (from cycle c0 on): one, with the register number
-  // and a checkpoint PC (after W1 or after W0), no other SECDED or uncorrected event; the bank's
+  // PC of hart h's first marker record after cycle c0 (0 if none).
+  function word_t marker_pc(int unsigned h, longint unsigned c0);
+    for (int i = 0; i < rcv_ecc_marker_cycles[h].size(); i++)
+    if (rcv_ecc_marker_cycles[h][i] > c0) return rcv_ecc_marker_pcs[h][i];
+    return '0;
+  endfunction
+
+  // The checkpoint PC of a commit's event of the x10 entry: the commit point being committed or
+  // the one before it, which the chapter does not tell apart: after W0, an interval commit point
+  // of the long path, a point after the x10 write or the nops behind it, or after W1 (the marker
+  // mk, the x10 write, three nops and W1 at mk + 20).
+  static function bit ckpt_pc_ok(word_t a, rcv_ecc_rec_t w0, word_t mk);
+    return a >= w0.pc + 4 && a <= mk + 24 && a[0] == 1'b0 && mk != '0;
+  endfunction
+
+  // The corrected log event of the commit that reads the x10 entry (from cycle c0 on): one, with
+  // the register number and a checkpoint PC, no other SECDED or uncorrected event; the bank's
   // record.
   task check_log_ce(int unsigned h, longint unsigned c0, rcv_ecc_rec_t w0, rcv_ecc_rec_t w1);
     rcv_emu_ev_t e;
@@ -584,8 +614,9 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     ));
     if (!ok) return;
     void'(chk(
-        e.syndrome[7:3] == 5'(PlantReg) && e.syndrome[8] == 1'b0 &&
-                  (e.addr == w1.pc + 4 || e.addr == w0.pc + 4),
+        e.syndrome[7:3] == 5'(PlantReg) && e.syndrome[8] == 1'b0 && ckpt_pc_ok(
+            e.addr, w0, marker_pc(h, c0)
+        ),
         "log_ce_event",
         $sformatf(
             "hart %0d: event cycle %0d addr 0x%08h syndrome 0x%04h; expected syndrome 0x%04h, %s",
@@ -595,9 +626,9 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
             e.syndrome,
             16'(KindLog | (PlantReg << 3)),
             $sformatf(
-                "addr 0x%08h (after W1) or 0x%08h (after W0, the checkpoint before)%s",
-                w1.pc + 4,
+                "a checkpoint PC from 0x%08h (after W0) to 0x%08h (after W1)%s",
                 w0.pc + 4,
+                w1.pc + 4,
                 (e.addr == w1.pc + 4) ? ": after W1" : ((e.addr == w0.pc + 4) ? ": after W0" : "")
             ))
     ));
@@ -710,8 +741,9 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     n_plants = rcv_ecc_log_plants[h].size();
     c0 = rcv_cycle;
     rcv_ecc_log_mask[h] = log_mask;
+    set_path(h, 1'b1);
     start_hart(h);
-    wake_w0(h, c0, '0, '0, w0, ok);
+    wake_w0(h, c0, '0, '0, 1'b1, w0, ok);
     if (!ok) return;
     wait_wfi(h, c0, 1, w1, ok);
     void'(chk(
@@ -783,10 +815,11 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     check_ckpt_ce(h, c1, k, w2.pc + 4, cnt0, n_rb);
   endtask
 
-  // A run of hart h from cycle c0 (its start or restart) with single-bit errors planted by the
-  // injection registers, both armed in W0: log (log_mask) and checkpoint file (ck_mask).
+  // A run of hart h from cycle c0 (its start or restart) with a single-bit error planted by an
+  // injection register armed in W0: the log (log_mask; the long path) or the checkpoint file
+  // (ck_mask; the path without nops), the other mask 0.
   task run_inj_single(int unsigned h, longint unsigned c0, logic [38:0] log_mask,
-                      logic [38:0] ck_mask);
+                      logic [38:0] ck_mask, bit next_long);
     longint unsigned c1;
     longint unsigned rb_cycle;
     rcv_ecc_rec_t w0;
@@ -810,7 +843,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     read_bank(st, a, syn, cnt0);
     n_rb = env.sb.rb_log[h].size();
     n_wr = rcv_ecc_log_writes[h].size();
-    wake_w0(h, c0, log_mask, ck_mask, w0, ok);
+    wake_w0(h, c0, log_mask, ck_mask, next_long, w0, ok);
     if (!ok) return;
     wait_wfi(h, c0, 1, w1, ok);
     void'(chk(
@@ -822,7 +855,34 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     if (!ok) return;
     check_log_write(h, log_mask, n_wr);
     settle(h, st);
-    check_log_ce(h, c0, w0, w1);
+    if (log_mask != '0) begin
+      check_log_ce(h, c0, w0, w1);
+      check_inj_taken(h, 1'b0, log_mask);
+    end else begin
+      void'(chk(
+          count_of(
+              h, KindLog, c0
+          ) == 0 && count_of(
+              h, KindCkpt, c0
+          ) == 0 && count_of(
+              h, 0, c0
+          ) == 0,
+          "log_ce_event",
+          $sformatf(
+              "hart %0d: %0d corrected log, %0d checkpoint, %0d uncorrected event(s) %s",
+              h,
+              count_of(
+                  h, KindLog, c0
+              ),
+              count_of(
+                  h, KindCkpt, c0
+              ),
+              count_of(
+                  h, 0, c0
+              ),
+              "after the commit of W1 without a log error; expected none")
+      ));
+    end
     void'(chk(
         env.sb.rb_log[h].size() == n_rb + 1,
         "log_ce_event",
@@ -833,18 +893,17 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     ));
     priv_read(BCeCount, cnt);
     void'(chk(
-        cnt == cnt0 + 2,
+        cnt == cnt0 + ((log_mask != '0) ? 2 : 1),
         "ce_count",
         $sformatf(
             "hart %0d: bank %0d corrected count %0d after the commit, expected %0d %s",
             h,
             RcvBank,
             cnt,
-            cnt0 + 2,
-            "(the rollback of W0 and the corrected entry)")
+            cnt0 + ((log_mask != '0) ? 2 : 1),
+            "(the rollback of W0 and a corrected entry)")
     ));
-    check_inj_taken(h, 1'b0, log_mask);
-    check_inj_taken(h, 1'b1, ck_mask);
+    if (ck_mask != '0) check_inj_taken(h, 1'b1, ck_mask);
     check_ckpt_after_commit(h, w1, ck_mask);
     priv_read(RcvCkptPc + RcvHartStride * (h - 1), ckpt_pc);
     void'(chk(
@@ -856,7 +915,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     // Wake-up from W1: the restore corrects word 10 (snapshot 1, checked at the end).
     n_rb = rcv_ecc_after_rb[h].size();
     wake(h, w1.pc + 4, "W1", c1);
-    check_ckpt_ce(h, c1, PlantReg, w1.pc + 4, cnt, n_rb);
+    if (ck_mask != '0) check_ckpt_ce(h, c1, PlantReg, w1.pc + 4, cnt, n_rb);
     wait_wfi(h, c0, 2, w2, ok);
     void'(chk(
         ok,
@@ -866,47 +925,16 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     ));
     if (!ok) return;
     settle(h, st);
-    wake(h, w2.pc + 4, "W2", rb_cycle);
-  endtask
-
-  // A run of hart h from cycle c0 without an error: the three wake-ups.
-  task run_plain(int unsigned h, longint unsigned c0);
-    longint unsigned rb_cycle;
-    rcv_ecc_rec_t w0;
-    rcv_ecc_rec_t w1;
-    rcv_ecc_rec_t w2;
-    word_t st;
-    bit ok;
-    wake_w0(h, c0, '0, '0, w0, ok);
-    if (!ok) return;
-    wait_wfi(h, c0, 1, w1, ok);
-    void'(chk(
-        ok,
-        "reach_wfi",
-        $sformatf(
-            "hart %0d run from cycle %0d: W1 retired at cycle %0d, pc 0x%08h",
-            h,
-            c0,
-            w1.cycle,
-            w1.pc)
-    ));
-    if (!ok) return;
-    settle(h, st);
-    wake(h, w1.pc + 4, "W1", rb_cycle);
-    wait_wfi(h, c0, 2, w2, ok);
-    void'(chk(
-        ok,
-        "reach_wfi",
-        $sformatf(
-            "hart %0d run from cycle %0d: W2 retired at cycle %0d, pc 0x%08h",
-            h,
-            c0,
-            w2.cycle,
-            w2.pc)
-    ));
-    if (!ok) return;
-    settle(h, st);
-    wake(h, w2.pc + 4, "W2", rb_cycle);
+    if (ck_mask == '0) begin
+      wake(h, w2.pc + 4, "W2", rb_cycle);
+      return;
+    end
+    // The restore corrects the register it writes, not the stored word, and the commit of W2
+    // writes only word 0: the restore of the wake-up from W2 finds the flip in word 10 again.
+    priv_read(BCeCount, cnt);
+    n_rb = rcv_ecc_after_rb[h].size();
+    wake(h, w2.pc + 4, "W2", c1);
+    check_ckpt_ce(h, c1, PlantReg, w2.pc + 4, cnt, n_rb);
   endtask
 
   // The stop after an escalation of hart h (event e): no record and no running cycle until the
@@ -961,15 +989,16 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
   endtask
 
   // A run of hart h from cycle c0 with a double-bit error in the log entry of x10 (back door, or
-  // the log's injection register armed in W0): the commit of W1 escalates; rs is the restart.
+  // the log's injection register armed in W0): the commit that reads the entry (an interval
+  // commit point on the long path, or that of W1) escalates; rs is the restart.
   task run_log_double(int unsigned h, longint unsigned c0, logic [38:0] mask, bit inj,
-                      output longint unsigned rs, output bit ok);
+                      bit next_long, output longint unsigned rs, output bit ok);
     rcv_ecc_rec_t w0;
-    rcv_ecc_rec_t w1;
-    rcv_emu_ev_t  e;
-    int unsigned  n_rb;
-    int unsigned  n_plants;
-    int unsigned  n_wr;
+    rcv_emu_ev_t e;
+    word_t mk;
+    int unsigned n_rb;
+    int unsigned n_plants;
+    int unsigned n_wr;
     rs = 0;
     idscp_report::info(name, $sformatf(
                        "hart %0d: double-bit log error (mask 0x%010h, %s)",
@@ -980,7 +1009,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     n_plants = rcv_ecc_log_plants[h].size();
     n_wr = rcv_ecc_log_writes[h].size();
     if (!inj) rcv_ecc_log_mask[h] = mask;
-    wake_w0(h, c0, inj ? mask : '0, '0, w0, ok);
+    wake_w0(h, c0, inj ? mask : '0, '0, next_long, w0, ok);
     if (!ok) return;
     n_rb = env.sb.rb_log[h].size();
     wait_event(h, 0, c0, ok);
@@ -1009,14 +1038,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
             "after W0's; expected 1, 0, 0")
     ));
     if (!ok) return;
-    wait_wfi(h, c0, 1, w1, ok);
-    void'(chk(
-        ok,
-        "reach_wfi",
-        $sformatf(
-            "hart %0d: W1 retired at cycle %0d, pc 0x%08h", h, w1.cycle, w1.pc)
-    ));
-    if (!ok) return;
+    mk = marker_pc(h, c0);
     if (inj) begin
       check_log_write(h, mask, n_wr);
       check_inj_taken(h, 1'b0, mask);
@@ -1034,8 +1056,9 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
       ));
     end
     void'(chk(
-        e.syndrome[2:0] == 3'd0 && e.syndrome[8] == 1'b1 &&
-                  (e.addr == w1.pc + 4 || e.addr == w0.pc + 4),
+        e.syndrome[2:0] == 3'd0 && e.syndrome[8] == 1'b1 && ckpt_pc_ok(
+            e.addr, w0, mk
+        ),
         "log_ue_escalation",
         $sformatf(
             "hart %0d: escalation cycle %0d addr 0x%08h syndrome 0x%04h; %s",
@@ -1044,9 +1067,9 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
             e.addr,
             e.syndrome,
             $sformatf(
-                "expected syndrome [2:0] = 0, [8] = 1, addr 0x%08h (after W1) or 0x%08h (W0)",
-                w1.pc + 4,
-                w0.pc + 4
+                "expected syndrome [2:0] = 0, [8] = 1, a checkpoint PC from 0x%08h to 0x%08h",
+                w0.pc + 4,
+                mk + 24
             ))
     ));
     after_escalation(h, e, "log escalation", rs, ok);
@@ -1058,7 +1081,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
   // in W0 and read by the restore of the wake-up from W1. The restore escalates; rs is the
   // restart.
   task run_ckpt_double(int unsigned h, longint unsigned c0, int unsigned k, logic [38:0] mask,
-                       bit inj, output longint unsigned rs, output bit ok);
+                       bit inj, bit next_long, output longint unsigned rs, output bit ok);
     longint unsigned c1;
     rcv_ecc_rec_t w0;
     rcv_ecc_rec_t w1;
@@ -1074,7 +1097,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
                        mask,
                        inj ? "injection register" : "back door"
                        ));
-    wake_w0(h, c0, '0, inj ? mask : '0, w0, ok);
+    wake_w0(h, c0, '0, inj ? mask : '0, next_long, w0, ok);
     if (!ok) return;
     wait_wfi(h, c0, 1, w1, ok);
     void'(chk(
@@ -1150,23 +1173,23 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     longint unsigned c0;
     longint unsigned rs;
     bit ok;
-    // No interval commit points (the program's commit points are its CSR writes and WFIs).
-    priv_write(RcvInterval, 0);
     phase_single(1, 39'h1 << 7, PlantReg, 39'h1 << 20);
     phase_single(2, 39'h1 << 35, 0, 39'h1 << 3);
-    // Hart 3: back-door double-bit log error, then a run with both injection registers.
+    // Hart 3: back-door double-bit log error, then a run with a single-bit log injection.
     c0 = rcv_cycle;
+    set_path(3, 1'b1);
     start_hart(3);
-    run_log_double(3, c0, (39'h1 << 4) | (39'h1 << 30), 1'b0, rs, ok);
-    if (ok) run_inj_single(3, rs, 39'h1 << 13, 39'h1 << 34);
-    // Hart 4: back-door double-bit checkpoint error, then the two injection registers with two
-    // bits, then a run without an error.
+    run_log_double(3, c0, (39'h1 << 4) | (39'h1 << 30), 1'b0, 1'b1, rs, ok);
+    if (ok) run_inj_single(3, rs, 39'h1 << 13, '0, 1'b1);
+    // Hart 4: back-door double-bit checkpoint error, then the double-bit log and checkpoint
+    // injections, then a single-bit checkpoint injection (check bit 2, codeword bit 34).
     c0 = rcv_cycle;
+    set_path(4, 1'b1);
     start_hart(4);
-    run_ckpt_double(4, c0, PlantReg, (39'h1 << 1) | (39'h1 << 22), 1'b0, rs, ok);
-    if (ok) run_log_double(4, rs, (39'h1 << 6) | (39'h1 << 25), 1'b1, rs, ok);
-    if (ok) run_ckpt_double(4, rs, PlantReg, (39'h1 << 0) | (39'h1 << 31), 1'b1, rs, ok);
-    if (ok) run_plain(4, rs);
+    run_ckpt_double(4, c0, PlantReg, (39'h1 << 1) | (39'h1 << 22), 1'b0, 1'b1, rs, ok);
+    if (ok) run_log_double(4, rs, (39'h1 << 6) | (39'h1 << 25), 1'b1, 1'b0, rs, ok);
+    if (ok) run_ckpt_double(4, rs, PlantReg, (39'h1 << 0) | (39'h1 << 31), 1'b1, 1'b0, rs, ok);
+    if (ok) run_inj_single(4, rs, '0, 39'h1 << 34, 1'b0);
     finish();
   endtask
 
@@ -1233,14 +1256,15 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
     int unsigned bad;
     check_rollback_events_ecc();
     for (int unsigned h = 1; h <= RcvHarts; h++) begin
-      int unsigned secded = (h <= 3) ? 1 : 0;
+      int unsigned n_log = (h <= 3) ? 1 : 0;
+      int unsigned n_ckpt = (h == 3) ? 0 : ((h == 4) ? 2 : 1);
       int unsigned escalations = (h == 4) ? 3 : ((h == 3) ? 1 : 0);
       void'(chk(
           count_of(
               h, KindLog, 0
-          ) == secded && count_of(
+          ) == n_log && count_of(
               h, KindCkpt, 0
-          ) == secded && count_of(
+          ) == n_ckpt && count_of(
               h, 0, 0
           ) == escalations,
           "event_totals",
@@ -1257,7 +1281,7 @@ class idscp_top_rcv_ecc_test extends idscp_top_rcv_test;
                   h, 0, 0
               ),
               $sformatf(
-                  "events; expected %0d, %0d, %0d", secded, secded, escalations
+                  "events; expected %0d, %0d, %0d", n_log, n_ckpt, escalations
               ))
       ));
       // Snapshots: the registers after each wake-up (the last run of the hart).
