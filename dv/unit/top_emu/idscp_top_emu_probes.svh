@@ -144,7 +144,7 @@ always @(posedge u_tb.clk_core) begin
         end
       end
       // Trace of the injections taken and of the cache refills (for reading failures).
-      for (int unsigned k = 0; k < idscp_pkg::NumInjFixed + EmuCfg.num_cmp_harts; k++) begin
+      for (int unsigned k = 0; k < idscp_pkg::num_inj_arrays(EmuCfg); k++) begin
         if (u_tb.u_dut.inj_done[k])
           idscp_report::info("probe", $sformatf(
                              "cycle %0d: array %0d took its injection", emu_probe_cycle, k));

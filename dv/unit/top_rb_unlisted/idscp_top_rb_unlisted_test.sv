@@ -168,6 +168,14 @@ class idscp_top_rb_unlisted_test extends idscp_top_sys_test;
 
   // Word offsets that the chapters list for block b in this configuration and that the AXI
   // subordinate may read.
+  // Error-injection registers K (EMU chapter, Registers (error injection block)): the seven
+  // fixed arrays, a register file per compute hart and, with the recovery unit, a log and a
+  // checkpoint file per compute hart.
+  function int unsigned inj_count();
+    int unsigned n = env.cfg.num_cmp_harts;
+    return 7 + n + (env.cfg.recovery ? 2 * n : 0);
+  endfunction
+
   function bit listed(blk_e b, int unsigned o);
     int unsigned n = env.cfg.num_cmp_harts;
     case (b)
@@ -193,7 +201,7 @@ class idscp_top_rb_unlisted_test extends idscp_top_sys_test;
       BlkCtq: return o <= 32'h00C;
       BlkTcmCfg: return o <= 32'h018 || (env.cfg.mbist && o >= 32'h020 && o <= 32'h028);
       BlkSegTab: return o < 32'h040 || o inside {32'h100, 32'h104};
-      BlkInject: return o < 4 * (7 + n);
+      BlkInject: return o < 4 * inj_count();
       BlkCmpCore: return cmp_core_listed(o);
       BlkMbist: return o inside {32'h000, 32'h004, 32'h008} || (o >= 32'h010 && o < 32'h100);
       default: return o == 32'h000;
@@ -228,7 +236,7 @@ class idscp_top_rb_unlisted_test extends idscp_top_sys_test;
       BlkCtq: q = {32'h010, 32'h014, 32'h0FC};
       BlkTcmCfg: q = {32'h01C, 32'h020, 32'h024, 32'h028, 32'h02C, 32'h0FC};
       BlkSegTab: q = {32'h040, 32'h0FC, 32'h108, 32'h1FC};
-      BlkInject: q = {4 * (7 + n), 32'h0FC};
+      BlkInject: q = {4 * inj_count(), 32'h0FC};
       BlkCmpCore:
       q = {
         32'h00C,
@@ -426,7 +434,7 @@ class idscp_top_rb_unlisted_test extends idscp_top_sys_test;
     expect_listed(BlkSegTab, 32'h100, 32'h0000_1000, "TIMEOUT", w);
     expect_listed(BlkSegTab, 32'h104, 0, "XTAB", w);
     expect_listed(BlkInject, 32'h000, 0, "INJ[0]", w);
-    expect_listed(BlkInject, 4 * (6 + n), 0, "INJ[K-1]", w);
+    expect_listed(BlkInject, 4 * (inj_count() - 1), 0, "INJ[K-1]", w);
     if (env.cfg.recovery) begin
       expect_listed(BlkCmpCore, 32'h000, harts_mask(), "RCV_ENABLE", w);
       expect_listed(BlkCmpCore, 32'h004, env.cfg.rcv_log_entries / 2, "RCV_INTERVAL", w);
