@@ -173,7 +173,8 @@ package idscp_regmap_pkg;
   // every entry (after the SoC has reset the path to the silent subordinates).
   localparam logic [11:0] SEG_XTAB = 12'h104;
 
-  // Error injection: + 4 * protected array (idscp_pkg::InjItcm .. InjCmpRfBase + hart - 1).
+  // Error injection: + 4 * protected array (idscp_pkg::InjItcm .. InjCmpRfBase + hart - 1, then
+  // with the recovery unit inj_rcv_log_base() and inj_rcv_ckpt_base() + hart - 1).
   // Compute-core block (present with Cfg.recovery or Cfg.zihpm): the recovery registers below
   // CMPREG_HPM, then one performance-monitor window per compute hart h (1..7) at
   // CMPREG_HPM + CmpregHpmStride * (h - 1). A window of an absent feature answers with error.
