@@ -1736,33 +1736,48 @@ errors (right after an access until the rollback; permanently).
        the hart's Spike log through the rollbacks (exceptions and SC outcomes as in
        ``top_rand_mt``); verdicts, result words, final external memory.
    * - ``top_rcv_ecc``
-     - SECDED of the recovery log and the checkpoint file (``rcv_ecc.S`` on harts 1..4 under
-       ``cc_rcv``, each hart started alone by a RUN write so that its events meet no other hart's in
-       the EMU bank; no Spike log: the program sleeps in two WFIs, which Spike ends only by an
-       interrupt, until a ROLLBACK command wakes it at the checkpoint after the WFI). The
-       error-injection block has no control for these RAMs (Error management unit chapter, section
-       Registers (error injection block)), so the probes
-       (``dv/unit/top_rcv_ecc/idscp_top_rcv_ecc_probes.svh``) flip codeword bits of the behavioural
-       arrays: in the log entry of the one write of x10 in the interval before the first WFI,
-       between the entry's write and the commit's read, and, while the hart sleeps, in a checkpoint
-       word that the next restore reads. Hart 1: data bit 7 of the log entry, then data bit 20 of
-       checkpoint word 10; hart 2: check bit 3 of the log entry, then data bit 3 of word 0 (the
-       checkpoint PC). Checks: one corrected recovery event per error (syndrome [2:0] = 5 or 6,
-       [7:3] the register number, addr a checkpoint PC: for the log the commit point committed or
-       the one before it, which the chapter does not tell apart; for the checkpoint file the
-       rollback record's PC), the EMU bank's record (source, severity, hart, address, syndrome) and
-       its corrected count, the codeword of checkpoint word 10 and RCV_CKPT_PC after the commit, the
-       PC of the first record after the restore, and x3..x31 as each restore wrote them (the program
-       stores them after each wake-up) against the values the test computes from the program's
-       constants. Hart 3: data bits 4 and 30 of the log entry; hart 4: data bits 1 and 22 of
-       checkpoint word 10, read by the restore of a ROLLBACK command: one uncorrected recovery event
-       (syndrome [2:0] = 0, [8] = 1, for the checkpoint word [7:3] = 10; the commit's escalation
-       presents no rollback record), no corrected SECDED event, no record and no cycle of rc_status
-       running between the event and the firmware's restart through the context queue, the control
-       core's EMU interrupt pending at or after the event, the bank's record; the restarted harts
-       run the program again and their registers are right. Every rollback record has its corrected
-       event; every record against the reference model; the firmware took two escalation records and
-       made two restarts.
+     - SECDED of the recovery log and the checkpoint file, with errors planted through the back
+       door and through the recovery unit's error-injection registers (Error management unit
+       chapter, section Registers (error injection block); Recovery unit chapter, section Error
+       injection). ``rcv_ecc.S`` on harts 1..4 under ``cc_rcv``, each hart started alone by a RUN
+       write so that its events meet no other hart's in the EMU bank; no Spike log: the program
+       sleeps in three WFIs, which Spike ends only by an interrupt, until a ROLLBACK command wakes
+       it at the checkpoint after the WFI. In the first (W0), after a commit that writes only the
+       checkpoint PC, the control-core firmware arms the injection registers of a run
+       (INJ[7 + N + h - 1], INJ[7 + 2N + h - 1], written and read back); the next log write is the
+       one write of x10 before the second WFI (W1), whose commit reads that entry and writes
+       checkpoint word 10, then word 0. A path word per run puts 1,500 nops after W0 (the firmware
+       has then taken the W0 rollback's EMU record before the commit's event arrives) or none (the
+       commit of W1 is then the first checkpoint write after W0). The probes
+       (``dv/unit/top_rcv_ecc/idscp_top_rcv_ecc_probes.svh``) log the written x10 entry at the log
+       RAM's write port and may flip codeword bits of it (back door) between the write and the
+       commit's read; while the hart sleeps in W2 the test may flip bits of a checkpoint word
+       that the next restore reads. Back door: hart 1 data bit 7 of the log entry, then data bit 20
+       of checkpoint word 10; hart 2 check bit 3 of the log entry, then data bit 3 of word 0 (the
+       checkpoint PC); hart 3 data bits 4 and 30 of the log entry; hart 4 data bits 1 and 22 of
+       word 10. Injection registers, in the reruns after the escalations: hart 3 the log with data
+       bit 13; hart 4 the log with data bits 6 and 25, then the checkpoint file with data bits 0
+       and 31, then the checkpoint file with check bit 2 (codeword bit 34; the restore corrects
+       the register it writes, not the stored word, so the restores of the wake-ups from W1 and
+       W2 each report it). Checks: the injected
+       codeword as written (the log entry at the RAM's write port, checkpoint words 10 and 0 after
+       the commit through the back door: only the first write took the flip), the register read
+       armed clear with its other fields kept after the commit; one corrected recovery event per
+       single-bit error (syndrome [2:0] = 5 or 6, [7:3] the register number, addr a checkpoint PC:
+       for the log the commit point committed or the one before it, which the chapter does not
+       tell apart; for the checkpoint file the rollback record's PC), the EMU bank's record of a
+       log error (source, severity, hart, address, syndrome) and the corrected count, the codeword
+       of checkpoint word 10 and RCV_CKPT_PC after the commit, the PC of the first record after the
+       restore, and x3..x31 as each restore wrote them (the program stores them after the
+       wake-ups from W1 and W2) against the values the test computes from the program's
+       constants; for a double-bit error one uncorrected recovery event (syndrome [2:0] = 0, [8] =
+       1, for a checkpoint word [7:3] = 10; the commit's escalation presents no rollback record),
+       no corrected SECDED event, no record and no cycle of rc_status running between the event and
+       the firmware's restart through the context queue, the control core's EMU interrupt pending
+       at or after the event, the bank's record; the restarted harts run the program again and
+       their registers are right. Every rollback record has its corrected event; every record
+       against the reference model; the firmware took four escalation records and made four
+       restarts.
    * - ``top_ipc4``
      - With checkpointing on in server-main: the four-hart CRC32 figure and its target of 0.85
        aggregate IPC (Top level).
@@ -3712,7 +3727,8 @@ faults and restarts to the reference model.
 
 * ``top_emu``: the firmware arms each injection register it can reach (ITCM, DTCM bank 0 and 1
   through stores, a compute hart's register file through code run on it, the caches through a
-  compute program's refill and store update), provokes the read (the register-file parity error on
+  compute program's refill and store update; the recovery unit's logs and checkpoint files are
+  ``top_rcv_ecc``'s), provokes the read (the register-file parity error on
   harts started with checkpointing disabled: the firmware checks RCV_ENABLE at its reset value,
   clears it before the harts' first start and sets it again before their restart, and checks
   RCV_STATUS inactive at the stop and active after the restart), and its handler (mip bit 16) reads
@@ -4084,7 +4100,7 @@ stays plain). Two checks read it:
 
 Results (this revision, ``make lint elab``, both configurations; server-main figures): the
 structure check passes on every entry of ``TMR_ONLY``; ``idscp_cc_core`` 10,161 flops = 3 x
-3,387 bits, ``idscp_ctq_top`` 2,073 = 3 x 691, ``idscp_emu_top`` 7,074 = 3 x 2,358,
+3,387 bits, ``idscp_ctq_top`` 2,073 = 3 x 691, ``idscp_emu_top`` 7,458 = 3 x 2,486,
 ``idscp_intc_top`` 5,732 = 3 x 1,868 bits and 128 synchronizer flops (``u_gateway.u_sync``, the
 64 inputs' two stages), ``idscp_wdt_top`` 1,125 = 3 x 361 bits and 42 synchronizer flops,
 ``idscp_rc_top`` 1,077 = 3 x 359, ``idscp_rb_status`` 180 = 3 x 60 (with the write-back

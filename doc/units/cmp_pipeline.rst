@@ -57,6 +57,9 @@ Port                                Dir     Meaning
 ``rcv_st_valid_i``, ``rcv_st_i``    in      committed store of a hart whose stores are held
 ``rcv_rel_*``                       out/in  released store into the store buffer (valid/ready)
 ``rcv_ld_i``, ``rcv_ld_overlap_o``  in/out  M-stage load lookup of the held stores
+``rcv_inj_i[N-1:0][1:0]``           in      error injection into hart h's recovery log ([h][0]) and
+                                            checkpoint file ([h][1]) (recovery unit chapter)
+``rcv_inj_done_o[N-1:0][1:0]``      out     that array's injected RAM write is done (its cycle)
 ==================================  ======  ========================================================
 
 Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o`` and

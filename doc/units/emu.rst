@@ -41,13 +41,15 @@ signal                dir   type                   meaning
                                                    flop; fed back into ``events_i[18]``
 ===================== ===== ====================== =========================================
 
-K = ``NumInjFixed + Cfg.num_cmp_harts`` (11 in server-main, 9 in bringup-min). B =
-``Cfg.emu_banks`` (8 in server-main, 2 in bringup-min). No output depends combinationally on an
-input: ``rb_rsp_*``, ``inj_rsp_*``, ``inj_o``, ``err_uncorrected_o`` and ``err_fatal_o`` are
-flops; ``irq_o`` is an OR of flops. ``voter_err_o`` carries ``src`` = ``ERR_SRC_EMU_VOTER``
-(14), ``sev`` = ``SEV_CORRECTED`` and 0 in ``hart``, ``addr`` and ``syndrome``; only its valid
-bit changes. The complex (``idscp_periph``) connects it to ``events_i[ERR_PORT_EMU_VOTER]``
-(port 18), so the unit logs its own disagreements like any other event.
+K = ``num_inj_arrays(Cfg)``: ``NumInjFixed + Cfg.num_cmp_harts``, plus 2 ``Cfg.num_cmp_harts``
+with ``Cfg.recovery`` (19 in server-main, 9 in bringup-min; section Registers (error injection
+block)). B = ``Cfg.emu_banks`` (8 in server-main, 2 in bringup-min). No output depends
+combinationally on an input: ``rb_rsp_*``, ``inj_rsp_*``, ``inj_o``, ``err_uncorrected_o`` and
+``err_fatal_o`` are flops; ``irq_o`` is an OR of flops. ``voter_err_o`` carries ``src`` =
+``ERR_SRC_EMU_VOTER`` (14), ``sev`` = ``SEV_CORRECTED`` and 0 in ``hart``, ``addr`` and
+``syndrome``; only its valid bit changes. The complex (``idscp_periph``) connects it to
+``events_i[ERR_PORT_EMU_VOTER]`` (port 18), so the unit logs its own disagreements like any other
+event.
 
 Record banks
 ============
@@ -300,7 +302,14 @@ Registers (error injection block, private segment, base ``InjectBase`` = 0x0021_
 
 One register INJ[k] at offset 4 * k for k = 0..K-1: ``InjItcm`` (0), ``InjDtcm0`` (1),
 ``InjDtcm1`` (2), ``InjIcData`` (3), ``InjIcTag`` (4), ``InjDcData`` (5), ``InjDcTag`` (6),
-``InjCmpRfBase + h - 1`` (7 + h - 1) for compute hart h = 1..``Cfg.num_cmp_harts``.
+``InjCmpRfBase + h - 1`` (7 + h - 1) the register file of compute hart h = 1..N (N =
+``Cfg.num_cmp_harts``); with the recovery unit (``Cfg.recovery``) then
+``inj_rcv_log_base(Cfg) + h - 1`` (7 + N + h - 1) the recovery log of hart h and
+``inj_rcv_ckpt_base(Cfg) + h - 1`` (7 + 2N + h - 1) its checkpoint file (recovery unit chapter,
+Error injection). Without the recovery unit these 2N registers do not exist (no flop, no
+logic) and K is 7 + N. Server-main (N = 4, recovery unit): INJ[0..6] the fixed arrays,
+INJ[7..10] the register files, INJ[11..14] the logs, INJ[15..18] the checkpoint files, K = 19;
+bringup-min (N = 2, no recovery unit): K = 9. The index functions are in ``idscp_pkg``.
 
 ================== ============ ========= ===== ======== ========================================
 register           offset       reset     CC    EXT, DBG fields
@@ -310,25 +319,25 @@ INJ[k]             0x000 + 4k   0         RW    RO       [0] armed, [1] two, [8:
 ================== ============ ========= ===== ======== ========================================
 
 * ``inj_o[k]`` is the register's value (``armed``, ``two``, ``bit_a``, ``bit_b``), from flops.
-* ``inj_done_i[k]`` in cycle d clears armed from cycle d + 1. The TCMs and the caches pulse
-  done in the cycle of the array write that takes the flip (the D-cache in the RAM write cycle
-  that follows the load of its write register), so the array's next write, in cycle d + 1 or
-  later, sees armed clear. A compute hart's register file (``InjCmpRfBase + h - 1``) pulses
-  done from a flop in the cycle after the write w that takes the flip (d = w + 1): armed is
-  still set in cycle d and the register file masks it then (a register write in cycle d is
-  not flipped), so exactly one write takes the injection. A write of INJ[k] accepted in the
-  same cycle d that writes byte 0 (strobe 0) wins: armed takes ``wdata[0]`` (re-arming is kept).
-  A write in cycle d without strobe 0 leaves the clear by ``inj_done_i`` in effect. For a
-  register file a write of INJ[k] accepted in cycle w itself is visible in cycle d and is then
-  cleared by the done pulse like the old value: firmware re-arms after it has read armed
-  clear.
+* ``inj_done_i[k]`` in cycle d clears armed from cycle d + 1. The TCMs, the caches and the recovery
+  unit's logs and checkpoint files pulse done in the cycle of the array write that takes the flip
+  (the D-cache in the RAM write cycle that follows the load of its write register; a log in the RAM
+  write cycle that follows the register-file write), so the array's next write, in cycle d + 1 or
+  later, sees armed clear. A compute hart's register file (``InjCmpRfBase + h - 1``) pulses done
+  from a flop in the cycle after the write w that takes the flip (d = w + 1): armed is still set in
+  cycle d and the register file masks it then (a register write in cycle d is not flipped), so
+  exactly one write takes the injection. A write of INJ[k] accepted in the same cycle d that writes
+  byte 0 (strobe 0) wins: armed takes ``wdata[0]`` (re-arming is kept). A write in cycle d without
+  strobe 0 leaves the clear by ``inj_done_i`` in effect. For a register file a write of INJ[k]
+  accepted in cycle w itself is visible in cycle d and is then cleared by the done pulse like the
+  old value: firmware re-arms after it has read armed clear.
 * A write accepted in cycle w is visible on ``inj_o`` and to reads from cycle w + 1.
 * Strobes, byte by byte: byte 0 holds armed, two and bit_a[5:0] (``wdata[7:2]``); byte 1 holds
   bit_a[6] (``wdata[8]``) and bit_b (``wdata[15:9]``).
 * bit_a and bit_b are 7-bit codeword bit indices (0..127). The widest codeword is the I-cache
-  data codeword (66 bits, indices 0..65), so every stored bit of every protected array is
-  reachable; the numbering of each array is in its unit chapter (TCM, I-cache, D-cache, compute
-  pipeline). An index past the array's codeword flips nothing (the write still takes the
+  data codeword (66 bits, indices 0..65), so every stored bit of every codeword is reachable;
+  the numbering of each array is in its unit chapter (TCM, I-cache, D-cache, compute pipeline,
+  recovery unit). An index past the array's codeword flips nothing (the write still takes the
   injection and pulses done).
 * Offsets 4 * K and above are answered with ``error = 1``. A write whose ``master`` is not
   ``RB_MST_CC`` is ignored and answered with ``error = 1`` (the private-segment rule; the fabric
@@ -378,12 +387,12 @@ register                                bits loaded
 ``u_voter_err_q``                       1    every cycle
 ======================================= ==== ===================================================
 
-Server-main (21 ports, 8 banks, 11 injection arrays): 1,239 (input registers) + 872 (banks,
-109 each) + 50 (register block) + 194 (injection block) + 3 = 2,358 triplicated bits, 7,074
-flops, as ``lint/tmr_check.py`` counts them in the Yosys netlist of ``idscp_emu_top`` (``make
-elab-tmr TMR_TOPS=idscp_emu_top``: every flop is a copy of a triplicated register, no bit lost a
-copy). Bring-up (2 banks, 9 arrays), from the table: 1,239 + 218 + 50 + 162 + 3 = 1,672 bits,
-5,016 flops.
+Server-main (21 ports, 8 banks, 19 injection arrays): 1,239 (input registers) + 872 (banks,
+109 each) + 50 (register block) + 322 (injection block: 16 per array and 18) + 3 = 2,486
+triplicated bits, 7,458 flops, as ``lint/tmr_check.py`` counts them in the Yosys netlist of
+``idscp_emu_top`` (``make elab-tmr TMR_TOPS=idscp_emu_top``: every flop is a copy of a
+triplicated register, no bit lost a copy). Bring-up (2 banks, 9 arrays), from the table: 1,239
++ 218 + 50 + 162 + 3 = 1,672 bits, 5,016 flops.
 
 Voter event. Each ``idscp_tmr_reg`` reports a copy disagreement of the cycle on its
 ``err_o``; the bank, the register block and the injection block OR theirs into one flag each,
@@ -443,7 +452,8 @@ record (the events of its cycle meet the record as it was); a stale clear increm
 count unless it is saturated. Register blocks: handshake stability, exactly one response one cycle
 after each request. Injection: ``inj_done_i[k]`` only while ``inj_o[k]`` is armed (the compute
 register files: while armed or in the cycle after an armed cycle, since their done pulse follows the
-flipped write by one cycle).
+flipped write by one cycle; the recovery logs and checkpoint files: while armed, as the TCMs and
+caches).
 
 Verification status
 ===================
@@ -465,12 +475,23 @@ Run for the revision with every register triplicated and the voter event:
   ``top_emu`` measures 4 cycles from the RAM read of an uncorrectable ITCM, DTCM bank 0 and
   DTCM bank 1 word to the record and 5 to ``mip`` of the control core (limit 6).
 
-``make synth SYNTH_TOP=idscp_emu_top`` (server-main, before placement, slow corner): 44,662
-cells (7,074 registers), worst setup slack 662.97 ps (register-bus request input to a bank's
+``make synth SYNTH_TOP=idscp_emu_top`` (server-main, before placement, slow corner; run with 11
+injection arrays, not rerun with the 19 of the recovery unit's registers): 44,662 cells (7,074
+registers), worst setup slack 662.97 ps (register-bus request input to a bank's
 corrected-error counter), worst register-to-register slack 1,188.67 ps (a port's payload input
 register through the vote and the severity selection into a bank's record source) at 2,500
 ps; the 250 ps margin holds without a change of the pipeline, and the latencies above are
 unchanged.
+
+Run for the injection registers of the recovery unit's logs and checkpoint files (K = 19 in
+server-main): ``make -k test lint elab TESTS="top_rcv_ecc top_inject_reach top_emu top_emu_banks
+top_emu_seq top_errors top_rcv top_rcv_parity top_rcv_rc4 top_rb_unlisted top_seu_array emu
+rb_fabric"``: ``make lint`` and ``make elab`` pass (``idscp_emu_top``: 7,458 flops, 2,486
+triplicated bits, no flop outside a triplicated register); ``emu`` (both configurations, the
+model's K from this chapter), ``rb_fabric``, ``top_rb_unlisted`` (the new offsets listed, 4 * K
+and above answered with error) and the other tests of the list pass; ``top_rcv_ecc`` plants
+errors through the new registers (test plan, section Recovery unit, with its run). Not run:
+``make synth`` of the unit with the new registers.
 
 At the top level ``top_sup_upset`` upsets one copy of bank 0's record address (test plan,
 Supervision-unit upsets at the top level) and ``top_seu_sup`` draws upsets from the unit's

@@ -342,6 +342,48 @@ corrected SECDED   corrected     hart; addr = checkpoint PC; syndrome[2:0] = 5 (
                                  6 (checkpoint word), [7:3] = the register number
 =================  ============  ===========================================================
 
+Error injection
+===============
+
+Each hart's log and checkpoint file has its own register in the error-injection block (EMU
+chapter, Registers (error injection block)): INJ[``inj_rcv_log_base(Cfg) + h - 1``] (7 + N + h -
+1) for the log of hart h and INJ[``inj_rcv_ckpt_base(Cfg) + h - 1``] (7 + 2N + h - 1) for its
+checkpoint file; with ``Cfg.recovery`` = 0 neither exists. The unit takes the register's value
+(``inj_ctrl_t``: armed, two, bit_a, bit_b) and returns a done pulse. While armed is set:
+
+* Log: the next write of the log RAM, that is the write of the next log entry (the entry of a
+  W-stage register write at retire, of a completion or of an abstract GPR write), takes the
+  injection. The entry is written into the RAM in the cycle after the register-file write; done
+  is 1 in that RAM write cycle.
+* Checkpoint file: the next write of a checkpoint word by a commit takes the injection: the word
+  of a committed log entry (word r for xr) or word 0 with the checkpoint PC, whichever the commit
+  writes first; done is 1 in that RAM write cycle. The zero walk of a reset or restart writes
+  its words unchanged and leaves armed set.
+* The written (39,32) codeword has bit bit_a inverted, and bit bit_b as well when two is set.
+  Codeword numbering of both RAMs: bits 0..31 are the data bits (the register value, or the
+  checkpoint PC in word 0), bits 32..38 the check bits 0..6, as ``idscp_secded_39_32_enc``
+  produces them. A log RAM row also holds the entry's register number beside the codeword; it
+  has no index. An index of 39 or more flips nothing, and the write still takes the injection
+  (done, armed cleared).
+* The flip is applied to the codeword after the encoder, on the RAM's functional write data
+  (before the memory self-test collar), so the decoder of the read that follows sees it as a
+  stored error: a commit that reads the log entry corrects a single-bit error (corrected event,
+  syndrome[2:0] = 5) or escalates on a double-bit error; a restore that reads the checkpoint word
+  does the same (syndrome[2:0] = 6; section Rollback, SECDED and Escalation). A word that is
+  written again before it is read loses the flip. A restore corrects the value that it writes
+  into the register file, not the stored word: until a commit writes the word again, every
+  restore that reads it reports the error again.
+* Exactly one write takes an injection: each RAM has one write port, and done in cycle d clears
+  armed from cycle d + 1. A log entry that a rollback or restart later discards has still taken
+  it. The leading hart of a redundant pair writes no log entry, so its log injection waits until
+  the hart leaves the mode and logs again.
+
+Timing: the bit masks are decoded from the register's flops (a compare of a 7-bit index per
+codeword bit) and meet the encoder's output in one XOR per bit; done is the AND of armed with the
+RAM's write enable (the log write register's valid flop; the commit's write select of the
+checkpoint file). No gate is added on the pipeline's control paths and none on the commit's or
+the restore's control.
+
 Recovery registers
 ==================
 
@@ -804,8 +846,9 @@ module              function
 ==================  ========================================================================
 idscp_rcv_pkg       types and constants of the unit
 idscp_rcv_top       one unit per hart, release arbiter, event merge, recovery window
-idscp_rcv_hart      one hart: log and checkpoint RAMs with their SECDED encoders and decoders,
-                    interval and commit control, trigger and rollback sequence
+idscp_rcv_hart      one hart: log and checkpoint RAMs with their SECDED encoders and decoders
+                    and error injection, interval and commit control, trigger and rollback
+                    sequence
 idscp_rcv_stq       held-store queue with the load compare
 idscp_rcv_regs      the recovery window's registers (with ``Cfg.rtm``: RTM_CTRL, RTM_STATUS)
 idscp_rcv_pair      one hart pair in redundant mode (``Cfg.rtm``): push registers, record
@@ -877,10 +920,12 @@ chapter, apart from the design; all ten pass on the revision before the redundan
   and done words are right. A run with a ROLLBACK every 120 cycles escalated, as specified, on
   the third: the hart had retired nothing since the rollback before, so the command was a
   second rollback to one checkpoint.
-* Not run by any test: escalation by a double-bit error of a log entry or checkpoint word, the
-  corrected single-bit events of the log and the checkpoint file (no stimulus reaches the two
-  RAMs), an upset of a CSR flop (not protected, section State per hart), a synthesis or timing
-  run of the unit.
+* The SECDED correction and escalation of the log and the checkpoint file, with errors planted
+  through the back door and through the error-injection registers (section Error injection):
+  ``top_rcv_ecc`` (test plan, section Recovery unit, with its run).
+* Not run by any test: an upset of a CSR flop (not protected, section State per hart), the
+  injection of a log entry written by an abstract GPR write, a synthesis or timing run of the
+  unit (the injection XORs included).
 
 Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
 
