@@ -276,14 +276,17 @@ the same enable. ``test_en_i`` (the top level's scan-test input) forces them ope
   unchanged.
 * Flushes while the gate is closed act on the valid bits only (the entries' contents are not
   written on a flush).
-* Reset: the gates are open while the unit's reset is asserted (``!rst_ni``, a term of
-  ``fe_cg_en[h]``), so every flop behind them takes its reset: the return-stack entries their
-  asynchronous reset, at a clock edge too when the reset is low from power-up without a falling
-  edge; the buffer entries and the residue have no reset and are read only while valid.
+* Reset: the gates are open while the unit's reset is asserted (``in_reset_q``, a term of
+  ``fe_cg_en[h]``: a flop of the free-running clock, set by the reset and cleared at the first
+  rising edge after the release, so that the gates are open from the first edge in reset to one
+  edge after the release and the reset tree is no data input of an enable), so every flop behind
+  them takes its reset: the return-stack entries their asynchronous reset, at a clock edge too
+  when the reset is low from power-up without a falling edge; the buffer entries and the residue
+  have no reset and are read only while valid.
 * Assertions: ``BufGateComplete`` (fetch buffer): with the enable low there is no write and no
   pop, the residue is not loaded, and every entry that is valid in the next cycle has its
   present contents as next state; ``RasGateComplete``: with the enable low there is no push and
-  no entry write; ``RasGateOpenInReset``: the enable is high while the reset is asserted.
+  no entry write; ``RasGateOpenInReset``: the enable is high in the cycle after every cycle in reset.
 
 Run with the gates (server-main), the assertions active: ``make test TESTS="fe_fair cmp
 top_cmp_ifault top_rand_mt top_rand_cmp top_ipc top_ipc4"`` passes, and the cover properties

@@ -208,9 +208,11 @@ access block (``u_sba``, ``idscp_dm_sba``), each clocking its block's flops (``c
   outputs leave from flops one cycle after the APB write as without gating, abstract accesses
   and system bus accesses start one cycle after it, and the wait states of a transfer that
   started in reset are unchanged.
-* Reset: the gates are open while the module's reset is asserted (``!rst_ni``, a term of each
-  block's enable), so every flop behind them takes its asynchronous reset, at a clock edge too
-  when the reset is low from power-up without a falling edge.
+* Reset: the gates are open while the module's reset is asserted (``in_reset_q``, a term of
+  each block's enable: a flop of the free-running clock, set by the reset and cleared at the first
+  rising edge after the release, so that the reset tree is no data input of an enable), so every
+  flop behind them takes its asynchronous reset, at a clock edge too when the reset is low from
+  power-up without a falling edge.
 * Assertions (``a_gate_complete`` in each block): with the block's enable low, the next state of
   every register of the block equals its present state.
 

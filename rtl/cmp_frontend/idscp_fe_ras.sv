@@ -6,8 +6,8 @@
 // the same cycle wins. Overflow wraps and overwrites the oldest entry. All updates take effect
 // at the clock edge; top_o is combinational from the registers. Entries reset to 0.
 // Clock gating (Cfg.clock_gating): the entries are clocked through a clock gate opened by
-// cg_en_i (from flops, a superset of every push and entry write, high while rst_ni is low) or
-// test_en_i; the pointer stays on clk_i.
+// cg_en_i (from flops, a superset of every push and entry write, high from the first edge in
+// reset on) or test_en_i; the pointer stays on clk_i.
 `include "idscp_assert.svh"
 
 module idscp_fe_ras #(
@@ -88,7 +88,7 @@ module idscp_fe_ras #(
     );
 
     `IDSCP_ASSERT(RasGateComplete, !cg_en_i |-> (!(push_i && !set_i) && !wr_i), clk_i, rst_ni)
-    `IDSCP_ASSERT(RasGateOpenInReset, !rst_ni |-> cg_en_i, clk_i, 1'b1)
+    `IDSCP_ASSERT(RasGateOpenInReset, !rst_ni |=> cg_en_i, clk_i, 1'b1)
     `IDSCP_COVER(CovRasGateWake, !cg_en_i ##1 cg_en_i, clk_i, rst_ni)
   end else begin : g_no_cg
     logic unused_cg;

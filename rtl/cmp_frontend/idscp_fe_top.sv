@@ -13,8 +13,8 @@
 // Performance-monitor taps (Cfg.zihpm): hpm_o per hart, registered (the F2 lookup, its miss and
 // an empty fetch buffer of an enabled hart in cycle t are on hpm_o in t+1); 0 without zihpm.
 // Clock gating (Cfg.clock_gating): each hart's fetch-buffer entries and return-stack entries are
-// clocked through clock gates opened by fe_cg_en, open while rst_ni is low (front end chapter,
-// section Clock gating).
+// clocked through clock gates opened by fe_cg_en, open while the reset is asserted (front end
+// chapter, section Clock gating).
 `include "idscp_assert.svh"
 
 module idscp_fe_top
@@ -491,20 +491,32 @@ module idscp_fe_top
 
   // ------------------------------------------------------------------ fetch buffers, RAS
   // Clock gate of a hart's buffer and return-stack entries, from flops: the reset is asserted
-  // (rst_ni, released by the reset synchronizer's flop), the hart may fetch (and so pop), a block
-  // of the hart is in F2 or in the ITCM fetch pipeline (killed or not), or the update pipeline's
-  // second stage rewrites one of its return-stack entries. The reset term gives the return-stack
-  // entries clock edges in reset: a reset low from power-up has no falling edge, and the
-  // simulator then takes their asynchronous reset only at an edge of their clock.
+  // (in_reset_q), the hart may fetch (and so pop), a block of the hart is in F2 or in the ITCM
+  // fetch pipeline (killed or not), or the update pipeline's second stage rewrites one of its
+  // return-stack entries. The reset term gives the return-stack entries clock edges in reset: a
+  // reset low from power-up has no falling edge, and the simulator then takes their asynchronous
+  // reset only at an edge of their clock. It is a local flop, set by the reset and cleared at the
+  // first edge after the release, so that the reset tree (tens of thousands of pins) is not a
+  // data input of the enables, which must settle in the first half of the cycle.
   logic [NumHarts-1:0] fe_cg_en;
 
-  for (genvar h = 0; h < NumHarts; h++) begin : g_fe_cg
-    if (Cfg.clock_gating) begin : g_cg
-      assign fe_cg_en[h] = !rst_ni || fetch_en_i[h] || itcm_busy[h] || ras_wr[h] ||
-                           (f2_q.valid && (f2_q.fetch.hart_idx == hart_idx_t'(h)));
-    end else begin : g_no_cg
-      assign fe_cg_en[h] = 1'b1;
+  if (Cfg.clock_gating) begin : g_cg_reset
+    logic in_reset_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_reset_q <= 1'b1;
+      end else begin
+        in_reset_q <= 1'b0;
+      end
     end
+
+    for (genvar h = 0; h < NumHarts; h++) begin : g_fe_cg
+      assign fe_cg_en[h] = in_reset_q || fetch_en_i[h] || itcm_busy[h] || ras_wr[h] ||
+                           (f2_q.valid && (f2_q.fetch.hart_idx == hart_idx_t'(h)));
+    end
+  end else begin : g_no_cg
+    assign fe_cg_en = '1;
   end
 
   for (genvar h = 0; h < NumHarts; h++) begin : g_hart

@@ -10,9 +10,10 @@
 // reg_rdata_o is combinational from the registers for the addressed offset; reg_hit_o tells
 // whether the offset exists. A trigger with a trace action (HasTrace) goes to the core with its
 // match bits clear and to the trace unit whole (trace_trig_o).
-// Clock gating (ClockGating): the registers are clocked through a clock gate open while rst_ni
-// is low, in an APB access cycle (access_i, from the port's flops) and while halt on restart, a
-// pending halt, an abstract access or a resume pulse can change them without a register write.
+// Clock gating (ClockGating): the registers are clocked through a clock gate open in reset
+// (in_reset_q), in an APB access cycle (access_i, from the port's flops) and while halt on
+// restart, a pending halt, an abstract access or a resume pulse can change them without a
+// register write.
 // Latency: dbg_req_o and trig_o are driven from flops, one cycle after the write.
 `include "idscp_assert.svh"
 
@@ -207,15 +208,26 @@ module idscp_dm_hart #(
   // pulse), a pending halt (the hart's halted status), an abstract access in flight (acc_done)
   // and the end of a resume pulse (a_gate_complete). Halt and step requests, the access error
   // and the triggers are levels that the stopped clock holds. The gate is open while the reset
-  // is asserted (rst_ni, released by the reset synchronizer's flop), so that the registers see
-  // clock edges in reset: a reset low from power-up has no falling edge, and the simulator then
-  // takes their asynchronous reset only at an edge of their clock.
+  // is asserted (in_reset_q), so that the registers see clock edges in reset: a reset low from
+  // power-up has no falling edge, and the simulator then takes their asynchronous reset only at
+  // an edge of their clock. in_reset_q is a local flop, set by the reset and cleared at the first
+  // edge after the release, so that the reset tree is not a data input of the enable.
   logic cg_en;
   logic clk_gated;
 
   if (ClockGating) begin : g_cg
-    assign cg_en = !rst_ni || access_i || hor_q || halt_pend_q || acc_busy_q || acc_valid_q ||
-                   resume_q;
+    logic in_reset_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_reset_q <= 1'b1;
+      end else begin
+        in_reset_q <= 1'b0;
+      end
+    end
+
+    assign cg_en = in_reset_q || access_i || hor_q || halt_pend_q || acc_busy_q ||
+                   acc_valid_q || resume_q;
 
     idscp_clock_gate u_cg (
         .clk_i    (clk_i),

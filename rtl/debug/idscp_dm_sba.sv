@@ -11,8 +11,8 @@
 // one is in flight: the new one is dropped). While the error field is not zero no access starts.
 // Latency: request one cycle after the APB write; SB_CTRL busy until the response.
 // Handshakes: every request holds valid and payload until ready, from flops.
-// Clock gating (ClockGating): the registers are clocked through a clock gate open while rst_ni
-// is low, in an APB access cycle (access_i, from the port's flops) and while an access is in
+// Clock gating (ClockGating): the registers are clocked through a clock gate open in reset
+// (in_reset_q), in an APB access cycle (access_i, from the port's flops) and while an access is in
 // flight.
 `include "idscp_assert.svh"
 
@@ -233,15 +233,26 @@ module idscp_dm_sba #(
   // Outside APB access cycles and with no access in flight no register changes
   // (a_gate_complete): the register strobes come only in access cycles, responses only while an
   // access is in flight. The registers hold their values, and so the read data, while the
-  // clock is stopped. The gate is open while the reset is asserted (rst_ni, released by the
-  // reset synchronizer's flop), so that the registers see clock edges in reset: a reset low from
-  // power-up has no falling edge, and the simulator then takes their asynchronous reset only at
-  // an edge of their clock.
+  // clock is stopped. The gate is open while the reset is asserted (in_reset_q), so that the
+  // registers see clock edges in reset: a reset low from power-up has no falling edge, and the
+  // simulator then takes their asynchronous reset only at an edge of their clock. in_reset_q is a
+  // local flop, set by the reset and cleared at the first edge after the release, so that the
+  // reset tree is not a data input of the enable.
   logic cg_en;
   logic clk_gated;
 
   if (ClockGating) begin : g_cg
-    assign cg_en = !rst_ni || access_i || (state_q != ST_IDLE);
+    logic in_reset_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_reset_q <= 1'b1;
+      end else begin
+        in_reset_q <= 1'b0;
+      end
+    end
+
+    assign cg_en = in_reset_q || access_i || (state_q != ST_IDLE);
 
     idscp_clock_gate u_cg (
         .clk_i    (clk_i),
