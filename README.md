@@ -570,7 +570,7 @@ parts. The runs are one at a time.
 | `idscp_dm_top` (debug module) | 8,527 | pass: 0 of 10,942 nets unrouted, 0 DRC | 116.99 / 20.25 | 268.11 / 5.08 | earlier clock model (flow files of 4388c43), checked with the present check |
 | `idscp_intc_top` (interrupt controller) | 11,252 | pass: 0 of 13,247 nets unrouted, 0 DRC | 521.79 / 61.29 | 910.15 / 27.27 | second layout from the clock tree on (placement of the first), present flow (the first, flow files of 3602fde, failed the present check) |
 | `idscp_axim_top` (AXI manager) | 14,307 | pass: 0 of 17,071 nets unrouted, 0 DRC | 66.91 / 24.38 | 225.56 / 1.15 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_tcm_top` (TCM subsystem) | 19,139 | FAIL: 0 of 20,395 nets unrouted, 0 DRC | -29.60 / 77.94 | 342.88 / 24.31 | second layout from the clock tree on (placement of the first), present flow (the first failed) |
+| `idscp_tcm_top` (TCM subsystem) | 19,139 | FAIL: 0 of 20,395 nets unrouted, 0 DRC | -29.60 / 77.94 | 342.88 / 24.31 | second layout from the clock tree on (placement of the first), present flow (the first failed; a third, whole, with a 40 ps repair margin: -37.15 ps, Known issues) |
 | `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 22,638 | pass: 0 of 24,876 nets unrouted, 0 DRC | 14.64 / 56.94 | 256.23 / 21.57 | present flow |
 | `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,057 nets unrouted, 0 DRC | 9.78 / 92.04 | 130.94 / 32.70 | present flow |
 | `idscp_rb_fabric` (register fabric with the private segment) | 28,735 | pass: 0 of 34,631 nets unrouted, 0 DRC | 467.06 / 100.87 | 653.70 / 41.34 | present flow |
@@ -780,13 +780,17 @@ corruption of the release.
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
 - Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
-  out at the release RTL; 16 pass the present check. The TCM subsystem misses after two layouts: WC setup -29.60 ps (the first layout -49.11
-  ps) at data pins of ITCM macros, on the path from the compute fetch port's request input
+  out at the release RTL; 16 pass the present check. The TCM subsystem misses after three
+  layouts; its best, the second, gives WC setup -29.60 ps (the first layout -49.11 ps) at data
+  pins of ITCM macros, on the path from the compute fetch port's request input
   (`cmpi_req_i`) through the port's tag compare, the ITCM arbiter and the SECDED encoder; the
   part's own clock tree reaches the macros about 66 ps before its mean register clock (about
   202 ps against 268 ps at WC), and the timing repair after global routing ended at -46.49 ps
-  there (129 cells resized, 42 buffers). Seven of the passing parts were
-  laid out with the earlier clock model and checked with the present one (layout table). The
+  there (129 cells resized, 42 buffers). A third layout, whole, at the same RTL and flow files
+  with the timing repair aiming at a 40 ps setup margin (the flow's `SETUP_SLACK_MARGIN`, not
+  kept in `syn/config.mk`), gave -37.15 ps WC setup at the output `inj_done_o[0]` (WC hold
+  77.18 ps, BC 338.90 / 26.32 ps, 0 of 20,413 nets unrouted, 0 DRC; 51 minutes). Seven of the
+  passing parts were laid out with the earlier clock model and checked with the present one (layout table). The
   layout is of the release 1.0 RTL, not of this revision's bring-up RTL (the next release's
   struct fields and ports, constant in bring-up, changed the parts' ports; no part was laid out
   or compared netlist to netlist again). The control core is laid out whole at 55,496 cells,
