@@ -627,8 +627,14 @@ corruption of the release.
 - Recovery unit, tests: the parity-stop cases of `cmp_directed`, `top_fw_kill` and `top_emu`
   test the stop on harts started with checkpointing disabled (their RCV_ENABLE bit cleared
   before the start); a parity error on a hart with checkpointing active rolls it back, which
-  `top_rcv_parity` tests. Not tested: the SECDED correction of the log and the checkpoint file
-  and the escalation by a double-bit error there. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
+  `top_rcv_parity` tests. `top_rcv_ecc` tests the SECDED correction of the log (at the commit)
+  and of the checkpoint file (at the restore) and the escalation by a double-bit error in each,
+  corrupting the RAM words through the bench's back door: the EMU's injection block has no
+  register for the log or the checkpoint file (a gap against the requirement that every
+  protected array has its own injection register), so firmware cannot test them. Its program
+  waits in WFIs, so it is compared with the reference model, not Spike. Not tested: a SECDED
+  error in a commit that a later commit point extends, or met while another hart's event waits
+  on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
 - Redundant-thread mode, design: the pair's checkpoint takes only register writes whose
   signatures agree, CSR writes are compared (address and data), and so are the PC and the
