@@ -33,6 +33,7 @@ module tb_top_tests;
   `include "top_mbist/idscp_top_mbist_probes.svh"
   `include "top_mbist_common/idscp_top_mbist_probes.svh"
   `include "top_rtm/idscp_top_rtm_probes.svh"
+  `include "top_rtm_rollback/idscp_top_rtm_rollback_probes.svh"
   `include "top_cg/idscp_top_cg_probes.svh"
 
   `include "idscp_top_tests.svh"
