@@ -153,6 +153,7 @@
 // Redundant-thread mode: the tests top_rtm_* and their constructor make_rtm_test().
 `include "top_rtm/idscp_top_rtm_tests.svh"
 `include "top_rtm_rollback/idscp_top_rtm_rollback_test.sv"
+`include "top_rtm_csr_data/idscp_top_rtm_csr_data_test.sv"
 // Clock gating: base class (probes in tb_top_tests), then the tests.
 `include "top_cg/idscp_top_cg_test.sv"
 `include "top_cg_hart/idscp_top_cg_hart_test.sv"
@@ -508,6 +509,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_rtm_rollback": begin
       idscp_top_rtm_rollback_test t = new(name, env);
+      return t;
+    end
+    "top_rtm_csr_data": begin
+      idscp_top_rtm_csr_data_test t = new(name, env);
       return t;
     end
     "top_rcv_parity": begin

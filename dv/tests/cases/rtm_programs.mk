@@ -45,8 +45,11 @@ $(eval $(call sw_spike,rtm_mm,$(SPIKE_MEM_EXT)))
 # CSR-address mismatch (top_rtm_csr_mismatch): pair (1,2) alone (firmware cc_rtm_mm), rtm_csr.S;
 # no Spike log (its loop ends by a testbench write).
 $(eval $(call sw_program,rtm_csr,CMP,link_cmp_rcv.ld,crt0_cmp.S rtm_csr.S,))
+# CSR-write data and mark PC mismatches (top_rtm_csr_data): pair (1,2) alone (firmware cc_rtm_mm),
+# rtm_csrdata.S; no Spike log (its loops end by testbench writes).
+$(eval $(call sw_program,rtm_csrdata,CMP,link_cmp_rcv.ld,crt0_cmp.S rtm_csrdata.S,))
 # Every program of these tests also follows rtm_test.h and the flags of this file.
 RTM_PROGRAMS := cc_rtm_p1 cc_rtm_p2 cc_rtm_mm rtm_work_p1 rtm_work_p2 rtm_work_short rtm_work_dtcm \
-  rtm_work_amo rtm_irq_p2 rtm_mm rtm_csr
+  rtm_work_amo rtm_irq_p2 rtm_mm rtm_csr rtm_csrdata
 $(addprefix $(SW_OUT)/,$(addsuffix .elf,$(RTM_PROGRAMS))): $(SW_SRC)/rtm_test.h \
   $(SW_SRC)/rtm_programs.mk
