@@ -2510,7 +2510,7 @@ many records, and RTM_STATUS[0] is at rest (no mismatch, the bit, empty queues, 
 The tests as written (``dv/unit/top_rtm_*``; shared classes in ``dv/unit/top_rtm``: the base test
 ``idscp_top_rtm_test``, the scoreboard ``idscp_top_rtm_sb`` and the probes
 ``idscp_top_rtm_probes.svh``; programs ``cc_rtm.c``, ``rtm_work.c``, ``rtm_irq.c``, ``rtm_mm.S``,
-``rtm_csr.S`` and ``rtm_test.h`` in ``dv/tests/cases``). A pair in the mode is one *thread*, whose
+``rtm_csr.S``, ``rtm_csrdata.S`` and ``rtm_test.h`` in ``dv/tests/cases``). A pair in the mode is one *thread*, whose
 id is its leading hart's; the compute programs are built for the threads (``CMP_HARTS``), and the
 trailing hart, which reads the leading hart's ``mhartid``, stores to its thread's exit word, which
 ends its run for the bench as a hart's own exit word does. The firmware ``cc_rtm`` serves the
@@ -2619,17 +2619,56 @@ the trailing hart's delay at the end.
        stop protocol (RUN of the leading hart cleared, RTM_STATUS lag 0 and SCQ 0, RUN of the
        trailing hart cleared), RTM_CTRL = 0, and both harts restarted alone (hart 2 as its own
        thread 2, results right, its stores once over AXI, as those of threads 3 and 4).
+   * - ``top_rtm_rollback``
+     - Pair (1,2) runs ``rtm_work_short`` beside harts 3 and 4 alone. From pass 0, one trigger at
+       a time (the next 1,500 cycles after both rollback records of the one before): a ROLLBACK
+       command to the leading hart, one to the trailing hart, a register-file parity error of
+       each (the EMU's register-file injection, one codeword bit), the watchdog's stage-1
+       time-out of each with its RCV_WDT_ENABLE bit (the watchdog monitoring that hart alone,
+       disabled after the time-out). For each: exactly one rollback record of each hart with the
+       trigger code (4, 4, 1, 1, 3, 3) at the common checkpoint, one corrected recovery event of
+       the trailing hart (addr the checkpoint PC, syndrome[2:0] the code, [7:3] for a parity error
+       a register that the faulty hart wrote after the arm, else 0), none of the leading hart, the
+       ROLLBACK pulse of the commanded hart only; RCV_STATUS[2] then counts six rollbacks. Then
+       read port A of hart 2's register file held at a parity error (by force: the injection makes
+       no permanent fault): one rollback of trigger 1, and the re-execution's next read
+       escalates: one uncorrected event of hart 2 (addr the last rollback's checkpoint PC, code 1,
+       bit 8 clear), hart 2 retired nothing between its last rollback record and the event, no
+       record of either hart after it and neither running (one cycle allowed), RC STATUS of both
+       not running, RCV_STATUS[2] state 3, the control core's EMU interrupt, the firmware's record
+       (source 17, uncorrected, hart 2, B_ADDR the checkpoint PC); the test restarts both harts
+       (no quiesce time-out, RC EVENT done bits) and the pair reruns the program in step. The
+       first run's records up to the escalation's checkpoint and the rerun's compared between
+       the harts and with Spike; every store of the thread written over AXI once per kept store
+       (the first run's to the checkpoint, then the rerun's); results; no mismatch event.
+   * - ``top_rtm_csr_data``
+     - Pair (1,2) alone runs ``rtm_csrdata.S``: two loops of a DTCM load into t3 (the loop's only
+       register write), four NOPs and a CSR write (loop 1 ``csrw mscratch, t3``; loop 2 a branch
+       on t3 to one of two ``csrwi mscratch, 5``, at P2 to go on and at P1 to leave, the same
+       record count on both paths). The two-bit injection into hart 2 (bits 4 and 5) hits the
+       load: loop 1 a mismatch of kind 5 at the CSR write (its write data differs from the
+       leading hart's CSR mark), loop 2 of kind 4 at P1 (the leading hart's mark of that record
+       number is at P2: the same class, address and data, another PC). For each one rollback
+       record of trigger 2 per hart at the pair's commit point after the load (the mismatching
+       PC less 16 and less 20); the re-executions against the model; RTM_STATUS[0] 2 mismatches,
+       last kind 4; the firmware's last mismatch record (source 18, hart 2, P1, kind 4); AUX(1)
+       = mscratch = 5.
 
 Each test names in its header the faults that it catches. Not covered by these tests: the mismatch
 kind 3 (interrupt point), which no program of the tests can provoke: the trailing hart issues its
 instruction n only after the leading hart's record n has retired, so an IRQ entry n is in the LVQ
 when the first pass of a divide n is checked in M, and the trailing hart takes the interrupt there
 instead of at the divide's completion (a force inside the pair's checks would be needed); the kind 4
-(sequence) as an expected event (``top_rtm_ctrl``'s out-of-step time gives one, which it does not
-check); a kind 6 directed at each of its two compares (an LVQ entry's, the caught-up point's: the
-count-down of ``top_rtm_mismatch`` does not tell which found it); the compares of a CSR write's data
-(kind 5) and of a mark's PC and class (kind 4); escalation of a pair; the rollback triggers other
-than a mismatch on a pair (ROLLBACK commands, parity errors, the watchdog); faults through the LVQ
+(sequence) as an expected event of another cause than a mark's PC (``top_rtm_csr_data`` expects one
+of that cause; ``top_rtm_ctrl``'s out-of-step time gives one, which it does not check); a kind 6 directed at each of its two compares (an LVQ entry's, the caught-up point's: the
+count-down of ``top_rtm_mismatch`` does not tell which found it); the compare of a mark's class
+alone (two records of one PC are the same instruction, whose class no data changes, so a class
+that differs comes with a PC that differs, which ``top_rtm_csr_data`` tests); the escalation of a
+pair by a double-bit error of the trailing hart's log or checkpoint file, and a pair restarted by
+the firmware's context queue after an escalation (``top_rtm_rollback`` restarts both harts by one
+RESTART write that the firmware makes on the test's command); a parity error of the leading hart
+while the trailing hart cannot take its trigger (halted, not started, in a rollback: the stop of
+the leading hart); faults through the LVQ
 (``err_load_4``); context-queue pops, uncached loads and atomics to external memory (AXI
 exclusives) under the mode (of the device loads only the interrupt handler's reads of mtime and
 T_CLAIM in ``top_rtm_irq``); reads of mip through the LVQ (Spike's own timer sets its timer bit, so
@@ -2660,6 +2699,16 @@ Runs of these tests (seed 1, server-main; ``make test TESTS=top_rtm``):
   63, equal to the lead in the retire streams; the largest lead 68 records and 14 LVQ entries.
   ``top_rtm_ctrl``: one mismatch (kind 4) and one
   rollback of each hart while the pair was out of step, none after the restart of both.
+* ``top_rtm_rollback`` and ``top_rtm_csr_data`` (``make test TESTS="top_rtm_rollback
+  top_rtm_csr_data"``, this revision's RTL): both pass. ``top_rtm_rollback``: 48 checks of its own passed; each ROLLBACK
+  command's rollback records 4 (leading) and 7 (trailing) cycles after the pulse; the escalation
+  57 cycles after the rollback event of the permanent fault, at its checkpoint; the first run kept
+  26,469 records of each hart to that checkpoint (the leading hart 2 more, discarded without a
+  record); 72,754 records of the trailing hart compared with the leading hart's and 72,698 with
+  Spike over both runs; 1,749 stores of the thread, each written once over AXI; seven rollbacks of
+  each hart, none in the rerun. ``top_rtm_csr_data``: the kind-5 and kind-4 events at their PCs,
+  each hart's rollback record 2 (leading) and 3 (trailing) cycles after each event, RTM_STATUS[0]
+  0x0000_0C02.
 * Planted faults, each in a copy of this tree outside it: the store compare that never reports
   a mismatch (``idscp_rcv_pair``, the SCQ check) makes ``top_rtm_mismatch`` fail: no mismatch
   event in any of the three loops, no rollback, RTM_STATUS count 0, the pair's records differ.
