@@ -2633,7 +2633,8 @@ the trailing hart's delay at the end.
        read port A of hart 2's register file held at a parity error (by force: the injection makes
        no permanent fault): one rollback of trigger 1, and the re-execution's next read
        escalates: one uncorrected event of hart 2 (addr the last rollback's checkpoint PC, code 1,
-       bit 8 clear), hart 2 retired nothing between its last rollback record and the event, no
+       bit 8 clear), no record of hart 2 between its last rollback record and the event at an LVQ
+       entry (and fewer than K: no commit point of the pair there), no
        record of either hart after it and neither running (one cycle allowed), RC STATUS of both
        not running, RCV_STATUS[2] state 3, the control core's EMU interrupt, the firmware's record
        (source 17, uncorrected, hart 2, B_ADDR the checkpoint PC); the test restarts both harts

@@ -4,7 +4,8 @@
 // (idscp_top_rcv_probes.svh, idscp_top_rtm_probes.svh) run beside them.
 // * Every compute record of harts 1 and 2 (the pair), with its cycle, rollback flag and register
 //   write: the test finds the register that a parity injection hit and the records of the
-//   trailing hart between its last rollback and an escalation.
+//   trailing hart between its last rollback and an escalation (with the record itself, whose
+//   kind tells whether it consumes an LVQ entry).
 // * From an uncorrected recovery event of hart 2 (the escalation of pair (1,2)) until each
 //   hart's next restart pulse: per hart of the pair its records after the event's cycle and the
 //   cycles in which rc_status shows it running (an escalation stops both harts).
@@ -20,6 +21,7 @@ typedef struct {
   bit rollback;
   bit rd_we;
   int unsigned rd;
+  idscp_pkg::retire_t r;
 } rtm_rb_rec_t;
 
 bit rtm_rb_on = 1'b0;
@@ -52,6 +54,7 @@ always @(posedge u_tb.clk_core) begin
       r.rollback = u_tb.retire_if.cmp.rollback === 1'b1;
       r.rd_we = !u_tb.retire_if.cmp.trap && u_tb.retire_if.cmp.rd_we === 1'b1;
       r.rd = u_tb.retire_if.cmp.rd;
+      r.r = u_tb.retire_if.cmp;
       rtm_rb_recs.push_back(r);
       if (rtm_rb_esc_open[r.hart]) rtm_rb_esc_recs[r.hart]++;
     end

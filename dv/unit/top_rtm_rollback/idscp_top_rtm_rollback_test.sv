@@ -32,8 +32,9 @@
 //     the event and the stop), RCV_STATUS[2] state 3, RC STATUS[1] and [2] not running, the
 //     control core's EMU interrupt pending at or after the event, the firmware's record (one
 //     uncorrected record, B_STATUS source ERR_SRC_RCV, severity uncorrected, hart 2, B_ADDR the
-//     checkpoint PC); the trailing hart retired nothing between its last rollback record and the
-//     event (no commit point can lie there). The force is released at the event and the test
+//     checkpoint PC); no record of the trailing hart between its last rollback record and the
+//     event consumes an LVQ entry, and they are fewer than K (no commit point of the pair lies
+//     there). The force is released at the event and the test
 //     restarts both harts (one RESTART write with both bits): both restarts complete without a
 //     quiesce time-out (RC EVENT done bits 1 and 2, time-out bits 9 and 10 clear), and the pair
 //     runs the program again from the start, in step, to its end.
@@ -414,6 +415,7 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
     int unsigned n2 = esc_rb_end[2] - esc_rb[2];
     int unsigned bad_code = 0;
     int unsigned after_rb = 0;
+    int unsigned after_entry = 0;
     int last_rb = -1;
     word_t ckpt = '1;
     bit irq = 1'b0;
@@ -434,21 +436,32 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
                   "%0d not of trigger 1; expected at least one each, of trigger 1", bad_code)
               )));
     if (n2 != 0) ckpt = env.sb.rb_log[2][esc_rb_end[2]-1].pc;
-    // Records of the trailing hart between its last rollback record and the event.
+    // Records of the trailing hart between its last rollback record and the event: none may be
+    // a commit point of the pair at an entry (a record that consumes an LVQ entry: an access, a
+    // fault, an interrupt, a non-deterministic CSR read, a CSR mark; an interval mark needs K
+    // records), else the trigger would be for a newer checkpoint and roll back.
     foreach (rtm_rb_recs[i]) begin
       if (rtm_rb_recs[i].hart != 2 || rtm_rb_recs[i].cycle > rtm_rb_esc_cycle) continue;
       if (rtm_rb_recs[i].rollback) begin
         last_rb = i;
         after_rb = 0;
+        after_entry = 0;
       end else if (last_rb >= 0) begin
         after_rb++;
+        if (idscp_top_rtm_sb::lvq_kind(rtm_rb_recs[i].r) ||
+            idscp_top_rtm_sb::csr_mark(rtm_rb_recs[i].r))
+          after_entry++;
       end
     end
-    void'(chk(rtm_rb_esc_cycle != 0 && last_rb >= 0 && after_rb == 0, "esc_same_checkpoint",
-              $sformatf(
-              "hart 2 retired %0d records between its last rollback record and the escalation %s",
+    void'(chk(rtm_rb_esc_cycle != 0 && last_rb >= 0 && after_entry == 0 &&
+                  after_rb < rtm_sb.mark_interval, "esc_same_checkpoint", $sformatf(
+              "hart 2 retired %0d records between its last rollback record and the escalation, %s",
               after_rb,
-              "(expected 0: the escalation is a second trigger for one checkpoint)"
+              $sformatf(
+                  "%0d of them at an LVQ entry (expected none, and fewer than K = %0d records)",
+                  after_entry,
+                  rtm_sb.mark_interval
+              )
               )));
     void'(chk(esc_ev.hart == 2 && esc_ev.addr == ckpt && esc_ev.syndrome[2:0] == 3'd1 &&
                   esc_ev.syndrome[8] == 1'b0 && rcv_count_events(
