@@ -2713,6 +2713,15 @@ Runs of these tests (seed 1, server-main; ``make test TESTS=top_rtm``):
 * Planted faults, each in a copy of this tree outside it: the store compare that never reports
   a mismatch (``idscp_rcv_pair``, the SCQ check) makes ``top_rtm_mismatch`` fail: no mismatch
   event in any of the three loops, no rollback, RTM_STATUS count 0, the pair's records differ.
+  Two copies with two faults each, run with ``top_rtm_rollback`` and ``top_rtm_csr_data``: the
+  leading hart's ROLLBACK command not routed to the pair (``idscp_rcv_top``) makes
+  ``top_rtm_rollback`` fail (no rollback record at the first trigger, RCV_STATUS[2] five
+  rollbacks), and the CSR write data left out of the CSR compare (``idscp_rcv_chk``) makes
+  ``top_rtm_csr_data`` fail (a kind-4 event at the next record instead of kind 5 at the CSR
+  write, the rollback to a later checkpoint); the leading hart's watchdog time-out not routed to
+  the pair makes ``top_rtm_rollback`` fail (no record at the fifth trigger), and the mark's PC left
+  out of the mark compare makes ``top_rtm_csr_data`` fail (loop 2's event at another PC, the
+  rollback to a later checkpoint, the pair's records differ).
 
 TCM subsystem (idscp_tcm_top)
 -----------------------------
