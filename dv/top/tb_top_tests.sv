@@ -34,6 +34,7 @@ module tb_top_tests;
   `include "top_mbist_common/idscp_top_mbist_probes.svh"
   `include "top_rcv_ecc/idscp_top_rcv_ecc_probes.svh"
   `include "top_rtm/idscp_top_rtm_probes.svh"
+  `include "top_rtm_rollback/idscp_top_rtm_rollback_probes.svh"
   `include "top_cg/idscp_top_cg_probes.svh"
 
   `include "idscp_top_tests.svh"
