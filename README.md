@@ -654,21 +654,26 @@ corruption of the release.
   same run 15.9), with the thread's IPC that of the harts alone (0.250).
 - Redundant-thread mode, tests (`top_rtm_smoke`, `top_rtm_base`, `top_rtm_other_writer`,
   `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`, `top_rtm_irq`, `top_rtm_slack`,
-  `top_rtm_ctrl`; `doc/testplan.rst`): they check a pair's one thread of work (records of both
-  harts against each other, the leading hart against the model and Spike from its start, every
+  `top_rtm_ctrl`, `top_rtm_rollback`, `top_rtm_csr_data`; `doc/testplan.rst`): they check a
+  pair's one thread of work (records of both harts against each other, the leading hart against the model and Spike from its start, every
   store once over AXI, results), loads under another writer, AMO, LR and SC (success and
   failure) in the DTCM and counter reads through the load value queue, interrupts, the slack
-  bounds under debug halts, the mismatch kinds 1, 2, 5 and 6 with the pair's rollback, the
-  register rules and the start, stop and restart protocol (a restart of the trailing hart alone
+  bounds under debug halts, the mismatch kinds 1, 2, 4 (a mark's PC), 5 (a CSR read's address
+  and a CSR write's data) and 6 with the pair's rollback, the pair's other rollback triggers
+  (ROLLBACK commands to either hart, register-file parity errors of either through the injection
+  block, the watchdog stage-1 time-out of either) and its escalation by a second trigger for one
+  checkpoint (a forced parity error) with the restart of both harts, the register rules and the
+  start, stop and restart protocol (a restart of the trailing hart alone
   leaves the pair unchecked until both harts are restarted together, as the chapter leaves its
   results undefined). Not covered: the mismatch kind 3 (interrupt point), which no program can
   provoke (the trailing hart issues instruction n only after the leading hart's record n, so an
   IRQ entry n is in the queue when a divide n first passes M, and the trailing hart takes the
-  interrupt there), the kind 4 (sequence) as an expected event, a directed kind 6 at each of its
-  two compares (the count-down of `top_rtm_mismatch` does not record whether an entry's compare
-  or the caught-up point's found it), the compares of a CSR write's data and of a mark's PC and
-  class, an escalation of a pair, the rollback triggers of a pair other than a mismatch
-  (ROLLBACK commands, parity errors, the watchdog), faults, context-queue pops, uncached loads
+  interrupt there), the kind 4 of any other cause than a mark's PC as an expected event, the
+  compare of a mark's class alone (two records of one PC are one instruction), a directed kind 6
+  at each of its two compares (the count-down of `top_rtm_mismatch` does not record whether an
+  entry's compare or the caught-up point's found it), an escalation of a pair by a double-bit
+  error, a restart through the context queue after an escalation, a parity error of a leading
+  hart whose trigger the trailing hart cannot take, faults, context-queue pops, uncached loads
   and atomics to external memory through the queue, mip read through the queue against Spike, a
   restart of the trailing hart after the leading hart's, and the latency from the trailing
   hart's W cycle to the kill or the mismatch event (no port shows that cycle; the tests report
