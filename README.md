@@ -655,8 +655,8 @@ corruption of the release.
 - Redundant-thread mode, tests (`top_rtm_smoke`, `top_rtm_base`, `top_rtm_other_writer`,
   `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`, `top_rtm_irq`, `top_rtm_slack`,
   `top_rtm_ctrl`, `top_rtm_rollback`, `top_rtm_csr_data`; `doc/testplan.rst`): they check a
-  pair's one thread of work (records of both harts against each other, the leading hart against the model and Spike from its start, every
-  store once over AXI, results), loads under another writer, AMO, LR and SC (success and
+  pair's one thread of work (records of both harts against each other, the leading hart
+  against the model and Spike from its start, every store once over AXI, results), loads under another writer, AMO, LR and SC (success and
   failure) in the DTCM and counter reads through the load value queue, interrupts, the slack
   bounds under debug halts, the mismatch kinds 1, 2, 4 (a mark's PC), 5 (a CSR read's address
   and a CSR write's data) and 6 with the pair's rollback, the pair's other rollback triggers
