@@ -91,8 +91,10 @@ Transactions
   D-cache source is accepted (no other W beat can interleave, as AXI4 requires); the three later
   beats take no slot and skip the same-ID check. A denied burst (``cmp_enable = 0``) is completed
   locally with an error acknowledge; its later beats are accepted and dropped. The burst receives
-  one acknowledge (B). With ``Cfg.wb_dcache`` = 0 ``burst = 1`` with ``write = 1`` does not occur
-  (asserted).
+  one acknowledge (B), delivered only after its fourth beat has been accepted, a local one
+  (denial, time-out) included: an AXI B follows the last W beat (AMBA AXI, A3.3.1), and the
+  D-cache frees the eviction-buffer entry that holds the line's beats at the acknowledge. With
+  ``Cfg.wb_dcache`` = 0 ``burst = 1`` with ``write = 1`` does not occur (asserted).
 * ``WUSER`` (``axim_w_t.user``, one bit): poison of the beat, the request's ``wuser``. Only the
   eviction buffer sets it (a beat with an uncorrectable word of a dirty line); every other write
   beat, and every beat without ``Cfg.wb_dcache``, has ``WUSER`` = 0. A subordinate that does not
@@ -255,7 +257,9 @@ Response timeout
   per cycle (the lowest index first); the completion beats are delivered one per cycle by the
   completion pick. Without competing completions the first beat reaches the source
   ``TIMEOUT + 3`` cycles after acceptance (later by one cycle for each slot that times out
-  before it in the same cycle, and while other completions or R beats to the same source win).
+  before it in the same cycle, and while other completions or R beats to the same source win);
+  the acknowledge of a write-back burst comes two cycles after its fourth beat's acceptance at
+  the earliest.
 * At the time-out the slot's ID and direction move into the timed-out ID table
   (``Cfg.axi_outstanding`` entries) and the slot frees as soon as its error completion is
   delivered: a subordinate that does not answer no longer holds a slot. Every late R beat and the
@@ -470,8 +474,9 @@ Files: ``idscp_axim_top`` (arbitration, issue register, AXI request formation, r
 * Responses: R and B are registered on arrival; the table is looked up by ID (8 comparators),
   the beat is delivered from a register one cycle later. B results, timeouts and denials are
   queued in the slot (``pend``) and delivered by ``idscp_rr_arb`` over slots; a queued completion
-  waits while an R beat goes to the same source or while the R beat raises an error event.
-  ``rsp_o[s]`` is a 2:1 mux of the two response registers with a registered select.
+  waits while an R beat goes to the same source or while the R beat raises an error event, and
+  the completion of the open write-back burst (in the slot its first beat took, a register)
+  waits until its fourth beat has been accepted. ``rsp_o[s]`` is a 2:1 mux of the two response registers with a registered select.
 * EXOKAY: an R beat's is delivered from the R register; a B's is kept in a per-slot flop with the
   queued completion (``Cfg.axi_exclusive`` only; cleared at allocation and time-out). AxLOCK is
   the issue register's ``excl`` bit.

@@ -13,7 +13,8 @@
 // Write-back bursts (Cfg.wb_dcache, D-cache source only): a write with burst set is the first of
 // four beats of a line, presented as four consecutive requests; the first takes the slot and AW
 // (len 3, INCR, line-aligned), the next three enter W only, with only that source accepted until
-// the fourth (no W interleaving). WUSER carries the beat's poison.
+// the fourth (no W interleaving); the burst's acknowledge, a local one (denial, time-out) included,
+// is delivered only after the fourth beat's acceptance. WUSER carries the beat's poison.
 // Latency: request accepted at t, AR or AW/W valid at t+2; response at the pins at u, rsp at u+2.
 // Handshakes: valid/ready on the memory port and the AXI request channels; responses to the
 // sources are valid-only and never back-pressured.
@@ -282,6 +283,23 @@ module idscp_axim_top #(
 
     `IDSCP_ASSERT_IMPLY(a_wb_beat_form, wb_beat, req_i[MEM_SRC_DC].write && req_i[MEM_SRC_DC].burst,
                         clk_i, rst_ni)
+`ifndef SYNTHESIS
+    // The open burst is not acknowledged before its fourth beat (its ID is in no other slot).
+    axi_id_t wb_id_q;
+    axi_id_t dc_rsp_id;
+    always_ff @(posedge clk_i) begin
+      if (wb_first) begin
+        wb_id_q <= src_id[MEM_SRC_DC];
+      end
+    end
+    assign dc_rsp_id = {
+      3'(MEM_SRC_DC), rsp_o[MEM_SRC_DC].hart, rsp_o[MEM_SRC_DC].epoch, rsp_o[MEM_SRC_DC].tag
+    };
+    `IDSCP_ASSERT(a_wb_ack_after_last,
+                  !(wb_open_q && rsp_valid_o[MEM_SRC_DC] &&
+                  rsp_o[MEM_SRC_DC].write && (dc_rsp_id == wb_id_q)),
+                  clk_i, rst_ni)
+`endif
   end else begin : gen_no_wb_burst
     assign wb_beat     = 1'b0;
     assign wb_open_q   = 1'b0;
@@ -311,6 +329,8 @@ module idscp_axim_top #(
       .alloc_write_i(acc_req.write),
       .alloc_burst_i(acc_req.burst),
       .alloc_deny_i (acc_deny),
+      .alloc_wb_i   (acc_req.write && acc_req.burst),
+      .wb_open_i    (wb_open_q),
       .timeout_i    (timeout),
       .retire_i     (xtab_retire),
       .xtab_count_o (xtab_count),

@@ -1,23 +1,21 @@
 // idscp_axim_txn: transaction table and response path of the AXI manager.
-// One slot per outstanding transaction (Cfg.axi_outstanding): a request takes the lowest free
-// slot when accepted (alloc_i) and keeps it until its completion is delivered and its AXI
-// response, if any, has arrived or timed out; the free mask is the manager's credit pool.
-// At a response time-out (one slot per cycle) the slot's ID moves into the timed-out ID table
-// (idscp_axim_xtab, NumSlots entries) and the slot frees once its error completion is delivered;
-// the table drops the late R beats and B by ID and frees its entry with the final late response.
-// A request whose ID is in a busy slot or in the table is not accepted (same_id_o), so IDs are
-// unique and a late response never reaches a new transaction. With the table full a timed-out
-// slot is held (keeps its ID, drops its late responses itself, busy until the final one) and
-// the time-out raises one fatal event (cause 5, with the ID). retire_i (after the SoC has reset
-// the path) frees every table entry and held slot; the XTAB counts are taken from flops.
+// One slot per outstanding transaction (Cfg.axi_outstanding): a request takes the lowest free slot
+// when accepted (alloc_i) and keeps it until its completion is delivered and its AXI response, if
+// any, has arrived or timed out; the free mask is the credit pool. At a response time-out (one
+// slot per cycle) the slot's ID moves into the timed-out ID table (idscp_axim_xtab), which drops
+// the late R beats and B by ID and frees its entry with the final one; the slot frees once its
+// error completion is delivered. IDs in a busy slot or the table are not accepted (same_id_o), so
+// a late response never reaches a new transaction. With the table full a timed-out slot is held
+// (drops its late responses itself) and raises one fatal event (cause 5, with the ID); retire_i
+// frees every table entry and held slot. XTAB counts come from flops.
 // R and B are registered on arrival (rready = bready = 1); R beats are delivered in the next
-// cycle; B results, time-outs and locally denied requests are queued in their slot and delivered
-// by a round-robin pick, one beat per cycle, never to the source an R beat is delivered to in the
-// same cycle (a timed-out read delivers each missing beat with error, the final one with last).
-// Error events (SLVERR, DECERR, time-out, denial) are logged once per transaction (the fatal
-// one also after an earlier error); an R-beat event wins over a queued one, which waits.
-// EXOKAY (exclusive accesses, Cfg.axi_exclusive only) is delivered in rsp exokay: from the R beat,
-// or kept in the slot with the B; OKAY, errors, time-outs and denials deliver exokay = 0.
+// cycle; B results, time-outs and denials are queued in the slot and delivered by a round-robin
+// pick, one beat per cycle, never to the source of the cycle's R beat (a timed-out read delivers
+// each missing beat with error). A write-back burst's completion waits until its last beat is
+// accepted (wb_open_i low): a local acknowledge follows the last W beat as a B does.
+// Error events are logged once per transaction (the fatal one also after an earlier error); an
+// R-beat event wins over a queued one, which waits. EXOKAY (Cfg.axi_exclusive) comes from the R
+// beat or is kept in the slot with the B; OKAY, errors, time-outs and denials give exokay = 0.
 // Latency: R or B at the pins in cycle u -> rsp_* at u+2 (queued completions later when blocked).
 `include "idscp_assert.svh"
 
@@ -41,6 +39,10 @@ module idscp_axim_txn #(
     input  logic                                     alloc_write_i,
     input  logic                                     alloc_burst_i,
     input  logic                                     alloc_deny_i,
+    // Write-back bursts (Cfg.wb_dcache): the allocation is a burst's first beat; the burst's
+    // later beats are still to be accepted (its completion waits)
+    input  logic                                     alloc_wb_i,
+    input  logic                                     wb_open_i,
 
     // Response timeout in cycles (0 = off)
     input logic [TimeoutW-1:0] timeout_i,
@@ -367,9 +369,31 @@ module idscp_axim_txn #(
   logic                dlv_valid;
   logic                dlv_log;
 
+  // Slot of the open write-back burst: its completion is not delivered before the burst's last
+  // beat has been accepted. Without the write-back D-cache there is no such slot.
+  logic [NumSlots-1:0] wb_hold;
+
+  if (Cfg.wb_dcache) begin : gen_wb_hold
+    logic [NumSlots-1:0] wb_slot_q;  // slot of the last write-back burst allocated
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wb_slot_q <= '0;
+      end else if (alloc_i && alloc_wb_i) begin
+        wb_slot_q <= alloc_oh;
+      end
+    end
+
+    assign wb_hold = wb_open_i ? wb_slot_q : '0;
+  end else begin : gen_no_wb_hold
+    assign wb_hold = '0;
+    logic unused_wb;
+    assign unused_wb = ^{alloc_wb_i, wb_open_i};
+  end
+
   always_comb begin
     for (int unsigned k = 0; k < NumSlots; k++) begin
-      dlv_cand[k] = pend_q[k] && !(r_deliver && (id_src(id_q[k]) == r_src)) &&
+      dlv_cand[k] = pend_q[k] && !wb_hold[k] && !(r_deliver && (id_src(id_q[k]) == r_src)) &&
           !(r_log && pend_err_q[k]);
     end
   end

@@ -20,7 +20,13 @@
 //   time-out with the table full raises the fatal event with the ID (cause 5) and holds its
 //   slot, XTAB reads (occupancy, full, held slots) and the retire command, requests of other
 //   IDs served with held slots, nothing accepted with every slot held, a blocked request
-//   accepted after the retire.
+//   accepted after the retire;
+//   in the random phases also write-back bursts of the D-cache source (Cfg.wb_dcache: AW INCR,
+//   len 3, size 3, line-aligned; four W beats with their data, strobes and WUSER poison, WLAST on
+//   the fourth; no other source accepted from the first beat to the fourth; one acknowledge;
+//   denied bursts without AXI traffic) and exclusive pairs of the uncached source
+//   (Cfg.axi_exclusive: AxLOCK, AxCACHE 0b0010 or device 0b0000, EXOKAY or OKAY of the R beat
+//   and the B delivered in exokay, exokay 0 for every other completion).
 `include "idscp_tb_cfg.svh"
 
 module tb_axim;
@@ -149,6 +155,15 @@ module tb_axim;
     seg_attr_t sa;  // segment attribute at acceptance
     bit in_tab;  // timed out, ID in the timed-out ID table
     bit held;  // timed out with the table full: the slot stays busy (held slot)
+    int unsigned nw;  // W beats of the write: 4 for a write-back burst, else 1
+    int unsigned wacc;  // W beats accepted on the memory port
+    int unsigned wcnt;  // W beats handshaken on AXI
+    dword_t wd[4];  // data, strobes and poison of each W beat
+    logic [7:0] ws[4];
+    logic wu[4];
+    bit xok;  // exclusive access: the subordinate model answers EXOKAY
+    bit b_exo;  // the B carried EXOKAY
+    logic bres_exo[4];  // the R beat carried EXOKAY
   } rec_t;
 
   rec_t recs[int];  // by record number
@@ -193,6 +208,22 @@ module tb_axim;
   bit silent_release;  // the subordinate model answers the held (silent) transactions
   bit tmo_exact;  // one time-out at a time: first completion beat exactly TIMEOUT + 3
   int unsigned n_err_dir[4];  // directed error responses: read SLVERR, read DECERR, write ...
+
+  // Write-back bursts (Cfg.wb_dcache, D-cache source) and exclusive pairs (Cfg.axi_exclusive,
+  // uncached source) in the random phases.
+  bit mix_kinds;
+  int wb_rec;  // record of the open write-back burst (-1: none)
+  bit wb_den;  // its first beat was denied
+  int unsigned wb_left;  // its beats not yet accepted
+  int unsigned wb_gap;  // cycles without the next beat of the open burst
+  int x_state;  // uncached source: 0 free, 1 exclusive read outstanding, 2 its write is due
+  int x_rec;
+  mem_req_t x_q;
+  int unsigned n_wb;
+  int unsigned n_wb_den;
+  int unsigned n_xrd;
+  int unsigned n_xwr;
+  int unsigned n_exo;
 
   // Segment table model.
   logic [31:0] seg_reg[NumSegments];
@@ -345,6 +376,23 @@ module tb_axim;
       end
     endcase
     if (!q.burst) q.addr = q.addr & ~((32'h1 << q.size) - 1);
+    // The first beat of a write-back burst (the later beats follow it, AXI chapter, Write-back
+    // bursts), and the read of an exclusive pair (one aligned word, AXI chapter, Exclusive
+    // accesses).
+    if (mix_kinds && Cfg.wb_dcache && (s == int'(MEM_SRC_DC)) && (($urandom % 100) < 15)) begin
+      q.write = 1;
+      q.burst = 1;
+      q.size  = 2'd3;
+      q.wstrb = (($urandom % 5) == 0) ? 8'h00 : 8'($urandom);
+      q.wuser = ($urandom % 6) == 0;
+    end
+    if (mix_kinds && Cfg.axi_exclusive && (s == int'(MEM_SRC_UNC)) && (($urandom % 100) < 25)) begin
+      q.excl = 1;
+      q.write = 0;
+      q.burst = 0;
+      q.size = 2'd2;
+      q.addr[1:0] = 2'b00;
+    end
     while (id_of(
         q
     ) inside {avoid_id}) begin
@@ -428,15 +476,21 @@ module tb_axim;
   task automatic check_ax(input int i, input axim_ax_t x, input bit wr);
     rec_t c;
     logic [39:0] ea;
+    bit wb;
+    bit xl;
+    logic [3:0] xc;
     c  = recs[i];
+    wb = c.q.write && c.q.burst;
+    xl = Cfg.axi_exclusive && c.q.excl;
     ea = {c.sa.axi_base, c.q.addr[27:0]};
     if (c.q.burst) ea[2:0] = 3'b000;
+    if (wb) ea[4:0] = 5'b00000;
+    // An exclusive access is never cacheable or bufferable; device wins.
+    xc = (xl && !c.sa.device) ? AXI_CACHE_NORMAL_NC_NB : cache_of(c.sa);
     if ((x.addr != ea) || (x.len != (c.q.burst ? 8'd3 : 8'd0)) ||
         (x.size != (c.q.burst ? 3'd3 : 3'(c.q.size))) ||
-        (x.burst != (c.q.burst ? AXI_BURST_WRAP : AXI_BURST_INCR)) || (x.lock != 0) ||
-        (x.qos != 0) || (x.cache != cache_of(
-            c.sa
-        )) || (x.prot != {c.q.instr, 1'b0, c.q.privileged}))
+        (x.burst != ((c.q.burst && !wb) ? AXI_BURST_WRAP : AXI_BURST_INCR)) || (x.lock != xl) ||
+        (x.qos != 0) || (x.cache != xc) || (x.prot != {c.q.instr, 1'b0, c.q.privileged}))
       fail($sformatf("%s %p for request %p (segment %p)", wr ? "AW" : "AR", x, c.q, c.sa));
   endtask
 
@@ -466,11 +520,27 @@ module tb_axim;
     int cands[$];
     // ---- drive sources
     for (int s = 0; s < NS; s++) begin
-      if (!have[s] && rst_n && src_present(s) && (($urandom % 100) < rate[s])) begin
+      // The write of an exclusive pair follows its read's completion (same ID and address, one
+      // word); the uncached source presents nothing else while a pair is open.
+      if ((s == int'(MEM_SRC_UNC)) && (x_state == 2) && !have[s] && rst_n) begin
+        cur[s] = x_q;
+        cur[s].write = 1;
+        cur[s].wdata = {$urandom, $urandom};
+        cur[s].wstrb = 8'h0F << x_q.addr[2:0];
+        have[s] = 1;
+      end
+      if (!have[s] && rst_n && src_present(
+              s
+          ) && (($urandom % 100) < rate[s]) && !((s == int'(MEM_SRC_UNC)) && (x_state != 0))) begin
         cur[s]  = gen(s);
         have[s] = 1;
       end
       req_valid[s] = have[s];
+      // The later beats of a write-back burst may come with gaps.
+      if ((s == int'(MEM_SRC_DC)) && (wb_rec >= 0) && (wb_gap != 0)) begin
+        req_valid[s] = 0;
+        wb_gap--;
+      end
       req[s] = have[s] ? cur[s] : mem_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
     end
     rb_valid = rb_have;
@@ -512,9 +582,12 @@ module tb_axim;
       r.resp = (cls(recs[i].q.addr) == C_SLVERR) ?
           AXI_RESP_SLVERR : (cls(recs[i].q.addr) == C_DECERR) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
       r.user = (cls(recs[i].q.addr) == C_POISON);
-      r.last = (rq[k].next == recs[i].nbeats - 1);
+      // An exclusive read the monitor takes is answered EXOKAY (none else is).
+      if (recs[i].q.excl && Cfg.axi_exclusive && recs[i].xok && (r.resp == AXI_RESP_OKAY))
+        r.resp = AXI_RESP_EXOKAY;
+      r.last  = (rq[k].next == recs[i].nbeats - 1);
       r_cur_v = 1;
-      r_cur = k;
+      r_cur   = k;
     end
     b_valid = 0;
     b = axim_b_t'($urandom);
@@ -530,8 +603,10 @@ module tb_axim;
       b.id = recs[i].id;
       b.resp = (cls(recs[i].q.addr) == C_SLVERR) ?
           AXI_RESP_SLVERR : (cls(recs[i].q.addr) == C_DECERR) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+      if (recs[i].q.excl && Cfg.axi_exclusive && recs[i].xok && (b.resp == AXI_RESP_OKAY))
+        b.resp = AXI_RESP_EXOKAY;
       b_cur_v = 1;
-      b_cur = k;
+      b_cur   = k;
     end
     #1;
     if (!r_ready || !b_ready) fail("m_r_ready_o or m_b_ready_o low");
@@ -568,11 +643,20 @@ module tb_axim;
         i = find_rec(s, o);
         if (i < 0) fail($sformatf("source %0d: response %p without a pending request", s, o));
         c = recs[i];
+        // The acknowledge of a write-back burst, a local one included (denial, time-out), comes
+        // after its fourth beat was accepted, as an AXI B follows the last W beat.
+        if (c.q.write && c.q.burst && (wb_rec == i))
+          fail($sformatf(
+               "source %0d: write-back burst acknowledged after %0d of its 4 beats", s, 4 - wb_left
+               ));
         if (c.denied) begin
-          if (!o.error || !o.last || (!c.q.write && (!o.poison || (o.rdata != 0))))
+          if (!o.error || !o.last || o.exokay || (!c.q.write && (!o.poison || (o.rdata != 0))))
             fail($sformatf("source %0d: denied completion %p", s, o));
           c.completed = 1;
         end else if (c.q.write) begin
+          // EXOKAY only from a B that carried it, never after a time-out.
+          if (o.exokay != (c.b_exo && !c.timed_out && c.axi_done))
+            fail($sformatf("source %0d: write ack exokay %0b for %p", s, o.exokay, c.q));
           if (!c.axi_done && !c.timed_out) fail($sformatf("source %0d: write ack before B", s));
           if (!o.last) fail("write acknowledge without last");
           if (c.timed_out) begin
@@ -594,7 +678,7 @@ module tb_axim;
             bit e;
             e = c.bres_err[k];
             if ((o.rdata != c.bdata[k]) || (o.error != e) || (o.poison != (e || c.bres_poi[k])) ||
-                (o.last != (k == c.nbeats - 1)))
+                (o.last != (k == c.nbeats - 1)) || (o.exokay != c.bres_exo[k]))
               fail($sformatf(
                    "source %0d: beat %0d %p, expected data %h err %0b poison %0b",
                    s,
@@ -610,7 +694,7 @@ module tb_axim;
           end else if (c.timed_out) begin
             // Every beat that did not arrive completes with error; the final one has last.
             if (!o.error || !o.poison || (o.last != (k == c.nbeats - 1)) || (o.rdata != 0) ||
-                (cycle < c.acc + timeout) || (cycle > c.acc + timeout + TmoSlack))
+                o.exokay || (cycle < c.acc + timeout) || (cycle > c.acc + timeout + TmoSlack))
               fail($sformatf(
                    "source %0d: read timeout beat %0d %p at %0d cycles", s, k, o, cycle - c.acc));
             if (tmo_exact && (k == c.sent) && (cycle != c.acc + timeout + 3))
@@ -623,6 +707,9 @@ module tb_axim;
           end
         end
         if (c.completed) c.done_t = cycle;
+        // The read of an exclusive pair completed: its write is due (or the pair is dropped).
+        if (c.completed && (x_state == 1) && (i == x_rec))
+          x_state = (c.q.excl && (($urandom % 4) != 0)) ? 2 : 0;
         recs[i] = c;
       end
     end
@@ -642,8 +729,34 @@ module tb_axim;
     end
     // ---- source acceptance
     acc = req_valid & req_ready;
+    // From the first beat of a write-back burst to its fourth only the D-cache is accepted.
+    if ((wb_rec >= 0) && ((acc & ~(NS'(1) << MEM_SRC_DC)) != '0))
+      fail($sformatf("request of another source accepted inside a write-back burst (%b)", acc));
     for (int s = 0; s < NS; s++) begin
-      if (acc[s]) begin
+      if (acc[s] && (s == int'(MEM_SRC_DC)) && (wb_rec >= 0)) begin
+        // A later beat of the open write-back burst: no slot, no completion of its own. The
+        // beats of a denied burst are dropped (its record may be gone already).
+        if (!wb_den) begin
+          rec_t c;
+          c = recs[wb_rec];
+          c.wd[c.wacc] = cur[s].wdata;
+          c.ws[c.wacc] = cur[s].wstrb;
+          c.wu[c.wacc] = cur[s].wuser;
+          c.wacc++;
+          recs[wb_rec] = c;
+        end
+        have[s]   = 0;
+        wait_c[s] = 0;
+        wb_left--;
+        if (wb_left == 0) wb_rec = -1;
+        else begin
+          cur[s].wdata = {$urandom, $urandom};
+          cur[s].wstrb = (($urandom % 5) == 0) ? 8'h00 : 8'($urandom);
+          cur[s].wuser = ($urandom % 6) == 0;
+          have[s] = 1;
+          wb_gap = $urandom % 3;
+        end
+      end else if (acc[s]) begin
         rec_t c;
         int   busy;
         c.q = cur[s];
@@ -664,6 +777,15 @@ module tb_axim;
         c.aw_seen = 0;
         c.in_tab = 0;
         c.held = 0;
+        c.nw = (c.q.write && c.q.burst) ? 4 : 1;
+        c.wacc = 1;
+        c.wcnt = 0;
+        c.wd[0] = c.q.wdata;
+        c.ws[0] = c.q.wstrb;
+        c.wu[0] = c.q.wuser;
+        c.xok = ($urandom % 100) < 70;
+        c.b_exo = 0;
+        c.bres_exo = '{default: 0};
         busy = 0;
         foreach (recs[i]) begin
           if (recs.exists(i)) begin
@@ -684,10 +806,34 @@ module tb_axim;
           n_den++;
         end
         recs[nrec] = c;
-        nrec++;
-        have[s]   = 0;
+        have[s] = 0;
         wait_c[s] = 0;
         n_acc[s]++;
+        if (c.q.write && c.q.burst) begin
+          // The first beat of a write-back burst: the next beat follows on the same port.
+          wb_rec = nrec;
+          wb_den = c.denied;
+          wb_left = 3;
+          cur[s].wdata = {$urandom, $urandom};
+          cur[s].wstrb = (($urandom % 5) == 0) ? 8'h00 : 8'($urandom);
+          cur[s].wuser = ($urandom % 6) == 0;
+          have[s] = 1;
+          wb_gap = $urandom % 3;
+          n_wb++;
+          if (c.denied) n_wb_den++;
+        end
+        if (c.q.excl) begin
+          if (c.q.write) begin
+            x_state = 0;
+            n_xwr++;
+          end else begin
+            x_state = c.denied ? 0 : 1;
+            x_rec = nrec;
+            x_q = c.q;
+            n_xrd++;
+          end
+        end
+        nrec++;
       end else if (have[s]) begin
         wait_c[s]++;
         if (wait_c[s] > max_wait[s]) max_wait[s] = wait_c[s];
@@ -754,10 +900,27 @@ module tb_axim;
           i = k;
       end
       if (i < 0) fail("W beat without a write");
-      if ((w.data != recs[i].q.wdata) || (w.strb != recs[i].q.wstrb) || !w.last)
-        fail($sformatf("W %p, expected data %h strb %h last 1", w, recs[i].q.wdata, recs[i].q.wstrb
-             ));
-      recs[i].w_seen = 1;
+      begin
+        int   j;
+        logic xu;
+        j  = recs[i].wcnt;
+        // WUSER is the beat's poison with the write-back D-cache, else 0.
+        xu = Cfg.wb_dcache && recs[i].wu[j];
+        if (j >= recs[i].wacc) fail("W beat before its request was accepted");
+        if ((w.data != recs[i].wd[j]) || (w.strb != recs[i].ws[j]) ||
+            (w.last != (j == recs[i].nw - 1)) || (w.user != xu))
+          fail($sformatf(
+               "W %p, expected beat %0d of %0d: data %h strb %h user %0b",
+               w,
+               j,
+               recs[i].nw,
+               recs[i].wd[j],
+               recs[i].ws[j],
+               xu
+               ));
+        recs[i].wcnt++;
+        if (recs[i].wcnt == recs[i].nw) recs[i].w_seen = 1;
+      end
     end
     // Writes with AW and W both received go to the B scheduler.
     for (int k = 0; k < aw_hs_q.size(); k++) begin
@@ -772,11 +935,16 @@ module tb_axim;
         if (recs[i].timed_out) p.due = recs[i].acc + timeout + $urandom_range(LateMin, 200);
         if (cls(recs[i].q.addr) == C_SILENT) p.due = Never;
         a = {recs[i].sa.axi_base, recs[i].q.addr[27:0]};
-        begin
-          dword_t v;
-          v = mem_rd(a);
-          for (int j = 0; j < 8; j++) if (recs[i].q.wstrb[j]) v[8*j+:8] = recs[i].q.wdata[8*j+:8];
-          xmem[longint'(a>>3)] = v;
+        // A failed exclusive write changes nothing.
+        if (!(recs[i].q.excl && Cfg.axi_exclusive && !recs[i].xok)) begin
+          for (int k2 = 0; k2 < recs[i].nw; k2++) begin
+            dword_t v;
+            logic [39:0] ba;
+            ba = (recs[i].nw > 1) ? {a[39:5], 2'(k2), 3'b000} : a;
+            v  = mem_rd(ba);
+            for (int j = 0; j < 8; j++) if (recs[i].ws[k2][j]) v[8*j+:8] = recs[i].wd[k2][8*j+:8];
+            xmem[longint'(ba>>3)] = v;
+          end
         end
         bq.push_back(p);
         aw_hs_q.delete(k);
@@ -792,6 +960,8 @@ module tb_axim;
       recs[i].bdata[rq[k].next] = r.data;
       recs[i].bres_err[rq[k].next] = (r.resp == AXI_RESP_SLVERR) || (r.resp == AXI_RESP_DECERR);
       recs[i].bres_poi[rq[k].next] = r.user;
+      recs[i].bres_exo[rq[k].next] = (r.resp == AXI_RESP_EXOKAY);
+      if (r.resp == AXI_RESP_EXOKAY) n_exo++;
       recs[i].barr[rq[k].next] = cycle;
       if (!recs[i].timed_out || !recs[i].completed) recs[i].sent++;
       if (recs[i].timed_out && (rq[k].due > recs[i].acc + timeout)) n_late_drop++;
@@ -816,7 +986,9 @@ module tb_axim;
     if (b_cur_v) begin
       int i;
       i = bq[b_cur].rec;
-      recs[i].axi_done = 1;
+      recs[i].b_exo = (b.resp == AXI_RESP_EXOKAY);
+      if (b.resp == AXI_RESP_EXOKAY) n_exo++;
+      recs[i].axi_done   = 1;
       recs[i].axi_done_t = cycle;
       late_done(i);
       if (!recs[i].timed_out && ((b.resp == AXI_RESP_SLVERR) || (b.resp == AXI_RESP_DECERR)))
@@ -908,7 +1080,7 @@ module tb_axim;
     foreach (recs[i]) begin
       if (recs.exists(i) && !(recs[i].completed && recs[i].axi_done)) return 0;
     end
-    return !rb_have && !exp_rb_v && (exp_ev.size() == 0);
+    return !rb_have && !exp_rb_v && (exp_ev.size() == 0) && (wb_rec < 0) && (x_state == 0);
   endfunction
 
   task automatic drain();
@@ -975,6 +1147,9 @@ module tb_axim;
     tab_n = 0;
     held_n = 0;
     retire_at = Never;
+    wb_rec = -1;
+    wb_gap = 0;
+    x_state = 0;
     rb_have = 0;
     exp_rb_v = 0;
     aw_p = 0;
@@ -1313,7 +1488,47 @@ module tb_axim;
              n_err_dir[0], n_err_dir[1], n_err_dir[2], "write DECERR", n_err_dir[3]);
   endtask
 
+  // A write-back burst whose W beats the subordinate does not take for longer than TIMEOUT: the
+  // W slice and the issue register fill with its first three beats, the slot times out (cause 3)
+  // and its error acknowledge waits until the fourth beat has been accepted (write-back bursts:
+  // one acknowledge, after the last beat as an AXI B). Then W flows again and the late B arrives.
+  task automatic phase_wb_hold();
+    mem_req_t q;
+    int unsigned n;
+    if (!Cfg.wb_dcache) return;
+    set_rates(0, 100, 0, 4);
+    drain();
+    rb_do(12'h100, 1, 4'hF, 32'd100);
+    silent_release = 0;
+    q = gen(MEM_SRC_DC);
+    q.write = 1;
+    q.burst = 1;
+    q.size = 2'd3;
+    q.wstrb = 8'hFF;
+    q.wuser = 0;
+    q.addr[31:28] = 4'($urandom % 2);  // segments open to the compute sources
+    q.addr[27:24] = C_SILENT;
+    rate_w_rdy = 0;
+    cur[MEM_SRC_DC] = q;
+    have[MEM_SRC_DC] = 1;
+    n = 0;
+    while ((wb_rec < 0) || (wb_left > 1)) begin
+      step();
+      n++;
+      if (n > 200) fail("write-back burst: three beats not accepted with W held");
+    end
+    repeat (110) step();  // past the time-out: no acknowledge yet, the fourth beat is not taken
+    if (wb_left != 1) fail("write-back burst: fourth beat accepted with W held");
+    rate_w_rdy = 100;
+    wait_done_but_silent();
+    silent_release = 1;
+    drain();
+    silent_release = 0;
+    rb_do(12'h100, 1, 4'hF, 32'h0000_1000);
+  endtask
+
   task automatic phase_random(input int unsigned cycles, input bit fixed);
+    mix_kinds = 1;
     for (int unsigned c = 0; c < cycles; c += 500) begin
       if (!fixed) begin
         set_rates($urandom_range(10, 100), $urandom_range(20, 100), $urandom_range(0, 60),
@@ -1322,6 +1537,7 @@ module tb_axim;
       end
       repeat (500) step();
     end
+    mix_kinds = 0;
     drain();
   endtask
 
@@ -1357,6 +1573,19 @@ module tb_axim;
     silent_release = 0;
     tmo_exact = 0;
     n_err_dir = '{default: 0};
+    mix_kinds = 0;
+    wb_rec = -1;
+    wb_den = 0;
+    wb_left = 0;
+    wb_gap = 0;
+    x_state = 0;
+    x_rec = 0;
+    x_q = '0;
+    n_wb = 0;
+    n_wb_den = 0;
+    n_xrd = 0;
+    n_xwr = 0;
+    n_exo = 0;
     for (int s = 0; s < NS; s++) begin
       have[s] = 0;
       max_wait[s] = 0;
@@ -1377,6 +1606,7 @@ module tb_axim;
     program_segments();
     phase_latency();
     phase_errors();
+    phase_wb_hold();
     phase_silent();
     phase_xtab();
     phase_random(20000, 0);
@@ -1410,6 +1640,11 @@ module tb_axim;
         n_acc[0], n_acc[1], n_acc[2], n_acc[3], n_acc[4], n_acc[5], n_acc[6], n_beats, n_ev, n_tmo,
         $sformatf("denied %0d), late beats %0d", n_den, n_late_drop));
     $display("axim: time-outs near the edge of a full table (either cause accepted): %0d", n_ambig);
+    $display(
+        "axim: write-back bursts %0d (%0d denied), exclusive reads %0d, writes %0d, EXOKAY %0d",
+        n_wb, n_wb_den, n_xrd, n_xwr, n_exo);
+    if (Cfg.wb_dcache && (n_wb < 100)) fail("too few write-back bursts");
+    if (Cfg.axi_exclusive && ((n_xwr < 50) || (n_exo < 50))) fail("too few exclusive pairs");
     $display("TEST PASSED");
     $finish;
   end
