@@ -108,11 +108,17 @@ Transactions
   ``Cfg.axi_exclusive`` = 0), ``AxQOS = 0``.
 * ``m_r_ready_o`` and ``m_b_ready_o`` are constantly 1: every response is consumed in the cycle
   it arrives (sources never back-pressure, and write acknowledges are held in the transaction
-  table, which has room for every outstanding write). They are 1 in reset as well: no R beat or
-  B is owed then, since every slot is free and AR and AW are presented only from the manager's
-  register slices, which are empty in reset and fill only after it. A beat that arrives then
-  answers no transaction of the manager (a late response to one from before a core reset) and
-  is dropped, as a late response is.
+  table, which has room for every outstanding write). They are 1 in reset as well (AMBA AXI,
+  A3.1.2, constrains only the valids in reset); AR and AW are presented only from the manager's
+  register slices, which are empty in reset. The reset empties the transaction table and the
+  timed-out ID table: the manager keeps no record of the transactions it had outstanding when
+  ``rst_ni`` fell. A response that arrives while ``rst_ni`` is low is consumed and dropped; one
+  that arrives after the release is taken for the transaction of the same ID that the manager has
+  outstanding then, if any (the sources start from the same IDs after a reset), and a write burst
+  whose W beats the reset cut short stays open in the interconnect. AXI has one reset for both
+  sides of an interface (A3.1.2): the SoC resets or drains its side of the manager port with
+  ``rst_core_ni``, so that no response of a transaction from before the reset arrives after the
+  release.
 
 Outstanding transactions and ordering
 -------------------------------------
@@ -208,8 +214,7 @@ Errors, poison and denial
   transaction; the request is completed locally with ``error = 1`` (reads: one beat with
   ``last = 1``, ``poison = 1``, ``rdata = 0``). Control core and debug are not checked.
 * Error event ``err_o`` (one cycle, ``valid = 1``): ``src = ERR_SRC_AXI``,
-  ``sev = SEV_UNCORRECTED`` for every cause (the error is contained: the requester receives
-  ``error = 1``), ``hart`` and ``addr`` (32-bit internal address) of the request, and the
+  ``sev`` (below), ``hart`` and ``addr`` (32-bit internal address) of the request, and the
   syndrome:
 
   ============= ===========================================================================
@@ -232,8 +237,9 @@ Errors, poison and denial
   address; bit 3 = 0), and cause 7, an AMO whose exclusive write was answered OKAY at each of
   its attempts (bit 3 = 1); bits [6:4] are ``MEM_SRC_UNC`` for both.
 
-  Causes 1 to 4 have ``sev = SEV_UNCORRECTED``; cause 5 has ``sev = SEV_FATAL`` (the manager
-  can no longer remember the ID, see the time-out table below). With cause 5 the event's
+  Causes 1 to 4 have ``sev = SEV_UNCORRECTED`` (the error is contained: the requester receives
+  ``error = 1``); cause 5 has ``sev = SEV_FATAL`` (the manager can no longer remember the ID,
+  see the time-out table below). With cause 5 the event's
   ``hart`` field and syndrome bits [10:4] give the whole AXI ID. The events enter the error
   management unit at port ``ERR_PORT_AXIM``.
 
