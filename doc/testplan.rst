@@ -2858,7 +2858,11 @@ AXI manager (idscp_axim_top)
 Test ``dv/unit/axim`` (server-main and bring-up). Seven random sources; AXI4 subordinate model with
 random latency per transaction, random AR/AW/W ready, R beat gaps, out-of-order answers across IDs
 and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poison and late
-(timeout) address classes.
+(timeout) address classes. In the random phases the D-cache source also sends write-back bursts
+(``Cfg.wb_dcache``: four beats on consecutive requests, with gaps, random strobes, none in some
+beats, and WUSER poison) and the uncached source exclusive pairs (``Cfg.axi_exclusive``: an
+exclusive word read, then, after its completion, the exclusive write of the same ID and
+address); the subordinate model answers an exclusive access EXOKAY or OKAY at random.
 
 .. list-table::
    :header-rows: 1
@@ -2910,15 +2914,25 @@ and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poiso
        retire; writes without bit 0 or without strobe 0 retire nothing; after the retire at
        least 500 requests served, the retired IDs included
 
+   * - Write-back bursts (server-main)
+     - random phases; write-back hold phase (W not taken for longer than TIMEOUT = 100)
+     - AW INCR, len 3, size 3, line-aligned address; four W beats with data, strobes, WUSER and
+       WLAST on the fourth only; no other source accepted from the first beat to the fourth; one
+       acknowledge, after the fourth beat's acceptance, also when denied (no AXI traffic) or
+       timed out (cause 3)
+   * - Exclusive accesses (server-main)
+     - random phases
+     - AxLOCK, AxCACHE ``0b0010`` (device ``0b0000``), EXOKAY of the R beat and of the B in
+       ``exokay``; ``exokay`` 0 for OKAY, errors, time-outs, denials and every other request
    * - Reset under traffic
      - reset
      - outputs idle during reset, table back to reset values
 
-Result (``make test TESTS=axim``, seed 1): both configurations pass; 721 requests of other IDs
-served with four held slots, 1,548 after the retire; 37 late random transactions timed out with
-the table full in the silent phase; 39 time-outs near the edge of a full table where either cause
-was accepted. Seeds 2 and 3 pass as well. On the first release's RTL it fails at the first XTAB
-read (answered with an error).
+Result (``make test TESTS=axim``, seed 1): see the AXI chapter, Verification status. On the RTL
+before the write-back acknowledge was held for the burst's fourth beat the test fails in the
+write-back hold phase (acknowledge after three of the four beats) and, without that phase, in
+the random phases (a denied burst acknowledged after its first beat). On the first release's RTL
+it fails at the first XTAB read (answered with an error).
 
 Register bus fabric (idscp_rb_fabric)
 -------------------------------------

@@ -535,60 +535,28 @@ through a few gates (valid also depends on the target's ready only through the f
 Verification status
 ===================
 
-This revision (exclusive accesses; Verilator 5.052 with assertions, seed 1; each test in the
-configurations its ``configs`` file lists):
+This revision (Verilator 5.052 with assertions; each unit test in both configurations):
 
-* The top-level tests of the exclusive accesses, ``make test TESTS="top_excl_cache
-  top_excl_compete top_excl_count top_excl_err top_excl_never top_excl_noattr top_excl_restart
-  top_excl_restart_mt"``, pass: 9 of 9 (``top_excl_noattr`` in both configurations, the others
-  in server-main). They exercise AxLOCK, EXOKAY and OKAY on reads and writes, the AxCACHE of
-  exclusive accesses to cacheable and non-cacheable exclusive-capable segments, the pair and
-  AxCACHE assertions, errors and restarts. Not exercised: exclusive accesses to a device
-  segment and the response time-out of an exclusive access.
-* ``make test TESTS=axim`` passes in both configurations. Its register model has the
-  exclusive-capable bit 19 of SEG[i] (present only with ``Cfg.axi_exclusive``); it sends no
-  exclusive request. The top-level tests ``top_axi_xtab``, ``top_buserr``, ``top_seg_fw``,
-  ``top_crc_ext``, ``top_lrsc``, ``top_lrsc_race`` (both configurations) and ``top_boot``
-  (server-main) pass.
-* ``make lint.idscp_axim_top`` and ``make elab.idscp_axim_top`` pass; ``make lint-format`` was
-  not run in full, the changed files pass ``verible-verilog-format --verify``.
-* bringup-min (``Cfg.axi_exclusive`` = 0): a Yosys synthesis without ABC (``synth -noabc
-  -flatten``) of ``idscp_axim_top`` with ``Cfg`` = ``CfgBringupMin`` gives the same cell
-  counts as before the exclusive AxCACHE selection (11,821 cells, flops included). In
-  server-main the selection costs 9 generic cells, 4 of them flops (AxCACHE[0] is no longer
-  equal to AxCACHE[1] in the two entries of the AR and the AW slice).
+* ``dv/unit/axim`` passes with seeds 1, 2 and 3 in both configurations (the bench built and run
+  with the options of ``make test``, outside ``make``). Besides the phases of the test plan it
+  sends, in server-main, write-back bursts (about 250 to 290 per run, about half of them to
+  closed segments) and exclusive pairs (about 150 to 190 exclusive writes, 200 to 260 EXOKAY
+  answers), and holds W past the time-out of a write-back burst. On the RTL that acknowledged
+  a denied or timed-out write-back burst as soon as its completion was queued, the test fails
+  (acknowledge after one, or three, of the four beats).
+* ``dv/unit/axis`` passes with seed 1 in both configurations (same build).
+* ``idscp_axim_top``: Verilator ``-Wall`` and slang lint and the Yosys elaboration checks of
+  ``make elab`` are clean in both configurations; the changed files pass
+  ``verible-verilog-format --verify``.
+* The top-level tests of the AXI ports and of the exclusive accesses (``top_axi_xtab``,
+  ``top_buserr``, ``top_boot``, ``top_errors``, ``top_crc_ext``, ``top_restart_unc``,
+  ``top_excl_*``, ``top_reset_ports``, ``top_rb_unlisted``, ``top_trace_axi``, ``top_wb_*``,
+  ``top_stream``), ``formal_axim_xtab``, the ``axim_starve`` and ``axim_xtab`` proofs, and the
+  full ``make lint`` and ``make elab`` were not run at this revision.
 
-Runs of the previous revision (Verilator 5.052 with assertions, seed 1, both configurations):
-
-* ``make test TESTS=axim`` fails in both configurations with one check and no failed assertion
-  of the RTL. The bench (``dv/unit/axim``) covers the time-out table: the silent-transaction
-  phase, the fatal event with the ID (cause 5) expected by its model for every time-out with
-  the table full, held slots, XTAB reads and the retire command. Every event the manager raised
-  matched an event of the model; the failing check is the silent phase's count of fatal events,
-  which requires exactly one while the random traffic of the same phase (late-response address
-  class, ``TIMEOUT`` = 100) times out further transactions with the table full (38 fatal events
-  in each configuration, each one expected by the model). Known issue of the bench.
-* ``make test TESTS=formal_axim_xtab`` passes; ``make formal`` jobs ``axim_xtab.e1_ind``,
-  ``e1_pdr``, ``e3_ind`` and ``e8_ind`` prove the table's properties (doc/formal.rst). The
-  harness does not drive the retire input yet (it stays at its default 0), so the retire command
-  is not covered by the proof.
-* ``make lint.idscp_axim_top`` (Verilator ``-Wall``, slang) and ``make elab.idscp_axim_top``
-  (Yosys ``check -assert``) are clean in both configurations; Verible format.
-
-``make test TESTS=axis`` passes in both configurations; ``make lint.idscp_axis_top`` and
-``make elab.idscp_axis_top`` are clean. ``make test TESTS=top_reset_ports`` (an AXI read and an
-AXI write of BOOT_CTRL presented 0 to 3 edges after the edge that follows the rise of
-``rst_core_ni``, each answered once with its effect) passes in both configurations.
-
-* ``dv/unit/axis``: random bursts over every region, TCM and register-bus models, R and B per
-  beat and burst; error events compared per channel, in order, with the events expected from
-  the model (first SLVERR beat of each burst, cause, severity, ID, address); a directed poisoned
-  TCM read (SLVERR on every beat, one deferred event); 40 concurrent single-beat erroring
-  bursts on both channels (events compete; dropped events accepted only with bit 8 seen).
-
-Not run: a formal proof of the slot table; the retire command in the proof of the timed-out ID
-table; a subordinate that answers a timed-out ID with the ID of another outstanding transaction
-(the model answers only issued IDs); the subordinate's event drop path (a lost flag was seen
-once in each configuration) is checked only as an ordered subsequence, the number of dropped
-events is not checked. Timing of the new paths (XTAB counts, the fatal flag per slot) was not
-measured (no synthesis run).
+Not run: a formal proof of the slot table; a subordinate that answers a timed-out ID with the ID
+of another outstanding transaction (the model answers only issued IDs); a response to a
+transaction from before a core reset that arrives after the release (the SoC's side of the port
+is reset with the complex, manager port above); the subordinate's event drop path is checked
+only as an ordered subsequence, the number of dropped events is not checked. Timing of the
+manager's paths in server-main was not measured (no synthesis run).
