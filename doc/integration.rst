@@ -57,8 +57,10 @@ Manager AXI ID: ``{source[2:0], hart[2:0], epoch[1:0], tag[1:0]}``; sources are 
 ``idscp_pkg::mem_src_e``: 0 control-core fetch, 1 control-core data, 2 I-cache refill, 3 D-cache
 fill and prefetch, 4 store buffer, 5 uncached load, 6 debug system bus, 7 instruction trace
 (system-memory sink, with ``Cfg.trace``). The manager drives RREADY and BREADY high at all times, in
-reset as well: no response is owed to it then (it presents AR and AW only after its reset), so a
-beat that arrives in reset answers no transaction of the manager and is dropped.
+reset as well. A core reset empties the manager's transaction tables: a response that arrives in
+reset is dropped, one that arrives after the release is taken for a transaction of the same ID,
+and a write burst cut short by the reset stays open in the interconnect. The SoC resets or
+drains its side of the manager port together with ``rst_core_ni`` (AMBA AXI, A3.1.2).
 
 Boot flow
 =========

@@ -934,6 +934,12 @@ corruption of the release.
   one time-out per entry (four in server-main, two in bring-up) by one hart in one epoch
   (D-cache chapter, Fill path). The bring-up run of `top_axi_xtab` hung on it (the trap handler's
   first fill after the timed-out one reused tag 0) before the entry choice was added.
+- AXI manager, core reset: the reset empties the manager's transaction and timed-out ID tables.
+  A response to a transaction from before a core reset that arrives after the release is taken
+  for the new transaction with that ID, and a write burst cut short by the reset stays open in
+  the interconnect; the SoC must reset or drain its side of the manager port with `rst_core_ni`
+  (AXI chapter, manager port; integration chapter). No test. The manager does not check a
+  write's strobes against its size and address (the sources comply; no assertion).
 - AXI manager: after sixteen transactions to subordinates that never answer (eight entries of
   the timed-out ID table, eight held slots, eight fatal events) no request is accepted until a
   late response arrives or firmware writes the XTAB retire command, which it may do only after
