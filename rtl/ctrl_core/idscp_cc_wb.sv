@@ -399,11 +399,19 @@ module idscp_cc_wb #(
   end
   assign dbg_resume_o = resume;
 
+  // A CSR instruction or MRET completes in its first cycle exactly when no halt or trap is
+  // taken before it (no data access, WFI or FENCE wait). The CSR write and MRET's state change
+  // take that first-cycle term, not the completion, which a posted store takes from the
+  // same-cycle TCM grant: the grant reaches the CSR file only through retire_o (one flop there).
+  logic op_go;
+
+  assign op_go = first && !pre_halt && !pre_trap;
+
   assign trap_o = trap;
   assign trap_cause_o = cause;
   assign trap_tval_o = tval;
   assign trap_epc_o = rep_trap ? ret_q.pc : exwb_i.pc;
-  assign mret_o = complete && exwb_i.mret;
+  assign mret_o = op_go && exwb_i.mret;
   assign retire_o = complete;
 
   assign wb_valid_o = exwb_valid_i && !halted_q;
@@ -472,7 +480,7 @@ module idscp_cc_wb #(
     csr_we_o = exwb_i.csr_we;
     csr_wdata_o = exwb_i.sdata;
     csr_dbg_o = 1'b0;
-    csr_commit_o = complete && is_csr;
+    csr_commit_o = op_go && is_csr;
     if (halted_q) begin
       csr_addr_o = dbg_req_i.acc_addr;
       csr_op_o = CSR_OP_RW;
@@ -581,6 +589,10 @@ module idscp_cc_wb #(
 
   `IDSCP_ASSERT(LoadOrStore, exwb_valid_i |-> !(exwb_i.load && exwb_i.store), clk_i, rst_ni)
   `IDSCP_ASSERT(NoCompleteAndTrap, !(complete && trap), clk_i, rst_ni)
+  // The first-cycle terms of the CSR write and of MRET are their completion.
+  `IDSCP_ASSERT(CsrCommitIsCompletion, (op_go && is_csr) == (complete && is_csr), clk_i, rst_ni)
+  `IDSCP_ASSERT(MretIsCompletion, (op_go && exwb_i.mret) == (complete && exwb_i.mret), clk_i,
+                rst_ni)
   `IDSCP_ASSERT(IdleHaltAlone, idle_halt |-> !(complete || trap || step_halt), clk_i, rst_ni)
   // No halt flushes a multiply/divide that has started, but the end of a single step.
   `IDSCP_ASSERT(HaltKeepsMulDiv, (dbg_halt_o && !step_halt) |-> !ex_md_busy_i, clk_i, rst_ni)
