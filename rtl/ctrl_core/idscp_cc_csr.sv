@@ -8,6 +8,8 @@
 // MTI, then local 16..31, lowest index first. With Cfg.zihpm the performance-monitor CSRs are
 // idscp_cc_hpm's (read data and decode in, the write of the cycle out); mcountinhibit CY and IR
 // stop mcycle and minstret here, and mip bit 13 (ranked after MTI) is its overflow interrupt.
+// mcycle and minstret hold the count of the last cycle and of the instruction retired in it in a
+// pending bit each, added at the next edge; their values (reads) are register plus pending bit.
 // Latency: read and check combinational from flops; writes and state updates at the next edge.
 `include "idscp_assert.svh"
 
@@ -104,7 +106,7 @@ module idscp_cc_csr #(
   localparam int unsigned CntCy = 0;
   localparam int unsigned CntTm = 1;
   localparam int unsigned CntIr = 2;
-  localparam int unsigned NumErr = 15 + Cfg.pmp_regions;
+  localparam int unsigned NumErr = 16 + Cfg.pmp_regions;
 
   typedef struct packed {
     logic mprv;
@@ -150,6 +152,10 @@ module idscp_cc_csr #(
   logic [63:0] mcycle_q;
   logic [63:0] minstret_d;
   logic [63:0] minstret_q;
+  logic cy_pend_d;  // this cycle counts in mcycle: added at the next edge
+  logic cy_pend_q;
+  logic ir_pend_d;  // an instruction retires in this cycle and counts: added at the next edge
+  logic ir_pend_q;
   dcsr_t dcsr_d;
   dcsr_t dcsr_q;
   word_t dpc_d;
@@ -280,6 +286,16 @@ module idscp_cc_csr #(
       .err_o(err[11])
   );
   idscp_tmr_reg #(
+      .Width(2)
+  ) u_cnt_pend_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i({ir_pend_d, cy_pend_d}),
+      .q_o({ir_pend_q, cy_pend_q}),
+      .err_o(err[15+NumPmp])
+  );
+  idscp_tmr_reg #(
       .Width($bits(dcsr_t)),
       .ResetValue(8'(PRIV_M))
   ) u_dcsr_q (
@@ -368,6 +384,24 @@ module idscp_cc_csr #(
   end
 
   // ------------------------------------------------------------------------------------------
+  // Counter values
+  // ------------------------------------------------------------------------------------------
+  // The count of a cycle (mcycle) and of the instruction retired in it (minstret) is held in
+  // cnt_pend_q and added in the next cycle, so the value of a counter is its register plus its
+  // pending bit: an increment of flops selected by a flop. Reads and the half that a write keeps
+  // take this value. A raw-word load that takes its access fault in its replay retired in the
+  // cycle before: its pending count is dropped (the replay cycle retires nothing).
+  logic [63:0] mcycle_inc;
+  logic [63:0] minstret_inc;
+  logic [63:0] mcycle_val;
+  logic [63:0] minstret_val;
+
+  assign mcycle_inc   = mcycle_q + 64'd1;
+  assign minstret_inc = minstret_q + 64'd1;
+  assign mcycle_val   = cy_pend_q ? mcycle_inc : mcycle_q;
+  assign minstret_val = (ir_pend_q && !unretire_i) ? minstret_inc : minstret_q;
+
+  // ------------------------------------------------------------------------------------------
   // Access check and read
   // ------------------------------------------------------------------------------------------
   logic  exists;
@@ -402,16 +436,16 @@ module idscp_cc_csr #(
       CSR_PMPADDR1:                                        rdata = pmpaddr_q[1];
       CSR_PMPADDR2:                                        rdata = pmpaddr_q[2];
       CSR_PMPADDR3:                                        rdata = pmpaddr_q[3];
-      CSR_MCYCLE:                                          rdata = mcycle_q[31:0];
-      CSR_MCYCLEH:                                         rdata = mcycle_q[63:32];
-      CSR_MINSTRET:                                        rdata = minstret_q[31:0];
-      CSR_MINSTRETH:                                       rdata = minstret_q[63:32];
+      CSR_MCYCLE:                                          rdata = mcycle_val[31:0];
+      CSR_MCYCLEH:                                         rdata = mcycle_val[63:32];
+      CSR_MINSTRET:                                        rdata = minstret_val[31:0];
+      CSR_MINSTRETH:                                       rdata = minstret_val[63:32];
       CSR_CYCLE: begin
-        rdata = mcycle_q[31:0];
+        rdata = mcycle_val[31:0];
         counter_ok = mcounteren_q[CntCy];
       end
       CSR_CYCLEH: begin
-        rdata = mcycle_q[63:32];
+        rdata = mcycle_val[63:32];
         counter_ok = mcounteren_q[CntCy];
       end
       CSR_TIME: begin
@@ -423,11 +457,11 @@ module idscp_cc_csr #(
         counter_ok = mcounteren_q[CntTm];
       end
       CSR_INSTRET: begin
-        rdata = minstret_q[31:0];
+        rdata = minstret_val[31:0];
         counter_ok = mcounteren_q[CntIr];
       end
       CSR_INSTRETH: begin
-        rdata = minstret_q[63:32];
+        rdata = minstret_val[63:32];
         counter_ok = mcounteren_q[CntIr];
       end
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID: rdata = '0;
@@ -578,28 +612,37 @@ module idscp_cc_csr #(
     end
   end
 
-  // Counters: a write replaces the half it names and suppresses that cycle's increment. The
-  // retire, unretire and inhibit terms are decided late in the cycle (writeback's completion, the
-  // mcountinhibit value being written), so they only select among sums computed from the counters
-  // alone: no 64-bit carry chain follows them.
-  logic [63:0] mcycle_inc;
-  logic [63:0] minstret_inc;
-  logic [63:0] minstret_dec;
-  assign mcycle_inc   = mcycle_q + 64'd1;
-  assign minstret_inc = minstret_q + 64'd1;
-  assign minstret_dec = minstret_q - 64'd1;
+  // Counters: a write replaces the half it names (the other half keeps the counter's value) and
+  // the written cycle or the writing instruction does not count. The completion of the
+  // instruction in writeback (retire_i; a posted store's comes from the same-cycle TCM grant)
+  // and the mcountinhibit value being written arrive late in the cycle, so they load only the
+  // pending bits: a late select between a counter and its increment is the function of an add
+  // of the select, which synthesis may build into the carry chain. The write (from flops and
+  // the first-cycle decision) selects the written half last.
+  logic wr_mcycle;
+  logic wr_mcycleh;
+  logic wr_minstret;
+  logic wr_minstreth;
+
+  assign wr_mcycle    = wr && (addr_i == CSR_MCYCLE);
+  assign wr_mcycleh   = wr && (addr_i == CSR_MCYCLEH);
+  assign wr_minstret  = wr && (addr_i == CSR_MINSTRET);
+  assign wr_minstreth = wr && (addr_i == CSR_MINSTRETH);
 
   always_comb begin
-    mcycle_d = (Cfg.zihpm && hpm_cy_inhibit_i) ? mcycle_q : mcycle_inc;
-    if (Cfg.zihpm && hpm_ir_inhibit_i) minstret_d = minstret_q;
-    else if (unretire_i) minstret_d = minstret_dec;
-    else if (retire_i) minstret_d = minstret_inc;
-    else minstret_d = minstret_q;
-    if (wr && (addr_i == CSR_MCYCLE)) mcycle_d = {mcycle_q[63:32], wval};
-    if (wr && (addr_i == CSR_MCYCLEH)) mcycle_d = {wval, mcycle_q[31:0]};
-    if (wr && (addr_i == CSR_MINSTRET)) minstret_d = {minstret_q[63:32], wval};
-    if (wr && (addr_i == CSR_MINSTRETH)) minstret_d = {wval, minstret_q[31:0]};
+    mcycle_d = mcycle_val;
+    if (wr_mcycle) mcycle_d = {mcycle_val[63:32], wval};
+    if (wr_mcycleh) mcycle_d = {wval, mcycle_val[31:0]};
   end
+
+  always_comb begin
+    minstret_d = minstret_val;
+    if (wr_minstret) minstret_d = {minstret_val[63:32], wval};
+    if (wr_minstreth) minstret_d = {wval, minstret_val[31:0]};
+  end
+
+  assign cy_pend_d = !(Cfg.zihpm && hpm_cy_inhibit_i) && !wr_mcycle && !wr_mcycleh;
+  assign ir_pend_d = retire_i && !(Cfg.zihpm && hpm_ir_inhibit_i) && !wr_minstret && !wr_minstreth;
 
   // Debug CSRs.
   always_comb begin
@@ -644,5 +687,11 @@ module idscp_cc_csr #(
       (!dbg_i && (addr_i == insn_addr_i) && (we_i == insn_we_i)) |-> (illegal_o == insn_illegal_o),
       clk_i, rst_ni)
   `IDSCP_ASSERT(UnretireAlone, unretire_i |-> (!retire_i && !wr), clk_i, rst_ni)
+  // The load whose count an unretire drops retired in the cycle before.
+  `IDSCP_ASSERT(UnretireAfterRetire, unretire_i |-> $past(retire_i), clk_i, rst_ni)
+  // A counter advances by its pending bit of the last cycle unless written then.
+  `IDSCP_ASSERT(McycleAdvance, $past(!wr_mcycle && !wr_mcycleh) |-> (mcycle_q == $past(mcycle_val)),
+                clk_i, rst_ni)
+  `IDSCP_ASSERT(MinstretPendOnRetire, ir_pend_q |-> $past(retire_i), clk_i, rst_ni)
 
 endmodule

@@ -4,7 +4,7 @@
 // expands (in tb_cc) to the force/release of one bit of copy_a_q, copy_b_q or copy_c_q.
 // IDSCP_CC_UPSET_NUM is the number of entries. The paths follow the instance naming of the
 // control-core chapter of the documentation.
-`define IDSCP_CC_UPSET_NUM 102
+`define IDSCP_CC_UPSET_NUM 103
 `ifdef IDSCP_CC_UPSET_REG
 `IDSCP_CC_UPSET_REG(0, u_fetch.u_released_q)
 `IDSCP_CC_UPSET_REG(1, u_fetch.u_fetch_blk_q)
@@ -108,4 +108,5 @@
 `IDSCP_CC_UPSET_REG(99, u_fetch.u_redir_q)
 `IDSCP_CC_UPSET_REG(100, u_fetch.u_redir_pc_q)
 `IDSCP_CC_UPSET_REG(101, u_fetch.u_req_wait_q)
+`IDSCP_CC_UPSET_REG(102, u_csr.u_cnt_pend_q)
 `endif
