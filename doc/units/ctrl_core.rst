@@ -658,7 +658,7 @@ There is no flop in ``rtl/ctrl_core`` other than ``idscp_tmr_reg`` instances: ``
 fails on any ``always_ff`` in the folder, and ``make elab`` (target ``elab-tmr``) synthesizes and
 flattens the core with Yosys in both configurations and fails unless every flop of the netlist is
 one of the three copies of an ``idscp_tmr_reg`` bit and every bit still has three (measured on
-this revision: 8244 flops, 2748 triplicated bits, in both configurations). Each instance is
+this revision: 10167 flops, 3389 triplicated bits, in both configurations). Each instance is
 named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q``. A test forces
 ``<path>.copy_b_q[bit]`` for one cycle. Instances (path below ``idscp_cc_core``, width):
 
@@ -759,7 +759,11 @@ named ``u_<register>_q`` and holds copies ``copy_a_q``, ``copy_b_q``, ``copy_c_q
      - PMP addresses
    * - ``u_csr.u_mcycle_q``, ``u_csr.u_minstret_q``
      - 64 each
-     - counters
+     - counters, without the count of the last cycle
+   * - ``u_csr.u_cnt_pend_q``
+     - 2
+     - count of the last cycle not yet added: {an instruction retired (minstret), the cycle
+       (mcycle)}
    * - ``u_err_event_q``, ``u_voter_count_q``
      - 1, 32
      - disagreement event and counter
@@ -1213,17 +1217,52 @@ deserve attention at 400 MHz:
   buffer is asked). The buffer's request valid is a function of flops only (buffer valid and
   presented flags, both counters, the TCM idle flops); the response counters take the
   response valid into a 3-bit decrement, and ``bus_err_o`` comes from the pending-count flop.
+* Completion into the CSR file: the completion of a posted full-word TCM store comes from the
+  data TCM port's grant of the same cycle (``dtcm_req_ready_i`` -> store buffer free -> post
+  -> completion); in the complex that grant leaves the TCM subsystem's bank arbiter about
+  1,340 ps after the clock edge. The completion reaches the CSR file only as the retirement of
+  minstret, which loads one pending bit (``u_csr.u_cnt_pend_q``). mcycle and minstret are each
+  their register plus the pending bit of the last cycle (a 64-bit increment of flops selected
+  by a flop); reads and the half that a write keeps take that value, so a read right after a
+  retirement sees it. The mcountinhibit value being written loads the pending bits as well:
+  no late term selects between a counter and its increment, a select that synthesis may build
+  into the increment's carry chain. The CSR write and MRET's state change take the first-cycle
+  term of their instruction (writeback's first cycle, no halt or trap before it), which is
+  their completion: a CSR instruction and MRET have no data access or wait. The write's
+  select of a written counter half or CSR comes last. The grant still reaches ``dpc`` and
+  ``dcsr`` (the halt after a single step or after a multiply/divide, a final select) and the
+  performance-monitor event tap (a flop).
 
-Synthesis of the unit alone (``make synth SYNTH_TOP=idscp_cc_core``, server-main, ASAP7 slow
-corner before placement, 2500 ps, inputs and outputs constrained at 30 % of the period, i.e. 750
-ps of input delay), this revision: 55,880 cells, 8,244 registers, no failing endpoint, worst
-slack 421.19 ps, from the halt request input ``dbg_req_i`` through the first-cycle decision and
-the writeback redirect into the redirect register's target (``u_fetch.u_redir_pc_q``, through
-the trap vector multiplexer), next 424.94 ps from the same input through the flush into the
-multiply/divide unit's state (``u_ex.u_muldiv.u_state_q``, its kill); register to register
-550.39 ps, from a PMP address flop (``u_csr.gen_pmp[1].u_pmpaddr_q``) through the PMP compare
-and the same decision into the same target register. The customer's margin of 250 ps is met,
-inputs and outputs included. The design before the ITCM run-ahead limit (and before
+Synthesis of the unit alone (``make synth SYNTH_TOP=idscp_cc_core``, server-main, ASAP7 slow corner
+before placement, 2500 ps, inputs and outputs constrained at 30 % of the period, i.e. 750 ps of
+input delay), this revision: 67,309 cells, 10,203 registers, no failing endpoint, worst slack 466.84
+ps, from the halt request input ``dbg_req_i`` through the first-cycle decision and the writeback
+redirect into the redirect register's target (``u_fetch.u_redir_pc_q``); register to register 624.26
+ps, from a PMP address flop (``u_csr.gen_pmp[1].u_pmpaddr_q``) into the multiply/divide unit's
+state. The same synthesis with the two TCM grant inputs (``dtcm_req_ready_i``, ``itcm_req_ready_i``)
+at 1,340 ps of input delay, their arrival in the complex (a constraint made for the measurement
+only, not in the repository): no failing endpoint, worst slack 456.17 ps, from ``dtcm_req_ready_i``
+through the post of the store buffer, writeback's ready, execute and decode into the decode/execute
+register; the worst CSR endpoint is ``u_csr.u_dpc_q`` at 516.70 ps (from the grant), mcycle and
+minstret are above 900 ps (from ``dbg_req_i``, the write's select). The customer's margin of 250 ps
+is met in both. The revision before (mcycle and minstret selected between their register and its
+increment by the completion and by the mcountinhibit value being written, the CSR write enabled by
+the completion): 67,544 cells, 10,197 registers, worst slack 269.01 ps (the same netlist timed with
+the unmodified constraints), from ``dbg_req_i`` through the first-cycle decision, the CSR write, the
+inhibit value of the performance monitors and the carry chain of the increment, into which synthesis
+had built the inhibit's select, into ``u_csr.u_mcycle_q``; with the grants at 1,340 ps -79.47 ps,
+426 endpoints under 250 ps (mcycle 183, minstret 192, ``g_hpm.u_hpm.g_cnt[1].u_cnt_q`` 51), all from
+``dtcm_req_ready_i``. The complex's synthesis of that revision (``make synth``, ``idscp_top``,
+server-main) gave 354 endpoints under 250 ps from writeback into ``u_csr``, worst -42.01 ps into
+mcycle, from the port register of writeback's data access through the data TCM port's arbiter and
+back. An earlier revision without the performance monitors: 55,880 cells, 8,244 registers, no
+failing endpoint, worst slack 421.19 ps, from the halt request input ``dbg_req_i`` through the
+first-cycle decision and the writeback redirect into the redirect register's target
+(``u_fetch.u_redir_pc_q``, through the trap vector multiplexer), next 424.94 ps from the same input
+through the flush into the multiply/divide unit's state (``u_ex.u_muldiv.u_state_q``, its kill);
+register to register 550.39 ps, from a PMP address flop (``u_csr.gen_pmp[1].u_pmpaddr_q``) through
+the PMP compare and the same decision into the same target register. The customer's margin of 250 ps
+is met, inputs and outputs included. The design before the ITCM run-ahead limit (and before
 writeback's ready moved into ``idscp_cc_wb_mem``, a change of no logic): 55,931 cells, worst
 slack 459.33 ps (same start, into the multiply/divide state), register to register 570.39 ps.
 A run with the registered
@@ -1402,6 +1441,19 @@ cc_upset"``:
   configurations), 33 bits more than the last revision before (8,145 registers in its unit
   synthesis): the redirect register (32) and the request-wait flag (1).
 
+* mcycle and minstret with the count of the last cycle in a pending bit, CSR write and MRET from the
+  first-cycle term (this revision, seed 1): ``make test TESTS="cc cc_directed cc_random cc_redirect
+  cc_replay cc_replay_poison cc_replay_random cc_replay_redirect cc_upset mut_cc top_hpm_cc
+  top_cov_cc top_cc_ecc top_cc_fence top_ctq top_boot top_seu_ctrl top_dbg top_emu"`` passes, 27 of
+  27 (every configuration each runs in); the cycle figures of Performance and the ``top_ctq``
+  figures (192 cycles, 174 to 192, server-main; 353 cycles bring-up) as before; ``cc_replay_random``
+  gives the same output as on the revision before (worst cost of one replay 3 cycles over 182
+  windows, 2,046 raw errors granted). The upset table includes ``u_csr.u_cnt_pend_q``.
+  ``cc_directed`` fails on a copy of the core whose minstret read takes the register without its
+  pending bit: 3 errors in each configuration, the ``csr`` program's minstret reads one lower than
+  the model's. ``make lint`` and ``make elab`` pass (triplication: 10167 flops, 3389 triplicated
+  bits, no other flop, both configurations).
+
 Not exercised by the unit testbench of record: resume with single step, abstract GPR/CSR
 writes, the triggers, halt requests with register-bus or external accesses in flight or with
 back-pressure; not run at all: step over a trapping instruction, halt during WFI, a posted
@@ -1447,5 +1499,6 @@ Known limitations
   TCM load in its replay is one cycle more than the figures of Debug.
 * An interrupt is not taken on a multiply/divide in writeback: the interrupt latency is one
   instruction longer when it becomes pending while one is there.
-* The unit's timing is measured in the core's own synthesis (inputs at 30 % of the period); the
-  complex's synthesis was not rerun on this revision.
+* The unit's timing is measured in the core's own synthesis (inputs at 30 % of the period, and
+  once with the TCM grants at their arrival in the complex, see Timing); the complex's
+  synthesis was not rerun on this revision.
