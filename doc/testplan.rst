@@ -762,12 +762,11 @@ Run on the RTL of this revision by ``make test`` (seed 1, assertions on,
 hart) and 0.833 (four). ``top_stream`` measures the architecture's figure (four harts, each a
 straight-line sequence of word loads over its own cold buffer, steady-state window from the last
 hart's first load retire to the first hart's last load retire), with the four MSHRs of the
-requirements: 3.98 bytes/cycle with 19 stall cycles in a 4,094-cycle window (target 4: missed, a
-known issue; 3.99 with 8 stall cycles, all at the start of the four cold streams, before the
-compute front end's residue register); one hart 3.61; three harts 3.55, and 3.27 while hart 4
-makes uncached loads and I-cache refills (no target); the unrolled-loop figures (first issue to
-last retire) 3.75 (four harts) and 3.33 (one hart); MSHR entry lives 28 cycles (four harts: 28 to
-38, mean 28.0).
+requirements: 3.995 bytes/cycle (printed 4.00) with 5 stall cycles in a 4,087-cycle window
+(target 4: missed, a known issue; all at the second and third lines of the four cold streams);
+one hart 3.82; three harts 3.55, and 3.35 while hart 4 makes uncached loads and I-cache refills
+(no target); the unrolled-loop figures (first issue to last retire) 3.74 (four harts) and 3.41
+(one hart); MSHR entry lives 28 cycles (four harts: 28 to 38, mean 28.0).
 ``top_crc_ext`` retires 57,041 compute instructions, all compared with the model and with Spike,
 with up to four AXI transactions outstanding. ``top_errors`` sees the five expected traps
 (SLVERR, DECERR, poison, device SLVERR, firewall) on every compute hart (four, two in bring-up). Sensitivity: a single changed register value in the Spike log makes ``top_boot`` fail at that

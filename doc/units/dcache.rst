@@ -164,6 +164,7 @@ Response status
 request                                            status    completion / cause
 ================================================== ========= ================================
 load, cacheable segment, cache or fill-buffer hit  DONE      data in W
+load, cacheable, its doubleword's beat in W        DONE      data of the beat in W
 load, cacheable, miss (or ECC / tag-parity error)  PARKED    data through ``lsu_cpl``
 load, fill-buffer hit on a poisoned doubleword     FAULT     5 (load access)
 load, ITCM / DTCM, response slot, accepted in M    DONE      data one cycle after W; poison: 5
@@ -826,11 +827,14 @@ Stages
   here: the hit way's whole row goes to the store update. The TCM port presents the TCM loads
   loaded in X.
 * W (``idscp_dc_wstage``): SECDED decode of the one word, data source select (cache, fill buffer,
-  store buffer), alignment and extension, status; then MSHR match or allocation (demand miss,
-  else prefetch), slot write, store-buffer write on commit. A TCM load with the response slot
-  whose read was accepted in M answers ``lsu_rsp_next_o``; its response arrives in W + 1 and is
-  answered on ``lsu_rsp`` from the TCM response (alignment only). Any other TCM load parks here;
-  its response (cycle W + 1 at the earliest) completes its slot.
+  store buffer, or the fill beat arriving in the W cycle), alignment and extension, status; then
+  MSHR match or allocation (demand miss, else prefetch, else the pending prefetch), slot write,
+  store-buffer write on commit. A load that missed in M and whose doubleword arrives in its W
+  cycle completes with that beat (DONE, FAULT for a poisoned or error beat), as a fill-buffer hit
+  on an arriving beat does in M. A TCM load with the response slot whose read was accepted in M
+  answers ``lsu_rsp_next_o``; its response arrives in W + 1 and is answered on ``lsu_rsp`` from
+  the TCM response (alignment only). Any other TCM load parks here; its response (cycle W + 1 at
+  the earliest) completes its slot.
 
 Write stage
 -----------
@@ -885,8 +889,8 @@ allocates a free MSHR entry (valid from A + 1) and pushes its index into the req
   entry's index is its tag).
 * Beats: written into the entry's fill buffer as they arrive, SECDED-encoded, in any order
   between fills and one per cycle; the beats already received and the beat arriving in a cycle
-  serve the M-stage fill-buffer lookup, and each beat is broadcast to the parked slots (early
-  restart).
+  serve the M-stage fill-buffer lookup, the beat arriving in a load's W cycle completes that load
+  (it does not park), and each beat is broadcast to the parked slots (early restart).
 * Last beat, in cycle F (the final beat of a shortened completion too): the entry frees at the
   end of F without writing when its line is bad (a poisoned or error beat, this one included)
   or stale (stale marking or invalidate-all before or in F). Otherwise the line moves into the
@@ -1051,6 +1055,22 @@ Structures
   (a single stream's prefetches may hold all four) waits for the next free entry, at the latest
   the next last beat of those fills, and no prefetch allocates while it waits. No probe cycles
   and no per-hart stream state.
+* Pending prefetch (in ``idscp_dc_prefetch``): one register (line, hart, distance, a 4-bit age)
+  for a checked target that could not allocate in its trigger's W cycle (no room, the spacing, a
+  waiting demand miss); not the target of a demand miss that allocates (its hart waits for the
+  miss's data, and a prefetch between the fills of one hart's misses would change their
+  victims). It is loaded only while it is empty (or frees in that cycle), and allocates in the
+  first later cycle in which the rules above hold for it (room from its own hart and distance),
+  neither a demand miss, a write-allocate nor a trigger allocates, the eviction buffer does not
+  hold its line (a store written around as a partial line write passes the eviction buffer
+  without its line being cached) and no exclusive sequence keeps its line out of the cache (any
+  sequence's line, whatever the segment); its fill carries its hart and that hart's current
+  epoch. So a
+  stream's next line is requested when an entry frees or the spacing ends, not at the stream's
+  next load after it. It is dropped when it allocates, when any allocation takes its line, after
+  16 cycles, in an invalidate-all cycle, and while prefetching or the cache is off. No line is
+  filled twice: the target was neither cached nor in flight when its trigger checked it, and it
+  can enter the cache only through an allocation, which drops the register.
 * Store update (``idscp_dc_stupd``): a pipeline X (lookup of the oldest store-buffer entry
   acknowledged OKAY, cacheable and not taken, on the primary port), M (row captured with the
   forwarded doublewords), G (the doubleword corrected, bytes inserted, re-encoded, loaded into
@@ -1134,7 +1154,12 @@ Timing notes
   doubleword and beat count (2-bit add) for the compare with the load's doubleword, beside the
   line compares from flops (the entries' and the line-write register's); then a 2:1 multiplexer
   of the 64 data bits before the source multiplexer into the W register. The same index drives
-  the beat broadcast to the parked slots and the fill-buffer write.
+  the beat broadcast to the parked slots and the fill-buffer write. In W the same response fields
+  are compared with the W-stage match index and doubleword, in parallel with the SECDED decode;
+  the result selects the beat's data (a 2:1 multiplexer before the aligner) and the status.
+* Pending prefetch: its allocation condition, line and hart come from its own flops and the
+  allocation terms of the cycle (demand, trigger, room, spacing); its hart selects the allocating
+  hart and epoch of the MSHR's free-entry choice (a 2:1 multiplexer before it).
 * Fill path into the arrays: the line-write register is loaded from the fill response register
   (two SECDED encoders, the doubleword select, a 2:1 multiplexer per doubleword against the
   entry's encoded line) and from the entries' encoded lines (a 4:1 multiplexer); its move
@@ -1153,8 +1178,10 @@ Timing notes
   the store buffer's issue and the slot's issue. The write acknowledge of the store buffer is
   registered, then matched (oldest issued entry with the same hart, epoch and tag); the stale
   marking of the MSHRs is registered once more.
-* W: SECDED decode (about 0.6 ns), a 3:1 source multiplexer and the aligner drive
-  ``lsu_rsp_o``; the pipeline should register it before using it further.
+* W: SECDED decode (about 0.6 ns), a 3:1 source multiplexer (with the arriving beat's data
+  selected before it) and the aligner drive ``lsu_rsp_o``; the status of a load completed by the
+  arriving beat comes from the beat compare beside the decode. The pipeline should register it
+  before using it further.
 * The MSHR allocation, store-buffer merge and slot write in W depend on ``lsu_commit_i`` (late
   in the cycle from the pipeline's trap logic): only enables of flops.
 * Context-queue pop: ``ctq_peek_i`` (combinational from the queue's voters) passes a hart
@@ -1168,7 +1195,59 @@ Timing notes
 Status (what was run)
 =====================
 
-This revision (write-back segments: SECDED tag word and dirty bits, store updates of write-back
+This revision (the W-stage completion from an arriving beat and the pending prefetch; Verilator
+5.052 with assertions, seed 1):
+
+* Streaming (``make test TESTS=top_stream``): four harts, straight-line word loads (the
+  performance-targets figure) 3.995 bytes per cycle, 16,328 bytes and 5 stall cycles in the
+  4,087-cycle window (before: 3.98, 19 stall cycles in 4,094; target 4: missed, Known
+  limitations); one hart 3.82 (49 stall cycles in 1,073; before 3.61, 112 in 1,136); three
+  harts 3.55 (388 in 3,453; before 391 in 3,450) and 3.35 while hart 4 makes uncached loads and
+  I-cache refills (3.26); unrolled loop four harts 3.74 (8,752 cycles; before 3.75 in 8,744: the
+  last hart's last load 8 cycles later), one hart 3.41 (3.33), three harts 3.34 (3.38), three
+  harts beside the traffic 3.27 (3.19). Entry lives unchanged: 28 cycles in the one-hart window,
+  28 to 38 (mean 28.0, 512 entries) in the four-hart window.
+* Trace of the 19 stall cycles before (a probe on the retire port, the pipeline's issue, the
+  parked slots and the MSHRs; not kept): all in the window's first 216 cycles. 12 were loads
+  that parked in W 1 to 9 cycles before their doubleword arrived: the four cold streams' second
+  lines were requested 2 to 8 cycles after an entry freed (a prefetch waited for its stream's
+  next load, behind the spacing, and a load replaying for a beat kept prefetches back as a
+  waiting miss does), and the harts that went on while others were parked then reached their
+  next lines early. 3 were a younger load of a hart issued before its load parked (killed). 4
+  were the starvation guard for replays, two cycles each: a load whose doubleword arrived in its
+  own W cycle parked to replay, and the replay took the array port from the pipeline (one cycle
+  with ``lsu_req_ready_o`` low: the X request replayed and D held). A parked hart's refetched
+  instructions arrive 8 cycles after its park, and the count is sensitive to that time (it was 8
+  stall cycles before the compute front end's residue register).
+* The same design with the pending register also taking a demand miss's own target measured 3
+  stall cycles (one hart 3.84), but then ``top_wb_fence`` failed: the prefetch between a hart's
+  demand fills changed their victims (the round-robin way is the cache's), and three of the
+  test's eight dirty lines stayed cached past its FENCE. Letting an entry be allocated again in
+  the cycle of its last beat on top of that measured 1 stall cycle, with the three-hart
+  unrolled-loop figure at 3.35 and the fill response in the allocation's path. Neither is kept.
+* Unit tests ``make test TESTS="dc dc_ctq dc_errors dc_fence dc_flush dc_inject dc_interleave
+  dc_lwr dc_order dc_restart dc_stream dc_stupd dc_victim dc_victim_pace dc_wb_alloc dc_wb_cbo
+  dc_wb_cmd dc_wb_ecc dc_wb_evict dc_wb_random dc_wb_sb dc_wb_scrub dc_wb_stfill"`` (every
+  configuration they have), and ``dc_wb_race``: pass; ``dc_stream`` prints 3.95 bytes per cycle
+  with four harts and 3.54 with one (before 3.94 and 3.35). Top-level ``top_stream``,
+  ``top_ipc`` (IPC 0.767 from the cache, 0.624 from the DTCM), ``top_ipc4`` (1.000, 0.811),
+  ``top_ipc_clmul``, ``top_crc_ext`` (57,041 compute records, at most four AXI transactions
+  outstanding), ``top_rand_mt``, ``top_rand_mt_dcoff``, ``top_rand_cmp``, ``top_rand_cc``,
+  ``top_cg_rand``, ``top_reset``, ``top_errors``, ``top_buserr``, ``top_lrsc``, ``top_seg_fw``,
+  ``top_intc`` (each in both configurations), ``top_boot``, ``top_rcv_wb``, ``top_wb_cbo``,
+  ``top_wb_dbg``, ``top_wb_excl``, ``top_wb_excl_ord``, ``top_wb_excl_st``, ``top_wb_fence``,
+  ``top_wb_mt``, ``top_hpm_count``, ``top_hpm_count4``, ``top_cg_fb``, ``top_excl_cache``:
+  pass. ``top_errors`` (server-main) first failed in the interrupt controller's synchronizer
+  assertion: the interrupt agent's random mode let a level overlap a later request of its line,
+  two changes of the line within a cycle, the first in a clock edge's time step, and the changed
+  unit timing moved the bench's random draws onto such a pair; the agent now keeps a line quiet
+  for 6 ns after each request (its only user of the random mode is ``top_errors``).
+* ``make lint`` and ``make elab`` (every top, both configurations): pass.
+* Not run: synthesis (``make synth``) of the new paths (the W-stage beat compare beside the
+  SECDED decode into the status and a 2:1 data multiplexer; the pending register's allocation
+  from its flops and the cycle's allocation terms, its hart before the free-entry choice).
+
+Previous revision (write-back segments: SECDED tag word and dirty bits, store updates of write-back
 lines with write-allocate, eviction buffer and write-back bursts with WUSER poison, line
 operations, Zicbom, clean-all and flush-all, scrubber; ``Cfg.wb_dcache`` on in server-main,
 off in bring-up; with the recovery unit's held stores and the performance monitors' taps;
@@ -1449,15 +1528,24 @@ Known limitations
   store update's hit flop) has not been measured by synthesis.
 
 * Streaming bandwidth: the target (4 bytes per cycle, four harts) needs a load retired in every
-  cycle of the window; with four MSHRs ``top_stream`` measures 3.99 bytes per cycle (8 stall cycles
-  in a 4,094-cycle window), all of them at the start of four cold streams in step (Status): the
-  target is missed. In the steady state each hart holds one MSHR 28 cycles of every 32 (a line per
-  32 cycles at a load every fourth cycle), so a stream whose next-line prefetch waits more than
-  about six cycles for an entry, or whose fill is delayed that much by interleaved bursts, waits for
-  its data; the AXI memory model answers each read's first beat exactly 20 cycles after its AR and
-  lets a new burst interrupt an older one. Fewer harts are slower (three harts 3.55: one line ahead
-  is too little at a load every third cycle), and other read traffic costs bandwidth (Status;
-  reported, no target).
+  cycle of the window; with four MSHRs ``top_stream`` measures 3.995 bytes per cycle (16,328
+  bytes and 5 stall cycles in a 4,087-cycle window; the test prints 4.00), all of them 31 to 72
+  cycles into the window: the target is missed. The four cold streams start in step: their demand
+  misses hold every entry, the entries free three cycles apart (the memory model ends the
+  interleaved bursts one after another), and the four second lines are needed within about four
+  cycles of each other, about 30 cycles after the first entry frees. Their requests stay a burst
+  (four cycles) apart, so the third and the fourth come 3 and 6 cycles late: two loads park (2
+  stall cycles) and a younger load of one of those harts, issued before its load parked, is
+  killed (1). Two harts that went on meanwhile reach their third lines one cycle before those
+  arrive (two parked loads, 2). From the fourth line on the streams are out of step and no cycle
+  is lost. Requests closer together would interleave the bursts and keep the earlier entries
+  longer. In the steady state each hart holds one MSHR 28 cycles of every 32 (a line per 32
+  cycles at a load every fourth cycle), so a stream whose next-line prefetch waits more than
+  about six cycles for an entry, or whose fill is delayed that much by interleaved bursts, waits
+  for its data; the AXI memory model answers each read's first beat exactly 20 cycles after its
+  AR and lets a new burst interrupt an older one. Fewer harts are slower (three harts 3.55: one
+  line ahead is too little at a load every third cycle), and other read traffic costs bandwidth
+  (Status; reported, no target).
 * TCM loads: their request leaves the unit from the TCM port's output register in M, so the data
   arrives one cycle after W. With the pipeline's response slot a load accepted in M completes in
   W + 1 (the slot costs the pipeline one issue cycle); without it (a load the pipeline did not

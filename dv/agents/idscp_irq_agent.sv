@@ -36,19 +36,29 @@ class idscp_irq_agent extends idscp_agent;
     num_pulses++;
   endtask
 
+  // Random mode: a line takes no new request until QuietPs after the end of its last one. Two
+  // changes of one line within a clock cycle, the first in the time step of a clock edge, are
+  // taken by the interrupt controller's synchronizer otherwise than its assertion expects (the
+  // simulation has no metastability); a level overlapping a later request of its line made such
+  // pairs. The draws of the disabled loop are unchanged.
+  localparam int unsigned QuietPs = 6000;
+  realtime free_at[64];
+
   virtual task run();
     vif.irq = '0;
+    foreach (free_at[i]) free_at[i] = 0;
     forever begin
       int unsigned line;
       #((1000 + $urandom % 20000) * 1ps);
       if (!enabled || active_mask == '0) continue;
       line = $urandom % num_lines;
-      if (!active_mask[line]) continue;
+      if (!active_mask[line] || $realtime < free_at[line]) continue;
       if ($urandom % 2) begin
         fork
           automatic int unsigned l = line;
           automatic int unsigned hold = 5000 + $urandom % 50000;
           begin
+            free_at[l] = $realtime + (hold + QuietPs) * 1ps;
             vif.irq[l] = 1'b1;
             #(hold * 1ps);
             vif.irq[l] = 1'b0;
@@ -56,7 +66,9 @@ class idscp_irq_agent extends idscp_agent;
         join_none
         num_levels++;
       end else begin
-        pulse(line, 3000 + $urandom % 4000);
+        automatic int unsigned width = 3000 + $urandom % 4000;
+        free_at[line] = $realtime + (width + QuietPs) * 1ps;
+        pulse(line, width);
       end
     end
   endtask

@@ -244,6 +244,7 @@ module idscp_dc_lsu #(
   logic                      ms_alloc;
   line_addr_t                ms_alloc_line;
   dword_sel_t                ms_alloc_dword;
+  logic       [   HIdxW-1:0] ms_alloc_hidx;
   logic                      poison;
   addr_t                     poison_addr;
   hart_id_t                  poison_hart;
@@ -270,19 +271,26 @@ module idscp_dc_lsu #(
 
   // Write-back: the eviction buffer's lines (and the line pushed in this cycle, whose fills in
   // flight its stale marking drops: an allocation in this cycle would escape it) against the
-  // W-stage miss and prefetch target, the pending eviction's set against the W-stage line.
+  // W-stage miss, the prefetch target and the pending prefetch (a store written around as a
+  // partial line write passes the eviction buffer without its line being cached), the pending
+  // eviction's set against the W-stage line.
   localparam int unsigned Sets = Cfg.dc_bytes / (Cfg.dc_ways * idscp_cfg_pkg::LineBytes);
   localparam int unsigned SetIdxW = $clog2(Sets);
   logic evb_hold_w;
   logic evb_hold_pf;
+  logic evb_hold_pend;
+  line_addr_t pend_line;
   logic ev_block_w;
-  // The W-stage line and prefetch target against the lines of the exclusive sequences.
+  // The W-stage line, the prefetch target and the pending prefetch against the lines of the
+  // exclusive sequences.
   logic xl_hold_w;
   logic xl_hold_pf;
+  logic xl_hold_pend;
   if (Cfg.wb_dcache) begin : g_wb_hold
     always_comb begin
-      xl_hold_w  = 1'b0;
-      xl_hold_pf = 1'b0;
+      xl_hold_w    = 1'b0;
+      xl_hold_pf   = 1'b0;
+      xl_hold_pend = 1'b0;
       for (int unsigned h = 0; h < N; h++) begin
         if (xl_valid_i[h] && (xl_line_i[h] == w_line_o)) begin
           xl_hold_w = 1'b1;
@@ -290,11 +298,15 @@ module idscp_dc_lsu #(
         if (xl_valid_i[h] && (xl_line_i[h] == w_next_line)) begin
           xl_hold_pf = 1'b1;
         end
+        if (xl_valid_i[h] && (xl_line_i[h] == pend_line)) begin
+          xl_hold_pend = 1'b1;
+        end
       end
     end
     always_comb begin
-      evb_hold_w  = evb_push_i && (evb_push_line_i == w_line_o);
+      evb_hold_w = evb_push_i && (evb_push_line_i == w_line_o);
       evb_hold_pf = evb_push_i && (evb_push_line_i == w_next_line);
+      evb_hold_pend = evb_push_i && (evb_push_line_i == pend_line);
       for (int unsigned i = 0; i < EvbEntries; i++) begin
         if (evb_valid_i[i] && (evb_line_i[i] == w_line_o)) begin
           evb_hold_w = 1'b1;
@@ -302,18 +314,23 @@ module idscp_dc_lsu #(
         if (evb_valid_i[i] && (evb_line_i[i] == w_next_line)) begin
           evb_hold_pf = 1'b1;
         end
+        if (evb_valid_i[i] && (evb_line_i[i] == pend_line)) begin
+          evb_hold_pend = 1'b1;
+        end
       end
     end
     assign ev_block_w = ev_req_i && (ev_line_i[SetIdxW-1:0] == w_line_o[SetIdxW-1:0]);
   end else begin : g_no_wb_hold
-    assign evb_hold_w  = 1'b0;
+    assign evb_hold_w = 1'b0;
     assign evb_hold_pf = 1'b0;
-    assign ev_block_w  = 1'b0;
-    assign xl_hold_w   = 1'b0;
-    assign xl_hold_pf  = 1'b0;
+    assign evb_hold_pend = 1'b0;
+    assign ev_block_w = 1'b0;
+    assign xl_hold_w = 1'b0;
+    assign xl_hold_pf = 1'b0;
+    assign xl_hold_pend = 1'b0;
     logic unused_wb;
     assign unused_wb = ^{evb_valid_i, evb_line_i, ev_req_i, ev_line_i, evb_push_i, evb_push_line_i,
-                         xl_valid_i, xl_line_i};
+                         xl_valid_i, xl_line_i, pend_line};
   end
   assign w_store = w_valid && (w_kind_o == XOP_PIPE) && (w_req_o.op == LSU_STORE);
 
@@ -460,8 +477,8 @@ module idscp_dc_lsu #(
       .alloc_i         (ms_alloc),
       .alloc_line_i    (ms_alloc_line),
       .alloc_dword_i   (ms_alloc_dword),
-      .alloc_hart_i    (w_req_o.hart),
-      .alloc_epoch_i   (epoch_i[w_hidx_o]),
+      .alloc_hart_i    (hart_id_t'(ms_alloc_hidx) + hart_id_t'(1)),
+      .alloc_epoch_i   (epoch_i[ms_alloc_hidx]),
       .fill_req_valid_o(fill_req_valid_o),
       .fill_req_ready_i(fill_req_ready_i),
       .fill_req_o      (fill_req_o),
@@ -548,16 +565,22 @@ module idscp_dc_lsu #(
       .beat_valid_i      (beat_valid_o),
       .beat_mshr_i       (beat_mshr_o),
       .beat_dword_i      (beat_dword_o),
+      .beat_data_i       (beat_data_o),
+      .beat_bad_i        (beat_bad_o),
       .beat_abort_i      (beat_abort_o),
       .ms_alloc_o        (ms_alloc),
       .ms_alloc_line_o   (ms_alloc_line),
       .ms_alloc_dword_o  (ms_alloc_dword),
-      .prefetch_enable_i (prefetch_enable_i && dc_enable_i),
+      .ms_alloc_hidx_o   (ms_alloc_hidx),
+      .prefetch_enable_i (prefetch_enable_i && dc_enable_i && !dc_invalidate_i),
       .evb_hold_i        (evb_hold_w),
       .evb_hold_pf_i     (evb_hold_pf),
+      .evb_hold_pend_i   (evb_hold_pend),
+      .pend_line_o       (pend_line),
       .ev_block_i        (ev_block_w),
       .xl_hold_i         (xl_hold_w),
       .xl_hold_pf_i      (xl_hold_pf),
+      .xl_hold_pend_i    (xl_hold_pend),
       .wb_wake_i         (wb_wake_i),
       .pk_wr_valid_o     (pk_wr_valid_o),
       .pk_wr_state_o     (pk_wr_state_o),

@@ -1,18 +1,20 @@
 // idscp_dc_wstage: stage W of the load-store unit: status, response, completion bookkeeping.
 // Function: holds the W register of the request (from M), corrects the cache word (SECDED),
-// selects the load data source (cache, fill buffer, store buffer), aligns it and answers lsu_rsp
-// (DONE, PARKED, FAULT). A TCM load with a response slot (the pipeline has nothing behind it)
-// whose request the TCM accepted in M answers rsp_next_o: its data follows in the next cycle (the
-// caller answers it); any other TCM load parks: issued from X it waits for its TCM response, else
-// it replays. A context-queue pop whose word was read from the queue's peek in M answers DONE and
-// pops the queue when committed. On lsu_commit it writes the hart's parked slot, enters stores
-// into the store buffer, and decides the MSHR allocation: a demand miss (committed or not) or,
-// through the prefetcher, the next line of a cacheable demand load. Replays write their slot
-// whatever the commit (they are already committed). Lookups of the store update never reach W.
+// selects the load data source (cache, fill buffer, store buffer, or the fill beat of the load's
+// doubleword arriving in W), aligns it and answers lsu_rsp (DONE, PARKED, FAULT). A TCM load
+// with a response slot (the pipeline has nothing behind it) whose request the TCM accepted in M
+// answers rsp_next_o: its data follows in the next cycle (the caller answers it); any other TCM
+// load parks: issued from X it waits for its TCM response, else it replays. A context-queue pop
+// whose word was read from the queue's peek in M answers DONE and pops the queue when
+// committed. On lsu_commit it writes the hart's parked slot, enters stores into the store
+// buffer, and decides the MSHR allocation: a demand miss (committed or not) or, through the
+// prefetcher, the next line of a cacheable demand load or the prefetcher's pending prefetch (with
+// its own hart). Replays write their slot whatever the commit (they are already committed).
+// Lookups of the store update never reach W.
 // Write-back: a line of a write-back segment that an exclusive sequence keeps out of the cache
 // (xl_hold_i) is not allocated: its load miss parks for the uncached port (read after commit and
 // the hart's stores, not cached), its store is not write-allocated (its update misses and goes to
-// memory as a partial line write), and it is not prefetched (xl_hold_pf_i).
+// memory as a partial line write), and it is not prefetched (xl_hold_pf_i, xl_hold_pend_i).
 // Latency: lsu_rsp in the cycle after M; every output is combinational from the W register, the
 // unit's flops and lsu_commit (the commit only drives enables of flops in other modules).
 `include "idscp_assert.svh"
@@ -88,21 +90,28 @@ module idscp_dc_wstage #(
     input  logic                                                  beat_valid_i,
     input  logic                        [           MshrIdxW-1:0] beat_mshr_i,
     input  idscp_dc_pkg::dword_sel_t                              beat_dword_i,
+    input  idscp_pkg::dword_t                                     beat_data_i,
+    input  logic                                                  beat_bad_i,
     input  logic                                                  beat_abort_i,
     output logic                                                  ms_alloc_o,
     output idscp_dc_pkg::line_addr_t                              ms_alloc_line_o,
     output idscp_dc_pkg::dword_sel_t                              ms_alloc_dword_o,
+    output logic                        [              HIdxW-1:0] ms_alloc_hidx_o,
     input  logic                                                  prefetch_enable_i,
-    // Write-back: the eviction buffer holds the W line or the prefetch target, an eviction of
-    // the W line's set is pending; wake-up of a load that waits for them
+    // Write-back: the eviction buffer holds the W line, the prefetch target or the pending
+    // prefetch's line (pend_line_o), an eviction of the W line's set is pending; wake-up of a
+    // load that waits for them
     input  logic                                                  evb_hold_i,
     input  logic                                                  evb_hold_pf_i,
+    input  logic                                                  evb_hold_pend_i,
+    output idscp_dc_pkg::line_addr_t                              pend_line_o,
     input  logic                                                  ev_block_i,
     input  logic                                                  wb_wake_i,
-    // Write-back: the W line or the prefetch target is kept out of the cache by an exclusive
-    // sequence
+    // Write-back: the W line, the prefetch target or the pending prefetch's line is kept out of
+    // the cache by an exclusive sequence
     input  logic                                                  xl_hold_i,
     input  logic                                                  xl_hold_pf_i,
+    input  logic                                                  xl_hold_pend_i,
     // Parked slot write
     output logic                                                  pk_wr_valid_o,
     output idscp_dc_pkg::slot_state_e                             pk_wr_state_o,
@@ -253,10 +262,24 @@ module idscp_dc_wstage #(
   assign cache_word_o = w_cache_src;
   assign w_commit = lsu_commit_valid_i && lsu_commit_i.commit;
 
+  // Beat of the matched MSHR arriving in this very cycle: a load whose doubleword it carries
+  // completes with it, as a fill-buffer hit on an arriving beat does in M (the load reached M
+  // one cycle before its beat); any other (the end of a shortened completion) replays the load,
+  // whose slot would miss the broadcast. A line in the line-write register is complete (beat
+  // ready), so the match index is an entry's. From the W register, the MSHR match and the fill
+  // response register, in parallel with the SECDED decode.
+  logic w_beat_now;
+  logic w_beat_hit;
+  assign w_beat_now = beat_valid_i && (beat_mshr_i == ms_match_idx_i)
+                      && ((beat_dword_i == w_req_q.addr[4:3]) || beat_abort_i);
+  assign w_beat_hit = (w_cls_q == CLS_CACHE) && (w_src_q == SRC_NONE) && ms_match_i
+                      && !ms_beat_ready_i && beat_valid_i && (beat_mshr_i == ms_match_idx_i)
+                      && (beat_dword_i == w_req_q.addr[4:3]);
+
   always_comb begin
     case (w_src_q)
       SRC_CACHE: w_data64 = {dec_data, dec_data};
-      default:   w_data64 = w_dword_q;
+      default:   w_data64 = w_beat_hit ? beat_data_i : w_dword_q;
     endcase
   end
   assign w_rdata = load_align(w_data64, w_req_q.addr[2:0], w_req_q.size, w_req_q.is_unsigned);
@@ -264,10 +287,6 @@ module idscp_dc_wstage #(
   // ---------------------------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------------------------
-  // Beat of the matched MSHR arriving in this very cycle: the slot would miss its broadcast.
-  logic w_beat_now;
-  assign w_beat_now = beat_valid_i && (beat_mshr_i == ms_match_idx_i)
-                      && ((beat_dword_i == w_req_q.addr[4:3]) || beat_abort_i);
 
   // TCM load answered in the next cycle: accepted by the TCM in M (its data arrives exactly two
   // cycles later), with the pipeline's response slot, not forwarded and not waiting.
@@ -308,6 +327,8 @@ module idscp_dc_wstage #(
           // Issued from X: its response (two cycles after the TCM accepts it, at the earliest
           // in the next cycle) completes the slot; not issued: it replays.
           w_state = w_tcm_gnt_q ? SLOT_WAIT_TCM : SLOT_REPLAY;
+        end else if (w_beat_hit) begin
+          w_status = beat_bad_i ? LSU_FAULT : LSU_DONE;
         end else if (ms_match_i) begin
           w_state = (ms_beat_ready_i || w_beat_now) ? SLOT_REPLAY : SLOT_WAIT_FILL;
         end else if (wb_block) begin
@@ -427,14 +448,32 @@ module idscp_dc_wstage #(
   assign inv_way_valid_o = w_cache_src && dec_double;
 
   // Demand misses allocate whether or not they commit (the fill is harmless); the prefetcher
-  // takes the allocation port in cycles without one.
-  logic       demand_alloc;
-  logic       pf_trig;
-  logic       pf_alloc;
-  line_addr_t pf_line;
+  // takes the allocation port in cycles without one: the W trigger's target, else its pending
+  // prefetch (with that prefetch's hart).
+  // Write-allocate (Cfg.wb_dcache): a store of a write-back segment whose line missed in M and is
+  // not in flight takes a free MSHR for its line (critical doubleword: the store's), unless a
+  // demand miss waits for one; its store update then waits for the line.
+  logic                   demand_alloc;
+  logic                   st_alloc;
+  logic                   pf_trig;
+  logic                   pf_ok;
+  logic                   pend_ok;
+  logic                   pf_alloc;
+  logic                   pend_alloc;
+  line_addr_t             pf_line;
+  line_addr_t             pend_line;
+  logic       [HIdxW-1:0] pend_hidx;
 
   assign demand_alloc = w_valid_q && w_alloc;
+  assign st_alloc = Cfg.wb_dcache && w_valid_q && (w_kind_q == XOP_PIPE) && (w_cls_q == CLS_STORE)
+                    && w_wb_miss_q && !ms_match_i && ms_free_i && !wb_block && !xl_block
+                    && !ms_waiting_i;
   assign pf_trig = w_valid_q && (w_cls_q == CLS_CACHE) && !w_sb_wait_q;
+  // The target is in the trigger's segment: kept out when the trigger's segment is write-back.
+  assign pf_ok = !(Cfg.wb_dcache && (evb_hold_pf_i || (w_wb_q && xl_hold_pf_i)));
+  // The pending prefetch's segment is not kept: any exclusive sequence's line holds it back.
+  assign pend_ok = !(Cfg.wb_dcache && (evb_hold_pend_i || xl_hold_pend_i));
+  assign pend_line_o = pend_line;
 
   idscp_dc_prefetch #(
       .Cfg(Cfg)
@@ -445,30 +484,35 @@ module idscp_dc_wstage #(
       .trig_valid_i     (pf_trig),
       .trig_line_i      (w_line),
       .trig_far_i       (w_far_q),
+      .trig_hidx_i      (w_hidx),
       .next_free_i      (w_next_free_q),
       .next_mshr_match_i(ms_next_match_i),
-      .demand_alloc_i   (demand_alloc),
+      .trig_ok_i        (pf_ok),
+      .pend_ok_i        (pend_ok),
+      .demand_alloc_i   (demand_alloc || st_alloc),
       .mshr_free_i      (ms_free_i),
-      .mshr_far_ok_i    (ms_far_ok_i[w_hidx]),
+      .mshr_far_ok_i    (ms_far_ok_i),
       .mshr_waiting_i   (ms_waiting_i),
+      .alloc_valid_i    (ms_alloc_o),
+      .alloc_line_i     (ms_alloc_line_o),
       .pf_alloc_o       (pf_alloc),
-      .pf_line_o        (pf_line)
+      .pf_line_o        (pf_line),
+      .pend_alloc_o     (pend_alloc),
+      .pend_line_o      (pend_line),
+      .pend_hidx_o      (pend_hidx)
   );
 
-  // Write-allocate (Cfg.wb_dcache): a store of a write-back segment whose line missed in M and is
-  // not in flight takes a free MSHR for its line (critical doubleword: the store's), unless a
-  // demand miss waits for one; its store update then waits for the line.
-  logic st_alloc;
-  logic pf_ok;
-  assign st_alloc = Cfg.wb_dcache && w_valid_q && (w_kind_q == XOP_PIPE) && (w_cls_q == CLS_STORE)
-                    && w_wb_miss_q && !ms_match_i && ms_free_i && !wb_block && !xl_block
-                    && !ms_waiting_i;
-  // The target is in the trigger's segment: kept out when the trigger's segment is write-back.
-  assign pf_ok = !(Cfg.wb_dcache && (evb_hold_pf_i || (w_wb_q && xl_hold_pf_i)));
-
-  assign ms_alloc_o = demand_alloc || (pf_alloc && pf_ok) || st_alloc;
-  assign ms_alloc_line_o = (demand_alloc || st_alloc) ? w_line : pf_line;
+  assign ms_alloc_o = demand_alloc || pf_alloc || pend_alloc || st_alloc;
+  always_comb begin
+    ms_alloc_line_o = pend_line;
+    if (demand_alloc || st_alloc) begin
+      ms_alloc_line_o = w_line;
+    end else if (pf_alloc) begin
+      ms_alloc_line_o = pf_line;
+    end
+  end
   assign ms_alloc_dword_o = (demand_alloc || st_alloc) ? w_req_q.addr[4:3] : 2'd0;
+  assign ms_alloc_hidx_o  = pend_alloc ? pend_hidx : w_hidx;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
@@ -477,7 +521,8 @@ module idscp_dc_wstage #(
   `IDSCP_ASSERT(a_commit_hart, lsu_commit_valid_i |-> (lsu_commit_i.hart == lsu_rsp_o.hart), clk_i,
                 rst_ni)
   `IDSCP_ASSERT(a_no_update_in_w, w_valid_q |-> (w_kind_q != XOP_UPDATE), clk_i, rst_ni)
-  `IDSCP_ASSERT(a_alloc_onehot, $onehot0({demand_alloc, pf_alloc, st_alloc}), clk_i, rst_ni)
+  `IDSCP_ASSERT(a_alloc_onehot, $onehot0({demand_alloc, pf_alloc, pend_alloc, st_alloc}), clk_i,
+                rst_ni)
   // A miss to a line in the eviction buffer never allocates: it waits for the write-back.
   `IDSCP_ASSERT(a_no_alloc_evb, (demand_alloc || st_alloc) |-> !wb_block, clk_i, rst_ni)
   // A line that an exclusive sequence keeps out of the cache is never allocated.
