@@ -239,6 +239,7 @@ module idscp_dc_lsu #(
   logic                      ms_w_match;
   logic       [MshrIdxW-1:0] ms_w_match_idx;
   logic                      ms_w_beat_ready;
+  logic                      ms_w_beat_next;
   logic       [       N-1:0] ms_far_ok;
   logic       [MshrIdxW-1:0] ms_free_idx;
   logic                      ms_alloc;
@@ -471,6 +472,7 @@ module idscp_dc_lsu #(
       .w_match_o       (ms_w_match),
       .w_match_idx_o   (ms_w_match_idx),
       .w_beat_ready_o  (ms_w_beat_ready),
+      .w_beat_next_o   (ms_w_beat_next),
       .free_o          (ms_free_o),
       .free_idx_o      (ms_free_idx),
       .far_ok_o        (ms_far_ok),
@@ -556,6 +558,7 @@ module idscp_dc_lsu #(
       .ms_match_i        (ms_w_match),
       .ms_match_idx_i    (ms_w_match_idx),
       .ms_beat_ready_i   (ms_w_beat_ready),
+      .ms_beat_next_i    (ms_w_beat_next),
       .ms_free_i         (ms_free_o),
       .ms_free_idx_i     (ms_free_idx),
       .ms_far_ok_i       (ms_far_ok),

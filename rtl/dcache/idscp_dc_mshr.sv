@@ -47,6 +47,7 @@ module idscp_dc_mshr #(
     output logic                                                   w_match_o,
     output logic                     [               MshrIdxW-1:0] w_match_idx_o,
     output logic                                                   w_beat_ready_o,
+    output logic                                                   w_beat_next_o,
     output logic                                                   free_o,
     output logic                     [               MshrIdxW-1:0] free_idx_o,
     output logic                     [                      N-1:0] far_ok_o,
@@ -272,16 +273,20 @@ module idscp_dc_mshr #(
     end
   end
 
-  // A line in the line-write register is complete: the miss replays.
+  // A line in the line-write register is complete: the miss replays. w_beat_next_o: the W
+  // doubleword is the next beat the matched entry receives (from flops, so that the W stage needs
+  // only the response's tag to complete a load with the beat arriving in its cycle).
   always_comb begin
     w_match_o = lwr_w_match;
     w_match_idx_o = '0;
     w_beat_ready_o = lwr_w_match;
+    w_beat_next_o = 1'b0;
     for (int unsigned i = 0; i < M; i++) begin
       if (w_match[i]) begin
         w_match_o = 1'b1;
         w_match_idx_o = MshrIdxW'(i);
         w_beat_ready_o = beat_valid_q[i][w_dword_i] || done_q[i];
+        w_beat_next_o = (dword_sel_t'(crit_q[i] + cnt_q[i]) == w_dword_i);
       end
     end
   end

@@ -82,6 +82,7 @@ module idscp_dc_wstage #(
     input  logic                                                  ms_match_i,
     input  logic                        [           MshrIdxW-1:0] ms_match_idx_i,
     input  logic                                                  ms_beat_ready_i,
+    input  logic                                                  ms_beat_next_i,
     input  logic                                                  ms_free_i,
     input  logic                        [           MshrIdxW-1:0] ms_free_idx_i,
     input  logic                        [                  N-1:0] ms_far_ok_i,
@@ -266,23 +267,32 @@ module idscp_dc_wstage #(
   // completes with it, as a fill-buffer hit on an arriving beat does in M (the load reached M
   // one cycle before its beat); any other (the end of a shortened completion) replays the load,
   // whose slot would miss the broadcast. A line in the line-write register is complete (beat
-  // ready), so the match index is an entry's. From the W register, the MSHR match and the fill
-  // response register, in parallel with the SECDED decode.
-  logic w_beat_now;
-  logic w_beat_hit;
+  // ready), so the match index is an entry's. Timing: whether the W doubleword is the matched
+  // entry's next beat comes from flops (w_beat_cand); the fill response adds only its valid, its
+  // tag compared with the match index, and the bad flag. Its data is aligned beside the W
+  // register's, and the completion selects between the two aligned words.
+  logic  w_beat_cand;
+  logic  w_beat_now;
+  logic  w_beat_hit;
+  word_t w_rdata_reg;
+  word_t w_rdata_beat;
+  assign w_beat_cand = (w_cls_q == CLS_CACHE) && !w_sb_wait_q && (w_src_q == SRC_NONE)
+                       && ms_match_i && !ms_beat_ready_i && ms_beat_next_i;
   assign w_beat_now = beat_valid_i && (beat_mshr_i == ms_match_idx_i)
-                      && ((beat_dword_i == w_req_q.addr[4:3]) || beat_abort_i);
-  assign w_beat_hit = (w_cls_q == CLS_CACHE) && (w_src_q == SRC_NONE) && ms_match_i
-                      && !ms_beat_ready_i && beat_valid_i && (beat_mshr_i == ms_match_idx_i)
-                      && (beat_dword_i == w_req_q.addr[4:3]);
+                      && (ms_beat_next_i || beat_abort_i);
+  assign w_beat_hit = w_beat_cand && beat_valid_i && (beat_mshr_i == ms_match_idx_i);
 
   always_comb begin
     case (w_src_q)
       SRC_CACHE: w_data64 = {dec_data, dec_data};
-      default:   w_data64 = w_beat_hit ? beat_data_i : w_dword_q;
+      default:   w_data64 = w_dword_q;
     endcase
   end
-  assign w_rdata = load_align(w_data64, w_req_q.addr[2:0], w_req_q.size, w_req_q.is_unsigned);
+  assign w_rdata_reg = load_align(w_data64, w_req_q.addr[2:0], w_req_q.size, w_req_q.is_unsigned);
+  assign w_rdata_beat = load_align(
+      beat_data_i, w_req_q.addr[2:0], w_req_q.size, w_req_q.is_unsigned
+  );
+  assign w_rdata = w_beat_hit ? w_rdata_beat : w_rdata_reg;
 
   // ---------------------------------------------------------------------------------------------
   // Status
@@ -327,8 +337,6 @@ module idscp_dc_wstage #(
           // Issued from X: its response (two cycles after the TCM accepts it, at the earliest
           // in the next cycle) completes the slot; not issued: it replays.
           w_state = w_tcm_gnt_q ? SLOT_WAIT_TCM : SLOT_REPLAY;
-        end else if (w_beat_hit) begin
-          w_status = beat_bad_i ? LSU_FAULT : LSU_DONE;
         end else if (ms_match_i) begin
           w_state = (ms_beat_ready_i || w_beat_now) ? SLOT_REPLAY : SLOT_WAIT_FILL;
         end else if (wb_block) begin
@@ -379,6 +387,11 @@ module idscp_dc_wstage #(
         w_state = SLOT_FENCE_I;
       end
     endcase
+    // A miss completed by the beat arriving in W (only the branch of a matched miss above leads
+    // here: its status was PARKED, and it allocates nothing).
+    if (w_beat_hit) begin
+      w_status = beat_bad_i ? LSU_FAULT : LSU_DONE;
+    end
     // AXI exclusive accesses on the uncached port: an LR or AMO first invalidates its line, an
     // SC starts with its reservation check (outside the case: no logic without AXI exclusives).
     if (Cfg.axi_exclusive && (w_cls_q == CLS_EXCL)) begin
@@ -528,6 +541,12 @@ module idscp_dc_wstage #(
   // A line that an exclusive sequence keeps out of the cache is never allocated.
   `IDSCP_ASSERT(a_no_alloc_excl, (demand_alloc || st_alloc) |-> !xl_block, clk_i, rst_ni)
   `IDSCP_ASSERT(a_next_granted, w_next |-> w_tcm_gnt_q, clk_i, rst_ni)
+  // The entry's next beat, from flops, is the doubleword the response carries.
+  logic beat_for_w;
+  assign beat_for_w = beat_valid_i && ms_match_i && !ms_beat_ready_i
+                      && (beat_mshr_i == ms_match_idx_i);
+  `IDSCP_ASSERT(a_beat_next, beat_for_w |-> (ms_beat_next_i == (beat_dword_i == w_req_q.addr[4:3])),
+                clk_i, rst_ni)
   // A committed FAULT (its trap is taken) has no effect but the firewall event.
   `IDSCP_ASSERT_IMPLY(a_fault_commit_no_effect,
                       lsu_rsp_valid_o && w_commit && (w_status == LSU_FAULT),

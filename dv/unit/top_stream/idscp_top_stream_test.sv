@@ -65,6 +65,7 @@ class idscp_top_stream_test extends idscp_top_test;
   longint unsigned life_at[$];
   longint unsigned life_len[$];
   bit trace;
+  bit dctrace;  // +stream_dctrace: every retired load of the sequences
 
   bit in_line[MaxHarts];
   bit line_done[MaxHarts];
@@ -174,6 +175,7 @@ class idscp_top_stream_test extends idscp_top_test;
               r.mem_addr,
               cyc - line_cyc[h][$]
           );
+        if (dctrace) $display("DCR %0d h%0d %08h", cyc, h, r.mem_addr);
         line_cyc[h].push_back(cyc);
         line_bytes[h].push_back($countones(r.mem_be));
       end
@@ -428,6 +430,7 @@ class idscp_top_stream_test extends idscp_top_test;
     real three_t;
     real line_three_t;
     trace = $test$plusargs("stream_trace");
+    dctrace = $test$plusargs("stream_dctrace");
     fork
       axi_observer();
       line_observer();
