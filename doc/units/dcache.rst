@@ -906,9 +906,9 @@ allocates a free MSHR entry (valid from A + 1) and pushes its index into the req
   first beat is on ``fill_rsp`` in A + 25 and the last in F = A + 28 when the bursts do not
   interleave: the entry is valid in the 28 cycles A + 1 .. A + 28 and allocated again in A + 29
   at the earliest. A burst interrupted by other fills' beats ends later by the beats that
-  interrupted it. Measured (``make test TESTS=top_stream``, its probe on the entries' valid
-  bits): 28 cycles for each entry freed in the one-hart window; 28 to 38 cycles, mean 28.0, in
-  the four-hart window. Before this revision an entry stayed valid until two cycles after its array
+  interrupted it. Measured (``make test TESTS=top_stream``, its probe on the entries'
+  allocations and frees): 28 cycles for each entry freed in the one-hart window; 28 to 38 cycles,
+  mean 28.0, in the four-hart window. Before this revision an entry stayed valid until two cycles after its array
   write (31 cycles at the least), and its request waited for a free tag and for a four-cycle
   spacing between requests.
 * Line-write register (``idscp_dc_lwr``): states hold (the line waits for its write:
@@ -1154,9 +1154,14 @@ Timing notes
   doubleword and beat count (2-bit add) for the compare with the load's doubleword, beside the
   line compares from flops (the entries' and the line-write register's); then a 2:1 multiplexer
   of the 64 data bits before the source multiplexer into the W register. The same index drives
-  the beat broadcast to the parked slots and the fill-buffer write. In W the same response fields
-  are compared with the W-stage match index and doubleword, in parallel with the SECDED decode;
-  the result selects the beat's data (a 2:1 multiplexer before the aligner) and the status.
+  the beat broadcast to the parked slots and the fill-buffer write. In W, whether the load's
+  doubleword is the matched entry's next beat (critical doubleword plus beat count, compared with
+  the W doubleword) comes from flops and the W-stage match; the response adds only its valid, its
+  tag compared with the match index (2 bits) and its bad flag. The beat's data has an aligner of
+  its own beside the W register's, and the completion selects between the two aligned words (a
+  2:1 multiplexer of 32 bits before the status gating of ``lsu_rsp_o``); the completion
+  overrides the status after the class decode, so the MSHR allocation and the slot state do not
+  depend on the fill response.
 * Pending prefetch: its allocation condition, line and hart come from its own flops and the
   allocation terms of the cycle (demand, trigger, room, spacing); its hart selects the allocating
   hart and epoch of the MSHR's free-entry choice (a 2:1 multiplexer before it).
@@ -1178,9 +1183,9 @@ Timing notes
   the store buffer's issue and the slot's issue. The write acknowledge of the store buffer is
   registered, then matched (oldest issued entry with the same hart, epoch and tag); the stale
   marking of the MSHRs is registered once more.
-* W: SECDED decode (about 0.6 ns), a 3:1 source multiplexer (with the arriving beat's data
-  selected before it) and the aligner drive ``lsu_rsp_o``; the status of a load completed by the
-  arriving beat comes from the beat compare beside the decode. The pipeline should register it
+* W: SECDED decode (about 0.6 ns), a 3:1 source multiplexer and the aligner drive ``lsu_rsp_o``
+  (the arriving beat's aligned word selected after the aligner); the status of a load completed by
+  the arriving beat comes from the response's tag compare beside the decode. The pipeline should register it
   before using it further.
 * The MSHR allocation, store-buffer merge and slot write in W depend on ``lsu_commit_i`` (late
   in the cycle from the pipeline's trap logic): only enables of flops.
@@ -1195,7 +1200,25 @@ Timing notes
 Status (what was run)
 =====================
 
-This revision (the W-stage completion from an arriving beat and the pending prefetch; Verilator
+This revision (the W-stage beat completion from flops and the response tag; Verilator 5.052 with
+assertions, seed 1):
+
+* Synthesis (``make synth SYNTH_TOP=idscp_dc_top SYNTH_CORES=2``, ASAP7, slow corner, unit
+  constraints with inputs and outputs at 30 % of the 2500 ps period): no failing endpoint; worst
+  slack 262.52 ps, on the new path (``fill_rsp_i`` tag bit, its compare with the W-stage match
+  index, the completion's status override and the ``lsu_rsp_o`` data gating, 737 ps of logic
+  between the two port budgets), worst register-to-register slack 305.58 ps; 193,756 cells,
+  31,247.1 um2, 27,940 registers. The previous revision, measured the same way beside it: worst
+  slack -194.90 ps (33 failing outputs: ``fill_rsp_i`` through the beat's doubleword, 2-bit add
+  and compare, the data multiplexer and the aligner into ``lsu_rsp_o``), and 130.29 ps from
+  ``fill_rsp_i`` through the same compare and the W-stage allocation into the MSHR line
+  registers; worst register-to-register slack 304.94 ps; 191,389 cells.
+* Streaming: unchanged (the completion's behaviour is the same; Known limitations).
+* Trace of the 5 stall cycles (``+stream_dctrace`` of ``top_stream``: per cycle the X request,
+  the W response, MSHR allocations and frees, fill requests and beats, the pending prefetch; and
+  the retired loads): Known limitations.
+
+Previous revision (the W-stage completion from an arriving beat and the pending prefetch; Verilator
 5.052 with assertions, seed 1):
 
 * Streaming (``make test TESTS=top_stream``): four harts, straight-line word loads (the
@@ -1530,16 +1553,35 @@ Known limitations
 * Streaming bandwidth: the target (4 bytes per cycle, four harts) needs a load retired in every
   cycle of the window; with four MSHRs ``top_stream`` measures 3.995 bytes per cycle (16,328
   bytes and 5 stall cycles in a 4,087-cycle window; the test prints 4.00), all of them 31 to 72
-  cycles into the window: the target is missed. The four cold streams start in step: their demand
-  misses hold every entry, the entries free three cycles apart (the memory model ends the
-  interleaved bursts one after another), and the four second lines are needed within about four
-  cycles of each other, about 30 cycles after the first entry frees. Their requests stay a burst
-  (four cycles) apart, so the third and the fourth come 3 and 6 cycles late: two loads park (2
-  stall cycles) and a younger load of one of those harts, issued before its load parked, is
-  killed (1). Two harts that went on meanwhile reach their third lines one cycle before those
-  arrive (two parked loads, 2). From the fourth line on the streams are out of step and no cycle
-  is lost. Requests closer together would interleave the bursts and keep the earlier entries
-  longer. In the steady state each hart holds one MSHR 28 cycles of every 32 (a line per 32
+  cycles into the window: the target is missed. The four cold streams start in step (their first
+  loads retire in four consecutive cycles) and each retires a load every fourth cycle, so each
+  hart needs its second line's first beat 32 cycles after its first load, and that fill must be
+  allocated within 7 cycles of the hart's second load in W (25 cycles from the allocation to the
+  first beat); the four second lines are due within four cycles of each other. The four demand
+  fills hold every entry and their last beats arrive 3 cycles apart (the AXI memory lets each
+  due first beat interrupt a running burst, the interrupting burst runs on, then the oldest), so
+  the entries are free for allocation 7, 10, 13 and 16 cycles after the first demand fill's first
+  beat. The prefetches stay a burst (four cycles) apart, so the third and the fourth second-line
+  fills come 3 and 6 cycles late: two loads park (2 stall cycles) and a younger load of one of
+  those harts, issued before its load parked, is killed (1). Two harts that went on meanwhile
+  park one cycle before their third line's first beat (2): one prefetch took an entry in the
+  cycle after its last beat, the other waited for the spacing. From the fourth line on the streams are out of step and
+  no cycle is lost. Measured alternatives (``make test TESTS=top_stream`` with the probe's trace,
+  not kept): an entry allocated again in its last beat's cycle, 3 stall cycles (the two
+  third-line parks gone), but its path (the fill response, the store update's stale marking and
+  the line-write register's take, into the free-entry choice, the W-stage allocation and the
+  entry registers) missed timing by 162.53 ps (``make synth SYNTH_TOP=idscp_dc_top``) and it
+  changed the fill timing of ``dc_lwr``'s bring-up scenario (no waiting line marked stale); the
+  pending prefetch allocated first and without the spacing, 6. Requests closer together meet the
+  second lines but interleave their bursts: their entries then free together, the line-write
+  register takes one line per three cycles, and the third lines, due within four cycles of each
+  other 32 cycles later, come late instead. A cycle model of this start-up (outside the
+  repository: the memory's burst order, the 25-cycle fill latency, the register's rate, entry
+  reuse in the last beat's cycle) found no sequence of second-line allocation cycles, from the
+  harts' first loads in W on, without a late second or third line; the only sequences without
+  one allocate a second-line fill in the cycle of the first demand fill's last beat, before any
+  hart's load reaches W after its restart (possible only from the demand miss itself), at exact
+  cycles. In the steady state each hart holds one MSHR 28 cycles of every 32 (a line per 32
   cycles at a load every fourth cycle), so a stream whose next-line prefetch waits more than
   about six cycles for an entry, or whose fill is delayed that much by interleaved bursts, waits
   for its data; the AXI memory model answers each read's first beat exactly 20 cycles after its
