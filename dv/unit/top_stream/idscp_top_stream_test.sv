@@ -429,7 +429,7 @@ class idscp_top_stream_test extends idscp_top_test;
     real line_three;
     real three_t;
     real line_three_t;
-    trace = $test$plusargs("stream_trace");
+    trace   = $test$plusargs("stream_trace");
     dctrace = $test$plusargs("stream_dctrace");
     fork
       axi_observer();
