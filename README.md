@@ -433,10 +433,10 @@ The customer's targets are at server-main.
 | 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch, the driver's `idscp_ctq_broadcast` and `idscp_ctq_restore`, worst of 16 placements (each routine at 0, 2, 4 and 6 bytes from an 8-byte boundary) | <= 200 cycles | 192 cycles (174 to 192) | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
 | Memory self-test run length (MBIST_STATUS.busy, polled over APB every few cycles): strap run (March C- and checkerboard, 15 operations per word of the 16,384-word DTCM bank) / debug-port March C- / checkerboard | chapter: 245,769 / 163,849 / 81,929 cycles | 245,769 / 163,848 / 81,930 cycles (within the polling interval) | `make test TESTS=top_mbist` |
-| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.98 (19 stall cycles in a 4,094-cycle window; missed, known issues) | `make test TESTS=top_stream` |
-| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.61 / 3.75 / 3.33 | `make test TESTS=top_stream` |
-| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.25 | `make test TESTS=top_stream` |
-| D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 512 entries in the 4-hart window) | `make test TESTS=top_stream` |
+| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.995 (5 stall cycles in a 4,087-cycle window; missed, known issues) | `make test TESTS=top_stream` |
+| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.82 / 3.74 / 3.41 | `make test TESTS=top_stream` |
+| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.35 | `make test TESTS=top_stream` |
+| D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 511 entries in the 4-hart window) | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
 | Fetch fairness at the ITCM: hart 4 looping in the ITCM beside a `j .` hart in the ITCM, two `j .` harts in the I-cache and the control core's ITCM polling, hart 4's records per 5,000-cycle window | no starvation | 1,240 to 1,251 (the test's bound 70) | `make test TESTS=top_itcm_fair` |
 | Fetch fairness at the I-cache lookup port: hart 4 looping in cached code beside a cached `j .` hart, an ITCM `j .` hart and a hart whose blocks all miss in one set, read beats spread by gaps, hart 4's records per 5,000-cycle window | no starvation | 1,897 to 1,955 (the test's bound 154) | `make test TESTS=top_ic_fair` |
@@ -844,27 +844,25 @@ corruption of the release.
   600-line guideline. Earlier attempts, for the record: two of the first organisation missed
   2500 ps by 326.01 and 497.89 ps; a first attempt at this design without the registered
   redirect gave 122.73 ps of worst slack and a broadcast of 211 cycles.
-- Target missed: streaming loads, four harts, four MSHRs, 3.98 bytes/cycle against 4
-  (`make test TESTS=top_stream`: 19 stall cycles in the 4,094-cycle window). Measured on the
-  D-cache alone before this revision's compute front-end change (residue register, fetch stop),
-  the same design gave 3.99 with 8 stall cycles, all in the window's first 115 cycles: the four
-  cold streams start in step, their four demand misses hold all four MSHRs, and the last hart's
-  next line is requested after an entry frees; from the third line on the harts drift apart and
-  no cycle is lost. The 19 stall cycles of this revision, traced by a probe, all fall in the
-  window's first 216 cycles: 12 loads parked in W 1 to 9 cycles before their doubleword arrives
-  (the four cold streams' demand misses hold every MSHR, the entries free 3 cycles apart, and
-  a stream's second line is requested 2 to 8 cycles after one frees: a prefetch waits for its
-  stream's next load in W, behind the request spacing), 3 younger loads of a hart issued before
-  its load parks, and 4 cycles of the replay guard (a load whose doubleword arrives in its own W
-  cycle parks and replays). Two designs
-  were measured: the earlier fill path (entry held until two cycles after its array write, paced
-  requests) gave 3.78, the present one (entry free at its last beat, line-write register,
-  unspaced requests) 3.99 and 3.98; other prefetch rules tried with it gave 9 and 8 stall cycles.
-  In the steady state each hart holds an MSHR 28 of every 32 cycles. Three harts measure 3.55
-  and, while hart 4 makes uncached loads and I-cache refills, 3.27; the `dc_stream` one-hart
-  figure fell from 3.67 to 3.35 with the prefetch distance of line + 5 (its 2 KB stream is
-  dominated by its start). A demand miss of another hart can wait up to about 8 cycles behind a
-  single stream's prefetches, which may hold all four entries (D-cache chapter).
+- Target missed: streaming loads, four harts, four MSHRs, 3.995 bytes/cycle against 4
+  (`make test TESTS=top_stream`: 5 stall cycles in the 4,087-cycle window, all at the start of
+  the four cold streams, which run in step: their four demand misses hold every MSHR, the entries
+  free 3 cycles apart, two second-line prefetches are 3 and 6 cycles late behind the request
+  spacing (one request per four cycles) and one younger load of a parked hart is killed; two
+  third-line loads park one cycle before their line arrives; from then on the streams are out
+  of step and no cycle is lost). A load completes from the fill beat that arrives in its own W
+  cycle, and a stream's next prefetch is held in a pending-prefetch register until an entry
+  frees. A cycle model of the start-up (outside the repository: the memory's burst order, 25
+  cycles from allocation to the first beat, one line a 3 cycles into the line-write register)
+  found no schedule of second-line requests from the harts' first loads on that avoids a late
+  line with four MSHRs; only a request from the demand miss itself, before any load reaches W,
+  would (D-cache chapter, Known limitations). Measured and not kept: an entry reused in its last
+  beat's cycle (3 stall cycles, but -162.53 ps in the D-cache's synthesis and a lost stale-wait
+  case of `dc_lwr`), a pending prefetch exempt from the spacing (6 stall cycles). Earlier designs:
+  the entry held until two cycles after its array write gave 3.78; the entry free at its last
+  beat without the W-beat completion 3.98 (19 stall cycles). In the steady state each hart holds
+  an MSHR 28 of every 32 cycles. A demand miss of another hart can wait up to about 8 cycles
+  behind a single stream's prefetches, which may hold all four entries (D-cache chapter).
 - Bring-up: the 32-word broadcast to 2 harts (4-entry queue, routines as linked) takes 353
   cycles with the control core's second pipeline design, 283 before (`make test TESTS=top_ctq`,
   bring-up run; no target in bring-up). A refill round may push only into an empty queue; the
