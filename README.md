@@ -446,7 +446,7 @@ The customer's targets are at server-main.
 | Restart behind an uncached load that is never answered (TIMEOUT 0 and 3,000): restart pulse to the new program's first access / longest gap between its records | - | 69 / 19 cycles (the test's bound 64) | `make test TESTS=top_restart_unc` |
 | AXI subordinate and APB transfers presented from the first `clk_core` edge C after `rst_core_ni` rises (BOOT_CTRL, MTIMECMP, ITCM and DTCM words, debug ID and SB_ADDR): first handshake, each answered once with its effect | - | edge C+3 | `make test TESTS=top_reset_ports` |
 | Control-core cycles (aims of the second pipeline design: load and dependent use <= 3, taken branch and JALR <= 4, JAL <= 3, MUL <= 10, DIV <= 35, replay <= 3 extra): ALU / TCM load / TCM word store / register store / taken forward branch / taken backward branch / JAL / JALR / mul, div (each checked against the control-core chapter's table) | - | 1 / 1 (3 with a dependent use) / 1 / 1 / 4 / 3 / 3 / 4 / 10, 34; a load pair with a single-bit error in each raw word 4, JAL with one in each fetch block 5 | `make test TESTS=cc_directed` |
-| Control-core replay: extra cycles of a record per isolated single-bit raw-word error (fetch or load), random programs, ideal responders | <= 3 | worst 2 (181 windows, 2,581 errors granted) | `make test TESTS=cc_replay_random` |
+| Control-core replay: extra cycles of a record per isolated single-bit raw-word error (fetch or load), random programs, ideal responders | <= 3 | worst 3 (182 windows, 2,046 raw-word errors granted) | `make test TESTS=cc_replay_random` |
 | Control-core debug halt latency around a replayed or faulting TCM load, ideal responders | - | worst 4 cycles (128 halts; the bench's bound 5) | `make test TESTS=cc_replay_redirect` |
 | Interrupt controller: input to meip / claim to next claim | - | 6 / 3 cycles | `make test TESTS=intc` |
 | Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
