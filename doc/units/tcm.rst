@@ -398,8 +398,15 @@ Pipeline
 
 * Cycle g (grant): each port decodes its request in parallel with arbitration (target RAM,
   error cases, lane byte enables, firewall window compare, SC reservation check). The arbiter's
-  grant is the port's ready. The granted request is selected by an AND-OR mux and drives the
-  RAM address, enable and, for full-lane writes, the encoded write data.
+  grant is the port's ready. In parallel with the arbitration each requester that writes the
+  RAM (ccd, ext and the scrubber's write-back on every RAM, cmpd on the DTCM banks; the fetch
+  ports never write) has its lane words encoded, with the injection flip applied, and each
+  requester's index is compared with the remapped row. The one-hot grant then drives one
+  AND-OR select of the requesters' codewords, indices, lane enables and remap hits onto the RAM
+  pins, with the internal access of the cycle (init engine, read-modify-write or AMO
+  write-back, selected by flops) as one more term. The stage-1 flops and the reservations take
+  the granted request through a second AND-OR mux, selected by the decoded grant index, so its
+  loads are not on the grant nets of the RAM pins.
 * Cycle g+1: RAM output, one SECDED decoder per lane, correction. The control-core ports pass
   the RAM output (data bits) and the non-zero-syndrome flag on as their raw copy. The port
   that was granted in g loads its response flop from the corrected data; the error event flops load; the scrubber's
@@ -414,6 +421,10 @@ Pipeline
 * Cycle g+2: response valid. For an AMO the ALU works on the registered old word and the encoded
   result is written to the RAM (the 32-bit add is not placed behind the decoder, so the AMO holds
   the bank one cycle longer than a read-modify-write).
+* Encoders: one per writing requester and lane, plus one per lane for the internal write (the
+  init engine's zero word, the merged read-modify-write word or the AMO result, selected by
+  flops): the ITCM has eight (three writers and the internal write, two lanes), each DTCM bank
+  five (four writers and the internal write), 18 in all.
 
 Arbiter
 -------
@@ -439,6 +450,11 @@ Timing
   ``ccd_req_ready_o``. The
   firewall compare (two comparators against registered base and limit) and the SC reservation
   compare run in parallel and only gate the RAM write enable and the response flags.
+* Grant to the macro pins: the grant's buffer tree, one AND-OR select of precomputed terms
+  (codewords, indices, lane enables) and, with ``Cfg.mbist``, the self-test collar's
+  multiplexer; the macro wrapper adds the row decode of its enables. The encoders, the
+  injection XOR and the remap row compares are on the request's own path, in parallel with the
+  port decode and the arbitration, not behind the grant.
 * Cycle g+1 after the macro: SECDED decode and correction (about four XOR levels plus the
   syndrome match), then a 4:1 port response mux into the response flops. For a read-modify-write
   also the byte merge and the encoder of the write data in front of the macro input; this is the
@@ -449,8 +465,9 @@ Timing
   the arbitration; the one-hot grant only selects the result, which ends in the entry's flops, so
   neither the write-back nor the check is on the grant path. The entry fill uses the decoder
   outputs of g+1 like the response flops.
-* Injection: one XOR per lane after the check-bit encoder on the write data path into the macro
-  (the mask comes from register inputs, the lane select from the write enables).
+* Injection: one XOR per writer and lane after its encoder, ahead of the grant select (the mask
+  comes from register inputs, the lane select from the writer's own write flags; lane 0's word
+  is written only when lane 0 is written, so its select is the armed flag alone).
 
 Verification status
 -------------------

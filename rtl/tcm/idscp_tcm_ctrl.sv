@@ -2,7 +2,8 @@
 // Arbitrates the decoded port requests (idscp_starve_arb), drives one idscp_ram_1p of 39 bits per
 // 32-bit lane, encodes and decodes the (39,32) SECDED code, and sequences read-modify-writes,
 // AMOs and the init engine.
-// Cycle g: grant, RAM enable/address, full-lane writes with their encoded data.
+// Cycle g: grant, RAM enable/address, full-lane writes. Each writer's word (Writers) is encoded
+//   before the grant, which only selects among the codewords, indices and enables.
 // Cycle g+1: RAM output, decode and correction; rsp_o, rd_res_o, err_o and err_scrub_o
 //   (combinational) for the port, the scrubber and the event flops; a read-modify-write lane is
 //   merged, re-encoded and written.
@@ -22,6 +23,7 @@ module idscp_tcm_ctrl #(
     parameter int unsigned Lanes = 1,
     parameter int unsigned Depth = 1024,
     parameter bit AmoEn = 1'b0,
+    parameter logic [idscp_tcm_pkg::NumReq-1:0] Writers = idscp_tcm_pkg::DtcmWriters,
     parameter idscp_pkg::addr_t ErrBase = '0,
     parameter int unsigned RowBytesLog2 = 2,
     parameter idscp_pkg::err_src_e ErrSrc = idscp_pkg::ERR_SRC_DTCM,
@@ -77,6 +79,9 @@ module idscp_tcm_ctrl #(
   `IDSCP_STATIC_ASSERT(gen_amo_check, !AmoEn || (Lanes == 1), "AMOs only on one-lane RAMs")
   `IDSCP_STATIC_ASSERT(gen_row_check, RowBytesLog2 == $clog2(Lanes * LaneBytes),
                        "row size must match the lanes")
+  `IDSCP_STATIC_ASSERT(gen_writers_check,
+                       Writers[ReqScrub] && !Writers[ReqCci] && !Writers[ReqCmpi],
+                       "the scrubber writes back, the fetch ports never write")
   `IDSCP_STATIC_ASSERT(gen_remap_check, !Cfg.mbist || (AddrBits <= RemapRowW),
                        "RAM rows past the remap row field")
 
@@ -154,11 +159,13 @@ module idscp_tcm_ctrl #(
       .gnt_idx_o(gnt_idx)
   );
 
-  // AND-OR mux of the granted request (the grant is one-hot).
+  // Granted request for the stage-1 flops and the reservations (used only with gnt_valid): an
+  // AND-OR mux selected by the decoded grant index, which keeps its hundred-odd loads off the
+  // one-hot grant nets that select the RAM pins below.
   always_comb begin
     gnt_req = '0;
     for (int unsigned i = 0; i < NumReq; i++) begin
-      if (gnt_o[i]) begin
+      if (gnt_idx == ReqIdxW'(i)) begin
         gnt_req = tcm_dreq_t'(gnt_req | req_i[i]);
       end
     end
@@ -188,22 +195,17 @@ module idscp_tcm_ctrl #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Lanes: RAM, encoder, decoder, read-modify-write merge
+  // Injection mask and the internal accesses (init engine, RMW and AMO write-backs)
   // ---------------------------------------------------------------------------------------------
-  logic [Lanes-1:0][LaneW-1:0] dec_word;
-  logic [Lanes-1:0][SyndW-1:0] dec_syndrome;
-  logic [Lanes-1:0][LaneW-1:0] raw_word;
-  logic [Lanes-1:0] lane_single;
-  logic [Lanes-1:0] lane_double;
-  logic [Lanes-1:0] rmw_we;
+  logic [CodeW-1:0] inj_mask;
+  logic inj_active;
   logic amo_we;
   logic [AddrBits-1:0] amo_idx;
   logic [LaneW-1:0] amo_result;
-  logic [Lanes-1:0] lane_we;
-  logic [CodeW-1:0] inj_mask;
-  logic inj_active;
-  idscp_pkg::mbist_rsp_t [Lanes-1:0] lane_bist_rsp;
-  logic [Lanes-1:0] lane_fence;
+  logic int_rmw;
+  logic int_amo;
+  logic int_busy;
+  logic [AddrBits-1:0] int_addr;
 
   // Injection mask: codeword bits bit_a and, with two, bit_b; an index past the codeword flips
   // nothing. The controls come from registers, so the mask is settled long before the write.
@@ -214,21 +216,136 @@ module idscp_tcm_ctrl #(
   end
 
   assign inj_active = inj_i.armed && !init_busy_q;
+
+  // The internal accesses take the RAM in cycles in which the arbiter grants nothing (init not
+  // done, busy), so their selects are flops ORed into the grant select. The init engine wins:
+  // a self-test that starts while a write-back is due drops the write-back (the collar holds the
+  // RAM port then).
+  assign int_rmw = rmw_cycle && !init_busy_q;
+  assign int_amo = s2_amo_q && !init_busy_q && !rmw_cycle;
+  assign int_busy = init_busy_q || rmw_cycle || s2_amo_q;
+
+  always_comb begin
+    if (init_busy_q) begin
+      int_addr = init_cnt_q;
+    end else if (rmw_cycle) begin
+      int_addr = s1_q.idx[AddrBits-1:0];
+    end else begin
+      int_addr = amo_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Requester words, encoded before the grant select
+  // ---------------------------------------------------------------------------------------------
+  // Each writer's lane word is encoded (and takes the injection flip) from its own request, in
+  // parallel with the arbitration; the one-hot grant then only selects codewords, address and
+  // enables (one AND-OR level, with the internal access from flops as one more term).
+  logic [NumReq-1:0][Lanes-1:0] req_acc;
+  logic [NumReq-1:0][Lanes-1:0] req_we;
+  logic [NumReq-1:0][Lanes-1:0][CodeW-1:0] req_code;
+
+  for (genvar i = 0; i < NumReq; i++) begin : gen_req
+    for (genvar l = 0; l < Lanes; l++) begin : gen_req_lane
+      // Only a writer's write flags reach the RAM (an assertion checks that the others have none).
+      assign req_we[i][l]  = Writers[i] && req_i[i].lane_wr[l];
+      assign req_acc[i][l] = req_i[i].lane_rd[l] || req_we[i][l];
+
+      if (Writers[i]) begin : gen_enc
+        logic [CodeW-1:0] code;
+        logic             inj_sel;
+
+        idscp_secded_39_32_enc u_enc (
+            .data_i(req_i[i].wdata[l]),
+            .code_o(code)
+        );
+
+        // The flip goes to the lowest lane that the request writes. Lane 0's word matters only
+        // when lane 0 is written, so its select is the armed flag alone.
+        if (l == 0) begin : gen_inj_first
+          assign inj_sel = inj_active;
+        end else begin : gen_inj_other
+          assign inj_sel = inj_active && (req_we[i][l-1:0] == '0);
+        end
+
+        assign req_code[i][l] = inj_sel ? (code ^ inj_mask) : code;
+      end else begin : gen_no_enc
+        assign req_code[i][l] = '0;
+      end
+    end
+  end
+
+  // RAM address: one AND-OR of the granted index and the internal access's index (both lanes).
+  logic [AddrBits-1:0] ram_addr;
+
+  always_comb begin
+    ram_addr = int_busy ? int_addr : '0;
+    for (int unsigned i = 0; i < NumReq; i++) begin
+      if (gnt_o[i]) begin
+        ram_addr = ram_addr | req_i[i].idx[AddrBits-1:0];
+      end
+    end
+  end
+
+  // Row remap (Cfg.mbist): the access is to the remapped row. Each requester's index and the
+  // internal index are compared in parallel with the arbitration; the grant selects the result
+  // like the address, so the compare is not behind the address select.
+  logic row_hit;
+
+  if (Cfg.mbist) begin : gen_row_hit
+    logic [NumReq-1:0] req_hit;
+    logic              int_hit;
+
+    for (genvar i = 0; i < NumReq; i++) begin : gen_req_hit
+      assign req_hit[i] = req_i[i].idx[AddrBits-1:0] == remap_i.row[AddrBits-1:0];
+    end
+    assign int_hit = int_addr == remap_i.row[AddrBits-1:0];
+
+    always_comb begin
+      row_hit = int_busy && int_hit;
+      for (int unsigned i = 0; i < NumReq; i++) begin
+        row_hit = row_hit || (gnt_o[i] && req_hit[i]);
+      end
+      row_hit = row_hit && remap_i.en;
+    end
+
+    `IDSCP_ASSERT_IMPLY(a_row_hit, int_busy || gnt_valid,
+                        row_hit == (remap_i.en && (ram_addr == remap_i.row[AddrBits-1:0])), clk_i,
+                        rst_ni)
+  end else begin : gen_no_row_hit
+    assign row_hit = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Lanes: RAM, internal write word and its encoder, decoder, read-modify-write merge
+  // ---------------------------------------------------------------------------------------------
+  logic [Lanes-1:0][LaneW-1:0] dec_word;
+  logic [Lanes-1:0][SyndW-1:0] dec_syndrome;
+  logic [Lanes-1:0][LaneW-1:0] raw_word;
+  logic [Lanes-1:0] lane_single;
+  logic [Lanes-1:0] lane_double;
+  logic [Lanes-1:0] rmw_we;
+  logic [Lanes-1:0] wb_we;
+  logic [Lanes-1:0] lane_we;
+  idscp_pkg::mbist_rsp_t [Lanes-1:0] lane_bist_rsp;
+  logic [Lanes-1:0] lane_fence;
+
   assign inj_done_o = inj_active && (lane_we != '0);
 
   for (genvar l = 0; l < Lanes; l++) begin : gen_lane
     logic ram_req;
     logic ram_we;
-    logic [AddrBits-1:0] ram_addr;
-    logic [LaneW-1:0] wr_word;
-    logic [CodeW-1:0] wr_code;
+    logic int_we;
+    logic [LaneW-1:0] int_word;
+    logic [CodeW-1:0] int_code_raw;
+    logic [CodeW-1:0] int_code;
+    logic int_inj;
+    logic [CodeW-1:0] ram_wdata;
     logic [CodeW-1:0] rd_code;
     logic [LaneW-1:0] merged;
     logic dec_single;
     logic dec_double;
     logic lane_read;
-    logic inj_lane;
-    logic [CodeW-1:0] ram_wdata;
 
     // The lane was read in the grant cycle: only then is the RAM output current.
     assign lane_read = s1_valid_q && s1_q.lane_rd[l];
@@ -246,46 +363,55 @@ module idscp_tcm_ctrl #(
       end
     end
 
-    // RAM port: init engine, RMW write-back, AMO write-back and grant are mutually exclusive
-    // (the arbiter is blocked in the cycles of the first three); the selects are flops.
+    // Internal write of the lane: the init engine's zero word (whose codeword is zero: every
+    // check bit is a parity of data bits), the merged RMW word or the AMO result, selected by
+    // flops ahead of one encoder. The injection takes the lowest lane the write-back writes
+    // (inj_active is 0 during init).
+    assign wb_we[l] = (int_rmw && rmw_we[l]) || (int_amo && amo_we);
+    assign int_we   = init_busy_q || wb_we[l];
+
     always_comb begin
-      ram_req  = gnt_valid && (gnt_req.lane_rd[l] || gnt_req.lane_wr[l]);
-      ram_we   = gnt_valid && gnt_req.lane_wr[l];
-      ram_addr = gnt_req.idx[AddrBits-1:0];
-      wr_word  = gnt_req.wdata[l];
       if (init_busy_q) begin
-        ram_req  = 1'b1;
-        ram_we   = 1'b1;
-        ram_addr = init_cnt_q;
-        wr_word  = '0;
+        int_word = '0;
       end else if (rmw_cycle) begin
-        ram_req  = rmw_we[l];
-        ram_we   = rmw_we[l];
-        ram_addr = s1_q.idx[AddrBits-1:0];
-        wr_word  = merged;
-      end else if (s2_amo_q) begin
-        ram_req  = amo_we;
-        ram_we   = amo_we;
-        ram_addr = amo_idx;
-        wr_word  = amo_result;
+        int_word = merged;
+      end else begin
+        int_word = amo_result;
       end
     end
 
     idscp_secded_39_32_enc u_enc (
-        .data_i(wr_word),
-        .code_o(wr_code)
+        .data_i(int_word),
+        .code_o(int_code_raw)
     );
 
-    // Injection: the lowest lane written in this cycle takes the mask (a 64-bit ITCM write:
-    // lane 0). One XOR after the encoder; the lane select comes from the write enables, which
-    // settle before the encoder output.
-    assign lane_we[l] = ram_req && ram_we;
-    if (l == 0) begin : gen_inj_first
-      assign inj_lane = inj_active && lane_we[l];
-    end else begin : gen_inj_other
-      assign inj_lane = inj_active && lane_we[l] && (lane_we[l-1:0] == '0);
+    if (l == 0) begin : gen_int_inj_first
+      assign int_inj = inj_active;
+    end else begin : gen_int_inj_other
+      assign int_inj = inj_active && (wb_we[l-1:0] == '0);
     end
-    assign ram_wdata = inj_lane ? (wr_code ^ inj_mask) : wr_code;
+
+    assign int_code = int_inj ? (int_code_raw ^ inj_mask) : int_code_raw;
+
+    // RAM port: the grant selects among the requesters' precomputed enables and codewords; the
+    // internal access is the term of the cycles without a grant.
+    always_comb begin
+      ram_req   = int_we;
+      ram_we    = int_we;
+      ram_wdata = int_busy ? int_code : '0;
+      for (int unsigned i = 0; i < NumReq; i++) begin
+        ram_req = ram_req || (gnt_o[i] && req_acc[i][l]);
+        ram_we  = ram_we || (gnt_o[i] && req_we[i][l]);
+        if (Writers[i] && gnt_o[i]) begin
+          ram_wdata = ram_wdata | req_code[i][l];
+        end
+      end
+    end
+
+    assign lane_we[l] = ram_req && ram_we;
+
+    // The init engine writes the zero codeword (no injection while init runs).
+    `IDSCP_ASSERT_IMPLY(a_init_zero_code, init_busy_q, ram_wdata == '0, clk_i, rst_ni)
 
     // Memory self-test collar between the lane's port and its RAM.
     logic                col_re;
@@ -341,11 +467,8 @@ module idscp_tcm_ctrl #(
     // written too, and never read), read in its place through one 2:1 multiplexer after the
     // RAM output. The hit of the last read is a flop, like the RAM's own read tracking.
     if (Cfg.mbist) begin : gen_spare
-      logic             row_hit;
       logic             hit_q;
       logic [CodeW-1:0] spare_q;
-
-      assign row_hit = remap_i.en && (ram_addr == remap_i.row[AddrBits-1:0]);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -551,7 +674,7 @@ module idscp_tcm_ctrl #(
   // Assertions
   // ---------------------------------------------------------------------------------------------
   `IDSCP_ASSERT_ONEHOT0(a_gnt_onehot0, gnt_o, clk_i, rst_ni)
-  // The grant index is used only here: the request mux is an AND-OR of the one-hot grant.
+  // The grant index selects the stage-1 request; the RAM pins take the one-hot grant.
   `IDSCP_ASSERT_IMPLY(a_gnt_idx, gnt_valid, gnt_o[gnt_idx], clk_i, rst_ni)
   `IDSCP_ASSERT(a_gnt_requested, (gnt_o & ~req_valid_i) == '0, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_no_gnt_busy, busy || !init_done_i, !gnt_valid, clk_i, rst_ni)
@@ -564,6 +687,16 @@ module idscp_tcm_ctrl #(
                       clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_idx_range, gnt_valid, 32'(gnt_req.idx) < Depth, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_gnt_known, gnt_o, clk_i, rst_ni)
+  // The RAM pins take the write flags and codewords of the writers only.
+  for (genvar i = 0; i < NumReq; i++) begin : gen_writer_checks
+    if (!Writers[i]) begin : gen_reader
+      `IDSCP_ASSERT_IMPLY(a_reader_no_write, gnt_o[i],
+                          (req_i[i].lane_wr == '0) && (req_i[i].lane_rmw == '0) && !req_i[i].amo,
+                          clk_i, rst_ni)
+    end
+  end
+  // The internal accesses are the select term of cycles without a grant.
+  `IDSCP_ASSERT_IMPLY(a_int_no_gnt, int_busy, !gnt_valid, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_err_known, {err_o.valid, err_scrub_o.valid}, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(a_inj_done_known, inj_done_o, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(a_inj_not_init, init_busy_q, !inj_done_o, clk_i, rst_ni)

@@ -19,6 +19,12 @@ package idscp_tcm_pkg;
   // Requesters with an anti-starvation wait counter.
   localparam logic [NumReq-1:0] StarveMask = 6'b01_1100;
 
+  // Requesters that write a RAM: ccd, ext and the scrubber's write-back on every RAM, cmpd on
+  // the DTCM banks only (its ITCM stores are error answers); the fetch ports only read. Each
+  // writer's word is encoded before the grant select.
+  localparam logic [NumReq-1:0] ItcmWriters = 6'b10_0101;
+  localparam logic [NumReq-1:0] DtcmWriters = 6'b10_1101;
+
   // Anti-starvation limit register.
   localparam int unsigned StarveW = 8;
   localparam logic [StarveW-1:0] StarveMin = 8'd8;
