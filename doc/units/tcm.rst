@@ -475,21 +475,24 @@ Verification status
 ``make test TESTS=tcm`` (``dv/unit/tcm``, both configurations, Verilator 5.052 with assertions
 on, seed 1) passes. Its reference model checks every cycle; besides the items below it runs:
 
-* injection through ``inj_i``: 36 injections, one and two bits, into every RAM, by full writes,
-  ITCM one-lane writes and lane read-modify-writes, DTCM byte writes, AMOs and SCs, one index
-  past the codeword; the done cycle, the raw codeword in the RAM (the bench's own encoder and
-  column table) and the read-back event; an injection armed during the init engine;
+* injection through ``inj_i``: 54 injections, one and two bits, into every RAM, by a write of
+  each writing port on each lane it writes (ITCM: ccd and ext 64-bit, one-lane and
+  read-modify-write writes; DTCM: ccd and ext full writes, ext byte writes, cmpd writes, AMOs
+  and SCs), one index past the codeword; the done cycle, the raw codeword in the RAM (the
+  bench's own encoder and column table) and the read-back event; an injection armed during the
+  init engine; one-bit injections into six scrubber write-backs (ITCM lanes 0 and 1, both DTCM
+  banks);
 * scrubber: a full walk of every word at interval 2 with single and double errors in all three
   RAMs (order, exact timing, events, write-back lanes and data, count, uncorrectable words left
   unchanged), 3000 cycles at interval 9 with exact spacing, four collisions (a control-core store
   in the read's g+1 and while the write-back waits behind external reads; on the ITCM a one-lane
-  store leaving the other lane's write-back), six demand write-backs (fetch, external and
+  store leaving the other lane's write-back), twelve demand write-backs (fetch, external and
   compute reads), the read-only registers and a write to them;
 * per-RAM event outputs: the random SECDED phase with both banks reporting in one cycle.
 
 Not run: the scrubber under random port traffic (the scrub phases are directed; the random phases
-run with the scrubber disabled), demand results dropped while an entry is full, injection into a
-scrubber write-back, gate-level and synthesis timing.
+run with the scrubber disabled), demand results dropped while an entry is full, gate-level and
+synthesis timing.
 
 Run before by the designer (scratch testbench, not the tests of record), on server-main and
 bringup-min, Verilator 5 with assertions on and random initial state:

@@ -1942,28 +1942,32 @@ module tb_tcm;
     ad[R_B0] = DtcmBase + 32'h200;
     ad[R_B1] = DtcmBase + Cfg.dtcm_bytes / 2 + 32'h200;
     mode = M_IDLE;
-    for (int k = 0; k < 36; k++) begin
+    // Six kinds of write per RAM, so that every writing port's word takes the flip on every lane
+    // it writes; each kind with two bits, one bit and a random count.
+    for (int k = 0; k < 54; k++) begin
       int r;
       int v;
       inj_ctrl_t c;
       dec_t dd;
       tcm_req_t q;
       r = k % 3;
-      v = (k / 3) % 4;
+      v = (k / 3) % 6;
       c = '0;
       c.armed = 1;
-      c.two = (k / 12) != 1;
+      c.two = (k / 18) != 1;
       c.bit_a = idscp_pkg::InjBitW'($urandom % 39);
       do c.bit_b = idscp_pkg::InjBitW'($urandom % 39); while (c.bit_b == c.bit_a);
-      if (k == 35) c.bit_a = idscp_pkg::InjBitW'(45);  // past the codeword: flips nothing but bit_b
-      if (k >= 24) c.two = ($urandom % 2);
+      if (k == 53) c.bit_a = idscp_pkg::InjBitW'(45);  // past the codeword: flips nothing but bit_b
+      if (k >= 36) c.two = ($urandom % 2);
       inj_drv[r] = c;
       if (r == R_ITCM) begin
         case (v)
           0: q = mk(P_CCD, TCM_OP_WRITE, ad[r], 8'hFF, {$urandom, $urandom}, 0);
           1: q = mk(P_EXT, TCM_OP_WRITE, ad[r], 8'hF0, {$urandom, $urandom}, 0);
           2: q = mk(P_CCD, TCM_OP_WRITE, ad[r], 8'h01, {$urandom, $urandom}, 0);
-          default: q = mk(P_EXT, TCM_OP_WRITE, ad[r], 8'h3F, {$urandom, $urandom}, 0);
+          3: q = mk(P_EXT, TCM_OP_WRITE, ad[r], 8'h3F, {$urandom, $urandom}, 0);
+          4: q = mk(P_CCD, TCM_OP_WRITE, ad[r], 8'hF0, {$urandom, $urandom}, 0);
+          default: q = mk(P_EXT, TCM_OP_WRITE, ad[r], 8'hFF, {$urandom, $urandom}, 0);
         endcase
         do_req((v % 2) ? P_EXT : P_CCD, q, o);
       end else begin
@@ -1975,9 +1979,13 @@ module tb_tcm;
             q.amo = AMO_ADD;
             do_req(P_CMPD, q, o);
           end
-          default: begin
+          3: begin
             do_req(P_CMPD, mk(P_CMPD, TCM_OP_LR, ad[r], 8'h00, '0, 1), o);
             do_req(P_CMPD, mk(P_CMPD, TCM_OP_SC, ad[r], 8'h00, {$urandom, $urandom}, 1), o);
+          end
+          4: do_req(P_EXT, mk(P_EXT, TCM_OP_WRITE, ad[r], 8'h0F, {$urandom, $urandom}, 0), o);
+          default: begin
+            do_req(P_CMPD, mk(P_CMPD, TCM_OP_WRITE, ad[r], 8'h0F, {$urandom, $urandom}, 1), o);
           end
         endcase
       end
@@ -2101,13 +2109,22 @@ module tb_tcm;
     // The walk reads its first word right after the enable; a demand result in the cycle of a
     // walk read is not queued, so the demand reads start after it.
     run(8);
-    for (int k = 0; k < 6; k++) begin
+    // The first six also carry a one-bit injection, armed before the demand read: the
+    // write-back is the RAM's next write, so it takes the flip (ITCM lane 0, then lane 1).
+    for (int k = 0; k < 12; k++) begin
       int ram;
       logic [31:0] a;
       int unsigned idx;
       t   = sc_count;
       ram = k % 3;
       idx = 20 + k;
+      if (k < 6) begin
+        inj_ctrl_t c;
+        c = '0;
+        c.armed = 1;
+        c.bit_a = idscp_pkg::InjBitW'($urandom % 39);
+        inj_drv[ram] = c;
+      end
       if (ram == R_ITCM) begin
         a = ItcmBase + (idx << 3);
         flip_itcm(idx, k % 2, rand_flips(1));
@@ -2124,6 +2141,9 @@ module tb_tcm;
       drain();
       if (sc_count != t + 1)
         fail($sformatf("demand write-back %0d not counted (%0d)", k, sc_count - t));
+      if (inj_drv[ram].armed) fail($sformatf("injection into write-back %0d not done", k));
+      if (k < 6) check_raw(ram, idx, (ram == R_ITCM) ? k % 2 : 0);
+      // The read-back corrects the injected bit and queues the word again.
       do_req(P_CCD, mk(P_CCD, TCM_OP_READ, a, 8'hFF, '0, 0), o);
       drain();
     end
