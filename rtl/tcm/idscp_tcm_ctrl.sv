@@ -313,7 +313,10 @@ module idscp_tcm_ctrl #(
                         row_hit == (remap_i.en && (ram_addr == remap_i.row[AddrBits-1:0])), clk_i,
                         rst_ni)
   end else begin : gen_no_row_hit
+    // Without the self-test there is no spare row to select.
+    logic unused_row_hit;
     assign row_hit = 1'b0;
+    assign unused_row_hit = row_hit;
   end
 
   // ---------------------------------------------------------------------------------------------
