@@ -179,8 +179,9 @@ Commit
   interval's held stores (section Held stores). It ends in the cycle in which both are done.
 * Latency: a commit of k log entries and s stores declared in cycle t (no commit in progress)
   reads its first entry in t + 1 and ends in t + k + 3 when its stores are released by then; each
-  store takes at least one cycle from t + 1 on, behind the release of other harts' stores and the
-  store buffer's room.
+  store takes at least one cycle from t + 1 on (from t + 2 on for the held stores of the leading
+  hart of a redundant pair, section Redundant-thread mode), behind the release of other harts'
+  stores and the store buffer's room.
 * The hart keeps running during a commit; its new records belong to the open interval.
 
 Rollback
@@ -607,6 +608,11 @@ stores.
   trailing hart, every compared held store of the leading hart becomes part of the commit and
   is released to the store buffer (one copy: the trailing hart has no store to release), oldest
   first, by the release rules of that section. A held store that is not compared stays held.
+  The leading hart's held-store queue takes the commit point in the cycle after it (a register
+  of the pair): in that cycle it closes the stores compared up to the point, and a discard of
+  that cycle (a rollback, a restart or the leading hart's quiesce) keeps them; a store compared
+  in that cycle belongs to the next commit. So a store is released from the second cycle after
+  its commit point on, and only after it.
 * The common checkpoint of a pair is the trailing hart's newest checkpoint: the state after the
   trailing hart's record n, which equals the leading hart's state after its record n (every
   record up to n agreed, and every held store of the leading hart up to record n is released
@@ -793,6 +799,11 @@ Timing
   the 2,500 ps cycle, with no path from the load-store unit's response and none into the kill.
   The caught-up compare is an equality of the two signature registers with the lag's zero test,
   into the trailing hart's commit point and its trigger register.
+* The trailing hart's commit point follows its late W record (the load-store unit's W response,
+  the pipeline's retire, the record's checks and the log position compare); it reaches the
+  leading hart's held-store queue through a register of the pair (section Commit points, held
+  stores and the common checkpoint), so no path runs from the W record into the close of the
+  leading hart's queue in one cycle.
 
 Microarchitecture
 =================

@@ -10,8 +10,10 @@
 // leading hart's rollback record, redirect and CSR load; status.
 // Latency: a W record of the leading hart is in its queue two cycles later; a check in M acts in
 // the next cycle (W); a mismatch in W cycle w is a trigger in w (the caller's W stage) and an
-// event offered from w + 1. Handshakes: ev_valid_o/ev_take_i and l_rec_req_o/l_rec_take_i hold
-// their payload until taken; queue pushes and pops as idscp_rcv_rtmq.
+// event offered from w + 1; a commit point of the trailing hart closes the leading hart's
+// compared held stores in the next cycle (lead_bnd_o). Handshakes: ev_valid_o/ev_take_i and
+// l_rec_req_o/l_rec_take_i hold their payload until taken; queue pushes and pops as
+// idscp_rcv_rtmq.
 `include "idscp_assert.svh"
 
 module idscp_rcv_pair #(
@@ -52,8 +54,10 @@ module idscp_rcv_pair #(
     output logic                                l_stall_o,
     output logic                                t_stall_o,
     output logic                                l_pair_busy_o,
-    // Trailing hart's unit: a held store compared, the pair's triggers wait
+    // Leading hart's held stores: one compared; the trailing hart's commit point of the previous
+    // cycle (closes the compared ones). Trailing hart's unit: the pair's triggers wait.
     output logic                                lead_cmp_o,
+    output logic                                lead_bnd_o,
     output logic                                hold_trig_o,
     // Trailing hart's unit: the pair's commit point after the W record (or at the current point
     // when caught up), before the W record (interval mark), after an access performed after
@@ -357,6 +361,22 @@ module idscp_rcv_pair #(
   // The trailing hart compares one of the leading hart's held stores.
   assign lead_cmp_o = scq_pop && !clear;
 
+  // The trailing hart's commit point reaches the leading hart's held-store queue one cycle later
+  // (the point follows the late W record; the queue's close logic then starts from this flop).
+  // A commit point always commits: no pair reset drops it (the queue keeps the entries that it
+  // closes in a discard of the same cycle).
+  logic lead_bnd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_bnd_q <= 1'b0;
+    end else begin
+      lead_bnd_q <= on_i && t_info_i.bnd;
+    end
+  end
+
+  assign lead_bnd_o = lead_bnd_q;
+
   // ------------------------------------------------------------------ checks in M
   logic m_here;
   rtm_wflag_t wflag_d;
@@ -623,7 +643,7 @@ module idscp_rcv_pair #(
   end
 
   logic unused;
-  assign unused = ^{l_info_i, t_info_i.bnd, t_info_i.started};
+  assign unused = ^{l_info_i, t_info_i.started};
 
   // In step: both harts started after the last pair reset and the trailing hart had nothing in
   // flight at the lag of 0 (assertions only: a restart of one hart alone leaves the pair out

@@ -6,10 +6,13 @@
 // open entries (rollback, restart, escalation). The M-stage load lookup compares the load's
 // doubleword and bytes with every valid entry (one compare level, no search over a RAM).
 // Leading hart of a redundant pair (Cfg.rtm): the trailing hart compares the open entries in
-// order (cmp_i, one per cycle), and lead_bnd_i closes the compared ones only (with a compare of
-// its own cycle); bnd_i is then never raised.
-// Latency: a pushed entry can be released in the next cycle after its commit point; the lookup
-// is combinational from the entry flops and the load's address.
+// order (cmp_i, one per cycle), and lead_bnd_i, the trailing hart's commit point of the previous
+// cycle (a register of the pair), closes the entries compared before its own cycle (a compare of
+// its cycle belongs to the next interval); a discard in that cycle keeps the entries it closes.
+// bnd_i is then never raised.
+// Latency: a pushed entry can be released in the next cycle after its commit point (after
+// lead_bnd_i, two cycles after the trailing hart's); the lookup is combinational from the entry
+// flops and the load's address.
 `include "idscp_assert.svh"
 
 module idscp_rcv_stq #(
@@ -24,10 +27,11 @@ module idscp_rcv_stq #(
     input  logic                                          push_i,
     input  idscp_cmp_pkg::rcv_st_t                        push_st_i,
     // Commit point (closes the open entries, the pushed one included) and discard of the open
-    // entries (not in the same cycle as a push)
+    // entries that no commit point closes (not in the same cycle as a push)
     input  logic                                          bnd_i,
     input  logic                                          discard_i,
-    // Leading hart of a redundant pair: an open entry compared, the compared entries closed
+    // Leading hart of a redundant pair: an open entry compared, the entries compared before
+    // this cycle closed
     input  logic                                          cmp_i,
     input  logic                                          lead_bnd_i,
     // Release to the store buffer
@@ -69,9 +73,10 @@ module idscp_rcv_stq #(
 
   // ------------------------------------------------------------------ compared entries
   // The open entries are the open_cnt youngest; the compared ones are the oldest of them. A
-  // leading commit point closes the compared entries, counting a compare of its own cycle.
+  // leading commit point closes the entries compared before its cycle (from the count flops
+  // only: the compare of this cycle arrives late and counts for the next interval).
   assign first_open = tail_q - idx_t'(open_cnt_q);
-  assign close_cnt  = lead_bnd_i ? (cmp_cnt_q + CntW'(cmp_i)) : '0;
+  assign close_cnt  = lead_bnd_i ? cmp_cnt_q : '0;
   for (genvar i = 0; i < Entries; i++) begin : g_close
     idx_t rel;
     assign rel = idx_t'(i) - first_open;
@@ -108,7 +113,12 @@ module idscp_rcv_stq #(
   endfunction
 
   // ------------------------------------------------------------------ registers
-  assign tail_after_discard = tail_q - idx_t'(open_cnt_q);
+  // A discard drops the open entries that are not closed in its cycle.
+  logic [CntW-1:0] drop_cnt;
+  logic [Entries-1:0] rel_mask;
+  assign rel_mask = rel_fire ? (Entries'(1) << head_q) : '0;
+  assign drop_cnt = open_cnt_q - close_cnt;
+  assign tail_after_discard = tail_q - idx_t'(drop_cnt);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,10 +131,10 @@ module idscp_rcv_stq #(
       cmp_cnt_q <= '0;
     end else begin
       if (discard_i) begin
-        valid_q <= (valid_q & ~open_q) & ~(rel_fire ? (Entries'(1) << head_q) : '0);
+        valid_q <= valid_q & ~(open_q & ~close_mask) & ~rel_mask;
         open_q <= '0;
         tail_q <= tail_after_discard;
-        used_q <= used_q - CntW'(open_cnt_q) - CntW'(rel_fire);
+        used_q <= used_q - drop_cnt - CntW'(rel_fire);
         open_cnt_q <= '0;
         cmp_cnt_q <= '0;
       end else begin
@@ -137,7 +147,7 @@ module idscp_rcv_stq #(
         end
         open_q <= bnd_i ? '0 : ((open_q & ~close_mask) | (push_i ? (Entries'(1) << tail_q) : '0));
         open_cnt_q <= bnd_i ? '0 : (open_cnt_q - close_cnt + CntW'(push_i));
-        cmp_cnt_q <= lead_bnd_i ? '0 : (cmp_cnt_q + CntW'(cmp_i));
+        cmp_cnt_q <= (lead_bnd_i ? '0 : cmp_cnt_q) + CntW'(cmp_i);
         used_q <= used_q + CntW'(push_i) - CntW'(rel_fire);
       end
       if (rel_fire) begin

@@ -299,6 +299,7 @@ module idscp_rcv_top #(
     logic [P-1:0] p_t_stall;
     logic [P-1:0] p_l_busy;
     logic [P-1:0] p_lead_cmp;
+    logic [P-1:0] p_lead_bnd;
     logic [P-1:0] p_hold;
     logic [P-1:0] p_l_rec_req;
     retire_t [P-1:0] p_l_rec;
@@ -351,6 +352,7 @@ module idscp_rcv_top #(
           .t_stall_o      (p_t_stall[p]),
           .l_pair_busy_o  (p_l_busy[p]),
           .lead_cmp_o     (p_lead_cmp[p]),
+          .lead_bnd_o     (p_lead_bnd[p]),
           .hold_trig_o    (p_hold[p]),
           .pair_bnd_o     (p_pair_bnd[p]),
           .pair_pre_o     (p_pair_pre[p]),
@@ -423,7 +425,7 @@ module idscp_rcv_top #(
           u_pair_pre[2*p+1] = p_pair_pre[p];
           u_pair_perf[2*p+1] = p_pair_perf[p];
           u_lead[2*p] = 1'b1;
-          u_lead_bnd[2*p] = info[2*p+1].bnd;
+          u_lead_bnd[2*p] = p_lead_bnd[p];
           u_lead_cmp[2*p] = p_lead_cmp[p];
           // Not in a push cycle (the quiesce of a restart discards again in the next cycle).
           u_lead_discard[2*p] = info[2*p+1].discard ||
