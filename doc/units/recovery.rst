@@ -216,9 +216,12 @@ restart input: no completion follows, late responses complete nothing, released 
 The sleep state and the park clear; the hart's LR/SC reservation is cleared. The kill waits only
 in two cases:
 
-* while the hart is parked and its interval before the park has committed (the parked access may
-  already be performed): the trigger waits for the completion, which retires and ends its
-  interval; the rollback then goes to the checkpoint after the access. The unit sets no time
+* while the hart is parked and its interval before the park had committed in a cycle before
+  (the parked access may already be performed): the trigger waits for the completion, which
+  retires and ends its interval; the rollback then goes to the checkpoint after the access. In
+  the first cycle in which the commit before the park has ended the kill is taken: the
+  load-store unit takes the kill on its restart input in that cycle, which holds the parked
+  request back before its issue, so the access is performed only after the rollback. The unit sets no time
   limit on this wait: it lasts as long as the parked access, exactly as long as the hart would
   wait without the recovery unit. An AXI access (uncached, device, AMO, LR, SC) ends at the
   latest by the AXI manager's response time-out (register TIMEOUT, AXI manager chapter), whose
@@ -619,7 +622,11 @@ stores.
   with the commit, none after it).
 * The leading hart's busy flag (section Held stores and the store buffer) is also high while the
   pair is not caught up: while the lag is not 0 or the trailing hart's open interval is not
-  empty. A FENCE with stores, and every access that the leading hart's load-store unit performs
+  empty, except while the leading hart quiesces for a restart (this term follows the run
+  controller's quiesce request one cycle late: it falls one cycle after the request rises and
+  rises one cycle after the request falls, the cycle after the restart pulse, in which the
+  restarted hart has nothing in flight). A FENCE with stores, and every access that the leading
+  hart's load-store unit performs
   only after commit (uncached and device accesses, register bus, fast page, AMO, LR, SC,
   FENCE.I), therefore waits until the trailing hart has retired every record before it and the
   commit point there has released the held stores before it. The access is then performed once,
@@ -677,9 +684,10 @@ the debugger, not started, or in a rollback already) stops the leading hart as t
 of a hart with checkpointing disabled. While the LVQ holds an ACCESS entry with the performed
 flag, a trigger other than a mismatch or a parity error of the trailing hart waits (the trailing
 hart retires the records up to that entry, at most the lag, and declares the commit point after
-it), and so does such a trigger while the leading hart is parked with its busy flag low (its
-access may be performed: the trigger waits for the completion, as in section Rollback); so an
-access performed after commit is not performed again. The leading hart is not issued while a
+it), and so does such a trigger once the leading hart has been parked with its busy flag low
+in a cycle before (its access may be performed: the trigger waits for the completion, as in
+section Rollback; in the first such cycle the pair's kill holds the parked request back before
+its issue); so an access performed after commit is not performed again. The leading hart is not issued while a
 trigger of the pair is pending.
 
 * Kill: in the cycle k after the trigger, both harts are killed as section Rollback describes
@@ -804,6 +812,11 @@ Timing
   leading hart's held-store queue through a register of the pair (section Commit points, held
   stores and the common checkpoint), so no path runs from the W record into the close of the
   leading hart's queue in one cycle.
+* The trigger hold is a register of the pair, written with the hold of the next cycle (the next
+  values of its terms: the performed entries in the LVQ and its push register, the leading
+  hart's park with its busy flag low, the trailing hart's blocked W instruction); the trailing
+  hart's kill is an AND of flops. The leading hart's busy term of the pair (lag and open
+  interval) takes the run controller's quiesce request from a register.
 
 Microarchitecture
 =================
@@ -836,6 +849,13 @@ RAM, decodes and drives the register file's write port from a register. The held
 takes the M-stage load address from the D-cache's M register: one 29-bit equality and one 8-bit
 byte-enable AND per entry, an OR over the entries, a select by hart, into the store buffer's
 overlap output. No loop runs over the log or the held stores in one cycle.
+
+The outputs into the pipeline's hart control and the load-store unit are flops or a few gates
+after flops, and no input of the run controller enters them: the kill is an AND of flops (the
+pending trigger, the unit state, the hart's debug-halt flag, the performed flag and, in a pair,
+the trigger hold register; a restart pulse kills the hart by itself and takes priority in the
+unit), the busy flag an OR of the commit state, the held-store count, the rollback state and the
+kill.
 
 Assertions: log and held-store occupancy never exceed their size; a commit and a rollback
 restore never overlap; held stores are released in order (the released entry is the oldest);

@@ -209,7 +209,6 @@ module idscp_rcv_hart #(
   logic trig_in;
   rcv_trig_e trig_in_code;
   logic can_take;
-  logic performed;
   logic kill;
 
   assign can_take = active_q && started_q && (state_q == RCV_RUN) && !halted_i && !restart_i;
@@ -235,10 +234,15 @@ module idscp_rcv_hart #(
     end
   end
 
-  // A parked access may be performed once the interval before it has committed: the kill then
-  // waits for its completion to retire (which ends its interval).
-  assign performed = performed_q || (parked_i && !commit_busy);
-  assign kill = trig_q && can_take && !performed && !hold_trig_i;
+  // The kill is an AND of flops: trigger, unit state, debug halt, parked access and the pair's
+  // trigger hold. A parked access may be performed from the first cycle in which the interval
+  // before it has committed: from the cycle after that one (performed_q) the kill waits for its
+  // completion to retire (which ends its interval); a kill in that first cycle cancels the
+  // parked request before the load-store unit issues it (the unit takes the kill on its restart
+  // input in the same cycle). A restart pulse kills the hart without this term (the caller ORs
+  // it into every kill) and takes priority over the kill in the unit's state.
+  assign kill = trig_q && active_q && started_q && (state_q == RCV_RUN) && !halted_i &&
+                !performed_q && !hold_trig_i;
   assign kill_o = kill;
   assign hold_halt_o = trig_q || trig_in || (state_q != RCV_RUN);
 
@@ -262,7 +266,9 @@ module idscp_rcv_hart #(
   assign st_free = StCntW'(StEntries) - st_used;
   assign interval = (interval_i > RcvIntervalW'(MaxInterval)) ? RcvIntervalW'(MaxInterval) :
                     interval_i;
-  assign open_nonempty = (open_rec_q != '0) || rec_i || (log_tail_next != log_bnd_q) ||
+  // The open log entries are tail - bnd (at most LogEntries, below the wrap of the pointers), so
+  // the late log write of this cycle enters as one OR term after the pointer compare.
+  assign open_nonempty = (open_rec_q != '0) || rec_i || (log_tail_q != log_bnd_q) || log_push ||
                          (st_open != '0) || st_push_i;
 
   // Conditional points need no pending trigger (a pending trigger kills the hart instead).
@@ -552,7 +558,11 @@ module idscp_rcv_hart #(
             trig_code_q <= TRIG_NONE;
           end
         end
-        if (parked_i && !commit_busy) begin
+        // A kill cancels the parked request (also one that it finds in its first cycle after
+        // the commit, which the load-store unit has not issued).
+        if (kill) begin
+          performed_q <= 1'b0;
+        end else if (parked_i && !commit_busy) begin
           performed_q <= 1'b1;
         end else if (rec_i) begin
           performed_q <= 1'b0;

@@ -11,7 +11,8 @@
 // Latency: a W record of the leading hart is in its queue two cycles later; a check in M acts in
 // the next cycle (W); a mismatch in W cycle w is a trigger in w (the caller's W stage) and an
 // event offered from w + 1; a commit point of the trailing hart closes the leading hart's
-// compared held stores in the next cycle (lead_bnd_o). Handshakes: ev_valid_o/ev_take_i and
+// compared held stores in the next cycle (lead_bnd_o); the trigger hold and the leading hart's
+// busy term are flops and a few gates. Handshakes: ev_valid_o/ev_take_i and
 // l_rec_req_o/l_rec_take_i hold their payload until taken; queue pushes and pops as
 // idscp_rcv_rtmq.
 `include "idscp_assert.svh"
@@ -486,48 +487,86 @@ module idscp_rcv_pair #(
   assign pair_perf_o = t_rec && wflag_q.bnd && wflag_q.perf;
   assign cu_mis_o = cu_mis;
   // The leading hart's accesses after commit wait until the trailing hart has caught up and
-  // declared the commit point there; not while the leading hart quiesces for its restart.
-  assign l_pair_busy_o = on_i && !l_quiesce_req_i && ((lag_q != '0) || t_info_i.open);
+  // declared the commit point there; not while the leading hart quiesces for its restart. The
+  // quiesce request of the run controller is taken from a register: the term falls one cycle
+  // after the request rises (a longer wait), and stays low in the cycle after the request falls,
+  // the cycle after the restart pulse, in which the restarted hart has nothing in flight.
+  logic l_qreq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l_qreq_q <= 1'b0;
+    end else begin
+      l_qreq_q <= l_quiesce_req_i;
+    end
+  end
+
+  assign l_pair_busy_o = on_i && !l_qreq_q && ((lag_q != '0) || t_info_i.open);
 
   // ------------------------------------------------------------------ trigger hold
   // While the leading hart may have performed an access after commit that the trailing hart has
   // not retired, a trigger waits (not when the trailing hart's own W instruction is blocked).
+  // The hold is a register whose input is the hold of the next cycle, from the next state of its
+  // terms: the trailing hart's kill is an AND of flops. An access that the load-store unit may
+  // issue in this cycle (the leading hart parked with its busy flag low) holds from the next
+  // cycle on (l_perf_q); a kill in this cycle cancels it before its issue.
   logic [LvqCntW-1:0] perf_cnt_q;
+  logic [LvqCntW-1:0] perf_cnt_d;
   logic l_perf_q;
+  logic l_perf_d;
   logic t_blocked_q;
+  logic t_blocked_d;
+  logic hold_q;
+  logic hold_d;
   logic lvq_pop_perf;
 
-  assign lvq_pop_perf = lvq_pop && wflag_q.perf;
+  logic lvq_push_perf;
+  logic hold_now;
+
+  assign lvq_pop_perf  = lvq_pop && wflag_q.perf;
+  assign lvq_push_perf = lvq_push_q && lvq_push_ent_q.cpl;
+
+  always_comb begin
+    if (clear) begin
+      perf_cnt_d = '0;
+    end else begin
+      perf_cnt_d = perf_cnt_q + LvqCntW'(lvq_push_perf) - LvqCntW'(lvq_pop_perf);
+    end
+    // The pair's kill cancels the leading hart's parked request (kill_o follows the trailing
+    // hart's).
+    l_perf_d = l_perf_q;
+    if (clear || l_rec || t_kill_i) begin
+      l_perf_d = 1'b0;
+    end else if (on_i && l_parked_i && !l_busy_i) begin
+      l_perf_d = 1'b1;
+    end
+    t_blocked_d = t_blocked_q;
+    if (restart_i[1] || t_kill_i) begin
+      t_blocked_d = 1'b0;
+    end else if (on_i && (t_mis_take_i || t_perr_i)) begin
+      t_blocked_d = 1'b1;
+    end
+  end
+
+  // The next cycle's push register: a performed access entry of this cycle's leading record.
+  assign hold_d = (on_i ^ ctrl_chg_i) && !t_blocked_d &&
+                  ((perf_cnt_d != '0) || (lvq_push_d && !clear && lvq_ent_d.cpl) || l_perf_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_cnt_q <= '0;
       l_perf_q <= 1'b0;
       t_blocked_q <= 1'b0;
+      hold_q <= 1'b0;
     end else begin
-      if (clear) begin
-        perf_cnt_q <= '0;
-      end else begin
-        perf_cnt_q <= perf_cnt_q + LvqCntW'(lvq_push_q && lvq_push_ent_q.cpl) -
-                      LvqCntW'(lvq_pop_perf);
-      end
-      if (clear || l_rec) begin
-        l_perf_q <= 1'b0;
-      end else if (on_i && l_parked_i && !l_busy_i) begin
-        l_perf_q <= 1'b1;
-      end
-      if (restart_i[1] || t_kill_i) begin
-        t_blocked_q <= 1'b0;
-      end else if (on_i && (t_mis_take_i || t_perr_i)) begin
-        t_blocked_q <= 1'b1;
-      end
+      perf_cnt_q <= perf_cnt_d;
+      l_perf_q <= l_perf_d;
+      t_blocked_q <= t_blocked_d;
+      hold_q <= hold_d;
     end
   end
 
-  // From flops and the leading hart's park state only: the trailing hart's kill depends on it.
-  assign hold_trig_o = on_i && !t_blocked_q &&
-                       ((perf_cnt_q != '0) || (lvq_push_q && lvq_push_ent_q.cpl) || l_perf_q ||
-                        (l_parked_i && !l_busy_i));
+  assign hold_trig_o = hold_q;
 
   // ------------------------------------------------------------------ leading hart's rollback
   // D_L: the trailing hart's records since the common checkpoint plus the lag, at the kill.
@@ -677,6 +716,9 @@ module idscp_rcv_pair #(
                 clk_i, rst_ni)
   // A commit point of the pair is either after or before the record.
   `IDSCP_ASSERT(a_one_point, !(wflag_q.bnd && wflag_q.pre), clk_i, rst_ni)
+  // The hold register equals the hold of its terms' flops.
+  assign hold_now = on_i && !t_blocked_q && ((perf_cnt_q != '0) || lvq_push_perf || l_perf_q);
+  `IDSCP_ASSERT(a_hold_reg, hold_q == hold_now, clk_i, rst_ni)
 
   `IDSCP_ASSERT_HANDSHAKE(a_ev_hs, ev_valid_o, ev_take_i, ev_o, clk_i, rst_ni)
   `IDSCP_ASSERT_HANDSHAKE(a_rec_hs, l_rec_req_o, l_rec_take_i, l_rec_o, clk_i, rst_ni)
