@@ -855,7 +855,9 @@ after flops, and no input of the run controller enters them: the kill is an AND 
 pending trigger, the unit state, the hart's debug-halt flag, the performed flag and, in a pair,
 the trigger hold register; a restart pulse kills the hart by itself and takes priority in the
 unit), the busy flag an OR of the commit state, the held-store count, the rollback state and the
-kill.
+kill. The pair bit of RTM_CTRL selects the leading hart's control outputs only; its restore data,
+redirect PC and rollback record are selected by the leading hart's own requests (its unit makes
+none in redundant mode, an assertion), so the bit's flop drives few loads.
 
 Assertions: log and held-store occupancy never exceed their size; a commit and a rollback
 restore never overlap; held stores are released in order (the released entry is the oldest);

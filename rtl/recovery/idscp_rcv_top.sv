@@ -436,7 +436,10 @@ module idscp_rcv_top #(
     end
 
     // Outputs: the leading hart of a pair in redundant mode follows the trailing hart's kill,
-    // restore writes, stop and redirect, with its own record.
+    // restore writes, stop and redirect, with its own record. The pair bit selects the control
+    // bits only; the restore data, the redirect PC and the record are selected by the leading
+    // hart's own request (its unit requests none in redundant mode, an assertion below), so that
+    // the pair bit's flop drives few loads.
     always_comb begin
       busy_o = u_busy;
       stall_o = u_stall;
@@ -457,6 +460,16 @@ module idscp_rcv_top #(
       pop_hold_o = '0;
       perr_ok_o = active_o;
       for (int unsigned p = 0; p < P; p++) begin
+        if (!u_rf_we[2*p]) begin
+          rf_waddr_o[2*p] = u_rf_waddr[2*p+1];
+          rf_wdata_o[2*p] = u_rf_wdata[2*p+1];
+        end
+        if (!u_redir_req[2*p]) begin
+          redir_pc_o[2*p] = p_l_redir_pc[p];
+        end
+        if (!u_rec_req[2*p]) begin
+          rec[2*p] = p_l_rec[p];
+        end
         if (rtm_on[p]) begin
           busy_o[2*p] = p_l_busy_hold[p] || u_kill[2*p+1] || p_l_restoring[p];
           stall_o[2*p] = u_stall[2*p] || p_l_stall[p];
@@ -466,12 +479,8 @@ module idscp_rcv_top #(
           stop_o[2*p] = u_stop[2*p+1];
           hold_halt_o[2*p] = u_hold_halt[2*p+1] || p_l_restoring[p];
           rf_we_o[2*p] = u_rf_we[2*p+1];
-          rf_waddr_o[2*p] = u_rf_waddr[2*p+1];
-          rf_wdata_o[2*p] = u_rf_wdata[2*p+1];
           redir_req_o[2*p] = p_l_redir_req[p];
-          redir_pc_o[2*p] = p_l_redir_pc[p];
           rec_req[2*p] = p_l_rec_req[p];
-          rec[2*p] = p_l_rec[p];
           rtm_trail_o[2*p+1] = 1'b1;
           rtm_wflag_o[2*p+1] = p_wflag[p];
           csr_load_o[2*p] = p_l_csr_load[p];
@@ -479,6 +488,14 @@ module idscp_rcv_top #(
           perr_ok_o[2*p] = active_o[2*p] && info[2*p+1].can_take;
         end
       end
+    end
+
+    // The leading hart's unit takes no trigger in redundant mode: no restore write, redirect or
+    // record of its own (the data selects above rely on it).
+    for (genvar p = 0; p < P; p++) begin : g_lead_checks
+      `IDSCP_ASSERT(a_lead_no_own_rollback,
+                    rtm_on[p] |-> !(u_rf_we[2*p] || u_redir_req[2*p] || u_rec_req[2*p]), clk_i,
+                    rst_ni)
     end
   end else begin : g_no_rtm
     assign u_enable = enable;
