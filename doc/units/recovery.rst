@@ -216,22 +216,22 @@ restart input: no completion follows, late responses complete nothing, released 
 The sleep state and the park clear; the hart's LR/SC reservation is cleared. The kill waits only
 in two cases:
 
-* while the hart is parked and its interval before the park had committed in a cycle before
-  (the parked access may already be performed): the trigger waits for the completion, which
-  retires and ends its interval; the rollback then goes to the checkpoint after the access. In
-  the first cycle in which the commit before the park has ended the kill is taken: the
-  load-store unit takes the kill on its restart input in that cycle, which holds the parked
-  request back before its issue, so the access is performed only after the rollback. The unit sets no time
-  limit on this wait: it lasts as long as the parked access, exactly as long as the hart would
-  wait without the recovery unit. An AXI access (uncached, device, AMO, LR, SC) ends at the
-  latest by the AXI manager's response time-out (register TIMEOUT, AXI manager chapter), whose
-  error completion retires as a load or store/AMO access fault; a register-bus access ends with
-  the block's response (every accepted request is answered, register bus chapter); a context-queue
-  pop waiting on an empty queue ends with a word, the queue's abort (an error completion) or a
-  restart. With TIMEOUT = 0 an AXI access to a subordinate that never answers, and a pop of a
-  transfer that never delivers, wait until firmware restarts the hart through the run
-  controller (the restart cancels the parked access; its late answer is dropped by its epoch) or the watchdog's stage-2 expiry resets the core; a restart drops the pending
-  trigger;
+* while the hart is parked and its interval before the park had committed in a cycle before (the
+  parked access may already be performed): the trigger waits for the completion, which retires and
+  ends its interval; the rollback then goes to the checkpoint after the access. (In the first
+  cycle in which the commit before the park has ended the kill is taken: the load-store unit takes
+  the kill on its restart input in that cycle, which holds the parked request back before its
+  issue, so the access is performed only after the rollback.) The unit sets no time limit on this
+  wait: it lasts as long as the parked access, exactly as long as the hart would wait without the
+  recovery unit. An AXI access (uncached, device, AMO, LR, SC) ends at the latest by the AXI
+  manager's response time-out (register TIMEOUT, AXI manager chapter), whose error completion
+  retires as a load or store/AMO access fault; a register-bus access ends with the block's
+  response (every accepted request is answered, register bus chapter); a context-queue pop waiting
+  on an empty queue ends with a word, the queue's abort (an error completion) or a restart. With
+  TIMEOUT = 0 an AXI access to a subordinate that never answers, and a pop of a transfer that
+  never delivers, wait until firmware restarts the hart through the run controller (the restart
+  cancels the parked access; its late answer is dropped by its epoch) or the watchdog's stage-2
+  expiry resets the core; a restart drops the pending trigger;
 * while the hart is halted by the debugger (a trigger that was accepted in the cycle in which a
   W-stage debug entry halted the hart): the trigger waits for the resume (an unconditional
   commit point), and the rollback then goes to the resume's checkpoint. A pending trigger holds
@@ -687,8 +687,8 @@ hart retires the records up to that entry, at most the lag, and declares the com
 it), and so does such a trigger once the leading hart has been parked with its busy flag low
 in a cycle before (its access may be performed: the trigger waits for the completion, as in
 section Rollback; in the first such cycle the pair's kill holds the parked request back before
-its issue); so an access performed after commit is not performed again. The leading hart is not issued while a
-trigger of the pair is pending.
+its issue); so an access performed after commit is not performed again. The leading hart is not
+issued while a trigger of the pair is pending.
 
 * Kill: in the cycle k after the trigger, both harts are killed as section Rollback describes
   (for a mismatch detected at the trailing hart's W in cycle w, k = w + 1).
@@ -940,5 +940,32 @@ Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
   only their known-issue checks (``top_cg_rand``, ``top_trace_ram_drop``; README, Known
   issues).
 * Not run: a directed kind 6 at each of its two compares (an entry's, the caught-up point's),
-  the compares of a CSR write's data and of a mark's PC and class, the behaviours that the test
-  plan lists as not covered, and a synthesis or timing run of the pair logic.
+  the compares of a CSR write's data and of a mark's PC and class, and the behaviours that the
+  test plan lists as not covered.
+
+Timing (server-main, the revision with the kill and the trigger hold from flops and the
+registered commit point of the pair; section Microarchitecture):
+
+* ``make synth SYNTH_TOP=idscp_cmp_core`` (the compute core, ports at 30 % budgets, before
+  placement): worst register-to-register slack 225 ps, in the front end's fetch buffer (-235 ps
+  through the recovery unit on the revision before); the worst path through the recovery unit,
+  any start and end, 362 ps (the pair bit's flop through
+  the leading hart's restore flag and the hart control into the front end's PC), the worst into
+  a flop of the unit 371 ps; no path through the unit under 250 ps (on the revision before
+  23,680 endpoints under 400 ps, the worst -913 ps from the run controller's restart input).
+  The path of the complex from the run controller's hart state into the leading hart's
+  held-store queue no longer exists as one cycle: no input of the run controller reaches the
+  kill or the busy flag, and the queue takes the trailing hart's commit point from a register.
+  Not run: the complex's synthesis (``make synth``) and a layout.
+* ``rcv_stq``: the held-store queue against a model of its rules (own and leading commit
+  points, the registered point with a compare and a discard in its cycle, release order,
+  lookup); it fails on the queue of the revision before (the same-cycle compare closed, the
+  closed entries discarded).
+* ``make lint`` and ``make elab`` pass. These tests pass with the figures of the revision
+  before: the nine ``top_rtm_*`` tests (``top_rtm_base``: 7,319 commit points of hart 2, 8.7
+  records per interval, IPC 0.250; ``top_rtm_mismatch``: each rollback record 3 and 2 cycles
+  after the mismatch event), the eleven ``top_rcv_*`` tests (``top_rcv_rc4``: restore 36 cycles
+  every time, pulse to record mean 7.9 and max 23, record to first retire min 43, mean 44.1,
+  max 50 cycles), ``top_ipc4`` (1.000 with checkpointing), ``top_ipc``, ``top_emu``,
+  ``top_fw_kill``, ``top_rand_mt``, ``cmp_directed`` and ``cmp_random`` (the last four also in
+  bring-up).
