@@ -1850,6 +1850,18 @@ bringup-min). Before these changes ``top_fw_kill`` failed in server-main on the 
 (a rollback instead of the stop: records after the resume, the recovery unit's event), which
 shows that the cases above depend on RCV_ENABLE.
 
+Unit test ``rcv_stq`` (``dv/unit/rcv_stq``, server-main): the held-store queue of one hart
+(recovery chapter, Held stores and the store buffer; Redundant-thread mode, Commit points, held
+stores and the common checkpoint) against the bench's own model of its rules, every cycle for
+40,000 cycles of random pushes, compares, commit points, discards and release back-pressure: the
+oldest entry released only when closed, with its data; an own commit point closes every open
+entry, the one pushed in its cycle included; the pair's registered commit point closes the
+entries compared before its cycle, not one compared in its cycle; a discard keeps what a commit
+point of its cycle closes; the M-stage lookup reports an overlap exactly when an entry holds a
+common byte of the load's doubleword. The test fails when a rule's case was never made. It
+passes at this revision and failed on the queue of the revision before the registered commit
+point (the recovery chapter's Verification status).
+
 Write-back D-cache (wb_dcache)
 ------------------------------
 

@@ -910,18 +910,19 @@ chapter, apart from the design; all ten pass on the revision before the redundan
   and done words are right. A run with a ROLLBACK every 120 cycles escalated, as specified, on
   the third: the hart had retired nothing since the rollback before, so the command was a
   second rollback to one checkpoint.
-* Not run by any test: escalation by a double-bit error of a log entry or checkpoint word, the
-  corrected single-bit events of the log and the checkpoint file (no stimulus reaches the two
-  RAMs), an upset of a CSR flop (not protected, section State per hart), a synthesis or timing
-  run of the unit.
+* ``top_rcv_ecc`` (test plan): single-bit and double-bit errors of log entries and checkpoint
+  words, written into the two RAMs through the bench's back door: the corrected events, the
+  restored registers and the escalations pass.
+* Not run by any test: an upset of a CSR flop (not protected, section State per hart).
 
 Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
 
 * ``make lint`` and ``make elab`` pass.
 * The tests of the test plan's section Redundant-thread mode, written from this chapter apart
-  from the design: all nine pass (``top_rtm_smoke``, ``top_rtm_base``, ``top_rtm_other_writer``,
+  from the design: all eleven pass (``top_rtm_smoke``, ``top_rtm_base``, ``top_rtm_other_writer``,
   ``top_rtm_atomic``, ``top_rtm_mismatch``, ``top_rtm_csr_mismatch``, ``top_rtm_irq``,
-  ``top_rtm_slack``, ``top_rtm_ctrl``; the test plan gives their figures). Among them: every
+  ``top_rtm_slack``, ``top_rtm_ctrl``, ``top_rtm_rollback``, ``top_rtm_csr_data``; the test plan
+  gives their figures). Among them: every
   record of each trailing hart equal to its leading hart's and to Spike, every store once over
   AXI; mismatches of kinds 1, 2, 4, 5 and 6 with the pair's rollback records at the common
   checkpoint, the re-executions right (``top_rtm_mismatch``: the count-down's wrong register
@@ -936,9 +937,7 @@ Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
   their rollback records and the pair's 18,330 records agreed with each other and Spike.
 * The existing tests with the mode's logic in server-main (no pair in the mode): every other
   server-main top-level test (among them the eleven ``top_rcv_*`` tests and the fault-injection
-  samples ``top_seu_*``) and the compute pipeline's unit tests pass, but for the two that fail
-  only their known-issue checks (``top_cg_rand``, ``top_trace_ram_drop``; README, Known
-  issues).
+  samples ``top_seu_*``) and the compute pipeline's unit tests pass.
 * Not run: a directed kind 6 at each of its two compares (an entry's, the caught-up point's),
   the compares of a CSR write's data and of a mark's PC and class, and the behaviours that the
   test plan lists as not covered.

@@ -733,15 +733,9 @@ corruption of the release.
   before): in bringup-min the absent BLK_MBIST block's queues are built too, and their
   triplicated registers carry keep attributes; whether synthesis removes them (their inputs are
   constant) was not measured.
-- Redundant-thread mode (server-main): the nine tests `top_rtm_smoke`, `top_rtm_base`,
-  `top_rtm_other_writer`, `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`,
-  `top_rtm_irq`, `top_rtm_slack` and `top_rtm_ctrl` pass (test plan, section Redundant-thread
-  mode, with the runs). With the mode's logic in server-main every other server-main top-level
-  test passes but the two of known issues that fail their marked checks (`top_cg_rand`,
-  `top_trace_ram_drop`), and so do the compute pipeline's server-main unit tests (`cmp_*`) and
-  the fault-injection samples (`top_seu_*`); the bring-up tests have not run with this
-  revision's RTL (bring-up has no recovery unit, and the new terms of the compute pipeline are
-  generated only with `Cfg.rtm`). By design: a mismatch on an
+- Redundant-thread mode (server-main): the mode's tests are listed above (test plan, section
+  Redundant-thread mode, with the runs); the bring-up configuration has no recovery unit, and
+  the new terms of the compute pipeline are generated only with `Cfg.rtm`. By design: a mismatch on an
   access that the leading hart performed after commit (and a parity error of the trailing hart
   before it retires that access) re-executes the access; a restart of one hart of a pair
   alone, and an abstract register or CSR write of the debugger to one hart, leave the pair out
