@@ -482,8 +482,9 @@ before placement is the same as no latency):
 | `idscp_top` (the complex, 70 SRAM macros) with Zba, Zbb, Zbc, Zbs, AXI exclusives and the instruction trace | 562,115 | 270.42 | 270.42 | 64afd97 (before the recovery unit, the performance monitors, the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks; not re-measured) | `make synth` |
 | `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 868,236 | -139,667.66 (the synchronized core reset, not buffered before placement, as data into 14 clock-gate enables; below) | -244.30 (120 failing endpoints; below) | 897ca17 (this revision's RTL) | `make synth` |
 | `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | 337adc3 (since then: the retire record's trace fields, the halt cause of a halt with writeback empty; not re-measured) | `make synth SYNTH_TOP=idscp_cc_core` |
-| `idscp_cc_core` with the performance monitors (counters triplicated) | 67,542 | 269.01 | 422.27 | 2b80111 (the control core's RTL as in this revision) | `make synth SYNTH_TOP=idscp_cc_core` |
-| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | this revision's D-cache files (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_cc_core` with the performance monitors (counters triplicated) | 67,309 | 466.84 | 624.26 | e826c48 (the control core's RTL as in this revision; 269.01 / 422.27 at 2b80111, before the CSR write from writeback's first-cycle term) | `make synth SYNTH_TOP=idscp_cc_core` |
+| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | before the write-back D-cache (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_dc_top` with the write-back D-cache, the memory self-test collars and the W-stage beat completion | 193,756 | 262.52 | 305.58 | this revision's D-cache files (D-cache chapter, Status) | `make synth SYNTH_TOP=idscp_dc_top` |
 | `idscp_cp_top` (compute pipeline with Zba, Zbb, Zbc, Zbs) | 80,969 | 77.10 | 582.27 | the Zb branch, before the retire record's trace fields | `make synth SYNTH_TOP=idscp_cp_top` |
 | `idscp_cp_top` with the recovery unit and the performance monitors | 226,316 | -51.50 (the fetch-buffer loop, below) | 530.20 | 84fe741 (before the clock gating and the redundant-thread hooks; not re-measured) | `make synth SYNTH_TOP=idscp_cp_top` |
 | `idscp_trace_top` (instruction trace, five encoders, 8 KB trace RAM, 8 SRAM macros) | 45,825 | 288.56 | 1,351.64 | this revision's trace files | `make synth SYNTH_TOP=idscp_trace_top` |
@@ -818,11 +819,12 @@ corruption of the release.
   -139,667.66 ps; synthesis table). One synthesis run; not mended. The previous complex figure,
   270.42 ps at 64afd97, was before the recovery unit, the performance monitors, the write-back
   D-cache, the memory self-test, the clock gating and the redundant-thread mode.
-- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`, with the performance monitors):
-  269.01 ps of worst slack (a debug-request input through writeback's completion into the
-  mcycle select), 422.27 ps register to register (a PMP address register through the same
-  completion); 219.40 ps register to register before the counters took their increment by a
-  late select (revision 84fe741); one synthesis run each, before placement.
+- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`, with the performance monitors,
+  revision e826c48, the control core's RTL as in this revision): 466.84 ps of worst slack (the
+  halt-request input through writeback's first-cycle decision into fetch's redirect register),
+  624.26 ps register to register; with its two TCM grant inputs at their arrival in the complex
+  (1,340 ps of input delay, a constraint made for the measurement only) 456.17 ps. One synthesis
+  run each, before placement (control-core chapter, timing).
 - Control core, second pipeline design (control-core chapter): JAL and backward branches are
   predecoded as each instruction enters the two-entry instruction buffer and redirected when it
   reaches the buffer's head, not as a 64-bit block enters the fetch queue (that point is at most
