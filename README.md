@@ -433,10 +433,10 @@ The customer's targets are at server-main.
 | 32-word context broadcast to 4 harts, configuration write to the last restart-PC fetch, the driver's `idscp_ctq_broadcast` and `idscp_ctq_restore`, worst of 16 placements (each routine at 0, 2, 4 and 6 bytes from an 8-byte boundary) | <= 200 cycles | 192 cycles (174 to 192) | `make test TESTS=top_ctq` |
 | Uncorrectable TCM word: RAM read to record valid / to control-core mip (ITCM, DTCM bank 0, bank 1) | <= 6 cycles | 4 / 5 cycles each | `make test TESTS=top_emu` |
 | Memory self-test run length (MBIST_STATUS.busy, polled over APB every few cycles): strap run (March C- and checkerboard, 15 operations per word of the 16,384-word DTCM bank) / debug-port March C- / checkerboard | chapter: 245,769 / 163,849 / 81,929 cycles | 245,769 / 163,848 / 81,930 cycles (within the polling interval) | `make test TESTS=top_mbist` |
-| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.98 (19 stall cycles in a 4,094-cycle window; missed, known issues) | `make test TESTS=top_stream` |
-| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.61 / 3.75 / 3.33 | `make test TESTS=top_stream` |
-| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.25 | `make test TESTS=top_stream` |
-| D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 512 entries in the 4-hart window) | `make test TESTS=top_stream` |
+| Streaming loads at 20-cycle AXI latency, 4 harts, straight-line loads, steady-state window, four MSHRs | >= 4 bytes/cycle | 3.995 (5 stall cycles in a 4,087-cycle window; missed, known issues) | `make test TESTS=top_stream` |
+| Same, 1 hart / unrolled loop 4 harts / unrolled loop 1 hart | - | 3.82 / 3.74 / 3.41 | `make test TESTS=top_stream` |
+| Same, 3 harts / 3 harts while hart 4 makes uncached loads and I-cache refills (one of each per about 110 cycles) | - | 3.55 / 3.35 | `make test TESTS=top_stream` |
+| D-cache MSHR entry life, allocation to free, at 20-cycle AXI latency | - | 28 cycles (1-hart window; 28 to 38, mean 28.0, over 511 entries in the 4-hart window) | `make test TESTS=top_stream` |
 | D-cache store updates per cycle, back-to-back acknowledges | - | 1.00 | `make test TESTS=dc_stupd` |
 | Fetch fairness at the ITCM: hart 4 looping in the ITCM beside a `j .` hart in the ITCM, two `j .` harts in the I-cache and the control core's ITCM polling, hart 4's records per 5,000-cycle window | no starvation | 1,240 to 1,251 (the test's bound 70) | `make test TESTS=top_itcm_fair` |
 | Fetch fairness at the I-cache lookup port: hart 4 looping in cached code beside a cached `j .` hart, an ITCM `j .` hart and a hart whose blocks all miss in one set, read beats spread by gaps, hart 4's records per 5,000-cycle window | no starvation | 1,897 to 1,955 (the test's bound 154) | `make test TESTS=top_ic_fair` |
@@ -446,7 +446,7 @@ The customer's targets are at server-main.
 | Restart behind an uncached load that is never answered (TIMEOUT 0 and 3,000): restart pulse to the new program's first access / longest gap between its records | - | 69 / 19 cycles (the test's bound 64) | `make test TESTS=top_restart_unc` |
 | AXI subordinate and APB transfers presented from the first `clk_core` edge C after `rst_core_ni` rises (BOOT_CTRL, MTIMECMP, ITCM and DTCM words, debug ID and SB_ADDR): first handshake, each answered once with its effect | - | edge C+3 | `make test TESTS=top_reset_ports` |
 | Control-core cycles (aims of the second pipeline design: load and dependent use <= 3, taken branch and JALR <= 4, JAL <= 3, MUL <= 10, DIV <= 35, replay <= 3 extra): ALU / TCM load / TCM word store / register store / taken forward branch / taken backward branch / JAL / JALR / mul, div (each checked against the control-core chapter's table) | - | 1 / 1 (3 with a dependent use) / 1 / 1 / 4 / 3 / 3 / 4 / 10, 34; a load pair with a single-bit error in each raw word 4, JAL with one in each fetch block 5 | `make test TESTS=cc_directed` |
-| Control-core replay: extra cycles of a record per isolated single-bit raw-word error (fetch or load), random programs, ideal responders | <= 3 | worst 2 (181 windows, 2,581 errors granted) | `make test TESTS=cc_replay_random` |
+| Control-core replay: extra cycles of a record per isolated single-bit raw-word error (fetch or load), random programs, ideal responders | <= 3 | worst 3 (182 windows, 2,046 raw-word errors granted) | `make test TESTS=cc_replay_random` |
 | Control-core debug halt latency around a replayed or faulting TCM load, ideal responders | - | worst 4 cycles (128 halts; the bench's bound 5) | `make test TESTS=cc_replay_redirect` |
 | Interrupt controller: input to meip / claim to next claim | - | 6 / 3 cycles | `make test TESTS=intc` |
 | Interrupt controller at the top level: T_THRESHOLD write to meip / claim to its response | - | 3 / 3 cycles | `make test TESTS=top_intc_thresh` |
@@ -482,8 +482,9 @@ before placement is the same as no latency):
 | `idscp_top` (the complex, 70 SRAM macros) with Zba, Zbb, Zbc, Zbs, AXI exclusives and the instruction trace | 562,115 | 270.42 | 270.42 | 64afd97 (before the recovery unit, the performance monitors, the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks; not re-measured) | `make synth` |
 | `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 868,236 | -139,667.66 (the synchronized core reset, not buffered before placement, as data into 14 clock-gate enables; below) | -244.30 (120 failing endpoints; below) | 897ca17 (this revision's RTL) | `make synth` |
 | `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | 337adc3 (since then: the retire record's trace fields, the halt cause of a halt with writeback empty; not re-measured) | `make synth SYNTH_TOP=idscp_cc_core` |
-| `idscp_cc_core` with the performance monitors (counters triplicated) | 67,542 | 269.01 | 422.27 | 2b80111 (the control core's RTL as in this revision) | `make synth SYNTH_TOP=idscp_cc_core` |
-| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | this revision's D-cache files (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_cc_core` with the performance monitors (counters triplicated) | 67,309 | 466.84 | 624.26 | e826c48 (the control core's RTL as in this revision; 269.01 / 422.27 at 2b80111, before the CSR write from writeback's first-cycle term) | `make synth SYNTH_TOP=idscp_cc_core` |
+| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | before the write-back D-cache (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_dc_top` with the write-back D-cache, the memory self-test collars and the W-stage beat completion | 193,756 | 262.52 | 305.58 | this revision's D-cache files (D-cache chapter, Status) | `make synth SYNTH_TOP=idscp_dc_top` |
 | `idscp_cp_top` (compute pipeline with Zba, Zbb, Zbc, Zbs) | 80,969 | 77.10 | 582.27 | the Zb branch, before the retire record's trace fields | `make synth SYNTH_TOP=idscp_cp_top` |
 | `idscp_cp_top` with the recovery unit and the performance monitors | 226,316 | -51.50 (the fetch-buffer loop, below) | 530.20 | 84fe741 (before the clock gating and the redundant-thread hooks; not re-measured) | `make synth SYNTH_TOP=idscp_cp_top` |
 | `idscp_trace_top` (instruction trace, five encoders, 8 KB trace RAM, 8 SRAM macros) | 45,825 | 288.56 | 1,351.64 | this revision's trace files | `make synth SYNTH_TOP=idscp_trace_top` |
@@ -570,7 +571,7 @@ parts. The runs are one at a time.
 | `idscp_dm_top` (debug module) | 8,527 | pass: 0 of 10,942 nets unrouted, 0 DRC | 116.99 / 20.25 | 268.11 / 5.08 | earlier clock model (flow files of 4388c43), checked with the present check |
 | `idscp_intc_top` (interrupt controller) | 11,252 | pass: 0 of 13,247 nets unrouted, 0 DRC | 521.79 / 61.29 | 910.15 / 27.27 | second layout from the clock tree on (placement of the first), present flow (the first, flow files of 3602fde, failed the present check) |
 | `idscp_axim_top` (AXI manager) | 14,307 | pass: 0 of 17,071 nets unrouted, 0 DRC | 66.91 / 24.38 | 225.56 / 1.15 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_tcm_top` (TCM subsystem) | 19,139 | FAIL: 0 of 20,395 nets unrouted, 0 DRC | -29.60 / 77.94 | 342.88 / 24.31 | second layout from the clock tree on (placement of the first), present flow (the first failed) |
+| `idscp_tcm_top` (TCM subsystem) | 19,139 | FAIL: 0 of 20,395 nets unrouted, 0 DRC | -29.60 / 77.94 | 342.88 / 24.31 | second layout from the clock tree on (placement of the first), present flow (the first failed; a third, whole, with a 40 ps repair margin: -37.15 ps, Known issues) |
 | `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 22,638 | pass: 0 of 24,876 nets unrouted, 0 DRC | 14.64 / 56.94 | 256.23 / 21.57 | present flow |
 | `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,057 nets unrouted, 0 DRC | 9.78 / 92.04 | 130.94 / 32.70 | present flow |
 | `idscp_rb_fabric` (register fabric with the private segment) | 28,735 | pass: 0 of 34,631 nets unrouted, 0 DRC | 467.06 / 100.87 | 653.70 / 41.34 | present flow |
@@ -627,8 +628,14 @@ corruption of the release.
 - Recovery unit, tests: the parity-stop cases of `cmp_directed`, `top_fw_kill` and `top_emu`
   test the stop on harts started with checkpointing disabled (their RCV_ENABLE bit cleared
   before the start); a parity error on a hart with checkpointing active rolls it back, which
-  `top_rcv_parity` tests. Not tested: the SECDED correction of the log and the checkpoint file
-  and the escalation by a double-bit error there. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
+  `top_rcv_parity` tests. `top_rcv_ecc` tests the SECDED correction of the log (at the commit)
+  and of the checkpoint file (at the restore) and the escalation by a double-bit error in each,
+  corrupting the RAM words through the bench's back door: the EMU's injection block has no
+  register for the log or the checkpoint file (a gap against the requirement that every
+  protected array has its own injection register), so firmware cannot test them. Its program
+  waits in WFIs, so it is compared with the reference model, not Spike. Not tested: a SECDED
+  error in a commit that a later commit point extends, or met while another hart's event waits
+  on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
 - Redundant-thread mode, design: the pair's checkpoint takes only register writes whose
   signatures agree, CSR writes are compared (address and data), and so are the PC and the
@@ -648,21 +655,26 @@ corruption of the release.
   same run 15.9), with the thread's IPC that of the harts alone (0.250).
 - Redundant-thread mode, tests (`top_rtm_smoke`, `top_rtm_base`, `top_rtm_other_writer`,
   `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`, `top_rtm_irq`, `top_rtm_slack`,
-  `top_rtm_ctrl`; `doc/testplan.rst`): they check a pair's one thread of work (records of both
-  harts against each other, the leading hart against the model and Spike from its start, every
-  store once over AXI, results), loads under another writer, AMO, LR and SC (success and
+  `top_rtm_ctrl`, `top_rtm_rollback`, `top_rtm_csr_data`; `doc/testplan.rst`): they check a
+  pair's one thread of work (records of both harts against each other, the leading hart
+  against the model and Spike from its start, every store once over AXI, results), loads under another writer, AMO, LR and SC (success and
   failure) in the DTCM and counter reads through the load value queue, interrupts, the slack
-  bounds under debug halts, the mismatch kinds 1, 2, 5 and 6 with the pair's rollback, the
-  register rules and the start, stop and restart protocol (a restart of the trailing hart alone
+  bounds under debug halts, the mismatch kinds 1, 2, 4 (a mark's PC), 5 (a CSR read's address
+  and a CSR write's data) and 6 with the pair's rollback, the pair's other rollback triggers
+  (ROLLBACK commands to either hart, register-file parity errors of either through the injection
+  block, the watchdog stage-1 time-out of either) and its escalation by a second trigger for one
+  checkpoint (a forced parity error) with the restart of both harts, the register rules and the
+  start, stop and restart protocol (a restart of the trailing hart alone
   leaves the pair unchecked until both harts are restarted together, as the chapter leaves its
   results undefined). Not covered: the mismatch kind 3 (interrupt point), which no program can
   provoke (the trailing hart issues instruction n only after the leading hart's record n, so an
   IRQ entry n is in the queue when a divide n first passes M, and the trailing hart takes the
-  interrupt there), the kind 4 (sequence) as an expected event, a directed kind 6 at each of its
-  two compares (the count-down of `top_rtm_mismatch` does not record whether an entry's compare
-  or the caught-up point's found it), the compares of a CSR write's data and of a mark's PC and
-  class, an escalation of a pair, the rollback triggers of a pair other than a mismatch
-  (ROLLBACK commands, parity errors, the watchdog), faults, context-queue pops, uncached loads
+  interrupt there), the kind 4 of any other cause than a mark's PC as an expected event, the
+  compare of a mark's class alone (two records of one PC are one instruction), a directed kind 6
+  at each of its two compares (the count-down of `top_rtm_mismatch` does not record whether an
+  entry's compare or the caught-up point's found it), an escalation of a pair by a double-bit
+  error, a restart through the context queue after an escalation, a parity error of a leading
+  hart whose trigger the trailing hart cannot take, faults, context-queue pops, uncached loads
   and atomics to external memory through the queue, mip read through the queue against Spike, a
   restart of the trailing hart after the leading hart's, and the latency from the trailing
   hart's W cycle to the kill or the mismatch event (no port shows that cycle; the tests report
@@ -722,15 +734,9 @@ corruption of the release.
   before): in bringup-min the absent BLK_MBIST block's queues are built too, and their
   triplicated registers carry keep attributes; whether synthesis removes them (their inputs are
   constant) was not measured.
-- Redundant-thread mode (server-main): the nine tests `top_rtm_smoke`, `top_rtm_base`,
-  `top_rtm_other_writer`, `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`,
-  `top_rtm_irq`, `top_rtm_slack` and `top_rtm_ctrl` pass (test plan, section Redundant-thread
-  mode, with the runs). With the mode's logic in server-main every other server-main top-level
-  test passes but the two of known issues that fail their marked checks (`top_cg_rand`,
-  `top_trace_ram_drop`), and so do the compute pipeline's server-main unit tests (`cmp_*`) and
-  the fault-injection samples (`top_seu_*`); the bring-up tests have not run with this
-  revision's RTL (bring-up has no recovery unit, and the new terms of the compute pipeline are
-  generated only with `Cfg.rtm`). By design: a mismatch on an
+- Redundant-thread mode (server-main): the mode's tests are listed above (test plan, section
+  Redundant-thread mode, with the runs); the bring-up configuration has no recovery unit, and
+  the new terms of the compute pipeline are generated only with `Cfg.rtm`. By design: a mismatch on an
   access that the leading hart performed after commit (and a parity error of the trailing hart
   before it retires that access) re-executes the access; a restart of one hart of a pair
   alone, and an abstract register or CSR write of the debugger to one hart, leave the pair out
@@ -780,13 +786,17 @@ corruption of the release.
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
 - Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
-  out at the release RTL; 16 pass the present check. The TCM subsystem misses after two layouts: WC setup -29.60 ps (the first layout -49.11
-  ps) at data pins of ITCM macros, on the path from the compute fetch port's request input
+  out at the release RTL; 16 pass the present check. The TCM subsystem misses after three
+  layouts; its best, the second, gives WC setup -29.60 ps (the first layout -49.11 ps) at data
+  pins of ITCM macros, on the path from the compute fetch port's request input
   (`cmpi_req_i`) through the port's tag compare, the ITCM arbiter and the SECDED encoder; the
   part's own clock tree reaches the macros about 66 ps before its mean register clock (about
   202 ps against 268 ps at WC), and the timing repair after global routing ended at -46.49 ps
-  there (129 cells resized, 42 buffers). Seven of the passing parts were
-  laid out with the earlier clock model and checked with the present one (layout table). The
+  there (129 cells resized, 42 buffers). A third layout, whole, at the same RTL and flow files
+  with the timing repair aiming at a 40 ps setup margin (the flow's `SETUP_SLACK_MARGIN`, not
+  kept in `syn/config.mk`), gave -37.15 ps WC setup at the output `inj_done_o[0]` (WC hold
+  77.18 ps, BC 338.90 / 26.32 ps, 0 of 20,413 nets unrouted, 0 DRC; 51 minutes). Seven of the
+  passing parts were laid out with the earlier clock model and checked with the present one (layout table). The
   layout is of the release 1.0 RTL, not of this revision's bring-up RTL (the next release's
   struct fields and ports, constant in bring-up, changed the parts' ports; no part was laid out
   or compared netlist to netlist again). The control core is laid out whole at 55,496 cells,
@@ -809,11 +819,12 @@ corruption of the release.
   -139,667.66 ps; synthesis table). One synthesis run; not mended. The previous complex figure,
   270.42 ps at 64afd97, was before the recovery unit, the performance monitors, the write-back
   D-cache, the memory self-test, the clock gating and the redundant-thread mode.
-- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`, with the performance monitors):
-  269.01 ps of worst slack (a debug-request input through writeback's completion into the
-  mcycle select), 422.27 ps register to register (a PMP address register through the same
-  completion); 219.40 ps register to register before the counters took their increment by a
-  late select (revision 84fe741); one synthesis run each, before placement.
+- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`, with the performance monitors,
+  revision e826c48, the control core's RTL as in this revision): 466.84 ps of worst slack (the
+  halt-request input through writeback's first-cycle decision into fetch's redirect register),
+  624.26 ps register to register; with its two TCM grant inputs at their arrival in the complex
+  (1,340 ps of input delay, a constraint made for the measurement only) 456.17 ps. One synthesis
+  run each, before placement (control-core chapter, timing).
 - Control core, second pipeline design (control-core chapter): JAL and backward branches are
   predecoded as each instruction enters the two-entry instruction buffer and redirected when it
   reaches the buffer's head, not as a 64-bit block enters the fetch queue (that point is at most
@@ -829,27 +840,25 @@ corruption of the release.
   600-line guideline. Earlier attempts, for the record: two of the first organisation missed
   2500 ps by 326.01 and 497.89 ps; a first attempt at this design without the registered
   redirect gave 122.73 ps of worst slack and a broadcast of 211 cycles.
-- Target missed: streaming loads, four harts, four MSHRs, 3.98 bytes/cycle against 4
-  (`make test TESTS=top_stream`: 19 stall cycles in the 4,094-cycle window). Measured on the
-  D-cache alone before this revision's compute front-end change (residue register, fetch stop),
-  the same design gave 3.99 with 8 stall cycles, all in the window's first 115 cycles: the four
-  cold streams start in step, their four demand misses hold all four MSHRs, and the last hart's
-  next line is requested after an entry frees; from the third line on the harts drift apart and
-  no cycle is lost. The 19 stall cycles of this revision, traced by a probe, all fall in the
-  window's first 216 cycles: 12 loads parked in W 1 to 9 cycles before their doubleword arrives
-  (the four cold streams' demand misses hold every MSHR, the entries free 3 cycles apart, and
-  a stream's second line is requested 2 to 8 cycles after one frees: a prefetch waits for its
-  stream's next load in W, behind the request spacing), 3 younger loads of a hart issued before
-  its load parks, and 4 cycles of the replay guard (a load whose doubleword arrives in its own W
-  cycle parks and replays). Two designs
-  were measured: the earlier fill path (entry held until two cycles after its array write, paced
-  requests) gave 3.78, the present one (entry free at its last beat, line-write register,
-  unspaced requests) 3.99 and 3.98; other prefetch rules tried with it gave 9 and 8 stall cycles.
-  In the steady state each hart holds an MSHR 28 of every 32 cycles. Three harts measure 3.55
-  and, while hart 4 makes uncached loads and I-cache refills, 3.27; the `dc_stream` one-hart
-  figure fell from 3.67 to 3.35 with the prefetch distance of line + 5 (its 2 KB stream is
-  dominated by its start). A demand miss of another hart can wait up to about 8 cycles behind a
-  single stream's prefetches, which may hold all four entries (D-cache chapter).
+- Target missed: streaming loads, four harts, four MSHRs, 3.995 bytes/cycle against 4
+  (`make test TESTS=top_stream`: 5 stall cycles in the 4,087-cycle window, all at the start of
+  the four cold streams, which run in step: their four demand misses hold every MSHR, the entries
+  free 3 cycles apart, two second-line prefetches are 3 and 6 cycles late behind the request
+  spacing (one request per four cycles) and one younger load of a parked hart is killed; two
+  third-line loads park one cycle before their line arrives; from then on the streams are out
+  of step and no cycle is lost). A load completes from the fill beat that arrives in its own W
+  cycle, and a stream's next prefetch is held in a pending-prefetch register until an entry
+  frees. A cycle model of the start-up (outside the repository: the memory's burst order, 25
+  cycles from allocation to the first beat, one line a 3 cycles into the line-write register)
+  found no schedule of second-line requests from the harts' first loads on that avoids a late
+  line with four MSHRs; only a request from the demand miss itself, before any load reaches W,
+  would (D-cache chapter, Known limitations). Measured and not kept: an entry reused in its last
+  beat's cycle (3 stall cycles, but -162.53 ps in the D-cache's synthesis and a lost stale-wait
+  case of `dc_lwr`), a pending prefetch exempt from the spacing (6 stall cycles). Earlier designs:
+  the entry held until two cycles after its array write gave 3.78; the entry free at its last
+  beat without the W-beat completion 3.98 (19 stall cycles). In the steady state each hart holds
+  an MSHR 28 of every 32 cycles. A demand miss of another hart can wait up to about 8 cycles
+  behind a single stream's prefetches, which may hold all four entries (D-cache chapter).
 - Bring-up: the 32-word broadcast to 2 harts (4-entry queue, routines as linked) takes 353
   cycles with the control core's second pipeline design, 283 before (`make test TESTS=top_ctq`,
   bring-up run; no target in bring-up). A refill round may push only into an empty queue; the
@@ -919,6 +928,12 @@ corruption of the release.
   one time-out per entry (four in server-main, two in bring-up) by one hart in one epoch
   (D-cache chapter, Fill path). The bring-up run of `top_axi_xtab` hung on it (the trap handler's
   first fill after the timed-out one reused tag 0) before the entry choice was added.
+- AXI manager, core reset: the reset empties the manager's transaction and timed-out ID tables.
+  A response to a transaction from before a core reset that arrives after the release is taken
+  for the new transaction with that ID, and a write burst cut short by the reset stays open in
+  the interconnect; the SoC must reset or drain its side of the manager port with `rst_core_ni`
+  (AXI chapter, manager port; integration chapter). No test. The manager does not check a
+  write's strobes against its size and address (the sources comply; no assertion).
 - AXI manager: after sixteen transactions to subordinates that never answer (eight entries of
   the timed-out ID table, eight held slots, eight fatal events) no request is accepted until a
   late response arrives or firmware writes the XTAB retire command, which it may do only after
