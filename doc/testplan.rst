@@ -1820,22 +1820,23 @@ after a discard, RCV_STATUS), a rollback record whose D counted an interval's re
 (``top_rcv_hold``: D = 19 after 275 records), and a ROLLBACK command to a halted hart dropped
 where the chapter then said it waited (the chapter now drops it; ``top_rcv_dbg`` follows it).
 
-``make test TESTS="top_rcv_ecc"`` (seed 1, server-main, this revision): passes, 103 checks;
-``make test TESTS="top_rcv top_rcv_parity top_rcv_rc4"`` then passes all twelve ``top_rcv_*``
-tests.
-The corrected event of a log entry carried the checkpoint PC of the commit point being
-committed (after the WFI), 5 cycles after the WFI's record (cycles of the EMU's event port);
-the restore's corrected event followed the rollback's by 4 cycles for word 0 and by 14 for
-word 10; the commit's escalation came 7 cycles after the WFI's record and the restore's 14
-cycles after the rollback's event, and the firmware's restarts 679 and 920 cycles after the
-escalations. The bank's records read by the test had their valid bit already cleared by the
+``make test TESTS="top_rcv_ecc"`` (seed 1, server-main, this revision): passes, 190 checks.
+Every corrected event of a log entry (back door and injection register) carried checkpoint PC
+0x800019a6, an interval commit point between W0 and W1 (W1's point is 0x800019b2). The restore's
+corrected event followed the rollback's by 14 cycles for word 10 (also for the injected check bit
+2, at both wake-ups) and by 4 for word 0; a restore's escalation came 14 cycles after the
+rollback's event; the firmware's restarts came 1,366 and 1,398 cycles after the log escalations
+(back door, injection register) and 920 after each checkpoint escalation (cycles of the EMU's
+event port). The injection registers read armed clear, their other fields kept, after the
+commit. The bank's records read by the test had their valid bit already cleared by the
 firmware, their fields kept. With three faults planted at once in a scratch copy of the RTL
 (the commit writing the log entry's data uncorrected, the restore writing the checkpoint
-word's data uncorrected, the commit's double-bit flag tied to 0) the test failed 18 of its 90
-checks that ran: ``ckpt_after_commit`` (checkpoint word 10 of hart 1 0x6d81b16dc9 for
-0x7481b16d49), ``snapshot`` (x10 of hart 1 0x81b16dc9 after the first restore), the retire
-scoreboard at the store of x10, ``ckpt_resume`` (hart 2 resumed at 0x800002a2 for 0x800002aa),
-``log_ue_escalation`` (no uncorrected event of hart 3), then the harts' verdicts.
+word's data uncorrected, the commit's double-bit flag tied to 0) the test's earlier version
+(back door only, 90 checks run) failed 18: ``ckpt_after_commit`` (checkpoint word 10 of hart 1
+0x6d81b16dc9 for 0x7481b16d49), ``snapshot`` (x10 of hart 1 0x81b16dc9 after the first
+restore), the retire scoreboard at the store of x10, ``ckpt_resume`` (hart 2 resumed at
+0x800002a2 for 0x800002aa), ``log_ue_escalation`` (no uncorrected event of hart 3), then the
+harts' verdicts; the present version was not run against planted faults.
 
 Tests of release 1.0's behaviour that the recovery chapter changes in server-main follow it
 there and keep what they tested (bringup-min, without the unit, is unchanged):

@@ -66,7 +66,9 @@ Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o`
 ``resv_clear_o`` are driven from flops (``retire_o.mem_wdata`` of an AMO through the AMO
 function after its flops): they are valid in the cycle after the event at X or W.
 ``rf_inj_done_o`` is driven from a flop too, one cycle after the register write that took the
-flip, and ends in the EMU's injection register. The front end must drop the
+flip, and ends in the EMU's injection register. ``rcv_inj_done_o`` is the AND of the control's
+armed bit with the recovery unit's RAM write enable, from the unit's flops (recovery unit
+chapter, Error injection), as the TCM's and the I-cache's done pulses. The front end must drop the
 redirected hart's fetched instructions at the edge that ends the cycle in which it sees the
 redirect. When both redirects name the same hart in the same cycle, ``redirect_w_o`` wins (the
 pipeline already suppresses a redirect from X when W flushes the same hart in the same cycle, so

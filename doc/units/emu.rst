@@ -484,13 +484,13 @@ ps; the 250 ps margin holds without a change of the pipeline, and the latencies 
 unchanged.
 
 Run for the injection registers of the recovery unit's logs and checkpoint files (K = 19 in
-server-main): ``make -k test lint elab TESTS="top_rcv_ecc top_inject_reach top_emu top_emu_banks
-top_emu_seq top_errors top_rcv top_rcv_parity top_rcv_rc4 top_rb_unlisted top_seu_array emu
-rb_fabric"``: ``make lint`` and ``make elab`` pass (``idscp_emu_top``: 7,458 flops, 2,486
-triplicated bits, no flop outside a triplicated register); ``emu`` (both configurations, the
-model's K from this chapter), ``rb_fabric``, ``top_rb_unlisted`` (the new offsets listed, 4 * K
-and above answered with error) and the other tests of the list pass; ``top_rcv_ecc`` plants
-errors through the new registers (test plan, section Recovery unit, with its run). Not run:
+server-main, 9 in bring-up): ``make lint`` and ``make elab`` pass (``idscp_emu_top``: 7,458
+flops, 2,486 triplicated bits, no flop outside a triplicated register); ``make test`` passes
+``emu``, ``rb_fabric``, ``top_rb_unlisted`` (the new offsets listed, 4 * K and above answered
+with error), ``top_emu_banks`` and ``top_errors`` in both configurations and ``top_emu``,
+``top_emu_seq``, ``top_inject_reach``, ``top_rcv_ecc`` (errors planted through the new
+registers; test plan, section Recovery unit, with its run), ``top_rcv_parity``, ``top_rcv_rc4``,
+``top_rcv_seq``, ``top_rcv_full``, ``top_rtm_rollback`` and ``rcv_stq`` in server-main. Not run:
 ``make synth`` of the unit with the new registers.
 
 At the top level ``top_sup_upset`` upsets one copy of bank 0's record address (test plan,

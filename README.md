@@ -133,11 +133,12 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   in B_STATUS[23:16] (a write-one-to-clear acts only with the current number; stale clears are
   ignored and counted in EMU_STALE_CLEARS, so no unread record is cleared), corrected counters
   with threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
-  error-injection register per protected array with a 7-bit bit index that reaches every stored
-  bit (the I-cache data parity bits 64 and 65 included; the register-file injection's done pulse
-  from a flop, in the cycle after the flipped write). A compute store, AMO or SC that faults on
-  the firewall (ITCM or the private DTCM window) is logged as a firewall event when its trap is
-  taken.
+  error-injection register per protected array (K = 7 + N, plus 2N with the recovery unit's
+  logs and checkpoint files: 19 in server-main, 9 in bringup-min) with a 7-bit bit index that
+  reaches every stored bit (the I-cache data parity bits 64 and 65 included; the register-file
+  injection's done pulse from a flop, in the cycle after the flipped write). A compute store,
+  AMO or SC that faults on the firewall (ITCM or the private DTCM window) is logged as a
+  firewall event when its trap is taken.
 - **Interrupt controller and timer** (`rtl/intc`): 64 level or edge sources (16 in bringup-min),
   each input taken as the majority of its last three synchronized samples (an edge source is
   held for at least three `clk_core` cycles, and as long low between two pulses),
@@ -630,12 +631,11 @@ corruption of the release.
   before the start); a parity error on a hart with checkpointing active rolls it back, which
   `top_rcv_parity` tests. `top_rcv_ecc` tests the SECDED correction of the log (at the commit)
   and of the checkpoint file (at the restore) and the escalation by a double-bit error in each,
-  corrupting the RAM words through the bench's back door: the EMU's injection block has no
-  register for the log or the checkpoint file (a gap against the requirement that every
-  protected array has its own injection register), so firmware cannot test them. Its program
-  waits in WFIs, so it is compared with the reference model, not Spike. Not tested: a SECDED
-  error in a commit that a later commit point extends, or met while another hart's event waits
-  on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
+  with errors planted through the bench's back door and through each hart's log and checkpoint
+  file injection registers, armed by the control-core firmware. Its program waits in WFIs, so
+  it is compared with the reference model, not Spike. Not tested: a SECDED error in a commit
+  that a later commit point extends, or met while another hart's event waits on the unit's
+  event port. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
 - Redundant-thread mode, design: the pair's checkpoint takes only register writes whose
   signatures agree, CSR writes are compared (address and data), and so are the PC and the
