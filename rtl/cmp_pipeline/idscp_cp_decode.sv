@@ -97,18 +97,8 @@ module idscp_cp_decode
   assign rs1_link = (rs1 == RegRa) || (rs1 == RegT0);
   assign rd_link = (rd == RegRa) || (rd == RegT0);
 
-  // CSRs implemented for instruction access; dcsr and dpc are reachable only in debug mode.
-  always_comb begin
-    csr_known = 1'b0;
-    unique case (csr_addr)
-      CSR_MSTATUS, CSR_MISA, CSR_MIE, CSR_MTVEC, CSR_MSTATUSH, CSR_MSCRATCH, CSR_MEPC,
-      CSR_MCAUSE, CSR_MTVAL, CSR_MIP, CSR_MCYCLE, CSR_MINSTRET, CSR_MCYCLEH, CSR_MINSTRETH,
-      CSR_CYCLE, CSR_TIME, CSR_INSTRET, CSR_CYCLEH, CSR_TIMEH, CSR_INSTRETH, CSR_MVENDORID,
-      CSR_MARCHID, CSR_MIMPID, CSR_MHARTID:
-      csr_known = 1'b1;
-      default: csr_known = HpmEn && hpm_csr_decode(csr_addr).known;
-    endcase
-  end
+  // CSRs implemented for instruction access (dcsr and dpc are reachable only in debug mode).
+  assign csr_known = cmp_csr_known(csr_addr, HpmEn);
 
   assign csr_read_only = (csr_addr[CsrAddrW-1:CsrAccessLsb] == CsrAccessRo);
 

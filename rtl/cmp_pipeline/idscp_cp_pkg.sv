@@ -103,44 +103,9 @@ package idscp_cp_pkg;
     BM_BEXT  = 5'd20
   } bitmanip_op_e;
 
-  // funct7 (OP) or imm[11:5] (OP-IMM) of the bit-manipulation encodings (RISC-V
-  // Bit-Manipulation ISA-extensions, RV32 instruction formats).
-  localparam logic [6:0] F7ZbShiftAdd = 7'b0010000;  // sh1add, sh2add, sh3add
-  localparam logic [6:0] F7ZbLogicNot = 7'b0100000;  // andn, orn, xnor (the SUB/SRA funct7)
-  localparam logic [6:0] F7ZbMinMaxClmul = 7'b0000101;  // min, minu, max, maxu, clmul*
-  localparam logic [6:0] F7ZbRotateCount = 7'b0110000;  // rol, ror, rori, clz, ctz, cpop, sext
-  localparam logic [6:0] F7ZbZextH = 7'b0000100;  // zext.h (rs2 = 0)
-  localparam logic [6:0] F7ZbBclrBext = 7'b0100100;  // bclr, bext and immediate forms
-  localparam logic [6:0] F7ZbBinvRev8 = 7'b0110100;  // binv, binvi, rev8
-  localparam logic [6:0] F7ZbBsetOrcB = 7'b0010100;  // bset, bseti, orc.b
-  // funct3 of the bit-manipulation encodings. The shift amount of a shift-add is funct3[2:1].
-  localparam logic [2:0] F3ZbSh1Add = 3'b010;
-  localparam logic [2:0] F3ZbSh2Add = 3'b100;
-  localparam logic [2:0] F3ZbSh3Add = 3'b110;
-  localparam int unsigned F3ZbShAddLsb = 1;
-  localparam logic [2:0] F3ZbAndn = 3'b111;
-  localparam logic [2:0] F3ZbOrn = 3'b110;
-  localparam logic [2:0] F3ZbXnor = 3'b100;
-  localparam logic [2:0] F3ZbMin = 3'b100;
-  localparam logic [2:0] F3ZbMinu = 3'b101;
-  localparam logic [2:0] F3ZbMax = 3'b110;
-  localparam logic [2:0] F3ZbMaxu = 3'b111;
-  localparam logic [2:0] F3ZbClmul = 3'b001;
-  localparam logic [2:0] F3ZbClmulr = 3'b010;
-  localparam logic [2:0] F3ZbClmulh = 3'b011;
-  localparam logic [2:0] F3ZbZextH = 3'b100;
-  // The shift-left and shift-right funct3 slots: rol, bclr, binv, bset, the unary counts and
-  // sign extensions (001); ror, rori, bext, rev8, orc.b (101).
-  localparam logic [2:0] F3ZbLeft = 3'b001;
-  localparam logic [2:0] F3ZbRight = 3'b101;
-  // rs2 field (imm[4:0]) of the unary instructions.
-  localparam logic [4:0] Rs2ZbClz = 5'd0;
-  localparam logic [4:0] Rs2ZbCtz = 5'd1;
-  localparam logic [4:0] Rs2ZbCpop = 5'd2;
-  localparam logic [4:0] Rs2ZbSextB = 5'd4;
-  localparam logic [4:0] Rs2ZbSextH = 5'd5;
-  localparam logic [4:0] Rs2ZbOrcB = 5'd7;
-  localparam logic [4:0] Rs2ZbRev8 = 5'd24;
+  // The bit-manipulation encodings (F7Zb*, F3Zb*, Rs2Zb*) are in idscp_cmp_pkg, shared with the
+  // front end's predecode.
+
   // Shift left of operand A of sh1add, sh2add, sh3add: 1, 2 or 3 bits.
   localparam int unsigned OpaShiftW = 2;
 
