@@ -14,6 +14,10 @@
 // predicted-taken BTB entry (a BTB alias): the head is not presented and the owner refetches
 // from its pc. stopped_o: an instruction after which the stream continues only by a redirect
 // from W (ECALL, EBREAK, MRET, WFI, FENCE.I) has been the head; low again after flush_i.
+// Predecode: every halfword carries its predecode (idscp_cmp_pkg cmp_pd_hw_t, written with the
+// block, a function of the halfword alone; the residue keeps its own); head_o.pd joins those of
+// the head's halfwords into the fields that issue select and the hazard check take, as the
+// pipeline's decoder gives them for head_o.insn, so that no decoder is on the issue-pop loop.
 // Clock gating (Cfg.clock_gating): the entries and the residue are clocked through a clock gate
 // opened by cg_en_i (from flops, a superset of every write and pop) or test_en_i.
 // Latency: head_o is combinational from the registers; writes and pops act at the clock edge.
@@ -67,7 +71,13 @@ module idscp_fe_fetch_buf
     logic [HwW-1:0] data;
     block_addr_t    block;
     logic           sys;
+    cmp_pd_lo_t     pd;
   } residue_t;
+
+  // Predecode of the halfwords that the decoder sees in place of faulting ones: a head whose
+  // first half faults is the compressed instruction 0, a second half that faults is 0.
+  localparam cmp_pd_t PdFault = cmp_pd_of_c(cmp_pd_c(16'h0000));
+  localparam cmp_pd_hi_t PdHiZero = cmp_pd_hi(16'h0000, Cfg.zb_ext, Cfg.zihpm);
 
   logic          [           1:0] valid_q;
   logic          [           1:0] valid_d;
@@ -96,6 +106,9 @@ module idscp_fe_fetch_buf
   logic                           head_sys;
   fe_insn_t                       e0_head;
   fe_insn_t                       res_head;
+  cmp_pd_c_t                      lo_pd_c;
+  cmp_pd_lo_t                     lo_pd_lo;
+  cmp_pd_hi_t                     hi_pd;
 
   // Next state after the pop.
   logic          [HwPerBlock-1:0] consume0;
@@ -137,6 +150,10 @@ module idscp_fe_fetch_buf
   assign end_in_e1 = straddle;
   assign end_hw = straddle ? '0 : (head_is32 ? second : first);
   assign end_pred = end_in_e1 ? entry_q[1].pred : entry_q[0].pred;
+  // Predecode of the head's halfwords, through the same selects as lo_half and hi_half.
+  assign lo_pd_c = entry_q[0].pd[first].c;
+  assign lo_pd_lo = entry_q[0].pd[first].lo;
+  assign hi_pd = straddle ? entry_q[1].pd[0].hi : entry_q[0].pd[second].hi;
 
   assign head_valid_o = res_valid_q ? valid_q[0] :
                         (valid_q[0] && !misfetch_o && (!straddle || valid_q[1]));
@@ -168,11 +185,21 @@ module idscp_fe_fetch_buf
     end else if (straddle && entry_q[1].error) begin
       e0_head.insn = {16'd0, lo_half};
     end
+    // Predecoded fields of the instruction as presented in e0_head.insn.
+    e0_head.pd = cmp_pd_join(lo_pd_lo, e0_head.fault_hi ? PdHiZero : hi_pd, e0_head.insn[15:0],
+                             e0_head.insn[31:16]);
+    if (!head_is32) begin
+      e0_head.pd = cmp_pd_of_c(lo_pd_c);
+    end
+    if (entry_q[0].error) begin
+      e0_head.pd = PdFault;
+    end
   end
 
   // Instruction fields of the residue with halfword 0 of entry 0, which holds its end.
   always_comb begin
-    logic pred_here;
+    logic       pred_here;
+    cmp_pd_hi_t res_hi;
     pred_here            = entry_q[0].pred.taken && (entry_q[0].pred.off == '0);
     res_head             = '0;
     res_head.pc          = {res_q.block, LastHw, 1'b0};
@@ -188,6 +215,8 @@ module idscp_fe_fetch_buf
     if (entry_q[0].error) begin
       res_head.insn = {16'd0, res_q.data};
     end
+    res_hi      = entry_q[0].error ? PdHiZero : entry_q[0].pd[0].hi;
+    res_head.pd = cmp_pd_join(res_q.pd, res_hi, res_head.insn[15:0], res_head.insn[31:16]);
   end
 
   assign head_o             = res_valid_q ? res_head : e0_head;
@@ -265,12 +294,14 @@ module idscp_fe_fetch_buf
       res_d.data  = entry_q[0].data[LastHw*HwW+:HwW];
       res_d.block = entry_q[0].block;
       res_d.sys   = entry_q[0].sys[LastHw];
+      res_d.pd    = entry_q[0].pd[LastHw].lo;
       res_we      = 1'b1;
     end else if (wr_to_res) begin
       res_valid_d = 1'b1;
       res_d.data  = wr_entry_i.data[LastHw*HwW+:HwW];
       res_d.block = wr_entry_i.block;
       res_d.sys   = wr_entry_i.sys[LastHw];
+      res_d.pd    = wr_entry_i.pd[LastHw].lo;
       res_we      = 1'b1;
     end
     if (flush_i) begin
@@ -360,6 +391,32 @@ module idscp_fe_fetch_buf
   `IDSCP_ASSERT(ResidueSequential, (res_valid_q && valid_q[0]) |-> res_next_seq, clk_i, rst_ni)
   `IDSCP_ASSERT(ResidueLoadFree, (rem0_to_res || wr_to_res) |-> (!res_valid_q || pop_i), clk_i,
                 rst_ni)
+  // The stored predecode is a function of the stored halfwords (written with them, moved with
+  // them), and the head's fields are those of the presented instruction.
+`ifndef SYNTHESIS
+  logic    [1:0] a_entry_pd_ok;
+  logic          a_res_pd_ok;
+  cmp_pd_t       a_head_pd;
+  for (genvar i = 0; i < 2; i++) begin : g_a_pd
+    always_comb begin
+      a_entry_pd_ok[i] = 1'b1;
+      for (int unsigned k = 0; k < HwPerBlock; k++) begin
+        logic [HwW-1:0] hw;
+        hw = entry_q[i].data[k*HwW+:HwW];
+        if (entry_q[i].pd[k] != cmp_predecode_hw(hw, Cfg.zb_ext, Cfg.zihpm, Cfg.wb_dcache)) begin
+          a_entry_pd_ok[i] = 1'b0;
+        end
+      end
+    end
+  end
+  assign a_res_pd_ok = (res_q.pd == cmp_pd_lo(res_q.data, Cfg.wb_dcache));
+  assign a_head_pd = cmp_predecode(
+      head_o.insn, head_o.compressed, Cfg.zb_ext, Cfg.zihpm, Cfg.wb_dcache
+  );
+`endif
+  `IDSCP_ASSERT(EntryPdOfData, ((valid_q & ~a_entry_pd_ok) == '0), clk_i, rst_ni)
+  `IDSCP_ASSERT(ResiduePdOfData, res_valid_q |-> a_res_pd_ok, clk_i, rst_ni)
+  `IDSCP_ASSERT(HeadPdOfInsn, head_valid_o |-> (head_o.pd == a_head_pd), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(HeadValidKnown, head_valid_o, clk_i, rst_ni)
   `IDSCP_ASSERT_IMPLY(HeadKnown, head_valid_o, !$isunknown(head_o), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(StoppedKnown, stopped_o, clk_i, rst_ni)

@@ -42,13 +42,14 @@ package idscp_fe_pkg;
 
   // One fetch-buffer entry (a 64-bit block).
   typedef struct packed {
-    block_addr_t           block;
-    dword_t                data;
-    logic [HwPerBlock-1:0] hw_valid;  // halfwords still to be delivered (contiguous)
-    logic [HwPerBlock-1:0] is32;      // predecode: halfword bits [1:0] are 2'b11
-    logic [HwPerBlock-1:0] sys;       // predecode: starts an instruction that W redirects
-    logic                  error;     // instruction access fault for the whole block
-    fe_pred_t              pred;
+    block_addr_t                 block;
+    dword_t                      data;
+    logic [HwPerBlock-1:0]       hw_valid;  // halfwords still to be delivered (contiguous)
+    logic [HwPerBlock-1:0]       is32;      // predecode: halfword bits [1:0] are 2'b11
+    logic [HwPerBlock-1:0]       sys;       // predecode: starts an instruction that W redirects
+    cmp_pd_hw_t [HwPerBlock-1:0] pd;        // predecode of each halfword for issue select
+    logic                        error;     // instruction access fault for the whole block
+    fe_pred_t                    pred;
   } fe_buf_entry_t;
 
   // Fetch source of a block address. ITCM beyond the configured size, internal regions other

@@ -440,6 +440,7 @@ module idscp_fe_top
     for (int unsigned i = 0; i < HwPerBlock; i++) begin
       entry.is32[i] = (data[16*i+:2] == 2'b11);
       entry.sys[i]  = hw_redirects(data[16*i+:16]);
+      entry.pd[i]   = cmp_predecode_hw(data[16*i+:16], Cfg.zb_ext, Cfg.zihpm, Cfg.wb_dcache);
     end
     entry.error = error;
     entry.pred  = pred;
