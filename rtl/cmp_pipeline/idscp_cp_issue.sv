@@ -1,10 +1,13 @@
 // idscp_cp_issue: stage D of the compute pipeline: decode of every hart's head, hazard check,
 // round-robin issue select and operand read.
-// Function: each hart head is RVC-expanded and decoded in parallel; a hart is a candidate when its
-// head is valid, the hart may issue (run/debug/park state, from the caller) and the head has no
-// hazard (load or multiply destination in flight, serializing CSR access, LSU not ready, divider
-// busy). The round-robin arbiter grants one candidate; its head is popped and its operands,
-// read from the hart's register file with write-through of the W write, enter the D/X register.
+// Function: a hart is a candidate when its head is valid, the hart may issue (run/debug/park
+// state, from the caller) and the head has no hazard (load or multiply destination in flight,
+// serializing CSR access, LSU not ready, divider busy). The hazard check takes the head's
+// predecoded fields (insn_i.pd: source registers and their use, memory, CSR and divide classes),
+// which the fetch buffer presents from its flops, so that the select does not wait for a decode.
+// The round-robin arbiter grants one candidate; its head is popped. Each head is RVC-expanded
+// and decoded in parallel with the select; the granted head's decode and its operands, read
+// from the hart's register file with write-through of the W write, enter the D/X register.
 // With RtmEn (redundant-thread pairs) a trailing hart's read of a CSR that it takes from the
 // load value queue (lvq_hart_i) is a hazard for its dependants as a load is: the value comes in
 // W, where D reads it through the write-through path; X and M hold the hart's own CSR value.
@@ -79,6 +82,7 @@ module idscp_cp_issue
   word_t [NumHarts-1:0] expanded;
   logic [NumHarts-1:0] rvc_illegal;
   dec_t [NumHarts-1:0] dec;
+  cmp_pd_t [NumHarts-1:0] pd;
   logic [NumHarts-1:0] hazard;
   logic [NumHarts-1:0] req;
   logic [NumHarts-1:0] gnt;
@@ -114,6 +118,7 @@ module idscp_cp_issue
 
     assign rs1_addr_o[h] = dec[h].rs1;
     assign rs2_addr_o[h] = dec[h].rs2;
+    assign pd[h] = insn_i[h].pd;
 
     // A valid head decodes to known fields, and every RV32C instruction that the expander
     // accepts expands to a legal base instruction (RISC-V specification, RV32C chapter).
@@ -121,6 +126,17 @@ module idscp_cp_issue
                   rst_ni)
     `IDSCP_ASSERT(RvcExpandsLegal,
                   (insn_valid_i[h] && insn_i[h].compressed && !rvc_illegal[h]) |-> !dec[h].illegal,
+                  clk_i, rst_ni)
+    // The predecoded fields of a valid head are the decoder's: the use bits and classes, and
+    // each register number that is used.
+    `IDSCP_ASSERT(PdIsDecode,
+                  insn_valid_i[h] |-> ((pd[h].rs1_en == dec[h].rs1_en) &&
+                                       (pd[h].rs2_en == dec[h].rs2_en) &&
+                                       (!pd[h].rs1_en || (pd[h].rs1 == dec[h].rs1)) &&
+                                       (!pd[h].rs2_en || (pd[h].rs2 == dec[h].rs2)) &&
+                                       (pd[h].is_mem == dec[h].is_mem) &&
+                                       (pd[h].is_csr == dec[h].is_csr) &&
+                                       (pd[h].is_div == dec[h].is_div)),
                   clk_i, rst_ni)
   end
 
@@ -187,12 +203,12 @@ module idscp_cp_issue
       x_same = x_live && (x_i.hidx == hart_idx_t'(h));
       m_same = m_i.valid && (m_i.hidx == hart_idx_t'(h));
       w_same = w_i.valid && (w_i.hidx == hart_idx_t'(h));
-      x_rd_hit = x_i.dec.rd_we && ((dec[h].rs1_en && (dec[h].rs1 == x_i.dec.rd)) ||
-                                   (dec[h].rs2_en && (dec[h].rs2 == x_i.dec.rd)));
-      m_rd_hit = m_i.rd_we && ((dec[h].rs1_en && (dec[h].rs1 == m_i.rd)) ||
-                               (dec[h].rs2_en && (dec[h].rs2 == m_i.rd)));
-      w_rd_hit = w_i.rd_we && ((dec[h].rs1_en && (dec[h].rs1 == w_i.rd)) ||
-                               (dec[h].rs2_en && (dec[h].rs2 == w_i.rd)));
+      x_rd_hit = x_i.dec.rd_we && ((pd[h].rs1_en && (pd[h].rs1 == x_i.dec.rd)) ||
+                                   (pd[h].rs2_en && (pd[h].rs2 == x_i.dec.rd)));
+      m_rd_hit = m_i.rd_we && ((pd[h].rs1_en && (pd[h].rs1 == m_i.rd)) ||
+                               (pd[h].rs2_en && (pd[h].rs2 == m_i.rd)));
+      w_rd_hit = w_i.rd_we && ((pd[h].rs1_en && (pd[h].rs1 == w_i.rd)) ||
+                               (pd[h].rs2_en && (pd[h].rs2 == w_i.rd)));
       if (x_same && x_rd_hit && (x_load || x_i.dec.is_mul || x_lvq)) begin
         hazard[h] = 1'b1;
       end
@@ -204,13 +220,13 @@ module idscp_cp_issue
         hazard[h] = 1'b1;
       end
       // CSR instructions read the CSRs in X: every older instruction must have left W.
-      if (dec[h].is_csr && ((x_i.valid && (x_i.hidx == hart_idx_t'(h))) || m_same || w_same)) begin
+      if (pd[h].is_csr && ((x_i.valid && (x_i.hidx == hart_idx_t'(h))) || m_same || w_same)) begin
         hazard[h] = 1'b1;
       end
-      if (dec[h].is_mem && !lsu_ready_i) begin
+      if (pd[h].is_mem && !lsu_ready_i) begin
         hazard[h] = 1'b1;
       end
-      if (dec[h].is_div && (div_busy_i || (x_live && x_i.dec.is_div))) begin
+      if (pd[h].is_div && (div_busy_i || (x_live && x_i.dec.is_div))) begin
         hazard[h] = 1'b1;
       end
     end
@@ -235,13 +251,16 @@ module idscp_cp_issue
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       hazard_o[h] = insn_valid_i[h] && can_issue_i[h] && !inject_i && hazard[h];
-      mem_wait_o[h] = insn_valid_i[h] && can_issue_i[h] && !inject_i && dec[h].is_mem &&
+      mem_wait_o[h] = insn_valid_i[h] && can_issue_i[h] && !inject_i && pd[h].is_mem &&
                       !lsu_ready_i;
     end
   end
   assign insn_pop_o = gnt;
   assign head = insn_i[gnt_idx];
   assign head_dec = dec[gnt_idx];
+  // The granted head's predecoded fields are its decode's (PdIsDecode); D/X takes the decode.
+  logic unused_head_pd;
+  assign unused_head_pd = ^head.pd;
   assign bypass_a = wb_we_i && (wb_hidx_i == hart_idx_t'(gnt_idx)) && (wb_rd_i == head_dec.rs1);
   assign bypass_b = wb_we_i && (wb_hidx_i == hart_idx_t'(gnt_idx)) && (wb_rd_i == head_dec.rs2);
 
