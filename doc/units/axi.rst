@@ -91,8 +91,10 @@ Transactions
   D-cache source is accepted (no other W beat can interleave, as AXI4 requires); the three later
   beats take no slot and skip the same-ID check. A denied burst (``cmp_enable = 0``) is completed
   locally with an error acknowledge; its later beats are accepted and dropped. The burst receives
-  one acknowledge (B). With ``Cfg.wb_dcache`` = 0 ``burst = 1`` with ``write = 1`` does not occur
-  (asserted).
+  one acknowledge (B), delivered only after its fourth beat has been accepted, a local one
+  (denial, time-out) included: an AXI B follows the last W beat (AMBA AXI, A3.3.1), and the
+  D-cache frees the eviction-buffer entry that holds the line's beats at the acknowledge. With
+  ``Cfg.wb_dcache`` = 0 ``burst = 1`` with ``write = 1`` does not occur (asserted).
 * ``WUSER`` (``axim_w_t.user``, one bit): poison of the beat, the request's ``wuser``. Only the
   eviction buffer sets it (a beat with an uncorrectable word of a dirty line); every other write
   beat, and every beat without ``Cfg.wb_dcache``, has ``WUSER`` = 0. A subordinate that does not
@@ -106,11 +108,17 @@ Transactions
   ``Cfg.axi_exclusive`` = 0), ``AxQOS = 0``.
 * ``m_r_ready_o`` and ``m_b_ready_o`` are constantly 1: every response is consumed in the cycle
   it arrives (sources never back-pressure, and write acknowledges are held in the transaction
-  table, which has room for every outstanding write). They are 1 in reset as well: no R beat or
-  B is owed then, since every slot is free and AR and AW are presented only from the manager's
-  register slices, which are empty in reset and fill only after it. A beat that arrives then
-  answers no transaction of the manager (a late response to one from before a core reset) and
-  is dropped, as a late response is.
+  table, which has room for every outstanding write). They are 1 in reset as well (AMBA AXI,
+  A3.1.2, constrains only the valids in reset); AR and AW are presented only from the manager's
+  register slices, which are empty in reset. The reset empties the transaction table and the
+  timed-out ID table: the manager keeps no record of the transactions it had outstanding when
+  ``rst_ni`` fell. A response that arrives while ``rst_ni`` is low is consumed and dropped; one
+  that arrives after the release is taken for the transaction of the same ID that the manager has
+  outstanding then, if any (the sources start from the same IDs after a reset), and a write burst
+  whose W beats the reset cut short stays open in the interconnect. AXI has one reset for both
+  sides of an interface (A3.1.2): the SoC resets or drains its side of the manager port with
+  ``rst_core_ni``, so that no response of a transaction from before the reset arrives after the
+  release.
 
 Outstanding transactions and ordering
 -------------------------------------
@@ -206,8 +214,7 @@ Errors, poison and denial
   transaction; the request is completed locally with ``error = 1`` (reads: one beat with
   ``last = 1``, ``poison = 1``, ``rdata = 0``). Control core and debug are not checked.
 * Error event ``err_o`` (one cycle, ``valid = 1``): ``src = ERR_SRC_AXI``,
-  ``sev = SEV_UNCORRECTED`` for every cause (the error is contained: the requester receives
-  ``error = 1``), ``hart`` and ``addr`` (32-bit internal address) of the request, and the
+  ``sev`` (below), ``hart`` and ``addr`` (32-bit internal address) of the request, and the
   syndrome:
 
   ============= ===========================================================================
@@ -230,8 +237,9 @@ Errors, poison and denial
   address; bit 3 = 0), and cause 7, an AMO whose exclusive write was answered OKAY at each of
   its attempts (bit 3 = 1); bits [6:4] are ``MEM_SRC_UNC`` for both.
 
-  Causes 1 to 4 have ``sev = SEV_UNCORRECTED``; cause 5 has ``sev = SEV_FATAL`` (the manager
-  can no longer remember the ID, see the time-out table below). With cause 5 the event's
+  Causes 1 to 4 have ``sev = SEV_UNCORRECTED`` (the error is contained: the requester receives
+  ``error = 1``); cause 5 has ``sev = SEV_FATAL`` (the manager can no longer remember the ID,
+  see the time-out table below). With cause 5 the event's
   ``hart`` field and syndrome bits [10:4] give the whole AXI ID. The events enter the error
   management unit at port ``ERR_PORT_AXIM``.
 
@@ -255,7 +263,9 @@ Response timeout
   per cycle (the lowest index first); the completion beats are delivered one per cycle by the
   completion pick. Without competing completions the first beat reaches the source
   ``TIMEOUT + 3`` cycles after acceptance (later by one cycle for each slot that times out
-  before it in the same cycle, and while other completions or R beats to the same source win).
+  before it in the same cycle, and while other completions or R beats to the same source win);
+  the acknowledge of a write-back burst comes two cycles after its fourth beat's acceptance at
+  the earliest.
 * At the time-out the slot's ID and direction move into the timed-out ID table
   (``Cfg.axi_outstanding`` entries) and the slot frees as soon as its error completion is
   delivered: a subordinate that does not answer no longer holds a slot. Every late R beat and the
@@ -470,8 +480,9 @@ Files: ``idscp_axim_top`` (arbitration, issue register, AXI request formation, r
 * Responses: R and B are registered on arrival; the table is looked up by ID (8 comparators),
   the beat is delivered from a register one cycle later. B results, timeouts and denials are
   queued in the slot (``pend``) and delivered by ``idscp_rr_arb`` over slots; a queued completion
-  waits while an R beat goes to the same source or while the R beat raises an error event.
-  ``rsp_o[s]`` is a 2:1 mux of the two response registers with a registered select.
+  waits while an R beat goes to the same source or while the R beat raises an error event, and
+  the completion of the open write-back burst (in the slot its first beat took, a register)
+  waits until its fourth beat has been accepted. ``rsp_o[s]`` is a 2:1 mux of the two response registers with a registered select.
 * EXOKAY: an R beat's is delivered from the R register; a B's is kept in a per-slot flop with the
   queued completion (``Cfg.axi_exclusive`` only; cleared at allocation and time-out). AxLOCK is
   the issue register's ``excl`` bit.
@@ -524,60 +535,28 @@ through a few gates (valid also depends on the target's ready only through the f
 Verification status
 ===================
 
-This revision (exclusive accesses; Verilator 5.052 with assertions, seed 1; each test in the
-configurations its ``configs`` file lists):
+This revision (Verilator 5.052 with assertions; each unit test in both configurations):
 
-* The top-level tests of the exclusive accesses, ``make test TESTS="top_excl_cache
-  top_excl_compete top_excl_count top_excl_err top_excl_never top_excl_noattr top_excl_restart
-  top_excl_restart_mt"``, pass: 9 of 9 (``top_excl_noattr`` in both configurations, the others
-  in server-main). They exercise AxLOCK, EXOKAY and OKAY on reads and writes, the AxCACHE of
-  exclusive accesses to cacheable and non-cacheable exclusive-capable segments, the pair and
-  AxCACHE assertions, errors and restarts. Not exercised: exclusive accesses to a device
-  segment and the response time-out of an exclusive access.
-* ``make test TESTS=axim`` passes in both configurations. Its register model has the
-  exclusive-capable bit 19 of SEG[i] (present only with ``Cfg.axi_exclusive``); it sends no
-  exclusive request. The top-level tests ``top_axi_xtab``, ``top_buserr``, ``top_seg_fw``,
-  ``top_crc_ext``, ``top_lrsc``, ``top_lrsc_race`` (both configurations) and ``top_boot``
-  (server-main) pass.
-* ``make lint.idscp_axim_top`` and ``make elab.idscp_axim_top`` pass; ``make lint-format`` was
-  not run in full, the changed files pass ``verible-verilog-format --verify``.
-* bringup-min (``Cfg.axi_exclusive`` = 0): a Yosys synthesis without ABC (``synth -noabc
-  -flatten``) of ``idscp_axim_top`` with ``Cfg`` = ``CfgBringupMin`` gives the same cell
-  counts as before the exclusive AxCACHE selection (11,821 cells, flops included). In
-  server-main the selection costs 9 generic cells, 4 of them flops (AxCACHE[0] is no longer
-  equal to AxCACHE[1] in the two entries of the AR and the AW slice).
+* ``dv/unit/axim`` passes with seeds 1, 2 and 3 in both configurations (the bench built and run
+  with the options of ``make test``, outside ``make``). Besides the phases of the test plan it
+  sends, in server-main, write-back bursts (about 250 to 290 per run, about half of them to
+  closed segments) and exclusive pairs (about 150 to 190 exclusive writes, 200 to 260 EXOKAY
+  answers), and holds W past the time-out of a write-back burst. On the RTL that acknowledged
+  a denied or timed-out write-back burst as soon as its completion was queued, the test fails
+  (acknowledge after one, or three, of the four beats).
+* ``dv/unit/axis`` passes with seed 1 in both configurations (same build).
+* ``idscp_axim_top``: Verilator ``-Wall`` and slang lint and the Yosys elaboration checks of
+  ``make elab`` are clean in both configurations; the changed files pass
+  ``verible-verilog-format --verify``.
+* The top-level tests of the AXI ports and of the exclusive accesses (``top_axi_xtab``,
+  ``top_buserr``, ``top_boot``, ``top_errors``, ``top_crc_ext``, ``top_restart_unc``,
+  ``top_excl_*``, ``top_reset_ports``, ``top_rb_unlisted``, ``top_trace_axi``, ``top_wb_*``,
+  ``top_stream``), ``formal_axim_xtab``, the ``axim_starve`` and ``axim_xtab`` proofs, and the
+  full ``make lint`` and ``make elab`` were not run at this revision.
 
-Runs of the previous revision (Verilator 5.052 with assertions, seed 1, both configurations):
-
-* ``make test TESTS=axim`` fails in both configurations with one check and no failed assertion
-  of the RTL. The bench (``dv/unit/axim``) covers the time-out table: the silent-transaction
-  phase, the fatal event with the ID (cause 5) expected by its model for every time-out with
-  the table full, held slots, XTAB reads and the retire command. Every event the manager raised
-  matched an event of the model; the failing check is the silent phase's count of fatal events,
-  which requires exactly one while the random traffic of the same phase (late-response address
-  class, ``TIMEOUT`` = 100) times out further transactions with the table full (38 fatal events
-  in each configuration, each one expected by the model). Known issue of the bench.
-* ``make test TESTS=formal_axim_xtab`` passes; ``make formal`` jobs ``axim_xtab.e1_ind``,
-  ``e1_pdr``, ``e3_ind`` and ``e8_ind`` prove the table's properties (doc/formal.rst). The
-  harness does not drive the retire input yet (it stays at its default 0), so the retire command
-  is not covered by the proof.
-* ``make lint.idscp_axim_top`` (Verilator ``-Wall``, slang) and ``make elab.idscp_axim_top``
-  (Yosys ``check -assert``) are clean in both configurations; Verible format.
-
-``make test TESTS=axis`` passes in both configurations; ``make lint.idscp_axis_top`` and
-``make elab.idscp_axis_top`` are clean. ``make test TESTS=top_reset_ports`` (an AXI read and an
-AXI write of BOOT_CTRL presented 0 to 3 edges after the edge that follows the rise of
-``rst_core_ni``, each answered once with its effect) passes in both configurations.
-
-* ``dv/unit/axis``: random bursts over every region, TCM and register-bus models, R and B per
-  beat and burst; error events compared per channel, in order, with the events expected from
-  the model (first SLVERR beat of each burst, cause, severity, ID, address); a directed poisoned
-  TCM read (SLVERR on every beat, one deferred event); 40 concurrent single-beat erroring
-  bursts on both channels (events compete; dropped events accepted only with bit 8 seen).
-
-Not run: a formal proof of the slot table; the retire command in the proof of the timed-out ID
-table; a subordinate that answers a timed-out ID with the ID of another outstanding transaction
-(the model answers only issued IDs); the subordinate's event drop path (a lost flag was seen
-once in each configuration) is checked only as an ordered subsequence, the number of dropped
-events is not checked. Timing of the new paths (XTAB counts, the fatal flag per slot) was not
-measured (no synthesis run).
+Not run: a formal proof of the slot table; a subordinate that answers a timed-out ID with the ID
+of another outstanding transaction (the model answers only issued IDs); a response to a
+transaction from before a core reset that arrives after the release (the SoC's side of the port
+is reset with the complex, manager port above); the subordinate's event drop path is checked
+only as an ordered subsequence, the number of dropped events is not checked. Timing of the
+manager's paths in server-main was not measured (no synthesis run).

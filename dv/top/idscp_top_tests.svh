@@ -137,6 +137,7 @@
 `include "top_rcv_poison/idscp_top_rcv_poison_test.sv"
 `include "top_rcv_dbg/idscp_top_rcv_dbg_test.sv"
 `include "top_rcv_rand/idscp_top_rcv_rand_test.sv"
+`include "top_rcv_ecc/idscp_top_rcv_ecc_test.sv"
 // Memory self-test: model, base class and the tests top_mbist_* with make_mbist_test().
 `include "top_mbist_common/idscp_top_mbist_tests.svh"
 `include "top_rtm_smoke/idscp_top_rtm_smoke_test.sv"
@@ -152,6 +153,8 @@
 `include "top_wb_excl_ord/idscp_top_wb_excl_ord_test.sv"
 // Redundant-thread mode: the tests top_rtm_* and their constructor make_rtm_test().
 `include "top_rtm/idscp_top_rtm_tests.svh"
+`include "top_rtm_rollback/idscp_top_rtm_rollback_test.sv"
+`include "top_rtm_csr_data/idscp_top_rtm_csr_data_test.sv"
 // Clock gating: base class (probes in tb_top_tests), then the tests.
 `include "top_cg/idscp_top_cg_test.sv"
 `include "top_cg_hart/idscp_top_cg_hart_test.sv"
@@ -505,6 +508,14 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
       idscp_top_rtm_smoke_test t = new(name, env);
       return t;
     end
+    "top_rtm_rollback": begin
+      idscp_top_rtm_rollback_test t = new(name, env);
+      return t;
+    end
+    "top_rtm_csr_data": begin
+      idscp_top_rtm_csr_data_test t = new(name, env);
+      return t;
+    end
     "top_rcv_parity": begin
       idscp_top_rcv_parity_test t = new(name, env);
       return t;
@@ -547,6 +558,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_rcv_wb": begin
       idscp_top_rcv_wb_test t = new(name, env);
+      return t;
+    end
+    "top_rcv_ecc": begin
+      idscp_top_rcv_ecc_test t = new(name, env);
       return t;
     end
     "top_wb_mt": begin
