@@ -44,7 +44,7 @@ class idscp_top_rtm_csr_data_test extends idscp_top_rtm_test;
   localparam int unsigned RerunWait = 4000;
 
   int unsigned phase_timeouts = 0;
-  int unsigned checks_passed = 0;
+  int unsigned checks_passed  = 0;
 
   function new(string name, idscp_top_env env);
     super.new(name, env);
@@ -158,63 +158,95 @@ class idscp_top_rtm_csr_data_test extends idscp_top_rtm_test;
       bit ev_ok = k < rtm_emu_events.size();
       string got = "missing";
       if (ev_ok)
-        got = $sformatf("hart %0d kind %0d at 0x%08h", rtm_emu_events[k].hart,
-                        rtm_emu_events[k].syndrome[2:0], rtm_emu_events[k].addr);
-      void'(chk(ev_ok && rtm_emu_events[k].addr == pc_ev[k] &&
+        got = $sformatf(
+            "hart %0d kind %0d at 0x%08h",
+            rtm_emu_events[k].hart,
+            rtm_emu_events[k].syndrome[2:0],
+            rtm_emu_events[k].addr
+        );
+      void'(chk(
+          ev_ok && rtm_emu_events[k].addr == pc_ev[k] &&
                     rtm_emu_events[k].syndrome[2:0] == expected_kinds[k][2:0] &&
-                    rtm_emu_events[k].hart == 2, $sformatf("loop%0d_event", k + 1), $sformatf(
-                "loop %0d: mismatch event %s, expected hart 2, kind %0d at 0x%08h",
-                k + 1,
-                got,
-                expected_kinds[k],
-                pc_ev[k]
-                )));
+                    rtm_emu_events[k].hart == 2,
+          $sformatf(
+              "loop%0d_event", k + 1
+          ),
+          $sformatf(
+              "loop %0d: mismatch event %s, expected hart 2, kind %0d at 0x%08h",
+              k + 1,
+              got,
+              expected_kinds[k],
+              pc_ev[k])
+      ));
       for (int unsigned h = 1; h <= 2; h++) begin
         bit rb_ok = k < env.sb.rb_log[h].size();
         string rb = "missing";
         if (rb_ok)
-          rb = $sformatf("trigger %0d at 0x%08h", env.sb.rb_log[h][k].cause,
-                         env.sb.rb_log[h][k].pc);
-        void'(chk(rb_ok && env.sb.rb_log[h][k].cause == TrigMismatch &&
-                      env.sb.rb_log[h][k].pc == pc_ck[k], $sformatf(
-                  "loop%0d_rollback_hart%0d", k + 1, h), $sformatf(
-                  "loop %0d: hart %0d rollback record %s, expected trigger 2 at 0x%08h %s",
-                  k + 1,
-                  h,
-                  rb,
-                  pc_ck[k],
-                  "(the pair's commit point after the loop's load)"
-                  )));
+          rb = $sformatf(
+              "trigger %0d at 0x%08h", env.sb.rb_log[h][k].cause, env.sb.rb_log[h][k].pc
+          );
+        void'(chk(
+            rb_ok && env.sb.rb_log[h][k].cause == TrigMismatch &&
+                      env.sb.rb_log[h][k].pc == pc_ck[k],
+            $sformatf(
+                "loop%0d_rollback_hart%0d", k + 1, h
+            ),
+            $sformatf(
+                "loop %0d: hart %0d rollback record %s, expected trigger 2 at 0x%08h %s",
+                k + 1,
+                h,
+                rb,
+                pc_ck[k],
+                "(the pair's commit point after the loop's load)")
+        ));
         if (rb_ok && ev_ok)
-          $display("loop %0d: hart %0d rollback record %0d cycles after the mismatch event", k + 1,
-                   h, longint'(env.sb.rb_log[h][k].cycle) - longint'(rtm_emu_events[k].cycle));
+          $display(
+              "loop %0d: hart %0d rollback record %0d cycles after the mismatch event",
+              k + 1,
+              h,
+              longint'(env.sb.rb_log[h][k].cycle) - longint'(rtm_emu_events[k].cycle)
+          );
       end
     end
-    void'(chk(rollbacks_of(1) == 2 && rollbacks_of(2) == 2, "rollback_count", $sformatf(
-              "rollback records: hart 1 %0d, hart 2 %0d, expected 2 each",
-              rollbacks_of(
-                  1
-              ),
-              rollbacks_of(
-                  2
-              )
-              )));
+    void'(chk(
+        rollbacks_of(
+            1
+        ) == 2 && rollbacks_of(
+            2
+        ) == 2,
+        "rollback_count",
+        $sformatf(
+            "rollback records: hart 1 %0d, hart 2 %0d, expected 2 each",
+            rollbacks_of(
+                1
+            ),
+            rollbacks_of(
+                2
+            ))
+    ));
     read_word(RtmMmRecords, v);
     read_word(RtmMmLastStatus, st);
     read_word(RtmMmLastAddr, a);
     read_word(RtmMmLastSyndrome, syn);
-    void'(chk(v == 2 && ((st >> StSrcLsb) & 32'h1F) == word_t'(idscp_pkg::ERR_SRC_RTM) &&
+    void'(chk(
+        v == 2 && ((st >> StSrcLsb) & 32'h1F) == word_t'(idscp_pkg::ERR_SRC_RTM) &&
                   ((st >> StHartLsb) & 32'h7) == 2 && a == pc_ev[1] && syn[2:0] == KindSeq[2:0],
-              "firmware_record", $sformatf(
-              "firmware: %0d mismatch records, the last B_STATUS 0x%08h B_ADDR 0x%08h %s",
-              v,
-              st,
-              a,
-              $sformatf(
-                  "B_SYNDROME 0x%08h; expected 2, source 18, hart 2, 0x%08h, kind 4", syn, pc_ev[1])
-              )));
-    void'(chk(phase_timeouts == 0, "loops_run", $sformatf(
-              "%0d loops without their mismatch event", phase_timeouts)));
+        "firmware_record",
+        $sformatf(
+            "firmware: %0d mismatch records, the last B_STATUS 0x%08h B_ADDR 0x%08h %s",
+            v,
+            st,
+            a,
+            $sformatf(
+                "B_SYNDROME 0x%08h; expected 2, source 18, hart 2, 0x%08h, kind 4", syn, pc_ev[1]
+            ))
+    ));
+    void'(chk(
+        phase_timeouts == 0,
+        "loops_run",
+        $sformatf(
+            "%0d loops without their mismatch event", phase_timeouts)
+    ));
     $display("%0d checks of this test passed", checks_passed);
   endtask
 

@@ -179,7 +179,7 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
     p.wdt_seen = 1'b0;
     case (kind)
       TrCommand: rollback_cmd(32'h1 << h);
-      TrParity: inject_rf(h, (h == 1) ? ParityBitLead : ParityBitTrail);
+      TrParity:  inject_rf(h, (h == 1) ? ParityBitLead : ParityBitTrail);
       default: begin
         priv_write(RcvWdtEnable, 32'h1 << h);
         priv_write(WdtStage1, Stage1Limit);
@@ -328,30 +328,47 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
       end_rb[h] = (k + 1 < phases.size()) ? phases[k+1].rb[h] : esc_rb[h];
       n[h] = end_rb[h] - p.rb[h];
     end
-    void'(chk(p.seen && n[1] == 1 && n[2] == 1, {id, "_records"}, $sformatf(
-              "%s: %0d rollback records of hart 1 and %0d of hart 2, expected one each",
-              p.what,
-              n[1],
-              n[2]
-              )));
+    void'(chk(
+        p.seen && n[1] == 1 && n[2] == 1,
+        {
+          id, "_records"
+        },
+        $sformatf(
+            "%s: %0d rollback records of hart 1 and %0d of hart 2, expected one each",
+            p.what,
+            n[1],
+            n[2])
+    ));
     if (n[1] == 0 || n[2] == 0) return;
     begin
       idscp_top_retire_sb::rcv_rollback_t r1 = env.sb.rb_log[1][p.rb[1]];
       idscp_top_retire_sb::rcv_rollback_t r2 = env.sb.rb_log[2][p.rb[2]];
       int e = ce_event(2, p.rb[2]);
-      void'(chk(r1.cause == p.cause && r2.cause == p.cause && r1.pc == r2.pc, {id, "_code"},
-                $sformatf(
-                "%s: records at 0x%08h (hart 1) and 0x%08h (hart 2), codes %0d and %0d, %s",
-                p.what,
-                r1.pc,
-                r2.pc,
-                r1.cause,
-                r2.cause,
-                $sformatf("expected the same PC and code %0d", p.cause)
-                )));
+      void'(chk(
+          r1.cause == p.cause && r2.cause == p.cause && r1.pc == r2.pc,
+          {
+            id, "_code"
+          },
+          $sformatf(
+              "%s: records at 0x%08h (hart 1) and 0x%08h (hart 2), codes %0d and %0d, %s",
+              p.what,
+              r1.pc,
+              r2.pc,
+              r1.cause,
+              r2.cause,
+              $sformatf(
+                  "expected the same PC and code %0d", p.cause
+              ))
+      ));
       if (e < 0) begin
-        void'(chk(1'b0, {id, "_event"}, $sformatf(
-                  "%s: no corrected recovery event of hart 2 for its rollback record", p.what)));
+        void'(chk(
+            1'b0,
+            {
+              id, "_event"
+            },
+            $sformatf(
+                "%s: no corrected recovery event of hart 2 for its rollback record", p.what)
+        ));
       end else begin
         rcv_emu_ev_t ev = rcv_emu_events[e];
         bit regs[32];
@@ -362,29 +379,38 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
         // faulty hart wrote after the arm), else 0.
         if (p.kind == TrParity) begin
           written_regs(p.hart, p.rec0, regs);
-          reg_ok = src != 0 && regs[src];
+          reg_ok  = src != 0 && regs[src];
           exp_reg = $sformatf(" and a register that hart %0d wrote after the arm", p.hart);
         end else begin
-          reg_ok = src == 0;
+          reg_ok  = src == 0;
           exp_reg = " and register field 0";
         end
-        void'(chk(ev.addr == r2.pc && word_t'(ev.syndrome[2:0]) == p.cause && reg_ok,
-                  {id, "_event"}, $sformatf(
-                  "%s: hart 2 event addr 0x%08h syndrome 0x%04h (code %0d, register x%0d), %s%s",
-                  p.what,
-                  ev.addr,
-                  ev.syndrome,
-                  ev.syndrome[2:0],
-                  src,
-                  $sformatf("expected addr 0x%08h code %0d", r2.pc, p.cause),
-                  exp_reg
-                  )));
+        void'(chk(
+            ev.addr == r2.pc && word_t'(ev.syndrome[2:0]) == p.cause && reg_ok,
+            {
+              id, "_event"
+            },
+            $sformatf(
+                "%s: hart 2 event addr 0x%08h syndrome 0x%04h (code %0d, register x%0d), %s%s",
+                p.what,
+                ev.addr,
+                ev.syndrome,
+                ev.syndrome[2:0],
+                src,
+                $sformatf(
+                    "expected addr 0x%08h code %0d", r2.pc, p.cause
+                ),
+                exp_reg)
+        ));
       end
       // Figures: cycles from the trigger (the ROLLBACK pulse) to each hart's rollback record.
       if (p.kind == TrCommand && rcv_latency[p.hart].size() > p.pulses[p.hart])
-        $display("%s: rollback records %0d (leading) and %0d (trailing) cycles after the pulse",
-                 p.what, longint'(r1.cycle) - longint'(rcv_latency[p.hart][p.pulses[p.hart]].cmd),
-                 longint'(r2.cycle) - longint'(rcv_latency[p.hart][p.pulses[p.hart]].cmd));
+        $display(
+            "%s: rollback records %0d (leading) and %0d (trailing) cycles after the pulse",
+            p.what,
+            longint'(r1.cycle) - longint'(rcv_latency[p.hart][p.pulses[p.hart]].cmd),
+            longint'(r2.cycle) - longint'(rcv_latency[p.hart][p.pulses[p.hart]].cmd)
+        );
     end
     // ROLLBACK pulses of each hart of the pair from this trigger to the next one: one of the
     // commanded hart for a command, none otherwise.
@@ -396,18 +422,24 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
         np[h] = e - p.pulses[h];
         if (np[h] != ((p.kind == TrCommand && p.hart == h) ? 1 : 0)) ok = 1'b0;
       end
-      void'(chk(ok, {id, "_pulse"}, $sformatf(
-                "%s: %0d ROLLBACK pulses of hart 1 and %0d of hart 2, expected %0d and %0d",
-                p.what,
-                np[1],
-                np[2],
-                (p.kind == TrCommand && p.hart == 1) ? 1 : 0,
-                (p.kind == TrCommand && p.hart == 2) ? 1 : 0
-                )));
+      void'(chk(
+          ok,
+          {
+            id, "_pulse"
+          },
+          $sformatf(
+              "%s: %0d ROLLBACK pulses of hart 1 and %0d of hart 2, expected %0d and %0d",
+              p.what,
+              np[1],
+              np[2],
+              (p.kind == TrCommand && p.hart == 1) ? 1 : 0,
+              (p.kind == TrCommand && p.hart == 2) ? 1 : 0)
+      ));
     end
     if (p.kind == TrWdt)
-      void'(chk(p.wdt_seen, {id, "_timeout"}, $sformatf(
-                "%s: WDT STATUS bit %0d set", p.what, p.hart)));
+      void'(chk(
+          p.wdt_seen, {id, "_timeout"}, $sformatf("%s: WDT STATUS bit %0d set", p.what, p.hart)
+      ));
   endfunction
 
   task check_escalation();
@@ -422,19 +454,24 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
     word_t ue;
     word_t st;
     word_t a;
-    void'(chk(esc_seen, "esc_event_seen", "an uncorrected recovery event after the permanent fault"
-              ));
+    void'(chk(
+        esc_seen, "esc_event_seen", "an uncorrected recovery event after the permanent fault"
+    ));
     for (int unsigned i = esc_rb[2]; i < esc_rb_end[2]; i++)
-    if (env.sb.rb_log[2][i].cause != TrigParity) bad_code++;
+      if (env.sb.rb_log[2][i].cause != TrigParity) bad_code++;
     for (int unsigned i = esc_rb[1]; i < esc_rb_end[1]; i++)
-    if (env.sb.rb_log[1][i].cause != TrigParity) bad_code++;
-    void'(chk(n1 >= 1 && n1 == n2 && bad_code == 0, "esc_rollbacks", $sformatf(
-              "before the escalation %0d rollback records of hart 1 and %0d of hart 2, %s",
-              n1,
-              n2,
-              $sformatf(
-                  "%0d not of trigger 1; expected at least one each, of trigger 1", bad_code)
-              )));
+      if (env.sb.rb_log[1][i].cause != TrigParity) bad_code++;
+    void'(chk(
+        n1 >= 1 && n1 == n2 && bad_code == 0,
+        "esc_rollbacks",
+        $sformatf(
+            "before the escalation %0d rollback records of hart 1 and %0d of hart 2, %s",
+            n1,
+            n2,
+            $sformatf(
+                "%0d not of trigger 1; expected at least one each, of trigger 1", bad_code
+            ))
+    ));
     if (n2 != 0) ckpt = env.sb.rb_log[2][esc_rb_end[2]-1].pc;
     // Records of the trailing hart between its last rollback record and the event: none may be
     // a commit point of the pair at an entry (a record that consumes an LVQ entry: an access, a
@@ -448,53 +485,75 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
         after_entry = 0;
       end else if (last_rb >= 0) begin
         after_rb++;
-        if (idscp_top_rtm_sb::lvq_kind(rtm_rb_recs[i].r) ||
-            idscp_top_rtm_sb::csr_mark(rtm_rb_recs[i].r))
+        if (idscp_top_rtm_sb::lvq_kind(
+                rtm_rb_recs[i].r
+            ) || idscp_top_rtm_sb::csr_mark(
+                rtm_rb_recs[i].r
+            ))
           after_entry++;
       end
     end
-    void'(chk(rtm_rb_esc_cycle != 0 && last_rb >= 0 && after_entry == 0 &&
-                  after_rb < rtm_sb.mark_interval, "esc_same_checkpoint", $sformatf(
-              "hart 2 retired %0d records between its last rollback record and the escalation, %s",
-              after_rb,
-              $sformatf(
-                  "%0d of them at an LVQ entry (expected none, and fewer than K = %0d records)",
-                  after_entry,
-                  rtm_sb.mark_interval
-              )
-              )));
-    void'(chk(esc_ev.hart == 2 && esc_ev.addr == ckpt && esc_ev.syndrome[2:0] == 3'd1 &&
+    void'(chk(
+        rtm_rb_esc_cycle != 0 && last_rb >= 0 && after_entry == 0 &&
+                  after_rb < rtm_sb.mark_interval,
+        "esc_same_checkpoint",
+        $sformatf(
+            "hart 2 retired %0d records between its last rollback record and the escalation, %s",
+            after_rb,
+            $sformatf(
+                "%0d of them at an LVQ entry (expected none, and fewer than K = %0d records)",
+                after_entry,
+                rtm_sb.mark_interval
+            ))
+    ));
+    void'(chk(
+        esc_ev.hart == 2 && esc_ev.addr == ckpt && esc_ev.syndrome[2:0] == 3'd1 &&
                   esc_ev.syndrome[8] == 1'b0 && rcv_count_events(
-                  idscp_pkg::ERR_SRC_RCV, idscp_pkg::SEV_UNCORRECTED, 0
-              ) == 1,
-              "esc_fields", $sformatf(
-              "escalation event hart %0d addr 0x%08h syndrome 0x%04h (%0d in all), %s",
-              esc_ev.hart,
-              esc_ev.addr,
-              esc_ev.syndrome,
-              rcv_count_events(
-                  idscp_pkg::ERR_SRC_RCV, idscp_pkg::SEV_UNCORRECTED, 0
-              ),
-              $sformatf(
-                  "expected one, hart 2, addr 0x%08h, code 1, bit 8 clear", ckpt)
-              )));
+            idscp_pkg::ERR_SRC_RCV, idscp_pkg::SEV_UNCORRECTED, 0
+        ) == 1,
+        "esc_fields",
+        $sformatf(
+            "escalation event hart %0d addr 0x%08h syndrome 0x%04h (%0d in all), %s",
+            esc_ev.hart,
+            esc_ev.addr,
+            esc_ev.syndrome,
+            rcv_count_events(
+                idscp_pkg::ERR_SRC_RCV, idscp_pkg::SEV_UNCORRECTED, 0
+            ),
+            $sformatf(
+                "expected one, hart 2, addr 0x%08h, code 1, bit 8 clear", ckpt
+            ))
+    ));
     for (int unsigned h = 1; h <= 2; h++) begin
-      void'(chk(rtm_rb_esc_recs[h] == 0 && rtm_rb_esc_running[h] <= 1, $sformatf(
-                "esc_stop_hart%0d", h), $sformatf(
-                "hart %0d from the escalation to its restart: %0d records, %0d cycles running",
-                h,
-                rtm_rb_esc_recs[h],
-                rtm_rb_esc_running[h]
-                )));
-      void'(chk(st_rc[h][0] == 1'b0, $sformatf("esc_rc_status%0d", h), $sformatf(
-                "run controller STATUS[%0d] 0x%02h while stopped: running bit clear", h, st_rc[h])));
+      void'(chk(
+          rtm_rb_esc_recs[h] == 0 && rtm_rb_esc_running[h] <= 1,
+          $sformatf(
+              "esc_stop_hart%0d", h
+          ),
+          $sformatf(
+              "hart %0d from the escalation to its restart: %0d records, %0d cycles running",
+              h,
+              rtm_rb_esc_recs[h],
+              rtm_rb_esc_running[h])
+      ));
+      void'(chk(
+          st_rc[h][0] == 1'b0,
+          $sformatf(
+              "esc_rc_status%0d", h
+          ),
+          $sformatf(
+              "run controller STATUS[%0d] 0x%02h while stopped: running bit clear", h, st_rc[h])
+      ));
     end
-    void'(chk(st_rcv[2][1:0] == 2'd3, "esc_rcv_status", $sformatf(
-              "RCV_STATUS[2] 0x%08h while stopped: state %0d, expected 3 (RCV_STATUS[1] 0x%08h)",
-              st_rcv[2],
-              st_rcv[2][1:0],
-              st_rcv[1]
-              )));
+    void'(chk(
+        st_rcv[2][1:0] == 2'd3,
+        "esc_rcv_status",
+        $sformatf(
+            "RCV_STATUS[2] 0x%08h while stopped: state %0d, expected 3 (RCV_STATUS[1] 0x%08h)",
+            st_rcv[2],
+            st_rcv[2][1:0],
+            st_rcv[1])
+    ));
     // The EMU's record interrupt is a level: pending at the event's cycle or raised after it.
     begin
       longint unsigned last_rise = 0;
@@ -507,34 +566,43 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
           rose = 1'b1;
         end
       end
-      foreach (rcv_cc_irq_falls[i]) if (rcv_cc_irq_falls[i] <= esc_ev.cycle) last_fall = rcv_cc_irq_falls[i];
+      foreach (rcv_cc_irq_falls[i])
+      if (rcv_cc_irq_falls[i] <= esc_ev.cycle) last_fall = rcv_cc_irq_falls[i];
       if (rose && last_fall < last_rise) irq = 1'b1;
     end
-    void'(chk(esc_seen && irq, "esc_cc_irq",
-              "the control core's EMU interrupt pending at or after the escalation"));
+    void'(chk(
+        esc_seen && irq,
+        "esc_cc_irq",
+        "the control core's EMU interrupt pending at or after the escalation"
+    ));
     read_word(RcvUeRecords, ue);
     read_word(RcvLastStatus, st);
     read_word(RcvLastAddr, a);
-    void'(chk(ue == 1 && ((st >> StSrcLsb) & 32'h1F) == word_t'(idscp_pkg::ERR_SRC_RCV) &&
+    void'(chk(
+        ue == 1 && ((st >> StSrcLsb) & 32'h1F) == word_t'(idscp_pkg::ERR_SRC_RCV) &&
                   ((st >> StSevLsb) & 32'h3) == word_t'(idscp_pkg::SEV_UNCORRECTED) &&
-                  ((st >> StHartLsb) & 32'h7) == 2 && a == ckpt, "esc_record", $sformatf(
-              "firmware: %0d uncorrected records, the last recovery record B_STATUS 0x%08h %s",
-              ue,
-              st,
-              $sformatf(
-                  "B_ADDR 0x%08h; expected 1, source %0d, uncorrected, hart 2, 0x%08h",
-                  a,
-                  idscp_pkg::ERR_SRC_RCV,
-                  ckpt
-              )
-              )));
-    void'(chk(restarted && rc_event[2:1] == 2'b11 && rc_event[10:9] == 2'b00, "esc_restart",
-              $sformatf(
-              "restart of both harts after the escalation: pulses %0d, RC EVENT 0x%04h %s",
-              restarted,
-              rc_event,
-              "(expected done bits 1 and 2, no quiesce time-out)"
-              )));
+                  ((st >> StHartLsb) & 32'h7) == 2 && a == ckpt,
+        "esc_record",
+        $sformatf(
+            "firmware: %0d uncorrected records, the last recovery record B_STATUS 0x%08h %s",
+            ue,
+            st,
+            $sformatf(
+                "B_ADDR 0x%08h; expected 1, source %0d, uncorrected, hart 2, 0x%08h",
+                a,
+                idscp_pkg::ERR_SRC_RCV,
+                ckpt
+            ))
+    ));
+    void'(chk(
+        restarted && rc_event[2:1] == 2'b11 && rc_event[10:9] == 2'b00,
+        "esc_restart",
+        $sformatf(
+            "restart of both harts after the escalation: pulses %0d, RC EVENT 0x%04h %s",
+            restarted,
+            rc_event,
+            "(expected done bits 1 and 2, no quiesce time-out)")
+    ));
   endtask
 
   // Recovery and mismatch events of the run: no mismatch event; every corrected recovery event
@@ -551,28 +619,44 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
         other++;
         continue;
       end
-      if (e.addr != env.sb.rb_log[2][k].pc ||
-          word_t'(e.syndrome[2:0]) != env.sb.rb_log[2][k].cause)
+      if (e.addr != env.sb.rb_log[2][k].pc || word_t'(e.syndrome[2:0]) != env.sb.rb_log[2][k].cause)
         bad++;
       k++;
     end
-    void'(chk(rtm_emu_events.size() == 0, "mismatch_events", $sformatf(
-              "%0d mismatch events (source ERR_SRC_RTM), expected 0", rtm_emu_events.size())));
-    void'(chk(other == 0 && bad == 0 && k == env.sb.rb_log[2].size(), "rollback_events",
-              $sformatf(
-              "%0d corrected recovery events of hart 2 for %0d rollback records (%0d %s",
-              k,
-              env.sb.rb_log[2].size(),
-              bad,
-              $sformatf("wrong), %0d of other harts", other)
-              )));
+    void'(chk(
+        rtm_emu_events.size() == 0,
+        "mismatch_events",
+        $sformatf(
+            "%0d mismatch events (source ERR_SRC_RTM), expected 0", rtm_emu_events.size())
+    ));
+    void'(chk(
+        other == 0 && bad == 0 && k == env.sb.rb_log[2].size(),
+        "rollback_events",
+        $sformatf(
+            "%0d corrected recovery events of hart 2 for %0d rollback records (%0d %s",
+            k,
+            env.sb.rb_log[2].size(),
+            bad,
+            $sformatf(
+                "wrong), %0d of other harts", other
+            ))
+    ));
     for (int unsigned h = 3; h <= 4; h++)
-    void'(chk(env.sb.rb_log[h].size() == 0, $sformatf("alone_hart%0d", h), $sformatf(
-              "hart %0d (alone): %0d rollback records", h, env.sb.rb_log[h].size())));
-    void'(chk(rcv_count_events(
-                  idscp_pkg::ERR_SRC_CMP_RF, idscp_pkg::SEV_UNCORRECTED, 0
-              ) == 0,
-              "no_parity_stop", "no register-file parity stop event"));
+    void'(chk(
+        env.sb.rb_log[h].size() == 0,
+        $sformatf(
+            "alone_hart%0d", h
+        ),
+        $sformatf(
+            "hart %0d (alone): %0d rollback records", h, env.sb.rb_log[h].size())
+    ));
+    void'(chk(
+        rcv_count_events(
+            idscp_pkg::ERR_SRC_CMP_RF, idscp_pkg::SEV_UNCORRECTED, 0
+        ) == 0,
+        "no_parity_stop",
+        "no register-file parity stop event"
+    ));
   endfunction
 
   // Every store of the pair to its external data written over AXI once per kept store of the
@@ -623,44 +707,61 @@ class idscp_top_rtm_rollback_test extends idscp_top_rtm_test;
           ok = act[dw][k].strb == exp[dw][k].strb && (act[dw][k].data & m) == (exp[dw][k].data & m);
         if (!ok && bad++ < 3)
           idscp_report::error(name, $sformatf(
-                              "check pair_stores: doubleword 0x%08h store %0d: %s", dw, k,
-                              ok ? "" : "no AXI write with its byte enables and data"));
+                              "check pair_stores: doubleword 0x%08h store %0d: %s",
+                              dw,
+                              k,
+                              ok ? "" : "no AXI write with its byte enables and data"
+                              ));
       end
     end
-    void'(chk(bad == 0 && n_exp == n_act && n_exp != 0 && run1_kept.size() != 0, "pair_stores",
-              $sformatf(
-              "thread 1: %0d kept stores (first run to the escalation's checkpoint and rerun), %s",
-              n_exp,
-              $sformatf(
-                  "%0d AXI writes to its external data (%0d wrong)", n_act, bad)
-              )));
+    void'(chk(
+        bad == 0 && n_exp == n_act && n_exp != 0 && run1_kept.size() != 0,
+        "pair_stores",
+        $sformatf(
+            "thread 1: %0d kept stores (first run to the escalation's checkpoint and rerun), %s",
+            n_exp,
+            $sformatf(
+                "%0d AXI writes to its external data (%0d wrong)", n_act, bad
+            ))
+    ));
     check_stores_once(3);
     check_stores_once(4);
   endfunction
 
   virtual task check_end();
     word_t v;
-    void'(chk(phases.size() == NumPhases && !ended_early, "phases_run", $sformatf(
-              "%0d of %0d trigger phases run before the pair's end (ended early: %0d)",
-              phases.size(),
-              NumPhases,
-              ended_early
-              )));
+    void'(chk(
+        phases.size() == NumPhases && !ended_early,
+        "phases_run",
+        $sformatf(
+            "%0d of %0d trigger phases run before the pair's end (ended early: %0d)",
+            phases.size(),
+            NumPhases,
+            ended_early)
+    ));
     foreach (phases[k]) check_phase(k);
-    void'(chk(st_rcv2_before[15:8] == NumPhases, "rcv_status_count", $sformatf(
-              "RCV_STATUS[2] 0x%08h after the six triggers: %0d rollbacks, expected %0d",
-              st_rcv2_before,
-              st_rcv2_before[15:8],
-              NumPhases
-              )));
+    void'(chk(
+        st_rcv2_before[15:8] == NumPhases,
+        "rcv_status_count",
+        $sformatf(
+            "RCV_STATUS[2] 0x%08h after the six triggers: %0d rollbacks, expected %0d",
+            st_rcv2_before,
+            st_rcv2_before[15:8],
+            NumPhases)
+    ));
     check_escalation();
     check_pair_events();
     for (int unsigned h = 1; h <= 2; h++)
-    void'(chk(env.sb.rb_log[h].size() == esc_rb_end[h], $sformatf("rerun_hart%0d", h), $sformatf(
+      void'(chk(
+          env.sb.rb_log[h].size() == esc_rb_end[h],
+          $sformatf(
+              "rerun_hart%0d", h
+          ),
+          $sformatf(
               "hart %0d: %0d rollback records in the rerun, expected 0",
               h,
-              env.sb.rb_log[h].size() - esc_rb_end[h]
-              )));
+              env.sb.rb_log[h].size() - esc_rb_end[h])
+      ));
     $display("%0d checks of this test passed", checks_passed);
   endtask
 
