@@ -156,6 +156,11 @@ Head instruction and pop (D)
   (bits [31:16] zero), ``compressed = 0``, ``fault_hi = 1`` and ``pc`` of the instruction.
 * ``fault_hi``: the fault is on the second half of a 32-bit instruction only (0 for every other
   instruction, faulting or not).
+* ``pd`` (``cmp_pd_t``): the predecoded fields of ``insn`` that the pipeline's issue select and
+  hazard check take (section Predecode for issue select): ``rs1``, ``rs2`` and their use bits
+  ``rs1_en``, ``rs2_en``, and the classes ``is_mem``, ``is_csr``, ``is_div``, equal to the
+  pipeline decoder's fields of ``insn`` as presented (a register number is meaningful only with
+  its use bit).
 
 ``insn_pop_i[h]`` (at most one bit set) consumes the head of hart ``h`` in that cycle; the next
 instruction of that hart, if in the buffer, is presented in the next cycle, so one hart alone can
@@ -168,15 +173,57 @@ after a predicted-taken instruction in the same block are discarded.
 
 Residue register: when the head block is left with only its last halfword and that halfword
 starts a 32-bit instruction (not faulting, the block not cut by a predicted-taken entry), the
-halfword moves into a 16-bit residue register of the hart (with its block address and predecode
-bit) and the block's entry is freed; a block written into an empty buffer with only that
-halfword valid (a redirect or predicted target at offset 6) goes to the residue directly. While
+halfword moves into a 16-bit residue register of the hart (with its block address, its redirect
+predecode bit and its first-half issue predecode) and the block's entry is freed; a block
+written into an empty buffer with only that halfword valid (a redirect or predicted target at
+offset 6) goes to the residue directly. While
 the residue is valid, the head instruction is the residue with halfword 0 of the head block (the
 next block), its ``pc`` the residue's address, its prediction fields those of the head block.
 So a block of code whose 32-bit instructions straddle blocks (code at offset 2 or 6 of an 8-byte
 boundary) holds its entry only for the halfwords it still delivers, and the hart can have two
 blocks in the buffer or in flight ahead of the straddling instruction, as with aligned code; a
 redirect, misfetch or flush of the hart empties the residue with the buffer.
+
+Predecode for issue select
+--------------------------
+
+Every halfword of a block is predecoded as the block is written into the buffer (``make_entry``
+in ``idscp_fe_top``, for the I-cache, ITCM and fault blocks alike), from that halfword alone,
+in each of the three roles that a halfword can take (``cmp_pd_hw_t`` of ``idscp_cmp_pkg``,
+36 bits per halfword, stored in the entry beside the data):
+
+* as a compressed instruction: its final fields (the register fields of the RV32C expansion
+  where the expanded instruction reads them, and the expansion's legality: C.ADDI4SPN and
+  C.ADDI16SP with a zero immediate, C.LWSP and C.JR with rd x0, the shifts and C.SUB to C.AND
+  with bit 12 set and the floating-point encodings read nothing);
+* as the first half of a 32-bit instruction (opcode, rd, funct3, rs1 bit 0): the classes that
+  it decides alone (JALR, branch, load, store, the OP-IMM forms other than the shifts, FENCE,
+  FENCE.I, each with its funct3 legality) and those that the second half completes (the OP-IMM
+  shifts, OP, AMO, the cache-block operations with ``Cfg.wb_dcache``, the CSR instructions);
+* as the second half of a 32-bit instruction (funct7, rs2, rs1 bits 4:1, the CSR address or
+  ``imm[11:0]``): the legality of OP per funct3 value (base, M, and with ``Cfg.zb_ext`` Zba, Zbb,
+  Zbc and Zbs), of the OP-IMM shifts and their bit-manipulation forms, the M-extension funct7, the
+  AMO funct5 (an LR only with rs2 x0), the cache-block operation's immediate, and whether the CSR
+  address is known to instructions (with ``Cfg.zihpm`` the performance-monitor CSRs too).
+
+The residue keeps the first-half predecode of its halfword. The head multiplexer selects the
+predecode of the head's halfwords through the same selects as its two 16-bit halves (entry 0 at
+the first valid halfword, the next halfword or halfword 0 of entry 1, the residue and halfword 0
+of entry 0), and a few gates join them into ``insn_o.pd``: the register numbers come from the
+halves' bits, a use bit is the class's AND the register's non-zero test, a CSR access is legal
+when its address is known and it does not write a read-only CSR. The fields are those of the
+instruction as presented: for a head whose first half faults those of the compressed
+instruction 0 (illegal: nothing used), for a head whose second half faults those of its first
+half with a zero second half. A block's predecode is written with its data and moved with it
+(compaction, residue load); a flush acts on the valid bits only, as for the data.
+
+The rules restated by the predecode are the compute pipeline decoder's (compute pipeline
+chapter); the bit-manipulation encodings and the list of CSRs known to instructions are defined
+once in ``idscp_cmp_pkg`` for both. Assertions: ``EntryPdOfData`` and ``ResiduePdOfData`` (fetch
+buffer): the predecode of every valid entry and of a valid residue equals the predecode of their
+stored halfwords; ``HeadPdOfInsn``: the head's ``pd`` equals the predecode of the presented
+``insn``; ``PdIsDecode`` (issue stage of the pipeline): for every valid head the use bits and
+classes, and each used register number, equal the decoder's.
 
 Redirects
 ---------
@@ -307,8 +354,8 @@ module                     function
 ``idscp_fe_btb``           fully associative BTB in flops (CAM compare in F1), allocation
 ``idscp_fe_gshare``        two-bit counters in flops (512 x 2 bits at server-main)
 ``idscp_fe_ras``           return stack of one hart
-``idscp_fe_fetch_buf``     two-block fetch buffer, residue register, RVC aligner and the stop
-                           after an instruction that W redirects, of one hart
+``idscp_fe_fetch_buf``     two-block fetch buffer, residue register, RVC aligner, predecode join
+                           and the stop after an instruction that W redirects, of one hart
 ``idscp_fe_itcm_fetch``    TCM request holding register and fixed-latency response pipeline
 ``idscp_fe_pkg``           private types: fetch descriptor, prediction, buffer entry
 ========================== ==================================================================
@@ -325,13 +372,19 @@ Pipeline and timing
   multiplexer in practice); ``PC + 8`` is computed from the selected PC in parallel with the
   lookups. The same selected PC drives the I-cache RAM address and the TCM request.
 * F2 path: I-cache answer (after tag compare, way select and parity in the cache) -> hit/miss
-  decision -> fetch-buffer write enable and PC-replay multiplexer. Predecode (two bits per
-  halfword: 32-bit or compressed, and the redirect predecode of the opcode and funct3 bits) is
-  written with the block.
+  decision -> fetch-buffer write enable and PC-replay multiplexer. Predecode (per halfword: 32-bit
+  or compressed, the redirect predecode of the opcode and funct3 bits, and the issue predecode of
+  section Predecode for issue select) is written with the block: the issue predecode is a few
+  gate levels on each halfword (its deepest part the 12-bit CSR-address compare), in parallel
+  with the compaction select of the entries.
 * D path: the aligner is combinational from the buffer registers: priority encoder of the first
-  valid halfword, two 16-bit multiplexers, the straddle select, then a 2:1 multiplexer on the
-  residue's valid flop. ``insn_pop_i`` only updates halfword-valid masks, the compaction
-  multiplexer into the buffer registers and the residue's load. The stop flop takes the head's
+  valid halfword, two 16-bit multiplexers (and the same multiplexers on the halves' predecode),
+  the straddle select, the predecode join (a few gates), then a 2:1 multiplexer on the residue's
+  valid flop. The pipeline's issue select takes the head's ``pd``, not a decode of ``insn``, so
+  the loop from the buffer registers through the head select, the issue select and
+  ``insn_pop_i`` back into the buffer registers holds no decoder. ``insn_pop_i`` only updates
+  halfword-valid masks, the compaction multiplexer into the buffer registers and the residue's
+  load. The stop flop takes the head's
   valid and redirect predecode bit; being registered, the stop adds no logic to thread select
   but one input of each hart's eligibility.
 * Predictor update: stage 1 registers ``update_i``; stage 2 registers the instruction's end
@@ -399,7 +452,7 @@ both, seed 1:
   complex those inputs come from registers (the segment table) or a few gates after them (the
   hart control's fetch enable).
 
-Port turns (this revision), seed 1:
+Port turns (the revision before the issue predecode), seed 1:
 
 * ``make test TESTS="top_itcm_fair"`` (harts 1 and 2 spinning in cached code, hart 3 spinning
   and hart 4 looping in the ITCM under the control core's ITCM fetches): pass; hart 4 retires
@@ -414,3 +467,33 @@ Port turns (this revision), seed 1:
   588.84 ps. The turn registers enter the eligibility terms as side inputs from flops; their
   next state ends in the turn registers. In the complex the source decode's inputs come from the
   segment table's registers.
+
+Issue predecode (this revision, with main's recovery-unit, TCM, D-cache and stream changes
+merged), seed 1:
+
+* Equivalence, outside the suite and CI: ``dv/formal/pd_equiv/run.sh`` (run by hand; Yosys
+  ``sat -prove``) proves that ``cmp_predecode`` of ``idscp_cmp_pkg`` gives the use bits and
+  classes, and each used register number, of ``idscp_cp_rvc_expand`` and ``idscp_cp_decode``
+  for every instruction word as the buffer presents it (a compressed one with bits [31:16] zero,
+  a 32-bit one with bits [1:0] = 11), in all eight combinations of ``zb_ext``, ``zihpm`` and
+  ``wb_dcache``: no counterexample. The same script with one rule dropped from the predecode
+  (the ``rs2`` check of ``rev8``) finds one.
+* ``make test TESTS="cmp_directed cmp_random cmp_zb cmp_rand_zb cmp_ipc fe_fair ic_check"``
+  (11 runs: each test in the configurations it has): all pass, with ``EntryPdOfData``,
+  ``ResiduePdOfData``, ``HeadPdOfInsn`` and the pipeline's ``PdIsDecode`` active.
+* ``make test TESTS="top_ipc top_ipc4 top_ipc_clmul top_rand_cmp top_rand_mt top_rand_zb top_zb
+  top_zb_trap top_cmp_ifault top_itcm_fair top_ic_fair top_cg_hart top_cg_rand top_dbg top_trace
+  top_rcv_rc4 top_rtm_base top_stream"`` (34 runs; ``top_trace`` selects the ten
+  ``top_trace_*`` tests): all pass.
+* ``make lint``, ``make elab``: clean.
+* ``make synth SYNTH_TOP=idscp_cmp_core``, run on this change before the merge with main and not
+  run again since (front end, pipeline and load-store unit together, server-main, slow corner,
+  before placement, ports at 30 % of the period): 542,389 cells. The loop from the fetch-buffer
+  registers through the head select, the issue stage and the pop back into the fetch-buffer
+  registers has 958.09 ps of slack (hart 1's entry through the hazard compare and the arbiter
+  into hart 3's residue register); from the fetch-buffer registers into the D/X register
+  659.27 ps (through the decoder's register address, the register-file read and its parity
+  tree). Every path into the buffer registers with less than 250 ps of slack starts at the input
+  ``rc_ctrl_i`` (at its 30 % budget) and runs through the recovery unit and the hart control
+  into the issue permission (worst -329.57 ps); the unit's worst slack, -880.55 ps, is on the
+  same input into the recovery unit's held-store queue.

@@ -22,7 +22,8 @@ module takes one parameter ``Cfg`` of type ``idscp_cfg_pkg::cfg_t`` (default ``C
 Port                                Dir     Meaning
 ==================================  ======  ========================================================
 ``insn_valid_i[N-1:0]``             in      hart h's fetch-buffer head ``insn_i[h]`` is valid
-``insn_i[N-1:0]`` (fe_insn_t)       in      head instruction of each hart
+``insn_i[N-1:0]`` (fe_insn_t)       in      head instruction of each hart, with its predecoded
+                                            issue and hazard fields (``pd``)
 ``insn_pop_o[N-1:0]``               out     one-hot0: the head of that hart was issued this cycle
 ``fetch_en_o[N-1:0]``               out     may fetch (running, not sleeping, halted, quiescing)
 ``redirect_x_o`` (fe_redirect_t)    out     mispredict or replay redirect, from a flop (see below)
@@ -105,6 +106,13 @@ Issue and hazards (stage D)
   - a memory instruction (load, store, AMO, LR, SC, FENCE, FENCE.I) issues only while
     ``lsu_req_ready_i`` is high in D;
   - a divide or remainder issues only when the divider is free and no divide is in X.
+
+  The hazard check and the select take the head's predecoded fields ``insn_i[h].pd`` (source
+  registers and their use bits, memory, CSR and divide classes; compute-core front end chapter,
+  section Predecode for issue select), which equal this pipeline decoder's fields of the head
+  (asserted, ``PdIsDecode``): the hazards are the decoder's exactly. Each head's RVC expansion
+  and decode run in parallel with the select, for the D/X register and the register-file read
+  addresses.
 
 * Result distances, in issue slots of one hart (1 = back-to-back): ALU, shift, compare, LUI,
   AUIPC, JAL/JALR link, CSR read, completions and the X-stage bit-manipulation instructions: 1;
@@ -866,7 +874,8 @@ Module                      Function
 ==========================  =================================================================
 idscp_cp_pkg                decoded instruction and pipeline register types
 idscp_cp_top                pipeline registers, kills, redirect/update/retire registers, harts
-idscp_cp_issue              D: per-hart RVC expand and decode, hazards, round-robin, operands
+idscp_cp_issue              D: hazards from the heads' predecode, round-robin, per-hart RVC
+                            expand and decode, operands
 idscp_cp_rvc_expand         RV32C to RV32 expansion
 idscp_cp_decode             RV32IMA, Zicsr, Zifencei decoder with CSR legality, and Zba, Zbb,
                             Zbc, Zbs with ``zb_ext``
@@ -901,11 +910,14 @@ idscp_rcv_top               recovery unit (``rtl/recovery``, ``Cfg.recovery``; i
   written with the park) and a flag for a completion presented but not accepted in the restart
   cycle. ``idscp_cp_cpl`` drops the hart's ``lsu_cpl`` while the flag is set, in the restart
   cycle, and while the hart is parked in an older epoch. The flag does not hold the start.
-* Timing paths at 2.5 ns: D: fetch-buffer flop, RVC expand, decode, hazard compare, arbiter, head
-  mux, D/X flop; the register read (31:1 mux per hart, then hart mux, parity tree, W write-through
-  mux) runs in parallel. X: forwarding mux (3:1), then one 32-bit adder on each path (ALU sum;
-  branch target; pc + length; branch compare) and the redirect/flop logic; the AGU sum drives
-  ``lsu_req_o.addr`` directly. ``lsu_req_valid_o`` (and the replay) take the forwarding mux and
+* Timing paths at 2.5 ns: D: fetch-buffer flop, head select with the predecode join, hazard
+  compare, arbiter, then the pop into the fetch buffers (their compaction and residue loads) and
+  the head mux into the D/X flop; the RVC expand and decode of each head, and the register read
+  (31:1 mux per hart, then hart mux, parity tree, W write-through mux), run in parallel with the
+  hazard compare and the arbiter and meet the grant at the head mux. X: forwarding mux (3:1),
+  then one 32-bit adder on each path (ALU sum; branch target; pc + length; branch compare) and
+  the redirect/flop logic; the AGU sum drives ``lsu_req_o.addr`` directly. ``lsu_req_valid_o``
+  (and the replay) take the forwarding mux and
   the low two sum bits (misaligned check) only: the D-cache loads its M-stage registers with it. The restart pulse comes from a flop of the run controller; it is
   one more early input of the kill terms, of W's live term and of the issue permission and does
   not lengthen the late paths (not yet confirmed by a synthesis run). The multiplier puts the
@@ -1000,5 +1012,18 @@ with the extensions against 61,377 cells and 8,337 flops with ``zb_ext`` cleared
 a synthesis timing run of the X stage and of the multiplier with the extensions.
 
 Not run yet: debug halt, resume, single step, abstract access and triggers; predicted-taken
-front-end input (mispredict updates for predicted branches); backpressure on ``lsu_cpl``; a
-synthesis run of this revision.
+front-end input (mispredict updates for predicted branches); backpressure on ``lsu_cpl``.
+
+Issue from the heads' predecode (the equivalence proof and the tests of this revision are in
+the compute-core front end chapter, section Verification status). ``make synth
+SYNTH_TOP=idscp_cp_top``, run on this change before the merge of the recovery unit's timing
+changes (registered kill, hold and commit point) and not run again since (server-main with the
+recovery unit, the redundant-thread mode and the performance monitors; slow corner, before
+placement, ports at 30 % of the period): 290,065 cells, 36,886 flops. The pipeline's part of
+the fetch-buffer loop, from the head input ``insn_i`` (its predecoded fields) through the hazard
+compare and the arbiter to ``insn_pop_o``, has 725.97 ps of slack; from ``insn_i`` to any
+endpoint 565.52 ps. The unit's worst slack, -670.34 ps (-62.55 ps register to register), and
+every endpoint under 0 ps are paths from the input ``rc_ctrl_i`` or inside the recovery unit (its
+held-store queue), into the performance monitors, the register files and the pipeline's outputs
+``insn_pop_o``, ``lsu_flush_o`` and ``lsu_commit_o``: the fetch-buffer loop is not among the
+worst groups.
