@@ -11,7 +11,10 @@ proof is unbounded: either k-induction (engine ``smtbmc``) or property-directed 
 table and the AXI manager (see below). A bounded check alone, a timeout or an
 undecided induction never counts as a pass. The files are in
 ``dv/formal`` (wrappers, ``.sby`` files, ``formal.mk``) and ``dv/unit/formal_<block>``
-(simulation benches of the same properties, run by ``make test``).
+(simulation benches of the same properties, run by ``make test``). The combinational proof in
+``dv/formal/pd_equiv`` (the fetch buffer's issue predecode against the compute pipeline's
+decode, Yosys ``sat -prove``; compute-core front end chapter) is run by hand with its
+``run.sh`` and is not a job of ``make formal``.
 
 .. contents::
    :local:

@@ -879,7 +879,10 @@ corruption of the release.
   flop arrays below the RAM wrapper's macro threshold, about 25,000 cells per hart; the
   performance monitors 10,817 cells per hart). The loop runs between two layout parts, so its
   real figure is the complex's: in the complex's synthesis at 897ca17 (synthesis table) no failing endpoint is on
-  it.
+  it. The issue predecode of the fetch buffer (compute-core front end chapter) takes the decoder
+  out of this loop: `make synth SYNTH_TOP=idscp_cp_top` on that change before its merge with
+  the recovery unit's timing changes gives the pipeline's part of the loop 725.97 ps of slack
+  (compute pipeline chapter, Verification status); not measured at this revision.
 - Compute front end alone (`make synth SYNTH_TOP=idscp_fe_top`, server-main, generic 30 %
   port budgets): worst slack -18.04 ps (61.77 ps before the fetch-port turns) on the
   thread-select path from `seg_attr_i` at the 30 % input budget through the BTB into a PC
