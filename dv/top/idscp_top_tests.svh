@@ -122,6 +122,7 @@
 `include "top_trace_crc/idscp_top_trace_crc_test.sv"
 `include "top_trace_trig/idscp_top_trace_trig_test.sv"
 `include "top_trace_ram_drop/idscp_top_trace_ram_drop_test.sv"
+`include "top_trace_trig_mem/idscp_top_trace_trig_mem_test.sv"
 // Performance monitors: the tests top_hpm_* and their constructor make_hpm_test().
 `include "top_hpm_count/idscp_top_hpm_tests.svh"
 // Recovery unit: scoreboard and base class (probes in tb_top_tests), then the tests.
@@ -138,6 +139,9 @@
 `include "top_rcv_dbg/idscp_top_rcv_dbg_test.sv"
 `include "top_rcv_rand/idscp_top_rcv_rand_test.sv"
 `include "top_rcv_ecc/idscp_top_rcv_ecc_test.sv"
+// Instruction trace through rollbacks and through the debug module's phases.
+`include "top_trace_rcv/idscp_top_trace_rcv_test.sv"
+`include "top_trace_dbg/idscp_top_trace_dbg_test.sv"
 // Memory self-test: model, base class and the tests top_mbist_* with make_mbist_test().
 `include "top_mbist_common/idscp_top_mbist_tests.svh"
 `include "top_rtm_smoke/idscp_top_rtm_smoke_test.sv"
@@ -502,6 +506,18 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_trace_ram_drop": begin
       idscp_top_trace_ram_drop_test t = new(name, env);
+      return t;
+    end
+    "top_trace_trig_mem": begin
+      idscp_top_trace_trig_mem_test t = new(name, env);
+      return t;
+    end
+    "top_trace_rcv": begin
+      idscp_top_trace_rcv_test t = new(name, env);
+      return t;
+    end
+    "top_trace_dbg": begin
+      idscp_top_trace_dbg_test t = new(name, env);
       return t;
     end
     "top_rtm_smoke": begin

@@ -13,6 +13,9 @@ class idscp_trace_retire_log;
     word_t           cause;
     word_t           tval;
     int unsigned     priv;
+    bit              mem_valid;  // a load or a store (mem_write; an AMO or an SC: a store)
+    bit              mem_write;
+    word_t           mem_addr;
     longint unsigned cycle;
   } rec_t;
 
@@ -41,6 +44,9 @@ class idscp_trace_retire_log;
     e.cause = r.cause;
     e.tval = r.tval;
     e.priv = r.priv;
+    e.mem_valid = r.mem_valid;
+    e.mem_write = r.mem_write;
+    e.mem_addr = r.mem_addr;
     e.cycle = cycle;
     if (r.hart < MaxHarts) recs[r.hart].push_back(e);
   endfunction

@@ -11,9 +11,11 @@
 // (idscp_trace_decoder) and each hart's reconstruction compared with its retire records of the
 // interval (idscp_trace_checker: mismatches; with a complete trace, every qualified record
 // traced and no other). With more_windows the trace is cleared and enabled again for the next
-// interval. Every check counts into the totals that final_checks() reports; a hart without a
-// traced instruction (of the started harts and hart 0, or of expect_harts), or without a trap or
-// interrupt that expect_traps or expect_irqs asks for, fails.
+// interval. With poll clear there is no polling thread: the test ends its windows itself
+// (close_window(), open_window()) where it makes no APB access of its own. Every check counts
+// into the totals that final_checks() reports; a hart without a traced instruction (of the
+// started harts and hart 0, or of expect_harts), or without a trap or interrupt that
+// expect_traps or expect_irqs asks for, fails.
 class idscp_top_trace_ctl;
 
   // Trace window of the debug port (trace chapter, Registers).
@@ -68,15 +70,24 @@ class idscp_top_trace_ctl;
   bit stop_mode = 1'b1;
   bit axi_sink = 1'b0;
   bit trig = 1'b0;  // TR_CTRL.trig: trace windows of the triggers' trace actions
-  // With trig: per hart, the trigger addresses of trace start and trace stop (execute match,
-  // mask 0), for the qualification of the coverage check; a hart without them is never traced.
+  // With trig: per hart, the triggers of trace start and trace stop as the test programs them
+  // (compare address, mask, and the kinds: bit 0 execute, bit 1 load, bit 2 store; by default
+  // execute with mask 0), for the qualification of the coverage check; a hart without them is
+  // never traced.
   bit trig_set[MaxHarts];
   word_t trig_start[MaxHarts];
   word_t trig_stop[MaxHarts];
+  bit [2:0] trig_start_kind[MaxHarts] = '{default: 3'b001};
+  bit [2:0] trig_stop_kind[MaxHarts] = '{default: 3'b001};
+  word_t trig_start_mask[MaxHarts] = '{default: '0};
+  word_t trig_stop_mask[MaxHarts] = '{default: '0};
   word_t axi_base = 32'h8800_0000;
   int unsigned axi_size = 64 * 1024;
   int unsigned window_words = 768;
   bit more_windows = 1'b1;
+  // 0: no polling thread; the test closes its windows itself (close_window(), then
+  // open_window()) at points where it makes no APB access of its own.
+  bit poll = 1'b1;
   bit expect_complete = 1'b1;  // no drops, the sink never stopped: the trace is complete
   // After the trace is disabled and TR_STATUS.busy has cleared, busy stays clear while the harts
   // run on (nothing is held, written or outstanding): BusyRereads more reads of TR_STATUS.
@@ -324,18 +335,30 @@ class idscp_top_trace_ctl;
     tot_frame_errors += bad;
   endfunction
 
-  // Qualification by the trace window of the triggers (trace chapter, "Trace start and stop by
-  // triggers"): the flag is clear at the enable; a retired instruction at the start address sets
-  // it and is traced, one at the stop address is traced and clears it after it (at both:
-  // traced alone); a trap record never matches and is traced while the flag is set.
+  // A trigger's match on a retire record (debug chapter, TRIG_CTRL; trace chapter, "Trace start
+  // and stop by triggers"): execute on the pc of a retired instruction, load and store on the
+  // data address of a retired load or store; a trap record never matches.
+  static function bit trig_match(idscp_trace_retire_log::rec_t r, bit [2:0] kind, word_t a,
+                                 word_t m);
+    if (r.trap) return 1'b0;
+    if (kind[0] && ((r.pc ^ a) & ~m) == '0) return 1'b1;
+    return r.mem_valid && (r.mem_write ? kind[2] : kind[1]) && ((r.mem_addr ^ a) & ~m) == '0;
+  endfunction
+
+  // Qualification by the trace window of the triggers: the flag is clear at the enable; a
+  // record that matches the start trigger sets it and is traced, one that matches the stop
+  // trigger is traced and clears it after it (both: traced alone); a trap record is traced while
+  // the flag is set.
   function void trig_qualified(int unsigned h, idscp_trace_checker c);
     bit flag = 1'b0;
     c.use_qual_set = 1'b1;
     c.qual_set.delete();
     foreach (rlog.recs[h][j]) begin
       idscp_trace_retire_log::rec_t r = rlog.recs[h][j];
-      bit start_m = trig_set[h] && !r.trap && r.pc == trig_start[h];
-      bit stop_m = trig_set[h] && !r.trap && r.pc == trig_stop[h];
+      bit start_m = trig_set[h] && trig_match(
+          r, trig_start_kind[h], trig_start[h], trig_start_mask[h]
+      );
+      bit stop_m = trig_set[h] && trig_match(r, trig_stop_kind[h], trig_stop[h], trig_stop_mask[h]);
       if (r.cycle < t_on) continue;
       if ((start_m || flag) && filter.qualifies(h, r.pc, r.priv)) c.qual_set[j] = 1'b1;
       if (start_m) flag = 1'b1;
@@ -539,10 +562,18 @@ class idscp_top_trace_ctl;
     if (!trace_on) return;
     program_trace();
     enable_trace();
+    if (!poll) return;
     loop_busy = 1'b1;
     fork
       window_loop();
     join_none
+  endtask
+
+  // Without poll: the next window, traced with the current knobs and filter (the unit
+  // programmed and cleared, then enabled).
+  task open_window();
+    program_trace();
+    enable_trace();
   endtask
 
   // After every hart of the run has finished: the last window.
