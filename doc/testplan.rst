@@ -1210,6 +1210,24 @@ and compares the reconstruction with them.
   core, without a trigger, never traced; complete against that qualification (the test's
   windows leave some trigger windows untraced; at least 8 per hart are traced); no halt or
   breakpoint in the cores (the harts run to their end).
+* ``top_trace_trig_mem``: TR_CTRL.trig with load and store triggers whose TRIG_MASK ignores
+  every address bit: on harts 1 and 2 every retired store opens the hart's trace window (traced
+  first) and the next retired load closes it (traced last), on harts 3 and 4 the reverse; the
+  windows often open and close on adjacent records, so a trace action applied one record early
+  or late is a coverage fault; complete against that qualification in every window.
+* ``top_trace_rcv``: the stimulus of ``top_rcv_rc4`` (ROLLBACK commands at random points of
+  harts 1..4 running ``rcv_crc_long``) traced on every hart in windows of the trace RAM: every
+  rollback record must come out of the trace as a trap item with the checkpoint PC, trigger
+  code 4 and tval = D, followed by the re-execution from the checkpoint PC (trace chapter,
+  "Items and classes"); complete windows; each compute hart has traced rollbacks.
+* ``top_trace_dbg``: the phases of ``top_dbg`` traced in windows that the test opens and closes
+  between its own APB accesses: the halt phase with every hart; each hart's halt, abstract
+  accesses (the dump routine run at another dpc and left by EBREAK into debug mode, dpc
+  restored), 30 single steps (an ECALL trap, MRET), trigger halts and breakpoint exceptions and
+  its resume with that hart alone enabled; the restart phase (halt on restart) with every hart.
+  Each window's reconstruction equals the retire records (a resume at another dpc or a restart
+  is a discontinuity: ended_rep and a new start), complete when the RAM did not fill; every
+  hart has traced exceptions.
 
 Results (``make test TESTS="top_trace"``, seed 1):
 
@@ -1250,6 +1268,14 @@ Results (``make test TESTS="top_trace"``, seed 1):
   qualified records missing, among them 11 of the control core's polling loop in window 1 (its
   reconstruction ends at cycle 150,298, the write completed at 150,328). Dropping that packet
   alone stops the run at the encoder's assertion that an end support packet follows a packet.
+* ``top_trace_trig_mem`` passes: 2 windows, 67 segments, 16,874 items (harts 1 and 2, windows
+  from a store to the next load: 324 and 315 instructions; harts 3 and 4, from a load to the
+  next store: 8,071 and 8,164), every window complete against the trigger windows.
+* ``top_trace_rcv`` passes: the stimulus's 412 rollbacks; 19 windows, all complete, 359
+  segments, 515,754 items; 300 rollback records traced as trap items (harts 1 to 4: 67, 75, 74,
+  84; the program takes no other trap), each equal to its record.
+* ``top_trace_dbg`` passes: 7 windows, none full, all complete, 49 segments, 27,771 items;
+  traced exceptions on every hart (control core 55, compute harts 4 to 8).
 
 Lookup-port turn, exclusive-access errors and restarts, atomics killed at W, trace RAM overload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -116,6 +116,20 @@ of look-ahead), because the next item's ``pc`` tells where the held instruction 
   restarted the hart at its restart PC). The trace ends at the held instruction and restarts
   at the next item (below). For an updiscon or a trap item there is no such check.
 
+A rollback record of the recovery unit (``rollback`` = 1; recovery unit chapter, section Retire
+records) is a trap record, and the encoder treats it as a trap item with ``pc`` = the
+checkpoint PC, ``cause`` = the trigger code (1 to 4, interrupt bit 0) and ``tval`` = D, the
+number of the hart's records that it undoes; the next records are the re-execution from the
+checkpoint PC. It is traced by the rules of any trap (Encoder algorithm), with the checkpoint
+PC as its ``mepc``: when the successors of the hart's last item (table above; a trap item and an
+uninferable discontinuity have any address) do not include the checkpoint PC, a discontinuity
+ends the trace at that item (ended_rep) and the rollback is reported with subformat 1, thaddr =
+0 and address = the checkpoint PC; otherwise it is reported as an exception. The D undone
+records were traced before it. The packets carry no rollback flag: ecause 1 to 4 are
+also the codes of the instruction access fault, illegal instruction, breakpoint and load address
+misaligned exceptions, so a decoder tells a rollback from an exception only with information
+from outside the trace (the handler's address, or the recovery unit's status).
+
 Filters and qualification
 =========================
 
@@ -524,10 +538,12 @@ Throughput and latency
   cycle. A one-word frame every cycle from two harts at once exceeds it; the FIFOs absorb
   bursts, and packets beyond them are dropped and counted.
 * Timing: the classification stage has one 32-bit adder per successor address (``pc + len``,
-  ``pc + imm``) and the address-filter comparisons; the decision stage two 32-bit equality
-  compares and the branch-map update; the differential address has a stage of its own; the
-  payload placement selects among the fixed layouts (no variable shifter); the compression
-  length is a set of wide equality tests and a priority select in the last stage.
+  ``pc + imm``), beside them the two 32-bit equality compares of ``pc`` with the registered
+  successors of the hart's previous record, the address-filter comparisons and the trigger
+  matches; the decision stage the branch-map update and the packet select; the build stage the
+  31-bit subtraction of the differential address followed by the payload placement, which
+  selects among the fixed layouts (no variable shifter); the compression length is a set of
+  wide equality tests and a priority select in the drop stage.
 
 Assertions
 ==========
