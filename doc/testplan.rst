@@ -1276,13 +1276,15 @@ Results (``make test TESTS="top_trace"``, seed 1):
   84; the program takes no other trap), each equal to its record.
 * ``top_trace_dbg`` passes: 7 windows, none full, all complete, 49 segments, 27,771 items;
   traced exceptions on every hart (control core 55, compute harts 4 to 8).
-* Two of the new tests fail on a copy of the RTL changed for the purpose (not kept): with the
+* The new tests fail on a copy of the RTL changed for the purpose (not kept): with the
   record that matches a stop trigger left out of the trace (the stop applied one record
   early), ``top_trace_trig_mem`` counts 65 coverage faults (``top_trace_trig`` 44); with the
   discontinuity check skipped when the next item is a trap, ``top_trace_rcv`` fails at hart 1's
   first rollback (cycle 21,545): the trap reconstructed at the successor of the last record,
-  0x8000014a, instead of the checkpoint PC 0x80000148. No such run was made for
-  ``top_trace_dbg``.
+  0x8000014a, instead of the checkpoint PC 0x80000148; with the discontinuity check of an
+  instruction that is no branch, jump or uninferable discontinuity removed, ``top_trace_dbg``
+  fails, first in the control core's own window (halt, abstract accesses, steps): 7 segments
+  differ from the records, 1,319 coverage faults, 3 decode errors.
 
 Lookup-port turn, exclusive-access errors and restarts, atomics killed at W, trace RAM overload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
