@@ -762,12 +762,11 @@ Run on the RTL of this revision by ``make test`` (seed 1, assertions on,
 hart) and 0.833 (four). ``top_stream`` measures the architecture's figure (four harts, each a
 straight-line sequence of word loads over its own cold buffer, steady-state window from the last
 hart's first load retire to the first hart's last load retire), with the four MSHRs of the
-requirements: 3.98 bytes/cycle with 19 stall cycles in a 4,094-cycle window (target 4: missed, a
-known issue; 3.99 with 8 stall cycles, all at the start of the four cold streams, before the
-compute front end's residue register); one hart 3.61; three harts 3.55, and 3.27 while hart 4
-makes uncached loads and I-cache refills (no target); the unrolled-loop figures (first issue to
-last retire) 3.75 (four harts) and 3.33 (one hart); MSHR entry lives 28 cycles (four harts: 28 to
-38, mean 28.0).
+requirements: 3.995 bytes/cycle (printed 4.00) with 5 stall cycles in a 4,087-cycle window
+(target 4: missed, a known issue; all at the second and third lines of the four cold streams);
+one hart 3.82; three harts 3.55, and 3.35 while hart 4 makes uncached loads and I-cache refills
+(no target); the unrolled-loop figures (first issue to last retire) 3.74 (four harts) and 3.41
+(one hart); MSHR entry lives 28 cycles (four harts: 28 to 38, mean 28.0).
 ``top_crc_ext`` retires 57,041 compute instructions, all compared with the model and with Spike,
 with up to four AXI transactions outstanding. ``top_errors`` sees the five expected traps
 (SLVERR, DECERR, poison, device SLVERR, firewall) on every compute hart (four, two in bring-up). Sensitivity: a single changed register value in the Spike log makes ``top_boot`` fail at that
@@ -2893,7 +2892,11 @@ AXI manager (idscp_axim_top)
 Test ``dv/unit/axim`` (server-main and bring-up). Seven random sources; AXI4 subordinate model with
 random latency per transaction, random AR/AW/W ready, R beat gaps, out-of-order answers across IDs
 and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poison and late
-(timeout) address classes.
+(timeout) address classes. In the random phases the D-cache source also sends write-back bursts
+(``Cfg.wb_dcache``: four beats on consecutive requests, with gaps, random strobes, none in some
+beats, and WUSER poison) and the uncached source exclusive pairs (``Cfg.axi_exclusive``: an
+exclusive word read, then, after its completion, the exclusive write of the same ID and
+address); the subordinate model answers an exclusive access EXOKAY or OKAY at random.
 
 .. list-table::
    :header-rows: 1
@@ -2945,15 +2948,25 @@ and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poiso
        retire; writes without bit 0 or without strobe 0 retire nothing; after the retire at
        least 500 requests served, the retired IDs included
 
+   * - Write-back bursts (server-main)
+     - random phases; write-back hold phase (W not taken for longer than TIMEOUT = 100)
+     - AW INCR, len 3, size 3, line-aligned address; four W beats with data, strobes, WUSER and
+       WLAST on the fourth only; no other source accepted from the first beat to the fourth; one
+       acknowledge, after the fourth beat's acceptance, also when denied (no AXI traffic) or
+       timed out (cause 3)
+   * - Exclusive accesses (server-main)
+     - random phases
+     - AxLOCK, AxCACHE ``0b0010`` (device ``0b0000``), EXOKAY of the R beat and of the B in
+       ``exokay``; ``exokay`` 0 for OKAY, errors, time-outs, denials and every other request
    * - Reset under traffic
      - reset
      - outputs idle during reset, table back to reset values
 
-Result (``make test TESTS=axim``, seed 1): both configurations pass; 721 requests of other IDs
-served with four held slots, 1,548 after the retire; 37 late random transactions timed out with
-the table full in the silent phase; 39 time-outs near the edge of a full table where either cause
-was accepted. Seeds 2 and 3 pass as well. On the first release's RTL it fails at the first XTAB
-read (answered with an error).
+Result (``make test TESTS=axim``, seed 1): see the AXI chapter, Verification status. On the RTL
+before the write-back acknowledge was held for the burst's fourth beat the test fails in the
+write-back hold phase (acknowledge after three of the four beats) and, without that phase, in
+the random phases (a denied burst acknowledged after its first beat). On the first release's RTL
+it fails at the first XTAB read (answered with an error).
 
 Register bus fabric (idscp_rb_fabric)
 -------------------------------------

@@ -179,8 +179,9 @@ Commit
   interval's held stores (section Held stores). It ends in the cycle in which both are done.
 * Latency: a commit of k log entries and s stores declared in cycle t (no commit in progress)
   reads its first entry in t + 1 and ends in t + k + 3 when its stores are released by then; each
-  store takes at least one cycle from t + 1 on, behind the release of other harts' stores and the
-  store buffer's room.
+  store takes at least one cycle from t + 1 on (from t + 2 on for the held stores of the leading
+  hart of a redundant pair, section Redundant-thread mode), behind the release of other harts'
+  stores and the store buffer's room.
 * The hart keeps running during a commit; its new records belong to the open interval.
 
 Rollback
@@ -215,19 +216,22 @@ restart input: no completion follows, late responses complete nothing, released 
 The sleep state and the park clear; the hart's LR/SC reservation is cleared. The kill waits only
 in two cases:
 
-* while the hart is parked and its interval before the park has committed (the parked access may
-  already be performed): the trigger waits for the completion, which retires and ends its
-  interval; the rollback then goes to the checkpoint after the access. The unit sets no time
-  limit on this wait: it lasts as long as the parked access, exactly as long as the hart would
-  wait without the recovery unit. An AXI access (uncached, device, AMO, LR, SC) ends at the
-  latest by the AXI manager's response time-out (register TIMEOUT, AXI manager chapter), whose
-  error completion retires as a load or store/AMO access fault; a register-bus access ends with
-  the block's response (every accepted request is answered, register bus chapter); a context-queue
-  pop waiting on an empty queue ends with a word, the queue's abort (an error completion) or a
-  restart. With TIMEOUT = 0 an AXI access to a subordinate that never answers, and a pop of a
-  transfer that never delivers, wait until firmware restarts the hart through the run
-  controller (the restart cancels the parked access; its late answer is dropped by its epoch) or the watchdog's stage-2 expiry resets the core; a restart drops the pending
-  trigger;
+* while the hart is parked and its interval before the park had committed in a cycle before (the
+  parked access may already be performed): the trigger waits for the completion, which retires and
+  ends its interval; the rollback then goes to the checkpoint after the access. (In the first
+  cycle in which the commit before the park has ended the kill is taken: the load-store unit takes
+  the kill on its restart input in that cycle, which holds the parked request back before its
+  issue, so the access is performed only after the rollback.) The unit sets no time limit on this
+  wait: it lasts as long as the parked access, exactly as long as the hart would wait without the
+  recovery unit. An AXI access (uncached, device, AMO, LR, SC) ends at the latest by the AXI
+  manager's response time-out (register TIMEOUT, AXI manager chapter), whose error completion
+  retires as a load or store/AMO access fault; a register-bus access ends with the block's
+  response (every accepted request is answered, register bus chapter); a context-queue pop waiting
+  on an empty queue ends with a word, the queue's abort (an error completion) or a restart. With
+  TIMEOUT = 0 an AXI access to a subordinate that never answers, and a pop of a transfer that
+  never delivers, wait until firmware restarts the hart through the run controller (the restart
+  cancels the parked access; its late answer is dropped by its epoch) or the watchdog's stage-2
+  expiry resets the core; a restart drops the pending trigger;
 * while the hart is halted by the debugger (a trigger that was accepted in the cycle in which a
   W-stage debug entry halted the hart): the trigger waits for the resume (an unconditional
   commit point), and the rollback then goes to the resume's checkpoint. A pending trigger holds
@@ -607,13 +611,22 @@ stores.
   trailing hart, every compared held store of the leading hart becomes part of the commit and
   is released to the store buffer (one copy: the trailing hart has no store to release), oldest
   first, by the release rules of that section. A held store that is not compared stays held.
+  The leading hart's held-store queue takes the commit point in the cycle after it (a register
+  of the pair): in that cycle it closes the stores compared up to the point, and a discard of
+  that cycle (a rollback, a restart or the leading hart's quiesce) keeps them; a store compared
+  in that cycle belongs to the next commit. So a store is released from the second cycle after
+  its commit point on, and only after it.
 * The common checkpoint of a pair is the trailing hart's newest checkpoint: the state after the
   trailing hart's record n, which equals the leading hart's state after its record n (every
   record up to n agreed, and every held store of the leading hart up to record n is released
   with the commit, none after it).
 * The leading hart's busy flag (section Held stores and the store buffer) is also high while the
   pair is not caught up: while the lag is not 0 or the trailing hart's open interval is not
-  empty. A FENCE with stores, and every access that the leading hart's load-store unit performs
+  empty, except while the leading hart quiesces for a restart (this term follows the run
+  controller's quiesce request one cycle late: it falls one cycle after the request rises and
+  rises one cycle after the request falls, the cycle after the restart pulse, in which the
+  restarted hart has nothing in flight). A FENCE with stores, and every access that the leading
+  hart's load-store unit performs
   only after commit (uncached and device accesses, register bus, fast page, AMO, LR, SC,
   FENCE.I), therefore waits until the trailing hart has retired every record before it and the
   commit point there has released the held stores before it. The access is then performed once,
@@ -671,10 +684,11 @@ the debugger, not started, or in a rollback already) stops the leading hart as t
 of a hart with checkpointing disabled. While the LVQ holds an ACCESS entry with the performed
 flag, a trigger other than a mismatch or a parity error of the trailing hart waits (the trailing
 hart retires the records up to that entry, at most the lag, and declares the commit point after
-it), and so does such a trigger while the leading hart is parked with its busy flag low (its
-access may be performed: the trigger waits for the completion, as in section Rollback); so an
-access performed after commit is not performed again. The leading hart is not issued while a
-trigger of the pair is pending.
+it), and so does such a trigger once the leading hart has been parked with its busy flag low
+in a cycle before (its access may be performed: the trigger waits for the completion, as in
+section Rollback; in the first such cycle the pair's kill holds the parked request back before
+its issue); so an access performed after commit is not performed again. The leading hart is not
+issued while a trigger of the pair is pending.
 
 * Kill: in the cycle k after the trigger, both harts are killed as section Rollback describes
   (for a mismatch detected at the trailing hart's W in cycle w, k = w + 1).
@@ -793,6 +807,16 @@ Timing
   the 2,500 ps cycle, with no path from the load-store unit's response and none into the kill.
   The caught-up compare is an equality of the two signature registers with the lag's zero test,
   into the trailing hart's commit point and its trigger register.
+* The trailing hart's commit point follows its late W record (the load-store unit's W response,
+  the pipeline's retire, the record's checks and the log position compare); it reaches the
+  leading hart's held-store queue through a register of the pair (section Commit points, held
+  stores and the common checkpoint), so no path runs from the W record into the close of the
+  leading hart's queue in one cycle.
+* The trigger hold is a register of the pair, written with the hold of the next cycle (the next
+  values of its terms: the performed entries in the LVQ and its push register, the leading
+  hart's park with its busy flag low, the trailing hart's blocked W instruction); the trailing
+  hart's kill is an AND of flops. The leading hart's busy term of the pair (lag and open
+  interval) takes the run controller's quiesce request from a register.
 
 Microarchitecture
 =================
@@ -825,6 +849,15 @@ RAM, decodes and drives the register file's write port from a register. The held
 takes the M-stage load address from the D-cache's M register: one 29-bit equality and one 8-bit
 byte-enable AND per entry, an OR over the entries, a select by hart, into the store buffer's
 overlap output. No loop runs over the log or the held stores in one cycle.
+
+The outputs into the pipeline's hart control and the load-store unit are flops or a few gates
+after flops, and no input of the run controller enters them: the kill is an AND of flops (the
+pending trigger, the unit state, the hart's debug-halt flag, the performed flag and, in a pair,
+the trigger hold register; a restart pulse kills the hart by itself and takes priority in the
+unit), the busy flag an OR of the commit state, the held-store count, the rollback state and the
+kill. The pair bit of RTM_CTRL selects the leading hart's control outputs only; its restore data,
+redirect PC and rollback record are selected by the leading hart's own requests (its unit makes
+none in redundant mode, an assertion), so the bit's flop drives few loads.
 
 Assertions: log and held-store occupancy never exceed their size; a commit and a rollback
 restore never overlap; held stores are released in order (the released entry is the oldest);
@@ -907,5 +940,32 @@ Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
   only their known-issue checks (``top_cg_rand``, ``top_trace_ram_drop``; README, Known
   issues).
 * Not run: a directed kind 6 at each of its two compares (an entry's, the caught-up point's),
-  the compares of a CSR write's data and of a mark's PC and class, the behaviours that the test
-  plan lists as not covered, and a synthesis or timing run of the pair logic.
+  the compares of a CSR write's data and of a mark's PC and class, and the behaviours that the
+  test plan lists as not covered.
+
+Timing (server-main, the revision with the kill and the trigger hold from flops and the
+registered commit point of the pair; section Microarchitecture):
+
+* ``make synth SYNTH_TOP=idscp_cmp_core`` (the compute core, ports at 30 % budgets, before
+  placement): worst register-to-register slack 225 ps, in the front end's fetch buffer (-235 ps
+  through the recovery unit on the revision before); the worst path through the recovery unit,
+  any start and end, 362 ps (the pair bit's flop through
+  the leading hart's restore flag and the hart control into the front end's PC), the worst into
+  a flop of the unit 371 ps; no path through the unit under 250 ps (on the revision before
+  23,680 endpoints under 400 ps, the worst -913 ps from the run controller's restart input).
+  The path of the complex from the run controller's hart state into the leading hart's
+  held-store queue no longer exists as one cycle: no input of the run controller reaches the
+  kill or the busy flag, and the queue takes the trailing hart's commit point from a register.
+  Not run: the complex's synthesis (``make synth``) and a layout.
+* ``rcv_stq``: the held-store queue against a model of its rules (own and leading commit
+  points, the registered point with a compare and a discard in its cycle, release order,
+  lookup); it fails on the queue of the revision before (the same-cycle compare closed, the
+  closed entries discarded).
+* ``make lint`` and ``make elab`` pass. These tests pass with the figures of the revision
+  before: the nine ``top_rtm_*`` tests (``top_rtm_base``: 7,319 commit points of hart 2, 8.7
+  records per interval, IPC 0.250; ``top_rtm_mismatch``: each rollback record 3 and 2 cycles
+  after the mismatch event), the eleven ``top_rcv_*`` tests (``top_rcv_rc4``: restore 36 cycles
+  every time, pulse to record mean 7.9 and max 23, record to first retire min 43, mean 44.1,
+  max 50 cycles), ``top_ipc4`` (1.000 with checkpointing), ``top_ipc``, ``top_emu``,
+  ``top_fw_kill``, ``top_rand_mt``, ``cmp_directed`` and ``cmp_random`` (the last four also in
+  bring-up).
