@@ -132,6 +132,10 @@ class idscp_top_trace_ctl;
   int unsigned tot_busy_set = 0;
   int unsigned busy_stuck = 0;  // windows whose busy never read 0 in BusyPolls reads
   int unsigned tot_windows = 0;
+  // With trig: per hart, the trigger windows (by the qualification above) opened and closed by a
+  // record inside a traced interval.
+  int unsigned tot_trig_opens[MaxHarts];
+  int unsigned tot_trig_closes[MaxHarts];
   // Per-window results of the last window, for the tests' own checks.
   logic [31:0] last_status;
   int unsigned last_wptr;
@@ -152,7 +156,9 @@ class idscp_top_trace_ctl;
     foreach (tot_insns[h]) begin
       tot_insns[h] = 0;
       tot_traps[h] = 0;
-      tot_irqs[h]  = 0;
+      tot_irqs[h] = 0;
+      tot_trig_opens[h] = 0;
+      tot_trig_closes[h] = 0;
     end
   endfunction
 
@@ -348,9 +354,11 @@ class idscp_top_trace_ctl;
   // Qualification by the trace window of the triggers: the flag is clear at the enable; a
   // record that matches the start trigger sets it and is traced, one that matches the stop
   // trigger is traced and clears it after it (both: traced alone); a trap record is traced while
-  // the flag is set.
+  // the flag is set. Counts the trigger windows opened and closed inside [t_on, t_off].
   function void trig_qualified(int unsigned h, idscp_trace_checker c);
     bit flag = 1'b0;
+    int unsigned opens = 0;
+    int unsigned closes = 0;
     c.use_qual_set = 1'b1;
     c.qual_set.delete();
     foreach (rlog.recs[h][j]) begin
@@ -361,9 +369,21 @@ class idscp_top_trace_ctl;
       bit stop_m = trig_set[h] && trig_match(r, trig_stop_kind[h], trig_stop[h], trig_stop_mask[h]);
       if (r.cycle < t_on) continue;
       if ((start_m || flag) && filter.qualifies(h, r.pc, r.priv)) c.qual_set[j] = 1'b1;
+      if (r.cycle <= t_off && start_m && !flag) opens++;
+      if (r.cycle <= t_off && stop_m && (start_m || flag)) closes++;
       if (start_m) flag = 1'b1;
       if (stop_m) flag = 1'b0;
     end
+    tot_trig_opens[h] += opens;
+    tot_trig_closes[h] += closes;
+    if (opens != 0 || closes != 0)
+      idscp_report::info(name, $sformatf(
+                         "window %0d hart %0d: %0d trigger windows opened, %0d closed",
+                         window_index,
+                         h,
+                         opens,
+                         closes
+                         ));
   endfunction
 
   // For a failing hart: its last packets and items, and its records around the last traced one.
