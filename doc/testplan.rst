@@ -1209,11 +1209,16 @@ and compares the reconstruction with them.
   core, without a trigger, never traced; complete against that qualification (the test's
   windows leave some trigger windows untraced; at least 8 per hart are traced); no halt or
   breakpoint in the cores (the harts run to their end).
-* ``top_trace_trig_mem``: TR_CTRL.trig with load and store triggers whose TRIG_MASK ignores
-  every address bit: on harts 1 and 2 every retired store opens the hart's trace window (traced
-  first) and the next retired load closes it (traced last), on harts 3 and 4 the reverse; the
-  windows often open and close on adjacent records, so a trace action applied one record early
-  or late is a coverage fault; complete against that qualification in every window.
+* ``top_trace_trig_mem``: TR_CTRL.trig with a load or store start trigger and a load or store
+  stop trigger on each compute hart running ``trace_work_cmp``, matched on the data address
+  with three kinds of TRIG_MASK: hart 1 starts on any store and stops on any load (a window
+  from the stack stores of each call of ``step()`` to its first load, and windows of adjacent
+  records at the end of ``main()``), hart 3 the reverse; hart 2 starts only on a store into the
+  mailbox page (TRIG_ADDR = 0x0010_0800, TRIG_MASK = 0xFF; stack and data lie below it) and
+  stops on any load; hart 4 starts on any load and stops only on the store to its DONE word
+  (TRIG_MASK = 0). The expected qualification is the chapter's rule applied to the retire
+  records' data addresses (compared with Spike by the scoreboard); complete against it in every
+  window; every compute hart has trigger windows opened and closed inside the traced intervals.
 * ``top_trace_rcv``: the stimulus of ``top_rcv_rc4`` (ROLLBACK commands at random points of
   harts 1..4 running ``rcv_crc_long``) traced on every hart in windows of the trace RAM: every
   rollback record must come out of the trace as a trap item with the checkpoint PC, trigger
@@ -1232,30 +1237,31 @@ Results (``make test TESTS="top_trace"``, seed 1):
 
 * ``top_trace_regs`` passes in both configurations; ``top_trace_mt``, ``top_trace_ram``,
   ``top_trace_filter``, ``top_trace_axi``, ``top_trace_drop``, ``top_trace_busy`` and
-  ``top_trace_trig`` pass (``top_trace_trig``: 3 windows, 52 trigger windows traced, 19,618
+  ``top_trace_trig`` pass (``top_trace_trig``: 3 windows, 52 trigger windows traced, 19,478
   items, every record inside a trigger window traced and no other).
-* ``top_trace_mt``: 12 windows, 9,061 words, 5,609 packets; 107,069 reconstructed items equal to
-  the retire records (control core: 45,817 instructions, 57 exceptions, 180 interrupts; each
-  compute hart 14,591 to 16,207 instructions, 59 to 64 exceptions, 91 to 118 interrupts), no
-  mismatch, decode or frame error; 164 records in further laps of WFI loops.
+* ``top_trace_mt``: 12 windows, 9,028 words, 5,623 packets; 108,028 reconstructed items equal to
+  the retire records (control core: 46,527 instructions, 64 exceptions, 167 interrupts; each
+  compute hart 14,681 to 15,929 instructions, 53 to 73 exceptions, 84 to 111 interrupts), no
+  mismatch, decode or frame error; 224 records in further laps of WFI loops.
 * ``top_trace_ram``: stop mode 1,024 words (full), wrap mode 1,024 words holding 929 frames and
-  95 start packets, each hart one segment. ``top_trace_filter``: 10 windows, 177 segments,
-  82,450 items, every run complete against its filter. ``top_trace_axi``: 3 windows, 3,134
+  95 start packets, each hart one segment. ``top_trace_filter``: 10 windows, 174 segments,
+  82,478 items, every run complete against its filter. ``top_trace_axi``: 3 windows, 3,133
   words from the system-memory buffer. ``top_trace_busy``: busy clear in all 96 reads after the
   drains.
 * ``top_trace_drop``: the trace RAM keeps up with this program (run 1: no drop; the harts
   retire about 0.09 instructions per cycle each in the call loop); with the slow system-memory
-  sink (run 2) TR_STATUS counts 38,929 drops and marks harts 0 to 4, and the buffer holds 1,186
+  sink (run 2) TR_STATUS counts 40,120 drops and marks harts 0 to 4, and the buffer holds 1,196
   support packets with trace_lost, each followed by a new segment that equals the retire
-  records (1,191 segments). Both traced runs retire the same records at the same cycles as the
+  records (1,200 segments). Both traced runs retire the same records at the same cycles as the
   untraced run (hart 1: 6,136 records in 64,585 cycles).
-* ``top_trace_crc`` passes: 4 windows, 2,456 words, 291,210 items in 20 segments, every window
+* ``top_trace_crc`` passes: 4 windows, 2,469 words, 292,177 items in 20 segments, every window
   complete. In window 1 the control core runs its two-instruction polling loop (the load at
-  0xfe, the taken branch at 0x100) for the whole window; its 33,432 reconstructed items match
+  0xfe, the taken branch at 0x100) for the whole window; its 33,533 reconstructed items match
   the retire records from any iteration of the loop (trace chapter, Limits), and the checker
-  places them at its first record in or after the access cycle of the enabling write (the
-  branch at cycle 83,566), so that they end at the load at cycle 150,428, the last record
-  before the disable write completed at 150,430. Placed at the earliest match inside the 8-cycle
+  places them at its first record in or after the access cycle of the enabling write, so that
+  they end at the record of cycle 150,630, the last one before the cycle in which the disable
+  write completed (150,632). In an earlier revision's run (window 1 from the branch at cycle
+  83,566 to the load at cycle 150,428), placed at the earliest match inside the 8-cycle
   tolerance instead (cycle 83,558), they ended two iterations early and the last qualified
   record was reported missing.
 * The checker still fails a trace that loses packets (both runs on a copy of the RTL changed for
@@ -1267,23 +1273,28 @@ Results (``make test TESTS="top_trace"``, seed 1):
   qualified records missing, among them 11 of the control core's polling loop in window 1 (its
   reconstruction ends at cycle 150,298, the write completed at 150,328). Dropping that packet
   alone stops the run at the encoder's assertion that an end support packet follows a packet.
-* ``top_trace_trig_mem`` passes: 2 windows, 67 segments, 16,874 items (harts 1 and 2, windows
-  from a store to the next load: 324 and 315 instructions; harts 3 and 4, from a load to the
-  next store: 8,071 and 8,164), every window complete against the trigger windows.
-* ``top_trace_rcv`` passes: the stimulus's 412 rollbacks; 19 windows, all complete, 359
-  segments, 515,754 items; 300 rollback records traced as trap items (harts 1 to 4: 67, 75, 74,
+* ``top_trace_trig_mem`` passes: 2 windows, 39 segments, 16,733 items, every window complete
+  against the trigger windows; trigger windows opened (closed) inside the traced intervals and
+  traced instructions: hart 1 18 (17), 324; hart 2 3 (2), 14; hart 3 17 (16), 8,079; hart 4
+  3 (1), 8,316.
+* ``top_trace_rcv`` passes: the stimulus's 412 rollbacks; 19 windows, all complete, 356
+  segments, 515,893 items; 299 rollback records traced as trap items (harts 1 to 4: 66, 75, 74,
   84; the program takes no other trap), each equal to its record.
 * ``top_trace_dbg`` passes: 7 windows, none full, all complete, 49 segments, 27,771 items;
   traced exceptions on every hart (control core 55, compute harts 4 to 8).
-* The new tests fail on a copy of the RTL changed for the purpose (not kept): with the
-  record that matches a stop trigger left out of the trace (the stop applied one record
-  early), ``top_trace_trig_mem`` counts 65 coverage faults (``top_trace_trig`` 44); with the
-  discontinuity check skipped when the next item is a trap, ``top_trace_rcv`` fails at hart 1's
-  first rollback (cycle 21,545): the trap reconstructed at the successor of the last record,
-  0x8000014a, instead of the checkpoint PC 0x80000148; with the discontinuity check of an
-  instruction that is no branch, jump or uninferable discontinuity removed, ``top_trace_dbg``
-  fails, first in the control core's own window (halt, abstract accesses, steps): 7 segments
-  differ from the records, 1,319 coverage faults, 3 decode errors.
+* The new tests fail on a copy of the RTL changed for the purpose (not kept; each change run
+  alone, seed 1): with the record that matches a stop trigger left out of the trace (the stop
+  applied one record early), ``top_trace_trig_mem`` counts 36 coverage faults
+  (``top_trace_trig`` 44); with the load and store triggers compared with the pc instead of
+  the data address, 14 coverage faults and no traced instruction of hart 2; with their
+  TRIG_MASK not applied (an exact address compare), no traced instruction of any compute hart
+  (19,660 coverage faults); with the discontinuity check skipped when the next item is a trap,
+  ``top_trace_rcv`` fails at hart 1's first rollback (cycle 21,545): the trap reconstructed at
+  the successor of the last record, 0x8000014a, instead of the checkpoint PC 0x80000148; with
+  the discontinuity check of an instruction that is no branch, jump or uninferable
+  discontinuity removed, ``top_trace_dbg`` fails, first in the control core's own window
+  (halt, abstract accesses, steps): 7 segments differ from the records, 1,319 coverage faults,
+  3 decode errors.
 
 Lookup-port turn, exclusive-access errors and restarts, atomics killed at W, trace RAM overload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
