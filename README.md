@@ -1110,7 +1110,7 @@ corruption of the release.
   write's access cycle; in wrap mode the first segment starts at a later sync and could be
   placed at the wrong iteration, which no test reaches). The last instruction before a halt is
   reported only when the hart retires again or tracing is disabled. `top_trace_drop`
-  overloads the funnel through a slow AXI sink (38,929 drops) and `top_trace_ram_drop` the
+  overloads the funnel through a slow AXI sink (40,120 drops) and `top_trace_ram_drop` the
   trace RAM sink (four harts in chains of predicted indirect jumps, 9,920 drops; the decoder
   starts again after every trace_lost packet); the latter checks the frames' timestamps
   against the timer (strictly increasing, inside the traced interval, each start packet's
