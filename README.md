@@ -133,11 +133,12 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   in B_STATUS[23:16] (a write-one-to-clear acts only with the current number; stale clears are
   ignored and counted in EMU_STALE_CLEARS, so no unread record is cleared), corrected counters
   with threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
-  error-injection register per protected array with a 7-bit bit index that reaches every stored
-  bit (the I-cache data parity bits 64 and 65 included; the register-file injection's done pulse
-  from a flop, in the cycle after the flipped write). A compute store, AMO or SC that faults on
-  the firewall (ITCM or the private DTCM window) is logged as a firewall event when its trap is
-  taken.
+  error-injection register per protected array (K = 7 + N, plus 2N with the recovery unit's
+  logs and checkpoint files: 19 in server-main, 9 in bringup-min) with a 7-bit bit index that
+  reaches every stored bit (the I-cache data parity bits 64 and 65 included; the register-file
+  injection's done pulse from a flop, in the cycle after the flipped write). A compute store,
+  AMO or SC that faults on the firewall (ITCM or the private DTCM window) is logged as a
+  firewall event when its trap is taken.
 - **Interrupt controller and timer** (`rtl/intc`): 64 level or edge sources (16 in bringup-min),
   each input taken as the majority of its last three synchronized samples (an edge source is
   held for at least three `clk_core` cycles, and as long low between two pulses),
@@ -455,7 +456,7 @@ The customer's targets are at server-main.
 | Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 21 cycles (kick 20 in bring-up) | `make test TESTS=top_ctq_full` |
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 10,984 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
-| Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 10,161 = 3 x 3,387 (605 of the bits are the performance monitors); context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,074 = 3 x 2,358; interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,077 = 3 x 359; register-bus private segment 4,656 = 3 x 1,552 (with the memory self-test's block); status block 180 = 3 x 60 (19 of the bits are the write-back D-cache's commands and scrubber registers) (server-main parameters; known issues) | `make elab` |
+| Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 10,167 = 3 x 3,389 (605 of the bits are the performance monitors); context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,458 = 3 x 2,486 (19 injection registers); interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,077 = 3 x 359; register-bus private segment 4,656 = 3 x 1,552 (with the memory self-test's block); status block 180 = 3 x 60 (19 of the bits are the write-back D-cache's commands and scrubber registers) (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,044 s of synthesis, 31 s of compilation, 2,912 s of simulation, wall clock, beside other work); netlist of 292,105 cells synthesized at revision 7a78236 (with the memory self-test block's read-data fix; later revisions change the RTL only by the redundant-thread mode, which bring-up does not build) | `make gls GLS_SYNTH=1` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, Known issues) | `make mutants` |
@@ -482,8 +483,9 @@ before placement is the same as no latency):
 | `idscp_top` (the complex, 70 SRAM macros) with Zba, Zbb, Zbc, Zbs, AXI exclusives and the instruction trace | 562,115 | 270.42 | 270.42 | 64afd97 (before the recovery unit, the performance monitors, the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks; not re-measured) | `make synth` |
 | `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 868,236 | -139,667.66 (the synchronized core reset, not buffered before placement, as data into 14 clock-gate enables; below) | -244.30 (120 failing endpoints; below) | 897ca17 (this revision's RTL) | `make synth` |
 | `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | 337adc3 (since then: the retire record's trace fields, the halt cause of a halt with writeback empty; not re-measured) | `make synth SYNTH_TOP=idscp_cc_core` |
-| `idscp_cc_core` with the performance monitors (counters triplicated) | 67,542 | 269.01 | 422.27 | 2b80111 (the control core's RTL as in this revision) | `make synth SYNTH_TOP=idscp_cc_core` |
-| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | this revision's D-cache files (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_cc_core` with the performance monitors (counters triplicated) | 67,309 | 466.84 | 624.26 | e826c48 (the control core's RTL as in this revision; 269.01 / 422.27 at 2b80111, before the CSR write from writeback's first-cycle term) | `make synth SYNTH_TOP=idscp_cc_core` |
+| `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | before the write-back D-cache (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_dc_top` with the write-back D-cache, the memory self-test collars and the W-stage beat completion | 193,756 | 262.52 | 305.58 | this revision's D-cache files (D-cache chapter, Status) | `make synth SYNTH_TOP=idscp_dc_top` |
 | `idscp_cp_top` (compute pipeline with Zba, Zbb, Zbc, Zbs) | 80,969 | 77.10 | 582.27 | the Zb branch, before the retire record's trace fields | `make synth SYNTH_TOP=idscp_cp_top` |
 | `idscp_cp_top` with the recovery unit and the performance monitors | 226,316 | -51.50 (the fetch-buffer loop, below) | 530.20 | 84fe741 (before the clock gating and the redundant-thread hooks; not re-measured) | `make synth SYNTH_TOP=idscp_cp_top` |
 | `idscp_trace_top` (instruction trace, five encoders, 8 KB trace RAM, 8 SRAM macros) | 45,825 | 288.56 | 1,351.64 | this revision's trace files | `make synth SYNTH_TOP=idscp_trace_top` |
@@ -629,12 +631,11 @@ corruption of the release.
   before the start); a parity error on a hart with checkpointing active rolls it back, which
   `top_rcv_parity` tests. `top_rcv_ecc` tests the SECDED correction of the log (at the commit)
   and of the checkpoint file (at the restore) and the escalation by a double-bit error in each,
-  corrupting the RAM words through the bench's back door: the EMU's injection block has no
-  register for the log or the checkpoint file (a gap against the requirement that every
-  protected array has its own injection register), so firmware cannot test them. Its program
-  waits in WFIs, so it is compared with the reference model, not Spike. Not tested: a SECDED
-  error in a commit that a later commit point extends, or met while another hart's event waits
-  on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
+  with errors planted through the bench's back door and through each hart's log and checkpoint
+  file injection registers, armed by the control-core firmware. Its program waits in WFIs, so
+  it is compared with the reference model, not Spike. Not tested: a SECDED error in a commit
+  that a later commit point extends, or met while another hart's event waits on the unit's
+  event port. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
 - Redundant-thread mode, design: the pair's checkpoint takes only register writes whose
   signatures agree, CSR writes are compared (address and data), and so are the PC and the
@@ -733,15 +734,9 @@ corruption of the release.
   before): in bringup-min the absent BLK_MBIST block's queues are built too, and their
   triplicated registers carry keep attributes; whether synthesis removes them (their inputs are
   constant) was not measured.
-- Redundant-thread mode (server-main): the nine tests `top_rtm_smoke`, `top_rtm_base`,
-  `top_rtm_other_writer`, `top_rtm_atomic`, `top_rtm_mismatch`, `top_rtm_csr_mismatch`,
-  `top_rtm_irq`, `top_rtm_slack` and `top_rtm_ctrl` pass (test plan, section Redundant-thread
-  mode, with the runs). With the mode's logic in server-main every other server-main top-level
-  test passes but the two of known issues that fail their marked checks (`top_cg_rand`,
-  `top_trace_ram_drop`), and so do the compute pipeline's server-main unit tests (`cmp_*`) and
-  the fault-injection samples (`top_seu_*`); the bring-up tests have not run with this
-  revision's RTL (bring-up has no recovery unit, and the new terms of the compute pipeline are
-  generated only with `Cfg.rtm`). By design: a mismatch on an
+- Redundant-thread mode (server-main): the mode's tests are listed above (test plan, section
+  Redundant-thread mode, with the runs); the bring-up configuration has no recovery unit, and
+  the new terms of the compute pipeline are generated only with `Cfg.rtm`. By design: a mismatch on an
   access that the leading hart performed after commit (and a parity error of the trailing hart
   before it retires that access) re-executes the access; a restart of one hart of a pair
   alone, and an abstract register or CSR write of the debugger to one hart, leave the pair out
@@ -824,11 +819,12 @@ corruption of the release.
   -139,667.66 ps; synthesis table). One synthesis run; not mended. The previous complex figure,
   270.42 ps at 64afd97, was before the recovery unit, the performance monitors, the write-back
   D-cache, the memory self-test, the clock gating and the redundant-thread mode.
-- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`, with the performance monitors):
-  269.01 ps of worst slack (a debug-request input through writeback's completion into the
-  mcycle select), 422.27 ps register to register (a PMP address register through the same
-  completion); 219.40 ps register to register before the counters took their increment by a
-  late select (revision 84fe741); one synthesis run each, before placement.
+- Control core alone (`make synth SYNTH_TOP=idscp_cc_core`, with the performance monitors,
+  revision e826c48, the control core's RTL as in this revision): 466.84 ps of worst slack (the
+  halt-request input through writeback's first-cycle decision into fetch's redirect register),
+  624.26 ps register to register; with its two TCM grant inputs at their arrival in the complex
+  (1,340 ps of input delay, a constraint made for the measurement only) 456.17 ps. One synthesis
+  run each, before placement (control-core chapter, timing).
 - Control core, second pipeline design (control-core chapter): JAL and backward branches are
   predecoded as each instruction enters the two-entry instruction buffer and redirected when it
   reaches the buffer's head, not as a 64-bit block enters the fetch queue (that point is at most
