@@ -86,8 +86,8 @@ module idscp_cp_csr
   word_t mcause_q;
   word_t mtval_q;
   word_t mscratch_q;
-  logic [63:0] mcycle_q;
-  logic [63:0] minstret_q;
+  logic [63:0] mcycle_val;
+  logic [63:0] minstret_val;
   word_t mstatus;
   word_t pending;
 
@@ -114,10 +114,10 @@ module idscp_cp_csr
       CSR_MCAUSE: rdata_o = mcause_q;
       CSR_MTVAL: rdata_o = mtval_q;
       CSR_MIP: rdata_o = mip_q;
-      CSR_MCYCLE, CSR_CYCLE: rdata_o = mcycle_q[XLen-1:0];
-      CSR_MCYCLEH, CSR_CYCLEH: rdata_o = mcycle_q[2*XLen-1:XLen];
-      CSR_MINSTRET, CSR_INSTRET: rdata_o = minstret_q[XLen-1:0];
-      CSR_MINSTRETH, CSR_INSTRETH: rdata_o = minstret_q[2*XLen-1:XLen];
+      CSR_MCYCLE, CSR_CYCLE: rdata_o = mcycle_val[XLen-1:0];
+      CSR_MCYCLEH, CSR_CYCLEH: rdata_o = mcycle_val[2*XLen-1:XLen];
+      CSR_MINSTRET, CSR_INSTRET: rdata_o = minstret_val[XLen-1:0];
+      CSR_MINSTRETH, CSR_INSTRETH: rdata_o = minstret_val[2*XLen-1:XLen];
       CSR_TIME: rdata_o = mtime_i[XLen-1:0];
       CSR_TIMEH: rdata_o = mtime_i[2*XLen-1:XLen];
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID: rdata_o = '0;
@@ -229,38 +229,54 @@ module idscp_cp_csr
     end
   end
 
-  // Counters: a CSR write wins over the increment of the same cycle. With HpmEn they are in
-  // idscp_cp_hpm.
+  // Counters: a CSR write of a half replaces it and drops the increment of its cycle (the other
+  // half keeps the counter's value). With HpmEn they are in idscp_cp_hpm. The retirement at W
+  // (instret_i) arrives late in the cycle, after the load-store unit's response, so the count of
+  // a cycle is held in a pending bit and added at the next edge: a counter's value (reads, the
+  // half a write keeps) is its register plus its pending bit, an increment of flops selected by
+  // a flop.
   if (!HpmEn) begin : g_counters
+    logic [63:0] mcycle_q;
+    logic [63:0] minstret_q;
+    logic cy_pend_q;
+    logic ir_pend_q;
+    logic wr_mcycle;
+    logic wr_mcycleh;
+    logic wr_minstret;
+    logic wr_minstreth;
+
+    assign wr_mcycle    = we_i && (waddr_i == CSR_MCYCLE);
+    assign wr_mcycleh   = we_i && (waddr_i == CSR_MCYCLEH);
+    assign wr_minstret  = we_i && (waddr_i == CSR_MINSTRET);
+    assign wr_minstreth = we_i && (waddr_i == CSR_MINSTRETH);
+    assign mcycle_val   = cy_pend_q ? mcycle_q + 64'd1 : mcycle_q;
+    assign minstret_val = ir_pend_q ? minstret_q + 64'd1 : minstret_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         mcycle_q   <= '0;
         minstret_q <= '0;
+        cy_pend_q  <= 1'b0;
+        ir_pend_q  <= 1'b0;
       end else if (clear_i) begin
         mcycle_q   <= '0;
         minstret_q <= '0;
+        cy_pend_q  <= 1'b0;
+        ir_pend_q  <= 1'b0;
       end else begin
-        mcycle_q <= mcycle_q + 64'd1;
-        if (instret_i) begin
-          minstret_q <= minstret_q + 64'd1;
-        end
-        if (we_i && (waddr_i == CSR_MCYCLE)) begin
-          mcycle_q[XLen-1:0] <= wdata_i;
-        end
-        if (we_i && (waddr_i == CSR_MCYCLEH)) begin
-          mcycle_q[2*XLen-1:XLen] <= wdata_i;
-        end
-        if (we_i && (waddr_i == CSR_MINSTRET)) begin
-          minstret_q[XLen-1:0] <= wdata_i;
-        end
-        if (we_i && (waddr_i == CSR_MINSTRETH)) begin
-          minstret_q[2*XLen-1:XLen] <= wdata_i;
-        end
+        mcycle_q   <= mcycle_val;
+        minstret_q <= minstret_val;
+        cy_pend_q  <= !wr_mcycle && !wr_mcycleh;
+        ir_pend_q  <= instret_i && !wr_minstret && !wr_minstreth;
+        if (wr_mcycle) mcycle_q[XLen-1:0] <= wdata_i;
+        if (wr_mcycleh) mcycle_q[2*XLen-1:XLen] <= wdata_i;
+        if (wr_minstret) minstret_q[XLen-1:0] <= wdata_i;
+        if (wr_minstreth) minstret_q[2*XLen-1:XLen] <= wdata_i;
       end
     end
   end else begin : g_no_counters
-    assign mcycle_q   = '0;
-    assign minstret_q = '0;
+    assign mcycle_val   = '0;
+    assign minstret_val = '0;
     logic unused_instret;
     assign unused_instret = instret_i;
   end

@@ -53,6 +53,12 @@ module idscp_cp_hpm
   logic [CntW-1:0] mcycle_d;
   logic [CntW-1:0] minstret_q;
   logic [CntW-1:0] minstret_d;
+  logic [CntW-1:0] mcycle_val;
+  logic [CntW-1:0] minstret_val;
+  logic cy_pend_q;
+  logic cy_pend_d;
+  logic ir_pend_q;
+  logic ir_pend_d;
   logic cy_inh_q;
   logic cy_inh_d;
   logic ir_inh_q;
@@ -77,10 +83,10 @@ module idscp_cp_hpm
 
   always_comb begin
     view = '0;
-    view[HpmIdxMcycle] = mcycle_q[HalfW-1:0];
-    view[HpmIdxMcycleH] = mcycle_q[CntW-1:HalfW];
-    view[HpmIdxMinstret] = minstret_q[HalfW-1:0];
-    view[HpmIdxMinstretH] = minstret_q[CntW-1:HalfW];
+    view[HpmIdxMcycle] = mcycle_val[HalfW-1:0];
+    view[HpmIdxMcycleH] = mcycle_val[CntW-1:HalfW];
+    view[HpmIdxMinstret] = minstret_val[HalfW-1:0];
+    view[HpmIdxMinstretH] = minstret_val[CntW-1:HalfW];
     view[HpmIdxInhibit][HpmInhCy] = cy_inh_q;
     view[HpmIdxInhibit][HpmInhIr] = ir_inh_q;
     view[HpmIdxInhibit][HpmFirst+:HpmCounters] = hpm_inh_q;
@@ -180,18 +186,22 @@ module idscp_cp_hpm
 
   // mcycle and minstret follow mcountinhibit from the cycle of its write: the instruction that
   // writes IR is counted as the value it writes says, as an instruction-set simulator counts it.
+  // The retirement at W (instret_i, after the load-store unit's response) and the inhibit value
+  // being written arrive late in the cycle, so the count of a cycle is held in a pending bit and
+  // added at the next edge: a counter's value (reads, the half a write keeps) is its register
+  // plus its pending bit, an increment of flops selected by a flop.
+  assign mcycle_val   = cy_pend_q ? mcycle_q + CntW'(1) : mcycle_q;
+  assign minstret_val = ir_pend_q ? minstret_q + CntW'(1) : minstret_q;
+  assign cy_pend_d    = !cy_inh_d && !wr[HpmIdxMcycle] && !wr[HpmIdxMcycleH];
+  assign ir_pend_d    = instret_i && !ir_inh_d && !wr[HpmIdxMinstret] && !wr[HpmIdxMinstretH];
+
   always_comb begin
-    mcycle_d   = mcycle_q + CntW'(!cy_inh_d);
-    minstret_d = minstret_q + CntW'(instret_i && !ir_inh_d);
-    if (wr[HpmIdxMcycle] || wr[HpmIdxMcycleH]) begin
-      mcycle_d[HalfW-1:0] = wr[HpmIdxMcycle] ? wr_val[HpmIdxMcycle] : mcycle_q[HalfW-1:0];
-      mcycle_d[CntW-1:HalfW] = wr[HpmIdxMcycleH] ? wr_val[HpmIdxMcycleH] : mcycle_q[CntW-1:HalfW];
-    end
-    if (wr[HpmIdxMinstret] || wr[HpmIdxMinstretH]) begin
-      minstret_d[HalfW-1:0] = wr[HpmIdxMinstret] ? wr_val[HpmIdxMinstret] : minstret_q[HalfW-1:0];
-      minstret_d[CntW-1:HalfW] = wr[HpmIdxMinstretH] ? wr_val[HpmIdxMinstretH] :
-                                 minstret_q[CntW-1:HalfW];
-    end
+    mcycle_d   = mcycle_val;
+    minstret_d = minstret_val;
+    if (wr[HpmIdxMcycle]) mcycle_d[HalfW-1:0] = wr_val[HpmIdxMcycle];
+    if (wr[HpmIdxMcycleH]) mcycle_d[CntW-1:HalfW] = wr_val[HpmIdxMcycleH];
+    if (wr[HpmIdxMinstret]) minstret_d[HalfW-1:0] = wr_val[HpmIdxMinstret];
+    if (wr[HpmIdxMinstretH]) minstret_d[CntW-1:HalfW] = wr_val[HpmIdxMinstretH];
   end
 
   // ------------------------------------------------------------------ next state: setup
@@ -227,12 +237,18 @@ module idscp_cp_hpm
     if (!rst_ni) begin
       mcycle_q   <= '0;
       minstret_q <= '0;
+      cy_pend_q  <= 1'b0;
+      ir_pend_q  <= 1'b0;
     end else if (clear_i) begin
       mcycle_q   <= '0;
       minstret_q <= '0;
+      cy_pend_q  <= 1'b0;
+      ir_pend_q  <= 1'b0;
     end else begin
       mcycle_q   <= mcycle_d;
       minstret_q <= minstret_d;
+      cy_pend_q  <= cy_pend_d;
+      ir_pend_q  <= ir_pend_d;
     end
   end
 
@@ -294,6 +310,8 @@ module idscp_cp_hpm
                   )),
                   clk_i, rst_ni)
   end
+  // A pending count comes from the cycle before: a retirement not inhibited, or a cycle.
+  `IDSCP_ASSERT(a_ir_pend_on_retire, ir_pend_q |-> $past(instret_i && !ir_inh_d), clk_i, rst_ni)
   // A window write is lost only to the hart's own CSR write of the same register.
   logic win_wr_req;
   logic win_wr_lost;
