@@ -1735,33 +1735,48 @@ errors (right after an access until the rollback; permanently).
        the hart's Spike log through the rollbacks (exceptions and SC outcomes as in
        ``top_rand_mt``); verdicts, result words, final external memory.
    * - ``top_rcv_ecc``
-     - SECDED of the recovery log and the checkpoint file (``rcv_ecc.S`` on harts 1..4 under
-       ``cc_rcv``, each hart started alone by a RUN write so that its events meet no other hart's in
-       the EMU bank; no Spike log: the program sleeps in two WFIs, which Spike ends only by an
-       interrupt, until a ROLLBACK command wakes it at the checkpoint after the WFI). The
-       error-injection block has no control for these RAMs (Error management unit chapter, section
-       Registers (error injection block)), so the probes
-       (``dv/unit/top_rcv_ecc/idscp_top_rcv_ecc_probes.svh``) flip codeword bits of the behavioural
-       arrays: in the log entry of the one write of x10 in the interval before the first WFI,
-       between the entry's write and the commit's read, and, while the hart sleeps, in a checkpoint
-       word that the next restore reads. Hart 1: data bit 7 of the log entry, then data bit 20 of
-       checkpoint word 10; hart 2: check bit 3 of the log entry, then data bit 3 of word 0 (the
-       checkpoint PC). Checks: one corrected recovery event per error (syndrome [2:0] = 5 or 6,
-       [7:3] the register number, addr a checkpoint PC: for the log the commit point committed or
-       the one before it, which the chapter does not tell apart; for the checkpoint file the
-       rollback record's PC), the EMU bank's record (source, severity, hart, address, syndrome) and
-       its corrected count, the codeword of checkpoint word 10 and RCV_CKPT_PC after the commit, the
-       PC of the first record after the restore, and x3..x31 as each restore wrote them (the program
-       stores them after each wake-up) against the values the test computes from the program's
-       constants. Hart 3: data bits 4 and 30 of the log entry; hart 4: data bits 1 and 22 of
-       checkpoint word 10, read by the restore of a ROLLBACK command: one uncorrected recovery event
-       (syndrome [2:0] = 0, [8] = 1, for the checkpoint word [7:3] = 10; the commit's escalation
-       presents no rollback record), no corrected SECDED event, no record and no cycle of rc_status
-       running between the event and the firmware's restart through the context queue, the control
-       core's EMU interrupt pending at or after the event, the bank's record; the restarted harts
-       run the program again and their registers are right. Every rollback record has its corrected
-       event; every record against the reference model; the firmware took two escalation records and
-       made two restarts.
+     - SECDED of the recovery log and the checkpoint file, with errors planted through the back
+       door and through the recovery unit's error-injection registers (Error management unit
+       chapter, section Registers (error injection block); Recovery unit chapter, section Error
+       injection). ``rcv_ecc.S`` on harts 1..4 under ``cc_rcv``, each hart started alone by a RUN
+       write so that its events meet no other hart's in the EMU bank; no Spike log: the program
+       sleeps in three WFIs, which Spike ends only by an interrupt, until a ROLLBACK command wakes
+       it at the checkpoint after the WFI. In the first (W0), after a commit that writes only the
+       checkpoint PC, the control-core firmware arms the injection registers of a run
+       (INJ[7 + N + h - 1], INJ[7 + 2N + h - 1], written and read back); the next log write is the
+       one write of x10 before the second WFI (W1), whose commit reads that entry and writes
+       checkpoint word 10, then word 0. A path word per run puts 1,500 nops after W0 (the firmware
+       has then taken the W0 rollback's EMU record before the commit's event arrives) or none (the
+       commit of W1 is then the first checkpoint write after W0). The probes
+       (``dv/unit/top_rcv_ecc/idscp_top_rcv_ecc_probes.svh``) log the written x10 entry at the log
+       RAM's write port and may flip codeword bits of it (back door) between the write and the
+       commit's read; while the hart sleeps in W2 the test may flip bits of a checkpoint word
+       that the next restore reads. Back door: hart 1 data bit 7 of the log entry, then data bit 20
+       of checkpoint word 10; hart 2 check bit 3 of the log entry, then data bit 3 of word 0 (the
+       checkpoint PC); hart 3 data bits 4 and 30 of the log entry; hart 4 data bits 1 and 22 of
+       word 10. Injection registers, in the reruns after the escalations: hart 3 the log with data
+       bit 13; hart 4 the log with data bits 6 and 25, then the checkpoint file with data bits 0
+       and 31, then the checkpoint file with check bit 2 (codeword bit 34; the restore corrects
+       the register it writes, not the stored word, so the restores of the wake-ups from W1 and
+       W2 each report it). Checks: the injected
+       codeword as written (the log entry at the RAM's write port, checkpoint words 10 and 0 after
+       the commit through the back door: only the first write took the flip), the register read
+       armed clear with its other fields kept after the commit; one corrected recovery event per
+       single-bit error (syndrome [2:0] = 5 or 6, [7:3] the register number, addr a checkpoint PC:
+       for the log the commit point committed or the one before it, which the chapter does not
+       tell apart; for the checkpoint file the rollback record's PC), the EMU bank's record of a
+       log error (source, severity, hart, address, syndrome) and the corrected count, the codeword
+       of checkpoint word 10 and RCV_CKPT_PC after the commit, the PC of the first record after the
+       restore, and x3..x31 as each restore wrote them (the program stores them after the
+       wake-ups from W1 and W2) against the values the test computes from the program's
+       constants; for a double-bit error one uncorrected recovery event (syndrome [2:0] = 0, [8] =
+       1, for a checkpoint word [7:3] = 10; the commit's escalation presents no rollback record),
+       no corrected SECDED event, no record and no cycle of rc_status running between the event and
+       the firmware's restart through the context queue, the control core's EMU interrupt pending
+       at or after the event, the bank's record; the restarted harts run the program again and
+       their registers are right. Every rollback record has its corrected event; every record
+       against the reference model; the firmware took four escalation records and made four
+       restarts.
    * - ``top_ipc4``
      - With checkpointing on in server-main: the four-hart CRC32 figure and its target of 0.85
        aggregate IPC (Top level).
@@ -1805,22 +1820,23 @@ after a discard, RCV_STATUS), a rollback record whose D counted an interval's re
 (``top_rcv_hold``: D = 19 after 275 records), and a ROLLBACK command to a halted hart dropped
 where the chapter then said it waited (the chapter now drops it; ``top_rcv_dbg`` follows it).
 
-``make test TESTS="top_rcv_ecc"`` (seed 1, server-main, this revision): passes, 103 checks;
-``make test TESTS="top_rcv top_rcv_parity top_rcv_rc4"`` then passes all twelve ``top_rcv_*``
-tests.
-The corrected event of a log entry carried the checkpoint PC of the commit point being
-committed (after the WFI), 5 cycles after the WFI's record (cycles of the EMU's event port);
-the restore's corrected event followed the rollback's by 4 cycles for word 0 and by 14 for
-word 10; the commit's escalation came 7 cycles after the WFI's record and the restore's 14
-cycles after the rollback's event, and the firmware's restarts 679 and 920 cycles after the
-escalations. The bank's records read by the test had their valid bit already cleared by the
+``make test TESTS="top_rcv_ecc"`` (seed 1, server-main, this revision): passes, 190 checks.
+Every corrected event of a log entry (back door and injection register) carried checkpoint PC
+0x800019a6, an interval commit point between W0 and W1 (W1's point is 0x800019b2). The restore's
+corrected event followed the rollback's by 14 cycles for word 10 (also for the injected check bit
+2, at both wake-ups) and by 4 for word 0; a restore's escalation came 14 cycles after the
+rollback's event; the firmware's restarts came 1,366 and 1,398 cycles after the log escalations
+(back door, injection register) and 920 after each checkpoint escalation (cycles of the EMU's
+event port). The injection registers read armed clear, their other fields kept, after the
+commit. The bank's records read by the test had their valid bit already cleared by the
 firmware, their fields kept. With three faults planted at once in a scratch copy of the RTL
 (the commit writing the log entry's data uncorrected, the restore writing the checkpoint
-word's data uncorrected, the commit's double-bit flag tied to 0) the test failed 18 of its 90
-checks that ran: ``ckpt_after_commit`` (checkpoint word 10 of hart 1 0x6d81b16dc9 for
-0x7481b16d49), ``snapshot`` (x10 of hart 1 0x81b16dc9 after the first restore), the retire
-scoreboard at the store of x10, ``ckpt_resume`` (hart 2 resumed at 0x800002a2 for 0x800002aa),
-``log_ue_escalation`` (no uncorrected event of hart 3), then the harts' verdicts.
+word's data uncorrected, the commit's double-bit flag tied to 0) the test's earlier version
+(back door only, 90 checks run) failed 18: ``ckpt_after_commit`` (checkpoint word 10 of hart 1
+0x6d81b16dc9 for 0x7481b16d49), ``snapshot`` (x10 of hart 1 0x81b16dc9 after the first
+restore), the retire scoreboard at the store of x10, ``ckpt_resume`` (hart 2 resumed at
+0x800002a2 for 0x800002aa), ``log_ue_escalation`` (no uncorrected event of hart 3), then the
+harts' verdicts; the present version was not run against planted faults.
 
 Tests of release 1.0's behaviour that the recovery chapter changes in server-main follow it
 there and keep what they tested (bringup-min, without the unit, is unchanged):
@@ -3796,7 +3812,8 @@ faults and restarts to the reference model.
 
 * ``top_emu``: the firmware arms each injection register it can reach (ITCM, DTCM bank 0 and 1
   through stores, a compute hart's register file through code run on it, the caches through a
-  compute program's refill and store update), provokes the read (the register-file parity error on
+  compute program's refill and store update; the recovery unit's logs and checkpoint files are
+  ``top_rcv_ecc``'s), provokes the read (the register-file parity error on
   harts started with checkpointing disabled: the firmware checks RCV_ENABLE at its reset value,
   clears it before the harts' first start and sets it again before their restart, and checks
   RCV_STATUS inactive at the stop and active after the restart), and its handler (mip bit 16) reads
@@ -4167,8 +4184,8 @@ stays plain). Two checks read it:
   are not synchronizer stages and must be triplicated.
 
 Results (this revision, ``make lint elab``, both configurations; server-main figures): the
-structure check passes on every entry of ``TMR_ONLY``; ``idscp_cc_core`` 10,161 flops = 3 x
-3,387 bits, ``idscp_ctq_top`` 2,073 = 3 x 691, ``idscp_emu_top`` 7,074 = 3 x 2,358,
+structure check passes on every entry of ``TMR_ONLY``; ``idscp_cc_core`` 10,167 flops = 3 x
+3,389 bits, ``idscp_ctq_top`` 2,073 = 3 x 691, ``idscp_emu_top`` 7,458 = 3 x 2,486,
 ``idscp_intc_top`` 5,732 = 3 x 1,868 bits and 128 synchronizer flops (``u_gateway.u_sync``, the
 64 inputs' two stages), ``idscp_wdt_top`` 1,125 = 3 x 361 bits and 42 synchronizer flops,
 ``idscp_rc_top`` 1,077 = 3 x 359, ``idscp_rb_status`` 180 = 3 x 60 (with the write-back
