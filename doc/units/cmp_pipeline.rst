@@ -398,6 +398,14 @@ cycle(h), time(h) (from ``mtime_i``), instret(h). Writes to read-only CSRs (addr
 [11:10] = 11) and accesses to any other address are illegal instructions; dcsr (0x7B0) and dpc
 (0x7B1) are reachable only through the debug access port. All CSRs, the counters included, reset
 to 0, at reset and at a restart (mstatus.MPP reads 11); mcycle counts every cycle of the hart while it is not held in reset.
+A CSR write of a counter half replaces that half and drops the counter's increment of its cycle
+(the writing instruction is not counted by minstret); the other half keeps the counter's value.
+Implementation (both configurations): the count of a cycle (a cycle not inhibited for mcycle, an
+instruction retired at W and not inhibited for minstret) is held in a pending bit and added at
+the next edge; a counter's value, which reads, the window and the half that a write keeps take, is
+its register plus its pending bit. The retirement, which follows the load-store unit's response
+late in the W cycle, thus only loads a flop, and the 64-bit increment is of flops, selected by a
+flop; the values read are those of the rules above.
 
 With ``Cfg.zihpm`` (server-main) the hart also has the performance-monitor CSRs of the section
 Performance monitors: mcountinhibit (0x320), mhpmevent3..31 (0x323..0x33F), mhpmevent3h..31h
