@@ -2,6 +2,7 @@
 rtl/recovery/idscp_rcv_pkg.sv
 rtl/recovery/idscp_rcv_stq.sv
 rtl/recovery/idscp_rcv_regs.sv
+rtl/recovery/idscp_rcv_csr_ckpt.sv
 rtl/recovery/idscp_rcv_hart.sv
 rtl/recovery/idscp_rcv_rtmq.sv
 rtl/recovery/idscp_rcv_sig.sv

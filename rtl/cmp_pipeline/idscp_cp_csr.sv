@@ -7,6 +7,8 @@
 // clear_i (restart) returns every register to its reset value. misa reports B with ZbEn.
 // load_i (redundant-thread rollback of a leading hart) loads the writable CSRs from load_csr_i,
 // the other hart's ckpt_o; it never meets a trap, MRET or write of this hart (the hart is killed).
+// rs_we_i (rollback restore) writes them from rs_csr_i, the recovery unit's checkpoint copy, under
+// the same condition; ckpt_chg_o is set in the cycle after any write of them (and after reset).
 // With HpmEn the counters, mcountinhibit and mhpmevent are in idscp_cp_hpm: its read data
 // replaces this module's for its addresses, and mip bit 13 is its overflow interrupt.
 // Latency: read combinational; writes, trap and MRET take effect at the edge.
@@ -31,6 +33,10 @@ module idscp_cp_csr
     input  logic             load_i,
     input  csr_ckpt_t        load_csr_i,
     output csr_ckpt_t        ckpt_o,
+    // Restore write of a rollback (recovery unit), and a write of the writable CSRs
+    input  logic             rs_we_i,
+    input  csr_ckpt_t        rs_csr_i,
+    output logic             ckpt_chg_o,
     // Inputs
     input  hart_irq_t        irq_i,
     input  logic      [63:0] mtime_i,
@@ -226,8 +232,43 @@ module idscp_cp_csr
         CSR_MTVAL: mtval_q <= wdata_i;
         default: ;
       endcase
+    end else if (rs_we_i) begin
+      mie_bit_q <= rs_csr_i.mie_bit;
+      mpie_q <= rs_csr_i.mpie;
+      mie_q <= rs_csr_i.mie;
+      mtvec_q <= rs_csr_i.mtvec;
+      mepc_q <= rs_csr_i.mepc;
+      mcause_q <= rs_csr_i.mcause;
+      mtval_q <= rs_csr_i.mtval;
+      mscratch_q <= rs_csr_i.mscratch;
     end
   end
+
+  // A write of the writable CSRs (the recovery unit copies them at the next commit point). Set
+  // after reset, so that the copy takes the reset values at the start.
+  logic ckpt_we;
+  logic ckpt_chg_q;
+
+  always_comb begin
+    ckpt_we = 1'b0;
+    if (we_i) begin
+      unique case (waddr_i)
+        CSR_MSTATUS, CSR_MIE, CSR_MTVEC, CSR_MSCRATCH, CSR_MEPC, CSR_MCAUSE, CSR_MTVAL:
+        ckpt_we = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_chg_q <= 1'b1;
+    end else begin
+      ckpt_chg_q <= clear_i || load_i || trap_i || mret_i || ckpt_we || rs_we_i;
+    end
+  end
+
+  assign ckpt_chg_o = ckpt_chg_q;
 
   // Counters: a CSR write wins over the increment of the same cycle. With HpmEn they are in
   // idscp_cp_hpm.
@@ -282,6 +323,7 @@ module idscp_cp_csr
 
   `IDSCP_ASSERT(TrapNotMret, !(trap_i && mret_i), clk_i, rst_ni)
   `IDSCP_ASSERT(LoadAlone, load_i |-> !(trap_i || mret_i || we_i), clk_i, rst_ni)
+  `IDSCP_ASSERT(RestoreAlone, rs_we_i |-> !(load_i || trap_i || mret_i || we_i), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(IrqKnown, irq_pending_o, clk_i, rst_ni)
   `IDSCP_ASSERT(VectorBaseAligned,
                 mtvec_q[MtvecModeBit] |-> (mtvec_q[MtvecVecBaseLsb-1:MtvecBaseLsb] == '0), clk_i,

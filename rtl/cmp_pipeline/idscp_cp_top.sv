@@ -280,6 +280,10 @@ module idscp_cp_top
   idscp_rcv_pkg::rtm_wflag_t w_flag;
   logic [N-1:0] rtm_csr_load;
   csr_ckpt_t [N-1:0] csr_ckpt;
+  // Checkpoint CSRs: a write of a hart's writable CSRs, and the recovery unit's restore write
+  logic [N-1:0] csr_chg;
+  logic [N-1:0] rcv_csr_we;
+  csr_ckpt_t [N-1:0] rcv_csr;
   logic t_w;
   logic w_mis;
   logic w_irq_pending;
@@ -815,6 +819,9 @@ module idscp_cp_top
         .load_i       (rtm_csr_load[h]),
         .load_csr_i   (csr_ckpt[CsrPeer]),
         .ckpt_o       (csr_ckpt[h]),
+        .rs_we_i      (rcv_csr_we[h]),
+        .rs_csr_i     (rcv_csr[h]),
+        .ckpt_chg_o   (csr_chg[h]),
         .irq_i        (irq_i[h]),
         .mtime_i      (mtime_i),
         .raddr_i      (csr_raddr),
@@ -1251,6 +1258,10 @@ module idscp_cp_top
         .rf_wdata_o   (rcv_rf_wdata),
         .redir_req_o  (rcv_redir_req),
         .redir_pc_o   (rcv_redir_pc),
+        .csr_i        (csr_ckpt),
+        .csr_chg_i    (csr_chg),
+        .csr_we_o     (rcv_csr_we),
+        .csr_o        (rcv_csr),
         .rec_valid_o  (rcv_rec_valid),
         .rec_o        (rcv_rec),
         .rec_take_i   (rcv_rec_take),
@@ -1283,6 +1294,8 @@ module idscp_cp_top
     assign rcv_rf_wdata = '0;
     assign rcv_redir_req = '0;
     assign rcv_redir_pc = '0;
+    assign rcv_csr_we = '0;
+    assign rcv_csr = '0;
     assign rcv_rec_valid = 1'b0;
     assign rcv_rec = '0;
     assign rcv_ev = '0;
@@ -1299,7 +1312,7 @@ module idscp_cp_top
     assign unused_rcv = ^{wdt_timeout_i, rcv_st_valid_i, rcv_st_i, rcv_rel_ready_i, rcv_ld_i,
                           bist_req_i,
                           rcv_win_re, rcv_win_we, rcv_win_addr, rcv_win_wdata, rcv_win_strb,
-                          rcv_ev_take, rcv_rec_take, w_mis_take, csr_ckpt};
+                          rcv_ev_take, rcv_rec_take, w_mis_take, csr_ckpt, csr_chg};
   end
 
 endmodule

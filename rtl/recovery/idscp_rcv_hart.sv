@@ -104,6 +104,12 @@ module idscp_rcv_hart #(
     output logic ev_valid_o,
     output idscp_rcv_pkg::rcv_event_t ev_o,
     input logic ev_take_i,
+    // Checkpoint CSR words (idscp_rcv_csr_ckpt): the restore's read of row 0, and the words'
+    // errors in the cycle after it (the word's number held from then on)
+    output logic ck_first_o,
+    input logic csr_ce_i,
+    input logic csr_de_i,
+    input logic [2:0] csr_word_i,
     // Status
     output idscp_rcv_pkg::rcv_status_t status_o,
     // Memory self-test (MbistEn; the input defaults to idle): broadcast request, responses of
@@ -495,6 +501,10 @@ module idscp_rcv_hart #(
   assign redir_pc_o = rs_pc_q;
   assign restoring_o = (state_q == RCV_WAIT) || (state_q == RCV_RESTORE);
 
+  // The restore's first read (row 0): the checkpoint CSR words are decoded in this cycle, and a
+  // double-bit error among them escalates with row 0.
+  assign ck_first_o = ck_re && (ck_raddr == CkptPcRow);
+
   // ------------------------------------------------------------------ escalation
   assign stop_o = (wait_done && esc_q) || (restoring && r2_valid_q && r2_double_q);
   // A rollback or an escalation discards the open interval when the commits have ended; a
@@ -672,7 +682,7 @@ module idscp_rcv_hart #(
       end
       r1_valid_q  <= ck_re && !restart_i;
       r2_valid_q  <= r1_valid_q && !restart_i;
-      r2_double_q <= r1_valid_q && ck_double;
+      r2_double_q <= r1_valid_q && (ck_double || csr_de_i);
     end
   end
 
@@ -687,6 +697,16 @@ module idscp_rcv_hart #(
     end
     if (r2_valid_q && (r2_row_q == CkptPcRow)) begin
       rs_pc_q <= {r2_data_q[XLen-1:1], 1'b0};
+    end
+  end
+
+  // Row 0 in r2 escalates for a checkpoint CSR word (r1 holds row 0 in the cycle of csr_de_i).
+  logic r2_csr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r2_csr_q <= 1'b0;
+    end else begin
+      r2_csr_q <= r1_valid_q && csr_de_i;
     end
   end
 
@@ -717,7 +737,8 @@ module idscp_rcv_hart #(
       ev_new = 1'b1;
       ev_new_data.sev = SEV_UNCORRECTED;
       ev_new_data.syndrome[8] = 1'b1;
-      ev_new_data.syndrome[7:3] = r2_row_q;
+      ev_new_data.syndrome[7:3] = r2_csr_q ? 5'(csr_word_i) : r2_row_q;
+      ev_new_data.syndrome[CkptCsrSynBit] = r2_csr_q;
     end else if (r2_valid_q && r2_single_q) begin
       ev_new = 1'b1;
       ev_new_data.sev = SEV_CORRECTED;
@@ -728,6 +749,11 @@ module idscp_rcv_hart #(
       ev_new_data.sev = SEV_CORRECTED;
       ev_new_data.syndrome[2:0] = TRIG_LOG_CE;
       ev_new_data.syndrome[7:3] = d2_rd_q;
+    end else if (csr_ce_i) begin
+      ev_new = 1'b1;
+      ev_new_data.sev = SEV_CORRECTED;
+      ev_new_data.syndrome[2:0] = TRIG_CSR_CE;
+      ev_new_data.syndrome[7:3] = 5'(csr_word_i);
     end
   end
 

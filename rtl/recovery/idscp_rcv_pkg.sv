@@ -13,7 +13,8 @@ package idscp_rcv_pkg;
     TRIG_WDT      = 3'd3,  // watchdog stage-1 time-out of the hart
     TRIG_CMD      = 3'd4,  // ROLLBACK command of the run controller
     TRIG_LOG_CE   = 3'd5,  // corrected single-bit error of a log entry (event only)
-    TRIG_CKPT_CE  = 3'd6   // corrected single-bit error of a checkpoint word (event only)
+    TRIG_CKPT_CE  = 3'd6,  // corrected single-bit error of a checkpoint word (event only)
+    TRIG_CSR_CE   = 3'd7   // corrected single-bit error of a checkpoint CSR word (event only)
   } rcv_trig_e;
 
   // Unit state of one hart (RCV_STATUS[1:0] reads run or commit for RCV_RUN).
@@ -34,6 +35,34 @@ package idscp_rcv_pkg;
   localparam int unsigned CkptRows = 32;
   localparam int unsigned CkptRowW = 5;
   localparam logic [CkptRowW-1:0] CkptPcRow = 5'd0;
+
+  // CSR part of the checkpoint: seven (39,32) SECDED words (idscp_rcv_csr_ckpt), in this
+  // order; the mstatus word holds MIE and MPIE at their mstatus positions.
+  localparam int unsigned CkptCsrWords = 7;
+  localparam int unsigned CkptCsrMstatus = 0;
+  localparam int unsigned CkptCsrMie = 1;
+  localparam int unsigned CkptCsrMtvec = 2;
+  localparam int unsigned CkptCsrMepc = 3;
+  localparam int unsigned CkptCsrMcause = 4;
+  localparam int unsigned CkptCsrMtval = 5;
+  localparam int unsigned CkptCsrMscratch = 6;
+  localparam int unsigned CkptMstatusMie = 3;
+  localparam int unsigned CkptMstatusMpie = 7;
+  // EMU syndrome bit of an escalation by a double-bit error of a checkpoint CSR word.
+  localparam int unsigned CkptCsrSynBit = 9;
+
+  // The writable CSRs of a hart, as the compute pipeline's CSR file holds them (the layout of
+  // its checkpoint type).
+  typedef struct packed {
+    logic  mie_bit;
+    logic  mpie;
+    word_t mie;
+    addr_t mtvec;
+    addr_t mepc;
+    word_t mcause;
+    word_t mtval;
+    word_t mscratch;
+  } rcv_csr_t;
 
   // Instructions of a hart that may be in flight when its issue is stopped (D, X, M, W): the
   // log and the held-store queue keep this many entries free for them.

@@ -5,7 +5,9 @@
 // in its hart's register until taken). With Cfg.rtm, one idscp_rcv_pair per hart pair: in
 // redundant mode the trailing hart's unit takes the pair's triggers and holds its checkpoint, the
 // leading hart's unit holds its stores, and the leading hart follows the trailing hart's kill,
-// restore and stop; the pair's mismatch events join the event merge.
+// restore and stop; the pair's mismatch events join the event merge. Per hart an
+// idscp_rcv_csr_ckpt holds the checkpoint CSR words and writes the CSR file on a restore (the
+// leading hart of a pair in redundant mode takes the trailing hart's write).
 // Latency: release and lookup as idscp_rcv_hart; a record or event is offered from the cycle
 // after it is formed until rec_take_i / ev_take_i.
 // Handshakes: rel_valid_o/rel_ready_i (each hart's store is held until taken; the arbiter may
@@ -85,6 +87,12 @@ module idscp_rcv_top #(
     output idscp_pkg::word_t          [N-1:0]      rf_wdata_o,
     output logic                      [N-1:0]      redir_req_o,
     output idscp_pkg::addr_t          [N-1:0]      redir_pc_o,
+    // Checkpoint CSRs of each hart: its CSR flops, a write of them in the cycle before, and the
+    // restore write into its CSR file
+    input  idscp_rcv_pkg::rcv_csr_t   [N-1:0]      csr_i,
+    input  logic                      [N-1:0]      csr_chg_i,
+    output logic                      [N-1:0]      csr_we_o,
+    output idscp_rcv_pkg::rcv_csr_t   [N-1:0]      csr_o,
     // Rollback record and EMU event (ERR_SRC_RCV)
     output logic                                   rec_valid_o,
     output idscp_pkg::retire_t                     rec_o,
@@ -198,6 +206,14 @@ module idscp_rcv_top #(
   logic [EvN-1:0] ev_gnt;
   logic [EvIdxW-1:0] ev_idx;
 
+  // Checkpoint CSR words of each hart (idscp_rcv_csr_ckpt)
+  logic [N-1:0] c_rs;
+  logic [N-1:0] c_we;
+  rcv_csr_t [N-1:0] c_csr;
+  logic [N-1:0] c_ce;
+  logic [N-1:0] c_de;
+  logic [N-1:0][2:0] c_word;
+
   for (genvar h = 0; h < N; h++) begin : g_hart
     logic st_mine;
     assign st_mine = st_valid_i && (st_i.hart == hart_id_t'(h + 1));
@@ -270,11 +286,44 @@ module idscp_rcv_top #(
         .ev_valid_o    (u_ev_valid[h]),
         .ev_o          (u_ev[h]),
         .ev_take_i     (ev_take_i && ev_gnt[h]),
+        .ck_first_o    (c_rs[h]),
+        .csr_ce_i      (c_ce[h]),
+        .csr_de_i      (c_de[h]),
+        .csr_word_i    (c_word[h]),
         .status_o      (status[h]),
         .pair_o        (info[h]),
         .bist_req_i    (bist_req_i),
         .bist_rsp_o    (bist_rsp_o[h])
     );
+
+    idscp_rcv_csr_ckpt u_csr_ckpt (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .restart_i(restart_i[h]),
+        .csr_i    (csr_i[h]),
+        .chg_i    (csr_chg_i[h]),
+        .bnd_i    (info[h].bnd),
+        .pre_i    (info[h].bnd && u_pair_pre[h] && rec_i[h]),
+        .rs_i     (c_rs[h]),
+        .we_o     (c_we[h]),
+        .csr_o    (c_csr[h]),
+        .ce_o     (c_ce[h]),
+        .de_o     (c_de[h]),
+        .word_o   (c_word[h])
+    );
+  end
+
+  // CSR restore writes: each hart's own; the leading hart of a pair in redundant mode takes the
+  // trailing hart's, which holds the pair's checkpoint (its own copy is not used).
+  always_comb begin
+    csr_we_o = c_we;
+    csr_o = c_csr;
+    for (int unsigned p = 0; p < P; p++) begin
+      if (Cfg.rtm && rtm_on[p]) begin
+        csr_we_o[2*p] = c_we[2*p+1];
+        csr_o[2*p] = c_csr[2*p+1];
+      end
+    end
   end
 
   // ------------------------------------------------------------------ events of all sources
