@@ -137,6 +137,7 @@
 `include "top_rcv_poison/idscp_top_rcv_poison_test.sv"
 `include "top_rcv_dbg/idscp_top_rcv_dbg_test.sv"
 `include "top_rcv_rand/idscp_top_rcv_rand_test.sv"
+`include "top_rcv_csr/idscp_top_rcv_csr_test.sv"
 // Memory self-test: model, base class and the tests top_mbist_* with make_mbist_test().
 `include "top_mbist_common/idscp_top_mbist_tests.svh"
 `include "top_rtm_smoke/idscp_top_rtm_smoke_test.sv"
@@ -547,6 +548,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_rcv_wb": begin
       idscp_top_rcv_wb_test t = new(name, env);
+      return t;
+    end
+    "top_rcv_csr": begin
+      idscp_top_rcv_csr_test t = new(name, env);
       return t;
     end
     "top_wb_mt": begin

@@ -43,3 +43,8 @@ $(eval $(call sw_spike_each,rand_rcv_2,$(SPIKE_MEM_RAND_MT),1 2 3 4))
 $(eval $(call sw_program,rcv_crc_p1,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_crc.c,\
   -DCMP_HARTS=0x1A -DPASSES=16,$(SW_DRV)))
 $(eval $(call sw_spike,rcv_crc_p1,$(SPIKE_MEM_EXT),1 3 4))
+# Checkpoint CSRs (top_rcv_csr): the CRC32 passes with the writable CSRs set first and read back
+# after every pass, on harts 1..4 with the Spike log of the four harts.
+$(eval $(call sw_program,rcv_csr,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_csr.c,\
+  -DCMP_HARTS=0x1E -DPASSES=12,$(SW_DRV)))
+$(eval $(call sw_spike,rcv_csr,$(SPIKE_MEM_EXT),1 2 3 4))
