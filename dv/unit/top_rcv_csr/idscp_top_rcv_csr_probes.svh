@@ -89,6 +89,11 @@ always @(posedge u_tb.clk_core) begin
   end
 end
 
+// The flops and the copy exist only with the recovery unit (and the test needs four harts): the
+// upsets and the samples are built for such a configuration only.
+logic [31:0] rcsr_mtvec[MaxHarts];  // mtvec and mscratch of each hart, sampled every cycle
+logic [31:0] rcsr_mscratch[MaxHarts];
+
 // The flop of CSR c of hart index gh (constant), inverted at bit b for one cycle.
 `define RCSR_FLOP(gh, name) u_tb.u_dut.u_cmp.u_cp.g_hart[gh].u_csr.name
 `define RCSR_UPSET(gh, name) \
@@ -112,17 +117,6 @@ end
     RcsrMscratch: `RCSR_UPSET(gh, mscratch_q) \
     default: ; \
   endcase
-
-task automatic rcsr_upset_csr(int unsigned h, int c, int unsigned b);
-  case (h)
-    1: `RCSR_UPSET_HART(0)
-    2: `RCSR_UPSET_HART(1)
-    3: `RCSR_UPSET_HART(2)
-    4: `RCSR_UPSET_HART(3)
-    default: ;
-  endcase
-endtask
-
 // The copy words of hart index gh (constant): word w inverted at the bits of m for one cycle.
 `define RCSR_COPY(gh) u_tb.u_dut.u_cmp.u_cp.g_rcv.u_rcv.g_hart[gh].u_csr_ckpt.copy_q
 `define RCSR_PLANT(gh) \
@@ -135,43 +129,53 @@ endtask
     release `RCSR_COPY(gh); \
   end
 
-task automatic rcsr_plant_copy(int unsigned h, int unsigned w, logic [38:0] m);
-  case (h)
-    1: `RCSR_PLANT(0)
-    2: `RCSR_PLANT(1)
-    3: `RCSR_PLANT(2)
-    4: `RCSR_PLANT(3)
-    default: ;
-  endcase
-endtask
+if (RcvCfg.recovery && RcvCfg.num_cmp_harts >= 4) begin : g_rcsr
+  task automatic upset_csr(int unsigned h, int c, int unsigned b);
+    case (h)
+      1: `RCSR_UPSET_HART(0)
+      2: `RCSR_UPSET_HART(1)
+      3: `RCSR_UPSET_HART(2)
+      4: `RCSR_UPSET_HART(3)
+      default: ;
+    endcase
+  endtask
 
-// The CSR flops of hart h, for the checks after an escalation (mtvec, mscratch).
-function automatic logic [31:0] rcsr_flop(int unsigned h, int c);
-  logic [31:0] v = '0;
-  case (h)
-    1: v = (c == RcsrMtvec) ? `RCSR_FLOP(0, mtvec_q) : `RCSR_FLOP(0, mscratch_q);
-    2: v = (c == RcsrMtvec) ? `RCSR_FLOP(1, mtvec_q) : `RCSR_FLOP(1, mscratch_q);
-    3: v = (c == RcsrMtvec) ? `RCSR_FLOP(2, mtvec_q) : `RCSR_FLOP(2, mscratch_q);
-    4: v = (c == RcsrMtvec) ? `RCSR_FLOP(3, mtvec_q) : `RCSR_FLOP(3, mscratch_q);
-    default: ;
-  endcase
-  return v;
-endfunction
+  task automatic plant_copy(int unsigned h, int unsigned w, logic [38:0] m);
+    case (h)
+      1: `RCSR_PLANT(0)
+      2: `RCSR_PLANT(1)
+      3: `RCSR_PLANT(2)
+      4: `RCSR_PLANT(3)
+      default: ;
+    endcase
+  endtask
 
-// The upsets run in this module's process (a force from a class task would make the forced
-// variable a target of blocking assignments for Verilator).
-initial begin
-  forever begin
-    wait (rcsr_armed);
-    @(posedge u_tb.clk_core);
-    #(RcsrEdgeDelay);
-    rcsr_cycle = rcv_cycle;
-    fork
-      if (rcsr_csr >= 0) rcsr_upset_csr(rcsr_hart, rcsr_csr, rcsr_bit);
-      if (rcsr_word >= 0) rcsr_plant_copy(rcsr_hart, rcsr_word, rcsr_mask);
-    join
-    rcsr_armed = 1'b0;
-    rcsr_done  = 1'b1;
+  always @(posedge u_tb.clk_core) begin
+    rcsr_mtvec[1] <= `RCSR_FLOP(0, mtvec_q);
+    rcsr_mtvec[2] <= `RCSR_FLOP(1, mtvec_q);
+    rcsr_mtvec[3] <= `RCSR_FLOP(2, mtvec_q);
+    rcsr_mtvec[4] <= `RCSR_FLOP(3, mtvec_q);
+    rcsr_mscratch[1] <= `RCSR_FLOP(0, mscratch_q);
+    rcsr_mscratch[2] <= `RCSR_FLOP(1, mscratch_q);
+    rcsr_mscratch[3] <= `RCSR_FLOP(2, mscratch_q);
+    rcsr_mscratch[4] <= `RCSR_FLOP(3, mscratch_q);
+  end
+
+  // The upsets run in this module's process (a force from a class task would make the forced
+  // variable a target of blocking assignments for Verilator).
+  initial begin
+    forever begin
+      wait (rcsr_armed);
+      @(posedge u_tb.clk_core);
+      #(RcsrEdgeDelay);
+      rcsr_cycle = rcv_cycle;
+      fork
+        if (rcsr_csr >= 0) upset_csr(rcsr_hart, rcsr_csr, rcsr_bit);
+        if (rcsr_word >= 0) plant_copy(rcsr_hart, rcsr_word, rcsr_mask);
+      join
+      rcsr_armed = 1'b0;
+      rcsr_done  = 1'b1;
+    end
   end
 end
 

@@ -22,6 +22,9 @@
 class idscp_top_rcv_csr_test extends idscp_top_rcv_test;
 
   localparam int unsigned EventWait = 40000;
+  // The first MARK store of a hart comes after its table and buffer (about 50,000 cycles with
+  // four harts running).
+  localparam int unsigned MarkWait = 400000;
   localparam word_t TrigCsrCe = 32'd7;
   localparam int unsigned SynDouble = 8;
   localparam int unsigned SynCsrWord = 9;
@@ -80,7 +83,7 @@ class idscp_top_rcv_csr_test extends idscp_top_rcv_test;
     rcsr_mask = m;
     rcsr_done = 1'b0;
     rcsr_hart = h;
-    while (!rcsr_done && k < EventWait) begin
+    while (!rcsr_done && k < MarkWait) begin
       env.wait_cycles(1);
       k++;
     end
@@ -131,8 +134,8 @@ class idscp_top_rcv_csr_test extends idscp_top_rcv_test;
       if (!de_seen) env.wait_cycles(1);
     end
     upsets[$].done = rcv_cycle;
-    de_mtvec = rcsr_flop(DeHart, RcsrMtvec);
-    de_mscratch = rcsr_flop(DeHart, RcsrMscratch);
+    de_mtvec = rcsr_mtvec[DeHart];
+    de_mscratch = rcsr_mscratch[DeHart];
     finish();
   endtask
 
