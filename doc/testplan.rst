@@ -1735,6 +1735,22 @@ errors (right after an access until the rollback; permanently).
        record per command and hart, each with its EMU event; every record against the model and
        the hart's Spike log through the rollbacks (exceptions and SC outcomes as in
        ``top_rand_mt``); verdicts, result words, final external memory.
+   * - ``top_rcv_csr``
+     - The checkpoint CSR words (``rcv_csr.c``: the CRC32 passes of ``rcv_crc`` on harts 1..4
+       with mscratch, mtvec, mepc, mie, mcause, mtval and mstatus.MPIE written first and read
+       back after every pass). At the start of a pass of one hart (its MARK store; no CSR read
+       before the pass ends) the probes (``idscp_top_rcv_csr_probes.svh``) invert bits by a
+       one-cycle force, then a ROLLBACK command follows: (1) one bit of one CSR flop of each hart
+       (mscratch, mtvec, mepc, mie): the CSRs after the rollback are the checkpoint's; (2) a CSR
+       flop of each hart and one codeword bit of that CSR's copy word (mcause data bit, mtval
+       check bit, mstatus MPIE bit, mscratch data bit): the corrected value is restored and a
+       corrected event with syndrome 7 + 8 x word and the rollback's checkpoint PC is reported;
+       (3) hart 4: mtvec's flop and two bits of the mscratch copy word: an escalation
+       (uncorrected event, syndrome 0x330) after the rollback record, mtvec keeps the upset and
+       mscratch its value (the restore writes no CSR), the firmware's one restart, the rerun
+       right. Expected values from the model and Spike (which know no upset) and from the
+       program's own compare; every rollback record with its event; no CSR read between an
+       upset and its rollback; CRC32 results exact.
    * - ``top_ipc4``
      - With checkpointing on in server-main: the four-hart CRC32 figure and its target of 0.85
        aggregate IPC (Top level).

@@ -386,6 +386,16 @@ cycle(h), time(h) (from ``mtime_i``), instret(h). Writes to read-only CSRs (addr
 (0x7B1) are reachable only through the debug access port. All CSRs, the counters included, reset
 to 0, at reset and at a restart (mstatus.MPP reads 11); mcycle counts every cycle of the hart while it is not held in reset.
 
+With ``Cfg.recovery`` the CSR file of each hart has two more ports for the recovery unit's
+checkpoint CSR words (recovery unit chapter, State per hart): a flag, a flop, set in the cycle
+after every write of mstatus (MIE, MPIE), mie, mtvec, mepc, mcause, mtval or mscratch (a CSR
+instruction's write at W, trap entry, MRET, an abstract CSR write, the restart's clear, the
+redundant-thread load and the restore write) and after reset; and a restore write port, which
+writes those seven CSRs at once from the unit's corrected copy in one cycle of a rollback (the
+hart is killed then: the write never meets a CSR instruction's write, a trap, an MRET or the
+load, an assertion checks it). The restore write is the last choice of the CSRs' next-state
+selection, its select a flop of the unit; restart and reset have priority.
+
 With ``Cfg.zihpm`` (server-main) the hart also has the performance-monitor CSRs of the section
 Performance monitors: mcountinhibit (0x320), mhpmevent3..31 (0x323..0x33F), mhpmevent3h..31h
 (0x723..0x73F), mhpmcounter3..31 (0xB03..0xB1F), mhpmcounter3h..31h (0xB83..0xB9F) and their
@@ -703,7 +713,8 @@ of hart h, a one-cycle pulse from a flop of the unit, kills like a restart pulse
 injection, X, M, W, divide; the load-store unit takes it on its restart input) and clears park,
 sleep and error, but keeps the CSRs, the debug state and the started state. While the unit
 restores the hart (``rcv_busy``) the hart is neither issued nor fetched; the restore writes
-x1..x31 through the hart's write port, and the unit's resume request presents ``redirect_w_o`` to
+x1..x31 through the hart's write port and the seven writable CSRs through the CSR file's
+restore port (section CSRs), and the unit's resume request presents ``redirect_w_o`` to
 the checkpoint PC through the same W redirect slot as a start or debug resume. The hart is not
 issued while its recovery buffer has fewer than four free entries. An escalation stops the hart as
 a parity stop does (error state until a restart); the stopped hart quiesces like a parity-stopped

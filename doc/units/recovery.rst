@@ -46,22 +46,42 @@ State per hart
 * Checkpoint file: 32 words of 39 bits, each a (39,32) SECDED codeword: word 0 holds the
   checkpoint PC, word r (1..31) holds xr. It is a synchronous RAM (``idscp_ram_1r1w``), written by
   a commit and read by a rollback.
-* CSRs: the architecture places the hart's writable CSRs in the SECDED checkpoint file; this
-  revision does not copy them there. Every write of a CSR is a commit point right after it
-  (section Commit points), so the CSRs never change inside an interval and the hart's own CSR
-  flops hold the CSR part of the newest checkpoint: after a rollback they already have the
-  checkpoint's values, and the rollback writes no CSR. What a copy would add is protection: the
-  CSR flops have no check bits, so an upset of a CSR flop is neither detected nor corrected (it
-  lasts until firmware rewrites the CSR or a restart clears it). A copy needs a snapshot of the
-  seven CSRs at each commit that follows a CSR change, seven more SECDED words per hart, a
-  restore write port into the CSR file and a second read port of the checkpoint file (or seven
-  more restore cycles, past the architecture's about 40 cycles); it is not built in this
-  revision. The CSR rule holds for mstatus, mie, mtvec, mepc,
-  mcause, mtval and mscratch, for the writes of CSR instructions, trap entry, MRET and the debug
-  module's abstract CSR writes. The counters (mcycle, minstret, cycle, instret, and the
-  performance-monitor counters and their event and inhibit CSRs when present) are not part of the
-  checkpoint: they count the work done, rolled back or not, and a rollback does not change them.
-  A counter read after a rollback therefore differs from the same read in a run without one.
+* CSRs: seven more (39,32) SECDED words hold the CSR part of the checkpoint (the checkpoint CSR
+  words, ``idscp_rcv_csr_ckpt``): word 0 mstatus (MIE and MPIE at their mstatus bit positions,
+  every other bit 0), word 1 mie, 2 mtvec, 3 mepc, 4 mcause, 5 mtval, 6 mscratch. They are
+  flops (273 per hart), not a RAM: the copy writes all seven words in one cycle, so it never
+  holds two commit points' values at once, and the restore reads all seven in one cycle beside
+  the checkpoint file's reads, so it needs no second read port of that file and no restore cycle
+  more; a one-port RAM behind the RAM wrapper would take seven write cycles, in which the next
+  record may change a CSR again (a second buffer), and seven read cycles.
+  Every change of these CSRs is followed by a commit point: a CSR instruction that writes a CSR,
+  a trap and an MRET end their interval (section Commit points), an abstract CSR write of the
+  debug module is made while the hart is halted and the resume is a commit point, and after a
+  restart (which clears the CSRs) the start is one. The CSR file flags every write of the seven
+  CSRs (CSR instruction, trap entry, MRET, abstract write, restart, the redundant-thread load and
+  the restore below) in the cycle after it, and the copy is written in the cycle after the first
+  commit point declared since such a write, from the CSR flops: for a write at W in cycle t,
+  whose commit point is declared in t, the copy is taken in t + 1, the first cycle in which the
+  flops hold the new values, before a CSR write of the next record (in t + 1 at the earliest)
+  takes effect. The copy is written at no other time, except once after a restore (below). It
+  therefore holds the CSRs of the newest commit point whenever a restore reads it: no CSR changes
+  without a commit point after it, and a rollback reads the copy in cycle t + 4 at the earliest
+  for a commit point of cycle t (the commit of the PC, the kill, the wait, the record), three
+  cycles after the copy, while nothing of the hart executes. The copy does not wait for the
+  commit of the log entries: a rollback reads the checkpoint file and the copy only after the
+  commit has ended. An upset of a CSR flop after the copy is not copied, and the next rollback
+  writes the checkpoint's value back; only an upset between a change and the copy that follows
+  it enters the copy (the cycle of the copy for a write at W; for an abstract CSR write the rest
+  of the halt). After reset and
+  after every restart pulse the CSRs hold their reset values and the flag is set, so the start,
+  the hart's first commit point, writes the copy with them. The counters (mcycle, minstret,
+  cycle, instret, and the performance-monitor counters and their event and inhibit CSRs when
+  present) are not part of the checkpoint: they count the work done, rolled back or not, and a
+  rollback does not change them. A counter read after a rollback therefore differs from the same
+  read in a run without one. No error-injection register of the EMU reaches the copy: the EMU's
+  injection block serves the TCMs, the caches and the compute register files only, not the
+  checkpoint file or the log either (an injection path would need an array index of that block,
+  outside this unit); tests plant the copy's errors by force.
 * Log: L entries in a circular buffer (``idscp_ram_1r1w``), each the register number (5 bits) and
   the written value as a (39,32) SECDED codeword. Every write of the hart's register file except
   the rollback's restore writes and the zero walk appends an entry: the W-stage write of a
@@ -243,15 +263,30 @@ the checkpoint file (word 0, then words 1 to 31, one a cycle), decodes each word
 cycle and writes x1..x31 into the register file through the hart's write port two cycles after
 its read, one register a cycle; after the last write it requests the W redirect of the hart to
 the checkpoint PC, through the redirect slot that start and debug resume use. The hart is fetched
-and issued again from the redirect on. Rollback latency, from the kill cycle k with no commit in
-progress and a free retire cycle at once: the record is taken in k + 2 (on ``retire_o`` in
-k + 3), the restore reads run in k + 3 .. k + 34 and the writes in k + 5 .. k + 36, the redirect
-request is raised in k + 38 and the redirect presented to the front end in k + 39 at the earliest
-(about 40 cycles); a commit in progress adds its remaining cycles.
+and issued again from the redirect on. In parallel the CSRs are restored: in the cycle of the
+read of word 0 the unit decodes the seven checkpoint CSR words (section State per hart), and in
+the next cycle it writes the corrected values of all seven into the hart's CSR file through the
+file's restore write port (one cycle; nothing of the hart executes then); in the cycle after
+that write the copy is written again from the restored CSRs, so that a corrected bit does not
+stay in it. Rollback latency, from the kill cycle k with no commit in progress and a free retire
+cycle at once: the record is taken in k + 2 (on ``retire_o`` in k + 3), the restore reads run in
+k + 3 .. k + 34 and the writes in k + 5 .. k + 36, the CSRs are written in k + 4 and copied again
+in k + 5, the redirect request is raised in k + 38 and the redirect presented to the front end in
+k + 39 at the earliest (about 40 cycles; the CSR restore adds no cycle); a commit in progress adds
+its remaining cycles.
 
-SECDED: a single-bit error of a checkpoint word is corrected on the restore (and of a log entry on
-a commit) and reported as a corrected event. A double-bit error cannot be corrected: a commit or
-restore that reads one escalates (below).
+SECDED: a single-bit error of a checkpoint word or of a checkpoint CSR word is corrected on the
+restore (and of a log entry on a commit), the corrected value is written, and it is reported as a
+corrected event; the checkpoint CSR words of one restore give one event (the lowest word with an
+error), in the cycle after the read of word 0, before any checkpoint word's event (like every
+event of the hart it is dropped when the hart's rollback event still waits then, section EMU
+events). A double-bit error cannot be corrected: a commit or restore that reads one escalates
+(below). A double-bit error of a checkpoint CSR word escalates two cycles after the read of word
+0 (k + 5 at the earliest), as a double-bit error of word 0 would, and the restore writes no CSR:
+the CSRs keep the values they had at the kill until the restart clears them, and the copy is not
+written again until the restart's start. A double-bit error found by a restore comes after the
+rollback record and the rollback event, which are presented before the restore starts: the hart
+then stops instead of resuming, with the uncorrected event.
 
 Escalation: a trigger for a checkpoint to which the hart has already rolled back (no commit point
 declared since the last rollback), and a double-bit error found by a commit or restore, do not
@@ -274,14 +309,16 @@ Interaction with run control, debug, interrupts, WFI and the watchdog
   interval, its held stores and the log (the checkpoint file is about to be overwritten; held
   stores of a commit in progress or declared are still released, as committed stores drain); the
   zero walk writes the checkpoint file, and the start is the next commit point
-  (PC = ``restart_pc``). RCV_ENABLE is taken at the start.
+  (PC = ``restart_pc``), which writes the checkpoint CSR words with the CSRs' reset values (the
+  restart pulse clears the CSRs). RCV_ENABLE is taken at the start.
 * Quiesce: while ``quiesce_req`` is high every record ends its interval, so the hart becomes
   quiesced when the commit has released its stores and they are acknowledged (the busy flag keeps
   ``lsu_idle`` low until then).
   A quiesce timeout's forced restart proceeds as above.
 * Debug halt: the halt entry is a commit point; triggers wait while halted; abstract GPR writes are
-  logged and the resume is an unconditional commit point with PC = dpc; abstract CSR writes need
-  nothing more (CSR section above).
+  logged and the resume is an unconditional commit point with PC = dpc; an abstract CSR write
+  marks the checkpoint CSR words stale, and the resume's commit point writes them (section State
+  per hart).
 * Interrupts: an interrupt is taken at W as a trap (commit point after it). A pending trigger
   wins over an interrupt, an exception and every other W event of the hart.
 * WFI: its retire is a commit point, so the stores before it become visible while the hart
@@ -337,9 +374,14 @@ rollback           corrected     hart; addr = checkpoint PC; syndrome[2:0] = tri
                                  [7:3] = the source register of a parity error (else 0)
 escalation         uncorrected   hart; addr = checkpoint PC; syndrome[2:0] = trigger code
                                  (0 for a double-bit error), [8] = 1 for a double-bit error
-                                 (of a log entry, or of checkpoint word [7:3] on a restore)
-corrected SECDED   corrected     hart; addr = checkpoint PC; syndrome[2:0] = 5 (log entry) or
-                                 6 (checkpoint word), [7:3] = the register number
+                                 (of a log entry, or of checkpoint word [7:3] on a restore),
+                                 [9] = 1 when it is of checkpoint CSR word [7:3] (the lowest
+                                 with a double-bit error)
+corrected SECDED   corrected     hart; addr = checkpoint PC; syndrome[2:0] = 5 (log entry),
+                                 6 (checkpoint word) or 7 (checkpoint CSR word), [7:3] = the
+                                 register number, or the CSR word (0 mstatus, 1 mie, 2 mtvec,
+                                 3 mepc, 4 mcause, 5 mtval, 6 mscratch; the lowest with an
+                                 error)
 =================  ============  ===========================================================
 
 Recovery registers
@@ -620,9 +662,11 @@ stores.
   by the leading hart.
 * CSRs: every record of the trailing hart with a CSR effect (a trap, an MRET, a CSR write)
   consumes an LVQ entry, so it is checked (its PC, class, CSR address and write data) and its
-  signature compared before it executes, and it ends its interval. Its CSR flops therefore hold
-  the CSR part of the common checkpoint (section State per hart). The leading hart's CSRs may be
-  ahead; a rollback copies them from the trailing hart (below).
+  signature compared before it executes, and it ends its interval. Its checkpoint CSR words
+  therefore hold the CSR part of the common checkpoint (section State per hart: the copy after
+  the pair's commit point). The leading hart's CSRs may be ahead; a rollback writes them from the
+  trailing hart's copy (below). The leading hart's own checkpoint CSR words are not used (its
+  unit declares no commit point), like its checkpoint file.
 
 Slack and stalls
 ----------------
@@ -685,18 +729,23 @@ trigger of the pair is pending.
 * In cycle d the leading hart's unit discards its held stores that are not part of a commit
   (compared or not; the stores of commits in progress are still released), the pair reset
   empties both queues and clears the lag and the record numbers, and the leading hart's CSRs
-  mstatus, mie, mtvec, mepc, mcause, mtval and mscratch are loaded from the trailing hart's.
+  mstatus, mie, mtvec, mepc, mcause, mtval and mscratch are loaded from the trailing hart's CSR
+  flops.
 * The leading hart presents a rollback record formed in cycle d, in the round-robin order of
   the records with the trailing hart's: ``pc`` = the common checkpoint PC, ``cause`` = the trigger code, ``tval`` =
   D_L, the number of its records since the common checkpoint (the trailing hart's D plus the lag
   at the kill), with the fields of section Retire records.
 * Each restore write of the trailing hart's register file writes the leading hart's register
-  file in the same cycle (same register, same value). When the restore has ended the trailing
+  file in the same cycle (same register, same value), and the CSR restore write of the trailing
+  hart (the corrected checkpoint CSR words, section Rollback) writes the leading hart's CSRs in
+  the same cycle: both harts resume with the CSRs of the common checkpoint, also when a CSR flop
+  of the trailing hart was upset before the load of cycle d. When the restore has ended the trailing
   hart requests its redirect to the common checkpoint PC, and the leading hart requests the
   same redirect from the next cycle on; the W redirect port grants one request a cycle (lower
   hart first), each in a cycle without a W-stage redirect.
 * Escalation (section Rollback, escalation: a second trigger for one checkpoint, a double-bit
-  error of the trailing hart's log or checkpoint file) stops both harts, with the trailing
+  error of the trailing hart's log, checkpoint file or checkpoint CSR words) stops both harts,
+  with the trailing
   hart's uncorrected event and no rollback record; the leading hart's open held stores are
   discarded. Firmware restarts both harts.
 * A rollback does not repeat an access performed after commit, except when the trigger is a
@@ -806,6 +855,8 @@ idscp_rcv_pkg       types and constants of the unit
 idscp_rcv_top       one unit per hart, release arbiter, event merge, recovery window
 idscp_rcv_hart      one hart: log and checkpoint RAMs with their SECDED encoders and decoders,
                     interval and commit control, trigger and rollback sequence
+idscp_rcv_csr_ckpt  one hart's checkpoint CSR words: their SECDED encoders, flops and
+                    decoders, the copy after a CSR write, the restore write and its errors
 idscp_rcv_stq       held-store queue with the load compare
 idscp_rcv_regs      the recovery window's registers (with ``Cfg.rtm``: RTM_CTRL, RTM_STATUS)
 idscp_rcv_pair      one hart pair in redundant mode (``Cfg.rtm``): push registers, record
@@ -821,13 +872,23 @@ Timing: the W-stage register-file write is registered, encoded in the next cycle
 into the log RAM (a commit does not read an entry in its write cycle); the commit reads the RAM,
 decodes its output into a register and encodes from that register into the checkpoint RAM's
 write; the restore reads the checkpoint
-RAM, decodes and drives the register file's write port from a register. The held-store compare
+RAM, decodes and drives the register file's write port from a register. The checkpoint CSR
+words: the CSR file's write flag is a flop (set from its write enables at W, a load on those
+nets and no gate in their paths), the commit point is registered in the unit, and the copy is
+encoded from the CSR flops into the copy's flops in the next cycle (one XOR tree of depth four);
+on the restore the copy's flops are decoded, the error flags registered and, in the next cycle,
+the corrected words drive the CSR file's restore port, the last (lowest-priority) choice of its
+next-state selection, whose select is a flop of the unit: nothing of the copy reaches the kill,
+the hart control or the front end. The held-store compare
 takes the M-stage load address from the D-cache's M register: one 29-bit equality and one 8-bit
 byte-enable AND per entry, an OR over the entries, a select by hart, into the store buffer's
 overlap output. No loop runs over the log or the held stores in one cycle.
 
 Assertions: log and held-store occupancy never exceed their size; a commit and a rollback
-restore never overlap; held stores are released in order (the released entry is the oldest);
+restore never overlap; the checkpoint CSR words are not written during a restore, never for a
+commit point before a W record that writes a CSR, and decode without error in the cycle after
+they are written; the CSR file's restore write never meets a load, trap, MRET or CSR write; held
+stores are released in order (the released entry is the oldest);
 a held store is released only when its commit is in progress; nothing of the hart retires
 between the kill and the redirect.
 Redundant-thread pairs: neither queue overflows or underflows; a leading record makes at most
@@ -879,8 +940,37 @@ chapter, apart from the design; all ten pass on the revision before the redundan
   second rollback to one checkpoint.
 * Not run by any test: escalation by a double-bit error of a log entry or checkpoint word, the
   corrected single-bit events of the log and the checkpoint file (no stimulus reaches the two
-  RAMs), an upset of a CSR flop (not protected, section State per hart), a synthesis or timing
-  run of the unit.
+  RAMs).
+
+Checkpoint CSR words (server-main, seed 1):
+
+* ``top_rcv_csr`` (test plan, section Recovery unit) passes: upsets of mscratch, mtvec, mepc and
+  mie on harts 1 to 4, each followed by a ROLLBACK command, are repaired (every later CSR read
+  agrees with the model and Spike); with a single-bit error planted in the copy word of the
+  upset CSR (mcause data bit 3, mtval check bit 36, mstatus MPIE bit 7, mscratch data bit 0) the
+  corrected value is restored and each rollback has its corrected CSR-word event (syndromes
+  0x27, 0x2F, 0x07, 0x37, addr the rollback's checkpoint PC, six cycles after the rollback
+  event at the EMU's port); a double-bit error in hart 4's mscratch word escalated after its
+  rollback record (syndrome 0x330), mtvec kept its upset and mscratch its value, and the
+  firmware's restart reran the hart's program. Its first part (the four CSR-flop upsets), run on
+  the revision before the copy, failed there: each hart's next CSR read returned the upset value
+  (for example hart 1 mscratch 0x5D5D0301 against 0x5D5D0101 of the model and Spike), and the
+  program's own compares failed.
+* With the copy: ``top_rcv_parity``, ``top_rcv_rc4``, ``top_rcv_escalate``, ``top_rcv_seq``,
+  ``top_rcv_hold``, ``top_rcv_full``, ``top_rcv_poison``, ``top_rcv_dbg``, ``top_rcv_rand``,
+  ``top_rcv_wb``, ``top_rcv_wdt``, ``top_rtm_base``, ``top_rtm_mismatch``,
+  ``top_rtm_csr_mismatch``, ``top_ipc4``, ``top_seu_array`` and ``top_fw_kill`` (both
+  configurations), ``cmp_directed`` and ``cmp_random`` (both configurations) pass, and so do
+  ``make lint`` and ``make elab``;
+  ``top_rcv_rc4``: restore (kill to resume redirect) 36 cycles every time in 469 rollbacks, as
+  before; ``top_ipc4``: 4-hart IPC 1.000.
+* ``make synth SYNTH_TOP=idscp_cp_top SYNTH_CORES=2`` (four harts, the recovery unit and the
+  redundant-thread mode): 302,047 cells, 38,547.5 um^2, 37,882 registers, against 289,634 cells,
+  36,835.6 um^2 and 36,886 registers of the revision before the copy (+996 registers: the copy's
+  flops less the constant bits of the mstatus, mie, mtvec and mepc words, and the control flops;
+  +1,712 um^2, 4.6 %). Worst slack -662.05 ps (-675.83 before), worst register-to-register
+  slack -63.26 ps (-67.84 before): the failing paths are the existing ones from the run
+  controller's hart state through the redundant pair into the held-store queues and the issue.
 
 Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
 
