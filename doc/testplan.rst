@@ -762,12 +762,11 @@ Run on the RTL of this revision by ``make test`` (seed 1, assertions on,
 hart) and 0.833 (four). ``top_stream`` measures the architecture's figure (four harts, each a
 straight-line sequence of word loads over its own cold buffer, steady-state window from the last
 hart's first load retire to the first hart's last load retire), with the four MSHRs of the
-requirements: 3.98 bytes/cycle with 19 stall cycles in a 4,094-cycle window (target 4: missed, a
-known issue; 3.99 with 8 stall cycles, all at the start of the four cold streams, before the
-compute front end's residue register); one hart 3.61; three harts 3.55, and 3.27 while hart 4
-makes uncached loads and I-cache refills (no target); the unrolled-loop figures (first issue to
-last retire) 3.75 (four harts) and 3.33 (one hart); MSHR entry lives 28 cycles (four harts: 28 to
-38, mean 28.0).
+requirements: 3.995 bytes/cycle (printed 4.00) with 5 stall cycles in a 4,087-cycle window
+(target 4: missed, a known issue; all at the second and third lines of the four cold streams);
+one hart 3.82; three harts 3.55, and 3.35 while hart 4 makes uncached loads and I-cache refills
+(no target); the unrolled-loop figures (first issue to last retire) 3.74 (four harts) and 3.41
+(one hart); MSHR entry lives 28 cycles (four harts: 28 to 38, mean 28.0).
 ``top_crc_ext`` retires 57,041 compute instructions, all compared with the model and with Spike,
 with up to four AXI transactions outstanding. ``top_errors`` sees the five expected traps
 (SLVERR, DECERR, poison, device SLVERR, firewall) on every compute hart (four, two in bring-up). Sensitivity: a single changed register value in the Spike log makes ``top_boot`` fail at that
@@ -1751,6 +1750,34 @@ errors (right after an access until the rollback; permanently).
        right. Expected values from the model and Spike (which know no upset) and from the
        program's own compare; every rollback record with its event; no CSR read between an
        upset and its rollback; CRC32 results exact.
+   * - ``top_rcv_ecc``
+     - SECDED of the recovery log and the checkpoint file (``rcv_ecc.S`` on harts 1..4 under
+       ``cc_rcv``, each hart started alone by a RUN write so that its events meet no other hart's in
+       the EMU bank; no Spike log: the program sleeps in two WFIs, which Spike ends only by an
+       interrupt, until a ROLLBACK command wakes it at the checkpoint after the WFI). The
+       error-injection block has no control for these RAMs (Error management unit chapter, section
+       Registers (error injection block)), so the probes
+       (``dv/unit/top_rcv_ecc/idscp_top_rcv_ecc_probes.svh``) flip codeword bits of the behavioural
+       arrays: in the log entry of the one write of x10 in the interval before the first WFI,
+       between the entry's write and the commit's read, and, while the hart sleeps, in a checkpoint
+       word that the next restore reads. Hart 1: data bit 7 of the log entry, then data bit 20 of
+       checkpoint word 10; hart 2: check bit 3 of the log entry, then data bit 3 of word 0 (the
+       checkpoint PC). Checks: one corrected recovery event per error (syndrome [2:0] = 5 or 6,
+       [7:3] the register number, addr a checkpoint PC: for the log the commit point committed or
+       the one before it, which the chapter does not tell apart; for the checkpoint file the
+       rollback record's PC), the EMU bank's record (source, severity, hart, address, syndrome) and
+       its corrected count, the codeword of checkpoint word 10 and RCV_CKPT_PC after the commit, the
+       PC of the first record after the restore, and x3..x31 as each restore wrote them (the program
+       stores them after each wake-up) against the values the test computes from the program's
+       constants. Hart 3: data bits 4 and 30 of the log entry; hart 4: data bits 1 and 22 of
+       checkpoint word 10, read by the restore of a ROLLBACK command: one uncorrected recovery event
+       (syndrome [2:0] = 0, [8] = 1, for the checkpoint word [7:3] = 10; the commit's escalation
+       presents no rollback record), no corrected SECDED event, no record and no cycle of rc_status
+       running between the event and the firmware's restart through the context queue, the control
+       core's EMU interrupt pending at or after the event, the bank's record; the restarted harts
+       run the program again and their registers are right. Every rollback record has its corrected
+       event; every record against the reference model; the firmware took two escalation records and
+       made two restarts.
    * - ``top_ipc4``
      - With checkpointing on in server-main: the four-hart CRC32 figure and its target of 0.85
        aggregate IPC (Top level).
@@ -1793,6 +1820,23 @@ stores), harts that never resumed after a rollback (the log occupancy left at 32
 after a discard, RCV_STATUS), a rollback record whose D counted an interval's records modulo 64
 (``top_rcv_hold``: D = 19 after 275 records), and a ROLLBACK command to a halted hart dropped
 where the chapter then said it waited (the chapter now drops it; ``top_rcv_dbg`` follows it).
+
+``make test TESTS="top_rcv_ecc"`` (seed 1, server-main, this revision): passes, 103 checks;
+``make test TESTS="top_rcv top_rcv_parity top_rcv_rc4"`` then passes all twelve ``top_rcv_*``
+tests.
+The corrected event of a log entry carried the checkpoint PC of the commit point being
+committed (after the WFI), 5 cycles after the WFI's record (cycles of the EMU's event port);
+the restore's corrected event followed the rollback's by 4 cycles for word 0 and by 14 for
+word 10; the commit's escalation came 7 cycles after the WFI's record and the restore's 14
+cycles after the rollback's event, and the firmware's restarts 679 and 920 cycles after the
+escalations. The bank's records read by the test had their valid bit already cleared by the
+firmware, their fields kept. With three faults planted at once in a scratch copy of the RTL
+(the commit writing the log entry's data uncorrected, the restore writing the checkpoint
+word's data uncorrected, the commit's double-bit flag tied to 0) the test failed 18 of its 90
+checks that ran: ``ckpt_after_commit`` (checkpoint word 10 of hart 1 0x6d81b16dc9 for
+0x7481b16d49), ``snapshot`` (x10 of hart 1 0x81b16dc9 after the first restore), the retire
+scoreboard at the store of x10, ``ckpt_resume`` (hart 2 resumed at 0x800002a2 for 0x800002aa),
+``log_ue_escalation`` (no uncorrected event of hart 3), then the harts' verdicts.
 
 Tests of release 1.0's behaviour that the recovery chapter changes in server-main follow it
 there and keep what they tested (bringup-min, without the unit, is unchanged):
@@ -2526,7 +2570,7 @@ many records, and RTM_STATUS[0] is at rest (no mismatch, the bit, empty queues, 
 The tests as written (``dv/unit/top_rtm_*``; shared classes in ``dv/unit/top_rtm``: the base test
 ``idscp_top_rtm_test``, the scoreboard ``idscp_top_rtm_sb`` and the probes
 ``idscp_top_rtm_probes.svh``; programs ``cc_rtm.c``, ``rtm_work.c``, ``rtm_irq.c``, ``rtm_mm.S``,
-``rtm_csr.S`` and ``rtm_test.h`` in ``dv/tests/cases``). A pair in the mode is one *thread*, whose
+``rtm_csr.S``, ``rtm_csrdata.S`` and ``rtm_test.h`` in ``dv/tests/cases``). A pair in the mode is one *thread*, whose
 id is its leading hart's; the compute programs are built for the threads (``CMP_HARTS``), and the
 trailing hart, which reads the leading hart's ``mhartid``, stores to its thread's exit word, which
 ends its run for the bench as a hart's own exit word does. The firmware ``cc_rtm`` serves the
@@ -2635,17 +2679,57 @@ the trailing hart's delay at the end.
        stop protocol (RUN of the leading hart cleared, RTM_STATUS lag 0 and SCQ 0, RUN of the
        trailing hart cleared), RTM_CTRL = 0, and both harts restarted alone (hart 2 as its own
        thread 2, results right, its stores once over AXI, as those of threads 3 and 4).
+   * - ``top_rtm_rollback``
+     - Pair (1,2) runs ``rtm_work_short`` beside harts 3 and 4 alone. From pass 0, one trigger at
+       a time (the next 1,500 cycles after both rollback records of the one before): a ROLLBACK
+       command to the leading hart, one to the trailing hart, a register-file parity error of
+       each (the EMU's register-file injection, one codeword bit), the watchdog's stage-1
+       time-out of each with its RCV_WDT_ENABLE bit (the watchdog monitoring that hart alone,
+       disabled after the time-out). For each: exactly one rollback record of each hart with the
+       trigger code (4, 4, 1, 1, 3, 3) at the common checkpoint, one corrected recovery event of
+       the trailing hart (addr the checkpoint PC, syndrome[2:0] the code, [7:3] for a parity error
+       a register that the faulty hart wrote after the arm, else 0), none of the leading hart, the
+       ROLLBACK pulse of the commanded hart only; RCV_STATUS[2] then counts six rollbacks. Then
+       read port A of hart 2's register file held at a parity error (by force: the injection makes
+       no permanent fault): one rollback of trigger 1, and the re-execution's next read
+       escalates: one uncorrected event of hart 2 (addr the last rollback's checkpoint PC, code 1,
+       bit 8 clear), no record of hart 2 between its last rollback record and the event at an LVQ
+       entry (and fewer than K: no commit point of the pair there), no
+       record of either hart after it and neither running (one cycle allowed), RC STATUS of both
+       not running, RCV_STATUS[2] state 3, the control core's EMU interrupt, the firmware's record
+       (source 17, uncorrected, hart 2, B_ADDR the checkpoint PC); the test restarts both harts
+       (no quiesce time-out, RC EVENT done bits) and the pair reruns the program in step. The
+       first run's records up to the escalation's checkpoint and the rerun's compared between
+       the harts and with Spike; every store of the thread written over AXI once per kept store
+       (the first run's to the checkpoint, then the rerun's); results; no mismatch event.
+   * - ``top_rtm_csr_data``
+     - Pair (1,2) alone runs ``rtm_csrdata.S``: two loops of a DTCM load into t3 (the loop's only
+       register write), four NOPs and a CSR write (loop 1 ``csrw mscratch, t3``; loop 2 a branch
+       on t3 to one of two ``csrwi mscratch, 5``, at P2 to go on and at P1 to leave, the same
+       record count on both paths). The two-bit injection into hart 2 (bits 4 and 5) hits the
+       load: loop 1 a mismatch of kind 5 at the CSR write (its write data differs from the
+       leading hart's CSR mark), loop 2 of kind 4 at P1 (the leading hart's mark of that record
+       number is at P2: the same class, address and data, another PC). For each one rollback
+       record of trigger 2 per hart at the pair's commit point after the load (the mismatching
+       PC less 16 and less 20); the re-executions against the model; RTM_STATUS[0] 2 mismatches,
+       last kind 4; the firmware's last mismatch record (source 18, hart 2, P1, kind 4); AUX(1)
+       = mscratch = 5.
 
 Each test names in its header the faults that it catches. Not covered by these tests: the mismatch
 kind 3 (interrupt point), which no program of the tests can provoke: the trailing hart issues its
 instruction n only after the leading hart's record n has retired, so an IRQ entry n is in the LVQ
 when the first pass of a divide n is checked in M, and the trailing hart takes the interrupt there
 instead of at the divide's completion (a force inside the pair's checks would be needed); the kind 4
-(sequence) as an expected event (``top_rtm_ctrl``'s out-of-step time gives one, which it does not
-check); a kind 6 directed at each of its two compares (an LVQ entry's, the caught-up point's: the
-count-down of ``top_rtm_mismatch`` does not tell which found it); the compares of a CSR write's data
-(kind 5) and of a mark's PC and class (kind 4); escalation of a pair; the rollback triggers other
-than a mismatch on a pair (ROLLBACK commands, parity errors, the watchdog); faults through the LVQ
+(sequence) as an expected event of another cause than a mark's PC (``top_rtm_csr_data`` expects one
+of that cause; ``top_rtm_ctrl``'s out-of-step time gives one, which it does not check); a kind 6 directed at each of its two compares (an LVQ entry's, the caught-up point's: the
+count-down of ``top_rtm_mismatch`` does not tell which found it); the compare of a mark's class
+alone (two records of one PC are the same instruction, whose class no data changes, so a class
+that differs comes with a PC that differs, which ``top_rtm_csr_data`` tests); the escalation of a
+pair by a double-bit error of the trailing hart's log or checkpoint file, and a pair restarted by
+the firmware's context queue after an escalation (``top_rtm_rollback`` restarts both harts by one
+RESTART write that the firmware makes on the test's command); a parity error of the leading hart
+while the trailing hart cannot take its trigger (halted, not started, in a rollback: the stop of
+the leading hart); faults through the LVQ
 (``err_load_4``); context-queue pops, uncached loads and atomics to external memory (AXI
 exclusives) under the mode (of the device loads only the interrupt handler's reads of mtime and
 T_CLAIM in ``top_rtm_irq``); reads of mip through the LVQ (Spike's own timer sets its timer bit, so
@@ -2676,9 +2760,28 @@ Runs of these tests (seed 1, server-main; ``make test TESTS=top_rtm``):
   63, equal to the lead in the retire streams; the largest lead 68 records and 14 LVQ entries.
   ``top_rtm_ctrl``: one mismatch (kind 4) and one
   rollback of each hart while the pair was out of step, none after the restart of both.
+* ``top_rtm_rollback`` and ``top_rtm_csr_data`` (``make test TESTS="top_rtm_rollback
+  top_rtm_csr_data"``, this revision's RTL): both pass. ``top_rtm_rollback``: 48 checks of its own passed; each ROLLBACK
+  command's rollback records 4 (leading) and 7 (trailing) cycles after the pulse; the escalation
+  57 cycles after the rollback event of the permanent fault, at its checkpoint; the first run kept
+  26,469 records of each hart to that checkpoint (the leading hart 2 more, discarded without a
+  record); 72,754 records of the trailing hart compared with the leading hart's and 72,698 with
+  Spike over both runs; 1,749 stores of the thread, each written once over AXI; seven rollbacks of
+  each hart, none in the rerun. ``top_rtm_csr_data``: the kind-5 and kind-4 events at their PCs,
+  each hart's rollback record 2 (leading) and 3 (trailing) cycles after each event, RTM_STATUS[0]
+  0x0000_0C02.
 * Planted faults, each in a copy of this tree outside it: the store compare that never reports
   a mismatch (``idscp_rcv_pair``, the SCQ check) makes ``top_rtm_mismatch`` fail: no mismatch
   event in any of the three loops, no rollback, RTM_STATUS count 0, the pair's records differ.
+  Two copies with two faults each, run with ``top_rtm_rollback`` and ``top_rtm_csr_data``: the
+  leading hart's ROLLBACK command not routed to the pair (``idscp_rcv_top``) makes
+  ``top_rtm_rollback`` fail (no rollback record at the first trigger, RCV_STATUS[2] five
+  rollbacks), and the CSR write data left out of the CSR compare (``idscp_rcv_chk``) makes
+  ``top_rtm_csr_data`` fail (a kind-4 event at the next record instead of kind 5 at the CSR
+  write, the rollback to a later checkpoint); the leading hart's watchdog time-out not routed to
+  the pair makes ``top_rtm_rollback`` fail (no record at the fifth trigger), and the mark's PC left
+  out of the mark compare makes ``top_rtm_csr_data`` fail (loop 2's event at another PC, the
+  rollback to a later checkpoint, the pair's records differ).
 
 TCM subsystem (idscp_tcm_top)
 -----------------------------
@@ -2770,7 +2873,11 @@ AXI manager (idscp_axim_top)
 Test ``dv/unit/axim`` (server-main and bring-up). Seven random sources; AXI4 subordinate model with
 random latency per transaction, random AR/AW/W ready, R beat gaps, out-of-order answers across IDs
 and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poison and late
-(timeout) address classes.
+(timeout) address classes. In the random phases the D-cache source also sends write-back bursts
+(``Cfg.wb_dcache``: four beats on consecutive requests, with gaps, random strobes, none in some
+beats, and WUSER poison) and the uncached source exclusive pairs (``Cfg.axi_exclusive``: an
+exclusive word read, then, after its completion, the exclusive write of the same ID and
+address); the subordinate model answers an exclusive access EXOKAY or OKAY at random.
 
 .. list-table::
    :header-rows: 1
@@ -2822,15 +2929,25 @@ and optional interleaving of R beats of different IDs, SLVERR/DECERR/RUSER-poiso
        retire; writes without bit 0 or without strobe 0 retire nothing; after the retire at
        least 500 requests served, the retired IDs included
 
+   * - Write-back bursts (server-main)
+     - random phases; write-back hold phase (W not taken for longer than TIMEOUT = 100)
+     - AW INCR, len 3, size 3, line-aligned address; four W beats with data, strobes, WUSER and
+       WLAST on the fourth only; no other source accepted from the first beat to the fourth; one
+       acknowledge, after the fourth beat's acceptance, also when denied (no AXI traffic) or
+       timed out (cause 3)
+   * - Exclusive accesses (server-main)
+     - random phases
+     - AxLOCK, AxCACHE ``0b0010`` (device ``0b0000``), EXOKAY of the R beat and of the B in
+       ``exokay``; ``exokay`` 0 for OKAY, errors, time-outs, denials and every other request
    * - Reset under traffic
      - reset
      - outputs idle during reset, table back to reset values
 
-Result (``make test TESTS=axim``, seed 1): both configurations pass; 721 requests of other IDs
-served with four held slots, 1,548 after the retire; 37 late random transactions timed out with
-the table full in the silent phase; 39 time-outs near the edge of a full table where either cause
-was accepted. Seeds 2 and 3 pass as well. On the first release's RTL it fails at the first XTAB
-read (answered with an error).
+Result (``make test TESTS=axim``, seed 1): see the AXI chapter, Verification status. On the RTL
+before the write-back acknowledge was held for the burst's fourth beat the test fails in the
+write-back hold phase (acknowledge after three of the four beats) and, without that phase, in
+the random phases (a denied burst acknowledged after its first beat). On the first release's RTL
+it fails at the first XTAB read (answered with an error).
 
 Register bus fabric (idscp_rb_fabric)
 -------------------------------------

@@ -348,6 +348,7 @@ module idscp_rcv_top #(
     logic [P-1:0] p_t_stall;
     logic [P-1:0] p_l_busy;
     logic [P-1:0] p_lead_cmp;
+    logic [P-1:0] p_lead_bnd;
     logic [P-1:0] p_hold;
     logic [P-1:0] p_l_rec_req;
     retire_t [P-1:0] p_l_rec;
@@ -400,6 +401,7 @@ module idscp_rcv_top #(
           .t_stall_o      (p_t_stall[p]),
           .l_pair_busy_o  (p_l_busy[p]),
           .lead_cmp_o     (p_lead_cmp[p]),
+          .lead_bnd_o     (p_lead_bnd[p]),
           .hold_trig_o    (p_hold[p]),
           .pair_bnd_o     (p_pair_bnd[p]),
           .pair_pre_o     (p_pair_pre[p]),
@@ -472,7 +474,7 @@ module idscp_rcv_top #(
           u_pair_pre[2*p+1] = p_pair_pre[p];
           u_pair_perf[2*p+1] = p_pair_perf[p];
           u_lead[2*p] = 1'b1;
-          u_lead_bnd[2*p] = info[2*p+1].bnd;
+          u_lead_bnd[2*p] = p_lead_bnd[p];
           u_lead_cmp[2*p] = p_lead_cmp[p];
           // Not in a push cycle (the quiesce of a restart discards again in the next cycle).
           u_lead_discard[2*p] = info[2*p+1].discard ||
@@ -483,7 +485,10 @@ module idscp_rcv_top #(
     end
 
     // Outputs: the leading hart of a pair in redundant mode follows the trailing hart's kill,
-    // restore writes, stop and redirect, with its own record.
+    // restore writes, stop and redirect, with its own record. The pair bit selects the control
+    // bits only; the restore data, the redirect PC and the record are selected by the leading
+    // hart's own request (its unit requests none in redundant mode, an assertion below), so that
+    // the pair bit's flop drives few loads.
     always_comb begin
       busy_o = u_busy;
       stall_o = u_stall;
@@ -504,6 +509,16 @@ module idscp_rcv_top #(
       pop_hold_o = '0;
       perr_ok_o = active_o;
       for (int unsigned p = 0; p < P; p++) begin
+        if (!u_rf_we[2*p]) begin
+          rf_waddr_o[2*p] = u_rf_waddr[2*p+1];
+          rf_wdata_o[2*p] = u_rf_wdata[2*p+1];
+        end
+        if (!u_redir_req[2*p]) begin
+          redir_pc_o[2*p] = p_l_redir_pc[p];
+        end
+        if (!u_rec_req[2*p]) begin
+          rec[2*p] = p_l_rec[p];
+        end
         if (rtm_on[p]) begin
           busy_o[2*p] = p_l_busy_hold[p] || u_kill[2*p+1] || p_l_restoring[p];
           stall_o[2*p] = u_stall[2*p] || p_l_stall[p];
@@ -513,12 +528,8 @@ module idscp_rcv_top #(
           stop_o[2*p] = u_stop[2*p+1];
           hold_halt_o[2*p] = u_hold_halt[2*p+1] || p_l_restoring[p];
           rf_we_o[2*p] = u_rf_we[2*p+1];
-          rf_waddr_o[2*p] = u_rf_waddr[2*p+1];
-          rf_wdata_o[2*p] = u_rf_wdata[2*p+1];
           redir_req_o[2*p] = p_l_redir_req[p];
-          redir_pc_o[2*p] = p_l_redir_pc[p];
           rec_req[2*p] = p_l_rec_req[p];
-          rec[2*p] = p_l_rec[p];
           rtm_trail_o[2*p+1] = 1'b1;
           rtm_wflag_o[2*p+1] = p_wflag[p];
           csr_load_o[2*p] = p_l_csr_load[p];
@@ -526,6 +537,14 @@ module idscp_rcv_top #(
           perr_ok_o[2*p] = active_o[2*p] && info[2*p+1].can_take;
         end
       end
+    end
+
+    // The leading hart's unit takes no trigger in redundant mode: no restore write, redirect or
+    // record of its own (the data selects above rely on it).
+    for (genvar p = 0; p < P; p++) begin : g_lead_checks
+      `IDSCP_ASSERT(a_lead_no_own_rollback,
+                    rtm_on[p] |-> !(u_rf_we[2*p] || u_redir_req[2*p] || u_rec_req[2*p]), clk_i,
+                    rst_ni)
     end
   end else begin : g_no_rtm
     assign u_enable = enable;
