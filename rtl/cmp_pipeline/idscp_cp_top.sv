@@ -1097,6 +1097,9 @@ module idscp_cp_top
 
   // ------------------------------------------------------------------ recovery unit
   if (Cfg.recovery) begin : g_rcv
+    // The recovery unit's copy of the writable CSRs has the CSR file's checkpoint layout.
+    `IDSCP_STATIC_ASSERT(g_csr_ckpt_check, $bits(csr_ckpt_t) == $bits(idscp_rcv_pkg::rcv_csr_t),
+                         "idscp_cp_top: rcv_csr_t must have the layout of csr_ckpt_t")
     logic [N-1:0] quiesce;
     logic [N-1:0] halted;
     logic [N-1:0] rec;

@@ -3,12 +3,13 @@
 // flops. A write of these CSRs (chg_i, from the CSR file in the cycle after it) marks the copy
 // stale; in the cycle after the next commit point (bnd_i) the seven words are encoded from the
 // CSR flops (csr_i) and written at once. Restore: rs_i (the rollback's read of checkpoint row
-// 0, cycle a) decodes the words; their errors are registered for cycle a + 1 (ce_o: a single-bit
-// error, corrected; de_o: a double-bit error; word_o: the lowest word with that error, held
-// until the next restore), and in cycle a + 1 we_o writes the corrected words into the CSR file
-// unless a word has a double-bit error. The cycle after that write the copy is rewritten from
-// the restored CSRs. Latency: snapshot one cycle after the commit point; restore write one cycle
-// after rs_i. Every output is a flop or decoded from flops.
+// 0, cycle a) decodes the words and writes their corrected data bits back into the copy; their
+// errors are registered for cycle a + 1 (ce_o: a single-bit error, corrected; de_o: a
+// double-bit error; word_o: the lowest word with that error, held until the next restore), and
+// in cycle a + 1 we_o writes the data bits of the copy into the CSR file unless a word has a
+// double-bit error. The cycle after that write the copy is rewritten from the restored CSRs.
+// Latency: snapshot one cycle after the commit point; restore write one cycle after rs_i.
+// Every output is a flop or an AND of two flops (no decoder between the copy and the CSR file).
 `include "idscp_assert.svh"
 
 module idscp_rcv_csr_ckpt (
@@ -36,6 +37,7 @@ module idscp_rcv_csr_ckpt (
   import idscp_rcv_pkg::*;
   import idscp_secded_pkg::CodeWidth;
   import idscp_secded_pkg::CheckWidth;
+  import idscp_secded_pkg::DataWidth;
 
   typedef logic [CodeWidth-1:0] code_t;
 
@@ -79,16 +81,24 @@ module idscp_rcv_csr_ckpt (
     assign unused_syndrome = ^syndrome;
   end
 
+  // The restore data: the data bits of the copy's flops (the codeword's low DataWidth bits),
+  // which the restore's first cycle has corrected (below).
+  word_t [CkptCsrWords-1:0] qdata;
+
+  for (genvar w = 0; w < CkptCsrWords; w++) begin : g_qdata
+    assign qdata[w] = copy_q[w][DataWidth-1:0];
+  end
+
   always_comb begin
     csr_o = '0;
-    csr_o.mie_bit = rdata[CkptCsrMstatus][CkptMstatusMie];
-    csr_o.mpie = rdata[CkptCsrMstatus][CkptMstatusMpie];
-    csr_o.mie = rdata[CkptCsrMie];
-    csr_o.mtvec = rdata[CkptCsrMtvec];
-    csr_o.mepc = rdata[CkptCsrMepc];
-    csr_o.mcause = rdata[CkptCsrMcause];
-    csr_o.mtval = rdata[CkptCsrMtval];
-    csr_o.mscratch = rdata[CkptCsrMscratch];
+    csr_o.mie_bit = qdata[CkptCsrMstatus][CkptMstatusMie];
+    csr_o.mpie = qdata[CkptCsrMstatus][CkptMstatusMpie];
+    csr_o.mie = qdata[CkptCsrMie];
+    csr_o.mtvec = qdata[CkptCsrMtvec];
+    csr_o.mepc = qdata[CkptCsrMepc];
+    csr_o.mcause = qdata[CkptCsrMcause];
+    csr_o.mtval = qdata[CkptCsrMtval];
+    csr_o.mscratch = qdata[CkptCsrMscratch];
   end
 
   // ------------------------------------------------------------------ snapshot
@@ -118,9 +128,16 @@ module idscp_rcv_csr_ckpt (
     end
   end
 
+  // The restore's first cycle writes the decoder's corrected data bits back (the check bits stay
+  // as read), so that the restore write of the next cycle comes from the flops; the copy is
+  // encoded again from the restored CSRs after that write.
   always_ff @(posedge clk_i) begin
     if (snap) begin
       copy_q <= wcode;
+    end else if (rs_i) begin
+      for (int w = 0; w < CkptCsrWords; w++) begin
+        copy_q[w][DataWidth-1:0] <= rdata[w];
+      end
     end
   end
 

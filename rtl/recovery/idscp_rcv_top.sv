@@ -314,14 +314,20 @@ module idscp_rcv_top #(
   end
 
   // CSR restore writes: each hart's own; the leading hart of a pair in redundant mode takes the
-  // trailing hart's, which holds the pair's checkpoint (its own copy is not used).
+  // trailing hart's, which holds the pair's checkpoint (its own copy is not used). As for the
+  // register restore, the pair bit selects the write enable only; the data are selected by the
+  // leading hart's own write (none in redundant mode, an assertion below).
   always_comb begin
     csr_we_o = c_we;
     csr_o = c_csr;
-    for (int unsigned p = 0; p < P; p++) begin
-      if (Cfg.rtm && rtm_on[p]) begin
-        csr_we_o[2*p] = c_we[2*p+1];
-        csr_o[2*p] = c_csr[2*p+1];
+    if (Cfg.rtm) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        if (!c_we[2*p]) begin
+          csr_o[2*p] = c_csr[2*p+1];
+        end
+        if (rtm_on[p]) begin
+          csr_we_o[2*p] = c_we[2*p+1];
+        end
       end
     end
   end
@@ -539,12 +545,13 @@ module idscp_rcv_top #(
       end
     end
 
-    // The leading hart's unit takes no trigger in redundant mode: no restore write, redirect or
-    // record of its own (the data selects above rely on it).
+    // The leading hart's unit takes no trigger in redundant mode: no restore write (of its
+    // registers or CSRs), redirect or record of its own (the data selects rely on it).
     for (genvar p = 0; p < P; p++) begin : g_lead_checks
-      `IDSCP_ASSERT(a_lead_no_own_rollback,
-                    rtm_on[p] |-> !(u_rf_we[2*p] || u_redir_req[2*p] || u_rec_req[2*p]), clk_i,
-                    rst_ni)
+      `IDSCP_ASSERT(
+          a_lead_no_own_rollback,
+          rtm_on[p] |-> !(u_rf_we[2*p] || c_we[2*p] || u_redir_req[2*p] || u_rec_req[2*p]), clk_i,
+          rst_ni)
     end
   end else begin : g_no_rtm
     assign u_enable = enable;
