@@ -394,7 +394,8 @@ redundant-thread load and the restore write) and after reset; and a restore writ
 writes those seven CSRs at once from the unit's corrected copy in one cycle of a rollback (the
 hart is killed then: the write never meets a CSR instruction's write, a trap, an MRET or the
 load, an assertion checks it). The restore write is the last choice of the CSRs' next-state
-selection, its select a flop of the unit; restart and reset have priority.
+selection, its select an AND of two flops of the unit and its data the copy's flops; restart
+and reset have priority.
 
 With ``Cfg.zihpm`` (server-main) the hart also has the performance-monitor CSRs of the section
 Performance monitors: mcountinhibit (0x320), mhpmevent3..31 (0x323..0x33F), mhpmevent3h..31h

@@ -268,11 +268,11 @@ cycle and writes x1..x31 into the register file through the hart's write port tw
 its read, one register a cycle; after the last write it requests the W redirect of the hart to
 the checkpoint PC, through the redirect slot that start and debug resume use. The hart is fetched
 and issued again from the redirect on. In parallel the CSRs are restored: in the cycle of the
-read of word 0 the unit decodes the seven checkpoint CSR words (section State per hart), and in
-the next cycle it writes the corrected values of all seven into the hart's CSR file through the
-file's restore write port (one cycle; nothing of the hart executes then); in the cycle after
-that write the copy is written again from the restored CSRs, so that a corrected bit does not
-stay in it. Rollback latency, from the kill cycle k with no commit in progress and a free retire
+read of word 0 the unit decodes the seven checkpoint CSR words (section State per hart) and
+writes their corrected data bits back into the words' flops, and in the next cycle it writes all
+seven CSRs from those flops into the hart's CSR file through the file's restore write port (one
+cycle; nothing of the hart executes then); in the cycle after that write the copy is encoded
+again from the restored CSRs, so that no corrected bit stays in its check bits. Rollback latency, from the kill cycle k with no commit in progress and a free retire
 cycle at once: the record is taken in k + 2 (on ``retire_o`` in k + 3), the restore reads run in
 k + 3 .. k + 34 and the writes in k + 5 .. k + 36, the CSRs are written in k + 4 and copied again
 in k + 5, the redirect request is raised in k + 38 and the redirect presented to the front end in
@@ -900,10 +900,12 @@ RAM, decodes and drives the register file's write port from a register. The chec
 words: the CSR file's write flag is a flop (set from its write enables at W, a load on those
 nets and no gate in their paths), the commit point is registered in the unit, and the copy is
 encoded from the CSR flops into the copy's flops in the next cycle (one XOR tree of depth four);
-on the restore the copy's flops are decoded, the error flags registered and, in the next cycle,
-the corrected words drive the CSR file's restore port, the last (lowest-priority) choice of its
-next-state selection, whose select is a flop of the unit: nothing of the copy reaches the kill,
-the hart control or the front end. The held-store compare
+on the restore the copy's flops are decoded into their own data bits and the error flags
+registered, and in the next cycle the data flops drive the CSR file's restore port (no decoder
+on that path), the last (lowest-priority) choice of its next-state selection, whose select is an
+AND of two flops of the unit; the pair bit selects only the leading hart's restore enable, its
+data follow the leading hart's own write (none in redundant mode, an assertion). Nothing of the
+copy reaches the kill, the hart control or the front end. The held-store compare
 takes the M-stage load address from the D-cache's M register: one 29-bit equality and one 8-bit
 byte-enable AND per entry, an OR over the entries, a select by hart, into the store buffer's
 overlap output. No loop runs over the log or the held stores in one cycle.
@@ -918,9 +920,9 @@ redirect PC and rollback record are selected by the leading hart's own requests 
 none in redundant mode, an assertion), so the bit's flop drives few loads.
 
 Assertions: log and held-store occupancy never exceed their size; a commit and a rollback
-restore never overlap; the checkpoint CSR words are not written during a restore, never for a
+restore never overlap; the checkpoint CSR words are not copied during a restore, never for a
 commit point before a W record that writes a CSR, and decode without error in the cycle after
-they are written; the CSR file's restore write never meets a load, trap, MRET or CSR write; held
+they are copied; the CSR file's restore write never meets a load, trap, MRET or CSR write; held
 stores are released in order (the released entry is the oldest);
 a held store is released only when its commit is in progress; nothing of the hart retires
 between the kill and the redirect.

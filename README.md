@@ -199,14 +199,16 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   source, causes 6 and 7); SLVERR and DECERR fault and are logged as bus errors. Without the field
   the logic is absent and those accesses fault as before.
 - **Recovery unit** (`rtl/recovery`, `Cfg.recovery`, server-main; chapter
-  `doc/units/recovery.rst`): per compute hart a SECDED checkpoint file (x1..x31 and the PC; every
-  CSR write, trap, MRET and debug CSR write ends an interval, so the CSR flops are the CSR part of
-  the checkpoint), a 32-entry SECDED log of the register writes since the checkpoint and 16 held
-  stores that no other hart and no bus sees (the hart's own overlapping loads wait for their
-  release); background commit at a programmable retire interval, a nearly full buffer, every
-  park and completion (so before every uncached, device, register, fast-page and atomic access
-  and FENCE), trap, MRET, WFI, CSR write, quiesce, debug halt, start and resume: one log entry a
-  cycle into the checkpoint file, held stores released to the store buffer in program order;
+  `doc/units/recovery.rst`): per compute hart a SECDED checkpoint file (x1..x31 and the PC),
+  seven SECDED words in flops holding the writable CSRs (mstatus MIE/MPIE, mie, mtvec, mepc,
+  mcause, mtval, mscratch; copied after the first commit point that follows a change, written
+  back by every rollback), a 32-entry SECDED log of the register writes since the checkpoint
+  and 16 held stores that no other hart and no bus sees (the hart's own overlapping loads wait
+  for their release); background commit at a programmable retire interval, a nearly full
+  buffer, every park and completion (so before every uncached, device, register, fast-page and
+  atomic access and FENCE), trap, MRET, WFI, CSR write, quiesce, debug halt, start and resume:
+  one log entry a cycle into the checkpoint file, held stores released to the store buffer in
+  program order;
   rollback on a register-file parity error (instead of the stop), the watchdog's stage-1
   time-out (RCV_WDT_ENABLE), the run controller's ROLLBACK command (RC_ROLLBACK, triplicated) and
   a redundant-thread mismatch: kill, discard, restore one register a cycle
@@ -633,9 +635,12 @@ corruption of the release.
   corrupting the RAM words through the bench's back door: the EMU's injection block has no
   register for the log or the checkpoint file (a gap against the requirement that every
   protected array has its own injection register), so firmware cannot test them. Its program
-  waits in WFIs, so it is compared with the reference model, not Spike. Not tested: a SECDED
-  error in a commit that a later commit point extends, or met while another hart's event waits
-  on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and `top_rcv_hold` make their
+  waits in WFIs, so it is compared with the reference model, not Spike. `top_rcv_csr` tests the
+  checkpoint CSR words (CSR-flop upsets undone by a rollback, a corrected single-bit error of a
+  copy word with its event, an escalation by a double-bit error), planting both by force. Not
+  tested: a SECDED error in a commit that a later commit point extends, or met while another
+  hart's event waits on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and
+  `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
 - Redundant-thread mode, design: the pair's checkpoint takes only register writes whose
   signatures agree, CSR writes are compared (address and data), and so are the PC and the
@@ -643,7 +648,7 @@ corruption of the release.
   Checks at the trailing hart). Not compared: the cause and `mtval` of a trap by the
   instruction's own exception. A misaligned access at an address computed from a register word
   that an upset changed without a write writes that address into the trailing hart's `mtval`,
-  which holds the pair's checkpoint CSRs; a later read of `mtval` makes the signatures differ
+  whose CSRs the pair's checkpoint copies; a later read of `mtval` makes the signatures differ
   and rolls the pair back, but to a checkpoint after the trap, so both harts keep the wrong
   value. A divergence of several register writes whose differences cancel in the signature
   escapes (2^-32 for independent random differences; one differing write is always found). A
@@ -685,12 +690,11 @@ corruption of the release.
   compare the pair with the reference model, not with Spike (a log of the program's first
   buffer; a loop that a testbench write ends). In `top_rtm_ctrl` only the stores of the harts
   alone are counted on AXI (the pair's thread runs several times there).
-- Recovery unit, design: the architecture places the writable CSRs in the SECDED checkpoint
-  file; this revision does not copy them there. Every CSR change ends an interval, so the hart's
-  CSR flops always hold the checkpoint's CSR values and a rollback needs no CSR restore, but
-  they have no check bits: an upset of a CSR flop is neither detected nor corrected. The copy
-  (a snapshot at each commit after a CSR change, seven SECDED words per hart, a restore port
-  into the CSR file, a second checkpoint read port to stay within about 40 cycles) is not built.
+- Recovery unit, design: the writable CSRs have a SECDED copy (seven words in flops per hart,
+  not in the checkpoint RAM), and every rollback writes it back into the CSR file. The CSR flops
+  themselves have no check bits: an upset of one is not detected, and lasts until the next
+  rollback, a write of the CSR or a restart; an upset in the cycle between a CSR change and its
+  copy (for an abstract CSR write, during the rest of the debug halt) enters the copy.
   The instruction trace encoder treats a rollback record as a trap record (it does not undo the
   packets of the records the rollback undoes). A trigger that finds its hart parked on an access
   that may already be performed waits for that access's completion, without a bound of its own:
