@@ -272,7 +272,8 @@ read of word 0 the unit decodes the seven checkpoint CSR words (section State pe
 writes their corrected data bits back into the words' flops, and in the next cycle it writes all
 seven CSRs from those flops into the hart's CSR file through the file's restore write port (one
 cycle; nothing of the hart executes then); in the cycle after that write the copy is encoded
-again from the restored CSRs, so that no corrected bit stays in its check bits. Rollback latency, from the kill cycle k with no commit in progress and a free retire
+again from the restored CSRs, so that no corrected bit stays in its check bits. Rollback
+latency, from the kill cycle k with no commit in progress and a free retire
 cycle at once: the record is taken in k + 2 (on ``retire_o`` in k + 3), the restore reads run in
 k + 3 .. k + 34 and the writes in k + 5 .. k + 36, the CSRs are written in k + 4 and copied again
 in k + 5, the redirect request is raised in k + 38 and the redirect presented to the front end in
@@ -991,17 +992,25 @@ Checkpoint CSR words (server-main, seed 1):
   the revision before the copy, failed there: each hart's next CSR read returned the upset value
   (for example hart 1 mscratch 0x5D5D0301 against 0x5D5D0101 of the model and Spike), and the
   program's own compares failed.
-* With the copy: ``top_rcv_parity``, ``top_rcv_rc4``, ``top_rcv_escalate``, ``top_rcv_seq``,
-  ``top_rcv_hold``, ``top_rcv_full``, ``top_rcv_poison``, ``top_rcv_dbg``, ``top_rcv_rand``,
-  ``top_rcv_wb``, ``top_rcv_wdt``, ``top_rtm_base``, ``top_rtm_mismatch``,
-  ``top_rtm_csr_mismatch``, ``top_ipc4``, ``top_seu_array`` and ``top_fw_kill`` (both
-  configurations), ``cmp_directed`` and ``cmp_random`` (both configurations) pass, and so do
-  ``make lint`` and ``make elab``;
-  ``top_rcv_rc4``: restore (kill to resume redirect) 36 cycles every time in 469 rollbacks, as
-  before; ``top_ipc4``: 4-hart IPC 1.000.
+* At this revision: ``make test TESTS="top_rcv_csr top_rcv_ecc top_rcv_rc4 top_rcv_seq
+  top_rcv_full top_rcv_rand top_rcv_escalate top_rtm_rollback top_rtm_csr_data top_rtm_base
+  rcv_stq cmp_directed cmp_random cmp_ipc cmp_zb cmp_rand_zb"``: all 19 runs pass
+  (``cmp_directed``, ``cmp_random`` and ``cmp_zb`` in both configurations, the others in
+  server-main; ``top_rcv_csr``, ``top_rcv_escalate``, ``top_rcv_rand`` and ``top_rcv_rc4`` with
+  ``TEST_TIMEOUT=3600``: the default limit of 600 s expired on the loaded machine while they
+  were still running). ``top_rcv_csr``: the events above, each corrected CSR-word event six
+  cycles after its rollback event; ``top_rcv_rc4``: restore (kill to resume redirect) 36 cycles
+  in every one of 469 rollbacks. ``make elab`` passes; ``make lint`` passes its Verilator and
+  slang checks of every top in both configurations, and its format and line-length checks fail
+  on two redundant-thread test benches only (``top_rtm_rollback``, ``top_rtm_csr_data``). Not
+  run at this revision: ``top_rcv_parity``, ``top_rcv_hold``, ``top_rcv_poison``,
+  ``top_rcv_dbg``, ``top_rcv_wb``, ``top_rcv_wdt``, ``top_rtm_mismatch``,
+  ``top_rtm_csr_mismatch``, ``top_ipc4``, ``top_seu_array``, ``top_fw_kill``.
 * ``make synth SYNTH_TOP=idscp_cp_top SYNTH_CORES=2`` (four harts, the recovery unit and the
-  redundant-thread mode): 302,047 cells, 38,547.5 um^2, 37,882 registers, against 289,634 cells,
-  36,835.6 um^2 and 36,886 registers of the revision before the copy (+996 registers: the copy's
+  redundant-thread mode) at 8afdc1a, the copy's first revision (before the registered kill,
+  hold and commit point and before the restore from the copy's flops; not re-measured):
+  302,047 cells, 38,547.5 um^2, 37,882 registers, against 289,634 cells, 36,835.6 um^2 and
+  36,886 registers of the revision before the copy (+996 registers: the copy's
   flops less the constant bits of the mstatus, mie, mtvec and mepc words, and the control flops;
   +1,712 um^2, 4.6 %). Worst slack -662.05 ps (-675.83 before), worst register-to-register
   slack -63.26 ps (-67.84 before): the failing paths are the existing ones from the run
