@@ -57,13 +57,18 @@ Port                                Dir     Meaning
 ``rcv_st_valid_i``, ``rcv_st_i``    in      committed store of a hart whose stores are held
 ``rcv_rel_*``                       out/in  released store into the store buffer (valid/ready)
 ``rcv_ld_i``, ``rcv_ld_overlap_o``  in/out  M-stage load lookup of the held stores
+``rcv_inj_i[N-1:0][1:0]``           in      error injection into hart h's recovery log ([h][0]) and
+                                            checkpoint file ([h][1]) (recovery unit chapter)
+``rcv_inj_done_o[N-1:0][1:0]``      out     that array's injected RAM write is done (its cycle)
 ==================================  ======  ========================================================
 
 Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o`` and
 ``resv_clear_o`` are driven from flops (``retire_o.mem_wdata`` of an AMO through the AMO
 function after its flops): they are valid in the cycle after the event at X or W.
 ``rf_inj_done_o`` is driven from a flop too, one cycle after the register write that took the
-flip, and ends in the EMU's injection register. The front end must drop the
+flip, and ends in the EMU's injection register. ``rcv_inj_done_o`` is the AND of the control's
+armed bit with the recovery unit's RAM write enable, from the unit's flops (recovery unit
+chapter, Error injection), as the TCM's and the I-cache's done pulses. The front end must drop the
 redirected hart's fetched instructions at the edge that ends the cycle in which it sees the
 redirect. When both redirects name the same hart in the same cycle, ``redirect_w_o`` wins (the
 pipeline already suppresses a redirect from X when W flushes the same hart in the same cycle, so
