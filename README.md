@@ -134,7 +134,8 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   ignored and counted in EMU_STALE_CLEARS, so no unread record is cleared), corrected counters
   with threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
   error-injection register per protected array (K = 7 + N, plus 2N with the recovery unit's
-  logs and checkpoint files: 19 in server-main, 9 in bringup-min) with a 7-bit bit index that
+  logs and checkpoint files: 19 in server-main, 9 in bringup-min; none for the recovery unit's
+  checkpoint CSR words, known issues) with a 7-bit bit index that
   reaches every stored bit (the I-cache data parity bits 64 and 65 included; the register-file
   injection's done pulse from a flop, in the cycle after the flipped write). A compute store,
   AMO or SC that faults on the firewall (ITCM or the private DTCM window) is logged as a
