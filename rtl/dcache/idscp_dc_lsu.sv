@@ -175,8 +175,9 @@ module idscp_dc_lsu #(
     input  logic                                                       ev_req_i,
     input  idscp_dc_pkg::line_addr_t                                   ev_line_i,
     input  logic                                                       wb_wake_i,
-    input  logic                                                       evb_push_i,
-    input  idscp_dc_pkg::line_addr_t                                   evb_push_line_i,
+    input  logic                                                       up_push_may_i,
+    input  idscp_dc_pkg::line_addr_t                                   up_push_line_i,
+    input  logic                                                       up_push_set_i,
     input  logic                                                       arr_terr_dirty_i,
     input  logic                                                       wb_stale_valid_i,
     input  idscp_dc_pkg::line_addr_t                                   wb_stale_line_i,
@@ -304,10 +305,15 @@ module idscp_dc_lsu #(
         end
       end
     end
+    // The push of this cycle from the store update's flops: its line, or its set (a way
+    // operation, whose line's tag comes from the corrected tag word late in the cycle).
     always_comb begin
-      evb_hold_w = evb_push_i && (evb_push_line_i == w_line_o);
-      evb_hold_pf = evb_push_i && (evb_push_line_i == w_next_line);
-      evb_hold_pend = evb_push_i && (evb_push_line_i == pend_line);
+      evb_hold_w = up_push_may_i && (up_push_line_i[SetIdxW-1:0] == w_line_o[SetIdxW-1:0])
+                   && (up_push_set_i || (up_push_line_i == w_line_o));
+      evb_hold_pf = up_push_may_i && (up_push_line_i[SetIdxW-1:0] == w_next_line[SetIdxW-1:0])
+                    && (up_push_set_i || (up_push_line_i == w_next_line));
+      evb_hold_pend = up_push_may_i && (up_push_line_i[SetIdxW-1:0] == pend_line[SetIdxW-1:0])
+                      && (up_push_set_i || (up_push_line_i == pend_line));
       for (int unsigned i = 0; i < EvbEntries; i++) begin
         if (evb_valid_i[i] && (evb_line_i[i] == w_line_o)) begin
           evb_hold_w = 1'b1;
@@ -330,8 +336,8 @@ module idscp_dc_lsu #(
     assign xl_hold_pf = 1'b0;
     assign xl_hold_pend = 1'b0;
     logic unused_wb;
-    assign unused_wb = ^{evb_valid_i, evb_line_i, ev_req_i, ev_line_i, evb_push_i, evb_push_line_i,
-                         xl_valid_i, xl_line_i, pend_line};
+    assign unused_wb = ^{evb_valid_i, evb_line_i, ev_req_i, ev_line_i, up_push_may_i,
+                         up_push_line_i, up_push_set_i, xl_valid_i, xl_line_i, pend_line};
   end
   assign w_store = w_valid && (w_kind_o == XOP_PIPE) && (w_req_o.op == LSU_STORE);
 

@@ -126,6 +126,11 @@ module idscp_dc_stupd #(
     // The push holds a store's bytes (a missed update), not a line; its hart
     output logic                                                     evb_store_o,
     output idscp_pkg::hart_id_t                                      evb_hart_o,
+    // A push that the eviction buffer may take in this cycle, from flops: its line, or with
+    // push_set_o its set only (a way operation; every push is covered)
+    output logic                                                     push_may_o,
+    output idscp_dc_pkg::line_addr_t                                 push_line_o,
+    output logic                                                     push_set_o,
     // Stale marking of a pushed line (fills of it in flight are dropped)
     output logic                                                     mark_valid_o,
     output idscp_dc_pkg::line_addr_t                                 mark_line_o,
@@ -507,6 +512,27 @@ module idscp_dc_stupd #(
     assign evb_strb_o = wb_miss ? (StrbW'(g_q.be) << (8 * dsel)) : '1;
     assign evb_store_o = wb_miss;
     assign evb_hart_o = g_q.hart;
+    // The push from flops, for the load-store unit's allocation holds: a write-back entry's miss
+    // (wb_miss without its retry's decode: an entry of a write-back segment is neither an
+    // operation nor an invalidation), or the dirty hit of an exclusive's invalidation, of a line
+    // clean or flush (exactly the push), or of a way operation. A way operation pushes only when
+    // its tag word is correctable (a scrubber check only with an uncorrectable word) and its line
+    // is the corrected tag word's: it counts as a push of its set.
+    logic miss_may;
+    assign miss_may = g_valid_q && g_q.wb && !g_hit_q && !g_terr_q && !g_inflight_q && evb_free_i
+                      && (shadow_q == '0);
+    assign push_may_o = miss_may
+                        || (g_valid_q && g_lop && g_hit_q && g_dirty_q
+                            && (by_way || (!g_terr_q && (g_q.inv || (g_q.kind == LOP_LINE_CLEAN)
+                                                         || (g_q.kind == LOP_LINE_FLUSH)))));
+    assign push_line_o = g_line;
+    assign push_set_o = by_way;
+    `IDSCP_ASSERT_IMPLY(a_push_may, evb_push_o,
+                        push_may_o && (evb_line_o[IdxW-1:0] == g_line[IdxW-1:0])
+                        && (push_set_o || (evb_line_o == g_line)),
+                        clk_i, rst_ni)
+    // Outside the way operations the push from flops is the push.
+    `IDSCP_ASSERT_IMPLY(a_push_exact, !push_set_o, push_may_o == evb_push_o, clk_i, rst_ni)
     assign g_wr_line = op_line;
     // A cache-block flush or inval also drops the fills of its line in flight (a fill that read
     // memory before the operation does not install the line after it).
@@ -539,6 +565,9 @@ module idscp_dc_stupd #(
     assign evb_strb_o = '0;
     assign evb_store_o = 1'b0;
     assign evb_hart_o = '0;
+    assign push_may_o = 1'b0;
+    assign push_line_o = '0;
+    assign push_set_o = 1'b0;
     assign mark_valid_o = 1'b0;
     assign mark_line_o = '0;
     assign tev_valid_o = 1'b0;

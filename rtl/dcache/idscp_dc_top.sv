@@ -330,6 +330,9 @@ module idscp_dc_top #(
   logic        [idscp_cfg_pkg::LineBytes-1:0] evb_push_strb;
   logic                                       evb_push_store;
   hart_id_t                                   evb_push_hart;
+  logic                                       up_push_may;
+  line_addr_t                                 up_push_line;
+  logic                                       up_push_set;
   logic        [                       N-1:0] evb_st_harts;
   logic        [                       N-1:0] xl_valid;
   line_addr_t  [                       N-1:0] xl_line;
@@ -516,8 +519,9 @@ module idscp_dc_top #(
       .ev_req_i           (arr_ev_req),
       .ev_line_i          (arr_ev_line),
       .wb_wake_i          (wb_wake),
-      .evb_push_i         (evb_push),
-      .evb_push_line_i    (evb_push_line),
+      .up_push_may_i      (up_push_may),
+      .up_push_line_i     (up_push_line),
+      .up_push_set_i      (up_push_set),
       .arr_terr_dirty_i   (arr_terr_dirty),
       .wb_stale_valid_i   (up_mark_valid),
       .wb_stale_line_i    (up_mark_line),
@@ -738,6 +742,9 @@ module idscp_dc_top #(
       .evb_strb_o     (evb_push_strb),
       .evb_store_o    (evb_push_store),
       .evb_hart_o     (evb_push_hart),
+      .push_may_o     (up_push_may),
+      .push_line_o    (up_push_line),
+      .push_set_o     (up_push_set),
       .mark_valid_o   (up_mark_valid),
       .mark_line_o    (up_mark_line),
       .tev_valid_o    (tev_valid),
