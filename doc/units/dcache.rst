@@ -543,6 +543,18 @@ Eviction buffer (``idscp_dc_evb``, ``EvbEntries`` = 2 entries of ``idscp_dc_pkg`
   and replays at the next store-buffer acknowledge, eviction buffer free or line operation done;
   a prefetch or write-allocate is not made. Loads of such a line never hit the eviction buffer
   (the line is invalid in the cache).
+* The push of the cycle is taken for this rule from the store update's G-stage flops, not from
+  its decoders: a write-back entry's miss, an exclusive's invalidation and a line clean or flush
+  exactly as pushed; a way operation (victim or eviction write-back, a clean-all or flush-all
+  step, a scrubber check) with a dirty hit counts as a push of every line of its set, since the
+  line it pushes (the corrected tag word's) and whether it pushes at all (not with an
+  uncorrectable tag word; a scrubber check only with an uncorrectable word) come from the SECDED
+  decoders late in the cycle. So in the one cycle of such an operation in G, a miss to another
+  line of that set also waits as above, and a prefetch or write-allocate of it is not made (a
+  write-back store then goes to memory as a partial line write, as when no MSHR is free). It
+  cannot wait for ever: every line operation pulses its done two cycles after G, which wakes the
+  loads waiting for the store buffer, and the replay decides again; line operations enter only
+  an empty store update pipeline, at least four cycles apart.
 * Every push into the eviction buffer marks fills of its line in flight stale (the marking of a
   write-through acknowledge), so that no fill whose data predates the write-back installs the
   line.
@@ -1175,7 +1187,12 @@ Timing notes
 * Writes: RAM write ports from the write register only. Store update: SECDED decode, byte merge
   and encode of one doubleword run from the held row (flops) into the write register and, for
   forwarding, into the next update's row register (a 2:1 multiplexer after the RAM output and
-  the line compares from flops).
+  the line compares from flops). The store update's push as the W-stage allocation holds see it
+  (``push_may_o``, ``push_line_o``, ``push_set_o`` of ``idscp_dc_stupd``) is a few gates from
+  the G-stage flops; its compares with the W line, the prefetch target and the pending line run
+  beside those of the eviction buffer's entries. The eviction buffer's own push, the stale
+  marking and the row and tag word written still pass the G-stage decoders (about 1 ns), into
+  the eviction buffer, the arrays' write stage and the MSHRs, not into the W-stage decision.
 * Response slot: ``lsu_rsp_next_o`` is a flop output (the W register and the M-stage accept of
   the TCM port, registered); the second response's data passes the TCM response (from the TCM's
   flops) and the aligner only.
@@ -1200,8 +1217,42 @@ Timing notes
 Status (what was run)
 =====================
 
-This revision (the W-stage beat completion from flops and the response tag; Verilator 5.052 with
-assertions, seed 1):
+This revision (the W-stage allocation holds see the store update's push from its G-stage flops;
+Verilator 5.052 with assertions, seed 1):
+
+* Synthesis (``make synth SYNTH_TOP=idscp_dc_top SYNTH_CORES=2``, ASAP7, slow corner, unit
+  constraints with inputs and outputs at 30 % of the 2500 ps period): no failing endpoint; worst
+  slack 332.13 ps (``fill_rsp_i`` tag bit into ``lsu_rsp_o``, the path named below, its logic
+  unchanged), worst register-to-register slack 592.34 ps (from the line-write register's line
+  through the arrays, the store update and the issue into the exclusive state of the parked
+  slots, logic unchanged); 191,423 cells, 30,979.5 um2, 27,940 registers. From the
+  store update's registers (an OpenSTA query of the same netlist through the flow's ``run``
+  target: every register of ``u_stupd`` to every register of ``u_lsu`` and ``u_park``): worst
+  slack 701.25 ps into the LSU (the G-stage doubleword address through the doubleword's decoders
+  and the row write into the arrays' write acceptance and the MSHR state), 975.89 ps into the
+  parked slots. The previous revision, measured the same way beside it: worst slack 262.52 ps,
+  register to register 305.58 ps (same start and end points), 193,756 cells, 31,247.1 um2; from
+  the store update's registers 317.48 ps into the LSU (``g_row_q`` through the G-stage
+  decoders, the push, the eviction-buffer hold and the W-stage allocation into the MSHR line
+  registers) and 426.40 ps into the parked slots. The two paths whose logic is unchanged moved
+  by 70 ps and 287 ps: synthesis maps the changed netlist differently (not traced). The complex
+  (``make synth``, where this path had 231.58 ps) was not run again.
+* Tests (``make test TESTS="dc dc_stupd dc_order dc_stream dc_lwr dc_wb_sb dc_wb_random
+  dc_wb_race dc_wb_stfill dc_interleave dc_fence dc_wb_scrub dc_victim dc_victim_pace
+  dc_wb_evict dc_wb_cmd dc_wb_ecc dc_wb_cbo dc_wb_alloc top_stream top_excl top_ipc4
+  top_rand_mt top_wb_mt top_wb_cbo top_wb_dbg top_wb_excl top_wb_excl_ord top_wb_excl_st
+  top_wb_fence"``, each in its configurations; ``top_excl`` selects the 14 ``top_excl_*``
+  tests): 52 runs, 52 pass, 0 fail. The two new assertions of the store update (every push
+  covered by the push from flops; equal to it outside the way operations) are in the
+  write-back configuration (server-main) only and held in its runs. Not measured: how often a
+  way operation's set-wide hold made a miss wait in these runs (no counter).
+* Streaming (``top_stream``): unchanged, four harts 3.995 bytes per cycle (16,328 bytes, 5 stall
+  cycles in the 4,087-cycle window), one hart 49 stall cycles in 1,073, three harts 388 in
+  3,453.
+* ``make lint`` and ``make elab``: pass (every top, both configurations).
+
+Previous revision (the W-stage beat completion from flops and the response tag; Verilator 5.052
+with assertions, seed 1):
 
 * Synthesis (``make synth SYNTH_TOP=idscp_dc_top SYNTH_CORES=2``, ASAP7, slow corner, unit
   constraints with inputs and outputs at 30 % of the 2500 ps period): no failing endpoint; worst
