@@ -172,6 +172,7 @@ module idscp_rcv_hart #(
   logic [StCntW-1:0] st_open;
   logic st_closed;
   logic bnd;
+  logic st_bnd;
   logic discard;
 
   idscp_rcv_stq #(
@@ -181,7 +182,7 @@ module idscp_rcv_hart #(
       .rst_ni      (rst_ni),
       .push_i      (st_push_i),
       .push_st_i   (st_i),
-      .bnd_i       (bnd),
+      .bnd_i       (st_bnd),
       .discard_i   (discard),
       .cmp_i       (lead_cmp_i),
       .lead_bnd_i  (lead_i && lead_bnd_i),
@@ -304,6 +305,10 @@ module idscp_rcv_hart #(
                    (active_q && started_q && open_nonempty &&
                     ((!trig_q && (pair_bnd_i || pair_pre_i)) || pair_perf_i));
   assign bnd = (state_q == RCV_RUN) && !restart_i && !lead_i && (led_i ? led_bnd : own_bnd);
+  // The held-store queue takes the hart's own commit points only: the trailing hart of a pair
+  // performs no data access, so its queue stays empty (an assertion) and the pair's commit
+  // points, which follow the late W record and its checks, do not enter it.
+  assign st_bnd = (state_q == RCV_RUN) && !restart_i && !lead_i && !led_i && own_bnd;
   // A point before the W record leaves the record (and its log write) in the next interval.
   logic bnd_pre;
   assign bnd_pre = bnd && led_i && pair_pre_i && rec_i;
@@ -892,6 +897,8 @@ module idscp_rcv_hart #(
   assign open_log = LogCntW'(log_tail_q - log_bnd_q);
   assign led_run  = led_i && active_q && started_q && (state_q == RCV_RUN);
   `IDSCP_ASSERT(a_led_interval, led_run |-> (open_log <= LogCntW'(MaxInterval + 1)), clk_i, rst_ni)
+  // ... and holds no store (its queue takes no commit point of the pair).
+  `IDSCP_ASSERT(a_led_no_store, led_i |-> (!st_push_i && (st_used == '0)), clk_i, rst_ni)
 
   // The hart does not run while its arrays are under self-test: no commit reads the log.
   if (MbistEn) begin : g_bist_checks
