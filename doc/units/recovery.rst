@@ -853,7 +853,13 @@ Timing
   the pipeline's retire, the record's checks and the log position compare); it reaches the
   leading hart's held-store queue through a register of the pair (section Commit points, held
   stores and the common checkpoint), so no path runs from the W record into the close of the
-  leading hart's queue in one cycle.
+  leading hart's queue in one cycle. The trailing hart's own held-store queue takes only the
+  commit points of a hart outside a pair: the trailing hart performs no data access, so its
+  queue holds no store while the pair's bit is set (an assertion; the bit changes only while
+  both units are idle), and the pair's commit point enters no held-store queue in its cycle. In
+  its cycle it enters the trailing hart's interval registers only (the log's commit-point
+  pointer, the record count, the checkpoint PC, the commit's PC flag and the flag of a rollback
+  to the newest checkpoint).
 * The trigger hold is a register of the pair, written with the hold of the next cycle (the next
   values of its terms: the performed entries in the LVQ and its push register, the leading
   hart's park with its busy flag low, the trailing hart's blocked W instruction); the trailing
@@ -911,13 +917,13 @@ one entry; the lag never exceeds 128, and once both harts are in step after a pa
 trailing hart never retires a record that the leading hart has not, and has no more
 instructions in X, M and W than the lag; a mismatching instruction has no record; a compare
 of a held store finds an open, uncompared one; the two kinds of commit point (own and led)
-never meet in one held-store queue; a CSR load of a leading hart never meets a trap, MRET or
-CSR write of it; the trailing hart's W-stage write as its W flops give it equals its
-register-file write; a commit point of the pair lies either after or before its record, not
-both; the open interval of a trailing hart holds at most L - 4 log entries; the two harts'
-signatures never take a write in the same cycle. In the compute pipeline: no instruction of a
-trailing hart in X takes an operand forwarded from an older instruction of the hart in M or W
-whose result comes from the LVQ.
+never meet in one held-store queue; the trailing hart pushes no store and holds none; a CSR
+load of a leading hart never meets a trap, MRET or CSR write of it; the trailing hart's W-stage
+write as its W flops give it equals its register-file write; a commit point of the pair lies
+either after or before its record, not both; the open interval of a trailing hart holds at most
+L - 4 log entries; the two harts' signatures never take a write in the same cycle. In the
+compute pipeline: no instruction of a trailing hart in X takes an operand forwarded from an
+older instruction of the hart in M or W whose result comes from the LVQ.
 
 Verification status
 ===================
@@ -987,30 +993,41 @@ Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
   the compares of a CSR write's data and of a mark's PC and class, and the behaviours that the
   test plan lists as not covered.
 
-Timing (server-main, the revision with the kill and the trigger hold from flops and the
-registered commit point of the pair; section Microarchitecture):
+Timing (server-main, the revision in which the trailing hart's held-store queue takes no commit
+point of the pair; section Timing):
 
 * ``make synth SYNTH_TOP=idscp_cmp_core`` (the compute core, ports at 30 % budgets, before
-  placement): worst register-to-register slack 225 ps, in the front end's fetch buffer (-235 ps
-  through the recovery unit on the revision before); the worst path through the recovery unit,
-  any start and end, 362 ps (the pair bit's flop through
-  the leading hart's restore flag and the hart control into the front end's PC), the worst into
-  a flop of the unit 371 ps; no path through the unit under 250 ps (on the revision before
-  23,680 endpoints under 400 ps, the worst -913 ps from the run controller's restart input).
-  The path of the complex from the run controller's hart state into the leading hart's
-  held-store queue no longer exists as one cycle: no input of the run controller reaches the
-  kill or the busy flag, and the queue takes the trailing hart's commit point from a register.
-  Not run: the complex's synthesis (``make synth``) and a layout, and any synthesis with the
+  placement): worst register-to-register slack 225.28 ps, in the front end's fetch buffer; worst
+  slack -221.54 ps (758 failing endpoints, none through the recovery unit) from the memory
+  self-test request input ``bist_req_i`` through the I-cache's data collar into the front end's
+  PC. Through the recovery unit (any pin of it): register to register 232.31 ps, the pair bit's
+  flop through the leading hart's restore flag and the hart control into the front end's PC
+  (1,700 ps of the path in the front end); from an input port 64.47 ps, the D-cache's fill
+  response input ``fill_rsp_i`` (750 ps input budget) through the load-store unit's W stage and
+  the pipeline's retire into a pair's W flags (the late select by the W record), and 131.28 ps
+  into hart 4's checkpoint PC. So paths through the unit under 250 ps exist in this run, register
+  to register and from input ports; no endpoint of a held-store queue is among the 30 worst
+  endpoints through the unit. The revision before was recorded with 225 ps register to
+  register, 362 ps as the worst path through the unit and no path through it under 250 ps; this
+  run does not reproduce the last two figures (not investigated; this revision's change removes
+  logic from the queue's input and adds the pair bit as one term to it).
+* The complex's path from a hart's debug-halt flag through its unit's kill and busy flag, the
+  store buffer's busy flags, the load-store unit's W stage (the park decision), the pipeline's
+  retire and a pair's checks into the trailing hart's commit point no longer continues into the
+  trailing hart's own held-store queue in that cycle (section Timing). Not run: the complex's
+  synthesis (``make synth``) at this revision and a layout, and any synthesis with the
   injection XORs and done terms of the log and the checkpoint file (section Error injection).
 * ``rcv_stq``: the held-store queue against a model of its rules (own and leading commit
   points, the registered point with a compare and a discard in its cycle, release order,
-  lookup); it fails on the queue of the revision before (the same-cycle compare closed, the
-  closed entries discarded).
-* ``make lint`` and ``make elab`` pass. These tests pass with the figures of the revision
-  before: the nine ``top_rtm_*`` tests (``top_rtm_base``: 7,319 commit points of hart 2, 8.7
-  records per interval, IPC 0.250; ``top_rtm_mismatch``: each rollback record 3 and 2 cycles
-  after the mismatch event), the eleven ``top_rcv_*`` tests (``top_rcv_rc4``: restore 36 cycles
-  every time, pulse to record mean 7.9 and max 23, record to first retire min 43, mean 44.1,
-  max 50 cycles), ``top_ipc4`` (1.000 with checkpointing), ``top_ipc``, ``top_emu``,
-  ``top_fw_kill``, ``top_rand_mt``, ``cmp_directed`` and ``cmp_random`` (the last four also in
-  bring-up).
+  lookup); it fails on the queue before the pair's commit point was registered (the same-cycle
+  compare closed, the closed entries discarded).
+* ``make lint`` and ``make elab`` pass at this revision, and these tests (server-main, seed 1):
+  ``rcv_stq``, the eleven ``top_rtm_*`` tests (``top_rtm_base``: 7,315 commit points of hart 2,
+  8.7 records per interval, IPC 0.250; the revision before was recorded with 7,319;
+  ``top_rtm_mismatch``: each rollback record 3 and 2 cycles after the mismatch event),
+  ``top_rcv_rc4`` (restore 36 cycles every time, pulse to record mean 7.9 and max 23, record to
+  first retire min 43, mean 44.1, max 50 cycles), ``top_rcv_hold``, ``top_rcv_dbg``,
+  ``top_ipc4`` (1.000 with checkpointing) and ``cmp_directed`` (also in bring-up). Not re-run at
+  this revision: the other eight ``top_rcv_*`` tests, ``top_ipc``, ``top_emu``, ``top_fw_kill``,
+  ``top_rand_mt`` and ``cmp_random``, and the other bring-up runs (they passed on the revision
+  before).
