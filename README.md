@@ -551,10 +551,15 @@ failing endpoints by the units their worst paths run between.
 Layout of the bring-up configuration (`make pnr`, part by part: the stock flow's floorplan,
 placement, clock tree, routing and extraction, then `syn/pnr_check.tcl` at the slow (WC) and
 fast (BC) corners: every net routed, no router DRC violation, no negative setup or hold slack,
-recovery and removal included). Every part is of the release 1.0 RTL as corrected (revision
-730cded: the parts' RTL as at 337adc3, before the next release's features, which bring-up does
-not have), with the port budgets generated at that revision (`make budgets`,
-`syn/idscp_budgets.sdc`). Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
+recovery and removal included). Every part but the TCM subsystem is of the release 1.0 RTL as
+corrected (revision 730cded: the parts' RTL as at 337adc3, before the next release's features,
+which bring-up does not have), with the port budgets generated at that revision (`make budgets`;
+that revision's `syn/idscp_budgets.sdc`). The TCM subsystem is laid out at revision 3c8f496 (its
+RTL files as in this revision) with the budgets generated at that revision; its routed design,
+checked again with the present check against this revision's budgets (`syn/idscp_budgets.sdc`,
+generated at 40aba41, the file this revision ships), passes with 15.83 ps of WC setup slack (the
+other figures unchanged). The other parts were not laid out or checked with this revision's
+budgets. Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
 7409c7d): the top level's balanced tree clocks the part's flops at the insertion budget at every
 corner, so the sign-off check measures the routed tree's mean insertion at the register clock
 pins at each corner and times that corner with a source latency of the budget minus it; the
@@ -575,7 +580,7 @@ parts. The runs are one at a time.
 | `idscp_dm_top` (debug module) | 8,527 | pass: 0 of 10,942 nets unrouted, 0 DRC | 116.99 / 20.25 | 268.11 / 5.08 | earlier clock model (flow files of 4388c43), checked with the present check |
 | `idscp_intc_top` (interrupt controller) | 11,252 | pass: 0 of 13,247 nets unrouted, 0 DRC | 521.79 / 61.29 | 910.15 / 27.27 | second layout from the clock tree on (placement of the first), present flow (the first, flow files of 3602fde, failed the present check) |
 | `idscp_axim_top` (AXI manager) | 14,307 | pass: 0 of 17,071 nets unrouted, 0 DRC | 66.91 / 24.38 | 225.56 / 1.15 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_tcm_top` (TCM subsystem) | 19,139 | FAIL: 0 of 20,395 nets unrouted, 0 DRC | -29.60 / 77.94 | 342.88 / 24.31 | second layout from the clock tree on (placement of the first), present flow (the first failed; a third, whole, with a 40 ps repair margin: -37.15 ps, Known issues) |
+| `idscp_tcm_top` (TCM subsystem) | 20,565 | pass: 0 of 21,871 nets unrouted, 0 DRC | 4.83 / 65.22 (15.83 / 65.22 with this revision's budgets) | 366.34 / 9.57 (380.34 / 9.57) | revision 3c8f496 (each writer's SECDED encoder before the grant select), its budgets, present flow, whole (2 hours 7 minutes); the release RTL's best of three layouts missed, -29.60 ps WC setup |
 | `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 22,638 | pass: 0 of 24,876 nets unrouted, 0 DRC | 14.64 / 56.94 | 256.23 / 21.57 | present flow |
 | `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,057 nets unrouted, 0 DRC | 9.78 / 92.04 | 130.94 / 32.70 | present flow |
 | `idscp_rb_fabric` (register fabric with the private segment) | 28,735 | pass: 0 of 34,631 nets unrouted, 0 DRC | 467.06 / 100.87 | 653.70 / 41.34 | present flow |
@@ -583,7 +588,7 @@ parts. The runs are one at a time.
 | `idscp_cp_top` (compute pipeline with its register files) | 49,111 | pass: 0 of 50,692 nets unrouted, 0 DRC | 29.96 / 53.19 | 126.57 / 25.98 | present flow |
 | `idscp_cc_core` (control core) | 55,496 | pass: 0 of 63,596 nets unrouted, 0 DRC | 4.93 / 123.77 | 357.85 / 47.97 | present flow |
 
-Every part of `make pnr` is laid out. The present flow's runs took 17 to 44 minutes from the
+Every part of `make pnr` is laid out and passes. The present flow's runs took 17 to 44 minutes from the
 clock tree on, 65 to 86 minutes for the whole layouts of the EMU, the register fabric and the
 fetch unit, 1 hour 30 minutes for the compute pipeline (1 hour 6 minutes of detailed routing,
 peak 16.1 GB, 6 cores), 1 hour 44 minutes for the control core (1 hour 12 minutes of detailed
@@ -733,9 +738,7 @@ corruption of the release.
   that may pass the collars' RAM-port multiplexers (not traced); the paths to watch are the select broadcast from the controller into
   each collar's RAM-port multiplexer, the 312-bit compare and lowest-bit search of the D-cache
   data collars (two register stages) and the remap row compare on the TCM RAM address (into a
-  flop). The layout's port budgets (`syn/idscp_budgets.sdc`) are not regenerated for the new
-  port `mbist_strap_i` and the private-segment fabric's ports of the new block (`make pnr` not
-  run with this revision). The private segment of the register bus builds its per-block
+  flop). The private segment of the register bus builds its per-block
   arbiter and queues for every block index, present or not (as for the compute-core block
   before): in bringup-min the absent BLK_MBIST block's queues are built too, and their
   triplicated registers carry keep attributes; whether synthesis removes them (their inputs are
@@ -792,20 +795,20 @@ corruption of the release.
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
 - Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
-  out at the release RTL; 16 pass the present check. The TCM subsystem misses after three
-  layouts; its best, the second, gives WC setup -29.60 ps (the first layout -49.11 ps) at data
-  pins of ITCM macros, on the path from the compute fetch port's request input
-  (`cmpi_req_i`) through the port's tag compare, the ITCM arbiter and the SECDED encoder; the
-  part's own clock tree reaches the macros about 66 ps before its mean register clock (about
-  202 ps against 268 ps at WC), and the timing repair after global routing ended at -46.49 ps
-  there (129 cells resized, 42 buffers). A third layout, whole, at the same RTL and flow files
-  with the timing repair aiming at a 40 ps setup margin (the flow's `SETUP_SLACK_MARGIN`, not
-  kept in `syn/config.mk`), gave -37.15 ps WC setup at the output `inj_done_o[0]` (WC hold
-  77.18 ps, BC 338.90 / 26.32 ps, 0 of 20,413 nets unrouted, 0 DRC; 51 minutes). Seven of the
-  passing parts were laid out with the earlier clock model and checked with the present one (layout table). The
-  layout is of the release 1.0 RTL, not of this revision's bring-up RTL (the next release's
-  struct fields and ports, constant in bring-up, changed the parts' ports; no part was laid out
-  or compared netlist to netlist again). The control core is laid out whole at 55,496 cells,
+  out and passes the present check; 16 at the release RTL with that revision's budgets, the TCM
+  subsystem at revision 3c8f496. At the release RTL the TCM subsystem missed in three layouts
+  (best -29.60 ps WC setup at ITCM macro data pins, on the path from the compute fetch port's
+  request through the ITCM arbiter's grant and the SECDED encoder); with each writer's encoder
+  before the grant select it passes with 4.83 ps (WC hold 65.22 ps, BC 366.34 / 9.57 ps), its
+  worst setup endpoint in the scrubber's collision entry. Seven of the passing parts were laid
+  out with the earlier clock model and checked with the present one (layout table). The 16
+  release-RTL parts are not of this revision's bring-up RTL (the next release's struct fields
+  and ports, constant in bring-up, changed the parts' ports; they were not laid out or compared
+  netlist to netlist again) and were not checked against this revision's budgets. The bring-up
+  complex's synthesis at this revision (`make synth SYNTH_TOP=idscp_top_bringup_min`, the
+  budgets' source) meets 2500 ps with 33.81 ps of worst slack, from an ITCM macro's read data
+  through the control core's fetch predecode into its decode PC register, under the 250 ps
+  margin that the server-main complex is held to. The control core is laid out whole at 55,496 cells,
   over the architecture's size of about 45,000 cells for one part, and passes with 4.93 ps of
   WC setup slack. Method: the budgets are from
   timing before placement without wire parasitics (the wires between the parts are not
