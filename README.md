@@ -484,7 +484,8 @@ before placement is the same as no latency):
 |---|---|---|---|---|---|
 | `idscp_top` (the complex, 62 SRAM macros), release 1.0 RTL | 501,491 | 303.48 | 303.48 | 730cded (before the next release's features) | `make synth` |
 | `idscp_top` (the complex, 70 SRAM macros) with Zba, Zbb, Zbc, Zbs, AXI exclusives and the instruction trace | 562,115 | 270.42 | 270.42 | 64afd97 (before the recovery unit, the performance monitors, the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks; not re-measured) | `make synth` |
-| `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 868,236 | -139,667.66 (the synchronized core reset, not buffered before placement, as data into 14 clock-gate enables; below) | -244.30 (120 failing endpoints; below) | 897ca17 (this revision's RTL) | `make synth` |
+| `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 868,236 | -139,667.66 (the synchronized core reset, not buffered before placement, as data into 14 clock-gate enables) | -244.30 (120 failing endpoints) | 897ca17 (before the timing changes below) | `make synth` |
+| `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 898,011 | 269.41 | 269.41 | 40aba41 (this revision's RTL) | `make synth` |
 | `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | 337adc3 (since then: the retire record's trace fields, the halt cause of a halt with writeback empty; not re-measured) | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_cc_core` with the performance monitors (counters triplicated) | 67,309 | 466.84 | 624.26 | e826c48 (the control core's RTL as in this revision; 269.01 / 422.27 at 2b80111, before the CSR write from writeback's first-cycle term) | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | before the write-back D-cache (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
@@ -500,20 +501,24 @@ before placement is the same as no latency):
 | `idscp_ctq_top` | 15,976 | 633.08 | 1,237.38 | before 337adc3 (RTL unchanged since) | `make synth SYNTH_TOP=idscp_ctq_top` |
 | `idscp_dm_top` | 13,051 | 833.11 | 1,939.73 | before 337adc3 (the trace window changed it since; not re-measured) | `make synth SYNTH_TOP=idscp_dm_top` |
 
-The complex at this revision (897ca17, server-main with every feature) misses 2500 ps. Its 120
-failing endpoints, grouped by the units their worst paths run between: 46 from the run
-controller's hart state through the redundant pair's checks, the trailing hart's recovery unit,
-the store buffer and the load-store unit's W stage back into a recovery unit's held-store queue
-(`open_q`), worst -244.30 ps; 54 from the control core's writeback into its CSRs, worst -42.01
-ps (the control core alone gave 269.01 ps at 2b80111); 20 from the compute pipeline into ITCM
-macro pins, worst -28.46 ps; and 14 clock-gate enables of the compute front end and the debug
-module, which take the synchronized core reset (`!rst_ni`) as a term, at -125,798 to -139,668
-ps: the reset net (96,880 asynchronous pins) is not buffered before placement, so the figure is
-its unbuffered load; after buffering the term arrives within the reset tree's budget, but a
-local flop set by the reset would keep the reset tree out of the enables. None of these is
-mended at this revision (Known issues).
+The complex at this revision (40aba41, server-main with every feature) meets 2500 ps with the
+250 ps margin: worst slack 269.41 ps, no failing endpoint, 71 endpoints under 330 ps, all on the
+redundant-thread path from a hart's held-store queue through its recovery unit's busy flag, the
+store buffer and the load-store unit's W stage into the pipeline's retire, the pair's checks and
+the trailing hart's commit-point registers (`bnd_pc_q`, 62 endpoints, worst 269.41 ps) or the
+pair's registers (9, worst 284.78 ps). The run at 897ca17 failed (120 endpoints, -244.30 ps
+register to register, and the clock-gate enables that took the synchronized core reset as a
+term); since then: the recovery unit's kill, trigger hold and pair commit point from flops and a
+trailing hart's held-store queue closed by its own commit points only (recovery chapter), the
+control core's CSR write from writeback's first-cycle term (control-core chapter), each TCM
+writer's encoder before the grant select (TCM chapter), a local reset flop in each clock-gate
+enable, the compute front end's issue predecode, which takes the decoder out of the fetch-buffer
+loop (front-end chapter), the D-cache's allocation holds from the store update's flops (D-cache
+chapter) and the compute counters' pending bits (compute pipeline chapter). At 3c8f496, before
+the last four, the complex gave 231.58 ps (the D-cache's store update into the MSHR
+allocation, the redundant-thread path, the fetch-buffer loop).
 
-The release 1.0 complex row (revision 730cded, the RTL that the layout parts below are of) meets
+The release 1.0 complex row (revision 730cded, the RTL that 16 of the layout parts below are of) meets
 2500 ps with more than the 250 ps margin: its worst path, 303.48 ps, runs from the run
 controller's run bit through the compute fetch's thread select into the address pin of an ITCM
 macro. With Zba, Zbb, Zbc, Zbs, the AXI exclusives and the instruction trace (revision 64afd97)
@@ -623,8 +628,9 @@ by review or by the tests. Each line gives its reason. No line is a known hang o
 corruption of the release.
 
 - Clock gating, timing and synthesis: the enables are a few gates after flops (the chapters
-  name them), so that they settle in the first half of the cycle as the cell needs; in the complex's synthesis at 897ca17 (synthesis table) every
-  enable but the reset term (below it, with the unbuffered reset net) meets its check, and the
+  name them), so that they settle in the first half of the cycle as the cell needs (the reset
+  term is a local flop that the reset sets); in the complex's synthesis at this revision
+  (synthesis table) every enable meets its check, and the
   layout flow's clock-tree synthesis through the ASAP7 ICG cells has not been run (bring-up,
   the laid-out configuration, has no gate). The simulation cannot show an enable that settles
   late: the behavioural cell samples it at the falling edge with zero delays.
@@ -707,8 +713,9 @@ corruption of the release.
   that may already be performed waits for that access's completion, without a bound of its own:
   an AXI access ends by the AXI manager's response time-out (none with TIMEOUT = 0), a
   context-queue pop on an empty queue by a word, the queue's abort or a restart (the quiesce
-  time-out forces a restart of a hart that does not quiesce). In the complex's synthesis at 897ca17 (synthesis table) the
-  redundant-thread path above runs through the unit; the paths to watch are the held-store compare of the M-stage load (into
+  time-out forces a restart of a hart that does not quiesce). In the complex's synthesis at
+  this revision (synthesis table) the worst paths, 269.41 ps, run through the unit (the
+  redundant-thread path); the paths to watch are the held-store compare of the M-stage load (into
   the store buffer's overlap output) and the rollback kill (into every kill term of its hart).
   Memory ordering with checkpointing: a hart's stores become visible to the other harts and the
   buses only at the commit of their interval (by default within 16 records, earlier at a park,
@@ -733,9 +740,9 @@ corruption of the release.
   lost). The result registers are single flops (an upset changes a reported result); the fence
   and the control-core hold each need two flops to flip. The spare rows, the register files,
   the predictor, the BTB and the cache valid bits (flops) are not in the test. One spare row per
-  TCM RAM; the remap moves no contents (firmware restores the row). In the complex's synthesis at 897ca17 (synthesis table)
-  20 endpoints at ITCM macro pins fail by up to 28.46 ps, on paths from the compute pipeline
-  that may pass the collars' RAM-port multiplexers (not traced); the paths to watch are the select broadcast from the controller into
+  TCM RAM; the remap moves no contents (firmware restores the row). In the complex's synthesis at
+  this revision (synthesis table) no endpoint under 330 ps is at a macro pin; the paths to
+  watch are the select broadcast from the controller into
   each collar's RAM-port multiplexer, the 312-bit compare and lowest-bit search of the D-cache
   data collars (two register stages) and the remap row compare on the TCM RAM address (into a
   flop). The private segment of the register bus builds its per-block
@@ -752,8 +759,10 @@ corruption of the release.
   of step; the stop order (leading hart first, then the trailing hart at a lag of 0) is the
   firmware's; the leading hart's own checkpoint file is not kept in the mode, so firmware
   restarts both harts after clearing a pair's bit. The queues are flops (per pair 16 x 155 and
-  8 x 76 bits, and two 32-bit signature registers). In the complex's synthesis at 897ca17 (synthesis table) the mode's path from the run controller's hart state into a
-  recovery unit's held-store queue misses by 244.30 ps (46 endpoints); the paths to watch are
+  8 x 76 bits, and two 32-bit signature registers). In the complex's synthesis at this
+  revision (synthesis table) the mode's path from a hart's held-store queue through the store
+  buffer, the W stage and the pair's checks into the trailing hart's commit-point registers is
+  the complex's worst, 269.41 ps (all 71 endpoints under 330 ps); the paths to watch are
   the M-stage checks (three candidate entries per queue, with the signature candidates: two
   signature steps and a 32-bit equality) with their late select by the W record, the
   signature step after the leading hart's W-stage write data (from the load-store unit's
@@ -820,14 +829,10 @@ corruption of the release.
   is the part's skew and is timed); no top-level clock tree is built and no assembled layout is
   timed. After an RTL change the budgets are regenerated by `make synth
   SYNTH_TOP=idscp_top_bringup_min`, `make pnr-synth.<part>` of every part and `make budgets`.
-- Timing of the complex (`make synth`, server-main, revision 897ca17, before placement): fails
-  2500 ps, -244.30 ps register to register on the redundant-thread path from the run
-  controller's hart state into a recovery unit's held-store queue, -42.01 ps from the control
-  core's writeback into its CSRs, -28.46 ps from the compute pipeline into ITCM macro pins, and
-  the clock-gate enables that take the synchronized reset as data (unbuffered reset net,
-  -139,667.66 ps; synthesis table). One synthesis run; not mended. The previous complex figure,
-  270.42 ps at 64afd97, was before the recovery unit, the performance monitors, the write-back
-  D-cache, the memory self-test, the clock gating and the redundant-thread mode.
+- Timing of the complex (`make synth`, server-main, this revision, before placement): 269.41 ps
+  of worst slack, 19.41 ps over the 250 ps margin, on the redundant-thread path (synthesis
+  table); ideal clocks, no wire parasitics, one synthesis run. No layout of the server-main
+  complex or of its parts was made.
 - Control core alone (`make synth SYNTH_TOP=idscp_cc_core`, with the performance monitors,
   revision e826c48, the control core's RTL as in this revision): 466.84 ps of worst slack (the
   halt-request input through writeback's first-cycle decision into fetch's redirect register),
@@ -887,8 +892,8 @@ corruption of the release.
   226,316 cells, 28,335 flops (the recovery unit's held stores, logs and checkpoint files are
   flop arrays below the RAM wrapper's macro threshold, about 25,000 cells per hart; the
   performance monitors 10,817 cells per hart). The loop runs between two layout parts, so its
-  real figure is the complex's: in the complex's synthesis at 897ca17 (synthesis table) no failing endpoint is on
-  it. The issue predecode of the fetch buffer (compute-core front end chapter) takes the decoder
+  real figure is the complex's: in the complex's synthesis at this revision (synthesis table)
+  no endpoint under 330 ps is on it. The issue predecode of the fetch buffer (compute-core front end chapter) takes the decoder
   out of this loop: `make synth SYNTH_TOP=idscp_cp_top` on that change before its merge with
   the recovery unit's timing changes gives the pipeline's part of the loop 725.97 ps of slack
   (compute pipeline chapter, Verification status); not measured at this revision.
@@ -1131,8 +1136,8 @@ corruption of the release.
   Sscofpmf extension lets software write it; here software clears the overflow bits instead, so
   that no overflow is lost: compute pipeline chapter, section Overflow). The counters and event
   taps were synthesized and timed before placement only as parts of `idscp_cc_core` and
-  `idscp_cp_top` (synthesis table) and in the complex's synthesis at 897ca17, whose 54 failing endpoints in the
-  control core's CSRs (synthesis table) were not traced to or away from the counters. In bring-up (no performance monitors) a whole-design Yosys synthesis, run by
+  `idscp_cp_top` (synthesis table) and in the complex's synthesis (at this revision no
+  endpoint under 330 ps is in a counter). In bring-up (no performance monitors) a whole-design Yosys synthesis, run by
   hand, gives the same flops and 43 more gates than before the feature (565,019 against
   564,976; not traced): a disabled feature leaves a few cells. The retire scoreboard compares
   minstret with Spike after adding Spike's five boot-ROM records per hart. No test expects a
@@ -1215,8 +1220,8 @@ corruption of the release.
   same ID: hart 0, epoch 0, the entry index) then waits at the D-cache's memory port with the
   fills behind it until the late response arrives or firmware retires the table (D-cache
   chapter, Known limitations).
-- Write-back D-cache: in the complex's synthesis at 897ca17 (synthesis table) no failing path runs through the D-cache's new
-  logic but the redundant-thread path's passage through its W stage; the bring-up
+- Write-back D-cache: in the complex's synthesis at this revision (synthesis table) no endpoint
+  under 330 ps is in the D-cache; the redundant-thread path passes through its W stage; the bring-up
   netlist's seven generic gates more than before the feature were counted before the feature's
   last corrections and not traced. The fault-injection generator counts the scrubber's checks
   and the rows pushed into the eviction buffer as checks of the D-cache arrays, but no sample
