@@ -2816,11 +2816,11 @@ event to the rollback records); the pair IPC of a pair alone and of two pairs wi
 
 Runs of these tests (seed 1, server-main; ``make test TESTS=top_rtm``):
 
-* ``Cfg.rtm`` = 1 (server-main), this revision's RTL: all nine pass. ``top_rtm_base``: 63,672
+* ``Cfg.rtm`` = 1 (server-main), the revision that added the mode: all nine pass. ``top_rtm_base``: 63,672
   records of each hart of pair (1,2), compared with each other and 63,616 of them with Spike
   (each hart), 1,672 stores of each thread written once over AXI, thread IPC 0.250 (harts 3 and
   4 alone: 0.250; four harts on the core), 7,319 commit points of hart 2 (8.7 records per
-  interval). ``top_rtm_smoke``: 74,476 records of each hart of the pair. ``top_rtm_atomic``: 16
+  interval; 7,315 at this revision, ``make test TESTS=top_rtm_base``). ``top_rtm_smoke``: 74,476 records of each hart of the pair. ``top_rtm_atomic``: 16
   AMO, 8 LR, 8 successful and 8 failed SC and 27 non-deterministic CSR read records of the
   trailing hart, the atomic words right. ``top_rtm_other_writer``: 1,281 buffer words rewritten,
   1,114 loads of the trailing hart after a rewrite that followed the leading hart's load.

@@ -1080,8 +1080,9 @@ Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
   and 2 cycles (leading hart) after the mismatch event at the EMU's port); 18 interrupts of
   each hart of both pairs at the same record positions; the slack bounds under debug halts.
   The trailing hart commits after every LVQ entry: 8.7 records per interval in
-  ``top_rtm_base`` (7,319 commit points; harts 3 and 4 alone in the same run 15.9), the thread's
-  IPC that of the harts alone (0.250).
+  ``top_rtm_base`` (7,319 commit points at the revision that added the mode, 7,315 at this
+  revision; harts 3 and 4 alone in the same run 15.9), the thread's IPC that of the harts
+  alone (0.250).
 * A rollback that waited for a commit in progress (one, in a run of ``top_rtm_mismatch``
   before the test's program kept its readers apart from the writes): both harts presented
   their rollback records and the pair's 18,330 records agreed with each other and Spike.

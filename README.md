@@ -668,7 +668,7 @@ corruption of the release.
   debug halt, a resume and a cleared RUN bit of the trailing hart are no commit points, and
   the debugger's register writes enter neither hart's signature: an abstract write to one hart
   makes the pair diverge until a compare finds it, or the register is written again first.
-  The trailing hart commits after every load value queue entry: `top_rtm_base` 7,319 commit
+  The trailing hart commits after every load value queue entry: `top_rtm_base` 7,315 commit
   points of hart 2 for 63,672 records (8.7 records per interval; harts 3 and 4 alone in the
   same run 15.9), with the thread's IPC that of the harts alone (0.250).
 - Redundant-thread mode, tests (`top_rtm_smoke`, `top_rtm_base`, `top_rtm_other_writer`,
