@@ -1082,6 +1082,10 @@ corruption of the release.
   (equivalent by the reading above, not proved; it runs `dc_victim_pace`).
 - Register-bus fabric: a requester switching blocks waits for its earlier responses; the
   request-to-response latency is four cycles.
+- Repeated code (the `duplicates` tool on this revision's changes): the recovery unit's CSR
+  type `rcv_csr_t` (`idscp_rcv_pkg`) restates the compute CSR file's `csr_ckpt_t`
+  (`idscp_cp_pkg`) field for field, tied only by a width check; the new top-level tests of the
+  recovery unit and the trace repeat setup and polling sequences of the earlier tests.
 - Test code: the bench top of `dv/unit/mut_cc` repeats that of `dv/unit/cc` (68 lines); the
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
