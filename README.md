@@ -18,8 +18,8 @@ the instruction trace encoder, hardware performance monitors on every hart, the 
 checkpoint and rollback of the compute harts (recovery unit), the write-back D-cache, the memory
 built-in self-test with the TCM row remap, the architectural clock gating and the
 redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout is of
-the release 1.0 RTL, its gate-level run of this revision's bring-up RTL (bring-up has none of
-those features). Its measured figures,
+the release 1.0 RTL (the TCM subsystem's of a later revision), its gate-level run of this
+revision's bring-up RTL (bring-up has none of those features). Its measured figures,
 each with the make target that measured it, are under "Measured results"; what is missing or
 missed is under "Known issues".
 
