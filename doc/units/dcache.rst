@@ -885,12 +885,15 @@ Fill path
 Cycles are counted from the allocation cycle A: the W cycle in which a demand miss or a prefetch
 allocates a free MSHR entry (valid from A + 1) and pushes its index into the request FIFO.
 
-* Entry choice: the lowest free entry, except that an entry whose last fill ended with an error
-  or poisoned beat and was of the allocating hart and its current epoch is taken only when no
+* Entry choice: the lowest free entry, except that an entry through which a fill of the
+  allocating hart in its current epoch received an error or poisoned beat is taken only when no
   other entry is free. The entry's index is its fill tag, so that fill's AXI ID was {D-cache,
   hart, epoch, index}; if its error was a response time-out, the AXI manager keeps that ID
   blocked until the late response or the retire command (AXI chapter), and a new fill with the
-  same ID would wait at the fill port with every later fill of every hart behind it. When every
+  same ID would wait at the fill port with every later fill of every hart behind it. The entry
+  keeps this mark per hart (the epoch of the hart's last fill through it with an error beat),
+  so that fills of other harts through the entry afterwards do not clear it; a good beat of a
+  later fill of the same entry, hart and epoch does (the manager answered that ID). When every
   free entry is such an entry (one time-out per entry for that hart and epoch), the next fill of
   the hart does wait so, with the fills of the other harts behind it, until the late response
   arrives or firmware retires the table (a restart of the hart does not release it: the

@@ -291,25 +291,33 @@ module idscp_dc_mshr #(
     end
   end
 
-  // Free entries: the lowest free index, preferring an entry whose last fill could not have left
-  // its AXI ID blocked for the allocating hart. The entry's index is its fill tag, so a fill of
-  // hart h in epoch e through entry i has the AXI ID {D-cache, h, e, i}. When such a fill ended
-  // with an error beat (bad_q stays set after the entry frees, until its next allocation), the
-  // error may have been a response time-out: the AXI manager then keeps that ID blocked until the
-  // late response or the retire command, and a new fill with it would wait at the fill port and
-  // hold every later fill behind it. An entry whose last fill was in error and of the same hart
-  // and epoch is therefore taken only when no other entry is free. hart_q and epoch_q keep the
-  // last fill's values after the entry frees. The terms come from flops (the W request, the run
-  // controller's epoch and the entries' registers).
-  logic [       M-1:0] free_entry;
-  logic [       M-1:0] id_suspect;
-  logic                clean_free;
-  logic [MshrIdxW-1:0] clean_idx;
-  logic [MshrIdxW-1:0] any_idx;
+  // Free entries: the lowest free index, preferring an entry whose fills could not have left its
+  // AXI ID blocked for the allocating hart. The entry's index is its fill tag, so a fill of hart h
+  // in epoch e through entry i has the AXI ID {D-cache, h, e, i}. When such a fill received an
+  // error beat, the error may have been a response time-out: the AXI manager then keeps that ID
+  // blocked until the late response or the retire command, and a new fill with it would wait at
+  // the fill port and hold every later fill behind it. For each entry and hart, susp_q marks that
+  // the hart's last fill through the entry with an error beat was in epoch susp_ep_q, kept per
+  // hart so that fills of other harts through the entry in between do not hide it; a good beat
+  // of a later fill of the same entry, hart and epoch clears it (the manager answered that ID).
+  // A suspect entry of the allocating hart and epoch is taken only when no other entry is free.
+  // The terms come from flops (the W request or the pending prefetch's hart, the run controller's
+  // epoch and the entries' registers).
+  localparam int unsigned HIdxW = (N > 1) ? $clog2(N) : 1;
+  logic   [       M-1:0]        free_entry;
+  logic   [       M-1:0]        id_suspect;
+  logic                         clean_free;
+  logic   [MshrIdxW-1:0]        clean_idx;
+  logic   [MshrIdxW-1:0]        any_idx;
+  logic   [       M-1:0][N-1:0] susp_q;
+  epoch_t [       M-1:0][N-1:0] susp_ep_q;
+  logic   [   HIdxW-1:0]        alloc_hidx;
+
+  assign alloc_hidx = HIdxW'(alloc_hart_i - hart_id_t'(1));
 
   for (genvar i = 0; i < M; i++) begin : g_free
     assign free_entry[i] = !valid_q[i];
-    assign id_suspect[i] = bad_q[i] && (hart_q[i] == alloc_hart_i) && (epoch_q[i] == alloc_epoch_i);
+    assign id_suspect[i] = susp_q[i][alloc_hidx] && (susp_ep_q[i][alloc_hidx] == alloc_epoch_i);
   end
 
   always_comb begin
@@ -453,6 +461,28 @@ module idscp_dc_mshr #(
             end
           end
         end
+      end
+    end
+
+    // Suspect IDs of the entry, per hart (section Free entries above).
+    logic [HIdxW-1:0] rsp_hidx;
+    assign rsp_hidx = HIdxW'(hart_q[i] - hart_id_t'(1));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        susp_q[i] <= '0;
+      end else if (rsp_here) begin
+        if (rsp_bad) begin
+          susp_q[i][rsp_hidx] <= 1'b1;
+        end else if (susp_ep_q[i][rsp_hidx] == epoch_q[i]) begin
+          susp_q[i][rsp_hidx] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rsp_here && rsp_bad) begin
+        susp_ep_q[i][rsp_hidx] <= epoch_q[i];
       end
     end
 
