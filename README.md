@@ -485,7 +485,7 @@ before placement is the same as no latency):
 | `idscp_top` (the complex, 62 SRAM macros), release 1.0 RTL | 501,491 | 303.48 | 303.48 | 730cded (before the next release's features) | `make synth` |
 | `idscp_top` (the complex, 70 SRAM macros) with Zba, Zbb, Zbc, Zbs, AXI exclusives and the instruction trace | 562,115 | 270.42 | 270.42 | 64afd97 (before the recovery unit, the performance monitors, the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks; not re-measured) | `make synth` |
 | `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 868,236 | -139,667.66 (the synchronized core reset, not buffered before placement, as data into 14 clock-gate enables) | -244.30 (120 failing endpoints) | 897ca17 (before the timing changes below) | `make synth` |
-| `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 898,011 | 269.41 | 269.41 | 40aba41 (this revision's RTL) | `make synth` |
+| `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 898,011 | 269.41 | 269.41 | 40aba41 (this revision's RTL but the D-cache MSHRs' per-hart suspect marks) | `make synth` |
 | `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | 337adc3 (since then: the retire record's trace fields, the halt cause of a halt with writeback empty; not re-measured) | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_cc_core` with the performance monitors (counters triplicated) | 67,309 | 466.84 | 624.26 | e826c48 (the control core's RTL as in this revision; 269.01 / 422.27 at 2b80111, before the CSR write from writeback's first-cycle term) | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | before the write-back D-cache (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
@@ -501,7 +501,8 @@ before placement is the same as no latency):
 | `idscp_ctq_top` | 15,976 | 633.08 | 1,237.38 | before 337adc3 (RTL unchanged since) | `make synth SYNTH_TOP=idscp_ctq_top` |
 | `idscp_dm_top` | 13,051 | 833.11 | 1,939.73 | before 337adc3 (the trace window changed it since; not re-measured) | `make synth SYNTH_TOP=idscp_dm_top` |
 
-The complex at this revision (40aba41, server-main with every feature) meets 2500 ps with the
+The complex at revision 40aba41 (server-main with every feature; this revision adds only the
+D-cache MSHRs' per-hart marks of suspect AXI IDs, a few flops per entry) meets 2500 ps with the
 250 ps margin: worst slack 269.41 ps, no failing endpoint, 71 endpoints under 330 ps, all on the
 redundant-thread path from a hart's held-store queue through its recovery unit's busy flag, the
 store buffer and the load-store unit's W stage into the pipeline's retire, the pair's checks and
@@ -629,7 +630,7 @@ corruption of the release.
 
 - Clock gating, timing and synthesis: the enables are a few gates after flops (the chapters
   name them), so that they settle in the first half of the cycle as the cell needs (the reset
-  term is a local flop that the reset sets); in the complex's synthesis at this revision
+  term is a local flop that the reset sets); in the complex's synthesis at 40aba41
   (synthesis table) every enable meets its check, and the
   layout flow's clock-tree synthesis through the ASAP7 ICG cells has not been run (bring-up,
   the laid-out configuration, has no gate). The simulation cannot show an enable that settles
@@ -714,7 +715,7 @@ corruption of the release.
   an AXI access ends by the AXI manager's response time-out (none with TIMEOUT = 0), a
   context-queue pop on an empty queue by a word, the queue's abort or a restart (the quiesce
   time-out forces a restart of a hart that does not quiesce). In the complex's synthesis at
-  this revision (synthesis table) the worst paths, 269.41 ps, run through the unit (the
+  40aba41 (synthesis table) the worst paths, 269.41 ps, run through the unit (the
   redundant-thread path); the paths to watch are the held-store compare of the M-stage load (into
   the store buffer's overlap output) and the rollback kill (into every kill term of its hart).
   Memory ordering with checkpointing: a hart's stores become visible to the other harts and the
@@ -741,7 +742,7 @@ corruption of the release.
   and the control-core hold each need two flops to flip. The spare rows, the register files,
   the predictor, the BTB and the cache valid bits (flops) are not in the test. One spare row per
   TCM RAM; the remap moves no contents (firmware restores the row). In the complex's synthesis at
-  this revision (synthesis table) no endpoint under 330 ps is at a macro pin; the paths to
+  40aba41 (synthesis table) no endpoint under 330 ps is at a macro pin; the paths to
   watch are the select broadcast from the controller into
   each collar's RAM-port multiplexer, the 312-bit compare and lowest-bit search of the D-cache
   data collars (two register stages) and the remap row compare on the TCM RAM address (into a
@@ -759,8 +760,8 @@ corruption of the release.
   of step; the stop order (leading hart first, then the trailing hart at a lag of 0) is the
   firmware's; the leading hart's own checkpoint file is not kept in the mode, so firmware
   restarts both harts after clearing a pair's bit. The queues are flops (per pair 16 x 155 and
-  8 x 76 bits, and two 32-bit signature registers). In the complex's synthesis at this
-  revision (synthesis table) the mode's path from a hart's held-store queue through the store
+  8 x 76 bits, and two 32-bit signature registers). In the complex's synthesis at 40aba41
+   (synthesis table) the mode's path from a hart's held-store queue through the store
   buffer, the W stage and the pair's checks into the trailing hart's commit-point registers is
   the complex's worst, 269.41 ps (all 71 endpoints under 330 ps); the paths to watch are
   the M-stage checks (three candidate entries per queue, with the signature candidates: two
@@ -814,7 +815,7 @@ corruption of the release.
   release-RTL parts are not of this revision's bring-up RTL (the next release's struct fields
   and ports, constant in bring-up, changed the parts' ports; they were not laid out or compared
   netlist to netlist again) and were not checked against this revision's budgets. The bring-up
-  complex's synthesis at this revision (`make synth SYNTH_TOP=idscp_top_bringup_min`, the
+  complex's synthesis at 40aba41 (`make synth SYNTH_TOP=idscp_top_bringup_min`, the
   budgets' source) meets 2500 ps with 33.81 ps of worst slack, from an ITCM macro's read data
   through the control core's fetch predecode into its decode PC register, under the 250 ps
   margin that the server-main complex is held to. The control core is laid out whole at 55,496 cells,
@@ -829,7 +830,7 @@ corruption of the release.
   is the part's skew and is timed); no top-level clock tree is built and no assembled layout is
   timed. After an RTL change the budgets are regenerated by `make synth
   SYNTH_TOP=idscp_top_bringup_min`, `make pnr-synth.<part>` of every part and `make budgets`.
-- Timing of the complex (`make synth`, server-main, this revision, before placement): 269.41 ps
+- Timing of the complex (`make synth`, server-main, revision 40aba41, before placement): 269.41 ps
   of worst slack, 19.41 ps over the 250 ps margin, on the redundant-thread path (synthesis
   table); ideal clocks, no wire parasitics, one synthesis run. No layout of the server-main
   complex or of its parts was made.
@@ -892,7 +893,7 @@ corruption of the release.
   226,316 cells, 28,335 flops (the recovery unit's held stores, logs and checkpoint files are
   flop arrays below the RAM wrapper's macro threshold, about 25,000 cells per hart; the
   performance monitors 10,817 cells per hart). The loop runs between two layout parts, so its
-  real figure is the complex's: in the complex's synthesis at this revision (synthesis table)
+  real figure is the complex's: in the complex's synthesis at 40aba41 (synthesis table)
   no endpoint under 330 ps is on it. The issue predecode of the fetch buffer (compute-core front end chapter) takes the decoder
   out of this loop: `make synth SYNTH_TOP=idscp_cp_top` on that change before its merge with
   the recovery unit's timing changes gives the pipeline's part of the loop 725.97 ps of slack
@@ -1224,7 +1225,7 @@ corruption of the release.
   same ID: hart 0, epoch 0, the entry index) then waits at the D-cache's memory port with the
   fills behind it until the late response arrives or firmware retires the table (D-cache
   chapter, Known limitations).
-- Write-back D-cache: in the complex's synthesis at this revision (synthesis table) no endpoint
+- Write-back D-cache: in the complex's synthesis at 40aba41 (synthesis table) no endpoint
   under 330 ps is in the D-cache; the redundant-thread path passes through its W stage; the bring-up
   netlist's seven generic gates more than before the feature were counted before the feature's
   last corrections and not traced. The fault-injection generator counts the scrubber's checks
