@@ -776,9 +776,10 @@ corruption of the release.
   redundant-thread hooks, the mode's field 0) to 1,200 injections, each time in a copy of the
   tree beside a layout and other builds (about 10 minutes per batch of 100 injections on 2 to 4
   jobs), and was stopped to free the machine; every injection run passed (measured-results
-  table). 1,860 injections remain at 1f8c94c (the run folder resumes only in the same tree). No
-  campaign ran with the redundant-thread mode on (server-main sets it since): its queues,
-  signatures and checks are not in any figure. The reduced campaign (255 injections) passed at
+  table). No run reached the end, and none has a figure of this revision's RTL: no campaign
+  ran with the redundant-thread mode on (server-main sets it since), the recovery unit's
+  injection registers or the CSR checkpoint copy, so their queues, signatures, checks and
+  copies are not in any figure. The reduced campaign (255 injections) passed at
   revision 0db8e44.
 - Fault injection, compute core: in the reduced campaign one upset of hart 3's fetch PC (bit
   31 of `u_cmp.u_fetch.u_fe.pc_q[2]`, frame 2) was not recovered by the watchdog restart (class
