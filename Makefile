@@ -31,7 +31,8 @@ BUILD := build
 # Fixed seed of the unit tests (random reset values and $urandom).
 SEED ?= 1
 # Wall-clock limits in seconds of one test build and one test run (each testbench also has a
-# cycle watchdog).
+# cycle watchdog). A test whose folder holds a file run_limit runs under the number of seconds
+# in it when that is larger (a long test: its reason in the file's second line).
 BUILD_TIMEOUT ?= 1200
 TEST_TIMEOUT ?= 600
 
@@ -347,10 +348,14 @@ test.%: $$(call t_bench_stamp,$$*) $$(if $$(call t_bench,$$*),,$(VLIB))
 	  else reason="build failed, exit status $$brc"; fi; \
 	else \
 	  rc=0; \
+	  tlim=$(TEST_TIMEOUT); lim=dv/unit/$(call t_unit,$*)/run_limit; \
+	  if [ -f $$lim ]; then l=$$(head -n 1 $$lim); \
+	    case "$$l" in ''|*[!0-9]*) echo "test: $$lim: first line is not a number"; exit 1;; esac; \
+	    if [ $$l -gt $$tlim ]; then tlim=$$l; fi; fi; \
 	  bin="$(if $(call t_bench,$*),$(call t_bench_dir,$*)/obj/Vtb +test=$(call t_unit,$*), \
 	    $$d/obj/Vtb)"; \
 	  $(if $(call t_bench,$*),flock -s $(call t_bench_dir,$*)/lock,nice -n $(UNIT_NICE)) \
-	    timeout $(TEST_TIMEOUT) $$bin $(TEST_PLUSARGS) +verilator+coverage+file+$$d/coverage.dat \
+	    timeout $$tlim $$bin $(TEST_PLUSARGS) +verilator+coverage+file+$$d/coverage.dat \
 	    > $$d/run.log 2>&1 || rc=$$?; \
 	  last=$$(grep -v '^- ' $$d/run.log | tail -n 1 || true); \
 	  if [ $$rc -ne 0 ]; then \

@@ -337,7 +337,9 @@ make lint test elab formal mutants coverage
   check it shows) is recorded as KNOWN, and counted apart, only when that check is its only
   failure at its final verdict; a time-out, a crash, an assertion, another check or a missing
   verdict is a FAIL, and `top_seu_ctrl` never takes a mark. The summary prints the KNOWN count on
-  the line before the last.
+  the line before the last. Each run has a wall-clock limit, `TEST_TIMEOUT` (600 s), or the
+  larger number of seconds in the test folder's file `run_limit` (with its reason): only
+  `top_rand_cmp` has one (1,200 s; its six programs take about 580 s of one core).
 - `make elab`: Yosys (`read_slang`) of every top in both configurations; fails on a latch, a
   combinational loop, an undriven or a multiply driven net; plus the triplication check.
 - `make formal`: SymbiYosys proofs (k-induction and pdr) of the arbiters, the FIFO, the TCM port
