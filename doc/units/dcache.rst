@@ -1220,8 +1220,15 @@ Timing notes
 Status (what was run)
 =====================
 
-This revision (the W-stage allocation holds see the store update's push from its G-stage flops;
-Verilator 5.052 with assertions, seed 1):
+This revision adds the MSHRs' per-hart marks of suspect AXI IDs (section Fill path, entry
+choice) to the revision below: ``make test TESTS="top_axi_xtab dc dc_errors dc_stream dc_restart
+dc_inject"`` passes (seed 1; ``top_axi_xtab`` in bring-up failed on the revision before, not
+finished after 800,001 cycles: a prefetch took an entry with its hart's blocked AXI ID after
+another hart's fill had cleared the entry's single mark); the whole suite runs in ``.ci/run``.
+Not synthesized with the marks.
+
+The revision of the allocation holds, 725c4f4 (the W-stage allocation holds see the store
+update's push from its G-stage flops; Verilator 5.052 with assertions, seed 1):
 
 * Synthesis (``make synth SYNTH_TOP=idscp_dc_top SYNTH_CORES=2``, ASAP7, slow corner, unit
   constraints with inputs and outputs at 30 % of the 2500 ps period): no failing endpoint; worst

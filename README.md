@@ -491,7 +491,7 @@ before placement is the same as no latency):
 | `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | 337adc3 (since then: the retire record's trace fields, the halt cause of a halt with writeback empty; not re-measured) | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_cc_core` with the performance monitors (counters triplicated) | 67,309 | 466.84 | 624.26 | e826c48 (the control core's RTL as in this revision; 269.01 / 422.27 at 2b80111, before the CSR write from writeback's first-cycle term) | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | before the write-back D-cache (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
-| `idscp_dc_top` with the write-back D-cache, the memory self-test collars, the W-stage beat completion and the allocation holds from the store update's flops | 191,423 | 332.13 | 592.34 | this revision's D-cache files (D-cache chapter, Status; 193,756 cells, 262.52 / 305.58 before the allocation holds) | `make synth SYNTH_TOP=idscp_dc_top` |
+| `idscp_dc_top` with the write-back D-cache, the memory self-test collars, the W-stage beat completion and the allocation holds from the store update's flops | 191,423 | 332.13 | 592.34 | 725c4f4, the D-cache files before the MSHRs' per-hart suspect marks (D-cache chapter, Status; 193,756 cells, 262.52 / 305.58 before the allocation holds) | `make synth SYNTH_TOP=idscp_dc_top` |
 | `idscp_cp_top` (compute pipeline with Zba, Zbb, Zbc, Zbs) | 80,969 | 77.10 | 582.27 | the Zb branch, before the retire record's trace fields | `make synth SYNTH_TOP=idscp_cp_top` |
 | `idscp_cp_top` with the recovery unit and the performance monitors | 226,316 | -51.50 (the fetch-buffer loop, below) | 530.20 | 84fe741 (before the clock gating and the redundant-thread hooks; not re-measured) | `make synth SYNTH_TOP=idscp_cp_top` |
 | `idscp_trace_top` (instruction trace, five encoders, 8 KB trace RAM, 8 SRAM macros) | 45,825 | 288.56 | 1,351.64 | this revision's trace files | `make synth SYNTH_TOP=idscp_trace_top` |
