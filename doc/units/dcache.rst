@@ -1221,10 +1221,11 @@ Status (what was run)
 =====================
 
 This revision adds the MSHRs' per-hart marks of suspect AXI IDs (section Fill path, entry
-choice) to the revision below: ``make test TESTS="top_axi_xtab dc dc_errors dc_stream dc_restart
-dc_inject"`` passes (seed 1; ``top_axi_xtab`` in bring-up failed on the revision before, not
-finished after 800,001 cycles: a prefetch took an entry with its hart's blocked AXI ID after
-another hart's fill had cleared the entry's single mark); the whole suite runs in ``.ci/run``.
+choice) to the revision below: ``top_axi_xtab`` in bring-up and the server-main runs of
+``dc``, ``dc_errors``, ``dc_stream``, ``dc_restart`` and ``dc_inject`` pass (seed 1;
+``top_axi_xtab`` in bring-up failed on the revision before, not finished after 800,001 cycles: a
+prefetch took an entry with its hart's blocked AXI ID after another hart's fill had cleared the
+entry's single mark); the whole suite runs in ``.ci/run``.
 Not synthesized with the marks.
 
 The revision of the allocation holds, 725c4f4 (the W-stage allocation holds see the store
