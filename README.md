@@ -18,8 +18,9 @@ the instruction trace encoder, hardware performance monitors on every hart, the 
 checkpoint and rollback of the compute harts (recovery unit), the write-back D-cache, the memory
 built-in self-test with the TCM row remap, the architectural clock gating and the
 redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout is of
-the release 1.0 RTL (the TCM subsystem's of a later revision), its gate-level run of this
-revision's bring-up RTL (bring-up has none of those features). Its measured figures,
+the release 1.0 RTL (the TCM subsystem's of a later revision), its gate-level run of an
+earlier revision's bring-up RTL (7a78236; bring-up has none of those features, but the bring-up
+RTL has changed since). Its measured figures,
 each with the make target that measured it, are under "Measured results"; what is missing or
 missed is under "Known issues".
 
@@ -463,7 +464,7 @@ The customer's targets are at server-main.
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 10,167 = 3 x 3,389 (605 of the bits are the performance monitors); context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,458 = 3 x 2,486 (19 injection registers); interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,077 = 3 x 359; register-bus private segment 4,656 = 3 x 1,552 (with the memory self-test's block); status block 180 = 3 x 60 (19 of the bits are the write-back D-cache's commands and scrubber registers) (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
-| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,044 s of synthesis, 31 s of compilation, 2,912 s of simulation, wall clock, beside other work); netlist of 292,105 cells synthesized at revision 7a78236 (with the memory self-test block's read-data fix; later revisions change the RTL only by the redundant-thread mode, which bring-up does not build) | `make gls GLS_SYNTH=1` |
+| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,044 s of synthesis, 31 s of compilation, 2,912 s of simulation, wall clock, beside other work); netlist of 292,105 cells synthesized at revision 7a78236 (with the memory self-test block's read-data fix; later revisions changed the bring-up RTL: the control core's CSR write term, the TCM encoders, the AXI manager's write-back acknowledge, the D-cache streaming and allocation changes, the front end's predecode, the counters' pending bits and the MSHRs' suspect marks; not run again at this revision) | `make gls GLS_SYNTH=1` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, Known issues) | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.2 % / 98.0 % (all 286 test results of the CI run of 6d4d246) | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (282 of 282) | `make coverage` |
