@@ -808,6 +808,8 @@ corruption of the release.
   the compute pipeline and the RAM wrappers, so a rename there stops the fault-injection bench's
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
+- Gate-level run (`make gls`): of the bring-up netlist of revision 7a78236 (measured-results
+  table), not of this revision's bring-up RTL, which has changed since; not run again.
 - Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
   out and passes the present check; 16 at the release RTL with that revision's budgets, the TCM
   subsystem at revision 3c8f496. At the release RTL the TCM subsystem missed in three layouts
