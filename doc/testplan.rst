@@ -4307,7 +4307,7 @@ rows outside the firmware's 4 KB and two DTCM words, by the scrubber pass; a reg
 by the workload with a watchdog restart; every directed upset by the sweep), 5 overwritten (two
 written in the run; an I-cache tag, an I-cache data word and a D-cache tag in lines invalid at
 the end, ``written=fill``), none not_logged or not_read (162 s). The wall clock is that of
-``make -j2`` at a load average of about 20; TEST_TIMEOUT is 600 s.
+``make -j2`` at a load average of about 20; TEST_TIMEOUT was 600 s.
 
 The campaign's methods (``make seu``, ``doc/seu.rst``, Cost of a campaign) are checked against
 each other: ``run_seu.py --compare`` of a run folder of runs of their own, each run to its end

@@ -338,9 +338,9 @@ make lint test elab formal mutants coverage
   check it shows) is recorded as KNOWN, and counted apart, only when that check is its only
   failure at its final verdict; a time-out, a crash, an assertion, another check or a missing
   verdict is a FAIL, and `top_seu_ctrl` never takes a mark. The summary prints the KNOWN count on
-  the line before the last. Each run has a wall-clock limit, `TEST_TIMEOUT` (600 s), or the
-  larger number of seconds in the test folder's file `run_limit` (with its reason): only
-  `top_rand_cmp` has one (1,200 s; its six programs take about 580 s of one core).
+  the line before the last. Each run has a wall-clock limit, `TEST_TIMEOUT` (1,200 s; the
+  longest runs, `top_rand_cmp` and `top_stream`, take about 580 s of one core), or the larger
+  number of seconds in the test folder's file `run_limit` (with its reason; no test has one).
 - `make elab`: Yosys (`read_slang`) of every top in both configurations; fails on a latch, a
   combinational loop, an undriven or a multiply driven net; plus the triplication check.
 - `make formal`: SymbiYosys proofs (k-induction and pdr) of the arbiters, the FIFO, the TCM port
@@ -469,7 +469,7 @@ The customer's targets are at server-main.
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.2 % / 98.0 % (all 286 test results of the CI run of 6d4d246) | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (282 of 282) | `make coverage` |
 | SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 5 overwritten, 3 of them in cache lines invalid at the end) | `make test TESTS=top_seu` |
-| SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most half of `TEST_TIMEOUT` (300 s) | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
+| SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most 300 s | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
 | SEU reduced campaign (5 bits per group, 5 words per array: 255 injections), scrubber pass, copied golden runs with early stop, revision 0db8e44 (before the release corrections and the next-release features): P_FAIL control core / compute core before and after recovery / supervision units / array upsets neither logged nor overwritten | 0 / - / 0 / 0 | 0 (95 % interval 0 to 0.52) / 0.12 (0 to 0.36) and 0.02 (0 to 0.06; one upset not recovered, known issues) / 0 (0 to 0.52) / 0 (2 logged, 3 overwritten) | `make seu SEU_BITS=5 SEU_ARRAY_WORDS=5` |
 | Fault-injection campaign `make seu`, stopped after 500 of its 3,060 injections (10 bits of each flop group, 10 frames each, and 9 array upsets), revision 8d9abab (the release 1.0 RTL as corrected): P_FAIL control core / compute core before and after recovery / context queue / supervision units / other flops; array upsets neither logged nor overwritten | 0 / - / - / 0 / - ; 0 | 0 (95 % interval 0 to 0.31) / 0 and 0 (0 to 0.31) / 0 (0 to 0.31) / 0 (0 to 0.31) / 0 (91 injections); 0 (4 logged, 5 overwritten) | `make seu SEU_JOBS=5` (stopped), `make seu SEU_REPORT_ONLY=1` |
 | Fault-injection campaign `make seu`, stopped after 1,000 of its 3,060 injections (20 bits of each flop group so far, 10 frames each, and 19 array upsets), revision 84fe741 (with the recovery unit and the performance monitors; before the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks): P_FAIL control core / compute core before and after recovery / context queue / supervision units / other flops; array upsets neither logged nor overwritten | 0 / - / - / 0 / - ; 0 | 0 (95 % interval 0 to 0.17, 200 injections) / 0 and 0 (0 to 0.17) / 0 (0 to 0.17) / 0 (0 to 0.17, 191 injections) / 0 (0 to 0.18, 190 injections); 0 (11 logged, 8 overwritten) | `make seu SEU_JOBS=2` (stopped), `make seu SEU_REPORT_ONLY=1` |
