@@ -31,8 +31,9 @@ BUILD := build
 # Fixed seed of the unit tests (random reset values and $urandom).
 SEED ?= 1
 # Wall-clock limits in seconds of one test build and one test run (each testbench also has a
-# cycle watchdog). The longest runs (top_rand_cmp, top_stream: about 580 s of one core on the
-# server-main bench with line coverage) are near 600 s. A test whose folder holds a file
+# cycle watchdog). The longest runs are near 600 s on the server-main bench with line coverage
+# (top_rand_cmp about 580 s of one core; top_stream reached 600 s in a CI run). A test whose
+# folder holds a file
 # run_limit runs under the number of seconds in it when that is larger (its reason in the
 # file's second line).
 BUILD_TIMEOUT ?= 1200

@@ -339,7 +339,8 @@ make lint test elab formal mutants coverage
   failure at its final verdict; a time-out, a crash, an assertion, another check or a missing
   verdict is a FAIL, and `top_seu_ctrl` never takes a mark. The summary prints the KNOWN count on
   the line before the last. Each run has a wall-clock limit, `TEST_TIMEOUT` (1,200 s; the
-  longest runs, `top_rand_cmp` and `top_stream`, take about 580 s of one core), or the larger
+  longest runs are near 600 s: `top_rand_cmp` about 580 s of one core, `top_stream` reached
+  600 s in a CI run), or the larger
   number of seconds in the test folder's file `run_limit` (with its reason; no test has one).
 - `make elab`: Yosys (`read_slang`) of every top in both configurations; fails on a latch, a
   combinational loop, an undriven or a multiply driven net; plus the triplication check.
