@@ -33,9 +33,8 @@ SEED ?= 1
 # Wall-clock limits in seconds of one test build and one test run (each testbench also has a
 # cycle watchdog). The longest runs are near 600 s on the server-main bench with line coverage
 # (top_rand_cmp about 580 s of one core; top_stream reached 600 s in a CI run). A test whose
-# folder holds a file
-# run_limit runs under the number of seconds in it when that is larger (its reason in the
-# file's second line).
+# folder holds a file run_limit runs under the number of seconds in it when that is larger (its
+# reason in the file's second line).
 BUILD_TIMEOUT ?= 1200
 TEST_TIMEOUT ?= 1200
 
