@@ -1098,6 +1098,12 @@ corruption of the release.
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
+- CI at this revision: a rehearsal (`bash .ci/run` on a clean clone, empty HOME, cold compiler
+  cache, 8 cores, nothing beside it) passed all 207 test runs it had finished after 40 minutes
+  (`top_stream`, `top_rand_cmp` and `top_axi_xtab` among them) with lint and elaboration still
+  running; it was not waited for to its end (`make formal mutants`, `make coverage` not seen at
+  this revision), so its time and coverage figures are not measured. The figures below are of
+  an earlier revision.
 - CI time: `bash .ci/run` on a clean clone (empty HOME, cold compiler cache) of revision
   6d4d246, the RTL and tests of this revision, on 8 cores with one low-priority job beside it:
   `make test elab lint` 1,998 s (286 passed, 0 failed, no known-issue result), `make formal
