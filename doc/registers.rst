@@ -389,9 +389,10 @@ Error injection (0x0021_5000)
 One register per protected array k at offset 4 * k: 0 ITCM, 1 DTCM bank 0, 2 DTCM bank 1,
 3 I-cache data, 4 I-cache tag, 5 D-cache data, 6 D-cache tag, 7 + h - 1 register file of compute
 hart h (h = 1..N); with the compute harts' recovery unit (``Cfg.recovery``) also 7 + N + h - 1
-the recovery log and 7 + 2N + h - 1 the checkpoint file of compute hart h. K = 7 + N, plus 2N
-with the recovery unit: 19 registers in server-main (11..14 the logs, 15..18 the checkpoint
-files), 9 in bringup-min. Offsets 4 * K and above return an error.
+the recovery log, 7 + 2N + h - 1 the checkpoint file and 7 + 3N + h - 1 the checkpoint CSR words
+of compute hart h. K = 7 + N, plus 3N with the recovery unit: 23 registers in server-main
+(11..14 the logs, 15..18 the checkpoint files, 19..22 the checkpoint CSR words, offsets 0x04C to
+0x058), 9 in bringup-min. Offsets 4 * K and above return an error.
 
 ================== ============ =========== ===== ===== =================================
 register           offset       reset       CC    EXT,  fields
@@ -405,7 +406,8 @@ INJ[k]             0x000 + 4k   0           RW    RO    [0] armed (cleared by ha
 
 A write of byte 0 in the cycle of the array's done pulse wins: armed takes the written value.
 The done pulse is in the cycle the array takes the flip (for a recovery log or checkpoint file
-the RAM write cycle: recovery unit chapter, Error injection), except for the compute register
+the RAM write cycle, for the checkpoint CSR words the cycle of the copy write: recovery unit
+chapter, Error injection), except for the compute register
 files, whose done pulse comes from a flop in the next cycle (EMU and compute pipeline chapters).
 bit_a and bit_b are 7-bit codeword bit indices; the codeword numbering of each array is in its
 unit chapter (the widest, the I-cache data codeword, has 66 bits, 0..65). An index past the

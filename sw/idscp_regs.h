@@ -353,8 +353,9 @@
 /* With the recovery unit (Cfg.recovery), n = N compute harts of the configuration: */
 #define IDSCP_INJ_RCV_LOG(n, h) (7u + (n) + (h) - 1u)       /* recovery log of compute hart h */
 #define IDSCP_INJ_RCV_CKPT(n, h) (7u + 2u * (n) + (h) - 1u) /* its checkpoint file */
+#define IDSCP_INJ_RCV_CSR(n, h) (7u + 3u * (n) + (h) - 1u)  /* its checkpoint CSR words */
 /* Number of injection registers K; offsets 4 * K and above answer with error. */
-#define IDSCP_INJ_COUNT(n, rcv) (7u + (n) + ((rcv) ? 2u * (n) : 0u))
+#define IDSCP_INJ_COUNT(n, rcv) (7u + (n) + ((rcv) ? 3u * (n) : 0u))
 /* SECDED codewords of the TCMs: (39,32), data bits 0..31 then check bits 32..38. */
 #define IDSCP_SECDED_DATA_BITS 32u
 #define IDSCP_SECDED_CHECK_BITS 7u

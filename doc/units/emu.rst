@@ -41,8 +41,8 @@ signal                dir   type                   meaning
                                                    flop; fed back into ``events_i[18]``
 ===================== ===== ====================== =========================================
 
-K = ``num_inj_arrays(Cfg)``: ``NumInjFixed + Cfg.num_cmp_harts``, plus 2 ``Cfg.num_cmp_harts``
-with ``Cfg.recovery`` (19 in server-main, 9 in bringup-min; section Registers (error injection
+K = ``num_inj_arrays(Cfg)``: ``NumInjFixed + Cfg.num_cmp_harts``, plus 3 ``Cfg.num_cmp_harts``
+with ``Cfg.recovery`` (23 in server-main, 9 in bringup-min; section Registers (error injection
 block)). B = ``Cfg.emu_banks`` (8 in server-main, 2 in bringup-min). No output depends
 combinationally on an input: ``rb_rsp_*``, ``inj_rsp_*``, ``inj_o``, ``err_uncorrected_o`` and
 ``err_fatal_o`` are flops; ``irq_o`` is an OR of flops. ``voter_err_o`` carries ``src`` =
@@ -304,12 +304,24 @@ One register INJ[k] at offset 4 * k for k = 0..K-1: ``InjItcm`` (0), ``InjDtcm0`
 ``InjDtcm1`` (2), ``InjIcData`` (3), ``InjIcTag`` (4), ``InjDcData`` (5), ``InjDcTag`` (6),
 ``InjCmpRfBase + h - 1`` (7 + h - 1) the register file of compute hart h = 1..N (N =
 ``Cfg.num_cmp_harts``); with the recovery unit (``Cfg.recovery``) then
-``inj_rcv_log_base(Cfg) + h - 1`` (7 + N + h - 1) the recovery log of hart h and
-``inj_rcv_ckpt_base(Cfg) + h - 1`` (7 + 2N + h - 1) its checkpoint file (recovery unit chapter,
-Error injection). Without the recovery unit these 2N registers do not exist (no flop, no
-logic) and K is 7 + N. Server-main (N = 4, recovery unit): INJ[0..6] the fixed arrays,
-INJ[7..10] the register files, INJ[11..14] the logs, INJ[15..18] the checkpoint files, K = 19;
-bringup-min (N = 2, no recovery unit): K = 9. The index functions are in ``idscp_pkg``.
+``inj_rcv_log_base(Cfg) + h - 1`` (7 + N + h - 1) the recovery log of hart h,
+``inj_rcv_ckpt_base(Cfg) + h - 1`` (7 + 2N + h - 1) its checkpoint file and
+``inj_rcv_csr_base(Cfg) + h - 1`` (7 + 3N + h - 1) its checkpoint CSR words (recovery unit
+chapter, Error injection). Without the recovery unit these 3N registers do not exist (no flop,
+no logic) and K is 7 + N. Server-main (N = 4, recovery unit): INJ[0..6] the fixed arrays,
+INJ[7..10] the register files, INJ[11..14] the logs, INJ[15..18] the checkpoint files,
+INJ[19..22] the checkpoint CSR words, K = 23; bringup-min (N = 2, no recovery unit): K = 9. The
+index functions are in ``idscp_pkg``.
+
+Every store of the complex that holds check bits with its data and reports its own error events
+has one of these registers: the TCM RAMs (with their spare rows), the cache data and tag arrays,
+the compute register files and, with the recovery unit, each hart's log, checkpoint file and
+checkpoint CSR words. The D-cache's fill buffers, line-write register and eviction buffer hold
+codewords of the D-cache data array on their way into or out of it (encoded once, at the fill
+beat, and decoded by the W stage, the store update or the write-back); they are no array of
+their own, and a word flipped through ``InjDcData`` reaches the eviction buffer's decoder when
+its dirty line is written back. The flop arrays without check bits (BTB, predictor, queues, the
+held stores, the trace RAM) have none.
 
 ================== ============ ========= ===== ======== ========================================
 register           offset       reset     CC    EXT, DBG fields
@@ -320,10 +332,11 @@ INJ[k]             0x000 + 4k   0         RW    RO       [0] armed, [1] two, [8:
 
 * ``inj_o[k]`` is the register's value (``armed``, ``two``, ``bit_a``, ``bit_b``), from flops.
 * ``inj_done_i[k]`` in cycle d clears armed from cycle d + 1. The TCMs, the caches and the recovery
-  unit's logs and checkpoint files pulse done in the cycle of the array write that takes the flip
-  (the D-cache in the RAM write cycle that follows the load of its write register; a log in the RAM
-  write cycle that follows the register-file write), so the array's next write, in cycle d + 1 or
-  later, sees armed clear. A compute hart's register file (``InjCmpRfBase + h - 1``) pulses done
+  unit's logs, checkpoint files and checkpoint CSR words pulse done in the cycle of the array write
+  that takes the flip (the D-cache in the RAM write cycle that follows the load of its write
+  register; a log in the RAM write cycle that follows the register-file write; the CSR words in
+  the cycle of the copy write), so the array's next write, in cycle d + 1 or later, sees armed
+  clear. A compute hart's register file (``InjCmpRfBase + h - 1``) pulses done
   from a flop in the cycle after the write w that takes the flip (d = w + 1): armed is still set in
   cycle d and the register file masks it then (a register write in cycle d is not flipped), so
   exactly one write takes the injection. A write of INJ[k] accepted in the same cycle d that writes
@@ -452,8 +465,8 @@ record (the events of its cycle meet the record as it was); a stale clear increm
 count unless it is saturated. Register blocks: handshake stability, exactly one response one cycle
 after each request. Injection: ``inj_done_i[k]`` only while ``inj_o[k]`` is armed (the compute
 register files: while armed or in the cycle after an armed cycle, since their done pulse follows the
-flipped write by one cycle; the recovery logs and checkpoint files: while armed, as the TCMs and
-caches).
+flipped write by one cycle; the recovery logs, checkpoint files and checkpoint CSR words: while
+armed, as the TCMs and caches).
 
 Verification status
 ===================

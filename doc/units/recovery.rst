@@ -59,7 +59,8 @@ State per hart
   debug module is made while the hart is halted and the resume is a commit point, and after a
   restart (which clears the CSRs) the start is one. The CSR file flags every write of the seven
   CSRs (CSR instruction, trap entry, MRET, abstract write, restart, the redundant-thread load and
-  the restore below) in the cycle after it, and the copy is written in the cycle after the first
+  the restore below) in the cycle after it, one flag per word (a CSR instruction or an abstract
+  write the word of its CSR, a trap words 0, 3, 4 and 5, an MRET word 0, the others all seven), and the copy is written in the cycle after the first
   commit point declared since such a write, from the CSR flops: for a write at W in cycle t,
   whose commit point is declared in t, the copy is taken in t + 1, the first cycle in which the
   flops hold the new values, before a CSR write of the next record (in t + 1 at the earliest)
@@ -78,10 +79,8 @@ State per hart
   cycle, instret, and the performance-monitor counters and their event and inhibit CSRs when
   present) are not part of the checkpoint: they count the work done, rolled back or not, and a
   rollback does not change them. A counter read after a rollback therefore differs from the same
-  read in a run without one. No error-injection register of the EMU reaches the copy (the log and
-  the checkpoint file have theirs, section Error injection; the copy words have none, a gap
-  against the requirement that every protected array has its own); tests plant the copy's
-  errors by force.
+  read in a run without one. The copy words have their own error-injection register per hart
+  (section Error injection).
 * Log: L entries in a circular buffer (``idscp_ram_1r1w``), each the register number (5 bits) and
   the written value as a (39,32) SECDED codeword. Every write of the hart's register file except
   the rollback's restore writes and the zero walk appends an entry: the W-stage write of a
@@ -392,10 +391,12 @@ corrected SECDED   corrected     hart; addr = checkpoint PC; syndrome[2:0] = 5 (
 Error injection
 ===============
 
-Each hart's log and checkpoint file has its own register in the error-injection block (EMU
-chapter, Registers (error injection block)): INJ[``inj_rcv_log_base(Cfg) + h - 1``] (7 + N + h -
-1) for the log of hart h and INJ[``inj_rcv_ckpt_base(Cfg) + h - 1``] (7 + 2N + h - 1) for its
-checkpoint file; with ``Cfg.recovery`` = 0 neither exists. The unit takes the register's value
+Each hart's log, checkpoint file and checkpoint CSR words have their own register in the
+error-injection block (EMU chapter, Registers (error injection block)):
+INJ[``inj_rcv_log_base(Cfg) + h - 1``] (7 + N + h - 1) for the log of hart h,
+INJ[``inj_rcv_ckpt_base(Cfg) + h - 1``] (7 + 2N + h - 1) for its checkpoint file and
+INJ[``inj_rcv_csr_base(Cfg) + h - 1``] (7 + 3N + h - 1) for its checkpoint CSR words (19 to 22
+for harts 1 to 4 in server-main); with ``Cfg.recovery`` = 0 none exists. The unit takes the register's value
 (``inj_ctrl_t``: armed, two, bit_a, bit_b) and returns a done pulse. While armed is set:
 
 * Log: the next write of the log RAM, that is the write of the next log entry (the entry of a
@@ -406,12 +407,21 @@ checkpoint file; with ``Cfg.recovery`` = 0 neither exists. The unit takes the re
   of a committed log entry (word r for xr) or word 0 with the checkpoint PC, whichever the commit
   writes first; done is 1 in that RAM write cycle. The zero walk of a reset or restart writes
   its words unchanged and leaves armed set.
+* Checkpoint CSR words: the next write of the copy (section State per hart: the cycle after the
+  first commit point since a write of one of the seven CSRs, or the rewrite after a restore)
+  takes the injection into one word, the lowest-numbered word whose CSR was written since the
+  previous copy write; the rewrite after a restore, which follows the restore's write of all
+  seven CSRs, takes it into word 0. So a CSR instruction that writes mscratch (word 6) places
+  the next armed injection in word 6, a trap in word 0 (mstatus). done is 1 in the cycle of the
+  copy write. The restore's first cycle, which writes the corrected data bits of the read words
+  back into the copy, is no copy write and takes no injection.
 * The written (39,32) codeword has bit bit_a inverted, and bit bit_b as well when two is set.
-  Codeword numbering of both RAMs: bits 0..31 are the data bits (the register value, or the
-  checkpoint PC in word 0), bits 32..38 the check bits 0..6, as ``idscp_secded_39_32_enc``
-  produces them. A log RAM row also holds the entry's register number beside the codeword; it
-  has no index. An index of 39 or more flips nothing, and the write still takes the injection
-  (done, armed cleared).
+  Codeword numbering of the three arrays: bits 0..31 are the data bits (the register value, the
+  checkpoint PC in word 0 of the checkpoint file, or the CSR word: for word 0 mstatus MIE at bit
+  3 and MPIE at bit 7, every other data bit 0), bits 32..38 the check bits 0..6, as
+  ``idscp_secded_39_32_enc`` produces them. A log RAM row also holds the entry's register number
+  beside the codeword; it has no index. An index of 39 or more flips nothing, and the write
+  still takes the injection (done, armed cleared).
 * The flip is applied to the codeword after the encoder, on the RAM's functional write data
   (before the memory self-test collar), so the decoder of the read that follows sees it as a
   stored error: a commit that reads the log entry corrects a single-bit error (corrected event,
@@ -420,15 +430,25 @@ checkpoint file; with ``Cfg.recovery`` = 0 neither exists. The unit takes the re
   written again before it is read loses the flip. A restore corrects the value that it writes
   into the register file, not the stored word: until a commit writes the word again, every
   restore that reads it reports the error again.
-* Exactly one write takes an injection: each RAM has one write port, and done in cycle d clears
-  armed from cycle d + 1. A log entry that a rollback or restart later discards has still taken
+* A flipped checkpoint CSR word is read by the next restore (all seven words are read by every
+  restore): a single-bit error is corrected, the restore writes the right CSR value and reports a
+  corrected event (syndrome[2:0] = 7, [7:3] = the word, the lowest with an error); a double-bit
+  error escalates (syndrome[9] and [8] set, [7:3] = the word, no CSR written). The copy keeps a
+  flip until its next write: the restore's first cycle corrects the data bits it read, and the
+  rewrite after the restore encodes the whole copy again, so a restore reports a copy word's
+  error once. A copy write before the restore (a CSR write and its commit point) overwrites the
+  flip.
+* Exactly one write takes an injection: each RAM has one write port, the copy writes its words in
+  one cycle, and done in cycle d clears armed from cycle d + 1. A log entry that a rollback or restart later discards has still taken
   it. The leading hart of a redundant pair writes no log entry, so its log injection waits until
   the hart leaves the mode and logs again.
 
 Timing: the bit masks are decoded from the register's flops (a compare of a 7-bit index per
 codeword bit) and meet the encoder's output in one XOR per bit; done is the AND of armed with the
 RAM's write enable (the log write register's valid flop; the commit's write select of the
-checkpoint file). No gate is added on the pipeline's control paths and none on the commit's or
+checkpoint file; the copy's write condition, a few gates after flops). The copy's word select
+is the lowest set bit of the per-word write flags (flops), an AND with the mask before the
+XOR. No gate is added on the pipeline's control paths and none on the commit's or
 the restore's control.
 
 Recovery registers

@@ -8,7 +8,8 @@
 // load_i (redundant-thread rollback of a leading hart) loads the writable CSRs from load_csr_i,
 // the other hart's ckpt_o; it never meets a trap, MRET or write of this hart (the hart is killed).
 // rs_we_i (rollback restore) writes them from rs_csr_i, the recovery unit's checkpoint copy, under
-// the same condition; ckpt_chg_o is set in the cycle after any write of them (and after reset).
+// the same condition; ckpt_chg_o[w] is set in the cycle after a write of the CSR of checkpoint CSR
+// word w (idscp_rcv_pkg order; all seven after reset).
 // With HpmEn the counters, mcountinhibit and mhpmevent are in idscp_cp_hpm: its read data
 // replaces this module's for its addresses, and mip bit 13 is its overflow interrupt.
 // Latency: read combinational; writes, trap and MRET take effect at the edge.
@@ -26,46 +27,46 @@ module idscp_cp_csr
     parameter bit       HpmEn  = 1'b0
 ) (
     // Clock and reset
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             clear_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
     // CSR load of a redundant-thread rollback, and this hart's writable CSRs
-    input  logic             load_i,
-    input  csr_ckpt_t        load_csr_i,
-    output csr_ckpt_t        ckpt_o,
+    input  logic                                        load_i,
+    input  csr_ckpt_t                                   load_csr_i,
+    output csr_ckpt_t                                   ckpt_o,
     // Restore write of a rollback (recovery unit), and a write of the writable CSRs
-    input  logic             rs_we_i,
-    input  csr_ckpt_t        rs_csr_i,
-    output logic             ckpt_chg_o,
+    input  logic                                        rs_we_i,
+    input  csr_ckpt_t                                   rs_csr_i,
+    output logic      [idscp_rcv_pkg::CkptCsrWords-1:0] ckpt_chg_o,
     // Inputs
-    input  hart_irq_t        irq_i,
-    input  logic      [63:0] mtime_i,
+    input  hart_irq_t                                   irq_i,
+    input  logic      [                           63:0] mtime_i,
     // Read port
-    input  logic      [11:0] raddr_i,
-    output word_t            rdata_o,
-    output logic             known_o,
+    input  logic      [                           11:0] raddr_i,
+    output word_t                                       rdata_o,
+    output logic                                        known_o,
     // Write port
-    input  logic             we_i,
-    input  logic      [11:0] waddr_i,
-    input  word_t            wdata_i,
+    input  logic                                        we_i,
+    input  logic      [                           11:0] waddr_i,
+    input  word_t                                       wdata_i,
     // Trap entry and return (W)
-    input  logic             trap_i,
-    input  logic             trap_irq_i,
-    input  logic      [ 4:0] trap_cause_i,
-    input  addr_t            trap_epc_i,
-    input  word_t            trap_tval_i,
-    input  logic             mret_i,
-    input  logic             instret_i,
+    input  logic                                        trap_i,
+    input  logic                                        trap_irq_i,
+    input  logic      [                            4:0] trap_cause_i,
+    input  addr_t                                       trap_epc_i,
+    input  word_t                                       trap_tval_i,
+    input  logic                                        mret_i,
+    input  logic                                        instret_i,
     // State for W and the hart control
-    output addr_t            mtvec_o,
-    output addr_t            mepc_o,
-    output logic             irq_pending_o,
-    output logic      [ 4:0] irq_cause_o,
-    output logic             wake_o,
+    output addr_t                                       mtvec_o,
+    output addr_t                                       mepc_o,
+    output logic                                        irq_pending_o,
+    output logic      [                            4:0] irq_cause_o,
+    output logic                                        wake_o,
     // Performance monitors: read data of their CSRs, overflow interrupt level
-    input  word_t            hpm_rdata_i,
-    input  logic             hpm_hit_i,
-    input  logic             hpm_lcofi_i
+    input  word_t                                       hpm_rdata_i,
+    input  logic                                        hpm_hit_i,
+    input  logic                                        hpm_lcofi_i
 );
 
   // Compute hart ids are 1 .. MaxCmpHarts (0 is the control core).
@@ -244,27 +245,43 @@ module idscp_cp_csr
     end
   end
 
-  // A write of the writable CSRs (the recovery unit copies them at the next commit point). Set
-  // after reset, so that the copy takes the reset values at the start.
-  logic ckpt_we;
-  logic ckpt_chg_q;
+  // A write of the writable CSRs, per checkpoint CSR word (the recovery unit copies them at the
+  // next commit point; its error injection flips the lowest word written). Set after reset, so
+  // that the copy takes the reset values at the start.
+  localparam int unsigned CkW = idscp_rcv_pkg::CkptCsrWords;
+  logic [CkW-1:0] ckpt_we;
+  logic [CkW-1:0] ckpt_trap;
+  logic           ckpt_all;
+  logic [CkW-1:0] ckpt_chg_q;
 
   always_comb begin
-    ckpt_we = 1'b0;
+    ckpt_we = '0;
     if (we_i) begin
       unique case (waddr_i)
-        CSR_MSTATUS, CSR_MIE, CSR_MTVEC, CSR_MSCRATCH, CSR_MEPC, CSR_MCAUSE, CSR_MTVAL:
-        ckpt_we = 1'b1;
-        default: ;
+        CSR_MSTATUS:  ckpt_we[idscp_rcv_pkg::CkptCsrMstatus] = 1'b1;
+        CSR_MIE:      ckpt_we[idscp_rcv_pkg::CkptCsrMie] = 1'b1;
+        CSR_MTVEC:    ckpt_we[idscp_rcv_pkg::CkptCsrMtvec] = 1'b1;
+        CSR_MEPC:     ckpt_we[idscp_rcv_pkg::CkptCsrMepc] = 1'b1;
+        CSR_MCAUSE:   ckpt_we[idscp_rcv_pkg::CkptCsrMcause] = 1'b1;
+        CSR_MTVAL:    ckpt_we[idscp_rcv_pkg::CkptCsrMtval] = 1'b1;
+        CSR_MSCRATCH: ckpt_we[idscp_rcv_pkg::CkptCsrMscratch] = 1'b1;
+        default:      ;
       endcase
     end
+    // A trap writes mstatus, mepc, mcause and mtval; an MRET mstatus.
+    ckpt_trap = '0;
+    ckpt_trap[idscp_rcv_pkg::CkptCsrMstatus] = trap_i || mret_i;
+    ckpt_trap[idscp_rcv_pkg::CkptCsrMepc] = trap_i;
+    ckpt_trap[idscp_rcv_pkg::CkptCsrMcause] = trap_i;
+    ckpt_trap[idscp_rcv_pkg::CkptCsrMtval] = trap_i;
+    ckpt_all = clear_i || load_i || rs_we_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ckpt_chg_q <= 1'b1;
+      ckpt_chg_q <= '1;
     end else begin
-      ckpt_chg_q <= clear_i || load_i || trap_i || mret_i || ckpt_we || rs_we_i;
+      ckpt_chg_q <= {CkW{ckpt_all}} | ckpt_trap | ckpt_we;
     end
   end
 

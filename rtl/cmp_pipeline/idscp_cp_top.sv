@@ -34,84 +34,85 @@ module idscp_cp_top
     localparam int unsigned N = Cfg.num_cmp_harts
 ) (
     // Clock and reset; scan-test enable of the clock gates (Cfg.clock_gating)
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  test_en_i = 1'b0,
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
+    input  logic                                                     test_en_i = 1'b0,
     // Front end
-    input  logic         [          N-1:0]        insn_valid_i,
-    input  fe_insn_t     [          N-1:0]        insn_i,
-    output logic         [          N-1:0]        insn_pop_o,
-    output logic         [          N-1:0]        fetch_en_o,
-    output fe_redirect_t                          redirect_x_o,
-    output fe_redirect_t                          redirect_w_o,
-    output fe_update_t                            update_o,
-    input  logic         [          N-1:0]        fe_idle_i,
+    input  logic         [          N-1:0]                           insn_valid_i,
+    input  fe_insn_t     [          N-1:0]                           insn_i,
+    output logic         [          N-1:0]                           insn_pop_o,
+    output logic         [          N-1:0]                           fetch_en_o,
+    output fe_redirect_t                                             redirect_x_o,
+    output fe_redirect_t                                             redirect_w_o,
+    output fe_update_t                                               update_o,
+    input  logic         [          N-1:0]                           fe_idle_i,
     // Load-store unit
-    output logic                                  lsu_req_valid_o,
-    input  logic                                  lsu_req_ready_i,
-    output lsu_req_t                              lsu_req_o,
-    output logic                                  lsu_req_slot_o,
-    input  logic                                  lsu_rsp_valid_i,
-    input  lsu_rsp_t                              lsu_rsp_i,
-    input  logic                                  lsu_rsp_next_i,
-    output logic                                  lsu_commit_valid_o,
-    output lsu_commit_t                           lsu_commit_o,
-    input  logic                                  lsu_cpl_valid_i,
-    output logic                                  lsu_cpl_ready_o,
-    input  lsu_cpl_t                              lsu_cpl_i,
-    output logic         [          N-1:0]        lsu_flush_o,
-    input  logic         [          N-1:0]        lsu_idle_i,
+    output logic                                                     lsu_req_valid_o,
+    input  logic                                                     lsu_req_ready_i,
+    output lsu_req_t                                                 lsu_req_o,
+    output logic                                                     lsu_req_slot_o,
+    input  logic                                                     lsu_rsp_valid_i,
+    input  lsu_rsp_t                                                 lsu_rsp_i,
+    input  logic                                                     lsu_rsp_next_i,
+    output logic                                                     lsu_commit_valid_o,
+    output lsu_commit_t                                              lsu_commit_o,
+    input  logic                                                     lsu_cpl_valid_i,
+    output logic                                                     lsu_cpl_ready_o,
+    input  lsu_cpl_t                                                 lsu_cpl_i,
+    output logic         [          N-1:0]                           lsu_flush_o,
+    input  logic         [          N-1:0]                           lsu_idle_i,
     // Run control
-    input  rc_ctrl_t     [          N-1:0]        rc_ctrl_i,
-    output rc_status_t   [          N-1:0]        rc_status_o,
+    input  rc_ctrl_t     [          N-1:0]                           rc_ctrl_i,
+    output rc_status_t   [          N-1:0]                           rc_status_o,
     // Interrupts and time
-    input  hart_irq_t    [          N-1:0]        irq_i,
-    input  logic         [           63:0]        mtime_i,
+    input  hart_irq_t    [          N-1:0]                           irq_i,
+    input  logic         [           63:0]                           mtime_i,
     // Debug
-    input  dbg_req_t     [          N-1:0]        dbg_req_i,
-    output dbg_rsp_t     [          N-1:0]        dbg_rsp_o,
-    input  dbg_trigger_t [NumTriggers-1:0][N-1:0] dbg_trig_i,
+    input  dbg_req_t     [          N-1:0]                           dbg_req_i,
+    output dbg_rsp_t     [          N-1:0]                           dbg_rsp_o,
+    input  dbg_trigger_t [NumTriggers-1:0][                   N-1:0] dbg_trig_i,
     // Retire, errors, error injection
-    output retire_t                               retire_o,
-    output err_event_t                            err_o,
-    input  inj_ctrl_t    [          N-1:0]        rf_inj_i,
-    output logic         [          N-1:0]        rf_inj_done_o,
+    output retire_t                                                  retire_o,
+    output err_event_t                                               err_o,
+    input  inj_ctrl_t    [          N-1:0]                           rf_inj_i,
+    output logic         [          N-1:0]                           rf_inj_done_o,
     // Reservation clear on a trap, one-cycle pulse per hart
-    output logic         [          N-1:0]        resv_clear_o,
+    output logic         [          N-1:0]                           resv_clear_o,
     // Compute-core register block (private segment; Cfg.recovery or Cfg.zihpm)
-    input  logic                                  reg_req_valid_i,
-    output logic                                  reg_req_ready_o,
-    input  rb_req_t                               reg_req_i,
-    output logic                                  reg_rsp_valid_o,
-    output rb_rsp_t                               reg_rsp_o,
+    input  logic                                                     reg_req_valid_i,
+    output logic                                                     reg_req_ready_o,
+    input  rb_req_t                                                  reg_req_i,
+    output logic                                                     reg_rsp_valid_o,
+    output rb_rsp_t                                                  reg_rsp_o,
     // Performance-monitor event taps per hart (Cfg.zihpm), registered at their units
-    input  fe_hpm_t      [          N-1:0]        hpm_fe_i,
-    input  dc_hpm_t      [          N-1:0]        hpm_dc_i,
-    input  logic                                  hpm_dc_sb_full_i,
-    input  hpm_ext_t     [          N-1:0]        hpm_ext_i,
+    input  fe_hpm_t      [          N-1:0]                           hpm_fe_i,
+    input  dc_hpm_t      [          N-1:0]                           hpm_dc_i,
+    input  logic                                                     hpm_dc_sb_full_i,
+    input  hpm_ext_t     [          N-1:0]                           hpm_ext_i,
     // Recovery unit (Cfg.recovery): watchdog stage-1 time-out levels, the rollback kill of each
     // hart (into the load-store unit's restart input), and the store buffer's held stores
-    input  logic         [          N-1:0]        wdt_timeout_i = '0,
-    output logic         [          N-1:0]        rcv_kill_o,
-    output logic         [          N-1:0]        rcv_hold_o,
-    output logic         [          N-1:0]        rcv_busy_o,
-    input  logic                                  rcv_st_valid_i = 1'b0,
-    input  rcv_st_t                               rcv_st_i = '0,
-    output logic                                  rcv_rel_valid_o,
-    output rcv_st_t                               rcv_rel_o,
-    input  logic                                  rcv_rel_ready_i = 1'b0,
-    input  rcv_ld_t                               rcv_ld_i = '0,
-    output logic                                  rcv_ld_overlap_o,
+    input  logic         [          N-1:0]                           wdt_timeout_i = '0,
+    output logic         [          N-1:0]                           rcv_kill_o,
+    output logic         [          N-1:0]                           rcv_hold_o,
+    output logic         [          N-1:0]                           rcv_busy_o,
+    input  logic                                                     rcv_st_valid_i = 1'b0,
+    input  rcv_st_t                                                  rcv_st_i = '0,
+    output logic                                                     rcv_rel_valid_o,
+    output rcv_st_t                                                  rcv_rel_o,
+    input  logic                                                     rcv_rel_ready_i = 1'b0,
+    input  rcv_ld_t                                                  rcv_ld_i = '0,
+    output logic                                                     rcv_ld_overlap_o,
     // Error injection into the recovery unit's arrays (Cfg.recovery; the input defaults to
-    // disarmed): [h][0] the log, [h][1] the checkpoint file of hart h + 1, done pulses
-    input  inj_ctrl_t    [          N-1:0][  1:0] rcv_inj_i = '0,
-    output logic         [          N-1:0][  1:0] rcv_inj_done_o,
+    // disarmed): [h][InjRcvLog] the log, [h][InjRcvCkpt] the checkpoint file, [h][InjRcvCsr] the
+    // checkpoint CSR words of hart h + 1, done pulses
+    input  inj_ctrl_t    [          N-1:0][idscp_pkg::NumInjRcv-1:0] rcv_inj_i = '0,
+    output logic         [          N-1:0][idscp_pkg::NumInjRcv-1:0] rcv_inj_done_o,
     // Memory self-test of the recovery unit's arrays (Cfg.mbist with Cfg.recovery; the input
     // defaults to idle): the checkpoint file of hart h + 1 at 2h, its log at 2h + 1
-    input  mbist_req_t                            bist_req_i = '0,
-    output mbist_rsp_t   [        2*N-1:0]        bist_rsp_o,
+    input  mbist_req_t                                               bist_req_i = '0,
+    output mbist_rsp_t   [        2*N-1:0]                           bist_rsp_o,
     // Redundant-thread mode (Cfg.rtm): context-queue pops of a leading hart park (load-store unit)
-    output logic         [          N-1:0]        rtm_pop_hold_o
+    output logic         [          N-1:0]                           rtm_pop_hold_o
 );
 
   `IDSCP_STATIC_ASSERT(g_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "idscp_cp_top: illegal Cfg")
@@ -285,7 +286,7 @@ module idscp_cp_top
   logic [N-1:0] rtm_csr_load;
   csr_ckpt_t [N-1:0] csr_ckpt;
   // Checkpoint CSRs: a write of a hart's writable CSRs, and the recovery unit's restore write
-  logic [N-1:0] csr_chg;
+  logic [N-1:0][idscp_rcv_pkg::CkptCsrWords-1:0] csr_chg;
   logic [N-1:0] rcv_csr_we;
   csr_ckpt_t [N-1:0] rcv_csr;
   logic t_w;

@@ -1,8 +1,9 @@
 // idscp_emu_inject: error injection register block (private segment).
 // One register per protected array k at offset 4 * k (idscp_pkg::InjItcm .. InjCmpRfBase +
-// hart - 1, then with the recovery unit the logs and checkpoint files, inj_rcv_log_base() and
-// inj_rcv_ckpt_base() + hart - 1): [0] armed, [1] two, [8:2] bit_a, [15:9] bit_b (7-bit codeword
-// bit indices). inj_o[k] is the register, from flops. Writes honour the strobes byte by byte.
+// hart - 1, then with the recovery unit the logs, the checkpoint files and the checkpoint CSR
+// words, inj_rcv_log_base(), inj_rcv_ckpt_base() and inj_rcv_csr_base() + hart - 1): [0]
+// armed, [1] two, [8:2] bit_a, [15:9] bit_b (7-bit codeword bit indices). inj_o[k] is the
+// register, from flops. Writes honour the strobes byte by byte.
 // inj_done_i[k] (the array's write that took the flip: in that write's cycle, or in the next
 // cycle from a flop for the compute register files) clears armed at the next edge; a
 // control-core write of byte 0 of the register in the same cycle wins.
@@ -42,13 +43,16 @@ module idscp_emu_inject #(
   localparam int unsigned RfLast = InjCmpRfBase + Cfg.num_cmp_harts - 1;
   localparam int unsigned RcvLogBase = inj_rcv_log_base(Cfg);
   localparam int unsigned RcvCkptBase = inj_rcv_ckpt_base(Cfg);
+  localparam int unsigned RcvCsrBase = inj_rcv_csr_base(Cfg);
+  localparam bit RcvInOrder = (RcvLogBase == RfLast + 1) &&
+      (RcvCkptBase == RcvLogBase + Cfg.num_cmp_harts) &&
+      (RcvCsrBase == RcvCkptBase + Cfg.num_cmp_harts);
 
   `IDSCP_STATIC_ASSERT(gen_cfg_check, idscp_cfg_pkg::cfg_check(Cfg), "illegal configuration")
   `IDSCP_STATIC_ASSERT(gen_entry_base, INJ_ENTRY == 12'h000, "injection registers start at 0")
   `IDSCP_STATIC_ASSERT(gen_num_inj, NumInj == num_inj_arrays(Cfg), "injection array count")
-  `IDSCP_STATIC_ASSERT(
-      gen_rcv_base, (RcvLogBase == RfLast + 1) && (RcvCkptBase == RcvLogBase + Cfg.num_cmp_harts),
-      "recovery injection indices follow the register files")
+  `IDSCP_STATIC_ASSERT(gen_rcv_base, RcvInOrder,
+                       "recovery injection indices follow the register files")
   `IDSCP_STATIC_ASSERT(gen_fields, (INJ_BIT_A_LO + BitIdxW == INJ_BIT_B_LO) && (FieldsW <= 16),
                        "injection fields fill bytes 0 and 1")
 

@@ -360,7 +360,7 @@ package idscp_pkg;
   localparam int unsigned NumInjFixed = 7;
 
   // With the recovery unit, after the register files: the recovery log of every compute hart,
-  // then its checkpoint file (+ (hart id - 1) each).
+  // then its checkpoint file, then its checkpoint CSR words (+ (hart id - 1) each).
   function automatic int unsigned inj_rcv_log_base(cfg_t cfg);
     return InjCmpRfBase + cfg.num_cmp_harts;
   endfunction
@@ -369,10 +369,22 @@ package idscp_pkg;
     return InjCmpRfBase + 2 * cfg.num_cmp_harts;
   endfunction
 
+  function automatic int unsigned inj_rcv_csr_base(cfg_t cfg);
+    return InjCmpRfBase + 3 * cfg.num_cmp_harts;
+  endfunction
+
+  // Injection arrays of the recovery unit per compute hart (index i of its injection ports
+  // [h][i]): the log, the checkpoint file, the checkpoint CSR words.
+  localparam int unsigned InjRcvLog = 0;
+  localparam int unsigned InjRcvCkpt = 1;
+  localparam int unsigned InjRcvCsr = 2;
+  localparam int unsigned NumInjRcv = 3;
+
   // Injection controls of a configuration: the fixed arrays, one register file per hart and,
-  // with the recovery unit, one log and one checkpoint file per hart.
+  // with the recovery unit, one log, one checkpoint file and one set of checkpoint CSR words per
+  // hart.
   function automatic int unsigned num_inj_arrays(cfg_t cfg);
-    return NumInjFixed + (cfg.recovery ? 3 : 1) * cfg.num_cmp_harts;
+    return NumInjFixed + (cfg.recovery ? 1 + NumInjRcv : 1) * cfg.num_cmp_harts;
   endfunction
 
   // ---------------------------------------------------------------------------------------------

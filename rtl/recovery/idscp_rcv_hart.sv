@@ -320,20 +320,9 @@ module idscp_rcv_hart #(
   assign bnd_pre = bnd && led_i && pair_pre_i && rec_i;
 
   // ------------------------------------------------------------------ error injection
-  // Codeword bits bit_a and, with two, bit_b of an armed control; an index past the codeword
-  // flips nothing. The controls come from the EMU's flops, so the masks settle long before the
-  // encoder outputs that they meet in one XOR per bit.
-  function automatic logic [CodeWidth-1:0] inj_flip(inj_ctrl_t c);
-    logic [CodeWidth-1:0] m;
-    for (int unsigned i = 0; i < CodeWidth; i++) begin
-      m[i] = c.armed && ((32'(c.bit_a) == i) || (c.two && (32'(c.bit_b) == i)));
-    end
-    return m;
-  endfunction
-
   // Log: every write of the RAM is an entry's.
   logic [CodeWidth-1:0] log_inj_flip;
-  assign log_inj_flip   = inj_flip(log_inj_i);
+  assign log_inj_flip   = rcv_inj_mask(log_inj_i);
   assign log_inj_done_o = log_inj_i.armed && log_wq_valid_q;
 
   // ------------------------------------------------------------------ log RAM
@@ -444,7 +433,7 @@ module idscp_rcv_hart #(
 
   // Error injection: a commit's write (an entry's word or the PC), not the zero walk's.
   logic [CodeWidth-1:0] ck_inj_flip;
-  assign ck_inj_flip   = walk_we_i ? '0 : inj_flip(ck_inj_i);
+  assign ck_inj_flip   = walk_we_i ? '0 : rcv_inj_mask(ck_inj_i);
   assign ck_inj_done_o = ck_inj_i.armed && ck_we && !walk_we_i;
 
   idscp_secded_39_32_enc u_ck_enc (

@@ -51,6 +51,18 @@ package idscp_rcv_pkg;
   // EMU syndrome bit of an escalation by a double-bit error of a checkpoint CSR word.
   localparam int unsigned CkptCsrSynBit = 9;
 
+  // Error injection into a (39,32) codeword of the unit (log entry, checkpoint word, checkpoint
+  // CSR word): bits bit_a and, with two, bit_b of an armed control; an index past the codeword
+  // flips nothing. The controls come from the EMU's flops, so the masks settle long before the
+  // encoder outputs that they meet in one XOR per bit.
+  function automatic logic [idscp_secded_pkg::CodeWidth-1:0] rcv_inj_mask(inj_ctrl_t c);
+    logic [idscp_secded_pkg::CodeWidth-1:0] m;
+    for (int unsigned i = 0; i < idscp_secded_pkg::CodeWidth; i++) begin
+      m[i] = c.armed && ((32'(c.bit_a) == i) || (c.two && (32'(c.bit_b) == i)));
+    end
+    return m;
+  endfunction
+
   // The writable CSRs of a hart, as the compute pipeline's CSR file holds them (the layout of
   // its checkpoint type).
   typedef struct packed {

@@ -45,9 +45,10 @@ module idscp_cmp_core #(
     output logic dc_tag_inj_done_o,
     output logic [Cfg.num_cmp_harts-1:0] rf_inj_done_o,
     // Error injection into the recovery unit's arrays (Cfg.recovery; the input defaults to
-    // disarmed): [h][0] the log, [h][1] the checkpoint file of hart h + 1, and done pulses
-    input idscp_pkg::inj_ctrl_t [Cfg.num_cmp_harts-1:0][1:0] rcv_inj_i = '0,
-    output logic [Cfg.num_cmp_harts-1:0][1:0] rcv_inj_done_o,
+    // disarmed): [h][InjRcvLog] the log, [h][InjRcvCkpt] the checkpoint file, [h][InjRcvCsr] the
+    // checkpoint CSR words of hart h + 1, and done pulses
+    input idscp_pkg::inj_ctrl_t [Cfg.num_cmp_harts-1:0][idscp_pkg::NumInjRcv-1:0] rcv_inj_i = '0,
+    output logic [Cfg.num_cmp_harts-1:0][idscp_pkg::NumInjRcv-1:0] rcv_inj_done_o,
     // D-cache store-update merge corrections
     output idscp_pkg::err_event_t err_dc_upd_o,
     // Context queue hit path (index hart id - 1)

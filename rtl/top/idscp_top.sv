@@ -150,167 +150,168 @@ module idscp_top #(
   localparam int unsigned ExtTcmAxisR = 1;
   localparam int unsigned ExtTcmDbg = 2;
   localparam int unsigned NumExtTcm = 3;
-  logic         [  NumExtTcm-1:0]               ext_mux_req_valid;
-  logic         [  NumExtTcm-1:0]               ext_mux_req_ready;
-  logic         [  NumExtTcm-1:0]               ext_mux_rsp_valid;
-  tcm_req_t     [  NumExtTcm-1:0]               ext_mux_req;
-  tcm_rsp_t                                     ext_mux_rsp;
+  logic         [  NumExtTcm-1:0]                ext_mux_req_valid;
+  logic         [  NumExtTcm-1:0]                ext_mux_req_ready;
+  logic         [  NumExtTcm-1:0]                ext_mux_rsp_valid;
+  tcm_req_t     [  NumExtTcm-1:0]                ext_mux_req;
+  tcm_rsp_t                                      ext_mux_rsp;
 
   // Memory ports into the AXI manager, indexed by mem_src_e
-  logic         [ NumMemSrcs-1:0]               mem_req_valid;
-  logic         [ NumMemSrcs-1:0]               mem_req_ready;
-  logic         [ NumMemSrcs-1:0]               mem_rsp_valid;
-  mem_req_t     [ NumMemSrcs-1:0]               mem_req;
-  mem_rsp_t     [ NumMemSrcs-1:0]               mem_rsp;
+  logic         [ NumMemSrcs-1:0]                mem_req_valid;
+  logic         [ NumMemSrcs-1:0]                mem_req_ready;
+  logic         [ NumMemSrcs-1:0]                mem_rsp_valid;
+  mem_req_t     [ NumMemSrcs-1:0]                mem_req;
+  mem_rsp_t     [ NumMemSrcs-1:0]                mem_rsp;
 
   // Register-bus requesters
-  logic                                         cc_rbs_req_valid;
-  logic                                         cc_rbs_req_ready;
-  logic                                         cc_rbs_rsp_valid;
-  rb_req_t                                      cc_rbs_req;
-  rb_rsp_t                                      cc_rbs_rsp;
-  logic                                         cc_rbp_req_valid;
-  logic                                         cc_rbp_req_ready;
-  logic                                         cc_rbp_rsp_valid;
-  rb_req_t                                      cc_rbp_req;
-  rb_rsp_t                                      cc_rbp_rsp;
-  logic                                         cmp_rb_req_valid;
-  logic                                         cmp_rb_req_ready;
-  logic                                         cmp_rb_rsp_valid;
-  rb_req_t                                      cmp_rb_req;
-  rb_rsp_t                                      cmp_rb_rsp;
-  logic                                         extw_req_valid;
-  logic                                         extw_req_ready;
-  logic                                         extw_rsp_valid;
-  rb_req_t                                      extw_req;
-  rb_rsp_t                                      extw_rsp;
-  logic                                         extr_req_valid;
-  logic                                         extr_req_ready;
-  logic                                         extr_rsp_valid;
-  rb_req_t                                      extr_req;
-  rb_rsp_t                                      extr_rsp;
-  logic                                         dbg_rb_req_valid;
-  logic                                         dbg_rb_req_ready;
-  logic                                         dbg_rb_rsp_valid;
-  rb_req_t                                      dbg_rb_req;
-  rb_rsp_t                                      dbg_rb_rsp;
+  logic                                          cc_rbs_req_valid;
+  logic                                          cc_rbs_req_ready;
+  logic                                          cc_rbs_rsp_valid;
+  rb_req_t                                       cc_rbs_req;
+  rb_rsp_t                                       cc_rbs_rsp;
+  logic                                          cc_rbp_req_valid;
+  logic                                          cc_rbp_req_ready;
+  logic                                          cc_rbp_rsp_valid;
+  rb_req_t                                       cc_rbp_req;
+  rb_rsp_t                                       cc_rbp_rsp;
+  logic                                          cmp_rb_req_valid;
+  logic                                          cmp_rb_req_ready;
+  logic                                          cmp_rb_rsp_valid;
+  rb_req_t                                       cmp_rb_req;
+  rb_rsp_t                                       cmp_rb_rsp;
+  logic                                          extw_req_valid;
+  logic                                          extw_req_ready;
+  logic                                          extw_rsp_valid;
+  rb_req_t                                       extw_req;
+  rb_rsp_t                                       extw_rsp;
+  logic                                          extr_req_valid;
+  logic                                          extr_req_ready;
+  logic                                          extr_rsp_valid;
+  rb_req_t                                       extr_req;
+  rb_rsp_t                                       extr_rsp;
+  logic                                          dbg_rb_req_valid;
+  logic                                          dbg_rb_req_ready;
+  logic                                          dbg_rb_rsp_valid;
+  rb_req_t                                       dbg_rb_req;
+  rb_rsp_t                                       dbg_rb_rsp;
   // Register blocks held by the TCM subsystem and the AXI manager
-  logic                                         tcmcfg_req_valid;
-  logic                                         tcmcfg_req_ready;
-  logic                                         tcmcfg_rsp_valid;
-  rb_req_t                                      tcmcfg_req;
-  rb_rsp_t                                      tcmcfg_rsp;
-  logic                                         segment_req_valid;
-  logic                                         segment_req_ready;
-  logic                                         segment_rsp_valid;
-  rb_req_t                                      segment_req;
-  rb_rsp_t                                      segment_rsp;
-  logic                                         cmpreg_req_valid;
-  logic                                         cmpreg_req_ready;
-  logic                                         cmpreg_rsp_valid;
-  rb_req_t                                      cmpreg_req;
-  rb_rsp_t                                      cmpreg_rsp;
+  logic                                          tcmcfg_req_valid;
+  logic                                          tcmcfg_req_ready;
+  logic                                          tcmcfg_rsp_valid;
+  rb_req_t                                       tcmcfg_req;
+  rb_rsp_t                                       tcmcfg_rsp;
+  logic                                          segment_req_valid;
+  logic                                          segment_req_ready;
+  logic                                          segment_rsp_valid;
+  rb_req_t                                       segment_req;
+  rb_rsp_t                                       segment_rsp;
+  logic                                          cmpreg_req_valid;
+  logic                                          cmpreg_req_ready;
+  logic                                          cmpreg_rsp_valid;
+  rb_req_t                                       cmpreg_req;
+  rb_rsp_t                                       cmpreg_rsp;
   // Watchdog stage-1 time-out level per compute hart (recovery unit)
-  logic         [   NumHarts-1:0]               wdt_timeout;
+  logic         [   NumHarts-1:0]                wdt_timeout;
 
   // Fast page and context queue hit path
-  logic                                         fp_req_valid;
-  logic                                         fp_req_ready;
-  logic                                         fp_rsp_valid;
-  rb_req_t                                      fp_req;
-  fp_rsp_t                                      fp_rsp;
-  ctq_peek_t    [   NumHarts-1:0]               ctq_peek;
-  logic                                         ctq_pop_valid;
-  hart_id_t                                     ctq_pop_hart;
+  logic                                          fp_req_valid;
+  logic                                          fp_req_ready;
+  logic                                          fp_rsp_valid;
+  rb_req_t                                       fp_req;
+  fp_rsp_t                                       fp_rsp;
+  ctq_peek_t    [   NumHarts-1:0]                ctq_peek;
+  logic                                          ctq_pop_valid;
+  hart_id_t                                      ctq_pop_hart;
 
   // Debug access
-  dbg_req_t                                     cc_dbg_req;
-  dbg_rsp_t                                     cc_dbg_rsp;
-  dbg_req_t     [   NumHarts-1:0]               cmp_dbg_req;
-  dbg_rsp_t     [   NumHarts-1:0]               cmp_dbg_rsp;
-  dbg_trigger_t [NumTriggers-1:0]               cc_dbg_trig;
-  dbg_trigger_t [NumTriggers-1:0][NumHarts-1:0] cmp_dbg_trig;
+  dbg_req_t                                      cc_dbg_req;
+  dbg_rsp_t                                      cc_dbg_rsp;
+  dbg_req_t     [   NumHarts-1:0]                cmp_dbg_req;
+  dbg_rsp_t     [   NumHarts-1:0]                cmp_dbg_rsp;
+  dbg_trigger_t [NumTriggers-1:0]                cc_dbg_trig;
+  dbg_trigger_t [NumTriggers-1:0][ NumHarts-1:0] cmp_dbg_trig;
 
   // Run control, configuration, status
-  rc_ctrl_t     [   NumHarts-1:0]               rc_ctrl;
-  rc_status_t   [   NumHarts-1:0]               rc_status;
-  logic         [   NumHarts-1:0]               rc_resv_clear;
-  logic         [   NumHarts-1:0]               trap_resv_clear;
-  logic         [   NumHarts-1:0]               resv_clear;
-  logic         [   NumHarts-1:0]               hart_restart;
-  seg_attr_t    [NumSegments-1:0]               seg_attr;
-  fw_window_t                                   fw_window;
-  logic                                         tcm_init_done;
-  logic                                         boot_release;
-  logic                                         cc_fetch_enable;
-  logic                                         ic_enable;
-  logic                                         ic_invalidate;
-  logic                                         ic_check;
-  logic                                         ic_check_busy;
-  logic                                         dc_enable;
-  logic                                         dc_invalidate;
-  logic                                         prefetch_enable;
-  logic                                         dc_clean_all;
-  logic                                         dc_flush_all;
-  logic                                         dc_maint_busy;
-  logic                                         dc_scrub_enable;
-  logic         [           15:0]               dc_scrub_period;
-  logic         [           31:0]               voter_count;
+  rc_ctrl_t     [   NumHarts-1:0]                rc_ctrl;
+  rc_status_t   [   NumHarts-1:0]                rc_status;
+  logic         [   NumHarts-1:0]                rc_resv_clear;
+  logic         [   NumHarts-1:0]                trap_resv_clear;
+  logic         [   NumHarts-1:0]                resv_clear;
+  logic         [   NumHarts-1:0]                hart_restart;
+  seg_attr_t    [NumSegments-1:0]                seg_attr;
+  fw_window_t                                    fw_window;
+  logic                                          tcm_init_done;
+  logic                                          boot_release;
+  logic                                          cc_fetch_enable;
+  logic                                          ic_enable;
+  logic                                          ic_invalidate;
+  logic                                          ic_check;
+  logic                                          ic_check_busy;
+  logic                                          dc_enable;
+  logic                                          dc_invalidate;
+  logic                                          prefetch_enable;
+  logic                                          dc_clean_all;
+  logic                                          dc_flush_all;
+  logic                                          dc_maint_busy;
+  logic                                          dc_scrub_enable;
+  logic         [           15:0]                dc_scrub_period;
+  logic         [           31:0]                voter_count;
 
   // Interrupts and time
-  logic         [   NumHarts-1:0]               cmp_bus_err;
-  logic                                         cc_bus_err;
-  hart_irq_t                                    cc_irq;
-  hart_irq_t    [   NumHarts-1:0]               cmp_irq;
-  logic         [           63:0]               mtime;
+  logic         [   NumHarts-1:0]                cmp_bus_err;
+  logic                                          cc_bus_err;
+  hart_irq_t                                     cc_irq;
+  hart_irq_t    [   NumHarts-1:0]                cmp_irq;
+  logic         [           63:0]                mtime;
 
   // Error injection controls (index idscp_pkg::Inj*) and done pulses
-  inj_ctrl_t    [     NumInj-1:0]               inj;
-  logic         [     NumInj-1:0]               inj_done;
-  // The recovery unit's: [h][0] the log, [h][1] the checkpoint file of compute hart h + 1
-  inj_ctrl_t    [   NumHarts-1:0][         1:0] rcv_inj;
-  logic         [   NumHarts-1:0][         1:0] rcv_inj_done;
+  inj_ctrl_t    [     NumInj-1:0]                inj;
+  logic         [     NumInj-1:0]                inj_done;
+  // The recovery unit's: [h][InjRcvLog] the log, [h][InjRcvCkpt] the checkpoint file,
+  // [h][InjRcvCsr] the checkpoint CSR words of compute hart h + 1
+  inj_ctrl_t    [   NumHarts-1:0][NumInjRcv-1:0] rcv_inj;
+  logic         [   NumHarts-1:0][NumInjRcv-1:0] rcv_inj_done;
 
   // Error events
-  err_event_t                                   err_cc_voter;
-  err_event_t                                   err_cmp_fw;
-  err_event_t                                   err_ic;
-  err_event_t                                   err_dc;
-  err_event_t                                   err_dc_upd;
-  err_event_t                                   err_rf;
-  err_event_t                                   err_itcm;
-  err_event_t                                   err_dtcm0;
-  err_event_t                                   err_dtcm1;
-  err_event_t                                   err_scrub;
-  err_event_t                                   err_tcm_fw;
-  err_event_t                                   err_axim;
-  err_event_t                                   err_axis;
+  err_event_t                                    err_cc_voter;
+  err_event_t                                    err_cmp_fw;
+  err_event_t                                    err_ic;
+  err_event_t                                    err_dc;
+  err_event_t                                    err_dc_upd;
+  err_event_t                                    err_rf;
+  err_event_t                                    err_itcm;
+  err_event_t                                    err_dtcm0;
+  err_event_t                                    err_dtcm1;
+  err_event_t                                    err_scrub;
+  err_event_t                                    err_tcm_fw;
+  err_event_t                                    err_axim;
+  err_event_t                                    err_axis;
 
   // Performance-monitor events from the TCM subsystem, the context queue and the error ports
   // (registered at their units), per hart: index 0 the control core, h the compute hart h
-  logic         [     NumHarts:0]               hpm_fetch_loss;
-  logic         [     NumHarts:0]               hpm_data_loss;
-  logic         [   NumHarts-1:0]               hpm_fp_wait;
-  hpm_ext_t                                     cc_hpm_ext;
-  hpm_ext_t     [   NumHarts-1:0]               cmp_hpm_ext;
+  logic         [     NumHarts:0]                hpm_fetch_loss;
+  logic         [     NumHarts:0]                hpm_data_loss;
+  logic         [   NumHarts-1:0]                hpm_fp_wait;
+  hpm_ext_t                                      cc_hpm_ext;
+  hpm_ext_t     [   NumHarts-1:0]                cmp_hpm_ext;
 
   // Memory self-test: broadcast request, responses per array, busy, register ports
-  mbist_req_t                                   mbist_req;
-  mbist_rsp_t   [   NumMbist-1:0]               cmp_mbist_rsp;
-  mbist_rsp_t   [            2:0]               tcm_mbist_rsp;
-  mbist_rsp_t                                   trace_mbist_rsp;
-  logic                                         mbist_cc_hold;
-  logic         [            7:0]               mbist_reg_addr;
-  logic                                         mbist_reg_wr;
-  word_t                                        mbist_reg_wdata;
-  logic         [            3:0]               mbist_reg_strb;
-  word_t                                        mbist_reg_rdata;
-  logic                                         mbist_reg_hit;
-  logic                                         mbist_rb_req_valid;
-  logic                                         mbist_rb_req_ready;
-  rb_req_t                                      mbist_rb_req;
-  logic                                         mbist_rb_rsp_valid;
-  rb_rsp_t                                      mbist_rb_rsp;
+  mbist_req_t                                    mbist_req;
+  mbist_rsp_t   [   NumMbist-1:0]                cmp_mbist_rsp;
+  mbist_rsp_t   [            2:0]                tcm_mbist_rsp;
+  mbist_rsp_t                                    trace_mbist_rsp;
+  logic                                          mbist_cc_hold;
+  logic         [            7:0]                mbist_reg_addr;
+  logic                                          mbist_reg_wr;
+  word_t                                         mbist_reg_wdata;
+  logic         [            3:0]                mbist_reg_strb;
+  word_t                                         mbist_reg_rdata;
+  logic                                          mbist_reg_hit;
+  logic                                          mbist_rb_req_valid;
+  logic                                          mbist_rb_req_ready;
+  rb_req_t                                       mbist_rb_req;
+  logic                                          mbist_rb_rsp_valid;
+  rb_rsp_t                                       mbist_rb_rsp;
 
   // ------------------------------- control core ---------------------------------------------
   // The boot-hold strap holds the control core until the SoC writes BOOT_CTRL.release; a
@@ -502,14 +503,17 @@ module idscp_top #(
       .bist_rsp_o        (cmp_mbist_rsp)
   );
 
-  // Injection controls of the recovery unit's arrays: INJ[inj_rcv_log_base + h] and
-  // INJ[inj_rcv_ckpt_base + h] (Cfg.recovery; without it neither exists).
+  // Injection controls of the recovery unit's arrays: INJ[inj_rcv_log_base + h],
+  // INJ[inj_rcv_ckpt_base + h] and INJ[inj_rcv_csr_base + h] (Cfg.recovery; without it none
+  // exists).
   if (Cfg.recovery) begin : g_rcv_inj
     for (genvar h = 0; h < NumHarts; h++) begin : g_hart
-      assign rcv_inj[h][0] = inj[inj_rcv_log_base(Cfg)+h];
-      assign rcv_inj[h][1] = inj[inj_rcv_ckpt_base(Cfg)+h];
-      assign inj_done[inj_rcv_log_base(Cfg)+h] = rcv_inj_done[h][0];
-      assign inj_done[inj_rcv_ckpt_base(Cfg)+h] = rcv_inj_done[h][1];
+      assign rcv_inj[h][InjRcvLog] = inj[inj_rcv_log_base(Cfg)+h];
+      assign rcv_inj[h][InjRcvCkpt] = inj[inj_rcv_ckpt_base(Cfg)+h];
+      assign rcv_inj[h][InjRcvCsr] = inj[inj_rcv_csr_base(Cfg)+h];
+      assign inj_done[inj_rcv_log_base(Cfg)+h] = rcv_inj_done[h][InjRcvLog];
+      assign inj_done[inj_rcv_ckpt_base(Cfg)+h] = rcv_inj_done[h][InjRcvCkpt];
+      assign inj_done[inj_rcv_csr_base(Cfg)+h] = rcv_inj_done[h][InjRcvCsr];
     end
   end else begin : g_no_rcv_inj
     assign rcv_inj = '0;
