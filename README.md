@@ -134,9 +134,9 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   in B_STATUS[23:16] (a write-one-to-clear acts only with the current number; stale clears are
   ignored and counted in EMU_STALE_CLEARS, so no unread record is cleared), corrected counters
   with threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
-  error-injection register per protected array (K = 7 + N, plus 2N with the recovery unit's
-  logs and checkpoint files: 19 in server-main, 9 in bringup-min; none for the recovery unit's
-  checkpoint CSR words, known issues) with a 7-bit bit index that
+  error-injection register per protected array (K = 7 + N, plus 3N with the recovery unit's
+  logs, checkpoint files and checkpoint CSR words: 23 in server-main, 9 in bringup-min) with a
+  7-bit bit index that
   reaches every stored bit (the I-cache data parity bits 64 and 65 included; the register-file
   injection's done pulse from a flop, in the cycle after the flipped write). A compute store,
   AMO or SC that faults on the firewall (ITCM or the private DTCM window) is logged as a
@@ -463,7 +463,7 @@ The customer's targets are at server-main.
 | Full context queue, harts stopped: refused push / abort / EMU read / watchdog kick, request to response | - | 4 / 4 / 4 / 21 cycles (kick 20 in bring-up) | `make test TESTS=top_ctq_full` |
 | Fast page: hart 1 waits in a pop while harts 2..4 pop, read CTQ_STATUS and write heartbeats under a monitoring watchdog | no time-out, each access within its latency | hart 1 waits 10,984 cycles; the other harts' requests accepted at once and answered in the next cycle; no time-out | `make test TESTS=top_fp_wait` |
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
-| Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 10,167 = 3 x 3,389 (605 of the bits are the performance monitors); context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,458 = 3 x 2,486 (19 injection registers); interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,077 = 3 x 359; register-bus private segment 4,656 = 3 x 1,552 (with the memory self-test's block); status block 180 = 3 x 60 (19 of the bits are the write-back D-cache's commands and scrubber registers) (server-main parameters; known issues) | `make elab` |
+| Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 10,167 = 3 x 3,389 (605 of the bits are the performance monitors); context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,650 = 3 x 2,550 (23 injection registers); interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,077 = 3 x 359; register-bus private segment 4,656 = 3 x 1,552 (with the memory self-test's block); status block 180 = 3 x 60 (19 of the bits are the write-back D-cache's commands and scrubber registers) (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,044 s of synthesis, 31 s of compilation, 2,912 s of simulation, wall clock, beside other work); netlist of 292,105 cells synthesized at revision 7a78236 (with the memory self-test block's read-data fix; later revisions changed the bring-up RTL: the control core's CSR write term, the TCM encoders, the AXI manager's write-back acknowledge, the D-cache streaming and allocation changes, the front end's predecode, the counters' pending bits and the MSHRs' suspect marks; not run again at this revision) | `make gls GLS_SYNTH=1` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, Known issues) | `make mutants` |
@@ -489,7 +489,8 @@ before placement is the same as no latency):
 | `idscp_top` (the complex, 62 SRAM macros), release 1.0 RTL | 501,491 | 303.48 | 303.48 | 730cded (before the next release's features) | `make synth` |
 | `idscp_top` (the complex, 70 SRAM macros) with Zba, Zbb, Zbc, Zbs, AXI exclusives and the instruction trace | 562,115 | 270.42 | 270.42 | 64afd97 (before the recovery unit, the performance monitors, the write-back D-cache, the memory self-test, the clock gating and the redundant-thread hooks; not re-measured) | `make synth` |
 | `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 868,236 | -139,667.66 (the synchronized core reset, not buffered before placement, as data into 14 clock-gate enables) | -244.30 (120 failing endpoints) | 897ca17 (before the timing changes below) | `make synth` |
-| `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 898,011 | 269.41 | 269.41 | 40aba41 (this revision's RTL but the D-cache MSHRs' per-hart suspect marks) | `make synth` |
+| `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 898,011 | 269.41 | 269.41 | 40aba41 (before the D-cache MSHRs' per-hart suspect marks and the checkpoint CSR words' injection registers) | `make synth` |
+| `idscp_top` (the complex, 70 SRAM macros) with every feature of server-main, the redundant-thread mode included | 903,020 | 386.85 | 386.85 | 64e99a4 (this revision's RTL) | `make synth` |
 | `idscp_cc_core` (control core, second pipeline design) | 55,880 | 421.19 | 550.39 | 337adc3 (since then: the retire record's trace fields, the halt cause of a halt with writeback empty; not re-measured) | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_cc_core` with the performance monitors (counters triplicated) | 67,309 | 466.84 | 624.26 | e826c48 (the control core's RTL as in this revision; 269.01 / 422.27 at 2b80111, before the CSR write from writeback's first-cycle term) | `make synth SYNTH_TOP=idscp_cc_core` |
 | `idscp_dc_top` (load-store unit and D-cache, four MSHRs, AXI exclusives, 20 SRAM macros) | 125,655 | 562.19 | 587.24 | before the write-back D-cache (602.10 / 657.82 before the exclusives) | `make synth SYNTH_TOP=idscp_dc_top` |
@@ -505,13 +506,18 @@ before placement is the same as no latency):
 | `idscp_ctq_top` | 15,976 | 633.08 | 1,237.38 | before 337adc3 (RTL unchanged since) | `make synth SYNTH_TOP=idscp_ctq_top` |
 | `idscp_dm_top` | 13,051 | 833.11 | 1,939.73 | before 337adc3 (the trace window changed it since; not re-measured) | `make synth SYNTH_TOP=idscp_dm_top` |
 
-The complex at revision 40aba41 (server-main with every feature; this revision adds only the
-D-cache MSHRs' per-hart marks of suspect AXI IDs, a few flops per entry) meets 2500 ps with the
-250 ps margin: worst slack 269.41 ps, no failing endpoint, 71 endpoints under 330 ps, all on the
-redundant-thread path from a hart's held-store queue through its recovery unit's busy flag, the
-store buffer and the load-store unit's W stage into the pipeline's retire, the pair's checks and
-the trailing hart's commit-point registers (`bnd_pc_q`, 62 endpoints, worst 269.41 ps) or the
-pair's registers (9, worst 284.78 ps). The run at 897ca17 failed (120 endpoints, -244.30 ps
+The complex at this revision (64e99a4, server-main with every feature) meets 2500 ps with the
+250 ps margin: worst slack 386.85 ps, no failing endpoint (124,829 registers, 214,958 um^2 of
+which 95,856 um^2 are the SRAM macros; 28 minutes of synthesis and timing). Its worst paths are the
+fetch-buffer loop (a compute hart's X-stage register through the completion and the issue select
+into another hart's fetch-buffer residue register, 386.85 ps) and the redundant-thread path from
+an MSHR's line register through the load-store unit's W stage and the pair's checks into the
+trailing hart's commit-point registers (`bnd_pc_q`, 393.10 ps); the next endpoint is at 797.29 ps
+(the debug port's `penable` to `prdata`). At 40aba41, before the D-cache MSHRs' per-hart suspect
+marks and the checkpoint CSR words' injection registers, the complex gave 269.41 ps, all 71
+endpoints under 330 ps on the redundant-thread path from a hart's held-store queue through its
+recovery unit's busy flag, the store buffer and the load-store unit's W stage into the trailing
+hart's `bnd_pc_q` (62 endpoints) or the pair's registers (9). The run at 897ca17 failed (120 endpoints, -244.30 ps
 register to register, and the clock-gate enables that took the synchronized core reset as a
 term); since then: the recovery unit's kill, trigger hold and pair commit point from flops and a
 trailing hart's held-store queue closed by its own commit points only (recovery chapter), the
@@ -561,15 +567,15 @@ failing endpoints by the units their worst paths run between.
 Layout of the bring-up configuration (`make pnr`, part by part: the stock flow's floorplan,
 placement, clock tree, routing and extraction, then `syn/pnr_check.tcl` at the slow (WC) and
 fast (BC) corners: every net routed, no router DRC violation, no negative setup or hold slack,
-recovery and removal included). Every part but the TCM subsystem is of the release 1.0 RTL as
-corrected (revision 730cded: the parts' RTL as at 337adc3, before the next release's features,
-which bring-up does not have), with the port budgets generated at that revision (`make budgets`;
-that revision's `syn/idscp_budgets.sdc`). The TCM subsystem is laid out at revision 3c8f496 (its
-RTL files as in this revision) with the budgets generated at that revision; its routed design,
-checked again with the present check against this revision's budgets (`syn/idscp_budgets.sdc`,
-generated at 40aba41, the file this revision ships), passes with 15.83 ps of WC setup slack (the
-other figures unchanged). The other parts were not laid out or checked with this revision's
-budgets. Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
+recovery and removal included). The fetch unit is laid out at revision 6074cc4 (its RTL files as
+in this revision) with this revision's budgets (`syn/idscp_budgets.sdc`, generated at 40aba41).
+The TCM subsystem is laid out at revision 3c8f496 (its RTL files as in this revision) with the
+budgets generated at that revision; its routed design, checked again with the present check
+against this revision's budgets, passes with 15.83 ps of WC setup slack (the other figures
+unchanged). Every other part is of the release 1.0 RTL as corrected (revision 730cded: the
+parts' RTL as at 337adc3, before the next release's features, which bring-up does not have),
+with the port budgets generated at that revision (`make budgets`; that revision's
+`syn/idscp_budgets.sdc`), and was not laid out or checked with this revision's budgets. Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
 7409c7d): the top level's balanced tree clocks the part's flops at the insertion budget at every
 corner, so the sign-off check measures the routed tree's mean insertion at the register clock
 pins at each corner and times that corner with a source latency of the budget minus it; the
@@ -591,7 +597,7 @@ parts. The runs are one at a time.
 | `idscp_intc_top` (interrupt controller) | 11,252 | pass: 0 of 13,247 nets unrouted, 0 DRC | 521.79 / 61.29 | 910.15 / 27.27 | second layout from the clock tree on (placement of the first), present flow (the first, flow files of 3602fde, failed the present check) |
 | `idscp_axim_top` (AXI manager) | 14,307 | pass: 0 of 17,071 nets unrouted, 0 DRC | 66.91 / 24.38 | 225.56 / 1.15 | earlier clock model (flow files of 4388c43), checked with the present check |
 | `idscp_tcm_top` (TCM subsystem) | 20,565 | pass: 0 of 21,871 nets unrouted, 0 DRC | 4.83 / 65.22 (15.83 / 65.22 with this revision's budgets) | 366.34 / 9.57 (380.34 / 9.57) | revision 3c8f496 (each writer's SECDED encoder before the grant select), its budgets, present flow, whole (2 hours 7 minutes); the release RTL's best of three layouts missed, -29.60 ps WC setup |
-| `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 22,638 | pass: 0 of 24,876 nets unrouted, 0 DRC | 14.64 / 56.94 | 256.23 / 21.57 | present flow |
+| `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 27,721 | pass: 0 of 29,880 nets unrouted, 0 DRC | 21.51 / 57.98 | 253.88 / 16.37 | revision 6074cc4 (its RTL files as in this revision: with the front end's issue predecode), this revision's budgets, present flow, whole (36 minutes); at the release RTL 22,638 cells, 14.64 / 56.94 and 256.23 / 21.57 |
 | `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,057 nets unrouted, 0 DRC | 9.78 / 92.04 | 130.94 / 32.70 | present flow |
 | `idscp_rb_fabric` (register fabric with the private segment) | 28,735 | pass: 0 of 34,631 nets unrouted, 0 DRC | 467.06 / 100.87 | 653.70 / 41.34 | present flow |
 | `idscp_dc_top` (load-store unit with the D-cache) | 47,927 | pass: 0 of 49,176 nets unrouted, 0 DRC | 52.03 / 86.74 | 260.51 / 29.50 | present flow |
@@ -654,9 +660,9 @@ corruption of the release.
   file injection registers, armed by the control-core firmware. Its program waits in WFIs, so
   it is compared with the reference model, not Spike. `top_rcv_csr` tests the checkpoint CSR
   words (CSR-flop upsets undone by a rollback, a corrected single-bit error of a copy word with
-  its event, an escalation by a double-bit error), planting both by force: the seven copy words
-  have no injection register (a gap against the requirement that every protected array has its
-  own). Not tested: a SECDED error in a commit that a later commit point extends, or met while
+  its event, an escalation by a double-bit error), planting both by force; `top_rcv_csr_inj`
+  plants the copy words' errors through each hart's injection register of its checkpoint CSR
+  words, armed by the control-core firmware. Not tested: a SECDED error in a commit that a later commit point extends, or met while
   another hart's event waits on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and
   `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
