@@ -4247,7 +4247,7 @@ stays plain). Two checks read it:
 
 Results (this revision, ``make lint elab``, both configurations; server-main figures): the
 structure check passes on every entry of ``TMR_ONLY``; ``idscp_cc_core`` 10,167 flops = 3 x
-3,389 bits, ``idscp_ctq_top`` 2,073 = 3 x 691, ``idscp_emu_top`` 7,458 = 3 x 2,486,
+3,389 bits, ``idscp_ctq_top`` 2,073 = 3 x 691, ``idscp_emu_top`` 7,650 = 3 x 2,550,
 ``idscp_intc_top`` 5,732 = 3 x 1,868 bits and 128 synchronizer flops (``u_gateway.u_sync``, the
 64 inputs' two stages), ``idscp_wdt_top`` 1,125 = 3 x 361 bits and 42 synchronizer flops,
 ``idscp_rc_top`` 1,077 = 3 x 359, ``idscp_rb_status`` 180 = 3 x 60 (with the write-back

@@ -400,9 +400,9 @@ register                                bits loaded
 ``u_voter_err_q``                       1    every cycle
 ======================================= ==== ===================================================
 
-Server-main (21 ports, 8 banks, 19 injection arrays): 1,239 (input registers) + 872 (banks,
-109 each) + 50 (register block) + 322 (injection block: 16 per array and 18) + 3 = 2,486
-triplicated bits, 7,458 flops, as ``lint/tmr_check.py`` counts them in the Yosys netlist of
+Server-main (21 ports, 8 banks, 23 injection arrays): 1,239 (input registers) + 872 (banks,
+109 each) + 50 (register block) + 386 (injection block: 16 per array and 18) + 3 = 2,550
+triplicated bits, 7,650 flops, as ``lint/tmr_check.py`` counts them in the Yosys netlist of
 ``idscp_emu_top`` (``make elab-tmr TMR_TOPS=idscp_emu_top``: every flop is a copy of a
 triplicated register, no bit lost a copy). Bring-up (2 banks, 9 arrays), from the table: 1,239
 + 218 + 50 + 162 + 3 = 1,672 bits, 5,016 flops.
