@@ -1796,6 +1796,37 @@ errors (right after an access until the rollback; permanently).
        right. Expected values from the model and Spike (which know no upset) and from the
        program's own compare; every rollback record with its event; no CSR read between an
        upset and its rollback; CRC32 results exact.
+   * - ``top_rcv_csr_inj``
+     - The error-injection registers of the checkpoint CSR words (Recovery unit chapter, sections
+       State per hart, Error injection, Rollback, EMU events and Escalation; Error management unit
+       chapter, section Registers (error injection block); register chapter, Error injection):
+       INJ[7 + 3N + h - 1] of hart h (INJ[19..22], offsets 0x04C..0x058; K = 23), armed by the
+       control-core firmware ``cc_rcv`` (written and read back); no error is planted any other
+       way. ``rcv_csr_inj.c``: the passes of ``rcv_csr`` (two CRC32s of the buffer each) with one
+       write of the hart's own checkpoint CSR word at the start of every pass, with the value the
+       CSR holds (hart 1 ``csrs mstatus`` with MPIE: word 0; hart 2 mscratch: 6; hart 3 mepc: 3;
+       hart 4 mtval: 5). Before the start, through the AXI subordinate: INJ[19..22] OKAY with 0,
+       offset 0x05C SLVERR with RDATA 0 (without the four registers the steps below are not run,
+       and the test fails). (1) On each hart, armed at a MARK store with one codeword bit (mstatus
+       MIE, data bit 3; mscratch check bit 3, codeword bit 35; mepc data bit 17; mtval data bit
+       26; bit_b another index, two clear) and read back armed: one write of the word in the next
+       pass, after which the register reads armed clear with its other fields kept; a ROLLBACK
+       command within that pass (no write of the word between its MARK store and the rollback
+       record): the rollback record (trigger 4) and its event, a corrected event with syndrome
+       7 + 8 x word and the rollback record's checkpoint PC, and the program's first read of the
+       CSR after the rollback returns the value written. (2) Hart 4, mtval data bits 9 and 28 with
+       two set: after the rollback record and its event one uncorrected event with syndrome 0x328
+       and the record's PC, no corrected CSR-word event, the seven CSR flops of the hart after it
+       the program's values (the restore wrote no CSR; a write would have put both flipped bits
+       into mtval), no record and no cycle of rc_status running until the firmware's one restart
+       through the context queue, the rerun right. (3) At the end: INJ[19..22] through the
+       subordinate as the steps left them (armed clear), written by the firmware with values of
+       their own and read back through the firmware and the subordinate, INJ[15..18] still 0,
+       INJ[19..22] cleared, 0x05C SLVERR. Expected values from the chapters, the program's
+       constants (computed in the test), the model and Spike through the rollbacks and the
+       restart, and the program's own compare; every rollback record with its event, no other
+       recovery or register-file event; the firmware's one escalation record and restart; CRC32
+       results exact.
    * - ``top_rcv_ecc``
      - SECDED of the recovery log and the checkpoint file, with errors planted through the back
        door and through the recovery unit's error-injection registers (Error management unit
@@ -1899,6 +1930,23 @@ word's data uncorrected, the commit's double-bit flag tied to 0) the test's earl
 restore), the retire scoreboard at the store of x10, ``ckpt_resume`` (hart 2 resumed at
 0x800002a2 for 0x800002aa), ``log_ue_escalation`` (no uncorrected event of hart 3), then the
 harts' verdicts; the present version was not run against planted faults.
+
+``make test TESTS=top_rcv_csr_inj`` (seed 1, server-main, this revision): passes, 97 checks,
+638,513 cycles from the boot release to the last retire (limit 1,200,000). A pass took 20,600 to
+20,800 cycles (MARK store to MARK store); the firmware's arm and read-back ended 1,250 to 2,000
+cycles after a MARK store, and the rollback record came 1,150 to 2,000 cycles after the next
+one, so each injection was taken by the next pass's CSR write and read by the rollback within
+that pass (checks ``inj_write``, ``rollback_in_pass``). The corrected CSR-word events (syndromes
+0x07, 0x37, 0x1f, 0x2f) came 6 cycles after their rollback's event, the escalation (0x328) 4
+cycles after it, the firmware's restart 930 cycles after the escalation. On the revision before
+the checkpoint CSR words' injection registers (6074cc4, the test's files copied there) it fails:
+INJ[19..22] answer SLVERR with RDATA 0 through the subordinate (check ``inj_block_csr``), so the
+steps are not run (``inj_steps``); offset 0x05C answers SLVERR there as well. With two faults
+planted at once in a scratch change of ``idscp_rcv_csr_ckpt`` (the injection always into word 0;
+no corrected data bits written back in the restore's first cycle) it failed ``csr_readback``
+(hart 1 read mstatus 0x1888, MIE set; the Spike and model compares as well), ``csr_ce_event`` of
+harts 2, 3 and 4 (syndrome 0x07 for 0x37, 0x1f and 0x2f) and ``csr_ue_escalation`` (0x300 for
+0x328), then the firmware's verdict (hart 1's result word).
 
 Tests of release 1.0's behaviour that the recovery chapter changes in server-main follow it
 there and keep what they tested (bringup-min, without the unit, is unchanged):
@@ -3097,7 +3145,7 @@ register shows that register's data.
        the chapters name as unassigned in the configuration (hart 0 and harts past N of the run
        controller, banks past B, target blocks past N, the redundant-thread offsets without
        ``Cfg.rtm``, DC_SCRUB, ROLLBACK and REMAP without their features, ...), and 0xFFC
-       (server-main 3,895 offsets, bring-up 2,150)
+       (server-main 4,074 offsets, bring-up 2,150)
      - before the release; after the program
      - SLVERR with RDATA 0 (check ``<block>_unlisted``); the failing offsets and answers are
        summed up per block
@@ -3131,7 +3179,8 @@ and the registers whose value the bench cannot know (counters, MTIME_LO, status 
 read has a side effect (T_CLAIM).
 
 Results (``make test TESTS=top_rb_unlisted``, Verilator 5.052, seed 1): both configurations
-pass.
+pass. The error-injection block has K = 23 registers in server-main (INJ[19..22], the checkpoint
+CSR words, listed; 350 of the 4,074 offsets are in that block), 9 in bring-up.
 
 Status and control block (idscp_rb_status)
 ------------------------------------------
@@ -3613,9 +3662,9 @@ pulses, resets under traffic.
        ``upset_voter``, ``upset_loaded``
 
 Result (``make test TESTS=emu``, seeds 1, 2 and 3): both configurations pass (seed 1,
-server-main 81,554 cycles, 897,094 ``inj_o`` comparisons, 1,081 upsets and as many voter
-events, none missing or extra in 81,554 ``voter_err_o`` comparisons; bring-up 75,315 cycles and
-1,060 upsets); the latency is 2 cycles; in each configuration the 90 directed upsets (30
+server-main 82,077 cycles, 1,887,771 ``inj_o`` comparisons (K = 23 registers a cycle), 1,039
+upsets and as many voter events, none missing or extra in 82,077 ``voter_err_o`` comparisons;
+bring-up 75,315 cycles and 1,060 upsets); the latency is 2 cycles; in each configuration the 90 directed upsets (30
 registers, three copies each) give one voter event each and the voters' bank's record of source
 14. On the first release's RTL the test fails (EMU_STALE_CLEARS answered with an error, bit_b
 read back from [13:8]); on the revision before triplication the upset phase cannot be built

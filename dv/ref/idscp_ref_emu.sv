@@ -397,9 +397,9 @@ class idscp_ref_emu;
 
   // ------------------------------------------------------------------------------ injection
   // Protected arrays of a configuration (EMU chapter, Registers (error injection block)): K =
-  // 7 + N, plus 2N with the recovery unit.
+  // 7 + N, plus 3N with the recovery unit.
   static function int unsigned num_inj_of(idscp_cfg_pkg::cfg_t c);
-    return 7 + c.num_cmp_harts + (c.recovery ? 2 * c.num_cmp_harts : 0);
+    return 7 + c.num_cmp_harts + (c.recovery ? 3 * c.num_cmp_harts : 0);
   endfunction
 
   // Index k of the recovery log (ckpt = 0) or checkpoint file (ckpt = 1) of compute hart h.

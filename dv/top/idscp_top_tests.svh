@@ -139,6 +139,7 @@
 `include "top_rcv_dbg/idscp_top_rcv_dbg_test.sv"
 `include "top_rcv_rand/idscp_top_rcv_rand_test.sv"
 `include "top_rcv_csr/idscp_top_rcv_csr_test.sv"
+`include "top_rcv_csr_inj/idscp_top_rcv_csr_inj_test.sv"
 `include "top_rcv_ecc/idscp_top_rcv_ecc_test.sv"
 // Instruction trace through rollbacks and through the debug module's phases.
 `include "top_trace_rcv/idscp_top_trace_rcv_test.sv"
@@ -579,6 +580,10 @@ function automatic idscp_top_test make_test(string name, idscp_top_env env);
     end
     "top_rcv_csr": begin
       idscp_top_rcv_csr_test t = new(name, env);
+      return t;
+    end
+    "top_rcv_csr_inj": begin
+      idscp_top_rcv_csr_inj_test t = new(name, env);
       return t;
     end
     "top_rcv_ecc": begin

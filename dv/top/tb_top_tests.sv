@@ -31,6 +31,7 @@ module tb_top_tests;
   `include "top_hpm_events/idscp_top_hpm_events_probes.svh"
   `include "top_rcv/idscp_top_rcv_probes.svh"
   `include "top_rcv_csr/idscp_top_rcv_csr_probes.svh"
+  `include "top_rcv_csr_inj/idscp_top_rcv_csr_inj_probes.svh"
   `include "top_mbist/idscp_top_mbist_probes.svh"
   `include "top_mbist_common/idscp_top_mbist_probes.svh"
   `include "top_rcv_ecc/idscp_top_rcv_ecc_probes.svh"

@@ -169,11 +169,11 @@ class idscp_top_rb_unlisted_test extends idscp_top_sys_test;
   // Word offsets that the chapters list for block b in this configuration and that the AXI
   // subordinate may read.
   // Error-injection registers K (EMU chapter, Registers (error injection block)): the seven
-  // fixed arrays, a register file per compute hart and, with the recovery unit, a log and a
-  // checkpoint file per compute hart.
+  // fixed arrays, a register file per compute hart and, with the recovery unit, a log, a
+  // checkpoint file and the checkpoint CSR words per compute hart.
   function int unsigned inj_count();
     int unsigned n = env.cfg.num_cmp_harts;
-    return 7 + n + (env.cfg.recovery ? 2 * n : 0);
+    return 7 + n + (env.cfg.recovery ? 3 * n : 0);
   endfunction
 
   function bit listed(blk_e b, int unsigned o);

@@ -134,9 +134,9 @@ Each of these is exercised by the tests named in `doc/testplan.rst`.
   in B_STATUS[23:16] (a write-one-to-clear acts only with the current number; stale clears are
   ignored and counted in EMU_STALE_CLEARS, so no unread record is cleared), corrected counters
   with threshold interrupts, firmware-first interrupt, uncorrected and fatal outputs, one
-  error-injection register per protected array (K = 7 + N, plus 2N with the recovery unit's
-  logs and checkpoint files: 19 in server-main, 9 in bringup-min; none for the recovery unit's
-  checkpoint CSR words, known issues) with a 7-bit bit index that
+  error-injection register per protected array (K = 7 + N, plus 3N with the recovery unit's
+  logs, checkpoint files and checkpoint CSR words: 23 in server-main, 9 in bringup-min) with a
+  7-bit bit index that
   reaches every stored bit (the I-cache data parity bits 64 and 65 included; the register-file
   injection's done pulse from a flop, in the cycle after the flipped write). A compute store,
   AMO or SC that faults on the firewall (ITCM or the private DTCM window) is logged as a
@@ -654,10 +654,11 @@ corruption of the release.
   file injection registers, armed by the control-core firmware. Its program waits in WFIs, so
   it is compared with the reference model, not Spike. `top_rcv_csr` tests the checkpoint CSR
   words (CSR-flop upsets undone by a rollback, a corrected single-bit error of a copy word with
-  its event, an escalation by a double-bit error), planting both by force: the seven copy words
-  have no injection register (a gap against the requirement that every protected array has its
-  own). Not tested: a SECDED error in a commit that a later commit point extends, or met while
-  another hart's event waits on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and
+  its event, an escalation by a double-bit error), planting both by force; `top_rcv_csr_inj`
+  plants the copy words' errors only through each hart's injection register of its checkpoint
+  CSR words (INJ[19..22] in server-main), armed by the control-core firmware. Not tested: a
+  SECDED error in a commit that a later commit point extends, or met while another hart's event
+  waits on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and
   `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
 - Redundant-thread mode, design: the pair's checkpoint takes only register writes whose
