@@ -661,9 +661,10 @@ corruption of the release.
   it is compared with the reference model, not Spike. `top_rcv_csr` tests the checkpoint CSR
   words (CSR-flop upsets undone by a rollback, a corrected single-bit error of a copy word with
   its event, an escalation by a double-bit error), planting both by force; `top_rcv_csr_inj`
-  plants the copy words' errors through each hart's injection register of its checkpoint CSR
-  words, armed by the control-core firmware. Not tested: a SECDED error in a commit that a later commit point extends, or met while
-  another hart's event waits on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and
+  plants the copy words' errors only through each hart's injection register of its checkpoint
+  CSR words (INJ[19..22] in server-main), armed by the control-core firmware. Not tested: a
+  SECDED error in a commit that a later commit point extends, or met while another hart's event
+  waits on the unit's event port. `top_rcv_seq`, `top_rcv_escalate` and
   `top_rcv_hold` make their
   parity errors by forcing a read port of the register file, not through the injection block.
 - Redundant-thread mode, design: the pair's checkpoint takes only register writes whose
