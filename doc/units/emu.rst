@@ -489,7 +489,8 @@ Run for the revision with every register triplicated and the voter event:
   DTCM bank 1 word to the record and 5 to ``mip`` of the control core (limit 6).
 
 ``make synth SYNTH_TOP=idscp_emu_top`` (server-main, before placement, slow corner; run with 11
-injection arrays, not rerun with the 19 of the recovery unit's registers): 44,662 cells (7,074
+injection arrays, not rerun with the 23 of the recovery unit's registers; the complex's
+synthesis at 64e99a4 includes the unit with 23): 44,662 cells (7,074
 registers), worst setup slack 662.97 ps (register-bus request input to a bank's
 corrected-error counter), worst register-to-register slack 1,188.67 ps (a port's payload input
 register through the vote and the severity selection into a bank's record source) at 2,500
@@ -505,6 +506,14 @@ with error), ``top_emu_banks`` and ``top_errors`` in both configurations and ``t
 registers; test plan, section Recovery unit, with its run), ``top_rcv_parity``, ``top_rcv_rc4``,
 ``top_rcv_seq``, ``top_rcv_full``, ``top_rtm_rollback`` and ``rcv_stq`` in server-main. Not run:
 ``make synth`` of the unit with the new registers.
+
+Run for the injection registers of the checkpoint CSR words (K = 23 in server-main, 9 in
+bring-up; revision 64e99a4): ``make lint`` passes; ``make elab-tmr TMR_TOPS=idscp_emu_top``:
+7,650 flops, 2,550 triplicated bits, no flop outside a triplicated register; ``make test``
+passes ``emu`` and ``top_rb_unlisted`` in both configurations (the reference model's K and the
+unlisted-offset test follow the new count; ``emu`` with the old K fails in server-main at the
+read of offset 0x04C) and ``top_emu``, ``top_inject_reach``, ``top_rcv_csr_inj`` (recovery unit
+chapter, Verification status) in server-main.
 
 At the top level ``top_sup_upset`` upsets one copy of bank 0's record address (test plan,
 Supervision-unit upsets at the top level) and ``top_seu_sup`` draws upsets from the unit's

@@ -1085,6 +1085,25 @@ Checkpoint CSR words (server-main, seed 1):
   slack -63.26 ps (-67.84 before): the failing paths are the existing ones from the run
   controller's hart state through the redundant pair into the held-store queues and the issue.
 
+Injection registers of the checkpoint CSR words (server-main, seed 1; revision 64e99a4 and the
+test's merge):
+
+* ``top_rcv_csr_inj`` (test plan, section Recovery unit) passes: the four registers arm, take
+  their flip at the pass's CSR write of harts 1 to 4 (mstatus MIE, a check bit of mscratch, data
+  bits of mepc and mtval) and read armed clear; each ROLLBACK command gives its corrected
+  CSR-word event (syndromes 0x07, 0x37, 0x1F, 0x2F at the rollback's checkpoint PC) and the
+  right CSR value; a double-bit injection into hart 4's mtval word escalates (syndrome 0x328),
+  no CSR written, and the firmware's restart reruns the hart. On revision 6074cc4, before the
+  registers, it fails its checks ``inj_block_csr`` (offsets 0x04C to 0x058 answered SLVERR) and
+  ``inj_steps``. On a scratch copy of the RTL with a deliberate fault (the flip always in word
+  0, the restore's corrected data bits not written back) it fails ``csr_readback``,
+  ``csr_ce_event`` and ``csr_ue_escalation``.
+* Also run and passing: ``top_rcv_csr``, ``top_rcv_ecc``, ``top_rcv_parity``, ``top_rcv_rand``,
+  ``top_rcv_dbg``, ``top_rtm_rollback``, ``top_rtm_csr_data``, ``top_emu``,
+  ``top_inject_reach`` (server-main), ``cmp_directed``, ``emu`` and ``top_rb_unlisted`` (both
+  configurations); ``make lint``; ``make elab-tmr TMR_TOPS=idscp_emu_top`` (7,650 flops, 2,550
+  triplicated bits). ``make synth`` of the complex: Measured results of the README.
+
 Redundant-thread mode (server-main, ``Cfg.rtm`` = 1; seed 1):
 
 * ``make lint`` and ``make elab`` pass.
