@@ -1,34 +1,34 @@
 # GENERATED FILE, do not edit: port budgets of the bring-up layout parts, read by
 # syn/idscp.sdc. Written by syn/gen_budgets.tcl (make budgets) from the assembled complex: the
 # top level of make synth SYNTH_TOP=idscp_top_bringup_min with the parts' netlists of
-# make pnr-synth.<part>, sources at revision 40aba41996cc.
+# make pnr-synth.<part>, sources at revision 64e99a453b6b.
 # Regenerate after an RTL change of a part's ports or timing: make synth
 # SYNTH_TOP=idscp_top_bringup_min, make pnr-synth.<part> for every part of make pnr, make budgets.
 # Each entry: {input|output <maximum delay, ps, relative to clk_core_io> <port bits>}. For
 # every net between two parts the driver's output delay and each receiver's input delay add up
 # to the period (2500 ps); syn/gen_budgets.tcl gives the method.
-# 22794 port bits on 11497 nets; input delays 0..2210 ps, output
-# delays 0..2156 ps; 4198 nets with no timed path at the floor (0 ps);
+# 22828 port bits on 11499 nets; input delays 0..2210 ps, output
+# delays 0..2156 ps; 4200 nets with no timed path at the floor (0 ps);
 # 6342 timed nets between two parts: the driving side has 344..2210 ps from the
 # clock edge to its output, the receiving side 290..2156 ps from its input to the edge.
 # Check (each part's netlist alone with these budgets, slow corner, before
 # placement, worst slack ps):
-#   idscp_cc_core        setup    165.96  hold     -7.61
+#   idscp_cc_core        setup    157.96  hold     -7.61
 #   idscp_cmp_fetch      setup    163.78  hold    -14.74
-#   idscp_cp_top         setup    155.75  hold     19.05
-#   idscp_dc_top         setup    165.92  hold     -2.51
+#   idscp_cp_top         setup    155.75  hold     20.73
+#   idscp_dc_top         setup    166.97  hold     -2.51
 #   idscp_tcm_top        setup    142.06  hold    -13.29
-#   idscp_tcm_port_mux   setup    119.70  hold     25.68
+#   idscp_tcm_port_mux   setup    121.70  hold     25.68
 #   idscp_rb_fabric      setup    587.85  hold     22.27
 #   idscp_rc_top         setup    165.52  hold     -2.94
-#   idscp_ctq_top        setup    275.99  hold     -9.21
+#   idscp_ctq_top        setup    277.99  hold     -9.21
 #   idscp_wdt_top        setup    893.59  hold     -7.49
 #   idscp_emu_top        setup    196.91  hold     -9.21
-#   idscp_intc_top       setup    799.72  hold     -5.18
-#   idscp_rb_status      setup    603.53  hold     -1.65
-#   idscp_axim_top       setup    184.23  hold     -8.34
-#   idscp_axis_top       setup    127.68  hold     35.54
-#   idscp_dm_top         setup    142.73  hold     11.91
+#   idscp_intc_top       setup    798.72  hold     -5.18
+#   idscp_rb_status      setup    614.53  hold     -1.65
+#   idscp_axim_top       setup    223.38  hold     -8.34
+#   idscp_axis_top       setup    129.68  hold     35.54
+#   idscp_dm_top         setup    144.73  hold     11.91
 #   idscp_reset_sync     setup    119.90  hold     67.23
 set idscp_budget_parts {
   idscp_cc_core
@@ -118,8 +118,8 @@ dict set idscp_budgets idscp_cc_core {
   {input 1025 {rbp_rsp_i[17] rbp_rsp_i[18] rbp_rsp_i[21] rbp_rsp_i[22] rbp_rsp_i[26]}}
   {input 1026 {rbp_rsp_i[23]}}
   {input 1027 {imem_rsp_i[10]}}
-  {input 1028 {imem_rsp_i[27] rbp_rsp_i[19]}}
-  {input 1029 {imem_rsp_i[14] mtime_i[61]}}
+  {input 1028 {imem_rsp_i[27] mtime_i[61] rbp_rsp_i[19]}}
+  {input 1029 {imem_rsp_i[14]}}
   {input 1030 {imem_rsp_i[11] mtime_i[33] rbp_rsp_i[20]}}
   {input 1032 {imem_rsp_i[30]}}
   {input 1033 {imem_rsp_i[54] mtime_i[62]}}
@@ -131,65 +131,68 @@ dict set idscp_budgets idscp_cc_core {
   {input 1044 {mtime_i[1]}}
   {input 1045 {imem_rsp_i[13] imem_rsp_i[36] imem_rsp_i[38] rbs_rsp_i[1] rbs_rsp_i[2]
       rbs_rsp_i[3] rbs_rsp_i[4] rbs_rsp_i[5] rbs_rsp_i[6] rbs_rsp_i[7]}}
-  {input 1046 {imem_rsp_i[29] imem_rsp_i[34] mtime_i[39]}}
-  {input 1048 {mtime_i[29]}}
+  {input 1046 {imem_rsp_i[29] imem_rsp_i[34]}}
+  {input 1047 {mtime_i[29]}}
+  {input 1048 {mtime_i[39]}}
   {input 1049 {imem_rsp_i[46]}}
   {input 1050 {mtime_i[63]}}
   {input 1051 {dmem_rsp_i[61] imem_rsp_i[52]}}
   {input 1052 {dmem_rsp_i[60] dmem_rsp_i[62] dmem_rsp_i[63] dmem_rsp_i[64] dmem_rsp_i[65]
-      dmem_rsp_i[66] imem_rsp_i[43] imem_rsp_i[61]}}
-  {input 1053 {imem_rsp_i[53] mtime_i[7] mtime_i[54] rbp_rsp_i[2] rbp_rsp_i[4] rbp_rsp_i[5]}}
-  {input 1054 {mtime_i[5] rbp_rsp_i[10] rbp_rsp_i[11] rbp_rsp_i[12] rbp_rsp_i[14]}}
-  {input 1055 {imem_rsp_i[6] rbp_rsp_i[7]}}
-  {input 1056 {imem_rsp_i[26] imem_rsp_i[35] imem_rsp_i[37] mtime_i[53] rbp_rsp_i[1]
+      dmem_rsp_i[66] imem_rsp_i[43] imem_rsp_i[61] mtime_i[54]}}
+  {input 1053 {imem_rsp_i[53] rbp_rsp_i[2] rbp_rsp_i[4] rbp_rsp_i[5]}}
+  {input 1054 {rbp_rsp_i[10] rbp_rsp_i[11] rbp_rsp_i[12] rbp_rsp_i[14]}}
+  {input 1055 {imem_rsp_i[6] mtime_i[5] mtime_i[7] mtime_i[53] rbp_rsp_i[7]}}
+  {input 1056 {imem_rsp_i[26] imem_rsp_i[35] imem_rsp_i[37] mtime_i[35] rbp_rsp_i[1]
       rbp_rsp_i[6]}}
-  {input 1057 {imem_rsp_i[33] mtime_i[2] mtime_i[35] mtime_i[44] rbp_rsp_i[13] rbp_rsp_i[15]}}
+  {input 1057 {imem_rsp_i[33] mtime_i[2] mtime_i[44] rbp_rsp_i[13] rbp_rsp_i[15]}}
   {input 1058 {rbp_rsp_i[3]}}
-  {input 1059 {imem_rsp_i[55]}}
-  {input 1060 {mtime_i[9] mtime_i[22] mtime_i[59] rbp_rsp_i[9]}}
+  {input 1059 {imem_rsp_i[55] mtime_i[22] mtime_i[59]}}
+  {input 1060 {mtime_i[9] rbp_rsp_i[9]}}
   {input 1061 {imem_rsp_i[45] mtime_i[21]}}
   {input 1062 {mtime_i[0] mtime_i[14]}}
-  {input 1065 {imem_rsp_i[56] mtime_i[12] mtime_i[15] mtime_i[31]}}
+  {input 1064 {mtime_i[15] mtime_i[31]}}
+  {input 1065 {imem_rsp_i[56] mtime_i[3] mtime_i[12] mtime_i[13] mtime_i[27]}}
   {input 1066 {dmem_rsp_i[52] dmem_rsp_i[53] dmem_rsp_i[54] dmem_rsp_i[55] dmem_rsp_i[56]
-      dmem_rsp_i[57] mtime_i[13] mtime_i[27]}}
-  {input 1067 {dmem_rsp_i[58] mtime_i[3] mtime_i[41] mtime_i[46]}}
+      dmem_rsp_i[57]}}
+  {input 1067 {dmem_rsp_i[58] mtime_i[41] mtime_i[46]}}
   {input 1068 {imem_rsp_i[7] imem_rsp_i[20] mtime_i[47]}}
   {input 1069 {dmem_rsp_i[8] dmem_rsp_i[9] dmem_rsp_i[10]}}
   {input 1070 {dmem_rsp_i[4] dmem_rsp_i[5] dmem_rsp_i[6] dmem_rsp_i[7] imem_rsp_i[63]
       mtime_i[16]}}
   {input 1071 {imem_rsp_i[8] imem_rsp_i[28] imem_rsp_i[39] mtime_i[30] mtime_i[32]}}
-  {input 1072 {imem_rsp_i[23] imem_rsp_i[51]}}
-  {input 1073 {imem_rsp_i[12] mtime_i[42]}}
-  {input 1075 {imem_rsp_i[31] imem_rsp_i[48] mtime_i[36] mtime_i[37] mtime_i[48]}}
-  {input 1076 {imem_rsp_i[19] imem_rsp_i[24]}}
+  {input 1072 {imem_rsp_i[23] imem_rsp_i[51] mtime_i[42]}}
+  {input 1073 {imem_rsp_i[12]}}
+  {input 1075 {imem_rsp_i[31] imem_rsp_i[48] mtime_i[37] mtime_i[48]}}
+  {input 1076 {imem_rsp_i[19] imem_rsp_i[24] mtime_i[36]}}
   {input 1077 {imem_rsp_i[66] mtime_i[23]}}
   {input 1078 {imem_rsp_i[40] mtime_i[55]}}
   {input 1079 {dmem_rsp_i[12] dmem_rsp_i[13] dmem_rsp_i[14] dmem_rsp_i[15] dmem_rsp_i[16]
       dmem_rsp_i[17] dmem_rsp_i[18] imem_rsp_i[21] mtime_i[8]}}
   {input 1080 {imem_rsp_i[4] imem_rsp_i[49] imem_rsp_i[67] mtime_i[18]}}
   {input 1081 {imem_rsp_i[17] imem_rsp_i[65] mtime_i[26] mtime_i[40] mtime_i[43] mtime_i[52]}}
-  {input 1083 {imem_rsp_i[25] imem_rsp_i[47] imem_rsp_i[60]}}
-  {input 1084 {imem_rsp_i[16] imem_rsp_i[18] mtime_i[19] mtime_i[20] mtime_i[45]}}
+  {input 1083 {imem_rsp_i[25] imem_rsp_i[47] imem_rsp_i[60] mtime_i[19] mtime_i[20] mtime_i[45]}}
+  {input 1084 {imem_rsp_i[16] imem_rsp_i[18] mtime_i[10]}}
   {input 1085 {imem_rsp_i[15]}}
-  {input 1086 {imem_rsp_i[9] mtime_i[10]}}
+  {input 1086 {imem_rsp_i[9]}}
   {input 1087 {mtime_i[60]}}
   {input 1088 {dmem_rsp_i[36] dmem_rsp_i[37] mtime_i[24]}}
   {input 1089 {dmem_rsp_i[44] dmem_rsp_i[45] dmem_rsp_i[46] dmem_rsp_i[47] dmem_rsp_i[48]
       dmem_rsp_i[49] dmem_rsp_i[50] mtime_i[57]}}
-  {input 1091 {dtcm_raw_rdata_i[47] mtime_i[56]}}
+  {input 1090 {mtime_i[56]}}
+  {input 1091 {dtcm_raw_rdata_i[47]}}
   {input 1093 {dtcm_raw_rdata_i[23] mtime_i[17] mtime_i[58]}}
-  {input 1094 {mtime_i[6]}}
-  {input 1095 {mtime_i[28]}}
+  {input 1094 {mtime_i[6] mtime_i[28]}}
   {input 1097 {mtime_i[38]}}
   {input 1098 {imem_rsp_i[32] mtime_i[50]}}
   {input 1099 {dtcm_raw_rdata_i[55]}}
   {input 1101 {dbg_trig_i[262]}}
   {input 1103 {dbg_trig_i[110] dbg_trig_i[252]}}
   {input 1104 {dbg_trig_i[104] imem_rsp_i[50]}}
-  {input 1105 {dbg_trig_i[111] dbg_trig_i[190] dbg_trig_i[202] dtcm_raw_rdata_i[39] mtime_i[4]}}
+  {input 1105 {dbg_trig_i[111] dbg_trig_i[190] dbg_trig_i[202] dtcm_raw_rdata_i[39] mtime_i[4]
+      mtime_i[25]}}
   {input 1106 {dbg_trig_i[196] dbg_trig_i[200] dbg_trig_i[247]}}
   {input 1107 {dbg_trig_i[123] dbg_trig_i[189] dbg_trig_i[193] dbg_trig_i[198]
-      dtcm_raw_rdata_i[63] mtime_i[25]}}
+      dtcm_raw_rdata_i[63]}}
   {input 1108 {dbg_trig_i[124] dbg_trig_i[191] dtcm_raw_rdata_i[31] imem_rsp_i[41]
       imem_rsp_i[57]}}
   {input 1109 {dbg_trig_i[118] dbg_trig_i[125] dbg_trig_i[133] dbg_trig_i[176] dbg_trig_i[181]
@@ -622,48 +625,47 @@ dict set idscp_budgets idscp_cc_core {
   {output 1502 {dtcm_req_o[68]}}
   {output 1505 {dtcm_req_o[70]}}
   {output 1506 {dtcm_req_o[89]}}
-  {output 1508 {dtcm_req_o[92]}}
+  {output 1508 {dtcm_req_o[92] imem_req_valid_o}}
   {output 1509 {dtcm_req_o[69] dtcm_req_o[71] dtcm_req_o[72] dtcm_req_o[90] dtcm_req_o[91]}}
   {output 1519 {dtcm_req_o[86]}}
   {output 1522 {dtcm_req_o[73]}}
-  {output 1529 {imem_req_valid_o}}
   {output 1530 {dtcm_req_o[87]}}
   {output 1531 {dtcm_req_o[75] dtcm_req_o[80]}}
   {output 1539 {dtcm_req_o[88]}}
   {output 1569 {dtcm_req_o[85]}}
-  {output 1642 {dmem_req_valid_o}}
-  {output 1690 {itcm_req_valid_o}}
-  {output 1694 {itcm_req_o[100]}}
-  {output 1713 {itcm_req_o[105]}}
-  {output 1720 {itcm_req_o[108]}}
-  {output 1722 {itcm_req_o[99]}}
-  {output 1725 {dtcm_req_o[94]}}
-  {output 1729 {itcm_req_o[101]}}
-  {output 1737 {itcm_req_o[111]}}
-  {output 1741 {itcm_req_o[96]}}
-  {output 1742 {itcm_req_o[103]}}
-  {output 1747 {itcm_req_o[107]}}
-  {output 1756 {itcm_req_o[104]}}
-  {output 1757 {itcm_req_o[98]}}
-  {output 1759 {itcm_req_o[95]}}
-  {output 1760 {itcm_req_o[112]}}
-  {output 1764 {dtcm_req_valid_o}}
-  {output 1773 {dtcm_req_o[103]}}
-  {output 1782 {dtcm_req_o[100]}}
-  {output 1783 {dtcm_req_o[109]}}
-  {output 1784 {dtcm_req_o[97]}}
-  {output 1785 {dtcm_req_o[98] dtcm_req_o[105] dtcm_req_o[106] dtcm_req_o[107] dtcm_req_o[108]
-      dtcm_req_o[110] dtcm_req_o[112]}}
-  {output 1786 {dtcm_req_o[95] itcm_req_o[102]}}
-  {output 1798 {dtcm_req_o[101]}}
-  {output 1799 {dtcm_req_o[102] dtcm_req_o[113] itcm_req_o[113]}}
-  {output 1800 {dtcm_req_o[96] dtcm_req_o[99] dtcm_req_o[104]}}
-  {output 1801 {dtcm_req_o[111]}}
-  {output 1806 {itcm_req_o[106] itcm_req_o[110]}}
-  {output 1833 {itcm_req_o[109]}}
-  {output 1835 {dtcm_req_o[114]}}
-  {output 1869 {itcm_req_o[97]}}
-  {output 1873 {itcm_req_o[114]}}
+  {output 1623 {dmem_req_valid_o}}
+  {output 1688 {itcm_req_valid_o}}
+  {output 1702 {itcm_req_o[100]}}
+  {output 1721 {itcm_req_o[105]}}
+  {output 1723 {dtcm_req_o[94]}}
+  {output 1728 {itcm_req_o[108]}}
+  {output 1730 {itcm_req_o[99]}}
+  {output 1736 {itcm_req_o[101]}}
+  {output 1745 {itcm_req_o[111]}}
+  {output 1748 {itcm_req_o[96]}}
+  {output 1750 {itcm_req_o[103]}}
+  {output 1755 {itcm_req_o[107]}}
+  {output 1764 {dtcm_req_valid_o itcm_req_o[104]}}
+  {output 1765 {itcm_req_o[98]}}
+  {output 1766 {itcm_req_o[95]}}
+  {output 1768 {itcm_req_o[112]}}
+  {output 1770 {dtcm_req_o[103]}}
+  {output 1780 {dtcm_req_o[100]}}
+  {output 1781 {dtcm_req_o[97] dtcm_req_o[109]}}
+  {output 1782 {dtcm_req_o[98] dtcm_req_o[105] dtcm_req_o[106] dtcm_req_o[107] dtcm_req_o[110]
+      dtcm_req_o[112]}}
+  {output 1783 {dtcm_req_o[95] dtcm_req_o[108]}}
+  {output 1794 {itcm_req_o[102]}}
+  {output 1795 {dtcm_req_o[101]}}
+  {output 1796 {dtcm_req_o[113]}}
+  {output 1797 {dtcm_req_o[96] dtcm_req_o[99] dtcm_req_o[102] dtcm_req_o[104]}}
+  {output 1798 {dtcm_req_o[111]}}
+  {output 1807 {itcm_req_o[113]}}
+  {output 1814 {itcm_req_o[106] itcm_req_o[110]}}
+  {output 1832 {dtcm_req_o[114]}}
+  {output 1841 {itcm_req_o[109]}}
+  {output 1877 {itcm_req_o[97]}}
+  {output 1881 {itcm_req_o[114]}}
 }
 dict set idscp_budgets idscp_cmp_fetch {
   {input 0 {bist_req_i[0] bist_req_i[1] bist_req_i[2] bist_req_i[3] bist_req_i[4] bist_req_i[5]
@@ -801,14 +803,14 @@ dict set idscp_budgets idscp_cmp_fetch {
   {input 390 {seg_attr_i[121]}}
   {input 391 {seg_attr_i[19]}}
   {input 398 {seg_attr_i[87]}}
-  {input 496 {epoch_i[3]}}
-  {input 505 {epoch_i[1]}}
-  {input 508 {epoch_i[2]}}
+  {input 493 {epoch_i[3]}}
+  {input 507 {epoch_i[1]}}
+  {input 510 {epoch_i[2]}}
   {input 515 {epoch_i[0]}}
   {input 650 {fetch_en_i[1]}}
   {input 656 {fetch_en_i[0]}}
-  {input 733 {fence_i_invalidate_i}}
-  {input 785 {ic_invalidate_i}}
+  {input 744 {fence_i_invalidate_i}}
+  {input 796 {ic_invalidate_i}}
   {input 836 {inj_tag_i[15]}}
   {input 850 {inj_data_i[15]}}
   {input 861 {redirect_w_i[32]}}
@@ -972,10 +974,10 @@ dict set idscp_budgets idscp_cmp_fetch {
       mem_rsp_i[55] mem_rsp_i[56] mem_rsp_i[57] mem_rsp_i[58] mem_rsp_i[59] mem_rsp_i[60]
       mem_rsp_i[61] mem_rsp_i[62] mem_rsp_i[63] mem_rsp_i[64] mem_rsp_i[65] mem_rsp_i[66]
       mem_rsp_i[67]}}
-  {input 1792 {insn_pop_i[1]}}
-  {input 1851 {insn_pop_i[0]}}
+  {input 1789 {insn_pop_i[1]}}
+  {input 1848 {insn_pop_i[0]}}
   {input 2040 {tcm_req_ready_i}}
-  {input 2070 {mem_req_ready_i}}
+  {input 2044 {mem_req_ready_i}}
   {output 0 {bist_rsp_o[0] bist_rsp_o[1] bist_rsp_o[2] bist_rsp_o[3] bist_rsp_o[4]
       bist_rsp_o[5] bist_rsp_o[6] bist_rsp_o[7] bist_rsp_o[8] bist_rsp_o[9] bist_rsp_o[10]
       bist_rsp_o[11] bist_rsp_o[12] bist_rsp_o[13] bist_rsp_o[14] bist_rsp_o[15] bist_rsp_o[16]
@@ -1028,6 +1030,7 @@ dict set idscp_budgets idscp_cmp_fetch {
   {output 856 {tcm_req_o[91] tcm_req_o[92]}}
   {output 859 {tcm_req_o[88] tcm_req_o[90] tcm_req_o[93]}}
   {output 860 {tcm_req_o[89]}}
+  {output 1018 {ic_invalidate_busy_o}}
   {output 1026 {insn_o[148] insn_o[149] insn_o[150] insn_o[151] insn_o[152] insn_o[153]
       insn_o[154] insn_o[155]}}
   {output 1028 {insn_o[158] insn_o[159] insn_o[160] insn_o[161] insn_o[162] insn_o[163]
@@ -1041,7 +1044,6 @@ dict set idscp_budgets idscp_cmp_fetch {
       insn_o[38] insn_o[39] insn_o[40] insn_o[41] insn_o[42] insn_o[43] insn_o[44] insn_o[45]
       insn_o[46] insn_o[47] insn_o[48] insn_o[49] insn_o[50] insn_o[51] insn_o[52] insn_o[53]
       insn_o[54] insn_o[55] insn_o[56] insn_o[57] insn_o[58] insn_o[59] insn_o[60]}}
-  {output 1038 {ic_invalidate_busy_o}}
   {output 1039 {insn_o[147]}}
   {output 1045 {insn_o[20]}}
   {output 1050 {insn_o[156] insn_o[157]}}
@@ -1167,22 +1169,22 @@ dict set idscp_budgets idscp_cmp_fetch {
   {output 1640 {insn_o[137]}}
   {output 1641 {insn_o[134] insn_o[141]}}
   {output 1642 {insn_o[132]}}
+  {output 1649 {mem_req_o[110]}}
   {output 1652 {insn_o[76]}}
-  {output 1659 {mem_req_o[110]}}
+  {output 1659 {mem_req_o[111]}}
   {output 1660 {insn_o[204]}}
   {output 1663 {insn_o[78]}}
-  {output 1667 {insn_o[77]}}
-  {output 1668 {mem_req_o[111]}}
-  {output 1677 {mem_req_o[109]}}
+  {output 1667 {insn_o[77] mem_req_o[109]}}
   {output 1680 {insn_o[205]}}
+  {output 1685 {mem_req_o[108]}}
   {output 1693 {insn_o[203]}}
-  {output 1695 {mem_req_o[108]}}
-  {output 1762 {mem_req_o[112]}}
-  {output 1776 {mem_req_o[114] mem_req_o[115]}}
-  {output 1786 {mem_req_o[118]}}
-  {output 1787 {mem_req_o[117]}}
-  {output 1800 {mem_req_valid_o}}
-  {output 1822 {mem_req_o[116]}}
+  {output 1738 {mem_req_o[112]}}
+  {output 1753 {mem_req_o[115]}}
+  {output 1754 {mem_req_o[114]}}
+  {output 1764 {mem_req_o[118]}}
+  {output 1765 {mem_req_o[117]}}
+  {output 1776 {mem_req_valid_o}}
+  {output 1800 {mem_req_o[116]}}
 }
 dict set idscp_budgets idscp_cp_top {
   {input 0 {bist_req_i[0] bist_req_i[1] bist_req_i[2] bist_req_i[3] bist_req_i[4] bist_req_i[5]
@@ -1272,182 +1274,188 @@ dict set idscp_budgets idscp_cp_top {
       rcv_inj_i[42] rcv_inj_i[43] rcv_inj_i[44] rcv_inj_i[45] rcv_inj_i[46] rcv_inj_i[47]
       rcv_inj_i[48] rcv_inj_i[49] rcv_inj_i[50] rcv_inj_i[51] rcv_inj_i[52] rcv_inj_i[53]
       rcv_inj_i[54] rcv_inj_i[55] rcv_inj_i[56] rcv_inj_i[57] rcv_inj_i[58] rcv_inj_i[59]
-      rcv_inj_i[60] rcv_inj_i[61] rcv_inj_i[62] rcv_inj_i[63] rcv_ld_i[0] rcv_ld_i[1]
-      rcv_ld_i[2] rcv_ld_i[3] rcv_ld_i[4] rcv_ld_i[5] rcv_ld_i[6] rcv_ld_i[7] rcv_ld_i[8]
-      rcv_ld_i[9] rcv_ld_i[10] rcv_ld_i[11] rcv_ld_i[12] rcv_ld_i[13] rcv_ld_i[14] rcv_ld_i[15]
-      rcv_ld_i[16] rcv_ld_i[17] rcv_ld_i[18] rcv_ld_i[19] rcv_ld_i[20] rcv_ld_i[21]
-      rcv_ld_i[22] rcv_ld_i[23] rcv_ld_i[24] rcv_ld_i[25] rcv_ld_i[26] rcv_ld_i[27]
-      rcv_ld_i[28] rcv_ld_i[29] rcv_ld_i[30] rcv_ld_i[31] rcv_ld_i[32] rcv_ld_i[33]
-      rcv_ld_i[34] rcv_ld_i[35] rcv_ld_i[36] rcv_ld_i[37] rcv_ld_i[38] rcv_ld_i[39]
-      rcv_rel_ready_i rcv_st_i[0] rcv_st_i[1] rcv_st_i[2] rcv_st_i[3] rcv_st_i[4] rcv_st_i[5]
-      rcv_st_i[6] rcv_st_i[7] rcv_st_i[8] rcv_st_i[9] rcv_st_i[10] rcv_st_i[11] rcv_st_i[12]
-      rcv_st_i[13] rcv_st_i[14] rcv_st_i[15] rcv_st_i[16] rcv_st_i[17] rcv_st_i[18]
-      rcv_st_i[19] rcv_st_i[20] rcv_st_i[21] rcv_st_i[22] rcv_st_i[23] rcv_st_i[24]
-      rcv_st_i[25] rcv_st_i[26] rcv_st_i[27] rcv_st_i[28] rcv_st_i[29] rcv_st_i[30]
-      rcv_st_i[31] rcv_st_i[32] rcv_st_i[33] rcv_st_i[34] rcv_st_i[35] rcv_st_i[36]
-      rcv_st_i[37] rcv_st_i[38] rcv_st_i[39] rcv_st_i[40] rcv_st_i[41] rcv_st_i[42]
-      rcv_st_i[43] rcv_st_i[44] rcv_st_i[45] rcv_st_i[46] rcv_st_i[47] rcv_st_i[48]
-      rcv_st_i[49] rcv_st_i[50] rcv_st_i[51] rcv_st_i[52] rcv_st_i[53] rcv_st_i[54]
-      rcv_st_i[55] rcv_st_i[56] rcv_st_i[57] rcv_st_i[58] rcv_st_i[59] rcv_st_i[60]
-      rcv_st_i[61] rcv_st_i[62] rcv_st_i[63] rcv_st_i[64] rcv_st_i[65] rcv_st_i[66]
-      rcv_st_i[67] rcv_st_i[68] rcv_st_i[69] rcv_st_i[70] rcv_st_i[71] rcv_st_i[72]
-      rcv_st_i[73] rcv_st_i[74] rcv_st_valid_i reg_req_i[0] reg_req_i[1] reg_req_i[2]
-      reg_req_i[3] reg_req_i[4] reg_req_i[5] reg_req_i[6] reg_req_i[7] reg_req_i[8]
-      reg_req_i[9] reg_req_i[10] reg_req_i[11] reg_req_i[12] reg_req_i[13] reg_req_i[14]
-      reg_req_i[15] reg_req_i[16] reg_req_i[17] reg_req_i[18] reg_req_i[19] reg_req_i[20]
-      reg_req_i[21] reg_req_i[22] reg_req_i[23] reg_req_i[24] reg_req_i[25] reg_req_i[26]
-      reg_req_i[27] reg_req_i[28] reg_req_i[29] reg_req_i[30] reg_req_i[31] reg_req_i[32]
-      reg_req_i[33] reg_req_i[34] reg_req_i[35] reg_req_i[36] reg_req_i[37] reg_req_i[38]
-      reg_req_i[39] reg_req_i[40] reg_req_i[41] reg_req_i[42] reg_req_i[43] reg_req_i[44]
-      reg_req_i[45] reg_req_i[46] reg_req_i[47] reg_req_i[48] reg_req_i[49] reg_req_i[50]
-      reg_req_i[51] reg_req_i[52] reg_req_i[53] reg_req_i[54] reg_req_i[55] reg_req_i[56]
-      reg_req_i[57] reg_req_i[58] reg_req_i[59] reg_req_i[60] reg_req_i[61] reg_req_i[62]
-      reg_req_i[63] reg_req_i[64] reg_req_i[65] reg_req_i[66] reg_req_i[67] reg_req_i[68]
-      reg_req_i[69] reg_req_i[70] reg_req_i[71] reg_req_i[72] reg_req_i[73] reg_req_valid_i}}
+      rcv_inj_i[60] rcv_inj_i[61] rcv_inj_i[62] rcv_inj_i[63] rcv_inj_i[64] rcv_inj_i[65]
+      rcv_inj_i[66] rcv_inj_i[67] rcv_inj_i[68] rcv_inj_i[69] rcv_inj_i[70] rcv_inj_i[71]
+      rcv_inj_i[72] rcv_inj_i[73] rcv_inj_i[74] rcv_inj_i[75] rcv_inj_i[76] rcv_inj_i[77]
+      rcv_inj_i[78] rcv_inj_i[79] rcv_inj_i[80] rcv_inj_i[81] rcv_inj_i[82] rcv_inj_i[83]
+      rcv_inj_i[84] rcv_inj_i[85] rcv_inj_i[86] rcv_inj_i[87] rcv_inj_i[88] rcv_inj_i[89]
+      rcv_inj_i[90] rcv_inj_i[91] rcv_inj_i[92] rcv_inj_i[93] rcv_inj_i[94] rcv_inj_i[95]
+      rcv_ld_i[0] rcv_ld_i[1] rcv_ld_i[2] rcv_ld_i[3] rcv_ld_i[4] rcv_ld_i[5] rcv_ld_i[6]
+      rcv_ld_i[7] rcv_ld_i[8] rcv_ld_i[9] rcv_ld_i[10] rcv_ld_i[11] rcv_ld_i[12] rcv_ld_i[13]
+      rcv_ld_i[14] rcv_ld_i[15] rcv_ld_i[16] rcv_ld_i[17] rcv_ld_i[18] rcv_ld_i[19]
+      rcv_ld_i[20] rcv_ld_i[21] rcv_ld_i[22] rcv_ld_i[23] rcv_ld_i[24] rcv_ld_i[25]
+      rcv_ld_i[26] rcv_ld_i[27] rcv_ld_i[28] rcv_ld_i[29] rcv_ld_i[30] rcv_ld_i[31]
+      rcv_ld_i[32] rcv_ld_i[33] rcv_ld_i[34] rcv_ld_i[35] rcv_ld_i[36] rcv_ld_i[37]
+      rcv_ld_i[38] rcv_ld_i[39] rcv_rel_ready_i rcv_st_i[0] rcv_st_i[1] rcv_st_i[2] rcv_st_i[3]
+      rcv_st_i[4] rcv_st_i[5] rcv_st_i[6] rcv_st_i[7] rcv_st_i[8] rcv_st_i[9] rcv_st_i[10]
+      rcv_st_i[11] rcv_st_i[12] rcv_st_i[13] rcv_st_i[14] rcv_st_i[15] rcv_st_i[16]
+      rcv_st_i[17] rcv_st_i[18] rcv_st_i[19] rcv_st_i[20] rcv_st_i[21] rcv_st_i[22]
+      rcv_st_i[23] rcv_st_i[24] rcv_st_i[25] rcv_st_i[26] rcv_st_i[27] rcv_st_i[28]
+      rcv_st_i[29] rcv_st_i[30] rcv_st_i[31] rcv_st_i[32] rcv_st_i[33] rcv_st_i[34]
+      rcv_st_i[35] rcv_st_i[36] rcv_st_i[37] rcv_st_i[38] rcv_st_i[39] rcv_st_i[40]
+      rcv_st_i[41] rcv_st_i[42] rcv_st_i[43] rcv_st_i[44] rcv_st_i[45] rcv_st_i[46]
+      rcv_st_i[47] rcv_st_i[48] rcv_st_i[49] rcv_st_i[50] rcv_st_i[51] rcv_st_i[52]
+      rcv_st_i[53] rcv_st_i[54] rcv_st_i[55] rcv_st_i[56] rcv_st_i[57] rcv_st_i[58]
+      rcv_st_i[59] rcv_st_i[60] rcv_st_i[61] rcv_st_i[62] rcv_st_i[63] rcv_st_i[64]
+      rcv_st_i[65] rcv_st_i[66] rcv_st_i[67] rcv_st_i[68] rcv_st_i[69] rcv_st_i[70]
+      rcv_st_i[71] rcv_st_i[72] rcv_st_i[73] rcv_st_i[74] rcv_st_valid_i reg_req_i[0]
+      reg_req_i[1] reg_req_i[2] reg_req_i[3] reg_req_i[4] reg_req_i[5] reg_req_i[6]
+      reg_req_i[7] reg_req_i[8] reg_req_i[9] reg_req_i[10] reg_req_i[11] reg_req_i[12]
+      reg_req_i[13] reg_req_i[14] reg_req_i[15] reg_req_i[16] reg_req_i[17] reg_req_i[18]
+      reg_req_i[19] reg_req_i[20] reg_req_i[21] reg_req_i[22] reg_req_i[23] reg_req_i[24]
+      reg_req_i[25] reg_req_i[26] reg_req_i[27] reg_req_i[28] reg_req_i[29] reg_req_i[30]
+      reg_req_i[31] reg_req_i[32] reg_req_i[33] reg_req_i[34] reg_req_i[35] reg_req_i[36]
+      reg_req_i[37] reg_req_i[38] reg_req_i[39] reg_req_i[40] reg_req_i[41] reg_req_i[42]
+      reg_req_i[43] reg_req_i[44] reg_req_i[45] reg_req_i[46] reg_req_i[47] reg_req_i[48]
+      reg_req_i[49] reg_req_i[50] reg_req_i[51] reg_req_i[52] reg_req_i[53] reg_req_i[54]
+      reg_req_i[55] reg_req_i[56] reg_req_i[57] reg_req_i[58] reg_req_i[59] reg_req_i[60]
+      reg_req_i[61] reg_req_i[62] reg_req_i[63] reg_req_i[64] reg_req_i[65] reg_req_i[66]
+      reg_req_i[67] reg_req_i[68] reg_req_i[69] reg_req_i[70] reg_req_i[71] reg_req_i[72]
+      reg_req_i[73] reg_req_valid_i}}
   {input 344 {rc_ctrl_i[75]}}
   {input 347 {rc_ctrl_i[37]}}
   {input 409 {rc_ctrl_i[74]}}
   {input 430 {rc_ctrl_i[36]}}
-  {input 474 {dbg_trig_i[249]}}
-  {input 480 {dbg_trig_i[550]}}
-  {input 482 {dbg_trig_i[258]}}
-  {input 484 {dbg_trig_i[248]}}
-  {input 485 {dbg_trig_i[541] dbg_trig_i[546]}}
-  {input 486 {dbg_trig_i[537]}}
-  {input 487 {dbg_trig_i[217] dbg_trig_i[266] dbg_trig_i[408] dbg_trig_i[545]}}
-  {input 488 {dbg_trig_i[393] dbg_trig_i[547]}}
-  {input 490 {dbg_trig_i[539]}}
-  {input 491 {dbg_trig_i[411]}}
-  {input 492 {dbg_trig_i[179] dbg_trig_i[188] dbg_trig_i[400]}}
-  {input 494 {dbg_trig_i[226]}}
-  {input 495 {dbg_trig_i[234]}}
-  {input 496 {dbg_trig_i[196] rc_ctrl_i[40]}}
-  {input 497 {dbg_trig_i[404] dbg_trig_i[480]}}
-  {input 498 {dbg_trig_i[341] dbg_trig_i[526]}}
-  {input 499 {dbg_trig_i[114] dbg_trig_i[178] dbg_trig_i[338] dbg_trig_i[392] dbg_trig_i[540]}}
-  {input 500 {dbg_trig_i[110] dbg_trig_i[216] dbg_trig_i[396] dbg_trig_i[413] dbg_trig_i[469]}}
-  {input 501 {dbg_trig_i[106] dbg_trig_i[164] dbg_trig_i[384] dbg_trig_i[391] dbg_trig_i[538]}}
-  {input 502 {dbg_trig_i[361] dbg_trig_i[376] dbg_trig_i[471] dbg_trig_i[476] dbg_trig_i[518]
-      dbg_trig_i[533] dbg_trig_i[553]}}
-  {input 503 {dbg_trig_i[108] dbg_trig_i[330] dbg_trig_i[410] dbg_trig_i[467] dbg_trig_i[542]}}
-  {input 504 {dbg_trig_i[107] dbg_trig_i[156] dbg_trig_i[323] dbg_trig_i[334] dbg_trig_i[401]
-      dbg_trig_i[475] dbg_trig_i[507]}}
-  {input 505 {dbg_trig_i[126] dbg_trig_i[147] dbg_trig_i[372] dbg_trig_i[403] dbg_trig_i[415]
-      dbg_trig_i[543] dbg_trig_i[548] rc_ctrl_i[2]}}
-  {input 506 {dbg_trig_i[44] dbg_trig_i[119] dbg_trig_i[123] dbg_trig_i[130] dbg_trig_i[132]
-      dbg_trig_i[314] dbg_trig_i[477] dbg_trig_i[531] dbg_trig_i[534] dbg_trig_i[551]}}
-  {input 507 {dbg_trig_i[105] dbg_trig_i[115] dbg_trig_i[368] dbg_trig_i[535] dbg_trig_i[552]}}
-  {input 508 {dbg_trig_i[109] dbg_trig_i[120] dbg_trig_i[247] dbg_trig_i[261] dbg_trig_i[263]
-      dbg_trig_i[326] dbg_trig_i[360] dbg_trig_i[554] rc_ctrl_i[39]}}
-  {input 509 {dbg_trig_i[104] dbg_trig_i[116] dbg_trig_i[133] dbg_trig_i[250] dbg_trig_i[343]
-      dbg_trig_i[379] dbg_trig_i[387] dbg_trig_i[394] dbg_trig_i[395] dbg_trig_i[448]
-      dbg_trig_i[509]}}
-  {input 510 {dbg_trig_i[111] dbg_trig_i[246] dbg_trig_i[505]}}
-  {input 511 {dbg_trig_i[122] dbg_trig_i[124] dbg_trig_i[244] dbg_trig_i[273] dbg_trig_i[291]
-      dbg_trig_i[306] dbg_trig_i[322] dbg_trig_i[364] dbg_trig_i[437] dbg_trig_i[456]
-      dbg_trig_i[536]}}
-  {input 512 {dbg_trig_i[125] dbg_trig_i[128] dbg_trig_i[134] dbg_trig_i[259] dbg_trig_i[333]
-      dbg_trig_i[345] dbg_trig_i[513]}}
-  {input 513 {dbg_trig_i[112] dbg_trig_i[127] dbg_trig_i[181] dbg_trig_i[245] dbg_trig_i[267]
-      dbg_trig_i[390] dbg_trig_i[398] dbg_trig_i[405] dbg_trig_i[409] dbg_trig_i[412]
-      dbg_trig_i[514]}}
-  {input 514 {dbg_trig_i[45] dbg_trig_i[65] dbg_trig_i[117] dbg_trig_i[135] dbg_trig_i[271]
-      dbg_trig_i[302] dbg_trig_i[321] dbg_trig_i[340] dbg_trig_i[515] dbg_trig_i[532]}}
-  {input 515 {dbg_trig_i[36] dbg_trig_i[113] dbg_trig_i[177] dbg_trig_i[191] dbg_trig_i[193]
-      dbg_trig_i[251] dbg_trig_i[254] dbg_trig_i[255] dbg_trig_i[268] dbg_trig_i[298]
-      dbg_trig_i[320] dbg_trig_i[331] dbg_trig_i[352] dbg_trig_i[369] dbg_trig_i[385]
-      dbg_trig_i[414] dbg_trig_i[544] rc_ctrl_i[1]}}
-  {input 516 {dbg_trig_i[129] dbg_trig_i[182] dbg_trig_i[252] dbg_trig_i[381] dbg_trig_i[406]
-      dbg_trig_i[439] dbg_trig_i[525] dbg_trig_i[549]}}
-  {input 517 {dbg_trig_i[35] dbg_trig_i[41] dbg_trig_i[56] dbg_trig_i[121] dbg_trig_i[183]
-      dbg_trig_i[256] dbg_trig_i[264] dbg_trig_i[317] dbg_trig_i[359] dbg_trig_i[377]
-      dbg_trig_i[378] dbg_trig_i[397] dbg_trig_i[402] dbg_trig_i[407] dbg_trig_i[435]
-      dbg_trig_i[470] dbg_trig_i[524] dbg_trig_i[528] dbg_trig_i[529] dbg_trig_i[555]}}
-  {input 518 {dbg_trig_i[46] dbg_trig_i[49] dbg_trig_i[53] dbg_trig_i[118] dbg_trig_i[131]
-      dbg_trig_i[146] dbg_trig_i[174] dbg_trig_i[184] dbg_trig_i[185] dbg_trig_i[203]
-      dbg_trig_i[253] dbg_trig_i[309] dbg_trig_i[324] dbg_trig_i[325] dbg_trig_i[468]
-      dbg_trig_i[530]}}
-  {input 519 {dbg_trig_i[34] dbg_trig_i[37] dbg_trig_i[42] dbg_trig_i[43] dbg_trig_i[260]
-      dbg_trig_i[262] dbg_trig_i[270] dbg_trig_i[274] dbg_trig_i[290] dbg_trig_i[339]
-      dbg_trig_i[355] dbg_trig_i[443] dbg_trig_i[494]}}
-  {input 520 {dbg_trig_i[73] dbg_trig_i[175] dbg_trig_i[176] dbg_trig_i[186] dbg_trig_i[189]
-      dbg_trig_i[197] dbg_trig_i[265] dbg_trig_i[279] dbg_trig_i[335] dbg_trig_i[383]
-      dbg_trig_i[444] dbg_trig_i[459] dbg_trig_i[466] dbg_trig_i[483] dbg_trig_i[527]}}
-  {input 521 {dbg_trig_i[60] dbg_trig_i[62] dbg_trig_i[63] dbg_trig_i[103] dbg_trig_i[180]
-      dbg_trig_i[201] dbg_trig_i[294] dbg_trig_i[371] dbg_trig_i[445] dbg_trig_i[464]
-      dbg_trig_i[472] dbg_trig_i[508]}}
-  {input 522 {dbg_trig_i[40] dbg_trig_i[72] dbg_trig_i[78] dbg_trig_i[98] dbg_trig_i[100]
-      dbg_trig_i[198] dbg_trig_i[315] dbg_trig_i[363] dbg_trig_i[386] dbg_trig_i[399]
-      dbg_trig_i[474] dbg_trig_i[481]}}
-  {input 523 {dbg_trig_i[50] dbg_trig_i[257] dbg_trig_i[272] dbg_trig_i[282] dbg_trig_i[344]
-      dbg_trig_i[366] dbg_trig_i[388] dbg_trig_i[458] dbg_trig_i[473] dbg_trig_i[478]}}
-  {input 524 {dbg_trig_i[47] dbg_trig_i[54] dbg_trig_i[59] dbg_trig_i[64] dbg_trig_i[82]
-      dbg_trig_i[229] dbg_trig_i[269] dbg_trig_i[275] dbg_trig_i[299] dbg_trig_i[328]
-      dbg_trig_i[342] dbg_trig_i[358] dbg_trig_i[374] dbg_trig_i[460] dbg_trig_i[479]
-      dbg_trig_i[482] dbg_trig_i[506] dbg_trig_i[510] dbg_trig_i[521]}}
-  {input 525 {dbg_trig_i[83] dbg_trig_i[84] dbg_trig_i[94] dbg_trig_i[194] dbg_trig_i[212]
-      dbg_trig_i[214] dbg_trig_i[308] dbg_trig_i[311] dbg_trig_i[424] dbg_trig_i[465]
-      dbg_trig_i[484] dbg_trig_i[485] dbg_trig_i[501]}}
-  {input 526 {dbg_trig_i[52] dbg_trig_i[55] dbg_trig_i[76] dbg_trig_i[77] dbg_trig_i[79]
-      dbg_trig_i[97] dbg_trig_i[101] dbg_trig_i[190] dbg_trig_i[192] dbg_trig_i[204]
-      dbg_trig_i[231] dbg_trig_i[307] dbg_trig_i[318] dbg_trig_i[389] dbg_trig_i[454]
-      dbg_trig_i[463] dbg_trig_i[504]}}
-  {input 527 {dbg_trig_i[38] dbg_trig_i[74] dbg_trig_i[87] dbg_trig_i[195] dbg_trig_i[205]
-      dbg_trig_i[218] dbg_trig_i[289] dbg_trig_i[336] dbg_trig_i[362] dbg_trig_i[365]
-      dbg_trig_i[370] dbg_trig_i[380]}}
-  {input 528 {dbg_trig_i[12] dbg_trig_i[57] dbg_trig_i[58] dbg_trig_i[80] dbg_trig_i[88]
-      dbg_trig_i[90] dbg_trig_i[91] dbg_trig_i[92] dbg_trig_i[187] dbg_trig_i[215]
-      dbg_trig_i[241] dbg_trig_i[327] dbg_trig_i[332] dbg_trig_i[337] dbg_trig_i[375]
-      dbg_trig_i[438] dbg_trig_i[457]}}
-  {input 529 {dbg_trig_i[3] dbg_trig_i[93] dbg_trig_i[200] dbg_trig_i[288] dbg_trig_i[301]
-      dbg_trig_i[319] dbg_trig_i[373] dbg_trig_i[461] dbg_trig_i[462] dbg_trig_i[497]
-      dbg_trig_i[500] dbg_trig_i[516] dbg_trig_i[520]}}
-  {input 530 {dbg_trig_i[13] dbg_trig_i[14] dbg_trig_i[159] dbg_trig_i[199] dbg_trig_i[209]
-      dbg_trig_i[223] dbg_trig_i[236] dbg_trig_i[329] dbg_trig_i[436] dbg_trig_i[455]
-      dbg_trig_i[495] dbg_trig_i[502] dbg_trig_i[517]}}
-  {input 531 {dbg_trig_i[9] dbg_trig_i[39] dbg_trig_i[213] dbg_trig_i[219] dbg_trig_i[235]
-      dbg_trig_i[238] dbg_trig_i[240] dbg_trig_i[243] dbg_trig_i[440] dbg_trig_i[451]
-      dbg_trig_i[492] dbg_trig_i[499] dbg_trig_i[512] dbg_trig_i[522] lsu_cpl_i[38]}}
-  {input 532 {dbg_trig_i[10] dbg_trig_i[28] dbg_trig_i[30] dbg_trig_i[33] dbg_trig_i[51]
-      dbg_trig_i[85] dbg_trig_i[89] dbg_trig_i[95] dbg_trig_i[96] dbg_trig_i[161]
-      dbg_trig_i[221] dbg_trig_i[239] dbg_trig_i[293] dbg_trig_i[304] dbg_trig_i[316]
-      dbg_trig_i[353] dbg_trig_i[431] dbg_trig_i[511] dbg_trig_i[519]}}
-  {input 533 {dbg_trig_i[2] dbg_trig_i[61] dbg_trig_i[139] dbg_trig_i[171] dbg_trig_i[202]
-      dbg_trig_i[220] dbg_trig_i[224] dbg_trig_i[228] dbg_trig_i[296] dbg_trig_i[367]
-      dbg_trig_i[382] dbg_trig_i[434] dbg_trig_i[496] dbg_trig_i[503] dbg_trig_i[523]
-      rc_ctrl_i[73]}}
-  {input 534 {dbg_trig_i[24] dbg_trig_i[48] dbg_trig_i[86] dbg_trig_i[102] dbg_trig_i[144]
-      dbg_trig_i[145] dbg_trig_i[227] dbg_trig_i[356] dbg_trig_i[498]}}
-  {input 535 {dbg_trig_i[8] dbg_trig_i[27] dbg_trig_i[31] dbg_trig_i[75] dbg_trig_i[99]
-      dbg_trig_i[142] dbg_trig_i[149] dbg_trig_i[153] dbg_trig_i[222] dbg_trig_i[225]
-      dbg_trig_i[232] dbg_trig_i[233] dbg_trig_i[285]}}
-  {input 536 {dbg_trig_i[5] dbg_trig_i[81] dbg_trig_i[151] dbg_trig_i[230] dbg_trig_i[242]
-      dbg_trig_i[300] dbg_trig_i[310] dbg_trig_i[313] dbg_trig_i[354] dbg_trig_i[427]
-      dbg_trig_i[446]}}
-  {input 537 {dbg_trig_i[4] dbg_trig_i[15] dbg_trig_i[17] dbg_trig_i[18] dbg_trig_i[20]
-      dbg_trig_i[21] dbg_trig_i[22] dbg_trig_i[150] dbg_trig_i[154] dbg_trig_i[165]
-      dbg_trig_i[168] dbg_trig_i[169] dbg_trig_i[170] dbg_trig_i[292] dbg_trig_i[295]
-      dbg_trig_i[305] dbg_trig_i[426] dbg_trig_i[430] dbg_trig_i[450] dbg_trig_i[493]}}
-  {input 538 {dbg_trig_i[23] dbg_trig_i[155] dbg_trig_i[303] dbg_trig_i[428] dbg_trig_i[429]
-      dbg_trig_i[447]}}
-  {input 539 {dbg_trig_i[152] dbg_trig_i[158] dbg_trig_i[166] dbg_trig_i[283] dbg_trig_i[357]
-      dbg_trig_i[441] dbg_trig_i[442] dbg_trig_i[452] dbg_trig_i[559]}}
-  {input 540 {dbg_trig_i[11] dbg_trig_i[143] dbg_trig_i[148] dbg_trig_i[162] dbg_trig_i[237]
-      dbg_trig_i[432] dbg_trig_i[449]}}
-  {input 541 {dbg_trig_i[160] dbg_trig_i[163] dbg_trig_i[173] dbg_trig_i[433]}}
-  {input 542 {dbg_trig_i[19] dbg_trig_i[25] dbg_trig_i[26] dbg_trig_i[286] dbg_trig_i[312]
-      rc_ctrl_i[35]}}
-  {input 543 {dbg_trig_i[69] dbg_trig_i[157] dbg_trig_i[297] dbg_trig_i[422] lsu_rsp_valid_i}}
-  {input 544 {dbg_trig_i[6] dbg_trig_i[7] dbg_trig_i[16] dbg_trig_i[29] dbg_trig_i[32]
-      dbg_trig_i[419] dbg_trig_i[453]}}
-  {input 545 {dbg_trig_i[172] dbg_trig_i[284]}}
-  {input 546 {dbg_trig_i[167] dbg_trig_i[423] dbg_trig_i[425]}}
-  {input 548 {dbg_trig_i[287] dbg_trig_i[489]}}
-  {input 552 {dbg_trig_i[349]}}
-  {input 593 {lsu_cpl_valid_i}}
+  {input 447 {dbg_trig_i[406]}}
+  {input 450 {dbg_trig_i[398]}}
+  {input 453 {dbg_trig_i[546]}}
+  {input 455 {dbg_trig_i[388]}}
+  {input 456 {dbg_trig_i[318] dbg_trig_i[336] dbg_trig_i[543]}}
+  {input 458 {dbg_trig_i[547] dbg_trig_i[552]}}
+  {input 459 {dbg_trig_i[108] dbg_trig_i[328]}}
+  {input 461 {dbg_trig_i[531]}}
+  {input 462 {dbg_trig_i[534] dbg_trig_i[537]}}
+  {input 463 {dbg_trig_i[540] dbg_trig_i[541] dbg_trig_i[542] dbg_trig_i[545] dbg_trig_i[551]
+      dbg_trig_i[553] dbg_trig_i[555]}}
+  {input 464 {dbg_trig_i[109] dbg_trig_i[538] dbg_trig_i[548]}}
+  {input 465 {dbg_trig_i[374] dbg_trig_i[528] dbg_trig_i[533] dbg_trig_i[535]}}
+  {input 466 {dbg_trig_i[104] dbg_trig_i[125] dbg_trig_i[249] dbg_trig_i[532] dbg_trig_i[550]}}
+  {input 467 {dbg_trig_i[366]}}
+  {input 468 {dbg_trig_i[407] dbg_trig_i[415] dbg_trig_i[476] dbg_trig_i[525]}}
+  {input 469 {dbg_trig_i[118] dbg_trig_i[133] dbg_trig_i[458]}}
+  {input 470 {dbg_trig_i[121] dbg_trig_i[128] dbg_trig_i[319] dbg_trig_i[389] dbg_trig_i[539]
+      dbg_trig_i[554]}}
+  {input 471 {dbg_trig_i[394] dbg_trig_i[412] dbg_trig_i[473] dbg_trig_i[485] dbg_trig_i[544]
+      dbg_trig_i[549]}}
+  {input 472 {dbg_trig_i[110] dbg_trig_i[274] dbg_trig_i[356] dbg_trig_i[482]}}
+  {input 473 {dbg_trig_i[34] dbg_trig_i[183] dbg_trig_i[256] dbg_trig_i[304] dbg_trig_i[397]
+      dbg_trig_i[402] dbg_trig_i[411] dbg_trig_i[477] dbg_trig_i[536]}}
+  {input 474 {dbg_trig_i[107] dbg_trig_i[245] dbg_trig_i[253] dbg_trig_i[258] dbg_trig_i[273]
+      dbg_trig_i[392] dbg_trig_i[400] dbg_trig_i[526]}}
+  {input 475 {dbg_trig_i[105] dbg_trig_i[106] dbg_trig_i[111] dbg_trig_i[120] dbg_trig_i[129]
+      dbg_trig_i[244] dbg_trig_i[246] dbg_trig_i[248] dbg_trig_i[250] dbg_trig_i[265]
+      dbg_trig_i[269] dbg_trig_i[385] dbg_trig_i[401] dbg_trig_i[530]}}
+  {input 476 {dbg_trig_i[186] dbg_trig_i[337] dbg_trig_i[345] dbg_trig_i[391] dbg_trig_i[395]
+      dbg_trig_i[399] dbg_trig_i[403] dbg_trig_i[405] dbg_trig_i[408] dbg_trig_i[413]
+      dbg_trig_i[464]}}
+  {input 477 {dbg_trig_i[122] dbg_trig_i[132] dbg_trig_i[134] dbg_trig_i[296] dbg_trig_i[393]
+      dbg_trig_i[410] dbg_trig_i[467] dbg_trig_i[469] dbg_trig_i[481] dbg_trig_i[514]
+      dbg_trig_i[524]}}
+  {input 478 {dbg_trig_i[55] dbg_trig_i[112] dbg_trig_i[115] dbg_trig_i[117] dbg_trig_i[123]
+      dbg_trig_i[126] dbg_trig_i[127] dbg_trig_i[130] dbg_trig_i[131] dbg_trig_i[460]
+      dbg_trig_i[468] dbg_trig_i[470] dbg_trig_i[471] dbg_trig_i[472] dbg_trig_i[474]
+      dbg_trig_i[475] dbg_trig_i[479] dbg_trig_i[483] dbg_trig_i[527]}}
+  {input 479 {dbg_trig_i[41] dbg_trig_i[65] dbg_trig_i[114] dbg_trig_i[119] dbg_trig_i[204]
+      dbg_trig_i[342] dbg_trig_i[386] dbg_trig_i[396] dbg_trig_i[404] dbg_trig_i[462]
+      dbg_trig_i[466] dbg_trig_i[478] dbg_trig_i[529]}}
+  {input 480 {dbg_trig_i[38] dbg_trig_i[59] dbg_trig_i[116] dbg_trig_i[124] dbg_trig_i[135]
+      dbg_trig_i[247] dbg_trig_i[260] dbg_trig_i[270] dbg_trig_i[275] dbg_trig_i[286]
+      dbg_trig_i[324] dbg_trig_i[332] dbg_trig_i[455] dbg_trig_i[465] dbg_trig_i[511]}}
+  {input 481 {dbg_trig_i[63] dbg_trig_i[179] dbg_trig_i[182] dbg_trig_i[188] dbg_trig_i[199]
+      dbg_trig_i[203] dbg_trig_i[252] dbg_trig_i[320] dbg_trig_i[327] dbg_trig_i[329]
+      dbg_trig_i[341] dbg_trig_i[390] dbg_trig_i[409] dbg_trig_i[414] dbg_trig_i[461]
+      dbg_trig_i[480] dbg_trig_i[496]}}
+  {input 482 {dbg_trig_i[35] dbg_trig_i[48] dbg_trig_i[51] dbg_trig_i[58] dbg_trig_i[72]
+      dbg_trig_i[76] dbg_trig_i[113] dbg_trig_i[174] dbg_trig_i[175] dbg_trig_i[176]
+      dbg_trig_i[181] dbg_trig_i[195] dbg_trig_i[255] dbg_trig_i[257] dbg_trig_i[259]
+      dbg_trig_i[264] dbg_trig_i[266] dbg_trig_i[272] dbg_trig_i[315] dbg_trig_i[330]
+      dbg_trig_i[387] dbg_trig_i[515]}}
+  {input 483 {dbg_trig_i[205] dbg_trig_i[217] dbg_trig_i[251] dbg_trig_i[254] dbg_trig_i[262]
+      dbg_trig_i[267] dbg_trig_i[271] dbg_trig_i[322] dbg_trig_i[459] dbg_trig_i[520]}}
+  {input 484 {dbg_trig_i[42] dbg_trig_i[77] dbg_trig_i[268] dbg_trig_i[326] dbg_trig_i[331]
+      dbg_trig_i[333] dbg_trig_i[334] dbg_trig_i[335] dbg_trig_i[339] dbg_trig_i[343]
+      dbg_trig_i[456] dbg_trig_i[502] dbg_trig_i[523]}}
+  {input 485 {dbg_trig_i[39] dbg_trig_i[45] dbg_trig_i[185] dbg_trig_i[187] dbg_trig_i[325]
+      dbg_trig_i[338] dbg_trig_i[340] dbg_trig_i[375] dbg_trig_i[383] dbg_trig_i[384]
+      dbg_trig_i[457] dbg_trig_i[484] dbg_trig_i[499] dbg_trig_i[505]}}
+  {input 486 {dbg_trig_i[46] dbg_trig_i[47] dbg_trig_i[184] dbg_trig_i[316] dbg_trig_i[357]
+      dbg_trig_i[454] dbg_trig_i[463] dbg_trig_i[500] dbg_trig_i[507] dbg_trig_i[513]}}
+  {input 487 {dbg_trig_i[43] dbg_trig_i[44] dbg_trig_i[50] dbg_trig_i[180] dbg_trig_i[190]
+      dbg_trig_i[200] dbg_trig_i[263] dbg_trig_i[362] dbg_trig_i[444] dbg_trig_i[493]
+      dbg_trig_i[509] dbg_trig_i[510] dbg_trig_i[517] dbg_trig_i[519]}}
+  {input 488 {dbg_trig_i[37] dbg_trig_i[64] dbg_trig_i[177] dbg_trig_i[224] dbg_trig_i[380]
+      dbg_trig_i[426] dbg_trig_i[495] dbg_trig_i[504] dbg_trig_i[506] dbg_trig_i[516]
+      dbg_trig_i[521]}}
+  {input 489 {dbg_trig_i[36] dbg_trig_i[52] dbg_trig_i[62] dbg_trig_i[93] dbg_trig_i[97]
+      dbg_trig_i[189] dbg_trig_i[196] dbg_trig_i[202] dbg_trig_i[261] dbg_trig_i[314]
+      dbg_trig_i[321] dbg_trig_i[323] dbg_trig_i[344] dbg_trig_i[365] dbg_trig_i[441]
+      dbg_trig_i[501] dbg_trig_i[503] dbg_trig_i[512]}}
+  {input 490 {dbg_trig_i[53] dbg_trig_i[56] dbg_trig_i[57] dbg_trig_i[60] dbg_trig_i[61]
+      dbg_trig_i[86] dbg_trig_i[96] dbg_trig_i[103] dbg_trig_i[178] dbg_trig_i[192]
+      dbg_trig_i[194] dbg_trig_i[197] dbg_trig_i[201] dbg_trig_i[212] dbg_trig_i[226]
+      dbg_trig_i[243] dbg_trig_i[317] dbg_trig_i[360] dbg_trig_i[367] dbg_trig_i[370]
+      dbg_trig_i[379] dbg_trig_i[508] dbg_trig_i[518]}}
+  {input 491 {dbg_trig_i[49] dbg_trig_i[54] dbg_trig_i[73] dbg_trig_i[89] dbg_trig_i[101]
+      dbg_trig_i[198] dbg_trig_i[213] dbg_trig_i[216] dbg_trig_i[221] dbg_trig_i[237]
+      dbg_trig_i[241] dbg_trig_i[242] dbg_trig_i[445]}}
+  {input 492 {dbg_trig_i[2] dbg_trig_i[78] dbg_trig_i[214] dbg_trig_i[218] dbg_trig_i[233]
+      dbg_trig_i[359] dbg_trig_i[369] dbg_trig_i[450]}}
+  {input 493 {dbg_trig_i[154] dbg_trig_i[353] dbg_trig_i[355] dbg_trig_i[361] dbg_trig_i[364]
+      dbg_trig_i[371] dbg_trig_i[372] dbg_trig_i[373] dbg_trig_i[377] dbg_trig_i[381]
+      dbg_trig_i[492] rc_ctrl_i[40]}}
+  {input 494 {dbg_trig_i[193] dbg_trig_i[305] dbg_trig_i[363] dbg_trig_i[368] dbg_trig_i[376]
+      dbg_trig_i[378] dbg_trig_i[432] dbg_trig_i[453] dbg_trig_i[494] dbg_trig_i[498]
+      dbg_trig_i[522]}}
+  {input 495 {dbg_trig_i[151] dbg_trig_i[287] dbg_trig_i[354] dbg_trig_i[429] dbg_trig_i[435]}}
+  {input 496 {dbg_trig_i[94] dbg_trig_i[167] dbg_trig_i[191] dbg_trig_i[238] dbg_trig_i[279]
+      dbg_trig_i[358] dbg_trig_i[382] dbg_trig_i[437] dbg_trig_i[439] dbg_trig_i[443]
+      dbg_trig_i[449] dbg_trig_i[497]}}
+  {input 497 {dbg_trig_i[40] dbg_trig_i[74] dbg_trig_i[80] dbg_trig_i[139] dbg_trig_i[163]
+      dbg_trig_i[171] dbg_trig_i[292] dbg_trig_i[310] dbg_trig_i[430] dbg_trig_i[436]
+      dbg_trig_i[440] dbg_trig_i[447] dbg_trig_i[451]}}
+  {input 498 {dbg_trig_i[23] dbg_trig_i[92] dbg_trig_i[434] dbg_trig_i[442] dbg_trig_i[446]}}
+  {input 499 {dbg_trig_i[27] dbg_trig_i[79] dbg_trig_i[82] dbg_trig_i[83] dbg_trig_i[87]
+      dbg_trig_i[88] dbg_trig_i[90] dbg_trig_i[91] dbg_trig_i[98] dbg_trig_i[100]
+      dbg_trig_i[102] dbg_trig_i[172] dbg_trig_i[219] dbg_trig_i[220] dbg_trig_i[223]
+      dbg_trig_i[227] dbg_trig_i[228] dbg_trig_i[234] dbg_trig_i[240] dbg_trig_i[295]
+      dbg_trig_i[300] dbg_trig_i[309] dbg_trig_i[423] dbg_trig_i[428] dbg_trig_i[433]
+      dbg_trig_i[438] dbg_trig_i[448]}}
+  {input 500 {dbg_trig_i[6] dbg_trig_i[16] dbg_trig_i[84] dbg_trig_i[85] dbg_trig_i[95]
+      dbg_trig_i[99] dbg_trig_i[143] dbg_trig_i[156] dbg_trig_i[173] dbg_trig_i[222]
+      dbg_trig_i[225] dbg_trig_i[230] dbg_trig_i[232] dbg_trig_i[235] dbg_trig_i[239]
+      dbg_trig_i[290] dbg_trig_i[297] dbg_trig_i[352] dbg_trig_i[431]}}
+  {input 501 {dbg_trig_i[3] dbg_trig_i[10] dbg_trig_i[19] dbg_trig_i[26] dbg_trig_i[31]
+      dbg_trig_i[33] dbg_trig_i[142] dbg_trig_i[144] dbg_trig_i[147] dbg_trig_i[215]
+      dbg_trig_i[236] dbg_trig_i[283] dbg_trig_i[288] dbg_trig_i[299]}}
+  {input 502 {dbg_trig_i[7] dbg_trig_i[150] dbg_trig_i[168] dbg_trig_i[289] dbg_trig_i[301]
+      dbg_trig_i[302] dbg_trig_i[303] dbg_trig_i[307] dbg_trig_i[311] dbg_trig_i[313]
+      dbg_trig_i[427]}}
+  {input 503 {dbg_trig_i[153] dbg_trig_i[155] dbg_trig_i[291] dbg_trig_i[294] dbg_trig_i[298]
+      dbg_trig_i[308] dbg_trig_i[424] dbg_trig_i[452]}}
+  {input 504 {dbg_trig_i[9] dbg_trig_i[12] dbg_trig_i[13] dbg_trig_i[15] dbg_trig_i[81]
+      dbg_trig_i[149] dbg_trig_i[152] dbg_trig_i[231] dbg_trig_i[293] dbg_trig_i[306]
+      dbg_trig_i[419] dbg_trig_i[425]}}
+  {input 505 {dbg_trig_i[8] dbg_trig_i[14] dbg_trig_i[24] dbg_trig_i[148] dbg_trig_i[158]
+      dbg_trig_i[164] dbg_trig_i[170] dbg_trig_i[229] dbg_trig_i[284] dbg_trig_i[312]
+      dbg_trig_i[422] dbg_trig_i[559]}}
+  {input 506 {dbg_trig_i[69] dbg_trig_i[75] dbg_trig_i[145] dbg_trig_i[160] dbg_trig_i[162]
+      dbg_trig_i[165] dbg_trig_i[169] dbg_trig_i[209]}}
+  {input 507 {dbg_trig_i[4] dbg_trig_i[5] rc_ctrl_i[2]}}
+  {input 508 {dbg_trig_i[21] dbg_trig_i[22] dbg_trig_i[30] dbg_trig_i[32] dbg_trig_i[157]
+      dbg_trig_i[282] dbg_trig_i[285]}}
+  {input 509 {dbg_trig_i[11] dbg_trig_i[17] dbg_trig_i[18] dbg_trig_i[20] dbg_trig_i[25]
+      dbg_trig_i[28] dbg_trig_i[29]}}
+  {input 510 {dbg_trig_i[146] dbg_trig_i[161] dbg_trig_i[166] rc_ctrl_i[39]}}
+  {input 511 {dbg_trig_i[159] dbg_trig_i[349]}}
+  {input 515 {rc_ctrl_i[1]}}
+  {input 517 {dbg_trig_i[489]}}
+  {input 531 {lsu_cpl_i[38] rc_ctrl_i[73]}}
+  {input 540 {lsu_rsp_valid_i}}
+  {input 544 {rc_ctrl_i[35]}}
+  {input 593 {lsu_rsp_next_i}}
   {input 594 {dbg_req_i[49]}}
+  {input 597 {lsu_cpl_valid_i}}
   {input 609 {dbg_req_i[99]}}
-  {input 658 {lsu_rsp_next_i}}
   {input 807 {insn_i[203]}}
   {input 820 {insn_i[205]}}
   {input 833 {insn_i[77]}}
@@ -1475,24 +1483,19 @@ dict set idscp_budgets idscp_cp_top {
   {input 899 {insn_i[140]}}
   {input 901 {insn_i[11]}}
   {input 904 {insn_i[191]}}
-  {input 905 {dbg_trig_i[137] insn_i[73] insn_i[202]}}
+  {input 905 {insn_i[73] insn_i[202]}}
   {input 906 {insn_i[67]}}
   {input 907 {insn_i[195] insn_i[196] insn_valid_i[1]}}
   {input 909 {insn_i[193]}}
   {input 910 {insn_i[74]}}
-  {input 912 {dbg_trig_i[138] dbg_trig_i[557]}}
   {input 913 {insn_i[66]}}
-  {input 915 {dbg_trig_i[558]}}
-  {input 916 {dbg_trig_i[67]}}
   {input 919 {insn_i[63] insn_i[189]}}
   {input 920 {insn_i[75]}}
-  {input 923 {dbg_trig_i[68]}}
-  {input 924 {dbg_trig_i[487]}}
   {input 925 {insn_i[0]}}
-  {input 927 {dbg_trig_i[488] insn_i[62]}}
+  {input 927 {insn_i[62]}}
   {input 929 {insn_i[3]}}
-  {input 932 {insn_i[69]}}
-  {input 933 {insn_i[68] lsu_req_ready_i}}
+  {input 932 {insn_i[69] lsu_req_ready_i}}
+  {input 933 {insn_i[68]}}
   {input 934 {insn_i[71]}}
   {input 936 {insn_i[1] insn_i[72]}}
   {input 938 {insn_i[2]}}
@@ -1500,18 +1503,24 @@ dict set idscp_budgets idscp_cp_top {
   {input 941 {insn_i[4]}}
   {input 943 {insn_i[129]}}
   {input 952 {insn_i[128]}}
-  {input 953 {dbg_trig_i[277] insn_i[131]}}
-  {input 956 {dbg_trig_i[278]}}
+  {input 953 {insn_i[131]}}
+  {input 955 {dbg_trig_i[137]}}
+  {input 958 {dbg_trig_i[138]}}
   {input 959 {fe_idle_i[1]}}
   {input 961 {fe_idle_i[0]}}
-  {input 963 {dbg_trig_i[207]}}
-  {input 964 {dbg_trig_i[417]}}
-  {input 967 {dbg_trig_i[208]}}
-  {input 968 {dbg_trig_i[418]}}
-  {input 973 {dbg_trig_i[347]}}
-  {input 977 {dbg_trig_i[348]}}
+  {input 965 {dbg_trig_i[417]}}
+  {input 966 {dbg_trig_i[67] dbg_trig_i[277]}}
+  {input 967 {dbg_trig_i[418]}}
+  {input 969 {dbg_trig_i[68] dbg_trig_i[278]}}
+  {input 972 {dbg_trig_i[557]}}
+  {input 974 {dbg_trig_i[347]}}
+  {input 976 {dbg_trig_i[348] dbg_trig_i[558]}}
+  {input 977 {dbg_trig_i[207]}}
+  {input 980 {dbg_trig_i[208]}}
+  {input 986 {dbg_trig_i[487]}}
+  {input 989 {dbg_trig_i[488]}}
   {input 1026 {insn_i[208]}}
-  {input 1029 {mtime_i[61]}}
+  {input 1028 {mtime_i[61]}}
   {input 1030 {mtime_i[33]}}
   {input 1033 {insn_i[207] mtime_i[62]}}
   {input 1034 {insn_i[206]}}
@@ -1519,48 +1528,48 @@ dict set idscp_budgets idscp_cp_top {
   {input 1041 {insn_i[80] mtime_i[34]}}
   {input 1042 {insn_i[79]}}
   {input 1044 {mtime_i[1]}}
-  {input 1046 {insn_i[211] mtime_i[39]}}
-  {input 1048 {mtime_i[29]}}
+  {input 1046 {insn_i[211]}}
+  {input 1047 {mtime_i[29]}}
+  {input 1048 {mtime_i[39]}}
   {input 1049 {insn_i[213]}}
   {input 1050 {mtime_i[63]}}
-  {input 1052 {insn_i[84] insn_i[214]}}
-  {input 1053 {mtime_i[7] mtime_i[54]}}
-  {input 1054 {mtime_i[5]}}
-  {input 1056 {mtime_i[53]}}
-  {input 1057 {mtime_i[2] mtime_i[35] mtime_i[44]}}
+  {input 1052 {insn_i[84] insn_i[214] mtime_i[54]}}
+  {input 1055 {mtime_i[5] mtime_i[7] mtime_i[53]}}
+  {input 1056 {mtime_i[35]}}
+  {input 1057 {mtime_i[2] mtime_i[44]}}
   {input 1058 {insn_i[212]}}
-  {input 1060 {insn_i[210] mtime_i[9] mtime_i[22] mtime_i[59]}}
+  {input 1059 {mtime_i[22] mtime_i[59]}}
+  {input 1060 {insn_i[210] mtime_i[9]}}
   {input 1061 {mtime_i[21]}}
   {input 1062 {mtime_i[0] mtime_i[14]}}
-  {input 1064 {insn_i[86]}}
-  {input 1065 {mtime_i[12] mtime_i[15] mtime_i[31]}}
-  {input 1066 {insn_i[83] mtime_i[13] mtime_i[27]}}
-  {input 1067 {mtime_i[3] mtime_i[41] mtime_i[46]}}
+  {input 1064 {insn_i[86] mtime_i[15] mtime_i[31]}}
+  {input 1065 {mtime_i[3] mtime_i[12] mtime_i[13] mtime_i[27]}}
+  {input 1066 {insn_i[83]}}
+  {input 1067 {mtime_i[41] mtime_i[46]}}
   {input 1068 {mtime_i[47]}}
   {input 1070 {mtime_i[16]}}
   {input 1071 {mtime_i[30] mtime_i[32]}}
-  {input 1073 {insn_i[85] mtime_i[42]}}
+  {input 1072 {mtime_i[42]}}
+  {input 1073 {insn_i[85]}}
   {input 1074 {insn_i[81]}}
-  {input 1075 {mtime_i[36] mtime_i[37] mtime_i[48]}}
-  {input 1076 {insn_i[87]}}
+  {input 1075 {mtime_i[37] mtime_i[48]}}
+  {input 1076 {insn_i[87] mtime_i[36]}}
   {input 1077 {mtime_i[23]}}
   {input 1078 {mtime_i[55]}}
   {input 1079 {mtime_i[8]}}
   {input 1080 {mtime_i[18]}}
   {input 1081 {mtime_i[26] mtime_i[40] mtime_i[43] mtime_i[52]}}
-  {input 1084 {mtime_i[19] mtime_i[20] mtime_i[45]}}
-  {input 1086 {mtime_i[10]}}
+  {input 1083 {mtime_i[19] mtime_i[20] mtime_i[45]}}
+  {input 1084 {mtime_i[10]}}
   {input 1087 {mtime_i[60]}}
   {input 1088 {mtime_i[24]}}
   {input 1089 {insn_i[82] mtime_i[57]}}
-  {input 1091 {mtime_i[56]}}
+  {input 1090 {mtime_i[56]}}
   {input 1093 {mtime_i[17] mtime_i[58]}}
-  {input 1094 {mtime_i[6]}}
-  {input 1095 {mtime_i[28]}}
+  {input 1094 {mtime_i[6] mtime_i[28]}}
   {input 1097 {mtime_i[38]}}
   {input 1098 {mtime_i[50]}}
-  {input 1105 {mtime_i[4]}}
-  {input 1107 {mtime_i[25]}}
+  {input 1105 {mtime_i[4] mtime_i[25]}}
   {input 1109 {mtime_i[51]}}
   {input 1111 {mtime_i[11]}}
   {input 1112 {mtime_i[49]}}
@@ -1575,39 +1584,38 @@ dict set idscp_budgets idscp_cp_top {
   {input 1163 {rf_inj_i[22]}}
   {input 1164 {rf_inj_i[17] rf_inj_i[29]}}
   {input 1165 {rf_inj_i[4]}}
-  {input 1169 {lsu_rsp_i[38] rf_inj_i[0] rf_inj_i[7] rf_inj_i[8]}}
+  {input 1169 {rf_inj_i[0] rf_inj_i[7] rf_inj_i[8]}}
   {input 1170 {rf_inj_i[2]}}
   {input 1171 {rf_inj_i[11] rf_inj_i[27]}}
   {input 1174 {rf_inj_i[6] rf_inj_i[23] rf_inj_i[24]}}
   {input 1175 {rf_inj_i[3]}}
-  {input 1180 {rf_inj_i[5]}}
+  {input 1176 {dbg_trig_i[276]}}
+  {input 1180 {dbg_trig_i[556] rf_inj_i[5]}}
   {input 1181 {insn_i[93]}}
   {input 1182 {insn_i[94] rf_inj_i[25] rf_inj_i[26]}}
   {input 1183 {rf_inj_i[9]}}
   {input 1184 {insn_i[221] rf_inj_i[10]}}
-  {input 1185 {insn_i[88] insn_i[220]}}
+  {input 1185 {dbg_trig_i[136] insn_i[88] insn_i[220]}}
   {input 1186 {rf_inj_i[20]}}
   {input 1187 {insn_i[90] rf_inj_i[14]}}
   {input 1191 {insn_i[89]}}
   {input 1192 {insn_i[217]}}
+  {input 1193 {dbg_trig_i[486]}}
+  {input 1194 {dbg_trig_i[206]}}
   {input 1196 {insn_i[219]}}
   {input 1199 {lsu_cpl_i[39]}}
-  {input 1200 {insn_i[92]}}
+  {input 1200 {dbg_trig_i[416] insn_i[92]}}
   {input 1201 {lsu_cpl_i[40]}}
   {input 1202 {insn_i[215]}}
-  {input 1203 {dbg_req_i[48] dbg_req_i[98]}}
-  {input 1204 {dbg_trig_i[136]}}
-  {input 1207 {lsu_rsp_i[37]}}
+  {input 1203 {dbg_req_i[48] dbg_req_i[98] lsu_rsp_i[38]}}
+  {input 1205 {dbg_trig_i[66]}}
+  {input 1207 {dbg_trig_i[346]}}
   {input 1208 {insn_i[216]}}
-  {input 1211 {dbg_trig_i[276]}}
-  {input 1212 {dbg_trig_i[556]}}
   {input 1214 {insn_i[91]}}
-  {input 1215 {dbg_trig_i[416] insn_i[218]}}
+  {input 1215 {insn_i[218]}}
   {input 1220 {lsu_cpl_i[37] rf_inj_i[31]}}
-  {input 1221 {dbg_trig_i[66]}}
-  {input 1223 {dbg_trig_i[346] rf_inj_i[15]}}
-  {input 1224 {dbg_req_i[46] dbg_req_i[96] dbg_trig_i[486]}}
-  {input 1228 {dbg_trig_i[206]}}
+  {input 1223 {rf_inj_i[15]}}
+  {input 1224 {dbg_req_i[46] dbg_req_i[96]}}
   {input 1236 {lsu_cpl_i[0] lsu_cpl_i[1] lsu_cpl_i[2] lsu_cpl_i[3] lsu_cpl_i[4] lsu_cpl_i[5]
       lsu_cpl_i[6] lsu_cpl_i[7] lsu_cpl_i[8] lsu_cpl_i[9] lsu_cpl_i[10] lsu_cpl_i[11]
       lsu_cpl_i[12] lsu_cpl_i[13] lsu_cpl_i[14] lsu_cpl_i[15] lsu_cpl_i[16] lsu_cpl_i[17]
@@ -1615,6 +1623,7 @@ dict set idscp_budgets idscp_cp_top {
       lsu_cpl_i[24] lsu_cpl_i[25] lsu_cpl_i[26] lsu_cpl_i[27] lsu_cpl_i[28] lsu_cpl_i[29]
       lsu_cpl_i[30] lsu_cpl_i[31]}}
   {input 1238 {lsu_cpl_i[32] lsu_cpl_i[33] lsu_cpl_i[34] lsu_cpl_i[35] lsu_cpl_i[36]}}
+  {input 1239 {lsu_rsp_i[37]}}
   {input 1248 {dbg_req_i[47]}}
   {input 1249 {dbg_req_i[97] rc_ctrl_i[45]}}
   {input 1250 {rc_ctrl_i[41] rc_ctrl_i[44]}}
@@ -1675,10 +1684,11 @@ dict set idscp_budgets idscp_cp_top {
   {input 1407 {insn_i[15] insn_i[142]}}
   {input 1410 {insn_i[61]}}
   {input 1413 {insn_i[188]}}
-  {input 1437 {lsu_idle_i[1]}}
+  {input 1426 {lsu_idle_i[0]}}
   {input 1444 {insn_i[29] insn_i[30]}}
   {input 1450 {insn_i[156] insn_i[157]}}
-  {input 1455 {insn_i[20] lsu_idle_i[0]}}
+  {input 1451 {lsu_idle_i[1]}}
+  {input 1455 {insn_i[20]}}
   {input 1461 {insn_i[147]}}
   {input 1466 {insn_i[31] insn_i[32] insn_i[33] insn_i[34] insn_i[35] insn_i[36] insn_i[37]
       insn_i[38] insn_i[39] insn_i[40] insn_i[41] insn_i[42] insn_i[43] insn_i[44] insn_i[45]
@@ -1693,30 +1703,30 @@ dict set idscp_budgets idscp_cp_top {
       insn_i[185] insn_i[186] insn_i[187]}}
   {input 1474 {insn_i[148] insn_i[149] insn_i[150] insn_i[151] insn_i[152] insn_i[153]
       insn_i[154] insn_i[155]}}
-  {input 1587 {lsu_rsp_i[6]}}
-  {input 1595 {lsu_rsp_i[8]}}
-  {input 1599 {lsu_rsp_i[5]}}
-  {input 1600 {lsu_rsp_i[11]}}
-  {input 1604 {lsu_rsp_i[12]}}
-  {input 1608 {lsu_rsp_i[7] lsu_rsp_i[9] lsu_rsp_i[10]}}
-  {input 1615 {lsu_rsp_i[20]}}
-  {input 1623 {lsu_rsp_i[29]}}
-  {input 1627 {lsu_rsp_i[30] lsu_rsp_i[31] lsu_rsp_i[35] lsu_rsp_i[36]}}
-  {input 1628 {lsu_rsp_i[32] lsu_rsp_i[33] lsu_rsp_i[34]}}
-  {input 1637 {lsu_rsp_i[17] lsu_rsp_i[18]}}
-  {input 1640 {lsu_rsp_i[15]}}
-  {input 1642 {lsu_rsp_i[25]}}
-  {input 1644 {lsu_rsp_i[14]}}
-  {input 1645 {lsu_rsp_i[13] lsu_rsp_i[16] lsu_rsp_i[28]}}
-  {input 1649 {lsu_rsp_i[19]}}
-  {input 1652 {lsu_rsp_i[21]}}
-  {input 1653 {lsu_rsp_i[22]}}
-  {input 1657 {lsu_rsp_i[23]}}
-  {input 1658 {lsu_rsp_i[24] lsu_rsp_i[26] lsu_rsp_i[27]}}
-  {input 1730 {lsu_rsp_i[2]}}
-  {input 1736 {lsu_rsp_i[1] lsu_rsp_i[4]}}
-  {input 1741 {lsu_rsp_i[0]}}
-  {input 1755 {lsu_rsp_i[3]}}
+  {input 1617 {lsu_rsp_i[20]}}
+  {input 1624 {lsu_rsp_i[7]}}
+  {input 1627 {lsu_rsp_i[11]}}
+  {input 1628 {lsu_rsp_i[8]}}
+  {input 1632 {lsu_rsp_i[5]}}
+  {input 1633 {lsu_rsp_i[6] lsu_rsp_i[9] lsu_rsp_i[10]}}
+  {input 1634 {lsu_rsp_i[12]}}
+  {input 1639 {lsu_rsp_i[36]}}
+  {input 1648 {lsu_rsp_i[35]}}
+  {input 1649 {lsu_rsp_i[29]}}
+  {input 1650 {lsu_rsp_i[32] lsu_rsp_i[33]}}
+  {input 1651 {lsu_rsp_i[30] lsu_rsp_i[31] lsu_rsp_i[34]}}
+  {input 1655 {lsu_rsp_i[13]}}
+  {input 1664 {lsu_rsp_i[21]}}
+  {input 1665 {lsu_rsp_i[14] lsu_rsp_i[22]}}
+  {input 1666 {lsu_rsp_i[15] lsu_rsp_i[16] lsu_rsp_i[18]}}
+  {input 1667 {lsu_rsp_i[19]}}
+  {input 1669 {lsu_rsp_i[25]}}
+  {input 1670 {lsu_rsp_i[17] lsu_rsp_i[23] lsu_rsp_i[24]}}
+  {input 1683 {lsu_rsp_i[28]}}
+  {input 1684 {lsu_rsp_i[26] lsu_rsp_i[27]}}
+  {input 1760 {lsu_rsp_i[3]}}
+  {input 1786 {lsu_rsp_i[1] lsu_rsp_i[4]}}
+  {input 1787 {lsu_rsp_i[0] lsu_rsp_i[2]}}
   {output 0 {bist_rsp_o[0] bist_rsp_o[1] bist_rsp_o[2] bist_rsp_o[3] bist_rsp_o[4]
       bist_rsp_o[5] bist_rsp_o[6] bist_rsp_o[7] bist_rsp_o[8] bist_rsp_o[9] bist_rsp_o[10]
       bist_rsp_o[11] bist_rsp_o[12] bist_rsp_o[13] bist_rsp_o[14] bist_rsp_o[15] bist_rsp_o[16]
@@ -1728,43 +1738,43 @@ dict set idscp_budgets idscp_cp_top {
       err_o[10] err_o[11] err_o[12] err_o[13] err_o[14] err_o[15] err_o[51] err_o[53] err_o[54]
       err_o[56] err_o[57] lsu_commit_o[1] lsu_commit_o[2] lsu_commit_o[3] rcv_busy_o[0]
       rcv_busy_o[1] rcv_hold_o[0] rcv_hold_o[1] rcv_inj_done_o[0] rcv_inj_done_o[1]
-      rcv_inj_done_o[2] rcv_inj_done_o[3] rcv_kill_o[0] rcv_kill_o[1] rcv_ld_overlap_o
-      rcv_rel_o[0] rcv_rel_o[1] rcv_rel_o[2] rcv_rel_o[3] rcv_rel_o[4] rcv_rel_o[5]
-      rcv_rel_o[6] rcv_rel_o[7] rcv_rel_o[8] rcv_rel_o[9] rcv_rel_o[10] rcv_rel_o[11]
-      rcv_rel_o[12] rcv_rel_o[13] rcv_rel_o[14] rcv_rel_o[15] rcv_rel_o[16] rcv_rel_o[17]
-      rcv_rel_o[18] rcv_rel_o[19] rcv_rel_o[20] rcv_rel_o[21] rcv_rel_o[22] rcv_rel_o[23]
-      rcv_rel_o[24] rcv_rel_o[25] rcv_rel_o[26] rcv_rel_o[27] rcv_rel_o[28] rcv_rel_o[29]
-      rcv_rel_o[30] rcv_rel_o[31] rcv_rel_o[32] rcv_rel_o[33] rcv_rel_o[34] rcv_rel_o[35]
-      rcv_rel_o[36] rcv_rel_o[37] rcv_rel_o[38] rcv_rel_o[39] rcv_rel_o[40] rcv_rel_o[41]
-      rcv_rel_o[42] rcv_rel_o[43] rcv_rel_o[44] rcv_rel_o[45] rcv_rel_o[46] rcv_rel_o[47]
-      rcv_rel_o[48] rcv_rel_o[49] rcv_rel_o[50] rcv_rel_o[51] rcv_rel_o[52] rcv_rel_o[53]
-      rcv_rel_o[54] rcv_rel_o[55] rcv_rel_o[56] rcv_rel_o[57] rcv_rel_o[58] rcv_rel_o[59]
-      rcv_rel_o[60] rcv_rel_o[61] rcv_rel_o[62] rcv_rel_o[63] rcv_rel_o[64] rcv_rel_o[65]
-      rcv_rel_o[66] rcv_rel_o[67] rcv_rel_o[68] rcv_rel_o[69] rcv_rel_o[70] rcv_rel_o[71]
-      rcv_rel_o[72] rcv_rel_o[73] rcv_rel_o[74] rcv_rel_valid_o redirect_w_o[0] redirect_x_o[0]
-      reg_req_ready_o reg_rsp_o[0] reg_rsp_o[1] reg_rsp_o[2] reg_rsp_o[3] reg_rsp_o[4]
-      reg_rsp_o[5] reg_rsp_o[6] reg_rsp_o[7] reg_rsp_o[8] reg_rsp_o[9] reg_rsp_o[10]
-      reg_rsp_o[11] reg_rsp_o[12] reg_rsp_o[13] reg_rsp_o[14] reg_rsp_o[15] reg_rsp_o[16]
-      reg_rsp_o[17] reg_rsp_o[18] reg_rsp_o[19] reg_rsp_o[20] reg_rsp_o[21] reg_rsp_o[22]
-      reg_rsp_o[23] reg_rsp_o[24] reg_rsp_o[25] reg_rsp_o[26] reg_rsp_o[27] reg_rsp_o[28]
-      reg_rsp_o[29] reg_rsp_o[30] reg_rsp_o[31] reg_rsp_o[32] reg_rsp_valid_o retire_o[0]
-      retire_o[1] retire_o[2] retire_o[3] retire_o[4] retire_o[5] retire_o[6] retire_o[7]
-      retire_o[8] retire_o[9] retire_o[10] retire_o[11] retire_o[12] retire_o[13] retire_o[14]
-      retire_o[15] retire_o[16] retire_o[17] retire_o[18] retire_o[19] retire_o[20]
-      retire_o[21] retire_o[22] retire_o[23] retire_o[24] retire_o[25] retire_o[26]
-      retire_o[27] retire_o[28] retire_o[29] retire_o[30] retire_o[31] retire_o[32]
-      retire_o[33] retire_o[34] retire_o[40] retire_o[41] retire_o[42] retire_o[43]
-      retire_o[44] retire_o[45] retire_o[46] retire_o[47] retire_o[48] retire_o[49]
-      retire_o[50] retire_o[51] retire_o[52] retire_o[53] retire_o[54] retire_o[55]
-      retire_o[56] retire_o[57] retire_o[58] retire_o[59] retire_o[60] retire_o[61]
-      retire_o[62] retire_o[63] retire_o[64] retire_o[65] rtm_pop_hold_o[0] rtm_pop_hold_o[1]
-      update_o[2] update_o[11] update_o[50]}}
-  {output 565 {rc_status_o[1]}}
-  {output 574 {rc_status_o[6]}}
-  {output 633 {lsu_flush_o[0]}}
-  {output 635 {lsu_flush_o[1]}}
-  {output 649 {insn_pop_o[0]}}
-  {output 708 {insn_pop_o[1]}}
+      rcv_inj_done_o[2] rcv_inj_done_o[3] rcv_inj_done_o[4] rcv_inj_done_o[5] rcv_kill_o[0]
+      rcv_kill_o[1] rcv_ld_overlap_o rcv_rel_o[0] rcv_rel_o[1] rcv_rel_o[2] rcv_rel_o[3]
+      rcv_rel_o[4] rcv_rel_o[5] rcv_rel_o[6] rcv_rel_o[7] rcv_rel_o[8] rcv_rel_o[9]
+      rcv_rel_o[10] rcv_rel_o[11] rcv_rel_o[12] rcv_rel_o[13] rcv_rel_o[14] rcv_rel_o[15]
+      rcv_rel_o[16] rcv_rel_o[17] rcv_rel_o[18] rcv_rel_o[19] rcv_rel_o[20] rcv_rel_o[21]
+      rcv_rel_o[22] rcv_rel_o[23] rcv_rel_o[24] rcv_rel_o[25] rcv_rel_o[26] rcv_rel_o[27]
+      rcv_rel_o[28] rcv_rel_o[29] rcv_rel_o[30] rcv_rel_o[31] rcv_rel_o[32] rcv_rel_o[33]
+      rcv_rel_o[34] rcv_rel_o[35] rcv_rel_o[36] rcv_rel_o[37] rcv_rel_o[38] rcv_rel_o[39]
+      rcv_rel_o[40] rcv_rel_o[41] rcv_rel_o[42] rcv_rel_o[43] rcv_rel_o[44] rcv_rel_o[45]
+      rcv_rel_o[46] rcv_rel_o[47] rcv_rel_o[48] rcv_rel_o[49] rcv_rel_o[50] rcv_rel_o[51]
+      rcv_rel_o[52] rcv_rel_o[53] rcv_rel_o[54] rcv_rel_o[55] rcv_rel_o[56] rcv_rel_o[57]
+      rcv_rel_o[58] rcv_rel_o[59] rcv_rel_o[60] rcv_rel_o[61] rcv_rel_o[62] rcv_rel_o[63]
+      rcv_rel_o[64] rcv_rel_o[65] rcv_rel_o[66] rcv_rel_o[67] rcv_rel_o[68] rcv_rel_o[69]
+      rcv_rel_o[70] rcv_rel_o[71] rcv_rel_o[72] rcv_rel_o[73] rcv_rel_o[74] rcv_rel_valid_o
+      redirect_w_o[0] redirect_x_o[0] reg_req_ready_o reg_rsp_o[0] reg_rsp_o[1] reg_rsp_o[2]
+      reg_rsp_o[3] reg_rsp_o[4] reg_rsp_o[5] reg_rsp_o[6] reg_rsp_o[7] reg_rsp_o[8]
+      reg_rsp_o[9] reg_rsp_o[10] reg_rsp_o[11] reg_rsp_o[12] reg_rsp_o[13] reg_rsp_o[14]
+      reg_rsp_o[15] reg_rsp_o[16] reg_rsp_o[17] reg_rsp_o[18] reg_rsp_o[19] reg_rsp_o[20]
+      reg_rsp_o[21] reg_rsp_o[22] reg_rsp_o[23] reg_rsp_o[24] reg_rsp_o[25] reg_rsp_o[26]
+      reg_rsp_o[27] reg_rsp_o[28] reg_rsp_o[29] reg_rsp_o[30] reg_rsp_o[31] reg_rsp_o[32]
+      reg_rsp_valid_o retire_o[0] retire_o[1] retire_o[2] retire_o[3] retire_o[4] retire_o[5]
+      retire_o[6] retire_o[7] retire_o[8] retire_o[9] retire_o[10] retire_o[11] retire_o[12]
+      retire_o[13] retire_o[14] retire_o[15] retire_o[16] retire_o[17] retire_o[18]
+      retire_o[19] retire_o[20] retire_o[21] retire_o[22] retire_o[23] retire_o[24]
+      retire_o[25] retire_o[26] retire_o[27] retire_o[28] retire_o[29] retire_o[30]
+      retire_o[31] retire_o[32] retire_o[33] retire_o[34] retire_o[40] retire_o[41]
+      retire_o[42] retire_o[43] retire_o[44] retire_o[45] retire_o[46] retire_o[47]
+      retire_o[48] retire_o[49] retire_o[50] retire_o[51] retire_o[52] retire_o[53]
+      retire_o[54] retire_o[55] retire_o[56] retire_o[57] retire_o[58] retire_o[59]
+      retire_o[60] retire_o[61] retire_o[62] retire_o[63] retire_o[64] retire_o[65]
+      rtm_pop_hold_o[0] rtm_pop_hold_o[1] update_o[2] update_o[11] update_o[50]}}
+  {output 567 {rc_status_o[6]}}
+  {output 586 {rc_status_o[1]}}
+  {output 609 {lsu_flush_o[0]}}
+  {output 611 {lsu_flush_o[1]}}
+  {output 652 {insn_pop_o[0]}}
+  {output 711 {insn_pop_o[1]}}
   {output 750 {retire_o[35] retire_o[36] retire_o[37] retire_o[38] retire_o[39] retire_o[66]
       retire_o[67] retire_o[68] retire_o[69] retire_o[70] retire_o[71] retire_o[72]
       retire_o[73] retire_o[74] retire_o[75] retire_o[76] retire_o[77] retire_o[78]
@@ -1796,64 +1806,63 @@ dict set idscp_budgets idscp_cp_top {
       retire_o[229] retire_o[230] retire_o[231] retire_o[232] retire_o[233] retire_o[234]
       retire_o[235] retire_o[236] retire_o[237] retire_o[238] retire_o[239] retire_o[240]
       retire_o[241] retire_o[242] retire_o[243]}}
-  {output 797 {lsu_req_o[53]}}
-  {output 802 {lsu_req_o[47]}}
-  {output 803 {lsu_req_o[55]}}
-  {output 805 {lsu_req_o[56]}}
-  {output 812 {lsu_req_o[51]}}
-  {output 818 {lsu_req_o[49]}}
-  {output 828 {lsu_req_o[52]}}
+  {output 809 {lsu_req_o[52]}}
+  {output 814 {lsu_req_o[53]}}
+  {output 825 {lsu_req_o[49]}}
+  {output 827 {lsu_req_o[56]}}
+  {output 830 {lsu_req_o[51]}}
+  {output 831 {lsu_req_o[55]}}
   {output 833 {rc_status_o[4] rc_status_o[9]}}
-  {output 838 {lsu_req_o[48]}}
-  {output 840 {lsu_req_o[46]}}
-  {output 841 {lsu_req_o[54]}}
-  {output 843 {lsu_req_o[50]}}
-  {output 869 {lsu_req_o[40]}}
-  {output 904 {lsu_req_slot_o}}
-  {output 919 {lsu_cpl_ready_o}}
-  {output 952 {lsu_req_o[39]}}
-  {output 955 {lsu_req_o[37]}}
-  {output 975 {lsu_req_o[45]}}
-  {output 984 {lsu_req_o[5] lsu_req_o[22]}}
-  {output 985 {lsu_req_o[4] lsu_req_o[7] lsu_req_o[24] lsu_req_o[25] lsu_req_o[27]}}
-  {output 988 {lsu_req_o[35]}}
-  {output 989 {lsu_req_o[10] lsu_req_o[20]}}
-  {output 990 {lsu_req_o[30]}}
-  {output 991 {lsu_req_o[44]}}
-  {output 992 {lsu_req_o[12] lsu_req_o[18] lsu_req_o[23] lsu_req_o[31]}}
-  {output 993 {lsu_req_o[14] lsu_req_o[21]}}
-  {output 996 {lsu_req_o[13] lsu_req_o[15] lsu_req_o[29]}}
-  {output 997 {lsu_req_o[6] lsu_req_o[26]}}
-  {output 1002 {lsu_req_o[8]}}
-  {output 1006 {lsu_req_o[43]}}
-  {output 1007 {lsu_req_o[28]}}
-  {output 1009 {lsu_req_o[32]}}
-  {output 1011 {lsu_req_o[11] lsu_req_o[19] lsu_req_o[34]}}
-  {output 1013 {lsu_req_o[9]}}
-  {output 1015 {lsu_req_o[33]}}
-  {output 1019 {lsu_req_o[36]}}
-  {output 1022 {lsu_req_o[42]}}
-  {output 1045 {lsu_req_o[16]}}
-  {output 1047 {lsu_req_o[17]}}
-  {output 1066 {lsu_req_o[41]}}
-  {output 1094 {lsu_req_valid_o}}
-  {output 1110 {lsu_req_o[38]}}
-  {output 1114 {lsu_req_o[65]}}
-  {output 1133 {lsu_req_o[64]}}
-  {output 1134 {lsu_req_o[62]}}
-  {output 1141 {lsu_req_o[58]}}
-  {output 1144 {lsu_req_o[66]}}
-  {output 1145 {lsu_req_o[57]}}
-  {output 1146 {lsu_req_o[61] lsu_req_o[70]}}
-  {output 1155 {lsu_req_o[67]}}
-  {output 1165 {lsu_req_o[63]}}
-  {output 1167 {lsu_req_o[59] lsu_req_o[69]}}
-  {output 1174 {lsu_req_o[60]}}
-  {output 1198 {rf_inj_done_o[0]}}
+  {output 839 {lsu_req_o[54]}}
+  {output 841 {lsu_req_o[48]}}
+  {output 844 {lsu_req_o[50]}}
+  {output 846 {lsu_req_o[47]}}
+  {output 880 {lsu_req_o[46]}}
+  {output 892 {lsu_req_o[40]}}
+  {output 909 {lsu_req_slot_o}}
+  {output 912 {lsu_req_o[39]}}
+  {output 913 {lsu_cpl_ready_o}}
+  {output 950 {lsu_req_o[45]}}
+  {output 960 {lsu_req_o[37]}}
+  {output 983 {lsu_req_o[44]}}
+  {output 991 {lsu_req_o[33] lsu_req_o[34]}}
+  {output 993 {lsu_req_o[32]}}
+  {output 994 {lsu_req_o[6] lsu_req_o[15]}}
+  {output 995 {lsu_req_o[11] lsu_req_o[35]}}
+  {output 996 {lsu_req_o[14] lsu_req_o[21]}}
+  {output 998 {lsu_req_o[12]}}
+  {output 1005 {lsu_req_o[36] lsu_req_o[43]}}
+  {output 1011 {lsu_req_o[4] lsu_req_o[22]}}
+  {output 1012 {lsu_req_o[7] lsu_req_o[24]}}
+  {output 1013 {lsu_req_o[16] lsu_req_o[19] lsu_req_o[20]}}
+  {output 1017 {lsu_req_o[18]}}
+  {output 1018 {lsu_req_o[8] lsu_req_o[9] lsu_req_o[23]}}
+  {output 1019 {lsu_req_o[17]}}
+  {output 1023 {lsu_req_o[13]}}
+  {output 1026 {lsu_req_o[42]}}
+  {output 1032 {lsu_req_o[27]}}
+  {output 1033 {lsu_req_o[10]}}
+  {output 1034 {lsu_req_o[25]}}
+  {output 1035 {lsu_req_o[26] lsu_req_o[28] lsu_req_o[29]}}
+  {output 1039 {lsu_req_o[30]}}
+  {output 1042 {lsu_req_o[31]}}
+  {output 1044 {lsu_req_o[5]}}
+  {output 1072 {lsu_req_o[41]}}
+  {output 1091 {lsu_req_valid_o}}
+  {output 1130 {lsu_req_o[38]}}
+  {output 1143 {lsu_req_o[67]}}
+  {output 1144 {lsu_req_o[65]}}
+  {output 1148 {lsu_req_o[66] lsu_req_o[69] lsu_req_o[70]}}
+  {output 1166 {lsu_req_o[57]}}
+  {output 1167 {lsu_req_o[64]}}
+  {output 1168 {lsu_req_o[63]}}
+  {output 1176 {lsu_req_o[61]}}
+  {output 1177 {lsu_req_o[59]}}
+  {output 1189 {lsu_req_o[58]}}
+  {output 1198 {lsu_req_o[62] rf_inj_done_o[0]}}
   {output 1200 {rf_inj_done_o[1]}}
-  {output 1208 {lsu_req_o[77]}}
-  {output 1209 {lsu_req_o[76]}}
-  {output 1211 {rc_status_o[0] rc_status_o[5]}}
+  {output 1210 {lsu_req_o[76] lsu_req_o[77]}}
+  {output 1211 {lsu_req_o[60] rc_status_o[0] rc_status_o[5]}}
   {output 1223 {err_o[16] err_o[17] err_o[18] err_o[19] err_o[20] err_o[21] err_o[22] err_o[23]
       err_o[24] err_o[25] err_o[26] err_o[27] err_o[28] err_o[29] err_o[30] err_o[31] err_o[32]
       err_o[33] err_o[34] err_o[35] err_o[36] err_o[37] err_o[38] err_o[39] err_o[40] err_o[41]
@@ -1941,7 +1950,6 @@ dict set idscp_budgets idscp_cp_top {
   {output 1346 {dbg_rsp_o[37]}}
   {output 1352 {dbg_rsp_o[38]}}
   {output 1356 {dbg_rsp_o[39]}}
-  {output 1396 {lsu_commit_o[0]}}
   {output 1403 {dbg_rsp_o[2]}}
   {output 1412 {dbg_rsp_o[1]}}
   {output 1413 {dbg_rsp_o[0]}}
@@ -1950,12 +1958,13 @@ dict set idscp_budgets idscp_cp_top {
   {output 1433 {update_o[85]}}
   {output 1439 {update_o[12]}}
   {output 1446 {update_o[84]}}
-  {output 1554 {lsu_commit_valid_o}}
-  {output 1555 {lsu_req_o[75]}}
-  {output 1560 {lsu_req_o[74]}}
-  {output 1566 {lsu_req_o[73]}}
-  {output 1597 {lsu_req_o[72]}}
-  {output 1599 {lsu_req_o[71]}}
+  {output 1447 {lsu_commit_o[0]}}
+  {output 1567 {lsu_req_o[75]}}
+  {output 1571 {lsu_commit_valid_o}}
+  {output 1577 {lsu_req_o[74]}}
+  {output 1581 {lsu_req_o[73]}}
+  {output 1611 {lsu_req_o[72]}}
+  {output 1617 {lsu_req_o[71]}}
   {output 1621 {redirect_x_o[33]}}
   {output 1625 {redirect_x_o[34]}}
   {output 1627 {redirect_x_o[35]}}
@@ -2141,228 +2150,235 @@ dict set idscp_budgets idscp_dc_top {
   {input 390 {seg_attr_i[121]}}
   {input 391 {seg_attr_i[19]}}
   {input 398 {seg_attr_i[87]}}
-  {input 474 {tcm_rsp_i[5] tcm_rsp_i[6]}}
-  {input 486 {fill_rsp_valid_i}}
-  {input 496 {epoch_i[3]}}
-  {input 505 {epoch_i[1]}}
-  {input 508 {epoch_i[2] fill_rsp_i[69]}}
+  {input 469 {fill_rsp_valid_i}}
+  {input 471 {tcm_rsp_i[6]}}
+  {input 473 {tcm_rsp_i[5]}}
+  {input 493 {epoch_i[3]}}
+  {input 496 {fill_rsp_i[69]}}
+  {input 507 {epoch_i[1]}}
+  {input 510 {epoch_i[2]}}
   {input 515 {epoch_i[0]}}
-  {input 549 {fill_rsp_i[1] fill_rsp_i[2]}}
-  {input 599 {tcm_rsp_i[62] tcm_rsp_i[70]}}
+  {input 539 {fill_rsp_i[1] fill_rsp_i[2]}}
+  {input 604 {tcm_rsp_i[62] tcm_rsp_i[70]}}
   {input 605 {tcm_rsp_i[22] tcm_rsp_i[54]}}
-  {input 610 {tcm_rsp_i[30] tcm_rsp_i[38]}}
-  {input 612 {tcm_rsp_i[14]}}
-  {input 614 {tcm_rsp_i[46]}}
-  {input 667 {tcm_rsp_i[56]}}
-  {input 668 {tcm_rsp_i[55]}}
-  {input 670 {tcm_rsp_i[57] tcm_rsp_i[58] tcm_rsp_i[59]}}
-  {input 671 {tcm_rsp_i[60] tcm_rsp_i[61]}}
-  {input 672 {tcm_rsp_i[63] tcm_rsp_i[64]}}
-  {input 674 {tcm_rsp_i[7] tcm_rsp_i[10]}}
-  {input 675 {tcm_rsp_i[8] tcm_rsp_i[9] tcm_rsp_i[11] tcm_rsp_i[12] tcm_rsp_i[13] tcm_rsp_i[15]
-      tcm_rsp_i[18] tcm_rsp_i[39] tcm_rsp_i[47] tcm_rsp_i[49] tcm_rsp_i[50] tcm_rsp_i[68]
-      tcm_rsp_i[69]}}
-  {input 676 {fill_rsp_i[19] tcm_rsp_i[16] tcm_rsp_i[17] tcm_rsp_i[19] tcm_rsp_i[20]
-      tcm_rsp_i[21] tcm_rsp_i[48] tcm_rsp_i[51] tcm_rsp_i[52] tcm_rsp_i[53] tcm_rsp_i[65]
-      tcm_rsp_i[66] tcm_rsp_i[67]}}
-  {input 677 {tcm_rsp_i[41] tcm_rsp_i[42] tcm_rsp_i[44]}}
-  {input 678 {tcm_rsp_i[40] tcm_rsp_i[43] tcm_rsp_i[45]}}
-  {input 679 {tcm_rsp_i[23] tcm_rsp_i[24]}}
-  {input 680 {tcm_rsp_i[25]}}
-  {input 681 {tcm_rsp_i[26] tcm_rsp_i[27] tcm_rsp_i[28]}}
-  {input 682 {tcm_rsp_i[29]}}
-  {input 683 {tcm_rsp_i[31] tcm_rsp_i[32]}}
-  {input 686 {tcm_rsp_i[35] tcm_rsp_i[36] tcm_rsp_i[37]}}
-  {input 687 {tcm_rsp_i[33] tcm_rsp_i[34]}}
-  {input 692 {fill_rsp_i[11]}}
-  {input 694 {fill_rsp_i[35]}}
-  {input 696 {fill_rsp_i[27]}}
-  {input 698 {fill_rsp_i[51]}}
-  {input 713 {fill_rsp_i[43]}}
-  {input 714 {fill_rsp_i[59]}}
-  {input 715 {fill_rsp_i[67]}}
-  {input 718 {fill_rsp_i[26]}}
-  {input 719 {fill_rsp_i[23]}}
-  {input 721 {fill_rsp_i[18]}}
-  {input 722 {fill_rsp_i[16]}}
-  {input 725 {fill_rsp_i[10] fill_rsp_i[20] fill_rsp_i[36]}}
-  {input 727 {fill_rsp_i[13]}}
-  {input 728 {fill_rsp_i[12]}}
-  {input 729 {fill_rsp_i[32]}}
-  {input 730 {fill_rsp_i[28] fill_rsp_i[29] fill_rsp_i[34]}}
-  {input 734 {fill_rsp_i[6]}}
-  {input 735 {fill_rsp_i[9] fill_rsp_i[15] fill_rsp_i[24]}}
-  {input 736 {fill_rsp_i[22]}}
-  {input 737 {fill_rsp_i[31] fill_rsp_i[33]}}
-  {input 738 {fill_rsp_i[25] fill_rsp_i[30]}}
-  {input 739 {fill_rsp_i[14]}}
-  {input 740 {fill_rsp_i[4] fill_rsp_i[21] fill_rsp_i[37] fill_rsp_i[55]}}
-  {input 741 {fill_rsp_i[50]}}
-  {input 742 {fill_rsp_i[8] fill_rsp_i[58]}}
-  {input 744 {fill_rsp_i[17]}}
-  {input 746 {fill_rsp_i[48]}}
-  {input 747 {fill_rsp_i[7] fill_rsp_i[60]}}
-  {input 749 {fill_rsp_i[45] fill_rsp_i[64]}}
-  {input 750 {fill_rsp_i[52]}}
-  {input 751 {fill_rsp_i[44]}}
-  {input 752 {fill_rsp_i[56] fill_rsp_i[66]}}
-  {input 754 {fill_rsp_i[38] fw_window_i[32] fw_window_i[35] fw_window_i[37]}}
-  {input 755 {fw_window_i[33]}}
-  {input 756 {fill_rsp_i[5] fill_rsp_i[41] fill_rsp_i[54]}}
-  {input 757 {fill_rsp_i[53] fill_rsp_i[61] fill_rsp_i[63]}}
-  {input 758 {fill_rsp_i[65] fw_window_i[34]}}
-  {input 759 {fill_rsp_i[40] fill_rsp_i[42]}}
-  {input 760 {fill_rsp_i[47] fw_window_i[40]}}
-  {input 761 {fill_rsp_i[46] fill_rsp_i[57]}}
-  {input 763 {fill_rsp_i[62]}}
-  {input 765 {fill_rsp_i[49] fw_window_i[36]}}
+  {input 613 {tcm_rsp_i[14]}}
+  {input 615 {tcm_rsp_i[30] tcm_rsp_i[38] tcm_rsp_i[46]}}
+  {input 672 {tcm_rsp_i[55] tcm_rsp_i[56] tcm_rsp_i[57] tcm_rsp_i[58] tcm_rsp_i[59]
+      tcm_rsp_i[60]}}
+  {input 673 {tcm_rsp_i[61]}}
+  {input 675 {tcm_rsp_i[9] tcm_rsp_i[10] tcm_rsp_i[12]}}
+  {input 676 {tcm_rsp_i[7] tcm_rsp_i[8] tcm_rsp_i[11] tcm_rsp_i[13] tcm_rsp_i[18] tcm_rsp_i[20]
+      tcm_rsp_i[49] tcm_rsp_i[50] tcm_rsp_i[52]}}
+  {input 677 {tcm_rsp_i[15] tcm_rsp_i[16] tcm_rsp_i[17] tcm_rsp_i[19] tcm_rsp_i[21]
+      tcm_rsp_i[42] tcm_rsp_i[44] tcm_rsp_i[47] tcm_rsp_i[48] tcm_rsp_i[51] tcm_rsp_i[53]}}
+  {input 678 {tcm_rsp_i[39] tcm_rsp_i[40] tcm_rsp_i[41] tcm_rsp_i[43] tcm_rsp_i[45]
+      tcm_rsp_i[63] tcm_rsp_i[64]}}
+  {input 680 {tcm_rsp_i[65] tcm_rsp_i[66] tcm_rsp_i[67] tcm_rsp_i[68] tcm_rsp_i[69]}}
+  {input 682 {fill_rsp_i[19] tcm_rsp_i[23] tcm_rsp_i[24] tcm_rsp_i[25] tcm_rsp_i[27]}}
+  {input 683 {tcm_rsp_i[26] tcm_rsp_i[28] tcm_rsp_i[29]}}
+  {input 685 {fill_rsp_i[35]}}
+  {input 686 {fill_rsp_i[27]}}
+  {input 689 {tcm_rsp_i[31] tcm_rsp_i[32]}}
+  {input 690 {tcm_rsp_i[33] tcm_rsp_i[34] tcm_rsp_i[36]}}
+  {input 691 {tcm_rsp_i[35] tcm_rsp_i[37]}}
+  {input 693 {fill_rsp_i[11]}}
+  {input 705 {fill_rsp_i[36]}}
+  {input 707 {fill_rsp_i[59] fill_rsp_i[67]}}
+  {input 709 {fill_rsp_i[37] fill_rsp_i[51]}}
+  {input 718 {fill_rsp_i[43]}}
+  {input 721 {fill_rsp_i[26]}}
+  {input 722 {fill_rsp_i[4]}}
+  {input 723 {fill_rsp_i[5]}}
+  {input 724 {fill_rsp_i[8] fill_rsp_i[30] fill_rsp_i[31]}}
+  {input 725 {fill_rsp_i[29]}}
+  {input 726 {fill_rsp_i[21] fill_rsp_i[25]}}
+  {input 730 {fill_rsp_i[18] fill_rsp_i[22]}}
+  {input 731 {fill_rsp_i[12]}}
+  {input 732 {fill_rsp_i[13]}}
+  {input 733 {fill_rsp_i[20] fill_rsp_i[28]}}
+  {input 734 {fill_rsp_i[9]}}
+  {input 735 {fill_rsp_i[15] fill_rsp_i[23] fill_rsp_i[24] fill_rsp_i[32] fill_rsp_i[34]}}
+  {input 736 {fill_rsp_i[10] fill_rsp_i[17] fill_rsp_i[33]}}
+  {input 737 {fill_rsp_i[14]}}
+  {input 740 {fill_rsp_i[16]}}
+  {input 741 {fill_rsp_i[58]}}
+  {input 744 {fill_rsp_i[7]}}
+  {input 746 {fill_rsp_i[63]}}
+  {input 747 {fill_rsp_i[6]}}
+  {input 748 {fill_rsp_i[40] fill_rsp_i[61] fill_rsp_i[62]}}
+  {input 749 {fill_rsp_i[53]}}
+  {input 751 {fill_rsp_i[44] fill_rsp_i[57]}}
+  {input 752 {fill_rsp_i[52]}}
+  {input 754 {fill_rsp_i[45] fill_rsp_i[50] fw_window_i[32] fw_window_i[35] fw_window_i[37]}}
+  {input 755 {fill_rsp_i[55] fill_rsp_i[56] fw_window_i[33]}}
+  {input 756 {fill_rsp_i[48] fill_rsp_i[60]}}
+  {input 757 {fill_rsp_i[49]}}
+  {input 758 {fill_rsp_i[54] fw_window_i[34]}}
+  {input 759 {fill_rsp_i[46] fill_rsp_i[47] fill_rsp_i[65]}}
+  {input 760 {fill_rsp_i[66] fw_window_i[40]}}
+  {input 761 {fill_rsp_i[64]}}
+  {input 765 {fw_window_i[36]}}
+  {input 766 {fill_rsp_i[39]}}
   {input 767 {fw_window_i[38] fw_window_i[43]}}
   {input 768 {fw_window_i[41]}}
-  {input 771 {fw_window_i[39]}}
+  {input 771 {fill_rsp_i[41] fill_rsp_i[42] fw_window_i[39]}}
   {input 776 {fw_window_i[42]}}
-  {input 785 {fill_rsp_i[39]}}
+  {input 785 {fill_rsp_i[38]}}
   {input 833 {fw_window_i[0]}}
   {input 835 {fw_window_i[1]}}
-  {input 839 {dc_enable_i prefetch_enable_i}}
-  {input 841 {dc_invalidate_i}}
   {input 868 {fw_window_i[4]}}
   {input 879 {fw_window_i[2]}}
-  {input 883 {fw_window_i[3] fw_window_i[7]}}
+  {input 883 {fw_window_i[3] fw_window_i[7] lsu_req_i[71]}}
+  {input 889 {lsu_req_i[72]}}
   {input 892 {fw_window_i[6] fw_window_i[8]}}
   {input 896 {fw_window_i[5]}}
-  {input 901 {lsu_req_i[71]}}
-  {input 903 {lsu_req_i[72]}}
+  {input 899 {dc_invalidate_i}}
+  {input 902 {dc_enable_i prefetch_enable_i}}
   {input 907 {fw_window_i[12]}}
   {input 914 {seg_attr_i[173]}}
   {input 915 {seg_attr_i[37]}}
   {input 916 {seg_attr_i[3] seg_attr_i[122] seg_attr_i[241]}}
   {input 917 {seg_attr_i[71] seg_attr_i[139]}}
   {input 918 {seg_attr_i[224]}}
-  {input 919 {fw_window_i[9] fw_window_i[10] seg_attr_i[54] seg_attr_i[105] seg_attr_i[190]}}
+  {input 919 {fw_window_i[9] fw_window_i[10] lsu_req_i[73] seg_attr_i[54] seg_attr_i[105]
+      seg_attr_i[190]}}
   {input 920 {seg_attr_i[258]}}
   {input 921 {seg_attr_i[20] seg_attr_i[156] seg_attr_i[207]}}
   {input 922 {seg_attr_i[88]}}
+  {input 923 {lsu_req_i[74]}}
   {input 926 {fw_window_i[11]}}
-  {input 934 {lsu_req_i[73]}}
-  {input 940 {lsu_req_i[74]}}
-  {input 945 {lsu_req_i[75]}}
-  {input 946 {lsu_commit_valid_i}}
-  {input 981 {tcm_rsp_i[0]}}
-  {input 982 {tcm_rsp_i[1]}}
-  {input 983 {tcm_rsp_i[2]}}
-  {input 984 {tcm_rsp_i[3]}}
-  {input 988 {tcm_rsp_valid_i}}
-  {input 1007 {restart_i[0]}}
-  {input 1011 {restart_i[1]}}
-  {input 1023 {rb_rsp_valid_i}}
-  {input 1024 {fp_rsp_valid_i}}
-  {input 1032 {fp_rsp_i[35]}}
-  {input 1034 {fp_rsp_i[33]}}
-  {input 1043 {fp_rsp_i[34]}}
-  {input 1049 {unc_rsp_valid_i}}
-  {input 1055 {unc_rsp_i[71] unc_rsp_i[72]}}
-  {input 1064 {unc_rsp_i[74]}}
-  {input 1065 {unc_rsp_i[75]}}
-  {input 1070 {rb_rsp_i[24]}}
-  {input 1071 {rb_rsp_i[16]}}
-  {input 1072 {rb_rsp_i[32]}}
-  {input 1074 {unc_rsp_i[73]}}
-  {input 1078 {rb_rsp_i[8]}}
-  {input 1080 {rb_req_ready_i}}
-  {input 1082 {fp_rsp_i[16] fp_rsp_i[24]}}
-  {input 1087 {fp_rsp_i[8]}}
+  {input 929 {lsu_commit_valid_i}}
+  {input 933 {lsu_req_i[75]}}
+  {input 963 {tcm_rsp_i[0]}}
+  {input 964 {tcm_rsp_i[1] tcm_rsp_i[2]}}
+  {input 966 {tcm_rsp_i[3]}}
+  {input 970 {tcm_rsp_valid_i}}
+  {input 1006 {fp_rsp_valid_i}}
+  {input 1014 {fp_rsp_i[35] rb_rsp_valid_i}}
+  {input 1016 {fp_rsp_i[33]}}
+  {input 1023 {unc_rsp_valid_i}}
+  {input 1025 {fp_rsp_i[34]}}
+  {input 1027 {restart_i[0]}}
+  {input 1028 {restart_i[1]}}
+  {input 1036 {unc_rsp_i[72]}}
+  {input 1037 {unc_rsp_i[74]}}
+  {input 1038 {unc_rsp_i[71] unc_rsp_i[75]}}
+  {input 1048 {rb_rsp_i[32] unc_rsp_i[73]}}
+  {input 1051 {rb_rsp_i[16]}}
+  {input 1053 {lsu_commit_i[0]}}
+  {input 1059 {rb_rsp_i[24]}}
+  {input 1060 {fp_rsp_i[32]}}
+  {input 1063 {fp_rsp_i[16]}}
+  {input 1070 {fp_rsp_i[24] rb_req_ready_i}}
+  {input 1082 {rb_rsp_i[8]}}
+  {input 1086 {rb_rsp_i[9]}}
+  {input 1087 {rb_rsp_i[17]}}
   {input 1088 {inj_data_i[13]}}
-  {input 1091 {fp_rsp_i[32]}}
-  {input 1092 {inj_data_i[12] rb_rsp_i[22] rb_rsp_i[23]}}
+  {input 1091 {fp_rsp_i[8]}}
+  {input 1092 {inj_data_i[12]}}
   {input 1093 {inj_data_i[6]}}
+  {input 1094 {fp_rsp_i[9]}}
   {input 1096 {inj_data_i[4]}}
   {input 1097 {inj_data_i[5] inj_data_i[11]}}
-  {input 1099 {inj_data_i[14]}}
-  {input 1100 {fp_rsp_i[22] rb_rsp_i[14] rb_rsp_i[15]}}
+  {input 1099 {fp_rsp_i[17] inj_data_i[14]}}
+  {input 1100 {rb_rsp_i[13]}}
   {input 1102 {inj_data_i[0]}}
-  {input 1103 {fp_rsp_i[23] rb_rsp_i[31]}}
-  {input 1104 {inj_data_i[9] lsu_commit_i[0]}}
-  {input 1106 {rb_rsp_i[30]}}
-  {input 1109 {fp_rsp_i[14]}}
-  {input 1112 {fp_rsp_i[15]}}
-  {input 1113 {fp_rsp_i[31]}}
-  {input 1118 {fp_rsp_i[30]}}
-  {input 1119 {inj_data_i[8] rb_rsp_i[10] rb_rsp_i[13]}}
-  {input 1121 {inj_data_i[7] rb_rsp_i[25]}}
-  {input 1125 {inj_data_i[10] rb_rsp_i[20] rb_rsp_i[29]}}
-  {input 1126 {inj_data_i[1]}}
+  {input 1104 {inj_data_i[9]}}
+  {input 1105 {rb_rsp_i[18] rb_rsp_i[23]}}
+  {input 1111 {fp_rsp_i[13] rb_rsp_i[25]}}
+  {input 1114 {fp_rsp_i[18]}}
+  {input 1117 {fp_rsp_i[23] rb_rsp_i[22]}}
+  {input 1119 {inj_data_i[8]}}
+  {input 1120 {fp_rsp_i[25] rb_rsp_i[15] rb_rsp_i[26] rb_rsp_i[30]}}
+  {input 1121 {inj_data_i[7] rb_rsp_i[10] rb_rsp_i[14]}}
+  {input 1122 {rb_rsp_i[31]}}
+  {input 1125 {inj_data_i[10]}}
+  {input 1126 {fp_rsp_i[22] inj_data_i[1]}}
   {input 1127 {inj_data_i[3]}}
-  {input 1128 {rb_rsp_i[9]}}
-  {input 1129 {fp_rsp_i[25] rb_rsp_i[19]}}
-  {input 1130 {rb_rsp_i[17]}}
-  {input 1131 {fp_rsp_i[10] fp_rsp_i[13] inj_data_i[2]}}
-  {input 1132 {rb_rsp_i[2] rb_rsp_i[5]}}
-  {input 1133 {fp_rsp_i[20] rb_rsp_i[3] rb_rsp_i[4]}}
-  {input 1135 {rb_rsp_i[18] rb_rsp_i[21] rb_rsp_i[27]}}
-  {input 1136 {fp_rsp_i[9]}}
-  {input 1137 {fill_rsp_i[3] fp_rsp_i[19] fp_rsp_i[29]}}
-  {input 1140 {rb_rsp_i[11] rb_rsp_i[12]}}
-  {input 1141 {fp_rsp_i[3] fp_rsp_i[5]}}
-  {input 1142 {fp_rsp_i[17] rb_rsp_i[6] rb_rsp_i[7] rb_rsp_i[26] rb_rsp_i[28]}}
-  {input 1143 {fp_rsp_i[18] fp_rsp_i[21] fp_rsp_i[27]}}
-  {input 1144 {fp_rsp_i[2] fp_rsp_i[4] inj_data_i[15]}}
-  {input 1148 {fp_rsp_i[11]}}
-  {input 1150 {fp_rsp_i[6] fp_rsp_i[7] fp_rsp_i[28]}}
-  {input 1152 {fp_rsp_i[12]}}
-  {input 1154 {fp_rsp_i[26]}}
-  {input 1158 {rb_rsp_i[1] unc_rsp_i[19]}}
-  {input 1161 {unc_rsp_i[27]}}
-  {input 1162 {unc_rsp_i[35]}}
-  {input 1164 {unc_rsp_i[11]}}
-  {input 1168 {fp_rsp_i[1]}}
+  {input 1128 {rb_rsp_i[21] rb_rsp_i[29]}}
+  {input 1129 {fp_rsp_i[14]}}
+  {input 1130 {fp_rsp_i[31]}}
+  {input 1131 {inj_data_i[2]}}
+  {input 1132 {fp_rsp_i[15] fp_rsp_i[30] rb_rsp_i[2] rb_rsp_i[7]}}
+  {input 1133 {fp_rsp_i[10] fp_rsp_i[26] rb_rsp_i[12]}}
+  {input 1137 {fp_rsp_i[21]}}
+  {input 1138 {rb_rsp_i[20]}}
+  {input 1140 {fp_rsp_i[7] fp_rsp_i[29] rb_rsp_i[11] rb_rsp_i[28]}}
+  {input 1143 {fp_rsp_i[2]}}
+  {input 1144 {fp_rsp_i[12] inj_data_i[15] unc_rsp_i[35]}}
+  {input 1145 {fill_rsp_i[3]}}
+  {input 1146 {fp_rsp_i[20]}}
+  {input 1147 {rb_rsp_i[27]}}
+  {input 1148 {fp_rsp_i[28] unc_rsp_i[19]}}
+  {input 1149 {fp_rsp_i[11]}}
+  {input 1150 {rb_rsp_i[19]}}
+  {input 1153 {rb_rsp_i[3] rb_rsp_i[5] rb_rsp_i[6]}}
+  {input 1155 {fp_rsp_i[27] unc_rsp_i[67]}}
+  {input 1156 {unc_rsp_i[27]}}
+  {input 1157 {rb_rsp_i[4]}}
+  {input 1158 {fp_rsp_i[19]}}
+  {input 1159 {unc_rsp_i[51]}}
+  {input 1160 {rb_rsp_i[1]}}
+  {input 1162 {fp_rsp_i[3] fp_rsp_i[5] fp_rsp_i[6]}}
+  {input 1166 {unc_rsp_i[59]}}
+  {input 1168 {fp_rsp_i[1] unc_rsp_i[12]}}
+  {input 1169 {fp_rsp_i[4] unc_rsp_i[11] unc_rsp_i[20]}}
   {input 1177 {inj_tag_i[15]}}
-  {input 1178 {unc_rsp_i[51] unc_rsp_i[59]}}
-  {input 1180 {unc_rsp_i[67]}}
+  {input 1182 {unc_rsp_i[16]}}
   {input 1184 {inj_tag_i[6] inj_tag_i[11]}}
   {input 1185 {inj_tag_i[0] inj_tag_i[5]}}
-  {input 1186 {unc_rsp_i[43]}}
-  {input 1189 {inj_tag_i[4] unc_rsp_i[25] unc_rsp_i[26]}}
+  {input 1187 {unc_rsp_i[21] unc_rsp_i[26]}}
+  {input 1189 {inj_tag_i[4]}}
+  {input 1190 {unc_rsp_i[43]}}
   {input 1192 {inj_tag_i[12]}}
   {input 1194 {inj_tag_i[13] inj_tag_i[14]}}
-  {input 1196 {ctq_peek_i[65] rb_rsp_i[0]}}
-  {input 1199 {inj_tag_i[7] unc_rsp_i[57] unc_rsp_i[58]}}
-  {input 1200 {inj_tag_i[2] unc_rsp_i[34]}}
+  {input 1196 {ctq_peek_i[65]}}
+  {input 1199 {inj_tag_i[7] unc_rsp_i[25]}}
+  {input 1200 {inj_tag_i[2]}}
   {input 1201 {inj_tag_i[3]}}
-  {input 1202 {inj_tag_i[1] unc_rsp_i[33]}}
-  {input 1203 {inj_tag_i[9] inj_tag_i[10]}}
-  {input 1208 {unc_rsp_i[49] unc_rsp_i[50]}}
-  {input 1209 {ctq_peek_i[132]}}
-  {input 1210 {inj_tag_i[8] unc_rsp_i[12] unc_rsp_i[66]}}
-  {input 1212 {unc_rsp_i[17] unc_rsp_i[18] unc_rsp_i[65]}}
+  {input 1202 {inj_tag_i[1] unc_rsp_i[18] unc_rsp_i[29] unc_rsp_i[33]}}
+  {input 1203 {inj_tag_i[9] inj_tag_i[10] rb_rsp_i[0] unc_rsp_i[13] unc_rsp_i[17]}}
+  {input 1204 {unc_rsp_i[34]}}
+  {input 1208 {unc_rsp_i[28]}}
+  {input 1209 {ctq_peek_i[132] unc_rsp_i[32]}}
+  {input 1210 {inj_tag_i[8] tcm_rsp_i[4] unc_rsp_i[24]}}
   {input 1214 {unc_rsp_i[37]}}
-  {input 1216 {fp_rsp_i[0]}}
-  {input 1218 {unc_rsp_i[28]}}
-  {input 1220 {tcm_rsp_i[4]}}
-  {input 1221 {unc_rsp_i[32]}}
-  {input 1222 {unc_rsp_i[14] unc_rsp_i[15] unc_rsp_i[23]}}
+  {input 1215 {unc_rsp_i[15]}}
+  {input 1217 {unc_rsp_i[52]}}
+  {input 1218 {unc_rsp_i[60]}}
+  {input 1220 {unc_rsp_i[23]}}
+  {input 1221 {unc_rsp_i[31]}}
+  {input 1222 {fp_rsp_i[0] unc_rsp_i[14]}}
   {input 1223 {ctq_peek_i[131]}}
-  {input 1226 {ctq_peek_i[64] unc_rsp_i[22] unc_rsp_i[45] unc_rsp_i[48]}}
-  {input 1227 {unc_rsp_i[20]}}
-  {input 1228 {unc_rsp_i[29] unc_rsp_i[30] unc_rsp_i[31] unc_rsp_i[60]}}
-  {input 1229 {unc_rsp_i[8]}}
-  {input 1230 {unc_rsp_i[5] unc_rsp_i[13] unc_rsp_i[16]}}
-  {input 1231 {unc_rsp_i[6] unc_rsp_i[7] unc_rsp_i[64]}}
-  {input 1232 {unc_rsp_i[21] unc_rsp_i[24] unc_rsp_i[55]}}
-  {input 1235 {unc_rsp_i[44]}}
-  {input 1236 {unc_rsp_i[54]}}
-  {input 1237 {unc_rsp_i[52]}}
-  {input 1239 {ctq_peek_i[66] ctq_peek_i[133] unc_rsp_i[9] unc_rsp_i[10]}}
-  {input 1240 {unc_rsp_i[38] unc_rsp_i[39] unc_rsp_i[40]}}
-  {input 1241 {unc_rsp_i[36]}}
-  {input 1242 {unc_rsp_i[4] unc_rsp_i[53] unc_rsp_i[56] unc_rsp_i[62]}}
-  {input 1246 {unc_rsp_i[1] unc_rsp_i[2]}}
-  {input 1247 {unc_rsp_i[46] unc_rsp_i[47]}}
-  {input 1249 {unc_rsp_i[41] unc_rsp_i[42] unc_rsp_i[61] unc_rsp_i[63]}}
+  {input 1224 {unc_rsp_i[44]}}
+  {input 1226 {ctq_peek_i[64]}}
+  {input 1228 {unc_rsp_i[53]}}
+  {input 1229 {unc_rsp_i[5] unc_rsp_i[10] unc_rsp_i[30] unc_rsp_i[45] unc_rsp_i[49]
+      unc_rsp_i[57]}}
+  {input 1230 {unc_rsp_i[66]}}
+  {input 1231 {unc_rsp_i[50] unc_rsp_i[58]}}
+  {input 1232 {unc_rsp_i[22] unc_rsp_i[61] unc_rsp_i[65]}}
+  {input 1235 {unc_rsp_i[8] unc_rsp_i[9] unc_rsp_i[64]}}
+  {input 1236 {unc_rsp_i[6] unc_rsp_i[56]}}
+  {input 1238 {unc_rsp_i[48]}}
+  {input 1239 {ctq_peek_i[66] ctq_peek_i[133] unc_rsp_i[42]}}
+  {input 1240 {unc_rsp_i[7]}}
+  {input 1242 {unc_rsp_i[36]}}
+  {input 1243 {unc_rsp_i[4]}}
+  {input 1249 {unc_rsp_i[55]}}
+  {input 1251 {unc_rsp_i[63]}}
+  {input 1253 {unc_rsp_i[1] unc_rsp_i[2]}}
   {input 1254 {resv_clear_i[0] resv_clear_i[1]}}
+  {input 1255 {unc_rsp_i[62]}}
+  {input 1257 {unc_rsp_i[54]}}
+  {input 1263 {unc_rsp_i[46]}}
+  {input 1265 {unc_rsp_i[39] unc_rsp_i[47]}}
   {input 1269 {lsu_req_i[68]}}
   {input 1270 {lsu_req_i[0] lsu_req_i[1] lsu_req_i[2] lsu_req_i[3]}}
-  {input 1291 {lsu_req_i[76]}}
-  {input 1292 {lsu_req_i[77]}}
+  {input 1272 {unc_rsp_i[38] unc_rsp_i[40] unc_rsp_i[41]}}
+  {input 1289 {lsu_req_i[60]}}
+  {input 1290 {lsu_req_i[76] lsu_req_i[77]}}
+  {input 1302 {lsu_req_i[62]}}
   {input 1305 {ctq_peek_i[37] ctq_peek_i[38] sb_rsp_valid_i}}
   {input 1306 {ctq_peek_i[32] ctq_peek_i[33] ctq_peek_i[34] ctq_peek_i[35] ctq_peek_i[36]
       ctq_peek_i[63]}}
@@ -2378,18 +2394,19 @@ dict set idscp_budgets idscp_dc_top {
       ctq_peek_i[116] ctq_peek_i[117] ctq_peek_i[118] ctq_peek_i[119] ctq_peek_i[120]
       ctq_peek_i[121] ctq_peek_i[122] ctq_peek_i[123] ctq_peek_i[124] ctq_peek_i[125]
       ctq_peek_i[126] ctq_peek_i[127] ctq_peek_i[128] ctq_peek_i[129]}}
+  {input 1311 {lsu_req_i[58]}}
   {input 1318 {ctq_peek_i[0] ctq_peek_i[1] ctq_peek_i[2] ctq_peek_i[3] ctq_peek_i[31]}}
   {input 1319 {ctq_peek_i[25] ctq_peek_i[26] ctq_peek_i[27] ctq_peek_i[28] ctq_peek_i[29]
       ctq_peek_i[30]}}
   {input 1322 {ctq_peek_i[67] ctq_peek_i[68] ctq_peek_i[69] ctq_peek_i[70] ctq_peek_i[92]
       ctq_peek_i[93] ctq_peek_i[94] ctq_peek_i[95] ctq_peek_i[96] ctq_peek_i[97] ctq_peek_i[98]}}
-  {input 1323 {ctq_peek_i[24]}}
-  {input 1326 {lsu_req_i[60]}}
+  {input 1323 {ctq_peek_i[24] lsu_req_i[59]}}
+  {input 1324 {lsu_req_i[61]}}
   {input 1327 {ctq_peek_i[91]}}
-  {input 1332 {sb_rsp_i[74]}}
-  {input 1333 {lsu_req_i[59] lsu_req_i[69] sb_rsp_i[2] sb_rsp_i[69] sb_rsp_i[70] sb_rsp_i[71]
-      sb_rsp_i[72] sb_rsp_i[73] sb_rsp_i[75]}}
-  {input 1335 {lsu_req_i[63]}}
+  {input 1332 {lsu_req_i[63] sb_rsp_i[74]}}
+  {input 1333 {lsu_req_i[64] sb_rsp_i[2] sb_rsp_i[69] sb_rsp_i[70] sb_rsp_i[71] sb_rsp_i[72]
+      sb_rsp_i[73] sb_rsp_i[75]}}
+  {input 1334 {lsu_req_i[57]}}
   {input 1336 {ctq_peek_i[4] ctq_peek_i[5] ctq_peek_i[6] ctq_peek_i[7] ctq_peek_i[8]
       ctq_peek_i[9] ctq_peek_i[10] ctq_peek_i[11] ctq_peek_i[12] ctq_peek_i[13] ctq_peek_i[14]
       ctq_peek_i[15] ctq_peek_i[16] ctq_peek_i[17] ctq_peek_i[18] ctq_peek_i[19] ctq_peek_i[20]
@@ -2398,63 +2415,59 @@ dict set idscp_budgets idscp_dc_top {
       ctq_peek_i[76] ctq_peek_i[77] ctq_peek_i[78] ctq_peek_i[79] ctq_peek_i[80] ctq_peek_i[81]
       ctq_peek_i[82] ctq_peek_i[83] ctq_peek_i[84] ctq_peek_i[85] ctq_peek_i[86] ctq_peek_i[87]
       ctq_peek_i[88] ctq_peek_i[89] ctq_peek_i[90]}}
-  {input 1345 {lsu_req_i[67]}}
-  {input 1354 {lsu_req_i[61] lsu_req_i[70]}}
-  {input 1355 {lsu_req_i[57]}}
-  {input 1356 {lsu_req_i[66]}}
-  {input 1359 {lsu_req_i[58]}}
-  {input 1366 {lsu_req_i[62]}}
-  {input 1367 {lsu_req_i[64]}}
-  {input 1371 {fp_req_ready_i}}
-  {input 1386 {lsu_req_i[65]}}
-  {input 1390 {lsu_req_i[38]}}
-  {input 1406 {lsu_req_valid_i}}
-  {input 1434 {lsu_req_i[41]}}
-  {input 1453 {lsu_req_i[17]}}
-  {input 1455 {lsu_req_i[16]}}
-  {input 1462 {ic_invalidate_busy_i}}
-  {input 1478 {lsu_req_i[42]}}
-  {input 1481 {lsu_req_i[36]}}
-  {input 1485 {lsu_req_i[33]}}
-  {input 1487 {lsu_req_i[9]}}
-  {input 1489 {lsu_req_i[11] lsu_req_i[19] lsu_req_i[34]}}
-  {input 1491 {lsu_req_i[32]}}
-  {input 1493 {lsu_req_i[28]}}
-  {input 1494 {lsu_req_i[43]}}
-  {input 1498 {lsu_req_i[8]}}
-  {input 1503 {lsu_req_i[6] lsu_req_i[26]}}
-  {input 1504 {lsu_req_i[13] lsu_req_i[15] lsu_req_i[29]}}
-  {input 1507 {lsu_req_i[14] lsu_req_i[21]}}
-  {input 1508 {lsu_req_i[12] lsu_req_i[18] lsu_req_i[23] lsu_req_i[31]}}
-  {input 1509 {lsu_req_i[44]}}
-  {input 1510 {lsu_req_i[30]}}
-  {input 1511 {lsu_req_i[10] lsu_req_i[20]}}
-  {input 1512 {lsu_req_i[35]}}
-  {input 1515 {lsu_req_i[4] lsu_req_i[7] lsu_req_i[24] lsu_req_i[25] lsu_req_i[27]}}
-  {input 1516 {lsu_req_i[5] lsu_req_i[22]}}
-  {input 1525 {lsu_req_i[45]}}
-  {input 1545 {lsu_req_i[37]}}
-  {input 1548 {lsu_req_i[39]}}
-  {input 1581 {lsu_cpl_ready_i}}
-  {input 1596 {lsu_req_slot_i}}
-  {input 1619 {tcm_req_ready_i}}
-  {input 1631 {lsu_req_i[40]}}
-  {input 1657 {lsu_req_i[50]}}
-  {input 1659 {lsu_req_i[54]}}
-  {input 1660 {lsu_req_i[46]}}
-  {input 1662 {lsu_req_i[48]}}
-  {input 1672 {lsu_req_i[52]}}
-  {input 1682 {lsu_req_i[49]}}
-  {input 1688 {lsu_req_i[51]}}
-  {input 1695 {lsu_req_i[56]}}
-  {input 1697 {lsu_req_i[55]}}
-  {input 1698 {lsu_req_i[47]}}
-  {input 1703 {lsu_req_i[53]}}
-  {input 1760 {unc_req_ready_i}}
-  {input 1865 {hart_flush_i[1]}}
-  {input 1867 {hart_flush_i[0]}}
-  {input 1967 {sb_req_ready_i}}
-  {input 2035 {fill_req_ready_i}}
+  {input 1352 {lsu_req_i[66] lsu_req_i[69] lsu_req_i[70]}}
+  {input 1356 {lsu_req_i[65]}}
+  {input 1357 {lsu_req_i[67]}}
+  {input 1370 {lsu_req_i[38]}}
+  {input 1380 {fp_req_ready_i}}
+  {input 1409 {lsu_req_valid_i}}
+  {input 1428 {lsu_req_i[41]}}
+  {input 1456 {lsu_req_i[5]}}
+  {input 1458 {lsu_req_i[31]}}
+  {input 1461 {lsu_req_i[30]}}
+  {input 1465 {lsu_req_i[26] lsu_req_i[28] lsu_req_i[29]}}
+  {input 1466 {lsu_req_i[25]}}
+  {input 1467 {lsu_req_i[10]}}
+  {input 1468 {lsu_req_i[27]}}
+  {input 1474 {lsu_req_i[42]}}
+  {input 1477 {lsu_req_i[13]}}
+  {input 1481 {lsu_req_i[17]}}
+  {input 1482 {ic_invalidate_busy_i lsu_req_i[8] lsu_req_i[9] lsu_req_i[23]}}
+  {input 1483 {lsu_req_i[18]}}
+  {input 1487 {lsu_req_i[16] lsu_req_i[19] lsu_req_i[20]}}
+  {input 1488 {lsu_req_i[7] lsu_req_i[24]}}
+  {input 1489 {lsu_req_i[4] lsu_req_i[22]}}
+  {input 1495 {lsu_req_i[36] lsu_req_i[43]}}
+  {input 1502 {lsu_req_i[12]}}
+  {input 1504 {lsu_req_i[14] lsu_req_i[21]}}
+  {input 1505 {lsu_req_i[11] lsu_req_i[35]}}
+  {input 1506 {lsu_req_i[6] lsu_req_i[15]}}
+  {input 1507 {lsu_req_i[32]}}
+  {input 1509 {lsu_req_i[33] lsu_req_i[34]}}
+  {input 1517 {lsu_req_i[44]}}
+  {input 1540 {lsu_req_i[37]}}
+  {input 1550 {lsu_req_i[45]}}
+  {input 1587 {lsu_cpl_ready_i}}
+  {input 1588 {lsu_req_i[39]}}
+  {input 1591 {lsu_req_slot_i}}
+  {input 1608 {lsu_req_i[40]}}
+  {input 1620 {lsu_req_i[46]}}
+  {input 1623 {tcm_req_ready_i}}
+  {input 1654 {lsu_req_i[47]}}
+  {input 1656 {lsu_req_i[50]}}
+  {input 1659 {lsu_req_i[48]}}
+  {input 1661 {lsu_req_i[54]}}
+  {input 1669 {lsu_req_i[55]}}
+  {input 1670 {lsu_req_i[51]}}
+  {input 1673 {lsu_req_i[56]}}
+  {input 1675 {lsu_req_i[49]}}
+  {input 1686 {lsu_req_i[53]}}
+  {input 1691 {lsu_req_i[52]}}
+  {input 1772 {unc_req_ready_i}}
+  {input 1889 {hart_flush_i[1]}}
+  {input 1891 {hart_flush_i[0]}}
+  {input 1929 {sb_req_ready_i}}
+  {input 2009 {fill_req_ready_i}}
   {output 0 {bist_rsp_o[0] bist_rsp_o[1] bist_rsp_o[2] bist_rsp_o[3] bist_rsp_o[4]
       bist_rsp_o[5] bist_rsp_o[6] bist_rsp_o[7] bist_rsp_o[8] bist_rsp_o[9] bist_rsp_o[10]
       bist_rsp_o[11] bist_rsp_o[12] bist_rsp_o[13] bist_rsp_o[14] bist_rsp_o[15] bist_rsp_o[16]
@@ -2538,57 +2551,57 @@ dict set idscp_budgets idscp_dc_top {
       unc_req_o[68] unc_req_o[69] unc_req_o[70] unc_req_o[71] unc_req_o[72] unc_req_o[73]
       unc_req_o[74] unc_req_o[75] unc_req_o[78] unc_req_o[79] unc_req_o[112] unc_req_o[113]
       unc_req_o[119] unc_req_o[120] unc_req_o[121]}}
-  {output 745 {lsu_rsp_o[3]}}
-  {output 759 {lsu_rsp_o[0]}}
-  {output 764 {lsu_rsp_o[1] lsu_rsp_o[4]}}
-  {output 770 {lsu_rsp_o[2]}}
-  {output 842 {lsu_rsp_o[24] lsu_rsp_o[26] lsu_rsp_o[27]}}
-  {output 843 {lsu_rsp_o[23]}}
-  {output 847 {lsu_rsp_o[22]}}
-  {output 848 {lsu_rsp_o[21]}}
-  {output 851 {lsu_rsp_o[19]}}
-  {output 855 {lsu_rsp_o[13] lsu_rsp_o[16] lsu_rsp_o[28]}}
-  {output 856 {lsu_rsp_o[14]}}
-  {output 858 {lsu_rsp_o[25]}}
-  {output 860 {lsu_rsp_o[15]}}
-  {output 863 {lsu_rsp_o[17] lsu_rsp_o[18]}}
-  {output 872 {lsu_rsp_o[32] lsu_rsp_o[33] lsu_rsp_o[34]}}
-  {output 873 {lsu_rsp_o[30] lsu_rsp_o[31] lsu_rsp_o[35] lsu_rsp_o[36]}}
-  {output 877 {lsu_rsp_o[29]}}
-  {output 885 {lsu_rsp_o[20]}}
-  {output 892 {lsu_rsp_o[7] lsu_rsp_o[9] lsu_rsp_o[10]}}
-  {output 896 {lsu_rsp_o[12]}}
-  {output 900 {lsu_rsp_o[11]}}
-  {output 901 {lsu_rsp_o[5]}}
-  {output 905 {lsu_rsp_o[8]}}
-  {output 913 {lsu_rsp_o[6]}}
-  {output 1000 {sb_req_o[8]}}
-  {output 1003 {sb_req_o[6] sb_req_o[7] sb_req_o[9] sb_req_o[10] sb_req_o[11] sb_req_o[12]
-      sb_req_o[13] sb_req_o[14] sb_req_o[15] sb_req_o[16] sb_req_o[17] sb_req_o[18]
-      sb_req_o[19] sb_req_o[20] sb_req_o[21] sb_req_o[22] sb_req_o[24] sb_req_o[26]
-      sb_req_o[27] sb_req_o[28] sb_req_o[29] sb_req_o[31] sb_req_o[73]}}
-  {output 1006 {sb_req_o[23] sb_req_o[25] sb_req_o[30] sb_req_o[32] sb_req_o[33] sb_req_o[34]
-      sb_req_o[35] sb_req_o[36] sb_req_o[37] sb_req_o[38] sb_req_o[39] sb_req_o[40]
-      sb_req_o[41] sb_req_o[42] sb_req_o[43] sb_req_o[44] sb_req_o[45] sb_req_o[46]
-      sb_req_o[47] sb_req_o[48] sb_req_o[49] sb_req_o[50] sb_req_o[51] sb_req_o[52]
-      sb_req_o[53] sb_req_o[54] sb_req_o[55] sb_req_o[56] sb_req_o[57] sb_req_o[58]
-      sb_req_o[59] sb_req_o[60] sb_req_o[61] sb_req_o[62] sb_req_o[63] sb_req_o[64]
-      sb_req_o[65] sb_req_o[66] sb_req_o[67] sb_req_o[68] sb_req_o[69] sb_req_o[70]
-      sb_req_o[71] sb_req_o[72] sb_req_o[76] sb_req_o[77]}}
-  {output 1007 {sb_req_o[92] sb_req_o[95] sb_req_o[96] sb_req_o[99] sb_req_o[100] sb_req_o[101]
-      sb_req_o[103] sb_req_o[104] sb_req_o[106] sb_req_o[107]}}
-  {output 1008 {sb_req_o[93] sb_req_o[94] sb_req_o[97] sb_req_o[102] sb_req_o[105]}}
-  {output 1009 {sb_req_o[98]}}
-  {output 1013 {sb_req_o[88] sb_req_o[90]}}
-  {output 1014 {sb_req_o[85]}}
-  {output 1015 {sb_req_o[80]}}
-  {output 1016 {sb_req_o[83] sb_req_o[84] sb_req_o[86] sb_req_o[87] sb_req_o[89] sb_req_o[91]}}
-  {output 1017 {sb_req_o[4]}}
-  {output 1018 {sb_req_o[5] sb_req_o[81] sb_req_o[82]}}
-  {output 1045 {idle_o[0]}}
-  {output 1051 {sb_req_o[2] sb_req_o[3]}}
-  {output 1063 {idle_o[1]}}
-  {output 1087 {ctq_pop_valid_o}}
+  {output 713 {lsu_rsp_o[0] lsu_rsp_o[2]}}
+  {output 714 {lsu_rsp_o[1] lsu_rsp_o[4]}}
+  {output 740 {lsu_rsp_o[3]}}
+  {output 816 {lsu_rsp_o[26] lsu_rsp_o[27]}}
+  {output 817 {lsu_rsp_o[28]}}
+  {output 830 {lsu_rsp_o[17] lsu_rsp_o[23] lsu_rsp_o[24]}}
+  {output 831 {lsu_rsp_o[25]}}
+  {output 833 {lsu_rsp_o[19]}}
+  {output 834 {lsu_rsp_o[15] lsu_rsp_o[16] lsu_rsp_o[18]}}
+  {output 835 {lsu_rsp_o[14] lsu_rsp_o[22]}}
+  {output 836 {lsu_rsp_o[21]}}
+  {output 845 {lsu_rsp_o[13]}}
+  {output 849 {lsu_rsp_o[30] lsu_rsp_o[31] lsu_rsp_o[34]}}
+  {output 850 {lsu_rsp_o[32] lsu_rsp_o[33]}}
+  {output 851 {lsu_rsp_o[29]}}
+  {output 852 {lsu_rsp_o[35]}}
+  {output 861 {lsu_rsp_o[36]}}
+  {output 866 {lsu_rsp_o[12]}}
+  {output 867 {lsu_rsp_o[6] lsu_rsp_o[9] lsu_rsp_o[10]}}
+  {output 868 {lsu_rsp_o[5]}}
+  {output 872 {lsu_rsp_o[8]}}
+  {output 873 {lsu_rsp_o[11]}}
+  {output 876 {lsu_rsp_o[7]}}
+  {output 883 {lsu_rsp_o[20]}}
+  {output 1045 {sb_req_o[8]}}
+  {output 1047 {sb_req_o[100] sb_req_o[104] sb_req_o[105] sb_req_o[106]}}
+  {output 1048 {sb_req_o[6] sb_req_o[9] sb_req_o[10] sb_req_o[11] sb_req_o[12] sb_req_o[13]
+      sb_req_o[14] sb_req_o[15] sb_req_o[16] sb_req_o[17] sb_req_o[18] sb_req_o[19]
+      sb_req_o[20] sb_req_o[21] sb_req_o[22] sb_req_o[24] sb_req_o[26] sb_req_o[27]
+      sb_req_o[28] sb_req_o[29] sb_req_o[31] sb_req_o[73]}}
+  {output 1049 {idle_o[1]}}
+  {output 1051 {sb_req_o[7] sb_req_o[23] sb_req_o[25] sb_req_o[30] sb_req_o[32] sb_req_o[33]
+      sb_req_o[34] sb_req_o[35] sb_req_o[36] sb_req_o[37] sb_req_o[38] sb_req_o[39]
+      sb_req_o[40] sb_req_o[41] sb_req_o[42] sb_req_o[43] sb_req_o[44] sb_req_o[45]
+      sb_req_o[46] sb_req_o[47] sb_req_o[48] sb_req_o[49] sb_req_o[50] sb_req_o[51]
+      sb_req_o[52] sb_req_o[53] sb_req_o[54] sb_req_o[55] sb_req_o[56] sb_req_o[57]
+      sb_req_o[58] sb_req_o[59] sb_req_o[60] sb_req_o[61] sb_req_o[62] sb_req_o[63]
+      sb_req_o[64] sb_req_o[65] sb_req_o[66] sb_req_o[67] sb_req_o[68] sb_req_o[69]
+      sb_req_o[70] sb_req_o[71] sb_req_o[72] sb_req_o[76] sb_req_o[77]}}
+  {output 1054 {sb_req_o[86] sb_req_o[87] sb_req_o[88] sb_req_o[89] sb_req_o[90] sb_req_o[91]
+      sb_req_o[92] sb_req_o[93] sb_req_o[94] sb_req_o[95] sb_req_o[96] sb_req_o[97]
+      sb_req_o[99] sb_req_o[101] sb_req_o[102] sb_req_o[103] sb_req_o[107]}}
+  {output 1055 {sb_req_o[98]}}
+  {output 1058 {sb_req_o[85]}}
+  {output 1060 {sb_req_o[4]}}
+  {output 1061 {sb_req_o[83] sb_req_o[84]}}
+  {output 1062 {sb_req_o[5]}}
+  {output 1063 {sb_req_o[80] sb_req_o[81] sb_req_o[82]}}
+  {output 1074 {idle_o[0]}}
+  {output 1089 {ctq_pop_valid_o}}
+  {output 1095 {sb_req_o[2] sb_req_o[3]}}
   {output 1193 {fill_req_o[83] fill_req_o[86] fill_req_o[87] fill_req_o[88] fill_req_o[89]
       fill_req_o[90] fill_req_o[91] fill_req_o[92] fill_req_o[93] fill_req_o[94] fill_req_o[95]
       fill_req_o[96] fill_req_o[97] fill_req_o[98] fill_req_o[99] fill_req_o[100]
@@ -2631,6 +2644,7 @@ dict set idscp_budgets idscp_dc_top {
       fw_err_o[40] fw_err_o[41] fw_err_o[42] fw_err_o[43] fw_err_o[44] fw_err_o[45]
       fw_err_o[46] fw_err_o[47] fw_err_o[48] fw_err_o[49] fw_err_o[50]}}
   {output 1256 {unc_req_o[76] unc_req_o[77]}}
+  {output 1261 {lsu_rsp_o[37]}}
   {output 1262 {lsu_cpl_o[32] lsu_cpl_o[33] lsu_cpl_o[34] lsu_cpl_o[35] lsu_cpl_o[36]}}
   {output 1264 {lsu_cpl_o[0] lsu_cpl_o[1] lsu_cpl_o[2] lsu_cpl_o[3] lsu_cpl_o[4] lsu_cpl_o[5]
       lsu_cpl_o[6] lsu_cpl_o[7] lsu_cpl_o[8] lsu_cpl_o[9] lsu_cpl_o[10] lsu_cpl_o[11]
@@ -2642,8 +2656,8 @@ dict set idscp_budgets idscp_dc_top {
   {output 1270 {rb_req_o[50]}}
   {output 1276 {rb_req_o[51]}}
   {output 1280 {lsu_cpl_o[37]}}
-  {output 1293 {lsu_rsp_o[37]}}
   {output 1295 {err_upd_o[58] fw_err_o[58]}}
+  {output 1297 {lsu_rsp_o[38]}}
   {output 1299 {lsu_cpl_o[40]}}
   {output 1301 {lsu_cpl_o[39]}}
   {output 1305 {rb_req_o[53]}}
@@ -2655,8 +2669,7 @@ dict set idscp_budgets idscp_dc_top {
       unc_req_o[97] unc_req_o[98] unc_req_o[99] unc_req_o[100] unc_req_o[101] unc_req_o[102]
       unc_req_o[103] unc_req_o[104] unc_req_o[105] unc_req_o[106] unc_req_o[107]}}
   {output 1314 {err_o[58]}}
-  {output 1328 {rb_req_valid_o}}
-  {output 1331 {lsu_rsp_o[38]}}
+  {output 1329 {rb_req_valid_o}}
   {output 1334 {rb_req_o[63]}}
   {output 1336 {rb_req_o[62]}}
   {output 1363 {rb_req_o[67]}}
@@ -2683,12 +2696,12 @@ dict set idscp_budgets idscp_dc_top {
   {output 1475 {tcm_req_o[29]}}
   {output 1476 {tcm_req_o[34] tcm_req_o[35]}}
   {output 1478 {tcm_req_o[15]}}
-  {output 1479 {fp_req_valid_o tcm_req_o[4] tcm_req_o[6] tcm_req_o[12] tcm_req_o[14]}}
+  {output 1479 {tcm_req_o[4] tcm_req_o[6] tcm_req_o[12] tcm_req_o[14]}}
   {output 1480 {tcm_req_o[7] tcm_req_o[10] tcm_req_o[16] tcm_req_o[65]}}
   {output 1481 {tcm_req_o[13] tcm_req_o[62]}}
   {output 1482 {tcm_req_o[51] tcm_req_o[56]}}
-  {output 1483 {tcm_req_o[37] tcm_req_o[40] tcm_req_o[43] tcm_req_o[49] tcm_req_o[50]
-      tcm_req_o[53] tcm_req_o[54] tcm_req_o[60] tcm_req_o[63]}}
+  {output 1483 {fp_req_valid_o tcm_req_o[37] tcm_req_o[40] tcm_req_o[43] tcm_req_o[49]
+      tcm_req_o[50] tcm_req_o[53] tcm_req_o[54] tcm_req_o[60] tcm_req_o[63]}}
   {output 1484 {tcm_req_o[9] tcm_req_o[58] tcm_req_o[64]}}
   {output 1485 {tcm_req_o[59]}}
   {output 1487 {tcm_req_o[55]}}
@@ -2702,82 +2715,85 @@ dict set idscp_budgets idscp_dc_top {
   {output 1499 {tcm_req_o[41]}}
   {output 1510 {fp_req_o[41]}}
   {output 1511 {fp_req_o[39] fp_req_o[42]}}
-  {output 1525 {fp_req_o[36] sb_req_o[110]}}
+  {output 1525 {fp_req_o[36]}}
   {output 1526 {fp_req_o[40]}}
-  {output 1541 {sb_req_o[109]}}
-  {output 1544 {sb_req_o[111]}}
   {output 1549 {fp_req_o[45]}}
   {output 1552 {fp_req_o[46]}}
   {output 1554 {fp_req_o[43]}}
   {output 1555 {fp_req_o[44] fp_req_o[47]}}
-  {output 1567 {lsu_req_ready_o}}
-  {output 1574 {sb_req_o[108]}}
+  {output 1568 {lsu_req_ready_o}}
+  {output 1571 {sb_req_o[111]}}
+  {output 1573 {sb_req_o[110]}}
+  {output 1580 {sb_req_o[109]}}
   {output 1591 {ctq_pop_hart_o[1]}}
-  {output 1600 {ctq_pop_hart_o[0]}}
+  {output 1598 {ctq_pop_hart_o[0]}}
   {output 1609 {ctq_pop_hart_o[2]}}
-  {output 1624 {sb_req_o[117] sb_req_o[118]}}
-  {output 1625 {sb_req_o[116]}}
-  {output 1626 {sb_req_o[114]}}
-  {output 1629 {sb_req_o[115]}}
-  {output 1649 {sb_req_o[112] sb_req_o[113]}}
-  {output 1674 {sb_req_valid_o}}
-  {output 1767 {ic_invalidate_o}}
-  {output 1768 {fill_req_o[110]}}
-  {output 1777 {fill_req_o[109]}}
+  {output 1613 {sb_req_o[108]}}
+  {output 1661 {sb_req_o[116] sb_req_o[118]}}
+  {output 1662 {sb_req_o[117]}}
+  {output 1665 {sb_req_o[114]}}
+  {output 1666 {sb_req_o[115]}}
+  {output 1673 {sb_req_valid_o}}
+  {output 1692 {sb_req_o[112] sb_req_o[113]}}
+  {output 1750 {fill_req_o[110]}}
+  {output 1756 {ic_invalidate_o}}
+  {output 1758 {fill_req_o[109]}}
+  {output 1774 {fill_req_o[111]}}
+  {output 1776 {fill_req_o[108]}}
   {output 1787 {tcm_req_o[69] tcm_req_o[70]}}
   {output 1788 {tcm_req_o[68]}}
   {output 1789 {tcm_req_o[71]}}
-  {output 1793 {fill_req_o[111]}}
-  {output 1796 {fill_req_o[108] tcm_req_o[116]}}
+  {output 1796 {tcm_req_o[116]}}
   {output 1804 {tcm_req_o[74] tcm_req_o[115]}}
   {output 1805 {tcm_req_o[73] tcm_req_o[117]}}
   {output 1806 {tcm_req_o[72]}}
   {output 1808 {tcm_req_o[75]}}
-  {output 1832 {fp_req_o[71] tcm_req_o[90]}}
-  {output 1835 {fp_req_o[69]}}
-  {output 1836 {fp_req_o[70]}}
+  {output 1830 {fp_req_o[71]}}
+  {output 1832 {tcm_req_o[90]}}
+  {output 1833 {fp_req_o[70]}}
+  {output 1834 {fp_req_o[69]}}
   {output 1839 {tcm_req_o[91]}}
   {output 1841 {tcm_req_o[88]}}
-  {output 1842 {lsu_rsp_next_o tcm_req_o[87]}}
-  {output 1844 {tcm_req_o[86]}}
+  {output 1842 {tcm_req_o[87]}}
+  {output 1844 {fill_req_o[116] tcm_req_o[86]}}
+  {output 1845 {fill_req_o[114] fill_req_o[117]}}
+  {output 1846 {fill_req_o[112]}}
+  {output 1848 {fill_req_valid_o}}
   {output 1850 {tcm_req_o[92]}}
   {output 1857 {tcm_req_o[89]}}
   {output 1858 {tcm_req_o[85]}}
   {output 1863 {tcm_req_o[93]}}
-  {output 1865 {fill_req_o[114] fill_req_o[116] fill_req_o[117]}}
-  {output 1866 {fill_req_o[112]}}
-  {output 1871 {fill_req_valid_o}}
-  {output 1882 {unc_req_valid_o}}
-  {output 1897 {unc_req_o[110]}}
-  {output 1898 {fill_req_o[115]}}
-  {output 1899 {fill_req_o[118]}}
-  {output 1905 {unc_req_o[111]}}
-  {output 1907 {lsu_cpl_valid_o}}
-  {output 1911 {tcm_req_valid_o}}
-  {output 1918 {unc_req_o[109]}}
-  {output 1937 {tcm_req_o[94]}}
-  {output 1940 {unc_req_o[108]}}
-  {output 1948 {tcm_req_o[103]}}
-  {output 1955 {tcm_req_o[83] tcm_req_o[84]}}
-  {output 1957 {lsu_rsp_valid_o tcm_req_o[79]}}
-  {output 1968 {tcm_req_o[82]}}
-  {output 1969 {lsu_cpl_o[38]}}
-  {output 1974 {tcm_req_o[76] tcm_req_o[78] tcm_req_o[112]}}
-  {output 1975 {tcm_req_o[77]}}
-  {output 1976 {tcm_req_o[109]}}
-  {output 1977 {tcm_req_o[107] tcm_req_o[110]}}
-  {output 1981 {tcm_req_o[81]}}
-  {output 1982 {tcm_req_o[80]}}
-  {output 1989 {tcm_req_o[108]}}
-  {output 1990 {tcm_req_o[105] tcm_req_o[106]}}
-  {output 1993 {tcm_req_o[100]}}
-  {output 1994 {tcm_req_o[96]}}
-  {output 1995 {tcm_req_o[97] tcm_req_o[101] tcm_req_o[114]}}
-  {output 1996 {tcm_req_o[95] tcm_req_o[98] tcm_req_o[102] tcm_req_o[104] tcm_req_o[111]}}
-  {output 1997 {tcm_req_o[99] tcm_req_o[113]}}
-  {output 2001 {unc_req_o[114] unc_req_o[118]}}
-  {output 2004 {unc_req_o[115]}}
-  {output 2006 {unc_req_o[116] unc_req_o[117]}}
+  {output 1864 {unc_req_valid_o}}
+  {output 1874 {fill_req_o[115]}}
+  {output 1877 {fill_req_o[118]}}
+  {output 1886 {unc_req_o[110]}}
+  {output 1893 {unc_req_o[111]}}
+  {output 1903 {lsu_cpl_valid_o}}
+  {output 1907 {lsu_rsp_next_o}}
+  {output 1909 {tcm_req_valid_o unc_req_o[109]}}
+  {output 1930 {unc_req_o[108]}}
+  {output 1935 {tcm_req_o[94]}}
+  {output 1949 {tcm_req_o[83] tcm_req_o[84]}}
+  {output 1953 {tcm_req_o[103]}}
+  {output 1954 {tcm_req_o[79]}}
+  {output 1960 {lsu_rsp_valid_o}}
+  {output 1963 {tcm_req_o[76]}}
+  {output 1964 {tcm_req_o[78]}}
+  {output 1965 {tcm_req_o[77]}}
+  {output 1969 {lsu_cpl_o[38] tcm_req_o[82]}}
+  {output 1973 {tcm_req_o[112]}}
+  {output 1975 {tcm_req_o[109]}}
+  {output 1976 {tcm_req_o[107] tcm_req_o[110]}}
+  {output 1983 {unc_req_o[114] unc_req_o[118]}}
+  {output 1986 {tcm_req_o[80]}}
+  {output 1987 {tcm_req_o[81] tcm_req_o[108]}}
+  {output 1988 {tcm_req_o[105] tcm_req_o[106]}}
+  {output 1992 {tcm_req_o[100]}}
+  {output 1993 {tcm_req_o[96] tcm_req_o[97] tcm_req_o[101]}}
+  {output 1994 {tcm_req_o[95] tcm_req_o[98] tcm_req_o[114] unc_req_o[115]}}
+  {output 1995 {tcm_req_o[99] tcm_req_o[102] tcm_req_o[104] tcm_req_o[111] tcm_req_o[113]
+      unc_req_o[116]}}
+  {output 1996 {unc_req_o[117]}}
 }
 dict set idscp_budgets idscp_tcm_top {
   {input 0 {bist_req_i[0] bist_req_i[1] bist_req_i[2] bist_req_i[3] bist_req_i[4] bist_req_i[5]
@@ -2887,87 +2903,95 @@ dict set idscp_budgets idscp_tcm_top {
       rb_req_i[58] rb_req_i[59] rb_req_i[60] rb_req_i[61] rb_req_i[62] rb_req_i[63]
       rb_req_i[64] rb_req_i[65] rb_req_i[66] rb_req_i[67] rb_req_i[68] rb_req_i[69]
       rb_req_i[70] rb_req_i[71]}}
-  {input 503 {cmpd_req_i[99] cmpd_req_i[113]}}
-  {input 504 {cmpd_req_i[95] cmpd_req_i[98] cmpd_req_i[102] cmpd_req_i[104] cmpd_req_i[111]}}
-  {input 505 {cmpd_req_i[97] cmpd_req_i[101] cmpd_req_i[114]}}
-  {input 506 {cmpd_req_i[96]}}
-  {input 507 {cmpd_req_i[100]}}
-  {input 510 {cmpd_req_i[105] cmpd_req_i[106]}}
-  {input 511 {cmpd_req_i[108]}}
-  {input 518 {cmpd_req_i[80]}}
-  {input 519 {cmpd_req_i[81]}}
-  {input 523 {cmpd_req_i[107] cmpd_req_i[110]}}
-  {input 524 {cmpd_req_i[109]}}
-  {input 525 {cmpd_req_i[77]}}
-  {input 526 {cmpd_req_i[76] cmpd_req_i[78] cmpd_req_i[112]}}
-  {input 532 {cmpd_req_i[82]}}
-  {input 543 {cmpd_req_i[79]}}
-  {input 545 {cmpd_req_i[83] cmpd_req_i[84]}}
-  {input 552 {cmpd_req_i[103]}}
-  {input 563 {cmpd_req_i[94]}}
-  {input 589 {cmpd_req_valid_i}}
-  {input 627 {cci_req_i[114]}}
-  {input 631 {cci_req_i[97]}}
+  {input 505 {cmpd_req_i[99] cmpd_req_i[102] cmpd_req_i[104] cmpd_req_i[111] cmpd_req_i[113]}}
+  {input 506 {cmpd_req_i[95] cmpd_req_i[98] cmpd_req_i[114]}}
+  {input 507 {cmpd_req_i[96] cmpd_req_i[97] cmpd_req_i[101]}}
+  {input 508 {cmpd_req_i[100]}}
+  {input 512 {cmpd_req_i[105] cmpd_req_i[106]}}
+  {input 513 {cmpd_req_i[81] cmpd_req_i[108]}}
+  {input 514 {cmpd_req_i[80]}}
+  {input 524 {cmpd_req_i[107] cmpd_req_i[110]}}
+  {input 525 {cmpd_req_i[109]}}
+  {input 527 {cmpd_req_i[112]}}
+  {input 531 {cmpd_req_i[82]}}
+  {input 535 {cmpd_req_i[77]}}
+  {input 536 {cmpd_req_i[78]}}
+  {input 537 {cmpd_req_i[76]}}
+  {input 546 {cmpd_req_i[79]}}
+  {input 547 {cmpd_req_i[103]}}
+  {input 551 {cmpd_req_i[83] cmpd_req_i[84]}}
+  {input 565 {cmpd_req_i[94]}}
+  {input 591 {cmpd_req_valid_i}}
+  {input 619 {cci_req_i[114]}}
+  {input 623 {cci_req_i[97]}}
   {input 637 {cmpd_req_i[93]}}
   {input 642 {cmpd_req_i[85]}}
   {input 643 {cmpd_req_i[89]}}
   {input 650 {cmpd_req_i[92]}}
   {input 656 {cmpd_req_i[86]}}
   {input 658 {cmpd_req_i[87]}}
-  {input 659 {cmpd_req_i[88]}}
+  {input 659 {cci_req_i[109] cmpd_req_i[88]}}
   {input 661 {cmpd_req_i[91]}}
-  {input 665 {ccd_req_i[114]}}
-  {input 667 {cci_req_i[109]}}
-  {input 668 {cmpd_req_i[90]}}
+  {input 668 {ccd_req_i[114] cmpd_req_i[90]}}
+  {input 686 {cci_req_i[106] cci_req_i[110]}}
   {input 692 {cmpd_req_i[75]}}
-  {input 694 {cci_req_i[106] cci_req_i[110] cmpd_req_i[72]}}
+  {input 693 {cci_req_i[113]}}
+  {input 694 {cmpd_req_i[72]}}
   {input 695 {cmpd_req_i[73] cmpd_req_i[117]}}
   {input 696 {cmpd_req_i[74] cmpd_req_i[115]}}
-  {input 699 {ccd_req_i[111]}}
-  {input 700 {ccd_req_i[96] ccd_req_i[99] ccd_req_i[104]}}
-  {input 701 {ccd_req_i[102] ccd_req_i[113] cci_req_i[113]}}
-  {input 702 {ccd_req_i[101]}}
-  {input 704 {cmpd_req_i[116]}}
+  {input 702 {ccd_req_i[111]}}
+  {input 703 {ccd_req_i[96] ccd_req_i[99] ccd_req_i[102] ccd_req_i[104]}}
+  {input 704 {ccd_req_i[113] cmpd_req_i[116]}}
+  {input 705 {ccd_req_i[101]}}
+  {input 706 {cci_req_i[102]}}
   {input 711 {cmpd_req_i[71]}}
   {input 712 {cmpd_req_i[68]}}
   {input 713 {cmpd_req_i[69] cmpd_req_i[70]}}
-  {input 714 {ccd_req_i[95] cci_req_i[102]}}
-  {input 715 {ccd_req_i[98] ccd_req_i[105] ccd_req_i[106] ccd_req_i[107] ccd_req_i[108]
-      ccd_req_i[110] ccd_req_i[112]}}
-  {input 716 {ccd_req_i[97]}}
-  {input 717 {ccd_req_i[109]}}
-  {input 718 {ccd_req_i[100]}}
-  {input 727 {ccd_req_i[103]}}
-  {input 736 {ccd_req_valid_i}}
-  {input 740 {cci_req_i[112]}}
-  {input 741 {cci_req_i[95]}}
-  {input 743 {cci_req_i[98]}}
-  {input 744 {cci_req_i[104]}}
-  {input 753 {cci_req_i[107]}}
-  {input 758 {cci_req_i[103]}}
-  {input 759 {cci_req_i[96]}}
-  {input 763 {cci_req_i[111]}}
-  {input 771 {cci_req_i[101]}}
-  {input 775 {ccd_req_i[94]}}
-  {input 778 {cci_req_i[99]}}
-  {input 780 {cci_req_i[108] inj_i[47]}}
+  {input 717 {ccd_req_i[95] ccd_req_i[108]}}
+  {input 718 {ccd_req_i[98] ccd_req_i[105] ccd_req_i[106] ccd_req_i[107] ccd_req_i[110]
+      ccd_req_i[112]}}
+  {input 719 {ccd_req_i[97] ccd_req_i[109]}}
+  {input 720 {ccd_req_i[100]}}
+  {input 730 {ccd_req_i[103]}}
+  {input 732 {cci_req_i[112]}}
+  {input 734 {cci_req_i[95]}}
+  {input 735 {cci_req_i[98]}}
+  {input 736 {ccd_req_valid_i cci_req_i[104]}}
+  {input 745 {cci_req_i[107]}}
+  {input 750 {cci_req_i[103]}}
+  {input 752 {cci_req_i[96]}}
+  {input 755 {cci_req_i[111]}}
+  {input 764 {cci_req_i[101]}}
+  {input 770 {cci_req_i[99]}}
+  {input 772 {cci_req_i[108]}}
+  {input 777 {ccd_req_i[94]}}
+  {input 779 {cci_req_i[105]}}
+  {input 780 {inj_i[47]}}
   {input 784 {inj_i[31]}}
-  {input 787 {cci_req_i[105] inj_i[15]}}
-  {input 806 {cci_req_i[100]}}
-  {input 810 {cci_req_valid_i}}
-  {input 843 {ext_req_i[96] ext_req_i[104]}}
-  {input 844 {ext_req_i[99] ext_req_i[111] ext_req_valid_i}}
-  {input 845 {ext_req_i[102] ext_req_i[114]}}
-  {input 846 {ext_req_i[101] ext_req_i[113]}}
-  {input 867 {ext_req_i[95] ext_req_i[106] ext_req_i[108]}}
-  {input 868 {ext_req_i[98] ext_req_i[105] ext_req_i[107]}}
-  {input 869 {ext_req_i[97] ext_req_i[110] ext_req_i[112]}}
-  {input 871 {ext_req_i[100] ext_req_i[109]}}
-  {input 886 {ext_req_i[103]}}
-  {input 894 {ext_req_i[81]}}
-  {input 914 {ext_req_i[82]}}
+  {input 787 {inj_i[15]}}
+  {input 798 {cci_req_i[100]}}
+  {input 812 {cci_req_valid_i}}
+  {input 844 {ext_req_valid_i}}
+  {input 847 {ext_req_i[96] ext_req_i[99]}}
+  {input 848 {ext_req_i[102] ext_req_i[104] ext_req_i[111]}}
+  {input 849 {ext_req_i[114]}}
+  {input 850 {ext_req_i[101]}}
+  {input 851 {ext_req_i[113]}}
+  {input 870 {ext_req_i[95]}}
+  {input 871 {ext_req_i[98] ext_req_i[108]}}
+  {input 872 {ext_req_i[107]}}
+  {input 873 {ext_req_i[97]}}
+  {input 874 {ext_req_i[110]}}
+  {input 875 {ext_req_i[100]}}
+  {input 876 {ext_req_i[109]}}
+  {input 879 {ext_req_i[106]}}
+  {input 880 {ext_req_i[105]}}
+  {input 881 {ext_req_i[112]}}
+  {input 882 {ext_req_i[81]}}
+  {input 897 {ext_req_i[103]}}
+  {input 902 {ext_req_i[82]}}
   {input 931 {ccd_req_i[85]}}
-  {input 950 {ext_req_i[94]}}
+  {input 952 {ext_req_i[94]}}
   {input 961 {ccd_req_i[88]}}
   {input 969 {ccd_req_i[75] ccd_req_i[80]}}
   {input 970 {ccd_req_i[87]}}
@@ -3129,12 +3153,12 @@ dict set idscp_budgets idscp_tcm_top {
   {input 1355 {cmpi_req_valid_i}}
   {input 1360 {cmpi_req_i[2]}}
   {input 1371 {rb_req_i[0]}}
-  {input 1381 {resv_clear_i[1]}}
+  {input 1383 {resv_clear_i[1]}}
   {input 1384 {rb_req_i[1]}}
   {input 1385 {rb_req_i[16] rb_req_i[17] rb_req_i[18] rb_req_i[19] rb_req_i[20] rb_req_i[21]
       rb_req_i[22] rb_req_i[23] rb_req_i[24] rb_req_i[25] rb_req_i[26] rb_req_i[27]}}
   {input 1386 {rb_req_i[28] rb_req_i[29] rb_req_i[30] rb_req_i[31]}}
-  {input 1387 {resv_clear_i[0]}}
+  {input 1389 {resv_clear_i[0]}}
   {input 1438 {ext_req_i[58]}}
   {input 1439 {ext_req_i[54]}}
   {input 1441 {ext_req_i[49]}}
@@ -3215,7 +3239,7 @@ dict set idscp_budgets idscp_tcm_top {
   {output 763 {cci_req_ready_o}}
   {output 824 {ext_req_ready_o}}
   {output 855 {ccd_raw_syn_o}}
-  {output 881 {cmpd_req_ready_o}}
+  {output 877 {cmpd_req_ready_o}}
   {output 1012 {ccd_req_ready_o}}
   {output 1137 {ccd_raw_valid_o}}
   {output 1223 {err_fw_o[56]}}
@@ -3289,13 +3313,13 @@ dict set idscp_budgets idscp_tcm_top {
   {output 1271 {cci_raw_rdata_o[40]}}
   {output 1272 {ccd_raw_rdata_o[0] ccd_raw_rdata_o[1]}}
   {output 1275 {cci_raw_rdata_o[28]}}
-  {output 1280 {cci_raw_rdata_o[5] cmpd_rsp_o[4]}}
+  {output 1280 {cci_raw_rdata_o[5]}}
   {output 1281 {ccd_raw_rdata_o[8]}}
   {output 1283 {cci_raw_rdata_o[37] cci_rsp_o[5] cci_rsp_o[6]}}
   {output 1284 {cci_raw_rdata_o[8]}}
   {output 1285 {cci_raw_rdata_o[12]}}
   {output 1288 {cci_raw_rdata_o[11] cci_raw_rdata_o[13] cci_raw_rdata_o[60]}}
-  {output 1290 {cci_raw_rdata_o[14]}}
+  {output 1290 {cci_raw_rdata_o[14] cmpd_rsp_o[4]}}
   {output 1293 {ccd_raw_rdata_o[12] cci_raw_rdata_o[21]}}
   {output 1294 {ccd_raw_rdata_o[13]}}
   {output 1295 {cci_raw_rdata_o[46]}}
@@ -3413,18 +3437,20 @@ dict set idscp_budgets idscp_tcm_top {
       ccd_rsp_o[44] ccd_rsp_o[45]}}
   {output 1499 {ccd_rsp_o[47] ccd_rsp_o[48] ccd_rsp_o[49] ccd_rsp_o[50] ccd_rsp_o[51]
       ccd_rsp_o[52] ccd_rsp_o[53]}}
-  {output 1512 {cmpd_rsp_valid_o}}
   {output 1515 {rb_rsp_valid_o}}
-  {output 1516 {ccd_rsp_o[29] ccd_rsp_o[37] cmpd_rsp_o[3]}}
+  {output 1516 {ccd_rsp_o[29] ccd_rsp_o[37]}}
   {output 1517 {ccd_rsp_o[23] ccd_rsp_o[24] ccd_rsp_o[25] ccd_rsp_o[26] ccd_rsp_o[27]
       ccd_rsp_o[28] ccd_rsp_o[31] ccd_rsp_o[32] ccd_rsp_o[33] ccd_rsp_o[34] ccd_rsp_o[35]
-      ccd_rsp_o[36] cmpd_rsp_o[2]}}
-  {output 1518 {cmpd_rsp_o[1]}}
-  {output 1519 {ccd_rsp_o[61] cci_raw_valid_o cmpd_rsp_o[0]}}
+      ccd_rsp_o[36]}}
+  {output 1519 {ccd_rsp_o[61] cci_raw_valid_o}}
   {output 1520 {ccd_rsp_o[55] ccd_rsp_o[56] ccd_rsp_o[57] ccd_rsp_o[58] ccd_rsp_o[59]
       ccd_rsp_o[60]}}
+  {output 1530 {cmpd_rsp_valid_o}}
   {output 1532 {ccd_rsp_o[63] ccd_rsp_o[64] ccd_rsp_o[65] ccd_rsp_o[66] ccd_rsp_o[67]
       ccd_rsp_o[68] ccd_rsp_o[69]}}
+  {output 1534 {cmpd_rsp_o[3]}}
+  {output 1536 {cmpd_rsp_o[1] cmpd_rsp_o[2]}}
+  {output 1537 {cmpd_rsp_o[0]}}
   {output 1553 {ccd_rsp_o[14]}}
   {output 1557 {ccd_rsp_o[22]}}
   {output 1569 {ccd_rsp_o[30] ccd_rsp_o[38] ccd_rsp_o[46]}}
@@ -3478,33 +3504,28 @@ dict set idscp_budgets idscp_tcm_top {
   {output 1765 {ext_rsp_o[6]}}
   {output 1770 {ext_rsp_o[5]}}
   {output 1795 {ext_rsp_valid_o}}
-  {output 1813 {cmpd_rsp_o[33] cmpd_rsp_o[34]}}
-  {output 1814 {cmpd_rsp_o[35] cmpd_rsp_o[36] cmpd_rsp_o[37]}}
-  {output 1817 {cmpd_rsp_o[31] cmpd_rsp_o[32]}}
-  {output 1818 {cmpd_rsp_o[29]}}
-  {output 1819 {cmpd_rsp_o[26] cmpd_rsp_o[27] cmpd_rsp_o[28]}}
-  {output 1820 {cmpd_rsp_o[25]}}
-  {output 1821 {cmpd_rsp_o[23] cmpd_rsp_o[24]}}
-  {output 1822 {cmpd_rsp_o[40] cmpd_rsp_o[43] cmpd_rsp_o[45]}}
-  {output 1823 {cmpd_rsp_o[41] cmpd_rsp_o[42] cmpd_rsp_o[44]}}
-  {output 1824 {cmpd_rsp_o[16] cmpd_rsp_o[17] cmpd_rsp_o[19] cmpd_rsp_o[20] cmpd_rsp_o[21]
-      cmpd_rsp_o[48] cmpd_rsp_o[51] cmpd_rsp_o[52] cmpd_rsp_o[53] cmpd_rsp_o[65] cmpd_rsp_o[66]
-      cmpd_rsp_o[67]}}
-  {output 1825 {cmpd_rsp_o[8] cmpd_rsp_o[9] cmpd_rsp_o[11] cmpd_rsp_o[12] cmpd_rsp_o[13]
-      cmpd_rsp_o[15] cmpd_rsp_o[18] cmpd_rsp_o[39] cmpd_rsp_o[47] cmpd_rsp_o[49] cmpd_rsp_o[50]
-      cmpd_rsp_o[68] cmpd_rsp_o[69]}}
-  {output 1826 {cmpd_rsp_o[7] cmpd_rsp_o[10]}}
-  {output 1828 {cmpd_rsp_o[63] cmpd_rsp_o[64]}}
-  {output 1829 {cmpd_rsp_o[60] cmpd_rsp_o[61]}}
-  {output 1830 {cmpd_rsp_o[57] cmpd_rsp_o[58] cmpd_rsp_o[59]}}
-  {output 1832 {cmpd_rsp_o[55]}}
-  {output 1833 {cmpd_rsp_o[56]}}
-  {output 1886 {cmpd_rsp_o[46]}}
-  {output 1888 {cmpd_rsp_o[14]}}
-  {output 1890 {cmpd_rsp_o[30] cmpd_rsp_o[38]}}
+  {output 1809 {cmpd_rsp_o[35] cmpd_rsp_o[37]}}
+  {output 1810 {cmpd_rsp_o[33] cmpd_rsp_o[34] cmpd_rsp_o[36]}}
+  {output 1811 {cmpd_rsp_o[31] cmpd_rsp_o[32]}}
+  {output 1817 {cmpd_rsp_o[26] cmpd_rsp_o[28] cmpd_rsp_o[29]}}
+  {output 1818 {cmpd_rsp_o[23] cmpd_rsp_o[24] cmpd_rsp_o[25] cmpd_rsp_o[27]}}
+  {output 1820 {cmpd_rsp_o[65] cmpd_rsp_o[66] cmpd_rsp_o[67] cmpd_rsp_o[68] cmpd_rsp_o[69]}}
+  {output 1822 {cmpd_rsp_o[39] cmpd_rsp_o[40] cmpd_rsp_o[41] cmpd_rsp_o[43] cmpd_rsp_o[45]
+      cmpd_rsp_o[63] cmpd_rsp_o[64]}}
+  {output 1823 {cmpd_rsp_o[15] cmpd_rsp_o[16] cmpd_rsp_o[17] cmpd_rsp_o[19] cmpd_rsp_o[21]
+      cmpd_rsp_o[42] cmpd_rsp_o[44] cmpd_rsp_o[47] cmpd_rsp_o[48] cmpd_rsp_o[51] cmpd_rsp_o[53]}}
+  {output 1824 {cmpd_rsp_o[7] cmpd_rsp_o[8] cmpd_rsp_o[11] cmpd_rsp_o[13] cmpd_rsp_o[18]
+      cmpd_rsp_o[20] cmpd_rsp_o[49] cmpd_rsp_o[50] cmpd_rsp_o[52]}}
+  {output 1825 {cmpd_rsp_o[9] cmpd_rsp_o[10] cmpd_rsp_o[12]}}
+  {output 1827 {cmpd_rsp_o[61]}}
+  {output 1828 {cmpd_rsp_o[55] cmpd_rsp_o[56] cmpd_rsp_o[57] cmpd_rsp_o[58] cmpd_rsp_o[59]
+      cmpd_rsp_o[60]}}
+  {output 1885 {cmpd_rsp_o[30] cmpd_rsp_o[38] cmpd_rsp_o[46]}}
+  {output 1887 {cmpd_rsp_o[14]}}
   {output 1895 {cmpd_rsp_o[22] cmpd_rsp_o[54]}}
-  {output 1901 {cmpd_rsp_o[62] cmpd_rsp_o[70]}}
-  {output 2026 {cmpd_rsp_o[5] cmpd_rsp_o[6]}}
+  {output 1896 {cmpd_rsp_o[62] cmpd_rsp_o[70]}}
+  {output 2027 {cmpd_rsp_o[5]}}
+  {output 2029 {cmpd_rsp_o[6]}}
 }
 dict set idscp_budgets idscp_tcm_port_mux {
   {input 0 {out_rsp_i[0] out_rsp_i[1] out_rsp_i[2] out_rsp_i[3] out_rsp_i[4] req_i[0] req_i[1]
@@ -3522,36 +3543,41 @@ dict set idscp_budgets idscp_tcm_port_mux {
       req_i[203] req_i[204] req_i[235] req_i[236] req_i[237] req_i[238] req_i[239] req_i[240]
       req_i[241] req_i[242] req_i[243] req_i[316] req_i[317] req_i[318] req_i[319] req_i[321]
       req_i[322] req_i[323] req_i[324] req_i[355] req_i[356] req_i[357] req_i[358] req_i[359]}}
-  {input 373 {req_i[224] req_i[231] req_i[234]}}
-  {input 374 {req_i[216] req_i[219] req_i[222]}}
-  {input 375 {req_i[221] req_i[233]}}
-  {input 377 {req_i[336]}}
-  {input 379 {req_i[96] req_i[354]}}
-  {input 380 {req_i[99] req_i[102] req_i[111] req_i[114]}}
-  {input 381 {req_i[101] req_i[104] req_i[113]}}
-  {input 386 {req_i[215] req_i[218] req_i[225] req_i[226] req_i[227] req_i[228] req_i[232]}}
-  {input 387 {req_i[217] req_i[220] req_i[230]}}
-  {input 388 {req_i[229] req_i[351]}}
-  {input 391 {req_i[95] req_i[105] req_i[106] req_i[108]}}
-  {input 392 {req_i[97] req_i[98] req_i[107] req_i[112] req_i[353]}}
-  {input 393 {req_i[100] req_i[110] req_i[346] req_i[352]}}
-  {input 394 {req_i[109] req_i[223] req_i[339]}}
-  {input 395 {req_i[338]}}
-  {input 396 {req_i[350]}}
-  {input 397 {req_i[341] req_i[342]}}
-  {input 398 {req_i[344]}}
-  {input 399 {req_i[337]}}
-  {input 401 {req_i[103] req_i[348]}}
-  {input 402 {req_i[335] req_i[345]}}
-  {input 403 {req_i[340]}}
-  {input 406 {req_i[347]}}
-  {input 407 {req_valid_i[1]}}
-  {input 408 {req_i[349]}}
-  {input 411 {req_i[343]}}
-  {input 419 {req_i[214]}}
-  {input 420 {req_valid_i[2]}}
-  {input 433 {req_i[94] req_i[334]}}
-  {input 447 {req_valid_i[0]}}
+  {input 375 {req_i[224] req_i[231] req_i[234]}}
+  {input 376 {req_i[216] req_i[219] req_i[222]}}
+  {input 377 {req_i[221] req_i[233]}}
+  {input 379 {req_i[336]}}
+  {input 381 {req_i[96] req_i[99] req_i[354]}}
+  {input 382 {req_i[102] req_i[111] req_i[114]}}
+  {input 383 {req_i[101] req_i[104] req_i[113]}}
+  {input 387 {req_i[215]}}
+  {input 388 {req_i[218] req_i[227] req_i[228]}}
+  {input 389 {req_i[217] req_i[220] req_i[230]}}
+  {input 390 {req_i[229]}}
+  {input 391 {req_i[351]}}
+  {input 392 {req_i[225] req_i[226] req_i[232]}}
+  {input 393 {req_i[95] req_i[98] req_i[108]}}
+  {input 394 {req_i[97] req_i[107] req_i[353]}}
+  {input 395 {req_i[100] req_i[110]}}
+  {input 396 {req_i[109] req_i[339]}}
+  {input 397 {req_i[106] req_i[338]}}
+  {input 398 {req_i[105] req_i[112] req_i[350]}}
+  {input 399 {req_i[223] req_i[341] req_i[342]}}
+  {input 400 {req_i[344] req_i[346] req_i[352]}}
+  {input 401 {req_i[337]}}
+  {input 403 {req_i[348]}}
+  {input 404 {req_i[335]}}
+  {input 405 {req_i[340]}}
+  {input 407 {req_i[103]}}
+  {input 408 {req_i[345]}}
+  {input 409 {req_i[347] req_valid_i[1]}}
+  {input 410 {req_i[349]}}
+  {input 417 {req_i[343]}}
+  {input 420 {req_i[214]}}
+  {input 422 {req_valid_i[2]}}
+  {input 433 {req_i[334]}}
+  {input 434 {req_i[94]}}
+  {input 449 {req_valid_i[0]}}
   {input 514 {req_i[188]}}
   {input 546 {req_i[320]}}
   {input 547 {req_i[207]}}
@@ -3763,18 +3789,26 @@ dict set idscp_budgets idscp_tcm_port_mux {
   {output 1329 {out_req_o[87] out_req_o[89]}}
   {output 1330 {out_req_o[92] out_req_o[93] out_req_o[117]}}
   {output 1360 {out_req_o[80] out_req_o[85]}}
-  {output 1550 {out_req_o[94]}}
-  {output 1586 {out_req_o[82]}}
-  {output 1606 {out_req_o[81]}}
-  {output 1614 {out_req_o[103]}}
-  {output 1629 {out_req_o[100] out_req_o[109]}}
-  {output 1631 {out_req_o[97] out_req_o[110] out_req_o[112]}}
-  {output 1632 {out_req_o[98] out_req_o[105] out_req_o[107]}}
-  {output 1633 {out_req_o[95] out_req_o[106] out_req_o[108]}}
-  {output 1654 {out_req_o[101] out_req_o[113]}}
-  {output 1655 {out_req_o[102] out_req_o[114]}}
-  {output 1656 {out_req_o[99] out_req_o[111] out_req_valid_o}}
-  {output 1657 {out_req_o[96] out_req_o[104]}}
+  {output 1548 {out_req_o[94]}}
+  {output 1598 {out_req_o[82]}}
+  {output 1603 {out_req_o[103]}}
+  {output 1618 {out_req_o[81]}}
+  {output 1619 {out_req_o[112]}}
+  {output 1620 {out_req_o[105]}}
+  {output 1621 {out_req_o[106]}}
+  {output 1624 {out_req_o[109]}}
+  {output 1625 {out_req_o[100]}}
+  {output 1626 {out_req_o[110]}}
+  {output 1627 {out_req_o[97]}}
+  {output 1628 {out_req_o[107]}}
+  {output 1629 {out_req_o[98] out_req_o[108]}}
+  {output 1630 {out_req_o[95]}}
+  {output 1649 {out_req_o[113]}}
+  {output 1650 {out_req_o[101]}}
+  {output 1651 {out_req_o[114]}}
+  {output 1652 {out_req_o[102] out_req_o[104] out_req_o[111]}}
+  {output 1653 {out_req_o[96] out_req_o[99]}}
+  {output 1656 {out_req_valid_o}}
 }
 dict set idscp_budgets idscp_rb_fabric {
   {input 0 {blk_req_ready_i[1] blk_req_ready_i[2] blk_req_ready_i[3] blk_req_ready_i[4]
@@ -3871,7 +3905,7 @@ dict set idscp_budgets idscp_rb_fabric {
   {input 1166 {cmp_req_i[63] extw_req_i[62]}}
   {input 1167 {blk_rsp_i[297]}}
   {input 1168 {blk_rsp_i[264]}}
-  {input 1172 {cmp_req_valid_i}}
+  {input 1171 {cmp_req_valid_i}}
   {input 1178 {extr_req_i[54]}}
   {input 1181 {dbg_req_i[54] extr_req_i[56]}}
   {input 1183 {extr_req_i[55]}}
@@ -4272,16 +4306,15 @@ dict set idscp_budgets idscp_rb_fabric {
   {output 1293 {dbg_rsp_o[17]}}
   {output 1294 {blk_req_valid_o[10]}}
   {output 1295 {blk_req_o[36]}}
-  {output 1297 {blk_req_o[3] blk_req_o[4] blk_req_o[595] dbg_rsp_o[9] dbg_rsp_o[10]
-      dbg_rsp_o[14] dbg_rsp_o[16]}}
+  {output 1297 {blk_req_o[3] blk_req_o[4] blk_req_o[595] cmp_rsp_o[0] dbg_rsp_o[9]
+      dbg_rsp_o[10] dbg_rsp_o[14] dbg_rsp_o[16]}}
   {output 1298 {dbg_rsp_o[12]}}
   {output 1299 {blk_req_o[2] blk_req_o[98] blk_req_o[409] dbg_rsp_o[28]}}
   {output 1300 {blk_req_o[84]}}
   {output 1301 {dbg_rsp_o[13]}}
   {output 1302 {blk_req_o[625]}}
   {output 1303 {blk_req_o[83] blk_req_o[524] blk_req_o[712] blk_req_valid_o[9]}}
-  {output 1304 {blk_req_o[108] cmp_rsp_o[0] dbg_rsp_o[25] dbg_rsp_o[26] dbg_rsp_o[30]
-      dbg_rsp_o[32]}}
+  {output 1304 {blk_req_o[108] dbg_rsp_o[25] dbg_rsp_o[26] dbg_rsp_o[30] dbg_rsp_o[32]}}
   {output 1305 {dbg_rsp_o[2] dbg_rsp_o[3] dbg_rsp_o[4] dbg_rsp_o[6] dbg_rsp_o[8]}}
   {output 1306 {blk_req_o[709]}}
   {output 1307 {blk_req_o[525]}}
@@ -4300,73 +4333,73 @@ dict set idscp_budgets idscp_rb_fabric {
   {output 1334 {blk_req_o[412]}}
   {output 1335 {blk_req_o[156]}}
   {output 1336 {extr_req_ready_o}}
+  {output 1340 {cmp_rsp_o[1]}}
   {output 1341 {blk_req_o[161]}}
-  {output 1342 {cmp_rsp_o[1]}}
-  {output 1343 {blk_req_o[160]}}
+  {output 1343 {blk_req_o[160] cmp_rsp_o[4]}}
   {output 1344 {blk_req_o[76]}}
-  {output 1347 {blk_req_o[664]}}
-  {output 1350 {blk_req_o[143]}}
+  {output 1347 {blk_req_o[664] cmp_rsp_o[3] cmp_rsp_o[5] cmp_rsp_o[6]}}
+  {output 1350 {blk_req_o[143] cmp_rsp_o[19]}}
   {output 1351 {blk_req_o[146]}}
+  {output 1353 {cmp_rsp_o[27]}}
   {output 1354 {blk_req_o[106] blk_req_o[144]}}
   {output 1356 {blk_req_o[158] blk_req_o[624] blk_req_o[631]}}
-  {output 1358 {blk_req_valid_o[0] cmp_rsp_o[6] cmp_rsp_o[7] cmp_rsp_o[26] cmp_rsp_o[28]}}
+  {output 1358 {blk_req_valid_o[0]}}
   {output 1359 {extw_req_ready_o}}
-  {output 1360 {cmp_rsp_o[11] cmp_rsp_o[12]}}
+  {output 1360 {cmp_rsp_o[11] cmp_rsp_o[28]}}
+  {output 1362 {cmp_rsp_o[20]}}
   {output 1363 {blk_req_o[40] blk_req_o[154] blk_req_o[628] blk_req_o[630]}}
   {output 1364 {blk_req_o[629] blk_req_o[632]}}
-  {output 1365 {cmp_rsp_o[18] cmp_rsp_o[21] cmp_rsp_o[27]}}
-  {output 1367 {blk_req_o[155] cmp_rsp_o[3] cmp_rsp_o[4] dbg_rsp_valid_o}}
-  {output 1368 {blk_req_o[181] cmp_rsp_o[2] cmp_rsp_o[5]}}
-  {output 1370 {blk_req_o[110] blk_req_o[665] cmp_rsp_o[17]}}
-  {output 1371 {cmp_rsp_o[19]}}
-  {output 1372 {cmp_rsp_o[9]}}
+  {output 1367 {blk_req_o[155] cmp_rsp_o[12] dbg_rsp_valid_o}}
+  {output 1368 {blk_req_o[181] cmp_rsp_o[2] cmp_rsp_o[7]}}
+  {output 1370 {blk_req_o[110] blk_req_o[665]}}
+  {output 1372 {cmp_rsp_o[21] cmp_rsp_o[29]}}
   {output 1374 {blk_req_o[159]}}
-  {output 1375 {blk_req_o[635] cmp_rsp_o[20] cmp_rsp_o[29]}}
+  {output 1375 {blk_req_o[635]}}
   {output 1377 {blk_req_o[633] blk_req_o[636]}}
-  {output 1379 {blk_req_o[634] cmp_rsp_o[25] dbg_rsp_o[0]}}
-  {output 1381 {blk_req_o[113] blk_req_o[120] cmp_rsp_o[10] cmp_rsp_o[13]}}
+  {output 1378 {cmp_rsp_o[31]}}
+  {output 1379 {blk_req_o[634] cmp_rsp_o[10] cmp_rsp_o[14] dbg_rsp_o[0]}}
+  {output 1380 {cmp_rsp_o[15] cmp_rsp_o[26] cmp_rsp_o[30]}}
+  {output 1381 {blk_req_o[113] blk_req_o[120]}}
   {output 1382 {blk_req_o[637]}}
+  {output 1383 {cmp_rsp_o[22]}}
   {output 1384 {blk_req_o[638]}}
   {output 1385 {blk_req_o[147] blk_req_o[153] blk_req_o[639]}}
   {output 1386 {blk_req_o[640]}}
   {output 1387 {blk_req_o[41]}}
-  {output 1389 {blk_req_o[44]}}
+  {output 1389 {blk_req_o[44] cmp_rsp_o[25]}}
   {output 1392 {blk_req_o[48]}}
   {output 1393 {blk_req_o[45] blk_req_o[119]}}
-  {output 1394 {cmp_rsp_o[30]}}
-  {output 1395 {blk_req_o[116]}}
-  {output 1397 {cmp_rsp_o[31]}}
+  {output 1395 {blk_req_o[116] cmp_rsp_o[18] cmp_rsp_o[23]}}
   {output 1398 {blk_req_o[122]}}
   {output 1399 {blk_req_o[71]}}
-  {output 1400 {blk_req_o[121] cmp_rsp_o[14] cmp_rsp_o[15]}}
+  {output 1400 {blk_req_o[121] cmp_rsp_o[13]}}
   {output 1401 {blk_req_o[117] blk_req_o[118]}}
   {output 1402 {blk_req_o[39] blk_req_o[70] blk_req_o[72]}}
   {output 1403 {blk_req_o[46]}}
-  {output 1408 {cmp_rsp_o[22] cmp_rsp_o[23]}}
   {output 1409 {blk_req_o[152]}}
   {output 1410 {blk_req_o[69] blk_req_o[115]}}
   {output 1412 {blk_req_o[114]}}
-  {output 1413 {blk_req_o[47] extw_rsp_o[0]}}
-  {output 1414 {extr_rsp_o[0]}}
+  {output 1413 {blk_req_o[47] cmp_rsp_o[17] extw_rsp_o[0]}}
+  {output 1414 {cmp_rsp_o[9] extr_rsp_o[0]}}
   {output 1415 {blk_req_valid_o[1]}}
   {output 1416 {blk_req_valid_o[8]}}
   {output 1417 {blk_req_o[43]}}
-  {output 1420 {cmp_req_ready_o}}
-  {output 1422 {cmp_rsp_o[8]}}
-  {output 1428 {blk_req_o[182] cmp_rsp_o[32]}}
-  {output 1429 {cmp_rsp_o[16]}}
-  {output 1430 {blk_req_o[42] cmp_rsp_o[24]}}
+  {output 1418 {cmp_rsp_o[8]}}
+  {output 1428 {blk_req_o[182]}}
+  {output 1430 {blk_req_o[42] cmp_req_ready_o}}
   {output 1432 {blk_req_o[73] blk_req_o[151]}}
   {output 1440 {ccp_rsp_o[9]}}
+  {output 1441 {cmp_rsp_o[24]}}
   {output 1442 {ccp_rsp_o[3]}}
   {output 1443 {ccp_rsp_o[13] ccp_rsp_o[15]}}
   {output 1444 {ccp_rsp_o[1] ccp_rsp_o[6]}}
   {output 1445 {ccp_rsp_o[7]}}
   {output 1446 {ccp_rsp_o[10] ccp_rsp_o[11] ccp_rsp_o[12] ccp_rsp_o[14]}}
   {output 1447 {ccp_rsp_o[2] ccp_rsp_o[4] ccp_rsp_o[5] extr_rsp_valid_o}}
+  {output 1449 {cmp_rsp_o[16]}}
   {output 1450 {blk_req_o[170]}}
   {output 1451 {blk_req_o[168]}}
-  {output 1452 {blk_req_o[167]}}
+  {output 1452 {blk_req_o[167] cmp_rsp_o[32]}}
   {output 1455 {cc_rsp_o[1] cc_rsp_o[2] cc_rsp_o[3] cc_rsp_o[4] cc_rsp_o[5] cc_rsp_o[6]
       cc_rsp_o[7]}}
   {output 1459 {blk_req_o[150] blk_req_o[165]}}
@@ -4375,13 +4408,14 @@ dict set idscp_budgets idscp_rb_fabric {
   {output 1472 {ccp_rsp_o[19]}}
   {output 1474 {ccp_rsp_o[23]}}
   {output 1475 {ccp_rsp_o[17] ccp_rsp_o[18] ccp_rsp_o[21] ccp_rsp_o[22] ccp_rsp_o[26]}}
-  {output 1477 {ccp_rsp_o[29] cmp_rsp_valid_o}}
+  {output 1477 {ccp_rsp_o[29]}}
   {output 1478 {blk_req_o[166] ccp_rsp_o[25]}}
   {output 1479 {ccp_rsp_o[31]}}
   {output 1480 {blk_req_o[171] ccp_rsp_o[27]}}
   {output 1481 {blk_req_o[149] blk_req_o[169] ccp_rsp_o[28] ccp_rsp_o[30]}}
   {output 1482 {blk_req_o[164]}}
   {output 1483 {blk_req_o[148]}}
+  {output 1486 {cmp_rsp_valid_o}}
   {output 1493 {cc_rsp_o[9] cc_rsp_o[10] cc_rsp_o[11] cc_rsp_o[12] cc_rsp_o[13] cc_rsp_o[14]
       cc_rsp_o[15]}}
   {output 1506 {blk_req_o[180]}}
@@ -4461,8 +4495,8 @@ dict set idscp_budgets idscp_rc_top {
   {input 1384 {rb_req_i[3] rb_req_i[4] rb_req_i[5] rb_req_i[6] rb_req_i[7] rb_req_i[28]
       rb_req_i[29] rb_req_i[30] rb_req_i[31]}}
   {input 1667 {rc_status_i[4] rc_status_i[9]}}
-  {input 1926 {rc_status_i[6]}}
-  {input 1935 {rc_status_i[1]}}
+  {input 1914 {rc_status_i[1]}}
+  {input 1933 {rc_status_i[6]}}
   {output 0 {err_o[0] err_o[1] err_o[2] err_o[3] err_o[4] err_o[5] err_o[6] err_o[7] err_o[8]
       err_o[9] err_o[10] err_o[11] err_o[12] err_o[13] err_o[14] err_o[15] err_o[50] err_o[51]
       err_o[53] err_o[55] err_o[57] rb_req_ready_o rc_ctrl_o[0] rc_ctrl_o[38] voter_err_o[0]
@@ -4479,13 +4513,13 @@ dict set idscp_budgets idscp_rc_top {
       voter_err_o[52] voter_err_o[53] voter_err_o[54] voter_err_o[55] voter_err_o[56]
       voter_err_o[57]}}
   {output 38 {irq_o}}
-  {output 1144 {resv_clear_o[0]}}
+  {output 1143 {resv_clear_o[0]}}
   {output 1146 {err_o[38] err_o[39] err_o[40] err_o[41] err_o[42] err_o[43] err_o[44] err_o[45]
       err_o[46]}}
   {output 1147 {err_o[18] err_o[19] err_o[20] err_o[21] err_o[22] err_o[23] err_o[24] err_o[25]
       err_o[26] err_o[27] err_o[28] err_o[29] err_o[30] err_o[31] err_o[32] err_o[33] err_o[34]
       err_o[35] err_o[36] err_o[37]}}
-  {output 1150 {resv_clear_o[1]}}
+  {output 1148 {resv_clear_o[1]}}
   {output 1153 {err_o[47]}}
   {output 1155 {err_o[48]}}
   {output 1158 {err_o[56]}}
@@ -4527,12 +4561,12 @@ dict set idscp_budgets idscp_rc_top {
       rb_rsp_o[16] rb_rsp_o[20] rb_rsp_o[21] rb_rsp_o[26] rb_rsp_o[28] rb_rsp_o[30]}}
   {output 1310 {rb_rsp_o[14] rb_rsp_o[18] rb_rsp_o[19] rb_rsp_o[27]}}
   {output 1474 {rb_rsp_valid_o}}
-  {output 1958 {rc_ctrl_o[35]}}
-  {output 1967 {rc_ctrl_o[73]}}
+  {output 1956 {rc_ctrl_o[35]}}
+  {output 1969 {rc_ctrl_o[73]}}
   {output 1985 {rc_ctrl_o[1]}}
-  {output 1992 {rc_ctrl_o[39]}}
-  {output 1995 {rc_ctrl_o[2]}}
-  {output 2004 {rc_ctrl_o[40]}}
+  {output 1990 {rc_ctrl_o[39]}}
+  {output 1993 {rc_ctrl_o[2]}}
+  {output 2007 {rc_ctrl_o[40]}}
   {output 2070 {rc_ctrl_o[36]}}
   {output 2091 {rc_ctrl_o[74]}}
   {output 2153 {rc_ctrl_o[37]}}
@@ -4554,12 +4588,12 @@ dict set idscp_budgets idscp_ctq_top {
       rb_req_i[60] rb_req_i[61] rb_req_i[62] rb_req_i[63] rb_req_i[64] rb_req_i[65]
       rb_req_i[66] rb_req_i[67] rb_req_i[68] rb_req_i[69] rb_req_i[70] rb_req_i[71]
       rb_req_i[72] rb_req_i[73]}}
-  {input 664 {fp_req_i[70]}}
-  {input 665 {fp_req_i[69]}}
-  {input 668 {fp_req_i[71]}}
+  {input 666 {fp_req_i[69]}}
+  {input 667 {fp_req_i[70]}}
+  {input 670 {fp_req_i[71]}}
   {input 890 {rb_req_valid_i}}
   {input 891 {pop_hart_i[2]}}
-  {input 900 {pop_hart_i[0]}}
+  {input 902 {pop_hart_i[0]}}
   {input 909 {pop_hart_i[1]}}
   {input 945 {fp_req_i[44] fp_req_i[47]}}
   {input 946 {fp_req_i[43]}}
@@ -4579,9 +4613,9 @@ dict set idscp_budgets idscp_ctq_top {
   {input 989 {fp_req_i[39] fp_req_i[42] rb_req_i[47]}}
   {input 990 {fp_req_i[41] rb_req_i[40]}}
   {input 991 {rb_req_i[39]}}
-  {input 1021 {fp_req_valid_i}}
-  {input 1032 {hart_cancel_i[1]}}
-  {input 1035 {hart_cancel_i[0]}}
+  {input 1017 {fp_req_valid_i}}
+  {input 1034 {hart_cancel_i[1]}}
+  {input 1037 {hart_cancel_i[0]}}
   {input 1193 {rb_req_i[7]}}
   {input 1197 {rb_req_i[6]}}
   {input 1214 {rb_req_i[2]}}
@@ -4608,7 +4642,7 @@ dict set idscp_budgets idscp_ctq_top {
   {input 1340 {rb_req_i[24] rb_req_i[25] rb_req_i[26] rb_req_i[27] rb_req_i[30]}}
   {input 1341 {rb_req_i[28] rb_req_i[29]}}
   {input 1352 {rb_req_i[31]}}
-  {input 1413 {pop_valid_i}}
+  {input 1411 {pop_valid_i}}
   {output 0 {err_o[0] err_o[1] err_o[2] err_o[3] err_o[4] err_o[5] err_o[6] err_o[7] err_o[8]
       err_o[9] err_o[10] err_o[11] err_o[12] err_o[13] err_o[14] err_o[15] err_o[16] err_o[17]
       err_o[18] err_o[19] err_o[20] err_o[21] err_o[22] err_o[23] err_o[24] err_o[25] err_o[26]
@@ -4618,7 +4652,7 @@ dict set idscp_budgets idscp_ctq_top {
       err_o[54] err_o[55] err_o[56] err_o[57] fp_wait_o[0] fp_wait_o[1] rb_req_ready_o}}
   {output 35 {handover_irq_o[0] handover_irq_o[1]}}
   {output 43 {done_irq_o}}
-  {output 1129 {fp_req_ready_o}}
+  {output 1120 {fp_req_ready_o}}
   {output 1161 {peek_o[71] peek_o[72] peek_o[73] peek_o[74] peek_o[75] peek_o[76] peek_o[77]
       peek_o[78] peek_o[79] peek_o[80] peek_o[81] peek_o[82] peek_o[83] peek_o[84] peek_o[85]
       peek_o[86] peek_o[87] peek_o[88] peek_o[89] peek_o[90]}}
@@ -4648,7 +4682,7 @@ dict set idscp_budgets idscp_ctq_top {
   {output 1261 {peek_o[66] peek_o[133]}}
   {output 1274 {peek_o[64]}}
   {output 1277 {peek_o[131]}}
-  {output 1284 {fp_rsp_o[0]}}
+  {output 1278 {fp_rsp_o[0]}}
   {output 1291 {peek_o[132]}}
   {output 1302 {rb_rsp_o[14]}}
   {output 1303 {rb_rsp_o[4] rb_rsp_o[27]}}
@@ -4661,34 +4695,38 @@ dict set idscp_budgets idscp_ctq_top {
       rb_rsp_o[31]}}
   {output 1310 {rb_rsp_o[1] rb_rsp_o[9] rb_rsp_o[11] rb_rsp_o[12] rb_rsp_o[17] rb_rsp_o[20]
       rb_rsp_o[23] rb_rsp_o[24] rb_rsp_o[25] rb_rsp_o[29]}}
+  {output 1331 {fp_rsp_o[4]}}
   {output 1332 {fp_rsp_o[1]}}
-  {output 1346 {fp_rsp_o[26]}}
-  {output 1348 {fp_rsp_o[12]}}
-  {output 1350 {fp_rsp_o[6] fp_rsp_o[7] fp_rsp_o[28]}}
-  {output 1352 {fp_rsp_o[11]}}
-  {output 1356 {fp_rsp_o[2] fp_rsp_o[4]}}
-  {output 1357 {fp_rsp_o[18] fp_rsp_o[21] fp_rsp_o[27]}}
-  {output 1358 {fp_rsp_o[17]}}
-  {output 1359 {fp_rsp_o[3] fp_rsp_o[5]}}
-  {output 1363 {fp_rsp_o[19] fp_rsp_o[29]}}
-  {output 1364 {fp_rsp_o[9]}}
-  {output 1367 {fp_rsp_o[20]}}
-  {output 1369 {fp_rsp_o[10] fp_rsp_o[13]}}
-  {output 1371 {fp_rsp_o[25]}}
-  {output 1382 {fp_rsp_o[30]}}
-  {output 1387 {fp_rsp_o[31]}}
-  {output 1388 {fp_rsp_o[15]}}
-  {output 1391 {fp_rsp_o[14]}}
-  {output 1397 {fp_rsp_o[23]}}
-  {output 1400 {fp_rsp_o[22]}}
-  {output 1409 {fp_rsp_o[32]}}
-  {output 1413 {fp_rsp_o[8]}}
-  {output 1418 {fp_rsp_o[16] fp_rsp_o[24]}}
+  {output 1338 {fp_rsp_o[3] fp_rsp_o[5] fp_rsp_o[6]}}
+  {output 1342 {fp_rsp_o[19]}}
+  {output 1345 {fp_rsp_o[27]}}
+  {output 1351 {fp_rsp_o[11]}}
+  {output 1352 {fp_rsp_o[28]}}
+  {output 1354 {fp_rsp_o[20]}}
+  {output 1356 {fp_rsp_o[12]}}
+  {output 1357 {fp_rsp_o[2]}}
+  {output 1360 {fp_rsp_o[7] fp_rsp_o[29]}}
+  {output 1363 {fp_rsp_o[21]}}
+  {output 1367 {fp_rsp_o[10] fp_rsp_o[26]}}
+  {output 1368 {fp_rsp_o[15] fp_rsp_o[30]}}
+  {output 1370 {fp_rsp_o[31]}}
+  {output 1371 {fp_rsp_o[14]}}
+  {output 1374 {fp_rsp_o[22]}}
+  {output 1380 {fp_rsp_o[25]}}
+  {output 1383 {fp_rsp_o[23]}}
+  {output 1386 {fp_rsp_o[18]}}
+  {output 1389 {fp_rsp_o[13]}}
+  {output 1401 {fp_rsp_o[17]}}
+  {output 1406 {fp_rsp_o[9]}}
+  {output 1409 {fp_rsp_o[8]}}
+  {output 1430 {fp_rsp_o[24]}}
+  {output 1437 {fp_rsp_o[16]}}
+  {output 1440 {fp_rsp_o[32]}}
   {output 1448 {rb_rsp_valid_o}}
-  {output 1457 {fp_rsp_o[34]}}
-  {output 1466 {fp_rsp_o[33]}}
-  {output 1468 {fp_rsp_o[35]}}
-  {output 1476 {fp_rsp_valid_o}}
+  {output 1475 {fp_rsp_o[34]}}
+  {output 1484 {fp_rsp_o[33]}}
+  {output 1486 {fp_rsp_o[35]}}
+  {output 1494 {fp_rsp_valid_o}}
 }
 dict set idscp_budgets idscp_wdt_top {
   {input 0 {hb_req_i[0] hb_req_i[1] hb_req_i[2] hb_req_i[3] hb_req_i[4] hb_req_i[5] hb_req_i[6]
@@ -5338,47 +5376,47 @@ dict set idscp_budgets idscp_intc_top {
   {output 1388 {mtime_o[49]}}
   {output 1389 {mtime_o[11]}}
   {output 1391 {mtime_o[51]}}
-  {output 1393 {mtime_o[25]}}
-  {output 1395 {mtime_o[4]}}
+  {output 1395 {mtime_o[4] mtime_o[25]}}
   {output 1402 {mtime_o[50]}}
   {output 1403 {mtime_o[38]}}
-  {output 1405 {mtime_o[28]}}
-  {output 1406 {mtime_o[6]}}
+  {output 1406 {mtime_o[6] mtime_o[28]}}
   {output 1407 {mtime_o[17] mtime_o[58]}}
-  {output 1409 {mtime_o[56]}}
+  {output 1410 {mtime_o[56]}}
   {output 1411 {mtime_o[57]}}
   {output 1412 {mtime_o[24]}}
   {output 1413 {mtime_o[60]}}
-  {output 1414 {mtime_o[10]}}
-  {output 1416 {mtime_o[19] mtime_o[20] mtime_o[45]}}
+  {output 1416 {mtime_o[10]}}
+  {output 1417 {mtime_o[19] mtime_o[20] mtime_o[45]}}
   {output 1419 {mtime_o[26] mtime_o[40] mtime_o[43] mtime_o[52]}}
   {output 1420 {mtime_o[18]}}
   {output 1421 {mtime_o[8]}}
   {output 1422 {mtime_o[55]}}
   {output 1423 {mtime_o[23]}}
-  {output 1425 {mtime_o[36] mtime_o[37] mtime_o[48]}}
-  {output 1427 {mtime_o[42]}}
+  {output 1424 {mtime_o[36]}}
+  {output 1425 {mtime_o[37] mtime_o[48]}}
+  {output 1428 {mtime_o[42]}}
   {output 1429 {mtime_o[30] mtime_o[32]}}
   {output 1430 {mtime_o[16]}}
   {output 1432 {mtime_o[47]}}
-  {output 1433 {mtime_o[3] mtime_o[41] mtime_o[46]}}
-  {output 1434 {mtime_o[13] mtime_o[27]}}
-  {output 1435 {mtime_o[12] mtime_o[15] mtime_o[31]}}
+  {output 1433 {mtime_o[41] mtime_o[46]}}
+  {output 1435 {mtime_o[3] mtime_o[12] mtime_o[13] mtime_o[27]}}
+  {output 1436 {mtime_o[15] mtime_o[31]}}
   {output 1438 {mtime_o[0] mtime_o[14]}}
   {output 1439 {mtime_o[21]}}
-  {output 1440 {mtime_o[9] mtime_o[22] mtime_o[59]}}
-  {output 1443 {mtime_o[2] mtime_o[35] mtime_o[44]}}
-  {output 1444 {mtime_o[53]}}
-  {output 1446 {mtime_o[5]}}
-  {output 1447 {mtime_o[7] mtime_o[54]}}
+  {output 1440 {mtime_o[9]}}
+  {output 1441 {mtime_o[22] mtime_o[59]}}
+  {output 1443 {mtime_o[2] mtime_o[44]}}
+  {output 1444 {mtime_o[35]}}
+  {output 1445 {mtime_o[5] mtime_o[7] mtime_o[53]}}
+  {output 1448 {mtime_o[54]}}
   {output 1450 {mtime_o[63]}}
-  {output 1452 {mtime_o[29]}}
-  {output 1454 {mtime_o[39]}}
+  {output 1452 {mtime_o[39]}}
+  {output 1453 {mtime_o[29]}}
   {output 1456 {mtime_o[1]}}
   {output 1459 {mtime_o[34]}}
   {output 1467 {mtime_o[62]}}
   {output 1470 {mtime_o[33]}}
-  {output 1471 {mtime_o[61]}}
+  {output 1472 {mtime_o[61]}}
 }
 dict set idscp_budgets idscp_rb_status {
   {input 0 {dc_maint_busy_i rb_req_i[3] rb_req_i[4] rb_req_i[5] rb_req_i[6] rb_req_i[7]
@@ -5455,10 +5493,10 @@ dict set idscp_budgets idscp_rb_status {
   {output 1255 {rb_rsp_o[4]}}
   {output 1269 {voter_err_o[58]}}
   {output 1366 {rb_rsp_valid_o}}
+  {output 1598 {dc_enable_o prefetch_enable_o}}
+  {output 1601 {dc_invalidate_o}}
   {output 1612 {ic_check_o}}
-  {output 1659 {dc_invalidate_o}}
-  {output 1661 {dc_enable_o prefetch_enable_o}}
-  {output 1715 {ic_invalidate_o}}
+  {output 1704 {ic_invalidate_o}}
 }
 dict set idscp_budgets idscp_axim_top {
   {input 0 {rb_req_i[24] rb_req_i[25] rb_req_i[26] rb_req_i[27] rb_req_i[28] rb_req_i[29]
@@ -5530,30 +5568,30 @@ dict set idscp_budgets idscp_axim_top {
       req_i[958] req_i[959] req_i[960] req_i[961] req_i[962] req_i[963] req_i[964] req_i[965]
       req_i[966] req_i[967] req_i[968] req_i[969] req_i[970] req_i[971] req_i[972] req_i[973]
       req_i[974] req_i[975] req_valid_i[7]}}
-  {input 494 {req_i[726] req_i[727]}}
-  {input 496 {req_i[725]}}
-  {input 499 {req_i[724] req_i[728]}}
-  {input 560 {req_i[718]}}
-  {input 582 {req_i[719]}}
-  {input 595 {req_i[721]}}
-  {input 601 {req_i[484]}}
-  {input 602 {req_i[481]}}
-  {input 603 {req_i[720]}}
-  {input 618 {req_valid_i[5]}}
-  {input 629 {req_valid_i[3]}}
-  {input 634 {req_i[478]}}
-  {input 635 {req_i[480] req_i[482] req_i[483]}}
-  {input 673 {req_valid_i[6]}}
-  {input 678 {req_i[360]}}
-  {input 700 {req_valid_i[2]}}
-  {input 704 {req_i[474]}}
-  {input 707 {req_i[477]}}
-  {input 713 {req_i[361]}}
-  {input 714 {req_i[362]}}
-  {input 723 {req_i[475]}}
-  {input 724 {req_i[358] req_i[359]}}
-  {input 732 {req_i[476]}}
-  {input 738 {req_i[356]}}
+  {input 504 {req_i[727]}}
+  {input 505 {req_i[726]}}
+  {input 506 {req_i[725]}}
+  {input 517 {req_i[724] req_i[728]}}
+  {input 570 {req_i[718]}}
+  {input 591 {req_i[719]}}
+  {input 607 {req_i[721]}}
+  {input 614 {req_i[720]}}
+  {input 623 {req_i[484]}}
+  {input 626 {req_i[481]}}
+  {input 636 {req_valid_i[5]}}
+  {input 652 {req_valid_i[3]}}
+  {input 654 {req_i[478]}}
+  {input 655 {req_i[480] req_i[483]}}
+  {input 656 {req_i[482]}}
+  {input 688 {req_valid_i[6]}}
+  {input 700 {req_i[360]}}
+  {input 724 {req_i[474] req_valid_i[2]}}
+  {input 726 {req_i[477]}}
+  {input 735 {req_i[361]}}
+  {input 736 {req_i[362]}}
+  {input 742 {req_i[475]}}
+  {input 746 {req_i[358]}}
+  {input 747 {req_i[359]}}
   {input 750 {m_ar_ready_i m_aw_ready_i m_b_i[0] m_b_i[1] m_b_i[2] m_b_i[3] m_b_i[4] m_b_i[5]
       m_b_i[6] m_b_i[7] m_b_i[8] m_b_i[9] m_b_i[10] m_b_i[11] m_b_valid_i m_r_i[0] m_r_i[1]
       m_r_i[2] m_r_i[3] m_r_i[4] m_r_i[5] m_r_i[6] m_r_i[7] m_r_i[8] m_r_i[9] m_r_i[10]
@@ -5564,23 +5602,24 @@ dict set idscp_budgets idscp_axim_top {
       m_r_i[47] m_r_i[48] m_r_i[49] m_r_i[50] m_r_i[51] m_r_i[52] m_r_i[53] m_r_i[54] m_r_i[55]
       m_r_i[56] m_r_i[57] m_r_i[58] m_r_i[59] m_r_i[60] m_r_i[61] m_r_i[62] m_r_i[63] m_r_i[64]
       m_r_i[65] m_r_i[66] m_r_i[67] m_r_i[68] m_r_i[69] m_r_i[70] m_r_i[71] m_r_i[72] m_r_i[73]
-      m_r_i[74] m_r_i[75] m_r_i[76] m_r_i[77] m_r_valid_i m_w_ready_i}}
-  {input 805 {req_i[352]}}
-  {input 823 {req_i[353]}}
-  {input 826 {req_valid_i[4]}}
-  {input 832 {req_i[355]}}
-  {input 841 {req_i[354]}}
-  {input 851 {req_i[600] req_i[601]}}
-  {input 858 {req_valid_i[1]}}
-  {input 871 {req_i[603]}}
-  {input 874 {req_i[602]}}
-  {input 875 {req_i[604]}}
-  {input 876 {req_i[605] req_i[606]}}
-  {input 926 {req_i[596]}}
-  {input 956 {req_i[599]}}
-  {input 959 {req_i[597]}}
-  {input 971 {req_valid_i[0]}}
-  {input 975 {req_i[598]}}
+      m_r_i[74] m_r_i[75] m_r_i[76] m_r_i[77] m_r_valid_i m_w_ready_i req_i[476]}}
+  {input 762 {req_i[356]}}
+  {input 808 {req_i[600] req_i[601]}}
+  {input 815 {req_i[352]}}
+  {input 827 {req_valid_i[4]}}
+  {input 833 {req_i[353]}}
+  {input 834 {req_i[603]}}
+  {input 835 {req_i[602]}}
+  {input 838 {req_i[605]}}
+  {input 839 {req_i[604] req_i[606]}}
+  {input 841 {req_i[355]}}
+  {input 851 {req_i[354]}}
+  {input 877 {req_valid_i[1]}}
+  {input 887 {req_i[596]}}
+  {input 920 {req_i[597]}}
+  {input 927 {req_i[598]}}
+  {input 929 {req_i[599]}}
+  {input 992 {req_valid_i[0]}}
   {input 1188 {req_i[843]}}
   {input 1189 {req_i[690] req_i[691] req_i[692] req_i[693] req_i[694] req_i[695] req_i[696]
       req_i[697] req_i[698] req_i[699] req_i[700] req_i[701] req_i[702] req_i[703] req_i[704]
@@ -5695,6 +5734,7 @@ dict set idscp_budgets idscp_axim_top {
   {input 1388 {rb_req_i[12] rb_req_i[13] rb_req_i[14] rb_req_i[15]}}
   {input 1390 {req_i[173] req_i[177]}}
   {input 1400 {req_i[99]}}
+  {input 1405 {req_i[490] req_i[491]}}
   {input 1407 {req_i[131]}}
   {input 1411 {req_i[128]}}
   {input 1412 {req_i[101]}}
@@ -5710,32 +5750,28 @@ dict set idscp_budgets idscp_axim_top {
   {input 1426 {req_i[98]}}
   {input 1428 {req_i[100] req_i[104] req_i[124] req_i[125]}}
   {input 1429 {req_i[93]}}
-  {input 1440 {req_i[130]}}
+  {input 1437 {req_i[568] req_i[569] req_i[570]}}
+  {input 1438 {req_i[493]}}
+  {input 1439 {req_i[571] req_i[572]}}
+  {input 1440 {req_i[130] req_i[492]}}
   {input 1441 {req_i[90] req_i[97]}}
-  {input 1442 {req_i[105]}}
+  {input 1442 {req_i[105] req_i[573]}}
   {input 1443 {req_i[96]}}
-  {input 1445 {req_i[102]}}
-  {input 1449 {req_i[490] req_i[491]}}
-  {input 1482 {req_i[493] req_i[569] req_i[570]}}
-  {input 1483 {req_i[492]}}
-  {input 1484 {req_i[571] req_i[572] req_i[574] req_i[575] req_i[577] req_i[579]}}
-  {input 1485 {req_i[568]}}
-  {input 1486 {req_i[573]}}
-  {input 1487 {req_i[576] req_i[578]}}
-  {input 1491 {req_i[586]}}
-  {input 1492 {req_i[581] req_i[582] req_i[585] req_i[590] req_i[593]}}
-  {input 1493 {req_i[580] req_i[583] req_i[584] req_i[587] req_i[588] req_i[589] req_i[591]
-      req_i[592] req_i[594] req_i[595]}}
-  {input 1494 {req_i[511] req_i[513] req_i[518] req_i[520] req_i[521] req_i[522] req_i[523]
-      req_i[524] req_i[525] req_i[526] req_i[527] req_i[528] req_i[529] req_i[530] req_i[531]
-      req_i[532] req_i[533] req_i[534] req_i[535] req_i[536] req_i[537] req_i[538] req_i[539]
-      req_i[540] req_i[541] req_i[542] req_i[543] req_i[544] req_i[545] req_i[546] req_i[547]
-      req_i[548] req_i[549] req_i[550] req_i[551] req_i[552] req_i[553] req_i[554] req_i[555]
-      req_i[556] req_i[557] req_i[558] req_i[559] req_i[560] req_i[564] req_i[565]}}
-  {input 1497 {req_i[494] req_i[495] req_i[497] req_i[498] req_i[499] req_i[500] req_i[501]
-      req_i[502] req_i[503] req_i[504] req_i[505] req_i[506] req_i[507] req_i[508] req_i[509]
-      req_i[510] req_i[512] req_i[514] req_i[515] req_i[516] req_i[517] req_i[519] req_i[561]}}
-  {input 1500 {req_i[496]}}
+  {input 1445 {req_i[102] req_i[586]}}
+  {input 1446 {req_i[574] req_i[575] req_i[576] req_i[577] req_i[578] req_i[579] req_i[580]
+      req_i[581] req_i[582] req_i[583] req_i[584] req_i[585] req_i[587] req_i[589] req_i[590]
+      req_i[591] req_i[595]}}
+  {input 1449 {req_i[495] req_i[511] req_i[513] req_i[518] req_i[520] req_i[521] req_i[522]
+      req_i[523] req_i[524] req_i[525] req_i[526] req_i[527] req_i[528] req_i[529] req_i[530]
+      req_i[531] req_i[532] req_i[533] req_i[534] req_i[535] req_i[536] req_i[537] req_i[538]
+      req_i[539] req_i[540] req_i[541] req_i[542] req_i[543] req_i[544] req_i[545] req_i[546]
+      req_i[547] req_i[548] req_i[549] req_i[550] req_i[551] req_i[552] req_i[553] req_i[554]
+      req_i[555] req_i[556] req_i[557] req_i[558] req_i[559] req_i[560] req_i[564] req_i[565]}}
+  {input 1452 {req_i[494] req_i[497] req_i[498] req_i[499] req_i[500] req_i[501] req_i[502]
+      req_i[503] req_i[504] req_i[505] req_i[506] req_i[507] req_i[508] req_i[509] req_i[510]
+      req_i[512] req_i[514] req_i[515] req_i[516] req_i[517] req_i[519] req_i[561]}}
+  {input 1453 {req_i[588] req_i[592] req_i[593] req_i[594]}}
+  {input 1455 {req_i[496]}}
   {output 0 {err_o[11] err_o[12] err_o[13] err_o[14] err_o[15] err_o[56] err_o[57] m_ar_o[0]
       m_ar_o[1] m_ar_o[2] m_ar_o[3] m_ar_o[5] m_ar_o[11] m_ar_o[16] m_ar_o[19] m_ar_o[20]
       m_ar_o[21] m_ar_o[22] m_ar_o[23] m_ar_o[24] m_aw_o[0] m_aw_o[1] m_aw_o[2] m_aw_o[3]
@@ -5812,12 +5848,12 @@ dict set idscp_budgets idscp_axim_top {
       seg_attr_o[256] seg_attr_o[260] seg_attr_o[261] seg_attr_o[262] seg_attr_o[263]
       seg_attr_o[264] seg_attr_o[265] seg_attr_o[266] seg_attr_o[267] seg_attr_o[268]
       seg_attr_o[269] seg_attr_o[270] seg_attr_o[271]}}
-  {output 430 {req_ready_o[2]}}
-  {output 465 {req_ready_o[3]}}
-  {output 466 {req_ready_o[6]}}
-  {output 533 {req_ready_o[4]}}
+  {output 456 {req_ready_o[2]}}
+  {output 491 {req_ready_o[3]}}
+  {output 492 {req_ready_o[6]}}
+  {output 571 {req_ready_o[4]}}
   {output 693 {req_ready_o[1]}}
-  {output 740 {req_ready_o[5]}}
+  {output 728 {req_ready_o[5]}}
   {output 750 {m_ar_o[4] m_ar_o[6] m_ar_o[7] m_ar_o[8] m_ar_o[9] m_ar_o[10] m_ar_o[12]
       m_ar_o[13] m_ar_o[14] m_ar_o[15] m_ar_o[17] m_ar_o[18] m_ar_o[25] m_ar_o[26] m_ar_o[27]
       m_ar_o[28] m_ar_o[29] m_ar_o[30] m_ar_o[31] m_ar_o[32] m_ar_o[33] m_ar_o[34] m_ar_o[35]
@@ -5872,10 +5908,10 @@ dict set idscp_budgets idscp_axim_top {
   {output 1213 {rsp_o[516] rsp_o[541]}}
   {output 1214 {err_o[53] err_o[54] err_o[55] rsp_o[535] rsp_o[539]}}
   {output 1219 {rsp_o[1] rsp_o[2]}}
-  {output 1228 {rsp_o[510]}}
-  {output 1235 {rsp_o[488] rsp_o[492]}}
+  {output 1228 {rsp_o[433] rsp_o[435] rsp_o[436] rsp_o[510]}}
+  {output 1235 {rsp_o[434] rsp_o[442] rsp_o[488] rsp_o[492]}}
   {output 1236 {err_o[52]}}
-  {output 1237 {rsp_o[511]}}
+  {output 1237 {rsp_o[441] rsp_o[511]}}
   {output 1238 {rsp_o[504] rsp_o[508]}}
   {output 1239 {rsp_o[482]}}
   {output 1240 {err_o[0] err_o[1] err_o[2] err_o[3] err_o[4] err_o[5] err_o[6] err_o[7]
@@ -5885,56 +5921,63 @@ dict set idscp_budgets idscp_axim_top {
       err_o[40] err_o[41] err_o[42] err_o[43] err_o[44] err_o[45] err_o[46] err_o[47] err_o[48]
       err_o[49] err_o[50] err_o[51] rsp_o[494] rsp_o[496] rsp_o[500]}}
   {output 1242 {rsp_o[497]}}
-  {output 1243 {rsp_o[478]}}
+  {output 1243 {rsp_o[449] rsp_o[478]}}
   {output 1244 {rsp_o[486] rsp_o[487] rsp_o[489] rsp_o[491] rsp_o[493]}}
+  {output 1245 {rsp_o[457]}}
+  {output 1247 {rsp_o[396] rsp_o[397]}}
   {output 1248 {rsp_o[490]}}
-  {output 1249 {rsp_o[495] rsp_o[498] rsp_o[501] rsp_o[505]}}
+  {output 1249 {rsp_o[458] rsp_o[495] rsp_o[498] rsp_o[501] rsp_o[505]}}
   {output 1250 {rsp_o[499] rsp_o[502] rsp_o[506] rsp_o[509]}}
-  {output 1251 {rsp_o[436] rsp_o[437] rsp_o[456] rsp_o[458] rsp_o[503] rsp_o[507]}}
+  {output 1251 {rsp_o[450] rsp_o[503] rsp_o[507]}}
   {output 1252 {rsp_o[479] rsp_o[480] rsp_o[481] rsp_o[483] rsp_o[485]}}
-  {output 1253 {rsp_o[441] rsp_o[442] rsp_o[484]}}
-  {output 1254 {rsp_o[396] rsp_o[397]}}
-  {output 1258 {rsp_o[399] rsp_o[448] rsp_o[451] rsp_o[457]}}
-  {output 1259 {rsp_o[431]}}
-  {output 1260 {rsp_o[433] rsp_o[434] rsp_o[435]}}
-  {output 1261 {rsp_o[404] rsp_o[405]}}
-  {output 1263 {rsp_o[447]}}
-  {output 1264 {rsp_o[449]}}
-  {output 1265 {rsp_o[439]}}
-  {output 1268 {rsp_o[416] rsp_o[419] rsp_o[450]}}
-  {output 1269 {rsp_o[401] rsp_o[402] rsp_o[459]}}
-  {output 1270 {rsp_o[400] rsp_o[408] rsp_o[411]}}
-  {output 1271 {rsp_o[403]}}
-  {output 1272 {rsp_o[424] rsp_o[425] rsp_o[426] rsp_o[455]}}
-  {output 1273 {rsp_o[415]}}
-  {output 1274 {rsp_o[417] rsp_o[440] rsp_o[443]}}
-  {output 1278 {rsp_o[409] rsp_o[410] rsp_o[418]}}
-  {output 1279 {rsp_o[427]}}
-  {output 1282 {rsp_o[423]}}
+  {output 1253 {rsp_o[484]}}
+  {output 1257 {rsp_o[399]}}
+  {output 1258 {rsp_o[431]}}
+  {output 1260 {rsp_o[402]}}
+  {output 1261 {rsp_o[437]}}
+  {output 1262 {rsp_o[443]}}
+  {output 1264 {rsp_o[401] rsp_o[451]}}
+  {output 1265 {rsp_o[403] rsp_o[404] rsp_o[459]}}
+  {output 1268 {rsp_o[417] rsp_o[456] rsp_o[460]}}
+  {output 1269 {rsp_o[445] rsp_o[453]}}
+  {output 1270 {rsp_o[461]}}
+  {output 1271 {rsp_o[400] rsp_o[405] rsp_o[425] rsp_o[440] rsp_o[444] rsp_o[452]}}
+  {output 1272 {rsp_o[448]}}
+  {output 1276 {rsp_o[439]}}
+  {output 1278 {rsp_o[409]}}
+  {output 1279 {rsp_o[426]}}
+  {output 1280 {rsp_o[418]}}
+  {output 1282 {rsp_o[455]}}
+  {output 1283 {rsp_o[447]}}
+  {output 1285 {rsp_o[410]}}
   {output 1286 {rsp_o[432]}}
-  {output 1288 {rsp_o[412] rsp_o[413] rsp_o[460]}}
   {output 1289 {err_o[58]}}
-  {output 1290 {rsp_o[407] rsp_o[461]}}
-  {output 1292 {rsp_o[444] rsp_o[445]}}
-  {output 1298 {rsp_o[428]}}
-  {output 1300 {rsp_o[429]}}
-  {output 1301 {rsp_o[452] rsp_o[453]}}
-  {output 1311 {rsp_o[420] rsp_o[421]}}
-  {output 1314 {rsp_o[438]}}
-  {output 1320 {rsp_o[462]}}
-  {output 1322 {rsp_o[446] rsp_o[454]}}
+  {output 1290 {rsp_o[419]}}
+  {output 1291 {rsp_o[427]}}
+  {output 1292 {rsp_o[423]}}
+  {output 1296 {rsp_o[429]}}
+  {output 1297 {rsp_o[408] rsp_o[412]}}
+  {output 1298 {rsp_o[413] rsp_o[424] rsp_o[428]}}
+  {output 1301 {rsp_o[420]}}
+  {output 1310 {rsp_o[438]}}
+  {output 1313 {rsp_o[416] rsp_o[421]}}
+  {output 1318 {rsp_o[411]}}
+  {output 1331 {rsp_o[406] rsp_o[415]}}
+  {output 1332 {rsp_o[407]}}
   {output 1333 {rb_rsp_o[0]}}
-  {output 1336 {rsp_o[406]}}
-  {output 1338 {rsp_o[430]}}
-  {output 1339 {rsp_o[422] rsp_o[475] rsp_o[476]}}
+  {output 1334 {rsp_o[454]}}
+  {output 1339 {rsp_o[475] rsp_o[476]}}
   {output 1340 {rb_rsp_o[1] rb_rsp_o[7] rb_rsp_o[9] rb_rsp_o[13] rb_rsp_o[15] rb_rsp_o[17]
       rb_rsp_o[23]}}
   {output 1341 {rb_rsp_o[2] rb_rsp_o[6] rb_rsp_o[11] rb_rsp_o[12] rb_rsp_o[14] rb_rsp_o[19]
-      rb_rsp_o[20]}}
-  {output 1342 {rsp_o[414] rsp_valid_o[6]}}
+      rb_rsp_o[20] rsp_o[446]}}
+  {output 1342 {rsp_valid_o[6]}}
   {output 1344 {rb_rsp_o[3] rb_rsp_o[4] rb_rsp_o[5] rb_rsp_o[8] rb_rsp_o[10] rb_rsp_o[16]
-      rb_rsp_o[18] rb_rsp_o[21] rb_rsp_o[22] rb_rsp_o[24]}}
-  {output 1363 {rsp_o[240]}}
+      rb_rsp_o[18] rb_rsp_o[21] rb_rsp_o[22] rb_rsp_o[24] rsp_o[422]}}
+  {output 1345 {rsp_o[462]}}
+  {output 1352 {rsp_o[414]}}
+  {output 1355 {rsp_o[240]}}
+  {output 1356 {rsp_o[430]}}
   {output 1387 {rsp_o[117] rsp_o[118] rsp_o[119] rsp_o[120] rsp_o[121]}}
   {output 1389 {rsp_o[44]}}
   {output 1390 {rsp_o[64]}}
@@ -5954,7 +5997,6 @@ dict set idscp_budgets idscp_axim_top {
   {output 1423 {rsp_o[66]}}
   {output 1424 {rsp_o[19] rsp_o[24]}}
   {output 1425 {rsp_o[31] rsp_o[48]}}
-  {output 1426 {rsp_o[468]}}
   {output 1427 {rsp_o[12]}}
   {output 1428 {rsp_o[23] rsp_o[51]}}
   {output 1429 {rsp_o[8] rsp_o[28] rsp_o[39]}}
@@ -5964,24 +6006,25 @@ dict set idscp_budgets idscp_axim_top {
   {output 1433 {rsp_o[137]}}
   {output 1434 {rb_rsp_valid_o rsp_o[131] rsp_o[132] rsp_o[133] rsp_o[134] rsp_o[135]
       rsp_o[136]}}
-  {output 1435 {rsp_o[56] rsp_o[470]}}
-  {output 1436 {rsp_o[469]}}
+  {output 1435 {rsp_o[56]}}
   {output 1439 {rsp_o[45]}}
   {output 1441 {rsp_o[55]}}
   {output 1443 {rsp_o[33]}}
   {output 1444 {rsp_o[26] rsp_o[35] rsp_o[37]}}
-  {output 1445 {rsp_o[6] rsp_o[466] rsp_o[467]}}
+  {output 1445 {rsp_o[6]}}
   {output 1447 {rsp_o[53]}}
   {output 1448 {rsp_o[43] rsp_o[61] rsp_o[139] rsp_o[141] rsp_o[142] rsp_o[143] rsp_o[144]
       rsp_o[145]}}
   {output 1449 {rsp_o[52] rsp_o[140]}}
-  {output 1451 {rsp_o[46] rsp_valid_o[5]}}
+  {output 1451 {rsp_o[46]}}
+  {output 1452 {rsp_o[468]}}
   {output 1454 {rsp_o[29] rsp_o[34]}}
   {output 1455 {rsp_o[13] rsp_o[36] rsp_o[38]}}
   {output 1458 {rsp_o[58] rsp_o[110] rsp_o[111] rsp_o[112] rsp_o[113]}}
   {output 1459 {rsp_o[62] rsp_o[107] rsp_o[108] rsp_o[109]}}
-  {output 1463 {rsp_o[59]}}
-  {output 1464 {rsp_o[5]}}
+  {output 1462 {rsp_o[466] rsp_o[470]}}
+  {output 1463 {rsp_o[59] rsp_o[469]}}
+  {output 1464 {rsp_o[5] rsp_o[467]}}
   {output 1465 {rsp_o[42] rsp_o[122]}}
   {output 1467 {rsp_o[54]}}
   {output 1468 {rsp_o[30]}}
@@ -5990,7 +6033,7 @@ dict set idscp_budgets idscp_axim_top {
   {output 1472 {rsp_o[27]}}
   {output 1473 {rsp_o[10]}}
   {output 1476 {rsp_o[90]}}
-  {output 1477 {rsp_o[105]}}
+  {output 1477 {rsp_o[105] rsp_valid_o[5]}}
   {output 1478 {rsp_o[99] rsp_o[100] rsp_o[101] rsp_o[102] rsp_o[103] rsp_o[104]}}
   {output 1480 {rsp_o[130]}}
   {output 1487 {rsp_o[22] rsp_o[138] rsp_o[146]}}
@@ -6008,53 +6051,52 @@ dict set idscp_budgets idscp_axim_top {
   {output 1614 {rsp_valid_o[0]}}
   {output 1641 {rsp_o[81]}}
   {output 1642 {rsp_o[80]}}
-  {output 1715 {rsp_o[276]}}
+  {output 1715 {rsp_o[275]}}
   {output 1719 {rsp_valid_o[1]}}
-  {output 1735 {rsp_o[286]}}
-  {output 1737 {rsp_o[299]}}
-  {output 1739 {rsp_o[283] rsp_o[294]}}
-  {output 1740 {rsp_o[284]}}
-  {output 1741 {rsp_o[277] rsp_o[279]}}
-  {output 1742 {rsp_o[302]}}
-  {output 1743 {rsp_o[290] rsp_o[298] rsp_o[300]}}
-  {output 1744 {rsp_o[242] rsp_o[278] rsp_o[291]}}
-  {output 1746 {rsp_o[275]}}
-  {output 1748 {rsp_o[293] rsp_o[303]}}
-  {output 1749 {rsp_o[281]}}
-  {output 1750 {rsp_o[289]}}
-  {output 1751 {rsp_o[282] rsp_o[301]}}
-  {output 1753 {rsp_o[244] rsp_o[297]}}
-  {output 1754 {rsp_o[285]}}
-  {output 1756 {rsp_o[254]}}
-  {output 1758 {rsp_o[245] rsp_o[295]}}
-  {output 1759 {rsp_o[287]}}
-  {output 1760 {rsp_o[241] rsp_o[258] rsp_o[274] rsp_o[292]}}
-  {output 1761 {rsp_o[251]}}
-  {output 1762 {rsp_o[262] rsp_o[267]}}
-  {output 1763 {rsp_o[268] rsp_o[270]}}
-  {output 1764 {rsp_o[259]}}
-  {output 1765 {rsp_o[246] rsp_o[252] rsp_o[261]}}
-  {output 1766 {rsp_o[243]}}
-  {output 1770 {rsp_o[265] rsp_o[266] rsp_o[271]}}
-  {output 1771 {rsp_o[269]}}
-  {output 1772 {rsp_o[249]}}
-  {output 1773 {rsp_o[250]}}
-  {output 1775 {rsp_o[247] rsp_o[257] rsp_o[273]}}
-  {output 1778 {rsp_o[253]}}
-  {output 1779 {rsp_o[255]}}
-  {output 1781 {rsp_o[260]}}
-  {output 1782 {rsp_o[263]}}
-  {output 1785 {rsp_o[304]}}
-  {output 1786 {rsp_o[296]}}
-  {output 1787 {rsp_o[280]}}
-  {output 1802 {rsp_o[288]}}
-  {output 1804 {rsp_o[264]}}
-  {output 1806 {rsp_o[272]}}
-  {output 1808 {rsp_o[248]}}
-  {output 1824 {rsp_o[256]}}
-  {output 1951 {rsp_o[238] rsp_o[239]}}
-  {output 1992 {rsp_o[306]}}
-  {output 2014 {rsp_valid_o[3]}}
+  {output 1729 {rsp_o[278] rsp_o[279]}}
+  {output 1734 {rsp_o[276]}}
+  {output 1739 {rsp_o[301]}}
+  {output 1740 {rsp_o[303]}}
+  {output 1741 {rsp_o[283] rsp_o[284] rsp_o[302]}}
+  {output 1742 {rsp_o[291]}}
+  {output 1743 {rsp_o[286]}}
+  {output 1744 {rsp_o[285] rsp_o[297]}}
+  {output 1745 {rsp_o[292] rsp_o[293]}}
+  {output 1746 {rsp_o[282] rsp_o[287]}}
+  {output 1748 {rsp_o[289]}}
+  {output 1749 {rsp_o[281] rsp_o[294]}}
+  {output 1751 {rsp_o[290]}}
+  {output 1752 {rsp_o[277] rsp_o[298] rsp_o[299]}}
+  {output 1753 {rsp_o[243]}}
+  {output 1754 {rsp_o[300]}}
+  {output 1756 {rsp_o[244]}}
+  {output 1759 {rsp_o[295]}}
+  {output 1760 {rsp_o[253]}}
+  {output 1763 {rsp_o[251]}}
+  {output 1764 {rsp_o[247] rsp_o[254] rsp_o[270]}}
+  {output 1765 {rsp_o[252] rsp_o[260] rsp_o[261] rsp_o[269] rsp_o[271]}}
+  {output 1766 {rsp_o[246]}}
+  {output 1767 {rsp_o[257] rsp_o[265]}}
+  {output 1768 {rsp_o[250]}}
+  {output 1769 {rsp_o[249]}}
+  {output 1770 {rsp_o[255] rsp_o[259]}}
+  {output 1774 {rsp_o[258] rsp_o[262]}}
+  {output 1775 {rsp_o[266]}}
+  {output 1776 {rsp_o[245] rsp_o[267] rsp_o[268]}}
+  {output 1777 {rsp_o[242]}}
+  {output 1778 {rsp_o[241]}}
+  {output 1779 {rsp_o[263]}}
+  {output 1782 {rsp_o[280]}}
+  {output 1791 {rsp_o[274] rsp_o[288]}}
+  {output 1793 {rsp_o[296] rsp_o[304]}}
+  {output 1795 {rsp_o[273]}}
+  {output 1807 {rsp_o[248]}}
+  {output 1814 {rsp_o[264]}}
+  {output 1815 {rsp_o[272]}}
+  {output 1818 {rsp_o[256]}}
+  {output 1961 {rsp_o[238] rsp_o[239]}}
+  {output 2004 {rsp_o[306]}}
+  {output 2031 {rsp_valid_o[3]}}
   {output 2102 {seg_attr_o[87]}}
   {output 2109 {seg_attr_o[19]}}
   {output 2110 {seg_attr_o[121]}}
@@ -6309,25 +6351,29 @@ dict set idscp_budgets idscp_axis_top {
   {output 1952 {tcmr_req_o[93]}}
   {output 1953 {tcmr_req_o[87]}}
   {output 1986 {tcmr_req_o[68]}}
-  {output 2053 {tcmw_req_valid_o}}
-  {output 2067 {tcmw_req_o[94]}}
-  {output 2081 {tcmr_req_o[94]}}
-  {output 2093 {tcmr_req_valid_o}}
-  {output 2099 {tcmw_req_o[103]}}
-  {output 2106 {tcmr_req_o[103] tcmw_req_o[109]}}
-  {output 2107 {tcmw_req_o[100] tcmw_req_o[110]}}
-  {output 2108 {tcmw_req_o[97] tcmw_req_o[98] tcmw_req_o[107] tcmw_req_o[112]}}
-  {output 2109 {tcmw_req_o[95] tcmw_req_o[105] tcmw_req_o[106] tcmw_req_o[108]}}
-  {output 2112 {tcmr_req_o[109]}}
-  {output 2113 {tcmr_req_o[97] tcmr_req_o[100] tcmr_req_o[110]}}
-  {output 2114 {tcmr_req_o[95] tcmr_req_o[98] tcmr_req_o[105] tcmr_req_o[106] tcmr_req_o[107]
-      tcmr_req_o[108] tcmr_req_o[112]}}
-  {output 2119 {tcmw_req_o[101] tcmw_req_o[104] tcmw_req_o[113]}}
-  {output 2120 {tcmw_req_o[99] tcmw_req_o[102] tcmw_req_o[111] tcmw_req_o[114]}}
-  {output 2121 {tcmw_req_o[96]}}
-  {output 2125 {tcmr_req_o[101] tcmr_req_o[113]}}
-  {output 2126 {tcmr_req_o[96] tcmr_req_o[99] tcmr_req_o[102]}}
-  {output 2127 {tcmr_req_o[104] tcmr_req_o[111] tcmr_req_o[114]}}
+  {output 2051 {tcmw_req_valid_o}}
+  {output 2066 {tcmw_req_o[94]}}
+  {output 2080 {tcmr_req_o[94]}}
+  {output 2091 {tcmr_req_valid_o}}
+  {output 2093 {tcmw_req_o[103]}}
+  {output 2101 {tcmr_req_o[103]}}
+  {output 2102 {tcmw_req_o[105] tcmw_req_o[112]}}
+  {output 2103 {tcmw_req_o[106]}}
+  {output 2104 {tcmw_req_o[109]}}
+  {output 2105 {tcmw_req_o[100] tcmw_req_o[110]}}
+  {output 2106 {tcmw_req_o[97] tcmw_req_o[107]}}
+  {output 2107 {tcmw_req_o[95] tcmw_req_o[98] tcmw_req_o[108]}}
+  {output 2108 {tcmr_req_o[105] tcmr_req_o[106] tcmr_req_o[112]}}
+  {output 2110 {tcmr_req_o[109]}}
+  {output 2111 {tcmr_req_o[97] tcmr_req_o[100] tcmr_req_o[110]}}
+  {output 2112 {tcmr_req_o[98] tcmr_req_o[107] tcmr_req_o[108]}}
+  {output 2113 {tcmr_req_o[95]}}
+  {output 2117 {tcmw_req_o[101] tcmw_req_o[104] tcmw_req_o[113]}}
+  {output 2118 {tcmw_req_o[102] tcmw_req_o[111] tcmw_req_o[114]}}
+  {output 2119 {tcmw_req_o[96] tcmw_req_o[99]}}
+  {output 2123 {tcmr_req_o[101] tcmr_req_o[113]}}
+  {output 2124 {tcmr_req_o[96] tcmr_req_o[99] tcmr_req_o[102]}}
+  {output 2125 {tcmr_req_o[104] tcmr_req_o[111] tcmr_req_o[114]}}
 }
 dict set idscp_budgets idscp_dm_top {
   {input 0 {mbist_reg_hit_i mbist_reg_rdata_i[0] mbist_reg_rdata_i[1] mbist_reg_rdata_i[2]
@@ -6350,8 +6396,8 @@ dict set idscp_budgets idscp_dm_top {
       trace_reg_rdata_i[22] trace_reg_rdata_i[23] trace_reg_rdata_i[24] trace_reg_rdata_i[25]
       trace_reg_rdata_i[26] trace_reg_rdata_i[27] trace_reg_rdata_i[28] trace_reg_rdata_i[29]
       trace_reg_rdata_i[30] trace_reg_rdata_i[31]}}
-  {input 533 {hart_restart_i[1]}}
-  {input 542 {hart_restart_i[0]}}
+  {input 531 {hart_restart_i[1]}}
+  {input 544 {hart_restart_i[0]}}
   {input 750 {paddr_i[0] paddr_i[1] paddr_i[2] paddr_i[3] paddr_i[4] paddr_i[5] paddr_i[6]
       paddr_i[7] paddr_i[8] paddr_i[9] paddr_i[10] paddr_i[11] penable_i psel_i pstrb_i[0]
       pstrb_i[1] pstrb_i[2] pstrb_i[3] pwdata_i[0] pwdata_i[1] pwdata_i[2] pwdata_i[3]
@@ -6478,7 +6524,7 @@ dict set idscp_budgets idscp_dm_top {
   {input 1594 {tcm_rsp_i[56]}}
   {input 1595 {tcm_rsp_i[62]}}
   {input 1605 {tcm_rsp_i[43]}}
-  {input 2034 {mem_req_ready_i}}
+  {input 2008 {mem_req_ready_i}}
   {input 2092 {tcm_req_ready_i}}
   {output 0 {cc_trig_o[0] cc_trig_o[1] cc_trig_o[70] cc_trig_o[71] cc_trig_o[140]
       cc_trig_o[141] cc_trig_o[210] cc_trig_o[211] cmp_trig_o[0] cmp_trig_o[1] cmp_trig_o[70]
@@ -6780,47 +6826,45 @@ dict set idscp_budgets idscp_dm_top {
   {output 1253 {mem_req_o[76]}}
   {output 1254 {mem_req_o[77] rb_req_o[51]}}
   {output 1261 {cc_trig_o[66] cc_trig_o[136]}}
-  {output 1272 {cmp_trig_o[206]}}
-  {output 1276 {cmp_dbg_req_o[46] cmp_dbg_req_o[96] cmp_trig_o[486]}}
-  {output 1277 {cmp_trig_o[346]}}
+  {output 1276 {cmp_dbg_req_o[46] cmp_dbg_req_o[96]}}
   {output 1278 {mem_req_o[98]}}
-  {output 1279 {cmp_trig_o[66] mem_req_o[101]}}
+  {output 1279 {mem_req_o[101]}}
   {output 1280 {mem_req_o[99]}}
   {output 1281 {mem_req_o[104] mem_req_o[106] rb_req_o[53]}}
   {output 1282 {mem_req_o[87] mem_req_o[96] mem_req_o[105]}}
   {output 1283 {mem_req_o[97]}}
   {output 1284 {mem_req_o[90] mem_req_o[92] mem_req_o[102] rb_req_o[36]}}
-  {output 1285 {cmp_trig_o[416] mem_req_o[91] mem_req_o[94] mem_req_o[100]}}
+  {output 1285 {mem_req_o[91] mem_req_o[94] mem_req_o[100]}}
   {output 1286 {cc_dbg_req_o[46]}}
   {output 1287 {mem_req_o[84] mem_req_o[95]}}
-  {output 1288 {cmp_trig_o[556] mem_req_o[103]}}
-  {output 1289 {cmp_trig_o[276] mem_req_o[83] mem_req_o[86] mem_req_o[88] mem_req_o[107]}}
+  {output 1288 {mem_req_o[103]}}
+  {output 1289 {mem_req_o[83] mem_req_o[86] mem_req_o[88] mem_req_o[107]}}
   {output 1290 {mem_req_o[93]}}
   {output 1292 {mem_req_o[89]}}
-  {output 1293 {mem_req_o[85]}}
+  {output 1293 {cmp_trig_o[346] mem_req_o[85]}}
   {output 1294 {cc_trig_o[206]}}
-  {output 1295 {cc_trig_o[276]}}
-  {output 1296 {cmp_trig_o[136]}}
+  {output 1295 {cc_trig_o[276] cmp_trig_o[66]}}
   {output 1297 {cmp_dbg_req_o[48] cmp_dbg_req_o[98]}}
+  {output 1300 {cmp_trig_o[416]}}
   {output 1302 {mem_req_o[79]}}
   {output 1304 {cc_trig_o[68]}}
-  {output 1306 {mem_req_o[110]}}
-  {output 1307 {cc_trig_o[24]}}
+  {output 1306 {cmp_trig_o[206] mem_req_o[110]}}
+  {output 1307 {cc_trig_o[24] cmp_trig_o[486]}}
   {output 1309 {cc_trig_o[21] cc_trig_o[23] cc_trig_o[67] mem_req_o[108]}}
   {output 1310 {rb_req_o[55]}}
   {output 1311 {cc_trig_o[26] mem_req_o[109]}}
   {output 1312 {mem_req_o[111] rb_req_o[56]}}
   {output 1313 {cc_trig_o[7] cc_trig_o[14] cc_trig_o[30] cc_trig_o[277]}}
   {output 1314 {cc_trig_o[13] cc_trig_o[278]}}
-  {output 1315 {cc_trig_o[11]}}
+  {output 1315 {cc_trig_o[11] cmp_trig_o[136]}}
   {output 1316 {cc_trig_o[8] cc_trig_o[15] cc_trig_o[32]}}
   {output 1318 {cc_trig_o[12] cc_trig_o[69]}}
   {output 1319 {rb_req_o[54]}}
-  {output 1320 {cc_trig_o[76]}}
+  {output 1320 {cc_trig_o[76] cmp_trig_o[556]}}
   {output 1321 {cc_trig_o[94]}}
   {output 1322 {cc_trig_o[84]}}
   {output 1323 {cc_trig_o[98]}}
-  {output 1324 {cc_trig_o[16]}}
+  {output 1324 {cc_trig_o[16] cmp_trig_o[276]}}
   {output 1326 {cc_trig_o[2] cc_trig_o[85]}}
   {output 1327 {cc_trig_o[33] cc_trig_o[207]}}
   {output 1328 {cc_trig_o[5] cc_trig_o[18] cc_trig_o[99] cc_trig_o[139]}}
@@ -6907,28 +6951,28 @@ dict set idscp_budgets idscp_dm_top {
   {output 1397 {cc_trig_o[110] cc_trig_o[252]}}
   {output 1399 {cc_trig_o[262]}}
   {output 1505 {cc_dbg_req_o[48]}}
-  {output 1523 {cmp_trig_o[348]}}
-  {output 1527 {cmp_trig_o[347]}}
-  {output 1532 {cmp_trig_o[418]}}
-  {output 1533 {cmp_trig_o[208]}}
-  {output 1536 {cmp_trig_o[417]}}
-  {output 1537 {cmp_trig_o[207]}}
-  {output 1544 {cmp_trig_o[278]}}
-  {output 1547 {cmp_trig_o[277]}}
-  {output 1573 {cmp_trig_o[488]}}
-  {output 1576 {cmp_trig_o[487]}}
-  {output 1577 {cmp_trig_o[68]}}
+  {output 1511 {cmp_trig_o[488]}}
+  {output 1514 {cmp_trig_o[487]}}
+  {output 1520 {cmp_trig_o[208]}}
+  {output 1523 {cmp_trig_o[207]}}
+  {output 1524 {cmp_trig_o[348] cmp_trig_o[558]}}
+  {output 1526 {cmp_trig_o[347]}}
+  {output 1528 {cmp_trig_o[557]}}
+  {output 1531 {cmp_trig_o[68] cmp_trig_o[278]}}
+  {output 1533 {cmp_trig_o[418]}}
+  {output 1534 {cmp_trig_o[67] cmp_trig_o[277]}}
+  {output 1535 {cmp_trig_o[417]}}
+  {output 1542 {cmp_trig_o[138]}}
+  {output 1545 {cmp_trig_o[137]}}
   {output 1582 {tcm_req_o[24]}}
-  {output 1584 {cmp_trig_o[67]}}
-  {output 1585 {cmp_trig_o[558] tcm_req_o[35]}}
+  {output 1585 {tcm_req_o[35]}}
   {output 1586 {tcm_req_o[29] tcm_req_o[34]}}
-  {output 1588 {cmp_trig_o[138] cmp_trig_o[557] tcm_req_o[31]}}
+  {output 1588 {tcm_req_o[31]}}
   {output 1589 {tcm_req_o[32]}}
   {output 1591 {tcm_req_o[21] tcm_req_o[23]}}
   {output 1592 {tcm_req_o[25]}}
   {output 1593 {tcm_req_o[27] tcm_req_o[56]}}
   {output 1594 {tcm_req_o[18]}}
-  {output 1595 {cmp_trig_o[137]}}
   {output 1596 {tcm_req_o[22] tcm_req_o[26]}}
   {output 1597 {tcm_req_o[20] tcm_req_o[28] tcm_req_o[61] tcm_req_o[66] tcm_req_o[67]}}
   {output 1598 {tcm_req_o[30]}}
@@ -6969,8 +7013,8 @@ dict set idscp_budgets idscp_dm_top {
   {output 1802 {tcm_req_o[72]}}
   {output 1804 {tcm_req_o[74]}}
   {output 1807 {tcm_req_o[68]}}
+  {output 1812 {mem_req_valid_o}}
   {output 1819 {tcm_req_o[75]}}
-  {output 1827 {mem_req_valid_o}}
   {output 1830 {tcm_req_o[71]}}
   {output 1850 {tcm_req_o[85]}}
   {output 1891 {cmp_dbg_req_o[99]}}
@@ -6980,160 +7024,159 @@ dict set idscp_budgets idscp_dm_top {
   {output 1936 {tcm_req_o[86] tcm_req_o[91]}}
   {output 1940 {tcm_req_o[87]}}
   {output 1943 {tcm_req_o[88] tcm_req_o[89]}}
-  {output 1948 {cmp_trig_o[349]}}
   {output 1950 {tcm_req_o[92]}}
-  {output 1952 {cmp_trig_o[287] cmp_trig_o[489]}}
-  {output 1954 {cmp_trig_o[167] cmp_trig_o[423] cmp_trig_o[425] tcm_req_o[80]}}
-  {output 1955 {cmp_trig_o[172] cmp_trig_o[284]}}
-  {output 1956 {cmp_trig_o[6] cmp_trig_o[7] cmp_trig_o[16] cmp_trig_o[29] cmp_trig_o[32]
-      cmp_trig_o[419] cmp_trig_o[453]}}
-  {output 1957 {cmp_trig_o[69] cmp_trig_o[157] cmp_trig_o[297] cmp_trig_o[422]}}
-  {output 1958 {cmp_trig_o[19] cmp_trig_o[25] cmp_trig_o[26] cmp_trig_o[286] cmp_trig_o[312]}}
-  {output 1959 {cmp_trig_o[160] cmp_trig_o[163] cmp_trig_o[173] cmp_trig_o[433]}}
-  {output 1960 {cmp_trig_o[11] cmp_trig_o[143] cmp_trig_o[148] cmp_trig_o[162] cmp_trig_o[237]
-      cmp_trig_o[432] cmp_trig_o[449]}}
-  {output 1961 {cmp_trig_o[152] cmp_trig_o[158] cmp_trig_o[166] cmp_trig_o[283] cmp_trig_o[357]
-      cmp_trig_o[441] cmp_trig_o[442] cmp_trig_o[452] cmp_trig_o[559]}}
-  {output 1962 {cmp_trig_o[23] cmp_trig_o[155] cmp_trig_o[303] cmp_trig_o[428] cmp_trig_o[429]
-      cmp_trig_o[447]}}
-  {output 1963 {cmp_trig_o[4] cmp_trig_o[15] cmp_trig_o[17] cmp_trig_o[18] cmp_trig_o[20]
-      cmp_trig_o[21] cmp_trig_o[22] cmp_trig_o[150] cmp_trig_o[154] cmp_trig_o[165]
-      cmp_trig_o[168] cmp_trig_o[169] cmp_trig_o[170] cmp_trig_o[292] cmp_trig_o[295]
-      cmp_trig_o[305] cmp_trig_o[426] cmp_trig_o[430] cmp_trig_o[450] cmp_trig_o[493]}}
-  {output 1964 {cmp_trig_o[5] cmp_trig_o[81] cmp_trig_o[151] cmp_trig_o[230] cmp_trig_o[242]
-      cmp_trig_o[300] cmp_trig_o[310] cmp_trig_o[313] cmp_trig_o[354] cmp_trig_o[427]
-      cmp_trig_o[446]}}
-  {output 1965 {cmp_trig_o[8] cmp_trig_o[27] cmp_trig_o[31] cmp_trig_o[75] cmp_trig_o[99]
-      cmp_trig_o[142] cmp_trig_o[149] cmp_trig_o[153] cmp_trig_o[222] cmp_trig_o[225]
-      cmp_trig_o[232] cmp_trig_o[233] cmp_trig_o[285]}}
-  {output 1966 {cmp_trig_o[24] cmp_trig_o[48] cmp_trig_o[86] cmp_trig_o[102] cmp_trig_o[144]
-      cmp_trig_o[145] cmp_trig_o[227] cmp_trig_o[356] cmp_trig_o[498]}}
-  {output 1967 {cmp_trig_o[2] cmp_trig_o[61] cmp_trig_o[139] cmp_trig_o[171] cmp_trig_o[202]
-      cmp_trig_o[220] cmp_trig_o[224] cmp_trig_o[228] cmp_trig_o[296] cmp_trig_o[367]
-      cmp_trig_o[382] cmp_trig_o[434] cmp_trig_o[496] cmp_trig_o[503] cmp_trig_o[523]}}
-  {output 1968 {cmp_trig_o[10] cmp_trig_o[28] cmp_trig_o[30] cmp_trig_o[33] cmp_trig_o[51]
-      cmp_trig_o[85] cmp_trig_o[89] cmp_trig_o[95] cmp_trig_o[96] cmp_trig_o[161]
-      cmp_trig_o[221] cmp_trig_o[239] cmp_trig_o[293] cmp_trig_o[304] cmp_trig_o[316]
-      cmp_trig_o[353] cmp_trig_o[431] cmp_trig_o[511] cmp_trig_o[519]}}
-  {output 1969 {cmp_trig_o[9] cmp_trig_o[39] cmp_trig_o[213] cmp_trig_o[219] cmp_trig_o[235]
-      cmp_trig_o[238] cmp_trig_o[240] cmp_trig_o[243] cmp_trig_o[440] cmp_trig_o[451]
-      cmp_trig_o[492] cmp_trig_o[499] cmp_trig_o[512] cmp_trig_o[522]}}
-  {output 1970 {cmp_trig_o[13] cmp_trig_o[14] cmp_trig_o[159] cmp_trig_o[199] cmp_trig_o[209]
-      cmp_trig_o[223] cmp_trig_o[236] cmp_trig_o[329] cmp_trig_o[436] cmp_trig_o[455]
-      cmp_trig_o[495] cmp_trig_o[502] cmp_trig_o[517]}}
-  {output 1971 {cmp_trig_o[3] cmp_trig_o[93] cmp_trig_o[200] cmp_trig_o[288] cmp_trig_o[301]
-      cmp_trig_o[319] cmp_trig_o[373] cmp_trig_o[461] cmp_trig_o[462] cmp_trig_o[497]
-      cmp_trig_o[500] cmp_trig_o[516] cmp_trig_o[520]}}
-  {output 1972 {cmp_trig_o[12] cmp_trig_o[57] cmp_trig_o[58] cmp_trig_o[80] cmp_trig_o[88]
-      cmp_trig_o[90] cmp_trig_o[91] cmp_trig_o[92] cmp_trig_o[187] cmp_trig_o[215]
-      cmp_trig_o[241] cmp_trig_o[327] cmp_trig_o[332] cmp_trig_o[337] cmp_trig_o[375]
-      cmp_trig_o[438] cmp_trig_o[457]}}
-  {output 1973 {cmp_trig_o[38] cmp_trig_o[74] cmp_trig_o[87] cmp_trig_o[195] cmp_trig_o[205]
-      cmp_trig_o[218] cmp_trig_o[289] cmp_trig_o[336] cmp_trig_o[362] cmp_trig_o[365]
-      cmp_trig_o[370] cmp_trig_o[380]}}
-  {output 1974 {cmp_trig_o[52] cmp_trig_o[55] cmp_trig_o[76] cmp_trig_o[77] cmp_trig_o[79]
-      cmp_trig_o[97] cmp_trig_o[101] cmp_trig_o[190] cmp_trig_o[192] cmp_trig_o[204]
-      cmp_trig_o[231] cmp_trig_o[307] cmp_trig_o[318] cmp_trig_o[389] cmp_trig_o[454]
-      cmp_trig_o[463] cmp_trig_o[504]}}
-  {output 1975 {cmp_trig_o[83] cmp_trig_o[84] cmp_trig_o[94] cmp_trig_o[194] cmp_trig_o[212]
-      cmp_trig_o[214] cmp_trig_o[308] cmp_trig_o[311] cmp_trig_o[424] cmp_trig_o[465]
-      cmp_trig_o[484] cmp_trig_o[485] cmp_trig_o[501]}}
-  {output 1976 {cmp_trig_o[47] cmp_trig_o[54] cmp_trig_o[59] cmp_trig_o[64] cmp_trig_o[82]
-      cmp_trig_o[229] cmp_trig_o[269] cmp_trig_o[275] cmp_trig_o[299] cmp_trig_o[328]
-      cmp_trig_o[342] cmp_trig_o[358] cmp_trig_o[374] cmp_trig_o[460] cmp_trig_o[479]
-      cmp_trig_o[482] cmp_trig_o[506] cmp_trig_o[510] cmp_trig_o[521]}}
-  {output 1977 {cmp_trig_o[50] cmp_trig_o[257] cmp_trig_o[272] cmp_trig_o[282] cmp_trig_o[344]
-      cmp_trig_o[366] cmp_trig_o[388] cmp_trig_o[458] cmp_trig_o[473] cmp_trig_o[478]}}
-  {output 1978 {cmp_trig_o[40] cmp_trig_o[72] cmp_trig_o[78] cmp_trig_o[98] cmp_trig_o[100]
-      cmp_trig_o[198] cmp_trig_o[315] cmp_trig_o[363] cmp_trig_o[386] cmp_trig_o[399]
-      cmp_trig_o[474] cmp_trig_o[481]}}
-  {output 1979 {cmp_trig_o[60] cmp_trig_o[62] cmp_trig_o[63] cmp_trig_o[103] cmp_trig_o[180]
-      cmp_trig_o[201] cmp_trig_o[294] cmp_trig_o[371] cmp_trig_o[445] cmp_trig_o[464]
-      cmp_trig_o[472] cmp_trig_o[508]}}
-  {output 1980 {cmp_trig_o[73] cmp_trig_o[175] cmp_trig_o[176] cmp_trig_o[186] cmp_trig_o[189]
-      cmp_trig_o[197] cmp_trig_o[265] cmp_trig_o[279] cmp_trig_o[335] cmp_trig_o[383]
-      cmp_trig_o[444] cmp_trig_o[459] cmp_trig_o[466] cmp_trig_o[483] cmp_trig_o[527]}}
-  {output 1981 {cmp_trig_o[34] cmp_trig_o[37] cmp_trig_o[42] cmp_trig_o[43] cmp_trig_o[260]
-      cmp_trig_o[262] cmp_trig_o[270] cmp_trig_o[274] cmp_trig_o[290] cmp_trig_o[339]
-      cmp_trig_o[355] cmp_trig_o[443] cmp_trig_o[494]}}
-  {output 1982 {cmp_trig_o[46] cmp_trig_o[49] cmp_trig_o[53] cmp_trig_o[118] cmp_trig_o[131]
-      cmp_trig_o[146] cmp_trig_o[174] cmp_trig_o[184] cmp_trig_o[185] cmp_trig_o[203]
-      cmp_trig_o[253] cmp_trig_o[309] cmp_trig_o[324] cmp_trig_o[325] cmp_trig_o[468]
-      cmp_trig_o[530]}}
-  {output 1983 {cmp_trig_o[35] cmp_trig_o[41] cmp_trig_o[56] cmp_trig_o[121] cmp_trig_o[183]
-      cmp_trig_o[256] cmp_trig_o[264] cmp_trig_o[317] cmp_trig_o[359] cmp_trig_o[377]
-      cmp_trig_o[378] cmp_trig_o[397] cmp_trig_o[402] cmp_trig_o[407] cmp_trig_o[435]
-      cmp_trig_o[470] cmp_trig_o[524] cmp_trig_o[528] cmp_trig_o[529] cmp_trig_o[555]}}
-  {output 1984 {cmp_trig_o[129] cmp_trig_o[182] cmp_trig_o[252] cmp_trig_o[381] cmp_trig_o[406]
-      cmp_trig_o[439] cmp_trig_o[525] cmp_trig_o[549]}}
-  {output 1985 {cmp_trig_o[36] cmp_trig_o[113] cmp_trig_o[177] cmp_trig_o[191] cmp_trig_o[193]
-      cmp_trig_o[251] cmp_trig_o[254] cmp_trig_o[255] cmp_trig_o[268] cmp_trig_o[298]
-      cmp_trig_o[320] cmp_trig_o[331] cmp_trig_o[352] cmp_trig_o[369] cmp_trig_o[385]
-      cmp_trig_o[414] cmp_trig_o[544]}}
-  {output 1986 {cmp_trig_o[45] cmp_trig_o[65] cmp_trig_o[117] cmp_trig_o[135] cmp_trig_o[271]
-      cmp_trig_o[302] cmp_trig_o[321] cmp_trig_o[340] cmp_trig_o[515] cmp_trig_o[532]}}
-  {output 1987 {cmp_trig_o[112] cmp_trig_o[127] cmp_trig_o[181] cmp_trig_o[245] cmp_trig_o[267]
-      cmp_trig_o[390] cmp_trig_o[398] cmp_trig_o[405] cmp_trig_o[409] cmp_trig_o[412]
-      cmp_trig_o[514]}}
-  {output 1988 {cmp_trig_o[125] cmp_trig_o[128] cmp_trig_o[134] cmp_trig_o[259] cmp_trig_o[333]
-      cmp_trig_o[345] cmp_trig_o[513]}}
-  {output 1989 {cmp_trig_o[122] cmp_trig_o[124] cmp_trig_o[244] cmp_trig_o[273] cmp_trig_o[291]
-      cmp_trig_o[306] cmp_trig_o[322] cmp_trig_o[364] cmp_trig_o[437] cmp_trig_o[456]
-      cmp_trig_o[536]}}
-  {output 1990 {cmp_trig_o[111] cmp_trig_o[246] cmp_trig_o[505]}}
-  {output 1991 {cmp_trig_o[104] cmp_trig_o[116] cmp_trig_o[133] cmp_trig_o[250] cmp_trig_o[343]
-      cmp_trig_o[379] cmp_trig_o[387] cmp_trig_o[394] cmp_trig_o[395] cmp_trig_o[448]
-      cmp_trig_o[509]}}
-  {output 1992 {cmp_trig_o[109] cmp_trig_o[120] cmp_trig_o[247] cmp_trig_o[261] cmp_trig_o[263]
-      cmp_trig_o[326] cmp_trig_o[360] cmp_trig_o[554]}}
-  {output 1993 {cmp_trig_o[105] cmp_trig_o[115] cmp_trig_o[368] cmp_trig_o[535] cmp_trig_o[552]}}
-  {output 1994 {cmp_trig_o[44] cmp_trig_o[119] cmp_trig_o[123] cmp_trig_o[130] cmp_trig_o[132]
-      cmp_trig_o[314] cmp_trig_o[477] cmp_trig_o[531] cmp_trig_o[534] cmp_trig_o[551]}}
-  {output 1995 {cmp_trig_o[126] cmp_trig_o[147] cmp_trig_o[372] cmp_trig_o[403] cmp_trig_o[415]
-      cmp_trig_o[543] cmp_trig_o[548]}}
-  {output 1996 {cmp_trig_o[107] cmp_trig_o[156] cmp_trig_o[323] cmp_trig_o[334] cmp_trig_o[401]
-      cmp_trig_o[475] cmp_trig_o[507]}}
-  {output 1997 {cmp_trig_o[108] cmp_trig_o[330] cmp_trig_o[410] cmp_trig_o[467] cmp_trig_o[542]}}
-  {output 1998 {cmp_trig_o[361] cmp_trig_o[376] cmp_trig_o[471] cmp_trig_o[476] cmp_trig_o[518]
-      cmp_trig_o[533] cmp_trig_o[553]}}
-  {output 1999 {cmp_trig_o[106] cmp_trig_o[164] cmp_trig_o[384] cmp_trig_o[391] cmp_trig_o[538]}}
-  {output 2000 {cmp_trig_o[110] cmp_trig_o[216] cmp_trig_o[396] cmp_trig_o[413] cmp_trig_o[469]}}
-  {output 2001 {cmp_trig_o[114] cmp_trig_o[178] cmp_trig_o[338] cmp_trig_o[392] cmp_trig_o[540]}}
-  {output 2002 {cmp_trig_o[341] cmp_trig_o[526]}}
-  {output 2003 {cmp_trig_o[404] cmp_trig_o[480]}}
-  {output 2004 {cmp_trig_o[196]}}
-  {output 2005 {cmp_trig_o[234]}}
-  {output 2006 {cmp_trig_o[226]}}
-  {output 2008 {cmp_trig_o[179] cmp_trig_o[188] cmp_trig_o[400]}}
-  {output 2009 {cmp_trig_o[411]}}
-  {output 2010 {cmp_trig_o[539]}}
-  {output 2012 {cmp_trig_o[393] cmp_trig_o[547]}}
-  {output 2013 {cmp_trig_o[217] cmp_trig_o[266] cmp_trig_o[408] cmp_trig_o[545]}}
-  {output 2014 {cmp_trig_o[537]}}
-  {output 2015 {cmp_trig_o[541] cmp_trig_o[546]}}
-  {output 2016 {cmp_trig_o[248]}}
-  {output 2018 {cmp_trig_o[258]}}
-  {output 2020 {cmp_trig_o[550]}}
-  {output 2026 {cmp_trig_o[249]}}
+  {output 1954 {tcm_req_o[80]}}
+  {output 1983 {cmp_trig_o[489]}}
+  {output 1989 {cmp_trig_o[159] cmp_trig_o[349]}}
+  {output 1990 {cmp_trig_o[146] cmp_trig_o[161] cmp_trig_o[166]}}
+  {output 1991 {cmp_trig_o[11] cmp_trig_o[17] cmp_trig_o[18] cmp_trig_o[20] cmp_trig_o[25]
+      cmp_trig_o[28] cmp_trig_o[29]}}
+  {output 1992 {cmp_trig_o[21] cmp_trig_o[22] cmp_trig_o[30] cmp_trig_o[32] cmp_trig_o[157]
+      cmp_trig_o[282] cmp_trig_o[285]}}
+  {output 1993 {cmp_trig_o[4] cmp_trig_o[5]}}
+  {output 1994 {cmp_trig_o[69] cmp_trig_o[75] cmp_trig_o[145] cmp_trig_o[160] cmp_trig_o[162]
+      cmp_trig_o[165] cmp_trig_o[169] cmp_trig_o[209]}}
+  {output 1995 {cmp_trig_o[8] cmp_trig_o[14] cmp_trig_o[24] cmp_trig_o[148] cmp_trig_o[158]
+      cmp_trig_o[164] cmp_trig_o[170] cmp_trig_o[229] cmp_trig_o[284] cmp_trig_o[312]
+      cmp_trig_o[422] cmp_trig_o[559]}}
+  {output 1996 {cmp_trig_o[9] cmp_trig_o[12] cmp_trig_o[13] cmp_trig_o[15] cmp_trig_o[81]
+      cmp_trig_o[149] cmp_trig_o[152] cmp_trig_o[231] cmp_trig_o[293] cmp_trig_o[306]
+      cmp_trig_o[419] cmp_trig_o[425]}}
+  {output 1997 {cmp_trig_o[153] cmp_trig_o[155] cmp_trig_o[291] cmp_trig_o[294] cmp_trig_o[298]
+      cmp_trig_o[308] cmp_trig_o[424] cmp_trig_o[452]}}
+  {output 1998 {cmp_trig_o[7] cmp_trig_o[150] cmp_trig_o[168] cmp_trig_o[289] cmp_trig_o[301]
+      cmp_trig_o[302] cmp_trig_o[303] cmp_trig_o[307] cmp_trig_o[311] cmp_trig_o[313]
+      cmp_trig_o[427]}}
+  {output 1999 {cmp_trig_o[3] cmp_trig_o[10] cmp_trig_o[19] cmp_trig_o[26] cmp_trig_o[31]
+      cmp_trig_o[33] cmp_trig_o[142] cmp_trig_o[144] cmp_trig_o[147] cmp_trig_o[215]
+      cmp_trig_o[236] cmp_trig_o[283] cmp_trig_o[288] cmp_trig_o[299]}}
+  {output 2000 {cmp_trig_o[6] cmp_trig_o[16] cmp_trig_o[84] cmp_trig_o[85] cmp_trig_o[95]
+      cmp_trig_o[99] cmp_trig_o[143] cmp_trig_o[156] cmp_trig_o[173] cmp_trig_o[222]
+      cmp_trig_o[225] cmp_trig_o[230] cmp_trig_o[232] cmp_trig_o[235] cmp_trig_o[239]
+      cmp_trig_o[290] cmp_trig_o[297] cmp_trig_o[352] cmp_trig_o[431]}}
+  {output 2001 {cmp_trig_o[27] cmp_trig_o[79] cmp_trig_o[82] cmp_trig_o[83] cmp_trig_o[87]
+      cmp_trig_o[88] cmp_trig_o[90] cmp_trig_o[91] cmp_trig_o[98] cmp_trig_o[100]
+      cmp_trig_o[102] cmp_trig_o[172] cmp_trig_o[219] cmp_trig_o[220] cmp_trig_o[223]
+      cmp_trig_o[227] cmp_trig_o[228] cmp_trig_o[234] cmp_trig_o[240] cmp_trig_o[295]
+      cmp_trig_o[300] cmp_trig_o[309] cmp_trig_o[423] cmp_trig_o[428] cmp_trig_o[433]
+      cmp_trig_o[438] cmp_trig_o[448]}}
+  {output 2002 {cmp_trig_o[23] cmp_trig_o[92] cmp_trig_o[434] cmp_trig_o[442] cmp_trig_o[446]}}
+  {output 2003 {cmp_trig_o[40] cmp_trig_o[74] cmp_trig_o[80] cmp_trig_o[139] cmp_trig_o[163]
+      cmp_trig_o[171] cmp_trig_o[292] cmp_trig_o[310] cmp_trig_o[430] cmp_trig_o[436]
+      cmp_trig_o[440] cmp_trig_o[447] cmp_trig_o[451]}}
+  {output 2004 {cmp_trig_o[94] cmp_trig_o[167] cmp_trig_o[191] cmp_trig_o[238] cmp_trig_o[279]
+      cmp_trig_o[358] cmp_trig_o[382] cmp_trig_o[437] cmp_trig_o[439] cmp_trig_o[443]
+      cmp_trig_o[449] cmp_trig_o[497]}}
+  {output 2005 {cmp_trig_o[151] cmp_trig_o[287] cmp_trig_o[354] cmp_trig_o[429] cmp_trig_o[435]}}
+  {output 2006 {cmp_trig_o[193] cmp_trig_o[305] cmp_trig_o[363] cmp_trig_o[368] cmp_trig_o[376]
+      cmp_trig_o[378] cmp_trig_o[432] cmp_trig_o[453] cmp_trig_o[494] cmp_trig_o[498]
+      cmp_trig_o[522]}}
+  {output 2007 {cmp_trig_o[154] cmp_trig_o[353] cmp_trig_o[355] cmp_trig_o[361] cmp_trig_o[364]
+      cmp_trig_o[371] cmp_trig_o[372] cmp_trig_o[373] cmp_trig_o[377] cmp_trig_o[381]
+      cmp_trig_o[492]}}
+  {output 2008 {cmp_trig_o[2] cmp_trig_o[78] cmp_trig_o[214] cmp_trig_o[218] cmp_trig_o[233]
+      cmp_trig_o[359] cmp_trig_o[369] cmp_trig_o[450]}}
+  {output 2009 {cmp_trig_o[49] cmp_trig_o[54] cmp_trig_o[73] cmp_trig_o[89] cmp_trig_o[101]
+      cmp_trig_o[198] cmp_trig_o[213] cmp_trig_o[216] cmp_trig_o[221] cmp_trig_o[237]
+      cmp_trig_o[241] cmp_trig_o[242] cmp_trig_o[445]}}
+  {output 2010 {cmp_trig_o[53] cmp_trig_o[56] cmp_trig_o[57] cmp_trig_o[60] cmp_trig_o[61]
+      cmp_trig_o[86] cmp_trig_o[96] cmp_trig_o[103] cmp_trig_o[178] cmp_trig_o[192]
+      cmp_trig_o[194] cmp_trig_o[197] cmp_trig_o[201] cmp_trig_o[212] cmp_trig_o[226]
+      cmp_trig_o[243] cmp_trig_o[317] cmp_trig_o[360] cmp_trig_o[367] cmp_trig_o[370]
+      cmp_trig_o[379] cmp_trig_o[508] cmp_trig_o[518]}}
+  {output 2011 {cmp_trig_o[36] cmp_trig_o[52] cmp_trig_o[62] cmp_trig_o[93] cmp_trig_o[97]
+      cmp_trig_o[189] cmp_trig_o[196] cmp_trig_o[202] cmp_trig_o[261] cmp_trig_o[314]
+      cmp_trig_o[321] cmp_trig_o[323] cmp_trig_o[344] cmp_trig_o[365] cmp_trig_o[441]
+      cmp_trig_o[501] cmp_trig_o[503] cmp_trig_o[512]}}
+  {output 2012 {cmp_trig_o[37] cmp_trig_o[64] cmp_trig_o[177] cmp_trig_o[224] cmp_trig_o[380]
+      cmp_trig_o[426] cmp_trig_o[495] cmp_trig_o[504] cmp_trig_o[506] cmp_trig_o[516]
+      cmp_trig_o[521]}}
+  {output 2013 {cmp_trig_o[43] cmp_trig_o[44] cmp_trig_o[50] cmp_trig_o[180] cmp_trig_o[190]
+      cmp_trig_o[200] cmp_trig_o[263] cmp_trig_o[362] cmp_trig_o[444] cmp_trig_o[493]
+      cmp_trig_o[509] cmp_trig_o[510] cmp_trig_o[517] cmp_trig_o[519]}}
+  {output 2014 {cmp_trig_o[46] cmp_trig_o[47] cmp_trig_o[184] cmp_trig_o[316] cmp_trig_o[357]
+      cmp_trig_o[454] cmp_trig_o[463] cmp_trig_o[500] cmp_trig_o[507] cmp_trig_o[513]}}
+  {output 2015 {cmp_trig_o[39] cmp_trig_o[45] cmp_trig_o[185] cmp_trig_o[187] cmp_trig_o[325]
+      cmp_trig_o[338] cmp_trig_o[340] cmp_trig_o[375] cmp_trig_o[383] cmp_trig_o[384]
+      cmp_trig_o[457] cmp_trig_o[484] cmp_trig_o[499] cmp_trig_o[505]}}
+  {output 2016 {cmp_trig_o[42] cmp_trig_o[77] cmp_trig_o[268] cmp_trig_o[326] cmp_trig_o[331]
+      cmp_trig_o[333] cmp_trig_o[334] cmp_trig_o[335] cmp_trig_o[339] cmp_trig_o[343]
+      cmp_trig_o[456] cmp_trig_o[502] cmp_trig_o[523]}}
+  {output 2017 {cmp_trig_o[205] cmp_trig_o[217] cmp_trig_o[251] cmp_trig_o[254] cmp_trig_o[262]
+      cmp_trig_o[267] cmp_trig_o[271] cmp_trig_o[322] cmp_trig_o[459] cmp_trig_o[520]}}
+  {output 2018 {cmp_trig_o[35] cmp_trig_o[48] cmp_trig_o[51] cmp_trig_o[58] cmp_trig_o[72]
+      cmp_trig_o[76] cmp_trig_o[113] cmp_trig_o[174] cmp_trig_o[175] cmp_trig_o[176]
+      cmp_trig_o[181] cmp_trig_o[195] cmp_trig_o[255] cmp_trig_o[257] cmp_trig_o[259]
+      cmp_trig_o[264] cmp_trig_o[266] cmp_trig_o[272] cmp_trig_o[315] cmp_trig_o[330]
+      cmp_trig_o[387] cmp_trig_o[515]}}
+  {output 2019 {cmp_trig_o[63] cmp_trig_o[179] cmp_trig_o[182] cmp_trig_o[188] cmp_trig_o[199]
+      cmp_trig_o[203] cmp_trig_o[252] cmp_trig_o[320] cmp_trig_o[327] cmp_trig_o[329]
+      cmp_trig_o[341] cmp_trig_o[390] cmp_trig_o[409] cmp_trig_o[414] cmp_trig_o[461]
+      cmp_trig_o[480] cmp_trig_o[496]}}
+  {output 2020 {cmp_trig_o[38] cmp_trig_o[59] cmp_trig_o[116] cmp_trig_o[124] cmp_trig_o[135]
+      cmp_trig_o[247] cmp_trig_o[260] cmp_trig_o[270] cmp_trig_o[275] cmp_trig_o[286]
+      cmp_trig_o[324] cmp_trig_o[332] cmp_trig_o[455] cmp_trig_o[465] cmp_trig_o[511]}}
+  {output 2021 {cmp_trig_o[41] cmp_trig_o[65] cmp_trig_o[114] cmp_trig_o[119] cmp_trig_o[204]
+      cmp_trig_o[342] cmp_trig_o[386] cmp_trig_o[396] cmp_trig_o[404] cmp_trig_o[462]
+      cmp_trig_o[466] cmp_trig_o[478] cmp_trig_o[529]}}
+  {output 2022 {cmp_trig_o[55] cmp_trig_o[112] cmp_trig_o[115] cmp_trig_o[117] cmp_trig_o[123]
+      cmp_trig_o[126] cmp_trig_o[127] cmp_trig_o[130] cmp_trig_o[131] cmp_trig_o[460]
+      cmp_trig_o[468] cmp_trig_o[470] cmp_trig_o[471] cmp_trig_o[472] cmp_trig_o[474]
+      cmp_trig_o[475] cmp_trig_o[479] cmp_trig_o[483] cmp_trig_o[527]}}
+  {output 2023 {cmp_trig_o[122] cmp_trig_o[132] cmp_trig_o[134] cmp_trig_o[296] cmp_trig_o[393]
+      cmp_trig_o[410] cmp_trig_o[467] cmp_trig_o[469] cmp_trig_o[481] cmp_trig_o[514]
+      cmp_trig_o[524]}}
+  {output 2024 {cmp_trig_o[186] cmp_trig_o[337] cmp_trig_o[345] cmp_trig_o[391] cmp_trig_o[395]
+      cmp_trig_o[399] cmp_trig_o[403] cmp_trig_o[405] cmp_trig_o[408] cmp_trig_o[413]
+      cmp_trig_o[464]}}
+  {output 2025 {cmp_trig_o[105] cmp_trig_o[106] cmp_trig_o[111] cmp_trig_o[120] cmp_trig_o[129]
+      cmp_trig_o[244] cmp_trig_o[246] cmp_trig_o[248] cmp_trig_o[250] cmp_trig_o[265]
+      cmp_trig_o[269] cmp_trig_o[385] cmp_trig_o[401] cmp_trig_o[530]}}
+  {output 2026 {cmp_trig_o[107] cmp_trig_o[245] cmp_trig_o[253] cmp_trig_o[258] cmp_trig_o[273]
+      cmp_trig_o[392] cmp_trig_o[400] cmp_trig_o[526]}}
+  {output 2027 {cmp_trig_o[34] cmp_trig_o[183] cmp_trig_o[256] cmp_trig_o[304] cmp_trig_o[397]
+      cmp_trig_o[402] cmp_trig_o[411] cmp_trig_o[477] cmp_trig_o[536]}}
+  {output 2028 {cmp_trig_o[110] cmp_trig_o[274] cmp_trig_o[356] cmp_trig_o[482]}}
+  {output 2029 {cmp_trig_o[394] cmp_trig_o[412] cmp_trig_o[473] cmp_trig_o[485] cmp_trig_o[544]
+      cmp_trig_o[549]}}
+  {output 2030 {cmp_trig_o[121] cmp_trig_o[128] cmp_trig_o[319] cmp_trig_o[389] cmp_trig_o[539]
+      cmp_trig_o[554]}}
+  {output 2031 {cmp_trig_o[118] cmp_trig_o[133] cmp_trig_o[458]}}
+  {output 2032 {cmp_trig_o[407] cmp_trig_o[415] cmp_trig_o[476] cmp_trig_o[525]}}
+  {output 2033 {cmp_trig_o[366]}}
+  {output 2034 {cmp_trig_o[104] cmp_trig_o[125] cmp_trig_o[249] cmp_trig_o[532] cmp_trig_o[550]}}
+  {output 2035 {cmp_trig_o[374] cmp_trig_o[528] cmp_trig_o[533] cmp_trig_o[535]}}
+  {output 2036 {cmp_trig_o[109] cmp_trig_o[538] cmp_trig_o[548]}}
+  {output 2037 {cmp_trig_o[540] cmp_trig_o[541] cmp_trig_o[542] cmp_trig_o[545] cmp_trig_o[551]
+      cmp_trig_o[553] cmp_trig_o[555]}}
+  {output 2038 {cmp_trig_o[534] cmp_trig_o[537]}}
+  {output 2039 {cmp_trig_o[531]}}
+  {output 2041 {cmp_trig_o[108] cmp_trig_o[328]}}
+  {output 2042 {cmp_trig_o[547] cmp_trig_o[552]}}
+  {output 2044 {cmp_trig_o[318] cmp_trig_o[336] cmp_trig_o[543]}}
+  {output 2045 {cmp_trig_o[388]}}
+  {output 2047 {cmp_trig_o[546]}}
+  {output 2050 {cmp_trig_o[398]}}
+  {output 2053 {cmp_trig_o[406]}}
   {output 2067 {tcm_req_o[94]}}
-  {output 2080 {tcm_req_valid_o}}
-  {output 2089 {tcm_req_o[103]}}
-  {output 2092 {tcm_req_o[109]}}
-  {output 2094 {tcm_req_o[107]}}
-  {output 2097 {tcm_req_o[100]}}
-  {output 2098 {tcm_req_o[95] tcm_req_o[105]}}
-  {output 2099 {tcm_req_o[108]}}
-  {output 2101 {tcm_req_o[97]}}
-  {output 2102 {tcm_req_o[104]}}
-  {output 2103 {tcm_req_o[101] tcm_req_o[102]}}
-  {output 2104 {tcm_req_o[110]}}
-  {output 2105 {tcm_req_o[98]}}
-  {output 2106 {tcm_req_o[99]}}
-  {output 2107 {tcm_req_o[106] tcm_req_o[112]}}
-  {output 2108 {tcm_req_o[113]}}
-  {output 2112 {tcm_req_o[111]}}
-  {output 2121 {tcm_req_o[114]}}
-  {output 2123 {tcm_req_o[96]}}
+  {output 2078 {tcm_req_valid_o}}
+  {output 2083 {tcm_req_o[103]}}
+  {output 2090 {tcm_req_o[109]}}
+  {output 2091 {tcm_req_o[107]}}
+  {output 2092 {tcm_req_o[105]}}
+  {output 2095 {tcm_req_o[100]}}
+  {output 2096 {tcm_req_o[95]}}
+  {output 2097 {tcm_req_o[108]}}
+  {output 2099 {tcm_req_o[97]}}
+  {output 2100 {tcm_req_o[104] tcm_req_o[106] tcm_req_o[112]}}
+  {output 2101 {tcm_req_o[101] tcm_req_o[102]}}
+  {output 2102 {tcm_req_o[110]}}
+  {output 2103 {tcm_req_o[98]}}
+  {output 2104 {tcm_req_o[99]}}
+  {output 2106 {tcm_req_o[113]}}
+  {output 2109 {tcm_req_o[111]}}
+  {output 2119 {tcm_req_o[114]}}
+  {output 2121 {tcm_req_o[96]}}
 }
 dict set idscp_budgets idscp_reset_sync {
 }
