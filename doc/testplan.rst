@@ -4716,26 +4716,15 @@ and clock-tree insertion), the AXI manager, the APB debug port, interrupts, the 
 beyond its reset state, and the data outputs of the ports (only their control bits are
 checked for X). The macro models are the bench's, not the macro vendor's.
 
-Result (``make gls``, netlist synthesized at revision e88c203, whose RTL, lists and constraints
-are those of the release 813eed7): fail. Before the reset 13 of the 17 checked outputs are
-unknown. The host's TCM initialisation (cycle 591), image load and boot release (cycle 852, 832
-after the reset release) pass; the control core retires 119 records, the last at pc 0x0fc of
-``cc_boot_tcm_2``, and its next instruction, the poll load of hart 1's done word (0x0010_0824,
-DTCM bank 1), gets a raw copy whose non-zero-syndrome flag is unknown (cycle 1035): the word was
-written with unknown bits. The writes into DTCM bank 1 from cycle 840 to 1035 (four host AXI
-writes before the boot release, six control-core stores after it) all reach the SRAM macro with
-unknown bits in the hex digits of macro bits 28 to 31 and 36 to 39, though the request that the
-bank grants to a control-core store is known and its injection control is 0; the source inside
-the bank (controller or RAM wrapper) is not traced. From cycle 1036 the control core's
-write-back stage turns the unknown flag into unknown trap, redirect, register-write and retire
-controls; ``cc_retire_o.valid`` is unknown from cycle 1037, the AXI manager's valids from 1039,
-and at the end ``cc_retire_o.valid``, ``cmp_retire_o.valid``, the AXI manager's valids,
-``s_r_valid_o``, ``err_uncorrected_o``, ``err_fatal_o`` and ``wdt_reset_req_o`` are still
-unknown; the compute harts retire 3 and 7 records. The run ends at the cycle watchdog (8,000
-cycles): ``GLS FAILED (1 errors, 64342 unknown outputs, 0 AXI manager requests)``. Synthesis
-1,698 s, Icarus compile 65 s and run 2,746 s of wall-clock time (``make gls SYNTH_CORES=2`` at
-nice 10, 1 h 15 min in all, largest process 3.8 GB) on 8 cores shared with other jobs (load 13
-to 17).
+Result (``make gls GLS_SYNTH=1``, netlist of 298,153 cells synthesized at revision 64e99a4):
+pass. Before the reset 14 of the 17 checked outputs are unknown; from cycle 32 after the reset
+release none is unknown in 2,909 samples, and every checked output is known from the reset
+release. The host's TCM initialisation ends at cycle 591, the image load (220 words) at 847, the
+boot release is at 852; the control core's verdict (0x00000001) comes 1,853 cycles after the
+boot release; both compute harts' CRC32 words are 0xCBF43926 with their done and exit words;
+the control core retires 1,092 records, harts 1 and 2 675 and 623; the run ends 2,941 cycles
+after the reset release. Synthesis 1,010 s, Icarus compile 26 s and run 838 s of wall-clock
+time beside a layout.
 
 Layout checks
 -------------

@@ -18,9 +18,9 @@ the instruction trace encoder, hardware performance monitors on every hart, the 
 checkpoint and rollback of the compute harts (recovery unit), the write-back D-cache, the memory
 built-in self-test with the TCM row remap, the architectural clock gating and the
 redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout is of
-the release 1.0 RTL (the TCM subsystem's of a later revision), its gate-level run of an
-earlier revision's bring-up RTL (7a78236; bring-up has none of those features, but the bring-up
-RTL has changed since). Its measured figures,
+the release 1.0 RTL in part (the fetch unit, the AXI manager and the TCM subsystem are laid out at later
+revisions; layout table), its gate-level run of this revision's bring-up RTL. Its measured
+figures,
 each with the make target that measured it, are under "Measured results"; what is missing or
 missed is under "Known issues".
 
@@ -465,7 +465,7 @@ The customer's targets are at server-main.
 | Stage-2 watchdog expiry answered with `rst_core_ni` alone: reset request drop after `rst_core_ni` falls; RESET_CAUSE after the reboot | - | 3.2 `clk_aon` cycles (3.4 in bring-up); 0x80010006 | `make test TESTS=top_wdt_reboot` |
 | Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 10,167 = 3 x 3,389 (605 of the bits are the performance monitors); context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,650 = 3 x 2,550 (23 injection registers); interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,077 = 3 x 359; register-bus private segment 4,656 = 3 x 1,552 (with the memory self-test's block); status block 180 = 3 x 60 (19 of the bits are the write-back D-cache's commands and scrubber registers) (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
-| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,044 s of synthesis, 31 s of compilation, 2,912 s of simulation, wall clock, beside other work); netlist of 292,105 cells synthesized at revision 7a78236 (with the memory self-test block's read-data fix; later revisions changed the bring-up RTL: the control core's CSR write term, the TCM encoders, the AXI manager's write-back acknowledge, the D-cache streaming and allocation changes, the front end's predecode, the counters' pending bits and the MSHRs' suspect marks; not run again at this revision) | `make gls GLS_SYNTH=1` |
+| Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,010 s of synthesis, 26 s of compilation, 838 s of simulation, wall clock, beside a layout); netlist of 298,153 cells synthesized at revision 64e99a4 (this revision's bring-up RTL) | `make gls GLS_SYNTH=1` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, Known issues) | `make mutants` |
 | Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.2 % / 98.0 % (all 286 test results of the CI run of 6d4d246) | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (282 of 282) | `make coverage` |
@@ -508,16 +508,16 @@ before placement is the same as no latency):
 
 The complex at this revision (64e99a4, server-main with every feature) meets 2500 ps with the
 250 ps margin: worst slack 386.85 ps, no failing endpoint (124,829 registers, 214,958 um^2 of
-which 95,856 um^2 are the SRAM macros; 28 minutes of synthesis and timing). Its worst paths are the
-fetch-buffer loop (a compute hart's X-stage register through the completion and the issue select
-into another hart's fetch-buffer residue register, 386.85 ps) and the redundant-thread path from
-an MSHR's line register through the load-store unit's W stage and the pair's checks into the
-trailing hart's commit-point registers (`bnd_pc_q`, 393.10 ps); the next endpoint is at 797.29 ps
-(the debug port's `penable` to `prdata`). At 40aba41, before the D-cache MSHRs' per-hart suspect
-marks and the checkpoint CSR words' injection registers, the complex gave 269.41 ps, all 71
-endpoints under 330 ps on the redundant-thread path from a hart's held-store queue through its
-recovery unit's busy flag, the store buffer and the load-store unit's W stage into the trailing
-hart's `bnd_pc_q` (62 endpoints) or the pair's registers (9). The run at 897ca17 failed (120 endpoints, -244.30 ps
+which 95,856 um^2 are the SRAM macros; 28 minutes of synthesis and timing). The 20 worst
+endpoints (386.85 to 394.12 ps) are on the fetch-buffer loop (17: the X stage's hart-number
+register through the completion and the issue select into hart 3's fetch-buffer residue
+registers) and on the redundant-thread path (3: from an MSHR's line register through the
+load-store unit's W stage and the pair's checks into the trailing hart's commit-point registers
+`bnd_pc_q`, 393.10 ps). At 40aba41, before the D-cache MSHRs' per-hart suspect marks and the
+checkpoint CSR words' injection registers, the complex gave 269.41 ps, all 71 endpoints under
+330 ps on the redundant-thread path from a hart's held-store queue through its recovery unit's
+busy flag, the store buffer and the load-store unit's W stage into the trailing hart's
+`bnd_pc_q` (62 endpoints) or the pair's registers (9). The run at 897ca17 failed (120 endpoints, -244.30 ps
 register to register, and the clock-gate enables that took the synchronized core reset as a
 term); since then: the recovery unit's kill, trigger hold and pair commit point from flops and a
 trailing hart's held-store queue closed by its own commit points only (recovery chapter), the
@@ -567,12 +567,16 @@ failing endpoints by the units their worst paths run between.
 Layout of the bring-up configuration (`make pnr`, part by part: the stock flow's floorplan,
 placement, clock tree, routing and extraction, then `syn/pnr_check.tcl` at the slow (WC) and
 fast (BC) corners: every net routed, no router DRC violation, no negative setup or hold slack,
-recovery and removal included). The fetch unit is laid out at revision 6074cc4 (its RTL files as
-in this revision) with this revision's budgets (`syn/idscp_budgets.sdc`, generated at 40aba41).
-The TCM subsystem is laid out at revision 3c8f496 (its RTL files as in this revision) with the
-budgets generated at that revision; its routed design, checked again with the present check
-against this revision's budgets, passes with 15.83 ps of WC setup slack (the other figures
-unchanged). Every other part is of the release 1.0 RTL as corrected (revision 730cded: the
+recovery and removal included). This revision's budgets (`syn/idscp_budgets.sdc`) are
+generated at 64e99a4 (the compute pipeline's ports grew by the checkpoint CSR words' injection
+controls, unused in bring-up). The fetch unit and the AXI manager are laid out at revision
+6074cc4 (their RTL files as in this revision) with the budgets generated at 40aba41, and their
+routed designs pass the present check with this revision's budgets (the figures in the table;
+those of the budgets they were laid out with in parentheses). The TCM subsystem is laid out at
+revision 3c8f496 (its RTL files as in this revision) with the budgets generated at that
+revision; its routed design, checked again with the present check against the budgets of
+40aba41, passed with 15.83 ps of WC setup slack (the other figures unchanged); it was not
+checked against this revision's budgets (its routed design was not kept). Every other part is of the release 1.0 RTL as corrected (revision 730cded: the
 parts' RTL as at 337adc3, before the next release's features, which bring-up does not have),
 with the port budgets generated at that revision (`make budgets`; that revision's
 `syn/idscp_budgets.sdc`), and was not laid out or checked with this revision's budgets. Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
@@ -595,9 +599,9 @@ parts. The runs are one at a time.
 | `idscp_axis_top` (AXI subordinate) | 5,791 | pass: 0 of 6,694 nets unrouted, 0 DRC | 52.89 / 76.95 | 252.30 / 28.73 | second layout from the clock tree on (placement of the first), present flow (the first failed the present check) |
 | `idscp_dm_top` (debug module) | 8,527 | pass: 0 of 10,942 nets unrouted, 0 DRC | 116.99 / 20.25 | 268.11 / 5.08 | earlier clock model (flow files of 4388c43), checked with the present check |
 | `idscp_intc_top` (interrupt controller) | 11,252 | pass: 0 of 13,247 nets unrouted, 0 DRC | 521.79 / 61.29 | 910.15 / 27.27 | second layout from the clock tree on (placement of the first), present flow (the first, flow files of 3602fde, failed the present check) |
-| `idscp_axim_top` (AXI manager) | 14,307 | pass: 0 of 17,071 nets unrouted, 0 DRC | 66.91 / 24.38 | 225.56 / 1.15 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_tcm_top` (TCM subsystem) | 20,565 | pass: 0 of 21,871 nets unrouted, 0 DRC | 4.83 / 65.22 (15.83 / 65.22 with this revision's budgets) | 366.34 / 9.57 (380.34 / 9.57) | revision 3c8f496 (each writer's SECDED encoder before the grant select), its budgets, present flow, whole (2 hours 7 minutes); the release RTL's best of three layouts missed, -29.60 ps WC setup |
-| `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 27,721 | pass: 0 of 29,880 nets unrouted, 0 DRC | 21.51 / 57.98 | 253.88 / 16.37 | revision 6074cc4 (its RTL files as in this revision: with the front end's issue predecode), this revision's budgets, present flow, whole (36 minutes); at the release RTL 22,638 cells, 14.64 / 56.94 and 256.23 / 21.57 |
+| `idscp_axim_top` (AXI manager) | 14,906 | pass: 0 of 17,897 nets unrouted, 0 DRC | 120.85 / 89.57 (69.85 / 89.57 with the budgets of 40aba41 it was laid out with) | 267.14 / 33.97 (same) | revision 6074cc4 (its RTL files as in this revision: with the write-back D-cache's acknowledge and the exclusives), present flow, whole (23 minutes), checked with this revision's budgets; at the release RTL 14,307 cells, 66.91 / 24.38 and 225.56 / 1.15 (earlier clock model, checked with the present check) |
+| `idscp_tcm_top` (TCM subsystem) | 20,565 | pass: 0 of 21,871 nets unrouted, 0 DRC | 4.83 / 65.22 (15.83 / 65.22 with the budgets of 40aba41) | 366.34 / 9.57 (380.34 / 9.57) | revision 3c8f496 (each writer's SECDED encoder before the grant select), its budgets, present flow, whole (2 hours 7 minutes); the release RTL's best of three layouts missed, -29.60 ps WC setup |
+| `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 27,721 | pass: 0 of 29,880 nets unrouted, 0 DRC | 24.51 / 57.98 (21.51 / 57.98 with the budgets of 40aba41 it was laid out with) | 253.88 / 16.37 (same) | revision 6074cc4 (its RTL files as in this revision: with the front end's issue predecode), present flow, whole (36 minutes), checked with this revision's budgets; at the release RTL 22,638 cells, 14.64 / 56.94 and 256.23 / 21.57 |
 | `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,057 nets unrouted, 0 DRC | 9.78 / 92.04 | 130.94 / 32.70 | present flow |
 | `idscp_rb_fabric` (register fabric with the private segment) | 28,735 | pass: 0 of 34,631 nets unrouted, 0 DRC | 467.06 / 100.87 | 653.70 / 41.34 | present flow |
 | `idscp_dc_top` (load-store unit with the D-cache) | 47,927 | pass: 0 of 49,176 nets unrouted, 0 DRC | 52.03 / 86.74 | 260.51 / 29.50 | present flow |
@@ -640,7 +644,7 @@ corruption of the release.
 
 - Clock gating, timing and synthesis: the enables are a few gates after flops (the chapters
   name them), so that they settle in the first half of the cycle as the cell needs (the reset
-  term is a local flop that the reset sets); in the complex's synthesis at 40aba41
+  term is a local flop that the reset sets); in the complex's synthesis at 64e99a4
   (synthesis table) every enable meets its check, and the
   layout flow's clock-tree synthesis through the ASAP7 ICG cells has not been run (bring-up,
   the laid-out configuration, has no gate). The simulation cannot show an enable that settles
@@ -726,8 +730,9 @@ corruption of the release.
   an AXI access ends by the AXI manager's response time-out (none with TIMEOUT = 0), a
   context-queue pop on an empty queue by a word, the queue's abort or a restart (the quiesce
   time-out forces a restart of a hart that does not quiesce). In the complex's synthesis at
-  40aba41 (synthesis table) the worst paths, 269.41 ps, run through the unit (the
-  redundant-thread path); the paths to watch are the held-store compare of the M-stage load (into
+  64e99a4 (synthesis table) the redundant-thread path through the unit gives 393.10 ps (the
+  complex's worst is the fetch-buffer loop, 386.85 ps; at 40aba41 this path was the worst,
+  269.41 ps); the paths to watch are the held-store compare of the M-stage load (into
   the store buffer's overlap output) and the rollback kill (into every kill term of its hart).
   Memory ordering with checkpointing: a hart's stores become visible to the other harts and the
   buses only at the commit of their interval (by default within 16 records, earlier at a park,
@@ -753,7 +758,8 @@ corruption of the release.
   and the control-core hold each need two flops to flip. The spare rows, the register files,
   the predictor, the BTB and the cache valid bits (flops) are not in the test. One spare row per
   TCM RAM; the remap moves no contents (firmware restores the row). In the complex's synthesis at
-  40aba41 (synthesis table) no endpoint under 330 ps is at a macro pin; the paths to
+  64e99a4 (synthesis table) none of the 20 worst endpoints (386.85 to 394.12 ps) is at a macro
+  pin; the paths to
   watch are the select broadcast from the controller into
   each collar's RAM-port multiplexer, the 312-bit compare and lowest-bit search of the D-cache
   data collars (two register stages) and the remap row compare on the TCM RAM address (into a
@@ -771,10 +777,12 @@ corruption of the release.
   of step; the stop order (leading hart first, then the trailing hart at a lag of 0) is the
   firmware's; the leading hart's own checkpoint file is not kept in the mode, so firmware
   restarts both harts after clearing a pair's bit. The queues are flops (per pair 16 x 155 and
-  8 x 76 bits, and two 32-bit signature registers). In the complex's synthesis at 40aba41
-   (synthesis table) the mode's path from a hart's held-store queue through the store
-  buffer, the W stage and the pair's checks into the trailing hart's commit-point registers is
-  the complex's worst, 269.41 ps (all 71 endpoints under 330 ps); the paths to watch are
+  8 x 76 bits, and two 32-bit signature registers). In the complex's synthesis at 64e99a4
+  (synthesis table) the mode's path from an MSHR's line register through the load-store unit's
+  W stage and the pair's checks into the trailing hart's commit-point registers gives 393.10 ps,
+  three of the 20 worst endpoints (the others on the fetch-buffer loop); at 40aba41 the mode's
+  path from a hart's held-store queue through the store buffer was the complex's worst, 269.41
+  ps (all 71 endpoints under 330 ps); the paths to watch are
   the M-stage checks (three candidate entries per queue, with the signature candidates: two
   signature steps and a 32-bit equality) with their late select by the W record, the
   signature step after the leading hart's W-stage write data (from the load-store unit's
@@ -816,8 +824,6 @@ corruption of the release.
   the compute pipeline and the RAM wrappers, so a rename there stops the fault-injection bench's
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
-- Gate-level run (`make gls`): of the bring-up netlist of revision 7a78236 (measured-results
-  table), not of this revision's bring-up RTL, which has changed since; not run again.
 - Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
   out and passes the present check; 16 at the release RTL with that revision's budgets, the TCM
   subsystem at revision 3c8f496. At the release RTL the TCM subsystem missed in three layouts
@@ -829,10 +835,10 @@ corruption of the release.
   release-RTL parts are not of this revision's bring-up RTL (the next release's struct fields
   and ports, constant in bring-up, changed the parts' ports; they were not laid out or compared
   netlist to netlist again) and were not checked against this revision's budgets. The bring-up
-  complex's synthesis at 40aba41 (`make synth SYNTH_TOP=idscp_top_bringup_min`, the
-  budgets' source) meets 2500 ps with 33.81 ps of worst slack, from an ITCM macro's read data
-  through the control core's fetch predecode into its decode PC register, under the 250 ps
-  margin that the server-main complex is held to. The control core is laid out whole at 55,496 cells,
+  complex's synthesis at 64e99a4 (`make synth SYNTH_TOP=idscp_top_bringup_min`, the
+  budgets' source; 298,153 cells) meets 2500 ps with 91.10 ps of worst slack (33.81 ps at
+  40aba41), from an ITCM macro's read data through the control core's fetch predecode into its
+  decode PC register, under the 250 ps margin that the server-main complex is held to. The control core is laid out whole at 55,496 cells,
   over the architecture's size of about 45,000 cells for one part, and passes with 4.93 ps of
   WC setup slack. Method: the budgets are from
   timing before placement without wire parasitics (the wires between the parts are not
@@ -844,9 +850,10 @@ corruption of the release.
   is the part's skew and is timed); no top-level clock tree is built and no assembled layout is
   timed. After an RTL change the budgets are regenerated by `make synth
   SYNTH_TOP=idscp_top_bringup_min`, `make pnr-synth.<part>` of every part and `make budgets`.
-- Timing of the complex (`make synth`, server-main, revision 40aba41, before placement): 269.41 ps
-  of worst slack, 19.41 ps over the 250 ps margin, on the redundant-thread path (synthesis
-  table); ideal clocks, no wire parasitics, one synthesis run. No layout of the server-main
+- Timing of the complex (`make synth`, server-main, revision 64e99a4, before placement): 386.85 ps
+  of worst slack, 136.85 ps over the 250 ps margin, on the fetch-buffer loop (synthesis table;
+  269.41 ps at 40aba41 on the redundant-thread path); ideal clocks, no wire parasitics, one
+  synthesis run per revision. No layout of the server-main
   complex or of its parts was made.
 - Control core alone (`make synth SYNTH_TOP=idscp_cc_core`, with the performance monitors,
   revision e826c48, the control core's RTL as in this revision): 466.84 ps of worst slack (the
@@ -907,8 +914,10 @@ corruption of the release.
   226,316 cells, 28,335 flops (the recovery unit's held stores, logs and checkpoint files are
   flop arrays below the RAM wrapper's macro threshold, about 25,000 cells per hart; the
   performance monitors 10,817 cells per hart). The loop runs between two layout parts, so its
-  real figure is the complex's: in the complex's synthesis at 40aba41 (synthesis table)
-  no endpoint under 330 ps is on it. The issue predecode of the fetch buffer (compute-core front end chapter) takes the decoder
+  real figure is the complex's: in the complex's synthesis at 64e99a4 (synthesis table) it is
+  the worst path, 386.85 ps (17 of the 20 worst endpoints: the X stage's hart-number register
+  through the completion and the issue select into hart 3's fetch-buffer residue registers); at
+  40aba41 no endpoint under 330 ps was on it. The issue predecode of the fetch buffer (compute-core front end chapter) takes the decoder
   out of this loop: `make synth SYNTH_TOP=idscp_cp_top` on that change before its merge with
   the recovery unit's timing changes gives the pipeline's part of the loop 725.97 ps of slack
   (compute pipeline chapter, Verification status); not measured at this revision.
@@ -1245,8 +1254,8 @@ corruption of the release.
   same ID: hart 0, epoch 0, the entry index) then waits at the D-cache's memory port with the
   fills behind it until the late response arrives or firmware retires the table (D-cache
   chapter, Known limitations).
-- Write-back D-cache: in the complex's synthesis at 40aba41 (synthesis table) no endpoint
-  under 330 ps is in the D-cache; the redundant-thread path passes through its W stage; the bring-up
+- Write-back D-cache: in the complex's synthesis at 64e99a4 (synthesis table) none of the 20
+  worst endpoints (386.85 to 394.12 ps) is in the D-cache; the redundant-thread path passes through its W stage; the bring-up
   netlist's seven generic gates more than before the feature were counted before the feature's
   last corrections and not traced. The fault-injection generator counts the scrubber's checks
   and the rows pushed into the eviction buffer as checks of the D-cache arrays, but no sample
