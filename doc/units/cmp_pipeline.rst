@@ -58,9 +58,10 @@ Port                                Dir     Meaning
 ``rcv_st_valid_i``, ``rcv_st_i``    in      committed store of a hart whose stores are held
 ``rcv_rel_*``                       out/in  released store into the store buffer (valid/ready)
 ``rcv_ld_i``, ``rcv_ld_overlap_o``  in/out  M-stage load lookup of the held stores
-``rcv_inj_i[N-1:0][1:0]``           in      error injection into hart h's recovery log ([h][0]) and
-                                            checkpoint file ([h][1]) (recovery unit chapter)
-``rcv_inj_done_o[N-1:0][1:0]``      out     that array's injected RAM write is done (its cycle)
+``rcv_inj_i[N-1:0][2:0]``           in      error injection into hart h's recovery log ([h][0]),
+                                            checkpoint file ([h][1]) and checkpoint CSR words
+                                            ([h][2]) (recovery unit chapter)
+``rcv_inj_done_o[N-1:0][2:0]``      out     that array's injected write is done (its cycle)
 ==================================  ======  ========================================================
 
 Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o`` and
@@ -68,8 +69,8 @@ Outputs ``redirect_x_o``, ``redirect_w_o``, ``update_o``, ``retire_o``, ``err_o`
 function after its flops): they are valid in the cycle after the event at X or W.
 ``rf_inj_done_o`` is driven from a flop too, one cycle after the register write that took the
 flip, and ends in the EMU's injection register. ``rcv_inj_done_o`` is the AND of the control's
-armed bit with the recovery unit's RAM write enable, from the unit's flops (recovery unit
-chapter, Error injection), as the TCM's and the I-cache's done pulses. The front end must drop the
+armed bit with the recovery unit's RAM write enable or copy write condition, from the unit's
+flops (recovery unit chapter, Error injection), as the TCM's and the I-cache's done pulses. The front end must drop the
 redirected hart's fetched instructions at the edge that ends the cycle in which it sees the
 redirect. When both redirects name the same hart in the same cycle, ``redirect_w_o`` wins (the
 pipeline already suppresses a redirect from X when W flushes the same hart in the same cycle, so
@@ -408,10 +409,12 @@ late in the W cycle, thus only loads a flop, and the 64-bit increment is of flop
 flop; the values read are those of the rules above.
 
 With ``Cfg.recovery`` the CSR file of each hart has two more ports for the recovery unit's
-checkpoint CSR words (recovery unit chapter, State per hart): a flag, a flop, set in the cycle
-after every write of mstatus (MIE, MPIE), mie, mtvec, mepc, mcause, mtval or mscratch (a CSR
-instruction's write at W, trap entry, MRET, an abstract CSR write, the restart's clear, the
-redundant-thread load and the restore write) and after reset; and a restore write port, which
+checkpoint CSR words (recovery unit chapter, State per hart): a flag per word, a flop, set in
+the cycle after a write of its CSR: mstatus (MIE, MPIE) word 0, mie 1, mtvec 2, mepc 3, mcause
+4, mtval 5, mscratch 6 (a CSR instruction's write at W and an abstract CSR write set the flag of
+their CSR, trap entry the flags of mstatus, mepc, mcause and mtval, MRET that of mstatus, the
+restart's clear, the redundant-thread load and the restore write all seven), all seven after
+reset; and a restore write port, which
 writes those seven CSRs at once from the unit's corrected copy in one cycle of a rollback (the
 hart is killed then: the write never meets a CSR instruction's write, a trap, an MRET or the
 load, an assertion checks it). The restore write is the last choice of the CSRs' next-state
