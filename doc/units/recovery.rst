@@ -441,7 +441,10 @@ for harts 1 to 4 in server-main); with ``Cfg.recovery`` = 0 none exists. The uni
 * Exactly one write takes an injection: each RAM has one write port, the copy writes its words in
   one cycle, and done in cycle d clears armed from cycle d + 1. A log entry that a rollback or restart later discards has still taken
   it. The leading hart of a redundant pair writes no log entry, so its log injection waits until
-  the hart leaves the mode and logs again.
+  the hart leaves the mode and logs again; it declares no commit point either, so its copy is
+  written in the mode only by the rewrite after a restore of its own unit, and its copy
+  injection waits for that or for the end of the mode (the pair's CSR checkpoint is the
+  trailing hart's copy, whose register takes the injection at the pair's commit points).
 
 Timing: the bit masks are decoded from the register's flops (a compare of a 7-bit index per
 codeword bit) and meet the encoder's output in one XOR per bit; done is the AND of armed with the
