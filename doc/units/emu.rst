@@ -497,8 +497,8 @@ register through the vote and the severity selection into a bank's record source
 ps; the 250 ps margin holds without a change of the pipeline, and the latencies above are
 unchanged.
 
-Run for the injection registers of the recovery unit's logs and checkpoint files (K = 19 in
-server-main, 9 in bring-up): ``make lint`` and ``make elab`` pass (``idscp_emu_top``: 7,458
+Run for the revision that added the injection registers of the recovery unit's logs and
+checkpoint files (then K = 19 in server-main, 9 in bring-up): ``make lint`` and ``make elab`` pass (``idscp_emu_top``: 7,458
 flops, 2,486 triplicated bits, no flop outside a triplicated register); ``make test`` passes
 ``emu``, ``rb_fabric``, ``top_rb_unlisted`` (the new offsets listed, 4 * K and above answered
 with error), ``top_emu_banks`` and ``top_errors`` in both configurations and ``top_emu``,
