@@ -1802,9 +1802,9 @@ errors (right after an access until the rollback; permanently).
        chapter, section Registers (error injection block); register chapter, Error injection):
        INJ[7 + 3N + h - 1] of hart h (INJ[19..22], offsets 0x04C..0x058; K = 23), armed by the
        control-core firmware ``cc_rcv`` (written and read back); no error is planted any other
-       way. ``rcv_csr_inj.c``: the passes of ``rcv_csr`` (two CRC32s of the buffer each) with one
-       write of the hart's own checkpoint CSR word at the start of every pass, with the value the
-       CSR holds (hart 1 ``csrs mstatus`` with MPIE: word 0; hart 2 mscratch: 6; hart 3 mepc: 3;
+       way. ``rcv_csr_inj`` (``rcv_csr.c`` built with ``RCV_PASS_WRITE``): the passes of
+       ``rcv_csr`` (two CRC32s of the buffer each) with one write of the hart's own checkpoint
+       CSR word at the start of every pass, with the value the CSR holds (hart 1 ``csrs mstatus`` with MPIE: word 0; hart 2 mscratch: 6; hart 3 mepc: 3;
        hart 4 mtval: 5). Before the start, through the AXI subordinate: INJ[19..22] OKAY with 0,
        offset 0x05C SLVERR with RDATA 0 (without the four registers the steps below are not run,
        and the test fails). (1) On each hart, armed at a MARK store with one codeword bit (mstatus

@@ -1,21 +1,29 @@
-/* rcv_csr.c: compute program of the checkpoint-CSR test (top_rcv_csr; rcv_test.h, harts 1..4
- * at once, built with CMP_HARTS, see crt0_cmp.S), from cacheable external memory
- * (link_cmp_rcv.ld). The CRC32 passes of rcv_crc.c, with the writable CSRs set first: hart h
- * writes mscratch, mtvec (direct mode), mepc, mie, mcause, mtval and mstatus.MPIE with values
- * of its own (RCV_CSR_* below; mstatus.MIE stays 0, so no interrupt is taken and the trap
- * vector is never used), then runs PASSES passes: MARK(h) = pass, the table-driven CRC32 of
- * the buffer (no CSR access), then a read of the seven CSRs, each compared with the value
- * written, and a store of the CRC. After the last pass (MARK(h) = PASSES) it clears mie and
- * mstatus.MPIE, cross-checks the stored results and the bitwise form, checks "123456789" and
- * reports: AUX(h) = CRC32 of the buffer, RESULT(h) = the check value (its complement after a
- * CSR read that differed from the value written), DONE(h). A hart restarted through the
- * context queue runs all of it again. Build parameters: PASSES (default 12). */
+/* rcv_csr.c: compute program of the checkpoint-CSR tests (top_rcv_csr as rcv_csr,
+ * top_rcv_csr_inj as rcv_csr_inj; rcv_test.h, harts 1..4 at once, built with CMP_HARTS, see
+ * crt0_cmp.S), from cacheable external memory (link_cmp_rcv.ld). The CRC32 passes of rcv_crc.c,
+ * with the writable CSRs set first: hart h writes mscratch, mtvec (direct mode), mepc, mie,
+ * mcause, mtval and mstatus.MPIE with values of its own (RCV_CSR_* below; mstatus.MIE stays 0,
+ * so no interrupt is taken and the trap vector is never used), then runs PASSES passes, each:
+ * with RCV_PASS_WRITE (rcv_csr_inj) one write of the CSR of the hart's own checkpoint CSR word
+ * with the value it already holds (hart 1 csrs mstatus with MPIE: word 0; hart 2 mscratch: word
+ * 6; hart 3 mepc: word 3; hart 4 mtval: word 5), so that the copy write after its commit point
+ * is the one that an injection register armed during the pass before takes, and into that word;
+ * MARK(h) = pass; the table-driven CRC32 of the buffer REPEAT times (no CSR access); a read of
+ * the seven CSRs, each compared with the value written, and a store of the CRC. After the last
+ * pass (MARK(h) = PASSES) it clears mie and mstatus.MPIE, cross-checks the stored results and
+ * the bitwise form, checks "123456789" and reports: AUX(h) = CRC32 of the buffer, RESULT(h) =
+ * the check value (its complement after a CSR read that differed from the value written),
+ * DONE(h). A hart restarted through the context queue runs all of it again. Build parameters:
+ * PASSES (default 12), REPEAT (default 1), RCV_PASS_WRITE (default off). */
 #include "idscp_sw.h"
 #include "crc32.h"
 #include "rcv_test.h"
 
 #ifndef PASSES
 #define PASSES 12
+#endif
+#ifndef REPEAT
+#define REPEAT 1
 #endif
 
 /* The values of hart h. mie: only MSIE, MTIE and MEIE (the bits that the instruction-set
@@ -47,6 +55,26 @@ static void csr_set(unsigned h) {
   CSR_WRITE(mtval, RCV_CSR_MTVAL(h));
   __asm__ volatile("csrs mstatus, %0" : : "r"(RCV_MSTATUS_MPIE));
 }
+
+#ifdef RCV_PASS_WRITE
+/* The one CSR write of a pass: the CSR of hart h's word, with its value. */
+static void csr_pass_write(unsigned h) {
+  switch (h) {
+    case 1:
+      __asm__ volatile("csrs mstatus, %0" : : "r"(RCV_MSTATUS_MPIE));
+      break;
+    case 2:
+      CSR_WRITE(mscratch, RCV_CSR_MSCRATCH(2u));
+      break;
+    case 3:
+      CSR_WRITE(mepc, RCV_CSR_MEPC(3u));
+      break;
+    default:
+      CSR_WRITE(mtval, RCV_CSR_MTVAL(4u));
+      break;
+  }
+}
+#endif
 
 /* 0 when every CSR reads the value written; else a bit per CSR that differs. */
 static unsigned csr_check(unsigned h) {
@@ -90,8 +118,15 @@ int main(void) {
     b[i] = (unsigned char)(seed >> 24);
   }
   for (unsigned pass = 0; pass < PASSES; pass++) {
+#ifdef RCV_PASS_WRITE
+    csr_pass_write(hart);
+#endif
     IDSCP_MARK(hart) = pass;
-    crc = crc32_table(t, b, RCV_BUF_BYTES, 0);
+    for (unsigned r = 0; r < REPEAT; r++) {
+      unsigned c = crc32_table(t, b, RCV_BUF_BYTES, 0);
+      if (r != 0 && c != crc) fail = 1;
+      crc = c;
+    }
     bad |= csr_check(hart);
     results[hart - 1][pass] = crc;
   }

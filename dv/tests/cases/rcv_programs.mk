@@ -53,9 +53,9 @@ $(eval $(call sw_spike,rcv_crc_p1,$(SPIKE_MEM_EXT),1 3 4))
 $(eval $(call sw_program,rcv_csr,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_csr.c,\
   -DCMP_HARTS=0x1E -DPASSES=12,$(SW_DRV)))
 $(eval $(call sw_spike,rcv_csr,$(SPIKE_MEM_EXT),1 2 3 4))
-# Checkpoint CSR injection registers (top_rcv_csr_inj): the passes of rcv_csr with one CSR write
-# of the hart's own checkpoint CSR word at the start of each, on harts 1..4 with the Spike log of
-# the four harts.
-$(eval $(call sw_program,rcv_csr_inj,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_csr_inj.c,\
-  -DCMP_HARTS=0x1E -DPASSES=18 -DREPEAT=2,$(SW_DRV)))
+# Checkpoint CSR injection registers (top_rcv_csr_inj): rcv_csr.c with one CSR write of the
+# hart's own checkpoint CSR word at the start of each pass (RCV_PASS_WRITE), on harts 1..4 with
+# the Spike log of the four harts.
+$(eval $(call sw_program,rcv_csr_inj,CMP,link_cmp_rcv.ld,crt0_cmp.S rcv_csr.c,\
+  -DCMP_HARTS=0x1E -DPASSES=18 -DREPEAT=2 -DRCV_PASS_WRITE,$(SW_DRV)))
 $(eval $(call sw_spike,rcv_csr_inj,$(SPIKE_MEM_EXT),1 2 3 4))

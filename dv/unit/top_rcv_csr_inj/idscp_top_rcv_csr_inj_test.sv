@@ -50,7 +50,7 @@ class idscp_top_rcv_csr_inj_test extends idscp_top_rcv_test;
   localparam word_t MstatusMpie = 32'h80;
   localparam word_t MstatusMask = 32'h88;
   localparam int unsigned CsrWords = 7;
-  // Step 1 (index h; 0 unused): each hart's checkpoint CSR word (the CSR that rcv_csr_inj.c
+  // Step 1 (index h; 0 unused): each hart's checkpoint CSR word (the CSR that rcv_csr.c
   // writes in every pass), bit_a (the flipped codeword bit) and bit_b (not flipped: two = 0).
   localparam int unsigned HartWord[5] = '{0, 0, 6, 3, 5};
   localparam int unsigned SeBitA[5] = '{0, 3, 35, 17, 26};
@@ -96,7 +96,7 @@ class idscp_top_rcv_csr_inj_test extends idscp_top_rcv_test;
         (word_t'(b & 32'h7F) << 9);
   endfunction
 
-  // The value that rcv_csr_inj.c gives checkpoint CSR word w of hart h (word 0: mstatus as the
+  // The value that rcv_csr.c gives checkpoint CSR word w of hart h (word 0: mstatus as the
   // word holds it, MIE and MPIE only).
   static function word_t prog_value(int unsigned h, int unsigned w);
     case (w)
