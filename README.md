@@ -467,7 +467,7 @@ The customer's targets are at server-main.
 | Formal proofs | all proved | 38 of 38 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,010 s of synthesis, 26 s of compilation, 838 s of simulation, wall clock, beside a layout); netlist of 298,153 cells synthesized at revision 64e99a4 (this revision's bring-up RTL) | `make gls GLS_SYNTH=1` |
 | Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, Known issues) | `make mutants` |
-| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.2 % / 98.0 % (all 286 test results of the CI run of 6d4d246) | `make coverage` |
+| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.3 % / 98.1 % (all 295 test results of the CI run of 6c212e1) | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (282 of 282) | `make coverage` |
 | SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 5 overwritten, 3 of them in cache lines invalid at the end) | `make test TESTS=top_seu` |
 | SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most 300 s | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
@@ -1119,17 +1119,11 @@ corruption of the release.
   SEU bench's file list (`dv/seu/tb.f`) repeats `dv/top/tb.f` by hand.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
-- CI at this revision: a rehearsal (`bash .ci/run` on a clean clone, empty HOME, cold compiler
-  cache, 8 cores, nothing beside it) passed all 207 test runs it had finished after 40 minutes
-  (`top_stream`, `top_rand_cmp` and `top_axi_xtab` among them) with lint and elaboration still
-  running; it was not waited for to its end (`make formal mutants`, `make coverage` not seen at
-  this revision), so its time and coverage figures are not measured. The figures below are of
-  an earlier revision.
 - CI time: `bash .ci/run` on a clean clone (empty HOME, cold compiler cache) of revision
-  6d4d246, the RTL and tests of this revision, on 8 cores with one low-priority job beside it:
-  `make test elab lint` 1,998 s (286 passed, 0 failed, no known-issue result), `make formal
-  mutants` to 2,482 s, `make coverage` (lines 99.2 %, branches 98.0 %, cover points 282 of 282)
-  to 2,506 s in all. Against the ten-minute aim it is far too slow. Wall-clock
+  6c212e1 (this revision's RTL and tests), on 8 cores with nothing beside it: `make test elab
+  lint` 2,345 s (295 passed, 0 failed, no known-issue result), `make formal mutants` to 2,766 s
+  (38 proofs, 34 mutants killed, 1 waived), `make coverage` (lines 99.3 %, branches 98.1 %,
+  cover points 282 of 282) to 2,795 s in all. Against the ten-minute aim it is far too slow. Wall-clock
   limits (`BUILD_TIMEOUT`, `TEST_TIMEOUT`, Spike's) fail tests on a machine loaded far beyond its
   cores (seen at loads of 12 to 25). A full `make test` leaves about 8 GB of Verilator objects in
   `build/unit`. The `cc_*` and `cmp_*` tests each build their own model of the same RTL.
