@@ -529,7 +529,7 @@ chapter) and the compute counters' pending bits (compute pipeline chapter). At 3
 the last four, the complex gave 231.58 ps (the D-cache's store update into the MSHR
 allocation, the redundant-thread path, the fetch-buffer loop).
 
-The release 1.0 complex row (revision 730cded, the RTL that 12 of the layout parts below are of) meets
+The release 1.0 complex row (revision 730cded, the RTL that 11 of the layout parts below are of) meets
 2500 ps with more than the 250 ps margin: its worst path, 303.48 ps, runs from the run
 controller's run bit through the compute fetch's thread select into the address pin of an ITCM
 macro. With Zba, Zbb, Zbc, Zbs, the AXI exclusives and the instruction trace (revision 64afd97)
@@ -569,8 +569,8 @@ placement, clock tree, routing and extraction, then `syn/pnr_check.tcl` at the s
 fast (BC) corners: every net routed, no router DRC violation, no negative setup or hold slack,
 recovery and removal included). This revision's budgets (`syn/idscp_budgets.sdc`) are
 generated at 64e99a4 (the compute pipeline's ports grew by the checkpoint CSR words' injection
-controls, unused in bring-up). The compute pipeline and the control core are laid out at
-revisions 30db283 and 6c212e1 (this revision's RTL) with these budgets. The fetch unit and the AXI manager are laid out at revision
+controls, unused in bring-up). The compute pipeline, the load-store unit and the control core
+are laid out at revisions 30db283 and 6c212e1 (this revision's RTL) with these budgets. The fetch unit and the AXI manager are laid out at revision
 6074cc4 (their RTL files as in this revision) with the budgets generated at 40aba41, and their
 routed designs pass the present check with this revision's budgets (the figures in the table;
 those of the budgets they were laid out with in parentheses). The TCM subsystem is laid out at
@@ -580,7 +580,7 @@ revision; its routed design, checked again with the present check against the bu
 checked against this revision's budgets (its routed design was not kept). Every other part is of the release 1.0 RTL as corrected (revision 730cded: the
 parts' RTL as at 337adc3, before the next release's features, which bring-up does not have),
 with the port budgets generated at that revision (`make budgets`; that revision's
-`syn/idscp_budgets.sdc`), and was not laid out or checked with this revision's budgets (12
+`syn/idscp_budgets.sdc`), and was not laid out or checked with this revision's budgets (11
 parts). Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
 7409c7d): the top level's balanced tree clocks the part's flops at the insertion budget at every
 corner, so the sign-off check measures the routed tree's mean insertion at the register clock
@@ -606,16 +606,16 @@ parts. The runs are one at a time.
 | `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 27,721 | pass: 0 of 29,880 nets unrouted, 0 DRC | 24.51 / 57.98 (21.51 / 57.98 with the budgets of 40aba41 it was laid out with) | 253.88 / 16.37 (same) | revision 6074cc4 (its RTL files as in this revision: with the front end's issue predecode), present flow, whole (36 minutes), checked with this revision's budgets; at the release RTL 22,638 cells, 14.64 / 56.94 and 256.23 / 21.57 |
 | `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,057 nets unrouted, 0 DRC | 9.78 / 92.04 | 130.94 / 32.70 | present flow |
 | `idscp_rb_fabric` (register fabric with the private segment) | 28,735 | pass: 0 of 34,631 nets unrouted, 0 DRC | 467.06 / 100.87 | 653.70 / 41.34 | present flow |
-| `idscp_dc_top` (load-store unit with the D-cache) | 47,927 | pass: 0 of 49,176 nets unrouted, 0 DRC | 52.03 / 86.74 | 260.51 / 29.50 | present flow |
+| `idscp_dc_top` (load-store unit with the D-cache) | 50,245 | pass: 0 of 50,935 nets unrouted, 0 DRC | 51.25 / 76.43 | 213.66 / 27.67 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (44 minutes; 25 minutes of detailed routing, peak 18.6 GB, 8 cores); at the release RTL 47,927 cells, 52.03 / 86.74 and 260.51 / 29.50 |
 | `idscp_cp_top` (compute pipeline with its register files) | 51,170 | pass: 0 of 53,386 nets unrouted, 0 DRC | 23.96 / 53.08 | 157.53 / 26.02 | revision 30db283 (this revision's RTL), this revision's budgets, present flow, whole (48 minutes; 31 minutes of detailed routing, peak 17.2 GB, 6 cores); at the release RTL 49,111 cells, 29.96 / 53.19 and 126.57 / 25.98 |
 | `idscp_cc_core` (control core) | 55,044 | pass: 0 of 63,229 nets unrouted, 0 DRC | 4.11 / 128.59 | 372.31 / 49.68 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (52 minutes; 31 minutes of detailed routing, peak 19.7 GB, 6 cores); at the release RTL 55,496 cells, 4.93 / 123.77 and 357.85 / 47.97 |
 
 Every part of `make pnr` is laid out and passes. The present flow's runs took 17 to 44 minutes from the
-clock tree on, 65 to 86 minutes for the whole layouts of the EMU and the register fabric and 4
-hours 27 minutes for the load-store unit (3 hours 20 minutes of detailed routing, peak 17.3
-GB, 5 cores), each beside other work; at this revision, on a machine without other work, 23
-and 36 minutes for the whole layouts of the AXI manager and the fetch unit, 48 minutes for the
-compute pipeline and 52 minutes for the control core. The control core
+clock tree on and 65 to 86 minutes for the whole layouts of the EMU and the register fabric,
+each beside other work (the load-store unit's took 4 hours 27 minutes so at the release RTL); at
+this revision, on a machine without other work, 23 and 36 minutes for the whole layouts of the
+AXI manager and the fetch unit, 48 minutes for the compute pipeline, 44 minutes for the
+load-store unit and 52 minutes for the control core. The control core
 (55,044 cells) is over the architecture's size of about 45,000 cells for one layout; it is kept
 whole because its core-level registers (the debug access register, the voter counter) sit in no
 sub-unit. Its worst WC setup slack, 4.11 ps, is at fetch's redirect PC register (4.93 ps at a
@@ -828,16 +828,17 @@ corruption of the release.
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
 - Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
-  out and passes the present check; 12 at the release RTL with that revision's budgets, the
-  compute pipeline and the control core at this revision's RTL with this revision's budgets, the fetch unit and the
-  AXI manager at 6074cc4 (their RTL as in this revision) checked with this revision's budgets,
-  the TCM subsystem at revision 3c8f496 (its RTL as in this revision) checked with those of
-  40aba41, not with this revision's (its routed design was not kept). At the release RTL the TCM subsystem missed in three layouts
+  out and passes the present check; 11 at the release RTL with that revision's budgets; at
+  this revision's RTL the compute pipeline, the load-store unit and the control core with this
+  revision's budgets, the fetch unit and the AXI manager (laid out at 6074cc4, their RTL as in
+  this revision) checked with this revision's budgets, the TCM subsystem (laid out at 3c8f496,
+  its RTL as in this revision) checked with those of 40aba41, not with this revision's (its
+  routed design was not kept). At the release RTL the TCM subsystem missed in three layouts
   (best -29.60 ps WC setup at ITCM macro data pins, on the path from the compute fetch port's
   request through the ITCM arbiter's grant and the SECDED encoder); with each writer's encoder
   before the grant select it passes with 4.83 ps (WC hold 65.22 ps, BC 366.34 / 9.57 ps), its
   worst setup endpoint in the scrubber's collision entry. Six of the passing parts were laid
-  out with the earlier clock model and checked with the present one (layout table). The 12
+  out with the earlier clock model and checked with the present one (layout table). The 11
   release-RTL parts are not of this revision's bring-up RTL (the next release's struct fields
   and ports, constant in bring-up, changed the parts' ports; they were not laid out or compared
   netlist to netlist again) and were not checked against this revision's budgets. The bring-up
