@@ -103,6 +103,11 @@ else ifeq ($(IDSCP_TOP),idscp_tcm_port_mux)
   # 701 cells and 636 ports: the die is sized by the pins' perimeter, not by utilization.
   export DIE_AREA = 0 0 30 30
   export CORE_AREA = 1.08 1.08 28.92 28.92
+else ifeq ($(IDSCP_TOP),idscp_dm_top)
+  # 2,697 port bits: a core sized by 40 % utilization has 2,236 pin positions on its perimeter,
+  # so the die is sized by the pins.
+  export DIE_AREA = 0 0 70 70
+  export CORE_AREA = 1.08 1.08 68.92 68.92
 else
   export CORE_UTILIZATION = 40
 endif

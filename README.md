@@ -604,8 +604,8 @@ parts. The runs are one at a time.
 | `idscp_axim_top` (AXI manager) | 14,906 | pass: 0 of 17,897 nets unrouted, 0 DRC | 120.85 / 89.57 (69.85 / 89.57 with the budgets of 40aba41 it was laid out with) | 267.14 / 33.97 (same) | revision 6074cc4 (its RTL files as in this revision: with the write-back D-cache's acknowledge and the exclusives), present flow, whole (23 minutes), checked with this revision's budgets; at the release RTL 14,307 cells, 66.91 / 24.38 and 225.56 / 1.15 (earlier clock model, checked with the present check) |
 | `idscp_tcm_top` (TCM subsystem) | 20,565 | pass: 0 of 21,871 nets unrouted, 0 DRC | 4.83 / 65.22 (15.83 / 65.22 with the budgets of 40aba41) | 366.34 / 9.57 (380.34 / 9.57) | revision 3c8f496 (each writer's SECDED encoder before the grant select), its budgets, present flow, whole (2 hours 7 minutes); the release RTL's best of three layouts missed, -29.60 ps WC setup |
 | `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 27,721 | pass: 0 of 29,880 nets unrouted, 0 DRC | 24.51 / 57.98 (21.51 / 57.98 with the budgets of 40aba41 it was laid out with) | 253.88 / 16.37 (same) | revision 6074cc4 (its RTL files as in this revision: with the front end's issue predecode), present flow, whole (36 minutes), checked with this revision's budgets; at the release RTL 22,638 cells, 14.64 / 56.94 and 256.23 / 21.57 |
-| `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,057 nets unrouted, 0 DRC | 9.78 / 92.04 | 130.94 / 32.70 | present flow |
-| `idscp_rb_fabric` (register fabric with the private segment) | 28,735 | pass: 0 of 34,631 nets unrouted, 0 DRC | 467.06 / 100.87 | 653.70 / 41.34 | present flow |
+| `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,047 nets unrouted, 0 DRC | 57.72 / 89.95 | 189.98 / 32.61 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (24 minutes); at the release RTL 25,040 cells, 9.78 / 92.04 and 130.94 / 32.70 (present flow) |
+| `idscp_rb_fabric` (register fabric with the private segment) | 34,301 | pass: 0 of 41,461 nets unrouted, 0 DRC | 455.51 / 101.85 | 624.07 / 41.85 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (31 minutes); at the release RTL 28,735 cells, 467.06 / 100.87 and 653.70 / 41.34 (present flow) |
 | `idscp_dc_top` (load-store unit with the D-cache) | 50,245 | pass: 0 of 50,935 nets unrouted, 0 DRC | 51.25 / 76.43 | 213.66 / 27.67 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (44 minutes; 25 minutes of detailed routing, peak 18.6 GB, 8 cores); at the release RTL 47,927 cells, 52.03 / 86.74 and 260.51 / 29.50 |
 | `idscp_cp_top` (compute pipeline with its register files) | 51,170 | pass: 0 of 53,386 nets unrouted, 0 DRC | 23.96 / 53.08 | 157.53 / 26.02 | revision 30db283 (this revision's RTL), this revision's budgets, present flow, whole (48 minutes; 31 minutes of detailed routing, peak 17.2 GB, 6 cores); at the release RTL 49,111 cells, 29.96 / 53.19 and 126.57 / 25.98 |
 | `idscp_cc_core` (control core) | 55,044 | pass: 0 of 63,229 nets unrouted, 0 DRC | 4.11 / 128.59 | 372.31 / 49.68 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (52 minutes; 31 minutes of detailed routing, peak 19.7 GB, 6 cores); at the release RTL 55,496 cells, 4.93 / 123.77 and 357.85 / 47.97 |
