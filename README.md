@@ -17,9 +17,9 @@ bringup-min: Zba, Zbb, Zbc and Zbs on the compute harts, AXI exclusives for LR.W
 the instruction trace encoder, hardware performance monitors on every hart, the hardware
 checkpoint and rollback of the compute harts (recovery unit), the write-back D-cache, the memory
 built-in self-test with the TCM row remap, the architectural clock gating and the
-redundant-thread mode of hart pairs; packed SIMD is not built. The release's layout is of
-the release 1.0 RTL in part (the fetch unit, the AXI manager and the TCM subsystem are laid out at later
-revisions; layout table), its gate-level run of this revision's bring-up RTL. Its measured
+redundant-thread mode of hart pairs; packed SIMD is not built. The layout (bring-up, part by
+part) and the gate-level run are of this revision's bring-up RTL (three layout parts laid out
+at earlier revisions with the same RTL files; layout table). Its measured
 figures,
 each with the make target that measured it, are under "Measured results"; what is missing or
 missed is under "Known issues".
@@ -384,7 +384,7 @@ make lint test elab formal mutants coverage
   the bring-up configuration through routing and extraction, then `syn/pnr_check.tcl` on each
   routed design: every net routed, no router DRC violation, no negative setup or hold slack
   (recovery and removal included) at the slow (WC) and fast (BC) corners; fails on any miss or a
-  missing report (outside CI). bringup-min is 282,897 cells after synthesis (release 1.0 RTL)
+  missing report (outside CI). bringup-min is 298,153 cells after synthesis (this revision)
   (`make synth SYNTH_TOP=idscp_top_bringup_min`, parts kept as modules), over 40,000, so it is
   laid out part by part: control core, the compute core as its three units (fetch unit
   `idscp_cmp_fetch`, pipeline `idscp_cp_top`, load-store unit with the D-cache `idscp_dc_top`),
@@ -529,7 +529,7 @@ chapter) and the compute counters' pending bits (compute pipeline chapter). At 3
 the last four, the complex gave 231.58 ps (the D-cache's store update into the MSHR
 allocation, the redundant-thread path, the fetch-buffer loop).
 
-The release 1.0 complex row (revision 730cded, the RTL that 11 of the layout parts below are of) meets
+The release 1.0 complex row (revision 730cded, the RTL of the release's layouts in the layout table's last column) meets
 2500 ps with more than the 250 ps margin: its worst path, 303.48 ps, runs from the run
 controller's run bit through the compute fetch's thread select into the address pin of an ITCM
 macro. With Zba, Zbb, Zbc, Zbs, the AXI exclusives and the instruction trace (revision 64afd97)
@@ -567,40 +567,37 @@ failing endpoints by the units their worst paths run between.
 Layout of the bring-up configuration (`make pnr`, part by part: the stock flow's floorplan,
 placement, clock tree, routing and extraction, then `syn/pnr_check.tcl` at the slow (WC) and
 fast (BC) corners: every net routed, no router DRC violation, no negative setup or hold slack,
-recovery and removal included). This revision's budgets (`syn/idscp_budgets.sdc`) are
-generated at 64e99a4 (the compute pipeline's ports grew by the checkpoint CSR words' injection
-controls, unused in bring-up). The compute pipeline, the load-store unit and the control core
-are laid out at revisions 30db283 and 6c212e1 (this revision's RTL) with these budgets. The fetch unit and the AXI manager are laid out at revision
-6074cc4 (their RTL files as in this revision) with the budgets generated at 40aba41, and their
-routed designs pass the present check with this revision's budgets (the figures in the table;
-those of the budgets they were laid out with in parentheses). The TCM subsystem is laid out at
-revision 3c8f496 (its RTL files as in this revision) with the budgets generated at that
-revision; its routed design, checked again with the present check against the budgets of
-40aba41, passed with 15.83 ps of WC setup slack (the other figures unchanged); it was not
-checked against this revision's budgets (its routed design was not kept). Every other part is of the release 1.0 RTL as corrected (revision 730cded: the
-parts' RTL as at 337adc3, before the next release's features, which bring-up does not have),
-with the port budgets generated at that revision (`make budgets`; that revision's
-`syn/idscp_budgets.sdc`), and was not laid out or checked with this revision's budgets (11
-parts). Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
+recovery and removal included). The port budgets (`syn/idscp_budgets.sdc`) are generated at
+64e99a4 (the compute pipeline's ports grew by the checkpoint CSR words' injection controls,
+unused in bring-up). Fourteen parts are laid out at this revision's RTL with these budgets
+(revisions 30db283, 6c212e1 and 5464e5b, whose RTL is this revision's). The fetch unit and the
+AXI manager are laid out at revision 6074cc4 (their RTL files as in this revision) with the
+budgets generated at 40aba41, and their routed designs pass the present check with this
+revision's budgets (the figures in the table; those of the budgets they were laid out with in
+parentheses). The TCM subsystem is laid out at revision 3c8f496 (its RTL files as in this
+revision) with the budgets generated at that revision; its routed design, checked again with
+the present check against the budgets of 40aba41, passed with 15.83 ps of WC setup slack (the
+other figures unchanged); it was not checked against this revision's budgets (its routed design
+was not kept). Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
 7409c7d): the top level's balanced tree clocks the part's flops at the insertion budget at every
 corner, so the sign-off check measures the routed tree's mean insertion at the register clock
 pins at each corner and times that corner with a source latency of the budget minus it; the
 flow's repair after the clock tree and after global routing measures its present tree the same
 way and repairs setup with the slow corner's balance and hold with the fast corner's. Also a 15
 ps hold-repair margin (`PNR_HOLD_MARGIN` of `syn/pnr.mk`) and fixed dies for the two smallest
-parts. The runs are one at a time.
+parts and for the debug module (sized by its pins). The runs are one at a time.
 
 | Part (bring-up) | Cells after synthesis | Result | WC setup / hold worst slack, ps | BC setup / hold worst slack, ps | Layout |
 |---|---|---|---|---|---|
-| `idscp_reset_sync` (reset synchronizer, both instances) | 6 | pass: 0 of 17 nets unrouted, 0 DRC | 86.62 / 68.81 | 173.67 / 30.86 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_rb_status` (status block) | 614 | pass: 0 of 821 nets unrouted, 0 DRC | 574.24 / 23.92 | 683.37 / 4.02 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_tcm_port_mux` (TCM port merge) | 701 | pass: 0 of 1,633 nets unrouted, 0 DRC | 55.84 / 31.54 | 185.13 / 12.09 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_rc_top` (run controller) | 3,292 | pass: 0 of 4,045 nets unrouted, 0 DRC | 70.87 / 22.42 | 192.43 / 4.63 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_ctq_top` (context queue) | 4,360 | pass: 0 of 5,200 nets unrouted, 0 DRC | 215.26 / 20.54 | 566.51 / 1.36 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_wdt_top` (watchdog) | 4,361 | pass: 0 of 5,095 nets unrouted, 0 DRC | 680.02 / 56.86 | 948.57 / 25.64 | second layout from the clock tree on (placement of the first), present flow (the first failed the present check) |
-| `idscp_axis_top` (AXI subordinate) | 5,791 | pass: 0 of 6,694 nets unrouted, 0 DRC | 52.89 / 76.95 | 252.30 / 28.73 | second layout from the clock tree on (placement of the first), present flow (the first failed the present check) |
-| `idscp_dm_top` (debug module) | 8,527 | pass: 0 of 10,942 nets unrouted, 0 DRC | 116.99 / 20.25 | 268.11 / 5.08 | earlier clock model (flow files of 4388c43), checked with the present check |
-| `idscp_intc_top` (interrupt controller) | 11,252 | pass: 0 of 13,247 nets unrouted, 0 DRC | 521.79 / 61.29 | 910.15 / 27.27 | second layout from the clock tree on (placement of the first), present flow (the first, flow files of 3602fde, failed the present check) |
+| `idscp_reset_sync` (reset synchronizer, both instances) | 6 | pass: 0 of 17 nets unrouted, 0 DRC | 86.62 / 68.81 | 173.67 / 30.86 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (2 minutes); at the release RTL 6 cells, 86.62 / 68.81 and 173.67 / 30.86 (earlier clock model (flow files of 4388c43), checked with the present check) |
+| `idscp_rb_status` (status block) | 627 | pass: 0 of 917 nets unrouted, 0 DRC | 589.75 / 81.43 | 696.08 / 29.48 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (2 minutes); at the release RTL 614 cells, 574.24 / 23.92 and 683.37 / 4.02 (earlier clock model (flow files of 4388c43), checked with the present check) |
+| `idscp_tcm_port_mux` (TCM port merge) | 701 | pass: 0 of 1,640 nets unrouted, 0 DRC | 59.66 / 31.91 | 188.80 / 15.28 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (3 minutes); at the release RTL 701 cells, 55.84 / 31.54 and 185.13 / 12.09 (earlier clock model (flow files of 4388c43), checked with the present check) |
+| `idscp_rc_top` (run controller) | 3,268 | pass: 0 of 4,071 nets unrouted, 0 DRC | 114.76 / 86.32 | 242.93 / 32.06 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (4 minutes); at the release RTL 3,292 cells, 70.87 / 22.42 and 192.43 / 4.63 (earlier clock model (flow files of 4388c43), checked with the present check) |
+| `idscp_ctq_top` (context queue) | 4,510 | pass: 0 of 5,362 nets unrouted, 0 DRC | 214.20 / 90.83 | 554.08 / 34.36 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (5 minutes); at the release RTL 4,360 cells, 215.26 / 20.54 and 566.51 / 1.36 (earlier clock model (flow files of 4388c43), checked with the present check) |
+| `idscp_wdt_top` (watchdog) | 4,361 | pass: 0 of 5,096 nets unrouted, 0 DRC | 689.18 / 57.54 | 973.02 / 26.49 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (5 minutes); at the release RTL 4,361 cells, 680.02 / 56.86 and 948.57 / 25.64 (second layout from the clock tree on (placement of the first), present flow (the first failed the present check)) |
+| `idscp_axis_top` (AXI subordinate) | 5,791 | pass: 0 of 6,684 nets unrouted, 0 DRC | 55.71 / 78.12 | 258.73 / 27.98 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (5 minutes); at the release RTL 5,791 cells, 52.89 / 76.95 and 252.30 / 28.73 (second layout from the clock tree on (placement of the first), present flow (the first failed the present check)) |
+| `idscp_dm_top` (debug module) | 9,180 | pass: 0 of 11,909 nets unrouted, 0 DRC | 122.66 / 82.29 | 264.06 / 28.36 | revision 5464e5b (this revision's RTL), this revision's budgets, present flow, a 70 x 70 um die sized by its 2,697 port bits (40 % utilization left too few pin positions), whole (9 minutes); at the release RTL 8,527 cells, 116.99 / 20.25 and 268.11 / 5.08 (earlier clock model (flow files of 4388c43), checked with the present check) |
+| `idscp_intc_top` (interrupt controller) | 11,252 | pass: 0 of 13,253 nets unrouted, 0 DRC | 486.13 / 62.51 | 891.82 / 25.89 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (9 minutes); at the release RTL 11,252 cells, 521.79 / 61.29 and 910.15 / 27.27 (second layout from the clock tree on (placement of the first), present flow (the first, flow files of 3602fde, failed the present check)) |
 | `idscp_axim_top` (AXI manager) | 14,906 | pass: 0 of 17,897 nets unrouted, 0 DRC | 120.85 / 89.57 (69.85 / 89.57 with the budgets of 40aba41 it was laid out with) | 267.14 / 33.97 (same) | revision 6074cc4 (its RTL files as in this revision: with the write-back D-cache's acknowledge and the exclusives), present flow, whole (23 minutes), checked with this revision's budgets; at the release RTL 14,307 cells, 66.91 / 24.38 and 225.56 / 1.15 (earlier clock model, checked with the present check) |
 | `idscp_tcm_top` (TCM subsystem) | 20,565 | pass: 0 of 21,871 nets unrouted, 0 DRC | 4.83 / 65.22 (15.83 / 65.22 with the budgets of 40aba41) | 366.34 / 9.57 (380.34 / 9.57) | revision 3c8f496 (each writer's SECDED encoder before the grant select), its budgets, present flow, whole (2 hours 7 minutes); the release RTL's best of three layouts missed, -29.60 ps WC setup |
 | `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 27,721 | pass: 0 of 29,880 nets unrouted, 0 DRC | 24.51 / 57.98 (21.51 / 57.98 with the budgets of 40aba41 it was laid out with) | 253.88 / 16.37 (same) | revision 6074cc4 (its RTL files as in this revision: with the front end's issue predecode), present flow, whole (36 minutes), checked with this revision's budgets; at the release RTL 22,638 cells, 14.64 / 56.94 and 256.23 / 21.57 |
@@ -610,12 +607,11 @@ parts. The runs are one at a time.
 | `idscp_cp_top` (compute pipeline with its register files) | 51,170 | pass: 0 of 53,386 nets unrouted, 0 DRC | 23.96 / 53.08 | 157.53 / 26.02 | revision 30db283 (this revision's RTL), this revision's budgets, present flow, whole (48 minutes; 31 minutes of detailed routing, peak 17.2 GB, 6 cores); at the release RTL 49,111 cells, 29.96 / 53.19 and 126.57 / 25.98 |
 | `idscp_cc_core` (control core) | 55,044 | pass: 0 of 63,229 nets unrouted, 0 DRC | 4.11 / 128.59 | 372.31 / 49.68 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (52 minutes; 31 minutes of detailed routing, peak 19.7 GB, 6 cores); at the release RTL 55,496 cells, 4.93 / 123.77 and 357.85 / 47.97 |
 
-Every part of `make pnr` is laid out and passes. The present flow's runs took 17 to 44 minutes from the
-clock tree on and 65 to 86 minutes for the whole layouts of the EMU and the register fabric,
-each beside other work (the load-store unit's took 4 hours 27 minutes so at the release RTL); at
-this revision, on a machine without other work, 23 and 36 minutes for the whole layouts of the
-AXI manager and the fetch unit, 48 minutes for the compute pipeline, 44 minutes for the
-load-store unit and 52 minutes for the control core. The control core
+Every part of `make pnr` is laid out and passes. At this revision, one layout at a time on a
+machine without other work, the whole layouts took 2 to 9 minutes for the nine parts under
+12,000 cells, 23 to 36 minutes for the AXI manager, the EMU, the register fabric and the fetch
+unit, 44 minutes for the load-store unit, 48 for the compute pipeline and 52 for the control
+core (31 minutes of detailed routing, peak 19.7 GB, 6 cores). The control core
 (55,044 cells) is over the architecture's size of about 45,000 cells for one layout; it is kept
 whole because its core-level registers (the debug access register, the voter counter) sit in no
 sub-unit. Its worst WC setup slack, 4.11 ps, is at fetch's redirect PC register (4.93 ps at a
@@ -623,21 +619,14 @@ PMP configuration register at the release RTL); the compute
 pipeline's, 23.96 ps, at the load-store request output `lsu_req_o` (29.96 ps at the release
 RTL, at the fetch-buffer pop output `insn_pop_o`).
 
-The earlier sign-off check kept the source latency that the clock-tree step had set from its
-placement estimate of the part's tree (360 ps slow and 229 ps fast for the TCM subsystem, where
-the routed tree has 268 ps and 153 ps), and, since a source latency's maximum and minimum are
-the late and the early clock rather than one value per analysis, it timed an input's setup
-capture and an output's hold launch with the fast corner's value and the rest with the slow
-one's: optimistic by up to about 200 ps at an input's hold at the fast corner. Under the present
-check the ten parts that had passed the earlier one were checked again on their routed designs:
-seven pass as laid out; the watchdog (-1.35 ps), the AXI subordinate (-4.20 ps) and the
-interrupt controller (-1.50 ps) failed BC hold at reset and register inputs and pass after a
-second layout from the clock tree on. The TCM subsystem's first layout gives -49.11 ps WC setup
-and -0.39 ps BC hold under the present check. Earlier models, for the record: one source latency
-for both corners, and the budget minus the insertion on early and late clocks, failed the
-interrupt controller's BC hold; without any balance the status block's hold repair ran into the
-resizer's buffer limit. Before the budgets the parts were laid out under 30 % port budgets
-(revisions c0d6704 and earlier).
+The release RTL's layouts (the table's last column) were made with earlier forms of the check
+and of the clock model: the earlier check kept the source latency that the clock-tree step had
+set from its placement estimate of the part's tree and timed an input's setup capture and an
+output's hold launch with the fast corner's value (optimistic by up to about 200 ps at an
+input's hold at the fast corner); under the present check the watchdog, the AXI subordinate and
+the interrupt controller then needed a second layout from the clock tree on, and the TCM
+subsystem's first layout failed. Before the budgets the parts were laid out under 30 % port
+budgets (revisions c0d6704 and earlier).
 
 ## Known issues
 
@@ -828,20 +817,15 @@ corruption of the release.
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
 - Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
-  out and passes the present check; 11 at the release RTL with that revision's budgets; at
-  this revision's RTL the compute pipeline, the load-store unit and the control core with this
-  revision's budgets, the fetch unit and the AXI manager (laid out at 6074cc4, their RTL as in
-  this revision) checked with this revision's budgets, the TCM subsystem (laid out at 3c8f496,
-  its RTL as in this revision) checked with those of 40aba41, not with this revision's (its
-  routed design was not kept). At the release RTL the TCM subsystem missed in three layouts
-  (best -29.60 ps WC setup at ITCM macro data pins, on the path from the compute fetch port's
-  request through the ITCM arbiter's grant and the SECDED encoder); with each writer's encoder
-  before the grant select it passes with 4.83 ps (WC hold 65.22 ps, BC 366.34 / 9.57 ps), its
-  worst setup endpoint in the scrubber's collision entry. Six of the passing parts were laid
-  out with the earlier clock model and checked with the present one (layout table). The 11
-  release-RTL parts are not of this revision's bring-up RTL (the next release's struct fields
-  and ports, constant in bring-up, changed the parts' ports; they were not laid out or compared
-  netlist to netlist again) and were not checked against this revision's budgets. The bring-up
+  out and passes the present check: 14 at this revision's RTL with this revision's budgets, the
+  fetch unit and the AXI manager (laid out at 6074cc4, their RTL as in this revision) checked
+  with this revision's budgets, the TCM subsystem (laid out at 3c8f496, its RTL as in this
+  revision) checked with the budgets of 40aba41, not with this revision's (its routed design was
+  not kept). At the release RTL the TCM subsystem missed in three layouts (best -29.60 ps WC
+  setup at ITCM macro data pins, on the path from the compute fetch port's request through the
+  ITCM arbiter's grant and the SECDED encoder); with each writer's encoder before the grant
+  select it passes with 4.83 ps (WC hold 65.22 ps, BC 366.34 / 9.57 ps), its worst setup
+  endpoint in the scrubber's collision entry. The bring-up
   complex's synthesis at 64e99a4 (`make synth SYNTH_TOP=idscp_top_bringup_min`, the
   budgets' source; 298,153 cells) meets 2500 ps with 91.10 ps of worst slack (33.81 ps at
   40aba41), from an ITCM macro's read data through the control core's fetch predecode into its
