@@ -4752,12 +4752,11 @@ Not covered: the wires between the parts (the budgets are from timing before pla
 assembled complex after placement.
 
 Results (``make budgets``, bring-up, before placement, slow corner, each part's netlist alone
-with the budgets generated at revision 730cded, the release 1.0 RTL as corrected): worst setup
-slack ``idscp_cc_core`` 146.96 ps, ``idscp_cmp_fetch`` 114.92, ``idscp_cp_top`` 108.90,
-``idscp_dc_top`` 148.96, ``idscp_tcm_top`` 55.97, ``idscp_tcm_port_mux`` 111.70,
-``idscp_rb_fabric`` 587.86, ``idscp_rc_top`` 119.96, ``idscp_ctq_top`` 280.04, ``idscp_wdt_top``
-871.59, ``idscp_emu_top`` 131.91, ``idscp_intc_top`` 809.83, ``idscp_rb_status`` 600.21,
-``idscp_axim_top`` 179.01, ``idscp_axis_top`` 119.68, ``idscp_dm_top`` 135.35,
-``idscp_reset_sync`` 119.90; the assembled netlist 483.58 ps. The layouts of ``make pnr`` at that
-RTL, part by part, are in the README's layout table: every part is laid out, and 16 of the 17
-pass (the TCM subsystem misses WC setup, README Known issues).
+with the budgets generated at revision 64e99a4): worst setup slack ``idscp_cc_core`` 157.96 ps,
+``idscp_cmp_fetch`` 163.78, ``idscp_cp_top`` 155.75, ``idscp_dc_top`` 166.97, ``idscp_tcm_top``
+142.06, ``idscp_tcm_port_mux`` 121.70, ``idscp_rb_fabric`` 587.85, ``idscp_rc_top`` 165.52,
+``idscp_ctq_top`` 277.99, ``idscp_wdt_top`` 893.59, ``idscp_emu_top`` 196.91,
+``idscp_intc_top`` 798.72, ``idscp_rb_status`` 614.53, ``idscp_axim_top`` 223.38,
+``idscp_axis_top`` 129.68, ``idscp_dm_top`` 144.73, ``idscp_reset_sync`` 119.90 (the file's
+header). The layouts of ``make pnr`` at this revision's bring-up RTL, part by part, are in the
+README's layout table: every part is laid out and passes.
