@@ -18,8 +18,8 @@ the instruction trace encoder, hardware performance monitors on every hart, the 
 checkpoint and rollback of the compute harts (recovery unit), the write-back D-cache, the memory
 built-in self-test with the TCM row remap, the architectural clock gating and the
 redundant-thread mode of hart pairs; packed SIMD is not built. The layout (bring-up, part by
-part) and the gate-level run are of this revision's bring-up RTL (three layout parts laid out
-at earlier revisions with the same RTL files; layout table). Its measured
+part) and the gate-level run are of this revision's bring-up RTL (two layout parts laid out
+at an earlier revision with the same RTL files; layout table). Its measured
 figures,
 each with the make target that measured it, are under "Measured results"; what is missing or
 missed is under "Known issues".
@@ -569,16 +569,12 @@ placement, clock tree, routing and extraction, then `syn/pnr_check.tcl` at the s
 fast (BC) corners: every net routed, no router DRC violation, no negative setup or hold slack,
 recovery and removal included). The port budgets (`syn/idscp_budgets.sdc`) are generated at
 64e99a4 (the compute pipeline's ports grew by the checkpoint CSR words' injection controls,
-unused in bring-up). Fourteen parts are laid out at this revision's RTL with these budgets
+unused in bring-up). Fifteen parts are laid out at this revision's RTL with these budgets
 (revisions 30db283, 6c212e1 and 5464e5b, whose RTL is this revision's). The fetch unit and the
 AXI manager are laid out at revision 6074cc4 (their RTL files as in this revision) with the
 budgets generated at 40aba41, and their routed designs pass the present check with this
 revision's budgets (the figures in the table; those of the budgets they were laid out with in
-parentheses). The TCM subsystem is laid out at revision 3c8f496 (its RTL files as in this
-revision) with the budgets generated at that revision; its routed design, checked again with
-the present check against the budgets of 40aba41, passed with 15.83 ps of WC setup slack (the
-other figures unchanged); it was not checked against this revision's budgets (its routed design
-was not kept). Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
+parentheses). Clock model of a part (`syn/cts_latency.tcl`, flow files of revision
 7409c7d): the top level's balanced tree clocks the part's flops at the insertion budget at every
 corner, so the sign-off check measures the routed tree's mean insertion at the register clock
 pins at each corner and times that corner with a source latency of the budget minus it; the
@@ -599,7 +595,7 @@ parts and for the debug module (sized by its pins). The runs are one at a time.
 | `idscp_dm_top` (debug module) | 9,180 | pass: 0 of 11,909 nets unrouted, 0 DRC | 122.66 / 82.29 | 264.06 / 28.36 | revision 5464e5b (this revision's RTL), this revision's budgets, present flow, a 70 x 70 um die sized by its 2,697 port bits (40 % utilization left too few pin positions), whole (9 minutes); at the release RTL 8,527 cells, 116.99 / 20.25 and 268.11 / 5.08 (earlier clock model (flow files of 4388c43), checked with the present check) |
 | `idscp_intc_top` (interrupt controller) | 11,252 | pass: 0 of 13,253 nets unrouted, 0 DRC | 486.13 / 62.51 | 891.82 / 25.89 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (9 minutes); at the release RTL 11,252 cells, 521.79 / 61.29 and 910.15 / 27.27 (second layout from the clock tree on (placement of the first), present flow (the first, flow files of 3602fde, failed the present check)) |
 | `idscp_axim_top` (AXI manager) | 14,906 | pass: 0 of 17,897 nets unrouted, 0 DRC | 120.85 / 89.57 (69.85 / 89.57 with the budgets of 40aba41 it was laid out with) | 267.14 / 33.97 (same) | revision 6074cc4 (its RTL files as in this revision: with the write-back D-cache's acknowledge and the exclusives), present flow, whole (23 minutes), checked with this revision's budgets; at the release RTL 14,307 cells, 66.91 / 24.38 and 225.56 / 1.15 (earlier clock model, checked with the present check) |
-| `idscp_tcm_top` (TCM subsystem) | 20,565 | pass: 0 of 21,871 nets unrouted, 0 DRC | 4.83 / 65.22 (15.83 / 65.22 with the budgets of 40aba41) | 366.34 / 9.57 (380.34 / 9.57) | revision 3c8f496 (each writer's SECDED encoder before the grant select), its budgets, present flow, whole (2 hours 7 minutes); the release RTL's best of three layouts missed, -29.60 ps WC setup |
+| `idscp_tcm_top` (TCM subsystem) | 20,565 | pass: 0 of 21,842 nets unrouted, 0 DRC | 7.55 / 68.61 | 384.26 / 17.49 | revision 5464e5b (this revision's RTL), this revision's budgets, present flow, whole (20 minutes); at revision 3c8f496 (the same RTL files) with its budgets 4.83 / 65.22 and 366.34 / 9.57; the release RTL's best of three layouts missed, -29.60 ps WC setup |
 | `idscp_cmp_fetch` (compute fetch unit: front end and I-cache) | 27,721 | pass: 0 of 29,880 nets unrouted, 0 DRC | 24.51 / 57.98 (21.51 / 57.98 with the budgets of 40aba41 it was laid out with) | 253.88 / 16.37 (same) | revision 6074cc4 (its RTL files as in this revision: with the front end's issue predecode), present flow, whole (36 minutes), checked with this revision's budgets; at the release RTL 22,638 cells, 14.64 / 56.94 and 256.23 / 21.57 |
 | `idscp_emu_top` (EMU) | 25,040 | pass: 0 of 35,047 nets unrouted, 0 DRC | 57.72 / 89.95 | 189.98 / 32.61 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (24 minutes); at the release RTL 25,040 cells, 9.78 / 92.04 and 130.94 / 32.70 (present flow) |
 | `idscp_rb_fabric` (register fabric with the private segment) | 34,301 | pass: 0 of 41,461 nets unrouted, 0 DRC | 455.51 / 101.85 | 624.07 / 41.85 | revision 6c212e1 (this revision's RTL), this revision's budgets, present flow, whole (31 minutes); at the release RTL 28,735 cells, 467.06 / 100.87 and 653.70 / 41.34 (present flow) |
@@ -609,8 +605,8 @@ parts and for the debug module (sized by its pins). The runs are one at a time.
 
 Every part of `make pnr` is laid out and passes. At this revision, one layout at a time on a
 machine without other work, the whole layouts took 2 to 9 minutes for the nine parts under
-12,000 cells, 23 to 36 minutes for the AXI manager, the EMU, the register fabric and the fetch
-unit, 44 minutes for the load-store unit, 48 for the compute pipeline and 52 for the control
+12,000 cells, 20 minutes for the TCM subsystem, 23 to 36 minutes for the AXI manager, the EMU,
+the register fabric and the fetch unit, 44 minutes for the load-store unit, 48 for the compute pipeline and 52 for the control
 core (31 minutes of detailed routing, peak 19.7 GB, 6 cores). The control core
 (55,044 cells) is over the architecture's size of about 45,000 cells for one layout; it is kept
 whole because its core-level registers (the debug access register, the voter counter) sit in no
@@ -817,15 +813,13 @@ corruption of the release.
   build until the generator (`dv/seu/gen_seu_targets.py`) follows. The campaign's revision is
   `git describe --dirty` of the whole tree, so any edit of the tree stops a resume.
 - Layout (`make pnr`, bring-up, part by part; layout table): every one of the 17 parts is laid
-  out and passes the present check: 14 at this revision's RTL with this revision's budgets, the
+  out and passes the present check: 15 at this revision's RTL with this revision's budgets, the
   fetch unit and the AXI manager (laid out at 6074cc4, their RTL as in this revision) checked
-  with this revision's budgets, the TCM subsystem (laid out at 3c8f496, its RTL as in this
-  revision) checked with the budgets of 40aba41, not with this revision's (its routed design was
-  not kept). At the release RTL the TCM subsystem missed in three layouts (best -29.60 ps WC
-  setup at ITCM macro data pins, on the path from the compute fetch port's request through the
-  ITCM arbiter's grant and the SECDED encoder); with each writer's encoder before the grant
-  select it passes with 4.83 ps (WC hold 65.22 ps, BC 366.34 / 9.57 ps), its worst setup
-  endpoint in the scrubber's collision entry. The bring-up
+  with this revision's budgets. At the release RTL the TCM subsystem missed in three layouts
+  (best -29.60 ps WC setup at ITCM macro data pins, on the path from the compute fetch port's
+  request through the ITCM arbiter's grant and the SECDED encoder); with each writer's encoder
+  before the grant select it passes with 7.55 ps at this revision (WC hold 68.61 ps, BC 384.26 /
+  17.49 ps), its worst setup endpoint in the scrubber's write-back index. The bring-up
   complex's synthesis at 64e99a4 (`make synth SYNTH_TOP=idscp_top_bringup_min`, the
   budgets' source; 298,153 cells) meets 2500 ps with 91.10 ps of worst slack (33.81 ps at
   40aba41), from an ITCM macro's read data through the control core's fetch predecode into its
