@@ -88,7 +88,9 @@ word right, flag set), or for a data access to the ITCM a bit of the lane it doe
 in which every read of an error range is answered with poison and a raw copy equal to the
 stored data XOR a mask, fetch and load alike, with a range kept as error answers; and a log of
 every grant), external fetch and data
-memory ports (random acceptance and latency, in-order responses, error by address), shared and
+memory ports (random acceptance and latency, in-order responses, error by address; each request
+must carry the port's source, hart, epoch and tag 0, and the instruction bit on the fetch port
+only), shared and
 private register-bus ports (one outstanding request, random latency, error by address), an
 interrupt driver and a retire monitor. The scoreboard steps the reference model on every retire
 record and compares PC, instruction, trap and cause, register write, memory address, byte
@@ -526,7 +528,9 @@ into ``build/sw/<name>.elf``, ``.hex``, ``.dis`` and, for compute programs compa
   run from ITCM offset 0x2000 or from external memory at 0x8000_0000.
 * AXI scoreboard: ID fields (defined source; hart 0 for control-core sources, a compute hart for
   compute sources), AxCACHE from the programmed segment attributes (cacheable 0b1111, device
-  0b0000), AxPROT (machine mode; instruction bit for I-cache refills), line refills as 4-beat
+  0b0000), AxPROT of every source (instruction bit on I-cache refills and control-core fetches
+  only, the non-secure bit never, machine mode on every source but the control core's), line
+  refills as 4-beat
   WRAP bursts of 8 bytes, store-buffer writes and uncached loads as single beats, identity
   segment mapping; exclusive accesses (AxLOCK) only to the segments the test marks
   exclusive-capable, from compute sources, single 4-byte beats at aligned addresses, AxCACHE not
@@ -535,7 +539,12 @@ into ``build/sw/<name>.elf``, ``.hex``, ``.dis`` and, for compute programs compa
   same address, size, length, burst, AxCACHE and AxPROT, with all four strobes, and never after
   an exclusive read answered OKAY; at the end every byte written over AXI (writes that updated
   the memory) was written by a retired store, and the final external memory equals the model's
-  for every such byte.
+  for every such byte. The control core's data transactions, in order, are its retired
+  external data accesses in program order (the reference model's, those answered with an error
+  included; one more transaction when the run ends before its instruction retires): the same
+  address, direction and size, a single INCR beat, and AxPROT[0] set exactly when the access's
+  effective privilege is M. Its fetch transactions are not paired, and their AxPROT[0] (the
+  mode when the block was requested) is not checked.
 * Coverage (``idscp_top_cov``; covergroups, built with ``--coverage-user`` by ``make test``,
   bins in ``build/unit/<test>/coverage.dat``; also counted and printed by every test): instruction class per core, compute hart sequence (previous hart x hart), AXI
   responses (channel x OKAY/SLVERR/DECERR/poison, burst type).
@@ -4509,8 +4518,11 @@ points of the RTL files that the run's benches compile.
 * ``top_cov_cc`` (server-main, bringup-min; firmware ``cov_cc``, control core alone): the
   control-core exception causes and the interrupt that no other top-level program takes. The
   firmware sets PMP entry 0 (TOR, R, W, X over the whole address space), enters U mode with MPP
-  = U and MRET and makes an ECALL there (mcause 8; the handler sets MPP = M before its MRET),
-  jumps into an address that no block decodes (instruction access fault, 1), stores to and
+  = U and MRET, stores a word to external memory and loads it back, and makes an ECALL there
+  (mcause 8; the handler sets MPP = M before its MRET); in M mode with MPRV set and MPP = U it
+  stores and loads a second external word and clears MPRV (both words checked by the firmware;
+  the AXI scoreboard requires AxPROT[0] = 0 on these four transactions and 1 on every other
+  control-core data transaction); it jumps into an address that no block decodes (instruction access fault, 1), stores to and
   loads from it (store and load access faults, 7 and 5), and starts a context transfer of word
   count 0 to hart 1 with ``mie`` bit 17 set, which makes the queue DONE and takes the done
   interrupt (mcause 0x8000_0011; the handler acknowledges done and clears the ``mie`` bit). The
@@ -4523,6 +4535,16 @@ points of the RTL files that the run's benches compile.
   check their data and the DTCM areas are read back. At server-main both buffers are in bank 0;
   at bringup-min (4 KB DTCM, banks split at offset 0x800) the firmware's buffer is in bank 1, so
   that run does not contend there.
+* The control core's external data port at the top level: in ``make test`` of this revision
+  (seed 1) the AXI scoreboard paired every control-core data transaction with its retired access
+  in the tests that make them (``top_rand_cc`` 1,587 at server-main and 1,985 at bringup-min,
+  ``top_rand_mt`` 1,000 and 955, ``top_trace_mt`` 746, ``top_cg_rand``, ``top_rand_zb``,
+  ``top_rand_mt_dcoff``, ``top_axi_xtab``; ``top_cov_cc`` 4, all four at user privilege).
+  Planted faults, each in a scratch copy of the RTL (server-main): the instruction bit of the
+  data requests set (``idscp_cc_lsu``, ``dmem_req_o.instr``) fails ``top_rand_cc`` and
+  ``top_cov_cc`` (AxPROT[2] on every such transaction) and ``cc_directed`` (the bench's port
+  check; mutation entry ``m36``); the privileged bit forced to 1 fails ``top_cov_cc`` (AxPROT[0]
+  of its four user-privilege accesses).
 * ``CoverStarvedGrant`` of ``idscp_starve_arb`` is one bin for all the arbiter's instances. It
   is hit in the benches of the AXI manager, the TCM and the arbiters, and in the top-level bench
   in the TCM RAM arbiters (``u_tcm.*.u_arb``, by the second run of
@@ -4562,7 +4584,10 @@ catch deliberate faults. The table ``dv/mutants/mutants.tsv`` holds 30 drawn one
 the RTL and, not drawn, one fault per triplicated supervision unit on its voter error-OR (the
 line that ORs the disagreements of the unit's registers into its voter event; ``m31`` EMU,
 ``m32`` interrupt controller, the others as their units land), each killed by the unit bench's
-upset test; its header says that they are deliberate test bugs. A fault is applied only to a copy of the
+upset test, and one directed fault on the control core's external data port (``m36``: the
+instruction bit, AxPROT[2], of its data requests set), killed by the port check of the
+control-core bench's external data responder; its header says that they are deliberate test
+bugs. A fault is applied only to a copy of the
 tree, never to ``rtl/`` and never as a switch of the product.
 
 * Lines: ``python3 dv/mutants/list_candidates.py`` lists the candidate lines of ``rtl/`` per unit
@@ -4591,7 +4616,7 @@ tree, never to ``rtl/`` and never as a switch of the product.
   ``$fatal`` or the testbench's cycle watchdog); a build error, a wall-clock time-out or a stale
   line is an ERROR, never a kill. The target fails unless every entry is killed, proved
   equivalent, or one of at most two waived survivors (reason in the table), and prints
-  ``mutants: K killed, S survived, W waived, E errors of 30``.
+  ``mutants: K killed, S survived, W waived, E errors of N`` (N entries).
 * Against the first choice of test, 9 faults survived (one, in the store buffer, was then killed
   by the existing ``dc_order``); the two debug-module faults would have needed the top-level
   bench (``top_dbg``), so a unit test of the module was written instead. The weakness behind

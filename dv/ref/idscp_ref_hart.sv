@@ -104,6 +104,15 @@ class idscp_ref_hart;
   bit last_exc;
   word_t last_tval;
   word_t last_insn;
+  // The external data access of the last step: a load or store to the external region that
+  // passed the alignment, region and PMP checks, whether or not the memory then answers it with
+  // an error. The control core (no A extension) presents each such access once on its uncached
+  // external data port; for a compute hart's AMO it is the last of its checks (the load's).
+  bit last_ext_valid;
+  bit last_ext_write;
+  word_t last_ext_addr;
+  int unsigned last_ext_bytes;
+  bit last_ext_priv_m;  // the access's effective privilege is M (AxPROT[0])
 
   // Per-step working variables.
   protected bit exc;
@@ -257,15 +266,25 @@ class idscp_ref_hart;
         addr, idscp_ref_mem::ACC_FETCH, priv) && !mem.has_error(addr, 2, idscp_ref_mem::ACC_FETCH);
   endfunction
 
+  // Privilege of data accesses: MPP in M mode with MPRV set, else the current mode.
+  function bit [1:0] data_priv();
+    return (priv == PrivM && st_mprv) ? st_mpp : priv;
+  endfunction
+
+  // An aligned access that passes the region and PMP checks reaches its port (an external one is
+  // noted as the step's external access); it completes unless the memory answers it with an
+  // error.
   function bit data_ok(word_t addr, int unsigned n, idscp_ref_mem::acc_kind_e kind);
-    bit [1:0] p = (priv == PrivM && st_mprv) ? st_mpp : priv;
-    return mem.region_ok(
-        addr, kind, ctrl
-    ) && pmp_ok(
-        addr, kind, p
-    ) && !mem.has_error(
-        addr, n, kind
-    );
+    bit [1:0] p = data_priv();
+    if (!mem.region_ok(addr, kind, ctrl) || !pmp_ok(addr, kind, p)) return 1'b0;
+    if (mem.region_of(addr) == idscp_pkg::REGION_EXTERNAL) begin
+      last_ext_valid  = 1'b1;
+      last_ext_write  = (kind != idscp_ref_mem::ACC_LOAD);
+      last_ext_addr   = addr;
+      last_ext_bytes  = n;
+      last_ext_priv_m = (p == PrivM);
+    end
+    return !mem.has_error(addr, n, kind);
   endfunction
 
   // ------------------------------------------------------------------------------ interrupts
@@ -1012,6 +1031,7 @@ class idscp_ref_hart;
     last_compressed = 1'b0;
     last_tval = '0;
     last_insn = '0;
+    last_ext_valid = 1'b0;
     mcycle++;
     // The setting in effect before this step governs it (the counters' quiet tracking).
     if (hpm != null) hpm.after_step(priv);

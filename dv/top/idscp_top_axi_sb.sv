@@ -1,9 +1,12 @@
 // idscp_top_axi_sb: checks of the AXI manager traffic against the specification and the model.
 // Per transaction (from the memory agent): ID fields ({source, hart, epoch, tag}: a defined
-// source; hart 0 for control-core sources, a compute hart for compute sources), AxCACHE and
-// AxPROT from the segment attributes the test programmed, the burst form of each source (line
-// refills are 4-beat WRAP bursts of 8 bytes, store-buffer writes and uncached loads single
-// beats), and the address mapping (segments map to themselves in these tests). Exclusive
+// source; hart 0 for control-core sources, a compute hart for compute sources), AxCACHE from the
+// segment attributes the test programmed (compute sources), AxPROT of every source (AXI chapter:
+// {instr, 1'b0, privileged}; the instruction bit on the I-cache's and the control core's fetch
+// sources only, the non-secure bit never set, machine mode on every source but the control
+// core's, whose data transactions are paired with its model below), the burst form of each
+// source (line refills are 4-beat WRAP bursts of 8 bytes, store-buffer writes and uncached loads
+// single beats), and the address mapping (segments map to themselves in these tests). Exclusive
 // accesses (AxLOCK = 1; AMBA AXI protocol specification, section A7.2): only to segments the test
 // marked exclusive-capable, only from compute sources, a single beat of 4 bytes (LR.W, SC.W and
 // the word AMOs) at an address aligned to it, AxCACHE not cacheable (AxCACHE[3:2] = 0, so that the
@@ -18,7 +21,15 @@
 // AxCACHE. At the end: every byte the manager wrote (writes that updated the memory) was written
 // by a retired store of the model, or (a write-back burst writes whole lines) holds the model's
 // value, and the final external memory equals the model's for every byte a retired store wrote
-// (a test of write-back segments flushes the D-cache before it ends).
+// (a test of write-back segments flushes the D-cache before it ends). Control-core data
+// transactions (source MEM_SRC_CC_D, in acceptance order) are paired, in every run, with the
+// external data accesses of the control core's retired instructions (retire_sb.cc_ext_acc,
+// program order; control-core chapter, Ports: one access at a time, presented from writeback
+// after the instruction's checks): the same number (one more when the run ends with an access
+// whose instruction has not retired), and each pair with the same address, direction and size,
+// a single INCR beat, and AxPROT[0] set exactly when the access's effective privilege is M. The
+// control core's fetch transactions (MEM_SRC_CC_I) are not paired: their AxPROT[0] (the mode
+// when the block was requested) is not checked.
 class idscp_top_axi_sb extends idscp_scoreboard;
 
   idscp_axi_mem_agent agent;
@@ -41,6 +52,12 @@ class idscp_top_axi_sb extends idscp_scoreboard;
   int unsigned excl_cache_errors = 0;
   // Last exclusive read of each ID not yet paired with a write.
   protected idscp_axim_txn excl_open[logic [idscp_axi_pkg::AxiMIdW-1:0]];
+  // Transactions of the control core's data source not yet paired, in acceptance order (see
+  // above), and the pairs of every run (those at user privilege).
+  idscp_axim_txn cc_data[$];
+  protected bit cc_pair_stopped = 1'b0;
+  int unsigned cc_paired = 0;
+  int unsigned cc_paired_user = 0;
 
   function new(string name, idscp_axi_mem_agent agent, idscp_ref_mem mem,
                idscp_top_retire_sb retire_sb, int unsigned num_cmp_harts);
@@ -57,11 +74,16 @@ class idscp_top_axi_sb extends idscp_scoreboard;
     end
   endfunction
 
+  // A fresh run (after a reset): ends the pairing of the run before (call it before the retire
+  // scoreboard's clear()).
   function void clear();
+    end_cc_data();
+    cc_pair_stopped = 1'b0;
     writes.delete();
     excl_reads.delete();
     excl_writes.delete();
     excl_open.delete();
+    cc_data.delete();
     excl_cache_errors = 0;
     num_wb_bursts = 0;
     num_wb_wuser = 0;
@@ -78,6 +100,7 @@ class idscp_top_axi_sb extends idscp_scoreboard;
     int unsigned seg;
     logic [3:0] exp_cache;
     bit cmp_src;
+    bit cc_src;
     num_checks++;
     src  = idscp_pkg::mem_src_e'(t.axi_id[idscp_pkg::AxiIdW-1-:3]);
     hart = t.axi_id[idscp_pkg::AxiIdW-4-:idscp_pkg::HartIdW];
@@ -94,12 +117,19 @@ class idscp_top_axi_sb extends idscp_scoreboard;
       fail("control-core source with a nonzero hart", t);
     if (t.addr[39:32] != 8'(seg >> 4)) fail("segment mapping (segments map to themselves)", t);
     if (t.lock) check_exclusive(t, cmp_src, seg);
+    cc_src = src inside {idscp_pkg::MEM_SRC_CC_I, idscp_pkg::MEM_SRC_CC_D};
+    if (t.prot[2] !== (src inside {idscp_pkg::MEM_SRC_IC, idscp_pkg::MEM_SRC_CC_I}))
+      fail("AxPROT[2] (instruction access)", t);
+    if (t.prot[1] !== 1'b0) fail("AxPROT[1] (non-secure access)", t);
+    if (!cc_src && t.prot[0] !== 1'b1) fail("AxPROT[0]: this source runs in machine mode", t);
+    if (src == idscp_pkg::MEM_SRC_CC_D) begin
+      pair_cc_data();
+      cc_data.push_back(t);
+    end
     if (!cmp_src) return;
     exp_cache = seg_device[seg] ? idscp_axi_pkg::AXI_CACHE_DEVICE :
         seg_cacheable[seg] ? idscp_axi_pkg::AXI_CACHE_NORMAL : idscp_axi_pkg::AXI_CACHE_NORMAL_NC;
     if (!t.lock && t.cache !== exp_cache) fail($sformatf("AxCACHE, expected 0x%0h", exp_cache), t);
-    if (t.prot[0] !== 1'b1) fail("AxPROT[0]: compute harts run in machine mode", t);
-    if (t.prot[2] !== (src == idscp_pkg::MEM_SRC_IC)) fail("AxPROT[2] (instruction)", t);
     if (src == idscp_pkg::MEM_SRC_IC || (src == idscp_pkg::MEM_SRC_DC && !t.write)) begin
       if (t.write) fail("write from a refill source", t);
       if (t.len != 3 || t.size != 3 || t.burst != idscp_axi_pkg::AXI_BURST_WRAP || t.addr[2:0] != 0)
@@ -200,10 +230,73 @@ class idscp_top_axi_sb extends idscp_scoreboard;
     end
   endtask
 
+  // The pairing of the control core's data transactions with its retired accesses (see above):
+  // each new transaction first pairs the transactions and accesses that both lists hold (the
+  // access of a transaction retires before the core presents its next one), and the end of a run
+  // (clear() before the next run, final_check()) pairs the rest and checks that every retired
+  // access had its transaction and at most one transaction is left. Pairing stops at the run's
+  // first pair that differs (the lists are out of step after it) and after a divergence of the
+  // control core's retire stream (a failure of its own; its model's accesses end there).
+  protected function void pair_cc_data();
+    idscp_top_retire_sb::cc_ext_acc_t a;
+    idscp_axim_txn t;
+    string want;
+    if (cc_pair_stopped || retire_sb.diverged[0]) return;
+    while (cc_data.size() != 0 && retire_sb.cc_ext_acc.size() != 0) begin
+      t = cc_data.pop_front();
+      a = retire_sb.cc_ext_acc.pop_front();
+      num_checks++;
+      cc_paired++;
+      if (!a.priv_m) cc_paired_user++;
+      want = $sformatf(
+          "%s of %0d bytes at 0x%08h at %s privilege (retired at cycle %0d)",
+          a.write ? "store" : "load",
+          a.bytes,
+          a.addr,
+          a.priv_m ? "M" : "U",
+          a.cycle
+      );
+      if (t.addr != {8'h00, a.addr} || t.write != a.write || (1 << t.size) != a.bytes ||
+          t.len != 0 || t.burst != idscp_axi_pkg::AXI_BURST_INCR) begin
+        fail({"control-core data transaction is not its retired access, a ", want}, t);
+        cc_pair_stopped = 1'b1;
+        return;
+      end
+      if (t.prot[0] !== a.priv_m)
+        fail({"AxPROT[0] of the control core's data access, a ", want}, t);
+    end
+  endfunction
+
+  protected function void end_cc_data();
+    pair_cc_data();
+    if (cc_pair_stopped || retire_sb.diverged[0]) return;
+    num_checks++;
+    if (retire_sb.cc_ext_acc.size() != 0 || cc_data.size() > 1) begin
+      num_mismatches++;
+      idscp_report::error(name, $sformatf(
+                          "end of run: %0d control-core data transactions and %0d %s unpaired",
+                          cc_data.size(),
+                          retire_sb.cc_ext_acc.size(),
+                          "retired external data accesses of the control core"
+                          ));
+    end
+  endfunction
+
+  virtual function void report();
+    super.report();
+    idscp_report::info(name, $sformatf(
+                       "%0d control-core data transactions paired with retired accesses (%0d %s)",
+                       cc_paired,
+                       cc_paired_user,
+                       "at user privilege"
+                       ));
+  endfunction
+
   virtual function void final_check();
     int unsigned spurious = 0;
     int unsigned bad = 0;
     bit wb_bytes[word_t];  // bytes of write-back bursts that no retired store wrote
+    end_cc_data();
     foreach (writes[i]) begin
       idscp_axim_txn t = writes[i];
       if (!t.performed) continue;

@@ -78,6 +78,18 @@ class idscp_top_retire_sb extends idscp_scoreboard;
   word_t mbox_hist[word_t][$];
   // Bytes of external memory written by retired stores (for the AXI checks).
   bit ext_store_bytes[word_t];
+  // The control core's external data accesses, in program order: those of its model's steps
+  // (idscp_ref_hart, last_ext_*; an access answered with an error included), for the AXI
+  // scoreboard, which pairs them with the manager's transactions of the control core's data
+  // source and takes each paired one off this list.
+  typedef struct {
+    word_t addr;
+    bit write;
+    int unsigned bytes;
+    bit priv_m;  // effective data privilege M
+    longint unsigned cycle;  // retire cycle of the instruction
+  } cc_ext_acc_t;
+  cc_ext_acc_t cc_ext_acc[$];
   // Words outside the mailbox page that several harts share: their loads are compared with the
   // values the word has held, like the mailbox words (add_shared_word()).
   bit shared_words[word_t];
@@ -161,6 +173,7 @@ class idscp_top_retire_sb extends idscp_scoreboard;
     cmask.clear();
     mbox_hist.delete();
     ext_store_bytes.delete();
+    cc_ext_acc.delete();
     shared_words.delete();
     foreach (journal[h]) begin
       if (journal[h] == null) journal[h] = new();
@@ -473,6 +486,10 @@ class idscp_top_retire_sb extends idscp_scoreboard;
       model[h].mip_lines = '0;
     end else begin
       e = model[h].step();
+    end
+    if (h == 0 && model[h].last_ext_valid) begin
+      cc_ext_acc.push_back('{model[h].last_ext_addr, model[h].last_ext_write,
+                           model[h].last_ext_bytes, model[h].last_ext_priv_m, it.cycle});
     end
     if (cov != null) cov.sample_retire(h, int'(model[h].last_class));
     num_checks++;

@@ -94,8 +94,8 @@ class idscp_top_test extends idscp_test;
       if (idscp_pkg::decode_region(a) == idscp_pkg::REGION_EXTERNAL)
         env.axi_mem.write_byte({8'h00, a}, cmp_img.bytes[a]);
     end
+    env.axi_sb.clear();  // first: it ends the run's pairing with the retire scoreboard's lists
     env.sb.clear();
-    env.axi_sb.clear();
     env.sb.start_hart(0, BootAddr);
     for (int unsigned h = 1; h < MaxHarts; h++) begin
       if (hart_mask[h]) env.sb.start_hart(h, cmp_entry, spike_logs[h]);

@@ -1,9 +1,15 @@
 /* cov_cc.S: control-core firmware (RV32EMC) of the test top_cov_cc: the exceptions of the
- * control core that no other top-level program takes. main() is called by crt0_cc.S and returns
- * 0 (verdict pass) when every trap below was taken once, in order, with the expected mcause.
+ * control core that no other top-level program takes, and its external data accesses at user
+ * privilege. main() is called by crt0_cc.S and returns 0 (verdict pass) when every trap below
+ * was taken once, in order, with the expected mcause and both external words read back as
+ * stored; else the number of the failed check.
  *   1. ECALL in U mode (mcause 8): PMP entry 0 (TOR, R, W, X, up to the top of the address space)
- *      lets U mode fetch and access memory; MPP = U and MRET enter U mode at the ECALL. The
- *      handler sets MPP = M, so that its MRET returns to M mode past the ECALL.
+ *      lets U mode fetch and access memory; MPP = U and MRET enter U mode, which stores a word to
+ *      external memory, loads it back and takes the ECALL. The handler sets MPP = M, so that its
+ *      MRET returns to M mode past the ECALL; main checks the loaded word. Then, in M mode with
+ *      MPRV set and MPP = U (as MRET left it), a second store and load of external memory (their
+ *      effective privilege is U); MPRV is cleared again. The AXI transactions of these four
+ *      accesses carry AxPROT[0] = 0 (user access).
  *   2. A jump into an address that no block decodes (instruction access fault, mcause 1): the
  *      handler returns to the link register.
  *   3. A store to that address (store access fault, mcause 7) and a load from it (load access
@@ -20,6 +26,10 @@
  * waits for the interrupt with a0..a2. */
   .equ HOLE_ADDR, 0x00300000      /* no block decodes it: access fault */
   .equ MSTATUS_MPP, 0x1800
+  .equ MSTATUS_MPRV, 0x20000
+  .equ EXT_ADDR, 0x80020000       /* external memory (segment 8 at its reset attributes) */
+  .equ EXT_WORD_U, 0x5a0f3c96     /* stored in U mode */
+  .equ EXT_WORD_MPRV, 0x69c3f0a5  /* stored in M mode with MPRV set */
   .equ PMPCFG_TOR_RWX, 0x0f       /* entry 0: A = TOR, X, W, R */
   .equ CAUSE_FETCH_ACCESS, 1
   .equ CAUSE_LOAD_ACCESS, 5
@@ -48,17 +58,37 @@ main:
   li t0, PMPCFG_TOR_RWX
   csrw pmpcfg0, t0
 
-  /* 1. ECALL in U mode */
+  /* 1. External accesses and ECALL in U mode, external accesses under MPRV */
   li t0, MSTATUS_MPP
   csrc mstatus, t0
-  la t0, u_ecall
+  la t0, u_mode
   csrw mepc, t0
   mret
+u_mode:
+  li a1, EXT_ADDR
+  li a2, EXT_WORD_U
+  sw a2, 0(a1)
+  lw a0, 0(a1)
   .option push
   .option norvc
-u_ecall:
   ecall
   .option pop
+  li t0, EXT_WORD_U
+  beq a0, t0, 1f
+  li a0, 8
+  j done
+1:
+  li t0, MSTATUS_MPRV
+  csrs mstatus, t0
+  li a2, EXT_WORD_MPRV
+  sw a2, 4(a1)
+  lw a0, 4(a1)
+  csrc mstatus, t0
+  li t0, EXT_WORD_MPRV
+  beq a0, t0, 1f
+  li a0, 9
+  j done
+1:
 
   /* 2. Jump into the hole */
   li t0, HOLE_ADDR

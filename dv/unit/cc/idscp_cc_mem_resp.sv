@@ -2,7 +2,9 @@
 // for the AXI manager and external memory. Accepts with a random ready, serves the request from
 // the image at acceptance, and answers in order after a random latency: one beat per single
 // read, four wrapping beats per burst, one acknowledge per write. Error ranges of the image
-// answer error. Checks that requests address external memory and carry the control-core source.
+// answer error. Checks that requests address external memory and carry the fields of the
+// control-core chapter (Ports): the port's control-core source, hart, epoch and tag 0, and the
+// instruction bit (AxPROT[2]) set on the fetch port only.
 class idscp_cc_mem_resp extends idscp_dv_pkg::idscp_driver #(int);
 
   typedef struct {
@@ -54,6 +56,15 @@ class idscp_cc_mem_resp extends idscp_dv_pkg::idscp_driver #(int);
       idscp_dv_pkg::idscp_report::error(name, $sformatf("wrong source %0d", req.src));
     end
     if (fetch_port && req.write) idscp_dv_pkg::idscp_report::error(name, "write on the fetch port");
+    if (req.instr !== fetch_port) begin
+      idscp_dv_pkg::idscp_report::error(name, $sformatf(
+                                        "instruction bit %0b at 0x%08h", req.instr, req.addr));
+    end
+    if (req.hart != 0 || req.epoch != 0 || req.tag != 0) begin
+      idscp_dv_pkg::idscp_report::error(
+          name, $sformatf(
+          "hart %0d, epoch %0d, tag %0d (all 0 on this port)", req.hart, req.epoch, req.tag));
+    end
     due = cvif.cycle + $urandom_range(knobs.mem_lat_max, knobs.mem_lat_min);
     if (due <= last_due) due = last_due + 1;
     for (int unsigned i = 0; i < nbeats; i++) begin

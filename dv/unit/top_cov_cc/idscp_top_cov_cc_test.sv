@@ -1,7 +1,10 @@
 // idscp_top_cov_cc_test: cover points of the test plan that the other top-level tests leave
 // open on the control core (hart 0): the exception causes ECALL from U mode, instruction access
 // fault, store access fault and load access fault. The firmware cov_cc (dv/tests/cases/cov_cc.S)
-// runs alone: it enters U mode through PMP entry 0 and MRET and takes an ECALL there, jumps into
+// runs alone: it enters U mode through PMP entry 0 and MRET, stores a word to external memory
+// and loads it back, and takes an ECALL there; in M mode with MPRV set and MPP = U it stores and
+// loads a second external word (the AXI scoreboard pairs the four transactions with the model's
+// accesses: AxPROT[0] = 0, user privilege); it jumps into
 // an address that no block decodes, and stores to and loads from that address; its trap handler
 // logs each mcause and the firmware checks the log (verdict). Every retire record is compared
 // with the reference model (control-core instruction-set model, M and U modes, PMP, address map),
