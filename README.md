@@ -347,10 +347,11 @@ make lint test elab formal mutants coverage
 - `make formal`: SymbiYosys proofs (k-induction and pdr) of the arbiters, the FIFO, the TCM port
   merge, the AXI manager's table of timed-out IDs and the unreachability of the AXI manager
   arbiter's starved grant in the complex's use (`doc/formal.rst`).
-- `make mutants`: the mutation check (`dv/mutants`, `doc/testplan.rst` "Mutation check"): 35
+- `make mutants`: the mutation check (`dv/mutants`, `doc/testplan.rst` "Mutation check"): 36
   deliberate one-line faults of the RTL in `dv/mutants/mutants.tsv` (30 drawn at random, two of
-  them drawn again when their lines went with the triplication of their units, and one on the
-  voter OR of each triplicated supervision unit), each applied to a copy of the tree and run
+  them drawn again when their lines went with the triplication of their units, one on the
+  voter OR of each triplicated supervision unit, and one on the instruction bit of the control
+  core's external data requests), each applied to a copy of the tree and run
   against the test that kills it; an entry may instead be proved equivalent with eqy; at most two
   waived.
 - `make coverage`: line and branch coverage of `rtl/` and the test plan's covergroup and
