@@ -1069,6 +1069,14 @@ corruption of the release.
   request and pending interrupt while the unit works) its probes find, the delays do not place
   them, and a compute MUL is not tried.
   `top_dbg_gap` runs the 20-cycle halt gap on the programs of `top_dbg` on every hart.
+- Tests of the AXI manager port at the top level: the AXI scoreboard pairs each control-core
+  data transaction with the control core's retired access (address, direction, size, AxPROT)
+  in every run of a test, but not its fetch transactions, so the AxPROT[0] of an external
+  control-core fetch (the mode when the block was requested) is not checked there; the pairing
+  does not compare the write data (the retire record's store data is compared with the model).
+  Its end-of-test checks of the external memory (every byte written over AXI was written by a
+  retired store, the final memory equals the model's) run once, after a test's last run, so in
+  a test of several runs they cover the last run only.
 - Tests of the reset-release ports and the crossings: `top_reset_ports` runs its ITCM and DTCM
   transfers at 4 of the 12 start-edge and release-phase combinations (each waits for the TCM
   init engine); only the AXI subordinate and the APB port are driven from the first edge (the
