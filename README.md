@@ -467,8 +467,8 @@ The customer's targets are at server-main.
 | Flops after Yosys synthesis of the triplicated units: three copies of every bit, no other flop but the listed synchronizer stages | all | control core 10,167 = 3 x 3,389 (605 of the bits are the performance monitors); context queue 2,073 = 3 x 691; watchdog 1,125 = 3 x 361 + 42 synchronizer flops; EMU 7,650 = 3 x 2,550 (23 injection registers); interrupt controller 5,732 = 3 x 1,868 + 128 synchronizer flops; run controller 1,077 = 3 x 359; register-bus private segment 4,656 = 3 x 1,552 (with the memory self-test's block); status block 180 = 3 x 60 (19 of the bits are the write-back D-cache's commands and scrubber registers) (server-main parameters; known issues) | `make elab` |
 | Formal proofs | all proved | 38 of 38 | `make formal` |
 | Gate-level run of the synthesized bring-up netlist in Icarus, every flop and RAM from X: control outputs of `idscp_top` known after reset / CRC32 on both compute harts with the control core | known / right | none unknown in 2,909 samples from cycle 32 after the release / both 0xCBF43926, 2,941 cycles after the release (1,010 s of synthesis, 26 s of compilation, 838 s of simulation, wall clock, beside a layout); netlist of 298,153 cells synthesized at revision 64e99a4 (this revision's bring-up RTL) | `make gls GLS_SYNTH=1` |
-| Mutation check: 35 deliberate faults | killed, at most 2 waived | 34 killed, 1 waived (m14, Known issues) | `make mutants` |
-| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.3 % / 98.1 % (all 295 test results of the CI run of 6c212e1) | `make coverage` |
+| Mutation check: 36 deliberate faults | killed, at most 2 waived | 35 killed, 1 waived (m14, Known issues) | `make mutants` |
+| Line / branch coverage of `rtl/` (Verilator statement blocks and if/case/?: arms, all tests merged) | >= 90 % (`make coverage` fails below) | 99.3 % / 98.1 % (all 295 test results of the CI run of 6fd469d) | `make coverage` |
 | Test-plan cover points (covergroup and cover-property bins, a cover property counted once per source position and hit by any instance; 47 bins that no shipped configuration can reach excluded with their reasons) | every bin (`make coverage` fails otherwise) | 100.0 % (282 of 282) | `make coverage` |
 | SEU samples: control-core upsets changing a result / supervision-unit upsets changing a result, a record, an interrupt or a time-out / array upsets neither logged nor overwritten | 0 / 0 / 0 | 0 of 5 (each counted by the voter) / 0 of 5 / 0 of 15 (10 logged, 5 overwritten, 3 of them in cache lines invalid at the end) | `make test TESTS=top_seu` |
 | SEU samples, run time of the copied-run bench at a load of about 20 on 8 cores (two parallel runs) | at most 300 s | `top_seu_ctrl` 67 s, `top_seu_sup` 67 s, `top_seu_array` 162 s (the scrubber pass makes a run 64,412 cycles, 36,464 before) | `make test TESTS=top_seu` |
@@ -1109,10 +1109,10 @@ corruption of the release.
 - Tool: Verilator 5.052 drops a write to a dynamic-array element whose index is computed from a
   packed-struct field; the benches index through an integer.
 - CI time: `bash .ci/run` on a clean clone (empty HOME, cold compiler cache) of revision
-  6c212e1 (this revision's RTL and tests), on 8 cores with nothing beside it: `make test elab
-  lint` 2,345 s (295 passed, 0 failed, no known-issue result), `make formal mutants` to 2,766 s
-  (38 proofs, 34 mutants killed, 1 waived), `make coverage` (lines 99.3 %, branches 98.1 %,
-  cover points 282 of 282) to 2,795 s in all. Against the ten-minute aim it is far too slow. Wall-clock
+  6fd469d (this revision's RTL and tests), on 8 cores with nothing beside it: `make test elab
+  lint` 2,676 s (295 passed, 0 failed, no known-issue result), `make formal mutants` to 3,230 s
+  (38 proofs, 35 mutants killed, 1 waived), `make coverage` (lines 99.3 %, branches 98.1 %,
+  cover points 282 of 282) to 3,263 s in all. Against the ten-minute aim it is far too slow. Wall-clock
   limits (`BUILD_TIMEOUT`, `TEST_TIMEOUT`, Spike's) fail tests on a machine loaded far beyond its
   cores (seen at loads of 12 to 25). A full `make test` leaves about 8 GB of Verilator objects in
   `build/unit`. The `cc_*` and `cmp_*` tests each build their own model of the same RTL.
